@@ -1,0 +1,480 @@
+// Eight-channel DVB-C demodulator on one time-multiplexed datapath.
+module dh_demod
+  import dh_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 8,
+    localparam int CH_W = $clog2(NUM_CHANNELS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // SAMPLE INPUT
+    input  logic            i_s_tvalid,
+    output logic            o_s_tready,
+    input  logic [    31:0] i_s_tdata,
+    input  logic [CH_W-1:0] i_s_tdest,
+
+    // TRANSPORT STREAM OUTPUT
+    output logic            o_m_tvalid,
+    input  logic            i_m_tready,
+    output logic [     7:0] o_m_tdata,
+    output logic            o_m_tlast,
+    output logic [CH_W-1:0] o_m_tdest,
+    output logic            o_m_tuser,
+
+    // CREDIT RETURN
+    input logic            i_credit_valid,
+    input logic [CH_W-1:0] i_credit_chan,
+
+    // APB
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [15:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic [31:0] o_prdata,
+    output logic        o_pready,
+    output logic        o_pslverr,
+
+    output logic o_irq
+);
+
+  // CONTROL
+  logic        [NUM_CHANNELS-1:0] chan_enable;
+  logic        [NUM_CHANNELS-1:0] chan_restart;
+  mode_t       [NUM_CHANNELS-1:0] chan_mode;
+  live_t       [NUM_CHANNELS-1:0] chan_live;
+  loopctl_t    [NUM_CHANNELS-1:0] chan_loopctl;
+  epoch_t      [NUM_CHANNELS-1:0] chan_epoch;
+  logic        [NUM_CHANNELS-1:0] frame_lock;
+
+  logic                           map_req;
+  logic                           map_we;
+  logic        [      CHAN_W+5:0] map_addr;
+  logic        [             7:0] map_wdata;
+  logic                           map_ack;
+  logic        [             7:0] map_rdata;
+
+  logic                           coef_req;
+  logic                           coef_we;
+  logic        [      CHAN_W+4:0] coef_addr;
+  logic        [            15:0] coef_wdata;
+  logic                           coef_ack;
+  logic        [            15:0] coef_rdata;
+
+  // EVENTS
+  logic                           in_drop_valid;
+  chan_t                          in_drop_chan;
+  logic                           fifo_err_valid;
+  chan_t                          fifo_err_chan;
+  logic                           clamp_valid;
+  chan_t                          clamp_chan;
+  logic                           gain_valid;
+  chan_t                          gain_chan;
+  logic        [            15:0] gain_value;
+  logic                           ring_drop_valid;
+  chan_t                          ring_drop_chan;
+  logic                           pkt_sent_valid;
+  chan_t                          pkt_sent_chan;
+
+  // DATAPATH TOKENS
+  logic                           sched_tok_valid;
+  tok_t                           sched_tok;
+  logic                           decim_tok_valid;
+  tok_t                           decim_tok;
+  logic                           agc_tok_valid;
+  tok_t                           agc_tok;
+  logic                           interp_tok_valid;
+  tok_t                           interp_tok;
+  logic                           derot_tok_valid;
+  tok_t                           derot_tok;
+  logic                           mf_tok_valid;
+  tok_t                           mf_tok;
+
+  // MAILBOX WRITES
+  logic                           tim_valid;
+  chan_t                          tim_chan;
+  logic signed [            23:0] tim_prop;
+  logic signed [            23:0] tim_integ;
+  logic                           perr_valid;
+  chan_t                          perr_chan;
+  logic signed [            15:0] perr_value;
+
+  // BACK END
+  logic                           dec_valid;
+  dec_t                           dec;
+  logic                           sym_valid;
+  sym_t                           sym;
+  logic                           fsync_byte_valid;
+  byte_t                          fsync_byte;
+  logic                           deint_byte_valid;
+  byte_t                          deint_byte;
+
+  logic                           rs_in_valid;
+  logic                           rs_in_ready;
+  logic        [             7:0] rs_in_data;
+  logic                           rs_in_sop;
+  pkt_desc_t                      rs_in_desc;
+  logic                           rs_fix_valid;
+  logic                           rs_fix_ready;
+  pkt_desc_t                      rs_fix_desc;
+  logic        [             7:0] rs_fix_pos;
+  logic        [             7:0] rs_fix_mask;
+  logic                           rs_done_valid;
+  pkt_desc_t                      rs_done_desc;
+  logic                           rs_done_fail;
+  logic        [             3:0] rs_done_bytes;
+  logic        [             6:0] rs_done_bits;
+
+  logic        [NUM_CHANNELS-1:0] pkt_ready;
+  logic                           pkt_start;
+  chan_t                          pkt_start_chan;
+  logic                           rd_valid;
+  logic                           rd_ready;
+  logic        [             7:0] rd_data;
+  logic                           rd_last;
+  chan_t                          rd_chan;
+  logic                           rd_fail;
+  logic        [             2:0] rd_group;
+
+  // SCHEDULER
+  dh_sched #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_sched (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_s_tvalid      (i_s_tvalid),
+      .o_s_tready      (o_s_tready),
+      .i_s_tdata       (i_s_tdata),
+      .i_s_tdest       (i_s_tdest),
+      .i_enable        (chan_enable),
+      .i_restart       (chan_restart),
+      .o_tok_valid     (sched_tok_valid),
+      .o_tok           (sched_tok),
+      .o_epoch         (chan_epoch),
+      .o_drop_valid    (in_drop_valid),
+      .o_drop_chan     (in_drop_chan),
+      .o_fifo_err_valid(fifo_err_valid),
+      .o_fifo_err_chan (fifo_err_chan)
+  );
+
+  // DECIMATOR
+  dh_decim #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_decim (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_restart  (chan_restart),
+      .i_mode     (chan_mode),
+      .i_tok_valid(sched_tok_valid),
+      .i_tok      (sched_tok),
+      .o_tok_valid(decim_tok_valid),
+      .o_tok      (decim_tok)
+  );
+
+  // AGC
+  dh_agc #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_agc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (chan_restart),
+      .i_live      (chan_live),
+      .i_tok_valid (decim_tok_valid),
+      .i_tok       (decim_tok),
+      .o_tok_valid (agc_tok_valid),
+      .o_tok       (agc_tok),
+      .o_gain_valid(gain_valid),
+      .o_gain_chan (gain_chan),
+      .o_gain      (gain_value)
+  );
+
+  // INTERPOLATOR AND TIMING NCO
+  dh_interp #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_interp (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_restart    (chan_restart),
+      .i_mode       (chan_mode),
+      .i_loopctl    (chan_loopctl),
+      .i_tok_valid  (agc_tok_valid),
+      .i_tok        (agc_tok),
+      .o_tok_valid  (interp_tok_valid),
+      .o_tok        (interp_tok),
+      .i_tim_valid  (tim_valid),
+      .i_tim_chan   (tim_chan),
+      .i_tim_prop   (tim_prop),
+      .i_tim_integ  (tim_integ),
+      .o_clamp_valid(clamp_valid),
+      .o_clamp_chan (clamp_chan)
+  );
+
+  // DEROTATOR AND CARRIER NCO
+  dh_derot #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_derot (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (chan_restart),
+      .i_live      (chan_live),
+      .i_loopctl   (chan_loopctl),
+      .i_tok_valid (interp_tok_valid),
+      .i_tok       (interp_tok),
+      .o_tok_valid (derot_tok_valid),
+      .o_tok       (derot_tok),
+      .i_perr_valid(perr_valid),
+      .i_perr_chan (perr_chan),
+      .i_perr      (perr_value)
+  );
+
+  // MATCHED FILTER
+  dh_mf #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_mf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (chan_restart),
+      .i_enable    (chan_enable),
+      .i_mode      (chan_mode),
+      .i_tok_valid (derot_tok_valid),
+      .i_tok       (derot_tok),
+      .o_tok_valid (mf_tok_valid),
+      .o_tok       (mf_tok),
+      .i_coef_req  (coef_req),
+      .i_coef_we   (coef_we),
+      .i_coef_addr (coef_addr),
+      .i_coef_wdata(coef_wdata),
+      .o_coef_ack  (coef_ack),
+      .o_coef_rdata(coef_rdata)
+  );
+
+  // TIMING DETECTOR AND LOOP FILTER
+  dh_ted #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_ted (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_restart  (chan_restart),
+      .i_loopctl  (chan_loopctl),
+      .i_tok_valid(mf_tok_valid),
+      .i_tok      (mf_tok),
+      .o_tim_valid(tim_valid),
+      .o_tim_chan (tim_chan),
+      .o_tim_prop (tim_prop),
+      .o_tim_integ(tim_integ)
+  );
+
+  // EQUALIZER AND SLICER
+  dh_eq #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_eq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (chan_restart),
+      .i_mode      (chan_mode),
+      .i_loopctl   (chan_loopctl),
+      .i_tok_valid (mf_tok_valid),
+      .i_tok       (mf_tok),
+      .o_dec_valid (dec_valid),
+      .o_dec       (dec),
+      .o_perr_valid(perr_valid),
+      .o_perr_chan (perr_chan),
+      .o_perr      (perr_value)
+  );
+
+  // DEMAPPER
+  dh_demap #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_demap (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_restart  (chan_restart),
+      .i_mode     (chan_mode),
+      .i_dec_valid(dec_valid),
+      .i_dec      (dec),
+      .o_sym_valid(sym_valid),
+      .o_sym      (sym),
+      .i_map_req  (map_req),
+      .i_map_we   (map_we),
+      .i_map_addr (map_addr),
+      .i_map_wdata(map_wdata),
+      .o_map_ack  (map_ack),
+      .o_map_rdata(map_rdata)
+  );
+
+  // FRAME SYNC
+  dh_fsync #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_fsync (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (chan_restart),
+      .i_live      (chan_live),
+      .i_sym_valid (sym_valid),
+      .i_sym       (sym),
+      .o_byte_valid(fsync_byte_valid),
+      .o_byte      (fsync_byte),
+      .o_lock      (frame_lock)
+  );
+
+  // DEINTERLEAVER
+  dh_deint #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_deint (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (chan_restart),
+      .i_lock      (frame_lock),
+      .i_byte_valid(fsync_byte_valid),
+      .i_byte      (fsync_byte),
+      .o_byte_valid(deint_byte_valid),
+      .o_byte      (deint_byte)
+  );
+
+  // PACKET STORE
+  dh_pktbuf #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_pktbuf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (chan_restart),
+      .i_epoch     (chan_epoch),
+      .i_byte_valid(deint_byte_valid),
+      .i_byte      (deint_byte),
+      .o_rs_valid  (rs_in_valid),
+      .i_rs_ready  (rs_in_ready),
+      .o_rs_data   (rs_in_data),
+      .o_rs_sop    (rs_in_sop),
+      .o_rs_desc   (rs_in_desc),
+      .i_fix_valid (rs_fix_valid),
+      .o_fix_ready (rs_fix_ready),
+      .i_fix_desc  (rs_fix_desc),
+      .i_fix_pos   (rs_fix_pos),
+      .i_fix_mask  (rs_fix_mask),
+      .i_done_valid(rs_done_valid),
+      .i_done_desc (rs_done_desc),
+      .i_done_fail (rs_done_fail),
+      .o_pkt_ready (pkt_ready),
+      .i_pkt_start (pkt_start),
+      .i_pkt_chan  (pkt_start_chan),
+      .o_rd_valid  (rd_valid),
+      .i_rd_ready  (rd_ready),
+      .o_rd_data   (rd_data),
+      .o_rd_last   (rd_last),
+      .o_rd_chan   (rd_chan),
+      .o_rd_fail   (rd_fail),
+      .o_rd_group  (rd_group),
+      .o_drop_valid(ring_drop_valid),
+      .o_drop_chan (ring_drop_chan)
+  );
+
+  // RS DECODER
+  dh_rs u_rs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_in_valid  (rs_in_valid),
+      .o_in_ready  (rs_in_ready),
+      .i_in_data   (rs_in_data),
+      .i_in_sop    (rs_in_sop),
+      .i_in_desc   (rs_in_desc),
+      .o_fix_valid (rs_fix_valid),
+      .i_fix_ready (rs_fix_ready),
+      .o_fix_desc  (rs_fix_desc),
+      .o_fix_pos   (rs_fix_pos),
+      .o_fix_mask  (rs_fix_mask),
+      .o_done_valid(rs_done_valid),
+      .o_done_desc (rs_done_desc),
+      .o_done_fail (rs_done_fail),
+      .o_done_bytes(rs_done_bytes),
+      .o_done_bits (rs_done_bits)
+  );
+
+  // DESCRAMBLER AND OUTPUT
+  dh_out #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_out (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_restart     (chan_restart),
+      .i_live        (chan_live),
+      .i_pkt_ready   (pkt_ready),
+      .o_pkt_start   (pkt_start),
+      .o_pkt_chan    (pkt_start_chan),
+      .i_rd_valid    (rd_valid),
+      .o_rd_ready    (rd_ready),
+      .i_rd_data     (rd_data),
+      .i_rd_last     (rd_last),
+      .i_rd_chan     (rd_chan),
+      .i_rd_fail     (rd_fail),
+      .i_rd_group    (rd_group),
+      .o_m_tvalid    (o_m_tvalid),
+      .i_m_tready    (i_m_tready),
+      .o_m_tdata     (o_m_tdata),
+      .o_m_tlast     (o_m_tlast),
+      .o_m_tdest     (o_m_tdest),
+      .o_m_tuser     (o_m_tuser),
+      .i_credit_valid(i_credit_valid),
+      .i_credit_chan (i_credit_chan),
+      .o_sent_valid  (pkt_sent_valid),
+      .o_sent_chan   (pkt_sent_chan)
+  );
+
+  // REGISTERS, COUNTERS AND STATUS
+  dh_ctrl #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_ctrl (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_psel           (i_psel),
+      .i_penable        (i_penable),
+      .i_pwrite         (i_pwrite),
+      .i_paddr          (i_paddr),
+      .i_pwdata         (i_pwdata),
+      .i_pstrb          (i_pstrb),
+      .i_pprot          (i_pprot),
+      .o_prdata         (o_prdata),
+      .o_pready         (o_pready),
+      .o_pslverr        (o_pslverr),
+      .o_irq            (o_irq),
+      .o_enable         (chan_enable),
+      .o_restart        (chan_restart),
+      .o_mode           (chan_mode),
+      .o_live           (chan_live),
+      .o_loopctl        (chan_loopctl),
+      .o_map_req        (map_req),
+      .o_map_we         (map_we),
+      .o_map_addr       (map_addr),
+      .o_map_wdata      (map_wdata),
+      .i_map_ack        (map_ack),
+      .i_map_rdata      (map_rdata),
+      .o_coef_req       (coef_req),
+      .o_coef_we        (coef_we),
+      .o_coef_addr      (coef_addr),
+      .o_coef_wdata     (coef_wdata),
+      .i_coef_ack       (coef_ack),
+      .i_coef_rdata     (coef_rdata),
+      .i_frame_lock     (frame_lock),
+      .i_in_drop_valid  (in_drop_valid),
+      .i_in_drop_chan   (in_drop_chan),
+      .i_fifo_err_valid (fifo_err_valid),
+      .i_fifo_err_chan  (fifo_err_chan),
+      .i_clamp_valid    (clamp_valid),
+      .i_clamp_chan     (clamp_chan),
+      .i_gain_valid     (gain_valid),
+      .i_gain_chan      (gain_chan),
+      .i_gain           (gain_value),
+      .i_rs_valid       (rs_done_valid),
+      .i_rs_chan        (rs_done_desc.chan),
+      .i_rs_fail        (rs_done_fail),
+      .i_rs_bytes       (rs_done_bytes),
+      .i_rs_bits        (rs_done_bits),
+      .i_ring_drop_valid(ring_drop_valid),
+      .i_ring_drop_chan (ring_drop_chan),
+      .i_sent_valid     (pkt_sent_valid),
+      .i_sent_chan      (pkt_sent_chan)
+  );
+
+endmodule
