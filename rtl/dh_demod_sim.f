@@ -1,0 +1,2 @@
+-F dh_demod.f
+-F ram/models/models.f
