@@ -1,0 +1,128 @@
+#ifndef DH_MODEL_H
+#define DH_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* LIMITS */
+#define DH_MAX_CHANNELS 8
+#define DH_TS_BYTES 188
+#define DH_PKT_BYTES 204
+#define DH_GROUP_PKTS 8
+#define DH_RS_PARITY 16
+#define DH_RS_T 8
+#define DH_IL_BRANCHES 12
+#define DH_IL_DEPTH 17
+#define DH_SAMPLE_RATE 16.0e6
+#define DH_MAX_ECHOES 4
+#define DH_MAX_STEPS 4
+#define DH_MAP_ENTRIES 64
+
+/* Order codes follow qam_e of the RTL package. */
+enum { DH_QAM16 = 0, DH_QAM32, DH_QAM64, DH_QAM128, DH_QAM256 };
+
+/* GALOIS FIELD AND RS(204,188) */
+uint8_t dh_gf_mul(uint8_t a, uint8_t b);
+void dh_rs_encode(const uint8_t msg[DH_TS_BYTES], uint8_t code[DH_PKT_BYTES]);
+/* Corrects in place; returns corrected byte count, or -1 when uncorrectable.
+   bits, when not NULL, receives the corrected bit count. */
+int dh_rs_decode(uint8_t code[DH_PKT_BYTES], int *bits);
+
+/* ENERGY DISPERSAL */
+/* PRBS byte k of an 8-packet group, k = 0 being the first byte after 0xB8. */
+uint8_t dh_prbs_byte(int k);
+void dh_randomize(uint8_t pkt[DH_TS_BYTES], int group_index);
+
+/* CONSTELLATION */
+int dh_qam_bits(int order);
+int dh_qam_side(int order); /* first-quadrant points per axis */
+int dh_map_valid(int order, int a, int b);
+/* Low bits of the first-quadrant point (2a+1, 2b+1), table index b * 8 + a. */
+int dh_map_default(int order, int index);
+void dh_map_load(int chan, int order);
+int dh_map_get(int chan, int index);
+void dh_map_set(int chan, int index, int low_bits);
+
+/* TRANSMITTER AND CHANNEL */
+typedef struct {
+  int order;
+  double symbol_rate;   /* Hz, nominal */
+  double rolloff;
+  double clock_ppm;     /* transmitter symbol clock offset */
+  double clock_drift;   /* ppm per second */
+  double timing_phase;  /* transmitter symbol index at input sample 0 */
+  double carrier_hz;
+  double carrier_phase; /* radians at input sample 0 */
+  double es_n0_db;      /* 0 or above 150: no noise */
+  double level_dbfs;    /* RMS at the channelizer output */
+  int invert;           /* deliver the conjugate */
+  int echo_count;
+  int echo_delay[DH_MAX_ECHOES]; /* input samples */
+  double echo_re[DH_MAX_ECHOES];
+  double echo_im[DH_MAX_ECHOES];
+  long slip_symbol;              /* 90-degree slip from this symbol on, -1 none */
+  long los_start;                /* input sample, -1 none */
+  long los_length;
+  int step_count;
+  long step_sample[DH_MAX_STEPS];
+  double step_db[DH_MAX_STEPS];
+  int error_count;               /* byte errors forced into coded packets */
+  long error_packet[8];          /* coded packet index */
+  int error_bytes[8];            /* how many bytes of it */
+  int filter_slot;               /* channelizer 8 MHz slot filter on */
+  uint64_t seed;
+} dh_tx_cfg_t;
+
+void dh_tx_defaults(dh_tx_cfg_t *cfg);
+void dh_tx_init(int chan, const dh_tx_cfg_t *cfg);
+void dh_tx_free(int chan);
+/* Next 12-bit I/Q sample of the channel at 16 Msps. */
+void dh_tx_sample(int chan, int *re, int *im);
+/* Float sample before quantization, for the stage models. */
+void dh_tx_sample_float(int chan, double *re, double *im);
+/* Source packet by index, before randomization. */
+void dh_ts_packet(int chan, long index, uint8_t pkt[DH_TS_BYTES]);
+long dh_ts_packet_index(const uint8_t pkt[DH_TS_BYTES]);
+/* Transmitted symbol k: point and m bits; returns 0 if not yet produced. */
+int dh_tx_symbol(int chan, long k, int *re, int *im, int *bits);
+long dh_tx_symbol_count(int chan);
+double dh_tx_symbol_position(int chan); /* symbol index at the next sample */
+
+/* RECEIVER BACK END */
+typedef struct {
+  int order;
+  int sync_hits;   /* sync bytes in a row to lock */
+  int sync_misses; /* sync bytes missed in a row to unlock */
+} dh_rx_cfg_t;
+
+void dh_rx_init(int chan, const dh_rx_cfg_t *cfg);
+/* Demapper with differential decoding; returns the m bits of a decision. */
+int dh_demap(int chan, int dec_re, int dec_im);
+void dh_demap_reset(int chan);
+/* Symbol bits into frame sync; returns bytes emitted into out (at most 2). */
+void dh_rx_push_bits(int chan, int bits, int nbits);
+/* Next complete output packet: 1 when one is ready. */
+int dh_rx_pop_packet(int chan, uint8_t pkt[DH_TS_BYTES], int *tei);
+int dh_rx_locked(int chan);
+
+typedef struct {
+  uint32_t packets;
+  uint32_t corrected_bytes;
+  uint32_t corrected_bits;
+  uint32_t uncorrectable;
+  uint32_t sync_losses;
+} dh_rx_counts_t;
+void dh_rx_counts(int chan, dh_rx_counts_t *counts);
+
+/* FLOATING-POINT STAGES */
+void dh_srrc_taps(double rolloff, int taps, int per_symbol, double *out);
+double dh_srrc(double rolloff, double t);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

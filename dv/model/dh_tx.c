@@ -1,0 +1,361 @@
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "dh_model.h"
+
+#define SRRC_SPAN 12        /* symbols either side */
+#define SRRC_STEPS 512      /* table points per symbol */
+#define SLOT_TAPS 63        /* channelizer filter */
+#define ECHO_HISTORY 64
+
+typedef struct {
+  int active;
+  dh_tx_cfg_t cfg;
+  uint64_t noise_state;
+
+  /* coded byte stream */
+  long packet;              /* next source packet */
+  uint8_t coded[DH_PKT_BYTES];
+  int coded_pos;
+  long byte_count;
+  uint8_t *branch[DH_IL_BRANCHES];
+  int branch_pos[DH_IL_BRANCHES];
+
+  /* symbols */
+  unsigned bit_buffer;
+  int bit_count;
+  int quadrant;
+  long symbol_count;
+  long symbol_alloc;
+  int8_t *symbol_re, *symbol_im;
+  uint8_t *symbol_bits;
+
+  /* shaping */
+  double *pulse;            /* (2 SPAN) x STEPS + 1 points */
+  double position;          /* transmitter symbol index of the next sample */
+  long sample;
+  double symbol_energy;
+
+  /* channel */
+  double echo_re[ECHO_HISTORY], echo_im[ECHO_HISTORY];
+  double slot_re[SLOT_TAPS], slot_im[SLOT_TAPS];
+  double slot_taps[SLOT_TAPS];
+  double noise_sigma;
+  double scale;
+} tx_t;
+
+static tx_t tx[DH_MAX_CHANNELS];
+
+/* RANDOM NUMBERS */
+static uint64_t splitmix(uint64_t *state) {
+  uint64_t z = (*state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static double uniform(uint64_t *state) { return ((splitmix(state) >> 11) + 0.5) * (1.0 / 9007199254740992.0); }
+
+static double gaussian(uint64_t *state) {
+  double u = uniform(state), v = uniform(state);
+  return sqrt(-2.0 * log(u)) * cos(2.0 * M_PI * v);
+}
+
+/* SRRC */
+double dh_srrc(double beta, double t) {
+  double at = fabs(t);
+  if (at < 1e-9) return 1.0 - beta + 4.0 * beta / M_PI;
+  if (beta > 0 && fabs(at - 1.0 / (4.0 * beta)) < 1e-9)
+    return beta / sqrt(2.0) *
+           ((1 + 2 / M_PI) * sin(M_PI / (4 * beta)) + (1 - 2 / M_PI) * cos(M_PI / (4 * beta)));
+  double num = sin(M_PI * t * (1 - beta)) + 4 * beta * t * cos(M_PI * t * (1 + beta));
+  double den = M_PI * t * (1 - 16 * beta * beta * t * t);
+  return num / den;
+}
+
+/* Taps at per_symbol samples per symbol, centred, scaled to unit energy per symbol. */
+void dh_srrc_taps(double rolloff, int taps, int per_symbol, double *out) {
+  double energy = 0;
+  for (int i = 0; i < taps; i++) {
+    out[i] = dh_srrc(rolloff, (i - (taps - 1) / 2.0) / per_symbol);
+    energy += out[i] * out[i];
+  }
+  for (int i = 0; i < taps; i++) out[i] *= sqrt(per_symbol / energy);
+}
+
+/* SOURCE PACKETS */
+/* Packet index in bytes 4..7, channel in byte 8, the rest from a generator seeded by both. */
+void dh_ts_packet(int chan, long index, uint8_t pkt[DH_TS_BYTES]) {
+  uint64_t state = tx[chan].cfg.seed ^ ((uint64_t)chan << 56) ^ ((uint64_t)index * 0x100000001B3ull);
+  unsigned pid = 0x100 + chan;
+  pkt[0] = 0x47;
+  pkt[1] = (uint8_t)((pid >> 8) & 0x1F);
+  pkt[2] = (uint8_t)pid;
+  pkt[3] = (uint8_t)(0x10 | (index & 0xF));
+  pkt[4] = (uint8_t)(index >> 24);
+  pkt[5] = (uint8_t)(index >> 16);
+  pkt[6] = (uint8_t)(index >> 8);
+  pkt[7] = (uint8_t)index;
+  pkt[8] = (uint8_t)chan;
+  for (int i = 9; i < DH_TS_BYTES; i += 8) {
+    uint64_t r = splitmix(&state);
+    for (int k = 0; k < 8 && i + k < DH_TS_BYTES; k++) pkt[i + k] = (uint8_t)(r >> (8 * k));
+  }
+}
+
+long dh_ts_packet_index(const uint8_t pkt[DH_TS_BYTES]) {
+  return (long)(((uint32_t)pkt[4] << 24) | ((uint32_t)pkt[5] << 16) | ((uint32_t)pkt[6] << 8) | pkt[7]);
+}
+
+/* CODED BYTES */
+static void next_packet(tx_t *t, int chan) {
+  uint8_t pkt[DH_TS_BYTES];
+  dh_ts_packet(chan, t->packet, pkt);
+  dh_randomize(pkt, (int)(t->packet % DH_GROUP_PKTS));
+  dh_rs_encode(pkt, t->coded);
+
+  /* forced byte errors, spread over the packet */
+  for (int e = 0; e < t->cfg.error_count; e++) {
+    if (t->cfg.error_packet[e] != t->packet) continue;
+    for (int k = 0; k < t->cfg.error_bytes[e]; k++) t->coded[(7 + 23 * k) % DH_PKT_BYTES] ^= (uint8_t)(0x5A + k);
+  }
+  t->packet++;
+  t->coded_pos = 0;
+}
+
+/* Convolutional interleaver: branch j holds j x 17 bytes, all zero at start. */
+static uint8_t next_wire_byte(tx_t *t, int chan) {
+  if (t->coded_pos == DH_PKT_BYTES) next_packet(t, chan);
+  uint8_t in = t->coded[t->coded_pos++];
+  int j = (int)(t->byte_count++ % DH_IL_BRANCHES);
+  if (j == 0) return in;
+  int length = j * DH_IL_DEPTH;
+  uint8_t out = t->branch[j][t->branch_pos[j]];
+  t->branch[j][t->branch_pos[j]] = in;
+  t->branch_pos[j] = (t->branch_pos[j] + 1) % length;
+  return out;
+}
+
+/* SYMBOLS */
+/* Quadrant rotation of each MSB pair: 00 none, 10 90, 11 180, 01 270 degrees. */
+static const int msb_rotation[4] = {0, 3, 1, 2};
+
+static void next_symbol(tx_t *t, int chan) {
+  int m = dh_qam_bits(t->cfg.order);
+  while (t->bit_count < m) {
+    t->bit_buffer = (t->bit_buffer << 8) | next_wire_byte(t, chan);
+    t->bit_count += 8;
+  }
+  int bits = (int)((t->bit_buffer >> (t->bit_count - m)) & ((1u << m) - 1));
+  t->bit_count -= m;
+
+  /* differential quadrant */
+  int msbs = bits >> (m - 2), low = bits & ((1 << (m - 2)) - 1);
+  t->quadrant = (t->quadrant + msb_rotation[msbs]) & 3;
+
+  /* first-quadrant point of the low bits */
+  int index = -1;
+  for (int i = 0; i < DH_MAP_ENTRIES; i++)
+    if (dh_map_valid(t->cfg.order, i & 7, i >> 3) && dh_map_get(chan, i) == low) {
+      index = i;
+      break;
+    }
+  int x = 2 * (index & 7) + 1, y = 2 * (index >> 3) + 1;
+  for (int r = 0; r < t->quadrant; r++) {
+    int swap = x;
+    x = -y;
+    y = swap;
+  }
+
+  if (t->symbol_count == t->symbol_alloc) {
+    t->symbol_alloc = t->symbol_alloc ? 2 * t->symbol_alloc : 65536;
+    t->symbol_re = realloc(t->symbol_re, t->symbol_alloc);
+    t->symbol_im = realloc(t->symbol_im, t->symbol_alloc);
+    t->symbol_bits = realloc(t->symbol_bits, t->symbol_alloc);
+  }
+  t->symbol_re[t->symbol_count] = (int8_t)x;
+  t->symbol_im[t->symbol_count] = (int8_t)y;
+  t->symbol_bits[t->symbol_count] = (uint8_t)bits;
+  t->symbol_count++;
+}
+
+int dh_tx_symbol(int chan, long k, int *re, int *im, int *bits) {
+  tx_t *t = &tx[chan];
+  if (k < 0 || k >= t->symbol_count) return 0;
+  *re = t->symbol_re[k];
+  *im = t->symbol_im[k];
+  *bits = t->symbol_bits[k];
+  return 1;
+}
+
+long dh_tx_symbol_count(int chan) { return tx[chan].symbol_count; }
+
+double dh_tx_symbol_position(int chan) { return tx[chan].position; }
+
+/* SET-UP */
+void dh_tx_defaults(dh_tx_cfg_t *cfg) {
+  memset(cfg, 0, sizeof *cfg);
+  cfg->order = DH_QAM64;
+  cfg->symbol_rate = 6.92e6;
+  cfg->rolloff = 0.15;
+  cfg->level_dbfs = -15.0;
+  cfg->slip_symbol = -1;
+  cfg->los_start = -1;
+  cfg->filter_slot = 1;
+  cfg->seed = 1;
+}
+
+static double mean_energy(int order) {
+  double sum = 0;
+  int count = 0;
+  int side = dh_qam_side(order);
+  for (int b = 0; b < side; b++)
+    for (int a = 0; a < side; a++)
+      if (dh_map_valid(order, a, b)) {
+        sum += (2 * a + 1) * (2 * a + 1) + (2 * b + 1) * (2 * b + 1);
+        count++;
+      }
+  return sum / count;
+}
+
+void dh_tx_free(int chan) {
+  tx_t *t = &tx[chan];
+  for (int j = 0; j < DH_IL_BRANCHES; j++) free(t->branch[j]);
+  free(t->symbol_re);
+  free(t->symbol_im);
+  free(t->symbol_bits);
+  free(t->pulse);
+  memset(t, 0, sizeof *t);
+}
+
+void dh_tx_init(int chan, const dh_tx_cfg_t *cfg) {
+  tx_t *t = &tx[chan];
+  if (t->active) dh_tx_free(chan);
+  t->active = 1;
+  t->cfg = *cfg;
+  t->noise_state = cfg->seed * 0x2545F4914F6CDD1Dull + (uint64_t)chan;
+  t->coded_pos = DH_PKT_BYTES;
+  for (int j = 1; j < DH_IL_BRANCHES; j++) t->branch[j] = calloc((size_t)(j * DH_IL_DEPTH), 1);
+  dh_map_load(chan, cfg->order);
+
+  /* unit-energy pulse in symbol time */
+  int points = 2 * SRRC_SPAN * SRRC_STEPS + 1;
+  double energy = 0;
+  t->pulse = malloc(sizeof(double) * (size_t)points);
+  for (int i = 0; i < points; i++) {
+    t->pulse[i] = dh_srrc(cfg->rolloff, (double)(i - SRRC_SPAN * SRRC_STEPS) / SRRC_STEPS);
+    energy += t->pulse[i] * t->pulse[i];
+  }
+  for (int i = 0; i < points; i++) t->pulse[i] /= sqrt(energy / SRRC_STEPS);
+  t->position = cfg->timing_phase;
+  t->symbol_energy = mean_energy(cfg->order);
+
+  /* channelizer slot filter, Hann-windowed sinc with a 4.5 MHz edge */
+  double sum = 0;
+  for (int i = 0; i < SLOT_TAPS; i++) {
+    double n = i - (SLOT_TAPS - 1) / 2.0, fc = 4.5e6 / DH_SAMPLE_RATE;
+    double h = n == 0 ? 2 * fc : sin(2 * M_PI * fc * n) / (M_PI * n);
+    t->slot_taps[i] = h * (0.5 - 0.5 * cos(2 * M_PI * (i + 1) / (SLOT_TAPS + 1)));
+    sum += t->slot_taps[i];
+  }
+  for (int i = 0; i < SLOT_TAPS; i++) t->slot_taps[i] /= sum;
+
+  /* Es/N0 over the full 16 Msps band, before the slot filter */
+  double power = t->symbol_energy;
+  if (cfg->es_n0_db > 0 && cfg->es_n0_db < 150)
+    t->noise_sigma = sqrt(power * DH_SAMPLE_RATE / cfg->symbol_rate / pow(10, cfg->es_n0_db / 10) / 2);
+  t->scale = 2047.0 * pow(10, cfg->level_dbfs / 20) / sqrt(power);
+}
+
+/* SAMPLES */
+void dh_tx_sample_float(int chan, double *out_re, double *out_im) {
+  tx_t *t = &tx[chan];
+  const dh_tx_cfg_t *c = &t->cfg;
+  double re = 0, im = 0;
+  double seconds = t->sample / DH_SAMPLE_RATE;
+
+  /* shaped symbols around the current position */
+  long first = (long)ceil(t->position - SRRC_SPAN), last = (long)floor(t->position + SRRC_SPAN);
+  while (t->symbol_count <= last) next_symbol(t, chan);
+  for (long k = first; k <= last; k++) {
+    if (k < 0) continue;
+    double offset = (t->position - k + SRRC_SPAN) * SRRC_STEPS;
+    int i = (int)offset;
+    double frac = offset - i, h = t->pulse[i] + frac * (t->pulse[i + 1] - t->pulse[i]);
+    re += h * t->symbol_re[k];
+    im += h * t->symbol_im[k];
+  }
+
+  /* carrier slip */
+  if (c->slip_symbol >= 0 && t->position >= c->slip_symbol) {
+    double swap = re;
+    re = -im;
+    im = swap;
+  }
+
+  /* echoes */
+  int slot = (int)(t->sample % ECHO_HISTORY);
+  t->echo_re[slot] = re;
+  t->echo_im[slot] = im;
+  for (int e = 0; e < c->echo_count; e++) {
+    int past = (int)((t->sample - c->echo_delay[e] + ECHO_HISTORY * 1024L) % ECHO_HISTORY);
+    if (t->sample < c->echo_delay[e]) continue;
+    double er = t->echo_re[past], ei = t->echo_im[past];
+    re += c->echo_re[e] * er - c->echo_im[e] * ei;
+    im += c->echo_re[e] * ei + c->echo_im[e] * er;
+  }
+
+  /* carrier offset and phase */
+  double phase = 2 * M_PI * c->carrier_hz * seconds + c->carrier_phase;
+  double cr = cos(phase), ci = sin(phase), rr = re * cr - im * ci, ri = re * ci + im * cr;
+  re = rr;
+  im = ri;
+
+  /* loss of signal and level steps */
+  if (c->los_start >= 0 && t->sample >= c->los_start && t->sample < c->los_start + c->los_length) re = im = 0;
+  for (int s = 0; s < c->step_count; s++)
+    if (t->sample >= c->step_sample[s]) {
+      re *= pow(10, c->step_db[s] / 20);
+      im *= pow(10, c->step_db[s] / 20);
+    }
+
+  /* noise */
+  if (t->noise_sigma > 0) {
+    re += t->noise_sigma * gaussian(&t->noise_state);
+    im += t->noise_sigma * gaussian(&t->noise_state);
+  }
+
+  /* channelizer slot filter */
+  if (c->filter_slot) {
+    memmove(t->slot_re + 1, t->slot_re, sizeof(double) * (SLOT_TAPS - 1));
+    memmove(t->slot_im + 1, t->slot_im, sizeof(double) * (SLOT_TAPS - 1));
+    t->slot_re[0] = re;
+    t->slot_im[0] = im;
+    re = im = 0;
+    for (int i = 0; i < SLOT_TAPS; i++) {
+      re += t->slot_taps[i] * t->slot_re[i];
+      im += t->slot_taps[i] * t->slot_im[i];
+    }
+  }
+
+  /* advance the transmitter clock */
+  double ppm = c->clock_ppm + c->clock_drift * seconds;
+  t->position += c->symbol_rate / DH_SAMPLE_RATE * (1 + ppm * 1e-6);
+  t->sample++;
+
+  *out_re = re * t->scale;
+  *out_im = (c->invert ? -im : im) * t->scale;
+}
+
+static int quantize(double x) {
+  long v = lround(x);
+  return (int)(v > 2047 ? 2047 : v < -2048 ? -2048 : v);
+}
+
+void dh_tx_sample(int chan, int *re, int *im) {
+  double fr, fi;
+  dh_tx_sample_float(chan, &fr, &fi);
+  *re = quantize(fr);
+  *im = quantize(fi);
+}
