@@ -1,0 +1,2 @@
+dh_ctrl_pkg.sv
+dh_ctrl.sv
