@@ -1,0 +1,2 @@
+dh_decim_pkg.sv
+dh_decim.sv
