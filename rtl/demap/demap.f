@@ -1,0 +1,1 @@
+dh_demap.sv
