@@ -41,14 +41,15 @@ Refused access        0
 PSLVERR is asserted, with no side effect, for:
 
 - an address that no register, table or window occupies, including a channel
-  block at or above NUM_CHANNELS and an address with PADDR[1:0] not zero;
+  block at or above NUM_CHANNELS;
 - a table write while the channel is running (RUNNING set in ACTIVE_MODE);
 - a table write whose PSTRB does not include every byte lane of the entry
   (PSTRB[0] for a map entry, PSTRB[1:0] for a coefficient);
 - a SNAPSHOT write naming a channel at or above NUM_CHANNELS;
 - once the capture is built, a capture window read while a capture is running.
 
-Register writes honour PSTRB per byte lane: a lane whose strobe is low keeps
+PADDR[1:0] is ignored, so an access always reaches the whole word. Register
+writes honour PSTRB per byte lane: a lane whose strobe is low keeps
 its old bits, and for W1C and W1P fields a lane whose strobe is low clears or
 pulses nothing. PPROT is ignored.
 

@@ -122,7 +122,6 @@ module dh_ctrl
   logic                addr_global;
   logic                addr_channel;
   logic                addr_capture;
-  logic                addr_aligned;
   logic                table_write_ok;
   logic                snapshot_chan_bad;
   access_e             decode_access;
@@ -134,13 +133,12 @@ module dh_ctrl
   logic    [      4:0] coef_index;
 
   assign addr_block = i_paddr[15:10];
-  assign addr_ofs = i_paddr[OFS_W-1:0];
+  assign addr_ofs = {i_paddr[OFS_W-1:2], 2'b00};
   assign addr_chan = CH_W'(addr_block - CHAN_BLOCK_FIRST);
   assign addr_global = (addr_block == 6'd0);
   assign addr_channel = (addr_block >= CHAN_BLOCK_FIRST) &&
       ({1'b0, addr_block} < {1'b0, CHAN_BLOCK_FIRST} + 7'(NUM_CHANNELS));
   assign addr_capture = (i_paddr[15:14] == 2'b10);
-  assign addr_aligned = (i_paddr[1:0] == 2'b00);
   assign table_write_ok = !running_r[addr_chan] &&
       (i_pstrb[0] && (addr_ofs[9:8] == OFS_MAP_PAGE || i_pstrb[1]));
   assign snapshot_chan_bad = i_pstrb[0] && ({1'b0, i_pwdata[2:0]} >= 4'(NUM_CHANNELS));
@@ -160,9 +158,7 @@ module dh_ctrl
     decode_write  = WR_NONE;
     decode_rdata  = '0;
 
-    if (!addr_aligned) begin
-      decode_access = ACC_ERR;
-    end else if (addr_global) begin
+    if (addr_global) begin
       decode_access = ACC_REG;
       unique case (addr_ofs)
         OFS_ID:                               decode_rdata = ID_VALUE;
@@ -574,10 +570,11 @@ module dh_ctrl
   assign o_restart = restart_r;
 
   // ASSERTIONS
-  // PPROT and the spare map bits carry no meaning here.
+  // PPROT, the byte offset and the spare map bits carry no meaning here.
   logic unused_inputs;
-  assign unused_inputs = ^{i_pprot, i_map_rdata[7:MAP_BITS], write_mask[31:STATUS_W]};
+  assign unused_inputs = ^{i_pprot, i_paddr[1:0], i_map_rdata[7:MAP_BITS], write_mask[31:STATUS_W]};
 
+`ifndef SYNTHESIS
   a_penable_with_psel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
 
@@ -647,5 +644,6 @@ module dh_ctrl
       (i_rs_valid -> 4'(i_rs_chan) < 4'(NUM_CHANNELS)) &&
       (i_ring_drop_valid -> 4'(i_ring_drop_chan) < 4'(NUM_CHANNELS)) &&
       (i_sent_valid -> 4'(i_sent_chan) < 4'(NUM_CHANNELS)));
+`endif
 
 endmodule

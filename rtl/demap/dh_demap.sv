@@ -197,6 +197,7 @@ module dh_demap
   logic unused_inputs;
   assign unused_inputs = ^{i_dec.slicer_in, i_dec.chan, i_map_addr, i_mode};
 
+`ifndef SYNTHESIS
   a_dec_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |=> !i_dec_valid);
 
@@ -222,5 +223,6 @@ module dh_demap
   a_map_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_map_req && !apb_busy_r |-> ##[1:2] o_map_ack);
+`endif
 
 endmodule
