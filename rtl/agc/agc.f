@@ -1,0 +1,3 @@
+dh_agc_tables_pkg.sv
+dh_agc_pkg.sv
+dh_agc.sv
