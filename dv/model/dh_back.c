@@ -10,6 +10,7 @@
 typedef struct {
   dh_rx_cfg_t cfg;
   int quadrant;
+  int epoch;
 
   /* frame sync */
   uint32_t shift;
@@ -47,6 +48,11 @@ void dh_rx_init(int chan, const dh_rx_cfg_t *cfg) {
   dh_map_load(chan, cfg->order);
 }
 
+void dh_rx_set_order(int chan, int order) {
+  rx[chan].cfg.order = order;
+  dh_map_load(chan, order);
+}
+
 int dh_rx_locked(int chan) { return rx[chan].locked; }
 
 void dh_rx_counts(int chan, dh_rx_counts_t *counts) { *counts = rx[chan].counts; }
@@ -55,6 +61,13 @@ void dh_rx_counts(int chan, dh_rx_counts_t *counts) { *counts = rx[chan].counts;
 static const int rotation_msbs[4] = {0, 2, 3, 1}; /* 0, 90, 180, 270 degrees */
 
 void dh_demap_reset(int chan) { rx[chan].quadrant = 0; }
+
+/* A decision of a new epoch is decoded against the first quadrant. */
+int dh_demap_epoch(int chan, int epoch, int dec_re, int dec_im) {
+  if (epoch != rx[chan].epoch) rx[chan].quadrant = 0;
+  rx[chan].epoch = epoch;
+  return dh_demap(chan, dec_re, dec_im);
+}
 
 int dh_demap(int chan, int dec_re, int dec_im) {
   rx_t *r = &rx[chan];

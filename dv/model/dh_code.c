@@ -203,10 +203,10 @@ int dh_map_default(int order, int index) {
   }
 }
 
-static int map_table[DH_MAX_CHANNELS][DH_MAP_ENTRIES];
+static int map_table[DH_MAX_CHANNELS][DH_MAP_SIZE];
 
 void dh_map_load(int chan, int order) {
-  for (int i = 0; i < DH_MAP_ENTRIES; i++) map_table[chan][i] = dh_map_default(order, i);
+  for (int i = 0; i < DH_MAP_SIZE; i++) map_table[chan][i] = dh_map_default(order, i);
 }
 
 int dh_map_get(int chan, int index) { return map_table[chan][index]; }

@@ -19,7 +19,7 @@ extern "C" {
 #define DH_SAMPLE_RATE 16.0e6
 #define DH_MAX_ECHOES 4
 #define DH_MAX_STEPS 4
-#define DH_MAP_ENTRIES 64
+#define DH_MAP_SIZE 64
 
 /* Order codes follow qam_e of the RTL package. */
 enum { DH_QAM16 = 0, DH_QAM32, DH_QAM64, DH_QAM128, DH_QAM256 };
@@ -79,6 +79,13 @@ typedef struct {
 void dh_tx_defaults(dh_tx_cfg_t *cfg);
 void dh_tx_init(int chan, const dh_tx_cfg_t *cfg);
 void dh_tx_free(int chan);
+/* Forced byte error k lands in a payload byte after the packet counter. */
+#define DH_ERROR_BYTE(k) (12 + 21 * (k))
+#define DH_ERROR_VALUE(k) ((uint8_t)(0x5A + (k)))
+/* Expected output packet: the source packet, or what the decoder leaves of a
+   packet with forced errors; returns 1 when it leaves as uncorrectable. */
+int dh_expected_packet(int chan, long index, uint8_t pkt[DH_TS_BYTES]);
+
 /* Next 12-bit I/Q sample of the channel at 16 Msps. */
 void dh_tx_sample(int chan, int *re, int *im);
 /* Float sample before quantization, for the stage models. */
@@ -102,6 +109,8 @@ void dh_rx_init(int chan, const dh_rx_cfg_t *cfg);
 /* Demapper with differential decoding; returns the m bits of a decision. */
 int dh_demap(int chan, int dec_re, int dec_im);
 void dh_demap_reset(int chan);
+int dh_demap_epoch(int chan, int epoch, int dec_re, int dec_im);
+void dh_rx_set_order(int chan, int order);
 /* Symbol bits into frame sync; returns bytes emitted into out (at most 2). */
 void dh_rx_push_bits(int chan, int bits, int nbits);
 /* Next complete output packet: 1 when one is ready. */

@@ -82,24 +82,19 @@ static void check_loopback(int chan, int order, int error_bytes) {
     uint8_t pkt[DH_TS_BYTES], ref[DH_TS_BYTES];
     int tei;
     while (dh_rx_pop_packet(chan, pkt, &tei)) {
-      long index = tei && expected >= 0 ? expected : dh_ts_packet_index(pkt);
+      long index = dh_ts_packet_index(pkt);
       if (expected < 0) {
         CHECK(index % DH_GROUP_PKTS == 0, "chan %d: first packet %ld not at a group start", chan, index);
         expected = index;
       }
       CHECK(index == expected, "chan %d: packet %ld, expected %ld", chan, index, expected);
-      dh_ts_packet(chan, expected, ref);
+      int ref_tei = dh_expected_packet(chan, expected, ref);
       /* the forced errors sit in coded packets 30 and 41, which are source packets 30 and 41 */
       int bad = error_bytes && ((expected == 30 && error_bytes > DH_RS_T) || (expected == 41 && error_bytes + 1 > DH_RS_T));
-      if (bad) {
-        CHECK(tei, "chan %d packet %ld: TEI expected", chan, expected);
-        ref[1] |= 0x80;
-        tei_seen++;
-      } else {
-        CHECK(!tei, "chan %d packet %ld: TEI unexpected", chan, expected);
-        CHECK(!memcmp(pkt, ref, 4) && (bad || !memcmp(pkt, ref, DH_TS_BYTES)), "chan %d packet %ld: payload differs", chan,
-              expected);
-      }
+      CHECK(ref_tei == bad, "chan %d packet %ld: model expects TEI %d", chan, expected, ref_tei);
+      CHECK(tei == bad, "chan %d packet %ld: TEI %d", chan, expected, tei);
+      CHECK(!memcmp(pkt, ref, DH_TS_BYTES), "chan %d packet %ld: payload differs", chan, expected);
+      tei_seen += tei;
       expected++;
       seen++;
     }

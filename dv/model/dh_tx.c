@@ -108,6 +108,28 @@ long dh_ts_packet_index(const uint8_t pkt[DH_TS_BYTES]) {
   return (long)(((uint32_t)pkt[4] << 24) | ((uint32_t)pkt[5] << 16) | ((uint32_t)pkt[6] << 8) | pkt[7]);
 }
 
+int dh_expected_packet(int chan, long index, uint8_t pkt[DH_TS_BYTES]) {
+  tx_t *t = &tx[chan];
+  uint8_t code[DH_PKT_BYTES];
+  int group = (int)(index % DH_GROUP_PKTS), damaged = 0;
+  dh_ts_packet(chan, index, pkt);
+  for (int e = 0; e < t->cfg.error_count; e++) damaged |= t->cfg.error_packet[e] == index;
+  if (!damaged) return 0;
+
+  dh_randomize(pkt, group);
+  dh_rs_encode(pkt, code);
+  for (int e = 0; e < t->cfg.error_count; e++) {
+    if (t->cfg.error_packet[e] != index) continue;
+    for (int k = 0; k < t->cfg.error_bytes[e]; k++) code[DH_ERROR_BYTE(k)] ^= DH_ERROR_VALUE(k);
+  }
+  int fixed = dh_rs_decode(code, NULL);
+  memcpy(pkt, code, DH_TS_BYTES);
+  pkt[0] = 0x47;
+  for (int i = 1; i < DH_TS_BYTES; i++) pkt[i] ^= dh_prbs_byte(group * DH_TS_BYTES + i - 1);
+  if (fixed < 0) pkt[1] |= 0x80;
+  return fixed < 0;
+}
+
 /* CODED BYTES */
 static void next_packet(tx_t *t, int chan) {
   uint8_t pkt[DH_TS_BYTES];
@@ -118,7 +140,7 @@ static void next_packet(tx_t *t, int chan) {
   /* forced byte errors, spread over the packet */
   for (int e = 0; e < t->cfg.error_count; e++) {
     if (t->cfg.error_packet[e] != t->packet) continue;
-    for (int k = 0; k < t->cfg.error_bytes[e]; k++) t->coded[(7 + 23 * k) % DH_PKT_BYTES] ^= (uint8_t)(0x5A + k);
+    for (int k = 0; k < t->cfg.error_bytes[e]; k++) t->coded[DH_ERROR_BYTE(k)] ^= DH_ERROR_VALUE(k);
   }
   t->packet++;
   t->coded_pos = 0;
@@ -156,7 +178,7 @@ static void next_symbol(tx_t *t, int chan) {
 
   /* first-quadrant point of the low bits */
   int index = -1;
-  for (int i = 0; i < DH_MAP_ENTRIES; i++)
+  for (int i = 0; i < DH_MAP_SIZE; i++)
     if (dh_map_valid(t->cfg.order, i & 7, i >> 3) && dh_map_get(chan, i) == low) {
       index = i;
       break;
@@ -170,9 +192,9 @@ static void next_symbol(tx_t *t, int chan) {
 
   if (t->symbol_count == t->symbol_alloc) {
     t->symbol_alloc = t->symbol_alloc ? 2 * t->symbol_alloc : 65536;
-    t->symbol_re = realloc(t->symbol_re, t->symbol_alloc);
-    t->symbol_im = realloc(t->symbol_im, t->symbol_alloc);
-    t->symbol_bits = realloc(t->symbol_bits, t->symbol_alloc);
+    t->symbol_re = (int8_t *)realloc(t->symbol_re, t->symbol_alloc);
+    t->symbol_im = (int8_t *)realloc(t->symbol_im, t->symbol_alloc);
+    t->symbol_bits = (uint8_t *)realloc(t->symbol_bits, t->symbol_alloc);
   }
   t->symbol_re[t->symbol_count] = (int8_t)x;
   t->symbol_im[t->symbol_count] = (int8_t)y;
@@ -236,13 +258,13 @@ void dh_tx_init(int chan, const dh_tx_cfg_t *cfg) {
   t->cfg = *cfg;
   t->noise_state = cfg->seed * 0x2545F4914F6CDD1Dull + (uint64_t)chan;
   t->coded_pos = DH_PKT_BYTES;
-  for (int j = 1; j < DH_IL_BRANCHES; j++) t->branch[j] = calloc((size_t)(j * DH_IL_DEPTH), 1);
+  for (int j = 1; j < DH_IL_BRANCHES; j++) t->branch[j] = (uint8_t *)calloc((size_t)(j * DH_IL_DEPTH), 1);
   dh_map_load(chan, cfg->order);
 
   /* unit-energy pulse in symbol time */
   int points = 2 * SRRC_SPAN * SRRC_STEPS + 1;
   double energy = 0;
-  t->pulse = malloc(sizeof(double) * (size_t)points);
+  t->pulse = (double *)malloc(sizeof(double) * (size_t)points);
   for (int i = 0; i < points; i++) {
     t->pulse[i] = dh_srrc(cfg->rolloff, (double)(i - SRRC_SPAN * SRRC_STEPS) / SRRC_STEPS);
     energy += t->pulse[i] * t->pulse[i];

@@ -1,0 +1,268 @@
+// Top-level testbench: model-driven source, credit sink, software over DPI.
+module dh_tb;
+  import dh_pkg::*;
+
+  localparam int NUM_CHANNELS = 8;
+  localparam int CH_W = $clog2(NUM_CHANNELS);
+  localparam int RESET_CYCLES = 20;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic s_tvalid, s_tready;
+  logic [31:0] s_tdata;
+  logic [CH_W-1:0] s_tdest;
+  logic m_tvalid, m_tready, m_tlast, m_tuser;
+  logic [7:0] m_tdata;
+  logic [CH_W-1:0] m_tdest;
+  logic credit_valid;
+  logic [CH_W-1:0] credit_chan;
+  logic psel, penable, pwrite, pready, pslverr, irq;
+  logic [15:0] paddr;
+  logic [31:0] pwdata, prdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+
+  dh_demod #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_s_tvalid    (s_tvalid),
+      .o_s_tready    (s_tready),
+      .i_s_tdata     (s_tdata),
+      .i_s_tdest     (s_tdest),
+      .o_m_tvalid    (m_tvalid),
+      .i_m_tready    (m_tready),
+      .o_m_tdata     (m_tdata),
+      .o_m_tlast     (m_tlast),
+      .o_m_tdest     (m_tdest),
+      .o_m_tuser     (m_tuser),
+      .i_credit_valid(credit_valid),
+      .i_credit_chan (credit_chan),
+      .i_psel        (psel),
+      .i_penable     (penable),
+      .i_pwrite      (pwrite),
+      .i_paddr       (paddr),
+      .i_pwdata      (pwdata),
+      .i_pstrb       (pstrb),
+      .i_pprot       (pprot),
+      .o_prdata      (prdata),
+      .o_pready      (pready),
+      .o_pslverr     (pslverr),
+      .o_irq         (irq)
+  );
+
+  // AGENTS
+  dh_tb_source #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CH_W        (CH_W)
+  ) u_source (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_tvalid(s_tvalid),
+      .i_tready(s_tready),
+      .o_tdata (s_tdata),
+      .o_tdest (s_tdest)
+  );
+
+  dh_tb_sink #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CH_W        (CH_W)
+  ) u_sink (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_tvalid      (m_tvalid),
+      .o_tready      (m_tready),
+      .i_tdata       (m_tdata),
+      .i_tlast       (m_tlast),
+      .i_tdest       (m_tdest),
+      .i_tuser       (m_tuser),
+      .o_credit_valid(credit_valid),
+      .o_credit_chan (credit_chan)
+  );
+
+  dh_tb_apb u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
+
+  mode_t active_mode[NUM_CHANNELS];
+  always_comb for (int c = 0; c < NUM_CHANNELS; c++) active_mode[c] = u_dut.chan_mode[c];
+
+  dh_tb_trace #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_trace (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_dec_valid(u_dut.dec_valid),
+      .i_dec      (u_dut.dec),
+      .i_sym_valid(u_dut.sym_valid),
+      .i_sym      (u_dut.sym),
+      .i_mode     (active_mode)
+  );
+
+  // SOFTWARE INTERFACE
+  export "DPI-C" function tb_source_start;
+  export "DPI-C" function tb_packets;
+  export "DPI-C" function tb_errors;
+  export "DPI-C" function tb_sink_config;
+  export "DPI-C" function tb_expect;
+  import "DPI-C" function int dh_sw_failures();
+
+  function automatic void tb_source_start(input int chan, input int jitter);
+    u_source.start(chan, jitter);
+  endfunction
+
+  function automatic int tb_packets(input int chan);
+    return u_sink.packets(chan);
+  endfunction
+
+  function automatic int tb_errors();
+    return u_sink.scoreboard.errors + u_trace.demap_errors;
+  endfunction
+
+  function automatic void tb_sink_config(input int ready_percent, input int credit_mask);
+    u_sink.configure(ready_percent, credit_mask);
+  endfunction
+
+  function automatic void tb_expect(input int chan, input int first_group_start, input int packets);
+    u_sink.scoreboard.first_at_group[chan] = first_group_start != 0;
+  endfunction
+
+`ifdef VERILATOR
+  // A time-consuming exported task does not build in Verilator, so there the
+  // software yields each request and this loop performs it.
+  import "DPI-C" context function void dh_sw_begin(
+    input string test,
+    input int cycles
+  );
+  import "DPI-C" context function int dh_sw_request(
+    output int addr,
+    output int data
+  );
+  import "DPI-C" context function void dh_sw_reply(
+    input int data,
+    input int err
+  );
+
+  task automatic run_software(input string test, input int cycles);
+    int kind, addr, data, rdata, err;
+    dh_sw_begin(test, cycles);
+    forever begin
+      kind = dh_sw_request(addr, data);
+      if (kind == 4) break;
+      rdata = 0;
+      err   = 0;
+      case (kind)
+        1: u_apb.transfer(1'b1, addr, data, rdata, err);
+        2: u_apb.transfer(1'b0, addr, 0, rdata, err);
+        3: repeat (data) @(posedge clk);
+        default: $fatal(1, "software request %0d", kind);
+      endcase
+      dh_sw_reply(rdata, err);
+    end
+  endtask
+`else
+  export "DPI-C" task apb_write;
+  export "DPI-C" task apb_read;
+  export "DPI-C" task tb_wait;
+  import "DPI-C" context task dh_sw_run(
+    input string test,
+    input int cycles
+  );
+
+  task automatic apb_write(input int addr, input int data, output int err);
+    int rdata;
+    u_apb.transfer(1'b1, addr, data, rdata, err);
+  endtask
+
+  task automatic apb_read(input int addr, output int data, output int err);
+    u_apb.transfer(1'b0, addr, 0, data, err);
+  endtask
+
+  task automatic tb_wait(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic run_software(input string test, input int cycles);
+    dh_sw_run(test, cycles);
+  endtask
+`endif
+
+  // WATCHDOG
+  longint cycle = 0;
+  longint max_cycles;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
+  end
+
+  // PORT RULES
+  property p_stable_output;
+    @(posedge clk) disable iff (!rst_n) m_tvalid && !m_tready |=> m_tvalid && $stable(
+        {m_tdata, m_tlast, m_tdest, m_tuser}
+    );
+  endproperty
+  a_stable_output :
+  assert property (p_stable_output)
+  else $error("output changed while stalled");
+
+  a_input_ready :
+  assert property (@(posedge clk) $past(rst_n) && rst_n |-> s_tready)
+  else $error("o_s_tready low outside reset");
+
+  // Registers hold their random start value until the first reset edge.
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (cycle < 2) !rst_n || !$past(
+      rst_n
+  ) |-> !s_tready && !pready && !m_tvalid)
+  else $error("a port is active in reset or in the cycle it ends");
+
+  // TEST
+  initial begin
+    string test;
+    int cycles;
+    if (!$value$plusargs("test=%s", test)) test = "trace";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'(cycles) + 200000;
+    if ($test$plusargs("trace_demap")) u_trace.check_demap = 1;
+
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    run_software(test, cycles);
+
+    repeat (100) @(posedge clk);
+    $display("test %s: %0d cycles, %0d APB accesses, %0d decisions demapped", test, cycle,
+             u_apb.accesses, u_trace.demap_checked);
+    for (int c = 0; c < NUM_CHANNELS; c++)
+    if (u_sink.scoreboard.checked[c] > 0)
+      $display(
+          "channel %0d: %0d packets checked, %0d with TEI",
+          c,
+          u_sink.scoreboard.checked[c],
+          u_sink.scoreboard.tei_packets[c]
+      );
+    if (dh_sw_failures() != 0) $error("software reported %0d failed checks", dh_sw_failures());
+    if (tb_errors() != 0) $error("%0d scoreboard and trace errors", tb_errors());
+    if (dh_sw_failures() == 0 && tb_errors() == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,30 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+/* Verilator builds this file as C++. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* The simulator compiles one C file, so the model comes in here. */
+#include "../model/dh_back.c"
+#include "../model/dh_code.c"
+#include "../model/dh_tx.c"
+
+/* TRANSMITTER */
+void dh_dpi_tx_sample(int chan, int *re, int *im) { dh_tx_sample(chan, re, im); }
+
+/* SCOREBOARD REFERENCE */
+int dh_dpi_expected(int chan, int index, unsigned char *data) { return dh_expected_packet(chan, index, data); }
+
+/* STAGE MODELS */
+int dh_dpi_demap(int chan, int epoch, int re, int im) { return dh_demap_epoch(chan, epoch, re, im); }
+
+#include "dh_tb_sw.c"
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,121 @@
+// AXI4-Stream packet sink with random backpressure and per-channel credit.
+module dh_tb_sink #(
+    parameter int NUM_CHANNELS = 8,
+    parameter int CH_W = 3
+) (
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_tvalid,
+    output logic            o_tready,
+    input  logic [     7:0] i_tdata,
+    input  logic            i_tlast,
+    input  logic [CH_W-1:0] i_tdest,
+    input  logic            i_tuser,
+    output logic            o_credit_valid,
+    output logic [CH_W-1:0] o_credit_chan
+);
+
+  import dh_tb_pkg::*;
+
+  localparam int BUFFERS = 4;  // packets the sink holds per channel
+
+  dh_scoreboard scoreboard = new(NUM_CHANNELS);
+
+  int ready_percent;
+  bit [NUM_CHANNELS-1:0] credit_mask;  // channels whose output waits for credit
+
+  // PACKET ASSEMBLY
+  byte unsigned data[TS_BYTES];
+  int count;
+  bit open_tuser, tuser_mixed, tdest_mixed;
+  logic [CH_W-1:0] open_dest;
+
+  // CREDIT
+  // The sink grants its free buffers after reset and returns one credit per
+  // packet after a random drain time.
+  int granted[NUM_CHANNELS];  // credit the block holds
+  longint release_at[$];
+  int release_chan[$];
+  int grant_pending[NUM_CHANNELS];
+  longint cycle;
+
+  initial begin
+    ready_percent = 100;
+    credit_mask = '0;
+    cycle = 0;
+  end
+
+  function automatic void configure(int percent, int mask);
+    ready_percent = percent;
+    credit_mask   = NUM_CHANNELS'(mask);
+  endfunction
+
+  function automatic int packets(int chan);
+    return scoreboard.checked[chan];
+  endfunction
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    o_credit_valid <= 1'b0;
+    if (!i_rst_n) begin
+      o_tready <= 1'b0;
+      count = 0;
+      release_at.delete();
+      release_chan.delete();
+      foreach (granted[c]) begin
+        granted[c] = 0;
+        grant_pending[c] = BUFFERS;
+      end
+    end else begin
+      o_tready <= $urandom_range(99) < ready_percent;
+
+      // accept one byte
+      if (i_tvalid && o_tready) begin
+        if (count == 0) begin
+          open_dest   = i_tdest;
+          open_tuser  = i_tuser;
+          tuser_mixed = 0;
+          tdest_mixed = 0;
+          if (credit_mask[i_tdest]) begin
+            if (granted[i_tdest] == 0)
+              $error("sink: channel %0d started a packet without credit", i_tdest);
+            else granted[i_tdest]--;
+          end
+        end
+        tuser_mixed |= i_tuser != open_tuser;
+        tdest_mixed |= i_tdest != open_dest;
+        data[count] = i_tdata;
+        count++;
+        if (i_tlast != (count == TS_BYTES))
+          $error(
+              "sink: TLAST %0b at byte %0d of a packet on channel %0d", i_tlast, count, open_dest
+          );
+        if (i_tlast || count == TS_BYTES) begin
+          if (count == TS_BYTES)
+            scoreboard.packet(int'(open_dest), data, open_tuser, tuser_mixed, tdest_mixed);
+          release_at.push_back(cycle + $urandom_range(400, 20));
+          release_chan.push_back(int'(open_dest));
+          count = 0;
+        end
+      end
+
+      // drained buffers become credit again
+      if (release_at.size() > 0 && release_at[0] <= cycle) begin
+        grant_pending[release_chan[0]]++;
+        void'(release_at.pop_front());
+        void'(release_chan.pop_front());
+      end
+
+      // one credit return per cycle
+      for (int c = 0; c < NUM_CHANNELS; c++)
+      if (grant_pending[c] > 0) begin
+        o_credit_valid <= 1'b1;
+        o_credit_chan  <= CH_W'(c);
+        grant_pending[c]--;
+        granted[c]++;
+        break;
+      end
+    end
+  end
+
+endmodule

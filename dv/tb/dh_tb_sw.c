@@ -1,0 +1,294 @@
+#include <math.h>
+
+#include "../../sw/dh_demod_regs.h"
+
+/* ACCESS LAYER */
+/* With the simulator the software calls the testbench's APB tasks directly.
+   Verilator cannot run a time-consuming exported task, so there the software
+   runs as a coroutine and the testbench performs each request it yields. */
+extern void tb_source_start(int chan, int jitter);
+extern int tb_packets(int chan);
+extern int tb_errors(void);
+extern void tb_sink_config(int ready_percent, int credit_mask);
+extern void tb_expect(int chan, int first_group_start, int packets);
+
+enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE };
+
+#ifdef DH_SW_COROUTINE
+#include <ucontext.h>
+
+static ucontext_t sw_context, tb_context;
+static int req_kind, req_addr, req_data, req_err;
+static char *sw_stack;
+
+static void sw_yield(int kind, int addr, int data) {
+  req_kind = kind;
+  req_addr = addr;
+  req_data = data;
+  swapcontext(&sw_context, &tb_context);
+}
+
+static int reg_access(int write, unsigned addr, unsigned data, int *err) {
+  sw_yield(write ? REQ_WRITE : REQ_READ, (int)addr, (int)data);
+  if (err) *err = req_err;
+  return req_data;
+}
+
+static void wait_cycles(int cycles) { sw_yield(REQ_WAIT, 0, cycles); }
+#else
+extern void apb_write(int addr, int data, int *err);
+extern void apb_read(int addr, int *data, int *err);
+extern void tb_wait(int cycles);
+
+static int reg_access(int write, unsigned addr, unsigned data, int *err) {
+  int value = (int)data, status;
+  if (write)
+    apb_write((int)addr, value, &status);
+  else
+    apb_read((int)addr, &value, &status);
+  if (err) *err = status;
+  return value;
+}
+
+static void wait_cycles(int cycles) { tb_wait(cycles); }
+#endif
+
+static int sw_failures;
+
+#define SW_CHECK(cond, ...)        \
+  do {                             \
+    if (!(cond)) {                 \
+      printf("SW ERROR: " __VA_ARGS__); \
+      printf("\n");                \
+      sw_failures++;               \
+    }                              \
+  } while (0)
+
+static void reg_write(unsigned addr, unsigned data) {
+  int err;
+  reg_access(1, addr, data, &err);
+  SW_CHECK(!err, "write 0x%04x got PSLVERR", addr);
+}
+
+static unsigned reg_read(unsigned addr) {
+  int err;
+  unsigned value = (unsigned)reg_access(0, addr, 0, &err);
+  SW_CHECK(!err, "read 0x%04x got PSLVERR", addr);
+  return value;
+}
+
+/* CHANNEL PLANS */
+typedef struct {
+  int order;
+  int decim;         /* 1, 2 or 4 */
+  double baud;       /* requested symbol rate, rounded to an exact step */
+  double es_n0_db;
+  double clock_ppm;
+  double carrier_fraction; /* of the symbol rate */
+  int jitter;        /* source samples ahead or behind the cadence */
+  long packets;      /* packets to check after the first */
+} plan_t;
+
+#define PLAN_COUNT 8
+
+/* Different orders, rates and decimations; every ratio is in range. */
+static const plan_t mixed_plans[PLAN_COUNT] = {
+    {DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 16}, {DH_QAM64, 1, 5.0e6, 0, 0, 0, 6, 16},
+    {DH_QAM16, 1, 6.92e6, 0, 0, 0, 6, 16},  {DH_QAM128, 1, 4.0e6, 0, 0, 0, 6, 12},
+    {DH_QAM32, 1, 6.0e6, 0, 0, 0, 6, 12},   {DH_QAM256, 2, 3.2e6, 0, 0, 0, 6, 8},
+    {DH_QAM64, 2, 2.4e6, 0, 0, 0, 6, 6},    {DH_QAM256, 4, 1.9e6, 0, 0, 0, 6, 4},
+};
+
+static uint32_t plan_step(const plan_t *p) { return (uint32_t)lround(ldexp(2.0 * p->baud * p->decim / 16e6, 24)); }
+
+/* Symbol rate that the step gives exactly, so the open-loop NCO has no drift. */
+static double plan_exact_baud(const plan_t *p) { return ldexp((double)plan_step(p), -24) * 16e6 / (2.0 * p->decim); }
+
+static int decim_code(int decim) { return decim == 1 ? DH_DECIM_1 : decim == 2 ? DH_DECIM_2 : DH_DECIM_4; }
+
+/* OPEN-LOOP ALIGNMENT */
+/* With the loops open the symbol instants are fixed by the interpolator's
+   start phase and the stage delays, all counted from the first sample the
+   channel takes after its start. The transmitter is placed so that its
+   symbols land on the strobes. The delays come from the unit notes. */
+typedef struct {
+  double decim_delay[3]; /* input samples, per D code */
+  double interp_start;   /* T/2 intervals from the first interpolator input to its first output */
+  double mf_delay;       /* T/2 intervals */
+  double eq_delay;       /* T/2 intervals to the centre tap */
+  int strobe_parity;     /* which T/2 output carries the first strobe */
+  unsigned agc_setpoint;
+  unsigned agc_shift;
+} alignment_t;
+
+static const alignment_t alignment = {{0, 0, 0}, 0, 20, 0, 0, 0x1000, 6};
+
+static double open_loop_phase(const plan_t *p) {
+  double per_input = plan_exact_baud(p) / 16e6;             /* symbols per input sample */
+  double half = 0.5;                                         /* symbols per T/2 interval */
+  double delay = alignment.decim_delay[decim_code(p->decim)] * per_input +
+                 (alignment.interp_start + alignment.mf_delay + alignment.eq_delay + alignment.strobe_parity) * half;
+  return -delay;
+}
+
+/* CHANNEL SET-UP */
+static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit) {
+  dh_tx_cfg_t tx_cfg;
+  dh_rx_cfg_t rx_cfg = {p->order, 3, 3};
+  dh_tx_defaults(&tx_cfg);
+  tx_cfg.order = p->order;
+  tx_cfg.symbol_rate = plan_exact_baud(p);
+  tx_cfg.es_n0_db = p->es_n0_db;
+  tx_cfg.clock_ppm = p->clock_ppm;
+  tx_cfg.carrier_hz = p->carrier_fraction * tx_cfg.symbol_rate;
+  tx_cfg.timing_phase = open_loop_phase(p);
+  tx_cfg.filter_slot = 0;
+  tx_cfg.seed = seed;
+  dh_tx_init(chan, &tx_cfg);
+  dh_rx_init(chan, &rx_cfg);
+
+  for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
+  reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)));
+  reg_write(DH_CH_RATIO(chan), plan_step(p));
+  reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, alignment.agc_setpoint) |
+                                 DH_FIELD_PREP(DH_AGC_SHIFT, alignment.agc_shift));
+  reg_write(DH_CH_CARRIER_FREQ(chan), 0);
+  reg_write(DH_CH_LOOPCTL(chan), 0);
+  reg_write(DH_CH_FSYNC(chan), DH_FIELD_PREP(DH_FSYNC_HITS, 3) | DH_FIELD_PREP(DH_FSYNC_MISSES, 3));
+  reg_write(DH_CH_CREDIT(chan), DH_FIELD_PREP(DH_CREDIT_ENABLE, credit));
+  reg_write(DH_CH_IRQ_ENABLE(chan), DH_STATUS_ALL_MASK);
+  reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK);
+
+  unsigned active = reg_read(DH_CH_ACTIVE_MODE(chan));
+  SW_CHECK(DH_FIELD_GET(active, DH_ACTIVE_MODE_RUNNING), "channel %d did not start, ACTIVE_MODE 0x%08x", chan, active);
+  SW_CHECK(reg_read(DH_CH_ACTIVE_RATIO(chan)) == plan_step(p), "channel %d ACTIVE_RATIO differs", chan);
+  tb_source_start(chan, p->jitter);
+  tb_expect(chan, 1, (int)p->packets);
+}
+
+/* COUNTERS AGAINST THE MODEL */
+static void check_counters(int chan, int expect_uncorrectable, int expect_corrected) {
+  reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
+  unsigned sent = reg_read(DH_CH_CNT_PKTS_SENT(chan));
+  unsigned drops = reg_read(DH_CH_CNT_IN_DROPS(chan));
+  unsigned fifo = reg_read(DH_CH_CNT_FIFO_ERRORS(chan));
+  unsigned corrected = reg_read(DH_CH_CNT_CORR_BYTES(chan));
+  unsigned uncorrectable = reg_read(DH_CH_CNT_UNCORR_PKTS(chan));
+  unsigned ring = reg_read(DH_CH_CNT_RING_DROPS(chan));
+  unsigned status = reg_read(DH_CH_STATUS(chan));
+  int seen = tb_packets(chan);
+
+  printf("channel %d: %d packets checked, counters sent %u in-drops %u fifo %u corrected %u uncorrectable %u ring %u, "
+         "status 0x%02x\n",
+         chan, seen, sent, drops, fifo, corrected, uncorrectable, ring, status);
+  SW_CHECK(sent >= (unsigned)seen && sent <= (unsigned)seen + 1, "channel %d: CNT_PKTS_SENT %u, sink saw %d", chan, sent,
+           seen);
+  SW_CHECK(drops == 0, "channel %d: CNT_IN_DROPS %u within the cadence bound", chan, drops);
+  SW_CHECK(fifo == 0, "channel %d: CNT_FIFO_ERRORS %u within the cadence bound", chan, fifo);
+  SW_CHECK(ring == 0, "channel %d: CNT_RING_DROPS %u with credit granted", chan, ring);
+  if (expect_uncorrectable >= 0)
+    SW_CHECK(uncorrectable == (unsigned)expect_uncorrectable, "channel %d: CNT_UNCORR_PKTS %u, model %d", chan,
+             uncorrectable, expect_uncorrectable);
+  if (expect_corrected >= 0)
+    SW_CHECK(corrected == (unsigned)expect_corrected, "channel %d: CNT_CORR_BYTES %u, model %d", chan, corrected,
+             expect_corrected);
+}
+
+static int wait_for_packets(int mask, const plan_t *plans, long limit_cycles) {
+  for (long waited = 0; waited < limit_cycles; waited += 20000) {
+    int done = 1;
+    for (int c = 0; c < PLAN_COUNT; c++)
+      if ((mask >> c) & 1) done &= tb_packets(c) > plans[c].packets;
+    if (done || tb_errors()) return done;
+    wait_cycles(20000);
+  }
+  return 0;
+}
+
+/* TESTS */
+static void check_identity(void) {
+  SW_CHECK(reg_read(DH_ID) == DH_ID_VALUE, "ID register");
+  unsigned config = reg_read(DH_CONFIG);
+  SW_CHECK(DH_FIELD_GET(config, DH_CONFIG_NUM_CHANNELS) == PLAN_COUNT, "CONFIG.NUM_CHANNELS 0x%08x", config);
+}
+
+/* One channel through the real scheduler at the nominal ratio, loops open. */
+static void test_one_channel(long limit_cycles) {
+  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 16};
+  plan_t plans[PLAN_COUNT];
+  memset(plans, 0, sizeof plans);
+  plans[0] = plan;
+  tb_sink_config(80, 1);
+  channel_start(0, &plan, 101, 1);
+  SW_CHECK(wait_for_packets(1, plans, limit_cycles), "channel 0 did not deliver %ld packets", plan.packets + 1);
+  check_counters(0, 0, 0);
+}
+
+/* Every channel at once with its own order, rate and decimation. */
+static void test_all_channels(long limit_cycles) {
+  tb_sink_config(70, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 200 + (uint64_t)c, 1);
+  SW_CHECK(wait_for_packets(0xFF, mixed_plans, limit_cycles), "not every channel delivered its packets");
+  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c, 0, 0);
+}
+
+/* Stage traces need only traffic: every channel runs, nothing waits for lock. */
+static void test_trace(long cycles) {
+  tb_sink_config(100, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 300 + (uint64_t)c, 0);
+  wait_cycles((int)cycles);
+}
+
+static void sw_main(const char *test, long cycles) {
+  check_identity();
+  if (!strcmp(test, "one_channel"))
+    test_one_channel(cycles);
+  else if (!strcmp(test, "all_channels"))
+    test_all_channels(cycles);
+  else if (!strcmp(test, "trace"))
+    test_trace(cycles);
+  else
+    SW_CHECK(0, "unknown test %s", test);
+}
+
+/* ENTRY POINTS */
+#ifdef DH_SW_COROUTINE
+static const char *sw_test;
+static long sw_cycles;
+
+static void sw_entry(void) {
+  sw_main(sw_test, sw_cycles);
+  sw_yield(REQ_DONE, 0, 0);
+}
+
+void dh_sw_begin(const char *test, int cycles) {
+  sw_test = strdup(test);
+  sw_cycles = cycles;
+  sw_stack = (char *)malloc(1 << 20);
+  getcontext(&sw_context);
+  sw_context.uc_stack.ss_sp = sw_stack;
+  sw_context.uc_stack.ss_size = 1 << 20;
+  sw_context.uc_link = &tb_context;
+  makecontext(&sw_context, sw_entry, 0);
+  swapcontext(&tb_context, &sw_context);
+}
+
+int dh_sw_request(int *addr, int *data) {
+  *addr = req_addr;
+  *data = req_data;
+  return req_kind;
+}
+
+void dh_sw_reply(int data, int err) {
+  req_data = data;
+  req_err = err;
+  swapcontext(&tb_context, &sw_context);
+}
+#else
+int dh_sw_run(const char *test, int cycles) {
+  sw_main(test, cycles);
+  return 0;
+}
+#endif
+
+int dh_sw_failures(void) { return sw_failures; }

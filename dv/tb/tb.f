@@ -1,0 +1,7 @@
+-F ../../rtl/dh_demod_sim.f
+dh_tb_pkg.sv
+dh_tb_source.sv
+dh_tb_sink.sv
+dh_tb_apb.sv
+dh_tb_trace.sv
+dh_tb.sv

@@ -1,0 +1,45 @@
+# Top-level testbench runs: model self-check, stage traces, one channel and all channels end to end.
+TB_DIR    := $(ROOT)/dv/tb
+TB_BUILD  := $(BUILD)/tb
+TB_LIST   := $(TB_DIR)/tb.f
+TB_DPI    := $(TB_DIR)/dh_tb_dpi.c
+TB_MODEL  := $(wildcard $(ROOT)/dv/model/*.c $(ROOT)/dv/model/*.h)
+TB_CFLAGS := -O2 -Wall -Wextra
+
+TOP_TESTS += test-tb-model test-tb-trace test-tb-one test-tb-all test-tb-verilator
+
+.PHONY: test-tb-model test-tb-trace test-tb-one test-tb-all test-tb-verilator
+
+# MODEL
+# RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
+test-tb-model:
+	@mkdir -p $(TB_BUILD)/model
+	cc $(TB_CFLAGS) -o $(TB_BUILD)/model/model_check $(filter %.c,$(TB_MODEL)) -lm
+	cd $(TB_BUILD)/model && ./model_check rs_vectors.txt
+	python3 $(ROOT)/dv/scripts/rs_check.py $(TB_BUILD)/model/rs_vectors.txt
+
+# TOP-LEVEL RUNS
+# $(call tb_run,NAME,SEED,PLUSARGS)
+tb_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
+	$(call sim_run,$(TB_LIST),$(TB_DPI),dh_tb,$(2),dh_demod,$(3)) > run.log 2>&1; \
+	status=$$?; tail -n 40 run.log; grep -q "TEST PASSED" run.log && exit $$status; exit 1
+
+test-tb-trace:
+	@$(call tb_run,trace,11,+test=trace +trace_demap +cycles=150000)
+
+test-tb-one:
+	@$(call tb_run,one,21,+test=one_channel +trace_demap +cycles=3000000)
+
+test-tb-all:
+	@$(call tb_run,all,31,+test=all_channels +trace_demap +cycles=6000000)
+
+# VERILATOR BUILD
+# The same testbench must build in Verilator for line and branch coverage; a short trace run proves it works.
+test-tb-verilator:
+	@mkdir -p $(TB_BUILD)/verilator
+	cd $(TB_BUILD)/verilator && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-MULTIDRIVEN -CFLAGS "-DDH_SW_COROUTINE -O1" -F $(TB_LIST) $(TB_DPI) --top-module dh_tb \
+	  -o dh_tb_verilator > build.log 2>&1 || { tail -n 30 build.log; exit 1; }
+	cd $(TB_BUILD)/verilator && ./obj_dir/dh_tb_verilator +test=trace +trace_demap +cycles=20000 \
+	  +verilator+seed+11 +verilator+rand+reset+2 > run.log 2>&1; status=$$?; tail -n 20 run.log; \
+	  grep -q "TEST PASSED" run.log && exit $$status; exit 1
