@@ -1,0 +1,3 @@
+../../../rtl/dh_pkg.sv
+-F ../../../rtl/rs/rs.f
+tb_rs.sv
