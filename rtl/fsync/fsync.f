@@ -1,0 +1,1 @@
+dh_fsync.sv
