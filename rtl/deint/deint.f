@@ -1,0 +1,1 @@
+dh_deint.sv
