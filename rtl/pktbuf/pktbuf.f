@@ -1,0 +1,2 @@
+dh_pktbuf_stream.sv
+dh_pktbuf.sv
