@@ -1,0 +1,2 @@
+dh_out_prbs_pkg.sv
+dh_out.sv
