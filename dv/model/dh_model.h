@@ -127,6 +127,31 @@ typedef struct {
 void dh_rx_counts(int chan, dh_rx_counts_t *counts);
 
 /* FLOATING-POINT STAGES */
+/* Stage models fed with the design's own stage inputs and compared with its
+   stage outputs, so no lock is needed. */
+enum { DH_STAGE_DECIM, DH_STAGE_INTERP, DH_STAGE_DEROT, DH_STAGE_MF, DH_STAGE_COUNT };
+
+typedef struct {
+  int decim;          /* 1, 2 or 4 */
+  int decim_phase;    /* which input of a pair gives an output */
+  int invert;
+  int hb_taps;
+  double hb_coef[32];
+  double step;        /* interpolator step, output intervals per input */
+  double interp_start;
+  double carrier_step;
+  int mf_taps;
+  double mf_coef[64];
+  double gain;        /* output scale of the stage */
+  long settle;        /* outputs left out of the comparison after a start */
+} dh_stage_cfg_t;
+
+void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg);
+void dh_stage_push(int stage, int chan, int epoch, double re, double im);
+int dh_stage_compare(int stage, int chan, double re, double im);
+int dh_stage_next(int stage, int chan, double *re, double *im);
+int dh_stage_report(int stage, double limit_db);
+
 void dh_srrc_taps(double rolloff, int taps, int per_symbol, double *out);
 double dh_srrc(double rolloff, double t);
 

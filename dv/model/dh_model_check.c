@@ -108,6 +108,78 @@ static void check_loopback(int chan, int order, int error_bytes) {
   dh_tx_free(chan);
 }
 
+/* FLOATING-POINT CHAIN */
+/* Transmitter, interpolator at the exact step and matched filter: every
+   second output must sit on a transmitted symbol. */
+static void check_chain(int order, double baud, double phase_offset) {
+  int chan = 7;
+  dh_tx_cfg_t cfg;
+  dh_stage_cfg_t interp, mf;
+  dh_tx_defaults(&cfg);
+  cfg.order = order;
+  cfg.symbol_rate = baud;
+  cfg.filter_slot = 0;
+  cfg.level_dbfs = -12;
+
+  memset(&interp, 0, sizeof interp);
+  interp.step = 2 * baud / DH_SAMPLE_RATE;
+  interp.interp_start = 0.25;
+  interp.gain = 1;
+  memset(&mf, 0, sizeof mf);
+  mf.mf_taps = 41;
+  dh_srrc_taps(0.15, 41, 2, mf.mf_coef);
+  mf.gain = 0.5; /* the taps have unit energy per symbol, so the peak is two */
+
+  /* interpolant m sits at input time (m - start) / step - 1 and leaves the
+     filter 20 outputs later; place symbol 0 on the strobe of output 21 */
+  double per_input = baud / DH_SAMPLE_RATE;
+  cfg.timing_phase = -((1 - interp.interp_start) / interp.step - 1) * per_input + phase_offset;
+  dh_tx_init(chan, &cfg);
+  dh_stage_setup(DH_STAGE_INTERP, chan, &interp);
+  dh_stage_setup(DH_STAGE_MF, chan, &mf);
+
+  /* scale of the delivered samples: RMS of the constellation at level_dbfs */
+  double scale = 2047.0 * pow(10, cfg.level_dbfs / 20);
+  double rms = 0, error = 0;
+  long outputs = 0, symbols = 0;
+  int side = dh_qam_side(order);
+  double energy = 0;
+  int count = 0;
+  for (int b = 0; b < side; b++)
+    for (int a = 0; a < side; a++)
+      if (dh_map_valid(order, a, b)) {
+        energy += (2 * a + 1) * (2 * a + 1) + (2 * b + 1) * (2 * b + 1);
+        count++;
+      }
+  double unit = scale / sqrt(energy / count);
+  for (long n = 0; n < 40000; n++) {
+    double re, im;
+    dh_tx_sample_float(chan, &re, &im);
+    dh_stage_push(DH_STAGE_INTERP, chan, 0, re, im);
+    double ir, ii;
+    while (dh_stage_next(DH_STAGE_INTERP, chan, &ir, &ii)) {
+      dh_stage_push(DH_STAGE_MF, chan, 0, ir, ii);
+      double mr, mi;
+      while (dh_stage_next(DH_STAGE_MF, chan, &mr, &mi)) {
+        outputs++;
+        long k = (outputs - 21) / 2;
+        if (outputs < 21 + 40 || (outputs - 21) % 2) continue;
+        int sr, si, bits;
+        if (!dh_tx_symbol(chan, k, &sr, &si, &bits)) continue;
+        error += pow(mr / unit - sr, 2) + pow(mi / unit - si, 2);
+        rms += sr * sr + si * si;
+        symbols++;
+      }
+    }
+  }
+  double mer = 10 * log10(rms / error);
+  printf("chain order %d at %.3f MBaud, phase offset %.2f: %ld symbols, MER %.1f dB\n", order, baud / 1e6,
+         phase_offset, symbols, mer);
+  if (phase_offset == 0) CHECK(mer > 40, "chain MER %.1f dB", mer);
+  else CHECK(mer < 30, "chain MER %.1f dB with the timing off by %.2f symbol", mer, phase_offset);
+  dh_tx_free(chan);
+}
+
 int main(int argc, char **argv) {
   FILE *vectors = argc > 1 ? fopen(argv[1], "w") : NULL;
   check_prbs();
@@ -116,6 +188,9 @@ int main(int argc, char **argv) {
   for (int order = DH_QAM16; order <= DH_QAM256; order++) check_loopback(order, order, 0);
   check_loopback(5, DH_QAM64, DH_RS_T);
   check_loopback(6, DH_QAM256, DH_RS_T);
+  check_chain(DH_QAM256, 6.92e6, 0);
+  check_chain(DH_QAM64, 4.0e6, 0);
+  check_chain(DH_QAM64, 4.0e6, 0.25);
   printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
   return failures != 0;
 }

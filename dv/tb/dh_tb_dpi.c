@@ -12,6 +12,7 @@ extern "C" {
 /* The simulator compiles one C file, so the model comes in here. */
 #include "../model/dh_back.c"
 #include "../model/dh_code.c"
+#include "../model/dh_front.c"
 #include "../model/dh_tx.c"
 
 /* TRANSMITTER */
@@ -22,6 +23,12 @@ int dh_dpi_expected(int chan, int index, unsigned char *data) { return dh_expect
 
 /* STAGE MODELS */
 int dh_dpi_demap(int chan, int epoch, int re, int im) { return dh_demap_epoch(chan, epoch, re, im); }
+
+void dh_dpi_stage_push(int stage, int chan, int epoch, int re, int im) { dh_stage_push(stage, chan, epoch, re, im); }
+
+int dh_dpi_stage_compare(int stage, int chan, int re, int im) { return dh_stage_compare(stage, chan, re, im); }
+
+int dh_dpi_stage_report(int stage, double limit_db) { return dh_stage_report(stage, limit_db); }
 
 #include "dh_tb_sw.c"
 

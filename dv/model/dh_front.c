@@ -1,0 +1,235 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "dh_model.h"
+
+#define HISTORY 256
+#define QUEUE 1024
+#define SINC_HALF 24
+
+/* STAGE STATE */
+typedef struct {
+  int active;
+  dh_stage_cfg_t cfg;
+  int epoch;
+  long inputs;
+  double in_re[HISTORY], in_im[HISTORY];
+  double out_re[QUEUE], out_im[QUEUE];
+  int head, tail;
+
+  /* decimator cascade: one history per halfband */
+  double hb_re[2][HISTORY], hb_im[2][HISTORY];
+  long hb_count[2];
+
+  /* interpolator */
+  double counter; /* fraction of the output interval since the last output */
+  long pending;   /* outputs waiting for the kernel's future samples */
+  double pending_time[QUEUE];
+
+  /* derotator */
+  double carrier_phase;
+
+  /* comparison */
+  double error_energy, signal_energy, worst;
+  long compared, missing;
+} stage_t;
+
+static stage_t stages[DH_STAGE_COUNT][DH_MAX_CHANNELS];
+
+static const char *stage_names[DH_STAGE_COUNT] = {"decim", "interp", "derot", "mf"};
+
+static void queue_output(stage_t *s, double re, double im) {
+  s->out_re[s->tail] = re;
+  s->out_im[s->tail] = im;
+  s->tail = (s->tail + 1) % QUEUE;
+}
+
+static void stage_restart(stage_t *s) {
+  dh_stage_cfg_t cfg = s->cfg;
+  double error = s->error_energy, signal = s->signal_energy, worst = s->worst;
+  long compared = s->compared, missing = s->missing;
+  memset(s, 0, sizeof *s);
+  s->cfg = cfg;
+  s->active = 1;
+  s->counter = cfg.interp_start;
+  s->error_energy = error;
+  s->signal_energy = signal;
+  s->worst = worst;
+  s->compared = compared;
+  s->missing = missing;
+}
+
+void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg) {
+  stage_t *s = &stages[stage][chan];
+  memset(s, 0, sizeof *s);
+  s->cfg = *cfg;
+  stage_restart(s);
+}
+
+/* DECIMATOR */
+static int halfband(stage_t *s, int level, double *re, double *im) {
+  double *hr = s->hb_re[level], *hi = s->hb_im[level];
+  memmove(hr + 1, hr, sizeof(double) * (HISTORY - 1));
+  memmove(hi + 1, hi, sizeof(double) * (HISTORY - 1));
+  hr[0] = *re;
+  hi[0] = *im;
+  long count = s->hb_count[level]++;
+  if ((count & 1) != s->cfg.decim_phase) return 0;
+  double sr = 0, si = 0;
+  for (int k = 0; k < s->cfg.hb_taps; k++) {
+    sr += s->cfg.hb_coef[k] * hr[k];
+    si += s->cfg.hb_coef[k] * hi[k];
+  }
+  *re = sr;
+  *im = si;
+  return 1;
+}
+
+static void decim_push(stage_t *s, double re, double im) {
+  if (s->cfg.invert) im = -im;
+  int levels = s->cfg.decim == 4 ? 2 : s->cfg.decim == 2 ? 1 : 0;
+  for (int level = 0; level < levels; level++)
+    if (!halfband(s, level, &re, &im)) return;
+  queue_output(s, re * s->cfg.gain, im * s->cfg.gain);
+}
+
+/* INTERPOLATOR AT A FIXED STEP */
+/* The reference interpolant is the band-limited value of the input at the
+   instant where the modulo-1 counter wraps, from a Kaiser-windowed sinc. */
+static double kaiser(double x) {
+  double beta = 8.0, arg = 1 - x * x;
+  if (arg <= 0) return 0;
+  double num = 1, den = 1, term = 1, half = beta * sqrt(arg) / 2, half0 = beta / 2;
+  double t0 = 1;
+  for (int k = 1; k < 30; k++) {
+    term *= (half / k) * (half / k);
+    t0 *= (half0 / k) * (half0 / k);
+    num += term;
+    den += t0;
+  }
+  return num / den;
+}
+
+static void interp_emit(stage_t *s) {
+  while (s->pending > 0) {
+    double when = s->pending_time[0];
+    if (when + SINC_HALF > s->inputs - 1) return;
+    double re = 0, im = 0;
+    long base = (long)floor(when);
+    for (long n = base - SINC_HALF + 1; n <= base + SINC_HALF; n++) {
+      if (n < 0) continue;
+      double x = when - n, w = x == 0 ? 1 : sin(M_PI * x) / (M_PI * x);
+      w *= kaiser(x / SINC_HALF);
+      int slot = (int)((s->inputs - 1 - n));
+      if (slot >= HISTORY) continue;
+      re += w * s->in_re[slot];
+      im += w * s->in_im[slot];
+    }
+    queue_output(s, re * s->cfg.gain, im * s->cfg.gain);
+    memmove(s->pending_time, s->pending_time + 1, sizeof(double) * (size_t)(--s->pending));
+  }
+}
+
+static void interp_push(stage_t *s, double re, double im) {
+  memmove(s->in_re + 1, s->in_re, sizeof(double) * (HISTORY - 1));
+  memmove(s->in_im + 1, s->in_im, sizeof(double) * (HISTORY - 1));
+  s->in_re[0] = re;
+  s->in_im[0] = im;
+  long n = s->inputs++;
+
+  /* the counter advances by the step per input sample; a wrap places an output */
+  double step = s->cfg.step;
+  double next = s->counter + step;
+  if (next >= 1.0) {
+    double fraction = (next - 1.0) / step; /* input intervals past the wrap */
+    s->pending_time[s->pending++] = n - fraction;
+    next -= 1.0;
+  }
+  s->counter = next;
+  interp_emit(s);
+}
+
+/* DEROTATOR, OPEN LOOP */
+static void derot_push(stage_t *s, double re, double im) {
+  double c = cos(-2 * M_PI * s->carrier_phase), d = sin(-2 * M_PI * s->carrier_phase);
+  queue_output(s, (re * c - im * d) * s->cfg.gain, (re * d + im * c) * s->cfg.gain);
+  s->carrier_phase += s->cfg.carrier_step;
+  s->carrier_phase -= floor(s->carrier_phase);
+}
+
+/* MATCHED FILTER */
+static void mf_push(stage_t *s, double re, double im) {
+  memmove(s->in_re + 1, s->in_re, sizeof(double) * (HISTORY - 1));
+  memmove(s->in_im + 1, s->in_im, sizeof(double) * (HISTORY - 1));
+  s->in_re[0] = re;
+  s->in_im[0] = im;
+  double sr = 0, si = 0;
+  for (int k = 0; k < s->cfg.mf_taps; k++) {
+    sr += s->cfg.mf_coef[k] * s->in_re[k];
+    si += s->cfg.mf_coef[k] * s->in_im[k];
+  }
+  queue_output(s, sr * s->cfg.gain, si * s->cfg.gain);
+}
+
+/* STREAM INTERFACE */
+void dh_stage_push(int stage, int chan, int epoch, double re, double im) {
+  stage_t *s = &stages[stage][chan];
+  if (!s->active) return;
+  if (epoch != s->epoch) {
+    stage_restart(s);
+    s->epoch = epoch;
+  }
+  switch (stage) {
+    case DH_STAGE_DECIM: decim_push(s, re, im); break;
+    case DH_STAGE_INTERP: interp_push(s, re, im); break;
+    case DH_STAGE_DEROT: derot_push(s, re, im); break;
+    default: mf_push(s, re, im); break;
+  }
+}
+
+int dh_stage_next(int stage, int chan, double *re, double *im) {
+  stage_t *s = &stages[stage][chan];
+  if (s->head == s->tail) return 0;
+  *re = s->out_re[s->head];
+  *im = s->out_im[s->head];
+  s->head = (s->head + 1) % QUEUE;
+  return 1;
+}
+
+/* Compares one output of the design with the model's next; returns 0 when
+   the model has none yet. */
+int dh_stage_compare(int stage, int chan, double re, double im) {
+  stage_t *s = &stages[stage][chan];
+  if (!s->active) return 1;
+  if (s->head == s->tail) {
+    s->missing++;
+    return 0;
+  }
+  double er = re - s->out_re[s->head], ei = im - s->out_im[s->head];
+  double energy = er * er + ei * ei;
+  s->head = (s->head + 1) % QUEUE;
+  s->compared++;
+  if (s->compared <= s->cfg.settle) return 1;
+  s->error_energy += energy;
+  s->signal_energy += re * re + im * im;
+  if (energy > s->worst) s->worst = energy;
+  return 1;
+}
+
+/* Relative error power in dB of every active channel against the limit;
+   returns the number of channels that fail. */
+int dh_stage_report(int stage, double limit_db) {
+  int failed = 0;
+  for (int c = 0; c < DH_MAX_CHANNELS; c++) {
+    stage_t *s = &stages[stage][c];
+    if (!s->active) continue;
+    double ratio = s->signal_energy > 0 ? 10 * log10(s->error_energy / s->signal_energy + 1e-30) : 0;
+    int ok = s->compared > s->cfg.settle && s->missing == 0 && ratio <= limit_db;
+    printf("trace %s channel %d: %ld outputs, %ld without a model value, error %.1f dB (limit %.1f dB), %s\n",
+           stage_names[stage], c, s->compared, s->missing, ratio, limit_db, ok ? "pass" : "FAIL");
+    failed += !ok;
+  }
+  return failed;
+}
