@@ -75,6 +75,7 @@ module tb_rs;
   int            checked;
   int            ready_percent;
   bit            check_latency;
+  bit            check_rate;
   int            in_vector;
   longint        sop_cycle;
   longint        last_byte_cycle;
@@ -214,12 +215,12 @@ module tb_rs;
       // accepted bytes
       if (in_valid && in_ready) begin
         if (in_sop) begin
-          if (sop_cycle >= 0 && check_latency == 1'b0 && cycle - sop_cycle != longint'(N)) stalls++;
+          if (check_rate && sop_cycle >= 0 && cycle - sop_cycle != longint'(N)) stalls++;
           sop_cycle <= cycle;
           flight_q.push_back('{vector: in_vector, desc: in_desc, last_cycle: -1});
         end
       end
-      if (in_valid && !in_ready) stalls++;
+      if (check_rate && in_valid && !in_ready) stalls++;
       if (in_valid && in_ready && !in_sop && flight_q.size() != 0) begin
         flight_q[$].last_cycle = cycle;
       end
@@ -343,6 +344,7 @@ module tb_rs;
     work_loaded   = 1'b0;
     byte_taken    = 1'b0;
     check_latency = 1'b0;
+    check_rate    = 1'b0;
     ready_percent = 100;
     in_valid      = 1'b0;
     in_sop        = 1'b0;
@@ -373,21 +375,30 @@ module tb_rs;
     $display("all %0d vectors checked with gaps and backpressure, %0d packets so far", num_vectors,
              checked);
 
-    // sustained rate
-    ready_percent = 50;
-    stalls = 0;
-    sop_cycle = -1;
-    checked_before = checked;
-    for (int p = 0; p < SUSTAINED_PACKETS; p++) begin
-      send_packet($urandom_range(num_vectors - 1), random_desc(), 0);
+    // sustained rate, first with exact latency, then under backpressure
+    for (int run = 0; run < 2; run++) begin
+      int packets;
+      packets        = (run == 0) ? 40 : SUSTAINED_PACKETS;
+      ready_percent  = (run == 0) ? 100 : 50;
+      check_latency  = (run == 0);
+      check_rate     = 1'b1;
+      stalls         = 0;
+      sop_cycle      = -1;
+      checked_before = checked;
+      for (int p = 0; p < packets; p++) begin
+        send_packet($urandom_range(num_vectors - 1), random_desc(), 0);
+      end
+      check_rate = 1'b0;
+      if (stalls != 0) begin
+        $error("sustained run: %0d cycles lost against one packet per %0d cycles", stalls, N);
+        errors++;
+      end
+      wait_drained();
+      check_latency = 1'b0;
+      $display("sustained run at %0d %% fix ready: %0d packets back to back, %0d lost cycles",
+               ready_percent, checked - checked_before, stalls);
     end
-    if (stalls != 0) begin
-      $error("sustained run: %0d cycles lost against one packet per %0d cycles", stalls, N);
-      errors++;
-    end
-    wait_drained();
-    $display("sustained run: %0d packets back to back, %0d lost cycles", checked - checked_before,
-             stalls);
+    $display("latency from last byte to done: %0d to %0d cycles", latency_min, latency_max);
 
     // reset in mid-packet with packets in flight, then a packet in the first cycle after it
     ready_percent = 30;
