@@ -1,0 +1,3 @@
+dh_derot_table_pkg.sv
+dh_derot_pkg.sv
+dh_derot.sv
