@@ -1,0 +1,2 @@
+dh_mf_srrc_pkg.sv
+dh_mf.sv
