@@ -32,11 +32,15 @@ typedef struct {
   double carrier_phase;
 
   /* comparison */
+  double design_re[QUEUE], design_im[QUEUE];
+  int design_head, design_tail;
   double error_energy, signal_energy, worst;
   long compared, missing;
 } stage_t;
 
 static stage_t stages[DH_STAGE_COUNT][DH_MAX_CHANNELS];
+
+static void match(stage_t *s);
 
 static const char *stage_names[DH_STAGE_COUNT] = {"decim", "interp", "derot", "mf"};
 
@@ -187,6 +191,7 @@ void dh_stage_push(int stage, int chan, int epoch, double re, double im) {
     case DH_STAGE_DEROT: derot_push(s, re, im); break;
     default: mf_push(s, re, im); break;
   }
+  match(s);
 }
 
 int dh_stage_next(int stage, int chan, double *re, double *im) {
@@ -198,38 +203,57 @@ int dh_stage_next(int stage, int chan, double *re, double *im) {
   return 1;
 }
 
-/* Compares one output of the design with the model's next; returns 0 when
-   the model has none yet. */
-int dh_stage_compare(int stage, int chan, double re, double im) {
+/* Pairs the design's outputs with the model's in order. The model may lag
+   because its interpolator looks ahead, so both sides queue. */
+static void match(stage_t *s) {
+  while (s->head != s->tail && s->design_head != s->design_tail) {
+    double er = s->design_re[s->design_head] - s->out_re[s->head];
+    double ei = s->design_im[s->design_head] - s->out_im[s->head];
+    double energy = er * er + ei * ei;
+    double re = s->out_re[s->head], im = s->out_im[s->head];
+    s->head = (s->head + 1) % QUEUE;
+    s->design_head = (s->design_head + 1) % QUEUE;
+    s->compared++;
+    if (s->compared <= s->cfg.settle) continue;
+    s->error_energy += energy;
+    s->signal_energy += re * re + im * im;
+    if (energy > s->worst) s->worst = energy;
+  }
+}
+
+int dh_stage_compare(int stage, int chan, int epoch, double re, double im) {
   stage_t *s = &stages[stage][chan];
-  if (!s->active) return 1;
-  if (s->head == s->tail) {
+  if (!s->active || epoch != s->epoch) return 1;
+  int next = (s->design_tail + 1) % QUEUE;
+  if (next == s->design_head) {
     s->missing++;
     return 0;
   }
-  double er = re - s->out_re[s->head], ei = im - s->out_im[s->head];
-  double energy = er * er + ei * ei;
-  s->head = (s->head + 1) % QUEUE;
-  s->compared++;
-  if (s->compared <= s->cfg.settle) return 1;
-  s->error_energy += energy;
-  s->signal_energy += re * re + im * im;
-  if (energy > s->worst) s->worst = energy;
+  s->design_re[s->design_tail] = re;
+  s->design_im[s->design_tail] = im;
+  s->design_tail = next;
+  match(s);
   return 1;
 }
 
 /* Relative error power in dB of every active channel against the limit;
    returns the number of channels that fail. */
 int dh_stage_report(int stage, double limit_db) {
-  int failed = 0;
+  int failed = 0, active = 0;
   for (int c = 0; c < DH_MAX_CHANNELS; c++) {
     stage_t *s = &stages[stage][c];
     if (!s->active) continue;
+    active++;
     double ratio = s->signal_energy > 0 ? 10 * log10(s->error_energy / s->signal_energy + 1e-30) : 0;
-    int ok = s->compared > s->cfg.settle && s->missing == 0 && ratio <= limit_db;
-    printf("trace %s channel %d: %ld outputs, %ld without a model value, error %.1f dB (limit %.1f dB), %s\n",
-           stage_names[stage], c, s->compared, s->missing, ratio, limit_db, ok ? "pass" : "FAIL");
+    int waiting = (s->design_tail - s->design_head + QUEUE) % QUEUE;
+    int ok = s->compared > s->cfg.settle && s->missing == 0 && waiting < QUEUE / 2 && ratio <= limit_db;
+    printf("trace %s channel %d: %ld outputs compared, %d waiting, %ld lost, error %.1f dB (limit %.1f dB), %s\n",
+           stage_names[stage], c, s->compared, waiting, s->missing, ratio, limit_db, ok ? "pass" : "FAIL");
     failed += !ok;
+  }
+  if (!active) {
+    printf("trace %s: no channel has a model of this stage, so the trace cannot run\n", stage_names[stage]);
+    failed = 1;
   }
   return failed;
 }

@@ -115,6 +115,51 @@ module dh_tb;
       .i_mode     (active_mode)
   );
 
+  // STAGE TRACES
+  dh_tb_stage #(
+      .STAGE(0)
+  ) u_trace_decim (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_in_valid (u_dut.sched_tok_valid),
+      .i_in_tok   (u_dut.sched_tok),
+      .i_out_valid(u_dut.decim_tok_valid),
+      .i_out_tok  (u_dut.decim_tok)
+  );
+
+  dh_tb_stage #(
+      .STAGE(1)
+  ) u_trace_interp (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_in_valid (u_dut.agc_tok_valid),
+      .i_in_tok   (u_dut.agc_tok),
+      .i_out_valid(u_dut.interp_tok_valid),
+      .i_out_tok  (u_dut.interp_tok)
+  );
+
+  dh_tb_stage #(
+      .STAGE(2)
+  ) u_trace_derot (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_in_valid (u_dut.interp_tok_valid),
+      .i_in_tok   (u_dut.interp_tok),
+      .i_out_valid(u_dut.derot_tok_valid),
+      .i_out_tok  (u_dut.derot_tok)
+  );
+
+  dh_tb_stage #(
+      .STAGE(3)
+  ) u_trace_mf (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_in_valid (u_dut.derot_tok_valid),
+      .i_in_tok   (u_dut.derot_tok),
+      .i_out_valid(u_dut.mf_tok_valid),
+      .i_out_tok  (u_dut.mf_tok)
+  );
+
   // SOFTWARE INTERFACE
   export "DPI-C" function tb_source_start;
   export "DPI-C" function tb_packets;
@@ -236,10 +281,17 @@ module dh_tb;
   initial begin
     string test;
     int cycles;
+    int trace_failures;
+    real trace_limit_db;
     if (!$value$plusargs("test=%s", test)) test = "trace";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'(cycles) + 200000;
     if ($test$plusargs("trace_demap")) u_trace.check_demap = 1;
+    if ($test$plusargs("trace_decim")) u_trace_decim.enable = 1;
+    if ($test$plusargs("trace_interp")) u_trace_interp.enable = 1;
+    if ($test$plusargs("trace_derot")) u_trace_derot.enable = 1;
+    if ($test$plusargs("trace_mf")) u_trace_mf.enable = 1;
+    if (!$value$plusargs("trace_limit_db=%f", trace_limit_db)) trace_limit_db = -40.0;
 
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
@@ -258,9 +310,12 @@ module dh_tb;
           u_sink.scoreboard.checked[c],
           u_sink.scoreboard.tei_packets[c]
       );
+    trace_failures = u_trace_decim.report(trace_limit_db) + u_trace_interp.report(trace_limit_db) +
+        u_trace_derot.report(trace_limit_db) + u_trace_mf.report(trace_limit_db);
+    if (trace_failures != 0) $error("%0d stage traces off the model", trace_failures);
     if (dh_sw_failures() != 0) $error("software reported %0d failed checks", dh_sw_failures());
     if (tb_errors() != 0) $error("%0d scoreboard and trace errors", tb_errors());
-    if (dh_sw_failures() == 0 && tb_errors() == 0) $display("TEST PASSED");
+    if (dh_sw_failures() == 0 && tb_errors() == 0 && trace_failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end

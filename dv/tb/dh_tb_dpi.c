@@ -26,7 +26,9 @@ int dh_dpi_demap(int chan, int epoch, int re, int im) { return dh_demap_epoch(ch
 
 void dh_dpi_stage_push(int stage, int chan, int epoch, int re, int im) { dh_stage_push(stage, chan, epoch, re, im); }
 
-int dh_dpi_stage_compare(int stage, int chan, int re, int im) { return dh_stage_compare(stage, chan, re, im); }
+int dh_dpi_stage_compare(int stage, int chan, int epoch, int re, int im) {
+  return dh_stage_compare(stage, chan, epoch, re, im);
+}
 
 int dh_dpi_stage_report(int stage, double limit_db) { return dh_stage_report(stage, limit_db); }
 
