@@ -227,15 +227,13 @@ module dh_derot
   // round to the nearest table step
   assign index = INDEX_W'((work.phase + PHASE_W'(1 << (PHASE_W - INDEX_W - 1))) >> (PHASE_W - INDEX_W));
 
-  logic [INDEX_W-2:0] near_index;
-  logic [INDEX_W-2:0] far_index;
+  logic [INDEX_W-3:0] offset;
   logic signed [TRIG_W-1:0] near;
   logic signed [TRIG_W-1:0] far;
 
-  assign near_index = {1'b0, index[INDEX_W-3:0]};
-  assign far_index  = (INDEX_W - 1)'(QUARTER) - near_index;
-  assign near       = SIN_QUARTER[near_index];
-  assign far        = SIN_QUARTER[far_index];
+  assign offset = index[INDEX_W-3:0];
+  assign near   = SIN_QUARTER[offset];
+  assign far    = COS_QUARTER[offset];
 
   always_ff @(posedge i_clk) begin
     if (stage_valid[3]) begin

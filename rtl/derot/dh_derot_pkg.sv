@@ -20,8 +20,8 @@ package dh_derot_pkg;
     logic [4:0] ki_shift;
   } loop_gain_t;
 
-  localparam loop_gain_t GAIN_ACQ = '{4'd7, 5'd7, 4'd13, 5'd7};
-  localparam loop_gain_t GAIN_TRK = '{4'd7, 5'd9, 4'd13, 5'd11};
+  localparam loop_gain_t GAIN_ACQ = '{4'd7, 5'd8, 4'd13, 5'd8};
+  localparam loop_gain_t GAIN_TRK = '{4'd7, 5'd10, 4'd13, 5'd12};
 
   typedef struct packed {
     logic [PHASE_W-1:0]       phase;
