@@ -1,0 +1,47 @@
+UNIT_TESTS += test-eq
+
+EQ_DIR   := $(ROOT)/dv/unit/eq
+EQ_BUILD := $(BUILD)/eq
+# Seed and channel configuration pairs (see cfg in tb_eq.sv)
+EQ_RUNS  := 1 2 3
+
+.PHONY: test-eq test-eq-sim test-eq-verilator test-eq-converge mutant-eq
+
+test-eq: test-eq-sim test-eq-verilator test-eq-converge
+
+test-eq-sim:
+	@mkdir -p $(EQ_BUILD)
+	cd $(EQ_BUILD) && for run in $(EQ_RUNS); do \
+	  $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_DIR)/eq_model.c,tb_eq,$$run,dh_eq,+cfg=$$run) || exit 1; \
+	done
+
+# The same testbench under Verilator, for line and branch coverage.
+test-eq-verilator:
+	@mkdir -p $(EQ_BUILD)
+	cd $(EQ_BUILD) && verilator --binary --timing --assert -Wno-fatal --top-module tb_eq \
+	  -F $(EQ_DIR)/tb_eq.f $(EQ_DIR)/eq_model.c -Mdir $(EQ_BUILD)/verilator -o tb_eq >/dev/null
+	cd $(EQ_BUILD) && for run in $(EQ_RUNS); do \
+	  ./verilator/tb_eq +verilator+seed+$$run +verilator+rand+reset+2 +cfg=$$run || exit 1; \
+	done
+
+# Step sizes on the model alone: blind start, then decision-directed, every order.
+test-eq-converge:
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -o $(EQ_BUILD)/eq_converge $(EQ_DIR)/eq_converge.c $(EQ_DIR)/eq_model.c -lm
+	$(EQ_BUILD)/eq_converge
+
+# A planted fault in a copy of the equalizer must make the test fail. The fault
+# sends every error write to the working set, so the error of a slot's last
+# symbol lands in the next channel's context.
+EQ_MUTANT := $(EQ_BUILD)/mutant
+mutant-eq:
+	rm -rf $(EQ_MUTANT) && mkdir -p $(EQ_MUTANT)/rtl
+	cp -r $(ROOT)/rtl/eq $(EQ_MUTANT)/rtl/
+	grep -q "assign err_in_work = in_work(err_chan, work_chan);" $(EQ_MUTANT)/rtl/eq/dh_eq.sv
+	sed -i "s/assign err_in_work = in_work(err_chan, work_chan);/assign err_in_work = 1'b1;/" \
+	  $(EQ_MUTANT)/rtl/eq/dh_eq.sv
+	printf '%s\n' $(ROOT)/rtl/dh_pkg.sv "-F $(ROOT)/rtl/ram/ram.f" "-F $(ROOT)/rtl/ram/models/models.f" \
+	  "-F $(ROOT)/rtl/ctx/ctx.f" "-F $(EQ_MUTANT)/rtl/eq/eq.f" $(EQ_DIR)/tb_eq.sv > $(EQ_MUTANT)/tb.f
+	cd $(EQ_MUTANT) && if $(call sim_run,$(EQ_MUTANT)/tb.f,$(EQ_DIR)/eq_model.c,tb_eq,1,dh_eq,+cfg=1) > $(EQ_MUTANT)/sim.log 2>&1; \
+	  then echo "planted fault survived"; exit 1; \
+	  else echo "planted fault caught:"; grep -m 3 -i "error\|fatal" $(EQ_MUTANT)/sim.log; fi

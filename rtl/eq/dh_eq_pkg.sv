@@ -1,0 +1,144 @@
+// Formats, constants and context layout of the equalizer stage.
+package dh_eq_pkg;
+
+  import dh_pkg::*;
+
+  // TAPS AND DELAY LINE
+  localparam int NUM_TAPS = 32;
+  localparam int LANES = 16;  // taps handled per cycle of a sweep
+  localparam int CENTRE_TAP = 16;  // initialised to one
+  localparam int FB_FIRST_TAP = 24;  // decision-feedback taps 24 .. 31
+  localparam int LMS_DELAY = 4;  // symbols between a filter output and its tap update
+  localparam int MAX_OFFSET = 2;  // samples written between a completion and the last read
+  localparam int LINE_LEN = NUM_TAPS + 2 * LMS_DELAY + MAX_OFFSET;
+  localparam int DEC_RING = 16;
+  localparam int COUNT_W = $clog2(DEC_RING);
+
+  // NUMBER FORMATS
+  localparam int TAP_W = 20;  // Q2.18
+  localparam int TAP_ONE = 1 << 18;
+  localparam int COEF_W = 16;  // Q2.14, the tap as the multipliers see it
+  localparam int COEF_SHIFT = TAP_W - COEF_W;
+  localparam int PRE_W = 17;  // pre-added multiplier operand
+  localparam int PROD_W = 2 * PRE_W;
+  localparam int PROD_DROP = 6;  // low bits dropped from each filter product
+  localparam int TERM_W = PROD_W - PROD_DROP;
+  localparam int TREE_W = TERM_W + 4;  // sum of 16 lanes
+  localparam int ACC_W = TREE_W + 2;  // sum of four lane sums
+  localparam int OUT_SHIFT = 14 - PROD_DROP;  // accumulator to slicer input
+  localparam int DELTA_W = PROD_W + 1;
+  localparam int LEVEL_SHIFT = 9;  // one decision level unit is 512 LSBs
+  localparam int LEVEL_W = 5;
+  localparam int ERR_W = 16;
+  localparam int PERR_SHIFT = 3;
+  localparam int CMA_SQ_SHIFT = 14;
+
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [TREE_W-1:0] tree_t;
+
+  typedef struct packed {
+    logic signed [TAP_W-1:0] re;
+    logic signed [TAP_W-1:0] im;
+  } tap_t;
+
+  typedef struct packed {
+    logic signed [LEVEL_W-1:0] re;
+    logic signed [LEVEL_W-1:0] im;
+  } level_t;
+
+  typedef struct packed {
+    logic signed [ERR_W-1:0] re;
+    logic signed [ERR_W-1:0] im;
+  } err_t;
+
+  typedef struct packed {
+    logic signed [DELTA_W-1:0] re;
+    logic signed [DELTA_W-1:0] im;
+  } delta_t;
+
+  // CONTEXT OF ONE CHANNEL
+  typedef struct packed {
+    logic [COUNT_W-1:0]    count;  // symbols since the channel started, modulo 16
+    err_t [LMS_DELAY-1:0]  err;    // error of symbol n at n mod 4
+    level_t [DEC_RING-1:0] dec;    // decision of symbol n at n mod 16
+    tap_t [NUM_TAPS-1:0]   taps;
+    cplx_t [LINE_LEN-1:0]  line;   // line[0] is the newest sample
+  } eq_ctx_t;
+
+  localparam int CTX_W = $bits(eq_ctx_t);
+
+  // SYMBOL IN FLIGHT
+  typedef struct packed {
+    chan_t              chan;
+    epoch_t             epoch;
+    qam_e               order;
+    logic               dfe;
+    eq_mode_e           eq_mode;
+    logic [COUNT_W-1:0] count;
+  } sym_desc_t;
+  localparam int CTX_WORD_W = 512;
+  localparam string CTX_MACRO = "fakeram7_64x256";
+
+  function automatic eq_ctx_t fresh_ctx();
+    eq_ctx_t ctx;
+    ctx = '0;
+    ctx.taps[CENTRE_TAP].re = TAP_W'(TAP_ONE);
+    return ctx;
+  endfunction
+
+  // PER-ORDER CONSTANTS
+  // Largest level on each axis.
+  function automatic logic [LEVEL_W-1:0] level_limit(qam_e order);
+    case (order)
+      QAM16:   return 5'd3;
+      QAM32:   return 5'd5;
+      QAM64:   return 5'd7;
+      QAM128:  return 5'd11;
+      default: return 5'd15;
+    endcase
+  endfunction
+
+  // Largest level of the other axis inside a missing corner of a cross constellation.
+  function automatic logic [LEVEL_W-1:0] corner_limit(qam_e order);
+    case (order)
+      QAM32:   return 5'd3;
+      QAM128:  return 5'd7;
+      default: return level_limit(order);
+    endcase
+  endfunction
+
+  // Constant-modulus radius E|a|^4 / E|a|^2 in level units, times 16.
+  function automatic logic [15:0] cma_radius(qam_e order);
+    case (order)
+      QAM16:   return 16'd211;
+      QAM32:   return 16'd419;
+      QAM64:   return 16'd928;
+      QAM128:  return 16'd1762;
+      default: return 16'd3795;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] cma_err_shift(qam_e order);
+    case (order)
+      QAM16:   return 4'd8;
+      QAM32:   return 4'd9;
+      QAM64:   return 4'd10;
+      QAM128:  return 4'd11;
+      default: return 4'd12;
+    endcase
+  endfunction
+
+  // Step size 2^-shift in level units.
+  function automatic logic [4:0] step_shift(qam_e order, eq_mode_e eq_mode);
+    logic [4:0] shift;
+    case (order)
+      QAM16:   shift = 5'd12;
+      QAM32:   shift = 5'd13;
+      QAM64:   shift = 5'd14;
+      QAM128:  shift = 5'd15;
+      default: shift = 5'd16;
+    endcase
+    return (eq_mode == EQ_CMA) ? shift + 5'd2 : shift;
+  endfunction
+
+endpackage

@@ -1,0 +1,303 @@
+// Output sum, slicer and error terms of the equalizer.
+module dh_eq_slicer
+  import dh_pkg::*;
+  import dh_eq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // NEWEST FEEDBACK TERM
+    input logic                     i_fb_valid,
+    input logic signed [COEF_W-1:0] i_fb_tap_re,
+    input logic signed [COEF_W-1:0] i_fb_tap_im,
+    input level_t                   i_fb_dec,     // zero when feedback is off
+
+    // LANE SUMS
+    input tree_t     i_tree,
+    input logic      i_sum_valid,  // the sweep's last lane sum is on i_tree
+    input sym_desc_t i_desc,
+
+    // DECISION
+    output logic               o_dec_valid,
+    output dec_t               o_dec,
+    output logic [COUNT_W-1:0] o_dec_count,
+
+    // CARRIER PHASE ERROR
+    output logic               o_perr_valid,
+    output chan_t              o_perr_chan,
+    output logic signed [15:0] o_perr,
+
+    // ADAPTATION ERROR
+    output logic                o_err_valid,
+    output chan_t               o_err_chan,
+    output logic  [COUNT_W-1:0] o_err_count,
+    output err_t                o_err
+);
+
+  localparam int FIRST = 10;  // stage of the output sum, counted from the sweep's first read
+  localparam int LAST = 16;
+  localparam int LEVEL7_W = 7;
+  localparam int FB_PROD_W = COEF_W + LEVEL_W;
+  localparam int SQ_W = 2 * SAMPLE_W;
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [ACC_W:0] sum_t;
+  typedef logic signed [LEVEL7_W-1:0] level7_t;
+
+  function automatic logic signed [ERR_W-1:0] sat_err(logic signed [SQ_W:0] value);
+    if (value > (SQ_W + 1)'(32767)) return 16'sd32767;
+    if (value < -(SQ_W + 1)'(32768)) return -16'sd32768;
+    return value[ERR_W-1:0];
+  endfunction
+
+  function automatic logic signed [LEVEL7_W-1:0] clamp_level(level7_t level,
+                                                             logic [LEVEL_W-1:0] limit);
+    if (level > $signed({2'b00, limit})) return $signed({2'b00, limit});
+    if (level < -$signed({2'b00, limit})) return -$signed({2'b00, limit});
+    return level;
+  endfunction
+
+  // One's-complement magnitude, which differs from |v| by one LSB below zero.
+  function automatic logic [SAMPLE_W-2:0] rough_mag(logic signed [SAMPLE_W-1:0] value);
+    return value[SAMPLE_W-2:0] ^ {(SAMPLE_W - 1) {value[SAMPLE_W-1]}};
+  endfunction
+
+  // STAGE CONTROL
+  logic      [LAST:FIRST] valid_r;
+  sym_desc_t              desc_r  [FIRST:LAST];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LAST-1:FIRST], i_sum_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    desc_r[FIRST] <= i_desc;
+    for (int stage = FIRST + 1; stage <= LAST; stage++) begin
+      desc_r[stage] <= desc_r[stage-1];
+    end
+  end
+
+  // NEWEST FEEDBACK TERM
+  logic signed [FB_PROD_W-1:0] fb_rr_r;
+  logic signed [FB_PROD_W-1:0] fb_ii_r;
+  logic signed [FB_PROD_W-1:0] fb_ri_r;
+  logic signed [FB_PROD_W-1:0] fb_ir_r;
+  acc_t                        fb_re_r;
+  acc_t                        fb_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_fb_valid) begin
+      fb_rr_r <= i_fb_tap_re * i_fb_dec.re;
+      fb_ii_r <= i_fb_tap_im * i_fb_dec.im;
+      fb_ri_r <= i_fb_tap_re * i_fb_dec.im;
+      fb_ir_r <= i_fb_tap_im * i_fb_dec.re;
+    end
+    fb_re_r <= (acc_t'(fb_rr_r) - acc_t'(fb_ii_r)) <<< (LEVEL_SHIFT - PROD_DROP);
+    fb_im_r <= (acc_t'(fb_ri_r) + acc_t'(fb_ir_r)) <<< (LEVEL_SHIFT - PROD_DROP);
+  end
+
+  // OUTPUT SUM
+  // The six lane sums of a sweep are the three product types of taps 0-15
+  // and then of taps 16-31, so real = k1 - k3 and imaginary = k1 + k2.
+  tree_t [4:0] tree_hist_r;
+  acc_t        y_re_r;
+  acc_t        y_im_r;
+  sum_t        yk_re_r;
+  sum_t        yk_im_r;
+
+  always_ff @(posedge i_clk) begin
+    tree_hist_r <= {tree_hist_r[3:0], i_tree};
+    y_re_r <= acc_t'(tree_hist_r[4]) + acc_t'(tree_hist_r[1]) - acc_t'(tree_hist_r[2])
+        - acc_t'(i_tree);
+    y_im_r <= acc_t'(tree_hist_r[4]) + acc_t'(tree_hist_r[1]) + acc_t'(tree_hist_r[3])
+        + acc_t'(tree_hist_r[0]);
+    yk_re_r <= sum_t'(y_re_r) + sum_t'(fb_re_r);
+    yk_im_r <= sum_t'(y_im_r) + sum_t'(fb_im_r);
+  end
+
+  // SATURATION TO THE SLICER INPUT
+  cplx_t slicer_in_r;
+
+  function automatic logic signed [SAMPLE_W-1:0] sat_sample(sum_t value);
+    sum_t scaled;
+    scaled = value >>> OUT_SHIFT;
+    if (scaled > sum_t'(32767)) return 16'sd32767;
+    if (scaled < -sum_t'(32768)) return -16'sd32768;
+    return scaled[SAMPLE_W-1:0];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[11]) begin
+      slicer_in_r.re <= sat_sample(yk_re_r);
+      slicer_in_r.im <= sat_sample(yk_im_r);
+    end
+  end
+
+  // DECISION
+  qam_e                  slice_order;
+  logic    [LEVEL_W-1:0] outer;
+  logic    [LEVEL_W-1:0] corner;
+  level7_t               square_re;
+  level7_t               square_im;
+  // The clamped levels fit five bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  level7_t               level_re;
+  level7_t               level_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  in_corner;
+
+  assign slice_order = desc_r[12].order;
+  assign outer = level_limit(slice_order);
+  assign corner = corner_limit(slice_order);
+
+  always_comb begin
+    square_re = clamp_level({slicer_in_r.re[SAMPLE_W-1:SAMPLE_W-6], 1'b1}, outer);
+    square_im = clamp_level({slicer_in_r.im[SAMPLE_W-1:SAMPLE_W-6], 1'b1}, outer);
+    in_corner = (square_re > $signed({2'b00, corner}) || square_re < -$signed({2'b00, corner})) &&
+        (square_im > $signed({2'b00, corner}) || square_im < -$signed({2'b00, corner}));
+    level_re = square_re;
+    level_im = square_im;
+    if (in_corner) begin
+      if (rough_mag(slicer_in_r.re) >= rough_mag(slicer_in_r.im)) begin
+        level_im = square_im[LEVEL7_W-1] ? -$signed({2'b00, corner}) : $signed({2'b00, corner});
+      end else begin
+        level_re = square_re[LEVEL7_W-1] ? -$signed({2'b00, corner}) : $signed({2'b00, corner});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_dec_valid <= 1'b0;
+    end else begin
+      o_dec_valid <= valid_r[12];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[12]) begin
+      o_dec.chan      <= desc_r[12].chan;
+      o_dec.epoch     <= desc_r[12].epoch;
+      o_dec.slicer_in <= slicer_in_r;
+      o_dec.re        <= level_re[LEVEL_W-1:0];
+      o_dec.im        <= level_im[LEVEL_W-1:0];
+      o_dec_count     <= desc_r[12].count;
+    end
+  end
+
+  // ERROR MULTIPLIERS
+  // Two multipliers serve both halves of the constant-modulus error. They square
+  // the slicer input in stage 12 and scale it in stage 15, which never coincide
+  // because sweeps are six cycles apart.
+  logic signed [SAMPLE_W-1:0] mul0_a;
+  logic signed [SAMPLE_W-1:0] mul0_b;
+  logic signed [SAMPLE_W-1:0] mul1_a;
+  logic signed [SAMPLE_W-1:0] mul1_b;
+  logic signed [    SQ_W-1:0] mul0_r;
+  logic signed [    SQ_W-1:0] mul1_r;
+  logic signed [SAMPLE_W-1:0] modulus_err_r;
+
+  always_comb begin
+    if (valid_r[12]) begin
+      mul0_a = slicer_in_r.re;
+      mul0_b = slicer_in_r.re;
+      mul1_a = slicer_in_r.im;
+      mul1_b = slicer_in_r.im;
+    end else begin
+      mul0_a = slicer_in_r.re;
+      mul0_b = modulus_err_r;
+      mul1_a = slicer_in_r.im;
+      mul1_b = modulus_err_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mul0_r <= mul0_a * mul0_b;
+    mul1_r <= mul1_a * mul1_b;
+  end
+
+  // DECISION-DIRECTED ERROR, PHASE ERROR, POWER
+  err_t                          dd_err_r;
+  logic signed [FB_PROD_W+1-1:0] perr_a_r;
+  logic signed [FB_PROD_W+1-1:0] perr_b_r;
+  logic        [         SQ_W:0] power_r;
+
+  always_ff @(posedge i_clk) begin
+    dd_err_r.re <= sat_err(
+        (SQ_W + 1)'(o_dec.re) * (SQ_W + 1)'(1 << LEVEL_SHIFT) - (SQ_W + 1)'(o_dec.slicer_in.re)
+    );
+    dd_err_r.im <= sat_err(
+        (SQ_W + 1)'(o_dec.im) * (SQ_W + 1)'(1 << LEVEL_SHIFT) - (SQ_W + 1)'(o_dec.slicer_in.im)
+    );
+    perr_a_r <= o_dec.slicer_in.im * o_dec.re;
+    perr_b_r <= o_dec.slicer_in.re * o_dec.im;
+    power_r <= (SQ_W + 1)'($unsigned(mul0_r)) + (SQ_W + 1)'($unsigned(mul1_r));
+  end
+
+  // PHASE ERROR OUT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_perr_valid <= 1'b0;
+    end else begin
+      o_perr_valid <= valid_r[14];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_perr_chan <= desc_r[14].chan;
+    o_perr <= sat_err((SQ_W + 1)'(perr_a_r - perr_b_r) >>> PERR_SHIFT);
+  end
+
+  // CONSTANT-MODULUS ERROR
+  logic signed [SQ_W:0] radius_diff;
+
+  assign radius_diff = (SQ_W + 1)'(cma_radius(
+      desc_r[14].order
+  )) - (SQ_W + 1)'(power_r >> CMA_SQ_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    modulus_err_r <= sat_err(radius_diff);
+  end
+
+  // ERROR OUT
+  err_t cma_err;
+
+  always_comb begin
+    cma_err.re = sat_err((SQ_W + 1)'(mul0_r >>> cma_err_shift(desc_r[16].order)));
+    cma_err.im = sat_err((SQ_W + 1)'(mul1_r >>> cma_err_shift(desc_r[16].order)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err_valid <= 1'b0;
+    end else begin
+      o_err_valid <= valid_r[16];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_err_chan  <= desc_r[16].chan;
+    o_err_count <= desc_r[16].count;
+    case (desc_r[16].eq_mode)
+      EQ_CMA:  o_err <= cma_err;
+      EQ_LMS:  o_err <= dd_err_r;
+      default: o_err <= '0;
+    endcase
+  end
+
+  // ASSERTIONS
+  symbol_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sum_valid |-> !(|valid_r[FIRST+4:FIRST]));
+
+  multiplier_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(valid_r[12] && valid_r[15]));
+
+  fb_before_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_valid |-> $past(i_fb_valid));
+
+endmodule

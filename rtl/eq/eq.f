@@ -1,0 +1,4 @@
+dh_eq_pkg.sv
+dh_eq_lanes.sv
+dh_eq_slicer.sv
+dh_eq.sv
