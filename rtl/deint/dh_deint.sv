@@ -60,14 +60,26 @@ module dh_deint
   logic [BRANCH_W-1:0] branch;
   logic [PTR_W-1:0] ptr;
   logic last_branch;
+  logic [3:0] prime_count;
   logic prime_done;
+  logic prime_last;
 
   assign in_chan = i_byte.chan[CH_W-1:0];
   assign fresh = i_restart[in_chan] || !i_lock[in_chan] || (epoch_r[in_chan] != i_byte.epoch);
   assign branch = i_byte.sop ? '0 : branch_r[in_chan];
   assign last_branch = (branch == BRANCH_W'(BRANCHES - 1));
-  assign ptr = last_branch ? '0 : ptr_r[in_chan][branch];
-  assign prime_done = fresh ? 1'b0 : primed_r[in_chan];
+
+  always_comb begin
+    ptr = '0;
+    for (int j = 0; j < BRANCHES - 1; j++) begin
+      if (branch == BRANCH_W'(j)) begin
+        ptr = ptr_r[in_chan][j];
+      end
+    end
+  end
+  assign prime_count = fresh ? '0 : prime_count_r[in_chan];
+  assign prime_done  = fresh ? 1'b0 : primed_r[in_chan];
+  assign prime_last  = i_byte.sop && !prime_done && (prime_count == 4'(PRIME_PKTS));
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
     logic take;
@@ -83,23 +95,15 @@ module dh_deint
         prime_count_r[c] <= '0;
         primed_r[c] <= 1'b0;
       end else if (take) begin
-        epoch_r[c]  <= i_byte.epoch;
+        epoch_r[c] <= i_byte.epoch;
         branch_r[c] <= last_branch ? '0 : branch + BRANCH_W'(1);
-        if (epoch_r[c] != i_byte.epoch) begin
-          prime_count_r[c] <= '0;
-          primed_r[c] <= 1'b0;
-        end else if (i_byte.sop && !primed_r[c]) begin
-          if (prime_count_r[c] == 4'(PRIME_PKTS)) begin
-            primed_r[c] <= 1'b1;
-          end else begin
-            prime_count_r[c] <= prime_count_r[c] + 4'd1;
-          end
-        end
+        primed_r[c] <= prime_done || prime_last;
+        prime_count_r[c] <= prime_count + 4'(i_byte.sop && !prime_done && !prime_last);
       end
     end
 
-    for (genvar j = 0; j < BRANCHES - 1; j++) begin : g_branch
-      always_ff @(posedge i_clk) begin
+    always_ff @(posedge i_clk) begin
+      for (int j = 0; j < BRANCHES - 1; j++) begin
         if (!i_rst_n || i_restart[c]) begin
           ptr_r[c][j] <= '0;
         end else if (take && (branch == BRANCH_W'(j))) begin
@@ -132,11 +136,11 @@ module dh_deint
 
   always_ff @(posedge i_clk) begin
     if (i_byte_valid) begin
-      s1_byte_r <= i_byte;
+      s1_byte_r   <= i_byte;
       s1_bypass_r <= last_branch;
-      s1_emit_r   <= prime_done || (i_byte.sop && (prime_count_r[in_chan] == 4'(PRIME_PKTS)) && !fresh);
-      s1_addr_r <= chan_base + ADDR_W'(cell_index[CELL_W-1:2]);
-      s1_lane_r <= cell_index[1:0];
+      s1_emit_r   <= prime_done || prime_last;
+      s1_addr_r   <= chan_base + ADDR_W'(cell_index[CELL_W-1:2]);
+      s1_lane_r   <= cell_index[1:0];
     end
   end
 
