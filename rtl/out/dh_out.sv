@@ -247,8 +247,9 @@ module dh_out
       o_m_tuser
   ));
 
-  a_no_valid_after_reset :
-  assert property (@(posedge i_clk) !live_r |-> !o_m_tvalid);
+  // Reset and the cycle it rises
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) $past(!i_rst_n) |-> !o_m_tvalid);
 
   a_rd_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
