@@ -11,6 +11,8 @@ module dh_tb;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
+  int assert_errors = 0;
+
   // DUT PORTS
   logic s_tvalid, s_tready;
   logic [31:0] s_tdata;
@@ -160,6 +162,22 @@ module dh_tb;
       .i_out_tok  (u_dut.mf_tok)
   );
 
+  // STAGE ACTIVITY
+  int activity[10];
+  initial foreach (activity[i]) activity[i] = 0;
+  always @(posedge clk) begin
+    activity[0] += int'(u_dut.sched_tok_valid && u_dut.sched_tok.data_valid);
+    activity[1] += int'(u_dut.decim_tok_valid && u_dut.decim_tok.data_valid);
+    activity[2] += int'(u_dut.agc_tok_valid && u_dut.agc_tok.data_valid);
+    activity[3] += int'(u_dut.interp_tok_valid && u_dut.interp_tok.data_valid);
+    activity[4] += int'(u_dut.derot_tok_valid && u_dut.derot_tok.data_valid);
+    activity[5] += int'(u_dut.mf_tok_valid && u_dut.mf_tok.data_valid);
+    activity[6] += int'(u_dut.dec_valid);
+    activity[7] += int'(u_dut.sym_valid);
+    activity[8] += int'(u_dut.fsync_byte_valid);
+    activity[9] += int'(u_dut.deint_byte_valid);
+  end
+
   // SOFTWARE INTERFACE
   export "DPI-C" function tb_source_start;
   export "DPI-C" function tb_packets;
@@ -177,7 +195,7 @@ module dh_tb;
   endfunction
 
   function automatic int tb_errors();
-    return u_sink.scoreboard.errors + u_trace.demap_errors;
+    return u_sink.scoreboard.errors + u_sink.protocol_errors + u_trace.demap_errors + assert_errors;
   endfunction
 
   function automatic void tb_sink_config(input int ready_percent, input int credit_mask);
@@ -264,18 +282,28 @@ module dh_tb;
   endproperty
   a_stable_output :
   assert property (p_stable_output)
-  else $error("output changed while stalled");
+  else begin
+    assert_errors++;
+    $error("output changed while stalled");
+  end
 
   a_input_ready :
   assert property (@(posedge clk) $past(rst_n) && rst_n |-> s_tready)
-  else $error("o_s_tready low outside reset");
+  else begin
+    assert_errors++;
+    $error("o_s_tready low outside reset");
+  end
 
   // Registers hold their random start value until the first reset edge.
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (cycle < 2) !rst_n || !$past(
       rst_n
   ) |-> !s_tready && !pready && !m_tvalid)
-  else $error("a port is active in reset or in the cycle it ends");
+  else begin
+    assert_errors++;
+    $error("a port is active in reset or in the cycle it ends: tready %0b pready %0b tvalid %0b",
+           s_tready, pready, m_tvalid);
+  end
 
   // TEST
   initial begin
@@ -302,14 +330,17 @@ module dh_tb;
     repeat (100) @(posedge clk);
     $display("test %s: %0d cycles, %0d APB accesses, %0d decisions demapped", test, cycle,
              u_apb.accesses, u_trace.demap_checked);
-    for (int c = 0; c < NUM_CHANNELS; c++)
-    if (u_sink.scoreboard.checked[c] > 0)
-      $display(
-          "channel %0d: %0d packets checked, %0d with TEI",
-          c,
-          u_sink.scoreboard.checked[c],
-          u_sink.scoreboard.tei_packets[c]
-      );
+    $display(
+        "samples: scheduler %0d, decimator %0d, AGC %0d, interpolator %0d, derotator %0d, filter %0d",
+        activity[0], activity[1], activity[2], activity[3], activity[4], activity[5]);
+    $display("decisions %0d, symbols %0d, frame-sync bytes %0d, deinterleaver bytes %0d",
+             activity[6], activity[7], activity[8], activity[9]);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (u_sink.scoreboard.checked[c] > 0) begin
+        $display("channel %0d: %0d packets checked, %0d with TEI", c, u_sink.scoreboard.checked[c],
+                 u_sink.scoreboard.tei_packets[c]);
+      end
+    end
     trace_failures = u_trace_decim.report(trace_limit_db) + u_trace_interp.report(trace_limit_db) +
         u_trace_derot.report(trace_limit_db) + u_trace_mf.report(trace_limit_db);
     if (trace_failures != 0) $error("%0d stage traces off the model", trace_failures);

@@ -16,7 +16,7 @@ module dh_tb_apb (
 
   localparam int MAX_WAIT = 64;  // wait states before the testbench gives up
 
-  int accesses;
+  int accesses = 0;
 
   initial begin
     o_psel = 1'b0;
@@ -26,7 +26,6 @@ module dh_tb_apb (
     o_pwdata = '0;
     o_pstrb = '0;
     o_pprot = '0;
-    accesses = 0;
   end
 
   task automatic transfer(input bit write, input int addr, input int wdata, output int rdata,

@@ -21,8 +21,9 @@ module dh_tb_sink #(
 
   dh_scoreboard scoreboard = new(NUM_CHANNELS);
 
-  int ready_percent;
-  bit [NUM_CHANNELS-1:0] credit_mask;  // channels whose output waits for credit
+  int ready_percent = 100;
+  int protocol_errors = 0;
+  bit [NUM_CHANNELS-1:0] credit_mask = '0;  // channels whose output waits for credit
 
   // PACKET ASSEMBLY
   byte unsigned data[TS_BYTES];
@@ -37,13 +38,7 @@ module dh_tb_sink #(
   longint release_at[$];
   int release_chan[$];
   int grant_pending[NUM_CHANNELS];
-  longint cycle;
-
-  initial begin
-    ready_percent = 100;
-    credit_mask = '0;
-    cycle = 0;
-  end
+  longint cycle = 0;
 
   function automatic void configure(int percent, int mask);
     ready_percent = percent;
@@ -77,9 +72,10 @@ module dh_tb_sink #(
           tuser_mixed = 0;
           tdest_mixed = 0;
           if (credit_mask[i_tdest]) begin
-            if (granted[i_tdest] == 0)
+            if (granted[i_tdest] == 0) begin
+              protocol_errors++;
               $error("sink: channel %0d started a packet without credit", i_tdest);
-            else granted[i_tdest]--;
+            end else granted[i_tdest]--;
           end
         end
         tuser_mixed |= i_tuser != open_tuser;

@@ -23,24 +23,15 @@ module dh_tb_source #(
   // Sample n of a channel is due at start + (n + offset) * PERIOD. The offset
   // walks between -jitter and +jitter, so the source runs up to jitter samples
   // ahead of or behind the average cadence.
-  bit     running                                                    [NUM_CHANNELS];
-  int     jitter                                                     [NUM_CHANNELS];
-  int     offset                                                     [NUM_CHANNELS];
-  int     target                                                     [NUM_CHANNELS];
-  longint start_cycle                                                [NUM_CHANNELS];
-  longint sent                                                       [NUM_CHANNELS];
-  longint due                                                        [NUM_CHANNELS];
-  longint cycle;
-  int     gap_percent;  // chance of a fresh offset target per sample
-
-  initial begin
-    foreach (running[c]) begin
-      running[c] = 0;
-      sent[c] = 0;
-    end
-    cycle = 0;
-    gap_percent = 3;
-  end
+  bit running[NUM_CHANNELS] = '{default: 0};
+  int jitter[NUM_CHANNELS];
+  int offset[NUM_CHANNELS];
+  int target[NUM_CHANNELS];
+  longint start_cycle[NUM_CHANNELS];
+  longint sent[NUM_CHANNELS] = '{default: 0};
+  longint due[NUM_CHANNELS];
+  longint cycle = 0;
+  int gap_percent = 3;  // chance of a fresh offset target per sample
 
   function automatic void start(int chan, int samples_jitter);
     running[chan] = 1;

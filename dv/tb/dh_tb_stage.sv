@@ -31,17 +31,10 @@ module dh_tb_stage
     input real limit_db
   );
 
-  bit enable;
-  int inputs;
-  int outputs;
-  int overflows;
-
-  initial begin
-    enable = 0;
-    inputs = 0;
-    outputs = 0;
-    overflows = 0;
-  end
+  bit enable = 0;
+  int inputs = 0;
+  int outputs = 0;
+  int overflows = 0;
 
   function automatic int report(real limit_db);
     return enable ? dh_dpi_stage_report(STAGE, limit_db) : 0;

@@ -20,19 +20,12 @@ module dh_tb_trace
     input int im
   );
 
-  bit     check_demap;
-  int     demap_checked;
-  int     demap_errors;
-  int     expected_bits [NUM_CHANNELS][$];
-  int     expected_nbits[NUM_CHANNELS][$];
-  longint cycle;
-
-  initial begin
-    check_demap = 0;
-    demap_checked = 0;
-    demap_errors = 0;
-    cycle = 0;
-  end
+  bit     check_demap = 0;
+  int     demap_checked = 0;
+  int     demap_errors = 0;
+  int     expected_bits     [NUM_CHANNELS][$];
+  int     expected_nbits    [NUM_CHANNELS][$];
+  longint cycle = 0;
 
   // DEMAPPER
   // Every decision goes through the model's demapper; the outputs of a
