@@ -61,6 +61,7 @@ module dh_sched
   logic      [NUM_CHANNELS-1:0] flush;
 
   // INPUT STAGE
+  logic                         ready_r;
   logic                         in_valid_r;
   idx_t                         in_chan_r;
   logic      [      PACK_W-1:0] in_sample_r;
@@ -122,9 +123,9 @@ module dh_sched
   chan_t                        under_chan_r;
   chan_t                        under_chan_nxt;
 
-  // The input is ready in every cycle out of reset, including the first, and
-  // drops what it cannot queue, so tready is the reset itself.
-  assign o_s_tready = i_rst_n;
+  // Ready from the second cycle after reset on, and low at once when a reset
+  // starts. The input drops what it cannot queue, so it never stalls otherwise.
+  assign o_s_tready = ready_r && i_rst_n;
 
   // FLUSH
   // A restart or a low enable flushes the FIFO one cycle later, together with
@@ -284,6 +285,7 @@ module dh_sched
       epoch_r <= '0;
       enable_r <= '0;
       restart_r <= '0;
+      ready_r <= 1'b0;
       in_valid_r <= 1'b0;
       phase_r <= '0;
       beat_r <= '0;
@@ -305,7 +307,8 @@ module dh_sched
       epoch_r <= epoch_nxt;
       enable_r <= i_enable;
       restart_r <= i_restart;
-      in_valid_r <= i_s_tvalid;
+      ready_r <= 1'b1;
+      in_valid_r <= i_s_tvalid && ready_r;
 
       phase_r <= (phase_r == 2'(BEAT_CYCLES - 1)) ? 2'd0 : phase_r + 2'd1;
       if (phase_r == 2'(BEAT_CYCLES - 1)) begin
@@ -355,9 +358,13 @@ module dh_sched
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_ready_in_reset :
+  a_ready_at_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_tready)
   else $error("dh_sched: input ready during reset");
+
+  a_ready_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_s_tready)
+  else $error("dh_sched: input ready in the first cycle after reset");
 
   a_beat_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
