@@ -167,13 +167,17 @@ module dh_decim
       lane_coef[l] = '0;
       case (lane_op[l].stage)
         OP_HB1: begin
-          lane_coef[l] = HB1_COEF[k-1];
-          if (k == HB1_PAIRS) begin
-            opnd_re[l] = OPND_W'(new_sample.re) + OPND_W'(work.p1[P1_LEN-1].re);
-            opnd_im[l] = OPND_W'(new_sample.im) + OPND_W'(work.p1[P1_LEN-1].im);
-          end else begin
-            opnd_re[l] = OPND_W'(work.p1[4+k].re) + OPND_W'(work.p1[5-k].re);
-            opnd_im[l] = OPND_W'(work.p1[4+k].im) + OPND_W'(work.p1[5-k].im);
+          for (int pair = 1; pair <= HB1_PAIRS; pair++) begin
+            if (k == pair) begin
+              lane_coef[l] = HB1_COEF[pair-1];
+              if (pair == HB1_PAIRS) begin
+                opnd_re[l] = OPND_W'(new_sample.re) + OPND_W'(work.p1[P1_LEN-1].re);
+                opnd_im[l] = OPND_W'(new_sample.im) + OPND_W'(work.p1[P1_LEN-1].im);
+              end else begin
+                opnd_re[l] = OPND_W'(work.p1[4+pair].re) + OPND_W'(work.p1[5-pair].re);
+                opnd_im[l] = OPND_W'(work.p1[4+pair].im) + OPND_W'(work.p1[5-pair].im);
+              end
+            end
           end
         end
         OP_HB2: begin

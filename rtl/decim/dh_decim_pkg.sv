@@ -24,7 +24,8 @@ package dh_decim_pkg;
 
   typedef logic signed [COEF_W-1:0] coef_t;
 
-  // Pair coefficients a_k (tap value a_k / 65536 at offsets +-(2k-1) from the centre).
+  // Pair coefficients a_k from design_halfbands.py (tap value a_k / 65536 at
+  // offsets +-(2k-1) from the centre).
   // The centre tap is 1/2 and is applied as a shift.
   localparam coef_t HB1_COEF[HB1_PAIRS] = '{
       16'sd20556,
