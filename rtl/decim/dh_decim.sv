@@ -155,8 +155,6 @@ module dh_decim
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       int k;
-      int near_idx;
-      int far_idx;
       lane_op[l] = sched(group_phase, group, l[0]);
       if (!group_valid || (lane_op[l].stage == OP_HB2 && !group_d4)) begin
         lane_op[l] = NOP;
@@ -181,12 +179,19 @@ module dh_decim
           end
         end
         OP_HB2: begin
-          // After the push of phase 1 the line has moved by one entry
-          near_idx = (group_phase == 2'd2) ? 8 - k : 7 - k;
-          far_idx = (group_phase == 2'd2) ? 7 + k : 6 + k;
-          lane_coef[l] = HB2_COEF[k-1];
-          opnd_re[l] = OPND_W'(work.p2[near_idx].re) + OPND_W'(work.p2[far_idx].re);
-          opnd_im[l] = OPND_W'(work.p2[near_idx].im) + OPND_W'(work.p2[far_idx].im);
+          for (int pair = 1; pair <= HB2_PAIRS; pair++) begin
+            if (k == pair) begin
+              lane_coef[l] = HB2_COEF[pair-1];
+              // after the push of phase 1 the line has moved by one entry
+              if (group_phase == 2'd2) begin
+                opnd_re[l] = OPND_W'(work.p2[8-pair].re) + OPND_W'(work.p2[7+pair].re);
+                opnd_im[l] = OPND_W'(work.p2[8-pair].im) + OPND_W'(work.p2[7+pair].im);
+              end else if (pair < HB2_PAIRS) begin
+                opnd_re[l] = OPND_W'(work.p2[7-pair].re) + OPND_W'(work.p2[6+pair].re);
+                opnd_im[l] = OPND_W'(work.p2[7-pair].im) + OPND_W'(work.p2[6+pair].im);
+              end
+            end
+          end
         end
         default: ;
       endcase
