@@ -107,9 +107,8 @@ nbits - 1 are zero.
 Property       Value
 ============== =========================================================
 Latency        2 cycles from i_dec_valid to o_sym_valid
-Throughput     one decision per cycle, never in two adjacent cycles
-               (asserted, decisions of the shared datapath are at least
-               3 cycles apart)
+Throughput     one decision every other cycle at most (asserted). The
+               shared datapath gives one every 3 cycles at most.
 Multipliers    none
 ============== =========================================================
 
