@@ -242,11 +242,6 @@ module dh_ctrl
         endcase
       end
     end
-
-    // Read-only registers ignore writes without an error.
-    if (decode_access == ACC_REG && !i_pwrite) begin
-      decode_write = WR_NONE;
-    end
   end
 
   // APB HANDSHAKE
