@@ -233,11 +233,19 @@ Verification
 
 ``make test-rs`` writes the vectors into ``build/rs/`` with reedsolo (fixed
 seed) and runs the self-checking testbench ``tb_rs`` with the decoder's
-registers starting from random values. Every vector has 0 to 16, 24, 40, 102
-or 204 byte errors at random positions (byte 0 and a parity byte forced in
-for some), or is a random packet, or is constructed to decode to another
-codeword. reedsolo decides whether each vector is decodable and gives the
-codeword it decodes to. The testbench expects exactly that:
+registers starting from random values. The vectors are of four kinds:
+
+- 0 to 16, 24, 40, 102 or 204 byte errors at random positions, with byte 0
+  and a parity byte forced in for some
+- words constructed to decode to another codeword, with 9 bytes of a
+  weight-17 codeword added to a codeword
+- words whose locator has a root in the shortened part, made with 0 to 7
+  random errors plus one error at a degree from 204 to 254, folded into the
+  parity bytes as its remainder modulo g(x)
+- random packets
+
+reedsolo decides whether each vector is decodable and gives the codeword it
+decodes to. The testbench expects exactly that:
 
 - Decodable vectors must pass, the fixes applied to the received packet must
   give reedsolo's codeword, and the testbench also checks that word against
@@ -253,12 +261,12 @@ The sequence runs 40 isolated packets with the exact latency check, all
 vectors with random input gaps and 60 % fix readiness, 40 packets back to
 back with the latency check, 300 packets back to back at 50 % readiness (in
 both runs any cycle lost against one packet per 204 cycles is an error), and
-eight resets in mid-packet with two packets queued behind,
-each followed by three packets starting in the first cycle after the reset.
+eight resets in mid-packet with two packets queued behind, each followed by
+three packets starting in the first cycle after the reset.
 A watchdog fails the test after 3,000 cycles without a done while packets
 are outstanding.
 
 ``make test-rs-verilator`` runs the same testbench in Verilator with
-assertions on, for coverage. ``make mutant-rs`` copies the decoder into
+assertions on and writes line coverage to ``build/rs/coverage.dat``. ``make mutant-rs`` copies the decoder into
 ``build/rs/mutant/``, changes the Berlekamp-Massey length condition from
 2L <= r to 2L < r, and passes only if the testbench fails on the copy.

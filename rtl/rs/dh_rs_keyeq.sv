@@ -136,12 +136,14 @@ module dh_rs_keyeq
   always_ff @(posedge i_clk) begin
     case (state_r)
       IDLE: begin
-        syn_r     <= i_syn;
-        desc_r    <= i_syn_desc;
-        locator_r <= {{RS_T{gf_t'(0)}}, gf_t'(1)};
-        shift_r   <= {{(RS_T - 1) {gf_t'(0)}}, gf_t'(1)};
-        gamma_r   <= 8'h01;
-        degree_r  <= '0;
+        if (i_syn_valid) begin
+          syn_r     <= i_syn;
+          desc_r    <= i_syn_desc;
+          locator_r <= {{RS_T{gf_t'(0)}}, gf_t'(1)};
+          shift_r   <= {{(RS_T - 1) {gf_t'(0)}}, gf_t'(1)};
+          gamma_r   <= 8'h01;
+          degree_r  <= '0;
+        end
       end
       DISCREPANCY: delta_r <= inner;
       UPDATE: begin

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Replace one line fragment in a copied source file, failing unless it occurs exactly once."""
 import pathlib
 import sys
 

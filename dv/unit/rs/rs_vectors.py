@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Write RS(204,188) test vectors for the decoder testbench, with reedsolo deciding each one."""
 import argparse
 import random
 
@@ -15,6 +14,7 @@ PRIM = 0x11D
 RANDOM_ERRORS = 0
 MISCORRECTION = 1
 RANDOM_PACKET = 2
+SHORTENED_ROOT = 3
 
 
 def gf_mul(a, b):
@@ -122,6 +122,18 @@ def weight17_codeword(codec, rng):
             return codeword
 
 
+def shortened_remainder(degree, value, g):
+    """value * x^degree mod g(x), as the 16 parity bytes that carry the same syndromes."""
+    word = [value] + [0] * degree
+    for i in range(len(word) - NSYM):
+        factor = word[i]
+        if factor:
+            for j in range(1, len(g)):
+                word[i + j] ^= gf_mul(g[j], factor)
+            word[i] = 0
+    return word[-NSYM:]
+
+
 def record(kind, injected, received, decoded):
     if decoded is None:
         expected, fail = bytes(received), 1
@@ -152,7 +164,7 @@ def main():
 
     def add(kind, injected, received):
         decoded = decide(codec, received)
-        if injected <= T:
+        if kind == RANDOM_ERRORS and injected <= T:
             assert decoded is not None, "reedsolo failed within the radius"
         lines.append(record(kind, injected, received, decoded))
         key = (kind, injected, decoded is None)
@@ -177,6 +189,22 @@ def main():
         for p in rng.sample(support, T + 1):
             received[p] ^= other[p]
         add(MISCORRECTION, T + 1, received)
+
+    # ERROR IN THE SHORTENED PART
+    # An error at a degree above 203 folds into the parity with the same
+    # syndromes, so the locator gets one root that no received position has.
+    g = generator_poly()
+    for visible in range(T):
+        for _ in range(max(1, args.per_count // 4)):
+            message = bytes(rng.randrange(256) for _ in range(K))
+            received = corrupt(codec.encode(message), pick_positions(visible, rng), rng)
+            degree, value = rng.randrange(N, 255), rng.randrange(1, 256)
+            folded = shortened_remainder(degree, value, g)
+            for root in ROOTS:
+                assert poly_eval(folded, root) == gf_mul(value, poly_eval([1] + [0] * degree, root))
+            for i, b in enumerate(folded):
+                received[K + i] ^= b
+            add(SHORTENED_ROOT, visible + 1, received)
 
     # RANDOM BYTES
     for _ in range(args.per_count):

@@ -1,4 +1,3 @@
-// Self-checking testbench of the RS(204,188) decoder on reedsolo vectors.
 module tb_rs;
   import dh_pkg::pkt_desc_t;
 
@@ -7,6 +6,12 @@ module tb_rs;
   localparam int LATENCY_BASE = 251;  // last byte to done, empty decoder, fix ready high
   localparam int WATCHDOG_CYCLES = 3000;  // outstanding packets without a done
   localparam int SUSTAINED_PACKETS = 300;
+  localparam string KIND_NAMES[4] = '{
+      "random errors",
+      "another codeword",
+      "random packet",
+      "shortened-part root"
+  };
 
   // VECTORS
   logic      [7:0] received    [MAX_VECTORS] [N];
@@ -88,7 +93,7 @@ module tb_rs;
   logic    [7:0] work            [N];
   bit            work_loaded;
   bit            byte_taken;
-  int            decided         [3] [2];  // kind, failed
+  int            decided         [4] [2];  // kind, failed
 
   // FIELD MODEL
   // Kept apart from the design: bit-serial product and a plain syndrome check.
@@ -133,7 +138,7 @@ module tb_rs;
       int fail_field;
       code = $fscanf(fd, "%d %d %d %d %d", kind_of[v], injected_of[v], fail_field, bytes_of[v],
                      bits_of[v]);
-      if (code != 5) $fatal(1, "vector %0d: bad header", v);
+      if (code != 5 || kind_of[v] < 0 || kind_of[v] > 3) $fatal(1, "vector %0d: bad header", v);
       fail_of[v] = (fail_field != 0);
       for (int i = 0; i < N; i++) begin
         code = $fscanf(fd, "%h", value);
@@ -416,9 +421,9 @@ module tb_rs;
     end
     $display("reset in mid-packet: 8 trials passed their following packets");
 
-    $display(
-        "decided: errors kind ok %0d fail %0d, other codeword ok %0d fail %0d, random ok %0d fail %0d",
-        decided[0][0], decided[0][1], decided[1][0], decided[1][1], decided[2][0], decided[2][1]);
+    foreach (KIND_NAMES[k]) begin
+      $display("%-22s corrected %4d, failed %4d", KIND_NAMES[k], decided[k][0], decided[k][1]);
+    end
     if (errors != 0) $fatal(1, "rs unit test: %0d errors in %0d packets", errors, checked);
     $display("rs unit test: %0d packets checked, no errors", checked);
     $finish;

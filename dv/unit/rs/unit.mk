@@ -13,11 +13,12 @@ $(RS_BUILD)/vectors.txt: $(RS_DIR)/rs_vectors.py
 test-rs: $(RS_BUILD)/vectors.txt
 	cd $(RS_BUILD) && $(call sim_run,$(RS_DIR)/tb.f,,tb_rs,$(RS_SEED),dh_rs,+vectors=$(RS_BUILD)/vectors.txt +seed=$(RS_SEED))
 
-# The same testbench under Verilator, for line and branch coverage.
+# The same testbench under Verilator, with line coverage in build/rs/coverage.dat
 test-rs-verilator: $(RS_BUILD)/vectors.txt
-	cd $(RS_BUILD) && verilator --binary --timing --assert -Wno-fatal --top-module tb_rs \
+	cd $(RS_BUILD) && verilator --binary --timing --assert --coverage-line --top-module tb_rs \
 	  -F $(RS_DIR)/tb.f -Mdir $(RS_BUILD)/verilator -o tb_rs >/dev/null
 	cd $(RS_BUILD) && ./verilator/tb_rs +verilator+seed+$(RS_SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(RS_BUILD)/coverage.dat \
 	  +vectors=$(RS_BUILD)/vectors.txt +seed=$(RS_SEED)
 
 # A planted fault in a copy of the decoder must make the test fail. The fault
