@@ -12,6 +12,7 @@
 /* STAGE STATE */
 typedef struct {
   int active;
+  int stage, chan;
   dh_stage_cfg_t cfg;
   int epoch;
   long inputs;
@@ -35,7 +36,7 @@ typedef struct {
   double design_re[QUEUE], design_im[QUEUE];
   int design_head, design_tail;
   double error_energy, signal_energy, worst;
-  long compared, missing;
+  long compared, missing, mismatches;
 } stage_t;
 
 static stage_t stages[DH_STAGE_COUNT][DH_MAX_CHANNELS];
@@ -52,9 +53,12 @@ static void queue_output(stage_t *s, double re, double im) {
 
 static void stage_restart(stage_t *s) {
   dh_stage_cfg_t cfg = s->cfg;
+  int stage = s->stage, chan = s->chan;
   double error = s->error_energy, signal = s->signal_energy, worst = s->worst;
-  long compared = s->compared, missing = s->missing;
+  long compared = s->compared, missing = s->missing, mismatches = s->mismatches;
   memset(s, 0, sizeof *s);
+  s->stage = stage;
+  s->chan = chan;
   s->cfg = cfg;
   s->active = 1;
   s->counter = cfg.interp_start;
@@ -63,11 +67,14 @@ static void stage_restart(stage_t *s) {
   s->worst = worst;
   s->compared = compared;
   s->missing = missing;
+  s->mismatches = mismatches;
 }
 
 void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg) {
   stage_t *s = &stages[stage][chan];
   memset(s, 0, sizeof *s);
+  s->stage = stage;
+  s->chan = chan;
   s->cfg = *cfg;
   stage_restart(s);
 }
@@ -164,11 +171,28 @@ static void derot_push(stage_t *s, double re, double im) {
 }
 
 /* MATCHED FILTER */
+static long round_shift(long long sum, int shift) {
+  long long y = (sum + (1ll << (shift - 1))) >> shift;
+  return (long)(y > 32767 ? 32767 : y < -32768 ? -32768 : y);
+}
+
 static void mf_push(stage_t *s, double re, double im) {
   memmove(s->in_re + 1, s->in_re, sizeof(double) * (HISTORY - 1));
   memmove(s->in_im + 1, s->in_im, sizeof(double) * (HISTORY - 1));
   s->in_re[0] = re;
   s->in_im[0] = im;
+
+  /* y = sat16(floor((sum h[k] x[n-k] + 2^14) / 2^15)) on each rail */
+  if (s->cfg.exact) {
+    long long sr = 0, si = 0;
+    for (int k = 0; k < 41; k++) {
+      int h = s->cfg.mf_int[k < 20 ? k : 40 - k];
+      sr += (long long)h * (long long)s->in_re[k];
+      si += (long long)h * (long long)s->in_im[k];
+    }
+    queue_output(s, (double)round_shift(sr, 15), (double)round_shift(si, 15));
+    return;
+  }
   double sr = 0, si = 0;
   for (int k = 0; k < s->cfg.mf_taps; k++) {
     sr += s->cfg.mf_coef[k] * s->in_re[k];
@@ -218,6 +242,9 @@ static void match(stage_t *s) {
     s->error_energy += energy;
     s->signal_energy += re * re + im * im;
     if (energy > s->worst) s->worst = energy;
+    if (energy > 0 && s->cfg.exact && s->mismatches++ < 5)
+      printf("trace %s channel %d: output %ld is (%g, %g), model (%g, %g)\n", stage_names[s->stage], s->chan,
+             s->compared, re + er, im + ei, re, im);
   }
 }
 
@@ -246,7 +273,9 @@ int dh_stage_report(int stage, double limit_db) {
     active++;
     double ratio = s->signal_energy > 0 ? 10 * log10(s->error_energy / s->signal_energy + 1e-30) : 0;
     int waiting = (s->design_tail - s->design_head + QUEUE) % QUEUE;
-    int ok = s->compared > s->cfg.settle && s->missing == 0 && waiting < QUEUE / 2 && ratio <= limit_db;
+    int ok = s->compared > s->cfg.settle && s->missing == 0 && waiting < QUEUE / 2 &&
+             (s->cfg.exact ? s->mismatches == 0 : ratio <= limit_db);
+    if (s->cfg.exact) printf("trace %s channel %d: bit-exact stage, %ld outputs differ\n", stage_names[stage], c, s->mismatches);
     printf("trace %s channel %d: %ld outputs compared, %d waiting, %ld lost, error %.1f dB (limit %.1f dB), %s\n",
            stage_names[stage], c, s->compared, waiting, s->missing, ratio, limit_db, ok ? "pass" : "FAIL");
     failed += !ok;

@@ -142,6 +142,8 @@ typedef struct {
   double carrier_step;
   int mf_taps;
   double mf_coef[64];
+  int exact;          /* integer stage: every output must match */
+  int mf_int[41];     /* 41-tap set, 2^15 = 1.0 */
   double gain;        /* output scale of the stage */
   long settle;        /* outputs left out of the comparison after a start */
 } dh_stage_cfg_t;
@@ -153,6 +155,8 @@ int dh_stage_next(int stage, int chan, double *re, double *im);
 int dh_stage_report(int stage, double limit_db);
 
 void dh_srrc_taps(double rolloff, int taps, int per_symbol, double *out);
+/* The matched filter's 21 distinct taps at T/2, DC gain 1 in 2^15 units, outer tap first. */
+void dh_srrc_set(double rolloff, int set[21]);
 double dh_srrc(double rolloff, double t);
 
 #ifdef __cplusplus

@@ -180,9 +180,29 @@ static void check_chain(int order, double baud, double phase_offset) {
   dh_tx_free(chan);
 }
 
+/* BUILT-IN MATCHED-FILTER SET */
+/* Closed-form taps against the documented figures and against SciPy's set. */
+static void check_srrc_set(const char *scipy_path) {
+  int set[21], sum = 0, reference, count = 0;
+  dh_srrc_set(0.15, set);
+  for (int k = 0; k < 41; k++) sum += set[k < 20 ? k : 40 - k];
+  CHECK(set[20] == 17025 && sum == 32767, "roll-off 0.15 set: centre %d, sum %d", set[20], sum);
+
+  FILE *file = scipy_path ? fopen(scipy_path, "r") : NULL;
+  CHECK(file, "no SciPy set to compare with");
+  if (!file) return;
+  while (count < 21 && fscanf(file, "%d", &reference) == 1) {
+    CHECK(abs(reference - set[count]) <= 1, "tap %d: model %d, SciPy %d", count, set[count], reference);
+    count++;
+  }
+  fclose(file);
+  CHECK(count == 21, "SciPy set has %d words", count);
+}
+
 int main(int argc, char **argv) {
   FILE *vectors = argc > 1 ? fopen(argv[1], "w") : NULL;
   check_prbs();
+  check_srrc_set(argc > 2 ? argv[2] : NULL);
   check_rs(vectors);
   if (vectors) fclose(vectors);
   for (int order = DH_QAM16; order <= DH_QAM256; order++) check_loopback(order, order, 0);

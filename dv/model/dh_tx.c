@@ -84,6 +84,15 @@ void dh_srrc_taps(double rolloff, int taps, int per_symbol, double *out) {
   for (int i = 0; i < taps; i++) out[i] *= sqrt(per_symbol / energy);
 }
 
+void dh_srrc_set(double rolloff, int set[21]) {
+  double h[41], sum = 0;
+  for (int k = 0; k < 41; k++) {
+    h[k] = dh_srrc(rolloff, (k - 20) / 2.0);
+    sum += h[k];
+  }
+  for (int k = 0; k < 21; k++) set[k] = (int)lround(h[k] / sum * 32768.0);
+}
+
 /* SOURCE PACKETS */
 /* Packet index in bytes 4..7, channel in byte 8, the rest from a generator seeded by both. */
 void dh_ts_packet(int chan, long index, uint8_t pkt[DH_TS_BYTES]) {

@@ -12,6 +12,8 @@ module dh_tb;
   always #1 clk = ~clk;
 
   int assert_errors = 0;
+  string srrc_path = "";
+  real srrc_rolloff = 0.15;
 
   // DUT PORTS
   logic s_tvalid, s_tready;
@@ -211,7 +213,9 @@ module dh_tb;
   // software yields each request and this loop performs it.
   import "DPI-C" context function void dh_sw_begin(
     input string test,
-    input int cycles
+    input int cycles,
+    input string srrc,
+    input real rolloff
   );
   import "DPI-C" context function int dh_sw_request(
     output int addr,
@@ -224,7 +228,7 @@ module dh_tb;
 
   task automatic run_software(input string test, input int cycles);
     int kind, addr, data, rdata, err;
-    dh_sw_begin(test, cycles);
+    dh_sw_begin(test, cycles, srrc_path, srrc_rolloff);
     forever begin
       kind = dh_sw_request(addr, data);
       if (kind == 4) break;
@@ -245,7 +249,9 @@ module dh_tb;
   export "DPI-C" task tb_wait;
   import "DPI-C" context task dh_sw_run(
     input string test,
-    input int cycles
+    input int cycles,
+    input string srrc,
+    input real rolloff
   );
 
   task automatic apb_write(input int addr, input int data, output int err);
@@ -262,7 +268,7 @@ module dh_tb;
   endtask
 
   task automatic run_software(input string test, input int cycles);
-    dh_sw_run(test, cycles);
+    dh_sw_run(test, cycles, srrc_path, srrc_rolloff);
   endtask
 `endif
 
@@ -320,6 +326,8 @@ module dh_tb;
     if ($test$plusargs("trace_derot")) u_trace_derot.enable = 1;
     if ($test$plusargs("trace_mf")) u_trace_mf.enable = 1;
     if (!$value$plusargs("trace_limit_db=%f", trace_limit_db)) trace_limit_db = -40.0;
+    void'($value$plusargs("srrc_set=%s", srrc_path));
+    void'($value$plusargs("srrc_rolloff=%f", srrc_rolloff));
 
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;

@@ -87,6 +87,7 @@ typedef struct {
   double carrier_fraction; /* of the symbol rate */
   int jitter;        /* source samples ahead or behind the cadence */
   long packets;      /* packets to check after the first */
+  int loaded;        /* matched filter uses the loaded set from SciPy */
 } plan_t;
 
 #define PLAN_COUNT 8
@@ -131,6 +132,36 @@ static double open_loop_phase(const plan_t *p) {
   return -delay;
 }
 
+/* LOADED SRRC SET */
+/* The set comes from the SciPy helper, one word a line, outer tap first. */
+static const char *srrc_path;
+static double srrc_rolloff;
+static int srrc_loaded[21];
+static int srrc_ready;
+
+static void read_srrc_set(void) {
+  FILE *file = srrc_path && *srrc_path ? fopen(srrc_path, "r") : NULL;
+  int count = 0;
+  if (file) {
+    while (count < 21 && fscanf(file, "%d", &srrc_loaded[count]) == 1) count++;
+    fclose(file);
+  }
+  srrc_ready = count == 21;
+  SW_CHECK(srrc_ready, "no loaded SRRC set in '%s'", srrc_path ? srrc_path : "");
+}
+
+/* STAGE MODELS */
+static void setup_stage_models(int chan, const plan_t *p) {
+  dh_stage_cfg_t mf;
+  memset(&mf, 0, sizeof mf);
+  mf.exact = 1;
+  if (p->loaded)
+    memcpy(mf.mf_int, srrc_loaded, sizeof srrc_loaded);
+  else
+    dh_srrc_set(0.15, mf.mf_int);
+  dh_stage_setup(DH_STAGE_MF, chan, &mf);
+}
+
 /* CHANNEL SET-UP */
 static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit) {
   dh_tx_cfg_t tx_cfg;
@@ -142,13 +173,28 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit) 
   tx_cfg.clock_ppm = p->clock_ppm;
   tx_cfg.carrier_hz = p->carrier_fraction * tx_cfg.symbol_rate;
   tx_cfg.timing_phase = open_loop_phase(p);
+  tx_cfg.rolloff = p->loaded ? srrc_rolloff : 0.15;
   tx_cfg.filter_slot = 0;
   tx_cfg.seed = seed;
   dh_tx_init(chan, &tx_cfg);
   dh_rx_init(chan, &rx_cfg);
+  setup_stage_models(chan, p);
 
   for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
-  reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)));
+  if (p->loaded) {
+    if (!srrc_ready) read_srrc_set();
+    for (int k = 0; k < (int)DH_SRRC_WORDS; k++) {
+      reg_write(DH_CH_SRRC(chan, k), (unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK);
+      unsigned back = reg_read(DH_CH_SRRC(chan, k));
+      SW_CHECK(back == ((unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK), "channel %d SRRC[%d] reads 0x%x", chan, k, back);
+    }
+  }
+  for (int i = 0; i < (int)DH_MAP_ENTRIES; i += 9) {
+    unsigned back = reg_read(DH_CH_MAP(chan, i));
+    SW_CHECK(back == (unsigned)dh_map_default(p->order, i), "channel %d MAP[%d] reads 0x%x", chan, i, back);
+  }
+  reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)) |
+                                  DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded));
   reg_write(DH_CH_RATIO(chan), plan_step(p));
   reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, alignment.agc_setpoint) |
                                  DH_FIELD_PREP(DH_AGC_SHIFT, alignment.agc_shift));
@@ -214,7 +260,7 @@ static void check_identity(void) {
 
 /* One channel through the real scheduler at the nominal ratio, loops open. */
 static void test_one_channel(long limit_cycles) {
-  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 16};
+  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 16, 0};
   plan_t plans[PLAN_COUNT];
   memset(plans, 0, sizeof plans);
   plans[0] = plan;
@@ -239,7 +285,9 @@ static void test_trace(long cycles) {
   wait_cycles((int)cycles);
 }
 
-static void sw_main(const char *test, long cycles) {
+static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
+  srrc_path = srrc;
+  srrc_rolloff = rolloff;
   check_identity();
   if (!strcmp(test, "one_channel"))
     test_one_channel(cycles);
@@ -253,16 +301,19 @@ static void sw_main(const char *test, long cycles) {
 
 /* ENTRY POINTS */
 #ifdef DH_SW_COROUTINE
-static const char *sw_test;
+static const char *sw_test, *sw_srrc;
 static long sw_cycles;
+static double sw_rolloff;
 
 static void sw_entry(void) {
-  sw_main(sw_test, sw_cycles);
+  sw_main(sw_test, sw_cycles, sw_srrc, sw_rolloff);
   sw_yield(REQ_DONE, 0, 0);
 }
 
-void dh_sw_begin(const char *test, int cycles) {
+void dh_sw_begin(const char *test, int cycles, const char *srrc, double rolloff) {
   sw_test = strdup(test);
+  sw_srrc = strdup(srrc);
+  sw_rolloff = rolloff;
   sw_cycles = cycles;
   sw_stack = (char *)malloc(1 << 20);
   getcontext(&sw_context);
@@ -285,8 +336,8 @@ void dh_sw_reply(int data, int err) {
   swapcontext(&tb_context, &sw_context);
 }
 #else
-int dh_sw_run(const char *test, int cycles) {
-  sw_main(test, cycles);
+int dh_sw_run(const char *test, int cycles, const char *srrc, double rolloff) {
+  sw_main(test, cycles, srrc, rolloff);
   return 0;
 }
 #endif

@@ -15,7 +15,8 @@ TOP_TESTS += test-tb-model test-tb-trace test-tb-one test-tb-all test-tb-verilat
 test-tb-model:
 	@mkdir -p $(TB_BUILD)/model
 	cc $(TB_CFLAGS) -o $(TB_BUILD)/model/model_check $(filter %.c,$(TB_MODEL)) -lm
-	cd $(TB_BUILD)/model && ./model_check rs_vectors.txt
+	python3 $(ROOT)/dv/scripts/srrc_set.py --rolloff 0.15 --out $(TB_BUILD)/model/srrc_015.txt
+	cd $(TB_BUILD)/model && ./model_check rs_vectors.txt srrc_015.txt
 	python3 $(ROOT)/dv/scripts/rs_check.py $(TB_BUILD)/model/rs_vectors.txt
 
 # TOP-LEVEL RUNS
@@ -24,22 +25,31 @@ tb_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
 	$(call sim_run,$(TB_LIST),$(TB_DPI),dh_tb,$(2),dh_demod,$(3)) > run.log 2>&1; \
 	status=$$?; tail -n 40 run.log; grep -q "TEST PASSED" run.log && exit $$status; exit 1
 
-test-tb-trace:
-	@$(call tb_run,trace,11,+test=trace +trace_demap +cycles=150000)
+TB_SRRC_ROLLOFF := 0.25
+TB_SRRC_SET     := $(TB_BUILD)/srrc_025.txt
 
-test-tb-one:
-	@$(call tb_run,one,21,+test=one_channel +trace_demap +cycles=3000000)
+$(TB_SRRC_SET): $(ROOT)/dv/scripts/srrc_set.py
+	@mkdir -p $(TB_BUILD)
+	python3 $< --rolloff $(TB_SRRC_ROLLOFF) --out $@
 
-test-tb-all:
-	@$(call tb_run,all,31,+test=all_channels +trace_demap +cycles=6000000)
+TB_TRACE_ARGS := +srrc_set=$(TB_SRRC_SET) +srrc_rolloff=$(TB_SRRC_ROLLOFF)
+
+test-tb-trace: $(TB_SRRC_SET)
+	@$(call tb_run,trace,11,+test=trace +trace_demap +trace_mf +cycles=150000 $(TB_TRACE_ARGS))
+
+test-tb-one: $(TB_SRRC_SET)
+	@$(call tb_run,one,21,+test=one_channel +trace_demap +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+
+test-tb-all: $(TB_SRRC_SET)
+	@$(call tb_run,all,31,+test=all_channels +trace_demap +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
 
 # VERILATOR BUILD
 # The same testbench must build in Verilator for line and branch coverage; a short trace run proves it works.
-test-tb-verilator:
+test-tb-verilator: $(TB_SRRC_SET)
 	@mkdir -p $(TB_BUILD)/verilator
 	cd $(TB_BUILD)/verilator && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -Wno-MULTIDRIVEN -CFLAGS "-DDH_SW_COROUTINE -O1" -F $(TB_LIST) $(TB_DPI) --top-module dh_tb \
 	  -o dh_tb_verilator > build.log 2>&1 || { tail -n 30 build.log; exit 1; }
-	cd $(TB_BUILD)/verilator && ./obj_dir/dh_tb_verilator +test=trace +trace_demap +cycles=20000 \
+	cd $(TB_BUILD)/verilator && ./obj_dir/dh_tb_verilator +test=trace +trace_demap +trace_mf +cycles=20000 $(TB_TRACE_ARGS) \
 	  +verilator+seed+11 +verilator+rand+reset+2 > run.log 2>&1; status=$$?; tail -n 20 run.log; \
 	  grep -q "TEST PASSED" run.log && exit $$status; exit 1
