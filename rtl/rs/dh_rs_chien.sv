@@ -89,7 +89,7 @@ module dh_rs_chien
   // The next packet is loaded in the cycle that evaluates position RS_N-1,
   // so one packet is searched every RS_N cycles.
   assign head_last    = (head_pos_r == POS_W'(RS_N - 1));
-  assign o_key_ready  = i_rst_n && (!head_busy_r || head_last) && i_bank_free[alloc_bank_r];
+  assign o_key_ready  = (!head_busy_r || head_last) && i_bank_free[alloc_bank_r];
   assign load         = i_key_valid && o_key_ready;
 
   assign o_open_valid = load;

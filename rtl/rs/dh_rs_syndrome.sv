@@ -20,6 +20,7 @@ module dh_rs_syndrome
     output pkt_desc_t                 o_syn_desc
 );
 
+  logic                      accept;
   logic                      take;
   logic                      first;
   logic                      last;
@@ -36,8 +37,11 @@ module dh_rs_syndrome
   // A finished packet waits in the accumulators until the key equation takes it.
   // Ready can only be low at a packet boundary, because full_r is set after the
   // last byte and cleared in the cycle the next stage takes the syndromes.
-  assign o_in_ready = i_rst_n && (!full_r || i_syn_ready);
-  assign take       = i_in_valid && o_in_ready;
+  // Only the port is gated by the reset, to keep the reset net off the
+  // accumulator enables. Control state ignores take while in reset.
+  assign accept     = !full_r || i_syn_ready;
+  assign o_in_ready = i_rst_n && accept;
+  assign take       = i_in_valid && accept;
   assign first      = (count_r == '0);
   assign last       = (count_r == POS_W'(RS_N - 1));
 
