@@ -79,6 +79,64 @@ void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg) {
   stage_restart(s);
 }
 
+/* DECIMATOR, BIT-EXACT */
+static const int hb1_a[6] = {20556, -6004, 2747, -1270, 515, -160};
+static const int hb2_b[8] = {20733, -6450, 3376, -1951, 1127, -617, 304, -138};
+
+static long long round_half_up(long long v, int s) {
+  long long shifted = v + (1ll << (s - 1));
+  return shifted >= 0 ? shifted >> s : -((-shifted + (1ll << s) - 1) >> s);
+}
+
+static int low12(double v) {
+  int x = (int)v & 0xFFF;
+  return (x ^ 0x800) - 0x800;
+}
+
+static long long halfband_sum(const double *history, int centre, const int *coef, int pairs) {
+  long long sum = 32768ll * (long long)history[centre];
+  for (int k = 1; k <= pairs; k++)
+    sum += (long long)coef[k - 1] * ((long long)history[centre - (2 * k - 1)] + (long long)history[centre + (2 * k - 1)]);
+  return sum;
+}
+
+static void decim_exact_push(stage_t *s, double re, double im) {
+  int xr = low12(re), xi = low12(im);
+  if (s->cfg.invert) xi = -xi;
+  long n = s->hb_count[0]++;
+  memmove(s->hb_re[0] + 1, s->hb_re[0], sizeof(double) * (HISTORY - 1));
+  memmove(s->hb_im[0] + 1, s->hb_im[0], sizeof(double) * (HISTORY - 1));
+  s->hb_re[0][0] = xr;
+  s->hb_im[0][0] = xi;
+
+  if (s->cfg.decim == 1) {
+    queue_output(s, 4.0 * xr, 4.0 * xi);
+    return;
+  }
+  if (n % 2 != 1) return;
+
+  /* u[j] from x[2j+1-i], i = 0..22: history index i */
+  double ur = (double)round_half_up(halfband_sum(s->hb_re[0], 11, hb1_a, 6), 14);
+  double ui = (double)round_half_up(halfband_sum(s->hb_im[0], 11, hb1_a, 6), 14);
+  if (s->cfg.decim == 2) {
+    queue_output(s, ur, ui);
+    return;
+  }
+
+  /* D = 4: y[g] on x[4g+3] from u[2g-i], i = 0..30, so u[2g+1] waits */
+  long j = s->hb_count[1]++;
+  if (j % 2 == 1) {
+    double *hr = s->hb_re[1], *hi = s->hb_im[1];
+    long long yr = round_half_up(halfband_sum(hr, 15, hb2_b, 8), 16);
+    long long yi = round_half_up(halfband_sum(hi, 15, hb2_b, 8), 16);
+    queue_output(s, (double)yr, (double)yi);
+  }
+  memmove(s->hb_re[1] + 1, s->hb_re[1], sizeof(double) * (HISTORY - 1));
+  memmove(s->hb_im[1] + 1, s->hb_im[1], sizeof(double) * (HISTORY - 1));
+  s->hb_re[1][0] = ur;
+  s->hb_im[1][0] = ui;
+}
+
 /* DECIMATOR */
 static int halfband(stage_t *s, int level, double *re, double *im) {
   double *hr = s->hb_re[level], *hi = s->hb_im[level];
@@ -210,7 +268,12 @@ void dh_stage_push(int stage, int chan, int epoch, double re, double im) {
     s->epoch = epoch;
   }
   switch (stage) {
-    case DH_STAGE_DECIM: decim_push(s, re, im); break;
+    case DH_STAGE_DECIM:
+      if (s->cfg.exact)
+        decim_exact_push(s, re, im);
+      else
+        decim_push(s, re, im);
+      break;
     case DH_STAGE_INTERP: interp_push(s, re, im); break;
     case DH_STAGE_DEROT: derot_push(s, re, im); break;
     default: mf_push(s, re, im); break;

@@ -88,6 +88,7 @@ typedef struct {
   int jitter;        /* source samples ahead or behind the cadence */
   long packets;      /* packets to check after the first */
   int loaded;        /* matched filter uses the loaded set from SciPy */
+  int invert;        /* spectrum delivered inverted */
 } plan_t;
 
 #define PLAN_COUNT 8
@@ -95,7 +96,7 @@ typedef struct {
 /* Different orders, rates and decimations; every ratio is in range. */
 static const plan_t mixed_plans[PLAN_COUNT] = {
     {DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 16}, {DH_QAM64, 1, 5.0e6, 0, 0, 0, 6, 16},
-    {DH_QAM16, 1, 6.92e6, 0, 0, 0, 6, 16},  {DH_QAM128, 1, 4.0e6, 0, 0, 0, 6, 12},
+    {DH_QAM16, 1, 6.92e6, 0, 0, 0, 6, 16},  {DH_QAM128, 1, 4.0e6, 0, 0, 0, 6, 12, 0, 1},
     {DH_QAM32, 1, 6.0e6, 0, 0, 0, 6, 12},   {DH_QAM256, 2, 3.2e6, 0, 0, 0, 6, 8},
     {DH_QAM64, 2, 2.4e6, 0, 0, 0, 6, 6},    {DH_QAM256, 4, 1.9e6, 0, 0, 0, 6, 4},
 };
@@ -152,7 +153,13 @@ static void read_srrc_set(void) {
 
 /* STAGE MODELS */
 static void setup_stage_models(int chan, const plan_t *p) {
-  dh_stage_cfg_t mf;
+  dh_stage_cfg_t decim, mf;
+  memset(&decim, 0, sizeof decim);
+  decim.exact = 1;
+  decim.decim = p->decim;
+  decim.invert = p->invert;
+  dh_stage_setup(DH_STAGE_DECIM, chan, &decim);
+
   memset(&mf, 0, sizeof mf);
   mf.exact = 1;
   if (p->loaded)
@@ -174,6 +181,7 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit) 
   tx_cfg.carrier_hz = p->carrier_fraction * tx_cfg.symbol_rate;
   tx_cfg.timing_phase = open_loop_phase(p);
   tx_cfg.rolloff = p->loaded ? srrc_rolloff : 0.15;
+  tx_cfg.invert = p->invert;
   tx_cfg.filter_slot = 0;
   tx_cfg.seed = seed;
   dh_tx_init(chan, &tx_cfg);
@@ -194,7 +202,8 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit) 
     SW_CHECK(back == (unsigned)dh_map_default(p->order, i), "channel %d MAP[%d] reads 0x%x", chan, i, back);
   }
   reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)) |
-                                  DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded));
+                                  DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded) |
+                                  DH_FIELD_PREP(DH_MODE_INVERT, p->invert));
   reg_write(DH_CH_RATIO(chan), plan_step(p));
   reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, alignment.agc_setpoint) |
                                  DH_FIELD_PREP(DH_AGC_SHIFT, alignment.agc_shift));
