@@ -2,8 +2,7 @@
 package dh_pkg;
 
   // SLOTS AND BEATS
-  localparam int MAX_CHANNELS = 8;
-  localparam int CHAN_W = 3;  // token field, wide enough for MAX_CHANNELS
+  localparam int CHAN_W = 3;  // token field, wide enough for eight channels
   localparam int EPOCH_W = 4;
   localparam int BEAT_CYCLES = 3;
   localparam int SLOT_BEATS = 16;
