@@ -31,6 +31,7 @@ typedef struct {
 
   /* derotator */
   double carrier_phase;
+  long theta;
 
   /* comparison */
   double design_re[QUEUE], design_im[QUEUE];
@@ -220,6 +221,30 @@ static void interp_push(stage_t *s, double re, double im) {
   interp_emit(s);
 }
 
+/* DEROTATOR, OPEN LOOP, BIT-EXACT */
+static long long floor_shift(long long v, int s) { return v >= 0 ? v >> s : -((-v + (1ll << s) - 1) >> s); }
+
+static long sat16(long long v) { return (long)(v > 32767 ? 32767 : v < -32768 ? -32768 : v); }
+
+static void derot_exact_push(stage_t *s, double re, double im) {
+  long theta = s->theta;
+  long index = (long)(floor_shift(theta + (1 << 13), 14) & 1023);
+  int quadrant = (int)(index >> 8), j = (int)(index & 255);
+  long sq = lround(32767.0 * sin(2 * M_PI * j / 1024.0)), cq = lround(32767.0 * cos(2 * M_PI * j / 1024.0));
+  long c, d;
+  switch (quadrant) {
+    case 0: c = cq; d = sq; break;
+    case 1: c = -sq; d = cq; break;
+    case 2: c = -cq; d = -sq; break;
+    default: c = sq; d = -cq; break;
+  }
+  long long xr = (long long)re, xi = (long long)im;
+  long yr = sat16(floor_shift(xr * c + xi * d + (1 << 14), 15));
+  long yi = sat16(floor_shift(xi * c - xr * d + (1 << 14), 15));
+  queue_output(s, (double)yr, (double)yi);
+  s->theta = (theta + s->cfg.carrier_word) & 0xFFFFFF;
+}
+
 /* DEROTATOR, OPEN LOOP */
 static void derot_push(stage_t *s, double re, double im) {
   double c = cos(-2 * M_PI * s->carrier_phase), d = sin(-2 * M_PI * s->carrier_phase);
@@ -275,7 +300,12 @@ void dh_stage_push(int stage, int chan, int epoch, double re, double im) {
         decim_push(s, re, im);
       break;
     case DH_STAGE_INTERP: interp_push(s, re, im); break;
-    case DH_STAGE_DEROT: derot_push(s, re, im); break;
+    case DH_STAGE_DEROT:
+      if (s->cfg.exact)
+        derot_exact_push(s, re, im);
+      else
+        derot_push(s, re, im);
+      break;
     default: mf_push(s, re, im); break;
   }
   match(s);

@@ -140,6 +140,7 @@ typedef struct {
   double step;        /* interpolator step, output intervals per input */
   double interp_start;
   double carrier_step;
+  long carrier_word;  /* open-loop carrier NCO word, Q0.24 cycles per T/2 sample */
   int mf_taps;
   double mf_coef[64];
   int exact;          /* integer stage: every output must match */

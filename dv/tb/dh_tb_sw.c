@@ -152,8 +152,13 @@ static void read_srrc_set(void) {
 }
 
 /* STAGE MODELS */
-static void setup_stage_models(int chan, const plan_t *p) {
-  dh_stage_cfg_t decim, mf;
+static void setup_stage_models(int chan, const plan_t *p, long carrier_word) {
+  dh_stage_cfg_t decim, derot, mf;
+  memset(&derot, 0, sizeof derot);
+  derot.exact = 1;
+  derot.carrier_word = carrier_word & 0xFFFFFF;
+  dh_stage_setup(DH_STAGE_DEROT, chan, &derot);
+
   memset(&decim, 0, sizeof decim);
   decim.exact = 1;
   decim.decim = p->decim;
@@ -170,7 +175,7 @@ static void setup_stage_models(int chan, const plan_t *p) {
 }
 
 /* CHANNEL SET-UP */
-static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit) {
+static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, long carrier_word) {
   dh_tx_cfg_t tx_cfg;
   dh_rx_cfg_t rx_cfg = {p->order, 3, 3};
   dh_tx_defaults(&tx_cfg);
@@ -186,7 +191,7 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit) 
   tx_cfg.seed = seed;
   dh_tx_init(chan, &tx_cfg);
   dh_rx_init(chan, &rx_cfg);
-  setup_stage_models(chan, p);
+  setup_stage_models(chan, p, carrier_word);
 
   for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
   if (p->loaded) {
@@ -207,7 +212,7 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit) 
   reg_write(DH_CH_RATIO(chan), plan_step(p));
   reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, alignment.agc_setpoint) |
                                  DH_FIELD_PREP(DH_AGC_SHIFT, alignment.agc_shift));
-  reg_write(DH_CH_CARRIER_FREQ(chan), 0);
+  reg_write(DH_CH_CARRIER_FREQ(chan), DH_FIELD_PREP(DH_CARRIER_FREQ, (unsigned)carrier_word));
   reg_write(DH_CH_LOOPCTL(chan), 0);
   reg_write(DH_CH_FSYNC(chan), DH_FIELD_PREP(DH_FSYNC_HITS, 3) | DH_FIELD_PREP(DH_FSYNC_MISSES, 3));
   reg_write(DH_CH_CREDIT(chan), DH_FIELD_PREP(DH_CREDIT_ENABLE, credit));
@@ -274,7 +279,7 @@ static void test_one_channel(long limit_cycles) {
   memset(plans, 0, sizeof plans);
   plans[0] = plan;
   tb_sink_config(80, 1);
-  channel_start(0, &plan, 101, 1);
+  channel_start(0, &plan, 101, 1, 0);
   SW_CHECK(wait_for_packets(1, plans, limit_cycles), "channel 0 did not deliver %ld packets", plan.packets + 1);
   check_counters(0, 0, 0);
 }
@@ -282,7 +287,7 @@ static void test_one_channel(long limit_cycles) {
 /* Every channel at once with its own order, rate and decimation. */
 static void test_all_channels(long limit_cycles) {
   tb_sink_config(70, 0xFF);
-  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 200 + (uint64_t)c, 1);
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 200 + (uint64_t)c, 1, 0);
   SW_CHECK(wait_for_packets(0xFF, mixed_plans, limit_cycles), "not every channel delivered its packets");
   for (int c = 0; c < PLAN_COUNT; c++) check_counters(c, 0, 0);
 }
@@ -290,7 +295,8 @@ static void test_all_channels(long limit_cycles) {
 /* Stage traces need only traffic: every channel runs, nothing waits for lock. */
 static void test_trace(long cycles) {
   tb_sink_config(100, 0);
-  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 300 + (uint64_t)c, 0);
+  /* open-loop carrier words of both signs exercise the derotator's NCO */
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 300 + (uint64_t)c, 0, (c - 3) * 123457L);
   wait_cycles((int)cycles);
 }
 
