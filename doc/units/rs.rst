@@ -131,14 +131,23 @@ them, which it does in the next cycle when it is idle.
 Key equation
 ~~~~~~~~~~~~
 
-The stage runs 16 Berlekamp-Massey steps of two cycles each. The first cycle
-forms the discrepancy delta as the sum of locator_j S_(r-j). The second
-updates the locator to gamma Lambda(x) + delta x B(x), and, when delta is
-non-zero and 2L <= r, sets B(x) to the old locator, L to r + 1 - L and gamma
-to delta. Otherwise B(x) is multiplied by x.
+The stage runs 16 Berlekamp-Massey steps of three cycles each on one set of
+nine GF(256) multipliers.
 
-We keep nine locator coefficients and eight of B(x). A coefficient that would
-land above x^8 can only appear when L grows beyond 8, and such a packet fails.
+1. The discrepancy delta is formed as the sum of locator_j S_(r-j), and the
+   stage decides whether the length grows (delta non-zero and 2L <= r).
+2. The first product of the update gamma Lambda(x) + delta x B(x) is written
+   into the locator.
+3. The second product is added. When the length grows, B(x) becomes the old
+   locator, L becomes r + 1 - L and gamma becomes delta. Otherwise B(x) is
+   multiplied by x.
+
+When the length grows, the old locator is still needed in cycle 3 and the old
+B(x) in cycle 2, so cycle 2 swaps them. The locator takes delta x B(x) and
+B(x) takes the old locator, and cycle 3 adds gamma times B(x).
+
+We keep nine coefficients of each polynomial. A coefficient that would land
+above x^8 can only appear when L grows beyond 8, and such a packet fails.
 Eight more cycles then form the evaluator Omega_i = sum of locator_j S_(i-j)
 for i from 0 to 7 on the same multipliers. The locator is scaled by a
 non-zero constant, which changes neither its roots nor the error values.
@@ -192,13 +201,13 @@ Cycle counts
 Stage                Busy per packet                              Next packet taken
 ===================  ===========================================  ====================
 Syndromes            one cycle per byte taken                     the next cycle
-Key equation         41 cycles (1 load, 32 steps, 8 evaluator)    after the search loads
+Key equation         57 cycles (load, 16 steps of 3, evaluator 8)  after the search loads
 Chien search         204 cycles, result 3 cycles later            in its cycle 204
 Correction output    one cycle per fix, one for the done          the cycle after done
 ===================  ===========================================  ====================
 
 With the decoder empty and ``i_fix_ready`` high, the done pulse comes
-251 + n cycles after the cycle in which byte 203 was taken, where n is the
+267 + n cycles after the cycle in which byte 203 was taken, where n is the
 number of corrections. Back to back at one packet per 204 cycles the latency
 is the same, because the search finishes each packet in the cycle the next
 one is ready for it. ``make test-rs`` checks this figure exactly on 40
@@ -209,9 +218,8 @@ Multipliers and tables
 
 No product wider than 8 by 8 bits is used. The GF(256) multipliers are:
 
-- 27 general multipliers: 9 for the inner product that serves both the
-  discrepancy and the evaluator, 9 for gamma Lambda(x) and 8 for delta x B(x)
-  in the key equation, and 1 for the Forney product in the search.
+- 10 general multipliers: the nine shared ones of the key equation and one
+  for the Forney product in the search.
 - 45 multipliers by a constant, which reduce to XOR networks: 15 in the
   syndromes, 15 that step the search terms and 15 that scale them at load.
 - One 256 by 8 inverse table, computed from the field at elaboration by a
@@ -223,7 +231,7 @@ Assertions
 The modules carry concurrent assertions on the sop framing, ``o_in_ready``
 staying high in mid-packet, every valid held stable until ready, the done
 pulse being one cycle and never beside a fix, the done counts being
-consistent, the key equation finishing in 41 cycles and the search closing
+consistent, the key equation finishing in 57 cycles and the search closing
 its packet 207 cycles after its load, bank allocation (a packet opens only a
 free bank and writes only its own), and at most four packets in the decoder
 (one arriving or waiting, one in the key equation and one in each bank).

@@ -23,10 +23,13 @@ module dh_rs_keyeq
 
   localparam int STEP_W = $clog2(RS_PARITY);
 
+  // Each step takes three cycles on one set of RS_T+1 multipliers: the
+  // discrepancy, then one product of the update, then the other product added.
   typedef enum logic [2:0] {
     IDLE,
     DISCREPANCY,
-    UPDATE,
+    PRODUCT,
+    ACCUMULATE,
     EVALUATOR,
     HOLD
   } state_e;
@@ -38,21 +41,21 @@ module dh_rs_keyeq
 
   gf_t       [RS_PARITY-1:0] syn_r;
   gf_t       [       RS_T:0] locator_r;
-  gf_t       [       RS_T:0] locator_nxt;
-  gf_t       [     RS_T-1:0] shift_r;  // B(x), without its x^RS_T term
-  gf_t       [     RS_T-1:0] shift_nxt;
+  gf_t       [       RS_T:0] shift_r;  // B(x)
   gf_t       [     RS_T-1:0] evaluator_r;
   gf_t                       gamma_r;
-  gf_t                       gamma_nxt;
   gf_t                       delta_r;
+  logic                      lengthen_r;
   logic      [ DEGREE_W-1:0] degree_r;
-  logic      [ DEGREE_W-1:0] degree_nxt;
   pkt_desc_t                 desc_r;
 
   gf_t       [       RS_T:0] window;
+  gf_t       [       RS_T:0] shifted;  // x B(x), cut at x^RS_T
+  gf_t       [       RS_T:0] factor_a;
+  gf_t       [       RS_T:0] factor_b;
+  gf_t       [       RS_T:0] product;
   gf_t                       inner;
   logic                      load;
-  logic                      lengthen;
 
   // CONTROL
   assign o_syn_ready = (state_r == IDLE);
@@ -68,8 +71,9 @@ module dh_rs_keyeq
           state_nxt = DISCREPANCY;
         end
       end
-      DISCREPANCY: state_nxt = UPDATE;
-      UPDATE: begin
+      DISCREPANCY: state_nxt = PRODUCT;
+      PRODUCT:     state_nxt = ACCUMULATE;
+      ACCUMULATE: begin
         step_nxt  = step_r + 1'b1;
         state_nxt = (step_r == STEP_W'(RS_PARITY - 1)) ? EVALUATOR : DISCREPANCY;
       end
@@ -84,7 +88,7 @@ module dh_rs_keyeq
           state_nxt = IDLE;
         end
       end
-      default: state_nxt = IDLE;
+      default:     state_nxt = IDLE;
     endcase
   end
 
@@ -98,41 +102,45 @@ module dh_rs_keyeq
     end
   end
 
-  // INNER PRODUCT
-  // The discrepancy of step r and the evaluator coefficient r are both
-  // sum over j of locator_j * S_(r-j), so one set of multipliers serves both.
+  // SHARED MULTIPLIERS
+  // The update is Lambda = gamma Lambda + delta x B. When the length grows,
+  // B must become the old Lambda while the old B is still needed, so the
+  // PRODUCT cycle swaps them: Lambda takes delta x B and B takes Lambda, and
+  // ACCUMULATE adds gamma times the old Lambda from B.
   always_comb begin
-    inner = '0;
+    shifted = {shift_r[RS_T-1:0], gf_t'(0)};
     for (int j = 0; j <= RS_T; j++) begin
       window[j] = (STEP_W'(j) <= step_r) ? syn_r[step_r-STEP_W'(j)] : '0;
-      inner ^= gf_mul(locator_r[j], window[j]);
+      case (state_r)
+        PRODUCT: begin
+          factor_a[j] = lengthen_r ? delta_r : gamma_r;
+          factor_b[j] = lengthen_r ? shifted[j] : locator_r[j];
+        end
+        ACCUMULATE: begin
+          factor_a[j] = lengthen_r ? gamma_r : delta_r;
+          factor_b[j] = lengthen_r ? shift_r[j] : shifted[j];
+        end
+        default: begin
+          factor_a[j] = window[j];
+          factor_b[j] = locator_r[j];
+        end
+      endcase
+      product[j] = gf_mul(factor_a[j], factor_b[j]);
     end
   end
 
-  // LOCATOR UPDATE
-  // Coefficients that would pass x^RS_T are dropped. That can only happen when
-  // the length grows beyond RS_T, and the packet is then failed anyway.
-  assign lengthen = (delta_r != '0) && ({degree_r, 1'b0} <= (DEGREE_W + 1)'(step_r));
-
+  // The discrepancy of step r and the evaluator coefficient r are both
+  // sum over j of locator_j * S_(r-j).
   always_comb begin
+    inner = '0;
     for (int j = 0; j <= RS_T; j++) begin
-      locator_nxt[j] = gf_mul(gamma_r, locator_r[j]);
-      if (j > 0) begin
-        locator_nxt[j] ^= gf_mul(delta_r, shift_r[j-1]);
-      end
-    end
-    if (lengthen) begin
-      shift_nxt  = locator_r[RS_T-1:0];
-      gamma_nxt  = delta_r;
-      degree_nxt = DEGREE_W'(step_r) + 1'b1 - degree_r;
-    end else begin
-      shift_nxt  = {shift_r[RS_T-2:0], gf_t'(0)};
-      gamma_nxt  = gamma_r;
-      degree_nxt = degree_r;
+      inner ^= product[j];
     end
   end
 
   // DATAPATH
+  // Coefficients that would pass x^RS_T are dropped. That can only happen when
+  // the length grows beyond RS_T, and the packet is then failed anyway.
   always_ff @(posedge i_clk) begin
     case (state_r)
       IDLE: begin
@@ -140,20 +148,32 @@ module dh_rs_keyeq
           syn_r     <= i_syn;
           desc_r    <= i_syn_desc;
           locator_r <= {{RS_T{gf_t'(0)}}, gf_t'(1)};
-          shift_r   <= {{(RS_T - 1) {gf_t'(0)}}, gf_t'(1)};
+          shift_r   <= {{RS_T{gf_t'(0)}}, gf_t'(1)};
           gamma_r   <= 8'h01;
           degree_r  <= '0;
         end
       end
-      DISCREPANCY: delta_r <= inner;
-      UPDATE: begin
-        locator_r <= locator_nxt;
-        shift_r   <= shift_nxt;
-        gamma_r   <= gamma_nxt;
-        degree_r  <= degree_nxt;
+      DISCREPANCY: begin
+        delta_r    <= inner;
+        lengthen_r <= (inner != '0) && ({degree_r, 1'b0} <= (DEGREE_W + 1)'(step_r));
+      end
+      PRODUCT: begin
+        locator_r <= product;
+        if (lengthen_r) begin
+          shift_r <= locator_r;
+        end
+      end
+      ACCUMULATE: begin
+        locator_r <= locator_r ^ product;
+        if (lengthen_r) begin
+          gamma_r  <= delta_r;
+          degree_r <= DEGREE_W'(step_r) + 1'b1 - degree_r;
+        end else begin
+          shift_r <= shifted;
+        end
       end
       EVALUATOR: evaluator_r[step_r[INDEX_W-1:0]] <= inner;
-      default: ;
+      default:   ;
     endcase
   end
 
@@ -165,7 +185,7 @@ module dh_rs_keyeq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  localparam int SOLVE_CYCLES = 1 + 2 * RS_PARITY + RS_T;
+  localparam int SOLVE_CYCLES = 1 + 3 * RS_PARITY + RS_T;
 
   a_solve_time :
   assert property (@(posedge i_clk) disable iff (!$sampled(

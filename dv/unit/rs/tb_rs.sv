@@ -3,7 +3,7 @@ module tb_rs;
 
   localparam int N = 204;
   localparam int MAX_VECTORS = 4096;
-  localparam int LATENCY_BASE = 251;  // last byte to done, empty decoder, fix ready high
+  localparam int LATENCY_BASE = 267;  // last byte to done, empty decoder, fix ready high
   localparam int WATCHDOG_CYCLES = 3000;  // outstanding packets without a done
   localparam int SUSTAINED_PACKETS = 300;
   localparam string KIND_NAMES[4] = '{
