@@ -197,14 +197,14 @@ input at a packet boundary.
 Cycle counts
 ~~~~~~~~~~~~
 
-===================  ===========================================  ====================
-Stage                Busy per packet                              Next packet taken
-===================  ===========================================  ====================
-Syndromes            one cycle per byte taken                     the next cycle
-Key equation         57 cycles (load, 16 steps of 3, evaluator 8)  after the search loads
-Chien search         204 cycles, result 3 cycles later            in its cycle 204
-Correction output    one cycle per fix, one for the done          the cycle after done
-===================  ===========================================  ====================
+=================  ==============================================  ======================
+Stage              Busy per packet                                 Next packet taken
+=================  ==============================================  ======================
+Syndromes          one cycle per byte taken                        the next cycle
+Key equation       57 cycles (load, 16 steps of 3, evaluator 8)    after the search loads
+Chien search       204 cycles, result 3 cycles later               in its cycle 204
+Correction output  one cycle per fix, one for the done             the cycle after done
+=================  ==============================================  ======================
 
 With the decoder empty and ``i_fix_ready`` high, the done pulse comes
 267 + n cycles after the cycle in which byte 203 was taken, where n is the
