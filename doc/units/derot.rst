@@ -74,7 +74,10 @@ sum, saturating at -524,288 and 524,287, and counts the errors in a 5-bit
 count, saturating at 31. The read and clear happen in the cycle in which the
 slot's first token is on ``i_tok``. An error posted for the same channel in
 that cycle is kept and starts the new sum, so no error is lost or counted
-twice.
+twice. A pulse of ``i_restart`` for the channel empties
+its mailbox, and an error posted for it in that cycle is dropped. The
+mailbox carries no epoch, so errors that the slicer posts after the restart
+for symbols of the old epoch still count.
 
 Loop filter
 -----------

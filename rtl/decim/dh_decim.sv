@@ -21,6 +21,7 @@ module dh_decim
   localparam int LAT = 5;
   localparam int WORD_W = 64;
   localparam int DRAIN = 2;  // the second-stage push and the partial sums trail the slot
+  localparam int CH_W = $clog2(NUM_CHANNELS);
 
   // CONTEXT STORE
   decim_ctx_t work;
@@ -81,10 +82,8 @@ module dh_decim
 
   always_ff @(posedge i_clk) begin
     stage_tok <= {stage_tok[LAT-2:1], i_tok};
-    stage_decim <= {stage_decim[LAT-2:1], i_mode[i_tok.hdr.chan[$clog2(NUM_CHANNELS)-1:0]].decim};
-    stage_invert <= {
-      stage_invert[LAT-2:1], i_mode[i_tok.hdr.chan[$clog2(NUM_CHANNELS)-1:0]].invert
-    };
+    stage_decim <= {stage_decim[LAT-2:1], i_mode[i_tok.hdr.chan[CH_W-1:0]].decim};
+    stage_invert <= {stage_invert[LAT-2:1], i_mode[i_tok.hdr.chan[CH_W-1:0]].invert};
     if (stage_valid[1]) begin
       phase_r <= work.phase;
     end
@@ -100,7 +99,7 @@ module dh_decim
   assign sample3 = stage_valid[3] && stage_tok[3].data_valid;
   assign sample4 = stage_valid[4] && stage_tok[4].data_valid;
 
-  // Phase in D = 4 numbering; with D = 2 only phases 0 and 1 occur.
+  // Phases count in D = 4 numbering, and D = 2 uses phases 0 and 1
   logic [1:0] phase3;
   logic [1:0] phase4;
   logic       is_d4_3;

@@ -73,7 +73,8 @@ module dh_derot
 
   // PHASE ERROR MAILBOX
   // The slicer adds at any time; the slot start of the channel reads and
-  // clears. An add in the clearing cycle is kept for the next slot.
+  // clears. An add in the clearing cycle is kept for the next slot. A restart
+  // empties the channel's mailbox and drops an add in the same cycle.
   logic signed [  ESUM_W-1:0] esum_r  [NUM_CHANNELS];
   logic        [ECOUNT_W-1:0] ecount_r[NUM_CHANNELS];
 
@@ -106,7 +107,10 @@ module dh_derot
         add        = i_perr_valid && (i_perr_chan == chan_t'(c));
         base_sum   = clear ? '0 : esum_r[c];
         base_count = clear ? '0 : ecount_r[c];
-        if (add) begin
+        if (i_restart[c]) begin
+          esum_r[c]   <= '0;
+          ecount_r[c] <= '0;
+        end else if (add) begin
           esum_r[c]   <= sat_add(base_sum, i_perr);
           ecount_r[c] <= (base_count == '1) ? base_count : base_count + ECOUNT_W'(1);
         end else begin
