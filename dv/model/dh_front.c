@@ -33,6 +33,11 @@ typedef struct {
   double carrier_phase;
   long theta;
 
+  /* AGC: log2 gain in Q4.20, power sum and count */
+  long gain;
+  unsigned long long power;
+  int count;
+
   /* comparison */
   double design_re[QUEUE], design_im[QUEUE];
   int design_head, design_tail;
@@ -44,7 +49,7 @@ static stage_t stages[DH_STAGE_COUNT][DH_MAX_CHANNELS];
 
 static void match(stage_t *s);
 
-static const char *stage_names[DH_STAGE_COUNT] = {"decim", "interp", "derot", "mf"};
+static const char *stage_names[DH_STAGE_COUNT] = {"decim", "interp", "derot", "mf", "agc"};
 
 static void queue_output(stage_t *s, double re, double im) {
   s->out_re[s->tail] = re;
@@ -221,11 +226,47 @@ static void interp_push(stage_t *s, double re, double im) {
   interp_emit(s);
 }
 
-/* DEROTATOR, OPEN LOOP, BIT-EXACT */
+/* INTEGER HELPERS */
 static long long floor_shift(long long v, int s) { return v >= 0 ? v >> s : -((-v + (1ll << s) - 1) >> s); }
 
 static long sat16(long long v) { return (long)(v > 32767 ? 32767 : v < -32768 ? -32768 : v); }
 
+/* AGC, BIT-EXACT */
+static int log2_frac(int f) { return (int)lround(1024.0 * log2(1.0 + f / 64.0)); }
+
+static long agc_log(unsigned long long v) {
+  if (!v) return 0;
+  int p = 63 - __builtin_clzll(v);
+  int f = p >= 6 ? (int)((v >> (p - 6)) & 63) : (int)((v << (6 - p)) & 63);
+  return 1024L * p + log2_frac(f);
+}
+
+static void agc_push(stage_t *s, double re, double im) {
+  long long xr = (long long)re, xi = (long long)im;
+  int i = (int)(s->gain >> 20); /* signed integer part, -8 .. 7 */
+  int m = (int)((s->gain >> 14) & 63);
+  long long mant = llround(16384.0 * pow(2.0, m / 64.0));
+  int shift = 14 - i;
+  queue_output(s, (double)sat16(floor_shift(xr * mant + (1ll << (shift - 1)), shift)),
+               (double)sat16(floor_shift(xi * mant + (1ll << (shift - 1)), shift)));
+  s->power += (unsigned long long)(xr * xr + xi * xi);
+  s->count++;
+}
+
+void dh_stage_slot_end(int stage, int chan, int epoch) {
+  stage_t *s = &stages[stage][chan];
+  if (stage != DH_STAGE_AGC || !s->active || epoch != s->epoch || s->count < 16) return;
+  long setpoint = s->cfg.agc_setpoint ? s->cfg.agc_setpoint : 1;
+  long e = (agc_log((unsigned long long)setpoint) + 10240) -
+           (agc_log(s->power) - agc_log((unsigned long long)s->count) + floor_shift(s->gain, 9));
+  int k = labs(e) >= 2048 ? 0 : s->cfg.agc_shift;
+  long long g = s->gain + floor_shift((long long)e * 512, k);
+  s->gain = (long)(g > 8388607 ? 8388607 : g < -8388608 ? -8388608 : g);
+  s->power = 0;
+  s->count = 0;
+}
+
+/* DEROTATOR, OPEN LOOP, BIT-EXACT */
 static void derot_exact_push(stage_t *s, double re, double im) {
   long theta = s->theta;
   long index = (long)(floor_shift(theta + (1 << 13), 14) & 1023);
@@ -306,6 +347,7 @@ void dh_stage_push(int stage, int chan, int epoch, double re, double im) {
       else
         derot_push(s, re, im);
       break;
+    case DH_STAGE_AGC: agc_push(s, re, im); break;
     default: mf_push(s, re, im); break;
   }
   match(s);

@@ -129,7 +129,7 @@ void dh_rx_counts(int chan, dh_rx_counts_t *counts);
 /* FLOATING-POINT STAGES */
 /* Stage models fed with the design's own stage inputs and compared with its
    stage outputs, so no lock is needed. */
-enum { DH_STAGE_DECIM, DH_STAGE_INTERP, DH_STAGE_DEROT, DH_STAGE_MF, DH_STAGE_COUNT };
+enum { DH_STAGE_DECIM, DH_STAGE_INTERP, DH_STAGE_DEROT, DH_STAGE_MF, DH_STAGE_AGC, DH_STAGE_COUNT };
 
 typedef struct {
   int decim;          /* 1, 2 or 4 */
@@ -141,6 +141,8 @@ typedef struct {
   double interp_start;
   double carrier_step;
   long carrier_word;  /* open-loop carrier NCO word, Q0.24 cycles per T/2 sample */
+  int agc_setpoint;
+  int agc_shift;
   int mf_taps;
   double mf_coef[64];
   int exact;          /* integer stage: every output must match */
@@ -153,6 +155,8 @@ void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg);
 void dh_stage_push(int stage, int chan, int epoch, double re, double im);
 int dh_stage_compare(int stage, int chan, int epoch, double re, double im);
 int dh_stage_next(int stage, int chan, double *re, double *im);
+/* End of one of the channel's slots at the stage input (the AGC updates its gain there). */
+void dh_stage_slot_end(int stage, int chan, int epoch);
 int dh_stage_report(int stage, double limit_db);
 
 void dh_srrc_taps(double rolloff, int taps, int per_symbol, double *out);

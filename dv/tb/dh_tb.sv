@@ -132,6 +132,17 @@ module dh_tb;
   );
 
   dh_tb_stage #(
+      .STAGE(4)
+  ) u_trace_agc (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_in_valid (u_dut.decim_tok_valid),
+      .i_in_tok   (u_dut.decim_tok),
+      .i_out_valid(u_dut.agc_tok_valid),
+      .i_out_tok  (u_dut.agc_tok)
+  );
+
+  dh_tb_stage #(
       .STAGE(1)
   ) u_trace_interp (
       .i_clk      (clk),
@@ -322,6 +333,7 @@ module dh_tb;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'(cycles) + 200000;
     if ($test$plusargs("trace_demap")) u_trace.check_demap = 1;
     if ($test$plusargs("trace_decim")) u_trace_decim.enable = 1;
+    if ($test$plusargs("trace_agc")) u_trace_agc.enable = 1;
     if ($test$plusargs("trace_interp")) u_trace_interp.enable = 1;
     if ($test$plusargs("trace_derot")) u_trace_derot.enable = 1;
     if ($test$plusargs("trace_mf")) u_trace_mf.enable = 1;
@@ -349,8 +361,9 @@ module dh_tb;
                  u_sink.scoreboard.tei_packets[c]);
       end
     end
-    trace_failures = u_trace_decim.report(trace_limit_db) + u_trace_interp.report(trace_limit_db) +
-        u_trace_derot.report(trace_limit_db) + u_trace_mf.report(trace_limit_db);
+    trace_failures = u_trace_decim.report(trace_limit_db) + u_trace_agc.report(trace_limit_db) +
+        u_trace_interp.report(trace_limit_db) + u_trace_derot.report(trace_limit_db) +
+        u_trace_mf.report(trace_limit_db);
     if (trace_failures != 0) $error("%0d stage traces off the model", trace_failures);
     if (dh_sw_failures() != 0) $error("software reported %0d failed checks", dh_sw_failures());
     if (tb_errors() != 0) $error("%0d scoreboard and trace errors", tb_errors());

@@ -32,6 +32,8 @@ int dh_dpi_stage_compare(int stage, int chan, int epoch, int re, int im) {
 
 int dh_dpi_stage_report(int stage, double limit_db) { return dh_stage_report(stage, limit_db); }
 
+void dh_dpi_stage_slot_end(int stage, int chan, int epoch) { dh_stage_slot_end(stage, chan, epoch); }
+
 #include "dh_tb_sw.c"
 
 #ifdef __cplusplus

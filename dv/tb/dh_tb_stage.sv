@@ -26,6 +26,11 @@ module dh_tb_stage
     input int re,
     input int im
   );
+  import "DPI-C" function void dh_dpi_stage_slot_end(
+    input int stage,
+    input int chan,
+    input int epoch
+  );
   import "DPI-C" function int dh_dpi_stage_report(
     input int  stage,
     input real limit_db
@@ -47,6 +52,8 @@ module dh_tb_stage
                           int'(i_in_tok.data.re), int'(i_in_tok.data.im));
         inputs++;
       end
+      if (i_in_valid && i_in_tok.hdr.last)
+        dh_dpi_stage_slot_end(STAGE, int'(i_in_tok.hdr.chan), int'(i_in_tok.hdr.epoch));
       if (i_out_valid && i_out_tok.data_valid) begin
         if (dh_dpi_stage_compare(
                 STAGE,

@@ -123,7 +123,7 @@ typedef struct {
   unsigned agc_shift;
 } alignment_t;
 
-static const alignment_t alignment = {{0, 0, 0}, 0, 20, 0, 0, 0x1000, 6};
+static const alignment_t alignment = {{0, 0, 0}, 0, 20, 0, 0, 16384, 4};
 
 static double open_loop_phase(const plan_t *p) {
   double per_input = plan_exact_baud(p) / 16e6;             /* symbols per input sample */
@@ -153,7 +153,12 @@ static void read_srrc_set(void) {
 
 /* STAGE MODELS */
 static void setup_stage_models(int chan, const plan_t *p, long carrier_word) {
-  dh_stage_cfg_t decim, derot, mf;
+  dh_stage_cfg_t decim, agc, derot, mf;
+  memset(&agc, 0, sizeof agc);
+  agc.exact = 1;
+  agc.agc_setpoint = (int)alignment.agc_setpoint;
+  agc.agc_shift = (int)alignment.agc_shift;
+  dh_stage_setup(DH_STAGE_AGC, chan, &agc);
   memset(&derot, 0, sizeof derot);
   derot.exact = 1;
   derot.carrier_word = carrier_word & 0xFFFFFF;
