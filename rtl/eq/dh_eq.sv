@@ -163,7 +163,7 @@ module dh_eq
     if (line_we) begin
       if (tok2_r.strobe) begin
         since_on_nxt = '0;
-      end else if (since_on_r != 2'd3) begin
+      end else if (since_on_r != 2'(MAX_OFFSET)) begin
         since_on_nxt = since_on_r + 2'd1;
       end
     end
@@ -214,7 +214,7 @@ module dh_eq
       if (sweep_phase_r == 3'd5) begin
         sweep_active_r <= 1'b0;
       end
-      if (line_we && tok2_r.hdr.chan == sweep_desc_r.chan && sweep_offset_r != 2'd3) begin
+      if (line_we && tok2_r.hdr.chan == sweep_desc_r.chan && sweep_offset_r != 2'(MAX_OFFSET)) begin
         sweep_offset_r <= sweep_offset_r + 2'd1;
       end
     end
@@ -268,8 +268,20 @@ module dh_eq
             '0;
         lane_ux[lane] = sweep_fb_r ? level_sample(read_dec[older_index]) : '0;
       end else begin
-        lane_fx[lane] = read_line[tap+int'(sweep_offset_r)];
-        lane_ux[lane] = read_line[tap+int'(sweep_offset_r)+2*LMS_DELAY];
+        case (sweep_offset_r)
+          2'd0: begin
+            lane_fx[lane] = read_line[tap];
+            lane_ux[lane] = read_line[tap+2*LMS_DELAY];
+          end
+          2'd1: begin
+            lane_fx[lane] = read_line[tap+1];
+            lane_ux[lane] = read_line[tap+1+2*LMS_DELAY];
+          end
+          default: begin
+            lane_fx[lane] = read_line[tap+MAX_OFFSET];
+            lane_ux[lane] = read_line[tap+MAX_OFFSET+2*LMS_DELAY];
+          end
+        endcase
       end
     end
   end
@@ -394,18 +406,16 @@ module dh_eq
 
   always_comb begin : tap_adders
     int tap;
-    logic signed [DELTA_W-1:0] delta_re_step;
-    logic signed [DELTA_W-1:0] delta_im_step;
+    logic signed [DELTA_W-1:0] half_re;
+    logic signed [DELTA_W-1:0] half_im;
     for (int lane = 0; lane < LANES; lane++) begin
       tap = tap_half ? lane + HALF_TAPS : lane;
-      delta_re_step = delta[lane].re >>> step;
-      delta_im_step = delta[lane].im >>> step;
-      tap_new[lane].re = sat_tap((DELTA_W + 1)'(late_taps[tap].re)
-                                 + (DELTA_W + 1)'(delta_re_step)
-                                 + (DELTA_W + 1)'(delta[lane].re[step-1]));
-      tap_new[lane].im = sat_tap((DELTA_W + 1)'(late_taps[tap].im)
-                                 + (DELTA_W + 1)'(delta_im_step)
-                                 + (DELTA_W + 1)'(delta[lane].im[step-1]));
+      half_re = delta[lane].re >>> (step - 5'd1);
+      half_im = delta[lane].im >>> (step - 5'd1);
+      tap_new[lane].re = sat_tap((DELTA_W + 1)'(late_taps[tap].re) + (DELTA_W + 1)'(half_re >>> 1)
+                                 + (DELTA_W + 1)'(half_re[0]));
+      tap_new[lane].im = sat_tap((DELTA_W + 1)'(late_taps[tap].im) + (DELTA_W + 1)'(half_im >>> 1)
+                                 + (DELTA_W + 1)'(half_im[0]));
     end
   end
 

@@ -1,0 +1,397 @@
+Equalizer and slicer
+====================
+
+The equalizer (``dh_eq``) is a fractionally spaced filter of 32 complex taps
+per channel at T/2 with an optional decision-feedback section, followed by
+the slicer and the adaptation errors. It takes the matched-filter tokens and
+gives one decision per symbol to the demapper and one carrier phase error
+per symbol to the mailbox at the derotator.
+
+All channels share one set of arithmetic. A symbol is computed in a sweep of
+six cycles: 16 filter lanes and 16 tap-update lanes each form one real
+product per cycle, and the three products of a complex multiplication are
+spread over three cycles, so a sweep covers 16 taps in cycles 0 to 2 and the
+other 16 in cycles 3 to 5. The decision and the error of a symbol stay
+inside the stage and reach the feedback taps and the tap update directly.
+
+Normal operation
+----------------
+
+A symbol completes with its on-time sample (``tok.strobe = 1``). Its output
+is computed from the delay line as it stood after that sample was written,
+where ``line[0]`` is the on-time sample itself and ``line[k]`` the sample k
+half-symbols older. Tap k multiplies ``line[k]``.
+
+The centre tap is tap 16, which starts at one. With fresh taps the slicer
+input therefore equals the on-time sample of the symbol eight symbols
+earlier, exactly, in both the linear and the decision-feedback mode. This is
+the ``EQ_HOLD`` path that the first end-to-end tests run.
+
+Formats
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - Input sample, slicer input
+     - signed 16 bit, one decision level unit is 512 LSBs (2^9)
+   * - Tap in the context
+     - signed 20 bit Q2.18, one is 2^18
+   * - Tap at the multipliers
+     - tap >>> 4, signed 16 bit Q2.14
+   * - Decision level
+     - odd integer, signed 5 bit, -15 to 15
+   * - Adaptation error
+     - signed 16 bit, slicer-input LSBs
+   * - Phase error ``o_perr``
+     - signed 16 bit, see below
+
+The AGC setpoint and the matched filter gain must bring the constellation
+onto this scale, so that the points of every order sit at odd multiples of
+512 LSBs. The slicer input has 4.3 times the 256-QAM peak level as headroom
+before it saturates.
+
+Output
+~~~~~~
+
+Every quantity below is an integer, and ``>>`` is an arithmetic shift
+(rounding toward minus infinity). With w = tap >>> 4 and x the regressor of
+tap k, each tap contributes three products, each shifted right by 6:
+
+- k1 = (wr * (xr + xi)) >> 6
+- k2 = (xr * (wi - wr)) >> 6
+- k3 = (xi * (wr + wi)) >> 6
+
+With K1, K2, K3 the sums over the 32 taps, y = (K1 - K3, K1 + K2). The
+newest feedback term (below) is added to y, and the slicer input is
+``sat16(y >> 8)`` on each axis.
+
+Decision
+~~~~~~~~
+
+On each axis the level is ``2 * (s >> 10) + 1``, clamped to the largest
+level of the order (3, 5, 7, 11 and 15 for 16- to 256-QAM). The cross
+constellations lack the corners in which both levels exceed a limit C
+(C = 3 for 32-QAM, 7 for 128-QAM). A decision that falls there keeps the
+axis whose slicer input has the larger magnitude and moves the other axis
+to plus or minus C, which is the nearest valid point. The magnitudes are
+compared as ``v XOR sign(v)`` (one less than ``|v|`` below zero), and a tie
+keeps the real axis.
+
+Errors
+~~~~~~
+
+With s the slicer input and d the decision:
+
+- Decision-directed error: ``sat16(512 * d - s)``.
+- Constant-modulus error: ``z = sat16(R - ((sr^2 + si^2) >> 14))`` and
+  ``sat16((s * z) >> c)``, with R and c from the table below. R is 16 times
+  E|a|^4 / E|a|^2 of the order in level units.
+- Phase error: ``o_perr = sat16((si * dr - sr * di) >> 3)``, the imaginary
+  part of s times the conjugate of d. For a small angle theta by which s
+  leads d it is about 64 * |d|^2 * theta, positive when s is rotated
+  counterclockwise from d. It is emitted for every decision in every
+  equalizer mode, and the carrier loop decides whether to use it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Levels
+     - C
+     - R
+     - c
+     - LMS step shift
+   * - 16-QAM
+     - 3
+     - 3
+     - 211
+     - 8
+     - 12
+   * - 32-QAM
+     - 5
+     - 3
+     - 419
+     - 9
+     - 13
+   * - 64-QAM
+     - 7
+     - 7
+     - 928
+     - 10
+     - 14
+   * - 128-QAM
+     - 11
+     - 7
+     - 1762
+     - 11
+     - 15
+   * - 256-QAM
+     - 15
+     - 15
+     - 3795
+     - 12
+     - 16
+
+Adaptation
+----------
+
+The tap update is delayed LMS with a fixed delay of four symbols. In the
+sweep of symbol n every tap is updated with the error stored for symbol
+n - 4 and the regressor of symbol n - 4, which is the delay line shifted by
+eight samples. The filter of symbol n uses the taps before this update, so
+symbol n + 1 sees it.
+
+For the error e and regressor x of symbol n - 4, the three update products
+are m1 = xr * (er + ei), m2 = er * (xr + xi) and m3 = ei * (xr - xi), which
+give e * conj(x) = (m1 - m3, m1 - m2). With the step shift m,
+
+``tap += (v >> m) + ((v >> (m - 1)) AND 1)``, saturated to 20 bits,
+
+for each part v, which rounds to nearest. The step is 2^-m in level units:
+the LMS step shift of the table in ``EQ_LMS`` and that shift plus 2 in
+``EQ_CMA``. The LMS steps are about 25 times below the bound
+2 / (32 E|a|^2) of plain LMS, which leaves room for the four-symbol delay.
+
+``loopctl.eq_mode`` is sampled at the swap that starts the channel's slot
+and holds for every symbol that completes in the slot, including a last
+symbol whose sweep runs after the swap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Taps
+     - Error stored for the symbol
+   * - ``EQ_HOLD``
+     - never written
+     - zero
+   * - ``EQ_CMA``
+     - updated, feedback taps stay unchanged
+     - constant-modulus error
+   * - ``EQ_LMS``
+     - updated
+     - decision-directed error
+
+The unused mode code 3 acts as ``EQ_HOLD``, and the reserved order codes
+act as 256-QAM. After a mode change the first four updates use errors stored in the
+previous mode with the step of the new one. An update of the first four
+symbols after a start uses the zero errors of the fresh context.
+
+Decision feedback
+-----------------
+
+With ``mode.dfe`` set, taps 0 to 23 stay feed-forward taps at T/2 on
+``line[0]`` to ``line[23]``, and taps 24 to 31 become feedback taps at T on
+the decisions of symbols n - 1 to n - 8, each scaled to a sample
+(512 * d). They share the tap memory and the lanes. Feedback is active only
+in ``EQ_LMS``. In the other modes the feedback regressors are zero, so the
+output is that of the 24 feed-forward taps and the feedback taps do not
+move.
+
+Decisions are kept in a ring of 16 indexed by the symbol count modulo 16.
+The decision of symbol n - 1 is made 7 cycles after the sweep of symbol n
+starts when the two symbols are back to back, so its term is left out of
+the lanes and added behind them. It is computed from tap 24 as read in the
+sweep and from the ring, with narrow 16 by 5 bit products, and equals the
+lane form exactly because 512 * d is a multiple of 64. The decision of
+symbol n - 2 is in the ring one cycle before the lanes read it.
+
+Sweep grid and latency
+----------------------
+
+Symbols of one channel are at least six cycles apart because the samples of
+a channel alternate between on-time and midpoint. Symbols of two channels
+are not: the last beat of one slot and the first beat of the next can both
+complete a symbol, three cycles apart, while each sweep holds all lanes for
+six cycles. Sweeps therefore start on a fixed grid. A symbol completed in
+beat 2k or 2k + 1 of a slot starts its sweep after beat 2k + 1, and since a
+pair of beats completes at most one symbol, the grid never holds two.
+
+A sweep may start after one or two more samples of its channel have entered
+the line. The stage counts them and offsets its reads, so the line is 42
+samples long (32 taps, 8 for the delayed regressor, 2 of offset).
+
+Cycles are counted from S, the first read of the sweep, which is 3 cycles
+after ``i_tok_valid`` of beat 2k + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - S - 1
+     - symbol count read and incremented, error of symbol n - 4 read
+   * - S to S + 5
+     - lane reads, taps 0-15 then 16-31
+   * - S + 5, S + 8
+     - taps 0-15, taps 16-31 written back
+   * - S + 8
+     - decision of symbol n - 1 read for the newest feedback term
+   * - S + 13
+     - ``o_dec_valid``, decision written to the ring
+   * - S + 15
+     - ``o_perr_valid``
+   * - S + 17
+     - error written to the context
+
+The latency from the ``i_tok_valid`` of the token that completes the symbol
+to ``o_dec_valid`` is 16 cycles when that token is beat 2k + 1 and 19 cycles
+when it is beat 2k. ``o_perr_valid`` follows ``o_dec_valid`` by 2 cycles.
+Decisions and phase errors leave in symbol order, at most one every six
+cycles. The decision carries the channel and epoch of the completing token.
+
+The decision of one symbol reaches the output sum of the next symbol of the
+same channel in exactly six cycles (output sum at S + 10, slicer at
+S + 11 and S + 12, ring write at S + 13, newest feedback product and sum at
+S + 14 and S + 15, which are S + 8 and S + 9 of the next sweep).
+
+Context and RAM
+---------------
+
+The fields of ``eq_ctx_t`` from the most significant bit down:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+   * - symbol count modulo 16
+     - 4
+   * - errors of the last 4 symbols
+     - 128
+   * - decision ring, 16 entries
+     - 160
+   * - taps, 32 complex
+     - 1,280
+   * - delay line, 42 complex samples
+     - 1,344
+   * - total
+     - 2,916
+
+A fresh context holds zeros and tap 16 at one. The plan's estimate of about
+2,200 bits is exceeded because the delayed regressor needs eight more line
+samples and the update needs taps of 20 bits.
+
+The context RAM has words of 512 bits, six per channel, in two
+fakeram7_64x256 tiles (48 words at eight channels).
+
+Drain budget
+~~~~~~~~~~~~
+
+The stage swaps contexts one cycle after the first beat of a slot arrives.
+The sweep of a slot's last pair starts one cycle before that swap and reads
+the retired set from its third cycle on. Its writes land in the retired set
+of its own channel: taps at swap + 4 and swap + 7, the decision at
+swap + 12 and the error at swap + 16. Every write goes to the working set if
+its channel is the working channel and to the retired set otherwise, and an
+assertion checks that the retired set is open and holds that channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - drain (``DRAIN_CYCLES``, one spare)
+     - 17
+   * - write-back
+     - 6
+   * - prefetch, with the read latency
+     - 7
+   * - total, of the 48-cycle slot
+     - 30
+
+Multipliers wider than 8 by 8
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - Count
+     - Operands
+   * - filter lanes
+     - 16
+     - 17 by 17
+   * - tap-update lanes
+     - 16
+     - 17 by 17
+   * - constant-modulus error (squares, then scaling)
+     - 2
+     - 16 by 16
+   * - total
+     - 34
+     -
+
+The newest feedback term (four products) and the phase error (two) multiply
+by a 5-bit level and are not counted. The counts are read from the RTL.
+
+Adder stages
+~~~~~~~~~~~~
+
+The lane sums and the output sum add four operands per stage, written as
+one expression so that synthesis builds a carry-save row ahead of one
+carry-propagate adder. The tap write-back adds the tap, the shifted update
+and the rounding bit in one stage in the same way.
+
+Verification
+------------
+
+``make test-eq`` runs the unit testbench (``dv/unit/eq``) in the simulator
+and in Verilator (``--binary --timing --assert``) for three settings, each
+from a random start state of ``dh_eq`` with assertions on, and then the step
+check below. Two channels share alternating slots through the real context
+store. Every decision and phase error is compared with a C model written
+from this note, and at the end of every drain window the whole retired
+context (taps, delay line, rings and count) is compared with the model's
+state of that channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Channel 0
+     - Channel 1, then after its restart
+   * - 1
+     - 16-QAM, linear
+     - 64-QAM with feedback, then 32-QAM linear
+   * - 2
+     - 256-QAM with feedback
+     - 32-QAM linear, then 128-QAM with feedback
+   * - 3
+     - 128-QAM, linear
+     - 16-QAM with feedback, then 256-QAM linear
+
+Each run has 300 frames: ``EQ_HOLD`` for 10, ``EQ_CMA`` to frame 119 and
+``EQ_LMS`` after. Slots carry 7 or 8 symbols at random, and every third
+frame channel 0 ends its slot with an on-time sample in beat 15 while
+channel 1 starts with one in beat 0. Channel 0 is restarted in frame 180 and
+channel 1, with a new mode, in frame 230, each from inside its own slot. A
+watchdog fails the run after 2,000 cycles without a decision.
+
+``make test-eq-converge`` runs the C model alone, 20,000 symbols of
+``EQ_CMA`` and then 30,000 of ``EQ_LMS`` on a noiseless signal with a 15%
+echo, and requires a decision error power at or below -40 dB of one level
+squared over the last 5,000 symbols for every order, linear and with
+feedback. Because the RTL matches the model bit for bit, this is the check
+of the step sizes.
+
+``make mutant-eq`` plants one fault in a copy under ``build/eq`` (every
+error write goes to the working set) and passes only if the testbench
+fails.
+
+Known limitations
+-----------------
+
+- The unit testbench runs at two channels only. The eight-channel build is
+  linted but not simulated here.
+- Tokens of an old epoch are not dropped in the stage. They are processed
+  and their decisions carry the old epoch for the demapper to discard.
+- The stage relies on the samples of a channel alternating between on-time
+  and midpoint. Two on-time samples in one pair of beats trip an assertion,
+  but two midpoints in a row are not detected.
+- The error power is not reported, because the instance has no port for it.
+- The loop controls change only between slots in the testbench, and a
+  restart is pulsed only inside the channel's own slot.
