@@ -58,7 +58,7 @@ beat of each slot, if C >= 16:
     G = clamp(G + floor(e x 2^9 / 2^k), -2^23, 2^23 - 1)
     P = 0, C = 0
 
-k is ``live.agc_shift``, except that k = 0 whenever |e| >= 2,048 (a power
+k is ``live.agc_shift``, except that k = 0 whenever e >= 2,048 or e <= -2,048 (a power
 error of 6 dB or more). L values carry 10 fraction bits, and the update moves
 the output log power by e / 2^k. ``agc_setpoint`` and ``agc_shift`` are
 sampled after the slot's last beat, when the update runs. A setpoint of 0
@@ -123,7 +123,7 @@ Property                                      Value
 ============================================= =================================
 Latency, ``i_tok_valid`` to ``o_tok_valid``   4 cycles, every token
 Gain post                                     ``o_gain_valid`` with the slot's last token at the output
-Initial state after a channel start           G = 0 (gain 1.0), P = 0, C = 0
+Initial state after a channel start           G = 0, so y = x exactly until the first update
 First gain update                             after the slot in which the 16th sample arrives
 ============================================= =================================
 
