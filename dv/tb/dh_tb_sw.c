@@ -110,27 +110,35 @@ static int decim_code(int decim) { return decim == 1 ? DH_DECIM_1 : decim == 2 ?
 
 /* OPEN-LOOP ALIGNMENT */
 /* With the loops open the symbol instants are fixed by the interpolator's
-   start phase and the stage delays, all counted from the first sample the
-   channel takes after its start. The transmitter is placed so that its
-   symbols land on the strobes. The delays come from the unit notes. */
+   start phase and the stage delays, counted from the channel's first sample
+   after its start. The transmitter is placed so that a symbol centre falls
+   on every on-time interpolant. The matched filter keeps the kind of each
+   sample and the equalizer's fresh centre tap passes the on-time sample
+   through, so neither moves the instants. */
 typedef struct {
-  double decim_delay[3]; /* input samples, per D code */
-  double interp_start;   /* T/2 intervals from the first interpolator input to its first output */
-  double mf_delay;       /* T/2 intervals */
-  double eq_delay;       /* T/2 intervals to the centre tap */
-  int strobe_parity;     /* which T/2 output carries the first strobe */
-  unsigned agc_setpoint;
+  double decim_centre[3]; /* input samples by which decimator output k is centred before D x k */
+  double interp_first;    /* decimated-sample time of the first on-time interpolant */
   unsigned agc_shift;
 } alignment_t;
 
-static const alignment_t alignment = {{0, 0, 0}, 0, 20, 0, 0, 16384, 4};
+/* Decimator centres from its group delays (11 and 43 input samples). The
+   interpolator's start is not specified yet, so open-loop runs cannot be
+   aligned and fail. */
+static const alignment_t alignment = {{0, 10, 40}, NAN, 6};
+
+/* Mean power at the AGC output of 512 LSBs per decision level. */
+static unsigned agc_setpoint(int order) {
+  static const unsigned energy[] = {10, 20, 42, 82, 170};
+  return energy[order] * 256;
+}
+
+static int need_alignment; /* end-to-end runs need the symbols on the strobes */
 
 static double open_loop_phase(const plan_t *p) {
-  double per_input = plan_exact_baud(p) / 16e6;             /* symbols per input sample */
-  double half = 0.5;                                         /* symbols per T/2 interval */
-  double delay = alignment.decim_delay[decim_code(p->decim)] * per_input +
-                 (alignment.interp_start + alignment.mf_delay + alignment.eq_delay + alignment.strobe_parity) * half;
-  return -delay;
+  double per_input = plan_exact_baud(p) / 16e6; /* symbols per input sample */
+  double first = p->decim * alignment.interp_first - alignment.decim_centre[decim_code(p->decim)];
+  SW_CHECK(!need_alignment || !isnan(first), "the interpolator's start phase is not specified, so the open-loop run is not aligned");
+  return isnan(first) ? 0 : -first * per_input;
 }
 
 /* LOADED SRRC SET */
@@ -156,7 +164,7 @@ static void setup_stage_models(int chan, const plan_t *p, long carrier_word) {
   dh_stage_cfg_t decim, agc, derot, mf;
   memset(&agc, 0, sizeof agc);
   agc.exact = 1;
-  agc.agc_setpoint = (int)alignment.agc_setpoint;
+  agc.agc_setpoint = (int)agc_setpoint(p->order);
   agc.agc_shift = (int)alignment.agc_shift;
   dh_stage_setup(DH_STAGE_AGC, chan, &agc);
   memset(&derot, 0, sizeof derot);
@@ -215,7 +223,7 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
                                   DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded) |
                                   DH_FIELD_PREP(DH_MODE_INVERT, p->invert));
   reg_write(DH_CH_RATIO(chan), plan_step(p));
-  reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, alignment.agc_setpoint) |
+  reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, agc_setpoint(p->order)) |
                                  DH_FIELD_PREP(DH_AGC_SHIFT, alignment.agc_shift));
   reg_write(DH_CH_CARRIER_FREQ(chan), DH_FIELD_PREP(DH_CARRIER_FREQ, (unsigned)carrier_word));
   reg_write(DH_CH_LOOPCTL(chan), 0);
@@ -282,6 +290,7 @@ static void test_one_channel(long limit_cycles) {
   plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 16, 0};
   plan_t plans[PLAN_COUNT];
   memset(plans, 0, sizeof plans);
+  need_alignment = 1;
   plans[0] = plan;
   tb_sink_config(80, 1);
   channel_start(0, &plan, 101, 1, 0);
@@ -291,6 +300,7 @@ static void test_one_channel(long limit_cycles) {
 
 /* Every channel at once with its own order, rate and decimation. */
 static void test_all_channels(long limit_cycles) {
+  need_alignment = 1;
   tb_sink_config(70, 0xFF);
   for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 200 + (uint64_t)c, 1, 0);
   SW_CHECK(wait_for_packets(0xFF, mixed_plans, limit_cycles), "not every channel delivered its packets");
