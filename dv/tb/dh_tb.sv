@@ -179,16 +179,18 @@ module dh_tb;
   int activity[10];
   initial foreach (activity[i]) activity[i] = 0;
   always @(posedge clk) begin
-    activity[0] += int'(u_dut.sched_tok_valid && u_dut.sched_tok.data_valid);
-    activity[1] += int'(u_dut.decim_tok_valid && u_dut.decim_tok.data_valid);
-    activity[2] += int'(u_dut.agc_tok_valid && u_dut.agc_tok.data_valid);
-    activity[3] += int'(u_dut.interp_tok_valid && u_dut.interp_tok.data_valid);
-    activity[4] += int'(u_dut.derot_tok_valid && u_dut.derot_tok.data_valid);
-    activity[5] += int'(u_dut.mf_tok_valid && u_dut.mf_tok.data_valid);
-    activity[6] += int'(u_dut.dec_valid);
-    activity[7] += int'(u_dut.sym_valid);
-    activity[8] += int'(u_dut.fsync_byte_valid);
-    activity[9] += int'(u_dut.deint_byte_valid);
+    if (rst_n) begin
+      activity[0] += int'(u_dut.sched_tok_valid && u_dut.sched_tok.data_valid);
+      activity[1] += int'(u_dut.decim_tok_valid && u_dut.decim_tok.data_valid);
+      activity[2] += int'(u_dut.agc_tok_valid && u_dut.agc_tok.data_valid);
+      activity[3] += int'(u_dut.interp_tok_valid && u_dut.interp_tok.data_valid);
+      activity[4] += int'(u_dut.derot_tok_valid && u_dut.derot_tok.data_valid);
+      activity[5] += int'(u_dut.mf_tok_valid && u_dut.mf_tok.data_valid);
+      activity[6] += int'(u_dut.dec_valid);
+      activity[7] += int'(u_dut.sym_valid);
+      activity[8] += int'(u_dut.fsync_byte_valid);
+      activity[9] += int'(u_dut.deint_byte_valid);
+    end
   end
 
   // SOFTWARE INTERFACE
