@@ -268,8 +268,10 @@ decodes to. The testbench expects exactly that:
 The sequence runs 40 isolated packets with the exact latency check, all
 vectors with random input gaps and 60 % fix readiness, 40 packets back to
 back with the latency check, 300 packets back to back at 50 % readiness (in
-both runs any cycle lost against one packet per 204 cycles is an error), and
-eight resets in mid-packet with two packets queued behind, each followed by
+both runs any cycle lost against one packet per 204 cycles is an error), 8
+packets with corrections sent while ``i_fix_ready`` is held low for 1,500
+cycles (the input must stop at a packet boundary and every packet must
+finish once it is released), and eight resets in mid-packet with two packets queued behind, each followed by
 three packets starting in the first cycle after the reset.
 A watchdog fails the test after 3,000 cycles without a done while packets
 are outstanding.

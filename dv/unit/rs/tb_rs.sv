@@ -405,6 +405,34 @@ module tb_rs;
     end
     $display("latency from last byte to done: %0d to %0d cycles", latency_min, latency_max);
 
+    // corrections held back until the input stops at a packet boundary
+    ready_percent = 0;
+    stalls = 0;
+    check_rate = 1'b1;
+    checked_before = checked;
+    fork
+      begin
+        for (int p = 0; p < 8; p++) begin
+          do
+          vector = $urandom_range(num_vectors - 1);
+          while (fail_of[vector] || bytes_of[vector] == 0);
+          send_packet(vector, random_desc(), 0);
+        end
+      end
+      begin
+        repeat (1500) @(negedge clk);
+        ready_percent = 100;
+      end
+    join
+    check_rate = 1'b0;
+    wait_drained();
+    if (stalls == 0 || checked - checked_before != 8) begin
+      $error("held corrections: input stalled %0d cycles, %0d of 8 packets done", stalls,
+             checked - checked_before);
+      errors++;
+    end
+    $display("held corrections: input stopped for %0d cycles, all 8 packets done", stalls);
+
     // reset in mid-packet with packets in flight, then a packet in the first cycle after it
     ready_percent = 30;
     for (int trial = 0; trial < 8; trial++) begin
