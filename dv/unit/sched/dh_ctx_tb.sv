@@ -112,7 +112,7 @@ module dh_ctx_tb #(
       restart[0] <= 1'b1;
       @(negedge clk);
       restart[0] <= 1'b0;
-      repeat (2 * FRAME - offset) @(negedge clk);
+      repeat (2 * FRAME - offset - 1) @(negedge clk);
     end
 
     // random restarts, several channels at once at times

@@ -23,8 +23,10 @@ test-sched-verilator:
 	@set -e; cd $(SCHED_BUILD); for pair in $(SCHED_TOPS); do \
 	  top=$${pair%%:*}; \
 	  verilator --binary --timing --assert -Wno-fatal --top-module $$top \
-	    -F $(SCHED_DIR)/sched_tb.f -Mdir $(SCHED_BUILD)/verilator/$$top -o $$top > /dev/null; \
-	  ./verilator/$$top/$$top +verilator+seed+$(SCHED_SEED) +verilator+rand+reset+2 | grep -E "PASSED|FAILED|rror"; \
+	    -F $(SCHED_DIR)/sched_tb.f -Mdir $(SCHED_BUILD)/verilator/$$top -o $$top > /dev/null 2>&1; \
+	  ./verilator/$$top/$$top +verilator+seed+$(SCHED_SEED) +verilator+rand+reset+2 > $$top.vlog 2>&1 \
+	    || { tail -n 20 $$top.vlog; echo "$$top FAILED"; exit 1; }; \
+	  grep -h "PASSED" $$top.vlog; \
 	done
 
 # Planted faults in copies of the RTL must make the tests fail. The scheduler
