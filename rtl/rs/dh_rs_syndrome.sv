@@ -34,11 +34,9 @@ module dh_rs_syndrome
   pkt_desc_t                 desc_r;
 
   // INPUT HANDSHAKE
-  // A finished packet waits in the accumulators until the key equation takes it.
-  // Ready can only be low at a packet boundary, because full_r is set after the
-  // last byte and cleared in the cycle the next stage takes the syndromes.
-  // Only the port is gated by the reset, to keep the reset net off the
-  // accumulator enables. Control state ignores take while in reset.
+  // Ready can only be low at a packet boundary, because full_r is set after
+  // byte 203 and cleared when the key equation takes the syndromes. Only the
+  // port is gated by the reset, which keeps the reset net off the enables.
   assign accept     = !full_r || i_syn_ready;
   assign o_in_ready = i_rst_n && accept;
   assign take       = i_in_valid && accept;
