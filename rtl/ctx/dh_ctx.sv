@@ -54,7 +54,7 @@ module dh_ctx
     return chan_t'((int'(chan) + 1) % NUM_CHANNELS);
   endfunction
 
-  function automatic logic [AW-1:0] word_addr(chan_t chan, logic [WORD_IW-1:0] word);
+  function automatic logic [AW-1:0] word_addr(logic [CH_W-1:0] chan, logic [WORD_IW-1:0] word);
     return AW'(AW'(chan) * AW'(WORDS) + AW'(word));
   endfunction
 
@@ -85,6 +85,8 @@ module dh_ctx
   logic ram_ce;
   logic ram_we;
   logic [AW-1:0] ram_addr;
+  logic [AW-1:0] wb_addr;
+  logic [AW-1:0] rd_addr;
   logic [WORD_W-1:0] ram_wdata;
   logic [WORD_W-1:0] ram_rdata;
 
@@ -125,11 +127,9 @@ module dh_ctx
   assign retired_pad = PAD_W'(retired_r);
   assign ram_ce = wb_active || rd_active;
   assign ram_we = wb_active;
-  assign ram_addr = wb_active ? word_addr(
-      retired_chan_r, wb_word
-  ) : word_addr(
-      prefetch_chan, rd_word
-  );
+  assign wb_addr = word_addr(retired_chan_r[CH_W-1:0], wb_word);
+  assign rd_addr = word_addr(prefetch_chan[CH_W-1:0], rd_word);
+  assign ram_addr = wb_active ? wb_addr : rd_addr;
   assign ram_wdata = retired_pad[wb_word*WORD_W+:WORD_W];
 
   dh_ram_sp #(
