@@ -96,7 +96,7 @@ A peak passband deviation of 0.0027 is an error 51 dB under the signal, and
 the rejection keeps folded content 51 dB or more under a carrier of equal
 level, both well clear of the 38 dB MER target. At roll-off 0.15 the edges
 are lower and the figures are better. In D = 4 mode the first stage only has
-to reject 6.4 to 8 MHz, which it does with far more margin.
+to reject 6.4 to 8 MHz and passes 1.6 MHz, well inside its own band edges.
 
 Timing
 ------
