@@ -1,0 +1,507 @@
+// Timing NCO and decimating Farrow interpolator to two samples per symbol.
+module dh_interp
+  import dh_pkg::*;
+  import dh_interp_coef_pkg::*;
+  import dh_interp_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 8,
+    parameter string CTX_MACRO = "fakeram7_64x256"
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [NUM_CHANNELS-1:0] i_restart,
+    input mode_t [NUM_CHANNELS-1:0] i_mode,
+    input loopctl_t [NUM_CHANNELS-1:0] i_loopctl,
+
+    input  logic i_tok_valid,
+    input  tok_t i_tok,
+    output logic o_tok_valid,
+    output tok_t o_tok,
+
+    // TIMING MAILBOX
+    input logic i_tim_valid,
+    input chan_t i_tim_chan,
+    input logic signed [TIM_W-1:0] i_tim_prop,
+    input logic signed [TIM_W-1:0] i_tim_integ,
+
+    output logic  o_clamp_valid,
+    output chan_t o_clamp_chan
+);
+
+  localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int LATENCY = 14;  // cycles from i_tok_valid to o_tok_valid
+  localparam int PIPE = LATENCY - 1;
+  localparam int BACK_STAGE = 12;  // accumulators update in this cycle after i_tok_valid
+  localparam int DRAIN_CYCLES = BACK_STAGE - BEAT_CYCLES;
+  localparam int SUM_W = PEND_W + 1;
+  localparam int CW_W = ADV_W + 2;  // ratio plus signed frequency term
+  localparam int PROD_W = W_W + XR_W;
+  localparam int PROD_SHIFT = W_FRAC + 17 - ACC_FRAC;
+  localparam int OUT_SHIFT = ACC_FRAC - (SAMPLE_W - 1);
+  localparam interp_ctx_t RESET_CTX = '{on_time: 1'b1, default: '0};
+
+  function automatic logic signed [PEND_W-1:0] sat_pend(logic signed [SUM_W-1:0] value);
+    if (value > SUM_W'(2 ** (PEND_W - 1) - 1)) begin
+      return {1'b0, {(PEND_W - 1) {1'b1}}};
+    end else if (value < -SUM_W'(2 ** (PEND_W - 1))) begin
+      return {1'b1, {(PEND_W - 1) {1'b0}}};
+    end
+    return PEND_W'(value);
+  endfunction
+
+  // MAILBOX
+  logic signed [TIM_W-1:0] integ_r[NUM_CHANNELS];
+  logic signed [TIM_W-1:0] integ_nxt[NUM_CHANNELS];
+  logic signed [PEND_W-1:0] prop_sum_r[NUM_CHANNELS];
+  logic signed [PEND_W-1:0] prop_sum_nxt[NUM_CHANNELS];
+  logic [3:0] prop_count_r[NUM_CHANNELS];
+  logic [3:0] prop_count_nxt[NUM_CHANNELS];
+
+  logic swap;
+  logic [CH_W-1:0] tok_ch;
+  logic [CH_W-1:0] tim_ch;
+
+  assign swap   = i_tok_valid && i_tok.hdr.first;
+  assign tok_ch = i_tok.hdr.chan[CH_W-1:0];
+  assign tim_ch = i_tim_chan[CH_W-1:0];
+
+  // The slot's first beat takes the proportional sum and clears it. A post in
+  // the same cycle starts the new sum, so no error is lost or applied twice.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      integ_nxt[c] = integ_r[c];
+      prop_sum_nxt[c] = prop_sum_r[c];
+      prop_count_nxt[c] = prop_count_r[c];
+      if (swap && (tok_ch == CH_W'(c))) begin
+        prop_sum_nxt[c]   = '0;
+        prop_count_nxt[c] = '0;
+      end
+      if (i_tim_valid && (tim_ch == CH_W'(c))) begin
+        integ_nxt[c] = i_tim_integ;
+        prop_sum_nxt[c] = sat_pend(SUM_W'(prop_sum_nxt[c]) + SUM_W'(i_tim_prop));
+        prop_count_nxt[c] = prop_count_nxt[c] + 4'd1;
+      end
+      if (i_restart[c]) begin
+        integ_nxt[c] = '0;
+        prop_sum_nxt[c] = '0;
+        prop_count_nxt[c] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        integ_r[c] <= '0;
+        prop_sum_r[c] <= '0;
+        prop_count_r[c] <= '0;
+      end
+    end else begin
+      integ_r <= integ_nxt;
+      prop_sum_r <= prop_sum_nxt;
+      prop_count_r <= prop_count_nxt;
+    end
+  end
+
+  // SLOT SETTINGS
+  // Latched at the slot's first beat: the control word (ratio plus frequency
+  // term, clamped to 0 .. 1.0) and the proportional sum the slot takes.
+  logic started_r;
+  logic [ADV_W-1:0] slot_cw_r;
+  logic slot_clip_r;
+  logic [GAIN_W-1:0] slot_gain_r;
+  logic signed [PEND_W-1:0] take_nxt;
+  logic signed [CW_W-1:0] cw_sum;
+  logic [ADV_W-1:0] cw_nxt;
+  logic cw_clip_nxt;
+
+  always_comb begin
+    take_nxt = '0;
+    cw_sum   = CW_W'(i_mode[tok_ch].ratio);
+    if (i_loopctl[tok_ch].timing_enable) begin
+      cw_sum   = cw_sum + CW_W'(integ_r[tok_ch]);
+      take_nxt = swap ? prop_sum_r[tok_ch] : '0;
+    end
+    cw_clip_nxt = 1'b1;
+    if (cw_sum < 0) begin
+      cw_nxt = '0;
+    end else if (cw_sum > CW_W'(ADV_MAX)) begin
+      cw_nxt = ADV_MAX;
+    end else begin
+      cw_nxt = ADV_W'(cw_sum);
+      cw_clip_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r   <= 1'b0;
+      slot_cw_r   <= '0;
+      slot_clip_r <= 1'b0;
+      slot_gain_r <= '0;
+    end else if (swap) begin
+      started_r   <= 1'b1;
+      slot_cw_r   <= cw_nxt;
+      slot_clip_r <= cw_clip_nxt;
+      slot_gain_r <= i_mode[tok_ch].ratio[RATIO_W-1-:GAIN_W];
+    end
+  end
+
+  // CONTEXT
+  interp_ctx_t work;
+  interp_ctx_t retired;
+  interp_ctx_t work_d;
+  interp_ctx_t retired_d;
+  logic work_we;
+  logic retired_we;
+  chan_t work_chan;
+  chan_t retired_chan;
+  logic retired_open;
+
+  dh_ctx #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CTX_W       (INTERP_CTX_W),
+      .WORD_W      (256),
+      .DRAIN_CYCLES(DRAIN_CYCLES),
+      .RESET_CTX   (RESET_CTX),
+      .MACRO       (CTX_MACRO)
+  ) u_ctx (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_swap        (swap),
+      .i_swap_chan   (i_tok.hdr.chan),
+      .i_restart     (i_restart),
+      .o_work_chan   (work_chan),
+      .o_work        (work),
+      .i_work_we     (work_we),
+      .i_work_d      (work_d),
+      .o_retired_chan(retired_chan),
+      .o_retired_open(retired_open),
+      .o_retired     (retired),
+      .i_retired_we  (retired_we),
+      .i_retired_d   (retired_d)
+  );
+
+  // TOKEN PIPELINE
+  logic [PIPE-1:0] beat_r;  // token of the beat in stage k
+  logic [PIPE-1:0] live_r;  // beat seen after the first swap
+  tok_t tok_r[PIPE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= '0;
+      live_r <= '0;
+    end else begin
+      beat_r <= {beat_r[PIPE-2:0], i_tok_valid};
+      live_r <= {live_r[PIPE-2:0], i_tok_valid && (started_r || swap)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tok_r[0] <= i_tok;
+    for (int s = 1; s < PIPE; s++) begin
+      tok_r[s] <= tok_r[s-1];
+    end
+  end
+
+  // Stage k of the pipeline holds the beat of cycle k + 1 after i_tok_valid.
+  logic front1;
+  logic front2;
+  logic front3;
+  logic sample3;
+  logic back;
+
+  assign front1 = live_r[0];
+  assign front2 = live_r[1];
+  assign front3 = live_r[2];
+  assign sample3 = front3 && tok_r[2].data_valid;
+  assign back = live_r[BACK_STAGE-1];
+
+  // NCO
+  logic signed [PEND_W-1:0] take_r;
+  logic signed [PEND_W-1:0] pend2_r;
+  logic signed [PEND_W-1:0] pend3_r;
+  logic signed [SUM_W-1:0] sum3_r;
+  logic [ADV_W-1:0] adv;
+  logic signed [PEND_W-1:0] pending_nxt;
+  logic clip;
+  logic [ADV_W-1:0] phase_sum;
+
+  always_ff @(posedge i_clk) begin
+    take_r <= take_nxt;
+    if (front1) begin
+      pend2_r <= sat_pend(SUM_W'(work.pending) + SUM_W'(take_r));
+    end
+    if (front2) begin
+      pend3_r <= pend2_r;
+      sum3_r  <= SUM_W'(pend2_r) + SUM_W'(slot_cw_r);
+    end
+  end
+
+  // The advance per input sample is held to 0 .. 1.0 output interval, and what
+  // the clamp holds back of a phase step is carried to the next samples. A
+  // sample can then end at most one output interval, so no T/2 sample is lost.
+  always_comb begin
+    adv = '0;
+    pending_nxt = pend3_r;
+    clip = 1'b0;
+    if (sample3) begin
+      clip = slot_clip_r;
+      if (sum3_r < 0) begin
+        pending_nxt = PEND_W'(sum3_r);
+        clip = 1'b1;
+      end else if (sum3_r > SUM_W'(ADV_MAX)) begin
+        adv = ADV_MAX;
+        pending_nxt = PEND_W'(sum3_r - SUM_W'(ADV_MAX));
+        clip = 1'b1;
+      end else begin
+        adv = ADV_W'(sum3_r);
+        pending_nxt = '0;
+      end
+    end
+    phase_sum = ADV_W'(work.phase) + adv;
+  end
+
+  // FARROW DATAPATH
+  logic [PHASE_W-1:0] mu4_r;
+  logic wrap_r[4:BACK_STAGE];
+  logic strobe_r[4:BACK_STAGE];
+  logic sample_r[4:BACK_STAGE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_clamp_valid <= 1'b0;
+    end else begin
+      o_clamp_valid <= sample3 && clip;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_clamp_chan <= tok_r[2].hdr.chan;
+    mu4_r <= phase_sum[PHASE_W-1:0];
+    wrap_r[4] <= phase_sum[PHASE_W];
+    strobe_r[4] <= work.on_time;
+    sample_r[4] <= sample3;
+    for (int s = 5; s <= BACK_STAGE; s++) begin
+      wrap_r[s]   <= wrap_r[s-1];
+      strobe_r[s] <= strobe_r[s-1];
+      sample_r[s] <= sample_r[s-1];
+    end
+  end
+
+  logic weights_valid;
+  weight_t [TAPS-1:0] weight;
+  logic signed [XR_W-1:0] xr_re;
+  logic signed [XR_W-1:0] xr_im;
+  logic signed [XR_W-1:0] xr_im_r;
+  logic signed [PROD_W-1:0] prod_re_r[TAPS];
+  logic signed [PROD_W-1:0] prod_re_d_r[TAPS];
+  logic signed [PROD_W-1:0] prod_im_r[TAPS];
+  weight_t weight_r[TAPS];
+
+  // The gain travels with the sample, since the last beats of a slot reach
+  // the weights after the next slot has latched its own.
+  logic weights_in;
+  cplx_t x4_r;
+  logic [GAIN_W-1:0] gain4_r;
+  assign weights_in = beat_r[3];
+
+  always_ff @(posedge i_clk) begin
+    x4_r <= tok_r[2].data;
+    gain4_r <= slot_gain_r;
+  end
+
+  dh_interp_weights u_weights (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (weights_in),
+      .i_mu    (mu4_r),
+      .i_x     (x4_r),
+      .i_gain  (gain4_r),
+      .o_valid (weights_valid),
+      .o_weight(weight),
+      .o_xr_re (xr_re),
+      .o_xr_im (xr_im)
+  );
+
+  // TAP MULTIPLIERS
+  // Each tap multiplier takes the real part in one cycle and the imaginary
+  // part in the next.
+  logic signed [XR_W-1:0] tap_x;
+  logic signed [PROD_W-1:0] tap_p[TAPS];
+  logic tap_second_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_second_r <= 1'b0;
+    end else begin
+      tap_second_r <= weights_valid;
+    end
+  end
+
+  assign tap_x = tap_second_r ? xr_im_r : xr_re;
+
+  always_comb begin
+    for (int j = 0; j < TAPS; j++) begin
+      tap_p[j] = PROD_W'(tap_second_r ? weight_r[j] : weight[j]) * PROD_W'(tap_x);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (weights_valid) begin
+      xr_im_r <= xr_im;
+      for (int j = 0; j < TAPS; j++) begin
+        weight_r[j]  <= weight[j];
+        prod_re_r[j] <= tap_p[j];
+      end
+    end
+    if (tap_second_r) begin
+      for (int j = 0; j < TAPS; j++) begin
+        prod_im_r[j]   <= tap_p[j];
+        prod_re_d_r[j] <= prod_re_r[j];
+      end
+    end
+  end
+
+  // ACCUMULATORS
+  // The last beats of a slot reach this stage after the swap, so they update
+  // the retired set while the drain window is open.
+  interp_ctx_t acc_in;
+  interp_ctx_t acc_out;
+  logic back_retired;
+  logic back_sample;
+  logic back_wrap;
+  acc_t emit_re;
+  acc_t emit_im;
+
+  assign back_retired = back && (tok_r[BACK_STAGE-1].hdr.chan != work_chan);
+  assign back_sample = back && sample_r[BACK_STAGE];
+  assign back_wrap = wrap_r[BACK_STAGE];
+
+  always_comb begin
+    acc_in  = back_retired ? retired : work;
+    acc_out = acc_in;
+    for (int j = 0; j < TAPS; j++) begin
+      acc_t shifted_re;
+      acc_t shifted_im;
+      if (!back_wrap) begin
+        shifted_re = acc_in.acc_re[j];
+        shifted_im = acc_in.acc_im[j];
+      end else if (j == TAPS - 1) begin
+        shifted_re = '0;
+        shifted_im = '0;
+      end else begin
+        shifted_re = acc_in.acc_re[j+1];
+        shifted_im = acc_in.acc_im[j+1];
+      end
+      acc_out.acc_re[j] = shifted_re + ACC_W'(prod_re_d_r[j] >>> PROD_SHIFT);
+      acc_out.acc_im[j] = shifted_im + ACC_W'(prod_im_r[j] >>> PROD_SHIFT);
+    end
+    emit_re = acc_in.acc_re[0];
+    emit_im = acc_in.acc_im[0];
+  end
+
+  // CONTEXT WRITES
+  // NCO fields are written at stage 3 and accumulators at stage 12, which meet
+  // in one cycle for beats three apart, so the working-set write merges both.
+  logic back_work;
+
+  assign back_work = back_sample && !back_retired;
+
+  always_comb begin
+    work_d = work;
+    if (front3) begin
+      work_d.pending = pending_nxt;
+      work_d.phase   = phase_sum[PHASE_W-1:0];
+      work_d.on_time = work.on_time ^ phase_sum[PHASE_W];
+    end
+    if (back_work) begin
+      work_d.acc_re = acc_out.acc_re;
+      work_d.acc_im = acc_out.acc_im;
+    end
+    work_we = front3 || back_work;
+    retired_we = back_sample && back_retired;
+    retired_d = acc_out;
+  end
+
+  // OUTPUT
+  logic emit_r;
+  logic emit_strobe_r;
+  acc_t emit_re_r;
+  acc_t emit_im_r;
+
+  function automatic logic signed [SAMPLE_W-1:0] round_sat(acc_t value);
+    logic signed [ACC_W:0] rounded;
+    rounded = (ACC_W + 1)'(value) + (ACC_W + 1)'(2 ** (OUT_SHIFT - 1));
+    rounded = rounded >>> OUT_SHIFT;
+    if (rounded > (ACC_W + 1)'(2 ** (SAMPLE_W - 1) - 1)) begin
+      return {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+    end else if (rounded < -(ACC_W + 1)'(2 ** (SAMPLE_W - 1))) begin
+      return {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+    end
+    return SAMPLE_W'(rounded);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      emit_r <= 1'b0;
+      o_tok_valid <= 1'b0;
+    end else begin
+      emit_r <= back_sample && back_wrap;
+      o_tok_valid <= beat_r[PIPE-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    emit_strobe_r <= strobe_r[BACK_STAGE];
+    emit_re_r <= emit_re;
+    emit_im_r <= emit_im;
+    o_tok <= tok_r[PIPE-1];
+    o_tok.data_valid <= emit_r;
+    o_tok.strobe <= emit_r && emit_strobe_r;
+    o_tok.data.re <= emit_r ? round_sat(emit_re_r) : '0;
+    o_tok.data.im <= emit_r ? round_sat(emit_im_r) : '0;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_tok_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid)
+  else $error("dh_interp: tokens closer than one beat");
+
+  a_one_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sample3 |-> (adv <= ADV_MAX))
+  else $error("dh_interp: advance above one output interval");
+
+  a_weights_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) weights_valid == beat_r[9])
+  else $error("dh_interp: weights out of step with the token pipeline");
+
+  a_back_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    back_retired |-> retired_open && (retired_chan == tok_r[BACK_STAGE-1].hdr.chan))
+  else
+    $error(
+        "dh_interp: late beat of channel %0d outside the drain window", tok_r[BACK_STAGE-1].hdr.chan
+    );
+
+  a_front_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    front1 |-> (work_chan == tok_r[0].hdr.chan))
+  else
+    $error(
+        "dh_interp: NCO beat of channel %0d with channel %0d working", tok_r[0].hdr.chan, work_chan
+    );
+
+  a_mailbox_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tim_valid |-> (prop_count_r[tim_ch] != 4'hf))
+  else $error("dh_interp: channel %0d posted fifteen errors without a slot", i_tim_chan);
+
+  a_tim_chan_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tim_valid |-> (int'(i_tim_chan) < NUM_CHANNELS))
+  else $error("dh_interp: timing post for channel %0d out of range", i_tim_chan);
+`endif
+
+endmodule

@@ -1,0 +1,73 @@
+// Formats and context layout of the interpolator and timing detector.
+package dh_interp_pkg;
+
+  import dh_pkg::*;
+  import dh_interp_coef_pkg::*;
+
+  // NCO
+  localparam int PHASE_W = RATIO_W;  // fractional position on the output grid, Q0.24
+  localparam int ADV_W = RATIO_W + 1;  // advance per input sample, 0 .. 1.0 inclusive
+  localparam logic [ADV_W-1:0] ADV_MAX = ADV_W'(1) << RATIO_W;
+  localparam int PEND_W = 28;  // carried phase step and proportional sum, Q3.24
+  localparam int TIM_W = 24;  // mailbox words
+  localparam int GAIN_W = 16;  // ratio bits used as the Farrow gain
+
+  // FARROW DATAPATH
+  localparam int U_W = 18;  // u and its powers, scaled 2^U_FRAC
+  localparam int W_W = 18;  // tap weights, scaled 2^W_FRAC
+  localparam int XR_W = 18;  // input times gain, scaled 2^17
+  localparam int ACC_W = 22;  // accumulators, scaled 2^ACC_FRAC
+  localparam int ACC_FRAC = 19;
+
+  typedef logic signed [W_W-1:0] weight_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  typedef struct packed {
+    acc_t [TAPS-1:0]          acc_re;
+    acc_t [TAPS-1:0]          acc_im;
+    logic signed [PEND_W-1:0] pending;  // phase step still to apply
+    logic [PHASE_W-1:0]       phase;
+    logic                     on_time;  // the next interpolant is a symbol sample
+  } interp_ctx_t;
+
+  localparam int INTERP_CTX_W = $bits(interp_ctx_t);
+
+  // TIMING DETECTOR
+  localparam int ERR_W = 18;  // Gardner error, scaled 2^16
+  localparam int INTEG_W = 32;  // loop integrator, 2^-32 per input sample
+  localparam int MANT_W = 4;
+  localparam int SHIFT_W = 5;
+
+  typedef struct packed {
+    logic [MANT_W-1:0]  kp_mant;
+    logic [SHIFT_W-1:0] kp_shift;
+    logic [MANT_W-1:0]  ki_mant;
+    logic [SHIFT_W-1:0] ki_shift;
+  } loop_gain_t;
+
+  // Kp = mant x 2^-shift in output intervals per unit error, Ki likewise in
+  // output intervals per input sample.
+  localparam loop_gain_t GAIN_ACQ = '{
+      kp_mant: 4'd5,
+      kp_shift: 5'd7,
+      ki_mant: 4'd3,
+      ki_shift: 5'd14
+  };
+  localparam loop_gain_t GAIN_TRACK = '{
+      kp_mant: 4'd5,
+      kp_shift: 5'd9,
+      ki_mant: 4'd3,
+      ki_shift: 5'd18
+  };
+
+  typedef struct packed {
+    cplx_t                     prev;       // last on-time sample
+    cplx_t                     mid;        // midpoint after it
+    logic                      have_prev;
+    logic                      have_mid;
+    logic signed [INTEG_W-1:0] integ;
+  } ted_ctx_t;
+
+  localparam int TED_CTX_W = $bits(ted_ctx_t);
+
+endpackage

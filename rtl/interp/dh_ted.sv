@@ -1,0 +1,297 @@
+// Gardner timing error detector and PI loop filter at two samples per symbol.
+module dh_ted
+  import dh_pkg::*;
+  import dh_interp_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [NUM_CHANNELS-1:0] i_restart,
+    input loopctl_t [NUM_CHANNELS-1:0] i_loopctl,
+
+    input logic i_tok_valid,
+    input tok_t i_tok,
+
+    // TIMING MAILBOX
+    output logic o_tim_valid,
+    output chan_t o_tim_chan,
+    output logic signed [TIM_W-1:0] o_tim_prop,
+    output logic signed [TIM_W-1:0] o_tim_integ
+);
+
+  localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int PIPE = 6;
+  localparam int BACK_STAGE = 6;  // integrator updates in this cycle after i_tok_valid
+  localparam int DRAIN_CYCLES = BACK_STAGE - BEAT_CYCLES;
+  localparam int DIFF_W = SAMPLE_W + 1;
+  localparam int PROD_W = SAMPLE_W + DIFF_W;
+  localparam int ERR_SHIFT = 2 * (SAMPLE_W - 1) - 16;
+  localparam int TERM_W = ERR_W + MANT_W;
+  localparam int PROP_W = TERM_W + 8;
+  localparam int STEP_W = TERM_W + 16;
+  localparam int INTEG_SUM_W = INTEG_W + 1;
+  localparam ted_ctx_t RESET_CTX = '0;
+
+  // SLOT SETTINGS
+  logic swap;
+  logic started_r;
+  logic slot_enable_r;
+  logic slot_track_r;
+
+  assign swap = i_tok_valid && i_tok.hdr.first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+      slot_enable_r <= 1'b0;
+      slot_track_r <= 1'b0;
+    end else if (swap) begin
+      started_r <= 1'b1;
+      slot_enable_r <= i_loopctl[i_tok.hdr.chan[CH_W-1:0]].timing_enable;
+      slot_track_r <= i_loopctl[i_tok.hdr.chan[CH_W-1:0]].timing_track;
+    end
+  end
+
+  // CONTEXT
+  ted_ctx_t work;
+  ted_ctx_t retired;
+  ted_ctx_t work_d;
+  ted_ctx_t retired_d;
+  logic work_we;
+  logic retired_we;
+  chan_t work_chan;
+  chan_t retired_chan;
+  logic retired_open;
+
+  dh_ctx #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CTX_W       (TED_CTX_W),
+      .WORD_W      (TED_CTX_W),
+      .DRAIN_CYCLES(DRAIN_CYCLES),
+      .RESET_CTX   (RESET_CTX),
+      .MACRO       ("auto")
+  ) u_ctx (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_swap        (swap),
+      .i_swap_chan   (i_tok.hdr.chan),
+      .i_restart     (i_restart),
+      .o_work_chan   (work_chan),
+      .o_work        (work),
+      .i_work_we     (work_we),
+      .i_work_d      (work_d),
+      .o_retired_chan(retired_chan),
+      .o_retired_open(retired_open),
+      .o_retired     (retired),
+      .i_retired_we  (retired_we),
+      .i_retired_d   (retired_d)
+  );
+
+  // TOKEN PIPELINE
+  logic live_r;
+  logic [PIPE-1:0] err_r;  // an error is computed for the beat in stage k
+  chan_t chan_r[PIPE];
+  logic track_r[PIPE];
+  logic enable_r[PIPE];
+  tok_t tok1_r;
+
+  logic front;
+  logic sample;
+  logic err_go;
+
+  assign front  = live_r;
+  assign sample = front && tok1_r.data_valid;
+  assign err_go = sample && tok1_r.strobe && work.have_prev && work.have_mid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+      err_r  <= '0;
+    end else begin
+      live_r <= i_tok_valid && (started_r || swap);
+      err_r  <= {err_r[PIPE-2:0], err_go};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tok1_r <= i_tok;
+    chan_r[0] <= tok1_r.hdr.chan;
+    track_r[0] <= slot_track_r;
+    enable_r[0] <= slot_enable_r;
+    for (int s = 1; s < PIPE; s++) begin
+      chan_r[s]   <= chan_r[s-1];
+      track_r[s]  <= track_r[s-1];
+      enable_r[s] <= enable_r[s-1];
+    end
+  end
+
+  // SAMPLE HISTORY
+  // A midpoint counts only after an on-time sample, so every error uses an
+  // on-time pair with the midpoint between them.
+  ted_ctx_t history_d;
+
+  always_comb begin
+    history_d = work;
+    if (sample && tok1_r.strobe) begin
+      history_d.prev = tok1_r.data;
+      history_d.have_prev = 1'b1;
+      history_d.have_mid = 1'b0;
+    end else if (sample) begin
+      history_d.mid = tok1_r.data;
+      history_d.have_mid = work.have_prev;
+    end
+  end
+
+  // GARDNER ERROR
+  // e = Re{conj(mid) (y[k] - y[k-1])}, positive when the samples are late
+  logic signed [DIFF_W-1:0] diff_re_r;
+  logic signed [DIFF_W-1:0] diff_im_r;
+  logic signed [SAMPLE_W-1:0] mid_re_r;
+  logic signed [SAMPLE_W-1:0] mid_im_r;
+  logic signed [SAMPLE_W-1:0] mult_a;
+  logic signed [DIFF_W-1:0] mult_b;
+  logic signed [PROD_W-1:0] prod_r;
+  logic signed [PROD_W-1:0] prod_re_r;
+  logic signed [PROD_W:0] err_sum;
+  logic signed [ERR_W-1:0] err_s_r;
+
+  always_ff @(posedge i_clk) begin
+    if (err_go) begin
+      diff_re_r <= DIFF_W'(tok1_r.data.re) - DIFF_W'(work.prev.re);
+      diff_im_r <= DIFF_W'(tok1_r.data.im) - DIFF_W'(work.prev.im);
+      mid_re_r  <= work.mid.re;
+      mid_im_r  <= work.mid.im;
+    end
+  end
+
+  // One multiplier takes the real product in one cycle and the imaginary in the next.
+  assign mult_a = err_r[0] ? mid_re_r : mid_im_r;
+  assign mult_b = err_r[0] ? diff_re_r : diff_im_r;
+
+  always_ff @(posedge i_clk) begin
+    prod_r <= PROD_W'(mult_a) * PROD_W'(mult_b);
+    if (err_r[1]) begin
+      prod_re_r <= prod_r;
+    end
+  end
+
+  assign err_sum = (PROD_W + 1)'(prod_re_r) + (PROD_W + 1)'(prod_r);
+
+  always_ff @(posedge i_clk) begin
+    if (err_r[2]) begin
+      if ((err_sum >>> ERR_SHIFT) > (PROD_W + 1)'(2 ** (ERR_W - 1) - 1)) begin
+        err_s_r <= {1'b0, {(ERR_W - 1) {1'b1}}};
+      end else if ((err_sum >>> ERR_SHIFT) < -(PROD_W + 1)'(2 ** (ERR_W - 1))) begin
+        err_s_r <= {1'b1, {(ERR_W - 1) {1'b0}}};
+      end else begin
+        err_s_r <= ERR_W'(err_sum >>> ERR_SHIFT);
+      end
+    end
+  end
+
+  // LOOP FILTER
+  // Gains are constants, so the mantissa products are shift-and-add and the
+  // gear only selects between two results.
+  logic signed [ PROP_W-1:0] prop_acq;
+  logic signed [ PROP_W-1:0] prop_track;
+  logic signed [ STEP_W-1:0] step_acq;
+  logic signed [ STEP_W-1:0] step_track;
+  logic signed [ PROP_W-1:0] prop_r;
+  logic signed [INTEG_W-1:0] step_r;  // Ki shifts of 14 or more keep the step within 24 bits
+
+  assign prop_acq = ((PROP_W'(err_s_r) * PROP_W'(GAIN_ACQ.kp_mant)) <<< 8) >>> GAIN_ACQ.kp_shift;
+  assign prop_track = ((PROP_W'(err_s_r) * PROP_W'(GAIN_TRACK.kp_mant)) <<< 8)
+      >>> GAIN_TRACK.kp_shift;
+  assign step_acq = ((STEP_W'(err_s_r) * STEP_W'(GAIN_ACQ.ki_mant)) <<< 16) >>> GAIN_ACQ.ki_shift;
+  assign step_track = ((STEP_W'(err_s_r) * STEP_W'(GAIN_TRACK.ki_mant)) <<< 16)
+      >>> GAIN_TRACK.ki_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (err_r[3]) begin
+      prop_r <= track_r[3] ? prop_track : prop_acq;
+      step_r <= INTEG_W'(track_r[3] ? step_track : step_acq);
+    end
+  end
+
+  // INTEGRATOR
+  // The last symbols of a slot reach this stage after the swap and update the
+  // retired set. With the loop open the integrator is held at zero.
+  ted_ctx_t integ_in;
+  ted_ctx_t integ_out;
+  logic back;
+  logic back_retired;
+  logic signed [INTEG_SUM_W-1:0] integ_sum;
+
+  assign back = err_r[BACK_STAGE-2];
+  assign back_retired = back && (chan_r[BACK_STAGE-2] != work_chan);
+
+  always_comb begin
+    integ_in  = back_retired ? retired : work;
+    integ_out = integ_in;
+    integ_sum = INTEG_SUM_W'(integ_in.integ) + INTEG_SUM_W'(step_r);
+    if (!enable_r[BACK_STAGE-2]) begin
+      integ_out.integ = '0;
+    end else if (integ_sum > INTEG_SUM_W'(2 ** (INTEG_W - 1) - 1)) begin
+      integ_out.integ = {1'b0, {(INTEG_W - 1) {1'b1}}};
+    end else if (integ_sum < -INTEG_SUM_W'(2 ** (INTEG_W - 1))) begin
+      integ_out.integ = {1'b1, {(INTEG_W - 1) {1'b0}}};
+    end else begin
+      integ_out.integ = INTEG_W'(integ_sum);
+    end
+  end
+
+  // CONTEXT WRITES
+  always_comb begin
+    work_d = front ? history_d : integ_out;
+    work_we = front || (back && !back_retired);
+    retired_d = integ_out;
+    retired_we = back_retired;
+  end
+
+  // MAILBOX POST
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tim_valid <= 1'b0;
+    end else begin
+      o_tim_valid <= back;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_tim_chan  <= chan_r[BACK_STAGE-2];
+    o_tim_integ <= TIM_W'(integ_out.integ >>> (INTEG_W - TIM_W));
+    if (prop_r > PROP_W'(2 ** (TIM_W - 1) - 1)) begin
+      o_tim_prop <= {1'b0, {(TIM_W - 1) {1'b1}}};
+    end else if (prop_r < -PROP_W'(2 ** (TIM_W - 1))) begin
+      o_tim_prop <= {1'b1, {(TIM_W - 1) {1'b0}}};
+    end else begin
+      o_tim_prop <= TIM_W'(prop_r);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_tok_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid)
+  else $error("dh_ted: tokens closer than one beat");
+
+  a_errors_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_go |=> !err_go ##1 !err_go)
+  else $error("dh_ted: two errors within one beat share the multiplier");
+
+  a_writes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(front && back && !back_retired))
+  else $error("dh_ted: history and integrator writes in one cycle");
+
+  a_back_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    back_retired |-> retired_open && (retired_chan == chan_r[BACK_STAGE-2]))
+  else $error("dh_ted: late error of channel %0d outside the drain window", chan_r[BACK_STAGE-2]);
+
+  a_front_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) front |-> (work_chan == tok1_r.hdr.chan))
+  else $error("dh_ted: beat of channel %0d with channel %0d working", tok1_r.hdr.chan, work_chan);
+`endif
+
+endmodule
