@@ -10,6 +10,9 @@ module dh_sched_tb #(
   localparam int BOUND = 8;  // cadence bound in samples
   localparam int EARLY_MAX = -(BOUND - 1) * PERIOD;  // offsets of a sample from its line, cycles
   localparam int LATE_MAX = BOUND * PERIOD - PERIOD / 2;
+  // Random walks on every channel can queue a beat at the port for more than
+  // half a sample period, so they keep a full period from the late end.
+  localparam int WALK_LATE_MAX = BOUND * PERIOD - PERIOD;
   localparam int WATCHDOG = 3_000_000;
 
   typedef enum int {
@@ -111,7 +114,7 @@ module dh_sched_tb #(
         step = int'($urandom_range(PERIOD)) - PERIOD / 2;
         src_offset[c] =
             clamp(src_offset[c] + step, src_target[c] - PERIOD * 2, src_target[c] + PERIOD * 2);
-        src_offset[c] = clamp(src_offset[c], EARLY_MAX, LATE_MAX);
+        src_offset[c] = clamp(src_offset[c], EARLY_MAX, WALK_LATE_MAX);
       end
       SRC_RAMP: begin
         if (src_offset[c] > src_target[c]) begin
