@@ -343,7 +343,9 @@ Verification
 and in Verilator (``--binary --timing --assert``) for three settings, each
 from a random start state of ``dh_eq`` with assertions on, and then the step
 check below. Two channels share alternating slots through the real context
-store. Every decision and phase error is compared with a C model written
+store. One more simulator run takes setting 1 at eight channels, where
+channels 2 to 7 cycle through the orders and alternate between linear and
+decision feedback. Every decision and phase error is compared with a C model written
 from this note, and at the end of every drain window the whole retired
 context (taps, delay line, rings and count) is compared with the model's
 state of that channel.
@@ -366,8 +368,8 @@ state of that channel.
 
 Each run has 300 frames: ``EQ_HOLD`` for 10, ``EQ_CMA`` to frame 119 and
 ``EQ_LMS`` after. Slots carry 7 or 8 symbols at random, and every third
-frame channel 0 ends its slot with an on-time sample in beat 15 while
-channel 1 starts with one in beat 0. Channel 0 is restarted in frame 180 and
+frame the second-last channel ends its slot with an on-time sample in
+beat 15 while the last channel starts with one in beat 0. Channel 0 is restarted in frame 180 and
 channel 1, with a new mode, in frame 230, each from inside its own slot. A
 watchdog fails the run after 2,000 cycles without a decision.
 
@@ -385,13 +387,13 @@ fails.
 Known limitations
 -----------------
 
-- The unit testbench runs at two channels only. The eight-channel build is
-  linted but not simulated here.
 - Tokens of an old epoch are not dropped in the stage. They are processed
-  and their decisions carry the old epoch for the demapper to discard.
+  and their decisions carry the old epoch for the demapper to discard. A
+  restart that reaches the context store while the channel's context sits
+  in the shadow set makes the coming slot fresh, and samples of that slot
+  that left the scheduler before the restart then enter the fresh context.
 - The stage relies on the samples of a channel alternating between on-time
-  and midpoint. Two on-time samples in one pair of beats trip an assertion,
-  but two midpoints in a row are not detected.
+  and midpoint. An assertion checks this within a slot, not across slots.
 - The error power is not reported, because the instance has no port for it.
 - The loop controls change only between slots in the testbench, and a
   restart is pulsed only inside the channel's own slot.

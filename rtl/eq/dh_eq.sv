@@ -493,6 +493,29 @@ module dh_eq
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // Samples of a channel alternate between on-time and midpoint, which the
+  // line offsets and the delayed regressor rely on. Checked within a slot.
+  logic slot_seen_r;
+  logic slot_last_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_seen_r <= 1'b0;
+    end else if (tok2_valid_r && tok2_r.hdr.first) begin
+      slot_seen_r <= line_we;
+    end else if (line_we) begin
+      slot_seen_r <= 1'b1;
+    end
+    if (line_we) begin
+      slot_last_on_r <= tok2_r.strobe;
+    end
+  end
+
+  strobe_alternates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      line_we && slot_seen_r && !tok2_r.hdr.first |-> tok2_r.strobe != slot_last_on_r);
+
   token_cadence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid);
@@ -533,5 +556,7 @@ module dh_eq
 
   tree_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r[SUM_STAGE] |-> tree_valid);
+
+`endif
 
 endmodule

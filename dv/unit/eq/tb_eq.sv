@@ -1,9 +1,11 @@
 // Unit testbench of the equalizer against the C model, two channels in alternating slots.
-module tb_eq;
+module tb_eq
   import dh_pkg::*;
   import dh_eq_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 2
+);
 
-  localparam int NUM_CHANNELS = 2;
   localparam int FRAMES = 300;
   localparam int CMA_FRAME = 10;  // first frame in constant-modulus mode
   localparam int LMS_FRAME = 120;  // first frame in decision-directed mode
@@ -213,22 +215,33 @@ module tb_eq;
 
   initial begin
     if (!$value$plusargs("cfg=%d", cfg)) cfg = 1;
+    // channels past the first two cycle through the orders
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      order[c] = qam_e'(c % 5);
+      dfe[c]   = c[0];
+    end
     case (cfg)
       2: begin
-        order = '{QAM256, QAM32};
-        dfe = '{1'b1, 1'b0};
+        order[0] = QAM256;
+        dfe[0] = 1'b1;
+        order[1] = QAM32;
+        dfe[1] = 1'b0;
         order_after = QAM128;
         dfe_after = 1'b1;
       end
       3: begin
-        order = '{QAM128, QAM16};
-        dfe = '{1'b0, 1'b1};
+        order[0] = QAM128;
+        dfe[0] = 1'b0;
+        order[1] = QAM16;
+        dfe[1] = 1'b1;
         order_after = QAM256;
         dfe_after = 1'b0;
       end
       default: begin
-        order = '{QAM16, QAM64};
-        dfe = '{1'b0, 1'b1};
+        order[0] = QAM16;
+        dfe[0] = 1'b0;
+        order[1] = QAM64;
+        dfe[1] = 1'b1;
         order_after = QAM32;
         dfe_after = 1'b0;
       end
@@ -507,8 +520,8 @@ module tb_eq;
                    collisions
                    ));
     $display(
-        "cfg %0d: %0d decisions, %0d context checks, slots with 7 symbols %0d, with 8 %0d, collisions %0d",
-        cfg, decisions, ctx_checks, slots_7, slots_8, collisions);
+        "cfg %0d, %0d channels: %0d decisions, %0d context checks, slots with 7 symbols %0d, with 8 %0d, collisions %0d",
+        cfg, NUM_CHANNELS, decisions, ctx_checks, slots_7, slots_8, collisions);
     if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
     $display("PASSED");
     $finish;

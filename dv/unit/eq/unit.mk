@@ -2,8 +2,10 @@ UNIT_TESTS += test-eq
 
 EQ_DIR   := $(ROOT)/dv/unit/eq
 EQ_BUILD := $(BUILD)/eq
-# Seed and channel configuration pairs (see cfg in tb_eq.sv)
+# Seed and channel configuration pairs (see cfg in tb_eq.sv) at two channels,
+# and one run at eight
 EQ_RUNS  := 1 2 3
+EQ_WIDE  := 4
 
 .PHONY: test-eq test-eq-sim test-eq-verilator test-eq-converge mutant-eq
 
@@ -14,6 +16,7 @@ test-eq-sim:
 	cd $(EQ_BUILD) && for run in $(EQ_RUNS); do \
 	  $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_DIR)/eq_model.c,tb_eq,$$run,dh_eq,+cfg=$$run) || exit 1; \
 	done
+	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_DIR)/eq_model.c,tb_eq,$(EQ_WIDE),dh_eq,+cfg=1 -GNUM_CHANNELS=8)
 
 # The same testbench under Verilator, for line and branch coverage.
 test-eq-verilator:
