@@ -71,6 +71,8 @@ module dh_ctx
   // CONTROL STATE
   logic [PHASE_W-1:0] phase_r;
   logic [PHASE_W-1:0] phase_nxt;
+  logic open_r;  // drain window, registered for the stage's write enables
+  logic open_nxt;
   chan_t work_chan_r;
   chan_t retired_chan_r;
   chan_t shadow_chan_r;
@@ -110,7 +112,6 @@ module dh_ctx
     wb_word = WORD_IW'(phase_r - PHASE_W'(WB_FIRST));
     rd_word = WORD_IW'(phase_r - PHASE_W'(RD_FIRST));
     cap_word = WORD_IW'(phase_r - PHASE_W'(CAP_FIRST));
-    o_retired_open = (phase_r >= PHASE_W'(1)) && (phase_r <= PHASE_W'(DRAIN_CYCLES));
 
     if (i_swap) begin
       phase_nxt = PHASE_W'(1);
@@ -119,6 +120,8 @@ module dh_ctx
     end else begin
       phase_nxt = phase_r;
     end
+
+    open_nxt = (phase_nxt >= PHASE_W'(1)) && (phase_nxt <= PHASE_W'(DRAIN_CYCLES));
   end
 
   assign prefetch_chan = next_chan(work_chan_r);
@@ -204,6 +207,7 @@ module dh_ctx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r <= PHASE_W'(IDLE);
+      open_r <= 1'b0;
       work_chan_r <= chan_t'(NUM_CHANNELS - 1);
       retired_chan_r <= '0;
       shadow_chan_r <= '0;
@@ -212,6 +216,7 @@ module dh_ctx
       fresh_r <= {{(NUM_CHANNELS - 1) {1'b1}}, 1'b0};
     end else begin
       phase_r <= phase_nxt;
+      open_r  <= open_nxt;
       if (i_swap) begin
         work_chan_r <= i_swap_chan;
         retired_chan_r <= work_chan_r;
@@ -235,6 +240,7 @@ module dh_ctx
   assign o_work = work_r;
   assign o_retired_chan = retired_chan_r;
   assign o_retired = retired_r;
+  assign o_retired_open = open_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
