@@ -11,6 +11,7 @@ typedef struct {
   dh_rx_cfg_t cfg;
   int quadrant;
   int epoch;
+  int pending_order; /* order from the next epoch on, -1 none */
 
   /* frame sync */
   uint32_t shift;
@@ -45,8 +46,12 @@ static rx_t rx[DH_MAX_CHANNELS];
 void dh_rx_init(int chan, const dh_rx_cfg_t *cfg) {
   memset(&rx[chan], 0, sizeof rx[chan]);
   rx[chan].cfg = *cfg;
+  rx[chan].pending_order = -1;
   dh_map_load(chan, cfg->order);
 }
+
+/* Demapper order of a running channel, from its next epoch on. */
+void dh_rx_retune(int chan, int order) { rx[chan].pending_order = order; }
 
 void dh_rx_set_order(int chan, int order) {
   rx[chan].cfg.order = order;
@@ -64,7 +69,14 @@ void dh_demap_reset(int chan) { rx[chan].quadrant = 0; }
 
 /* A decision of a new epoch is decoded against the first quadrant. */
 int dh_demap_epoch(int chan, int epoch, int dec_re, int dec_im) {
-  if (epoch != rx[chan].epoch) rx[chan].quadrant = 0;
+  if (epoch != rx[chan].epoch) {
+    rx[chan].quadrant = 0;
+    if (rx[chan].pending_order >= 0) {
+      rx[chan].cfg.order = rx[chan].pending_order;
+      dh_map_load(chan, rx[chan].pending_order);
+      rx[chan].pending_order = -1;
+    }
+  }
   rx[chan].epoch = epoch;
   return dh_demap(chan, dec_re, dec_im);
 }

@@ -14,6 +14,8 @@ typedef struct {
   int active;
   int stage, chan;
   dh_stage_cfg_t cfg;
+  dh_stage_cfg_t next_cfg; /* takes effect at the next epoch */
+  int has_next;
   int epoch;
   long inputs;
   double in_re[HISTORY], in_im[HISTORY];
@@ -58,7 +60,7 @@ static void queue_output(stage_t *s, double re, double im) {
 }
 
 static void stage_restart(stage_t *s) {
-  dh_stage_cfg_t cfg = s->cfg;
+  dh_stage_cfg_t cfg = s->has_next ? s->next_cfg : s->cfg;
   int stage = s->stage, chan = s->chan;
   double error = s->error_energy, signal = s->signal_energy, worst = s->worst;
   long compared = s->compared, missing = s->missing, mismatches = s->mismatches;
@@ -76,8 +78,17 @@ static void stage_restart(stage_t *s) {
   s->mismatches = mismatches;
 }
 
+void dh_stage_clear(int stage, int chan) { memset(&stages[stage][chan], 0, sizeof(stage_t)); }
+
+/* A channel that already runs takes the new settings at its next epoch, so
+   tokens still in flight from before its restart keep the old ones. */
 void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg) {
   stage_t *s = &stages[stage][chan];
+  if (s->active) {
+    s->next_cfg = *cfg;
+    s->has_next = 1;
+    return;
+  }
   memset(s, 0, sizeof *s);
   s->stage = stage;
   s->chan = chan;
@@ -408,7 +419,7 @@ int dh_stage_report(int stage, double limit_db) {
     active++;
     double ratio = s->signal_energy > 0 ? 10 * log10(s->error_energy / s->signal_energy + 1e-30) : 0;
     int waiting = (s->design_tail - s->design_head + QUEUE) % QUEUE;
-    int ok = s->compared > s->cfg.settle && s->missing == 0 && waiting < QUEUE / 2 &&
+    int ok = s->compared > s->cfg.settle && s->missing == 0 && waiting < QUEUE / 2 && s->signal_energy > 0 &&
              (s->cfg.exact ? s->mismatches == 0 : ratio <= limit_db);
     if (s->cfg.exact) printf("trace %s channel %d: bit-exact stage, %ld outputs differ\n", stage_names[stage], c, s->mismatches);
     printf("trace %s channel %d: %ld outputs compared, %d waiting, %ld lost, error %.1f dB (limit %.1f dB), %s\n",

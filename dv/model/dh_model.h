@@ -111,6 +111,7 @@ int dh_demap(int chan, int dec_re, int dec_im);
 void dh_demap_reset(int chan);
 int dh_demap_epoch(int chan, int epoch, int dec_re, int dec_im);
 void dh_rx_set_order(int chan, int order);
+void dh_rx_retune(int chan, int order);
 /* Symbol bits into frame sync; returns bytes emitted into out (at most 2). */
 void dh_rx_push_bits(int chan, int bits, int nbits);
 /* Next complete output packet: 1 when one is ready. */
@@ -152,6 +153,7 @@ typedef struct {
 } dh_stage_cfg_t;
 
 void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg);
+void dh_stage_clear(int stage, int chan);
 void dh_stage_push(int stage, int chan, int epoch, double re, double im);
 int dh_stage_compare(int stage, int chan, int epoch, double re, double im);
 int dh_stage_next(int stage, int chan, double *re, double *im);

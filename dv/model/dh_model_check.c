@@ -135,6 +135,8 @@ static void check_chain(int order, double baud, double phase_offset) {
   double per_input = baud / DH_SAMPLE_RATE;
   cfg.timing_phase = -((1 - interp.interp_start) / interp.step - 1) * per_input + phase_offset;
   dh_tx_init(chan, &cfg);
+  dh_stage_clear(DH_STAGE_INTERP, chan);
+  dh_stage_clear(DH_STAGE_MF, chan);
   dh_stage_setup(DH_STAGE_INTERP, chan, &interp);
   dh_stage_setup(DH_STAGE_MF, chan, &mf);
 

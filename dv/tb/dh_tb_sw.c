@@ -7,6 +7,7 @@
    Verilator cannot run a time-consuming exported task, so there the software
    runs as a coroutine and the testbench performs each request it yields. */
 extern void tb_source_start(int chan, int jitter);
+extern void tb_source_stop(int chan);
 extern int tb_packets(int chan);
 extern int tb_errors(void);
 extern void tb_sink_config(int ready_percent, int credit_mask);
@@ -188,6 +189,8 @@ static void setup_stage_models(int chan, const plan_t *p, long carrier_word) {
 }
 
 /* CHANNEL SET-UP */
+static int rx_started[PLAN_COUNT];
+
 static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, long carrier_word) {
   dh_tx_cfg_t tx_cfg;
   dh_rx_cfg_t rx_cfg = {p->order, 3, 3};
@@ -202,13 +205,14 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
   tx_cfg.invert = p->invert;
   tx_cfg.filter_slot = 0;
   tx_cfg.seed = seed;
+  if (p->loaded && !srrc_ready) read_srrc_set();
   dh_tx_init(chan, &tx_cfg);
-  dh_rx_init(chan, &rx_cfg);
+  if (!rx_started[chan]) dh_rx_init(chan, &rx_cfg);
+  rx_started[chan] = 1;
   setup_stage_models(chan, p, carrier_word);
 
   for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
   if (p->loaded) {
-    if (!srrc_ready) read_srrc_set();
     for (int k = 0; k < (int)DH_SRRC_WORDS; k++) {
       reg_write(DH_CH_SRRC(chan, k), (unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK);
       unsigned back = reg_read(DH_CH_SRRC(chan, k));
@@ -315,6 +319,37 @@ static void test_trace(long cycles) {
   wait_cycles((int)cycles);
 }
 
+/* One channel changes order, rate, decimation and filter set while the other
+   seven carry 256-QAM; every stage trace of every channel must stay exact. */
+static void test_mode_change(long cycles) {
+  plan_t busy = {DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
+  plan_t retuned = {DH_QAM64, 2, 3.0e6, 0, 0, 0, 6, 0, 1, 1};
+  int chan = 3, err;
+
+  tb_sink_config(100, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &busy, 400 + (uint64_t)c, 0, 0);
+  wait_cycles((int)(cycles / 2));
+
+  /* a table write to a running channel is refused */
+  unsigned before = reg_read(DH_CH_MAP(chan, 9));
+  reg_access(1, DH_CH_MAP(chan, 9), before ^ 0x3F, &err);
+  SW_CHECK(err, "MAP write to running channel %d completed without PSLVERR", chan);
+  SW_CHECK(reg_read(DH_CH_MAP(chan, 9)) == before, "refused MAP write changed the entry");
+
+  /* stop, retune, start */
+  tb_source_stop(chan);
+  reg_write(DH_CH_CTRL(chan), 0);
+  dh_rx_retune(chan, retuned.order);
+  channel_start(chan, &retuned, 500, 0, -54321);
+  wait_cycles((int)(cycles / 2));
+
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
+    unsigned drops = reg_read(DH_CH_CNT_IN_DROPS(c)), fifo = reg_read(DH_CH_CNT_FIFO_ERRORS(c));
+    SW_CHECK(drops == 0 && fifo == 0, "channel %d: %u input drops, %u FIFO errors", c, drops, fifo);
+  }
+}
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
@@ -325,6 +360,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_all_channels(cycles);
   else if (!strcmp(test, "trace"))
     test_trace(cycles);
+  else if (!strcmp(test, "mode_change"))
+    test_mode_change(cycles);
   else
     SW_CHECK(0, "unknown test %s", test);
 }
