@@ -1,0 +1,347 @@
+Back end: frame sync, deinterleaver, packet store and output
+=============================================================
+
+Behind the demapper, the symbols of all channels pass through one shared chain:
+the frame sync (``dh_fsync``) cuts each channel's bit stream into 204-byte
+packets, the deinterleaver (``dh_deint``) undoes the I = 12, M = 17
+interleaving, the packet store (``dh_pktbuf``) holds a ring of four packets per
+channel while the RS decoder (``dh_rs``) reads and corrects them, and the output
+stage (``dh_out``) descrambles each packet and sends it on the AXI4-Stream port.
+None of these units swaps contexts. Their per-channel state is small and sits in
+flip-flops indexed by channel, except the deinterleaver cells and the packet
+slots, which are in single-port SRAM.
+
+The symbol stream may carry one symbol every 3 cycles overall and one every 6
+cycles per channel. A symbol holds at most 8 bits, so at most one byte leaves
+the frame sync per symbol and bytes are always at least 3 cycles apart. Both
+rules are checked by assertions.
+
+Frame sync
+----------
+
+Each channel's bits are taken in wire order (bit ``nbits-1`` of a symbol first)
+as one continuous stream, and bytes are read MSB first at whatever bit alignment
+the sync bytes fall on.
+
+Search and lock
+~~~~~~~~~~~~~~~
+
+The frame sync of a channel is in one of three states.
+
+- Search. Every bit position of every symbol is tested for 0x47 or 0xB8 in the
+  last eight bits. The earliest match in stream order becomes the candidate,
+  and its last bit is taken as bit 7 of a packet.
+- Verify. The byte that ends 1,632 bits (204 bytes) after each sync byte is
+  checked. A hit is 0x47 or 0xB8. A miss returns the channel to search.
+- Locked. Misses are counted, and a hit clears the count.
+
+The hysteresis comes from the channel's live settings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Rule
+   * - ``fsync_hits``
+     - Lock is declared at the ``fsync_hits``-th consecutive hit after the
+       candidate. The candidate itself does not count. With 0 the channel locks
+       on the candidate.
+   * - ``fsync_misses``
+     - Lock is dropped at the ``fsync_misses``-th consecutive miss. 0 acts as 1.
+
+When a check misses in verify, or drops lock, the search resumes with the bit
+after the checked byte, in the same symbol. ``o_lock[c]`` is high while channel
+c is locked. It changes two cycles after the symbol that decides it.
+
+A restart of the channel, a block reset, or a symbol whose epoch differs from
+the one the channel was following, puts the channel back into search with its
+bit history cleared to zeros.
+
+Group flywheel
+~~~~~~~~~~~~~~
+
+The group index (the packet's position in its 8-packet randomizer group) is
+kept by a flywheel that advances by one at every checked sync byte.
+
+- It is set to 0 by an inverted sync byte (0xB8), either the candidate or a
+  checked byte. It is then tentative.
+- A tentative flywheel is confirmed when the next 0xB8 arrives exactly where
+  index 0 is expected, eight packets later. An 0xB8 elsewhere sets it again at
+  that packet. Any other byte where index 0 is expected clears it.
+- A confirmed flywheel only counts. Neither a 0x47 where the 0xB8 belongs, nor
+  an 0xB8 where a 0x47 belongs, nor a corrupted sync byte moves it.
+- Losing lock clears it.
+
+Bytes leave from the first sync byte at which the channel is locked, the
+flywheel is confirmed and the index is 0, and they keep leaving until lock is
+lost. Every byte of a locked channel then leaves, including a corrupted sync
+byte, so the deinterleaver always receives whole packets. The sync byte leaves
+as received with ``sop`` set and ``group`` holding the index (0 to 7), and
+``group`` is also valid on the other bytes.
+
+Deinterleaver
+-------------
+
+Branch j (0 to 11) delays its bytes by (11 - j) x 17 cells. The commutator is
+set to branch 0 by ``sop``, so the sync byte takes branch 0 and every byte is
+delayed by 11 x 204 = 2,244 bytes of its channel. Each byte costs one read and
+one write of its cell. The cells of branch j start at cell
+base(j) = 17 x (j x 11 - j x (j - 1) / 2), and a per-branch pointer runs over
+them. Branch 11 has no cell, and its byte passes straight through.
+
+Cells are packed four to a 32-bit word (cell k in bits 8(k mod 4)+7 to
+8(k mod 4)), and channel c owns words 281c to 281c+280. The store is one
+``dh_ram_sp`` of ``NUM_CHANNELS`` x 281 words built from fakeram7_256x32 tiles
+(nine tiles at eight channels). A byte is written by read-modify-write: the
+word is read, the old byte leaves, and the new byte is written back two cycles
+later. The next byte of any channel reads three cycles after the previous one,
+so the port never has two requests in one cycle.
+
+Priming
+~~~~~~~
+
+A channel sends nothing until it has been primed: after lock rises, after a
+restart, or when its bytes change epoch, it counts the ``sop`` bytes it
+receives. The first 11 packets only fill the cells. At the 12th ``sop`` the
+channel is primed and the sync byte of the first packet that it received
+leaves, followed by that packet's 203 other bytes.
+
+The first packet out of the deinterleaver after lock is therefore the first
+packet that the frame sync sent, which is the packet at the first confirmed
+group start (group index 0). Its first byte leaves while the 12th packet
+enters, 2,244 bytes later. The group index on the output is the input index
+minus 11, modulo 8, which is the packet's own index.
+
+When lock falls, the up to 11 packets still inside the cells never leave. Lock
+low holds the channel unprimed.
+
+Packet store
+------------
+
+Each channel owns a ring of ``RING_SLOTS`` = 4 slots. Slot s of channel c
+holds word w (0 to 50) of its packet at address (c x 4 + s) x 64 + w, byte k of
+the packet being in word k / 4, bits 8(k mod 4)+7 to 8(k mod 4). The store is
+one ``dh_ram_sp`` of ``NUM_CHANNELS`` x 256 words of 32 bits on
+fakeram7_2048x39 (one macro at eight channels, 13 words per slot unused).
+
+Input
+~~~~~
+
+Bytes whose epoch differs from ``i_epoch[chan]`` are ignored. A ``sop`` byte
+allocates the slot after the newest one. If all four slots of the channel are
+in use (filling, waiting for or in the RS decoder, decoded, or being sent), the
+packet is dropped: ``o_drop_valid`` pulses with ``o_drop_chan`` one cycle after
+its ``sop`` byte, and the rest of its bytes are ignored. A slot is in use from
+its ``sop`` byte until dh_out has taken its 188th byte. Bytes are gathered per
+channel and written four at a time, so every write is a whole word and
+packets need no partial write.
+
+When the 204th byte is written, the packet's descriptor (channel, epoch, slot,
+group index) joins one queue shared by all channels, in completion order. The
+queue has one entry per slot and cannot overflow.
+
+RS decoder side
+~~~~~~~~~~~~~~~
+
+The store takes the oldest descriptor and streams that slot's 204 bytes on
+``o_rs_valid``/``i_rs_ready`` with ``o_rs_sop`` on byte 0 and ``o_rs_desc``
+held for the whole packet. A descriptor whose epoch is no longer the
+channel's is dropped from the queue without being sent. Once a packet has
+started it is sent to the end, even if its channel restarts. With the RS
+decoder ready, the bytes of a packet follow one per cycle without a gap.
+
+A fix (``i_fix_valid``/``o_fix_ready``) XORs ``i_fix_mask`` into byte
+``i_fix_pos`` (0 to 203) of the slot named by ``i_fix_desc``. The store takes
+one fix at a time: ``o_fix_ready`` is low from the cycle after an accepted fix
+until its write-back, so fixes are at least four cycles apart. Fixes with an old epoch are accepted and
+dropped. Every fix of a packet must come before its ``i_done_valid``, which
+marks the packet decoded with ``i_done_fail`` as its fail flag (an assertion
+checks the order). The group index in the fix and done descriptors is not read.
+
+RAM port
+~~~~~~~~
+
+The single port serves five requesters in fixed order:
+
+1. the input word write, which is always granted in the cycle after the
+   fourth byte and therefore never waits,
+2. the write-back of a fix,
+3. the RS stream read,
+4. the fix read and the output stream read, alternating.
+
+Input writes come at most every third cycle, the RS stream and the output
+stream each hold at most four words, and a fix makes one read and one write.
+A fix write-back waits at most one cycle and an RS read at most two. In the
+scratch regression described under Limits, the longest waits seen were 1
+cycle for an RS read, 1 for a fix read and 6 for an output read.
+
+Output side
+~~~~~~~~~~~
+
+``o_pkt_ready[c]`` is a register. It is high while channel c's oldest packet is
+decoded, of the current epoch, not under a fix, and no packet is being sent.
+``i_pkt_start`` with ``i_pkt_chan`` starts that packet. Its first 188 bytes
+follow on ``o_rd_valid``/``i_rd_ready``, ``o_rd_last`` on byte 188, with
+``o_rd_chan``, ``o_rd_fail`` and ``o_rd_group`` held for the packet. The 16
+parity bytes are never read. The slot is freed when byte 188 is taken.
+
+Per channel, packets leave in the order they were completed, each once.
+
+Restart and epoch
+~~~~~~~~~~~~~~~~~
+
+``i_restart[c]`` ends a packet that channel c is filling and frees its slot.
+Slots whose epoch is no longer ``i_epoch[c]`` are freed at the head of the ring,
+one per cycle, unless their packet has started on the output. A restart
+therefore discards the channel's queued packets but finishes the one that has
+started. The store expects ``i_epoch[c]`` to have its new value from the cycle
+after the restart pulse.
+
+Output stage
+------------
+
+Choice and credit
+~~~~~~~~~~~~~~~~~
+
+A channel is eligible when ``i_pkt_ready[c]`` is high and it holds credit, or
+its ``credit_enable`` is clear. When no packet is open, ``o_pkt_start`` is
+raised in the same cycle for the first eligible channel after the one served
+last (round robin, channel 0 first after reset). A channel without credit is
+simply not eligible, so it never blocks another. Its ring fills and the store
+drops its newest packets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Credit rule
+     - Behaviour
+   * - Counter
+     - 8 bits per channel, zero after a block reset, kept across a channel
+       restart.
+   * - Return (``i_credit_valid``)
+     - Adds one. At 255 a return is lost.
+   * - Packet start
+     - Takes one where ``credit_enable`` is set. A start without
+       ``credit_enable`` leaves the counter alone.
+   * - Return and start of one channel in one cycle
+     - Both take effect, the counter is unchanged (also at 255).
+   * - Return in the cycle the reset rises
+     - Ignored. Returns count from the next cycle on.
+
+Descrambler
+~~~~~~~~~~~
+
+The energy-dispersal PRBS (1 + x^14 + x^15, registers loaded with
+100101010000000 at every group start) does not run across packets. Its state at
+the first byte after the sync byte of packet g of a group is a constant, loaded
+from an 8-entry table by ``o_rd_group``. The PRBS then advances eight bits per
+byte over bytes 1 to 187, MSB first. A lost packet or a corrupted sync byte
+therefore cannot move the descrambling of any other packet.
+
+The table is generated by ``rtl/out/gen_prbs_table.py`` into
+``rtl/out/dh_out_prbs_pkg.sv``. State bit k holds register bit k+1, and the
+output bit is register 14 XOR register 15.
+
+===== =========
+Group State
+===== =========
+0     0x00A9
+1     0x3A9D
+2     0x058D
+3     0x0DF8
+4     0x04F8
+5     0x5AC9
+6     0x181F
+7     0x0C03
+===== =========
+
+The first four descrambling bytes of a group are 0x03, 0xF6, 0x08 and 0x34.
+
+Sync and error flag
+~~~~~~~~~~~~~~~~~~~
+
+The first byte always leaves as 0x47, whatever was received. When ``o_rd_fail``
+is set, bit 7 of the second byte is set after descrambling and ``o_m_tuser`` is
+high on all 188 beats. Otherwise the packet leaves as corrected and descrambled,
+its transport error indicator as transmitted.
+
+AXI4-Stream and reset
+~~~~~~~~~~~~~~~~~~~~~
+
+Beats carry 8 bits, ``o_m_tlast`` marks byte 188 and ``o_m_tdest`` the
+channel. A two-entry buffer sits in front of the port, so data, last, dest and
+user are held while ``o_m_tvalid`` is high and ``i_m_tready`` is low.
+``o_sent_valid`` pulses with ``o_sent_chan`` one cycle after each TLAST
+transfer.
+
+The output stage shares the block reset with the sink. ``o_m_tvalid`` is low
+from the first clock edge in reset through the cycle the reset rises. A packet
+open at reset is abandoned: its remaining bytes are never sent and it has no
+TLAST. A channel restart does not touch the output stage.
+
+Predicting the output
+---------------------
+
+For a testbench that knows the transmitted stream of a channel:
+
+- Run the frame sync rules above bit by bit from the channel's first symbol
+  (history zero) to find the first sync byte at which the channel is locked and
+  its flywheel is confirmed at index 0. That packet is the first one out.
+- Every later packet of the channel leaves in order, corrected or flagged,
+  while lock holds, except the packets dropped at a full ring. Each drop pulses
+  ``o_drop_valid``.
+- Lock loss loses the packets inside the deinterleaver. After lock returns the
+  first packet out is again found by the rules above, from the bit after the
+  failed check.
+- A restart loses the channel's queued packets. One packet that had already
+  started on the output may finish after it. The first packet of the new epoch
+  follows the rules above from the first symbol of that epoch.
+
+Latency
+-------
+
+Read from the RTL and seen in the scratch regression.
+
+============================================ ======
+Path                                         Cycles
+============================================ ======
+``i_sym_valid`` to ``o_byte_valid`` (fsync)  2
+``i_byte_valid`` to ``o_byte_valid`` (deint) 3
+last input byte to first ``o_rs_valid``      4 (queue empty, RS stream idle)
+``i_done_valid`` to ``o_pkt_ready``          2
+``i_pkt_start`` to first ``o_rd_valid``      3
+``o_rd_ready`` transfer to ``o_m_tvalid``    1
+============================================ ======
+
+Storage and arithmetic
+----------------------
+
+======== ====================================== =============================
+Unit     RAM                                    Flip-flops (synthesis, 8 ch.)
+======== ====================================== =============================
+fsync    none                                   342
+deint    8 x 281 x 32 bits, 9 fakeram7_256x32   949
+pktbuf   8 x 256 x 32 bits, 1 fakeram7_2048x39  1,466
+out      none                                   126
+======== ====================================== =============================
+
+The back end has no multiplier. The only product, channel x 281 in the
+deinterleaver's word address, is a constant and synthesizes to adds.
+
+Limits
+------
+
+- The units were checked together, from symbols to the AXI4-Stream port, by a
+  scratch testbench against a Python transmitter model, with a stand-in for the
+  RS decoder that corrects by comparison with the transmitted codewords. The
+  real decoder has not been run with them.
+- The search follows one candidate at a time. In random data about 13 false
+  candidates fall in every packet length, so acquisition may try several
+  before the true sync byte.
+- Packets lost inside the deinterleaver at lock loss are not counted as drops.
+- The frame sync and deinterleaver have no epoch input. They start a channel
+  afresh on its restart pulse and again when its symbols change epoch, so a
+  few symbols of the old epoch that arrive after the pulse only restart the
+  search.
