@@ -104,46 +104,58 @@ module dh_interp
   end
 
   // SLOT SETTINGS
-  // Latched at the slot's first beat: the control word (ratio plus frequency
-  // term, clamped to 0 .. 1.0) and the proportional sum the slot takes.
+  // The slot's first beat selects its channel's ratio and frequency term and
+  // takes the proportional sum. The control word (ratio plus frequency term,
+  // clamped to 0 .. 1.0) is formed in the next cycle, ahead of its first use.
   logic started_r;
+  logic [RATIO_W-1:0] slot_ratio_r;
+  logic signed [TIM_W-1:0] slot_integ_r;
   logic [ADV_W-1:0] slot_cw_r;
   logic slot_clip_r;
   logic [GAIN_W-1:0] slot_gain_r;
   logic signed [PEND_W-1:0] take_nxt;
   logic signed [CW_W-1:0] cw_sum;
-  logic [ADV_W-1:0] cw_nxt;
-  logic cw_clip_nxt;
+  logic swap_r;
 
   always_comb begin
     take_nxt = '0;
-    cw_sum   = CW_W'(i_mode[tok_ch].ratio);
-    if (i_loopctl[tok_ch].timing_enable) begin
-      cw_sum   = cw_sum + CW_W'(integ_r[tok_ch]);
-      take_nxt = swap ? prop_sum_r[tok_ch] : '0;
-    end
-    cw_clip_nxt = 1'b1;
-    if (cw_sum < 0) begin
-      cw_nxt = '0;
-    end else if (cw_sum > CW_W'(ADV_MAX)) begin
-      cw_nxt = ADV_MAX;
-    end else begin
-      cw_nxt = ADV_W'(cw_sum);
-      cw_clip_nxt = 1'b0;
+    if (swap && i_loopctl[tok_ch].timing_enable) begin
+      take_nxt = prop_sum_r[tok_ch];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      started_r   <= 1'b0;
-      slot_cw_r   <= '0;
-      slot_clip_r <= 1'b0;
-      slot_gain_r <= '0;
-    end else if (swap) begin
-      started_r   <= 1'b1;
-      slot_cw_r   <= cw_nxt;
-      slot_clip_r <= cw_clip_nxt;
-      slot_gain_r <= i_mode[tok_ch].ratio[RATIO_W-1-:GAIN_W];
+      started_r <= 1'b0;
+      swap_r <= 1'b0;
+    end else begin
+      started_r <= started_r || swap;
+      swap_r <= swap;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (swap) begin
+      slot_ratio_r <= i_mode[tok_ch].ratio;
+      slot_integ_r <= i_loopctl[tok_ch].timing_enable ? integ_r[tok_ch] : '0;
+      slot_gain_r  <= i_mode[tok_ch].ratio[RATIO_W-1-:GAIN_W];
+    end
+  end
+
+  assign cw_sum = CW_W'(slot_ratio_r) + CW_W'(slot_integ_r);
+
+  always_ff @(posedge i_clk) begin
+    if (swap_r) begin
+      if (cw_sum < 0) begin
+        slot_cw_r   <= '0;
+        slot_clip_r <= 1'b1;
+      end else if (cw_sum > CW_W'(ADV_MAX)) begin
+        slot_cw_r   <= ADV_MAX;
+        slot_clip_r <= 1'b1;
+      end else begin
+        slot_cw_r   <= ADV_W'(cw_sum);
+        slot_clip_r <= 1'b0;
+      end
     end
   end
 

@@ -49,40 +49,26 @@ module dh_interp_weights
   logic signed [U_W-1:0] u3_r3;
   logic signed [U_W-1:0] u4_r3;
 
-  // SHARED MULTIPLIERS
-  // Stages 0, 1 and 2 fall in different cycles of a beat, so each multiplier
-  // takes the gain product, u^2 and a higher power in turn.
+  // MULTIPLIERS
+  // Stages fall in different cycles of a beat, so the first multiplier takes
+  // u^2 and then u^3, and the second the real gain product and then u^4.
   logic signed [MUL_W-1:0] mult0_a;
   logic signed [MUL_W-1:0] mult0_b;
   logic signed [MUL_W-1:0] mult1_a;
   logic signed [MUL_W-1:0] mult1_b;
   logic signed [PROD_W-1:0] mult0_p;
   logic signed [PROD_W-1:0] mult1_p;
+  logic signed [PROD_W-1:0] mult2_p;
   logic signed [GAIN_W:0] gain_s;
 
-  assign gain_s = {1'b0, i_gain};
-
-  always_comb begin
-    if (stage_r[0]) begin
-      mult0_a = MUL_W'(u_r1);
-      mult0_b = MUL_W'(u_r1);
-      mult1_a = '0;
-      mult1_b = '0;
-    end else if (stage_r[1]) begin
-      mult0_a = MUL_W'(u2_r2);
-      mult0_b = MUL_W'(u_r2);
-      mult1_a = MUL_W'(u2_r2);
-      mult1_b = MUL_W'(u2_r2);
-    end else begin
-      mult0_a = MUL_W'(i_x.re);
-      mult0_b = MUL_W'(gain_s);
-      mult1_a = MUL_W'(i_x.im);
-      mult1_b = MUL_W'(gain_s);
-    end
-  end
-
+  assign gain_s  = {1'b0, i_gain};
+  assign mult0_a = stage_r[1] ? u2_r2 : u_r1;
+  assign mult0_b = stage_r[1] ? u_r2 : u_r1;
+  assign mult1_a = stage_r[1] ? u2_r2 : MUL_W'(i_x.re);
+  assign mult1_b = stage_r[1] ? u2_r2 : MUL_W'(gain_s);
   assign mult0_p = mult0_a * mult0_b;
   assign mult1_p = mult1_a * mult1_b;
+  assign mult2_p = MUL_W'(i_x.im) * MUL_W'(gain_s);
 
   // POWERS OF U
   logic signed [XR_W-1:0] xr_re_r[DEPTH];
@@ -91,8 +77,8 @@ module dh_interp_weights
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       u_r1 <= u_0;
-      xr_re_r[0] <= XR_W'(mult0_p >>> XR_SHIFT);
-      xr_im_r[0] <= XR_W'(mult1_p >>> XR_SHIFT);
+      xr_re_r[0] <= XR_W'(mult1_p >>> XR_SHIFT);
+      xr_im_r[0] <= XR_W'(mult2_p >>> XR_SHIFT);
     end
     if (stage_r[0]) begin
       u_r2  <= u_r1;

@@ -22,7 +22,7 @@ module dh_ted
 
   localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int PIPE = 6;
-  localparam int BACK_STAGE = 6;  // integrator updates in this cycle after i_tok_valid
+  localparam int BACK_STAGE = 7;  // integrator updates in this cycle after i_tok_valid
   localparam int DRAIN_CYCLES = BACK_STAGE - BEAT_CYCLES;
   localparam int DIFF_W = SAMPLE_W + 1;
   localparam int PROD_W = SAMPLE_W + DIFF_W;
@@ -144,13 +144,13 @@ module dh_ted
   end
 
   // GARDNER ERROR
-  // e = Re{conj(mid) (y[k] - y[k-1])}, positive when the samples are late
-  logic signed [DIFF_W-1:0] diff_re_r;
-  logic signed [DIFF_W-1:0] diff_im_r;
-  logic signed [SAMPLE_W-1:0] mid_re_r;
+  // e = Re{conj(mid) (y[k] - y[k-1])}, positive when the samples are late.
+  // One multiplier takes the real product in one cycle and the imaginary in
+  // the next, from operand registers loaded straight from the context.
+  logic signed [SAMPLE_W-1:0] mult_a_r;
+  logic signed [DIFF_W-1:0] mult_b_r;
   logic signed [SAMPLE_W-1:0] mid_im_r;
-  logic signed [SAMPLE_W-1:0] mult_a;
-  logic signed [DIFF_W-1:0] mult_b;
+  logic signed [DIFF_W-1:0] diff_im_r;
   logic signed [PROD_W-1:0] prod_r;
   logic signed [PROD_W-1:0] prod_re_r;
   logic signed [PROD_W:0] err_sum;
@@ -158,19 +158,15 @@ module dh_ted
 
   always_ff @(posedge i_clk) begin
     if (err_go) begin
-      diff_re_r <= DIFF_W'(tok1_r.data.re) - DIFF_W'(work.prev.re);
-      diff_im_r <= DIFF_W'(tok1_r.data.im) - DIFF_W'(work.prev.im);
-      mid_re_r  <= work.mid.re;
+      mult_a_r  <= work.mid.re;
+      mult_b_r  <= DIFF_W'(tok1_r.data.re) - DIFF_W'(work.prev.re);
       mid_im_r  <= work.mid.im;
+      diff_im_r <= DIFF_W'(tok1_r.data.im) - DIFF_W'(work.prev.im);
+    end else if (err_r[0]) begin
+      mult_a_r <= mid_im_r;
+      mult_b_r <= diff_im_r;
     end
-  end
-
-  // One multiplier takes the real product in one cycle and the imaginary in the next.
-  assign mult_a = err_r[0] ? mid_re_r : mid_im_r;
-  assign mult_b = err_r[0] ? diff_re_r : diff_im_r;
-
-  always_ff @(posedge i_clk) begin
-    prod_r <= PROD_W'(mult_a) * PROD_W'(mult_b);
+    prod_r <= PROD_W'(mult_a_r) * PROD_W'(mult_b_r);
     if (err_r[1]) begin
       prod_re_r <= prod_r;
     end
@@ -215,37 +211,49 @@ module dh_ted
   end
 
   // INTEGRATOR
-  // The last symbols of a slot reach this stage after the swap and update the
-  // retired set. With the loop open the integrator is held at zero.
-  ted_ctx_t integ_in;
-  ted_ctx_t integ_out;
+  // The integrator is read one cycle before it is written, so the set select,
+  // the add and the saturation fall in different cycles. The last symbols of a
+  // slot reach these stages after the swap and use the retired set. With the
+  // loop open the integrator is held at zero.
+  logic read;
+  logic read_retired;
   logic back;
   logic back_retired;
-  logic signed [INTEG_SUM_W-1:0] integ_sum;
+  logic signed [INTEG_SUM_W-1:0] integ_sum_r;
+  logic signed [INTEG_W-1:0] integ_new;
 
+  assign read = err_r[BACK_STAGE-3];
+  assign read_retired = read && (chan_r[BACK_STAGE-3] != work_chan);
   assign back = err_r[BACK_STAGE-2];
   assign back_retired = back && (chan_r[BACK_STAGE-2] != work_chan);
 
+  always_ff @(posedge i_clk) begin
+    if (read) begin
+      integ_sum_r <= INTEG_SUM_W'(read_retired ? retired.integ : work.integ) + INTEG_SUM_W'(step_r);
+    end
+  end
+
   always_comb begin
-    integ_in  = back_retired ? retired : work;
-    integ_out = integ_in;
-    integ_sum = INTEG_SUM_W'(integ_in.integ) + INTEG_SUM_W'(step_r);
     if (!enable_r[BACK_STAGE-2]) begin
-      integ_out.integ = '0;
-    end else if (integ_sum > INTEG_SUM_W'(2 ** (INTEG_W - 1) - 1)) begin
-      integ_out.integ = {1'b0, {(INTEG_W - 1) {1'b1}}};
-    end else if (integ_sum < -INTEG_SUM_W'(2 ** (INTEG_W - 1))) begin
-      integ_out.integ = {1'b1, {(INTEG_W - 1) {1'b0}}};
+      integ_new = '0;
+    end else if (integ_sum_r > INTEG_SUM_W'(2 ** (INTEG_W - 1) - 1)) begin
+      integ_new = {1'b0, {(INTEG_W - 1) {1'b1}}};
+    end else if (integ_sum_r < -INTEG_SUM_W'(2 ** (INTEG_W - 1))) begin
+      integ_new = {1'b1, {(INTEG_W - 1) {1'b0}}};
     end else begin
-      integ_out.integ = INTEG_W'(integ_sum);
+      integ_new = INTEG_W'(integ_sum_r);
     end
   end
 
   // CONTEXT WRITES
   always_comb begin
-    work_d = front ? history_d : integ_out;
+    work_d = front ? history_d : work;
+    if (back && !back_retired) begin
+      work_d.integ = integ_new;
+    end
     work_we = front || (back && !back_retired);
-    retired_d = integ_out;
+    retired_d = retired;
+    retired_d.integ = integ_new;
     retired_we = back_retired;
   end
 
@@ -260,7 +268,7 @@ module dh_ted
 
   always_ff @(posedge i_clk) begin
     o_tim_chan  <= chan_r[BACK_STAGE-2];
-    o_tim_integ <= TIM_W'(integ_out.integ >>> (INTEG_W - TIM_W));
+    o_tim_integ <= TIM_W'(integ_new >>> (INTEG_W - TIM_W));
     if (prop_r > PROP_W'(2 ** (TIM_W - 1) - 1)) begin
       o_tim_prop <= {1'b0, {(TIM_W - 1) {1'b1}}};
     end else if (prop_r < -PROP_W'(2 ** (TIM_W - 1))) begin
@@ -276,13 +284,14 @@ module dh_ted
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid)
   else $error("dh_ted: tokens closer than one beat");
 
+  a_read_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_retired |-> retired_open && (retired_chan == chan_r[BACK_STAGE-3]))
+  else $error("dh_ted: late read of channel %0d outside the drain window", chan_r[BACK_STAGE-3]);
+
   a_errors_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_go |=> !err_go ##1 !err_go)
   else $error("dh_ted: two errors within one beat share the multiplier");
-
-  a_writes_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(front && back && !back_retired))
-  else $error("dh_ted: history and integrator writes in one cycle");
 
   a_back_retired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
