@@ -1,0 +1,94 @@
+Design review
+=============
+
+Before design work started the plan was given to reviewers who had no part in it, with the requirements and nothing else. They worked concrete cases through it and reported only faults they could show. A second reading of the plan found five more cases (S1 to S5). Each row gives the failing case, its severity, the fix now in the design and the test or run that covers it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 28 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - The descrambler's PRBS was reloaded only at a 0xB8 packet. After lock at group position k the rest of the group left descrambled from the wrong state with TEI clear, and a bit error on a 0xB8 byte or one dropped packet shifted the rest of the group. Silent corruption.
+     - high
+     - Frame sync keeps a group-index flywheel confirmed over more than one group. The descriptor carries the index, and the descrambler loads a constant start state per group position. No PRBS state crosses packets. Output starts at the first confirmed group start.
+     - Not built yet as top-level tests: lock at every group position, a corrupted 0xB8 byte and a packet dropped by withheld credit, with payloads checked. The end-to-end runs (``test-tb-one``, ``test-tb-all``) do not deliver packets yet.
+   * - R2
+     - The equalizer's last decision, error and tap updates of a slot land about 16 cycles after the slot's last beat, after the context swap. They were lost or written into the next channel's taps.
+     - high
+     - Decision and error are computed inside the equalizer stage. Every stage has a drain window in which the retired context stays writable before write-back, and the context RAM word is wide enough for drain, write-back and prefetch to fit in 48 cycles.
+     - ``test-eq`` (slots with 7 and 8 symbols next to another channel, taps and decisions per channel against the model), ``test-sched`` (drain-window writes land in the retired channel).
+   * - R3
+     - The datapath has no spare beat, so every source gap raised the FIFO level for good, and about 18 gaps overflowed a 32-entry FIFO.
+     - high
+     - A start watermark, a stated cadence bound of 8 samples, and re-centring with a count beyond it. Sizes revised by S1.
+     - ``test-sched`` (gaps within and beyond the bound, every enable phase).
+   * - R4
+     - At 2.0 MBaud with D = 2, cable-slot content folds onto the signal band through a Farrow interpolator whose prototype is fixed to the input rate.
+     - high
+     - Decimating (transposed) Farrow whose prototype scales with the output interval, with its length and degree chosen numerically against -45 dB in-band error and 35 dB rejection at every ratio from 2.05 to 4.6.
+     - ``test-interp`` (ratio sweep with out-of-band tones). The top-level SER run near the bottom of the D = 2 band is not built yet.
+   * - R5
+     - A quintic-class interpolator with general multipliers needs 46 products per beat against 36.
+     - medium
+     - 16 multipliers, with the channel-independent subfilters as shift-and-add constants.
+     - ``make synth`` multiplier count, and the interpolator error figure in ``test-interp``.
+   * - R6
+     - The timing mailbox kept only the last error, so proportional terms were weighted unequally and the loop gain depended on pipeline depth.
+     - medium
+     - The mailbox carries the integrator and a summed proportional term with a count. The NCO applies the sum once and clears it.
+     - Not built yet: the timing-loop response test against the model's loop. The loops are open in this release.
+   * - R7
+     - A block reset in mid-packet left the open packet without TLAST, and credit restarting at its initial value overflowed the sink or, at zero without a grant, blocked the channel for good.
+     - medium
+     - The output and the credit port share the block reset with the sink. Credit starts at zero and the sink grants after reset. A packet open at reset is abandoned without TLAST.
+     - Not built yet: reset in mid-packet at the top level with a credit return in the first cycle after reset.
+   * - R8
+     - The two-channel isolation property was false as stated, because whether channel 0's next packet is dropped depends on channel 1 holding the output.
+     - medium
+     - Full independence is proved up to the packet store. At the output the property is per-channel content and order, with losses only by counted drops.
+     - Not built yet: the SymbiYosys proofs at two channels.
+   * - R9
+     - The flip-flop guide left out small stores kept in flip-flops, and recounted it reached about 43,000 of 48,000.
+     - medium
+     - Small stores go to small macros where that saves flip-flops. The maps use one ``fakeram_512x8`` and the loaded SRRC sets a RAM of their own.
+     - ``make synth`` flip-flop count with its breakdown.
+   * - R10
+     - A locked run costs about 2.8 million cycles, so mutants and corner cases in units without a testbench of their own would take over an hour.
+     - medium
+     - Short top-level stage traces against the model need no lock and serve as fast tests and mutant killers. Target runs go as parallel jobs.
+     - ``test-tb-trace``, and the CI wall time per target printed by ``make test``.
+   * - R11
+     - The capture buffer needs 73.7 kbit and fits only ``fakeram7_2048x39``, two entries to a word with no write mask.
+     - low
+     - 9-bit I and Q, two entries per word, with a holding register.
+     - Not built yet: the capture unit and its read-back test.
+   * - S1
+     - With 32 entries and a watermark of 20, an even input with an unlucky enable phase reached 35 samples at a slot start and lost 3, and the margin of 8 samples failed both ways.
+     - high
+     - 64 entries per channel and a watermark of 32, tested only at slot start. The slot-start level then stays between 16 and 63 for every start phase and a swing of 8 samples either way.
+     - ``test-sched`` (every enable phase, gaps within the bound with no drop).
+   * - S2
+     - Symbols of adjacent channels can complete 3 cycles apart (the last beat of one slot and the first of the next), and a 6-cycle filter sweep of each collides on the shared multipliers.
+     - high
+     - Sweeps start on a fixed six-cycle grid. A symbol completed in beat 2k or 2k+1 is swept after beat 2k+1. The extra delay is in the drain budget.
+     - ``test-eq`` (last-beat and first-beat symbols of neighbouring channels).
+   * - S3
+     - An automatic restart set the fresh flag, so the loaded SRRC coefficients were replaced by the reset context and then overwritten in RAM.
+     - medium
+     - Loaded coefficients are kept in their own RAM, always read from it whatever the fresh flag says, and written only by APB.
+     - Not built yet as a top-level test: the automatic restart belongs to the acquisition sequencer, which is later work. The loaded-set stage trace runs in ``test-tb-trace``.
+   * - S4
+     - A signal loss restarted the channel with mode registers that software had only staged for a later retune.
+     - medium
+     - The active mode is loaded only by a software enable or restart. An automatic restart keeps it.
+     - Not built yet: needs the acquisition sequencer.
+   * - S5
+     - The proportional phase step bypassed the NCO clamp, so after a 20 dB level step two output intervals could end on one input sample and a T/2 sample was lost.
+     - medium
+     - The total phase advance per input sample, control word plus phase step, is limited to between 0 and 1, and the remainder is carried into the following samples.
+     - ``test-interp`` (a large summed proportional term at phase 0.95 with control word 0.865).
