@@ -249,7 +249,7 @@ module dh_out
 
   // Reset and the cycle it rises
   a_no_valid_in_reset :
-  assert property (@(posedge i_clk) $past(!i_rst_n) |-> !o_m_tvalid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_m_tvalid);
 
   a_rd_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
