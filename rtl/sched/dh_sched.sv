@@ -120,8 +120,6 @@ module dh_sched
   chan_t                        err_chan_nxt;
   logic                         under_pend_r;  // underflow waiting behind an overflow report
   logic                         under_pend_nxt;
-  chan_t                        under_chan_r;
-  chan_t                        under_chan_nxt;
 
   // Ready from the second cycle after reset on, and low at once when a reset
   // starts. The input drops what it cannot queue, so it never stalls otherwise.
@@ -253,26 +251,14 @@ module dh_sched
   end
 
   // ERROR REPORTS
-  // Overflow reports go out at once, and an underflow in the same cycle waits
-  // in under_pend_r. Each channel reports one overflow per re-centre, so the
-  // wait is shorter than the next slot start.
+  // An overflow report goes out at once and an underflow found in the same
+  // cycle waits in under_pend_r. Within one slot every other channel reports
+  // at most one overflow, so the underflow still belongs to the slot's channel
+  // when it goes out.
   always_comb begin
-    under_pend_nxt = 1'b0;
-    under_chan_nxt = under_chan_r;
-    if (over_report) begin
-      err_valid_nxt  = 1'b1;
-      err_chan_nxt   = chan_t'(in_chan_r);
-      under_pend_nxt = under_pend_r || under_event;
-      under_chan_nxt = under_pend_r ? under_chan_r : chan_t'(slot_r);
-    end else if (under_pend_r) begin
-      err_valid_nxt  = 1'b1;
-      err_chan_nxt   = under_chan_r;
-      under_pend_nxt = under_event;
-      under_chan_nxt = chan_t'(slot_r);
-    end else begin
-      err_valid_nxt = under_event;
-      err_chan_nxt  = chan_t'(slot_r);
-    end
+    err_valid_nxt  = over_report || under_pend_r || under_event;
+    err_chan_nxt   = over_report ? chan_t'(in_chan_r) : chan_t'(slot_r);
+    under_pend_nxt = over_report && (under_pend_r || under_event);
   end
 
   // REGISTERS
@@ -298,7 +284,6 @@ module dh_sched
       drop_valid_r <= 1'b0;
       err_valid_r <= 1'b0;
       under_pend_r <= 1'b0;
-      under_chan_r <= '0;
     end else begin
       wptr_r <= wptr_nxt;
       rptr_r <= rptr_nxt;
@@ -326,7 +311,6 @@ module dh_sched
       drop_valid_r <= drop;
       err_valid_r <= err_valid_nxt;
       under_pend_r <= under_pend_nxt;
-      under_chan_r <= under_chan_nxt;
     end
   end
 
@@ -398,9 +382,9 @@ module dh_sched
     (ram_we && ram_re) |-> (ram_waddr != ram_raddr))
   else $error("dh_sched: FIFO word read and written in one cycle");
 
-  a_underflow_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) under_event |-> !under_pend_r)
-  else $error("dh_sched: underflow report lost");
+  a_underflow_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) under_pend_r |-> !slot_start)
+  else $error("dh_sched: underflow report still waiting at the next slot start");
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_level_check
     a_level :

@@ -70,6 +70,7 @@ module dh_sched_tb #(
   int pushes[NUM_CHANNELS];
   int pops[NUM_CHANNELS];
   int bound_misses = 0;
+  int err_collisions = 0;  // overflow report and underflow in one cycle
   int start_level_min = FIFO_DEPTH;  // slot-start levels of running channels within the bound
   int start_level_max = 0;
   bit checking = 1'b0;
@@ -97,6 +98,8 @@ module dh_sched_tb #(
   int src_step[NUM_CHANNELS];  // offset change per sample while ramping
   bit src_bounded[NUM_CHANNELS];  // check the cadence bound on every accepted sample
   int src_due[NUM_CHANNELS];
+  int manual_cycle[$];  // beats placed at exact cycles, ahead of the sources
+  int manual_chan[$];
 
   function automatic int due_time(int c);
     return src_line[c] + int'(src_seq[c]) * PERIOD + src_offset[c];
@@ -338,6 +341,7 @@ module dh_sched_tb #(
       exp_err_chan  = slot_chan;
     end
     if (over_report) fifo_errs[over_chan]++;
+    if (over_report && under_now) err_collisions++;
     if (under_now) fifo_errs[slot_chan]++;
     if (exp_drop_valid) drops[in_chan_d]++;
 
@@ -435,11 +439,16 @@ module dh_sched_tb #(
     if (accepted) src_advance(acc_chan);
     if (!s_tvalid || accepted) begin
       best = -1;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (src_mode[c] != SRC_OFF && src_due[c] <= now) begin
-          if (best < 0 || src_due[c] < src_due[best]) best = c;
-        end
+      if (manual_cycle.size() != 0 && manual_cycle[0] <= now) begin
+        best = manual_chan.pop_front();
+        void'(manual_cycle.pop_front());
       end
+      if (best < 0)
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (src_mode[c] != SRC_OFF && src_due[c] <= now) begin
+            if (best < 0 || src_due[c] < src_due[best]) best = c;
+          end
+        end
       if (best >= 0) begin
         s_tvalid <= 1'b1;
         s_tdest  <= CH_W'(best);
@@ -647,6 +656,56 @@ module dh_sched_tb #(
     expect_clean("after the beyond-bound events");
   endtask
 
+  // An overflow report of channel 0 in the cycle of an underflow of channel 1,
+  // with every beat placed by hand. Channel 1 gets 40 samples, so it starts
+  // with 40 and underflows with 8 two frames later. Channel 0 idles at 31 and
+  // fills up behind its slot start, and one more beat meets the full FIFO in
+  // the slot-start cycle of channel 1. From 4 channels on, channel 2 does the
+  // same one cycle later, so the underflow waits behind two reports.
+  task automatic place(int chan, int first, int count);
+    for (int i = 0; i < count; i++) begin
+      manual_cycle.push_back(first + i);
+      manual_chan.push_back(chan);
+    end
+  endtask
+
+  task automatic test_error_collision();
+    int base;
+    int errs_before;
+    bit third;
+    third = (NUM_CHANNELS >= 4);
+    all_off();
+    enable <= '0;
+    cycles(4);
+    enable <= '1;
+    cycles(2);
+    clear_counts();
+    errs_before = err_collisions;
+    base = next_slot_start(0, now + 2 * FRAME);
+    place(1, base - 45, 40);
+    place(0, base + FRAME + 1, 31);
+    if (third) begin
+      place(2, base + FRAME + 40, 31);
+      place(2, base + FRAME + 2 * SLOT_CYCLES + 1, 33);
+    end
+    place(0, base + 2 * FRAME + 1, 33);
+    place(0, base + 2 * FRAME + SLOT_CYCLES - 1, 1);
+    if (third) place(2, base + 2 * FRAME + SLOT_CYCLES, 1);
+    cycles(base + 4 * FRAME - now);
+    if (err_collisions != errs_before + 1 || fifo_errs[0] != 1 || fifo_errs[1] != 1
+        || discards[0] != FIFO_DEPTH - FIFO_WATERMARK
+        || (third && (fifo_errs[2] != 1 || discards[2] != FIFO_DEPTH - FIFO_WATERMARK))) begin
+      fail($sformatf(
+           "error collision: %0d collisions, errors %0d, %0d, %0d, %0d discarded",
+           err_collisions - errs_before,
+           fifo_errs[0],
+           fifo_errs[1],
+           third ? fifo_errs[2] : 0,
+           discards[0]
+           ));
+    end
+  endtask
+
   // Restart of one channel in mid-traffic, with a beat for it in the same cycle
   task automatic test_restart();
     int victim;
@@ -729,6 +788,8 @@ module dh_sched_tb #(
     $display("sched %0d channels: long run done at cycle %0d", NUM_CHANNELS, now);
     test_beyond_bound();
     $display("sched %0d channels: beyond bound done at cycle %0d", NUM_CHANNELS, now);
+    test_error_collision();
+    $display("sched %0d channels: error collision done at cycle %0d", NUM_CHANNELS, now);
     test_restart();
     $display("sched %0d channels: restart done at cycle %0d", NUM_CHANNELS, now);
     test_block_reset();
