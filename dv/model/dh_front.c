@@ -78,7 +78,14 @@ static void stage_restart(stage_t *s) {
   s->mismatches = mismatches;
 }
 
-void dh_stage_clear(int stage, int chan) { memset(&stages[stage][chan], 0, sizeof(stage_t)); }
+/* Failures of channels cleared by a block reset, kept for the final report. */
+static long cleared_failures[DH_STAGE_COUNT];
+
+void dh_stage_clear(int stage, int chan) {
+  stage_t *s = &stages[stage][chan];
+  if (s->active) cleared_failures[stage] += s->mismatches + s->missing;
+  memset(s, 0, sizeof(stage_t));
+}
 
 /* A channel that already runs takes the new settings at its next epoch, so
    tokens still in flight from before its restart keep the old ones. */
@@ -425,6 +432,11 @@ int dh_stage_report(int stage, double limit_db) {
     printf("trace %s channel %d: %ld outputs compared, %d waiting, %ld lost, error %.1f dB (limit %.1f dB), %s\n",
            stage_names[stage], c, s->compared, waiting, s->missing, ratio, limit_db, ok ? "pass" : "FAIL");
     failed += !ok;
+  }
+  if (cleared_failures[stage]) {
+    printf("trace %s: %ld outputs differed or were lost before a block reset\n", stage_names[stage],
+           cleared_failures[stage]);
+    failed++;
   }
   if (!active) {
     printf("trace %s: no channel has a model of this stage, so the trace cannot run\n", stage_names[stage]);

@@ -226,6 +226,17 @@ module dh_tb;
     u_sink.scoreboard.first_at_group[chan] = first_group_start != 0;
   endfunction
 
+  // BLOCK RESET
+  // Reset for the given cycles, then a read of ID whose setup phase is the
+  // first cycle with the reset high.
+  task automatic block_reset(input int cycles, output int data, output int err);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    u_apb.transfer_now(1'b0, 0, 0, data, err);
+  endtask
+
 `ifdef VERILATOR
   // A time-consuming exported task does not build in Verilator, so there the
   // software yields each request and this loop performs it.
@@ -256,6 +267,7 @@ module dh_tb;
         1: u_apb.transfer(1'b1, addr, data, rdata, err);
         2: u_apb.transfer(1'b0, addr, 0, rdata, err);
         3: repeat (data) @(posedge clk);
+        5: block_reset(data, rdata, err);
         default: $fatal(1, "software request %0d", kind);
       endcase
       dh_sw_reply(rdata, err);
@@ -265,6 +277,7 @@ module dh_tb;
   export "DPI-C" task apb_write;
   export "DPI-C" task apb_read;
   export "DPI-C" task tb_wait;
+  export "DPI-C" task tb_block_reset;
   import "DPI-C" context task dh_sw_run(
     input string test,
     input int cycles,
@@ -283,6 +296,10 @@ module dh_tb;
 
   task automatic tb_wait(input int cycles);
     repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic tb_block_reset(input int cycles, output int data, output int err);
+    block_reset(cycles, data, err);
   endtask
 
   task automatic run_software(input string test, input int cycles);

@@ -30,10 +30,16 @@ module dh_tb_apb (
 
   task automatic transfer(input bit write, input int addr, input int wdata, output int rdata,
                           output int err);
+    @(posedge i_clk);
+    transfer_now(write, addr, wdata, rdata, err);
+  endtask
+
+  // Drives the setup phase in the current cycle; call right after a clock edge.
+  task automatic transfer_now(input bit write, input int addr, input int wdata, output int rdata,
+                              output int err);
     int waits;
 
     // setup phase
-    @(posedge i_clk);
     o_psel <= 1'b1;
     o_penable <= 1'b0;
     o_pwrite <= write;

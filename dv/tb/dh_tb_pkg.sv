@@ -34,6 +34,11 @@ package dh_tb_pkg;
       errors = 0;
     endfunction
 
+    // A block reset abandons every stream, so each channel starts afresh.
+    function void restart_all();
+      foreach (started[c]) started[c] = 0;
+    endfunction
+
     function void fail(string text);
       errors++;
       $error("scoreboard: %s", text);

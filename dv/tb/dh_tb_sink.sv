@@ -55,6 +55,7 @@ module dh_tb_sink #(
     if (!i_rst_n) begin
       o_tready <= 1'b0;
       count = 0;
+      scoreboard.restart_all();
       release_at.delete();
       release_chan.delete();
       foreach (granted[c]) begin

@@ -13,7 +13,7 @@ extern int tb_errors(void);
 extern void tb_sink_config(int ready_percent, int credit_mask);
 extern void tb_expect(int chan, int first_group_start, int packets);
 
-enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE };
+enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE, REQ_RESET };
 
 #ifdef DH_SW_COROUTINE
 #include <ucontext.h>
@@ -36,10 +36,24 @@ static int reg_access(int write, unsigned addr, unsigned data, int *err) {
 }
 
 static void wait_cycles(int cycles) { sw_yield(REQ_WAIT, 0, cycles); }
+
+/* Block reset; returns the ID read whose setup phase is the first cycle after it. */
+static unsigned block_reset(int cycles, int *err) {
+  sw_yield(REQ_RESET, 0, cycles);
+  *err = req_err;
+  return (unsigned)req_data;
+}
 #else
 extern void apb_write(int addr, int data, int *err);
 extern void apb_read(int addr, int *data, int *err);
 extern void tb_wait(int cycles);
+extern void tb_block_reset(int cycles, int *data, int *err);
+
+static unsigned block_reset(int cycles, int *err) {
+  int data;
+  tb_block_reset(cycles, &data, err);
+  return (unsigned)data;
+}
 
 static int reg_access(int write, unsigned addr, unsigned data, int *err) {
   int value = (int)data, status;
@@ -350,6 +364,27 @@ static void test_mode_change(long cycles) {
   }
 }
 
+/* Block reset in mid-traffic: an APB read in the first cycle after it, every
+   register back at reset, then every channel started again with fresh models. */
+static void test_block_reset(long cycles) {
+  int err;
+  test_trace(cycles / 3);
+  unsigned id = block_reset(10, &err);
+  SW_CHECK(id == DH_ID_VALUE && !err, "ID read in the first cycle after reset gave 0x%08x, PSLVERR %d", id, err);
+
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    for (int stage = 0; stage < DH_STAGE_COUNT; stage++) dh_stage_clear(stage, c);
+    rx_started[c] = 0;
+    unsigned active = reg_read(DH_CH_ACTIVE_MODE(c));
+    SW_CHECK(active == 0, "channel %d ACTIVE_MODE 0x%08x after reset", c, active);
+    SW_CHECK(reg_read(DH_CH_CTRL(c)) == 0, "channel %d CTRL not reset", c);
+    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
+    for (unsigned a = DH_CH_CNT_IN_DROPS(c); a <= DH_CH_CNT_RING_DROPS(c); a += 4)
+      SW_CHECK(reg_read(a) == 0, "channel %d counter 0x%04x not zero after reset", c, a);
+  }
+  test_trace(2 * cycles / 3);
+}
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
@@ -362,6 +397,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_trace(cycles);
   else if (!strcmp(test, "mode_change"))
     test_mode_change(cycles);
+  else if (!strcmp(test, "block_reset"))
+    test_block_reset(cycles);
   else
     SW_CHECK(0, "unknown test %s", test);
 }

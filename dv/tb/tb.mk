@@ -6,9 +6,9 @@ TB_DPI    := $(TB_DIR)/dh_tb_dpi.c
 TB_MODEL  := $(wildcard $(ROOT)/dv/model/*.c $(ROOT)/dv/model/*.h)
 TB_CFLAGS := -O2 -Wall -Wextra
 
-TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-one test-tb-all test-tb-verilator
+TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-verilator
 
-.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-one test-tb-all test-tb-verilator
+.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-verilator
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -39,6 +39,9 @@ test-tb-trace: $(TB_SRRC_SET)
 
 test-tb-mode: $(TB_SRRC_SET)
 	@$(call tb_run,mode,13,+test=mode_change +trace_decim +trace_agc +trace_derot +trace_demap +trace_mf +cycles=200000 $(TB_TRACE_ARGS))
+
+test-tb-reset: $(TB_SRRC_SET)
+	@$(call tb_run,reset,17,+test=block_reset +trace_decim +trace_agc +trace_derot +trace_demap +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
 
 test-tb-one: $(TB_SRRC_SET)
 	@$(call tb_run,one,21,+test=one_channel +trace_decim +trace_agc +trace_derot +trace_demap +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
