@@ -334,9 +334,10 @@ Limits
 ------
 
 - The units were checked together, from symbols to the AXI4-Stream port, by a
-  scratch testbench against a Python transmitter model, with a stand-in for the
-  RS decoder that corrects by comparison with the transmitted codewords. The
-  real decoder has not been run with them.
+  scratch testbench against a Python transmitter model, once with a stand-in
+  for the RS decoder that corrects by comparison with the transmitted
+  codewords and once with ``dh_rs``. They have not yet run inside
+  ``dh_demod``.
 - The search follows one candidate at a time. In random data about 13 false
   candidates fall in every packet length, so acquisition may try several
   before the true sync byte.
