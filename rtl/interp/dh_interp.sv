@@ -61,9 +61,29 @@ module dh_interp
   logic [CH_W-1:0] tok_ch;
   logic [CH_W-1:0] tim_ch;
 
+  // Posts are registered before the saturating add.
+  logic tim_valid_r;
+  chan_t tim_chan_r;
+  logic signed [TIM_W-1:0] tim_prop_r;
+  logic signed [TIM_W-1:0] tim_integ_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tim_valid_r <= 1'b0;
+    end else begin
+      tim_valid_r <= i_tim_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tim_chan_r  <= i_tim_chan;
+    tim_prop_r  <= i_tim_prop;
+    tim_integ_r <= i_tim_integ;
+  end
+
   assign swap   = i_tok_valid && i_tok.hdr.first;
   assign tok_ch = i_tok.hdr.chan[CH_W-1:0];
-  assign tim_ch = i_tim_chan[CH_W-1:0];
+  assign tim_ch = tim_chan_r[CH_W-1:0];
 
   // The slot's first beat takes the proportional sum and clears it. A post in
   // the same cycle starts the new sum, so no error is lost or applied twice.
@@ -76,9 +96,9 @@ module dh_interp
         prop_sum_nxt[c]   = '0;
         prop_count_nxt[c] = '0;
       end
-      if (i_tim_valid && (tim_ch == CH_W'(c))) begin
-        integ_nxt[c] = i_tim_integ;
-        prop_sum_nxt[c] = sat_pend(SUM_W'(prop_sum_nxt[c]) + SUM_W'(i_tim_prop));
+      if (tim_valid_r && (tim_ch == CH_W'(c))) begin
+        integ_nxt[c] = tim_integ_r;
+        prop_sum_nxt[c] = sat_pend(SUM_W'(prop_sum_nxt[c]) + SUM_W'(tim_prop_r));
         prop_count_nxt[c] = prop_count_nxt[c] + 4'd1;
       end
       if (i_restart[c]) begin
@@ -507,8 +527,8 @@ module dh_interp
 
   a_mailbox_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tim_valid |-> (prop_count_r[tim_ch] != 4'hf))
-  else $error("dh_interp: channel %0d posted fifteen errors without a slot", i_tim_chan);
+    tim_valid_r |-> (prop_count_r[tim_ch] != 4'hf))
+  else $error("dh_interp: channel %0d posted fifteen errors without a slot", tim_chan_r);
 
   a_tim_chan_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

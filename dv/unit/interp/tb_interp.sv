@@ -192,8 +192,11 @@ module tb_interp;
           end
           // posts for the other channel's next slot go in during this slot, from beat 2
           if (b >= 2 && k == 1) post_in_slot(other, (slot + 1) / NUM_CHANNELS, b - 2, 1'b0);
-          // posts flagged same-cycle go in with this slot's first token
-          if (b == 0 && k == 0) post_in_slot(c, chan_slot, 0, 1'b1);
+          // Posts flagged same-cycle go in one cycle ahead of the other channel's
+          // first token, so the registered post meets the clear of its sum.
+          if (b == SLOT_BEATS - 1 && k == BEAT_CYCLES - 1) begin
+            post_in_slot(other, (slot + 1) / NUM_CHANNELS, 0, 1'b1);
+          end
           @(posedge clk);
         end
       end
