@@ -14,25 +14,22 @@ typedef struct {
   int pending_order; /* order from the next epoch on, -1 none */
 
   /* frame sync */
-  uint32_t shift;
-  long bit_count;
-  uint8_t hits[PKT_BITS];
-  int locked;
-  int phase;               /* bit phase of the sync byte end */
-  int misses;
+  int state;               /* SEARCH, VERIFY or LOCKED */
+  uint8_t history;         /* last eight bits */
+  int bits_to_check;       /* bits until the next sync byte ends */
+  int hits, misses;
+  int flywheel;            /* group index, -1 cleared */
+  int confirmed;
+  int sending;             /* bytes leave */
+  int packet_byte;         /* byte index within the packet, while sending */
   int byte_bits;
-  int packet_byte;         /* byte index within the aligned packet */
-  int group;               /* flywheel */
-  int group_seen;          /* 0xB8 seen once */
-  int group_confirmed;
 
   /* deinterleaver */
   uint8_t cells[DH_IL_BRANCHES][DEINT_CELLS];
   int cell_pos[DH_IL_BRANCHES];
-  int lock_packets;        /* packets since lock */
+  int sops;                /* sync bytes received since priming began */
+  int out_byte;            /* byte index of the packet leaving */
   uint8_t packet[DH_PKT_BYTES];
-  int group_tag[DH_IL_BRANCHES + 1]; /* group of the packets still in the deinterleaver */
-  int started;
 
   /* output */
   uint8_t queue[OUT_QUEUE][DH_TS_BYTES];
@@ -47,6 +44,7 @@ void dh_rx_init(int chan, const dh_rx_cfg_t *cfg) {
   memset(&rx[chan], 0, sizeof rx[chan]);
   rx[chan].cfg = *cfg;
   rx[chan].pending_order = -1;
+  rx[chan].flywheel = -1;
   dh_map_load(chan, cfg->order);
 }
 
@@ -58,7 +56,7 @@ void dh_rx_set_order(int chan, int order) {
   dh_map_load(chan, order);
 }
 
-int dh_rx_locked(int chan) { return rx[chan].locked; }
+int dh_rx_locked(int chan) { return rx[chan].state == 2; }
 
 void dh_rx_counts(int chan, dh_rx_counts_t *counts) { *counts = rx[chan].counts; }
 
@@ -130,92 +128,108 @@ int dh_rx_pop_packet(int chan, uint8_t pkt[DH_TS_BYTES], int *tei) {
 }
 
 /* DEINTERLEAVER */
-/* Branch j delays by (11 - j) x 17 bytes; packets leave once the cells have been filled since lock. */
-static void deinterleave(rx_t *r, uint8_t in, int byte_index, int group) {
-  int j = byte_index % DH_IL_BRANCHES, length = (DH_IL_BRANCHES - 1 - j) * DH_IL_DEPTH;
+/* Branch j delays by (11 - j) x 17 bytes. The first 11 packets after lock
+   only fill the cells, and the sync byte of the first one leaves with the
+   12th; its group index is that of the packet itself. */
+static void deinterleave(rx_t *r, uint8_t in, int sop, int group) {
+  if (sop) r->sops++;
+  if (sop) r->out_byte = 0;
+  int j = r->out_byte % DH_IL_BRANCHES, length = (DH_IL_BRANCHES - 1 - j) * DH_IL_DEPTH;
   uint8_t out = in;
   if (length) {
     out = r->cells[j][r->cell_pos[j]];
     r->cells[j][r->cell_pos[j]] = in;
     r->cell_pos[j] = (r->cell_pos[j] + 1) % length;
   }
-  r->packet[byte_index] = out;
-  if (byte_index == 0) {
-    memmove(r->group_tag + 1, r->group_tag, sizeof(int) * DH_IL_BRANCHES);
-    r->group_tag[0] = group;
-  }
-  if (byte_index != DH_PKT_BYTES - 1) return;
-
-  r->lock_packets++;
-  if (r->lock_packets <= PRIME_PACKETS) return;
-  int out_group = r->group_tag[PRIME_PACKETS];
-  if (out_group < 0) return;
-  if (!r->started && out_group != 0) return;
-  r->started = 1;
-  emit_packet(r, out_group);
+  int index = r->out_byte++;
+  if (r->sops <= PRIME_PACKETS) return;
+  r->packet[index] = out;
+  if (index == DH_PKT_BYTES - 1) emit_packet(r, (group + DH_GROUP_PKTS - PRIME_PACKETS % DH_GROUP_PKTS) % DH_GROUP_PKTS);
 }
 
 /* FRAME SYNC */
-static void aligned_byte(rx_t *r, uint8_t byte) {
-  int index = r->packet_byte;
-  int group = -1;
-  if (index == 0) {
-    int sync = byte == 0x47 || byte == 0xB8;
-    if (!sync) {
-      if (++r->misses >= r->cfg.sync_misses) {
-        r->locked = 0;
-        r->counts.sync_losses++;
-        memset(r->hits, 0, sizeof r->hits);
-        return;
-      }
-    } else {
-      r->misses = 0;
-    }
+enum { SEARCH, VERIFY, LOCKED };
 
-    /* group flywheel, confirmed by a second 0xB8 eight packets on */
-    r->group = (r->group + 1) % DH_GROUP_PKTS;
-    if (byte == 0xB8) {
-      if (r->group_seen && r->group == 0) r->group_confirmed = 1;
-      if (!r->group_confirmed) r->group = 0;
-      r->group_seen = 1;
-    }
-    group = r->group_confirmed ? r->group : -1;
+static int is_sync(uint8_t byte) { return byte == 0x47 || byte == 0xB8; }
+
+static void lose_lock(rx_t *r) {
+  if (r->state == LOCKED) r->counts.sync_losses++;
+  r->state = SEARCH;
+  r->flywheel = -1;
+  r->confirmed = 0;
+  r->sending = 0;
+  r->sops = 0;
+}
+
+/* Flywheel at a candidate or checked sync byte; checked bytes advance it first. */
+static void flywheel_step(rx_t *r, uint8_t byte, int checked) {
+  if (checked && r->flywheel >= 0) r->flywheel = (r->flywheel + 1) % DH_GROUP_PKTS;
+  if (r->confirmed) return;
+  if (r->flywheel >= 0 && checked && r->flywheel == 0) {
+    if (byte == 0xB8)
+      r->confirmed = 1;
+    else
+      r->flywheel = -1;
+    return;
   }
-  deinterleave(r, byte, index, group);
-  r->packet_byte = (index + 1) % DH_PKT_BYTES;
+  if (byte == 0xB8) r->flywheel = 0;
+}
+
+static void sync_byte(rx_t *r, uint8_t byte) {
+  int hit = is_sync(byte);
+  flywheel_step(r, byte, 1);
+  if (r->state == VERIFY) {
+    if (!hit) {
+      lose_lock(r);
+      return;
+    }
+    if (++r->hits >= r->cfg.sync_hits) r->state = LOCKED;
+  } else {
+    r->misses = hit ? 0 : r->misses + 1;
+    if (r->misses >= (r->cfg.sync_misses ? r->cfg.sync_misses : 1)) {
+      lose_lock(r);
+      return;
+    }
+  }
+  r->bits_to_check = PKT_BITS;
 }
 
 void dh_rx_push_bits(int chan, int bits, int nbits) {
   rx_t *r = &rx[chan];
   for (int k = nbits - 1; k >= 0; k--) {
-    r->shift = (r->shift << 1) | ((bits >> k) & 1);
-    int phase = (int)(r->bit_count++ % PKT_BITS);
-    uint8_t last = (uint8_t)r->shift;
+    r->history = (uint8_t)((r->history << 1) | ((bits >> k) & 1));
 
-    if (!r->locked) {
-      if (last == 0x47 || last == 0xB8) {
-        if (++r->hits[phase] >= r->cfg.sync_hits && r->bit_count >= 8) {
-          r->locked = 1;
-          r->phase = phase;
-          r->misses = 0;
-          r->byte_bits = 0;
-          r->packet_byte = 0;
-          r->group = DH_GROUP_PKTS - 1;
-          r->group_seen = r->group_confirmed = 0;
-          r->lock_packets = 0;
-          r->started = 0;
-          for (int i = 0; i <= DH_IL_BRANCHES; i++) r->group_tag[i] = -1;
-          aligned_byte(r, last);
-        }
-      } else {
-        r->hits[phase] = 0;
+    if (r->state == SEARCH) {
+      if (!is_sync(r->history)) continue;
+      r->state = VERIFY;
+      r->hits = 0;
+      r->misses = 0;
+      r->flywheel = -1;
+      r->confirmed = 0;
+      flywheel_step(r, r->history, 0);
+      r->bits_to_check = PKT_BITS;
+      if (r->cfg.sync_hits == 0) r->state = LOCKED;
+      if (r->state == LOCKED && r->confirmed && r->flywheel == 0) r->sending = 1;
+      if (r->sending) {
+        r->byte_bits = 0;
+        deinterleave(r, r->history, 1, r->flywheel);
       }
       continue;
     }
 
-    if (++r->byte_bits == 8) {
+    if (--r->bits_to_check == 0) {
+      uint8_t byte = r->history;
+      sync_byte(r, byte);
+      if (r->state == LOCKED && r->confirmed && r->flywheel == 0) r->sending = 1;
+      if (r->sending) {
+        r->byte_bits = 0;
+        deinterleave(r, byte, 1, r->flywheel);
+      }
+      continue;
+    }
+    if (r->sending && ++r->byte_bits == 8) {
       r->byte_bits = 0;
-      aligned_byte(r, last);
+      deinterleave(r, r->history, 0, r->flywheel);
     }
   }
 }
