@@ -276,8 +276,10 @@ tb_sched_n2/n8   first beat waiting at the end of reset, first token in cycle 2;
                  every cycle of the frame with the source swung over the whole bound towards
                  early and towards late; 200 frames of random source gaps within the bound;
                  a burst and a gap beyond the bound on one channel, counted, then clean again;
-                 restart with a beat in the restart cycle, restart in mid-slot, disable and
-                 enable, the other channels checked; block reset in mid-traffic
+                 an overflow report in the slot-start cycle of an underflow, behind a second
+                 overflow report from 4 channels on; restart with a beat in the restart cycle,
+                 restart in mid-slot, disable and enable, the other channels checked; block
+                 reset in mid-traffic
 tb_ctx_n2/n8     three dummy stages (200-bit context in 48-bit words with the largest drain
                  window, 64 bits without drain window, 130 bits on a ``fakeram7_256x32``
                  macro) keeping per-channel counters; writes in the swap cycle and in the drain
@@ -301,4 +303,8 @@ Known limits
 - The enable-phase test swings the source from 7 samples early to 7.5 samples
   late, to leave room for the input port's arbitration between channels. The
   testbench checks every accepted beat against the bound of 8 samples.
+- The register that holds the upper sample of a pair could be replaced by
+  the RAM output without a test failing, because the RAM models keep their
+  output between reads. The wrapper does not promise that, so the register
+  stays.
 - Formal proofs of this unit have not been written.
