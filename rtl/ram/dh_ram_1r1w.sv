@@ -45,7 +45,7 @@ module dh_ram_1r1w #(
 
     logic [COLS*MW-1:0] wdata_wide;
     logic [COLS*MW-1:0] wmask_wide;
-    logic [COLS*MW-1:0] rdata_wide [ROWS];
+    logic [COLS*MW-1:0] rdata_wide [2**RW];  // rows past ROWS read as zero
     logic [     RW-1:0] wrow;
     logic [     RW-1:0] rrow;
     logic [     RW-1:0] rrow_r;
@@ -65,6 +65,10 @@ module dh_ram_1r1w #(
       if (i_re) begin
         rrow_r <= rrow;
       end
+    end
+
+    for (genvar r = ROWS; r < 2 ** RW; r++) begin : g_pad_row
+      assign rdata_wide[r] = '0;
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row

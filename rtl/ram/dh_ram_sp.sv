@@ -43,7 +43,7 @@ module dh_ram_sp #(
     localparam int RW = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     logic [COLS*MW-1:0] wdata_wide;
-    logic [COLS*MW-1:0] rdata_wide [ROWS];
+    logic [COLS*MW-1:0] rdata_wide [2**RW];  // rows past ROWS read as zero
     logic [     RW-1:0] row;
     logic [     RW-1:0] row_r;
     logic [    MAW-1:0] tile_addr;
@@ -61,6 +61,10 @@ module dh_ram_sp #(
       if (i_ce && !i_we) begin
         row_r <= row;
       end
+    end
+
+    for (genvar r = ROWS; r < 2 ** RW; r++) begin : g_pad_row
+      assign rdata_wide[r] = '0;
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
