@@ -1,3 +1,4 @@
+#include <stdio.h>
 #include <string.h>
 
 #include "dh_model.h"
@@ -6,6 +7,7 @@
 #define DEINT_CELLS (DH_IL_DEPTH * (DH_IL_BRANCHES - 1))
 #define PRIME_PACKETS (DH_IL_BRANCHES - 1)
 #define OUT_QUEUE 64
+#define TRACE_QUEUE 4096
 
 typedef struct {
   dh_rx_cfg_t cfg;
@@ -30,6 +32,13 @@ typedef struct {
   int sops;                /* sync bytes received since priming began */
   int out_byte;            /* byte index of the packet leaving */
   uint8_t packet[DH_PKT_BYTES];
+
+  /* traces: expected frame-sync and deinterleaver bytes as (data, sop, group) */
+  int trace;
+  int trace_epoch;
+  int fsync_queue[TRACE_QUEUE], deint_queue[TRACE_QUEUE];
+  int fsync_head, fsync_tail, deint_head, deint_tail;
+  long fsync_checked, deint_checked, trace_errors;
 
   /* output */
   uint8_t queue[OUT_QUEUE][DH_TS_BYTES];
@@ -144,11 +153,27 @@ static void deinterleave(rx_t *r, uint8_t in, int sop, int group) {
   int index = r->out_byte++;
   if (r->sops <= PRIME_PACKETS) return;
   r->packet[index] = out;
+  if (r->trace) {
+    int out_group = (group + DH_GROUP_PKTS - PRIME_PACKETS % DH_GROUP_PKTS) % DH_GROUP_PKTS;
+    r->deint_queue[r->deint_tail] = out | (index == 0) << 8 | out_group << 9;
+    r->deint_tail = (r->deint_tail + 1) % TRACE_QUEUE;
+  }
   if (index == DH_PKT_BYTES - 1) emit_packet(r, (group + DH_GROUP_PKTS - PRIME_PACKETS % DH_GROUP_PKTS) % DH_GROUP_PKTS);
 }
 
 /* FRAME SYNC */
 enum { SEARCH, VERIFY, LOCKED };
+
+/* In trace mode the frame sync's bytes are only recorded, and the
+   deinterleaver takes the design's own frame-sync bytes instead. */
+static void fsync_emit(rx_t *r, uint8_t byte, int sop, int group) {
+  if (!r->trace) {
+    deinterleave(r, byte, sop, group);
+    return;
+  }
+  r->fsync_queue[r->fsync_tail] = byte | sop << 8 | group << 9;
+  r->fsync_tail = (r->fsync_tail + 1) % TRACE_QUEUE;
+}
 
 static int is_sync(uint8_t byte) { return byte == 0x47 || byte == 0xB8; }
 
@@ -212,7 +237,7 @@ void dh_rx_push_bits(int chan, int bits, int nbits) {
       if (r->state == LOCKED && r->confirmed && r->flywheel == 0) r->sending = 1;
       if (r->sending) {
         r->byte_bits = 0;
-        deinterleave(r, r->history, 1, r->flywheel);
+        fsync_emit(r, r->history, 1, r->flywheel);
       }
       continue;
     }
@@ -223,13 +248,82 @@ void dh_rx_push_bits(int chan, int bits, int nbits) {
       if (r->state == LOCKED && r->confirmed && r->flywheel == 0) r->sending = 1;
       if (r->sending) {
         r->byte_bits = 0;
-        deinterleave(r, byte, 1, r->flywheel);
+        fsync_emit(r, byte, 1, r->flywheel);
       }
       continue;
     }
     if (r->sending && ++r->byte_bits == 8) {
       r->byte_bits = 0;
-      deinterleave(r, r->history, 0, r->flywheel);
+      fsync_emit(r, r->history, 0, r->flywheel);
     }
   }
+}
+
+/* BACK-END TRACES */
+static void trace_restart(rx_t *r, int epoch) {
+  r->state = SEARCH;
+  r->history = 0;
+  r->flywheel = -1;
+  r->confirmed = 0;
+  r->sending = 0;
+  r->sops = 0;
+  r->fsync_head = r->fsync_tail = 0;
+  r->deint_head = r->deint_tail = 0;
+  r->trace_epoch = epoch;
+}
+
+void dh_trace_symbol(int chan, int epoch, int bits, int nbits) {
+  rx_t *r = &rx[chan];
+  r->trace = 1;
+  if (epoch != r->trace_epoch) trace_restart(r, epoch);
+  dh_rx_push_bits(chan, bits, nbits);
+}
+
+static int trace_compare(rx_t *r, int *queue, int *head, int tail, int seen, const char *what, int chan) {
+  if (*head == tail) {
+    if (r->trace_errors++ < 5) printf("trace %s channel %d: byte %03x from the design, none from the model\n", what, chan, seen);
+    return 0;
+  }
+  int expected = queue[*head];
+  *head = (*head + 1) % TRACE_QUEUE;
+  /* the group index is only compared on sync bytes */
+  int mask = (expected & 0x100) ? 0xFFF : 0x1FF;
+  if ((seen & mask) != (expected & mask)) {
+    if (r->trace_errors++ < 5)
+      printf("trace %s channel %d: data %02x sop %d group %d, model %02x sop %d group %d\n", what, chan, seen & 0xFF,
+             (seen >> 8) & 1, seen >> 9, expected & 0xFF, (expected >> 8) & 1, expected >> 9);
+    return 0;
+  }
+  return 1;
+}
+
+/* A frame-sync byte of the design: compared, then fed to the model's deinterleaver. */
+int dh_trace_fsync_byte(int chan, int epoch, int data, int sop, int group) {
+  rx_t *r = &rx[chan];
+  if (!r->trace || epoch != r->trace_epoch) return 1;
+  int seen = data | sop << 8 | group << 9;
+  int ok = trace_compare(r, r->fsync_queue, &r->fsync_head, r->fsync_tail, seen, "fsync", chan);
+  r->fsync_checked++;
+  deinterleave(r, (uint8_t)data, sop, group);
+  return ok;
+}
+
+int dh_trace_deint_byte(int chan, int epoch, int data, int sop, int group) {
+  rx_t *r = &rx[chan];
+  if (!r->trace || epoch != r->trace_epoch) return 1;
+  int ok = trace_compare(r, r->deint_queue, &r->deint_head, r->deint_tail, data | sop << 8 | group << 9, "deint", chan);
+  r->deint_checked++;
+  return ok;
+}
+
+int dh_trace_back_report(void) {
+  int failed = 0;
+  for (int c = 0; c < DH_MAX_CHANNELS; c++) {
+    rx_t *r = &rx[c];
+    if (!r->trace) continue;
+    printf("trace back end channel %d: %ld frame-sync bytes, %ld deinterleaver bytes, %ld differ\n", c, r->fsync_checked,
+           r->deint_checked, r->trace_errors);
+    failed += r->trace_errors != 0;
+  }
+  return failed;
 }

@@ -118,6 +118,13 @@ void dh_rx_push_bits(int chan, int bits, int nbits);
 int dh_rx_pop_packet(int chan, uint8_t pkt[DH_TS_BYTES], int *tei);
 int dh_rx_locked(int chan);
 
+/* Back-end traces: the design's symbols drive the model's frame sync, the
+   design's frame-sync bytes drive the model's deinterleaver. */
+void dh_trace_symbol(int chan, int epoch, int bits, int nbits);
+int dh_trace_fsync_byte(int chan, int epoch, int data, int sop, int group);
+int dh_trace_deint_byte(int chan, int epoch, int data, int sop, int group);
+int dh_trace_back_report(void);
+
 typedef struct {
   uint32_t packets;
   uint32_t corrected_bytes;

@@ -110,13 +110,17 @@ module dh_tb;
   dh_tb_trace #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_trace (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_dec_valid(u_dut.dec_valid),
-      .i_dec      (u_dut.dec),
-      .i_sym_valid(u_dut.sym_valid),
-      .i_sym      (u_dut.sym),
-      .i_mode     (active_mode)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_dec_valid  (u_dut.dec_valid),
+      .i_dec        (u_dut.dec),
+      .i_sym_valid  (u_dut.sym_valid),
+      .i_sym        (u_dut.sym),
+      .i_fsync_valid(u_dut.fsync_byte_valid),
+      .i_fsync      (u_dut.fsync_byte),
+      .i_deint_valid(u_dut.deint_byte_valid),
+      .i_deint      (u_dut.deint_byte),
+      .i_mode       (active_mode)
   );
 
   // STAGE TRACES
@@ -215,7 +219,8 @@ module dh_tb;
   endfunction
 
   function automatic int tb_errors();
-    return u_sink.scoreboard.errors + u_sink.protocol_errors + u_trace.demap_errors + assert_errors;
+    return u_sink.scoreboard.errors + u_sink.protocol_errors + u_trace.demap_errors +
+        u_trace.back_errors + assert_errors;
   endfunction
 
   function automatic void tb_sink_config(input int ready_percent, input int credit_mask);
@@ -356,6 +361,7 @@ module dh_tb;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'(cycles) + 200000;
     if ($test$plusargs("trace_demap")) u_trace.check_demap = 1;
+    if ($test$plusargs("trace_back")) u_trace.check_back = 1;
     if ($test$plusargs("trace_decim")) u_trace_decim.enable = 1;
     if ($test$plusargs("trace_agc")) u_trace_agc.enable = 1;
     if ($test$plusargs("trace_interp")) u_trace_interp.enable = 1;

@@ -32,6 +32,18 @@ int dh_dpi_stage_compare(int stage, int chan, int epoch, int re, int im) {
 
 int dh_dpi_stage_report(int stage, double limit_db) { return dh_stage_report(stage, limit_db); }
 
+void dh_dpi_trace_symbol(int chan, int epoch, int bits, int nbits) { dh_trace_symbol(chan, epoch, bits, nbits); }
+
+int dh_dpi_trace_fsync(int chan, int epoch, int data, int sop, int group) {
+  return dh_trace_fsync_byte(chan, epoch, data, sop, group);
+}
+
+int dh_dpi_trace_deint(int chan, int epoch, int data, int sop, int group) {
+  return dh_trace_deint_byte(chan, epoch, data, sop, group);
+}
+
+int dh_dpi_trace_back_report(void) { return dh_trace_back_report(); }
+
 void dh_dpi_stage_slot_end(int stage, int chan, int epoch) { dh_stage_slot_end(stage, chan, epoch); }
 
 #include "dh_tb_sw.c"

@@ -10,7 +10,11 @@ module dh_tb_trace
     input dec_t  i_dec,
     input logic  i_sym_valid,
     input sym_t  i_sym,
-    input mode_t i_mode     [NUM_CHANNELS]
+    input logic  i_fsync_valid,
+    input byte_t i_fsync,
+    input logic  i_deint_valid,
+    input byte_t i_deint,
+    input mode_t i_mode       [NUM_CHANNELS]
 );
 
   import "DPI-C" function int dh_dpi_demap(
@@ -20,12 +24,68 @@ module dh_tb_trace
     input int im
   );
 
+  import "DPI-C" function void dh_dpi_trace_symbol(
+    input int chan,
+    input int epoch,
+    input int bits,
+    input int nbits
+  );
+  import "DPI-C" function int dh_dpi_trace_fsync(
+    input int chan,
+    input int epoch,
+    input int data,
+    input int sop,
+    input int group
+  );
+  import "DPI-C" function int dh_dpi_trace_deint(
+    input int chan,
+    input int epoch,
+    input int data,
+    input int sop,
+    input int group
+  );
+  import "DPI-C" function int dh_dpi_trace_back_report();
+
+  bit     check_back = 0;
+  int     back_errors = 0;
   bit     check_demap = 0;
   int     demap_checked = 0;
   int     demap_errors = 0;
   int     expected_bits     [NUM_CHANNELS][$];
   int     expected_nbits    [NUM_CHANNELS][$];
   longint cycle = 0;
+
+  function automatic int report_back();
+    return check_back ? dh_dpi_trace_back_report() : 0;
+  endfunction
+
+  // FRAME SYNC AND DEINTERLEAVER
+  // The design's symbols drive the model's frame sync, and the design's
+  // frame-sync bytes drive the model's deinterleaver, so each unit is
+  // compared on its own inputs.
+  always @(posedge i_clk) begin
+    if (i_rst_n && check_back) begin
+      if (i_sym_valid)
+        dh_dpi_trace_symbol(int'(i_sym.chan), int'(i_sym.epoch), int'(i_sym.bits),
+                            int'(i_sym.nbits));
+      if (i_fsync_valid)
+        back_errors += 1 - dh_dpi_trace_fsync(
+            int'(i_fsync.chan),
+            int'(i_fsync.epoch),
+            int'(i_fsync.data),
+            int'(i_fsync.sop),
+            int'(i_fsync.group)
+        );
+      if (i_deint_valid)
+        back_errors += 1 - dh_dpi_trace_deint(
+            int'(i_deint.chan),
+            int'(i_deint.epoch),
+            int'(i_deint.data),
+            int'(i_deint.sop),
+            int'(i_deint.group)
+        );
+    end
+  end
 
   // DEMAPPER
   // Every decision goes through the model's demapper; the outputs of a
