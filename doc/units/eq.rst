@@ -155,9 +155,9 @@ the LMS step shift of the table in ``EQ_LMS`` and that shift plus 2 in
 ``EQ_CMA``. The LMS steps are about 25 times below the bound
 2 / (32 E|a|^2) of plain LMS, which leaves room for the four-symbol delay.
 
-``loopctl.eq_mode`` is sampled at the swap that starts the channel's slot
-and holds for every symbol that completes in the slot, including a last
-symbol whose sweep runs after the swap.
+``loopctl.eq_mode``, ``mode.order`` and ``mode.dfe`` are sampled at the
+swap that starts the channel's slot and hold for every symbol that completes
+in the slot, including a last symbol whose sweep runs after the swap.
 
 .. list-table::
    :header-rows: 1

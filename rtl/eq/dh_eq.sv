@@ -197,8 +197,9 @@ module dh_eq
   logic      [          1:0] sweep_offset_r;
   logic                      sweep_fb_r;
 
-  assign go_count = in_work(tok2_r.hdr.chan, work_chan) ? work.count : retired.count;
-  assign go_err   = in_work(tok2_r.hdr.chan, work_chan) ? work.err : retired.err;
+  // A sweep starts inside its own slot, so its channel is always the working one.
+  assign go_count = work.count;
+  assign go_err   = work.err;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -421,12 +422,10 @@ module dh_eq
 
   // CONTEXT WRITES
   logic tap_in_work;
-  logic go_in_work;
   logic dec_in_work;
   logic err_in_work;
 
   assign tap_in_work = in_work(late_desc.chan, work_chan);
-  assign go_in_work  = in_work(tok2_r.hdr.chan, work_chan);
   assign dec_in_work = in_work(dec.chan, work_chan);
   assign err_in_work = in_work(err_chan, work_chan);
 
@@ -446,13 +445,8 @@ module dh_eq
 
     // symbol count
     if (go) begin
-      if (go_in_work) begin
-        work_d.count = go_count + 1'b1;
-        work_we = 1'b1;
-      end else begin
-        retired_d.count = go_count + 1'b1;
-        retired_we = 1'b1;
-      end
+      work_d.count = go_count + 1'b1;
+      work_we = 1'b1;
     end
 
     // taps
@@ -523,6 +517,9 @@ module dh_eq
   line_in_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       line_we |-> tok2_r.hdr.chan == work_chan);
+
+  go_in_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go |-> tok2_r.hdr.chan == work_chan);
 
   retired_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retired_we |-> retired_open);
