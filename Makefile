@@ -35,10 +35,13 @@ lint-slang:
 	  slang -q -F $(SIM_LIST) --top $(TOP) -G NUM_CHANNELS=$$n || exit 1; \
 	done
 
+# The formatter verifies one file per call
 lint-format:
-	@files=$$(git -C $(ROOT) ls-files 'rtl/*.sv' 'dv/*.sv'); \
-	verible-verilog-format --verify $$files || \
-	  { echo "files differ from their Verible formatting"; exit 1; }
+	@status=0; \
+	for f in $$(git -C $(ROOT) ls-files 'rtl/*.sv' 'dv/*.sv'); do \
+	  verible-verilog-format --verify $(ROOT)/$$f || status=1; \
+	done; \
+	exit $$status
 
 # TESTS
 test:
@@ -48,10 +51,35 @@ test:
 ci: lint elab
 	@$(MAKE) -s test
 
+# MACROS
+# Macro tiles that the RAM wrappers may name, each with its simulation model
+MACROS       := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 \
+                fakeram_256x128 fakeram_256x64 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64
+MACRO_MODELS := $(wildcard $(RTL)/ram/models/dh_macro_*_model.sv) $(MACROS:%=$(RTL)/ram/models/%.sv)
+
 # ELABORATION CHECK
+# The macros stay black boxes, and their simulation models are trusted, not judged
 elab:
 	@mkdir -p $(BUILD)/elab
-	cd $(BUILD)/elab && $(call elab_lint,$(SYNTH_LIST),$(TOP))
+	cd $(BUILD)/elab && $(call elab_lint,$(SYNTH_LIST),$(TOP)) $(call elab_macros,$(MACRO_MODELS),$(MACROS))
+
+# SYNTHESIS
+# Full size at the ASAP7 slow corner with RVT cells and the platform's dont-use list
+FLOW_HOME     ?= /opt/orfs/flow
+ASAP7_LIB     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_CELL_LIBS := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+                 SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_LIBS      := $(SYN_CELL_LIBS:%=$(ASAP7_LIB)/asap7sc7p5t_%) $(MACROS:%=$(ASAP7_LIB)/%.lib)
+SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_CHANNELS  := 8
+SYN_DIR       := $(BUILD)/syn
+
+synth:
+	@rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
+	@echo "synthesis of $(TOP) at NUM_CHANNELS=$(SYN_CHANNELS), log in $(SYN_DIR)/synth.log"
+	@$(call synth_run,$(SYN_DIR),$(SYNTH_LIST),$(ROOT)/syn/constraints.sdc,$(TOP),$(SYN_CHANNELS),$(SYN_DONT_USE),$(SYN_LIBS)) \
+	  > $(SYN_DIR)/synth.log 2>&1 || { tail -20 $(SYN_DIR)/synth.log; exit 1; }
+	@python3 $(ROOT)/syn/summary.py $(SYN_DIR)
 
 clean:
 	rm -rf $(BUILD)
