@@ -27,10 +27,10 @@ module dh_ctx
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
   localparam int WORDS = (CTX_W + WORD_W - 1) / WORD_W;
-  localparam int PAD_W = WORDS * WORD_W;
   localparam int DEPTH = NUM_CHANNELS * WORDS;
   localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int WORD_IW = (WORDS > 1) ? $clog2(WORDS) : 1;
+  localparam int PAD_W = (2 ** WORD_IW) * WORD_W;  // every value of the word index selects bits
 
   // Phases count cycles from the swap cycle (phase 0)
   localparam int WB_FIRST = DRAIN_CYCLES + 1;
