@@ -24,3 +24,11 @@ test-interp-verilator: $(INTERP_BUILD)/vectors.txt
 	cd $(INTERP_BUILD)/verilator && ./obj_dir/tb_interp +vectors=$(INTERP_BUILD)/vectors.txt \
 		+verilator+seed+$(INTERP_SEED) +verilator+rand+reset+2 > sim.log 2>&1; status=$$?; \
 		grep "tb_interp" sim.log; tail -n 3 sim.log; exit $$status
+
+# Prototype figures and the coefficient table
+.PHONY: interp-study interp-table
+interp-study:
+	python3 $(ROOT)/dv/scripts/farrow/farrow.py study
+
+interp-table:
+	python3 $(ROOT)/dv/scripts/farrow/farrow.py table --out $(ROOT)/rtl/interp/dh_interp_coef_pkg.sv

@@ -1,0 +1,302 @@
+Interpolator, timing NCO and timing detector
+=============================================
+
+The interpolator (``dh_interp``) resamples each channel from the AGC output
+rate to exactly two samples per symbol. It is a decimating, or transposed,
+Farrow structure: its continuous prototype h(t) is scaled to the output
+interval T/2, so the same filter rejects what would alias at every input rate.
+The timing NCO is the modulo-1 counter of the reference thesis
+("Konzeption und Implementierung einer digitalen Symboltaktsynchronisation
+für DVB-C", section 5.5), but it counts output intervals per input sample.
+Its phase is then the fractional position of each input sample on the output
+grid, which is exactly what the transposed structure needs, and no divide is
+required.
+
+For every input sample the NCO advances, each of the ten output accumulators
+adds the sample times its tap weight, and when the phase wraps the oldest
+accumulator leaves as one interpolant and the others shift down. An input
+sample therefore yields at most one interpolant. A sample without a wrap
+yields none (a skip). A stuff cannot occur.
+
+The timing detector (``dh_ted``) computes a Gardner error once per symbol
+from the matched-filter output, runs a PI loop filter and posts its terms to
+a timing mailbox inside ``dh_interp``.
+
+Prototype
+---------
+
+h(t) spans L = 10 output intervals and is a polynomial of degree 4 on each
+interval (section 5.6.1 of the thesis describes the Farrow form). It is
+symmetric and continuous, and it is zero at its ends. The five pieces are
+fitted by a minimax linear program to the figures below at roll-off 0.15 and
+a carrier offset of 12% of the symbol rate. In output intervals, the band
+edge is 0.3475 (0.695 Rs) and the stopband starts at 0.6525 (1.305 Rs).
+
+The figures are computed from the spectrum H(f) of the prototype at a
+constant ratio r (output intervals per input sample). A tone at f leaves as
+H(f) at f plus images H(f - l/r) for every l != 0. The in-band error is the
+power of (H(f) - 1) and of all images for \|f\| <= 0.695 Rs. The rejection is
+the inverse of the total power that a tone between 1.305 Rs and the input
+Nyquist frequency leaves at the output. Both are the worst case over 120
+ratios from 2.05 to 4.6 input samples per symbol. Images above 16 output
+rates are left out.
+
+The table below is printed by ``make interp-study``
+(``dv/scripts/farrow/farrow.py study``). Targets are an in-band error of at
+most -45 dB and a rejection of at least 35 dB.
+
+====== ====== ========== ============
+Length Degree In-band dB Rejection dB
+====== ====== ========== ============
+6      5      -31.0      30.9
+8      4      -41.3      40.6
+8      5      -40.6      40.5
+10     3      -41.1      41.0
+10     4      -49.9      49.7
+10     5      -50.1      49.9
+12     4      -52.5      52.9
+====== ====== ========== ============
+
+We chose L = 10 and degree 4. The 15-bit coefficient table gives -49.8 dB
+and 49.7 dB at roll-off 0.15. At roll-off 0.4 (band edge 0.82 Rs, stopband
+from 1.18 Rs) the same prototype reaches only -20.1 dB in-band error and
+19.3 dB rejection, both set by the band edge. No band-limit filter is needed
+ahead of the interpolator at roll-off 0.15.
+
+``make interp-table`` writes ``rtl/interp/dh_interp_coef_pkg.sv`` from the
+same fit. Each piece i is stored as c0 + c1 u + ... + c4 u^4 with
+u = s - 1/2 in its interval, scaled by 2^15. Even and odd parts in u give
+the taps on both sides of the output from one evaluation.
+
+Timing NCO
+----------
+
+The per-channel state is the phase P (unsigned Q0.24), the carried phase
+step S (signed, 28 bits, Q3.24) and the strobe parity. At the first beat of
+the channel's slot the stage forms
+
+    C = clamp(mode.ratio + I, 0, 2^24)
+    S = sat28(S + R)
+
+where I is the mailbox frequency term and R the summed proportional term,
+both taken as zero while ``loopctl.timing_enable`` is clear. R is cleared when
+it is taken. Then for every input sample (``data_valid`` set):
+
+    A = C + S
+    adv = clamp(A, 0, 2^24)
+    S = A - adv
+    P = P + adv, and a carry out of bit 23 is a wrap
+
+The advance per input sample is therefore held between 0 and 1.0 output
+interval, and what the clamp holds back of a phase step is carried into the
+following samples. No input sample can end two output intervals, so a large
+timing error (for example after a 20 dB level step) never loses a T/2
+sample. A sample whose advance is clamped, or a slot whose C is clamped,
+pulses ``o_clamp_valid`` with ``o_clamp_chan`` for that sample.
+
+mode.ratio is 2 x Rs x D / 16 MHz in Q0.24 (14,512,292 at 6.92 MBaud and
+D = 1). The register file must refuse a ratio above **16,368,015
+(0xF9C18F)**, which is fewer than 2.05 input samples per symbol, as a config
+error. The figures above are confirmed down to a ratio of 7,294,442
+(0x6F4DEA, 4.6 samples per symbol).
+
+Output timing
+-------------
+
+A channel starts with P = 0, S = 0, empty accumulators and the parity set, so
+the first interpolant is an on-time sample. Count the channel's input samples
+m = 0, 1, 2, ... from the first sample that the stage receives with the fresh
+context. Without a phase step, sample m ends at output position
+tau(m) = (m + 1) x ratio / 2^24.
+
+Output k sits at input-sample position
+
+    s(k) = k x 2^24 / ratio - 1
+
+and it is an on-time (``strobe`` = 1) sample for even k and a midpoint for
+odd k. The prototype is centred, so its delay is L/2 = 5 output intervals:
+output k leaves with the first input sample m for which tau(m) >= k + 5. The
+first interpolant is k = -4. Outputs below k = 6 still lack early input
+samples and are part of the start-up transient.
+
+For an open-loop test, symbol j of the transmitter must therefore be centred
+at input position s(2j) = 2j x 2^24 / ratio - 1, for some integer offset
+of j.
+
+A restart takes effect at the channel's next context prefetch, so samples
+delivered in the slot in which the restart arrives still use the old
+context.
+
+Formats
+-------
+
+=================== ================= ==============================================
+Signal              Format            Meaning
+=================== ================= ==============================================
+``i_tok.data``      signed 16, Q0.15  AGC output, I and Q
+``o_tok.data``      signed 16, Q0.15  interpolant, unity gain in band, saturated
+``o_tok.strobe``    1 bit             on-time sample, with ``data_valid`` only
+``mode.ratio``      unsigned Q0.24    output intervals per input sample
+``i_tim_integ``     signed Q0.24      frequency term, output intervals per input sample
+``i_tim_prop``      signed Q0.24      phase step, output intervals
+gain                unsigned Q0.16    mode.ratio bits 23 .. 8
+=================== ================= ==============================================
+
+Every input token leaves after a fixed latency with its header unchanged.
+``data_valid`` is set when the sample wrapped the phase, and a token
+without an interpolant leaves with zero data and ``strobe`` clear. Tokens
+seen before the first slot start after reset leave without data.
+
+Internally u and its powers are signed 18-bit values scaled 2^17, the tap
+weights signed 18-bit values scaled 2^15, the gain-scaled input signed 18-bit
+scaled 2^17, and the accumulators signed 22-bit values scaled 2^19. An output
+is the accumulator rounded to 16 bits.
+
+Timing mailbox
+--------------
+
+The mailbox holds, per channel, the frequency term I, the sum R of
+proportional terms and a count of posts. A post (``i_tim_valid``) is
+registered, then I is overwritten and ``i_tim_prop`` is added to R with
+saturation to 28 bits. The slot's first token takes and clears R. A clear and
+an add in one cycle keep the add, so no term is lost or applied twice.
+Posts presented up to two cycles before the slot's first token at the stage
+are applied in that slot, and later ones in the channel's next slot. Restart
+of a channel clears its mailbox.
+
+Timing detector and loop filter
+-------------------------------
+
+``dh_ted`` keeps the last on-time sample y and the midpoint after it. At each
+on-time sample y(k) that has both, it computes
+
+    e = Re{conj(mid) x (y(k) - y(k-1))}
+
+(section 5.3.1 of the thesis), which is positive when the samples are late.
+e is taken from the Q0.30 product sum, shifted to 18 bits scaled 2^16 and
+saturated. The loop filter then forms
+
+    prop = e x Kp, posted as ``o_tim_prop`` (saturated to 24 bits)
+    integ = integ + e x Ki (32 bits, scaled 2^32), posted as integ / 2^8
+
+A positive error advances the phase, which moves the sampling instants
+earlier. While ``loopctl.timing_enable`` is clear the integrator is held at
+zero and the terms are still posted. ``loopctl.timing_track`` selects the
+tracking gains. The gains are constants for now.
+
+======== ========================= =============================
+Gear     Kp (output intervals)     Ki (output intervals/sample)
+======== ========================= =============================
+acquire  5 x 2^-7                  3 x 2^-14
+track    5 x 2^-9                  3 x 2^-18
+======== ========================= =============================
+
+The zero-crossing detector of section 5.3.3 is not offered.
+
+Latency
+-------
+
+====================================== ==========================================
+Path                                   Cycles
+====================================== ==========================================
+``i_tok_valid`` to ``o_tok_valid``     14, every token
+sample to ``o_clamp_valid``            4 after its ``i_tok_valid``
+``i_tim_valid`` to the mailbox         1
+on-time token to ``o_tim_valid``       8 after its ``i_tok_valid`` in ``dh_ted``
+====================================== ==========================================
+
+Context and RAM
+---------------
+
+Both units keep their per-channel state in a ``dh_ctx`` store. The NCO fields
+are read and written within the beat of their sample. The accumulators of a
+slot's last three beats are updated after the swap, in the retired set, and
+the same holds for the integrator of ``dh_ted``.
+
+========= ============================================ ====== ===== ================== =====
+Unit      Fields                                       Bits   Word  RAM                Drain
+========= ============================================ ====== ===== ================== =====
+interp    10 x 2 accumulators (22), S (28), P (24),    493    256   fakeram7_64x256,   9
+          parity                                                    2 rows per channel
+ted       last on-time and midpoint samples (2 x 32),  98     98    flip-flops         4
+          their flags, integrator (32)
+========= ============================================ ====== ===== ================== =====
+
+Multipliers
+-----------
+
+Multipliers with both operands wider than 8 bits, as counted by the synthesis
+summary of a unit run at eight channels:
+
+========= ===== ==================================================================
+Unit      Count Use
+========= ===== ==================================================================
+interp    13    10 tap products (18 x 18, real part then imaginary part in the next
+                cycle), u^2 then u^3 (18 x 18), gain times I then u^4 (18 x 18),
+                gain times Q (18 x 17)
+ted       1     Gardner products (16 x 17, real part then imaginary part)
+========= ===== ==================================================================
+
+The constant products of the Farrow pieces and the loop gains are shift and
+add. The budget is 16 for the interpolator and 1 for the detector.
+
+Verification
+------------
+
+``make test-interp`` runs ``dv/unit/interp`` in the simulator from a random
+register state and in Verilator (``--binary --timing --assert``).
+``interp_model.py`` writes the vectors into ``build/interp``. Its model
+follows the NCO rules above in integer arithmetic and computes every
+interpolant in floating point from the float prototype. Two channels
+alternate in slots, with a different ratio or case on each. Each interpolant
+must agree with the model within 2 LSB plus 0.25 LSB per summed input
+sample, and every token must leave after 14 cycles in order, with the
+model's ``data_valid`` and ``strobe``. Skips and clamp pulses are counted
+against the model.
+
+Results of the last run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Figure
+     - Target
+   * - Ratio sweep, 2.05 to 4.6 samples per symbol, tones at 0.69 Rs and -0.5 Rs
+     - in-band error -51.1 to -57.2 dB at the documented positions
+     - -45 dB at most
+   * - Ratio sweep, out-of-band tones from 1.32 Rs to 2.3 Rs
+     - tone at the output -49.4 to -61.3 dB
+     - -35 dB at most
+   * - All cases against the model
+     - -75.8 to -85.9 dB, worst 2.4 LSB (10.4 LSB after a 64-sample stall)
+     - 2 LSB + 0.25 LSB per summed sample
+   * - Skip
+     - 19 to 23 skips per 768 samples, as the model
+     - as the model
+   * - Clamp
+     - 96 and 64 clamp pulses, as the model
+     - as the model
+   * - Phase step of +3.15 intervals at phase 0.96, control word 0.865
+     - 25 clamped samples with one interpolant each, none lost
+     - as the model
+
+The cases are a ratio sweep in seven pairs, samples with random and
+alternate gaps at 6.92 and 1.74 MBaud (with mailbox posts that the open loop
+must ignore), two ratios near 2.05 samples per symbol that force skips, a
+control word clamped above 1.0 and below 0, and the phase-step case, which
+also posts a term one cycle ahead of a slot start. The testbench has a cycle
+watchdog.
+
+Known issues
+------------
+
+- ``dh_ted`` has no test of its own, and the closed timing loop has not been
+  run, so the loop gains are untested.
+- Unit synthesis at eight channels meets the clock with estimated wires,
+  buffers and clock tree (+9.6 ps for ``dh_interp``, +28.8 ps for
+  ``dh_ted``), but the unrepaired netlist shows up to -260 ps on the mailbox
+  add, the 18-bit multipliers and the constant products of the Farrow
+  pieces, and -130 ps on the detector multiplier. Neither unit has been taken
+  through the router.
+- At roll-off 0.4 the prototype misses both figures (-20.1 dB, 19.3 dB).
