@@ -27,9 +27,7 @@ typedef struct {
   long hb_count[2];
 
   /* interpolator */
-  double counter; /* fraction of the output interval since the last output */
-  long pending;   /* outputs waiting for the kernel's future samples */
-  double pending_time[QUEUE];
+  long pending; /* outputs produced */
 
   /* derotator */
   double carrier_phase;
@@ -69,7 +67,6 @@ static void stage_restart(stage_t *s) {
   s->chan = chan;
   s->cfg = cfg;
   s->active = 1;
-  s->counter = cfg.interp_start;
   s->error_energy = error;
   s->signal_energy = signal;
   s->worst = worst;
@@ -205,9 +202,14 @@ static double kaiser(double x) {
   return num / den;
 }
 
+/* Output k sits at input position k / step - 1 and the first is k = -4;
+   samples before the first one count as zero. */
+#define INTERP_FIRST (-4)
+
 static void interp_emit(stage_t *s) {
-  while (s->pending > 0) {
-    double when = s->pending_time[0];
+  for (;;) {
+    long k = s->pending + INTERP_FIRST;
+    double when = k / s->cfg.step - 1.0;
     if (when + SINC_HALF > s->inputs - 1) return;
     double re = 0, im = 0;
     long base = (long)floor(when);
@@ -215,13 +217,13 @@ static void interp_emit(stage_t *s) {
       if (n < 0) continue;
       double x = when - n, w = x == 0 ? 1 : sin(M_PI * x) / (M_PI * x);
       w *= kaiser(x / SINC_HALF);
-      int slot = (int)((s->inputs - 1 - n));
+      long slot = s->inputs - 1 - n;
       if (slot >= HISTORY) continue;
       re += w * s->in_re[slot];
       im += w * s->in_im[slot];
     }
     queue_output(s, re * s->cfg.gain, im * s->cfg.gain);
-    memmove(s->pending_time, s->pending_time + 1, sizeof(double) * (size_t)(--s->pending));
+    s->pending++;
   }
 }
 
@@ -230,17 +232,7 @@ static void interp_push(stage_t *s, double re, double im) {
   memmove(s->in_im + 1, s->in_im, sizeof(double) * (HISTORY - 1));
   s->in_re[0] = re;
   s->in_im[0] = im;
-  long n = s->inputs++;
-
-  /* the counter advances by the step per input sample; a wrap places an output */
-  double step = s->cfg.step;
-  double next = s->counter + step;
-  if (next >= 1.0) {
-    double fraction = (next - 1.0) / step; /* input intervals past the wrap */
-    s->pending_time[s->pending++] = n - fraction;
-    next -= 1.0;
-  }
-  s->counter = next;
+  s->inputs++;
   interp_emit(s);
 }
 
@@ -391,6 +383,9 @@ static void match(stage_t *s) {
     s->head = (s->head + 1) % QUEUE;
     s->design_head = (s->design_head + 1) % QUEUE;
     s->compared++;
+    if (getenv("DH_TRACE_DUMP") && s->stage == atoi(getenv("DH_TRACE_DUMP")) && s->chan == 0 && s->compared < 400)
+      fprintf(stderr, "dump %ld %g %g %g %g\n", s->compared, s->design_re[(s->design_head + QUEUE - 1) % QUEUE],
+              s->design_im[(s->design_head + QUEUE - 1) % QUEUE], re, im);
     if (s->compared <= s->cfg.settle) continue;
     s->error_energy += energy;
     s->signal_energy += re * re + im * im;

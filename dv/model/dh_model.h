@@ -146,7 +146,6 @@ typedef struct {
   int hb_taps;
   double hb_coef[32];
   double step;        /* interpolator step, output intervals per input */
-  double interp_start;
   double carrier_step;
   long carrier_word;  /* open-loop carrier NCO word, Q0.24 cycles per T/2 sample */
   int agc_setpoint;

@@ -123,17 +123,17 @@ static void check_chain(int order, double baud, double phase_offset) {
 
   memset(&interp, 0, sizeof interp);
   interp.step = 2 * baud / DH_SAMPLE_RATE;
-  interp.interp_start = 0.25;
   interp.gain = 1;
   memset(&mf, 0, sizeof mf);
   mf.mf_taps = 41;
   dh_srrc_taps(0.15, 41, 2, mf.mf_coef);
   mf.gain = 0.5; /* the taps have unit energy per symbol, so the peak is two */
 
-  /* interpolant m sits at input time (m - start) / step - 1 and leaves the
-     filter 20 outputs later; place symbol 0 on the strobe of output 21 */
+  /* interpolant k sits at input time k / step - 1, the first is k = -4, and
+     the filter output of interpolant k leaves 20 outputs later: symbol 0 on
+     interpolant 0 is filter output 25 */
   double per_input = baud / DH_SAMPLE_RATE;
-  cfg.timing_phase = -((1 - interp.interp_start) / interp.step - 1) * per_input + phase_offset;
+  cfg.timing_phase = per_input + phase_offset;
   dh_tx_init(chan, &cfg);
   dh_stage_clear(DH_STAGE_INTERP, chan);
   dh_stage_clear(DH_STAGE_MF, chan);
@@ -164,8 +164,8 @@ static void check_chain(int order, double baud, double phase_offset) {
       double mr, mi;
       while (dh_stage_next(DH_STAGE_MF, chan, &mr, &mi)) {
         outputs++;
-        long k = (outputs - 21) / 2;
-        if (outputs < 21 + 40 || (outputs - 21) % 2) continue;
+        long k = (outputs - 25) / 2;
+        if (outputs < 25 + 40 || (outputs - 25) % 2) continue;
         int sr, si, bits;
         if (!dh_tx_symbol(chan, k, &sr, &si, &bits)) continue;
         error += pow(mr / unit - sr, 2) + pow(mi / unit - si, 2);

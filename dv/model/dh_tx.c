@@ -155,7 +155,9 @@ static void next_packet(tx_t *t, int chan) {
   t->coded_pos = 0;
 }
 
-/* Convolutional interleaver: branch j holds j x 17 bytes, all zero at start. */
+/* Convolutional interleaver: branch j holds j x 17 bytes. They start random
+   rather than zero, because zero bytes map to one point and would pull the
+   receiver's AGC far off before the first real bytes arrive. */
 static uint8_t next_wire_byte(tx_t *t, int chan) {
   if (t->coded_pos == DH_PKT_BYTES) next_packet(t, chan);
   uint8_t in = t->coded[t->coded_pos++];
@@ -267,7 +269,11 @@ void dh_tx_init(int chan, const dh_tx_cfg_t *cfg) {
   t->cfg = *cfg;
   t->noise_state = cfg->seed * 0x2545F4914F6CDD1Dull + (uint64_t)chan;
   t->coded_pos = DH_PKT_BYTES;
-  for (int j = 1; j < DH_IL_BRANCHES; j++) t->branch[j] = (uint8_t *)calloc((size_t)(j * DH_IL_DEPTH), 1);
+  uint64_t fill = cfg->seed ^ 0xA5A5A5A5ull ^ (uint64_t)chan;
+  for (int j = 1; j < DH_IL_BRANCHES; j++) {
+    t->branch[j] = (uint8_t *)malloc((size_t)(j * DH_IL_DEPTH));
+    for (int i = 0; i < j * DH_IL_DEPTH; i++) t->branch[j][i] = (uint8_t)splitmix(&fill);
+  }
   dh_map_load(chan, cfg->order);
 
   /* unit-energy pulse in symbol time */

@@ -136,10 +136,9 @@ typedef struct {
   unsigned agc_shift;
 } alignment_t;
 
-/* Decimator centres from its group delays (11 and 43 input samples). The
-   interpolator's start is not specified yet, so open-loop runs cannot be
-   aligned and fail. */
-static const alignment_t alignment = {{0, 10, 40}, NAN, 6};
+/* Decimator centres from its group delays (11 and 43 input samples); the
+   on-time interpolant k = 0 sits at interpolator input position -1. */
+static const alignment_t alignment = {{0, 10, 40}, -1.0, 6};
 
 /* Mean power at the AGC output of 512 LSBs per decision level. */
 static unsigned agc_setpoint(int order) {
@@ -176,7 +175,13 @@ static void read_srrc_set(void) {
 
 /* STAGE MODELS */
 static void setup_stage_models(int chan, const plan_t *p, long carrier_word) {
-  dh_stage_cfg_t decim, agc, derot, mf;
+  dh_stage_cfg_t decim, agc, interp, derot, mf;
+  memset(&interp, 0, sizeof interp);
+  interp.step = ldexp((double)plan_step(p), -24);
+  interp.gain = 1.0;
+  interp.settle = 40;
+  dh_stage_setup(DH_STAGE_INTERP, chan, &interp);
+
   memset(&agc, 0, sizeof agc);
   agc.exact = 1;
   agc.agc_setpoint = (int)agc_setpoint(p->order);

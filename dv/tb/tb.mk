@@ -35,19 +35,19 @@ $(TB_SRRC_SET): $(ROOT)/dv/scripts/srrc_set.py
 TB_TRACE_ARGS := +srrc_set=$(TB_SRRC_SET) +srrc_rolloff=$(TB_SRRC_ROLLOFF)
 
 test-tb-trace: $(TB_SRRC_SET)
-	@$(call tb_run,trace,11,+test=trace +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=150000 $(TB_TRACE_ARGS))
+	@$(call tb_run,trace,11,+test=trace +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=150000 $(TB_TRACE_ARGS))
 
 test-tb-mode: $(TB_SRRC_SET)
-	@$(call tb_run,mode,13,+test=mode_change +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=200000 $(TB_TRACE_ARGS))
+	@$(call tb_run,mode,13,+test=mode_change +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=200000 $(TB_TRACE_ARGS))
 
 test-tb-reset: $(TB_SRRC_SET)
-	@$(call tb_run,reset,17,+test=block_reset +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
+	@$(call tb_run,reset,17,+test=block_reset +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
 
 test-tb-one: $(TB_SRRC_SET)
-	@$(call tb_run,one,21,+test=one_channel +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,one,21,+test=one_channel +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
 
 test-tb-all: $(TB_SRRC_SET)
-	@$(call tb_run,all,31,+test=all_channels +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,all,31,+test=all_channels +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
 
 # VERILATOR BUILD
 # The same testbench must build in Verilator for line and branch coverage; a short trace run proves it works.
@@ -56,6 +56,6 @@ test-tb-verilator: $(TB_SRRC_SET)
 	cd $(TB_BUILD)/verilator && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -Wno-MULTIDRIVEN -CFLAGS "-DDH_SW_COROUTINE -O1" -F $(TB_LIST) $(TB_DPI) --top-module dh_tb \
 	  -o dh_tb_verilator > build.log 2>&1 || { tail -n 30 build.log; exit 1; }
-	cd $(TB_BUILD)/verilator && ./obj_dir/dh_tb_verilator +test=trace +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=20000 $(TB_TRACE_ARGS) \
+	cd $(TB_BUILD)/verilator && ./obj_dir/dh_tb_verilator +test=trace +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=20000 $(TB_TRACE_ARGS) \
 	  +verilator+seed+11 +verilator+rand+reset+2 > run.log 2>&1; status=$$?; tail -n 20 run.log; \
 	  grep -q "TEST PASSED" run.log && exit $$status; exit 1
