@@ -37,15 +37,15 @@ SCHED_MUTANT := $(SCHED_BUILD)/mutant
 
 # $(call sched_fault,FILE,TOP,DUT,OLD,NEW): apply one fault to a copy and run TOP
 define sched_fault
-	@rm -rf $(SCHED_MUTANT) && mkdir -p $(SCHED_MUTANT)/rtl $(SCHED_MUTANT)/dv
-	@cp -r $(ROOT)/rtl/dh_pkg.sv $(ROOT)/rtl/ram $(ROOT)/rtl/ctx $(ROOT)/rtl/sched $(SCHED_MUTANT)/rtl/
-	@cp $(SCHED_DIR)/*.sv $(SCHED_DIR)/sched_tb.f $(SCHED_MUTANT)/dv/
-	@sed -i 's#\.\./\.\./\.\./rtl/#../rtl/#' $(SCHED_MUTANT)/dv/sched_tb.f
+	@rm -rf $(SCHED_MUTANT)/$(2) && mkdir -p $(SCHED_MUTANT)/$(2)/rtl $(SCHED_MUTANT)/$(2)/dv
+	@cp -r $(ROOT)/rtl/dh_pkg.sv $(ROOT)/rtl/ram $(ROOT)/rtl/ctx $(ROOT)/rtl/sched $(SCHED_MUTANT)/$(2)/rtl/
+	@cp $(SCHED_DIR)/*.sv $(SCHED_DIR)/sched_tb.f $(SCHED_MUTANT)/$(2)/dv/
+	@sed -i 's#\.\./\.\./\.\./rtl/#../rtl/#' $(SCHED_MUTANT)/$(2)/dv/sched_tb.f
 	@OLD='$(4)' NEW='$(5)' perl -e 'local $$/; $$_ = <>; s/\Q$$ENV{OLD}\E/$$ENV{NEW}/ or die "fault line not found\n"; print' \
-	  $(ROOT)/rtl/$(1) > $(SCHED_MUTANT)/rtl/$(1)
-	@cd $(SCHED_MUTANT) && if $(call sim_run,$(SCHED_MUTANT)/dv/sched_tb.f,,$(2),$(SCHED_SEED),$(3),) > sim_$(2).log 2>&1; \
+	  $(ROOT)/rtl/$(1) > $(SCHED_MUTANT)/$(2)/rtl/$(1)
+	@cd $(SCHED_MUTANT)/$(2) && if $(call sim_run,$(SCHED_MUTANT)/$(2)/dv/sched_tb.f,,$(2),$(SCHED_SEED),$(3),) > sim_$(2).log 2>&1; \
 	  then echo "planted fault in $(1) survived $(2)"; exit 1; \
-	  else echo "planted fault in $(1) caught by $(2):"; grep -m 2 -i "error\|fatal" sim_$(2).log; fi
+	  else echo "planted fault in $(1) caught by $(2):"; grep -m 2 -E "ERROR|FATAL" sim_$(2).log; fi
 endef
 
 mutant-sched:
