@@ -370,8 +370,10 @@ Each run has 300 frames: ``EQ_HOLD`` for 10, ``EQ_CMA`` to frame 119 and
 ``EQ_LMS`` after. Slots carry 7 or 8 symbols at random, and every third
 frame the second-last channel ends its slot with an on-time sample in
 beat 15 while the last channel starts with one in beat 0. Channel 0 is restarted in frame 180 and
-channel 1, with a new mode, in frame 230, each from inside its own slot. A
-watchdog fails the run after 2,000 cycles without a decision.
+channel 1, with a new mode, in frame 230, each from inside its own slot. In
+frame 60 the block is reset in the middle of channel 1's slot, and the
+first beat of channel 0 follows in the first cycle out of reset. A watchdog
+fails the run after 2,000 cycles without a decision.
 
 ``make test-eq-converge`` runs the C model alone, 20,000 symbols of
 ``EQ_CMA`` and then 30,000 of ``EQ_LMS`` on a noiseless signal with a 15%

@@ -11,6 +11,7 @@ module tb_eq
   localparam int LMS_FRAME = 120;  // first frame in decision-directed mode
   localparam int RESTART0_FRAME = 180;
   localparam int RESTART1_FRAME = 230;  // with a change of mode
+  localparam int RESET_FRAME = 60;  // block reset inside the slot of channel 1
   localparam int WATCHDOG_CYCLES = 2000;
   localparam int MAX_ERRORS = 20;
 
@@ -125,6 +126,7 @@ module tb_eq
   int      slots_7 = 0;
   int      slots_8 = 0;
   int      collisions = 0;
+  int      block_resets = 0;
   int      last_beat_symbols = 0;
 
   function automatic eq_mode_e mode_of_frame(int frame);
@@ -282,7 +284,7 @@ module tb_eq
         cplx_t sample;
         int s_re, s_im, d_re, d_im, p;
 
-        // The last channel ends on an on-time sample and channel 0 of the next frame starts with one.
+        // The second-last channel ends its slot on an on-time sample and the last channel starts with one.
         collide_here = (frame % 3 == 1);
         collide_next = ((frame + 1) % 3 == 1);
         plan_slot(ch, (ch == NUM_CHANNELS - 2) && collide_here,
@@ -291,6 +293,10 @@ module tb_eq
 
         for (int beat = 0; beat < SLOT_BEATS; beat++) begin
           tok_t t;
+          if (frame == RESET_FRAME && ch == 1 && beat == 5) begin
+            block_reset();
+            break;
+          end
           t = '0;
           t.hdr.chan = chan_t'(ch);
           t.hdr.epoch = epoch_t'(epoch[ch]);
@@ -352,6 +358,7 @@ module tb_eq
           restart   <= '0;
           repeat (BEAT_CYCLES - 1) @(posedge clk);
         end
+        if (frame == RESET_FRAME && ch == 1) break;
         seen[ch] = 1'b1;
       end
     end
@@ -493,6 +500,25 @@ module tb_eq
       report_error($sformatf("ch %0d context after its slot: %0d fields differ", ch, bad));
   endtask
 
+  // Results still in flight are lost, and the scheduler starts again with
+  // the first beat of channel 0 in the first cycle out of reset.
+  task automatic block_reset();
+    rst_n <= 1'b0;
+    tok_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      dec_queue[c].delete();
+      perr_queue[c].delete();
+      eqm_reset(c);
+      seen[c] = 1'b0;
+      reset_due[c] = 1'b0;
+    end
+    loopctl[0].eq_mode <= mode_of_frame(frame + 1);
+    block_resets++;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
   task automatic report_error(input string text);
     errors++;
     if (errors <= MAX_ERRORS) $error("%0d: %s", cycle, text);
@@ -512,7 +538,7 @@ module tb_eq
       if (perr_queue[c].size() != 0)
         report_error($sformatf("ch %0d: %0d phase errors never came", c, perr_queue[c].size()));
     end
-    if (slots_7 == 0 || slots_8 == 0 || collisions == 0 || last_beat_symbols == 0)
+    if (slots_7 == 0 || slots_8 == 0 || collisions == 0 || last_beat_symbols == 0 || block_resets == 0)
       report_error($sformatf(
                    "stimulus missed a case: 7-symbol slots %0d, 8-symbol slots %0d, collisions %0d",
                    slots_7,
