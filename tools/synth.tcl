@@ -1,6 +1,6 @@
-# Words: OUT_DIR FILE_LIST SDC TOP NUM_CHANNELS DONT_USE_PATTERNS LIBERTY_FILES..
-lassign $argv out_dir file_list sdc_file top num_channels dont_use
-set liberty_files [lrange $argv 6 end]
+# Words: OUT_DIR FILE_LIST SDC TOP NUM_CHANNELS RESET DONT_USE_PATTERNS LIBERTY_FILES..
+lassign $argv out_dir file_list sdc_file top num_channels reset dont_use
+set liberty_files [lrange $argv 7 end]
 
 # FILE LIST
 # A nested list (-F) counts its paths from its own folder.
@@ -34,6 +34,7 @@ foreach pattern $dont_use {
 # DESIGN
 read_rtl -top $top -parameter NUM_CHANNELS=$num_channels {*}[read_file_list $file_list]
 set_design_rules -same_polarity
+set_reset_inputs $reset
 read_sdc $sdc_file
 synthesize -dump wopt=$out_dir/words.v
 

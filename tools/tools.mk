@@ -21,8 +21,8 @@ elab_lint = $(SYNTH_EXE) lint --top $(2) --rules chip --no-latches -F $(1)
 # $(call elab_macros,MODEL_FILES,MACRO_NAMES): macro models read as trusted black boxes of the elaboration check
 elab_macros = $(foreach f,$(1),--ours $(f)) $(foreach m,$(2),--blackbox $(m))
 
-# $(call synth_run,OUT_DIR,FILELIST,SDC,TOP,NUM_CHANNELS,DONT_USE_PATTERNS,LIBERTY_FILES)
+# $(call synth_run,OUT_DIR,FILELIST,SDC,TOP,NUM_CHANNELS,RESET,DONT_USE_PATTERNS,LIBERTY_FILES)
 # Maps the design and writes the netlist, the reports, the word-level view (words.v) and figures.txt
 # into OUT_DIR. The first Liberty file sets the time unit.
 SYNTH_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))synth.tcl
-synth_run = $(SYNTH_EXE) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5) '$(6)' $(7)
+synth_run = $(SYNTH_EXE) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5) $(6) '$(7)' $(8)
