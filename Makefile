@@ -77,7 +77,7 @@ SYN_DIR       := $(BUILD)/syn
 synth:
 	@rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
 	@echo "synthesis of $(TOP) at NUM_CHANNELS=$(SYN_CHANNELS), log in $(SYN_DIR)/synth.log"
-	@$(call synth_run,$(SYN_DIR),$(SYNTH_LIST),$(ROOT)/syn/constraints.sdc,$(TOP),$(SYN_CHANNELS),$(SYN_DONT_USE),$(SYN_LIBS)) \
+	@$(call synth_run,$(SYN_DIR),$(SYNTH_LIST),$(ROOT)/syn/constraints.sdc,$(TOP),$(SYN_CHANNELS),i_rst_n,$(SYN_DONT_USE),$(SYN_LIBS)) \
 	  > $(SYN_DIR)/synth.log 2>&1 || { tail -20 $(SYN_DIR)/synth.log; exit 1; }
 	@python3 $(ROOT)/syn/summary.py $(SYN_DIR)
 

@@ -10,7 +10,7 @@ NARROW_BITS = 8
 
 IDENTIFIER = r"(?:\\\S+ |[A-Za-z_$][\w$]*)"
 LITERAL = re.compile(r"^\d*'s?[bdho][0-9a-fA-FxXzZ_]+$|^\d+$")
-DECLARATION = re.compile(r"^\s*(?:wire|reg|input|output|output reg)\s+(?:signed\s+)?(?:\[(\d+):(\d+)\]\s+)?(" + IDENTIFIER + r")\s*;")
+DECLARATION = re.compile(r"^\s*(?:\(\*.*?\*\)\s*)?(?:wire|reg|input|output|output reg)\s+(?:signed\s+)?(?:\[(\d+):(\d+)\]\s+)?(" + IDENTIFIER + r")\s*;")
 PORT = re.compile(r"^\s*(?:input|output)\s+(?:reg\s+)?(?:signed\s+)?(?:\[(\d+):(\d+)\]\s+)?(" + IDENTIFIER + r")\s*[,)]?\s*$")
 STATEMENT = re.compile(r"(?:assign|always @\*)?\s*(" + IDENTIFIER + r")\s*(\[[^\]]*\])?\s*<?=\s*(.*);")
 NAME = re.compile(IDENTIFIER)
