@@ -116,21 +116,20 @@ module dh_eq_lanes
   end
 
   // UPDATE COMBINE
-  // The update product of type 0 is needed by both parts, so it is held for
-  // two cycles and that of type 1 for one.
-  prod_t [LANES-1:0] update_hold0_r;
-  prod_t [LANES-1:0] update_hold1_r;
-
+  // The three products arrive in consecutive cycles. The first starts both
+  // parts, the second finishes the imaginary part and the third the real part.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (p_type_r == 2'd0) begin
-        update_hold0_r[lane] <= update_prod_r[lane];
+      if (p_valid_r) begin
+        case (p_type_r)
+          2'd0: begin
+            o_delta[lane].re <= DELTA_W'(update_prod_r[lane]);
+            o_delta[lane].im <= DELTA_W'(update_prod_r[lane]);
+          end
+          2'd1: o_delta[lane].im <= o_delta[lane].im - DELTA_W'(update_prod_r[lane]);
+          default: o_delta[lane].re <= o_delta[lane].re - DELTA_W'(update_prod_r[lane]);
+        endcase
       end
-      if (p_type_r == 2'd1) begin
-        update_hold1_r[lane] <= update_prod_r[lane];
-      end
-      o_delta[lane].re <= DELTA_W'(update_hold0_r[lane]) - DELTA_W'(update_prod_r[lane]);
-      o_delta[lane].im <= DELTA_W'(update_hold0_r[lane]) - DELTA_W'(update_hold1_r[lane]);
     end
   end
 
