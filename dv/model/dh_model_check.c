@@ -182,6 +182,93 @@ static void check_chain(int order, double baud, double phase_offset) {
   dh_tx_free(chan);
 }
 
+/* DOCUMENTED STAGES IN A ROW */
+/* Transmitter into the bit-exact decimator, AGC, derotator and matched
+   filter with the reference interpolator between them, at the open-loop
+   alignment: the MER on the on-time outputs at 512 LSBs per level is what the
+   specified chain gives before the equalizer. Slots are imitated by a gain
+   update after every 16 input samples of the channel. */
+static double chain_mer(int order, int decim, double baud, int shift, int settle_symbols) {
+  int chan = 6;
+  static const int energy[] = {10, 20, 42, 82, 170};
+  double step = ldexp(round(ldexp(2.0 * baud * decim / DH_SAMPLE_RATE, 24)), -24);
+  double exact_baud = step * DH_SAMPLE_RATE / (2.0 * decim);
+  static const double centre[] = {0, 0, 10, 0, 40};
+  dh_tx_cfg_t cfg;
+  dh_stage_cfg_t st;
+  dh_tx_defaults(&cfg);
+  cfg.order = order;
+  cfg.symbol_rate = exact_baud;
+  cfg.filter_slot = 0;
+  cfg.timing_phase = (decim + centre[decim]) * exact_baud / DH_SAMPLE_RATE;
+  dh_tx_init(chan, &cfg);
+  for (int stage = 0; stage < DH_STAGE_COUNT; stage++) {
+    dh_stage_clear(stage, chan);
+    memset(&st, 0, sizeof st);
+    st.exact = stage != DH_STAGE_INTERP;
+    st.decim = decim;
+    st.step = step;
+    st.gain = 1;
+    st.agc_setpoint = energy[order] * 256;
+    st.agc_shift = shift;
+    dh_srrc_set(0.15, st.mf_int);
+    dh_stage_setup(stage, chan, &st);
+  }
+
+  double signal = 0, error = 0, cross = 0, power = 0;
+  long outputs = 0, inputs = 0;
+  for (long n = 0; n < 120000; n++) {
+    int xr, xi;
+    double r, i, a, b;
+    dh_tx_sample(chan, &xr, &xi);
+    dh_stage_push(DH_STAGE_DECIM, chan, 0, xr, xi);
+    while (dh_stage_next(DH_STAGE_DECIM, chan, &r, &i)) {
+      dh_stage_push(DH_STAGE_AGC, chan, 0, r, i);
+      if (++inputs % 16 == 0) dh_stage_slot_end(DH_STAGE_AGC, chan, 0);
+      while (dh_stage_next(DH_STAGE_AGC, chan, &a, &b)) {
+        dh_stage_push(DH_STAGE_INTERP, chan, 0, a, b);
+        double p, q;
+        while (dh_stage_next(DH_STAGE_INTERP, chan, &p, &q)) {
+          dh_stage_push(DH_STAGE_DEROT, chan, 0, lround(p), lround(q));
+          double u, v;
+          while (dh_stage_next(DH_STAGE_DEROT, chan, &u, &v)) {
+            dh_stage_push(DH_STAGE_MF, chan, 0, u, v);
+            double y, z;
+            while (dh_stage_next(DH_STAGE_MF, chan, &y, &z)) {
+              outputs++;
+              long k = (outputs - 25) / 2;
+              if (k < settle_symbols || (outputs - 25) % 2) continue;
+              int sr, si, bits;
+              if (!dh_tx_symbol(chan, k, &sr, &si, &bits)) continue;
+              error += pow(y - 512.0 * sr, 2) + pow(z - 512.0 * si, 2);
+              signal += pow(512.0 * sr, 2) + pow(512.0 * si, 2);
+              cross += y * 512.0 * sr + z * 512.0 * si;
+              power += y * y + z * z;
+            }
+          }
+        }
+      }
+    }
+  }
+  dh_tx_free(chan);
+  /* least-squares scale g of the outputs on the symbols, and the MER left at that scale */
+  double g = cross / signal, residual = power - cross * cross / signal;
+  if (getenv("DH_CHAIN_STUDY")) printf("  scale %.4f, MER at that scale %.1f dB\n", g, 10 * log10(g * g * signal / residual));
+  return 10 * log10(signal / error);
+}
+
+static void check_specified_chain(void) {
+  static const struct {
+    int order, decim;
+    double baud;
+  } cases[] = {{DH_QAM256, 1, 6.92e6}, {DH_QAM64, 1, 5.0e6}, {DH_QAM128, 1, 4.0e6}, {DH_QAM256, 2, 3.2e6},
+               {DH_QAM256, 4, 1.9e6}};
+  for (unsigned i = 0; i < sizeof cases / sizeof cases[0]; i++)
+    for (int shift = 4; shift <= 8; shift += 2)
+      printf("specified chain order %d D %d %.2f MBaud AGC shift %d: MER %.1f dB\n", cases[i].order, cases[i].decim,
+             cases[i].baud / 1e6, shift, chain_mer(cases[i].order, cases[i].decim, cases[i].baud, shift, 2000));
+}
+
 /* BUILT-IN MATCHED-FILTER SET */
 /* Closed-form taps against the documented figures and against SciPy's set. */
 static void check_srrc_set(const char *scipy_path) {
@@ -213,6 +300,7 @@ int main(int argc, char **argv) {
   check_chain(DH_QAM256, 6.92e6, 0);
   check_chain(DH_QAM64, 4.0e6, 0);
   check_chain(DH_QAM64, 4.0e6, 0.25);
+  if (getenv("DH_CHAIN_STUDY")) check_specified_chain();
   printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
   return failures != 0;
 }

@@ -385,6 +385,7 @@ module dh_tb;
         activity[0], activity[1], activity[2], activity[3], activity[4], activity[5]);
     $display("decisions %0d, symbols %0d, frame-sync bytes %0d, deinterleaver bytes %0d",
              activity[6], activity[7], activity[8], activity[9]);
+    u_trace.report_mer();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (u_sink.scoreboard.checked[c] > 0) begin
         $display("channel %0d: %0d packets checked, %0d with TEI", c, u_sink.scoreboard.checked[c],

@@ -295,7 +295,7 @@ static int wait_for_packets(int mask, const plan_t *plans, long limit_cycles) {
     int done = 1;
     for (int c = 0; c < PLAN_COUNT; c++)
       if ((mask >> c) & 1) done &= tb_packets(c) > plans[c].packets;
-    if (done || tb_errors()) return done;
+    if (done) return done;
     wait_cycles(20000);
   }
   return 0;

@@ -46,17 +46,61 @@ module dh_tb_trace
   );
   import "DPI-C" function int dh_dpi_trace_back_report();
 
+  // Decision-directed MER per channel, from the slicer input and its decision
+  real    mer_signal                                             [NUM_CHANNELS];
+  real    mer_error                                              [NUM_CHANNELS];
+  int     decisions                                              [NUM_CHANNELS];
+  int     mer_skip = 3000;  // decisions left out after the start
+
   bit     check_back = 0;
   int     back_errors = 0;
   bit     check_demap = 0;
   int     demap_checked = 0;
   int     demap_errors = 0;
-  int     expected_bits     [NUM_CHANNELS][$];
-  int     expected_nbits    [NUM_CHANNELS][$];
+  int     expected_bits                                          [NUM_CHANNELS] [$];
+  int     expected_nbits                                         [NUM_CHANNELS] [$];
   longint cycle = 0;
 
   function automatic int report_back();
     return check_back ? dh_dpi_trace_back_report() : 0;
+  endfunction
+
+  initial
+    foreach (decisions[c]) begin
+      decisions[c]  = 0;
+      mer_signal[c] = 0.0;
+      mer_error[c]  = 0.0;
+    end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_dec_valid) begin
+      int chan;
+      real dr, di, er, ei;
+      chan = int'(i_dec.chan);
+      decisions[chan]++;
+      if (decisions[chan] > mer_skip) begin
+        dr = 512.0 * real'(i_dec.re);
+        di = 512.0 * real'(i_dec.im);
+        er = real'(i_dec.slicer_in.re) - dr;
+        ei = real'(i_dec.slicer_in.im) - di;
+        mer_signal[chan] += dr * dr + di * di;
+        mer_error[chan] += er * er + ei * ei;
+      end
+    end
+  end
+
+  function automatic void report_mer();
+    for (int c = 0; c < NUM_CHANNELS; c++)
+    if (decisions[c] > mer_skip && mer_error[c] > 0.0)
+      $display(
+          "channel %0d: %0d decisions, MER %0.1f dB over those after the first %0d",
+          c,
+          decisions[c],
+          10.0 * $log10(
+              mer_signal[c] / mer_error[c]
+          ),
+          mer_skip
+      );
   endfunction
 
   // FRAME SYNC AND DEINTERLEAVER
