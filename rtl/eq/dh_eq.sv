@@ -119,7 +119,9 @@ module dh_eq
   );
 
   // A result goes to the set that holds its channel. Only the last sweep of a
-  // slot reaches the retired set, from its third read on.
+  // slot reaches the retired set, from its third read on. Reads and tap
+  // writes follow a flag of a swap since the sweep started, which saves the
+  // channel compare on the widest selects, and assertions hold the two equal.
   function automatic logic in_work(chan_t chan, chan_t working);
     return chan == working;
   endfunction
@@ -192,6 +194,9 @@ module dh_eq
   err_t      [LMS_DELAY-1:0] go_err;
   logic                      sweep_active_r;
   logic      [          2:0] sweep_phase_r;
+  logic                      sweep_half_r;
+  logic      [          1:0] sweep_type_r;
+  logic                      sweep_retired_r;  // a swap since the sweep started
   sym_desc_t                 sweep_desc_r;
   err_t                      sweep_err_r;
   logic      [          1:0] sweep_offset_r;
@@ -203,15 +208,24 @@ module dh_eq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_active_r <= 1'b0;
-      sweep_phase_r  <= '0;
-      sweep_offset_r <= '0;
+      sweep_active_r  <= 1'b0;
+      sweep_phase_r   <= '0;
+      sweep_half_r    <= 1'b0;
+      sweep_type_r    <= '0;
+      sweep_retired_r <= 1'b0;
+      sweep_offset_r  <= '0;
     end else if (go) begin
-      sweep_active_r <= 1'b1;
-      sweep_phase_r  <= '0;
-      sweep_offset_r <= since_on_nxt;
+      sweep_active_r  <= 1'b1;
+      sweep_phase_r   <= '0;
+      sweep_half_r    <= 1'b0;
+      sweep_type_r    <= '0;
+      sweep_retired_r <= 1'b0;
+      sweep_offset_r  <= since_on_nxt;
     end else if (sweep_active_r) begin
-      sweep_phase_r <= sweep_phase_r + 3'd1;
+      sweep_phase_r   <= sweep_phase_r + 3'd1;
+      sweep_half_r    <= sweep_half_r || (sweep_type_r == 2'd2);
+      sweep_type_r    <= (sweep_type_r == 2'd2) ? 2'd0 : sweep_type_r + 2'd1;
+      sweep_retired_r <= sweep_retired_r || swap;
       if (sweep_phase_r == 3'd5) begin
         sweep_active_r <= 1'b0;
       end
@@ -245,11 +259,11 @@ module dh_eq
   coef_t  [   LANES-1:0] lane_fw_im;
   cplx_t  [   LANES-1:0] lane_ux;
 
-  assign read_taps = in_work(sweep_desc_r.chan, work_chan) ? work.taps : retired.taps;
-  assign read_line = in_work(sweep_desc_r.chan, work_chan) ? work.line : retired.line;
-  assign read_dec  = in_work(sweep_desc_r.chan, work_chan) ? work.dec : retired.dec;
-  assign read_half = sweep_phase_r >= 3'd3;
-  assign read_type = read_half ? 2'(sweep_phase_r - 3'd3) : sweep_phase_r[1:0];
+  assign read_taps = sweep_retired_r ? retired.taps : work.taps;
+  assign read_line = sweep_retired_r ? retired.line : work.line;
+  assign read_dec  = sweep_retired_r ? retired.dec : work.dec;
+  assign read_half = sweep_half_r;
+  assign read_type = sweep_type_r;
 
   always_comb begin : lane_operands
     int tap;
@@ -311,7 +325,8 @@ module dh_eq
 
   // SYMBOL PIPELINE
   logic      [PIPE_LAST:1] stage_valid_r;
-  sym_desc_t               stage_desc_r  [1:PIPE_LAST];
+  logic      [PIPE_LAST:1] stage_retired_r;
+  sym_desc_t               stage_desc_r    [1:PIPE_LAST];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -322,6 +337,7 @@ module dh_eq
   end
 
   always_ff @(posedge i_clk) begin
+    stage_retired_r <= {stage_retired_r[PIPE_LAST-1:1], sweep_retired_r} | {PIPE_LAST{swap}};
     stage_desc_r[1] <= sweep_desc_r;
     for (int stage = 2; stage <= PIPE_LAST; stage++) begin
       stage_desc_r[stage] <= stage_desc_r[stage-1];
@@ -332,6 +348,7 @@ module dh_eq
   coef_t                    fb_tap_re_r;
   coef_t                    fb_tap_im_r;
   logic                     late_valid;
+  logic                     late_retired;
   // The epoch of a symbol is not needed behind the lanes.
   /* verilator lint_off UNUSEDSIGNAL */
   sym_desc_t                late_desc;
@@ -351,8 +368,10 @@ module dh_eq
   // symbols at once, so they share one view of the context.
   assign late_valid = stage_valid_r[TAP_STAGE] || stage_valid_r[FB_STAGE];
   assign late_desc = stage_valid_r[FB_STAGE] ? stage_desc_r[FB_STAGE] : stage_desc_r[TAP_STAGE];
-  assign late_taps = in_work(late_desc.chan, work_chan) ? work.taps : retired.taps;
-  assign late_dec = in_work(late_desc.chan, work_chan) ? work.dec : retired.dec;
+  assign late_retired = stage_valid_r[FB_STAGE] ? stage_retired_r[FB_STAGE] :
+      stage_retired_r[TAP_STAGE];
+  assign late_taps = late_retired ? retired.taps : work.taps;
+  assign late_dec = late_retired ? retired.dec : work.dec;
   assign fb_dec = (late_desc.dfe && late_desc.eq_mode == EQ_LMS) ?
       late_dec[COUNT_W'(late_desc.count - 1'b1)] : '0;
 
@@ -425,7 +444,7 @@ module dh_eq
   logic dec_in_work;
   logic err_in_work;
 
-  assign tap_in_work = in_work(late_desc.chan, work_chan);
+  assign tap_in_work = !late_retired;
   assign dec_in_work = in_work(dec.chan, work_chan);
   assign err_in_work = in_work(err_chan, work_chan);
 
@@ -517,6 +536,17 @@ module dh_eq
   line_in_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       line_we |-> tok2_r.hdr.chan == work_chan);
+
+  read_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_active_r |-> sweep_retired_r == !in_work(
+      sweep_desc_r.chan, work_chan
+  ));
+
+  late_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_valid |-> late_retired == !in_work(
+      late_desc.chan, work_chan
+  ));
 
   go_in_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go |-> tok2_r.hdr.chan == work_chan);
