@@ -15,8 +15,10 @@ proc read_file_list {path} {
     if {$line eq ""} {
       continue
     }
-    if {[regexp {^-[fF]\s+(\S+)$} $line -> nested]} {
+    if {[regexp {^-F\s+(\S+)$} $line -> nested]} {
       lappend sources {*}[read_file_list [file join $folder $nested]]
+    } elseif {[string index $line 0] in {- +}} {
+      error "$path: option '$line' is not supported in a file list"
     } else {
       lappend sources [file join $folder $line]
     }
