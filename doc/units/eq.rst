@@ -40,7 +40,7 @@ Formats
    * - Tap in the context
      - signed 20 bit Q2.18, one is 2^18
    * - Tap at the multipliers
-     - tap >>> 4, signed 16 bit Q2.14
+     - tap >> 4, signed 16 bit Q2.14
    * - Decision level
      - odd integer, signed 5 bit, -15 to 15
    * - Adaptation error
@@ -57,7 +57,7 @@ Output
 ~~~~~~
 
 Every quantity below is an integer, and ``>>`` is an arithmetic shift
-(rounding toward minus infinity). With w = tap >>> 4 and x the regressor of
+(rounding toward minus infinity). With w = tap >> 4 and x the regressor of
 tap k, each tap contributes three products, each shifted right by 6:
 
 - k1 = (wr * (xr + xi)) >> 6
