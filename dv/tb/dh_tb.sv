@@ -361,7 +361,10 @@ module dh_tb;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'(cycles) + 200000;
     if ($test$plusargs("trace_demap")) u_trace.check_demap = 1;
-    if ($test$plusargs("trace_back")) u_trace.check_back = 1;
+    if ($test$plusargs("trace_back")) begin
+      u_trace.check_back = 1;
+      u_sink.scoreboard.use_back_model = 1;
+    end
     if ($test$plusargs("trace_decim")) u_trace_decim.enable = 1;
     if ($test$plusargs("trace_agc")) u_trace_agc.enable = 1;
     if ($test$plusargs("trace_interp")) u_trace_interp.enable = 1;

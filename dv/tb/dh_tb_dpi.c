@@ -44,6 +44,13 @@ int dh_dpi_trace_deint(int chan, int epoch, int data, int sop, int group) {
 
 int dh_dpi_trace_back_report(void) { return dh_trace_back_report(); }
 
+/* Next packet of the model's back end run on the design's deinterleaver
+   bytes: returns -1 when it has none, else its error flag. */
+int dh_dpi_model_packet(int chan, unsigned char *data) {
+  int tei;
+  return dh_rx_pop_packet(chan, data, &tei) ? tei : -1;
+}
+
 void dh_dpi_stage_slot_end(int stage, int chan, int epoch) { dh_stage_slot_end(stage, chan, epoch); }
 
 #include "dh_tb_sw.c"

@@ -4,6 +4,11 @@ package dh_tb_pkg;
   localparam int TS_BYTES = 188;
   localparam int GROUP_PKTS = 8;
 
+  import "DPI-C" function int dh_dpi_model_packet(
+    input int chan,
+    output byte unsigned data[TS_BYTES]
+  );
+
   import "DPI-C" function int dh_dpi_expected(
     input int chan,
     input int index,
@@ -12,7 +17,11 @@ package dh_tb_pkg;
 
   // PER-CHANNEL SCOREBOARD
   // The packet counter in bytes 4..7 names each packet, so order, loss and
-  // duplication show directly, and the model gives the exact expected bytes.
+  // duplication show directly. A packet that leaves clean must equal the
+  // transmitted one. With the back-end trace on, every packet must also equal
+  // what the model's RS decoder and descrambler make of the design's own
+  // deinterleaver bytes, which decides the error flag when symbol errors
+  // reach the decoder.
   class dh_scoreboard;
     int num_channels;
     bit started[8];
@@ -21,6 +30,9 @@ package dh_tb_pkg;
     int tei_packets[8];
     int errors;
     bit first_at_group[8];  // the first packet must open a group
+    bit use_back_model;  // compare with the model's back end as well
+    int model_tei[8];
+    int skipped[8];  // uncorrectable packets before the first clean one
 
     function new(int channels);
       num_channels = channels;
@@ -30,8 +42,11 @@ package dh_tb_pkg;
         checked[c] = 0;
         tei_packets[c] = 0;
         first_at_group[c] = 1;
+        model_tei[c] = 0;
+        skipped[c] = 0;
       end
       errors = 0;
+      use_back_model = 0;
     endfunction
 
     // A block reset abandons every stream, so each channel starts afresh.
@@ -56,11 +71,44 @@ package dh_tb_pkg;
       end
       if (tuser_mixed) fail($sformatf("channel %0d: TUSER changes within a packet", chan));
       if (tdest_mixed) fail($sformatf("channel %0d: TDEST changes within a packet", chan));
-      if (data[8] != 8'(chan)) fail($sformatf("channel %0d: packet of channel %0d", chan, data[8]));
+      if (data[8] != 8'(chan) && !(use_back_model && tuser))
+        fail($sformatf(
+             "channel %0d: packet %0d of channel %0d, TUSER %0b", chan, index, data[8], tuser));
+
+      // the model's back end on the design's own bytes
+      if (use_back_model) begin
+        byte unsigned model[TS_BYTES];
+        int verdict, differences;
+        verdict = dh_dpi_model_packet(chan, model);
+        if (verdict < 0)
+          fail($sformatf("channel %0d: packet with no packet from the model's back end", chan));
+        else begin
+          differences = 0;
+          for (int i = 0; i < TS_BYTES; i++) if (data[i] != model[i]) differences++;
+          if (differences != 0 || tuser != (verdict != 0))
+            fail($sformatf(
+                 "channel %0d: %0d bytes and TUSER %0b against the model's back end (flag %0d)",
+                 chan,
+                 differences,
+                 tuser,
+                 verdict
+                 ));
+          model_tei[chan] += verdict;
+        end
+        // An uncorrectable packet may carry a damaged counter, so it takes the
+        // due index, and the stream's order starts at the first clean packet.
+        if (tuser && started[chan]) index = next_index[chan];
+        if (tuser && !started[chan]) begin
+          skipped[chan]++;
+          tei_packets[chan]++;
+          checked[chan]++;
+          return;
+        end
+      end
 
       // order, loss and duplication
       if (!started[chan]) begin
-        if (first_at_group[chan] && index % GROUP_PKTS != 0)
+        if (first_at_group[chan] && (index - skipped[chan]) % GROUP_PKTS != 0)
           fail($sformatf("channel %0d: first packet %0d does not open a group", chan, index));
         started[chan] = 1;
         next_index[chan] = index;
@@ -70,16 +118,19 @@ package dh_tb_pkg;
         next_index[chan] = index;
       end
 
-      // content and error flag
+      // content and error flag against the transmitted stream; a packet that
+      // the model's decoder also finds uncorrectable was checked above
       tei = dh_dpi_expected(chan, int'(index), expected);
       differences = 0;
       for (int i = 0; i < TS_BYTES; i++) if (data[i] != expected[i]) differences++;
-      if (differences != 0)
-        fail($sformatf("channel %0d packet %0d: %0d bytes differ", chan, index, differences));
-      if (tuser != (tei != 0))
-        fail($sformatf("channel %0d packet %0d: TUSER %0b, model %0d", chan, index, tuser, tei));
+      if (!(use_back_model && tuser)) begin
+        if (differences != 0)
+          fail($sformatf("channel %0d packet %0d: %0d bytes differ", chan, index, differences));
+        if (tuser != (tei != 0))
+          fail($sformatf("channel %0d packet %0d: TUSER %0b, model %0d", chan, index, tuser, tei));
+      end
 
-      tei_packets[chan] += tei;
+      tei_packets[chan] += int'(tuser);
       checked[chan]++;
       next_index[chan]++;
     endfunction

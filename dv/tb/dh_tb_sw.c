@@ -263,7 +263,13 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
 }
 
 /* COUNTERS AGAINST THE MODEL */
-static void check_counters(int chan, int expect_uncorrectable, int expect_corrected) {
+/* The RS counters are compared with the model's decoder run on the design's
+   deinterleaver bytes, so symbol errors that reach the decoder are counted
+   as the model counts them. */
+static void check_counters(int chan) {
+  dh_rx_counts_t model;
+  dh_rx_counts(chan, &model);
+  int expect_uncorrectable = (int)model.uncorrectable, expect_corrected = (int)model.corrected_bytes;
   reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
   unsigned sent = reg_read(DH_CH_CNT_PKTS_SENT(chan));
   unsigned drops = reg_read(DH_CH_CNT_IN_DROPS(chan));
@@ -277,6 +283,8 @@ static void check_counters(int chan, int expect_uncorrectable, int expect_correc
   printf("channel %d: %d packets checked, counters sent %u in-drops %u fifo %u corrected %u uncorrectable %u ring %u, "
          "status 0x%02x\n",
          chan, seen, sent, drops, fifo, corrected, uncorrectable, ring, status);
+  unsigned bits = reg_read(DH_CH_CNT_CORR_BITS(chan));
+  SW_CHECK(bits == model.corrected_bits, "channel %d: CNT_CORR_BITS %u, model %u", chan, bits, model.corrected_bits);
   SW_CHECK(sent >= (unsigned)seen && sent <= (unsigned)seen + 1, "channel %d: CNT_PKTS_SENT %u, sink saw %d", chan, sent,
            seen);
   SW_CHECK(drops == 0, "channel %d: CNT_IN_DROPS %u within the cadence bound", chan, drops);
@@ -318,7 +326,7 @@ static void test_one_channel(long limit_cycles) {
   tb_sink_config(80, 1);
   channel_start(0, &plan, 101, 1, 0);
   SW_CHECK(wait_for_packets(1, plans, limit_cycles), "channel 0 did not deliver %ld packets", plan.packets + 1);
-  check_counters(0, 0, 0);
+  check_counters(0);
 }
 
 /* Every channel at once with its own order, rate and decimation. */
@@ -327,7 +335,7 @@ static void test_all_channels(long limit_cycles) {
   tb_sink_config(70, 0xFF);
   for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 200 + (uint64_t)c, 1, 0);
   SW_CHECK(wait_for_packets(0xFF, mixed_plans, limit_cycles), "not every channel delivered its packets");
-  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c, 0, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
 }
 
 /* Stage traces need only traffic: every channel runs, nothing waits for lock. */
