@@ -46,18 +46,18 @@ package dh_interp_pkg;
   } loop_gain_t;
 
   // Kp = mant x 2^-shift in output intervals per unit error, Ki likewise in
-  // output intervals per input sample.
+  // output intervals per input sample. Shifts of 6 or more keep the steps in range.
   localparam loop_gain_t GAIN_ACQ = '{
-      kp_mant: 4'd5,
-      kp_shift: 5'd7,
-      ki_mant: 4'd3,
-      ki_shift: 5'd14
+      kp_mant: 4'd4,
+      kp_shift: 5'd4,
+      ki_mant: 4'd4,
+      ki_shift: 5'd11
   };
   localparam loop_gain_t GAIN_TRACK = '{
-      kp_mant: 4'd5,
-      kp_shift: 5'd9,
-      ki_mant: 4'd3,
-      ki_shift: 5'd18
+      kp_mant: 4'd4,
+      kp_shift: 5'd6,
+      ki_mant: 4'd4,
+      ki_shift: 5'd15
   };
 
   typedef struct packed {

@@ -194,14 +194,20 @@ module dh_ted
   logic signed [ STEP_W-1:0] step_acq;
   logic signed [ STEP_W-1:0] step_track;
   logic signed [ PROP_W-1:0] prop_r;
-  logic signed [INTEG_W-1:0] step_r;  // Ki shifts of 14 or more keep the step within 24 bits
+  logic signed [INTEG_W-1:0] step_r;
 
-  assign prop_acq = ((PROP_W'(err_s_r) * PROP_W'(GAIN_ACQ.kp_mant)) <<< 8) >>> GAIN_ACQ.kp_shift;
-  assign prop_track = ((PROP_W'(err_s_r) * PROP_W'(GAIN_TRACK.kp_mant)) <<< 8)
-      >>> GAIN_TRACK.kp_shift;
-  assign step_acq = ((STEP_W'(err_s_r) * STEP_W'(GAIN_ACQ.ki_mant)) <<< 16) >>> GAIN_ACQ.ki_shift;
-  assign step_track = ((STEP_W'(err_s_r) * STEP_W'(GAIN_TRACK.ki_mant)) <<< 16)
-      >>> GAIN_TRACK.ki_shift;
+  assign prop_acq = ((PROP_W'(err_s_r) * PROP_W'($signed(
+      {1'b0, GAIN_ACQ.kp_mant}
+  ))) <<< 8) >>> GAIN_ACQ.kp_shift;
+  assign prop_track = ((PROP_W'(err_s_r) * PROP_W'($signed(
+      {1'b0, GAIN_TRACK.kp_mant}
+  ))) <<< 8) >>> GAIN_TRACK.kp_shift;
+  assign step_acq = ((STEP_W'(err_s_r) * STEP_W'($signed(
+      {1'b0, GAIN_ACQ.ki_mant}
+  ))) <<< 16) >>> GAIN_ACQ.ki_shift;
+  assign step_track = ((STEP_W'(err_s_r) * STEP_W'($signed(
+      {1'b0, GAIN_TRACK.ki_mant}
+  ))) <<< 16) >>> GAIN_TRACK.ki_shift;
 
   always_ff @(posedge i_clk) begin
     if (err_r[3]) begin

@@ -235,9 +235,42 @@ def write(cases, path):
                             f"{ere:.9f} {eim:.9f} {count}\n")
 
 
+def raised_cosine(t, alpha):
+    t = np.asarray(t, dtype=float)
+    den = 1.0 - (2.0 * alpha * t)**2
+    near = np.abs(den) < 1e-9
+    out = np.sinc(t) * np.cos(np.pi * alpha * t) / np.where(near, 1.0, den)
+    return np.where(near, np.pi / 4.0 * np.sinc(1.0 / (2.0 * alpha)), out)
+
+
+def loop_channel(sps, ppm, nsym, rng, amp=0.3, alpha=0.15, delay=0.37):
+    """QPSK with raised-cosine pulses, as the matched filter would leave it, at a clock offset."""
+    symbols = amp * ((rng.integers(0, 2, nsym) * 2 - 1) + 1j * (rng.integers(0, 2, nsym) * 2 - 1))
+    period = sps * (1.0 + ppm * 1e-6)  # transmit symbol period in input samples
+    n = int(nsym * period) - 40
+    t = np.arange(n)
+    x = np.zeros(n, dtype=complex)
+    for j, a in enumerate(symbols):
+        centre = (j + delay) * period
+        lo, hi = int(max(0, centre - 12 * sps)), int(min(n, centre + 12 * sps))
+        if hi > lo:
+            x[lo:hi] += a * raised_cosine((t[lo:hi] - centre) / period, alpha)
+    return ratio_word(sps), period, amp, x
+
+
+def write_loop(path, rng):
+    chans = [loop_channel(2 * 16 / 6.92 / 2, 4000, 4000, rng), loop_channel(4.6, -4000, 4000, rng)]
+    with open(path, "w") as f:
+        for ratio, period, amp, x in chans:
+            f.write(f"chan {ratio} {period:.9f} {amp:.6f} {len(x)}\n")
+            for v in x:
+                f.write(f"{int(round(v.real * FULL_SCALE))} {int(round(v.imag * FULL_SCALE))}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--loop-out", help="closed-loop stimulus for tb_timing")
     parser.add_argument("--slots", type=int, default=48, help="slots per channel and case")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
@@ -249,6 +282,9 @@ def main():
     cases.append(phase_step_case(args.slots, rng))
     write(cases, args.out)
     print(f"wrote {len(cases)} cases to {args.out}")
+    if args.loop_out:
+        write_loop(args.loop_out, rng)
+        print(f"wrote the closed-loop stimulus to {args.loop_out}")
     return 0
 
 

@@ -1,6 +1,2 @@
-../../../rtl/dh_pkg.sv
--F ../../../rtl/ram/ram.f
--F ../../../rtl/ram/models/models.f
--F ../../../rtl/ctx/ctx.f
--F ../../../rtl/interp/interp.f
+-F rtl.f
 tb_interp.sv

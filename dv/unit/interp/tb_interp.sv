@@ -58,21 +58,21 @@ module tb_interp;
   // CASE DATA
   typedef struct {
     logic valid;
-    int re;
-    int im;
+    int   re;
+    int   im;
     logic emit;
     logic strobe;
     logic clamp;
-    real exp_re;
-    real exp_im;
-    int count;
+    real  exp_re;
+    real  exp_im;
+    int   count;
   } beat_t;
 
   typedef struct {
-    int slot;
+    int   slot;
     logic same_cycle;
-    int prop;
-    int integ;
+    int   prop;
+    int   integ;
   } post_t;
 
   beat_t beats[NUM_CHANNELS][MAX_BEATS];
@@ -134,8 +134,16 @@ module tb_interp;
     if (n != 2 || num_beats > MAX_BEATS) $fatal(1, "tb_interp: bad case header");
     for (c = 0; c < NUM_CHANNELS; c++) begin
       int enable;
-      n = $fscanf(fd, " chan %d %d %d %f %f %d", ratio_word[c], enable, metric[c], tone_freq[c],
-                  tone_amp[c], num_posts[c]);
+      n = $fscanf(
+          fd,
+          " chan %d %d %d %f %f %d",
+          ratio_word[c],
+          enable,
+          metric[c],
+          tone_freq[c],
+          tone_amp[c],
+          num_posts[c]
+      );
       if (n != 6 || num_posts[c] > MAX_POSTS) $fatal(1, "tb_interp: bad channel line");
       mode[c] = '0;
       mode[c].ratio = RATIO_W'(ratio_word[c]);
@@ -152,13 +160,24 @@ module tb_interp;
     for (c = 0; c < NUM_CHANNELS; c++) begin
       for (int b = 0; b < num_beats; b++) begin
         int v, e, s, k;
-        n = $fscanf(fd, " %d %d %d %d %d %d %f %f %d", v, beats[c][b].re, beats[c][b].im, e, s, k,
-                    beats[c][b].exp_re, beats[c][b].exp_im, beats[c][b].count);
+        n = $fscanf(
+            fd,
+            " %d %d %d %d %d %d %f %f %d",
+            v,
+            beats[c][b].re,
+            beats[c][b].im,
+            e,
+            s,
+            k,
+            beats[c][b].exp_re,
+            beats[c][b].exp_im,
+            beats[c][b].count
+        );
         if (n != 9) $fatal(1, "tb_interp: bad beat line %0d of channel %0d", b, c);
-        beats[c][b].valid = v[0];
-        beats[c][b].emit = e[0];
+        beats[c][b].valid  = v[0];
+        beats[c][b].emit   = e[0];
         beats[c][b].strobe = s[0];
-        beats[c][b].clamp = k[0];
+        beats[c][b].clamp  = k[0];
       end
     end
   endtask
@@ -280,11 +299,11 @@ module tb_interp;
     real d_re = got_re - bt.exp_re;
     real d_im = got_im - bt.exp_im;
     real lsb = (abs_real(d_re) > abs_real(d_im) ? abs_real(d_re) : abs_real(d_im)) * 32768.0;
-    int k = outputs[c];
+    int  k = outputs[c];
     if (lsb > worst_lsb[c]) worst_lsb[c] = lsb;
     if (lsb > TOL_BASE_LSB + TOL_PER_SAMPLE_LSB * real'(bt.count)) begin
-      $error("tb_interp: %s: channel %0d beat %0d got (%0d, %0d), model (%f, %f)", case_name, c,
-             b, out_tok.data.re, out_tok.data.im, bt.exp_re * 32768.0, bt.exp_im * 32768.0);
+      $error("tb_interp: %s: channel %0d beat %0d got (%0d, %0d), model (%f, %f)", case_name, c, b,
+             out_tok.data.re, out_tok.data.im, bt.exp_re * 32768.0, bt.exp_im * 32768.0);
       errors++;
     end
     err_pow[c] += d_re * d_re + d_im * d_im;
@@ -317,13 +336,13 @@ module tb_interp;
   task automatic report_case();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (recv_beats[c] < num_beats + 2 * SLOT_BEATS) begin
-        $error("tb_interp: %s: channel %0d returned %0d of %0d beats", case_name, c,
-               recv_beats[c], num_beats + 2 * SLOT_BEATS);
+        $error("tb_interp: %s: channel %0d returned %0d of %0d beats", case_name, c, recv_beats[c],
+               num_beats + 2 * SLOT_BEATS);
         errors++;
       end
       if (skips[c] != exp_skips[c]) begin
-        $error("tb_interp: %s: channel %0d skipped %0d samples, model %0d", case_name, c,
-               skips[c], exp_skips[c]);
+        $error("tb_interp: %s: channel %0d skipped %0d samples, model %0d", case_name, c, skips[c],
+               exp_skips[c]);
         errors++;
       end
       if (clamps[c] != exp_clamps[c]) begin
@@ -331,9 +350,10 @@ module tb_interp;
                clamps[c], exp_clamps[c]);
         errors++;
       end
-      $display("tb_interp: %s ch%0d ratio %0d outputs %0d skips %0d clamps %0d model error %0.1f dB worst %0.2f LSB",
-               case_name, c, ratio_word[c], outputs[c], skips[c], clamps[c],
-               db(err_pow[c], ref_pow[c]), worst_lsb[c]);
+      $display(
+          "tb_interp: %s ch%0d ratio %0d outputs %0d skips %0d clamps %0d model error %0.1f dB worst %0.2f LSB",
+          case_name, c, ratio_word[c], outputs[c], skips[c], clamps[c], db(err_pow[c], ref_pow[c]),
+          worst_lsb[c]);
       if (metric[c] == 1) begin
         real fig = db(tone_err_pow[c], tone_ref_pow[c]);
         $display("tb_interp: %s ch%0d in-band error %0.1f dB (limit %0.1f)", case_name, c, fig,

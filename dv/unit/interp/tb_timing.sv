@@ -1,0 +1,242 @@
+// Closed timing loop of the interpolator and timing detector at two channels.
+module tb_timing;
+  import dh_pkg::*;
+
+  localparam int NUM_CHANNELS = 2;
+  localparam int MAX_SAMPLES = 20000;
+  localparam int MAX_SYMBOLS = 8000;
+  localparam real MER_LIMIT_DB = 25.0;  // unit check of the loop, QPSK at 0.15 roll-off
+  localparam real INTEG_TOLERANCE = 0.1;  // of the clock offset
+  localparam int WATCHDOG_CYCLES = 400_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT
+  logic [NUM_CHANNELS-1:0] restart;
+  mode_t [NUM_CHANNELS-1:0] mode;
+  loopctl_t [NUM_CHANNELS-1:0] loopctl;
+  logic tok_valid;
+  tok_t tok;
+  logic interp_valid;
+  tok_t interp_tok;
+  logic tim_valid;
+  chan_t tim_chan;
+  logic signed [23:0] tim_prop;
+  logic signed [23:0] tim_integ;
+  logic clamp_valid;
+  chan_t clamp_chan;
+
+  dh_interp #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_interp (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_restart    (restart),
+      .i_mode       (mode),
+      .i_loopctl    (loopctl),
+      .i_tok_valid  (tok_valid),
+      .i_tok        (tok),
+      .o_tok_valid  (interp_valid),
+      .o_tok        (interp_tok),
+      .i_tim_valid  (tim_valid),
+      .i_tim_chan   (tim_chan),
+      .i_tim_prop   (tim_prop),
+      .i_tim_integ  (tim_integ),
+      .o_clamp_valid(clamp_valid),
+      .o_clamp_chan (clamp_chan)
+  );
+
+  // The detector reads the interpolator output directly, since the stimulus
+  // already has the raised-cosine pulses that the matched filter would give.
+  dh_ted #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_ted (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_restart  (restart),
+      .i_loopctl  (loopctl),
+      .i_tok_valid(interp_valid),
+      .i_tok      (interp_tok),
+      .o_tim_valid(tim_valid),
+      .o_tim_chan (tim_chan),
+      .o_tim_prop (tim_prop),
+      .o_tim_integ(tim_integ)
+  );
+
+  // STIMULUS
+  int samples_re[NUM_CHANNELS][MAX_SAMPLES];
+  int samples_im[NUM_CHANNELS][MAX_SAMPLES];
+  int num_samples[NUM_CHANNELS];
+  int ratio_word[NUM_CHANNELS];
+  real period[NUM_CHANNELS];
+  real amp[NUM_CHANNELS];
+
+  // OUTPUT RECORD
+  real sym_re[NUM_CHANNELS][MAX_SYMBOLS];
+  real sym_im[NUM_CHANNELS][MAX_SYMBOLS];
+  int sym_sample[NUM_CHANNELS][MAX_SYMBOLS];
+  int num_syms[NUM_CHANNELS];
+  int sent[NUM_CHANNELS];
+  int sent_sample[NUM_CHANNELS][64];  // sample index of the tokens in flight, by beat
+  logic signed [23:0] last_integ[NUM_CHANNELS];
+  int clamps[NUM_CHANNELS];
+  int errors = 0;
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $fatal(1, "tb_timing: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  task automatic read_stimulus(string path);
+    int fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "tb_timing: cannot open %s", path);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if ($fscanf(fd, " chan %d %f %f %d", ratio_word[c], period[c], amp[c], num_samples[c]) != 4)
+        $fatal(1, "tb_timing: bad channel line");
+      if (num_samples[c] > MAX_SAMPLES) $fatal(1, "tb_timing: too many samples");
+      for (int m = 0; m < num_samples[c]; m++) begin
+        if ($fscanf(fd, " %d %d", samples_re[c][m], samples_im[c][m]) != 2)
+          $fatal(1, "tb_timing: bad sample %0d of channel %0d", m, c);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // On-time interpolants, with the index of the input sample that emitted them
+  always @(posedge clk) begin
+    if (rst_n && interp_valid && interp_tok.data_valid && interp_tok.strobe) begin
+      automatic int c = int'(interp_tok.hdr.chan);
+      if (num_syms[c] < MAX_SYMBOLS) begin
+        sym_re[c][num_syms[c]] = real'(interp_tok.data.re) / 32768.0;
+        sym_im[c][num_syms[c]] = real'(interp_tok.data.im) / 32768.0;
+        sym_sample[c][num_syms[c]] = sent_sample[c][int'(interp_tok.hdr.beat)];
+        num_syms[c]++;
+      end
+    end
+    if (rst_n && tim_valid) last_integ[int'(tim_chan)] <= tim_integ;
+    if (rst_n && clamp_valid) clamps[int'(clamp_chan)]++;
+  end
+
+  // Slot s serves channel s mod 2. The tracking gear starts halfway.
+  task automatic drive();
+    int slots = 0;
+    int done = 0;
+    while (done < NUM_CHANNELS) begin
+      int c = slots % NUM_CHANNELS;
+      if (sent[c] >= num_samples[c] / 2) loopctl[c].timing_track = 1'b1;
+      for (int b = 0; b < SLOT_BEATS; b++) begin
+        logic valid = sent[c] < num_samples[c];
+        tok_valid <= 1'b1;
+        tok <= '0;
+        tok.hdr.chan <= chan_t'(c);
+        tok.hdr.beat <= BEAT_W'(b);
+        tok.hdr.first <= (b == 0);
+        tok.hdr.last <= (b == SLOT_BEATS - 1);
+        tok.data_valid <= valid;
+        if (valid) begin
+          tok.data.re <= SAMPLE_W'(samples_re[c][sent[c]]);
+          tok.data.im <= SAMPLE_W'(samples_im[c][sent[c]]);
+          sent_sample[c][b] = sent[c];
+          sent[c]++;
+        end
+        @(posedge clk);
+        tok_valid <= 1'b0;
+        repeat (BEAT_CYCLES - 1) @(posedge clk);
+      end
+      if (c == NUM_CHANNELS - 1) begin
+        done = 0;
+        for (int k = 0; k < NUM_CHANNELS; k++) done += (sent[k] >= num_samples[k]) ? 1 : 0;
+      end
+      slots++;
+    end
+    // one more slot each so the last interpolants leave
+    for (int s = 0; s < NUM_CHANNELS; s++) begin
+      for (int b = 0; b < SLOT_BEATS; b++) begin
+        tok_valid <= 1'b1;
+        tok <= '0;
+        tok.hdr.chan <= chan_t'((slots + s) % NUM_CHANNELS);
+        tok.hdr.beat <= BEAT_W'(b);
+        tok.hdr.first <= (b == 0);
+        tok.hdr.last <= (b == SLOT_BEATS - 1);
+        @(posedge clk);
+        tok_valid <= 1'b0;
+        repeat (BEAT_CYCLES - 1) @(posedge clk);
+      end
+    end
+  endtask
+
+  // Figures over the last quarter of the symbols: MER with QPSK decisions and
+  // the scale taken from the mean magnitude, and strobes against the symbols
+  // that the transmitter sent over the same input samples.
+  task automatic check_channel(int c);
+    int  first = num_syms[c] * 3 / 4;
+    int  last = num_syms[c] - 2;
+    real mag = 0.0;
+    real err = 0.0;
+    real ref_pow = 0.0;
+    real scale;
+    real mer;
+    real expected;
+    real integ_expected;
+    real integ_got;
+    for (int k = first; k <= last; k++) begin
+      mag += (sym_re[c][k] < 0 ? -sym_re[c][k] : sym_re[c][k]);
+      mag += (sym_im[c][k] < 0 ? -sym_im[c][k] : sym_im[c][k]);
+    end
+    scale = mag / (2.0 * real'(last - first + 1));
+    for (int k = first; k <= last; k++) begin
+      real d_re = sym_re[c][k] < 0 ? -scale : scale;
+      real d_im = sym_im[c][k] < 0 ? -scale : scale;
+      err += (sym_re[c][k] - d_re) ** 2 + (sym_im[c][k] - d_im) ** 2;
+      ref_pow += d_re ** 2 + d_im ** 2;
+    end
+    mer = 10.0 * $log10(ref_pow / err);
+    expected = real'(sym_sample[c][last] - sym_sample[c][first]) / period[c];
+    integ_expected = 2.0 * 16777216.0 / period[c] - real'(ratio_word[c]);
+    integ_got = real'(last_integ[c]);
+    $display(
+        "tb_timing: ch%0d MER %0.1f dB (limit %0.1f), %0d strobes for %0.2f symbols, integrator %0d (offset %0.0f), %0d clamped samples",
+        c, mer, MER_LIMIT_DB, last - first, expected, last_integ[c], integ_expected, clamps[c]);
+    if (mer < MER_LIMIT_DB) begin
+      $error("tb_timing: channel %0d MER %0.1f dB", c, mer);
+      errors++;
+    end
+    if (real'(last - first) > expected + 1.0 || real'(last - first) < expected - 1.0) begin
+      $error("tb_timing: channel %0d %0d strobes for %0.2f symbols", c, last - first, expected);
+      errors++;
+    end
+    if ((integ_got - integ_expected) ** 2 > (INTEG_TOLERANCE * integ_expected) ** 2) begin
+      $error("tb_timing: channel %0d integrator %0.0f, offset %0.0f", c, integ_got, integ_expected);
+      errors++;
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    string path;
+    if (!$value$plusargs("loop=%s", path)) $fatal(1, "tb_timing: +loop=FILE missing");
+    read_stimulus(path);
+    tok_valid = 1'b0;
+    tok = '0;
+    restart = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      mode[c] = '0;
+      mode[c].ratio = RATIO_W'(ratio_word[c]);
+      loopctl[c] = '0;
+      loopctl[c].timing_enable = 1'b1;
+      sent[c] = 0;
+      num_syms[c] = 0;
+      clamps[c] = 0;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    drive();
+    for (int c = 0; c < NUM_CHANNELS; c++) check_channel(c);
+    if (errors != 0) $fatal(1, "tb_timing: FAILED with %0d errors", errors);
+    $display("tb_timing: PASSED");
+    $finish;
+  end
+
+endmodule
