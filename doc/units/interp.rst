@@ -187,11 +187,14 @@ tracking gains. The gains are constants for now.
 ======== ========================= =============================
 Gear     Kp (output intervals)     Ki (output intervals/sample)
 ======== ========================= =============================
-acquire  5 x 2^-7                  3 x 2^-14
-track    5 x 2^-9                  3 x 2^-18
+acquire  4 x 2^-4                  4 x 2^-11
+track    4 x 2^-6                  4 x 2^-15
 ======== ========================= =============================
 
-The zero-crossing detector of section 5.3.3 is not offered.
+The gains were chosen with a closed-loop run at an on-time level of 0.3 per
+axis (QPSK, mean power 0.18 of full scale). The detector gain grows with the
+square of the level, so the loop bandwidth follows the AGC setpoint and the
+matched-filter gain.
 
 Latency
 -------
@@ -238,13 +241,16 @@ ted       1     Gardner products (16 x 17, real part then imaginary part)
 ========= ===== ==================================================================
 
 The constant products of the Farrow pieces and the loop gains are shift and
-add. The budget is 16 for the interpolator and 1 for the detector.
+add. The budget is 16 for the interpolator and 1 for the detector. The same
+runs count 4,873 flip-flops in ``dh_interp`` (1,503 of them in the context
+sets) and 1,503 in ``dh_ted`` (its context RAM included).
 
 Verification
 ------------
 
-``make test-interp`` runs ``dv/unit/interp`` in the simulator from a random
-register state and in Verilator (``--binary --timing --assert``).
+``make test-interp`` runs the two testbenches of ``dv/unit/interp`` in the
+simulator, with the registers of ``dh_interp`` starting from a random state,
+and in Verilator (``--binary --timing --assert``).
 ``interp_model.py`` writes the vectors into ``build/interp``. Its model
 follows the NCO rules above in integer arithmetic and computes every
 interpolant in floating point from the float prototype. Two channels
@@ -281,7 +287,25 @@ Results of the last run:
      - 25 clamped samples with one interpolant each, none lost
      - as the model
 
-The cases are a ratio sweep in seven pairs, samples with random and
+``dv/unit/interp/tb_timing.sv`` closes the loop: the detector reads the
+interpolator output directly, and the stimulus is QPSK with raised-cosine
+pulses (roll-off 0.15), as the matched filter would leave it, for 4,000
+symbols per channel. Channel 0 runs at 6.92 MBaud with +4,000 ppm, channel 1
+at 4.6 samples per symbol with -4,000 ppm, in the acquisition gear for the
+first half of the samples and the tracking gear after. Over the last quarter
+of the symbols it checks the MER with QPSK decisions (at least 25 dB, a unit
+check of the loop and not the block's MER target), the number of on-time
+samples against the symbols sent over the same input samples (within one),
+and the integrator against the clock offset (within 10%).
+
+============ ========= ================================= ==========================
+Channel      MER       Strobes                           Integrator (offset)
+============ ========= ================================= ==========================
+0, +4000 ppm 43.5 dB   994 for 994.23 symbols            -57,757 (-57,817)
+1, -4000 ppm 30.9 dB   996 for 995.94 symbols            29,667 (29,296)
+============ ========= ================================= ==========================
+
+The cases of ``tb_interp`` are a ratio sweep in seven pairs, samples with random and
 alternate gaps at 6.92 and 1.74 MBaud (with mailbox posts that the open loop
 must ignore), two ratios near 2.05 samples per symbol that force skips, a
 control word clamped above 1.0 and below 0, and the phase-step case, which
@@ -291,12 +315,14 @@ watchdog.
 Known issues
 ------------
 
-- ``dh_ted`` has no test of its own, and the closed timing loop has not been
-  run, so the loop gains are untested.
+- The timing loop has run only in ``tb_timing``, on the interpolator output
+  without matched filter, derotator, carrier offset or noise. Restart and
+  context isolation of ``dh_ted`` are not tested.
+- The zero-crossing detector of the thesis is not offered for tracking.
 - Unit synthesis at eight channels meets the clock with estimated wires,
-  buffers and clock tree (+9.6 ps for ``dh_interp``, +28.8 ps for
-  ``dh_ted``), but the unrepaired netlist shows up to -260 ps on the mailbox
-  add, the 18-bit multipliers and the constant products of the Farrow
-  pieces, and -130 ps on the detector multiplier. Neither unit has been taken
-  through the router.
+  buffers and clock tree, but only just (+13.7 ps for ``dh_interp``, +1.8 ps
+  for ``dh_ted`` on the integrator add after the set select). The unrepaired
+  netlists show -227 ps and -190 ps on the 18-bit multiplier stages, the
+  constant products of the Farrow pieces and the mailbox add. Neither unit
+  has been taken through the router.
 - At roll-off 0.4 the prototype misses both figures (-20.1 dB, 19.3 dB).

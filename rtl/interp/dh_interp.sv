@@ -4,8 +4,7 @@ module dh_interp
   import dh_interp_coef_pkg::*;
   import dh_interp_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 8,
-    parameter string CTX_MACRO = "fakeram7_64x256"
+    parameter int NUM_CHANNELS = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,6 +28,7 @@ module dh_interp
 );
 
   localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam string CTX_MACRO = "fakeram7_64x256";  // 2 rows of 256 bits per channel
   localparam int LATENCY = 14;  // cycles from i_tok_valid to o_tok_valid
   localparam int PIPE = LATENCY - 1;
   localparam int BACK_STAGE = 12;  // accumulators update in this cycle after i_tok_valid
