@@ -356,6 +356,9 @@ module dh_tb;
     string test;
     int cycles;
     int trace_failures;
+    int mer_failures;
+    real mer_min;
+    bit check_mer;
     real trace_limit_db;
     if (!$value$plusargs("test=%s", test)) test = "trace";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
@@ -372,6 +375,7 @@ module dh_tb;
     if ($test$plusargs("trace_mf")) u_trace_mf.enable = 1;
     if (!$value$plusargs("trace_limit_db=%f", trace_limit_db)) trace_limit_db = -40.0;
     void'($value$plusargs("srrc_set=%s", srrc_path));
+    check_mer = $value$plusargs("mer_min=%f", mer_min);
     void'($value$plusargs("srrc_rolloff=%f", srrc_rolloff));
 
     repeat (RESET_CYCLES) @(posedge clk);
@@ -388,7 +392,7 @@ module dh_tb;
         activity[0], activity[1], activity[2], activity[3], activity[4], activity[5]);
     $display("decisions %0d, symbols %0d, frame-sync bytes %0d, deinterleaver bytes %0d",
              activity[6], activity[7], activity[8], activity[9]);
-    u_trace.report_mer();
+    mer_failures = u_trace.report_mer(mer_min, check_mer);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (u_sink.scoreboard.checked[c] > 0) begin
         $display("channel %0d: %0d packets checked, %0d with TEI", c, u_sink.scoreboard.checked[c],
@@ -401,7 +405,8 @@ module dh_tb;
     if (trace_failures != 0) $error("%0d stage traces off the model", trace_failures);
     if (dh_sw_failures() != 0) $error("software reported %0d failed checks", dh_sw_failures());
     if (tb_errors() != 0) $error("%0d scoreboard and trace errors", tb_errors());
-    if (dh_sw_failures() == 0 && tb_errors() == 0 && trace_failures == 0) $display("TEST PASSED");
+    if (dh_sw_failures() == 0 && tb_errors() == 0 && trace_failures == 0 && mer_failures == 0)
+      $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end

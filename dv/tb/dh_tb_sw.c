@@ -210,6 +210,10 @@ static void setup_stage_models(int chan, const plan_t *p, long carrier_word) {
 /* CHANNEL SET-UP */
 static int rx_started[PLAN_COUNT];
 
+/* Impairments that a test adds to the next channel started. */
+static dh_tx_cfg_t impairments;
+static int use_impairments;
+
 static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, long carrier_word) {
   dh_tx_cfg_t tx_cfg;
   dh_rx_cfg_t rx_cfg = {p->order, 3, 3};
@@ -223,6 +227,13 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
   tx_cfg.rolloff = p->loaded ? srrc_rolloff : 0.15;
   tx_cfg.invert = p->invert;
   tx_cfg.filter_slot = 0;
+  if (use_impairments) {
+    tx_cfg.error_count = impairments.error_count;
+    memcpy(tx_cfg.error_packet, impairments.error_packet, sizeof tx_cfg.error_packet);
+    memcpy(tx_cfg.error_bytes, impairments.error_bytes, sizeof tx_cfg.error_bytes);
+    tx_cfg.slip_symbol = impairments.slip_symbol;
+    use_impairments = 0;
+  }
   tx_cfg.seed = seed;
   if (p->loaded && !srrc_ready) read_srrc_set();
   dh_tx_init(chan, &tx_cfg);
@@ -317,13 +328,23 @@ static void check_identity(void) {
 }
 
 /* One channel through the real scheduler at the nominal ratio, loops open. */
+/* Packet 30 carries exactly eight byte errors and packet 41 nine, and the
+   carrier slips by 90 degrees at symbol 9,000 (inside packet 33). */
 static void test_one_channel(long limit_cycles) {
-  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 16, 0};
+  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 40, 0, 0};
   plan_t plans[PLAN_COUNT];
   memset(plans, 0, sizeof plans);
   need_alignment = 1;
   plans[0] = plan;
   tb_sink_config(80, 1);
+  memset(&impairments, 0, sizeof impairments);
+  impairments.error_count = 2;
+  impairments.error_packet[0] = 30;
+  impairments.error_bytes[0] = DH_RS_T;
+  impairments.error_packet[1] = 41;
+  impairments.error_bytes[1] = DH_RS_T + 1;
+  impairments.slip_symbol = 9000;
+  use_impairments = 1;
   channel_start(0, &plan, 101, 1, 0);
   SW_CHECK(wait_for_packets(1, plans, limit_cycles), "channel 0 did not deliver %ld packets", plan.packets + 1);
   check_counters(0);
@@ -398,6 +419,16 @@ static void test_block_reset(long cycles) {
   test_trace(2 * cycles / 3);
 }
 
+/* Noiseless 256-QAM at 6.92 MBaud on every channel with the loops open and
+   the symbols on the strobes; the testbench measures MER at the slicer. */
+static void test_mer_open(long cycles) {
+  plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
+  need_alignment = 1;
+  tb_sink_config(100, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &plan, 600 + (uint64_t)c, 0, 0);
+  wait_cycles((int)cycles);
+}
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
@@ -410,6 +441,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_trace(cycles);
   else if (!strcmp(test, "mode_change"))
     test_mode_change(cycles);
+  else if (!strcmp(test, "mer_open"))
+    test_mer_open(cycles);
   else if (!strcmp(test, "block_reset"))
     test_block_reset(cycles);
   else

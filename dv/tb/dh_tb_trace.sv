@@ -89,18 +89,28 @@ module dh_tb_trace
     end
   end
 
-  function automatic void report_mer();
-    for (int c = 0; c < NUM_CHANNELS; c++)
-    if (decisions[c] > mer_skip && mer_error[c] > 0.0)
-      $display(
-          "channel %0d: %0d decisions, MER %0.1f dB over those after the first %0d",
-          c,
-          decisions[c],
-          10.0 * $log10(
-              mer_signal[c] / mer_error[c]
-          ),
-          mer_skip
-      );
+  // Returns the channels below mer_min (dB); a channel without enough
+  // decisions to measure counts as below.
+  function automatic int report_mer(real mer_min, bit check);
+    int below = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      real mer;
+      if (decisions[c] <= mer_skip || mer_error[c] == 0.0) begin
+        if (check) begin
+          below++;
+          $display("channel %0d: %0d decisions, too few to measure MER", c, decisions[c]);
+        end
+        continue;
+      end
+      mer = 10.0 * $log10(mer_signal[c] / mer_error[c]);
+      $display("channel %0d: %0d decisions, MER %0.1f dB over those after the first %0d", c,
+               decisions[c], mer, mer_skip);
+      if (check && mer < mer_min) begin
+        below++;
+        $error("channel %0d: MER %0.1f dB below the target of %0.1f dB", c, mer, mer_min);
+      end
+    end
+    return below;
   endfunction
 
   // FRAME SYNC AND DEINTERLEAVER

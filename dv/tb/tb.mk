@@ -6,9 +6,9 @@ TB_DPI    := $(TB_DIR)/dh_tb_dpi.c
 TB_MODEL  := $(wildcard $(ROOT)/dv/model/*.c $(ROOT)/dv/model/*.h)
 TB_CFLAGS := -O2 -Wall -Wextra
 
-TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-verilator
+TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-mer test-tb-verilator
 
-.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-verilator
+.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-mer test-tb-verilator
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -48,6 +48,10 @@ test-tb-one: $(TB_SRRC_SET)
 
 test-tb-all: $(TB_SRRC_SET)
 	@$(call tb_run,all,31,+test=all_channels +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
+
+# MER of the open-loop chain on noiseless 256-QAM against the 38 dB target
+test-tb-mer: $(TB_SRRC_SET)
+	@$(call tb_run,mer,41,+test=mer_open +trace_agc +trace_mf +trace_demap +trace_back +cycles=1500000 +mer_min=38 $(TB_TRACE_ARGS))
 
 # VERILATOR BUILD
 # The same testbench must build in Verilator for line and branch coverage; a short trace run proves it works.
