@@ -340,7 +340,7 @@ Verification
 ------------
 
 ``make test-eq`` runs the unit testbench (``dv/unit/eq``) in the simulator
-and in Verilator (``--binary --timing --assert``) for three settings, each
+and in Verilator (``--binary --timing --assert``) for four settings, each
 from a random start state of ``dh_eq`` with assertions on, and then the step
 check below. Two channels share alternating slots through the real context
 store. One more simulator run takes setting 1 at eight channels, where
@@ -365,9 +365,13 @@ state of that channel.
    * - 3
      - 128-QAM, linear
      - 16-QAM with feedback, then 256-QAM linear
+   * - 4
+     - as setting 1, with full-scale random samples
+     - as setting 1, with full-scale random samples
 
 Each run has 300 frames: ``EQ_HOLD`` for 10, ``EQ_CMA`` to frame 119 and
-``EQ_LMS`` after. Slots carry 7 or 8 symbols at random, and every third
+``EQ_LMS`` after. Setting 4 must drive the slicer input and some taps
+into saturation. Slots carry 7 or 8 symbols at random, and every third
 frame the second-last channel ends its slot with an on-time sample in
 beat 15 while the last channel starts with one in beat 0. Channel 0 is restarted in frame 180 and
 channel 1, with a new mode, in frame 230, each from inside its own slot. In

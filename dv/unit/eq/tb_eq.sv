@@ -127,6 +127,9 @@ module tb_eq
   int      slots_8 = 0;
   int      collisions = 0;
   int      block_resets = 0;
+  int      saturated_inputs = 0;
+  int      saturated_taps = 0;
+  int      cfg;
   int      last_beat_symbols = 0;
 
   function automatic eq_mode_e mode_of_frame(int frame);
@@ -164,6 +167,12 @@ module tb_eq
   task automatic make_sample(input int ch, input logic on_time, output cplx_t sample);
     int re;
     int im;
+    // setting 4 drives every saturation with full-scale noise
+    if (cfg == 4) begin
+      sample.re = 16'($urandom);
+      sample.im = 16'($urandom);
+      return;
+    end
     if (on_time) begin
       sym_prev_re[ch] = sym_cur_re[ch];
       sym_prev_im[ch] = sym_cur_im[ch];
@@ -213,7 +222,6 @@ module tb_eq
   int          slot_beats;
   logic [15:0] plan_valid;
   logic [15:0] plan_strobe;
-  int          cfg;
 
   initial begin
     if (!$value$plusargs("cfg=%d", cfg)) cfg = 1;
@@ -396,6 +404,7 @@ module tb_eq
         report_error($sformatf("unexpected decision on channel %0d", ch));
       end else begin
         e = dec_queue[ch].pop_front();
+        if (dec.slicer_in.re == 16'sh7fff || dec.slicer_in.re == 16'sh8000) saturated_inputs++;
         if (int'(dec.epoch) != (e.epoch % 16) || int'(dec.slicer_in.re) != e.s_re
             || int'(dec.slicer_in.im) != e.s_im || int'(dec.re) != e.d_re
             || int'(dec.im) != e.d_im) begin
@@ -471,6 +480,8 @@ module tb_eq
         bad++;
     end
     for (int k = 0; k < NUM_TAPS; k++) begin
+      if (ctx.taps[k].re == TAP_W'((1 << (TAP_W - 1)) - 1) || ctx.taps[k].re == TAP_W'(1 << (TAP_W - 1)))
+        saturated_taps++;
       if (int'(ctx.taps[k].re) != eqm_tap(
               ch, k, 0
           ) || int'(ctx.taps[k].im) != eqm_tap(
@@ -548,6 +559,12 @@ module tb_eq
     $display(
         "cfg %0d, %0d channels: %0d decisions, %0d context checks, slots with 7 symbols %0d, with 8 %0d, collisions %0d",
         cfg, NUM_CHANNELS, decisions, ctx_checks, slots_7, slots_8, collisions);
+    $display("saturated slicer inputs %0d, saturated taps in context checks %0d", saturated_inputs,
+             saturated_taps);
+    if (cfg == 4 && (saturated_inputs == 0 || saturated_taps == 0))
+      report_error(
+          $sformatf(
+          "saturation not reached: %0d slicer inputs, %0d taps", saturated_inputs, saturated_taps));
     if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
     $display("PASSED");
     $finish;

@@ -4,8 +4,8 @@ EQ_DIR   := $(ROOT)/dv/unit/eq
 EQ_BUILD := $(BUILD)/eq
 # Seed and channel configuration pairs (see cfg in tb_eq.sv) at two channels,
 # and one run at eight
-EQ_RUNS  := 1 2 3
-EQ_WIDE  := 4
+EQ_RUNS  := 1 2 3 4
+EQ_WIDE  := 5
 
 .PHONY: test-eq test-eq-sim test-eq-verilator test-eq-converge mutant-eq
 
