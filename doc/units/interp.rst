@@ -308,16 +308,20 @@ Channel      MER       Strobes                           Integrator (offset)
 The cases of ``tb_interp`` are a ratio sweep in seven pairs, samples with random and
 alternate gaps at 6.92 and 1.74 MBaud (with mailbox posts that the open loop
 must ignore), two ratios near 2.05 samples per symbol that force skips, a
-control word clamped above 1.0 and below 0, and the phase-step case, which
-also posts a term one cycle ahead of a slot start. The testbench has a cycle
+control word clamped above 1.0 and below 0, the phase-step case, which
+also posts a term one cycle ahead of a slot start, and a restart of each
+channel in mid-traffic. The restart clears the mailbox at once (a term posted
+just before it is dropped) and the next slot starts from the reset context.
+Every case begins with a block reset while the last tokens are still in the
+pipeline, and the first token follows in the first cycle after reset. The testbench has a cycle
 watchdog.
 
 Known issues
 ------------
 
 - The timing loop has run only in ``tb_timing``, on the interpolator output
-  without matched filter, derotator, carrier offset or noise. Restart and
-  context isolation of ``dh_ted`` are not tested.
+  without matched filter, derotator, carrier offset or noise. A restart of
+  ``dh_ted`` is not tested.
 - The zero-crossing detector of the thesis is not offered for tracking.
 - Unit synthesis at eight channels meets the clock with estimated wires,
   buffers and clock tree, but only just (+13.7 ps for ``dh_interp``, +1.8 ps

@@ -18,6 +18,8 @@ PEND_MIN = -(1 << 27)
 HALF_TAPS = farrow.LENGTH // 2
 FULL_SCALE = 32768.0
 
+RESTART_BEAT = 5
+
 METRIC_NONE = 0
 METRIC_INBAND = 1
 METRIC_REJECT = 2
@@ -39,6 +41,7 @@ class Channel:
         self.enable = enable
         self.beats = []  # (valid, re, im)
         self.posts = {}  # slot index -> list of (prop, integ, same_cycle)
+        self.restart_slot = -1  # restarted at beat RESTART_BEAT of the slot before
         self.metric = METRIC_NONE
         self.freq = 0.0  # tone, cycles per input sample
         self.amp = 0.0
@@ -49,16 +52,28 @@ class Channel:
 
 
 def run_nco(chan):
-    """Per beat: (valid, tau after the sample, emit, strobe, clamp), following the NCO rules."""
+    """Per beat: (valid, tau after the sample, emit, strobe, clamp, segment), following the NCO rules.
+
+    A restart clears the mailbox at once, and the channel's next slot starts a
+    new segment from the reset context, with tau counted from zero again.
+    """
     phase = 0
     tau = 0
     pending = 0
     on_time = True
     prop_sum = 0
     integ = 0
+    segment = 0
     rows = []
     for beat, (valid, _re, _im) in enumerate(chan.beats):
         slot, offset = divmod(beat, SLOT_BEATS)
+        if slot == chan.restart_slot - 1 and offset == RESTART_BEAT:
+            prop_sum = 0
+            integ = 0
+        if slot == chan.restart_slot and offset == 0:
+            phase = tau = pending = 0
+            on_time = True
+            segment += 1
         if offset == 0:
             take = prop_sum if chan.enable else 0
             prop_sum = 0
@@ -72,7 +87,7 @@ def run_nco(chan):
                     prop_sum = sat_pend(prop_sum + prop)
                     integ = value
         if not valid:
-            rows.append((False, tau, False, False, False))
+            rows.append((False, tau, False, False, False, segment))
         else:
             total = cw + pending
             adv = min(max(total, 0), ONE)
@@ -82,7 +97,7 @@ def run_nco(chan):
             tau += adv
             emit = phase >= ONE
             phase -= ONE if emit else 0
-            rows.append((True, tau, emit, emit and on_time, clamp))
+            rows.append((True, tau, emit, emit and on_time, clamp, segment))
             if emit:
                 on_time = not on_time
         if offset == SLOT_BEATS - 1:
@@ -98,15 +113,16 @@ def model(chan):
     rows = run_nco(chan)
     gain = chan.ratio / ONE
     taus = np.array([r[1] for r in rows if r[0]], dtype=float) / ONE
+    segments = np.array([r[5] for r in rows if r[0]])
     xs = np.array([complex(b[1], b[2]) for b in chan.beats if b[0]]) / FULL_SCALE
     out = []
-    for valid, tau, emit, strobe, clamp in rows:
+    for valid, tau, emit, strobe, clamp, segment in rows:
         value = 0j
         count = 0
         if emit:
             # the sample that ends interval n emits output n - L/2
             k = (tau // ONE) - HALF_TAPS
-            sel = (taus > k - HALF_TAPS) & (taus <= k + HALF_TAPS)
+            sel = (taus > k - HALF_TAPS) & (taus <= k + HALF_TAPS) & (segments == segment)
             value = gain * np.sum(xs[sel] * PROTOTYPE(k - taus[sel]))
             count = int(np.count_nonzero(sel))
         out.append((emit, strobe, clamp, value.real, value.imag, count))
@@ -217,6 +233,21 @@ def phase_step_case(slots, rng):
     return (f"phase_step_{step_slot}_{best[1]:.3f}", [ch0, ch1])
 
 
+def restart_case(slots, rng):
+    n = slots * SLOT_BEATS
+    ch0 = Channel(14512292, enable=True)
+    fill(ch0, tone(n, 0.4 / 2.3121, 0.4))
+    ch0.post(6, int(0.3 * ONE), ONE // 400)
+    ch0.post(16, int(0.2 * ONE), -ONE // 500)
+    ch0.post(17, int(0.2 * ONE), ONE // 300, same_cycle=True)  # cleared by the restart
+    ch0.restart_slot = 18
+    ch0.post(18, int(0.25 * ONE), 0)  # posted after the restart, applied fresh
+    ch1 = Channel(ratio_word(3.3))
+    fill(ch1, tone(n, -0.55 / 3.3, 0.4))
+    ch1.restart_slot = 11
+    return ("restart", [ch0, ch1])
+
+
 def write(cases, path):
     with open(path, "w") as f:
         f.write(f"{len(cases)}\n")
@@ -225,7 +256,8 @@ def write(cases, path):
             f.write(f"case {name} {beats}\n")
             for ch in chans:
                 posts = sum(len(v) for v in ch.posts.values())
-                f.write(f"chan {ch.ratio} {int(ch.enable)} {ch.metric} {ch.freq:.12e} {ch.amp:.6f} {posts}\n")
+                f.write(f"chan {ch.ratio} {int(ch.enable)} {ch.metric} {ch.freq:.12e} {ch.amp:.6f} "
+                        f"{ch.restart_slot} {posts}\n")
                 for slot in sorted(ch.posts):
                     for prop, integ, same in ch.posts[slot]:
                         f.write(f"post {slot} {int(same)} {prop} {integ}\n")
@@ -280,6 +312,7 @@ def main():
     cases.append(skip_case(args.slots, rng))
     cases.append(clamp_case(args.slots, rng))
     cases.append(phase_step_case(args.slots, rng))
+    cases.append(restart_case(args.slots, rng))
     write(cases, args.out)
     print(f"wrote {len(cases)} cases to {args.out}")
     if args.loop_out:

@@ -10,6 +10,7 @@ module tb_interp;
   // Each summed product may carry a quarter LSB of weight and truncation error,
   // and the output rounding adds half an LSB.
   localparam real TOL_BASE_LSB = 2.0;
+  localparam int RESTART_BEAT = 5;
   localparam real TOL_PER_SAMPLE_LSB = 0.25;
   localparam real INBAND_LIMIT_DB = -45.0;
   localparam real REJECT_LIMIT_DB = -35.0;
@@ -80,6 +81,7 @@ module tb_interp;
   int num_posts[NUM_CHANNELS];
   int ratio_word[NUM_CHANNELS];
   int metric[NUM_CHANNELS];
+  int restart_slot[NUM_CHANNELS];
   real tone_freq[NUM_CHANNELS];
   real tone_amp[NUM_CHANNELS];
   int num_beats;
@@ -136,15 +138,16 @@ module tb_interp;
       int enable;
       n = $fscanf(
           fd,
-          " chan %d %d %d %f %f %d",
+          " chan %d %d %d %f %f %d %d",
           ratio_word[c],
           enable,
           metric[c],
           tone_freq[c],
           tone_amp[c],
+          restart_slot[c],
           num_posts[c]
       );
-      if (n != 6 || num_posts[c] > MAX_POSTS) $fatal(1, "tb_interp: bad channel line");
+      if (n != 7 || num_posts[c] > MAX_POSTS) $fatal(1, "tb_interp: bad channel line");
       mode[c] = '0;
       mode[c].ratio = RATIO_W'(ratio_word[c]);
       loopctl[c] = '0;
@@ -199,6 +202,9 @@ module tb_interp;
         for (int k = 0; k < BEAT_CYCLES; k++) begin
           tok_valid <= (k == 0);
           tim_valid <= 1'b0;
+          restart   <= '0;
+          // a restart in the slot before the one that starts fresh
+          if (k == 0 && b == RESTART_BEAT && chan_slot == restart_slot[c] - 1) restart[c] <= 1'b1;
           if (k == 0) begin
             tok <= '0;
             tok.hdr.chan <= chan_t'(c);
@@ -222,6 +228,7 @@ module tb_interp;
     end
     tok_valid <= 1'b0;
     tim_valid <= 1'b0;
+    restart   <= '0;
   endtask
 
   function automatic beat_t empty_beat();
