@@ -14,6 +14,8 @@ module dh_tb;
   int assert_errors = 0;
   string srrc_path = "";
   real srrc_rolloff = 0.15;
+  real es_n0_64 = 0.0;  // dB for an SER of 1e-3, from SciPy
+  real es_n0_256 = 0.0;
 
   // DUT PORTS
   logic s_tvalid, s_tready;
@@ -249,7 +251,9 @@ module dh_tb;
     input string test,
     input int cycles,
     input string srrc,
-    input real rolloff
+    input real rolloff,
+    input real es_n0_64,
+    input real es_n0_256
   );
   import "DPI-C" context function int dh_sw_request(
     output int addr,
@@ -262,7 +266,7 @@ module dh_tb;
 
   task automatic run_software(input string test, input int cycles);
     int kind, addr, data, rdata, err;
-    dh_sw_begin(test, cycles, srrc_path, srrc_rolloff);
+    dh_sw_begin(test, cycles, srrc_path, srrc_rolloff, es_n0_64, es_n0_256);
     forever begin
       kind = dh_sw_request(addr, data);
       if (kind == 4) break;
@@ -287,7 +291,9 @@ module dh_tb;
     input string test,
     input int cycles,
     input string srrc,
-    input real rolloff
+    input real rolloff,
+    input real es_n0_64,
+    input real es_n0_256
   );
 
   task automatic apb_write(input int addr, input int data, output int err);
@@ -308,7 +314,7 @@ module dh_tb;
   endtask
 
   task automatic run_software(input string test, input int cycles);
-    dh_sw_run(test, cycles, srrc_path, srrc_rolloff);
+    dh_sw_run(test, cycles, srrc_path, srrc_rolloff, es_n0_64, es_n0_256);
   endtask
 `endif
 
@@ -358,6 +364,7 @@ module dh_tb;
     int trace_failures;
     int mer_failures;
     real mer_min;
+    real ser_max;
     bit check_mer;
     real trace_limit_db;
     if (!$value$plusargs("test=%s", test)) test = "trace";
@@ -376,7 +383,11 @@ module dh_tb;
     if (!$value$plusargs("trace_limit_db=%f", trace_limit_db)) trace_limit_db = -40.0;
     void'($value$plusargs("srrc_set=%s", srrc_path));
     check_mer = $value$plusargs("mer_min=%f", mer_min);
+    if ($test$plusargs("measure_ser")) u_trace.check_ser = 1;
+    if (!$value$plusargs("ser_max=%f", ser_max)) ser_max = -1.0;
     void'($value$plusargs("srrc_rolloff=%f", srrc_rolloff));
+    void'($value$plusargs("es_n0_64=%f", es_n0_64));
+    void'($value$plusargs("es_n0_256=%f", es_n0_256));
 
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
@@ -392,7 +403,7 @@ module dh_tb;
         activity[0], activity[1], activity[2], activity[3], activity[4], activity[5]);
     $display("decisions %0d, symbols %0d, frame-sync bytes %0d, deinterleaver bytes %0d",
              activity[6], activity[7], activity[8], activity[9]);
-    mer_failures = u_trace.report_mer(mer_min, check_mer);
+    mer_failures = u_trace.report_mer(mer_min, check_mer) + u_trace.report_ser(ser_max);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (u_sink.scoreboard.checked[c] > 0) begin
         $display("channel %0d: %0d packets checked, %0d with TEI", c, u_sink.scoreboard.checked[c],

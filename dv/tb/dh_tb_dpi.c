@@ -21,6 +21,12 @@ void dh_dpi_tx_sample(int chan, int *re, int *im) { dh_tx_sample(chan, re, im); 
 /* SCOREBOARD REFERENCE */
 int dh_dpi_expected(int chan, int index, unsigned char *data) { return dh_expected_packet(chan, index, data); }
 
+/* Transmitted symbol k as decision levels; returns 0 before it exists. */
+int dh_dpi_tx_symbol(int chan, int k, int *re, int *im) {
+  int bits;
+  return dh_tx_symbol(chan, k, re, im, &bits);
+}
+
 /* STAGE MODELS */
 int dh_dpi_demap(int chan, int epoch, int re, int im) { return dh_demap_epoch(chan, epoch, re, im); }
 

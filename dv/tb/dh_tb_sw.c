@@ -429,6 +429,23 @@ static void test_mer_open(long cycles) {
   wait_cycles((int)cycles);
 }
 
+/* Pre-RS symbol error rate in AWGN: 64-QAM on channels 0 to 3 and 256-QAM on
+   4 to 7, each at the Es/N0 that SciPy gives for an SER of 1e-3 plus the
+   0.5 dB allowance. The testbench then requires an SER of at most 1e-3. */
+static double es_n0_64, es_n0_256;
+
+static void test_ser_awgn(long cycles) {
+  plan_t plan64 = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
+  plan_t plan256 = {DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
+  SW_CHECK(es_n0_64 > 0 && es_n0_256 > 0, "no Es/N0 given for the SER run");
+  plan64.es_n0_db = es_n0_64 + 0.5;
+  plan256.es_n0_db = es_n0_256 + 0.5;
+  need_alignment = 1;
+  tb_sink_config(100, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, c < 4 ? &plan64 : &plan256, 700 + (uint64_t)c, 0, 0);
+  wait_cycles((int)cycles);
+}
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
@@ -441,6 +458,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_trace(cycles);
   else if (!strcmp(test, "mode_change"))
     test_mode_change(cycles);
+  else if (!strcmp(test, "ser_awgn"))
+    test_ser_awgn(cycles);
   else if (!strcmp(test, "mer_open"))
     test_mer_open(cycles);
   else if (!strcmp(test, "block_reset"))
@@ -460,7 +479,9 @@ static void sw_entry(void) {
   sw_yield(REQ_DONE, 0, 0);
 }
 
-void dh_sw_begin(const char *test, int cycles, const char *srrc, double rolloff) {
+void dh_sw_begin(const char *test, int cycles, const char *srrc, double rolloff, double es64, double es256) {
+  es_n0_64 = es64;
+  es_n0_256 = es256;
   sw_test = strdup(test);
   sw_srrc = strdup(srrc);
   sw_rolloff = rolloff;
@@ -486,7 +507,9 @@ void dh_sw_reply(int data, int err) {
   swapcontext(&tb_context, &sw_context);
 }
 #else
-int dh_sw_run(const char *test, int cycles, const char *srrc, double rolloff) {
+int dh_sw_run(const char *test, int cycles, const char *srrc, double rolloff, double es64, double es256) {
+  es_n0_64 = es64;
+  es_n0_256 = es256;
   sw_main(test, cycles, srrc, rolloff);
   return 0;
 }

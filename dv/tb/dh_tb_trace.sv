@@ -47,18 +47,33 @@ module dh_tb_trace
   import "DPI-C" function int dh_dpi_trace_back_report();
 
   // Decision-directed MER per channel, from the slicer input and its decision
-  real    mer_signal                                             [NUM_CHANNELS];
-  real    mer_error                                              [NUM_CHANNELS];
-  int     decisions                                              [NUM_CHANNELS];
-  int     mer_skip = 3000;  // decisions left out after the start
+  real mer_signal                                             [NUM_CHANNELS];
+  real mer_error                                              [NUM_CHANNELS];
+  int  decisions                                              [NUM_CHANNELS];
+  int  mer_skip = 3000;  // decisions left out after the start
+
+  // Symbol errors against the transmitter. With fresh equalizer taps decision
+  // d of a channel carries transmitted symbol d - SER_OFFSET: the first
+  // on-time interpolant is k = -4, the matched filter is centred 20 T/2
+  // samples back and the centre tap 16 more.
+  import "DPI-C" function int dh_dpi_tx_symbol(
+    input  int chan,
+    input  int k,
+    output int re,
+    output int im
+  );
+  localparam int SER_OFFSET = 20;
+  bit     check_ser = 0;
+  longint ser_symbols       [NUM_CHANNELS];
+  longint ser_errors        [NUM_CHANNELS];
 
   bit     check_back = 0;
   int     back_errors = 0;
   bit     check_demap = 0;
   int     demap_checked = 0;
   int     demap_errors = 0;
-  int     expected_bits                                          [NUM_CHANNELS] [$];
-  int     expected_nbits                                         [NUM_CHANNELS] [$];
+  int     expected_bits     [NUM_CHANNELS] [$];
+  int     expected_nbits    [NUM_CHANNELS] [$];
   longint cycle = 0;
 
   function automatic int report_back();
@@ -78,6 +93,13 @@ module dh_tb_trace
       real dr, di, er, ei;
       chan = int'(i_dec.chan);
       decisions[chan]++;
+      if (check_ser && decisions[chan] > mer_skip) begin
+        int tr, ti;
+        if (dh_dpi_tx_symbol(chan, decisions[chan] - 1 - SER_OFFSET, tr, ti) != 0) begin
+          ser_symbols[chan]++;
+          ser_errors[chan] += longint'(tr != int'(i_dec.re) || ti != int'(i_dec.im));
+        end
+      end
       if (decisions[chan] > mer_skip) begin
         dr = 512.0 * real'(i_dec.re);
         di = 512.0 * real'(i_dec.im);
@@ -111,6 +133,25 @@ module dh_tb_trace
       end
     end
     return below;
+  endfunction
+
+  // Symbol error rate per channel against ser_max; a channel without
+  // measured symbols counts as failing.
+  function automatic int report_ser(real ser_max);
+    int failing = 0;
+    if (!check_ser) return 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      real rate;
+      if (ser_symbols[c] == 0) continue;
+      rate = real'(ser_errors[c]) / real'(ser_symbols[c]);
+      $display("channel %0d: %0d symbol errors in %0d symbols, SER %0.2e", c, ser_errors[c],
+               ser_symbols[c], rate);
+      if (ser_max >= 0.0 && rate > ser_max) begin
+        failing++;
+        $error("channel %0d: SER %0.2e above %0.2e", c, rate, ser_max);
+      end
+    end
+    return failing;
   endfunction
 
   // FRAME SYNC AND DEINTERLEAVER

@@ -6,9 +6,9 @@ TB_DPI    := $(TB_DIR)/dh_tb_dpi.c
 TB_MODEL  := $(wildcard $(ROOT)/dv/model/*.c $(ROOT)/dv/model/*.h)
 TB_CFLAGS := -O2 -Wall -Wextra
 
-TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-mer test-tb-verilator
+TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-mer test-tb-ser test-tb-verilator
 
-.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-mer test-tb-verilator
+.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-mer test-tb-ser test-tb-verilator
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -44,14 +44,21 @@ test-tb-reset: $(TB_SRRC_SET)
 	@$(call tb_run,reset,17,+test=block_reset +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
 
 test-tb-one: $(TB_SRRC_SET)
-	@$(call tb_run,one,21,+test=one_channel +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,one,21,+test=one_channel +measure_ser +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
 
 test-tb-all: $(TB_SRRC_SET)
-	@$(call tb_run,all,31,+test=all_channels +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,all,31,+test=all_channels +measure_ser +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
 
 # MER of the open-loop chain on noiseless 256-QAM against the 38 dB target
 test-tb-mer: $(TB_SRRC_SET)
-	@$(call tb_run,mer,41,+test=mer_open +trace_agc +trace_mf +trace_demap +trace_back +cycles=1500000 +mer_min=38 $(TB_TRACE_ARGS))
+	@$(call tb_run,mer,41,+test=mer_open +measure_ser +trace_agc +trace_mf +trace_demap +trace_back +cycles=1500000 +mer_min=38 $(TB_TRACE_ARGS))
+
+# Pre-RS SER in AWGN at the theoretical Es/N0 for 1e-3 plus 0.5 dB, from SciPy
+test-tb-ser: $(TB_SRRC_SET)
+	@es64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) && \
+	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3) && \
+	$(call tb_run,ser,43,+test=ser_awgn +measure_ser +trace_back +cycles=1500000 +ser_max=1e-3 \
+	  +es_n0_64=$$es64 +es_n0_256=$$es256 $(TB_TRACE_ARGS))
 
 # VERILATOR BUILD
 # The same testbench must build in Verilator for line and branch coverage; a short trace run proves it works.
