@@ -296,13 +296,15 @@ first half of the samples and the tracking gear after. Over the last quarter
 of the symbols it checks the MER with QPSK decisions (at least 25 dB, a unit
 check of the loop and not the block's MER target), the number of on-time
 samples against the symbols sent over the same input samples (within one),
-and the integrator against the clock offset (within 10%).
+and the integrator against the clock offset (within 10%). Channel 1 is
+restarted after 15% of its samples and must acquire again, and channel 0
+must show the same figures as without that restart.
 
 ============ ========= ================================= ==========================
 Channel      MER       Strobes                           Integrator (offset)
 ============ ========= ================================= ==========================
 0, +4000 ppm 43.5 dB   994 for 994.23 symbols            -57,757 (-57,817)
-1, -4000 ppm 30.9 dB   996 for 995.94 symbols            29,667 (29,296)
+1, -4000 ppm 30.5 dB   996 for 995.94 symbols            29,684 (29,296)
 ============ ========= ================================= ==========================
 
 The cases of ``tb_interp`` are a ratio sweep in seven pairs, samples with random and
@@ -320,8 +322,10 @@ Known issues
 ------------
 
 - The timing loop has run only in ``tb_timing``, on the interpolator output
-  without matched filter, derotator, carrier offset or noise. A restart of
-  ``dh_ted`` is not tested.
+  without matched filter, derotator, carrier offset or noise.
+- ``tb_timing`` checks that channel 0 is unaffected by the restart of
+  channel 1 only by reading its printed figures, not by an automatic
+  comparison.
 - The zero-crossing detector of the thesis is not offered for tracking.
 - Unit synthesis at eight channels meets the clock with estimated wires,
   buffers and clock tree, but only just (+13.7 ps for ``dh_interp``, +1.8 ps

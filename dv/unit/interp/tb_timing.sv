@@ -82,6 +82,7 @@ module tb_timing;
   int sent_sample[NUM_CHANNELS][64];  // sample index of the tokens in flight, by beat
   logic signed [23:0] last_integ[NUM_CHANNELS];
   int clamps[NUM_CHANNELS];
+  logic restarted = 1'b0;
   int errors = 0;
 
   initial begin
@@ -121,13 +122,18 @@ module tb_timing;
 
   // Slot s serves channel s mod 2. The tracking gear starts halfway.
   task automatic drive();
-    int slots = 0;
-    int done = 0;
+    int   slots = 0;
+    int   done = 0;
+    logic pulse;
     while (done < NUM_CHANNELS) begin
       int c = slots % NUM_CHANNELS;
       if (sent[c] >= num_samples[c] / 2) loopctl[c].timing_track = 1'b1;
+      // channel 1 restarts early in its run, with its slot's first token
+      pulse = (c == 1) && !restarted && (sent[c] >= num_samples[c] * 15 / 100);
+      restarted |= pulse;
       for (int b = 0; b < SLOT_BEATS; b++) begin
         logic valid = sent[c] < num_samples[c];
+        restart <= (pulse && b == 0) ? 2'b10 : 2'b00;
         tok_valid <= 1'b1;
         tok <= '0;
         tok.hdr.chan <= chan_t'(c);
@@ -143,6 +149,7 @@ module tb_timing;
         end
         @(posedge clk);
         tok_valid <= 1'b0;
+        restart   <= '0;
         repeat (BEAT_CYCLES - 1) @(posedge clk);
       end
       if (c == NUM_CHANNELS - 1) begin
