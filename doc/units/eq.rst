@@ -374,7 +374,9 @@ Each run has 300 frames: ``EQ_HOLD`` for 10, ``EQ_CMA`` to frame 119 and
 into saturation. Slots carry 7 or 8 symbols at random, and every third
 frame the second-last channel ends its slot with an on-time sample in
 beat 15 while the last channel starts with one in beat 0. Channel 0 is restarted in frame 180 and
-channel 1, with a new mode, in frame 230, each from inside its own slot. In
+channel 1, with a new mode, in frame 230, each from inside its own slot. The
+equalizer mode of a channel is set to a random value in beat 3 of its own
+slot and back to the scheduled one before its next slot. In
 frame 60 the block is reset in the middle of channel 1's slot, and the
 first beat of channel 0 follows in the first cycle out of reset. A watchdog
 fails the run after 2,000 cycles without a decision.
@@ -401,5 +403,4 @@ Known limitations
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
 - The error power is not reported, because the instance has no port for it.
-- The loop controls change only between slots in the testbench, and a
-  restart is pulsed only inside the channel's own slot.
+- The testbench pulses a restart only inside the channel's own slot.

@@ -342,6 +342,10 @@ module tb_eq
           tok_valid <= 1'b1;
           tok <= t;
 
+          // A change of the loop controls inside the channel's own slot must
+          // wait for its next slot, so scramble them here.
+          if (beat == 3) loopctl[ch].eq_mode <= eq_mode_e'($urandom_range(3));
+
           // loop controls of the next channel, well ahead of its slot
           if (beat == 8) begin
             int next_ch;
