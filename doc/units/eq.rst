@@ -345,10 +345,10 @@ from a random start state of ``dh_eq`` with assertions on, and then the step
 check below. Two channels share alternating slots through the real context
 store. One more simulator run takes setting 1 at eight channels, where
 channels 2 to 7 cycle through the orders and alternate between linear and
-decision feedback. Every decision and phase error is compared with a C model written
-from this note, and at the end of every drain window the whole retired
-context (taps, delay line, rings and count) is compared with the model's
-state of that channel.
+decision feedback. Every decision and phase error is compared with a C model
+written from this note, and at the end of every drain window the whole
+retired context (taps, delay line, rings and count) is compared with the
+model's state of that channel.
 
 .. list-table::
    :header-rows: 1
@@ -370,16 +370,16 @@ state of that channel.
      - as setting 1, with full-scale random samples
 
 Each run has 300 frames: ``EQ_HOLD`` for 10, ``EQ_CMA`` to frame 119 and
-``EQ_LMS`` after. Setting 4 must drive the slicer input and some taps
-into saturation. Slots carry 7 or 8 symbols at random, and every third
-frame the second-last channel ends its slot with an on-time sample in
-beat 15 while the last channel starts with one in beat 0. Channel 0 is restarted in frame 180 and
-channel 1, with a new mode, in frame 230, each from inside its own slot. The
-equalizer mode of a channel is set to a random value in beat 3 of its own
-slot and back to the scheduled one before its next slot. In
-frame 60 the block is reset in the middle of channel 1's slot, and the
-first beat of channel 0 follows in the first cycle out of reset. A watchdog
-fails the run after 2,000 cycles without a decision.
+``EQ_LMS`` after. Setting 4 must drive the slicer input and some taps into
+saturation. Slots carry 7 or 8 symbols at random, and every third frame the
+second-last channel ends its slot with an on-time sample in beat 15 while
+the last channel starts with one in beat 0. Channel 0 is restarted in frame
+180 and channel 1, with a new mode, in frame 230, each from inside its own
+slot. The equalizer mode of a channel is set to a random value in beat 3 of
+its own slot and back to the scheduled one before its next slot. In frame 60
+the block is reset in the middle of channel 1's slot, and the first beat of
+channel 0 follows in the first cycle out of reset. A watchdog fails the run
+after 2,000 cycles without a decision.
 
 ``make test-eq-converge`` runs the C model alone, 20,000 symbols of
 ``EQ_CMA`` and then 30,000 of ``EQ_LMS`` on a noiseless signal with a 15%
