@@ -1,4 +1,4 @@
-// Unit testbench of the equalizer against the C model, two channels in alternating slots.
+// Unit testbench of the equalizer against the C model, with channels in alternating slots.
 module tb_eq
   import dh_pkg::*;
   import dh_eq_pkg::*;
