@@ -9,7 +9,7 @@ The timing NCO is the modulo-1 counter of the reference thesis
 ("Konzeption und Implementierung einer digitalen Symboltaktsynchronisation
 für DVB-C", section 5.5), but it counts output intervals per input sample.
 Its phase is then the fractional position of each input sample on the output
-grid, which is exactly what the transposed structure needs, and no divide is
+grid, which is what the transposed structure needs, and no divide is
 required.
 
 For every input sample the NCO advances, each of the ten output accumulators
@@ -120,8 +120,8 @@ first interpolant is k = -4. Outputs below k = 6 still lack early input
 samples and are part of the start-up transient.
 
 For an open-loop test, symbol j of the transmitter must therefore be centred
-at input position s(2j) = 2j x 2^24 / ratio - 1, for some integer offset
-of j.
+at input position s(2j) = 2j x 2^24 / ratio - 1. Any whole number of
+symbols may be added to j.
 
 A restart takes effect at the channel's next context prefetch, so samples
 delivered in the slot in which the restart arrives still use the old
@@ -260,6 +260,17 @@ sample, and every token must leave after 14 cycles in order, with the
 model's ``data_valid`` and ``strobe``. Skips and clamp pulses are counted
 against the model.
 
+The cases of ``tb_interp`` are a ratio sweep in seven pairs, samples with
+random and alternate gaps at 6.92 and 1.74 MBaud (with mailbox posts that the
+open loop must ignore), two ratios near 2.05 samples per symbol that force
+skips, a control word clamped above 1.0 and below 0, the phase-step case,
+which also posts a term one cycle ahead of a slot start, and a restart of
+each channel in mid-traffic. The restart clears the mailbox at once (a term
+posted just before it is dropped) and the next slot starts from the reset
+context. Each case ends with a block reset while its last tokens are still
+in the pipeline, and the next case's first token follows in the first cycle
+after reset. Both testbenches have a cycle watchdog.
+
 Results of the last run:
 
 .. list-table::
@@ -297,8 +308,8 @@ of the symbols it checks the MER with QPSK decisions (at least 25 dB, a unit
 check of the loop and not the block's MER target), the number of on-time
 samples against the symbols sent over the same input samples (within one),
 and the integrator against the clock offset (within 10%). Channel 1 is
-restarted after 15% of its samples and must acquire again, and channel 0
-must show the same figures as without that restart.
+restarted after 15% of its samples and must acquire again. Channel 0 printed
+the same figures in runs with and without that restart.
 
 ============ ========= ================================= ==========================
 Channel      MER       Strobes                           Integrator (offset)
@@ -307,25 +318,13 @@ Channel      MER       Strobes                           Integrator (offset)
 1, -4000 ppm 30.5 dB   996 for 995.94 symbols            29,684 (29,296)
 ============ ========= ================================= ==========================
 
-The cases of ``tb_interp`` are a ratio sweep in seven pairs, samples with random and
-alternate gaps at 6.92 and 1.74 MBaud (with mailbox posts that the open loop
-must ignore), two ratios near 2.05 samples per symbol that force skips, a
-control word clamped above 1.0 and below 0, the phase-step case, which
-also posts a term one cycle ahead of a slot start, and a restart of each
-channel in mid-traffic. The restart clears the mailbox at once (a term posted
-just before it is dropped) and the next slot starts from the reset context.
-Every case begins with a block reset while the last tokens are still in the
-pipeline, and the first token follows in the first cycle after reset. The testbench has a cycle
-watchdog.
-
 Known issues
 ------------
 
 - The timing loop has run only in ``tb_timing``, on the interpolator output
   without matched filter, derotator, carrier offset or noise.
-- ``tb_timing`` checks that channel 0 is unaffected by the restart of
-  channel 1 only by reading its printed figures, not by an automatic
-  comparison.
+- ``tb_timing`` does not compare the figures of channel 0 with a run
+  without the restart of channel 1.
 - The zero-crossing detector of the thesis is not offered for tracking.
 - Unit synthesis at eight channels meets the clock with estimated wires,
   buffers and clock tree, but only just (+13.7 ps for ``dh_interp``, +1.8 ps
