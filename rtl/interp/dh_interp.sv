@@ -36,7 +36,7 @@ module dh_interp
   localparam int SUM_W = PEND_W + 1;
   localparam int CW_W = ADV_W + 2;  // ratio plus signed frequency term
   localparam int PROD_W = W_W + XR_W;
-  localparam int PROD_SHIFT = W_FRAC + 17 - ACC_FRAC;
+  localparam int PROD_SHIFT = W_FRAC + XR_FRAC - ACC_FRAC;
   localparam int OUT_SHIFT = ACC_FRAC - (SAMPLE_W - 1);
   localparam interp_ctx_t RESET_CTX = '{on_time: 1'b1, default: '0};
 
@@ -215,9 +215,13 @@ module dh_interp
   );
 
   // TOKEN PIPELINE
+  // The sample rides with the token to stage 2, the header to the output.
+  localparam int DATA_STAGES = 3;
+
   logic [PIPE-1:0] beat_r;  // token of the beat in stage k
   logic [PIPE-1:0] live_r;  // beat seen after the first swap
-  tok_t tok_r[PIPE];
+  tok_t tok_r[DATA_STAGES];
+  beat_hdr_t hdr_r[DATA_STAGES:PIPE-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,8 +235,12 @@ module dh_interp
 
   always_ff @(posedge i_clk) begin
     tok_r[0] <= i_tok;
-    for (int s = 1; s < PIPE; s++) begin
+    for (int s = 1; s < DATA_STAGES; s++) begin
       tok_r[s] <= tok_r[s-1];
+    end
+    hdr_r[DATA_STAGES] <= tok_r[DATA_STAGES-1].hdr;
+    for (int s = DATA_STAGES + 1; s < PIPE; s++) begin
+      hdr_r[s] <= hdr_r[s-1];
     end
   end
 
@@ -327,9 +335,7 @@ module dh_interp
   logic signed [XR_W-1:0] xr_im;
   logic signed [XR_W-1:0] xr_im_r;
   logic signed [PROD_W-1:0] prod_re_r[TAPS];
-  logic signed [PROD_W-1:0] prod_re_d_r[TAPS];
   logic signed [PROD_W-1:0] prod_im_r[TAPS];
-  weight_t weight_r[TAPS];
 
   // The gain travels with the sample, since the last beats of a slot reach
   // the weights after the next slot has latched its own.
@@ -357,8 +363,8 @@ module dh_interp
   );
 
   // TAP MULTIPLIERS
-  // Each tap multiplier takes the real part in one cycle and the imaginary
-  // part in the next.
+  // The weights hold for three cycles, so each tap multiplier takes the real
+  // part in one cycle and the imaginary part in the next.
   logic signed [XR_W-1:0] tap_x;
   logic signed [PROD_W-1:0] tap_p[TAPS];
   logic tap_second_r;
@@ -375,7 +381,7 @@ module dh_interp
 
   always_comb begin
     for (int j = 0; j < TAPS; j++) begin
-      tap_p[j] = PROD_W'(tap_second_r ? weight_r[j] : weight[j]) * PROD_W'(tap_x);
+      tap_p[j] = PROD_W'(weight[j]) * PROD_W'(tap_x);
     end
   end
 
@@ -383,14 +389,12 @@ module dh_interp
     if (weights_valid) begin
       xr_im_r <= xr_im;
       for (int j = 0; j < TAPS; j++) begin
-        weight_r[j]  <= weight[j];
         prod_re_r[j] <= tap_p[j];
       end
     end
     if (tap_second_r) begin
       for (int j = 0; j < TAPS; j++) begin
-        prod_im_r[j]   <= tap_p[j];
-        prod_re_d_r[j] <= prod_re_r[j];
+        prod_im_r[j] <= tap_p[j];
       end
     end
   end
@@ -406,7 +410,7 @@ module dh_interp
   acc_t emit_re;
   acc_t emit_im;
 
-  assign back_retired = back && (tok_r[BACK_STAGE-1].hdr.chan != work_chan);
+  assign back_retired = back && (hdr_r[BACK_STAGE-1].chan != work_chan);
   assign back_sample = back && sample_r[BACK_STAGE];
   assign back_wrap = wrap_r[BACK_STAGE];
 
@@ -426,7 +430,7 @@ module dh_interp
         shifted_re = acc_in.acc_re[j+1];
         shifted_im = acc_in.acc_im[j+1];
       end
-      acc_out.acc_re[j] = shifted_re + ACC_W'(prod_re_d_r[j] >>> PROD_SHIFT);
+      acc_out.acc_re[j] = shifted_re + ACC_W'(prod_re_r[j] >>> PROD_SHIFT);
       acc_out.acc_im[j] = shifted_im + ACC_W'(prod_im_r[j] >>> PROD_SHIFT);
     end
     emit_re = acc_in.acc_re[0];
@@ -488,7 +492,7 @@ module dh_interp
     emit_strobe_r <= strobe_r[BACK_STAGE];
     emit_re_r <= emit_re;
     emit_im_r <= emit_im;
-    o_tok <= tok_r[PIPE-1];
+    o_tok.hdr <= hdr_r[PIPE-1];
     o_tok.data_valid <= emit_r;
     o_tok.strobe <= emit_r && emit_strobe_r;
     o_tok.data.re <= emit_r ? round_sat(emit_re_r) : '0;
@@ -511,10 +515,10 @@ module dh_interp
 
   a_back_retired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    back_retired |-> retired_open && (retired_chan == tok_r[BACK_STAGE-1].hdr.chan))
+    back_retired |-> retired_open && (retired_chan == hdr_r[BACK_STAGE-1].chan))
   else
     $error(
-        "dh_interp: late beat of channel %0d outside the drain window", tok_r[BACK_STAGE-1].hdr.chan
+        "dh_interp: late beat of channel %0d outside the drain window", hdr_r[BACK_STAGE-1].chan
     );
 
   a_front_in_slot :

@@ -15,7 +15,8 @@ package dh_interp_pkg;
   // FARROW DATAPATH
   localparam int U_W = 18;  // u and its powers, scaled 2^U_FRAC
   localparam int W_W = 18;  // tap weights, scaled 2^W_FRAC
-  localparam int XR_W = 18;  // input times gain, scaled 2^17
+  localparam int XR_W = 18;  // input times gain, scaled 2^XR_FRAC
+  localparam int XR_FRAC = 17;
   localparam int ACC_W = 22;  // accumulators, scaled 2^ACC_FRAC
   localparam int ACC_FRAC = 19;
 

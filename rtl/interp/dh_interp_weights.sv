@@ -19,7 +19,7 @@ module dh_interp_weights
   localparam int DEPTH = 6;
   localparam int PROD_W = 2 * U_W;
   localparam int MUL_W = U_W;  // x and the unsigned gain fit in U_W signed bits
-  localparam int XR_SHIFT = (SAMPLE_W - 1) + GAIN_W - 17;
+  localparam int XR_SHIFT = (SAMPLE_W - 1) + GAIN_W - XR_FRAC;
   localparam int SUM_W = U_W + 20;  // constant products and their sums
   localparam int W_SHIFT = COEF_FRAC + U_FRAC - W_FRAC;
 
@@ -71,8 +71,9 @@ module dh_interp_weights
   assign mult2_p = MUL_W'(i_x.im) * MUL_W'(gain_s);
 
   // POWERS OF U
-  logic signed [XR_W-1:0] xr_re_r[DEPTH];
-  logic signed [XR_W-1:0] xr_im_r[DEPTH];
+  // The gain product waits in two registers, each loaded once per beat.
+  logic signed [XR_W-1:0] xr_re_r[2];
+  logic signed [XR_W-1:0] xr_im_r[2];
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
@@ -90,9 +91,9 @@ module dh_interp_weights
       u3_r3 <= U_W'(mult0_p >>> U_FRAC);
       u4_r3 <= U_W'(mult1_p >>> U_FRAC);
     end
-    for (int s = 1; s < DEPTH; s++) begin
-      xr_re_r[s] <= xr_re_r[s-1];
-      xr_im_r[s] <= xr_im_r[s-1];
+    if (stage_r[2]) begin
+      xr_re_r[1] <= xr_re_r[0];
+      xr_im_r[1] <= xr_im_r[0];
     end
   end
 
@@ -130,8 +131,8 @@ module dh_interp_weights
     end
   end
 
-  assign o_xr_re = xr_re_r[DEPTH-1];
-  assign o_xr_im = xr_im_r[DEPTH-1];
+  assign o_xr_re = xr_re_r[1];
+  assign o_xr_im = xr_im_r[1];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
