@@ -217,7 +217,7 @@ module dh_ted
   end
 
   // INTEGRATOR
-  // The integrator is read one cycle before it is written, so the set select,
+  // The integrator is read two cycles before it is written, so the set select,
   // the add and the saturation fall in different cycles. The last symbols of a
   // slot reach these stages after the swap and use the retired set. With the
   // loop open the integrator is held at zero.
@@ -225,17 +225,21 @@ module dh_ted
   logic read_retired;
   logic back;
   logic back_retired;
+  logic signed [INTEG_W-1:0] integ_in_r;
   logic signed [INTEG_SUM_W-1:0] integ_sum_r;
   logic signed [INTEG_W-1:0] integ_new;
 
-  assign read = err_r[BACK_STAGE-3];
-  assign read_retired = read && (chan_r[BACK_STAGE-3] != work_chan);
+  assign read = err_r[BACK_STAGE-4];
+  assign read_retired = read && (chan_r[BACK_STAGE-4] != work_chan);
   assign back = err_r[BACK_STAGE-2];
   assign back_retired = back && (chan_r[BACK_STAGE-2] != work_chan);
 
   always_ff @(posedge i_clk) begin
     if (read) begin
-      integ_sum_r <= INTEG_SUM_W'(read_retired ? retired.integ : work.integ) + INTEG_SUM_W'(step_r);
+      integ_in_r <= read_retired ? retired.integ : work.integ;
+    end
+    if (err_r[BACK_STAGE-3]) begin
+      integ_sum_r <= INTEG_SUM_W'(integ_in_r) + INTEG_SUM_W'(step_r);
     end
   end
 
@@ -292,8 +296,8 @@ module dh_ted
 
   a_read_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_retired |-> retired_open && (retired_chan == chan_r[BACK_STAGE-3]))
-  else $error("dh_ted: late read of channel %0d outside the drain window", chan_r[BACK_STAGE-3]);
+    read_retired |-> retired_open && (retired_chan == chan_r[BACK_STAGE-4]))
+  else $error("dh_ted: late read of channel %0d outside the drain window", chan_r[BACK_STAGE-4]);
 
   a_errors_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_go |=> !err_go ##1 !err_go)
