@@ -242,8 +242,8 @@ ted       1     Gardner products (16 x 17, real part then imaginary part)
 
 The constant products of the Farrow pieces and the loop gains are shift and
 add. The budget is 16 for the interpolator and 1 for the detector. The same
-runs count 4,873 flip-flops in ``dh_interp`` (1,503 of them in the context
-sets) and 1,503 in ``dh_ted`` (its context RAM included).
+runs count 4,351 flip-flops in ``dh_interp`` (1,503 of them in the context
+sets) and 1,532 in ``dh_ted`` (1,163 in its context store, RAM included).
 
 Verification
 ------------
@@ -327,9 +327,9 @@ Known issues
   without the restart of channel 1.
 - The zero-crossing detector of the thesis is not offered for tracking.
 - Unit synthesis at eight channels meets the clock with estimated wires,
-  buffers and clock tree, but only just (+13.7 ps for ``dh_interp``, +1.8 ps
-  for ``dh_ted`` on the integrator add after the set select). The unrepaired
-  netlists show -227 ps and -190 ps on the 18-bit multiplier stages, the
-  constant products of the Farrow pieces and the mailbox add. Neither unit
-  has been taken through the router.
+  buffers and clock tree, but only just for ``dh_interp`` (+7.1 ps on the
+  shared multiplier that forms u^4, +51.7 ps for ``dh_ted``). The
+  unrepaired netlists show -254 ps and -158 ps on the 18-bit multiplier
+  stages, the constant products of the Farrow pieces and the mailbox add.
+  Neither unit has been taken through the router.
 - At roll-off 0.4 the prototype misses both figures (-20.1 dB, 19.3 dB).
