@@ -34,7 +34,8 @@ package dh_interp_pkg;
   localparam int INTERP_CTX_W = $bits(interp_ctx_t);
 
   // TIMING DETECTOR
-  localparam int ERR_W = 18;  // Gardner error, scaled 2^16
+  localparam int ERR_W = 18;  // Gardner error, scaled 2^ERR_FRAC
+  localparam int ERR_FRAC = 16;
   localparam int INTEG_W = 32;  // loop integrator, 2^-32 per input sample
   localparam int MANT_W = 4;
   localparam int SHIFT_W = 5;

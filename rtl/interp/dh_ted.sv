@@ -26,12 +26,20 @@ module dh_ted
   localparam int DRAIN_CYCLES = BACK_STAGE - BEAT_CYCLES;
   localparam int DIFF_W = SAMPLE_W + 1;
   localparam int PROD_W = SAMPLE_W + DIFF_W;
-  localparam int ERR_SHIFT = 2 * (SAMPLE_W - 1) - 16;
+  localparam int ERR_SHIFT = 2 * (SAMPLE_W - 1) - ERR_FRAC;
+  localparam int PROP_LIFT = TIM_W - ERR_FRAC;  // error scale to 2^-24 output intervals
+  localparam int STEP_LIFT = INTEG_W - ERR_FRAC;  // error scale to the integrator's 2^-32
   localparam int TERM_W = ERR_W + MANT_W;
-  localparam int PROP_W = TERM_W + 8;
-  localparam int STEP_W = TERM_W + 16;
+  localparam int PROP_W = TERM_W + PROP_LIFT;
+  localparam int STEP_W = TERM_W + STEP_LIFT;
   localparam int INTEG_SUM_W = INTEG_W + 1;
   localparam ted_ctx_t RESET_CTX = '0;
+
+  // Gain mantissas as signed operands
+  localparam logic signed [MANT_W:0] KP_ACQ = {1'b0, GAIN_ACQ.kp_mant};
+  localparam logic signed [MANT_W:0] KP_TRACK = {1'b0, GAIN_TRACK.kp_mant};
+  localparam logic signed [MANT_W:0] KI_ACQ = {1'b0, GAIN_ACQ.ki_mant};
+  localparam logic signed [MANT_W:0] KI_TRACK = {1'b0, GAIN_TRACK.ki_mant};
 
   // SLOT SETTINGS
   logic swap;
@@ -196,18 +204,10 @@ module dh_ted
   logic signed [ PROP_W-1:0] prop_r;
   logic signed [INTEG_W-1:0] step_r;
 
-  assign prop_acq = ((PROP_W'(err_s_r) * PROP_W'($signed(
-      {1'b0, GAIN_ACQ.kp_mant}
-  ))) <<< 8) >>> GAIN_ACQ.kp_shift;
-  assign prop_track = ((PROP_W'(err_s_r) * PROP_W'($signed(
-      {1'b0, GAIN_TRACK.kp_mant}
-  ))) <<< 8) >>> GAIN_TRACK.kp_shift;
-  assign step_acq = ((STEP_W'(err_s_r) * STEP_W'($signed(
-      {1'b0, GAIN_ACQ.ki_mant}
-  ))) <<< 16) >>> GAIN_ACQ.ki_shift;
-  assign step_track = ((STEP_W'(err_s_r) * STEP_W'($signed(
-      {1'b0, GAIN_TRACK.ki_mant}
-  ))) <<< 16) >>> GAIN_TRACK.ki_shift;
+  assign prop_acq = ((PROP_W'(err_s_r) * PROP_W'(KP_ACQ)) <<< PROP_LIFT) >>> GAIN_ACQ.kp_shift;
+  assign prop_track = ((PROP_W'(err_s_r) * PROP_W'(KP_TRACK)) <<< PROP_LIFT) >>> GAIN_TRACK.kp_shift;
+  assign step_acq = ((STEP_W'(err_s_r) * STEP_W'(KI_ACQ)) <<< STEP_LIFT) >>> GAIN_ACQ.ki_shift;
+  assign step_track = ((STEP_W'(err_s_r) * STEP_W'(KI_TRACK)) <<< STEP_LIFT) >>> GAIN_TRACK.ki_shift;
 
   always_ff @(posedge i_clk) begin
     if (err_r[3]) begin
