@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Prototype design, figures and coefficient table of the decimating Farrow interpolator.
-
-study   prints the in-band error and rejection of the candidate lengths and degrees
-table   writes rtl/interp/dh_interp_coef_pkg.sv from the chosen prototype
-"""
+"""Prototype fit, figures and coefficient table of the decimating Farrow interpolator."""
 
 import argparse
 import pathlib
@@ -209,11 +205,10 @@ def prototype_float():
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__,
-                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
-    sub.add_parser("study").set_defaults(run=study)
-    p_table = sub.add_parser("table")
+    sub.add_parser("study", help="figures of the candidate lengths and degrees").set_defaults(run=study)
+    p_table = sub.add_parser("table", help="write the coefficient package")
     p_table.add_argument("--out", default="rtl/interp/dh_interp_coef_pkg.sv")
     p_table.set_defaults(run=table)
     args = parser.parse_args()
