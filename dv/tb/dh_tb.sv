@@ -202,6 +202,7 @@ module dh_tb;
   // SOFTWARE INTERFACE
   export "DPI-C" function tb_source_start;
   export "DPI-C" function tb_source_stop;
+  export "DPI-C" function tb_source_jitter;
   export "DPI-C" function tb_packets;
   export "DPI-C" function tb_errors;
   export "DPI-C" function tb_sink_config;
@@ -210,6 +211,10 @@ module dh_tb;
 
   function automatic void tb_source_start(input int chan, input int jitter);
     u_source.start(chan, jitter);
+  endfunction
+
+  function automatic void tb_source_jitter(input int chan, input int jitter);
+    u_source.set_jitter(chan, jitter);
   endfunction
 
   function automatic void tb_source_stop(input int chan);

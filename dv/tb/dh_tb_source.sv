@@ -43,6 +43,12 @@ module dh_tb_source #(
     due[chan] = start_cycle[chan];
   endfunction
 
+  // New bound for a running channel; the offset walks back inside it.
+  function automatic void set_jitter(int chan, int samples_jitter);
+    jitter[chan] = samples_jitter;
+    target[chan] = 0;
+  endfunction
+
   function automatic void stop(int chan);
     running[chan] = 0;
   endfunction

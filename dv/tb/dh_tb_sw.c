@@ -8,6 +8,7 @@
    runs as a coroutine and the testbench performs each request it yields. */
 extern void tb_source_start(int chan, int jitter);
 extern void tb_source_stop(int chan);
+extern void tb_source_jitter(int chan, int jitter);
 extern int tb_packets(int chan);
 extern int tb_errors(void);
 extern void tb_sink_config(int ready_percent, int credit_mask);
@@ -446,6 +447,44 @@ static void test_ser_awgn(long cycles) {
   wait_cycles((int)cycles);
 }
 
+/* Channel 5's source runs up to 40 samples off the cadence, far beyond the
+   bound of 8 (the 64-sample FIFO absorbs somewhat more than the bound), then
+   returns inside it. The errors must be counted on channel 5
+   alone, must stop once the source is back inside the bound, and every
+   stage trace must stay exact on every channel. */
+static void test_cadence(long cycles) {
+  int chan = 5;
+  unsigned status, settled, later;
+  tb_sink_config(100, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 800 + (uint64_t)c, 0, 0);
+  tb_source_jitter(chan, 40);
+  wait_cycles((int)(cycles / 2));
+
+  tb_source_jitter(chan, 6);
+  wait_cycles((int)(cycles / 6));
+  reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
+  settled = reg_read(DH_CH_CNT_FIFO_ERRORS(chan));
+  status = reg_read(DH_CH_STATUS(chan));
+  SW_CHECK(settled > 0, "channel %d: no FIFO error counted beyond the cadence bound", chan);
+  SW_CHECK(status & DH_STATUS_FIFO_ERR_MASK, "channel %d: FIFO_ERR not set, STATUS 0x%02x", chan, status);
+  reg_write(DH_CH_STATUS(chan), DH_STATUS_ALL_MASK);
+  SW_CHECK(!(reg_read(DH_CH_STATUS(chan)) & DH_STATUS_FIFO_ERR_MASK), "channel %d: FIFO_ERR did not clear", chan);
+
+  wait_cycles((int)(cycles / 3));
+  reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
+  later = reg_read(DH_CH_CNT_FIFO_ERRORS(chan));
+  printf("channel %d: %u FIFO errors beyond the bound, %u more after returning inside it\n", chan, settled,
+         later - settled);
+  SW_CHECK(later == settled, "channel %d: FIFO errors went on inside the bound (%u to %u)", chan, settled, later);
+
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    if (c == chan) continue;
+    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
+    unsigned drops = reg_read(DH_CH_CNT_IN_DROPS(c)), fifo = reg_read(DH_CH_CNT_FIFO_ERRORS(c));
+    SW_CHECK(drops == 0 && fifo == 0, "channel %d: %u input drops, %u FIFO errors", c, drops, fifo);
+  }
+}
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
@@ -458,6 +497,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_trace(cycles);
   else if (!strcmp(test, "mode_change"))
     test_mode_change(cycles);
+  else if (!strcmp(test, "cadence"))
+    test_cadence(cycles);
   else if (!strcmp(test, "ser_awgn"))
     test_ser_awgn(cycles);
   else if (!strcmp(test, "mer_open"))

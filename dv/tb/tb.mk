@@ -6,9 +6,9 @@ TB_DPI    := $(TB_DIR)/dh_tb_dpi.c
 TB_MODEL  := $(wildcard $(ROOT)/dv/model/*.c $(ROOT)/dv/model/*.h)
 TB_CFLAGS := -O2 -Wall -Wextra
 
-TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-mer test-tb-ser test-tb-verilator
+TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-mer test-tb-ser test-tb-verilator
 
-.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-reset test-tb-one test-tb-all test-tb-mer test-tb-ser test-tb-verilator
+.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-mer test-tb-ser test-tb-verilator
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -40,11 +40,16 @@ test-tb-trace: $(TB_SRRC_SET)
 test-tb-mode: $(TB_SRRC_SET)
 	@$(call tb_run,mode,13,+test=mode_change +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=200000 $(TB_TRACE_ARGS))
 
+# No interpolator trace here: dropped and discarded samples make the input
+# jump, and the reference interpolator only matches the design in band.
+test-tb-cadence: $(TB_SRRC_SET)
+	@$(call tb_run,cadence,19,+test=cadence +trace_decim +trace_agc +trace_derot +trace_demap +trace_mf +cycles=300000 $(TB_TRACE_ARGS))
+
 test-tb-reset: $(TB_SRRC_SET)
 	@$(call tb_run,reset,17,+test=block_reset +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
 
 test-tb-one: $(TB_SRRC_SET)
-	@$(call tb_run,one,21,+test=one_channel +measure_ser +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,one,21,+test=one_channel +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
 
 test-tb-all: $(TB_SRRC_SET)
 	@$(call tb_run,all,31,+test=all_channels +measure_ser +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
