@@ -264,8 +264,10 @@ The cases of ``tb_interp`` are a ratio sweep in seven pairs, samples with
 random and alternate gaps at 6.92 and 1.74 MBaud (with mailbox posts that the
 open loop must ignore), two ratios near 2.05 samples per symbol that force
 skips, a control word clamped above 1.0 and below 0, the phase-step case,
-which also posts a term one cycle ahead of a slot start, and a restart of
-each channel in mid-traffic. The restart clears the mailbox at once (a term
+which also posts a term one cycle ahead of a slot start, a restart of each
+channel in mid-traffic, and a saturation case (a carried phase step beyond
+its 28 bits, and a multi-tone input whose peaks clip at the input and
+output). The restart clears the mailbox at once (a term
 posted just before it is dropped) and the next slot starts from the reset
 context. Each case ends with a block reset while its last tokens are still
 in the pipeline, and the next case's first token follows in the first cycle
@@ -296,6 +298,9 @@ Results of the last run:
      - as the model
    * - Phase step of +3.15 intervals at phase 0.96, control word 0.865
      - 25 clamped samples with one interpolant each, none lost
+     - as the model
+   * - Carried phase step of 18.9 intervals, saturated at 8
+     - 306 clamped samples, as the model
      - as the model
 
 ``dv/unit/interp/tb_timing.sv`` closes the loop: the detector reads the

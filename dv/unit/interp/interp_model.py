@@ -125,13 +125,21 @@ def model(chan):
             sel = (taus > k - HALF_TAPS) & (taus <= k + HALF_TAPS) & (segments == segment)
             value = gain * np.sum(xs[sel] * PROTOTYPE(k - taus[sel]))
             count = int(np.count_nonzero(sel))
-        out.append((emit, strobe, clamp, value.real, value.imag, count))
+        out.append((emit, strobe, clamp, clip(value.real), clip(value.imag), count))
     return out
 
 
 def tone(n, freq, amp, phase0=0.0):
     t = np.arange(n)
     return amp * np.exp(2j * np.pi * (freq * t + phase0))
+
+
+def to_sample(value):
+    return int(min(max(round(value * FULL_SCALE), -FULL_SCALE), FULL_SCALE - 1))
+
+
+def clip(value):
+    return min(max(value, -1.0), (FULL_SCALE - 1) / FULL_SCALE)
 
 
 def fill(chan, signal, valid_mask=None):
@@ -141,7 +149,7 @@ def fill(chan, signal, valid_mask=None):
     for v in valid_mask:
         if v:
             s = next(it)
-            chan.beats.append((True, int(round(s.real * FULL_SCALE)), int(round(s.imag * FULL_SCALE))))
+            chan.beats.append((True, to_sample(s.real), to_sample(s.imag)))
         else:
             chan.beats.append((False, 0, 0))
 
@@ -206,6 +214,19 @@ def clamp_case(slots, rng):
     ch1.post(5, 0, -(ONE * 48) // 100)  # control word below 0
     ch1.post(9, 0, 0)
     return ("clamp", [ch0, ch1])
+
+
+def saturation_case(slots, rng):
+    n = slots * SLOT_BEATS
+    ch0 = Channel(ratio_word(2.06), enable=True)
+    fill(ch0, tone(n, 0.35 / 2.06, 0.4))
+    for s in (4, 5, 6):
+        for _ in range(14):
+            ch0.post(s, int(0.45 * ONE), 0)  # carried step beyond its 28 bits
+    ch1 = Channel(14512292)
+    sig = sum(tone(n, f / 2.3121, 0.42, rng.random()) for f in (-0.55, 0.1, 0.62))
+    fill(ch1, sig)  # peaks beyond full scale at input and output
+    return ("saturation", [ch0, ch1])
 
 
 def phase_step_case(slots, rng):
@@ -313,6 +334,7 @@ def main():
     cases.append(clamp_case(args.slots, rng))
     cases.append(phase_step_case(args.slots, rng))
     cases.append(restart_case(args.slots, rng))
+    cases.append(saturation_case(args.slots, rng))
     write(cases, args.out)
     print(f"wrote {len(cases)} cases to {args.out}")
     if args.loop_out:

@@ -5,7 +5,7 @@ module tb_interp;
   localparam int NUM_CHANNELS = 2;
   localparam int LATENCY = 14;
   localparam int MAX_BEATS = 4096;
-  localparam int MAX_POSTS = 32;
+  localparam int MAX_POSTS = 64;
   localparam int SETTLE = 24;  // outputs left out of the tone figures while the filter fills
   // Each summed product may carry a quarter LSB of weight and truncation error,
   // and the output rounding adds half an LSB.
