@@ -313,14 +313,15 @@ of the symbols it checks the MER with QPSK decisions (at least 25 dB, a unit
 check of the loop and not the block's MER target), the number of on-time
 samples against the symbols sent over the same input samples (within one),
 and the integrator against the clock offset (within 10%). Channel 1 is
-restarted after 15% of its samples and must acquire again. Channel 0 printed
-the same figures in runs with and without that restart.
+restarted after 15% of its samples and must acquire again. With an earlier
+stimulus, channel 0 printed the same figures in runs with and without that
+restart.
 
 ============ ========= ================================= ==========================
 Channel      MER       Strobes                           Integrator (offset)
 ============ ========= ================================= ==========================
-0, +4000 ppm 43.5 dB   994 for 994.23 symbols            -57,757 (-57,817)
-1, -4000 ppm 30.5 dB   996 for 995.94 symbols            29,684 (29,296)
+0, +4000 ppm 45.3 dB   994 for 994.23 symbols            -57,579 (-57,817)
+1, -4000 ppm 43.5 dB   996 for 995.94 symbols            29,284 (29,296)
 ============ ========= ================================= ==========================
 
 Known issues
