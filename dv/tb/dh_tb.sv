@@ -203,6 +203,8 @@ module dh_tb;
   export "DPI-C" function tb_source_start;
   export "DPI-C" function tb_source_stop;
   export "DPI-C" function tb_source_jitter;
+  export "DPI-C" function tb_hold_credit;
+  export "DPI-C" function tb_gaps;
   export "DPI-C" function tb_packets;
   export "DPI-C" function tb_errors;
   export "DPI-C" function tb_sink_config;
@@ -215,6 +217,14 @@ module dh_tb;
 
   function automatic void tb_source_jitter(input int chan, input int jitter);
     u_source.set_jitter(chan, jitter);
+  endfunction
+
+  function automatic void tb_hold_credit(input int chan, input int cycles);
+    u_sink.hold_credit(chan, longint'(cycles));
+  endfunction
+
+  function automatic int tb_gaps(input int chan);
+    return u_sink.scoreboard.gaps[chan];
   endfunction
 
   function automatic void tb_source_stop(input int chan);

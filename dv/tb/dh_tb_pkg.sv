@@ -33,6 +33,8 @@ package dh_tb_pkg;
     bit use_back_model;  // compare with the model's back end as well
     int model_tei[8];
     int skipped[8];  // uncorrectable packets before the first clean one
+    bit allow_gaps[8];  // packets may be missing, each a counted drop
+    int gaps[8];
 
     function new(int channels);
       num_channels = channels;
@@ -44,6 +46,8 @@ package dh_tb_pkg;
         first_at_group[c] = 1;
         model_tei[c] = 0;
         skipped[c] = 0;
+        allow_gaps[c] = 0;
+        gaps[c] = 0;
       end
       errors = 0;
       use_back_model = 0;
@@ -80,6 +84,13 @@ package dh_tb_pkg;
         byte unsigned model[TS_BYTES];
         int verdict, differences;
         verdict = dh_dpi_model_packet(chan, model);
+        // A packet dropped at a full ring leaves the model's stream too.
+        if (allow_gaps[chan] && !tuser)
+          for (int skip = 0; skip < 16 && verdict >= 0; skip++) begin
+            longint model_index = {model[4], model[5], model[6], model[7]};
+            if (verdict != 0 || model_index >= index) break;
+            verdict = dh_dpi_model_packet(chan, model);
+          end
         if (verdict < 0)
           fail($sformatf("channel %0d: packet with no packet from the model's back end", chan));
         else begin
@@ -111,6 +122,10 @@ package dh_tb_pkg;
         if (first_at_group[chan] && (index - skipped[chan]) % GROUP_PKTS != 0)
           fail($sformatf("channel %0d: first packet %0d does not open a group", chan, index));
         started[chan] = 1;
+        next_index[chan] = index;
+      end
+      if (allow_gaps[chan] && index > next_index[chan]) begin
+        gaps[chan] += int'(index - next_index[chan]);
         next_index[chan] = index;
       end
       if (index != next_index[chan]) begin

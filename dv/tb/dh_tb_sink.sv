@@ -35,6 +35,7 @@ module dh_tb_sink #(
   // The sink grants its free buffers after reset and returns one credit per
   // packet after a random drain time.
   int granted[NUM_CHANNELS];  // credit the block holds
+  longint hold_until[NUM_CHANNELS] = '{default: 0};  // no credit returns before this cycle
   longint release_at[$];
   int release_chan[$];
   int grant_pending[NUM_CHANNELS];
@@ -43,6 +44,11 @@ module dh_tb_sink #(
   function automatic void configure(int percent, int mask);
     ready_percent = percent;
     credit_mask   = NUM_CHANNELS'(mask);
+  endfunction
+
+  function automatic void hold_credit(int chan, longint cycles);
+    hold_until[chan] = cycle + cycles;
+    scoreboard.allow_gaps[chan] = 1;
   endfunction
 
   function automatic int packets(int chan);
@@ -104,13 +110,14 @@ module dh_tb_sink #(
       end
 
       // one credit return per cycle
-      for (int c = 0; c < NUM_CHANNELS; c++)
-      if (grant_pending[c] > 0) begin
-        o_credit_valid <= 1'b1;
-        o_credit_chan  <= CH_W'(c);
-        grant_pending[c]--;
-        granted[c]++;
-        break;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (grant_pending[c] > 0 && cycle >= hold_until[c]) begin
+          o_credit_valid <= 1'b1;
+          o_credit_chan  <= CH_W'(c);
+          grant_pending[c]--;
+          granted[c]++;
+          break;
+        end
       end
     end
   end

@@ -9,6 +9,8 @@
 extern void tb_source_start(int chan, int jitter);
 extern void tb_source_stop(int chan);
 extern void tb_source_jitter(int chan, int jitter);
+extern void tb_hold_credit(int chan, int cycles);
+extern int tb_gaps(int chan);
 extern int tb_packets(int chan);
 extern int tb_errors(void);
 extern void tb_sink_config(int ready_percent, int credit_mask);
@@ -301,7 +303,8 @@ static void check_counters(int chan) {
            seen);
   SW_CHECK(drops == 0, "channel %d: CNT_IN_DROPS %u within the cadence bound", chan, drops);
   SW_CHECK(fifo == 0, "channel %d: CNT_FIFO_ERRORS %u within the cadence bound", chan, fifo);
-  SW_CHECK(ring == 0, "channel %d: CNT_RING_DROPS %u with credit granted", chan, ring);
+  SW_CHECK(ring == (unsigned)tb_gaps(chan), "channel %d: CNT_RING_DROPS %u, packets missing at the sink %d", chan, ring,
+           tb_gaps(chan));
   if (expect_uncorrectable >= 0)
     SW_CHECK(uncorrectable == (unsigned)expect_uncorrectable, "channel %d: CNT_UNCORR_PKTS %u, model %d", chan,
              uncorrectable, expect_uncorrectable);
@@ -485,6 +488,28 @@ static void test_cadence(long cycles) {
   }
 }
 
+/* Channel 2's sink holds its credit for a while, so its ring fills and its
+   newest packets are dropped. Every drop must be counted, the packets after
+   it must follow in order and descramble right, and no other channel may
+   lose anything. */
+static void test_credit(long limit_cycles) {
+  int chan = 2;
+  need_alignment = 1;
+  tb_sink_config(70, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 900 + (uint64_t)c, 1, 0);
+  for (long waited = 0; waited < limit_cycles && tb_packets(chan) < 5; waited += 10000) wait_cycles(10000);
+  tb_hold_credit(chan, 300000);
+  unsigned status = 0;
+  for (int waited = 0; waited < 300000 && !(status & DH_STATUS_RING_DROP_MASK); waited += 20000) {
+    wait_cycles(20000);
+    status = reg_read(DH_CH_STATUS(chan));
+  }
+  SW_CHECK(status & DH_STATUS_RING_DROP_MASK, "channel %d: RING_DROP not set while its credit is held", chan);
+  SW_CHECK(wait_for_packets(0xFF, mixed_plans, limit_cycles), "not every channel delivered its packets");
+  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+  SW_CHECK(tb_gaps(chan) > 0, "channel %d lost no packet while its credit was held", chan);
+}
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
@@ -497,6 +522,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_trace(cycles);
   else if (!strcmp(test, "mode_change"))
     test_mode_change(cycles);
+  else if (!strcmp(test, "credit"))
+    test_credit(cycles);
   else if (!strcmp(test, "cadence"))
     test_cadence(cycles);
   else if (!strcmp(test, "ser_awgn"))
