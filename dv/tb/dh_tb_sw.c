@@ -235,6 +235,12 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
     memcpy(tx_cfg.error_packet, impairments.error_packet, sizeof tx_cfg.error_packet);
     memcpy(tx_cfg.error_bytes, impairments.error_bytes, sizeof tx_cfg.error_bytes);
     tx_cfg.slip_symbol = impairments.slip_symbol;
+    tx_cfg.step_count = impairments.step_count;
+    memcpy(tx_cfg.step_sample, impairments.step_sample, sizeof tx_cfg.step_sample);
+    memcpy(tx_cfg.step_db, impairments.step_db, sizeof tx_cfg.step_db);
+    tx_cfg.los_start = impairments.los_start;
+    tx_cfg.los_length = impairments.los_length;
+    if (impairments.level_dbfs != 0) tx_cfg.level_dbfs = impairments.level_dbfs;
     use_impairments = 0;
   }
   tx_cfg.seed = seed;
@@ -510,6 +516,33 @@ static void test_credit(long limit_cycles) {
   SW_CHECK(tb_gaps(chan) > 0, "channel %d lost no packet while its credit was held", chan);
 }
 
+/* Level steps of 20 dB up and back down on channels 0 to 3, from -32 dBFS so
+   that the raised level stays inside the 12-bit input. The AGC, which rides
+   through them, and every other stage must match the model bit for bit, and
+   every packet must be what the model's decoder makes of the design's own
+   bytes. */
+static void test_level_step(long cycles) {
+  need_alignment = 1;
+  tb_sink_config(80, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    memset(&impairments, 0, sizeof impairments);
+    impairments.slip_symbol = -1;
+    impairments.los_start = -1;
+    impairments.level_dbfs = -32;
+    if (c < 4) {
+      impairments.step_count = 2;
+      impairments.step_sample[0] = 20000;
+      impairments.step_db[0] = 20;
+      impairments.step_sample[1] = 36000;
+      impairments.step_db[1] = -20;
+    }
+    use_impairments = 1;
+    channel_start(c, &mixed_plans[c], 1000 + (uint64_t)c, 1, 0);
+  }
+  wait_cycles((int)cycles);
+  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+}
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
@@ -522,6 +555,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_trace(cycles);
   else if (!strcmp(test, "mode_change"))
     test_mode_change(cycles);
+  else if (!strcmp(test, "level_step"))
+    test_level_step(cycles);
   else if (!strcmp(test, "credit"))
     test_credit(cycles);
   else if (!strcmp(test, "cadence"))

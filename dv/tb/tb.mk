@@ -6,9 +6,9 @@ TB_DPI    := $(TB_DIR)/dh_tb_dpi.c
 TB_MODEL  := $(wildcard $(ROOT)/dv/model/*.c $(ROOT)/dv/model/*.h)
 TB_CFLAGS := -O2 -Wall -Wextra
 
-TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-mer test-tb-ser test-tb-verilator
+TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-verilator
 
-.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-mer test-tb-ser test-tb-verilator
+.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-verilator
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -56,6 +56,9 @@ test-tb-all: $(TB_SRRC_SET)
 
 test-tb-credit: $(TB_SRRC_SET)
 	@$(call tb_run,credit,37,+test=credit +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
+
+test-tb-step: $(TB_SRRC_SET)
+	@$(call tb_run,step,47,+test=level_step +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=1200000 $(TB_TRACE_ARGS))
 
 # MER of the open-loop chain on noiseless 256-QAM against the 38 dB target
 test-tb-mer: $(TB_SRRC_SET)
