@@ -26,120 +26,79 @@ keeps assertions on and stops at a cycle watchdog.
      - One AXI4-Stream master for all channels. Each channel's samples come
        from the model's transmitter at one sample every 3 x NUM_CHANNELS
        cycles on average, with TDEST the channel. An offset walks at random
-       between plus and minus ``jitter`` samples, so the source runs ahead of
-       and behind the cadence. The tests use a jitter of 6 samples, inside
-       the interface bound of 8, which leaves two samples for the
-       arbitration between channels at the single input port.
+       between plus and minus a jitter, so the source runs ahead of and
+       behind the cadence. The jitter is 6 samples, inside the interface
+       bound of 8 with two samples left for the arbitration between channels
+       at the single input port, except where a run says otherwise.
    * - Packet sink
-     - Random TREADY, and per-channel credit. It grants four packets per
-       channel after reset, one return per cycle from the first cycle after
-       reset, and returns one credit per received packet after a random
-       delay of 20 to 400 cycles. A packet started without credit, a TLAST
-       off the 188th byte, or TUSER or TDEST changing inside a packet is an
-       error.
+     - Random TREADY (70 to 100% of cycles), and per-channel credit. It
+       grants four packets per channel from the first cycle after reset, one
+       return per cycle, and returns one credit per received packet after a
+       random delay of 20 to 400 cycles. A packet started without credit, a
+       TLAST off the 188th byte, or TUSER or TDEST changing inside a packet
+       is an error.
    * - Scoreboard
      - Per channel. The packet counter that the source writes into bytes 4
        to 7 names each packet. The first packet of a channel must open an
-       8-packet group, and every later one must be the next index, so a lost,
-       repeated or reordered packet shows at once. Every byte is compared
-       with the model's expected packet, and TUSER with the model's verdict.
+       8-packet group and every later one must be the next index, so a lost,
+       repeated or reordered packet shows at once. A packet with TUSER low
+       must equal the transmitted packet byte for byte. With the back-end
+       trace on, every packet must also equal, with its TUSER, what the
+       model's RS decoder and descrambler make of the design's own
+       deinterleaver bytes, which decides the outcome when symbol errors
+       reach the decoder. Gaps are allowed only in the credit run, and there
+       they must equal the ring drops counted by the block.
    * - Software
      - C over DPI (``dv/tb/dh_tb_sw.c``). It includes ``sw/dh_demod_regs.h``
        and reaches the block only through the exported tasks ``apb_write``
        and ``apb_read``. Under Verilator, which cannot run a time-consuming
        exported task, the same C runs as a coroutine and the testbench
-       performs each access it yields.
+       performs each access it yields. At the end of a run the software takes
+       a snapshot of each channel's counters and compares them with the
+       sink and the model.
    * - Stage traces
      - Probes on the token wires of ``dh_demod`` feed each stage's input to
        the model's version of that stage and compare its output, channel by
-       channel, in order. A token whose epoch is older than the model's is
-       not compared. A trace that has no model for a stage, or sees no
-       signal, fails.
+       channel, in order. A token of an older epoch than the model's is not
+       compared. A trace that has no model for a stage, or sees no signal,
+       fails.
+   * - Measurements
+     - Decision-directed MER at the slicer input per channel, and symbol
+       errors against the transmitter. With fresh equalizer taps decision d
+       of a channel carries transmitted symbol d - 20.
    * - Port assertions
      - Output held while stalled, input ready outside reset, and input,
-       APB and output idle from the first clock edge in reset through the
+       APB and output idle from the second clock edge in reset through the
        cycle the reset rises.
 
 Reference model
 ---------------
 
-The model (``dv/model``) is written from the specification. The front end is
-floating point where a unit note leaves the arithmetic open and bit-exact
-where the note gives it. The back end is byte-exact.
+The model (``dv/model``) is written from the specification. The decimator,
+AGC, derotator and matched filter are bit-exact from their notes, the
+interpolator is a floating-point reference, and the back end is byte-exact.
 
 - Transmitter: a 188-byte packet source per channel, randomizer, RS(204,188)
-  encoder, I = 12, M = 17 interleaver, byte-to-symbol conversion, differential
-  quadrant coding and the team's constellation tables, SRRC shaping at any
-  symbol rate and roll-off, evaluated at each 16 Msps sampling instant.
+  encoder, I = 12, M = 17 interleaver (started with random bytes),
+  byte-to-symbol conversion, differential quadrant coding and the team's
+  constellation tables, SRRC shaping at any symbol rate and roll-off,
+  evaluated at each 16 Msps sampling instant. It can force a number of byte
+  errors into chosen packets.
 - Channel: clock offset with drift, carrier offset and phase, complex
   echoes, AWGN at a given Es/N0 over the 16 Msps band, a 90-degree carrier
   slip from a given symbol, loss of signal, level steps, and the
-  channelizer's 8 MHz slot filter and 12-bit quantizer.
-- Stages: the decimator, AGC, derotator and matched filter bit-exact from
-  their notes, and an interpolator reference that takes the band-limited
-  value of its input at each wrap of a modulo-1 counter.
-- Back end: demapper with differential decoding, frame sync, deinterleaver,
-  RS decoder, descrambler, sync restoration and the error flag.
+  channelizer's 8 MHz slot filter and 12-bit quantizer. The runs below turn
+  the slot filter off, because its delay would move the open-loop timing.
+- Stages: the interpolator reference takes the band-limited value of its
+  input (Kaiser-windowed sinc, 48 taps) at each documented output position.
+- Back end: demapper with differential decoding, frame sync with its
+  search, verify and flywheel rules, deinterleaver with priming, RS decoder,
+  descrambler, sync restoration and the error flag.
 
 ``dv/scripts`` holds the Python helpers: ``rs_check.py`` checks the model's
 codewords with reedsolo, ``srrc_set.py`` makes SRRC coefficient sets with
 SciPy, and ``qam_ser.py`` gives the theoretical symbol error rate of each
-order.
-
-Runs
-----
-
-Each run is a make target in ``TOP_TESTS``. The symbol and sample counts are
-from the logs, and the wall times from one run on an otherwise idle machine.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 17 43 22 10
-
-   * - Target
-     - Checks
-     - Length
-     - Wall time
-   * - ``test-tb-model``
-     - RS round trips with 0 to 9 errors, the first PRBS bytes (03 F6 08 34),
-       the built-in matched-filter set (centre 17,025, sum 32,767) against
-       SciPy, transmitter to back end over hard decisions for every order
-       with packets of 8 and 9 byte errors, a floating-point chain of
-       transmitter, interpolator and matched filter at 44 dB MER, then 50
-       codewords against reedsolo
-     - 64 packets per order
-     - 5 s
-   * - ``test-tb-trace``
-     - Stage traces on all eight channels (orders, rates and D of 1, 2 and 4
-       mixed, spectral inversion on channel 3, the SciPy set for roll-off
-       0.25 on channels 6 and 7, open-loop carrier words of both signs):
-       decimator, AGC, derotator and matched filter bit-exact, every
-       decision through the demapper
-     - 153,000 cycles, 50,000 input samples, 14,000 decisions
-     - 5 s
-   * - ``test-tb-mode``
-     - All channels at 256-QAM, then channel 3 stopped and restarted at
-       64-QAM, D = 2, 3 MBaud, loaded set and inverted spectrum. A map write
-       to the running channel must get PSLVERR and change nothing. All
-       traces stay exact on all channels, and no channel counts an input
-       drop or FIFO error.
-     - 204,000 cycles, 67,000 input samples, 28,000 decisions
-     - 5 s
-   * - ``test-tb-one``
-     - Channel 0, 64-QAM at 6.92 MBaud, loops open, through the real
-       scheduler to the output: 17 packets checked byte for byte, counters
-       read back against the model, and all traces
-     - at most 3,000,000 cycles
-     - not measured yet
-   * - ``test-tb-all``
-     - All eight channels with the orders, rates and D of the trace run,
-       every packet checked, counters against the model
-     - at most 6,000,000 cycles
-     - not measured yet
-   * - ``test-tb-verilator``
-     - The testbench built in Verilator and the trace run for 20,000 cycles
-     - 20,000 cycles
-     - 90 s, nearly all of it the build
+order and the Es/N0 for a given rate.
 
 Open-loop alignment
 -------------------
@@ -147,12 +106,146 @@ Open-loop alignment
 With LOOPCTL zero the symbol instants depend only on the start phase of the
 interpolator and on the stage delays, counted from the first sample a channel
 takes after its start. The software places the transmitter so that a symbol
-centre falls on every on-time interpolant. Decimator output k is centred on
-input sample D x k minus 0, 10 or 40 for D of 1, 2 and 4. The matched
-filter keeps each sample's kind, and the equalizer's fresh centre tap passes
-the on-time sample through unchanged, so neither moves the instants. The AGC
-setpoint is the order's mean energy in level units times 256, which puts the
-points at odd multiples of 512 at the slicer.
+centre falls on every on-time interpolant:
+
+- decimator output k is centred on input sample D x k minus 0, 10 or 40 for
+  D of 1, 2 and 4;
+- interpolant k sits at decimated position k x 2^24 / RATIO - 1 and is on
+  time for even k;
+- the matched filter keeps each sample's kind, and the equalizer's fresh
+  centre tap passes the on-time sample through, so neither moves the
+  instants;
+- the RATIO is rounded first and the transmitter runs at the symbol rate
+  that the rounded RATIO gives exactly, so the timing does not drift.
+
+The AGC setpoint is the order's mean energy in level units times 256
+(2,560, 5,120, 10,752, 20,992 and 43,520 for 16- to 256-QAM), which puts
+the points at odd multiples of 512 at the slicer, and the AGC shift is 6.
+
+Runs
+----
+
+Each run is a make target in ``TOP_TESTS``, on a fixed seed. Lengths are
+from the logs. Wall times are from one run alone, and the whole list takes
+2 minutes 20 seconds when run in parallel on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 45 24 9
+
+   * - Target
+     - Checks
+     - Length
+     - Wall time
+   * - ``test-tb-model``
+     - The model alone: RS round trips with 0 to 9 errors, the first PRBS
+       bytes (03 F6 08 34), the built-in matched-filter set (centre 17,025,
+       sum 32,767) against SciPy, transmitter to back end over hard
+       decisions for every order with packets of 8 and 9 byte errors, a
+       floating-point chain at 44 dB MER, and 50 codewords against reedsolo
+     - 64 packets per order
+     - 5 s
+   * - ``test-tb-trace``
+     - Stage traces on all eight channels with orders, rates and D of 1, 2
+       and 4 mixed, spectral inversion on channel 3, the SciPy set for
+       roll-off 0.25 on channels 6 and 7, and open-loop carrier words of
+       both signs. Decimator, AGC, derotator and matched filter bit-exact,
+       interpolator within -40 dB of the reference, every decision through
+       the demapper, frame sync and deinterleaver byte for byte.
+     - 153,000 cycles, 14,000 decisions
+     - 5 s
+   * - ``test-tb-mode``
+     - All channels at 256-QAM, then channel 3 stopped and restarted at
+       64-QAM, D = 2, 3 MBaud, loaded set and inverted spectrum. A map write
+       to the running channel must get PSLVERR and change nothing. Every
+       trace stays exact on every channel, and no channel counts an input
+       drop or FIFO error.
+     - 204,000 cycles, 28,000 decisions
+     - 6 s
+   * - ``test-tb-cadence``
+     - Channel 5's source up to 40 samples off the cadence, then back inside
+       the bound. FIFO errors and FIFO_ERR on channel 5 only, none after its
+       return, status cleared by W1C, all bit-exact traces exact.
+     - 303,000 cycles, 28,000 decisions
+     - 6 s
+   * - ``test-tb-reset``
+     - Block reset in mid-traffic, an APB read of ID whose setup phase is
+       the first cycle after reset, every channel register and counter back
+       at reset, then all channels started again with every trace exact.
+     - 187,000 cycles, 17,000 decisions
+     - 5 s
+   * - ``test-tb-one``
+     - Channel 0, 64-QAM at 6.92 MBaud, loops open, through the real
+       scheduler to the output. Packet 30 carries exactly 8 byte errors and
+       packet 41 nine, and the carrier slips by 90 degrees at symbol 9,000.
+       Every packet checked, counters against the model, all traces.
+     - 1,160,000 cycles, 21,000 decisions, 41 packets
+     - 12 s
+   * - ``test-tb-all``
+     - All eight channels with the orders, rates and D of the trace run,
+       every packet checked, counters against the model, all traces
+     - 1,840,000 cycles, 174,000 decisions, 366 packets
+     - 25 s
+   * - ``test-tb-credit``
+     - As ``test-tb-all``, with channel 2's credit held for 300,000 cycles
+       once it has sent 5 packets. RING_DROP set, every missing packet a
+       counted ring drop, the rest in order and correctly descrambled, no
+       loss on any other channel.
+     - 1,670,000 cycles, 158,000 decisions, 304 packets
+     - 17 s
+   * - ``test-tb-step``
+     - Channels 0 to 3 step up by 20 dB at input sample 20,000 and back at
+       36,000, from -32 dBFS. AGC and all other traces exact through the
+       steps, every packet against the model's decoder.
+     - 1,200,000 cycles, 114,000 decisions, 155 packets
+     - 16 s
+   * - ``test-tb-mer``
+     - Noiseless 256-QAM at 6.92 MBaud on all channels, loops open: MER at
+       the slicer must reach the 38 dB target on every channel
+     - 1,500,000 cycles, 216,000 decisions (27,000 per channel, the first
+       3,000 left out)
+     - 16 s
+   * - ``test-tb-ser``
+     - 64-QAM on channels 0 to 3 and 256-QAM on 4 to 7 at the Es/N0 that
+       SciPy gives for an SER of 1e-3 plus 0.5 dB (24.47 and 30.58 dB),
+       loops open: pre-RS SER at most 1e-3 on every channel
+     - 1,500,000 cycles, 24,000 symbols per channel
+     - 19 s
+   * - ``test-tb-verilator``
+     - The testbench built in Verilator and the trace run for 20,000 cycles
+     - 20,000 cycles
+     - 90 s, nearly all of it the build
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-mer``
+     - fails
+     - MER 31.3 to 35.8 dB against the target of 38 dB
+   * - ``test-tb-ser``
+     - fails
+     - 64-QAM SER 4.2e-4 to 7.9e-4 (meets), 256-QAM 2.0e-3 to 1.0e-2
+       (misses)
+   * - all others
+     - pass
+     -
+
+Both failures come from the AGC. The model of the specified stages in a row
+(``DH_CHAIN_STUDY=1 build/tb/model/model_check``) gives 31 to 37 dB MER
+before the equalizer with the AGC as specified, and 44 to 45 dB with the
+AGC replaced by the ideal fixed gain, for every order and D tried. The
+AGC's gain follows its 16-sample power windows, so it both wanders and
+settles about 1 to 2.7% high, and the slicer sees that as MER. The same
+shortfall shows in the functional runs as symbol errors on 128- and
+256-QAM, which the scoreboard accepts only where the model's decoder
+agrees with the design.
 
 Cover points
 ------------
@@ -163,13 +256,22 @@ The runs above reach these cases. None is collected as a covergroup yet.
   spectral inversion, carrier words of both signs
 - a channel stopped and restarted with a new mode while seven run
 - a table write to a running channel
-- source running ahead of and behind the cadence within the bound
-- output backpressure and credit returned in the first cycle after reset
+- the source within the cadence bound, and far beyond it on one channel
+- block reset in mid-traffic and an APB access in the first cycle after it
+- output backpressure, credit from the first cycle after reset, credit
+  withheld until the ring drops packets
+- packets with exactly 8 and 9 byte errors, a 90-degree carrier slip,
+  20 dB level steps up and down
+- AWGN at the 1e-3 operating point of 64- and 256-QAM
 
-Known issues
-------------
+Not covered
+-----------
 
-- ``test-tb-one`` and ``test-tb-all`` cannot be aligned until the
-  interpolator's start phase is specified. The software fails the run with
-  that message rather than guess it.
-- There is no interpolator trace yet, for the same reason.
+- No run closes the timing, carrier or equalizer loops, so the targets of
+  MER with clock and carrier offsets and of lock time from reset are not
+  measured, and neither are drift, echoes, loss of signal or
+  reacquisition, which the model can produce.
+- No run uses the channelizer's slot filter.
+- Only the eight-channel build is simulated at the top level.
+- The credit run allows gaps on channel 2 only, and the scoreboard cannot
+  place a packet that is both uncorrectable and after a ring drop.
