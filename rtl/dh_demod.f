@@ -2,6 +2,7 @@ dh_pkg.sv
 -F ram/ram.f
 -F ctx/ctx.f
 -F sched/sched.f
+-F gate/gate.f
 -F decim/decim.f
 -F agc/agc.f
 -F interp/interp.f

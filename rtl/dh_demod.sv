@@ -93,6 +93,14 @@ module dh_demod
   logic                           mf_tok_valid;
   tok_t                           mf_tok;
 
+  // Stage inputs with the samples of restarted channels dropped
+  tok_t                           sched_tok_current;
+  tok_t                           decim_tok_current;
+  tok_t                           agc_tok_current;
+  tok_t                           interp_tok_current;
+  tok_t                           derot_tok_current;
+  tok_t                           mf_tok_current;
+
   // MAILBOX WRITES
   logic                           tim_valid;
   chan_t                          tim_chan;
@@ -160,6 +168,64 @@ module dh_demod
       .o_fifo_err_chan (fifo_err_chan)
   );
 
+
+  // STALE SAMPLES
+  // Samples that left the scheduler before their channel restarted are dropped at
+  // every stage input, so they never seed the channel's fresh contexts.
+  dh_epoch_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_sched (
+      .i_tok    (sched_tok),
+      .i_epoch  (chan_epoch),
+      .i_restart(chan_restart),
+      .o_tok    (sched_tok_current)
+  );
+
+  dh_epoch_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_decim (
+      .i_tok    (decim_tok),
+      .i_epoch  (chan_epoch),
+      .i_restart(chan_restart),
+      .o_tok    (decim_tok_current)
+  );
+
+  dh_epoch_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_agc (
+      .i_tok    (agc_tok),
+      .i_epoch  (chan_epoch),
+      .i_restart(chan_restart),
+      .o_tok    (agc_tok_current)
+  );
+
+  dh_epoch_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_interp (
+      .i_tok    (interp_tok),
+      .i_epoch  (chan_epoch),
+      .i_restart(chan_restart),
+      .o_tok    (interp_tok_current)
+  );
+
+  dh_epoch_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_derot (
+      .i_tok    (derot_tok),
+      .i_epoch  (chan_epoch),
+      .i_restart(chan_restart),
+      .o_tok    (derot_tok_current)
+  );
+
+  dh_epoch_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_mf (
+      .i_tok    (mf_tok),
+      .i_epoch  (chan_epoch),
+      .i_restart(chan_restart),
+      .o_tok    (mf_tok_current)
+  );
+
   // DECIMATOR
   dh_decim #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -169,7 +235,7 @@ module dh_demod
       .i_restart  (chan_restart),
       .i_mode     (chan_mode),
       .i_tok_valid(sched_tok_valid),
-      .i_tok      (sched_tok),
+      .i_tok      (sched_tok_current),
       .o_tok_valid(decim_tok_valid),
       .o_tok      (decim_tok)
   );
@@ -183,7 +249,7 @@ module dh_demod
       .i_restart   (chan_restart),
       .i_live      (chan_live),
       .i_tok_valid (decim_tok_valid),
-      .i_tok       (decim_tok),
+      .i_tok       (decim_tok_current),
       .o_tok_valid (agc_tok_valid),
       .o_tok       (agc_tok),
       .o_gain_valid(gain_valid),
@@ -201,7 +267,7 @@ module dh_demod
       .i_mode       (chan_mode),
       .i_loopctl    (chan_loopctl),
       .i_tok_valid  (agc_tok_valid),
-      .i_tok        (agc_tok),
+      .i_tok        (agc_tok_current),
       .o_tok_valid  (interp_tok_valid),
       .o_tok        (interp_tok),
       .i_tim_valid  (tim_valid),
@@ -222,7 +288,7 @@ module dh_demod
       .i_live      (chan_live),
       .i_loopctl   (chan_loopctl),
       .i_tok_valid (interp_tok_valid),
-      .i_tok       (interp_tok),
+      .i_tok       (interp_tok_current),
       .o_tok_valid (derot_tok_valid),
       .o_tok       (derot_tok),
       .i_perr_valid(perr_valid),
@@ -240,7 +306,7 @@ module dh_demod
       .i_enable    (chan_enable),
       .i_mode      (chan_mode),
       .i_tok_valid (derot_tok_valid),
-      .i_tok       (derot_tok),
+      .i_tok       (derot_tok_current),
       .o_tok_valid (mf_tok_valid),
       .o_tok       (mf_tok),
       .i_coef_req  (coef_req),
@@ -260,7 +326,7 @@ module dh_demod
       .i_restart  (chan_restart),
       .i_loopctl  (chan_loopctl),
       .i_tok_valid(mf_tok_valid),
-      .i_tok      (mf_tok),
+      .i_tok      (mf_tok_current),
       .o_tim_valid(tim_valid),
       .o_tim_chan (tim_chan),
       .o_tim_prop (tim_prop),
@@ -277,7 +343,7 @@ module dh_demod
       .i_mode      (chan_mode),
       .i_loopctl   (chan_loopctl),
       .i_tok_valid (mf_tok_valid),
-      .i_tok       (mf_tok),
+      .i_tok       (mf_tok_current),
       .o_dec_valid (dec_valid),
       .o_dec       (dec),
       .o_perr_valid(perr_valid),

@@ -50,8 +50,11 @@ module dh_ctx
     );
   end
 
+  // The channel count is a power of two, so the index wraps by itself
   function automatic chan_t next_chan(chan_t chan);
-    return chan_t'((int'(chan) + 1) % NUM_CHANNELS);
+    logic [CH_W-1:0] index;
+    index = chan[CH_W-1:0] + 1'b1;
+    return chan_t'(index);
   endfunction
 
   function automatic logic [AW-1:0] word_addr(logic [CH_W-1:0] chan, logic [WORD_IW-1:0] word);

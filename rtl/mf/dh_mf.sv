@@ -144,8 +144,11 @@ module dh_mf
   logic  [      COEF_W-1:0] coef_rdata;
   logic                     apb_issue;
   logic                     apb_busy_r;
+  logic  [        CH_W-1:0] next_index;
 
-  assign next_chan = chan_t'((int'(slot_chan_r) + 1) % NUM_CHANNELS);
+  // The channel count is a power of two, so the index wraps by itself
+  assign next_index = slot_chan_r[CH_W-1:0] + 1'b1;
+  assign next_chan = chan_t'(next_index);
   assign prefetch_read = slot_started_r && (slot_cycle_r >= SLOT_CYCLE_W'(PREFETCH_FIRST)) &&
       (slot_cycle_r <= SLOT_CYCLE_W'(PREFETCH_LAST));
   assign prefetch_index = COEF_AW'(slot_cycle_r - SLOT_CYCLE_W'(PREFETCH_FIRST));

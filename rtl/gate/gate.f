@@ -1,0 +1,1 @@
+dh_epoch_gate.sv
