@@ -123,7 +123,7 @@ Each channel has a 64-sample FIFO. The datapath serves the channels in fixed slo
 
 The source must keep each channel to a cadence of one sample every 3 x ``NUM_CHANNELS`` cycles on average (every 24 cycles at 8 channels, which is 16 Msps at 384 MHz), running at most 8 samples ahead of or behind that cadence. Within the bound no sample is dropped and none is repeated. Beyond it:
 
-- An overflow is a sample arriving at a full FIFO. It is dropped and counted as an input drop and a FIFO error.
+- An overflow is a sample arriving at a full FIFO. It is dropped and counted as an input drop. The first overflow of an episode also counts one FIFO error, and at the channel's next slot start its oldest samples are discarded until 32 remain (33 when the level is odd), which ends the episode.
 - An underflow is a running channel that holds fewer than 16 samples at the start of its slot. The slot takes nothing and the channel waits for the watermark again, as after a start. It is counted as a FIFO error.
 
 Both raise the ``FIFO_ERR`` status bit. Every sample that is taken enters the demodulator in order. The scheduler note (``units/sched.rst``) gives the cycle-exact timing.
@@ -145,7 +145,7 @@ Every packet leaves as 188 consecutive transfers with ``o_m_tdest`` constant and
 
 An uncorrectable packet leaves unchanged apart from descrambling and sync restoration, with the transport error indicator (bit 7 of the second byte) set and ``o_m_tuser`` high on all 188 transfers. Correctable packets leave corrected with ``o_m_tuser`` low.
 
-Per channel, packets leave in the order they were transmitted, each at most once. A packet is lost only by a counted drop (ring full or frame-sync loss) or by a restart of its channel. The first packet after frame lock and the exact drop rules are given in the back-end note (``units/backend.rst``).
+Per channel, packets leave in the order they were transmitted, each at most once. A packet is lost only by a counted ring-full drop, by a restart of its channel, or at a loss of frame lock, when the packets still inside the deinterleaver are discarded. The first packet after frame lock and the exact drop rules are given in the back-end note (``units/backend.rst``).
 
 The output serves the channels with a ready packet in round-robin order. A channel without output credit never blocks another channel.
 
@@ -196,7 +196,7 @@ Where requests meet
    * - counter snapshot and an increment of the same counter
      - the snapshot holds the value before the increment, and the increment lands in the counter
    * - table write and a datapath read of the same table
-     - cannot meet: a table is writable only while its channel is disabled, and an enabled channel's table write gets PSLVERR
+     - cannot meet: a table is writable only while its channel is not running (``ACTIVE_MODE.RUNNING`` clear), and a running channel's table write gets PSLVERR
    * - APB table access and the datapath's use of the table RAM
      - the APB access waits (``o_pready`` low) for a free cycle, at most the bound given in ``registers.rst``
    * - credit return and a packet start on the same channel
