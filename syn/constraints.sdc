@@ -8,3 +8,7 @@ set_input_delay  -max 868 -clock clk $non_clock_inputs
 set_input_delay  -min 0 -clock clk $non_clock_inputs
 set_output_delay -max 868 -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
+
+# i_rst_n reaches o_s_tready and o_pready through one gate each, because neither
+# port may offer a transfer in a cycle that the synchronous reset takes. The port
+# budgets above leave that path a third of the period, so it needs no exception.
