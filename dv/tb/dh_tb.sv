@@ -205,6 +205,8 @@ module dh_tb;
   export "DPI-C" function tb_source_jitter;
   export "DPI-C" function tb_hold_credit;
   export "DPI-C" function tb_gaps;
+  export "DPI-C" function tb_cycle;
+  export "DPI-C" function tb_first_packet_cycle;
   export "DPI-C" function tb_packets;
   export "DPI-C" function tb_errors;
   export "DPI-C" function tb_sink_config;
@@ -221,6 +223,14 @@ module dh_tb;
 
   function automatic void tb_hold_credit(input int chan, input int cycles);
     u_sink.hold_credit(chan, longint'(cycles));
+  endfunction
+
+  function automatic int tb_cycle();
+    return int'(cycle);
+  endfunction
+
+  function automatic int tb_first_packet_cycle(input int chan);
+    return u_sink.first_packet[chan];
   endfunction
 
   function automatic int tb_gaps(input int chan);
@@ -396,6 +406,7 @@ module dh_tb;
     if ($test$plusargs("trace_derot")) u_trace_derot.enable = 1;
     if ($test$plusargs("trace_mf")) u_trace_mf.enable = 1;
     if (!$value$plusargs("trace_limit_db=%f", trace_limit_db)) trace_limit_db = -40.0;
+    void'($value$plusargs("mer_skip=%d", u_trace.mer_skip));
     void'($value$plusargs("srrc_set=%s", srrc_path));
     check_mer = $value$plusargs("mer_min=%f", mer_min);
     if ($test$plusargs("measure_ser")) u_trace.check_ser = 1;

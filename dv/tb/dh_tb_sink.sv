@@ -35,6 +35,7 @@ module dh_tb_sink #(
   // The sink grants its free buffers after reset and returns one credit per
   // packet after a random drain time.
   int granted[NUM_CHANNELS];  // credit the block holds
+  int first_packet[NUM_CHANNELS] = '{default: -1};  // cycle of the channel's first complete packet
   longint hold_until[NUM_CHANNELS] = '{default: 0};  // no credit returns before this cycle
   longint release_at[$];
   int release_chan[$];
@@ -94,6 +95,8 @@ module dh_tb_sink #(
               "sink: TLAST %0b at byte %0d of a packet on channel %0d", i_tlast, count, open_dest
           );
         if (i_tlast || count == TS_BYTES) begin
+          if (count == TS_BYTES && first_packet[open_dest] < 0)
+            first_packet[open_dest] = int'(cycle);
           if (count == TS_BYTES)
             scoreboard.packet(int'(open_dest), data, open_tuser, tuser_mixed, tdest_mixed);
           release_at.push_back(cycle + $urandom_range(400, 20));

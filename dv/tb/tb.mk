@@ -6,9 +6,9 @@ TB_DPI    := $(TB_DIR)/dh_tb_dpi.c
 TB_MODEL  := $(wildcard $(ROOT)/dv/model/*.c $(ROOT)/dv/model/*.h)
 TB_CFLAGS := -O2 -Wall -Wextra
 
-TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-verilator
+TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
 
-.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-verilator
+.PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -70,6 +70,10 @@ test-tb-ser: $(TB_SRRC_SET)
 	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3) && \
 	$(call tb_run,ser,43,+test=ser_awgn +measure_ser +trace_back +cycles=1500000 +ser_max=1e-3 \
 	  +es_n0_64=$$es64 +es_n0_256=$$es256 $(TB_TRACE_ARGS))
+
+# Loops closed at +4,000 ppm and a carrier offset of 10% of the symbol rate, MER against 38 dB
+test-tb-closed: $(TB_SRRC_SET)
+	@$(call tb_run,closed,51,+test=closed_loop +trace_back +cycles=3000000 +mer_min=38 +mer_skip=30000 $(TB_TRACE_ARGS))
 
 # VERILATOR BUILD
 # The same testbench must build in Verilator for line and branch coverage; a short trace run proves it works.
