@@ -12,6 +12,7 @@ module dh_tb;
   always #1 clk = ~clk;
 
   int assert_errors = 0;
+  longint cycle = 0;
   string srrc_path = "";
   real srrc_rolloff = 0.15;
   real es_n0_64 = 0.0;  // dB for an SER of 1e-3, from SciPy
@@ -344,7 +345,6 @@ module dh_tb;
 `endif
 
   // WATCHDOG
-  longint cycle = 0;
   longint max_cycles;
   always @(posedge clk) begin
     cycle <= cycle + 1;
