@@ -127,7 +127,7 @@ Runs
 
 Each run is a make target in ``TOP_TESTS``, on a fixed seed. Lengths are
 from the logs. Wall times are from one run alone, and the whole list takes
-2 minutes 20 seconds when run in parallel on 8 cores.
+2 minutes 15 seconds when run in parallel on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -211,6 +211,17 @@ from the logs. Wall times are from one run alone, and the whole list takes
        loops open: pre-RS SER at most 1e-3 on every channel
      - 1,500,000 cycles, 24,000 symbols per channel
      - 19 s
+   * - ``test-tb-closed``
+     - 256-QAM at 6.92 MBaud on all channels, transmitter clock +4,000 ppm,
+       carrier offset 10% of the symbol rate. With no frequency detector or
+       sequencer built yet, the software programs the carrier word for the
+       nominal offset (838,861) and steps LOOPCTL itself: timing loop, phase
+       loop on acquisition gains and constant modulus for the first third,
+       then tracking gains and LMS. MER after decision 30,000 must reach
+       38 dB and the first packet must come within 50,000 symbols of the
+       enable. Every packet is checked against the model's decoder.
+     - 3,000,000 cycles, 54,000 symbols per channel
+     - 27 s
    * - ``test-tb-verilator``
      - The testbench built in Verilator and the trace run for 20,000 cycles
      - 20,000 cycles
@@ -233,11 +244,16 @@ Results
      - fails
      - 64-QAM SER 4.2e-4 to 7.9e-4 (meets), 256-QAM 2.0e-3 to 1.0e-2
        (misses)
+   * - ``test-tb-closed``
+     - fails
+     - Channels 0 and 6 lock (first packet after 25,338 and 25,342 symbols,
+       MER 41.4 and 41.1 dB). The other six stay near 21 dB and deliver no
+       clean packet.
    * - all others
      - pass
      -
 
-Both failures come from the AGC. The model of the specified stages in a row
+The first two failures come from the AGC. The model of the specified stages in a row
 (``DH_CHAIN_STUDY=1 build/tb/model/model_check``) gives 31 to 37 dB MER
 before the equalizer with the AGC as specified, and 44 to 45 dB with the
 AGC replaced by the ideal fixed gain, for every order and D tried. The
@@ -264,13 +280,21 @@ The runs above reach these cases. None is collected as a covergroup yet.
   20 dB level steps up and down
 - AWGN at the 1e-3 operating point of 64- and 256-QAM
 
+With the loops closed the equalizer takes up the AGC's scale error. A
+single-channel study of the closed-loop run (not committed as a target)
+gave 41 to 42 dB whenever the carrier was acquired: with either the clock
+offset or the carrier offset alone, and with both when the phase loop ran
+from the start. With the phase loop held open during constant modulus, no
+channel locked at both offsets. Which channels lock with both offsets
+depends on their start, so the acquisition without a frequency detector is
+not reliable.
+
 Not covered
 -----------
 
-- No run closes the timing, carrier or equalizer loops, so the targets of
-  MER with clock and carrier offsets and of lock time from reset are not
-  measured, and neither are drift, echoes, loss of signal or
-  reacquisition, which the model can produce.
+- The closed-loop run steps the loop controls from software, because the
+  acquisition sequencer is not built. Drift, echoes, loss of signal and
+  reacquisition, which the model can produce, are not run.
 - No run uses the channelizer's slot filter.
 - Only the eight-channel build is simulated at the top level.
 - The credit run allows gaps on channel 2 only, and the scoreboard cannot
