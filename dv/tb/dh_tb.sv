@@ -115,6 +115,8 @@ module dh_tb;
   ) u_trace (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_mf_valid   (u_dut.mf_tok_valid),
+      .i_mf         (u_dut.mf_tok),
       .i_dec_valid  (u_dut.dec_valid),
       .i_dec        (u_dut.dec),
       .i_sym_valid  (u_dut.sym_valid),
@@ -248,7 +250,7 @@ module dh_tb;
 
   function automatic int tb_errors();
     return u_sink.scoreboard.errors + u_sink.protocol_errors + u_trace.demap_errors +
-        u_trace.back_errors + assert_errors;
+        u_trace.back_errors + u_trace.eq_errors + assert_errors;
   endfunction
 
   function automatic void tb_sink_config(input int ready_percent, input int credit_mask);
@@ -396,6 +398,7 @@ module dh_tb;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'(cycles) + 200000;
     if ($test$plusargs("trace_demap")) u_trace.check_demap = 1;
+    if ($test$plusargs("trace_eq")) u_trace.check_eq = 1;
     if ($test$plusargs("trace_back")) begin
       u_trace.check_back = 1;
       u_sink.scoreboard.use_back_model = 1;
@@ -422,6 +425,13 @@ module dh_tb;
     run_software(test, cycles);
 
     repeat (100) @(posedge clk);
+    if (u_trace.check_eq) begin
+      $display("trace eq: %0d decisions checked", u_trace.eq_checked);
+      if (u_trace.eq_checked == 0) begin
+        u_trace.eq_errors++;
+        $error("trace eq: no decision was checked");
+      end
+    end
     $display("test %s: %0d cycles, %0d APB accesses, %0d decisions demapped", test, cycle,
              u_apb.accesses, u_trace.demap_checked);
     $display(

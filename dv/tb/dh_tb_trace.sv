@@ -6,6 +6,8 @@ module dh_tb_trace
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
+    input logic  i_mf_valid,
+    input tok_t  i_mf,
     input logic  i_dec_valid,
     input dec_t  i_dec,
     input logic  i_sym_valid,
@@ -64,16 +66,32 @@ module dh_tb_trace
   );
   localparam int SER_OFFSET = 20;
   bit     check_ser = 0;
-  longint ser_symbols       [NUM_CHANNELS];
-  longint ser_errors        [NUM_CHANNELS];
+  longint ser_symbols    [NUM_CHANNELS];
+  longint ser_errors     [NUM_CHANNELS];
+
+  // Equalizer with fresh taps held: the slicer input of a symbol is the
+  // on-time filter output eight symbols earlier, and the decision follows
+  // the slicer rule of the order.
+  bit     check_eq = 0;
+  int     eq_checked = 0;
+  int     eq_errors = 0;
+  cplx_t  ontime         [NUM_CHANNELS] [$];
+  int     ontime_epoch   [NUM_CHANNELS];
+
+  function automatic int slice(int s, int order);
+    int level, limit;
+    limit = order == 0 ? 3 : order == 1 ? 5 : order == 2 ? 7 : order == 3 ? 11 : 15;
+    level = 2 * (s >>> 10) + 1;
+    return level > limit ? limit : level < -limit ? -limit : level;
+  endfunction
 
   bit     check_back = 0;
   int     back_errors = 0;
   bit     check_demap = 0;
   int     demap_checked = 0;
   int     demap_errors = 0;
-  int     expected_bits     [NUM_CHANNELS] [$];
-  int     expected_nbits    [NUM_CHANNELS] [$];
+  int     expected_bits     [NUM_CHANNELS][$];
+  int     expected_nbits    [NUM_CHANNELS][$];
   longint cycle = 0;
 
   function automatic int report_back();
@@ -153,6 +171,65 @@ module dh_tb_trace
     end
     return failing;
   endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (ontime[c]) begin
+        ontime[c].delete();
+        ontime_epoch[c] = -1;
+      end
+    end else if (check_eq) begin
+      if (i_mf_valid && i_mf.data_valid && i_mf.strobe) begin
+        int chan;
+        chan = int'(i_mf.hdr.chan);
+        if (int'(i_mf.hdr.epoch) != ontime_epoch[chan]) begin
+          ontime[chan].delete();
+          ontime_epoch[chan] = int'(i_mf.hdr.epoch);
+          repeat (8) ontime[chan].push_back('0);
+        end
+        ontime[chan].push_back(i_mf.data);
+      end
+      if (i_dec_valid && int'(i_dec.epoch) == ontime_epoch[int'(i_dec.chan)]) begin
+        int chan, order, er, ei, sr, si, limit;
+        cplx_t expected;
+        chan  = int'(i_dec.chan);
+        order = int'(i_mode[chan].order);
+        if (ontime[chan].size() == 0) begin
+          eq_errors++;
+          $error("trace eq: decision on channel %0d without an on-time sample", chan);
+        end else begin
+          expected = ontime[chan].pop_front();
+          sr = int'(expected.re);
+          si = int'(expected.im);
+          er = slice(sr, order);
+          ei = slice(si, order);
+          // cross orders: the larger axis keeps its level, the other moves to the corner limit
+          limit = order == 1 ? 3 : 7;
+          if ((order == 1 || order == 3) && (er > limit || er < -limit) && (ei > limit || ei < -limit)) begin
+            if ((sr ^ (sr >>> 31)) >= (si ^ (si >>> 31))) ei = ei > 0 ? limit : -limit;
+            else er = er > 0 ? limit : -limit;
+          end
+          eq_checked++;
+          if (i_dec.slicer_in != expected || int'(i_dec.re) != er || int'(i_dec.im) != ei) begin
+            eq_errors++;
+            if (eq_errors < 10)
+              $error(
+                  "trace eq: channel %0d slicer input (%0d, %0d) decision (%0d, %0d), expected (%0d, %0d) (%0d, %0d)",
+                  chan,
+                  i_dec.slicer_in.re,
+                  i_dec.slicer_in.im,
+                  i_dec.re,
+                  i_dec.im,
+                  sr,
+                  si,
+                  er,
+                  ei
+              );
+          end
+        end
+      end
+    end
+  end
 
   // FRAME SYNC AND DEINTERLEAVER
   // The design's symbols drive the model's frame sync, and the design's

@@ -35,40 +35,40 @@ $(TB_SRRC_SET): $(ROOT)/dv/scripts/srrc_set.py
 TB_TRACE_ARGS := +srrc_set=$(TB_SRRC_SET) +srrc_rolloff=$(TB_SRRC_ROLLOFF)
 
 test-tb-trace: $(TB_SRRC_SET)
-	@$(call tb_run,trace,11,+test=trace +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=150000 $(TB_TRACE_ARGS))
+	@$(call tb_run,trace,11,+test=trace +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=150000 $(TB_TRACE_ARGS))
 
 test-tb-mode: $(TB_SRRC_SET)
-	@$(call tb_run,mode,13,+test=mode_change +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=200000 $(TB_TRACE_ARGS))
+	@$(call tb_run,mode,13,+test=mode_change +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=200000 $(TB_TRACE_ARGS))
 
 # No interpolator trace here: dropped and discarded samples make the input
 # jump, and the reference interpolator only matches the design in band.
 test-tb-cadence: $(TB_SRRC_SET)
-	@$(call tb_run,cadence,19,+test=cadence +trace_decim +trace_agc +trace_derot +trace_demap +trace_mf +cycles=300000 $(TB_TRACE_ARGS))
+	@$(call tb_run,cadence,19,+test=cadence +trace_eq +trace_decim +trace_agc +trace_derot +trace_demap +trace_mf +cycles=300000 $(TB_TRACE_ARGS))
 
 test-tb-reset: $(TB_SRRC_SET)
-	@$(call tb_run,reset,17,+test=block_reset +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
+	@$(call tb_run,reset,17,+test=block_reset +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
 
 test-tb-one: $(TB_SRRC_SET)
-	@$(call tb_run,one,21,+test=one_channel +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,one,21,+test=one_channel +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
 
 test-tb-all: $(TB_SRRC_SET)
-	@$(call tb_run,all,31,+test=all_channels +measure_ser +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,all,31,+test=all_channels +trace_eq +measure_ser +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
 
 test-tb-credit: $(TB_SRRC_SET)
-	@$(call tb_run,credit,37,+test=credit +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,credit,37,+test=credit +trace_eq +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
 
 test-tb-step: $(TB_SRRC_SET)
-	@$(call tb_run,step,47,+test=level_step +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=1200000 $(TB_TRACE_ARGS))
+	@$(call tb_run,step,47,+test=level_step +trace_eq +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=1200000 $(TB_TRACE_ARGS))
 
 # MER of the open-loop chain on noiseless 256-QAM against the 38 dB target
 test-tb-mer: $(TB_SRRC_SET)
-	@$(call tb_run,mer,41,+test=mer_open +measure_ser +trace_agc +trace_mf +trace_demap +trace_back +cycles=1500000 +mer_min=38 $(TB_TRACE_ARGS))
+	@$(call tb_run,mer,41,+test=mer_open +trace_eq +measure_ser +trace_agc +trace_mf +trace_demap +trace_back +cycles=1500000 +mer_min=38 $(TB_TRACE_ARGS))
 
 # Pre-RS SER in AWGN at the theoretical Es/N0 for 1e-3 plus 0.5 dB, from SciPy
 test-tb-ser: $(TB_SRRC_SET)
 	@es64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) && \
 	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3) && \
-	$(call tb_run,ser,43,+test=ser_awgn +measure_ser +trace_back +cycles=1500000 +ser_max=1e-3 \
+	$(call tb_run,ser,43,+test=ser_awgn +trace_eq +measure_ser +trace_back +cycles=1500000 +ser_max=1e-3 \
 	  +es_n0_64=$$es64 +es_n0_256=$$es256 $(TB_TRACE_ARGS))
 
 # Loops closed at +4,000 ppm and a carrier offset of 10% of the symbol rate, MER against 38 dB
@@ -82,6 +82,6 @@ test-tb-verilator: $(TB_SRRC_SET)
 	cd $(TB_BUILD)/verilator && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -Wno-MULTIDRIVEN -CFLAGS "-DDH_SW_COROUTINE -O1" -F $(TB_LIST) $(TB_DPI) --top-module dh_tb \
 	  -o dh_tb_verilator > build.log 2>&1 || { tail -n 30 build.log; exit 1; }
-	cd $(TB_BUILD)/verilator && ./obj_dir/dh_tb_verilator +test=trace +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=20000 $(TB_TRACE_ARGS) \
+	cd $(TB_BUILD)/verilator && ./obj_dir/dh_tb_verilator +test=trace +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=20000 $(TB_TRACE_ARGS) \
 	  +verilator+seed+11 +verilator+rand+reset+2 > run.log 2>&1; status=$$?; tail -n 20 run.log; \
 	  grep -q "TEST PASSED" run.log && exit $$status; exit 1
