@@ -62,6 +62,11 @@ keeps assertions on and stops at a cycle watchdog.
        channel, in order. A token of an older epoch than the model's is not
        compared. A trace that has no model for a stage, or sees no signal,
        fails.
+   * - Equalizer trace
+     - In the open-loop runs the equalizer holds its fresh taps, so the
+       slicer input of each symbol must be the on-time filter output eight
+       symbols earlier, and its decision must follow the slicer rule of the
+       order, including the corner rule of 32- and 128-QAM.
    * - Measurements
      - Decision-directed MER at the slicer input per channel, and symbol
        errors against the transmitter. With fresh equalizer taps decision d
@@ -150,7 +155,8 @@ from the logs. Wall times are from one run alone, and the whole list takes
        and 4 mixed, spectral inversion on channel 3, the SciPy set for
        roll-off 0.25 on channels 6 and 7, and open-loop carrier words of
        both signs. Decimator, AGC, derotator and matched filter bit-exact,
-       interpolator within -40 dB of the reference, every decision through
+       interpolator within -40 dB of the reference, the held equalizer's
+       slicer input and decision on every symbol, every decision through
        the demapper, frame sync and deinterleaver byte for byte.
      - 153,000 cycles, 14,000 decisions
      - 5 s
