@@ -29,6 +29,7 @@ module dh_deint
   localparam int PTR_W = $clog2(UNIT_CELLS * (BRANCHES - 1));
   localparam int BRANCH_W = $clog2(BRANCHES);
   localparam int PRIME_PKTS = BRANCHES - 1;  // packets written before the first one leaves
+  localparam int PRIME_W = $clog2(PRIME_PKTS + 1);
   localparam int GROUP_SHIFT = GROUP_PKTS - (PRIME_PKTS % GROUP_PKTS);
 
   // Branch j holds (11 - j) x 17 cells from cell_index base(j) on
@@ -50,7 +51,7 @@ module dh_deint
   // PER-CHANNEL STATE
   logic [BRANCH_W-1:0] branch_r[NUM_CHANNELS];
   logic [PTR_W-1:0] ptr_r[NUM_CHANNELS][BRANCHES-1];
-  logic [3:0] prime_count_r[NUM_CHANNELS];
+  logic [PRIME_W-1:0] prime_count_r[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] primed_r;
   epoch_t epoch_r[NUM_CHANNELS];
 
@@ -60,7 +61,7 @@ module dh_deint
   logic [BRANCH_W-1:0] branch;
   logic [PTR_W-1:0] ptr;
   logic last_branch;
-  logic [3:0] prime_count;
+  logic [PRIME_W-1:0] prime_count;
   logic prime_done;
   logic prime_last;
 
@@ -79,7 +80,7 @@ module dh_deint
   end
   assign prime_count = fresh ? '0 : prime_count_r[in_chan];
   assign prime_done  = fresh ? 1'b0 : primed_r[in_chan];
-  assign prime_last  = i_byte.sop && !prime_done && (prime_count == 4'(PRIME_PKTS));
+  assign prime_last  = i_byte.sop && !prime_done && (prime_count == PRIME_W'(PRIME_PKTS));
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
     logic take;
@@ -98,7 +99,7 @@ module dh_deint
         epoch_r[c] <= i_byte.epoch;
         branch_r[c] <= last_branch ? '0 : branch + BRANCH_W'(1);
         primed_r[c] <= prime_done || prime_last;
-        prime_count_r[c] <= prime_count + 4'(i_byte.sop && !prime_done && !prime_last);
+        prime_count_r[c] <= prime_count + PRIME_W'(i_byte.sop && !prime_done && !prime_last);
       end
     end
 
@@ -177,6 +178,8 @@ module dh_deint
   logic s3_write_r;
   logic [ADDR_W-1:0] s3_addr_r;
   logic [31:0] s3_wdata_r;
+  logic byte_valid_r;
+  byte_t byte_r;
 
   always_comb begin
     merged = rdata;
@@ -189,10 +192,10 @@ module dh_deint
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_write_r   <= 1'b0;
-      o_byte_valid <= 1'b0;
+      byte_valid_r <= 1'b0;
     end else begin
       s3_write_r   <= s2_valid_r && !s2_bypass_r;
-      o_byte_valid <= s2_valid_r && s2_emit_r;
+      byte_valid_r <= s2_valid_r && s2_emit_r;
     end
   end
 
@@ -200,9 +203,12 @@ module dh_deint
     if (s2_valid_r) begin
       s3_addr_r  <= s2_addr_r;
       s3_wdata_r <= merged;
-      o_byte     <= out_byte;
+      byte_r     <= out_byte;
     end
   end
+
+  assign o_byte_valid = byte_valid_r;
+  assign o_byte = byte_r;
 
   logic ram_ce;
   logic ram_we;
@@ -226,19 +232,25 @@ module dh_deint
   );
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   // One read and one write per byte leave the port free for the next byte three cycles on
   a_byte_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_byte_valid |=> !i_byte_valid [* 2]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_byte_valid |=> !i_byte_valid [* 2])
+  else $error("dh_deint: input bytes closer than 3 cycles");
 
   a_port_conflict :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_valid_r && !s1_bypass_r && s3_write_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_valid_r && !s1_bypass_r && s3_write_r))
+  else $error("dh_deint: cell read and write in one cycle");
 
   a_sop_on_branch_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_byte_valid && i_byte.sop && !fresh && primed_r[in_chan] |-> branch_r[in_chan] == '0);
+      i_byte_valid && i_byte.sop && !fresh && primed_r[in_chan] |-> branch_r[in_chan] == '0)
+  else $error("dh_deint: sync byte of channel %0d off branch 0", in_chan);
 
   a_chan_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_byte_valid |-> (32'(i_byte.chan) < NUM_CHANNELS));
+      i_byte_valid |-> (32'(i_byte.chan) < NUM_CHANNELS))
+  else $error("dh_deint: byte for channel %0d beyond the build", i_byte.chan);
+`endif
 
 endmodule

@@ -24,6 +24,8 @@ module dh_fsync
   localparam int PKT_BITS = 8 * PKT_BYTES;
   localparam int BIT_POS_W = $clog2(PKT_BITS);
   localparam int HISTORY_W = 7;
+  localparam int RUN_W = 4;  // as wide as fsync_hits and fsync_misses
+  localparam int NBITS_W = 4;  // as wide as the symbol's nbits
   localparam int WINDOW_W = HISTORY_W + SYM_BITS_W;
   localparam logic [7:0] SYNC_BYTE = 8'h47;
   localparam logic [7:0] SYNC_BYTE_INV = 8'hB8;
@@ -44,7 +46,7 @@ module dh_fsync
     epoch_t               epoch;
     sync_state_e          state;
     logic [BIT_POS_W-1:0] bit_pos;      // packet bit index of the next bit
-    logic [3:0]           run;          // hits while verifying, misses while locked
+    logic [RUN_W-1:0]     run;          // hits while verifying, misses while locked
     logic [HISTORY_W-1:0] history;      // newest bit in bit 0
     group_state_e         group_state;
     logic [2:0]           group;        // index of the packet whose sync byte was seen last
@@ -98,7 +100,7 @@ module dh_fsync
 
   // STAGE 2: SEARCH, CHECK AND UPDATE
   logic [CH_W-1:0] s1_chan;
-  logic [3:0] sym_bits;
+  logic [NBITS_W-1:0] sym_bits;
   logic [WINDOW_W-1:0] window;
   logic [SYM_BITS_W-1:0] pos_valid;
   logic [SYM_BITS_W-1:0] pos_sync;
@@ -112,7 +114,7 @@ module dh_fsync
   // verilator lint_off UNUSEDSIGNAL
   live_t live;
   // verilator lint_on UNUSEDSIGNAL
-  logic [3:0] miss_limit;
+  logic [RUN_W-1:0] miss_limit;
 
   chan_state_t next_state;
   logic check;
@@ -130,7 +132,7 @@ module dh_fsync
   assign s1_chan = s1_sym_r.chan[CH_W-1:0];
   assign sym_bits = s1_sym_r.nbits;
   assign live = i_live[s1_chan];
-  assign miss_limit = (live.fsync_misses == '0) ? 4'd1 : live.fsync_misses;
+  assign miss_limit = (live.fsync_misses == '0) ? RUN_W'(1) : live.fsync_misses;
 
   // Bit p of the window is followed by p newer bits of this symbol, so the
   // byte at position p ends at the symbol's bit sym_bits-1-p.
@@ -145,8 +147,8 @@ module dh_fsync
 
   // Byte completed by this symbol on the current alignment
   assign end_offset = 3'd7 - s1_state_r.bit_pos[2:0];
-  assign end_in_sym = ({1'b0, end_offset} < sym_bits);
-  assign end_pos = 3'(sym_bits - 4'd1 - {1'b0, end_offset});
+  assign end_in_sym = (NBITS_W'(end_offset) < sym_bits);
+  assign end_pos = 3'(sym_bits - NBITS_W'(1) - NBITS_W'(end_offset));
   assign end_byte = window[{1'b0, end_pos}+:8];
   assign byte_index = s1_state_r.bit_pos[BIT_POS_W-1:3];
   assign bit_pos_sum = {1'b0, s1_state_r.bit_pos} + (BIT_POS_W + 1)'(sym_bits);
@@ -188,7 +190,7 @@ module dh_fsync
       // Hit and miss counting
       if (s1_state_r.state == VERIFY) begin
         if (check_hit) begin
-          next_state.run = s1_state_r.run + 4'd1;
+          next_state.run = s1_state_r.run + RUN_W'(1);
           if (next_state.run >= live.fsync_hits) begin
             next_state.state = LOCKED;
             next_state.run   = '0;
@@ -200,7 +202,7 @@ module dh_fsync
         if (check_hit) begin
           next_state.run = '0;
         end else begin
-          next_state.run = s1_state_r.run + 4'd1;
+          next_state.run = s1_state_r.run + RUN_W'(1);
           if (next_state.run >= miss_limit) begin
             hunt = 1'b1;
           end
@@ -273,45 +275,56 @@ module dh_fsync
   end
 
   // BYTE OUTPUT
+  logic  byte_valid_r;
+  byte_t byte_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_byte_valid <= 1'b0;
+      byte_valid_r <= 1'b0;
     end else begin
-      o_byte_valid <= s1_valid_r && emit && !i_restart[s1_chan];
+      byte_valid_r <= s1_valid_r && emit && !i_restart[s1_chan];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r && emit) begin
-      o_byte.chan  <= s1_sym_r.chan;
-      o_byte.epoch <= s1_sym_r.epoch;
-      o_byte.sop   <= emit_sop;
-      o_byte.group <= next_state.group;
-      o_byte.data  <= end_byte;
+      byte_r.chan  <= s1_sym_r.chan;
+      byte_r.epoch <= s1_sym_r.epoch;
+      byte_r.sop   <= emit_sop;
+      byte_r.group <= next_state.group;
+      byte_r.data  <= end_byte;
     end
   end
 
+  assign o_byte_valid = byte_valid_r;
+  assign o_byte = byte_r;
+
   // ASSERTIONS
+`ifndef SYNTHESIS
   // The state read in stage 1 must see the update of the channel's previous symbol
-  property p_chan_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> !(i_sym_valid && (in_chan == s1_chan));
-  endproperty
   a_chan_spacing :
-  assert property (p_chan_spacing);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> !(i_sym_valid && (in_chan == s1_chan)))
+  else $error("dh_fsync: symbol of channel %0d while its previous one is in stage 1", in_chan);
 
   a_nbits_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sym_valid |-> (i_sym.nbits >= 4'd4) && (i_sym.nbits <= 4'd8));
+      i_sym_valid |-> (i_sym.nbits >= NBITS_W'(4)) && (i_sym.nbits <= NBITS_W'(8)))
+  else $error("dh_fsync: symbol of %0d bits", i_sym.nbits);
 
   a_chan_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sym_valid |-> (32'(i_sym.chan) < NUM_CHANNELS));
+      i_sym_valid |-> (32'(i_sym.chan) < NUM_CHANNELS))
+  else $error("dh_fsync: symbol for channel %0d beyond the build", i_sym.chan);
 
   a_open_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_valid_r && emit |-> next_state.state == LOCKED);
+      s1_valid_r && emit |-> next_state.state == LOCKED)
+  else $error("dh_fsync: byte of channel %0d leaves without lock", s1_chan);
 
   a_one_byte_per_symbol :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_byte_valid |=> !o_byte_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_byte_valid |=> !o_byte_valid)
+  else $error("dh_fsync: bytes in consecutive cycles");
+`endif
 
 endmodule
