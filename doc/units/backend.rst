@@ -113,8 +113,10 @@ group start (group index 0). Its first byte leaves while the 12th packet
 enters, 2,244 bytes later. The group index on the output is the input index
 minus 11, modulo 8, which is the packet's own index.
 
-When lock falls, the up to 11 packets still inside the cells never leave. Lock
-low holds the channel unprimed.
+When lock falls, the packets still inside the cells never leave. These are 11
+packets once the channel is primed, and before that one packet for each
+``sop`` byte it has taken. They give no drop pulse (see Limits). Lock low
+holds the channel unprimed.
 
 Packet store
 ------------
@@ -179,8 +181,10 @@ cycle for an RS read, 1 for a fix read and 6 for an output read.
 Output side
 ~~~~~~~~~~~
 
-``o_pkt_ready[c]`` is a register. It is high while channel c's oldest packet is
-decoded, of the current epoch, not under a fix, and no packet is being sent.
+``o_pkt_ready[c]`` comes from a register. It is high while channel c's oldest
+packet is decoded, of the current epoch, not under a fix, and no packet is
+being sent. The register holds the check of the cycle before, so the output
+is also masked in the cycle that ``i_epoch[c]`` changes.
 ``i_pkt_start`` with ``i_pkt_chan`` starts that packet. Its first 188 bytes
 follow on ``o_rd_valid``/``i_rd_ready``, ``o_rd_last`` on byte 188, with
 ``o_rd_chan``, ``o_rd_fail`` and ``o_rd_group`` held for the packet. The 16
@@ -196,7 +200,11 @@ Slots whose epoch is no longer ``i_epoch[c]`` are freed at the head of the ring,
 one per cycle, unless their packet has started on the output. A restart
 therefore discards the channel's queued packets but finishes the one that has
 started. The store expects ``i_epoch[c]`` to have its new value from the cycle
-after the restart pulse.
+after the restart pulse. The epoch also moves when a channel is disabled,
+without a pulse, and the mask on ``o_pkt_ready`` covers both cases. In the
+restart cycle itself ``o_pkt_ready[c]`` can still be high, and the output
+stage does not start channel c in that cycle (an assertion in the store
+checks that no packet of an old epoch or a restarting channel starts).
 
 Output stage
 ------------
@@ -204,10 +212,10 @@ Output stage
 Choice and credit
 ~~~~~~~~~~~~~~~~~
 
-A channel is eligible when ``i_pkt_ready[c]`` is high and it holds credit, or
-its ``credit_enable`` is clear. When no packet is open, ``o_pkt_start`` is
-raised in the same cycle for the first eligible channel after the one served
-last (round robin, channel 0 first after reset). A channel without credit is
+A channel is eligible when ``i_pkt_ready[c]`` is high, ``i_restart[c]`` is
+low, and it holds credit or its ``credit_enable`` is clear. When no packet is
+open, ``o_pkt_start`` is raised in the same cycle for the first eligible
+channel after the one served last (round robin, channel 0 first after reset). A channel without credit is
 simply not eligible, so it never blocks another. Its ring fills and the store
 drops its newest packets.
 
@@ -276,10 +284,12 @@ user are held while ``o_m_tvalid`` is high and ``i_m_tready`` is low.
 ``o_sent_valid`` pulses with ``o_sent_chan`` one cycle after each TLAST
 transfer.
 
-The output stage shares the block reset with the sink. ``o_m_tvalid`` is low
-from the first clock edge in reset through the cycle the reset rises. A packet
-open at reset is abandoned: its remaining bytes are never sent and it has no
-TLAST. A channel restart does not touch the output stage.
+The output stage shares the block reset with the sink. ``o_m_tvalid`` is
+gated by ``i_rst_n``, so it is low in every cycle that ``i_rst_n`` is low and
+also in the cycle the reset rises. A packet open at reset is abandoned: its
+remaining bytes are never sent and it has no TLAST. Apart from the choice in
+its restart cycle, a channel restart does not touch the output stage. Credit
+is kept and a packet that has started is sent to its end.
 
 Predicting the output
 ---------------------
@@ -292,9 +302,9 @@ For a testbench that knows the transmitted stream of a channel:
 - Every later packet of the channel leaves in order, corrected or flagged,
   while lock holds, except the packets dropped at a full ring. Each drop pulses
   ``o_drop_valid``.
-- Lock loss loses the packets inside the deinterleaver. After lock returns the
-  first packet out is again found by the rules above, from the bit after the
-  failed check.
+- Lock loss loses the packets inside the deinterleaver, without a drop pulse.
+  After lock returns the first packet out is again found by the rules above,
+  from the bit after the failed check.
 - A restart loses the channel's queued packets. One packet that had already
   started on the output may finish after it. The first packet of the new epoch
   follows the rules above from the first symbol of that epoch.
@@ -323,7 +333,7 @@ Unit     RAM                                    Flip-flops (synthesis, 8 ch.)
 ======== ====================================== =============================
 fsync    none                                   342
 deint    8 x 281 x 32 bits, 9 fakeram7_256x32   949
-pktbuf   8 x 256 x 32 bits, 1 fakeram7_2048x39  1,466
+pktbuf   8 x 256 x 32 bits, 1 fakeram7_2048x39  1,498
 out      none                                   126
 ======== ====================================== =============================
 
@@ -338,10 +348,18 @@ Limits
   for the RS decoder that corrects by comparison with the transmitted
   codewords and once with ``dh_rs``. They have not yet run inside
   ``dh_demod``.
+- The restart rules of the store and the output stage were checked by a
+  scratch testbench of the two units alone. It places a restart or a disable
+  against the decoder's done and a credit return, each from 4 cycles before
+  to 3 cycles after the restart, with and without credit.
 - The search follows one candidate at a time. In random data about 13 false
   candidates fall in every packet length, so acquisition may try several
   before the true sync byte.
-- Packets lost inside the deinterleaver at lock loss are not counted as drops.
+- Packets lost inside the deinterleaver at lock loss are not counted. The
+  interface counts a frame-sync loss among the drops, but the deinterleaver has
+  no event output and the ring-drop event of the store cannot see lock, so
+  these losses never reach ``o_drop_valid``. Counting them needs a new event
+  port carrying up to 11 packets per lock loss of a channel.
 - The frame sync and deinterleaver have no epoch input. They start a channel
   afresh on its restart pulse and again when its symbols change epoch, so a
   few symbols of the old epoch that arrive after the pulse only restart the

@@ -45,12 +45,6 @@ module dh_out
   localparam logic [7:0] SYNC_BYTE = 8'h47;
   localparam int INDEX_W = $clog2(TS_BYTES);
 
-  // A restart leaves credit alone because it belongs to the sink's buffers.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [NUM_CHANNELS-1:0] unused_restart;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused_restart = i_restart;
-
   // RESET RELEASE
   // Nothing is taken in the cycle the reset rises.
   logic live_r;
@@ -74,8 +68,12 @@ module dh_out
 
   assign credit_return = i_credit_valid && live_r;
 
+  // The store's ready of a restarting channel still names a packet of the
+  // old epoch, so the channel is not chosen in its restart cycle. A restart
+  // leaves credit alone because it belongs to the sink's buffers.
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_eligible
-    assign eligible[c] = i_pkt_ready[c] && (!i_live[c].credit_enable || (credit_r[c] != '0));
+    assign eligible[c] = i_pkt_ready[c] && !i_restart[c] &&
+        (!i_live[c].credit_enable || (credit_r[c] != '0));
   end
 
   // Round robin, starting after the channel served last
@@ -213,28 +211,36 @@ module dh_out
     end
   end
 
-  assign o_m_tvalid = (buf_count_r != '0);
+  // The count clears only at the first edge in reset, so valid is also gated by the reset
+  assign o_m_tvalid = (buf_count_r != '0) && i_rst_n;
   assign o_m_tdata  = buf_r[buf_rd_r].data;
   assign o_m_tlast  = buf_r[buf_rd_r].last;
   assign o_m_tdest  = buf_r[buf_rd_r].dest;
   assign o_m_tuser  = buf_r[buf_rd_r].user;
 
   // SENT PULSE
+  logic  sent_valid_r;
+  chan_t sent_chan_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_sent_valid <= 1'b0;
+      sent_valid_r <= 1'b0;
     end else begin
-      o_sent_valid <= out_take && o_m_tlast;
+      sent_valid_r <= out_take && o_m_tlast;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (out_take && o_m_tlast) begin
-      o_sent_chan <= chan_t'(o_m_tdest);
+      sent_chan_r <= chan_t'(o_m_tdest);
     end
   end
 
+  assign o_sent_valid = sent_valid_r;
+  assign o_sent_chan  = sent_chan_r;
+
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_axis_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_m_tvalid && !i_m_tready |=> o_m_tvalid && $stable(
@@ -245,26 +251,40 @@ module dh_out
       o_m_tdest
   ) && $stable(
       o_m_tuser
-  ));
+  ))
+  else $error("dh_out: transport stream beat changed while stalled");
 
-  // Reset and the cycle it rises
   a_no_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_m_tvalid);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_m_tvalid)
+  else $error("dh_out: o_m_tvalid high in reset");
+
+  a_no_valid_at_release :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_m_tvalid)
+  else $error("dh_out: o_m_tvalid high in the cycle the reset rises");
 
   a_rd_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_take |-> i_rd_chan[CH_W-1:0] == last_chan_r);
+      rd_take |-> i_rd_chan[CH_W-1:0] == last_chan_r)
+  else $error("dh_out: byte of channel %0d inside a packet of channel %0d", i_rd_chan, last_chan_r);
 
   a_last_on_188 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_take |-> i_rd_last == (index_r == INDEX_W'(TS_BYTES - 1)));
+      rd_take |-> i_rd_last == (index_r == INDEX_W'(TS_BYTES - 1)))
+  else $error("dh_out: last flag at byte %0d", index_r);
 
   a_start_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pkt_start |-> !i_live[pick].credit_enable || (credit_r[pick] != '0));
+      o_pkt_start |-> !i_live[pick].credit_enable || (credit_r[pick] != '0))
+  else $error("dh_out: start of channel %0d without credit", pick);
+
+  a_no_start_on_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pkt_start |-> !i_restart[pick])
+  else $error("dh_out: start of channel %0d in its restart cycle", pick);
 
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_credit_valid |-> 32'(i_credit_chan) < NUM_CHANNELS);
+      i_credit_valid |-> 32'(i_credit_chan) < NUM_CHANNELS)
+  else $error("dh_out: credit for channel %0d beyond the build", i_credit_chan);
+`endif
 
 endmodule

@@ -54,10 +54,13 @@ module dh_pktbuf
 
   // GEOMETRY
   localparam int SLOT_W = $clog2(RING_SLOTS);
-  localparam int SLOT_WORDS = PKT_BYTES / 4;  // 51
-  localparam int TS_WORDS = TS_BYTES / 4;  // 47
-  localparam int WORD_W = 6;  // word within a slot, slots padded to 64 words
-  localparam int ADDR_W = CH_W + SLOT_W + WORD_W;
+  localparam int LANES = 4;  // bytes per RAM word
+  localparam int LANE_W = $clog2(LANES);
+  localparam int HOLD_W = 8 * (LANES - 1);  // bytes gathered ahead of the word write
+  localparam int SLOT_WORDS = PKT_BYTES / LANES;  // 51
+  localparam int TS_WORDS = TS_BYTES / LANES;  // 47
+  localparam int WORD_INDEX_W = 6;  // word within a slot, slots padded to 64 words
+  localparam int ADDR_W = CH_W + SLOT_W + WORD_INDEX_W;
   localparam int COUNT_W = $clog2(RING_SLOTS + 1);
   localparam int QUEUE_DEPTH = NUM_CHANNELS * RING_SLOTS;  // one entry per slot can never overflow
   localparam int QPTR_W = $clog2(QUEUE_DEPTH);
@@ -83,9 +86,9 @@ module dh_pktbuf
   logic [COUNT_W-1:0] count_r[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] filling_r;
   logic [SLOT_W-1:0] fill_slot_r[NUM_CHANNELS];
-  logic [WORD_W-1:0] fill_word_r[NUM_CHANNELS];
-  logic [1:0] fill_lane_r[NUM_CHANNELS];
-  logic [23:0] hold_r[NUM_CHANNELS];
+  logic [WORD_INDEX_W-1:0] fill_word_r[NUM_CHANNELS];
+  logic [LANE_W-1:0] fill_lane_r[NUM_CHANNELS];
+  logic [HOLD_W-1:0] hold_r[NUM_CHANNELS];
   logic [RING_SLOTS-1:0] slot_done_r[NUM_CHANNELS];
   logic [RING_SLOTS-1:0] slot_fail_r[NUM_CHANNELS];
   logic [2:0] slot_group_r[NUM_CHANNELS][RING_SLOTS];
@@ -107,8 +110,8 @@ module dh_pktbuf
   logic in_drop;
   logic in_take;
   logic [SLOT_W-1:0] in_slot;
-  logic [WORD_W-1:0] in_word;
-  logic [1:0] in_lane;
+  logic [WORD_INDEX_W-1:0] in_word;
+  logic [LANE_W-1:0] in_lane;
   logic in_word_done;
   logic in_pkt_done;
 
@@ -122,8 +125,8 @@ module dh_pktbuf
   assign in_slot = in_alloc ? tail_r[in_chan] : fill_slot_r[in_chan];
   assign in_word = i_byte.sop ? '0 : fill_word_r[in_chan];
   assign in_lane = i_byte.sop ? '0 : fill_lane_r[in_chan];
-  assign in_word_done = in_take && (in_lane == 2'd3);
-  assign in_pkt_done = in_word_done && (in_word == WORD_W'(SLOT_WORDS - 1));
+  assign in_word_done = in_take && (in_lane == LANE_W'(LANES - 1));
+  assign in_pkt_done = in_word_done && (in_word == WORD_INDEX_W'(SLOT_WORDS - 1));
 
   // Word write, issued the cycle after the fourth byte at top priority
   logic wr_pending_r;
@@ -145,19 +148,26 @@ module dh_pktbuf
     end
   end
 
+  // RING DROP
+  logic  drop_valid_r;
+  chan_t drop_chan_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_drop_valid <= 1'b0;
+      drop_valid_r <= 1'b0;
     end else begin
-      o_drop_valid <= in_drop;
+      drop_valid_r <= in_drop;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (in_drop) begin
-      o_drop_chan <= i_byte.chan;
+      drop_chan_r <= i_byte.chan;
     end
   end
+
+  assign o_drop_valid = drop_valid_r;
+  assign o_drop_chan  = drop_chan_r;
 
   // DESCRIPTOR QUEUE
   pkt_desc_t queue_r[QUEUE_DEPTH];
@@ -204,7 +214,7 @@ module dh_pktbuf
   // RS STREAM
   logic rs_busy;
   logic rs_req;
-  logic [WORD_W-1:0] rs_req_word;
+  logic [WORD_INDEX_W-1:0] rs_req_word;
   logic rs_grant;
   logic rs_rdata_valid;
   pkt_desc_t rs_desc_r;
@@ -246,7 +256,7 @@ module dh_pktbuf
   fix_state_e fix_state_r;
   logic [CH_W-1:0] fix_chan_r;
   logic [ADDR_W-1:0] fix_addr_r;
-  logic [1:0] fix_lane_r;
+  logic [LANE_W-1:0] fix_lane_r;
   logic [7:0] fix_mask_r;
   logic [31:0] fix_data_r;
   logic fix_accept;
@@ -278,8 +288,8 @@ module dh_pktbuf
   always_ff @(posedge i_clk) begin
     if (fix_accept) begin
       fix_chan_r <= fix_in_chan;
-      fix_addr_r <= {fix_in_chan, i_fix_desc.slot, i_fix_pos[WORD_W+1:2]};
-      fix_lane_r <= i_fix_pos[1:0];
+      fix_addr_r <= {fix_in_chan, i_fix_desc.slot, i_fix_pos[WORD_INDEX_W+LANE_W-1:LANE_W]};
+      fix_lane_r <= i_fix_pos[LANE_W-1:0];
       fix_mask_r <= i_fix_mask;
     end
     if (fix_state_r == FIX_WAIT) begin
@@ -290,13 +300,16 @@ module dh_pktbuf
   // OUTPUT STREAM
   logic out_busy;
   logic out_req;
-  logic [WORD_W-1:0] out_req_word;
+  logic [WORD_INDEX_W-1:0] out_req_word;
   logic out_grant;
   logic out_rdata_valid;
   logic out_finish;
   logic [CH_W-1:0] pkt_chan;
   logic [CH_W-1:0] out_chan_r;
   logic [SLOT_W-1:0] out_slot_r;
+  chan_t rd_chan_r;
+  logic rd_fail_r;
+  logic [2:0] rd_group_r;
 
   assign pkt_chan = i_pkt_chan[CH_W-1:0];
 
@@ -304,11 +317,15 @@ module dh_pktbuf
     if (i_pkt_start) begin
       out_chan_r <= pkt_chan;
       out_slot_r <= head_r[pkt_chan];
-      o_rd_chan  <= i_pkt_chan;
-      o_rd_fail  <= slot_fail_r[pkt_chan][head_r[pkt_chan]];
-      o_rd_group <= slot_group_r[pkt_chan][head_r[pkt_chan]];
+      rd_chan_r  <= i_pkt_chan;
+      rd_fail_r  <= slot_fail_r[pkt_chan][head_r[pkt_chan]];
+      rd_group_r <= slot_group_r[pkt_chan][head_r[pkt_chan]];
     end
   end
+
+  assign o_rd_chan  = rd_chan_r;
+  assign o_rd_fail  = rd_fail_r;
+  assign o_rd_group = rd_group_r;
 
   dh_pktbuf_stream #(
       .PKT_WORDS(TS_WORDS),
@@ -395,7 +412,7 @@ module dh_pktbuf
   assign out_rdata_valid = (owner_r == OWNER_OUT);
 
   dh_ram_sp #(
-      .DEPTH(NUM_CHANNELS * RING_SLOTS * (2 ** WORD_W)),
+      .DEPTH(NUM_CHANNELS * RING_SLOTS * (2 ** WORD_INDEX_W)),
       .WIDTH(32),
       .MACRO("fakeram7_2048x39")
   ) u_slots (
@@ -410,6 +427,16 @@ module dh_pktbuf
   // PER-CHANNEL RING
   logic [CH_W-1:0] done_chan;
   logic done_current;
+  logic [NUM_CHANNELS-1:0] pkt_ready_r;
+  epoch_t [NUM_CHANNELS-1:0] ready_epoch_r;  // epoch the ready was checked against
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_epoch_r <= '0;
+    end else begin
+      ready_epoch_r <= i_epoch;
+    end
+  end
 
   assign done_chan = i_done_desc.chan[CH_W-1:0];
   assign done_current = i_done_valid && (i_done_desc.epoch == i_epoch[done_chan]) &&
@@ -447,7 +474,7 @@ module dh_pktbuf
         fill_lane_r[c] <= '0;
         slot_done_r[c] <= '0;
         slot_fail_r[c] <= '0;
-        o_pkt_ready[c] <= 1'b0;
+        pkt_ready_r[c] <= 1'b0;
       end else begin
         // Ring pointers
         if (free) begin
@@ -466,8 +493,8 @@ module dh_pktbuf
         end else if (in_take && mine) begin
           filling_r[c]   <= !in_pkt_done;
           fill_slot_r[c] <= in_slot;
-          fill_word_r[c] <= in_word + WORD_W'(in_word_done);
-          fill_lane_r[c] <= in_lane + 2'd1;
+          fill_word_r[c] <= in_word + WORD_INDEX_W'(in_word_done);
+          fill_lane_r[c] <= in_lane + LANE_W'(1);
         end
 
         // Slot status
@@ -479,7 +506,7 @@ module dh_pktbuf
           slot_fail_r[c][i_done_desc.slot] <= i_done_fail;
         end
 
-        o_pkt_ready[c] <= head_ready && !out_busy && !i_pkt_start;
+        pkt_ready_r[c] <= head_ready && !out_busy && !i_pkt_start;
       end
     end
 
@@ -493,38 +520,61 @@ module dh_pktbuf
       end
     end
 
-    a_count_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[c] <= COUNT_W'(RING_SLOTS));
-
-    a_ring_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        tail_r[c] == SLOT_W'(head_r[c] + SLOT_W'(count_r[c])));
+    // The ready register was checked against the epoch of the cycle before.
+    // The epoch moves the cycle after a restart pulse, and also when the
+    // channel is disabled without one, so ready is masked in the cycle it moves.
+    assign o_pkt_ready[c] = pkt_ready_r[c] && (ready_epoch_r[c] == i_epoch[c]);
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan_checks
+    a_count_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[c] <= COUNT_W'(RING_SLOTS))
+    else $error("dh_pktbuf: channel %0d holds more than %0d slots", c, RING_SLOTS);
+
+    a_ring_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tail_r[c] == SLOT_W'(head_r[c] + SLOT_W'(count_r[c])))
+    else $error("dh_pktbuf: ring pointers of channel %0d disagree with its count", c);
+  end
+
   a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count_r <= QCOUNT_W'(QUEUE_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count_r <= QCOUNT_W'(QUEUE_DEPTH))
+  else $error("dh_pktbuf: descriptor queue overflow");
 
   a_byte_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_byte_valid |=> !i_byte_valid [* 2]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_byte_valid |=> !i_byte_valid [* 2])
+  else $error("dh_pktbuf: input bytes closer than 3 cycles");
 
   a_no_write_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_pending_r |-> !in_word_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_pending_r |-> !in_word_done)
+  else $error("dh_pktbuf: word write while the previous one is pending");
 
   a_whole_packets :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_reuse);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_reuse)
+  else $error("dh_pktbuf: sync byte of channel %0d inside an open packet", in_chan);
 
   a_start_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pkt_start |-> o_pkt_ready[pkt_chan] && !out_busy);
+      i_pkt_start |-> o_pkt_ready[pkt_chan] && !out_busy)
+  else $error("dh_pktbuf: start of channel %0d without a ready packet", pkt_chan);
+
+  a_start_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pkt_start |-> !i_restart[pkt_chan] &&
+      (slot_epoch_r[pkt_chan][head_r[pkt_chan]] == i_epoch[pkt_chan]))
+  else $error("dh_pktbuf: start of a stale or restarting packet of channel %0d", pkt_chan);
 
   a_fix_pos :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fix_valid |-> i_fix_pos < 8'(PKT_BYTES));
+      i_fix_valid |-> i_fix_pos < 8'(PKT_BYTES))
+  else $error("dh_pktbuf: fix position %0d beyond the packet", i_fix_pos);
 
   a_fix_before_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fix_accept && fix_current |-> !slot_done_r[fix_in_chan][i_fix_desc.slot]);
+      fix_accept && fix_current |-> !slot_done_r[fix_in_chan][i_fix_desc.slot])
+  else $error("dh_pktbuf: fix after done for channel %0d", fix_in_chan);
 
   a_rs_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -532,7 +582,8 @@ module dh_pktbuf
       o_rs_data
   ) && $stable(
       o_rs_desc
-  ));
+  ))
+  else $error("dh_pktbuf: RS stream changed while stalled");
 
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -540,6 +591,8 @@ module dh_pktbuf
       o_rd_data
   ) && $stable(
       o_rd_last
-  ));
+  ))
+  else $error("dh_pktbuf: output stream changed while stalled");
+`endif
 
 endmodule
