@@ -24,7 +24,7 @@ def file_lists(rtl, unit, black_boxes=True):
     return " ".join(str(item) for item in lists)
 
 
-def prove_sequential(folder, row, top, params):
+def prove_sequential(folder, row, top, params, limit):
     """Miter of gold and gate from one all-zero state under free inputs, reset included."""
     # The macro models are read in full, so that both sides hold the same memories
     lines = []
@@ -58,9 +58,13 @@ def prove_sequential(folder, row, top, params):
     script.write_text("\n".join(lines) + "\n")
     if subprocess.run(["yosys", "-q", "-s", str(script)], cwd=folder).returncode:
         return 1
-    # Signal correspondence by induction, as abc's dprove does it
-    result = subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; dprove"], cwd=folder,
-                            capture_output=True, text=True)
+    # Sequential equivalence of the miter, decided by abc
+    try:
+        result = subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; dprove"], cwd=folder,
+                                capture_output=True, text=True, timeout=limit)
+    except subprocess.TimeoutExpired:
+        print(f"{row['id']}: dprove gave no answer within {limit} s")
+        return 1
     print(result.stdout)
     proved = result.returncode == 0 and "Networks are equivalent" in result.stdout
     print(f"{row['id']}: dprove {'proved the miter' if proved else 'found no proof'}"
@@ -76,6 +80,7 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
     parser.add_argument("--sequential", action="store_true",
                         help="prove a miter of the two designs from one start state with sby")
+    parser.add_argument("--limit", type=int, default=1800, help="seconds for the proof engine")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants" / "eqy"))
     args = parser.parse_args()
 
@@ -96,7 +101,7 @@ def main():
     # Memories become flip-flops so that both sides are plain netlists
     params = " ".join(f"-G {p}" for p in args.param)
     if args.sequential:
-        return prove_sequential(folder, row, top, params)
+        return prove_sequential(folder, row, top, params, args.limit)
     sections = []
     for side in ("gold", "gate"):
         sections.append(
@@ -108,7 +113,12 @@ def main():
             "opt_clean -purge\n")
     config = folder / f"{args.id}.eqy"
     config.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 10\n")
-    result = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 1), "-d", str(folder / "work"), str(config)], cwd=folder)
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 1), "-d", str(folder / "work"),
+                                 str(config)], cwd=folder, timeout=args.limit)
+    except subprocess.TimeoutExpired:
+        print(f"{args.id}: eqy gave no answer within {args.limit} s")
+        return 1
     print(f"{args.id}: eqy {'proved the mutant equivalent' if result.returncode == 0 else 'found no proof'}"
           f" ({top} {params})".rstrip())
     return result.returncode
