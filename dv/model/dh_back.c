@@ -25,6 +25,10 @@ typedef struct {
   int sending;             /* bytes leave */
   int packet_byte;         /* byte index within the packet, while sending */
   int byte_bits;
+  long sync_count;         /* candidate and checked sync positions */
+  long lock_sync;          /* sync position at which lock was declared, -1 none */
+  int lock_group;
+  int locks;
 
   /* deinterleaver */
   uint8_t cells[DH_IL_BRANCHES][DEINT_CELLS];
@@ -54,6 +58,8 @@ void dh_rx_init(int chan, const dh_rx_cfg_t *cfg) {
   rx[chan].cfg = *cfg;
   rx[chan].pending_order = -1;
   rx[chan].flywheel = -1;
+  rx[chan].lock_sync = -1;
+  rx[chan].lock_group = -1;
   dh_map_load(chan, cfg->order);
 }
 
@@ -66,6 +72,15 @@ void dh_rx_set_order(int chan, int order) {
 }
 
 int dh_rx_locked(int chan) { return rx[chan].state == 2; }
+
+int dh_rx_lock_group(int chan) { return rx[chan].lock_group; }
+
+int dh_rx_lock_count(int chan) { return rx[chan].locks; }
+
+void dh_rx_set_sync(int chan, int hits, int misses) {
+  rx[chan].cfg.sync_hits = hits;
+  rx[chan].cfg.sync_misses = misses;
+}
 
 void dh_rx_counts(int chan, dh_rx_counts_t *counts) { *counts = rx[chan].counts; }
 
@@ -184,6 +199,7 @@ static void lose_lock(rx_t *r) {
   r->confirmed = 0;
   r->sending = 0;
   r->sops = 0;
+  r->lock_sync = -1;
 }
 
 /* Flywheel at a candidate or checked sync byte; checked bytes advance it first. */
@@ -202,13 +218,17 @@ static void flywheel_step(rx_t *r, uint8_t byte, int checked) {
 
 static void sync_byte(rx_t *r, uint8_t byte) {
   int hit = is_sync(byte);
+  r->sync_count++;
   flywheel_step(r, byte, 1);
   if (r->state == VERIFY) {
     if (!hit) {
       lose_lock(r);
       return;
     }
-    if (++r->hits >= r->cfg.sync_hits) r->state = LOCKED;
+    if (++r->hits >= r->cfg.sync_hits) {
+      r->state = LOCKED;
+      r->lock_sync = r->sync_count;
+    }
   } else {
     r->misses = hit ? 0 : r->misses + 1;
     if (r->misses >= (r->cfg.sync_misses ? r->cfg.sync_misses : 1)) {
@@ -217,6 +237,17 @@ static void sync_byte(rx_t *r, uint8_t byte) {
     }
   }
   r->bits_to_check = PKT_BITS;
+}
+
+/* The packet that opens the output is group position 0, so the lock packet's
+   position follows from the sync positions between the two. */
+static void start_sending(rx_t *r) {
+  if (!r->sending && r->lock_sync >= 0) {
+    r->lock_group = (int)(((r->lock_sync - r->sync_count) % DH_GROUP_PKTS + DH_GROUP_PKTS) % DH_GROUP_PKTS);
+    r->lock_sync = -1;
+    r->locks++;
+  }
+  r->sending = 1;
 }
 
 void dh_rx_push_bits(int chan, int bits, int nbits) {
@@ -233,8 +264,12 @@ void dh_rx_push_bits(int chan, int bits, int nbits) {
       r->confirmed = 0;
       flywheel_step(r, r->history, 0);
       r->bits_to_check = PKT_BITS;
-      if (r->cfg.sync_hits == 0) r->state = LOCKED;
-      if (r->state == LOCKED && r->confirmed && r->flywheel == 0) r->sending = 1;
+      r->sync_count++;
+      if (r->cfg.sync_hits == 0) {
+        r->state = LOCKED;
+        r->lock_sync = r->sync_count;
+      }
+      if (r->state == LOCKED && r->confirmed && r->flywheel == 0) start_sending(r);
       if (r->sending) {
         r->byte_bits = 0;
         fsync_emit(r, r->history, 1, r->flywheel);
@@ -245,7 +280,7 @@ void dh_rx_push_bits(int chan, int bits, int nbits) {
     if (--r->bits_to_check == 0) {
       uint8_t byte = r->history;
       sync_byte(r, byte);
-      if (r->state == LOCKED && r->confirmed && r->flywheel == 0) r->sending = 1;
+      if (r->state == LOCKED && r->confirmed && r->flywheel == 0) start_sending(r);
       if (r->sending) {
         r->byte_bits = 0;
         fsync_emit(r, byte, 1, r->flywheel);
@@ -262,6 +297,8 @@ void dh_rx_push_bits(int chan, int bits, int nbits) {
 /* BACK-END TRACES */
 static void trace_restart(rx_t *r, int epoch) {
   r->state = SEARCH;
+  r->lock_sync = -1;
+  r->lock_group = -1;
   r->history = 0;
   r->flywheel = -1;
   r->confirmed = 0;

@@ -72,6 +72,10 @@ typedef struct {
   int error_count;               /* byte errors forced into coded packets */
   long error_packet[8];          /* coded packet index */
   int error_bytes[8];            /* how many bytes of it */
+  int sync_error_count;          /* sync bytes replaced in coded packets */
+  long sync_error_packet[4];
+  uint8_t sync_error_value[4];
+  long first_packet;             /* source index of the first packet sent */
   int filter_slot;               /* channelizer 8 MHz slot filter on */
   uint64_t seed;
 } dh_tx_cfg_t;
@@ -117,6 +121,12 @@ void dh_rx_push_bits(int chan, int bits, int nbits);
 /* Next complete output packet: 1 when one is ready. */
 int dh_rx_pop_packet(int chan, uint8_t pkt[DH_TS_BYTES], int *tei);
 int dh_rx_locked(int chan);
+/* Group position (0 to 7) of the packet at which the last frame lock was
+   declared, known once the first group start after it leaves; -1 before. */
+int dh_rx_lock_group(int chan);
+int dh_rx_lock_count(int chan);
+/* Frame-sync hysteresis of a running channel, from now on. */
+void dh_rx_set_sync(int chan, int hits, int misses);
 
 /* Back-end traces: the design's symbols drive the model's frame sync, the
    design's frame-sync bytes drive the model's deinterleaver. */

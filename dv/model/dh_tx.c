@@ -151,6 +151,8 @@ static void next_packet(tx_t *t, int chan) {
     if (t->cfg.error_packet[e] != t->packet) continue;
     for (int k = 0; k < t->cfg.error_bytes[e]; k++) t->coded[DH_ERROR_BYTE(k)] ^= DH_ERROR_VALUE(k);
   }
+  for (int e = 0; e < t->cfg.sync_error_count; e++)
+    if (t->cfg.sync_error_packet[e] == t->packet) t->coded[0] = t->cfg.sync_error_value[e];
   t->packet++;
   t->coded_pos = 0;
 }
@@ -269,6 +271,7 @@ void dh_tx_init(int chan, const dh_tx_cfg_t *cfg) {
   t->cfg = *cfg;
   t->noise_state = cfg->seed * 0x2545F4914F6CDD1Dull + (uint64_t)chan;
   t->coded_pos = DH_PKT_BYTES;
+  t->packet = cfg->first_packet;
   uint64_t fill = cfg->seed ^ 0xA5A5A5A5ull ^ (uint64_t)chan;
   for (int j = 1; j < DH_IL_BRANCHES; j++) {
     t->branch[j] = (uint8_t *)malloc((size_t)(j * DH_IL_DEPTH));
