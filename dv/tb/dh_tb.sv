@@ -125,7 +125,8 @@ module dh_tb;
       .i_fsync      (u_dut.fsync_byte),
       .i_deint_valid(u_dut.deint_byte_valid),
       .i_deint      (u_dut.deint_byte),
-      .i_mode       (active_mode)
+      .i_mode       (active_mode),
+      .i_restart    (u_dut.chan_restart)
   );
 
   // STAGE TRACES
@@ -214,6 +215,13 @@ module dh_tb;
   export "DPI-C" function tb_errors;
   export "DPI-C" function tb_sink_config;
   export "DPI-C" function tb_expect;
+  export "DPI-C" function tb_beat_after_reset;
+  export "DPI-C" function tb_abandoned;
+  export "DPI-C" function tb_allow_loss;
+  export "DPI-C" function tb_lost;
+  export "DPI-C" function tb_losses;
+  export "DPI-C" function tb_restart_stream;
+  export "DPI-C" function tb_first_index;
   import "DPI-C" function int dh_sw_failures();
 
   function automatic void tb_source_start(input int chan, input int jitter);
@@ -261,6 +269,34 @@ module dh_tb;
     u_sink.scoreboard.first_at_group[chan] = first_group_start != 0;
   endfunction
 
+  function automatic void tb_beat_after_reset(input int chan);
+    u_source.beat_after_reset(chan);
+  endfunction
+
+  function automatic int tb_abandoned();
+    return u_sink.abandoned;
+  endfunction
+
+  function automatic void tb_allow_loss(input int chan);
+    u_sink.scoreboard.allow_loss[chan] = 1;
+  endfunction
+
+  function automatic int tb_lost(input int chan);
+    return u_sink.scoreboard.lost[chan];
+  endfunction
+
+  function automatic int tb_losses(input int chan);
+    return u_sink.scoreboard.losses[chan];
+  endfunction
+
+  function automatic void tb_restart_stream(input int chan);
+    u_sink.scoreboard.restart(chan);
+  endfunction
+
+  function automatic int tb_first_index(input int chan);
+    return int'(u_sink.scoreboard.first_index[chan]);
+  endfunction
+
   // BLOCK RESET
   // Reset for the given cycles, then a read of ID whose setup phase is the
   // first cycle with the reset high.
@@ -270,6 +306,14 @@ module dh_tb;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     u_apb.transfer_now(1'b0, 0, 0, data, err);
+  endtask
+
+  // The same, with the reset asserted while the sink holds an open packet.
+  // The packet has 150 or more bytes to go, so it is still open when the
+  // block samples the reset.
+  task automatic block_reset_in_packet(input int cycles, output int data, output int err);
+    do @(posedge clk); while (!(u_sink.count > 0 && u_sink.count < 38));
+    block_reset(cycles, data, err);
   endtask
 
 `ifdef VERILATOR
@@ -305,6 +349,7 @@ module dh_tb;
         2: u_apb.transfer(1'b0, addr, 0, rdata, err);
         3: repeat (data) @(posedge clk);
         5: block_reset(data, rdata, err);
+        6: block_reset_in_packet(data, rdata, err);
         default: $fatal(1, "software request %0d", kind);
       endcase
       dh_sw_reply(rdata, err);
@@ -315,6 +360,7 @@ module dh_tb;
   export "DPI-C" task apb_read;
   export "DPI-C" task tb_wait;
   export "DPI-C" task tb_block_reset;
+  export "DPI-C" task tb_block_reset_in_packet;
   import "DPI-C" context task dh_sw_run(
     input string test,
     input int cycles,
@@ -339,6 +385,10 @@ module dh_tb;
 
   task automatic tb_block_reset(input int cycles, output int data, output int err);
     block_reset(cycles, data, err);
+  endtask
+
+  task automatic tb_block_reset_in_packet(input int cycles, output int data, output int err);
+    block_reset_in_packet(cycles, data, err);
   endtask
 
   task automatic run_software(input string test, input int cycles);

@@ -30,6 +30,8 @@ int dh_dpi_tx_symbol(int chan, int k, int *re, int *im) {
 /* STAGE MODELS */
 int dh_dpi_demap(int chan, int epoch, int re, int im) { return dh_demap_epoch(chan, epoch, re, im); }
 
+void dh_dpi_demap_restart(int chan) { dh_demap_reset(chan); }
+
 void dh_dpi_stage_push(int stage, int chan, int epoch, int re, int im) { dh_stage_push(stage, chan, epoch, re, im); }
 
 int dh_dpi_stage_compare(int stage, int chan, int epoch, int re, int im) {

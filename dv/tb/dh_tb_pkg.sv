@@ -35,6 +35,10 @@ package dh_tb_pkg;
     int skipped[8];  // uncorrectable packets before the first clean one
     bit allow_gaps[8];  // packets may be missing, each a counted drop
     int gaps[8];
+    bit allow_loss[8];  // packets may be lost at a loss of frame lock
+    int lost[8];
+    int losses[8];  // places where packets were lost
+    longint first_index[8];  // first packet of the current stream
 
     function new(int channels);
       num_channels = channels;
@@ -48,6 +52,10 @@ package dh_tb_pkg;
         skipped[c] = 0;
         allow_gaps[c] = 0;
         gaps[c] = 0;
+        allow_loss[c] = 0;
+        lost[c] = 0;
+        losses[c] = 0;
+        first_index[c] = -1;
       end
       errors = 0;
       use_back_model = 0;
@@ -56,6 +64,13 @@ package dh_tb_pkg;
     // A block reset abandons every stream, so each channel starts afresh.
     function void restart_all();
       foreach (started[c]) started[c] = 0;
+    endfunction
+
+    // A channel restarted by software starts a new stream.
+    function void restart(int chan);
+      started[chan] = 0;
+      skipped[chan] = 0;
+      first_index[chan] = -1;
     endfunction
 
     function void fail(string text);
@@ -86,7 +101,7 @@ package dh_tb_pkg;
         verdict = dh_dpi_model_packet(chan, model);
         // A packet dropped at a full ring leaves the model's stream too.
         if (allow_gaps[chan] && !tuser)
-          for (int skip = 0; skip < 16 && verdict >= 0; skip++) begin
+          for (int skip = 0; skip < 48 && verdict >= 0; skip++) begin
             longint model_index = {model[4], model[5], model[6], model[7]};
             if (verdict != 0 || model_index >= index) break;
             verdict = dh_dpi_model_packet(chan, model);
@@ -122,10 +137,21 @@ package dh_tb_pkg;
         if (first_at_group[chan] && (index - skipped[chan]) % GROUP_PKTS != 0)
           fail($sformatf("channel %0d: first packet %0d does not open a group", chan, index));
         started[chan] = 1;
+        first_index[chan] = index;
         next_index[chan] = index;
       end
       if (allow_gaps[chan] && index > next_index[chan]) begin
         gaps[chan] += int'(index - next_index[chan]);
+        next_index[chan] = index;
+      end
+
+      // After a loss of frame lock the output resumes at a group start.
+      if (allow_loss[chan] && !allow_gaps[chan] && !tuser && index > next_index[chan]) begin
+        if (index % GROUP_PKTS != 0)
+          fail($sformatf("channel %0d: packet %0d after a loss does not open a group", chan, index
+               ));
+        lost[chan] += int'(index - next_index[chan]);
+        losses[chan]++;
         next_index[chan] = index;
       end
       if (index != next_index[chan]) begin

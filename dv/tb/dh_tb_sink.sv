@@ -23,6 +23,7 @@ module dh_tb_sink #(
 
   int ready_percent = 100;
   int protocol_errors = 0;
+  int abandoned = 0;  // packets open at a block reset
   bit [NUM_CHANNELS-1:0] credit_mask = '0;  // channels whose output waits for credit
 
   // PACKET ASSEMBLY
@@ -61,6 +62,7 @@ module dh_tb_sink #(
     o_credit_valid <= 1'b0;
     if (!i_rst_n) begin
       o_tready <= 1'b0;
+      if (count > 0) abandoned++;
       count = 0;
       scoreboard.restart_all();
       release_at.delete();
@@ -90,10 +92,11 @@ module dh_tb_sink #(
         tdest_mixed |= i_tdest != open_dest;
         data[count] = i_tdata;
         count++;
-        if (i_tlast != (count == TS_BYTES))
-          $error(
-              "sink: TLAST %0b at byte %0d of a packet on channel %0d", i_tlast, count, open_dest
-          );
+        if (i_tlast != (count == TS_BYTES)) begin
+          protocol_errors++;
+          $error("sink: TLAST %0b at byte %0d of a packet on channel %0d", i_tlast, count,
+                 open_dest);
+        end
         if (i_tlast || count == TS_BYTES) begin
           if (count == TS_BYTES && first_packet[open_dest] < 0)
             first_packet[open_dest] = int'(cycle);

@@ -32,6 +32,8 @@ module dh_tb_source #(
   longint due[NUM_CHANNELS];
   longint cycle = 0;
   int gap_percent = 3;  // chance of a fresh offset target per sample
+  int reset_beat_chan = -1;  // one beat in the first cycle after the next reset
+  bit reset_beat_due = 0;
 
   function automatic void start(int chan, int samples_jitter);
     running[chan] = 1;
@@ -47,6 +49,11 @@ module dh_tb_source #(
   function automatic void set_jitter(int chan, int samples_jitter);
     jitter[chan] = samples_jitter;
     target[chan] = 0;
+  endfunction
+
+  // The beat carries zero data and does not advance the model's transmitter.
+  function automatic void beat_after_reset(int chan);
+    reset_beat_chan = chan;
   endfunction
 
   function automatic void stop(int chan);
@@ -67,6 +74,13 @@ module dh_tb_source #(
     if (!i_rst_n) begin
       o_tvalid <= 1'b0;
       foreach (running[c]) running[c] = 0;
+      reset_beat_due = reset_beat_chan >= 0;
+    end else if (reset_beat_due) begin
+      o_tvalid <= 1'b1;
+      o_tdata  <= '0;
+      o_tdest  <= CH_W'(reset_beat_chan);
+      reset_beat_chan = -1;
+      reset_beat_due  = 0;
     end else if (!o_tvalid || i_tready) begin
       int pick;
       pick = -1;

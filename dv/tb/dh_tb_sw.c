@@ -17,8 +17,15 @@ extern int tb_packets(int chan);
 extern int tb_errors(void);
 extern void tb_sink_config(int ready_percent, int credit_mask);
 extern void tb_expect(int chan, int first_group_start, int packets);
+extern void tb_beat_after_reset(int chan);
+extern int tb_abandoned(void);
+extern void tb_allow_loss(int chan);
+extern int tb_lost(int chan);
+extern int tb_losses(int chan);
+extern void tb_restart_stream(int chan);
+extern int tb_first_index(int chan);
 
-enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE, REQ_RESET };
+enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE, REQ_RESET, REQ_RESET_IN_PACKET };
 
 #ifdef DH_SW_COROUTINE
 #include <ucontext.h>
@@ -48,15 +55,28 @@ static unsigned block_reset(int cycles, int *err) {
   *err = req_err;
   return (unsigned)req_data;
 }
+
+static unsigned block_reset_in_packet(int cycles, int *err) {
+  sw_yield(REQ_RESET_IN_PACKET, 0, cycles);
+  *err = req_err;
+  return (unsigned)req_data;
+}
 #else
 extern void apb_write(int addr, int data, int *err);
 extern void apb_read(int addr, int *data, int *err);
 extern void tb_wait(int cycles);
 extern void tb_block_reset(int cycles, int *data, int *err);
+extern void tb_block_reset_in_packet(int cycles, int *data, int *err);
 
 static unsigned block_reset(int cycles, int *err) {
   int data;
   tb_block_reset(cycles, &data, err);
+  return (unsigned)data;
+}
+
+static unsigned block_reset_in_packet(int cycles, int *err) {
+  int data;
+  tb_block_reset_in_packet(cycles, &data, err);
   return (unsigned)data;
 }
 
@@ -222,6 +242,13 @@ static unsigned loopctl_at_start;
 static dh_tx_cfg_t impairments;
 static int use_impairments;
 
+/* The next start is a RESTART of a channel that runs: no table writes, because
+   a running channel refuses them, and the loaded set stays as it was. */
+static int restart_running;
+
+/* Frame-sync hits of the next channel started. */
+static int fsync_hits_at_start = 3;
+
 static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, long carrier_word) {
   dh_tx_cfg_t tx_cfg;
   dh_rx_cfg_t rx_cfg = {p->order, 3, 3};
@@ -246,6 +273,10 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
     tx_cfg.los_start = impairments.los_start;
     tx_cfg.los_length = impairments.los_length;
     if (impairments.level_dbfs != 0) tx_cfg.level_dbfs = impairments.level_dbfs;
+    tx_cfg.sync_error_count = impairments.sync_error_count;
+    memcpy(tx_cfg.sync_error_packet, impairments.sync_error_packet, sizeof tx_cfg.sync_error_packet);
+    memcpy(tx_cfg.sync_error_value, impairments.sync_error_value, sizeof tx_cfg.sync_error_value);
+    tx_cfg.first_packet = impairments.first_packet;
     use_impairments = 0;
   }
   tx_cfg.seed = seed;
@@ -255,8 +286,10 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
   rx_started[chan] = 1;
   setup_stage_models(chan, p, carrier_word);
 
-  for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
-  if (p->loaded) {
+  int tables = !restart_running;
+  for (int i = 0; tables && i < (int)DH_MAP_ENTRIES; i++)
+    reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
+  if (p->loaded && tables) {
     for (int k = 0; k < (int)DH_SRRC_WORDS; k++) {
       reg_write(DH_CH_SRRC(chan, k), (unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK);
       unsigned back = reg_read(DH_CH_SRRC(chan, k));
@@ -276,17 +309,33 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
   reg_write(DH_CH_CARRIER_FREQ(chan), DH_FIELD_PREP(DH_CARRIER_FREQ, (unsigned)carrier_word));
   reg_write(DH_CH_LOOPCTL(chan), loopctl_at_start);
   loopctl_at_start = 0;
-  reg_write(DH_CH_FSYNC(chan), DH_FIELD_PREP(DH_FSYNC_HITS, 3) | DH_FIELD_PREP(DH_FSYNC_MISSES, 3));
+  reg_write(DH_CH_FSYNC(chan),
+            DH_FIELD_PREP(DH_FSYNC_HITS, (unsigned)fsync_hits_at_start) | DH_FIELD_PREP(DH_FSYNC_MISSES, 3));
+  dh_rx_set_sync(chan, fsync_hits_at_start, 3);
+  fsync_hits_at_start = 3;
   reg_write(DH_CH_CREDIT(chan), DH_FIELD_PREP(DH_CREDIT_ENABLE, credit));
   reg_write(DH_CH_IRQ_ENABLE(chan), DH_STATUS_ALL_MASK);
-  reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK);
+  reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK | (restart_running ? DH_CTRL_RESTART_MASK : 0));
+  restart_running = 0;
 
   unsigned active = reg_read(DH_CH_ACTIVE_MODE(chan));
   SW_CHECK(DH_FIELD_GET(active, DH_ACTIVE_MODE_RUNNING), "channel %d did not start, ACTIVE_MODE 0x%08x", chan, active);
   SW_CHECK(reg_read(DH_CH_ACTIVE_RATIO(chan)) == plan_step(p), "channel %d ACTIVE_RATIO differs", chan);
+  SW_CHECK(DH_FIELD_GET(active, DH_MODE_ORDER) == (unsigned)p->order &&
+               DH_FIELD_GET(active, DH_MODE_DECIM) == (unsigned)decim_code(p->decim) &&
+               DH_FIELD_GET(active, DH_MODE_ROLLOFF_LOADED) == (unsigned)p->loaded &&
+               DH_FIELD_GET(active, DH_MODE_INVERT) == (unsigned)p->invert,
+           "channel %d ACTIVE_MODE 0x%08x is not the mode started", chan, active);
   tb_source_start(chan, p->jitter);
   tb_expect(chan, 1, (int)p->packets);
 }
+
+/* FIFO errors that a test causes on purpose, per channel. */
+static unsigned expected_fifo_errors[PLAN_COUNT];
+
+/* Sink packets before a block reset, which clears the block's counters, and
+   before the stream that a wait counts from. */
+static int count_base[PLAN_COUNT], wait_base[PLAN_COUNT];
 
 /* COUNTERS AGAINST THE MODEL */
 /* The RS counters are compared with the model's decoder run on the design's
@@ -304,7 +353,7 @@ static void check_counters(int chan) {
   unsigned uncorrectable = reg_read(DH_CH_CNT_UNCORR_PKTS(chan));
   unsigned ring = reg_read(DH_CH_CNT_RING_DROPS(chan));
   unsigned status = reg_read(DH_CH_STATUS(chan));
-  int seen = tb_packets(chan);
+  int seen = tb_packets(chan) - count_base[chan];
 
   printf("channel %d: %d packets checked, counters sent %u in-drops %u fifo %u corrected %u uncorrectable %u ring %u, "
          "status 0x%02x\n",
@@ -314,7 +363,8 @@ static void check_counters(int chan) {
   SW_CHECK(sent >= (unsigned)seen && sent <= (unsigned)seen + 1, "channel %d: CNT_PKTS_SENT %u, sink saw %d", chan, sent,
            seen);
   SW_CHECK(drops == 0, "channel %d: CNT_IN_DROPS %u within the cadence bound", chan, drops);
-  SW_CHECK(fifo == 0, "channel %d: CNT_FIFO_ERRORS %u within the cadence bound", chan, fifo);
+  SW_CHECK(fifo == expected_fifo_errors[chan], "channel %d: CNT_FIFO_ERRORS %u, expected %u", chan, fifo,
+           expected_fifo_errors[chan]);
   SW_CHECK(ring == (unsigned)tb_gaps(chan), "channel %d: CNT_RING_DROPS %u, packets missing at the sink %d", chan, ring,
            tb_gaps(chan));
   if (expect_uncorrectable >= 0)
@@ -329,7 +379,7 @@ static int wait_for_packets(int mask, const plan_t *plans, long limit_cycles) {
   for (long waited = 0; waited < limit_cycles; waited += 20000) {
     int done = 1;
     for (int c = 0; c < PLAN_COUNT; c++)
-      if ((mask >> c) & 1) done &= tb_packets(c) > plans[c].packets;
+      if ((mask >> c) & 1) done &= tb_packets(c) - wait_base[c] > plans[c].packets;
     if (done) return done;
     wait_cycles(20000);
   }
@@ -588,6 +638,327 @@ static void test_closed_loop(long cycles) {
   }
 }
 
+/* Frame lock at every position of the 8-packet group. Every channel runs the
+   same plan from its own packet source. The model's frame sync, run on the
+   design's symbols, gives the group position of the sync byte at which lock
+   was declared, as soon as the first group start leaves the frame sync and 11
+   packets before the first packet leaves the block. A channel whose position
+   another channel already holds is restarted at once with the same
+   transmitter, so it meets the same candidate sync byte, and with FSYNC.HITS
+   raised by the packets that move the lock to a missing position. The eight
+   channels then hold the eight positions, and every packet must descramble
+   right from the first one out. */
+static void test_group_lock(long limit_cycles) {
+  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 16, 0, 0};
+  plan_t plans[PLAN_COUNT];
+  int position[PLAN_COUNT], hits[PLAN_COUNT], target[PLAN_COUNT], restarts = 0;
+  unsigned held = 0, aimed = 0;
+  need_alignment = 1;
+  tb_sink_config(80, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plans[c] = plan;
+    position[c] = -1;
+    hits[c] = 3;
+    target[c] = -1;
+    channel_start(c, &plan, 1200 + (uint64_t)c, 1, 0);
+  }
+
+  for (long waited = 0; waited < limit_cycles / 2 && held != 0xFF; waited += 4000) {
+    wait_cycles(4000);
+    for (int c = 0; c < PLAN_COUNT; c++) {
+      int group = dh_rx_lock_group(c);
+      if (position[c] >= 0 || group < 0) continue;
+      if (target[c] >= 0) aimed &= ~(1u << target[c]);
+      if (!(held & (1u << group))) {
+        position[c] = group;
+        held |= 1u << group;
+        continue;
+      }
+
+      /* lock position with the usual three hits, then the hits that move it */
+      int base = (group - (hits[c] - 3) + 2 * DH_GROUP_PKTS) % DH_GROUP_PKTS, missing = 0;
+      while (missing < DH_GROUP_PKTS - 1 && ((held | aimed) & (1u << missing))) missing++;
+      SW_CHECK(tb_packets(c) == wait_base[c], "channel %d: a packet left before its restart", c);
+      target[c] = missing;
+      aimed |= 1u << missing;
+      hits[c] = 3 + (missing - base + DH_GROUP_PKTS) % DH_GROUP_PKTS;
+      restarts++;
+      printf("channel %d: lock at group position %d, held already, restart at cycle %d with HITS %d\n", c, group,
+             tb_cycle(), hits[c]);
+      tb_source_stop(c);
+      tb_restart_stream(c);
+      wait_base[c] = tb_packets(c);
+      restart_running = 1;
+      fsync_hits_at_start = hits[c];
+      channel_start(c, &plan, 1200 + (uint64_t)c, 1, 0);
+    }
+  }
+  printf("group positions 0x%02x held after %d restarts\n", held, restarts);
+  SW_CHECK(held == 0xFF, "lock seen at group positions 0x%02x only, not all eight", held);
+  SW_CHECK(wait_for_packets(0xFF, plans, limit_cycles), "not every channel delivered its packets");
+
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    unsigned lock = reg_read(DH_CH_LOCK(c));
+    printf("channel %d: frame lock at group position %d with HITS %d, first packet %d, LOCK 0x%02x\n", c, position[c],
+           hits[c], tb_first_index(c), lock);
+    SW_CHECK(dh_rx_lock_group(c) == position[c], "channel %d: lock moved to group position %d", c,
+             dh_rx_lock_group(c));
+    SW_CHECK(lock & DH_LOCK_FRAME_MASK, "channel %d: LOCK.FRAME clear while packets flow", c);
+    check_counters(c);
+  }
+}
+
+/* Corrupted sync bytes after lock, on every channel: source packet 64's 0xB8
+   arrives as 0xB9 (a miss), packet 72's 0xB8 as 0x47 and packet 83's 0x47 as
+   0xB8. Output starts at packet 24 to 40 on this seed, so all three come
+   after the flywheel is confirmed. The confirmed flywheel must not move, so every packet of those groups
+   and after descrambles right, and each corrupted byte is one byte that the RS
+   decoder corrects. One miss does not drop lock at MISSES = 3. */
+static void test_sync_error(long limit_cycles) {
+  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 60, 0, 0};
+  plan_t plans[PLAN_COUNT];
+  need_alignment = 1;
+  tb_sink_config(80, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plans[c] = plan;
+    memset(&impairments, 0, sizeof impairments);
+    impairments.slip_symbol = -1;
+    impairments.los_start = -1;
+    impairments.sync_error_count = 3;
+    impairments.sync_error_packet[0] = 64;
+    impairments.sync_error_value[0] = 0xB9;
+    impairments.sync_error_packet[1] = 72;
+    impairments.sync_error_value[1] = 0x47;
+    impairments.sync_error_packet[2] = 83;
+    impairments.sync_error_value[2] = 0xB8;
+    use_impairments = 1;
+    channel_start(c, &plan, 1300 + (uint64_t)c, 1, 0);
+  }
+  SW_CHECK(wait_for_packets(0xFF, plans, limit_cycles), "not every channel delivered its packets");
+
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    unsigned status = reg_read(DH_CH_STATUS(c)), lock = reg_read(DH_CH_LOCK(c));
+    printf("channel %d: first packet %d, %d packets, STATUS 0x%02x, LOCK 0x%02x\n", c, tb_first_index(c),
+           tb_packets(c), status, lock);
+    SW_CHECK(tb_first_index(c) >= 0 && tb_first_index(c) < 64,
+             "channel %d: output started at packet %d, after the first corrupted sync byte", c, tb_first_index(c));
+    SW_CHECK(!(status & DH_STATUS_FRAME_LOCK_FALL_MASK), "channel %d: frame lock fell at a single corrupted sync byte",
+             c);
+    SW_CHECK(lock & DH_LOCK_FRAME_MASK, "channel %d: LOCK.FRAME clear", c);
+    check_counters(c);
+  }
+}
+
+/* Block reset while a packet is open on the output. In the first cycle after
+   the reset the sink returns credit, a sample beat for channel 5 arrives and
+   an APB read of ID is in its access phase. The open packet must end without
+   TLAST, the beat must be taken and dropped as an input drop of the disabled
+   channel, credit must restart from zero with the sink's grant, and traffic
+   must resume. Channel 0's credit is then held after the grant, so the block
+   may start at most the four granted packets until it is released. */
+static void test_reset_in_packet(long limit_cycles) {
+  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 6, 0, 0};
+  plan_t plans[PLAN_COUNT];
+  int err, beat_chan = 5;
+  need_alignment = 1;
+  tb_sink_config(70, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plans[c] = plan;
+    plans[c].packets = 1;
+    channel_start(c, &plan, 1400 + (uint64_t)c, 1, 0);
+  }
+  SW_CHECK(wait_for_packets(0xFF, plans, limit_cycles), "no packets before the reset");
+
+  tb_beat_after_reset(beat_chan);
+  unsigned id = block_reset_in_packet(10, &err);
+  SW_CHECK(id == DH_ID_VALUE && !err, "ID read in the first cycle after reset gave 0x%08x, PSLVERR %d", id, err);
+  SW_CHECK(tb_abandoned() == 1, "%d packets open at the reset, expected one", tb_abandoned());
+  for (int c = 0; c < PLAN_COUNT; c++) count_base[c] = wait_base[c] = tb_packets(c);
+
+  /* the dropped beat, read without clearing first */
+  reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, beat_chan));
+  unsigned drops = reg_read(DH_CH_CNT_IN_DROPS(beat_chan)), status = reg_read(DH_CH_STATUS(beat_chan));
+  printf("channel %d: CNT_IN_DROPS %u and STATUS 0x%02x at cycle %d, after the beat in the first cycle after reset\n",
+         beat_chan, drops, status, tb_cycle());
+  wait_cycles(100);
+  reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, beat_chan) | DH_SNAPSHOT_CLEAR_MASK);
+  unsigned later = reg_read(DH_CH_CNT_IN_DROPS(beat_chan));
+  printf("channel %d: CNT_IN_DROPS %u 100 cycles later\n", beat_chan, later);
+  SW_CHECK(later == 1, "channel %d: CNT_IN_DROPS %u 100 cycles after one beat to the disabled channel", beat_chan, later);
+  status = reg_read(DH_CH_STATUS(beat_chan));
+  SW_CHECK(status & DH_STATUS_IN_DROP_MASK, "channel %d: IN_DROP not set, STATUS 0x%02x", beat_chan, status);
+  reg_write(DH_CH_STATUS(beat_chan), DH_STATUS_ALL_MASK);
+
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    for (int stage = 0; stage < DH_STAGE_COUNT; stage++) dh_stage_clear(stage, c);
+    rx_started[c] = 0;
+    SW_CHECK(reg_read(DH_CH_ACTIVE_MODE(c)) == 0, "channel %d runs after reset", c);
+  }
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plans[c].packets = 12;
+    channel_start(c, &plan, 1500 + (uint64_t)c, 1, 0);
+  }
+  tb_hold_credit(0, 900000);
+  SW_CHECK(wait_for_packets(0xFF, plans, limit_cycles), "not every channel delivered its packets after reset");
+  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+  printf("channel 0: %d packets dropped while its credit was held\n", tb_gaps(0));
+  SW_CHECK(tb_gaps(0) > 0, "channel 0 lost no packet while its credit was held, so the hold proved nothing");
+}
+
+/* Loss of signal on channel 2 for 4,000 input samples, about six packets,
+   from sample 30,000, well after its output has started. Frame lock must
+   fall (LOCK.FRAME clear, FRAME_LOCK_FALL set) and come back, the packets
+   after re-lock must be right and in order from a group start, and the other
+   channels must lose nothing. Packets inside the deinterleaver at the loss
+   are discarded uncounted, so one gap is allowed there. */
+static void test_frame_loss(long limit_cycles) {
+  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
+  int chan = 2, start = 0, fell = 0, back = 0;
+  long los_start = 30000, los_length = 4000;
+  need_alignment = 1;
+  tb_sink_config(80, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    memset(&impairments, 0, sizeof impairments);
+    impairments.slip_symbol = -1;
+    impairments.los_start = c == chan ? los_start : -1;
+    impairments.los_length = los_length;
+    use_impairments = 1;
+    channel_start(c, &plan, 1600 + (uint64_t)c, 1, 0);
+    if (c == chan) start = tb_cycle();
+  }
+  tb_allow_loss(chan);
+
+  /* lock before the loss, the fall during it */
+  wait_cycles((int)(los_start * 3 * PLAN_COUNT - (tb_cycle() - start)));
+  SW_CHECK(tb_packets(chan) > 0, "channel %d delivered nothing before the loss of signal", chan);
+  SW_CHECK(reg_read(DH_CH_LOCK(chan)) & DH_LOCK_FRAME_MASK, "channel %d not in frame lock before the loss", chan);
+  reg_write(DH_CH_STATUS(chan), DH_STATUS_ALL_MASK);
+  for (int waited = 0; waited < los_length * 3 * PLAN_COUNT && !fell; waited += 2000) {
+    wait_cycles(2000);
+    fell = !(reg_read(DH_CH_LOCK(chan)) & DH_LOCK_FRAME_MASK);
+  }
+  unsigned status = reg_read(DH_CH_STATUS(chan));
+  printf("channel %d: frame lock %s after %d cycles of the loss, STATUS 0x%02x\n", chan, fell ? "fell" : "held",
+         tb_cycle() - start - (int)los_start * 3 * PLAN_COUNT, status);
+  SW_CHECK(fell, "channel %d: LOCK.FRAME stayed set through the loss of signal", chan);
+  SW_CHECK(status & DH_STATUS_FRAME_LOCK_FALL_MASK, "channel %d: FRAME_LOCK_FALL not set", chan);
+  reg_write(DH_CH_STATUS(chan), DH_STATUS_FRAME_LOCK_FALL_MASK);
+  SW_CHECK(!(reg_read(DH_CH_STATUS(chan)) & DH_STATUS_FRAME_LOCK_FALL_MASK), "channel %d: FRAME_LOCK_FALL did not clear",
+           chan);
+
+  /* re-lock and packets after it */
+  int before = tb_packets(chan);
+  for (long waited = 0; waited < limit_cycles && tb_packets(chan) < before + 12; waited += 20000) wait_cycles(20000);
+  back = reg_read(DH_CH_LOCK(chan)) & DH_LOCK_FRAME_MASK;
+  printf("channel %d: %d packets before the loss, %d in all, %d lost in %d places, first after re-lock at cycle %d\n",
+         chan, before, tb_packets(chan), tb_lost(chan), tb_losses(chan), tb_cycle());
+  SW_CHECK(back, "channel %d: no frame lock after the signal returned", chan);
+  SW_CHECK(tb_packets(chan) >= before + 12, "channel %d: fewer than 12 packets after the signal returned", chan);
+  SW_CHECK(tb_losses(chan) == 1, "channel %d: packets lost in %d places, expected one", chan, tb_losses(chan));
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    unsigned other = reg_read(DH_CH_STATUS(c));
+    if (c != chan)
+      SW_CHECK(!(other & DH_STATUS_FRAME_LOCK_FALL_MASK), "channel %d: FRAME_LOCK_FALL set without a loss", c);
+    check_counters(c);
+  }
+}
+
+/* Channel 6 runs with the loaded SRRC set and gets a software RESTART without
+   its coefficients being written again. The matched-filter trace of every
+   channel, channel 6 after the restart included, must match the loaded set. */
+static void test_coef_restart(long cycles) {
+  plan_t plans[PLAN_COUNT];
+  int chan = 6;
+  memcpy(plans, mixed_plans, sizeof plans);
+  plans[chan].loaded = 1;
+  tb_sink_config(100, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &plans[c], 1700 + (uint64_t)c, 0, 0);
+  wait_cycles((int)(cycles / 2));
+
+  reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK | DH_CTRL_RESTART_MASK);
+  unsigned active = reg_read(DH_CH_ACTIVE_MODE(chan));
+  SW_CHECK(DH_FIELD_GET(active, DH_ACTIVE_MODE_RUNNING) && DH_FIELD_GET(active, DH_MODE_ROLLOFF_LOADED),
+           "channel %d ACTIVE_MODE 0x%08x after the restart", chan, active);
+  for (int k = 0; k < (int)DH_SRRC_WORDS; k++) {
+    unsigned word = reg_read(DH_CH_SRRC(chan, k));
+    SW_CHECK(word == ((unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK), "channel %d SRRC[%d] reads 0x%x after the restart",
+             chan, k, word);
+  }
+  wait_cycles((int)(cycles / 2));
+}
+
+/* Staged mode: MODE and RATIO written while channel 3 runs must change
+   nothing until a RESTART. Its packets go on in order and every trace stays
+   on the running mode. Then the source stops, the queued packets leave, and
+   a RESTART applies the staged mode (D = 2 at 3 MBaud, spectrum inverted, the
+   same order so the map stays). The packets after it must be right. The
+   stopped source causes exactly one FIFO underflow. */
+static void test_staged_mode(long limit_cycles) {
+  plan_t plans[PLAN_COUNT];
+  plan_t first = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 4, 0, 0};
+  plan_t staged = {DH_QAM64, 2, 3.0e6, 0, 0, 0, 6, 4, 0, 1};
+  int chan = 3;
+  need_alignment = 1;
+  tb_sink_config(80, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plans[c] = first;
+    channel_start(c, &first, 1800 + (uint64_t)c, 1, 0);
+  }
+  SW_CHECK(wait_for_packets(1 << chan, plans, limit_cycles), "channel %d delivered nothing", chan);
+
+  unsigned mode = DH_FIELD_PREP(DH_MODE_ORDER, staged.order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(staged.decim)) |
+                  DH_FIELD_PREP(DH_MODE_INVERT, staged.invert);
+  unsigned active_before = reg_read(DH_CH_ACTIVE_MODE(chan));
+  reg_write(DH_CH_MODE(chan), mode);
+  reg_write(DH_CH_RATIO(chan), plan_step(&staged));
+  SW_CHECK(reg_read(DH_CH_MODE(chan)) == mode, "channel %d MODE does not read back", chan);
+  SW_CHECK(reg_read(DH_CH_RATIO(chan)) == plan_step(&staged), "channel %d RATIO does not read back", chan);
+  int before = tb_packets(chan);
+  plans[chan].packets = before + 8;
+  SW_CHECK(wait_for_packets(1 << chan, plans, limit_cycles), "channel %d stopped delivering after the staged write",
+           chan);
+  unsigned active = reg_read(DH_CH_ACTIVE_MODE(chan)), ratio = reg_read(DH_CH_ACTIVE_RATIO(chan));
+  printf("channel %d: %d packets with the mode staged, ACTIVE_MODE 0x%08x, ACTIVE_RATIO 0x%06x\n", chan,
+         tb_packets(chan) - before, active, ratio);
+  SW_CHECK(active == active_before, "channel %d ACTIVE_MODE went from 0x%08x to 0x%08x without a restart", chan,
+           active_before, active);
+  SW_CHECK(ratio == plan_step(&first), "channel %d ACTIVE_RATIO 0x%06x changed without a restart", chan, ratio);
+
+  /* drain, then RESTART with the staged mode */
+  tb_source_stop(chan);
+  int drained = -1;
+  for (int waited = 0; waited < 200000 && drained != tb_packets(chan); waited += 30000) {
+    drained = tb_packets(chan);
+    wait_cycles(30000);
+  }
+  expected_fifo_errors[chan] = 1;
+  tb_restart_stream(chan);
+  wait_base[chan] = tb_packets(chan);
+  dh_rx_retune(chan, staged.order);
+  restart_running = 1;
+  memset(&impairments, 0, sizeof impairments);
+  impairments.slip_symbol = -1;
+  impairments.los_start = -1;
+  impairments.first_packet = 4096;
+  use_impairments = 1;
+  channel_start(chan, &staged, 1900, 1, 0);
+  plans[chan].packets = staged.packets;
+  SW_CHECK(wait_for_packets(0xFF, plans, limit_cycles), "not every channel delivered its packets");
+  printf("channel %d: first packet after the restart %d\n", chan, tb_first_index(chan));
+  SW_CHECK(tb_first_index(chan) >= 4096, "channel %d: the stream after the restart starts at packet %d", chan,
+           tb_first_index(chan));
+  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+}
+
+/* As the all-channel run with TREADY high in only 15% of cycles. */
+static void test_backpressure(long limit_cycles) {
+  need_alignment = 1;
+  tb_sink_config(15, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 2000 + (uint64_t)c, 1, 0);
+  SW_CHECK(wait_for_packets(0xFF, mixed_plans, limit_cycles), "not every channel delivered its packets");
+  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+}
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
@@ -614,6 +985,20 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_mer_open(cycles);
   else if (!strcmp(test, "block_reset"))
     test_block_reset(cycles);
+  else if (!strcmp(test, "group_lock"))
+    test_group_lock(cycles);
+  else if (!strcmp(test, "sync_error"))
+    test_sync_error(cycles);
+  else if (!strcmp(test, "reset_in_packet"))
+    test_reset_in_packet(cycles);
+  else if (!strcmp(test, "frame_loss"))
+    test_frame_loss(cycles);
+  else if (!strcmp(test, "coef_restart"))
+    test_coef_restart(cycles);
+  else if (!strcmp(test, "staged_mode"))
+    test_staged_mode(cycles);
+  else if (!strcmp(test, "backpressure"))
+    test_backpressure(cycles);
   else
     SW_CHECK(0, "unknown test %s", test);
 }

@@ -4,19 +4,20 @@ module dh_tb_trace
 #(
     parameter int NUM_CHANNELS = 8
 ) (
-    input logic  i_clk,
-    input logic  i_rst_n,
-    input logic  i_mf_valid,
-    input tok_t  i_mf,
-    input logic  i_dec_valid,
-    input dec_t  i_dec,
-    input logic  i_sym_valid,
-    input sym_t  i_sym,
-    input logic  i_fsync_valid,
-    input byte_t i_fsync,
-    input logic  i_deint_valid,
-    input byte_t i_deint,
-    input mode_t i_mode       [NUM_CHANNELS]
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_mf_valid,
+    input tok_t                     i_mf,
+    input logic                     i_dec_valid,
+    input dec_t                     i_dec,
+    input logic                     i_sym_valid,
+    input sym_t                     i_sym,
+    input logic                     i_fsync_valid,
+    input byte_t                    i_fsync,
+    input logic                     i_deint_valid,
+    input byte_t                    i_deint,
+    input mode_t                    i_mode       [NUM_CHANNELS],
+    input logic  [NUM_CHANNELS-1:0] i_restart
 );
 
   import "DPI-C" function int dh_dpi_demap(
@@ -25,6 +26,8 @@ module dh_tb_trace
     input int re,
     input int im
   );
+
+  import "DPI-C" function void dh_dpi_demap_restart(input int chan);
 
   import "DPI-C" function void dh_dpi_trace_symbol(
     input int chan,
@@ -277,6 +280,10 @@ module dh_tb_trace
                                       chan, int'(i_dec.epoch), int'(i_dec.re), int'(i_dec.im)));
         expected_nbits[chan].push_back(int'(qam_bits(i_mode[chan].order)));
       end
+
+      // A restart puts the previous quadrant back to the first, whatever the
+      // epoch of the decisions still in flight.
+      for (int c = 0; c < NUM_CHANNELS; c++) if (i_restart[c]) dh_dpi_demap_restart(c);
       if (i_sym_valid) begin
         int chan;
         chan = int'(i_sym.chan);

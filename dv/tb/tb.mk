@@ -7,8 +7,10 @@ TB_MODEL  := $(wildcard $(ROOT)/dv/model/*.c $(ROOT)/dv/model/*.h)
 TB_CFLAGS := -O2 -Wall -Wextra
 
 TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
+TOP_TESTS += test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure
 
 .PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
+.PHONY: test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -74,6 +76,34 @@ test-tb-ser: $(TB_SRRC_SET)
 # Loops closed at +4,000 ppm and a carrier offset of 10% of the symbol rate, MER against 38 dB
 test-tb-closed: $(TB_SRRC_SET)
 	@$(call tb_run,closed,51,+test=closed_loop +trace_back +cycles=3000000 +mer_min=38 +mer_skip=30000 $(TB_TRACE_ARGS))
+
+# Frame lock at each of the eight group positions, one per channel
+test-tb-group: $(TB_SRRC_SET)
+	@$(call tb_run,group,53,+test=group_lock +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+
+# Corrupted sync bytes after lock on every channel
+test-tb-sync: $(TB_SRRC_SET)
+	@$(call tb_run,sync,59,+test=sync_error +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=2000000 $(TB_TRACE_ARGS))
+
+# Block reset with a packet open on the output, then credit held on channel 0
+test-tb-reset-packet: $(TB_SRRC_SET)
+	@$(call tb_run,reset_packet,61,+test=reset_in_packet +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+
+# Loss of signal on channel 2 until frame lock falls, then re-lock
+test-tb-loss: $(TB_SRRC_SET)
+	@$(call tb_run,loss,67,+test=frame_loss +trace_eq +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+
+# Software restart of a channel running on the loaded filter set
+test-tb-coef: $(TB_SRRC_SET)
+	@$(call tb_run,coef,71,+test=coef_restart +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=200000 $(TB_TRACE_ARGS))
+
+# MODE and RATIO staged on a running channel, applied by RESTART
+test-tb-staged: $(TB_SRRC_SET)
+	@$(call tb_run,staged,73,+test=staged_mode +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+
+# The all-channel run with TREADY high in 15% of cycles
+test-tb-backpressure: $(TB_SRRC_SET)
+	@$(call tb_run,backpressure,79,+test=backpressure +trace_eq +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
 
 # VERILATOR BUILD
 # The same testbench must build in Verilator for line and branch coverage; a short trace run proves it works.
