@@ -1,8 +1,9 @@
 // Top-level testbench: model-driven source, credit sink, software over DPI.
-module dh_tb;
+module dh_tb #(
+    parameter int NUM_CHANNELS = 8
+);
   import dh_pkg::*;
 
-  localparam int NUM_CHANNELS = 8;
   localparam int CH_W = $clog2(NUM_CHANNELS);
   localparam int RESET_CYCLES = 20;
 
@@ -222,6 +223,8 @@ module dh_tb;
   export "DPI-C" function tb_losses;
   export "DPI-C" function tb_restart_stream;
   export "DPI-C" function tb_first_index;
+  export "DPI-C" function tb_credit_at_rise;
+  export "DPI-C" function tb_channels;
   import "DPI-C" function int dh_sw_failures();
 
   function automatic void tb_source_start(input int chan, input int jitter);
@@ -298,11 +301,26 @@ module dh_tb;
   endfunction
 
   // BLOCK RESET
+  int credit_at_rise = -1;  // channel of a credit return in the cycle the next reset rises
+
+  function automatic int tb_channels();
+    return NUM_CHANNELS;
+  endfunction
+
+  function automatic void tb_credit_at_rise(input int chan);
+    credit_at_rise = chan;
+  endfunction
+
   // Reset for the given cycles, then a read of ID whose setup phase is the
   // first cycle with the reset high.
   task automatic block_reset(input int cycles, output int data, output int err);
     @(posedge clk);
     rst_n <= 1'b0;
+    if (credit_at_rise >= 0) begin
+      u_sink.rise_credit_cycle = u_sink.cycle + cycles;
+      u_sink.rise_credit_chan = credit_at_rise;
+      credit_at_rise = -1;
+    end
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     u_apb.transfer_now(1'b0, 0, 0, data, err);

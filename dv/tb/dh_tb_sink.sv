@@ -42,6 +42,8 @@ module dh_tb_sink #(
   int release_chan[$];
   int grant_pending[NUM_CHANNELS];
   longint cycle = 0;
+  longint rise_credit_cycle = -1;  // a return in the cycle the reset rises
+  int rise_credit_chan = 0;
 
   function automatic void configure(int percent, int mask);
     ready_percent = percent;
@@ -64,6 +66,11 @@ module dh_tb_sink #(
       o_tready <= 1'b0;
       if (count > 0) abandoned++;
       count = 0;
+      // The block must ignore this return, so it grants nothing here.
+      if (cycle == rise_credit_cycle) begin
+        o_credit_valid <= 1'b1;
+        o_credit_chan  <= CH_W'(rise_credit_chan);
+      end
       scoreboard.restart_all();
       release_at.delete();
       release_chan.delete();

@@ -24,6 +24,8 @@ extern int tb_lost(int chan);
 extern int tb_losses(int chan);
 extern void tb_restart_stream(int chan);
 extern int tb_first_index(int chan);
+extern void tb_credit_at_rise(int chan);
+extern int tb_channels(void);
 
 enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE, REQ_RESET, REQ_RESET_IN_PACKET };
 
@@ -387,10 +389,13 @@ static int wait_for_packets(int mask, const plan_t *plans, long limit_cycles) {
 }
 
 /* TESTS */
+/* Channels of the build; every run but the all-channel one needs eight. */
+static int channels = PLAN_COUNT;
+
 static void check_identity(void) {
   SW_CHECK(reg_read(DH_ID) == DH_ID_VALUE, "ID register");
   unsigned config = reg_read(DH_CONFIG);
-  SW_CHECK(DH_FIELD_GET(config, DH_CONFIG_NUM_CHANNELS) == PLAN_COUNT, "CONFIG.NUM_CHANNELS 0x%08x", config);
+  SW_CHECK(DH_FIELD_GET(config, DH_CONFIG_NUM_CHANNELS) == (unsigned)channels, "CONFIG.NUM_CHANNELS 0x%08x", config);
 }
 
 /* One channel through the real scheduler at the nominal ratio, loops open. */
@@ -418,11 +423,12 @@ static void test_one_channel(long limit_cycles) {
 
 /* Every channel at once with its own order, rate and decimation. */
 static void test_all_channels(long limit_cycles) {
+  int mask = (1 << channels) - 1;
   need_alignment = 1;
-  tb_sink_config(70, 0xFF);
-  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &mixed_plans[c], 200 + (uint64_t)c, 1, 0);
-  SW_CHECK(wait_for_packets(0xFF, mixed_plans, limit_cycles), "not every channel delivered its packets");
-  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+  tb_sink_config(70, mask);
+  for (int c = 0; c < channels; c++) channel_start(c, &mixed_plans[c], 200 + (uint64_t)c, 1, 0);
+  SW_CHECK(wait_for_packets(mask, mixed_plans, limit_cycles), "not every channel delivered its packets");
+  for (int c = 0; c < channels; c++) check_counters(c);
 }
 
 /* Stage traces need only traffic: every channel runs, nothing waits for lock. */
@@ -749,13 +755,15 @@ static void test_sync_error(long limit_cycles) {
   }
 }
 
-/* Block reset while a packet is open on the output. In the first cycle after
-   the reset the sink returns credit, a sample beat for channel 5 arrives and
-   an APB read of ID is in its access phase. The open packet must end without
-   TLAST, the beat must be taken and dropped as an input drop of the disabled
-   channel, credit must restart from zero with the sink's grant, and traffic
-   must resume. Channel 0's credit is then held after the grant, so the block
-   may start at most the four granted packets until it is released. */
+/* Block reset while a packet is open on the output. In the cycle the reset
+   rises the sink returns a credit for channel 0, which the block must ignore.
+   In the first cycle after it the sink grants its buffers, a sample beat for
+   channel 5 arrives and an APB read of ID is in its access phase. The open
+   packet must end without TLAST, the beat must be taken and dropped as an
+   input drop of the disabled channel, credit must restart from zero with the
+   sink's grant, and traffic must resume. Channel 0's credit is then held
+   after the grant, so the block may start at most the four granted packets
+   until it is released. */
 static void test_reset_in_packet(long limit_cycles) {
   plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 6, 0, 0};
   plan_t plans[PLAN_COUNT];
@@ -770,6 +778,7 @@ static void test_reset_in_packet(long limit_cycles) {
   SW_CHECK(wait_for_packets(0xFF, plans, limit_cycles), "no packets before the reset");
 
   tb_beat_after_reset(beat_chan);
+  tb_credit_at_rise(0);
   unsigned id = block_reset_in_packet(10, &err);
   SW_CHECK(id == DH_ID_VALUE && !err, "ID read in the first cycle after reset gave 0x%08x, PSLVERR %d", id, err);
   SW_CHECK(tb_abandoned() == 1, "%d packets open at the reset, expected one", tb_abandoned());
@@ -962,7 +971,10 @@ static void test_backpressure(long limit_cycles) {
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
+  channels = tb_channels();
   check_identity();
+  SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels"), "test %s needs %d channels, the build has %d", test,
+           PLAN_COUNT, channels);
   if (!strcmp(test, "one_channel"))
     test_one_channel(cycles);
   else if (!strcmp(test, "all_channels"))

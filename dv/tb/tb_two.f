@@ -1,0 +1,2 @@
+-F tb.f
+dh_tb_two.sv
