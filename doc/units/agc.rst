@@ -2,20 +2,38 @@ AGC
 ===
 
 The AGC scales each channel's decimator output toward a programmed mean
-power. It measures the power of its own input, the decimator output, and
-keeps the gain as a base-2 logarithm. The loop therefore works on the error
-between log powers, and a step of 20 dB up or down moves it through the same
-path. Two 16 x 16 multipliers are shared by every channel: in cycle 1 of a
-beat they square the sample (I and Q) for the power sum, and in cycle 2 they
-apply the gain mantissa.
+power. It measures the power of its own input and keeps the gain as a
+base-2 logarithm, so the loop works on the error between log powers and a
+step of 20 dB up or down moves it through the same path. Two 16 x 16
+multipliers are shared by every channel: in cycle 1 of a beat they square
+the sample (I and Q) for the power sum, and in cycle 2 they apply the gain
+mantissa.
 
-The gain is constant within a slot. Power is summed over windows of at least
-16 samples, and the gain is updated after the last beat of a slot in which
-the window filled, so the new gain applies from the channel's next slot. A
-window of 16 samples is one slot at D = 1, two at D = 2 and four at D = 4.
+The loop has three gears, chosen from the size of the error:
 
-Every input token leaves at a fixed latency with ``data_valid`` unchanged. A
-token without a sample leaves with its data set to zero.
+- Jump. The power of every 64-sample window is checked against the
+  setpoint. An error of 6 dB or more is taken in one step, which catches a
+  level step within two or three windows.
+- Ramp. After a jump (and after a channel start) the next 64-sample window
+  takes its whole error. The power is then summed over windows that double
+  up to 4,096 samples, each of which moves the gain by half of its error,
+  and later 4,096-sample windows move it by a share that falls as 1/2^k.
+  The gain therefore follows the mean power of all samples since the jump
+  until the share reaches 2^-``agc_shift``.
+- Track. From then on every 4,096-sample window moves the gain by
+  2^-``agc_shift`` of its error. A window whose error is 1.13 dB or more
+  takes its whole error and starts the ramp again.
+
+The log of a short-window power is biased low, by about half its relative
+variance, which made the gain of a loop on 16-sample windows settle 1 to
+3 % high. Over 4,096 samples that bias is below 0.05 % of amplitude. The
+log keeps 8 rounded mantissa bits, and the applied gain has 8 fraction
+bits with the table centred on each step, so neither adds a bias.
+
+The gain is constant within a slot and changes only at an update, after
+the last beat of a slot. Every input token leaves at a fixed latency with
+``data_valid`` unchanged. A token without a sample leaves with its data set
+to zero.
 
 Formats
 -------
@@ -26,94 +44,146 @@ Value            Format       Meaning
 gain G           signed Q4.20 log2 of the amplitude gain, -8 .. 8 - 2^-20
 ``o_gain``       signed Q4.12 G[23:8], the gain applied in the slot just ended
 setpoint S       unsigned 16  target mean of I^2 + Q^2 at the output is S x 1,024
-power sum P      unsigned 36  sum of I^2 + Q^2 of the window's input samples
-count C          unsigned 5   samples in the window
+short sum Ps     unsigned 38  sum of I^2 + Q^2 of the short window's input samples
+short count Cs   unsigned 7   samples in the short window
+long sum Pl      unsigned 44  sum of I^2 + Q^2 of the tracking window so far
+long count Cl    unsigned 13  samples in the tracking window so far
+updates u        unsigned 16  windows since the last jump, saturates at 65,535
 ================ ============ ===============================================
 
 ``o_gain`` in decibels is 6.0206 x ``o_gain`` / 4,096. The applied gain runs
-from 2^-8 (-48.2 dB) to 2^(7 + 63/64) (+48.1 dB) in steps of 1/64 octave
-(0.094 dB).
+from 2^(-8 + 1/512) (-48.2 dB) to 2^(8 - 1/512) (+48.2 dB) in steps of
+1/256 octave (0.024 dB).
 
 Gain application
 ----------------
 
-With i = G[23:20] (signed, -8 .. 7) and m = G[19:14]:
+With i = G[23:20] (signed, -8 .. 7) and m = G[19:12]:
 
-    M = EXP2_MANT[m] = round(2^14 x 2^(m/64))
+    M = EXP2_MANT[m] = round(2^14 x 2^((m + 1/2) / 256))
     y = sat16( floor((x M + 2^(13-i)) / 2^(14-i)) ), for I and Q alike
 
 x is the 16-bit input rail and the result saturates to -32,768 .. 32,767.
+The half step in the table centres the applied gain on G.
 ``rtl/agc/gen_agc_tables.py`` generates the tables in
 ``dh_agc_tables_pkg.sv``.
+
+Logarithm
+---------
+
+L(v) carries 10 fraction bits. For v > 0, p is the position of the leading
+one of v and t the 9 bits below it (filled with zeros from below when p < 9):
+
+    r = floor((t + 1) / 2), 0 .. 256
+    L(v) = 1,024 p + LOG2_FRAC[r]
+    LOG2_FRAC[r] = round(1,024 log2(1 + r / 256)), so LOG2_FRAC[256] = 1,024
+
+L(0) = 0. The RTL holds 256 table entries and turns r = 256 into a carry
+into p, which gives the same value.
 
 Gain update
 -----------
 
-Every sample adds I^2 + Q^2 of the input to P and one to C. After the last
-beat of each slot, if C >= 16:
+Every sample adds I^2 + Q^2 of the input to Ps and one to Cs. After the
+last beat of each slot, if Cs >= 64:
 
-    L(v) = 1,024 p + LOG2_FRAC[f], where p is the position of the leading one of v and f the next 6 bits below it (L(0) = 0)
-    LOG2_FRAC[f] = round(1,024 log2(1 + f/64))
-    e = (L(S) + 10,240) - (L(P) - L(C) + floor(G / 2^9))
-    G = clamp(G + floor(e x 2^9 / 2^k), -2^23, 2^23 - 1)
-    P = 0, C = 0
+    T  = L(S) + 10,240 - floor(G / 2^9)
+    es = T - (L(Ps) - L(Cs))
+    Pl' = Pl + Ps, Cl' = Cl + Cs
+    el = T - (L(Pl') - L(Cl'))
+    W  = 64 x 2^min(u, 6)
 
-k is ``live.agc_shift``, except that k = 0 whenever e >= 2,048 or e <= -2,048 (a power
-error of 6 dB or more). L values carry 10 fraction bits, and the update moves
-the output log power by e / 2^k. ``agc_setpoint`` and ``agc_shift`` are
-sampled after the slot's last beat, when the update runs. A setpoint of 0
-acts as 1. An all-zero window gives L(P) = 0 and drives the gain up to its
-limit.
+The first of these rules that holds is applied:
 
-The error of 6 dB or more takes the whole step at once so that a level step
-settles within about two windows. Below it the loop is first order with
-gain 2^-k, which averages the power estimate. With a noise-like signal the
-log power of one 16-sample window has a standard deviation of about 1 dB, so
-k = 0 would move the gain by that much at every update. We recommend
-``agc_shift`` of 4 to 6.
+1. Jump, if es >= 2,048 or es <= -2,048: G = G + es x 2^9, u = 0,
+   Pl = 0, Cl = 0.
+2. Reacquire, if Cl' >= W, u >= 6 and (el >= 384 or el <= -384):
+   G = G + el x 2^9, u = 0, Pl = 0, Cl = 0.
+3. Track, if Cl' >= W: G = G + floor(el x 2^9 / 2^k), u = min(u + 1,
+   65,535), Pl = 0, Cl = 0.
+4. Otherwise Pl = Pl', Cl = Cl' and G is unchanged.
+
+In every case G is then clamped to -2^23 .. 2^23 - 1, and Ps = 0, Cs = 0.
+When Cs < 64 nothing changes. The loop shift of a tracking update is
+
+    k = 0 for u = 0
+    k = min(agc_shift, max(1, floor(log2(max(u - 2, 1))))) for u >= 1
+
+so the ramp runs k = 0, then 1 for u = 1 .. 5, 2 for u = 6 .. 9, 3 for
+u = 10 .. 17 and so on, and never exceeds ``agc_shift``. L values carry 10
+fraction bits, and an update moves the output log power by the step over
+2^9. ``agc_setpoint`` and ``agc_shift`` are sampled at the update. A
+setpoint of 0 acts as 1. An all-zero input gives L(Ps) = 0 and drives the
+gain up to its limit in jumps.
+
+We recommend ``agc_shift`` = 6. The tracking time constant is then 2^6
+windows of 4,096 samples. With ``agc_shift`` = 0 every update takes the
+whole error, and the gain follows each window.
+
+The thresholds were set against the spread of the window power on 256-QAM
+with roll-off 0.15. Over 31,250 windows of 64 samples the standard
+deviation was 0.52 dB at 6.92 MBaud (D = 1) and 0.75 dB at 1.74 MBaud
+(D = 2), and the largest deviation 3.8 dB. Over 4,096 samples it was
+0.07 and 0.09 dB, with the largest 0.29 dB.
 
 Setpoint
 --------
 
 The setpoint fixes the mean power at the AGC output: mean(I^2 + Q^2) = S x
-1,024. We recommend S = 16,384, an RMS magnitude of 4,096, for every QAM
-order. It leaves 18 dB to the 16-bit limit, enough for the peak-to-average
-ratio of 256-QAM after the square-root raised-cosine shaping. The
-equalizer then scales the signal onto the slicer grid. Where software wants the slicer's mean constellation power (2 (M - 1) / 3
-decision units of 512 LSBs squared) at the AGC output already, S = 2 (M - 1)
-/ 3 x 256, which gives 2,560 for 16-QAM, 10,752 for 64-QAM and 43,520 for
-256-QAM.
+1,024. S = 16,384 gives an RMS magnitude of 4,096, which leaves 18 dB to the
+16-bit limit for the peak-to-average ratio of 256-QAM after the
+square-root raised-cosine shaping. Where software wants the slicer's mean
+constellation power (2 (M - 1) / 3 decision units of 512 LSBs squared) at
+the AGC output already, S = 2 (M - 1) / 3 x 256, which gives 2,560 for
+16-QAM, 10,752 for 64-QAM and 43,520 for 256-QAM.
 
-Settling
---------
+Performance
+-----------
 
-The table gives, for a 20 dB step of a constant-envelope input at D = 1 and
-S = 16,384, the number of output samples from the step until every later
-output sample stays within 3 dB and within 1 dB of the setpoint. Each figure
-is the worst over six positions of the step within the window. They come
-from a bit-accurate model of the update above. No make target measures
-them.
+The figures below come from a NumPy model of the rules above, bit-exact
+against the RTL, driven with 256-QAM shaped with roll-off 0.15 at
+S = 43,520 and ``agc_shift`` = 6. No make target measures them.
 
-============== ====== ====== ======= =======
-``agc_shift``  Up 3   Up 1   Down 3  Down 1
-============== ====== ====== ======= =======
-0 (reset)      23     26     29      29
-1              23     52     29      29
-2              52     116    29      29
-3              100    228    29      29
-4              180    452    29      29
-5              356    900    29      29
-6              708    1,796  29      29
-8              2,788  7,204  29      29
-============== ====== ====== ======= =======
+The steady-state gain error is the applied gain over the ideal gain, minus
+one, taken over samples 750,000 to 3,000,000 after a cold start.
 
-A step up is slower than a step down. The window that contains the step
-pulls the gain only part of the way, and the remaining error of less than
-6 dB then falls at the loop rate. During that tail the output is at most
-6 dB above the setpoint, inside the 18 dB of headroom, so nothing clips. The
-samples of the window that contains a step up leave up to 20 dB above the
-setpoint and can clip for up to about 30 samples. At D = 2 and D = 4 the
-sample counts are the same and the times are two and four times longer.
+=================== =========== ========== ==========
+Case                Input RMS   Mean       RMS
+=================== =========== ========== ==========
+6.92 MBaud, D = 1   300         +0.020 %   0.135 %
+6.92 MBaud, D = 1   1,500       +0.018 %   0.035 %
+6.92 MBaud, D = 1   9,000       -0.003 %   0.096 %
+1.74 MBaud, D = 2   300         +0.060 %   0.148 %
+1.74 MBaud, D = 2   1,500       +0.005 %   0.066 %
+1.74 MBaud, D = 2   9,000       +0.030 %   0.124 %
+=================== =========== ========== ==========
+
+The RMS error has a floor set by the gain step. Where the loop sits at the
+boundary between two mantissas it toggles between them, which gives
+0.135 %.
+
+The settling table gives, for a 20 dB step between input RMS levels of 600
+and 6,000, the number of AGC input samples from the step until the output
+level stays within 3 dB, 1 dB and 0.1 dB of the setpoint. Each figure is the
+worst over twelve step positions. The 0.1 dB figure is set by the ramp's
+averaging, not by the step.
+
+=================== ====== ====== ======== ======= ======= =========
+Case                Up 3   Up 1   Up 0.1   Down 3  Down 1  Down 0.1
+=================== ====== ====== ======== ======= ======= =========
+6.92 MBaud, D = 1   80     112    8,208    112     112     20,480
+1.74 MBaud, D = 2   96     224    20,448   112     304     20,512
+=================== ====== ====== ======== ======= ======= =========
+
+A step up clips the output for up to 57 samples, until the jump.
+
+The chain study of the test plan (``DH_CHAIN_STUDY=1``), run on a copy of
+the C model with this update, gave 44.1 dB MER before the equalizer for
+256-QAM at 6.92 MBaud (D = 1), 43.9 dB at 3.2 MBaud (D = 2) and 43.6 dB at
+1.9 MBaud (D = 4), for ``agc_shift`` of 4, 6 and 8. The first loop gave
+35.4, 34.1 and 35.2 dB at ``agc_shift`` = 6 in the same build. The study
+starts the AGC cold and measures from symbol 2,000, so part of the
+remaining loss is the ramp.
 
 Timing
 ------
@@ -123,30 +193,52 @@ Property                                      Value
 ============================================= =================================
 Latency, ``i_tok_valid`` to ``o_tok_valid``   4 cycles, every token
 Gain post                                     ``o_gain_valid`` with the slot's last token at the output
-Initial state after a channel start           G = 0, so y = x exactly until the first update
-First gain update                             after the slot in which the 16th sample arrives
+Initial state after a channel start           G = 0, u = 0 (applied gain 2^(1/512))
+First gain update                             after the slot in which the 64th sample arrives
 ============================================= =================================
 
 Context
 -------
 
-Each channel keeps G, P and C in a 65-bit context, swapped through
-``dh_ctx`` as one word and held in flip-flops (520 bits at eight channels).
-P and C are written in cycle 3 of a beat, which for the slot's last beat is
-the swap cycle and lands in the outgoing context. The gain update reads and
-writes the retired set in the three cycles after the swap, so
-``DRAIN_CYCLES`` is 3.
+Each channel keeps G, Ps, Cs, Pl, Cl and u in a 142-bit context, swapped
+through ``dh_ctx`` as one word and held in flip-flops (1,136 bits at eight
+channels). Ps and Cs are written in cycle 3 of a beat, which for the slot's
+last beat is the swap cycle and lands in the outgoing context. The gain
+update is an eight-stage pipeline on the retired set, which it reads in the
+cycles after the swap and writes once, in the eighth, only when Cs >= 64.
+``DRAIN_CYCLES`` is 8.
 
 Multipliers
 -----------
 
-Two signed 16 x 16 multipliers, each used twice per beat (square, then gain).
+Two signed 16 x 16 multipliers, each used twice per beat (square, then
+gain). Their operands are registered a cycle ahead.
+
+Changes from the first loop
+---------------------------
+
+- The jump test uses 64-sample windows (was 16), with the same 6 dB
+  threshold, and a jump takes the short-window error.
+- Every other update runs on the tracking window, with the ramp, the
+  reacquire rule and the loop shift schedule above (was a first-order loop
+  with gain 2^-``agc_shift`` on each 16-sample window).
+- The log rounds 9 bits below the leading one to 8 (was 6 bits,
+  truncated), with a 257-value LOG2_FRAC.
+- The gain mantissa uses G[19:12] and a 256-entry table centred on each
+  step (was G[19:14], 64 entries, 2^(m/64)). G = 0 no longer gives y = x
+  exactly.
+- The context grows from 65 to 142 bits and ``DRAIN_CYCLES`` from 3 to 8.
+- The formats of ``o_gain`` and the latency are unchanged.
 
 Limitations
 -----------
 
-- The hold of the downstream loops through a 20 dB step has not been run at
-  the top level.
+- The figures above are from the model, not from a make target, and the
+  unit has no committed testbench.
+- The hold of the downstream loops through a 20 dB step has not been run
+  at the top level.
+- A level change of less than 1.13 dB in tracking is followed only at the
+  tracking rate, with a time constant of 2^``agc_shift`` windows of 4,096
+  samples (262,144 samples at ``agc_shift`` = 6).
 - The setpoint guidance assumes that the stages between the AGC and the
   slicer keep the power. The equalizer absorbs any remaining scale.
-- The unit has no committed testbench.

@@ -24,19 +24,42 @@ module dh_agc
 );
 
   localparam int LAT = 4;
-  localparam int DRAIN = 3;
+  localparam int DRAIN = 8;
   localparam int CH_W = $clog2(NUM_CHANNELS);
 
-  // log2 of an unsigned value, 10 fraction bits; zero gives zero
-  function automatic logic signed [LOG_W-1:0] log2_of(logic [PSUM_W-1:0] value);
-    int lead;
-    logic [5:0] mant;
-    lead = 0;
-    for (int b = 0; b < PSUM_W; b++) begin
-      if (value[b]) lead = b;
+  // LOG2
+  // Leading one and the NORM_W bits below it, zero-padded for small values
+  function automatic norm_t normalize(logic [LONG_W-1:0] value);
+    norm_t result;
+    result.lead = '0;
+    for (int b = 0; b < LONG_W; b++) begin
+      if (value[b]) result.lead = LEAD_W'(b);
     end
-    mant = 6'((value << (PSUM_W - 1 - lead)) >> (PSUM_W - 7));
-    return LOG_W'(lead <<< LOG_FRAC) + LOG_W'(LOG2_FRAC[mant]);
+    result.frac = NORM_W'((value << (LONG_W - 1 - int'(result.lead))) >> (LONG_W - 1 - NORM_W));
+    return result;
+  endfunction
+
+  // 10 fraction bits, the mantissa rounded to 8 bits; zero gives zero. A rounding
+  // carry out of the mantissa moves to the exponent, which keeps the table at 256 entries.
+  function automatic logic signed [LOG_W-1:0] log2_of(norm_t norm);
+    logic [NORM_W-1:0] index;
+    index = NORM_W'(((NORM_W + 1)'(norm.frac) + (NORM_W + 1)'(1)) >> 1);
+    return ((LOG_W'(norm.lead) + LOG_W'(index[NORM_W-1])) <<< LOG_FRAC)
+        + LOG_W'(LOG2_FRAC[index[NORM_W-2:0]]);
+  endfunction
+
+  // Loop shift of a tracking update: 0 first, then about log2 of the updates, capped
+  function automatic logic [3:0] track_shift(logic [UPDATES_W-1:0] updates, logic [3:0] limit);
+    logic [UPDATES_W-1:0] excess;
+    logic [          3:0] shift;
+    excess = (updates > UPDATES_W'(2)) ? updates - UPDATES_W'(2) : UPDATES_W'(1);
+    shift  = 4'd0;
+    for (int b = 0; b < UPDATES_W; b++) begin
+      if (excess[b]) shift = 4'(b);
+    end
+    if (shift == 4'd0) shift = 4'd1;
+    if (updates == '0) shift = 4'd0;
+    return (shift > limit) ? limit : shift;
   endfunction
 
   // CONTEXT STORE
@@ -99,18 +122,16 @@ module dh_agc
 
   // GAIN DECODE
   // The slot's gain is read in cycle 1; it changes only between slots.
-  logic signed [       3:0] gain_int;
-  logic        [       5:0] gain_frac;
-  logic        [MANT_W-1:0] mant_r;
-  logic        [       4:0] shift_r;
-  logic signed [POST_W-1:0] post_r;
+  logic signed [         3:0] gain_int;
+  logic        [MANT_SEL-1:0] gain_frac;
+  logic        [         4:0] shift_r;
+  logic signed [  POST_W-1:0] post_r;
 
   assign gain_int  = work.gain[GAIN_W-1-:4];
-  assign gain_frac = work.gain[GAIN_FRAC-1-:6];
+  assign gain_frac = work.gain[GAIN_FRAC-1-:MANT_SEL];
 
   always_ff @(posedge i_clk) begin
     if (stage_valid[1]) begin
-      mant_r  <= MANT_W'(EXP2_MANT[gain_frac]);
       shift_r <= 5'(14 - int'(gain_int));
       post_r  <= work.gain[GAIN_W-1-:POST_W];
     end
@@ -118,30 +139,33 @@ module dh_agc
 
   // SHARED MULTIPLIERS
   // Cycle 1 squares the sample for the power sum, cycle 2 applies the gain.
-  logic signed [  SAMPLE_W-1:0] mul_a_re;
-  logic signed [  SAMPLE_W-1:0] mul_a_im;
-  logic signed [    MANT_W-1:0] mul_b_re;
-  logic signed [    MANT_W-1:0] mul_b_im;
+  // Operands are registered a cycle ahead, so no select sits in front of the
+  // multipliers.
+  logic signed [  SAMPLE_W-1:0] mul_a_re_r;
+  logic signed [  SAMPLE_W-1:0] mul_a_im_r;
+  logic signed [    MANT_W-1:0] mul_b_re_r;
+  logic signed [    MANT_W-1:0] mul_b_im_r;
   logic signed [    PROD_W-1:0] prod_re;
   logic signed [    PROD_W-1:0] prod_im;
   logic        [SAMPLE_W*2-1:0] power_r;
 
-  always_comb begin
-    mul_a_re = stage_tok[2].data.re;
-    mul_a_im = stage_tok[2].data.im;
-    mul_b_re = $signed(mant_r);
-    mul_b_im = $signed(mant_r);
-    if (stage_valid[1]) begin
-      mul_a_re = stage_tok[1].data.re;
-      mul_a_im = stage_tok[1].data.im;
-      mul_b_re = stage_tok[1].data.re;
-      mul_b_im = stage_tok[1].data.im;
+  always_ff @(posedge i_clk) begin
+    if (i_tok_valid) begin
+      mul_a_re_r <= i_tok.data.re;
+      mul_a_im_r <= i_tok.data.im;
+      mul_b_re_r <= i_tok.data.re;
+      mul_b_im_r <= i_tok.data.im;
+    end else if (stage_valid[1]) begin
+      mul_a_re_r <= stage_tok[1].data.re;
+      mul_a_im_r <= stage_tok[1].data.im;
+      mul_b_re_r <= MANT_W'(EXP2_MANT[gain_frac]);
+      mul_b_im_r <= MANT_W'(EXP2_MANT[gain_frac]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    prod_re <= mul_a_re * mul_b_re;
-    prod_im <= mul_a_im * mul_b_im;
+    prod_re <= mul_a_re_r * mul_b_re_r;
+    prod_im <= mul_a_im_r * mul_b_im_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -151,18 +175,22 @@ module dh_agc
   end
 
   // GAIN OUTPUT
+  // floor((p + 2^(s-1)) / 2^s) equals floor((floor(p / 2^(s-1)) + 1) / 2). The
+  // shift goes first, so the rounding is a narrow increment and the saturation
+  // test runs beside it.
+  localparam int HALF_W = SAMPLE_W + 2;
+
   function automatic logic signed [SAMPLE_W-1:0] scale(logic signed [PROD_W-1:0] product,
                                                        logic [4:0] shift);
-    logic signed [PROD_W:0] rounded;
-    rounded = (PROD_W + 1)'(product) + ((PROD_W + 1)'(1) <<< (shift - 5'd1));
-    rounded = rounded >>> shift;
-    if (rounded > (PROD_W + 1)'(32767)) begin
+    logic signed [PROD_W-1:0] halved;
+    halved = product >>> (shift - 5'd1);
+    if (halved >= PROD_W'(65535)) begin
       return 16'sd32767;
     end
-    if (rounded < -(PROD_W + 1)'(32768)) begin
+    if (halved < -PROD_W'(65537)) begin
       return -16'sd32768;
     end
-    return SAMPLE_W'(rounded);
+    return SAMPLE_W'((HALF_W'(halved) + HALF_W'(1)) >>> 1);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -192,68 +220,170 @@ module dh_agc
   agc_ctx_t summed;
 
   always_comb begin
-    summed       = work;
-    summed.psum  = work.psum + PSUM_W'(power_r);
-    summed.count = work.count + COUNT_W'(1);
+    summed             = work;
+    summed.short_sum   = work.short_sum + SHORT_W'(power_r);
+    summed.short_count = work.short_count + SHORT_COUNT_W'(1);
   end
 
   // GAIN UPDATE
-  // Runs on the retired set in the three cycles after the slot's last beat,
-  // once the window holds at least WINDOW samples.
+  // Runs on the retired set in the eight cycles after the slot's last beat,
+  // once the short window holds at least SHORT_WINDOW samples. The retired set
+  // is written only in the last of them, so it reads the same throughout.
   localparam int STEP_W = GAIN_W + 8;
-  localparam logic signed [STEP_W-1:0] GAIN_MAX = (STEP_W'(1) <<< (GAIN_W - 1)) - STEP_W'(1);
-  localparam logic signed [STEP_W-1:0] GAIN_MIN = -(STEP_W'(1) <<< (GAIN_W - 1));
+  localparam int UPDATE_STAGES = DRAIN;
 
-  logic                     last4;
-  logic                     update5;
-  logic                     update6;
-  logic signed [ LOG_W-1:0] log_set_r;
-  logic signed [ LOG_W-1:0] log_count_r;
-  logic signed [ LOG_W-1:0] log_sum_r;
-  logic signed [ LOG_W-1:0] error_r;
-  logic        [       3:0] loop_shift_r;
-  logic        [       3:0] step_shift;
-  logic signed [STEP_W-1:0] gain_sum;
-  agc_ctx_t                 updated;
+  logic [UPDATE_STAGES-1:0] update_stage;  // stage s runs in cycle 4 + s
+  logic                     short_full;
+
+  assign short_full = retired.short_count >= SHORT_COUNT_W'(SHORT_WINDOW);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last4   <= 1'b0;
-      update5 <= 1'b0;
-      update6 <= 1'b0;
+      update_stage <= '0;
     end else begin
-      last4   <= stage_valid[3] && stage_tok[3].hdr.last;
-      update5 <= last4 && (retired.count >= COUNT_W'(WINDOW));
-      update6 <= update5;
+      update_stage <= {update_stage[UPDATE_STAGES-2:0], stage_valid[3] && stage_tok[3].hdr.last};
     end
+  end
+
+  // Stage 0: long sums, normalization, live settings
+  logic  [      LONG_W-1:0] long_sum_r;
+  logic  [LONG_COUNT_W-1:0] long_count_r;
+  logic                     short_full_r;
+  norm_t                    short_sum_norm_r;
+  norm_t                    short_count_norm_r;
+  norm_t                    setpoint_norm_r;
+  logic  [             3:0] shift_limit_r;
+  logic  [            15:0] setpoint;
+
+  always_comb begin
+    setpoint = i_live[retired_chan[CH_W-1:0]].agc_setpoint;
+    if (setpoint == '0) setpoint = 16'd1;
   end
 
   always_ff @(posedge i_clk) begin
-    if (last4) begin
-      log_sum_r <= log2_of(retired.psum);
-      log_count_r <= log2_of(PSUM_W'(retired.count));
-      log_set_r <= log2_of(
-          PSUM_W'(i_live[retired_chan[CH_W-1:0]].agc_setpoint)
-      ) + LOG_W'(SETPOINT_LOG2_UNIT <<< LOG_FRAC);
-      loop_shift_r <= i_live[retired_chan[CH_W-1:0]].agc_shift;
-    end
-    if (update5) begin
-      error_r <= log_set_r - (log_sum_r - log_count_r
-                              + LOG_W'(retired.gain >>> (GAIN_FRAC - LOG_FRAC - 1)));
+    if (update_stage[0]) begin
+      short_full_r       <= short_full;
+      long_sum_r         <= retired.long_sum + LONG_W'(retired.short_sum);
+      long_count_r       <= retired.long_count + LONG_COUNT_W'(retired.short_count);
+      short_sum_norm_r   <= normalize(LONG_W'(retired.short_sum));
+      short_count_norm_r <= normalize(LONG_W'(retired.short_count));
+      setpoint_norm_r    <= normalize(LONG_W'(setpoint));
+      shift_limit_r      <= i_live[retired_chan[CH_W-1:0]].agc_shift;
     end
   end
 
-  // Errors of 6 dB or more take the whole step at once to catch level steps
-  always_comb begin
-    step_shift = loop_shift_r;
-    if (error_r >= LOG_W'(FAST_ERROR) || error_r <= -LOG_W'(FAST_ERROR)) begin
-      step_shift = 4'd0;
+  // Stage 1: short logs, long normalization, gear
+  logic signed [       LOG_W-1:0] log_short_sum_r;
+  logic signed [       LOG_W-1:0] log_short_count_r;
+  logic signed [       LOG_W-1:0] log_setpoint_r;
+  norm_t                          long_sum_norm_r;
+  norm_t                          long_count_norm_r;
+  logic                           window_full_r;
+  logic        [             3:0] track_shift_r;
+  logic        [LONG_COUNT_W-1:0] window;
+
+  assign window = LONG_COUNT_W'(SHORT_WINDOW) << ((retired.updates > UPDATES_W'(LONG_LEVELS))
+                                                  ? LONG_LEVELS : int'(retired.updates));
+
+  always_ff @(posedge i_clk) begin
+    if (update_stage[1]) begin
+      log_short_sum_r   <= log2_of(short_sum_norm_r);
+      log_short_count_r <= log2_of(short_count_norm_r);
+      log_setpoint_r    <= log2_of(setpoint_norm_r) + LOG_W'(SETPOINT_LOG2_UNIT <<< LOG_FRAC);
+      long_sum_norm_r   <= normalize(long_sum_r);
+      long_count_norm_r <= normalize(LONG_W'(long_count_r));
+      window_full_r     <= long_count_r >= window;
+      track_shift_r     <= track_shift(retired.updates, shift_limit_r);
     end
-    gain_sum = STEP_W'(retired.gain)
-        + ((STEP_W'(error_r) <<< (GAIN_FRAC - LOG_FRAC - 1)) >>> step_shift);
+  end
+
+  // Stage 2: short log power, target, long logs
+  logic signed [LOG_W-1:0] short_power_r;
+  logic signed [LOG_W-1:0] target_r;
+  logic signed [LOG_W-1:0] log_long_sum_r;
+  logic signed [LOG_W-1:0] log_long_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (update_stage[2]) begin
+      short_power_r    <= log_short_sum_r - log_short_count_r;
+      target_r         <= log_setpoint_r - LOG_W'(retired.gain >>> (GAIN_FRAC - LOG_FRAC - 1));
+      log_long_sum_r   <= log2_of(long_sum_norm_r);
+      log_long_count_r <= log2_of(long_count_norm_r);
+    end
+  end
+
+  // Stage 3: short error, long log power
+  logic signed [LOG_W-1:0] short_error_r;
+  logic signed [LOG_W-1:0] long_power_r;
+
+  always_ff @(posedge i_clk) begin
+    if (update_stage[3]) begin
+      short_error_r <= target_r - short_power_r;
+      long_power_r  <= log_long_sum_r - log_long_count_r;
+    end
+  end
+
+  // Stage 4: long error, gear choice
+  logic signed [LOG_W-1:0] long_error_r;
+  logic                    jump_r;
+
+  always_ff @(posedge i_clk) begin
+    if (update_stage[4]) begin
+      long_error_r <= target_r - long_power_r;
+      jump_r <= short_error_r >= LOG_W'(FAST_ERROR) || short_error_r <= -LOG_W'(FAST_ERROR);
+    end
+  end
+
+  // Stage 5: a large error over a whole tracking window restarts the ramp
+  logic reacquire_r;
+  logic jump_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (update_stage[5]) begin
+      jump_held_r <= jump_r;
+      reacquire_r <= window_full_r && retired.updates >= UPDATES_W'(LONG_LEVELS)
+          && (long_error_r >= LOG_W'(REACQUIRE_ERROR) || long_error_r <= -LOG_W'(REACQUIRE_ERROR));
+    end
+  end
+
+  // Stage 6: gain step and the next gear
+  logic signed [   STEP_W-1:0] step_r;
+  logic        [UPDATES_W-1:0] updates_r;
+  logic                        restart_window_r;
+
+  always_ff @(posedge i_clk) begin
+    if (update_stage[6]) begin
+      step_r           <= '0;
+      updates_r        <= retired.updates;
+      restart_window_r <= jump_held_r || window_full_r;
+      if (jump_held_r) begin
+        step_r    <= STEP_W'(short_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+        updates_r <= '0;
+      end else if (reacquire_r) begin
+        step_r    <= STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+        updates_r <= '0;
+      end else if (window_full_r) begin
+        step_r <= (STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1)) >>> track_shift_r;
+        if (retired.updates != '1) updates_r <= retired.updates + UPDATES_W'(1);
+      end
+    end
+  end
+
+  // Stage 7: new gain, saturated, and the write-back
+  localparam logic signed [STEP_W-1:0] GAIN_MAX = (STEP_W'(1) <<< (GAIN_W - 1)) - STEP_W'(1);
+  localparam logic signed [STEP_W-1:0] GAIN_MIN = -(STEP_W'(1) <<< (GAIN_W - 1));
+
+  logic signed [STEP_W-1:0] gain_sum;
+  agc_ctx_t                 updated;
+
+  always_comb begin
+    gain_sum = STEP_W'(retired.gain) + step_r;
     updated = retired;
-    updated.psum = '0;
-    updated.count = '0;
+    updated.short_sum = '0;
+    updated.short_count = '0;
+    updated.updates = updates_r;
+    updated.long_sum = restart_window_r ? '0 : long_sum_r;
+    updated.long_count = restart_window_r ? '0 : long_count_r;
     if (gain_sum > GAIN_MAX) begin
       updated.gain = GAIN_W'(GAIN_MAX);
     end else if (gain_sum < GAIN_MIN) begin
@@ -265,7 +395,7 @@ module dh_agc
 
   assign work_we    = sample3;
   assign work_d     = summed;
-  assign retired_we = update6;
+  assign retired_we = update_stage[7] && short_full_r;
   assign retired_d  = updated;
 
   // ASSERTIONS
@@ -278,11 +408,14 @@ module dh_agc
       sample3 |-> work_chan == stage_tok[3].hdr.chan);
 
   a_update_in_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      last4 || update5 || update6 |-> retired_open);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |update_stage |-> retired_open);
 
-  a_window_count :
+  a_short_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sample3 |-> work.count < COUNT_W'(2 * WINDOW - 1));
+      sample3 |-> work.short_count < SHORT_COUNT_W'(SHORT_WINDOW + SLOT_BEATS - 1));
+
+  a_long_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_stage[0] |-> retired.long_count < LONG_COUNT_W'(SHORT_WINDOW << LONG_LEVELS));
 
 endmodule

@@ -5,21 +5,37 @@ package dh_agc_pkg;
 
   localparam int GAIN_W = 24;  // log2 amplitude gain, signed Q4.20
   localparam int GAIN_FRAC = 20;
+  localparam int MANT_SEL = 8;  // gain fraction bits that select the mantissa
   localparam int POST_W = 16;  // posted gain, signed Q4.12
-  localparam int PSUM_W = 36;  // sum of |x|^2 over the window
-  localparam int COUNT_W = 5;
-  localparam int WINDOW = 16;  // samples per gain update
+  localparam int SHORT_W = 38;  // sum of |x|^2 over the short window
+  localparam int SHORT_COUNT_W = 7;
+  localparam int LONG_W = 44;  // sum of |x|^2 over the tracking window
+  localparam int LONG_COUNT_W = 13;
+  localparam int UPDATES_W = 16;  // tracking updates since the last jump, saturating
+  localparam int SHORT_WINDOW = 64;  // samples per short window
+  localparam int LONG_LEVELS = 6;  // tracking window grows from 64 to 64 x 2^6 samples
   localparam int LOG_W = 20;  // log2 values, signed, 10 fraction bits
   localparam int LOG_FRAC = 10;
+  localparam int NORM_W = 9;  // bits below the leading one that enter the log
+  localparam int LEAD_W = 6;
   localparam int MANT_W = 16;  // gain mantissa operand, 14 fraction bits
   localparam int PROD_W = SAMPLE_W + MANT_W;
   localparam int SETPOINT_LOG2_UNIT = 10;  // setpoint LSB is 2^10 of |y|^2
   localparam int FAST_ERROR = 2 << LOG_FRAC;  // 6 dB of power
+  localparam int REACQUIRE_ERROR = 3 << (LOG_FRAC - 3);  // 1.13 dB of power
+
+  typedef struct packed {
+    logic [LEAD_W-1:0] lead;
+    logic [NORM_W-1:0] frac;
+  } norm_t;
 
   typedef struct packed {
     logic signed [GAIN_W-1:0] gain;
-    logic [PSUM_W-1:0]        psum;
-    logic [COUNT_W-1:0]       count;
+    logic [SHORT_W-1:0]       short_sum;
+    logic [SHORT_COUNT_W-1:0] short_count;
+    logic [LONG_W-1:0]        long_sum;
+    logic [LONG_COUNT_W-1:0]  long_count;
+    logic [UPDATES_W-1:0]     updates;
   } agc_ctx_t;
 
   localparam int CTX_W = $bits(agc_ctx_t);
