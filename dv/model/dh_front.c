@@ -33,10 +33,11 @@ typedef struct {
   double carrier_phase;
   long theta;
 
-  /* AGC: log2 gain in Q4.20, power sum and count */
+  /* AGC: log2 gain in Q4.20, short and tracking windows, updates since a jump */
   long gain;
-  unsigned long long power;
-  int count;
+  unsigned long long short_power, long_power;
+  int short_count, long_count;
+  int updates;
 
   /* comparison */
   double design_re[QUEUE], design_im[QUEUE];
@@ -242,38 +243,70 @@ static long long floor_shift(long long v, int s) { return v >= 0 ? v >> s : -((-
 static long sat16(long long v) { return (long)(v > 32767 ? 32767 : v < -32768 ? -32768 : v); }
 
 /* AGC, BIT-EXACT */
-static int log2_frac(int f) { return (int)lround(1024.0 * log2(1.0 + f / 64.0)); }
-
+/* Log2 with 10 fraction bits: the 9 bits below the leading one rounded to 8. */
 static long agc_log(unsigned long long v) {
   if (!v) return 0;
   int p = 63 - __builtin_clzll(v);
-  int f = p >= 6 ? (int)((v >> (p - 6)) & 63) : (int)((v << (6 - p)) & 63);
-  return 1024L * p + log2_frac(f);
+  int t = p >= 9 ? (int)((v >> (p - 9)) & 511) : (int)((v << (9 - p)) & 511);
+  int r = (t + 1) >> 1;
+  return 1024L * p + lround(1024.0 * log2(1.0 + r / 256.0));
 }
 
 static void agc_push(stage_t *s, double re, double im) {
   long long xr = (long long)re, xi = (long long)im;
   int i = (int)(s->gain >> 20); /* signed integer part, -8 .. 7 */
-  int m = (int)((s->gain >> 14) & 63);
-  long long mant = llround(16384.0 * pow(2.0, m / 64.0));
+  int m = (int)((s->gain >> 12) & 255);
+  long long mant = llround(16384.0 * pow(2.0, (m + 0.5) / 256.0));
   int shift = 14 - i;
   queue_output(s, (double)sat16(floor_shift(xr * mant + (1ll << (shift - 1)), shift)),
                (double)sat16(floor_shift(xi * mant + (1ll << (shift - 1)), shift)));
-  s->power += (unsigned long long)(xr * xr + xi * xi);
-  s->count++;
+  s->short_power += (unsigned long long)(xr * xr + xi * xi);
+  s->short_count++;
+}
+
+/* Loop shift of a tracking update: 0 right after a jump, then a ramp that
+   ends at the programmed shift. */
+static int agc_loop_shift(int updates, int agc_shift) {
+  if (updates == 0) return 0;
+  int v = updates - 2 > 1 ? updates - 2 : 1, k = 0;
+  while ((2 << k) <= v) k++;
+  if (k < 1) k = 1;
+  return k < agc_shift ? k : agc_shift;
 }
 
 void dh_stage_slot_end(int stage, int chan, int epoch) {
   stage_t *s = &stages[stage][chan];
-  if (stage != DH_STAGE_AGC || !s->active || epoch != s->epoch || s->count < 16) return;
+  if (stage != DH_STAGE_AGC || !s->active || epoch != s->epoch || s->short_count < 64) return;
   long setpoint = s->cfg.agc_setpoint ? s->cfg.agc_setpoint : 1;
-  long e = (agc_log((unsigned long long)setpoint) + 10240) -
-           (agc_log(s->power) - agc_log((unsigned long long)s->count) + floor_shift(s->gain, 9));
-  int k = labs(e) >= 2048 ? 0 : s->cfg.agc_shift;
-  long long g = s->gain + floor_shift((long long)e * 512, k);
+  long target = agc_log((unsigned long long)setpoint) + 10240 - (long)floor_shift(s->gain, 9);
+  long short_error = target - (agc_log(s->short_power) - agc_log((unsigned long long)s->short_count));
+  unsigned long long long_power = s->long_power + s->short_power;
+  int long_count = s->long_count + s->short_count;
+  long long_error = target - (agc_log(long_power) - agc_log((unsigned long long)long_count));
+  int window = 64 << (s->updates < 6 ? s->updates : 6);
+  long long g = s->gain;
+
+  if (labs(short_error) >= 2048) {
+    g += (long long)short_error * 512;
+    s->updates = 0;
+    long_power = 0;
+    long_count = 0;
+  } else if (long_count >= window && s->updates >= 6 && labs(long_error) >= 384) {
+    g += (long long)long_error * 512;
+    s->updates = 0;
+    long_power = 0;
+    long_count = 0;
+  } else if (long_count >= window) {
+    g += floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
+    if (s->updates < 65535) s->updates++;
+    long_power = 0;
+    long_count = 0;
+  }
   s->gain = (long)(g > 8388607 ? 8388607 : g < -8388608 ? -8388608 : g);
-  s->power = 0;
-  s->count = 0;
+  s->long_power = long_power;
+  s->long_count = long_count;
+  s->short_power = 0;
+  s->short_count = 0;
 }
 
 /* DEROTATOR, OPEN LOOP, BIT-EXACT */
