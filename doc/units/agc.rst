@@ -185,6 +185,11 @@ the C model with this update, gave 44.1 dB MER before the equalizer for
 starts the AGC cold and measures from symbol 2,000, so part of the
 remaining loss is the ramp.
 
+Built against the same copy of the C model, the top-level runs passed with
+the AGC trace exact on every channel. ``test-tb-mer`` gave 38.9 to 43.5 dB
+MER, ``test-tb-ser`` a pre-RS SER of 3.3e-4 to 7.5e-4 on 64-QAM and 5.4e-4
+to 9.6e-4 on 256-QAM, and ``test-tb-step`` passed.
+
 Timing
 ------
 
