@@ -11,8 +11,10 @@ Testbench
 ---------
 
 The testbench (``dv/tb``) has one top, ``dh_tb``, with the eight-channel
-build of ``dh_demod``. It runs in the simulator through ``sim_run`` and
-builds and runs in Verilator with ``--binary --timing --assert``. Every run
+build of ``dh_demod``. The wrapper ``dh_tb_two`` (file list ``tb_two.f``)
+instantiates it with ``NUM_CHANNELS`` = 2. It runs in the simulator through
+``sim_run`` and builds and runs in Verilator with ``--binary --timing
+--assert``. Every run
 uses a fixed seed, starts the registers of ``dh_demod`` from random values,
 keeps assertions on and stops at a cycle watchdog.
 
@@ -29,14 +31,17 @@ keeps assertions on and stops at a cycle watchdog.
        between plus and minus a jitter, so the source runs ahead of and
        behind the cadence. The jitter is 6 samples, inside the interface
        bound of 8 with two samples left for the arbitration between channels
-       at the single input port, except where a run says otherwise.
+       at the single input port, except where a run says otherwise. It can
+       send one beat with zero data in the first cycle after a block reset.
    * - Packet sink
      - Random TREADY (70 to 100% of cycles), and per-channel credit. It
        grants four packets per channel from the first cycle after reset, one
        return per cycle, and returns one credit per received packet after a
        random delay of 20 to 400 cycles. A packet started without credit, a
        TLAST off the 188th byte, or TUSER or TDEST changing inside a packet
-       is an error.
+       is an error. A packet open at a block reset is discarded and counted.
+       For the reset run the sink can also return a credit in the cycle the
+       reset rises, which it does not count as granted.
    * - Scoreboard
      - Per channel. The packet counter that the source writes into bytes 4
        to 7 names each packet. The first packet of a channel must open an
@@ -46,8 +51,11 @@ keeps assertions on and stops at a cycle watchdog.
        trace on, every packet must also equal, with its TUSER, what the
        model's RS decoder and descrambler make of the design's own
        deinterleaver bytes, which decides the outcome when symbol errors
-       reach the decoder. Gaps are allowed only in the credit run, and there
-       they must equal the ring drops counted by the block.
+       reach the decoder. Gaps are allowed only where credit is held, and
+       there they must equal the ring drops counted by the block. In the
+       frame-loss run one channel may lose packets uncounted at a loss of
+       frame lock, and the first clean packet after each loss must open a
+       group. A software restart starts the channel's stream afresh.
    * - Software
      - C over DPI (``dv/tb/dh_tb_sw.c``). It includes ``sw/dh_demod_regs.h``
        and reaches the block only through the exported tasks ``apb_write``
@@ -61,7 +69,10 @@ keeps assertions on and stops at a cycle watchdog.
        the model's version of that stage and compare its output, channel by
        channel, in order. A token of an older epoch than the model's is not
        compared. A trace that has no model for a stage, or sees no signal,
-       fails.
+       fails. The demapper trace sets the model's previous quadrant to 0 at
+       every restart pulse (``chan_restart``), as the demapper note
+       specifies, so decisions still in flight from before the restart are
+       decoded against the first quadrant.
    * - Equalizer trace
      - In the open-loop runs the equalizer holds its fresh taps, so the
        slicer input of each symbol must be the on-time filter output eight
@@ -88,7 +99,8 @@ interpolator is a floating-point reference, and the back end is byte-exact.
   byte-to-symbol conversion, differential quadrant coding and the team's
   constellation tables, SRRC shaping at any symbol rate and roll-off,
   evaluated at each 16 Msps sampling instant. It can force a number of byte
-  errors into chosen packets.
+  errors into chosen packets, replace the sync byte of chosen packets, and
+  start from any packet index, so at any position of the 8-packet group.
 - Channel: clock offset with drift, carrier offset and phase, complex
   echoes, AWGN at a given Es/N0 over the 16 Msps band, a 90-degree carrier
   slip from a given symbol, loss of signal, level steps, and the
@@ -98,7 +110,10 @@ interpolator is a floating-point reference, and the back end is byte-exact.
   input (Kaiser-windowed sinc, 48 taps) at each documented output position.
 - Back end: demapper with differential decoding, frame sync with its
   search, verify and flywheel rules, deinterleaver with priming, RS decoder,
-  descrambler, sync restoration and the error flag.
+  descrambler, sync restoration and the error flag. The frame sync reports
+  the group position of the sync byte at which it declared lock, which it
+  knows once the first group start after the lock leaves. Its hysteresis can
+  be changed for a running channel.
 
 ``dv/scripts`` holds the Python helpers: ``rs_check.py`` checks the model's
 codewords with reedsolo, ``srrc_set.py`` makes SRRC coefficient sets with
@@ -132,7 +147,7 @@ Runs
 
 Each run is a make target in ``TOP_TESTS``, on a fixed seed. Lengths are
 from the logs. Wall times are from one run alone, and the whole list takes
-2 minutes 15 seconds when run in parallel on 8 cores.
+3 minutes 30 seconds when run in parallel on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -152,9 +167,8 @@ from the logs. Wall times are from one run alone, and the whole list takes
      - 5 s
    * - ``test-tb-trace``
      - Stage traces on all eight channels with orders, rates and D of 1, 2
-       and 4 mixed, spectral inversion on channel 3, the SciPy set for
-       roll-off 0.25 on channels 6 and 7, and open-loop carrier words of
-       both signs. Decimator, AGC, derotator and matched filter bit-exact,
+       and 4 mixed, spectral inversion on channel 3 and open-loop carrier
+       words of both signs. Every channel uses the built-in filter set. Decimator, AGC, derotator and matched filter bit-exact,
        interpolator within -40 dB of the reference, the held equalizer's
        slicer input and decision on every symbol, every decision through
        the demapper, frame sync and deinterleaver byte for byte.
@@ -228,6 +242,74 @@ from the logs. Wall times are from one run alone, and the whole list takes
        enable. Every packet is checked against the model's decoder.
      - 3,000,000 cycles, 54,000 symbols per channel
      - 27 s
+   * - ``test-tb-group``
+     - Frame lock at each of the eight group positions, one per channel, on
+       64-QAM at 6.92 MBaud with credit. A channel whose lock position
+       another channel already holds is restarted with the same transmitter
+       and FSYNC.HITS raised to move its lock to a missing position, before
+       any of its packets leaves. Every position must be held, every packet
+       from the first one out must open a group and descramble right,
+       LOCK.FRAME set, counters against the model, all traces.
+     - 1,664,000 cycles, 239,000 decisions, 474 packets, 4 restarts
+     - 26 s
+   * - ``test-tb-sync``
+     - 64-QAM at 6.92 MBaud on all channels. After the output has started,
+       source packet 64 arrives with its 0xB8 as 0xB9, packet 72 with its
+       0xB8 as 0x47 and packet 83 with its 0x47 as 0xB8. Every packet of
+       those groups and after must descramble right, each corrupted byte
+       counts as a corrected byte against the model, no FRAME_LOCK_FALL.
+     - 1,584,000 cycles, 228,000 decisions, 528 packets
+     - 26 s
+   * - ``test-tb-reset-packet``
+     - Block reset while the sink holds a packet with at least 150 bytes to
+       go. A credit return for channel 0 in the cycle the reset rises, then
+       in the first cycle after it the sink's grant, a beat for disabled
+       channel 5 and the access phase of an ID read. The packet must end
+       without TLAST, the beat must count one input drop with IN_DROP, and
+       after all channels start again channel 0's credit is held for
+       900,000 cycles, so the block may start only the four granted packets
+       and its ring drops must match the gaps. Every packet checked,
+       counters against the model, all traces.
+     - 1,687,000 cycles, 242,000 decisions, 266 packets
+     - 29 s
+   * - ``test-tb-loss``
+     - 64-QAM at 6.92 MBaud on all channels, loss of signal on channel 2
+       for 4,000 input samples from sample 30,000. LOCK.FRAME must clear and
+       FRAME_LOCK_FALL set (and clear by W1C), lock must return, and the
+       packets after it must be in order from a group start with one place
+       of loss. No other channel may lose a packet or see FRAME_LOCK_FALL.
+       Counters against the model, all traces but the interpolator's.
+     - 1,560,000 cycles, 224,000 decisions, 476 packets (41 lost on
+       channel 2)
+     - 23 s
+   * - ``test-tb-coef``
+     - As ``test-tb-trace`` with the SciPy set for roll-off 0.25 loaded on
+       channel 6. Halfway, a software RESTART of channel 6 without writing
+       SRRC again. ROLLOFF_LOADED stays in ACTIVE_MODE, the 21 words read
+       back, and the matched-filter trace of channel 6 stays exact on the
+       loaded set after the restart.
+     - 204,000 cycles, 19,000 decisions
+     - 5 s
+   * - ``test-tb-staged``
+     - 64-QAM at 6.92 MBaud on all channels. MODE and RATIO of channel 3 are
+       written with D = 2, 3 MBaud and inverted spectrum while it runs. They
+       read back, but ACTIVE_MODE and ACTIVE_RATIO, the traces and the
+       packets stay those of the running mode for 8 more packets. The
+       source then stops, the queued packets leave, and a RESTART applies
+       the staged mode, after which a new stream (from packet 4,096) must be
+       right. The stop counts exactly one FIFO underflow.
+     - 2,194,000 cycles, 301,000 decisions, 779 packets
+     - 33 s
+   * - ``test-tb-backpressure``
+     - As ``test-tb-all`` with TREADY high in 15% of cycles and credit on
+       every channel, no packet lost
+     - 1,844,000 cycles, 174,000 decisions, 380 packets
+     - 19 s
+   * - ``test-tb-two``
+     - ``test-tb-all`` on the two-channel build (channels 0 and 1 of its
+       plans) with CONFIG.NUM_CHANNELS of 2 and all traces
+     - 321,000 cycles, 40,000 decisions, 95 packets
+     - 7 s
    * - ``test-tb-verilator``
      - The testbench built in Verilator and the trace run for 20,000 cycles
      - 20,000 cycles
@@ -235,6 +317,9 @@ from the logs. Wall times are from one run alone, and the whole list takes
 
 Results
 -------
+
+The results are from the model with the AGC's tracking-window loop, which
+the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
 
 .. list-table::
    :header-rows: 1
@@ -244,30 +329,33 @@ Results
      - Result
      - Figures
    * - ``test-tb-mer``
-     - fails
-     - MER 31.3 to 35.8 dB against the target of 38 dB
+     - pass
+     - MER 38.9 to 43.5 dB against the target of 38 dB
    * - ``test-tb-ser``
-     - fails
-     - 64-QAM SER 4.2e-4 to 7.9e-4 (meets), 256-QAM 2.0e-3 to 1.0e-2
-       (misses)
+     - pass
+     - 64-QAM SER 3.3e-4 to 7.5e-4, 256-QAM 5.4e-4 to 9.6e-4, against 1e-3
    * - ``test-tb-closed``
      - fails
-     - Channels 0 and 6 lock (first packet after 25,338 and 25,342 symbols,
-       MER 41.4 and 41.1 dB). The other six stay near 21 dB and deliver no
-       clean packet.
+     - Channels 0, 1 and 6 lock (first packet after 25,338, 23,713 and
+       18,817 symbols, MER 45.5, 45.6 and 45.5 dB). The other five stay
+       near 21 dB and deliver no clean packet.
+   * - ``test-tb-group``
+     - pass
+     - all eight positions after 4 restarts
+   * - ``test-tb-loss``
+     - pass
+     - lock fell 38,066 cycles into the loss, 41 packets lost in one place
+   * - ``test-tb-reset-packet``
+     - pass
+     - one packet abandoned, 17 ring drops on channel 0 under the held
+       credit, all counted
    * - all others
      - pass
      -
 
-The first two failures come from the AGC. The model of the specified stages in a row
-(``DH_CHAIN_STUDY=1 build/tb/model/model_check``) gives 31 to 37 dB MER
-before the equalizer with the AGC as specified, and 44 to 45 dB with the
-AGC replaced by the ideal fixed gain, for every order and D tried. The
-AGC's gain follows its 16-sample power windows, so it both wanders and
-settles about 1 to 2.7% high, and the slicer sees that as MER. The same
-shortfall shows in the functional runs as symbol errors on 128- and
-256-QAM, which the scoreboard accepts only where the model's decoder
-agrees with the design.
+With the first AGC loop, on 16-sample windows, ``test-tb-mer`` gave 31.3
+to 35.8 dB and ``test-tb-ser`` missed 1e-3 on 256-QAM (2.0e-3 to 1.0e-2).
+Its gain wandered with each window and settled 1 to 2.7 % high.
 
 Cover points
 ------------
@@ -285,6 +373,16 @@ The runs above reach these cases. None is collected as a covergroup yet.
 - packets with exactly 8 and 9 byte errors, a 90-degree carrier slip,
   20 dB level steps up and down
 - AWGN at the 1e-3 operating point of 64- and 256-QAM
+- frame lock at each of the eight group positions, and corrupted sync
+  bytes of three kinds after the output has started
+- block reset with a packet open on the output, with a credit return in the
+  cycle the reset rises and the grant, an input beat and an APB access in
+  the cycle after
+- loss of signal until frame lock falls, and re-lock
+- a software RESTART of a running channel on the loaded filter set, and one
+  that applies a staged mode
+- TREADY high in 15% of cycles with credit on every channel
+- the two-channel build
 
 With the loops closed the equalizer takes up the AGC's scale error. A
 single-channel study of the closed-loop run (not committed as a target)
@@ -299,9 +397,22 @@ Not covered
 -----------
 
 - The closed-loop run steps the loop controls from software, because the
-  acquisition sequencer is not built. Drift, echoes, loss of signal and
-  reacquisition, which the model can produce, are not run.
+  acquisition sequencer is not built. Drift and echoes, which the model can
+  produce, are not run. Loss of signal is run with the loops open only.
+- The automatic restart of review cases S3 and S4 belongs to the sequencer.
+  ``test-tb-coef`` and ``test-tb-staged`` use a software RESTART instead,
+  which reaches the same fresh contexts but not the sequencer's own path.
 - No run uses the channelizer's slot filter.
-- Only the eight-channel build is simulated at the top level.
+- The two-channel build runs the all-channel run only.
+- ``test-tb-group`` takes the lock position from the model's frame sync run
+  on the design's symbols. The frame-sync trace makes the two agree byte for
+  byte, but the position is not read from the design. The run fails, rather
+  than passing with fewer positions, if a change upstream moves the lock.
+- In ``test-tb-reset-packet`` STATUS.IN_DROP was set while a SNAPSHOT a few
+  cycles later still held CNT_IN_DROPS at 0, and 100 cycles later it held 1.
+  The specification gives no latency from an event to its counter, so the
+  run checks the later value only.
+- The scoreboard skips at most 48 packets of the model's stream for ring
+  drops between two packets that the sink receives.
 - The credit run allows gaps on channel 2 only, and the scoreboard cannot
   place a packet that is both uncorrectable and after a ring drop.
