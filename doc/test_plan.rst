@@ -305,6 +305,15 @@ from the logs. Wall times are from one run alone, and the whole list takes
        every channel, no packet lost
      - 1,844,000 cycles, 174,000 decisions, 380 packets
      - 19 s
+   * - ``test-tb-saturate``
+     - As ``test-tb-all`` with TREADY high in 5% of cycles, below the output
+       rate of the eight streams. Every missing packet must be a counted
+       ring drop, and the rest in order. The output then runs free until
+       every channel has delivered two more packets, so that the last drops
+       show at the sink.
+     - 1,924,000 cycles, 182,000 decisions, 351 packets, 49 ring drops on
+       five channels
+     - 18 s
    * - ``test-tb-two``
      - ``test-tb-all`` on the two-channel build (channels 0 and 1 of its
        plans) with CONFIG.NUM_CHANNELS of 2 and all traces
@@ -381,7 +390,8 @@ The runs above reach these cases. None is collected as a covergroup yet.
 - loss of signal until frame lock falls, and re-lock
 - a software RESTART of a running channel on the loaded filter set, and one
   that applies a staged mode
-- TREADY high in 15% of cycles with credit on every channel
+- TREADY high in 15% of cycles with credit on every channel, and at 5%
+  with ring drops on several channels at once
 - the two-channel build
 
 With the loops closed the equalizer takes up the AGC's scale error. A

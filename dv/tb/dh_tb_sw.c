@@ -968,6 +968,37 @@ static void test_backpressure(long limit_cycles) {
   for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
 }
 
+/* As the all-channel run with TREADY high in only 5% of cycles, below the
+   output rate of the eight streams, so the rings fill and drop packets. Every
+   missing packet must be a counted ring drop and the rest must be in order. */
+static void test_saturate(long limit_cycles) {
+  int dropped = 0;
+  need_alignment = 1;
+  tb_sink_config(5, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    channel_start(c, &mixed_plans[c], 2100 + (uint64_t)c, 1, 0);
+    tb_hold_credit(c, 0);
+  }
+  SW_CHECK(wait_for_packets(0xFF, mixed_plans, limit_cycles), "not every channel delivered its packets");
+
+  /* A drop shows at the sink only when a later packet arrives, so the output
+     runs free until every channel has delivered two more. */
+  plan_t more[PLAN_COUNT];
+  tb_sink_config(100, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    more[c] = mixed_plans[c];
+    more[c].packets = 1;
+    wait_base[c] = tb_packets(c);
+  }
+  SW_CHECK(wait_for_packets(0xFF, more, limit_cycles), "not every channel delivered its packets after the load");
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    check_counters(c);
+    dropped += tb_gaps(c);
+  }
+  printf("%d packets dropped at the rings in all\n", dropped);
+  SW_CHECK(dropped > 0, "no ring drop at 5%% TREADY, so the run did not saturate the output");
+}
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
@@ -1011,6 +1042,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_staged_mode(cycles);
   else if (!strcmp(test, "backpressure"))
     test_backpressure(cycles);
+  else if (!strcmp(test, "saturate"))
+    test_saturate(cycles);
   else
     SW_CHECK(0, "unknown test %s", test);
 }
