@@ -2,7 +2,9 @@
 module dh_ram_sp #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32,
-    parameter string MACRO = "auto",
+    /* verilator lint_off UNUSEDPARAM */
+    parameter string MACRO = "auto",  // accepted for the wrapper's instances, no tiles here
+    /* verilator lint_on UNUSEDPARAM */
     localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             i_clk,

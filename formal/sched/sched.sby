@@ -1,15 +1,20 @@
 [tasks]
 order order bmc
 iso iso bmc
+iso_timing prove
 cover
 
 [options]
 bmc: mode bmc
+prove: mode prove
 cover: mode cover
-depth 30
+order: depth 36
+iso: depth 40
+cover: depth 30
 
 [engines]
 bmc: abc bmc3
+prove: abc pdr
 cover: smtbmc yices
 
 [script]
@@ -17,6 +22,8 @@ read_slang -DFORMAL -DSYNTHESIS --top dh_sched_harness dh_pkg.sv dh_ram_macro_pk
 prep -top dh_sched_harness
 order: delete dh_sched_harness/t:$check dh_sched_harness/u_iso_props.* %i
 iso: delete dh_sched_harness/t:$check dh_sched_harness/u_props.* %i
+iso_timing: delete dh_sched_harness/t:$check dh_sched_harness/u_props.* %i
+iso_timing: delete dh_sched_harness/u_iso_props.a_tokens_equal
 
 [files]
 ../../build/formal/small_pkg/dh_pkg.sv
