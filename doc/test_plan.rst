@@ -314,6 +314,17 @@ from the logs. Wall times are from one run alone, and the whole list takes
      - 1,924,000 cycles, 182,000 decisions, 351 packets, 49 ring drops on
        five channels
      - 18 s
+   * - ``test-tb-restart-packet``
+     - 64-QAM at 6.92 MBaud on all channels, TREADY high in 12% of cycles.
+       Channel 4's credit is held for 150,000 cycles so that its ring fills,
+       and once it returns, a software RESTART is written while the first
+       packet that opens has at least 150 bytes to go. That packet must end
+       with TLAST, none of the packets queued behind it may leave, and the
+       new stream (from source packet 4,096) must be right. Ring drops
+       before the restart are counted against the CNT_RING_DROPS read then.
+     - 1,516,000 cycles, 218,000 decisions, 495 packets. The model held 5
+       packets of channel 4 at the restart, 3 of them ring drops.
+     - 20 s
    * - ``test-tb-two``
      - ``test-tb-all`` on the two-channel build (channels 0 and 1 of its
        plans) with CONFIG.NUM_CHANNELS of 2 and all traces
@@ -388,8 +399,9 @@ The runs above reach these cases. None is collected as a covergroup yet.
   cycle the reset rises and the grant, an input beat and an APB access in
   the cycle after
 - loss of signal until frame lock falls, and re-lock
-- a software RESTART of a running channel on the loaded filter set, and one
-  that applies a staged mode
+- a software RESTART of a running channel on the loaded filter set, one
+  that applies a staged mode, and one while a packet of the channel is open
+  on the output with more queued behind it
 - TREADY high in 15% of cycles with credit on every channel, and at 5%
   with ring drops on several channels at once
 - the two-channel build

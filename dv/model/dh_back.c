@@ -77,6 +77,12 @@ int dh_rx_lock_group(int chan) { return rx[chan].lock_group; }
 
 int dh_rx_lock_count(int chan) { return rx[chan].locks; }
 
+int dh_rx_flush(int chan) {
+  int held = (rx[chan].tail - rx[chan].head + OUT_QUEUE) % OUT_QUEUE;
+  rx[chan].head = rx[chan].tail;
+  return held;
+}
+
 void dh_rx_set_sync(int chan, int hits, int misses) {
   rx[chan].cfg.sync_hits = hits;
   rx[chan].cfg.sync_misses = misses;

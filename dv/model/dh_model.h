@@ -125,6 +125,9 @@ int dh_rx_locked(int chan);
    declared, known once the first group start after it leaves; -1 before. */
 int dh_rx_lock_group(int chan);
 int dh_rx_lock_count(int chan);
+/* Drops the packets that the model's back end holds for the channel; returns
+   how many. */
+int dh_rx_flush(int chan);
 /* Frame-sync hysteresis of a running channel, from now on. */
 void dh_rx_set_sync(int chan, int hits, int misses);
 

@@ -326,6 +326,24 @@ module dh_tb #(
     u_apb.transfer_now(1'b0, 0, 0, data, err);
   endtask
 
+  // An APB write while the sink holds an open packet of the channel with 150
+  // or more bytes to go; returns once that packet has ended.
+  task automatic write_in_packet(input int chan, input int addr, input int data, output int err);
+    int rdata, waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(u_sink.count > 0 && u_sink.count < 38 && int'(u_sink.open_dest) == chan) &&
+               waited < 1000000);
+    if (waited >= 1000000) begin
+      assert_errors++;
+      $error("no packet of channel %0d opened within %0d cycles", chan, waited);
+    end
+    u_apb.transfer(1'b1, addr, data, rdata, err);
+    do @(posedge clk); while (u_sink.count != 0 && int'(u_sink.open_dest) == chan);
+  endtask
+
   // The same, with the reset asserted while the sink holds an open packet.
   // The packet has 150 or more bytes to go, so it is still open when the
   // block samples the reset.
@@ -368,6 +386,7 @@ module dh_tb #(
         3: repeat (data) @(posedge clk);
         5: block_reset(data, rdata, err);
         6: block_reset_in_packet(data, rdata, err);
+        7: write_in_packet(addr >> 16, addr & 'hFFFF, data, err);
         default: $fatal(1, "software request %0d", kind);
       endcase
       dh_sw_reply(rdata, err);
@@ -379,6 +398,7 @@ module dh_tb #(
   export "DPI-C" task tb_wait;
   export "DPI-C" task tb_block_reset;
   export "DPI-C" task tb_block_reset_in_packet;
+  export "DPI-C" task tb_write_in_packet;
   import "DPI-C" context task dh_sw_run(
     input string test,
     input int cycles,
@@ -407,6 +427,10 @@ module dh_tb #(
 
   task automatic tb_block_reset_in_packet(input int cycles, output int data, output int err);
     block_reset_in_packet(cycles, data, err);
+  endtask
+
+  task automatic tb_write_in_packet(input int chan, input int addr, input int data, output int err);
+    write_in_packet(chan, addr, data, err);
   endtask
 
   task automatic run_software(input string test, input int cycles);

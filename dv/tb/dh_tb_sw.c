@@ -27,7 +27,7 @@ extern int tb_first_index(int chan);
 extern void tb_credit_at_rise(int chan);
 extern int tb_channels(void);
 
-enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE, REQ_RESET, REQ_RESET_IN_PACKET };
+enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE, REQ_RESET, REQ_RESET_IN_PACKET, REQ_WRITE_IN_PACKET };
 
 #ifdef DH_SW_COROUTINE
 #include <ucontext.h>
@@ -63,12 +63,22 @@ static unsigned block_reset_in_packet(int cycles, int *err) {
   *err = req_err;
   return (unsigned)req_data;
 }
+
+static void write_in_packet(int chan, unsigned addr, unsigned data, int *err) {
+  sw_yield(REQ_WRITE_IN_PACKET, (int)((unsigned)chan << 16 | addr), (int)data);
+  *err = req_err;
+}
 #else
 extern void apb_write(int addr, int data, int *err);
 extern void apb_read(int addr, int *data, int *err);
 extern void tb_wait(int cycles);
 extern void tb_block_reset(int cycles, int *data, int *err);
 extern void tb_block_reset_in_packet(int cycles, int *data, int *err);
+extern void tb_write_in_packet(int chan, int addr, int data, int *err);
+
+static void write_in_packet(int chan, unsigned addr, unsigned data, int *err) {
+  tb_write_in_packet(chan, (int)addr, (int)data, err);
+}
 
 static unsigned block_reset(int cycles, int *err) {
   int data;
@@ -339,6 +349,10 @@ static unsigned expected_fifo_errors[PLAN_COUNT];
    before the stream that a wait counts from. */
 static int count_base[PLAN_COUNT], wait_base[PLAN_COUNT];
 
+/* Ring drops that the sink cannot see, because a restart discarded the
+   packets after them. */
+static unsigned unseen_drops[PLAN_COUNT];
+
 /* COUNTERS AGAINST THE MODEL */
 /* The RS counters are compared with the model's decoder run on the design's
    deinterleaver bytes, so symbol errors that reach the decoder are counted
@@ -367,8 +381,9 @@ static void check_counters(int chan) {
   SW_CHECK(drops == 0, "channel %d: CNT_IN_DROPS %u within the cadence bound", chan, drops);
   SW_CHECK(fifo == expected_fifo_errors[chan], "channel %d: CNT_FIFO_ERRORS %u, expected %u", chan, fifo,
            expected_fifo_errors[chan]);
-  SW_CHECK(ring == (unsigned)tb_gaps(chan), "channel %d: CNT_RING_DROPS %u, packets missing at the sink %d", chan, ring,
-           tb_gaps(chan));
+  SW_CHECK(ring == (unsigned)tb_gaps(chan) + unseen_drops[chan],
+           "channel %d: CNT_RING_DROPS %u, packets missing at the sink %d and %u more before a restart", chan, ring,
+           tb_gaps(chan), unseen_drops[chan]);
   if (expect_uncorrectable >= 0)
     SW_CHECK(uncorrectable == (unsigned)expect_uncorrectable, "channel %d: CNT_UNCORR_PKTS %u, model %d", chan,
              uncorrectable, expect_uncorrectable);
@@ -968,6 +983,68 @@ static void test_backpressure(long limit_cycles) {
   for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
 }
 
+/* Software RESTART of channel 4 while one of its packets is open on the
+   output. TREADY is high in 12% of cycles, and channel 4's credit is held for
+   150,000 cycles first, so its ring is full when the credit returns and the
+   first packet that opens has others queued behind it (a ring drop is
+   allowed but must be counted). The open packet must end with TLAST on its 188th byte, the
+   queued ones must never leave, and the new stream (from packet 4,096) must
+   be right. The packets that the model's back end still holds when the open
+   packet ends are the ones the block must discard. A second RESTART then starts the new transmitter on a flushed
+   FIFO. */
+static void test_restart_in_packet(long limit_cycles) {
+  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 6, 0, 0};
+  plan_t plans[PLAN_COUNT];
+  int chan = 4, err;
+  need_alignment = 1;
+  tb_sink_config(12, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plans[c] = plan;
+    channel_start(c, &plan, 2200 + (uint64_t)c, 1, 0);
+    tb_hold_credit(c, 0);
+  }
+  SW_CHECK(wait_for_packets(1 << chan, plans, limit_cycles), "channel %d delivered nothing", chan);
+  tb_hold_credit(chan, 150000);
+  wait_cycles(150000);
+
+  write_in_packet(chan, DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK | DH_CTRL_RESTART_MASK, &err);
+  tb_source_stop(chan);
+  SW_CHECK(!err, "RESTART of channel %d got PSLVERR", chan);
+  int before = tb_packets(chan);
+  tb_restart_stream(chan);
+  int queued = dh_rx_flush(chan);
+  reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
+  unsigned ring = reg_read(DH_CH_CNT_RING_DROPS(chan));
+  SW_CHECK(ring >= (unsigned)tb_gaps(chan), "channel %d: CNT_RING_DROPS %u below the %d packets missing", chan, ring,
+           tb_gaps(chan));
+  unseen_drops[chan] = ring - (unsigned)tb_gaps(chan);
+  printf("channel %d: restarted with a packet open, %d packets before, %d held by the model behind it, %u ring drops "
+         "at cycle %d\n",
+         chan, before, queued, ring, tb_cycle());
+  SW_CHECK(queued > (int)unseen_drops[chan], "channel %d: no packet was queued behind the open one", chan);
+  wait_base[chan] = before;
+
+  memset(&impairments, 0, sizeof impairments);
+  impairments.slip_symbol = -1;
+  impairments.los_start = -1;
+  impairments.first_packet = 4096;
+  use_impairments = 1;
+  restart_running = 1;
+  channel_start(chan, &plan, 2300, 1, 0);
+  SW_CHECK(wait_for_packets(0xFF, plans, limit_cycles), "not every channel delivered its packets");
+  printf("channel %d: first packet after the restart %d\n", chan, tb_first_index(chan));
+  SW_CHECK(tb_first_index(chan) >= 4096, "channel %d: packet %d of the old stream left after the restart", chan,
+           tb_first_index(chan));
+
+  tb_sink_config(100, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plans[c].packets = 1;
+    wait_base[c] = tb_packets(c);
+  }
+  SW_CHECK(wait_for_packets(0xFF, plans, limit_cycles), "not every channel delivered its packets after the load");
+  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+}
+
 /* As the all-channel run with TREADY high in only 5% of cycles, below the
    output rate of the eight streams, so the rings fill and drop packets. Every
    missing packet must be a counted ring drop and the rest must be in order. */
@@ -1044,6 +1121,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_backpressure(cycles);
   else if (!strcmp(test, "saturate"))
     test_saturate(cycles);
+  else if (!strcmp(test, "restart_in_packet"))
+    test_restart_in_packet(cycles);
   else
     SW_CHECK(0, "unknown test %s", test);
 }

@@ -7,10 +7,10 @@ TB_MODEL  := $(wildcard $(ROOT)/dv/model/*.c $(ROOT)/dv/model/*.h)
 TB_CFLAGS := -O2 -Wall -Wextra
 
 TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
-TOP_TESTS += test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure test-tb-saturate test-tb-two
+TOP_TESTS += test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure test-tb-saturate test-tb-restart-packet test-tb-two
 
 .PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
-.PHONY: test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure test-tb-saturate test-tb-two
+.PHONY: test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure test-tb-saturate test-tb-restart-packet test-tb-two
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -108,6 +108,10 @@ test-tb-backpressure: $(TB_SRRC_SET)
 # The same at 5%, below the output rate, so the rings drop packets
 test-tb-saturate: $(TB_SRRC_SET)
 	@$(call tb_run,saturate,89,+test=saturate +trace_eq +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))
+
+# Software restart of a channel while one of its packets is open on the output
+test-tb-restart-packet: $(TB_SRRC_SET)
+	@$(call tb_run,restart_packet,97,+test=restart_in_packet +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
 
 # The all-channel run on the two-channel build
 test-tb-two: $(TB_SRRC_SET)
