@@ -147,7 +147,7 @@ Runs
 
 Each run is a make target in ``TOP_TESTS``, on a fixed seed. Lengths are
 from the logs. Wall times are from one run alone, and the whole list takes
-3 minutes 30 seconds when run in parallel on 8 cores.
+3 minutes when run in parallel on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -428,13 +428,15 @@ Not covered
 - The two-channel build runs the all-channel run only.
 - ``test-tb-group`` takes the lock position from the model's frame sync run
   on the design's symbols. The frame-sync trace makes the two agree byte for
-  byte, but the position is not read from the design. The run fails, rather
-  than passing with fewer positions, if a change upstream moves the lock.
+  byte, but the position is not read from the design. If the restarts do
+  not reach all eight positions within the run, it fails rather than
+  passing with fewer.
 - In ``test-tb-reset-packet`` STATUS.IN_DROP was set while a SNAPSHOT a few
   cycles later still held CNT_IN_DROPS at 0, and 100 cycles later it held 1.
   The specification gives no latency from an event to its counter, so the
   run checks the later value only.
 - The scoreboard skips at most 48 packets of the model's stream for ring
   drops between two packets that the sink receives.
-- The credit run allows gaps on channel 2 only, and the scoreboard cannot
-  place a packet that is both uncorrectable and after a ring drop.
+- Gaps are allowed only on channels whose credit is held or, in the
+  saturated and restart-in-packet runs, on all channels. The scoreboard
+  cannot place a packet that is both uncorrectable and after a ring drop.
