@@ -277,10 +277,13 @@ from the logs. Wall times are from one run alone, and the whole list takes
        for 4,000 input samples from sample 30,000. LOCK.FRAME must clear and
        FRAME_LOCK_FALL set (and clear by W1C), lock must return, and the
        packets after it must be in order from a group start with one place
-       of loss. No other channel may lose a packet or see FRAME_LOCK_FALL.
-       Counters against the model, all traces but the interpolator's.
-     - 1,560,000 cycles, 224,000 decisions, 476 packets (41 lost on
-       channel 2)
+       of loss. Channel 5 keeps its signal but source packets 60 to 62
+       carry 0x00 for their sync bytes, so its lock falls at the third miss
+       and must return on the live stream with the same checks. No other
+       channel may lose a packet or see FRAME_LOCK_FALL. Counters against the
+       model, all traces but the interpolator's.
+     - 1,560,000 cycles, 224,000 decisions, 439 packets (41 lost on
+       channel 2, 37 on channel 5)
      - 23 s
    * - ``test-tb-coef``
      - As ``test-tb-trace`` with the SciPy set for roll-off 0.25 loaded on
@@ -364,7 +367,9 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
      - all eight positions after 4 restarts
    * - ``test-tb-loss``
      - pass
-     - lock fell 38,066 cycles into the loss, 41 packets lost in one place
+     - lock fell 38,066 cycles into the loss of signal, 41 packets lost in
+       one place on channel 2, and 37 on channel 5 after three missed sync
+       bytes
    * - ``test-tb-reset-packet``
      - pass
      - one packet abandoned, 17 ring drops on channel 0 under the held
@@ -398,7 +403,8 @@ The runs above reach these cases. None is collected as a covergroup yet.
 - block reset with a packet open on the output, with a credit return in the
   cycle the reset rises and the grant, an input beat and an APB access in
   the cycle after
-- loss of signal until frame lock falls, and re-lock
+- loss of signal until frame lock falls, three missed sync bytes on a live
+  stream, and re-lock after each
 - a software RESTART of a running channel on the loaded filter set, one
   that applies a staged mode, and one while a packet of the channel is open
   on the output with more queued behind it
@@ -435,6 +441,11 @@ Not covered
   cycles later still held CNT_IN_DROPS at 0, and 100 cycles later it held 1.
   The specification gives no latency from an event to its counter, so the
   run checks the later value only.
+- Re-lock on a live stream took 37 packets in ``test-tb-loss``, as the
+  model's frame sync also gives. After a false candidate the search resumes
+  after the checked byte, one packet later, so it advances by about one
+  false candidate per packet and a true sync byte between the two is
+  skipped. This follows the back-end note and is not counted as a failure.
 - The scoreboard skips at most 48 packets of the model's stream for ring
   drops between two packets that the sink receives.
 - Gaps are allowed only on channels whose credit is held or, in the

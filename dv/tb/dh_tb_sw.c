@@ -834,10 +834,13 @@ static void test_reset_in_packet(long limit_cycles) {
    fall (LOCK.FRAME clear, FRAME_LOCK_FALL set) and come back, the packets
    after re-lock must be right and in order from a group start, and the other
    channels must lose nothing. Packets inside the deinterleaver at the loss
-   are discarded uncounted, so one gap is allowed there. */
+   are discarded uncounted, so one gap is allowed there. Channel 5 keeps its
+   signal but loses the sync bytes of source packets 60 to 62, so its lock
+   falls at the third miss and must return on the live stream, again with
+   one gap that ends at a group start. */
 static void test_frame_loss(long limit_cycles) {
   plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
-  int chan = 2, start = 0, fell = 0, back = 0;
+  int chan = 2, missed = 5, start = 0, fell = 0, back = 0;
   long los_start = 30000, los_length = 4000;
   need_alignment = 1;
   tb_sink_config(80, 0xFF);
@@ -846,11 +849,19 @@ static void test_frame_loss(long limit_cycles) {
     impairments.slip_symbol = -1;
     impairments.los_start = c == chan ? los_start : -1;
     impairments.los_length = los_length;
+    if (c == missed) {
+      impairments.sync_error_count = 3;
+      for (int k = 0; k < 3; k++) {
+        impairments.sync_error_packet[k] = 60 + k;
+        impairments.sync_error_value[k] = 0x00;
+      }
+    }
     use_impairments = 1;
     channel_start(c, &plan, 1600 + (uint64_t)c, 1, 0);
     if (c == chan) start = tb_cycle();
   }
   tb_allow_loss(chan);
+  tb_allow_loss(missed);
 
   /* lock before the loss, the fall during it */
   wait_cycles((int)(los_start * 3 * PLAN_COUNT - (tb_cycle() - start)));
@@ -879,9 +890,21 @@ static void test_frame_loss(long limit_cycles) {
   SW_CHECK(back, "channel %d: no frame lock after the signal returned", chan);
   SW_CHECK(tb_packets(chan) >= before + 12, "channel %d: fewer than 12 packets after the signal returned", chan);
   SW_CHECK(tb_losses(chan) == 1, "channel %d: packets lost in %d places, expected one", chan, tb_losses(chan));
+  /* the channel that missed three sync bytes */
+  unsigned missed_status = reg_read(DH_CH_STATUS(missed));
+  printf("channel %d: first packet %d, %d packets, %d lost in %d places, STATUS 0x%02x, LOCK 0x%02x\n", missed,
+         tb_first_index(missed), tb_packets(missed), tb_lost(missed), tb_losses(missed), missed_status,
+         reg_read(DH_CH_LOCK(missed)));
+  SW_CHECK(tb_first_index(missed) >= 0 && tb_first_index(missed) < 60,
+           "channel %d: output started at packet %d, not before the missed sync bytes", missed, tb_first_index(missed));
+  SW_CHECK(missed_status & DH_STATUS_FRAME_LOCK_FALL_MASK, "channel %d: FRAME_LOCK_FALL not set after three misses",
+           missed);
+  SW_CHECK(tb_losses(missed) == 1, "channel %d: packets lost in %d places, expected one", missed, tb_losses(missed));
+  SW_CHECK(reg_read(DH_CH_LOCK(missed)) & DH_LOCK_FRAME_MASK, "channel %d: no frame lock at the end", missed);
+
   for (int c = 0; c < PLAN_COUNT; c++) {
     unsigned other = reg_read(DH_CH_STATUS(c));
-    if (c != chan)
+    if (c != chan && c != missed)
       SW_CHECK(!(other & DH_STATUS_FRAME_LOCK_FALL_MASK), "channel %d: FRAME_LOCK_FALL set without a loss", c);
     check_counters(c);
   }
