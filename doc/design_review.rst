@@ -16,7 +16,7 @@ Before design work started the plan was given to reviewers who had no part in it
      - The descrambler's PRBS was reloaded only at a 0xB8 packet. After lock at group position k the rest of the group left descrambled from the wrong state with TEI clear, and a bit error on a 0xB8 byte or one dropped packet shifted the rest of the group. Silent corruption.
      - high
      - Frame sync keeps a group-index flywheel confirmed over more than one group. The descriptor carries the index, and the descrambler loads a constant start state per group position. No PRBS state crosses packets. Output starts at the first confirmed group start.
-     - Not built yet as top-level tests: lock at every group position, a corrupted 0xB8 byte and a packet dropped by withheld credit, with payloads checked. The end-to-end runs (``test-tb-one``, ``test-tb-all``) do not deliver packets yet.
+     - ``test-tb-group`` (frame lock at each of the 8 group positions), ``test-tb-sync`` (corrupted 0xB8 and 0x47 bytes after lock), ``test-tb-credit`` (packets dropped by withheld credit), all with every payload checked against the transmitted stream.
    * - R2
      - The equalizer's last decision, error and tap updates of a slot land about 16 cycles after the slot's last beat, after the context swap. They were lost or written into the next channel's taps.
      - high
@@ -31,7 +31,7 @@ Before design work started the plan was given to reviewers who had no part in it
      - At 2.0 MBaud with D = 2, cable-slot content folds onto the signal band through a Farrow interpolator whose prototype is fixed to the input rate.
      - high
      - Decimating (transposed) Farrow whose prototype scales with the output interval, with its length and degree chosen numerically against -45 dB in-band error and 35 dB rejection at every ratio from 2.05 to 4.6.
-     - ``test-interp`` (ratio sweep with out-of-band tones). The top-level SER run near the bottom of the D = 2 band is not built yet.
+     - ``test-interp`` (ratio sweep with out-of-band tones). The top-level SER run near the bottom of the D = 2 band with full-band AWGN is not built yet.
    * - R5
      - A quintic-class interpolator with general multipliers needs 46 products per beat against 36.
      - medium
@@ -41,17 +41,17 @@ Before design work started the plan was given to reviewers who had no part in it
      - The timing mailbox kept only the last error, so proportional terms were weighted unequally and the loop gain depended on pipeline depth.
      - medium
      - The mailbox carries the integrator and a summed proportional term with a count. The NCO applies the sum once and clears it.
-     - Not built yet: the timing-loop response test against the model's loop. The loops are open in this release.
+     - ``test-interp`` (the mailbox's clear-and-add rule, and the closed timing loop at plus and minus 4,000 ppm in ``tb_timing``). The comparison of the loop response with the model's loop at the stated gains is not built yet, because the model has no timing loop.
    * - R7
      - A block reset in mid-packet left the open packet without TLAST, and credit restarting at its initial value overflowed the sink or, at zero without a grant, blocked the channel for good.
      - medium
      - The output and the credit port share the block reset with the sink. Credit starts at zero and the sink grants after reset. A packet open at reset is abandoned without TLAST.
-     - Not built yet: reset in mid-packet at the top level with a credit return in the first cycle after reset.
+     - ``test-tb-reset-packet`` (block reset with a packet open on the output, a credit return in the cycle reset rises and the grant, an input beat and an APB access in the first cycle after it).
    * - R8
      - The two-channel isolation property was false as stated, because whether channel 0's next packet is dropped depends on channel 1 holding the output.
      - medium
      - Full independence is proved up to the packet store. At the output the property is per-channel content and order, with losses only by counted drops.
-     - Not built yet: the SymbiYosys proofs at two channels.
+     - ``make formal`` (two-channel proofs of the context store, the scheduler and the packet store with the output stage, outside CI, see ``formal/README.rst``), ``test-tb-two`` (the all-channel run on a two-channel build).
    * - R9
      - The flip-flop guide left out small stores kept in flip-flops, and recounted it reached about 43,000 of 48,000.
      - medium
@@ -81,12 +81,12 @@ Before design work started the plan was given to reviewers who had no part in it
      - An automatic restart set the fresh flag, so the loaded SRRC coefficients were replaced by the reset context and then overwritten in RAM.
      - medium
      - Loaded coefficients are kept in their own RAM, always read from it whatever the fresh flag says, and written only by APB.
-     - Not built yet as a top-level test: the automatic restart belongs to the acquisition sequencer, which is later work. The loaded-set stage trace runs in ``test-tb-trace``.
+     - ``test-tb-coef`` (a software restart on the loaded set keeps it, checked by the matched-filter trace). The automatic restart itself belongs to the acquisition sequencer, which is not built yet.
    * - S4
      - A signal loss restarted the channel with mode registers that software had only staged for a later retune.
      - medium
      - The active mode is loaded only by a software enable or restart. An automatic restart keeps it.
-     - Not built yet: needs the acquisition sequencer.
+     - ``test-tb-staged`` (MODE and RATIO written while the channel runs change nothing until a software restart). The automatic restart itself needs the acquisition sequencer, which is not built yet.
    * - S5
      - The proportional phase step bypassed the NCO clamp, so after a 20 dB level step two output intervals could end on one input sample and a T/2 sample was lost.
      - medium
