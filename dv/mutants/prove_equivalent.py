@@ -80,6 +80,7 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
     parser.add_argument("--sequential", action="store_true",
                         help="prove a miter of the two designs from one start state with sby")
+    parser.add_argument("--depth", type=int, default=10, help="time steps of eqy's sat strategy")
     parser.add_argument("--limit", type=int, default=1800, help="seconds for the proof engine")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants" / "eqy"))
     args = parser.parse_args()
@@ -112,7 +113,7 @@ def main():
             "memory_map\n"
             "opt_clean -purge\n")
     config = folder / f"{args.id}.eqy"
-    config.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 10\n")
+    config.write_text("\n".join(sections) + f"\n[strategy sat]\nuse sat\ndepth {args.depth}\n")
     try:
         result = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 1), "-d", str(folder / "work"),
                                  str(config)], cwd=folder, timeout=args.limit)
