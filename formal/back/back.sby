@@ -14,7 +14,6 @@ cover: smtbmc yices
 [script]
 read_slang -DFORMAL -DSYNTHESIS --top dh_back_harness dh_pkg.sv dh_ram_sp_abstract.sv dh_pktbuf_stream.sv dh_pktbuf.sv dh_out_prbs_pkg.sv dh_out.sv dh_back_props.sv dh_back_harness.sv
 prep -top dh_back_harness
-bmc: memory_map -formal
 bmc: techmap
 bmc: setundef -anyseq
 
