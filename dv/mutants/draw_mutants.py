@@ -459,6 +459,8 @@ def main():
                         help="units whose own test passes; their rows start as ready")
     parser.add_argument("--add", type=int, default=0,
                         help="add this many rows of each class to an existing table")
+    parser.add_argument("--add-control", type=int, default=None, help="control rows to add")
+    parser.add_argument("--add-datapath", type=int, default=None, help="datapath rows to add")
     parser.add_argument("--scratch", default=str(ROOT / "build" / "mutants" / "draw"))
     parser.add_argument("--list", action="store_true", help="print the eligible lines only")
     args = parser.parse_args()
@@ -469,11 +471,15 @@ def main():
             print(f"{entry['class']:8s} {entry['file']}:{entry['line']}: {entry['text'].strip()}")
         return 0
 
-    if TABLE.exists() and not args.add:
+    adding = args.add or args.add_control is not None or args.add_datapath is not None
+    if TABLE.exists() and not adding:
         sys.exit(f"{TABLE.relative_to(ROOT)} exists; later draws only add rows (--add N)")
     rows, comments = read_table(TABLE) if TABLE.exists() else ([], [])
     notes = [c for c in comments if c not in HEADER]
-    per_class = args.add or PER_CLASS
+    per_class = {"control": PER_CLASS, "datapath": PER_CLASS}
+    if adding:
+        per_class = {"control": args.add if args.add_control is None else args.add_control,
+                     "datapath": args.add if args.add_datapath is None else args.add_datapath}
     taken = {(row["file"], row["old"]) for row in rows}
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
 
@@ -488,7 +494,7 @@ def main():
         keys = [k for k, e in by_key.items() if e["class"] == klass]
         count = 0
         for key in shuffled(keys, source, scratch):
-            if count == per_class:
+            if count == per_class[klass]:
                 break
             entry = by_key[key]
             old = entry["text"].strip()
@@ -506,7 +512,7 @@ def main():
                 "state": "ready" if entry["unit"] in args.active else "pending",
                 "old": old, "new": new, "note": "",
             })
-        if count < per_class:
+        if count < per_class[klass]:
             sys.exit(f"only {count} {klass} lines could be drawn")
 
     new_rows.sort(key=lambda r: (r["file"], r["line"]))
