@@ -14,6 +14,7 @@ TOP_TESTS  :=
 include $(wildcard $(ROOT)/dv/unit/*/unit.mk)
 include $(wildcard $(ROOT)/dv/tb/tb.mk)
 include $(ROOT)/dv/mutants/mutants.mk
+include $(ROOT)/formal/formal.mk
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth pnr clean
 

@@ -307,4 +307,5 @@ Known limits
   the RAM output without a test failing, because the RAM models keep their
   output between reads. The wrapper does not promise that, so the register
   stays.
-- Formal proofs of this unit have not been written.
+- The formal proofs of both units run at two channels, and those of the
+  scheduler only at reduced sizes and mostly bounded (``formal/README.rst``).
