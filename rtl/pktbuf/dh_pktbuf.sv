@@ -511,7 +511,8 @@ module dh_pktbuf
     end
 
     always_ff @(posedge i_clk) begin
-      if (in_take && mine) begin
+      // The last byte of a word goes straight to the RAM and is not held
+      if (in_take && mine && !in_word_done) begin
         hold_r[c][8*in_lane+:8] <= i_byte.data;
       end
       if (in_start && mine && (in_alloc || in_reuse)) begin
