@@ -63,7 +63,7 @@ keeps assertions on and stops at a cycle watchdog.
        exported task, the same C runs as a coroutine and the testbench
        performs each access it yields. At the end of a run the software takes
        a snapshot of each channel's counters and compares them with the
-       sink and the model.
+       sink and the model. The software can set the PSTRB of its writes.
    * - Stage traces
      - Probes on the token wires of ``dh_demod`` feed each stage's input to
        the model's version of that stage and compare its output, channel by
@@ -194,6 +194,21 @@ from the logs. Wall times are from one run alone, and the whole list takes
        at reset, then all channels started again with every trace exact.
      - 187,000 cycles, 17,000 decisions
      - 5 s
+   * - ``test-tb-regs``
+     - Every register with a defined reset value (all but MAP and SRRC) read
+       after the first reset and again 400 cycles later with every channel
+       disabled. STATUS of every channel is read first. Counters read zero
+       before and after a SNAPSHOT, IRQ_SUMMARY and o_irq are low. The same
+       after a block reset in mid-traffic on all eight channels. Then beats
+       sent to disabled channel 2 give input drops that the source counts.
+       Two snapshots without CLEAR must read the running total, a CLEAR with
+       PSTRB of 0x1, 0x5 or 0xD must clear nothing, and a CLEAR with PSTRB
+       of 0x3 or 0xF must latch the total and restart the live counter from
+       zero. Over 48 CLEARs taken while beats arrive, the latched values and
+       what is left live must add up to the beats sent. No other counter or
+       channel may move.
+     - 34,000 cycles, 2,100 APB accesses
+     - 3 s
    * - ``test-tb-one``
      - Channel 0, 64-QAM at 6.92 MBaud, loops open, through the real
        scheduler to the output. Packet 30 carries exactly 8 byte errors and
@@ -219,6 +234,20 @@ from the logs. Wall times are from one run alone, and the whole list takes
        steps, every packet against the model's decoder.
      - 1,200,000 cycles, 114,000 decisions, 155 packets
      - 16 s
+   * - ``test-tb-derot-sat``
+     - Every channel at -32 dBFS with the plans and open-loop carrier words
+       of both signs of the trace run, and a 20 dB step up at input sample
+       1,500 and back down at 3,000. The AGC output clips for a window after
+       the step up, and the carrier rotation takes the clipped samples past
+       full scale at the derotator. Decimator, AGC, derotator and matched
+       filter traces bit-exact. Derotator outputs at -32,768 and at 32,767
+       must both occur, or the run fails. The interpolator trace is off,
+       because the floating-point reference assumes a band-limited input.
+       With the clipped input it was 23 to 33 dB off the design on seven
+       channels in a run with that trace on, so the interpolator output is
+       not checked in this run.
+     - 123,000 cycles, 80 derotator outputs at a limit
+     - 4 s
    * - ``test-tb-mer``
      - Noiseless 256-QAM at 6.92 MBaud on all channels, loops open: MER at
        the slicer must reach the 38 dB target on every channel
@@ -393,6 +422,9 @@ The runs above reach these cases. None is collected as a covergroup yet.
 - a table write to a running channel
 - the source within the cadence bound, and far beyond it on one channel
 - block reset in mid-traffic and an APB access in the first cycle after it
+- SNAPSHOT with and without CLEAR, with PSTRB[1] low, and with an input drop
+  arriving near the snapshot cycle
+- derotator output at both 16-bit limits
 - output backpressure, credit from the first cycle after reset, credit
   withheld until the ring drops packets
 - packets with exactly 8 and 9 byte errors, a 90-degree carrier slip,

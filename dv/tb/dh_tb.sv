@@ -204,6 +204,20 @@ module dh_tb #(
     end
   end
 
+  // DEROTATOR CLAMP
+  // Outputs at either 16-bit limit, so a run meant to reach the clamp can
+  // show that it did.
+  int derot_at_low = 0;
+  int derot_at_high = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.derot_tok_valid && u_dut.derot_tok.data_valid) begin
+      derot_at_low += int'(u_dut.derot_tok.data.re == -16'sd32768) +
+          int'(u_dut.derot_tok.data.im == -16'sd32768);
+      derot_at_high += int'(u_dut.derot_tok.data.re == 16'sd32767) +
+          int'(u_dut.derot_tok.data.im == 16'sd32767);
+    end
+  end
+
   // SOFTWARE INTERFACE
   export "DPI-C" function tb_source_start;
   export "DPI-C" function tb_source_stop;
@@ -225,10 +239,25 @@ module dh_tb #(
   export "DPI-C" function tb_first_index;
   export "DPI-C" function tb_credit_at_rise;
   export "DPI-C" function tb_channels;
+  export "DPI-C" function tb_write_strobe;
+  export "DPI-C" function tb_source_sent;
+  export "DPI-C" function tb_irq;
   import "DPI-C" function int dh_sw_failures();
 
   function automatic void tb_source_start(input int chan, input int jitter);
     u_source.start(chan, jitter);
+  endfunction
+
+  function automatic void tb_write_strobe(input int strobe);
+    u_apb.write_strobe = 4'(strobe);
+  endfunction
+
+  function automatic int tb_source_sent(input int chan);
+    return int'(u_source.sent[chan]);
+  endfunction
+
+  function automatic int tb_irq();
+    return int'(irq);
   endfunction
 
   function automatic void tb_source_jitter(input int chan, input int jitter);
@@ -486,6 +515,7 @@ module dh_tb #(
     real ser_max;
     bit check_mer;
     real trace_limit_db;
+    bit need_derot_clamp;
     if (!$value$plusargs("test=%s", test)) test = "trace";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'(cycles) + 200000;
@@ -509,6 +539,7 @@ module dh_tb #(
     void'($value$plusargs("srrc_rolloff=%f", srrc_rolloff));
     void'($value$plusargs("es_n0_64=%f", es_n0_64));
     void'($value$plusargs("es_n0_256=%f", es_n0_256));
+    need_derot_clamp = $test$plusargs("need_derot_clamp");
 
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
@@ -542,6 +573,11 @@ module dh_tb #(
         u_trace_interp.report(trace_limit_db) + u_trace_derot.report(trace_limit_db) +
         u_trace_mf.report(trace_limit_db);
     if (trace_failures != 0) $error("%0d stage traces off the model", trace_failures);
+    $display("derotator outputs at -32768: %0d, at 32767: %0d", derot_at_low, derot_at_high);
+    if (need_derot_clamp && (derot_at_low == 0 || derot_at_high == 0)) begin
+      assert_errors++;
+      $error("the derotator output did not reach both 16-bit limits");
+    end
     if (dh_sw_failures() != 0) $error("software reported %0d failed checks", dh_sw_failures());
     if (tb_errors() != 0) $error("%0d scoreboard and trace errors", tb_errors());
     if (dh_sw_failures() == 0 && tb_errors() == 0 && trace_failures == 0 && mer_failures == 0)

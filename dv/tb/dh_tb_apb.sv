@@ -17,6 +17,7 @@ module dh_tb_apb (
   localparam int MAX_WAIT = 64;  // wait states before the testbench gives up
 
   int accesses = 0;
+  logic [3:0] write_strobe = 4'hF;  // PSTRB of the writes that follow
 
   initial begin
     o_psel = 1'b0;
@@ -45,7 +46,7 @@ module dh_tb_apb (
     o_pwrite <= write;
     o_paddr <= addr[15:0];
     o_pwdata <= write ? wdata : $urandom;
-    o_pstrb <= write ? 4'hF : 4'h0;
+    o_pstrb <= write ? write_strobe : 4'h0;
     o_pprot <= 3'($urandom);
 
     // access phase

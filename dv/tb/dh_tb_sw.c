@@ -26,6 +26,9 @@ extern void tb_restart_stream(int chan);
 extern int tb_first_index(int chan);
 extern void tb_credit_at_rise(int chan);
 extern int tb_channels(void);
+extern void tb_write_strobe(int strobe);
+extern int tb_source_sent(int chan);
+extern int tb_irq(void);
 
 enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE, REQ_RESET, REQ_RESET_IN_PACKET, REQ_WRITE_IN_PACKET };
 
@@ -1099,12 +1102,215 @@ static void test_saturate(long limit_cycles) {
   SW_CHECK(dropped > 0, "no ring drop at 5%% TREADY, so the run did not saturate the output");
 }
 
+/* RESET VALUES */
+typedef struct {
+  unsigned offset;
+  unsigned value;
+} reset_value_t;
+
+/* Channel block words with a defined reset value; MAP and SRRC have none. */
+static const reset_value_t channel_reset[] = {
+    {DH_CH_CTRL_OFS, 0},
+    {DH_CH_MODE_OFS, 0},
+    {DH_CH_RATIO_OFS, 0},
+    {DH_CH_ACTIVE_MODE_OFS, 0},
+    {DH_CH_ACTIVE_RATIO_OFS, 0},
+    {DH_CH_CARRIER_FREQ_OFS, 0},
+    {DH_CH_AGC_OFS, 0},
+    {DH_CH_FSYNC_OFS, 0x33},
+    {DH_CH_CREDIT_OFS, 0},
+    {DH_CH_LOOPCTL_OFS, 0},
+    {DH_CH_TIMING_GAIN_ACQ_OFS, 0},
+    {DH_CH_TIMING_GAIN_TRK_OFS, 0},
+    {DH_CH_CARRIER_GAIN_ACQ_OFS, 0},
+    {DH_CH_CARRIER_GAIN_TRK_OFS, 0},
+    {DH_CH_EQ_STEP_OFS, 0},
+    {DH_CH_EQ_THRESH_OFS, 0},
+    {DH_CH_LOS_THRESH_OFS, 0},
+    {DH_CH_MER_WINDOW_OFS, 0},
+    {DH_CH_IRQ_ENABLE_OFS, 0},
+    {DH_CH_LOCK_OFS, 0},
+    {DH_CH_AGC_GAIN_OFS, 0},
+    {DH_CH_MER_OFS, 0},
+};
+
+/* STATUS of every channel first, because a spurious event shows there
+   soonest; then every other word, and the counters before and after a
+   SNAPSHOT. */
+static void check_reset_values(const char *when) {
+  for (int c = 0; c < channels; c++) {
+    unsigned status = reg_read(DH_CH_STATUS(c));
+    SW_CHECK(status == 0, "%s: channel %d STATUS 0x%02x, not 0", when, c, status);
+  }
+  SW_CHECK(reg_read(DH_ID) == DH_ID_VALUE, "%s: ID", when);
+  unsigned config = reg_read(DH_CONFIG);
+  unsigned config_expected = DH_FIELD_PREP(DH_CONFIG_NUM_CHANNELS, (unsigned)channels) |
+                             DH_FIELD_PREP(DH_CONFIG_FIFO_DEPTH, 64) | DH_FIELD_PREP(DH_CONFIG_FIFO_WATERMARK, 32);
+  SW_CHECK(config == config_expected, "%s: CONFIG 0x%08x, expected 0x%08x", when, config, config_expected);
+  unsigned snapshot_word = reg_read(DH_SNAPSHOT), summary = reg_read(DH_IRQ_SUMMARY);
+  SW_CHECK(snapshot_word == 0, "%s: SNAPSHOT reads 0x%08x", when, snapshot_word);
+  SW_CHECK(summary == 0, "%s: IRQ_SUMMARY 0x%08x", when, summary);
+  SW_CHECK(tb_irq() == 0, "%s: o_irq high", when);
+  for (int c = 0; c < channels; c++) {
+    for (size_t i = 0; i < sizeof channel_reset / sizeof channel_reset[0]; i++) {
+      unsigned value = reg_read(DH_CH_BASE(c) + channel_reset[i].offset);
+      SW_CHECK(value == channel_reset[i].value, "%s: channel %d word 0x%03x reads 0x%08x, reset value 0x%08x", when, c,
+               channel_reset[i].offset, value, channel_reset[i].value);
+    }
+    for (unsigned a = DH_CH_CNT_IN_DROPS(c); a <= DH_CH_CNT_RING_DROPS(c); a += 4) {
+      unsigned value = reg_read(a);
+      SW_CHECK(value == 0, "%s: channel %d counter 0x%04x reads %u before a SNAPSHOT", when, c, a, value);
+    }
+    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
+    for (unsigned a = DH_CH_CNT_IN_DROPS(c); a <= DH_CH_CNT_RING_DROPS(c); a += 4) {
+      unsigned value = reg_read(a);
+      SW_CHECK(value == 0, "%s: channel %d counter 0x%04x reads %u after a SNAPSHOT", when, c, a, value);
+    }
+  }
+}
+
+/* COUNTER SNAPSHOTS */
+static void snapshot(int chan, int clear, int strobe) {
+  tb_write_strobe(strobe);
+  reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, (unsigned)chan) | DH_FIELD_PREP(DH_SNAPSHOT_CLEAR, clear));
+  tb_write_strobe(0xF);
+}
+
+/* Beats to a disabled channel are each dropped and counted, so the source's
+   own count is the expected CNT_IN_DROPS. The tail lets the last drop land. */
+static unsigned drop_burst(int chan, int cycles) {
+  tb_source_start(chan, 0);
+  wait_cycles(cycles);
+  tb_source_stop(chan);
+  wait_cycles(64);
+  return (unsigned)tb_source_sent(chan);
+}
+
+static void check_drops(int chan, unsigned expected, const char *step) {
+  unsigned drops = reg_read(DH_CH_CNT_IN_DROPS(chan));
+  printf("channel %d: %s, CNT_IN_DROPS %u, expected %u\n", chan, step, drops, expected);
+  SW_CHECK(drops == expected, "channel %d: %s, CNT_IN_DROPS %u, expected %u", chan, step, drops, expected);
+}
+
+static void test_snapshots(int chan) {
+  dh_tx_cfg_t tx_cfg;
+  unsigned total, burst;
+  dh_tx_defaults(&tx_cfg);
+  tx_cfg.seed = 2500;
+  dh_tx_init(chan, &tx_cfg);
+
+  /* without CLEAR the live counter runs on */
+  total = drop_burst(chan, 2000);
+  SW_CHECK(total > 0, "channel %d: the source sent nothing", chan);
+  snapshot(chan, 0, 0xF);
+  check_drops(chan, total, "first SNAPSHOT");
+  total += drop_burst(chan, 3000);
+  snapshot(chan, 0, 0xF);
+  check_drops(chan, total, "second SNAPSHOT, no CLEAR");
+  unsigned status = reg_read(DH_CH_STATUS(chan));
+  SW_CHECK(status == DH_STATUS_IN_DROP_MASK, "channel %d: STATUS 0x%02x after the drops, expected IN_DROP alone", chan,
+           status);
+
+  /* CLEAR in a lane whose strobe is low clears nothing */
+  static const int low_lane_strobes[] = {0x1, 0x5, 0xD};
+  for (int i = 0; i < 3; i++) {
+    total += drop_burst(chan, 1500);
+    snapshot(chan, 1, low_lane_strobes[i]);
+    check_drops(chan, total, "CLEAR with PSTRB[1] low");
+  }
+  snapshot(chan, 0, 0xF);
+  check_drops(chan, total, "SNAPSHOT after the strobed-off CLEARs");
+
+  /* CLEAR latches and restarts the live counter from zero */
+  total += drop_burst(chan, 2500);
+  snapshot(chan, 1, 0x3);
+  check_drops(chan, total, "CLEAR with PSTRB 0x3");
+  snapshot(chan, 0, 0xF);
+  check_drops(chan, 0, "SNAPSHOT right after the CLEAR");
+  burst = drop_burst(chan, 2000);
+  snapshot(chan, 1, 0xF);
+  check_drops(chan, burst, "CLEAR with PSTRB 0xF");
+  snapshot(chan, 0, 0xF);
+  check_drops(chan, 0, "SNAPSHOT after the second CLEAR");
+
+  /* CLEARs with beats arriving, so some land in the snapshot cycle; none may be lost */
+  unsigned latched = 0;
+  tb_source_start(chan, 0);
+  for (int i = 0; i < 48; i++) {
+    wait_cycles(1 + (i * 7) % 29);
+    snapshot(chan, 1, 0xF);
+    latched += reg_read(DH_CH_CNT_IN_DROPS(chan));
+  }
+  tb_source_stop(chan);
+  wait_cycles(64);
+  burst = (unsigned)tb_source_sent(chan);
+  snapshot(chan, 0, 0xF);
+  unsigned rest = reg_read(DH_CH_CNT_IN_DROPS(chan));
+  printf("channel %d: %u beats across 48 CLEARs, %u latched and %u left live\n", chan, burst, latched, rest);
+  SW_CHECK(latched + rest == burst, "channel %d: %u beats dropped, but the CLEAR snapshots hold %u and the live "
+           "counter %u", chan, burst, latched, rest);
+
+  /* the other counters of the channel and every other channel stay at zero */
+  for (unsigned a = DH_CH_CNT_FIFO_ERRORS(chan); a <= DH_CH_CNT_RING_DROPS(chan); a += 4)
+    SW_CHECK(reg_read(a) == 0, "channel %d: counter 0x%04x not zero", chan, a);
+  for (int c = 0; c < channels; c++) {
+    if (c == chan) continue;
+    snapshot(c, 0, 0xF);
+    for (unsigned a = DH_CH_CNT_IN_DROPS(c); a <= DH_CH_CNT_RING_DROPS(c); a += 4)
+      SW_CHECK(reg_read(a) == 0, "channel %d: counter 0x%04x not zero after drops on channel %d", c, a, chan);
+    SW_CHECK(reg_read(DH_CH_STATUS(c)) == 0, "channel %d: STATUS set by drops on channel %d", c, chan);
+  }
+}
+
+/* Reset values after the testbench's reset and after a block reset in
+   mid-traffic, each read at once and again with every channel idle, then the
+   SNAPSHOT rules on input drops of a disabled channel. */
+static void test_registers(long cycles) {
+  int err;
+  check_reset_values("after the first reset");
+  wait_cycles(400);
+  check_reset_values("400 cycles after the first reset");
+
+  tb_sink_config(100, 0);
+  for (int c = 0; c < channels; c++) channel_start(c, &mixed_plans[c], 2600 + (uint64_t)c, 0, (2 * c - 7) * 123457L);
+  wait_cycles((int)(cycles / 4));
+  unsigned id = block_reset(10, &err);
+  SW_CHECK(id == DH_ID_VALUE && !err, "ID read in the first cycle after reset gave 0x%08x, PSLVERR %d", id, err);
+  check_reset_values("after the block reset");
+  wait_cycles(400);
+  check_reset_values("400 cycles after the block reset");
+
+  test_snapshots(2);
+}
+
+/* DEROTATOR SATURATION */
+/* A 20 dB step on every channel outruns the AGC for one window, so its
+   output clips on both rails, and the open-loop carrier word turns the
+   clipped samples past full scale at the derotator. */
+static void test_derot_saturate(long cycles) {
+  tb_sink_config(100, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    memset(&impairments, 0, sizeof impairments);
+    impairments.slip_symbol = -1;
+    impairments.los_start = -1;
+    impairments.level_dbfs = -32;
+    impairments.step_count = 2;
+    impairments.step_sample[0] = 1500;
+    impairments.step_db[0] = 20;
+    impairments.step_sample[1] = 3000;
+    impairments.step_db[1] = -20;
+    use_impairments = 1;
+    channel_start(c, &mixed_plans[c], 2700 + (uint64_t)c, 0, (2 * c - 7) * 123457L);
+  }
+  wait_cycles((int)cycles);
+}
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
   channels = tb_channels();
   check_identity();
-  SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels"), "test %s needs %d channels, the build has %d", test,
+  SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels") || !strcmp(test, "registers"), "test %s needs %d channels, the build has %d", test,
            PLAN_COUNT, channels);
   if (!strcmp(test, "one_channel"))
     test_one_channel(cycles);
@@ -1146,6 +1352,10 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_saturate(cycles);
   else if (!strcmp(test, "restart_in_packet"))
     test_restart_in_packet(cycles);
+  else if (!strcmp(test, "registers"))
+    test_registers(cycles);
+  else if (!strcmp(test, "derot_saturate"))
+    test_derot_saturate(cycles);
   else
     SW_CHECK(0, "unknown test %s", test);
 }

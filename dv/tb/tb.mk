@@ -8,9 +8,11 @@ TB_CFLAGS := -O2 -Wall -Wextra
 
 TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
 TOP_TESTS += test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure test-tb-saturate test-tb-restart-packet test-tb-two
+TOP_TESTS += test-tb-regs test-tb-derot-sat
 
 .PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
 .PHONY: test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure test-tb-saturate test-tb-restart-packet test-tb-two
+.PHONY: test-tb-regs test-tb-derot-sat
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -112,6 +114,18 @@ test-tb-saturate: $(TB_SRRC_SET)
 # Software restart of a channel while one of its packets is open on the output
 test-tb-restart-packet: $(TB_SRRC_SET)
 	@$(call tb_run,restart_packet,97,+test=restart_in_packet +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+
+# Reset values of every register, read at once and 400 cycles later, after
+# the first reset and after a block reset in mid-traffic; then SNAPSHOT with
+# and without CLEAR and with PSTRB[1] low, counted on input drops
+test-tb-regs: $(TB_SRRC_SET)
+	@$(call tb_run,regs,101,+test=registers +cycles=40000 $(TB_TRACE_ARGS))
+
+# A 20 dB level step on every channel clips the AGC output, and the carrier
+# words drive the derotator to both 16-bit limits, traced bit-exact. No
+# interpolator trace, because its reference needs a band-limited input.
+test-tb-derot-sat: $(TB_SRRC_SET)
+	@$(call tb_run,derot_sat,103,+test=derot_saturate +trace_decim +trace_agc +trace_derot +trace_mf +need_derot_clamp +cycles=120000 $(TB_TRACE_ARGS))
 
 # The all-channel run on the two-channel build
 test-tb-two: $(TB_SRRC_SET)
