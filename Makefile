@@ -51,6 +51,7 @@ test:
 
 # CI runs the three per-landing checks
 ci: lint elab
+	@$(MAKE) -s mutants
 	@$(MAKE) -s test
 
 # MACROS

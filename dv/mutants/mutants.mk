@@ -9,8 +9,8 @@ MUTANT_RUN   := python3 $(MUTANT_DIR)/run_mutants.py
 
 # Units whose own tests pass. Rows of the other units stay pending until
 # their test passes and the unit is added here.
-MUTANT_UNITS   := rs sched ctx ram eq interp decim agc derot mf demap
-MUTANT_PENDING := fsync deint pktbuf out ctrl
+MUTANT_UNITS   := rs sched ctx ram eq interp decim agc derot mf demap ctrl
+MUTANT_PENDING := fsync deint pktbuf out
 MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 300
 
