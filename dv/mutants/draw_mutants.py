@@ -461,11 +461,18 @@ def main():
                         help="add this many rows of each class to an existing table")
     parser.add_argument("--add-control", type=int, default=None, help="control rows to add")
     parser.add_argument("--add-datapath", type=int, default=None, help="datapath rows to add")
+    parser.add_argument("--units", nargs="*", default=[],
+                        help="draw only from the lines of these units")
     parser.add_argument("--scratch", default=str(ROOT / "build" / "mutants" / "draw"))
     parser.add_argument("--list", action="store_true", help="print the eligible lines only")
     args = parser.parse_args()
 
     pool = eligible_lines()
+    if args.units:
+        unknown = sorted(set(args.units) - set(UNIT_TESTS))
+        if unknown:
+            sys.exit(f"no such unit: {' '.join(unknown)}")
+        pool = [entry for entry in pool if entry["unit"] in args.units]
     if args.list:
         for entry in pool:
             print(f"{entry['class']:8s} {entry['file']}:{entry['line']}: {entry['text'].strip()}")

@@ -29,8 +29,10 @@ mutants-pending:
 	@$(MUTANT_RUN) --units $(MUTANT_PENDING) --jobs $(MUTANT_JOBS) --timeout 3600 \
 	  --build $(MUTANT_BUILD)
 
-# Later draws only add rows
+# Later draws only add rows, optionally from some units only
 MUTANT_ADD ?= 0
+MUTANT_DRAW_UNITS ?=
 mutants-draw:
 	@python3 $(MUTANT_DIR)/draw_mutants.py --active $(MUTANT_UNITS) \
-	  $(if $(filter-out 0,$(MUTANT_ADD)),--add $(MUTANT_ADD))
+	  $(if $(filter-out 0,$(MUTANT_ADD)),--add $(MUTANT_ADD)) \
+	  $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS))
