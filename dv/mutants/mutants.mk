@@ -9,8 +9,8 @@ MUTANT_RUN   := python3 $(MUTANT_DIR)/run_mutants.py
 
 # Units whose own tests pass. Rows of the other units stay pending until
 # their test passes and the unit is added here.
-MUTANT_UNITS   := rs sched ctx ram eq interp decim agc derot mf demap ctrl
-MUTANT_PENDING := fsync deint pktbuf out
+MUTANT_UNITS   := rs sched ctx ram eq interp decim agc derot mf demap ctrl fsync deint pktbuf out
+MUTANT_PENDING :=
 MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 300
 
@@ -24,10 +24,14 @@ mutants:
 mutants-check:
 	@$(MUTANT_RUN) --check --units $(MUTANT_UNITS)
 
-# The end-to-end runs behind these rows take far longer than a CI landing allows
+# Rows of units not yet in MUTANT_UNITS, with a one-hour limit per test
 mutants-pending:
+ifeq ($(strip $(MUTANT_PENDING)),)
+	@echo "no units pending, every row runs in make mutants"
+else
 	@$(MUTANT_RUN) --units $(MUTANT_PENDING) --jobs $(MUTANT_JOBS) --timeout 3600 \
 	  --build $(MUTANT_BUILD)
+endif
 
 # Later draws only add rows, optionally from some units only
 MUTANT_ADD ?= 0
