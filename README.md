@@ -64,7 +64,7 @@ It runs `make lint elab`, then `make mutants` and `make test`. The tests need Py
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make test` | unit and top-level tests in parallel, closing with one "N passed, M failed" line |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, with flip-flop and multiplier counts |
-| `make mutants` | the planted-fault runs of `dv/mutants/`: 21 killed, 7 shown equivalent, 2 waived of the 30 rows |
+| `make mutants` | the planted-fault runs of `dv/mutants/`: 27 killed, 7 shown equivalent, 2 waived of the 36 rows |
 | `make formal` | the SymbiYosys proofs of `formal/` (outside CI) |
 
 ## Measured results
@@ -99,7 +99,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - The packet store holds a channel's ready low during any correction of that channel, and nothing bounds how often the output arbiter can pass it over then (found by reasoning, not seen in a run).
 - Not run: place and route, equivalence of a routed netlist, gate-level simulation, and the 90% line and branch coverage target. Several units meet 384 MHz in synthesis by under 20 ps.
 - The formal proofs run outside CI, and the scheduler and back-end proofs run at reduced sizes and mostly bounded (`formal/README.rst`).
-- The mutant table holds no row in the frame sync, deinterleaver, packet store or output stage, because the lines drawn there changed before they were run. Faults there are caught only by the end-to-end runs until a later draw adds rows.
+- The mutant table holds no row in the output stage. The first draw's line there changed before it was run, and the later draw over the back end took no line of it.
 - Five mutants are shown equivalent by a Yosys miter proved with ABC instead of eqy or mcy, because eqy cannot prove designs that differ only in an unobserved reset value. Two are waived with their reasons in `dv/mutants/mutants.tsv`.
 - Not run at the top level: the SER near the bottom of the D = 2 band with full-band AWGN, drifting clock offset, echoes, the channelizer's slot filter, and holding the loops through a 20 dB step with the loops closed.
 - The delay from an event to its counter is not specified. A snapshot a few cycles after an input drop still read zero.
