@@ -93,4 +93,22 @@ module dh_ram_1r1w #(
     assign o_rdata = rdata_wide[rrow_r][WIDTH-1:0];
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Each check starts one edge late, because the users' control state is not
+  // yet reset at the first edge after a random start.
+  a_write_range :
+  assert property (@(posedge i_clk) 1'b1 |=> (i_we |-> (int'(i_waddr) < DEPTH)))
+  else $error("dh_ram_1r1w: write address %0d past the depth %0d", i_waddr, DEPTH);
+
+  a_read_range :
+  assert property (@(posedge i_clk) 1'b1 |=> (i_re |-> (int'(i_raddr) < DEPTH)))
+  else $error("dh_ram_1r1w: read address %0d past the depth %0d", i_raddr, DEPTH);
+
+  // The macro leaves the read data undefined here, so no user may rely on the flop version's old data
+  a_read_during_write :
+  assert property (@(posedge i_clk) 1'b1 |=> ((i_we && i_re) |-> (i_waddr != i_raddr)))
+  else $error("dh_ram_1r1w: read and write of address %0d in one cycle", i_raddr);
+`endif
+
 endmodule

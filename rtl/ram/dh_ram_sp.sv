@@ -87,4 +87,13 @@ module dh_ram_sp #(
     assign o_rdata = rdata_wide[row_r][WIDTH-1:0];
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Each check starts one edge late, because the users' control state is not
+  // yet reset at the first edge after a random start.
+  a_addr_range :
+  assert property (@(posedge i_clk) 1'b1 |=> (i_ce |-> (int'(i_addr) < DEPTH)))
+  else $error("dh_ram_sp: address %0d past the depth %0d", i_addr, DEPTH);
+`endif
+
 endmodule
