@@ -103,11 +103,15 @@ module dh_demod
 
   // MAILBOX WRITES
   logic                           tim_valid;
+  logic                           tim_valid_current;
   chan_t                          tim_chan;
+  epoch_t                         tim_epoch;
   logic signed [            23:0] tim_prop;
   logic signed [            23:0] tim_integ;
   logic                           perr_valid;
+  logic                           perr_valid_current;
   chan_t                          perr_chan;
+  epoch_t                         perr_epoch;
   logic signed [            15:0] perr_value;
 
   // BACK END
@@ -226,6 +230,30 @@ module dh_demod
       .o_tok    (mf_tok_current)
   );
 
+  // Loop posts computed from symbols of an older epoch are dropped the same way,
+  // so a restarted channel's timing and carrier loops start from zero.
+  dh_post_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_tim (
+      .i_valid     (tim_valid),
+      .i_chan      (tim_chan),
+      .i_post_epoch(tim_epoch),
+      .i_epoch     (chan_epoch),
+      .i_restart   (chan_restart),
+      .o_valid     (tim_valid_current)
+  );
+
+  dh_post_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_perr (
+      .i_valid     (perr_valid),
+      .i_chan      (perr_chan),
+      .i_post_epoch(perr_epoch),
+      .i_epoch     (chan_epoch),
+      .i_restart   (chan_restart),
+      .o_valid     (perr_valid_current)
+  );
+
   // DECIMATOR
   dh_decim #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -270,7 +298,7 @@ module dh_demod
       .i_tok        (agc_tok_current),
       .o_tok_valid  (interp_tok_valid),
       .o_tok        (interp_tok),
-      .i_tim_valid  (tim_valid),
+      .i_tim_valid  (tim_valid_current),
       .i_tim_chan   (tim_chan),
       .i_tim_prop   (tim_prop),
       .i_tim_integ  (tim_integ),
@@ -291,7 +319,7 @@ module dh_demod
       .i_tok       (interp_tok_current),
       .o_tok_valid (derot_tok_valid),
       .o_tok       (derot_tok),
-      .i_perr_valid(perr_valid),
+      .i_perr_valid(perr_valid_current),
       .i_perr_chan (perr_chan),
       .i_perr      (perr_value)
   );
@@ -329,6 +357,7 @@ module dh_demod
       .i_tok      (mf_tok_current),
       .o_tim_valid(tim_valid),
       .o_tim_chan (tim_chan),
+      .o_tim_epoch(tim_epoch),
       .o_tim_prop (tim_prop),
       .o_tim_integ(tim_integ)
   );
@@ -348,6 +377,7 @@ module dh_demod
       .o_dec       (dec),
       .o_perr_valid(perr_valid),
       .o_perr_chan (perr_chan),
+      .o_perr_epoch(perr_epoch),
       .o_perr      (perr_value)
   );
 

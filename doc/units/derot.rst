@@ -75,9 +75,14 @@ count, saturating at 31. The read and clear happen in the cycle in which the
 slot's first token is on ``i_tok``. An error posted for the same channel in
 that cycle is kept and starts the new sum, so no error is lost or counted
 twice. A pulse of ``i_restart`` for the channel empties
-its mailbox, and an error posted for it in that cycle is dropped. The
-mailbox carries no epoch, so errors that the slicer posts after the restart
-for symbols of the old epoch still count.
+its mailbox, and an error posted for it in that cycle is dropped.
+
+The mailbox itself carries no epoch. At the top level the slicer's post
+reaches ``i_perr_valid`` only when its epoch (``o_perr_epoch`` of the
+equalizer) equals the channel's current epoch and the channel's restart is
+not asserted in that cycle. Errors of symbols from before a restart, which
+the slicer can post up to 21 cycles after it, are therefore dropped, and
+the restarted channel starts with theta = 0 and F = 0.
 
 Loop filter
 -----------

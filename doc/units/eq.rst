@@ -241,7 +241,9 @@ The latency from the ``i_tok_valid`` of the token that completes the symbol
 to ``o_dec_valid`` is 16 cycles when that token is beat 2k + 1 and 19 cycles
 when it is beat 2k. ``o_perr_valid`` follows ``o_dec_valid`` by 2 cycles.
 Decisions and phase errors leave in symbol order, at most one every six
-cycles. The decision carries the channel and epoch of the completing token.
+cycles. The decision carries the channel and epoch of the completing token,
+and the phase error carries the same pair on ``o_perr_chan`` and
+``o_perr_epoch``, so the top level can drop errors of an old epoch.
 
 The decision of one symbol reaches the output sum of the next symbol of the
 same channel in exactly six cycles (output sum at S + 10, slicer at

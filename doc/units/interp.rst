@@ -164,6 +164,14 @@ Posts presented up to two cycles before the slot's first token at the stage
 are applied in that slot, and later ones in the channel's next slot. Restart
 of a channel clears its mailbox.
 
+Every post carries the channel and epoch of the on-time token its error was
+computed from (``o_tim_chan``, ``o_tim_epoch``). At the top level a post
+passes to ``i_tim_valid`` only when its epoch equals the channel's current
+epoch and the channel's restart is not asserted in that cycle. The errors of
+symbols that entered before a restart can leave the detector up to 8 cycles
+later, and they are dropped there, so the restarted channel starts with I, R
+and the count at zero.
+
 Timing detector and loop filter
 -------------------------------
 

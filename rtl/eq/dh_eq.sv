@@ -25,6 +25,7 @@ module dh_eq
     // CARRIER PHASE ERROR
     output logic               o_perr_valid,
     output chan_t              o_perr_chan,
+    output epoch_t             o_perr_epoch,
     output logic signed [15:0] o_perr
 );
 
@@ -402,6 +403,7 @@ module dh_eq
       .o_dec_count (dec_count),
       .o_perr_valid(o_perr_valid),
       .o_perr_chan (o_perr_chan),
+      .o_perr_epoch(o_perr_epoch),
       .o_perr      (o_perr),
       .o_err_valid (err_valid),
       .o_err_chan  (err_chan),

@@ -25,6 +25,7 @@ module dh_eq_slicer
     // CARRIER PHASE ERROR
     output logic               o_perr_valid,
     output chan_t              o_perr_chan,
+    output epoch_t             o_perr_epoch,
     output logic signed [15:0] o_perr,
 
     // ADAPTATION ERROR
@@ -249,6 +250,7 @@ module dh_eq_slicer
 
   always_ff @(posedge i_clk) begin
     o_perr_chan <= desc_r[14].chan;
+    o_perr_epoch <= desc_r[14].epoch;
     o_perr <= sat_err((SQ_W + 1)'(perr_a_r - perr_b_r) >>> PERR_SHIFT);
   end
 

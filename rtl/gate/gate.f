@@ -1,1 +1,2 @@
 dh_epoch_gate.sv
+dh_post_gate.sv

@@ -16,6 +16,7 @@ module dh_ted
     // TIMING MAILBOX
     output logic o_tim_valid,
     output chan_t o_tim_chan,
+    output epoch_t o_tim_epoch,
     output logic signed [TIM_W-1:0] o_tim_prop,
     output logic signed [TIM_W-1:0] o_tim_integ
 );
@@ -100,6 +101,7 @@ module dh_ted
   logic live_r;
   logic [PIPE-1:0] err_r;  // an error is computed for the beat in stage k
   chan_t chan_r[PIPE];
+  epoch_t epoch_r[PIPE];
   logic track_r[PIPE];
   logic enable_r[PIPE];
   tok_t tok1_r;
@@ -125,10 +127,12 @@ module dh_ted
   always_ff @(posedge i_clk) begin
     tok1_r <= i_tok;
     chan_r[0] <= tok1_r.hdr.chan;
+    epoch_r[0] <= tok1_r.hdr.epoch;
     track_r[0] <= slot_track_r;
     enable_r[0] <= slot_enable_r;
     for (int s = 1; s < PIPE; s++) begin
       chan_r[s]   <= chan_r[s-1];
+      epoch_r[s]  <= epoch_r[s-1];
       track_r[s]  <= track_r[s-1];
       enable_r[s] <= enable_r[s-1];
     end
@@ -278,6 +282,7 @@ module dh_ted
 
   always_ff @(posedge i_clk) begin
     o_tim_chan  <= chan_r[BACK_STAGE-2];
+    o_tim_epoch <= epoch_r[BACK_STAGE-2];
     o_tim_integ <= TIM_W'(integ_new >>> (INTEG_W - TIM_W));
     if (prop_r > PROP_W'(2 ** (TIM_W - 1) - 1)) begin
       o_tim_prop <= {1'b0, {(TIM_W - 1) {1'b1}}};
