@@ -74,8 +74,13 @@ module dh_rs_keyeq
       DISCREPANCY: state_nxt = PRODUCT;
       PRODUCT:     state_nxt = ACCUMULATE;
       ACCUMULATE: begin
-        step_nxt  = step_r + 1'b1;
-        state_nxt = (step_r == STEP_W'(RS_PARITY - 1)) ? EVALUATOR : DISCREPANCY;
+        if (step_r == STEP_W'(RS_PARITY - 1)) begin
+          step_nxt  = '0;
+          state_nxt = EVALUATOR;
+        end else begin
+          step_nxt  = step_r + 1'b1;
+          state_nxt = DISCREPANCY;
+        end
       end
       EVALUATOR: begin
         step_nxt = step_r + 1'b1;
