@@ -101,24 +101,24 @@ module dh_agc
   );
 
   // BEAT PIPELINE
-  logic [LAT-1:1] stage_valid;
-  tok_t [LAT-1:1] stage_tok;
+  logic [LAT-1:1] stage_valid_r;
+  tok_t [LAT-1:1] stage_tok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid <= '0;
+      stage_valid_r <= '0;
     end else begin
-      stage_valid <= {stage_valid[LAT-2:1], i_tok_valid};
+      stage_valid_r <= {stage_valid_r[LAT-2:1], i_tok_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage_tok <= {stage_tok[LAT-2:1], i_tok};
+    stage_tok_r <= {stage_tok_r[LAT-2:1], i_tok};
   end
 
   logic sample3;
 
-  assign sample3 = stage_valid[3] && stage_tok[3].data_valid;
+  assign sample3 = stage_valid_r[3] && stage_tok_r[3].data_valid;
 
   // GAIN DECODE
   // The slot's gain is read in cycle 1; it changes only between slots.
@@ -131,7 +131,7 @@ module dh_agc
   assign gain_frac = work.gain[GAIN_FRAC-1-:MANT_SEL];
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[1]) begin
+    if (stage_valid_r[1]) begin
       shift_r <= 5'(14 - int'(gain_int));
       post_r  <= work.gain[GAIN_W-1-:POST_W];
     end
@@ -145,8 +145,8 @@ module dh_agc
   logic signed [  SAMPLE_W-1:0] mul_a_im_r;
   logic signed [    MANT_W-1:0] mul_b_re_r;
   logic signed [    MANT_W-1:0] mul_b_im_r;
-  logic signed [    PROD_W-1:0] prod_re;
-  logic signed [    PROD_W-1:0] prod_im;
+  logic signed [    PROD_W-1:0] prod_re_r;
+  logic signed [    PROD_W-1:0] prod_im_r;
   logic        [SAMPLE_W*2-1:0] power_r;
 
   always_ff @(posedge i_clk) begin
@@ -155,22 +155,22 @@ module dh_agc
       mul_a_im_r <= i_tok.data.im;
       mul_b_re_r <= i_tok.data.re;
       mul_b_im_r <= i_tok.data.im;
-    end else if (stage_valid[1]) begin
-      mul_a_re_r <= stage_tok[1].data.re;
-      mul_a_im_r <= stage_tok[1].data.im;
+    end else if (stage_valid_r[1]) begin
+      mul_a_re_r <= stage_tok_r[1].data.re;
+      mul_a_im_r <= stage_tok_r[1].data.im;
       mul_b_re_r <= MANT_W'(EXP2_MANT[gain_frac]);
       mul_b_im_r <= MANT_W'(EXP2_MANT[gain_frac]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    prod_re <= mul_a_re_r * mul_b_re_r;
-    prod_im <= mul_a_im_r * mul_b_im_r;
+    prod_re_r <= mul_a_re_r * mul_b_re_r;
+    prod_im_r <= mul_a_im_r * mul_b_im_r;
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[2]) begin
-      power_r <= (SAMPLE_W * 2)'(prod_re) + (SAMPLE_W * 2)'(prod_im);
+    if (stage_valid_r[2]) begin
+      power_r <= (SAMPLE_W * 2)'(prod_re_r) + (SAMPLE_W * 2)'(prod_im_r);
     end
   end
 
@@ -198,19 +198,19 @@ module dh_agc
       o_tok_valid  <= 1'b0;
       o_gain_valid <= 1'b0;
     end else begin
-      o_tok_valid  <= stage_valid[3];
-      o_gain_valid <= stage_valid[3] && stage_tok[3].hdr.last;
+      o_tok_valid  <= stage_valid_r[3];
+      o_gain_valid <= stage_valid_r[3] && stage_tok_r[3].hdr.last;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_tok       <= stage_tok[3];
+    o_tok       <= stage_tok_r[3];
     o_tok.data  <= '0;
-    o_gain_chan <= stage_tok[3].hdr.chan;
+    o_gain_chan <= stage_tok_r[3].hdr.chan;
     o_gain      <= post_r;
     if (sample3) begin
-      o_tok.data.re <= scale(prod_re, shift_r);
-      o_tok.data.im <= scale(prod_im, shift_r);
+      o_tok.data.re <= scale(prod_re_r, shift_r);
+      o_tok.data.im <= scale(prod_im_r, shift_r);
     end
   end
 
@@ -232,16 +232,18 @@ module dh_agc
   localparam int STEP_W = GAIN_W + 8;
   localparam int UPDATE_STAGES = DRAIN;
 
-  logic [UPDATE_STAGES-1:0] update_stage;  // stage s runs in cycle 4 + s
+  logic [UPDATE_STAGES-1:0] update_stage_r;  // stage s runs in cycle 4 + s
   logic                     short_full;
 
   assign short_full = retired.short_count >= SHORT_COUNT_W'(SHORT_WINDOW);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      update_stage <= '0;
+      update_stage_r <= '0;
     end else begin
-      update_stage <= {update_stage[UPDATE_STAGES-2:0], stage_valid[3] && stage_tok[3].hdr.last};
+      update_stage_r <= {
+        update_stage_r[UPDATE_STAGES-2:0], stage_valid_r[3] && stage_tok_r[3].hdr.last
+      };
     end
   end
 
@@ -261,7 +263,7 @@ module dh_agc
   end
 
   always_ff @(posedge i_clk) begin
-    if (update_stage[0]) begin
+    if (update_stage_r[0]) begin
       short_full_r       <= short_full;
       long_sum_r         <= retired.long_sum + LONG_W'(retired.short_sum);
       long_count_r       <= retired.long_count + LONG_COUNT_W'(retired.short_count);
@@ -286,7 +288,7 @@ module dh_agc
                                                   ? LONG_LEVELS : int'(retired.updates));
 
   always_ff @(posedge i_clk) begin
-    if (update_stage[1]) begin
+    if (update_stage_r[1]) begin
       log_short_sum_r   <= log2_of(short_sum_norm_r);
       log_short_count_r <= log2_of(short_count_norm_r);
       log_setpoint_r    <= log2_of(setpoint_norm_r) + LOG_W'(SETPOINT_LOG2_UNIT <<< LOG_FRAC);
@@ -304,7 +306,7 @@ module dh_agc
   logic signed [LOG_W-1:0] log_long_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (update_stage[2]) begin
+    if (update_stage_r[2]) begin
       short_power_r    <= log_short_sum_r - log_short_count_r;
       target_r         <= log_setpoint_r - LOG_W'(retired.gain >>> (GAIN_FRAC - LOG_FRAC - 1));
       log_long_sum_r   <= log2_of(long_sum_norm_r);
@@ -317,7 +319,7 @@ module dh_agc
   logic signed [LOG_W-1:0] long_power_r;
 
   always_ff @(posedge i_clk) begin
-    if (update_stage[3]) begin
+    if (update_stage_r[3]) begin
       short_error_r <= target_r - short_power_r;
       long_power_r  <= log_long_sum_r - log_long_count_r;
     end
@@ -328,7 +330,7 @@ module dh_agc
   logic                    jump_r;
 
   always_ff @(posedge i_clk) begin
-    if (update_stage[4]) begin
+    if (update_stage_r[4]) begin
       long_error_r <= target_r - long_power_r;
       jump_r <= short_error_r >= LOG_W'(FAST_ERROR) || short_error_r <= -LOG_W'(FAST_ERROR);
     end
@@ -339,7 +341,7 @@ module dh_agc
   logic jump_held_r;
 
   always_ff @(posedge i_clk) begin
-    if (update_stage[5]) begin
+    if (update_stage_r[5]) begin
       jump_held_r <= jump_r;
       reacquire_r <= window_full_r && retired.updates >= UPDATES_W'(LONG_LEVELS)
           && (long_error_r >= LOG_W'(REACQUIRE_ERROR) || long_error_r <= -LOG_W'(REACQUIRE_ERROR));
@@ -352,7 +354,7 @@ module dh_agc
   logic                        restart_window_r;
 
   always_ff @(posedge i_clk) begin
-    if (update_stage[6]) begin
+    if (update_stage_r[6]) begin
       step_r           <= '0;
       updates_r        <= retired.updates;
       restart_window_r <= jump_held_r || window_full_r;
@@ -395,27 +397,37 @@ module dh_agc
 
   assign work_we    = sample3;
   assign work_d     = summed;
-  assign retired_we = update_stage[7] && short_full_r;
+  assign retired_we = update_stage_r[7] && short_full_r;
   assign retired_d  = updated;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_beat_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid);
+      i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid)
+  else $error("dh_agc: tokens closer than one beat");
 
   a_work_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sample3 |-> work_chan == stage_tok[3].hdr.chan);
+      sample3 |-> work_chan == stage_tok_r[3].hdr.chan)
+  else
+    $error(
+        "dh_agc: sample of channel %0d with channel %0d working", stage_tok_r[3].hdr.chan, work_chan
+    );
 
   a_update_in_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |update_stage |-> retired_open);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |update_stage_r |-> retired_open)
+  else $error("dh_agc: gain update outside the drain window");
 
   a_short_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sample3 |-> work.short_count < SHORT_COUNT_W'(SHORT_WINDOW + SLOT_BEATS - 1));
+      sample3 |-> work.short_count < SHORT_COUNT_W'(SHORT_WINDOW + SLOT_BEATS - 1))
+  else $error("dh_agc: short window count %0d out of range", work.short_count);
 
   a_long_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_stage[0] |-> retired.long_count < LONG_COUNT_W'(SHORT_WINDOW << LONG_LEVELS));
+      update_stage_r[0] |-> retired.long_count < LONG_COUNT_W'(SHORT_WINDOW << LONG_LEVELS))
+  else $error("dh_agc: long window count %0d out of range", retired.long_count);
+`endif
 
 endmodule

@@ -63,28 +63,28 @@ module dh_decim
 
   // BEAT PIPELINE
   // Stage k holds the beat in its k-th cycle after arrival.
-  logic [LAT-1:1] stage_valid;
-  tok_t [LAT-1:1] stage_tok;
-  decim_e [LAT-1:1] stage_decim;
-  logic [LAT-1:1] stage_invert;
-  logic   [LAT-1:1] stage_late;  // a swap followed this beat, its trailing writes go to the retired set
+  logic [LAT-1:1] stage_valid_r;
+  tok_t [LAT-1:1] stage_tok_r;
+  decim_e [LAT-1:1] stage_decim_r;
+  logic [LAT-1:1] stage_invert_r;
+  logic   [LAT-1:1] stage_late_r;  // a swap followed this beat, its trailing writes go to the retired set
   logic [1:0] phase_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid <= '0;
-      stage_late  <= '0;
+      stage_valid_r <= '0;
+      stage_late_r  <= '0;
     end else begin
-      stage_valid <= {stage_valid[LAT-2:1], i_tok_valid};
-      stage_late  <= {stage_late[LAT-2:1] | {(LAT - 2) {swap}}, 1'b0};
+      stage_valid_r <= {stage_valid_r[LAT-2:1], i_tok_valid};
+      stage_late_r  <= {stage_late_r[LAT-2:1] | {(LAT - 2) {swap}}, 1'b0};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage_tok <= {stage_tok[LAT-2:1], i_tok};
-    stage_decim <= {stage_decim[LAT-2:1], i_mode[i_tok.hdr.chan[CH_W-1:0]].decim};
-    stage_invert <= {stage_invert[LAT-2:1], i_mode[i_tok.hdr.chan[CH_W-1:0]].invert};
-    if (stage_valid[1]) begin
+    stage_tok_r <= {stage_tok_r[LAT-2:1], i_tok};
+    stage_decim_r <= {stage_decim_r[LAT-2:1], i_mode[i_tok.hdr.chan[CH_W-1:0]].decim};
+    stage_invert_r <= {stage_invert_r[LAT-2:1], i_mode[i_tok.hdr.chan[CH_W-1:0]].invert};
+    if (stage_valid_r[1]) begin
       phase_r <= work.phase;
     end
   end
@@ -94,23 +94,23 @@ module dh_decim
   logic sample3;
   logic sample4;
 
-  assign sample1 = stage_valid[1] && stage_tok[1].data_valid;
-  assign sample2 = stage_valid[2] && stage_tok[2].data_valid;
-  assign sample3 = stage_valid[3] && stage_tok[3].data_valid;
-  assign sample4 = stage_valid[4] && stage_tok[4].data_valid;
+  assign sample1 = stage_valid_r[1] && stage_tok_r[1].data_valid;
+  assign sample2 = stage_valid_r[2] && stage_tok_r[2].data_valid;
+  assign sample3 = stage_valid_r[3] && stage_tok_r[3].data_valid;
+  assign sample4 = stage_valid_r[4] && stage_tok_r[4].data_valid;
 
   // Phases count in D = 4 numbering, and D = 2 uses phases 0 and 1
   logic [1:0] phase3;
-  logic [1:0] phase4;
+  logic [1:0] phase4_r;
   logic       is_d4_3;
   logic       is_d4_4;
 
   assign phase3  = phase_r;
-  assign is_d4_3 = (stage_decim[3] == DECIM_4);
-  assign is_d4_4 = (stage_decim[4] == DECIM_4);
+  assign is_d4_3 = (stage_decim_r[3] == DECIM_4);
+  assign is_d4_4 = (stage_decim_r[4] == DECIM_4);
 
   always_ff @(posedge i_clk) begin
-    phase4 <= phase3;
+    phase4_r <= phase3;
   end
 
   // OPERAND SELECTION
@@ -131,11 +131,11 @@ module dh_decim
       group_valid = 1'b1;
       group       = 2'd0;
       group_phase = work.phase;
-      group_d4    = (stage_decim[1] == DECIM_4);
+      group_d4    = (stage_decim_r[1] == DECIM_4);
     end else if (sample2) begin
       group_valid = 1'b1;
       group       = 2'd1;
-      group_d4    = (stage_decim[2] == DECIM_4);
+      group_d4    = (stage_decim_r[2] == DECIM_4);
     end else if (sample3) begin
       group_valid = 1'b1;
       group       = 2'd2;
@@ -143,8 +143,8 @@ module dh_decim
     end
   end
 
-  assign new_sample.re = stage_tok[1].data.re[X1_W-1:0];
-  assign new_sample.im = stage_tok[1].data.im[X1_W-1:0];
+  assign new_sample.re = stage_tok_r[1].data.re[X1_W-1:0];
+  assign new_sample.im = stage_tok_r[1].data.im[X1_W-1:0];
 
   lane_op_t [LANES-1:0] lane_op;
   logic signed [OPND_W-1:0] opnd_re[LANES];
@@ -198,50 +198,50 @@ module dh_decim
   end
 
   // SHARED MULTIPLIERS
-  logic signed [OPND_W-1:0] mul_a_re  [LANES];
-  logic signed [OPND_W-1:0] mul_a_im  [LANES];
-  coef_t                    mul_b     [LANES];
-  op_stage_e                mul_stage [LANES];
-  logic signed [PROD_W-1:0] prod_re   [LANES];
-  logic signed [PROD_W-1:0] prod_im   [LANES];
-  op_stage_e                prod_stage[LANES];
+  logic signed [OPND_W-1:0] mul_a_re_r  [LANES];
+  logic signed [OPND_W-1:0] mul_a_im_r  [LANES];
+  coef_t                    mul_b_r     [LANES];
+  op_stage_e                mul_stage_r [LANES];
+  logic signed [PROD_W-1:0] prod_re_r   [LANES];
+  logic signed [PROD_W-1:0] prod_im_r   [LANES];
+  op_stage_e                prod_stage_r[LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int l = 0; l < LANES; l++) begin
-        mul_stage[l]  <= OP_NONE;
-        prod_stage[l] <= OP_NONE;
+        mul_stage_r[l]  <= OP_NONE;
+        prod_stage_r[l] <= OP_NONE;
       end
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        mul_stage[l]  <= lane_op[l].stage;
-        prod_stage[l] <= mul_stage[l];
+        mul_stage_r[l]  <= lane_op[l].stage;
+        prod_stage_r[l] <= mul_stage_r[l];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
-      mul_a_re[l] <= opnd_re[l];
-      mul_a_im[l] <= opnd_im[l];
-      mul_b[l]    <= lane_coef[l];
-      prod_re[l]  <= mul_a_re[l] * mul_b[l];
-      prod_im[l]  <= mul_a_im[l] * mul_b[l];
+      mul_a_re_r[l] <= opnd_re[l];
+      mul_a_im_r[l] <= opnd_im[l];
+      mul_b_r[l]    <= lane_coef[l];
+      prod_re_r[l]  <= mul_a_re_r[l] * mul_b_r[l];
+      prod_im_r[l]  <= mul_a_im_r[l] * mul_b_r[l];
     end
   end
 
   // CENTRE TAPS
-  logic signed [SUM_W-1:0] centre1_re;
-  logic signed [SUM_W-1:0] centre1_im;
-  logic signed [SUM_W-1:0] centre2_re;
-  logic signed [SUM_W-1:0] centre2_im;
+  logic signed [SUM_W-1:0] centre1_re_r;
+  logic signed [SUM_W-1:0] centre1_im_r;
+  logic signed [SUM_W-1:0] centre2_re_r;
+  logic signed [SUM_W-1:0] centre2_im_r;
 
   always_ff @(posedge i_clk) begin
     if (sample2) begin
-      centre1_re <= SUM_W'(work.c1[C1_LEN-1].re) <<< 15;
-      centre1_im <= SUM_W'(work.c1[C1_LEN-1].im) <<< 15;
-      centre2_re <= SUM_W'(work.c2[C2_LEN-1].re) <<< 15;
-      centre2_im <= SUM_W'(work.c2[C2_LEN-1].im) <<< 15;
+      centre1_re_r <= SUM_W'(work.c1[C1_LEN-1].re) <<< 15;
+      centre1_im_r <= SUM_W'(work.c1[C1_LEN-1].im) <<< 15;
+      centre2_re_r <= SUM_W'(work.c2[C2_LEN-1].re) <<< 15;
+      centre2_im_r <= SUM_W'(work.c2[C2_LEN-1].im) <<< 15;
     end
   end
 
@@ -259,13 +259,13 @@ module dh_decim
     lane_sum2_re = '0;
     lane_sum2_im = '0;
     for (int l = 0; l < LANES; l++) begin
-      if (prod_stage[l] == OP_HB1) begin
-        lane_sum1_re += SUM_W'(prod_re[l]);
-        lane_sum1_im += SUM_W'(prod_im[l]);
+      if (prod_stage_r[l] == OP_HB1) begin
+        lane_sum1_re += SUM_W'(prod_re_r[l]);
+        lane_sum1_im += SUM_W'(prod_im_r[l]);
       end
-      if (prod_stage[l] == OP_HB2) begin
-        lane_sum2_re += SUM_W'(prod_re[l]);
-        lane_sum2_im += SUM_W'(prod_im[l]);
+      if (prod_stage_r[l] == OP_HB2) begin
+        lane_sum2_re += SUM_W'(prod_re_r[l]);
+        lane_sum2_im += SUM_W'(prod_im_r[l]);
       end
     end
   end
@@ -286,7 +286,7 @@ module dh_decim
   logic signed [SUM_W-1:0] acc2_re_d;
   logic signed [SUM_W-1:0] acc2_im_d;
 
-  assign close1_3 = sample3 && (stage_decim[3] != DECIM_1) && phase3[0];
+  assign close1_3 = sample3 && (stage_decim_r[3] != DECIM_1) && phase3[0];
   assign close2_3 = sample3 && is_d4_3 && (phase3 == 2'd3);
   assign cont2_3  = sample3 && is_d4_3 && (phase3 != 2'd0);
 
@@ -296,16 +296,16 @@ module dh_decim
     base2_re = '0;
     base2_im = '0;
     if (close1_3) begin
-      base1_re = SUM_W'(work.part1_re) + centre1_re;
-      base1_im = SUM_W'(work.part1_im) + centre1_im;
+      base1_re = SUM_W'(work.part1_re) + centre1_re_r;
+      base1_im = SUM_W'(work.part1_im) + centre1_im_r;
     end
     if (cont2_3) begin
       base2_re = SUM_W'(work.part2_re);
       base2_im = SUM_W'(work.part2_im);
     end
     if (close2_3) begin
-      base2_re = base2_re + centre2_re;
-      base2_im = base2_im + centre2_im;
+      base2_re = base2_re + centre2_re_r;
+      base2_im = base2_im + centre2_im_r;
     end
   end
 
@@ -342,9 +342,9 @@ module dh_decim
   logic                    close1_4;
   logic                    close2_4;
 
-  assign close1_4 = sample4 && (stage_decim[4] != DECIM_1) && phase4[0];
-  assign close2_4 = sample4 && is_d4_4 && (phase4 == 2'd3);
-  assign acc1_im_signed = stage_invert[4] ? -acc1_im_r : acc1_im_r;
+  assign close1_4 = sample4 && (stage_decim_r[4] != DECIM_1) && phase4_r[0];
+  assign close2_4 = sample4 && is_d4_4 && (phase4_r == 2'd3);
+  assign acc1_im_signed = stage_invert_r[4] ? -acc1_im_r : acc1_im_r;
   assign stage1_re = (acc1_re_r + SUM_W'(1 <<< 13)) >>> 14;
   assign stage1_im = (acc1_im_signed + SUM_W'(1 <<< 13)) >>> 14;
   assign stage2_re = (acc2_re_r + SUM_W'(1 <<< 15)) >>> 16;
@@ -359,10 +359,10 @@ module dh_decim
   logic             push2_4;
   logic             part1_5;
   logic             part2_5;
-  logic             sample5;
-  logic       [1:0] phase5;
-  decim_e           decim5;
-  logic             late5;
+  logic             sample5_r;
+  logic       [1:0] phase5_r;
+  decim_e           decim5_r;
+  logic             late5_r;
   decim_ctx_t       upd_src;
   decim_ctx_t       upd;
   logic             upd_we;
@@ -370,31 +370,31 @@ module dh_decim
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sample5 <= 1'b0;
+      sample5_r <= 1'b0;
     end else begin
-      sample5 <= sample4;
+      sample5_r <= sample4;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    phase5 <= phase4;
-    decim5 <= stage_decim[4];
-    late5  <= stage_late[4];
+    phase5_r <= phase4_r;
+    decim5_r <= stage_decim_r[4];
+    late5_r  <= stage_late_r[4];
   end
 
   logic [1:0] phase_mask3;
 
   assign push2_4 = close1_4 && is_d4_4;
-  assign part1_5 = sample5 && (decim5 != DECIM_1) && !phase5[0];
-  assign part2_5 = sample5 && (decim5 == DECIM_4) && (phase5 != 2'd3);
-  assign phase_mask3 = is_d4_3 ? 2'd3 : (stage_decim[3] == DECIM_2) ? 2'd1 : 2'd0;
+  assign part1_5 = sample5_r && (decim5_r != DECIM_1) && !phase5_r[0];
+  assign part2_5 = sample5_r && (decim5_r == DECIM_4) && (phase5_r != 2'd3);
+  assign phase_mask3 = is_d4_3 ? 2'd3 : (stage_decim_r[3] == DECIM_2) ? 2'd1 : 2'd0;
 
   always_comb begin
     upd_late = 1'b0;
     upd_we   = 1'b0;
     upd_src  = work;
     if (push2_4 || part1_5 || part2_5) begin
-      upd_late = push2_4 ? stage_late[4] : late5;
+      upd_late = push2_4 ? stage_late_r[4] : late5_r;
     end
     if (upd_late) begin
       upd_src = retired;
@@ -405,16 +405,16 @@ module dh_decim
     if (sample3) begin
       upd_we = 1'b1;
       upd.phase = (phase3 + 2'd1) & phase_mask3;
-      if (stage_decim[3] != DECIM_1) begin
+      if (stage_decim_r[3] != DECIM_1) begin
         if (phase3[0]) begin
           upd.p1 = {
             work.p1[P1_LEN-2:0],
-            x1_t'({stage_tok[3].data.re[X1_W-1:0], stage_tok[3].data.im[X1_W-1:0]})
+            x1_t'({stage_tok_r[3].data.re[X1_W-1:0], stage_tok_r[3].data.im[X1_W-1:0]})
           };
         end else begin
           upd.c1 = {
             work.c1[C1_LEN-2:0],
-            x1_t'({stage_tok[3].data.re[X1_W-1:0], stage_tok[3].data.im[X1_W-1:0]})
+            x1_t'({stage_tok_r[3].data.re[X1_W-1:0], stage_tok_r[3].data.im[X1_W-1:0]})
           };
         end
       end
@@ -423,7 +423,7 @@ module dh_decim
     // first-stage output into the second stage
     if (push2_4) begin
       upd_we = 1'b1;
-      if (phase4 == 2'd1) begin
+      if (phase4_r == 2'd1) begin
         upd.p2 = {upd_src.p2[P2_LEN-2:0], stage1_out};
       end else begin
         upd.c2 = {upd_src.c2[C2_LEN-2:0], stage1_out};
@@ -453,16 +453,16 @@ module dh_decim
     if (!i_rst_n) begin
       o_tok_valid <= 1'b0;
     end else begin
-      o_tok_valid <= stage_valid[LAT-1];
+      o_tok_valid <= stage_valid_r[LAT-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_tok            <= stage_tok[LAT-1];
+    o_tok            <= stage_tok_r[LAT-1];
     o_tok.data       <= '0;
     o_tok.data_valid <= 1'b0;
     if (sample4) begin
-      case (stage_decim[4])
+      case (stage_decim_r[4])
         DECIM_2: begin
           if (close1_4) begin
             o_tok.data_valid <= 1'b1;
@@ -479,18 +479,20 @@ module dh_decim
         end
         default: begin
           o_tok.data_valid <= 1'b1;
-          o_tok.data.re <= stage_tok[4].data.re <<< 2;
-          o_tok.data.im    <= stage_invert[4] ? -(stage_tok[4].data.im <<< 2) :
-                                                stage_tok[4].data.im <<< 2;
+          o_tok.data.re <= stage_tok_r[4].data.re <<< 2;
+          o_tok.data.im    <= stage_invert_r[4] ? -(stage_tok_r[4].data.im <<< 2) :
+                                                stage_tok_r[4].data.im <<< 2;
         end
       endcase
     end
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_beat_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid);
+      i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid)
+  else $error("dh_decim: tokens closer than one beat");
 
   a_input_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -503,33 +505,52 @@ module dh_decim
       i_tok.data.im
   ) >= -(1 <<< (IN_W - 1)) && $signed(
       i_tok.data.im
-  ) < (1 <<< (IN_W - 1)));
+  ) < (1 <<< (IN_W - 1)))
+  else $error("dh_decim: input sample wider than %0d bits", IN_W);
 
   a_work_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sample3 |-> work_chan == stage_tok[3].hdr.chan);
+      sample3 |-> work_chan == stage_tok_r[3].hdr.chan)
+  else
+    $error(
+        "dh_decim: sample of channel %0d with channel %0d working",
+        stage_tok_r[3].hdr.chan,
+        work_chan
+    );
 
   a_retired_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retired_we |-> retired_open);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retired_we |-> retired_open)
+  else $error("dh_decim: retired set written outside the drain window");
 
   a_retired_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retired_we && push2_4 |-> retired_chan == stage_tok[4].hdr.chan);
+      retired_we && push2_4 |-> retired_chan == stage_tok_r[4].hdr.chan)
+  else
+    $error(
+        "dh_decim: late write of channel %0d into the retired set of channel %0d",
+        stage_tok_r[4].hdr.chan,
+        retired_chan
+    );
 
   a_partial1_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      part1_5 |-> acc1_re_d == SUM_W'(ACC1_W'(acc1_re_d)) && acc1_im_d == SUM_W'(ACC1_W'(acc1_im_d)));
+      part1_5 |-> acc1_re_d == SUM_W'(ACC1_W'(acc1_re_d)) && acc1_im_d == SUM_W'(ACC1_W'(acc1_im_d)))
+  else $error("dh_decim: first partial sum overflows %0d bits", ACC1_W);
 
   a_partial2_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      part2_5 |-> acc2_re_d == SUM_W'(ACC2_W'(acc2_re_d)) && acc2_im_d == SUM_W'(ACC2_W'(acc2_im_d)));
+      part2_5 |-> acc2_re_d == SUM_W'(ACC2_W'(acc2_re_d)) && acc2_im_d == SUM_W'(ACC2_W'(acc2_im_d)))
+  else $error("dh_decim: second partial sum overflows %0d bits", ACC2_W);
 
   a_stage1_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      close1_4 |-> stage1_re == SUM_W'(X2_W'(stage1_re)) && stage1_im == SUM_W'(X2_W'(stage1_im)));
+      close1_4 |-> stage1_re == SUM_W'(X2_W'(stage1_re)) && stage1_im == SUM_W'(X2_W'(stage1_im)))
+  else $error("dh_decim: first stage output overflows %0d bits", X2_W);
 
   a_stage2_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      close2_4 |-> stage2_re == SUM_W'(SAMPLE_W'(stage2_re)) && stage2_im == SUM_W'(SAMPLE_W'(stage2_im)));
+      close2_4 |-> stage2_re == SUM_W'(SAMPLE_W'(stage2_re)) && stage2_im == SUM_W'(SAMPLE_W'(stage2_im)))
+  else $error("dh_decim: second stage output overflows %0d bits", SAMPLE_W);
+`endif
 
 endmodule

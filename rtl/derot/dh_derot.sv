@@ -147,19 +147,19 @@ module dh_derot
   end
 
   // BEAT PIPELINE
-  logic [LAT-1:1] stage_valid;
-  tok_t [LAT-1:1] stage_tok;
+  logic [LAT-1:1] stage_valid_r;
+  tok_t [LAT-1:1] stage_tok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid <= '0;
+      stage_valid_r <= '0;
     end else begin
-      stage_valid <= {stage_valid[LAT-2:1], i_tok_valid};
+      stage_valid_r <= {stage_valid_r[LAT-2:1], i_tok_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage_tok <= {stage_tok[LAT-2:1], i_tok};
+    stage_tok_r <= {stage_tok_r[LAT-2:1], i_tok};
   end
 
   // LOOP FILTER
@@ -170,7 +170,7 @@ module dh_derot
   logic signed [ESUM_W+4+8-1:0] weighted_i;
   logic signed [   PHASE_W-1:0] phase_step_r;
   logic signed [    FREQ_W-1:0] freq_step_r;
-  logic                         loop_step2;
+  logic                         loop_step2_r;
 
   assign gain       = slot_track_r ? GAIN_TRK : GAIN_ACQ;
   assign weighted_p = (ESUM_W + 12)'(slot_esum_r) * $signed({1'b0, gain.kp_mantissa}) <<< 8;
@@ -178,9 +178,9 @@ module dh_derot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      loop_step2 <= 1'b0;
+      loop_step2_r <= 1'b0;
     end else begin
-      loop_step2 <= stage_valid[1] && stage_tok[1].hdr.first && slot_enable_r && slot_has_error_r;
+      loop_step2_r <= stage_valid_r[1] && stage_tok_r[1].hdr.first && slot_enable_r && slot_has_error_r;
     end
   end
 
@@ -197,12 +197,12 @@ module dh_derot
   logic                      sample3;
   logic        [INDEX_W-1:0] index;
 
-  assign sample3 = stage_valid[3] && stage_tok[3].data_valid;
+  assign sample3 = stage_valid_r[3] && stage_tok_r[3].data_valid;
 
   always_comb begin
     freq_sum = (FREQ_W + 1)'(work.freq) + (FREQ_W + 1)'(freq_step_r);
     stepped  = work;
-    if (loop_step2) begin
+    if (loop_step2_r) begin
       stepped.phase = work.phase + phase_step_r;
       if (freq_sum > FREQ_MAX) begin
         stepped.freq = FREQ_W'(FREQ_MAX);
@@ -221,7 +221,7 @@ module dh_derot
     end
   end
 
-  assign work_we = loop_step2 || sample3;
+  assign work_we = loop_step2_r || sample3;
   assign work_d  = stepped;
 
   // TABLE
@@ -240,7 +240,7 @@ module dh_derot
   assign far    = COS_QUARTER[offset];
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[3]) begin
+    if (stage_valid_r[3]) begin
       case (index[INDEX_W-1-:2])
         2'd0: begin
           cos_r <= far;
@@ -270,10 +270,10 @@ module dh_derot
   logic signed [PROD_W-1:0] re_sin_r;
 
   always_ff @(posedge i_clk) begin
-    re_cos_r <= stage_tok[4].data.re * cos_r;
-    im_sin_r <= stage_tok[4].data.im * sin_r;
-    im_cos_r <= stage_tok[4].data.im * cos_r;
-    re_sin_r <= stage_tok[4].data.re * sin_r;
+    re_cos_r <= stage_tok_r[4].data.re * cos_r;
+    im_sin_r <= stage_tok_r[4].data.im * sin_r;
+    im_cos_r <= stage_tok_r[4].data.im * cos_r;
+    re_sin_r <= stage_tok_r[4].data.re * sin_r;
   end
 
   function automatic logic signed [SAMPLE_W-1:0] round_sat(logic signed [PROD_W:0] sum);
@@ -293,33 +293,42 @@ module dh_derot
     if (!i_rst_n) begin
       o_tok_valid <= 1'b0;
     end else begin
-      o_tok_valid <= stage_valid[LAT-1];
+      o_tok_valid <= stage_valid_r[LAT-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_tok      <= stage_tok[LAT-1];
+    o_tok      <= stage_tok_r[LAT-1];
     o_tok.data <= '0;
-    if (stage_tok[LAT-1].data_valid) begin
+    if (stage_tok_r[LAT-1].data_valid) begin
       o_tok.data.re <= round_sat((PROD_W + 1)'(re_cos_r) + (PROD_W + 1)'(im_sin_r));
       o_tok.data.im <= round_sat((PROD_W + 1)'(im_cos_r) - (PROD_W + 1)'(re_sin_r));
     end
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_beat_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid);
+      i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid)
+  else $error("dh_derot: tokens closer than one beat");
 
   a_work_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_valid[3] |-> work_chan == stage_tok[3].hdr.chan);
+      stage_valid_r[3] |-> work_chan == stage_tok_r[3].hdr.chan)
+  else
+    $error(
+        "dh_derot: beat of channel %0d with channel %0d working", stage_tok_r[3].hdr.chan, work_chan
+    );
 
   a_perr_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_perr_valid |-> int'(i_perr_chan) < NUM_CHANNELS);
+      i_perr_valid |-> int'(i_perr_chan) < NUM_CHANNELS)
+  else $error("dh_derot: phase error for channel %0d out of range", i_perr_chan);
 
   a_no_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retired_open);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retired_open)
+  else $error("dh_derot: drain window opened, though the derotator has none");
+`endif
 
 endmodule

@@ -134,14 +134,18 @@ module dh_eq_lanes
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_type_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_type <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_type <= 2'd2)
+  else $error("dh_eq_lanes: product type %0d out of range", i_type);
 
-  delta_order :
+  a_delta_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_delta_valid |-> $past(
       p_valid_r, 3
   ) && $past(
       p_type_r, 3
-  ) == 2'd0);
+  ) == 2'd0)
+  else $error("dh_eq_lanes: tap update without its product three cycles earlier");
+`endif
 
 endmodule

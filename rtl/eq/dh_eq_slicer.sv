@@ -292,14 +292,19 @@ module dh_eq_slicer
   end
 
   // ASSERTIONS
-  symbol_spacing :
+`ifndef SYNTHESIS
+  a_symbol_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sum_valid |-> !(|valid_r[FIRST+4:FIRST]));
+      i_sum_valid |-> !(|valid_r[FIRST+4:FIRST]))
+  else $error("dh_eq_slicer: two output sums within five cycles");
 
-  multiplier_share :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(valid_r[12] && valid_r[15]));
+  a_multiplier_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(valid_r[12] && valid_r[15]))
+  else $error("dh_eq_slicer: square and scale need the multipliers in one cycle");
 
-  fb_before_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_valid |-> $past(i_fb_valid));
+  a_fb_before_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_valid |-> $past(i_fb_valid))
+  else $error("dh_eq_slicer: output sum without its feedback term");
+`endif
 
 endmodule

@@ -362,10 +362,17 @@ module dh_mf
 
   // ASSERTIONS
   // The retired set is never written late, the strobe travels in the token
-  // delay, and i_enable serves only the table-write check below.
+  // delay, and i_enable serves only the table-write check below. With fewer
+  // than eight channels the top channel bits of i_coef_addr are spare.
   logic unused_signals;
   assign unused_signals = ^{
-      retired_chan, retired_open, retired, i_enable, i_mode, i_coef_addr, in_tok_r.strobe, next_chan
+      retired_chan,
+      retired_open,
+      retired,
+      i_enable,
+      i_coef_addr,
+      in_tok_r.strobe,
+      next_chan
   };
 
 `ifndef SYNTHESIS
