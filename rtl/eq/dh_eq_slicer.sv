@@ -305,6 +305,14 @@ module dh_eq_slicer
   a_fb_before_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_valid |-> $past(i_fb_valid))
   else $error("dh_eq_slicer: output sum without its feedback term");
+
+  a_perr_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_perr_valid |-> o_perr_chan == $past(
+      o_dec.chan, 2
+  ) && o_perr_epoch == $past(
+      o_dec.epoch, 2
+  ))
+  else $error("dh_eq_slicer: phase error tagged with another symbol than its decision");
 `endif
 
 endmodule
