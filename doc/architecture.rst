@@ -96,7 +96,7 @@ Hazards
 - Write-back and prefetch of one channel. At two channels the retired context of channel 0 is written back in the slot in which channel 0's next prefetch is due. The store always writes before it prefetches, so the prefetch sees the write.
 - Results that trail the slot. They land in the retired set during the drain window, never in the next channel's working set.
 - Restart of one channel. Each store keeps a fresh flag per channel, set by reset and by the channel's restart. A prefetch of a fresh channel delivers the reset context instead of RAM data. No RAM content is relied on and no RAM is cleared by a loop. The loaded SRRC coefficients are the exception: they are configuration, kept apart from the matched filter's context, always read from their RAM and written only by APB, so an automatic restart cannot erase them.
-- Stale data of a restarted channel. Every token and every packet descriptor carries the channel's epoch, which increments at restart. The packet store discards items with an old epoch.
+- Stale data of a restarted channel. Every token, mailbox post and packet descriptor carries the channel's epoch, which increments the cycle after the restart pulse. A gate ahead of every stage input drops the sample of a token whose epoch is old or whose channel restarts in that cycle, and a gate of the same rule drops such timing and phase-error posts before they reach their mailbox, so nothing from before a restart seeds the channel's fresh contexts. The packet store discards items with an old epoch, and the output never starts a restarted channel's queued packet.
 
 Mailboxes
 ---------
