@@ -92,3 +92,48 @@ Before design work started the plan was given to reviewers who had no part in it
      - medium
      - The total phase advance per input sample, control word plus phase step, is limited to between 0 and 1, and the remainder is carried into the following samples.
      - ``test-interp`` (a large summed proportional term at phase 0.95 with control word 0.865).
+
+Review of the RTL
+-----------------
+
+Two readings of the RTL against the specification, by reviewers who had not written it, found the faults below. The scratch simulations that showed them are not part of the project.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 28 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V1
+     - A channel restarted while one of its packets waited for credit, or in the cycle its decoding finished, still sent that packet, because the packet store's ready output lagged the epoch by a cycle and the output stage ignored the restart.
+     - high
+     - The store masks ready in the cycle the epoch moves, and the output never starts a channel in its restart cycle.
+     - ``test-tb-restart-packet``
+   * - V2
+     - Samples that left the scheduler before a restart reached a stage after its context for the channel had gone fresh, and seeded it.
+     - medium
+     - A gate ahead of every stage input drops the sample of a token whose epoch is old or whose channel restarts in that cycle.
+     - No committed test isolates it. ``test-tb-mode``, ``test-tb-coef`` and ``test-tb-staged`` restart channels with every stage trace exact.
+   * - V3
+     - Timing and phase-error posts computed from symbols before a restart reached the mailboxes after it, so the restarted channel started with a nonzero integrator, phase step, phase and frequency.
+     - high
+     - Posts carry the symbol's epoch, and a gate of the same rule drops stale posts at the top level.
+     - No committed test isolates it. The closed-loop run ``test-tb-closed`` runs with the posts gated.
+   * - V4
+     - ``o_m_tvalid`` stayed high in a cycle with ``i_rst_n`` low, so a byte could transfer during reset.
+     - medium
+     - The output valid is gated by the reset.
+     - ``test-tb-reset-packet``, and the port assertions of the testbench
+   * - V5
+     - Packets inside the deinterleaver at a loss of frame lock are lost without a count, against the interface's rule that losses are counted.
+     - medium
+     - None yet, because no counter port reaches the deinterleaver. The interface states the loss.
+     - ``test-tb-loss`` checks the gap at the loss.
+   * - V6
+     - The AGC's short power windows made its gain wander and settle 1 to 2.7% high, which held the open-loop MER at 31 to 36 dB.
+     - high
+     - The loop was redesigned with a 64-sample jump test and a tracking window that grows to 4,096 samples.
+     - ``test-tb-mer``, ``test-tb-ser``, ``test-tb-step``
