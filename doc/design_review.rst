@@ -96,7 +96,7 @@ Before design work started the plan was given to reviewers who had no part in it
 Review of the RTL
 -----------------
 
-Two readings of the RTL against the specification, by reviewers who had not written it, found the faults below. The scratch simulations that showed them are not part of the project.
+Two readings of the RTL against the specification, by reviewers who had not written it, found the faults V1 to V5 below, and the open-loop MER run found V6. The scratch simulations that showed them are not part of the project.
 
 .. list-table::
    :header-rows: 1
