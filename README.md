@@ -78,11 +78,11 @@ Figures from the make targets named, on the eight-channel build. The MER and loc
 | MER, noiseless 256-QAM at 6.92 MBaud, no offsets, loops open | (not the target conditions) | 38.9 to 43.5 dB | `make test-tb-mer` |
 | Pre-RS SER at the theoretical Es/N0 for 1e-3 plus 0.5 dB, loops open, no offsets | at most 1e-3 | 64-QAM 3.3e-4 to 7.5e-4, 256-QAM 5.4e-4 to 9.6e-4 | `make test-tb-ser` |
 | Multipliers wider than 8 by 8 | at most 96 | 72 | `make synth` |
-| Flip-flops | at most 48,000 | 42,553 | `make synth` |
-| Setup slack at 384 MHz, ASAP7 slow corner | at least 0 | +20 ps, a synthesis estimate of wires, buffers and clock tree, not a layout | `make synth` |
+| Flip-flops | at most 48,000 | 42,589 | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner | at least 0 | +1.5 ps, a synthesis estimate of wires, buffers and clock tree, not a layout | `make synth` |
 | Interpolator in-band error and rejection at roll-off 0.15 | at most -45 dB, at least 35 dB | -49.8 dB, 49.7 dB | `make interp-study` |
 
-The full test list (`make test`) ran in a clean clone in about five minutes on eight cores, with every run passing except `test-tb-closed`, which is a listed known issue. Place and route (`make pnr`) has not been run, so no figure here comes from a layout.
+`make ci` ran in a clean clone with an empty HOME in under five minutes on eight cores, with every run passing except `test-tb-closed`, which is a listed known issue. Place and route (`make pnr`) has not been run, so no figure here comes from a layout.
 
 ## Known issues
 
@@ -97,7 +97,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - Packets still inside the deinterleaver at a loss of frame lock are discarded without a count, because no counter port reaches the deinterleaver.
 - Frame sync follows one candidate at a time, so re-lock on a live stream took 37 packets in `test-tb-loss`.
 - The packet store holds a channel's ready low during any correction of that channel, and nothing bounds how often the output arbiter can pass it over then (found by reasoning, not seen in a run).
-- Not run: place and route, equivalence of a routed netlist, gate-level simulation, and the 90% line and branch coverage target. Several units meet 384 MHz in synthesis by under 20 ps.
+- Not run: place and route, equivalence of a routed netlist, gate-level simulation, and the 90% line and branch coverage target. The whole block meets 384 MHz in synthesis by only 1.5 ps, on an interpolator multiplier path.
 - The formal proofs run outside CI, and the scheduler and back-end proofs run at reduced sizes and mostly bounded (`formal/README.rst`).
 - The mutant table holds no row in the output stage. The first draw's line there changed before it was run, and the later draw over the back end took no line of it.
 - Five mutants are shown equivalent by a Yosys miter proved with ABC instead of eqy or mcy, because eqy cannot prove designs that differ only in an unobserved reset value. Two are waived with their reasons in `dv/mutants/mutants.tsv`.
