@@ -2,8 +2,7 @@
 module dh_epoch_gate
   import dh_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 8,
-    localparam int CH_W = $clog2(NUM_CHANNELS)
+    parameter int NUM_CHANNELS = 8
 ) (
     input  tok_t                      i_tok,
     input  epoch_t [NUM_CHANNELS-1:0] i_epoch,
@@ -11,16 +10,23 @@ module dh_epoch_gate
     output tok_t                      o_tok
 );
 
-  logic [CH_W-1:0] index;
-  logic            current;
+  logic data_valid;
 
-  // The epoch moves the cycle after the restart pulse, so the pulse itself also marks the channel stale
-  assign index   = i_tok.hdr.chan[CH_W-1:0];
-  assign current = (i_tok.hdr.epoch == i_epoch[index]) && !i_restart[index];
+  // A sample is dropped by the same rule as a loop post
+  dh_post_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_rule (
+      .i_valid     (i_tok.data_valid),
+      .i_chan      (i_tok.hdr.chan),
+      .i_post_epoch(i_tok.hdr.epoch),
+      .i_epoch     (i_epoch),
+      .i_restart   (i_restart),
+      .o_valid     (data_valid)
+  );
 
   always_comb begin
     o_tok = i_tok;
-    o_tok.data_valid = i_tok.data_valid && current;
+    o_tok.data_valid = data_valid;
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Drops a loop post whose channel has restarted since its symbol left the scheduler.
+// Drops a loop post or sample whose channel has restarted since it left the scheduler.
 module dh_post_gate
   import dh_pkg::*;
 #(
