@@ -42,114 +42,139 @@ module dh_demod
 );
 
   // CONTROL
-  logic        [NUM_CHANNELS-1:0] chan_enable;
-  logic        [NUM_CHANNELS-1:0] chan_restart;
-  mode_t       [NUM_CHANNELS-1:0] chan_mode;
-  live_t       [NUM_CHANNELS-1:0] chan_live;
-  loopctl_t    [NUM_CHANNELS-1:0] chan_loopctl;
-  epoch_t      [NUM_CHANNELS-1:0] chan_epoch;
-  logic        [NUM_CHANNELS-1:0] frame_lock;
+  logic           [NUM_CHANNELS-1:0]                  chan_enable;
+  logic           [NUM_CHANNELS-1:0]                  chan_restart;
+  mode_t          [NUM_CHANNELS-1:0]                  chan_mode;
+  live_t          [NUM_CHANNELS-1:0]                  chan_live;
+  loopctl_t       [NUM_CHANNELS-1:0]                  chan_loopctl;
+  loopctl_t       [NUM_CHANNELS-1:0]                  chan_loopctl_sw;
+  logic           [NUM_CHANNELS-1:0]                  chan_override;
+  tune_t          [NUM_CHANNELS-1:0]                  chan_tune;
+  lock_t          [NUM_CHANNELS-1:0]                  chan_lock;
+  logic           [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] seq_state;
+  logic           [NUM_CHANNELS-1:0]                  auto_restart;
+  restart_cause_e [NUM_CHANNELS-1:0]                  auto_cause;
+  epoch_t         [NUM_CHANNELS-1:0]                  chan_epoch;
+  logic           [NUM_CHANNELS-1:0]                  frame_lock;
 
-  logic                           map_req;
-  logic                           map_we;
-  logic        [      CHAN_W+5:0] map_addr;
-  logic        [             7:0] map_wdata;
-  logic                           map_ack;
-  logic        [             7:0] map_rdata;
+  logic                                               map_req;
+  logic                                               map_we;
+  logic           [      CHAN_W+5:0]                  map_addr;
+  logic           [             7:0]                  map_wdata;
+  logic                                               map_ack;
+  logic           [             7:0]                  map_rdata;
 
-  logic                           coef_req;
-  logic                           coef_we;
-  logic        [      CHAN_W+4:0] coef_addr;
-  logic        [            15:0] coef_wdata;
-  logic                           coef_ack;
-  logic        [            15:0] coef_rdata;
+  logic                                               coef_req;
+  logic                                               coef_we;
+  logic           [      CHAN_W+4:0]                  coef_addr;
+  logic           [            15:0]                  coef_wdata;
+  logic                                               coef_ack;
+  logic           [            15:0]                  coef_rdata;
 
   // EVENTS
-  logic                           in_drop_valid;
-  chan_t                          in_drop_chan;
-  logic                           fifo_err_valid;
-  chan_t                          fifo_err_chan;
-  logic                           clamp_valid;
-  chan_t                          clamp_chan;
-  logic                           gain_valid;
-  chan_t                          gain_chan;
-  logic        [            15:0] gain_value;
-  logic                           ring_drop_valid;
-  chan_t                          ring_drop_chan;
-  logic                           pkt_sent_valid;
-  chan_t                          pkt_sent_chan;
+  logic                                               in_drop_valid;
+  chan_t                                              in_drop_chan;
+  logic                                               fifo_err_valid;
+  chan_t                                              fifo_err_chan;
+  logic                                               clamp_valid;
+  chan_t                                              clamp_chan;
+  logic                                               gain_valid;
+  chan_t                                              gain_chan;
+  logic           [            15:0]                  gain_value;
+  logic                                               ring_drop_valid;
+  chan_t                                              ring_drop_chan;
+  logic                                               pkt_sent_valid;
+  chan_t                                              pkt_sent_chan;
+
+  logic                                               lost_valid;
+  chan_t                                              lost_chan;
+  logic           [             3:0]                  lost_count;
+
+  // LOCK DETECTOR POSTS
+  logic                                               agc_lock_valid;
+  lock_post_t                                         agc_lock;
+  logic                                               agc_lock_current;
+  logic                                               tim_lock_valid;
+  lock_post_t                                         tim_lock;
+  logic                                               tim_lock_current;
+  logic                                               car_lock_valid;
+  lock_post_t                                         car_lock;
+  logic                                               car_lock_current;
+  logic                                               eq_lock_valid;
+  lock_post_t                                         eq_lock;
+  logic                                               eq_lock_current;
 
   // DATAPATH TOKENS
-  logic                           sched_tok_valid;
-  tok_t                           sched_tok;
-  logic                           decim_tok_valid;
-  tok_t                           decim_tok;
-  logic                           agc_tok_valid;
-  tok_t                           agc_tok;
-  logic                           interp_tok_valid;
-  tok_t                           interp_tok;
-  logic                           derot_tok_valid;
-  tok_t                           derot_tok;
-  logic                           mf_tok_valid;
-  tok_t                           mf_tok;
+  logic                                               sched_tok_valid;
+  tok_t                                               sched_tok;
+  logic                                               decim_tok_valid;
+  tok_t                                               decim_tok;
+  logic                                               agc_tok_valid;
+  tok_t                                               agc_tok;
+  logic                                               interp_tok_valid;
+  tok_t                                               interp_tok;
+  logic                                               derot_tok_valid;
+  tok_t                                               derot_tok;
+  logic                                               mf_tok_valid;
+  tok_t                                               mf_tok;
 
   // Stage inputs with the samples of restarted channels dropped
-  tok_t                           sched_tok_current;
-  tok_t                           decim_tok_current;
-  tok_t                           agc_tok_current;
-  tok_t                           interp_tok_current;
-  tok_t                           derot_tok_current;
-  tok_t                           mf_tok_current;
+  tok_t                                               sched_tok_current;
+  tok_t                                               decim_tok_current;
+  tok_t                                               agc_tok_current;
+  tok_t                                               interp_tok_current;
+  tok_t                                               derot_tok_current;
+  tok_t                                               mf_tok_current;
 
   // MAILBOX WRITES
-  logic                           tim_valid;
-  logic                           tim_valid_current;
-  chan_t                          tim_chan;
-  epoch_t                         tim_epoch;
-  logic signed [            23:0] tim_prop;
-  logic signed [            23:0] tim_integ;
-  logic                           perr_valid;
-  logic                           perr_valid_current;
-  chan_t                          perr_chan;
-  epoch_t                         perr_epoch;
-  logic signed [            15:0] perr_value;
+  logic                                               tim_valid;
+  logic                                               tim_valid_current;
+  chan_t                                              tim_chan;
+  epoch_t                                             tim_epoch;
+  logic signed    [            23:0]                  tim_prop;
+  logic signed    [            23:0]                  tim_integ;
+  logic                                               perr_valid;
+  logic                                               perr_valid_current;
+  chan_t                                              perr_chan;
+  epoch_t                                             perr_epoch;
+  logic signed    [            15:0]                  perr_value;
 
   // BACK END
-  logic                           dec_valid;
-  dec_t                           dec;
-  logic                           sym_valid;
-  sym_t                           sym;
-  logic                           fsync_byte_valid;
-  byte_t                          fsync_byte;
-  logic                           deint_byte_valid;
-  byte_t                          deint_byte;
+  logic                                               dec_valid;
+  dec_t                                               dec;
+  logic                                               sym_valid;
+  sym_t                                               sym;
+  logic                                               fsync_byte_valid;
+  byte_t                                              fsync_byte;
+  logic                                               deint_byte_valid;
+  byte_t                                              deint_byte;
 
-  logic                           rs_in_valid;
-  logic                           rs_in_ready;
-  logic        [             7:0] rs_in_data;
-  logic                           rs_in_sop;
-  pkt_desc_t                      rs_in_desc;
-  logic                           rs_fix_valid;
-  logic                           rs_fix_ready;
-  pkt_desc_t                      rs_fix_desc;
-  logic        [             7:0] rs_fix_pos;
-  logic        [             7:0] rs_fix_mask;
-  logic                           rs_done_valid;
-  pkt_desc_t                      rs_done_desc;
-  logic                           rs_done_fail;
-  logic        [             3:0] rs_done_bytes;
-  logic        [             6:0] rs_done_bits;
+  logic                                               rs_in_valid;
+  logic                                               rs_in_ready;
+  logic           [             7:0]                  rs_in_data;
+  logic                                               rs_in_sop;
+  pkt_desc_t                                          rs_in_desc;
+  logic                                               rs_fix_valid;
+  logic                                               rs_fix_ready;
+  pkt_desc_t                                          rs_fix_desc;
+  logic           [             7:0]                  rs_fix_pos;
+  logic           [             7:0]                  rs_fix_mask;
+  logic                                               rs_done_valid;
+  pkt_desc_t                                          rs_done_desc;
+  logic                                               rs_done_fail;
+  logic           [             3:0]                  rs_done_bytes;
+  logic           [             6:0]                  rs_done_bits;
 
-  logic        [NUM_CHANNELS-1:0] pkt_ready;
-  logic                           pkt_start;
-  chan_t                          pkt_start_chan;
-  logic                           rd_valid;
-  logic                           rd_ready;
-  logic        [             7:0] rd_data;
-  logic                           rd_last;
-  chan_t                          rd_chan;
-  logic                           rd_fail;
-  logic        [             2:0] rd_group;
+  logic           [NUM_CHANNELS-1:0]                  pkt_ready;
+  logic                                               pkt_start;
+  chan_t                                              pkt_start_chan;
+  logic                                               rd_valid;
+  logic                                               rd_ready;
+  logic           [             7:0]                  rd_data;
+  logic                                               rd_last;
+  chan_t                                              rd_chan;
+  logic                                               rd_fail;
+  logic           [             2:0]                  rd_group;
 
   // SCHEDULER
   dh_sched #(
@@ -254,6 +279,51 @@ module dh_demod
       .o_valid     (perr_valid_current)
   );
 
+  // Lock detector posts of an older epoch are dropped the same way.
+  dh_post_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_agc_lock (
+      .i_valid     (agc_lock_valid),
+      .i_chan      (agc_lock.chan),
+      .i_post_epoch(agc_lock.epoch),
+      .i_epoch     (chan_epoch),
+      .i_restart   (chan_restart),
+      .o_valid     (agc_lock_current)
+  );
+
+  dh_post_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_tim_lock (
+      .i_valid     (tim_lock_valid),
+      .i_chan      (tim_lock.chan),
+      .i_post_epoch(tim_lock.epoch),
+      .i_epoch     (chan_epoch),
+      .i_restart   (chan_restart),
+      .o_valid     (tim_lock_current)
+  );
+
+  dh_post_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_car_lock (
+      .i_valid     (car_lock_valid),
+      .i_chan      (car_lock.chan),
+      .i_post_epoch(car_lock.epoch),
+      .i_epoch     (chan_epoch),
+      .i_restart   (chan_restart),
+      .o_valid     (car_lock_current)
+  );
+
+  dh_post_gate #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_gate_eq_lock (
+      .i_valid     (eq_lock_valid),
+      .i_chan      (eq_lock.chan),
+      .i_post_epoch(eq_lock.epoch),
+      .i_epoch     (chan_epoch),
+      .i_restart   (chan_restart),
+      .o_valid     (eq_lock_current)
+  );
+
   // DECIMATOR
   dh_decim #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -276,13 +346,17 @@ module dh_demod
       .i_rst_n     (i_rst_n),
       .i_restart   (chan_restart),
       .i_live      (chan_live),
+      .i_mode      (chan_mode),
+      .i_tune      (chan_tune),
       .i_tok_valid (decim_tok_valid),
       .i_tok       (decim_tok_current),
       .o_tok_valid (agc_tok_valid),
       .o_tok       (agc_tok),
       .o_gain_valid(gain_valid),
       .o_gain_chan (gain_chan),
-      .o_gain      (gain_value)
+      .o_gain      (gain_value),
+      .o_lock_valid(agc_lock_valid),
+      .o_lock      (agc_lock)
   );
 
   // INTERPOLATOR AND TIMING NCO
@@ -321,7 +395,11 @@ module dh_demod
       .o_tok       (derot_tok),
       .i_perr_valid(perr_valid_current),
       .i_perr_chan (perr_chan),
-      .i_perr      (perr_value)
+      .i_perr      (perr_value),
+      .i_mode      (chan_mode),
+      .i_tune      (chan_tune),
+      .o_lock_valid(car_lock_valid),
+      .o_lock      (car_lock)
   );
 
   // MATCHED FILTER
@@ -349,17 +427,20 @@ module dh_demod
   dh_ted #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_ted (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_restart  (chan_restart),
-      .i_loopctl  (chan_loopctl),
-      .i_tok_valid(mf_tok_valid),
-      .i_tok      (mf_tok_current),
-      .o_tim_valid(tim_valid),
-      .o_tim_chan (tim_chan),
-      .o_tim_epoch(tim_epoch),
-      .o_tim_prop (tim_prop),
-      .o_tim_integ(tim_integ)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (chan_restart),
+      .i_loopctl   (chan_loopctl),
+      .i_tok_valid (mf_tok_valid),
+      .i_tok       (mf_tok_current),
+      .o_tim_valid (tim_valid),
+      .o_tim_chan  (tim_chan),
+      .o_tim_epoch (tim_epoch),
+      .o_tim_prop  (tim_prop),
+      .o_tim_integ (tim_integ),
+      .i_tune      (chan_tune),
+      .o_lock_valid(tim_lock_valid),
+      .o_lock      (tim_lock)
   );
 
   // EQUALIZER AND SLICER
@@ -378,7 +459,10 @@ module dh_demod
       .o_perr_valid(perr_valid),
       .o_perr_chan (perr_chan),
       .o_perr_epoch(perr_epoch),
-      .o_perr      (perr_value)
+      .o_perr      (perr_value),
+      .i_tune      (chan_tune),
+      .o_lock_valid(eq_lock_valid),
+      .o_lock      (eq_lock)
   );
 
   // DEMAPPER
@@ -427,7 +511,10 @@ module dh_demod
       .i_byte_valid(fsync_byte_valid),
       .i_byte      (fsync_byte),
       .o_byte_valid(deint_byte_valid),
-      .o_byte      (deint_byte)
+      .o_byte      (deint_byte),
+      .o_lost_valid(lost_valid),
+      .o_lost_chan (lost_chan),
+      .o_lost_count(lost_count)
   );
 
   // PACKET STORE
@@ -539,7 +626,9 @@ module dh_demod
       .o_restart        (chan_restart),
       .o_mode           (chan_mode),
       .o_live           (chan_live),
-      .o_loopctl        (chan_loopctl),
+      .o_loopctl        (chan_loopctl_sw),
+      .o_override       (chan_override),
+      .o_tune           (chan_tune),
       .o_map_req        (map_req),
       .o_map_we         (map_we),
       .o_map_addr       (map_addr),
@@ -570,7 +659,47 @@ module dh_demod
       .i_ring_drop_valid(ring_drop_valid),
       .i_ring_drop_chan (ring_drop_chan),
       .i_sent_valid     (pkt_sent_valid),
-      .i_sent_chan      (pkt_sent_chan)
+      .i_sent_chan      (pkt_sent_chan),
+      .i_lock           (chan_lock),
+      .i_seq_state      (seq_state),
+      .i_auto_restart   (auto_restart),
+      .i_auto_cause     (auto_cause),
+      .i_lost_valid     (lost_valid),
+      .i_lost_chan      (lost_chan),
+      .i_lost_count     (lost_count),
+      .i_dec_valid      (dec_valid),
+      .i_dec            (dec),
+      .i_epoch          (chan_epoch)
+  );
+
+  // ACQUISITION SEQUENCER
+  dh_seq #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_seq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (chan_enable),
+      .i_restart      (chan_restart),
+      .i_mode         (chan_mode),
+      .i_tune         (chan_tune),
+      .i_override     (chan_override),
+      .i_loopctl_sw   (chan_loopctl_sw),
+      .i_agc_valid    (agc_lock_current),
+      .i_agc          (agc_lock),
+      .i_timing_valid (tim_lock_current),
+      .i_timing       (tim_lock),
+      .i_carrier_valid(car_lock_current),
+      .i_carrier      (car_lock),
+      .i_eq_valid     (eq_lock_current),
+      .i_eq           (eq_lock),
+      .i_frame_lock   (frame_lock),
+      .i_pkt_valid    (deint_byte_valid && deint_byte.sop),
+      .i_pkt_chan     (deint_byte.chan),
+      .o_loopctl      (chan_loopctl),
+      .o_lock         (chan_lock),
+      .o_state        (seq_state),
+      .o_restart_req  (auto_restart),
+      .o_restart_cause(auto_cause)
   );
 
 endmodule

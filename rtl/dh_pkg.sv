@@ -108,6 +108,60 @@ package dh_pkg;
     eq_mode_e eq_mode;
   } loopctl_t;
 
+  // LOOP GAINS
+  // Mantissa times a power of two, so no general multiplier is spent on a gain.
+  // Laid out as the TIMING_GAIN and CARRIER_GAIN registers.
+  typedef struct packed {
+    logic [3:0] kp_mantissa;
+    logic [4:0] kp_shift;
+    logic [3:0] ki_mantissa;
+    logic [4:0] ki_shift;
+  } gain_t;
+
+  // TUNING, LIVE PER CHANNEL
+  // Register fields as written by software; each stage gives them their meaning.
+  typedef struct packed {
+    gain_t       timing_acq;
+    gain_t       timing_trk;
+    gain_t       carrier_acq;
+    gain_t       carrier_trk;
+    logic [4:0]  cma_step;       // EQ_STEP.CMA
+    logic [4:0]  lms_step;       // EQ_STEP.LMS
+    logic [15:0] eq_enter;       // EQ_THRESH.ENTER_LMS
+    logic [15:0] eq_exit;        // EQ_THRESH.EXIT_LMS
+    logic [15:0] los_power;      // LOS_THRESH.POWER
+    logic [15:0] frame_timeout;  // LOS_THRESH.FRAME_TIMEOUT
+    logic [4:0]  mer_log2;       // MER_WINDOW.LOG2_SYMBOLS
+  } tune_t;
+
+  // LOCK DETECTORS
+  // A detector posts at most once per slot of its channel. Between the lock
+  // and the unlock window neither flag is set, which gives the hysteresis.
+  typedef struct packed {
+    chan_t  chan;
+    epoch_t epoch;
+    logic   good;   // figure inside the lock window
+    logic   bad;    // figure outside the unlock window
+  } lock_post_t;
+
+  // Lock state per channel, laid out as the LOCK register.
+  typedef struct packed {
+    logic ts;
+    logic frame;
+    logic eq_dd;
+    logic carrier;
+    logic timing;
+    logic agc;
+  } lock_t;
+
+  localparam int SEQ_STATE_W = 3;  // acquisition sequencer state, read in LOCK
+
+  typedef enum logic [1:0] {
+    CAUSE_LOS           = 2'd0,  // power below LOS_THRESH at full gain
+    CAUSE_ACQ_TIMEOUT   = 2'd1,  // an acquisition step ran past its time limit
+    CAUSE_FRAME_TIMEOUT = 2'd2   // frame lock lost for FRAME_TIMEOUT
+  } restart_cause_e;
+
   // EQUALIZER TO DEMAPPER
   // Decision levels are odd integers, -15 .. 15 on each axis.
   typedef struct packed {

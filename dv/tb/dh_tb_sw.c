@@ -252,6 +252,7 @@ static int rx_started[PLAN_COUNT];
 
 /* Loop controls of the next channel started; zero keeps every loop open. */
 static unsigned loopctl_at_start;
+static int sequencer_at_start; /* leave the loops to the sequencer instead of LOOPCTL */
 
 /* Impairments that a test adds to the next channel started. */
 static dh_tx_cfg_t impairments;
@@ -322,8 +323,9 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
   reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, agc_setpoint(p->order)) |
                                  DH_FIELD_PREP(DH_AGC_SHIFT, alignment.agc_shift));
   reg_write(DH_CH_CARRIER_FREQ(chan), DH_FIELD_PREP(DH_CARRIER_FREQ, (unsigned)carrier_word));
-  reg_write(DH_CH_LOOPCTL(chan), loopctl_at_start);
+  reg_write(DH_CH_LOOPCTL(chan), loopctl_at_start | (sequencer_at_start ? 0 : DH_LOOPCTL_OVERRIDE_MASK));
   loopctl_at_start = 0;
+  sequencer_at_start = 0;
   reg_write(DH_CH_FSYNC(chan),
             DH_FIELD_PREP(DH_FSYNC_HITS, (unsigned)fsync_hits_at_start) | DH_FIELD_PREP(DH_FSYNC_MISSES, 3));
   dh_rx_set_sync(chan, fsync_hits_at_start, 3);
@@ -1305,6 +1307,11 @@ static void test_derot_saturate(long cycles) {
   wait_cycles((int)cycles);
 }
 
+/* Tests of acquisition, of the registers and measurements, and of signal-path scenarios */
+#include "dh_tb_sw_acq.c"
+#include "dh_tb_sw_regs.c"
+#include "dh_tb_sw_path.c"
+
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
   srrc_rolloff = rolloff;
@@ -1312,6 +1319,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
   check_identity();
   SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels") || !strcmp(test, "registers"), "test %s needs %d channels, the build has %d", test,
            PLAN_COUNT, channels);
+  if (acq_dispatch(test, cycles) || regs_dispatch(test, cycles) || path_dispatch(test, cycles))
+    return;
   if (!strcmp(test, "one_channel"))
     test_one_channel(cycles);
   else if (!strcmp(test, "all_channels"))

@@ -143,3 +143,5 @@ test-tb-verilator: $(TB_SRRC_SET)
 	cd $(TB_BUILD)/verilator && ./obj_dir/dh_tb_verilator +test=trace +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=20000 $(TB_TRACE_ARGS) \
 	  +verilator+seed+11 +verilator+rand+reset+2 > run.log 2>&1; status=$$?; tail -n 20 run.log; \
 	  grep -q "TEST PASSED" run.log && exit $$status; exit 1
+
+include $(TB_DIR)/acq.mk $(TB_DIR)/regs.mk $(TB_DIR)/path.mk

@@ -20,7 +20,17 @@ module dh_agc
 
     output logic         o_gain_valid,
     output chan_t        o_gain_chan,
-    output logic  [15:0] o_gain
+    output logic  [15:0] o_gain,
+
+    // MODE AND TUNING
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mode_t [NUM_CHANNELS-1:0] i_mode,
+    input tune_t [NUM_CHANNELS-1:0] i_tune,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // LOCK DETECTOR
+    output logic       o_lock_valid,
+    output lock_post_t o_lock
 );
 
   localparam int LAT = 4;
@@ -429,5 +439,9 @@ module dh_agc
       update_stage_r[0] |-> retired.long_count < LONG_COUNT_W'(SHORT_WINDOW << LONG_LEVELS))
   else $error("dh_agc: long window count %0d out of range", retired.long_count);
 `endif
+
+  // LOCK DETECTOR
+  assign o_lock_valid = 1'b0;
+  assign o_lock = '0;
 
 endmodule

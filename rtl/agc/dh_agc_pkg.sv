@@ -40,4 +40,7 @@ package dh_agc_pkg;
 
   localparam int CTX_W = $bits(agc_ctx_t);
 
+  // Reset value of LOS_THRESH.POWER
+  localparam logic [15:0] LOS_POWER_RESET = 16'd0;
+
 endpackage

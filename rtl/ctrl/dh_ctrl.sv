@@ -2,6 +2,7 @@
 module dh_ctrl
   import dh_pkg::*;
   import dh_ctrl_pkg::*;
+  import dh_seq_pkg::*;
 #(
     parameter int NUM_CHANNELS = 8,
     localparam int CH_W = $clog2(NUM_CHANNELS)
@@ -28,6 +29,8 @@ module dh_ctrl
     output mode_t    [NUM_CHANNELS-1:0] o_mode,
     output live_t    [NUM_CHANNELS-1:0] o_live,
     output loopctl_t [NUM_CHANNELS-1:0] o_loopctl,
+    output logic     [NUM_CHANNELS-1:0] o_override,
+    output tune_t    [NUM_CHANNELS-1:0] o_tune,
 
     // TABLE PORTS
     output logic              o_map_req,
@@ -62,7 +65,25 @@ module dh_ctrl
     input logic                     i_ring_drop_valid,
     input chan_t                    i_ring_drop_chan,
     input logic                     i_sent_valid,
-    input chan_t                    i_sent_chan
+    input chan_t                    i_sent_chan,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // SEQUENCER
+    input lock_t          [NUM_CHANNELS-1:0]                  i_lock,
+    input logic           [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] i_seq_state,
+    input logic           [NUM_CHANNELS-1:0]                  i_auto_restart,
+    input restart_cause_e [NUM_CHANNELS-1:0]                  i_auto_cause,
+
+    // DEINTERLEAVER LOSSES
+    input logic        i_lost_valid,
+    input chan_t       i_lost_chan,
+    input logic  [3:0] i_lost_count,
+
+    // DECISIONS FOR MER AND CAPTURE
+    input logic                      i_dec_valid,
+    input dec_t                      i_dec,
+    input epoch_t [NUM_CHANNELS-1:0] i_epoch
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam logic [31:0] CONFIG_VALUE = {
@@ -640,5 +661,24 @@ module dh_ctrl
       (i_ring_drop_valid -> 4'(i_ring_drop_chan) < 4'(NUM_CHANNELS)) &&
       (i_sent_valid -> 4'(i_sent_chan) < 4'(NUM_CHANNELS)));
 `endif
+
+  // TUNING STAND-IN
+  // Reset values until the tuning registers are built.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      o_override[c]           = 1'b1;
+      o_tune[c].timing_acq    = dh_interp_pkg::TIMING_GAIN_ACQ_RESET;
+      o_tune[c].timing_trk    = dh_interp_pkg::TIMING_GAIN_TRK_RESET;
+      o_tune[c].carrier_acq   = dh_derot_pkg::CARRIER_GAIN_ACQ_RESET;
+      o_tune[c].carrier_trk   = dh_derot_pkg::CARRIER_GAIN_TRK_RESET;
+      o_tune[c].cma_step      = dh_eq_pkg::CMA_STEP_RESET;
+      o_tune[c].lms_step      = dh_eq_pkg::LMS_STEP_RESET;
+      o_tune[c].eq_enter      = dh_eq_pkg::EQ_ENTER_RESET;
+      o_tune[c].eq_exit       = dh_eq_pkg::EQ_EXIT_RESET;
+      o_tune[c].los_power     = dh_agc_pkg::LOS_POWER_RESET;
+      o_tune[c].frame_timeout = FRAME_TIMEOUT_RESET;
+      o_tune[c].mer_log2      = 5'd16;
+    end
+  end
 
 endmodule

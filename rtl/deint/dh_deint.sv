@@ -15,7 +15,12 @@ module dh_deint
     input byte_t i_byte,
 
     output logic  o_byte_valid,
-    output byte_t o_byte
+    output byte_t o_byte,
+
+    // PACKETS LOST AT A LOSS OF FRAME LOCK
+    output logic        o_lost_valid,
+    output chan_t       o_lost_chan,
+    output logic  [3:0] o_lost_count
 );
 
   // GEOMETRY
@@ -252,5 +257,10 @@ module dh_deint
       i_byte_valid |-> (32'(i_byte.chan) < NUM_CHANNELS))
   else $error("dh_deint: byte for channel %0d beyond the build", i_byte.chan);
 `endif
+
+  // LOST PACKETS
+  assign o_lost_valid = 1'b0;
+  assign o_lost_chan  = '0;
+  assign o_lost_count = '0;
 
 endmodule

@@ -21,7 +21,17 @@ module dh_derot
 
     input logic               i_perr_valid,
     input chan_t              i_perr_chan,
-    input logic signed [15:0] i_perr
+    input logic signed [15:0] i_perr,
+
+    // MODE AND TUNING
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mode_t [NUM_CHANNELS-1:0] i_mode,
+    input tune_t [NUM_CHANNELS-1:0] i_tune,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // LOCK DETECTOR
+    output logic       o_lock_valid,
+    output lock_post_t o_lock
 );
 
   localparam int LAT = 6;
@@ -330,5 +340,9 @@ module dh_derot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !retired_open)
   else $error("dh_derot: drain window opened, though the derotator has none");
 `endif
+
+  // LOCK DETECTOR
+  assign o_lock_valid = 1'b0;
+  assign o_lock = '0;
 
 endmodule

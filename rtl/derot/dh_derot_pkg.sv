@@ -30,4 +30,8 @@ package dh_derot_pkg;
 
   localparam int CTX_W = $bits(derot_ctx_t);
 
+  // Reset values of CARRIER_GAIN_ACQ and CARRIER_GAIN_TRK
+  localparam dh_pkg::gain_t CARRIER_GAIN_ACQ_RESET = dh_pkg::gain_t'(GAIN_ACQ);
+  localparam dh_pkg::gain_t CARRIER_GAIN_TRK_RESET = dh_pkg::gain_t'(GAIN_TRK);
+
 endpackage

@@ -26,7 +26,16 @@ module dh_eq
     output logic               o_perr_valid,
     output chan_t              o_perr_chan,
     output epoch_t             o_perr_epoch,
-    output logic signed [15:0] o_perr
+    output logic signed [15:0] o_perr,
+
+    // TUNING
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tune_t [NUM_CHANNELS-1:0] i_tune,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // LOCK DETECTOR
+    output logic       o_lock_valid,
+    output lock_post_t o_lock
 );
 
   // PIPELINE STAGES
@@ -587,5 +596,9 @@ module dh_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r[SUM_STAGE] |-> tree_valid);
 
 `endif
+
+  // LOCK DETECTOR
+  assign o_lock_valid = 1'b0;
+  assign o_lock = '0;
 
 endmodule

@@ -141,4 +141,10 @@ package dh_eq_pkg;
     return (eq_mode == EQ_CMA) ? shift + 5'd2 : shift;
   endfunction
 
+  // Reset values of EQ_STEP and EQ_THRESH
+  localparam logic [4:0] CMA_STEP_RESET = 5'd0;
+  localparam logic [4:0] LMS_STEP_RESET = 5'd0;
+  localparam logic [15:0] EQ_ENTER_RESET = 16'd0;
+  localparam logic [15:0] EQ_EXIT_RESET = 16'hFFFF;
+
 endpackage

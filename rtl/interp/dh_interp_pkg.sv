@@ -72,4 +72,8 @@ package dh_interp_pkg;
 
   localparam int TED_CTX_W = $bits(ted_ctx_t);
 
+  // Reset values of TIMING_GAIN_ACQ and TIMING_GAIN_TRK
+  localparam dh_pkg::gain_t TIMING_GAIN_ACQ_RESET = dh_pkg::gain_t'(GAIN_ACQ);
+  localparam dh_pkg::gain_t TIMING_GAIN_TRK_RESET = dh_pkg::gain_t'(GAIN_TRACK);
+
 endpackage

@@ -18,7 +18,16 @@ module dh_ted
     output chan_t o_tim_chan,
     output epoch_t o_tim_epoch,
     output logic signed [TIM_W-1:0] o_tim_prop,
-    output logic signed [TIM_W-1:0] o_tim_integ
+    output logic signed [TIM_W-1:0] o_tim_integ,
+
+    // TUNING
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tune_t [NUM_CHANNELS-1:0] i_tune,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // LOCK DETECTOR
+    output logic       o_lock_valid,
+    output lock_post_t o_lock
 );
 
   localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
@@ -317,5 +326,9 @@ module dh_ted
   assert property (@(posedge i_clk) disable iff (!i_rst_n) front |-> (work_chan == tok1_r.hdr.chan))
   else $error("dh_ted: beat of channel %0d with channel %0d working", tok1_r.hdr.chan, work_chan);
 `endif
+
+  // LOCK DETECTOR
+  assign o_lock_valid = 1'b0;
+  assign o_lock = '0;
 
 endmodule

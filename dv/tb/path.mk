@@ -1,0 +1,1 @@
+# Top-level runs of dh_tb_sw_path.c
