@@ -115,8 +115,14 @@ minus 11, modulo 8, which is the packet's own index.
 
 When lock falls, the packets still inside the cells never leave. These are 11
 packets once the channel is primed, and before that one packet for each
-``sop`` byte it has taken. They give no drop pulse (see Limits). Lock low
-holds the channel unprimed.
+``sop`` byte it has taken. Lock low holds the channel unprimed.
+
+The loss is reported on ``o_lost_valid`` with ``o_lost_chan`` and
+``o_lost_count`` (1 to 11), one report per fall of lock, two cycles after the
+first cycle in which ``i_lock[c]`` is low. Falls of several channels in one
+cycle are reported on consecutive cycles, lowest channel first. A fall caused
+by a restart, or one with nothing in the cells, is not reported, because a
+restart discards the channel's packets by rule.
 
 Packet store
 ------------
@@ -183,7 +189,13 @@ Output side
 
 ``o_pkt_ready[c]`` comes from a register. It is high while channel c's oldest
 packet is decoded, of the current epoch, not under a fix, and no packet is
-being sent. The register holds the check of the cycle before, so the output
+being sent. Only a fix of that packet itself holds it back. The decoder
+sends a packet's last fix before its done, so the packet waits at most for
+that fix's write-back, and a fix takes at most 10 cycles from its acceptance
+to the end of its write-back (an assertion checks the bound). Fixes of a
+channel's later packets never hold back its oldest one, so the output
+arbiter's round robin passes a ready channel over only while another channel
+is being sent. The register holds the check of the cycle before, so the output
 is also masked in the cycle that ``i_epoch[c]`` changes.
 ``i_pkt_start`` with ``i_pkt_chan`` starts that packet. Its first 188 bytes
 follow on ``o_rd_valid``/``i_rd_ready``, ``o_rd_last`` on byte 188, with
@@ -302,7 +314,9 @@ For a testbench that knows the transmitted stream of a channel:
 - Every later packet of the channel leaves in order, corrected or flagged,
   while lock holds, except the packets dropped at a full ring. Each drop pulses
   ``o_drop_valid``.
-- Lock loss loses the packets inside the deinterleaver, without a drop pulse.
+- Lock loss loses the packets inside the deinterleaver, reported with their
+  number on ``o_lost_valid`` and counted in CNT_DEINT_LOST, never on
+  ``o_drop_valid``.
   After lock returns the first packet out is again found by the rules above,
   from the bit after the failed check.
 - A restart loses the channel's queued packets. One packet that had already
@@ -324,6 +338,31 @@ last input byte to first ``o_rs_valid``      4 (queue empty, RS stream idle)
 ``i_pkt_start`` to first ``o_rd_valid``      3
 ``o_rd_ready`` transfer to ``o_m_tvalid``    1
 ============================================ ======
+
+Time to lock
+------------
+
+With clean decisions the time from the first symbol of a channel to its first
+packet out of the deinterleaver is random, because each false candidate of
+the search costs one packet length before its check misses. We take the
+bound from a Monte Carlo of the rules above over 20,000 random start
+positions in scrambled data, with HITS = 3 (a scratch script, not a make
+target):
+
+================================== ======== ======== ========= ==========
+Packets from the first symbol      median   90%      99.9%     largest
+================================== ======== ======== ========= ==========
+true candidate found               6.5      13.7     22.9      25.9
+first packet out of the frame sync 18.0     25.7     35.9      40.0
+first packet out of the block      29.0     36.7     46.9      51.0
+================================== ======== ======== ========= ==========
+
+The last row adds the 11 packets of priming. We specify 52 packets (10,608
+bytes) as the worst case from clean decisions to the first packet. At
+256-QAM that is 10,608 symbols, about a fifth of the 50,000-symbol lock-time
+target, and at 16-QAM 21,216 symbols. The timing, carrier and equalizer
+acquisition must fit in the rest. A relock after a loss of lock takes the
+same time from the first clean symbol.
 
 Storage and arithmetic
 ----------------------
@@ -354,12 +393,8 @@ Limits
   to 3 cycles after the restart, with and without credit.
 - The search follows one candidate at a time. In random data about 13 false
   candidates fall in every packet length, so acquisition may try several
-  before the true sync byte.
-- Packets lost inside the deinterleaver at lock loss are not counted. The
-  interface counts a frame-sync loss among the drops, but the deinterleaver has
-  no event output and the ring-drop event of the store cannot see lock, so
-  these losses never reach ``o_drop_valid``. Counting them needs a new event
-  port carrying up to 11 packets per lock loss of a channel.
+  before the true sync byte. Each false candidate costs one packet length
+  (see Time to lock).
 - The frame sync and deinterleaver have no epoch input. They start a channel
   afresh on its restart pulse and again when its symbols change epoch, so a
   few symbols of the old epoch that arrive after the pulse only restart the

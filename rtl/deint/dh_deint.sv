@@ -236,6 +236,73 @@ module dh_deint
       .o_rdata(rdata)
   );
 
+  // LOST PACKETS
+  // At a fall of frame lock the packets whose sync byte entered but has not
+  // left are discarded with the cells: all PRIME_PKTS of them once primed, or
+  // those written so far while priming. A restart discards them uncounted.
+  logic [NUM_CHANNELS-1:0] lock_prev_r;
+  logic [NUM_CHANNELS-1:0] lost_pending_r;
+  logic [3:0] lost_count_r[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] lost_fall;
+  logic [NUM_CHANNELS-1:0] lost_grant;
+  logic lost_valid_r;
+  chan_t lost_chan_r;
+  logic [3:0] lost_value_r;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_lost
+    assign lost_fall[c] = lock_prev_r[c] && !i_lock[c] && !i_restart[c] &&
+        (primed_r[c] || (prime_count_r[c] != '0));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lock_prev_r[c] <= 1'b0;
+        lost_pending_r[c] <= 1'b0;
+        lost_count_r[c] <= '0;
+      end else begin
+        lock_prev_r[c] <= i_lock[c] && !i_restart[c];
+        if (i_restart[c]) begin
+          lost_pending_r[c] <= 1'b0;
+        end else if (lost_fall[c]) begin
+          lost_pending_r[c] <= 1'b1;
+          lost_count_r[c]   <= primed_r[c] ? 4'(PRIME_PKTS) : 4'(prime_count_r[c]);
+        end else if (lost_grant[c]) begin
+          lost_pending_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // One report per cycle, lowest channel first
+  always_comb begin
+    lost_grant = '0;
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (lost_pending_r[c]) begin
+        lost_grant = '0;
+        lost_grant[c] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_valid_r <= 1'b0;
+      lost_chan_r  <= '0;
+      lost_value_r <= '0;
+    end else begin
+      lost_valid_r <= |lost_grant;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (lost_grant[c]) begin
+          lost_chan_r  <= chan_t'(c);
+          lost_value_r <= lost_count_r[c];
+        end
+      end
+    end
+  end
+
+  assign o_lost_valid = lost_valid_r;
+  assign o_lost_chan  = lost_chan_r;
+  assign o_lost_count = lost_value_r;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   // One read and one write per byte leave the port free for the next byte three cycles on
@@ -252,15 +319,19 @@ module dh_deint
       i_byte_valid && i_byte.sop && !fresh && primed_r[in_chan] |-> branch_r[in_chan] == '0)
   else $error("dh_deint: sync byte of channel %0d off branch 0", in_chan);
 
+  a_lost_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lost_grant))
+  else $error("dh_deint: two loss reports in one cycle");
+
+  a_lost_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lost_valid |-> o_lost_count != '0)
+  else $error("dh_deint: loss report of zero packets");
+
   a_chan_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_byte_valid |-> (32'(i_byte.chan) < NUM_CHANNELS))
   else $error("dh_deint: byte for channel %0d beyond the build", i_byte.chan);
 `endif
 
-  // LOST PACKETS
-  assign o_lost_valid = 1'b0;
-  assign o_lost_chan  = '0;
-  assign o_lost_count = '0;
 
 endmodule

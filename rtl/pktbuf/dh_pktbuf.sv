@@ -265,7 +265,10 @@ module dh_pktbuf
   logic fix_write_grant;
   logic [CH_W-1:0] fix_in_chan;
 
+  logic [SLOT_W-1:0] fix_slot;
+
   assign fix_in_chan = i_fix_desc.chan[CH_W-1:0];
+  assign fix_slot = fix_addr_r[WORD_INDEX_W+:SLOT_W];
   assign o_fix_ready = (fix_state_r == FIX_IDLE);
   assign fix_accept = i_fix_valid && o_fix_ready;
   assign fix_current = (i_fix_desc.epoch == i_epoch[fix_in_chan]) &&
@@ -461,7 +464,7 @@ module dh_pktbuf
     assign free = (out_finish && (out_chan_r == CH_W'(c))) || stale_head;
     assign head_ready = complete && slot_done_r[c][head_r[c]] &&
         (slot_epoch_r[c][head_r[c]] == i_epoch[c]) &&
-        !((fix_state_r != FIX_IDLE) && (fix_chan_r == CH_W'(c)));
+        !((fix_state_r != FIX_IDLE) && (fix_chan_r == CH_W'(c)) && (fix_slot == head_r[c]));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -529,6 +532,22 @@ module dh_pktbuf
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A fix holds back only its own packet, and for a bounded time
+  localparam int FIX_CYCLES_MAX = 10;
+  logic [3:0] fix_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (fix_state_r == FIX_IDLE)) begin
+      fix_cycles_r <= '0;
+    end else if (fix_cycles_r != '1) begin
+      fix_cycles_r <= fix_cycles_r + 4'd1;
+    end
+  end
+
+  a_fix_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fix_cycles_r < 4'(FIX_CYCLES_MAX))
+  else $error("dh_pktbuf: a fix took more than %0d cycles", FIX_CYCLES_MAX);
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan_checks
     a_count_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[c] <= COUNT_W'(RING_SLOTS))
