@@ -1,0 +1,305 @@
+Acquisition sequencer
+=====================
+
+The sequencer (``dh_seq``, in the control unit) takes every running channel
+through acquisition on its own: AGC first, then the timing loop and the
+carrier frequency loop together with the blind equalizer, then the carrier
+phase loop and the decision-directed equalizer, then frame sync. It drives
+the loop controls that every stage samples at its slot boundary, keeps the
+LOCK bits, and asks for an automatic restart when the signal is lost, when a
+step runs past its time limit, or when frame lock stays lost.
+
+We keep each channel's state in flip-flops, a few dozen bits per channel,
+so the four lock detectors and the packet and frame-lock inputs are served
+in parallel and no post is ever held back or lost. Posts from the four
+detectors can arrive in the same cycle, for the same or for different
+channels, and each is applied in full.
+
+Ports
+-----
+
+======================= ===== ================================================
+Port                    Dir   Description
+======================= ===== ================================================
+``i_enable``            in    RUNNING per channel
+``i_restart``           in    every restart pulse, software or automatic
+``i_mode``              in    active mode (order, D and RATIO are read)
+``i_tune``              in    live tuning (``frame_timeout`` is read)
+``i_override``          in    LOOPCTL.OVERRIDE per channel
+``i_loopctl_sw``        in    the LOOPCTL fields per channel
+``i_agc``               in    AGC lock post, with ``i_agc_valid``
+``i_timing``            in    timing lock post, with ``i_timing_valid``
+``i_carrier``           in    carrier frequency lock post, with
+                              ``i_carrier_valid``
+``i_eq``                in    equalizer lock post, with ``i_eq_valid``
+``i_frame_lock``        in    frame sync lock level per channel
+``i_pkt_valid``         in    first byte of a packet leaving the
+                              deinterleaver, channel in ``i_pkt_chan``
+``o_loopctl``           out   loop controls per channel, to every stage
+``o_lock``              out   LOCK bits per channel
+``o_state``             out   sequencer state per channel
+``o_restart_req``       out   one-cycle automatic restart request
+``o_restart_cause``     out   cause of the request, valid with it
+======================= ===== ================================================
+
+A post carries good (the figure is inside the lock window) and bad (outside
+the unlock window). A post with neither flag, or with both, is neutral.
+
+States and loop controls
+------------------------
+
+Each channel is in one of six states. The state is read by software in LOCK
+(the register map gives the field).
+
+======= ======== ======= ======= ======= ======= ==============================
+Code    State    timing  timing  carrier carrier eq_mode
+                 enable  track   enable  track
+======= ======== ======= ======= ======= ======= ==============================
+0       IDLE     0       0       0       0       HOLD
+1       AGC      0       0       0       0       HOLD
+2       FREQ     1       0       1       0       CMA
+3       PHASE    1       1       1       1       LMS if EQ_DD, else CMA
+4       FRAME    1       1       1       1       LMS if EQ_DD, else CMA
+5       TRACK    1       1       1       1       LMS if EQ_DD, else CMA
+======= ======== ======= ======= ======= ======= ==============================
+
+Codes 6 and 7 are never used. In FREQ the carrier loop runs on its frequency
+detector and both loops use their acquisition gains. From PHASE on, the
+carrier loop runs on the decision-directed phase detector and both loops use
+their tracking gains. With OVERRIDE clear, ``o_loopctl`` is this table for
+the channel's state and LOCK.EQ_DD, and it changes in the same cycle as the
+state or EQ_DD that selects it. So ``eq_mode`` is LMS only while EQ_DD is
+set.
+
+States advance only forward during one acquisition. A channel goes back to
+AGC only through a restart.
+
+Transitions
+-----------
+
+============== ============================================= ================
+From           Condition                                     To
+============== ============================================= ================
+IDLE           RUNNING set                                   AGC
+AGC            LOCK.FRAME                                    TRACK
+AGC            LOCK.AGC                                      FREQ
+FREQ           LOCK.FRAME                                    TRACK
+FREQ           LOCK.TIMING and LOCK.CARRIER                  PHASE
+PHASE          LOCK.FRAME                                    TRACK
+PHASE          LOCK.EQ_DD                                    FRAME
+FRAME          LOCK.FRAME                                    TRACK
+any            RUNNING clear                                 IDLE
+any            restart pulse                                 AGC (IDLE if
+                                                             RUNNING clear)
+============== ============================================= ================
+
+Where two rows of one state hold, the upper one is taken. A transition
+takes place in the cycle after the LOCK bits that cause it are first seen
+on ``o_lock``. TRACK is left only by a restart or a stop. Once in TRACK, a
+fall of LOCK.TIMING or LOCK.CARRIER changes nothing but the bit. Frame lock
+moves a channel to TRACK from any acquisition state, so a channel whose
+equalizer reaches frame lock in constant modulus is not restarted for
+lack of EQ_DD.
+
+Lock detectors and hysteresis
+-----------------------------
+
+Each detector has its own count of consecutive good posts to lock and of
+consecutive bad posts to unlock. A good post extends a run of good posts
+and ends a run of bad ones, a bad post does the opposite, and a neutral post
+ends both. Runs saturate at 31.
+
+========= ===================================== ======== ========== ==========
+LOCK bit  Detector                              Lock     Unlock     Other fall
+========= ===================================== ======== ========== ==========
+AGC       AGC (good = settled, bad = loss of    4 good   16 bad     none
+          signal)
+TIMING    timing detector                       8 good   16 bad     none
+CARRIER   carrier frequency detector            8 good   16 bad     none
+EQ_DD     equalizer decision error (good =      8 good   4 bad      frame lock
+          below ENTER_LMS, bad = above                              fall
+          EXIT_LMS)
+========= ===================================== ======== ========== ==========
+
+A bit rises when its run of good posts reaches the lock count and falls when
+its run of bad posts reaches the unlock count. While OVERRIDE is clear,
+EQ_DD rises only in PHASE, FRAME and TRACK. A run that reached the lock
+count earlier raises EQ_DD as soon as the channel enters PHASE. With
+OVERRIDE set every bit follows its detector in any state.
+
+LOCK.FRAME is the frame sync's lock level. LOCK.TS is set when a packet of
+the channel leaves the deinterleaver while the frame sync holds lock, and it
+clears when LOCK.FRAME clears. The deinterleaver holds its output until it
+has been primed since frame lock, so the first packet seen is one that left
+after frame lock rose.
+
+Every LOCK bit is clear while the channel is not running and after a
+restart.
+
+Normal acquisition
+------------------
+
+After a software start, the channel enters AGC and the events follow in this
+order:
+
+1. LOCK.AGC rises and the channel enters FREQ.
+2. LOCK.TIMING and LOCK.CARRIER rise, in either order, and the channel
+   enters PHASE when both are set.
+3. LOCK.EQ_DD rises, ``eq_mode`` becomes LMS and the channel enters FRAME.
+4. LOCK.FRAME rises and the channel enters TRACK.
+5. LOCK.TS rises with the first packet.
+
+A channel that reaches frame lock in FREQ or PHASE skips to TRACK, and
+EQ_DD then rises in TRACK, so the order of the last three events can change.
+
+Time limits
+-----------
+
+Time is counted in symbols of the channel, from the active mode, so the same
+limits apply at every symbol rate. Once per frame (``NUM_CHANNELS`` x 48
+cycles, one slot of 16 input samples of each channel) a running channel's
+timer adds RATIO / (D x 2^21) symbols, truncated to a multiple of 2^-11
+symbol. The timer is cleared at every change of state, while OVERRIDE is
+set, while the channel is not running, and in TRACK while LOCK.FRAME is
+set. It saturates instead of wrapping.
+
+========= ================================= ======================== ==========
+State     Limit                             At the limit             Cause
+========= ================================= ======================== ==========
+AGC       2,000 symbols                     restart request          ACQ_TIMEOUT
+FREQ      16,000 symbols                    restart request          ACQ_TIMEOUT
+PHASE     12,000 symbols                    restart request          ACQ_TIMEOUT
+FRAME     14,000 symbols                    restart request          ACQ_TIMEOUT
+TRACK     LOS_THRESH.FRAME_TIMEOUT symbols  restart request          FRAME_TIMEOUT
+          with LOCK.FRAME clear
+========= ================================= ======================== ==========
+
+The limit is reached when the whole symbols of the timer are at or above the
+limit. FRAME_TIMEOUT resets to 12,288 symbols, and a value of 0 asks for a
+restart as soon as frame lock is lost in TRACK.
+
+The four acquisition limits sum to 44,000 symbols. A channel that has not
+reached frame lock by then has been restarted, and the 6,000 symbols left of
+the 50,000-symbol lock-time target cover deinterleaver priming (2,244 bytes,
+at most 4,488 symbols at 16-QAM) and the first packet. At 1.74 MBaud a
+symbol lasts four times as long as at 6.92 MBaud and the limits stretch with
+it.
+
+Automatic restart
+-----------------
+
+A running channel with OVERRIDE clear asks for a restart when one of these
+holds, in this order of priority for the cause:
+
+- Loss of signal (LOS). The run of bad AGC posts has reached 16. The AGC
+  posts bad when its gain is at its limit and its output power is below
+  LOS_THRESH.POWER. LOS applies in every state from AGC on.
+- ACQ_TIMEOUT. The timer of AGC, FREQ, PHASE or FRAME has reached its limit
+  and the channel does not change state in that cycle.
+- FRAME_TIMEOUT. The channel is in TRACK and LOCK.FRAME has been clear for
+  FRAME_TIMEOUT symbols.
+
+``o_restart_req`` is high for one cycle with ``o_restart_cause``. It is never
+raised for a channel whose ``i_enable`` is low, whose ``i_override`` is high,
+or which has a restart pulse in that cycle. After a request the channel makes
+no further request until its restart pulse arrives or it stops running. The
+register file turns the request into a restart one cycle later, and the
+restart then clears the condition.
+
+A restart, whatever its source, returns the channel to AGC with every LOCK
+bit clear, every run and the timer cleared, and no request pending. A post,
+a packet or a frame-lock level that reaches the ports in the cycle of the
+restart pulse is discarded.
+
+Equalizer fallback
+------------------
+
+From PHASE on, the equalizer mode follows EQ_DD. When four bad equalizer
+posts in a row clear EQ_DD, or LOCK.FRAME falls, the equalizer goes back to
+constant modulus in the same cycle as EQ_DD clears. No restart follows and
+the state does not change. A frame lock fall also ends the equalizer's run
+of good posts, so EQ_DD rises again only after eight new good posts.
+
+OVERRIDE
+--------
+
+With LOOPCTL.OVERRIDE set, ``o_loopctl`` equals the LOOPCTL fields in the
+same cycle, whatever the state. The sequencer holds its state, keeps its
+timer at zero and makes no restart request. The LOCK bits still follow the
+detectors, the frame sync and the packets. A restart pulse still returns the
+channel to AGC with every LOCK bit clear, and it then stays in AGC. When
+OVERRIDE is cleared the channel continues from the state it holds with a
+fresh timer, and a loss of signal already counted is requested at once.
+
+Channel not running
+-------------------
+
+While ``i_enable`` is low the channel is in IDLE, its loop controls are those
+of IDLE (or LOOPCTL with OVERRIDE set), every LOCK bit is clear, posts and
+packets for it are discarded and it makes no request.
+
+Timing
+------
+
+The block is pipelined for 384 MHz, with at most one comparison of a
+17-bit timer per cycle behind each register.
+
+================================================ ==========================
+Event in cycle t                                 Seen at the outputs
+================================================ ==========================
+post, packet or frame lock change                ``o_lock`` in cycle t + 2
+LOCK bits in cycle t                             ``o_state`` and
+                                                 ``o_loopctl`` in cycle t + 1
+EQ_DD change in cycle t                          ``eq_mode`` in cycle t
+run, state or timer value in cycle t that        ``o_restart_req`` in
+completes a restart condition                    cycle t + 1
+restart pulse or ``i_enable`` fall in cycle t    cleared state in cycle t + 1
+OVERRIDE or LOOPCTL change in cycle t            ``o_loopctl`` in cycle t
+================================================ ==========================
+
+So the 16th bad AGC post in a row at cycle t clears LOCK.AGC in cycle t + 2
+and raises ``o_restart_req`` in cycle t + 3.
+
+Constants
+---------
+
+The counts and limits are constants of ``dh_seq_pkg``. Only FRAME_TIMEOUT is
+a register, with its reset value ``FRAME_TIMEOUT_RESET`` from the same
+package.
+
+============================= ======= =========================================
+Constant                      Value   Meaning
+============================= ======= =========================================
+``AGC_LOCK_POSTS``            4       good AGC posts to set LOCK.AGC
+``AGC_UNLOCK_POSTS``          16      bad AGC posts to clear it, and LOS
+``TIMING_LOCK_POSTS``         8
+``TIMING_UNLOCK_POSTS``       16
+``CARRIER_LOCK_POSTS``        8
+``CARRIER_UNLOCK_POSTS``      16
+``EQ_LOCK_POSTS``             8
+``EQ_UNLOCK_POSTS``           4
+``AGC_LIMIT``                 2,000   symbols
+``FREQ_LIMIT``                16,000  symbols
+``PHASE_LIMIT``               12,000  symbols
+``FRAME_LIMIT``               14,000  symbols
+``FRAME_TIMEOUT_RESET``       12,288  symbols
+============================= ======= =========================================
+
+Assertions
+----------
+
+``dh_seq`` checks with concurrent assertions that a restart request is made
+only for a running channel out of override and without a restart pulse,
+that no channel asks twice before its restart arrives, that every LOCK bit
+is clear and the state is AGC or IDLE in the cycle after a restart pulse,
+that ``eq_mode`` is LMS only with EQ_DD set while OVERRIDE is clear, that
+``o_loopctl`` equals LOOPCTL while OVERRIDE is set, that TS is set only with
+FRAME, and that a post's channel lies within the build.
+
+Verification
+------------
+
+The counts and limits depend on how often and how steadily the detectors
+post, and those detectors are still being built. The values above are our
+starting point and are checked against the lock-time target once the
+detectors post at the top level.
