@@ -1,7 +1,68 @@
 // States, time limits and counts of the acquisition sequencer.
 package dh_seq_pkg;
 
-  // Reset value of LOS_THRESH.FRAME_TIMEOUT
-  localparam logic [15:0] FRAME_TIMEOUT_RESET = 16'd16;
+  import dh_pkg::SEQ_STATE_W;
+  import dh_pkg::RATIO_W;
+
+  // STATES
+  typedef enum logic [SEQ_STATE_W-1:0] {
+    SEQ_IDLE  = 3'd0,
+    SEQ_AGC   = 3'd1,
+    SEQ_FREQ  = 3'd2,
+    SEQ_PHASE = 3'd3,
+    SEQ_FRAME = 3'd4,
+    SEQ_TRACK = 3'd5
+  } seq_state_e;
+
+  // LOCK DETECTORS
+  localparam int SEQ_DETECTORS = 4;
+  localparam int SEQ_DET_AGC = 0;
+  localparam int SEQ_DET_TIMING = 1;
+  localparam int SEQ_DET_CARRIER = 2;
+  localparam int SEQ_DET_EQ = 3;
+
+  // Consecutive posts, saturating
+  localparam int SEQ_RUN_W = 5;
+
+  typedef struct packed {
+    logic                 good;   // run of good posts, else of bad posts
+    logic [SEQ_RUN_W-1:0] count;  // 0: no run
+  } seq_run_t;
+
+  // HYSTERESIS
+  localparam logic [SEQ_RUN_W-1:0] SEQ_AGC_LOCK_POSTS = 5'd4;
+  localparam logic [SEQ_RUN_W-1:0] SEQ_AGC_UNLOCK_POSTS = 5'd16;  // also loss of signal
+  localparam logic [SEQ_RUN_W-1:0] SEQ_TIMING_LOCK_POSTS = 5'd8;
+  localparam logic [SEQ_RUN_W-1:0] SEQ_TIMING_UNLOCK_POSTS = 5'd16;
+  localparam logic [SEQ_RUN_W-1:0] SEQ_CARRIER_LOCK_POSTS = 5'd8;
+  localparam logic [SEQ_RUN_W-1:0] SEQ_CARRIER_UNLOCK_POSTS = 5'd16;
+  localparam logic [SEQ_RUN_W-1:0] SEQ_EQ_LOCK_POSTS = 5'd8;
+  localparam logic [SEQ_RUN_W-1:0] SEQ_EQ_UNLOCK_POSTS = 5'd4;
+
+  localparam logic [SEQ_DETECTORS-1:0][SEQ_RUN_W-1:0] SEQ_LOCK_POSTS = {
+    SEQ_EQ_LOCK_POSTS, SEQ_CARRIER_LOCK_POSTS, SEQ_TIMING_LOCK_POSTS, SEQ_AGC_LOCK_POSTS
+  };
+  localparam logic [SEQ_DETECTORS-1:0][SEQ_RUN_W-1:0] SEQ_UNLOCK_POSTS = {
+    SEQ_EQ_UNLOCK_POSTS, SEQ_CARRIER_UNLOCK_POSTS, SEQ_TIMING_UNLOCK_POSTS, SEQ_AGC_UNLOCK_POSTS
+  };
+
+  // STEP TIMER
+  // Symbols in units of 2^-11. One frame adds RATIO / D / 2^10 of them.
+  localparam int SEQ_TIMER_FRAC_W = 11;
+  localparam int SEQ_TIMER_WHOLE_W = 17;
+  localparam int SEQ_TIMER_W = SEQ_TIMER_FRAC_W + SEQ_TIMER_WHOLE_W;
+  localparam int SEQ_RATIO_SHIFT = 10;
+  localparam int SEQ_STEP_W = RATIO_W - SEQ_RATIO_SHIFT;
+
+  typedef logic [SEQ_TIMER_WHOLE_W-1:0] seq_symbols_t;
+
+  // Time limits of the acquisition steps, in symbols
+  localparam seq_symbols_t SEQ_AGC_LIMIT = 17'd2000;
+  localparam seq_symbols_t SEQ_FREQ_LIMIT = 17'd16000;
+  localparam seq_symbols_t SEQ_PHASE_LIMIT = 17'd12000;
+  localparam seq_symbols_t SEQ_FRAME_LIMIT = 17'd14000;
+
+  // Reset value of LOS_THRESH.FRAME_TIMEOUT, in symbols
+  localparam logic [15:0] FRAME_TIMEOUT_RESET = 16'd12288;
 
 endpackage
