@@ -112,19 +112,21 @@ module dh_agc
 
   // BEAT PIPELINE
   logic [LAT-1:1] stage_valid_r;
+  // The AGC reads no token field in the second cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
   tok_t [LAT-1:1] stage_tok_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= '0;
-    end else begin
-      stage_valid_r <= {stage_valid_r[LAT-2:1], i_tok_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    stage_tok_r <= {stage_tok_r[LAT-2:1], i_tok};
-  end
+  dh_beat_pipe #(
+      .STAGES(LAT - 1)
+  ) u_beat_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_tok_valid),
+      .i_tok  (i_tok),
+      .o_valid(stage_valid_r),
+      .o_tok  (stage_tok_r)
+  );
 
   logic sample3;
 

@@ -70,19 +70,27 @@ module dh_decim
   logic   [LAT-1:1] stage_late_r;  // a swap followed this beat, its trailing writes go to the retired set
   logic [1:0] phase_r;
 
+  dh_beat_pipe #(
+      .STAGES(LAT - 1)
+  ) u_beat_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_tok_valid),
+      .i_tok  (i_tok),
+      .o_valid(stage_valid_r),
+      .o_tok  (stage_tok_r)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid_r <= '0;
-      stage_late_r  <= '0;
+      stage_late_r <= '0;
     end else begin
-      stage_valid_r <= {stage_valid_r[LAT-2:1], i_tok_valid};
-      stage_late_r  <= {stage_late_r[LAT-2:1] | {(LAT - 2) {swap}}, 1'b0};
+      stage_late_r <= {stage_late_r[LAT-2:1] | {(LAT - 2) {swap}}, 1'b0};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage_tok_r <= {stage_tok_r[LAT-2:1], i_tok};
-    stage_decim_r <= {stage_decim_r[LAT-2:1], i_mode[i_tok.hdr.chan[CH_W-1:0]].decim};
+    stage_decim_r  <= {stage_decim_r[LAT-2:1], i_mode[i_tok.hdr.chan[CH_W-1:0]].decim};
     stage_invert_r <= {stage_invert_r[LAT-2:1], i_mode[i_tok.hdr.chan[CH_W-1:0]].invert};
     if (stage_valid_r[1]) begin
       phase_r <= work.phase;

@@ -65,29 +65,27 @@ module dh_eq
   endfunction
 
   // INPUT TOKENS
-  logic tok1_valid_r;
-  tok_t tok1_r;
-  logic tok2_valid_r;
-  tok_t tok2_r;
-  logic started_r;
+  logic [2:1] beat_valid_r;
+  tok_t [2:1] beat_tok_r;
+  logic       started_r;
+
+  dh_beat_pipe #(
+      .STAGES(2)
+  ) u_beat_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_tok_valid),
+      .i_tok  (i_tok),
+      .o_valid(beat_valid_r),
+      .o_tok  (beat_tok_r)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tok1_valid_r <= 1'b0;
-      tok2_valid_r <= 1'b0;
-      started_r    <= 1'b0;
-    end else begin
-      tok1_valid_r <= i_tok_valid;
-      tok2_valid_r <= tok1_valid_r;
-      if (tok1_valid_r && tok1_r.hdr.first) begin
-        started_r <= 1'b1;
-      end
+      started_r <= 1'b0;
+    end else if (beat_valid_r[1] && beat_tok_r[1].hdr.first) begin
+      started_r <= 1'b1;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    tok1_r <= i_tok;
-    tok2_r <= tok1_r;
   end
 
   // CONTEXT STORE
@@ -102,7 +100,7 @@ module dh_eq
   logic    retired_we;
   eq_ctx_t retired_d;
 
-  assign swap = tok1_valid_r && tok1_r.hdr.first;
+  assign swap = beat_valid_r[1] && beat_tok_r[1].hdr.first;
 
   dh_ctx #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -115,7 +113,7 @@ module dh_eq
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_swap        (swap),
-      .i_swap_chan   (tok1_r.hdr.chan),
+      .i_swap_chan   (beat_tok_r[1].hdr.chan),
       .i_restart     (i_restart),
       .o_work_chan   (work_chan),
       .o_work        (work),
@@ -147,9 +145,9 @@ module dh_eq
       slot_dfe_r     <= 1'b0;
       slot_eq_mode_r <= EQ_HOLD;
     end else if (swap) begin
-      slot_order_r   <= i_mode[tok1_r.hdr.chan[CH_W-1:0]].order;
-      slot_dfe_r     <= i_mode[tok1_r.hdr.chan[CH_W-1:0]].dfe;
-      slot_eq_mode_r <= i_loopctl[tok1_r.hdr.chan[CH_W-1:0]].eq_mode;
+      slot_order_r   <= i_mode[beat_tok_r[1].hdr.chan[CH_W-1:0]].order;
+      slot_dfe_r     <= i_mode[beat_tok_r[1].hdr.chan[CH_W-1:0]].dfe;
+      slot_eq_mode_r <= i_loopctl[beat_tok_r[1].hdr.chan[CH_W-1:0]].eq_mode;
     end
   end
 
@@ -165,15 +163,15 @@ module dh_eq
   logic   [1:0] since_on_nxt;
   epoch_t       go_epoch;
 
-  assign line_we = tok2_valid_r && started_r && tok2_r.data_valid;
-  assign go = tok2_valid_r && started_r && tok2_r.hdr.beat[0]
-      && (pend_r || (tok2_r.data_valid && tok2_r.strobe));
-  assign go_epoch = pend_r ? pend_epoch_r : tok2_r.hdr.epoch;
+  assign line_we = beat_valid_r[2] && started_r && beat_tok_r[2].data_valid;
+  assign go = beat_valid_r[2] && started_r && beat_tok_r[2].hdr.beat[0]
+      && (pend_r || (beat_tok_r[2].data_valid && beat_tok_r[2].strobe));
+  assign go_epoch = pend_r ? pend_epoch_r : beat_tok_r[2].hdr.epoch;
 
   always_comb begin
     since_on_nxt = since_on_r;
     if (line_we) begin
-      if (tok2_r.strobe) begin
+      if (beat_tok_r[2].strobe) begin
         since_on_nxt = '0;
       end else if (since_on_r != 2'(MAX_OFFSET)) begin
         since_on_nxt = since_on_r + 2'd1;
@@ -187,15 +185,15 @@ module dh_eq
       since_on_r <= '0;
     end else begin
       since_on_r <= since_on_nxt;
-      if (tok2_valid_r) begin
-        pend_r <= started_r && !tok2_r.hdr.beat[0] && tok2_r.data_valid && tok2_r.strobe;
+      if (beat_valid_r[2]) begin
+        pend_r <= started_r && !beat_tok_r[2].hdr.beat[0] && beat_tok_r[2].data_valid && beat_tok_r[2].strobe;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (tok2_valid_r) begin
-      pend_epoch_r <= tok2_r.hdr.epoch;
+    if (beat_valid_r[2]) begin
+      pend_epoch_r <= beat_tok_r[2].hdr.epoch;
     end
   end
 
@@ -239,7 +237,7 @@ module dh_eq
       if (sweep_phase_r == 3'd5) begin
         sweep_active_r <= 1'b0;
       end
-      if (line_we && tok2_r.hdr.chan == sweep_desc_r.chan && sweep_offset_r != 2'(MAX_OFFSET)) begin
+      if (line_we && beat_tok_r[2].hdr.chan == sweep_desc_r.chan && sweep_offset_r != 2'(MAX_OFFSET)) begin
         sweep_offset_r <= sweep_offset_r + 2'd1;
       end
     end
@@ -247,7 +245,7 @@ module dh_eq
 
   always_ff @(posedge i_clk) begin
     if (go) begin
-      sweep_desc_r.chan    <= tok2_r.hdr.chan;
+      sweep_desc_r.chan    <= beat_tok_r[2].hdr.chan;
       sweep_desc_r.epoch   <= go_epoch;
       sweep_desc_r.order   <= slot_order_r;
       sweep_desc_r.dfe     <= slot_dfe_r;
@@ -469,7 +467,7 @@ module dh_eq
 
     // delay line
     if (line_we) begin
-      work_d.line = {work.line[LINE_LEN-2:0], tok2_r.data};
+      work_d.line = {work.line[LINE_LEN-2:0], beat_tok_r[2].data};
       work_we = 1'b1;
     end
 
@@ -526,19 +524,19 @@ module dh_eq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_seen_r <= 1'b0;
-    end else if (tok2_valid_r && tok2_r.hdr.first) begin
+    end else if (beat_valid_r[2] && beat_tok_r[2].hdr.first) begin
       slot_seen_r <= line_we;
     end else if (line_we) begin
       slot_seen_r <= 1'b1;
     end
     if (line_we) begin
-      slot_last_on_r <= tok2_r.strobe;
+      slot_last_on_r <= beat_tok_r[2].strobe;
     end
   end
 
   strobe_alternates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      line_we && slot_seen_r && !tok2_r.hdr.first |-> tok2_r.strobe != slot_last_on_r);
+      line_we && slot_seen_r && !beat_tok_r[2].hdr.first |-> beat_tok_r[2].strobe != slot_last_on_r);
 
   token_cadence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -546,7 +544,7 @@ module dh_eq
 
   line_in_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      line_we |-> tok2_r.hdr.chan == work_chan);
+      line_we |-> beat_tok_r[2].hdr.chan == work_chan);
 
   read_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -560,7 +558,7 @@ module dh_eq
   ));
 
   go_in_work :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go |-> tok2_r.hdr.chan == work_chan);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go |-> beat_tok_r[2].hdr.chan == work_chan);
 
   retired_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retired_we |-> retired_open);
@@ -583,7 +581,7 @@ module dh_eq
 
   one_symbol_per_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tok2_valid_r && started_r && tok2_r.hdr.beat[0] && pend_r |-> !(tok2_r.data_valid && tok2_r.strobe));
+      beat_valid_r[2] && started_r && beat_tok_r[2].hdr.beat[0] && pend_r |-> !(beat_tok_r[2].data_valid && beat_tok_r[2].strobe));
 
   offset_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

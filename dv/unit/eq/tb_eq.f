@@ -1,4 +1,5 @@
 ../../../rtl/dh_pkg.sv
+-F ../../../rtl/common/common.f
 -F ../../../rtl/ram/ram.f
 -F ../../../rtl/ram/models/models.f
 -F ../../../rtl/ctx/ctx.f

@@ -43,7 +43,7 @@ mutant-eq:
 	grep -q "assign err_in_work = in_work(err_chan, work_chan);" $(EQ_MUTANT)/rtl/eq/dh_eq.sv
 	sed -i "s/assign err_in_work = in_work(err_chan, work_chan);/assign err_in_work = 1'b1;/" \
 	  $(EQ_MUTANT)/rtl/eq/dh_eq.sv
-	printf '%s\n' $(ROOT)/rtl/dh_pkg.sv "-F $(ROOT)/rtl/ram/ram.f" "-F $(ROOT)/rtl/ram/models/models.f" \
+	printf '%s\n' $(ROOT)/rtl/dh_pkg.sv "-F $(ROOT)/rtl/common/common.f" "-F $(ROOT)/rtl/ram/ram.f" "-F $(ROOT)/rtl/ram/models/models.f" \
 	  "-F $(ROOT)/rtl/ctx/ctx.f" "-F $(EQ_MUTANT)/rtl/eq/eq.f" $(EQ_DIR)/tb_eq.sv > $(EQ_MUTANT)/tb.f
 	cd $(EQ_MUTANT) && if $(call sim_run,$(EQ_MUTANT)/tb.f,$(EQ_DIR)/eq_model.c,tb_eq,1,dh_eq,+cfg=1) > $(EQ_MUTANT)/sim.log 2>&1; \
 	  then echo "planted fault survived"; exit 1; \

@@ -1,0 +1,1 @@
+dh_beat_pipe.sv
