@@ -23,7 +23,7 @@ Port                    Dir   Description
 ======================= ===== ================================================
 ``i_enable``            in    RUNNING per channel
 ``i_restart``           in    every restart pulse, software or automatic
-``i_mode``              in    active mode (order, D and RATIO are read)
+``i_mode``              in    active mode (D and RATIO are read)
 ``i_tune``              in    live tuning (``frame_timeout`` is read)
 ``i_override``          in    LOOPCTL.OVERRIDE per channel
 ``i_loopctl_sw``        in    the LOOPCTL fields per channel
@@ -124,7 +124,7 @@ EQ_DD     equalizer decision error (good =      8 good   4 bad      frame lock
 A bit rises when its run of good posts reaches the lock count and falls when
 its run of bad posts reaches the unlock count. While OVERRIDE is clear,
 EQ_DD rises only in PHASE, FRAME and TRACK. A run that reached the lock
-count earlier raises EQ_DD as soon as the channel enters PHASE. With
+count earlier raises EQ_DD in the cycle after the channel enters PHASE. With
 OVERRIDE set every bit follows its detector in any state.
 
 LOCK.FRAME is the frame sync's lock level. LOCK.TS is set when a packet of
@@ -161,7 +161,8 @@ cycles, one slot of 16 input samples of each channel) a running channel's
 timer adds RATIO / (D x 2^21) symbols, truncated to a multiple of 2^-11
 symbol. The timer is cleared at every change of state, while OVERRIDE is
 set, while the channel is not running, and in TRACK while LOCK.FRAME is
-set. It saturates instead of wrapping.
+set. It stops at 65,536 symbols, which is beyond every limit, so it never
+wraps.
 
 ========= ================================= ======================== ==========
 State     Limit                             At the limit             Cause
@@ -198,6 +199,9 @@ holds, in this order of priority for the cause:
   and the channel does not change state in that cycle.
 - FRAME_TIMEOUT. The channel is in TRACK and LOCK.FRAME has been clear for
   FRAME_TIMEOUT symbols.
+
+With no signal at all a channel keeps restarting for LOS, once each time its
+AGC gain reaches the limit again.
 
 ``o_restart_req`` is high for one cycle with ``o_restart_cause``. It is never
 raised for a channel whose ``i_enable`` is low, whose ``i_override`` is high,
@@ -241,8 +245,8 @@ packets for it are discarded and it makes no request.
 Timing
 ------
 
-The block is pipelined for 384 MHz, with at most one comparison of a
-17-bit timer per cycle behind each register.
+Every input is registered once before it reaches a run, a LOCK bit or the
+state. The timer's 28-bit add and its limit compare are the longest paths.
 
 ================================================ ==========================
 Event in cycle t                                 Seen at the outputs
@@ -253,7 +257,7 @@ LOCK bits in cycle t                             ``o_state`` and
 EQ_DD change in cycle t                          ``eq_mode`` in cycle t
 run, state or timer value in cycle t that        ``o_restart_req`` in
 completes a restart condition                    cycle t + 1
-restart pulse or ``i_enable`` fall in cycle t    cleared state in cycle t + 1
+restart pulse or ``i_enable`` low in cycle t     cleared state in cycle t + 1
 OVERRIDE or LOOPCTL change in cycle t            ``o_loopctl`` in cycle t
 ================================================ ==========================
 
@@ -263,27 +267,11 @@ and raises ``o_restart_req`` in cycle t + 3.
 Constants
 ---------
 
-The counts and limits are constants of ``dh_seq_pkg``. Only FRAME_TIMEOUT is
-a register, with its reset value ``FRAME_TIMEOUT_RESET`` from the same
-package.
-
-============================= ======= =========================================
-Constant                      Value   Meaning
-============================= ======= =========================================
-``AGC_LOCK_POSTS``            4       good AGC posts to set LOCK.AGC
-``AGC_UNLOCK_POSTS``          16      bad AGC posts to clear it, and LOS
-``TIMING_LOCK_POSTS``         8
-``TIMING_UNLOCK_POSTS``       16
-``CARRIER_LOCK_POSTS``        8
-``CARRIER_UNLOCK_POSTS``      16
-``EQ_LOCK_POSTS``             8
-``EQ_UNLOCK_POSTS``           4
-``AGC_LIMIT``                 2,000   symbols
-``FREQ_LIMIT``                16,000  symbols
-``PHASE_LIMIT``               12,000  symbols
-``FRAME_LIMIT``               14,000  symbols
-``FRAME_TIMEOUT_RESET``       12,288  symbols
-============================= ======= =========================================
+The counts of the hysteresis table are the constants
+``SEQ_<DETECTOR>_LOCK_POSTS`` and ``SEQ_<DETECTOR>_UNLOCK_POSTS`` of
+``dh_seq_pkg``, and the limits of the time-limit table are its
+``SEQ_<STATE>_LIMIT``. Only FRAME_TIMEOUT is a register, and its reset value
+is ``FRAME_TIMEOUT_RESET`` in the same package.
 
 Assertions
 ----------
@@ -299,7 +287,16 @@ FRAME, and that a post's channel lies within the build.
 Verification
 ------------
 
+No committed test drives the sequencer yet, and the top-level acquisition
+tests are written from this note. We simulated the unit in a scratch
+testbench outside the project, which is not kept. It ran directed cases for
+every latency of the timing table, the normal acquisition order, equalizer
+fallback, LOS, the AGC, FREQ and frame time limits at 6.92 and 1.74 MBaud,
+override and stopped channels, and two million random cycles at 8 and at 2
+channels against a cycle model written from this note, with no mismatch and
+no assertion failure. ``test-tb-regs``, ``test-tb-loss`` and ``test-tb-sync``
+passed with the sequencer in place and every channel in override.
+
 The counts and limits depend on how often and how steadily the detectors
-post, and those detectors are still being built. The values above are our
-starting point and are checked against the lock-time target once the
-detectors post at the top level.
+post. They have not yet been run against real detectors, so the lock-time
+target has not been measured with the sequencer.
