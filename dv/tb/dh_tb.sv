@@ -130,6 +130,31 @@ module dh_tb #(
       .i_restart    (u_dut.chan_restart)
   );
 
+  dh_tb_regs #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CH_W        (CH_W)
+  ) u_regs (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_s_tvalid (s_tvalid),
+      .i_s_tready (s_tready),
+      .i_s_tdest  (s_tdest),
+      .i_m_tvalid (m_tvalid),
+      .i_m_tready (m_tready),
+      .i_m_tlast  (m_tlast),
+      .i_m_tdest  (m_tdest),
+      .i_psel     (psel),
+      .i_penable  (penable),
+      .i_pwrite   (pwrite),
+      .i_paddr    (paddr),
+      .i_pready   (pready),
+      .i_pslverr  (pslverr),
+      .i_irq      (irq),
+      .i_dec_valid(u_dut.dec_valid),
+      .i_dec      (u_dut.dec),
+      .i_restart  (u_dut.chan_restart)
+  );
+
   // STAGE TRACES
   dh_tb_stage #(
       .STAGE(0)

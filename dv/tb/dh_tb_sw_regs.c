@@ -1,6 +1,971 @@
+/* EVENT LOG OF THE TESTBENCH */
+/* These routines live in the probe instance, so every call switches to the
+   scope that the probe registered at time zero. */
+extern void tb_regs_log(int on);
+extern long long tb_regs_edge(void);
+extern long long tb_regs_access(int *write, int *addr, int *err, int *waits);
+extern int tb_regs_beats(int chan);
+extern long long tb_regs_beat_edge(int chan, int index);
+extern int tb_regs_packets(int chan);
+extern long long tb_regs_packet_edge(int chan, int index);
+extern int tb_regs_restarts(int chan);
+extern long long tb_regs_restart_edge(int chan, int index);
+extern int tb_regs_irq_changes(void);
+extern long long tb_regs_irq_change(int index, int *level);
+extern void tb_regs_log_decisions(int mask);
+extern int tb_regs_decisions(int chan);
+extern long long tb_regs_decision(int chan, int index, int *epoch, int *slicer_re, int *slicer_im, int *re, int *im);
+
+static svScope regs_scope;
+
+void dh_tb_regs_scope(void) { regs_scope = svGetScope(); }
+
+#define IN_REGS(type, call)                    \
+  do {                                         \
+    svScope saved = svSetScope(regs_scope);    \
+    type = call;                               \
+    svSetScope(saved);                         \
+  } while (0)
+#define IN_REGS_VOID(call)                     \
+  do {                                         \
+    svScope saved = svSetScope(regs_scope);    \
+    call;                                      \
+    svSetScope(saved);                         \
+  } while (0)
+
+static void log_events(int on) { IN_REGS_VOID(tb_regs_log(on)); }
+static long long last_access(int *write, int *addr, int *err, int *waits) {
+  long long edge;
+  IN_REGS(edge, tb_regs_access(write, addr, err, waits));
+  return edge;
+}
+static int beats_logged(int chan) {
+  int n;
+  IN_REGS(n, tb_regs_beats(chan));
+  return n;
+}
+static long long beat_edge(int chan, int index) {
+  long long edge;
+  IN_REGS(edge, tb_regs_beat_edge(chan, index));
+  return edge;
+}
+static int packets_logged(int chan) {
+  int n;
+  IN_REGS(n, tb_regs_packets(chan));
+  return n;
+}
+static long long packet_edge(int chan, int index) {
+  long long edge;
+  IN_REGS(edge, tb_regs_packet_edge(chan, index));
+  return edge;
+}
+static int restarts_logged(int chan) {
+  int n;
+  IN_REGS(n, tb_regs_restarts(chan));
+  return n;
+}
+static long long restart_edge(int chan, int index) {
+  long long edge;
+  IN_REGS(edge, tb_regs_restart_edge(chan, index));
+  return edge;
+}
+static int irq_changes(void) {
+  int n;
+  IN_REGS(n, tb_regs_irq_changes());
+  return n;
+}
+static long long irq_change(int index, int *level) {
+  long long edge;
+  IN_REGS(edge, tb_regs_irq_change(index, level));
+  return edge;
+}
+static void log_decisions(int mask) { IN_REGS_VOID(tb_regs_log_decisions(mask)); }
+static int decisions_logged(int chan) {
+  int n;
+  IN_REGS(n, tb_regs_decisions(chan));
+  return n;
+}
+static long long decision(int chan, int index, int *epoch, int *slicer_re, int *slicer_im, int *re, int *im) {
+  long long edge;
+  IN_REGS(edge, tb_regs_decision(chan, index, epoch, slicer_re, slicer_im, re, im));
+  return edge;
+}
+static long long edge_now(void) {
+  long long edge;
+  IN_REGS(edge, tb_regs_edge());
+  return edge;
+}
+
+#ifdef DH_SW_COROUTINE
+/* The timed accesses need the event-driven simulator. */
+static unsigned regs_access_at(long long edge, int write, unsigned addr, unsigned data, int strobe, int *err) {
+  (void)edge;
+  (void)strobe;
+  SW_CHECK(0, "an access at an exact edge needs the event-driven simulator");
+  return (unsigned)reg_access(write, addr, data, err);
+}
+
+static unsigned regs_reset_access(int cycles, int write, unsigned addr, unsigned data, int *err) {
+  (void)write;
+  (void)addr;
+  (void)data;
+  SW_CHECK(0, "an access after a reset needs the event-driven simulator");
+  return block_reset(cycles, err);
+}
+#else
+extern void tb_regs_access_at(long long target, int write, int addr, int data, int strobe, int *rdata, int *err);
+extern void tb_regs_reset_access(int cycles, int write, int addr, int data, int *rdata, int *err);
+
+static unsigned regs_access_at(long long edge, int write, unsigned addr, unsigned data, int strobe, int *err) {
+  int rdata = 0;
+  IN_REGS_VOID(tb_regs_access_at(edge, write, (int)addr, (int)data, strobe, &rdata, err));
+  return (unsigned)rdata;
+}
+
+static unsigned regs_reset_access(int cycles, int write, unsigned addr, unsigned data, int *err) {
+  int rdata;
+  IN_REGS_VOID(tb_regs_reset_access(cycles, write, (int)addr, (int)data, &rdata, err));
+  return (unsigned)rdata;
+}
+#endif
+
+/* An access whose access phase must end at the given edge. */
+static unsigned access_at(long long edge, int write, unsigned addr, unsigned data, int strobe) {
+  int err, was_write, where, waits;
+  unsigned value = regs_access_at(edge, write, addr, data, strobe, &err);
+  long long done = last_access(&was_write, &where, &err, &waits);
+  SW_CHECK(done == edge && was_write == write && (unsigned)where == addr,
+           "access to 0x%04x meant for edge %lld ended at %lld", addr, edge, done);
+  SW_CHECK(!err, "access to 0x%04x at edge %lld got PSLVERR", addr, edge);
+  return value;
+}
+
+static void write_at(long long edge, unsigned addr, unsigned data, int strobe) { access_at(edge, 1, addr, data, strobe); }
+
+static unsigned read_at(long long edge, unsigned addr) { return access_at(edge, 0, addr, 0, 0xF); }
+
+static int access_waits(void) {
+  int write, addr, err, waits;
+  last_access(&write, &addr, &err, &waits);
+  return waits;
+}
+
+/* An access whose access phase ends offset edges after the next event of
+   the kind on the channel; returns the event's edge. */
+enum { EVENT_BEAT, EVENT_TLAST, EVENT_RESTART };
+
+#ifdef DH_SW_COROUTINE
+static long long regs_access_after(int kind, int chan, int offset, int write, unsigned addr, unsigned data, int strobe,
+                                   unsigned *rdata, int *err) {
+  (void)kind;
+  (void)chan;
+  (void)offset;
+  (void)strobe;
+  SW_CHECK(0, "an access after an event needs the event-driven simulator");
+  *rdata = (unsigned)reg_access(write, addr, data, err);
+  return -1;
+}
+#else
+extern void tb_regs_access_after(int kind, int chan, int offset, int write, int addr, int data, int strobe,
+                                 long long *event_edge, int *rdata, int *err);
+
+static long long regs_access_after(int kind, int chan, int offset, int write, unsigned addr, unsigned data, int strobe,
+                                   unsigned *rdata, int *err) {
+  long long edge;
+  int value = 0;
+  IN_REGS_VOID(tb_regs_access_after(kind, chan, offset, write, (int)addr, (int)data, strobe, &edge, &value, err));
+  *rdata = (unsigned)value;
+  return edge;
+}
+#endif
+
+static long long access_after(int kind, int chan, int offset, int write, unsigned addr, unsigned data, int strobe,
+                              unsigned *rdata) {
+  int err, was_write, where, waits;
+  unsigned value;
+  long long edge = regs_access_after(kind, chan, offset, write, addr, data, strobe, &value, &err);
+  long long done = last_access(&was_write, &where, &err, &waits);
+  SW_CHECK(done == edge + offset && was_write == write && (unsigned)where == addr,
+           "access to 0x%04x meant for edge %lld ended at %lld", addr, edge + offset, done);
+  SW_CHECK(!err, "access to 0x%04x at edge %lld got PSLVERR", addr, done);
+  if (rdata) *rdata = value;
+  return edge;
+}
+
+/* REGISTER MAP */
+typedef struct {
+  const char *name;
+  unsigned offset;
+  unsigned access;
+  unsigned reset;
+  unsigned rw_mask; /* bits that read back as written */
+} reg_desc_t;
+
+#define REG(name, rw) {#name, DH_##name, DH_##name##_ACCESS, DH_##name##_RESET, rw}
+#define CH_REG(name, rw) {#name, DH_CH_##name##_OFS, DH_CH_##name##_ACCESS, DH_CH_##name##_RESET, rw}
+#define CH_CNT(name) {#name, DH_CH_##name##_OFS, DH_CH_CNT_ACCESS, DH_CH_CNT_RESET, 0}
+
+static const reg_desc_t global_regs[] = {
+    REG(ID, 0),
+    {"CONFIG", DH_CONFIG, DH_CONFIG_ACCESS, 0, 0}, /* reset from the build */
+    REG(SNAPSHOT, 0),
+    REG(IRQ_SUMMARY, 0),
+    REG(CAPTURE_CTRL, DH_CAPTURE_CTRL_RW_MASK),
+    REG(CAPTURE_STATUS, 0),
+};
+
+static const reg_desc_t channel_regs[] = {
+    CH_REG(CTRL, DH_CH_CTRL_RW_MASK),
+    CH_REG(MODE, DH_CH_MODE_RW_MASK),
+    CH_REG(RATIO, DH_CH_RATIO_RW_MASK),
+    CH_REG(ACTIVE_MODE, 0),
+    CH_REG(ACTIVE_RATIO, 0),
+    CH_REG(CARRIER_FREQ, DH_CH_CARRIER_FREQ_RW_MASK),
+    CH_REG(AGC, DH_CH_AGC_RW_MASK),
+    CH_REG(FSYNC, DH_CH_FSYNC_RW_MASK),
+    CH_REG(CREDIT, DH_CH_CREDIT_RW_MASK),
+    CH_REG(LOOPCTL, DH_CH_LOOPCTL_RW_MASK),
+    CH_REG(TIMING_GAIN_ACQ, DH_GAIN_RW_MASK),
+    CH_REG(TIMING_GAIN_TRK, DH_GAIN_RW_MASK),
+    CH_REG(CARRIER_GAIN_ACQ, DH_GAIN_RW_MASK),
+    CH_REG(CARRIER_GAIN_TRK, DH_GAIN_RW_MASK),
+    CH_REG(EQ_STEP, DH_CH_EQ_STEP_RW_MASK),
+    CH_REG(EQ_THRESH, DH_CH_EQ_THRESH_RW_MASK),
+    CH_REG(LOS_THRESH, DH_CH_LOS_THRESH_RW_MASK),
+    CH_REG(MER_WINDOW, DH_CH_MER_WINDOW_RW_MASK),
+    CH_REG(STATUS, 0),
+    CH_REG(IRQ_ENABLE, DH_CH_IRQ_ENABLE_RW_MASK),
+    CH_REG(LOCK, 0),
+    CH_REG(AGC_GAIN, 0),
+    CH_REG(MER, 0),
+    CH_REG(MER_INFO, 0),
+    CH_CNT(CNT_IN_DROPS),
+    CH_CNT(CNT_FIFO_ERRORS),
+    CH_CNT(CNT_PKTS_SENT),
+    CH_CNT(CNT_CORR_BYTES),
+    CH_CNT(CNT_CORR_BITS),
+    CH_CNT(CNT_UNCORR_PKTS),
+    CH_CNT(CNT_RING_DROPS),
+    CH_CNT(CNT_DEINT_LOST),
+};
+
+#define GLOBAL_REGS (sizeof global_regs / sizeof global_regs[0])
+#define CHANNEL_REGS (sizeof channel_regs / sizeof channel_regs[0])
+
+static unsigned global_reset(const reg_desc_t *r) {
+  return r->offset == DH_CONFIG ? DH_CONFIG_RESET(channels) : r->reset;
+}
+
+/* Word offsets of a channel block that hold a register or table entry. */
+static int channel_word_mapped(unsigned offset) {
+  for (size_t i = 0; i < CHANNEL_REGS; i++)
+    if (channel_regs[i].offset == offset) return 1;
+  if (offset >= DH_CH_MAP_OFS && offset < DH_CH_MAP_OFS + 4 * DH_MAP_ENTRIES) return 1;
+  return offset >= DH_CH_SRRC_OFS && offset < DH_CH_SRRC_OFS + 4 * DH_SRRC_WORDS;
+}
+
+static int address_mapped(unsigned addr) {
+  if (addr < DH_CH_BASE(0)) {
+    for (size_t i = 0; i < GLOBAL_REGS; i++)
+      if (global_regs[i].offset == addr) return 1;
+    return 0;
+  }
+  if (addr >= DH_CAPTURE_BASE) return addr < DH_CAPTURE_ENTRY(DH_CAPTURE_ENTRIES);
+  if (addr >= DH_CH_BASE(channels)) return 0;
+  return channel_word_mapped((addr - DH_CH_BASE(0)) % 0x400u);
+}
+
+static void check_reset_map(const char *when) {
+  for (size_t i = 0; i < GLOBAL_REGS; i++) {
+    unsigned value = reg_read(global_regs[i].offset);
+    SW_CHECK(value == global_reset(&global_regs[i]), "%s: %s reads 0x%08x, reset value 0x%08x", when,
+             global_regs[i].name, value, global_reset(&global_regs[i]));
+  }
+  for (int c = 0; c < channels; c++)
+    for (size_t i = 0; i < CHANNEL_REGS; i++) {
+      unsigned value = reg_read(DH_CH_BASE(c) + channel_regs[i].offset);
+      SW_CHECK(value == channel_regs[i].reset, "%s: channel %d %s reads 0x%08x, reset value 0x%08x", when, c,
+               channel_regs[i].name, value, channel_regs[i].reset);
+    }
+  SW_CHECK(tb_irq() == 0, "%s: o_irq high", when);
+}
+
+/* Every readable word, for showing that refused accesses change nothing. */
+#define DUMP_WORDS (GLOBAL_REGS + 8 * (CHANNEL_REGS + DH_MAP_ENTRIES + DH_SRRC_WORDS))
+static unsigned dump_addr[DUMP_WORDS];
+static int dump_words;
+
+static void dump_registers(unsigned *values) {
+  dump_words = 0;
+  for (size_t i = 0; i < GLOBAL_REGS; i++) dump_addr[dump_words++] = global_regs[i].offset;
+  for (int c = 0; c < channels; c++) {
+    for (size_t i = 0; i < CHANNEL_REGS; i++) dump_addr[dump_words++] = DH_CH_BASE(c) + channel_regs[i].offset;
+    for (unsigned i = 0; i < DH_MAP_ENTRIES; i++) dump_addr[dump_words++] = DH_CH_MAP(c, i);
+    for (unsigned k = 0; k < DH_SRRC_WORDS; k++) dump_addr[dump_words++] = DH_CH_SRRC(c, k);
+  }
+  for (int i = 0; i < dump_words; i++) values[i] = reg_read(dump_addr[i]);
+}
+
+static void compare_dump(const unsigned *before, const char *step) {
+  static unsigned after[DUMP_WORDS];
+  dump_registers(after);
+  int differ = 0;
+  for (int i = 0; i < dump_words; i++)
+    if (before[i] != after[i] && differ++ < 10)
+      SW_CHECK(0, "%s changed 0x%04x from 0x%08x to 0x%08x", step, dump_addr[i], before[i], after[i]);
+  SW_CHECK(differ == 0, "%s changed %d words", step, differ);
+}
+
+/* Patterns written to every RW word of an idle channel. A channel field of
+   a global register is kept below NUM_CHANNELS. */
+static const unsigned patterns[] = {0xFFFFFFFFu, 0x00000000u, 0xA5A5A5A5u, 0x5A5A5A5Au, 0x0F0F0F0Fu};
+
+static unsigned legal_channel_field(unsigned addr, unsigned value) {
+  if (addr == DH_SNAPSHOT || addr == DH_CAPTURE_CTRL)
+    value = (value & ~DH_SNAPSHOT_CHANNEL_MASK) | (value & (unsigned)(channels - 1));
+  return value;
+}
+
+static void check_rw_word(const char *name, int chan, unsigned addr, unsigned rw_mask, unsigned avoid, unsigned reset) {
+  for (size_t p = 0; p < sizeof patterns / sizeof patterns[0]; p++) {
+    unsigned data = legal_channel_field(addr, patterns[p]) & ~avoid;
+    reg_write(addr, data);
+    unsigned value = reg_read(addr);
+    unsigned expected = data & rw_mask;
+    SW_CHECK(value == expected, "channel %d %s: wrote 0x%08x, read 0x%08x, expected 0x%08x", chan, name, data, value,
+             expected);
+  }
+  reg_write(addr, reset);
+}
+
+static void check_ro_word(const char *name, int chan, unsigned addr) {
+  unsigned before = reg_read(addr);
+  reg_write(addr, ~before);
+  unsigned after = reg_read(addr);
+  SW_CHECK(after == before, "channel %d %s is read only, but a write of 0x%08x changed it from 0x%08x to 0x%08x",
+           chan, name, ~before, before, after);
+}
+
+/* Access type of every word of the global block and of every idle channel,
+   from the header's access macros. CTRL, SNAPSHOT and the W1P fields have
+   side effects and are checked on their own. */
+static void check_access_types(void) {
+  for (size_t i = 0; i < GLOBAL_REGS; i++) {
+    const reg_desc_t *r = &global_regs[i];
+    unsigned addr = r->offset;
+    switch (r->access) {
+      case DH_ACC_RO: check_ro_word(r->name, -1, addr); break;
+      case DH_ACC_WO:
+        for (size_t p = 0; p < sizeof patterns / sizeof patterns[0]; p++) {
+          reg_write(addr, legal_channel_field(addr, patterns[p]));
+          SW_CHECK(reg_read(addr) == 0, "%s is write only but reads 0x%08x", r->name, reg_read(addr));
+        }
+        break;
+      case DH_ACC_RW_W1P:
+        check_rw_word(r->name, -1, addr, r->rw_mask, DH_CAPTURE_CTRL_START_MASK, r->reset);
+        break;
+      default: SW_CHECK(0, "%s has access type %u, which the test does not know", r->name, r->access);
+    }
+  }
+
+  for (int c = 0; c < channels; c++) {
+    for (size_t i = 0; i < CHANNEL_REGS; i++) {
+      const reg_desc_t *r = &channel_regs[i];
+      unsigned addr = DH_CH_BASE(c) + r->offset;
+      switch (r->access) {
+        case DH_ACC_RW: check_rw_word(r->name, c, addr, r->rw_mask, 0, r->reset); break;
+        case DH_ACC_RO: check_ro_word(r->name, c, addr); break;
+        case DH_ACC_W1C: {
+          reg_write(addr, 0xFFFFFFFFu);
+          unsigned value = reg_read(addr);
+          SW_CHECK(value == 0, "channel %d %s: ones written to an idle channel read back as 0x%08x", c, r->name, value);
+          break;
+        }
+        case DH_ACC_RW_W1P: break; /* CTRL */
+        default: SW_CHECK(0, "channel %d %s has access type %u, which the test does not know", c, r->name, r->access);
+      }
+    }
+
+    /* tables of an idle channel, with their wait states */
+    int map_waits = 0, srrc_waits = 0;
+    for (unsigned i = 0; i < DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(c, i), 0xFFFFFFC0u | ((i * 5 + (unsigned)c) & 0x3F));
+    for (unsigned i = 0; i < DH_MAP_ENTRIES; i++) {
+      unsigned value = reg_read(DH_CH_MAP(c, i));
+      if (access_waits() > map_waits) map_waits = access_waits();
+      SW_CHECK(value == ((i * 5 + (unsigned)c) & 0x3F), "channel %d MAP[%u] reads 0x%08x", c, i, value);
+    }
+    for (unsigned k = 0; k < DH_SRRC_WORDS; k++) reg_write(DH_CH_SRRC(c, k), 0xABCD0000u | (k * 3121u + (unsigned)c));
+    for (unsigned k = 0; k < DH_SRRC_WORDS; k++) {
+      unsigned value = reg_read(DH_CH_SRRC(c, k));
+      if (access_waits() > srrc_waits) srrc_waits = access_waits();
+      SW_CHECK(value == ((k * 3121u + (unsigned)c) & 0xFFFF), "channel %d SRRC[%u] reads 0x%08x", c, k, value);
+    }
+    SW_CHECK(map_waits <= 3, "channel %d: a MAP read took %d wait states, at most 3", c, map_waits);
+    SW_CHECK(srrc_waits <= 23, "channel %d: an SRRC read took %d wait states, at most 23", c, srrc_waits);
+  }
+}
+
+/* CTRL: ENABLE reads back, RESTART reads zero, a start with the reset
+   RATIO is refused with CONFIG_ERR, and a RESTART with PSTRB[0] low does
+   nothing. */
+static void start_valid(int chan) {
+  reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, DH_ORDER_QAM64));
+  reg_write(DH_CH_RATIO(chan), 14512292u);
+  reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK);
+}
+
+static void check_ctrl(int chan) {
+  reg_write(DH_CH_CTRL(chan), 0xFFFFFFFFu);
+  unsigned ctrl = reg_read(DH_CH_CTRL(chan)), active = reg_read(DH_CH_ACTIVE_MODE(chan));
+  unsigned status = reg_read(DH_CH_STATUS(chan));
+  SW_CHECK(ctrl == DH_CTRL_ENABLE_MASK, "channel %d CTRL reads 0x%08x after ones, expected ENABLE alone", chan, ctrl);
+  SW_CHECK(!DH_FIELD_GET(active, DH_ACTIVE_MODE_RUNNING), "channel %d runs with RATIO 0", chan);
+  SW_CHECK(status == DH_STATUS_CONFIG_ERR_MASK, "channel %d STATUS 0x%08x after a start with RATIO 0", chan, status);
+  reg_write(DH_CH_STATUS(chan), DH_STATUS_CONFIG_ERR_MASK);
+  reg_write(DH_CH_CTRL(chan), 0);
+
+  /* W1P with its strobe low pulses nothing */
+  start_valid(chan);
+  SW_CHECK(DH_FIELD_GET(reg_read(DH_CH_ACTIVE_MODE(chan)), DH_ACTIVE_MODE_RUNNING), "channel %d did not start", chan);
+  reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, 5));
+  tb_write_strobe(0xE);
+  reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK | DH_CTRL_RESTART_MASK);
+  tb_write_strobe(0xF);
+  status = reg_read(DH_CH_STATUS(chan));
+  active = reg_read(DH_CH_ACTIVE_MODE(chan));
+  SW_CHECK(status == 0 && DH_FIELD_GET(active, DH_ACTIVE_MODE_RUNNING),
+           "channel %d: RESTART with PSTRB[0] low acted, STATUS 0x%08x ACTIVE_MODE 0x%08x", chan, status, active);
+  reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK | DH_CTRL_RESTART_MASK);
+  status = reg_read(DH_CH_STATUS(chan));
+  active = reg_read(DH_CH_ACTIVE_MODE(chan));
+  SW_CHECK(status == DH_STATUS_CONFIG_ERR_MASK && !DH_FIELD_GET(active, DH_ACTIVE_MODE_RUNNING) &&
+               DH_FIELD_GET(active, DH_MODE_ORDER) == DH_ORDER_QAM64,
+           "channel %d: RESTART with a reserved order gave STATUS 0x%08x ACTIVE_MODE 0x%08x", chan, status, active);
+  SW_CHECK(reg_read(DH_CH_CTRL(chan)) == DH_CTRL_ENABLE_MASK, "channel %d CTRL after the refused restart", chan);
+
+  /* W1C with its strobe low clears nothing */
+  tb_write_strobe(0xE);
+  reg_write(DH_CH_STATUS(chan), 0xFFFFFFFFu);
+  tb_write_strobe(0xF);
+  SW_CHECK(reg_read(DH_CH_STATUS(chan)) == DH_STATUS_CONFIG_ERR_MASK, "channel %d: W1C with PSTRB[0] low cleared", chan);
+  reg_write(DH_CH_STATUS(chan), DH_STATUS_CONFIG_ERR_MASK);
+  SW_CHECK(reg_read(DH_CH_STATUS(chan)) == 0, "channel %d: CONFIG_ERR did not clear", chan);
+  reg_write(DH_CH_CTRL(chan), 0);
+  reg_write(DH_CH_MODE(chan), 0);
+  reg_write(DH_CH_RATIO(chan), 0);
+}
+
+/* Byte lanes of an RW word and the two ignored address bits */
+static void check_lanes(int chan) {
+  unsigned addr = DH_CH_EQ_THRESH(chan);
+  static const int strobes[] = {0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x0};
+  for (size_t i = 0; i < sizeof strobes / sizeof strobes[0]; i++) {
+    unsigned lanes = 0;
+    for (int b = 0; b < 4; b++)
+      if (strobes[i] >> b & 1) lanes |= 0xFFu << (8 * b);
+    reg_write(addr, 0);
+    tb_write_strobe(strobes[i]);
+    reg_write(addr, 0xFFFFFFFFu);
+    tb_write_strobe(0xF);
+    unsigned value = reg_read(addr);
+    SW_CHECK(value == lanes, "channel %d EQ_THRESH: PSTRB 0x%x gave 0x%08x", chan, strobes[i], value);
+  }
+  reg_write(addr + 2, 0x12345678u);
+  SW_CHECK(reg_read(addr + 1) == 0x12345678u && reg_read(addr + 3) == 0x12345678u,
+           "channel %d EQ_THRESH: PADDR[1:0] not ignored", chan);
+  reg_write(addr, DH_CH_EQ_THRESH_RESET);
+}
+
+/* PSLVERR, with no side effect and no wait state, on every word that no
+   register, table or window occupies. */
+static void check_unmapped(void) {
+  static unsigned before[DUMP_WORDS];
+  int refused = 0, served = 0, slow = 0;
+  dump_registers(before);
+  for (unsigned addr = 0; addr < 0x10000u; addr += 4) {
+    if (address_mapped(addr)) continue;
+    int err_read, err_write;
+    reg_access(0, addr, 0, &err_read);
+    int waits_read = access_waits();
+    reg_access(1, addr, 0xFFFFFFFFu, &err_write);
+    int waits_write = access_waits();
+    refused += err_read && err_write;
+    if ((!err_read || !err_write) && served++ < 10)
+      SW_CHECK(0, "unmapped 0x%04x: read PSLVERR %d, write PSLVERR %d", addr, err_read, err_write);
+    if ((waits_read || waits_write) && slow++ < 10)
+      SW_CHECK(0, "unmapped 0x%04x: %d and %d wait states", addr, waits_read, waits_write);
+  }
+  printf("%d unmapped words refused, %d served\n", refused, served);
+  SW_CHECK(served == 0 && slow == 0, "%d unmapped words served, %d refused late", served, slow);
+  compare_dump(before, "writes to unmapped words");
+}
+
+/* Table writes refused while running or with a lane missing */
+static void check_table_refusals(int chan) {
+  int err;
+  static const int map_strobes[] = {0xE, 0x2, 0x0};
+  static const int srrc_strobes[] = {0x1, 0x2, 0xD, 0xE, 0x0};
+  reg_write(DH_CH_MAP(chan, 9), 0x15);
+  reg_write(DH_CH_SRRC(chan, 4), 0x1234);
+  for (size_t i = 0; i < sizeof map_strobes / sizeof map_strobes[0]; i++) {
+    tb_write_strobe(map_strobes[i]);
+    reg_access(1, DH_CH_MAP(chan, 9), 0x2A, &err);
+    tb_write_strobe(0xF);
+    SW_CHECK(err, "channel %d MAP write with PSTRB 0x%x completed without PSLVERR", chan, map_strobes[i]);
+  }
+  for (size_t i = 0; i < sizeof srrc_strobes / sizeof srrc_strobes[0]; i++) {
+    tb_write_strobe(srrc_strobes[i]);
+    reg_access(1, DH_CH_SRRC(chan, 4), 0x4321, &err);
+    tb_write_strobe(0xF);
+    SW_CHECK(err, "channel %d SRRC write with PSTRB 0x%x completed without PSLVERR", chan, srrc_strobes[i]);
+  }
+  SW_CHECK(reg_read(DH_CH_MAP(chan, 9)) == 0x15, "channel %d: refused MAP writes changed the entry", chan);
+  SW_CHECK(reg_read(DH_CH_SRRC(chan, 4)) == 0x1234, "channel %d: refused SRRC writes changed the word", chan);
+  tb_write_strobe(0x1);
+  reg_access(1, DH_CH_MAP(chan, 9), 0x2A, &err);
+  tb_write_strobe(0x3);
+  int err_srrc;
+  reg_access(1, DH_CH_SRRC(chan, 4), 0x4321, &err_srrc);
+  tb_write_strobe(0xF);
+  SW_CHECK(!err && !err_srrc, "channel %d: table writes with their lanes got PSLVERR", chan);
+  SW_CHECK(reg_read(DH_CH_MAP(chan, 9)) == 0x2A && reg_read(DH_CH_SRRC(chan, 4)) == 0x4321,
+           "channel %d: table writes with their lanes did not land", chan);
+
+  start_valid(chan);
+  reg_access(1, DH_CH_MAP(chan, 9), 0x15, &err);
+  SW_CHECK(err && access_waits() == 0, "channel %d: MAP write while running, PSLVERR %d after %d wait states", chan, err,
+           access_waits());
+  reg_access(1, DH_CH_SRRC(chan, 4), 0x1234, &err);
+  SW_CHECK(err && access_waits() == 0, "channel %d: SRRC write while running, PSLVERR %d after %d wait states", chan,
+           err, access_waits());
+  SW_CHECK(reg_read(DH_CH_MAP(chan, 9)) == 0x2A && reg_read(DH_CH_SRRC(chan, 4)) == 0x4321,
+           "channel %d: refused table writes changed the table", chan);
+  reg_write(DH_CH_CTRL(chan), 0);
+  reg_write(DH_CH_MODE(chan), 0);
+  reg_write(DH_CH_RATIO(chan), 0);
+}
+
+/* Channel fields of SNAPSHOT and CAPTURE_CTRL; only a build with fewer than
+   eight channels can name one that does not exist. */
+static void check_channel_fields(void) {
+  int err;
+  if (channels == 8) return;
+  for (unsigned chan = (unsigned)channels; chan < 8; chan++) {
+    reg_access(1, DH_SNAPSHOT, chan, &err);
+    SW_CHECK(err, "SNAPSHOT of channel %u in a %d-channel build completed without PSLVERR", chan, channels);
+    reg_access(1, DH_CAPTURE_CTRL, chan, &err);
+    SW_CHECK(err, "CAPTURE_CTRL naming channel %u completed without PSLVERR", chan);
+    SW_CHECK(reg_read(DH_CAPTURE_CTRL) == 0, "refused CAPTURE_CTRL write landed");
+    tb_write_strobe(0xE);
+    reg_access(1, DH_SNAPSHOT, chan, &err);
+    tb_write_strobe(0xF);
+    SW_CHECK(!err, "SNAPSHOT with PSTRB[0] low got PSLVERR");
+  }
+}
+
+/* Capture window: served with its wait states while idle, refused while a
+   capture is armed, writes ignored. */
+static void check_window(void) {
+  int err;
+  unsigned first = reg_read(DH_CAPTURE_ENTRY(0));
+  int waits = access_waits();
+  SW_CHECK(waits == 2, "capture window read took %d wait states, expected 2", waits);
+  reg_access(1, DH_CAPTURE_ENTRY(0), ~first, &err);
+  SW_CHECK(!err && reg_read(DH_CAPTURE_ENTRY(0)) == first, "capture window write: PSLVERR %d or the entry changed", err);
+
+  /* armed on a channel that never runs */
+  int chan = channels - 1;
+  reg_write(DH_CAPTURE_CTRL, DH_FIELD_PREP(DH_CAPTURE_CTRL_CHANNEL, chan) | DH_CAPTURE_CTRL_START_MASK);
+  unsigned ctrl = reg_read(DH_CAPTURE_CTRL), status = reg_read(DH_CAPTURE_STATUS);
+  SW_CHECK(ctrl == (unsigned)chan, "CAPTURE_CTRL reads 0x%08x, START must read 0", ctrl);
+  SW_CHECK(status == DH_CAPTURE_STATUS_BUSY_MASK, "CAPTURE_STATUS 0x%08x after START on an idle channel", status);
+  reg_access(0, DH_CAPTURE_ENTRY(5), 0, &err);
+  SW_CHECK(err && access_waits() == 0, "window read while BUSY: PSLVERR %d after %d wait states", err, access_waits());
+  wait_cycles(2000);
+  SW_CHECK(reg_read(DH_CAPTURE_STATUS) == DH_CAPTURE_STATUS_BUSY_MASK, "capture on an idle channel left BUSY");
+}
+
+/* Accesses whose setup phase is the first cycle after a reset */
+static void check_first_cycle(void) {
+  int err;
+  unsigned enable_addr = DH_CH_IRQ_ENABLE(channels - 1);
+  regs_reset_access(10, 1, enable_addr, DH_STATUS_ALL_MASK, &err);
+  SW_CHECK(!err, "IRQ_ENABLE write in the first cycle after reset got PSLVERR");
+  unsigned value = reg_read(enable_addr);
+  SW_CHECK(value == DH_STATUS_ALL_MASK, "IRQ_ENABLE written in the first cycle after reset reads 0x%08x", value);
+  reg_write(enable_addr, 0);
+  value = regs_reset_access(7, 0, DH_CONFIG, 0, &err);
+  SW_CHECK(!err && value == DH_CONFIG_RESET(channels), "CONFIG read in the first cycle after reset: 0x%08x, PSLVERR %d",
+           value, err);
+  value = regs_reset_access(3, 0, DH_CH_FSYNC(0), 0, &err);
+  SW_CHECK(!err && value == DH_CH_FSYNC_RESET, "FSYNC read in the first cycle after reset: 0x%08x, PSLVERR %d", value,
+           err);
+}
+
+/* WRITES MEETING HARDWARE UPDATES */
+/* An input beat taken at edge B lands in the live counter and sets IN_DROP
+   at edge B + 3: a SNAPSHOT at B + 4 includes it, one at B + 3 does not. */
+#define IN_DROP_DELAY 4
+
+/* Beats of the channel whose increment landed at an edge in [from, to). */
+static unsigned drops_between(int chan, long long from, long long to) {
+  unsigned count = 0;
+  for (int i = 0; i < beats_logged(chan); i++) {
+    long long landed = beat_edge(chan, i) + IN_DROP_DELAY - 1;
+    count += landed >= from && landed < to;
+  }
+  return count;
+}
+
+/* Beats for a channel that is not running, from a fresh transmitter */
+static void start_drops(int chan, uint64_t seed) {
+  dh_tx_cfg_t tx_cfg;
+  dh_tx_defaults(&tx_cfg);
+  tx_cfg.seed = seed;
+  dh_tx_init(chan, &tx_cfg);
+  tb_source_start(chan, 0);
+}
+
+static void check_meetings(int chan) {
+  unsigned value;
+  log_events(1);
+  start_drops(chan, 3100);
+  reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, 7));
+
+  /* a W1C meeting the event keeps the bit and clears the others as written */
+  for (int offset = IN_DROP_DELAY - 2; offset <= IN_DROP_DELAY; offset++) {
+    access_after(EVENT_BEAT, chan, 12, 1, DH_CH_STATUS(chan), 0xFFFFFFFFu, 0xF, NULL);
+    reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK); /* CONFIG_ERR */
+    reg_write(DH_CH_CTRL(chan), 0);
+    long long beat = access_after(EVENT_BEAT, chan, offset, 1, DH_CH_STATUS(chan),
+                                  DH_STATUS_IN_DROP_MASK | DH_STATUS_CONFIG_ERR_MASK, 0xF, NULL);
+    value = reg_read(DH_CH_STATUS(chan));
+    unsigned expected = offset < IN_DROP_DELAY ? DH_STATUS_IN_DROP_MASK : 0;
+    printf("channel %d: W1C at beat + %d, STATUS 0x%08x\n", chan, offset, value);
+    SW_CHECK(value == expected, "channel %d: beat at edge %lld, W1C of IN_DROP and CONFIG_ERR at edge %lld, STATUS "
+             "0x%08x, expected 0x%08x", chan, beat, beat + offset, value, expected);
+  }
+
+  /* a read returns the setup cycle's value: the bit shows from B + 5 */
+  for (int offset = IN_DROP_DELAY; offset <= IN_DROP_DELAY + 1; offset++) {
+    access_after(EVENT_BEAT, chan, 12, 1, DH_CH_STATUS(chan), 0xFFFFFFFFu, 0xF, NULL);
+    long long beat = access_after(EVENT_BEAT, chan, offset, 0, DH_CH_STATUS(chan), 0, 0xF, &value);
+    unsigned expected = offset > IN_DROP_DELAY ? DH_STATUS_IN_DROP_MASK : 0;
+    SW_CHECK(value == expected, "channel %d: beat at edge %lld, STATUS read ending at edge %lld gave 0x%08x, expected "
+             "0x%08x", chan, beat, beat + offset, value, expected);
+  }
+
+  /* a SNAPSHOT with CLEAR meeting an increment: not latched, kept live */
+  long long cleared = 0;
+  access_after(EVENT_BEAT, chan, 12, 1, DH_SNAPSHOT, (unsigned)chan | DH_SNAPSHOT_CLEAR_MASK, 0xF, NULL);
+  { int write, addr, err, waits; cleared = last_access(&write, &addr, &err, &waits); }
+  for (int offset = IN_DROP_DELAY - 2; offset <= IN_DROP_DELAY + 1; offset++) {
+    long long beat = access_after(EVENT_BEAT, chan, offset, 1, DH_SNAPSHOT, (unsigned)chan | DH_SNAPSHOT_CLEAR_MASK,
+                                  0xF, NULL);
+    long long edge = beat + offset;
+    unsigned latched = reg_read(DH_CH_CNT_IN_DROPS(chan));
+    unsigned expected = drops_between(chan, cleared, edge);
+    SW_CHECK(latched == expected, "channel %d: SNAPSHOT with CLEAR at beat + %d latched %u, expected %u", chan, offset,
+             latched, expected);
+    reg_write(DH_SNAPSHOT, (unsigned)chan | DH_SNAPSHOT_CLEAR_MASK);
+    int write, addr, err, waits;
+    long long second = last_access(&write, &addr, &err, &waits);
+    unsigned live = reg_read(DH_CH_CNT_IN_DROPS(chan));
+    expected = drops_between(chan, edge, second);
+    printf("channel %d: SNAPSHOT with CLEAR at beat + %d latched %u, then %u live\n", chan, offset, latched, live);
+    SW_CHECK(live == expected && live == (offset <= IN_DROP_DELAY - 1),
+             "channel %d: SNAPSHOT with CLEAR at beat + %d left %u in the live counter, expected %u", chan, offset,
+             live, expected);
+    cleared = second;
+  }
+  tb_source_stop(chan);
+  wait_cycles(100);
+  reg_write(DH_CH_STATUS(chan), 0xFFFFFFFFu);
+  reg_write(DH_SNAPSHOT, (unsigned)chan | DH_SNAPSHOT_CLEAR_MASK);
+  reg_write(DH_CH_MODE(chan), 0);
+  log_events(0);
+}
+
+static void test_regmap(void) {
+  tb_sink_config(100, 0);
+  check_reset_map("after the first reset");
+  check_access_types();
+  for (int c = 0; c < channels; c++) check_ctrl(c);
+  check_lanes(channels - 1);
+  check_table_refusals(1);
+  check_channel_fields();
+  check_unmapped();
+  check_meetings(channels > 2 ? 2 : 0);
+  check_window();
+  check_first_cycle();
+  check_reset_map("after the resets");
+}
+
+/* COUNTERS */
+/* Every channel runs 64-QAM at 6.92 MBaud with the loops open. Channel 5's
+   coded packet 44 carries exactly eight byte errors and packet 47 nine. */
+#define COUNTER_CHANNEL 5
+#define PACKET_EIGHT 44
+#define PACKET_NINE 47
+#define PKTS_SENT_DELAY 3
+
+static unsigned injected_bits(int bytes) {
+  unsigned bits = 0;
+  for (int k = 0; k < bytes; k++) bits += (unsigned)__builtin_popcount(DH_ERROR_VALUE(k));
+  return bits;
+}
+
+/* Output packets of the channel whose TLAST transfer came at least the
+   counter delay before the SNAPSHOT at edge snap. */
+static unsigned packets_before(int chan, long long snap) {
+  unsigned count = 0;
+  for (int i = 0; i < packets_logged(chan); i++) count += packet_edge(chan, i) + PKTS_SENT_DELAY <= snap;
+  return count;
+}
+
+static unsigned drops_before(int chan, long long snap) { return drops_between(chan, 0, snap); }
+
+/* A SNAPSHOT one cycle before the stated delay must miss the event and one
+   at the delay must hold it. */
+static void check_counter_delays(int beat_chan, int packet_chan) {
+  for (int offset = IN_DROP_DELAY - 1; offset <= IN_DROP_DELAY; offset++) {
+    long long beat = access_after(EVENT_BEAT, beat_chan, offset, 1, DH_SNAPSHOT, (unsigned)beat_chan, 0xF, NULL);
+    unsigned latched = reg_read(DH_CH_CNT_IN_DROPS(beat_chan)), expected = drops_before(beat_chan, beat + offset);
+    printf("channel %d: SNAPSHOT %d cycles after an input drop, CNT_IN_DROPS %u, expected %u\n", beat_chan, offset,
+           latched, expected);
+    SW_CHECK(latched == expected, "channel %d: beat at edge %lld, SNAPSHOT at edge %lld, CNT_IN_DROPS %u, expected %u",
+             beat_chan, beat, beat + offset, latched, expected);
+  }
+  if (packet_chan < 0) return;
+  for (int offset = PKTS_SENT_DELAY - 1; offset <= PKTS_SENT_DELAY; offset++) {
+    long long last = access_after(EVENT_TLAST, packet_chan, offset, 1, DH_SNAPSHOT, (unsigned)packet_chan, 0xF, NULL);
+    unsigned latched = reg_read(DH_CH_CNT_PKTS_SENT(packet_chan)), expected = packets_before(packet_chan, last + offset);
+    printf("channel %d: SNAPSHOT %d cycles after a packet's TLAST, CNT_PKTS_SENT %u, expected %u\n", packet_chan, offset,
+           latched, expected);
+    SW_CHECK(latched == expected, "channel %d: TLAST at edge %lld, SNAPSHOT at edge %lld, CNT_PKTS_SENT %u, expected %u",
+             packet_chan, last, last + offset, latched, expected);
+  }
+}
+
+static void test_counters(long limit_cycles) {
+  plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
+  int chan = COUNTER_CHANNEL;
+  need_alignment = 1;
+  log_events(1);
+  tb_sink_config(100, 0);
+
+  /* input drops on a channel that is not running yet */
+  start_drops(2, 3200);
+  check_counter_delays(2, -1);
+  tb_source_stop(2);
+  wait_cycles(100);
+  reg_write(DH_SNAPSHOT, 2 | DH_SNAPSHOT_CLEAR_MASK);
+  reg_write(DH_CH_STATUS(2), DH_STATUS_ALL_MASK);
+  log_events(1);
+
+  for (int c = 0; c < channels; c++) {
+    if (c == chan) {
+      memset(&impairments, 0, sizeof impairments);
+      impairments.slip_symbol = -1;
+      impairments.los_start = -1;
+      impairments.error_count = 2;
+      impairments.error_packet[0] = PACKET_EIGHT;
+      impairments.error_bytes[0] = DH_RS_T;
+      impairments.error_packet[1] = PACKET_NINE;
+      impairments.error_bytes[1] = DH_RS_T + 1;
+      use_impairments = 1;
+    }
+    channel_start(c, &plan, 3300 + (uint64_t)c, 0, 0);
+  }
+
+  long waited = 0;
+  while (waited < limit_cycles && (tb_first_index(chan) < 0 || tb_first_index(chan) + tb_packets(chan) <= PACKET_NINE + 2)) {
+    wait_cycles(20000);
+    waited += 20000;
+  }
+  printf("channel %d: first packet %d, %d packets after %ld cycles\n", chan, tb_first_index(chan), tb_packets(chan),
+         waited);
+  SW_CHECK(tb_first_index(chan) >= 0 && tb_first_index(chan) < PACKET_EIGHT,
+           "channel %d: output started at packet %d, not before the damaged packets", chan, tb_first_index(chan));
+  SW_CHECK(tb_first_index(chan) + tb_packets(chan) > PACKET_NINE + 2, "channel %d: packet %d did not arrive", chan,
+           PACKET_NINE + 2);
+
+  check_counter_delays(chan, chan);
+
+  /* every counter of every channel against what was injected and seen */
+  for (int c = 0; c < channels; c++) {
+    dh_rx_counts_t model;
+    dh_rx_counts(c, &model);
+    reg_write(DH_SNAPSHOT, (unsigned)c);
+    int write, addr, err, waits;
+    long long snap = last_access(&write, &addr, &err, &waits);
+    unsigned cnt[DH_CNT_COUNT];
+    for (unsigned k = 0; k < DH_CNT_COUNT; k++) cnt[k] = reg_read(DH_CH_CNT_IN_DROPS(c) + 4 * k);
+    unsigned bytes = c == chan ? DH_RS_T : 0, bits = c == chan ? injected_bits(DH_RS_T) : 0, uncorrectable = c == chan;
+    printf("channel %d: in-drops %u fifo %u sent %u corrected bytes %u bits %u uncorrectable %u ring %u deint %u, "
+           "sink %d packets, model %u %u %u\n",
+           c, cnt[0], cnt[1], cnt[2], cnt[3], cnt[4], cnt[5], cnt[6], cnt[7], tb_packets(c), model.corrected_bytes,
+           model.corrected_bits, model.uncorrectable);
+    SW_CHECK(cnt[0] == 0 && cnt[1] == 0 && cnt[6] == 0 && cnt[7] == 0,
+             "channel %d: in-drops %u, FIFO errors %u, ring drops %u, deinterleaver losses %u, expected none", c,
+             cnt[0], cnt[1], cnt[6], cnt[7]);
+    SW_CHECK(cnt[2] == packets_before(c, snap), "channel %d: CNT_PKTS_SENT %u, %u packets left before the SNAPSHOT", c,
+             cnt[2], packets_before(c, snap));
+    SW_CHECK(cnt[3] == bytes && cnt[4] == bits && cnt[5] == uncorrectable,
+             "channel %d: corrected bytes %u bits %u, uncorrectable %u, injected %u bytes %u bits and %u uncorrectable",
+             c, cnt[3], cnt[4], cnt[5], bytes, bits, uncorrectable);
+    SW_CHECK(cnt[3] == model.corrected_bytes && cnt[4] == model.corrected_bits && cnt[5] == model.uncorrectable,
+             "channel %d: counters differ from the model's decoder on the design's bytes", c);
+    unsigned status = reg_read(DH_CH_STATUS(c));
+    unsigned expected_status = c == chan ? DH_STATUS_RS_FAIL_MASK : 0;
+    SW_CHECK((status & (DH_STATUS_RS_FAIL_MASK | DH_STATUS_IN_DROP_MASK | DH_STATUS_FIFO_ERR_MASK |
+                        DH_STATUS_RING_DROP_MASK | DH_STATUS_CNT_SAT_MASK | DH_STATUS_DEINT_LOST_MASK)) ==
+                 expected_status,
+             "channel %d: STATUS 0x%08x", c, status);
+  }
+  log_events(0);
+}
+
+/* MER */
+/* Window lengths per channel: the reset length, longer ones, one below the
+   clamp, one changed while its channel runs and one whose channel restarts. */
+#define MER_CHANGED 3
+#define MER_RESTARTED 7
+static const int mer_window_at_start[PLAN_COUNT] = {-1, 12, 0, 8, 12, -1, 13, -1};
+#define MER_WINDOW_LATER 11
+
+static const unsigned mer_reference[] = {DH_MER_PREF_QAM16, DH_MER_PREF_QAM32, DH_MER_PREF_QAM64, DH_MER_PREF_QAM128,
+                                         DH_MER_PREF_QAM256};
+
+static int clamp_log2(int value) { return value < (int)DH_MER_LOG2_MIN ? (int)DH_MER_LOG2_MIN : value > (int)DH_MER_LOG2_MAX ? (int)DH_MER_LOG2_MAX : value; }
+
+typedef struct {
+  int windows;         /* posted since reset */
+  int log2;            /* of the last one */
+  unsigned long long error; /* exact error sum of the last one, LSBs squared */
+  double signal;       /* the testbench's decision power over it */
+} mer_result_t;
+
+/* MER_WINDOW values of a channel and the edges at which they were written */
+static long long window_edge[PLAN_COUNT][4];
+static int window_value[PLAN_COUNT][4], window_writes[PLAN_COUNT];
+
+static void write_window(int chan, int value) {
+  int write, addr, err, waits;
+  reg_write(DH_CH_MER_WINDOW(chan), (unsigned)value);
+  window_edge[chan][window_writes[chan]] = last_access(&write, &addr, &err, &waits);
+  window_value[chan][window_writes[chan]++] = value;
+}
+
+static int window_at(int chan, long long edge) {
+  int value = (int)DH_CH_MER_WINDOW_RESET;
+  for (int i = 0; i < window_writes[chan]; i++)
+    if (window_edge[chan][i] < edge) value = window_value[chan][i];
+  return clamp_log2(value);
+}
+
+/* Windows from the decision log: each starts at the first decision of an
+   epoch or after the last window, takes the length in force at its first
+   decision, and only windows of the epoch in force when they end count. */
+static mer_result_t mer_windows(int chan) {
+  mer_result_t result = {0, 0, 0, 0};
+  int total = decisions_logged(chan), start = 0;
+  while (start < total) {
+    int epoch, sre, sim, dre, dim;
+    long long first = decision(chan, start, &epoch, &sre, &sim, &dre, &dim);
+    int log2 = window_at(chan, first), length = 1 << log2, end = start;
+    unsigned long long error = 0;
+    double signal = 0;
+    while (end < total && end - start < length) {
+      int e;
+      decision(chan, end, &e, &sre, &sim, &dre, &dim);
+      if (e != epoch) break;
+      long long er = 512LL * dre - sre, ei = 512LL * dim - sim;
+      error += (unsigned long long)(er * er + ei * ei);
+      signal += 262144.0 * ((double)dre * dre + (double)dim * dim);
+      end++;
+    }
+    if (end - start == length) {
+      result.windows++;
+      result.log2 = log2;
+      result.error = error;
+      result.signal = signal;
+      start = end;
+    } else if (end < total) {
+      start = end; /* a new epoch discards the window in progress */
+    } else {
+      break;
+    }
+  }
+  return result;
+}
+
+static void test_mer_register(long cycles) {
+  plan_t quiet = {DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
+  plan_t noisy = quiet;
+  noisy.es_n0_db = 30;
+  need_alignment = 1;
+  tb_sink_config(100, 0);
+  log_events(1);
+  log_decisions(0xFF);
+  for (int c = 0; c < channels; c++) {
+    if (mer_window_at_start[c] >= 0) write_window(c, mer_window_at_start[c]);
+    channel_start(c, c < 4 ? &quiet : &noisy, 3400 + (uint64_t)c, 0, 0);
+  }
+  wait_cycles((int)(cycles / 2));
+
+  /* a new length written just after a window has started */
+  int length = 1 << clamp_log2(mer_window_at_start[MER_CHANGED]);
+  for (int waited = 0; waited < 200000 && decisions_logged(MER_CHANGED) % length > length / 2; waited += 100)
+    wait_cycles(100);
+  write_window(MER_CHANGED, MER_WINDOW_LATER);
+
+  /* a software restart */
+  tb_source_stop(MER_RESTARTED);
+  tb_restart_stream(MER_RESTARTED);
+  restart_running = 1;
+  channel_start(MER_RESTARTED, &noisy, 3500, 0, 0);
+  wait_cycles((int)(cycles / 2));
+
+  /* stop every source, so nothing is posted while the results are read */
+  for (int c = 0; c < channels; c++) tb_source_stop(c);
+  wait_cycles(4000);
+  for (int c = 0; c < channels; c++) {
+    unsigned mer = reg_read(DH_CH_MER(c)), info = reg_read(DH_CH_MER_INFO(c));
+    mer_result_t expected = mer_windows(c);
+    unsigned long long scaled = expected.error / 256;
+    unsigned want = scaled > 0xFFFFFFFFull ? 0xFFFFFFFFu : (unsigned)scaled;
+    unsigned order = DH_FIELD_GET(reg_read(DH_CH_ACTIVE_MODE(c)), DH_MODE_ORDER);
+    double register_db = mer ? 10 * log10((double)mer_reference[order] * ldexp(1, (int)DH_FIELD_GET(info, DH_MER_INFO_LOG2)) / mer) : -1;
+    double testbench_db = expected.error ? 10 * log10(expected.signal / (double)expected.error) : -1;
+    printf("channel %d: MER 0x%08x (%.2f dB), MER_INFO 0x%08x; testbench %d windows, last of 2^%d symbols, error sum "
+           "%llu, %.2f dB\n",
+           c, mer, register_db, info, expected.windows, expected.log2, expected.error, testbench_db);
+    SW_CHECK(expected.windows > 0, "channel %d: no complete window in the run", c);
+    SW_CHECK(DH_FIELD_GET(info, DH_MER_INFO_POSTS) == (unsigned)(expected.windows & 0xFF),
+             "channel %d: MER_INFO.POSTS %u, %d windows ended", c, DH_FIELD_GET(info, DH_MER_INFO_POSTS),
+             expected.windows);
+    SW_CHECK(DH_FIELD_GET(info, DH_MER_INFO_LOG2) == (unsigned)expected.log2, "channel %d: MER_INFO.LOG2 %u, expected %d",
+             c, DH_FIELD_GET(info, DH_MER_INFO_LOG2), expected.log2);
+    SW_CHECK(!DH_FIELD_GET(info, DH_MER_INFO_EQ_DD), "channel %d: MER_INFO.EQ_DD set with the taps held", c);
+    SW_CHECK(mer == want, "channel %d: MER 0x%08x, the window's error sum over 256 is 0x%08x", c, mer, want);
+    SW_CHECK(fabs(register_db - testbench_db) <= 0.3, "channel %d: MER %.2f dB from the register, %.2f dB measured by "
+             "the testbench on the same symbols", c, register_db, testbench_db);
+  }
+  log_events(0);
+  log_decisions(0);
+}
+
 /* Returns 1 when the test name is one of this file's. */
 static int regs_dispatch(const char *test, long cycles) {
-  (void)test;
   (void)cycles;
-  return 0;
+  if (!strcmp(test, "regmap"))
+    test_regmap();
+  else if (!strcmp(test, "counters"))
+    test_counters(cycles);
+  else if (!strcmp(test, "mer_register"))
+    test_mer_register(cycles);
+  else
+    return 0;
+  return 1;
 }

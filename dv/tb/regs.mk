@@ -1,1 +1,27 @@
 # Top-level runs of dh_tb_sw_regs.c
+TOP_TESTS += test-tb-regmap test-tb-regmap-two test-tb-counters test-tb-mer-reg
+
+.PHONY: test-tb-regmap test-tb-regmap-two test-tb-counters test-tb-mer-reg
+
+# Reset value and access type of every register from the header, PSLVERR
+# cases, the first cycle after reset, and writes meeting hardware updates
+test-tb-regmap:
+	@$(call tb_run,regmap,107,+test=regmap +cycles=100000)
+
+# The same on the two-channel build, where SNAPSHOT and CAPTURE_CTRL can
+# name a channel that does not exist
+test-tb-regmap-two:
+	@mkdir -p $(TB_BUILD)/regmap_two && cd $(TB_BUILD)/regmap_two && \
+	$(call sim_run,$(TB_DIR)/tb_two.f,$(TB_DPI),dh_tb_two,109,dh_demod,+test=regmap +cycles=100000) > run.log 2>&1; \
+	status=$$?; tail -n 40 run.log; grep -q "TEST PASSED" run.log && exit $$status; exit 1
+
+# Packets of exactly eight and nine byte errors on channel 5 with every
+# channel running, RS counts checked exactly, and the counter delays of
+# input drops and sent packets
+test-tb-counters: $(TB_SRRC_SET)
+	@$(call tb_run,counters,113,+test=counters +trace_back +trace_demap +cycles=1600000 $(TB_TRACE_ARGS))
+
+# MER and MER_INFO against the testbench's own sums over the same windows,
+# 256-QAM noiseless on channels 0 to 3 and at 30 dB Es/N0 on 4 to 7
+test-tb-mer-reg: $(TB_SRRC_SET)
+	@$(call tb_run,mer_reg,127,+test=mer_register +cycles=1000000 $(TB_TRACE_ARGS))

@@ -4,5 +4,6 @@ dh_tb_source.sv
 dh_tb_sink.sv
 dh_tb_apb.sv
 dh_tb_trace.sv
+dh_tb_regs.sv
 dh_tb_stage.sv
 dh_tb.sv
