@@ -702,4 +702,113 @@ module dh_demod
       .o_restart_cause(auto_cause)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Slot order at every stage output: a stage serves only the slot's channel
+  localparam int STAGES = 5;
+  logic [STAGES-1:0]           stage_valid;
+  tok_t [STAGES-1:0]           stage_tok;
+  logic [STAGES-1:0][CH_W-1:0] stage_chan_r;
+  logic [STAGES-1:0]           stage_seen_r;
+
+  assign stage_valid = {
+    mf_tok_valid, derot_tok_valid, interp_tok_valid, agc_tok_valid, decim_tok_valid
+  };
+  assign stage_tok = {mf_tok, derot_tok, interp_tok, agc_tok, decim_tok};
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage_order
+    logic [CH_W-1:0] chan;
+    assign chan = stage_tok[s].hdr.chan[CH_W-1:0];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stage_seen_r[s] <= 1'b0;
+        stage_chan_r[s] <= '0;
+      end else if (stage_valid[s]) begin
+        stage_seen_r[s] <= 1'b1;
+        stage_chan_r[s] <= chan;
+      end
+    end
+
+    a_slot_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stage_valid[s] && stage_seen_r[s] |->
+        chan == (stage_tok[s].hdr.first ? stage_chan_r[s] + CH_W'(1) : stage_chan_r[s]))
+    else $error("dh_demod: stage %0d serves channel %0d out of slot order", s, chan);
+  end
+
+  // One strobe per symbol: a channel's interpolants alternate between the
+  // on-time and the mid-symbol sample, across slots and loop steps
+  logic [NUM_CHANNELS-1:0] strobe_last_r;
+  logic [NUM_CHANNELS-1:0] strobe_seen_r;
+  logic [CH_W-1:0] interp_chan;
+  logic interp_sample;
+
+  assign interp_chan = interp_tok.hdr.chan[CH_W-1:0];
+  assign interp_sample = interp_tok_valid && interp_tok.data_valid &&
+      (interp_tok.hdr.epoch == chan_epoch[interp_chan]) && !chan_restart[interp_chan];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strobe_last_r <= '0;
+      strobe_seen_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (chan_restart[c]) begin
+          strobe_seen_r[c] <= 1'b0;
+        end else if (interp_sample && (interp_chan == CH_W'(c))) begin
+          strobe_seen_r[c] <= 1'b1;
+          strobe_last_r[c] <= interp_tok.strobe;
+        end
+      end
+    end
+  end
+
+  a_strobe_alternates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      interp_sample && strobe_seen_r[interp_chan] |-> interp_tok.strobe != strobe_last_r[interp_chan])
+  else
+    $error(
+        "dh_demod: channel %0d interpolants do not alternate on time and mid-symbol", interp_chan
+    );
+
+  // Packet order: per channel, every packet leaves the deinterleaver once and
+  // in order, so its group position follows the one before it, unless packets
+  // were lost at a fall of frame lock or the channel restarted in between
+  logic [NUM_CHANNELS-1:0] order_known_r;
+  logic [NUM_CHANNELS-1:0][2:0] order_group_r;
+  logic [CH_W-1:0] deint_chan;
+  logic deint_sop;
+
+  assign deint_chan = deint_byte.chan[CH_W-1:0];
+  assign deint_sop  = deint_byte_valid && deint_byte.sop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_known_r <= '0;
+      order_group_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (chan_restart[c] || (lost_valid && (lost_chan[CH_W-1:0] == CH_W'(c)))) begin
+          order_known_r[c] <= 1'b0;
+        end else if (deint_sop && (deint_chan == CH_W'(c))) begin
+          order_known_r[c] <= 1'b1;
+          order_group_r[c] <= deint_byte.group;
+        end
+      end
+    end
+  end
+
+  a_packet_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      deint_sop && order_known_r[deint_chan] && (deint_byte.epoch == chan_epoch[deint_chan]) |->
+      deint_byte.group == order_group_r[deint_chan] + 3'd1)
+  else
+    $error(
+        "dh_demod: channel %0d packet of group position %0d out of order",
+        deint_chan,
+        deint_byte.group
+    );
+`endif
+
 endmodule
