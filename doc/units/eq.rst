@@ -150,14 +150,20 @@ give e * conj(x) = (m1 - m3, m1 - m2). With the step shift m,
 
 ``tap += (v >> m) + ((v >> (m - 1)) AND 1)``, saturated to 20 bits,
 
-for each part v, which rounds to nearest. The step is 2^-m in level units:
-the LMS step shift of the table in ``EQ_LMS`` and that shift plus 2 in
-``EQ_CMA``. The LMS steps are about 25 times below the bound
-2 / (32 E|a|^2) of plain LMS, which leaves room for the four-symbol delay.
+for each part v, which rounds to nearest. The step is 2^-m in level units.
+The shift m comes from ``EQ_STEP``: ``lms_step`` in ``EQ_LMS`` and
+``cma_step`` in ``EQ_CMA``. A field value of zero selects the built-in shift
+of the order, which is the LMS step shift of the table in ``EQ_LMS`` and that
+shift plus 2 in ``EQ_CMA``. Any other value (1 to 31) is the shift itself.
+Both fields reset to zero (``CMA_STEP_RESET`` and ``LMS_STEP_RESET``), so the
+built-in steps apply unless software writes the register. The built-in LMS
+steps are about 25 times below the bound 2 / (32 E|a|^2) of plain LMS, which
+leaves room for the four-symbol delay.
 
-``loopctl.eq_mode``, ``mode.order`` and ``mode.dfe`` are sampled at the
-swap that starts the channel's slot and hold for every symbol that completes
-in the slot, including a last symbol whose sweep runs after the swap.
+``loopctl.eq_mode``, ``mode.order``, ``mode.dfe`` and the two step fields
+are sampled at the swap that starts the channel's slot and hold for every
+symbol that completes in the slot, including a last symbol whose sweep runs
+after the swap.
 
 .. list-table::
    :header-rows: 1
@@ -176,9 +182,91 @@ in the slot, including a last symbol whose sweep runs after the swap.
      - decision-directed error
 
 The unused mode code 3 acts as ``EQ_HOLD``, and the reserved order codes
-act as 256-QAM. After a mode change the first four updates use errors stored in the
-previous mode with the step of the new one. An update of the first four
-symbols after a start uses the zero errors of the fresh context.
+act as 256-QAM. An update of the first four symbols after a start uses the
+zero errors of the fresh context.
+
+Mode changes
+~~~~~~~~~~~~
+
+The sequencer changes ``loopctl.eq_mode`` between ``EQ_CMA`` and ``EQ_LMS``
+in either direction while the channel runs. Neither switch restarts the
+channel, and the forward taps carry over as they are.
+
+- Every stored error is tagged with the mode of the slot in which it was
+  made. The update of symbol n applies the error of symbol n - 4 only if its
+  tag equals the mode of symbol n, and otherwise adds zero. The first four
+  symbols after a switch therefore leave the taps unchanged, and no
+  constant-modulus error ever drives a feedback tap.
+- In ``EQ_CMA`` with ``mode.dfe`` set, the update writes zero to the feedback
+  taps 24 to 31. The forward taps adapt alone in that mode, and feedback taps
+  kept from an earlier ``EQ_LMS`` period would cancel the same echo a second
+  time when the channel returns to ``EQ_LMS``. A return to ``EQ_LMS``
+  therefore starts the feedback section from zero, as the first switch does.
+
+Lock detector
+-------------
+
+The lock detector averages the decision error power of every symbol in
+every mode, including ``EQ_CMA`` and ``EQ_HOLD``:
+
+- The per-symbol figure is p = min(floor((er^2 + ei^2) / 16), 2^20 - 1),
+  where (er, ei) is the decision-directed error ``sat16(512 * d - s)``. One
+  unit of p is 2^-14 of a level squared (16 slicer LSBs squared).
+- The average is kept as A = 256 times the figure, in 28 bits of the
+  channel's context. Every symbol sets A = A - floor(A / 256) + p, a leaky
+  average with a time constant of 256 symbols.
+- A fresh context holds A = 65,535 x 256, so a channel starts as bad. On a
+  clean signal the figure falls below the reset ``eq_enter`` after about 710
+  symbols.
+
+The figure F = floor(A / 256) is posted once per slot for the channel whose
+slot has just ended, one cycle after its drain window closes, so the post
+includes every symbol of the slot. The post carries the channel, the epoch
+that the slot's first beat carried, ``good`` when F < ``eq_enter`` and
+``bad`` when F > ``eq_exit`` (``EQ_THRESH``, sampled at the post).
+
+The decision distance is 1,024 LSBs at every order, so one pair of
+thresholds means the same decision reliability at every order. The reset
+values are 4,096 (0.25 level squared) for ``eq_enter`` and 8,192 (0.5 level
+squared) for ``eq_exit``. A decision error power of 0.25 level squared is
+about the noise at which 256-QAM makes one symbol error in a hundred, and
+an error uniform over the decision cell gives 0.67 level squared (10,923),
+so ``eq_exit`` is crossed well before the decisions are random. The mean
+constellation power of the order E|a|^2 sets the MER that each threshold
+stands for, 10 log10(16,384 E|a|^2 / F):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - E|a|^2
+     - MER at ``eq_enter`` = 4,096
+     - MER at ``eq_exit`` = 8,192
+   * - 16-QAM
+     - 10
+     - 16.0 dB
+     - 13.0 dB
+   * - 32-QAM
+     - 20
+     - 19.0 dB
+     - 16.0 dB
+   * - 64-QAM
+     - 42
+     - 22.3 dB
+     - 19.3 dB
+   * - 128-QAM
+     - 82
+     - 25.1 dB
+     - 22.0 dB
+   * - 256-QAM
+     - 170
+     - 28.3 dB
+     - 25.3 dB
+
+Because the slicer is phase-sensitive, the figure of a rotating
+constellation stays high in ``EQ_CMA`` until the carrier phase loop has
+locked. The same post therefore serves as the carrier phase lock
+indicator.
 
 Decision feedback
 -----------------
@@ -235,7 +323,7 @@ after ``i_tok_valid`` of beat 2k + 1.
    * - S + 15
      - ``o_perr_valid``
    * - S + 17
-     - error written to the context
+     - error, its mode tag and the error power average written to the context
 
 The latency from the ``i_tok_valid`` of the token that completes the symbol
 to ``o_dec_valid`` is 16 cycles when that token is beat 2k + 1 and 19 cycles
@@ -260,6 +348,10 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
 
    * - Field
      - Bits
+   * - decision error power average
+     - 28
+   * - mode tags of the last 4 errors
+     - 8
    * - symbol count modulo 16
      - 4
    * - errors of the last 4 symbols
@@ -271,7 +363,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 2,916
+     - 2,952
 
 A fresh context holds zeros and tap 16 at one. The plan's estimate of about
 2,200 bits is exceeded because the delayed regressor needs eight more line
@@ -320,7 +412,7 @@ Multipliers wider than 8 by 8
    * - tap-update lanes
      - 16
      - 17 by 17
-   * - constant-modulus error (squares, then scaling)
+   * - constant-modulus error and decision error power (squares, then scaling)
      - 2
      - 16 by 16
    * - total
@@ -329,6 +421,11 @@ Multipliers wider than 8 by 8
 
 The newest feedback term (four products) and the phase error (two) multiply
 by a 5-bit level and are not counted. The counts are read from the RTL.
+
+The two error multipliers square the slicer input at S + 12, square the
+decision error at S + 14 and scale the slicer input at S + 15. Symbols are
+at least six cycles apart, so no two of these uses fall in one cycle, and
+an assertion checks it.
 
 Adder stages
 ~~~~~~~~~~~~
@@ -349,8 +446,12 @@ store. One more simulator run takes setting 1 at eight channels, where
 channels 2 to 7 cycle through the orders and alternate between linear and
 decision feedback. Every decision and phase error is compared with a C model
 written from this note, and at the end of every drain window the whole
-retired context (taps, delay line, rings and count) is compared with the
-model's state of that channel.
+retired context (taps, delay line, rings, mode tags, count and error power
+average) is compared with the model's state of that channel. Every lock post
+is compared with the post that the model's average gives at that point.
+A run fails unless it saw good, bad and in-between posts (except setting 4,
+whose full-scale noise is always bad), updates skipped after a switch and
+feedback taps cleared in ``EQ_CMA``.
 
 .. list-table::
    :header-rows: 1
@@ -371,8 +472,11 @@ model's state of that channel.
      - as setting 1, with full-scale random samples
      - as setting 1, with full-scale random samples
 
-Each run has 300 frames: ``EQ_HOLD`` for 10, ``EQ_CMA`` to frame 119 and
-``EQ_LMS`` after. Setting 4 must drive the slicer input and some taps into
+Each run has 300 frames: ``EQ_HOLD`` for 10, ``EQ_CMA`` to frame 119,
+``EQ_LMS`` to frame 149, ``EQ_CMA`` again to frame 164 and ``EQ_LMS`` after,
+so both switches happen with taps and errors in flight. Settings 2 and 3
+program non-zero step fields on some channels, and setting 2 moves channel
+1's thresholds so that its posts pass through all three outcomes. Setting 4 must drive the slicer input and some taps into
 saturation. Slots carry 7 or 8 symbols at random, and every third frame the
 second-last channel ends its slot with an on-time sample in beat 15 while
 the last channel starts with one in beat 0. Channel 0 is restarted in frame
@@ -404,5 +508,4 @@ Known limitations
   that left the scheduler before the restart then enter the fresh context.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
-- The error power is not reported, because the instance has no port for it.
 - The testbench pulses a restart only inside the channel's own slot.

@@ -135,19 +135,30 @@ module dh_eq
   endfunction
 
   // SLOT SETTINGS
-  qam_e     slot_order_r;
-  logic     slot_dfe_r;
-  eq_mode_e slot_eq_mode_r;
+  qam_e                  slot_order_r;
+  logic                  slot_dfe_r;
+  eq_mode_e              slot_eq_mode_r;
+  logic     [STEP_W-1:0] slot_step_r;
+  logic     [  CH_W-1:0] swap_index;
+
+  assign swap_index = beat_tok_r[1].hdr.chan[CH_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_order_r   <= QAM16;
       slot_dfe_r     <= 1'b0;
       slot_eq_mode_r <= EQ_HOLD;
+      slot_step_r    <= '0;
     end else if (swap) begin
-      slot_order_r   <= i_mode[beat_tok_r[1].hdr.chan[CH_W-1:0]].order;
-      slot_dfe_r     <= i_mode[beat_tok_r[1].hdr.chan[CH_W-1:0]].dfe;
-      slot_eq_mode_r <= i_loopctl[beat_tok_r[1].hdr.chan[CH_W-1:0]].eq_mode;
+      slot_order_r <= i_mode[swap_index].order;
+      slot_dfe_r <= i_mode[swap_index].dfe;
+      slot_eq_mode_r <= i_loopctl[swap_index].eq_mode;
+      slot_step_r <= step_shift(
+          i_mode[swap_index].order,
+          i_loopctl[swap_index].eq_mode,
+          i_tune[swap_index].cma_step,
+          i_tune[swap_index].lms_step
+      );
     end
   end
 
@@ -200,6 +211,7 @@ module dh_eq
   // SWEEP READS
   logic      [  COUNT_W-1:0] go_count;
   err_t      [LMS_DELAY-1:0] go_err;
+  logic                      go_err_current;
   logic                      sweep_active_r;
   logic      [          2:0] sweep_phase_r;
   logic                      sweep_half_r;
@@ -212,7 +224,11 @@ module dh_eq
 
   // A sweep starts inside its own slot, so its channel is always the working one.
   assign go_count = work.count;
-  assign go_err   = work.err;
+  assign go_err = work.err;
+
+  // An error stored in another mode than the slot's is not applied. This
+  // skips the first four updates after a switch, in either direction.
+  assign go_err_current = work.err_mode[go_count[1:0]] == slot_eq_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -250,8 +266,9 @@ module dh_eq
       sweep_desc_r.order   <= slot_order_r;
       sweep_desc_r.dfe     <= slot_dfe_r;
       sweep_desc_r.eq_mode <= slot_eq_mode_r;
+      sweep_desc_r.step    <= slot_step_r;
       sweep_desc_r.count   <= go_count;
-      sweep_err_r          <= go_err[go_count[1:0]];
+      sweep_err_r          <= go_err_current ? go_err[go_count[1:0]] : '0;
       sweep_fb_r           <= slot_dfe_r && (slot_eq_mode_r == EQ_LMS);
     end
   end
@@ -384,16 +401,18 @@ module dh_eq
       late_dec[COUNT_W'(late_desc.count - 1'b1)] : '0;
 
   // SLICER
-  logic                dec_valid;
-  dec_t                dec;
-  logic  [COUNT_W-1:0] dec_count;
-  logic                err_valid;
-  chan_t               err_chan;
+  logic                   dec_valid;
+  dec_t                   dec;
+  logic     [COUNT_W-1:0] dec_count;
+  logic                   err_valid;
+  chan_t                  err_chan;
   // Only the low bits index the four-entry error ring.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [COUNT_W-1:0] err_count;
+  logic     [COUNT_W-1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  err_t                err;
+  err_t                   err;
+  eq_mode_e               err_mode;
+  logic     [POWER_W-1:0] err_power;
 
   dh_eq_slicer u_slicer (
       .i_clk       (i_clk),
@@ -415,7 +434,9 @@ module dh_eq
       .o_err_valid (err_valid),
       .o_err_chan  (err_chan),
       .o_err_count (err_count),
-      .o_err       (err)
+      .o_err_mode  (err_mode),
+      .o_err       (err),
+      .o_err_power (err_power)
   );
 
   assign o_dec_valid = dec_valid;
@@ -428,10 +449,16 @@ module dh_eq
   logic             tap_half;
   logic [      4:0] step;
   tap_t [LANES-1:0] tap_new;
+  logic             fb_clear;
 
   assign tap_half = stage_valid_r[FB_STAGE];
   assign tap_we = late_valid && (late_desc.eq_mode == EQ_CMA || late_desc.eq_mode == EQ_LMS);
-  assign step = step_shift(late_desc.order, late_desc.eq_mode);
+  assign step = late_desc.step;
+
+  // Feedback taps are cleared in constant-modulus mode. The forward taps
+  // adapt alone there, and stale feedback taps would cancel the same echo a
+  // second time when decision-directed mode returns.
+  assign fb_clear = tap_half && late_desc.dfe && late_desc.eq_mode == EQ_CMA;
 
   always_comb begin : tap_adders
     int tap;
@@ -458,8 +485,10 @@ module dh_eq
   assign err_in_work = in_work(err_chan, work_chan);
 
   always_comb begin : context_writes
-    int tap;
+    int   tap;
+    tap_t tap_value;
     tap = 0;
+    tap_value = '0;
     work_d = work;
     work_we = 1'b0;
     retired_d = retired;
@@ -481,10 +510,11 @@ module dh_eq
     if (tap_we) begin
       for (int lane = 0; lane < LANES; lane++) begin
         tap = tap_half ? lane + HALF_TAPS : lane;
+        tap_value = (fb_clear && tap >= FB_FIRST_TAP) ? '0 : tap_new[lane];
         if (tap_in_work) begin
-          work_d.taps[tap] = tap_new[lane];
+          work_d.taps[tap] = tap_value;
         end else begin
-          retired_d.taps[tap] = tap_new[lane];
+          retired_d.taps[tap] = tap_value;
         end
       end
       work_we = work_we || tap_in_work;
@@ -502,17 +532,37 @@ module dh_eq
       end
     end
 
-    // error ring
+    // error ring and error power average
     if (err_valid) begin
       if (err_in_work) begin
         work_d.err[err_count[1:0]] = err;
+        work_d.err_mode[err_count[1:0]] = err_mode;
+        work_d.avg = average_step(work.avg, err_power);
         work_we = 1'b1;
       end else begin
         retired_d.err[err_count[1:0]] = err;
+        retired_d.err_mode[err_count[1:0]] = err_mode;
+        retired_d.avg = average_step(retired.avg, err_power);
         retired_we = 1'b1;
       end
     end
   end
+
+  // LOCK DETECTOR
+  dh_eq_lock #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_lock (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_swap         (swap),
+      .i_swap_epoch   (beat_tok_r[1].hdr.epoch),
+      .i_retired_open (retired_open),
+      .i_retired_chan (retired_chan),
+      .i_retired_power(retired.avg[AVG_W-1:AVG_SHIFT]),
+      .i_tune         (i_tune),
+      .o_lock_valid   (o_lock_valid),
+      .o_lock         (o_lock)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -594,9 +644,5 @@ module dh_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r[SUM_STAGE] |-> tree_valid);
 
 `endif
-
-  // LOCK DETECTOR
-  assign o_lock_valid = 1'b0;
-  assign o_lock = '0;
 
 endmodule

@@ -32,6 +32,16 @@ package dh_eq_pkg;
   localparam int ERR_W = 16;
   localparam int PERR_SHIFT = 3;
   localparam int CMA_SQ_SHIFT = 14;
+  localparam int STEP_W = 5;
+
+  // LOCK DETECTOR
+  // Decision error power in units of 2^-14 level squared (16 LSBs squared),
+  // averaged with a leak of 2^-8 per symbol.
+  localparam int POWER_SHIFT = 4;  // slicer LSBs squared to power units
+  localparam int POWER_W = 20;  // per-symbol power, saturated
+  localparam int AVG_SHIFT = 8;
+  localparam int AVG_W = POWER_W + AVG_SHIFT;  // average times 2^AVG_SHIFT
+  localparam logic [AVG_W-1:0] AVG_FRESH = AVG_W'(16'hFFFF) << AVG_SHIFT;
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [TREE_W-1:0] tree_t;
@@ -58,11 +68,13 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
-    logic [COUNT_W-1:0]    count;  // symbols since the channel started, modulo 16
-    err_t [LMS_DELAY-1:0]  err;    // error of symbol n at n mod 4
-    level_t [DEC_RING-1:0] dec;    // decision of symbol n at n mod 16
-    tap_t [NUM_TAPS-1:0]   taps;
-    cplx_t [LINE_LEN-1:0]  line;   // line[0] is the newest sample
+    logic [AVG_W-1:0]         avg;       // decision error power average
+    eq_mode_e [LMS_DELAY-1:0] err_mode;  // mode in which each stored error was made
+    logic [COUNT_W-1:0]       count;     // symbols since the channel started, modulo 16
+    err_t [LMS_DELAY-1:0]     err;       // error of symbol n at n mod 4
+    level_t [DEC_RING-1:0]    dec;       // decision of symbol n at n mod 16
+    tap_t [NUM_TAPS-1:0]      taps;
+    cplx_t [LINE_LEN-1:0]     line;      // line[0] is the newest sample
   } eq_ctx_t;
 
   localparam int CTX_W = $bits(eq_ctx_t);
@@ -74,6 +86,7 @@ package dh_eq_pkg;
     qam_e               order;
     logic               dfe;
     eq_mode_e           eq_mode;
+    logic [STEP_W-1:0]  step;     // tap update step 2^-step in level units
     logic [COUNT_W-1:0] count;
   } sym_desc_t;
   localparam int CTX_WORD_W = 512;
@@ -82,6 +95,7 @@ package dh_eq_pkg;
   function automatic eq_ctx_t fresh_ctx();
     eq_ctx_t ctx;
     ctx = '0;
+    ctx.avg = AVG_FRESH;
     ctx.taps[CENTRE_TAP].re = TAP_W'(TAP_ONE);
     return ctx;
   endfunction
@@ -128,9 +142,11 @@ package dh_eq_pkg;
     endcase
   endfunction
 
-  // Step size 2^-shift in level units.
-  function automatic logic [4:0] step_shift(qam_e order, eq_mode_e eq_mode);
-    logic [4:0] shift;
+  // Step size 2^-shift in level units. A field value of zero keeps the
+  // built-in shift of the order.
+  function automatic logic [STEP_W-1:0] step_shift(
+      qam_e order, eq_mode_e eq_mode, logic [STEP_W-1:0] cma_step, logic [STEP_W-1:0] lms_step);
+    logic [STEP_W-1:0] shift;
     case (order)
       QAM16:   shift = 5'd12;
       QAM32:   shift = 5'd13;
@@ -138,13 +154,22 @@ package dh_eq_pkg;
       QAM128:  shift = 5'd15;
       default: shift = 5'd16;
     endcase
-    return (eq_mode == EQ_CMA) ? shift + 5'd2 : shift;
+    if (eq_mode == EQ_CMA) begin
+      return (cma_step != '0) ? cma_step : shift + 5'd2;
+    end
+    return (lms_step != '0) ? lms_step : shift;
+  endfunction
+
+  // Leaky average of the decision error power, one symbol
+  function automatic logic [AVG_W-1:0] average_step(logic [AVG_W-1:0] avg,
+                                                    logic [POWER_W-1:0] power);
+    return avg - (avg >> AVG_SHIFT) + AVG_W'(power);
   endfunction
 
   // Reset values of EQ_STEP and EQ_THRESH
   localparam logic [4:0] CMA_STEP_RESET = 5'd0;
   localparam logic [4:0] LMS_STEP_RESET = 5'd0;
-  localparam logic [15:0] EQ_ENTER_RESET = 16'd0;
-  localparam logic [15:0] EQ_EXIT_RESET = 16'hFFFF;
+  localparam logic [15:0] EQ_ENTER_RESET = 16'd4096;  // 0.25 level squared
+  localparam logic [15:0] EQ_EXIT_RESET = 16'd8192;  // 0.5 level squared
 
 endpackage

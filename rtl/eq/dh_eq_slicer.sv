@@ -29,10 +29,14 @@ module dh_eq_slicer
     output logic signed [15:0] o_perr,
 
     // ADAPTATION ERROR
-    output logic                o_err_valid,
-    output chan_t               o_err_chan,
-    output logic  [COUNT_W-1:0] o_err_count,
-    output err_t                o_err
+    output logic                   o_err_valid,
+    output chan_t                  o_err_chan,
+    output logic     [COUNT_W-1:0] o_err_count,
+    output eq_mode_e               o_err_mode,
+    output err_t                   o_err,
+
+    // DECISION ERROR POWER, IN EVERY MODE
+    output logic [POWER_W-1:0] o_err_power
 );
 
   localparam int FIRST = 10;  // stage of the output sum, counted from the sweep's first read
@@ -191,9 +195,10 @@ module dh_eq_slicer
   end
 
   // ERROR MULTIPLIERS
-  // Two multipliers serve both halves of the constant-modulus error. They square
-  // the slicer input in stage 12 and scale it in stage 15, which never coincide
-  // because sweeps are six cycles apart.
+  // Two multipliers serve the constant-modulus error and the lock detector.
+  // They square the slicer input in stage 12, square the decision error in
+  // stage 14 and scale the slicer input in stage 15. Sweeps are six cycles
+  // apart, so no two of these meet.
   logic signed [SAMPLE_W-1:0] mul0_a;
   logic signed [SAMPLE_W-1:0] mul0_b;
   logic signed [SAMPLE_W-1:0] mul1_a;
@@ -201,19 +206,13 @@ module dh_eq_slicer
   logic signed [    SQ_W-1:0] mul0_r;
   logic signed [    SQ_W-1:0] mul1_r;
   logic signed [SAMPLE_W-1:0] modulus_err_r;
+  err_t                       dd_err_r;
 
   always_comb begin
-    if (valid_r[12]) begin
-      mul0_a = slicer_in_r.re;
-      mul0_b = slicer_in_r.re;
-      mul1_a = slicer_in_r.im;
-      mul1_b = slicer_in_r.im;
-    end else begin
-      mul0_a = slicer_in_r.re;
-      mul0_b = modulus_err_r;
-      mul1_a = slicer_in_r.im;
-      mul1_b = modulus_err_r;
-    end
+    mul0_a = valid_r[14] ? dd_err_r.re : slicer_in_r.re;
+    mul1_a = valid_r[14] ? dd_err_r.im : slicer_in_r.im;
+    mul0_b = valid_r[12] ? slicer_in_r.re : valid_r[14] ? dd_err_r.re : modulus_err_r;
+    mul1_b = valid_r[12] ? slicer_in_r.im : valid_r[14] ? dd_err_r.im : modulus_err_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -222,7 +221,8 @@ module dh_eq_slicer
   end
 
   // DECISION-DIRECTED ERROR, PHASE ERROR, POWER
-  err_t                          dd_err_r;
+  // power_r holds the power of the slicer input in stage 14 and that of the
+  // decision error in stage 16.
   logic signed [FB_PROD_W+1-1:0] perr_a_r;
   logic signed [FB_PROD_W+1-1:0] perr_b_r;
   logic        [         SQ_W:0] power_r;
@@ -268,6 +268,13 @@ module dh_eq_slicer
   // ERROR OUT
   err_t cma_err;
 
+  function automatic logic [POWER_W-1:0] sat_power(logic [SQ_W:0] value);
+    logic [SQ_W:0] scaled;
+    scaled = value >> POWER_SHIFT;
+    if (scaled > (SQ_W + 1)'((1 << POWER_W) - 1)) return '1;
+    return scaled[POWER_W-1:0];
+  endfunction
+
   always_comb begin
     cma_err.re = sat_err((SQ_W + 1)'(mul0_r >>> cma_err_shift(desc_r[16].order)));
     cma_err.im = sat_err((SQ_W + 1)'(mul1_r >>> cma_err_shift(desc_r[16].order)));
@@ -284,6 +291,8 @@ module dh_eq_slicer
   always_ff @(posedge i_clk) begin
     o_err_chan  <= desc_r[16].chan;
     o_err_count <= desc_r[16].count;
+    o_err_mode  <= desc_r[16].eq_mode;
+    o_err_power <= sat_power(power_r);
     case (desc_r[16].eq_mode)
       EQ_CMA:  o_err <= cma_err;
       EQ_LMS:  o_err <= dd_err_r;
@@ -299,8 +308,10 @@ module dh_eq_slicer
   else $error("dh_eq_slicer: two output sums within five cycles");
 
   a_multiplier_share :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(valid_r[12] && valid_r[15]))
-  else $error("dh_eq_slicer: square and scale need the multipliers in one cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {valid_r[12], valid_r[14], valid_r[15]}
+  ))
+  else $error("dh_eq_slicer: two uses of the error multipliers in one cycle");
 
   a_fb_before_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_valid |-> $past(i_fb_valid))

@@ -1,4 +1,5 @@
 dh_eq_pkg.sv
 dh_eq_lanes.sv
 dh_eq_slicer.sv
+dh_eq_lock.sv
 dh_eq.sv

@@ -12,6 +12,9 @@ extern "C" {
 #define LMS_DELAY 4
 #define LINE_LEN 42
 #define DEC_RING 16
+#define POWER_MAX ((1 << 20) - 1)
+#define AVG_SHIFT 8
+#define AVG_FRESH ((int64_t)0xFFFF << AVG_SHIFT)
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 
@@ -24,7 +27,9 @@ typedef struct {
   cpx line[LINE_LEN];
   int dec_re[DEC_RING], dec_im[DEC_RING];
   int64_t err_re[LMS_DELAY], err_im[LMS_DELAY];
+  int err_mode[LMS_DELAY];
   unsigned count;
+  int64_t avg; /* decision error power average, times 2^AVG_SHIFT */
 } chan_state;
 
 static chan_state chans[MAX_CHANNELS];
@@ -51,6 +56,7 @@ static int order_index(int order) { return (order >= 0 && order <= 4) ? order : 
 void eqm_reset(int ch) {
   memset(&chans[ch], 0, sizeof(chans[ch]));
   chans[ch].tap_re[CENTRE_TAP] = 1 << 18;
+  chans[ch].avg = AVG_FRESH;
 }
 
 static cpx level_to_sample(int re, int im) {
@@ -89,8 +95,14 @@ static cpx regressor(chan_state *st, int k, int lag, unsigned n, int dfe, int fe
   return st->line[k + 2 * lag];
 }
 
-int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mode, int *s_re,
-               int *s_im, int *d_re, int *d_im, int *perr) {
+/* Step shift of the mode: a non-zero field replaces the built-in shift. */
+static int step_of(int o, int eq_mode, int cma_step, int lms_step) {
+  if (eq_mode == EQ_CMA) return cma_step ? cma_step : step_lms[o] + 2;
+  return lms_step ? lms_step : step_lms[o];
+}
+
+int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mode, int cma_step, int lms_step,
+               int *s_re, int *s_im, int *d_re, int *d_im, int *perr) {
   chan_state *st = &chans[ch];
   int o = order_index(order);
   int feedback = dfe && eq_mode == EQ_LMS;
@@ -122,10 +134,11 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
   }
   int64_t sre = sat(asr(yre, 8), 16), sim = sat(asr(yim, 8), 16);
 
-  /* delayed tap update with the error of symbol n - 4 */
+  /* delayed tap update with the error of symbol n - 4, if made in the same mode */
   if (eq_mode == EQ_CMA || eq_mode == EQ_LMS) {
-    int step = step_lms[o] + (eq_mode == EQ_CMA ? 2 : 0);
-    int64_t er = st->err_re[n & 3], ei = st->err_im[n & 3];
+    int step = step_of(o, eq_mode, cma_step, lms_step);
+    int current = st->err_mode[n & 3] == eq_mode;
+    int64_t er = current ? st->err_re[n & 3] : 0, ei = current ? st->err_im[n & 3] : 0;
     for (int k = 0; k < NUM_TAPS; k++) {
       cpx x = regressor(st, k, LMS_DELAY, n, dfe, feedback, 0);
       int64_t m1 = x.re * (er + ei);
@@ -134,6 +147,7 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
       int64_t dre = m1 - m3, dim = m1 - m2;
       st->tap_re[k] = sat(st->tap_re[k] + asr(dre, step) + (asr(dre, step - 1) & 1), 20);
       st->tap_im[k] = sat(st->tap_im[k] + asr(dim, step) + (asr(dim, step - 1) & 1), 20);
+      if (dfe && eq_mode == EQ_CMA && k >= FB_FIRST) st->tap_re[k] = st->tap_im[k] = 0;
     }
   }
 
@@ -141,8 +155,8 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
   int dre, dim;
   slice(sre, sim, order, &dre, &dim);
   int64_t dd_re = sat((int64_t)dre * 512 - sre, 16), dd_im = sat((int64_t)dim * 512 - sim, 16);
-  int64_t power = sre * sre + sim * sim;
-  int64_t z = sat(cma_radius[o] - (power >> 14), 16);
+  int64_t modulus = sre * sre + sim * sim;
+  int64_t z = sat(cma_radius[o] - (modulus >> 14), 16);
   int64_t cma_re = sat(asr(sre * z, cma_shift[o]), 16), cma_im = sat(asr(sim * z, cma_shift[o]), 16);
 
   if (eq_mode == EQ_CMA) {
@@ -155,6 +169,9 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
     st->err_re[n & 3] = 0;
     st->err_im[n & 3] = 0;
   }
+  st->err_mode[n & 3] = eq_mode;
+  int64_t power = (dd_re * dd_re + dd_im * dd_im) >> 4;
+  st->avg = st->avg - (st->avg >> AVG_SHIFT) + (power > POWER_MAX ? POWER_MAX : power);
   st->dec_re[n & (DEC_RING - 1)] = dre;
   st->dec_im[n & (DEC_RING - 1)] = dim;
   st->count = (n + 1) & (DEC_RING - 1);
@@ -172,6 +189,14 @@ int eqm_line(int ch, int i, int part) { return (int)(part ? chans[ch].line[i].im
 int eqm_dec(int ch, int i, int part) { return part ? chans[ch].dec_im[i] : chans[ch].dec_re[i]; }
 int eqm_err(int ch, int i, int part) { return (int)(part ? chans[ch].err_im[i] : chans[ch].err_re[i]); }
 int eqm_count(int ch) { return (int)chans[ch].count; }
+int eqm_err_mode(int ch, int i) { return chans[ch].err_mode[i]; }
+int eqm_avg(int ch) { return (int)chans[ch].avg; }
+
+/* Lock post of the channel as it stands: bit 0 good, bit 1 bad. */
+int eqm_lock(int ch, int enter, int exit_threshold) {
+  int64_t figure = chans[ch].avg >> AVG_SHIFT;
+  return (figure < enter) | ((figure > exit_threshold) << 1);
+}
 
 #ifdef __cplusplus
 }

@@ -9,6 +9,8 @@ module tb_eq
   localparam int FRAMES = 300;
   localparam int CMA_FRAME = 10;  // first frame in constant-modulus mode
   localparam int LMS_FRAME = 120;  // first frame in decision-directed mode
+  localparam int FALLBACK_FRAME = 150;  // back to constant modulus, taps kept
+  localparam int RETURN_FRAME = 165;  // decision-directed again
   localparam int RESTART0_FRAME = 180;
   localparam int RESTART1_FRAME = 230;  // with a change of mode
   localparam int RESET_FRAME = 60;  // block reset inside the slot of channel 1
@@ -25,6 +27,8 @@ module tb_eq
     input  int order,
     input  int dfe,
     input  int eq_mode,
+    input  int cma_step,
+    input  int lms_step,
     output int s_re,
     output int s_im,
     output int d_re,
@@ -52,6 +56,16 @@ module tb_eq
     input int part
   );
   import "DPI-C" function int eqm_count(input int ch);
+  import "DPI-C" function int eqm_err_mode(
+    input int ch,
+    input int i
+  );
+  import "DPI-C" function int eqm_avg(input int ch);
+  import "DPI-C" function int eqm_lock(
+    input int ch,
+    input int enter,
+    input int exit_threshold
+  );
 
   // DUT
   logic                           clk = 1'b0;
@@ -65,7 +79,11 @@ module tb_eq
   dec_t                           dec;
   logic                           perr_valid;
   chan_t                          perr_chan;
+  epoch_t                         perr_epoch;
   logic signed [            15:0] perr;
+  tune_t       [NUM_CHANNELS-1:0] tune;
+  logic                           lock_valid;
+  lock_post_t                     lock;
 
   always #1 clk = ~clk;
 
@@ -83,7 +101,11 @@ module tb_eq
       .o_dec       (dec),
       .o_perr_valid(perr_valid),
       .o_perr_chan (perr_chan),
-      .o_perr      (perr)
+      .o_perr_epoch(perr_epoch),
+      .o_perr      (perr),
+      .i_tune      (tune),
+      .o_lock_valid(lock_valid),
+      .o_lock      (lock)
   );
 
   // EXPECTED RESULTS
@@ -131,10 +153,25 @@ module tb_eq
   int      saturated_taps = 0;
   int      cfg;
   int      last_beat_symbols = 0;
+  int      posts_good = 0;
+  int      posts_bad = 0;
+  int      posts_between = 0;
+  int      skipped_updates = 0;
+  int      feedback_clears = 0;
+
+  // EXPECTED LOCK POSTS
+  // Taken from the model when the drain window of the channel's slot closes.
+  typedef struct {
+    logic check;
+    int   epoch;
+    int   flags;
+  } post_t;
+  post_t post_expect[NUM_CHANNELS];
 
   function automatic eq_mode_e mode_of_frame(int frame);
     if (frame < CMA_FRAME) return EQ_HOLD;
     if (frame < LMS_FRAME) return EQ_CMA;
+    if (frame >= FALLBACK_FRAME && frame < RETURN_FRAME) return EQ_CMA;
     return EQ_LMS;
   endfunction
 
@@ -273,7 +310,27 @@ module tb_eq
       mode[c].dfe = dfe[c];
       loopctl[c] = '0;
       loopctl[c].eq_mode = EQ_HOLD;
+      tune[c] = '0;
+      tune[c].eq_enter = EQ_ENTER_RESET;
+      tune[c].eq_exit = EQ_EXIT_RESET;
+      post_expect[c].check = 1'b0;
     end
+
+    // programmed steps and thresholds on channel 0, built-in steps elsewhere
+    case (cfg)
+      2: begin
+        tune[0].cma_step = 5'd19;
+        tune[0].lms_step = 5'd17;
+        tune[1].eq_enter = 16'd30000;
+        tune[1].eq_exit  = 16'd50000;
+      end
+      3: begin
+        tune[0].cma_step = 5'd16;
+        tune[0].lms_step = 5'd14;
+        tune[1].cma_step = 5'd15;
+      end
+      default: ;
+    endcase
 
     rst_n = 1'b0;
     restart = '0;
@@ -326,6 +383,8 @@ module tb_eq
                     int'(mode_of_frame(
                         frame
                     )),
+                    int'(tune[ch].cma_step),
+                    int'(tune[ch].lms_step),
                     s_re,
                     s_im,
                     d_re,
@@ -455,6 +514,9 @@ module tb_eq
       ch = int'(dut.u_ctx.o_retired_chan);
       if (ch < NUM_CHANNELS && seen[ch]) begin
         check_context(ch, eq_ctx_t'(dut.u_ctx.o_retired));
+        post_expect[ch].check = 1'b1;
+        post_expect[ch].epoch = epoch[ch];
+        post_expect[ch].flags = eqm_lock(ch, int'(tune[ch].eq_enter), int'(tune[ch].eq_exit));
         if (reset_due[ch]) begin
           eqm_reset(ch);
           reset_due[ch] = 1'b0;
@@ -470,11 +532,50 @@ module tb_eq
     end
   end
 
+  // MODE SWITCH COVERAGE
+  // Updates that skip an error stored in the other mode, and feedback taps
+  // cleared in constant-modulus mode.
+  always @(posedge clk) begin
+    if (rst_n && dut.go && !dut.go_err_current && dut.slot_eq_mode_r inside {EQ_CMA, EQ_LMS})
+      skipped_updates++;
+    if (rst_n && dut.tap_we && dut.fb_clear) feedback_clears++;
+  end
+
+  // LOCK POSTS
+  always @(posedge clk) begin
+    if (rst_n && lock_valid) begin
+      int ch;
+      int flags;
+      ch = int'(lock.chan);
+      flags = {30'd0, lock.bad, lock.good};
+      if (flags == 1) posts_good++;
+      if (flags == 2) posts_bad++;
+      if (flags == 0) posts_between++;
+      if (ch < NUM_CHANNELS && post_expect[ch].check) begin
+        post_expect[ch].check = 1'b0;
+        if (int'(lock.epoch) != post_expect[ch].epoch % 16 || flags != post_expect[ch].flags)
+          report_error($sformatf(
+                       "ch %0d lock post: epoch %0d good %0d bad %0d, expected epoch %0d flags %0d",
+                       ch,
+                       lock.epoch,
+                       lock.good,
+                       lock.bad,
+                       post_expect[ch].epoch % 16,
+                       post_expect[ch].flags
+                       ));
+      end
+    end
+  end
+
   task automatic check_context(input int ch, input eq_ctx_t ctx);
     int bad;
     bad = 0;
     ctx_checks++;
     if (int'(ctx.count) != eqm_count(ch)) bad++;
+    if (int'(ctx.avg) != eqm_avg(ch)) bad++;
+    for (int i = 0; i < LMS_DELAY; i++) begin
+      if (int'(ctx.err_mode[i]) != eqm_err_mode(ch, i)) bad++;
+    end
     for (int i = 0; i < LMS_DELAY; i++) begin
       if (int'(ctx.err[i].re) != eqm_err(ch, i, 0) || int'(ctx.err[i].im) != eqm_err(ch, i, 1))
         bad++;
@@ -565,6 +666,22 @@ module tb_eq
         cfg, NUM_CHANNELS, decisions, ctx_checks, slots_7, slots_8, collisions);
     $display("saturated slicer inputs %0d, saturated taps in context checks %0d", saturated_inputs,
              saturated_taps);
+    $display("lock posts: good %0d, bad %0d, between %0d", posts_good, posts_bad, posts_between);
+    $display("updates skipped after a mode switch %0d, feedback clears %0d", skipped_updates,
+             feedback_clears);
+    if (skipped_updates == 0 || feedback_clears == 0)
+      report_error($sformatf(
+                   "mode switch not exercised: %0d skipped updates, %0d feedback clears",
+                   skipped_updates,
+                   feedback_clears
+                   ));
+    if (cfg != 4 && (posts_good == 0 || posts_bad == 0 || posts_between == 0))
+      report_error($sformatf(
+                   "lock posts missed an outcome: good %0d, bad %0d, between %0d",
+                   posts_good,
+                   posts_bad,
+                   posts_between
+                   ));
     if (cfg == 4 && (saturated_inputs == 0 || saturated_taps == 0))
       report_error(
           $sformatf(

@@ -1,0 +1,97 @@
+// Equalizer lock detector on the averaged decision error power of each slot.
+module dh_eq_lock
+  import dh_pkg::*;
+  import dh_eq_pkg::*;
+#(
+    parameter  int NUM_CHANNELS = 8,
+    localparam int CH_W         = $clog2(NUM_CHANNELS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // CONTEXT STORE
+    input logic                 i_swap,
+    input epoch_t               i_swap_epoch,    // epoch of the slot that starts
+    input logic                 i_retired_open,
+    input chan_t                i_retired_chan,
+    input logic   [POWER_W-1:0] i_retired_power, // average error power of the retired set
+
+    // THRESHOLDS
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tune_t [NUM_CHANNELS-1:0] i_tune,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // POST
+    output logic       o_lock_valid,
+    output lock_post_t o_lock
+);
+
+  // SLOT EPOCHS
+  epoch_t slot_epoch_r;
+  logic   slot_valid_r;
+  epoch_t retired_epoch_r;
+  logic   retired_valid_r;
+  logic   open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r    <= 1'b0;
+      retired_valid_r <= 1'b0;
+      open_r          <= 1'b0;
+    end else begin
+      open_r <= i_retired_open;
+      if (i_swap) begin
+        slot_valid_r    <= 1'b1;
+        retired_valid_r <= slot_valid_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_swap) begin
+      slot_epoch_r    <= i_swap_epoch;
+      retired_epoch_r <= slot_epoch_r;
+    end
+  end
+
+  // POST
+  // The retired set is final once its drain window has closed and stays
+  // unchanged until the next swap.
+  logic               post;
+  logic [POWER_W-1:0] figure;
+  logic [   CH_W-1:0] index;
+
+  assign post   = open_r && !i_retired_open && retired_valid_r;
+  assign figure = i_retired_power;
+  assign index  = i_retired_chan[CH_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lock_valid <= 1'b0;
+    end else begin
+      o_lock_valid <= post;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (post) begin
+      o_lock.chan  <= i_retired_chan;
+      o_lock.epoch <= retired_epoch_r;
+      o_lock.good  <= figure < POWER_W'(i_tune[index].eq_enter);
+      o_lock.bad   <= figure > POWER_W'(i_tune[index].eq_exit);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_post_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lock_valid |=> !o_lock_valid [* SLOT_CYCLES - 1])
+  else $error("dh_eq_lock: two posts within one slot");
+
+  a_post_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) post |-> !i_swap)
+  else $error("dh_eq_lock: drain window closed on a swap");
+`endif
+
+endmodule
