@@ -112,9 +112,9 @@ When Cs < 64 nothing changes. The loop shift of a tracking update is
 so the ramp runs k = 0, then 1 for u = 1 .. 5, 2 for u = 6 .. 9, 3 for
 u = 10 .. 17 and so on, and never exceeds ``agc_shift``. L values carry 10
 fraction bits, and an update moves the output log power by the step over
-2^9. ``agc_setpoint`` and ``agc_shift`` are sampled at the update. A
-setpoint of 0 acts as 1. An all-zero input gives L(Ps) = 0 and drives the
-gain up to its limit in jumps.
+2^9. S and ``los_power`` are sampled with the slot's last beat and
+``agc_shift`` at the update. An all-zero input gives L(Ps) = 0 and drives
+the gain up to its limit in jumps.
 
 We recommend ``agc_shift`` = 6. The tracking time constant is then 2^6
 windows of 4,096 samples. With ``agc_shift`` = 0 every update takes the
@@ -129,13 +129,25 @@ deviation was 0.52 dB at 6.92 MBaud (D = 1) and 0.75 dB at 1.74 MBaud
 Setpoint
 --------
 
-The setpoint fixes the mean power at the AGC output: mean(I^2 + Q^2) = S x
-1,024. S = 16,384 gives an RMS magnitude of 4,096, which leaves 18 dB to the
+S is the ``SETPOINT`` field of the AGC register, or the built-in setpoint of
+the channel's order when the field is zero. The built-in values put the mean
+constellation power 2 (M - 1) / 3 at 512 LSBs per level, so software need
+not program the register:
+
+======== ========= ==================
+Order    E|a|^2    Built-in S
+======== ========= ==================
+16-QAM   10        2,560
+32-QAM   20        5,120
+64-QAM   42        10,752
+128-QAM  82        20,992
+256-QAM  170       43,520
+======== ========= ==================
+
+The reserved order codes take the 256-QAM value. The setpoint fixes the
+mean power at the AGC output: mean(I^2 + Q^2) = S x 1,024. S = 16,384 gives an RMS magnitude of 4,096, which leaves 18 dB to the
 16-bit limit for the peak-to-average ratio of 256-QAM after the
-square-root raised-cosine shaping. Where software wants the slicer's mean
-constellation power (2 (M - 1) / 3 decision units of 512 LSBs squared) at
-the AGC output already, S = 2 (M - 1) / 3 x 256, which gives 2,560 for
-16-QAM, 10,752 for 64-QAM and 43,520 for 256-QAM.
+square-root raised-cosine shaping. The built-in values are S = 2 (M - 1) / 3 x 256.
 
 Performance
 -----------
@@ -190,6 +202,34 @@ the AGC trace exact on every channel. ``test-tb-mer`` gave 38.9 to 43.5 dB
 MER, ``test-tb-ser`` a pre-RS SER of 3.3e-4 to 7.5e-4 on 64-QAM and 5.4e-4
 to 9.6e-4 on 256-QAM, and ``test-tb-step`` passed.
 
+Lock detector
+-------------
+
+Every gain update posts the lock state of the channel whose slot has just
+ended, so a channel posts about once every four slots at D = 1. Slots
+without an update post nothing. The post carries the epoch of the slot's
+last beat and is decided from the short window that drove the update:
+
+- ``good`` (settled) when the short error es lies strictly between -1,024
+  and 1,024, which is 3 dB of power, half of the jump threshold.
+- ``bad`` (loss of signal) when the gain G that was applied in the window
+  is at its upper limit 2^23 - 1 and the output power of the window is
+  below ``los_power`` x 1,024 LSBs squared. In the log domain this is
+  es > L(S) - L(``los_power``), so no further sum is formed. A
+  ``los_power`` of zero acts as one.
+
+``los_power`` is the ``POWER`` field of ``LOS_THRESH``, in the setpoint's
+unit. Its reset value ``LOS_POWER_RESET`` is 2,048, an output power of 2^21
+LSBs squared. At the full gain of 48.2 dB that is an input power of 32 LSBs
+squared at the AGC (2 LSBs squared, an RMS magnitude of 1.4 LSBs or
+-63 dB relative to 2,047, at the 12-bit input). The rounding noise of a
+12-bit input alone is 11 dB below it, so a removed carrier is flagged. The
+gain reaches its limit only below -50 dB for 256-QAM and -62 dB for
+16-QAM (RMS magnitude against 2,047). A channel at -15 dB, the testbench's
+level, runs at +13 dB of gain for 256-QAM, and 20 dB below that level it
+needs +33 dB, so it is neither at the limit nor near the loss-of-signal
+power.
+
 Timing
 ------
 
@@ -200,6 +240,7 @@ Latency, ``i_tok_valid`` to ``o_tok_valid``   4 cycles, every token
 Gain post                                     ``o_gain_valid`` with the slot's last token at the output
 Initial state after a channel start           G = 0, u = 0 (applied gain 2^(1/512))
 First gain update                             after the slot in which the 64th sample arrives
+Lock post                                     ``o_lock_valid`` 6 cycles after the slot's last token at the output
 ============================================= =================================
 
 Context
@@ -239,7 +280,12 @@ Limitations
 -----------
 
 - The figures above are from the model, not from a make target, and the
-  unit has no committed testbench.
+  unit has no committed testbench. The lock detector and the built-in
+  setpoints are not checked by a committed test, because every top-level
+  run programs the setpoint and no run reads the post.
+- A noise floor that stays above the loss-of-signal power after the carrier
+  is removed keeps the gain below its limit, so no loss of signal is
+  flagged. The frame timeout of the sequencer then restarts the channel.
 - The hold of the downstream loops through a 20 dB step has not been run
   at the top level.
 - A level change of less than 1.13 dB in tracking is followed only at the

@@ -259,6 +259,25 @@ module dh_agc
     end
   end
 
+  // Slot's last beat: setpoint, loss-of-signal power and epoch of its channel
+  logic   [       CH_W-1:0] last_index;
+  logic   [POWER_REG_W-1:0] setpoint_r;
+  logic   [POWER_REG_W-1:0] los_power_r;
+  epoch_t                   update_epoch_r;
+
+  assign last_index = stage_tok_r[3].hdr.chan[CH_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[3] && stage_tok_r[3].hdr.last) begin
+      setpoint_r <= (i_live[last_index].agc_setpoint != '0) ? i_live[last_index].agc_setpoint :
+          builtin_setpoint(
+          i_mode[last_index].order
+      );
+      los_power_r <= i_tune[last_index].los_power;
+      update_epoch_r <= stage_tok_r[3].hdr.epoch;
+    end
+  end
+
   // Stage 0: long sums, normalization, live settings
   logic  [      LONG_W-1:0] long_sum_r;
   logic  [LONG_COUNT_W-1:0] long_count_r;
@@ -266,13 +285,9 @@ module dh_agc
   norm_t                    short_sum_norm_r;
   norm_t                    short_count_norm_r;
   norm_t                    setpoint_norm_r;
+  norm_t                    los_power_norm_r;
   logic  [             3:0] shift_limit_r;
-  logic  [            15:0] setpoint;
-
-  always_comb begin
-    setpoint = i_live[retired_chan[CH_W-1:0]].agc_setpoint;
-    if (setpoint == '0) setpoint = 16'd1;
-  end
+  logic                     gain_at_max_r;
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[0]) begin
@@ -281,8 +296,10 @@ module dh_agc
       long_count_r       <= retired.long_count + LONG_COUNT_W'(retired.short_count);
       short_sum_norm_r   <= normalize(LONG_W'(retired.short_sum));
       short_count_norm_r <= normalize(LONG_W'(retired.short_count));
-      setpoint_norm_r    <= normalize(LONG_W'(setpoint));
+      setpoint_norm_r    <= normalize(LONG_W'(setpoint_r));
+      los_power_norm_r   <= normalize(LONG_W'(los_power_r));
       shift_limit_r      <= i_live[retired_chan[CH_W-1:0]].agc_shift;
+      gain_at_max_r      <= retired.gain == GAIN_W'((1 << (GAIN_W - 1)) - 1);
     end
   end
 
@@ -290,6 +307,7 @@ module dh_agc
   logic signed [       LOG_W-1:0] log_short_sum_r;
   logic signed [       LOG_W-1:0] log_short_count_r;
   logic signed [       LOG_W-1:0] log_setpoint_r;
+  logic signed [       LOG_W-1:0] log_los_power_r;
   norm_t                          long_sum_norm_r;
   norm_t                          long_count_norm_r;
   logic                           window_full_r;
@@ -304,6 +322,7 @@ module dh_agc
       log_short_sum_r   <= log2_of(short_sum_norm_r);
       log_short_count_r <= log2_of(short_count_norm_r);
       log_setpoint_r    <= log2_of(setpoint_norm_r) + LOG_W'(SETPOINT_LOG2_UNIT <<< LOG_FRAC);
+      log_los_power_r   <= log2_of(los_power_norm_r) + LOG_W'(SETPOINT_LOG2_UNIT <<< LOG_FRAC);
       long_sum_norm_r   <= normalize(long_sum_r);
       long_count_norm_r <= normalize(LONG_W'(long_count_r));
       window_full_r     <= long_count_r >= window;
@@ -316,9 +335,13 @@ module dh_agc
   logic signed [LOG_W-1:0] target_r;
   logic signed [LOG_W-1:0] log_long_sum_r;
   logic signed [LOG_W-1:0] log_long_count_r;
+  logic signed [LOG_W-1:0] los_margin_r;
 
+  // The output power of the short window is below the loss-of-signal power
+  // exactly when the short error exceeds this margin.
   always_ff @(posedge i_clk) begin
     if (update_stage_r[2]) begin
+      los_margin_r     <= log_setpoint_r - log_los_power_r;
       short_power_r    <= log_short_sum_r - log_short_count_r;
       target_r         <= log_setpoint_r - LOG_W'(retired.gain >>> (GAIN_FRAC - LOG_FRAC - 1));
       log_long_sum_r   <= log2_of(long_sum_norm_r);
@@ -337,14 +360,18 @@ module dh_agc
     end
   end
 
-  // Stage 4: long error, gear choice
+  // Stage 4: long error, gear choice, lock figures
   logic signed [LOG_W-1:0] long_error_r;
   logic                    jump_r;
+  logic                    settled_r;
+  logic                    lost_r;
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[4]) begin
       long_error_r <= target_r - long_power_r;
       jump_r <= short_error_r >= LOG_W'(FAST_ERROR) || short_error_r <= -LOG_W'(FAST_ERROR);
+      settled_r <= short_error_r < LOG_W'(SETTLE_ERROR) && short_error_r > -LOG_W'(SETTLE_ERROR);
+      lost_r <= gain_at_max_r && short_error_r > los_margin_r;
     end
   end
 
@@ -412,6 +439,25 @@ module dh_agc
   assign retired_we = update_stage_r[7] && short_full_r;
   assign retired_d  = updated;
 
+  // LOCK DETECTOR
+  // One post for every gain update, from the short window that drove it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lock_valid <= 1'b0;
+    end else begin
+      o_lock_valid <= update_stage_r[5] && short_full_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (update_stage_r[5]) begin
+      o_lock.chan  <= retired_chan;
+      o_lock.epoch <= update_epoch_r;
+      o_lock.good  <= settled_r;
+      o_lock.bad   <= lost_r;
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_beat_spacing :
@@ -436,14 +482,15 @@ module dh_agc
       sample3 |-> work.short_count < SHORT_COUNT_W'(SHORT_WINDOW + SLOT_BEATS - 1))
   else $error("dh_agc: short window count %0d out of range", work.short_count);
 
+  a_lock_post :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lock_valid |-> !(o_lock.good && o_lock.bad) && o_lock.chan == retired_chan)
+  else $error("dh_agc: lock post both good and bad, or of another channel");
+
   a_long_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       update_stage_r[0] |-> retired.long_count < LONG_COUNT_W'(SHORT_WINDOW << LONG_LEVELS))
   else $error("dh_agc: long window count %0d out of range", retired.long_count);
 `endif
-
-  // LOCK DETECTOR
-  assign o_lock_valid = 1'b0;
-  assign o_lock = '0;
 
 endmodule

@@ -23,6 +23,8 @@ package dh_agc_pkg;
   localparam int SETPOINT_LOG2_UNIT = 10;  // setpoint LSB is 2^10 of |y|^2
   localparam int FAST_ERROR = 2 << LOG_FRAC;  // 6 dB of power
   localparam int REACQUIRE_ERROR = 3 << (LOG_FRAC - 3);  // 1.13 dB of power
+  localparam int SETTLE_ERROR = 1 << LOG_FRAC;  // 3 dB of power, lock window
+  localparam int POWER_REG_W = 16;  // setpoint and loss-of-signal power fields
 
   typedef struct packed {
     logic [LEAD_W-1:0] lead;
@@ -40,7 +42,20 @@ package dh_agc_pkg;
 
   localparam int CTX_W = $bits(agc_ctx_t);
 
-  // Reset value of LOS_THRESH.POWER
-  localparam logic [15:0] LOS_POWER_RESET = 16'd0;
+  // Setpoint of each order when the AGC register's field is zero. It puts the
+  // mean constellation power 2 (M - 1) / 3 at 512 LSBs per level.
+  function automatic logic [POWER_REG_W-1:0] builtin_setpoint(qam_e order);
+    case (order)
+      QAM16:   return 16'd2560;
+      QAM32:   return 16'd5120;
+      QAM64:   return 16'd10752;
+      QAM128:  return 16'd20992;
+      default: return 16'd43520;
+    endcase
+  endfunction
+
+  // Reset value of LOS_THRESH.POWER, in the setpoint's unit: an output power
+  // of 2^21 LSBs squared, which at full gain is an input 63 dB below full scale
+  localparam logic [15:0] LOS_POWER_RESET = 16'd2048;
 
 endpackage
