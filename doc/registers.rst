@@ -330,9 +330,9 @@ CARRIER_GAIN_ACQ as above             0x080D0807   derotator
 CARRIER_GAIN_TRK as above             0x0C0D0A07   derotator
 EQ_STEP          [4:0]   CMA          0x00000000   equalizer
                  [12:8]  LMS
-EQ_THRESH        [15:0]  ENTER_LMS    0xFFFF0000   equalizer
+EQ_THRESH        [15:0]  ENTER_LMS    0x20001000   equalizer
                  [31:16] EXIT_LMS
-LOS_THRESH       [15:0]  POWER        0x00100000   AGC (POWER), sequencer
+LOS_THRESH       [15:0]  POWER        0x30000800   AGC (POWER), sequencer
                  [31:16] FRAME_TIMEOUT             (FRAME_TIMEOUT)
 MER_WINDOW       [4:0]   LOG2_SYMBOLS 0x0000000A   MER, below
 ================ ======= ============ ============ =======================

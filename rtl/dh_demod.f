@@ -16,5 +16,6 @@ dh_pkg.sv
 -F pktbuf/pktbuf.f
 -F rs/rs.f
 -F out/out.f
+-F meas/meas.f
 -F ctrl/ctrl.f
 dh_demod.sv

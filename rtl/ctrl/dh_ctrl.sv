@@ -1,8 +1,7 @@
-// APB register file with channel start control, status, interrupt and counters.
+// APB register file with channel start control, settings and measurements.
 module dh_ctrl
   import dh_pkg::*;
   import dh_ctrl_pkg::*;
-  import dh_seq_pkg::*;
 #(
     parameter int NUM_CHANNELS = 8,
     localparam int CH_W = $clog2(NUM_CHANNELS)
@@ -47,7 +46,10 @@ module dh_ctrl
     input  logic [      15:0] i_coef_rdata,
 
     // EVENTS
+    // Frame lock reaches the registers through the sequencer's lock state
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic  [NUM_CHANNELS-1:0] i_frame_lock,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                     i_in_drop_valid,
     input chan_t                    i_in_drop_chan,
     input logic                     i_fifo_err_valid,
@@ -67,7 +69,6 @@ module dh_ctrl
     input logic                     i_sent_valid,
     input chan_t                    i_sent_chan,
 
-    /* verilator lint_off UNUSEDSIGNAL */
     // SEQUENCER
     input lock_t          [NUM_CHANNELS-1:0]                  i_lock,
     input logic           [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] i_seq_state,
@@ -83,7 +84,6 @@ module dh_ctrl
     input logic                      i_dec_valid,
     input dec_t                      i_dec,
     input epoch_t [NUM_CHANNELS-1:0] i_epoch
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam logic [31:0] CONFIG_VALUE = {
@@ -91,45 +91,53 @@ module dh_ctrl
   };
 
   // REGISTERS
-  logic      [NUM_CHANNELS-1:0]                              enable_r;
-  logic      [NUM_CHANNELS-1:0]                              running_r;
-  logic      [NUM_CHANNELS-1:0]                              restart_r;
-  mode_reg_t [NUM_CHANNELS-1:0]                              mode_staged_r;
-  logic      [NUM_CHANNELS-1:0][     RATIO_W-1:0]            ratio_staged_r;
-  mode_reg_t [NUM_CHANNELS-1:0]                              mode_active_r;
-  logic      [NUM_CHANNELS-1:0][     RATIO_W-1:0]            ratio_active_r;
-  logic      [NUM_CHANNELS-1:0][     CFREQ_W-1:0]            carrier_freq_r;
-  logic      [NUM_CHANNELS-1:0][            15:0]            agc_setpoint_r;
-  logic      [NUM_CHANNELS-1:0][             3:0]            agc_shift_r;
-  logic      [NUM_CHANNELS-1:0][             3:0]            fsync_hits_r;
-  logic      [NUM_CHANNELS-1:0][             3:0]            fsync_misses_r;
-  logic      [NUM_CHANNELS-1:0]                              credit_enable_r;
-  logic      [NUM_CHANNELS-1:0][             5:0]            loopctl_r;
-  logic      [NUM_CHANNELS-1:0][    STATUS_W-1:0]            status_r;
-  logic      [NUM_CHANNELS-1:0][    STATUS_W-1:0]            irq_enable_r;
-  logic      [NUM_CHANNELS-1:0]                              lock_r;
-  logic      [NUM_CHANNELS-1:0]                              lock_prev_r;
-  logic      [NUM_CHANNELS-1:0][            15:0]            agc_gain_r;
-  logic                                                      irq_r;
+  logic      [           CH_W-1:0]                              capture_chan_r;
+  logic                                                         capture_wait_lock_r;
+  logic      [   NUM_CHANNELS-1:0]                              sw_enable;
+  mode_reg_t [   NUM_CHANNELS-1:0]                              mode_staged;
+  logic      [   NUM_CHANNELS-1:0][     RATIO_W-1:0]            ratio_staged;
+  mode_reg_t [   NUM_CHANNELS-1:0]                              mode_active;
+  logic      [   NUM_CHANNELS-1:0][   LOOPCTL_W-1:0]            loopctl_word;
+  logic      [   NUM_CHANNELS-1:0]                              config_error;
+  logic      [   NUM_CHANNELS-1:0]                              auto_take;
+  logic      [   NUM_CHANNELS-1:0]                              auto_los;
 
-  logic      [NUM_CHANNELS-1:0][NUM_COUNTERS-1:0][CNT_W-1:0] count_r;
-  logic      [NUM_CHANNELS-1:0][NUM_COUNTERS-1:0][CNT_W-1:0] snap_r;
+  // SUBMODULE RESULTS
+  logic      [   NUM_CHANNELS-1:0][    STATUS_W-1:0]            status;
+  logic      [   NUM_CHANNELS-1:0][    STATUS_W-1:0]            irq_enable;
+  lock_t     [   NUM_CHANNELS-1:0]                              lock;
+  logic      [   NUM_CHANNELS-1:0][ SEQ_STATE_W-1:0]            seq_state;
+  logic      [   NUM_CHANNELS-1:0][            15:0]            agc_gain;
+  logic      [   NUM_CHANNELS-1:0]                              irq_pending;
+  logic      [   NUM_CHANNELS-1:0][NUM_COUNTERS-1:0][CNT_W-1:0] snap;
+  logic      [   NUM_CHANNELS-1:0][            31:0]            mer;
+  logic      [   NUM_CHANNELS-1:0][             7:0]            mer_posts;
+  logic      [   NUM_CHANNELS-1:0]                              mer_dd;
+  logic      [   NUM_CHANNELS-1:0][MER_WINDOW_W-1:0]            mer_log2;
+  logic      [   NUM_CHANNELS-1:0][MER_WINDOW_W-1:0]            mer_window;
+  logic                                                         capture_busy;
+  logic                                                         capture_done;
+  logic                                                         capture_cut;
+  logic      [CAPTURE_COUNT_W-1:0]                              capture_entries;
+  logic                                                         capture_ack;
+  logic      [               31:0]                              capture_rdata;
 
   // APB TRANSFER STATE
-  access_e                                                   access_r;
-  write_e                                                    write_sel_r;
-  logic      [        CH_W-1:0]                              chan_r;
-  logic      [            31:0]                              rdata_r;
-  logic                                                      pready_r;
-  logic                                                      req_r;
-  logic                                                      table_we_r;
-  logic      [             5:0]                              table_index_r;
-  logic      [            15:0]                              table_wdata_r;
+  access_e                                                      access_r;
+  write_e                                                       write_sel_r;
+  logic      [           CH_W-1:0]                              chan_r;
+  logic      [               31:0]                              rdata_r;
+  logic                                                         pready_r;
+  logic                                                         req_r;
+  logic                                                         table_we_r;
+  logic      [                5:0]                              table_index_r;
+  logic      [               15:0]                              table_wdata_r;
+  logic      [CAPTURE_INDEX_W-1:0]                              capture_index_r;
 
-  logic                                                      setup;
-  logic                                                      access_phase;
-  logic                                                      done;
-  logic                                                      write_done;
+  logic                                                         setup;
+  logic                                                         access_phase;
+  logic                                                         done;
+  logic                                                         write_done;
 
   assign setup        = i_psel && !i_penable;
   assign access_phase = i_psel && i_penable;
@@ -144,7 +152,7 @@ module dh_ctrl
   logic                addr_channel;
   logic                addr_capture;
   logic                table_write_ok;
-  logic                snapshot_chan_bad;
+  logic                write_chan_bad;
   access_e             decode_access;
   write_e              decode_write;
   logic    [     31:0] decode_rdata;
@@ -160,9 +168,9 @@ module dh_ctrl
   assign addr_channel = (addr_block >= CHAN_BLOCK_FIRST) &&
       ({1'b0, addr_block} < {1'b0, CHAN_BLOCK_FIRST} + 7'(NUM_CHANNELS));
   assign addr_capture = (i_paddr[15:14] == 2'b10);
-  assign table_write_ok = !running_r[addr_chan] &&
+  assign table_write_ok = !o_enable[addr_chan] &&
       (i_pstrb[0] && (addr_ofs[9:8] == OFS_MAP_PAGE || i_pstrb[1]));
-  assign snapshot_chan_bad = i_pstrb[0] && ({1'b0, i_pwdata[2:0]} >= 4'(NUM_CHANNELS));
+  assign write_chan_bad = i_pstrb[0] && ({1'b0, i_pwdata[2:0]} >= 4'(NUM_CHANNELS));
   assign counter_offset = addr_ofs - OFS_CNT_FIRST;
   assign counter_index = counter_offset[4:2];
   assign coef_index = addr_ofs[6:2];
@@ -170,7 +178,7 @@ module dh_ctrl
   always_comb begin
     snap_read = '0;
     for (int k = 0; k < NUM_COUNTERS; k++) begin
-      if (counter_index == 3'(k)) snap_read = snap_r[addr_chan][k];
+      if (counter_index == 3'(k)) snap_read = snap[addr_chan][k];
     end
   end
 
@@ -182,22 +190,30 @@ module dh_ctrl
     if (addr_global) begin
       decode_access = ACC_REG;
       unique case (addr_ofs)
-        OFS_ID:                               decode_rdata = ID_VALUE;
-        OFS_CONFIG:                           decode_rdata = CONFIG_VALUE;
+        OFS_ID:          decode_rdata = ID_VALUE;
+        OFS_CONFIG:      decode_rdata = CONFIG_VALUE;
         OFS_SNAPSHOT: begin
           decode_write = WR_SNAPSHOT;
-          if (i_pwrite && snapshot_chan_bad) decode_access = ACC_ERR;
+          if (i_pwrite && write_chan_bad) decode_access = ACC_ERR;
         end
-        OFS_IRQ_SUMMARY: begin
-          for (int c = 0; c < NUM_CHANNELS; c++) begin
-            decode_rdata[c] = |(status_r[c] & irq_enable_r[c]);
-          end
+        OFS_IRQ_SUMMARY: decode_rdata = 32'(irq_pending);
+        OFS_CAPTURE_CTRL: begin
+          decode_write = WR_CAPTURE_CTRL;
+          decode_rdata = 32'(capture_chan_r);
+          decode_rdata[CAPTURE_WAIT_LOCK] = capture_wait_lock_r;
+          if (i_pwrite && write_chan_bad) decode_access = ACC_ERR;
         end
-        OFS_CAPTURE_CTRL, OFS_CAPTURE_STATUS: decode_rdata = '0;
-        default:                              decode_access = ACC_ERR;
+        OFS_CAPTURE_STATUS: begin
+          decode_rdata = {3'd0, capture_entries, 13'd0, capture_cut, capture_done, capture_busy};
+        end
+        default:         decode_access = ACC_ERR;
       endcase
     end else if (addr_capture) begin
-      decode_access = ACC_REG;
+      if (!i_pwrite) begin
+        decode_access = capture_busy ? ACC_ERR : ACC_CAPTURE;
+      end else begin
+        decode_access = ACC_REG;
+      end
     end else if (addr_channel) begin
       decode_access = ACC_REG;
       if (addr_ofs[9:8] == OFS_MAP_PAGE) begin
@@ -205,60 +221,97 @@ module dh_ctrl
       end else if (addr_ofs[9:8] == OFS_SRRC_PAGE && addr_ofs[7] == 1'b0 &&
                    coef_index < 5'(SRRC_WORDS)) begin
         decode_access = (i_pwrite && !table_write_ok) ? ACC_ERR : ACC_COEF;
-      end else if (addr_ofs >= OFS_LATER_FIRST && addr_ofs <= OFS_LATER_LAST) begin
-        decode_rdata = '0;
       end else if (addr_ofs >= OFS_CNT_FIRST && counter_offset < OFS_W'(4 * NUM_COUNTERS)) begin
         decode_rdata = snap_read;
       end else begin
         unique case (addr_ofs)
           OFS_CTRL: begin
             decode_write = WR_CTRL;
-            decode_rdata = {31'd0, enable_r[addr_chan]};
+            decode_rdata = {31'd0, sw_enable[addr_chan]};
           end
           OFS_MODE: begin
             decode_write = WR_MODE;
-            decode_rdata = mode_word(mode_staged_r[addr_chan]);
+            decode_rdata = mode_word(mode_staged[addr_chan]);
           end
           OFS_RATIO: begin
             decode_write = WR_RATIO;
-            decode_rdata = 32'(ratio_staged_r[addr_chan]);
+            decode_rdata = 32'(ratio_staged[addr_chan]);
           end
           OFS_ACTIVE_MODE: begin
-            decode_rdata = mode_word(mode_active_r[addr_chan]);
-            decode_rdata[31] = running_r[addr_chan];
+            decode_rdata = mode_word(mode_active[addr_chan]);
+            decode_rdata[31] = o_enable[addr_chan];
           end
-          OFS_ACTIVE_RATIO: decode_rdata = 32'(ratio_active_r[addr_chan]);
+          OFS_ACTIVE_RATIO: decode_rdata = 32'(o_mode[addr_chan].ratio);
           OFS_CARRIER_FREQ: begin
             decode_write = WR_CARRIER_FREQ;
-            decode_rdata = 32'(carrier_freq_r[addr_chan]);
+            decode_rdata = 32'(o_live[addr_chan].carrier_freq);
           end
           OFS_AGC: begin
             decode_write = WR_AGC;
-            decode_rdata = {12'd0, agc_shift_r[addr_chan], agc_setpoint_r[addr_chan]};
+            decode_rdata = {12'd0, o_live[addr_chan].agc_shift, o_live[addr_chan].agc_setpoint};
           end
           OFS_FSYNC: begin
             decode_write = WR_FSYNC;
-            decode_rdata = {24'd0, fsync_misses_r[addr_chan], fsync_hits_r[addr_chan]};
+            decode_rdata = {24'd0, o_live[addr_chan].fsync_misses, o_live[addr_chan].fsync_hits};
           end
           OFS_CREDIT: begin
             decode_write = WR_CREDIT;
-            decode_rdata = {31'd0, credit_enable_r[addr_chan]};
+            decode_rdata = {31'd0, o_live[addr_chan].credit_enable};
           end
           OFS_LOOPCTL: begin
             decode_write = WR_LOOPCTL;
-            decode_rdata = {26'd0, loopctl_r[addr_chan]};
+            decode_rdata = {24'd0, o_override[addr_chan], 1'b0, loopctl_word[addr_chan]};
+          end
+          OFS_TIMING_GAIN_ACQ: begin
+            decode_write = WR_TIMING_GAIN_ACQ;
+            decode_rdata = gain_word(o_tune[addr_chan].timing_acq);
+          end
+          OFS_TIMING_GAIN_TRK: begin
+            decode_write = WR_TIMING_GAIN_TRK;
+            decode_rdata = gain_word(o_tune[addr_chan].timing_trk);
+          end
+          OFS_CARRIER_GAIN_ACQ: begin
+            decode_write = WR_CARRIER_GAIN_ACQ;
+            decode_rdata = gain_word(o_tune[addr_chan].carrier_acq);
+          end
+          OFS_CARRIER_GAIN_TRK: begin
+            decode_write = WR_CARRIER_GAIN_TRK;
+            decode_rdata = gain_word(o_tune[addr_chan].carrier_trk);
+          end
+          OFS_EQ_STEP: begin
+            decode_write = WR_EQ_STEP;
+            decode_rdata = eq_step_word(o_tune[addr_chan].cma_step, o_tune[addr_chan].lms_step);
+          end
+          OFS_EQ_THRESH: begin
+            decode_write = WR_EQ_THRESH;
+            decode_rdata = {o_tune[addr_chan].eq_exit, o_tune[addr_chan].eq_enter};
+          end
+          OFS_LOS_THRESH: begin
+            decode_write = WR_LOS_THRESH;
+            decode_rdata = {o_tune[addr_chan].frame_timeout, o_tune[addr_chan].los_power};
+          end
+          OFS_MER_WINDOW: begin
+            decode_write = WR_MER_WINDOW;
+            decode_rdata = 32'(o_tune[addr_chan].mer_log2);
           end
           OFS_STATUS: begin
             decode_write = WR_STATUS;
-            decode_rdata = 32'(status_r[addr_chan]);
+            decode_rdata = status[addr_chan];
           end
           OFS_IRQ_ENABLE: begin
             decode_write = WR_IRQ_ENABLE;
-            decode_rdata = 32'(irq_enable_r[addr_chan]);
+            decode_rdata = irq_enable[addr_chan];
           end
-          OFS_LOCK: decode_rdata = 32'(lock_r[addr_chan]) << LOCK_FRAME;
-          OFS_AGC_GAIN: decode_rdata = {16'd0, agc_gain_r[addr_chan]};
-          OFS_MER: decode_rdata = '0;
+          OFS_LOCK: begin
+            decode_rdata = {21'd0, seq_state[addr_chan], 2'd0, lock[addr_chan]};
+          end
+          OFS_AGC_GAIN: decode_rdata = {16'd0, agc_gain[addr_chan]};
+          OFS_MER: decode_rdata = mer[addr_chan];
+          OFS_MER_INFO: begin
+            decode_rdata = {
+              11'd0, mer_log2[addr_chan], 7'd0, mer_dd[addr_chan], mer_posts[addr_chan]
+            };
+          end
           default: decode_access = ACC_ERR;
         endcase
       end
@@ -266,43 +319,60 @@ module dh_ctrl
   end
 
   // APB HANDSHAKE
-  logic table_ack;
-  logic [15:0] table_rdata;
+  logic        slow_ack;
+  logic [31:0] slow_rdata;
 
-  assign table_ack   = (access_r == ACC_MAP) ? i_map_ack : i_coef_ack;
-  assign table_rdata = (access_r == ACC_MAP) ? 16'(i_map_rdata[MAP_BITS-1:0]) : i_coef_rdata;
+  always_comb begin
+    unique case (access_r)
+      ACC_MAP: begin
+        slow_ack   = i_map_ack;
+        slow_rdata = 32'(i_map_rdata[MAP_BITS-1:0]);
+      end
+      ACC_COEF: begin
+        slow_ack   = i_coef_ack;
+        slow_rdata = 32'(i_coef_rdata);
+      end
+      default: begin
+        slow_ack   = capture_ack;
+        slow_rdata = capture_rdata;
+      end
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      access_r      <= ACC_REG;
-      write_sel_r   <= WR_NONE;
-      chan_r        <= '0;
-      rdata_r       <= '0;
-      pready_r      <= 1'b0;
-      req_r         <= 1'b0;
-      table_we_r    <= 1'b0;
-      table_index_r <= '0;
-      table_wdata_r <= '0;
+      access_r        <= ACC_REG;
+      write_sel_r     <= WR_NONE;
+      chan_r          <= '0;
+      rdata_r         <= '0;
+      pready_r        <= 1'b0;
+      req_r           <= 1'b0;
+      table_we_r      <= 1'b0;
+      table_index_r   <= '0;
+      table_wdata_r   <= '0;
+      capture_index_r <= '0;
     end else begin
       if (setup && !req_r) begin
-        access_r      <= decode_access;
-        write_sel_r   <= decode_write;
-        chan_r        <= addr_chan;
-        rdata_r       <= decode_rdata;
-        pready_r      <= (decode_access == ACC_REG) || (decode_access == ACC_ERR);
-        req_r         <= (decode_access == ACC_MAP) || (decode_access == ACC_COEF);
-        table_we_r    <= i_pwrite;
+        access_r <= decode_access;
+        write_sel_r <= decode_write;
+        chan_r <= addr_chan;
+        rdata_r <= decode_rdata;
+        pready_r <= (decode_access == ACC_REG) || (decode_access == ACC_ERR);
+        req_r           <= (decode_access == ACC_MAP) || (decode_access == ACC_COEF) ||
+            (decode_access == ACC_CAPTURE);
+        table_we_r <= i_pwrite;
         table_index_r <= addr_ofs[7:2];
         table_wdata_r <= i_pwdata[15:0];
+        capture_index_r <= i_paddr[CAPTURE_INDEX_W+1:2];
       end else if (done) begin
         pready_r <= 1'b0;
       end
 
-      if (req_r && table_ack) begin
+      if (req_r && slow_ack) begin
         req_r    <= 1'b0;
         pready_r <= 1'b1;
         if (!table_we_r) begin
-          rdata_r <= 32'(table_rdata);
+          rdata_r <= slow_rdata;
         end
       end
     end
@@ -323,272 +393,193 @@ module dh_ctrl
   assign o_coef_wdata = table_wdata_r;
 
   // REGISTER WRITES
-  logic [31:0] write_mask;
-  logic [NUM_CHANNELS-1:0] write_chan;
-  logic ctrl_enable_new;
-  logic ctrl_restart;
-  logic ctrl_start;
-  logic mode_valid;
-  logic [NUM_CHANNELS-1:0] config_error;
+  reg_write_t write;
 
-  assign write_mask = lane_mask(i_pstrb);
-  assign ctrl_enable_new = i_pstrb[0] ? i_pwdata[0] : enable_r[chan_r];
-  assign ctrl_restart = i_pstrb[0] && i_pwdata[1];
-  assign ctrl_start = ctrl_enable_new && (!enable_r[chan_r] || ctrl_restart);
-  assign mode_valid = (mode_staged_r[chan_r].order <= ORDER_MAX) &&
-      (mode_staged_r[chan_r].decim <= DECIM_MAX) && (ratio_staged_r[chan_r] >= RATIO_MIN) &&
-      (ratio_staged_r[chan_r] <= RATIO_MAX);
+  assign write = '{
+          valid: write_done,
+          sel: write_sel_r,
+          chan: CHAN_W'(chan_r),
+          data: i_pwdata,
+          strobe: i_pstrb
+      };
 
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      write_chan[c]   = write_done && (chan_r == CH_W'(c));
-      config_error[c] = write_chan[c] && (write_sel_r == WR_CTRL) && ctrl_start && !mode_valid;
-    end
-  end
+  dh_ctrl_regs #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_regs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_write       (write),
+      .i_auto_restart(i_auto_restart),
+      .i_auto_cause  (i_auto_cause),
+      .o_enable      (o_enable),
+      .o_restart     (o_restart),
+      .o_mode        (o_mode),
+      .o_live        (o_live),
+      .o_loopctl     (o_loopctl),
+      .o_override    (o_override),
+      .o_tune        (o_tune),
+      .o_sw_enable   (sw_enable),
+      .o_mode_staged (mode_staged),
+      .o_ratio_staged(ratio_staged),
+      .o_mode_active (mode_active),
+      .o_loopctl_word(loopctl_word),
+      .o_config_error(config_error),
+      .o_auto_restart(auto_take),
+      .o_auto_los    (auto_los)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      enable_r        <= '0;
-      running_r       <= '0;
-      restart_r       <= '0;
-      mode_staged_r   <= '0;
-      ratio_staged_r  <= '0;
-      mode_active_r   <= '0;
-      ratio_active_r  <= '0;
-      carrier_freq_r  <= '0;
-      agc_setpoint_r  <= '0;
-      agc_shift_r     <= '0;
-      fsync_hits_r    <= {NUM_CHANNELS{4'd3}};
-      fsync_misses_r  <= {NUM_CHANNELS{4'd3}};
-      credit_enable_r <= '0;
-      loopctl_r       <= '0;
-      irq_enable_r    <= '0;
-    end else begin
-      restart_r <= '0;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (write_chan[c]) begin
-          unique case (write_sel_r)
-            WR_CTRL: begin
-              enable_r[c] <= ctrl_enable_new;
-              if (!ctrl_enable_new) begin
-                running_r[c] <= 1'b0;
-              end else if (ctrl_start) begin
-                running_r[c] <= mode_valid;
-                restart_r[c] <= mode_valid;
-                if (mode_valid) begin
-                  mode_active_r[c]  <= mode_staged_r[c];
-                  ratio_active_r[c] <= ratio_staged_r[c];
-                end
-              end
-            end
-            WR_MODE: begin
-              mode_staged_r[c] <=
-                  mode_fields(11'(merge_lanes(mode_word(mode_staged_r[c]), i_pwdata, i_pstrb)));
-            end
-            WR_RATIO: begin
-              ratio_staged_r[c] <= RATIO_W'(merge_lanes(32'(ratio_staged_r[c]), i_pwdata, i_pstrb));
-            end
-            WR_CARRIER_FREQ: begin
-              carrier_freq_r[c] <= CFREQ_W'(merge_lanes(32'(carrier_freq_r[c]), i_pwdata, i_pstrb));
-            end
-            WR_AGC: begin
-              if (i_pstrb[0]) agc_setpoint_r[c][7:0] <= i_pwdata[7:0];
-              if (i_pstrb[1]) agc_setpoint_r[c][15:8] <= i_pwdata[15:8];
-              if (i_pstrb[2]) agc_shift_r[c] <= i_pwdata[19:16];
-            end
-            WR_FSYNC: begin
-              if (i_pstrb[0]) begin
-                fsync_hits_r[c]   <= i_pwdata[3:0];
-                fsync_misses_r[c] <= i_pwdata[7:4];
-              end
-            end
-            WR_CREDIT: begin
-              if (i_pstrb[0]) credit_enable_r[c] <= i_pwdata[0];
-            end
-            WR_LOOPCTL: begin
-              if (i_pstrb[0]) loopctl_r[c] <= i_pwdata[5:0];
-            end
-            WR_IRQ_ENABLE: begin
-              if (i_pstrb[0]) irq_enable_r[c] <= i_pwdata[STATUS_W-1:0];
-            end
-            default: ;
-          endcase
-        end
-      end
-    end
-  end
+  // CAPTURE CONTROL
+  logic capture_write;
+  logic capture_start;
+  logic [CH_W-1:0] capture_chan_new;
+  logic capture_wait_lock_new;
 
-  // EVENT INPUT STAGE
-  logic  [NUM_COUNTERS-1:0]                event_valid_r;
-  chan_t [NUM_COUNTERS-1:0]                event_chan_r;
-  logic  [NUM_COUNTERS-1:0][CNT_INC_W-1:0] event_inc_r;
-  logic                                    clamp_valid_r;
-  logic  [        CH_W-1:0]                clamp_chan_r;
-  logic                                    gain_valid_r;
-  logic  [        CH_W-1:0]                gain_chan_r;
-  logic  [            15:0]                gain_r;
+  assign capture_write = write_done && (write_sel_r == WR_CAPTURE_CTRL);
+  assign capture_start = capture_write && i_pstrb[1] && i_pwdata[CAPTURE_START];
+  assign capture_chan_new = i_pstrb[0] ? i_pwdata[CH_W-1:0] : capture_chan_r;
+  assign capture_wait_lock_new = i_pstrb[0] ? i_pwdata[CAPTURE_WAIT_LOCK] : capture_wait_lock_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      event_valid_r <= '0;
-      clamp_valid_r <= 1'b0;
-      gain_valid_r  <= 1'b0;
-    end else begin
-      event_valid_r[CNT_IN_DROPS]    <= i_in_drop_valid;
-      event_valid_r[CNT_FIFO_ERRORS] <= i_fifo_err_valid;
-      event_valid_r[CNT_PKTS_SENT]   <= i_sent_valid;
-      event_valid_r[CNT_CORR_BYTES]  <= i_rs_valid && !i_rs_fail;
-      event_valid_r[CNT_CORR_BITS]   <= i_rs_valid && !i_rs_fail;
-      event_valid_r[CNT_UNCORR_PKTS] <= i_rs_valid && i_rs_fail;
-      event_valid_r[CNT_RING_DROPS]  <= i_ring_drop_valid;
-      clamp_valid_r                  <= i_clamp_valid;
-      gain_valid_r                   <= i_gain_valid;
+      capture_chan_r      <= '0;
+      capture_wait_lock_r <= 1'b0;
+    end else if (capture_write) begin
+      capture_chan_r      <= capture_chan_new;
+      capture_wait_lock_r <= capture_wait_lock_new;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    event_chan_r[CNT_IN_DROPS]    <= i_in_drop_chan;
-    event_chan_r[CNT_FIFO_ERRORS] <= i_fifo_err_chan;
-    event_chan_r[CNT_PKTS_SENT]   <= i_sent_chan;
-    event_chan_r[CNT_CORR_BYTES]  <= i_rs_chan;
-    event_chan_r[CNT_CORR_BITS]   <= i_rs_chan;
-    event_chan_r[CNT_UNCORR_PKTS] <= i_rs_chan;
-    event_chan_r[CNT_RING_DROPS]  <= i_ring_drop_chan;
-    event_inc_r[CNT_IN_DROPS]     <= CNT_INC_W'(1);
-    event_inc_r[CNT_FIFO_ERRORS]  <= CNT_INC_W'(1);
-    event_inc_r[CNT_PKTS_SENT]    <= CNT_INC_W'(1);
-    event_inc_r[CNT_CORR_BYTES]   <= CNT_INC_W'(i_rs_bytes);
-    event_inc_r[CNT_CORR_BITS]    <= i_rs_bits;
-    event_inc_r[CNT_UNCORR_PKTS]  <= CNT_INC_W'(1);
-    event_inc_r[CNT_RING_DROPS]   <= CNT_INC_W'(1);
-    clamp_chan_r                  <= i_clamp_chan[CH_W-1:0];
-    gain_chan_r                   <= i_gain_chan[CH_W-1:0];
-    gain_r                        <= i_gain;
-  end
+  // STATUS, INTERRUPT AND LOCK STATE
+  logic [NUM_COUNTERS-1:0] event_valid;
+  chan_t [NUM_COUNTERS-1:0] event_chan;
+  logic [NUM_CHANNELS-1:0] saturated;
+  logic capture_end;
+  logic [CH_W-1:0] capture_end_chan;
+  logic [NUM_CHANNELS-1:0] eq_dd;
+
+  dh_ctrl_status #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_status (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_write       (write),
+      .i_event_valid (event_valid),
+      .i_event_chan  (event_chan),
+      .i_saturated   (saturated),
+      .i_config_error(config_error),
+      .i_auto_restart(auto_take),
+      .i_auto_los    (auto_los),
+      .i_capture_end (capture_end),
+      .i_capture_chan(capture_end_chan),
+      .i_clamp_valid (i_clamp_valid),
+      .i_clamp_chan  (i_clamp_chan),
+      .i_gain_valid  (i_gain_valid),
+      .i_gain_chan   (i_gain_chan),
+      .i_gain        (i_gain),
+      .i_lock        (i_lock),
+      .i_seq_state   (i_seq_state),
+      .o_status      (status),
+      .o_irq_enable  (irq_enable),
+      .o_lock        (lock),
+      .o_seq_state   (seq_state),
+      .o_agc_gain    (agc_gain),
+      .o_pending     (irq_pending),
+      .o_irq         (o_irq)
+  );
 
   // COUNTERS
-  // One saturating adder per counter kind, shared by the channels, since each
-  // event source names one channel per cycle.
-  logic [NUM_COUNTERS-1:0][CNT_W-1:0] count_sum;
   logic snapshot_fire;
-  logic snapshot_clear;
-  logic [CH_W-1:0] snapshot_chan;
 
-  assign snapshot_fire  = write_done && (write_sel_r == WR_SNAPSHOT) && i_pstrb[0];
-  assign snapshot_clear = i_pstrb[1] && i_pwdata[8];
-  assign snapshot_chan  = CH_W'(i_pwdata[2:0]);
+  assign snapshot_fire = write_done && (write_sel_r == WR_SNAPSHOT) && i_pstrb[0];
 
-  always_comb begin
-    for (int k = 0; k < NUM_COUNTERS; k++) begin
-      logic [CNT_W:0] sum;
-      sum = {1'b0, count_r[event_chan_r[k][CH_W-1:0]][k]} + (CNT_W + 1)'(event_inc_r[k]);
-      count_sum[k] = sum[CNT_W] ? '1 : sum[CNT_W-1:0];
-    end
-  end
+  dh_ctrl_count #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_count (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_in_drop_valid  (i_in_drop_valid),
+      .i_in_drop_chan   (i_in_drop_chan),
+      .i_fifo_err_valid (i_fifo_err_valid),
+      .i_fifo_err_chan  (i_fifo_err_chan),
+      .i_rs_valid       (i_rs_valid),
+      .i_rs_chan        (i_rs_chan),
+      .i_rs_fail        (i_rs_fail),
+      .i_rs_bytes       (i_rs_bytes),
+      .i_rs_bits        (i_rs_bits),
+      .i_ring_drop_valid(i_ring_drop_valid),
+      .i_ring_drop_chan (i_ring_drop_chan),
+      .i_sent_valid     (i_sent_valid),
+      .i_sent_chan      (i_sent_chan),
+      .i_lost_valid     (i_lost_valid),
+      .i_lost_chan      (i_lost_chan),
+      .i_lost_count     (i_lost_count),
+      .i_snapshot       (snapshot_fire),
+      .i_snapshot_clear (i_pstrb[1] && i_pwdata[8]),
+      .i_snapshot_chan  (CH_W'(i_pwdata[2:0])),
+      .o_event_valid    (event_valid),
+      .o_event_chan     (event_chan),
+      .o_saturated      (saturated),
+      .o_snap           (snap)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_r <= '0;
-      snap_r  <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        for (int k = 0; k < NUM_COUNTERS; k++) begin
-          logic hit;
-          hit = event_valid_r[k] && (event_chan_r[k][CH_W-1:0] == CH_W'(c));
-          if (snapshot_fire && snapshot_clear && snapshot_chan == CH_W'(c)) begin
-            count_r[c][k] <= hit ? CNT_W'(event_inc_r[k]) : '0;
-          end else if (hit) begin
-            count_r[c][k] <= count_sum[k];
-          end
-          if (snapshot_fire && snapshot_chan == CH_W'(c)) begin
-            snap_r[c][k] <= count_r[c][k];
-          end
-        end
-      end
-    end
-  end
-
-  // STATUS AND INTERRUPT
-  logic [NUM_CHANNELS-1:0][STATUS_W-1:0] status_set;
-  logic [NUM_CHANNELS-1:0][STATUS_W-1:0] status_clear;
-  logic [NUM_CHANNELS-1:0]               irq_pending;
-
+  // MEASUREMENTS
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      status_set[c] = '0;
-      status_set[c][ST_IN_DROP] = event_valid_r[CNT_IN_DROPS] &&
-          (event_chan_r[CNT_IN_DROPS][CH_W-1:0] == CH_W'(c));
-      status_set[c][ST_FIFO_ERR] = event_valid_r[CNT_FIFO_ERRORS] &&
-          (event_chan_r[CNT_FIFO_ERRORS][CH_W-1:0] == CH_W'(c));
-      status_set[c][ST_NCO_CLAMP] = clamp_valid_r && (clamp_chan_r == CH_W'(c));
-      status_set[c][ST_CONFIG_ERR] = config_error[c];
-      status_set[c][ST_RING_DROP] = event_valid_r[CNT_RING_DROPS] &&
-          (event_chan_r[CNT_RING_DROPS][CH_W-1:0] == CH_W'(c));
-      status_set[c][ST_RS_FAIL] = event_valid_r[CNT_UNCORR_PKTS] &&
-          (event_chan_r[CNT_UNCORR_PKTS][CH_W-1:0] == CH_W'(c));
-      status_set[c][ST_FRAME_LOCK_FALL] = lock_prev_r[c] && !lock_r[c];
-      status_set[c][ST_TS_LOCK_FALL] = 1'b0;
-
-      status_clear[c] = (write_chan[c] && write_sel_r == WR_STATUS) ?
-          (i_pwdata[STATUS_W-1:0] & write_mask[STATUS_W-1:0]) : '0;
-      irq_pending[c] = |(status_r[c] & irq_enable_r[c]);
+      eq_dd[c] = lock[c].eq_dd;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      status_r    <= '0;
-      lock_r      <= '0;
-      lock_prev_r <= '0;
-      agc_gain_r  <= '0;
-      irq_r       <= 1'b0;
-    end else begin
-      lock_r      <= i_frame_lock;
-      lock_prev_r <= lock_r;
-      irq_r       <= |irq_pending;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        status_r[c] <= (status_r[c] & ~status_clear[c]) | status_set[c];
-        if (gain_valid_r && gain_chan_r == CH_W'(c)) begin
-          agc_gain_r[c] <= gain_r;
-        end
-      end
-    end
-  end
+  dh_meas_mer #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_mer (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_dec_valid(i_dec_valid),
+      .i_dec      (i_dec),
+      .i_epoch    (i_epoch),
+      .i_log2     (mer_window),
+      .i_eq_dd    (eq_dd),
+      .o_mer      (mer),
+      .o_posts    (mer_posts),
+      .o_dd       (mer_dd),
+      .o_log2     (mer_log2)
+  );
 
-  assign o_irq = irq_r;
+  dh_meas_capture #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_capture (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (capture_start),
+      .i_start_chan     (capture_chan_new),
+      .i_start_wait_lock(capture_wait_lock_new),
+      .i_dec_valid      (i_dec_valid),
+      .i_dec            (i_dec),
+      .i_epoch          (i_epoch),
+      .i_eq_dd          (eq_dd),
+      .i_read_req       (req_r && (access_r == ACC_CAPTURE)),
+      .i_read_index     (capture_index_r),
+      .o_read_ack       (capture_ack),
+      .o_read_data      (capture_rdata),
+      .o_busy           (capture_busy),
+      .o_done           (capture_done),
+      .o_cut            (capture_cut),
+      .o_entries        (capture_entries),
+      .o_end            (capture_end),
+      .o_end_chan       (capture_end_chan)
+  );
 
-  // CHANNEL OUTPUTS
+  // MER WINDOW
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      o_mode[c].order = qam_e'(mode_active_r[c].order);
-      o_mode[c].decim = decim_e'(mode_active_r[c].decim);
-      o_mode[c].ratio = ratio_active_r[c];
-      o_mode[c].rolloff_loaded = mode_active_r[c].rolloff_loaded;
-      o_mode[c].invert = mode_active_r[c].invert;
-      o_mode[c].dfe = mode_active_r[c].dfe;
-
-      o_live[c].agc_setpoint = agc_setpoint_r[c];
-      o_live[c].agc_shift = agc_shift_r[c];
-      o_live[c].carrier_freq = carrier_freq_r[c];
-      o_live[c].fsync_hits = fsync_hits_r[c];
-      o_live[c].fsync_misses = fsync_misses_r[c];
-      o_live[c].credit_enable = credit_enable_r[c];
-
-      o_loopctl[c].timing_enable = loopctl_r[c][0];
-      o_loopctl[c].timing_track = loopctl_r[c][1];
-      o_loopctl[c].carrier_enable = loopctl_r[c][2];
-      o_loopctl[c].carrier_track = loopctl_r[c][3];
-      o_loopctl[c].eq_mode = (loopctl_r[c][5:4] == 2'd3) ? EQ_HOLD : eq_mode_e'(loopctl_r[c][5:4]);
+      mer_window[c] = o_tune[c].mer_log2;
     end
   end
-
-  assign o_enable  = running_r;
-  assign o_restart = restart_r;
 
   // ASSERTIONS
   // PPROT, the byte offset and the spare map bits carry no meaning here.
   logic unused_inputs;
-  assign unused_inputs = ^{i_pprot, i_paddr[1:0], i_map_rdata[7:MAP_BITS], write_mask[31:STATUS_W]};
+  assign unused_inputs = ^{i_pprot, i_paddr[1:0], i_map_rdata[7:MAP_BITS]};
 
 `ifndef SYNTHESIS
   a_penable_with_psel :
@@ -646,39 +637,12 @@ module dh_ctrl
 
   a_table_write_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_map_req || o_coef_req) && table_we_r |-> !running_r[chan_r]);
+      (o_map_req || o_coef_req) && table_we_r |-> !o_enable[chan_r]);
 
-  a_restart_runs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_restart |-> (o_restart & ~o_enable) == '0);
-
-  a_event_chan_in_range :
+  a_capture_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_in_drop_valid -> 4'(i_in_drop_chan) < 4'(NUM_CHANNELS)) &&
-      (i_fifo_err_valid -> 4'(i_fifo_err_chan) < 4'(NUM_CHANNELS)) &&
-      (i_clamp_valid -> 4'(i_clamp_chan) < 4'(NUM_CHANNELS)) &&
-      (i_gain_valid -> 4'(i_gain_chan) < 4'(NUM_CHANNELS)) &&
-      (i_rs_valid -> 4'(i_rs_chan) < 4'(NUM_CHANNELS)) &&
-      (i_ring_drop_valid -> 4'(i_ring_drop_chan) < 4'(NUM_CHANNELS)) &&
-      (i_sent_valid -> 4'(i_sent_chan) < 4'(NUM_CHANNELS)));
-`endif
+      req_r && (access_r == ACC_CAPTURE) |-> !capture_busy);
 
-  // TUNING STAND-IN
-  // Reset values until the tuning registers are built.
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      o_override[c]           = 1'b1;
-      o_tune[c].timing_acq    = dh_interp_pkg::TIMING_GAIN_ACQ_RESET;
-      o_tune[c].timing_trk    = dh_interp_pkg::TIMING_GAIN_TRK_RESET;
-      o_tune[c].carrier_acq   = dh_derot_pkg::CARRIER_GAIN_ACQ_RESET;
-      o_tune[c].carrier_trk   = dh_derot_pkg::CARRIER_GAIN_TRK_RESET;
-      o_tune[c].cma_step      = dh_eq_pkg::CMA_STEP_RESET;
-      o_tune[c].lms_step      = dh_eq_pkg::LMS_STEP_RESET;
-      o_tune[c].eq_enter      = dh_eq_pkg::EQ_ENTER_RESET;
-      o_tune[c].eq_exit       = dh_eq_pkg::EQ_EXIT_RESET;
-      o_tune[c].los_power     = dh_agc_pkg::LOS_POWER_RESET;
-      o_tune[c].frame_timeout = FRAME_TIMEOUT_RESET;
-      o_tune[c].mer_log2      = 5'd16;
-    end
-  end
+`endif
 
 endmodule

@@ -24,13 +24,20 @@ package dh_ctrl_pkg;
   localparam logic [OFS_W-1:0] OFS_FSYNC = 10'h01C;
   localparam logic [OFS_W-1:0] OFS_CREDIT = 10'h020;
   localparam logic [OFS_W-1:0] OFS_LOOPCTL = 10'h024;
-  localparam logic [OFS_W-1:0] OFS_LATER_FIRST = 10'h028;  // gains, thresholds, MER window
-  localparam logic [OFS_W-1:0] OFS_LATER_LAST = 10'h044;
+  localparam logic [OFS_W-1:0] OFS_TIMING_GAIN_ACQ = 10'h028;
+  localparam logic [OFS_W-1:0] OFS_TIMING_GAIN_TRK = 10'h02C;
+  localparam logic [OFS_W-1:0] OFS_CARRIER_GAIN_ACQ = 10'h030;
+  localparam logic [OFS_W-1:0] OFS_CARRIER_GAIN_TRK = 10'h034;
+  localparam logic [OFS_W-1:0] OFS_EQ_STEP = 10'h038;
+  localparam logic [OFS_W-1:0] OFS_EQ_THRESH = 10'h03C;
+  localparam logic [OFS_W-1:0] OFS_LOS_THRESH = 10'h040;
+  localparam logic [OFS_W-1:0] OFS_MER_WINDOW = 10'h044;
   localparam logic [OFS_W-1:0] OFS_STATUS = 10'h080;
   localparam logic [OFS_W-1:0] OFS_IRQ_ENABLE = 10'h084;
   localparam logic [OFS_W-1:0] OFS_LOCK = 10'h088;
   localparam logic [OFS_W-1:0] OFS_AGC_GAIN = 10'h08C;
   localparam logic [OFS_W-1:0] OFS_MER = 10'h090;
+  localparam logic [OFS_W-1:0] OFS_MER_INFO = 10'h094;
   localparam logic [OFS_W-1:0] OFS_CNT_FIRST = 10'h0A0;
   localparam logic [1:0] OFS_MAP_PAGE = 2'b01;  // 0x100 .. 0x1FC
   localparam logic [1:0] OFS_SRRC_PAGE = 2'b10;  // 0x200 .. 0x250
@@ -38,8 +45,20 @@ package dh_ctrl_pkg;
   localparam int MAP_BITS = 6;
   localparam int SRRC_WORDS = 21;
 
+  localparam int LOOPCTL_W = 6;  // fields below OVERRIDE
+  localparam int LOOPCTL_OVERRIDE = 7;
+  localparam int MER_WINDOW_W = 5;
+  localparam logic [MER_WINDOW_W-1:0] MER_WINDOW_RESET = 5'd10;
+
+  // CAPTURE
+  localparam int CAPTURE_ENTRIES = 4096;
+  localparam int CAPTURE_INDEX_W = $clog2(CAPTURE_ENTRIES);
+  localparam int CAPTURE_COUNT_W = CAPTURE_INDEX_W + 1;
+  localparam int CAPTURE_WAIT_LOCK = 5;
+  localparam int CAPTURE_START = 8;
+
   // STATUS BITS
-  localparam int STATUS_W = 8;
+  localparam int STATUS_W = 32;
   localparam int ST_IN_DROP = 0;
   localparam int ST_FIFO_ERR = 1;
   localparam int ST_NCO_CLAMP = 2;
@@ -48,11 +67,21 @@ package dh_ctrl_pkg;
   localparam int ST_RS_FAIL = 5;
   localparam int ST_FRAME_LOCK_FALL = 6;
   localparam int ST_TS_LOCK_FALL = 7;
+  localparam int ST_LOCK_RISE = 8;  // LOCK bit k rises: status bit 8 + k
+  localparam int ST_LOCK_FALL = 16;  // LOCK bit k falls, k < 4: status bit 16 + k
+  localparam int ST_AUTO_RESTART = 20;
+  localparam int ST_LOS = 21;
+  localparam int ST_CAPTURE_DONE = 24;
+  localparam int ST_CNT_SAT = 25;
+  localparam int ST_DEINT_LOST = 26;
+  localparam logic [STATUS_W-1:0] STATUS_MASK = 32'h073F_3FFF;
 
+  localparam int LOCK_W = 6;
   localparam int LOCK_FRAME = 4;
+  localparam int LOCK_TS = 5;
 
   // COUNTERS
-  localparam int NUM_COUNTERS = 7;
+  localparam int NUM_COUNTERS = 8;
   localparam int CNT_W = 32;
   localparam int CNT_INC_W = 7;  // up to 64 corrected bits per packet
   localparam int CNT_IN_DROPS = 0;
@@ -62,6 +91,7 @@ package dh_ctrl_pkg;
   localparam int CNT_CORR_BITS = 4;
   localparam int CNT_UNCORR_PKTS = 5;
   localparam int CNT_RING_DROPS = 6;
+  localparam int CNT_DEINT_LOST = 7;
 
   // MODE LIMITS
   localparam logic [2:0] ORDER_MAX = 3'd4;
@@ -110,17 +140,19 @@ package dh_ctrl_pkg;
   endfunction
 
   // APB ACCESS KINDS
-  typedef enum logic [1:0] {
-    ACC_REG  = 2'd0,
-    ACC_MAP  = 2'd1,
-    ACC_COEF = 2'd2,
-    ACC_ERR  = 2'd3
+  typedef enum logic [2:0] {
+    ACC_REG     = 3'd0,
+    ACC_MAP     = 3'd1,
+    ACC_COEF    = 3'd2,
+    ACC_CAPTURE = 3'd3,
+    ACC_ERR     = 3'd4
   } access_e;
 
   // Writable registers.
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     WR_NONE,
     WR_SNAPSHOT,
+    WR_CAPTURE_CTRL,
     WR_CTRL,
     WR_MODE,
     WR_RATIO,
@@ -129,8 +161,48 @@ package dh_ctrl_pkg;
     WR_FSYNC,
     WR_CREDIT,
     WR_LOOPCTL,
+    WR_TIMING_GAIN_ACQ,
+    WR_TIMING_GAIN_TRK,
+    WR_CARRIER_GAIN_ACQ,
+    WR_CARRIER_GAIN_TRK,
+    WR_EQ_STEP,
+    WR_EQ_THRESH,
+    WR_LOS_THRESH,
+    WR_MER_WINDOW,
     WR_STATUS,
     WR_IRQ_ENABLE
   } write_e;
+
+  // A completed register write, as the submodules see it.
+  typedef struct packed {
+    logic          valid;
+    write_e        sel;
+    dh_pkg::chan_t chan;
+    logic [31:0]   data;
+    logic [3:0]    strobe;
+  } reg_write_t;
+
+  // GAIN REGISTER LAYOUT
+  function automatic logic [31:0] gain_word(dh_pkg::gain_t gain);
+    return {
+      3'd0, gain.ki_shift, 4'd0, gain.ki_mantissa, 3'd0, gain.kp_shift, 4'd0, gain.kp_mantissa
+    };
+  endfunction
+
+  function automatic logic [31:0] eq_step_word(logic [4:0] cma_step, logic [4:0] lms_step);
+    return {19'd0, lms_step, 3'd0, cma_step};
+  endfunction
+
+  // The spacer bits of the word are dropped on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dh_pkg::gain_t gain_fields(logic [31:0] word);
+    dh_pkg::gain_t gain;
+    gain.kp_mantissa = word[3:0];
+    gain.kp_shift    = word[12:8];
+    gain.ki_mantissa = word[19:16];
+    gain.ki_shift    = word[28:24];
+    return gain;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -1,0 +1,2 @@
+dh_meas_mer.sv
+dh_meas_capture.sv
