@@ -211,6 +211,24 @@ module dh_tb #(
       .i_out_tok  (u_dut.mf_tok)
   );
 
+  dh_tb_acq #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_acq (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_interp_in_valid (u_dut.agc_tok_valid),
+      .i_interp_in       (u_dut.agc_tok),
+      .i_interp_out_valid(u_dut.interp_tok_valid),
+      .i_interp_out      (u_dut.interp_tok),
+      .i_dec_valid       (u_dut.dec_valid),
+      .i_dec             (u_dut.dec),
+      .i_sym_valid       (u_dut.sym_valid),
+      .i_sym             (u_dut.sym),
+      .i_restart         (u_dut.chan_restart),
+      .i_sink_count      (u_sink.count),
+      .i_sink_chan       (int'(u_sink.open_dest))
+  );
+
   // STAGE ACTIVITY
   int activity[10];
   initial foreach (activity[i]) activity[i] = 0;

@@ -625,45 +625,6 @@ static void test_level_step(long cycles) {
   for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
 }
 
-/* Closed loops at the target conditions: 256-QAM at 6.92 MBaud on every
-   channel, transmitter clock +4,000 ppm and carrier offset 10% of the symbol
-   rate. There is no frequency detector or acquisition sequencer yet, so the
-   software programs the carrier word for the nominal offset and steps the
-   loop controls itself: timing loop, phase loop on acquisition gains and
-   constant modulus from the start, then tracking gains and LMS. The
-   testbench measures MER at the slicer after the switch, and the first
-   packet of each channel gives the lock time in symbols from its enable. */
-static void test_closed_loop(long cycles) {
-  plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 4000, 0.10, 6, 0, 0, 0};
-  double baud = plan_exact_baud(&plan);
-  long word = lround(0.10 / 2 * 16777216.0);
-  unsigned acquire = DH_LOOPCTL_TIMING_ENABLE_MASK | DH_LOOPCTL_CARRIER_ENABLE_MASK |
-                     DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_CMA);
-  unsigned track = DH_LOOPCTL_TIMING_ENABLE_MASK | DH_LOOPCTL_TIMING_TRACK_MASK | DH_LOOPCTL_CARRIER_ENABLE_MASK |
-                   DH_LOOPCTL_CARRIER_TRACK_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_LMS);
-  int enabled[PLAN_COUNT];
-  need_alignment = 1;
-  tb_sink_config(100, 0);
-  for (int c = 0; c < PLAN_COUNT; c++) {
-    loopctl_at_start = acquire;
-    channel_start(c, &plan, 1100 + (uint64_t)c, 0, word);
-    enabled[c] = tb_cycle();
-  }
-  wait_cycles((int)(cycles / 3));
-  for (int c = 0; c < PLAN_COUNT; c++) reg_write(DH_CH_LOOPCTL(c), track);
-  wait_cycles((int)(2 * cycles / 3));
-
-  for (int c = 0; c < PLAN_COUNT; c++) {
-    int first = tb_first_packet_cycle(c);
-    double symbols = first < 0 ? -1 : (first - enabled[c]) * baud * (1 + plan.clock_ppm * 1e-6) / 384e6;
-    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
-    printf("channel %d: %d packets, first after %.0f symbols, %u corrected bytes, %u uncorrectable, LOCK 0x%02x\n", c,
-           tb_packets(c), symbols, reg_read(DH_CH_CNT_CORR_BYTES(c)), reg_read(DH_CH_CNT_UNCORR_PKTS(c)),
-           reg_read(DH_CH_LOCK(c)));
-    SW_CHECK(first >= 0 && symbols <= 50000, "channel %d: no transport stream within 50,000 symbols", c);
-  }
-}
-
 /* Frame lock at every position of the 8-packet group. Every channel runs the
    same plan from its own packet source. The model's frame sync, run on the
    design's symbols, gives the group position of the sync byte at which lock
@@ -1329,8 +1290,6 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
     test_trace(cycles);
   else if (!strcmp(test, "mode_change"))
     test_mode_change(cycles);
-  else if (!strcmp(test, "closed_loop"))
-    test_closed_loop(cycles);
   else if (!strcmp(test, "level_step"))
     test_level_step(cycles);
   else if (!strcmp(test, "credit"))

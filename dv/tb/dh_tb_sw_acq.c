@@ -1,6 +1,755 @@
+/* BLIND ACQUISITION */
+/* These runs leave every loop to the sequencer. Software writes only the map,
+   a loaded SRRC set where the plan asks for one, MODE, RATIO and CTRL, so
+   every tuning register, the AGC, CARRIER_FREQ and FSYNC keep their reset
+   values. */
+
+#define ACQ_POLL_CYCLES 2000
+#define ACQ_SLACK_CYCLES 150000 /* of the 200,000 that the watchdog allows past the run length */
+#define ACQ_LOCK_SYMBOLS 50000.0
+#define ACQ_MER_MIN_DB 38.0
+#define ACQ_MER_REG_TOLERANCE_DB 1.0
+#define ACQ_STATE_IDLE 0u
+#define ACQ_STATE_AGC 1u
+#define ACQ_STATE_FREQ 2u
+#define ACQ_STATE_PHASE 3u
+#define ACQ_STATE_FRAME 4u
+#define ACQ_STATE_TRACK 5u
+#define ACQ_LOCK_ALL 0x3Fu
+#define ACQ_RISES                                                                                               \
+  (DH_STATUS_AGC_LOCK_RISE_MASK | DH_STATUS_TIMING_LOCK_RISE_MASK | DH_STATUS_CARRIER_LOCK_RISE_MASK |          \
+   DH_STATUS_EQ_DD_RISE_MASK | DH_STATUS_FRAME_LOCK_RISE_MASK | DH_STATUS_TS_LOCK_RISE_MASK)
+#define ACQ_LOSSES (DH_STATUS_FRAME_LOCK_FALL_MASK | DH_STATUS_TS_LOCK_FALL_MASK | DH_STATUS_AUTO_RESTART_MASK)
+
+/* PROBE */
+/* The probe in the testbench hands over every decision, demapped symbol and
+   restart pulse. Symbols are matched against the transmitter's bits, which
+   the differential code makes independent of the carrier quadrant, and
+   decisions against its points, which show the quadrant the loop sits in. */
+#define ACQ_RING 64
+#define ACQ_MATCH_SYMBOLS 48 /* symbols that must agree to place the stream */
+#define ACQ_SEARCH_SYMBOLS 6000 /* transmitted symbols searched back */
+#define ACQ_LOST_RUN 24 /* wrong symbols in a row that end the placement */
+#define ACQ_MAX_REPLACED 8
+
+typedef struct {
+  /* decisions */
+  int epoch;
+  int epochs; /* epoch changes seen on the decisions */
+  long decisions; /* of the current epoch */
+  int dec_re[ACQ_RING], dec_im[ACQ_RING];
+  int skips;
+  int restarts;
+  long restart_cycle;
+  long last_cycle;
+
+  /* MER window */
+  long mer_wait, mer_left, mer_count;
+  int mer_epoch, mer_broken;
+  double mer_signal, mer_error;
+
+  /* symbol placement */
+  int sym_epoch;
+  long symbols;
+  int bits[ACQ_RING];
+  int place; /* 0 off, 1 searching, 2 placed */
+  long offset; /* transmitted index = symbol index - offset */
+  int placements;
+  long shift[ACQ_MAX_REPLACED]; /* offset change at each new placement */
+  long compared, wrong, run, first_k, last_k, first_wrong_k, last_wrong_k;
+  int skips_at_place, skips_at_last;
+  int rotation, rotation_known, rotation_changes;
+  long rotation_k; /* transmitted symbol of the last quadrant change */
+} acq_probe_t;
+
+static acq_probe_t acq_probe[PLAN_COUNT];
+static int acq_flush_on_restart;
+
+static void acq_probe_clear(int chan) {
+  memset(&acq_probe[chan], 0, sizeof acq_probe[chan]);
+  acq_probe[chan].epoch = -1;
+  acq_probe[chan].sym_epoch = -1;
+}
+
+void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int skips, int cycle) {
+  acq_probe_t *p = &acq_probe[chan];
+  if (epoch != p->epoch) {
+    p->epoch = epoch;
+    p->decisions = 0;
+    p->epochs++;
+  }
+  p->dec_re[p->decisions % ACQ_RING] = re;
+  p->dec_im[p->decisions % ACQ_RING] = im;
+  p->decisions++;
+  p->skips = skips;
+  p->last_cycle = cycle;
+
+  if (p->mer_left <= 0) return;
+  if (epoch != p->mer_epoch) {
+    p->mer_broken = 1;
+    p->mer_left = 0;
+    return;
+  }
+  if (p->mer_wait > 0) {
+    p->mer_wait--;
+    return;
+  }
+  double dr = 512.0 * re, di = 512.0 * im, er = slicer_re - dr, ei = slicer_im - di;
+  p->mer_signal += dr * dr + di * di;
+  p->mer_error += er * er + ei * ei;
+  p->mer_count++;
+  p->mer_left--;
+}
+
+/* Quadrant of the decision against the transmitted point, -1 if no rotation fits. */
+static int acq_rotation(int tx_re, int tx_im, int re, int im) {
+  for (int r = 0; r < 4; r++) {
+    if (tx_re == re && tx_im == im) return r;
+    int swap = tx_re;
+    tx_re = -tx_im;
+    tx_im = swap;
+  }
+  return -1;
+}
+
+static void acq_search(acq_probe_t *p, int chan) {
+  long d = p->symbols - 1, count = dh_tx_symbol_count(chan);
+  for (long k = count - 1; k >= ACQ_MATCH_SYMBOLS && k >= count - ACQ_SEARCH_SYMBOLS; k--) {
+    int j = 0, re, im, bits;
+    while (j < ACQ_MATCH_SYMBOLS && dh_tx_symbol(chan, k - j, &re, &im, &bits) &&
+           bits == p->bits[(d - j) % ACQ_RING])
+      j++;
+    if (j < ACQ_MATCH_SYMBOLS) continue;
+    if (p->placements > 0 && p->placements <= ACQ_MAX_REPLACED) p->shift[p->placements - 1] = (d - k) - p->offset;
+    if (p->placements == 0) {
+      p->first_k = k;
+      p->skips_at_place = p->skips;
+    }
+    p->placements++;
+    p->offset = d - k;
+    p->place = 2;
+    p->run = 0;
+    return;
+  }
+}
+
+void dh_acq_symbol(int chan, int epoch, int bits, int nbits) {
+  acq_probe_t *p = &acq_probe[chan];
+  (void)nbits;
+  if (epoch != p->sym_epoch) {
+    p->sym_epoch = epoch;
+    p->symbols = 0;
+    if (p->place == 2) p->place = 1;
+  }
+  long d = p->symbols++;
+  p->bits[d % ACQ_RING] = bits;
+  if (p->place == 1 && p->symbols > ACQ_MATCH_SYMBOLS) acq_search(p, chan);
+  if (p->place != 2) return;
+
+  int tx_re, tx_im, tx_bits;
+  long k = d - p->offset;
+  if (!dh_tx_symbol(chan, k, &tx_re, &tx_im, &tx_bits)) return;
+  p->compared++;
+  p->last_k = k;
+  p->skips_at_last = p->skips;
+  if (tx_bits == bits) {
+    p->run = 0;
+  } else {
+    p->wrong++;
+    p->run++;
+    if (p->wrong == 1) p->first_wrong_k = k;
+    p->last_wrong_k = k;
+  }
+  if (d >= p->decisions - ACQ_RING) {
+    int r = acq_rotation(tx_re, tx_im, p->dec_re[d % ACQ_RING], p->dec_im[d % ACQ_RING]);
+    if (r >= 0 && tx_bits == bits) {
+      if (p->rotation_known && r != p->rotation) {
+        p->rotation_changes++;
+        p->rotation_k = k;
+      }
+      p->rotation = r;
+      p->rotation_known = 1;
+    }
+  }
+  if (p->run >= ACQ_LOST_RUN) p->place = 1;
+}
+
+void dh_acq_restart(int chan, int cycle) {
+  acq_probe[chan].restarts++;
+  acq_probe[chan].restart_cycle = cycle;
+}
+
+/* Packets that the restart discarded leave the model's back end too. */
+void dh_acq_restart_settled(int chan) {
+  if (!acq_flush_on_restart) return;
+  int held = dh_rx_flush(chan);
+  if (held > 0) printf("channel %d: %d packets of the model's back end dropped after a restart\n", chan, held);
+}
+
+static void acq_mer_begin(int chan, long wait, long count) {
+  acq_probe_t *p = &acq_probe[chan];
+  p->mer_epoch = p->epoch;
+  p->mer_wait = wait;
+  p->mer_left = count;
+  p->mer_count = 0;
+  p->mer_broken = 0;
+  p->mer_signal = p->mer_error = 0;
+}
+
+static int acq_mer_done(int chan) { return acq_probe[chan].mer_left == 0; }
+
+static double acq_mer_db(int chan) {
+  acq_probe_t *p = &acq_probe[chan];
+  if (p->mer_count == 0 || p->mer_broken) return -1;
+  return p->mer_error > 0 ? 10 * log10(p->mer_signal / p->mer_error) : 99;
+}
+
+static void acq_place_begin(int chan) {
+  acq_probe_t *p = &acq_probe[chan];
+  p->place = 1;
+  p->placements = 0;
+  p->compared = p->wrong = p->run = 0;
+  p->rotation_known = 0;
+  p->rotation_changes = 0;
+}
+
+/* CHANNEL STATE FROM THE REGISTERS */
+#define ACQ_MAX_EVENTS 256
+
+typedef struct {
+  int cycle;
+  unsigned lock;
+  unsigned status;
+} acq_event_t;
+
+typedef struct {
+  int running;
+  const plan_t *plan;
+  int enabled; /* cycle of the software start */
+  double symbols_per_cycle; /* transmitted */
+  unsigned lock; /* last LOCK read */
+  unsigned seen; /* STATUS bits since the last acq_seen_clear */
+  int events;
+  acq_event_t event[ACQ_MAX_EVENTS];
+  int epoch_event; /* first event of the acquisition that is running */
+  int order_errors;
+} acq_chan_t;
+
+static acq_chan_t acq_chan[PLAN_COUNT];
+
+static unsigned acq_state(unsigned lock) { return DH_FIELD_GET(lock, DH_LOCK_SEQ_STATE); }
+
+static double acq_symbols(int chan, int from_cycle, int to_cycle) {
+  return (to_cycle - from_cycle) * acq_chan[chan].symbols_per_cycle;
+}
+
+/* Reads LOCK and STATUS of every running channel, clears the STATUS bits
+   read and keeps the changes, so the order of events shows to within one
+   poll. The state may only go forward within one acquisition. */
+static void acq_poll(void) {
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    acq_chan_t *a = &acq_chan[c];
+    if (!a->running) continue;
+    unsigned lock = reg_read(DH_CH_LOCK(c)), status = reg_read(DH_CH_STATUS(c));
+    if (status) reg_write(DH_CH_STATUS(c), status);
+    unsigned state = acq_state(lock), before = acq_state(a->lock);
+    int restarted = (status & DH_STATUS_AUTO_RESTART_MASK) != 0;
+    a->seen |= status;
+    SW_CHECK(state <= ACQ_STATE_TRACK, "channel %d: LOCK 0x%03x holds state %u, beyond TRACK", c, lock, state);
+    SW_CHECK(!(lock & DH_LOCK_TS_MASK) || (lock & DH_LOCK_FRAME_MASK), "channel %d: LOCK 0x%03x has TS without FRAME", c,
+             lock);
+    SW_CHECK(!(lock & DH_LOCK_EQ_DD_MASK) || state >= ACQ_STATE_PHASE,
+             "channel %d: LOCK 0x%03x has EQ_DD in a state before PHASE", c, lock);
+    SW_CHECK(state >= before || restarted, "channel %d: state went from %u back to %u without an automatic restart", c,
+             before, state);
+    if (lock != a->lock || status != 0) {
+      if (a->events < ACQ_MAX_EVENTS) {
+        if (restarted) a->epoch_event = a->events;
+        a->event[a->events].cycle = tb_cycle();
+        a->event[a->events].lock = lock;
+        a->event[a->events].status = status;
+        a->events++;
+      }
+    }
+    a->lock = lock;
+  }
+}
+
+static void acq_print_events(int chan) {
+  acq_chan_t *a = &acq_chan[chan];
+  for (int i = 0; i < a->events; i++)
+    printf("channel %d: %8.0f symbols  LOCK 0x%03x  STATUS 0x%08x\n", chan,
+           acq_symbols(chan, a->enabled, a->event[i].cycle), a->event[i].lock, a->event[i].status);
+}
+
+/* Poll index at which a STATUS bit was first seen in the acquisition that is
+   running, or a large number if never. */
+static int acq_first(int chan, unsigned mask) {
+  acq_chan_t *a = &acq_chan[chan];
+  for (int i = a->epoch_event; i < a->events; i++)
+    if (a->event[i].status & mask) return i;
+  return 1 << 20;
+}
+
+static int acq_first_state(int chan, unsigned state) {
+  acq_chan_t *a = &acq_chan[chan];
+  for (int i = a->epoch_event; i < a->events; i++)
+    if (acq_state(a->event[i].lock) == state) return i;
+  return 1 << 20;
+}
+
+/* The order of the sequencer document's normal acquisition, within one
+   poll: AGC, then TIMING and CARRIER, then EQ_DD, FRAME and TS. A channel
+   that reaches frame lock before PHASE or FRAME skips to TRACK, and then
+   EQ_DD may come after FRAME. */
+static void acq_check_order(int chan) {
+  int agc = acq_first(chan, DH_STATUS_AGC_LOCK_RISE_MASK), timing = acq_first(chan, DH_STATUS_TIMING_LOCK_RISE_MASK);
+  int carrier = acq_first(chan, DH_STATUS_CARRIER_LOCK_RISE_MASK), eq = acq_first(chan, DH_STATUS_EQ_DD_RISE_MASK);
+  int frame = acq_first(chan, DH_STATUS_FRAME_LOCK_RISE_MASK), ts = acq_first(chan, DH_STATUS_TS_LOCK_RISE_MASK);
+  int phase_state = acq_first_state(chan, ACQ_STATE_PHASE), frame_state = acq_first_state(chan, ACQ_STATE_FRAME);
+  int failures = sw_failures;
+  int never = 1 << 20;
+  SW_CHECK(agc < never && timing < never && carrier < never && eq < never && frame < never && ts < never,
+           "channel %d: not every lock rise was seen (poll %d %d %d %d %d %d)", chan, agc, timing, carrier, eq, frame, ts);
+  SW_CHECK(agc <= timing && agc <= carrier && agc <= eq && agc <= frame,
+           "channel %d: LOCK.AGC rose after another lock bit", chan);
+  SW_CHECK(frame <= ts, "channel %d: LOCK.TS rose before LOCK.FRAME", chan);
+  if (frame_state < never) {
+    SW_CHECK(timing <= phase_state && carrier <= phase_state, "channel %d: PHASE before TIMING and CARRIER were set",
+             chan);
+    SW_CHECK(eq <= frame_state, "channel %d: state FRAME before EQ_DD rose", chan);
+    SW_CHECK(eq <= frame, "channel %d: frame lock before EQ_DD on the normal path", chan);
+  }
+  if (sw_failures != failures) acq_chan[chan].order_errors++;
+}
+
+/* LEAN START */
+static void acq_start(int chan, const plan_t *p, uint64_t seed) {
+  dh_tx_cfg_t tx_cfg;
+  dh_rx_cfg_t rx_cfg = {p->order, 3, 3};
+  uint64_t draw = seed * 0x9E3779B97F4A7C15ull;
+  dh_tx_defaults(&tx_cfg);
+  tx_cfg.order = p->order;
+  tx_cfg.symbol_rate = plan_exact_baud(p);
+  tx_cfg.es_n0_db = p->es_n0_db;
+  tx_cfg.clock_ppm = p->clock_ppm;
+  tx_cfg.carrier_hz = p->carrier_fraction * tx_cfg.symbol_rate;
+  tx_cfg.timing_phase = (double)(draw >> 40) / (double)(1u << 24);
+  tx_cfg.carrier_phase = 2 * M_PI * (double)((draw >> 16) & 0xFFFFFF) / (double)(1u << 24);
+  tx_cfg.rolloff = p->loaded ? srrc_rolloff : 0.15;
+  tx_cfg.invert = p->invert;
+  tx_cfg.filter_slot = 0;
+  if (use_impairments) {
+    tx_cfg.slip_symbol = impairments.slip_symbol;
+    tx_cfg.los_start = impairments.los_start;
+    tx_cfg.los_length = impairments.los_length;
+    use_impairments = 0;
+  }
+  tx_cfg.seed = seed;
+  if (p->loaded && !srrc_ready) read_srrc_set();
+  dh_tx_init(chan, &tx_cfg);
+  if (!rx_started[chan]) dh_rx_init(chan, &rx_cfg);
+  rx_started[chan] = 1;
+  acq_probe_clear(chan);
+
+  for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
+  for (int k = 0; p->loaded && k < (int)DH_SRRC_WORDS; k++)
+    reg_write(DH_CH_SRRC(chan, k), (unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK);
+  unsigned mode = DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)) |
+                  DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded) | DH_FIELD_PREP(DH_MODE_INVERT, p->invert);
+  reg_write(DH_CH_MODE(chan), mode);
+  reg_write(DH_CH_RATIO(chan), plan_step(p));
+  reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK);
+
+  acq_chan_t *a = &acq_chan[chan];
+  memset(a, 0, sizeof *a);
+  a->running = 1;
+  a->plan = p;
+  a->enabled = tb_cycle();
+  a->symbols_per_cycle = tx_cfg.symbol_rate * (1 + p->clock_ppm * 1e-6) / 384e6;
+  unsigned active = reg_read(DH_CH_ACTIVE_MODE(chan));
+  SW_CHECK(active == (mode | DH_ACTIVE_MODE_RUNNING_MASK), "channel %d: ACTIVE_MODE 0x%08x after the start, MODE 0x%08x",
+           chan, active, mode);
+  SW_CHECK(reg_read(DH_CH_ACTIVE_RATIO(chan)) == plan_step(p), "channel %d: ACTIVE_RATIO differs from RATIO", chan);
+  SW_CHECK(reg_read(DH_CH_LOOPCTL(chan)) == 0, "channel %d: LOOPCTL not at its reset value", chan);
+  tb_source_start(chan, p->jitter);
+  tb_expect(chan, 1, (int)p->packets);
+}
+
+/* LOCK, MER AND ORDER */
+typedef struct {
+  int locked; /* first packet seen */
+  int lock_cycle;
+  int from_cycle; /* start of the acquisition that is timed */
+  double lock_symbols;
+  int measured;
+  double mer_db, mer_reg_db;
+  unsigned mer_info;
+  int gave_up;
+} acq_result_t;
+
+static acq_result_t acq_result[PLAN_COUNT];
+static long acq_mer_symbols = 4096;
+
+static int acq_deadline(int chan, int from_cycle) {
+  return from_cycle + (int)(ACQ_LOCK_SYMBOLS / acq_chan[chan].symbols_per_cycle) + ACQ_POLL_CYCLES;
+}
+
+static double acq_mer_reference(int order) {
+  static const unsigned reference[] = {DH_MER_PREF_QAM16, DH_MER_PREF_QAM32, DH_MER_PREF_QAM64, DH_MER_PREF_QAM128,
+                                       DH_MER_PREF_QAM256};
+  return reference[order];
+}
+
+/* MER from the register pair, -1 if the last window was not in
+   decision-directed mode. */
+static double acq_mer_register(int chan, unsigned *info) {
+  unsigned value = reg_read(DH_CH_MER(chan));
+  *info = reg_read(DH_CH_MER_INFO(chan));
+  if (value == 0 || !DH_FIELD_GET(*info, DH_MER_INFO_EQ_DD)) return -1;
+  double window = ldexp(1.0, (int)DH_FIELD_GET(*info, DH_MER_INFO_LOG2));
+  return 10 * log10(acq_mer_reference(acq_chan[chan].plan->order) * window / value);
+}
+
+/* Waits until every channel of the mask has delivered its first packet and
+   then its MER window, or its lock time has run out. A channel's lock time
+   counts from its software start, or from the last restart pulse when
+   from_restart is set. */
+static void acq_settle(int mask, long end_cycle, int from_restart) {
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((mask >> c) & 1) memset(&acq_result[c], 0, sizeof acq_result[c]);
+  for (;;) {
+    int pending = 0;
+    acq_poll();
+    for (int c = 0; c < PLAN_COUNT; c++) {
+      acq_result_t *r = &acq_result[c];
+      if (!((mask >> c) & 1) || r->measured || r->gave_up) continue;
+      r->from_cycle = from_restart ? (int)acq_probe[c].restart_cycle : acq_chan[c].enabled;
+      int first = from_restart ? (tb_packets(c) > wait_base[c] ? tb_cycle() : -1) : tb_first_packet_cycle(c);
+      if (!r->locked && first >= 0) {
+        r->locked = 1;
+        r->lock_cycle = first;
+        r->lock_symbols = acq_symbols(c, r->from_cycle, first);
+        acq_mer_begin(c, 0, acq_mer_symbols);
+        acq_place_begin(c);
+        acq_chan[c].seen = 0;
+      }
+      if (r->locked && acq_mer_done(c)) {
+        r->mer_db = acq_mer_db(c);
+        r->mer_reg_db = acq_mer_register(c, &r->mer_info);
+        r->measured = 1;
+      }
+      if (!r->locked && tb_cycle() > acq_deadline(c, r->from_cycle)) r->gave_up = 1;
+      pending |= !r->measured && !r->gave_up;
+    }
+    if (!pending || tb_cycle() + ACQ_POLL_CYCLES > end_cycle) break;
+    wait_cycles(ACQ_POLL_CYCLES);
+  }
+}
+
+/* Lock time, MER from the testbench and from the register, the final LOCK
+   and the order of the lock events. */
+static void acq_check_channel(int chan, double mer_min) {
+  acq_result_t *r = &acq_result[chan];
+  acq_chan_t *a = &acq_chan[chan];
+  acq_print_events(chan);
+  printf("channel %d: first packet after %.0f symbols, MER %.1f dB over %ld decisions, register %.1f dB "
+         "(MER_INFO 0x%06x), LOCK 0x%03x, %d restart pulses, %d epochs\n",
+         chan, r->locked ? r->lock_symbols : -1, r->mer_db, acq_probe[chan].mer_count, r->mer_reg_db, r->mer_info,
+         a->lock, acq_probe[chan].restarts, acq_probe[chan].epochs);
+  SW_CHECK(r->locked && r->lock_symbols <= ACQ_LOCK_SYMBOLS, "channel %d: no transport stream within %.0f symbols", chan,
+           ACQ_LOCK_SYMBOLS);
+  if (!r->locked) return;
+  SW_CHECK(r->measured, "channel %d: the MER window after lock did not end", chan);
+  SW_CHECK(r->mer_db >= mer_min, "channel %d: MER %.1f dB at the slicer after lock, below %.1f dB", chan, r->mer_db,
+           mer_min);
+  SW_CHECK(r->mer_reg_db >= mer_min, "channel %d: MER register gives %.1f dB (MER_INFO 0x%06x), below %.1f dB", chan,
+           r->mer_reg_db, r->mer_info, mer_min);
+  SW_CHECK(fabs(r->mer_reg_db - r->mer_db) <= ACQ_MER_REG_TOLERANCE_DB,
+           "channel %d: MER register %.1f dB against %.1f dB at the slicer", chan, r->mer_reg_db, r->mer_db);
+  SW_CHECK(a->lock == (ACQ_LOCK_ALL | DH_FIELD_PREP(DH_LOCK_SEQ_STATE, ACQ_STATE_TRACK)),
+           "channel %d: LOCK 0x%03x at the end, expected every lock bit and TRACK", chan, a->lock);
+  SW_CHECK(!(a->seen & ACQ_LOSSES), "channel %d: STATUS 0x%08x after the first packet shows a lock loss or restart",
+           chan, a->seen);
+  acq_check_order(chan);
+}
+
+/* TESTS */
+/* Every channel at the target conditions: 256-QAM at 6.92 MBaud, roll-off
+   0.15, transmitter clock and carrier offset both positive or both negative. */
+static void acq_target_run(long cycles, double ppm, double carrier, uint64_t seed) {
+  static plan_t plans[PLAN_COUNT];
+  int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES;
+  tb_sink_config(80, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plan_t plan = {DH_QAM256, 1, 6.92e6, 0, ppm, carrier, 6, 0, 0, 0};
+    plans[c] = plan;
+    acq_start(c, &plans[c], seed + (uint64_t)c);
+  }
+  acq_settle(0xFF, end, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, ACQ_MER_MIN_DB);
+}
+
+/* Eight channels over the pull-in range: three orders, 6.92 MBaud at D = 1
+   and 1.74 MBaud at D = 2, carrier offsets to +-12% of the symbol rate and
+   clock offsets to +-4,000 ppm. */
+static void test_acq_pullin(long cycles) {
+  static const plan_t plans[PLAN_COUNT] = {
+      {DH_QAM256, 1, 6.92e6, 0, 4000, 0.12, 6, 0, 0, 0},  {DH_QAM256, 1, 6.92e6, 0, -4000, -0.12, 6, 0, 0, 0},
+      {DH_QAM64, 1, 6.92e6, 0, -4000, 0.12, 6, 0, 0, 0},  {DH_QAM16, 1, 6.92e6, 0, 4000, -0.12, 6, 0, 0, 0},
+      {DH_QAM256, 2, 1.74e6, 0, 4000, -0.12, 6, 0, 0, 0}, {DH_QAM64, 2, 1.74e6, 0, -4000, 0.12, 6, 0, 0, 0},
+      {DH_QAM16, 2, 1.74e6, 0, -4000, -0.12, 6, 0, 0, 0}, {DH_QAM64, 1, 6.92e6, 0, 2000, -0.06, 6, 0, 0, 0},
+  };
+  int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES;
+  tb_sink_config(80, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) acq_start(c, &plans[c], 5300 + (uint64_t)c);
+  acq_settle(0xFF, end, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, ACQ_MER_MIN_DB);
+}
+
+/* A 90-degree slip of the transmitted carrier on two locked 256-QAM
+   channels. The slip is smeared over the matched filter and equalizer spans,
+   about 36 symbols, and at 256-QAM a symbol is one byte. The deinterleaver
+   spreads such a burst over 12 packets, at most 4 bytes each, so the decoder
+   corrects every packet. Allowed damage: at most ACQ_SLIP_SYMBOLS wrong
+   symbols and as many corrected bytes, no uncorrectable or missing packet,
+   no restart and no lock fall. The decisions must then sit one quadrant on
+   from before, with the MER back at the target. */
+#define ACQ_SLIP_SYMBOLS 48
+#define ACQ_SLIP_AT 60000
+
+static void test_acq_slip(long cycles) {
+  static const plan_t plans[2] = {{DH_QAM256, 1, 6.92e6, 0, 4000, 0.10, 6, 0, 0, 0},
+                                  {DH_QAM256, 1, 6.92e6, 0, -4000, -0.10, 6, 0, 0, 0}};
+  static const int chans[2] = {0, 5};
+  int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES, mask = 0;
+  unsigned corrected[2], uncorrectable[2];
+  int quadrant[2];
+  tb_sink_config(80, 0);
+  for (int i = 0; i < 2; i++) {
+    memset(&impairments, 0, sizeof impairments);
+    impairments.slip_symbol = ACQ_SLIP_AT + 2000 * i;
+    impairments.los_start = -1;
+    use_impairments = 1;
+    acq_start(chans[i], &plans[i], 5400 + (uint64_t)i);
+    mask |= 1 << chans[i];
+  }
+
+  /* lock and a clean stream well before the slip */
+  acq_mer_symbols = 4096;
+  acq_settle(mask, end, 0);
+  for (int i = 0; i < 2; i++) {
+    int c = chans[i];
+    acq_check_channel(c, ACQ_MER_MIN_DB);
+    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
+    corrected[i] = reg_read(DH_CH_CNT_CORR_BYTES(c));
+    uncorrectable[i] = reg_read(DH_CH_CNT_UNCORR_PKTS(c));
+    quadrant[i] = acq_probe[c].rotation_known ? acq_probe[c].rotation : -1;
+    acq_probe[c].wrong = 0;
+    acq_probe[c].first_wrong_k = acq_probe[c].last_wrong_k = -1;
+    acq_probe[c].rotation_changes = 0;
+    acq_chan[c].seen = 0;
+    SW_CHECK(acq_probe[c].place == 2 && acq_probe[c].last_k < ACQ_SLIP_AT + 2000 * i - 200,
+             "channel %d: not locked and placed before the slip at symbol %d (last symbol %ld)", c,
+             ACQ_SLIP_AT + 2000 * i, acq_probe[c].last_k);
+  }
+
+  /* through the slip, then a fresh MER window */
+  for (int i = 0; i < 2; i++) {
+    int c = chans[i];
+    while (acq_probe[c].last_k < ACQ_SLIP_AT + 2000 * i + 2000 && tb_cycle() + ACQ_POLL_CYCLES < end) {
+      wait_cycles(ACQ_POLL_CYCLES);
+      acq_poll();
+    }
+    acq_mer_begin(c, 0, acq_mer_symbols);
+  }
+  while (!(acq_mer_done(chans[0]) && acq_mer_done(chans[1])) && tb_cycle() + ACQ_POLL_CYCLES < end) {
+    wait_cycles(ACQ_POLL_CYCLES);
+    acq_poll();
+  }
+
+  for (int i = 0; i < 2; i++) {
+    int c = chans[i], slip = ACQ_SLIP_AT + 2000 * i;
+    acq_probe_t *p = &acq_probe[c];
+    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
+    unsigned more_corrected = reg_read(DH_CH_CNT_CORR_BYTES(c)) - corrected[i];
+    unsigned more_uncorrectable = reg_read(DH_CH_CNT_UNCORR_PKTS(c)) - uncorrectable[i];
+    double mer = acq_mer_db(c);
+    printf("channel %d: slip at symbol %d, %ld wrong symbols from %ld to %ld, %u bytes corrected and %u packets "
+           "uncorrectable since lock, quadrant %d then %d (%d changes, last at %ld), %d placements, MER after %.1f dB, "
+           "LOCK 0x%03x, STATUS since lock 0x%08x\n",
+           c, slip, p->wrong, p->first_wrong_k, p->last_wrong_k, more_corrected, more_uncorrectable, quadrant[i],
+           p->rotation, p->rotation_changes, p->rotation_k, p->placements, mer, acq_chan[c].lock, acq_chan[c].seen);
+    SW_CHECK(p->last_k > slip + 2000, "channel %d: the symbols did not run past the slip", c);
+    SW_CHECK(p->wrong <= ACQ_SLIP_SYMBOLS, "channel %d: %ld wrong symbols at the slip, at most %d allowed", c, p->wrong,
+             ACQ_SLIP_SYMBOLS);
+    SW_CHECK(p->wrong == 0 || (p->first_wrong_k >= slip - ACQ_SLIP_SYMBOLS && p->last_wrong_k <= slip + ACQ_SLIP_SYMBOLS),
+             "channel %d: wrong symbols from %ld to %ld, not at the slip", c, p->first_wrong_k, p->last_wrong_k);
+    SW_CHECK(p->placements == 1, "channel %d: the symbol stream moved at the slip (%d placements)", c, p->placements);
+    SW_CHECK(more_corrected <= ACQ_SLIP_SYMBOLS, "channel %d: %u bytes corrected over the slip", c, more_corrected);
+    SW_CHECK(more_uncorrectable == 0, "channel %d: %u uncorrectable packets over the slip", c, more_uncorrectable);
+    SW_CHECK(p->rotation_changes == 1 && quadrant[i] >= 0 && p->rotation == ((quadrant[i] + 1) & 3),
+             "channel %d: decisions in quadrant %d before and %d after the slip (%d changes), expected one step on",
+             c, quadrant[i], p->rotation, p->rotation_changes);
+    SW_CHECK(mer >= ACQ_MER_MIN_DB, "channel %d: MER %.1f dB after the slip", c, mer);
+    SW_CHECK(acq_chan[c].lock == (ACQ_LOCK_ALL | DH_FIELD_PREP(DH_LOCK_SEQ_STATE, ACQ_STATE_TRACK)),
+             "channel %d: LOCK 0x%03x after the slip", c, acq_chan[c].lock);
+    SW_CHECK(!(acq_chan[c].seen & (ACQ_LOSSES | DH_STATUS_RS_FAIL_MASK)),
+             "channel %d: STATUS 0x%08x over the slip shows a loss, restart or RS failure", c, acq_chan[c].seen);
+    SW_CHECK(p->restarts == 1, "channel %d: %d restart pulses, only the start expected", c, p->restarts);
+  }
+}
+
+/* Loss of signal on channel 3, which runs 256-QAM on the loaded SRRC set,
+   while the other seven carry 256-QAM at the target conditions. Before the
+   loss a different mode and ratio are staged on channel 3. The sequencer
+   must restart it on its own, keep the active mode and the loaded set, and
+   bring back the stream within the lock time of the restart that starts the
+   successful acquisition. The others lose nothing. */
+#define ACQ_LOS_CHANNEL 3
+#define ACQ_LOS_START 150000L
+#define ACQ_LOS_LENGTH 40000L
+
+static void test_acq_los(long cycles) {
+  static plan_t plans[PLAN_COUNT];
+  const int chan = ACQ_LOS_CHANNEL, others = 0xFF & ~(1 << ACQ_LOS_CHANNEL);
+  int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES;
+  acq_flush_on_restart = 1;
+  tb_sink_config(80, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plan_t plan = {DH_QAM256, 1, 6.92e6, 0, c & 1 ? -4000.0 : 4000.0, c & 2 ? -0.10 : 0.10, 6, 0, c == chan, 0};
+    plans[c] = plan;
+    if (c == chan) {
+      memset(&impairments, 0, sizeof impairments);
+      impairments.slip_symbol = -1;
+      impairments.los_start = ACQ_LOS_START;
+      impairments.los_length = ACQ_LOS_LENGTH;
+      use_impairments = 1;
+    }
+    acq_start(c, &plans[c], 5500 + (uint64_t)c);
+  }
+  tb_allow_loss(chan);
+
+  /* every channel locked before the loss */
+  acq_settle(0xFF, end, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, ACQ_MER_MIN_DB);
+  int loss_cycle = acq_chan[chan].enabled + 4 + (int)(ACQ_LOS_START * 3 * PLAN_COUNT);
+  int back_cycle = loss_cycle + (int)(ACQ_LOS_LENGTH * 3 * PLAN_COUNT);
+  SW_CHECK(tb_cycle() < loss_cycle, "channel %d: lock came too late for the loss at cycle %d", chan, loss_cycle);
+
+  /* a retune staged but not applied */
+  unsigned active_mode = reg_read(DH_CH_ACTIVE_MODE(chan)), active_ratio = reg_read(DH_CH_ACTIVE_RATIO(chan));
+  plan_t staged = {DH_QAM16, 2, 3.0e6, 0, 0, 0, 6, 0, 0, 1};
+  reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, staged.order) |
+                                  DH_FIELD_PREP(DH_MODE_DECIM, decim_code(staged.decim)) |
+                                  DH_FIELD_PREP(DH_MODE_INVERT, staged.invert));
+  reg_write(DH_CH_RATIO(chan), plan_step(&staged));
+  for (int c = 0; c < PLAN_COUNT; c++) acq_chan[c].seen = 0;
+  int pulses = acq_probe[chan].restarts, before = tb_packets(chan);
+
+  /* the loss: a restart with LOS or a frame timeout, LOCK down */
+  unsigned lowest = ~0u;
+  while (tb_cycle() < back_cycle && tb_cycle() + ACQ_POLL_CYCLES < end) {
+    wait_cycles(ACQ_POLL_CYCLES);
+    acq_poll();
+    if (tb_cycle() > loss_cycle) lowest &= acq_chan[chan].lock;
+  }
+  unsigned during = acq_chan[chan].seen;
+  int automatic = acq_probe[chan].restarts - pulses;
+  printf("channel %d: %d restart pulses during the loss, STATUS 0x%08x, lowest LOCK 0x%03x, %d packets before\n", chan,
+         automatic, during, lowest, before);
+  SW_CHECK(automatic >= 1, "channel %d: no automatic restart during the loss of signal", chan);
+  SW_CHECK(during & DH_STATUS_AUTO_RESTART_MASK, "channel %d: AUTO_RESTART not set during the loss", chan);
+  SW_CHECK(during & DH_STATUS_TS_LOCK_FALL_MASK, "channel %d: TS_LOCK_FALL not set during the loss", chan);
+  SW_CHECK((lowest & ACQ_LOCK_ALL) == 0, "channel %d: LOCK never cleared during the loss (lowest 0x%03x)", chan, lowest);
+  unsigned mode_after = reg_read(DH_CH_ACTIVE_MODE(chan)), ratio_after = reg_read(DH_CH_ACTIVE_RATIO(chan));
+  SW_CHECK(mode_after == active_mode && ratio_after == active_ratio,
+           "channel %d: ACTIVE_MODE 0x%08x ACTIVE_RATIO 0x%06x after the automatic restart, 0x%08x 0x%06x before", chan,
+           mode_after, ratio_after, active_mode, active_ratio);
+  SW_CHECK(reg_read(DH_CH_CTRL(chan)) == DH_CTRL_ENABLE_MASK, "channel %d: CTRL changed by the automatic restart", chan);
+
+  /* reacquisition on the active mode and the loaded set */
+  wait_base[chan] = tb_packets(chan);
+  acq_chan[chan].epoch_event = acq_chan[chan].events;
+  acq_settle(1 << chan, end, 1);
+  acq_result_t *r = &acq_result[chan];
+  printf("channel %d: stream back %.0f symbols after the signal, %.0f after the last restart, %d lost in %d places\n",
+         chan, r->locked ? acq_symbols(chan, back_cycle, r->lock_cycle) : -1, r->lock_symbols, tb_lost(chan),
+         tb_losses(chan));
+  acq_check_channel(chan, ACQ_MER_MIN_DB);
+  SW_CHECK(reg_read(DH_CH_ACTIVE_MODE(chan)) == active_mode, "channel %d: ACTIVE_MODE changed after reacquisition", chan);
+  for (int k = 0; k < (int)DH_SRRC_WORDS; k++) {
+    unsigned word = reg_read(DH_CH_SRRC(chan, k));
+    SW_CHECK(word == ((unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK), "channel %d: SRRC[%d] reads 0x%x after the restart",
+             chan, k, word);
+  }
+  SW_CHECK(tb_losses(chan) == 1, "channel %d: packets lost in %d places, expected one", chan, tb_losses(chan));
+
+  /* nothing on the other seven */
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    if (!((others >> c) & 1)) continue;
+    SW_CHECK(acq_probe[c].restarts == 1, "channel %d: %d restart pulses, only its start expected", c,
+             acq_probe[c].restarts);
+    SW_CHECK(!(acq_chan[c].seen & (ACQ_LOSSES | DH_STATUS_RS_FAIL_MASK)),
+             "channel %d: STATUS 0x%08x during the loss on channel %d", c, acq_chan[c].seen, chan);
+    SW_CHECK(tb_lost(c) == 0, "channel %d: %d packets lost", c, tb_lost(c));
+  }
+}
+
+/* Once locked, the timing NCO must give exactly one decision per transmitted
+   symbol: every decision of a window after lock must carry the transmitted
+   symbol at one fixed distance, with no symbol left out or repeated. Each
+   channel runs at +4,000 ppm, so its interpolator skips input samples all
+   the time, and channel 2 runs at D = 4 with 2.1 input samples per symbol,
+   where the NCO step is near one and a skip is rare. */
+#define ACQ_SKIP_WINDOW 4096
+
+static void test_acq_skip(long cycles) {
+  static const plan_t plans[4] = {
+      {DH_QAM256, 1, 6.92e6, 0, 4000, 0.10, 6, 0, 0, 0},
+      {DH_QAM64, 1, 6.92e6, 0, 4000, -0.10, 6, 0, 0, 0},
+      {DH_QAM256, 4, 1.9e6, 0, 4000, 0.05, 6, 0, 0, 0},
+      {DH_QAM16, 2, 3.0e6, 0, 4000, -0.08, 6, 0, 0, 0},
+  };
+  int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES;
+  tb_sink_config(80, 0);
+  for (int c = 0; c < 4; c++) acq_start(c, &plans[c], 5600 + (uint64_t)c);
+  acq_mer_symbols = ACQ_SKIP_WINDOW;
+  acq_settle(0xF, end, 0);
+  for (int c = 0; c < 4; c++) {
+    acq_probe_t *p = &acq_probe[c];
+    acq_check_channel(c, ACQ_MER_MIN_DB);
+    if (!acq_result[c].locked) continue;
+    long spanned = p->last_k - p->first_k + 1;
+    int skips = p->skips_at_last - p->skips_at_place;
+    printf("channel %d: %ld symbols compared for transmitted symbols %ld to %ld (%ld), %ld wrong, %d placements, "
+           "%d interpolator skips\n",
+           c, p->compared, p->first_k, p->last_k, spanned, p->wrong, p->placements, skips);
+    SW_CHECK(p->compared >= ACQ_SKIP_WINDOW - ACQ_MATCH_SYMBOLS, "channel %d: only %ld symbols compared after lock", c,
+             p->compared);
+    SW_CHECK(p->placements == 1 && p->compared == spanned,
+             "channel %d: %ld decisions for %ld transmitted symbols, %d placements", c, p->compared, spanned,
+             p->placements);
+    SW_CHECK(p->wrong == 0, "channel %d: %ld symbols differ from the transmitted ones", c, p->wrong);
+    SW_CHECK(skips > 0, "channel %d: no interpolator skip in the window", c);
+  }
+}
+
 /* Returns 1 when the test name is one of this file's. */
 static int acq_dispatch(const char *test, long cycles) {
-  (void)test;
-  (void)cycles;
-  return 0;
+  if (!strcmp(test, "closed_loop"))
+    acq_target_run(cycles, 4000, 0.10, 5100);
+  else if (!strcmp(test, "closed_mirror"))
+    acq_target_run(cycles, -4000, -0.10, 5200);
+  else if (!strcmp(test, "acq_pullin"))
+    test_acq_pullin(cycles);
+  else if (!strcmp(test, "acq_slip"))
+    test_acq_slip(cycles);
+  else if (!strcmp(test, "acq_los"))
+    test_acq_los(cycles);
+  else if (!strcmp(test, "acq_skip"))
+    test_acq_skip(cycles);
+  else
+    return 0;
+  return 1;
 }

@@ -6,4 +6,5 @@ dh_tb_apb.sv
 dh_tb_trace.sv
 dh_tb_regs.sv
 dh_tb_stage.sv
+dh_tb_acq.sv
 dh_tb.sv
