@@ -483,3 +483,137 @@ Not covered
 - Gaps are allowed only on channels whose credit is held or, in the
   saturated and restart-in-packet runs, on all channels. The scoreboard
   cannot place a packet that is both uncorrectable and after a ring drop.
+
+Blind acquisition
+-----------------
+
+These runs leave every channel to the acquisition sequencer. The software
+loads the constellation map, and the loaded SRRC set where a plan uses it,
+and writes MODE, RATIO and CTRL.ENABLE. Every other register keeps its reset
+value (tuning, AGC, CARRIER_FREQ, FSYNC, CREDIT and LOOPCTL with OVERRIDE
+clear). The transmitter starts each channel at a symbol phase and a carrier
+phase drawn from the run's seed, with the slot filter off. The scoreboard
+checks every packet against the transmitted stream and the model's back
+end, as in the other runs. The code is in ``dv/tb/dh_tb_sw_acq.c``.
+
+A probe (``dh_tb_acq``) hands every decision, demapped symbol and restart
+pulse to the software:
+
+- MER at the slicer over a window of decisions, as in the MER measurement
+  above.
+- Placement of the symbol stream. 48 demapped symbols in a row must equal
+  the transmitter's bits at one distance, searched over the last 6,000
+  transmitted symbols. From then on every symbol is compared with the
+  transmitted symbol at that distance, and 24 wrong symbols in a row start
+  a new search. Because the two MSBs are differential, the comparison does
+  not depend on the carrier quadrant. The decision points are compared with
+  the transmitted points to find the quadrant that the carrier loop holds.
+- Interpolator skips, counted as the interpolator's input samples minus its
+  outputs.
+- Restart pulses. Once no packet of a restarted channel is open at the sink
+  (and at least 4,096 cycles after the pulse, so that bytes of the old epoch
+  have drained), the model's back end drops the packets it still holds for
+  the channel, because the block discards them. Only the loss-of-signal run
+  uses this.
+
+The software reads LOCK and STATUS of every running channel every 2,000
+cycles and clears the STATUS bits it has read, so the lock events show in
+order to within one read (36 symbols at 6.92 MBaud). Lock time is counted in
+transmitted symbols from the software start, or from the last restart pulse
+in the loss-of-signal run, to the last byte of the channel's first packet at
+the sink. A channel passes when:
+
+- its first packet comes within 50,000 symbols;
+- the MER at the slicer over the 4,096 decisions after the first packet is
+  at least 38 dB, and so is the MER register's last window, which must be a
+  decision-directed one and lie within 1 dB of the slicer figure. The
+  specification gives 38 dB for noiseless 256-QAM and no separate figure
+  for the other orders, so 16- and 64-QAM are held to 38 dB as well;
+- LOCK ends at 0x53F (every lock bit set, state TRACK);
+- STATUS shows no FRAME_LOCK_FALL, TS_LOCK_FALL or AUTO_RESTART after the
+  first packet;
+- the lock events follow the sequencer document. LOCK.AGC rises first and
+  LOCK.TS not before LOCK.FRAME. On the normal path (state FRAME seen)
+  TIMING and CARRIER rise no later than the state PHASE is seen, and EQ_DD
+  no later than state FRAME and frame lock. At every read TS needs FRAME,
+  EQ_DD needs a state from PHASE on, and the state never goes back without
+  AUTO_RESTART.
+
+A 90-degree carrier slip is allowed this damage. The transmitter turns its
+signal by +90 degrees from the slip symbol on. The differential coding of
+the two MSBs confines the damage to the symbols whose filter spans straddle
+the slip, so at most 48 symbols may be wrong, all within 48 symbols of the
+slip. At 256-QAM a symbol is one byte, and the deinterleaver spreads 48
+bytes over 12 packets with at most 4 errors each, so the decoder corrects
+every packet. CNT_CORR_BYTES may grow by at most 48 over the slip. No packet
+may be uncorrectable or missing, no restart may follow, STATUS may show no
+FRAME_LOCK_FALL, TS_LOCK_FALL or RS_FAIL, and LOCK must still read 0x53F.
+The stream must keep its placement, the decisions must move exactly one
+quadrant on and stay there, and the MER over 4,096 decisions from 2,000
+symbols after the slip must be at least 38 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 50 24 9
+
+   * - Target
+     - Checks
+     - Length
+     - Wall time
+   * - ``test-tb-closed``
+     - All eight channels at 256-QAM, 6.92 MBaud, roll-off 0.15,
+       transmitter clock +4,000 ppm and carrier offset +10% of the symbol
+       rate. Every channel as above.
+     - at most 3,150,000 cycles (56,700 symbols per channel)
+     - 31 s
+   * - ``test-tb-closed-mirror``
+     - The same at -4,000 ppm and -10%
+     - at most 3,150,000 cycles
+     - 31 s
+   * - ``test-tb-pullin``
+     - Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at +4,000 ppm and
+       +12%, 256-QAM at -4,000 ppm and -12%, 64-QAM at -4,000 ppm and
+       +12%, 16-QAM at +4,000 ppm and -12%. Channels 4 to 6 at 1.74 MBaud
+       (D = 2): 256-QAM at +4,000 ppm and -12%, 64-QAM at -4,000 ppm and
+       +12%, 16-QAM at -4,000 ppm and -12%. Channel 7 at 64-QAM, 6.92 MBaud,
+       +2,000 ppm and -6%. Every channel as above.
+     - at most 12,150,000 cycles (55,000 symbols at 1.74 MBaud)
+     -
+   * - ``test-tb-slip``
+     - Channel 0 at +4,000 ppm and +10% and channel 5 at -4,000 ppm and
+       -10%, 256-QAM at 6.92 MBaud, slip at transmitted symbol 60,000 and
+       62,000. Lock as above before the slip, then the slip damage above.
+     - at most 4,350,000 cycles (78,000 symbols)
+     -
+   * - ``test-tb-los``
+     - All eight channels at 256-QAM, 6.92 MBaud, with clock offsets of
+       +-4,000 ppm and carrier offsets of +-10%. Channel 3 (-4,000 ppm,
+       -10%) uses the loaded roll-off 0.25 set, and its signal is removed
+       for 40,000 input samples (17,300 symbols) from input sample 150,000
+       (64,900 symbols). Every channel locks as above before the loss. MODE
+       (16-QAM, D = 2, inverted) and RATIO (3 MBaud) of channel 3 are then
+       staged. During the loss channel 3 must get a restart pulse, set
+       AUTO_RESTART and TS_LOCK_FALL and read LOCK with every lock bit
+       clear, and ACTIVE_MODE, ACTIVE_RATIO and CTRL must stay. After the
+       signal returns its stream must come back within 50,000 symbols of
+       its last restart pulse and pass the checks above, with one place of
+       loss that ends at a group start and the loaded set reading back. The
+       other seven channels get no restart pulse, no lock fall, no
+       RS_FAIL and lose no packet.
+     - at most 7,750,000 cycles (139,000 symbols)
+     -
+   * - ``test-tb-skip``
+     - Four channels at +4,000 ppm: 256-QAM at 6.92 MBaud (D = 1, +10%),
+       64-QAM at 6.92 MBaud (D = 1, -10%), 256-QAM at 1.9 MBaud (D = 4,
+       +5%, NCO step 0.95, so one input sample in about 20 is a skip) and
+       16-QAM at 3 MBaud (D = 2, -8%). Lock and MER as above. Over the
+       4,096 decisions after the first packet every demapped symbol must
+       equal the transmitted symbol at one fixed distance, so there is
+       exactly one decision per transmitted symbol, and at least one
+       interpolator skip must fall in the window.
+     - at most 11,150,000 cycles (55,000 symbols at 1.9 MBaud)
+     -
+
+A run ends once every channel has measured, or once every channel that has
+not locked has run past its lock time, so a passing run is shorter than the
+lengths above. The wall times are from runs alone.
