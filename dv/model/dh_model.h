@@ -19,6 +19,7 @@ extern "C" {
 #define DH_SAMPLE_RATE 16.0e6
 #define DH_MAX_ECHOES 4
 #define DH_MAX_STEPS 4
+#define DH_MAX_NEIGHBOURS 2
 #define DH_MAP_SIZE 64
 
 /* Order codes follow qam_e of the RTL package. */
@@ -54,7 +55,10 @@ typedef struct {
   double clock_ppm;     /* transmitter symbol clock offset */
   double clock_drift;   /* ppm per second */
   double timing_phase;  /* transmitter symbol index at input sample 0 */
+  double clock_limit;   /* ppm magnitude at which the drift stops, 0 none */
+  double drift_start;   /* seconds from which the clock and carrier drifts run */
   double carrier_hz;
+  double carrier_drift; /* Hz per second */
   double carrier_phase; /* radians at input sample 0 */
   double es_n0_db;      /* 0 or above 150: no noise */
   double level_dbfs;    /* RMS at the channelizer output */
@@ -63,6 +67,11 @@ typedef struct {
   int echo_delay[DH_MAX_ECHOES]; /* input samples */
   double echo_re[DH_MAX_ECHOES];
   double echo_im[DH_MAX_ECHOES];
+  int echo_main;                 /* delay of the main path, so that echoes below it lead */
+  int neighbour_count;           /* other QAM signals in the channelizer slot */
+  double neighbour_hz[DH_MAX_NEIGHBOURS];
+  double neighbour_rate[DH_MAX_NEIGHBOURS];
+  double neighbour_db[DH_MAX_NEIGHBOURS]; /* power against the wanted signal */
   long slip_symbol;              /* 90-degree slip from this symbol on, -1 none */
   long los_start;                /* input sample, -1 none */
   long los_length;
@@ -77,6 +86,7 @@ typedef struct {
   uint8_t sync_error_value[4];
   long first_packet;             /* source index of the first packet sent */
   int filter_slot;               /* channelizer 8 MHz slot filter on */
+  int stream_of;                 /* 1 + channel whose packets, fill and noise are sent, 0 its own */
   uint64_t seed;
 } dh_tx_cfg_t;
 
@@ -89,6 +99,12 @@ void dh_tx_free(int chan);
 /* Expected output packet: the source packet, or what the decoder leaves of a
    packet with forced errors; returns 1 when it leaves as uncorrectable. */
 int dh_expected_packet(int chan, long index, uint8_t pkt[DH_TS_BYTES]);
+
+/* Level step of db from the next sample on. */
+void dh_tx_step_now(int chan, double db);
+/* Clock drift (ppm per second) and carrier drift (Hz per second) from the
+   next sample on, continuing from the present offsets. */
+void dh_tx_drift_now(int chan, double clock_drift, double carrier_drift);
 
 /* Next 12-bit I/Q sample of the channel at 16 Msps. */
 void dh_tx_sample(int chan, int *re, int *im);

@@ -96,7 +96,9 @@ void dh_srrc_set(double rolloff, int set[21]) {
 /* SOURCE PACKETS */
 /* Packet index in bytes 4..7, channel in byte 8, the rest from a generator seeded by both. */
 void dh_ts_packet(int chan, long index, uint8_t pkt[DH_TS_BYTES]) {
-  uint64_t state = tx[chan].cfg.seed ^ ((uint64_t)chan << 56) ^ ((uint64_t)index * 0x100000001B3ull);
+  uint64_t seed = tx[chan].cfg.seed;
+  if (tx[chan].cfg.stream_of > 0) chan = tx[chan].cfg.stream_of - 1;
+  uint64_t state = seed ^ ((uint64_t)chan << 56) ^ ((uint64_t)index * 0x100000001B3ull);
   unsigned pid = 0x100 + chan;
   pkt[0] = 0x47;
   pkt[1] = (uint8_t)((pid >> 8) & 0x1F);
@@ -269,10 +271,11 @@ void dh_tx_init(int chan, const dh_tx_cfg_t *cfg) {
   if (t->active) dh_tx_free(chan);
   t->active = 1;
   t->cfg = *cfg;
-  t->noise_state = cfg->seed * 0x2545F4914F6CDD1Dull + (uint64_t)chan;
+  int stream = cfg->stream_of > 0 ? cfg->stream_of - 1 : chan;
+  t->noise_state = cfg->seed * 0x2545F4914F6CDD1Dull + (uint64_t)stream;
   t->coded_pos = DH_PKT_BYTES;
   t->packet = cfg->first_packet;
-  uint64_t fill = cfg->seed ^ 0xA5A5A5A5ull ^ (uint64_t)chan;
+  uint64_t fill = cfg->seed ^ 0xA5A5A5A5ull ^ (uint64_t)stream;
   for (int j = 1; j < DH_IL_BRANCHES; j++) {
     t->branch[j] = (uint8_t *)malloc((size_t)(j * DH_IL_DEPTH));
     for (int i = 0; i < j * DH_IL_DEPTH; i++) t->branch[j][i] = (uint8_t)splitmix(&fill);
@@ -308,6 +311,40 @@ void dh_tx_init(int chan, const dh_tx_cfg_t *cfg) {
   t->scale = 2047.0 * pow(10, cfg->level_dbfs / 20) / sqrt(power);
 }
 
+/* NEIGHBOURS */
+/* Point of neighbour n's symbol k on the 64-QAM grid, drawn from the seed
+   alone, so a neighbour needs no stored symbols. */
+static void neighbour_point(const tx_t *t, int n, long k, double *re, double *im) {
+  uint64_t state = t->cfg.seed ^ ((uint64_t)(n + 1) << 60) ^ ((uint64_t)k * 0x9E3779B97F4A7C15ull);
+  uint64_t r = splitmix(&state);
+  *re = (double)(2 * (int)(r & 7) - 7);
+  *im = (double)(2 * (int)((r >> 3) & 7) - 7);
+}
+
+static void neighbour_sample(tx_t *t, double seconds, double *out_re, double *out_im) {
+  const dh_tx_cfg_t *c = &t->cfg;
+  for (int n = 0; n < c->neighbour_count; n++) {
+    double position = seconds * c->neighbour_rate[n], re = 0, im = 0;
+    long first = (long)ceil(position - SRRC_SPAN), last = (long)floor(position + SRRC_SPAN);
+    for (long k = first; k <= last; k++) {
+      double offset = (position - k + SRRC_SPAN) * SRRC_STEPS, pr, pi;
+      int i = (int)offset;
+      if (i < 0 || i >= 2 * SRRC_SPAN * SRRC_STEPS) continue;
+      double h = t->pulse[i] + (offset - i) * (t->pulse[i + 1] - t->pulse[i]);
+      neighbour_point(t, n, k, &pr, &pi);
+      re += h * pr;
+      im += h * pi;
+    }
+
+    /* 42 is the mean energy of the 64-QAM grid */
+    double wanted = t->symbol_energy * c->symbol_rate, own = 42.0 * c->neighbour_rate[n];
+    double gain = sqrt(pow(10, c->neighbour_db[n] / 10) * wanted / own);
+    double phase = 2 * M_PI * c->neighbour_hz[n] * seconds, cr = cos(phase), ci = sin(phase);
+    *out_re += gain * (re * cr - im * ci);
+    *out_im += gain * (re * ci + im * cr);
+  }
+}
+
 /* SAMPLES */
 void dh_tx_sample_float(int chan, double *out_re, double *out_im) {
   tx_t *t = &tx[chan];
@@ -338,6 +375,11 @@ void dh_tx_sample_float(int chan, double *out_re, double *out_im) {
   int slot = (int)(t->sample % ECHO_HISTORY);
   t->echo_re[slot] = re;
   t->echo_im[slot] = im;
+  if (c->echo_main > 0) {
+    int main_slot = (int)((t->sample - c->echo_main + ECHO_HISTORY * 1024L) % ECHO_HISTORY);
+    re = t->sample < c->echo_main ? 0 : t->echo_re[main_slot];
+    im = t->sample < c->echo_main ? 0 : t->echo_im[main_slot];
+  }
   for (int e = 0; e < c->echo_count; e++) {
     int past = (int)((t->sample - c->echo_delay[e] + ECHO_HISTORY * 1024L) % ECHO_HISTORY);
     if (t->sample < c->echo_delay[e]) continue;
@@ -347,7 +389,8 @@ void dh_tx_sample_float(int chan, double *out_re, double *out_im) {
   }
 
   /* carrier offset and phase */
-  double phase = 2 * M_PI * c->carrier_hz * seconds + c->carrier_phase;
+  double drifting = seconds > c->drift_start ? seconds - c->drift_start : 0;
+  double phase = 2 * M_PI * (c->carrier_hz * seconds + 0.5 * c->carrier_drift * drifting * drifting) + c->carrier_phase;
   double cr = cos(phase), ci = sin(phase), rr = re * cr - im * ci, ri = re * ci + im * cr;
   re = rr;
   im = ri;
@@ -359,6 +402,8 @@ void dh_tx_sample_float(int chan, double *out_re, double *out_im) {
       re *= pow(10, c->step_db[s] / 20);
       im *= pow(10, c->step_db[s] / 20);
     }
+
+  neighbour_sample(t, seconds, &re, &im);
 
   /* noise */
   if (t->noise_sigma > 0) {
@@ -380,12 +425,38 @@ void dh_tx_sample_float(int chan, double *out_re, double *out_im) {
   }
 
   /* advance the transmitter clock */
-  double ppm = c->clock_ppm + c->clock_drift * seconds;
+  double ppm = c->clock_ppm + c->clock_drift * drifting;
+  if (c->clock_limit > 0 && fabs(ppm) > c->clock_limit) ppm = ppm > 0 ? c->clock_limit : -c->clock_limit;
   t->position += c->symbol_rate / DH_SAMPLE_RATE * (1 + ppm * 1e-6);
   t->sample++;
 
   *out_re = re * t->scale;
   *out_im = (c->invert ? -im : im) * t->scale;
+}
+
+void dh_tx_step_now(int chan, double db) {
+  dh_tx_cfg_t *c = &tx[chan].cfg;
+  if (c->step_count >= DH_MAX_STEPS) return;
+  c->step_sample[c->step_count] = tx[chan].sample;
+  c->step_db[c->step_count++] = db;
+}
+
+void dh_tx_drift_now(int chan, double clock_drift, double carrier_drift) {
+  tx_t *t = &tx[chan];
+  double seconds = t->sample / DH_SAMPLE_RATE, drifting = seconds > t->cfg.drift_start ? seconds - t->cfg.drift_start : 0;
+  double ppm = t->cfg.clock_ppm + t->cfg.clock_drift * drifting;
+  if (t->cfg.clock_limit > 0 && fabs(ppm) > t->cfg.clock_limit) ppm = ppm > 0 ? t->cfg.clock_limit : -t->cfg.clock_limit;
+
+  /* carry the present phase and frequency into the new ramp */
+  double phase = 2 * M_PI * (t->cfg.carrier_hz * seconds + 0.5 * t->cfg.carrier_drift * drifting * drifting) +
+                 t->cfg.carrier_phase;
+  double hz = t->cfg.carrier_hz + t->cfg.carrier_drift * drifting;
+  t->cfg.clock_ppm = ppm;
+  t->cfg.clock_drift = clock_drift;
+  t->cfg.carrier_hz = hz;
+  t->cfg.carrier_drift = carrier_drift;
+  t->cfg.carrier_phase = phase - 2 * M_PI * hz * seconds;
+  t->cfg.drift_start = seconds;
 }
 
 static int quantize(double x) {

@@ -229,6 +229,28 @@ module dh_tb #(
       .i_sink_chan       (int'(u_sink.open_dest))
   );
 
+  dh_tb_path_probe #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_path_probe (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_sched_valid (u_dut.sched_tok_valid),
+      .i_sched       (u_dut.sched_tok),
+      .i_decim_valid (u_dut.decim_tok_valid),
+      .i_decim       (u_dut.decim_tok),
+      .i_agc_valid   (u_dut.agc_tok_valid),
+      .i_agc         (u_dut.agc_tok),
+      .i_interp_valid(u_dut.interp_tok_valid),
+      .i_interp      (u_dut.interp_tok),
+      .i_derot_valid (u_dut.derot_tok_valid),
+      .i_derot       (u_dut.derot_tok),
+      .i_mf_valid    (u_dut.mf_tok_valid),
+      .i_mf          (u_dut.mf_tok),
+      .i_dec_valid   (u_dut.dec_valid),
+      .i_dec         (u_dut.dec),
+      .i_restart     (u_dut.chan_restart)
+  );
+
   // STAGE ACTIVITY
   int activity[10];
   initial foreach (activity[i]) activity[i] = 0;
