@@ -1278,7 +1278,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
   srrc_rolloff = rolloff;
   channels = tb_channels();
   check_identity();
-  SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels") || !strcmp(test, "registers"), "test %s needs %d channels, the build has %d", test,
+  SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels") || !strcmp(test, "registers") ||
+               !strcmp(test, "regmap"), "test %s needs %d channels, the build has %d", test,
            PLAN_COUNT, channels);
   if (acq_dispatch(test, cycles) || regs_dispatch(test, cycles) || path_dispatch(test, cycles))
     return;

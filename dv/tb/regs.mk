@@ -1,7 +1,7 @@
 # Top-level runs of dh_tb_sw_regs.c
-TOP_TESTS += test-tb-regmap test-tb-regmap-two test-tb-counters test-tb-mer-reg
+TOP_TESTS += test-tb-regmap test-tb-regmap-two test-tb-counters test-tb-mer-reg test-tb-capture test-tb-irq
 
-.PHONY: test-tb-regmap test-tb-regmap-two test-tb-counters test-tb-mer-reg
+.PHONY: test-tb-regmap test-tb-regmap-two test-tb-counters test-tb-mer-reg test-tb-capture test-tb-irq
 
 # Reset value and access type of every register from the header, PSLVERR
 # cases, the first cycle after reset, and writes meeting hardware updates
@@ -25,3 +25,14 @@ test-tb-counters: $(TB_SRRC_SET)
 # 256-QAM noiseless on channels 0 to 3 and at 30 dB Es/N0 on 4 to 7
 test-tb-mer-reg: $(TB_SRRC_SET)
 	@$(call tb_run,mer_reg,127,+test=mer_register +cycles=1000000 $(TB_TRACE_ARGS))
+
+# A capture of every channel in turn with the other seven running, one armed
+# before its channel starts, a second START, a restart in mid-capture and a
+# capture that waits for LOCK.EQ_DD
+test-tb-capture: $(TB_SRRC_SET)
+	@$(call tb_run,capture,131,+test=capture +cycles=3000000 $(TB_TRACE_ARGS))
+
+# Every STATUS source raised on its own channel, each bit alone through
+# IRQ_SUMMARY and o_irq and cleared by W1C, and the interrupt's delay
+test-tb-irq: $(TB_SRRC_SET)
+	@$(call tb_run,irq,137,+test=irq +trace_back +cycles=1500000 $(TB_TRACE_ARGS))
