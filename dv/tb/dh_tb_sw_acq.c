@@ -228,6 +228,7 @@ typedef struct {
   int enabled; /* cycle of the software start */
   double symbols_per_cycle; /* transmitted */
   unsigned lock; /* last LOCK read */
+  unsigned status; /* last STATUS read, which a bit that falls just after its LOCK read lands in */
   unsigned seen; /* STATUS bits since the last acq_seen_clear */
   int events;
   acq_event_t event[ACQ_MAX_EVENTS];
@@ -239,13 +240,24 @@ static acq_chan_t acq_chan[PLAN_COUNT];
 
 static unsigned acq_state(unsigned lock) { return DH_FIELD_GET(lock, DH_LOCK_SEQ_STATE); }
 
+/* STATUS falls of the lock bits that were set. */
+static unsigned acq_falls(unsigned lock) {
+  return (lock & DH_LOCK_AGC_MASK ? DH_STATUS_AGC_LOCK_FALL_MASK : 0) |
+         (lock & DH_LOCK_TIMING_MASK ? DH_STATUS_TIMING_LOCK_FALL_MASK : 0) |
+         (lock & DH_LOCK_CARRIER_MASK ? DH_STATUS_CARRIER_LOCK_FALL_MASK : 0) |
+         (lock & DH_LOCK_EQ_DD_MASK ? DH_STATUS_EQ_DD_FALL_MASK : 0) |
+         (lock & DH_LOCK_FRAME_MASK ? DH_STATUS_FRAME_LOCK_FALL_MASK : 0) |
+         (lock & DH_LOCK_TS_MASK ? DH_STATUS_TS_LOCK_FALL_MASK : 0);
+}
+
 static double acq_symbols(int chan, int from_cycle, int to_cycle) {
   return (to_cycle - from_cycle) * acq_chan[chan].symbols_per_cycle;
 }
 
 /* Reads LOCK and STATUS of every running channel, clears the STATUS bits
    read and keeps the changes, so the order of events shows to within one
-   poll. The state may only go forward within one acquisition. */
+   poll. The state may only go forward within one acquisition, and an
+   automatic restart must set the falls of every lock bit that was set. */
 static void acq_poll(void) {
   for (int c = 0; c < PLAN_COUNT; c++) {
     acq_chan_t *a = &acq_chan[c];
@@ -262,6 +274,8 @@ static void acq_poll(void) {
              "channel %d: LOCK 0x%03x has EQ_DD in a state before PHASE", c, lock);
     SW_CHECK(state >= before || restarted, "channel %d: state went from %u back to %u without an automatic restart", c,
              before, state);
+    SW_CHECK(!restarted || ((status | a->status) & acq_falls(a->lock)) == acq_falls(a->lock),
+             "channel %d: STATUS 0x%08x at an automatic restart lacks the falls of LOCK 0x%03x", c, status, a->lock);
     if (lock != a->lock || status != 0) {
       if (a->events < ACQ_MAX_EVENTS) {
         if (restarted) a->epoch_event = a->events;
@@ -272,6 +286,7 @@ static void acq_poll(void) {
       }
     }
     a->lock = lock;
+    a->status = status;
   }
 }
 
@@ -649,10 +664,12 @@ static void test_acq_los(long cycles) {
 
   /* the loss: a restart with LOS or a frame timeout, LOCK down */
   unsigned lowest = ~0u;
+  int searching = 0;
   while (tb_cycle() < back_cycle && tb_cycle() + ACQ_POLL_CYCLES < end) {
     wait_cycles(ACQ_POLL_CYCLES);
     acq_poll();
     if (tb_cycle() > loss_cycle) lowest &= acq_chan[chan].lock;
+    searching |= tb_cycle() > loss_cycle && acq_chan[chan].lock == DH_FIELD_PREP(DH_LOCK_SEQ_STATE, ACQ_STATE_AGC);
   }
   unsigned during = acq_chan[chan].seen;
   int automatic = acq_probe[chan].restarts - pulses;
@@ -660,8 +677,10 @@ static void test_acq_los(long cycles) {
          automatic, during, lowest, before);
   SW_CHECK(automatic >= 1, "channel %d: no automatic restart during the loss of signal", chan);
   SW_CHECK(during & DH_STATUS_AUTO_RESTART_MASK, "channel %d: AUTO_RESTART not set during the loss", chan);
+  SW_CHECK(during & DH_STATUS_LOS_MASK, "channel %d: LOS not set during the loss", chan);
   SW_CHECK(during & DH_STATUS_TS_LOCK_FALL_MASK, "channel %d: TS_LOCK_FALL not set during the loss", chan);
-  SW_CHECK((lowest & ACQ_LOCK_ALL) == 0, "channel %d: LOCK never cleared during the loss (lowest 0x%03x)", chan, lowest);
+  SW_CHECK((lowest & ACQ_LOCK_ALL) == 0 && searching,
+           "channel %d: LOCK never read 0x100 (state AGC, no lock bit) during the loss (lowest 0x%03x)", chan, lowest);
   unsigned mode_after = reg_read(DH_CH_ACTIVE_MODE(chan)), ratio_after = reg_read(DH_CH_ACTIVE_RATIO(chan));
   SW_CHECK(mode_after == active_mode && ratio_after == active_ratio,
            "channel %d: ACTIVE_MODE 0x%08x ACTIVE_RATIO 0x%06x after the automatic restart, 0x%08x 0x%06x before", chan,
