@@ -395,7 +395,7 @@ Bits    Field     Description
 [0]     AGC       AGC settled
 [1]     TIMING    Timing loop locked
 [2]     CARRIER   Carrier frequency locked
-[3]     EQ_DD     Equalizer in decision-directed mode
+[3]     EQ_DD     Equalizer decision error inside its lock window
 [4]     FRAME     Frame sync locked
 [5]     TS        Transport stream locked
 [10:8]  SEQ_STATE Acquisition sequencer state, coded as in the sequencer
@@ -403,7 +403,9 @@ Bits    Field     Description
 ======= ========= ==========================================================
 
 LOCK shows the sequencer's lock state one cycle late, reset 0. It is read
-only, so a write meets no update.
+only, so a write meets no update. With OVERRIDE clear the equalizer runs LMS
+exactly while EQ_DD is set. With OVERRIDE set every lock bit follows its
+detector and the equalizer mode is LOOPCTL.EQ_MODE.
 
 AGC_GAIN holds in [15:0] the last gain the AGC posted for the channel, in
 the AGC unit's format, reset 0. A post and a read in one cycle return the
@@ -449,10 +451,12 @@ old values. Nothing else changes them, and a write to either is ignored.
 
 A window never spans a change of equalizer mode or a restart:
 
-- When LOCK.EQ_DD changes, the window in progress is discarded and the next
-  decision starts a new one. The decisions made within a few cycles of the
-  change can fall in either window, because the mode and the lock state
-  reach the measurement by different paths.
+- When the equalizer changes between LMS and another mode, the window in
+  progress is discarded and the next decision starts a new one. The mode is
+  LOCK.EQ_DD with OVERRIDE clear and LOOPCTL.EQ_MODE = 2 with OVERRIDE set.
+  The decisions made within a few cycles of the change can fall in either
+  window, because the mode and the decisions reach the measurement by
+  different paths.
 - A restart or a stop of the channel (a new epoch) discards the window in
   progress. Decisions still in flight from before it are dropped, and the
   first decision of the new epoch starts a new window. MER and MER_INFO
@@ -464,7 +468,7 @@ MER_INFO
 Bits    Field  Reset Description
 ======= ====== ===== ======================================================
 [7:0]   POSTS  0     Windows posted since reset, modulo 256
-[8]     EQ_DD  0     LOCK.EQ_DD during the posted window
+[8]     EQ_DD  0     The equalizer ran LMS during the posted window
 [20:16] LOG2   0     N of the posted window
 ======= ====== ===== ======================================================
 
@@ -551,8 +555,7 @@ A write with START set copies CHANNEL and WAIT_LOCK into the capture, sets
 BUSY and clears DONE, CUT and ENTRIES. From then on every decision of that
 channel whose epoch is current is an entry, starting with the first one
 allowed by WAIT_LOCK, which the capture checks in the decision's own cycle
-(with WAIT_LOCK set it starts at once if the channel is already in
-decision-directed mode). When the 4,096th entry is stored, BUSY clears,
+(with WAIT_LOCK set it starts at once if LOCK.EQ_DD is already set). When the 4,096th entry is stored, BUSY clears,
 DONE sets and CAPTURE_DONE is set in the captured channel's STATUS, which
 raises the interrupt if its IRQ_ENABLE bit is set. A write of CHANNEL or
 WAIT_LOCK without START does not touch a capture that is running.
@@ -566,8 +569,9 @@ Special cases:
   start a capture and then enable the channel.
 - A START while BUSY is set abandons the running capture without setting
   CAPTURE_DONE and starts a new one at once with the new CHANNEL and
-  WAIT_LOCK. If the old capture completes in the same cycle, its DONE is
-  overwritten by the new start but its CAPTURE_DONE status is still set.
+  WAIT_LOCK. If the old capture ends in the same cycle (complete or cut),
+  its DONE or CUT is overwritten by the new start but its CAPTURE_DONE
+  status is still set.
 - A capture armed on a channel that never runs stays BUSY until a new START
   or a block reset.
 - A block reset clears CAPTURE_CTRL and CAPTURE_STATUS. The RAM is not

@@ -112,7 +112,7 @@ module dh_ctrl
   logic      [   NUM_CHANNELS-1:0][NUM_COUNTERS-1:0][CNT_W-1:0] snap;
   logic      [   NUM_CHANNELS-1:0][            31:0]            mer;
   logic      [   NUM_CHANNELS-1:0][             7:0]            mer_posts;
-  logic      [   NUM_CHANNELS-1:0]                              mer_dd;
+  logic      [   NUM_CHANNELS-1:0]                              mer_lms;
   logic      [   NUM_CHANNELS-1:0][MER_WINDOW_W-1:0]            mer_log2;
   logic      [   NUM_CHANNELS-1:0][MER_WINDOW_W-1:0]            mer_window;
   logic                                                         capture_busy;
@@ -244,7 +244,7 @@ module dh_ctrl
           OFS_ACTIVE_RATIO: decode_rdata = 32'(o_mode[addr_chan].ratio);
           OFS_CARRIER_FREQ: begin
             decode_write = WR_CARRIER_FREQ;
-            decode_rdata = 32'(o_live[addr_chan].carrier_freq);
+            decode_rdata = 32'($unsigned(o_live[addr_chan].carrier_freq));
           end
           OFS_AGC: begin
             decode_write = WR_AGC;
@@ -309,7 +309,7 @@ module dh_ctrl
           OFS_MER: decode_rdata = mer[addr_chan];
           OFS_MER_INFO: begin
             decode_rdata = {
-              11'd0, mer_log2[addr_chan], 7'd0, mer_dd[addr_chan], mer_posts[addr_chan]
+              11'd0, mer_log2[addr_chan], 7'd0, mer_lms[addr_chan], mer_posts[addr_chan]
             };
           end
           default: decode_access = ACC_ERR;
@@ -456,6 +456,7 @@ module dh_ctrl
   logic capture_end;
   logic [CH_W-1:0] capture_end_chan;
   logic [NUM_CHANNELS-1:0] eq_dd;
+  logic [NUM_CHANNELS-1:0] eq_lms;
 
   dh_ctrl_status #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -523,9 +524,12 @@ module dh_ctrl
   );
 
   // MEASUREMENTS
+  // Under OVERRIDE the lock bit follows its detector while software sets the
+  // equalizer mode, so the MER window follows LOOPCTL.EQ_MODE instead.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      eq_dd[c] = lock[c].eq_dd;
+      eq_dd[c]  = lock[c].eq_dd;
+      eq_lms[c] = o_override[c] ? (o_loopctl[c].eq_mode == EQ_LMS) : lock[c].eq_dd;
     end
   end
 
@@ -538,10 +542,10 @@ module dh_ctrl
       .i_dec      (i_dec),
       .i_epoch    (i_epoch),
       .i_log2     (mer_window),
-      .i_eq_dd    (eq_dd),
+      .i_lms      (eq_lms),
       .o_mer      (mer),
       .o_posts    (mer_posts),
-      .o_dd       (mer_dd),
+      .o_lms      (mer_lms),
       .o_log2     (mer_log2)
   );
 

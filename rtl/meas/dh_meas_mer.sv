@@ -16,12 +16,12 @@ module dh_meas_mer
 
     // CHANNEL STATE
     input logic [NUM_CHANNELS-1:0][LOG2_W-1:0] i_log2,
-    input logic [NUM_CHANNELS-1:0]             i_eq_dd,
+    input logic [NUM_CHANNELS-1:0]             i_lms,
 
     // RESULTS
     output logic [NUM_CHANNELS-1:0][      31:0] o_mer,
     output logic [NUM_CHANNELS-1:0][       7:0] o_posts,
-    output logic [NUM_CHANNELS-1:0]             o_dd,
+    output logic [NUM_CHANNELS-1:0]             o_lms,
     output logic [NUM_CHANNELS-1:0][LOG2_W-1:0] o_log2
 );
 
@@ -128,13 +128,13 @@ module dh_meas_mer
   // A new epoch or a change of equalizer mode ends the window in progress;
   // the flag holds until the channel's next decision opens a fresh one.
   epoch_t [NUM_CHANNELS-1:0] epoch_prev_r;
-  logic   [NUM_CHANNELS-1:0] dd_prev_r;
+  logic   [NUM_CHANNELS-1:0] lms_prev_r;
   logic   [NUM_CHANNELS-1:0] discard_r;
   logic   [NUM_CHANNELS-1:0] discard_now;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      discard_now[c] = (i_epoch[c] != epoch_prev_r[c]) || (i_eq_dd[c] != dd_prev_r[c]);
+      discard_now[c] = (i_epoch[c] != epoch_prev_r[c]) || (i_lms[c] != lms_prev_r[c]);
     end
   end
 
@@ -142,7 +142,7 @@ module dh_meas_mer
   logic [NUM_CHANNELS-1:0][ACC_W-1:0] acc_r;
   logic [NUM_CHANNELS-1:0][COUNT_W-1:0] count_r;
   logic [NUM_CHANNELS-1:0][LOG2_W-1:0] win_log2_r;
-  logic [NUM_CHANNELS-1:0] win_dd_r;
+  logic [NUM_CHANNELS-1:0] win_lms_r;
   logic [CH_W-1:0] chan;
   logic take;
   logic open_new;
@@ -180,18 +180,18 @@ module dh_meas_mer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       epoch_prev_r <= '0;
-      dd_prev_r    <= '0;
+      lms_prev_r   <= '0;
       discard_r    <= '0;
       count_r      <= '0;
       win_log2_r   <= '0;
-      win_dd_r     <= '0;
+      win_lms_r    <= '0;
       o_mer        <= '0;
       o_posts      <= '0;
-      o_dd         <= '0;
+      o_lms        <= '0;
       o_log2       <= '0;
     end else begin
       epoch_prev_r <= i_epoch;
-      dd_prev_r    <= i_eq_dd;
+      lms_prev_r   <= i_lms;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (discard_now[c]) begin
           discard_r[c] <= 1'b1;
@@ -203,13 +203,13 @@ module dh_meas_mer
       if (take) begin
         if (open_new) begin
           win_log2_r[chan] <= log2_clamped;
-          win_dd_r[chan]   <= i_eq_dd[chan];
+          win_lms_r[chan]  <= i_lms[chan];
         end
         if (window_end) begin
           count_r[chan] <= '0;
           o_mer[chan]   <= acc_next[ACC_W-1:POST_SHIFT];
           o_posts[chan] <= o_posts[chan] + 8'd1;
-          o_dd[chan]    <= win_dd_r[chan];
+          o_lms[chan]   <= win_lms_r[chan];
           o_log2[chan]  <= log2_use;
         end else begin
           count_r[chan] <= count_base + COUNT_W'(1);
