@@ -20,7 +20,8 @@ yields none (a skip). A stuff cannot occur.
 
 The timing detector (``dh_ted``) computes a Gardner error once per symbol
 from the matched-filter output, runs a PI loop filter and posts its terms to
-a timing mailbox inside ``dh_interp``.
+a timing mailbox inside ``dh_interp``. It also runs the timing lock detector
+that the acquisition sequencer reads.
 
 Prototype
 ---------
@@ -190,19 +191,73 @@ saturated. The loop filter then forms
 A positive error advances the phase, which moves the sampling instants
 earlier. While ``loopctl.timing_enable`` is clear the integrator is held at
 zero and the terms are still posted. ``loopctl.timing_track`` selects the
-tracking gains. The gains are constants for now.
+tracking gains.
 
-======== ========================= =============================
-Gear     Kp (output intervals)     Ki (output intervals/sample)
-======== ========================= =============================
-acquire  4 x 2^-4                  4 x 2^-11
-track    4 x 2^-6                  4 x 2^-15
-======== ========================= =============================
+Kp and Ki are programmable per channel and gear, as mantissa x 2^-shift
+from ``tune.timing_acq`` and ``tune.timing_trk`` (the TIMING_GAIN_ACQ and
+TIMING_GAIN_TRK registers), so the products are a 4-bit mantissa times the
+error and an arithmetic shift. The gains are read live, by the channel and
+gear of each error, one cycle before the loop filter uses them. The
+integrator step saturates to 32 bits, which only a Ki shift below 6 can
+reach. The reset values are:
 
-The gains were chosen with a closed-loop run at an on-time level of 0.3 per
-axis (QPSK, mean power 0.18 of full scale). The detector gain grows with the
-square of the level, so the loop bandwidth follows the AGC setpoint and the
-matched-filter gain.
+======== ==================== ========================= =============================
+Gear     Register value       Kp (output intervals)     Ki (output intervals/sample)
+======== ==================== ========================= =============================
+acquire  ``0x0B04_0404``      4 x 2^-4                  4 x 2^-11
+track    ``0x0F04_0604``      4 x 2^-6                  4 x 2^-15
+======== ==================== ========================= =============================
+
+The detector gain grows with the square of the level at its input, so the
+loop bandwidth follows the AGC setpoint and the matched-filter gain. We kept
+the reset values, because no single pair serves every level that the block
+sees today. In ``tb_timing`` (QPSK at 0.15 roll-off, the two channels below)
+they acquire at an on-time level of 0.3 and 0.144 per axis, the second being
+the level of the testbench's 256-QAM setpoint. At 0.088 per axis, the level
+of an AGC setpoint of 16,384, neither channel acquired. Gains twelve times
+larger (``0x090C_020C`` and ``0x0D0C_040C``) acquired at 0.088 but lost
+channel 1 and 10 dB of MER on channel 0 at 0.144. These runs changed the
+level and gains of a local copy and are not make targets.
+
+Timing lock detector
+--------------------
+
+The lock figure is the contrast between the power of on-time and midpoint
+samples at the detector input,
+
+    C = (P_on - P_mid) / (P_on + P_mid)
+
+summed over a window of 8,192 on-time samples. With the strobes on the
+symbol centres the raised-cosine pulse gives C = alpha / (4 - alpha), which
+is 0.028 at roll-off 0.11, 0.039 at 0.15 and 0.11 at 0.4. While the loop
+slips, and over noise, the two sums are equal on average and C is near 0.
+The ratio does not depend on the QAM order, the signal level or the loop
+gains, which the integrator's own spread does (it follows Ki and the square
+of the level, so it would need a threshold per setting). The price is a long
+window, since the contrast at small roll-off is a few percent.
+
+Each sample is cut to bits 14 to 7, saturated to 8 bits, and its power
+re^2 + im^2 (8 x 8 products) is added to the on-time or the midpoint sum.
+At the first on-time sample of the next window the stored sums are judged
+and cleared:
+
+- good when C > 2^-6 (0.0156)
+- bad when C <= 2^-8 (0.0039), which includes an all-zero input
+- neither in between, which is the hysteresis
+
+The window's last midpoint sample is not counted. The verdict is held per
+channel until the next window ends, and a fresh or restarted channel
+posts neither good nor bad until its first window is complete. While
+``loopctl.timing_enable`` is clear the window is held empty and every post
+is bad.
+
+At the last beat of each slot ``dh_ted`` posts the held verdict with the
+slot's channel and epoch (``o_lock_valid``, ``o_lock``), exactly once per
+slot. A verdict that changes within a slot is posted in the channel's next
+slot. For noise alone the contrast over 8,192 samples has a standard
+deviation of about 1 / sqrt(2 x 8,192) = 0.0078, so about 2% of such
+windows read good and about a third read bad (a Gaussian estimate, not a
+measured rate).
 
 Latency
 -------
@@ -214,6 +269,7 @@ Path                                   Cycles
 sample to ``o_clamp_valid``            4 after its ``i_tok_valid``
 ``i_tim_valid`` to the mailbox         1
 on-time token to ``o_tim_valid``       8 after its ``i_tok_valid`` in ``dh_ted``
+last beat to ``o_lock_valid``          8 after its ``i_tok_valid`` in ``dh_ted``
 ====================================== ==========================================
 
 Context and RAM
@@ -229,8 +285,10 @@ Unit      Fields                                       Bits   Word  RAM         
 ========= ============================================ ====== ===== ================== =====
 interp    10 x 2 accumulators (22), S (28), P (24),    493    256   fakeram7_64x256,   9
           parity                                                    2 rows per channel
-ted       last on-time and midpoint samples (2 x 32),  98     98    flip-flops         4
-          their flags, integrator (32)
+ted       last on-time and midpoint samples (2 x 32),  170    64    fakeram7_128x64,   4
+          their flags, integrator (32), lock window                 3 rows per channel
+          (count 13, full flag, two sums of 28,
+          verdict 2)
 ========= ============================================ ====== ===== ================== =====
 
 Multipliers
@@ -313,30 +371,45 @@ Results of the last run:
 
 ``dv/unit/interp/tb_timing.sv`` closes the loop: the detector reads the
 interpolator output directly, and the stimulus is QPSK with raised-cosine
-pulses (roll-off 0.15), as the matched filter would leave it, for 4,000
-symbols per channel. Channel 0 runs at 6.92 MBaud with +4,000 ppm, channel 1
-at 4.6 samples per symbol with -4,000 ppm, in the acquisition gear for the
-first half of the samples and the tracking gear after. Over the last quarter
-of the symbols it checks the MER with QPSK decisions (at least 25 dB, a unit
-check of the loop and not the block's MER target), the number of on-time
-samples against the symbols sent over the same input samples (within one),
-and the integrator against the clock offset (within 10%). Channel 1 is
-restarted after 15% of its samples and must acquire again. With an earlier
-stimulus, channel 0 printed the same figures in runs with and without that
-restart.
+pulses (roll-off 0.15) at 0.3 per axis, as the matched filter would leave
+it, for 20,000 symbols per channel. Channel 0 runs at 6.92 MBaud with
++4,000 ppm. Channel 1 runs at 4.6 samples per symbol with -4,000 ppm, after
+56,000 samples of Gaussian noise alone at the same power. Both start in the
+acquisition gear and take the tracking gear halfway through their signal,
+with the reset gains. Over the last quarter of the symbols the testbench
+checks the MER with QPSK decisions (at least 25 dB, a unit check of the loop
+and not the block's MER target), the number of on-time samples against the
+symbols sent over the same input samples (within one), and the integrator
+against the clock offset (within 10%). Channel 1 is restarted after 5% of
+its samples, inside the noise, and must acquire again.
 
-============ ========= ================================= ==========================
-Channel      MER       Strobes                           Integrator (offset)
-============ ========= ================================= ==========================
-0, +4000 ppm 45.3 dB   994 for 994.23 symbols            -57,579 (-57,817)
-1, -4000 ppm 43.5 dB   996 for 995.94 symbols            29,284 (29,296)
-============ ========= ================================= ==========================
+The same run checks the lock posts. No post carries a verdict before a whole
+window of on-time samples has been seen since the start or restart, no post
+over the noise is good and at least one is bad, and every post over the last
+eighth of the signal is good.
+
+============ ========= =========================== ==================== ===================================
+Channel      MER       Strobes                     Integrator (offset)  Lock posts
+============ ========= =========================== ==================== ===================================
+0, +4000 ppm 45.1 dB   4,994 for 4,994.00 symbols  -57,901 (-57,817)    first verdict after 8,195 samples,
+                                                                        6,690 of 6,690 good at the end
+1, -4000 ppm 44.8 dB   8,086 for 8,086.04 symbols  29,217 (29,296)      over noise 705 bad and 0 good,
+                                                                        717 of 717 good at the end
+============ ========= =========================== ==================== ===================================
 
 Known issues
 ------------
 
 - The timing loop has run only in ``tb_timing``, on the interpolator output
-  without matched filter, derotator, carrier offset or noise.
+  without matched filter, derotator, carrier offset or noise on the signal.
+- The loop gain follows the square of the level at the detector, and the
+  reset gains do not acquire at 0.088 per axis (see the loop filter above).
+  The detector gain is not normalized.
+- During noise alone the integrator wanders without a bound below its 32
+  bits. In runs at other levels and gains, channel 1 did not acquire after
+  the noise because of it.
+- The lock detector has not run at the top level, at roll-off 0.11 or with
+  echoes, and its rate of false good windows over noise is an estimate.
 - ``tb_timing`` does not compare the figures of channel 0 with a run
   without the restart of channel 1.
 - The zero-crossing detector of the thesis is not offered for tracking.

@@ -37,43 +37,47 @@ package dh_interp_pkg;
   localparam int ERR_W = 18;  // Gardner error, scaled 2^ERR_FRAC
   localparam int ERR_FRAC = 16;
   localparam int INTEG_W = 32;  // loop integrator, 2^-32 per input sample
-  localparam int MANT_W = 4;
-  localparam int SHIFT_W = 5;
+  localparam int MANT_W = 4;  // gain mantissa of gain_t
 
-  typedef struct packed {
-    logic [MANT_W-1:0]  kp_mant;
-    logic [SHIFT_W-1:0] kp_shift;
-    logic [MANT_W-1:0]  ki_mant;
-    logic [SHIFT_W-1:0] ki_shift;
-  } loop_gain_t;
-
-  // Kp = mant x 2^-shift in output intervals per unit error, Ki likewise in
-  // output intervals per input sample. Shifts of 6 or more keep the steps in range.
-  localparam loop_gain_t GAIN_ACQ = '{
-      kp_mant: 4'd4,
+  // Reset values of TIMING_GAIN_ACQ and TIMING_GAIN_TRK. Kp = mantissa x 2^-shift
+  // in output intervals per unit error, Ki likewise per input sample.
+  localparam gain_t TIMING_GAIN_ACQ_RESET = '{
+      kp_mantissa: 4'd4,
       kp_shift: 5'd4,
-      ki_mant: 4'd4,
+      ki_mantissa: 4'd4,
       ki_shift: 5'd11
   };
-  localparam loop_gain_t GAIN_TRACK = '{
-      kp_mant: 4'd4,
+  localparam gain_t TIMING_GAIN_TRK_RESET = '{
+      kp_mantissa: 4'd4,
       kp_shift: 5'd6,
-      ki_mant: 4'd4,
+      ki_mantissa: 4'd4,
       ki_shift: 5'd15
   };
 
+  // TIMING LOCK DETECTOR
+  // The figure is the contrast (on - mid) / (on + mid) between the summed powers
+  // of on-time and midpoint samples over a window of on-time samples.
+  localparam int LOCK_WINDOW_LOG2 = 13;  // on-time samples per window
+  localparam int LOCK_SAMPLE_W = 8;  // sample bits 14 .. 7, saturated
+  localparam int LOCK_POWER_W = 2 * LOCK_SAMPLE_W - 1;  // re^2 + im^2
+  localparam int LOCK_SUM_W = LOCK_POWER_W + LOCK_WINDOW_LOG2;
+  localparam int LOCK_GOOD_SHIFT = 6;  // good above a contrast of 2^-6
+  localparam int LOCK_BAD_SHIFT = 8;  // bad at or below 2^-8
+
   typedef struct packed {
-    cplx_t                     prev;       // last on-time sample
-    cplx_t                     mid;        // midpoint after it
-    logic                      have_prev;
-    logic                      have_mid;
-    logic signed [INTEG_W-1:0] integ;
+    cplx_t                       prev;        // last on-time sample
+    cplx_t                       mid;         // midpoint after it
+    logic                        have_prev;
+    logic                        have_mid;
+    logic signed [INTEG_W-1:0]   integ;
+    logic [LOCK_WINDOW_LOG2-1:0] lock_count;  // on-time samples in the window
+    logic                        lock_full;   // the sums hold a whole window
+    logic [LOCK_SUM_W-1:0]       lock_on;     // on-time power
+    logic [LOCK_SUM_W-1:0]       lock_mid;    // midpoint power
+    logic                        lock_good;
+    logic                        lock_bad;
   } ted_ctx_t;
 
   localparam int TED_CTX_W = $bits(ted_ctx_t);
-
-  // Reset values of TIMING_GAIN_ACQ and TIMING_GAIN_TRK
-  localparam dh_pkg::gain_t TIMING_GAIN_ACQ_RESET = dh_pkg::gain_t'(GAIN_ACQ);
-  localparam dh_pkg::gain_t TIMING_GAIN_TRK_RESET = dh_pkg::gain_t'(GAIN_TRACK);
 
 endpackage

@@ -22,7 +22,7 @@ module dh_ted
 
     // TUNING
     /* verilator lint_off UNUSEDSIGNAL */
-    input tune_t [NUM_CHANNELS-1:0] i_tune,
+    input tune_t [NUM_CHANNELS-1:0] i_tune,  // timing gains only
     /* verilator lint_on UNUSEDSIGNAL */
 
     // LOCK DETECTOR
@@ -31,6 +31,8 @@ module dh_ted
 );
 
   localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam string CTX_MACRO = "fakeram7_128x64";  // 3 rows of 64 bits per channel
+  localparam int CTX_WORD_W = 64;
   localparam int PIPE = 6;
   localparam int BACK_STAGE = 7;  // integrator updates in this cycle after i_tok_valid
   localparam int DRAIN_CYCLES = BACK_STAGE - BEAT_CYCLES;
@@ -43,13 +45,8 @@ module dh_ted
   localparam int PROP_W = TERM_W + PROP_LIFT;
   localparam int STEP_W = TERM_W + STEP_LIFT;
   localparam int INTEG_SUM_W = INTEG_W + 1;
+  localparam int CONTRAST_W = LOCK_SUM_W + LOCK_BAD_SHIFT + 2;
   localparam ted_ctx_t RESET_CTX = '0;
-
-  // Gain mantissas as signed operands
-  localparam logic signed [MANT_W:0] KP_ACQ = {1'b0, GAIN_ACQ.kp_mant};
-  localparam logic signed [MANT_W:0] KP_TRACK = {1'b0, GAIN_TRACK.kp_mant};
-  localparam logic signed [MANT_W:0] KI_ACQ = {1'b0, GAIN_ACQ.ki_mant};
-  localparam logic signed [MANT_W:0] KI_TRACK = {1'b0, GAIN_TRACK.ki_mant};
 
   // SLOT SETTINGS
   logic swap;
@@ -85,10 +82,10 @@ module dh_ted
   dh_ctx #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .CTX_W       (TED_CTX_W),
-      .WORD_W      (TED_CTX_W),
+      .WORD_W      (CTX_WORD_W),
       .DRAIN_CYCLES(DRAIN_CYCLES),
       .RESET_CTX   (RESET_CTX),
-      .MACRO       ("auto")
+      .MACRO       (CTX_MACRO)
   ) u_ctx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -109,6 +106,7 @@ module dh_ted
   // TOKEN PIPELINE
   logic live_r;
   logic [PIPE-1:0] err_r;  // an error is computed for the beat in stage k
+  logic [PIPE-1:0] last_r;  // the slot's last beat is in stage k
   chan_t chan_r[PIPE];
   epoch_t epoch_r[PIPE];
   logic track_r[PIPE];
@@ -127,9 +125,11 @@ module dh_ted
     if (!i_rst_n) begin
       live_r <= 1'b0;
       err_r  <= '0;
+      last_r <= '0;
     end else begin
       live_r <= i_tok_valid && (started_r || swap);
       err_r  <= {err_r[PIPE-2:0], err_go};
+      last_r <= {last_r[PIPE-2:0], front && tok1_r.hdr.last};
     end
   end
 
@@ -207,25 +207,46 @@ module dh_ted
     end
   end
 
-  // LOOP FILTER
-  // Gains are constants, so the mantissa products are shift-and-add and the
-  // gear only selects between two results.
-  logic signed [ PROP_W-1:0] prop_acq;
-  logic signed [ PROP_W-1:0] prop_track;
-  logic signed [ STEP_W-1:0] step_acq;
-  logic signed [ STEP_W-1:0] step_track;
-  logic signed [ PROP_W-1:0] prop_r;
-  logic signed [INTEG_W-1:0] step_r;
-
-  assign prop_acq = ((PROP_W'(err_s_r) * PROP_W'(KP_ACQ)) <<< PROP_LIFT) >>> GAIN_ACQ.kp_shift;
-  assign prop_track = ((PROP_W'(err_s_r) * PROP_W'(KP_TRACK)) <<< PROP_LIFT) >>> GAIN_TRACK.kp_shift;
-  assign step_acq = ((STEP_W'(err_s_r) * STEP_W'(KI_ACQ)) <<< STEP_LIFT) >>> GAIN_ACQ.ki_shift;
-  assign step_track = ((STEP_W'(err_s_r) * STEP_W'(KI_TRACK)) <<< STEP_LIFT) >>> GAIN_TRACK.ki_shift;
+  // LOOP GAINS
+  // Gains are read from the live tuning one cycle ahead of the loop filter, by
+  // the channel and gear that travel with the error.
+  gain_t gain_r;
 
   always_ff @(posedge i_clk) begin
+    if (err_r[2]) begin
+      gain_r <= track_r[2] ? i_tune[chan_r[2][CH_W-1:0]].timing_trk
+                           : i_tune[chan_r[2][CH_W-1:0]].timing_acq;
+    end
+  end
+
+  // LOOP FILTER
+  // The mantissa products are four bits wide on one side, so a gain of
+  // mantissa x 2^-shift costs no general multiplier.
+  logic signed [MANT_W:0] kp_mant;
+  logic signed [MANT_W:0] ki_mant;
+  logic signed [PROP_W-1:0] prop_term;
+  logic signed [STEP_W-1:0] step_term;
+  logic signed [STEP_W-1:0] step_shifted;
+  logic signed [PROP_W-1:0] prop_r;
+  logic signed [INTEG_W-1:0] step_r;
+
+  assign kp_mant = {1'b0, gain_r.kp_mantissa};
+  assign ki_mant = {1'b0, gain_r.ki_mantissa};
+  assign prop_term = (PROP_W'(err_s_r) * PROP_W'(kp_mant)) <<< PROP_LIFT;
+  assign step_term = (STEP_W'(err_s_r) * STEP_W'(ki_mant)) <<< STEP_LIFT;
+  assign step_shifted = step_term >>> gain_r.ki_shift;
+
+  // A shift below 6 can take the integrator step past 32 bits, so it saturates.
+  always_ff @(posedge i_clk) begin
     if (err_r[3]) begin
-      prop_r <= track_r[3] ? prop_track : prop_acq;
-      step_r <= INTEG_W'(track_r[3] ? step_track : step_acq);
+      prop_r <= prop_term >>> gain_r.kp_shift;
+      if (step_shifted > STEP_W'(2 ** (INTEG_W - 1) - 1)) begin
+        step_r <= {1'b0, {(INTEG_W - 1) {1'b1}}};
+      end else if (step_shifted < -STEP_W'(2 ** (INTEG_W - 1))) begin
+        step_r <= {1'b1, {(INTEG_W - 1) {1'b0}}};
+      end else begin
+        step_r <= INTEG_W'(step_shifted);
+      end
     end
   end
 
@@ -268,13 +289,103 @@ module dh_ted
     end
   end
 
+  // LOCK DETECTOR
+  // Every sample adds its power to the on-time or midpoint sum in the cycle
+  // after the front, while its slot still holds the working set. The first
+  // on-time sample of the next window judges the stored sums, which keeps the
+  // comparison off the accumulation path.
+  localparam int SCALED_W = SAMPLE_W - 7;
+
+  function automatic logic signed [LOCK_SAMPLE_W-1:0] lock_sample(
+      logic signed [SCALED_W-1:0] scaled);
+    if (scaled > SCALED_W'(2 ** (LOCK_SAMPLE_W - 1) - 1)) begin
+      return {1'b0, {(LOCK_SAMPLE_W - 1) {1'b1}}};
+    end else if (scaled < -SCALED_W'(2 ** (LOCK_SAMPLE_W - 1) - 1)) begin
+      return {1'b1, {(LOCK_SAMPLE_W - 2) {1'b0}}, 1'b1};
+    end
+    return LOCK_SAMPLE_W'(scaled);
+  endfunction
+
+  logic signed [LOCK_SAMPLE_W-1:0] power_re;
+  logic signed [LOCK_SAMPLE_W-1:0] power_im;
+  logic power_r;  // a sample's power waits in power_value_r
+  logic power_on_time_r;
+  logic power_enable_r;
+  logic [LOCK_POWER_W-1:0] power_value_r;
+  logic [LOCK_WINDOW_LOG2-1:0] lock_count_nxt;
+  logic lock_full_nxt;
+  logic [LOCK_SUM_W-1:0] lock_on_nxt;
+  logic [LOCK_SUM_W-1:0] lock_mid_nxt;
+  logic lock_good_nxt;
+  logic lock_bad_nxt;
+  logic signed [CONTRAST_W-1:0] contrast_diff;
+  logic signed [CONTRAST_W-1:0] contrast_sum;
+
+  assign power_re = lock_sample(tok1_r.data.re[SAMPLE_W-1-:SCALED_W]);
+  assign power_im = lock_sample(tok1_r.data.im[SAMPLE_W-1-:SCALED_W]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      power_r <= 1'b0;
+    end else begin
+      power_r <= sample;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    power_on_time_r <= tok1_r.strobe;
+    power_enable_r  <= slot_enable_r;
+    power_value_r   <= LOCK_POWER_W'(power_re * power_re) + LOCK_POWER_W'(power_im * power_im);
+  end
+
+  assign contrast_diff = CONTRAST_W'(work.lock_on) - CONTRAST_W'(work.lock_mid);
+  assign contrast_sum  = CONTRAST_W'(work.lock_on) + CONTRAST_W'(work.lock_mid);
+
+  always_comb begin
+    lock_count_nxt = work.lock_count;
+    lock_full_nxt = work.lock_full;
+    lock_on_nxt = work.lock_on;
+    lock_mid_nxt = work.lock_mid;
+    lock_good_nxt = work.lock_good;
+    lock_bad_nxt = work.lock_bad;
+    if (!power_enable_r) begin
+      lock_count_nxt = '0;
+      lock_full_nxt = 1'b0;
+      lock_on_nxt = '0;
+      lock_mid_nxt = '0;
+      lock_good_nxt = 1'b0;
+      lock_bad_nxt = 1'b1;
+    end else if (power_on_time_r) begin
+      if (work.lock_full) begin
+        lock_good_nxt = (contrast_diff <<< LOCK_GOOD_SHIFT) > contrast_sum;
+        lock_bad_nxt  = (contrast_diff <<< LOCK_BAD_SHIFT) <= contrast_sum;
+        lock_on_nxt   = LOCK_SUM_W'(power_value_r);
+        lock_mid_nxt  = '0;
+      end else begin
+        lock_on_nxt = work.lock_on + LOCK_SUM_W'(power_value_r);
+      end
+      lock_count_nxt = work.lock_count + 1'b1;
+      lock_full_nxt  = (work.lock_count == '1);
+    end else if (!work.lock_full) begin
+      lock_mid_nxt = work.lock_mid + LOCK_SUM_W'(power_value_r);
+    end
+  end
+
   // CONTEXT WRITES
   always_comb begin
     work_d = front ? history_d : work;
     if (back && !back_retired) begin
       work_d.integ = integ_new;
     end
-    work_we = front || (back && !back_retired);
+    if (power_r) begin
+      work_d.lock_count = lock_count_nxt;
+      work_d.lock_full = lock_full_nxt;
+      work_d.lock_on = lock_on_nxt;
+      work_d.lock_mid = lock_mid_nxt;
+      work_d.lock_good = lock_good_nxt;
+      work_d.lock_bad = lock_bad_nxt;
+    end
+    work_we = front || (back && !back_retired) || power_r;
     retired_d = retired;
     retired_d.integ = integ_new;
     retired_we = back_retired;
@@ -302,6 +413,34 @@ module dh_ted
     end
   end
 
+  // LOCK POST
+  // The slot's last beat posts the verdict of its set at the integrator stage,
+  // after every sample of the slot has been counted.
+  logic post;
+  logic post_retired;
+  logic post_good;
+  logic post_bad;
+
+  assign post = last_r[BACK_STAGE-2];
+  assign post_retired = post && (chan_r[BACK_STAGE-2] != work_chan);
+  assign post_good = post_retired ? retired.lock_good : work.lock_good;
+  assign post_bad = post_retired ? retired.lock_bad : work.lock_bad;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lock_valid <= 1'b0;
+    end else begin
+      o_lock_valid <= post;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_lock.chan  <= chan_r[BACK_STAGE-2];
+    o_lock.epoch <= epoch_r[BACK_STAGE-2];
+    o_lock.good  <= enable_r[BACK_STAGE-2] && post_good;
+    o_lock.bad   <= !enable_r[BACK_STAGE-2] || post_bad;
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_tok_spacing :
@@ -325,10 +464,24 @@ module dh_ted
   a_front_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) front |-> (work_chan == tok1_r.hdr.chan))
   else $error("dh_ted: beat of channel %0d with channel %0d working", tok1_r.hdr.chan, work_chan);
-`endif
 
-  // LOCK DETECTOR
-  assign o_lock_valid = 1'b0;
-  assign o_lock = '0;
+  a_power_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) power_r |-> (work_chan == chan_r[0]))
+  else $error("dh_ted: power of channel %0d with channel %0d working", chan_r[0], work_chan);
+
+  a_post_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    post_retired |-> retired_open && (retired_chan == chan_r[BACK_STAGE-2]))
+  else $error("dh_ted: lock post of channel %0d outside the drain window", chan_r[BACK_STAGE-2]);
+
+  a_post_once_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lock_valid |=> !o_lock_valid [* SLOT_CYCLES - 1])
+  else $error("dh_ted: two lock posts within one slot");
+
+  a_post_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock_valid |-> !(o_lock.good && o_lock.bad))
+  else $error("dh_ted: lock post of channel %0d is both good and bad", o_lock.chan);
+`endif
 
 endmodule

@@ -20,6 +20,11 @@ FULL_SCALE = 32768.0
 
 RESTART_BEAT = 5
 
+# Closed loop: symbols with signal per channel, and noise samples ahead of channel 1's signal.
+# The noise covers more than one lock window of 8,192 symbols at 4.6 samples per symbol.
+LOOP_SYMBOLS = 20000
+LOOP_NOISE = 56000
+
 METRIC_NONE = 0
 METRIC_INBAND = 1
 METRIC_REJECT = 2
@@ -296,8 +301,11 @@ def raised_cosine(t, alpha):
     return np.where(near, np.pi / 4.0 * np.sinc(1.0 / (2.0 * alpha)), out)
 
 
-def loop_channel(sps, ppm, nsym, rng, amp=0.3, alpha=0.15, delay=0.37):
-    """QPSK with raised-cosine pulses, as the matched filter would leave it, at a clock offset."""
+def loop_channel(sps, ppm, nsym, rng, amp=0.3, alpha=0.15, delay=0.37, noise=0):
+    """QPSK with raised-cosine pulses, as the matched filter would leave it, at a clock offset.
+
+    The first noise samples are white Gaussian noise of the same mean power, with no symbols.
+    """
     symbols = amp * ((rng.integers(0, 2, nsym) * 2 - 1) + 1j * (rng.integers(0, 2, nsym) * 2 - 1))
     period = sps * (1.0 + ppm * 1e-6)  # transmit symbol period in input samples
     n = int(nsym * period) - 40
@@ -308,14 +316,18 @@ def loop_channel(sps, ppm, nsym, rng, amp=0.3, alpha=0.15, delay=0.37):
         lo, hi = int(max(0, centre - 12 * sps)), int(min(n, centre + 12 * sps))
         if hi > lo:
             x[lo:hi] += a * raised_cosine((t[lo:hi] - centre) / period, alpha)
-    return ratio_word(sps), period, amp, x
+    hiss = amp * (rng.standard_normal(noise) + 1j * rng.standard_normal(noise))
+    return ratio_word(sps), period, amp, np.concatenate([hiss, x])
 
 
 def write_loop(path, rng):
-    chans = [loop_channel(2 * 16 / 6.92 / 2, 4000, 4000, rng), loop_channel(4.6, -4000, 4000, rng)]
+    """Channel 0 carries a signal throughout. Channel 1 starts with noise alone, then a signal."""
+    chans = [loop_channel(2 * 16 / 6.92 / 2, 4000, LOOP_SYMBOLS, rng),
+             loop_channel(4.6, -4000, LOOP_SYMBOLS, rng, noise=LOOP_NOISE)]
     with open(path, "w") as f:
-        for ratio, period, amp, x in chans:
-            f.write(f"chan {ratio} {period:.9f} {amp:.6f} {len(x)}\n")
+        for (ratio, period, amp, x), noise in zip(chans, (0, LOOP_NOISE)):
+            track = noise + (len(x) - noise) // 2
+            f.write(f"chan {ratio} {period:.9f} {amp:.6f} {len(x)} {noise} {track}\n")
             for v in x:
                 f.write(f"{int(round(v.real * FULL_SCALE))} {int(round(v.imag * FULL_SCALE))}\n")
 

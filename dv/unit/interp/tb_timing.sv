@@ -3,11 +3,12 @@ module tb_timing;
   import dh_pkg::*;
 
   localparam int NUM_CHANNELS = 2;
-  localparam int MAX_SAMPLES = 20000;
-  localparam int MAX_SYMBOLS = 8000;
+  localparam int MAX_SAMPLES = 160000;
+  localparam int MAX_SYMBOLS = 40000;
   localparam real MER_LIMIT_DB = 25.0;  // unit check of the loop, QPSK at 0.15 roll-off
   localparam real INTEG_TOLERANCE = 0.1;  // of the clock offset
-  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int LOCK_WINDOW = 2 ** dh_interp_pkg::LOCK_WINDOW_LOG2;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -27,6 +28,10 @@ module tb_timing;
   logic signed [23:0] tim_integ;
   logic clamp_valid;
   chan_t clamp_chan;
+  epoch_t tim_epoch;
+  tune_t [NUM_CHANNELS-1:0] tune;
+  logic lock_valid;
+  lock_post_t lock;
 
   dh_interp #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -53,22 +58,28 @@ module tb_timing;
   dh_ted #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_ted (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_restart  (restart),
-      .i_loopctl  (loopctl),
-      .i_tok_valid(interp_valid),
-      .i_tok      (interp_tok),
-      .o_tim_valid(tim_valid),
-      .o_tim_chan (tim_chan),
-      .o_tim_prop (tim_prop),
-      .o_tim_integ(tim_integ)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_restart   (restart),
+      .i_loopctl   (loopctl),
+      .i_tok_valid (interp_valid),
+      .i_tok       (interp_tok),
+      .o_tim_valid (tim_valid),
+      .o_tim_chan  (tim_chan),
+      .o_tim_epoch (tim_epoch),
+      .o_tim_prop  (tim_prop),
+      .o_tim_integ (tim_integ),
+      .i_tune      (tune),
+      .o_lock_valid(lock_valid),
+      .o_lock      (lock)
   );
 
   // STIMULUS
   int samples_re[NUM_CHANNELS][MAX_SAMPLES];
   int samples_im[NUM_CHANNELS][MAX_SAMPLES];
   int num_samples[NUM_CHANNELS];
+  int noise_samples[NUM_CHANNELS];  // noise alone before the signal
+  int track_sample[NUM_CHANNELS];  // tracking gear from this sample on
   int ratio_word[NUM_CHANNELS];
   real period[NUM_CHANNELS];
   real amp[NUM_CHANNELS];
@@ -82,6 +93,16 @@ module tb_timing;
   int sent_sample[NUM_CHANNELS][64];  // sample index of the tokens in flight, by beat
   logic signed [23:0] last_integ[NUM_CHANNELS];
   int clamps[NUM_CHANNELS];
+
+  // LOCK POSTS
+  // On-time samples since the start or restart, the first post with a verdict,
+  // and the posts seen during the noise and over the last eighth of the signal.
+  int lock_syms[NUM_CHANNELS];
+  int first_verdict[NUM_CHANNELS];
+  int noise_good[NUM_CHANNELS];
+  int noise_bad[NUM_CHANNELS];
+  int end_posts[NUM_CHANNELS];
+  int end_good[NUM_CHANNELS];
   logic restarted = 1'b0;
   int errors = 0;
 
@@ -94,7 +115,16 @@ module tb_timing;
     int fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "tb_timing: cannot open %s", path);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if ($fscanf(fd, " chan %d %f %f %d", ratio_word[c], period[c], amp[c], num_samples[c]) != 4)
+      if ($fscanf(
+              fd,
+              " chan %d %f %f %d %d %d",
+              ratio_word[c],
+              period[c],
+              amp[c],
+              num_samples[c],
+              noise_samples[c],
+              track_sample[c]
+          ) != 6)
         $fatal(1, "tb_timing: bad channel line");
       if (num_samples[c] > MAX_SAMPLES) $fatal(1, "tb_timing: too many samples");
       for (int m = 0; m < num_samples[c]; m++) begin
@@ -118,6 +148,19 @@ module tb_timing;
     end
     if (rst_n && tim_valid) last_integ[int'(tim_chan)] <= tim_integ;
     if (rst_n && clamp_valid) clamps[int'(clamp_chan)]++;
+    if (rst_n && interp_valid && interp_tok.data_valid && interp_tok.strobe) begin
+      lock_syms[int'(interp_tok.hdr.chan)]++;
+    end
+    if (rst_n && lock_valid) begin
+      automatic int c = int'(lock.chan);
+      if ((lock.good || lock.bad) && first_verdict[c] < 0) first_verdict[c] = lock_syms[c];
+      if (sent[c] < noise_samples[c] && lock.good) noise_good[c]++;
+      if (sent[c] < noise_samples[c] && lock.bad) noise_bad[c]++;
+      if (sent[c] >= num_samples[c] - (num_samples[c] - noise_samples[c]) / 8) begin
+        end_posts[c]++;
+        if (lock.good) end_good[c]++;
+      end
+    end
   end
 
   // Slot s serves channel s mod 2. The tracking gear starts halfway.
@@ -127,10 +170,14 @@ module tb_timing;
     logic pulse;
     while (done < NUM_CHANNELS) begin
       int c = slots % NUM_CHANNELS;
-      if (sent[c] >= num_samples[c] / 2) loopctl[c].timing_track = 1'b1;
+      if (sent[c] >= track_sample[c]) loopctl[c].timing_track = 1'b1;
       // channel 1 restarts early in its run, with its slot's first token
-      pulse = (c == 1) && !restarted && (sent[c] >= num_samples[c] * 15 / 100);
+      pulse = (c == 1) && !restarted && (sent[c] >= num_samples[c] * 5 / 100);
       restarted |= pulse;
+      if (pulse) begin
+        lock_syms[c] = 0;
+        first_verdict[c] = -1;
+      end
       for (int b = 0; b < SLOT_BEATS; b++) begin
         logic valid = sent[c] < num_samples[c];
         restart <= (pulse && b == 0) ? 2'b10 : 2'b00;
@@ -220,6 +267,29 @@ module tb_timing;
     end
   endtask
 
+  // The detector holds its verdict until a whole window has been seen, posts
+  // no good verdict over noise alone, and is good over the last eighth of the
+  // signal, in the tracking gear.
+  task automatic check_lock(int c);
+    $display(
+        "tb_timing: ch%0d lock detector: first verdict after %0d on-time samples, noise posts %0d good %0d bad, last eighth %0d of %0d posts good",
+        c, first_verdict[c], noise_good[c], noise_bad[c], end_good[c], end_posts[c]);
+    if (first_verdict[c] >= 0 && first_verdict[c] < LOCK_WINDOW) begin
+      $error("tb_timing: channel %0d verdict after %0d on-time samples", c, first_verdict[c]);
+      errors++;
+    end
+    if (noise_good[c] != 0 || (noise_samples[c] > 0 && noise_bad[c] == 0)) begin
+      $error("tb_timing: channel %0d over noise %0d good and %0d bad posts", c, noise_good[c],
+             noise_bad[c]);
+      errors++;
+    end
+    if (end_posts[c] == 0 || end_good[c] != end_posts[c]) begin
+      $error("tb_timing: channel %0d %0d of %0d posts good at the end", c, end_good[c],
+             end_posts[c]);
+      errors++;
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     string path;
@@ -233,6 +303,15 @@ module tb_timing;
       mode[c].ratio = RATIO_W'(ratio_word[c]);
       loopctl[c] = '0;
       loopctl[c].timing_enable = 1'b1;
+      tune[c] = '0;
+      tune[c].timing_acq = dh_interp_pkg::TIMING_GAIN_ACQ_RESET;
+      tune[c].timing_trk = dh_interp_pkg::TIMING_GAIN_TRK_RESET;
+      lock_syms[c] = 0;
+      first_verdict[c] = -1;
+      noise_good[c] = 0;
+      noise_bad[c] = 0;
+      end_posts[c] = 0;
+      end_good[c] = 0;
       sent[c] = 0;
       num_syms[c] = 0;
       clamps[c] = 0;
@@ -241,6 +320,7 @@ module tb_timing;
     rst_n <= 1'b1;
     drive();
     for (int c = 0; c < NUM_CHANNELS; c++) check_channel(c);
+    for (int c = 0; c < NUM_CHANNELS; c++) check_lock(c);
     if (errors != 0) $fatal(1, "tb_timing: FAILED with %0d errors", errors);
     $display("tb_timing: PASSED");
     $finish;
