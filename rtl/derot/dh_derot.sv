@@ -35,7 +35,11 @@ module dh_derot
 );
 
   localparam int LAT = 6;
+  localparam int PAIR_STAGE = LAT;  // output sample meets the previous one
+  localparam int END_STAGE = LAT + 5;  // slot's detector results reach the retired set
+  localparam int DRAIN_CYCLES = END_STAGE - BEAT_CYCLES + 1;
   localparam int CH_W = $clog2(NUM_CHANNELS);
+  localparam int ESCALED_W = ESUM_W + 4;
   localparam logic signed [ESUM_W-1:0] ESUM_MAX = (ESUM_W'(1) <<< (ESUM_W - 1)) - ESUM_W'(1);
   localparam logic signed [ESUM_W-1:0] ESUM_MIN = -(ESUM_W'(1) <<< (ESUM_W - 1));
   localparam logic signed [FREQ_W:0] FREQ_MAX = ((FREQ_W + 1)'(1) <<< (FREQ_W - 1)) - (FREQ_W + 1)'(1);
@@ -47,20 +51,21 @@ module dh_derot
   logic       work_we;
   logic       retired_open;
   chan_t      work_chan;
+  chan_t      retired_chan;
+  derot_ctx_t retired;
+  derot_ctx_t retired_d;
+  logic       retired_we;
   logic       swap;
   chan_t      swap_chan;
 
   assign swap      = i_tok_valid && i_tok.hdr.first;
   assign swap_chan = i_tok.hdr.chan;
 
-  // Every context write lands before the next swap, so the retired set is
-  // never read or written and its outputs stay open.
-  /* verilator lint_off PINCONNECTEMPTY */
   dh_ctx #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .CTX_W       (CTX_W),
       .WORD_W      (CTX_W),
-      .DRAIN_CYCLES(0),
+      .DRAIN_CYCLES(DRAIN_CYCLES),
       .RESET_CTX   ('0),
       .MACRO       ("auto")
   ) u_ctx (
@@ -73,13 +78,12 @@ module dh_derot
       .o_work        (work),
       .i_work_we     (work_we),
       .i_work_d      (work_d),
-      .o_retired_chan(),
+      .o_retired_chan(retired_chan),
       .o_retired_open(retired_open),
-      .o_retired     (),
-      .i_retired_we  (1'b0),
-      .i_retired_d   ('0)
+      .o_retired     (retired),
+      .i_retired_we  (retired_we),
+      .i_retired_d   (retired_d)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // PHASE ERROR MAILBOX
   // The slicer adds at any time; the slot start of the channel reads and
@@ -132,71 +136,90 @@ module dh_derot
   end
 
   // SLOT SETTINGS
-  // Sampled with the mailbox at the slot's first beat.
-  logic signed [ ESUM_W-1:0] slot_esum_r;
-  logic                      slot_has_error_r;
-  logic                      slot_enable_r;
-  logic                      slot_track_r;
-  logic signed [CFREQ_W-1:0] slot_freq_r;
+  // Sampled with the mailbox at the slot's first beat. The error sum is
+  // scaled by the order here, so every order meets the same loop gain.
+  logic signed [ESCALED_W-1:0] slot_esum_r;
+  logic                        slot_has_error_r;
+  logic                        slot_enable_r;
+  logic                        slot_track_r;
+  logic signed [  CFREQ_W-1:0] slot_freq_r;
+  qam_e                        slot_order_r;
+  loop_gain_t                  slot_gain_r;
+  logic                        end_enable_r;  // settings of the slot that ended
+  logic                        end_track_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_enable_r <= 1'b0;
+      end_enable_r  <= 1'b0;
     end else if (swap) begin
       slot_enable_r <= i_loopctl[swap_chan[CH_W-1:0]].carrier_enable;
+      end_enable_r  <= slot_enable_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (swap) begin
-      slot_esum_r      <= esum_r[swap_chan[CH_W-1:0]];
+      slot_esum_r <= ESCALED_W'(esum_r[swap_chan[CH_W-1:0]]) <<< perr_shift(
+          i_mode[swap_chan[CH_W-1:0]].order
+      );
       slot_has_error_r <= (ecount_r[swap_chan[CH_W-1:0]] != '0);
-      slot_track_r     <= i_loopctl[swap_chan[CH_W-1:0]].carrier_track;
-      slot_freq_r      <= i_live[swap_chan[CH_W-1:0]].carrier_freq;
+      slot_track_r <= i_loopctl[swap_chan[CH_W-1:0]].carrier_track;
+      slot_freq_r <= i_live[swap_chan[CH_W-1:0]].carrier_freq;
+      slot_order_r <= i_mode[swap_chan[CH_W-1:0]].order;
+      slot_gain_r <= i_tune[swap_chan[CH_W-1:0]].carrier_trk;
+      end_track_r <= slot_track_r;
     end
   end
 
   // BEAT PIPELINE
-  logic [LAT-1:1] stage_valid_r;
-  tok_t [LAT-1:1] stage_tok_r;
+  // Tokens run on past the output for the frequency detector; only their
+  // headers and data-valid flags are read there.
+  logic [END_STAGE:1] stage_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tok_t [END_STAGE:1] stage_tok_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= '0;
-    end else begin
-      stage_valid_r <= {stage_valid_r[LAT-2:1], i_tok_valid};
-    end
-  end
+  dh_beat_pipe #(
+      .STAGES(END_STAGE)
+  ) u_beat_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_tok_valid),
+      .i_tok  (i_tok),
+      .o_valid(stage_valid_r),
+      .o_tok  (stage_tok_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    stage_tok_r <= {stage_tok_r[LAT-2:1], i_tok};
-  end
-
-  // LOOP FILTER
+  // PHASE LOOP FILTER
   // Cycle 1 scales the slot's summed error, cycle 2 steps the phase and the
-  // frequency integrator of the working set.
-  loop_gain_t                   gain;
-  logic signed [ESUM_W+4+8-1:0] weighted_p;
-  logic signed [ESUM_W+4+8-1:0] weighted_i;
-  logic signed [   PHASE_W-1:0] phase_step_r;
-  logic signed [    FREQ_W-1:0] freq_step_r;
-  logic                         loop_step2_r;
+  // frequency integrator of the working set. It runs only on the tracking
+  // gear; in acquisition the frequency detector moves the integrator.
+  logic signed [ESCALED_W+4+8-1:0] weighted_p;
+  logic signed [ESCALED_W+4+8-1:0] weighted_i;
+  logic signed [      PHASE_W-1:0] phase_step_r;
+  logic signed [       FREQ_W-1:0] freq_step_r;
+  logic                            loop_step2_r;
 
-  assign gain       = slot_track_r ? GAIN_TRK : GAIN_ACQ;
-  assign weighted_p = (ESUM_W + 12)'(slot_esum_r) * $signed({1'b0, gain.kp_mantissa}) <<< 8;
-  assign weighted_i = (ESUM_W + 12)'(slot_esum_r) * $signed({1'b0, gain.ki_mantissa}) <<< 8;
+  assign weighted_p = (ESCALED_W + 12)'(slot_esum_r) * $signed(
+      {1'b0, slot_gain_r.kp_mantissa}
+  ) <<< 8;
+  assign weighted_i = (ESCALED_W + 12)'(slot_esum_r) * $signed(
+      {1'b0, slot_gain_r.ki_mantissa}
+  ) <<< 8;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loop_step2_r <= 1'b0;
     end else begin
-      loop_step2_r <= stage_valid_r[1] && stage_tok_r[1].hdr.first && slot_enable_r && slot_has_error_r;
+      loop_step2_r <= stage_valid_r[1] && stage_tok_r[1].hdr.first && slot_enable_r &&
+          slot_track_r && slot_has_error_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    phase_step_r <= PHASE_W'(weighted_p >>> gain.kp_shift);
-    freq_step_r  <= FREQ_W'(weighted_i >>> gain.ki_shift);
+    phase_step_r <= PHASE_W'(weighted_p >>> slot_gain_r.kp_shift);
+    freq_step_r  <= FREQ_W'(weighted_i >>> slot_gain_r.ki_shift);
   end
 
   // NCO
@@ -316,6 +339,211 @@ module dh_derot
     end
   end
 
+  // FREQUENCY DETECTOR
+  // The pair of an output y[n] and the previous output p of the channel gives
+  // Im(y[n] conj(p)) = y_im p_re - y_re p_im. p is kept rounded to PREV_W
+  // bits, so both products are 16 x 8 and neither counts as a multiplier.
+  // The previous output, the lock average and the pair count live in the
+  // context; working copies follow the slot's samples and leave at its end.
+  localparam logic signed [AVG_W-1:0] AVG_GOOD = AVG_W'(LOCK_GOOD) <<< AVG_FRAC;
+  localparam logic signed [AVG_W-1:0] AVG_BAD = AVG_W'(LOCK_BAD) <<< AVG_FRAC;
+  localparam int PAIR_PROD_W = SAMPLE_W + PREV_W;
+
+  function automatic logic signed [PREV_W-1:0] round_prev(logic signed [SAMPLE_W-1:0] value,
+                                                          logic [ORDER_SHIFT_W-1:0] shift);
+    logic signed [SAMPLE_W:0] rounded;
+    rounded = ((SAMPLE_W + 1)'(value) + ((SAMPLE_W + 1)'(1) <<< (shift - 1))) >>> shift;
+    if (rounded > (SAMPLE_W + 1)'(PREV_MAX)) begin
+      return PREV_W'(PREV_MAX);
+    end
+    if (rounded < -(SAMPLE_W + 1)'(PREV_MAX)) begin
+      return -PREV_W'(PREV_MAX);
+    end
+    return PREV_W'(rounded);
+  endfunction
+
+  qam_e                          pair_order_r;
+  prev_t                         prev_r;
+  logic                          have_prev_r;
+  prev_t                         prev_use;
+  logic                          have_use;
+  logic                          sample_out;
+  logic signed [PAIR_PROD_W-1:0] prod_a_r;
+  logic signed [PAIR_PROD_W-1:0] prod_b_r;
+  logic                          pair7_r;
+  logic signed [       FD_W-1:0] pair_r;
+  logic                          pair8_r;
+  logic signed [     FSUM_W-1:0] slot_sum_r;
+  logic signed [      AVG_W-1:0] delta_r;
+  logic signed [      AVG_W-1:0] average_r;
+  logic signed [      AVG_W-1:0] average_use8;
+  logic signed [      AVG_W-1:0] average_use9;
+  logic        [   SETTLE_W-1:0] settle_r;
+  logic        [   SETTLE_W-1:0] settle_use;
+  prev_t                         end_prev_r;
+  logic                          end_have_prev_r;
+
+  // Order of the slot at this stage, from its first token on
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[PAIR_STAGE-1] && stage_tok_r[PAIR_STAGE-1].hdr.first) begin
+      pair_order_r <= slot_order_r;
+    end
+  end
+
+  // Cycle 6: products with the previous output
+  assign sample_out = stage_valid_r[PAIR_STAGE] && stage_tok_r[PAIR_STAGE].data_valid;
+  assign prev_use   = stage_tok_r[PAIR_STAGE].hdr.first ? work.prev : prev_r;
+  assign have_use   = stage_tok_r[PAIR_STAGE].hdr.first ? work.have_prev : have_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    prod_a_r <= o_tok.data.im * prev_use.re;
+    prod_b_r <= o_tok.data.re * prev_use.im;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair7_r         <= 1'b0;
+      have_prev_r     <= 1'b0;
+      end_have_prev_r <= 1'b0;
+    end else if (stage_valid_r[PAIR_STAGE]) begin
+      pair7_r     <= sample_out && have_use;
+      have_prev_r <= sample_out || have_use;
+      if (stage_tok_r[PAIR_STAGE].hdr.last) begin
+        end_have_prev_r <= sample_out || have_use;
+      end
+    end else begin
+      pair7_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[PAIR_STAGE]) begin
+      prev_r <= prev_use;
+      if (sample_out) begin
+        prev_r.re <= round_prev(o_tok.data.re, prev_shift(pair_order_r));
+        prev_r.im <= round_prev(o_tok.data.im, prev_shift(pair_order_r));
+      end
+      if (stage_tok_r[PAIR_STAGE].hdr.last) begin
+        end_prev_r <= prev_use;
+        if (sample_out) begin
+          end_prev_r.re <= round_prev(o_tok.data.re, prev_shift(pair_order_r));
+          end_prev_r.im <= round_prev(o_tok.data.im, prev_shift(pair_order_r));
+        end
+      end
+    end
+  end
+
+  // Cycle 7: the pair, scaled by the order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair8_r <= 1'b0;
+    end else begin
+      pair8_r <= pair7_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pair_r <= FD_W'((FD_W'(prod_a_r) - FD_W'(prod_b_r)) <<< pair_shift(pair_order_r));
+  end
+
+  // Cycle 8: slot sum, distance to the lock average and the pair count
+  assign average_use8 = stage_tok_r[PAIR_STAGE+2].hdr.first ? work.average : average_r;
+  assign average_use9 = stage_tok_r[PAIR_STAGE+3].hdr.first ? work.average : average_r;
+  assign settle_use   = stage_tok_r[PAIR_STAGE+2].hdr.first ? work.settle : settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[PAIR_STAGE+2]) begin
+      if (stage_tok_r[PAIR_STAGE+2].hdr.first) begin
+        slot_sum_r <= pair8_r ? FSUM_W'(pair_r) : '0;
+      end else if (pair8_r) begin
+        slot_sum_r <= slot_sum_r + FSUM_W'(pair_r);
+      end
+      delta_r  <= pair8_r ? (AVG_W'(pair_r) <<< AVG_FRAC) - average_use8 : '0;
+      settle_r <= settle_use + SETTLE_W'(pair8_r && !settle_use[SETTLE_W-1]);
+    end
+  end
+
+  // Cycle 9: lock average
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[PAIR_STAGE+3]) begin
+      average_r <= average_use9 + (delta_r >>> AVG_SHIFT);
+    end
+  end
+
+  // FREQUENCY LOOP STEP
+  // After the slot's last pair the summed detector output steps F by
+  // KI_MANTISSA x 2^(8 - KI_SHIFT) of the acquisition gain, in three cycles
+  // on the retired set: scale, shift, add and clamp.
+  // The detector has no proportional path, so KP of the acquisition gain is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  loop_gain_t                 end_gain;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [FSUM_W+4-1:0] fll_weighted_r;
+  logic signed [  FREQ_W-1:0] fll_step_r;
+  logic signed [    FREQ_W:0] fll_sum;
+  logic                       fll_on;
+  logic signed [   AVG_W-1:0] end_average_r;
+  logic        [SETTLE_W-1:0] end_settle_r;
+  logic                       end_good_r;
+  logic                       end_bad_r;
+
+  assign end_gain = i_tune[stage_tok_r[PAIR_STAGE+3].hdr.chan[CH_W-1:0]].carrier_acq;
+
+  always_ff @(posedge i_clk) begin
+    fll_weighted_r <= (FSUM_W + 4)'(slot_sum_r) * $signed({1'b0, end_gain.ki_mantissa});
+    fll_step_r <= FREQ_W'(((FSUM_W + 12)'(fll_weighted_r) <<< 8) >>> end_gain.ki_shift);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[PAIR_STAGE+4] && stage_tok_r[PAIR_STAGE+4].hdr.last) begin
+      end_average_r <= average_r;
+      end_settle_r  <= settle_r;
+      end_good_r    <= (average_r < AVG_GOOD) && (average_r > -AVG_GOOD);
+      end_bad_r     <= (average_r > AVG_BAD) || (average_r < -AVG_BAD);
+    end
+  end
+
+  // Cycle 11 of the last beat: the slot's results go to the retired set
+  assign fll_on  = end_enable_r && !end_track_r;
+  assign fll_sum = (FREQ_W + 1)'(retired.freq) + (FREQ_W + 1)'(fll_step_r);
+
+  always_comb begin
+    retired_d           = retired;
+    retired_d.prev      = end_prev_r;
+    retired_d.have_prev = end_have_prev_r;
+    retired_d.average   = end_average_r;
+    retired_d.settle    = end_settle_r;
+    if (fll_on) begin
+      if (fll_sum > FREQ_MAX) begin
+        retired_d.freq = FREQ_W'(FREQ_MAX);
+      end else if (fll_sum < FREQ_MIN) begin
+        retired_d.freq = FREQ_W'(FREQ_MIN);
+      end else begin
+        retired_d.freq = FREQ_W'(fll_sum);
+      end
+    end
+  end
+
+  assign retired_we = stage_valid_r[END_STAGE] && stage_tok_r[END_STAGE].hdr.last;
+
+  // LOCK DETECTOR
+  // Posted after each slot with the carrier loop enabled, once the average
+  // has seen 2^(AVG_SHIFT+1) pairs since the channel started.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lock_valid <= 1'b0;
+    end else begin
+      o_lock_valid <= retired_we && end_enable_r && end_settle_r[SETTLE_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_lock.chan  <= stage_tok_r[END_STAGE].hdr.chan;
+    o_lock.epoch <= stage_tok_r[END_STAGE].hdr.epoch;
+    o_lock.good  <= end_good_r;
+    o_lock.bad   <= end_bad_r;
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_beat_spacing :
@@ -336,13 +564,29 @@ module dh_derot
       i_perr_valid |-> int'(i_perr_chan) < NUM_CHANNELS)
   else $error("dh_derot: phase error for channel %0d out of range", i_perr_chan);
 
-  a_no_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retired_open)
-  else $error("dh_derot: drain window opened, though the derotator has none");
-`endif
+  a_pair_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[PAIR_STAGE] && stage_tok_r[PAIR_STAGE].hdr.first |->
+      work_chan == stage_tok_r[PAIR_STAGE].hdr.chan)
+  else
+    $error(
+        "dh_derot: first pair of channel %0d read another context", stage_tok_r[PAIR_STAGE].hdr.chan
+    );
 
-  // LOCK DETECTOR
-  assign o_lock_valid = 1'b0;
-  assign o_lock = '0;
+  a_retired_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retired_we |-> retired_open && retired_chan == stage_tok_r[END_STAGE].hdr.chan)
+  else
+    $error(
+        "dh_derot: slot end of channel %0d with channel %0d retired",
+        stage_tok_r[END_STAGE].hdr.chan,
+        retired_chan
+    );
+
+  a_one_post_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lock_valid |=> !o_lock_valid [* SLOT_CYCLES - 1])
+  else $error("dh_derot: two lock posts in one slot");
+`endif
 
 endmodule
