@@ -362,6 +362,7 @@ static void acq_start(int chan, const plan_t *p, uint64_t seed) {
   }
   tx_cfg.seed = seed;
   if (p->loaded && !srrc_ready) read_srrc_set();
+  acq_flush_on_restart = 1;
   dh_tx_init(chan, &tx_cfg);
   if (!rx_started[chan]) dh_rx_init(chan, &rx_cfg);
   rx_started[chan] = 1;
@@ -629,7 +630,6 @@ static void test_acq_los(long cycles) {
   static plan_t plans[PLAN_COUNT];
   const int chan = ACQ_LOS_CHANNEL, others = 0xFF & ~(1 << ACQ_LOS_CHANNEL);
   int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES;
-  acq_flush_on_restart = 1;
   tb_sink_config(80, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     plan_t plan = {DH_QAM256, 1, 6.92e6, 0, c & 1 ? -4000.0 : 4000.0, c & 2 ? -0.10 : 0.10, 6, 0, c == chan, 0};
