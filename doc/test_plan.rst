@@ -513,8 +513,7 @@ pulse to the software:
 - Restart pulses. Once no packet of a restarted channel is open at the sink
   (and at least 4,096 cycles after the pulse, so that bytes of the old epoch
   have drained), the model's back end drops the packets it still holds for
-  the channel, because the block discards them. Only the loss-of-signal run
-  uses this.
+  the channel, because the block discards them.
 
 The software reads LOCK and STATUS of every running channel every 2,000
 cycles and clears the STATUS bits it has read, so the lock events show in
@@ -537,7 +536,8 @@ the sink. A channel passes when:
   TIMING and CARRIER rise no later than the state PHASE is seen, and EQ_DD
   no later than state FRAME and frame lock. At every read TS needs FRAME,
   EQ_DD needs a state from PHASE on, and the state never goes back without
-  AUTO_RESTART.
+  AUTO_RESTART. A read with AUTO_RESTART must also show the falls of every
+  lock bit that the read before it found set.
 
 A 90-degree carrier slip is allowed this damage. The transmitter turns its
 signal by +90 degrees from the slip symbol on. The differential coding of
@@ -593,13 +593,13 @@ symbols after the slip must be at least 38 dB.
        (64,900 symbols). Every channel locks as above before the loss. MODE
        (16-QAM, D = 2, inverted) and RATIO (3 MBaud) of channel 3 are then
        staged. During the loss channel 3 must get a restart pulse, set
-       AUTO_RESTART and TS_LOCK_FALL and read LOCK with every lock bit
-       clear, and ACTIVE_MODE, ACTIVE_RATIO and CTRL must stay. After the
-       signal returns its stream must come back within 50,000 symbols of
-       its last restart pulse and pass the checks above, with one place of
-       loss that ends at a group start and the loaded set reading back. The
-       other seven channels get no restart pulse, no lock fall, no
-       RS_FAIL and lose no packet.
+       AUTO_RESTART, LOS and TS_LOCK_FALL and read LOCK as 0x100 (state AGC,
+       no lock bit) at least once, and ACTIVE_MODE, ACTIVE_RATIO and CTRL
+       must stay. After the signal returns its stream must come back within
+       50,000 symbols of its last restart pulse and pass the checks above,
+       with one place of loss that ends at a group start and the loaded set
+       reading back. The other seven channels get no restart pulse, no
+       lock fall, no RS_FAIL and lose no packet.
      - at most 7,750,000 cycles (139,000 symbols)
      -
    * - ``test-tb-skip``
