@@ -617,3 +617,173 @@ symbols after the slip must be at least 38 dB.
 A run ends once every channel has measured, or once every channel that has
 not locked has run past its lock time, so a passing run is shorter than the
 lengths above. The wall times are from runs alone.
+
+Signal-path runs
+----------------
+
+These runs (``dv/tb/dh_tb_sw_path.c``) cover restarts with old data still
+in the pipeline and the signal-path scenarios of the requirements. A probe
+(``dh_tb_path_probe``) hands the C side every sample token leaving the
+scheduler and the first five stages, ahead of each epoch gate, every
+decision and every restart pulse.
+
+The two stale-data runs restart one channel 48 times and compare it with a
+twin. Channel 6 is cold-started on a transmitter, and channel 2 is
+restarted over and over on a transmitter that sends exactly the same
+samples. Each restart is written so that its pulse lands 8 cycles later in
+the frame than the one before, relative to the start of channel 2's slot at
+the scheduler. After every restart, every value of the new epoch at every
+point (samples out of the scheduler, decimator, AGC, interpolator, derotator
+and matched filter, and each decision with its slicer input) must equal the
+twin's value at the same place, for at least 300 values per point (150
+decisions). The run also counts, for every restart, the values of the old
+epoch that still left each point in or after the pulse cycle, and whether an
+on-time sample had reached the timing detector in the 8 cycles before it. It
+fails unless old-epoch values met the pulse at every point in some restart.
+Channel 2 ends on a stream of its own, because the twin's packets name
+channel 6. Each of the two runs took about 30 s alone.
+
+The sequencer runs leave every channel to the acquisition sequencer from
+its start (``LOOPCTL.OVERRIDE`` clear). The probe matches each channel's
+decisions to the transmitted symbols by searching an offset and a quarter
+turn over a window of 64 decisions, and a window of 512 with more than a
+quarter of them wrong starts the search again. MER is decision-directed at
+the slicer input. Every packet is checked by the scoreboard against the
+model's decoder on the design's bytes, with the decimator, AGC, demapper and
+back-end traces on.
+
+The model gained for these runs a twin stream (a transmitter that sends
+another channel's packets, interleaver fill and noise), a main path that
+lags its echoes so that an echo can lead, QAM neighbours at any offset,
+rate and level inside the channelizer's band, a clock ramp that stops at a
+given offset, a carrier that ramps in frequency, and level steps and ramps
+that start at the sample being drawn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Target
+     - Checks
+     - Length
+   * - ``test-tb-stale-sample``
+     - 64-QAM at 6.92 MBaud on channels 2 and 6 with the loops open, the
+       mixed plans of ``test-tb-all`` on the others. 48 restarts of channel
+       2 against its twin as above, then all traces, every packet and the
+       counters of every channel.
+     - 1,663,000 cycles, 48 restarts
+   * - ``test-tb-stale-post``
+     - The same with the timing and carrier loops of channels 2 and 6
+       closed on their tracking gains and AWGN at an Es/N0 of 26 dB, so
+       that every detector posts errors. The interpolator and derotator
+       traces are off on those two channels. It also fails unless a timing
+       post was in flight at some restart.
+     - 1,663,000 cycles, 48 restarts
+   * - ``test-tb-agc-step``
+     - 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset on channels
+       0 to 3. After LOCK.TS on all four, channels 0 and 2 step up by 20 dB
+       from -32 dBFS and 1 and 3 down from -12 dBFS, and 12,000 symbols
+       later each steps back. STATUS must show no lock event (a lock fall,
+       AUTO_RESTART, LOS or DEINT_LOST) and LOCK.TS must hold. The symbol
+       errors and uncorrectable packets of each step are printed, and no
+       limit is checked, because the AGC note states none.
+     - at most 5,000,000 cycles
+   * - ``test-tb-echo``
+     - 256-QAM at 6.92 MBaud, +500 ppm, 2% carrier offset. A -20 dB echo
+       leading the main path by 4 samples and post-echoes of -15 dB at 4
+       and -25 dB at 9 samples on channel 0 (linear) and 1 (decision
+       feedback). A further -15 dB post-echo at 14 samples (6 symbols),
+       beyond the 3.5 symbols that the forward taps reach behind the centre
+       tap, on channel 2 (decision feedback) and 3 (linear). MER over 8,000
+       symbols after LOCK.TS against the equalizer note's figure for each
+       case, and the run fails while the note states none.
+     - at most 3,600,000 cycles
+   * - ``test-tb-ser-closed``
+     - 64-QAM on channels 0 to 3 and 256-QAM on 4 to 7 at 6.92 MBaud,
+       +500 ppm and 2% carrier offset, Es/N0 as in ``test-tb-ser``, from
+       reset. 20,000 symbols per channel after LOCK.TS, pooled SER of each
+       order at most 1e-3.
+     - at most 6,000,000 cycles
+   * - ``test-tb-ser-edge``
+     - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
+       the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
+       8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
+       the slot, 8,000 symbols per channel. The AWGN covers the whole
+       16 Msps band.
+     - at most 12,000,000 cycles
+   * - ``test-tb-drift``
+     - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
+       carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
+       carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
+       no uncorrectable packet.
+     - at most 7,500,000 cycles
+   * - ``test-tb-mode-load``
+     - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
+       channels. After LOCK.TS on all seven, channel 3 is stopped and
+       started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
+       inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
+       4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
+       D = 4, and 256-QAM with decision feedback. The MER of each of the
+       seven over 6,000 symbols before and after must agree within 0.2 dB,
+       with no lock event and no uncorrectable packet.
+     - at most 5,500,000 cycles
+   * - ``test-tb-ratio-ends``
+     - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
+       on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
+       within 50,000 symbols and MER of at least 38 dB over 4,000 symbols
+       after it.
+     - at most 12,500,000 cycles
+
+Results of the signal-path runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-stale-sample``
+     - pass
+     - 48 of 48 restarts equal to the cold start. Old-epoch values met the
+       pulse in 6 restarts at the scheduler, decimator and AGC outputs, 8
+       at the interpolator and matched filter, 7 at the derotator and 8 at
+       the decisions.
+   * - ``test-tb-stale-post``
+     - fails
+     - 48 of 48 restarts equal to the cold start, a timing post in flight
+       at 7. The demapper trace differs on two old-epoch symbols at each of
+       two restarts whose pulse came in the same cycle as a decision of the
+       channel, because the trace decodes that decision before it resets
+       the previous quadrant and the design after. The demapper note does
+       not state the order.
+   * - the sequencer runs
+     - fail
+     - No channel passed the FREQ state in ``test-tb-agc-step`` and
+       ``test-tb-echo`` on the build they ran on, which had no timing or
+       carrier lock detector, so no run reached a measurement.
+
+In copies of the top level that were not kept, we replaced the six token
+gates by wires, and ``test-tb-stale-sample`` then failed at 6 of the 48
+restarts (pulse phases 1 to 41), with the first difference at the first
+interpolator output of the new epoch. ``test-tb-stale-post`` failed there
+too. With only the timing and phase-error post gates replaced,
+``test-tb-stale-post`` failed at 7 restarts (phases 52 to 92) with the first
+difference at the seventh interpolator output, and ``test-tb-stale-sample``
+passed, since its loops are open.
+
+The meter of the sequencer runs was checked on ``test-tb-ser-closed`` with
+the loops held open by software and no offsets, a run that is not kept. It
+gave a pooled SER of 5.3e-4 on 64-QAM and 6.4e-4 on 256-QAM, within the
+spread of ``test-tb-ser``.
+
+Not covered by these runs:
+
+- The stale-data runs restart channel 2 only, at 6.92 MBaud and D = 1, and
+  the pulse phases step by 8 cycles, so a window of fewer than 8 cycles can
+  be missed.
+- The lock lost in the restart cycle, the sequencer's own restart and a
+  restart in the equalizer's drain window are not aimed at.
+- The sequencer runs measure MER in the testbench, not through the MER
+  register.

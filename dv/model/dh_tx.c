@@ -336,9 +336,9 @@ static void neighbour_sample(tx_t *t, double seconds, double *out_re, double *ou
       im += h * pi;
     }
 
-    /* 42 is the mean energy of the 64-QAM grid */
-    double wanted = t->symbol_energy * c->symbol_rate, own = 42.0 * c->neighbour_rate[n];
-    double gain = sqrt(pow(10, c->neighbour_db[n] / 10) * wanted / own);
+    /* The pulse has unit energy per symbol, so the power is the mean
+       symbol energy at any rate; 42 is that of the 64-QAM grid. */
+    double gain = sqrt(pow(10, c->neighbour_db[n] / 10) * t->symbol_energy / 42.0);
     double phase = 2 * M_PI * c->neighbour_hz[n] * seconds, cr = cos(phase), ci = sin(phase);
     *out_re += gain * (re * cr - im * ci);
     *out_im += gain * (re * ci + im * cr);

@@ -372,6 +372,429 @@ static void test_stale(long cycles, int closed) {
   for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
 }
 
+/* SEQUENCER RUNS */
+/* Channels left to the sequencer from their start, as software would run
+   them: MODE, RATIO, the tables and ENABLE, with the other settings as
+   channel_start writes them. */
+#define PATH_LOCK_EVENTS                                                                                             \
+  (DH_STATUS_FRAME_LOCK_FALL_MASK | DH_STATUS_TS_LOCK_FALL_MASK | DH_STATUS_AGC_LOCK_FALL_MASK |                    \
+   DH_STATUS_TIMING_LOCK_FALL_MASK | DH_STATUS_CARRIER_LOCK_FALL_MASK | DH_STATUS_EQ_DD_FALL_MASK |                 \
+   DH_STATUS_AUTO_RESTART_MASK | DH_STATUS_LOS_MASK | DH_STATUS_DEINT_LOST_MASK)
+#define PATH_POLL 10000
+
+static int path_enabled[PLAN_COUNT]; /* cycle of the channel's start */
+static int path_locked[PLAN_COUNT];  /* cycle LOCK.TS was first seen, -1 before */
+static plan_t path_plans[PLAN_COUNT];
+
+/* MODE.DFE has no field in a plan, so a DFE channel gets a second start
+   with the bit staged, on a fresh transmitter. */
+static void path_seq_start(int chan, const plan_t *p, const dh_tx_cfg_t *cfg, int dfe) {
+  sequencer_at_start = 1;
+  path_start(chan, p, cfg, 1, 0);
+  if (dfe) {
+    tb_source_stop(chan);
+    reg_write(DH_CH_MODE(chan), reg_read(DH_CH_MODE(chan)) | DH_MODE_DFE_MASK);
+    dh_tx_init(chan, cfg);
+    tb_restart_stream(chan);
+    dh_rx_flush(chan);
+    reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK | DH_CTRL_RESTART_MASK);
+    SW_CHECK(DH_FIELD_GET(reg_read(DH_CH_ACTIVE_MODE(chan)), DH_MODE_DFE), "channel %d: DFE not in ACTIVE_MODE", chan);
+    tb_source_start(chan, p->jitter);
+  }
+  path_plans[chan] = *p;
+  path_enabled[chan] = tb_cycle();
+  path_locked[chan] = -1;
+}
+
+static double path_symbols(int chan, int cycles) {
+  const plan_t *p = &path_plans[chan];
+  return cycles * plan_exact_baud(p) * (1 + p->clock_ppm * 1e-6) / 384e6;
+}
+
+/* Polls LOCK until every channel of the mask shows TS or the limit passes;
+   the meter of a channel starts when its lock is seen. Returns the mask of
+   locked channels. */
+static int path_wait_lock(int mask, long limit_cycles) {
+  int locked = 0;
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if (((mask >> c) & 1) && path_locked[c] >= 0) locked |= 1 << c;
+  for (long waited = 0; locked != mask && waited < limit_cycles; waited += PATH_POLL) {
+    wait_cycles(PATH_POLL);
+    for (int c = 0; c < PLAN_COUNT; c++) {
+      if (!((mask >> c) & 1) || ((locked >> c) & 1)) continue;
+      if (reg_read(DH_CH_LOCK(c)) & DH_LOCK_TS_MASK) {
+        locked |= 1 << c;
+        path_locked[c] = tb_cycle();
+        path_meter_start(c);
+        printf("channel %d: LOCK.TS after %.0f symbols\n", c, path_symbols(c, path_locked[c] - path_enabled[c]));
+      }
+    }
+  }
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if (((mask >> c) & 1) && !((locked >> c) & 1)) {
+      unsigned lock = reg_read(DH_CH_LOCK(c));
+      printf("channel %d: no LOCK.TS after %.0f symbols, LOCK 0x%03x (state %u), MER %.1f dB over %ld decisions\n", c,
+             path_symbols(c, tb_cycle() - path_enabled[c]), lock, DH_FIELD_GET(lock, DH_LOCK_SEQ_STATE),
+             path_meter_mer(c), path_meter[c].measured);
+    }
+  return locked;
+}
+
+/* Waits until every channel of the mask has matched at least the given
+   number of decisions to the transmitter since its meter started. */
+static int path_wait_symbols(int mask, long symbols, long limit_cycles) {
+  for (long waited = 0; waited < limit_cycles; waited += PATH_POLL) {
+    int done = 1;
+    for (int c = 0; c < PLAN_COUNT; c++)
+      if ((mask >> c) & 1) done &= path_meter[c].symbols >= symbols;
+    if (done) return 1;
+    wait_cycles(PATH_POLL);
+  }
+  return 0;
+}
+
+static unsigned path_uncorrectable(int chan) {
+  reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
+  return reg_read(DH_CH_CNT_UNCORR_PKTS(chan));
+}
+
+static void path_report_meter(int chan, const char *when) {
+  path_meter_t *m = &path_meter[chan];
+  printf("channel %d %s: MER %.2f dB over %ld decisions, %ld symbol errors in %ld matched (SER %.2e), %ld realigned\n",
+         chan, when, path_meter_mer(chan), m->measured, m->errors, m->symbols,
+         m->symbols ? (double)m->errors / m->symbols : 0.0, m->realigned);
+}
+
+/* Lock events since the last clear must be none. */
+static void path_check_events(int chan, const char *when) {
+  unsigned status = reg_read(DH_CH_STATUS(chan)), lock = reg_read(DH_CH_LOCK(chan));
+  printf("channel %d %s: STATUS 0x%08x, LOCK 0x%03x\n", chan, when, status, lock);
+  SW_CHECK(!(status & PATH_LOCK_EVENTS), "channel %d %s: lock events in STATUS 0x%08x", chan, when,
+           status & PATH_LOCK_EVENTS);
+  SW_CHECK(lock & DH_LOCK_TS_MASK, "channel %d %s: LOCK.TS clear", chan, when);
+}
+
+/* AGC STEPS */
+/* 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset on channels 0 to
+   3. Once all four hold LOCK.TS, channels 0 and 2 step up by 20 dB from
+   -32 dBFS and channels 1 and 3 down by 20 dB from -12 dBFS, and 12,000
+   symbols later each steps back. No lock may fall, and every packet is
+   checked against the model's decoder. The symbol errors and uncorrectable
+   packets of each step are printed. The AGC note states no limit for
+   them, so none is checked. */
+#define AGC_STEP_HOLD 660000
+
+static void test_agc_step(long cycles) {
+  plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0};
+  dh_tx_cfg_t cfg;
+  int mask = 0xF;
+  tb_sink_config(90, mask);
+  for (int c = 0; c < 4; c++) {
+    path_tx_config(&plan, 3400 + (uint64_t)c, &cfg);
+    cfg.level_dbfs = c % 2 ? -12 : -32;
+    path_seq_start(c, &plan, &cfg, 0);
+  }
+  if (path_wait_lock(mask, cycles - 3 * AGC_STEP_HOLD) != mask) {
+    SW_CHECK(0, "not every channel reached LOCK.TS");
+    return;
+  }
+  for (int c = 0; c < 4; c++) reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
+  wait_cycles(AGC_STEP_HOLD / 3);
+
+  for (int step = 0; step < 2; step++) {
+    unsigned before[4];
+    for (int c = 0; c < 4; c++) {
+      path_report_meter(c, step ? "after the first step" : "before the steps");
+      before[c] = path_uncorrectable(c);
+      path_meter_start(c);
+      dh_tx_step_now(c, (c % 2 == 0) == (step == 0) ? 20 : -20);
+    }
+    wait_cycles(AGC_STEP_HOLD);
+    for (int c = 0; c < 4; c++) {
+      int up = (c % 2 == 0) == (step == 0);
+      unsigned flagged = path_uncorrectable(c) - before[c];
+      printf("channel %d: 20 dB step %s, %ld symbol errors in %ld symbols after it, %u uncorrectable packets\n", c,
+             up ? "up" : "down", path_meter[c].errors, path_meter[c].symbols, flagged);
+      path_check_events(c, up ? "after a step up" : "after a step down");
+    }
+  }
+  for (int c = 0; c < 4; c++) check_counters(c);
+}
+
+/* ECHOES */
+/* Delays are input samples at 16 Msps, 2.31 per symbol at 6.92 MBaud. The
+   in-span profile puts the main path 6 samples late, so a -20 dB echo leads
+   it by 4 samples, with post-echoes of -15 dB at 4 and -25 dB at 9 samples.
+   The long profile adds a -15 dB post-echo at 14 samples (6 symbols),
+   beyond the 3.5 symbols that the 24 forward taps reach behind the centre
+   tap in decision-feedback mode, so only the feedback taps cancel it. */
+typedef struct {
+  int dfe;
+  int long_echo;
+} echo_case_t;
+
+static const echo_case_t echo_cases[4] = {{0, 0}, {1, 0}, {1, 1}, {0, 1}};
+
+/* MER that the equalizer note states for each case; none yet. */
+static const double echo_mer_min[4] = {0, 0, 0, 0};
+
+static void echo_profile(dh_tx_cfg_t *cfg, int long_echo) {
+  cfg->echo_main = 6;
+  cfg->echo_count = 3;
+  cfg->echo_delay[0] = 2;
+  cfg->echo_re[0] = 0.07;
+  cfg->echo_im[0] = -0.07;
+  cfg->echo_delay[1] = 10;
+  cfg->echo_re[1] = -0.12;
+  cfg->echo_im[1] = 0.12;
+  cfg->echo_delay[2] = 15;
+  cfg->echo_re[2] = 0.04;
+  cfg->echo_im[2] = 0.04;
+  if (long_echo) {
+    cfg->echo_count = 4;
+    cfg->echo_delay[3] = 20;
+    cfg->echo_re[3] = 0.0;
+    cfg->echo_im[3] = -0.178;
+  }
+}
+
+static void test_echo(long cycles) {
+  plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
+  dh_tx_cfg_t cfg;
+  int mask = 0xF;
+  tb_sink_config(90, mask);
+  for (int c = 0; c < 4; c++) {
+    path_tx_config(&plan, 3500 + (uint64_t)c, &cfg);
+    echo_profile(&cfg, echo_cases[c].long_echo);
+    path_seq_start(c, &plan, &cfg, echo_cases[c].dfe);
+  }
+  int locked = path_wait_lock(mask, cycles - 600000);
+  if (locked != mask) {
+    SW_CHECK(0, "not every channel reached LOCK.TS");
+    return;
+  }
+  SW_CHECK(path_wait_symbols(locked, 8000, 600000), "too few symbols matched after lock");
+  for (int c = 0; c < 4; c++) {
+    printf("channel %d: %s, %s profile\n", c, echo_cases[c].dfe ? "decision feedback" : "linear",
+           echo_cases[c].long_echo ? "long" : "in-span");
+    path_report_meter(c, "after lock");
+    SW_CHECK(echo_mer_min[c] > 0, "channel %d: the equalizer note states no MER for this echo case", c);
+    SW_CHECK(path_meter_mer(c) >= echo_mer_min[c], "channel %d: MER %.1f dB below %.1f dB", c, path_meter_mer(c),
+             echo_mer_min[c]);
+    check_counters(c);
+  }
+}
+
+/* SYMBOL ERROR RATE WITH THE LOOPS CLOSED */
+/* 64-QAM on channels 0 to 3 and 256-QAM on 4 to 7 at the Es/N0 that SciPy
+   gives for an SER of 1e-3 plus 0.5 dB, acquired by the sequencer from
+   reset. After LOCK.TS each channel's decisions are matched to the
+   transmitted symbols and counted until every channel has the given number;
+   the pooled SER of each order must be at most 1e-3. */
+static void ser_check(long symbols, const char *what) {
+  long errors[2] = {0, 0}, counted[2] = {0, 0};
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    path_report_meter(c, what);
+    errors[c >= 4] += path_meter[c].errors;
+    counted[c >= 4] += path_meter[c].symbols;
+  }
+  for (int k = 0; k < 2; k++) {
+    double ser = counted[k] ? (double)errors[k] / counted[k] : 1.0;
+    printf("%s-QAM: %ld symbol errors in %ld symbols, SER %.2e against 1e-3\n", k ? "256" : "64", errors[k],
+           counted[k], ser);
+    SW_CHECK(counted[k] >= 4 * symbols && ser <= 1e-3, "%s-QAM: SER %.2e over %ld symbols", k ? "256" : "64", ser,
+             counted[k]);
+  }
+}
+
+static void test_ser_closed(long cycles, int edge) {
+  plan_t plan64 = {DH_QAM64, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
+  plan_t plan256 = {DH_QAM256, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
+  long symbols = edge ? 8000 : 20000;
+  dh_tx_cfg_t cfg;
+  SW_CHECK(es_n0_64 > 0 && es_n0_256 > 0, "no Es/N0 given for the SER run");
+  plan64.es_n0_db = es_n0_64 + 0.5;
+  plan256.es_n0_db = es_n0_256 + 0.5;
+  if (edge) {
+    plan64.decim = plan256.decim = 2;
+    plan64.baud = plan256.baud = 1.8e6;
+  }
+  tb_sink_config(90, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    const plan_t *p = c < 4 ? &plan64 : &plan256;
+    path_tx_config(p, 3600 + (uint64_t)c + 100 * (uint64_t)edge, &cfg);
+    if (edge) {
+      /* the next 8 MHz slot at the band edge and a 1.8 MBaud signal beside
+         the wanted one inside the slot, through the channelizer's filter */
+      cfg.filter_slot = 1;
+      cfg.neighbour_count = 2;
+      cfg.neighbour_hz[0] = 8e6;
+      cfg.neighbour_rate[0] = 6.92e6;
+      cfg.neighbour_db[0] = 6;
+      cfg.neighbour_hz[1] = (c % 2 ? 1 : -1) * 2.9e6;
+      cfg.neighbour_rate[1] = 1.8e6;
+      cfg.neighbour_db[1] = 0;
+    }
+    path_seq_start(c, p, &cfg, 0);
+  }
+  int locked = path_wait_lock(0xFF, cycles / 2);
+  if (locked != 0xFF) {
+    SW_CHECK(0, "not every channel reached LOCK.TS");
+    return;
+  }
+  SW_CHECK(path_wait_symbols(locked, symbols, cycles / 2 - 100000), "too few symbols matched after lock");
+  ser_check(symbols, "after lock");
+  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+}
+
+/* DRIFT */
+/* 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and a carrier
+   offset of +5% of the symbol rate. Once all four hold LOCK.TS the clock
+   ramps to +4,000 ppm and the carrier to -5% over 4,000,000 cycles
+   (10.4 ms). No lock may fall and no packet may be uncorrectable. */
+#define DRIFT_CYCLES 4000000
+
+static void test_drift(long cycles) {
+  plan_t plan = {DH_QAM256, 1, 6.92e6, 0, -4000, 0.05, 6, 0, 0, 0};
+  dh_tx_cfg_t cfg;
+  int mask = 0xF;
+  double seconds = DRIFT_CYCLES / 384e6;
+  tb_sink_config(90, mask);
+  for (int c = 0; c < 4; c++) {
+    path_tx_config(&plan, 3800 + (uint64_t)c, &cfg);
+    cfg.clock_limit = 4000;
+    path_seq_start(c, &plan, &cfg, 0);
+  }
+  if (path_wait_lock(mask, cycles - DRIFT_CYCLES - 200000) != mask) {
+    SW_CHECK(0, "not every channel reached LOCK.TS");
+    return;
+  }
+  unsigned before[4];
+  for (int c = 0; c < 4; c++) {
+    reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
+    before[c] = path_uncorrectable(c);
+    path_meter_start(c);
+    dh_tx_drift_now(c, 8000 / seconds, -0.10 * plan_exact_baud(&plan) / seconds);
+  }
+  for (int k = 0; k < 4; k++) {
+    wait_cycles(DRIFT_CYCLES / 4);
+    for (int c = 0; c < 4; c++) {
+      printf("channel %d: a quarter more of the ramp, ", c);
+      path_report_meter(c, "so far");
+    }
+  }
+  wait_cycles(100000);
+  for (int c = 0; c < 4; c++) {
+    unsigned flagged = path_uncorrectable(c) - before[c];
+    printf("channel %d: %d packets, %u uncorrectable during the ramp\n", c, tb_packets(c), flagged);
+    SW_CHECK(flagged == 0, "channel %d: %u uncorrectable packets during the ramp", c, flagged);
+    path_check_events(c, "after the ramp");
+    check_counters(c);
+  }
+}
+
+/* MODE CHANGES UNDER LOAD */
+/* Seven channels carry 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier
+   offset. Once they hold LOCK.TS their MER is measured over 6,000
+   symbols, then channel 3 is stopped and started six times in new modes,
+   and their MER is measured again. It must agree within 0.2 dB, and no lock
+   event may be raised on them. */
+#define MODE_HOLD 120000
+
+static const struct {
+  plan_t plan;
+  int dfe;
+} mode_steps[] = {
+    {{DH_QAM16, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0}, 0},  {{DH_QAM32, 1, 6.0e6, 0, 0, 0, 6, 0, 0, 1}, 0},
+    {{DH_QAM64, 1, 5.0e6, 0, 0, 0, 6, 0, 0, 0}, 1},   {{DH_QAM128, 1, 4.0e6, 0, 0, 0, 6, 0, 1, 0}, 0},
+    {{DH_QAM64, 4, 1.74e6, 0, 0, 0, 6, 0, 0, 0}, 0},  {{DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0}, 1},
+};
+
+static void test_mode_load(long cycles) {
+  plan_t busy = {DH_QAM256, 1, 6.92e6, 0, 4000, 0.10, 6, 0, 0, 0};
+  const int chan = 3, seven = 0xFF & ~(1 << chan);
+  double mer[PLAN_COUNT];
+  dh_tx_cfg_t cfg;
+  int steps = (int)(sizeof mode_steps / sizeof mode_steps[0]);
+  tb_sink_config(90, 0xFF);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    path_tx_config(&busy, 3900 + (uint64_t)c, &cfg);
+    path_seq_start(c, &busy, &cfg, 0);
+  }
+  int locked = path_wait_lock(seven, cycles - steps * MODE_HOLD - 900000);
+  if (locked != seven) {
+    SW_CHECK(0, "not every loaded channel reached LOCK.TS");
+    return;
+  }
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
+    path_meter_start(c);
+  }
+  SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched before the mode changes");
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    mer[c] = path_meter_mer(c);
+    if ((seven >> c) & 1) path_report_meter(c, "before the mode changes");
+  }
+
+  for (int k = 0; k < steps; k++) {
+    const plan_t *p = &mode_steps[k].plan;
+    tb_source_stop(chan);
+    reg_write(DH_CH_CTRL(chan), 0);
+    dh_rx_retune(chan, p->order);
+    tb_restart_stream(chan);
+    dh_rx_flush(chan);
+    path_tx_config(p, 4000 + (uint64_t)k, &cfg);
+    path_seq_start(chan, p, &cfg, mode_steps[k].dfe);
+    printf("channel %d: mode %d started at cycle %d, order %d, %.2f MBaud, D = %d, inverted %d, loaded %d, DFE %d\n",
+           chan, k, tb_cycle(), p->order, p->baud / 1e6, p->decim, p->invert, p->loaded, mode_steps[k].dfe);
+    wait_cycles(MODE_HOLD);
+  }
+
+  for (int c = 0; c < PLAN_COUNT; c++) path_meter_start(c);
+  SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched after the mode changes");
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    if (!((seven >> c) & 1)) continue;
+    path_report_meter(c, "after the mode changes");
+    double moved = path_meter_mer(c) - mer[c];
+    printf("channel %d: MER moved by %+.2f dB\n", c, moved);
+    SW_CHECK(fabs(moved) <= 0.2, "channel %d: MER moved by %+.2f dB across the mode changes", c, moved);
+    SW_CHECK(path_uncorrectable(c) == 0, "channel %d: uncorrectable packets", c);
+    path_check_events(c, "after the mode changes");
+    check_counters(c);
+  }
+}
+
+/* ENDS OF THE RATIO RANGE */
+/* 256-QAM at 1.74 MBaud with D = 4 on channels 0 and 1, and at 6.92 MBaud
+   with D = 1 on channels 2 and 3, all at +4,000 ppm and 10% carrier offset
+   from reset. Each must hold LOCK.TS within 50,000 symbols and reach the
+   38 dB MER target over 4,000 symbols after it. */
+static void test_ratio_ends(long cycles) {
+  plan_t slow = {DH_QAM256, 4, 1.74e6, 0, 4000, 0.10, 6, 0, 0, 0};
+  plan_t fast = {DH_QAM256, 1, 6.92e6, 0, 4000, 0.10, 6, 0, 0, 0};
+  dh_tx_cfg_t cfg;
+  int mask = 0xF;
+  tb_sink_config(90, mask);
+  for (int c = 0; c < 4; c++) {
+    const plan_t *p = c < 2 ? &slow : &fast;
+    path_tx_config(p, 4100 + (uint64_t)c, &cfg);
+    path_seq_start(c, p, &cfg, 0);
+  }
+  int locked = path_wait_lock(mask, cycles - 1000000);
+  if (locked != mask) {
+    SW_CHECK(0, "not every channel reached LOCK.TS");
+    return;
+  }
+  SW_CHECK(path_wait_symbols(locked, 4000, 1000000), "too few symbols matched after lock");
+  for (int c = 0; c < 4; c++) {
+    double symbols = path_locked[c] < 0 ? -1 : path_symbols(c, path_locked[c] - path_enabled[c]);
+    path_report_meter(c, "after lock");
+    SW_CHECK(symbols >= 0 && symbols <= 50000, "channel %d: LOCK.TS after %.0f symbols", c, symbols);
+    SW_CHECK(path_meter_mer(c) >= 38, "channel %d: MER %.1f dB below 38 dB", c, path_meter_mer(c));
+    check_counters(c);
+  }
+}
+
 /* TEST LIST */
 /* Returns 1 when the test name is one of this file's. */
 static int path_dispatch(const char *test, long cycles) {
@@ -379,6 +802,20 @@ static int path_dispatch(const char *test, long cycles) {
     test_stale(cycles, 0);
   else if (!strcmp(test, "stale_post"))
     test_stale(cycles, 1);
+  else if (!strcmp(test, "agc_step"))
+    test_agc_step(cycles);
+  else if (!strcmp(test, "echo"))
+    test_echo(cycles);
+  else if (!strcmp(test, "ser_closed"))
+    test_ser_closed(cycles, 0);
+  else if (!strcmp(test, "ser_edge"))
+    test_ser_closed(cycles, 1);
+  else if (!strcmp(test, "drift"))
+    test_drift(cycles);
+  else if (!strcmp(test, "mode_load"))
+    test_mode_load(cycles);
+  else if (!strcmp(test, "ratio_ends"))
+    test_ratio_ends(cycles);
   else
     return 0;
   return 1;

@@ -1,7 +1,9 @@
 # Top-level runs of dh_tb_sw_path.c
-TOP_TESTS += test-tb-stale-sample test-tb-stale-post
+TOP_TESTS += test-tb-stale-sample test-tb-stale-post test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
+TOP_TESTS += test-tb-drift test-tb-mode-load test-tb-ratio-ends
 
-.PHONY: test-tb-stale-sample test-tb-stale-post
+.PHONY: test-tb-stale-sample test-tb-stale-post test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
+.PHONY: test-tb-drift test-tb-mode-load test-tb-ratio-ends
 
 # STALE SAMPLES AND LOOP POSTS
 # 48 software restarts of channel 2, each 8 cycles later in the frame than
@@ -13,3 +15,43 @@ test-tb-stale-sample: $(TB_SRRC_SET)
 # The same with the timing and carrier loops of both channels closed
 test-tb-stale-post: $(TB_SRRC_SET)
 	@$(call tb_run,stale_post,109,+test=stale_post +path_probe +path_tokens +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=2400000 $(TB_TRACE_ARGS))
+
+# SEQUENCER RUNS
+# The channels are left to the acquisition sequencer from their start, and
+# every packet is checked against the model's decoder on the design's bytes.
+PATH_ARGS := +path_probe +trace_decim +trace_agc +trace_demap +trace_back $(TB_TRACE_ARGS)
+
+# 20 dB steps up and down on locked 256-QAM channels
+test-tb-agc-step: $(TB_SRRC_SET)
+	@$(call tb_run,agc_step,111,+test=agc_step +cycles=5000000 $(PATH_ARGS))
+
+# Pre- and post-echoes within the equalizer's span, and a post-echo that
+# only the feedback taps reach, linear and decision feedback
+test-tb-echo: $(TB_SRRC_SET)
+	@$(call tb_run,echo,113,+test=echo +cycles=3600000 $(PATH_ARGS))
+
+# Pre-RS SER at the theoretical Es/N0 for 1e-3 plus 0.5 dB, loops closed
+# from reset, at 6.92 MBaud and near the bottom of the D = 2 band with the
+# channelizer's slot filter and content beside the channel
+test-tb-ser-closed: $(TB_SRRC_SET)
+	@es64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) && \
+	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3) && \
+	$(call tb_run,ser_closed,115,+test=ser_closed +cycles=6000000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
+
+test-tb-ser-edge: $(TB_SRRC_SET)
+	@es64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) && \
+	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3) && \
+	$(call tb_run,ser_edge,117,+test=ser_edge +cycles=12000000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
+
+# Clock ramp from -4,000 to +4,000 ppm and carrier from +5% to -5% while locked
+test-tb-drift: $(TB_SRRC_SET)
+	@$(call tb_run,drift,119,+test=drift +cycles=7500000 $(PATH_ARGS))
+
+# Six mode changes on channel 3 while seven channels carry 256-QAM at the
+# target conditions
+test-tb-mode-load: $(TB_SRRC_SET)
+	@$(call tb_run,mode_load,121,+test=mode_load +cycles=5500000 $(PATH_ARGS))
+
+# 1.74 MBaud at D = 4 and 6.92 MBaud at D = 1 at the target conditions
+test-tb-ratio-ends: $(TB_SRRC_SET)
+	@$(call tb_run,ratio_ends,123,+test=ratio_ends +cycles=12500000 $(PATH_ARGS))
