@@ -929,7 +929,11 @@ static void test_mer_register(long cycles) {
   tb_sink_config(100, 0);
   log_events(1);
   log_decisions(0xFF);
+  /* EQ_DD must not move, because its edges cut windows short at a point
+     that only the sequencer sees: no post is good below ENTER_LMS 0 and
+     none bad above EXIT_LMS 0xFFFF. */
   for (int c = 0; c < channels; c++) {
+    reg_write(DH_CH_EQ_THRESH(c), DH_FIELD_PREP(DH_EQ_THRESH_EXIT_LMS, 0xFFFF));
     if (mer_window_at_start[c] >= 0) write_window(c, mer_window_at_start[c]);
     channel_start(c, c < 4 ? &quiet : &noisy, 3400 + (uint64_t)c, 0, 0);
   }
@@ -1138,9 +1142,15 @@ static void test_capture(long cycles) {
     compare_capture(chan, first_decision_after(chan, start, -1), (int)entries, "capture cut by a restart");
 
   /* WAIT_LOCK: armed while EQ_DD is clear, taken from the first decision
-     after it rises. Every equalizer post counts as good once ENTER_LMS is
-     at its top, and OVERRIDE keeps the taps held. */
+     after it rises. Every equalizer post counts as bad with EXIT_LMS at 0
+     and as good with ENTER_LMS at its top, and OVERRIDE keeps the taps
+     held. */
   chan = 4;
+  reg_write(DH_CH_EQ_THRESH(chan), 0);
+  for (int waited = 0; waited < 50000 && (reg_read(DH_CH_LOCK(chan)) & DH_LOCK_EQ_DD_MASK); waited += 500)
+    wait_cycles(500);
+  SW_CHECK(!(reg_read(DH_CH_LOCK(chan)) & DH_LOCK_EQ_DD_MASK), "channel %d: LOCK.EQ_DD stays set with EXIT_LMS at 0",
+           chan);
   start = capture_start(chan, 1);
   wait_cycles(20000);
   status = capture_status();
@@ -1170,17 +1180,24 @@ static void test_capture(long cycles) {
     long long first_edge = from >= 0 ? decision(chan, from, &epoch, &sre, &sim, &dre, &dim) : -1;
     printf("channel %d: EQ_DD rose between edges %lld and %lld, first decision after it at %lld\n", chan, low, high,
            first_edge);
-    for (int offset = 0; offset < 3; offset++) {
-      if (from + offset >= decisions_logged(chan)) break;
-      long long at = decision(chan, from + offset, &epoch, &sre, &sim, &dre, &dim);
-      if (at > high + 6) break;
-      if (reg_read(DH_CAPTURE_ENTRY(0)) == capture_entry(sre, sim) &&
-          reg_read(DH_CAPTURE_ENTRY(1)) != capture_entry(0x7FFF, 0x7FFF)) {
-        first = from + offset;
-        break;
+    if (from >= 0) decision(chan, from, &epoch, &sre, &sim, &dre, &dim);
+    first = from >= 0 && reg_read(DH_CAPTURE_ENTRY(0)) == capture_entry(sre, sim) ? from : -1;
+    if (first < 0) {
+      /* where the capture did start, for the report */
+      int found = -1;
+      for (int k = from - 200 < 0 ? 0 : from - 200; k < from + 200 && k + 16 < decisions_logged(chan) && found < 0; k++) {
+        int match = 1;
+        for (int n = 0; n < 16 && match; n++) {
+          decision(chan, k + n, &epoch, &sre, &sim, &dre, &dim);
+          match = reg_read(DH_CAPTURE_ENTRY(n)) == capture_entry(sre, sim);
+        }
+        if (match) found = k;
       }
+      long long found_edge = found >= 0 ? decision(chan, found, &epoch, &sre, &sim, &dre, &dim) : -1;
+      SW_CHECK(0, "channel %d: capture on lock starts at decision %d (edge %lld), the first after EQ_DD rose is %d "
+               "(edge %lld)", chan, found, found_edge, from, first_edge);
+      if (found >= 0) first = found;
     }
-    SW_CHECK(first >= from && first >= 0, "channel %d: capture on lock started before EQ_DD rose", chan);
   }
   compare_capture(chan, first, DH_CAPTURE_ENTRIES, "capture on lock");
   reg_write(DH_CH_EQ_THRESH(chan), DH_CH_EQ_THRESH_RESET);
@@ -1370,10 +1387,11 @@ static void test_irq(long cycles) {
   channel_start(5, &plan256, 3903, 1, 0);
   tb_hold_credit(5, 10 * (int)cycles);
 
-  /* the sequencer with its reset settings, and a loss of signal */
+  /* the sequencer with its reset settings, and a loss of signal after
+     17,000 symbols, time for the whole acquisition */
   memset(&impairments, 0, sizeof impairments);
   impairments.slip_symbol = -1;
-  impairments.los_start = 16000;
+  impairments.los_start = 40000;
   impairments.los_length = 12000;
   use_impairments = 1;
   sequencer_at_start = 1;
