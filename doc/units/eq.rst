@@ -185,6 +185,14 @@ The unused mode code 3 acts as ``EQ_HOLD``, and the reserved order codes
 act as 256-QAM. An update of the first four symbols after a start uses the
 zero errors of the fresh context.
 
+A symbol whose decision-directed error exceeds 1,024 LSBs (two levels) on
+either axis stores a zero error in ``EQ_CMA`` and ``EQ_LMS``, so it makes
+no tap update. Inside the constellation the error never exceeds 512 LSBs,
+so only a slicer input well outside the outermost level (or deep in a
+missing corner of a cross constellation) is dropped. This keeps a level
+step that the AGC has not yet followed from throwing the taps away. Its
+error power still enters the lock detector.
+
 Mode changes
 ~~~~~~~~~~~~
 
@@ -216,7 +224,7 @@ every mode, including ``EQ_CMA`` and ``EQ_HOLD``:
   channel's context. Every symbol sets A = A - floor(A / 256) + p, a leaky
   average with a time constant of 256 symbols.
 - A fresh context holds A = 65,535 x 256, so a channel starts as bad. On a
-  clean signal the figure falls below the reset ``eq_enter`` after about 710
+  clean signal the figure falls below the reset ``eq_enter`` after about 430
   symbols.
 
 The figure F = floor(A / 256) is posted once per slot for the channel whose
@@ -226,42 +234,77 @@ that the slot's first beat carried, ``good`` when F < ``eq_enter`` and
 ``bad`` when F > ``eq_exit`` (``EQ_THRESH``, sampled at the post).
 
 The decision distance is 1,024 LSBs at every order, so one pair of
-thresholds means the same decision reliability at every order. The reset
-values are 4,096 (0.25 level squared) for ``eq_enter`` and 8,192 (0.5 level
-squared) for ``eq_exit``. A decision error power of 0.25 level squared is
-about the noise at which 256-QAM makes one symbol error in a hundred, and
-an error uniform over the decision cell gives 0.67 level squared (10,923),
-so ``eq_exit`` is crossed well before the decisions are random. The mean
-constellation power of the order E|a|^2 sets the MER that each threshold
-stands for, 10 log10(16,384 E|a|^2 / F):
+thresholds means about the same symbol error rate at every order. The reset
+values are 12,288 (0.75 level squared) for ``eq_enter`` and 16,384 (one
+level squared) for ``eq_exit``. They are set by what constant modulus
+reaches with the built-in steps, which ``make eq-floor`` measures on the C
+model (the echo channel of ``make test-eq-converge``, the figure sampled
+every 5,000 symbols from symbol 10,000 to 60,000):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Carrier phase locked
+     - Constellation rotating (3 x 10^-4 to 10^-2 rad per symbol)
+   * - 16-QAM
+     - 230 to 409
+     - 4,531 to 16,028
+   * - 32-QAM
+     - 295 to 611
+     - 5,290 to 11,661
+   * - 64-QAM
+     - 1,778 to 2,556
+     - 13,508 to 40,574
+   * - 128-QAM
+     - 1,810 to 3,277
+     - 11,224 to 15,569
+   * - 256-QAM
+     - 4,385 to 8,899
+     - 35,549 to 142,674
+
+256-QAM with Gaussian noise at an Es/N0 of 30 dB gives 6,545 to 10,034 in
+constant modulus. ``eq_enter`` must lie above these, or a 256-QAM channel
+never leaves constant modulus. From that level decision-directed LMS still
+converges: at an Es/N0 of 26 dB the model switched at a figure of 9,520
+and ended at 6,158, the noise itself (also ``make eq-floor``). Gaussian noise of 0.75
+level squared would give a symbol error rate of 15 to 18 %.
+
+A rotating 64- or 256-QAM constellation therefore posts bad. A rotating 16-,
+32- or 128-QAM constellation stays below ``eq_exit`` and can even post good
+for a while, so for those orders the fall of frame lock is what returns the
+equalizer to constant modulus.
+
+The MER that each threshold stands for is 10 log10(16,384 E|a|^2 / F),
+with E|a|^2 the mean constellation power of the order in level units:
 
 .. list-table::
    :header-rows: 1
 
    * - Order
      - E|a|^2
-     - MER at ``eq_enter`` = 4,096
-     - MER at ``eq_exit`` = 8,192
+     - MER at ``eq_enter`` = 12,288
+     - MER at ``eq_exit`` = 16,384
    * - 16-QAM
      - 10
-     - 16.0 dB
-     - 13.0 dB
+     - 11.2 dB
+     - 10.0 dB
    * - 32-QAM
      - 20
-     - 19.0 dB
-     - 16.0 dB
+     - 14.3 dB
+     - 13.0 dB
    * - 64-QAM
      - 42
-     - 22.3 dB
-     - 19.3 dB
+     - 17.5 dB
+     - 16.2 dB
    * - 128-QAM
      - 82
-     - 25.1 dB
-     - 22.0 dB
+     - 20.4 dB
+     - 19.1 dB
    * - 256-QAM
      - 170
-     - 28.3 dB
-     - 25.3 dB
+     - 23.6 dB
+     - 22.3 dB
 
 Because the slicer is phase-sensitive, the figure of a rotating
 constellation stays high in ``EQ_CMA`` until the carrier phase loop has
@@ -451,7 +494,8 @@ average) is compared with the model's state of that channel. Every lock post
 is compared with the post that the model's average gives at that point.
 A run fails unless it saw good, bad and in-between posts (except setting 4,
 whose full-scale noise is always bad), updates skipped after a switch and
-feedback taps cleared in ``EQ_CMA``.
+feedback taps cleared in ``EQ_CMA``, and setting 4 fails without an
+overloaded symbol.
 
 .. list-table::
    :header-rows: 1
@@ -476,7 +520,9 @@ Each run has 300 frames: ``EQ_HOLD`` for 10, ``EQ_CMA`` to frame 119,
 ``EQ_LMS`` to frame 149, ``EQ_CMA`` again to frame 164 and ``EQ_LMS`` after,
 so both switches happen with taps and errors in flight. Settings 2 and 3
 program non-zero step fields on some channels, and setting 2 moves channel
-1's thresholds so that its posts pass through all three outcomes. Setting 4 must drive the slicer input and some taps into
+1's thresholds so that its posts pass through all three outcomes. Setting 4
+programs a step shift of 2 on every channel, because its overloaded symbols
+make no update and only a large step still saturates the taps. Setting 4 must drive the slicer input and some taps into
 saturation. Slots carry 7 or 8 symbols at random, and every third frame the
 second-last channel ends its slot with an on-time sample in beat 15 while
 the last channel starts with one in beat 0. Channel 0 is restarted in frame
@@ -494,6 +540,10 @@ squared over the last 5,000 symbols for every order, linear and with
 feedback. Because the RTL matches the model bit for bit, this is the check
 of the step sizes.
 
+``make eq-floor`` runs the C model in ``EQ_CMA`` on the same echo, locked
+and rotating, and prints the lock figures quoted for the thresholds. It
+checks nothing and is not part of ``make test``.
+
 ``make mutant-eq`` plants one fault in a copy under ``build/eq`` (every
 error write goes to the working set) and passes only if the testbench
 fails.
@@ -509,3 +559,8 @@ Known limitations
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
 - The testbench pulses a restart only inside the channel's own slot.
+- A rotating 16-, 32- or 128-QAM constellation never posts bad at the reset
+  thresholds (see the lock detector), so the detector alone does not bring
+  those orders back to constant modulus.
+- The thresholds come from the C model. They have not been run at the top
+  level with the sequencer driving the mode switches.

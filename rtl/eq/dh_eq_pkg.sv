@@ -33,6 +33,7 @@ package dh_eq_pkg;
   localparam int PERR_SHIFT = 3;
   localparam int CMA_SQ_SHIFT = 14;
   localparam int STEP_W = 5;
+  localparam int OVERLOAD_ERROR = 2 << LEVEL_SHIFT;  // two levels, on either axis
 
   // LOCK DETECTOR
   // Decision error power in units of 2^-14 level squared (16 LSBs squared),
@@ -169,7 +170,7 @@ package dh_eq_pkg;
   // Reset values of EQ_STEP and EQ_THRESH
   localparam logic [4:0] CMA_STEP_RESET = 5'd0;
   localparam logic [4:0] LMS_STEP_RESET = 5'd0;
-  localparam logic [15:0] EQ_ENTER_RESET = 16'd4096;  // 0.25 level squared
-  localparam logic [15:0] EQ_EXIT_RESET = 16'd8192;  // 0.5 level squared
+  localparam logic [15:0] EQ_ENTER_RESET = 16'd12288;  // 0.75 level squared
+  localparam logic [15:0] EQ_EXIT_RESET = 16'd16384;  // one level squared
 
 endpackage

@@ -266,7 +266,16 @@ module dh_eq_slicer
   end
 
   // ERROR OUT
+  // A slicer input more than OVERLOAD_ERROR outside the outermost level is
+  // taken as an overload, such as a level step that the AGC has not yet
+  // followed, and its symbol makes no tap update.
   err_t cma_err;
+  logic overload_r;
+
+  always_ff @(posedge i_clk) begin
+    overload_r <= dd_err_r.re > ERR_W'(OVERLOAD_ERROR) || dd_err_r.re < -ERR_W'(OVERLOAD_ERROR)
+        || dd_err_r.im > ERR_W'(OVERLOAD_ERROR) || dd_err_r.im < -ERR_W'(OVERLOAD_ERROR);
+  end
 
   function automatic logic [POWER_W-1:0] sat_power(logic [SQ_W:0] value);
     logic [SQ_W:0] scaled;
@@ -294,8 +303,8 @@ module dh_eq_slicer
     o_err_mode  <= desc_r[16].eq_mode;
     o_err_power <= sat_power(power_r);
     case (desc_r[16].eq_mode)
-      EQ_CMA:  o_err <= cma_err;
-      EQ_LMS:  o_err <= dd_err_r;
+      EQ_CMA:  o_err <= overload_r ? '0 : cma_err;
+      EQ_LMS:  o_err <= overload_r ? '0 : dd_err_r;
       default: o_err <= '0;
     endcase
   end

@@ -1,4 +1,5 @@
 #include <stdint.h>
+#include <stdlib.h>
 #include <string.h>
 
 #ifdef __cplusplus
@@ -159,7 +160,12 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
   int64_t z = sat(cma_radius[o] - (modulus >> 14), 16);
   int64_t cma_re = sat(asr(sre * z, cma_shift[o]), 16), cma_im = sat(asr(sim * z, cma_shift[o]), 16);
 
-  if (eq_mode == EQ_CMA) {
+  /* an overload more than two levels outside the constellation makes no update */
+  int overload = llabs(dd_re) > 1024 || llabs(dd_im) > 1024;
+  if (overload && (eq_mode == EQ_CMA || eq_mode == EQ_LMS)) {
+    st->err_re[n & 3] = 0;
+    st->err_im[n & 3] = 0;
+  } else if (eq_mode == EQ_CMA) {
     st->err_re[n & 3] = cma_re;
     st->err_im[n & 3] = cma_im;
   } else if (eq_mode == EQ_LMS) {

@@ -158,6 +158,7 @@ module tb_eq
   int      posts_between = 0;
   int      skipped_updates = 0;
   int      feedback_clears = 0;
+  int      overload_drops = 0;
 
   // EXPECTED LOCK POSTS
   // Taken from the model when the drain window of the channel's slot closes.
@@ -328,6 +329,14 @@ module tb_eq
         tune[0].cma_step = 5'd16;
         tune[0].lms_step = 5'd14;
         tune[1].cma_step = 5'd15;
+      end
+      // Errors of overloaded symbols are dropped, so only a large step
+      // drives the taps into saturation.
+      4: begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          tune[c].cma_step = 5'd2;
+          tune[c].lms_step = 5'd2;
+        end
       end
       default: ;
     endcase
@@ -539,6 +548,9 @@ module tb_eq
     if (rst_n && dut.go && !dut.go_err_current && dut.slot_eq_mode_r inside {EQ_CMA, EQ_LMS})
       skipped_updates++;
     if (rst_n && dut.tap_we && dut.fb_clear) feedback_clears++;
+    if (rst_n && dut.u_slicer.valid_r[16] && dut.u_slicer.overload_r
+        && dut.u_slicer.desc_r[16].eq_mode inside {EQ_CMA, EQ_LMS})
+      overload_drops++;
   end
 
   // LOCK POSTS
@@ -667,8 +679,9 @@ module tb_eq
     $display("saturated slicer inputs %0d, saturated taps in context checks %0d", saturated_inputs,
              saturated_taps);
     $display("lock posts: good %0d, bad %0d, between %0d", posts_good, posts_bad, posts_between);
-    $display("updates skipped after a mode switch %0d, feedback clears %0d", skipped_updates,
-             feedback_clears);
+    $display("updates skipped after a mode switch %0d, feedback clears %0d, overloads %0d",
+             skipped_updates, feedback_clears, overload_drops);
+    if (cfg == 4 && overload_drops == 0) report_error("no overloaded symbol");
     if (skipped_updates == 0 || feedback_clears == 0)
       report_error($sformatf(
                    "mode switch not exercised: %0d skipped updates, %0d feedback clears",

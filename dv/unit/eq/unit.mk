@@ -48,3 +48,11 @@ mutant-eq:
 	cd $(EQ_MUTANT) && if $(call sim_run,$(EQ_MUTANT)/tb.f,$(EQ_DIR)/eq_model.c,tb_eq,1,dh_eq,+cfg=1) > $(EQ_MUTANT)/sim.log 2>&1; \
 	  then echo "planted fault survived"; exit 1; \
 	  else echo "planted fault caught:"; grep -m 3 -i "error\|fatal" $(EQ_MUTANT)/sim.log; fi
+
+# Lock figure that constant modulus reaches on the model, locked and rotating,
+# which sets the reset thresholds. Not part of make test.
+.PHONY: eq-floor
+eq-floor:
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -o $(EQ_BUILD)/eq_floor $(EQ_DIR)/eq_floor.c $(EQ_DIR)/eq_model.c -lm
+	$(EQ_BUILD)/eq_floor

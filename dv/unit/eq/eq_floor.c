@@ -1,0 +1,86 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+
+void eqm_reset(int ch);
+int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mode, int cma_step, int lms_step,
+               int *s_re, int *s_im, int *d_re, int *d_im, int *perr);
+int eqm_avg(int ch);
+
+#define SYMBOLS 60000
+#define SETTLE 10000
+#define EVERY 5000
+
+static const char *names[5] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
+static const int limit[5] = {3, 5, 7, 11, 15};
+static const int corner[5] = {3, 3, 7, 7, 15};
+
+static void draw(int order, int *re, int *im) {
+  do {
+    *re = 2 * (rand() % (limit[order] + 1)) - limit[order];
+    *im = 2 * (rand() % (limit[order] + 1)) - limit[order];
+  } while (abs(*re) > corner[order] && abs(*im) > corner[order]);
+}
+
+static double gaussian(void) {
+  double u = (rand() + 1.0) / (RAND_MAX + 2.0), v = rand() / (RAND_MAX + 1.0);
+  return sqrt(-2 * log(u)) * cos(2 * M_PI * v);
+}
+
+/* Lock figure sampled every EVERY symbols after SETTLE, on the echo channel
+   of eq_converge with a rotation in radians per symbol and Gaussian noise in
+   LSBs per axis. Constant modulus until symbol lms_at, LMS after. */
+static void run(int order, double rotation, double sigma, int lms_at, int *low, int *high) {
+  int prev_re = 0, prev_im = 0, cur_re = 0, cur_im = 0, next_re, next_im;
+  srand(1);
+  eqm_reset(0);
+  draw(order, &next_re, &next_im);
+  *low = 1 << 30;
+  *high = 0;
+  for (int n = 0; n < SYMBOLS; n++) {
+    int s_re, s_im, d_re, d_im, perr;
+    prev_re = cur_re;
+    prev_im = cur_im;
+    cur_re = next_re;
+    cur_im = next_im;
+    draw(order, &next_re, &next_im);
+    double c = cos(rotation * n), s = sin(rotation * n);
+    double ar = 512 * cur_re + 77 * prev_re - 30 * prev_im, ai = 512 * cur_im + 77 * prev_im + 30 * prev_re;
+    double br = 300 * (cur_re + next_re) - 40 * prev_re, bi = 300 * (cur_im + next_im) - 40 * prev_im;
+    eqm_sample(0, (int)lround(ar * c - ai * s + sigma * gaussian()), (int)lround(ar * s + ai * c + sigma * gaussian()),
+               1, order, 0, n < lms_at ? 1 : 2, 0, 0, &s_re, &s_im, &d_re, &d_im, &perr);
+    eqm_sample(0, (int)lround(br * c - bi * s + sigma * gaussian()), (int)lround(br * s + bi * c + sigma * gaussian()),
+               0, order, 0, n < lms_at ? 1 : 2, 0, 0, &s_re, &s_im, &d_re, &d_im, &perr);
+    if (n == lms_at) printf("  switch to LMS at a figure of %d\n", eqm_avg(0) >> 8);
+    if (n >= SETTLE && n % EVERY == 0) {
+      int figure = eqm_avg(0) >> 8;
+      if (figure < *low) *low = figure;
+      if (figure > *high) *high = figure;
+    }
+  }
+}
+
+int main(void) {
+  static const double rotations[3] = {3e-4, 1e-3, 1e-2};
+  printf("lock figure in constant modulus, lowest to highest after %d symbols\n", SETTLE);
+  printf("%-8s %15s %15s\n", "order", "locked", "rotating");
+  for (int order = 0; order < 5; order++) {
+    int low, high, rot_low = 1 << 30, rot_high = 0;
+    run(order, 0, 0, SYMBOLS, &low, &high);
+    for (int r = 0; r < 3; r++) {
+      int a, b;
+      run(order, rotations[r], 0, SYMBOLS, &a, &b);
+      rot_low = a < rot_low ? a : rot_low;
+      rot_high = b > rot_high ? b : rot_high;
+    }
+    printf("%-8s %7d %7d %7d %7d\n", names[order], low, high, rot_low, rot_high);
+  }
+  /* 256-QAM with noise of 170 x 512^2 / (Es/N0) / 2 per axis */
+  int low, high;
+  run(4, 0, sqrt(170.0 * 512 * 512 / 1000 / 2), SYMBOLS, &low, &high);
+  printf("256-QAM at Es/N0 30 dB %7d %7d\n", low, high);
+  printf("256-QAM at Es/N0 26 dB, LMS from symbol 30,000\n");
+  run(4, 0, sqrt(170.0 * 512 * 512 / pow(10, 2.6) / 2), 30000, &low, &high);
+  printf("  last figure %d\n", high > 0 ? eqm_avg(0) >> 8 : 0);
+  return 0;
+}
