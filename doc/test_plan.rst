@@ -644,7 +644,10 @@ Channel 2 ends on a stream of its own, because the twin's packets name
 channel 6. Each of the two runs took about 30 s alone.
 
 The sequencer runs leave every channel to the acquisition sequencer from
-its start (``LOOPCTL.OVERRIDE`` clear). The probe matches each channel's
+its start (``LOOPCTL.OVERRIDE`` clear). Software writes only the map, the
+loaded set where one is used, MODE, RATIO and CTRL.ENABLE, so every other
+register keeps its reset value, and the transmitter's symbol timing and
+carrier phase at the first sample are drawn from the seed. The probe matches each channel's
 decisions to the transmitted symbols by searching an offset and a quarter
 turn over a window of 64 decisions, and a window of 512 with more than a
 quarter of them wrong starts the search again. MER is decision-directed at
@@ -758,11 +761,20 @@ Results of the signal-path runs
        channel, because the trace decodes that decision before it resets
        the previous quadrant and the design after. The demapper note does
        not state the order.
-   * - the sequencer runs
-     - fail
-     - No channel passed the FREQ state in ``test-tb-agc-step`` and
-       ``test-tb-echo`` on the build they ran on, which had no timing or
-       carrier lock detector, so no run reached a measurement.
+   * - ``test-tb-agc-step``
+     - fails
+     - Channel 0 held LOCK.TS after 44,808 symbols. Channels 1 to 3 stayed
+       in PHASE with LOCK.EQ_DD clear and a decision-directed MER near
+       19.6 dB until the lock limit of 54,500 symbols, so no step was made.
+   * - ``test-tb-echo``
+     - fails
+     - All four channels stayed in PHASE with LOCK.EQ_DD clear and an MER
+       near 19.5 dB up to 54,000 symbols. The equalizer note states no MER
+       for echoes yet.
+   * - ``test-tb-mode-load``
+     - fails
+     - On the build before the carrier frequency detector landed no channel
+       left FREQ within 70,000 symbols. Not run since.
 
 In copies of the top level that were not kept, we replaced the six token
 gates by wires, and ``test-tb-stale-sample`` then failed at 6 of the 48

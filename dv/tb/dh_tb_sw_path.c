@@ -373,9 +373,10 @@ static void test_stale(long cycles, int closed) {
 }
 
 /* SEQUENCER RUNS */
-/* Channels left to the sequencer from their start, as software would run
-   them: MODE, RATIO, the tables and ENABLE, with the other settings as
-   channel_start writes them. */
+/* Channels are left to the acquisition sequencer from their start, and
+   software writes only what it must: the map, the loaded set where one is
+   used, MODE, RATIO and CTRL.ENABLE. Every other register keeps its reset
+   value, so the AGC runs on its built-in setpoint with SHIFT 0. */
 #define PATH_LOCK_EVENTS                                                                                             \
   (DH_STATUS_FRAME_LOCK_FALL_MASK | DH_STATUS_TS_LOCK_FALL_MASK | DH_STATUS_AGC_LOCK_FALL_MASK |                    \
    DH_STATUS_TIMING_LOCK_FALL_MASK | DH_STATUS_CARRIER_LOCK_FALL_MASK | DH_STATUS_EQ_DD_FALL_MASK |                 \
@@ -386,21 +387,60 @@ static int path_enabled[PLAN_COUNT]; /* cycle of the channel's start */
 static int path_locked[PLAN_COUNT];  /* cycle LOCK.TS was first seen, -1 before */
 static plan_t path_plans[PLAN_COUNT];
 
-/* MODE.DFE has no field in a plan, so a DFE channel gets a second start
-   with the bit staged, on a fresh transmitter. */
+/* Decimator, AGC and matched-filter models, which need no loop. A running
+   channel takes them at its next epoch. */
+static void path_stage_models(int chan, const plan_t *p) {
+  dh_stage_cfg_t decim, agc, mf;
+  memset(&decim, 0, sizeof decim);
+  decim.exact = 1;
+  decim.decim = p->decim;
+  decim.invert = p->invert;
+  dh_stage_setup(DH_STAGE_DECIM, chan, &decim);
+  memset(&agc, 0, sizeof agc);
+  agc.exact = 1;
+  agc.agc_setpoint = (int)agc_setpoint(p->order);
+  agc.agc_shift = 0;
+  dh_stage_setup(DH_STAGE_AGC, chan, &agc);
+  memset(&mf, 0, sizeof mf);
+  mf.exact = 1;
+  if (p->loaded)
+    memcpy(mf.mf_int, srrc_loaded, sizeof srrc_loaded);
+  else
+    dh_srrc_set(0.15, mf.mf_int);
+  dh_stage_setup(DH_STAGE_MF, chan, &mf);
+}
+
+/* The symbol timing and carrier phase at the first sample, drawn from the
+   seed, since a sequencer run needs no alignment. */
+static void path_draw_phases(dh_tx_cfg_t *cfg) {
+  uint64_t draw = cfg->seed * 0x9E3779B97F4A7C15ull;
+  cfg->timing_phase = (double)(draw >> 40) / 16777216.0;
+  cfg->carrier_phase = 2 * M_PI * (double)((draw >> 16) & 0xFFFFFF) / 16777216.0;
+}
+
 static void path_seq_start(int chan, const plan_t *p, const dh_tx_cfg_t *cfg, int dfe) {
-  sequencer_at_start = 1;
-  path_start(chan, p, cfg, 1, 0);
-  if (dfe) {
-    tb_source_stop(chan);
-    reg_write(DH_CH_MODE(chan), reg_read(DH_CH_MODE(chan)) | DH_MODE_DFE_MASK);
-    dh_tx_init(chan, cfg);
-    tb_restart_stream(chan);
-    dh_rx_flush(chan);
-    reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK | DH_CTRL_RESTART_MASK);
-    SW_CHECK(DH_FIELD_GET(reg_read(DH_CH_ACTIVE_MODE(chan)), DH_MODE_DFE), "channel %d: DFE not in ACTIVE_MODE", chan);
-    tb_source_start(chan, p->jitter);
-  }
+  dh_rx_cfg_t rx_cfg = {p->order, 3, 3};
+  if (p->loaded && !srrc_ready) read_srrc_set();
+  dh_tx_init(chan, cfg);
+  if (!rx_started[chan]) dh_rx_init(chan, &rx_cfg);
+  rx_started[chan] = 1;
+  path_stage_models(chan, p);
+
+  for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
+  for (int k = 0; p->loaded && k < (int)DH_SRRC_WORDS; k++)
+    reg_write(DH_CH_SRRC(chan, k), (unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK);
+  unsigned mode = DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)) |
+                  DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded) | DH_FIELD_PREP(DH_MODE_INVERT, p->invert) |
+                  DH_FIELD_PREP(DH_MODE_DFE, dfe);
+  reg_write(DH_CH_MODE(chan), mode);
+  reg_write(DH_CH_RATIO(chan), plan_step(p));
+  reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK);
+  unsigned active = reg_read(DH_CH_ACTIVE_MODE(chan));
+  SW_CHECK(active == (mode | DH_ACTIVE_MODE_RUNNING_MASK), "channel %d: ACTIVE_MODE 0x%08x after the start, MODE 0x%08x",
+           chan, active, mode);
+  tb_source_start(chan, p->jitter);
+  tb_expect(chan, 1, 0);
+
   path_plans[chan] = *p;
   path_enabled[chan] = tb_cycle();
   path_locked[chan] = -1;
@@ -488,9 +528,10 @@ static void test_agc_step(long cycles) {
   plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
   int mask = 0xF;
-  tb_sink_config(90, mask);
+  tb_sink_config(90, 0);
   for (int c = 0; c < 4; c++) {
     path_tx_config(&plan, 3400 + (uint64_t)c, &cfg);
+    path_draw_phases(&cfg);
     cfg.level_dbfs = c % 2 ? -12 : -32;
     path_seq_start(c, &plan, &cfg, 0);
   }
@@ -562,9 +603,10 @@ static void test_echo(long cycles) {
   plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
   int mask = 0xF;
-  tb_sink_config(90, mask);
+  tb_sink_config(90, 0);
   for (int c = 0; c < 4; c++) {
     path_tx_config(&plan, 3500 + (uint64_t)c, &cfg);
+    path_draw_phases(&cfg);
     echo_profile(&cfg, echo_cases[c].long_echo);
     path_seq_start(c, &plan, &cfg, echo_cases[c].dfe);
   }
@@ -619,10 +661,11 @@ static void test_ser_closed(long cycles, int edge) {
     plan64.decim = plan256.decim = 2;
     plan64.baud = plan256.baud = 1.8e6;
   }
-  tb_sink_config(90, 0xFF);
+  tb_sink_config(90, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     const plan_t *p = c < 4 ? &plan64 : &plan256;
     path_tx_config(p, 3600 + (uint64_t)c + 100 * (uint64_t)edge, &cfg);
+    path_draw_phases(&cfg);
     if (edge) {
       /* the next 8 MHz slot at the band edge and a 1.8 MBaud signal beside
          the wanted one inside the slot, through the channelizer's filter */
@@ -659,9 +702,10 @@ static void test_drift(long cycles) {
   dh_tx_cfg_t cfg;
   int mask = 0xF;
   double seconds = DRIFT_CYCLES / 384e6;
-  tb_sink_config(90, mask);
+  tb_sink_config(90, 0);
   for (int c = 0; c < 4; c++) {
     path_tx_config(&plan, 3800 + (uint64_t)c, &cfg);
+    path_draw_phases(&cfg);
     cfg.clock_limit = 4000;
     path_seq_start(c, &plan, &cfg, 0);
   }
@@ -716,9 +760,10 @@ static void test_mode_load(long cycles) {
   double mer[PLAN_COUNT];
   dh_tx_cfg_t cfg;
   int steps = (int)(sizeof mode_steps / sizeof mode_steps[0]);
-  tb_sink_config(90, 0xFF);
+  tb_sink_config(90, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     path_tx_config(&busy, 3900 + (uint64_t)c, &cfg);
+    path_draw_phases(&cfg);
     path_seq_start(c, &busy, &cfg, 0);
   }
   int locked = path_wait_lock(seven, cycles - steps * MODE_HOLD - 900000);
@@ -744,6 +789,7 @@ static void test_mode_load(long cycles) {
     tb_restart_stream(chan);
     dh_rx_flush(chan);
     path_tx_config(p, 4000 + (uint64_t)k, &cfg);
+    path_draw_phases(&cfg);
     path_seq_start(chan, p, &cfg, mode_steps[k].dfe);
     printf("channel %d: mode %d started at cycle %d, order %d, %.2f MBaud, D = %d, inverted %d, loaded %d, DFE %d\n",
            chan, k, tb_cycle(), p->order, p->baud / 1e6, p->decim, p->invert, p->loaded, mode_steps[k].dfe);
@@ -774,10 +820,11 @@ static void test_ratio_ends(long cycles) {
   plan_t fast = {DH_QAM256, 1, 6.92e6, 0, 4000, 0.10, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
   int mask = 0xF;
-  tb_sink_config(90, mask);
+  tb_sink_config(90, 0);
   for (int c = 0; c < 4; c++) {
     const plan_t *p = c < 2 ? &slow : &fast;
     path_tx_config(p, 4100 + (uint64_t)c, &cfg);
+    path_draw_phases(&cfg);
     path_seq_start(c, p, &cfg, 0);
   }
   int locked = path_wait_lock(mask, cycles - 1000000);
