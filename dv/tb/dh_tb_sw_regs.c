@@ -1360,18 +1360,23 @@ static void test_irq(long cycles) {
   /* a source that stops on a running channel */
   channel_start(2, &plan64, 3900, 0, 0);
 
-  /* the timing loop closed through a 20 dB level step, which drives the
-     detector to its limit until the AGC follows */
-  memset(&impairments, 0, sizeof impairments);
-  impairments.slip_symbol = -1;
-  impairments.los_start = -1;
-  impairments.level_dbfs = -32;
-  impairments.step_count = 1;
-  impairments.step_sample[0] = 3000;
-  impairments.step_db[0] = 20;
-  use_impairments = 1;
+  /* the timing loop closed on 16-QAM at the largest ratio and AGC
+     setpoint, half a symbol off the strobes, so the detector starts near
+     its limit and its first phase steps carry the advance past one output
+     interval */
+  plan_t plan16 = {DH_QAM16, 1, DH_RATIO_STEP_MAX * 16e6 / (2 * 16777216.0), 0, 0, 0, 6, 0, 0, 0};
   loopctl_at_start = DH_LOOPCTL_TIMING_ENABLE_MASK;
-  channel_start(3, &plan64, 3901, 0, 0);
+  channel_start(3, &plan16, 3901, 0, 0);
+  reg_write(DH_CH_AGC(3), DH_FIELD_PREP(DH_AGC_SETPOINT, 0xFFFF) | DH_FIELD_PREP(DH_AGC_SHIFT, alignment.agc_shift));
+  dh_tx_cfg_t late;
+  dh_tx_defaults(&late);
+  late.order = plan16.order;
+  late.symbol_rate = plan_exact_baud(&plan16);
+  late.timing_phase = open_loop_phase(&plan16) + 0.5;
+  late.rolloff = 0.15;
+  late.filter_slot = 0;
+  late.seed = 3901;
+  dh_tx_init(3, &late);
 
   /* an uncorrectable packet */
   memset(&impairments, 0, sizeof impairments);
