@@ -849,7 +849,8 @@ in a SNAPSHOT ending at T + 3.
        lane missing and while the channel runs. Writes meeting an input
        drop: W1C at B + 2, B + 3 and B + 4, STATUS reads at B + 4 and
        B + 5, SNAPSHOT with CLEAR at B + 2 to B + 5, every beat accounted
-       for between the latched and the live value. The capture window read
+       for between the latched and the live value, and a SNAPSHOT with
+       PSTRB[0] low latching nothing. The capture window read
        with 2 wait states when idle, writes ignored, CAPTURE_STATUS BUSY and
        PSLVERR on a window read while a capture is armed on an idle channel.
        IRQ_ENABLE written, and CONFIG and FSYNC read, in the first cycle
@@ -897,8 +898,9 @@ in a SNAPSHOT ending at T + 3.
        slicer input of the logged decision, ``s >> 5`` saturated to 9 bits,
        starting with the first decision after the START write, and
        CAPTURE_DONE must be set on the captured channel only. A window read
-       while BUSY gets PSLVERR. A second START after 1,000 entries starts
-       the new capture at once. A software restart after 1,500 entries
+       while BUSY gets PSLVERR. A CAPTURE_CTRL write without START leaves
+       the running capture alone, and a second START after 1,000 entries
+       starts the new capture at once. A software restart after 1,500 entries
        leaves CUT, an even ENTRIES and CAPTURE_DONE, and the entries held
        must match. A capture with WAIT_LOCK stays armed while LOCK.EQ_DD is
        clear and starts with the first decision after it rises.
@@ -933,9 +935,10 @@ Results of the register and measurement runs
      - Figures
    * - ``test-tb-regmap``, ``test-tb-regmap-two``
      - fail
-     - Every check passes but two. After reset CARRIER_GAIN_ACQ reads
-       0x0B090000 and CARRIER_GAIN_TRK 0x080D0807, where the header and
-       the register map give 0x080D0807 and 0x0C0D0A07.
+     - Every check passes but the reset values of three tuning registers.
+       CARRIER_GAIN_ACQ reads 0x0B090000, CARRIER_GAIN_TRK 0x080D0807 and
+       EQ_THRESH 0x40003000, where the header and the register map give
+       0x080D0807, 0x0C0D0A07 and 0x20001000.
    * - ``test-tb-counters``
      - pass
      - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on

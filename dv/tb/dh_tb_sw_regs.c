@@ -693,6 +693,21 @@ static void check_meetings(int chan) {
              live, expected);
     cleared = second;
   }
+
+  /* a SNAPSHOT with PSTRB[0] low latches and clears nothing */
+  unsigned latched = reg_read(DH_CH_CNT_IN_DROPS(chan));
+  wait_cycles(100);
+  tb_write_strobe(0xE);
+  reg_write(DH_SNAPSHOT, (unsigned)chan | DH_SNAPSHOT_CLEAR_MASK);
+  tb_write_strobe(0xF);
+  value = reg_read(DH_CH_CNT_IN_DROPS(chan));
+  SW_CHECK(value == latched, "channel %d: SNAPSHOT with PSTRB[0] low changed CNT_IN_DROPS from %u to %u", chan, latched,
+           value);
+  reg_write(DH_SNAPSHOT, (unsigned)chan | DH_SNAPSHOT_CLEAR_MASK);
+  long long snap = access_edge();
+  value = reg_read(DH_CH_CNT_IN_DROPS(chan));
+  SW_CHECK(value == drops_between(chan, cleared, snap), "channel %d: CNT_IN_DROPS %u after a SNAPSHOT with PSTRB[0] "
+           "low, expected %u", chan, value, drops_between(chan, cleared, snap));
   tb_source_stop(chan);
   wait_cycles(100);
   reg_write(DH_CH_STATUS(chan), 0xFFFFFFFFu);
@@ -1104,6 +1119,12 @@ static void test_capture(long cycles) {
   for (int waited = 0; waited < 100000 && DH_FIELD_GET(capture_status(), DH_CAPTURE_STATUS_ENTRIES) < 1000;
        waited += 2000)
     wait_cycles(2000);
+  unsigned running = DH_FIELD_GET(capture_status(), DH_CAPTURE_STATUS_ENTRIES);
+  reg_write(DH_CAPTURE_CTRL, DH_FIELD_PREP(DH_CAPTURE_CTRL_CHANNEL, 3) | DH_CAPTURE_CTRL_WAIT_LOCK_MASK);
+  wait_cycles(2000);
+  status = capture_status();
+  SW_CHECK((status & DH_CAPTURE_STATUS_BUSY_MASK) && DH_FIELD_GET(status, DH_CAPTURE_STATUS_ENTRIES) > running,
+           "CAPTURE_CTRL written without START: CAPTURE_STATUS 0x%08x, %u entries before", status, running);
   long long second = capture_start(5, 0);
   status = capture_status();
   SW_CHECK((status & (DH_CAPTURE_STATUS_BUSY_MASK | DH_CAPTURE_STATUS_DONE_MASK | DH_CAPTURE_STATUS_CUT_MASK)) ==
