@@ -131,11 +131,11 @@ Both raise the ``FIFO_ERR`` status bit. Every sample that is taken enters the de
 Channel modes
 -------------
 
-Each channel has a staged mode (QAM order, decimation D, interpolator ratio, roll-off set, spectral inversion, linear or decision-feedback equalization) that takes effect only when software enables or restarts the channel. Live settings (carrier frequency, AGC setpoint, frame-sync hysteresis, credit enable, loop controls) take effect at once.
+Each channel has a staged mode (QAM order, decimation D, interpolator ratio, roll-off set, spectral inversion, linear or decision-feedback equalization) that takes effect only when software enables or restarts the channel. Live settings (carrier frequency, AGC setpoint, frame-sync hysteresis, credit enable, loop controls, loop gains, equalizer steps and thresholds, loss-of-signal threshold, frame timeout and MER window) take effect at once. The tuning settings reset to the values chosen for the stages, and software is not required to write them: MODE, RATIO, CTRL.ENABLE and the constellation table are enough to run a channel.
 
 - The decimation D is 1, 2 or 4. Software picks it so that the interpolator sees 2 to 4.6 samples per symbol: D = 1 above 3.48 MBaud, D = 2 from 1.74 MBaud to 3.48 MBaud, D = 4 also accepted where its ratio is in range.
 - The ratio is the interpolator's step in output intervals (T/2) per input sample, ``RATIO = round(2^24 x 2 x Rs x D / 16 MHz)``. The block never divides, so software computes it.
-- A mode outside the range (reserved order code, D code 3, a ratio giving fewer than 2.05 or more than 4.6 samples per symbol) does not start the channel and sets ``CFG_ERR``.
+- A mode outside the range (reserved order code, D code 3, a ratio giving fewer than 2.05 or more than 4.6 samples per symbol) does not start the channel and sets ``CONFIG_ERR``.
 - An automatic restart of acquisition keeps the active mode. Staged values written since the last software enable or restart are ignored until the next one, so a half-written retune is never applied by a loss of signal.
 
 Transport stream output
@@ -157,7 +157,9 @@ Output credit is kept per channel in packets. ``i_credit_valid`` with ``i_credit
 Registers and interrupt
 -----------------------
 
-The register map is in ``registers.rst`` and the C header ``sw/dh_demod_regs.h``. Unmapped addresses and refused accesses complete with ``o_pslverr`` high and no side effect. ``o_irq`` is high while any channel has a sticky status bit set whose interrupt enable is set.
+The register map is in ``registers.rst`` and the C header ``sw/dh_demod_regs.h``. Unmapped addresses and refused accesses complete with ``o_pslverr`` high and no side effect. ``o_irq`` is high while any channel has a sticky status bit set whose interrupt enable is set, one cycle after the bit is set. The sticky bits include every lock gained and lost, each automatic restart and the end of a capture.
+
+Each channel's MER is measured over windows of 2^N symbols and posted to its MER register at the end of each window. The constellation capture stores 4,096 slicer inputs of one channel and is read through the window at 0x8000 once it is done. A counter snapshot includes an event when it comes at least the delay given for that counter in ``registers.rst`` after the event.
 
 Reset
 -----
@@ -173,7 +175,7 @@ A block reset in mid-traffic:
 Channel restart
 ---------------
 
-A channel restarts when software sets its ``ENABLE`` bit or writes its ``RESTART`` bit, or when acquisition restarts it automatically. A restart of channel c:
+A channel restarts when software sets its ``ENABLE`` bit or writes its ``RESTART`` bit, or when the acquisition sequencer restarts it automatically (loss of signal, an acquisition step past its time limit, or frame lock lost for the frame timeout) while ``LOOPCTL.OVERRIDE`` is clear. An automatic restart keeps the active mode. A restart of channel c:
 
 - flushes channel c's input FIFO and makes it wait for the watermark again,
 - gives every stage a fresh context for channel c,
@@ -204,6 +206,12 @@ Where requests meet
    * - two credit returns for one channel
      - cannot meet, the port carries one per cycle
    * - capture read and capture write
-     - a capture-window read while a capture runs gets PSLVERR
+     - a capture-window read while a capture is armed or runs gets PSLVERR
    * - software enable or restart and an automatic restart of the same channel
      - one restart, with the software's staged mode
+   * - software stop (``ENABLE`` cleared, or a start with an invalid mode) and an automatic restart of the same channel
+     - no restart, the channel stops
+   * - capture ``START`` and the end of the running capture
+     - the new capture starts, and the old one still sets ``CAPTURE_DONE``
+   * - register read and a hardware update of the same register (LOCK, MER, STATUS, capture status)
+     - the read returns the value before the update

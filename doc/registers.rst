@@ -315,8 +315,8 @@ Tuning
 
 These registers are live settings like those above. Each field is passed
 unchanged to the stage that uses it, and the stage's unit document gives its
-scale. The reset values are those of the stage packages, so the block meets
-its targets without software tuning.
+scale. The reset values are those of the stage packages, chosen so that
+software need not write these registers.
 
 ================ ======= ============ ============ =======================
 Register         Bits    Field        Reset        Used by
