@@ -79,41 +79,63 @@ Both error figures leave more than 12 dB to the 38 dB MER target for
 Frequency detector
 ------------------
 
-We use the cross-product detector Im(y[n] conj(y[n-1])) on consecutive
-output samples of a channel. Its mean is R(T/2) sin(2 pi f), where f is the
-residual offset in cycles per T/2 sample and R(T/2), the signal's
-autocorrelation at half a symbol, is about 0.63 of its power for any
-roll-off in range. The S-curve is therefore monotonic up to 0.25 cycle per
-sample (half the symbol rate), which covers the +-12% of the symbol rate
-(+-0.06 cycle per sample) with a gain within 3% of its small-signal value.
-White noise in the T/2 band adds no mean. It needs one previous sample per
-channel and no filter, which is why we chose it over a band-edge detector,
-whose filters at a roll-off of 0.15 would need a delay line of about 20
-samples per channel. The price is self-noise, described under Limitations.
+We use a band-edge detector on the derotator's output. A carrier offset
+moves power from one edge of the spectrum, at -Rs/2, to the other, at
++Rs/2, while the flat middle of the spectrum carries no information about
+it and adds only self-noise. Two filters centred on the edges, H(f - 1/4)
+and H(f + 1/4) in cycles per T/2 sample with H a real lowpass, pick out the
+edges, and the difference of their output powers is the error. With the
+taps split by parity, the upper and lower outputs are E + jO and E - jO,
+where E is the sum over the even taps and O the sum over the odd taps, so
+the power difference is 4 Im(E conj(O)). Only two products per sample
+remain, and both filters cost adders only.
 
-The previous output p of the channel is kept rounded to 8 bits, so both
-products are 16 x 8 and neither counts as a multiplier:
+We compared the alternatives in a floating-point model of 256-QAM at a
+roll-off of 0.15, as the detector's noise per slot of 14 samples expressed
+as an offset (one standard deviation, cycles per sample):
 
-    p_re = clamp( floor((y_re + 2^(q-1)) / 2^q), -127, 127 ), same for p_im
-    pair = (y_im p_re - y_re p_im) x 2^s
+- the cross-product Im(y[n] conj(y[n-1])), which is the same detector with
+  a two-tap H: 0.060,
+- the 14-tap H below: 0.024,
+- an ideal band-edge filter of 0.075 Rs width: 0.010.
 
-with q and s from the QAM order of the active mode:
+The self-noise of the data, not the channel noise, sets these figures. The
+14-tap filter cuts the variance of the frequency estimate by six against
+the cross-product for a context of 13 past samples per channel.
+
+The output y is rounded to 8 bits per rail,
+
+    q_re = clamp( floor((y_re + 2^(a-1)) / 2^a), -127, 127 ), same for q_im
+
+and with q[n-k] the channel's output k samples back (k = 0 the newest), also
+across slots, and c the taps 1, 1, -3, -4, 5, 6, -7, -7, 6, 5, -4, -3, 1, 1
+for k = 0 to 13,
+
+    E = sum of c[k] q[n-k] over even k
+    O = sum of c[k] q[n-k] over odd k
+    o_re = clamp( floor((O_re + 8) / 16), -127, 127 ), same for o_im
+    e = (E_im o_re - E_re o_im) x 2^b
+
+E fits 13 bits and the products are 13 x 8, so neither counts as a
+multiplier. The taps are a 14-tap lowpass of about 0.04 cycle per sample,
+rounded to integers, with the signs that move it to the band edges. The past
+samples start at zero after a channel start. The shifts a and b come from
+the QAM order of the active mode:
 
 ====== == == == === ===
 Order  16 32 64 128 256
 ====== == == == === ===
-q      6  6  7  7   8
-s      2  1  1  0   0
+a      6  6  7  7   8
+b      1  0  1  0   1
 ====== == == == === ===
 
-A pair is formed for every output sample after the first one since the
-channel started, also across slots, with p taken from the channel's previous
-output sample. Because the AGC holds the mean power at the order's
-setpoint, the two shifts make the pair's gain the same at every order to
-within 5%: about 6.8 x 10^5 per cycle per sample of offset for small
-offsets (mean power S x 1,024 with the setpoints 10, 20, 42, 82, 170 x 256).
-The pairs whose later sample falls in a slot are summed to S_fd, a 32-bit
-value that cannot overflow in 16 beats.
+Because the AGC holds the mean power at the order's setpoint, they make the
+detector's gain the same at every order to within 8%: about 2.2 x 10^5 per
+cycle per sample of small offset. The S-curve is monotonic up to half the
+symbol rate. At 12% of the symbol rate (0.06 cycle per sample) it gives 0.73
+of the small-offset gain, and it flattens out from 20%. White noise in the
+T/2 band adds no mean. The outputs of the samples of a slot are summed to
+S_fd, a 32-bit value that cannot overflow in 16 beats.
 
 Loop filter
 -----------
@@ -134,51 +156,56 @@ Frequency loop. The gain is the KI field of ``tune.carrier_acq``
 (CARRIER_GAIN_ACQ). Its KP field has no effect, because the detector has no
 proportional path. The step after the slot's last beat is
 
-    F = clamp(F + floor(S_fd x KI_MANTISSA x 256 / 2^KI_SHIFT), -2^31, 2^31 - 1)
+    F = clamp(F + floor(S_fd x KI_MANTISSA x 256 / 2^(KI_SHIFT + g)), -2^31, 2^31 - 1)
 
-with the step truncated to 32 bits before the add, so a KI_SHIFT below 10
-can wrap it for large offsets. ``theta`` is not touched, so the phase loop
-takes over from the phase and frequency that the frequency loop left.
+with g = 0 until the channel has seen frequency lock and g = 2 after it
+(the fine gear, see below). The step is truncated to 32 bits before the add,
+so a KI_SHIFT below 8 can wrap it for large offsets. ``theta`` is not
+touched, so the phase loop takes over from the phase and frequency that the
+frequency loop left.
 
 Reset gains, in the layout of the CARRIER_GAIN registers:
 
 =================== =========== ======== =========== ======== ============
 Register            KP_MANTISSA KP_SHIFT KI_MANTISSA KI_SHIFT Reset value
 =================== =========== ======== =========== ======== ============
-CARRIER_GAIN_ACQ    0           0        9           11       0x0B090000
+CARRIER_GAIN_ACQ    0           0        11          9        0x090B0000
 CARRIER_GAIN_TRK    7           8        13          8        0x080D0807
 =================== =========== ======== =========== ======== ============
 
-The frequency loop corrects a fraction 9 x 2^-3 x 6.8 x 10^5 x N / 2^32 of
-the offset per slot, with N the pairs per slot (13.8 at 6.92 MBaud), which
-is 2.5 x 10^-3 per slot or a time constant of about 2,800 symbols. The time
-constant in symbols does not depend on the symbol rate, because N grows
-with it. The phase loop set corrects about 0.2 of a phase error per slot at
-every order.
+The frequency loop corrects a fraction 11 x 2^-1 x 2.2 x 10^5 x N / 2^32 of
+a small offset per slot, with N the samples per slot (13.8 at 6.92 MBaud),
+which is 3.9 x 10^-3 per slot or a time constant of about 1,800 symbols,
+and a quarter of that in the fine gear. The time constant in symbols does
+not depend on the symbol rate, because N grows with it. The phase loop set
+corrects about 0.2 of a phase error per slot at every order.
 
 Lock detector
 -------------
 
-The lock figure A is an average of the pairs, kept per channel in the
-context and updated at every pair:
+The lock figure A is an average of the detector outputs, kept per channel in
+the context and updated at every output:
 
-    A = A + floor((pair x 16 - A) / 2^11)
+    A = A + floor((e x 16 - A) / 2^11)
 
-A starts at zero after a channel start, and a count of pairs, saturating at
-4,096, starts with it. After every slot in which ``carrier_enable`` was set
-and the count has reached 4,096, the stage posts on ``o_lock`` with the
+A starts at zero after a channel start, and a count of outputs, saturating
+at 4,096, starts with it. After every slot in which ``carrier_enable`` was
+set and the count has reached 4,096, the stage posts on ``o_lock`` with the
 slot's channel and epoch:
 
-- ``good`` when abs(A) < 5,440 x 16, an offset below 0.008 cycle per T/2
+- ``good`` when abs(A) < 1,760 x 16, an offset below 0.008 cycle per T/2
   sample (1.6% of the symbol rate),
-- ``bad`` when abs(A) > 13,600 x 16, an offset above 0.02 cycle per sample
+- ``bad`` when abs(A) > 4,400 x 16, an offset above 0.02 cycle per sample
   (4% of the symbol rate),
 - neither in between.
 
-The average spans about 2,000 pairs, 1,000 symbols. Its noise at lock is
-about 0.002 cycle per sample (one standard deviation), which sets the good
-window. The detector posts in both gears, so it also reports the frequency
-error left while the phase loop tracks.
+The average spans about 2,000 outputs, 1,000 symbols. The detector posts in
+both gears, so it also reports the frequency error left while the phase
+loop tracks.
+
+The same figure selects the frequency loop's fine gear. A per-channel flag
+is set at the end of a slot that posts ``good`` and cleared at one that
+posts ``bad``. It starts clear after a channel start.
 
 Phase-error mailbox
 -------------------
@@ -209,45 +236,50 @@ Property                                       Value
 ============================================== ==================================
 Latency, ``i_tok_valid`` to ``o_tok_valid``    6 cycles, every token
 Phase loop step                                cycle 2 of the slot's first beat
-Detector products, pair, sum, average          cycles 6, 7, 8 and 9 of each beat
-Frequency loop step, context written           cycle 11 of the slot's last beat
-``o_lock_valid``                               cycle 12 of the slot's last beat
+Detector window, sums, products, output        cycles 6 to 11 of each beat
+Slot sum and lock average                      cycles 12 and 13 of each beat
+Frequency loop step, context written           cycle 15 of the slot's last beat
+``o_lock_valid``                               cycle 16 of the slot's last beat
 NCO state after a channel start                theta = 0, F = 0, A = 0
 Mailbox read and clear                         the cycle of the slot's first token at ``i_tok``
 ============================================== ==================================
 
-Each stage holds at most one 16 x 16 or 16 x 8 multiply or one add of up to
-32 bits, except the phase loop step, which scales and shifts the mailbox sum
-in one cycle as before.
+Each stage holds at most one 16 x 16 or 13 x 8 multiply or one add of up to
+32 bits. The exceptions are the halves of the even and odd sums (seven
+13-bit terms each, in cycle 7) and the phase loop step, which scales and
+shifts the mailbox sum in one cycle as before.
 
 Context
 -------
 
-============= ==== =========================================
+============= ==== ===========================================
 Field         Bits Content
-============= ==== =========================================
+============= ==== ===========================================
 ``phase``     24   theta
 ``freq``      32   F
-``prev``      16   p, the last output rounded as above
-``have_prev`` 1    p is valid
-``average``   31   A
-``settle``    13   pairs since the start, saturating at 4,096
-============= ==== =========================================
+``line``      208  q of the last 13 outputs, newest first
+``average``   27   A
+``settle``    13   outputs since the start, saturating at 4,096
+``fine``      1    frequency loop in the fine gear
+============= ==== ===========================================
 
-The 117-bit context is swapped through ``dh_ctx`` as one word and held in
-flip-flops (936 bits at eight channels). The phase loop step and the phase
-advance write the working set in cycles 2 and 3 of a beat. The detector
-results of the slot's last beat reach the retired set 8 cycles after the
-swap, so ``DRAIN_CYCLES`` is 9. Working copies of p, A and the count follow
-the samples within the slot and are loaded from the working set at the
-first beat. The mailbox (25 bits per channel) is not context.
+The 305-bit context is swapped through ``dh_ctx`` in two words of 256 bits
+and kept in one fakeram7_64x256 macro, which holds it for eight channels in
+16 words. The phase loop step and the phase advance write the working set in
+cycles 2 and 3 of a beat. The detector results of the slot's last beat reach
+the retired set 12 cycles after the swap, so ``DRAIN_CYCLES`` is 13, and
+write-back and prefetch end 18 cycles after it. Working copies of the line,
+A and the count follow the samples within the slot and are loaded from the
+working set at the first beat. The mailbox (25 bits per channel) is not
+context.
 
 Multipliers
 -----------
 
 Four signed 16 x 16 multipliers for the rotation, which count. The detector
-adds two 16 x 8 multipliers and the loop filters scale by 4-bit mantissas,
-which do not count. No make synth run was made after this change.
+adds two 13 x 8 multipliers and constant taps, and the loop filters scale by
+4-bit mantissas, none of which count. No make synth run was made after this
+change.
 
 Measured
 --------
@@ -255,48 +287,66 @@ Measured
 These figures come from top-level runs that are not part of the suite, so
 no make target reproduces them. One channel, noiseless, no clock offset,
 CARRIER_FREQ = 0 so that the frequency loop pulls in the whole offset,
-reset gains, 6.92 MBaud, D = 1, roll-off 0.15. Software starts the channel
-with the timing loop, the carrier loop (``carrier_track = 0``) and constant
-modulus under LOOPCTL.OVERRIDE, and switches to the tracking gears and LMS
-at cycle 1,200,000 (about 21,600 symbols). Pull-in is the symbol count from
-which F stays within 0.005 cycle per sample (1% of the symbol rate) of the
-offset, in steps of 512 symbols. The residual is F's error over the last
-1,500 symbols before the switch. MER is measured over symbols 25,000 to
-43,200.
+reset gains, roll-off 0.15. Software starts the channel under
+LOOPCTL.OVERRIDE with the timing loop, the frequency loop
+(``carrier_track = 0``) and constant modulus. At cycle 1,500,000 (about
+27,000 symbols at 6.92 MBaud) it sets the tracking gears with constant
+modulus, and at cycle 2,000,000 it switches the equalizer to LMS. At 1.74
+MBaud (D = 2) the two steps come at cycles 6,000,000 and 8,000,000. Pull-in
+is the symbol count from which F stays within 0.002 cycle per sample (0.4%
+of the symbol rate) of the offset until the hand-over, in steps of 512
+symbols. The residual is F's error in the last 1,500 symbols before the
+hand-over, in cycles per T/2 sample. MER is measured from symbol 40,000 on.
 
-======== ====== ======= =============== ============ ============ =======
-Order    Offset Pull-in First good post Residual min Residual max MER
-======== ====== ======= =============== ============ ============ =======
-256-QAM  +12%   18,944  6,144           +0.0026      +0.0033      21.6 dB
-256-QAM  -12%   18,944  6,656           +0.0027      +0.0034      21.6 dB
-64-QAM   +12%   8,192   7,168           +0.0006      +0.0007      15.2 dB
-64-QAM   -12%   5,632   6,656           +0.0006      +0.0007      15.3 dB
-16-QAM   +12%   6,144   8,192           -0.0009      +0.0001      43.5 dB
-16-QAM   -12%   9,728   5,632           -0.0008      +0.0003      43.5 dB
-======== ====== ======= =============== ============ ============ =======
+======= ========= ====== ======= ========== =================== =======
+Order   Rate      Offset Pull-in First good Residual            MER
+======= ========= ====== ======= ========== =================== =======
+256-QAM 6.92 MBd  +12%   12,800  5,120      -0.0010 to -0.0005  21.7 dB
+256-QAM 6.92 MBd  -12%   6,656   6,144      -0.0006 to 0.0000   21.6 dB
+64-QAM  6.92 MBd  +12%   14,336  5,120      -0.0001 to +0.0001  15.3 dB
+64-QAM  6.92 MBd  -12%   5,120   5,632      +0.0004 to +0.0006  15.3 dB
+16-QAM  6.92 MBd  +12%   7,168   5,632      -0.0007 to -0.0004  11.5 dB
+16-QAM  6.92 MBd  -12%   12,288  5,120      -0.0001 to +0.0003  45.2 dB
+256-QAM 1.74 MBd  +12%   13,824  5,120      -0.0012 to -0.0010  21.8 dB
+16-QAM  1.74 MBd  -12%   11,776  5,120      -0.0001 to +0.0002  45.9 dB
+======= ========= ====== ======= ========== =================== =======
 
-The residual is in cycles per T/2 sample. Only 16-QAM reaches phase lock.
-On 64- and 256-QAM the phase loop does not pull in the residual, and the
-constellation keeps turning. With CARRIER_FREQ set to the exact offset and
-the phase loop run from the start (``carrier_track = 1`` during constant
-modulus), both orders lock and reach 45.8 and 45.9 dB. With the phase loop
-run that way from an offset of 0.0002 or 0.0005 cycle per sample, 256-QAM
-locked after about 14,000 symbols. It did not lock from 0.001, nor from
-0.002 with twice the proportional and four or eight times the integral gain
-of the reset set. No run was made at 1.74 MBaud, with a clock offset or
-with noise.
+The frequency loop pulls in every case, at both rates, in about the same
+number of symbols. The phase loop locks in three of the eight cases. A MER
+near 21.6 dB (256-QAM), 15.3 dB (64-QAM) or 11.5 dB (16-QAM) is the figure
+of a constellation that keeps turning: a model of the slicer on 256-QAM at
+a uniformly random phase gives 19.9 dB.
+
+Further runs on the phase loop alone:
+
+- With CARRIER_FREQ at the exact offset and the phase loop run from the
+  start (``carrier_track = 1`` with constant modulus), 64- and 256-QAM lock
+  and reach 45.8 and 45.9 dB. From an offset of 0.0002 or 0.0005 cycle per
+  sample, 256-QAM locked after about 14,000 symbols. It did not lock from
+  0.001, nor from 0.002 with twice the proportional and four or eight times
+  the integral gain of the reset set.
+- With CARRIER_FREQ at the exact offset, the NCO open loop during constant
+  modulus and the hand-over at cycle 1,500,000, 256-QAM locked and reached
+  45.9 dB.
+- After the frequency loop, the hand-over on 64-QAM (+12%) found F within
+  0.0001 of the offset, yet F moved about 0.0006 away within 500 symbols and
+  the loop did not lock. The same happened with a quarter of the reset
+  integral gain, alone and together with 1.6 times the proportional gain. We have not found
+  why this start differs from the open-loop one.
+
+No run was made with a clock offset, with noise or with echoes, and
+``make test-tb-closed`` was not rerun on this detector.
 
 Limitations
 -----------
 
-- The detector's self-noise leaves F with an error of about 0.002 cycle
-  per T/2 sample (0.4% of the symbol rate, one standard deviation) at the
-  reset gain. The decision-directed phase loop does not pull that in on
-  256-QAM, so a channel that starts from CARRIER_FREQ = 0 does not reach
-  phase lock there. A lower frequency gain halves the error only for four
-  times the pull-in time. A band-edge detector would cut the self-noise by
-  about six times at a roll-off of 0.15 (from a floating-point model of an
-  ideal one), at the cost of its filters.
+- The phase loop does not reliably take over from the frequency loop on
+  64- and 256-QAM (see Measured), so the carrier acquisition from an
+  unknown offset does not yet meet the targets on those orders.
+- The detector's self-noise leaves F with an error of up to about 0.001
+  cycle per T/2 sample in the fine gear. Halving it takes four times the
+  averaging time, so within the lock-time target it cannot be brought much
+  lower with this detector.
 - The detector is unbiased only for a spectrum that is symmetric about the
   carrier. An echo makes it asymmetric, and the phase loop must then remove
   the bias.

@@ -35,8 +35,8 @@ module dh_derot
 );
 
   localparam int LAT = 6;
-  localparam int PAIR_STAGE = LAT;  // output sample meets the previous one
-  localparam int END_STAGE = LAT + 5;  // slot's detector results reach the retired set
+  localparam int EDGE_STAGE = LAT;  // output sample enters the band-edge window
+  localparam int END_STAGE = LAT + 9;  // slot's detector results reach the retired set
   localparam int DRAIN_CYCLES = END_STAGE - BEAT_CYCLES + 1;
   localparam int CH_W = $clog2(NUM_CHANNELS);
   localparam int ESCALED_W = ESUM_W + 4;
@@ -64,10 +64,10 @@ module dh_derot
   dh_ctx #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .CTX_W       (CTX_W),
-      .WORD_W      (CTX_W),
+      .WORD_W      (CTX_WORD_W),
       .DRAIN_CYCLES(DRAIN_CYCLES),
       .RESET_CTX   ('0),
-      .MACRO       ("auto")
+      .MACRO       (CTX_MACRO)
   ) u_ctx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -340,145 +340,177 @@ module dh_derot
   end
 
   // FREQUENCY DETECTOR
-  // The pair of an output y[n] and the previous output p of the channel gives
-  // Im(y[n] conj(p)) = y_im p_re - y_re p_im. p is kept rounded to PREV_W
-  // bits, so both products are 16 x 8 and neither counts as a multiplier.
-  // The previous output, the lock average and the pair count live in the
-  // context; working copies follow the slot's samples and leave at its end.
+  // Band-edge detector on the rounded outputs q of the channel. With the even
+  // and odd sums E and O over the window, the power difference of the upper
+  // and the lower band edge is 4 Im(E conj(O)). O is rounded to 8 bits, so
+  // both products are 13 x 8 and neither counts as a multiplier. The line of
+  // past outputs, the lock average and the output count live in the context.
+  // Working copies follow the slot's samples and leave at its end.
   localparam logic signed [AVG_W-1:0] AVG_GOOD = AVG_W'(LOCK_GOOD) <<< AVG_FRAC;
   localparam logic signed [AVG_W-1:0] AVG_BAD = AVG_W'(LOCK_BAD) <<< AVG_FRAC;
-  localparam int PAIR_PROD_W = SAMPLE_W + PREV_W;
+  localparam int EDGE_PROD_W = EDGE_W + SAMPLE_Q_W;
+  localparam int HALF_TAPS = EDGE_TAPS / 2;
 
-  function automatic logic signed [PREV_W-1:0] round_prev(logic signed [SAMPLE_W-1:0] value,
-                                                          logic [ORDER_SHIFT_W-1:0] shift);
-    logic signed [SAMPLE_W:0] rounded;
-    rounded = ((SAMPLE_W + 1)'(value) + ((SAMPLE_W + 1)'(1) <<< (shift - 1))) >>> shift;
-    if (rounded > (SAMPLE_W + 1)'(PREV_MAX)) begin
-      return PREV_W'(PREV_MAX);
+  typedef struct packed {
+    logic signed [EDGE_W-1:0] re;
+    logic signed [EDGE_W-1:0] im;
+  } edge_t;
+
+  function automatic logic signed [SAMPLE_Q_W-1:0] round_q(logic signed [SAMPLE_W:0] value,
+                                                           logic [ORDER_SHIFT_W-1:0] shift);
+    logic signed [SAMPLE_W+1:0] rounded;
+    rounded = ((SAMPLE_W + 2)'(value) + ((SAMPLE_W + 2)'(1) <<< (shift - 1))) >>> shift;
+    if (rounded > (SAMPLE_W + 2)'(SAMPLE_Q_MAX)) begin
+      return SAMPLE_Q_W'(SAMPLE_Q_MAX);
     end
-    if (rounded < -(SAMPLE_W + 1)'(PREV_MAX)) begin
-      return -PREV_W'(PREV_MAX);
+    if (rounded < -(SAMPLE_W + 2)'(SAMPLE_Q_MAX)) begin
+      return -SAMPLE_Q_W'(SAMPLE_Q_MAX);
     end
-    return PREV_W'(rounded);
+    return SAMPLE_Q_W'(rounded);
   endfunction
 
-  qam_e                          pair_order_r;
-  prev_t                         prev_r;
-  logic                          have_prev_r;
-  prev_t                         prev_use;
-  logic                          have_use;
-  logic                          sample_out;
-  logic signed [PAIR_PROD_W-1:0] prod_a_r;
-  logic signed [PAIR_PROD_W-1:0] prod_b_r;
-  logic                          pair7_r;
-  logic signed [       FD_W-1:0] pair_r;
-  logic                          pair8_r;
-  logic signed [     FSUM_W-1:0] slot_sum_r;
-  logic signed [      AVG_W-1:0] delta_r;
-  logic signed [      AVG_W-1:0] average_r;
-  logic signed [      AVG_W-1:0] average_use8;
-  logic signed [      AVG_W-1:0] average_use9;
-  logic        [   SETTLE_W-1:0] settle_r;
-  logic        [   SETTLE_W-1:0] settle_use;
-  prev_t                         end_prev_r;
-  logic                          end_have_prev_r;
+  // Weighted sum of the taps from FIRST to LAST with the given parity
+  function automatic edge_t edge_sum(sample_q_t [EDGE_TAPS-1:0] window, int first, int last,
+                                     int parity);
+    edge_t sum;
+    sum = '0;
+    for (int k = first; k <= last; k++) begin
+      if (k % 2 == parity) begin
+        sum.re = sum.re + EDGE_W'(window[k].re) * EDGE_W'(EDGE_COEF[k]);
+        sum.im = sum.im + EDGE_W'(window[k].im) * EDGE_W'(EDGE_COEF[k]);
+      end
+    end
+    return sum;
+  endfunction
+
+  qam_e                                    edge_order_r;
+  logic                                    sample_out;
+  sample_q_t                               sample_q;
+  sample_q_t   [             LINE_LEN-1:0] line_use;
+  sample_q_t   [            EDGE_TAPS-1:0] window_r;
+  sample_q_t   [             LINE_LEN-1:0] end_line_r;
+  logic        [EDGE_STAGE+6:EDGE_STAGE+1] out_valid_r;  // detector output of a sample
+  edge_t                                   even_low_r;
+  edge_t                                   even_high_r;
+  edge_t                                   odd_low_r;
+  edge_t                                   odd_high_r;
+  edge_t                                   even_r;
+  edge_t                                   odd_r;
+  edge_t                                   even_late_r;
+  sample_q_t                               odd_q_r;
+  logic signed [          EDGE_PROD_W-1:0] prod_a_r;
+  logic signed [          EDGE_PROD_W-1:0] prod_b_r;
+  logic signed [                 FD_W-1:0] output_r;
+  logic signed [               FSUM_W-1:0] slot_sum_r;
+  logic signed [                AVG_W-1:0] delta_r;
+  logic signed [                AVG_W-1:0] average_r;
+  logic signed [                AVG_W-1:0] average_use;
+  logic signed [                AVG_W-1:0] average_use_late;
+  logic        [             SETTLE_W-1:0] settle_r;
+  logic        [             SETTLE_W-1:0] settle_use;
 
   // Order of the slot at this stage, from its first token on
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r[PAIR_STAGE-1] && stage_tok_r[PAIR_STAGE-1].hdr.first) begin
-      pair_order_r <= slot_order_r;
+    if (stage_valid_r[EDGE_STAGE-1] && stage_tok_r[EDGE_STAGE-1].hdr.first) begin
+      edge_order_r <= slot_order_r;
     end
   end
 
-  // Cycle 6: products with the previous output
-  assign sample_out = stage_valid_r[PAIR_STAGE] && stage_tok_r[PAIR_STAGE].data_valid;
-  assign prev_use   = stage_tok_r[PAIR_STAGE].hdr.first ? work.prev : prev_r;
-  assign have_use   = stage_tok_r[PAIR_STAGE].hdr.first ? work.have_prev : have_prev_r;
+  // Cycle 6: the rounded output enters the window
+  assign sample_out = stage_valid_r[EDGE_STAGE] && stage_tok_r[EDGE_STAGE].data_valid;
+  assign line_use = stage_tok_r[EDGE_STAGE].hdr.first ? work.line : window_r[LINE_LEN-1:0];
+  assign sample_q.re = round_q((SAMPLE_W + 1)'(o_tok.data.re), sample_shift(edge_order_r));
+  assign sample_q.im = round_q((SAMPLE_W + 1)'(o_tok.data.im), sample_shift(edge_order_r));
 
   always_ff @(posedge i_clk) begin
-    prod_a_r <= o_tok.data.im * prev_use.re;
-    prod_b_r <= o_tok.data.re * prev_use.im;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pair7_r         <= 1'b0;
-      have_prev_r     <= 1'b0;
-      end_have_prev_r <= 1'b0;
-    end else if (stage_valid_r[PAIR_STAGE]) begin
-      pair7_r     <= sample_out && have_use;
-      have_prev_r <= sample_out || have_use;
-      if (stage_tok_r[PAIR_STAGE].hdr.last) begin
-        end_have_prev_r <= sample_out || have_use;
-      end
-    end else begin
-      pair7_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stage_valid_r[PAIR_STAGE]) begin
-      prev_r <= prev_use;
+    if (stage_valid_r[EDGE_STAGE]) begin
       if (sample_out) begin
-        prev_r.re <= round_prev(o_tok.data.re, prev_shift(pair_order_r));
-        prev_r.im <= round_prev(o_tok.data.im, prev_shift(pair_order_r));
+        window_r <= {line_use, sample_q};
+      end else begin
+        window_r[LINE_LEN-1:0] <= line_use;
       end
-      if (stage_tok_r[PAIR_STAGE].hdr.last) begin
-        end_prev_r <= prev_use;
-        if (sample_out) begin
-          end_prev_r.re <= round_prev(o_tok.data.re, prev_shift(pair_order_r));
-          end_prev_r.im <= round_prev(o_tok.data.im, prev_shift(pair_order_r));
-        end
+      if (stage_tok_r[EDGE_STAGE].hdr.last) begin
+        end_line_r <= sample_out ? {line_use[LINE_LEN-2:0], sample_q} : line_use;
       end
     end
   end
 
-  // Cycle 7: the pair, scaled by the order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pair8_r <= 1'b0;
+      out_valid_r <= '0;
     end else begin
-      pair8_r <= pair7_r;
+      out_valid_r <= {out_valid_r[EDGE_STAGE+5:EDGE_STAGE+1], sample_out};
     end
   end
 
+  // Cycles 7 and 8: even and odd sums in two halves
   always_ff @(posedge i_clk) begin
-    pair_r <= FD_W'((FD_W'(prod_a_r) - FD_W'(prod_b_r)) <<< pair_shift(pair_order_r));
+    even_low_r  <= edge_sum(window_r, 0, HALF_TAPS - 1, 0);
+    even_high_r <= edge_sum(window_r, HALF_TAPS, EDGE_TAPS - 1, 0);
+    odd_low_r   <= edge_sum(window_r, 0, HALF_TAPS - 1, 1);
+    odd_high_r  <= edge_sum(window_r, HALF_TAPS, EDGE_TAPS - 1, 1);
   end
 
-  // Cycle 8: slot sum, distance to the lock average and the pair count
-  assign average_use8 = stage_tok_r[PAIR_STAGE+2].hdr.first ? work.average : average_r;
-  assign average_use9 = stage_tok_r[PAIR_STAGE+3].hdr.first ? work.average : average_r;
-  assign settle_use   = stage_tok_r[PAIR_STAGE+2].hdr.first ? work.settle : settle_r;
+  always_ff @(posedge i_clk) begin
+    even_r.re <= even_low_r.re + even_high_r.re;
+    even_r.im <= even_low_r.im + even_high_r.im;
+    odd_r.re  <= odd_low_r.re + odd_high_r.re;
+    odd_r.im  <= odd_low_r.im + odd_high_r.im;
+  end
+
+  // Cycle 9: odd sum rounded, cycle 10: products
+  always_ff @(posedge i_clk) begin
+    even_late_r <= even_r;
+    odd_q_r.re  <= round_q((SAMPLE_W + 1)'(odd_r.re), ORDER_SHIFT_W'(ODD_SHIFT));
+    odd_q_r.im  <= round_q((SAMPLE_W + 1)'(odd_r.im), ORDER_SHIFT_W'(ODD_SHIFT));
+  end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r[PAIR_STAGE+2]) begin
-      if (stage_tok_r[PAIR_STAGE+2].hdr.first) begin
-        slot_sum_r <= pair8_r ? FSUM_W'(pair_r) : '0;
-      end else if (pair8_r) begin
-        slot_sum_r <= slot_sum_r + FSUM_W'(pair_r);
+    prod_a_r <= even_late_r.im * odd_q_r.re;
+    prod_b_r <= even_late_r.re * odd_q_r.im;
+  end
+
+  // Cycle 11: the output, scaled by the order
+  always_ff @(posedge i_clk) begin
+    output_r <= FD_W'((FD_W'(prod_a_r) - FD_W'(prod_b_r)) <<< output_shift(edge_order_r));
+  end
+
+  // Cycle 12: slot sum, distance to the lock average and the output count
+  assign average_use = stage_tok_r[EDGE_STAGE+6].hdr.first ? work.average : average_r;
+  assign average_use_late = stage_tok_r[EDGE_STAGE+7].hdr.first ? work.average : average_r;
+  assign settle_use = stage_tok_r[EDGE_STAGE+6].hdr.first ? work.settle : settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[EDGE_STAGE+6]) begin
+      if (stage_tok_r[EDGE_STAGE+6].hdr.first) begin
+        slot_sum_r <= out_valid_r[EDGE_STAGE+6] ? FSUM_W'(output_r) : '0;
+      end else if (out_valid_r[EDGE_STAGE+6]) begin
+        slot_sum_r <= slot_sum_r + FSUM_W'(output_r);
       end
-      delta_r  <= pair8_r ? (AVG_W'(pair_r) <<< AVG_FRAC) - average_use8 : '0;
-      settle_r <= settle_use + SETTLE_W'(pair8_r && !settle_use[SETTLE_W-1]);
+      delta_r  <= out_valid_r[EDGE_STAGE+6] ? (AVG_W'(output_r) <<< AVG_FRAC) - average_use : '0;
+      settle_r <= settle_use + SETTLE_W'(out_valid_r[EDGE_STAGE+6] && !settle_use[SETTLE_W-1]);
     end
   end
 
-  // Cycle 9: lock average
+  // Cycle 13: lock average
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r[PAIR_STAGE+3]) begin
-      average_r <= average_use9 + (delta_r >>> AVG_SHIFT);
+    if (stage_valid_r[EDGE_STAGE+7]) begin
+      average_r <= average_use_late + (delta_r >>> AVG_SHIFT);
     end
   end
 
   // FREQUENCY LOOP STEP
-  // After the slot's last pair the summed detector output steps F by
-  // KI_MANTISSA x 2^(8 - KI_SHIFT) of the acquisition gain, in three cycles
-  // on the retired set: scale, shift, add and clamp.
+  // After the slot's last output the summed detector output steps F by
+  // KI_MANTISSA x 2^(8 - KI_SHIFT) of the acquisition gain, or 2^FINE_SHIFT
+  // less once the channel has seen frequency lock, in three cycles on the
+  // retired set: scale, shift, add and clamp.
   // The detector has no proportional path, so KP of the acquisition gain is unused.
   /* verilator lint_off UNUSEDSIGNAL */
   loop_gain_t                 end_gain;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        [         5:0] end_shift;
   logic signed [FSUM_W+4-1:0] fll_weighted_r;
+  logic        [         5:0] fll_shift_r;
   logic signed [  FREQ_W-1:0] fll_step_r;
   logic signed [    FREQ_W:0] fll_sum;
   logic                       fll_on;
@@ -486,16 +518,19 @@ module dh_derot
   logic        [SETTLE_W-1:0] end_settle_r;
   logic                       end_good_r;
   logic                       end_bad_r;
+  logic                       end_fine;
 
-  assign end_gain = i_tune[stage_tok_r[PAIR_STAGE+3].hdr.chan[CH_W-1:0]].carrier_acq;
+  assign end_gain  = i_tune[stage_tok_r[EDGE_STAGE+7].hdr.chan[CH_W-1:0]].carrier_acq;
+  assign end_shift = {1'b0, end_gain.ki_shift} + (retired.fine ? 6'(FINE_SHIFT) : 6'd0);
 
   always_ff @(posedge i_clk) begin
     fll_weighted_r <= (FSUM_W + 4)'(slot_sum_r) * $signed({1'b0, end_gain.ki_mantissa});
-    fll_step_r <= FREQ_W'(((FSUM_W + 12)'(fll_weighted_r) <<< 8) >>> end_gain.ki_shift);
+    fll_shift_r    <= end_shift;
+    fll_step_r     <= FREQ_W'(((FSUM_W + 12)'(fll_weighted_r) <<< 8) >>> fll_shift_r);
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r[PAIR_STAGE+4] && stage_tok_r[PAIR_STAGE+4].hdr.last) begin
+    if (stage_valid_r[EDGE_STAGE+8] && stage_tok_r[EDGE_STAGE+8].hdr.last) begin
       end_average_r <= average_r;
       end_settle_r  <= settle_r;
       end_good_r    <= (average_r < AVG_GOOD) && (average_r > -AVG_GOOD);
@@ -503,16 +538,17 @@ module dh_derot
     end
   end
 
-  // Cycle 11 of the last beat: the slot's results go to the retired set
-  assign fll_on  = end_enable_r && !end_track_r;
-  assign fll_sum = (FREQ_W + 1)'(retired.freq) + (FREQ_W + 1)'(fll_step_r);
+  // Cycle 15 of the last beat: the slot's results go to the retired set
+  assign fll_on   = end_enable_r && !end_track_r;
+  assign fll_sum  = (FREQ_W + 1)'(retired.freq) + (FREQ_W + 1)'(fll_step_r);
+  assign end_fine = end_settle_r[SETTLE_W-1] && (end_good_r || (retired.fine && !end_bad_r));
 
   always_comb begin
-    retired_d           = retired;
-    retired_d.prev      = end_prev_r;
-    retired_d.have_prev = end_have_prev_r;
-    retired_d.average   = end_average_r;
-    retired_d.settle    = end_settle_r;
+    retired_d         = retired;
+    retired_d.line    = end_line_r;
+    retired_d.average = end_average_r;
+    retired_d.settle  = end_settle_r;
+    retired_d.fine    = end_fine;
     if (fll_on) begin
       if (fll_sum > FREQ_MAX) begin
         retired_d.freq = FREQ_W'(FREQ_MAX);
@@ -528,7 +564,7 @@ module dh_derot
 
   // LOCK DETECTOR
   // Posted after each slot with the carrier loop enabled, once the average
-  // has seen 2^(AVG_SHIFT+1) pairs since the channel started.
+  // has seen 2^(AVG_SHIFT+1) outputs since the channel started.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_lock_valid <= 1'b0;
@@ -564,13 +600,14 @@ module dh_derot
       i_perr_valid |-> int'(i_perr_chan) < NUM_CHANNELS)
   else $error("dh_derot: phase error for channel %0d out of range", i_perr_chan);
 
-  a_pair_channel :
+  a_edge_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_valid_r[PAIR_STAGE] && stage_tok_r[PAIR_STAGE].hdr.first |->
-      work_chan == stage_tok_r[PAIR_STAGE].hdr.chan)
+      stage_valid_r[EDGE_STAGE] && stage_tok_r[EDGE_STAGE].hdr.first |->
+      work_chan == stage_tok_r[EDGE_STAGE].hdr.chan)
   else
     $error(
-        "dh_derot: first pair of channel %0d read another context", stage_tok_r[PAIR_STAGE].hdr.chan
+        "dh_derot: first output of channel %0d read another context",
+        stage_tok_r[EDGE_STAGE].hdr.chan
     );
 
   a_retired_channel :

@@ -14,42 +14,54 @@ package dh_derot_pkg;
   localparam int ORDER_SHIFT_W = 4;
 
   // FREQUENCY DETECTOR
-  localparam int PREV_W = 8;  // previous output, rounded and saturated
-  localparam int PREV_MAX = (1 << (PREV_W - 1)) - 1;
-  localparam int FD_W = SAMPLE_W + PREV_W + 3;  // one pair, after the order shift
-  localparam int FSUM_W = 32;  // sum over the pairs of one slot
+  localparam int SAMPLE_Q_W = 8;  // detector input, rounded and saturated
+  localparam int SAMPLE_Q_MAX = (1 << (SAMPLE_Q_W - 1)) - 1;
+  localparam int EDGE_TAPS = 14;  // band-edge window, newest sample first
+  localparam int LINE_LEN = EDGE_TAPS - 1;  // samples kept between slots
+  localparam int EDGE_W = 13;  // even and odd sums
+  localparam int ODD_SHIFT = 4;  // odd sum rounded to SAMPLE_Q_W bits
+  localparam int FD_W = EDGE_W + SAMPLE_Q_W + 2;  // one detector output, after the order shift
+  localparam int FSUM_W = 32;  // sum over the outputs of one slot
   localparam int AVG_FRAC = 4;  // fraction bits of the lock average
   localparam int AVG_W = FD_W + AVG_FRAC;
-  localparam int AVG_SHIFT = 11;  // lock average, 2^-11 per pair
-  localparam int SETTLE_W = AVG_SHIFT + 2;  // pairs seen, up to 2^(AVG_SHIFT+1)
+  localparam int AVG_SHIFT = 11;  // lock average, 2^-11 per output
+  localparam int SETTLE_W = AVG_SHIFT + 2;  // outputs seen, up to 2^(AVG_SHIFT+1)
+  localparam int FINE_SHIFT = 2;  // frequency gain divided by 4 once locked
 
-  // Lock windows on the averaged pair, in pair units. One pair gives about
-  // 6.8e5 per cycle per T/2 sample of offset at every order.
-  localparam int LOCK_GOOD = 5440;  // 0.008 cycle per T/2 sample
-  localparam int LOCK_BAD = 13600;  // 0.02 cycle per T/2 sample
+  // Tap k weights the sample k T/2 old. Even taps form the even sum, odd taps
+  // the odd sum; together they are a 14-tap lowpass of about 0.04 cycle per
+  // sample, shifted to the band edges at +-0.25 cycle per sample.
+  localparam int EDGE_COEF[EDGE_TAPS] = '{1, 1, -3, -4, 5, 6, -7, -7, 6, 5, -4, -3, 1, 1};
+
+  // Lock windows on the averaged output, in output units. One output gives
+  // about 2.2e5 per cycle per T/2 sample of small offset at every order.
+  localparam int LOCK_GOOD = 1760;  // 0.008 cycle per T/2 sample
+  localparam int LOCK_BAD = 4400;  // 0.02 cycle per T/2 sample
 
   // Loop gain, MANTISSA * 2^-SHIFT on 256 times the summed error
   typedef dh_pkg::gain_t loop_gain_t;
 
   // Phase loop on carrier_trk, frequency detector on carrier_acq (KI only)
-  localparam loop_gain_t GAIN_ACQ = '{4'd0, 5'd0, 4'd9, 5'd11};
+  localparam loop_gain_t GAIN_ACQ = '{4'd0, 5'd0, 4'd11, 5'd9};
   localparam loop_gain_t GAIN_TRK = '{4'd7, 5'd8, 4'd13, 5'd8};
 
   typedef struct packed {
-    logic signed [PREV_W-1:0] re;
-    logic signed [PREV_W-1:0] im;
-  } prev_t;
+    logic signed [SAMPLE_Q_W-1:0] re;
+    logic signed [SAMPLE_Q_W-1:0] im;
+  } sample_q_t;
 
   typedef struct packed {
     logic [PHASE_W-1:0]       phase;
     logic signed [FREQ_W-1:0] freq;
-    prev_t                    prev;       // last output of the channel
-    logic                     have_prev;
-    logic signed [AVG_W-1:0]  average;    // lock figure
-    logic [SETTLE_W-1:0]      settle;     // pairs since the start, saturating
+    sample_q_t [LINE_LEN-1:0] line;     // last outputs, line[0] the newest
+    logic signed [AVG_W-1:0]  average;  // lock figure
+    logic [SETTLE_W-1:0]      settle;   // outputs since the start, saturating
+    logic                     fine;     // frequency lock seen, fine gain
   } derot_ctx_t;
 
   localparam int CTX_W = $bits(derot_ctx_t);
+  localparam int CTX_WORD_W = 256;
+  localparam string CTX_MACRO = "fakeram7_64x256";
 
   // Shifts that bring the slicer's phase error and the detector's pair to
   // one scale at every order: the mean constellation power is about 10, 20,
@@ -64,7 +76,7 @@ package dh_derot_pkg;
     endcase
   endfunction
 
-  function automatic logic [ORDER_SHIFT_W-1:0] prev_shift(qam_e order);
+  function automatic logic [ORDER_SHIFT_W-1:0] sample_shift(qam_e order);
     case (order)
       QAM16:   return 4'd6;
       QAM32:   return 4'd6;
@@ -74,13 +86,13 @@ package dh_derot_pkg;
     endcase
   endfunction
 
-  function automatic logic [ORDER_SHIFT_W-1:0] pair_shift(qam_e order);
+  function automatic logic [ORDER_SHIFT_W-1:0] output_shift(qam_e order);
     case (order)
-      QAM16:   return 4'd2;
-      QAM32:   return 4'd1;
+      QAM16:   return 4'd1;
+      QAM32:   return 4'd0;
       QAM64:   return 4'd1;
       QAM128:  return 4'd0;
-      default: return 4'd0;
+      default: return 4'd1;
     endcase
   endfunction
 
