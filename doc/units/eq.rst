@@ -93,7 +93,8 @@ With s the slicer input and d the decision:
   part of s times the conjugate of d. For a small angle theta by which s
   leads d it is about 64 * |d|^2 * theta, positive when s is rotated
   counterclockwise from d. It is emitted for every decision in every
-  equalizer mode, and the carrier loop decides whether to use it.
+  equalizer mode, and the carrier loop decides whether to use it. An
+  overloaded symbol (see the adaptation) gives zero.
 
 .. list-table::
    :header-rows: 1
@@ -186,12 +187,13 @@ act as 256-QAM. An update of the first four symbols after a start uses the
 zero errors of the fresh context.
 
 A symbol whose decision-directed error exceeds 1,024 LSBs (two levels) on
-either axis stores a zero error in ``EQ_CMA`` and ``EQ_LMS``, so it makes
-no tap update. Inside the constellation the error never exceeds 512 LSBs,
-so only a slicer input well outside the outermost level (or deep in a
-missing corner of a cross constellation) is dropped. This keeps a level
-step that the AGC has not yet followed from throwing the taps away. Its
-error power still enters the lock detector.
+either axis is an overload. It stores a zero error in ``EQ_CMA`` and
+``EQ_LMS``, so it makes no tap update, and its phase error is zero. Inside
+the constellation the error never exceeds 512 LSBs, so only a slicer input
+well outside the outermost level (or deep in a missing corner of a cross
+constellation) is dropped. This keeps a level step that the AGC has not yet
+followed from throwing the taps and the carrier phase away. Its error power
+still enters the lock detector.
 
 Mode changes
 ~~~~~~~~~~~~

@@ -248,10 +248,22 @@ module dh_eq_slicer
     end
   end
 
+  // OVERLOAD
+  // A slicer input more than OVERLOAD_ERROR outside the outermost level is
+  // taken as an overload, such as a level step that the AGC has not yet
+  // followed. Its symbol gives a zero phase error and makes no tap update, so
+  // neither loop is thrown by it.
+  logic overload;  // from stage 14 until the next decision
+  logic overload_r;
+
+  assign overload = dd_err_r.re > ERR_W'(OVERLOAD_ERROR) || dd_err_r.re < -ERR_W'(OVERLOAD_ERROR)
+      || dd_err_r.im > ERR_W'(OVERLOAD_ERROR) || dd_err_r.im < -ERR_W'(OVERLOAD_ERROR);
+
   always_ff @(posedge i_clk) begin
+    overload_r <= overload;
     o_perr_chan <= desc_r[14].chan;
     o_perr_epoch <= desc_r[14].epoch;
-    o_perr <= sat_err((SQ_W + 1)'(perr_a_r - perr_b_r) >>> PERR_SHIFT);
+    o_perr <= overload ? '0 : sat_err((SQ_W + 1)'(perr_a_r - perr_b_r) >>> PERR_SHIFT);
   end
 
   // CONSTANT-MODULUS ERROR
@@ -266,16 +278,7 @@ module dh_eq_slicer
   end
 
   // ERROR OUT
-  // A slicer input more than OVERLOAD_ERROR outside the outermost level is
-  // taken as an overload, such as a level step that the AGC has not yet
-  // followed, and its symbol makes no tap update.
   err_t cma_err;
-  logic overload_r;
-
-  always_ff @(posedge i_clk) begin
-    overload_r <= dd_err_r.re > ERR_W'(OVERLOAD_ERROR) || dd_err_r.re < -ERR_W'(OVERLOAD_ERROR)
-        || dd_err_r.im > ERR_W'(OVERLOAD_ERROR) || dd_err_r.im < -ERR_W'(OVERLOAD_ERROR);
-  end
 
   function automatic logic [POWER_W-1:0] sat_power(logic [SQ_W:0] value);
     logic [SQ_W:0] scaled;

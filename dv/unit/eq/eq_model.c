@@ -160,7 +160,8 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
   int64_t z = sat(cma_radius[o] - (modulus >> 14), 16);
   int64_t cma_re = sat(asr(sre * z, cma_shift[o]), 16), cma_im = sat(asr(sim * z, cma_shift[o]), 16);
 
-  /* an overload more than two levels outside the constellation makes no update */
+  /* an overload more than two levels outside the constellation makes no
+     update and no phase error */
   int overload = llabs(dd_re) > 1024 || llabs(dd_im) > 1024;
   if (overload && (eq_mode == EQ_CMA || eq_mode == EQ_LMS)) {
     st->err_re[n & 3] = 0;
@@ -186,7 +187,7 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
   *s_im = (int)sim;
   *d_re = dre;
   *d_im = dim;
-  *perr = (int)sat(asr(sim * dre - sre * dim, 3), 16);
+  *perr = overload ? 0 : (int)sat(asr(sim * dre - sre * dim, 3), 16);
   return 1;
 }
 
