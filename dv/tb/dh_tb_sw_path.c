@@ -37,6 +37,7 @@ typedef struct {
 
 static int path_subject = -1, path_twin = -1; /* the restarted channel and its cold-started twin */
 static int path_armed;                        /* restarts of the subject are followed */
+static int path_last_pulse;                   /* probe cycle of the subject's last restart pulse */
 static path_restart_t path_restarts[PATH_RESTARTS];
 static int path_restart_count;
 
@@ -159,6 +160,7 @@ static double path_meter_mer(int chan) {
 
 /* PROBE ENTRY POINTS */
 void dh_path_restart(int chan, int cycle) {
+  if (chan == path_subject) path_last_pulse = cycle;
   if (chan != path_subject || !path_armed || path_restart_count >= PATH_RESTARTS) return;
   path_restart_t *r = &path_restarts[path_restart_count++];
   memset(r, 0, sizeof *r);
@@ -310,21 +312,19 @@ static void test_stale(long cycles, int closed) {
   }
   wait_cycles(30000);
 
-  /* the pulse lands a fixed time after the write starts, which the first
-     restart measures */
+  /* The pulse lands a fixed time after the write starts, in the probe's
+     count of cycles, which a first restart outside the count measures. */
   path_tx_config(&plan, 3200, &cfg);
   cfg.stream_of = twin + 1;
+  int start = tb_cycle();
+  path_restart(subject, &plan, &cfg, closed);
+  path_write_latency = path_last_pulse - start;
+  wait_cycles(STALE_SPACING);
   path_armed = 1;
   for (int k = 0; k < STALE_RESTARTS; k++) {
-    int start = tb_cycle();
-    if (k > 0) {
-      int target = 8 * k + 48 * subject;
-      int wait = ((target - (start + path_write_latency)) % 384 + 384) % 384;
-      wait_cycles(wait);
-      start = tb_cycle();
-    }
+    int target = 8 * k + 48 * subject;
+    wait_cycles(((target - (tb_cycle() + path_write_latency)) % 384 + 384) % 384);
     path_restart(subject, &plan, &cfg, closed);
-    if (k == 0) path_write_latency = path_restarts[0].cycle - start;
     wait_cycles(STALE_SPACING);
   }
 
