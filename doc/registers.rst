@@ -326,11 +326,11 @@ TIMING_GAIN_ACQ  [3:0]   KP_MANTISSA  0x0B040404   interpolator (timing
                  [19:16] KI_MANTISSA
                  [28:24] KI_SHIFT
 TIMING_GAIN_TRK  as above             0x0F040604   interpolator
-CARRIER_GAIN_ACQ as above             0x080D0807   derotator
-CARRIER_GAIN_TRK as above             0x0C0D0A07   derotator
+CARRIER_GAIN_ACQ as above             0x0B090000   derotator
+CARRIER_GAIN_TRK as above             0x080D0807   derotator
 EQ_STEP          [4:0]   CMA          0x00000000   equalizer
                  [12:8]  LMS
-EQ_THRESH        [15:0]  ENTER_LMS    0x20001000   equalizer
+EQ_THRESH        [15:0]  ENTER_LMS    0x40003000   equalizer
                  [31:16] EXIT_LMS
 LOS_THRESH       [15:0]  POWER        0x30000800   AGC (POWER), sequencer
                  [31:16] FRAME_TIMEOUT             (FRAME_TIMEOUT)
