@@ -800,3 +800,178 @@ Not covered by these runs:
   restart in the equalizer's drain window are not aimed at.
 - The sequencer runs measure MER in the testbench, not through the MER
   register.
+
+Register and measurement runs
+-----------------------------
+
+These runs (``dv/tb/dh_tb_sw_regs.c``) check the register file, the
+counters, MER, the capture and the interrupt against ``registers.rst`` and
+the header. The reset value, access type and read-back mask of every
+register come from the header's ``_RESET``, ``_ACCESS`` and ``_RW_MASK``
+macros, so the runs also hold the header to the RTL.
+
+A probe (``dh_tb_regs``) logs the block's port events by clock edge: every
+input beat taken, every output transfer with TLAST, every restart pulse,
+every change of ``o_irq``, and the decisions of chosen channels with their
+slicer input and epoch. It samples on the falling edge, so it never races
+the software. It can also start an APB access whose access phase ends a
+given number of edges after the next input beat, TLAST or restart pulse of
+a channel, which is how a write is made to meet a hardware update in one
+cycle. These timed accesses need the event-driven simulator, so the
+Verilator build runs none of these tests.
+
+We count edges as the registers do. An input beat taken at edge B lands in
+CNT_IN_DROPS and sets IN_DROP at edge B + 3, so a SNAPSHOT whose access
+phase ends at B + 4 holds it, a W1C ending at B + 3 meets it, a read ending
+at B + 5 is the first to show it (a read returns the setup cycle's value),
+and ``o_irq`` rises at B + 4. A packet whose TLAST transfer is at edge T is
+in a SNAPSHOT ending at T + 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 50 24 9
+
+   * - Target
+     - Checks
+     - Length
+     - Wall time
+   * - ``test-tb-regmap``
+     - Every register of the global block and of every channel at its
+       header reset value after the first reset and after three more.
+       RW words take five patterns and read back through their
+       ``_RW_MASK``, RO words ignore a write of their complement, SNAPSHOT
+       reads zero, STATUS of an idle channel ignores ones, MAP and SRRC
+       words of every channel read back within 3 and 23 wait states. CTRL:
+       ENABLE reads back, RESTART reads zero, a start with RATIO 0 sets
+       CONFIG_ERR alone, RESTART and W1C with PSTRB[0] low do nothing.
+       Byte lanes of EQ_THRESH and the ignored PADDR[1:0]. PSLVERR with no
+       wait state on all 11,346 unmapped words, read and written, with no
+       change to any register or table word. Table writes refused with a
+       lane missing and while the channel runs. Writes meeting an input
+       drop: W1C at B + 2, B + 3 and B + 4, STATUS reads at B + 4 and
+       B + 5, SNAPSHOT with CLEAR at B + 2 to B + 5, every beat accounted
+       for between the latched and the live value, and a SNAPSHOT with
+       PSTRB[0] low latching nothing. The capture window read
+       with 2 wait states when idle, writes ignored, CAPTURE_STATUS BUSY and
+       PSLVERR on a window read while a capture is armed on an idle channel.
+       IRQ_ENABLE written, and CONFIG and FSYNC read, in the first cycle
+       after a reset.
+     - 96,000 cycles, 28,600 APB accesses
+     - 10 s
+   * - ``test-tb-regmap-two``
+     - ``test-tb-regmap`` on the two-channel build, where SNAPSHOT and
+       CAPTURE_CTRL naming channels 2 to 7 with PSTRB[0] set must get
+       PSLVERR, and a SNAPSHOT with PSTRB[0] low must not. The beats of a
+       channel come every 6 cycles here, and the expected values follow
+       from the log.
+     - 81,000 cycles
+     - 9 s
+   * - ``test-tb-counters``
+     - All eight channels at 64-QAM, 6.92 MBaud, loops open. Channel 5's
+       coded packet 44 carries exactly 8 byte errors and packet 47 nine.
+       Every counter of every channel is read: CNT_CORR_BYTES 8,
+       CNT_CORR_BITS 34 (the bits of the injected error values) and
+       CNT_UNCORR_PKTS 1 on channel 5, zero on the others, and the model's
+       decoder on the design's bytes agrees. CNT_PKTS_SENT equals the
+       TLAST transfers at least 3 edges before the SNAPSHOT. RS_FAIL on
+       channel 5 only. SNAPSHOT one edge before and at the stated delay
+       after an input drop (4) and a TLAST (3).
+     - 971,000 cycles, 140,000 decisions
+     - 29 s
+   * - ``test-tb-mer-reg``
+     - 256-QAM at 6.92 MBaud, loops open, noiseless on channels 0 to 3 and
+       at 30 dB Es/N0 on 4 to 7. MER_WINDOW is left at reset (2^10) on
+       channel 0, set to 0 (clamped to 2^4) on channel 2 and to 2^12 or
+       2^13 on the others. Channel 3 changes from 2^10 to 2^12 just after a
+       window starts, and channel 7 is restarted by software in mid-run.
+       EQ_THRESH keeps LOCK.EQ_DD still. The sources then stop, and MER and
+       MER_INFO must equal what the testbench computes from the logged
+       decisions: the exact error sum of the last window over 256, the
+       count of windows posted, LOG2 and EQ_DD. On windows of 2^12 symbols
+       or more the register's MER in dB must be within 0.3 dB of the
+       testbench's own decision-directed MER on the same symbols.
+     - 1,018,000 cycles
+     - 17 s
+   * - ``test-tb-capture``
+     - Every channel at 6.92 MBaud, orders mixed, loops open. A capture
+       armed on channel 0 before it starts, then one capture of each other
+       channel with the other seven running. Every entry must equal the
+       slicer input of the logged decision, ``s >> 5`` saturated to 9 bits,
+       starting with the first decision after the START write, and
+       CAPTURE_DONE must be set on the captured channel only. A window read
+       while BUSY gets PSLVERR. A CAPTURE_CTRL write without START leaves
+       the running capture alone, and a second START after 1,000 entries
+       starts the new capture at once. A software restart after 1,500 entries
+       leaves CUT, an even ENTRIES and CAPTURE_DONE, and the entries held
+       must match. A capture with WAIT_LOCK stays armed while LOCK.EQ_DD is
+       clear and starts with the first decision after it rises.
+     - 2,680,000 cycles, 44,900 APB accesses
+     - 104 s, beside the interrupt run
+   * - ``test-tb-irq``
+     - Input drops on idle channel 0: IRQ_SUMMARY read at B + 4 and B + 5,
+       ``o_irq`` rising at B + 4 and falling one edge after a W1C, IN_DROP
+       set with its enable clear and ``o_irq`` rising one edge after the
+       enable is written. Then one source per channel: CONFIG_ERR, then
+       frame and TS lock and their falls and DEINT_LOST through a loss of
+       signal (1), FIFO_ERR from a stopped source (2), NCO_CLAMP from the
+       timing loop closed on 16-QAM at the largest RATIO and AGC setpoint
+       with the symbols half a symbol off the strobes (3), RS_FAIL from a packet
+       with nine byte errors (4), RING_DROP with credit held (5), the lock
+       rises and falls, AUTO_RESTART and LOS from the sequencer with its
+       reset settings and a loss of signal after 40,000 samples (6), and
+       CAPTURE_DONE (7). Each set bit is then enabled alone: IRQ_SUMMARY
+       and ``o_irq`` must follow it, and a W1C must clear the bit and both.
+     - 1,000,000 cycles
+     - 75 s, beside the capture run
+
+Results of the register and measurement runs
+--------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-regmap``, ``test-tb-regmap-two``
+     - fail
+     - Every check passes but the reset values of three tuning registers.
+       CARRIER_GAIN_ACQ reads 0x0B090000, CARRIER_GAIN_TRK 0x080D0807 and
+       EQ_THRESH 0x40003000, where the header and the register map give
+       0x080D0807, 0x0C0D0A07 and 0x20001000.
+   * - ``test-tb-counters``
+     - pass
+     - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on
+       the others. Output started at packet 32 on channel 5.
+   * - ``test-tb-mer-reg``
+     - pass
+     - Register against testbench: 44.11 against 44.13 dB and 42.93
+       against 42.94 dB noiseless, 29.82 to 29.92 against 29.76 to 29.90 dB
+       at 30 dB Es/N0, and the exact sum on every channel.
+   * - ``test-tb-capture``
+     - pass
+     - 11 captures, every entry equal to the slicer input
+   * - ``test-tb-irq``
+     - fails
+     - On channel 6 the sequencer raised the AGC, timing and carrier
+       locks but no EQ_DD in the 17,000 symbols before the loss of signal,
+       so EQ_DD_RISE and EQ_DD_FALL stay clear. Every other source set its
+       bit, and every bit that was set followed its enable to IRQ_SUMMARY
+       and ``o_irq`` and cleared on W1C. A 20 dB level step with the timing
+       loop closed, tried first for NCO_CLAMP, never reached the clamp.
+
+Not covered by these runs:
+
+- CNT_SAT needs 2^32 events, and no run sets it.
+- The delays of the counters fed by the RS decoder, the packet store, the
+  scheduler's FIFO errors and the deinterleaver count from an internal
+  report, which the testbench does not see, so only their totals are
+  checked.
+- An automatic restart meeting a CTRL write, and the end of a capture
+  meeting a START, are not aimed at.
+- MER is checked with LOCK.EQ_DD held still, so a window cut by an EQ_DD
+  change and MER_INFO.EQ_DD set are not checked, nor the saturation value
+  or the posting delay of 5 cycles.
+- A capture of the AGC output does not exist, and SOURCE is checked only as
+  reading zero.
