@@ -875,7 +875,9 @@ in a SNAPSHOT ending at T + 3.
        decoder on the design's bytes agrees. CNT_PKTS_SENT equals the
        TLAST transfers at least 3 edges before the SNAPSHOT. RS_FAIL on
        channel 5 only. SNAPSHOT one edge before and at the stated delay
-       after an input drop (4) and a TLAST (3).
+       after an input drop (4) and a TLAST (3), and a SNAPSHOT with CLEAR
+       ending 2 edges after a TLAST, which must latch the count without
+       that packet and leave it alone in the live counter.
      - 971,000 cycles, 140,000 decisions
      - 29 s
    * - ``test-tb-mer-reg``
@@ -889,7 +891,10 @@ in a SNAPSHOT ending at T + 3.
        decisions: the exact error sum of the last window over 256, the
        count of windows posted, LOG2 and EQ_DD. On windows of 2^12 symbols
        or more the register's MER in dB must be within 0.3 dB of the
-       testbench's own decision-directed MER on the same symbols.
+       testbench's own decision-directed MER on the same symbols. A
+       MER_INFO read ending 5 edges after the last decision of a
+       16-symbol window must show the old POSTS and one ending 6 edges
+       after it the new.
      - 1,018,000 cycles
      - 17 s
    * - ``test-tb-capture``
@@ -971,7 +976,6 @@ Not covered by these runs:
 - An automatic restart meeting a CTRL write, and the end of a capture
   meeting a START, are not aimed at.
 - MER is checked with LOCK.EQ_DD held still, so a window cut by an EQ_DD
-  change and MER_INFO.EQ_DD set are not checked, nor the saturation value
-  or the posting delay of 5 cycles.
+  change and MER_INFO.EQ_DD set are not checked, nor the saturation value.
 - A capture of the AGC output does not exist, and SOURCE is checked only as
   reading zero.

@@ -229,24 +229,33 @@ module dh_tb_regs
   endtask
 
   // Events of the current cycle, kept in variables for the timed tasks
-  logic [NUM_CHANNELS-1:0] beat_now, tlast_now, restart_now;
+  logic [NUM_CHANNELS-1:0] beat_now, tlast_now, restart_now, decision_now;
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       beat_now[c] = i_rst_n && i_s_tvalid && i_s_tready && int'(i_s_tdest) == c;
       tlast_now[c] = i_rst_n && i_m_tvalid && i_m_tready && i_m_tlast && int'(i_m_tdest) == c;
       restart_now[c] = i_rst_n && i_restart[c];
+      decision_now[c] = i_rst_n && i_dec_valid && int'(i_dec.chan) == c;
     end
   end
 
   function automatic bit event_seen(int kind, int chan);
     if (kind == 0) return beat_now[chan];
     if (kind == 1) return tlast_now[chan];
-    return restart_now[chan];
+    if (kind == 2) return restart_now[chan];
+    return decision_now[chan];
+  endfunction
+
+  // Matching events that the next timed access lets pass first
+  int event_skip = 0;
+  export "DPI-C" function tb_regs_skip;
+  function automatic void tb_regs_skip(input int count);
+    event_skip = count;
   endfunction
 
   // An access whose access phase ends offset edges (2 or more) after the
   // next event of the kind on the channel: 0 an input beat taken, 1 an
-  // output transfer with TLAST, 2 a restart pulse. The event's edge is
+  // output transfer with TLAST, 2 a restart pulse, 3 a decision. The event's edge is
   // returned in event_edge.
   task automatic tb_regs_access_after(input int kind, input int chan, input int offset,
                                       input int write, input int addr, input int data,
@@ -254,7 +263,13 @@ module dh_tb_regs
                                       output int err);
     logic [3:0] saved;
     @(posedge i_clk);
-    while (!event_seen(kind, chan)) @(posedge i_clk);
+    forever begin
+      if (event_seen(kind, chan)) begin
+        if (event_skip == 0) break;
+        event_skip--;
+      end
+      @(posedge i_clk);
+    end
     event_edge = edges + 1;
     repeat (offset - 2) @(posedge i_clk);
     saved = dh_tb.u_apb.write_strobe;

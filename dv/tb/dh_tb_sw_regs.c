@@ -152,7 +152,7 @@ static int access_waits(void) {
 
 /* An access whose access phase ends offset edges after the next event of
    the kind on the channel; returns the event's edge. */
-enum { EVENT_BEAT, EVENT_TLAST, EVENT_RESTART };
+enum { EVENT_BEAT, EVENT_TLAST, EVENT_RESTART, EVENT_DECISION };
 
 #ifdef DH_SW_COROUTINE
 static long long regs_access_after(int kind, int chan, int offset, int write, unsigned addr, unsigned data, int strobe,
@@ -165,7 +165,14 @@ static long long regs_access_after(int kind, int chan, int offset, int write, un
   *rdata = (unsigned)reg_access(write, addr, data, err);
   return -1;
 }
+
+static void skip_events(int count) { (void)count; }
 #else
+extern void tb_regs_skip(int count);
+
+/* Matching events that the next access_after lets pass first */
+static void skip_events(int count) { IN_REGS_VOID(tb_regs_skip(count)); }
+
 extern void tb_regs_access_after(int kind, int chan, int offset, int write, int addr, int data, int strobe,
                                  long long *event_edge, int *rdata, int *err);
 
@@ -853,6 +860,18 @@ static void test_counters(long limit_cycles) {
                  expected_status,
              "channel %d: STATUS 0x%08x", c, status);
   }
+
+  /* a SNAPSHOT with CLEAR meeting a packet's increment keeps it live */
+  long long last = access_after(EVENT_TLAST, chan, PKTS_SENT_DELAY - 1, 1, DH_SNAPSHOT,
+                                (unsigned)chan | DH_SNAPSHOT_CLEAR_MASK, 0xF, NULL);
+  unsigned latched = reg_read(DH_CH_CNT_PKTS_SENT(chan));
+  reg_write(DH_SNAPSHOT, (unsigned)chan | DH_SNAPSHOT_CLEAR_MASK);
+  unsigned live = reg_read(DH_CH_CNT_PKTS_SENT(chan));
+  printf("channel %d: SNAPSHOT with CLEAR %d cycles after a TLAST latched %u, then %u live\n", chan,
+         PKTS_SENT_DELAY - 1, latched, live);
+  SW_CHECK(latched == packets_before(chan, last + PKTS_SENT_DELAY - 1) && live == 1,
+           "channel %d: TLAST at edge %lld, SNAPSHOT with CLEAR at %lld latched %u and left %u live, expected %u and 1",
+           chan, last, last + PKTS_SENT_DELAY - 1, latched, live, packets_before(chan, last + PKTS_SENT_DELAY - 1));
   log_events(0);
 }
 
@@ -869,6 +888,9 @@ static const int mer_window_at_start[PLAN_COUNT] = {-1, 12, 0, 10, 12, 12, 13, 1
    the two differ by more than the tolerance, so shorter windows are
    checked on the exact sum only. */
 #define MER_DB_MIN_LOG2 12
+
+/* MER and MER_INFO take a window's result 5 cycles after its last decision */
+#define MER_POST_DELAY 5
 
 static const unsigned mer_reference[] = {DH_MER_PREF_QAM16, DH_MER_PREF_QAM32, DH_MER_PREF_QAM64, DH_MER_PREF_QAM128,
                                          DH_MER_PREF_QAM256};
@@ -953,6 +975,24 @@ static void test_mer_register(long cycles) {
     channel_start(c, c < 4 ? &quiet : &noisy, 3400 + (uint64_t)c, 0, 0);
   }
   wait_cycles((int)(cycles / 2));
+
+  /* MER_INFO of the 16-symbol channel read 5 and 6 edges after the decision
+     that ends a window: a read whose setup cycle is at least 5 cycles after
+     that decision's cycle shows the new post */
+  for (int offset = MER_POST_DELAY + 1; offset >= MER_POST_DELAY; offset--) {
+    int chan = 2, n = decisions_logged(chan), last = ((n + 32) / 16 + 1) * 16 - 1, epoch, sre, sim, dre, dim;
+    unsigned info;
+    skip_events(last - n);
+    long long end = access_after(EVENT_DECISION, chan, offset, 0, DH_CH_MER_INFO(chan), 0, 0xF, &info);
+    SW_CHECK(decision(chan, last, &epoch, &sre, &sim, &dre, &dim) == end, "channel %d: decision %d was not at edge %lld",
+             chan, last, end);
+    unsigned posts = (unsigned)((last + 1) / 16 - (offset > MER_POST_DELAY ? 0 : 1)) & 0xFF;
+    printf("channel %d: MER_INFO read ending %d edges after the window's last decision, POSTS %u, expected %u\n", chan,
+           offset, DH_FIELD_GET(info, DH_MER_INFO_POSTS), posts);
+    SW_CHECK(DH_FIELD_GET(info, DH_MER_INFO_POSTS) == posts, "channel %d: window ends with the decision at edge %lld, "
+             "MER_INFO read ending at edge %lld shows POSTS %u, expected %u", chan, end, end + offset,
+             DH_FIELD_GET(info, DH_MER_INFO_POSTS), posts);
+  }
 
   /* a new length written just after a window has started */
   int length = 1 << clamp_log2(mer_window_at_start[MER_CHANGED]);
