@@ -286,8 +286,16 @@ Limitations
 - A noise floor that stays above the loss-of-signal power after the carrier
   is removed keeps the gain below its limit, so no loss of signal is
   flagged. The frame timeout of the sequencer then restarts the channel.
-- The hold of the downstream loops through a 20 dB step has not been run
-  at the top level.
+- A step up is taken only when the first 64-sample window that holds it
+  ends, so the output clips for up to 79 samples and can run up to 6 dB
+  hot for one more window. No make target measures the effect on the loops
+  behind. One top-level run outside the repository closed the loops by
+  LOOPCTL on 256-QAM at 6.92 MBaud and +4,000 ppm with no carrier offset,
+  and gave each of five locked channels one 20 dB step down and one up.
+  Every step down kept frame lock with 30 to 67 corrected bytes and no
+  flagged packet. The steps up cost 28 to 68 corrected bytes and 0 to 7
+  flagged packets, and one of the five lost frame lock for about 300,000
+  cycles before it locked again.
 - A level change of less than 1.13 dB in tracking is followed only at the
   tracking rate, with a time constant of 2^``agc_shift`` windows of 4,096
   samples (262,144 samples at ``agc_shift`` = 6).

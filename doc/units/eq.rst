@@ -566,3 +566,11 @@ Known limitations
   those orders back to constant modulus.
 - The thresholds come from the C model. They have not been run at the top
   level with the sequencer driving the mode switches.
+- One top-level run outside the repository held 256-QAM at 6.92 MBaud and
+  +4,000 ppm in ``EQ_CMA`` from the centre-tap start. The lock figure fell
+  below 12,288 within 7,100 symbols with the timing loop alone, within
+  21,000 symbols with the carrier phase loop also closed and no carrier
+  offset, and within 35,000 symbols at a residual carrier offset of about
+  2 x 10^-4 of the symbol rate. At about 4 x 10^-4 the phase loop did not
+  pull in within 43,000 symbols and the figure stayed between 17,000 and
+  41,000.
