@@ -540,7 +540,7 @@ static void test_acq_slip(long cycles) {
   static const int chans[2] = {0, 5};
   int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES, mask = 0;
   unsigned corrected[2], uncorrectable[2];
-  int quadrant[2];
+  int quadrant[2], ready[2];
   tb_sink_config(80, 0);
   for (int i = 0; i < 2; i++) {
     memset(&impairments, 0, sizeof impairments);
@@ -565,15 +565,15 @@ static void test_acq_slip(long cycles) {
     acq_probe[c].first_wrong_k = acq_probe[c].last_wrong_k = -1;
     acq_probe[c].rotation_changes = 0;
     acq_chan[c].seen = 0;
-    SW_CHECK(acq_probe[c].place == 2 && acq_probe[c].last_k < ACQ_SLIP_AT + 2000 * i - 200,
-             "channel %d: not locked and placed before the slip at symbol %d (last symbol %ld)", c,
+    ready[i] = acq_probe[c].place == 2 && acq_probe[c].last_k < ACQ_SLIP_AT + 2000 * i - 200;
+    SW_CHECK(ready[i], "channel %d: not locked and placed before the slip at symbol %d (last symbol %ld)", c,
              ACQ_SLIP_AT + 2000 * i, acq_probe[c].last_k);
   }
 
   /* through the slip, then a fresh MER window */
   for (int i = 0; i < 2; i++) {
     int c = chans[i];
-    while (acq_probe[c].last_k < ACQ_SLIP_AT + 2000 * i + 2000 && tb_cycle() + ACQ_POLL_CYCLES < end) {
+    while (ready[i] && acq_probe[c].last_k < ACQ_SLIP_AT + 2000 * i + 2000 && tb_cycle() + ACQ_POLL_CYCLES < end) {
       wait_cycles(ACQ_POLL_CYCLES);
       acq_poll();
     }
@@ -587,6 +587,7 @@ static void test_acq_slip(long cycles) {
   for (int i = 0; i < 2; i++) {
     int c = chans[i], slip = ACQ_SLIP_AT + 2000 * i;
     acq_probe_t *p = &acq_probe[c];
+    if (!ready[i]) continue;
     reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
     unsigned more_corrected = reg_read(DH_CH_CNT_CORR_BYTES(c)) - corrected[i];
     unsigned more_uncorrectable = reg_read(DH_CH_CNT_UNCORR_PKTS(c)) - uncorrectable[i];
@@ -647,7 +648,11 @@ static void test_acq_los(long cycles) {
 
   /* every channel locked before the loss */
   acq_settle(0xFF, end, 0);
-  for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, ACQ_MER_MIN_DB);
+  int locked = 0;
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    acq_check_channel(c, ACQ_MER_MIN_DB);
+    locked |= acq_result[c].locked << c;
+  }
   int loss_cycle = acq_chan[chan].enabled + 4 + (int)(ACQ_LOS_START * 3 * PLAN_COUNT);
   int back_cycle = loss_cycle + (int)(ACQ_LOS_LENGTH * 3 * PLAN_COUNT);
   SW_CHECK(tb_cycle() < loss_cycle, "channel %d: lock came too late for the loss at cycle %d", chan, loss_cycle);
@@ -678,7 +683,8 @@ static void test_acq_los(long cycles) {
   SW_CHECK(automatic >= 1, "channel %d: no automatic restart during the loss of signal", chan);
   SW_CHECK(during & DH_STATUS_AUTO_RESTART_MASK, "channel %d: AUTO_RESTART not set during the loss", chan);
   SW_CHECK(during & DH_STATUS_LOS_MASK, "channel %d: LOS not set during the loss", chan);
-  SW_CHECK(during & DH_STATUS_TS_LOCK_FALL_MASK, "channel %d: TS_LOCK_FALL not set during the loss", chan);
+  SW_CHECK((during & DH_STATUS_TS_LOCK_FALL_MASK) || !((locked >> chan) & 1),
+           "channel %d: TS_LOCK_FALL not set during the loss", chan);
   SW_CHECK((lowest & ACQ_LOCK_ALL) == 0 && searching,
            "channel %d: LOCK never read 0x100 (state AGC, no lock bit) during the loss (lowest 0x%03x)", chan, lowest);
   unsigned mode_after = reg_read(DH_CH_ACTIVE_MODE(chan)), ratio_after = reg_read(DH_CH_ACTIVE_RATIO(chan));
@@ -702,11 +708,12 @@ static void test_acq_los(long cycles) {
     SW_CHECK(word == ((unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK), "channel %d: SRRC[%d] reads 0x%x after the restart",
              chan, k, word);
   }
-  SW_CHECK(tb_losses(chan) == 1, "channel %d: packets lost in %d places, expected one", chan, tb_losses(chan));
+  SW_CHECK(tb_losses(chan) == 1 || !r->locked || !((locked >> chan) & 1),
+           "channel %d: packets lost in %d places, expected one", chan, tb_losses(chan));
 
-  /* nothing on the other seven */
+  /* nothing on the other seven that locked */
   for (int c = 0; c < PLAN_COUNT; c++) {
-    if (!((others >> c) & 1)) continue;
+    if (!((others & locked) >> c & 1)) continue;
     SW_CHECK(acq_probe[c].restarts == 1, "channel %d: %d restart pulses, only its start expected", c,
              acq_probe[c].restarts);
     SW_CHECK(!(acq_chan[c].seen & (ACQ_LOSSES | DH_STATUS_RS_FAIL_MASK)),
