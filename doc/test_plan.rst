@@ -564,12 +564,12 @@ symbols after the slip must be at least 38 dB.
      - All eight channels at 256-QAM, 6.92 MBaud, roll-off 0.15,
        transmitter clock +4,000 ppm and carrier offset +10% of the symbol
        rate. Every channel as above.
-     - at most 3,150,000 cycles (56,700 symbols per channel)
-     - 31 s
+     - at most 3,150,000 cycles (56,900 symbols per channel)
+     - 42 s
    * - ``test-tb-closed-mirror``
      - The same at -4,000 ppm and -10%
      - at most 3,150,000 cycles
-     - 31 s
+     - 38 s
    * - ``test-tb-pullin``
      - Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at +4,000 ppm and
        +12%, 256-QAM at -4,000 ppm and -12%, 64-QAM at -4,000 ppm and
@@ -578,13 +578,13 @@ symbols after the slip must be at least 38 dB.
        +12%, 16-QAM at -4,000 ppm and -12%. Channel 7 at 64-QAM, 6.92 MBaud,
        +2,000 ppm and -6%. Every channel as above.
      - at most 12,150,000 cycles (55,000 symbols at 1.74 MBaud)
-     -
+     - 176 s
    * - ``test-tb-slip``
      - Channel 0 at +4,000 ppm and +10% and channel 5 at -4,000 ppm and
        -10%, 256-QAM at 6.92 MBaud, slip at transmitted symbol 60,000 and
        62,000. Lock as above before the slip, then the slip damage above.
      - at most 4,350,000 cycles (78,000 symbols)
-     -
+     - 49 s
    * - ``test-tb-los``
      - All eight channels at 256-QAM, 6.92 MBaud, with clock offsets of
        +-4,000 ppm and carrier offsets of +-10%. Channel 3 (-4,000 ppm,
@@ -601,7 +601,7 @@ symbols after the slip must be at least 38 dB.
        reading back. The other seven channels get no restart pulse, no
        lock fall, no RS_FAIL and lose no packet.
      - at most 7,750,000 cycles (139,000 symbols)
-     -
+     - 105 s
    * - ``test-tb-skip``
      - Four channels at +4,000 ppm: 256-QAM at 6.92 MBaud (D = 1, +10%),
        64-QAM at 6.92 MBaud (D = 1, -10%), 256-QAM at 1.9 MBaud (D = 4,
@@ -612,11 +612,13 @@ symbols after the slip must be at least 38 dB.
        exactly one decision per transmitted symbol, and at least one
        interpolator skip must fall in the window.
      - at most 11,150,000 cycles (55,000 symbols at 1.9 MBaud)
-     -
+     - 152 s
 
 A run ends once every channel has measured, or once every channel that has
 not locked has run past its lock time, so a passing run is shorter than the
-lengths above. The wall times are from runs alone.
+lengths above. The wall times are from runs made two at a time on a
+shared machine in which no channel locked, so each ran until the lock times
+of its channels had passed.
 
 Signal-path runs
 ----------------
