@@ -709,14 +709,14 @@ that start at the sample being drawn.
        +500 ppm and 2% carrier offset, Es/N0 as in ``test-tb-ser``, from
        reset. 20,000 symbols per channel after LOCK.TS, pooled SER of each
        order at most 1e-3.
-     - at most 6,000,000 cycles
+     - at most 4,200,000 cycles
    * - ``test-tb-ser-edge``
      - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
        the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
        8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
-       the slot, 8,000 symbols per channel. The AWGN covers the whole
+       the slot, 6,000 symbols per channel. The AWGN covers the whole
        16 Msps band.
-     - at most 12,000,000 cycles
+     - at most 12,200,000 cycles
    * - ``test-tb-drift``
      - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
        carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the

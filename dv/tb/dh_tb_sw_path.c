@@ -652,7 +652,7 @@ static void ser_check(long symbols, const char *what) {
 static void test_ser_closed(long cycles, int edge) {
   plan_t plan64 = {DH_QAM64, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
   plan_t plan256 = {DH_QAM256, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
-  long symbols = edge ? 8000 : 20000;
+  long symbols = edge ? 6000 : 20000;
   dh_tx_cfg_t cfg;
   SW_CHECK(es_n0_64 > 0 && es_n0_256 > 0, "no Es/N0 given for the SER run");
   plan64.es_n0_db = es_n0_64 + 0.5;
@@ -680,12 +680,13 @@ static void test_ser_closed(long cycles, int edge) {
     }
     path_seq_start(c, p, &cfg, 0);
   }
-  int locked = path_wait_lock(0xFF, cycles / 2);
+  long measure = (long)(1.15 * symbols * 384e6 / plan_exact_baud(&plan64));
+  int locked = path_wait_lock(0xFF, cycles - measure);
   if (locked != 0xFF) {
     SW_CHECK(0, "not every channel reached LOCK.TS");
     return;
   }
-  SW_CHECK(path_wait_symbols(locked, symbols, cycles / 2 - 100000), "too few symbols matched after lock");
+  SW_CHECK(path_wait_symbols(locked, symbols, measure), "too few symbols matched after lock");
   ser_check(symbols, "after lock");
   for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
 }

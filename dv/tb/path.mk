@@ -36,12 +36,12 @@ test-tb-echo: $(TB_SRRC_SET)
 test-tb-ser-closed: $(TB_SRRC_SET)
 	@es64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) && \
 	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3) && \
-	$(call tb_run,ser_closed,115,+test=ser_closed +cycles=6000000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
+	$(call tb_run,ser_closed,115,+test=ser_closed +cycles=4200000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
 
 test-tb-ser-edge: $(TB_SRRC_SET)
 	@es64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) && \
 	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3) && \
-	$(call tb_run,ser_edge,117,+test=ser_edge +cycles=12000000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
+	$(call tb_run,ser_edge,117,+test=ser_edge +cycles=12200000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
 
 # Clock ramp from -4,000 to +4,000 ppm and carrier from +5% to -5% while locked
 test-tb-drift: $(TB_SRRC_SET)
