@@ -908,12 +908,15 @@ in a SNAPSHOT ending at T + 3.
        CAPTURE_DONE must be set on the captured channel only. A window read
        while BUSY gets PSLVERR. A CAPTURE_CTRL write without START leaves
        the running capture alone, and a second START after 1,000 entries
-       starts the new capture at once. A software restart after 1,500 entries
+       starts the new capture at once. A capture ended 2 edges after its
+       last decision, found from CAPTURE_STATUS read at every edge after
+       it in two captures, and a START written at that edge must start the
+       new capture while CAPTURE_DONE of the old one is still set. A software restart after 1,500 entries
        leaves CUT, an even ENTRIES and CAPTURE_DONE, and the entries held
        must match. A capture with WAIT_LOCK stays armed while LOCK.EQ_DD is
        clear and starts with the first decision after it rises.
-     - 2,680,000 cycles, 44,900 APB accesses
-     - 104 s, beside the interrupt run
+     - 3,614,000 cycles, 49,000 APB accesses
+     - 57 s
    * - ``test-tb-irq``
      - Input drops on idle channel 0: IRQ_SUMMARY read at B + 4 and B + 5,
        ``o_irq`` rising at B + 4 and falling one edge after a W1C, IN_DROP
@@ -958,7 +961,7 @@ Results of the register and measurement runs
        at 30 dB Es/N0, and the exact sum on every channel.
    * - ``test-tb-capture``
      - pass
-     - 11 captures, every entry equal to the slicer input
+     - 15 captures, every entry equal to the slicer input
    * - ``test-tb-irq``
      - fails
      - On channel 6 the sequencer raised the AGC, timing and carrier
@@ -975,8 +978,8 @@ Not covered by these runs:
   scheduler's FIFO errors and the deinterleaver count from an internal
   report, which the testbench does not see, so only their totals are
   checked.
-- An automatic restart meeting a CTRL write, and the end of a capture
-  meeting a START, are not aimed at.
+- An automatic restart meeting a CTRL write is not aimed at, because its
+  request cannot be seen at the ports ahead of its restart pulse.
 - MER is checked with LOCK.EQ_DD held still, so a window cut by an EQ_DD
   change and MER_INFO.EQ_DD set are not checked, nor the saturation value.
 - A capture of the AGC output does not exist, and SOURCE is checked only as

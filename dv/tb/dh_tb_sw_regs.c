@@ -1175,6 +1175,56 @@ static void test_capture(long cycles) {
   check_capture_done(5, status, "second START");
   compare_capture(5, first_decision_after(5, second, -1), DH_CAPTURE_ENTRIES, "second START");
 
+  /* the end of a capture meeting a START. The edge at which a capture ends
+     is found first, from CAPTURE_STATUS read every other edge after its
+     last decision, at even offsets and then at odd ones. */
+  int ender = 1, starter = 3, end_offset = -1, seen[2] = {-1, -1};
+  for (int phase = 0; phase < 2; phase++) {
+    long long begun = capture_start(ender, 0);
+    int now = decisions_logged(ender), first_entry = first_decision_after(ender, begun, -1);
+    if (first_entry < 0) first_entry = now;
+    skip_events(first_entry + (int)DH_CAPTURE_ENTRIES - 1 - now);
+    unsigned value;
+    long long last = access_after(EVENT_DECISION, ender, 2 + phase, 0, DH_CAPTURE_STATUS, 0, 0xF, &value);
+    int epoch, sre, sim, dre, dim;
+    SW_CHECK(decision(ender, first_entry + (int)DH_CAPTURE_ENTRIES - 1, &epoch, &sre, &sim, &dre, &dim) == last,
+             "channel %d: the capture's last decision is not at edge %lld", ender, last);
+    for (int offset = 2 + phase; offset <= 24 && seen[phase] < 0; offset += 2) {
+      if (offset > 2 + phase) value = read_at(last + offset, DH_CAPTURE_STATUS);
+      if (!(value & DH_CAPTURE_STATUS_BUSY_MASK)) seen[phase] = offset;
+    }
+    check_capture_done(ender, capture_wait(limit), "capture before a meeting START");
+  }
+  if (seen[0] > 0 && seen[1] > 0) end_offset = (seen[0] < seen[1] ? seen[0] : seen[1]) - 2;
+  printf("a capture ends %d edges after its last decision\n", end_offset);
+  SW_CHECK(end_offset >= 2, "channel %d: the capture's end, %d edges after its last decision, cannot be met", ender,
+           end_offset);
+  if (end_offset >= 2) {
+    long long begun = capture_start(ender, 0);
+    int now = decisions_logged(ender), first_entry = first_decision_after(ender, begun, -1);
+    if (first_entry < 0) first_entry = now;
+    skip_events(first_entry + (int)DH_CAPTURE_ENTRIES - 1 - now);
+    long long last = access_after(EVENT_DECISION, ender, end_offset, 1, DH_CAPTURE_CTRL,
+                                  DH_FIELD_PREP(DH_CAPTURE_CTRL_CHANNEL, starter) | DH_CAPTURE_CTRL_START_MASK, 0xF, NULL);
+    long long met = last + end_offset;
+    status = capture_status();
+    unsigned ender_status = reg_read(DH_CH_STATUS(ender)), starter_status = reg_read(DH_CH_STATUS(starter));
+    printf("START at the end of a capture: CAPTURE_STATUS 0x%08x\n", status);
+    SW_CHECK((status & (DH_CAPTURE_STATUS_BUSY_MASK | DH_CAPTURE_STATUS_DONE_MASK | DH_CAPTURE_STATUS_CUT_MASK)) ==
+                 DH_CAPTURE_STATUS_BUSY_MASK &&
+                 DH_FIELD_GET(status, DH_CAPTURE_STATUS_ENTRIES) < 16,
+             "START meeting the end of a capture: CAPTURE_STATUS 0x%08x", status);
+    SW_CHECK((ender_status & DH_STATUS_CAPTURE_DONE_MASK) && !(starter_status & DH_STATUS_CAPTURE_DONE_MASK),
+             "START meeting the end of a capture: CAPTURE_DONE of channel %d %s, of channel %d %s", ender,
+             ender_status & DH_STATUS_CAPTURE_DONE_MASK ? "set" : "clear", starter,
+             starter_status & DH_STATUS_CAPTURE_DONE_MASK ? "set" : "clear");
+    reg_write(DH_CH_STATUS(ender), DH_STATUS_CAPTURE_DONE_MASK);
+    status = capture_wait(limit);
+    check_capture_done(starter, status, "START meeting the end of a capture");
+    compare_capture(starter, first_decision_after(starter, met, -1), DH_CAPTURE_ENTRIES,
+                    "START meeting the end of a capture");
+  }
+
   /* a restart of the captured channel cuts the capture short */
   int chan = 6;
   long long start = capture_start(chan, 0);

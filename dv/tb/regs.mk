@@ -30,7 +30,7 @@ test-tb-mer-reg: $(TB_SRRC_SET)
 # before its channel starts, a second START, a restart in mid-capture and a
 # capture that waits for LOCK.EQ_DD
 test-tb-capture: $(TB_SRRC_SET)
-	@$(call tb_run,capture,131,+test=capture +cycles=3000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,capture,131,+test=capture +cycles=4500000 $(TB_TRACE_ARGS))
 
 # Every STATUS source raised on its own channel, each bit alone through
 # IRQ_SUMMARY and o_irq and cleared by W1C, and the interrupt's delay
