@@ -946,10 +946,11 @@ Results of the register and measurement runs
      - Figures
    * - ``test-tb-regmap``, ``test-tb-regmap-two``
      - fail
-     - Every check passes but the reset values of three tuning registers.
-       CARRIER_GAIN_ACQ reads 0x0B090000, CARRIER_GAIN_TRK 0x080D0807 and
-       EQ_THRESH 0x40003000, where the header and the register map give
-       0x080D0807, 0x0C0D0A07 and 0x20001000.
+     - Every check passes but one. After reset CARRIER_GAIN_ACQ reads
+       0x090B0000, where the header and the register map give 0x0B090000.
+       Earlier builds also read back CARRIER_FREQ sign-extended to 32 bits
+       and held other tuning reset values than the header, and each was
+       put right in the RTL or the header after these runs showed it.
    * - ``test-tb-counters``
      - pass
      - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on
