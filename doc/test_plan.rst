@@ -949,8 +949,8 @@ Results of the register and measurement runs
      - Every check passes but one. After reset CARRIER_GAIN_ACQ reads
        0x090B0000, where the header and the register map give 0x0B090000.
        Earlier builds also read back CARRIER_FREQ sign-extended to 32 bits
-       and held other tuning reset values than the header, and each was
-       put right in the RTL or the header after these runs showed it.
+       and held other reset values of CARRIER_GAIN_TRK and EQ_THRESH than
+       the header. Later builds put those right.
    * - ``test-tb-counters``
      - pass
      - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on
