@@ -156,26 +156,25 @@ Frequency loop. The gain is the KI field of ``tune.carrier_acq``
 (CARRIER_GAIN_ACQ). Its KP field has no effect, because the detector has no
 proportional path. The step after the slot's last beat is
 
-    F = clamp(F + floor(S_fd x KI_MANTISSA x 256 / 2^(KI_SHIFT + g)), -2^31, 2^31 - 1)
+    F = clamp(F + floor(S_fd x KI_MANTISSA x 1,024 / 2^(KI_SHIFT + g)), -2^31, 2^31 - 1)
 
-with g = 0 until the channel has seen frequency lock and g = 2 after it
-(the fine gear, see below). The step is truncated to 32 bits before the add,
-so a KI_SHIFT below 8 can wrap it for large offsets. ``theta`` is not
-touched, so the phase loop takes over from the phase and frequency that the
-frequency loop left.
+with g = 2 in the fine gear (see Lock detector) and g = 0 otherwise. The
+step is truncated to 32 bits before the add, so a KI_SHIFT below 8 can wrap
+it for the largest detector sums. ``theta`` is not touched, so the phase
+loop takes over from the phase and frequency that the frequency loop left.
 
 Reset gains, in the layout of the CARRIER_GAIN registers:
 
 =================== =========== ======== =========== ======== ============
 Register            KP_MANTISSA KP_SHIFT KI_MANTISSA KI_SHIFT Reset value
 =================== =========== ======== =========== ======== ============
-CARRIER_GAIN_ACQ    0           0        11          9        0x090B0000
+CARRIER_GAIN_ACQ    0           0        9           11       0x0B090000
 CARRIER_GAIN_TRK    7           8        13          8        0x080D0807
 =================== =========== ======== =========== ======== ============
 
-The frequency loop corrects a fraction 11 x 2^-1 x 2.2 x 10^5 x N / 2^32 of
+The frequency loop corrects a fraction 9 x 2^-1 x 2.2 x 10^5 x N / 2^32 of
 a small offset per slot, with N the samples per slot (13.8 at 6.92 MBaud),
-which is 3.9 x 10^-3 per slot or a time constant of about 1,800 symbols,
+which is 3.2 x 10^-3 per slot or a time constant of about 2,200 symbols,
 and a quarter of that in the fine gear. The time constant in symbols does
 not depend on the symbol rate, because N grows with it. The phase loop set
 corrects about 0.2 of a phase error per slot at every order.
@@ -204,8 +203,11 @@ both gears, so it also reports the frequency error left while the phase
 loop tracks.
 
 The same figure selects the frequency loop's fine gear. A per-channel flag
-is set at the end of a slot that posts ``good`` and cleared at one that
-posts ``bad``. It starts clear after a channel start.
+is set at the end of a slot once the count has reached 4,096 and abs(A) <
+440 x 16 (0.002 cycle per sample), and cleared at the end of a slot that
+posts ``bad``. It starts clear after a channel start. The wide gear thus
+runs until the offset is well inside the lock window, so the slow fine gear
+has little left to remove.
 
 Phase-error mailbox
 -------------------
@@ -301,21 +303,24 @@ hand-over, in cycles per T/2 sample. MER is measured from symbol 40,000 on.
 ======= ========= ====== ======= ========== =================== =======
 Order   Rate      Offset Pull-in First good Residual            MER
 ======= ========= ====== ======= ========== =================== =======
-256-QAM 6.92 MBd  +12%   12,800  5,120      -0.0010 to -0.0005  21.7 dB
-256-QAM 6.92 MBd  -12%   6,656   6,144      -0.0006 to 0.0000   21.6 dB
-64-QAM  6.92 MBd  +12%   14,336  5,120      -0.0001 to +0.0001  15.3 dB
-64-QAM  6.92 MBd  -12%   5,120   5,632      +0.0004 to +0.0006  15.3 dB
-16-QAM  6.92 MBd  +12%   7,168   5,632      -0.0007 to -0.0004  11.5 dB
-16-QAM  6.92 MBd  -12%   12,288  5,120      -0.0001 to +0.0003  45.2 dB
-256-QAM 1.74 MBd  +12%   13,824  5,120      -0.0012 to -0.0010  21.8 dB
-16-QAM  1.74 MBd  -12%   11,776  5,120      -0.0001 to +0.0002  45.9 dB
+256-QAM 6.92 MBd  +12%   7,680   5,632      -0.0008 to -0.0004  21.7 dB
+256-QAM 6.92 MBd  -12%   10,240  6,144      -0.0003 to +0.0002  21.4 dB
+64-QAM  6.92 MBd  +12%   11,264  6,144      -0.0001 to 0.0000   15.3 dB
+64-QAM  6.92 MBd  -12%   6,144   6,144      +0.0004 to +0.0006  15.4 dB
+16-QAM  6.92 MBd  +12%   7,168   6,656      -0.0007 to -0.0004  11.6 dB
+16-QAM  6.92 MBd  -12%   9,728   5,632      -0.0004 to -0.0001  44.9 dB
+256-QAM 1.74 MBd  +12%   7,680   5,632      -0.0009 to -0.0007  21.6 dB
+16-QAM  1.74 MBd  -12%   9,728   5,632      -0.0004 to -0.0001  8.9 dB
 ======= ========= ====== ======= ========== =================== =======
 
 The frequency loop pulls in every case, at both rates, in about the same
-number of symbols. The phase loop locks in three of the eight cases. A MER
-near 21.6 dB (256-QAM), 15.3 dB (64-QAM) or 11.5 dB (16-QAM) is the figure
+number of symbols. The phase loop locks in one of the eight cases. A MER
+near 21.6 dB (256-QAM), 15.3 dB (64-QAM) or 11.6 dB (16-QAM) is the figure
 of a constellation that keeps turning: a model of the slicer on 256-QAM at
-a uniformly random phase gives 19.9 dB.
+a uniformly random phase gives 19.9 dB. The phase loop's outcome varies
+from run to run. An earlier build, which entered the fine gear at the lock
+window (0.008) and had a 22% higher frequency gain, locked the 1.74 MBaud
+16-QAM case (45.9 dB) and gave the same outcome as here in the others.
 
 Further runs on the phase loop alone:
 
@@ -323,16 +328,19 @@ Further runs on the phase loop alone:
   start (``carrier_track = 1`` with constant modulus), 64- and 256-QAM lock
   and reach 45.8 and 45.9 dB. From an offset of 0.0002 or 0.0005 cycle per
   sample, 256-QAM locked after about 14,000 symbols. It did not lock from
-  0.001, nor from 0.002 with twice the proportional and four or eight times
-  the integral gain of the reset set.
+  0.001, nor from 0.002 with the reset gains raised to twice the
+  proportional and four times the integral gain, or to four and eight
+  times.
 - With CARRIER_FREQ at the exact offset, the NCO open loop during constant
   modulus and the hand-over at cycle 1,500,000, 256-QAM locked and reached
   45.9 dB.
 - After the frequency loop, the hand-over on 64-QAM (+12%) found F within
   0.0001 of the offset, yet F moved about 0.0006 away within 500 symbols and
   the loop did not lock. The same happened with a quarter of the reset
-  integral gain, alone and together with 1.6 times the proportional gain. We have not found
-  why this start differs from the open-loop one.
+  integral gain, alone and together with 1.6 times the proportional gain,
+  and with the frequency loop left running in the fine gear after the
+  hand-over. We have not found why this start differs from the open-loop
+  one.
 
 No run was made with a clock offset, with noise or with echoes, and
 ``make test-tb-closed`` was not rerun on this detector.

@@ -348,6 +348,7 @@ module dh_derot
   // Working copies follow the slot's samples and leave at its end.
   localparam logic signed [AVG_W-1:0] AVG_GOOD = AVG_W'(LOCK_GOOD) <<< AVG_FRAC;
   localparam logic signed [AVG_W-1:0] AVG_BAD = AVG_W'(LOCK_BAD) <<< AVG_FRAC;
+  localparam logic signed [AVG_W-1:0] AVG_FINE = AVG_W'(FINE_ENTER) <<< AVG_FRAC;
   localparam int EDGE_PROD_W = EDGE_W + SAMPLE_Q_W;
   localparam int HALF_TAPS = EDGE_TAPS / 2;
 
@@ -501,7 +502,7 @@ module dh_derot
 
   // FREQUENCY LOOP STEP
   // After the slot's last output the summed detector output steps F by
-  // KI_MANTISSA x 2^(8 - KI_SHIFT) of the acquisition gain, or 2^FINE_SHIFT
+  // KI_MANTISSA x 2^(10 - KI_SHIFT) of the acquisition gain, or 2^FINE_SHIFT
   // less once the channel has seen frequency lock, in three cycles on the
   // retired set: scale, shift, add and clamp.
   // The detector has no proportional path, so KP of the acquisition gain is unused.
@@ -518,6 +519,7 @@ module dh_derot
   logic        [SETTLE_W-1:0] end_settle_r;
   logic                       end_good_r;
   logic                       end_bad_r;
+  logic                       end_near_r;
   logic                       end_fine;
 
   assign end_gain  = i_tune[stage_tok_r[EDGE_STAGE+7].hdr.chan[CH_W-1:0]].carrier_acq;
@@ -526,7 +528,7 @@ module dh_derot
   always_ff @(posedge i_clk) begin
     fll_weighted_r <= (FSUM_W + 4)'(slot_sum_r) * $signed({1'b0, end_gain.ki_mantissa});
     fll_shift_r    <= end_shift;
-    fll_step_r     <= FREQ_W'(((FSUM_W + 12)'(fll_weighted_r) <<< 8) >>> fll_shift_r);
+    fll_step_r     <= FREQ_W'(((FSUM_W + 14)'(fll_weighted_r) <<< 10) >>> fll_shift_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -535,13 +537,14 @@ module dh_derot
       end_settle_r  <= settle_r;
       end_good_r    <= (average_r < AVG_GOOD) && (average_r > -AVG_GOOD);
       end_bad_r     <= (average_r > AVG_BAD) || (average_r < -AVG_BAD);
+      end_near_r    <= (average_r < AVG_FINE) && (average_r > -AVG_FINE);
     end
   end
 
   // Cycle 15 of the last beat: the slot's results go to the retired set
   assign fll_on   = end_enable_r && !end_track_r;
   assign fll_sum  = (FREQ_W + 1)'(retired.freq) + (FREQ_W + 1)'(fll_step_r);
-  assign end_fine = end_settle_r[SETTLE_W-1] && (end_good_r || (retired.fine && !end_bad_r));
+  assign end_fine = end_settle_r[SETTLE_W-1] && (end_near_r || (retired.fine && !end_bad_r));
 
   always_comb begin
     retired_d         = retired;

@@ -37,12 +37,14 @@ package dh_derot_pkg;
   // about 2.2e5 per cycle per T/2 sample of small offset at every order.
   localparam int LOCK_GOOD = 1760;  // 0.008 cycle per T/2 sample
   localparam int LOCK_BAD = 4400;  // 0.02 cycle per T/2 sample
+  localparam int FINE_ENTER = 440;  // 0.002 cycle per T/2 sample, fine gear from here
 
-  // Loop gain, MANTISSA * 2^-SHIFT on 256 times the summed error
+  // Loop gain, MANTISSA * 2^-SHIFT on 256 times the summed phase error or
+  // 1,024 times the summed detector output
   typedef dh_pkg::gain_t loop_gain_t;
 
   // Phase loop on carrier_trk, frequency detector on carrier_acq (KI only)
-  localparam loop_gain_t GAIN_ACQ = '{4'd0, 5'd0, 4'd11, 5'd9};
+  localparam loop_gain_t GAIN_ACQ = '{4'd0, 5'd0, 4'd9, 5'd11};
   localparam loop_gain_t GAIN_TRK = '{4'd7, 5'd8, 4'd13, 5'd8};
 
   typedef struct packed {
