@@ -928,11 +928,11 @@ in a SNAPSHOT ending at T + 3.
        with the symbols half a symbol off the strobes (3), RS_FAIL from a packet
        with nine byte errors (4), RING_DROP with credit held (5), the lock
        rises and falls, AUTO_RESTART and LOS from the sequencer with its
-       reset settings and a loss of signal after 40,000 samples (6), and
-       CAPTURE_DONE (7). Each set bit is then enabled alone: IRQ_SUMMARY
+       reset settings, whose signal is taken away once EQ_DD has risen or
+       after 1,700,000 cycles (6), and CAPTURE_DONE (7). Each set bit is then enabled alone: IRQ_SUMMARY
        and ``o_irq`` must follow it, and a W1C must clear the bit and both.
-     - 1,000,000 cycles
-     - 75 s, beside the capture run
+     - 1,660,000 cycles
+     - 23 s
 
 Results of the register and measurement runs
 --------------------------------------------
@@ -964,13 +964,13 @@ Results of the register and measurement runs
      - pass
      - 15 captures, every entry equal to the slicer input
    * - ``test-tb-irq``
-     - fails
-     - On channel 6 the sequencer raised the AGC, timing and carrier
-       locks but no EQ_DD in the 17,000 symbols before the loss of signal,
-       so EQ_DD_RISE and EQ_DD_FALL stay clear. Every other source set its
-       bit, and every bit that was set followed its enable to IRQ_SUMMARY
-       and ``o_irq`` and cleared on W1C. A 20 dB level step with the timing
-       loop closed, tried first for NCO_CLAMP, never reached the clamp.
+     - pass
+     - Every source set its bit, and every bit followed its enable to
+       IRQ_SUMMARY and ``o_irq`` and cleared on W1C. On channel 6 EQ_DD
+       rose only after about 1,600,000 cycles (29,000 symbols), after at
+       least one automatic restart, and LOCK.FRAME was still clear then. A
+       20 dB level step with the timing loop closed, tried first for
+       NCO_CLAMP, never reached the clamp.
 
 Not covered by these runs:
 

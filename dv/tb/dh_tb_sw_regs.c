@@ -1503,13 +1503,8 @@ static void test_irq(long cycles) {
   channel_start(5, &plan256, 3903, 1, 0);
   tb_hold_credit(5, 10 * (int)cycles);
 
-  /* the sequencer with its reset settings, and a loss of signal after
-     17,000 symbols, time for the whole acquisition */
-  memset(&impairments, 0, sizeof impairments);
-  impairments.slip_symbol = -1;
-  impairments.los_start = 40000;
-  impairments.los_length = 12000;
-  use_impairments = 1;
+  /* the sequencer with its reset settings; the signal is taken away once
+     EQ_DD has risen, or after 30,000 symbols without it */
   sequencer_at_start = 1;
   channel_start(6, &plan64, 3904, 0, 0);
   tb_allow_loss(6);
@@ -1528,6 +1523,21 @@ static void test_irq(long cycles) {
                  {1, DH_STATUS_DEINT_LOST_MASK},   {1, DH_STATUS_TS_LOCK_FALL_MASK}, {6, DH_STATUS_LOS_MASK},
                  {3, DH_STATUS_NCO_CLAMP_MASK}};
   long waited = 0;
+  while (waited < 1700000 && !(reg_read(DH_CH_STATUS(6)) & DH_STATUS_EQ_DD_RISE_MASK)) {
+    wait_cycles(10000);
+    waited += 10000;
+  }
+  printf("channel 6: STATUS 0x%08x, LOCK 0x%08x after %ld cycles, signal taken away\n", reg_read(DH_CH_STATUS(6)),
+         reg_read(DH_CH_LOCK(6)), waited);
+  dh_tx_cfg_t silent;
+  dh_tx_defaults(&silent);
+  silent.order = plan64.order;
+  silent.symbol_rate = plan_exact_baud(&plan64);
+  silent.rolloff = 0.15;
+  silent.filter_slot = 0;
+  silent.level_dbfs = -150;
+  silent.seed = 3907;
+  dh_tx_init(6, &silent);
   for (size_t i = 0; i < sizeof awaited / sizeof awaited[0]; i++)
     while (waited < cycles - 100000 && !(reg_read(DH_CH_STATUS(awaited[i].chan)) & awaited[i].mask)) {
       wait_cycles(10000);

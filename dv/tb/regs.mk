@@ -35,4 +35,4 @@ test-tb-capture: $(TB_SRRC_SET)
 # Every STATUS source raised on its own channel, each bit alone through
 # IRQ_SUMMARY and o_irq and cleared by W1C, and the interrupt's delay
 test-tb-irq: $(TB_SRRC_SET)
-	@$(call tb_run,irq,137,+test=irq +trace_back +cycles=1800000 $(TB_TRACE_ARGS))
+	@$(call tb_run,irq,137,+test=irq +trace_back +cycles=2600000 $(TB_TRACE_ARGS))
