@@ -163,7 +163,7 @@ layout.
 Verification
 ------------
 
-What was run on this unit, on the eight-channel build unless stated:
+What was run on this unit, on the eight-channel build:
 
 - ``make lint`` (Verilator and slang at 8 and 2 channels), ``make elab`` and
   ``make synth`` pass.
@@ -172,18 +172,12 @@ What was run on this unit, on the eight-channel build unless stated:
 - ``test-tb-regs`` fails only on its reset-value checks of the seven tuning
   words, which now read the stage packages' reset values given in the
   register map.
-- ``test-tb-closed`` fails, as it did before (a listed known failure). Its
-  mid-run LOOPCTL write does not set OVERRIDE, so with OVERRIDE built the
-  run hands every channel to the sequencer at that point.
-- Of the register runs, ``test-tb-regmap``, ``test-tb-mer-reg`` and
-  ``test-tb-counters`` pass. ``test-tb-capture`` fails one check, which
-  expects LOCK.EQ_DD of channel 4 to be clear with the reset thresholds while
-  it is already set, so the WAIT_LOCK capture starts at once as specified.
-  ``test-tb-irq`` fails where its stimulus raised no event at the unit's
-  inputs (input drop on channel 0, NCO clamp on channel 3, ring drop on
-  channel 5) and where the timing, carrier and transport-stream lock bits
-  never rose on channel 6. ``test-tb-regmap-two`` was run on the
-  two-channel build and stopped at its channel-count check.
+- ``test-tb-closed`` failed (a listed known failure). It was run once, on
+  the testbench version whose mid-run LOOPCTL write left OVERRIDE clear.
+- Of the register runs, ``test-tb-regmap``, ``test-tb-mer-reg``,
+  ``test-tb-counters`` and ``test-tb-capture`` pass. ``test-tb-irq`` fails
+  only on EQ_DD_RISE and EQ_DD_FALL of channel 6, the channel left to the
+  sequencer, whose LOCK.EQ_DD never rose in the run.
 
 Not run: place and route, and a gate-level simulation of the unit.
 
