@@ -620,6 +620,14 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
+All six runs fail on the present design, and no channel of any of them
+delivers a packet. LOCK.AGC rises within 200 symbols and LOCK.CARRIER
+within 3,900 to 5,600 symbols, but LOCK.TIMING never rises in FREQ, so each
+channel is restarted for ACQ_TIMEOUT about 16,200 symbols after its start
+and again after every restart. In ``test-tb-pullin`` this holds at every
+order and at both symbol rates. The slip, loss-of-signal and skip checks
+after lock have therefore not yet run on a locked channel.
+
 Signal-path runs
 ----------------
 
