@@ -895,8 +895,10 @@ in a SNAPSHOT ending at T + 3.
        at 30 dB Es/N0 on 4 to 7. MER_WINDOW is left at reset (2^10) on
        channel 0, set to 0 (clamped to 2^4) on channel 2 and to 2^12 or
        2^13 on the others. Channel 3 changes from 2^10 to 2^12 just after a
-       window starts, and channel 7 is restarted by software in mid-run.
-       EQ_THRESH keeps LOCK.EQ_DD still. The sources then stop, and MER and
+       window starts, channel 7 is restarted by software in mid-run, and
+       channel 0 is switched to LMS (LOOPCTL.EQ_MODE 2 with OVERRIDE), so
+       its windows must start again at the first decision after the
+       switch, with MER_INFO.EQ_DD set. EQ_THRESH keeps LOCK.EQ_DD still. The sources then stop, and MER and
        MER_INFO must equal what the testbench computes from the logged
        decisions: the exact error sum of the last window over 256, the
        count of windows posted, LOG2 and EQ_DD. On windows of 2^12 symbols
@@ -989,7 +991,7 @@ Not covered by these runs:
   checked.
 - An automatic restart meeting a CTRL write is not aimed at, because its
   request cannot be seen at the ports ahead of its restart pulse.
-- MER is checked with LOCK.EQ_DD held still, so a window cut by an EQ_DD
-  change and MER_INFO.EQ_DD set are not checked, nor the saturation value.
+- A window cut by a change of LOCK.EQ_DD with OVERRIDE clear is not
+  checked, nor the saturation value of MER.
 - A capture of the AGC output does not exist, and SOURCE is checked only as
   reading zero.

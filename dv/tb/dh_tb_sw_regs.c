@@ -875,9 +875,21 @@ static void test_counters(long limit_cycles) {
   log_events(0);
 }
 
+/* First logged decision of the channel after edge, in the given epoch
+   (any epoch when epoch < 0); -1 if none. */
+static int first_decision_after(int chan, long long edge, int epoch) {
+  for (int i = 0; i < decisions_logged(chan); i++) {
+    int e, sre, sim, dre, dim;
+    long long at = decision(chan, i, &e, &sre, &sim, &dre, &dim);
+    if (at > edge && (epoch < 0 || e == epoch)) return i;
+  }
+  return -1;
+}
+
 /* MER */
 /* Window lengths per channel: the reset length, longer ones, one below the
    clamp, one changed while its channel runs and one whose channel restarts. */
+#define MER_DD 0
 #define MER_CHANGED 3
 #define MER_RESTARTED 7
 static const int mer_window_at_start[PLAN_COUNT] = {-1, 12, 0, 10, 12, 12, 13, 12};
@@ -925,9 +937,9 @@ static int window_at(int chan, long long edge) {
 /* Windows from the decision log: each starts at the first decision of an
    epoch or after the last window, takes the length in force at its first
    decision, and only windows of the epoch in force when they end count. */
-static mer_result_t mer_windows(int chan) {
+static mer_result_t mer_windows(int chan, int from) {
   mer_result_t result = {0, 0, 0, 0};
-  int total = decisions_logged(chan), start = 0;
+  int total = decisions_logged(chan), start = from;
   while (start < total) {
     int epoch, sre, sim, dre, dim;
     long long first = decision(chan, start, &epoch, &sre, &sim, &dre, &dim);
@@ -958,6 +970,14 @@ static mer_result_t mer_windows(int chan) {
   return result;
 }
 
+/* Windows from the first decision that end before decision until */
+static mer_result_t mer_windows_until(int chan, int until) {
+  mer_result_t result = {0, 0, 0, 0};
+  int length = 1 << window_at(chan, 0);
+  result.windows = until / length;
+  return result;
+}
+
 static void test_mer_register(long cycles) {
   plan_t quiet = {DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
   plan_t noisy = quiet;
@@ -966,9 +986,9 @@ static void test_mer_register(long cycles) {
   tb_sink_config(100, 0);
   log_events(1);
   log_decisions(0xFF);
-  /* EQ_DD must not move, because its edges cut windows short at a point
-     that only the sequencer sees: no post is good below ENTER_LMS 0 and
-     none bad above EXIT_LMS 0xFFFF. */
+  /* EQ_DD is held clear, since with OVERRIDE set LOCK.EQ_DD follows its
+     detector: no post is good below ENTER_LMS 0 and none bad above
+     EXIT_LMS 0xFFFF. */
   for (int c = 0; c < channels; c++) {
     reg_write(DH_CH_EQ_THRESH(c), DH_FIELD_PREP(DH_EQ_THRESH_EXIT_LMS, 0xFFFF));
     if (mer_window_at_start[c] >= 0) write_window(c, mer_window_at_start[c]);
@@ -994,6 +1014,11 @@ static void test_mer_register(long cycles) {
              DH_FIELD_GET(info, DH_MER_INFO_POSTS), posts);
   }
 
+  /* channel 0 switched to LMS, which with OVERRIDE set is the mode that
+     cuts the window in progress */
+  reg_write(DH_CH_LOOPCTL(MER_DD), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_LMS));
+  long long switched = access_edge();
+
   /* a new length written just after a window has started */
   int length = 1 << clamp_log2(mer_window_at_start[MER_CHANGED]);
   for (int waited = 0; waited < 200000 && decisions_logged(MER_CHANGED) % length > length / 2; waited += 100)
@@ -1010,9 +1035,32 @@ static void test_mer_register(long cycles) {
   /* stop every source, so nothing is posted while the results are read */
   for (int c = 0; c < channels; c++) tb_source_stop(c);
   wait_cycles(4000);
+
+  /* The window in progress at the switch is dropped and the next decision
+     opens a new one. Decisions within a few cycles of the switch may fall
+     on either side, so the cut is searched among those. */
+  int mer_cut = -1;
+  {
+    int low = first_decision_after(MER_DD, switched - 8, -1), high = first_decision_after(MER_DD, switched + 8, -1);
+    unsigned mer = reg_read(DH_CH_MER(MER_DD)), info = reg_read(DH_CH_MER_INFO(MER_DD));
+    for (int cut = low; cut >= 0 && cut <= high && mer_cut < 0; cut++) {
+      mer_result_t r = mer_windows(MER_DD, cut);
+      mer_result_t before = mer_windows_until(MER_DD, cut);
+      if ((unsigned)((before.windows + r.windows) & 0xFF) == DH_FIELD_GET(info, DH_MER_INFO_POSTS) &&
+          r.error / 256 == mer)
+        mer_cut = cut;
+    }
+    printf("channel %d: LMS from edge %lld, decisions %d to %d, windows restart at decision %d\n", MER_DD, switched,
+           low, high, mer_cut);
+    SW_CHECK(mer_cut >= 0, "channel %d: no cut between decisions %d and %d, where LMS started, explains MER 0x%08x "
+             "and MER_INFO 0x%08x", MER_DD, low, high, mer, info);
+    SW_CHECK(DH_FIELD_GET(info, DH_MER_INFO_EQ_DD), "channel %d: MER_INFO.EQ_DD clear for a window in LMS", MER_DD);
+  }
+  if (mer_cut < 0) mer_cut = 0;
   for (int c = 0; c < channels; c++) {
     unsigned mer = reg_read(DH_CH_MER(c)), info = reg_read(DH_CH_MER_INFO(c));
-    mer_result_t expected = mer_windows(c);
+    mer_result_t expected = mer_windows(c, c == MER_DD ? mer_cut : 0);
+    if (c == MER_DD) expected.windows += mer_windows_until(c, mer_cut).windows;
     unsigned long long scaled = expected.error / 256;
     unsigned want = scaled > 0xFFFFFFFFull ? 0xFFFFFFFFu : (unsigned)scaled;
     unsigned order = DH_FIELD_GET(reg_read(DH_CH_ACTIVE_MODE(c)), DH_MODE_ORDER);
@@ -1027,7 +1075,8 @@ static void test_mer_register(long cycles) {
              expected.windows);
     SW_CHECK(DH_FIELD_GET(info, DH_MER_INFO_LOG2) == (unsigned)expected.log2, "channel %d: MER_INFO.LOG2 %u, expected %d",
              c, DH_FIELD_GET(info, DH_MER_INFO_LOG2), expected.log2);
-    SW_CHECK(!DH_FIELD_GET(info, DH_MER_INFO_EQ_DD), "channel %d: MER_INFO.EQ_DD set with the taps held", c);
+    if (c != MER_DD)
+      SW_CHECK(!DH_FIELD_GET(info, DH_MER_INFO_EQ_DD), "channel %d: MER_INFO.EQ_DD set with the taps held", c);
     SW_CHECK(mer == want, "channel %d: MER 0x%08x, the window's error sum over 256 is 0x%08x", c, mer, want);
     if (expected.log2 >= MER_DB_MIN_LOG2)
       SW_CHECK(fabs(register_db - testbench_db) <= 0.3, "channel %d: MER %.2f dB from the register, %.2f dB measured "
@@ -1074,17 +1123,6 @@ static unsigned capture_wait(long limit_cycles) {
     status = capture_status();
   }
   return status;
-}
-
-/* First logged decision of the channel after edge, in the given epoch
-   (any epoch when epoch < 0); -1 if none. */
-static int first_decision_after(int chan, long long edge, int epoch) {
-  for (int i = 0; i < decisions_logged(chan); i++) {
-    int e, sre, sim, dre, dim;
-    long long at = decision(chan, i, &e, &sre, &sim, &dre, &dim);
-    if (at > edge && (epoch < 0 || e == epoch)) return i;
-  }
-  return -1;
 }
 
 /* Entries [0, count) against logged decisions from index first on */
