@@ -955,12 +955,10 @@ Results of the register and measurement runs
      - Result
      - Figures
    * - ``test-tb-regmap``, ``test-tb-regmap-two``
-     - fail
-     - Every check passes but one. After reset CARRIER_GAIN_ACQ reads
-       0x090B0000, where the header and the register map give 0x0B090000.
-       Earlier builds also read back CARRIER_FREQ sign-extended to 32 bits
-       and held other reset values of CARRIER_GAIN_TRK and EQ_THRESH than
-       the header. Later builds put those right.
+     - pass
+     - Earlier builds read back CARRIER_FREQ sign-extended to 32 bits and
+       held other reset values of CARRIER_GAIN_ACQ, CARRIER_GAIN_TRK and
+       EQ_THRESH than the header. Later builds put those right.
    * - ``test-tb-counters``
      - pass
      - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on
