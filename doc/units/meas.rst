@@ -163,7 +163,7 @@ layout.
 Verification
 ------------
 
-What was run on this unit, on the eight-channel build:
+What was run on this unit, on the eight-channel build unless stated:
 
 - ``make lint`` (Verilator and slang at 8 and 2 channels), ``make elab`` and
   ``make synth`` pass.
@@ -178,6 +178,7 @@ What was run on this unit, on the eight-channel build:
   ``test-tb-counters`` and ``test-tb-capture`` pass. ``test-tb-irq`` fails
   only on EQ_DD_RISE and EQ_DD_FALL of channel 6, the channel left to the
   sequencer, whose LOCK.EQ_DD never rose in the run.
+- ``test-tb-regmap-two`` passes on the two-channel build.
 
 Not run: place and route, and a gate-level simulation of the unit.
 
