@@ -12,8 +12,8 @@ Its phase is then the fractional position of each input sample on the output
 grid, which is what the transposed structure needs, and no divide is
 required.
 
-For every input sample the NCO advances, each of the ten output accumulators
-adds the sample times its tap weight, and when the phase wraps the oldest
+For every input sample the NCO advances, each of the sixteen output
+accumulators adds the sample times its tap weight, and when the phase wraps the oldest
 accumulator leaves as one interpolant and the others shift down. An input
 sample therefore yields at most one interpolant. A sample without a wrap
 yields none (a skip). A stuff cannot occur.
@@ -26,43 +26,57 @@ that the acquisition sequencer reads.
 Prototype
 ---------
 
-h(t) spans L = 10 output intervals and is a polynomial of degree 4 on each
+h(t) spans L = 16 output intervals and is a polynomial of degree 4 on each
 interval (section 5.6.1 of the thesis describes the Farrow form). It is
-symmetric and continuous, and it is zero at its ends. The five pieces are
-fitted by a minimax linear program to the figures below at roll-off 0.15 and
-a carrier offset of 12% of the symbol rate. In output intervals, the band
-edge is 0.3475 (0.695 Rs) and the stopband starts at 0.6525 (1.305 Rs).
+symmetric and continuous, and it is zero at its ends. The eight pieces are
+fitted by a minimax linear program at roll-off 0.4 and a carrier offset of
+12% of the symbol rate. In output intervals the band edge is then 0.41
+(0.82 Rs) and the stopband starts at 0.59 (1.18 Rs). Every smaller roll-off
+has a narrower band and a later stopband, so a fit at 0.4 holds for all
+roll-offs from 0.11 up.
 
 The figures are computed from the spectrum H(f) of the prototype at a
 constant ratio r (output intervals per input sample). A tone at f leaves as
 H(f) at f plus images H(f - l/r) for every l != 0. The in-band error is the
-power of (H(f) - 1) and of all images for \|f\| <= 0.695 Rs. The rejection is
-the inverse of the total power that a tone between 1.305 Rs and the input
-Nyquist frequency leaves at the output. Both are the worst case over 120
-ratios from 2.05 to 4.6 input samples per symbol. Images above 16 output
-rates are left out.
+power of (H(f) - 1) and of the images for \|f\| up to the band edge. The
+rejection is the inverse of the total power that a tone between the
+stopband edge and the input Nyquist frequency leaves at the output. Images
+above 16 output rates are left out.
 
-The table below is printed by ``make interp-study``
-(``dv/scripts/farrow/farrow.py study``). Targets are an in-band error of at
-most -45 dB and a rejection of at least 35 dB.
+At a ratio r = p/q in lowest terms, images l and l + p land on the same
+output frequency and add as amplitudes, not as powers. At 4.0 samples per
+symbol (r = 1/2) every image adds to the signal itself. The figures are
+therefore the worst case over 120 ratios from 2.05 to 4.6 samples per
+symbol, with powers summed, and over every ratio p/q in that range with p up
+to 6, with the images of each class summed as amplitudes. The fit holds
+these class sums for p up to 4. A fit on summed powers alone had left the
+first L = 16 design at -44.9 dB at r = 1/2, where ``tb_interp`` measured
+the same figure.
+
+``make interp-study`` (``dv/scripts/farrow/farrow.py study``) prints the
+candidates, the chosen table by roll-off and the worst case over roll-off
+and ratio, and fails if a target is missed. Targets are an in-band error of
+at most -45 dB and a rejection of at least 35 dB. The candidates, each
+fitted with the same weights and judged at roll-offs 0.11 and 0.4:
 
 ====== ====== ========== ============
 Length Degree In-band dB Rejection dB
 ====== ====== ========== ============
-6      5      -31.0      30.9
-8      4      -41.3      40.6
-8      5      -40.6      40.5
-10     3      -41.1      41.0
-10     4      -49.9      49.7
-10     5      -50.1      49.9
-12     4      -52.5      52.9
+10     4      -32.0      31.6
+12     4      -37.3      37.1
+14     4      -43.5      42.6
+16     3      -30.9      34.2
+16     4      -47.9      48.0
+16     5      -47.8      49.2
+18     4      -46.1      49.9
 ====== ====== ========== ============
 
-We chose L = 10 and degree 4. The 15-bit coefficient table gives -49.8 dB
-and 49.7 dB at roll-off 0.15. At roll-off 0.4 (band edge 0.82 Rs, stopband
-from 1.18 Rs) the same prototype reaches only -20.1 dB in-band error and
-19.3 dB rejection, both set by the band edge. No band-limit filter is needed
-ahead of the interpolator at roll-off 0.15.
+We chose L = 16 and degree 4, the shortest form that meets both figures.
+With the 15-bit coefficient table it reaches -48.0 dB in-band error and
+48.0 dB rejection at every roll-off from 0.11 to 0.4 (steps of 0.05 and
+0.11), which is the worst case over roll-off and ratio. The previous L = 10
+prototype, fitted at roll-off 0.15, reached -20.1 dB and 19.3 dB at 0.4. No
+band-limit filter is needed ahead of the interpolator.
 
 ``make interp-table`` writes ``rtl/interp/dh_interp_coef_pkg.sv`` from the
 same fit. Each piece i is stored as c0 + c1 u + ... + c4 u^4 with
@@ -104,8 +118,8 @@ error. The figures above are confirmed down to a ratio of 7,294,442
 Output timing
 -------------
 
-A channel starts with P = 0, S = 0, empty accumulators and the parity set, so
-the first interpolant is an on-time sample. Count the channel's input samples
+A channel starts with P = 0, S = 0, empty accumulators, the parity clear and
+a warm-up count of 3. Count the channel's input samples
 m = 0, 1, 2, ... from the first sample that the stage receives with the fresh
 context. Without a phase step, sample m ends at output position
 tau(m) = (m + 1) x ratio / 2^24.
@@ -115,10 +129,15 @@ Output k sits at input-sample position
     s(k) = k x 2^24 / ratio - 1
 
 and it is an on-time (``strobe`` = 1) sample for even k and a midpoint for
-odd k. The prototype is centred, so its delay is L/2 = 5 output intervals:
-output k leaves with the first input sample m for which tau(m) >= k + 5. The
-first interpolant is k = -4. Outputs below k = 6 still lack early input
-samples and are part of the start-up transient.
+odd k. The prototype is centred, so its delay is L/2 = 8 output intervals:
+interpolant k is formed with the first input sample m for which
+tau(m) >= k + 8. The first one formed is k = -7. While the warm-up count is
+not zero a wrap forms an interpolant that does not leave, and the count
+steps down, so k = -7, -6 and -5 are dropped and the first interpolant that
+leaves is the on-time sample k = -4. The output sequence is therefore the
+same as that of the earlier L = 10 prototype, only 3 output intervals later.
+Outputs below k = 9 still lack early input samples and are part of the
+start-up transient.
 
 For an open-loop test, symbol j of the transmitter must therefore be centred
 at input position s(2j) = 2j x 2^24 / ratio - 1. Any whole number of
@@ -127,6 +146,29 @@ symbols may be added to j.
 A restart takes effect at the channel's next context prefetch, so samples
 delivered in the slot in which the restart arrives still use the old
 context.
+
+Strobes per symbol
+------------------
+
+Once timing is locked, the NCO emits exactly one on-time interpolant per
+transmitted symbol. ``dh_interp`` keeps no counter for this, but its output
+makes the rule checkable at ``o_tok`` (``interp_tok`` at the top level):
+
+- ``data_valid`` marks every interpolant and ``strobe`` the on-time ones.
+  Within an epoch the on-time and midpoint interpolants of a channel
+  alternate strictly, since the parity toggles at every wrap, the dropped
+  ones included.
+- An input sample ends at most one interpolant, and every interpolant after
+  the warm-up leaves, so the input samples of a channel minus its
+  interpolants are its skips.
+- ``o_clamp_valid`` pulses for every clamped sample, and a channel whose
+  control word is clamped is not locked.
+
+A check counts a channel's strobes between two instants after its timing
+lock post turns good and compares them with the symbols whose centres the
+transmitter placed in the same stretch of input samples. They must agree
+within one. ``tb_timing`` does this over the last quarter of its run (the
+Strobes column below).
 
 Formats
 -------
@@ -144,8 +186,9 @@ gain                unsigned Q0.16    mode.ratio bits 23 .. 8
 =================== ================= ==============================================
 
 Every input token leaves after a fixed latency with its header unchanged.
-``data_valid`` is set when the sample wrapped the phase, and a token
-without an interpolant leaves with zero data and ``strobe`` clear. Tokens
+``data_valid`` is set when the sample wrapped the phase after the warm-up,
+and a token without an interpolant leaves with zero data and ``strobe``
+clear. Tokens
 seen before the first slot start after reset leave without data.
 
 Internally u and its powers are signed 18-bit values scaled 2^17, the tap
@@ -265,11 +308,11 @@ Latency
 ====================================== ==========================================
 Path                                   Cycles
 ====================================== ==========================================
-``i_tok_valid`` to ``o_tok_valid``     14, every token
+``i_tok_valid`` to ``o_tok_valid``     19, every token
 sample to ``o_clamp_valid``            4 after its ``i_tok_valid``
 ``i_tim_valid`` to the mailbox         1
-on-time token to ``o_tim_valid``       8 after its ``i_tok_valid`` in ``dh_ted``
-last beat to ``o_lock_valid``          8 after its ``i_tok_valid`` in ``dh_ted``
+on-time token to ``o_tim_valid``       9 after its ``i_tok_valid`` in ``dh_ted``
+last beat to ``o_lock_valid``          9 after its ``i_tok_valid`` in ``dh_ted``
 ====================================== ==========================================
 
 Context and RAM
@@ -277,39 +320,69 @@ Context and RAM
 
 Both units keep their per-channel state in a ``dh_ctx`` store. The NCO fields
 are read and written within the beat of their sample. The accumulators of a
-slot's last three beats are updated after the swap, in the retired set, and
+slot's last five beats are updated after the swap, in the retired set, and
 the same holds for the integrator of ``dh_ted``.
 
 ========= ============================================ ====== ===== ================== =====
 Unit      Fields                                       Bits   Word  RAM                Drain
 ========= ============================================ ====== ===== ================== =====
-interp    10 x 2 accumulators (22), S (28), P (24),    493    256   fakeram7_64x256,   9
-          parity                                                    2 rows per channel
-ted       last on-time and midpoint samples (2 x 32),  170    64    fakeram7_128x64,   4
+interp    16 x 2 accumulators (22), S (28), P (24),    759    256   fakeram7_64x256,   14
+          parity, warm-up count (2)                                 3 rows per channel
+ted       last on-time and midpoint samples (2 x 32),  170    64    fakeram7_128x64,   5
           their flags, integrator (32), lock window                 3 rows per channel
           (count 13, full flag, two sums of 28,
           verdict 2)
 ========= ============================================ ====== ===== ================== =====
 
-Multipliers
------------
+Pipelining and synthesis
+------------------------
 
-Multipliers with both operands wider than 8 bits, as counted by the synthesis
-summary of a unit run at eight channels:
+Every path of both units is built to close within 90% of the 2,604 ps
+period, so that layout keeps at least 260 ps. The datapath holds to a few
+rules for that:
+
+- Each general multiplier is split over two cycles (``dh_interp_mult``). The
+  first cycle forms the product with the high part of the second operand
+  and the product with its low 8 bits, which are taken unsigned, and the
+  second cycle adds them. The low product is 8 bits wide on one side, so it
+  does not count against the multiplier budget.
+- The 2 x 16 tap products of an input sample share 11 multipliers over the
+  three cycles of a beat. Multiplier m forms product 3m + s in cycle s, and
+  its operands are registered after the slot select.
+- A constant c of the Farrow table is split as c_h x 2^8 + c_l, and c_h x u
+  and c_l x u are registered apart before the even and odd sums.
+- The accumulators take the working or the retired set by a registered flag
+  that records a swap since the beat entered, not by a channel compare.
+- The timing mailbox forms its saturated sums from registers alone, and the
+  slot's first token only selects among them.
+
+The synthesis estimate was taken by the synthesis script of ``tools/`` with
+the estimate's aim set to 0.9 of the period, on a local copy (not a make
+target). The slack below is against that aim, so a positive figure leaves at
+least 260 ps at 384 MHz. Unit runs at eight channels:
+
+========= ===== ========== ============ ================================ ==============
+Unit      Flops Area um2   Multipliers  Worst estimated path             Slack at 0.9
+========= ===== ========== ============ ================================ ==============
+interp    7,339 6,913      13           accumulator, working-set select  +3.6 ps
+ted       1,074 1,075      1            loop gain to integrator step     +54.7 ps
+========= ===== ========== ============ ================================ ==============
+
+The unrepaired netlists (ideal clock, wide nets not buffered) show +191.6 ps
+and +229.2 ps at the full period. Multipliers with both operands wider than
+8 bits:
 
 ========= ===== ==================================================================
 Unit      Count Use
 ========= ===== ==================================================================
-interp    13    10 tap products (18 x 18, real part then imaginary part in the next
-                cycle), u^2 then u^3 (18 x 18), gain times I then u^4 (18 x 18),
-                gain times Q (18 x 17)
+interp    11    tap products, weight (18) times gain-scaled sample (18)
+interp    2     u^2 then u^3, gain times I, gain times Q then u^4 (all 18 x 18)
 ted       1     Gardner products (16 x 17, real part then imaginary part)
 ========= ===== ==================================================================
 
-The constant products of the Farrow pieces and the loop gains are shift and
-add. The budget is 16 for the interpolator and 1 for the detector. The same
-runs count 4,351 flip-flops in ``dh_interp`` (1,503 of them in the context
-sets) and 1,532 in ``dh_ted`` (1,163 in its context store, RAM included).
+The constant products of the Farrow pieces, the loop gains and the lock
+detector's 8 x 8 squares are not counted. Of the flip-flops of
+``dh_interp``, 2,302 are the context sets and 2,353 the weights pipeline.
 
 Verification
 ------------
@@ -322,7 +395,7 @@ follows the NCO rules above in integer arithmetic and computes every
 interpolant in floating point from the float prototype. Two channels
 alternate in slots, with a different ratio or case on each. Each interpolant
 must agree with the model within 2 LSB plus 0.25 LSB per summed input
-sample, and every token must leave after 14 cycles in order, with the
+sample, and every token must leave after 19 cycles in order, with the
 model's ``data_valid`` and ``strobe``. Skips and clamp pulses are counted
 against the model.
 
@@ -348,16 +421,16 @@ Results of the last run:
      - Figure
      - Target
    * - Ratio sweep, 2.05 to 4.6 samples per symbol, tones at 0.69 Rs and -0.5 Rs
-     - in-band error -51.1 to -57.2 dB at the documented positions
+     - in-band error -49.7 to -53.0 dB at the documented positions
      - -45 dB at most
    * - Ratio sweep, out-of-band tones from 1.32 Rs to 2.3 Rs
-     - tone at the output -49.4 to -61.3 dB
+     - tone at the output -53.0 to -61.9 dB
      - -35 dB at most
    * - All cases against the model
-     - -75.8 to -85.9 dB, worst 2.4 LSB (10.4 LSB after a 64-sample stall)
+     - -73.1 to -82.3 dB, worst 3.5 LSB (9.9 LSB after a 64-sample stall)
      - 2 LSB + 0.25 LSB per summed sample
    * - Skip
-     - 19 to 23 skips per 768 samples, as the model
+     - 22 to 26 skips per 768 samples, as the model
      - as the model
    * - Clamp
      - 96 and 64 clamp pulses, as the model
@@ -413,10 +486,9 @@ Known issues
 - ``tb_timing`` does not compare the figures of channel 0 with a run
   without the restart of channel 1.
 - The zero-crossing detector of the thesis is not offered for tracking.
-- Unit synthesis at eight channels meets the clock with estimated wires,
-  buffers and clock tree, but only just for ``dh_interp`` (+7.1 ps on the
-  shared multiplier that forms u^4, +51.7 ps for ``dh_ted``). The
-  unrepaired netlists show -254 ps and -158 ps on the 18-bit multiplier
-  stages, the constant products of the Farrow pieces and the mailbox add.
-  Neither unit has been taken through the router.
-- At roll-off 0.4 the prototype misses both figures (-20.1 dB, 19.3 dB).
+- Neither unit has been taken through the router. The 90% margin was
+  checked on unit runs with the estimate's aim changed in a local copy of
+  the synthesis script, not by a make target.
+- The in-band figure at a ratio p/q is exact only for p up to 6. Between
+  such ratios the images drift in phase, and the error of a short stretch
+  of samples can approach the amplitude sum.

@@ -28,17 +28,24 @@ module dh_interp
 );
 
   localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
-  localparam string CTX_MACRO = "fakeram7_64x256";  // 2 rows of 256 bits per channel
-  localparam int LATENCY = 14;  // cycles from i_tok_valid to o_tok_valid
+  localparam string CTX_MACRO = "fakeram7_64x256";  // 3 rows of 256 bits per channel
+  localparam int WEIGHTS_STAGE = 4;  // a sample enters the weights in this cycle after i_tok_valid
+  localparam int TAPS_STAGE = WEIGHTS_STAGE + WEIGHTS_DEPTH;  // weights ready
+  localparam int BACK_STAGE = TAPS_STAGE + 5;  // accumulators update in this cycle
+  localparam int LATENCY = BACK_STAGE + 2;  // cycles from i_tok_valid to o_tok_valid
   localparam int PIPE = LATENCY - 1;
-  localparam int BACK_STAGE = 12;  // accumulators update in this cycle after i_tok_valid
+  localparam int TAP_MULTS = (2 * TAPS + BEAT_CYCLES - 1) / BEAT_CYCLES;
   localparam int DRAIN_CYCLES = BACK_STAGE - BEAT_CYCLES;
   localparam int SUM_W = PEND_W + 1;
   localparam int CW_W = ADV_W + 2;  // ratio plus signed frequency term
   localparam int PROD_W = W_W + XR_W;
   localparam int PROD_SHIFT = W_FRAC + XR_FRAC - ACC_FRAC;
   localparam int OUT_SHIFT = ACC_FRAC - (SAMPLE_W - 1);
-  localparam interp_ctx_t RESET_CTX = '{on_time: 1'b1, default: '0};
+  localparam interp_ctx_t RESET_CTX = '{
+      on_time: (FIRST_WRAP % 2 == 0),
+      warm: WARM_W'(WARMUP),
+      default: '0
+  };
 
   function automatic logic signed [PEND_W-1:0] sat_pend(logic signed [SUM_W-1:0] value);
     if (value > SUM_W'(2 ** (PEND_W - 1) - 1)) begin
@@ -57,6 +64,7 @@ module dh_interp
   logic [3:0] prop_count_r[NUM_CHANNELS];
   logic [3:0] prop_count_nxt[NUM_CHANNELS];
 
+  logic signed [PEND_W-1:0] prop_sum_added[NUM_CHANNELS];
   logic swap;
   logic [CH_W-1:0] tok_ch;
   logic [CH_W-1:0] tim_ch;
@@ -85,21 +93,29 @@ module dh_interp
   assign tok_ch = i_tok.hdr.chan[CH_W-1:0];
   assign tim_ch = tim_chan_r[CH_W-1:0];
 
-  // The slot's first beat takes the proportional sum and clears it. A post in
-  // the same cycle starts the new sum, so no error is lost or applied twice.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      integ_nxt[c] = integ_r[c];
-      prop_sum_nxt[c] = prop_sum_r[c];
-      prop_count_nxt[c] = prop_count_r[c];
-      if (swap && (tok_ch == CH_W'(c))) begin
-        prop_sum_nxt[c]   = '0;
-        prop_count_nxt[c] = '0;
-      end
-      if (tim_valid_r && (tim_ch == CH_W'(c))) begin
-        integ_nxt[c] = tim_integ_r;
-        prop_sum_nxt[c] = sat_pend(SUM_W'(prop_sum_nxt[c]) + SUM_W'(tim_prop_r));
-        prop_count_nxt[c] = prop_count_nxt[c] + 4'd1;
+      prop_sum_added[c] = sat_pend(SUM_W'(prop_sum_r[c]) + SUM_W'(tim_prop_r));
+    end
+  end
+
+  // The slot's first beat takes the proportional sum and clears it. A post in
+  // the same cycle starts the new sum, so no error is lost or applied twice.
+  // The sums are formed from registers alone, and the token only selects
+  // among them, since it arrives late in the cycle.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic clear;
+      logic post;
+      clear = swap && (tok_ch == CH_W'(c));
+      post = tim_valid_r && (tim_ch == CH_W'(c));
+      integ_nxt[c] = post ? tim_integ_r : integ_r[c];
+      if (post) begin
+        prop_sum_nxt[c]   = clear ? PEND_W'(tim_prop_r) : prop_sum_added[c];
+        prop_count_nxt[c] = clear ? 4'd1 : prop_count_r[c] + 4'd1;
+      end else begin
+        prop_sum_nxt[c]   = clear ? '0 : prop_sum_r[c];
+        prop_count_nxt[c] = clear ? '0 : prop_count_r[c];
       end
       if (i_restart[c]) begin
         integ_nxt[c] = '0;
@@ -220,16 +236,19 @@ module dh_interp
 
   logic [PIPE-1:0] beat_r;  // token of the beat in stage k
   logic [PIPE-1:0] live_r;  // beat seen after the first swap
+  logic [PIPE-1:0] moved_r;  // a later slot has taken the working set since
   tok_t tok_r[DATA_STAGES];
   beat_hdr_t hdr_r[DATA_STAGES:PIPE-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_r <= '0;
-      live_r <= '0;
+      beat_r  <= '0;
+      live_r  <= '0;
+      moved_r <= '0;
     end else begin
-      beat_r <= {beat_r[PIPE-2:0], i_tok_valid};
-      live_r <= {live_r[PIPE-2:0], i_tok_valid && (started_r || swap)};
+      beat_r  <= {beat_r[PIPE-2:0], i_tok_valid};
+      live_r  <= {live_r[PIPE-2:0], i_tok_valid && (started_r || swap)};
+      moved_r <= {moved_r[PIPE-2:0] | {(PIPE - 1) {swap}}, 1'b0};
     end
   end
 
@@ -303,10 +322,13 @@ module dh_interp
   end
 
   // FARROW DATAPATH
+  // A wrap while the warm-up count is not zero forms an interpolant that is
+  // dropped at the output.
   logic [PHASE_W-1:0] mu4_r;
   logic wrap_r[4:BACK_STAGE];
   logic strobe_r[4:BACK_STAGE];
   logic sample_r[4:BACK_STAGE];
+  logic drop_r[4:BACK_STAGE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -322,10 +344,12 @@ module dh_interp
     wrap_r[4] <= phase_sum[PHASE_W];
     strobe_r[4] <= work.on_time;
     sample_r[4] <= sample3;
+    drop_r[4] <= (work.warm != '0);
     for (int s = 5; s <= BACK_STAGE; s++) begin
       wrap_r[s]   <= wrap_r[s-1];
       strobe_r[s] <= strobe_r[s-1];
       sample_r[s] <= sample_r[s-1];
+      drop_r[s]   <= drop_r[s-1];
     end
   end
 
@@ -333,16 +357,13 @@ module dh_interp
   weight_t [TAPS-1:0] weight;
   logic signed [XR_W-1:0] xr_re;
   logic signed [XR_W-1:0] xr_im;
-  logic signed [XR_W-1:0] xr_im_r;
-  logic signed [PROD_W-1:0] prod_re_r[TAPS];
-  logic signed [PROD_W-1:0] prod_im_r[TAPS];
 
   // The gain travels with the sample, since the last beats of a slot reach
   // the weights after the next slot has latched its own.
   logic weights_in;
   cplx_t x4_r;
   logic [GAIN_W-1:0] gain4_r;
-  assign weights_in = beat_r[3];
+  assign weights_in = beat_r[WEIGHTS_STAGE-1];
 
   always_ff @(posedge i_clk) begin
     x4_r <= tok_r[2].data;
@@ -363,38 +384,93 @@ module dh_interp
   );
 
   // TAP MULTIPLIERS
-  // The weights hold for three cycles, so each tap multiplier takes the real
-  // part in one cycle and the imaginary part in the next.
-  logic signed [XR_W-1:0] tap_x;
-  logic signed [PROD_W-1:0] tap_p[TAPS];
-  logic tap_second_r;
+  // The weights hold for a whole beat, so the 2 x TAPS products share
+  // TAP_MULTS multipliers over its three cycles. Multiplier m forms product
+  // q = 3m + s in cycle s, the real part of tap q / 2 for even q and the
+  // imaginary part for odd q. The operands are registered, because the slot
+  // select fans out to every multiplier. Slots 0 and 1 are held until slot 2
+  // is done.
+  logic [4:0] tap_stage_r;  // cycles 1 .. 5 after weights_valid
+  logic tap_slot1;
+  logic tap_slot2;
+  logic [BEAT_CYCLES-1:0] tap_slot;  // one-hot slot of the beat
+  weight_t tap_w[TAP_MULTS];
+  logic signed [XR_W-1:0] tap_x[TAP_MULTS];
+  weight_t tap_w_r[TAP_MULTS];
+  logic signed [XR_W-1:0] tap_x_r[TAP_MULTS];
+  logic signed [PROD_W-1:0] tap_p[TAP_MULTS];
+  acc_t tap_slot0_r[TAP_MULTS];
+  acc_t tap_slot1_r[TAP_MULTS];
+  acc_t prod_re[TAPS];
+  acc_t prod_im[TAPS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tap_second_r <= 1'b0;
+      tap_stage_r <= '0;
     end else begin
-      tap_second_r <= weights_valid;
+      tap_stage_r <= {tap_stage_r[3:0], weights_valid};
     end
   end
 
-  assign tap_x = tap_second_r ? xr_im_r : xr_re;
+  assign tap_slot1 = tap_stage_r[0];
+  assign tap_slot2 = tap_stage_r[1];
 
   always_comb begin
-    for (int j = 0; j < TAPS; j++) begin
-      tap_p[j] = PROD_W'(weight[j]) * PROD_W'(tap_x);
+    tap_slot = {tap_slot2, tap_slot1, !(tap_slot1 || tap_slot2)};
+    for (int m = 0; m < TAP_MULTS; m++) begin
+      tap_w[m] = '0;
+      tap_x[m] = '0;
+      for (int slot = 0; slot < BEAT_CYCLES; slot++) begin
+        if (tap_slot[slot] && (BEAT_CYCLES * m + slot < 2 * TAPS)) begin
+          tap_w[m] = weight[(BEAT_CYCLES*m+slot)/2];
+          tap_x[m] = ((BEAT_CYCLES * m + slot) % 2 == 1) ? xr_im : xr_re;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (weights_valid) begin
-      xr_im_r <= xr_im;
-      for (int j = 0; j < TAPS; j++) begin
-        prod_re_r[j] <= tap_p[j];
+    if (weights_valid || tap_slot1 || tap_slot2) begin
+      tap_w_r <= tap_w;
+      tap_x_r <= tap_x;
+    end
+  end
+
+  for (genvar m = 0; m < TAP_MULTS; m++) begin : g_tap
+    dh_interp_mult #(
+        .A_W(W_W),
+        .B_W(XR_W)
+    ) u_mult (
+        .i_clk(i_clk),
+        .i_a  (tap_w_r[m]),
+        .i_b  (tap_x_r[m]),
+        .o_p  (tap_p[m])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < TAP_MULTS; m++) begin
+      if (tap_stage_r[2]) begin
+        tap_slot0_r[m] <= ACC_W'(tap_p[m] >>> PROD_SHIFT);
+      end
+      if (tap_stage_r[3]) begin
+        tap_slot1_r[m] <= ACC_W'(tap_p[m] >>> PROD_SHIFT);
       end
     end
-    if (tap_second_r) begin
-      for (int j = 0; j < TAPS; j++) begin
-        prod_im_r[j] <= tap_p[j];
+  end
+
+  always_comb begin
+    for (int q = 0; q < 2 * TAPS; q++) begin
+      acc_t value;
+      case (q % BEAT_CYCLES)
+        0: value = tap_slot0_r[q/BEAT_CYCLES];
+        1: value = tap_slot1_r[q/BEAT_CYCLES];
+        default: value = ACC_W'(tap_p[q/BEAT_CYCLES] >>> PROD_SHIFT);
+      endcase
+      if (q % 2 == 0) begin
+        prod_re[q/2] = value;
+      end else begin
+        prod_im[q/2] = value;
       end
     end
   end
@@ -410,7 +486,9 @@ module dh_interp
   acc_t emit_re;
   acc_t emit_im;
 
-  assign back_retired = back && (hdr_r[BACK_STAGE-1].chan != work_chan);
+  // A registered flag instead of a channel compare, since the select fans out
+  // to every accumulator.
+  assign back_retired = back && moved_r[BACK_STAGE-1];
   assign back_sample = back && sample_r[BACK_STAGE];
   assign back_wrap = wrap_r[BACK_STAGE];
 
@@ -430,16 +508,16 @@ module dh_interp
         shifted_re = acc_in.acc_re[j+1];
         shifted_im = acc_in.acc_im[j+1];
       end
-      acc_out.acc_re[j] = shifted_re + ACC_W'(prod_re_r[j] >>> PROD_SHIFT);
-      acc_out.acc_im[j] = shifted_im + ACC_W'(prod_im_r[j] >>> PROD_SHIFT);
+      acc_out.acc_re[j] = shifted_re + prod_re[j];
+      acc_out.acc_im[j] = shifted_im + prod_im[j];
     end
     emit_re = acc_in.acc_re[0];
     emit_im = acc_in.acc_im[0];
   end
 
   // CONTEXT WRITES
-  // NCO fields are written at stage 3 and accumulators at stage 12, which meet
-  // in one cycle for beats three apart, so the working-set write merges both.
+  // NCO fields are written at stage 3 and accumulators at BACK_STAGE, and the
+  // working-set write merges both for beats whose stages meet in one cycle.
   logic back_work;
 
   assign back_work = back_sample && !back_retired;
@@ -450,6 +528,9 @@ module dh_interp
       work_d.pending = pending_nxt;
       work_d.phase   = phase_sum[PHASE_W-1:0];
       work_d.on_time = work.on_time ^ phase_sum[PHASE_W];
+      if (phase_sum[PHASE_W] && (work.warm != '0)) begin
+        work_d.warm = work.warm - 1'b1;
+      end
     end
     if (back_work) begin
       work_d.acc_re = acc_out.acc_re;
@@ -483,7 +564,7 @@ module dh_interp
       emit_r <= 1'b0;
       o_tok_valid <= 1'b0;
     end else begin
-      emit_r <= back_sample && back_wrap;
+      emit_r <= back_sample && back_wrap && !drop_r[BACK_STAGE];
       o_tok_valid <= beat_r[PIPE-1];
     end
   end
@@ -510,7 +591,8 @@ module dh_interp
   else $error("dh_interp: advance above one output interval");
 
   a_weights_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) weights_valid == beat_r[9])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (weights_valid == beat_r[TAPS_STAGE-1]) && (tap_stage_r[4] == beat_r[BACK_STAGE-1]))
   else $error("dh_interp: weights out of step with the token pipeline");
 
   a_back_retired :
@@ -519,6 +601,16 @@ module dh_interp
   else
     $error(
         "dh_interp: late beat of channel %0d outside the drain window", hdr_r[BACK_STAGE-1].chan
+    );
+
+  a_back_working :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    back && !back_retired |-> (work_chan == hdr_r[BACK_STAGE-1].chan))
+  else
+    $error(
+        "dh_interp: beat of channel %0d took the working set of channel %0d",
+        hdr_r[BACK_STAGE-1].chan,
+        work_chan
     );
 
   a_front_in_slot :

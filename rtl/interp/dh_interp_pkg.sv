@@ -20,8 +20,19 @@ package dh_interp_pkg;
   localparam int ACC_W = 22;  // accumulators, scaled 2^ACC_FRAC
   localparam int ACC_FRAC = 19;
 
+  localparam int WEIGHTS_DEPTH = 8;  // cycles from a sample to its tap weights
+
   typedef logic signed [W_W-1:0] weight_t;
   typedef logic signed [ACC_W-1:0] acc_t;
+
+  // OUTPUT INDEX
+  // Interpolant k is formed from the first wrap at k = 1 - TAPS / 2, and the
+  // first ones to leave are from FIRST_OUTPUT on. The ones before are formed
+  // and dropped, so that a longer prototype leaves the output sequence alone.
+  localparam int FIRST_OUTPUT = -4;
+  localparam int FIRST_WRAP = 1 - TAPS / 2;
+  localparam int WARMUP = FIRST_OUTPUT - FIRST_WRAP;
+  localparam int WARM_W = (WARMUP > 0) ? $clog2(WARMUP + 1) : 1;
 
   typedef struct packed {
     acc_t [TAPS-1:0]          acc_re;
@@ -29,6 +40,7 @@ package dh_interp_pkg;
     logic signed [PEND_W-1:0] pending;  // phase step still to apply
     logic [PHASE_W-1:0]       phase;
     logic                     on_time;  // the next interpolant is a symbol sample
+    logic [WARM_W-1:0]        warm;     // interpolants still to drop after a start
   } interp_ctx_t;
 
   localparam int INTERP_CTX_W = $bits(interp_ctx_t);

@@ -4,6 +4,7 @@
 import argparse
 import pathlib
 import sys
+from fractions import Fraction
 
 import numpy as np
 from numpy.polynomial.legendre import leggauss
@@ -14,11 +15,17 @@ from scipy.optimize import linprog
 CARRIER_OFFSET = 0.12
 SPS_MIN = 2.05
 SPS_MAX = 4.6
+ROLLOFFS = (0.11, 0.15, 0.2, 0.25, 0.3, 0.35, 0.4)
+TARGET_ERROR_DB = -45.0
+TARGET_REJECTION_DB = 35.0
 
 # CHOSEN FORM
-LENGTH = 10  # output intervals spanned by the prototype
+# The widest roll-off has the widest band and the narrowest transition, so a
+# fit there holds for every roll-off below it.
+LENGTH = 16  # output intervals spanned by the prototype
 DEGREE = 4
-STOP_WEIGHT = 0.6  # stopband error weight against the passband in the fit
+FIT_ROLLOFF = 0.4
+STOP_WEIGHT = 0.2  # stopband error weight against the passband in the fit
 
 # FIXED POINT
 COEF_FRAC = 15
@@ -27,6 +34,34 @@ W_FRAC = 15
 
 FMAX = 16.0  # images above this frequency are left out of the sums
 QUAD = leggauss(200)
+
+# At a ratio p / q in lowest terms the images l and l + p land on the same output
+# frequency and add as amplitudes. The fit holds these sums for p up to FIT_P and
+# the figures are also taken exactly at every such ratio up to FIGURE_P.
+FIT_P = 4
+FIGURE_P = 6
+
+
+def rational_ratios(p_max):
+    """Ratios p / q (output intervals per input sample) in range, with p up to p_max."""
+    low, high = 2.0 / SPS_MAX, 2.0 / SPS_MIN
+    found = set()
+    for p in range(1, p_max + 1):
+        for q in range(p + 1, int(p / low) + 2):
+            if low <= p / q <= high:
+                found.add(Fraction(p, q))
+    return sorted(found)
+
+
+def image_classes(ratio):
+    """Image indexes l grouped by the output frequency they land on, class 0 holding l = 0."""
+    r = float(ratio)
+    p = ratio.numerator if isinstance(ratio, Fraction) else 0
+    lmax = int(FMAX * r) + 1
+    images = range(-lmax, lmax + 1)
+    if p == 0:
+        return r, [[l] for l in images if l == 0] + [[l] for l in images if l != 0]
+    return r, [[l for l in images if l % p == c] for c in range(p)]
 
 
 def band_edges(rolloff):
@@ -47,7 +82,7 @@ def basis(length, degree, freqs):
     return cols
 
 
-def design(length, degree, rolloff=0.15, stop_weight=STOP_WEIGHT):
+def design(length, degree, rolloff=FIT_ROLLOFF, stop_weight=STOP_WEIGHT):
     """Minimax fit of a symmetric, continuous piecewise polynomial prototype."""
     f_pass, f_stop = band_edges(rolloff)
     pass_grid = np.linspace(0.0, f_pass, 120)
@@ -60,14 +95,26 @@ def design(length, degree, rolloff=0.15, stop_weight=STOP_WEIGHT):
     # the in-band error, so the stopband is weighted tighter above f_stop + 0.04.
     weight = np.where(stop_grid < f_stop + 0.04, 2.0, 1.0) * stop_weight
     ones_p = np.ones((len(pass_grid), 1))
-    a_ub = np.vstack([
+    rows = [
         np.hstack([a_pass, -ones_p]),
         np.hstack([-a_pass, -ones_p]),
         np.hstack([a_stop, -weight[:, None]]),
         np.hstack([-a_stop, -weight[:, None]]),
-    ])
-    b_ub = np.concatenate([np.ones(len(pass_grid)), -np.ones(len(pass_grid)),
-                           np.zeros(2 * len(stop_grid))])
+    ]
+    bounds = [np.ones(len(pass_grid)), -np.ones(len(pass_grid)), np.zeros(2 * len(stop_grid))]
+
+    # Images that land together at a ratio p / q: each class sum (less 1 for the
+    # signal's own class) stays within the passband bound over sqrt(p).
+    for ratio in rational_ratios(FIT_P):
+        r, classes = image_classes(ratio)
+        limit = np.sqrt(ratio.numerator)
+        for members in classes:
+            a_class = sum(basis(length, degree, pass_grid - l / r) for l in members)
+            target = np.ones(len(pass_grid)) if 0 in members else np.zeros(len(pass_grid))
+            rows += [np.hstack([a_class * limit, -ones_p]), np.hstack([-a_class * limit, -ones_p])]
+            bounds += [target * limit, -target * limit]
+    a_ub = np.vstack(rows)
+    b_ub = np.concatenate(bounds)
 
     # continuity at the knots, zero at both ends
     a_eq = []
@@ -96,21 +143,27 @@ def response(coef):
 
 
 def figures(coef, rolloff, ratios):
-    """Worst in-band error and worst output of an out-of-band tone, both in dB."""
+    """Worst in-band error and worst output of an out-of-band tone, both in dB.
+
+    The ratio grid sums the images as powers. The ratios p / q with p up to
+    FIGURE_P are added, with the images of each class summed as amplitudes.
+    """
     f_pass, f_stop = band_edges(rolloff)
     h = response(coef)
     worst_error = -np.inf
     worst_leak = -np.inf
     pass_grid = np.linspace(-f_pass, f_pass, 281)
-    for r in ratios:
-        lmax = int(FMAX * r) + 1
-        images = [l for l in range(-lmax, lmax + 1) if l != 0]
-        error = (h(pass_grid) - 1.0)**2 + sum(h(pass_grid - l / r)**2 for l in images)
+    for ratio in list(ratios) + rational_ratios(FIGURE_P):
+        r, classes = image_classes(ratio)
+        error = np.zeros_like(pass_grid)
+        for members in classes:
+            total = sum(h(pass_grid - l / r) for l in members)
+            error += (total - (1.0 if 0 in members else 0.0))**2
         worst_error = max(worst_error, 10.0 * np.log10(error.max()))
         nyquist = 0.5 / r
         if nyquist > f_stop:
             stop_grid = np.linspace(f_stop, nyquist, 200)
-            leak = sum(h(stop_grid - l / r)**2 for l in range(-lmax, lmax + 1))
+            leak = sum(sum(h(stop_grid - l / r) for l in members)**2 for members in classes)
             worst_leak = max(worst_leak, 10.0 * np.log10(leak.max()))
     return worst_error, worst_leak
 
@@ -138,25 +191,39 @@ def quantized(coef):
     return np.array(back)
 
 
+def worst(coef, rolloffs, ratios):
+    """Worst in-band error and rejection over the roll-offs, with the roll-off of each."""
+    per_rolloff = [(rolloff, *figures(coef, rolloff, ratios)) for rolloff in rolloffs]
+    error = max(per_rolloff, key=lambda row: row[1])
+    leak = max(per_rolloff, key=lambda row: row[2])
+    return error[1], error[0], -leak[2], leak[0], per_rolloff
+
+
 def study(_args):
     ratios = 2.0 / np.linspace(SPS_MIN, SPS_MAX, 120)
-    print("Decimating Farrow prototypes, worst case over 2.05 to 4.6 input samples per symbol")
+    edges = (min(ROLLOFFS), max(ROLLOFFS))
+    print(f"Decimating Farrow prototypes fitted at roll-off {FIT_ROLLOFF}, worst case over roll-off "
+          f"{edges[0]} and {edges[1]} and over {SPS_MIN} to {SPS_MAX} input samples per symbol")
     print(f"{'length':>6} {'degree':>6} {'in-band dB':>11} {'rejection dB':>13}")
-    for length, degree in [(6, 5), (8, 4), (8, 5), (10, 3), (10, 4), (10, 5), (12, 4)]:
-        coef = design(length, degree)
-        error, leak = figures(coef, 0.15, ratios)
+    for length, degree in [(10, 4), (12, 4), (14, 4), (16, 3), (16, 4), (16, 5), (18, 4)]:
+        error, _, rejection, _, _ = worst(design(length, degree), edges, ratios)
         mark = "  chosen" if (length, degree) == (LENGTH, DEGREE) else ""
-        print(f"{length:>6} {degree:>6} {error:>11.1f} {-leak:>13.1f}{mark}")
+        print(f"{length:>6} {degree:>6} {error:>11.1f} {rejection:>13.1f}{mark}")
 
     coef = design(LENGTH, DEGREE)
     print()
-    print(f"Chosen L={LENGTH} P={DEGREE}, roll-off 0.15 fit, {COEF_FRAC}-bit table")
-    print(f"{'roll-off':>8} {'coefficients':>13} {'in-band dB':>11} {'rejection dB':>13}")
-    for rolloff in (0.15, 0.4):
-        for name, c in (("float", coef), ("table", quantized(coef))):
-            error, leak = figures(c, rolloff, ratios)
-            print(f"{rolloff:>8} {name:>13} {error:>11.1f} {-leak:>13.1f}")
-    return 0
+    print(f"Chosen L={LENGTH} P={DEGREE}, {COEF_FRAC}-bit table, by roll-off")
+    print(f"{'roll-off':>8} {'in-band dB':>11} {'rejection dB':>13}")
+    error, error_at, rejection, rejection_at, rows = worst(quantized(coef), ROLLOFFS, ratios)
+    for rolloff, row_error, row_leak in rows:
+        print(f"{rolloff:>8} {row_error:>11.1f} {-row_leak:>13.1f}")
+    met = error <= TARGET_ERROR_DB and rejection >= TARGET_REJECTION_DB
+    print()
+    print(f"Worst case over roll-off {edges[0]} to {edges[1]} and {SPS_MIN} to {SPS_MAX} samples per symbol: "
+          f"in-band error {error:.1f} dB at roll-off {error_at} (target {TARGET_ERROR_DB:.0f}), "
+          f"rejection {rejection:.1f} dB at roll-off {rejection_at} (target {TARGET_REJECTION_DB:.0f}), "
+          f"{'met' if met else 'MISSED'}")
+    return 0 if met else 1
 
 
 def table(args):
@@ -173,7 +240,7 @@ def table(args):
         f"  localparam int U_FRAC = {U_FRAC};",
         f"  localparam int W_FRAC = {W_FRAC};",
         "",
-        "  // Piece i covers |t| from i to i + 1 output intervals, as c0 + c1 u + .. + c4 u^4",
+        f"  // Piece i covers |t| from i to i + 1 output intervals, as c0 + c1 u + .. + c{DEGREE} u^{DEGREE}",
         "  // with u = |t| - i - 1/2, scaled by 2^COEF_FRAC.",
     ]
     for p in range(DEGREE + 1):

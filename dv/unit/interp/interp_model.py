@@ -16,6 +16,10 @@ ONE = 1 << 24
 PEND_MAX = (1 << 27) - 1
 PEND_MIN = -(1 << 27)
 HALF_TAPS = farrow.LENGTH // 2
+# Interpolants from 1 - L/2 up to FIRST_OUTPUT - 1 are formed and dropped.
+FIRST_OUTPUT = -4
+FIRST_WRAP = 1 - HALF_TAPS
+WARMUP = FIRST_OUTPUT - FIRST_WRAP
 FULL_SCALE = 32768.0
 
 RESTART_BEAT = 5
@@ -65,7 +69,8 @@ def run_nco(chan):
     phase = 0
     tau = 0
     pending = 0
-    on_time = True
+    on_time = FIRST_WRAP % 2 == 0
+    warm = WARMUP
     prop_sum = 0
     integ = 0
     segment = 0
@@ -77,7 +82,8 @@ def run_nco(chan):
             integ = 0
         if slot == chan.restart_slot and offset == 0:
             phase = tau = pending = 0
-            on_time = True
+            on_time = FIRST_WRAP % 2 == 0
+            warm = WARMUP
             segment += 1
         if offset == 0:
             take = prop_sum if chan.enable else 0
@@ -100,11 +106,13 @@ def run_nco(chan):
             pending = total - adv
             phase += adv
             tau += adv
-            emit = phase >= ONE
-            phase -= ONE if emit else 0
+            wrap = phase >= ONE
+            phase -= ONE if wrap else 0
+            emit = wrap and warm == 0
             rows.append((True, tau, emit, emit and on_time, clamp, segment))
-            if emit:
+            if wrap:
                 on_time = not on_time
+                warm = max(warm - 1, 0)
         if offset == SLOT_BEATS - 1:
             for prop, value, same_cycle in chan.posts.get(slot + 1, []):
                 if not same_cycle:

@@ -171,8 +171,8 @@ module tb_timing;
     while (done < NUM_CHANNELS) begin
       int c = slots % NUM_CHANNELS;
       if (sent[c] >= track_sample[c]) loopctl[c].timing_track = 1'b1;
-      // channel 1 restarts early in its run, with its slot's first token
-      pulse = (c == 1) && !restarted && (sent[c] >= num_samples[c] * 5 / 100);
+      // channel 1 restarts where its signal starts, with its slot's first token
+      pulse = (c == 1) && !restarted && (sent[c] >= noise_samples[c]);
       restarted |= pulse;
       if (pulse) begin
         lock_syms[c] = 0;
