@@ -297,8 +297,9 @@ modulus, and at cycle 2,000,000 it switches the equalizer to LMS. At 1.74
 MBaud (D = 2) the two steps come at cycles 6,000,000 and 8,000,000. Pull-in
 is the symbol count from which F stays within 0.002 cycle per sample (0.4%
 of the symbol rate) of the offset until the hand-over, in steps of 512
-symbols. The residual is F's error in the last 1,500 symbols before the
-hand-over, in cycles per T/2 sample. MER is measured from symbol 40,000 on.
+symbols. The residual is the range of F's error, in cycles per T/2
+sample, over three 512-symbol windows that end up to 500 symbols before the
+hand-over. F keeps moving in the fine gear by about 0.0003 in 500 symbols. MER is measured from symbol 40,000 on.
 
 ======= ========= ====== ======= ========== =================== =======
 Order   Rate      Offset Pull-in First good Residual            MER
@@ -334,13 +335,16 @@ Further runs on the phase loop alone:
 - With CARRIER_FREQ at the exact offset, the NCO open loop during constant
   modulus and the hand-over at cycle 1,500,000, 256-QAM locked and reached
   45.9 dB.
-- After the frequency loop, the hand-over on 64-QAM (+12%) found F within
-  0.0001 of the offset, yet F moved about 0.0006 away within 500 symbols and
-  the loop did not lock. The same happened with a quarter of the reset
-  integral gain, alone and together with 1.6 times the proportional gain,
-  and with the frequency loop left running in the fine gear after the
-  hand-over. We have not found why this start differs from the open-loop
-  one.
+- On 64-QAM (+12%) the fine gear had moved F from 0.00004 to 0.0003 above
+  the offset in the last 400 symbols before the hand-over, and the phase
+  loop then held it 0.0004 to 0.0007 above without locking. With LMS
+  started 27,000 instead of 9,000 symbols after the hand-over, the phase
+  loop drove F on to 0.0012 above the offset. The outcome did not change
+  with a quarter of the reset integral gain, alone and together with 1.6
+  times the proportional gain, nor with the frequency loop left running in
+  the fine gear after the hand-over. So the decision-directed loop on the
+  constant-modulus output does not pull in a few 10^-4 cycle per sample on
+  64-QAM, and it can move away from the offset.
 
 No run was made with a clock offset, with noise or with echoes, and
 ``make test-tb-closed`` was not rerun on this detector.
