@@ -168,7 +168,7 @@ wraps.
 State     Limit                             At the limit             Cause
 ========= ================================= ======================== ==========
 AGC       2,000 symbols                     restart request          ACQ_TIMEOUT
-FREQ      16,000 symbols                    restart request          ACQ_TIMEOUT
+FREQ      26,000 symbols                    restart request          ACQ_TIMEOUT
 PHASE     12,000 symbols                    restart request          ACQ_TIMEOUT
 FRAME     14,000 symbols                    restart request          ACQ_TIMEOUT
 TRACK     LOS_THRESH.FRAME_TIMEOUT symbols  restart request          FRAME_TIMEOUT
@@ -179,12 +179,18 @@ The limit is reached when the whole symbols of the timer are at or above the
 limit. FRAME_TIMEOUT resets to 12,288 symbols, and a value of 0 asks for a
 restart as soon as frame lock is lost in TRACK.
 
-The four acquisition limits sum to 44,000 symbols. A channel that has not
-reached frame lock by then has been restarted, and the 6,000 symbols left of
-the 50,000-symbol lock-time target cover deinterleaver priming (2,244 bytes,
-at most 4,488 symbols at 16-QAM) and the first packet. At 1.74 MBaud a
-symbol lasts four times as long as at 6.92 MBaud and the limits stretch with
-it.
+The FREQ limit covers three windows of the timing lock detector (8,192
+symbols each). The first window after the timing loop closes still holds
+the pull-in, and in ``test-tb-closed`` timing lock rose at the end of the
+second or the third window. The FRAME limit holds 68 packets at 256-QAM and
+34 at 16-QAM. The PHASE limit is a first value, because no channel has yet
+completed PHASE at the top level.
+
+The limits sum to 54,000 symbols. A channel that runs into a limit has
+therefore usually missed the 50,000-symbol lock-time target already, and
+the limits decide only how soon a stuck acquisition starts again. At 1.74
+MBaud a symbol lasts four times as long as at 6.92 MBaud, and the limits
+stretch with it.
 
 Automatic restart
 -----------------
@@ -287,16 +293,23 @@ FRAME, and that a post's channel lies within the build.
 Verification
 ------------
 
-No committed test drives the sequencer yet, and the top-level acquisition
-tests are written from this note. We simulated the unit in a scratch
+The top-level acquisition runs of ``dv/tb/acq.mk`` are written from this
+note. We simulated the unit in a scratch
 testbench outside the project, which is not kept. It ran directed cases for
 every latency of the timing table, the normal acquisition order, equalizer
 fallback, LOS, the AGC, FREQ and frame time limits at 6.92 and 1.74 MBaud,
 override and stopped channels, and two million random cycles at 8 and at 2
 channels against a cycle model written from this note, with no mismatch and
 no assertion failure. ``test-tb-regs``, ``test-tb-loss`` and ``test-tb-sync``
-passed with the sequencer in place and every channel in override.
+passed with the sequencer in place while every channel was held in
+override.
 
-The counts and limits depend on how often and how steadily the detectors
-post. They have not yet been run against real detectors, so the lock-time
-target has not been measured with the sequencer.
+We also ran ``test-tb-closed`` with the timing, carrier and equalizer lock
+detectors in place, watching the sequencer from a scratch copy of the
+testbench. Every channel had LOCK.AGC about 150 symbols after its start and
+LOCK.CARRIER after 5,200 to 7,000 symbols. LOCK.TIMING rose at about 16,600
+symbols on four channels and 24,800 on three, and channel 3 had none within
+its limit. In PHASE the MER stayed between 19.4 and 19.9 dB, as it was in
+FREQ, so the carrier phase loop did not lock, EQ_DD never rose and each
+channel was restarted at its PHASE limit. The run therefore still fails, and
+the lock-time target has not been met with the sequencer.
