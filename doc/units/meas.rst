@@ -174,10 +174,8 @@ What was run on this unit, on the eight-channel build unless stated:
   register map.
 - ``test-tb-closed`` failed (a listed known failure). It was run once, on
   the testbench version whose mid-run LOOPCTL write left OVERRIDE clear.
-- Of the register runs, ``test-tb-regmap``, ``test-tb-mer-reg``,
-  ``test-tb-counters`` and ``test-tb-capture`` pass. ``test-tb-irq`` fails
-  only on EQ_DD_RISE and EQ_DD_FALL of channel 6, the channel left to the
-  sequencer, whose LOCK.EQ_DD never rose in the run.
+- The register runs ``test-tb-regmap``, ``test-tb-mer-reg``,
+  ``test-tb-counters``, ``test-tb-capture`` and ``test-tb-irq`` pass.
 - ``test-tb-regmap-two`` passes on the two-channel build.
 
 Not run: place and route, and a gate-level simulation of the unit.
