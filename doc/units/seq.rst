@@ -158,7 +158,7 @@ Time limits
 Time is counted in symbols of the channel, from the active mode, so the same
 limits apply at every symbol rate. Once per frame (``NUM_CHANNELS`` x 48
 cycles, one slot of 16 input samples of each channel) a running channel's
-timer adds RATIO / (D x 2^21) symbols, truncated to a multiple of 2^-11
+timer adds RATIO / (D x 2^21) symbols, truncated to a multiple of 2^-6
 symbol. The timer is cleared at every change of state, while OVERRIDE is
 set, while the channel is not running, and in TRACK while LOCK.FRAME is
 set. It stops at 65,536 symbols, which is beyond every limit, so it never
@@ -252,7 +252,7 @@ Timing
 ------
 
 Every input is registered once before it reaches a run, a LOCK bit or the
-state. The timer's 28-bit add and its limit compare are the longest paths.
+state. The timer's 23-bit add and its limit compare are the longest paths.
 
 ================================================ ==========================
 Event in cycle t                                 Seen at the outputs

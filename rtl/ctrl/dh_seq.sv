@@ -150,8 +150,6 @@ module dh_seq
     logic                               ts_nxt;
     seq_state_e                         state_r;
     seq_state_e                         state_nxt;
-    loopctl_t                           loopctl_r;
-    loopctl_t                           loopctl_nxt;
     logic           [  SEQ_TIMER_W-1:0] timer_r;
     logic           [  SEQ_TIMER_W-1:0] timer_nxt;
     logic           [  SEQ_TIMER_W-1:0] timer_sum;
@@ -265,7 +263,6 @@ module dh_seq
         endcase
       end
 
-      loopctl_nxt = state_loopctl(state_nxt, det_lock_nxt[SEQ_DET_EQ]);
     end
 
     // STEP TIMER
@@ -325,7 +322,6 @@ module dh_seq
         frame_r <= 1'b0;
         ts_r <= 1'b0;
         state_r <= SEQ_IDLE;
-        loopctl_r <= '0;
         timer_r <= '0;
         request_r <= 1'b0;
         cause_r <= CAUSE_LOS;
@@ -336,7 +332,6 @@ module dh_seq
         frame_r <= frame_nxt;
         ts_r <= ts_nxt;
         state_r <= state_nxt;
-        loopctl_r <= loopctl_nxt;
         timer_r <= timer_nxt;
         request_r <= request_nxt;
         cause_r <= cause_nxt;
@@ -345,7 +340,9 @@ module dh_seq
     end
 
     // OUTPUTS
-    assign o_loopctl[c] = i_override[c] ? i_loopctl_sw[c] : loopctl_r;
+    assign o_loopctl[c] = i_override[c] ? i_loopctl_sw[c] : state_loopctl(
+        state_r, det_lock_r[SEQ_DET_EQ]
+    );
     assign o_lock[c].agc = det_lock_r[SEQ_DET_AGC];
     assign o_lock[c].timing = det_lock_r[SEQ_DET_TIMING];
     assign o_lock[c].carrier = det_lock_r[SEQ_DET_CARRIER];

@@ -47,11 +47,11 @@ package dh_seq_pkg;
   };
 
   // STEP TIMER
-  // Symbols in units of 2^-11. One frame adds RATIO / D / 2^10 of them.
-  localparam int SEQ_TIMER_FRAC_W = 11;
+  // Symbols in units of 2^-6. One frame adds RATIO / D / 2^15 of them.
+  localparam int SEQ_TIMER_FRAC_W = 6;
   localparam int SEQ_TIMER_WHOLE_W = 17;
   localparam int SEQ_TIMER_W = SEQ_TIMER_FRAC_W + SEQ_TIMER_WHOLE_W;
-  localparam int SEQ_RATIO_SHIFT = 10;
+  localparam int SEQ_RATIO_SHIFT = 15;
   localparam int SEQ_STEP_W = RATIO_W - SEQ_RATIO_SHIFT;
 
   typedef logic [SEQ_TIMER_WHOLE_W-1:0] seq_symbols_t;
