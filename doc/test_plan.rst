@@ -637,7 +637,7 @@ in the pipeline and the signal-path scenarios of the requirements. A probe
 scheduler and the first five stages, ahead of each epoch gate, every
 decision and every restart pulse.
 
-The two stale-data runs restart one channel 48 times and compare it with a
+The three stale-data runs restart one channel 48 times and compare it with a
 twin. Channel 6 is cold-started on a transmitter, and channel 2 is
 restarted over and over on a transmitter that sends exactly the same
 samples. A first restart, not counted, measures when the pulse lands after
@@ -652,7 +652,7 @@ epoch that still left each point in or after the pulse cycle, and whether an
 on-time sample had reached the timing detector in the 8 cycles before it. It
 fails unless old-epoch values met the pulse at every point in some restart.
 Channel 2 ends on a stream of its own, because the twin's packets name
-channel 6. Each of the two runs took about 30 s alone.
+channel 6. Each of the three runs took under a minute alone.
 
 The sequencer runs leave every channel to the acquisition sequencer from
 its start (``LOOPCTL.OVERRIDE`` clear). Software writes only the map, the
@@ -693,6 +693,23 @@ that start at the sample being drawn.
        traces are off on those two channels. It also fails unless a timing
        post was in flight at some restart.
      - 1,676,000 cycles, 48 restarts
+   * - ``test-tb-stale-lock``
+     - Every channel on the plan of channels 2 and 6 under the sequencer
+       from its start, each on its own stream apart from channel 2's
+       counted epochs, AWGN at 26 dB. The same 48 restarts, so that lock
+       posts of the old epoch are in flight as well. The equalizer,
+       interpolator and derotator traces are off, and no channel need
+       deliver packets.
+     - 636,000 cycles, 48 restarts
+   * - ``test-tb-neighbour``
+     - Channels 2 and 6 cold-started on the same samples (64-QAM at
+       6.92 MBaud, 26 dB) with the timing and carrier loops closed on their
+       acquisition gears, so the carrier frequency detector runs. Every
+       other channel sends the same samples with the same loops, except
+       channel 3 on 128-QAM at 4 MBaud, inverted, with its loops open. The
+       first 2,048 values of channel 2 at every token point and its first
+       1,000 decisions must equal channel 6's.
+     - 63,000 cycles
    * - ``test-tb-agc-step``
      - 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset on channels
        0 to 3. After LOCK.TS on all four, channels 0 and 2 step up by 20 dB
@@ -772,6 +789,18 @@ Results of the signal-path runs
        channel, because the trace decodes that decision before it resets
        the previous quadrant and the design after. The demapper note does
        not state the order.
+   * - ``test-tb-stale-lock``
+     - fails
+     - 48 of 48 restarts equal to the cold start. Two demapper trace
+       errors, for the reason given for ``test-tb-stale-post``.
+   * - ``test-tb-neighbour``
+     - fails
+     - Channel 2's derotator output differs from channel 6's from its
+       77th value on, and its decisions from the 53rd. With channel 3 on
+       the same samples and loops as the rest, a run that is not kept,
+       all 2,048 values and 1,071 decisions were equal. With channel 3 at
+       another QAM order alone, or with its loops open alone, they were
+       also equal.
    * - ``test-tb-agc-step``
      - fails
      - Channel 0 held LOCK.TS after 44,808 symbols. Channels 1 to 3 stayed
@@ -795,6 +824,10 @@ too, at 6 restarts. With only the timing and phase-error post gates
 replaced, ``test-tb-stale-post`` failed at 6 restarts (phases 48 to 88) with
 the first difference at the seventh interpolator output, and
 ``test-tb-stale-sample`` passed, since its loops are open.
+
+With the four lock-post gates replaced by wires in a further copy,
+``test-tb-stale-lock`` failed at all 48 restarts, each first differing at
+the 279th interpolator output of the new epoch.
 
 The meter of the sequencer runs was checked on ``test-tb-ser-closed`` with
 the loops held open by software and no offsets, a run that is not kept. It

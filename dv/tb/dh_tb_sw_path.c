@@ -273,12 +273,16 @@ static void path_restart(int chan, const plan_t *p, const dh_tx_cfg_t *cfg, int 
    matched filter, and decisions with their slicer input) must equal the
    twin's value at the same place. With the loops closed, a timing or phase
    error of the old epoch that reached a fresh mailbox would move the
-   interpolator or derotator output. */
+   interpolator or derotator output. With the sequencer driving both
+   channels, a lock post of the old epoch that counted towards a fresh lock
+   run would change the loop controls early. */
+enum { STALE_OPEN, STALE_CLOSED, STALE_SEQUENCER };
 #define STALE_RESTARTS 48
 #define STALE_SPACING 12000
 #define STALE_MIN_COMPARED 300
 
-static void test_stale(long cycles, int closed) {
+static void test_stale(long cycles, int mode) {
+  int closed = mode != STALE_OPEN;
   const int subject = 2, twin = 6;
   plan_t plan = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 8, 0, 0};
   plan_t plans[PLAN_COUNT];
@@ -297,10 +301,15 @@ static void test_stale(long cycles, int closed) {
   path_subject = subject;
   path_twin = twin;
 
+  /* In the sequencer variant every channel runs the twin's plan under the
+     sequencer, each on its own stream, because the carrier frequency loop
+     of a channel is not independent of a neighbour on another plan, which
+     test-tb-neighbour shows on its own. */
   for (int c = 0; c < PLAN_COUNT; c++) {
-    if (c == twin || c == subject) {
-      path_tx_config(&plan, c == twin ? 3200 : 3100, &cfg);
-      if (closed) loopctl_at_start = loops;
+    if (c == twin || c == subject || mode == STALE_SEQUENCER) {
+      path_tx_config(&plan, c == twin ? 3200 : c == subject ? 3100 : 3000 + (uint64_t)c, &cfg);
+      if (mode == STALE_CLOSED) loopctl_at_start = loops;
+      sequencer_at_start = mode == STALE_SEQUENCER;
       path_start(c, &plan, &cfg, 1, 0);
       if (closed) {
         dh_stage_clear(DH_STAGE_INTERP, c);
@@ -333,7 +342,11 @@ static void test_stale(long cycles, int closed) {
   path_armed = 0;
   path_tx_config(&plan, 3300, &cfg);
   path_restart(subject, &plan, &cfg, closed);
-  plans[subject].packets = plans[twin].packets = 6;
+  /* Acquisition is not what the sequencer variant checks, so its two
+     channels need deliver nothing, and what they deliver is still checked. */
+  plans[subject].packets = plans[twin].packets = mode == STALE_SEQUENCER ? -1 : 6;
+  if (mode == STALE_SEQUENCER)
+    for (int c = 0; c < PLAN_COUNT; c++) plans[c].packets = -1;
   wait_base[subject] = tb_packets(subject);
   SW_CHECK(wait_for_packets(0xFF, plans, 1500000), "not every channel delivered its packets");
 
@@ -368,8 +381,52 @@ static void test_stale(long cycles, int closed) {
   for (int p = PATH_SCHED; p <= PATH_DEC; p++)
     SW_CHECK(stale_restarts[p] > 0, "no restart found old-epoch values at the %s output, so that gate was not tested",
              path_point_names[p]);
-  if (closed) SW_CHECK(timing_restarts > 0, "no restart had a timing post in flight");
+  if (mode == STALE_CLOSED) SW_CHECK(timing_restarts > 0, "no restart had a timing post in flight");
   for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+}
+
+/* NEIGHBOURS OF THE CARRIER FREQUENCY LOOP */
+/* Channels 2 and 6 are cold-started on the same samples with the timing and
+   carrier loops closed on their acquisition gears (the frequency detector),
+   and every value of channel 2 at every point must equal channel 6's. Every
+   other channel sends the same samples with the same loops, except channel
+   3, which runs 128-QAM at 4 MBaud, inverted, with its loops open. A
+   channel's data must not depend on another channel's input. */
+static void test_neighbour(long cycles) {
+  const int subject = 2, twin = 6, other = 3;
+  plan_t plan = {DH_QAM64, 1, 6.92e6, 26, 0, 0, 6, 0, 0, 0};
+  dh_tx_cfg_t cfg;
+  need_alignment = 1;
+  tb_sink_config(80, 0xFF);
+  path_subject = subject;
+  path_twin = twin;
+  static const int order[PLAN_COUNT] = {0, 1, 3, 4, 5, 6, 2, 7}; /* the twin before the subject */
+  for (int k = 0; k < PLAN_COUNT; k++) {
+    int c = order[k];
+    if (c == other) {
+      channel_start(c, &mixed_plans[c], 3000 + (uint64_t)c, 1, 0);
+      continue;
+    }
+    path_tx_config(&plan, 3200, &cfg);
+    if (c != twin) cfg.stream_of = twin + 1;
+    if (c == subject) path_armed = 1;
+    loopctl_at_start = DH_LOOPCTL_TIMING_ENABLE_MASK | DH_LOOPCTL_CARRIER_ENABLE_MASK;
+    path_start(c, &plan, &cfg, 1, 0);
+    dh_stage_clear(DH_STAGE_INTERP, c);
+    dh_stage_clear(DH_STAGE_DEROT, c);
+  }
+  wait_cycles((int)cycles);
+  path_armed = 0;
+
+  path_restart_t *r = &path_restarts[0];
+  int ok = path_restart_count == 1;
+  for (int p = 0; p < PATH_POINTS; p++) {
+    printf("%s: %ld values of channel %d compared with channel %d, %ld differ\n", path_point_names[p], r->compared[p],
+           subject, twin, r->differ[p]);
+    ok &= r->differ[p] == 0 && r->compared[p] >= (p == PATH_DEC ? 1000 : 2000);
+  }
+  SW_CHECK(ok, "channel %d differs from channel %d on the same samples, or too few values were compared", subject,
+           twin);
 }
 
 /* SEQUENCER RUNS */
@@ -847,9 +904,13 @@ static void test_ratio_ends(long cycles) {
 /* Returns 1 when the test name is one of this file's. */
 static int path_dispatch(const char *test, long cycles) {
   if (!strcmp(test, "stale_sample"))
-    test_stale(cycles, 0);
+    test_stale(cycles, STALE_OPEN);
   else if (!strcmp(test, "stale_post"))
-    test_stale(cycles, 1);
+    test_stale(cycles, STALE_CLOSED);
+  else if (!strcmp(test, "stale_lock"))
+    test_stale(cycles, STALE_SEQUENCER);
+  else if (!strcmp(test, "neighbour"))
+    test_neighbour(cycles);
   else if (!strcmp(test, "agc_step"))
     test_agc_step(cycles);
   else if (!strcmp(test, "echo"))

@@ -1,8 +1,8 @@
 # Top-level runs of dh_tb_sw_path.c
-TOP_TESTS += test-tb-stale-sample test-tb-stale-post test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
+TOP_TESTS += test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-neighbour test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
 TOP_TESTS += test-tb-drift test-tb-mode-load test-tb-ratio-ends
 
-.PHONY: test-tb-stale-sample test-tb-stale-post test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
+.PHONY: test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-neighbour test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
 .PHONY: test-tb-drift test-tb-mode-load test-tb-ratio-ends
 
 # STALE SAMPLES AND LOOP POSTS
@@ -15,6 +15,17 @@ test-tb-stale-sample: $(TB_SRRC_SET)
 # The same with the timing and carrier loops of both channels closed
 test-tb-stale-post: $(TB_SRRC_SET)
 	@$(call tb_run,stale_post,109,+test=stale_post +path_probe +path_tokens +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=2400000 $(TB_TRACE_ARGS))
+
+# The same with the sequencer driving every channel, so lock posts of the
+# old epoch are in flight as well; no equalizer trace, since the sequencer
+# moves the equalizer out of its held mode
+test-tb-stale-lock: $(TB_SRRC_SET)
+	@$(call tb_run,stale_lock,125,+test=stale_lock +path_probe +path_tokens +trace_decim +trace_agc +trace_demap +trace_back +trace_mf +cycles=2400000 $(TB_TRACE_ARGS))
+
+# Channels 2 and 6 on the same samples with the carrier frequency loop
+# closed, beside a channel on another plan
+test-tb-neighbour: $(TB_SRRC_SET)
+	@$(call tb_run,neighbour,127,+test=neighbour +path_probe +path_tokens +trace_decim +trace_agc +trace_interp +trace_derot +trace_mf +cycles=60000 $(TB_TRACE_ARGS))
 
 # SEQUENCER RUNS
 # The channels are left to the acquisition sequencer from their start, and
