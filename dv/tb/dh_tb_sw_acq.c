@@ -473,6 +473,10 @@ static void acq_check_channel(int chan, double mer_min) {
          "(MER_INFO 0x%06x), LOCK 0x%03x, %d restart pulses, %d epochs\n",
          chan, r->locked ? r->lock_symbols : -1, r->mer_db, acq_probe[chan].mer_count, r->mer_reg_db, r->mer_info,
          a->lock, acq_probe[chan].restarts, acq_probe[chan].epochs);
+  int late = tb_first_packet_cycle(chan);
+  if (!r->locked && late > r->from_cycle)
+    printf("channel %d: first packet after %.0f symbols, past the lock time\n", chan,
+           acq_symbols(chan, r->from_cycle, late));
   SW_CHECK(r->locked && r->lock_symbols <= ACQ_LOCK_SYMBOLS, "channel %d: no transport stream within %.0f symbols", chan,
            ACQ_LOCK_SYMBOLS);
   if (!r->locked) return;
