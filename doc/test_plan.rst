@@ -776,16 +776,19 @@ Results of the signal-path runs
      - Result
      - Figures
    * - ``test-tb-stale-sample``
-     - pass
+     - fails
      - 48 of 48 restarts equal to the cold start. Old-epoch values met the
-       pulse in 6 restarts at the scheduler, decimator, AGC and derotator
-       outputs, 8 at the interpolator and 7 at the matched filter and the
-       decisions.
+       pulse in 6 restarts at the scheduler, decimator and AGC outputs, 8
+       at the interpolator and decisions and 7 at the derotator and matched
+       filter. Four demapper trace errors, for the reason given for
+       ``test-tb-stale-post``, at the restarts with pulse phases 65 and 89.
+       The run passed before the build moved the decisions onto those
+       phases.
    * - ``test-tb-stale-post``
      - fails
      - 48 of 48 restarts equal to the cold start, a timing post in flight
-       at 6. The demapper trace differs on two old-epoch symbols at each of
-       two restarts whose pulse came in the same cycle as a decision of the
+       at 6. The demapper trace differs on two old-epoch symbols at a
+       restart whose pulse came in the same cycle as a decision of the
        channel, because the trace decodes that decision before it resets
        the previous quadrant and the design after. The demapper note does
        not state the order.
