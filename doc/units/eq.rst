@@ -226,59 +226,68 @@ every mode, including ``EQ_CMA`` and ``EQ_HOLD``:
   channel's context. Every symbol sets A = A - floor(A / 256) + p, a leaky
   average with a time constant of 256 symbols.
 - A fresh context holds A = 65,535 x 256, so a channel starts as bad. On a
-  clean signal the figure falls below the reset ``eq_enter`` after about 430
-  symbols.
+  clean signal the weighted figure (below) falls under the reset
+  ``eq_enter`` after about 430 symbols at 256-QAM and 610 at 16-QAM.
 
-The figure F = floor(A / 256) is posted once per slot for the channel whose
-slot has just ended, one cycle after its drain window closes, so the post
-includes every symbol of the slot. The post carries the channel, the epoch
-that the slot's first beat carried, ``good`` when F < ``eq_enter`` and
-``bad`` when F > ``eq_exit`` (``EQ_THRESH``, sampled at the post).
+The figure F = floor(A / 256) of the channel whose slot has just ended is
+weighted by the channel's order: W = 2F for 16-, 32- and 64-QAM,
+W = F + floor(F / 2) for 128-QAM and W = F for 256-QAM. The post leaves two
+cycles after the drain window closes, so it includes every symbol of the
+slot, and there is one post per slot. It carries the channel, the epoch that
+the slot's first beat carried, ``good`` when W < ``eq_enter`` and ``bad``
+when W > ``eq_exit`` (``EQ_THRESH``, sampled one cycle before the post).
 
-The decision distance is 1,024 LSBs at every order, so one pair of
-thresholds means about the same symbol error rate at every order. The reset
-values are 12,288 (0.75 level squared) for ``eq_enter`` and 16,384 (one
-level squared) for ``eq_exit``. They are set by what constant modulus
-reaches with the built-in steps, which ``make eq-floor`` measures on the C
-model (the echo channel of ``make test-eq-converge``, the figure sampled
-every 5,000 symbols from symbol 10,000 to 60,000):
+Noise alone gives about the same F at every order for the same symbol error
+rate, because the decision distance is 1,024 LSBs at every order. The
+weights are there for the two cases that set the thresholds, which do not
+scale that way: the figure that constant modulus leaves with the built-in
+steps, and the figure of a constellation that rotates because the carrier
+phase is not locked. ``make eq-floor`` measures both on the C model (the
+echo channel of ``make test-eq-converge``, W sampled every 5,000 symbols
+from symbol 10,000 to 60,000):
 
 .. list-table::
    :header-rows: 1
 
    * - Order
-     - Carrier phase locked
-     - Constellation rotating (3 x 10^-4 to 10^-2 rad per symbol)
+     - W, phase locked, noiseless
+     - W, phase locked, Es/N0 of SER 10^-3
+     - W, rotating (3 x 10^-4 to 10^-2 rad per symbol)
    * - 16-QAM
-     - 230 to 409
-     - 4,531 to 16,028
+     - 460 to 818
+     - 5,676 to 6,626 (17.6 dB)
+     - 9,062 to 32,056
    * - 32-QAM
-     - 295 to 611
-     - 5,290 to 11,661
+     - 590 to 1,222
+     - 6,040 to 6,908 (20.7 dB)
+     - 10,580 to 23,322
    * - 64-QAM
-     - 1,778 to 2,556
-     - 13,508 to 40,574
+     - 3,556 to 5,112
+     - 9,120 to 10,776 (24.0 dB)
+     - 27,016 to 81,148
    * - 128-QAM
-     - 1,810 to 3,277
-     - 11,224 to 15,569
+     - 2,715 to 4,916
+     - 6,759 to 8,782 (26.9 dB)
+     - 16,836 to 23,354
    * - 256-QAM
      - 4,385 to 8,899
+     - 6,510 to 10,013 (30.1 dB)
      - 35,549 to 142,674
 
-256-QAM with Gaussian noise at an Es/N0 of 30 dB gives 6,545 to 10,034 in
-constant modulus. ``eq_enter`` must lie above these, or a 256-QAM channel
-never leaves constant modulus. From that level decision-directed LMS still
-converges: at an Es/N0 of 26 dB the model switched at a figure of 9,520
-and ended at 6,158, the noise itself (also ``make eq-floor``). Gaussian noise of 0.75
-level squared would give a symbol error rate of 15 to 18 %.
+The reset values are 12,288 for ``eq_enter`` and 16,384 for ``eq_exit``.
+``eq_enter`` lies above every locked figure, also with the noise of a
+symbol error rate of 10^-3, so constant modulus hands over at every order.
+From such a figure decision-directed LMS still converges: at an Es/N0 of
+26 dB the model switched 256-QAM at F = 9,520 and ended at 6,158, the noise
+itself (also ``make eq-floor``). ``eq_exit`` lies below every rotating
+figure of 64-, 128- and 256-QAM, so those post bad as soon as the phase is
+lost. A rotating 16- or 32-QAM constellation mostly posts bad too, but when
+it rotates slowly it passes close to alignment and its figure can dip below
+``eq_enter`` for a while.
 
-A rotating 64- or 256-QAM constellation therefore posts bad. A rotating 16-,
-32- or 128-QAM constellation stays below ``eq_exit`` and can even post good
-for a while, so for those orders the fall of frame lock is what returns the
-equalizer to constant modulus.
-
-The MER that each threshold stands for is 10 log10(16,384 E|a|^2 / F),
-with E|a|^2 the mean constellation power of the order in level units:
+The MER that each threshold stands for is
+10 log10(16,384 E|a|^2 w / T), with T the threshold, w the weight and
+E|a|^2 the mean constellation power of the order in level units:
 
 .. list-table::
    :header-rows: 1
@@ -289,20 +298,20 @@ with E|a|^2 the mean constellation power of the order in level units:
      - MER at ``eq_exit`` = 16,384
    * - 16-QAM
      - 10
-     - 11.2 dB
-     - 10.0 dB
-   * - 32-QAM
-     - 20
      - 14.3 dB
      - 13.0 dB
+   * - 32-QAM
+     - 20
+     - 17.3 dB
+     - 16.0 dB
    * - 64-QAM
      - 42
-     - 17.5 dB
-     - 16.2 dB
+     - 20.5 dB
+     - 19.2 dB
    * - 128-QAM
      - 82
-     - 20.4 dB
-     - 19.1 dB
+     - 22.1 dB
+     - 20.9 dB
    * - 256-QAM
      - 170
      - 23.6 dB
@@ -542,8 +551,9 @@ squared over the last 5,000 symbols for every order, linear and with
 feedback. Because the RTL matches the model bit for bit, this is the check
 of the step sizes.
 
-``make eq-floor`` runs the C model in ``EQ_CMA`` on the same echo, locked
-and rotating, and prints the lock figures quoted for the thresholds. It
+``make eq-floor`` runs the C model in ``EQ_CMA`` on the same echo, locked,
+with noise and rotating, and prints the weighted lock figures quoted for the
+thresholds. It
 checks nothing and is not part of ``make test``.
 
 ``make mutant-eq`` plants one fault in a copy under ``build/eq`` (every
@@ -561,9 +571,8 @@ Known limitations
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
 - The testbench pulses a restart only inside the channel's own slot.
-- A rotating 16-, 32- or 128-QAM constellation never posts bad at the reset
-  thresholds (see the lock detector), so the detector alone does not bring
-  those orders back to constant modulus.
+- A slowly rotating 16- or 32-QAM constellation can post good for a while
+  at the reset thresholds (see the lock detector).
 - The thresholds come from the C model. They have not been run at the top
   level with the sequencer driving the mode switches.
 - One top-level run outside the repository held 256-QAM at 6.92 MBaud and

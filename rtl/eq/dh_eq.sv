@@ -559,6 +559,7 @@ module dh_eq
       .i_retired_open (retired_open),
       .i_retired_chan (retired_chan),
       .i_retired_power(retired.avg[AVG_W-1:AVG_SHIFT]),
+      .i_mode         (i_mode),
       .i_tune         (i_tune),
       .o_lock_valid   (o_lock_valid),
       .o_lock         (o_lock)

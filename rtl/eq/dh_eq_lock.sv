@@ -16,8 +16,9 @@ module dh_eq_lock
     input chan_t                i_retired_chan,
     input logic   [POWER_W-1:0] i_retired_power, // average error power of the retired set
 
-    // THRESHOLDS
+    // ORDERS AND THRESHOLDS
     /* verilator lint_off UNUSEDSIGNAL */
+    input mode_t [NUM_CHANNELS-1:0] i_mode,
     input tune_t [NUM_CHANNELS-1:0] i_tune,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -54,31 +55,54 @@ module dh_eq_lock
     end
   end
 
-  // POST
+  // WEIGHTED FIGURE
   // The retired set is final once its drain window has closed and stays
-  // unchanged until the next swap.
-  logic               post;
-  logic [POWER_W-1:0] figure;
-  logic [   CH_W-1:0] index;
+  // unchanged until the next swap. The figure is weighted by order before the
+  // compare, so that one pair of thresholds parts a locked constellation from
+  // a rotating one at every order.
+  logic                   post;
+  logic  [      CH_W-1:0] index;
+  logic                   weigh_r;
+  chan_t                  weigh_chan_r;
+  logic  [WEIGHTED_W-1:0] weighted_r;
 
-  assign post   = open_r && !i_retired_open && retired_valid_r;
-  assign figure = i_retired_power;
-  assign index  = i_retired_chan[CH_W-1:0];
+  assign post  = open_r && !i_retired_open && retired_valid_r;
+  assign index = i_retired_chan[CH_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_lock_valid <= 1'b0;
+      weigh_r <= 1'b0;
     end else begin
-      o_lock_valid <= post;
+      weigh_r <= post;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (post) begin
-      o_lock.chan  <= i_retired_chan;
+      weigh_chan_r <= i_retired_chan;
+      weighted_r   <= weigh_figure(i_retired_power, i_mode[index].order);
+    end
+  end
+
+  // POST
+  logic [CH_W-1:0] weigh_index;
+
+  assign weigh_index = weigh_chan_r[CH_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lock_valid <= 1'b0;
+    end else begin
+      o_lock_valid <= weigh_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (weigh_r) begin
+      o_lock.chan  <= weigh_chan_r;
       o_lock.epoch <= retired_epoch_r;
-      o_lock.good  <= figure < POWER_W'(i_tune[index].eq_enter);
-      o_lock.bad   <= figure > POWER_W'(i_tune[index].eq_exit);
+      o_lock.good  <= weighted_r < WEIGHTED_W'(i_tune[weigh_index].eq_enter);
+      o_lock.bad   <= weighted_r > WEIGHTED_W'(i_tune[weigh_index].eq_exit);
     end
   end
 
@@ -90,8 +114,8 @@ module dh_eq_lock
   else $error("dh_eq_lock: two posts within one slot");
 
   a_post_after_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) post |-> !i_swap)
-  else $error("dh_eq_lock: drain window closed on a swap");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) post |-> !i_swap ##1 !i_swap)
+  else $error("dh_eq_lock: a swap before the post of the retired set");
 `endif
 
 endmodule

@@ -43,6 +43,7 @@ package dh_eq_pkg;
   localparam int AVG_SHIFT = 8;
   localparam int AVG_W = POWER_W + AVG_SHIFT;  // average times 2^AVG_SHIFT
   localparam logic [AVG_W-1:0] AVG_FRESH = AVG_W'(16'hFFFF) << AVG_SHIFT;
+  localparam int WEIGHTED_W = POWER_W + 1;
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [TREE_W-1:0] tree_t;
@@ -165,6 +166,16 @@ package dh_eq_pkg;
   function automatic logic [AVG_W-1:0] average_step(logic [AVG_W-1:0] avg,
                                                     logic [POWER_W-1:0] power);
     return avg - (avg >> AVG_SHIFT) + AVG_W'(power);
+  endfunction
+
+  // Lock figure weighted by order: twice the power up to 64-QAM, 1.5 times at
+  // 128-QAM and the power itself at 256-QAM
+  function automatic logic [WEIGHTED_W-1:0] weigh_figure(logic [POWER_W-1:0] power, qam_e order);
+    case (order)
+      QAM16, QAM32, QAM64: return {power, 1'b0};
+      QAM128:              return WEIGHTED_W'(power) + WEIGHTED_W'(power >> 1);
+      default:             return WEIGHTED_W'(power);
+    endcase
   endfunction
 
   // Reset values of EQ_STEP and EQ_THRESH

@@ -14,6 +14,7 @@ int eqm_avg(int ch);
 static const char *names[5] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
 static const int limit[5] = {3, 5, 7, 11, 15};
 static const int corner[5] = {3, 3, 7, 7, 15};
+static const double weight[5] = {2, 2, 2, 1.5, 1}; /* of the lock figure, by order */
 
 static void draw(int order, int *re, int *im) {
   do {
@@ -62,7 +63,7 @@ static void run(int order, double rotation, double sigma, int lms_at, int *low, 
 
 int main(void) {
   static const double rotations[3] = {3e-4, 1e-3, 1e-2};
-  printf("lock figure in constant modulus, lowest to highest after %d symbols\n", SETTLE);
+  printf("weighted lock figure in constant modulus, lowest to highest after %d symbols\n", SETTLE);
   printf("%-8s %15s %15s\n", "order", "locked", "rotating");
   for (int order = 0; order < 5; order++) {
     int low, high, rot_low = 1 << 30, rot_high = 0;
@@ -73,12 +74,18 @@ int main(void) {
       rot_low = a < rot_low ? a : rot_low;
       rot_high = b > rot_high ? b : rot_high;
     }
-    printf("%-8s %7d %7d %7d %7d\n", names[order], low, high, rot_low, rot_high);
+    printf("%-8s %7.0f %7.0f %7.0f %7.0f\n", names[order], weight[order] * low, weight[order] * high,
+           weight[order] * rot_low, weight[order] * rot_high);
   }
-  /* 256-QAM with noise of 170 x 512^2 / (Es/N0) / 2 per axis */
+  /* Noise of E|a|^2 x 512^2 / (Es/N0) / 2 per axis, at the Es/N0 of a
+     symbol error rate of 10^-3 */
+  static const double energy[5] = {10, 20, 42, 82, 170}, es_n0_db[5] = {17.6, 20.7, 24.0, 26.9, 30.1};
   int low, high;
-  run(4, 0, sqrt(170.0 * 512 * 512 / 1000 / 2), SYMBOLS, &low, &high);
-  printf("256-QAM at Es/N0 30 dB %7d %7d\n", low, high);
+  printf("locked, at the Es/N0 of a symbol error rate of 10^-3\n");
+  for (int order = 0; order < 5; order++) {
+    run(order, 0, sqrt(energy[order] * 512 * 512 / pow(10, es_n0_db[order] / 10) / 2), SYMBOLS, &low, &high);
+    printf("%-8s %4.1f dB %7.0f %7.0f\n", names[order], es_n0_db[order], weight[order] * low, weight[order] * high);
+  }
   printf("256-QAM at Es/N0 26 dB, LMS from symbol 30,000\n");
   run(4, 0, sqrt(170.0 * 512 * 512 / pow(10, 2.6) / 2), 30000, &low, &high);
   printf("  last figure %d\n", high > 0 ? eqm_avg(0) >> 8 : 0);

@@ -199,9 +199,12 @@ int eqm_count(int ch) { return (int)chans[ch].count; }
 int eqm_err_mode(int ch, int i) { return chans[ch].err_mode[i]; }
 int eqm_avg(int ch) { return (int)chans[ch].avg; }
 
-/* Lock post of the channel as it stands: bit 0 good, bit 1 bad. */
-int eqm_lock(int ch, int enter, int exit_threshold) {
-  int64_t figure = chans[ch].avg >> AVG_SHIFT;
+/* Lock post of the channel as it stands: bit 0 good, bit 1 bad. The figure
+   is weighted by order: twice up to 64-QAM, 1.5 times at 128-QAM. */
+int eqm_lock(int ch, int order, int enter, int exit_threshold) {
+  int64_t power = chans[ch].avg >> AVG_SHIFT, figure;
+  int o = order_index(order);
+  figure = o <= 2 ? 2 * power : o == 3 ? power + (power >> 1) : power;
   return (figure < enter) | ((figure > exit_threshold) << 1);
 }
 

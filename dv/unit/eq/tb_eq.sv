@@ -63,6 +63,7 @@ module tb_eq
   import "DPI-C" function int eqm_avg(input int ch);
   import "DPI-C" function int eqm_lock(
     input int ch,
+    input int order,
     input int enter,
     input int exit_threshold
   );
@@ -525,7 +526,8 @@ module tb_eq
         check_context(ch, eq_ctx_t'(dut.u_ctx.o_retired));
         post_expect[ch].check = 1'b1;
         post_expect[ch].epoch = epoch[ch];
-        post_expect[ch].flags = eqm_lock(ch, int'(tune[ch].eq_enter), int'(tune[ch].eq_exit));
+        post_expect[ch].flags =
+            eqm_lock(ch, int'(order[ch]), int'(tune[ch].eq_enter), int'(tune[ch].eq_exit));
         if (reset_due[ch]) begin
           eqm_reset(ch);
           reset_due[ch] = 1'b0;
