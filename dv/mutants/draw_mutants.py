@@ -29,6 +29,8 @@ UNIT_TESTS = {
     "pktbuf": "test-tb-one",
     "out": "test-tb-one",
     "ctrl": "test-tb-one",
+    "meas": "test-tb-mer-reg",
+    "common": "test-tb-trace",
 }
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "state", "old", "new", "note"]

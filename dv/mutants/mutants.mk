@@ -9,7 +9,7 @@ MUTANT_RUN   := python3 $(MUTANT_DIR)/run_mutants.py
 
 # Units whose own tests pass. Rows of the other units stay pending until
 # their test passes and the unit is added here.
-MUTANT_UNITS   := rs sched ctx ram eq interp decim agc derot mf demap ctrl fsync deint pktbuf out
+MUTANT_UNITS   := rs sched ctx ram eq interp decim agc derot mf demap ctrl fsync deint pktbuf out meas common
 MUTANT_PENDING :=
 MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 300
