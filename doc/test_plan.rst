@@ -799,11 +799,13 @@ Results of the signal-path runs
    * - ``test-tb-neighbour``
      - fails
      - Channel 2's derotator output differs from channel 6's from its
-       77th value on, and its decisions from the 53rd. With channel 3 on
-       the same samples and loops as the rest, a run that is not kept,
-       all 2,048 values and 1,071 decisions were equal. With channel 3 at
-       another QAM order alone, or with its loops open alone, they were
-       also equal.
+       77th value on, and its decisions from the 53rd. In runs that are not
+       kept, with channel 3 on the samples of the others and only its plan
+       changed, the two channels differed whenever channel 3 ran 32- or
+       128-QAM, with its loops open or closed, and were equal over all
+       2,048 values when it ran 16-, 64- or 256-QAM, at 4 MBaud or inverted.
+       The orders that differ are those whose detector shift b is 0, where
+       64-QAM's is 1.
    * - ``test-tb-agc-step``
      - fails
      - Channel 0 held LOCK.TS after 44,808 symbols. Channels 1 to 3 stayed
