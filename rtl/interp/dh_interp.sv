@@ -31,7 +31,7 @@ module dh_interp
   localparam string CTX_MACRO = "fakeram7_64x256";  // 3 rows of 256 bits per channel
   localparam int WEIGHTS_STAGE = 4;  // a sample enters the weights in this cycle after i_tok_valid
   localparam int TAPS_STAGE = WEIGHTS_STAGE + WEIGHTS_DEPTH;  // weights ready
-  localparam int BACK_STAGE = TAPS_STAGE + 5;  // accumulators update in this cycle
+  localparam int BACK_STAGE = TAPS_STAGE + 4;  // accumulators update in this cycle
   localparam int LATENCY = BACK_STAGE + 2;  // cycles from i_tok_valid to o_tok_valid
   localparam int PIPE = LATENCY - 1;
   localparam int TAP_MULTS = (2 * TAPS + BEAT_CYCLES - 1) / BEAT_CYCLES;
@@ -390,7 +390,7 @@ module dh_interp
   // imaginary part for odd q. The operands are registered, because the slot
   // select fans out to every multiplier. Slots 0 and 1 are held until slot 2
   // is done.
-  logic [4:0] tap_stage_r;  // cycles 1 .. 5 after weights_valid
+  logic [3:0] tap_stage_r;  // cycles 1 .. 4 after weights_valid
   logic tap_slot1;
   logic tap_slot2;
   logic [BEAT_CYCLES-1:0] tap_slot;  // one-hot slot of the beat
@@ -398,7 +398,7 @@ module dh_interp
   logic signed [XR_W-1:0] tap_x[TAP_MULTS];
   weight_t tap_w_r[TAP_MULTS];
   logic signed [XR_W-1:0] tap_x_r[TAP_MULTS];
-  logic signed [PROD_W-1:0] tap_p[TAP_MULTS];
+  logic signed [PROD_W-1:0] tap_p_r[TAP_MULTS];
   acc_t tap_slot0_r[TAP_MULTS];
   acc_t tap_slot1_r[TAP_MULTS];
   acc_t prod_re[TAPS];
@@ -408,7 +408,7 @@ module dh_interp
     if (!i_rst_n) begin
       tap_stage_r <= '0;
     end else begin
-      tap_stage_r <= {tap_stage_r[3:0], weights_valid};
+      tap_stage_r <= {tap_stage_r[2:0], weights_valid};
     end
   end
 
@@ -436,25 +436,19 @@ module dh_interp
     end
   end
 
-  for (genvar m = 0; m < TAP_MULTS; m++) begin : g_tap
-    dh_interp_mult #(
-        .A_W(W_W),
-        .B_W(XR_W)
-    ) u_mult (
-        .i_clk(i_clk),
-        .i_a  (tap_w_r[m]),
-        .i_b  (tap_x_r[m]),
-        .o_p  (tap_p[m])
-    );
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < TAP_MULTS; m++) begin
+      tap_p_r[m] <= PROD_W'(tap_w_r[m]) * PROD_W'(tap_x_r[m]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < TAP_MULTS; m++) begin
-      if (tap_stage_r[2]) begin
-        tap_slot0_r[m] <= ACC_W'(tap_p[m] >>> PROD_SHIFT);
+      if (tap_stage_r[1]) begin
+        tap_slot0_r[m] <= ACC_W'(tap_p_r[m] >>> PROD_SHIFT);
       end
-      if (tap_stage_r[3]) begin
-        tap_slot1_r[m] <= ACC_W'(tap_p[m] >>> PROD_SHIFT);
+      if (tap_stage_r[2]) begin
+        tap_slot1_r[m] <= ACC_W'(tap_p_r[m] >>> PROD_SHIFT);
       end
     end
   end
@@ -465,7 +459,7 @@ module dh_interp
       case (q % BEAT_CYCLES)
         0: value = tap_slot0_r[q/BEAT_CYCLES];
         1: value = tap_slot1_r[q/BEAT_CYCLES];
-        default: value = ACC_W'(tap_p[q/BEAT_CYCLES] >>> PROD_SHIFT);
+        default: value = ACC_W'(tap_p_r[q/BEAT_CYCLES] >>> PROD_SHIFT);
       endcase
       if (q % 2 == 0) begin
         prod_re[q/2] = value;
@@ -592,7 +586,7 @@ module dh_interp
 
   a_weights_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (weights_valid == beat_r[TAPS_STAGE-1]) && (tap_stage_r[4] == beat_r[BACK_STAGE-1]))
+    (weights_valid == beat_r[TAPS_STAGE-1]) && (tap_stage_r[3] == beat_r[BACK_STAGE-1]))
   else $error("dh_interp: weights out of step with the token pipeline");
 
   a_back_retired :

@@ -20,7 +20,7 @@ package dh_interp_pkg;
   localparam int ACC_W = 22;  // accumulators, scaled 2^ACC_FRAC
   localparam int ACC_FRAC = 19;
 
-  localparam int WEIGHTS_DEPTH = 8;  // cycles from a sample to its tap weights
+  localparam int WEIGHTS_DEPTH = 5;  // cycles from a sample to its tap weights
 
   typedef logic signed [W_W-1:0] weight_t;
   typedef logic signed [ACC_W-1:0] acc_t;

@@ -33,8 +33,8 @@ module dh_ted
   localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam string CTX_MACRO = "fakeram7_128x64";  // 3 rows of 64 bits per channel
   localparam int CTX_WORD_W = 64;
-  localparam int PIPE = 7;
-  localparam int BACK_STAGE = 8;  // integrator updates in this cycle after i_tok_valid
+  localparam int PIPE = 6;
+  localparam int BACK_STAGE = 7;  // integrator updates in this cycle after i_tok_valid
   localparam int DRAIN_CYCLES = BACK_STAGE - BEAT_CYCLES;
   localparam int DIFF_W = SAMPLE_W + 1;
   localparam int PROD_W = SAMPLE_W + DIFF_W;
@@ -166,14 +166,13 @@ module dh_ted
 
   // GARDNER ERROR
   // e = Re{conj(mid) (y[k] - y[k-1])}, positive when the samples are late.
-  // One multiplier, split over two cycles, takes the real product in one cycle
-  // and the imaginary in the next, from operand registers loaded straight from
-  // the context.
+  // One multiplier takes the real product in one cycle and the imaginary in
+  // the next, from operand registers loaded straight from the context.
   logic signed [SAMPLE_W-1:0] mult_a_r;
   logic signed [DIFF_W-1:0] mult_b_r;
   logic signed [SAMPLE_W-1:0] mid_im_r;
   logic signed [DIFF_W-1:0] diff_im_r;
-  logic signed [PROD_W-1:0] prod;
+  logic signed [PROD_W-1:0] prod_r;
   logic signed [PROD_W-1:0] prod_re_r;
   logic signed [PROD_W:0] err_sum;
   logic signed [ERR_W-1:0] err_s_r;
@@ -188,25 +187,16 @@ module dh_ted
       mult_a_r <= mid_im_r;
       mult_b_r <= diff_im_r;
     end
-    if (err_r[2]) begin
-      prod_re_r <= prod;
+    prod_r <= PROD_W'(mult_a_r) * PROD_W'(mult_b_r);
+    if (err_r[1]) begin
+      prod_re_r <= prod_r;
     end
   end
 
-  dh_interp_mult #(
-      .A_W(SAMPLE_W),
-      .B_W(DIFF_W)
-  ) u_mult (
-      .i_clk(i_clk),
-      .i_a  (mult_a_r),
-      .i_b  (mult_b_r),
-      .o_p  (prod)
-  );
-
-  assign err_sum = (PROD_W + 1)'(prod_re_r) + (PROD_W + 1)'(prod);
+  assign err_sum = (PROD_W + 1)'(prod_re_r) + (PROD_W + 1)'(prod_r);
 
   always_ff @(posedge i_clk) begin
-    if (err_r[3]) begin
+    if (err_r[2]) begin
       if ((err_sum >>> ERR_SHIFT) > (PROD_W + 1)'(2 ** (ERR_W - 1) - 1)) begin
         err_s_r <= {1'b0, {(ERR_W - 1) {1'b1}}};
       end else if ((err_sum >>> ERR_SHIFT) < -(PROD_W + 1)'(2 ** (ERR_W - 1))) begin
@@ -223,9 +213,9 @@ module dh_ted
   gain_t gain_r;
 
   always_ff @(posedge i_clk) begin
-    if (err_r[3]) begin
-      gain_r <= track_r[3] ? i_tune[chan_r[3][CH_W-1:0]].timing_trk
-                           : i_tune[chan_r[3][CH_W-1:0]].timing_acq;
+    if (err_r[2]) begin
+      gain_r <= track_r[2] ? i_tune[chan_r[2][CH_W-1:0]].timing_trk
+                           : i_tune[chan_r[2][CH_W-1:0]].timing_acq;
     end
   end
 
@@ -248,7 +238,7 @@ module dh_ted
 
   // A shift below 6 can take the integrator step past 32 bits, so it saturates.
   always_ff @(posedge i_clk) begin
-    if (err_r[4]) begin
+    if (err_r[3]) begin
       prop_r <= prop_term >>> gain_r.kp_shift;
       if (step_shifted > STEP_W'(2 ** (INTEG_W - 1) - 1)) begin
         step_r <= {1'b0, {(INTEG_W - 1) {1'b1}}};
