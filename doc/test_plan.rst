@@ -620,13 +620,24 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-All six runs fail on the present design, and no channel of any of them
-delivers a packet. LOCK.AGC rises within 200 symbols and LOCK.CARRIER
-within 3,900 to 5,600 symbols, but LOCK.TIMING never rises in FREQ, so each
-channel is restarted for ACQ_TIMEOUT about 16,200 symbols after its start
-and again after every restart. In ``test-tb-pullin`` this holds at every
-order and at both symbol rates. The slip, loss-of-signal and skip checks
-after lock have therefore not yet run on a locked channel.
+All six runs fail on the present design. Two channels passed every check:
+channel 1 of ``test-tb-closed`` (first packet after 25,200 symbols, where
+frame lock came in PHASE and took the channel to TRACK) and channel 0 of
+``test-tb-closed-mirror`` (first packet after 43,300 symbols, MER 44.2 dB at
+the slicer and 44.6 dB from the register, lock events in the normal order).
+The others fail in one of two ways:
+
+- LOCK.TIMING rises 16,600 or 24,800 symbols after the start, the channel
+  enters PHASE, EQ_DD never rises and the channel is restarted at the
+  PHASE limit. This is the usual case at 256-QAM.
+- LOCK.TIMING does not rise within the FREQ limit. This is every 16- and
+  64-QAM channel of the runs, at 6.92 and at 1.74 MBaud, all of which have
+  a clock offset of 2,000 or 4,000 ppm.
+
+A restart comes too late for the lock-time target. Channel 0 of
+``test-tb-pullin`` delivered its first packet only after 136,100 symbols and
+three restarts. The slip, loss-of-signal and skip checks after lock have
+therefore not yet run on a locked channel.
 
 Signal-path runs
 ----------------
