@@ -282,7 +282,12 @@ Limitations
 - The figures above are from the model, not from a make target, and the
   unit has no committed testbench. The lock detector and the built-in
   setpoints are not checked by a committed test, because every top-level
-  run programs the setpoint and no run reads the post.
+  run programs the setpoint and no run reads the post. Runs outside the
+  repository checked them once: ``test-tb-trace`` with SETPOINT written as
+  zero matched the model, given the built-in values, bit for bit on every
+  order (and failed with a wrong 16-QAM value), and ``test-tb-loss`` showed
+  bad posts at full gain while the signal was removed and good posts again
+  after it returned.
 - A noise floor that stays above the loss-of-signal power after the carrier
   is removed keeps the gain below its limit, so no loss of signal is
   flagged. The frame timeout of the sequencer then restarts the channel.
