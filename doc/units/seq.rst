@@ -169,7 +169,7 @@ State     Limit                             At the limit             Cause
 ========= ================================= ======================== ==========
 AGC       2,000 symbols                     restart request          ACQ_TIMEOUT
 FREQ      26,000 symbols                    restart request          ACQ_TIMEOUT
-PHASE     12,000 symbols                    restart request          ACQ_TIMEOUT
+PHASE     20,000 symbols                    restart request          ACQ_TIMEOUT
 FRAME     14,000 symbols                    restart request          ACQ_TIMEOUT
 TRACK     LOS_THRESH.FRAME_TIMEOUT symbols  restart request          FRAME_TIMEOUT
           with LOCK.FRAME clear
@@ -183,10 +183,11 @@ The FREQ limit covers three windows of the timing lock detector (8,192
 symbols each). The first window after the timing loop closes still holds
 the pull-in, and in ``test-tb-closed`` timing lock rose at the end of the
 second or the third window. The FRAME limit holds 68 packets at 256-QAM and
-34 at 16-QAM. The PHASE limit is a first value, because no channel has yet
-completed PHASE at the top level.
+34 at 16-QAM. The PHASE limit leaves room for the 14,000 symbols that the
+phase loop took to lock from a residual of a few 10^-4 cycle per sample in
+the runs of the derotator note.
 
-The limits sum to 54,000 symbols. A channel that runs into a limit has
+The limits sum to 62,000 symbols. A channel that runs into a limit has
 therefore usually missed the 50,000-symbol lock-time target already, and
 the limits decide only how soon a stuck acquisition starts again. At 1.74
 MBaud a symbol lasts four times as long as at 6.92 MBaud, and the limits
@@ -294,15 +295,14 @@ Verification
 ------------
 
 The top-level acquisition runs of ``dv/tb/acq.mk`` are written from this
-note. We simulated the unit in a scratch
-testbench outside the project, which is not kept. It ran directed cases for
-every latency of the timing table, the normal acquisition order, equalizer
-fallback, LOS, the AGC, FREQ and frame time limits at 6.92 and 1.74 MBaud,
-override and stopped channels, and two million random cycles at 8 and at 2
-channels against a cycle model written from this note, with no mismatch and
-no assertion failure. ``test-tb-regs``, ``test-tb-loss`` and ``test-tb-sync``
-passed with the sequencer in place while every channel was held in
-override.
+note. We simulated the unit in a scratch testbench outside the project,
+which is not kept. It ran directed cases for every latency of the timing
+table, the normal acquisition order, equalizer fallback, LOS, every time
+limit at 6.92 MBaud and the AGC limit at 1.74 MBaud, override and stopped
+channels, and two million random cycles at 8 and at 2 channels against a
+cycle model written from this note, with no mismatch and no assertion
+failure. ``test-tb-regs``, ``test-tb-loss`` and ``test-tb-sync`` passed with
+the sequencer in place while every channel was held in override.
 
 We also ran ``test-tb-closed`` with the timing, carrier and equalizer lock
 detectors in place, watching the sequencer from a scratch copy of the
@@ -311,5 +311,11 @@ LOCK.CARRIER after 5,200 to 7,000 symbols. LOCK.TIMING rose at about 16,600
 symbols on four channels and 24,800 on three, and channel 3 had none within
 its limit. In PHASE the MER stayed between 19.4 and 19.9 dB, as it was in
 FREQ, so the carrier phase loop did not lock, EQ_DD never rose and each
-channel was restarted at its PHASE limit. The run therefore still fails, and
-the lock-time target has not been met with the sequencer.
+channel was restarted at what was then its PHASE limit of 12,000 symbols.
+The run therefore still fails, and the lock-time target has not been met
+with the sequencer.
+
+In ``test-tb-los`` the channel that loses its signal was restarted 36 times
+during the loss, with AUTO_RESTART and LOS set, the state back in AGC and
+the active mode kept. Its other checks passed, and the run failed only
+because no channel reached transport-stream lock.

@@ -59,7 +59,7 @@ package dh_seq_pkg;
   // Time limits of the acquisition steps, in symbols
   localparam seq_symbols_t SEQ_AGC_LIMIT = 17'd2000;
   localparam seq_symbols_t SEQ_FREQ_LIMIT = 17'd26000;
-  localparam seq_symbols_t SEQ_PHASE_LIMIT = 17'd12000;
+  localparam seq_symbols_t SEQ_PHASE_LIMIT = 17'd20000;
   localparam seq_symbols_t SEQ_FRAME_LIMIT = 17'd14000;
 
   // Reset value of LOS_THRESH.FRAME_TIMEOUT, in symbols
