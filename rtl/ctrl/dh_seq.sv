@@ -262,7 +262,6 @@ module dh_seq
           default:   state_nxt = SEQ_AGC;
         endcase
       end
-
     end
 
     // STEP TIMER
