@@ -639,6 +639,23 @@ A restart comes too late for the lock-time target. Channel 0 of
 three restarts. The slip, loss-of-signal and skip checks after lock have
 therefore not yet run on a locked channel.
 
+Limits of these runs:
+
+- The lock events are ordered only to within one read of 2,000 cycles, and
+  a bit that rises and falls between two reads shows only in STATUS.
+- The slip allowance of 48 symbols is our own bound from the filter spans.
+  The architecture's figure of one wrong symbol ignores the spans. A
+  scratch run with the loops set through LOOPCTL.OVERRIDE, not kept as a
+  target, gave 6 wrong symbols and 6 corrected bytes at a slip on a locked
+  channel, with the decisions one quadrant on.
+- In the loss-of-signal run the lock time counts from the last restart
+  pulse, because the sequencer may restart a channel up to one AGC limit
+  (2,000 symbols) after the signal returns. The time from the return is
+  printed but not checked.
+- The skip run sees skips at every ratio below one, so it has no directed
+  case of a single wrap, and it does not reach the NCO clamp.
+- No acquisition run adds noise, drift or echoes.
+
 Signal-path runs
 ----------------
 
