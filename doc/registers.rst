@@ -268,11 +268,11 @@ Bits    Field    Reset Description
 ======= ======== ===== ====================================================
 [15:0]  SETPOINT 0     Target mean power at the AGC output, in the AGC
                        unit's scale
-[19:16] SHIFT    0     Loop gain 2^-SHIFT
+[19:16] SHIFT    6     Loop gain 2^-SHIFT
 ======= ======== ===== ====================================================
 
-Software must program AGC before a start, because the reset value asks for
-zero output power.
+A SETPOINT of 0 selects the built-in setpoint of the active order, and the
+reset values serve every order, so software need not program AGC.
 
 FSYNC
 

@@ -366,7 +366,7 @@
 #define DH_CH_CARRIER_FREQ_RESET      0x00000000u
 #define DH_CH_CARRIER_FREQ_RW_MASK    0x00FFFFFFu
 #define DH_CH_AGC_ACCESS              DH_ACC_RW
-#define DH_CH_AGC_RESET               0x00000000u
+#define DH_CH_AGC_RESET               0x00060000u
 #define DH_CH_AGC_RW_MASK             0x000FFFFFu
 #define DH_CH_FSYNC_ACCESS            DH_ACC_RW
 #define DH_CH_FSYNC_RESET             0x00000033u

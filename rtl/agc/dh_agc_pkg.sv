@@ -58,4 +58,7 @@ package dh_agc_pkg;
   // of 2^21 LSBs squared, which at full gain is an input 63 dB below full scale
   localparam logic [15:0] LOS_POWER_RESET = 16'd2048;
 
+  // Reset value of the AGC register's SHIFT field, the recommended loop shift
+  localparam logic [3:0] AGC_SHIFT_RESET = 4'd6;
+
 endpackage

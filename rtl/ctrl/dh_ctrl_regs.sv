@@ -114,7 +114,7 @@ module dh_ctrl_regs
       ratio_active_r  <= '0;
       carrier_freq_r  <= '0;
       agc_setpoint_r  <= '0;
-      agc_shift_r     <= '0;
+      agc_shift_r     <= {NUM_CHANNELS{dh_agc_pkg::AGC_SHIFT_RESET}};
       fsync_hits_r    <= {NUM_CHANNELS{4'd3}};
       fsync_misses_r  <= {NUM_CHANNELS{4'd3}};
       credit_enable_r <= '0;
