@@ -665,13 +665,13 @@ in the pipeline and the signal-path scenarios of the requirements. A probe
 scheduler and the first five stages, ahead of each epoch gate, every
 decision and every restart pulse.
 
-The three stale-data runs restart one channel 48 times and compare it with a
+The three stale-data runs restart one channel 128 times and compare it with a
 twin. Channel 6 is cold-started on a transmitter, and channel 2 is
 restarted over and over on a transmitter that sends exactly the same
 samples. A first restart, not counted, measures when the pulse lands after
 the write, and each counted restart is then written so that its pulse lands
-8 cycles later in the frame than the one before, so the 48 pulses take every
-eighth phase of the 384-cycle frame. After every restart, every value of the new epoch at every
+3 cycles (one beat) later in the frame than the one before, so the 128
+pulses take every third phase of the 384-cycle frame. After every restart, every value of the new epoch at every
 point (samples out of the scheduler, decimator, AGC, interpolator, derotator
 and matched filter, and each decision with its slicer input) must equal the
 twin's value at the same place, for at least 300 values per point (150
@@ -710,25 +710,25 @@ that start at the sample being drawn.
      - Length
    * - ``test-tb-stale-sample``
      - 64-QAM at 6.92 MBaud on channels 2 and 6 with the loops open, the
-       mixed plans of ``test-tb-all`` on the others. 48 restarts of channel
-       2 against its twin as above, then all traces, every packet and the
-       counters of every channel.
-     - 1,676,000 cycles, 48 restarts
+       mixed plans of ``test-tb-all`` on the others. 128 restarts of
+       channel 2 against its twin as above, then all traces, every packet
+       and the counters of every channel.
+     - 2,379,000 cycles, 128 restarts
    * - ``test-tb-stale-post``
      - The same with the timing and carrier loops of channels 2 and 6
        closed on their tracking gains and AWGN at an Es/N0 of 26 dB, so
        that every detector posts errors. The interpolator and derotator
        traces are off on those two channels. It also fails unless a timing
        post was in flight at some restart.
-     - 1,676,000 cycles, 48 restarts
+     - 2,379,000 cycles, 128 restarts
    * - ``test-tb-stale-lock``
      - Every channel on the plan of channels 2 and 6 under the sequencer
        from its start, each on its own stream apart from channel 2's
-       counted epochs, AWGN at 26 dB. The same 48 restarts, so that lock
+       counted epochs, AWGN at 26 dB. The same 128 restarts, so that lock
        posts of the old epoch are in flight as well. The equalizer,
        interpolator and derotator traces are off, and no channel need
        deliver packets.
-     - 636,000 cycles, 48 restarts
+     - 1,619,000 cycles, 128 restarts
    * - ``test-tb-neighbour``
      - Channels 2 and 6 cold-started on the same samples (64-QAM at
        6.92 MBaud, 26 dB) with the timing and carrier loops closed on their
@@ -805,25 +805,28 @@ Results of the signal-path runs
      - Figures
    * - ``test-tb-stale-sample``
      - fails
-     - 48 of 48 restarts equal to the cold start. Old-epoch values met the
-       pulse in 6 restarts at the scheduler, decimator and AGC outputs, 8
-       at the interpolator and decisions and 7 at the derotator and matched
-       filter. Four demapper trace errors, for the reason given for
-       ``test-tb-stale-post``, at the restarts with pulse phases 65 and 89.
-       The run passed before the build moved the decisions onto those
-       phases.
+     - 128 of 128 restarts equal to the cold start. Old-epoch values met
+       the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
+       decimator and derotator, 20 at the interpolator, 18 at the matched
+       filter and 21 at the decisions. The failures are in the shared
+       traces, on decisions of the old epoch after the pulse. The demapper
+       trace differs on the two symbols after a decision that came in the
+       same cycle as the pulse, because the trace decodes that decision
+       before it resets the previous quadrant and the design after, as the
+       demapper note now states. The equalizer trace meets one decision of
+       the old epoch 17 cycles after the pulse of the restart at phase 43
+       with a slicer input of (0, 0) and decision (1, 1), where it expects
+       the on-time sample eight symbols earlier. With the demapper trace
+       reordered as in the working copy, a run that is not kept, only the
+       equalizer trace error was left.
    * - ``test-tb-stale-post``
      - fails
-     - 48 of 48 restarts equal to the cold start, a timing post in flight
-       at 6. The demapper trace differs on two old-epoch symbols at a
-       restart whose pulse came in the same cycle as a decision of the
-       channel, because the trace decodes that decision before it resets
-       the previous quadrant and the design after. The demapper note does
-       not state the order.
+     - 128 of 128 restarts equal to the cold start, a timing post in flight
+       at 17. The same trace errors as ``test-tb-stale-sample``.
    * - ``test-tb-stale-lock``
      - fails
-     - 48 of 48 restarts equal to the cold start. Two demapper trace
-       errors, for the reason given for ``test-tb-stale-post``.
+     - 128 of 128 restarts equal to the cold start. The demapper trace
+       errors above.
    * - ``test-tb-neighbour``
      - fails
      - Channel 2's derotator output differs from channel 6's from its
@@ -850,17 +853,16 @@ Results of the signal-path runs
        left FREQ within 70,000 symbols. Not run since.
 
 In copies of the top level that were not kept, we replaced the six token
-gates by wires, and ``test-tb-stale-sample`` then failed at 5 of the 48
-restarts (pulse phases 5 to 37), with the first difference at the first
+gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
+restarts (pulse phases 1 to 43), with the first difference at the first
 interpolator output of the new epoch. ``test-tb-stale-post`` failed there
-too, at 6 restarts. With only the timing and phase-error post gates
-replaced, ``test-tb-stale-post`` failed at 6 restarts (phases 48 to 88) with
-the first difference at the seventh interpolator output, and
-``test-tb-stale-sample`` passed, since its loops are open.
-
-With the four lock-post gates replaced by wires in a further copy,
-``test-tb-stale-lock`` failed at all 48 restarts, each first differing at
-the 279th interpolator output of the new epoch.
+too, at 15 restarts. With only the timing and phase-error post gates
+replaced, ``test-tb-stale-post`` failed at 21 restarts (phases 43 to 103)
+with the first difference at the fourth interpolator output, while
+``test-tb-stale-sample`` found all 128 restarts equal to the cold start,
+since its loops are open. With the four
+lock-post gates replaced, ``test-tb-stale-lock`` failed at all 128
+restarts, each first differing at the 280th interpolator output.
 
 The meter of the sequencer runs was checked on ``test-tb-ser-closed`` with
 the loops held open by software and no offsets, a run that is not kept. It
@@ -869,9 +871,12 @@ spread of ``test-tb-ser``.
 
 Not covered by these runs:
 
-- The stale-data runs restart channel 2 only, at 6.92 MBaud and D = 1, and
-  the pulse phases step by 8 cycles, so a window of fewer than 8 cycles can
-  be missed.
+- The stale-data runs restart channel 2 only, at 6.92 MBaud and D = 1, with
+  the equalizer held or in constant modulus, and the pulse phases step by
+  one beat, so a window of one or two cycles can be missed. A decision of
+  the old epoch that reaches a fresh equalizer context (see the equalizer
+  trace error above) would matter in LMS or with feedback, which no stale
+  run uses.
 - The lock lost in the restart cycle, the sequencer's own restart and a
   restart in the equalizer's drain window are not aimed at.
 - The sequencer runs measure MER in the testbench, not through the MER

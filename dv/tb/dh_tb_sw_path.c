@@ -8,7 +8,7 @@ static const char *path_point_names[PATH_POINTS] = {"scheduler", "decimator", "A
                                                     "matched filter", "decision"};
 
 #define PATH_KEEP 2048    /* values kept per point of a reference channel */
-#define PATH_RESTARTS 64  /* restarts followed per run */
+#define PATH_RESTARTS 160 /* restarts followed per run */
 #define PATH_TIMING_POST 8 /* cycles from an on-time token at the detector to its timing post */
 
 typedef struct {
@@ -266,7 +266,7 @@ static void path_restart(int chan, const plan_t *p, const dh_tx_cfg_t *cfg, int 
 /* STALE SAMPLES AND LOOP POSTS */
 /* Channel 2 is restarted again and again on the transmitter that channel 6
    was cold-started on. Each restart is aimed at a later phase of the frame,
-   8 cycles on from the last, so across the run samples, decisions and
+   3 cycles (a beat) on from the last, so across the run samples, decisions and
    on-time tokens of the old epoch are still on their way at every stage
    when the pulse comes. After every restart, every value of the new epoch
    at every point of the chain (sample tokens from the scheduler to the
@@ -277,7 +277,8 @@ static void path_restart(int chan, const plan_t *p, const dh_tx_cfg_t *cfg, int 
    channels, a lock post of the old epoch that counted towards a fresh lock
    run would change the loop controls early. */
 enum { STALE_OPEN, STALE_CLOSED, STALE_SEQUENCER };
-#define STALE_RESTARTS 48
+#define STALE_RESTARTS 128
+#define STALE_STEP 3 /* cycles between the pulse phases of successive restarts */
 #define STALE_SPACING 12000
 #define STALE_MIN_COMPARED 300
 
@@ -331,7 +332,7 @@ static void test_stale(long cycles, int mode) {
   wait_cycles(STALE_SPACING);
   path_armed = 1;
   for (int k = 0; k < STALE_RESTARTS; k++) {
-    int target = 8 * k + 48 * subject;
+    int target = STALE_STEP * k + 48 * subject;
     wait_cycles(((target - (tb_cycle() + path_write_latency)) % 384 + 384) % 384);
     path_restart(subject, &plan, &cfg, closed);
     wait_cycles(STALE_SPACING);

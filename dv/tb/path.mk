@@ -6,21 +6,21 @@ TOP_TESTS += test-tb-drift test-tb-mode-load test-tb-ratio-ends
 .PHONY: test-tb-drift test-tb-mode-load test-tb-ratio-ends
 
 # STALE SAMPLES AND LOOP POSTS
-# 48 software restarts of channel 2, each 8 cycles later in the frame than
+# 128 software restarts of channel 2, each a beat later in the frame than
 # the last, compared point by point with channel 6 cold-started on the same
 # transmitter
 test-tb-stale-sample: $(TB_SRRC_SET)
-	@$(call tb_run,stale_sample,107,+test=stale_sample +path_probe +path_tokens +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=2400000 $(TB_TRACE_ARGS))
+	@$(call tb_run,stale_sample,107,+test=stale_sample +path_probe +path_tokens +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3300000 $(TB_TRACE_ARGS))
 
 # The same with the timing and carrier loops of both channels closed
 test-tb-stale-post: $(TB_SRRC_SET)
-	@$(call tb_run,stale_post,109,+test=stale_post +path_probe +path_tokens +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=2400000 $(TB_TRACE_ARGS))
+	@$(call tb_run,stale_post,109,+test=stale_post +path_probe +path_tokens +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3300000 $(TB_TRACE_ARGS))
 
 # The same with the sequencer driving every channel, so lock posts of the
 # old epoch are in flight as well; no equalizer trace, since the sequencer
 # moves the equalizer out of its held mode
 test-tb-stale-lock: $(TB_SRRC_SET)
-	@$(call tb_run,stale_lock,125,+test=stale_lock +path_probe +path_tokens +trace_decim +trace_agc +trace_demap +trace_back +trace_mf +cycles=2400000 $(TB_TRACE_ARGS))
+	@$(call tb_run,stale_lock,125,+test=stale_lock +path_probe +path_tokens +trace_decim +trace_agc +trace_demap +trace_back +trace_mf +cycles=3300000 $(TB_TRACE_ARGS))
 
 # Channels 2 and 6 on the same samples with the carrier frequency loop
 # closed, beside a channel on another plan
