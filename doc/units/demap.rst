@@ -70,7 +70,10 @@ quadrant) after block reset and at each restart of the channel, so the first
 symbol after a start is decoded against the first quadrant. A decision that
 carries a different epoch from the channel's previous decision is also
 decoded against 0, which keeps decisions left over from before a restart
-from disturbing the new run.
+from disturbing the new run. A restart pulse in the cycle in which a decision
+of the channel reaches ``i_dec_valid`` clears the previous quadrant first, so
+that decision is decoded against 0. A pulse one cycle later comes too late
+for it, and the decision is decoded against the old previous quadrant.
 
 Tables the tests load
 ---------------------

@@ -273,6 +273,10 @@ module dh_tb_trace
         expected_nbits[c].delete();
       end
     end else if (check_demap) begin
+      // A restart in the cycle of a decision resets the previous quadrant
+      // before that decision is decoded, whatever the epoch of the decisions
+      // still in flight.
+      for (int c = 0; c < NUM_CHANNELS; c++) if (i_restart[c]) dh_dpi_demap_restart(c);
       if (i_dec_valid) begin
         int chan;
         chan = int'(i_dec.chan);
@@ -281,9 +285,6 @@ module dh_tb_trace
         expected_nbits[chan].push_back(int'(qam_bits(i_mode[chan].order)));
       end
 
-      // A restart puts the previous quadrant back to the first, whatever the
-      // epoch of the decisions still in flight.
-      for (int c = 0; c < NUM_CHANNELS; c++) if (i_restart[c]) dh_dpi_demap_restart(c);
       if (i_sym_valid) begin
         int chan;
         chan = int'(i_sym.chan);
