@@ -308,7 +308,7 @@ Latency
 ====================================== ==========================================
 Path                                   Cycles
 ====================================== ==========================================
-``i_tok_valid`` to ``o_tok_valid``     15, every token
+``i_tok_valid`` to ``o_tok_valid``     14, every token
 sample to ``o_clamp_valid``            4 after its ``i_tok_valid``
 ``i_tim_valid`` to the mailbox         1
 on-time token to ``o_tim_valid``       8 after its ``i_tok_valid`` in ``dh_ted``
@@ -320,13 +320,13 @@ Context and RAM
 
 Both units keep their per-channel state in a ``dh_ctx`` store. The NCO fields
 are read and written within the beat of their sample. The accumulators of a
-slot's last four beats are updated after the swap, in the retired set, and
+slot's last three beats are updated after the swap, in the retired set, and
 the same holds for the integrator of ``dh_ted``.
 
 ========= ============================================ ====== ===== ================== =====
 Unit      Fields                                       Bits   Word  RAM                Drain
 ========= ============================================ ====== ===== ================== =====
-interp    16 x 2 accumulators (22), S (28), P (24),    759    256   fakeram7_64x256,   10
+interp    16 x 2 accumulators (22), S (28), P (24),    759    256   fakeram7_64x256,   9
           parity, warm-up count (2)                                 3 rows per channel
 ted       last on-time and midpoint samples (2 x 32),  170    64    fakeram7_128x64,   4
           their flags, integrator (32), lock window                 3 rows per channel
@@ -343,9 +343,7 @@ constant product or one sum, and the datapath follows a few rules beyond
 that:
 
 - The 2 x 16 tap products of an input sample share 11 multipliers over the
-  three cycles of a beat. Multiplier m forms product 3m + s in cycle s, and
-  its operands are registered after the slot select, which fans out to
-  every multiplier.
+  three cycles of a beat. Multiplier m forms product 3m + s in cycle s.
 - Two multipliers form u^2, u^3, u^4 and both gain products, each taking one
   product per cycle.
 - The accumulators take the working or the retired set by a registered flag
@@ -363,11 +361,11 @@ figure leaves at least 260 ps at 384 MHz. Unit runs at eight channels:
 ========= ===== ========== ============ ================================ ==============
 Unit      Flops Area um2   Multipliers  Worst estimated path             Slack at 0.9
 ========= ===== ========== ============ ================================ ==============
-interp    6,299 6,420      13           tap multiplier                   +7.4 ps
+interp    6,032 6,335      13           constant product of u^4          +24.8 ps
 ted       1,014 1,047      1            Gardner multiplier               +41.6 ps
 ========= ===== ========== ============ ================================ ==============
 
-The unrepaired netlists (ideal clock, wide nets not buffered) show +169.8 ps
+The unrepaired netlists (ideal clock, wide nets not buffered) show +213.9 ps
 and +231.4 ps at the full period. Multipliers with both operands wider than
 8 bits:
 
@@ -394,7 +392,7 @@ follows the NCO rules above in integer arithmetic and computes every
 interpolant in floating point from the float prototype. Two channels
 alternate in slots, with a different ratio or case on each. Each interpolant
 must agree with the model within 2 LSB plus 0.25 LSB per summed input
-sample, and every token must leave after 15 cycles in order, with the
+sample, and every token must leave after 14 cycles in order, with the
 model's ``data_valid`` and ``strobe``. Skips and clamp pulses are counted
 against the model.
 

@@ -31,7 +31,7 @@ module dh_interp
   localparam string CTX_MACRO = "fakeram7_64x256";  // 3 rows of 256 bits per channel
   localparam int WEIGHTS_STAGE = 4;  // a sample enters the weights in this cycle after i_tok_valid
   localparam int TAPS_STAGE = WEIGHTS_STAGE + WEIGHTS_DEPTH;  // weights ready
-  localparam int BACK_STAGE = TAPS_STAGE + 4;  // accumulators update in this cycle
+  localparam int BACK_STAGE = TAPS_STAGE + 3;  // accumulators update in this cycle
   localparam int LATENCY = BACK_STAGE + 2;  // cycles from i_tok_valid to o_tok_valid
   localparam int PIPE = LATENCY - 1;
   localparam int TAP_MULTS = (2 * TAPS + BEAT_CYCLES - 1) / BEAT_CYCLES;
@@ -387,17 +387,13 @@ module dh_interp
   // The weights hold for a whole beat, so the 2 x TAPS products share
   // TAP_MULTS multipliers over its three cycles. Multiplier m forms product
   // q = 3m + s in cycle s, the real part of tap q / 2 for even q and the
-  // imaginary part for odd q. The operands are registered, because the slot
-  // select fans out to every multiplier. Slots 0 and 1 are held until slot 2
-  // is done.
-  logic [3:0] tap_stage_r;  // cycles 1 .. 4 after weights_valid
+  // imaginary part for odd q. Slots 0 and 1 are held until slot 2 is done.
+  logic [2:0] tap_stage_r;  // cycles 1 .. 3 after weights_valid
   logic tap_slot1;
   logic tap_slot2;
   logic [BEAT_CYCLES-1:0] tap_slot;  // one-hot slot of the beat
   weight_t tap_w[TAP_MULTS];
   logic signed [XR_W-1:0] tap_x[TAP_MULTS];
-  weight_t tap_w_r[TAP_MULTS];
-  logic signed [XR_W-1:0] tap_x_r[TAP_MULTS];
   logic signed [PROD_W-1:0] tap_p_r[TAP_MULTS];
   acc_t tap_slot0_r[TAP_MULTS];
   acc_t tap_slot1_r[TAP_MULTS];
@@ -408,7 +404,7 @@ module dh_interp
     if (!i_rst_n) begin
       tap_stage_r <= '0;
     end else begin
-      tap_stage_r <= {tap_stage_r[2:0], weights_valid};
+      tap_stage_r <= {tap_stage_r[1:0], weights_valid};
     end
   end
 
@@ -430,24 +426,17 @@ module dh_interp
   end
 
   always_ff @(posedge i_clk) begin
-    if (weights_valid || tap_slot1 || tap_slot2) begin
-      tap_w_r <= tap_w;
-      tap_x_r <= tap_x;
+    for (int m = 0; m < TAP_MULTS; m++) begin
+      tap_p_r[m] <= PROD_W'(tap_w[m]) * PROD_W'(tap_x[m]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < TAP_MULTS; m++) begin
-      tap_p_r[m] <= PROD_W'(tap_w_r[m]) * PROD_W'(tap_x_r[m]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int m = 0; m < TAP_MULTS; m++) begin
-      if (tap_stage_r[1]) begin
+      if (tap_stage_r[0]) begin
         tap_slot0_r[m] <= ACC_W'(tap_p_r[m] >>> PROD_SHIFT);
       end
-      if (tap_stage_r[2]) begin
+      if (tap_stage_r[1]) begin
         tap_slot1_r[m] <= ACC_W'(tap_p_r[m] >>> PROD_SHIFT);
       end
     end
@@ -586,7 +575,7 @@ module dh_interp
 
   a_weights_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (weights_valid == beat_r[TAPS_STAGE-1]) && (tap_stage_r[3] == beat_r[BACK_STAGE-1]))
+    (weights_valid == beat_r[TAPS_STAGE-1]) && (tap_stage_r[2] == beat_r[BACK_STAGE-1]))
   else $error("dh_interp: weights out of step with the token pipeline");
 
   a_back_retired :

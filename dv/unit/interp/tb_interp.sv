@@ -3,7 +3,7 @@ module tb_interp;
   import dh_pkg::*;
 
   localparam int NUM_CHANNELS = 2;
-  localparam int LATENCY = 15;
+  localparam int LATENCY = 14;
   localparam int MAX_BEATS = 4096;
   localparam int MAX_POSTS = 64;
   localparam int SETTLE = 24;  // outputs left out of the tone figures while the filter fills
