@@ -319,3 +319,14 @@ In ``test-tb-los`` the channel that loses its signal was restarted 36 times
 during the loss, with AUTO_RESTART and LOS set, the state back in AGC and
 the active mode kept. Its other checks passed, and the run failed only
 because no channel reached transport-stream lock.
+
+In ``test-tb-pullin`` channel 7 (64-QAM at 6.92 MBaud, +2,000 ppm and -6%
+carrier offset) went through every state on its seventh acquisition. From
+that restart LOCK.AGC came after 150 symbols, LOCK.CARRIER after 5,200,
+LOCK.TIMING after 24,800 (the third timing window), EQ_DD 7,200 symbols
+into PHASE, frame lock 2,800 symbols later and LOCK.TS 4,400 symbols after
+that, about 39,000 symbols in all, with the MER at 36.7 dB in TRACK. The
+wait for timing lock was the longest step. Channels 0, 1 and 4 were
+restarted at their PHASE limit as above. Channels 2, 3, 5 and 6 (64- and
+16-QAM) had carrier lock but no timing lock within the FREQ limit at every
+attempt, and the run fails.
