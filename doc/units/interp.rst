@@ -13,8 +13,8 @@ grid, which is what the transposed structure needs, and no divide is
 required.
 
 For every input sample the NCO advances, each of the sixteen output
-accumulators adds the sample times its tap weight, and when the phase wraps the oldest
-accumulator leaves as one interpolant and the others shift down. An input
+accumulators adds the sample times its tap weight, and when the phase wraps
+the oldest accumulator leaves as one interpolant and the others shift down. An input
 sample therefore yields at most one interpolant. A sample without a wrap
 yields none (a skip). A stuff cannot occur.
 
@@ -73,9 +73,10 @@ Length Degree In-band dB Rejection dB
 
 We chose L = 16 and degree 4, the shortest form that meets both figures.
 With the 15-bit coefficient table it reaches -48.0 dB in-band error and
-48.0 dB rejection at every roll-off from 0.11 to 0.4 (steps of 0.05 and
-0.11), which is the worst case over roll-off and ratio. The previous L = 10
-prototype, fitted at roll-off 0.15, reached -20.1 dB and 19.3 dB at 0.4. No
+48.0 dB rejection at each roll-off taken (0.11, 0.15 and steps of 0.05 up to
+0.4), which is the worst case over roll-off and ratio. The previous L = 10
+prototype, fitted at roll-off 0.15, reached -20.1 dB and 19.3 dB at 0.4 by
+the earlier figures, which summed all images as powers. No
 band-limit filter is needed ahead of the interpolator.
 
 ``make interp-table`` writes ``rtl/interp/dh_interp_coef_pkg.sv`` from the
@@ -87,8 +88,9 @@ Timing NCO
 ----------
 
 The per-channel state is the phase P (unsigned Q0.24), the carried phase
-step S (signed, 28 bits, Q3.24) and the strobe parity. At the first beat of
-the channel's slot the stage forms
+step S (signed, 28 bits, Q3.24), the strobe parity and the warm-up count
+(see output timing). At the first beat of the channel's slot the stage
+forms
 
     C = clamp(mode.ratio + I, 0, 2^24)
     S = sat28(S + R)
