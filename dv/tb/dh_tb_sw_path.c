@@ -434,7 +434,7 @@ static void test_neighbour(long cycles) {
 /* Channels are left to the acquisition sequencer from their start, and
    software writes only what it must: the map, the loaded set where one is
    used, MODE, RATIO and CTRL.ENABLE. Every other register keeps its reset
-   value, so the AGC runs on its built-in setpoint with SHIFT 0. */
+   value, so the AGC runs on its built-in setpoint and reset SHIFT. */
 #define PATH_LOCK_EVENTS                                                                                             \
   (DH_STATUS_FRAME_LOCK_FALL_MASK | DH_STATUS_TS_LOCK_FALL_MASK | DH_STATUS_AGC_LOCK_FALL_MASK |                    \
    DH_STATUS_TIMING_LOCK_FALL_MASK | DH_STATUS_CARRIER_LOCK_FALL_MASK | DH_STATUS_EQ_DD_FALL_MASK |                 \
@@ -457,7 +457,7 @@ static void path_stage_models(int chan, const plan_t *p) {
   memset(&agc, 0, sizeof agc);
   agc.exact = 1;
   agc.agc_setpoint = (int)agc_setpoint(p->order);
-  agc.agc_shift = 0;
+  agc.agc_shift = (int)DH_FIELD_GET(DH_CH_AGC_RESET, DH_AGC_SHIFT);
   dh_stage_setup(DH_STAGE_AGC, chan, &agc);
   memset(&mf, 0, sizeof mf);
   mf.exact = 1;
