@@ -294,7 +294,8 @@ The window's last midpoint sample is not counted. The verdict is held per
 channel until the next window ends, and a fresh or restarted channel
 posts neither good nor bad until its first window is complete. While
 ``loopctl.timing_enable`` is clear the window is held empty and every post
-is bad.
+is bad, and once the loop is enabled the posts carry neither verdict until
+its first window is complete.
 
 At the last beat of each slot ``dh_ted`` posts the held verdict with the
 slot's channel and epoch (``o_lock_valid``, ``o_lock``), exactly once per
@@ -484,6 +485,8 @@ Known issues
   same was seen at other levels and gains.
 - The lock detector has not run at the top level, at roll-off 0.11 or with
   echoes, and its rate of false good windows over noise is an estimate.
+- No unit test opens the loop, so the bad posts of an open loop and the
+  posts without a verdict after it is enabled are not checked.
 - ``tb_timing`` does not compare the figures of channel 0 with a run
   without the restart of channel 1.
 - The zero-crossing detector of the thesis is not offered for tracking.

@@ -348,13 +348,15 @@ module dh_ted
     lock_mid_nxt = work.lock_mid;
     lock_good_nxt = work.lock_good;
     lock_bad_nxt = work.lock_bad;
+    // An open loop posts bad from the slot's enable, so the held verdict is
+    // cleared and the loop posts neither until its first window once enabled.
     if (!power_enable_r) begin
       lock_count_nxt = '0;
       lock_full_nxt = 1'b0;
       lock_on_nxt = '0;
       lock_mid_nxt = '0;
       lock_good_nxt = 1'b0;
-      lock_bad_nxt = 1'b1;
+      lock_bad_nxt = 1'b0;
     end else if (power_on_time_r) begin
       if (work.lock_full) begin
         lock_good_nxt = (contrast_diff <<< LOCK_GOOD_SHIFT) > contrast_sum;
