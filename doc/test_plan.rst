@@ -808,25 +808,24 @@ Results of the signal-path runs
      - 128 of 128 restarts equal to the cold start. Old-epoch values met
        the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
        decimator and derotator, 20 at the interpolator, 18 at the matched
-       filter and 21 at the decisions. The failures are in the shared
-       traces, on decisions of the old epoch after the pulse. The demapper
-       trace differs on the two symbols after a decision that came in the
-       same cycle as the pulse, because the trace decodes that decision
-       before it resets the previous quadrant and the design after, as the
-       demapper note now states. The equalizer trace meets one decision of
-       the old epoch 17 cycles after the pulse of the restart at phase 43
-       with a slicer input of (0, 0) and decision (1, 1), where it expects
-       the on-time sample eight symbols earlier. With the demapper trace
-       reordered as in the working copy, a run that is not kept, only the
-       equalizer trace error was left.
+       filter and 21 at the decisions. The equalizer trace meets one
+       decision of the old epoch, 17 cycles after the pulse of the restart
+       at phase 42, with a slicer input of (0, 0) and decision (1, 1),
+       where it expects the on-time sample eight symbols earlier. That
+       restart left two old-epoch samples at the matched-filter output
+       after the pulse, so the decision appears to come from a token whose
+       sample the gate dropped, computed on the fresh context. Before the
+       demapper trace was reordered, the demapper trace also failed on the
+       two symbols after a decision in the cycle of the pulse.
    * - ``test-tb-stale-post``
      - fails
      - 128 of 128 restarts equal to the cold start, a timing post in flight
-       at 17. The same trace errors as ``test-tb-stale-sample``.
+       at 17. The same equalizer trace error as ``test-tb-stale-sample``.
    * - ``test-tb-stale-lock``
      - fails
-     - 128 of 128 restarts equal to the cold start. The demapper trace
-       errors above.
+     - 128 of 128 restarts equal to the cold start. It failed on the
+       demapper trace errors above, before the trace was reordered, and has
+       not been run since.
    * - ``test-tb-neighbour``
      - fails
      - Channel 2's derotator output differs from channel 6's from its
@@ -842,6 +841,16 @@ Results of the signal-path runs
      - Channel 0 held LOCK.TS after 44,808 symbols. Channels 1 to 3 stayed
        in PHASE with LOCK.EQ_DD clear and a decision-directed MER near
        19.6 dB until the lock limit of 54,500 symbols, so no step was made.
+       A later build left all four in PHASE near 16.4 dB.
+   * - ``test-tb-ser-closed``
+     - fails
+     - Channel 0 held LOCK.TS after 48,840 symbols. The others stayed in
+       PHASE with LOCK.EQ_DD clear, at 14.7 to 14.9 dB on 64-QAM and near
+       16.5 dB on 256-QAM, up to the lock limit of 53,000 symbols.
+   * - ``test-tb-ser-edge``, ``test-tb-drift``, ``test-tb-ratio-ends``
+     - fail
+     - No channel reached LOCK.TS within its lock limit on the builds they
+       ran on, most in FREQ or PHASE near 14 dB.
    * - ``test-tb-echo``
      - fails
      - All four channels stayed in PHASE with LOCK.EQ_DD clear and an MER
