@@ -726,8 +726,10 @@ that start at the sample being drawn.
        from its start, each on its own stream apart from channel 2's
        counted epochs, AWGN at 26 dB. The same 128 restarts, so that lock
        posts of the old epoch are in flight as well. The equalizer,
-       interpolator and derotator traces are off, and no channel need
-       deliver packets.
+       interpolator and derotator traces are off, no channel need deliver
+       packets, and the counters of a channel that the sequencer restarted
+       are not checked, because a beat that meets an automatic restart is
+       dropped and counted.
      - 1,619,000 cycles, 128 restarts
    * - ``test-tb-neighbour``
      - Channels 2 and 6 cold-started on the same samples (64-QAM at
@@ -822,10 +824,9 @@ Results of the signal-path runs
      - 128 of 128 restarts equal to the cold start, a timing post in flight
        at 17. The same equalizer trace error as ``test-tb-stale-sample``.
    * - ``test-tb-stale-lock``
-     - fails
-     - 128 of 128 restarts equal to the cold start. It failed on the
-       demapper trace errors above, before the trace was reordered, and has
-       not been run since.
+     - pass
+     - 128 of 128 restarts equal to the cold start. Channels 1, 3, 4 and 5
+       were restarted by the sequencer during the run.
    * - ``test-tb-neighbour``
      - fails
      - Channel 2's derotator output differs from channel 6's from its

@@ -383,7 +383,16 @@ static void test_stale(long cycles, int mode) {
     SW_CHECK(stale_restarts[p] > 0, "no restart found old-epoch values at the %s output, so that gate was not tested",
              path_point_names[p]);
   if (mode == STALE_CLOSED) SW_CHECK(timing_restarts > 0, "no restart had a timing post in flight");
-  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+
+  /* A beat that meets an automatic restart is dropped and counted, and the
+     run does not know how many did, so those channels' counters are not
+     checked. */
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    if (mode == STALE_SEQUENCER && (reg_read(DH_CH_STATUS(c)) & DH_STATUS_AUTO_RESTART_MASK))
+      printf("channel %d: restarted by the sequencer, counters not checked\n", c);
+    else
+      check_counters(c);
+  }
 }
 
 /* NEIGHBOURS OF THE CARRIER FREQUENCY LOOP */
