@@ -38,6 +38,9 @@ read_rtl -top $top -parameter NUM_CHANNELS=$num_channels {*}[read_file_list $fil
 set_design_rules -same_polarity
 set_reset_inputs $reset
 read_sdc $sdc_file
+if {[info exists ::env(DH_SYNTH_AIM)] && $::env(DH_SYNTH_AIM) ne ""} {
+  set_layout_estimate -figures [list aim $::env(DH_SYNTH_AIM)]
+}
 synthesize -dump wopt=$out_dir/words.v
 
 # REPORTS

@@ -22,7 +22,10 @@ elab_lint = $(SYNTH_EXE) lint --top $(2) --rules chip --no-latches -F $(1)
 elab_macros = $(foreach f,$(1),--ours $(f)) $(foreach m,$(2),--blackbox $(m))
 
 # $(call synth_run,OUT_DIR,FILELIST,SDC,TOP,NUM_CHANNELS,RESET,DONT_USE_PATTERNS,LIBERTY_FILES)
+# With SYNTH_AIM set (0.9 for a 10% margin) the mapping aims at that share of the clock period, so
+# a positive estimated slack shows every path within that share.
 # Maps the design and writes the netlist, the reports, the word-level view (words.v) and figures.txt
 # into OUT_DIR. The first Liberty file sets the time unit.
 SYNTH_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))synth.tcl
-synth_run = $(SYNTH_EXE) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5) $(6) '$(7)' $(8)
+SYNTH_AIM ?=
+synth_run = DH_SYNTH_AIM=$(SYNTH_AIM) $(SYNTH_EXE) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5) $(6) '$(7)' $(8)
