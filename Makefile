@@ -16,7 +16,7 @@ include $(wildcard $(ROOT)/dv/tb/tb.mk)
 include $(ROOT)/dv/mutants/mutants.mk
 include $(ROOT)/formal/formal.mk
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth pnr clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth synth-margin pnr clean
 
 all: lint test elab
 
@@ -83,6 +83,11 @@ synth:
 	@$(call synth_run,$(SYN_DIR),$(SYNTH_LIST),$(ROOT)/syn/constraints.sdc,$(TOP),$(SYN_CHANNELS),i_rst_n,$(SYN_DONT_USE),$(SYN_LIBS)) \
 	  > $(SYN_DIR)/synth.log 2>&1 || { tail -20 $(SYN_DIR)/synth.log; exit 1; }
 	@python3 $(ROOT)/syn/summary.py $(SYN_DIR)
+
+# The same synthesis aimed at 90% of the period: a positive estimated slack
+# shows every path within 90% of the clock period, the margin the layout needs
+synth-margin:
+	@$(MAKE) --no-print-directory synth SYN_DIR=$(BUILD)/syn_margin SYNTH_AIM=0.9
 
 clean:
 	rm -rf $(BUILD)
