@@ -100,7 +100,9 @@ Bits    Field   Reset Description
 A write copies the eight live counters of CHANNEL into its counter
 registers in one cycle, so they are read back as a consistent set. With
 CLEAR set the live counters restart from zero in the same cycle. A write
-with PSTRB[0] low does nothing.
+with PSTRB[0] low does nothing. The counter registers of all channels sit
+in one RAM macro, one word per channel, which a CNT read starts to read in
+its setup cycle, so CNT reads keep the register timing (no wait state).
 
 IRQ_SUMMARY
 

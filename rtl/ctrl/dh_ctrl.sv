@@ -91,53 +91,55 @@ module dh_ctrl
   };
 
   // REGISTERS
-  logic      [           CH_W-1:0]                              capture_chan_r;
-  logic                                                         capture_wait_lock_r;
-  logic      [   NUM_CHANNELS-1:0]                              sw_enable;
-  mode_reg_t [   NUM_CHANNELS-1:0]                              mode_staged;
-  logic      [   NUM_CHANNELS-1:0][     RATIO_W-1:0]            ratio_staged;
-  mode_reg_t [   NUM_CHANNELS-1:0]                              mode_active;
-  logic      [   NUM_CHANNELS-1:0][   LOOPCTL_W-1:0]            loopctl_word;
-  logic      [   NUM_CHANNELS-1:0]                              config_error;
-  logic      [   NUM_CHANNELS-1:0]                              auto_take;
-  logic      [   NUM_CHANNELS-1:0]                              auto_los;
+  logic      [           CH_W-1:0]                   capture_chan_r;
+  logic                                              capture_wait_lock_r;
+  logic      [   NUM_CHANNELS-1:0]                   sw_enable;
+  mode_reg_t [   NUM_CHANNELS-1:0]                   mode_staged;
+  logic      [   NUM_CHANNELS-1:0][     RATIO_W-1:0] ratio_staged;
+  mode_reg_t [   NUM_CHANNELS-1:0]                   mode_active;
+  logic      [   NUM_CHANNELS-1:0][   LOOPCTL_W-1:0] loopctl_word;
+  logic      [   NUM_CHANNELS-1:0]                   config_error;
+  logic      [   NUM_CHANNELS-1:0]                   auto_take;
+  logic      [   NUM_CHANNELS-1:0]                   auto_los;
 
   // SUBMODULE RESULTS
-  logic      [   NUM_CHANNELS-1:0][    STATUS_W-1:0]            status;
-  logic      [   NUM_CHANNELS-1:0][    STATUS_W-1:0]            irq_enable;
-  lock_t     [   NUM_CHANNELS-1:0]                              lock;
-  logic      [   NUM_CHANNELS-1:0][ SEQ_STATE_W-1:0]            seq_state;
-  logic      [   NUM_CHANNELS-1:0][            15:0]            agc_gain;
-  logic      [   NUM_CHANNELS-1:0]                              irq_pending;
-  logic      [   NUM_CHANNELS-1:0][NUM_COUNTERS-1:0][CNT_W-1:0] snap;
-  logic      [   NUM_CHANNELS-1:0][            31:0]            mer;
-  logic      [   NUM_CHANNELS-1:0][             7:0]            mer_posts;
-  logic      [   NUM_CHANNELS-1:0]                              mer_lms;
-  logic      [   NUM_CHANNELS-1:0][MER_WINDOW_W-1:0]            mer_log2;
-  logic      [   NUM_CHANNELS-1:0][MER_WINDOW_W-1:0]            mer_window;
-  logic                                                         capture_busy;
-  logic                                                         capture_done;
-  logic                                                         capture_cut;
-  logic      [CAPTURE_COUNT_W-1:0]                              capture_entries;
-  logic                                                         capture_ack;
-  logic      [               31:0]                              capture_rdata;
+  logic      [   NUM_CHANNELS-1:0][    STATUS_W-1:0] status;
+  logic      [   NUM_CHANNELS-1:0][    STATUS_W-1:0] irq_enable;
+  lock_t     [   NUM_CHANNELS-1:0]                   lock;
+  logic      [   NUM_CHANNELS-1:0][ SEQ_STATE_W-1:0] seq_state;
+  logic      [   NUM_CHANNELS-1:0][            15:0] agc_gain;
+  logic      [   NUM_CHANNELS-1:0]                   irq_pending;
+  logic      [   NUM_COUNTERS-1:0][       CNT_W-1:0] read_snap;
+  logic                                              snap_read_r;
+  logic      [                2:0]                   snap_index_r;
+  logic      [   NUM_CHANNELS-1:0][            31:0] mer;
+  logic      [   NUM_CHANNELS-1:0][             7:0] mer_posts;
+  logic      [   NUM_CHANNELS-1:0]                   mer_lms;
+  logic      [   NUM_CHANNELS-1:0][MER_WINDOW_W-1:0] mer_log2;
+  logic      [   NUM_CHANNELS-1:0][MER_WINDOW_W-1:0] mer_window;
+  logic                                              capture_busy;
+  logic                                              capture_done;
+  logic                                              capture_cut;
+  logic      [CAPTURE_COUNT_W-1:0]                   capture_entries;
+  logic                                              capture_ack;
+  logic      [               31:0]                   capture_rdata;
 
   // APB TRANSFER STATE
-  access_e                                                      access_r;
-  write_e                                                       write_sel_r;
-  logic      [           CH_W-1:0]                              chan_r;
-  logic      [               31:0]                              rdata_r;
-  logic                                                         pready_r;
-  logic                                                         req_r;
-  logic                                                         table_we_r;
-  logic      [                5:0]                              table_index_r;
-  logic      [               15:0]                              table_wdata_r;
-  logic      [CAPTURE_INDEX_W-1:0]                              capture_index_r;
+  access_e                                           access_r;
+  write_e                                            write_sel_r;
+  logic      [           CH_W-1:0]                   chan_r;
+  logic      [               31:0]                   rdata_r;
+  logic                                              pready_r;
+  logic                                              req_r;
+  logic                                              table_we_r;
+  logic      [                5:0]                   table_index_r;
+  logic      [               15:0]                   table_wdata_r;
+  logic      [CAPTURE_INDEX_W-1:0]                   capture_index_r;
 
-  logic                                                         setup;
-  logic                                                         access_phase;
-  logic                                                         done;
-  logic                                                         write_done;
+  logic                                              setup;
+  logic                                              access_phase;
+  logic                                              done;
+  logic                                              write_done;
 
   assign setup        = i_psel && !i_penable;
   assign access_phase = i_psel && i_penable;
@@ -156,7 +158,8 @@ module dh_ctrl
   access_e             decode_access;
   write_e              decode_write;
   logic    [     31:0] decode_rdata;
-  logic    [CNT_W-1:0] snap_read;
+  logic                addr_counter;
+  logic                snap_read;
   logic    [OFS_W-1:0] counter_offset;
   logic    [      2:0] counter_index;
   logic    [      4:0] coef_index;
@@ -175,12 +178,10 @@ module dh_ctrl
   assign counter_index = counter_offset[4:2];
   assign coef_index = addr_ofs[6:2];
 
-  always_comb begin
-    snap_read = '0;
-    for (int k = 0; k < NUM_COUNTERS; k++) begin
-      if (counter_index == 3'(k)) snap_read = snap[addr_chan][k];
-    end
-  end
+  // A counter read starts its snapshot RAM read in the setup cycle
+  assign addr_counter = addr_channel && (addr_ofs >= OFS_CNT_FIRST) &&
+      (counter_offset < OFS_W'(4 * NUM_COUNTERS));
+  assign snap_read = setup && !req_r && !i_pwrite && addr_counter;
 
   always_comb begin
     decode_access = ACC_ERR;
@@ -221,8 +222,8 @@ module dh_ctrl
       end else if (addr_ofs[9:8] == OFS_SRRC_PAGE && addr_ofs[7] == 1'b0 &&
                    coef_index < 5'(SRRC_WORDS)) begin
         decode_access = (i_pwrite && !table_write_ok) ? ACC_ERR : ACC_COEF;
-      end else if (addr_ofs >= OFS_CNT_FIRST && counter_offset < OFS_W'(4 * NUM_COUNTERS)) begin
-        decode_rdata = snap_read;
+      end else if (addr_counter) begin
+        decode_rdata = '0;  // from the snapshot RAM in the access cycle
       end else begin
         unique case (addr_ofs)
           OFS_CTRL: begin
@@ -378,9 +379,19 @@ module dh_ctrl
     end
   end
 
-  assign o_pready = pready_r && i_rst_n;
+  assign o_pready  = pready_r && i_rst_n;
   assign o_pslverr = o_pready && (access_r == ACC_ERR);
-  assign o_prdata = rdata_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_read_r  <= 1'b0;
+      snap_index_r <= '0;
+    end else if (setup && !req_r) begin
+      snap_read_r  <= snap_read;
+      snap_index_r <= counter_index;
+    end
+  end
+
+  assign o_prdata = snap_read_r ? read_snap[snap_index_r] : rdata_r;
 
   assign o_map_req = req_r && (access_r == ACC_MAP);
   assign o_map_we = table_we_r;
@@ -519,8 +530,10 @@ module dh_ctrl
       .i_snapshot_chan  (CH_W'(i_pwdata[2:0])),
       .o_event_valid    (event_valid),
       .o_event_chan     (event_chan),
-      .o_saturated      (saturated),
-      .o_snap           (snap)
+      .i_read           (snap_read),
+      .i_read_chan      (addr_chan),
+      .o_read_snap      (read_snap),
+      .o_saturated      (saturated)
   );
 
   // MEASUREMENTS

@@ -1,4 +1,4 @@
-// Saturating event counters per channel with the snapshot registers.
+// Saturating event counters per channel with the snapshot store.
 module dh_ctrl_count
   import dh_pkg::*;
   import dh_ctrl_pkg::*;
@@ -32,11 +32,15 @@ module dh_ctrl_count
     input logic            i_snapshot_clear,
     input logic [CH_W-1:0] i_snapshot_chan,
 
-    // REGISTERED EVENTS, COUNTS AND SATURATION
-    output logic  [NUM_COUNTERS-1:0]                              o_event_valid,
-    output chan_t [NUM_COUNTERS-1:0]                              o_event_chan,
-    output logic  [NUM_CHANNELS-1:0]                              o_saturated,
-    output logic  [NUM_CHANNELS-1:0][NUM_COUNTERS-1:0][CNT_W-1:0] o_snap
+    // SNAPSHOT READ, ISSUED IN THE APB SETUP CYCLE, DATA IN THE NEXT
+    input  logic                               i_read,
+    input  logic [        CH_W-1:0]            i_read_chan,
+    output logic [NUM_COUNTERS-1:0][CNT_W-1:0] o_read_snap,
+
+    // REGISTERED EVENTS AND SATURATION
+    output logic  [NUM_COUNTERS-1:0] o_event_valid,
+    output chan_t [NUM_COUNTERS-1:0] o_event_chan,
+    output logic  [NUM_CHANNELS-1:0] o_saturated
 );
 
   // EVENT INPUT STAGE
@@ -82,7 +86,6 @@ module dh_ctrl_count
   // One saturating adder per counter kind, shared by the channels, since each
   // event source names one channel per cycle.
   logic [NUM_CHANNELS-1:0][NUM_COUNTERS-1:0][CNT_W-1:0] count_r;
-  logic [NUM_CHANNELS-1:0][NUM_COUNTERS-1:0][CNT_W-1:0] snap_r;
   logic [NUM_COUNTERS-1:0][CNT_W-1:0] count_sum;
   logic [NUM_COUNTERS-1:0] count_full;
   logic [NUM_CHANNELS-1:0][NUM_COUNTERS-1:0] hit;
@@ -104,7 +107,6 @@ module dh_ctrl_count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-      snap_r  <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         for (int k = 0; k < NUM_COUNTERS; k++) begin
@@ -112,9 +114,6 @@ module dh_ctrl_count
             count_r[c][k] <= hit[c][k] ? CNT_W'(event_inc_r[k]) : '0;
           end else if (hit[c][k]) begin
             count_r[c][k] <= count_sum[k];
-          end
-          if (i_snapshot && i_snapshot_chan == CH_W'(c)) begin
-            snap_r[c][k] <= count_r[c][k];
           end
         end
       end
@@ -136,9 +135,47 @@ module dh_ctrl_count
     end
   end
 
+  // SNAPSHOT STORE
+  // One word per channel holds its latched counters. The RAM content is not
+  // defined after power-up, so a channel reads zero until its first snapshot
+  // since block reset. SNAPSHOT writes and CNT reads are both APB transfers,
+  // so they never meet on the port.
+  localparam int SNAP_W = NUM_COUNTERS * CNT_W;
+
+  logic [NUM_CHANNELS-1:0] snapped_r;
+  logic                    read_snapped_r;
+  logic [      SNAP_W-1:0] snap_rdata;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snapped_r <= '0;
+      read_snapped_r <= 1'b0;
+    end else begin
+      if (i_snapshot) begin
+        snapped_r[i_snapshot_chan] <= 1'b1;
+      end
+      if (i_read) begin
+        read_snapped_r <= snapped_r[i_read_chan];
+      end
+    end
+  end
+
+  dh_ram_sp #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(SNAP_W),
+      .MACRO("fakeram7_64x256")
+  ) u_snap (
+      .i_clk  (i_clk),
+      .i_ce   (i_snapshot || i_read),
+      .i_we   (i_snapshot),
+      .i_addr (i_snapshot ? i_snapshot_chan : i_read_chan),
+      .i_wdata(count_r[i_snapshot_chan]),
+      .o_rdata(snap_rdata)
+  );
+
+  assign o_read_snap   = read_snapped_r ? snap_rdata : '0;
   assign o_event_valid = event_valid_r;
   assign o_event_chan  = event_chan_r;
-  assign o_snap        = snap_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -150,6 +187,10 @@ module dh_ctrl_count
       (i_ring_drop_valid -> 4'(i_ring_drop_chan) < 4'(NUM_CHANNELS)) &&
       (i_sent_valid -> 4'(i_sent_chan) < 4'(NUM_CHANNELS)) &&
       (i_lost_valid -> 4'(i_lost_chan) < 4'(NUM_CHANNELS)));
+
+  a_snapshot_read_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_snapshot && i_read))
+  else $error("dh_ctrl_count: snapshot write and read in one cycle");
 
   // Only a CLEAR snapshot takes a live counter down
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_count_check
