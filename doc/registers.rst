@@ -323,7 +323,7 @@ software need not write these registers.
 ================ ======= ============ ============ =======================
 Register         Bits    Field        Reset        Used by
 ================ ======= ============ ============ =======================
-TIMING_GAIN_ACQ  [3:0]   KP_MANTISSA  0x0B040404   interpolator (timing
+TIMING_GAIN_ACQ  [3:0]   KP_MANTISSA  0x0A040304   interpolator (timing
                  [12:8]  KP_SHIFT                  loop)
                  [19:16] KI_MANTISSA
                  [28:24] KI_SHIFT

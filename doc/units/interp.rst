@@ -249,7 +249,7 @@ reach. The reset values are:
 ======== ==================== ========================= =============================
 Gear     Register value       Kp (output intervals)     Ki (output intervals/sample)
 ======== ==================== ========================= =============================
-acquire  ``0x0B04_0404``      4 x 2^-4                  4 x 2^-11
+acquire  ``0x0A04_0304``      4 x 2^-3                  4 x 2^-10
 track    ``0x0F04_0604``      4 x 2^-6                  4 x 2^-15
 ======== ==================== ========================= =============================
 
@@ -263,6 +263,13 @@ of an AGC setpoint of 16,384, neither channel acquired. Gains twelve times
 larger (``0x090C_020C`` and ``0x0D0C_040C``) acquired at 0.088 but lost
 channel 1 and 10 dB of MER on channel 0 at 0.144. These runs changed the
 level and gains of a local copy and are not make targets.
+
+The acquisition pair was later doubled from 4 x 2^-4 and 4 x 2^-11. In
+``make test-tb-closed`` with the sequencer, the older pair gave timing lock
+at the end of the second window of the lock detector on four channels, of
+the third on three, and not within the sequencer's FREQ limit on one. With
+the doubled pair seven channels had it at the end of their first or second
+window, and in ``make test-tb-closed-mirror`` all eight did.
 
 Timing lock detector
 --------------------

@@ -55,9 +55,9 @@ package dh_interp_pkg;
   // in output intervals per unit error, Ki likewise per input sample.
   localparam gain_t TIMING_GAIN_ACQ_RESET = '{
       kp_mantissa: 4'd4,
-      kp_shift: 5'd4,
+      kp_shift: 5'd3,
       ki_mantissa: 4'd4,
-      ki_shift: 5'd11
+      ki_shift: 5'd10
   };
   localparam gain_t TIMING_GAIN_TRK_RESET = '{
       kp_mantissa: 4'd4,
