@@ -94,7 +94,11 @@ With s the slicer input and d the decision:
   leads d it is about 64 * |d|^2 * theta, positive when s is rotated
   counterclockwise from d. It is emitted for every decision in every
   equalizer mode, and the carrier loop decides whether to use it. An
-  overloaded symbol (see the adaptation) gives zero.
+  overloaded symbol (see the adaptation) gives zero. Outside ``EQ_LMS``
+  only the 16 inner decisions (\|dr\| and \|di\| at most 3) give a phase
+  error and every other decision gives zero, because the inner decisions
+  stay right over a much wider phase error while constant modulus leaves
+  the carrier phase free.
 
 .. list-table::
    :header-rows: 1
@@ -187,13 +191,24 @@ act as 256-QAM. An update of the first four symbols after a start uses the
 zero errors of the fresh context.
 
 A symbol whose decision-directed error exceeds 1,024 LSBs (two levels) on
-either axis is an overload. It stores a zero error in ``EQ_CMA`` and
-``EQ_LMS``, so it makes no tap update, and its phase error is zero. Inside
-the constellation the error never exceeds 512 LSBs, so only a slicer input
-well outside the outermost level (or deep in a missing corner of a cross
-constellation) is dropped. This keeps a level step that the AGC has not yet
-followed from throwing the taps and the carrier phase away. Its error power
-still enters the lock detector.
+either axis is an overload. It stores a zero error in ``EQ_LMS``, so it
+makes no tap update, and its phase error is zero. Inside the constellation
+the error never exceeds 512 LSBs, so only a slicer input well outside the
+outermost level (or deep in a missing corner of a cross constellation) is
+dropped. This keeps a level step that the AGC has not yet followed from
+throwing the taps and the carrier phase away. Its error power still enters
+the lock detector.
+
+In ``EQ_CMA`` a symbol is dropped from the tap update when sr^2 + si^2
+exceeds M x 2^18, with M = 39, 62, 142, 227 and 539 for 16- to 256-QAM (the
+largest squared modulus of the order plus two levels, squared, in level
+units). The square test above would also drop the outer points of a
+constellation that still turns, at every phase but a multiple of 90
+degrees, and constant modulus then settled about 1 dB high on 256-QAM
+(mean power 210 to 260 level units against 170, seen at the slicer input
+through a probe in a scratch copy of ``make test-tb-closed``). The modulus
+test passes a turning constellation at every phase and still catches a
+level step.
 
 Mode changes
 ~~~~~~~~~~~~

@@ -31,6 +31,7 @@ package dh_eq_pkg;
   localparam int LEVEL_W = 5;
   localparam int ERR_W = 16;
   localparam int PERR_SHIFT = 3;
+  localparam int INNER_LEVEL = 3;  // phase error from |level| <= 3 only before LMS
   localparam int CMA_SQ_SHIFT = 14;
   localparam int STEP_W = 5;
   localparam int OVERLOAD_ERROR = 2 << LEVEL_SHIFT;  // two levels, on either axis
@@ -131,6 +132,19 @@ package dh_eq_pkg;
       QAM64:   return 16'd928;
       QAM128:  return 16'd1762;
       default: return 16'd3795;
+    endcase
+  endfunction
+
+  // Squared modulus, in level units, two levels beyond the outermost point.
+  // Constant modulus drops a symbol past it, a test that a rotating
+  // constellation passes at every phase.
+  function automatic logic [9:0] overload_modulus(qam_e order);
+    case (order)
+      QAM16:   return 10'd39;
+      QAM32:   return 10'd62;
+      QAM64:   return 10'd142;
+      QAM128:  return 10'd227;
+      default: return 10'd539;
     endcase
   endfunction
 

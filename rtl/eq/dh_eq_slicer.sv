@@ -259,11 +259,34 @@ module dh_eq_slicer
   assign overload = dd_err_r.re > ERR_W'(OVERLOAD_ERROR) || dd_err_r.re < -ERR_W'(OVERLOAD_ERROR)
       || dd_err_r.im > ERR_W'(OVERLOAD_ERROR) || dd_err_r.im < -ERR_W'(OVERLOAD_ERROR);
 
+  // INNER POINTS
+  // Until the equalizer runs LMS only the 16 innermost decisions post a phase
+  // error. They stay right over a much wider phase error than the outer ones,
+  // which would push the loop away while the constellation still turns.
+  logic outer_point;
+
+  assign outer_point = o_dec.re > LEVEL_W'(INNER_LEVEL) || o_dec.re < -LEVEL_W'(INNER_LEVEL)
+      || o_dec.im > LEVEL_W'(INNER_LEVEL) || o_dec.im < -LEVEL_W'(INNER_LEVEL);
+
+  // The square test above trims the outer points of a rotating
+  // constellation, and constant modulus then settles at too high a gain, so
+  // constant modulus tests the modulus of the slicer input instead.
+  logic modulus_overload_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[14]) begin
+      modulus_overload_r <= power_r >
+          ((SQ_W + 1)'(overload_modulus(desc_r[14].order)) << (2 * LEVEL_SHIFT));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     overload_r <= overload;
     o_perr_chan <= desc_r[14].chan;
     o_perr_epoch <= desc_r[14].epoch;
-    o_perr <= overload ? '0 : sat_err((SQ_W + 1)'(perr_a_r - perr_b_r) >>> PERR_SHIFT);
+    o_perr <= (overload || (outer_point && desc_r[14].eq_mode != EQ_LMS)) ? '0 : sat_err(
+        (SQ_W + 1)'(perr_a_r - perr_b_r) >>> PERR_SHIFT
+    );
   end
 
   // CONSTANT-MODULUS ERROR
@@ -306,7 +329,7 @@ module dh_eq_slicer
     o_err_mode  <= desc_r[16].eq_mode;
     o_err_power <= sat_power(power_r);
     case (desc_r[16].eq_mode)
-      EQ_CMA:  o_err <= overload_r ? '0 : cma_err;
+      EQ_CMA:  o_err <= modulus_overload_r ? '0 : cma_err;
       EQ_LMS:  o_err <= overload_r ? '0 : dd_err_r;
       default: o_err <= '0;
     endcase

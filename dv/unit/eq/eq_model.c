@@ -39,6 +39,7 @@ static const int level_limit[5] = {3, 5, 7, 11, 15};
 static const int corner_limit[5] = {3, 3, 7, 7, 15};
 static const int64_t cma_radius[5] = {211, 419, 928, 1762, 3795};
 static const int cma_shift[5] = {8, 9, 10, 11, 12};
+static const int64_t overload_modulus[5] = {39, 62, 142, 227, 539};
 static const int step_lms[5] = {12, 13, 14, 15, 16};
 
 static int64_t sat(int64_t v, int bits) {
@@ -161,9 +162,10 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
   int64_t cma_re = sat(asr(sre * z, cma_shift[o]), 16), cma_im = sat(asr(sim * z, cma_shift[o]), 16);
 
   /* an overload more than two levels outside the constellation makes no
-     update and no phase error */
+     update and no phase error; constant modulus tests the modulus instead */
   int overload = llabs(dd_re) > 1024 || llabs(dd_im) > 1024;
-  if (overload && (eq_mode == EQ_CMA || eq_mode == EQ_LMS)) {
+  int modulus_overload = modulus > ((int64_t)overload_modulus[o] << 18);
+  if ((eq_mode == EQ_CMA && modulus_overload) || (eq_mode == EQ_LMS && overload)) {
     st->err_re[n & 3] = 0;
     st->err_im[n & 3] = 0;
   } else if (eq_mode == EQ_CMA) {
@@ -187,7 +189,9 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
   *s_im = (int)sim;
   *d_re = dre;
   *d_im = dim;
-  *perr = overload ? 0 : (int)sat(asr(sim * dre - sre * dim, 3), 16);
+  /* before LMS only the 16 inner points give a phase error */
+  int outer = abs(dre) > 3 || abs(dim) > 3;
+  *perr = (overload || (outer && eq_mode != EQ_LMS)) ? 0 : (int)sat(asr(sim * dre - sre * dim, 3), 16);
   return 1;
 }
 
