@@ -39,7 +39,7 @@ module dh_derot
   localparam int END_STAGE = LAT + 9;  // slot's detector results reach the retired set
   localparam int DRAIN_CYCLES = END_STAGE - BEAT_CYCLES + 1;
   localparam int CH_W = $clog2(NUM_CHANNELS);
-  localparam int ESCALED_W = ESUM_W + 4;
+  localparam int ESCALED_W = ESUM_W + 8;
   localparam logic signed [ESUM_W-1:0] ESUM_MAX = (ESUM_W'(1) <<< (ESUM_W - 1)) - ESUM_W'(1);
   localparam logic signed [ESUM_W-1:0] ESUM_MIN = -(ESUM_W'(1) <<< (ESUM_W - 1));
   localparam logic signed [FREQ_W:0] FREQ_MAX = ((FREQ_W + 1)'(1) <<< (FREQ_W - 1)) - (FREQ_W + 1)'(1);
@@ -158,11 +158,19 @@ module dh_derot
     end
   end
 
+  logic [ORDER_SHIFT_W:0] swap_shift;
+  logic                   swap_inner;
+
+  assign swap_inner = i_loopctl[swap_chan[CH_W-1:0]].eq_mode != EQ_LMS;
+  assign swap_shift = (ORDER_SHIFT_W + 1)'(perr_shift(
+      i_mode[swap_chan[CH_W-1:0]].order
+  )) + (swap_inner ? (ORDER_SHIFT_W + 1)'(inner_shift(
+      i_mode[swap_chan[CH_W-1:0]].order
+  )) : '0);
+
   always_ff @(posedge i_clk) begin
     if (swap) begin
-      slot_esum_r <= ESCALED_W'(esum_r[swap_chan[CH_W-1:0]]) <<< perr_shift(
-          i_mode[swap_chan[CH_W-1:0]].order
-      );
+      slot_esum_r <= ESCALED_W'(esum_r[swap_chan[CH_W-1:0]]) <<< swap_shift;
       slot_has_error_r <= (ecount_r[swap_chan[CH_W-1:0]] != '0);
       slot_track_r <= i_loopctl[swap_chan[CH_W-1:0]].carrier_track;
       slot_freq_r <= i_live[swap_chan[CH_W-1:0]].carrier_freq;

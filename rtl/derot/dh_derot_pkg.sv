@@ -26,7 +26,7 @@ package dh_derot_pkg;
   localparam int AVG_W = FD_W + AVG_FRAC;
   localparam int AVG_SHIFT = 11;  // lock average, 2^-11 per output
   localparam int SETTLE_W = AVG_SHIFT + 2;  // outputs seen, up to 2^(AVG_SHIFT+1)
-  localparam int FINE_SHIFT = 2;  // frequency gain divided by 4 once locked
+  localparam int FINE_SHIFT = 3;  // frequency gain divided by 8 once locked
 
   // Tap k weights the sample k T/2 old. Even taps form the even sum, odd taps
   // the odd sum; together they are a 14-tap lowpass of about 0.04 cycle per
@@ -44,7 +44,7 @@ package dh_derot_pkg;
   typedef dh_pkg::gain_t loop_gain_t;
 
   // Phase loop on carrier_trk, frequency detector on carrier_acq (KI only)
-  localparam loop_gain_t GAIN_ACQ = '{4'd0, 5'd0, 4'd9, 5'd11};
+  localparam loop_gain_t GAIN_ACQ = '{4'd0, 5'd0, 4'd9, 5'd10};
   localparam loop_gain_t GAIN_TRK = '{4'd7, 5'd8, 4'd13, 5'd8};
 
   typedef struct packed {
@@ -75,6 +75,22 @@ package dh_derot_pkg;
       QAM64:   return 4'd2;
       QAM128:  return 4'd1;
       default: return 4'd0;
+    endcase
+  endfunction
+
+  // Extra shift while only the 16 inner points post (equalizer not yet in
+  // LMS). They carry a mean power of 10 and a fraction 1, 1/2, 1/4, 1/8 and
+  // 1/16 of the symbols, so the slot's sum shrinks by about 2^-2x for order
+  // 2^(x+4). The shift makes up all but a factor of 4 of that, because the
+  // few inner points of 128- and 256-QAM at the constant-modulus floor slip
+  // cycles at the full gain.
+  function automatic logic [ORDER_SHIFT_W-1:0] inner_shift(qam_e order);
+    case (order)
+      QAM16:   return 4'd0;
+      QAM32:   return 4'd0;
+      QAM64:   return 4'd2;
+      QAM128:  return 4'd4;
+      default: return 4'd6;
     endcase
   endfunction
 
