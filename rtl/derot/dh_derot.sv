@@ -479,9 +479,17 @@ module dh_derot
     prod_b_r <= even_late_r.re * odd_q_r.im;
   end
 
+  // The output shift travels with the sample, because the next slot's order
+  // reaches this stage while the last samples of a slot are still in the sums
+  logic [4:0][ORDER_SHIFT_W-1:0] out_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    out_shift_r <= {out_shift_r[3:0], output_shift(edge_order_r)};
+  end
+
   // Cycle 11: the output, scaled by the order
   always_ff @(posedge i_clk) begin
-    output_r <= FD_W'((FD_W'(prod_a_r) - FD_W'(prod_b_r)) <<< output_shift(edge_order_r));
+    output_r <= FD_W'((FD_W'(prod_a_r) - FD_W'(prod_b_r)) <<< out_shift_r[4]);
   end
 
   // Cycle 12: slot sum, distance to the lock average and the output count
