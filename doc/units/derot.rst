@@ -15,6 +15,14 @@ channel tracks (``carrier_track = 1``). Both act on the same phase and
 frequency integrator, so the hand-over causes no phase or frequency step.
 The detector also feeds the carrier frequency lock detector.
 
+While the equalizer is not yet in LMS, the slicer posts the phase error of
+its 16 inner decisions only, and the phase loop scales the smaller sum up
+by a per-order shift. Those decisions stay right over about +-18 degrees,
+against about +-3 degrees for the outer points of 256-QAM, which are
+decided wrongly while the constellation still turns and push the loop
+away. Once the equalizer runs LMS every decision posts and the shift is
+dropped.
+
 Every input token leaves at a fixed latency with ``data_valid`` and
 ``strobe`` unchanged. A token without a sample leaves with its data set to
 zero.
@@ -27,7 +35,8 @@ frequency ``F`` (signed Q0.32 cycles per T/2 sample). Both are zero after a
 channel start. At the slot's first beat the stage samples, for the slot:
 
 - ``live.carrier_freq`` as W0 (signed Q0.24 cycles per T/2 sample),
-- ``loopctl.carrier_enable`` and ``loopctl.carrier_track``,
+- ``loopctl.carrier_enable`` and ``loopctl.carrier_track``, and whether
+  ``loopctl.eq_mode`` is LMS,
 - the QAM order of the active mode and ``tune.carrier_trk``,
 - the channel's mailbox sum E and count, which it clears.
 
@@ -142,15 +151,28 @@ Loop filter
 
 Phase loop. The gain is ``tune.carrier_trk`` (CARRIER_GAIN_TRK). The
 slicer's phase error grows with the mean constellation power, so the
-mailbox sum is scaled by 2^r before the gain, with r = 4, 3, 2, 1, 0 for
-16-, 32-, 64-, 128- and 256-QAM. The step at the first beat is
+mailbox sum is scaled by 2^(r + i) before the gain. With every decision
+posting (``eq_mode`` LMS), i = 0 and r = 4, 3, 2, 1, 0 for 16-, 32-, 64-,
+128- and 256-QAM. In the inner gear (any other ``eq_mode``) i = 0, 0, 2, 4
+and 6 for the same orders. The step at the first beat is
 
-    E' = E x 2^r
+    E' = E x 2^(r + i)
     theta = (theta + floor(E' x KP_MANTISSA x 256 / 2^KP_SHIFT)) mod 2^24
     F = clamp(F + floor(E' x KI_MANTISSA x 256 / 2^KI_SHIFT), -2^31, 2^31 - 1)
 
 Both steps are truncated to their field width (24 and 32 bits) before they
 are added.
+
+The inner points carry a mean power of 10 level units and a fraction 1,
+1/2, 1/4, 1/8 and 1/16 of the symbols, so their sum is smaller than that of
+the whole constellation (mean power 10, 20, 42, 82 and 170) by about 1, 4,
+17, 66 and 272. A shift of 0, 2, 4, 6 and 8 would make that up in full. We
+give two less from 64-QAM up, because at the constant-modulus floor the few
+inner points of 256-QAM (0.44 per slot) slip cycles at the full gain: in a
+floating-point model of the loop with the measured loop delay of about 25
+symbols (matched filter, equalizer and mailbox) and an error vector 24 dB
+under the signal, the full gain lost lock from an exact frequency. The
+model is a scratch script and is not kept.
 
 Frequency loop. The gain is the KI field of ``tune.carrier_acq``
 (CARRIER_GAIN_ACQ). Its KP field has no effect, because the detector has no
@@ -158,7 +180,7 @@ proportional path. The step after the slot's last beat is
 
     F = clamp(F + floor(S_fd x KI_MANTISSA x 1,024 / 2^(KI_SHIFT + g)), -2^31, 2^31 - 1)
 
-with g = 2 in the fine gear (see Lock detector) and g = 0 otherwise. The
+with g = 3 in the fine gear (see Lock detector) and g = 0 otherwise. The
 step is truncated to 32 bits before the add, so a KI_SHIFT below 8 can wrap
 it for the largest detector sums. ``theta`` is not touched, so the phase
 loop takes over from the phase and frequency that the frequency loop left.
@@ -168,14 +190,19 @@ Reset gains, in the layout of the CARRIER_GAIN registers:
 =================== =========== ======== =========== ======== ============
 Register            KP_MANTISSA KP_SHIFT KI_MANTISSA KI_SHIFT Reset value
 =================== =========== ======== =========== ======== ============
-CARRIER_GAIN_ACQ    0           0        9           11       0x0B090000
+CARRIER_GAIN_ACQ    0           0        9           10       0x0A090000
 CARRIER_GAIN_TRK    7           8        13          8        0x080D0807
 =================== =========== ======== =========== ======== ============
 
-The frequency loop corrects a fraction 9 x 2^-1 x 2.2 x 10^5 x N / 2^32 of
-a small offset per slot, with N the samples per slot (13.8 at 6.92 MBaud),
-which is 3.2 x 10^-3 per slot or a time constant of about 2,200 symbols,
-and a quarter of that in the fine gear. The time constant in symbols does
+The frequency loop corrects a fraction 9 x 2.2 x 10^5 x N / 2^32 of a
+small offset per slot, with N the samples per slot (13.8 at 6.92 MBaud),
+which is 6.4 x 10^-3 per slot or a time constant of about 1,100 symbols,
+and an eighth of that in the fine gear (8,800 symbols). The wide gear was
+twice as slow before. The channel then entered the fine gear while F was
+still closing in on the offset from zero, and the slow fine gear left F
+between 3.5 x 10^-3 below and 4 x 10^-4 above the offset, below it on seven
+of eight channels, when the phase loop took over (a probed copy of ``make
+test-tb-closed``, +10%). The time constant in symbols does
 not depend on the symbol rate, because N grows with it. The phase loop set
 corrects about 0.2 of a phase error per slot at every order.
 
@@ -286,8 +313,86 @@ change.
 Measured
 --------
 
-These figures come from top-level runs that are not part of the suite, so
-no make target reproduces them. One channel, noiseless, no clock offset,
+Blind acquisition
+~~~~~~~~~~~~~~~~~
+
+``make test-tb-closed`` (+4,000 ppm, +10%) and ``make
+test-tb-closed-mirror`` (-4,000 ppm, -10%) run eight 256-QAM channels at
+6.92 MBaud from the reset values, with the sequencer driving the loops.
+Symbols are counted from the channel's start. A dash means the event did
+not come within the run, and a restart is the sequencer's at a time limit.
+
+========= ======= ============ =========== =========== ============ ========
+Run       Channel Timing lock  EQ_DD       First       MER          Restarts
+                                           packet
+========= ======= ============ =========== =========== ============ ========
+closed    0       8,419        24,093      31,871      45.2 dB      0
+closed    1, 3, 4 16,600       \-          \-          \-           1
+closed    2       16,633       \-          \-          \-           1
+closed    5, 6    8,420        \-          \-          \-           1
+closed    7       34,723       \-          \-          \-           1
+mirror    6       16,587       35,151      40,035      45.0 dB      0
+mirror    7       36,726       42,130      48,197      44.8 dB      1
+mirror    5       36,738       47,362      \-          \-           1
+mirror    0-4     8,400 or     \-          \-          \-           1
+                  16,580
+========= ======= ============ =========== =========== ============ ========
+
+Every channel had LOCK.CARRIER 3,000 to 3,900 symbols after its start. So
+the target run passes on one channel of eight and its mirror on two, and
+each channel that delivers a stream does so at 44.8 to 45.2 dB. The others
+sit in PHASE until its limit of 20,000 symbols. Channel 2 of
+``test-tb-closed`` had no timing lock again after its restart before the
+run ended, and channel 7 had none in its first FREQ step. Before this change (the build with the square overload
+test, all decisions in the phase loop and the slower wide gear) the same
+run passed on one channel at 36,773 symbols and the mirror on none, with
+LOCK.CARRIER after 5,000 to 6,000 symbols and no timing lock before the
+end of the second window of the timing lock detector.
+
+``make test-tb-pullin`` fails on all eight channels. The 256-QAM channels
+at 6.92 and 1.74 MBaud and the 64-QAM channel at -6% reach PHASE and are
+restarted at its limit (the 64-QAM one once reached frame lock in
+constant modulus at 62,094 symbols, without EQ_DD, and lost it). The 64- and 16-QAM channels at +-12% and
+6.92 MBaud and both 1.74 MBaud channels of those orders never reach timing
+lock in FREQ and are restarted at its limit of 26,000 symbols, which is a
+matter of the timing loop, not of this unit.
+
+Probed runs
+~~~~~~~~~~~
+
+We watched F and the slicer input in scratch copies of ``make
+test-tb-closed`` with display probes. These are not make targets.
+
+- Constant modulus on a turning constellation settled about 1 dB high
+  (mean power 210 to 260 level units instead of 170, E|y|^4 / E|y|^2 near
+  300 to 350 instead of 237). The equalizer's square overload test dropped
+  the outer points at most phases. With the test on the modulus (equalizer
+  note) the mean power is 140 to 177 and the ratio 217 to 255 in most
+  windows of 250 symbols, rotating or not.
+- F when the phase loop took over, against the offset of 0.0498 cycle per
+  sample, on channels 0 to 7: +0.0006, +0.00014, -0.00004, -0.0012,
+  -0.0006, -0.0014, -0.0021 and +0.00007. The slower wide gear before had
+  left 3.5 x 10^-3 below to 4 x 10^-4 above, below on seven channels.
+- With these F the inner gear locked channel 0 (from +0.0006) but not
+  channels 2 and 7, which started within 10^-4 of the offset and drifted
+  off to 0.0015 above and 0.0009 below within 25,000 symbols. In an earlier
+  copy one channel pulled in from 0.0009 below in 8,000 symbols. So the
+  loop neither pulls in reliably from a few 10^-4 nor stays locked on the
+  constant-modulus output, whose error vector is about 24 dB under the
+  signal at 256-QAM.
+- Other variants, each one run of ``test-tb-closed``: the full inner shift
+  (2 more) and one more each gave no locked channel, the frequency loop left
+  running in its fine gear through PHASE gave one channel after 48,000
+  symbols, and posting only decisions on the rings of (1, 1) and (3, 3)
+  whose modulus matches the ring, which has no reversed part in its S
+  curve, gave one channel. None was kept.
+
+Earlier single-channel runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made on the design before the inner gear, the faster wide
+gear and the equalizer's modulus test. No make target reproduces them. One
+channel, noiseless, no clock offset,
 CARRIER_FREQ = 0 so that the frequency loop pulls in the whole offset,
 reset gains, roll-off 0.15. Software starts the channel under
 LOOPCTL.OVERRIDE with the timing loop, the frequency loop
@@ -353,10 +458,18 @@ Limitations
 -----------
 
 - The phase loop does not reliably take over from the frequency loop on
-  64- and 256-QAM (see Measured), so the carrier acquisition from an
-  unknown offset does not yet meet the targets on those orders.
-- The detector's self-noise leaves F with an error of up to about 0.001
-  cycle per T/2 sample in the fine gear. Halving it takes four times the
+  64- and 256-QAM (see Measured). ``make test-tb-closed`` and ``make
+  test-tb-closed-mirror`` fail on seven and six channels of eight, so the
+  MER and lock-time targets are not met under blind acquisition.
+- The loop delay of about 25 symbols from the derotator to the slicer and
+  back through the mailbox caps the phase loop's bandwidth, and at the
+  constant-modulus floor the inner decisions are too noisy for a wider
+  loop. A detector that stays right over the whole +-45 degrees, such as a
+  fourth-power detector at the slicer, or a frequency estimate better than
+  about 2 x 10^-4 cycle per sample before the hand-over, is still needed.
+  Neither was built.
+- The detector's self-noise leaves F with an error of up to about 0.002
+  cycle per T/2 sample at the hand-over. Halving it takes four times the
   averaging time, so within the lock-time target it cannot be brought much
   lower with this detector.
 - The detector is unbiased only for a spectrum that is symmetric about the
