@@ -583,6 +583,11 @@ Known limitations
   restart that reaches the context store while the channel's context sits
   in the shadow set makes the coming slot fresh, and samples of that slot
   that left the scheduler before the restart then enter the fresh context.
+  At the top level the epoch gate ahead of the stage drops those samples
+  with their on-time flag, but a symbol whose on-time sample arrived before
+  the restart can still be computed on the fresh context. Such a decision
+  leaves with the old epoch, and its slicer input and decision are not
+  specified. Its tap update is zero, because the fresh delay line is zero.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
 - The testbench pulses a restart only inside the channel's own slot.

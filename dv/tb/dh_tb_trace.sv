@@ -78,8 +78,9 @@ module dh_tb_trace
   bit     check_eq = 0;
   int     eq_checked = 0;
   int     eq_errors = 0;
-  cplx_t  ontime         [NUM_CHANNELS] [$];
+  cplx_t  ontime         [NUM_CHANNELS]                                                  [$];
   int     ontime_epoch   [NUM_CHANNELS];
+  int     stale_epoch    [NUM_CHANNELS];  // decisions of this epoch left after a restart
 
   function automatic int slice(int s, int order);
     int level, limit;
@@ -180,8 +181,12 @@ module dh_tb_trace
       foreach (ontime[c]) begin
         ontime[c].delete();
         ontime_epoch[c] = -1;
+        stale_epoch[c]  = -1;
       end
     end else if (check_eq) begin
+      // Decisions of the old epoch that leave after a restart are stale and
+      // their values are free, because their symbols may meet the fresh context.
+      for (int c = 0; c < NUM_CHANNELS; c++) if (i_restart[c]) stale_epoch[c] = ontime_epoch[c];
       if (i_mf_valid && i_mf.data_valid && i_mf.strobe) begin
         int chan;
         chan = int'(i_mf.hdr.chan);
@@ -192,7 +197,8 @@ module dh_tb_trace
         end
         ontime[chan].push_back(i_mf.data);
       end
-      if (i_dec_valid && int'(i_dec.epoch) == ontime_epoch[int'(i_dec.chan)]) begin
+      if (i_dec_valid && int'(i_dec.epoch) == ontime_epoch[int'(i_dec.chan)] &&
+          int'(i_dec.epoch) != stale_epoch[int'(i_dec.chan)]) begin
         int chan, order, er, ei, sr, si, limit;
         cplx_t expected;
         chan  = int'(i_dec.chan);

@@ -24,9 +24,12 @@ module dh_epoch_gate
       .o_valid     (data_valid)
   );
 
+  // A dropped sample takes its on-time flag with it, so no stage completes a
+  // symbol on it
   always_comb begin
     o_tok = i_tok;
     o_tok.data_valid = data_valid;
+    o_tok.strobe = i_tok.strobe && data_valid;
   end
 
 endmodule
