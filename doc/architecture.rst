@@ -68,13 +68,25 @@ Chain
      - ``dh_rs``
      - ``units/rs.rst``
    * - Registers, counters, status
-     - ``dh_ctrl``
+     - ``dh_ctrl``, ``dh_ctrl_regs``, ``dh_ctrl_status``, ``dh_ctrl_count``
      - ``registers.rst``
+   * - Acquisition sequencer, lock state
+     - ``dh_seq``
+     - ``units/seq.rst``
+   * - MER and constellation capture
+     - ``dh_meas_mer``, ``dh_meas_capture``
+     - ``units/meas.rst``
+   * - Epoch gates on stage inputs and loop posts
+     - ``dh_epoch_gate``, ``dh_post_gate``
+     - this note, under hazards
+   * - Beat pipeline shared by the stages
+     - ``dh_beat_pipe``
+     - this note, under tokens
 
 Tokens
 ------
 
-Every three cycles the scheduler issues a token (``tok_t`` in ``dh_pkg``) carrying the channel, the beat index with first-beat and last-beat flags, the channel's epoch and, when the channel's FIFO gave one, a sample. A token without a sample still travels, so every stage sees the slot boundaries at a fixed offset from the scheduler. Each stage passes the token on at its own fixed latency and marks with ``data_valid`` whether it carries a sample. After the interpolator, ``strobe`` marks the on-time sample of each symbol.
+Every three cycles the scheduler issues a token (``tok_t`` in ``dh_pkg``) carrying the channel, the beat index with first-beat and last-beat flags, the channel's epoch and, when the channel's FIFO gave one, a sample. A token without a sample still travels, so every stage sees the slot boundaries at a fixed offset from the scheduler. Each stage passes the token on at its own fixed latency and marks with ``data_valid`` whether it carries a sample. After the interpolator, ``strobe`` marks the on-time sample of each symbol. The decimator, AGC, derotator and equalizer carry their tokens through one shift register module, ``dh_beat_pipe``, with the stage's latency as its parameter.
 
 A channel's slot yields at most 16 interpolants and so at most 8 symbols, one per pair of beats. The equalizer starts its sweeps on a fixed six-cycle grid (a symbol completed in beat 2k or 2k+1 is swept after beat 2k+1), because the last symbol of one channel and the first of the next can otherwise complete three cycles apart and collide on the shared multipliers.
 
@@ -96,7 +108,7 @@ Hazards
 - Write-back and prefetch of one channel. At two channels the retired context of channel 0 is written back in the slot in which channel 0's next prefetch is due. The store always writes before it prefetches, so the prefetch sees the write.
 - Results that trail the slot. They land in the retired set during the drain window, never in the next channel's working set.
 - Restart of one channel. Each store keeps a fresh flag per channel, set by reset and by the channel's restart. A prefetch of a fresh channel delivers the reset context instead of RAM data. No RAM content is relied on and no RAM is cleared by a loop. The loaded SRRC coefficients are the exception: they are configuration, kept apart from the matched filter's context, always read from their RAM and written only by APB, so an automatic restart cannot erase them.
-- Stale data of a restarted channel. Every token, mailbox post and packet descriptor carries the channel's epoch, which increments the cycle after the restart pulse. A gate ahead of every stage input drops the sample of a token whose epoch is old or whose channel restarts in that cycle, and a gate of the same rule drops such timing and phase-error posts before they reach their mailbox, so nothing from before a restart seeds the channel's fresh contexts. The packet store discards items with an old epoch, and the output never starts a restarted channel's queued packet.
+- Stale data of a restarted channel. Every token, mailbox post and packet descriptor carries the channel's epoch, which increments the cycle after the restart pulse. A gate ahead of every stage input drops the sample (and its on-time flag) of a token whose epoch is old or whose channel restarts in that cycle, and a gate of the same rule drops such timing, phase-error and lock-detector posts before they reach their mailbox or the sequencer, so nothing from before a restart seeds the channel's fresh contexts. The packet store discards items with an old epoch, and the output never starts a restarted channel's queued packet.
 
 Mailboxes
 ---------
