@@ -47,8 +47,7 @@ static int path_restart_count;
    too many errors drops the match, and the search starts again. */
 #define PATH_HISTORY 1024
 #define PATH_SEARCH_WINDOW 64
-#define PATH_SEARCH_LOW (-400)
-#define PATH_SEARCH_HIGH 600
+#define PATH_SEARCH_SPAN 1000 /* transmitted symbols searched back from the newest */
 #define PATH_CHECK_WINDOW 512
 
 typedef struct {
@@ -89,11 +88,14 @@ static int meter_matches(int chan, long offset, int rotation, long last) {
   return hits;
 }
 
+/* An automatic restart starts the decision count again while the
+   transmitter runs on, so the search follows the newest transmitted symbol
+   rather than the decision count. */
 static void meter_search(int chan) {
   path_meter_t *m = &path_meter[chan];
-  long last = m->decisions - 1;
+  long last = m->decisions - 1, newest = dh_tx_symbol_count(chan) - 1;
   int best = -1;
-  for (long offset = PATH_SEARCH_LOW; offset <= PATH_SEARCH_HIGH; offset++)
+  for (long offset = last - newest; offset <= last - newest + PATH_SEARCH_SPAN; offset++)
     for (int rotation = 0; rotation < 4; rotation++) {
       int hits = meter_matches(chan, offset, rotation, last);
       if (hits > best) {
@@ -602,16 +604,18 @@ static void test_agc_step(long cycles) {
     cfg.level_dbfs = c % 2 ? -12 : -32;
     path_seq_start(c, &plan, &cfg, 0);
   }
-  if (path_wait_lock(mask, cycles - 3 * AGC_STEP_HOLD) != mask) {
-    SW_CHECK(0, "not every channel reached LOCK.TS");
-    return;
-  }
+  /* Channels that lock go on, so that a run with one unlocked channel
+     still measures the others. */
+  int locked = path_wait_lock(mask, cycles - 3 * AGC_STEP_HOLD);
+  SW_CHECK(locked == mask, "not every channel reached LOCK.TS");
+  if (!locked) return;
   for (int c = 0; c < 4; c++) reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
   wait_cycles(AGC_STEP_HOLD / 3);
 
   for (int step = 0; step < 2; step++) {
     unsigned before[4];
     for (int c = 0; c < 4; c++) {
+      if (!((locked >> c) & 1)) continue;
       path_report_meter(c, step ? "after the first step" : "before the steps");
       before[c] = path_uncorrectable(c);
       path_meter_start(c);
@@ -619,6 +623,7 @@ static void test_agc_step(long cycles) {
     }
     wait_cycles(AGC_STEP_HOLD);
     for (int c = 0; c < 4; c++) {
+      if (!((locked >> c) & 1)) continue;
       int up = (c % 2 == 0) == (step == 0);
       unsigned flagged = path_uncorrectable(c) - before[c];
       printf("channel %d: 20 dB step %s, %ld symbol errors in %ld symbols after it, %u uncorrectable packets\n", c,
@@ -626,7 +631,8 @@ static void test_agc_step(long cycles) {
       path_check_events(c, up ? "after a step up" : "after a step down");
     }
   }
-  for (int c = 0; c < 4; c++) check_counters(c);
+  for (int c = 0; c < 4; c++)
+    if ((locked >> c) & 1) check_counters(c);
 }
 
 /* ECHOES */
@@ -678,12 +684,10 @@ static void test_echo(long cycles) {
     path_seq_start(c, &plan, &cfg, echo_cases[c].dfe);
   }
   int locked = path_wait_lock(mask, cycles - 600000);
-  if (locked != mask) {
-    SW_CHECK(0, "not every channel reached LOCK.TS");
-    return;
-  }
+  SW_CHECK(locked == mask, "not every channel reached LOCK.TS");
   SW_CHECK(path_wait_symbols(locked, 8000, 600000), "too few symbols matched after lock");
   for (int c = 0; c < 4; c++) {
+    if (!((locked >> c) & 1)) continue;
     printf("channel %d: %s, %s profile\n", c, echo_cases[c].dfe ? "decision feedback" : "linear",
            echo_cases[c].long_echo ? "long" : "in-span");
     path_report_meter(c, "after lock");
@@ -700,9 +704,10 @@ static void test_echo(long cycles) {
    reset. After LOCK.TS each channel's decisions are matched to the
    transmitted symbols and counted until every channel has the given number;
    the pooled SER of each order must be at most 1e-3. */
-static void ser_check(long symbols, const char *what) {
+static void ser_check(int locked, long symbols, const char *what) {
   long errors[2] = {0, 0}, counted[2] = {0, 0};
   for (int c = 0; c < PLAN_COUNT; c++) {
+    if (!((locked >> c) & 1)) continue;
     path_report_meter(c, what);
     errors[c >= 4] += path_meter[c].errors;
     counted[c >= 4] += path_meter[c].symbols;
@@ -749,13 +754,11 @@ static void test_ser_closed(long cycles, int edge) {
   }
   long measure = (long)(1.15 * symbols * 384e6 / plan_exact_baud(&plan64));
   int locked = path_wait_lock(0xFF, cycles - measure);
-  if (locked != 0xFF) {
-    SW_CHECK(0, "not every channel reached LOCK.TS");
-    return;
-  }
+  SW_CHECK(locked == 0xFF, "not every channel reached LOCK.TS");
   SW_CHECK(path_wait_symbols(locked, symbols, measure), "too few symbols matched after lock");
-  ser_check(symbols, "after lock");
-  for (int c = 0; c < PLAN_COUNT; c++) check_counters(c);
+  ser_check(locked, symbols, "after lock");
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((locked >> c) & 1) check_counters(c);
 }
 
 /* DRIFT */
@@ -777,12 +780,12 @@ static void test_drift(long cycles) {
     cfg.clock_limit = 4000;
     path_seq_start(c, &plan, &cfg, 0);
   }
-  if (path_wait_lock(mask, cycles - DRIFT_CYCLES - 200000) != mask) {
-    SW_CHECK(0, "not every channel reached LOCK.TS");
-    return;
-  }
+  int locked = path_wait_lock(mask, cycles - DRIFT_CYCLES - 200000);
+  SW_CHECK(locked == mask, "not every channel reached LOCK.TS");
+  if (!locked) return;
   unsigned before[4];
   for (int c = 0; c < 4; c++) {
+    if (!((locked >> c) & 1)) continue;
     reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
     before[c] = path_uncorrectable(c);
     path_meter_start(c);
@@ -791,12 +794,14 @@ static void test_drift(long cycles) {
   for (int k = 0; k < 4; k++) {
     wait_cycles(DRIFT_CYCLES / 4);
     for (int c = 0; c < 4; c++) {
+      if (!((locked >> c) & 1)) continue;
       printf("channel %d: a quarter more of the ramp, ", c);
       path_report_meter(c, "so far");
     }
   }
   wait_cycles(100000);
   for (int c = 0; c < 4; c++) {
+    if (!((locked >> c) & 1)) continue;
     unsigned flagged = path_uncorrectable(c) - before[c];
     printf("channel %d: %d packets, %u uncorrectable during the ramp\n", c, tb_packets(c), flagged);
     SW_CHECK(flagged == 0, "channel %d: %u uncorrectable packets during the ramp", c, flagged);
@@ -835,10 +840,8 @@ static void test_mode_load(long cycles) {
     path_seq_start(c, &busy, &cfg, 0);
   }
   int locked = path_wait_lock(seven, cycles - steps * MODE_HOLD - 900000);
-  if (locked != seven) {
-    SW_CHECK(0, "not every loaded channel reached LOCK.TS");
-    return;
-  }
+  SW_CHECK(locked == seven, "not every loaded channel reached LOCK.TS");
+  if (!locked) return;
   for (int c = 0; c < PLAN_COUNT; c++) {
     reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
     path_meter_start(c);
@@ -846,7 +849,7 @@ static void test_mode_load(long cycles) {
   SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched before the mode changes");
   for (int c = 0; c < PLAN_COUNT; c++) {
     mer[c] = path_meter_mer(c);
-    if ((seven >> c) & 1) path_report_meter(c, "before the mode changes");
+    if ((locked >> c) & 1) path_report_meter(c, "before the mode changes");
   }
 
   for (int k = 0; k < steps; k++) {
@@ -867,7 +870,7 @@ static void test_mode_load(long cycles) {
   for (int c = 0; c < PLAN_COUNT; c++) path_meter_start(c);
   SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched after the mode changes");
   for (int c = 0; c < PLAN_COUNT; c++) {
-    if (!((seven >> c) & 1)) continue;
+    if (!((locked >> c) & 1)) continue;
     path_report_meter(c, "after the mode changes");
     double moved = path_meter_mer(c) - mer[c];
     printf("channel %d: MER moved by %+.2f dB\n", c, moved);
@@ -896,12 +899,10 @@ static void test_ratio_ends(long cycles) {
     path_seq_start(c, p, &cfg, 0);
   }
   int locked = path_wait_lock(mask, cycles - 1000000);
-  if (locked != mask) {
-    SW_CHECK(0, "not every channel reached LOCK.TS");
-    return;
-  }
+  SW_CHECK(locked == mask, "not every channel reached LOCK.TS");
   SW_CHECK(path_wait_symbols(locked, 4000, 1000000), "too few symbols matched after lock");
   for (int c = 0; c < 4; c++) {
+    if (!((locked >> c) & 1)) continue;
     double symbols = path_locked[c] < 0 ? -1 : path_symbols(c, path_locked[c] - path_enabled[c]);
     path_report_meter(c, "after lock");
     SW_CHECK(symbols >= 0 && symbols <= 50000, "channel %d: LOCK.TS after %.0f symbols", c, symbols);
