@@ -687,12 +687,13 @@ its start (``LOOPCTL.OVERRIDE`` clear). Software writes only the map, the
 loaded set where one is used, MODE, RATIO and CTRL.ENABLE, so every other
 register keeps its reset value, and the transmitter's symbol timing and
 carrier phase at the first sample are drawn from the seed. The probe matches each channel's
-decisions to the transmitted symbols by searching an offset and a quarter
-turn over a window of 64 decisions, and a window of 512 with more than a
+decisions to the transmitted symbols by searching an offset (over the last 1,000
+transmitted symbols) and a quarter turn over a window of 64 decisions, and a window of 512 with more than a
 quarter of them wrong starts the search again. MER is decision-directed at
 the slicer input. Every packet is checked by the scoreboard against the
 model's decoder on the design's bytes, with the decimator, AGC, demapper and
-back-end traces on.
+back-end traces on. A channel that does not reach LOCK.TS fails the run,
+and the channels that do are still measured.
 
 The model gained for these runs a twin stream (a transmitter that sends
 another channel's packets, interleaver fill and noise), a main path that
@@ -828,26 +829,33 @@ Results of the signal-path runs
      - 128 of 128 restarts equal to the cold start. Channels 1, 3, 4 and 5
        were restarted by the sequencer during the run.
    * - ``test-tb-neighbour``
-     - fails
-     - Channel 2's derotator output differs from channel 6's from its
-       77th value on, and its decisions from the 53rd. In runs that are not
-       kept, with channel 3 on the samples of the others and only its plan
-       changed, the two channels differed whenever channel 3 ran 32- or
-       128-QAM, with its loops open or closed, and were equal over all
-       2,048 values when it ran 16-, 64- or 256-QAM, at 4 MBaud or inverted.
-       The orders that differ are those whose detector shift b is 0, where
-       64-QAM's is 1.
+     - pass
+     - All 2,048 values and 1,078 decisions equal. Before the build that
+       carries the detector's output shift with its sample across the slot
+       boundary, channel 2's derotator output differed from channel 6's
+       from its 77th value on. In runs that were not kept, with channel 3
+       on the samples of the others and only its plan changed, the two
+       channels differed whenever channel 3 ran 32- or 128-QAM (detector
+       shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
+       64- or 256-QAM, at 4 MBaud or inverted.
    * - ``test-tb-agc-step``
      - fails
-     - Channel 0 held LOCK.TS after 44,808 symbols. Channels 1 to 3 stayed
-       in PHASE with LOCK.EQ_DD clear and a decision-directed MER near
-       19.6 dB until the lock limit of 54,500 symbols, so no step was made.
-       A later build left all four in PHASE near 16.4 dB.
+     - Channels 3, 2 and 1 held LOCK.TS after 26,910, 28,541 and 44,792
+       symbols, channel 0 stayed in PHASE. Steps down rode through with
+       49 and 60 symbol errors in the 11,900 symbols after them and no
+       uncorrectable packet. The step up on channel 2 (from -32 dBFS)
+       dropped frame and transport-stream lock (FRAME_LOCK_FALL,
+       TS_LOCK_FALL, EQ_DD_FALL, DEINT_LOST) with 665 symbol errors in the
+       1,229 symbols matched after it and 9 uncorrectable packets, and so
+       did the step back up on channel 1, with 6. The step back up on
+       channel 3 held frame lock but raised EQ_DD_FALL, with 96 symbol
+       errors and 5 uncorrectable packets.
    * - ``test-tb-ser-closed``
      - fails
-     - Channel 0 held LOCK.TS after 48,840 symbols. The others stayed in
-       PHASE with LOCK.EQ_DD clear, at 14.7 to 14.9 dB on 64-QAM and near
-       16.5 dB on 256-QAM, up to the lock limit of 53,000 symbols.
+     - Only one channel held LOCK.TS (channel 7 after 18,615 symbols on
+       the latest build). The others stayed in PHASE or FREQ with
+       LOCK.EQ_DD clear, at 15.5 to 15.9 dB on 64-QAM and near 19.7 dB on
+       256-QAM, up to the lock limit of 53,000 symbols.
    * - ``test-tb-ser-edge``, ``test-tb-drift``, ``test-tb-ratio-ends``
      - fail
      - No channel reached LOCK.TS within its lock limit on the builds they
@@ -856,11 +864,11 @@ Results of the signal-path runs
      - fails
      - All four channels stayed in PHASE with LOCK.EQ_DD clear and an MER
        near 19.5 dB up to 54,000 symbols. The equalizer note states no MER
-       for echoes yet.
+       for echoes, so the MER check cannot pass yet.
    * - ``test-tb-mode-load``
      - fails
-     - On the build before the carrier frequency detector landed no channel
-       left FREQ within 70,000 symbols. Not run since.
+     - None of the seven loaded channels reached LOCK.TS within 70,000
+       symbols. They stayed in FREQ, PHASE or FRAME at 13.8 to 15.1 dB.
 
 In copies of the top level that were not kept, we replaced the six token
 gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
