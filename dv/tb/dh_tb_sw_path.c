@@ -200,7 +200,9 @@ static void path_value(int point, int chan, int epoch, int re, int im, int flag,
     path_restart_t *r = &path_restarts[path_restart_count - 1];
     if (epoch == r->old_epoch && cycle >= r->cycle) r->stale[point]++;
   }
+  /* The twin keeps its first epoch, even if the sequencer restarts it. */
   if (epoch != rec->epoch[point]) {
+    if (chan == path_twin && rec->count[point] > 0) return;
     rec->epoch[point] = epoch;
     rec->count[point] = 0;
   }
@@ -263,6 +265,20 @@ static void path_restart(int chan, const plan_t *p, const dh_tx_cfg_t *cfg, int 
   dh_rx_flush(chan);
   reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK | DH_CTRL_RESTART_MASK);
   tb_source_start(chan, p->jitter);
+}
+
+/* COUNTERS AT THE END OF A RUN */
+/* The output is held first, so that no packet ends between the sink's
+   count and the SNAPSHOT. A few thousand cycles cannot fill a ring. */
+static int path_output_held;
+
+static void path_check_counters(int chan) {
+  if (!path_output_held) {
+    tb_sink_config(0, 0);
+    wait_cycles(2000);
+    path_output_held = 1;
+  }
+  check_counters(chan);
 }
 
 /* STALE SAMPLES AND LOOP POSTS */
@@ -393,7 +409,7 @@ static void test_stale(long cycles, int mode) {
     if (mode == STALE_SEQUENCER && (reg_read(DH_CH_STATUS(c)) & DH_STATUS_AUTO_RESTART_MASK))
       printf("channel %d: restarted by the sequencer, counters not checked\n", c);
     else
-      check_counters(c);
+      path_check_counters(c);
   }
 }
 
@@ -632,7 +648,7 @@ static void test_agc_step(long cycles) {
     }
   }
   for (int c = 0; c < 4; c++)
-    if ((locked >> c) & 1) check_counters(c);
+    if ((locked >> c) & 1) path_check_counters(c);
 }
 
 /* ECHOES */
@@ -694,7 +710,7 @@ static void test_echo(long cycles) {
     SW_CHECK(echo_mer_min[c] > 0, "channel %d: the equalizer note states no MER for this echo case", c);
     SW_CHECK(path_meter_mer(c) >= echo_mer_min[c], "channel %d: MER %.1f dB below %.1f dB", c, path_meter_mer(c),
              echo_mer_min[c]);
-    check_counters(c);
+    path_check_counters(c);
   }
 }
 
@@ -758,7 +774,7 @@ static void test_ser_closed(long cycles, int edge) {
   SW_CHECK(path_wait_symbols(locked, symbols, measure), "too few symbols matched after lock");
   ser_check(locked, symbols, "after lock");
   for (int c = 0; c < PLAN_COUNT; c++)
-    if ((locked >> c) & 1) check_counters(c);
+    if ((locked >> c) & 1) path_check_counters(c);
 }
 
 /* DRIFT */
@@ -806,7 +822,7 @@ static void test_drift(long cycles) {
     printf("channel %d: %d packets, %u uncorrectable during the ramp\n", c, tb_packets(c), flagged);
     SW_CHECK(flagged == 0, "channel %d: %u uncorrectable packets during the ramp", c, flagged);
     path_check_events(c, "after the ramp");
-    check_counters(c);
+    path_check_counters(c);
   }
 }
 
@@ -877,7 +893,7 @@ static void test_mode_load(long cycles) {
     SW_CHECK(fabs(moved) <= 0.2, "channel %d: MER moved by %+.2f dB across the mode changes", c, moved);
     SW_CHECK(path_uncorrectable(c) == 0, "channel %d: uncorrectable packets", c);
     path_check_events(c, "after the mode changes");
-    check_counters(c);
+    path_check_counters(c);
   }
 }
 
@@ -907,7 +923,7 @@ static void test_ratio_ends(long cycles) {
     path_report_meter(c, "after lock");
     SW_CHECK(symbols >= 0 && symbols <= 50000, "channel %d: LOCK.TS after %.0f symbols", c, symbols);
     SW_CHECK(path_meter_mer(c) >= 38, "channel %d: MER %.1f dB below 38 dB", c, path_meter_mer(c));
-    check_counters(c);
+    path_check_counters(c);
   }
 }
 
