@@ -620,24 +620,32 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-All six runs fail on the present design. Two channels passed every check:
-channel 1 of ``test-tb-closed`` (first packet after 25,200 symbols, where
-frame lock came in PHASE and took the channel to TRACK) and channel 0 of
-``test-tb-closed-mirror`` (first packet after 43,300 symbols, MER 44.2 dB at
-the slicer and 44.6 dB from the register, lock events in the normal order).
-The others fail in one of two ways:
+All six runs fail on the present design, because most channels do not
+reach transport-stream lock within 50,000 symbols. A channel that locks
+passes every other check. The last runs gave:
 
-- LOCK.TIMING rises 16,600 or 24,800 symbols after the start, the channel
-  enters PHASE, EQ_DD never rises and the channel is restarted at the
-  PHASE limit. This is the usual case at 256-QAM.
-- LOCK.TIMING does not rise within the FREQ limit. This is every 16- and
-  64-QAM channel of the runs, at 6.92 and at 1.74 MBaud, all of which have
-  a clock offset of 2,000 or 4,000 ppm.
-
-A restart comes too late for the lock-time target. Channel 0 of
-``test-tb-pullin`` delivered its first packet only after 136,100 symbols and
-three restarts. The slip, loss-of-signal and skip checks after lock have
-therefore not yet run on a locked channel.
+- ``test-tb-closed``: channel 0 passes (first packet after 31,900 symbols,
+  MER 45.2 dB at the slicer and 45.1 dB from the register, events in the
+  normal order). The other seven enter PHASE 8,400, 16,600 or 24,800
+  symbols after the start, EQ_DD does not rise and they are restarted at the
+  PHASE limit.
+- ``test-tb-closed-mirror``: channels 6 and 7 pass (first packet after
+  40,000 and 48,200 symbols, channel 7 after one restart at the PHASE
+  limit), the others fail as above.
+- ``test-tb-slip``: channel 0 locks and passes the slip checks with 5 wrong
+  symbols and 5 corrected bytes, the decisions one quadrant on and 45.6 dB
+  MER after the slip. Channel 5 does not lock.
+- ``test-tb-los``: channels 2, 4, 6 and 7 lock and lose nothing while
+  channel 3 loses its signal. Channel 3 does not lock before the loss, is
+  restarted 36 times for LOS during it, with AUTO_RESTART and LOS set and
+  LOCK at 0x100, keeps its active mode, and does not lock within the run
+  after the signal returns.
+- ``test-tb-pullin`` and ``test-tb-skip``: no channel locks within 50,000
+  symbols. LOCK.TIMING never rises within the FREQ limit on any 16- or
+  64-QAM channel, all of which have a clock offset of 2,000 or 4,000 ppm,
+  at 6.92 or at 1.74 MBaud. The 256-QAM channels stop in PHASE as above.
+  Channel 0 of ``test-tb-skip`` delivered its first packet after 103,700
+  symbols and three restarts.
 
 Limits of these runs:
 
@@ -653,7 +661,8 @@ Limits of these runs:
   (2,000 symbols) after the signal returns. The time from the return is
   printed but not checked.
 - The skip run sees skips at every ratio below one, so it has no directed
-  case of a single wrap, and it does not reach the NCO clamp.
+  case of a single wrap. Its channel at D = 4 sets NCO_CLAMP again and
+  again during pull-in, which no run here checks.
 - No acquisition run adds noise, drift or echoes.
 
 Signal-path runs
