@@ -138,15 +138,16 @@ module dh_derot
   // SLOT SETTINGS
   // Sampled with the mailbox at the slot's first beat. The error sum is
   // scaled by the order here, so every order meets the same loop gain.
-  logic signed [ESCALED_W-1:0] slot_esum_r;
-  logic                        slot_has_error_r;
-  logic                        slot_enable_r;
-  logic                        slot_track_r;
-  logic signed [  CFREQ_W-1:0] slot_freq_r;
-  qam_e                        slot_order_r;
-  loop_gain_t                  slot_gain_r;
-  logic                        end_enable_r;  // settings of the slot that ended
-  logic                        end_track_r;
+  logic signed [       ESCALED_W-1:0] slot_esum_r;
+  logic        [INTEGRAL_SHIFT_W-1:0] slot_integral_r;  // inner gear lowers the integral path
+  logic                               slot_has_error_r;
+  logic                               slot_enable_r;
+  logic                               slot_track_r;
+  logic signed [         CFREQ_W-1:0] slot_freq_r;
+  qam_e                               slot_order_r;
+  loop_gain_t                         slot_gain_r;
+  logic                               end_enable_r;  // settings of the slot that ended
+  logic                               end_track_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,6 +172,7 @@ module dh_derot
   always_ff @(posedge i_clk) begin
     if (swap) begin
       slot_esum_r <= ESCALED_W'(esum_r[swap_chan[CH_W-1:0]]) <<< swap_shift;
+      slot_integral_r <= swap_inner ? inner_integral_shift(i_mode[swap_chan[CH_W-1:0]].order) : '0;
       slot_has_error_r <= (ecount_r[swap_chan[CH_W-1:0]] != '0);
       slot_track_r <= i_loopctl[swap_chan[CH_W-1:0]].carrier_track;
       slot_freq_r <= i_live[swap_chan[CH_W-1:0]].carrier_freq;
@@ -227,7 +229,7 @@ module dh_derot
 
   always_ff @(posedge i_clk) begin
     phase_step_r <= PHASE_W'(weighted_p >>> slot_gain_r.kp_shift);
-    freq_step_r  <= FREQ_W'(weighted_i >>> slot_gain_r.ki_shift);
+    freq_step_r  <= FREQ_W'(weighted_i >>> ({1'b0, slot_gain_r.ki_shift} + 6'(slot_integral_r)));
   end
 
   // NCO

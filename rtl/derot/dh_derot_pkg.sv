@@ -12,6 +12,7 @@ package dh_derot_pkg;
   localparam int ESUM_W = 20;  // mailbox sum, saturating
   localparam int ECOUNT_W = 5;  // mailbox count, saturating
   localparam int ORDER_SHIFT_W = 4;
+  localparam int INTEGRAL_SHIFT_W = 2;
 
   // FREQUENCY DETECTOR
   localparam int SAMPLE_Q_W = 8;  // detector input, rounded and saturated
@@ -81,16 +82,27 @@ package dh_derot_pkg;
   // Extra shift while only the 16 inner points post (equalizer not yet in
   // LMS). They carry a mean power of 10 and a fraction 1, 1/2, 1/4, 1/8 and
   // 1/16 of the symbols, so the slot's sum shrinks by about 2^-2x for order
-  // 2^(x+4). The shift makes up all but a factor of 4 of that, because the
-  // few inner points of 128- and 256-QAM at the constant-modulus floor slip
-  // cycles at the full gain.
+  // 2^(x+4). The proportional path makes up all but a factor of 2 of that
+  // from 32-QAM up.
   function automatic logic [ORDER_SHIFT_W-1:0] inner_shift(qam_e order);
     case (order)
       QAM16:   return 4'd0;
-      QAM32:   return 4'd0;
-      QAM64:   return 4'd2;
-      QAM128:  return 4'd4;
-      default: return 4'd6;
+      QAM32:   return 4'd1;
+      QAM64:   return 4'd3;
+      QAM128:  return 4'd5;
+      default: return 4'd7;
+    endcase
+  endfunction
+
+  // The integral path of the inner gear is lowered further, because the few
+  // inner points of the larger orders walk the frequency away when the
+  // constellation is not yet held.
+  function automatic logic [INTEGRAL_SHIFT_W-1:0] inner_integral_shift(qam_e order);
+    case (order)
+      QAM16:   return 2'd0;
+      QAM32:   return 2'd1;
+      QAM64:   return 2'd2;
+      default: return 2'd3;
     endcase
   endfunction
 
