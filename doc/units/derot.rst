@@ -153,12 +153,13 @@ Phase loop. The gain is ``tune.carrier_trk`` (CARRIER_GAIN_TRK). The
 slicer's phase error grows with the mean constellation power, so the
 mailbox sum is scaled by 2^(r + i) before the gain. With every decision
 posting (``eq_mode`` LMS), i = 0 and r = 4, 3, 2, 1, 0 for 16-, 32-, 64-,
-128- and 256-QAM. In the inner gear (any other ``eq_mode``) i = 0, 0, 2, 4
-and 6 for the same orders. The step at the first beat is
+128- and 256-QAM, and j = 0. In the inner gear (any other ``eq_mode``)
+i = 0, 1, 3, 5, 7 and j = 0, 1, 2, 3, 3 for the same orders. The step at the
+first beat is
 
     E' = E x 2^(r + i)
     theta = (theta + floor(E' x KP_MANTISSA x 256 / 2^KP_SHIFT)) mod 2^24
-    F = clamp(F + floor(E' x KI_MANTISSA x 256 / 2^KI_SHIFT), -2^31, 2^31 - 1)
+    F = clamp(F + floor(E' x KI_MANTISSA x 256 / 2^(KI_SHIFT + j)), -2^31, 2^31 - 1)
 
 Both steps are truncated to their field width (24 and 32 bits) before they
 are added.
@@ -167,12 +168,18 @@ The inner points carry a mean power of 10 level units and a fraction 1,
 1/2, 1/4, 1/8 and 1/16 of the symbols, so their sum is smaller than that of
 the whole constellation (mean power 10, 20, 42, 82 and 170) by about 1, 4,
 17, 66 and 272. A shift of 0, 2, 4, 6 and 8 would make that up in full. We
-give two less from 64-QAM up, because at the constant-modulus floor the few
-inner points of 256-QAM (0.44 per slot) slip cycles at the full gain: in a
-floating-point model of the loop with the measured loop delay of about 25
-symbols (matched filter, equalizer and mailbox) and an error vector 24 dB
-under the signal, the full gain lost lock from an exact frequency. The
-model is a scratch script and is not kept.
+give one less from 32-QAM up, and lower the integral path by a further
+2^-j, because at the constant-modulus floor the few inner points of
+256-QAM (0.44 per slot) slip cycles at the full gain and walk F away while
+the loop is not yet held. In a floating-point model of the loop with a
+loop delay of about 25 symbols (our estimate for the matched filter,
+equalizer and mailbox) and an error vector 24 dB under the signal, the
+full gain lost lock from an exact frequency. The model is a scratch script
+and is not kept. The values were then chosen by ``make test-tb-closed``
+and ``make test-tb-closed-mirror`` on 256-QAM, where the proportional and
+integral shifts (i, i + j) of (6, 6), (6, 8), (7, 10), (7, 11) and (8,
+12) passed 3, 4, 6, 4 and 3 channels of the sixteen. The values for 32-,
+64- and 128-QAM follow the same rule and were not chosen by a run.
 
 Frequency loop. The gain is the KI field of ``tune.carrier_acq``
 (CARRIER_GAIN_ACQ). Its KP field has no effect, because the detector has no
@@ -319,35 +326,43 @@ Blind acquisition
 ``make test-tb-closed`` (+4,000 ppm, +10%) and ``make
 test-tb-closed-mirror`` (-4,000 ppm, -10%) run eight 256-QAM channels at
 6.92 MBaud from the reset values, with the sequencer driving the loops.
-Symbols are counted from the channel's start. A dash means the event did
-not come within the run, and a restart is the sequencer's at a time limit.
+Symbols are counted from the channel's start, and a dash means the event
+did not come within the run.
 
 ========= ======= ============ =========== =========== ============ ========
 Run       Channel Timing lock  EQ_DD       First       MER          Restarts
                                            packet
 ========= ======= ============ =========== =========== ============ ========
-closed    0       8,419        24,093      31,871      45.2 dB      0
-closed    1, 3, 4 16,600       \-          \-          \-           1
-closed    2       16,633       \-          \-          \-           1
-closed    5, 6    8,420        \-          \-          \-           1
-closed    7       34,723       \-          \-          \-           1
-mirror    6       16,587       35,151      40,035      45.0 dB      0
-mirror    7       36,726       42,130      48,197      44.8 dB      1
-mirror    5       36,738       47,362      \-          \-           1
-mirror    0-4     8,400 or     \-          \-          \-           1
-                  16,580
+closed    1       16,639       26,829      33,505      44.8 dB      0
+closed    2       16,633       17,078      33,507      45.0 dB      0
+closed    7       34,723       36,761      43,303      44.6 dB      1
+closed    0, 5, 6 8,420        \-          \-          \-           1
+closed    3, 4    16,620       \-          \-          \-           1
+mirror    2       8,413        15,729      22,081      44.7 dB      0
+mirror    4       36,744       38,656      46,566      44.2 dB      1
+mirror    5       36,738       44,091      49,827      45.4 dB      1
+mirror    1       44,923       47,607      \-          \-           1
+mirror    0, 3, 7 8,400        \-          \-          \-           1
+mirror    6       16,587       \-          \-          \-           1
 ========= ======= ============ =========== =========== ============ ========
 
-Every channel had LOCK.CARRIER 3,000 to 3,900 symbols after its start. So
-the target run passes on one channel of eight and its mirror on two, and
-each channel that delivers a stream does so at 44.8 to 45.2 dB. The others
-sit in PHASE until its limit of 20,000 symbols. Channel 2 of
-``test-tb-closed`` had no timing lock again after its restart before the
-run ended, and channel 7 had none in its first FREQ step. Before this change (the build with the square overload
-test, all decisions in the phase loop and the slower wide gear) the same
-run passed on one channel at 36,773 symbols and the mirror on none, with
-LOCK.CARRIER after 5,000 to 6,000 symbols and no timing lock before the
-end of the second window of the timing lock detector.
+A restart here is always the sequencer's at a time limit. Where there was
+one, the timing lock and EQ_DD given are those of the second acquisition.
+Every channel had LOCK.CARRIER 3,000 to 3,800 symbols after its start. So
+the target run passes on three channels of eight and its mirror on three,
+and every channel that delivers a stream does so at 44.2 to 45.4 dB. The
+others sit in PHASE until its limit of 20,000 symbols, and channel 7 of
+``test-tb-closed`` had no timing lock in its first FREQ step. Channel 2 of
+``test-tb-closed`` had EQ_DD 450 symbols after entering PHASE, lost it
+after 520 and had it again at 27,194. Channel 1 of the mirror had frame
+lock at 50,437 symbols, too late for the target.
+
+Before this work (the build with the square overload test, all decisions
+in the phase loop, the slower wide gear and the old timing gains) the
+same run passed on one channel at 36,773 symbols and the mirror on none,
+with LOCK.CARRIER after 5,000 to 6,000 symbols and no timing lock before
+the end of the second window of the timing lock detector. The first build
+with the inner gear ((i, i + j) = (6, 6)) passed one channel and two.
 
 ``make test-tb-pullin`` fails on all eight channels. The 256-QAM channels
 at 6.92 and 1.74 MBaud and the 64-QAM channel at -6% reach PHASE and are
@@ -373,19 +388,21 @@ test-tb-closed`` with display probes. These are not make targets.
   sample, on channels 0 to 7: +0.0006, +0.00014, -0.00004, -0.0012,
   -0.0006, -0.0014, -0.0021 and +0.00007. The slower wide gear before had
   left 3.5 x 10^-3 below to 4 x 10^-4 above, below on seven channels.
-- With these F the inner gear locked channel 0 (from +0.0006) but not
-  channels 2 and 7, which started within 10^-4 of the offset and drifted
-  off to 0.0015 above and 0.0009 below within 25,000 symbols. In an earlier
-  copy one channel pulled in from 0.0009 below in 8,000 symbols. So the
-  loop neither pulls in reliably from a few 10^-4 nor stays locked on the
-  constant-modulus output, whose error vector is about 24 dB under the
-  signal at 256-QAM.
-- Other variants, each one run of ``test-tb-closed``: the full inner shift
-  (2 more) and one more each gave no locked channel, the frequency loop left
-  running in its fine gear through PHASE gave one channel after 48,000
-  symbols, and posting only decisions on the rings of (1, 1) and (3, 3)
-  whose modulus matches the ring, which has no reversed part in its S
-  curve, gave one channel. None was kept.
+- With these F the first inner gear ((i, i + j) = (6, 6)) locked channel
+  0 (from +0.0006) but not channels 2 and 7, which started within 10^-4 of
+  the offset and drifted off to 0.0015 above and 0.0009 below within
+  25,000 symbols. In an earlier copy one channel pulled in from 0.0009
+  below in 8,000 symbols. So that loop neither pulled in reliably from a
+  few 10^-4 nor stayed locked on the constant-modulus output, whose error
+  vector is about 24 dB under the signal at 256-QAM. Lowering the integral
+  path against the proportional path is what helped most (see Loop filter).
+- Other variants, each one run of ``test-tb-closed`` on earlier builds: the
+  full inner shift and one more than (6, 6) gave no locked channel, the
+  frequency loop left running in its fine gear through PHASE gave one
+  channel with (6, 6) and two with (6, 8), against three without it, and
+  posting only decisions on the rings of (1, 1) and (3, 3) whose modulus
+  matches the ring, which has no reversed part in its S curve, gave one
+  channel. None was kept.
 
 Earlier single-channel runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -459,8 +476,8 @@ Limitations
 
 - The phase loop does not reliably take over from the frequency loop on
   64- and 256-QAM (see Measured). ``make test-tb-closed`` and ``make
-  test-tb-closed-mirror`` fail on seven and six channels of eight, so the
-  MER and lock-time targets are not met under blind acquisition.
+  test-tb-closed-mirror`` fail on five channels of eight each, so the MER
+  and lock-time targets are not met under blind acquisition.
 - The loop delay of about 25 symbols from the derotator to the slicer and
   back through the mailbox caps the phase loop's bandwidth, and at the
   constant-modulus floor the inner decisions are too noisy for a wider
