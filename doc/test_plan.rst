@@ -816,26 +816,25 @@ Results of the signal-path runs
      - Result
      - Figures
    * - ``test-tb-stale-sample``
-     - fails
+     - pass
      - 128 of 128 restarts equal to the cold start. Old-epoch values met
        the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
        decimator and derotator, 20 at the interpolator, 18 at the matched
-       filter and 21 at the decisions. The equalizer trace meets one
-       decision of the old epoch, 17 cycles after the pulse of the restart
-       at phase 42, with a slicer input of (0, 0) and decision (1, 1),
-       where it expects the on-time sample eight symbols earlier. That
-       restart left two old-epoch samples at the matched-filter output
-       after the pulse, so the decision appears to come from a token whose
-       sample the gate dropped, computed on the fresh context. Before the
-       demapper trace was reordered, the demapper trace also failed on the
-       two symbols after a decision in the cycle of the pulse.
+       filter and 21 at the decisions. On earlier builds the run failed in
+       the shared traces on decisions of the old epoch after the pulse. The
+       demapper trace decoded a decision in the cycle of the pulse before
+       resetting the previous quadrant, where the design resets first, and
+       the equalizer trace met a decision of the old epoch with a slicer
+       input of (0, 0), made from an on-time flag whose sample the gate had
+       dropped, on the fresh context. Both were changed, in the traces and
+       in the gate, before this result.
    * - ``test-tb-stale-post``
-     - fails
+     - pass
      - 128 of 128 restarts equal to the cold start, a timing post in flight
-       at 17. The same equalizer trace error as ``test-tb-stale-sample``.
+       at 17.
    * - ``test-tb-stale-lock``
      - pass
-     - 128 of 128 restarts equal to the cold start. Channels 1, 3, 4 and 5
+     - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
        were restarted by the sequencer during the run.
    * - ``test-tb-neighbour``
      - pass
@@ -881,15 +880,14 @@ Results of the signal-path runs
 
 In copies of the top level that were not kept, we replaced the six token
 gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
-restarts (pulse phases 1 to 43), with the first difference at the first
+restarts (pulse phases 0 to 42), with the first difference at the first
 interpolator output of the new epoch. ``test-tb-stale-post`` failed there
-too, at 15 restarts. With only the timing and phase-error post gates
-replaced, ``test-tb-stale-post`` failed at 21 restarts (phases 43 to 103)
-with the first difference at the fourth interpolator output, while
-``test-tb-stale-sample`` found all 128 restarts equal to the cold start,
-since its loops are open. With the four
+too. With only the timing and phase-error post gates replaced,
+``test-tb-stale-post`` failed at 21 restarts (phases 42 to 102) with the
+first difference at the fourth interpolator output, while
+``test-tb-stale-sample`` passed, since its loops are open. With the four
 lock-post gates replaced, ``test-tb-stale-lock`` failed at all 128
-restarts, each first differing at the 280th interpolator output.
+restarts, the first at its 279th interpolator output.
 
 The meter of the sequencer runs was checked on ``test-tb-ser-closed`` with
 the loops held open by software and no offsets, a run that is not kept. It
@@ -900,10 +898,8 @@ Not covered by these runs:
 
 - The stale-data runs restart channel 2 only, at 6.92 MBaud and D = 1, with
   the equalizer held or in constant modulus, and the pulse phases step by
-  one beat, so a window of one or two cycles can be missed. A decision of
-  the old epoch that reaches a fresh equalizer context (see the equalizer
-  trace error above) would matter in LMS or with feedback, which no stale
-  run uses.
+  one beat, so a window of one or two cycles can be missed. The equalizer
+  is held or in constant modulus in them, never in LMS or with feedback.
 - The lock lost in the restart cycle, the sequencer's own restart and a
   restart in the equalizer's drain window are not aimed at.
 - The sequencer runs measure MER in the testbench, not through the MER
