@@ -1,24 +1,14 @@
 /* BLIND ACQUISITION */
-/* These runs leave every loop to the sequencer. Software writes only the map,
-   a loaded SRRC set where the plan asks for one, MODE, RATIO and CTRL, so
-   every tuning register, the AGC, CARRIER_FREQ and FSYNC keep their reset
-   values. */
-
 #define ACQ_POLL_CYCLES 2000
 #define ACQ_SLACK_CYCLES 150000 /* of the 200,000 that the watchdog allows past the run length */
 #define ACQ_LOCK_SYMBOLS 50000.0
 #define ACQ_MER_MIN_DB 38.0
 #define ACQ_MER_REG_TOLERANCE_DB 1.0
-#define ACQ_STATE_IDLE 0u
 #define ACQ_STATE_AGC 1u
-#define ACQ_STATE_FREQ 2u
 #define ACQ_STATE_PHASE 3u
 #define ACQ_STATE_FRAME 4u
 #define ACQ_STATE_TRACK 5u
 #define ACQ_LOCK_ALL 0x3Fu
-#define ACQ_RISES                                                                                               \
-  (DH_STATUS_AGC_LOCK_RISE_MASK | DH_STATUS_TIMING_LOCK_RISE_MASK | DH_STATUS_CARRIER_LOCK_RISE_MASK |          \
-   DH_STATUS_EQ_DD_RISE_MASK | DH_STATUS_FRAME_LOCK_RISE_MASK | DH_STATUS_TS_LOCK_RISE_MASK)
 #define ACQ_LOSSES (DH_STATUS_FRAME_LOCK_FALL_MASK | DH_STATUS_TS_LOCK_FALL_MASK | DH_STATUS_AUTO_RESTART_MASK)
 
 /* PROBE */
@@ -30,7 +20,6 @@
 #define ACQ_MATCH_SYMBOLS 48 /* symbols that must agree to place the stream */
 #define ACQ_SEARCH_SYMBOLS 6000 /* transmitted symbols searched back */
 #define ACQ_LOST_RUN 24 /* wrong symbols in a row that end the placement */
-#define ACQ_MAX_REPLACED 8
 
 typedef struct {
   /* decisions */
@@ -41,7 +30,6 @@ typedef struct {
   int skips;
   int restarts;
   long restart_cycle;
-  long last_cycle;
 
   /* MER window */
   long mer_wait, mer_left, mer_count;
@@ -55,7 +43,6 @@ typedef struct {
   int place; /* 0 off, 1 searching, 2 placed */
   long offset; /* transmitted index = symbol index - offset */
   int placements;
-  long shift[ACQ_MAX_REPLACED]; /* offset change at each new placement */
   long compared, wrong, run, first_k, last_k, first_wrong_k, last_wrong_k;
   int skips_at_place, skips_at_last;
   int rotation, rotation_known, rotation_changes;
@@ -71,7 +58,7 @@ static void acq_probe_clear(int chan) {
   acq_probe[chan].sym_epoch = -1;
 }
 
-void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int skips, int cycle) {
+void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int skips) {
   acq_probe_t *p = &acq_probe[chan];
   if (epoch != p->epoch) {
     p->epoch = epoch;
@@ -82,7 +69,6 @@ void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, 
   p->dec_im[p->decisions % ACQ_RING] = im;
   p->decisions++;
   p->skips = skips;
-  p->last_cycle = cycle;
 
   if (p->mer_left <= 0) return;
   if (epoch != p->mer_epoch) {
@@ -120,7 +106,6 @@ static void acq_search(acq_probe_t *p, int chan) {
            bits == p->bits[(d - j) % ACQ_RING])
       j++;
     if (j < ACQ_MATCH_SYMBOLS) continue;
-    if (p->placements > 0 && p->placements <= ACQ_MAX_REPLACED) p->shift[p->placements - 1] = (d - k) - p->offset;
     if (p->placements == 0) {
       p->first_k = k;
       p->skips_at_place = p->skips;
@@ -339,6 +324,9 @@ static void acq_check_order(int chan) {
 }
 
 /* LEAN START */
+/* Software writes only the map, a loaded SRRC set where the plan asks for
+   one, MODE, RATIO and CTRL, so every other register keeps its reset value
+   and the sequencer drives the loops. */
 static void acq_start(int chan, const plan_t *p, uint64_t seed) {
   dh_tx_cfg_t tx_cfg;
   dh_rx_cfg_t rx_cfg = {p->order, 3, 3};
