@@ -674,35 +674,37 @@ in the pipeline and the signal-path scenarios of the requirements. A probe
 scheduler and the first five stages, ahead of each epoch gate, every
 decision and every restart pulse.
 
-The three stale-data runs restart one channel 128 times and compare it with a
-twin. Channel 6 is cold-started on a transmitter, and channel 2 is
+The three stale-data runs restart one channel 128 times and compare it with
+a twin. Channel 6 is cold-started on a transmitter, and channel 2 is
 restarted over and over on a transmitter that sends exactly the same
 samples. A first restart, not counted, measures when the pulse lands after
 the write, and each counted restart is then written so that its pulse lands
 3 cycles (one beat) later in the frame than the one before, so the 128
-pulses take every third phase of the 384-cycle frame. After every restart, every value of the new epoch at every
-point (samples out of the scheduler, decimator, AGC, interpolator, derotator
-and matched filter, and each decision with its slicer input) must equal the
-twin's value at the same place, for at least 300 values per point (150
-decisions). The run also counts, for every restart, the values of the old
-epoch that still left each point in or after the pulse cycle, and whether an
-on-time sample had reached the timing detector in the 8 cycles before it. It
-fails unless old-epoch values met the pulse at every point in some restart.
-Channel 2 ends on a stream of its own, because the twin's packets name
-channel 6. Each of the three runs took under a minute alone.
+pulses take every third phase of the 384-cycle frame. After every restart,
+every value of the new epoch at every point (samples out of the scheduler,
+decimator, AGC, interpolator, derotator and matched filter, and each
+decision with its slicer input) must equal the twin's value at the same
+place, for at least 300 values per point (150 decisions). The run also
+counts, for every restart, the values of the old epoch that still left each
+point in or after the pulse cycle, and whether an on-time sample had reached
+the timing detector in the 8 cycles before it. It fails unless old-epoch
+values met the pulse at every point in some restart. Channel 2 ends on a
+stream of its own, because the twin's packets name channel 6. Each of the
+three runs took about a minute alone.
 
-The sequencer runs leave every channel to the acquisition sequencer from
-its start (``LOOPCTL.OVERRIDE`` clear). Software writes only the map, the
-loaded set where one is used, MODE, RATIO and CTRL.ENABLE, so every other
-register keeps its reset value, and the transmitter's symbol timing and
-carrier phase at the first sample are drawn from the seed. The probe matches each channel's
-decisions to the transmitted symbols by searching an offset (over the last 1,000
-transmitted symbols) and a quarter turn over a window of 64 decisions, and a window of 512 with more than a
-quarter of them wrong starts the search again. MER is decision-directed at
-the slicer input. Every packet is checked by the scoreboard against the
-model's decoder on the design's bytes, with the decimator, AGC, demapper and
-back-end traces on. A channel that does not reach LOCK.TS fails the run,
-and the channels that do are still measured.
+The sequencer runs leave every channel to the acquisition sequencer from its
+start (``LOOPCTL.OVERRIDE`` clear). Software writes only the map, the loaded
+set where one is used, MODE, RATIO and CTRL.ENABLE, so every other register
+keeps its reset value, and the transmitter's symbol timing and carrier phase
+at the first sample are drawn from the seed. The probe matches each
+channel's decisions to the transmitted symbols by searching an offset (over
+the last 1,000 transmitted symbols) and a quarter turn over a window of 64
+decisions, and a window of 512 with more than a quarter of them wrong starts
+the search again. MER is decision-directed at the slicer input. Every packet
+is checked by the scoreboard against the model's decoder on the design's
+bytes, with the decimator, AGC, demapper and back-end traces on. A channel
+that does not reach LOCK.TS fails the run, and the channels that do are
+still measured.
 
 The model gained for these runs a twin stream (a transmitter that sends
 another channel's packets, interleaver fill and noise), a main path that
@@ -752,9 +754,9 @@ that start at the sample being drawn.
      - 63,000 cycles
    * - ``test-tb-agc-step``
      - 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset on channels
-       0 to 3. After LOCK.TS on all four, channels 0 and 2 step up by 20 dB
-       from -32 dBFS and 1 and 3 down from -12 dBFS, and 12,000 symbols
-       later each steps back. STATUS must show no lock event (a lock fall,
+       0 to 3. Once the channels hold LOCK.TS, channels 0 and 2 step up by
+       20 dB from -32 dBFS and 1 and 3 down from -12 dBFS, and 12,000
+       symbols later each steps back. STATUS must show no lock event (a lock fall,
        AUTO_RESTART, LOS or DEINT_LOST) and LOCK.TS must hold. The symbol
        errors and uncorrectable packets of each step are printed, and no
        limit is checked, because the AGC note states none.
@@ -790,7 +792,7 @@ that start at the sample being drawn.
      - at most 7,500,000 cycles
    * - ``test-tb-mode-load``
      - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
-       channels. After LOCK.TS on all seven, channel 3 is stopped and
+       channels. Once they hold LOCK.TS, channel 3 is stopped and
        started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
        inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
        4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
