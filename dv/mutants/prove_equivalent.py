@@ -19,7 +19,10 @@ def file_lists(rtl, unit, black_boxes=True):
     lists += [rtl / "dh_pkg.sv", "-F", rtl / "ram" / "models" / "models.f", "-F", rtl / "ram" / "ram.f"]
     if unit != "ram":
         lists += ["-F", rtl / "ctx" / "ctx.f"]
+    # The beat pipeline is shared by several units
     if unit not in ("ram", "ctx"):
+        lists += ["-F", rtl / "common" / "common.f"]
+    if unit not in ("ram", "ctx", "common"):
         lists += ["-F", rtl / unit / f"{unit}.f"]
     return " ".join(str(item) for item in lists)
 
