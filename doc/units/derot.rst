@@ -177,8 +177,9 @@ equalizer and mailbox) and an error vector 24 dB under the signal, the
 full gain lost lock from an exact frequency. The model is a scratch script
 and is not kept. The values were then chosen by ``make test-tb-closed``
 and ``make test-tb-closed-mirror`` on 256-QAM, where the proportional and
-integral shifts (i, i + j) of (6, 6), (6, 8), (7, 10), (7, 11) and (8,
-12) passed 3, 4, 6, 4 and 3 channels of the sixteen. The values for 32-,
+integral shifts (i, i + j) of (6, 6), (6, 8), (7, 9), (7, 10), (7, 11)
+and (8, 12) passed 3, 4, 6, 6, 4 and 3 channels of the sixteen, and (8,
+11) passed 3 of the eight in ``test-tb-closed``. The values for 32-,
 64- and 128-QAM follow the same rule and were not chosen by a run.
 
 Frequency loop. The gain is the KI field of ``tune.carrier_acq``
@@ -365,12 +366,13 @@ the end of the second window of the timing lock detector. The first build
 with the inner gear ((i, i + j) = (6, 6)) passed one channel and two.
 
 ``make test-tb-pullin`` fails on all eight channels. The 256-QAM channels
-at 6.92 and 1.74 MBaud and the 64-QAM channel at -6% reach PHASE and are
-restarted at its limit (the 64-QAM one once reached frame lock in
-constant modulus at 62,094 symbols, without EQ_DD, and lost it). The 64- and 16-QAM channels at +-12% and
-6.92 MBaud and both 1.74 MBaud channels of those orders never reach timing
-lock in FREQ and are restarted at its limit of 26,000 symbols, which is a
-matter of the timing loop, not of this unit.
+at 6.92 MBaud (+12% and -12%) and the 64-QAM channel at -6% go through
+PHASE several times and deliver a stream only after 116,737, 118,366 and
+109,942 symbols, past the target. The 256-QAM channel at 1.74 MBaud is
+restarted at its PHASE limit and has no second timing lock before the run
+ends. The 64- and 16-QAM channels at +-12%, at both rates, never reach
+timing lock in FREQ and are restarted at its limit of 26,000 symbols,
+which is a matter of the timing loop, not of this unit.
 
 Probed runs
 ~~~~~~~~~~~
@@ -496,4 +498,6 @@ Limitations
 - The unit has no committed testbench. The loops are checked at the top
   level only, with loops open against the model (``make test-tb-trace``,
   ``test-tb-mode`` and ``test-tb-derot-sat``, which see the same behaviour
-  as before with ``carrier_enable`` clear).
+  as before with ``carrier_enable`` clear). These three, ``test-tb-two``,
+  ``test-tb-regs`` and the equalizer's ``test-eq-sim`` passed on the build
+  of the tables above.
