@@ -622,16 +622,17 @@ of its channels had passed.
 
 All six runs fail on the present design, because most channels do not
 reach transport-stream lock within 50,000 symbols. A channel that locks
-passes every other check. The last runs gave:
+passes every other check. The last runs gave the following, the closed
+runs on a later build than the others:
 
-- ``test-tb-closed``: channel 0 passes (first packet after 31,900 symbols,
-  MER 45.2 dB at the slicer and 45.1 dB from the register, events in the
-  normal order). The other seven enter PHASE 8,400, 16,600 or 24,800
-  symbols after the start, EQ_DD does not rise and they are restarted at the
-  PHASE limit.
-- ``test-tb-closed-mirror``: channels 6 and 7 pass (first packet after
-  40,000 and 48,200 symbols, channel 7 after one restart at the PHASE
-  limit), the others fail as above.
+- ``test-tb-closed``: channels 1, 2 and 7 pass (first packet after 33,500,
+  33,500 and 43,300 symbols, channel 7 after one restart at the PHASE limit,
+  MER 44.6 to 45.0 dB at the slicer and 44.7 to 45.5 dB from the register).
+  The other five enter PHASE 8,400, 16,600 or 24,800 symbols after the
+  start, EQ_DD does not rise and they are restarted at the PHASE limit.
+- ``test-tb-closed-mirror``: channels 2, 4 and 5 pass (first packet after
+  22,100, 46,600 and 49,800 symbols, the last two after one restart), the
+  others fail as above.
 - ``test-tb-slip``: channel 0 locks and passes the slip checks with 5 wrong
   symbols and 5 corrected bytes, the decisions one quadrant on and 45.6 dB
   MER after the slip. Channel 5 does not lock.
