@@ -405,6 +405,11 @@ test-tb-closed`` with display probes. These are not make targets.
   posting only decisions on the rings of (1, 1) and (3, 3) whose modulus
   matches the ring, which has no reversed part in its S curve, gave one
   channel. None was kept.
+- Frequency loop gears on the final phase loop, ``test-tb-closed`` and its
+  mirror together: a wide gear twice as fast again (KI_SHIFT 9, fine gear
+  2^-4 of it) passed no channel of the sixteen, and the committed wide
+  gear with a fine gear of 2^-2 passed three. A fine gear of 2^-4 passed
+  two in ``test-tb-closed`` alone.
 
 Earlier single-channel runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
