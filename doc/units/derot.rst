@@ -374,11 +374,12 @@ ends. The 64- and 16-QAM channels at +-12%, at both rates, never reach
 timing lock in FREQ and are restarted at its limit of 26,000 symbols,
 which is a matter of the timing loop, not of this unit.
 
-Probed runs
-~~~~~~~~~~~
+Scratch runs
+~~~~~~~~~~~~
 
-We watched F and the slicer input in scratch copies of ``make
-test-tb-closed`` with display probes. These are not make targets.
+We watched F and the slicer input through display probes, or changed
+constants, in scratch copies of ``make test-tb-closed`` and its mirror.
+These are not make targets.
 
 - Constant modulus on a turning constellation settled about 1 dB high
   (mean power 210 to 260 level units instead of 170, E|y|^4 / E|y|^2 near
