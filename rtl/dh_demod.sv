@@ -439,6 +439,7 @@ module dh_demod
       .o_tim_prop  (tim_prop),
       .o_tim_integ (tim_integ),
       .i_tune      (chan_tune),
+      .i_mode      (chan_mode),
       .o_lock_valid(tim_lock_valid),
       .o_lock      (tim_lock)
   );

@@ -23,6 +23,9 @@ module dh_ted
     // TUNING
     /* verilator lint_off UNUSEDSIGNAL */
     input tune_t [NUM_CHANNELS-1:0] i_tune,  // timing gains only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mode_t [NUM_CHANNELS-1:0] i_mode,  // order, for the detector's scale
+    /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_on UNUSEDSIGNAL */
 
     // LOCK DETECTOR

@@ -70,6 +70,7 @@ module tb_timing;
       .o_tim_prop  (tim_prop),
       .o_tim_integ (tim_integ),
       .i_tune      (tune),
+      .i_mode      (mode),
       .o_lock_valid(lock_valid),
       .o_lock      (lock)
   );
