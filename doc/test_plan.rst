@@ -262,15 +262,11 @@ from the logs. Wall times are from one run alone, and the whole list takes
      - 19 s
    * - ``test-tb-closed``
      - 256-QAM at 6.92 MBaud on all channels, transmitter clock +4,000 ppm,
-       carrier offset 10% of the symbol rate. With no frequency detector or
-       sequencer built yet, the software programs the carrier word for the
-       nominal offset (838,861) and steps LOOPCTL itself: timing loop, phase
-       loop on acquisition gains and constant modulus for the first third,
-       then tracking gains and LMS. MER after decision 30,000 must reach
-       38 dB and the first packet must come within 50,000 symbols of the
-       enable. Every packet is checked against the model's decoder.
+       carrier offset 10% of the symbol rate, software writing only the
+       map, MODE, RATIO and CTRL. The rules are those of the blind
+       acquisition runs below.
      - 3,000,000 cycles, 54,000 symbols per channel
-     - 27 s
+     - 1 to 3 min
    * - ``test-tb-group``
      - Frame lock at each of the eight group positions, one per channel, on
        64-QAM at 6.92 MBaud with credit. A channel whose lock position
@@ -388,9 +384,7 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
      - 64-QAM SER 3.3e-4 to 7.5e-4, 256-QAM 5.4e-4 to 9.6e-4, against 1e-3
    * - ``test-tb-closed``
      - fails
-     - Channels 0, 1 and 6 lock (first packet after 25,338, 23,713 and
-       18,817 symbols, MER 45.5, 45.6 and 45.5 dB). The other five stay
-       near 21 dB and deliver no clean packet.
+     - See the blind acquisition results below.
    * - ``test-tb-group``
      - pass
      - all eight positions after 4 restarts
