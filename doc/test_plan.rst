@@ -845,35 +845,55 @@ Results of the signal-path runs
        64- or 256-QAM, at 4 MBaud or inverted.
    * - ``test-tb-agc-step``
      - fails
-     - Channels 3, 2 and 1 held LOCK.TS after 26,910, 28,541 and 44,792
-       symbols, channel 0 stayed in PHASE. Steps down rode through with
-       49 and 60 symbol errors in the 11,900 symbols after them and no
-       uncorrectable packet. The step up on channel 2 (from -32 dBFS)
-       dropped frame and transport-stream lock (FRAME_LOCK_FALL,
-       TS_LOCK_FALL, EQ_DD_FALL, DEINT_LOST) with 665 symbol errors in the
-       1,229 symbols matched after it and 9 uncorrectable packets, and so
-       did the step back up on channel 1, with 6. The step back up on
-       channel 3 held frame lock but raised EQ_DD_FALL, with 96 symbol
-       errors and 5 uncorrectable packets.
+     - Channels 0 and 2 held LOCK.TS after 28,553 and 30,167 symbols,
+       channels 1 and 3 stayed in PHASE. The step up on channel 0 (from
+       -32 dBFS) dropped frame and transport-stream lock (FRAME_LOCK_FALL,
+       TS_LOCK_FALL, EQ_DD_FALL, DEINT_LOST) with 190 symbol errors in the
+       2,301 symbols matched after it and 2 uncorrectable packets. The step
+       up on channel 2 held frame lock but raised EQ_DD_FALL, with 622
+       symbol errors in 11,651 symbols and 17 uncorrectable packets. The
+       steps down rode through with 42 and 63 symbol errors in 11,907
+       symbols and no uncorrectable packet. On the build before, the step
+       up dropped frame lock on both channels that were stepped up from
+       -32 dBFS.
    * - ``test-tb-ser-closed``
      - fails
-     - Only one channel held LOCK.TS (channel 7 after 18,615 symbols on
-       the latest build). The others stayed in PHASE or FREQ with
-       LOCK.EQ_DD clear, at 15.5 to 15.9 dB on 64-QAM and near 19.7 dB on
-       256-QAM, up to the lock limit of 53,000 symbols.
-   * - ``test-tb-ser-edge``, ``test-tb-drift``, ``test-tb-ratio-ends``
-     - fail
-     - No channel reached LOCK.TS within its lock limit on the builds they
-       ran on, most in FREQ or PHASE near 14 dB.
+     - Only channel 6 (256-QAM) held LOCK.TS, after 48,081 symbols, with an
+       SER of 9.99e-4 (20 errors in 20,023 symbols) and an MER of 30.2 dB.
+       The others stayed in PHASE or FREQ with LOCK.EQ_DD clear, at 15.5
+       to 15.9 dB on 64-QAM and near 19.6 dB on 256-QAM, up to the lock
+       limit of 53,000 symbols.
+   * - ``test-tb-ser-edge``
+     - fails
+     - No channel reached LOCK.TS within 50,400 symbols on an earlier
+       build, all in FREQ or PHASE near 14 to 17 dB. Not run on the latest.
+   * - ``test-tb-drift``
+     - fails
+     - Channel 0 held LOCK.TS after 17,090 symbols and rode through the
+       whole ramp with no lock event, no uncorrectable packet and one
+       symbol error in 72,086, at an MER of 32.0 dB during the ramp.
+       Channels 1 to 3 did not lock within 59,300 symbols.
+   * - ``test-tb-ratio-ends``
+     - fails
+     - Channel 3 (6.92 MBaud) held LOCK.TS only after 190,022 symbols,
+       with automatic restarts before it, and then 45.1 dB. Channel 1
+       (1.74 MBaud) reached TRACK with frame lock but no LOCK.TS within
+       52,400 symbols, channel 0 stayed in PHASE and channel 2 in FREQ.
    * - ``test-tb-echo``
      - fails
      - All four channels stayed in PHASE with LOCK.EQ_DD clear and an MER
-       near 19.5 dB up to 54,000 symbols. The equalizer note states no MER
+       near 19.6 dB up to 54,000 symbols. The equalizer note states no MER
        for echoes, so the MER check cannot pass yet.
    * - ``test-tb-mode-load``
      - fails
-     - None of the seven loaded channels reached LOCK.TS within 70,000
-       symbols. They stayed in FREQ, PHASE or FRAME at 13.8 to 15.1 dB.
+     - Only channels 2 and 4 of the seven held LOCK.TS, after 17,074 and
+       33,374 symbols. Across the six mode changes their MER moved by
+       +0.40 and +0.04 dB (45.56 to 45.96 dB on channel 2), with no lock
+       event and every packet clean. In the same run with the mode changes
+       left out, not kept, channel 2 moved by +0.43 dB and channel 4 by
+       +0.03 dB, so the move on channel 2 is its own drift over the run and
+       not the neighbour's changes. The 0.2 dB rule cannot tell the two
+       apart while a locked channel still drifts by that much.
 
 In copies of the top level that were not kept, we replaced the six token
 gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
