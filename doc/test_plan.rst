@@ -914,9 +914,12 @@ spread of ``test-tb-ser``.
 Not covered by these runs:
 
 - The stale-data runs restart channel 2 only, at 6.92 MBaud and D = 1, with
-  the equalizer held or in constant modulus, and the pulse phases step by
-  one beat, so a window of one or two cycles can be missed. The equalizer
-  is held or in constant modulus in them, never in LMS or with feedback.
+  the equalizer held or in constant modulus, never in LMS or with feedback.
+  The pulse phases step by one beat, so a window of one or two cycles can
+  be missed.
+- The measurements of the sequencer runs have run only on the channels that
+  locked. With every channel locked, the rest of each run (the checks of
+  ``test-tb-echo``, the SER of the D = 2 edge) has not run at all.
 - The lock lost in the restart cycle, the sequencer's own restart and a
   restart in the equalizer's drain window are not aimed at.
 - The sequencer runs measure MER in the testbench, not through the MER
