@@ -918,8 +918,9 @@ Not covered by these runs:
   The pulse phases step by one beat, so a window of one or two cycles can
   be missed.
 - The measurements of the sequencer runs have run only on the channels that
-  locked. With every channel locked, the rest of each run (the checks of
-  ``test-tb-echo``, the SER of the D = 2 edge) has not run at all.
+  locked. The MER checks of ``test-tb-echo`` and the SER of
+  ``test-tb-ser-edge`` have not run, because no channel of those runs
+  locked.
 - The lock lost in the restart cycle, the sequencer's own restart and a
   restart in the equalizer's drain window are not aimed at.
 - The sequencer runs measure MER in the testbench, not through the MER
