@@ -31,7 +31,7 @@ Before design work started the plan was given to reviewers who had no part in it
      - At 2.0 MBaud with D = 2, cable-slot content folds onto the signal band through a Farrow interpolator whose prototype is fixed to the input rate.
      - high
      - Decimating (transposed) Farrow whose prototype scales with the output interval, with its length and degree chosen numerically against -45 dB in-band error and 35 dB rejection at every ratio from 2.05 to 4.6.
-     - ``test-interp`` (ratio sweep with out-of-band tones). The top-level SER run near the bottom of the D = 2 band with full-band AWGN is not built yet.
+     - ``test-interp`` (ratio sweep with out-of-band tones), and ``test-tb-ser-edge`` (SER near the bottom of the D = 2 band with full-band AWGN and adjacent-slot content), which fails because its channels do not acquire (see the README).
    * - R5
      - A quintic-class interpolator with general multipliers needs 46 products per beat against 36.
      - medium
@@ -116,12 +116,12 @@ Two readings of the RTL against the specification, by reviewers who had not writ
      - Samples that left the scheduler before a restart reached a stage after its context for the channel had gone fresh, and seeded it.
      - medium
      - A gate ahead of every stage input drops the sample of a token whose epoch is old or whose channel restarts in that cycle.
-     - No committed test isolates it. ``test-tb-mode``, ``test-tb-coef`` and ``test-tb-staged`` restart channels with every stage trace exact.
+     - ``test-tb-stale-sample`` (128 restarts a beat apart, each compared with a cold start). With the six token gates replaced by wires in a copy of the top level, it failed at 15 restarts.
    * - V3
      - Timing and phase-error posts computed from symbols before a restart reached the mailboxes after it, so the restarted channel started with a nonzero integrator, phase step, phase and frequency.
      - high
      - Posts carry the symbol's epoch, and a gate of the same rule drops stale posts at the top level.
-     - No committed test isolates it. The closed-loop run ``test-tb-closed`` runs with the posts gated.
+     - ``test-tb-stale-post`` and, for the lock-detector posts, ``test-tb-stale-lock``. With the post gates replaced by wires in a copy, they failed at 21 and 128 restarts.
    * - V4
      - ``o_m_tvalid`` stayed high in a cycle with ``i_rst_n`` low, so a byte could transfer during reset.
      - medium
@@ -130,10 +130,55 @@ Two readings of the RTL against the specification, by reviewers who had not writ
    * - V5
      - Packets inside the deinterleaver at a loss of frame lock are lost without a count, against the interface's rule that losses are counted.
      - medium
-     - None yet, because no counter port reaches the deinterleaver. The interface states the loss.
-     - ``test-tb-loss`` checks the gap at the loss.
+     - The deinterleaver reports the packets a fall of frame lock discards, and CNT_DEINT_LOST counts them, with DEINT_LOST in STATUS.
+     - ``test-tb-loss`` checks the gap at the loss. No run checks the count's value against the packets lost.
    * - V6
      - The AGC's short power windows made its gain wander and settle 1 to 2.7% high, which held the open-loop MER at 31 to 36 dB.
      - high
      - The loop was redesigned with a 64-sample jump test and a tracking window that grows to 4,096 samples.
      - ``test-tb-mer``, ``test-tb-ser``, ``test-tb-step``
+
+Acquisition and the later units
+-------------------------------
+
+The blind acquisition, the measurement units and the second set of top-level runs brought the cases below. A1 came from the closed-loop run, A2 to A4 from the stale-data and neighbour runs, and A5 and A6 from reasoning and from synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 28 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - Under equal conditions on all eight channels (256-QAM, +4,000 ppm, carrier word programmed for the 10% offset, loops stepped by software) only channels 0, 1 and 6 acquired. Directed runs of one channel alone reproduced every outcome, and the outcome followed the transmitted data and the start phase, not the channel: seed 1100 passed alone on channel 0 and failed alone on channel 1, seed 1102 failed alone on channels 0 and 2, and a start 1,001 cycles later changed neither. So no slot, mailbox, epoch or isolation fault was involved. Two causes were found. The timing loop at its reset acquisition gains did not pull in +4,000 ppm from some start phases (four channels showed no on-time to mid-symbol power contrast over 40,000 symbols). The decision-directed phase loop did not pull in the residual carrier offset while the constellation still turned, so the failed channels stayed near 21 dB, the figure of a slicer at random phase.
+     - high
+     - A non-data-aided band-edge frequency loop pulls in the carrier, the sequencer steps the loops on lock detectors, and before the equalizer reaches LMS the phase loop takes its error from the inner decisions only, whose decisions hold over a wider phase error.
+     - ``test-tb-closed``, ``test-tb-closed-mirror``, ``test-tb-pullin`` (see the README for their state)
+   * - A2
+     - The frequency detector scaled its output by the order of the slot at its input, so the last samples of a slot took the next channel's scale whenever the two orders differ in it. A 32- or 128-QAM neighbour changed another channel's derotator output: an isolation fault.
+     - high
+     - The output scale travels down the detector's pipeline with its sample.
+     - ``test-tb-neighbour`` (two channels on the same samples beside a channel whose plan changes)
+   * - A3
+     - The equalizer gave a decision of the old epoch with a zero slicer input after a restart, computed on the fresh context from a symbol whose on-time sample came before the pulse.
+     - low
+     - The token gate drops the on-time flag with a stale sample. Old-epoch decisions after a restart are specified as free, and their tap update is zero.
+     - ``test-tb-stale-sample``, ``test-tb-stale-post``
+   * - A4
+     - The order of a restart and a decision of the same channel in one cycle at the demapper was not specified, and the testbench took the other order.
+     - low
+     - The demapper note states that the restart clears the reference first.
+     - ``test-tb-stale-post``
+   * - A5
+     - The packet store held a channel's oldest packet back while any of its packets was being corrected, and nothing bounded how often the output arbiter passed it over then (found by reasoning).
+     - medium
+     - Only a fix of the packet itself holds it back, and an assertion bounds a fix to 10 cycles.
+     - ``test-tb-ser`` (all eight channels correcting, with the assertion on)
+   * - A6
+     - With the tuning registers, lock state, MER, capture and sequencer the block came to 49,162 flip-flops in synthesis, over the 48,000 budget.
+     - medium
+     - The latched counters of every channel moved into one RAM macro, read from the setup cycle of a CNT access so the reads keep their timing.
+     - ``make synth``
