@@ -189,6 +189,13 @@ Case                Up 3   Up 1   Up 0.1   Down 3  Down 1  Down 0.1
 
 A step up clips the output for up to 57 samples, until the jump.
 
+Allowed transient at the top level. A 20 dB step up or down of the input of
+a channel that holds transport-stream lock, with every loop closed by the
+sequencer, must not drop frame lock or transport-stream lock, and it may
+cost at most 4 uncorrectable packets in the 12,000 symbols after it. The
+symbol errors of the transient are reported, not bounded, since the RS
+decoder corrects them. ``test-tb-agc-step`` checks both rules.
+
 The chain study of the test plan (``DH_CHAIN_STUDY=1``), run on a copy of
 the C model with this update, gave 44.1 dB MER before the equalizer for
 256-QAM at 6.92 MBaud (D = 1), 43.9 dB at 3.2 MBaud (D = 2) and 43.6 dB at

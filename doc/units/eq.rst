@@ -93,12 +93,35 @@ With s the slicer input and d the decision:
   part of s times the conjugate of d. For a small angle theta by which s
   leads d it is about 64 * |d|^2 * theta, positive when s is rotated
   counterclockwise from d. It is emitted for every decision in every
-  equalizer mode, and the carrier loop decides whether to use it. An
-  overloaded symbol (see the adaptation) gives zero. Outside ``EQ_LMS``
-  only the 16 inner decisions (\|dr\| and \|di\| at most 3) give a phase
-  error and every other decision gives zero, because the inner decisions
-  stay right over a much wider phase error while constant modulus leaves
-  the carrier phase free.
+  equalizer mode, and the carrier loop decides whether to use it. In
+  ``EQ_LMS`` an overloaded symbol (see the adaptation) gives zero.
+- Phase error outside ``EQ_LMS``: the fourth-power error below, which needs
+  no decision. Constant modulus leaves the carrier phase free, and a
+  decision-directed error of a turning constellation pushes the carrier
+  loop away. A symbol that constant modulus drops for its modulus gives
+  zero.
+
+The fourth-power error is -Im(s^4) / 4 on a coarse copy of s. The slicer
+input is rounded to 8 bits by a shift q of the order, and the two factors
+of the product are cut to 8 bits again:
+
+    qr = clamp( floor((sr + 2^(q-1)) / 2^q), -127, 127 ), same for qi
+    u = clamp( floor((qr^2 - qi^2) / 64), -127, 127 )
+    v = clamp( floor((qr * qi) / 64), -127, 127 )
+    o_perr = -(u * v)
+
+====== == == == === ===
+Order  16 32 64 128 256
+====== == == == === ===
+q      5  5  6  7   7
+====== == == == === ===
+
+For square QAM E s^4 is real and negative, so the mean of -Im(s^4) is
+\|E s^4\| sin(4 theta) for a rotation theta. With these shifts the slope at
+small theta is about 1,090 per radian per symbol at 16-, 64- and 256-QAM,
+1,220 at 32-QAM and 76 at 128-QAM (E s^4 of the cross orders is -76 and
+-1,220 level units, and also real). The error has four stable points 90
+degrees apart, which the differential decoding of the quadrant takes up.
 
 .. list-table::
    :header-rows: 1
@@ -337,6 +360,18 @@ constellation stays high in ``EQ_CMA`` until the carrier phase loop has
 locked. The same post therefore serves as the carrier phase lock
 indicator.
 
+Echoes
+------
+
+On 256-QAM at 6.92 MBaud, noiseless, the equalizer must reach an MER of at
+least 30 dB from blind acquisition in each echo case of ``test-tb-echo``:
+the in-span profile (a -20 dB pre-echo and post-echoes of -15 and -25 dB,
+within both sections' reach) in the linear and in the decision-feedback
+mode, and the long profile, which adds a -15 dB post-echo 6 symbols behind
+the main path, beyond the 3.5 symbols that the 24 forward taps reach in the
+decision-feedback mode, so that the feedback taps must cancel it there,
+while the 32 linear taps reach it in the linear mode.
+
 Decision feedback
 -----------------
 
@@ -489,7 +524,8 @@ Multipliers wider than 8 by 8
      -
 
 The newest feedback term (four products) and the phase error (two) multiply
-by a 5-bit level and are not counted. The counts are read from the RTL.
+by a 5-bit level, and the fourth-power error (four) multiplies 8 by 8 bits,
+so none of them is counted. The counts are read from the RTL.
 
 The two error multipliers square the slicer input at S + 12, square the
 decision error at S + 14 and scale the slicer input at S + 15. Symbols are

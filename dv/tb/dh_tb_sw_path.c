@@ -605,9 +605,10 @@ static void path_check_events(int chan, const char *when) {
    -32 dBFS and channels 1 and 3 down by 20 dB from -12 dBFS, and 12,000
    symbols later each steps back. No lock may fall, and every packet is
    checked against the model's decoder. The symbol errors and uncorrectable
-   packets of each step are printed. The AGC note states no limit for
-   them, so none is checked. */
+   packets of each step are printed, and the AGC note allows at most
+   AGC_STEP_FLAGGED_MAX uncorrectable packets per step. */
 #define AGC_STEP_HOLD 660000
+#define AGC_STEP_FLAGGED_MAX 4
 
 static void test_agc_step(long cycles) {
   plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0};
@@ -644,6 +645,8 @@ static void test_agc_step(long cycles) {
       unsigned flagged = path_uncorrectable(c) - before[c];
       printf("channel %d: 20 dB step %s, %ld symbol errors in %ld symbols after it, %u uncorrectable packets\n", c,
              up ? "up" : "down", path_meter[c].errors, path_meter[c].symbols, flagged);
+      SW_CHECK(flagged <= AGC_STEP_FLAGGED_MAX, "channel %d: %u uncorrectable packets after a step %s, more than %d",
+               c, flagged, up ? "up" : "down", AGC_STEP_FLAGGED_MAX);
       path_check_events(c, up ? "after a step up" : "after a step down");
     }
   }
@@ -665,8 +668,8 @@ typedef struct {
 
 static const echo_case_t echo_cases[4] = {{0, 0}, {1, 0}, {1, 1}, {0, 1}};
 
-/* MER that the equalizer note states for each case; none yet. */
-static const double echo_mer_min[4] = {0, 0, 0, 0};
+/* MER that the equalizer note states for each case */
+static const double echo_mer_min[4] = {30, 30, 30, 30};
 
 static void echo_profile(dh_tx_cfg_t *cfg, int long_echo) {
   cfg->echo_main = 6;
