@@ -23,9 +23,7 @@ module dh_ted
     // TUNING
     /* verilator lint_off UNUSEDSIGNAL */
     input tune_t [NUM_CHANNELS-1:0] i_tune,  // timing gains only
-    /* verilator lint_off UNUSEDSIGNAL */
     input mode_t [NUM_CHANNELS-1:0] i_mode,  // order, for the detector's scale
-    /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_on UNUSEDSIGNAL */
 
     // LOCK DETECTOR
@@ -196,16 +194,30 @@ module dh_ted
     end
   end
 
+  // ORDER SCALE
+  // The detector's gain grows with the signal power, which the AGC holds at
+  // its own setpoint per order, so the error is raised by the order's shift
+  // to the scale of 256-QAM. The shift is read a cycle ahead of its use.
+  logic [TED_SHIFT_W-1:0] order_shift_r;
+  logic signed [PROD_W:0] err_scaled;
+
+  always_ff @(posedge i_clk) begin
+    if (err_r[1]) begin
+      order_shift_r <= ted_order_shift(i_mode[chan_r[1][CH_W-1:0]].order);
+    end
+  end
+
   assign err_sum = (PROD_W + 1)'(prod_re_r) + (PROD_W + 1)'(prod_r);
+  assign err_scaled = err_sum >>> (ERR_SHIFT - int'(order_shift_r));
 
   always_ff @(posedge i_clk) begin
     if (err_r[2]) begin
-      if ((err_sum >>> ERR_SHIFT) > (PROD_W + 1)'(2 ** (ERR_W - 1) - 1)) begin
+      if (err_scaled > (PROD_W + 1)'(2 ** (ERR_W - 1) - 1)) begin
         err_s_r <= {1'b0, {(ERR_W - 1) {1'b1}}};
-      end else if ((err_sum >>> ERR_SHIFT) < -(PROD_W + 1)'(2 ** (ERR_W - 1))) begin
+      end else if (err_scaled < -(PROD_W + 1)'(2 ** (ERR_W - 1))) begin
         err_s_r <= {1'b1, {(ERR_W - 1) {1'b0}}};
       end else begin
-        err_s_r <= ERR_W'(err_sum >>> ERR_SHIFT);
+        err_s_r <= ERR_W'(err_scaled);
       end
     end
   end

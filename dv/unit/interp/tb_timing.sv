@@ -301,6 +301,7 @@ module tb_timing;
     restart = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       mode[c] = '0;
+      mode[c].order = QAM256;
       mode[c].ratio = RATIO_W'(ratio_word[c]);
       loopctl[c] = '0;
       loopctl[c].timing_enable = 1'b1;
