@@ -15,13 +15,12 @@ channel tracks (``carrier_track = 1``). Both act on the same phase and
 frequency integrator, so the hand-over causes no phase or frequency step.
 The detector also feeds the carrier frequency lock detector.
 
-While the equalizer is not yet in LMS, the slicer posts the phase error of
-its 16 inner decisions only, and the phase loop scales the smaller sum up
-by a per-order shift. Those decisions stay right over about +-18 degrees,
-against about +-3 degrees for the outer points of 256-QAM, which are
-decided wrongly while the constellation still turns and push the loop
-away. Once the equalizer runs LMS every decision posts and the shift is
-dropped.
+While the equalizer is not yet in LMS, the slicer posts a fourth-power
+phase error instead, which needs no decision and holds its sign over +-45
+degrees at every order (equalizer note). Decisions of 256-QAM stay right
+over only about +-3 degrees at the outer points, so a decision-directed
+error of a constellation that still turns pushes the loop away. Once the
+equalizer runs LMS the decision-directed error posts.
 
 Every input token leaves at a fixed latency with ``data_valid`` and
 ``strobe`` unchanged. A token without a sample leaves with its data set to
@@ -150,37 +149,29 @@ Loop filter
 -----------
 
 Phase loop. The gain is ``tune.carrier_trk`` (CARRIER_GAIN_TRK). The
-slicer's phase error grows with the mean constellation power, so the
-mailbox sum is scaled by 2^(r + i) before the gain. With every decision
-posting (``eq_mode`` LMS), i = 0 and r = 4, 3, 2, 1, 0 for 16-, 32-, 64-,
-128- and 256-QAM, and j = 0. In the inner gear (any other ``eq_mode``)
-i = 0, 1, 3, 5, 7 and j = 0, 1, 2, 3, 3 for the same orders. The step at the
-first beat is
+mailbox sum E is scaled by 2^r before the gain. With the decision-directed
+error (``eq_mode`` LMS) the error grows with the mean constellation power,
+so r = 4, 3, 2, 1, 0 for 16-, 32-, 64-, 128- and 256-QAM, and j = 0. In the
+fourth-power gear (any other ``eq_mode``) r = 3 at every order but
+128-QAM, where it is 7, and j = 3. The step at the first beat is
 
-    E' = E x 2^(r + i)
+    E' = E x 2^r
     theta = (theta + floor(E' x KP_MANTISSA x 256 / 2^KP_SHIFT)) mod 2^24
     F = clamp(F + floor(E' x KI_MANTISSA x 256 / 2^(KI_SHIFT + j)), -2^31, 2^31 - 1)
 
 Both steps are truncated to their field width (24 and 32 bits) before they
 are added.
 
-The inner points carry a mean power of 10 level units and a fraction 1,
-1/2, 1/4, 1/8 and 1/16 of the symbols, so their sum is smaller than that of
-the whole constellation (mean power 10, 20, 42, 82 and 170) by about 1, 4,
-17, 66 and 272. A shift of 0, 2, 4, 6 and 8 would make that up in full. We
-give one less from 32-QAM up, and lower the integral path by a further
-2^-j, because at the constant-modulus floor the few inner points of
-256-QAM (0.44 per slot) slip cycles at the full gain and walk F away while
-the loop is not yet held. In a floating-point model of the loop with a
-loop delay of about 25 symbols (our estimate for the matched filter,
-equalizer and mailbox) and an error vector 24 dB under the signal, the
-full gain lost lock from an exact frequency. The model is a scratch script
-and is not kept. The values were then chosen by ``make test-tb-closed``
-and ``make test-tb-closed-mirror`` on 256-QAM, where the proportional and
-integral shifts (i, i + j) of (6, 6), (6, 8), (7, 9), (7, 10), (7, 11)
-and (8, 12) passed 3, 4, 6, 6, 4 and 3 channels of the sixteen, and (8,
-11) passed 3 of the eight in ``test-tb-closed``. The values for 32-,
-64- and 128-QAM follow the same rule and were not chosen by a run.
+The fourth-power error has a slope of about 1,090 per radian per symbol
+(76 at 128-QAM, 1,220 at 32-QAM), against 64 x 170 = 10,880 for the
+decision-directed error of 256-QAM. With r = 3 its proportional path is
+0.8 times that of the decision-directed gear, and the integral path is
+lowered by a further 2^-3, because it carries the self-noise of the
+fourth power on a constellation that constant modulus holds only about
+24 dB above its error. The values r = 3 and j = 3 were chosen by ``make
+test-tb-closed`` and ``make test-tb-closed-mirror`` on 256-QAM (Measured).
+The values for the other orders follow from the slope and were not chosen
+by a run.
 
 Frequency loop. The gain is the KI field of ``tune.carrier_acq``
 (CARRIER_GAIN_ACQ). Its KP field has no effect, because the detector has no

@@ -138,16 +138,16 @@ module dh_derot
   // SLOT SETTINGS
   // Sampled with the mailbox at the slot's first beat. The error sum is
   // scaled by the order here, so every order meets the same loop gain.
-  logic signed [       ESCALED_W-1:0] slot_esum_r;
-  logic        [INTEGRAL_SHIFT_W-1:0] slot_integral_r;  // inner gear lowers the integral path
-  logic                               slot_has_error_r;
-  logic                               slot_enable_r;
-  logic                               slot_track_r;
-  logic signed [         CFREQ_W-1:0] slot_freq_r;
-  qam_e                               slot_order_r;
-  loop_gain_t                         slot_gain_r;
-  logic                               end_enable_r;  // settings of the slot that ended
-  logic                               end_track_r;
+  logic signed [ESCALED_W-1:0] slot_esum_r;
+  logic [INTEGRAL_SHIFT_W-1:0] slot_integral_r;  // fourth-power gear lowers the integral path
+  logic slot_has_error_r;
+  logic slot_enable_r;
+  logic slot_track_r;
+  logic signed [CFREQ_W-1:0] slot_freq_r;
+  qam_e slot_order_r;
+  loop_gain_t slot_gain_r;
+  logic end_enable_r;  // settings of the slot that ended
+  logic end_track_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,20 +159,20 @@ module dh_derot
     end
   end
 
-  logic [ORDER_SHIFT_W:0] swap_shift;
-  logic                   swap_inner;
+  logic [ORDER_SHIFT_W-1:0] swap_shift;
+  logic                     swap_nda;
 
-  assign swap_inner = i_loopctl[swap_chan[CH_W-1:0]].eq_mode != EQ_LMS;
-  assign swap_shift = (ORDER_SHIFT_W + 1)'(perr_shift(
+  assign swap_nda = i_loopctl[swap_chan[CH_W-1:0]].eq_mode != EQ_LMS;
+  assign swap_shift = swap_nda ? nda_shift(
       i_mode[swap_chan[CH_W-1:0]].order
-  )) + (swap_inner ? (ORDER_SHIFT_W + 1)'(inner_shift(
+  ) : perr_shift(
       i_mode[swap_chan[CH_W-1:0]].order
-  )) : '0);
+  );
 
   always_ff @(posedge i_clk) begin
     if (swap) begin
       slot_esum_r <= ESCALED_W'(esum_r[swap_chan[CH_W-1:0]]) <<< swap_shift;
-      slot_integral_r <= swap_inner ? inner_integral_shift(i_mode[swap_chan[CH_W-1:0]].order) : '0;
+      slot_integral_r <= swap_nda ? INTEGRAL_SHIFT_W'(NDA_INTEGRAL_SHIFT) : '0;
       slot_has_error_r <= (ecount_r[swap_chan[CH_W-1:0]] != '0);
       slot_track_r <= i_loopctl[swap_chan[CH_W-1:0]].carrier_track;
       slot_freq_r <= i_live[swap_chan[CH_W-1:0]].carrier_freq;

@@ -79,30 +79,16 @@ package dh_derot_pkg;
     endcase
   endfunction
 
-  // Extra shift while only the 16 inner points post (equalizer not yet in
-  // LMS). They carry a mean power of 10 and a fraction 1, 1/2, 1/4, 1/8 and
-  // 1/16 of the symbols, so the slot's sum shrinks by about 2^-2x for order
-  // 2^(x+4). The proportional path makes up all but a factor of 2 of that
-  // from 32-QAM up.
-  function automatic logic [ORDER_SHIFT_W-1:0] inner_shift(qam_e order);
-    case (order)
-      QAM16:   return 4'd0;
-      QAM32:   return 4'd1;
-      QAM64:   return 4'd3;
-      QAM128:  return 4'd5;
-      default: return 4'd7;
-    endcase
-  endfunction
+  // Shift of the fourth-power phase error that the slicer posts while the
+  // equalizer is not in LMS. Its slope is about 1,100 per radian per symbol
+  // at every order but 128-QAM, where it is 16 times smaller.
+  localparam int NDA_SHIFT = 3;
+  localparam int NDA_INTEGRAL_SHIFT = 3;  // integral path lowered further
 
-  // The integral path of the inner gear is lowered further, because the few
-  // inner points of the larger orders walk the frequency away when the
-  // constellation is not yet held.
-  function automatic logic [INTEGRAL_SHIFT_W-1:0] inner_integral_shift(qam_e order);
+  function automatic logic [ORDER_SHIFT_W-1:0] nda_shift(qam_e order);
     case (order)
-      QAM16:   return 2'd0;
-      QAM32:   return 2'd1;
-      QAM64:   return 2'd2;
-      default: return 2'd3;
+      QAM128:  return 4'(NDA_SHIFT + 4);
+      default: return 4'(NDA_SHIFT);
     endcase
   endfunction
 

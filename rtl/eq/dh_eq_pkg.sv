@@ -31,7 +31,8 @@ package dh_eq_pkg;
   localparam int LEVEL_W = 5;
   localparam int ERR_W = 16;
   localparam int PERR_SHIFT = 3;
-  localparam int INNER_LEVEL = 3;  // phase error from |level| <= 3 only before LMS
+  localparam int NDA_W = 8;  // fourth-power detector operands, saturated to +-127
+  localparam int NDA_PROD_SHIFT = 6;  // squares and cross product to NDA_W bits
   localparam int CMA_SQ_SHIFT = 14;
   localparam int STEP_W = 5;
   localparam int OVERLOAD_ERROR = 2 << LEVEL_SHIFT;  // two levels, on either axis
@@ -189,6 +190,17 @@ package dh_eq_pkg;
       QAM16, QAM32, QAM64: return {power, 1'b0};
       QAM128:              return WEIGHTED_W'(power) + WEIGHTED_W'(power >> 1);
       default:             return WEIGHTED_W'(power);
+    endcase
+  endfunction
+
+  // Slicer input to the fourth-power detector's NDA_W bits, rounded. The
+  // detector's slope is then about 1,100 per radian per symbol at 16-, 64-
+  // and 256-QAM, 1,220 at 32-QAM and 76 at 128-QAM.
+  function automatic logic [3:0] nda_input_shift(qam_e order);
+    case (order)
+      QAM16, QAM32: return 4'd5;
+      QAM64:        return 4'd6;
+      default:      return 4'd7;
     endcase
   endfunction
 

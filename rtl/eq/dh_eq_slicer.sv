@@ -259,14 +259,58 @@ module dh_eq_slicer
   assign overload = dd_err_r.re > ERR_W'(OVERLOAD_ERROR) || dd_err_r.re < -ERR_W'(OVERLOAD_ERROR)
       || dd_err_r.im > ERR_W'(OVERLOAD_ERROR) || dd_err_r.im < -ERR_W'(OVERLOAD_ERROR);
 
-  // INNER POINTS
-  // Until the equalizer runs LMS only the 16 innermost decisions post a phase
-  // error. They stay right over a much wider phase error than the outer ones,
-  // which would push the loop away while the constellation still turns.
-  logic outer_point;
+  // FOURTH-POWER PHASE ERROR
+  // Until the equalizer runs LMS the phase error is -Im(y^4) / 4, which needs
+  // no decision and whose mean is |E s^4| sin(4 theta) for every square and
+  // cross order. The 90-degree ambiguity it leaves is taken up by the
+  // differential decoding. Every product is NDA_W by NDA_W bits.
+  typedef logic signed [NDA_W-1:0] nda_t;
+  typedef logic signed [2*NDA_W-1:0] nda_prod_t;
 
-  assign outer_point = o_dec.re > LEVEL_W'(INNER_LEVEL) || o_dec.re < -LEVEL_W'(INNER_LEVEL)
-      || o_dec.im > LEVEL_W'(INNER_LEVEL) || o_dec.im < -LEVEL_W'(INNER_LEVEL);
+  function automatic nda_t sat_nda(logic signed [2*NDA_W:0] value);
+    if (value > (2 * NDA_W + 1)'(2 ** (NDA_W - 1) - 1)) return nda_t'(2 ** (NDA_W - 1) - 1);
+    if (value < -(2 * NDA_W + 1)'(2 ** (NDA_W - 1) - 1)) return -nda_t'(2 ** (NDA_W - 1) - 1);
+    return value[NDA_W-1:0];
+  endfunction
+
+  function automatic nda_t quantize_nda(logic signed [SAMPLE_W-1:0] value, logic [3:0] shift);
+    logic signed [SAMPLE_W:0] rounded;
+    rounded = ((SAMPLE_W + 1)'(value) + ((SAMPLE_W + 1)'(1) <<< (shift - 4'd1))) >>> shift;
+    return sat_nda((2 * NDA_W + 1)'(rounded));
+  endfunction
+
+  logic [3:0] nda_shift;
+  nda_t nda_re;
+  nda_t nda_im;
+  nda_prod_t nda_sq_re;
+  nda_prod_t nda_sq_im;
+  nda_prod_t nda_cross;
+  nda_t nda_diff_r;  // Re(y^2), scaled
+  nda_t nda_half_r;  // Im(y^2) / 2, scaled
+  nda_prod_t nda_err;
+
+  assign nda_shift = nda_input_shift(desc_r[13].order);
+  assign nda_re = quantize_nda(o_dec.slicer_in.re, nda_shift);
+  assign nda_im = quantize_nda(o_dec.slicer_in.im, nda_shift);
+  assign nda_sq_re = nda_re * nda_re;
+  assign nda_sq_im = nda_im * nda_im;
+  assign nda_cross = nda_re * nda_im;
+
+  always_ff @(posedge i_clk) begin
+    nda_diff_r <= sat_nda(
+        ((2 * NDA_W + 1)'(nda_sq_re) - (2 * NDA_W + 1)'(nda_sq_im)) >>> NDA_PROD_SHIFT
+    );
+    nda_half_r <= sat_nda((2 * NDA_W + 1)'(nda_cross) >>> NDA_PROD_SHIFT);
+  end
+
+  assign nda_err = -(nda_diff_r * nda_half_r);
+
+  // A symbol that constant modulus drops gives no phase error either.
+  logic modulus_overload;
+
+  assign modulus_overload = power_r > ((SQ_W + 1)'(overload_modulus(
+      desc_r[14].order
+  )) << (2 * LEVEL_SHIFT));
 
   // The square test above trims the outer points of a rotating
   // constellation, and constant modulus then settles at too high a gain, so
@@ -275,18 +319,19 @@ module dh_eq_slicer
 
   always_ff @(posedge i_clk) begin
     if (valid_r[14]) begin
-      modulus_overload_r <= power_r >
-          ((SQ_W + 1)'(overload_modulus(desc_r[14].order)) << (2 * LEVEL_SHIFT));
+      modulus_overload_r <= modulus_overload;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    overload_r <= overload;
-    o_perr_chan <= desc_r[14].chan;
+    overload_r   <= overload;
+    o_perr_chan  <= desc_r[14].chan;
     o_perr_epoch <= desc_r[14].epoch;
-    o_perr <= (overload || (outer_point && desc_r[14].eq_mode != EQ_LMS)) ? '0 : sat_err(
-        (SQ_W + 1)'(perr_a_r - perr_b_r) >>> PERR_SHIFT
-    );
+    if (desc_r[14].eq_mode != EQ_LMS) begin
+      o_perr <= modulus_overload ? '0 : nda_err;
+    end else begin
+      o_perr <= overload ? '0 : sat_err((SQ_W + 1)'(perr_a_r - perr_b_r) >>> PERR_SHIFT);
+    end
   end
 
   // CONSTANT-MODULUS ERROR

@@ -41,6 +41,7 @@ static const int64_t cma_radius[5] = {211, 419, 928, 1762, 3795};
 static const int cma_shift[5] = {8, 9, 10, 11, 12};
 static const int64_t overload_modulus[5] = {39, 62, 142, 227, 539};
 static const int step_lms[5] = {12, 13, 14, 15, 16};
+static const int nda_shift[5] = {5, 5, 6, 7, 7};
 
 static int64_t sat(int64_t v, int bits) {
   int64_t hi = ((int64_t)1 << (bits - 1)) - 1;
@@ -52,6 +53,8 @@ static int64_t sat(int64_t v, int bits) {
 static int64_t asr(int64_t v, int n) {
   return v >= 0 ? (v >> n) : -((-v + ((int64_t)1 << n) - 1) >> n);
 }
+
+static int64_t sat_nda(int64_t v) { return v > 127 ? 127 : (v < -127 ? -127 : v); }
 
 static int order_index(int order) { return (order >= 0 && order <= 4) ? order : 4; }
 
@@ -189,9 +192,19 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
   *s_im = (int)sim;
   *d_re = dre;
   *d_im = dim;
-  /* before LMS only the 16 inner points give a phase error */
-  int outer = abs(dre) > 3 || abs(dim) > 3;
-  *perr = (overload || (outer && eq_mode != EQ_LMS)) ? 0 : (int)sat(asr(sim * dre - sre * dim, 3), 16);
+  /* before LMS the phase error is the fourth-power one, -Im(y^4) / 4, on
+     the slicer input rounded to 8 bits; squares and cross product are cut
+     to 8 bits again before their product */
+  if (eq_mode != EQ_LMS) {
+    int shift = nda_shift[o];
+    int64_t q_re = sat_nda(asr(sre + (1 << (shift - 1)), shift));
+    int64_t q_im = sat_nda(asr(sim + (1 << (shift - 1)), shift));
+    int64_t diff = sat_nda(asr(q_re * q_re - q_im * q_im, 6));
+    int64_t half = sat_nda(asr(q_re * q_im, 6));
+    *perr = modulus_overload ? 0 : (int)(-(diff * half));
+  } else {
+    *perr = overload ? 0 : (int)sat(asr(sim * dre - sre * dim, 3), 16);
+  }
   return 1;
 }
 
