@@ -327,7 +327,7 @@ TIMING_GAIN_ACQ  [3:0]   KP_MANTISSA  0x0A040304   interpolator (timing
                  [12:8]  KP_SHIFT                  loop)
                  [19:16] KI_MANTISSA
                  [28:24] KI_SHIFT
-TIMING_GAIN_TRK  as above             0x0F040604   interpolator
+TIMING_GAIN_TRK  as above             0x0D040504   interpolator
 CARRIER_GAIN_ACQ as above             0x0A090000   derotator
 CARRIER_GAIN_TRK as above             0x080D0807   derotator
 EQ_STEP          [4:0]   CMA          0x00000000   equalizer

@@ -227,8 +227,9 @@ on-time sample y(k) that has both, it computes
     e = Re{conj(mid) x (y(k) - y(k-1))}
 
 (section 5.3.1 of the thesis), which is positive when the samples are late.
-e is taken from the Q0.30 product sum, shifted to 18 bits scaled 2^16 and
-saturated. The loop filter then forms
+e is taken from the Q0.30 product sum, raised by 2^o for the QAM order of
+the active mode, shifted to 18 bits scaled 2^16 and saturated. The loop
+filter then forms
 
     prop = e x Kp, posted as ``o_tim_prop`` (saturated to 24 bits)
     integ = integ + e x Ki (32 bits, scaled 2^32), posted as integ / 2^8
@@ -250,11 +251,18 @@ reach. The reset values are:
 Gear     Register value       Kp (output intervals)     Ki (output intervals/sample)
 ======== ==================== ========================= =============================
 acquire  ``0x0A04_0304``      4 x 2^-3                  4 x 2^-10
-track    ``0x0F04_0604``      4 x 2^-6                  4 x 2^-15
+track    ``0x0D04_0504``      4 x 2^-5                  4 x 2^-13
 ======== ==================== ========================= =============================
 
-The detector gain grows with the square of the level at its input, so the
-loop bandwidth follows the AGC setpoint and the matched-filter gain. We kept
+The detector gain grows with the square of the level at its input, and the
+AGC holds each order at its own setpoint (mean power of about 10, 20, 42, 82
+and 170 level units for 16- to 256-QAM). The shift o is therefore 4, 3, 2,
+1 and 0 for 16-, 32-, 64-, 128- and 256-QAM, which brings every order to
+the loop gain of 256-QAM within 20%. It is read by the channel of each
+error, one cycle ahead of the shift.
+
+Beyond the order, the loop bandwidth still follows the AGC setpoint and the
+matched-filter gain. We kept
 the reset values, because no single pair serves every level that the block
 sees today. In ``tb_timing`` (QPSK at 0.15 roll-off, the two channels below)
 they acquire at an on-time level of 0.3 and 0.144 per axis, the second being
@@ -270,6 +278,14 @@ at the end of the second window of the lock detector on four channels, of
 the third on three, and not within the sequencer's FREQ limit on one. With
 the doubled pair seven channels had it at the end of their first or second
 window, and in ``make test-tb-closed-mirror`` all eight did.
+
+The tracking pair was raised from 4 x 2^-6 and 4 x 2^-15 to twice the
+bandwidth at the same damping. With the fourth-power phase error of the
+carrier loop (derotator note) the older pair passed ``make test-tb-closed``
+on seven channels and its mirror on eight, and the raised pair on eight
+and eight. A channel that enters the sequencer's PHASE state at the first
+window of the lock detector can still be pulling in its clock offset, and
+the tracking gear must finish that pull-in.
 
 Timing lock detector
 --------------------
@@ -471,20 +487,26 @@ eighth of the signal is good.
 ============ ========= =========================== ==================== ===================================
 Channel      MER       Strobes                     Integrator (offset)  Lock posts
 ============ ========= =========================== ==================== ===================================
-0, +4000 ppm 45.4 dB   4,994 for 4,994.00 symbols  -57,881 (-57,817)    first verdict after 8,194 samples,
+0, +4000 ppm 39.2 dB   4,994 for 4,994.00 symbols  -58,088 (-57,817)    first verdict after 8,194 samples,
                                                                         6,690 of 6,690 good at the end
-1, -4000 ppm 44.9 dB   8,019 for 8,019.03 symbols  29,114 (29,296)      over noise 1,147 bad and 0 good,
+1, -4000 ppm 38.1 dB   7,967 for 7,967.09 symbols  28,358 (29,296)      over noise 1,139 bad and 0 good,
                                                                         717 of 717 good at the end
 ============ ========= =========================== ==================== ===================================
+
+Both channels carry the order 256-QAM, so the order shift is 0 and the
+loop runs at the gains of the table above. With the older tracking pair the
+MER was 45.4 and 43.6 dB. The raised pair costs about 6 dB here, where the
+detector sees the interpolator output without the matched filter, and
+about 0.5 dB at the top level.
 
 Known issues
 ------------
 
 - The timing loop has run only in ``tb_timing``, on the interpolator output
   without matched filter, derotator, carrier offset or noise on the signal.
-- The loop gain follows the square of the level at the detector, and the
-  reset gains do not acquire at 0.088 per axis (see the loop filter above).
-  The detector gain is not normalized.
+- The loop gain follows the square of the level at the detector. The order
+  shift removes the AGC setpoint of each order, but the reset gains do not
+  acquire at 0.088 per axis (see the loop filter above).
 - During noise alone the integrator wanders without a bound below its 32
   bits. In ``tb_timing`` channel 1 did not acquire after its noise without a
   restart (integrator at 281,255 for an offset of 29,296), so the testbench

@@ -75,9 +75,9 @@ package dh_interp_pkg;
   };
   localparam gain_t TIMING_GAIN_TRK_RESET = '{
       kp_mantissa: 4'd4,
-      kp_shift: 5'd6,
+      kp_shift: 5'd5,
       ki_mantissa: 4'd4,
-      ki_shift: 5'd15
+      ki_shift: 5'd13
   };
 
   // TIMING LOCK DETECTOR
