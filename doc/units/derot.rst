@@ -318,55 +318,77 @@ Blind acquisition
 ``make test-tb-closed`` (+4,000 ppm, +10%) and ``make
 test-tb-closed-mirror`` (-4,000 ppm, -10%) run eight 256-QAM channels at
 6.92 MBaud from the reset values, with the sequencer driving the loops.
-Symbols are counted from the channel's start, and a dash means the event
-did not come within the run.
+Both pass on the fourth-power gear. Symbols are counted from the channel's
+start. Where the sequencer restarted a channel, the timing lock and EQ_DD
+given are those of the second acquisition, and EQ_DD is its first rise.
 
 ========= ======= ============ =========== =========== ============ ========
 Run       Channel Timing lock  EQ_DD       First       MER          Restarts
                                            packet
 ========= ======= ============ =========== =========== ============ ========
-closed    1       16,639       26,829      33,505      44.8 dB      0
-closed    2       16,633       17,078      33,507      45.0 dB      0
-closed    7       34,723       36,761      43,303      44.6 dB      1
-closed    0, 5, 6 8,420        \-          \-          \-           1
-closed    3, 4    16,620       \-          \-          \-           1
-mirror    2       8,413        15,729      22,081      44.7 dB      0
-mirror    4       36,744       38,656      46,566      44.2 dB      1
-mirror    5       36,738       44,091      49,827      45.4 dB      1
-mirror    1       44,923       47,607      \-          \-           1
-mirror    0, 3, 7 8,400        \-          \-          \-           1
-mirror    6       16,587       \-          \-          \-           1
+closed    0       8,419        11,791      20,448      44.0 dB      0
+closed    1       16,639       17,232      23,715      44.0 dB      0
+closed    2       16,633       17,115      23,717      43.9 dB      0
+closed    3       16,627       25,743      35,141      43.8 dB      0
+closed    4       16,621       18,066      23,720      43.7 dB      0
+closed    5       8,426        26,250      35,141      44.0 dB      0
+closed    6       36,954       39,400      46,561      43.8 dB      1
+closed    7       34,724       35,317      40,038      43.8 dB      1
+mirror    0       36,732       38,791      46,559      44.6 dB      1
+mirror    1       16,580       17,830      23,713      44.3 dB      0
+mirror    2       8,413        10,325      15,554      44.2 dB      0
+mirror    3       8,407        10,576      17,189      44.4 dB      0
+mirror    4       8,401        13,622      20,447      44.4 dB      0
+mirror    5       36,739       38,246      44,927      44.5 dB      1
+mirror    6       16,587       17,543      26,975      44.3 dB      0
+mirror    7       36,727       40,146      44,936      43.7 dB      1
 ========= ======= ============ =========== =========== ============ ========
 
-A restart here is always the sequencer's at a time limit. Where there was
-one, the timing lock and EQ_DD given are those of the second acquisition.
-Every channel had LOCK.CARRIER 3,000 to 3,800 symbols after its start. So
-the target run passes on three channels of eight and its mirror on three,
-and every channel that delivers a stream does so at 44.2 to 45.4 dB. The
-others sit in PHASE until its limit of 20,000 symbols, and channel 7 of
-``test-tb-closed`` had no timing lock in its first FREQ step. Channel 2 of
-``test-tb-closed`` had EQ_DD 450 symbols after entering PHASE, lost it
-after 520 and had it again at 27,194. Channel 1 of the mirror had frame
-lock at 50,437 symbols, too late for the target.
+Every restart was the sequencer's at a time limit. Channel 7 of ``make
+test-tb-closed`` had no timing lock within the FREQ limit. The other four
+entered PHASE at the first window of the timing lock detector (about 8,400
+symbols) and had no EQ_DD within the PHASE limit. Of the fourteen
+acquisitions that entered PHASE at the first window, ten had EQ_DD within
+the limit (five of the nine first acquisitions and all five second ones,
+counting channel 5 of ``test-tb-closed``, which took 17,800 symbols), and
+all six that entered at the second window did. The time in PHASE was otherwise 500 to 5,200 symbols, except 9,100
+symbols on channel 3 of ``test-tb-closed``. The latest first packet is at
+46,561 symbols, so the margin to the 50,000-symbol target is small on the
+channels that need a second acquisition.
 
-Before this work (the build with the square overload test, all decisions
-in the phase loop, the slower wide gear and the old timing gains) the
-same run passed on one channel at 36,773 symbols and the mirror on none,
-with LOCK.CARRIER after 5,000 to 6,000 symbols and no timing lock before
-the end of the second window of the timing lock detector. The first build
-with the inner gear ((i, i + j) = (6, 6)) passed one channel and two.
+``make test-tb-pullin`` passes on seven channels of eight, with first
+packets after 14,196 to 31,062 symbols and MER 44.2 to 44.9 dB. Channel 6
+(16-QAM at 1.74 MBaud, -4,000 ppm, -12%) entered PHASE at 8,266 symbols,
+had no EQ_DD within the limit, had timing lock again only at the second
+window after its restart (44,683) and frame lock at 48,583, with no packet
+before 50,000 symbols, so the run fails. ``make test-tb-slip`` passes.
 
-``make test-tb-pullin`` fails on all eight channels. The 256-QAM channels
-at 6.92 MBaud (+12% and -12%) and the 64-QAM channel at -6% go through
-PHASE several times and deliver a stream only after 116,737, 118,366 and
-109,942 symbols, past the target. The 256-QAM channel at 1.74 MBaud is
-restarted at its PHASE limit and has no second timing lock before the run
-ends. The 64- and 16-QAM channels at +-12%, at both rates, never reach
-timing lock in FREQ and are restarted at its limit of 26,000 symbols,
-which is a matter of the timing loop, not of this unit.
+We chose the shifts of the fourth-power gear and the timing loop's tracking
+gains by these two runs, each variant in a copy of the tree. Channels
+passing, in ``test-tb-closed`` and its mirror:
+
+========================================================= ====== ======
+Variant                                                   closed mirror
+========================================================= ====== ======
+r = 3, j = 0, older timing tracking gains                 7      6
+r = 4, j = 0, older timing tracking gains                 2      6
+r = 3, j = 3, older timing tracking gains                 7      8
+r = 3, j = 3 (reset values)                               8      8
+r = 3, j = 5                                              6      not run
+r = 4, j = 5                                              7      not run
+r = 3, j = 3, no good timing verdict in the first window  7      7
+r = 3, j = 3, PHASE limit of 10,000 symbols               7      6
+========================================================= ====== ======
+
+Before the fourth-power gear the two runs passed on three channels each,
+and the others stayed at 19 to 20 dB in PHASE.
 
 Scratch runs
 ~~~~~~~~~~~~
+
+These runs were made on the inner gear that the fourth-power gear
+replaced, where the slicer posted the decision-directed error of its 16
+inner decisions before LMS.
 
 We watched F and the slicer input through display probes, or changed
 constants, in scratch copies of ``make test-tb-closed`` and its mirror.
@@ -473,17 +495,20 @@ No run was made with a clock offset, with noise or with echoes, and
 Limitations
 -----------
 
-- The phase loop does not reliably take over from the frequency loop on
-  64- and 256-QAM (see Measured). ``make test-tb-closed`` and ``make
-  test-tb-closed-mirror`` fail on five channels of eight each, so the MER
-  and lock-time targets are not met under blind acquisition.
+- The fourth-power gear does not always lock from the frequency that the
+  frequency loop leaves at the first window of the timing lock detector.
+  Four first acquisitions of sixteen channels were restarted at the PHASE
+  limit, and those channels deliver their first packet only after 44,900
+  to 46,600 symbols. The cause (the carrier residual, the timing loop
+  still pulling in, or both) was not found. In ``make test-tb-pullin``
+  the same happened to the 16-QAM channel at 1.74 MBaud, which then missed
+  the target.
+- The gear was run only on these noiseless runs, without echoes, and the
+  shifts for 32- and 128-QAM were not run at all. Its self-noise grows
+  with the order's fourth moment, and an AWGN or echo case may need the
+  shifts chosen again.
 - The loop delay of about 25 symbols from the derotator to the slicer and
-  back through the mailbox caps the phase loop's bandwidth, and at the
-  constant-modulus floor the inner decisions are too noisy for a wider
-  loop. A detector that stays right over the whole +-45 degrees, such as a
-  fourth-power detector at the slicer, or a frequency estimate better than
-  about 2 x 10^-4 cycle per sample before the hand-over, is still needed.
-  Neither was built.
+  back through the mailbox caps the phase loop's bandwidth.
 - The detector's self-noise leaves F with an error of up to about 0.002
   cycle per T/2 sample at the hand-over. Halving it takes four times the
   averaging time, so within the lock-time target it cannot be brought much
@@ -496,5 +521,5 @@ Limitations
   level only, with loops open against the model (``make test-tb-trace``,
   ``test-tb-mode`` and ``test-tb-derot-sat``, which see the same behaviour
   as before with ``carrier_enable`` clear). These three, ``test-tb-two``,
-  ``test-tb-regs`` and the equalizer's ``test-eq-sim`` passed on the build
-  of the tables above.
+  ``test-tb-regs``, ``test-tb-irq``, ``test-tb-mer-reg`` and ``test-eq``
+  passed on the build of the tables above.

@@ -183,9 +183,11 @@ The FREQ limit covers three windows of the timing lock detector (8,192
 symbols each). The first window after the timing loop closes still holds
 the pull-in, and in ``test-tb-closed`` timing lock rose at the end of the
 second or the third window. The FRAME limit holds 68 packets at 256-QAM and
-34 at 16-QAM. The PHASE limit leaves room for the 14,000 symbols that the
-phase loop took to lock from a residual of a few 10^-4 cycle per sample in
-the runs of the derotator note.
+34 at 16-QAM. The PHASE limit leaves room for the 17,800 symbols that the
+slowest channel of ``test-tb-closed`` spent in PHASE before EQ_DD rose
+(derotator note). A limit of 10,000 symbols, run in a copy of the tree,
+passed seven channels of ``test-tb-closed`` and six of its mirror against
+eight and eight, because second acquisitions also failed.
 
 The limits sum to 62,000 symbols. A channel that runs into a limit has
 therefore usually missed the 50,000-symbol lock-time target already, and
@@ -312,8 +314,14 @@ symbols on four channels and 24,800 on three, and channel 3 had none within
 its limit. In PHASE the MER stayed between 19.4 and 19.9 dB, as it was in
 FREQ, so the carrier phase loop did not lock, EQ_DD never rose and each
 channel was restarted at what was then its PHASE limit of 12,000 symbols.
-The run therefore still fails, and the lock-time target has not been met
-with the sequencer.
+The run therefore still failed at that point.
+
+With the fourth-power phase error before LMS and the order-scaled timing
+detector, ``test-tb-closed`` and ``test-tb-closed-mirror`` pass on all
+eight channels, with first packets after 15,554 to 46,561 symbols and MER
+43.7 to 44.6 dB. Five channels of the sixteen were restarted once at a
+time limit, four at the PHASE limit and one at the FREQ limit for lack of
+timing lock. The derotator note gives every channel.
 
 In ``test-tb-los`` the channel that loses its signal was restarted 36 times
 during the loss, with AUTO_RESTART and LOS set, the state back in AGC and
@@ -329,4 +337,8 @@ that, about 39,000 symbols in all, with the MER at 36.7 dB in TRACK. The
 wait for timing lock was the longest step. Channels 0, 1 and 4 were
 restarted at their PHASE limit as above. Channels 2, 3, 5 and 6 (64- and
 16-QAM) had carrier lock but no timing lock within the FREQ limit at every
-attempt, and the run fails.
+attempt, and the run fails. On the current build the run passes on seven
+channels of eight and fails on channel 6 (16-QAM at 1.74 MBaud), whose
+first acquisition was restarted at the PHASE limit and whose second
+reached frame lock at 48,583 symbols but delivered no packet within
+50,000.
