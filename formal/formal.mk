@@ -3,7 +3,7 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SEEDS ?= 1 2 3
 
 # unit:task pairs of the .sby files; cover tasks show that the proofs are not vacuous
-FORMAL_RUNS := ctx:drain4 ctx:nodrain ctx:tight sched:order sched:iso sched:iso_timing sched:cover back:bmc back:cover
+FORMAL_RUNS := ctx:drain4 ctx:nodrain ctx:tight sched:order sched:iso sched:iso_timing sched:cover back:bmc back:cover derot:trig
 
 # REDUCED SIZES
 # The scheduler and back-end proofs read the shared package with shorter slots,

@@ -1,0 +1,29 @@
+[tasks]
+trig
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS --top dh_derot_trig_harness dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_derot_pkg.sv dh_derot.sv dh_derot_trig_props.sv dh_derot_trig_harness.sv
+prep -top dh_derot_trig_harness
+memory_map
+setundef -init -zero
+
+[files]
+../../rtl/dh_pkg.sv
+../../rtl/ram/dh_ram_macro_pkg.sv
+../../rtl/ram/dh_ram_sp_tile.sv
+../../rtl/ram/dh_ram_sp.sv
+../../rtl/ram/models/fakeram7_64x256.sv
+../../rtl/ram/models/dh_macro_sp_model.sv
+../../rtl/ctx/dh_ctx.sv
+../../rtl/common/dh_beat_pipe.sv
+../../rtl/derot/dh_derot_table_pkg.sv
+../../rtl/derot/dh_derot_pkg.sv
+../../rtl/derot/dh_derot.sv
+dh_derot_trig_props.sv
+dh_derot_trig_harness.sv
