@@ -503,10 +503,14 @@ Limitations
   still pulling in, or both) was not found. In ``make test-tb-pullin``
   the same happened to the 16-QAM channel at 1.74 MBaud, which then missed
   the target.
-- The gear was run only on these noiseless runs, without echoes, and the
-  shifts for 32- and 128-QAM were not run at all. Its self-noise grows
-  with the order's fourth moment, and an AWGN or echo case may need the
-  shifts chosen again.
+- The shifts for 32- and 128-QAM were not run at all. The gear's
+  self-noise grows with the order's fourth moment. In ``make
+  test-tb-ser-closed`` (AWGN at the SER target, sequencer from reset) six
+  channels of eight reached LOCK.TS, against one before the gear, and
+  channels 3 and 4 stayed in PHASE or FRAME. In ``make test-tb-echo`` all
+  four channels stayed in PHASE at about 19.7 dB, with the same figures as
+  before the gear, so the phase loop there got no usable error. Neither
+  cause was looked into.
 - The loop delay of about 25 symbols from the derotator to the slicer and
   back through the mailbox caps the phase loop's bandwidth.
 - The detector's self-noise leaves F with an error of up to about 0.002
@@ -522,4 +526,24 @@ Limitations
   ``test-tb-mode`` and ``test-tb-derot-sat``, which see the same behaviour
   as before with ``carrier_enable`` clear). These three, ``test-tb-two``,
   ``test-tb-regs``, ``test-tb-irq``, ``test-tb-mer-reg`` and ``test-eq``
-  passed on the build of the tables above.
+  passed on the build of the tables above, and so did ``test-tb-slip``,
+  ``test-tb-skip``, ``test-tb-los``, ``test-tb-one``, ``test-tb-all``,
+  ``test-tb-mer``, ``test-tb-step``, ``test-tb-sync``, ``test-tb-group``,
+  ``test-tb-loss``, ``test-tb-coef``, ``test-tb-staged``,
+  ``test-tb-cadence``, ``test-tb-reset``, ``test-tb-capture``,
+  ``test-tb-neighbour``, ``test-tb-counters``, the three stale-data runs,
+  ``test-tb-reset-packet``, ``test-tb-restart-packet``, ``test-tb-credit``,
+  ``test-tb-saturate``, ``test-tb-backpressure`` and both register-map
+  runs.
+- Besides ``test-tb-pullin``, eight top-level runs fail on that build.
+  ``test-tb-ser`` and ``test-tb-echo`` fail with the same figures on the
+  build before the fourth-power gear. ``test-tb-agc-step``,
+  ``test-tb-ser-closed``, ``test-tb-ser-edge``, ``test-tb-drift``,
+  ``test-tb-mode-load`` and ``test-tb-ratio-ends`` failed there too, with
+  fewer channels reaching LOCK.TS in time (2 of 4, 1 of 8, 0 of 8, 1 of 4,
+  2 of 7 and 0 of 4, against 4, 6, 2, 2, 6 and 3 now). In
+  ``test-tb-ser-edge`` the four 64-QAM channels and two of the 256-QAM
+  channels stayed in PHASE at the end. In
+  ``test-tb-agc-step`` every channel now locks, and the 20 dB steps then
+  cost 6 to 18 uncorrectable packets and an EQ_DD fall. In
+  ``test-tb-ratio-ends`` channel 1 had LOCK.TS at 51,253 symbols.

@@ -91,7 +91,7 @@ With s the slicer input and d the decision:
   E|a|^4 / E|a|^2 of the order in level units.
 - Phase error: ``o_perr = sat16((si * dr - sr * di) >> 3)``, the imaginary
   part of s times the conjugate of d. For a small angle theta by which s
-  leads d it is about 64 * |d|^2 * theta, positive when s is rotated
+  leads d it is about 64 * \|d\|^2 * theta, positive when s is rotated
   counterclockwise from d. It is emitted for every decision in every
   equalizer mode, and the carrier loop decides whether to use it. In
   ``EQ_LMS`` an overloaded symbol (see the adaptation) gives zero.

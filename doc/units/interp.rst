@@ -328,6 +328,17 @@ deviation of about 1 / sqrt(2 x 8,192) = 0.0078, so about 2% of such
 windows read good and about a third read bad (a Gaussian estimate, not a
 measured rate).
 
+In ``make test-tb-closed`` and its mirror the first window's verdict is
+often good while the clock offset is still being pulled in, and some of
+the channels that then enter PHASE do not lock there (derotator note). A
+copy of the tree in which the first window could post only bad or neither
+passed seven channels of each run, against eight and eight, because a
+channel without timing lock at the second window then missed the target.
+A shorter window was not run. We kept 8,192 on-time samples, which at
+roll-off 0.11 puts the expected contrast of 0.028 about 1.6 noise standard
+deviations (0.0078) above the good threshold. A window of 4,096 would leave
+1.1, an estimate that no run has checked.
+
 Latency
 -------
 
