@@ -11,9 +11,8 @@ MUTANT_RUN   := python3 $(MUTANT_DIR)/run_mutants.py
 # their test passes and the unit is added here.
 MUTANT_UNITS   := rs sched ctx ram eq interp decim agc derot mf demap ctrl fsync deint pktbuf out meas common
 MUTANT_PENDING :=
-# Rows whose catching run does not pass yet: the sequencer's, which only a
-# channel that acquires can catch. They run in make mutants-pending.
-MUTANT_PENDING_IDS := m43 m45
+# Rows whose catching run does not pass yet; they run in make mutants-pending
+MUTANT_PENDING_IDS :=
 MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 300
 

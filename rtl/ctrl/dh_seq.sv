@@ -366,6 +366,10 @@ module dh_seq
         o_restart_req[c] |=> !o_restart_req[c] until (i_restart[c] || !i_enable[c]))
     else $error("dh_seq: second restart request for channel %0d before its restart", c);
 
+    a_no_request_after_restart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart[c] |=> !o_restart_req[c])
+    else $error("dh_seq: restart request for channel %0d in the cycle after its restart", c);
+
     a_restart_clears :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_restart[c] |=> (o_lock[c] == '0) && (o_state[c] inside {SEQ_IDLE, SEQ_AGC}))
