@@ -614,33 +614,27 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-All six runs fail on the present design, because most channels do not
-reach transport-stream lock within 50,000 symbols. A channel that locks
-passes every other check. The last runs gave the following, the closed
-runs on a later build than the others:
+On the build with the order-scaled timing detector and the fourth-power
+phase error (the runs of one ``make test`` on eight cores) five of the six
+runs pass:
 
-- ``test-tb-closed``: channels 1, 2 and 7 pass (first packet after 33,500,
-  33,500 and 43,300 symbols, channel 7 after one restart at the PHASE limit,
-  MER 44.6 to 45.0 dB at the slicer and 44.7 to 45.5 dB from the register).
-  The other five enter PHASE 8,400, 16,600 or 24,800 symbols after the
-  start, EQ_DD does not rise and they are restarted at the PHASE limit.
-- ``test-tb-closed-mirror``: channels 2, 4 and 5 pass (first packet after
-  22,100, 46,600 and 49,800 symbols, the last two after one restart), the
-  others fail as above.
-- ``test-tb-slip``: channel 0 locks and passes the slip checks with 5 wrong
-  symbols and 5 corrected bytes, the decisions one quadrant on and 45.6 dB
-  MER after the slip. Channel 5 does not lock.
-- ``test-tb-los``: channels 2, 4, 6 and 7 lock and lose nothing while
-  channel 3 loses its signal. Channel 3 does not lock before the loss, is
-  restarted 36 times for LOS during it, with AUTO_RESTART and LOS set and
-  LOCK at 0x100, keeps its active mode, and does not lock within the run
-  after the signal returns.
-- ``test-tb-pullin`` and ``test-tb-skip``: no channel locks within 50,000
-  symbols. LOCK.TIMING never rises within the FREQ limit on any 16- or
-  64-QAM channel, all of which have a clock offset of 2,000 or 4,000 ppm,
-  at 6.92 or at 1.74 MBaud. The 256-QAM channels stop in PHASE as above.
-  Channel 0 of ``test-tb-skip`` delivered its first packet after 103,700
-  symbols and three restarts.
+- ``test-tb-closed``: all eight channels, first packet after 20,448 to
+  46,561 symbols (channels 6 and 7 after one automatic restart), MER 43.7
+  to 44.0 dB at the slicer and 43.6 to 44.1 dB from the register.
+- ``test-tb-closed-mirror``: all eight channels, first packet after 15,554
+  to 46,559 symbols (channels 0, 5 and 7 after one restart), MER 43.7 to
+  44.6 dB.
+- ``test-tb-slip``: channel 0 has 5 wrong symbols and 5 corrected bytes at
+  its slip, channel 5 has 2 and 2, no packet is uncorrectable and the
+  decisions move one quadrant.
+- ``test-tb-los``: channel 3 is restarted 35 times for LOS during the loss,
+  keeps its active mode and loaded set, and its stream is back 49,601
+  symbols after the signal returns (21,245 after its last restart). The
+  other channels lose nothing.
+- ``test-tb-skip``: every channel passes the one-decision-per-symbol check
+  after lock.
+- ``test-tb-pullin`` fails on channel 6 (16-QAM, 1.74 MBaud, -4,000 ppm,
+  -12%), which has no packet within 50,000 symbols. The other seven pass.
 
 Limits of these runs:
 
