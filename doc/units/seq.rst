@@ -287,7 +287,8 @@ Assertions
 
 ``dh_seq`` checks with concurrent assertions that a restart request is made
 only for a running channel out of override and without a restart pulse,
-that no channel asks twice before its restart arrives, that every LOCK bit
+that no channel asks twice before its restart arrives or in the cycle
+after a restart, that every LOCK bit
 is clear and the state is AGC or IDLE in the cycle after a restart pulse,
 that ``eq_mode`` is LMS only with EQ_DD set while OVERRIDE is clear, that
 ``o_loopctl`` equals LOOPCTL while OVERRIDE is set, that TS is set only with

@@ -7,11 +7,13 @@ An eight-channel DVB-C demodulator in SystemVerilog. Each channel takes 12-bit c
    |
    v
  input FIFOs -> decimator -> AGC -> interpolator -> derotator -> matched filter -> equalizer -> demapper
- scheduler      by 1, 2, 4          timing NCO      carrier NCO       |             and slicer      |
-                                        ^               ^             |                 |           |
-                                        |               |             v                 |           |
-                                        +--------- timing detector <--+                 |           |
-                                                        +------- phase error -----------+           |
+ scheduler      by 1, 2, 4   |      timing NCO      carrier NCO      |             and slicer      |
+                             |          ^           and FLL          |                 |           |
+                             |          |               ^            v                 |           |
+                             |          +--------- timing detector <-+                 |           |
+                             |                          +------- phase error ----------+           |
+                             |                                                                     |
+                             +-----> lock detectors -> acquisition sequencer -> loop controls     |
                                                                                                     |
    +------------------------------------------------------------------------------------------------+
    |
@@ -21,31 +23,30 @@ An eight-channel DVB-C demodulator in SystemVerilog. Each channel takes 12-bit c
                                     v
                        descrambler and output arbiter -> AXIS out (188-byte packets, TDEST, TUSER)
 
- APB4 <-> registers, counters, status -> IRQ
+ APB4 <-> registers, counters, status, MER, constellation capture -> IRQ
 ```
 
 ## Features
 
 What is built and runs at the top level:
 
-- eight channels (`NUM_CHANNELS`, a power of two from 2 to 8) in fixed 48-cycle slots through one datapath, with per-stage context stores, drain windows and per-channel restart that leaves the other channels untouched
+- eight channels (`NUM_CHANNELS`, a power of two from 2 to 8) in fixed 48-cycle slots through one datapath, with per-stage context stores, drain windows, epoch gates on every stage input and loop post, and per-channel restart that leaves the other channels untouched
 - input FIFOs of 64 samples per channel with a start watermark and a stated input cadence, drops and FIFO errors counted
-- halfband decimation by 1, 2 or 4 with spectral inversion, a log-domain digital AGC, a decimating Farrow interpolator with its modulo-1 timing NCO, a carrier NCO and derotator, a 41-tap folded SRRC matched filter with a built-in 0.15 set and one loadable set per channel
-- a 32-tap fractionally spaced equalizer with an optional decision-feedback section, constant-modulus and decision-directed LMS adaptation, and the slicer inside the stage
+- halfband decimation by 1, 2 or 4 with spectral inversion, a log-domain digital AGC with a built-in setpoint per order, a decimating Farrow interpolator with its modulo-1 timing NCO, a carrier NCO and derotator, a 41-tap folded SRRC matched filter with a built-in 0.15 set and one loadable set per channel
+- blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then the carrier phase loop and decision-directed LMS, then frame sync, on lock detectors with hysteresis and time limits; loss of signal and a lasting loss of frame lock restart a channel automatically in its active mode
+- a Gardner timing detector with its PI loop, a band-edge carrier frequency loop and a decision-directed phase loop (fourth-power error until LMS), gains programmable per channel as mantissa and shift, the detectors normalised per QAM order
+- a 32-tap fractionally spaced equalizer with an optional decision-feedback section, constant-modulus and decision-directed LMS adaptation with fallback, and the slicer inside the stage
 - a table-driven demapper with differential quadrant decoding, so a 90-degree carrier slip corrupts one symbol
-- frame sync at every bit alignment with hysteresis and a group-index flywheel, a convolutional deinterleaver (I = 12, M = 17), a per-channel packet ring, one shared RS(204,188) decoder with per-channel counts, descrambling from a constant start state per group position, sync restoration, TEI and TUSER, and a round-robin output with per-channel credit
-- an APB4 register file with staged modes, live settings, sticky status with one interrupt, saturating counters with snapshot, and the constellation and coefficient tables
-- a timing detector with its PI loop filter, a carrier phase loop and the equalizer's adaptation, driven by software through the LOOPCTL register
-
-Not built yet: the acquisition sequencer with loss-of-signal handling and automatic restart, the carrier frequency detector, MER measurement, the constellation capture and the transport-lock state. Their registers are specified in `doc/registers.rst` and read as zero.
+- frame sync at every bit alignment with hysteresis and a group-index flywheel, a convolutional deinterleaver (I = 12, M = 17) that reports the packets a loss of lock discards, a per-channel packet ring, one shared RS(204,188) decoder, descrambling from a constant start state per group position, sync restoration, TEI and TUSER, and a round-robin output with per-channel credit
+- an APB4 register file with staged modes, live settings and tuning, lock state per loop, sticky status with one interrupt, eight saturating counters per channel with snapshot, MER over a window of 2^N symbols, a 4,096-symbol constellation capture, and the constellation and coefficient tables
 
 ## Documents
 
 - `doc/interface.rst`: ports, input cadence, output, credit, reset, restart and the outcome where requests meet
-- `doc/registers.rst` and `sw/dh_demod_regs.h`: the register map
-- `doc/architecture.rst` and `doc/units/`: the datapath, context store, hazards and each unit
+- `doc/registers.rst` and `sw/dh_demod_regs.h`: the register map with reset values and access types
+- `doc/architecture.rst` and `doc/units/`: the datapath, context store, hazards and each unit, the sequencer in `units/seq.rst` and the measurements in `units/meas.rst`
 - `doc/design_review.rst`: the review findings and the test that covers each
-- `doc/test_plan.rst`: the testbench, the reference model and every run
+- `doc/test_plan.rst`: the testbench, the reference model and every run with its latest result
 - `tools/README.rst`: which tool runs each step, and their versions
 
 ## Running
@@ -62,45 +63,55 @@ It runs `make lint elab`, then `make mutants` and `make test`. The tests need Py
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang at 8 and 2 channels, and a Verible format check |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
-| `make test` | unit and top-level tests in parallel, closing with one "N passed, M failed" line |
+| `make test` | unit and top-level tests in parallel, closing with one "N passed, M failed" line; a listed known failure does not fail it |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, with flip-flop and multiplier counts |
-| `make mutants` | the planted-fault runs of `dv/mutants/`: 27 killed, 7 shown equivalent, 2 waived of the 36 rows |
+| `make synth-margin` | the same synthesis aimed at 90% of the clock period, which shows every path within 10% of it |
+| `make mutants` | the planted-fault runs of `dv/mutants/` (51 rows: 41 killed, 8 shown equivalent, 2 waived) |
 | `make formal` | the SymbiYosys proofs of `formal/` (outside CI) |
 
 ## Measured results
 
-Figures from the make targets named, on the eight-channel build. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once.
+Figures from the make targets named, on the eight-channel build. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| MER at the target conditions | at least 38 dB | 45.5 to 45.6 dB on the three channels that acquire (0, 1, 6), 20.0 to 21.5 dB on the other five, so not met | `make test-tb-closed` |
-| Transport-stream lock at the target conditions | within 50,000 symbols | first packet after 18,817 to 25,338 symbols on channels 0, 1 and 6, no lock on the other five, so not met | `make test-tb-closed` |
-| MER, noiseless 256-QAM at 6.92 MBaud, no offsets, loops open | (not the target conditions) | 38.9 to 43.5 dB | `make test-tb-mer` |
-| Pre-RS SER at the theoretical Es/N0 for 1e-3 plus 0.5 dB, loops open, no offsets | at most 1e-3 | 64-QAM 3.3e-4 to 7.5e-4, 256-QAM 5.4e-4 to 9.6e-4 | `make test-tb-ser` |
-| Multipliers wider than 8 by 8 | at most 96 | 72 | `make synth` |
-| Flip-flops | at most 48,000 | 42,589 | `make synth` |
-| Setup slack at 384 MHz, ASAP7 slow corner | at least 0 | +1.5 ps, a synthesis estimate of wires, buffers and clock tree, not a layout | `make synth` |
-| Interpolator in-band error and rejection at roll-off 0.15 | at most -45 dB, at least 35 dB | -49.8 dB, 49.7 dB | `make interp-study` |
+| MER at the target conditions | at least 38 dB | 43.7 to 44.0 dB on all eight channels, at the slicer over 4,096 decisions after each channel's lock; the MER register's window of 1,024 symbols reads within 0.3 dB of it | `make test-tb-closed` |
+| Transport-stream lock at the target conditions | within 50,000 symbols | first packet after 20,448 to 46,561 symbols on all eight channels, two of them after one automatic restart | `make test-tb-closed` |
+| The same at -4,000 ppm and -10% | as above | 43.7 to 44.6 dB, first packet after 15,554 to 46,559 symbols, all eight channels, three after one automatic restart | `make test-tb-closed-mirror` |
+| Blind pull-in over +-12% and +-4,000 ppm, 16-, 64- and 256-QAM, 1.74 and 6.92 MBaud | every channel within 50,000 symbols | seven of eight channels; the 16-QAM channel at 1.74 MBaud, -4,000 ppm and -12% has no packet within 50,000 symbols, so not met | `make test-tb-pullin` |
+| Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | not measured: not every channel acquires in AWGN, so not met | `make test-tb-ser-closed` |
+| Pre-RS SER at the theoretical Es/N0 for 1e-3 plus 0.5 dB, loops open, no offsets (diagnostic) | at most 1e-3 | 64-QAM 2.9e-4 to 7.5e-4, 256-QAM 5.8e-4 to 1.04e-3, so one channel misses | `make test-tb-ser` |
+| MER, noiseless 256-QAM at 6.92 MBaud, no offsets, loops open (diagnostic) | (not the target conditions) | 38.8 to 43.2 dB | `make test-tb-mer` |
+| MER register against the testbench's measure on the same symbols | within 0.3 dB | 0.02 dB noiseless, 29.82 to 29.92 dB against 29.76 to 29.90 dB at 30 dB Es/N0, with the exact error sum on every channel | `make test-tb-mer-reg` |
+| Interpolator in-band error and rejection, worst over roll-off 0.11 to 0.4 and 2.05 to 4.6 samples per symbol | at most -45 dB, at least 35 dB | -48.0 dB, 48.0 dB | `make interp-study` |
+| Multipliers wider than 8 by 8 | at most 96 | 74 | `make synth` |
+| Flip-flops | at most 48,000 | 47,142 | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner | at least 0 | +13.6 ps, a synthesis estimate of wires, buffers and clock tree, not a layout | `make synth` |
+| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +32.7 ps against the 90% aim, so met in the estimate | `make synth-margin` |
 
-`make ci` ran in a clean clone with an empty HOME in under five minutes on eight cores, with every run passing except `test-tb-closed`, which is a listed known issue. Place and route (`make pnr`) has not been run, so no figure here comes from a layout.
+`make ci` ran in a clean clone with an empty HOME on eight cores, with the failing runs of the known-issues list below. Place and route (`make pnr`) has not been run, so no figure here comes from a layout.
 
 ## Known issues
 
-Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. The failing run is listed in `dv/known_failures.txt` and does not fail CI.
+Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` and does not fail CI.
 
-- `test-tb-closed` fails: at +4,000 ppm and 10% carrier offset only three of the eight channels acquire, so the MER and lock-time targets are not met. The carrier frequency detector and the acquisition sequencer are not built, and software steps the loops in that run.
-- Not built: the acquisition sequencer with its lock detectors, loss-of-signal handling and automatic restart. LOCK reports frame lock only and TS_LOCK_FALL is never set.
-- Not built: the carrier frequency detector, MER measurement and the 4,096-symbol constellation capture. Their registers read as zero.
-- Not built: programmable loop gains and equalizer thresholds. The gains are constants in the RTL, and the carrier loop's are sized for 256-QAM, which leaves 16-QAM with a loop gain 17 times lower.
+- `test-tb-pullin` fails: the 16-QAM channel at 1.74 MBaud, -4,000 ppm and -12% gets no EQ_DD within the PHASE time limit on its first acquisition, and its second ends after 50,000 symbols.
+- The lock-time margin is thin: at the target conditions two of the eight channels (three in the mirror run) need one automatic restart, and the latest first packet comes at 46,561 symbols. About four in nine acquisitions that enter PHASE at the first timing-lock window fail to raise EQ_DD there, and the cause was not found.
+- `test-tb-ser-closed` and `test-tb-ser-edge` fail: in AWGN not every channel acquires (the 64-QAM channels stay in PHASE), so the closed-loop SER target is not measured. `test-tb-ser-closed` also counts an input beat dropped at an automatic restart against its rule of no drops, although the interface counts such drops by design.
+- `test-tb-ser`, the open-loop diagnostic, fails on one 256-QAM channel by one error (1.04e-3 against 1e-3); it passed on the earlier build, and the cause among this build's interpolator and loop changes is not isolated.
+- `test-tb-agc-step` fails: a 20 dB step up costs 6 to 18 uncorrectable packets against the 4 that the AGC note allows, and can drop frame lock. Steps down ride through.
+- `test-tb-echo` fails: with the echo profiles the channels do not reach transport-stream lock, because the fourth-power phase error is not usable before the equalizer converges on the echoes. The 30 dB MER of the equalizer note is therefore not shown.
+- `test-tb-drift`, `test-tb-mode-load` and `test-tb-ratio-ends` fail because not every channel acquires in time (the 6.92 MBaud channel of `test-tb-ratio-ends` after 51,253 symbols). In `test-tb-mode-load` the demapper trace also differs on the changing channel at 32-QAM, which was not analysed, and two loaded channels' MER moved by 0.34 and 0.50 dB against the 0.2 dB allowed, while a control run with no mode change moved one by 0.43 dB.
+- With no signal at all a channel is restarted for loss of signal again and again (36 restarts in one loss in `test-tb-los`). Once in TRACK, a loss of timing or carrier lock alone changes nothing until frame lock falls.
+- The timing lock detector needs a window of 8,192 symbols, the longest wait in acquisition. A shorter window was not tried.
+- Mutants m43 and m45 (sequencer) survive the runs that pass and are held pending in `make mutants`; no run yet checks a lock bit against posts inside the hysteresis band, or counts restart pulses per request.
+- Not run: place and route, equivalence of a routed netlist, gate-level simulation, and the 90% line and branch coverage target. The unrepaired netlist of `make synth` reports -2.8 ns at the input FIFO register file's write-mask pins (ideal clock, wide nets not buffered), which was not analysed.
+- The formal proofs run outside CI, and the scheduler and back-end proofs run at reduced sizes and mostly bounded (`formal/README.rst`). The proofs were last run on the build before the sequencer's last constants and the fourth-power phase error, which none of them reads.
+- Six mutants are shown equivalent by a Yosys miter proved with ABC, and one (m15) by a SymbiYosys invariant and the arithmetic that follows from it, instead of eqy or mcy. Two are waived with their reasons in `dv/mutants/mutants.tsv`.
 - The zero-crossing timing detector is not offered for tracking.
-- The interpolator reaches only -20.1 dB in-band error and 19.3 dB rejection at roll-off 0.4 (`make interp-study`).
-- Packets still inside the deinterleaver at a loss of frame lock are discarded without a count, because no counter port reaches the deinterleaver.
-- Frame sync follows one candidate at a time, so re-lock on a live stream took 37 packets in `test-tb-loss`.
-- The packet store holds a channel's ready low during any correction of that channel, and nothing bounds how often the output arbiter can pass it over then (found by reasoning, not seen in a run).
-- Not run: place and route, equivalence of a routed netlist, gate-level simulation, and the 90% line and branch coverage target. The whole block meets 384 MHz in synthesis by only 1.5 ps, on an interpolator multiplier path.
-- The formal proofs run outside CI, and the scheduler and back-end proofs run at reduced sizes and mostly bounded (`formal/README.rst`).
-- The mutant table holds no row in the output stage. The first draw's line there changed before it was run, and the later draw over the back end took no line of it.
-- Five mutants are shown equivalent by a Yosys miter proved with ABC instead of eqy or mcy, because eqy cannot prove designs that differ only in an unobserved reset value. Two are waived with their reasons in `dv/mutants/mutants.tsv`.
-- Not run at the top level: the SER near the bottom of the D = 2 band with full-band AWGN, drifting clock offset, echoes, the channelizer's slot filter, and holding the loops through a 20 dB step with the loops closed.
-- The delay from an event to its counter is not specified. A snapshot a few cycles after an input drop still read zero.
+- Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
+- The count of packets lost in the deinterleaver is reported and counted, but no run checks its value against the packets lost. Counter saturation is checked by reasoning only.
+- The tuning reset values in `sw/dh_demod_regs.h` and `doc/registers.rst` are copied by hand from the stage packages; `test-tb-regmap` checks them against the RTL.
+- A MER window that closes within a few cycles of an equalizer mode change can hold decisions of both modes.
+- The stale-data runs restart one channel at 6.92 MBaud with the equalizer held or in constant modulus, never in LMS or with feedback.
 - The simulator labels its random start-state option a trial in this release.
