@@ -214,8 +214,26 @@ static void read_srrc_set(void) {
 }
 
 /* STAGE MODELS */
+/* Decimator and matched filter, whose models follow the mode alone */
+static void setup_decim_mf_models(int chan, const plan_t *p) {
+  dh_stage_cfg_t decim, mf;
+  memset(&decim, 0, sizeof decim);
+  decim.exact = 1;
+  decim.decim = p->decim;
+  decim.invert = p->invert;
+  dh_stage_setup(DH_STAGE_DECIM, chan, &decim);
+
+  memset(&mf, 0, sizeof mf);
+  mf.exact = 1;
+  if (p->loaded)
+    memcpy(mf.mf_int, srrc_loaded, sizeof srrc_loaded);
+  else
+    dh_srrc_set(0.15, mf.mf_int);
+  dh_stage_setup(DH_STAGE_MF, chan, &mf);
+}
+
 static void setup_stage_models(int chan, const plan_t *p, long carrier_word) {
-  dh_stage_cfg_t decim, agc, interp, derot, mf;
+  dh_stage_cfg_t agc, interp, derot;
   memset(&interp, 0, sizeof interp);
   interp.step = ldexp((double)plan_step(p), -24);
   interp.gain = 1.0;
@@ -232,19 +250,7 @@ static void setup_stage_models(int chan, const plan_t *p, long carrier_word) {
   derot.carrier_word = carrier_word & 0xFFFFFF;
   dh_stage_setup(DH_STAGE_DEROT, chan, &derot);
 
-  memset(&decim, 0, sizeof decim);
-  decim.exact = 1;
-  decim.decim = p->decim;
-  decim.invert = p->invert;
-  dh_stage_setup(DH_STAGE_DECIM, chan, &decim);
-
-  memset(&mf, 0, sizeof mf);
-  mf.exact = 1;
-  if (p->loaded)
-    memcpy(mf.mf_int, srrc_loaded, sizeof srrc_loaded);
-  else
-    dh_srrc_set(0.15, mf.mf_int);
-  dh_stage_setup(DH_STAGE_MF, chan, &mf);
+  setup_decim_mf_models(chan, p);
 }
 
 /* CHANNEL SET-UP */

@@ -475,24 +475,13 @@ static plan_t path_plans[PLAN_COUNT];
 /* Decimator, AGC and matched-filter models, which need no loop. A running
    channel takes them at its next epoch. */
 static void path_stage_models(int chan, const plan_t *p) {
-  dh_stage_cfg_t decim, agc, mf;
-  memset(&decim, 0, sizeof decim);
-  decim.exact = 1;
-  decim.decim = p->decim;
-  decim.invert = p->invert;
-  dh_stage_setup(DH_STAGE_DECIM, chan, &decim);
+  dh_stage_cfg_t agc;
   memset(&agc, 0, sizeof agc);
   agc.exact = 1;
   agc.agc_setpoint = (int)agc_setpoint(p->order);
   agc.agc_shift = (int)DH_FIELD_GET(DH_CH_AGC_RESET, DH_AGC_SHIFT);
   dh_stage_setup(DH_STAGE_AGC, chan, &agc);
-  memset(&mf, 0, sizeof mf);
-  mf.exact = 1;
-  if (p->loaded)
-    memcpy(mf.mf_int, srrc_loaded, sizeof srrc_loaded);
-  else
-    dh_srrc_set(0.15, mf.mf_int);
-  dh_stage_setup(DH_STAGE_MF, chan, &mf);
+  setup_decim_mf_models(chan, p);
 }
 
 /* The symbol timing and carrier phase at the first sample, drawn from the
