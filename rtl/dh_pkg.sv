@@ -41,6 +41,7 @@ package dh_pkg;
     beat_hdr_t hdr;
     logic      data_valid;
     logic      strobe;      // after the interpolator: on-time (symbol) T/2 sample
+    logic      hold;        // AGC level step in progress: loops and detectors hold
     cplx_t     data;
   } tok_t;
 
@@ -132,6 +133,10 @@ package dh_pkg;
     logic [15:0] los_power;      // LOS_THRESH.POWER
     logic [15:0] frame_timeout;  // LOS_THRESH.FRAME_TIMEOUT
     logic [4:0]  mer_log2;       // MER_WINDOW.LOG2_SYMBOLS
+    gain_t       phase_wide;     // PHASE_GAIN_WIDE, fourth-power wide gear
+    gain_t       phase_narrow;   // PHASE_GAIN_NARROW, fourth-power narrow gear
+    logic [4:0]  offload_shift;  // PHASE_OFFLOAD.SHIFT, frequency offload time constant
+    logic [15:0] los_margin;     // LOS_MARGIN, AGC gain rise over the gain at the last TS lock
   } tune_t;
 
   // LOCK DETECTORS
@@ -168,6 +173,7 @@ package dh_pkg;
     chan_t             chan;
     epoch_t            epoch;
     cplx_t             slicer_in;
+    logic              hold;       // symbol of an AGC level step, left out of measurements
     logic signed [4:0] re;
     logic signed [4:0] im;
   } dec_t;

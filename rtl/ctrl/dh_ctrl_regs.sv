@@ -47,7 +47,11 @@ module dh_ctrl_regs
       eq_exit: dh_eq_pkg::EQ_EXIT_RESET,
       los_power: dh_agc_pkg::LOS_POWER_RESET,
       frame_timeout: dh_seq_pkg::FRAME_TIMEOUT_RESET,
-      mer_log2: MER_WINDOW_RESET
+      mer_log2: MER_WINDOW_RESET,
+      phase_wide: '0,
+      phase_narrow: '0,
+      offload_shift: '0,
+      los_margin: '0
   };
 
   // REGISTERS

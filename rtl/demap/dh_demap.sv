@@ -13,7 +13,10 @@ module dh_demap
 
     // DECISIONS IN, SYMBOLS OUT
     input  logic i_dec_valid,
+    // Every decision is mapped, held or not
+    /* verilator lint_off UNUSEDSIGNAL */
     input  dec_t i_dec,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic o_sym_valid,
     output sym_t o_sym,
 

@@ -188,6 +188,7 @@ module dh_eq_slicer
       o_dec.chan      <= desc_r[12].chan;
       o_dec.epoch     <= desc_r[12].epoch;
       o_dec.slicer_in <= slicer_in_r;
+      o_dec.hold      <= 1'b0;
       o_dec.re        <= level_re[LEVEL_W-1:0];
       o_dec.im        <= level_im[LEVEL_W-1:0];
       o_dec_count     <= desc_r[12].count;

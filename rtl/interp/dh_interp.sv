@@ -239,6 +239,7 @@ module dh_interp
   logic [PIPE-1:0] moved_r;  // a later slot has taken the working set since
   tok_t tok_r[DATA_STAGES];
   beat_hdr_t hdr_r[DATA_STAGES:PIPE-1];
+  logic hold_r[DATA_STAGES:PIPE-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -257,9 +258,11 @@ module dh_interp
     for (int s = 1; s < DATA_STAGES; s++) begin
       tok_r[s] <= tok_r[s-1];
     end
-    hdr_r[DATA_STAGES] <= tok_r[DATA_STAGES-1].hdr;
+    hdr_r[DATA_STAGES]  <= tok_r[DATA_STAGES-1].hdr;
+    hold_r[DATA_STAGES] <= tok_r[DATA_STAGES-1].hold;
     for (int s = DATA_STAGES + 1; s < PIPE; s++) begin
-      hdr_r[s] <= hdr_r[s-1];
+      hdr_r[s]  <= hdr_r[s-1];
+      hold_r[s] <= hold_r[s-1];
     end
   end
 
@@ -557,6 +560,7 @@ module dh_interp
     emit_re_r <= emit_re;
     emit_im_r <= emit_im;
     o_tok.hdr <= hdr_r[PIPE-1];
+    o_tok.hold <= hold_r[PIPE-1];
     o_tok.data_valid <= emit_r;
     o_tok.strobe <= emit_r && emit_strobe_r;
     o_tok.data.re <= emit_r ? round_sat(emit_re_r) : '0;

@@ -52,11 +52,15 @@ module dh_mf
     beat_hdr_t hdr;
     logic      data_valid;
     logic      strobe;
+    logic      hold;
   } meta_t;
 
   // INPUT STAGE
   logic in_valid_r;
+  // The hold flag travels in the token delay below, not in this copy
+  /* verilator lint_off UNUSEDSIGNAL */
   tok_t in_tok_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic phase1_r;
   logic phase2_r;
   logic swap;
@@ -345,13 +349,19 @@ module dh_mf
   end
 
   always_ff @(posedge i_clk) begin
-    meta_r[0] <= '{hdr: i_tok.hdr, data_valid: i_tok.data_valid, strobe: i_tok.strobe};
+    meta_r[0] <= '{
+        hdr: i_tok.hdr,
+        data_valid: i_tok.data_valid,
+        strobe: i_tok.strobe,
+        hold: i_tok.hold
+    };
     for (int i = 1; i < LATENCY - 1; i++) begin
       meta_r[i] <= meta_r[i-1];
     end
     o_tok.hdr        <= meta_r[LATENCY-2].hdr;
     o_tok.data_valid <= meta_r[LATENCY-2].data_valid;
     o_tok.strobe     <= meta_r[LATENCY-2].strobe;
+    o_tok.hold       <= meta_r[LATENCY-2].hold;
     if (acc_done_r && meta_r[LATENCY-2].data_valid) begin
       o_tok.data.re <= round_sat(acc_re_r);
       o_tok.data.im <= round_sat(acc_im_r);
