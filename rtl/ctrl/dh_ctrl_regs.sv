@@ -48,10 +48,10 @@ module dh_ctrl_regs
       los_power: dh_agc_pkg::LOS_POWER_RESET,
       frame_timeout: dh_seq_pkg::FRAME_TIMEOUT_RESET,
       mer_log2: MER_WINDOW_RESET,
-      phase_wide: '0,
-      phase_narrow: '0,
-      offload_shift: '0,
-      los_margin: '0
+      phase_wide: dh_eq_pkg::PHASE_GAIN_WIDE_RESET,
+      phase_narrow: dh_eq_pkg::PHASE_GAIN_NARROW_RESET,
+      offload_shift: dh_eq_pkg::OFFLOAD_SHIFT_RESET,
+      los_margin: dh_seq_pkg::LOS_MARGIN_RESET
   };
 
   // REGISTERS

@@ -64,5 +64,6 @@ package dh_seq_pkg;
 
   // Reset value of LOS_THRESH.FRAME_TIMEOUT, in symbols
   localparam logic [15:0] FRAME_TIMEOUT_RESET = 16'd12288;
+  localparam logic [15:0] LOS_MARGIN_RESET = 16'd17689;  // 26 dB in Q4.12 log2 of the amplitude gain
 
 endpackage

@@ -209,5 +209,8 @@ package dh_eq_pkg;
   localparam logic [4:0] LMS_STEP_RESET = 5'd0;
   localparam logic [15:0] EQ_ENTER_RESET = 16'd12288;  // 0.75 level squared
   localparam logic [15:0] EQ_EXIT_RESET = 16'd16384;  // one level squared
+  localparam gain_t PHASE_GAIN_WIDE_RESET = '0;
+  localparam gain_t PHASE_GAIN_NARROW_RESET = '0;
+  localparam logic [4:0] OFFLOAD_SHIFT_RESET = 5'd0;
 
 endpackage
