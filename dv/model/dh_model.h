@@ -105,6 +105,8 @@ void dh_tx_step_now(int chan, double db);
 /* Clock drift (ppm per second) and carrier drift (Hz per second) from the
    next sample on, continuing from the present offsets. */
 void dh_tx_drift_now(int chan, double clock_drift, double carrier_drift);
+/* AWGN at this Es/N0 from the next sample on; 0 or above 150 removes it. */
+void dh_tx_noise_now(int chan, double es_n0_db);
 
 /* Next 12-bit I/Q sample of the channel at 16 Msps. */
 void dh_tx_sample(int chan, int *re, int *im);

@@ -304,11 +304,17 @@ void dh_tx_init(int chan, const dh_tx_cfg_t *cfg) {
   }
   for (int i = 0; i < SLOT_TAPS; i++) t->slot_taps[i] /= sum;
 
-  /* Es/N0 over the full 16 Msps band, before the slot filter */
-  double power = t->symbol_energy;
-  if (cfg->es_n0_db > 0 && cfg->es_n0_db < 150)
-    t->noise_sigma = sqrt(power * DH_SAMPLE_RATE / cfg->symbol_rate / pow(10, cfg->es_n0_db / 10) / 2);
-  t->scale = 2047.0 * pow(10, cfg->level_dbfs / 20) / sqrt(power);
+  dh_tx_noise_now(chan, cfg->es_n0_db);
+  t->scale = 2047.0 * pow(10, cfg->level_dbfs / 20) / sqrt(t->symbol_energy);
+}
+
+/* Es/N0 over the full 16 Msps band, before the slot filter */
+void dh_tx_noise_now(int chan, double es_n0_db) {
+  tx_t *t = &tx[chan];
+  t->cfg.es_n0_db = es_n0_db;
+  t->noise_sigma = 0;
+  if (es_n0_db > 0 && es_n0_db < 150)
+    t->noise_sigma = sqrt(t->symbol_energy * DH_SAMPLE_RATE / t->cfg.symbol_rate / pow(10, es_n0_db / 10) / 2);
 }
 
 /* NEIGHBOURS */

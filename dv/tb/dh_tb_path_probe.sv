@@ -40,6 +40,7 @@ module dh_tb_path_probe
     input int in_im,
     input int re,
     input int im,
+    input int hold,
     input int cycle
   );
   import "DPI-C" function void dh_path_restart(
@@ -80,7 +81,8 @@ module dh_tb_path_probe
       end
       if (i_dec_valid)
         dh_path_decision(int'(i_dec.chan), int'(i_dec.epoch), int'(i_dec.slicer_in.re),
-                         int'(i_dec.slicer_in.im), int'(i_dec.re), int'(i_dec.im), cycle);
+                         int'(i_dec.slicer_in.im), int'(i_dec.re), int'(i_dec.im), int'(i_dec.hold),
+                         cycle);
     end
   end
 

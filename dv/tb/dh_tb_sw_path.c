@@ -62,7 +62,8 @@ typedef struct {
 
   /* tallies since the last path_meter_start */
   long symbols, errors, unmatched;
-  double signal, error;
+  long held, held_errors; /* decisions flagged by an AGC level step, and their errors */
+  double signal, error;   /* over unflagged decisions, as the MER window takes them */
   long measured;
 } path_meter_t;
 
@@ -111,7 +112,7 @@ static void meter_search(int chan) {
   }
 }
 
-static void meter_decision(int chan, int epoch, int in_re, int in_im, int re, int im) {
+static void meter_decision(int chan, int epoch, int in_re, int in_im, int re, int im, int hold) {
   path_meter_t *m = &path_meter[chan];
   if (epoch != m->epoch) {
     m->epoch = epoch;
@@ -123,9 +124,12 @@ static void meter_decision(int chan, int epoch, int in_re, int in_im, int re, in
   m->hist_im[d % PATH_HISTORY] = im;
 
   double dr = 512.0 * re, di = 512.0 * im, er = in_re - dr, ei = in_im - di;
-  m->signal += dr * dr + di * di;
-  m->error += er * er + ei * ei;
-  m->measured++;
+  m->held += hold;
+  if (!hold) {
+    m->signal += dr * dr + di * di;
+    m->error += er * er + ei * ei;
+    m->measured++;
+  }
 
   if (!m->aligned) {
     if (m->decisions >= PATH_SEARCH_WINDOW && m->decisions % PATH_SEARCH_WINDOW == 0) meter_search(chan);
@@ -141,6 +145,7 @@ static void meter_decision(int chan, int epoch, int in_re, int in_im, int re, in
   int wrong = tr != re || ti != im;
   m->symbols++;
   m->errors += wrong;
+  m->held_errors += wrong && hold;
   m->window_count++;
   m->window_errors += wrong;
   if (m->window_count == PATH_CHECK_WINDOW) {
@@ -151,7 +156,7 @@ static void meter_decision(int chan, int epoch, int in_re, int in_im, int re, in
 
 static void path_meter_start(int chan) {
   path_meter_t *m = &path_meter[chan];
-  m->symbols = m->errors = m->unmatched = m->measured = 0;
+  m->symbols = m->errors = m->unmatched = m->measured = m->held = m->held_errors = 0;
   m->signal = m->error = 0;
 }
 
@@ -218,10 +223,10 @@ void dh_path_token(int stage, int chan, int epoch, int data_valid, int strobe, i
   path_value(stage, chan, epoch, re, im, strobe, cycle);
 }
 
-void dh_path_decision(int chan, int epoch, int in_re, int in_im, int re, int im, int cycle) {
+void dh_path_decision(int chan, int epoch, int in_re, int in_im, int re, int im, int hold, int cycle) {
   if (chan < 0 || chan >= PLAN_COUNT) return;
   path_value(PATH_DEC, chan, epoch, in_re, in_im, (re & 0xFF) | (im & 0xFF) << 8, cycle);
-  meter_decision(chan, epoch, in_re, in_im, re, im);
+  meter_decision(chan, epoch, in_re, in_im, re, im, hold);
 }
 
 /* CHANNEL SET-UP */
@@ -469,6 +474,7 @@ static void test_neighbour(long cycles) {
 #define PATH_POLL 10000
 
 static int path_enabled[PLAN_COUNT]; /* cycle of the channel's start */
+static unsigned path_status_seen[PLAN_COUNT]; /* STATUS bits cleared since the start */
 static int path_locked[PLAN_COUNT];  /* cycle LOCK.TS was first seen, -1 before */
 static plan_t path_plans[PLAN_COUNT];
 
@@ -516,9 +522,12 @@ static void path_seq_start(int chan, const plan_t *p, const dh_tx_cfg_t *cfg, in
   tb_expect(chan, 1, 0);
 
   path_plans[chan] = *p;
+  path_status_seen[chan] = 0;
   path_enabled[chan] = tb_cycle();
   path_locked[chan] = -1;
 }
+
+static long path_cycles_for(const plan_t *p, double symbols) { return (long)(symbols * 384e6 / plan_exact_baud(p)); }
 
 static double path_symbols(int chan, int cycles) {
   const plan_t *p = &path_plans[chan];
@@ -579,6 +588,42 @@ static void path_report_meter(int chan, const char *when) {
          m->symbols ? (double)m->errors / m->symbols : 0.0, m->realigned);
 }
 
+static void path_clear_status(int chan) {
+  path_status_seen[chan] |= reg_read(DH_CH_STATUS(chan));
+  reg_write(DH_CH_STATUS(chan), DH_STATUS_ALL_MASK);
+}
+
+/* A beat that meets an automatic restart is dropped and counted, and the
+   run cannot tell how many did, so the counters of a channel that the
+   sequencer restarted are left unchecked, and the run says so. The model
+   decodes a packet as its last byte leaves the deinterleaver,
+   and the design after the shared decoder's pipeline and queue, so the RS
+   counters are compared PATH_QUIET cycles after a packet of the channel
+   left, well before its next one, with the output held only for the read. */
+#define PATH_QUIET 5000
+#define PATH_QUIET_LIMIT 200000
+#define PATH_SINK_READY 90
+
+static void path_seq_counters(int chan) {
+  unsigned status = path_status_seen[chan] | reg_read(DH_CH_STATUS(chan));
+  if (status & DH_STATUS_AUTO_RESTART_MASK) {
+    printf("channel %d: restarted by the sequencer, counters not checked\n", chan);
+    return;
+  }
+  dh_rx_counts_t counts;
+  dh_rx_counts(chan, &counts);
+  uint32_t before = counts.packets;
+  for (long waited = 0; counts.packets == before && waited < PATH_QUIET_LIMIT; waited += 200) {
+    wait_cycles(200);
+    dh_rx_counts(chan, &counts);
+  }
+  wait_cycles(PATH_QUIET);
+  tb_sink_config(0, 0);
+  wait_cycles(2000);
+  check_counters(chan);
+  tb_sink_config(PATH_SINK_READY, 0);
+}
+
 /* Lock events since the last clear must be none. */
 static void path_check_events(int chan, const char *when) {
   unsigned status = reg_read(DH_CH_STATUS(chan)), lock = reg_read(DH_CH_LOCK(chan));
@@ -589,58 +634,73 @@ static void path_check_events(int chan, const char *when) {
 }
 
 /* AGC STEPS */
-/* 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset on channels 0 to
-   3. Once all four hold LOCK.TS, channels 0 and 2 step up by 20 dB from
-   -32 dBFS and channels 1 and 3 down by 20 dB from -12 dBFS, and 12,000
-   symbols later each steps back. No lock may fall, and every packet is
-   checked against the model's decoder. The symbol errors and uncorrectable
-   packets of each step are printed, and the AGC note allows at most
-   AGC_STEP_FLAGGED_MAX uncorrectable packets per step. */
-#define AGC_STEP_HOLD 660000
+/* 16- and 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset, linear
+   and decision feedback, on eight channels: bit 0 of the channel starts it
+   at -32 dBFS (step up first) or -12 dBFS (step down first), bit 1 selects
+   decision feedback and bit 2 256-QAM. Once all hold LOCK.TS and a quiet
+   stretch has shown no lock event, each channel steps by 20 dB, and
+   AGC_STEP_SYMBOLS later steps back. After each step no lock event may be
+   raised and LOCK.TS must hold, and the AGC note allows at most
+   AGC_STEP_FLAGGED_MAX uncorrectable packets in the AGC_STEP_SYMBOLS after
+   it. Symbol errors, held decisions and the MER of unheld decisions are
+   printed for every step. */
+#define AGC_STEP_SYMBOLS 12000
+#define AGC_STEP_QUIET 3000      /* symbols without a step before the first */
 #define AGC_STEP_FLAGGED_MAX 4
+#define AGC_STEP_LOCK_SYMBOLS 60000
 
 static void test_agc_step(long cycles) {
-  plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0};
+  plan_t plans[2] = {{DH_QAM16, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}, {DH_QAM256, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}};
   dh_tx_cfg_t cfg;
-  int mask = 0xF;
-  tb_sink_config(90, 0);
-  for (int c = 0; c < 4; c++) {
-    path_tx_config(&plan, 3400 + (uint64_t)c, &cfg);
+  (void)cycles;
+  tb_sink_config(PATH_SINK_READY, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    path_tx_config(&plans[c >> 2], 3400 + (uint64_t)c, &cfg);
     path_draw_phases(&cfg);
     cfg.level_dbfs = c % 2 ? -12 : -32;
-    path_seq_start(c, &plan, &cfg, 0);
+    path_seq_start(c, &plans[c >> 2], &cfg, (c >> 1) & 1);
   }
   /* Channels that lock go on, so that a run with one unlocked channel
      still measures the others. */
-  int locked = path_wait_lock(mask, cycles - 3 * AGC_STEP_HOLD);
-  SW_CHECK(locked == mask, "not every channel reached LOCK.TS");
+  int locked = path_wait_lock(0xFF, path_cycles_for(&plans[0], AGC_STEP_LOCK_SYMBOLS));
+  SW_CHECK(locked == 0xFF, "not every channel reached LOCK.TS within %d symbols", AGC_STEP_LOCK_SYMBOLS);
   if (!locked) return;
-  for (int c = 0; c < 4; c++) reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
-  wait_cycles(AGC_STEP_HOLD / 3);
+  for (int c = 0; c < PLAN_COUNT; c++) path_clear_status(c);
+  wait_cycles((int)path_cycles_for(&plans[0], AGC_STEP_QUIET));
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((locked >> c) & 1) path_check_events(c, "before the steps");
 
+  long worst_flagged[2] = {0, 0}, worst_errors[2] = {0, 0};
   for (int step = 0; step < 2; step++) {
-    unsigned before[4];
-    for (int c = 0; c < 4; c++) {
+    unsigned before[PLAN_COUNT];
+    for (int c = 0; c < PLAN_COUNT; c++) {
       if (!((locked >> c) & 1)) continue;
-      path_report_meter(c, step ? "after the first step" : "before the steps");
+      path_clear_status(c);
       before[c] = path_uncorrectable(c);
       path_meter_start(c);
       dh_tx_step_now(c, (c % 2 == 0) == (step == 0) ? 20 : -20);
     }
-    wait_cycles(AGC_STEP_HOLD);
-    for (int c = 0; c < 4; c++) {
+    wait_cycles((int)path_cycles_for(&plans[0], AGC_STEP_SYMBOLS * (1 + 1500e-6)));
+    for (int c = 0; c < PLAN_COUNT; c++) {
       if (!((locked >> c) & 1)) continue;
       int up = (c % 2 == 0) == (step == 0);
+      path_meter_t *m = &path_meter[c];
       unsigned flagged = path_uncorrectable(c) - before[c];
-      printf("channel %d: 20 dB step %s, %ld symbol errors in %ld symbols after it, %u uncorrectable packets\n", c,
-             up ? "up" : "down", path_meter[c].errors, path_meter[c].symbols, flagged);
+      printf("channel %d (%s-QAM, %s): 20 dB step %s, %ld symbol errors in %ld matched symbols after it, %ld decisions "
+             "held with %ld errors among them, MER %.2f dB over %ld unheld, %u uncorrectable packets\n",
+             c, c >> 2 ? "256" : "16", (c >> 1) & 1 ? "decision feedback" : "linear", up ? "up" : "down", m->errors,
+             m->symbols, m->held, m->held_errors, path_meter_mer(c), m->measured, flagged);
       SW_CHECK(flagged <= AGC_STEP_FLAGGED_MAX, "channel %d: %u uncorrectable packets after a step %s, more than %d",
                c, flagged, up ? "up" : "down", AGC_STEP_FLAGGED_MAX);
       path_check_events(c, up ? "after a step up" : "after a step down");
+      if (flagged > worst_flagged[up]) worst_flagged[up] = flagged;
+      if (m->errors > worst_errors[up]) worst_errors[up] = m->errors;
     }
   }
-  for (int c = 0; c < 4; c++)
-    if ((locked >> c) & 1) path_check_counters(c);
+  printf("worst step up: %ld uncorrectable packets, %ld symbol errors; worst step down: %ld and %ld; %d channels\n",
+         worst_flagged[1], worst_errors[1], worst_flagged[0], worst_errors[0], __builtin_popcount((unsigned)locked));
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((locked >> c) & 1) path_seq_counters(c);
 }
 
 /* ECHOES */
@@ -684,7 +744,7 @@ static void test_echo(long cycles) {
   plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
   int mask = 0xF;
-  tb_sink_config(90, 0);
+  tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < 4; c++) {
     path_tx_config(&plan, 3500 + (uint64_t)c, &cfg);
     path_draw_phases(&cfg);
@@ -702,49 +762,61 @@ static void test_echo(long cycles) {
     SW_CHECK(echo_mer_min[c] > 0, "channel %d: the equalizer note states no MER for this echo case", c);
     SW_CHECK(path_meter_mer(c) >= echo_mer_min[c], "channel %d: MER %.1f dB below %.1f dB", c, path_meter_mer(c),
              echo_mer_min[c]);
-    path_check_counters(c);
+    path_seq_counters(c);
   }
 }
 
 /* SYMBOL ERROR RATE WITH THE LOOPS CLOSED */
-/* 64-QAM on channels 0 to 3 and 256-QAM on 4 to 7 at the Es/N0 that SciPy
-   gives for an SER of 1e-3 plus 0.5 dB, acquired by the sequencer from
-   reset. After LOCK.TS each channel's decisions are matched to the
-   transmitted symbols and counted until every channel has the given number;
-   the pooled SER of each order must be at most 1e-3. */
-static void ser_check(int locked, long symbols, const char *what) {
-  long errors[2] = {0, 0}, counted[2] = {0, 0};
-  for (int c = 0; c < PLAN_COUNT; c++) {
-    if (!((locked >> c) & 1)) continue;
-    path_report_meter(c, what);
-    errors[c >= 4] += path_meter[c].errors;
-    counted[c >= 4] += path_meter[c].symbols;
-  }
-  for (int k = 0; k < 2; k++) {
-    double ser = counted[k] ? (double)errors[k] / counted[k] : 1.0;
-    printf("%s-QAM: %ld symbol errors in %ld symbols, SER %.2e against 1e-3\n", k ? "256" : "64", errors[k],
-           counted[k], ser);
-    SW_CHECK(counted[k] >= 4 * symbols && ser <= 1e-3, "%s-QAM: SER %.2e over %ld symbols", k ? "256" : "64", ser,
-             counted[k]);
-  }
+/* Eight channels of one order, half at +500 ppm and +2% carrier offset and
+   half at -500 ppm and -2%, acquired by the sequencer from reset at the
+   Es/N0 that SciPy gives for an SER of 1e-3 plus 0.5 dB. Once all hold
+   LOCK.TS, the noise steps through the points below. At each point the
+   decisions of every channel are matched to the transmitted symbols until
+   the pooled count holds SER_ERRORS_MIN errors. The Es/N0 at which the
+   pooled SER crosses 1e-3, interpolated on log SER between the points
+   around it, must lie within 0.5 dB of theory. */
+#define SER_POINTS 3
+#define SER_ERRORS_MIN 100
+#define SER_SETTLE 1000          /* symbols after a noise step before counting */
+#define SER_POINT_SYMBOLS 40000  /* per channel, the most that one point may take */
+#define SER_LOCK_SYMBOLS 60000   /* from the start, the most that acquisition may take */
+
+static const double ser_offset[SER_POINTS] = {0.5, 0.0, -0.5}; /* dB from the theoretical Es/N0 of 1e-3 */
+
+/* Pooled symbol errors and matched symbols of the locked channels. */
+static long path_pooled(int locked, long *symbols) {
+  long errors = 0;
+  *symbols = 0;
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((locked >> c) & 1) {
+      errors += path_meter[c].errors;
+      *symbols += path_meter[c].symbols;
+    }
+  return errors;
 }
 
-static void test_ser_closed(long cycles, int edge) {
-  plan_t plan64 = {DH_QAM64, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
-  plan_t plan256 = {DH_QAM256, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
-  long symbols = edge ? 6000 : 20000;
+static void test_ser_closed(long cycles, int order, int edge) {
+  double theory = order == DH_QAM64 ? es_n0_64 : es_n0_256;
+  const char *name = order == DH_QAM64 ? "64" : "256";
+  plan_t plan = {order, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
-  SW_CHECK(es_n0_64 > 0 && es_n0_256 > 0, "no Es/N0 given for the SER run");
-  plan64.es_n0_db = es_n0_64 + 0.5;
-  plan256.es_n0_db = es_n0_256 + 0.5;
+  double es[SER_POINTS], ser[SER_POINTS];
+  (void)cycles;
+  SW_CHECK(theory > 0, "no Es/N0 given for the SER run");
+  if (theory <= 0) return;
   if (edge) {
-    plan64.decim = plan256.decim = 2;
-    plan64.baud = plan256.baud = 1.8e6;
+    plan.decim = 2;
+    plan.baud = 1.8e6;
   }
-  tb_sink_config(90, 0);
+  plan.es_n0_db = theory + ser_offset[0];
+  tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
-    const plan_t *p = c < 4 ? &plan64 : &plan256;
-    path_tx_config(p, 3600 + (uint64_t)c + 100 * (uint64_t)edge, &cfg);
+    plan_t p = plan;
+    if (c % 2) {
+      p.clock_ppm = -p.clock_ppm;
+      p.carrier_fraction = -p.carrier_fraction;
+    }
+    path_tx_config(&p, 3600 + (uint64_t)c + 100 * (uint64_t)edge + 1000 * (uint64_t)order, &cfg);
     path_draw_phases(&cfg);
     if (edge) {
       /* the next 8 MHz slot at the band edge and a 1.8 MBaud signal beside
@@ -758,15 +830,54 @@ static void test_ser_closed(long cycles, int edge) {
       cfg.neighbour_rate[1] = 1.8e6;
       cfg.neighbour_db[1] = 0;
     }
-    path_seq_start(c, p, &cfg, 0);
+    path_seq_start(c, &p, &cfg, 0);
   }
-  long measure = (long)(1.15 * symbols * 384e6 / plan_exact_baud(&plan64));
-  int locked = path_wait_lock(0xFF, cycles - measure);
-  SW_CHECK(locked == 0xFF, "not every channel reached LOCK.TS");
-  SW_CHECK(path_wait_symbols(locked, symbols, measure), "too few symbols matched after lock");
-  ser_check(locked, symbols, "after lock");
+  int locked = path_wait_lock(0xFF, path_cycles_for(&plan, SER_LOCK_SYMBOLS));
+  SW_CHECK(locked == 0xFF, "not every channel reached LOCK.TS within %d symbols", SER_LOCK_SYMBOLS);
+  if (!locked) return;
+
+  for (int k = 0; k < SER_POINTS; k++) {
+    es[k] = theory + ser_offset[k];
+    for (int c = 0; c < PLAN_COUNT; c++)
+      if ((locked >> c) & 1) dh_tx_noise_now(c, es[k]);
+    wait_cycles((int)path_cycles_for(&plan, SER_SETTLE));
+    for (int c = 0; c < PLAN_COUNT; c++) {
+      path_clear_status(c);
+      path_meter_start(c);
+    }
+    long limit = path_cycles_for(&plan, SER_POINT_SYMBOLS), symbols, errors;
+    for (long waited = 0; (errors = path_pooled(locked, &symbols)) < SER_ERRORS_MIN && waited < limit;
+         waited += PATH_POLL)
+      wait_cycles(PATH_POLL);
+    ser[k] = symbols ? (double)errors / symbols : 1.0;
+    char when[64];
+    snprintf(when, sizeof when, "at Es/N0 %.2f dB", es[k]);
+    for (int c = 0; c < PLAN_COUNT; c++)
+      if ((locked >> c) & 1) {
+        path_report_meter(c, when);
+        path_check_events(c, when);
+      }
+    printf("%s-QAM at Es/N0 %.2f dB (theory for 1e-3 %+.1f dB): %ld symbol errors in %ld symbols over %d channels, "
+           "SER %.3e\n",
+           name, es[k], ser_offset[k], errors, symbols, __builtin_popcount((unsigned)locked), ser[k]);
+    SW_CHECK(errors >= SER_ERRORS_MIN, "%s-QAM at %.2f dB: %ld symbol errors, fewer than %d", name, es[k], errors,
+             SER_ERRORS_MIN);
+  }
+
+  /* Es/N0 of 1e-3 on log SER, between the two points around it, or from the
+     nearest two when none brackets it. The points run down in Es/N0. */
+  int k = 0;
+  while (k + 2 < SER_POINTS && ser[k + 1] < 1e-3) k++;
+  int bracketed = ser[k] <= 1e-3 && ser[k + 1] >= 1e-3;
+  double crossing = NAN;
+  if (ser[k] > 0 && ser[k + 1] > 0 && ser[k] != ser[k + 1])
+    crossing = es[k] + (log(1e-3) - log(ser[k])) * (es[k + 1] - es[k]) / (log(ser[k + 1]) - log(ser[k]));
+  printf("%s-QAM: SER 1e-3 at Es/N0 %.2f dB (%s between %.2f and %.2f dB), theory %.2f dB, %+.2f dB from theory\n",
+         name, crossing, bracketed ? "interpolated" : "extrapolated", es[k], es[k + 1], theory, crossing - theory);
+  SW_CHECK(!isnan(crossing) && fabs(crossing - theory) <= 0.5, "%s-QAM: SER 1e-3 at %.2f dB, theory %.2f dB", name,
+           crossing, theory);
   for (int c = 0; c < PLAN_COUNT; c++)
-    if ((locked >> c) & 1) path_check_counters(c);
+    if ((locked >> c) & 1) path_seq_counters(c);
 }
 
 /* DRIFT */
@@ -781,7 +892,7 @@ static void test_drift(long cycles) {
   dh_tx_cfg_t cfg;
   int mask = 0xF;
   double seconds = DRIFT_CYCLES / 384e6;
-  tb_sink_config(90, 0);
+  tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < 4; c++) {
     path_tx_config(&plan, 3800 + (uint64_t)c, &cfg);
     path_draw_phases(&cfg);
@@ -794,7 +905,7 @@ static void test_drift(long cycles) {
   unsigned before[4];
   for (int c = 0; c < 4; c++) {
     if (!((locked >> c) & 1)) continue;
-    reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
+    path_clear_status(c);
     before[c] = path_uncorrectable(c);
     path_meter_start(c);
     dh_tx_drift_now(c, 8000 / seconds, -0.10 * plan_exact_baud(&plan) / seconds);
@@ -814,7 +925,7 @@ static void test_drift(long cycles) {
     printf("channel %d: %d packets, %u uncorrectable during the ramp\n", c, tb_packets(c), flagged);
     SW_CHECK(flagged == 0, "channel %d: %u uncorrectable packets during the ramp", c, flagged);
     path_check_events(c, "after the ramp");
-    path_check_counters(c);
+    path_seq_counters(c);
   }
 }
 
@@ -841,7 +952,7 @@ static void test_mode_load(long cycles) {
   double mer[PLAN_COUNT];
   dh_tx_cfg_t cfg;
   int steps = (int)(sizeof mode_steps / sizeof mode_steps[0]);
-  tb_sink_config(90, 0);
+  tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     path_tx_config(&busy, 3900 + (uint64_t)c, &cfg);
     path_draw_phases(&cfg);
@@ -851,7 +962,7 @@ static void test_mode_load(long cycles) {
   SW_CHECK(locked == seven, "not every loaded channel reached LOCK.TS");
   if (!locked) return;
   for (int c = 0; c < PLAN_COUNT; c++) {
-    reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
+    path_clear_status(c);
     path_meter_start(c);
   }
   SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched before the mode changes");
@@ -885,7 +996,7 @@ static void test_mode_load(long cycles) {
     SW_CHECK(fabs(moved) <= 0.2, "channel %d: MER moved by %+.2f dB across the mode changes", c, moved);
     SW_CHECK(path_uncorrectable(c) == 0, "channel %d: uncorrectable packets", c);
     path_check_events(c, "after the mode changes");
-    path_check_counters(c);
+    path_seq_counters(c);
   }
 }
 
@@ -899,7 +1010,7 @@ static void test_ratio_ends(long cycles) {
   plan_t fast = {DH_QAM256, 1, 6.92e6, 0, 4000, 0.10, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
   int mask = 0xF;
-  tb_sink_config(90, 0);
+  tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < 4; c++) {
     const plan_t *p = c < 2 ? &slow : &fast;
     path_tx_config(p, 4100 + (uint64_t)c, &cfg);
@@ -915,7 +1026,7 @@ static void test_ratio_ends(long cycles) {
     path_report_meter(c, "after lock");
     SW_CHECK(symbols >= 0 && symbols <= 50000, "channel %d: LOCK.TS after %.0f symbols", c, symbols);
     SW_CHECK(path_meter_mer(c) >= 38, "channel %d: MER %.1f dB below 38 dB", c, path_meter_mer(c));
-    path_check_counters(c);
+    path_seq_counters(c);
   }
 }
 
@@ -934,10 +1045,14 @@ static int path_dispatch(const char *test, long cycles) {
     test_agc_step(cycles);
   else if (!strcmp(test, "echo"))
     test_echo(cycles);
-  else if (!strcmp(test, "ser_closed"))
-    test_ser_closed(cycles, 0);
-  else if (!strcmp(test, "ser_edge"))
-    test_ser_closed(cycles, 1);
+  else if (!strcmp(test, "ser_closed_64"))
+    test_ser_closed(cycles, DH_QAM64, 0);
+  else if (!strcmp(test, "ser_closed_256"))
+    test_ser_closed(cycles, DH_QAM256, 0);
+  else if (!strcmp(test, "ser_edge_64"))
+    test_ser_closed(cycles, DH_QAM64, 1);
+  else if (!strcmp(test, "ser_edge_256"))
+    test_ser_closed(cycles, DH_QAM256, 1);
   else if (!strcmp(test, "drift"))
     test_drift(cycles);
   else if (!strcmp(test, "mode_load"))

@@ -1,8 +1,10 @@
 # Top-level runs of dh_tb_sw_path.c
-TOP_TESTS += test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-neighbour test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
+TOP_TESTS += test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-neighbour test-tb-agc-step test-tb-echo
+TOP_TESTS += test-tb-ser-closed-64 test-tb-ser-closed-256 test-tb-ser-edge-64 test-tb-ser-edge-256
 TOP_TESTS += test-tb-drift test-tb-mode-load test-tb-ratio-ends
 
 .PHONY: test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-neighbour test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
+.PHONY: test-tb-ser-closed-64 test-tb-ser-closed-256 test-tb-ser-edge-64 test-tb-ser-edge-256
 .PHONY: test-tb-drift test-tb-mode-load test-tb-ratio-ends
 
 # STALE SAMPLES AND LOOP POSTS
@@ -32,27 +34,31 @@ test-tb-neighbour: $(TB_SRRC_SET)
 # every packet is checked against the model's decoder on the design's bytes.
 PATH_ARGS := +path_probe +trace_decim +trace_agc +trace_demap +trace_back $(TB_TRACE_ARGS)
 
-# 20 dB steps up and down on locked 256-QAM channels
+# 20 dB steps up and down on locked 16- and 256-QAM channels, linear and
+# decision feedback
 test-tb-agc-step: $(TB_SRRC_SET)
-	@$(call tb_run,agc_step,111,+test=agc_step +cycles=5000000 $(PATH_ARGS))
+	@$(call tb_run,agc_step,111,+test=agc_step +cycles=5400000 $(PATH_ARGS))
 
 # Pre- and post-echoes within the equalizer's span, and a post-echo that
 # only the feedback taps reach, linear and decision feedback
 test-tb-echo: $(TB_SRRC_SET)
 	@$(call tb_run,echo,113,+test=echo +cycles=3600000 $(PATH_ARGS))
 
-# Pre-RS SER at the theoretical Es/N0 for 1e-3 plus 0.5 dB, loops closed
-# from reset, at 6.92 MBaud and near the bottom of the D = 2 band with the
-# channelizer's slot filter and content beside the channel
-test-tb-ser-closed: $(TB_SRRC_SET)
-	@es64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) && \
-	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3) && \
-	$(call tb_run,ser_closed,115,+test=ser_closed +cycles=4200000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
+# Pre-RS SER of one order on eight channels, loops closed from reset, at
+# three Es/N0 points around the theoretical one for 1e-3 (from SciPy). The
+# edge runs sit near the bottom of the D = 2 band with the channelizer's
+# slot filter and content beside the channel. Each pair runs as two jobs.
+SER_ES_N0 = es64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) && \
+	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3)
 
-test-tb-ser-edge: $(TB_SRRC_SET)
-	@es64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) && \
-	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3) && \
-	$(call tb_run,ser_edge,117,+test=ser_edge +cycles=12200000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
+test-tb-ser-closed: test-tb-ser-closed-64 test-tb-ser-closed-256
+test-tb-ser-edge: test-tb-ser-edge-64 test-tb-ser-edge-256
+
+test-tb-ser-closed-64 test-tb-ser-closed-256: test-tb-ser-closed-%: $(TB_SRRC_SET)
+	@$(SER_ES_N0) && $(call tb_run,ser_closed_$*,115,+test=ser_closed_$* +cycles=10500000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
+
+test-tb-ser-edge-64 test-tb-ser-edge-256: test-tb-ser-edge-%: $(TB_SRRC_SET)
+	@$(SER_ES_N0) && $(call tb_run,ser_edge_$*,117,+test=ser_edge_$* +cycles=40000000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
 
 # Clock ramp from -4,000 to +4,000 ppm and carrier from +5% to -5% while locked
 test-tb-drift: $(TB_SRRC_SET)
