@@ -705,22 +705,39 @@ static void test_agc_step(long cycles) {
 
 /* ECHOES */
 /* Delays are input samples at 16 Msps, 2.31 per symbol at 6.92 MBaud. The
-   in-span profile puts the main path 6 samples late, so a -20 dB echo leads
-   it by 4 samples, with post-echoes of -15 dB at 4 and -25 dB at 9 samples.
-   The long profile adds a -15 dB post-echo at 14 samples (6 symbols),
-   beyond the 3.5 symbols that the 24 forward taps reach behind the centre
-   tap in decision-feedback mode, so only the feedback taps cancel it. */
+   main path is 6 samples late. The in-span profile has a -20 dB echo 4
+   samples ahead of it and post-echoes of -15 dB at 4 and -25 dB at 9
+   samples. The long profile adds a -15 dB post-echo at 14 samples
+   (6 symbols), inside the 7.5 symbols that the feed-forward taps reach
+   behind the centre tap. The far profile adds instead a -25 dB post-echo at
+   19 samples (8.2 symbols), beyond the feed-forward taps and within the
+   eighth feedback tap, so only decision feedback cancels it. */
+enum { ECHO_IN_SPAN, ECHO_LONG, ECHO_FAR, ECHO_PROFILES };
+
+static const char *echo_profile_names[ECHO_PROFILES] = {"in-span", "long", "far"};
+
 typedef struct {
   int dfe;
-  int long_echo;
+  int profile;
+  int fallback; /* a noise burst forces constant modulus after the first measurement */
 } echo_case_t;
 
-static const echo_case_t echo_cases[4] = {{0, 0}, {1, 0}, {1, 1}, {0, 1}};
+static const echo_case_t echo_cases[PLAN_COUNT] = {
+    {0, ECHO_IN_SPAN, 0}, {1, ECHO_IN_SPAN, 0}, {0, ECHO_LONG, 0}, {1, ECHO_LONG, 0},
+    {0, ECHO_FAR, 0},     {1, ECHO_FAR, 0},     {1, ECHO_LONG, 1}, {1, ECHO_FAR, 1},
+};
 
-/* MER that the equalizer note states for each case */
-static const double echo_mer_min[4] = {30, 30, 30, 30};
+/* MER that the equalizer note states, per profile, linear then decision
+   feedback; zero where it states none */
+static const double echo_mer_min[ECHO_PROFILES][2] = {{30, 30}, {30, 30}, {0, 0}};
 
-static void echo_profile(dh_tx_cfg_t *cfg, int long_echo) {
+#define ECHO_LOCK_SYMBOLS 60000
+#define ECHO_MER_SYMBOLS 8000
+#define ECHO_BURST_ES_N0 12  /* dB, far below the EQ_DD exit of 256-QAM */
+#define ECHO_BURST_SYMBOLS 1000
+#define ECHO_RETURN_SYMBOLS 12000 /* below the reset frame timeout, so a restart cannot stand in */
+
+static void echo_profile(dh_tx_cfg_t *cfg, int profile) {
   cfg->echo_main = 6;
   cfg->echo_count = 3;
   cfg->echo_delay[0] = 2;
@@ -732,38 +749,97 @@ static void echo_profile(dh_tx_cfg_t *cfg, int long_echo) {
   cfg->echo_delay[2] = 15;
   cfg->echo_re[2] = 0.04;
   cfg->echo_im[2] = 0.04;
-  if (long_echo) {
+  if (profile == ECHO_LONG) {
     cfg->echo_count = 4;
     cfg->echo_delay[3] = 20;
     cfg->echo_re[3] = 0.0;
     cfg->echo_im[3] = -0.178;
+  } else if (profile == ECHO_FAR) {
+    cfg->echo_count = 4;
+    cfg->echo_delay[3] = 25;
+    cfg->echo_re[3] = -0.0398;
+    cfg->echo_im[3] = 0.0398;
   }
+}
+
+static void echo_check_mer(int chan, const char *when) {
+  const echo_case_t *e = &echo_cases[chan];
+  double floor = echo_mer_min[e->profile][e->dfe];
+  printf("channel %d: %s, %s profile%s\n", chan, e->dfe ? "decision feedback" : "linear",
+         echo_profile_names[e->profile], e->fallback ? ", noise burst" : "");
+  path_report_meter(chan, when);
+  SW_CHECK(floor > 0, "channel %d: the equalizer note states no MER for the %s profile in %s mode", chan,
+           echo_profile_names[e->profile], e->dfe ? "decision-feedback" : "linear");
+  SW_CHECK(path_meter_mer(chan) >= floor, "channel %d %s: MER %.2f dB below %.1f dB", chan, when,
+           path_meter_mer(chan), floor);
 }
 
 static void test_echo(long cycles) {
   plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
-  int mask = 0xF;
+  int bursts = 0;
+  (void)cycles;
   tb_sink_config(PATH_SINK_READY, 0);
-  for (int c = 0; c < 4; c++) {
+  for (int c = 0; c < PLAN_COUNT; c++) {
     path_tx_config(&plan, 3500 + (uint64_t)c, &cfg);
     path_draw_phases(&cfg);
-    echo_profile(&cfg, echo_cases[c].long_echo);
+    echo_profile(&cfg, echo_cases[c].profile);
     path_seq_start(c, &plan, &cfg, echo_cases[c].dfe);
+    bursts |= echo_cases[c].fallback << c;
   }
-  int locked = path_wait_lock(mask, cycles - 600000);
-  SW_CHECK(locked == mask, "not every channel reached LOCK.TS");
-  SW_CHECK(path_wait_symbols(locked, 8000, 600000), "too few symbols matched after lock");
-  for (int c = 0; c < 4; c++) {
-    if (!((locked >> c) & 1)) continue;
-    printf("channel %d: %s, %s profile\n", c, echo_cases[c].dfe ? "decision feedback" : "linear",
-           echo_cases[c].long_echo ? "long" : "in-span");
-    path_report_meter(c, "after lock");
-    SW_CHECK(echo_mer_min[c] > 0, "channel %d: the equalizer note states no MER for this echo case", c);
-    SW_CHECK(path_meter_mer(c) >= echo_mer_min[c], "channel %d: MER %.1f dB below %.1f dB", c, path_meter_mer(c),
-             echo_mer_min[c]);
-    path_seq_counters(c);
+  int locked = path_wait_lock(0xFF, path_cycles_for(&plan, ECHO_LOCK_SYMBOLS));
+  SW_CHECK(locked == 0xFF, "not every channel reached LOCK.TS within %d symbols", ECHO_LOCK_SYMBOLS);
+  if (!locked) return;
+  SW_CHECK(path_wait_symbols(locked, ECHO_MER_SYMBOLS, path_cycles_for(&plan, 1.2 * ECHO_MER_SYMBOLS)),
+           "too few symbols matched after lock");
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((locked >> c) & 1) echo_check_mer(c, "after lock");
+
+  /* Fallback. A burst of noise drives the decision error past EXIT_LMS and
+     frame sync out of lock, so the channel must fall back to constant
+     modulus and then find LMS, its feedback taps and LOCK.TS again on the
+     same echoes, without a restart. */
+  bursts &= locked;
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((bursts >> c) & 1) {
+      path_clear_status(c);
+      tb_allow_loss(c);
+      dh_tx_noise_now(c, ECHO_BURST_ES_N0);
+    }
+  wait_cycles((int)path_cycles_for(&plan, ECHO_BURST_SYMBOLS));
+  int burst_end = tb_cycle(), back = 0;
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((bursts >> c) & 1) dh_tx_noise_now(c, 0);
+  for (long waited = 0; back != bursts && waited < path_cycles_for(&plan, ECHO_RETURN_SYMBOLS); waited += PATH_POLL) {
+    wait_cycles(PATH_POLL);
+    for (int c = 0; c < PLAN_COUNT; c++) {
+      if (!((bursts >> c) & 1) || ((back >> c) & 1)) continue;
+      unsigned lock = reg_read(DH_CH_LOCK(c)), status = reg_read(DH_CH_STATUS(c));
+      if ((status & DH_STATUS_EQ_DD_FALL_MASK) && (lock & DH_LOCK_EQ_DD_MASK) && (lock & DH_LOCK_TS_MASK)) {
+        back |= 1 << c;
+        path_meter_start(c);
+        printf("channel %d: LOCK.EQ_DD and LOCK.TS again %.0f symbols after the burst\n", c,
+               path_symbols(c, tb_cycle() - burst_end));
+      }
+    }
   }
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    if (!((bursts >> c) & 1)) continue;
+    unsigned lock = reg_read(DH_CH_LOCK(c)), status = reg_read(DH_CH_STATUS(c));
+    printf("channel %d after the burst: STATUS 0x%08x, LOCK 0x%03x\n", c, status, lock);
+    SW_CHECK(status & DH_STATUS_EQ_DD_FALL_MASK, "channel %d: the burst did not make EQ_DD fall", c);
+    SW_CHECK(!(status & DH_STATUS_AUTO_RESTART_MASK), "channel %d: restarted after the burst", c);
+    SW_CHECK((back >> c) & 1, "channel %d: no LOCK.EQ_DD and LOCK.TS within %d symbols of the burst, LOCK 0x%03x", c,
+             ECHO_RETURN_SYMBOLS, lock);
+  }
+  if (back) {
+    SW_CHECK(path_wait_symbols(back, ECHO_MER_SYMBOLS, path_cycles_for(&plan, 1.2 * ECHO_MER_SYMBOLS)),
+             "too few symbols matched after the return");
+    for (int c = 0; c < PLAN_COUNT; c++)
+      if ((back >> c) & 1) echo_check_mer(c, "after the fallback");
+  }
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((locked >> c) & 1) path_seq_counters(c);
 }
 
 /* SYMBOL ERROR RATE WITH THE LOOPS CLOSED */

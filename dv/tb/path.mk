@@ -39,10 +39,11 @@ PATH_ARGS := +path_probe +trace_decim +trace_agc +trace_demap +trace_back $(TB_T
 test-tb-agc-step: $(TB_SRRC_SET)
 	@$(call tb_run,agc_step,111,+test=agc_step +cycles=5400000 $(PATH_ARGS))
 
-# Pre- and post-echoes within the equalizer's span, and a post-echo that
-# only the feedback taps reach, linear and decision feedback
+# Echo profiles within the forward taps' reach, and one beyond it that only
+# the feedback taps reach, linear and decision feedback from blind start;
+# then a noise burst forces two feedback channels back to constant modulus
 test-tb-echo: $(TB_SRRC_SET)
-	@$(call tb_run,echo,113,+test=echo +cycles=3600000 $(PATH_ARGS))
+	@$(call tb_run,echo,113,+test=echo +cycles=5300000 $(PATH_ARGS))
 
 # Pre-RS SER of one order on eight channels, loops closed from reset, at
 # three Es/N0 points around the theoretical one for 1e-3 (from SciPy). The
