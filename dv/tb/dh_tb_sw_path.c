@@ -583,9 +583,10 @@ static unsigned path_uncorrectable(int chan) {
 
 static void path_report_meter(int chan, const char *when) {
   path_meter_t *m = &path_meter[chan];
-  printf("channel %d %s: MER %.2f dB over %ld decisions, %ld symbol errors in %ld matched (SER %.2e), %ld realigned\n",
+  printf("channel %d %s: MER %.2f dB over %ld decisions, %ld symbol errors in %ld matched (SER %.2e), %ld unmatched, "
+         "%ld realigned since the start\n",
          chan, when, path_meter_mer(chan), m->measured, m->errors, m->symbols,
-         m->symbols ? (double)m->errors / m->symbols : 0.0, m->realigned);
+         m->symbols ? (double)m->errors / m->symbols : 0.0, m->unmatched, m->realigned);
 }
 
 static void path_clear_status(int chan) {
@@ -686,10 +687,11 @@ static void test_agc_step(long cycles) {
       int up = (c % 2 == 0) == (step == 0);
       path_meter_t *m = &path_meter[c];
       unsigned flagged = path_uncorrectable(c) - before[c];
-      printf("channel %d (%s-QAM, %s): 20 dB step %s, %ld symbol errors in %ld matched symbols after it, %ld decisions "
-             "held with %ld errors among them, MER %.2f dB over %ld unheld, %u uncorrectable packets\n",
+      printf("channel %d (%s-QAM, %s): 20 dB step %s, %ld symbol errors in %ld matched symbols after it (%ld not "
+             "matched), %ld decisions held with %ld errors among them, MER %.2f dB over %ld unheld, %u uncorrectable "
+             "packets\n",
              c, c >> 2 ? "256" : "16", (c >> 1) & 1 ? "decision feedback" : "linear", up ? "up" : "down", m->errors,
-             m->symbols, m->held, m->held_errors, path_meter_mer(c), m->measured, flagged);
+             m->symbols, m->unmatched, m->held, m->held_errors, path_meter_mer(c), m->measured, flagged);
       SW_CHECK(flagged <= AGC_STEP_FLAGGED_MAX, "channel %d: %u uncorrectable packets after a step %s, more than %d",
                c, flagged, up ? "up" : "down", AGC_STEP_FLAGGED_MAX);
       path_check_events(c, up ? "after a step up" : "after a step down");
@@ -859,14 +861,16 @@ static void test_echo(long cycles) {
 
 static const double ser_offset[SER_POINTS] = {0.5, 0.0, -0.5}; /* dB from the theoretical Es/N0 of 1e-3 */
 
-/* Pooled symbol errors and matched symbols of the locked channels. */
-static long path_pooled(int locked, long *symbols) {
+/* Pooled symbol errors, matched and unmatched symbols of the locked
+   channels. */
+static long path_pooled(int locked, long *symbols, long *unmatched) {
   long errors = 0;
-  *symbols = 0;
+  *symbols = *unmatched = 0;
   for (int c = 0; c < PLAN_COUNT; c++)
     if ((locked >> c) & 1) {
       errors += path_meter[c].errors;
       *symbols += path_meter[c].symbols;
+      *unmatched += path_meter[c].unmatched;
     }
   return errors;
 }
@@ -921,8 +925,8 @@ static void test_ser_closed(long cycles, int order, int edge) {
       path_clear_status(c);
       path_meter_start(c);
     }
-    long limit = path_cycles_for(&plan, SER_POINT_SYMBOLS), symbols, errors;
-    for (long waited = 0; (errors = path_pooled(locked, &symbols)) < SER_ERRORS_MIN && waited < limit;
+    long limit = path_cycles_for(&plan, SER_POINT_SYMBOLS), symbols, unmatched, errors;
+    for (long waited = 0; (errors = path_pooled(locked, &symbols, &unmatched)) < SER_ERRORS_MIN && waited < limit;
          waited += PATH_POLL)
       wait_cycles(PATH_POLL);
     ser[k] = symbols ? (double)errors / symbols : 1.0;
@@ -938,6 +942,8 @@ static void test_ser_closed(long cycles, int order, int edge) {
            name, es[k], ser_offset[k], errors, symbols, __builtin_popcount((unsigned)locked), ser[k]);
     SW_CHECK(errors >= SER_ERRORS_MIN, "%s-QAM at %.2f dB: %ld symbol errors, fewer than %d", name, es[k], errors,
              SER_ERRORS_MIN);
+    SW_CHECK(unmatched == 0, "%s-QAM at %.2f dB: %ld decisions not matched to the transmitter, so errors may be missed",
+             name, es[k], unmatched);
   }
 
   /* Es/N0 of 1e-3 on log SER, between the two points around it, or from the
