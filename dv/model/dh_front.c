@@ -38,6 +38,8 @@ typedef struct {
   unsigned long long short_power, long_power;
   int short_count, long_count;
   int updates;
+  unsigned long long step_power; /* level-step window and its state */
+  int step_count, step_state;
 
   /* comparison */
   double design_re[QUEUE], design_im[QUEUE];
@@ -252,16 +254,41 @@ static long agc_log(unsigned long long v) {
   return 1024L * p + lround(1024.0 * log2(1.0 + r / 256.0));
 }
 
+enum { AGC_IDLE, AGC_DETECT, AGC_SETTLE };
+
+static long agc_setpoint_of(const stage_t *s) { return s->cfg.agc_setpoint ? s->cfg.agc_setpoint : 1; }
+
+/* Out-of-window magnitude: 2^(7 + n) with 4^n the first power of four at or
+   above the setpoint, at most the rail's limit. */
+static long agc_window(long setpoint) {
+  int n = 0;
+  while ((1L << (2 * n)) < setpoint) n++;
+  return 7 + n >= 15 ? 32767 : 1L << (7 + n);
+}
+
 static void agc_push(stage_t *s, double re, double im) {
   long long xr = (long long)re, xi = (long long)im;
   int i = (int)(s->gain >> 20); /* signed integer part, -8 .. 7 */
   int m = (int)((s->gain >> 12) & 255);
   long long mant = llround(16384.0 * pow(2.0, (m + 0.5) / 256.0));
   int shift = 14 - i;
-  queue_output(s, (double)sat16(floor_shift(xr * mant + (1ll << (shift - 1)), shift)),
-               (double)sat16(floor_shift(xi * mant + (1ll << (shift - 1)), shift)));
-  s->short_power += (unsigned long long)(xr * xr + xi * xi);
+  long yr = sat16(floor_shift(xr * mant + (1ll << (shift - 1)), shift));
+  long yi = sat16(floor_shift(xi * mant + (1ll << (shift - 1)), shift));
+  queue_output(s, (double)yr, (double)yi);
+  unsigned long long power = (unsigned long long)(xr * xr + xi * xi);
+  s->short_power += power;
   s->short_count++;
+
+  long limit = agc_window(agc_setpoint_of(s));
+  int out = labs(yr) >= limit || labs(yi) >= limit;
+  if (s->step_state == AGC_IDLE && s->updates >= 1 && out) {
+    s->step_state = AGC_DETECT;
+    s->step_power = power;
+    s->step_count = 1;
+  } else {
+    s->step_power += power;
+    s->step_count++;
+  }
 }
 
 /* Loop shift of a tracking update: 0 right after a jump, then a ramp that
@@ -274,39 +301,72 @@ static int agc_loop_shift(int updates, int agc_shift) {
   return k < agc_shift ? k : agc_shift;
 }
 
+static long long agc_clamp(stage_t *s, long long g) {
+  g = g > 8388607 ? 8388607 : g < -8388608 ? -8388608 : g;
+  if (g == 8388607 || g == -8388608) s->step_state = AGC_IDLE;
+  return g;
+}
+
+/* Level-step rules first, then the gears. */
 void dh_stage_slot_end(int stage, int chan, int epoch) {
   stage_t *s = &stages[stage][chan];
-  if (stage != DH_STAGE_AGC || !s->active || epoch != s->epoch || s->short_count < 64) return;
-  long setpoint = s->cfg.agc_setpoint ? s->cfg.agc_setpoint : 1;
+  if (stage != DH_STAGE_AGC || !s->active || epoch != s->epoch) return;
+  long setpoint = agc_setpoint_of(s);
   long target = agc_log((unsigned long long)setpoint) + 10240 - (long)floor_shift(s->gain, 9);
-  long short_error = target - (agc_log(s->short_power) - agc_log((unsigned long long)s->short_count));
-  unsigned long long long_power = s->long_power + s->short_power;
-  int long_count = s->long_count + s->short_count;
-  long long_error = target - (agc_log(long_power) - agc_log((unsigned long long)long_count));
-  int window = 64 << (s->updates < 6 ? s->updates : 6);
-  long long g = s->gain;
 
-  if (labs(short_error) >= 2048) {
-    g += (long long)short_error * 512;
+  long step_error = target - (agc_log(s->step_power) - agc_log((unsigned long long)s->step_count));
+  int pending = s->step_state == AGC_DETECT && s->step_count >= 8;
+  int step = s->step_state == AGC_IDLE && s->updates >= 1 && s->step_count >= 16 && labs(step_error) >= 4096;
+  int further = s->step_state == AGC_SETTLE && s->step_count >= 16 && labs(step_error) >= 2048;
+  if (pending || step || further) {
+    s->step_state = AGC_SETTLE;
+    s->gain = (long)agc_clamp(s, s->gain + (long long)step_error * 512);
     s->updates = 0;
-    long_power = 0;
-    long_count = 0;
-  } else if (long_count >= window && s->updates >= 6 && labs(long_error) >= 384) {
-    g += (long long)long_error * 512;
-    s->updates = 0;
-    long_power = 0;
-    long_count = 0;
-  } else if (long_count >= window) {
-    g += floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
-    if (s->updates < 65535) s->updates++;
-    long_power = 0;
-    long_count = 0;
+    s->short_power = s->long_power = s->step_power = 0;
+    s->short_count = s->long_count = s->step_count = 0;
+    return;
   }
-  s->gain = (long)(g > 8388607 ? 8388607 : g < -8388608 ? -8388608 : g);
-  s->long_power = long_power;
-  s->long_count = long_count;
-  s->short_power = 0;
-  s->short_count = 0;
+  if (s->step_state == AGC_DETECT) return;
+
+  if (s->short_count >= 64) {
+    long short_error = target - (agc_log(s->short_power) - agc_log((unsigned long long)s->short_count));
+    unsigned long long long_power = s->long_power + s->short_power;
+    int long_count = s->long_count + s->short_count;
+    long long_error = target - (agc_log(long_power) - agc_log((unsigned long long)long_count));
+    int window = 64 << (s->updates < 6 ? s->updates : 6);
+    long long g = s->gain;
+    int jump = 0, written = 1;
+
+    if (labs(short_error) >= 2048) {
+      g += (long long)short_error * 512;
+      s->updates = 0;
+      long_power = 0;
+      long_count = 0;
+      jump = 1;
+    } else if (long_count >= window && s->updates >= 6 && labs(long_error) >= 384) {
+      g += (long long)long_error * 512;
+      s->updates = 0;
+      long_power = 0;
+      long_count = 0;
+    } else if (long_count >= window) {
+      g += floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
+      if (s->updates < 65535) s->updates++;
+      long_power = 0;
+      long_count = 0;
+    } else {
+      written = 0;
+    }
+    if (s->step_state == AGC_SETTLE && !jump) s->step_state = AGC_IDLE;
+    s->gain = (long)(written ? agc_clamp(s, g) : g);
+    s->long_power = long_power;
+    s->long_count = long_count;
+    s->short_power = 0;
+    s->short_count = 0;
+  }
+  if (s->step_count >= 16) {
+    s->step_power = 0;
+    s->step_count = 0;
+  }
 }
 
 /* DEROTATOR, OPEN LOOP, BIT-EXACT */
