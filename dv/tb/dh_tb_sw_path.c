@@ -63,6 +63,8 @@ typedef struct {
   /* tallies since the last path_meter_start */
   long symbols, errors, unmatched;
   long held, held_errors; /* decisions flagged by an AGC level step, and their errors */
+  long seen;              /* decisions, matched or not */
+  long first_error, last_error, last_held; /* decision numbers, -1 for none */
   double signal, error;   /* over unflagged decisions, as the MER window takes them */
   long measured;
 } path_meter_t;
@@ -124,7 +126,9 @@ static void meter_decision(int chan, int epoch, int in_re, int in_im, int re, in
   m->hist_im[d % PATH_HISTORY] = im;
 
   double dr = 512.0 * re, di = 512.0 * im, er = in_re - dr, ei = in_im - di;
+  long number = m->seen++;
   m->held += hold;
+  if (hold) m->last_held = number;
   if (!hold) {
     m->signal += dr * dr + di * di;
     m->error += er * er + ei * ei;
@@ -146,6 +150,10 @@ static void meter_decision(int chan, int epoch, int in_re, int in_im, int re, in
   m->symbols++;
   m->errors += wrong;
   m->held_errors += wrong && hold;
+  if (wrong) {
+    if (m->first_error < 0) m->first_error = number;
+    m->last_error = number;
+  }
   m->window_count++;
   m->window_errors += wrong;
   if (m->window_count == PATH_CHECK_WINDOW) {
@@ -156,7 +164,8 @@ static void meter_decision(int chan, int epoch, int in_re, int in_im, int re, in
 
 static void path_meter_start(int chan) {
   path_meter_t *m = &path_meter[chan];
-  m->symbols = m->errors = m->unmatched = m->measured = m->held = m->held_errors = 0;
+  m->symbols = m->errors = m->unmatched = m->measured = m->held = m->held_errors = m->seen = 0;
+  m->first_error = m->last_error = m->last_held = -1;
   m->signal = m->error = 0;
 }
 
@@ -692,6 +701,8 @@ static void test_agc_step(long cycles) {
              "packets\n",
              c, c >> 2 ? "256" : "16", (c >> 1) & 1 ? "decision feedback" : "linear", up ? "up" : "down", m->errors,
              m->symbols, m->unmatched, m->held, m->held_errors, path_meter_mer(c), m->measured, flagged);
+      printf("channel %d: decisions after the step numbered from 0, errors from %ld to %ld, last held %ld\n", c,
+             m->first_error, m->last_error, m->last_held);
       SW_CHECK(flagged <= AGC_STEP_FLAGGED_MAX, "channel %d: %u uncorrectable packets after a step %s, more than %d",
                c, flagged, up ? "up" : "down", AGC_STEP_FLAGGED_MAX);
       path_check_events(c, up ? "after a step up" : "after a step down");
