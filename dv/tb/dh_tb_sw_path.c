@@ -648,13 +648,14 @@ static void path_check_events(int chan, const char *when) {
    and decision feedback, on eight channels: bit 0 of the channel starts it
    at -32 dBFS (step up first) or -12 dBFS (step down first), bit 1 selects
    decision feedback and bit 2 256-QAM. Once all hold LOCK.TS and a quiet
-   stretch has shown no lock event, each channel steps by 20 dB, and
-   AGC_STEP_SYMBOLS later steps back. After each step no lock event may be
+   stretch has shown no lock event, each channel steps by 20 dB and back,
+   twice, AGC_STEP_SYMBOLS apart. After each step no lock event may be
    raised and LOCK.TS must hold, and the AGC note allows at most
    AGC_STEP_FLAGGED_MAX uncorrectable packets in the AGC_STEP_SYMBOLS after
    it. Symbol errors, held decisions and the MER of unheld decisions are
    printed for every step. */
 #define AGC_STEP_SYMBOLS 12000
+#define AGC_STEPS 4              /* per channel, at most the transmitter's DH_MAX_STEPS */
 #define AGC_STEP_QUIET 3000      /* symbols without a step before the first */
 #define AGC_STEP_FLAGGED_MAX 4
 #define AGC_STEP_LOCK_SYMBOLS 60000
@@ -681,19 +682,20 @@ static void test_agc_step(long cycles) {
     if ((locked >> c) & 1) path_check_events(c, "before the steps");
 
   long worst_flagged[2] = {0, 0}, worst_errors[2] = {0, 0};
-  for (int step = 0; step < 2; step++) {
+  int steps[2] = {0, 0};
+  for (int step = 0; step < AGC_STEPS; step++) {
     unsigned before[PLAN_COUNT];
     for (int c = 0; c < PLAN_COUNT; c++) {
       if (!((locked >> c) & 1)) continue;
       path_clear_status(c);
       before[c] = path_uncorrectable(c);
       path_meter_start(c);
-      dh_tx_step_now(c, (c % 2 == 0) == (step == 0) ? 20 : -20);
+      dh_tx_step_now(c, (c % 2 == 0) == (step % 2 == 0) ? 20 : -20);
     }
     wait_cycles((int)path_cycles_for(&plans[0], AGC_STEP_SYMBOLS * (1 + 1500e-6)));
     for (int c = 0; c < PLAN_COUNT; c++) {
       if (!((locked >> c) & 1)) continue;
-      int up = (c % 2 == 0) == (step == 0);
+      int up = (c % 2 == 0) == (step % 2 == 0);
       path_meter_t *m = &path_meter[c];
       unsigned flagged = path_uncorrectable(c) - before[c];
       printf("channel %d (%s-QAM, %s): 20 dB step %s, %ld symbol errors in %ld matched symbols after it (%ld not "
@@ -706,12 +708,13 @@ static void test_agc_step(long cycles) {
       SW_CHECK(flagged <= AGC_STEP_FLAGGED_MAX, "channel %d: %u uncorrectable packets after a step %s, more than %d",
                c, flagged, up ? "up" : "down", AGC_STEP_FLAGGED_MAX);
       path_check_events(c, up ? "after a step up" : "after a step down");
+      steps[up]++;
       if (flagged > worst_flagged[up]) worst_flagged[up] = flagged;
       if (m->errors > worst_errors[up]) worst_errors[up] = m->errors;
     }
   }
-  printf("worst step up: %ld uncorrectable packets, %ld symbol errors; worst step down: %ld and %ld; %d channels\n",
-         worst_flagged[1], worst_errors[1], worst_flagged[0], worst_errors[0], __builtin_popcount((unsigned)locked));
+  printf("worst of %d steps up: %ld uncorrectable packets, %ld symbol errors; worst of %d steps down: %ld and %ld\n",
+         steps[1], worst_flagged[1], worst_errors[1], steps[0], worst_flagged[0], worst_errors[0]);
   for (int c = 0; c < PLAN_COUNT; c++)
     if ((locked >> c) & 1) path_seq_counters(c);
 }

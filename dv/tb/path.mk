@@ -37,7 +37,7 @@ PATH_ARGS := +path_probe +trace_decim +trace_agc +trace_demap +trace_back $(TB_T
 # 20 dB steps up and down on locked 16- and 256-QAM channels, linear and
 # decision feedback
 test-tb-agc-step: $(TB_SRRC_SET)
-	@$(call tb_run,agc_step,111,+test=agc_step +cycles=5400000 $(PATH_ARGS))
+	@$(call tb_run,agc_step,111,+test=agc_step +cycles=6800000 $(PATH_ARGS))
 
 # Echo profiles within the forward taps' reach, and one beyond it that only
 # the feedback taps reach, linear and decision feedback from blind start;
