@@ -1007,6 +1007,7 @@ static void test_drift(long cycles) {
     if (!((locked >> c) & 1)) continue;
     path_clear_status(c);
     before[c] = path_uncorrectable(c);
+    path_report_meter(c, "from lock to the ramp");
     path_meter_start(c);
     dh_tx_drift_now(c, 8000 / seconds, -0.10 * plan_exact_baud(&plan) / seconds);
   }
