@@ -898,7 +898,7 @@ static void test_ser_closed(long cycles, int order, int edge) {
   const char *name = order == DH_QAM64 ? "64" : "256";
   plan_t plan = {order, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
-  double es[SER_POINTS], ser[SER_POINTS];
+  double es[SER_POINTS], ser[SER_POINTS], spread[SER_POINTS];
   (void)cycles;
   SW_CHECK(theory > 0, "no Es/N0 given for the SER run");
   if (theory <= 0) return;
@@ -948,6 +948,7 @@ static void test_ser_closed(long cycles, int order, int edge) {
          waited += PATH_POLL)
       wait_cycles(PATH_POLL);
     ser[k] = symbols ? (double)errors / symbols : 1.0;
+    spread[k] = errors > 0 ? 1.96 / sqrt((double)errors) : 1.0; /* relative 95% half-width of a Poisson count */
     char when[64];
     snprintf(when, sizeof when, "at Es/N0 %.2f dB", es[k]);
     for (int c = 0; c < PLAN_COUNT; c++)
@@ -969,11 +970,18 @@ static void test_ser_closed(long cycles, int order, int edge) {
   int k = 0;
   while (k + 2 < SER_POINTS && ser[k + 1] < 1e-3) k++;
   int bracketed = ser[k] <= 1e-3 && ser[k + 1] >= 1e-3;
-  double crossing = NAN;
-  if (ser[k] > 0 && ser[k + 1] > 0 && ser[k] != ser[k + 1])
-    crossing = es[k] + (log(1e-3) - log(ser[k])) * (es[k + 1] - es[k]) / (log(ser[k + 1]) - log(ser[k]));
-  printf("%s-QAM: SER 1e-3 at Es/N0 %.2f dB (%s between %.2f and %.2f dB), theory %.2f dB, %+.2f dB from theory\n",
-         name, crossing, bracketed ? "interpolated" : "extrapolated", es[k], es[k + 1], theory, crossing - theory);
+  double crossing = NAN, low = NAN, high = NAN;
+  if (ser[k] > 0 && ser[k + 1] > 0 && ser[k] != ser[k + 1]) {
+    double slope = (es[k + 1] - es[k]) / (log(ser[k + 1]) - log(ser[k]));
+    crossing = es[k] + (log(1e-3) - log(ser[k])) * slope;
+    /* both points at the same end of their 95% intervals, the widest case */
+    low = es[k] + (log(1e-3) - log(ser[k] * (1 - spread[k]))) * slope;
+    high = es[k] + (log(1e-3) - log(ser[k] * (1 + spread[k]))) * slope;
+  }
+  printf("%s-QAM: SER 1e-3 at Es/N0 %.2f dB (%s between %.2f and %.2f dB), theory %.2f dB, %+.2f dB from theory, "
+         "%+.2f to %+.2f dB with both points at the ends of their 95%% intervals\n",
+         name, crossing, bracketed ? "interpolated" : "extrapolated", es[k], es[k + 1], theory, crossing - theory,
+         fmin(low, high) - theory, fmax(low, high) - theory);
   SW_CHECK(!isnan(crossing) && fabs(crossing - theory) <= 0.5, "%s-QAM: SER 1e-3 at %.2f dB, theory %.2f dB", name,
            crossing, theory);
   for (int c = 0; c < PLAN_COUNT; c++)
