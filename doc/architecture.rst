@@ -12,17 +12,20 @@ Chain
 
 ::
 
-   AXIS in -> input FIFOs -> decimator -> AGC -> interpolator -> derotator -> matched filter -> equalizer+slicer -> demapper
-                                                  ^ timing NCO      ^ carrier NCO        | timing detector     | phase error
-                                                  |_________________|____________________| and loop filter     |
-                                                                    |__________________________________________|
+   AXIS in -> input FIFOs -> decimator -> AGC -> interpolator -> derotator -> matched filter -> equalizer, rotator, slicer -> demapper
+                                                  ^ timing NCO      ^ carrier NCO        | timing detector       | phase loop per symbol
+                                                  |                 | and FLL            | and loop filter       |
+                                                  |_________________|____________________|                       |
+                                                                    |____________________________________________|
+                                                                          loop frequency offloaded to the front
 
    demapper -> frame sync -> deinterleaver -> packet store <-> RS decoder
                                                    |
                                                    +-> descrambler and output -> AXIS out
 
 - The interpolator resamples to exactly two samples per symbol, so the matched filter, the timing detector and the equalizer run at T/2 and the SRRC coefficients depend only on the roll-off.
-- The derotator sits ahead of the matched filter, so a carrier offset of up to 12% of the symbol rate is removed before the SRRC cuts the band edge. It is the only rotation in the chain, and the equalizer's decision-directed error needs no back-rotation.
+- Carrier recovery uses two rotations. The derotator sits ahead of the matched filter, so a carrier offset of up to 12% of the symbol rate is removed before the SRRC cuts the band edge, and its band-edge frequency loop pulls in that offset. A phase rotator between the equalizer's feed-forward sum and its feedback subtraction closes the carrier phase loop symbol by symbol, a few symbols from the slicer instead of the 25 symbols that a loop closed at the derotator would see. The phase loop's frequency term is moved to the derotator through a mailbox, slowly enough that the hand-over steps neither phase nor frequency, so the equalizer only sees what the front leaves.
+- The feed-forward taps adapt on the error rotated back by the rotator's phase, and the feedback taps on the rotated side.
 - Spectral inversion is a conjugation at the decimator input.
 
 .. list-table::
@@ -86,7 +89,7 @@ Chain
 Tokens
 ------
 
-Every three cycles the scheduler issues a token (``tok_t`` in ``dh_pkg``) carrying the channel, the beat index with first-beat and last-beat flags, the channel's epoch and, when the channel's FIFO gave one, a sample. A token without a sample still travels, so every stage sees the slot boundaries at a fixed offset from the scheduler. Each stage passes the token on at its own fixed latency and marks with ``data_valid`` whether it carries a sample. After the interpolator, ``strobe`` marks the on-time sample of each symbol. The decimator, AGC, derotator and equalizer carry their tokens through one shift register module, ``dh_beat_pipe``, with the stage's latency as its parameter.
+Every three cycles the scheduler issues a token (``tok_t`` in ``dh_pkg``) carrying the channel, the beat index with first-beat and last-beat flags, the channel's epoch and, when the channel's FIFO gave one, a sample. A token without a sample still travels, so every stage sees the slot boundaries at a fixed offset from the scheduler. Each stage passes the token on at its own fixed latency and marks with ``data_valid`` whether it carries a sample. After the interpolator, ``strobe`` marks the on-time sample of each symbol. ``hold`` marks the tokens of an AGC level step, from the first clipped or out-of-window sample until the step has settled. Every loop, lock detector and the MER window behind the AGC holds for the flag and then for the span of the filters between it and the AGC, which each unit note states, so a level step neither drives a loop out of lock nor drops a lock bit. The decimator, AGC, derotator and equalizer carry their tokens through one shift register module, ``dh_beat_pipe``, with the stage's latency as its parameter.
 
 A channel's slot yields at most 16 interpolants and so at most 8 symbols, one per pair of beats. The equalizer starts its sweeps on a fixed six-cycle grid (a symbol completed in beat 2k or 2k+1 is swept after beat 2k+1), because the last symbol of one channel and the first of the next can otherwise complete three cycles apart and collide on the shared multipliers.
 
@@ -108,7 +111,7 @@ Hazards
 - Write-back and prefetch of one channel. At two channels the retired context of channel 0 is written back in the slot in which channel 0's next prefetch is due. The store always writes before it prefetches, so the prefetch sees the write.
 - Results that trail the slot. They land in the retired set during the drain window, never in the next channel's working set.
 - Restart of one channel. Each store keeps a fresh flag per channel, set by reset and by the channel's restart. A prefetch of a fresh channel delivers the reset context instead of RAM data. No RAM content is relied on and no RAM is cleared by a loop. The loaded SRRC coefficients are the exception: they are configuration, kept apart from the matched filter's context, always read from their RAM and written only by APB, so an automatic restart cannot erase them.
-- Stale data of a restarted channel. Every token, mailbox post and packet descriptor carries the channel's epoch, which increments the cycle after the restart pulse. A gate ahead of every stage input drops the sample (and its on-time flag) of a token whose epoch is old or whose channel restarts in that cycle, and a gate of the same rule drops such timing, phase-error and lock-detector posts before they reach their mailbox or the sequencer, so nothing from before a restart seeds the channel's fresh contexts. The packet store discards items with an old epoch, and the output never starts a restarted channel's queued packet.
+- Stale data of a restarted channel. Every token, mailbox post and packet descriptor carries the channel's epoch, which increments the cycle after the restart pulse. A gate ahead of every stage input drops the sample (and its on-time flag) of a token whose epoch is old or whose channel restarts in that cycle, and a gate of the same rule drops such timing, carrier-frequency and lock-detector posts before they reach their mailbox or the sequencer, so nothing from before a restart seeds the channel's fresh contexts. The packet store discards items with an old epoch, and the output never starts a restarted channel's queued packet.
 
 Mailboxes
 ---------
@@ -126,12 +129,12 @@ Loop terms that cross stages go through per-channel mailbox registers with one w
      - timing loop filter
      - timing NCO
      - The integrator (frequency term) is overwritten. Proportional terms are summed with a count, and the NCO applies the sum once as a phase step, limited so that the total advance per input sample stays between 0 and 1 and the remainder is carried. It reads and clears the sum, and a clear and an add in one cycle keep the add.
-   * - Carrier phase error
-     - slicer
-     - carrier loop filter at the derotator
-     - summed phase error and count, read and cleared by the derotator, and a clear and an add in one cycle keep the add
+   * - Carrier frequency
+     - phase loop at the equalizer output
+     - derotator frequency integrator
+     - the part of the phase loop's frequency term to be moved to the front, summed with a count, read and cleared by the derotator at the slot's first token, and a clear and an add in one cycle keep the add
    * - Loop controls
-     - register file (the acquisition sequencer later)
+     - acquisition sequencer
      - stages
      - gear, equalizer mode and loop enables, sampled at the slot boundary
    * - Lock metrics
