@@ -742,42 +742,58 @@ that start at the sample being drawn.
        1,000 decisions must equal channel 6's.
      - 63,000 cycles
    * - ``test-tb-agc-step``
-     - 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset on channels
-       0 to 3. Once the channels hold LOCK.TS, channels 0 and 2 step up by
-       20 dB from -32 dBFS and 1 and 3 down from -12 dBFS, and 12,000
-       symbols later each steps back. STATUS must show no lock event (a lock fall,
-       AUTO_RESTART, LOS or DEINT_LOST) and LOCK.TS must hold. The symbol
-       errors and uncorrectable packets of each step are printed, and no
-       limit is checked, because the AGC note states none.
-     - at most 5,000,000 cycles
+     - 16- and 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset,
+       linear and decision feedback, on eight channels. Once they hold
+       LOCK.TS and 3,000 quiet symbols have raised no lock event, each
+       channel steps by 20 dB between -32 and -12 dBFS four times,
+       12,000 symbols apart (16 steps up, 16 down). After each step STATUS
+       must show no lock event (a lock fall, AUTO_RESTART, LOS or
+       DEINT_LOST), LOCK.TS must hold, and at most 4 packets may be
+       uncorrectable in the 12,000 symbols (AGC note). Symbol errors, held
+       decisions, their errors and the MER of unheld decisions are printed
+       for every step.
+     - at most 6,800,000 cycles
    * - ``test-tb-echo``
-     - 256-QAM at 6.92 MBaud, +500 ppm, 2% carrier offset. A -20 dB echo
-       leading the main path by 4 samples and post-echoes of -15 dB at 4
-       and -25 dB at 9 samples on channel 0 (linear) and 1 (decision
-       feedback). A further -15 dB post-echo at 14 samples (6 symbols),
-       beyond the 3.5 symbols that the forward taps reach behind the centre
-       tap, on channel 2 (decision feedback) and 3 (linear). MER over 8,000
-       symbols after LOCK.TS against the equalizer note's figure for each
-       case, and the run fails while the note states none.
-     - at most 3,600,000 cycles
-   * - ``test-tb-ser-closed``
-     - 64-QAM on channels 0 to 3 and 256-QAM on 4 to 7 at 6.92 MBaud,
-       +500 ppm and 2% carrier offset, Es/N0 as in ``test-tb-ser``, from
-       reset. 20,000 symbols per channel after LOCK.TS, pooled SER of each
-       order at most 1e-3.
-     - at most 4,200,000 cycles
-   * - ``test-tb-ser-edge``
+     - 256-QAM at 6.92 MBaud, +500 ppm, 2% carrier offset, eight channels.
+       The in-span profile has a -20 dB echo 4 samples ahead of the main
+       path and post-echoes of -15 dB at 4 and -25 dB at 9 samples. The
+       long profile adds -15 dB at 14 samples (6 symbols, inside the
+       forward taps), the far profile -25 dB at 19 samples (8.2 symbols,
+       beyond the forward taps, within the feedback taps). Each profile runs
+       linear and with decision feedback. MER over 8,000 symbols after
+       LOCK.TS against the equalizer note's figure for the case, printed
+       only where the note gives none (the far profile in linear mode).
+       Then a noise burst (Es/N0 12 dB for 1,000 symbols) on two more
+       decision-feedback channels (long and far) must make EQ_DD fall, and
+       the channel must regain LOCK.EQ_DD and LOCK.TS within 12,000 symbols
+       without a restart and meet the MER again.
+     - at most 5,300,000 cycles
+   * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
+     - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
+       +2% carrier offset and half at -500 ppm and -2%, from reset at the
+       theoretical Es/N0 of SER 1e-3 (SciPy) plus 0.5 dB. After LOCK.TS the
+       noise steps to +0.5, 0 and -0.5 dB around it. After 1,000 symbols of
+       settling, each point counts until the pooled errors reach 250 (at
+       most 75,000 symbols per channel), which puts the 95% interval of
+       each point's SER at about +-12%. The Es/N0 of SER 1e-3,
+       interpolated on log SER between the points around it, must lie
+       within 0.5 dB of theory. Every decision must be matched to the
+       transmitter and no lock event may come during a point.
+       ``test-tb-ser-closed`` runs both.
+     - at most 16,500,000 cycles each
+   * - ``test-tb-ser-edge-64``, ``test-tb-ser-edge-256``
      - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
        the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
        8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
-       the slot, 6,000 symbols per channel. The AWGN covers the whole
-       16 Msps band.
-     - at most 12,200,000 cycles
+       the slot. The AWGN covers the whole 16 Msps band.
+       ``test-tb-ser-edge`` runs both.
+     - at most 62,000,000 cycles each
    * - ``test-tb-drift``
      - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
        carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
        carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
-       no uncorrectable packet.
+       no uncorrectable packet. The MER before and during the ramp is
+       printed.
      - at most 7,500,000 cycles
    * - ``test-tb-mode-load``
      - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven

@@ -872,9 +872,9 @@ static void test_echo(long cycles) {
    pooled SER crosses 1e-3, interpolated on log SER between the points
    around it, must lie within 0.5 dB of theory. */
 #define SER_POINTS 3
-#define SER_ERRORS_MIN 100
+#define SER_ERRORS_MIN 250
 #define SER_SETTLE 1000          /* symbols after a noise step before counting */
-#define SER_POINT_SYMBOLS 40000  /* per channel, the most that one point may take */
+#define SER_POINT_SYMBOLS 75000  /* per channel, the most that one point may take */
 #define SER_LOCK_SYMBOLS 60000   /* from the start, the most that acquisition may take */
 
 static const double ser_offset[SER_POINTS] = {0.5, 0.0, -0.5}; /* dB from the theoretical Es/N0 of 1e-3 */

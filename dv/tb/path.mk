@@ -56,10 +56,10 @@ test-tb-ser-closed: test-tb-ser-closed-64 test-tb-ser-closed-256
 test-tb-ser-edge: test-tb-ser-edge-64 test-tb-ser-edge-256
 
 test-tb-ser-closed-64 test-tb-ser-closed-256: test-tb-ser-closed-%: $(TB_SRRC_SET)
-	@$(SER_ES_N0) && $(call tb_run,ser_closed_$*,115,+test=ser_closed_$* +cycles=10500000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
+	@$(SER_ES_N0) && $(call tb_run,ser_closed_$*,115,+test=ser_closed_$* +cycles=16500000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
 
 test-tb-ser-edge-64 test-tb-ser-edge-256: test-tb-ser-edge-%: $(TB_SRRC_SET)
-	@$(SER_ES_N0) && $(call tb_run,ser_edge_$*,117,+test=ser_edge_$* +cycles=40000000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
+	@$(SER_ES_N0) && $(call tb_run,ser_edge_$*,117,+test=ser_edge_$* +cycles=62000000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
 
 # Clock ramp from -4,000 to +4,000 ppm and carrier from +5% to -5% while locked
 test-tb-drift: $(TB_SRRC_SET)
