@@ -797,14 +797,15 @@ that start at the sample being drawn.
      - at most 7,500,000 cycles
    * - ``test-tb-mode-load``
      - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
-       channels. Once they hold LOCK.TS, channel 3 is stopped and
-       started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
+       channels. Once they hold LOCK.TS and 20,000 more symbols have
+       passed, channel 3 is stopped and started six times, 120,000 cycles
+       apart: 16-QAM, 32-QAM at 6 MBaud
        inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
        4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
        D = 4, and 256-QAM with decision feedback. The MER of each of the
        seven over 6,000 symbols before and after must agree within 0.2 dB,
        with no lock event and no uncorrectable packet.
-     - at most 5,500,000 cycles
+     - at most 6,700,000 cycles
    * - ``test-tb-ratio-ends``
      - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
        on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS

@@ -1040,11 +1040,13 @@ static void test_drift(long cycles) {
 
 /* MODE CHANGES UNDER LOAD */
 /* Seven channels carry 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier
-   offset. Once they hold LOCK.TS their MER is measured over 6,000
-   symbols, then channel 3 is stopped and started six times in new modes,
+   offset. Once they hold LOCK.TS and MODE_SETTLE more symbols have let
+   their equalizers converge, their MER is measured over 6,000 symbols,
+   then channel 3 is stopped and started six times in new modes,
    and their MER is measured again. It must agree within 0.2 dB, and no lock
    event may be raised on them. */
 #define MODE_HOLD 120000
+#define MODE_SETTLE 20000 /* symbols, since a locked channel's MER still rises for a while */
 
 static const struct {
   plan_t plan;
@@ -1067,9 +1069,10 @@ static void test_mode_load(long cycles) {
     path_draw_phases(&cfg);
     path_seq_start(c, &busy, &cfg, 0);
   }
-  int locked = path_wait_lock(seven, cycles - steps * MODE_HOLD - 900000);
+  int locked = path_wait_lock(seven, cycles - steps * MODE_HOLD - path_cycles_for(&busy, MODE_SETTLE) - 900000);
   SW_CHECK(locked == seven, "not every loaded channel reached LOCK.TS");
   if (!locked) return;
+  wait_cycles((int)path_cycles_for(&busy, MODE_SETTLE));
   for (int c = 0; c < PLAN_COUNT; c++) {
     path_clear_status(c);
     path_meter_start(c);
