@@ -792,9 +792,10 @@ that start at the sample being drawn.
      - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
        carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
        carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
-       no uncorrectable packet. The MER before and during the ramp is
-       printed.
-     - at most 7,500,000 cycles
+       no uncorrectable packet. The MER from lock to the ramp, which
+       starts 4,000 symbols after the last channel locks, and during the
+       ramp is printed.
+     - at most 7,800,000 cycles
    * - ``test-tb-mode-load``
      - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
        channels. Once they hold LOCK.TS and 20,000 more symbols have

@@ -994,6 +994,7 @@ static void test_ser_closed(long cycles, int order, int edge) {
    ramps to +4,000 ppm and the carrier to -5% over 4,000,000 cycles
    (10.4 ms). No lock may fall and no packet may be uncorrectable. */
 #define DRIFT_CYCLES 4000000
+#define DRIFT_BEFORE 4000 /* symbols after the last lock, for the MER before the ramp */
 
 static void test_drift(long cycles) {
   plan_t plan = {DH_QAM256, 1, 6.92e6, 0, -4000, 0.05, 6, 0, 0, 0};
@@ -1007,9 +1008,10 @@ static void test_drift(long cycles) {
     cfg.clock_limit = 4000;
     path_seq_start(c, &plan, &cfg, 0);
   }
-  int locked = path_wait_lock(mask, cycles - DRIFT_CYCLES - 200000);
+  int locked = path_wait_lock(mask, cycles - DRIFT_CYCLES - path_cycles_for(&plan, DRIFT_BEFORE) - 200000);
   SW_CHECK(locked == mask, "not every channel reached LOCK.TS");
   if (!locked) return;
+  wait_cycles((int)path_cycles_for(&plan, DRIFT_BEFORE));
   unsigned before[4];
   for (int c = 0; c < 4; c++) {
     if (!((locked >> c) & 1)) continue;

@@ -63,7 +63,7 @@ test-tb-ser-edge-64 test-tb-ser-edge-256: test-tb-ser-edge-%: $(TB_SRRC_SET)
 
 # Clock ramp from -4,000 to +4,000 ppm and carrier from +5% to -5% while locked
 test-tb-drift: $(TB_SRRC_SET)
-	@$(call tb_run,drift,119,+test=drift +cycles=7500000 $(PATH_ARGS))
+	@$(call tb_run,drift,119,+test=drift +cycles=7800000 $(PATH_ARGS))
 
 # Six mode changes on channel 3 while seven channels carry 256-QAM at the
 # target conditions
