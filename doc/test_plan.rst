@@ -857,55 +857,75 @@ Results of the signal-path runs
        64- or 256-QAM, at 4 MBaud or inverted.
    * - ``test-tb-agc-step``
      - fails
-     - Channels 0 and 2 held LOCK.TS after 28,553 and 30,167 symbols,
-       channels 1 and 3 stayed in PHASE. The step up on channel 0 (from
-       -32 dBFS) dropped frame and transport-stream lock (FRAME_LOCK_FALL,
-       TS_LOCK_FALL, EQ_DD_FALL, DEINT_LOST) with 190 symbol errors in the
-       2,301 symbols matched after it and 2 uncorrectable packets. The step
-       up on channel 2 held frame lock but raised EQ_DD_FALL, with 622
-       symbol errors in 11,651 symbols and 17 uncorrectable packets. The
-       steps down rode through with 42 and 63 symbol errors in 11,907
-       symbols and no uncorrectable packet. On the build before, the step
-       up dropped frame lock on both channels that were stepped up from
-       -32 dBFS.
-   * - ``test-tb-ser-closed``
-     - fails
-     - Only channel 6 (256-QAM) held LOCK.TS, after 48,081 symbols, with an
-       SER of 9.99e-4 (20 errors in 20,023 symbols) and an MER of 30.2 dB.
-       The others stayed in PHASE or FREQ with LOCK.EQ_DD clear, at 15.5
-       to 15.9 dB on 64-QAM and near 19.6 dB on 256-QAM, up to the lock
-       limit of 53,000 symbols.
-   * - ``test-tb-ser-edge``
-     - fails
-     - No channel reached LOCK.TS within 50,400 symbols, all in FREQ or
-       PHASE at 14.8 to 15.6 dB on 64-QAM and 19.6 to 19.9 dB on 256-QAM.
+     - All eight channels held LOCK.TS after 11,072 to 17,010 symbols.
+       31 of the 32 steps kept every lock, with at most 1 uncorrectable
+       packet (4 allowed), 6 to 67 symbol errors and 71 to 81 held
+       decisions per step. The second step up of channel 7 (256-QAM,
+       decision feedback) raised EQ_DD_FALL, FRAME_LOCK_FALL,
+       TS_LOCK_FALL and DEINT_LOST, with symbol errors up to decision 425
+       after the step against a last held decision of 84, and 1
+       uncorrectable packet. The AGC trace was bit-exact against the level-step rules of
+       the AGC note on every channel.
+   * - ``test-tb-ser-closed-64``
+     - pass
+     - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
+       Pooled SER 7.73e-4, 1.53e-3 and 3.24e-3 at 24.46, 23.96 and
+       23.46 dB (254, 252 and 252 errors in 328,701, 164,350 and 77,854
+       symbols). SER 1e-3 at 24.28 dB, +0.31 dB from theory (+0.22 to
+       +0.40 dB with both points at the ends of their 95% intervals).
+   * - ``test-tb-ser-closed-256``
+     - pass
+     - All eight channels held LOCK.TS after 13,754 to 34,986 symbols,
+       one of them after an automatic restart. Pooled SER 9.21e-4, 1.84e-3 and 3.58e-3 at 30.58, 30.08 and
+       29.58 dB (251, 252 and 253 errors in 272,476, 136,961 and 70,648
+       symbols). SER 1e-3 at 30.52 dB, +0.44 dB from theory (+0.35 to
+       +0.52 dB), so the margin to the target is within the spread.
+   * - ``test-tb-ser-edge-64``
+     - pass
+     - Pooled SER 8.14e-4, 1.71e-3 and 2.83e-3 (250 errors each, in
+       307,128, 145,876 and 88,499 symbols). SER 1e-3 at 24.33 dB,
+       +0.36 dB from theory (+0.27 to +0.44 dB).
+   * - ``test-tb-ser-edge-256``
+     - pass
+     - Pooled SER 8.16e-4, 1.61e-3 and 2.78e-3 (250 to 252 errors, in
+       306,377, 154,878 and 90,753 symbols). SER 1e-3 at 30.43 dB,
+       +0.35 dB from theory (+0.25 to +0.44 dB).
    * - ``test-tb-drift``
-     - fails
-     - Channel 0 held LOCK.TS after 17,090 symbols and rode through the
-       whole ramp with no lock event, no uncorrectable packet and one
-       symbol error in 72,086, at an MER of 32.0 dB during the ramp.
-       Channels 1 to 3 did not lock within 59,300 symbols.
+     - pass
+     - All four channels held LOCK.TS after 13,837 to 17,088 symbols, at
+       43.4 to 44.1 dB MER before the ramp. Through the ramp of 72,086
+       symbols no lock event, no symbol error and no uncorrectable
+       packet, at 30.9 dB MER, which the phase loop's lag on the carrier
+       ramp (10% of the symbol rate in 10.4 ms) can explain. The run
+       states no MER limit during the ramp.
    * - ``test-tb-ratio-ends``
-     - fails
-     - Channel 3 (6.92 MBaud) held LOCK.TS only after 190,022 symbols,
-       with automatic restarts before it, and then 45.1 dB. Channel 1
-       (1.74 MBaud) reached TRACK with frame lock but no LOCK.TS within
-       52,400 symbols, channel 0 stayed in PHASE and channel 2 in FREQ.
+     - pass
+     - LOCK.TS after 16,987 and 15,347 symbols at 1.74 MBaud and 28,443
+       and 18,658 symbols at 6.92 MBaud, MER 44.2 to 44.4 dB after it.
    * - ``test-tb-echo``
      - fails
-     - All four channels stayed in PHASE with LOCK.EQ_DD clear and an MER
-       near 19.6 dB up to 54,000 symbols. The equalizer note states no MER
-       for echoes, so the MER check cannot pass yet.
+     - No channel raised LOCK.TIMING within 60,000 symbols with the echo
+       profiles, so every channel stayed in FREQ or was restarted, near
+       19.5 dB MER. The MER checks and the fallback have not run. In a
+       run with the echoes left out and the main path still delayed, every
+       channel left FREQ.
    * - ``test-tb-mode-load``
      - fails
-     - Only channels 2 and 4 of the seven held LOCK.TS, after 17,074 and
-       33,374 symbols. Across the six mode changes their MER moved by
-       +0.40 and +0.04 dB (45.56 to 45.96 dB on channel 2), with no lock
-       event and every packet clean. In the same run with the mode changes
-       left out, not kept, channel 2 moved by +0.43 dB and channel 4 by
-       +0.03 dB, so the move on channel 2 is its own drift over the run and
-       not the neighbour's changes. The 0.2 dB rule cannot tell the two
-       apart while a locked channel still drifts by that much.
+     - All seven loaded channels held LOCK.TS and ran 20,000 more symbols
+       before the first measurement. Across the six mode changes their MER
+       moved by +0.01 to +0.47 dB (44.16 to 44.65 dB before, 44.35 to
+       44.71 dB after), four of them by more than 0.2 dB, all upward, with
+       no lock event and every packet clean. The demapper trace differed
+       on the changing channel (not analysed).
+
+These results come from the signal-path runs merged with the equalizer
+(edda29e), derotator (cff4dde), control (24ce219) and AGC (41f5e16)
+branches, each run once on its fixed seeds, two at a time on a machine
+loaded to a load average of about 20 on eight cores. The SER runs took 195
+to 206 seconds at 6.92 MBaud and 306 to 309 seconds at the D = 2 edge,
+``test-tb-agc-step`` 72, ``test-tb-echo`` 77, ``test-tb-drift`` 137 and
+``test-tb-mode-load`` 130 seconds. The SER runs with 100 errors per point,
+on a less loaded machine, took 45 to 69 seconds each.
 
 In copies of the top level that were not kept, we replaced the six token
 gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
@@ -930,9 +950,11 @@ Not covered by these runs:
   The pulse phases step by one beat, so a window of one or two cycles can
   be missed.
 - The measurements of the sequencer runs have run only on the channels that
-  locked. The MER checks of ``test-tb-echo`` and the SER of
-  ``test-tb-ser-edge`` have not run, because no channel of those runs
-  locked.
+  locked. The MER checks and the fallback of ``test-tb-echo`` have not run,
+  because no channel of that run locked.
+- Each SER, AGC-step and echo figure comes from one run on fixed seeds.
+  The SER points pool eight channels and 250 errors, and the AGC run 32
+  steps, but no second seed was run.
 - The lock lost in the restart cycle, the sequencer's own restart and a
   restart in the equalizer's drain window are not aimed at.
 - The sequencer runs measure MER in the testbench, not through the MER
