@@ -208,7 +208,10 @@ saturation to 28 bits. The slot's first token takes and clears R. A clear and
 an add in one cycle keep the add, so no term is lost or applied twice.
 Posts presented up to two cycles before the slot's first token at the stage
 are applied in that slot, and later ones in the channel's next slot. Restart
-of a channel clears its mailbox.
+of a channel clears its mailbox. A restart in the cycle of the slot's first
+token also keeps that slot from taking R and I, because the registers still
+hold the old epoch's terms in that cycle and the slot starts on a fresh
+context.
 
 Every post carries the channel and epoch of the on-time token its error was
 computed from (``o_tim_chan``, ``o_tim_epoch``). At the top level a post

@@ -155,7 +155,7 @@ module dh_interp
 
   always_comb begin
     take_nxt = '0;
-    if (swap && i_loopctl[tok_ch].timing_enable) begin
+    if (swap && i_loopctl[tok_ch].timing_enable && !i_restart[tok_ch]) begin
       take_nxt = prop_sum_r[tok_ch];
     end
   end
@@ -173,7 +173,7 @@ module dh_interp
   always_ff @(posedge i_clk) begin
     if (swap) begin
       slot_ratio_r <= i_mode[tok_ch].ratio;
-      slot_integ_r <= i_loopctl[tok_ch].timing_enable ? integ_r[tok_ch] : '0;
+      slot_integ_r <= i_loopctl[tok_ch].timing_enable && !i_restart[tok_ch] ? integ_r[tok_ch] : '0;
       slot_gain_r  <= i_mode[tok_ch].ratio[RATIO_W-1-:GAIN_W];
     end
   end
