@@ -465,6 +465,8 @@ def main():
     parser.add_argument("--add-datapath", type=int, default=None, help="datapath rows to add")
     parser.add_argument("--units", nargs="*", default=[],
                         help="draw only from the lines of these units")
+    parser.add_argument("--files", nargs="*", default=[],
+                        help="draw only from the lines of these files (paths from the repository root)")
     parser.add_argument("--scratch", default=str(ROOT / "build" / "mutants" / "draw"))
     parser.add_argument("--list", action="store_true", help="print the eligible lines only")
     args = parser.parse_args()
@@ -475,6 +477,11 @@ def main():
         if unknown:
             sys.exit(f"no such unit: {' '.join(unknown)}")
         pool = [entry for entry in pool if entry["unit"] in args.units]
+    if args.files:
+        missing = sorted(set(args.files) - {entry["file"] for entry in pool})
+        if missing:
+            sys.exit(f"no eligible lines in: {' '.join(missing)}")
+        pool = [entry for entry in pool if entry["file"] in args.files]
     if args.list:
         for entry in pool:
             print(f"{entry['class']:8s} {entry['file']}:{entry['line']}: {entry['text'].strip()}")

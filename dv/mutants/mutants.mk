@@ -38,7 +38,9 @@ endif
 # Later draws only add rows, optionally from some units only
 MUTANT_ADD ?= 0
 MUTANT_DRAW_UNITS ?=
+MUTANT_DRAW_FILES ?=
 mutants-draw:
 	@python3 $(MUTANT_DIR)/draw_mutants.py --active $(MUTANT_UNITS) \
 	  $(if $(filter-out 0,$(MUTANT_ADD)),--add $(MUTANT_ADD)) \
-	  $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS))
+	  $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS)) \
+	  $(if $(MUTANT_DRAW_FILES),--files $(MUTANT_DRAW_FILES))
