@@ -751,8 +751,9 @@ that start at the sample being drawn.
        DEINT_LOST), LOCK.TS must hold, and at most 4 packets may be
        uncorrectable in the 12,000 symbols (AGC note). Symbol errors, held
        decisions, their errors and the MER of unheld decisions are printed
-       for every step.
-     - at most 6,800,000 cycles
+       for every step. ``test-tb-agc-step-2`` runs the same on other
+       transmitter seeds.
+     - at most 6,800,000 cycles each
    * - ``test-tb-echo``
      - 256-QAM at 6.92 MBaud, +500 ppm, 2% carrier offset, eight channels.
        The in-span profile has a -20 dB echo 4 samples ahead of the main
@@ -864,8 +865,13 @@ Results of the signal-path runs
        decision feedback) raised EQ_DD_FALL, FRAME_LOCK_FALL,
        TS_LOCK_FALL and DEINT_LOST, with symbol errors up to decision 425
        after the step against a last held decision of 84, and 1
-       uncorrectable packet. The AGC trace was bit-exact against the level-step rules of
-       the AGC note on every channel.
+       uncorrectable packet. The AGC trace was bit-exact against the
+       level-step rules of the AGC note on every channel.
+   * - ``test-tb-agc-step-2``
+     - pass
+     - All eight channels held LOCK.TS after 10,488 to 15,386 symbols. All
+       32 steps kept every lock, with no uncorrectable packet and at most
+       57 symbol errors after a step up and 46 after a step down.
    * - ``test-tb-ser-closed-64``
      - pass
      - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.

@@ -653,20 +653,21 @@ static void path_check_events(int chan, const char *when) {
    raised and LOCK.TS must hold, and the AGC note allows at most
    AGC_STEP_FLAGGED_MAX uncorrectable packets in the AGC_STEP_SYMBOLS after
    it. Symbol errors, held decisions and the MER of unheld decisions are
-   printed for every step. */
+   printed for every step. The two runs differ in their transmitter seeds
+   only. */
 #define AGC_STEP_SYMBOLS 12000
 #define AGC_STEPS 4              /* per channel, at most the transmitter's DH_MAX_STEPS */
 #define AGC_STEP_QUIET 3000      /* symbols without a step before the first */
 #define AGC_STEP_FLAGGED_MAX 4
 #define AGC_STEP_LOCK_SYMBOLS 60000
 
-static void test_agc_step(long cycles) {
+static void test_agc_step(long cycles, uint64_t seed) {
   plan_t plans[2] = {{DH_QAM16, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}, {DH_QAM256, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}};
   dh_tx_cfg_t cfg;
   (void)cycles;
   tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
-    path_tx_config(&plans[c >> 2], 3400 + (uint64_t)c, &cfg);
+    path_tx_config(&plans[c >> 2], seed + (uint64_t)c, &cfg);
     path_draw_phases(&cfg);
     cfg.level_dbfs = c % 2 ? -12 : -32;
     path_seq_start(c, &plans[c >> 2], &cfg, (c >> 1) & 1);
@@ -1156,7 +1157,9 @@ static int path_dispatch(const char *test, long cycles) {
   else if (!strcmp(test, "neighbour"))
     test_neighbour(cycles);
   else if (!strcmp(test, "agc_step"))
-    test_agc_step(cycles);
+    test_agc_step(cycles, 3400);
+  else if (!strcmp(test, "agc_step_2"))
+    test_agc_step(cycles, 3450);
   else if (!strcmp(test, "echo"))
     test_echo(cycles);
   else if (!strcmp(test, "ser_closed_64"))
