@@ -871,7 +871,7 @@ Results of the signal-path runs
      - pass
      - All eight channels held LOCK.TS after 10,488 to 15,386 symbols. All
        32 steps kept every lock, with no uncorrectable packet and at most
-       57 symbol errors after a step up and 46 after a step down.
+       61 symbol errors after a step up and 47 after a step down.
    * - ``test-tb-ser-closed-64``
      - pass
      - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
