@@ -926,7 +926,9 @@ Results of the signal-path runs
 
 These results come from the signal-path runs merged with the equalizer
 (edda29e), derotator (cff4dde), control (24ce219) and AGC (41f5e16)
-branches, each run once on its fixed seeds, two at a time on a machine
+branches (``test-tb-agc-step-2`` with the later equalizer d807338,
+derotator 8441789 and control f2f080a, on which ``test-tb-agc-step`` gave
+the same figures), each run once on its fixed seeds, two at a time on a machine
 loaded to a load average of about 20 on eight cores. The SER runs took 195
 to 206 seconds at 6.92 MBaud and 306 to 309 seconds at the D = 2 edge,
 ``test-tb-agc-step`` 72, ``test-tb-echo`` 77, ``test-tb-drift`` 137 and
