@@ -548,13 +548,20 @@ static double path_symbols(int chan, int cycles) {
    locked channels. */
 static int path_wait_lock(int mask, long limit_cycles) {
   int locked = 0;
-  for (int c = 0; c < PLAN_COUNT; c++)
+  unsigned last[PLAN_COUNT];
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    last[c] = ~0u;
     if (((mask >> c) & 1) && path_locked[c] >= 0) locked |= 1 << c;
+  }
   for (long waited = 0; locked != mask && waited < limit_cycles; waited += PATH_POLL) {
     wait_cycles(PATH_POLL);
     for (int c = 0; c < PLAN_COUNT; c++) {
       if (!((mask >> c) & 1) || ((locked >> c) & 1)) continue;
-      if (reg_read(DH_CH_LOCK(c)) & DH_LOCK_TS_MASK) {
+      unsigned lock = reg_read(DH_CH_LOCK(c));
+      if (lock != last[c])
+        printf("channel %d: LOCK 0x%03x at %.0f symbols\n", c, lock, path_symbols(c, tb_cycle() - path_enabled[c]));
+      last[c] = lock;
+      if (lock & DH_LOCK_TS_MASK) {
         locked |= 1 << c;
         path_locked[c] = tb_cycle();
         path_meter_start(c);
