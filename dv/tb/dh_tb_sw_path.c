@@ -558,8 +558,11 @@ static int path_wait_lock(int mask, long limit_cycles) {
     for (int c = 0; c < PLAN_COUNT; c++) {
       if (!((mask >> c) & 1) || ((locked >> c) & 1)) continue;
       unsigned lock = reg_read(DH_CH_LOCK(c));
-      if (lock != last[c])
-        printf("channel %d: LOCK 0x%03x at %.0f symbols\n", c, lock, path_symbols(c, tb_cycle() - path_enabled[c]));
+      if (lock != last[c]) {
+        printf("channel %d: LOCK 0x%03x at %.0f symbols, MER %.1f dB over %ld decisions since the last change\n", c,
+               lock, path_symbols(c, tb_cycle() - path_enabled[c]), path_meter_mer(c), path_meter[c].measured);
+        path_meter_start(c);
+      }
       last[c] = lock;
       if (lock & DH_LOCK_TS_MASK) {
         locked |= 1 << c;
