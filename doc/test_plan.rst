@@ -910,11 +910,18 @@ Results of the signal-path runs
        and 18,658 symbols at 6.92 MBaud, MER 44.2 to 44.4 dB after it.
    * - ``test-tb-echo``
      - fails
-     - No channel raised LOCK.TIMING within 60,000 symbols with the echo
-       profiles, so every channel stayed in FREQ or was restarted, near
-       19.5 dB MER. The MER checks and the fallback have not run. In a
-       run with the echoes left out and the main path still delayed, every
-       channel left FREQ.
+     - Every channel, on every profile and in both modes, raised
+       LOCK.TIMING and LOCK.CARRIER at about 8,500 symbols and then stayed
+       in PHASE without LOCK.EQ_DD at 19.6 to 19.7 dB MER until the PHASE
+       limit restarted it (three tries in 60,000 symbols), so the MER
+       checks and the fallback have not run on the echoes (control
+       3922291). On earlier control builds LOCK.TIMING never rose. In a run
+       outside the repository with the echoes left out and the main path
+       still delayed, all eight channels reached LOCK.TS at 12,121 to
+       21,890 symbols with 44.2 to 44.9 dB MER, and the noise burst made
+       EQ_DD fall on both burst channels, which regained LOCK.EQ_DD and
+       LOCK.TS after 541 and 9,021 symbols without a restart, at 43.8 and
+       45.0 dB.
    * - ``test-tb-mode-load``
      - fails
      - All seven loaded channels held LOCK.TS and ran 20,000 more symbols
