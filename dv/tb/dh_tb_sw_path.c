@@ -66,6 +66,7 @@ typedef struct {
   long seen;              /* decisions, matched or not */
   long first_error, last_error, last_held; /* decision numbers, -1 for none */
   double signal, error;   /* over unflagged decisions, as the MER window takes them */
+  double last4_re, last4_im, turn_re, turn_im; /* z^4 of the last decision, sum of z^4 against the one before */
   long measured;
 } path_meter_t;
 
@@ -128,6 +129,17 @@ static void meter_decision(int chan, int epoch, int in_re, int in_im, int re, in
   double dr = 512.0 * re, di = 512.0 * im, er = in_re - dr, ei = in_im - di;
   long number = m->seen++;
   m->held += hold;
+
+  /* The fourth power of the slicer input turns at four times the residual
+     carrier frequency whatever the symbols, which needs no decision. */
+  double zr = in_re / 512.0, zi = in_im / 512.0, sr = zr * zr - zi * zi, si = 2 * zr * zi;
+  double fr = sr * sr - si * si, fi = 2 * sr * si;
+  if (number > 0) {
+    m->turn_re += fr * m->last4_re + fi * m->last4_im;
+    m->turn_im += fi * m->last4_re - fr * m->last4_im;
+  }
+  m->last4_re = fr;
+  m->last4_im = fi;
   if (hold) m->last_held = number;
   if (!hold) {
     m->signal += dr * dr + di * di;
@@ -166,12 +178,20 @@ static void path_meter_start(int chan) {
   path_meter_t *m = &path_meter[chan];
   m->symbols = m->errors = m->unmatched = m->measured = m->held = m->held_errors = m->seen = 0;
   m->first_error = m->last_error = m->last_held = -1;
+  m->turn_re = m->turn_im = 0;
   m->signal = m->error = 0;
 }
 
 static double path_meter_mer(int chan) {
   path_meter_t *m = &path_meter[chan];
   return m->error > 0 ? 10 * log10(m->signal / m->error) : 99.0;
+}
+
+/* Carrier frequency left at the slicer input, in cycles per symbol (a
+   fraction of the symbol rate), unambiguous within 1/8. */
+static double path_meter_turn(int chan) {
+  path_meter_t *m = &path_meter[chan];
+  return atan2(m->turn_im, m->turn_re) / (8 * M_PI);
 }
 
 /* PROBE ENTRY POINTS */
@@ -559,8 +579,10 @@ static int path_wait_lock(int mask, long limit_cycles) {
       if (!((mask >> c) & 1) || ((locked >> c) & 1)) continue;
       unsigned lock = reg_read(DH_CH_LOCK(c));
       if (lock != last[c]) {
-        printf("channel %d: LOCK 0x%03x at %.0f symbols, MER %.1f dB over %ld decisions since the last change\n", c,
-               lock, path_symbols(c, tb_cycle() - path_enabled[c]), path_meter_mer(c), path_meter[c].measured);
+        printf("channel %d: LOCK 0x%03x at %.0f symbols, MER %.1f dB and carrier left at the slicer %+.4f of the "
+               "symbol rate over %ld decisions since the last change\n",
+               c, lock, path_symbols(c, tb_cycle() - path_enabled[c]), path_meter_mer(c), path_meter_turn(c),
+               path_meter[c].measured);
         path_meter_start(c);
       }
       last[c] = lock;
