@@ -915,7 +915,12 @@ Results of the signal-path runs
        in PHASE without LOCK.EQ_DD at 19.6 to 19.7 dB MER until the PHASE
        limit restarted it (three tries in 60,000 symbols), so the MER
        checks and the fallback have not run on the echoes (control
-       3922291). On earlier control builds LOCK.TIMING never rose. In a run
+       3922291). The carrier left at the slicer input, estimated from the
+       turn of its fourth power between decisions, was +0.020 to +0.048 of
+       the symbol rate through FREQ and PHASE on every channel, against
+       +0.002 without the echoes, so the frequency loop's residual under
+       echoes lies beyond the phase loop's pull-in. On earlier control
+       builds LOCK.TIMING never rose. In a run
        outside the repository with the echoes left out and the main path
        still delayed, all eight channels reached LOCK.TS at 12,121 to
        21,890 symbols with 44.2 to 44.9 dB MER, and the noise burst made
