@@ -693,7 +693,18 @@ the search again. MER is decision-directed at the slicer input. Every packet
 is checked by the scoreboard against the model's decoder on the design's
 bytes, with the decimator, AGC, demapper and back-end traces on. A channel
 that does not reach LOCK.TS fails the run, and the channels that do are
-still measured.
+still measured. While a run waits for LOCK.TS it prints every change of
+LOCK with the MER since the last change and the carrier frequency left at
+the slicer input, taken from the mean turn of the fourth power of the
+slicer input between successive decisions, which needs no decision. On
+noiseless 256-QAM without echoes that estimate reads within 0.008 of the
+symbol rate in FREQ and within 0.001 once locked. The decision probe also
+carries the equalizer's hold flag, so the meter leaves held decisions out
+of the MER and counts their errors apart. The RS counters of a sequencer
+run are compared 5,000 cycles after one of the channel's packets has left
+the deinterleaver, so that no packet is in the shared decoder, and a
+channel that the sequencer restarted has its counters left unchecked,
+since a beat that meets an automatic restart is dropped and counted.
 
 The model gained for these runs a twin stream (a transmitter that sends
 another channel's packets, interleaver fill and noise), a main path that
