@@ -131,7 +131,7 @@ Both raise the ``FIFO_ERR`` status bit. Every sample that is taken enters the de
 Channel modes
 -------------
 
-Each channel has a staged mode (QAM order, decimation D, interpolator ratio, roll-off set, spectral inversion, linear or decision-feedback equalization) that takes effect only when software enables or restarts the channel. Live settings (carrier frequency, AGC setpoint, frame-sync hysteresis, credit enable, loop controls, loop gains, equalizer steps and thresholds, loss-of-signal threshold, frame timeout and MER window) take effect at once. The tuning settings reset to the values chosen for the stages, and software is not required to write them: MODE, RATIO, CTRL.ENABLE and the constellation table are enough to run a channel.
+Each channel has a staged mode (QAM order, decimation D, interpolator ratio, roll-off set, spectral inversion, linear or decision-feedback equalization) that takes effect only when software enables or restarts the channel. Live settings (carrier frequency, AGC setpoint, frame-sync hysteresis, credit enable, loop controls, loop gains including both phase-loop gears, the frequency offload shift, equalizer steps and thresholds, loss-of-signal threshold and margin, frame timeout and MER window) take effect at once. The tuning settings reset to the values chosen for the stages, and software is not required to write them: MODE, RATIO, CTRL.ENABLE and the constellation table are enough to run a channel.
 
 - The decimation D is 1, 2 or 4. Software picks it so that the interpolator sees 2 to 4.6 samples per symbol: D = 1 above 3.48 MBaud, D = 2 from 1.74 MBaud to 3.48 MBaud, D = 4 also accepted where its ratio is in range.
 - The ratio is the interpolator's step in output intervals (T/2) per input sample, ``RATIO = round(2^24 x 2 x Rs x D / 16 MHz)``. The block never divides, so software computes it.
@@ -181,6 +181,8 @@ A channel restarts when software sets its ``ENABLE`` bit or writes its ``RESTART
 - gives every stage a fresh context for channel c,
 - discards channel c's queued packets, but completes a packet that has already started on the output,
 - leaves the other channels untouched. Their samples, packets, counters and timing are the same as without the restart.
+
+A loss of signal restarts a channel once. The channel then waits in its AGC step with ``LOCK.LOS`` set and its time limit stopped, makes no further automatic restart while the signal stays absent, and acquires in its active mode when the power returns. The sequencer note (``units/seq.rst``) gives the loss-of-signal rules and the gain margin.
 
 Where requests meet
 -------------------
