@@ -871,18 +871,20 @@ Results of the signal-path runs
      - fails
      - All eight channels held LOCK.TS after 11,072 to 17,010 symbols.
        31 of the 32 steps kept every lock, with at most 1 uncorrectable
-       packet (4 allowed), 6 to 67 symbol errors and 71 to 81 held
-       decisions per step. The second step up of channel 7 (256-QAM,
-       decision feedback) raised EQ_DD_FALL, FRAME_LOCK_FALL,
-       TS_LOCK_FALL and DEINT_LOST, with symbol errors up to decision 425
-       after the step against a last held decision of 84, and 1
-       uncorrectable packet. The AGC trace was bit-exact against the
-       level-step rules of the AGC note on every channel.
+       packet (4 allowed), 74 symbol errors after a step up, 67 after a
+       step down and 71 to 81 held decisions per step. The second step up
+       of channel 7 (256-QAM, decision feedback) cost 12 uncorrectable
+       packets, with symbol errors up to decision 424 after the step
+       against a last held decision of 84. On the earlier equalizer
+       7f220a5 to d807338 the same step raised EQ_DD_FALL,
+       FRAME_LOCK_FALL, TS_LOCK_FALL and DEINT_LOST instead. The AGC trace
+       was bit-exact against the level-step rules of the AGC note on every
+       channel.
    * - ``test-tb-agc-step-2``
      - pass
-     - All eight channels held LOCK.TS after 10,488 to 15,386 symbols. All
+     - All eight channels held LOCK.TS after 10,488 to 21,869 symbols. All
        32 steps kept every lock, with no uncorrectable packet and at most
-       61 symbol errors after a step up and 47 after a step down.
+       74 symbol errors after a step up and 85 after a step down.
    * - ``test-tb-ser-closed-64``
      - pass
      - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
@@ -917,8 +919,8 @@ Results of the signal-path runs
        states no MER limit during the ramp.
    * - ``test-tb-ratio-ends``
      - pass
-     - LOCK.TS after 16,987 and 15,347 symbols at 1.74 MBaud and 28,443
-       and 18,658 symbols at 6.92 MBaud, MER 44.2 to 44.4 dB after it.
+     - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
+       and 18,658 symbols at 6.92 MBaud, MER 44.17 to 44.35 dB after it.
    * - ``test-tb-echo``
      - fails
      - Every channel, on every profile and in both modes, raised
@@ -948,31 +950,15 @@ Results of the signal-path runs
        on the changing channel (not analysed).
 
 These results come from the signal-path runs merged with the equalizer
-(edda29e), derotator (cff4dde), control (24ce219) and AGC (41f5e16)
-branches (``test-tb-agc-step-2`` with the later equalizer d807338,
-derotator 8441789 and control f2f080a, on which ``test-tb-agc-step`` gave
-the same figures), each run once on its fixed seeds, two at a time on a machine
-loaded to a load average of about 20 on eight cores. The SER runs took 195
-to 206 seconds at 6.92 MBaud and 306 to 309 seconds at the D = 2 edge,
-``test-tb-agc-step`` 72, ``test-tb-echo`` 77, ``test-tb-drift`` 137 and
-``test-tb-mode-load`` 130 seconds. The SER runs with 100 errors per point,
-on a less loaded machine, took 45 to 69 seconds each.
-
-In copies of the top level that were not kept, we replaced the six token
-gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
-restarts (pulse phases 0 to 42), with the first difference at the first
-interpolator output of the new epoch. ``test-tb-stale-post`` failed there
-too. With only the timing and phase-error post gates replaced,
-``test-tb-stale-post`` failed at 21 restarts (phases 42 to 102) with the
-first difference at the fourth interpolator output, while
-``test-tb-stale-sample`` passed, since its loops are open. With the four
-lock-post gates replaced, ``test-tb-stale-lock`` failed at all 128
-restarts, the first at its 279th interpolator output.
-
-The meter of the sequencer runs was checked on ``test-tb-ser-closed`` with
-the loops held open by software and no offsets, a run that is not kept. It
-gave a pooled SER of 5.3e-4 on 64-QAM and 6.4e-4 on 256-QAM, within the
-spread of ``test-tb-ser``.
+(39eeea6), derotator (42ddd4d), control (276b938) and AGC (41f5e16)
+branches, each run once on its fixed seeds, two at a time. The runs took
+57 and 61 seconds (``test-tb-ser-closed-64`` and ``-256``), 169 and 185
+seconds (``test-tb-ser-edge-64`` and ``-256``), 52 to 55 seconds
+(``test-tb-agc-step``, ``test-tb-agc-step-2``, ``test-tb-echo``,
+``test-tb-drift``, ``test-tb-ratio-ends`` and ``test-tb-mode-load``), and
+4 to 29 seconds (the stale-data runs and ``test-tb-neighbour``, which all
+pass). On a machine loaded to a load average of about 20 on eight cores
+the same runs took up to three times as long.
 
 Not covered by these runs:
 
