@@ -895,8 +895,8 @@ Results of the signal-path runs
    * - ``test-tb-ser-closed-256``
      - pass
      - All eight channels held LOCK.TS after 13,754 to 34,986 symbols,
-       one of them after an automatic restart. Pooled SER 9.21e-4, 1.84e-3 and 3.58e-3 at 30.58, 30.08 and
-       29.58 dB (251, 252 and 253 errors in 272,476, 136,961 and 70,648
+       one of them after an automatic restart. Pooled SER 9.21e-4,
+       1.84e-3 and 3.58e-3 at 30.58, 30.08 and 29.58 dB (251, 252 and 253 errors in 272,476, 136,961 and 70,648
        symbols). SER 1e-3 at 30.52 dB, +0.44 dB from theory (+0.35 to
        +0.52 dB), so the margin to the target is within the spread.
    * - ``test-tb-ser-edge-64``
@@ -928,14 +928,13 @@ Results of the signal-path runs
        in PHASE without LOCK.EQ_DD at 19.6 to 19.7 dB MER until the PHASE
        limit restarted it (three tries in 60,000 symbols), so the MER
        checks and the fallback have not run on the echoes (control
-       3922291). The carrier left at the slicer input, estimated from the
+       3922291 and later). The carrier left at the slicer input, estimated from the
        turn of its fourth power between decisions, was +0.020 to +0.048 of
        the symbol rate through FREQ and PHASE on every channel, against
        +0.002 without the echoes, so the frequency loop's residual under
        echoes lies beyond the phase loop's pull-in. On earlier control
-       builds LOCK.TIMING never rose. In a run
-       outside the repository with the echoes left out and the main path
-       still delayed, all eight channels reached LOCK.TS at 12,121 to
+       builds LOCK.TIMING never rose. In a run outside the repository with
+       the echoes left out and the main path still delayed, all eight channels reached LOCK.TS at 12,121 to
        21,890 symbols with 44.2 to 44.9 dB MER, and the noise burst made
        EQ_DD fall on both burst channels, which regained LOCK.EQ_DD and
        LOCK.TS after 541 and 9,021 symbols without a restart, at 43.8 and
