@@ -252,8 +252,37 @@ void dh_path_token(int stage, int chan, int epoch, int data_valid, int strobe, i
   path_value(stage, chan, epoch, re, im, strobe, cycle);
 }
 
+/* DECISION BLOCKS */
+/* A run may hash every channel's decisions in blocks of PATH_BLOCK, so
+   that two runs can be compared decision for decision. */
+#define PATH_BLOCK 1024
+#define PATH_BLOCKS 512
+
+typedef struct {
+  uint64_t hash[PATH_BLOCKS];
+  int cycle[PATH_BLOCKS]; /* probe cycle of the block's last decision */
+  int blocks;
+  uint64_t running;
+  long count;
+} path_blocks_t;
+
+static int path_hashing;
+static path_blocks_t path_blocks[PLAN_COUNT];
+
+static void path_hash_decision(int chan, int epoch, int in_re, int in_im, int re, int im, int cycle) {
+  path_blocks_t *b = &path_blocks[chan];
+  if (b->count % PATH_BLOCK == 0) b->running = 1469598103934665603ull;
+  int fields[5] = {epoch, in_re, in_im, re, im};
+  for (int k = 0; k < 5; k++) b->running = (b->running ^ (uint32_t)fields[k]) * 1099511628211ull;
+  if (++b->count % PATH_BLOCK == 0 && b->blocks < PATH_BLOCKS) {
+    b->hash[b->blocks] = b->running;
+    b->cycle[b->blocks++] = cycle;
+  }
+}
+
 void dh_path_decision(int chan, int epoch, int in_re, int in_im, int re, int im, int hold, int cycle) {
   if (chan < 0 || chan >= PLAN_COUNT) return;
+  if (path_hashing) path_hash_decision(chan, epoch, in_re, in_im, re, im, cycle);
   path_value(PATH_DEC, chan, epoch, in_re, in_im, (re & 0xFF) | (im & 0xFF) << 8, cycle);
   meter_decision(chan, epoch, in_re, in_im, re, im, hold);
 }
@@ -1078,8 +1107,17 @@ static void test_drift(long cycles) {
    offset. Once they hold LOCK.TS and MODE_SETTLE more symbols have let
    their equalizers converge, their MER is measured over 6,000 symbols,
    then channel 3 is stopped and started six times in new modes,
-   and their MER is measured again. It must agree within 0.2 dB, and no lock
-   event may be raised on them. */
+   and their MER is measured again, and no lock event may be raised on
+   them. The quiet run is the same without the mode changes, channel 3
+   running on, and writes every channel's decision blocks and MER move to
+   MODE_QUIET_FILE. The run with the changes then compares the seven
+   channels with it. A restart of one channel leaves the others' samples
+   and timing as they are without it (interface, "Channel restart"), so
+   every decision must be the same, and each MER must move within 0.2 dB
+   of its move in the quiet run, since a locked channel's MER still rises
+   slowly by itself. */
+#define MODE_QUIET_FILE "decision_blocks.txt"
+#define MODE_QUIET_PATH "../mode_load_quiet/" MODE_QUIET_FILE
 #define MODE_HOLD 120000
 #define MODE_SETTLE 20000 /* symbols, since a locked channel's MER still rises for a while */
 
@@ -1092,12 +1130,34 @@ static const struct {
     {{DH_QAM64, 4, 1.74e6, 0, 0, 0, 6, 0, 0, 0}, 0},  {{DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0}, 1},
 };
 
-static void test_mode_load(long cycles) {
+/* Decision blocks of the quiet run against this run's; returns the blocks
+   compared on the channel, or -1 at the first that differs. */
+static int mode_compare(FILE *quiet, int chan, int changes_end, int *covered) {
+  int c, index, cycle, compared = 0;
+  unsigned long long hash;
+  *covered = 0;
+  rewind(quiet);
+  while (fscanf(quiet, " b %d %d %llx %d", &c, &index, &hash, &cycle) == 4) {
+    if (c != chan || index >= path_blocks[chan].blocks) continue;
+    if (path_blocks[chan].hash[index] != hash || path_blocks[chan].cycle[index] != cycle) {
+      printf("channel %d: decision block %d (decisions %d to %d) differs from the quiet run, ending at cycle %d there "
+             "and %d here\n",
+             chan, index, index * PATH_BLOCK, (index + 1) * PATH_BLOCK - 1, cycle, path_blocks[chan].cycle[index]);
+      return -1;
+    }
+    compared++;
+    *covered = cycle >= changes_end;
+  }
+  return compared;
+}
+
+static void test_mode_load(long cycles, int quiet) {
   plan_t busy = {DH_QAM256, 1, 6.92e6, 0, 4000, 0.10, 6, 0, 0, 0};
   const int chan = 3, seven = 0xFF & ~(1 << chan);
   double mer[PLAN_COUNT];
   dh_tx_cfg_t cfg;
   int steps = (int)(sizeof mode_steps / sizeof mode_steps[0]);
+  path_hashing = 1;
   tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     path_tx_config(&busy, 3900 + (uint64_t)c, &cfg);
@@ -1118,6 +1178,25 @@ static void test_mode_load(long cycles) {
     if ((locked >> c) & 1) path_report_meter(c, "before the mode changes");
   }
 
+  if (quiet) {
+    wait_cycles(steps * MODE_HOLD);
+    SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched in the quiet run");
+    FILE *file = fopen(MODE_QUIET_FILE, "w");
+    SW_CHECK(file != NULL, "cannot write %s", MODE_QUIET_FILE);
+    for (int c = 0; file && c < PLAN_COUNT; c++)
+      for (int k = 0; k < path_blocks[c].blocks; k++)
+        fprintf(file, "b %d %d %llx %d\n", c, k, (unsigned long long)path_blocks[c].hash[k], path_blocks[c].cycle[k]);
+    for (int c = 0; c < PLAN_COUNT; c++)
+      if ((locked >> c) & 1) {
+        path_report_meter(c, "at the end of the quiet run");
+        printf("channel %d: MER moved by %+.2f dB without mode changes, %d decision blocks written\n", c,
+               path_meter_mer(c) - mer[c], path_blocks[c].blocks);
+        if (file) fprintf(file, "m %d %.4f\n", c, path_meter_mer(c) - mer[c]);
+      }
+    if (file) fclose(file);
+    return;
+  }
+
   for (int k = 0; k < steps; k++) {
     const plan_t *p = &mode_steps[k].plan;
     tb_source_stop(chan);
@@ -1132,19 +1211,43 @@ static void test_mode_load(long cycles) {
            chan, k, tb_cycle(), p->order, p->baud / 1e6, p->decim, p->invert, p->loaded, mode_steps[k].dfe);
     wait_cycles(MODE_HOLD);
   }
+  int changes_end = tb_cycle();
 
   for (int c = 0; c < PLAN_COUNT; c++) path_meter_start(c);
   SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched after the mode changes");
+
+  FILE *file = fopen(MODE_QUIET_PATH, "r");
+  SW_CHECK(file != NULL, "no decision blocks of the quiet run in %s, so the loaded channels cannot be compared",
+           MODE_QUIET_PATH);
+  for (int c = 0; file && c < PLAN_COUNT; c++) {
+    if (!((locked >> c) & 1)) continue;
+    int covered, compared = mode_compare(file, c, changes_end, &covered);
+    if (compared >= 0)
+      printf("channel %d: %d decision blocks (%d decisions) equal to the quiet run, %s the last mode change\n", c,
+             compared, compared * PATH_BLOCK, covered ? "reaching past" : "not reaching");
+    SW_CHECK(compared >= 0 && covered, "channel %d: decisions differ from the quiet run or end before the last mode change",
+             c);
+  }
+
   for (int c = 0; c < PLAN_COUNT; c++) {
     if (!((locked >> c) & 1)) continue;
     path_report_meter(c, "after the mode changes");
-    double moved = path_meter_mer(c) - mer[c];
-    printf("channel %d: MER moved by %+.2f dB\n", c, moved);
-    SW_CHECK(fabs(moved) <= 0.2, "channel %d: MER moved by %+.2f dB across the mode changes", c, moved);
+    double moved = path_meter_mer(c) - mer[c], alone = NAN, value;
+    int line_chan;
+    if (file) {
+      char line[128];
+      rewind(file);
+      while (fgets(line, sizeof line, file))
+        if (sscanf(line, "m %d %lf", &line_chan, &value) == 2 && line_chan == c) alone = value;
+    }
+    printf("channel %d: MER moved by %+.2f dB across the mode changes, %+.2f dB in the quiet run\n", c, moved, alone);
+    SW_CHECK(!isnan(alone) && fabs(moved - alone) <= 0.2,
+             "channel %d: MER moved by %+.2f dB across the mode changes and %+.2f dB without them", c, moved, alone);
     SW_CHECK(path_uncorrectable(c) == 0, "channel %d: uncorrectable packets", c);
     path_check_events(c, "after the mode changes");
     path_seq_counters(c);
   }
+  if (file) fclose(file);
 }
 
 /* ENDS OF THE RATIO RANGE */
@@ -1205,7 +1308,9 @@ static int path_dispatch(const char *test, long cycles) {
   else if (!strcmp(test, "drift"))
     test_drift(cycles);
   else if (!strcmp(test, "mode_load"))
-    test_mode_load(cycles);
+    test_mode_load(cycles, 0);
+  else if (!strcmp(test, "mode_load_quiet"))
+    test_mode_load(cycles, 1);
   else if (!strcmp(test, "ratio_ends"))
     test_ratio_ends(cycles);
   else

@@ -73,6 +73,7 @@ test-tb-drift: $(TB_SRRC_SET)
 # Six mode changes on channel 3 while seven channels carry 256-QAM at the
 # target conditions
 test-tb-mode-load: $(TB_SRRC_SET)
+	@$(call tb_run,mode_load_quiet,121,+test=mode_load_quiet +cycles=6700000 $(PATH_ARGS))
 	@$(call tb_run,mode_load,121,+test=mode_load +cycles=6700000 $(PATH_ARGS))
 
 # 1.74 MBaud at D = 4 and 6.92 MBaud at D = 1 at the target conditions
