@@ -1180,6 +1180,7 @@ static void test_mode_load(long cycles, int quiet) {
 
   if (quiet) {
     wait_cycles(steps * MODE_HOLD);
+    for (int c = 0; c < PLAN_COUNT; c++) path_meter_start(c);
     SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched in the quiet run");
     FILE *file = fopen(MODE_QUIET_FILE, "w");
     SW_CHECK(file != NULL, "cannot write %s", MODE_QUIET_FILE);
