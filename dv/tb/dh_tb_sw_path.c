@@ -1119,6 +1119,7 @@ static void test_drift(long cycles) {
 #define MODE_QUIET_FILE "decision_blocks.txt"
 #define MODE_QUIET_PATH "../mode_load_quiet/" MODE_QUIET_FILE
 #define MODE_HOLD 120000
+#define MODE_DRAIN 2000 /* cycles from a stop to the next table write */
 #define MODE_SETTLE 20000 /* symbols, since a locked channel's MER still rises for a while */
 
 static const struct {
@@ -1179,7 +1180,7 @@ static void test_mode_load(long cycles, int quiet) {
   }
 
   if (quiet) {
-    wait_cycles(steps * MODE_HOLD);
+    wait_cycles(steps * (MODE_DRAIN + MODE_HOLD));
     for (int c = 0; c < PLAN_COUNT; c++) path_meter_start(c);
     SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched in the quiet run");
     FILE *file = fopen(MODE_QUIET_FILE, "w");
@@ -1202,6 +1203,9 @@ static void test_mode_load(long cycles, int quiet) {
     const plan_t *p = &mode_steps[k].plan;
     tb_source_stop(chan);
     reg_write(DH_CH_CTRL(chan), 0);
+    /* The demapper note leaves free the bits of a decision still in flight
+       that meets a rewritten table, so the new table waits for them. */
+    wait_cycles(MODE_DRAIN);
     dh_rx_retune(chan, p->order);
     tb_restart_stream(chan);
     dh_rx_flush(chan);
