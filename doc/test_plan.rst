@@ -812,13 +812,17 @@ that start at the sample being drawn.
      - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
        channels. Once they hold LOCK.TS and 20,000 more symbols have
        passed, channel 3 is stopped and started six times, 120,000 cycles
-       apart: 16-QAM, 32-QAM at 6 MBaud
-       inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
-       4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
-       D = 4, and 256-QAM with decision feedback. The MER of each of the
-       seven over 6,000 symbols before and after must agree within 0.2 dB,
-       with no lock event and no uncorrectable packet.
-     - at most 6,700,000 cycles
+       apart, each new table written 2,000 cycles after the stop: 16-QAM,
+       32-QAM at 6 MBaud inverted, 64-QAM at 5 MBaud with decision
+       feedback, 128-QAM at 4 MBaud on the loaded roll-off 0.25 set,
+       64-QAM at 1.74 MBaud with D = 4, and 256-QAM with decision
+       feedback. A quiet run first does the same with channel 3 running on
+       and no change. Every decision of the seven channels, with its slicer
+       input, epoch and probe cycle, hashed in blocks of 1,024, must equal
+       the quiet run's up to past the last change, and the MER of each over
+       6,000 symbols before and after must move within 0.2 dB of its move
+       in the quiet run, with no lock event and no uncorrectable packet.
+     - two runs of at most 6,700,000 cycles
    * - ``test-tb-ratio-ends``
      - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
        on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
@@ -940,13 +944,17 @@ Results of the signal-path runs
        LOCK.TS after 541 and 9,021 symbols without a restart, at 43.8 and
        45.0 dB.
    * - ``test-tb-mode-load``
-     - fails
-     - All seven loaded channels held LOCK.TS and ran 20,000 more symbols
-       before the first measurement. Across the six mode changes their MER
-       moved by +0.01 to +0.47 dB (44.16 to 44.65 dB before, 44.35 to
-       44.71 dB after), four of them by more than 0.2 dB, all upward, with
-       no lock event and every packet clean. The demapper trace differed
-       on the changing channel (not analysed).
+     - pass
+     - All seven loaded channels held LOCK.TS. Their first 65,536
+       decisions each, reaching past the last mode change, equalled the
+       quiet run's. Their MER moved by +0.06 to +0.48 dB across the
+       changes and by +0.01 to +0.40 dB in the quiet run, at most 0.08 dB
+       apart, with no lock event and every packet clean. Before the quiet
+       run was added the rule compared each move with zero and failed on
+       four channels, although the quiet run moves the same. A table
+       written at once after the stop met a decision still in flight
+       twice at 128-QAM, which the demapper note leaves free, so the run
+       now waits 2,000 cycles.
 
 These results come from the signal-path runs merged with the equalizer
 (39eeea6), derotator (42ddd4d), control (276b938) and AGC (41f5e16)
@@ -954,7 +962,8 @@ branches, each run once on its fixed seeds, two at a time. The runs took
 57 and 61 seconds (``test-tb-ser-closed-64`` and ``-256``), 169 and 185
 seconds (``test-tb-ser-edge-64`` and ``-256``), 52 to 55 seconds
 (``test-tb-agc-step``, ``test-tb-agc-step-2``, ``test-tb-echo``,
-``test-tb-drift``, ``test-tb-ratio-ends`` and ``test-tb-mode-load``), and
+``test-tb-drift`` and ``test-tb-ratio-ends``), 75 seconds
+(``test-tb-mode-load``, its two runs in turn), and
 4 to 29 seconds (the stale-data runs and ``test-tb-neighbour``, which all
 pass). On a machine loaded to a load average of about 20 on eight cores
 the same runs took up to three times as long.
