@@ -96,11 +96,11 @@ A channel's slot yields at most 16 interpolants and so at most 8 symbols, one pe
 Context store
 -------------
 
-Each stage owns one context RAM, addressed by channel and word, and one instance of ``dh_ctx``, which holds a working set, a shadow set and a retired set of registers.
+Each stage owns one context RAM, addressed by channel and word, and one instance of ``dh_ctx``, which holds two register sets: the working set, and a second set that is the retired set until its write-back ends and then the shadow set that the prefetch fills.
 
 - During the slot of channel c the stage computes on the working set.
 - At the first beat of the next slot the sets rotate. The old working set becomes the retired set and stays writable for the stage's drain window, the cycles in which results of the channel's last beats still land.
-- After the drain the retired set is written back, and then the context of the channel of the slot after next is prefetched into the shadow set.
+- After the drain the retired set is written back, and then the context of the channel of the slot after next is prefetched into the same registers, which are now the shadow set.
 - Drain, write-back and prefetch must fit in 48 cycles. This sets each context RAM's word width (``ceil(CTX_W / WORD_W)`` words each way).
 
 Because the slot table is fixed, the next channel is always known a slot ahead. A stage reads and writes only its own RAM, and only at the address of the channel whose context it is writing back or prefetching.

@@ -192,9 +192,14 @@ Parameter         Meaning
 ``MACRO``         macro tile of the context RAM, passed to ``dh_ram_sp``
 ================  ==============================================================
 
-The store holds three register sets of CTX_W bits (working, retired, shadow)
-and a single-port RAM of NUM_CHANNELS x W words, channel c at addresses c x W
-to c x W + W - 1.
+The store holds two register sets of CTX_W bits and a single-port RAM of
+NUM_CHANNELS x W words, channel c at addresses c x W to c x W + W - 1. One
+set is the working set. The other is the retired set from the swap until
+its write-back has ended, and then the shadow set that the prefetch fills,
+because the first prefetched word is captured only after the last word has
+been written back. ``o_retired`` therefore shows the retired set up to phase
+D + W + 2 and the incoming context after that, and a stage reads it only in
+its drain window.
 
 Slot timing
 ~~~~~~~~~~~
@@ -258,8 +263,9 @@ cycles with consistent flags and in slot order.
 
 ``dh_ctx`` checks that swaps come exactly 48 cycles apart and in slot order,
 that the shadow set is complete at the swap, that the retired set is written
-only while open, and that every RAM access falls in the address range of the
-channel being written back or prefetched.
+only while open, that no prefetched word is captured while the retired set is
+open or being written back, and that every RAM access falls in the address
+range of the channel being written back or prefetched.
 
 Verification
 ------------

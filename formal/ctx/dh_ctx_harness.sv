@@ -82,6 +82,7 @@ module dh_ctx_harness
   dh_ctx_props #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .CTX_W       (CTX_W),
+      .WORD_W      (WORD_W),
       .DRAIN_CYCLES(DRAIN_CYCLES),
       .RESET_CTX   (RESET_CTX)
   ) u_props (

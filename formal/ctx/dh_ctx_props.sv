@@ -4,6 +4,7 @@ module dh_ctx_props
 #(
     parameter int NUM_CHANNELS = 2,
     parameter int CTX_W = 5,
+    parameter int WORD_W = 2,
     parameter int DRAIN_CYCLES = 0,
     parameter logic [CTX_W-1:0] RESET_CTX = '0
 ) (
@@ -25,6 +26,9 @@ module dh_ctx_props
 
   localparam int CH_W = $clog2(NUM_CHANNELS);
   localparam int PHASE_W = $clog2(SLOT_CYCLES + 2);
+  localparam int WORDS = (CTX_W + WORD_W - 1) / WORD_W;
+  // The retired set is defined until the first prefetched word replaces it
+  localparam int RETIRED_LAST = DRAIN_CYCLES + WORDS + 2;
 
   // MODEL STATE
   logic [NUM_CHANNELS-1:0][CTX_W-1:0] saved_r;  // last context written for each channel
@@ -101,7 +105,8 @@ module dh_ctx_props
 
   a_retired :
   assert property (@(posedge i_clk)
-    !(i_rst_n && retired_known_r) || (o_retired == saved_r[retired_chan_r[CH_W-1:0]]));
+    !(i_rst_n && retired_known_r && (phase_r <= PHASE_W'(RETIRED_LAST))) ||
+    (o_retired == saved_r[retired_chan_r[CH_W-1:0]]));
 
   a_retired_open :
   assert property (@(posedge i_clk) !i_rst_n || (o_retired_open == open_expected));

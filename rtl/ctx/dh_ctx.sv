@@ -1,4 +1,4 @@
-// Per-stage context store with working, retired and shadow register sets.
+// Per-stage context store with a working set and a set that serves as retired set, then shadow set.
 module dh_ctx
   import dh_pkg::*;
 #(
@@ -62,12 +62,14 @@ module dh_ctx
   endfunction
 
   // REGISTER SETS
+  // The retired set is written back before the first prefetched word is
+  // captured, so one register set holds the retired context and then the
+  // shadow context of the same slot.
   logic [CTX_W-1:0] work_r;
   logic [CTX_W-1:0] work_nxt;
-  logic [CTX_W-1:0] retired_r;
-  logic [CTX_W-1:0] retired_nxt;
-  logic [CTX_W-1:0] shadow_r;
-  logic [CTX_W-1:0] shadow_nxt;
+  logic [CTX_W-1:0] spare_r;
+  logic [CTX_W-1:0] spare_nxt;
+  logic [CTX_W-1:0] captured;
   logic [CTX_W-1:0] outgoing;
   logic [CTX_W-1:0] incoming;
 
@@ -130,7 +132,7 @@ module dh_ctx
   assign prefetch_chan = next_chan(work_chan_r);
 
   // WRITE-BACK AND PREFETCH
-  assign retired_pad = PAD_W'(retired_r);
+  assign retired_pad = PAD_W'(spare_r);
   assign ram_ce = wb_active || rd_active;
   assign ram_we = wb_active;
   assign wb_addr = word_addr(retired_chan_r[CH_W-1:0], wb_word);
@@ -152,26 +154,29 @@ module dh_ctx
   );
 
   // The last word is captured in the next swap cycle when the budget is tight,
-  // so the swap takes the shadow set through shadow_nxt.
+  // so the swap takes the shadow set with that word in place.
   for (genvar k = 0; k < WORDS; k++) begin : g_capture
     localparam int LO = k * WORD_W;
     localparam int SPAN = (CTX_W - LO < WORD_W) ? CTX_W - LO : WORD_W;
-    assign shadow_nxt[LO+:SPAN] = (cap_active && (cap_word == WORD_IW'(k))) ? ram_rdata[SPAN-1:0]
-                                                                           : shadow_r[LO+:SPAN];
+    assign captured[LO+:SPAN] = (cap_active && (cap_word == WORD_IW'(k))) ? ram_rdata[SPAN-1:0]
+                                                                         : spare_r[LO+:SPAN];
   end
 
   // SWAP
   always_comb begin
     incoming_fresh = shadow_fresh_r || i_restart[shadow_chan_r[CH_W-1:0]];
-    incoming = incoming_fresh ? RESET_CTX : shadow_nxt;
+    incoming = incoming_fresh ? RESET_CTX : captured;
     outgoing = i_work_we ? i_work_d : work_r;
 
     if (i_swap) begin
-      work_nxt = incoming;
-      retired_nxt = outgoing;
+      work_nxt  = incoming;
+      spare_nxt = outgoing;
+    end else if (i_retired_we) begin
+      work_nxt  = outgoing;
+      spare_nxt = i_retired_d;
     end else begin
-      work_nxt = outgoing;
-      retired_nxt = i_retired_we ? i_retired_d : retired_r;
+      work_nxt  = outgoing;
+      spare_nxt = captured;
     end
   end
 
@@ -234,15 +239,14 @@ module dh_ctx
   end
 
   always_ff @(posedge i_clk) begin
-    work_r <= work_nxt;
-    retired_r <= retired_nxt;
-    shadow_r <= shadow_nxt;
+    work_r  <= work_nxt;
+    spare_r <= spare_nxt;
   end
 
   assign o_work_chan = work_chan_r;
   assign o_work = work_r;
   assign o_retired_chan = retired_chan_r;
-  assign o_retired = retired_r;
+  assign o_retired = spare_r;
   assign o_retired_open = open_r;
 
   // ASSERTIONS
@@ -266,6 +270,10 @@ module dh_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_swap |-> (phase_r >= PHASE_W'(CAP_LAST)))
   else $error("dh_ctx: swap before the prefetch completed");
+
+  a_spare_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_active |-> !open_r && !wb_active)
+  else $error("dh_ctx: prefetch capture while the retired set is still in use");
 
   a_drain_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retired_we |-> o_retired_open)
