@@ -1,18 +1,29 @@
 Equalizer and slicer
 ====================
 
-The equalizer (``dh_eq``) is a fractionally spaced filter of 32 complex taps
-per channel at T/2 with an optional decision-feedback section, followed by
-the slicer and the adaptation errors. It takes the matched-filter tokens and
-gives one decision per symbol to the demapper and one carrier phase error
-per symbol to the mailbox at the derotator.
+The equalizer (``dh_eq``) is a fractionally spaced filter of 32 complex
+feed-forward taps per channel at T/2, followed by a phase rotator, an
+optional decision-feedback section of 8 taps at T, the slicer and the
+adaptation errors. The carrier phase loop closes at the rotator, symbol by
+symbol, and moves its frequency term to the derotator through the carrier
+frequency mailbox. The stage takes the matched-filter tokens and gives one
+decision per symbol to the demapper.
 
 All channels share one set of arithmetic. A symbol is computed in a sweep of
 six cycles: 16 filter lanes and 16 tap-update lanes each form one real
 product per cycle, and the three products of a complex multiplication are
-spread over three cycles, so a sweep covers 16 taps in cycles 0 to 2 and the
-other 16 in cycles 3 to 5. The decision and the error of a symbol stay
-inside the stage and reach the feedback taps and the tap update directly.
+spread over three cycles, so a sweep covers taps 0 to 15 in cycles 0 to 2
+and taps 16 to 31 in cycles 3 to 5. The decision and the error of a symbol
+stay inside the stage and reach the feedback taps, the tap update and the
+phase loop directly.
+
+For symbol n the stage computes
+
+    z = y x exp(-j phi_n) + B
+
+where y is the feed-forward sum, phi_n the rotator phase and B the feedback
+sum, and the slicer decides on z. The feed-forward taps adapt with the error
+rotated back by phi_n, and the feedback taps with the error itself.
 
 Normal operation
 ----------------
@@ -20,12 +31,14 @@ Normal operation
 A symbol completes with its on-time sample (``tok.strobe = 1``). Its output
 is computed from the delay line as it stood after that sample was written,
 where ``line[0]`` is the on-time sample itself and ``line[k]`` the sample k
-half-symbols older. Tap k multiplies ``line[k]``.
+half-symbols older. Tap k multiplies ``line[k]``. Symbols of a channel are
+numbered n = 0, 1, ... from its start.
 
-The centre tap is tap 16, which starts at one. With fresh taps the slicer
-input therefore equals the on-time sample of the symbol eight symbols
-earlier, exactly, in both the linear and the decision-feedback mode. This is
-the ``EQ_HOLD`` path that the first end-to-end tests run.
+The centre tap is tap 16, which starts at one. With fresh taps and a rotator
+phase of zero, the slicer input equals the on-time sample of the symbol
+eight symbols earlier, exactly, for every sample of magnitude up to 16,384
+per axis, in both the linear and the decision-feedback mode. This is the
+``EQ_HOLD`` path that the first end-to-end tests run.
 
 Formats
 ~~~~~~~
@@ -35,43 +48,86 @@ Formats
 
    * - Quantity
      - Format
-   * - Input sample, slicer input
+   * - Input sample, slicer input z
      - signed 16 bit, one decision level unit is 512 LSBs (2^9)
-   * - Tap in the context
+   * - Tap in the context, feed-forward and feedback
      - signed 20 bit Q2.18, one is 2^18
    * - Tap at the multipliers
      - tap >> 4, signed 16 bit Q2.14
    * - Decision level
      - odd integer, signed 5 bit, -15 to 15
-   * - Adaptation error
+   * - Adaptation errors (rotated side and feed-forward side)
      - signed 16 bit, slicer-input LSBs
-   * - Phase error ``o_perr``
-     - signed 16 bit, see below
+   * - Rotator phase Theta
+     - unsigned 32 bit, 2^-32 cycle
+   * - Phase loop frequency f
+     - signed 27 bit, 2^-32 cycle per T/2 sample, within +-2^25
+   * - Offload post ``o_foff``
+     - signed 24 bit, 2^-32 cycle per T/2 sample (the derotator's F)
 
 The AGC setpoint and the matched filter gain must bring the constellation
 onto this scale, so that the points of every order sit at odd multiples of
 512 LSBs. The slicer input has 4.3 times the 256-QAM peak level as headroom
 before it saturates.
 
-Output
-~~~~~~
+Feed-forward sum
+~~~~~~~~~~~~~~~~
 
-Every quantity below is an integer, and ``>>`` is an arithmetic shift
-(rounding toward minus infinity). With w = tap >> 4 and x the regressor of
-tap k, each tap contributes three products, each shifted right by 6:
+Every quantity below is an integer, ``>>`` is an arithmetic shift (rounding
+toward minus infinity) and ``sat16`` clamps to -32,768 .. 32,767. With
+w = tap >> 4 and x the regressor of tap k, each tap contributes three
+products, each shifted right by 6:
 
 - k1 = (wr * (xr + xi)) >> 6
 - k2 = (xr * (wi - wr)) >> 6
 - k3 = (xi * (wr + wi)) >> 6
 
-With K1, K2, K3 the sums over the 32 taps, y = (K1 - K3, K1 + K2). The
-newest feedback term (below) is added to y, and the slicer input is
-``sat16(y >> 8)`` on each axis.
+With K1, K2, K3 the sums over the 32 taps, Y = (K1 - K3, K1 + K2) and the
+feed-forward output is y = sat16(Y >> 8) on each axis. All 32 taps are
+feed-forward taps on ``line[0]`` to ``line[31]`` in both the linear and the
+decision-feedback mode.
+
+Rotator
+~~~~~~~
+
+The rotator uses the derotator's quarter-wave tables (``dh_derot_table_pkg``,
+256 entries of round(32,767 sin(2 pi j / 1,024)) and of the cosine). Symbol
+n is rotated by the table index i_n (0 to 1,023) that the phase loop stored
+for it (see Phase loop):
+
+    quadrant q = i_n[9:8], j = i_n[7:0]
+    s = SIN_QUARTER[j], c = COS_QUARTER[j]
+    (C, S) = (c, s), (-s, c), (-c, -s), (s, -c) for q = 0, 1, 2, 3
+
+which is 32,767 times (cos, sin) of 2 pi i_n / 1,024.
+
+Feedback sum
+~~~~~~~~~~~~
+
+In decision-feedback mode (``mode.dfe`` set) and only in ``EQ_LMS``, the
+eight feedback taps b_1 to b_8 weigh the decisions d_{n-1} to d_{n-8} of the
+same channel. With v_k = b_k >> 4 (Q2.14),
+
+    B_re = sum over k of (v_k,re * d_{n-k},re - v_k,im * d_{n-k},im)
+    B_im = sum over k of (v_k,re * d_{n-k},im + v_k,im * d_{n-k},re)
+
+In every other case B = 0. A decision not yet made after a start reads as
+zero (the fresh ring). Every product is 16 by 5 bits.
+
+Slicer input
+~~~~~~~~~~~~
+
+    z_re = sat16( floor( (y_re C + y_im S + 1,024 B_re + 2^14) / 2^15 ) )
+    z_im = sat16( floor( (y_im C - y_re S + 1,024 B_im + 2^14) / 2^15 ) )
+
+This is y exp(-j 2 pi i_n / 1,024) plus the feedback term b d scaled to a
+sample (512 d), rounded once. With i_n = 0 the rotation gives y exactly for
+|y| up to 16,384, and one LSB toward zero beyond.
 
 Decision
 ~~~~~~~~
 
-On each axis the level is ``2 * (s >> 10) + 1``, clamped to the largest
+On each axis the level is ``2 * (z >> 10) + 1``, clamped to the largest
 level of the order (3, 5, 7, 11 and 15 for 16- to 256-QAM). The cross
 constellations lack the corners in which both levels exceed a limit C
 (C = 3 for 32-QAM, 7 for 128-QAM). A decision that falls there keeps the
@@ -80,48 +136,29 @@ to plus or minus C, which is the nearest valid point. The magnitudes are
 compared as ``v XOR sign(v)`` (one less than ``|v|`` below zero), and a tie
 keeps the real axis.
 
+The decision leaves on ``o_dec`` with ``slicer_in`` = z and ``hold`` set for
+a held symbol (see Level steps).
+
 Errors
 ~~~~~~
 
-With s the slicer input and d the decision:
+With z the slicer input and d the decision, on the rotated side:
 
-- Decision-directed error: ``sat16(512 * d - s)``.
-- Constant-modulus error: ``z = sat16(R - ((sr^2 + si^2) >> 14))`` and
-  ``sat16((s * z) >> c)``, with R and c from the table below. R is 16 times
-  E|a|^4 / E|a|^2 of the order in level units.
-- Phase error: ``o_perr = sat16((si * dr - sr * di) >> 3)``, the imaginary
-  part of s times the conjugate of d. For a small angle theta by which s
-  leads d it is about 64 * \|d\|^2 * theta, positive when s is rotated
-  counterclockwise from d. It is emitted for every decision in every
-  equalizer mode, and the carrier loop decides whether to use it. In
-  ``EQ_LMS`` an overloaded symbol (see the adaptation) gives zero.
-- Phase error outside ``EQ_LMS``: the fourth-power error below, which needs
-  no decision. Constant modulus leaves the carrier phase free, and a
-  decision-directed error of a turning constellation pushes the carrier
-  loop away. A symbol that constant modulus drops for its modulus gives
-  zero.
+- Decision-directed error: ``e = sat16(512 * d - z)``.
+- Constant-modulus error: ``g = sat16(R - ((zr^2 + zi^2) >> 14))`` and
+  ``e = sat16((z * g) >> c)``, with R and c from the table below. R is 16
+  times E|a|^4 / E|a|^2 of the order in level units.
 
-The fourth-power error is -Im(s^4) / 4 on a coarse copy of s. The slicer
-input is rounded to 8 bits by a shift q of the order, and the two factors
-of the product are cut to 8 bits again:
+The error stored for the symbol, e_rot, is the decision-directed error in
+``EQ_LMS`` and the constant-modulus error in ``EQ_CMA``, and zero in
+``EQ_HOLD``, for an overloaded symbol (see Adaptation) and for a held
+symbol. The feed-forward error is e_rot rotated back by the same table
+entry:
 
-    qr = clamp( floor((sr + 2^(q-1)) / 2^q), -127, 127 ), same for qi
-    u = clamp( floor((qr^2 - qi^2) / 64), -127, 127 )
-    v = clamp( floor((qr * qi) / 64), -127, 127 )
-    o_perr = -(u * v)
+    e_ff,re = sat16( floor( (e_rot,re C - e_rot,im S + 2^14) / 2^15 ) )
+    e_ff,im = sat16( floor( (e_rot,im C + e_rot,re S + 2^14) / 2^15 ) )
 
-====== == == == === ===
-Order  16 32 64 128 256
-====== == == == === ===
-q      5  5  6  7   7
-====== == == == === ===
-
-For square QAM E s^4 is real and negative, so the mean of -Im(s^4) is
-\|E s^4\| sin(4 theta) for a rotation theta. With these shifts the slope at
-small theta is about 1,090 per radian per symbol at 16-, 64- and 256-QAM,
-1,220 at 32-QAM and 76 at 128-QAM (E s^4 of the cross orders is -76 and
--1,220 level units, and also real). The error has four stable points 90
-degrees apart, which the differential decoding of the quadrant takes up.
+Both are stored with the mode tag of the slot.
 
 .. list-table::
    :header-rows: 1
@@ -163,49 +200,244 @@ degrees apart, which the differential decoding of the quadrant takes up.
      - 12
      - 16
 
+Phase loop
+----------
+
+Each channel has a phase loop with a phase accumulator Theta, a frequency
+term f, a gear (wide or narrow), a lock figure A and a ring P of four table
+indices. All are zero (wide gear) in a fresh context. The loop runs for a
+symbol when ``loopctl.carrier_enable`` is set and ``eq_mode`` is ``EQ_CMA``
+or ``EQ_LMS`` (sampled at the slot's swap, as ``eq_mode``).
+
+Rotator delay
+~~~~~~~~~~~~~
+
+The update of symbol n ends by writing P[n mod 4] = index(Theta), with
+
+    index(Theta) = floor((Theta + 2^21) / 2^22) mod 1,024
+
+and symbol n is rotated by i_n = P[(n + 1) mod 4], which the update of
+symbol n - 3 wrote. The phase that rotates symbol n therefore includes the
+errors of symbols up to n - 3, exactly, whatever the spacing of the
+symbols. Every symbol writes its entry, also when the loop does not run, in
+which case Theta is unchanged.
+
+Detector
+~~~~~~~~
+
+The detector works on z. In ``EQ_CMA`` it is the fourth-power error, which
+needs no decision and holds its sign over +-45 degrees. The slicer input is
+rounded to 8 bits by a shift q of the order, and the two factors of the
+product are cut to 8 bits again:
+
+    qr = clamp( floor((zr + 2^(q-1)) / 2^q), -127, 127 ), same for qi
+    u = clamp( floor((qr^2 - qi^2) / 64), -127, 127 )
+    v = clamp( floor((qr * qi) / 64), -127, 127 )
+    e4 = -(u * v)
+    k4 = 4 v^2 - u^2
+
+e4 is -Im(z^4) / 4 and k4 is -Re(z^4) on this scale. For square QAM
+E s^4 is real and negative, so for a constellation turned by theta the mean
+of e4 is about |E s^4| sin(4 theta) / 4 and that of k4 is |E s^4| cos(4
+theta). The error has four stable points 90 degrees apart, which the
+differential decoding of the quadrant takes up.
+
+In ``EQ_LMS`` the detector is decision-directed:
+
+    pd = sat16( (zi * dr - zr * di) >> 3 )
+
+which is Im(z conj(d)) / 8, about 64 |d|^2 theta for a small angle theta
+by which z leads d.
+
+Both are scaled to about the same slope at every order, giving the loop
+error E (signed, 20 bits) and the lock input K:
+
+- ``EQ_CMA``: E = e4 x 2^a and K = k4 x 2^a, both taken as zero for a
+  symbol that the modulus test drops (see Adaptation), and at 32-QAM also
+  unless 14 x 2^18 <= zr^2 + zi^2 <= 22 x 2^18.
+- ``EQ_LMS``: E = pd x 2^r, taken as zero for an overloaded symbol. K is
+  formed as in ``EQ_CMA``, so the lock figure keeps running.
+- A held symbol gives E = 0, and its K is not used.
+
+====== ==== ==== ==== ==== ====
+Order  16   32   64   128  256
+====== ==== ==== ==== ==== ====
+q      5    5    6    7    7
+a      0    1    0    4    0
+r      4    3    2    1    0
+j_w    0    0    0    2    0
+j_n    0    0    0    3    0
+====== ==== ==== ==== ==== ====
+
+At 32-QAM the fourth power of the whole constellation has a self-noise of
+about 1.8 times its slope per radian, against 0.45 at 256-QAM, so the
+detector only takes the four points at (+-3, +-3), whose fourth power is
+real. Their window of squared modulus 14 to 22 level units excludes every
+other point of the order. At 128-QAM no such window helped (self-noise
+about 2.0 times the slope with or without one), so the gears are slower
+there by the shifts j_w and j_n.
+
+With the slicer input on its nominal scale the slopes of E are (floating
+point model of the formulas above, noiseless, ``/ rad``):
+
+====== ======= ======= ======= ======= =======
+Order  16      32      64      128     256
+====== ======= ======= ======= ======= =======
+E4     1,090   1,229   1,086   1,253   1,100
+DD     10,240  10,240  10,752  10,496  10,880
+====== ======= ======= ======= ======= =======
+
+Loop filter
+~~~~~~~~~~~
+
+The gain is a ``gain_t`` (KP_MANTISSA, KP_SHIFT, KI_MANTISSA, KI_SHIFT):
+``tune.phase_wide`` in ``EQ_CMA`` in the wide gear, ``tune.phase_narrow`` in
+``EQ_CMA`` in the narrow gear, and ``tune.carrier_trk`` in ``EQ_LMS``, with
+j = j_w, j_n and 0 respectively. The gear is the one that the update of the
+channel's previous symbol left. Offloading is on when the loop runs and
+``loopctl.carrier_track`` is set. For a symbol on which the loop runs:
+
+    dP = floor( E x KP_MANTISSA x 2^20 / 2^(KP_SHIFT + j) ) mod 2^32
+    dI = clamp( floor( E x KI_MANTISSA x 2^20 / 2^(KI_SHIFT + 2 j) ), -2^26, 2^26 )
+    post = offloading ? clamp( floor( f / 2^offload_shift ), -2^23, 2^23 - 1 ) : 0
+    f = clamp( f + dI - post, -2^25, 2^25 )
+    Theta = (Theta + dP + 2 f) mod 2^32
+
+using the new f in the last line. Theta advances by 2 f because one symbol
+is two T/2 samples. The post leaves on ``o_foff`` (below) and is taken off f
+in the same update, so the phase that the rotator and the derotator remove
+together is not stepped by the hand-over. A held symbol runs the update
+with E = 0, so Theta keeps turning at f and the offload goes on. When the
+loop does not run, Theta, f, A and the gear are unchanged and nothing is
+posted.
+
+The four gains in radians per radian, g1 (proportional) and g2 (integral,
+per symbol), follow from the slopes: g1 = KP x 2pi x slope / 2^32 and
+g2 = KI x 4pi x slope / 2^32, with KP and KI the step per unit of E.
+
+Lock figure and gears
+~~~~~~~~~~~~~~~~~~~~~
+
+For a symbol on which the loop runs and that is not held,
+
+    A = A - floor(A / 2^10) + K
+
+a leaky average with a time constant of 1,024 symbols, kept as a signed
+32-bit value (1,024 times the mean of K). Then the gear becomes narrow if
+A >= 655,360 (640 x 2^10), wide if A < 327,680 (320 x 2^10), and stays
+otherwise. A locked constellation gives a mean K of about 1,100 at every
+order and a turning one about zero, so the narrow gear starts about 900
+symbols after the loop locks. The gear changes in ``EQ_LMS`` too, but is
+used there only by the lock post and by a later return to ``EQ_CMA``.
+
+Offload
+~~~~~~~
+
+Every update with offloading on gives one post on ``o_foff_valid``,
+``o_foff_chan``, ``o_foff_epoch`` and ``o_foff`` (the value ``post``, also
+when it is zero), tagged with the symbol's channel and epoch. The derotator
+adds the posts of a slot to its loop frequency F at the channel's next slot.
+A change of F reaches the slicer after the matched filter's delay (20
+samples, 10 symbols), the equalizer's centre tap (16 samples, 8 symbols),
+a few cycles of pipeline and the wait for the channel's next slot at the
+derotator (up to one slot, at most 8 symbols), so at most about 27 symbols
+after the post. The reset time constant 2^10 = 1,024 symbols is 38 times
+that delay. Over the delay the posted frequency is removed at neither
+place, which gives the loop a lag of about 1 degree for a residual of
+0.4% Rs at the reset shift, and no step.
+
+Bandwidths
+~~~~~~~~~~
+
+Loop noise bandwidth B_L T of the linear model (update of symbol n reaches
+the rotation of symbol n + 3, detector slopes above) at the reset gains:
+
+=================== ======== ======== ======== ======== ========
+Gear                16-QAM   32-QAM   64-QAM   128-QAM  256-QAM
+=================== ======== ======== ======== ======== ========
+wide (E4)           0.037    0.041    0.037    0.0084   0.037
+narrow (E4)         0.0049   0.0054   0.0049   0.0007   0.0049
+LMS (DD)            0.0103   0.0103   0.0107   0.0105   0.0108
+=================== ======== ======== ======== ======== ========
+
+The damping is 0.73 to 0.80 in every case. A floating-point model of the
+loop alone (the detector, gates, gears and loop filter above, no
+equalizer, Es/N0 of 26, 24, 24, 22 and 20 dB at 256-, 128-, 64-, 32- and
+16-QAM, 20,000 symbols, three seeds each for residuals of +0.4%, -0.4% and
++0.1% Rs) pulled in every residual at 16- to 256-QAM and entered the narrow
+gear after 770 to 1,710 symbols. At 128-QAM it entered the narrow gear
+after 1,840 to 8,610 symbols, and in two of nine runs it ended out of lock.
+No make target runs this model.
+
+Reset gains, in the layout of ``gain_t``:
+
+=================== =========== ======== =========== ========
+Register            KP_MANTISSA KP_SHIFT KI_MANTISSA KI_SHIFT
+=================== =========== ======== =========== ========
+PHASE_GAIN_WIDE     6           7        7           13
+PHASE_GAIN_NARROW   8           10       12          19
+CARRIER_GAIN_TRK    13          13       11          20
+=================== =========== ======== =========== ========
+
+``OFFLOAD_SHIFT_RESET`` is 10.
+
 Adaptation
 ----------
 
 The tap update is delayed LMS with a fixed delay of four symbols. In the
-sweep of symbol n every tap is updated with the error stored for symbol
-n - 4 and the regressor of symbol n - 4, which is the delay line shifted by
-eight samples. The filter of symbol n uses the taps before this update, so
-symbol n + 1 sees it.
+sweep of symbol n every tap is updated with the errors stored for symbol
+n - 4: the feed-forward taps with e_ff and the regressor of symbol n - 4,
+which is the delay line shifted by eight samples, and the feedback taps
+with e_rot and the decisions d_{n-5} to d_{n-12}. The filter of symbol n
+uses the taps before this update, so symbol n + 1 sees it.
 
-For the error e and regressor x of symbol n - 4, the three update products
-are m1 = xr * (er + ei), m2 = er * (xr + xi) and m3 = ei * (xr - xi), which
-give e * conj(x) = (m1 - m3, m1 - m2). With the step shift m,
+For the feed-forward tap k, with e = e_ff(n - 4) and x its regressor, the
+three update products are m1 = xr * (er + ei), m2 = er * (xr + xi) and
+m3 = ei * (xr - xi), which give e * conj(x) = (m1 - m3, m1 - m2). For the
+feedback tap b_k, with e = e_rot(n - 4) and D = d_{n-4-k},
 
-``tap += (v >> m) + ((v >> (m - 1)) AND 1)``, saturated to 20 bits,
+    u = 512 * e * conj(D) = (512 (er Dr + ei Di), 512 (ei Dr - er Di))
 
-for each part v, which rounds to nearest. The step is 2^-m in level units.
-The shift m comes from ``EQ_STEP``: ``lms_step`` in ``EQ_LMS`` and
-``cma_step`` in ``EQ_CMA``. A field value of zero selects the built-in shift
-of the order, which is the LMS step shift of the table in ``EQ_LMS`` and that
-shift plus 2 in ``EQ_CMA``. Any other value (1 to 31) is the shift itself.
-Both fields reset to zero (``CMA_STEP_RESET`` and ``LMS_STEP_RESET``), so the
-built-in steps apply unless software writes the register. The built-in LMS
-steps are about 25 times below the bound 2 / (32 E|a|^2) of plain LMS, which
-leaves room for the four-symbol delay.
+With the step shift m, every part u of either kind is applied as
 
-``loopctl.eq_mode``, ``mode.order``, ``mode.dfe`` and the two step fields
-are sampled at the swap that starts the channel's slot and hold for every
-symbol that completes in the slot, including a last symbol whose sweep runs
-after the swap.
+``tap += (u >> m) + ((u >> (m - 1)) AND 1)``, saturated to 20 bits,
+
+which rounds to nearest. The step is 2^-m in level units. The shift m
+comes from ``EQ_STEP``: ``lms_step`` in ``EQ_LMS`` and ``cma_step`` in
+``EQ_CMA``. A field value of zero selects the built-in shift of the order,
+which is the LMS step shift of the table in ``EQ_LMS`` and that shift plus 2
+in ``EQ_CMA``. Any other value (1 to 31) is the shift itself. Both fields
+reset to zero (``CMA_STEP_RESET`` and ``LMS_STEP_RESET``), so the built-in
+steps apply unless software writes the register. The built-in LMS steps are
+about 25 times below the bound 2 / (32 E|a|^2) of plain LMS, which leaves
+room for the four-symbol delay.
+
+``loopctl``, ``mode.order``, ``mode.dfe``, the two step fields and the three
+loop gains and ``offload_shift`` of ``tune`` are sampled at the swap that
+starts the channel's slot and hold for every symbol that completes in the
+slot, including a last symbol whose sweep runs after the swap.
 
 .. list-table::
    :header-rows: 1
 
    * - Mode
-     - Taps
-     - Error stored for the symbol
+     - Feed-forward taps
+     - Feedback taps
+     - e_rot stored for the symbol
    * - ``EQ_HOLD``
+     - never written
      - never written
      - zero
    * - ``EQ_CMA``
-     - updated, feedback taps stay unchanged
+     - updated
+     - written to zero
      - constant-modulus error
-   * - ``EQ_LMS``
+   * - ``EQ_LMS``, linear
+     - updated
+     - written to zero
+     - decision-directed error
+   * - ``EQ_LMS``, ``mode.dfe`` set
+     - updated
      - updated
      - decision-directed error
 
@@ -215,74 +447,104 @@ zero errors of the fresh context.
 
 A symbol whose decision-directed error exceeds 1,024 LSBs (two levels) on
 either axis is an overload. It stores a zero error in ``EQ_LMS``, so it
-makes no tap update, and its phase error is zero. Inside the constellation
-the error never exceeds 512 LSBs, so only a slicer input well outside the
-outermost level (or deep in a missing corner of a cross constellation) is
-dropped. This keeps a level step that the AGC has not yet followed from
-throwing the taps and the carrier phase away. Its error power still enters
-the lock detector.
+makes no tap update, and its phase-loop error E is zero. Inside the
+constellation the error never exceeds 512 LSBs, so only a slicer input well
+outside the outermost level (or deep in a missing corner of a cross
+constellation) is dropped. Its error power still enters the lock detector.
 
-In ``EQ_CMA`` a symbol is dropped from the tap update when sr^2 + si^2
-exceeds M x 2^18, with M = 39, 62, 142, 227 and 539 for 16- to 256-QAM (the
-largest squared modulus of the order plus two levels, squared, in level
-units). The square test above would also drop the outer points of a
-constellation that still turns, at every phase but a multiple of 90
-degrees, and constant modulus then settled about 1 dB high on 256-QAM
-(mean power 210 to 260 level units against 170, seen at the slicer input
-through a probe in a scratch copy of ``make test-tb-closed``). The modulus
-test passes a turning constellation at every phase and still catches a
-level step.
+In ``EQ_CMA`` a symbol is dropped (zero error, E = 0, K = 0) when
+zr^2 + zi^2 exceeds M x 2^18, with M = 39, 62, 142, 227 and 539 for 16- to
+256-QAM (the largest squared modulus of the order plus two levels, squared,
+in level units). A square test would also drop the outer points of a
+constellation that still turns, and constant modulus then settles about
+1 dB high on 256-QAM. The modulus test passes a turning constellation at
+every phase and still catches a level step.
 
 Mode changes
 ~~~~~~~~~~~~
 
 The sequencer changes ``loopctl.eq_mode`` between ``EQ_CMA`` and ``EQ_LMS``
 in either direction while the channel runs. Neither switch restarts the
-channel, and the forward taps carry over as they are.
+channel, and the feed-forward taps and the phase loop carry over as they
+are.
 
-- Every stored error is tagged with the mode of the slot in which it was
-  made. The update of symbol n applies the error of symbol n - 4 only if its
-  tag equals the mode of symbol n, and otherwise adds zero. The first four
-  symbols after a switch therefore leave the taps unchanged, and no
-  constant-modulus error ever drives a feedback tap.
-- In ``EQ_CMA`` with ``mode.dfe`` set, the update writes zero to the feedback
-  taps 24 to 31. The forward taps adapt alone in that mode, and feedback taps
-  kept from an earlier ``EQ_LMS`` period would cancel the same echo a second
-  time when the channel returns to ``EQ_LMS``. A return to ``EQ_LMS``
-  therefore starts the feedback section from zero, as the first switch does.
+- Every stored error pair is tagged with the mode of the slot in which it
+  was made. The update of symbol n applies the errors of symbol n - 4 only
+  if their tag equals the mode of symbol n, and otherwise adds zero. The
+  first four symbols after a switch therefore leave the taps unchanged, and
+  no constant-modulus error ever drives a feedback tap.
+- The feedback taps are written to zero by every update in ``EQ_CMA`` and in
+  linear ``EQ_LMS``, so each period of decision feedback starts from zero,
+  and taps kept from an earlier period cannot cancel an echo a second time.
+- The phase loop keeps Theta, f, A and the gear across a switch and changes
+  only its detector and gain.
+
+Level steps
+-----------
+
+The AGC flags the tokens of a level step (``tok.hold``). Each channel keeps
+a hold count h of 7 bits. Every token with ``data_valid`` that enters the
+delay line sets h = 88 if it carries ``tok.hold``, and otherwise h = h - 1
+if h is not zero. A symbol is held when h is not zero right after its
+on-time sample has entered the line.
+
+The count 88 covers the 32 samples of the symbol's own span, the 41 taps of
+the matched filter (40 samples) and the 16 output intervals of the
+interpolator's prototype (16 samples), so a symbol is held while any sample
+in its span carries the flag or was computed from one that did upstream.
+
+For a held symbol:
+
+- ``o_dec.hold`` is set, and the decision is otherwise normal,
+- e_rot and e_ff are stored as zero, so the update four symbols later makes
+  no change, also of the feedback taps,
+- the phase loop runs with E = 0 (Theta turns at f, the offload goes on)
+  and A and the gear are unchanged,
+- the decision error power average is not updated,
+- the slot's lock post is neither good nor bad (below).
 
 Lock detector
 -------------
 
-The lock detector averages the decision error power of every symbol in
-every mode, including ``EQ_CMA`` and ``EQ_HOLD``:
+The lock detector averages the decision error power of every symbol that is
+not held, in every mode, including ``EQ_CMA`` and ``EQ_HOLD``:
 
 - The per-symbol figure is p = min(floor((er^2 + ei^2) / 16), 2^20 - 1),
-  where (er, ei) is the decision-directed error ``sat16(512 * d - s)``. One
+  where (er, ei) is the decision-directed error ``sat16(512 * d - z)``. One
   unit of p is 2^-14 of a level squared (16 slicer LSBs squared).
-- The average is kept as A = 256 times the figure, in 28 bits of the
-  channel's context. Every symbol sets A = A - floor(A / 256) + p, a leaky
-  average with a time constant of 256 symbols.
-- A fresh context holds A = 65,535 x 256, so a channel starts as bad. On a
-  clean signal the weighted figure (below) falls under the reset
-  ``eq_enter`` after about 430 symbols at 256-QAM and 610 at 16-QAM.
+- The average is kept as A_p = 256 times the figure, in 28 bits of the
+  channel's context. Every symbol that is not held sets
+  A_p = A_p - floor(A_p / 256) + p, a leaky average with a time constant of
+  256 symbols.
+- A fresh context holds A_p = 65,535 x 256, so a channel starts as bad.
 
-The figure F = floor(A / 256) of the channel whose slot has just ended is
+The figure F = floor(A_p / 256) of the channel whose slot has just ended is
 weighted by the channel's order: W = 2F for 16-, 32- and 64-QAM,
 W = F + floor(F / 2) for 128-QAM and W = F for 256-QAM. The post leaves two
 cycles after the drain window closes, so it includes every symbol of the
-slot, and there is one post per slot. It carries the channel, the epoch that
-the slot's first beat carried, ``good`` when W < ``eq_enter`` and ``bad``
-when W > ``eq_exit`` (``EQ_THRESH``, sampled one cycle before the post).
+slot, and there is one post per slot. It carries the channel and the epoch
+that the slot's first beat carried, and
+
+- ``good`` when W < ``eq_enter``, the slot's ``eq_mode`` is ``EQ_LMS`` or
+  the channel's gear is narrow, and the slot held no held symbol,
+- ``bad`` when W > ``eq_exit`` and the slot held no held symbol.
+
+The gear is the one left by the slot's last symbol. A slot "held a held
+symbol" when the context's held flag is set after the drain: the first
+symbol of a slot sets the flag to its own hold, and every later symbol of
+the slot ORs its hold into it. A slot without symbols keeps the flag of the
+slot before. ``eq_enter`` and ``eq_exit`` (``EQ_THRESH``) are sampled one
+cycle before the post.
 
 Noise alone gives about the same F at every order for the same symbol error
 rate, because the decision distance is 1,024 LSBs at every order. The
 weights are there for the two cases that set the thresholds, which do not
 scale that way: the figure that constant modulus leaves with the built-in
 steps, and the figure of a constellation that rotates because the carrier
-phase is not locked. ``make eq-floor`` measures both on the C model (the
-echo channel of ``make test-eq-converge``, W sampled every 5,000 symbols
-from symbol 10,000 to 60,000):
+phase is not locked. ``make eq-floor`` measures both on the C model of the
+previous revision of this note, which had no rotator (the echo channel of
+``make test-eq-converge``, W sampled every 5,000 symbols from symbol 10,000
+to 60,000):
 
 .. list-table::
    :header-rows: 1
@@ -315,13 +577,9 @@ from symbol 10,000 to 60,000):
 The reset values are 12,288 for ``eq_enter`` and 16,384 for ``eq_exit``.
 ``eq_enter`` lies above every locked figure, also with the noise of a
 symbol error rate of 10^-3, so constant modulus hands over at every order.
-From such a figure decision-directed LMS still converges: at an Es/N0 of
-26 dB the model switched 256-QAM at F = 9,520 and ended at 6,158, the noise
-itself (also ``make eq-floor``). ``eq_exit`` lies below every rotating
-figure of 64-, 128- and 256-QAM, so those post bad as soon as the phase is
-lost. A rotating 16- or 32-QAM constellation mostly posts bad too, but when
-it rotates slowly it passes close to alignment and its figure can dip below
-``eq_enter`` for a while.
+``eq_exit`` lies below every rotating figure of 64-, 128- and 256-QAM. A
+slowly rotating 16- or 32-QAM constellation can dip below ``eq_enter``,
+which the narrow-gear condition now keeps from posting good.
 
 The MER that each threshold stands for is
 10 log10(16,384 E|a|^2 w / T), with T the threshold, w the weight and
@@ -355,41 +613,16 @@ E|a|^2 the mean constellation power of the order in level units:
      - 23.6 dB
      - 22.3 dB
 
-Because the slicer is phase-sensitive, the figure of a rotating
-constellation stays high in ``EQ_CMA`` until the carrier phase loop has
-locked. The same post therefore serves as the carrier phase lock
-indicator.
-
 Echoes
 ------
 
 On 256-QAM at 6.92 MBaud, noiseless, the equalizer must reach an MER of at
 least 30 dB from blind acquisition in each echo case of ``test-tb-echo``:
-the in-span profile (a -20 dB pre-echo and post-echoes of -15 and -25 dB,
-within both sections' reach) in the linear and in the decision-feedback
-mode, and the long profile, which adds a -15 dB post-echo 6 symbols behind
-the main path, beyond the 3.5 symbols that the 24 forward taps reach in the
-decision-feedback mode, so that the feedback taps must cancel it there,
-while the 32 linear taps reach it in the linear mode.
-
-Decision feedback
------------------
-
-With ``mode.dfe`` set, taps 0 to 23 stay feed-forward taps at T/2 on
-``line[0]`` to ``line[23]``, and taps 24 to 31 become feedback taps at T on
-the decisions of symbols n - 1 to n - 8, each scaled to a sample
-(512 * d). They share the tap memory and the lanes. Feedback is active only
-in ``EQ_LMS``. In the other modes the feedback regressors are zero, so the
-output is that of the 24 feed-forward taps and the feedback taps do not
-move.
-
-Decisions are kept in a ring of 16 indexed by the symbol count modulo 16.
-The decision of symbol n - 1 is made 7 cycles after the sweep of symbol n
-starts when the two symbols are back to back, so its term is left out of
-the lanes and added behind them. It is computed from tap 24 as read in the
-sweep and from the ring, with narrow 16 by 5 bit products, and equals the
-lane form exactly because 512 * d is a multiple of 64. The decision of
-symbol n - 2 is in the ring one cycle before the lanes read it.
+the in-span profile (a -20 dB pre-echo and post-echoes of -15 and -25 dB)
+in the linear and in the decision-feedback mode, and the long profile,
+which adds a -15 dB post-echo 6 symbols behind the main path. The 32
+feed-forward taps reach it from blind start in both modes, and in
+decision-feedback mode the feedback taps take it over once LMS runs.
 
 Sweep grid and latency
 ----------------------
@@ -401,6 +634,7 @@ complete a symbol, three cycles apart, while each sweep holds all lanes for
 six cycles. Sweeps therefore start on a fixed grid. A symbol completed in
 beat 2k or 2k + 1 of a slot starts its sweep after beat 2k + 1, and since a
 pair of beats completes at most one symbol, the grid never holds two.
+Every sweep starts at the same cycle modulo 6.
 
 A sweep may start after one or two more samples of its channel have entered
 the line. The stage counts them and offsets its reads, so the line is 42
@@ -415,32 +649,45 @@ after ``i_tok_valid`` of beat 2k + 1.
    * - Cycle
      - Event
    * - S - 1
-     - symbol count read and incremented, error of symbol n - 4 read
+     - symbol count read and incremented, errors of symbol n - 4 and their
+       tag read, hold of the symbol fixed
    * - S to S + 5
      - lane reads, taps 0-15 then 16-31
    * - S + 5, S + 8
-     - taps 0-15, taps 16-31 written back
+     - feed-forward taps 0-15, taps 16-31 written back
    * - S + 8
-     - decision of symbol n - 1 read for the newest feedback term
-   * - S + 13
-     - ``o_dec_valid``, decision written to the ring
+     - feedback taps b_2 to b_8 and decisions d_{n-2} to d_{n-8} read
+   * - S + 10
+     - feedback tap b_1, decision d_{n-1}, rotator index P[(n+1) mod 4] read,
+       feedback update operands (b_1 to b_8, d_{n-5} to d_{n-12}) read
+   * - S + 11
+     - feedback taps written back, rotation products formed
    * - S + 15
-     - ``o_perr_valid``
-   * - S + 17
-     - error, its mode tag and the error power average written to the context
+     - ``o_dec_valid``, decision written to the ring
+   * - S + 18
+     - phase loop f and gear read
+   * - S + 19
+     - back-rotation products formed
+   * - S + 20
+     - ``o_foff_valid``, phase loop Theta and A read
+   * - S + 21
+     - errors, mode tag, held flag, error power average, Theta, f, A, gear
+       and P[n mod 4] written to the context
 
 The latency from the ``i_tok_valid`` of the token that completes the symbol
-to ``o_dec_valid`` is 16 cycles when that token is beat 2k + 1 and 19 cycles
-when it is beat 2k. ``o_perr_valid`` follows ``o_dec_valid`` by 2 cycles.
-Decisions and phase errors leave in symbol order, at most one every six
-cycles. The decision carries the channel and epoch of the completing token,
-and the phase error carries the same pair on ``o_perr_chan`` and
-``o_perr_epoch``, so the top level can drop errors of an old epoch.
+to ``o_dec_valid`` is 18 cycles when that token is beat 2k + 1 and 21 cycles
+when it is beat 2k. ``o_foff_valid`` follows ``o_dec_valid`` by 5 cycles.
+Decisions and posts leave in symbol order, at most one every six cycles.
+The decision and the post carry the channel and epoch of the completing
+token, so the top level can drop posts of an old epoch.
 
-The decision of one symbol reaches the output sum of the next symbol of the
-same channel in exactly six cycles (output sum at S + 10, slicer at
-S + 11 and S + 12, ring write at S + 13, newest feedback product and sum at
-S + 14 and S + 15, which are S + 8 and S + 9 of the next sweep).
+The decision of one symbol reaches the slicer input of the next symbol of
+the same channel in exactly six cycles: ring write at S + 15, which is
+S + 9 of the next sweep, read at its S + 10, product at S + 11, feedback sum
+at S + 12, slicer sum at S + 13 and slicer input at S + 14. The rotator sits
+ahead of the feedback sum and adds nothing to that loop. The phase update of
+symbol n - 3 is written at its S + 21, at least 18 cycles after it started,
+so at or before S + 3 of symbol n, well ahead of the read at S + 10.
 
 Context and RAM
 ---------------
@@ -452,29 +699,44 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
 
    * - Field
      - Bits
-   * - decision error power average
+   * - decision error power average A_p
      - 28
-   * - mode tags of the last 4 errors
+   * - held flag of the slot
+     - 1
+   * - hold count h
+     - 7
+   * - phase lock figure A (signed)
+     - 32
+   * - gear (1 = narrow)
+     - 1
+   * - phase loop frequency f (signed)
+     - 27
+   * - phase accumulator Theta
+     - 32
+   * - rotator index ring P, 4 entries of 10 bits
+     - 40
+   * - mode tags of the last 4 error pairs
      - 8
    * - symbol count modulo 16
      - 4
-   * - errors of the last 4 symbols
+   * - e_rot of the last 4 symbols, at n mod 4
      - 128
-   * - decision ring, 16 entries
+   * - e_ff of the last 4 symbols, at n mod 4
+     - 128
+   * - decision ring, 16 entries at n mod 16
      - 160
-   * - taps, 32 complex
+   * - feedback taps b_1 to b_8
+     - 320
+   * - feed-forward taps, 32 complex
      - 1,280
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 2,952
+     - 3,540
 
-A fresh context holds zeros and tap 16 at one. The plan's estimate of about
-2,200 bits is exceeded because the delayed regressor needs eight more line
-samples and the update needs taps of 20 bits.
-
-The context RAM has words of 512 bits, six per channel, in two
-fakeram7_64x256 tiles (48 words at eight channels).
+A fresh context holds zeros, tap 16 at one and A_p = 65,535 x 256. The
+context RAM has words of 512 bits, seven per channel, in two
+fakeram7_64x256 tiles (56 words at eight channels).
 
 Drain budget
 ~~~~~~~~~~~~
@@ -482,10 +744,11 @@ Drain budget
 The stage swaps contexts one cycle after the first beat of a slot arrives.
 The sweep of a slot's last pair starts one cycle before that swap and reads
 the retired set from its third cycle on. Its writes land in the retired set
-of its own channel: taps at swap + 4 and swap + 7, the decision at
-swap + 12 and the error at swap + 16. Every write goes to the working set if
-its channel is the working channel and to the retired set otherwise, and an
-assertion checks that the retired set is open and holds that channel.
+of its own channel: feed-forward taps at swap + 4 and swap + 7, feedback taps
+at swap + 10, the decision at swap + 14 and errors and phase loop at
+swap + 20. Every write goes to the working set if its channel is the working
+channel and to the retired set otherwise, and an assertion checks that the
+retired set is open and holds that channel.
 
 .. list-table::
    :header-rows: 1
@@ -493,13 +756,13 @@ assertion checks that the retired set is open and holds that channel.
    * - Step
      - Cycles
    * - drain (``DRAIN_CYCLES``, one spare)
-     - 17
+     - 21
    * - write-back
-     - 6
-   * - prefetch, with the read latency
      - 7
+   * - prefetch, with the read latency
+     - 8
    * - total, of the 48-cycle slot
-     - 30
+     - 36
 
 Multipliers wider than 8 by 8
 -----------------------------
@@ -516,21 +779,28 @@ Multipliers wider than 8 by 8
    * - tap-update lanes
      - 16
      - 17 by 17
-   * - constant-modulus error and decision error power (squares, then scaling)
+   * - constant-modulus error and decision error power (squares, then
+       scaling)
      - 2
      - 16 by 16
+   * - rotator, and the back-rotation of the error
+     - 4
+     - 16 by 16
    * - total
-     - 34
+     - 38
      -
 
-The newest feedback term (four products) and the phase error (two) multiply
-by a 5-bit level, and the fourth-power error (four) multiplies 8 by 8 bits,
-so none of them is counted. The counts are read from the RTL.
+The four rotator multipliers form the rotation of a symbol at S + 11 and
+the back-rotation of its error at S + 19. All sweeps start at the same cycle
+modulo 6, and 11 and 19 differ modulo 6, so no two uses meet, and an
+assertion checks it. The feedback sum (32 products), the feedback update
+(32) and the decision-directed detector (two) multiply by a 5-bit level,
+the fourth-power detector and its lock input (five) multiply 8 by 8 bits,
+and the loop gains are 4-bit mantissas, so none of them is counted. The
+counts are read from the RTL.
 
-The two error multipliers square the slicer input at S + 12, square the
-decision error at S + 14 and scale the slicer input at S + 15. Symbols are
-at least six cycles apart, so no two of these uses fall in one cycle, and
-an assertion checks it.
+The two error multipliers square the slicer input at S + 14, square the
+decision error at S + 16 and scale the slicer input at S + 17.
 
 Adder stages
 ~~~~~~~~~~~~
@@ -538,78 +808,56 @@ Adder stages
 The lane sums and the output sum add four operands per stage, written as
 one expression so that synthesis builds a carry-save row ahead of one
 carry-propagate adder. The tap write-back adds the tap, the shifted update
-and the rounding bit in one stage in the same way.
+and the rounding bit in one stage in the same way, and so do the slicer sum
+(two products, the feedback term and the rounding constant) and the
+phase accumulator (Theta, dP and 2 f).
 
-Verification
-------------
-
-``make test-eq`` runs the unit testbench (``dv/unit/eq``) in the simulator
-and in Verilator (``--binary --timing --assert``) for four settings, each
-from a random start state of ``dh_eq`` with assertions on, and then the step
-check below. Two channels share alternating slots through the real context
-store. One more simulator run takes setting 1 at eight channels, where
-channels 2 to 7 cycle through the orders and alternate between linear and
-decision feedback. Every decision and phase error is compared with a C model
-written from this note, and at the end of every drain window the whole
-retired context (taps, delay line, rings, mode tags, count and error power
-average) is compared with the model's state of that channel. Every lock post
-is compared with the post that the model's average gives at that point.
-A run fails unless it saw good, bad and in-between posts (except setting 4,
-whose full-scale noise is always bad), updates skipped after a switch and
-feedback taps cleared in ``EQ_CMA``, and setting 4 fails without an
-overloaded symbol.
+Ports to the derotator
+----------------------
 
 .. list-table::
    :header-rows: 1
 
-   * - Setting
-     - Channel 0
-     - Channel 1, then after its restart
-   * - 1
-     - 16-QAM, linear
-     - 64-QAM with feedback, then 32-QAM linear
-   * - 2
-     - 256-QAM with feedback
-     - 32-QAM linear, then 128-QAM with feedback
-   * - 3
-     - 128-QAM, linear
-     - 16-QAM with feedback, then 256-QAM linear
-   * - 4
-     - as setting 1, with full-scale random samples
-     - as setting 1, with full-scale random samples
+   * - Port
+     - Dir
+     - Meaning
+   * - ``o_foff_valid``
+     - out
+     - one offload post, at most one every six cycles
+   * - ``o_foff_chan``
+     - out
+     - channel of the post
+   * - ``o_foff_epoch``
+     - out
+     - epoch of the symbol that made the post
+   * - ``o_foff``
+     - out
+     - signed 24 bit, increment of the derotator's F
 
-Each run has 300 frames: ``EQ_HOLD`` for 10, ``EQ_CMA`` to frame 119,
-``EQ_LMS`` to frame 149, ``EQ_CMA`` again to frame 164 and ``EQ_LMS`` after,
-so both switches happen with taps and errors in flight. Settings 2 and 3
-program non-zero step fields on some channels, and setting 2 moves channel
-1's thresholds so that its posts pass through all three outcomes. Setting 4
-programs a step shift of 2 on every channel, because its overloaded symbols
-make no update and only a large step still saturates the taps. Setting 4 must drive the slicer input and some taps into
-saturation. Slots carry 7 or 8 symbols at random, and every third frame the
-second-last channel ends its slot with an on-time sample in beat 15 while
-the last channel starts with one in beat 0. Channel 0 is restarted in frame
-180 and channel 1, with a new mode, in frame 230, each from inside its own
-slot. The equalizer mode of a channel is set to a random value in beat 3 of
-its own slot and back to the scheduled one before its next slot. In frame 60
-the block is reset in the middle of channel 1's slot, and the first beat of
-channel 0 follows in the first cycle out of reset. A watchdog fails the run
-after 2,000 cycles without a decision.
+At the top level the post passes the epoch gate and goes to the
+derotator's ``i_foff_valid``, ``i_foff_chan`` and ``i_foff``.
 
-``make test-eq-converge`` runs the C model alone, 20,000 symbols of
-``EQ_CMA`` and then 30,000 of ``EQ_LMS`` on a noiseless signal with a 15%
-echo, and requires a decision error power at or below -40 dB of one level
-squared over the last 5,000 symbols for every order, linear and with
-feedback. Because the RTL matches the model bit for bit, this is the check
-of the step sizes.
+Verification
+------------
 
-``make eq-floor`` runs the C model in ``EQ_CMA`` on the same echo, locked,
-with noise and rotating, and prints the weighted lock figures quoted for the
-thresholds. It
-checks nothing and is not part of ``make test``.
+``make test-eq`` runs the unit testbench (``dv/unit/eq``) against a C model
+written from this note. Every decision and offload post is compared with
+the model, and at the end of every drain window the whole retired context
+(taps of both kinds, delay line, rings, mode tags, count, averages, hold
+count, held flag and phase loop state) is compared with the model's state
+of that channel. Every lock post is compared with the post that the model
+gives at that point. The testbench and model of this revision are written
+from this note by their own owners and are not yet in the tree, so
+``make test-eq`` at this revision still runs the bench of the previous
+revision, which has no rotator, and fails.
 
-``make mutant-eq`` plants one fault in a copy under ``build/eq`` (every
-error write goes to the working set) and passes only if the testbench
-fails.
+``make test-eq-converge`` and ``make eq-floor`` run the C model alone (see
+Lock detector and the testbench's own notes).
+
+Until the new bench lands, the stage is checked at the top level only:
+``make test-tb-trace`` (loops open) and the blind acquisition runs
+``make test-tb-closed``, ``make test-tb-closed-mirror`` and
+``make test-tb-pullin``. Their results are in the test plan.
 
 Known limitations
 -----------------
@@ -626,16 +874,10 @@ Known limitations
   specified. Its tap update is zero, because the fresh delay line is zero.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
-- The testbench pulses a restart only inside the channel's own slot.
-- A slowly rotating 16- or 32-QAM constellation can post good for a while
-  at the reset thresholds (see the lock detector).
-- The thresholds come from the C model. They have not been run at the top
-  level with the sequencer driving the mode switches.
-- One top-level run outside the repository held 256-QAM at 6.92 MBaud and
-  +4,000 ppm in ``EQ_CMA`` from the centre-tap start. The lock figure fell
-  below 12,288 within 7,100 symbols with the timing loop alone, within
-  21,000 symbols with the carrier phase loop also closed and no carrier
-  offset, and within 35,000 symbols at a residual carrier offset of about
-  2 x 10^-4 of the symbol rate. At about 4 x 10^-4 the phase loop did not
-  pull in within 43,000 symbols and the figure stayed between 17,000 and
-  41,000.
+- The fourth-power detector is weak at 128-QAM: its self-noise is about
+  twice its slope per radian, so both gears are slowed there, and the wide
+  gear pulls in much less than the 0.4% Rs that the frequency loop can
+  leave.
+- The lock thresholds and the gear thresholds come from floating-point and
+  C models. Their false-lock and false-unlock rates at the top level have
+  not been measured.
