@@ -133,11 +133,11 @@ module dh_demod
   epoch_t                                             tim_epoch;
   logic signed    [            23:0]                  tim_prop;
   logic signed    [            23:0]                  tim_integ;
-  logic                                               perr_valid;
-  logic                                               perr_valid_current;
-  chan_t                                              perr_chan;
-  epoch_t                                             perr_epoch;
-  logic signed    [            15:0]                  perr_value;
+  logic                                               foff_valid;
+  logic                                               foff_valid_current;
+  chan_t                                              foff_chan;
+  epoch_t                                             foff_epoch;
+  logic signed    [            23:0]                  foff_value;
 
   // BACK END
   logic                                               dec_valid;
@@ -270,13 +270,13 @@ module dh_demod
 
   dh_post_gate #(
       .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_gate_perr (
-      .i_valid     (perr_valid),
-      .i_chan      (perr_chan),
-      .i_post_epoch(perr_epoch),
+  ) u_gate_foff (
+      .i_valid     (foff_valid),
+      .i_chan      (foff_chan),
+      .i_post_epoch(foff_epoch),
       .i_epoch     (chan_epoch),
       .i_restart   (chan_restart),
-      .o_valid     (perr_valid_current)
+      .o_valid     (foff_valid_current)
   );
 
   // Lock detector posts of an older epoch are dropped the same way.
@@ -393,9 +393,9 @@ module dh_demod
       .i_tok       (interp_tok_current),
       .o_tok_valid (derot_tok_valid),
       .o_tok       (derot_tok),
-      .i_perr_valid(perr_valid_current),
-      .i_perr_chan (perr_chan),
-      .i_perr      (perr_value),
+      .i_foff_valid(foff_valid_current),
+      .i_foff_chan (foff_chan),
+      .i_foff      (foff_value),
       .i_mode      (chan_mode),
       .i_tune      (chan_tune),
       .o_lock_valid(car_lock_valid),
@@ -457,10 +457,10 @@ module dh_demod
       .i_tok       (mf_tok_current),
       .o_dec_valid (dec_valid),
       .o_dec       (dec),
-      .o_perr_valid(perr_valid),
-      .o_perr_chan (perr_chan),
-      .o_perr_epoch(perr_epoch),
-      .o_perr      (perr_value),
+      .o_foff_valid(foff_valid),
+      .o_foff_chan (foff_chan),
+      .o_foff_epoch(foff_epoch),
+      .o_foff      (foff_value),
       .i_tune      (chan_tune),
       .o_lock_valid(eq_lock_valid),
       .o_lock      (eq_lock)

@@ -1,4 +1,4 @@
-// Fractionally spaced equalizer with decision feedback, slicer and tap adaptation.
+// Fractionally spaced equalizer with carrier phase rotator, decision feedback, slicer and adaptation.
 module dh_eq
   import dh_pkg::*;
   import dh_eq_pkg::*;
@@ -22,11 +22,11 @@ module dh_eq
     output logic o_dec_valid,
     output dec_t o_dec,
 
-    // CARRIER PHASE ERROR
-    output logic               o_perr_valid,
-    output chan_t              o_perr_chan,
-    output epoch_t             o_perr_epoch,
-    output logic signed [15:0] o_perr,
+    // CARRIER FREQUENCY OFFLOAD
+    output logic                     o_foff_valid,
+    output chan_t                    o_foff_chan,
+    output epoch_t                   o_foff_epoch,
+    output logic signed [FOFF_W-1:0] o_foff,
 
     // TUNING
     /* verilator lint_off UNUSEDSIGNAL */
@@ -40,23 +40,23 @@ module dh_eq
 
   // PIPELINE STAGES
   // Counted in cycles from the first read of a sweep.
-  localparam int HALF_STAGES = 3;  // cycles of one half of the taps
   localparam int TAP_STAGE = 5;  // first half of the taps written back
-  localparam int FB_STAGE = 8;  // newest decision read
-  localparam int SUM_STAGE = 9;
-  localparam int ERR_STAGE = 17;  // error written to the context
-  localparam int PIPE_LAST = SUM_STAGE;
+  localparam int FB_OLD_STAGE = 8;  // second half written back, older feedback terms read
+  localparam int SUM_STAGE = 9;  // last lane sum
+  localparam int FB_NEW_STAGE = 10;  // newest decision, rotator index and feedback update read
+  localparam int FB_WRITE_STAGE = 11;
+  localparam int Z_STAGE = 14;  // slicer input
+  localparam int LOOP_STAGE = 17;  // phase detector output
+  localparam int STATE_STAGE = 18;  // phase loop state read
+  localparam int ERR_STAGE = 21;  // errors written to the context
+  localparam int PHASE_STAGE = 22;  // phase loop state written
+  localparam int PIPE_LAST = PHASE_STAGE;
   localparam int SWAP_STAGE = 1;  // context swap after the last sweep of a slot
   // One cycle more than the last write needs, as margin on the store's count.
-  localparam int DRAIN_CYCLES = ERR_STAGE - SWAP_STAGE + 1;
+  localparam int DRAIN_CYCLES = PHASE_STAGE - SWAP_STAGE + 1;
   localparam int HALF_TAPS = NUM_TAPS / 2;
-
-  function automatic cplx_t level_sample(level_t level);
-    cplx_t sample;
-    sample.re = SAMPLE_W'(level.re) <<< LEVEL_SHIFT;
-    sample.im = SAMPLE_W'(level.im) <<< LEVEL_SHIFT;
-    return sample;
-  endfunction
+  localparam int RING_W = $clog2(PHASE_RING);
+  localparam int ERR_RING_W = $clog2(LMS_DELAY);
 
   function automatic logic signed [TAP_W-1:0] sat_tap(logic signed [DELTA_W:0] value);
     if (value > (DELTA_W + 1)'((1 << (TAP_W - 1)) - 1)) return TAP_W'((1 << (TAP_W - 1)) - 1);
@@ -127,38 +127,62 @@ module dh_eq
   );
 
   // A result goes to the set that holds its channel. Only the last sweep of a
-  // slot reaches the retired set, from its third read on. Reads and tap
-  // writes follow a flag of a swap since the sweep started, which saves the
-  // channel compare on the widest selects, and assertions hold the two equal.
+  // slot reaches the retired set, from its third read on. Reads and writes
+  // follow a flag of a swap since the sweep started, which saves the channel
+  // compare on the widest selects, and assertions hold the two equal.
   function automatic logic in_work(chan_t chan, chan_t working);
     return chan == working;
   endfunction
 
   // SLOT SETTINGS
-  qam_e                  slot_order_r;
-  logic                  slot_dfe_r;
-  eq_mode_e              slot_eq_mode_r;
-  logic     [STEP_W-1:0] slot_step_r;
-  logic     [  CH_W-1:0] swap_index;
+  // The phase loop settings of the slot before are kept for the symbols of
+  // that slot whose loop update runs after the swap.
+  qam_e                    slot_order_r;
+  logic                    slot_dfe_r;
+  eq_mode_e                slot_eq_mode_r;
+  eq_mode_e                last_eq_mode_r;  // of the slot before
+  logic       [STEP_W-1:0] slot_step_r;
+  phase_set_t              slot_set_r;
+  phase_set_t              last_set_r;
+  phase_set_t              swap_set;
+  logic       [  CH_W-1:0] swap_index;
+  eq_mode_e                swap_eq_mode;
 
-  assign swap_index = beat_tok_r[1].hdr.chan[CH_W-1:0];
+  assign swap_index   = beat_tok_r[1].hdr.chan[CH_W-1:0];
+  assign swap_eq_mode = i_loopctl[swap_index].eq_mode;
+
+  always_comb begin
+    swap_set.run = i_loopctl[swap_index].carrier_enable
+        && (swap_eq_mode == EQ_CMA || swap_eq_mode == EQ_LMS);
+    swap_set.offload = swap_set.run && i_loopctl[swap_index].carrier_track;
+    swap_set.offload_shift = i_tune[swap_index].offload_shift;
+    swap_set.wide = i_tune[swap_index].phase_wide;
+    swap_set.narrow = i_tune[swap_index].phase_narrow;
+    swap_set.track = i_tune[swap_index].carrier_trk;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_order_r   <= QAM16;
       slot_dfe_r     <= 1'b0;
       slot_eq_mode_r <= EQ_HOLD;
+      last_eq_mode_r <= EQ_HOLD;
       slot_step_r    <= '0;
+      slot_set_r     <= '0;
+      last_set_r     <= '0;
     end else if (swap) begin
       slot_order_r <= i_mode[swap_index].order;
       slot_dfe_r <= i_mode[swap_index].dfe;
-      slot_eq_mode_r <= i_loopctl[swap_index].eq_mode;
+      slot_eq_mode_r <= swap_eq_mode;
+      last_eq_mode_r <= slot_eq_mode_r;
       slot_step_r <= step_shift(
           i_mode[swap_index].order,
-          i_loopctl[swap_index].eq_mode,
+          swap_eq_mode,
           i_tune[swap_index].cma_step,
           i_tune[swap_index].lms_step
       );
+      slot_set_r <= swap_set;
+      last_set_r <= slot_set_r;
     end
   end
 
@@ -166,18 +190,37 @@ module dh_eq
   // A symbol completes with its on-time sample. Its sweep starts on the grid
   // after the odd beat of the pair, and since_on counts the samples written
   // after the on-time one so the sweep can still find it in the line.
-  logic         line_we;
-  logic         go;
-  logic         pend_r;
-  epoch_t       pend_epoch_r;
-  logic   [1:0] since_on_r;
-  logic   [1:0] since_on_nxt;
-  epoch_t       go_epoch;
+  logic                line_we;
+  logic                go;
+  logic                pend_r;
+  epoch_t              pend_epoch_r;
+  logic                pend_held_r;
+  logic   [       1:0] since_on_r;
+  logic   [       1:0] since_on_nxt;
+  epoch_t              go_epoch;
+  logic   [HOLD_W-1:0] hold_nxt;
+  logic                go_held;
+  logic                slot_first_r;  // no symbol of the slot has started yet
 
   assign line_we = beat_valid_r[2] && started_r && beat_tok_r[2].data_valid;
   assign go = beat_valid_r[2] && started_r && beat_tok_r[2].hdr.beat[0]
       && (pend_r || (beat_tok_r[2].data_valid && beat_tok_r[2].strobe));
   assign go_epoch = pend_r ? pend_epoch_r : beat_tok_r[2].hdr.epoch;
+
+  // A level step holds the symbols whose span, or the upstream filters'
+  // span behind it, holds a flagged sample.
+  always_comb begin
+    hold_nxt = work.hold_count;
+    if (line_we) begin
+      if (beat_tok_r[2].hold) begin
+        hold_nxt = HOLD_W'(HOLD_SPAN);
+      end else if (work.hold_count != '0) begin
+        hold_nxt = work.hold_count - 1'b1;
+      end
+    end
+  end
+
+  assign go_held = pend_r ? pend_held_r : (hold_nxt != '0);
 
   always_comb begin
     since_on_nxt = since_on_r;
@@ -192,12 +235,18 @@ module dh_eq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r     <= 1'b0;
-      since_on_r <= '0;
+      pend_r       <= 1'b0;
+      since_on_r   <= '0;
+      slot_first_r <= 1'b0;
     end else begin
       since_on_r <= since_on_nxt;
       if (beat_valid_r[2]) begin
         pend_r <= started_r && !beat_tok_r[2].hdr.beat[0] && beat_tok_r[2].data_valid && beat_tok_r[2].strobe;
+      end
+      if (swap) begin
+        slot_first_r <= 1'b1;
+      end else if (go) begin
+        slot_first_r <= 1'b0;
       end
     end
   end
@@ -205,30 +254,28 @@ module dh_eq
   always_ff @(posedge i_clk) begin
     if (beat_valid_r[2]) begin
       pend_epoch_r <= beat_tok_r[2].hdr.epoch;
+      pend_held_r  <= hold_nxt != '0;
     end
   end
 
   // SWEEP READS
-  logic      [  COUNT_W-1:0] go_count;
-  err_t      [LMS_DELAY-1:0] go_err;
-  logic                      go_err_current;
-  logic                      sweep_active_r;
-  logic      [          2:0] sweep_phase_r;
-  logic                      sweep_half_r;
-  logic      [          1:0] sweep_type_r;
-  logic                      sweep_retired_r;  // a swap since the sweep started
-  sym_desc_t                 sweep_desc_r;
-  err_t                      sweep_err_r;
-  logic      [          1:0] sweep_offset_r;
-  logic                      sweep_fb_r;
+  logic      [COUNT_W-1:0] go_count;
+  logic                    go_err_current;
+  logic                    sweep_active_r;
+  logic      [        2:0] sweep_phase_r;
+  logic                    sweep_half_r;
+  logic      [        1:0] sweep_type_r;
+  logic                    sweep_retired_r;  // a swap since the sweep started
+  sym_desc_t               sweep_desc_r;
+  err_t                    sweep_err_r;
+  logic      [        1:0] sweep_offset_r;
 
   // A sweep starts inside its own slot, so its channel is always the working one.
   assign go_count = work.count;
-  assign go_err = work.err;
 
   // An error stored in another mode than the slot's is not applied. This
   // skips the first four updates after a switch, in either direction.
-  assign go_err_current = work.err_mode[go_count[1:0]] == slot_eq_mode_r;
+  assign go_err_current = work.err_mode[go_count[ERR_RING_W-1:0]] == slot_eq_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -268,61 +315,43 @@ module dh_eq
       sweep_desc_r.eq_mode <= slot_eq_mode_r;
       sweep_desc_r.step    <= slot_step_r;
       sweep_desc_r.count   <= go_count;
-      sweep_err_r          <= go_err_current ? go_err[go_count[1:0]] : '0;
-      sweep_fb_r           <= slot_dfe_r && (slot_eq_mode_r == EQ_LMS);
+      sweep_desc_r.held    <= go_held;
+      sweep_desc_r.first   <= slot_first_r;
+      sweep_err_r          <= go_err_current ? work.err_ff[go_count[ERR_RING_W-1:0]] : '0;
     end
   end
 
   // LANE OPERANDS
-  tap_t   [NUM_TAPS-1:0] read_taps;
-  cplx_t  [LINE_LEN-1:0] read_line;
-  level_t [DEC_RING-1:0] read_dec;
-  logic                  read_half;
-  logic   [         1:0] read_type;
-  cplx_t  [   LANES-1:0] lane_fx;
-  coef_t  [   LANES-1:0] lane_fw_re;
-  coef_t  [   LANES-1:0] lane_fw_im;
-  cplx_t  [   LANES-1:0] lane_ux;
+  tap_t  [NUM_TAPS-1:0] read_taps;
+  cplx_t [LINE_LEN-1:0] read_line;
+  cplx_t [   LANES-1:0] lane_fx;
+  coef_t [   LANES-1:0] lane_fw_re;
+  coef_t [   LANES-1:0] lane_fw_im;
+  cplx_t [   LANES-1:0] lane_ux;
 
   assign read_taps = sweep_retired_r ? retired.taps : work.taps;
   assign read_line = sweep_retired_r ? retired.line : work.line;
-  assign read_dec  = sweep_retired_r ? retired.dec : work.dec;
-  assign read_half = sweep_half_r;
-  assign read_type = sweep_type_r;
 
   always_comb begin : lane_operands
     int tap;
-    logic [COUNT_W-1:0] newer_index;
-    logic [COUNT_W-1:0] older_index;
     for (int lane = 0; lane < LANES; lane++) begin
-      tap = read_half ? lane + HALF_TAPS : lane;
+      tap = sweep_half_r ? lane + HALF_TAPS : lane;
       lane_fw_re[lane] = coef_t'(read_taps[tap].re >>> COEF_SHIFT);
       lane_fw_im[lane] = coef_t'(read_taps[tap].im >>> COEF_SHIFT);
-
-      // Feedback taps take decisions scaled to samples. The newest decision
-      // is left out here and added behind the lanes.
-      newer_index = COUNT_W'(sweep_desc_r.count - COUNT_W'(1 + tap - FB_FIRST_TAP));
-      older_index = COUNT_W'(sweep_desc_r.count - COUNT_W'(1 + LMS_DELAY + tap - FB_FIRST_TAP));
-      if (sweep_desc_r.dfe && tap >= FB_FIRST_TAP) begin
-        lane_fx[lane] = (sweep_fb_r && tap > FB_FIRST_TAP) ? level_sample(read_dec[newer_index]) :
-            '0;
-        lane_ux[lane] = sweep_fb_r ? level_sample(read_dec[older_index]) : '0;
-      end else begin
-        case (sweep_offset_r)
-          2'd0: begin
-            lane_fx[lane] = read_line[tap];
-            lane_ux[lane] = read_line[tap+2*LMS_DELAY];
-          end
-          2'd1: begin
-            lane_fx[lane] = read_line[tap+1];
-            lane_ux[lane] = read_line[tap+1+2*LMS_DELAY];
-          end
-          default: begin
-            lane_fx[lane] = read_line[tap+MAX_OFFSET];
-            lane_ux[lane] = read_line[tap+MAX_OFFSET+2*LMS_DELAY];
-          end
-        endcase
-      end
+      case (sweep_offset_r)
+        2'd0: begin
+          lane_fx[lane] = read_line[tap];
+          lane_ux[lane] = read_line[tap+2*LMS_DELAY];
+        end
+        2'd1: begin
+          lane_fx[lane] = read_line[tap+1];
+          lane_ux[lane] = read_line[tap+1+2*LMS_DELAY];
+        end
+        default: begin
+          lane_fx[lane] = read_line[tap+MAX_OFFSET];
+          lane_ux[lane] = read_line[tap+MAX_OFFSET+2*LMS_DELAY];
+        end
+      endcase
     end
   end
 
@@ -336,7 +365,7 @@ module dh_eq
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (sweep_active_r),
-      .i_type       (read_type),
+      .i_type       (sweep_type_r),
       .i_fx         (lane_fx),
       .i_fw_re      (lane_fw_re),
       .i_fw_im      (lane_fw_im),
@@ -349,6 +378,7 @@ module dh_eq
   );
 
   // SYMBOL PIPELINE
+  // stage_valid_r[k] is set in cycle k of the symbol's sweep.
   logic      [PIPE_LAST:1] stage_valid_r;
   logic      [PIPE_LAST:1] stage_retired_r;
   sym_desc_t               stage_desc_r    [1:PIPE_LAST];
@@ -369,78 +399,192 @@ module dh_eq
     end
   end
 
-  // NEWEST FEEDBACK TERM
-  coef_t                    fb_tap_re_r;
-  coef_t                    fb_tap_im_r;
-  logic                     late_valid;
-  logic                     late_retired;
-  // The epoch of a symbol is not needed behind the lanes.
+  // CONTEXT VIEWS OF THE LATER STAGES
+  // Stages TAP_STAGE and FB_OLD_STAGE are three cycles apart and never hold
+  // symbols at once, so they share one view of the context.
+  logic                          late_valid;
+  logic                          late_retired;
+  // Behind the lanes a symbol needs its mode, step, count and feedback flag.
   /* verilator lint_off UNUSEDSIGNAL */
-  sym_desc_t                late_desc;
+  sym_desc_t                     late_desc;
+  sym_desc_t                     new_desc;
+  sym_desc_t                     err_desc;
+  sym_desc_t                     phase_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  tap_t      [NUM_TAPS-1:0] late_taps;
-  level_t    [DEC_RING-1:0] late_dec;
-  level_t                   fb_dec;
+  tap_t         [  NUM_TAPS-1:0] late_taps;
+  tap_t         [   FB_TAPS-1:1] late_fb_taps;
+  level_t       [  DEC_RING-1:0] late_dec;
+  logic                          new_retired;
+  tap_t         [   FB_TAPS-1:0] new_fb_taps;
+  level_t       [  DEC_RING-1:0] new_dec_ring;
+  eq_mode_e     [ LMS_DELAY-1:0] new_err_mode;
+  err_t         [ LMS_DELAY-1:0] new_err_rot;
+  index_t       [PHASE_RING-1:0] new_phase_index;
+  phase_state_t                  state_view;
 
-  always_ff @(posedge i_clk) begin
-    if (sweep_active_r && sweep_phase_r == 3'(HALF_STAGES)) begin
-      fb_tap_re_r <= coef_t'(read_taps[FB_FIRST_TAP].re >>> COEF_SHIFT);
-      fb_tap_im_r <= coef_t'(read_taps[FB_FIRST_TAP].im >>> COEF_SHIFT);
+  assign late_valid = stage_valid_r[TAP_STAGE] || stage_valid_r[FB_OLD_STAGE];
+  assign late_desc = stage_valid_r[FB_OLD_STAGE] ? stage_desc_r[FB_OLD_STAGE] :
+      stage_desc_r[TAP_STAGE];
+  assign late_retired = stage_valid_r[FB_OLD_STAGE] ? stage_retired_r[FB_OLD_STAGE] :
+      stage_retired_r[TAP_STAGE];
+  assign late_taps = late_retired ? retired.taps : work.taps;
+  assign late_fb_taps = late_retired ? retired.fb_taps[FB_TAPS-1:1] : work.fb_taps[FB_TAPS-1:1];
+  assign late_dec = late_retired ? retired.dec : work.dec;
+  assign new_retired = stage_retired_r[FB_NEW_STAGE];
+  assign new_fb_taps = new_retired ? retired.fb_taps : work.fb_taps;
+  assign new_dec_ring = new_retired ? retired.dec : work.dec;
+  assign new_err_mode = new_retired ? retired.err_mode : work.err_mode;
+  assign new_err_rot = new_retired ? retired.err_rot : work.err_rot;
+  assign new_phase_index = new_retired ? retired.phase_index : work.phase_index;
+  assign state_view = stage_retired_r[STATE_STAGE] ? retired.phase : work.phase;
+
+  // FEEDBACK SECTION
+  // Feedback is active in LMS only. The newest decision's term is added last
+  // so the decision of one symbol reaches the next one in six cycles.
+  logic                     old_fb_on;
+  level_t  [   FB_TAPS-1:1] old_dec;
+  logic                     new_fb_on;
+  level_t                   new_dec;
+  logic                     fb_update_valid;
+  logic                     fb_update_clear;
+  logic                     fb_update_current;
+  level_t  [   FB_TAPS-1:0] fb_update_dec;
+  err_t                     fb_update_err;
+  fb_sum_t                  fb_sum;
+  logic                     fb_write_valid;
+  tap_t    [   FB_TAPS-1:0] fb_write_taps;
+  logic    [ERR_RING_W-1:0] new_err_index;
+
+  assign old_fb_on = late_desc.dfe && late_desc.eq_mode == EQ_LMS;
+  assign new_desc = stage_desc_r[FB_NEW_STAGE];
+  assign new_fb_on = new_desc.dfe && new_desc.eq_mode == EQ_LMS;
+  assign new_err_index = new_desc.count[ERR_RING_W-1:0];
+
+  always_comb begin
+    for (int k = 1; k < FB_TAPS; k++) begin
+      old_dec[k] = old_fb_on ? late_dec[COUNT_W'(late_desc.count-COUNT_W'(k+1))] : '0;
+    end
+    new_dec = new_fb_on ? new_dec_ring[COUNT_W'(new_desc.count-1'b1)] : '0;
+    for (int k = 0; k < FB_TAPS; k++) begin
+      fb_update_dec[k] = new_dec_ring[COUNT_W'(new_desc.count-COUNT_W'(LMS_DELAY+k+1))];
     end
   end
 
-  // Stages TAP_STAGE and FB_STAGE are three cycles apart and never hold
-  // symbols at once, so they share one view of the context.
-  assign late_valid = stage_valid_r[TAP_STAGE] || stage_valid_r[FB_STAGE];
-  assign late_desc = stage_valid_r[FB_STAGE] ? stage_desc_r[FB_STAGE] : stage_desc_r[TAP_STAGE];
-  assign late_retired = stage_valid_r[FB_STAGE] ? stage_retired_r[FB_STAGE] :
-      stage_retired_r[TAP_STAGE];
-  assign late_taps = late_retired ? retired.taps : work.taps;
-  assign late_dec = late_retired ? retired.dec : work.dec;
-  assign fb_dec = (late_desc.dfe && late_desc.eq_mode == EQ_LMS) ?
-      late_dec[COUNT_W'(late_desc.count - 1'b1)] : '0;
+  // The error of symbol n - 4 is overwritten by that of symbol n only at
+  // ERR_STAGE, so it is still in the ring here.
+  assign fb_update_current = new_err_mode[new_err_index] == new_desc.eq_mode;
+  assign fb_update_err = fb_update_current ? new_err_rot[new_err_index] : '0;
+  assign fb_update_valid = stage_valid_r[FB_NEW_STAGE]
+      && (new_desc.eq_mode == EQ_CMA || new_desc.eq_mode == EQ_LMS);
+  assign fb_update_clear = !new_fb_on;
+
+  dh_eq_feedback u_feedback (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_old_valid   (stage_valid_r[FB_OLD_STAGE]),
+      .i_old_taps    (late_fb_taps),
+      .i_old_dec     (old_dec),
+      .i_new_valid   (stage_valid_r[FB_NEW_STAGE]),
+      .i_new_tap     (new_fb_taps[0]),
+      .i_new_dec     (new_dec),
+      .o_fb          (fb_sum),
+      .i_update_valid(fb_update_valid),
+      .i_update_clear(fb_update_clear),
+      .i_update_taps (new_fb_taps),
+      .i_update_dec  (fb_update_dec),
+      .i_update_err  (fb_update_err),
+      .i_update_step (new_desc.step),
+      .o_update_valid(fb_write_valid),
+      .o_update_taps (fb_write_taps)
+  );
+
+  // ROTATOR
+  // Symbol n is rotated by the index that the loop update of symbol n - 3
+  // stored, at (n + 1) mod 4.
+  index_t rotator_index;
+  logic   z_valid;
+  cplx_t  z;
+  logic   rot_valid;
+  err_t   rot_err;
+  logic   ff_err_valid;
+  err_t   ff_err;
+
+  assign rotator_index = new_phase_index[RING_W'(new_desc.count+1'b1)];
+
+  dh_eq_rotator u_rotator (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tree       (tree),
+      .i_sum_valid  (stage_valid_r[SUM_STAGE]),
+      .i_index_valid(stage_valid_r[FB_NEW_STAGE]),
+      .i_index      (rotator_index),
+      .i_fb         (fb_sum),
+      .o_z_valid    (z_valid),
+      .o_z          (z),
+      .i_err_valid  (rot_valid),
+      .i_err        (rot_err),
+      .o_err_valid  (ff_err_valid),
+      .o_err        (ff_err)
+  );
 
   // SLICER
-  logic                   dec_valid;
-  dec_t                   dec;
-  logic     [COUNT_W-1:0] dec_count;
-  logic                   err_valid;
-  chan_t                  err_chan;
-  // Only the low bits index the four-entry error ring.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic     [COUNT_W-1:0] err_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  err_t                   err;
-  eq_mode_e               err_mode;
-  logic     [POWER_W-1:0] err_power;
+  logic                         dec_valid;
+  dec_t                         dec;
+  logic        [   COUNT_W-1:0] dec_count;
+  logic                         loop_valid;
+  logic signed [LOOP_ERR_W-1:0] loop_err;
+  logic signed [  LOOP_ERR_W:0] loop_lock;
+  logic                         err_valid;
+  err_t                         err;
+  logic        [   POWER_W-1:0] err_power;
 
   dh_eq_slicer u_slicer (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_fb_valid  (stage_valid_r[FB_STAGE]),
-      .i_fb_tap_re (fb_tap_re_r),
-      .i_fb_tap_im (fb_tap_im_r),
-      .i_fb_dec    (fb_dec),
-      .i_tree      (tree),
-      .i_sum_valid (stage_valid_r[SUM_STAGE]),
-      .i_desc      (stage_desc_r[SUM_STAGE]),
+      .i_z_valid   (z_valid),
+      .i_z         (z),
+      .i_desc      (stage_desc_r[Z_STAGE]),
       .o_dec_valid (dec_valid),
       .o_dec       (dec),
       .o_dec_count (dec_count),
-      .o_perr_valid(o_perr_valid),
-      .o_perr_chan (o_perr_chan),
-      .o_perr_epoch(o_perr_epoch),
-      .o_perr      (o_perr),
+      .o_loop_valid(loop_valid),
+      .o_loop_err  (loop_err),
+      .o_loop_lock (loop_lock),
+      .o_rot_valid (rot_valid),
+      .o_rot_err   (rot_err),
       .o_err_valid (err_valid),
-      .o_err_chan  (err_chan),
-      .o_err_count (err_count),
-      .o_err_mode  (err_mode),
       .o_err       (err),
       .o_err_power (err_power)
   );
 
   assign o_dec_valid = dec_valid;
   assign o_dec = dec;
+
+  // PHASE LOOP
+  phase_set_t   loop_set;
+  logic         phase_we;
+  phase_state_t phase_state;
+  index_t       phase_index;
+
+  assign loop_set = stage_retired_r[LOOP_STAGE] ? last_set_r : slot_set_r;
+
+  dh_eq_phase u_phase (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (loop_valid),
+      .i_err        (loop_err),
+      .i_lock       (loop_lock),
+      .i_desc       (stage_desc_r[LOOP_STAGE]),
+      .i_set        (loop_set),
+      .i_state      (state_view),
+      .o_foff_valid (o_foff_valid),
+      .o_foff_chan  (o_foff_chan),
+      .o_foff_epoch (o_foff_epoch),
+      .o_foff       (o_foff),
+      .o_write_valid(phase_we),
+      .o_state      (phase_state),
+      .o_index      (phase_index)
+  );
 
   // TAP UPDATE
   // Delayed LMS: the sweep of symbol n adds mu * e(n-4) * conj(x(n-4)) to
@@ -449,16 +593,10 @@ module dh_eq
   logic             tap_half;
   logic [      4:0] step;
   tap_t [LANES-1:0] tap_new;
-  logic             fb_clear;
 
-  assign tap_half = stage_valid_r[FB_STAGE];
+  assign tap_half = stage_valid_r[FB_OLD_STAGE];
   assign tap_we = late_valid && (late_desc.eq_mode == EQ_CMA || late_desc.eq_mode == EQ_LMS);
   assign step = late_desc.step;
-
-  // Feedback taps are cleared in constant-modulus mode. The forward taps
-  // adapt alone there, and stale feedback taps would cancel the same echo a
-  // second time when decision-directed mode returns.
-  assign fb_clear = tap_half && late_desc.dfe && late_desc.eq_mode == EQ_CMA;
 
   always_comb begin : tap_adders
     int tap;
@@ -468,35 +606,64 @@ module dh_eq
       tap = tap_half ? lane + HALF_TAPS : lane;
       half_re = delta[lane].re >>> (step - 5'd1);
       half_im = delta[lane].im >>> (step - 5'd1);
-      tap_new[lane].re = sat_tap((DELTA_W + 1)'(late_taps[tap].re) + (DELTA_W + 1)'(half_re >>> 1)
-                                 + (DELTA_W + 1)'(half_re[0]));
-      tap_new[lane].im = sat_tap((DELTA_W + 1)'(late_taps[tap].im) + (DELTA_W + 1)'(half_im >>> 1)
-                                 + (DELTA_W + 1)'(half_im[0]));
+      tap_new[lane].re = sat_tap((DELTA_W + 1)'(late_taps[tap].re)
+                                 + (DELTA_W + 1)'(half_re >>> 1) + (DELTA_W + 1)'(half_re[0]));
+      tap_new[lane].im = sat_tap((DELTA_W + 1)'(late_taps[tap].im)
+                                 + (DELTA_W + 1)'(half_im >>> 1) + (DELTA_W + 1)'(half_im[0]));
     end
   end
 
   // CONTEXT WRITES
-  logic tap_in_work;
-  logic dec_in_work;
-  logic err_in_work;
+  logic                      tap_in_work;
+  logic                      fb_in_work;
+  logic                      dec_in_work;
+  logic                      err_in_work;
+  logic                      phase_in_work;
+  logic     [ERR_RING_W-1:0] err_index;
+  err_t     [ LMS_DELAY-1:0] err_rot_next;
+  err_t     [ LMS_DELAY-1:0] err_ff_next;
+  eq_mode_e [ LMS_DELAY-1:0] err_mode_next;
+  logic                      held_next;
+  logic     [     AVG_W-1:0] avg_next;
 
+  assign err_desc = stage_desc_r[ERR_STAGE];
+  assign phase_desc = stage_desc_r[PHASE_STAGE];
   assign tap_in_work = !late_retired;
+  assign fb_in_work = !stage_retired_r[FB_WRITE_STAGE];
   assign dec_in_work = in_work(dec.chan, work_chan);
-  assign err_in_work = in_work(err_chan, work_chan);
+  assign err_in_work = !stage_retired_r[ERR_STAGE];
+  assign phase_in_work = !stage_retired_r[PHASE_STAGE];
+  assign err_index = err_desc.count[ERR_RING_W-1:0];
+
+  // The first symbol of a slot restarts the held flag, later ones add to it.
+  always_comb begin
+    err_rot_next = err_in_work ? work.err_rot : retired.err_rot;
+    err_ff_next = err_in_work ? work.err_ff : retired.err_ff;
+    err_mode_next = err_in_work ? work.err_mode : retired.err_mode;
+    avg_next = err_in_work ? work.avg : retired.avg;
+    held_next = err_desc.held || (!err_desc.first && (err_in_work ? work.held : retired.held));
+    err_rot_next[err_index] = err;
+    err_ff_next[err_index] = ff_err;
+    err_mode_next[err_index] = err_desc.eq_mode;
+    if (!err_desc.held) begin
+      avg_next = average_step(avg_next, err_power);
+    end
+  end
 
   always_comb begin : context_writes
-    int   tap;
-    tap_t tap_value;
+    int                tap;
+    logic [RING_W-1:0] phase_slot;
     tap = 0;
-    tap_value = '0;
+    phase_slot = phase_desc.count[RING_W-1:0];
     work_d = work;
     work_we = 1'b0;
     retired_d = retired;
     retired_we = 1'b0;
 
-    // delay line
+    // delay line and hold count
     if (line_we) begin
       work_d.line = {work.line[LINE_LEN-2:0], beat_tok_r[2].data};
+      work_d.hold_count = hold_nxt;
       work_we = 1'b1;
     end
 
@@ -506,19 +673,29 @@ module dh_eq
       work_we = 1'b1;
     end
 
-    // taps
+    // forward taps
     if (tap_we) begin
       for (int lane = 0; lane < LANES; lane++) begin
         tap = tap_half ? lane + HALF_TAPS : lane;
-        tap_value = (fb_clear && tap >= FB_FIRST_TAP) ? '0 : tap_new[lane];
         if (tap_in_work) begin
-          work_d.taps[tap] = tap_value;
+          work_d.taps[tap] = tap_new[lane];
         end else begin
-          retired_d.taps[tap] = tap_value;
+          retired_d.taps[tap] = tap_new[lane];
         end
       end
       work_we = work_we || tap_in_work;
       retired_we = retired_we || !tap_in_work;
+    end
+
+    // feedback taps
+    if (fb_write_valid) begin
+      if (fb_in_work) begin
+        work_d.fb_taps = fb_write_taps;
+        work_we = 1'b1;
+      end else begin
+        retired_d.fb_taps = fb_write_taps;
+        retired_we = 1'b1;
+      end
     end
 
     // decision ring
@@ -532,17 +709,34 @@ module dh_eq
       end
     end
 
-    // error ring and error power average
+    // errors, their mode, the held flag and the error power average
     if (err_valid) begin
       if (err_in_work) begin
-        work_d.err[err_count[1:0]] = err;
-        work_d.err_mode[err_count[1:0]] = err_mode;
-        work_d.avg = average_step(work.avg, err_power);
+        work_d.err_rot = err_rot_next;
+        work_d.err_ff = err_ff_next;
+        work_d.err_mode = err_mode_next;
+        work_d.held = held_next;
+        work_d.avg = avg_next;
         work_we = 1'b1;
       end else begin
-        retired_d.err[err_count[1:0]] = err;
-        retired_d.err_mode[err_count[1:0]] = err_mode;
-        retired_d.avg = average_step(retired.avg, err_power);
+        retired_d.err_rot = err_rot_next;
+        retired_d.err_ff = err_ff_next;
+        retired_d.err_mode = err_mode_next;
+        retired_d.held = held_next;
+        retired_d.avg = avg_next;
+        retired_we = 1'b1;
+      end
+    end
+
+    // phase loop
+    if (phase_we) begin
+      if (phase_in_work) begin
+        work_d.phase = phase_state;
+        work_d.phase_index[phase_slot] = phase_index;
+        work_we = 1'b1;
+      end else begin
+        retired_d.phase = phase_state;
+        retired_d.phase_index[phase_slot] = phase_index;
         retired_we = 1'b1;
       end
     end
@@ -552,17 +746,20 @@ module dh_eq
   dh_eq_lock #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_lock (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_swap         (swap),
-      .i_swap_epoch   (beat_tok_r[1].hdr.epoch),
-      .i_retired_open (retired_open),
-      .i_retired_chan (retired_chan),
-      .i_retired_power(retired.avg[AVG_W-1:AVG_SHIFT]),
-      .i_mode         (i_mode),
-      .i_tune         (i_tune),
-      .o_lock_valid   (o_lock_valid),
-      .o_lock         (o_lock)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_swap          (swap),
+      .i_swap_epoch    (beat_tok_r[1].hdr.epoch),
+      .i_retired_open  (retired_open),
+      .i_retired_chan  (retired_chan),
+      .i_retired_power (retired.avg[AVG_W-1:AVG_SHIFT]),
+      .i_retired_lms   (last_eq_mode_r == EQ_LMS),
+      .i_retired_narrow(retired.phase.narrow),
+      .i_retired_held  (retired.held),
+      .i_mode          (i_mode),
+      .i_tune          (i_tune),
+      .o_lock_valid    (o_lock_valid),
+      .o_lock          (o_lock)
   );
 
   // ASSERTIONS
@@ -608,6 +805,18 @@ module dh_eq
       late_desc.chan, work_chan
   ));
 
+  new_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[FB_NEW_STAGE] |-> stage_retired_r[FB_NEW_STAGE] == !in_work(
+      new_desc.chan, work_chan
+  ));
+
+  state_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[STATE_STAGE] |-> stage_retired_r[STATE_STAGE] == !in_work(
+      stage_desc_r[STATE_STAGE].chan, work_chan
+  ));
+
   go_in_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go |-> beat_tok_r[2].hdr.chan == work_chan);
 
@@ -618,13 +827,32 @@ module dh_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tap_we && !tap_in_work |-> late_desc.chan == retired_chan);
 
+  fb_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fb_write_valid |-> fb_in_work == in_work(
+      stage_desc_r[FB_WRITE_STAGE].chan, work_chan
+  ));
+
   dec_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_valid && !dec_in_work |-> dec.chan == retired_chan);
 
-  err_target :
+  err_target_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_valid |-> err_in_work == in_work(
+      err_desc.chan, work_chan
+  ));
+
+  phase_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_we |-> phase_in_work == in_work(
+      phase_desc.chan, work_chan
+  ));
+
+  stage_alignment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      err_valid && !err_in_work |-> err_chan == retired_chan);
+      (z_valid == stage_valid_r[Z_STAGE]) && (loop_valid == stage_valid_r[LOOP_STAGE])
+      && (err_valid == stage_valid_r[ERR_STAGE]) && (ff_err_valid == err_valid)
+      && (phase_we == stage_valid_r[PHASE_STAGE])
+      && (fb_write_valid == (stage_valid_r[FB_WRITE_STAGE]
+      && stage_desc_r[FB_WRITE_STAGE].eq_mode inside {EQ_CMA, EQ_LMS})));
 
   sweep_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,10 +11,13 @@ module dh_eq_lock
 
     // CONTEXT STORE
     input logic                 i_swap,
-    input epoch_t               i_swap_epoch,    // epoch of the slot that starts
+    input epoch_t               i_swap_epoch,      // epoch of the slot that starts
     input logic                 i_retired_open,
     input chan_t                i_retired_chan,
-    input logic   [POWER_W-1:0] i_retired_power, // average error power of the retired set
+    input logic   [POWER_W-1:0] i_retired_power,   // average error power of the retired set
+    input logic                 i_retired_lms,     // the retired slot ran in LMS
+    input logic                 i_retired_narrow,  // phase loop gear of the retired set
+    input logic                 i_retired_held,    // the retired slot held a level-step symbol
 
     // ORDERS AND THRESHOLDS
     /* verilator lint_off UNUSEDSIGNAL */
@@ -59,12 +62,15 @@ module dh_eq_lock
   // The retired set is final once its drain window has closed and stays
   // unchanged until the next swap. The figure is weighted by order before the
   // compare, so that one pair of thresholds parts a locked constellation from
-  // a rotating one at every order.
+  // a rotating one at every order. Before LMS a good verdict also needs the
+  // phase loop's narrow gear, and a slot with held symbols posts neither.
   logic                   post;
   logic  [      CH_W-1:0] index;
   logic                   weigh_r;
   chan_t                  weigh_chan_r;
   logic  [WEIGHTED_W-1:0] weighted_r;
+  logic                   judged_r;  // phase loop in the narrow gear or LMS
+  logic                   held_r;
 
   assign post  = open_r && !i_retired_open && retired_valid_r;
   assign index = i_retired_chan[CH_W-1:0];
@@ -81,6 +87,8 @@ module dh_eq_lock
     if (post) begin
       weigh_chan_r <= i_retired_chan;
       weighted_r   <= weigh_figure(i_retired_power, i_mode[index].order);
+      judged_r     <= i_retired_lms || i_retired_narrow;
+      held_r       <= i_retired_held;
     end
   end
 
@@ -101,8 +109,8 @@ module dh_eq_lock
     if (weigh_r) begin
       o_lock.chan  <= weigh_chan_r;
       o_lock.epoch <= retired_epoch_r;
-      o_lock.good  <= weighted_r < WEIGHTED_W'(i_tune[weigh_index].eq_enter);
-      o_lock.bad   <= weighted_r > WEIGHTED_W'(i_tune[weigh_index].eq_exit);
+      o_lock.good  <= weighted_r < WEIGHTED_W'(i_tune[weigh_index].eq_enter) && judged_r && !held_r;
+      o_lock.bad   <= weighted_r > WEIGHTED_W'(i_tune[weigh_index].eq_exit) && !held_r;
     end
   end
 

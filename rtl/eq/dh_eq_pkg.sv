@@ -7,7 +7,7 @@ package dh_eq_pkg;
   localparam int NUM_TAPS = 32;
   localparam int LANES = 16;  // taps handled per cycle of a sweep
   localparam int CENTRE_TAP = 16;  // initialised to one
-  localparam int FB_FIRST_TAP = 24;  // decision-feedback taps 24 .. 31
+  localparam int FB_TAPS = 8;  // decision-feedback taps at T, on decisions n-1 .. n-8
   localparam int LMS_DELAY = 4;  // symbols between a filter output and its tap update
   localparam int MAX_OFFSET = 2;  // samples written between a completion and the last read
   localparam int LINE_LEN = NUM_TAPS + 2 * LMS_DELAY + MAX_OFFSET;
@@ -30,7 +30,7 @@ package dh_eq_pkg;
   localparam int LEVEL_SHIFT = 9;  // one decision level unit is 512 LSBs
   localparam int LEVEL_W = 5;
   localparam int ERR_W = 16;
-  localparam int PERR_SHIFT = 3;
+  localparam int PERR_SHIFT = 3;  // decision-directed phase detector
   localparam int NDA_W = 8;  // fourth-power detector operands, saturated to +-127
   localparam int NDA_PROD_SHIFT = 6;  // squares and cross product to NDA_W bits
   localparam int CMA_SQ_SHIFT = 14;
@@ -46,6 +46,29 @@ package dh_eq_pkg;
   localparam int AVG_W = POWER_W + AVG_SHIFT;  // average times 2^AVG_SHIFT
   localparam logic [AVG_W-1:0] AVG_FRESH = AVG_W'(16'hFFFF) << AVG_SHIFT;
   localparam int WEIGHTED_W = POWER_W + 1;
+
+  // PHASE LOOP
+  localparam int THETA_W = 32;  // rotator phase, 2^-32 cycle
+  localparam int FREQ_W = 27;  // 2^-32 cycle per T/2 sample, within +-FREQ_MAX
+  localparam int FREQ_MAX = 1 << 25;
+  localparam int STEP_MAX = 1 << 26;  // integral step bound
+  localparam int GAIN_POINT = 20;  // loop gains are mantissa x 2^(GAIN_POINT - shift)
+  localparam int INDEX_W = 10;  // table phase, 1,024 steps per cycle
+  localparam int TRIG_W = 16;
+  localparam int PHASE_RING = 4;  // indices of the rotator, at n mod 4
+  localparam int LOOP_ERR_W = 20;  // detector output after the order scaling
+  localparam int FOFF_W = 24;  // offload post, the derotator's F units
+  localparam int PHASE_AVG_W = 32;  // lock figure of the loop, signed
+  localparam int PHASE_AVG_SHIFT = 10;
+  localparam int GEAR_ENTER = 640 << PHASE_AVG_SHIFT;  // narrow gear at or above
+  localparam int GEAR_EXIT = 320 << PHASE_AVG_SHIFT;  // wide gear below
+  localparam int RING32_LOW = 14;  // squared modulus window of the 32-QAM detector
+  localparam int RING32_HIGH = 22;
+
+  // LEVEL-STEP HOLD
+  // Own span of 32 samples, matched filter 40 and interpolator prototype 16
+  localparam int HOLD_SPAN = 88;
+  localparam int HOLD_W = 7;
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [TREE_W-1:0] tree_t;
@@ -70,15 +93,55 @@ package dh_eq_pkg;
     logic signed [DELTA_W-1:0] im;
   } delta_t;
 
+  // Feedback sum in units of 2^-14 x level, 1,024 x this at the slicer sum
+  localparam int FB_PROD_W = COEF_W + LEVEL_W;
+  localparam int FB_SUM_W = FB_PROD_W + 4;
+  localparam int FB_SCALE = 10;
+
+  typedef struct packed {
+    logic signed [FB_SUM_W-1:0] re;
+    logic signed [FB_SUM_W-1:0] im;
+  } fb_sum_t;
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  typedef struct packed {
+    logic signed [TRIG_W-1:0] cos;
+    logic signed [TRIG_W-1:0] sin;
+  } trig_t;
+
+  // PHASE LOOP STATE AND SETTINGS
+  typedef struct packed {
+    logic signed [PHASE_AVG_W-1:0] phase_avg;  // lock figure
+    logic                          narrow;     // gear
+    logic signed [FREQ_W-1:0]      freq;
+    logic [THETA_W-1:0]            theta;
+  } phase_state_t;
+
+  typedef struct packed {
+    logic       run;            // carrier_enable, and the equalizer in CMA or LMS
+    logic       offload;        // run and carrier_track
+    logic [4:0] offload_shift;
+    gain_t      wide;
+    gain_t      narrow;
+    gain_t      track;
+  } phase_set_t;
+
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
-    logic [AVG_W-1:0]         avg;       // decision error power average
-    eq_mode_e [LMS_DELAY-1:0] err_mode;  // mode in which each stored error was made
-    logic [COUNT_W-1:0]       count;     // symbols since the channel started, modulo 16
-    err_t [LMS_DELAY-1:0]     err;       // error of symbol n at n mod 4
-    level_t [DEC_RING-1:0]    dec;       // decision of symbol n at n mod 16
+    logic [AVG_W-1:0]         avg;          // decision error power average
+    logic                     held;         // a held symbol in the slot
+    logic [HOLD_W-1:0]        hold_count;   // samples left of a level step's span
+    phase_state_t             phase;        // phase loop
+    index_t [PHASE_RING-1:0]  phase_index;  // rotator index for symbol n + 3 at n mod 4
+    eq_mode_e [LMS_DELAY-1:0] err_mode;     // mode in which each stored error was made
+    logic [COUNT_W-1:0]       count;        // symbols since the channel started, modulo 16
+    err_t [LMS_DELAY-1:0]     err_rot;      // error of symbol n at n mod 4, slicer side
+    err_t [LMS_DELAY-1:0]     err_ff;       // the same, rotated back
+    level_t [DEC_RING-1:0]    dec;          // decision of symbol n at n mod 16
+    tap_t [FB_TAPS-1:0]       fb_taps;      // fb_taps[k-1] weighs the decision of n-k
     tap_t [NUM_TAPS-1:0]      taps;
-    cplx_t [LINE_LEN-1:0]     line;      // line[0] is the newest sample
+    cplx_t [LINE_LEN-1:0]     line;         // line[0] is the newest sample
   } eq_ctx_t;
 
   localparam int CTX_W = $bits(eq_ctx_t);
@@ -92,6 +155,8 @@ package dh_eq_pkg;
     eq_mode_e           eq_mode;
     logic [STEP_W-1:0]  step;     // tap update step 2^-step in level units
     logic [COUNT_W-1:0] count;
+    logic               held;     // level-step hold
+    logic               first;    // first symbol of its slot
   } sym_desc_t;
   localparam int CTX_WORD_W = 512;
   localparam string CTX_MACRO = "fakeram7_64x256";
@@ -193,6 +258,32 @@ package dh_eq_pkg;
     endcase
   endfunction
 
+  // Scaling of the fourth-power error and lock input to one slope
+  function automatic logic [2:0] nda_order_shift(qam_e order);
+    case (order)
+      QAM32:   return 3'd1;
+      QAM128:  return 3'd4;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  // Scaling of the decision-directed phase error to one slope
+  function automatic logic [2:0] dd_order_shift(qam_e order);
+    case (order)
+      QAM16:   return 3'd4;
+      QAM32:   return 3'd3;
+      QAM64:   return 3'd2;
+      QAM128:  return 3'd1;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  // Slower fourth-power gears at 128-QAM, whose detector self-noise is high
+  function automatic logic [1:0] gear_shift(qam_e order, logic narrow);
+    if (order == QAM128) return narrow ? 2'd3 : 2'd2;
+    return 2'd0;
+  endfunction
+
   // Slicer input to the fourth-power detector's NDA_W bits, rounded. The
   // detector's slope is then about 1,100 per radian per symbol at 16-, 64-
   // and 256-QAM, 1,220 at 32-QAM and 76 at 128-QAM.
@@ -209,8 +300,8 @@ package dh_eq_pkg;
   localparam logic [4:0] LMS_STEP_RESET = 5'd0;
   localparam logic [15:0] EQ_ENTER_RESET = 16'd12288;  // 0.75 level squared
   localparam logic [15:0] EQ_EXIT_RESET = 16'd16384;  // one level squared
-  localparam gain_t PHASE_GAIN_WIDE_RESET = '0;
-  localparam gain_t PHASE_GAIN_NARROW_RESET = '0;
-  localparam logic [4:0] OFFLOAD_SHIFT_RESET = 5'd0;
+  localparam gain_t PHASE_GAIN_WIDE_RESET = '{4'd6, 5'd7, 4'd7, 5'd13};
+  localparam gain_t PHASE_GAIN_NARROW_RESET = '{4'd8, 5'd10, 4'd12, 5'd19};
+  localparam logic [4:0] OFFLOAD_SHIFT_RESET = 5'd10;
 
 endpackage

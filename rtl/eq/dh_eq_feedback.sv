@@ -1,0 +1,178 @@
+// Decision-feedback sum and feedback tap update on narrow products.
+module dh_eq_feedback
+  import dh_pkg::*;
+  import dh_eq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // OLDER TERMS, TAPS 2 .. 8 ON DECISIONS N-2 .. N-8
+    input logic                 i_old_valid,
+    input tap_t   [FB_TAPS-1:1] i_old_taps,
+    input level_t [FB_TAPS-1:1] i_old_dec,    // zero while feedback is off
+
+    // NEWEST TERM, TWO CYCLES LATER
+    input logic   i_new_valid,
+    input tap_t   i_new_tap,
+    input level_t i_new_dec,
+
+    // FEEDBACK SUM, TWO CYCLES AFTER THE NEWEST TERM
+    output fb_sum_t o_fb,
+
+    // TAP UPDATE
+    input  logic                 i_update_valid,
+    input  logic                 i_update_clear,  // write zero instead
+    input  tap_t   [FB_TAPS-1:0] i_update_taps,
+    input  level_t [FB_TAPS-1:0] i_update_dec,    // decisions n-5 .. n-12
+    input  err_t                 i_update_err,    // error of symbol n-4, slicer side
+    input  logic   [ STEP_W-1:0] i_update_step,
+    output logic                 o_update_valid,
+    output tap_t   [FB_TAPS-1:0] o_update_taps
+);
+
+  localparam int OLD_TERMS = FB_TAPS - 1;
+  localparam int UPDATE_W = ERR_W + LEVEL_W + 1 + LEVEL_SHIFT;
+
+  typedef logic signed [FB_PROD_W-1:0] fb_prod_t;
+  typedef logic signed [FB_SUM_W-1:0] fb_acc_t;
+  typedef logic signed [UPDATE_W-1:0] update_t;
+  typedef logic signed [UPDATE_W+1:0] wide_t;
+
+  function automatic coef_t coef(logic signed [TAP_W-1:0] tap);
+    return coef_t'(tap >>> COEF_SHIFT);
+  endfunction
+
+  // Tap at the multipliers times a level, 16 by 5 bits
+  function automatic fb_prod_t product(logic signed [TAP_W-1:0] tap,
+                                       logic signed [LEVEL_W-1:0] level);
+    return fb_prod_t'(coef(tap)) * fb_prod_t'(level);
+  endfunction
+
+  function automatic update_t error_product(logic signed [ERR_W-1:0] error,
+                                            logic signed [LEVEL_W-1:0] level);
+    return update_t'(error) * update_t'(level);
+  endfunction
+
+  function automatic logic signed [TAP_W-1:0] sat_tap(wide_t value);
+    if (value > wide_t'((1 << (TAP_W - 1)) - 1)) return TAP_W'((1 << (TAP_W - 1)) - 1);
+    if (value < -wide_t'(1 << (TAP_W - 1))) return TAP_W'(-(1 << (TAP_W - 1)));
+    return value[TAP_W-1:0];
+  endfunction
+
+  // OLDER TERMS
+  fb_prod_t [OLD_TERMS-1:0] old_re_r;
+  fb_prod_t [OLD_TERMS-1:0] old_im_r;
+  fb_acc_t  [          1:0] part_re_r;
+  fb_acc_t  [          1:0] part_im_r;
+  fb_sum_t                  old_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_old_valid) begin
+      for (int k = 1; k < FB_TAPS; k++) begin
+        old_re_r[k-1] <= product(
+            i_old_taps[k].re, i_old_dec[k].re
+        ) - product(
+            i_old_taps[k].im, i_old_dec[k].im
+        );
+        old_im_r[k-1] <= product(
+            i_old_taps[k].re, i_old_dec[k].im
+        ) + product(
+            i_old_taps[k].im, i_old_dec[k].re
+        );
+      end
+    end
+    part_re_r[0] <= fb_acc_t'(old_re_r[0]) + fb_acc_t'(old_re_r[1]) + fb_acc_t'(old_re_r[2])
+        + fb_acc_t'(old_re_r[3]);
+    part_re_r[1] <= fb_acc_t'(old_re_r[4]) + fb_acc_t'(old_re_r[5]) + fb_acc_t'(old_re_r[6]);
+    part_im_r[0] <= fb_acc_t'(old_im_r[0]) + fb_acc_t'(old_im_r[1]) + fb_acc_t'(old_im_r[2])
+        + fb_acc_t'(old_im_r[3]);
+    part_im_r[1] <= fb_acc_t'(old_im_r[4]) + fb_acc_t'(old_im_r[5]) + fb_acc_t'(old_im_r[6]);
+    old_sum_r.re <= part_re_r[0] + part_re_r[1];
+    old_sum_r.im <= part_im_r[0] + part_im_r[1];
+  end
+
+  // NEWEST TERM
+  // The decision of symbol n-1 is made one cycle before this read when the
+  // two symbols are back to back, so its term is added last.
+  fb_prod_t new_rr_r;
+  fb_prod_t new_ii_r;
+  fb_prod_t new_ri_r;
+  fb_prod_t new_ir_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_new_valid) begin
+      new_rr_r <= product(i_new_tap.re, i_new_dec.re);
+      new_ii_r <= product(i_new_tap.im, i_new_dec.im);
+      new_ri_r <= product(i_new_tap.re, i_new_dec.im);
+      new_ir_r <= product(i_new_tap.im, i_new_dec.re);
+    end
+    o_fb.re <= old_sum_r.re + fb_acc_t'(new_rr_r) - fb_acc_t'(new_ii_r);
+    o_fb.im <= old_sum_r.im + fb_acc_t'(new_ri_r) + fb_acc_t'(new_ir_r);
+  end
+
+  // TAP UPDATE
+  // 512 e conj(d) for every tap, then the rounded step of the forward taps
+  update_t [FB_TAPS-1:0] update_re_r;
+  update_t [FB_TAPS-1:0] update_im_r;
+  tap_t    [FB_TAPS-1:0] update_taps_r;
+  logic                  update_clear_r;
+  logic    [ STEP_W-1:0] update_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_update_valid <= 1'b0;
+    end else begin
+      o_update_valid <= i_update_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_update_valid) begin
+      update_clear_r <= i_update_clear;
+      update_step_r  <= i_update_step;
+      update_taps_r  <= i_update_taps;
+      for (int k = 0; k < FB_TAPS; k++) begin
+        update_re_r[k] <= (error_product(
+            i_update_err.re, i_update_dec[k].re
+        ) + error_product(
+            i_update_err.im, i_update_dec[k].im
+        )) <<< LEVEL_SHIFT;
+        update_im_r[k] <= (error_product(
+            i_update_err.im, i_update_dec[k].re
+        ) - error_product(
+            i_update_err.re, i_update_dec[k].im
+        )) <<< LEVEL_SHIFT;
+      end
+    end
+  end
+
+  always_comb begin : tap_adders
+    update_t half_re;
+    update_t half_im;
+    update_t step_re;
+    update_t step_im;
+    for (int k = 0; k < FB_TAPS; k++) begin
+      half_re = update_re_r[k] >>> (update_step_r - 5'd1);
+      half_im = update_im_r[k] >>> (update_step_r - 5'd1);
+      step_re = half_re >>> 1;
+      step_im = half_im >>> 1;
+      o_update_taps[k].re = update_clear_r ? '0 :
+          sat_tap(wide_t'(update_taps_r[k].re) + wide_t'(step_re) + wide_t'(half_re[0]));
+      o_update_taps[k].im = update_clear_r ? '0 :
+          sat_tap(wide_t'(update_taps_r[k].im) + wide_t'(step_im) + wide_t'(half_im[0]));
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_new_after_old :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_valid |-> $past(i_old_valid, 2))
+  else $error("dh_eq_feedback: newest term without the older terms of its symbol");
+
+  a_step_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_update_valid && !i_update_clear |-> i_update_step != '0)
+  else $error("dh_eq_feedback: tap update with a step shift of zero");
+`endif
+
+endmodule

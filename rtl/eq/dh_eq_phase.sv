@@ -1,0 +1,239 @@
+// Per-symbol carrier phase loop at the slicer, with its gears and the frequency offload.
+module dh_eq_phase
+  import dh_pkg::*;
+  import dh_eq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // DETECTOR OUTPUT OF ONE SYMBOL
+    input logic                         i_valid,
+    input logic signed [LOOP_ERR_W-1:0] i_err,
+    input logic signed [  LOOP_ERR_W:0] i_lock,
+    input sym_desc_t                    i_desc,
+    input phase_set_t                   i_set,    // the symbol's slot settings
+
+    // LOOP STATE, READ ONE CYCLE LATER
+    input phase_state_t i_state,
+
+    // OFFLOAD POST
+    output logic                     o_foff_valid,
+    output chan_t                    o_foff_chan,
+    output epoch_t                   o_foff_epoch,
+    output logic signed [FOFF_W-1:0] o_foff,
+
+    // NEW LOOP STATE
+    output logic         o_write_valid,
+    output phase_state_t o_state,
+    output index_t       o_index
+);
+
+  localparam int PRODUCT_W = LOOP_ERR_W + 5;
+  localparam int SCALED_W = PRODUCT_W + GAIN_POINT;
+  localparam int SHIFT_W = 6;
+  localparam int FSUM_W = FREQ_W + 3;
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [FSUM_W-1:0] fsum_t;
+  typedef logic signed [PHASE_AVG_W-1:0] phase_avg_t;
+
+  function automatic product_t gain_product(logic signed [LOOP_ERR_W-1:0] err,
+                                            logic [3:0] mantissa);
+    return product_t'(err) * product_t'({1'b0, mantissa});
+  endfunction
+
+  function automatic fsum_t clamp_step(scaled_t value);
+    if (value > scaled_t'(STEP_MAX)) return fsum_t'(STEP_MAX);
+    if (value < -scaled_t'(STEP_MAX)) return -fsum_t'(STEP_MAX);
+    return fsum_t'(value);
+  endfunction
+
+  function automatic logic signed [FOFF_W-1:0] clamp_post(logic signed [FREQ_W-1:0] value);
+    if (value > FREQ_W'((1 << (FOFF_W - 1)) - 1)) return FOFF_W'((1 << (FOFF_W - 1)) - 1);
+    if (value < -FREQ_W'(1 << (FOFF_W - 1))) return FOFF_W'(-(1 << (FOFF_W - 1)));
+    return value[FOFF_W-1:0];
+  endfunction
+
+  function automatic logic signed [FREQ_W-1:0] clamp_freq(fsum_t value);
+    if (value > fsum_t'(FREQ_MAX)) return FREQ_W'(FREQ_MAX);
+    if (value < -fsum_t'(FREQ_MAX)) return -FREQ_W'(FREQ_MAX);
+    return value[FREQ_W-1:0];
+  endfunction
+
+  // STAGE CONTROL
+  // Cycle k here is cycle 17 + k of the sweep.
+  logic [5:1] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[4:1], i_valid};
+    end
+  end
+
+  // INPUT
+  logic signed [LOOP_ERR_W-1:0] err_r;
+  logic signed [  LOOP_ERR_W:0] lock_r;
+  sym_desc_t                    desc_r [1:3];
+  phase_set_t                   set_r  [1:3];
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      err_r  <= i_err;
+      lock_r <= i_lock;
+    end
+    desc_r[1] <= i_desc;
+    set_r[1]  <= i_set;
+    for (int stage = 2; stage <= 3; stage++) begin
+      desc_r[stage] <= desc_r[stage-1];
+      set_r[stage]  <= set_r[stage-1];
+    end
+  end
+
+  // GAIN PRODUCTS
+  // The gain is the tracking gain in LMS and the gear's own gain before it.
+  gain_t                       gain;
+  logic         [         1:0] gear;
+  product_t                    kp_product_r;
+  product_t                    ki_product_r;
+  logic         [ SHIFT_W-1:0] kp_shift_r;
+  logic         [ SHIFT_W-1:0] ki_shift_r;
+  logic signed  [LOOP_ERR_W:0] lock_2r;
+  phase_state_t                state_2r;
+
+  always_comb begin
+    if (desc_r[1].eq_mode == EQ_LMS) begin
+      gain = set_r[1].track;
+      gear = 2'd0;
+    end else begin
+      gain = i_state.narrow ? set_r[1].narrow : set_r[1].wide;
+      gear = gear_shift(desc_r[1].order, i_state.narrow);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[1]) begin
+      kp_product_r <= gain_product(err_r, gain.kp_mantissa);
+      ki_product_r <= gain_product(err_r, gain.ki_mantissa);
+      kp_shift_r   <= SHIFT_W'(gain.kp_shift) + SHIFT_W'(gear);
+      ki_shift_r   <= SHIFT_W'(gain.ki_shift) + SHIFT_W'({gear, 1'b0});
+      lock_2r      <= lock_r;
+      state_2r     <= i_state;
+    end
+  end
+
+  // STEPS, POST AND LOCK FIGURE
+  logic        [THETA_W-1:0] phase_step_r;
+  fsum_t                     freq_step_r;
+  logic signed [ FOFF_W-1:0] post_r;
+  phase_avg_t                avg_r;
+  logic signed [ FREQ_W-1:0] freq_3r;
+  logic                      narrow_3r;
+  logic        [THETA_W-1:0] theta_3r;
+  // The phase step wraps modulo one cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  scaled_t                   kp_scaled;
+  /* verilator lint_on UNUSEDSIGNAL */
+  scaled_t                   ki_scaled;
+  logic                      avg_update;
+
+  assign kp_scaled  = (scaled_t'(kp_product_r) <<< GAIN_POINT) >>> kp_shift_r;
+  assign ki_scaled  = (scaled_t'(ki_product_r) <<< GAIN_POINT) >>> ki_shift_r;
+  assign avg_update = set_r[2].run && !desc_r[2].held;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[2]) begin
+      phase_step_r <= kp_scaled[THETA_W-1:0];
+      freq_step_r <= clamp_step(ki_scaled);
+      post_r <= set_r[2].offload ? clamp_post(state_2r.freq >>> set_r[2].offload_shift) : '0;
+      avg_r <= avg_update ? state_2r.phase_avg - (state_2r.phase_avg >>> PHASE_AVG_SHIFT)
+          + phase_avg_t'(lock_2r) : state_2r.phase_avg;
+      freq_3r <= state_2r.freq;
+      narrow_3r <= state_2r.narrow;
+      theta_3r <= state_2r.theta;
+    end
+  end
+
+  // OFFLOAD POST
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_foff_valid <= 1'b0;
+    end else begin
+      o_foff_valid <= valid_r[2] && set_r[2].offload;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[2]) begin
+      o_foff_chan  <= desc_r[2].chan;
+      o_foff_epoch <= desc_r[2].epoch;
+    end
+  end
+
+  assign o_foff = post_r;
+
+  // FREQUENCY AND GEAR
+  logic signed [ FREQ_W-1:0] freq_4r;
+  phase_avg_t                avg_4r;
+  logic                      narrow_4r;
+  logic        [THETA_W-1:0] phase_step_4r;
+  logic        [THETA_W-1:0] theta_4r;
+  logic                      run_4r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[3]) begin
+      freq_4r <= set_r[3].run ? clamp_freq(
+          fsum_t'(freq_3r) + freq_step_r - fsum_t'(post_r)
+      ) : freq_3r;
+      avg_4r <= avg_r;
+      if (set_r[3].run && !desc_r[3].held) begin
+        narrow_4r <= (avg_r >= phase_avg_t'(GEAR_ENTER)) ? 1'b1 :
+            (avg_r < phase_avg_t'(GEAR_EXIT)) ? 1'b0 : narrow_3r;
+      end else begin
+        narrow_4r <= narrow_3r;
+      end
+      phase_step_4r <= phase_step_r;
+      theta_4r      <= theta_3r;
+      run_4r        <= set_r[3].run;
+    end
+  end
+
+  // PHASE
+  // The phase turns by two steps of the new frequency, one per T/2 sample.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_write_valid <= 1'b0;
+    end else begin
+      o_write_valid <= valid_r[4];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4]) begin
+      o_state.theta <= run_4r ? theta_4r + phase_step_4r + (THETA_W'(freq_4r) <<< 1) : theta_4r;
+      o_state.freq <= freq_4r;
+      o_state.phase_avg <= avg_4r;
+      o_state.narrow <= narrow_4r;
+    end
+  end
+
+  // Table index, rounded to the nearest step
+  logic [THETA_W-INDEX_W-1:0] unused_fraction;
+
+  assign {o_index, unused_fraction} = THETA_W'(o_state.theta + (THETA_W'(1) << (THETA_W - INDEX_W - 1)));
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_symbol_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(|valid_r[5:1]))
+  else $error("dh_eq_phase: two symbols within five cycles");
+
+  a_freq_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_write_valid |-> o_state.freq <= FREQ_W'(FREQ_MAX) && o_state.freq >= -FREQ_W'(FREQ_MAX))
+  else $error("dh_eq_phase: frequency term out of range");
+`endif
+
+endmodule
