@@ -665,14 +665,16 @@ after ``i_tok_valid`` of beat 2k + 1.
    * - S + 15
      - ``o_dec_valid``, decision written to the ring
    * - S + 18
-     - phase loop f and gear read
+     - phase loop state read (Theta, f, A and the gear)
    * - S + 19
      - back-rotation products formed
    * - S + 20
-     - ``o_foff_valid``, phase loop Theta and A read
+     - ``o_foff_valid``
    * - S + 21
-     - errors, mode tag, held flag, error power average, Theta, f, A, gear
-       and P[n mod 4] written to the context
+     - errors, mode tag, held flag and error power average written to the
+       context
+   * - S + 22
+     - Theta, f, A, the gear and P[n mod 4] written to the context
 
 The latency from the ``i_tok_valid`` of the token that completes the symbol
 to ``o_dec_valid`` is 18 cycles when that token is beat 2k + 1 and 21 cycles
@@ -686,8 +688,10 @@ the same channel in exactly six cycles: ring write at S + 15, which is
 S + 9 of the next sweep, read at its S + 10, product at S + 11, feedback sum
 at S + 12, slicer sum at S + 13 and slicer input at S + 14. The rotator sits
 ahead of the feedback sum and adds nothing to that loop. The phase update of
-symbol n - 3 is written at its S + 21, at least 18 cycles after it started,
-so at or before S + 3 of symbol n, well ahead of the read at S + 10.
+symbol n - 3 is written at its S + 22, at least 18 cycles after it started,
+so at or before S + 4 of symbol n, well ahead of the read at S + 10. The
+update of symbol n - 1 is written at or before S + 16 of symbol n, ahead of
+the state read at S + 18.
 
 Context and RAM
 ---------------
@@ -745,8 +749,8 @@ The stage swaps contexts one cycle after the first beat of a slot arrives.
 The sweep of a slot's last pair starts one cycle before that swap and reads
 the retired set from its third cycle on. Its writes land in the retired set
 of its own channel: feed-forward taps at swap + 4 and swap + 7, feedback taps
-at swap + 10, the decision at swap + 14 and errors and phase loop at
-swap + 20. Every write goes to the working set if its channel is the working
+at swap + 10, the decision at swap + 14, the errors at swap + 20 and the
+phase loop at swap + 21. Every write goes to the working set if its channel is the working
 channel and to the retired set otherwise, and an assertion checks that the
 retired set is open and holds that channel.
 
@@ -756,13 +760,13 @@ retired set is open and holds that channel.
    * - Step
      - Cycles
    * - drain (``DRAIN_CYCLES``, one spare)
-     - 21
+     - 22
    * - write-back
      - 7
    * - prefetch, with the read latency
      - 8
    * - total, of the 48-cycle slot
-     - 36
+     - 37
 
 Multipliers wider than 8 by 8
 -----------------------------
@@ -850,6 +854,11 @@ gives at that point. The testbench and model of this revision are written
 from this note by their own owners and are not yet in the tree, so
 ``make test-eq`` at this revision still runs the bench of the previous
 revision, which has no rotator, and fails.
+
+The rotator reads the derotator's table package, so a file list of the unit
+alone must name ``rtl/derot/dh_derot_table_pkg.sv`` ahead of
+``rtl/eq/eq.f``, which does not list it because the top level's list
+already does.
 
 ``make test-eq-converge`` and ``make eq-floor`` run the C model alone (see
 Lock detector and the testbench's own notes).
