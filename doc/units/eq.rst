@@ -294,8 +294,10 @@ The gain is a ``gain_t`` (KP_MANTISSA, KP_SHIFT, KI_MANTISSA, KI_SHIFT):
 ``tune.phase_wide`` in ``EQ_CMA`` in the wide gear, ``tune.phase_narrow`` in
 ``EQ_CMA`` in the narrow gear, and ``tune.carrier_trk`` in ``EQ_LMS``, with
 j = j_w, j_n and 0 respectively. The gear is the one that the update of the
-channel's previous symbol left. Offloading is on when the loop runs and
-``loopctl.carrier_track`` is set. For a symbol on which the loop runs:
+channel's previous symbol left. Offloading is on when the loop runs,
+``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS`` or in the
+narrow gear (again the gear that the previous symbol left). For a symbol on
+which the loop runs:
 
     dP = floor( E x KP_MANTISSA x 2^20 / 2^(KP_SHIFT + j) ) mod 2^32
     dI = clamp( floor( E x KI_MANTISSA x 2^20 / 2^(KI_SHIFT + 2 j) ), -2^26, 2^26 )
@@ -332,6 +334,12 @@ used there only by the lock post and by a later return to ``EQ_CMA``.
 
 Offload
 ~~~~~~~
+
+A loop that has not pulled in does not offload. Its frequency term then
+carries the detector's noise, and moved to the derotator that noise would
+shift the front end's frequency, which the frequency loop no longer
+corrects once ``carrier_track`` is set. In ``make test-tb-echo`` this moved
+the derotator's frequency by up to 1.5% Rs before the rule was added.
 
 Every update with offloading on gives one post on ``o_foff_valid``,
 ``o_foff_chan``, ``o_foff_epoch`` and ``o_foff`` (the value ``post``, also

@@ -143,11 +143,17 @@ module dh_eq_phase
   assign ki_scaled  = (scaled_t'(ki_product_r) <<< GAIN_POINT) >>> ki_shift_r;
   assign avg_update = set_r[2].run && !desc_r[2].held;
 
+  // Only a locked loop hands its frequency to the derotator, so the noise of
+  // a wide gear that has not pulled in never reaches the front end.
+  logic offload;
+
+  assign offload = set_r[2].offload && (desc_r[2].eq_mode == EQ_LMS || state_2r.narrow);
+
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
       phase_step_r <= kp_scaled[THETA_W-1:0];
       freq_step_r <= clamp_step(ki_scaled);
-      post_r <= set_r[2].offload ? clamp_post(state_2r.freq >>> set_r[2].offload_shift) : '0;
+      post_r <= offload ? clamp_post(state_2r.freq >>> set_r[2].offload_shift) : '0;
       avg_r <= avg_update ? state_2r.phase_avg - (state_2r.phase_avg >>> PHASE_AVG_SHIFT)
           + phase_avg_t'(lock_2r) : state_2r.phase_avg;
       freq_3r <= state_2r.freq;
@@ -161,7 +167,7 @@ module dh_eq_phase
     if (!i_rst_n) begin
       o_foff_valid <= 1'b0;
     end else begin
-      o_foff_valid <= valid_r[2] && set_r[2].offload;
+      o_foff_valid <= valid_r[2] && offload;
     end
   end
 
