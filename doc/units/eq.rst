@@ -338,8 +338,9 @@ Offload
 A loop that has not pulled in does not offload. Its frequency term then
 carries the detector's noise, and moved to the derotator that noise would
 shift the front end's frequency, which the frequency loop no longer
-corrects once ``carrier_track`` is set. In ``make test-tb-echo`` this moved
-the derotator's frequency by up to 1.5% Rs before the rule was added.
+corrects once ``carrier_track`` is set. In a probe of ``make test-tb-echo``
+on a scratch copy, with offloading also in the wide gear, the frequency term
+of the unlocked loops wandered between its limits (+-1.56% Rs).
 
 Every update with offloading on gives one post on ``o_foff_valid``,
 ``o_foff_chan``, ``o_foff_epoch`` and ``o_foff`` (the value ``post``, also
