@@ -512,6 +512,27 @@ For a held symbol:
 - the decision error power average is not updated,
 - the slot's lock post is neither good nor bad (below).
 
+Restart
+-------
+
+A restart pulse of a channel (``i_restart``) in cycle t cancels that
+channel's symbols in flight:
+
+- a symbol whose sweep has started makes no context write (taps, feedback
+  taps, decision ring, errors, averages, held flag, phase loop) and no
+  offload post in cycle t or later, and its decision still leaves on
+  ``o_dec``,
+- a symbol whose on-time sample has entered the line but whose sweep has
+  not started by cycle t never starts, so it gives no decision and leaves
+  the symbol count unchanged.
+
+Writes made before cycle t went to the channel's old context, which the
+context store replaces by a fresh one, so nothing of a cancelled symbol
+reaches the context that the new epoch starts from. Without this rule a
+symbol whose sweep started late could write a decision-directed error and
+a phase loop update into the fresh context (``make test-tb-stale-lms``,
+restart 96 of 128).
+
 Lock detector
 -------------
 
@@ -632,6 +653,13 @@ in the linear and in the decision-feedback mode, and the long profile,
 which adds a -15 dB post-echo 6 symbols behind the main path. The 32
 feed-forward taps reach it from blind start in both modes, and in
 decision-feedback mode the feedback taps take it over once LMS runs.
+
+The far profile adds to the in-span profile a -25 dB post-echo 8.2 symbols
+behind the main path, beyond the 7.5 symbols that the forward taps reach
+behind the centre tap and within the feedback taps. In decision-feedback
+mode the equalizer must reach 30 dB from blind acquisition there as well.
+The linear mode has no figure for the far profile: the part of the echo
+that no forward tap reaches, about -25 dB, bounds its MER near 25 dB.
 
 Sweep grid and latency
 ----------------------
@@ -880,16 +908,10 @@ Until the new bench lands, the stage is checked at the top level only:
 Known limitations
 -----------------
 
-- Tokens of an old epoch are not dropped in the stage. They are processed
-  and their decisions carry the old epoch for the demapper to discard. A
-  restart that reaches the context store while the channel's context sits
-  in the shadow set makes the coming slot fresh, and samples of that slot
-  that left the scheduler before the restart then enter the fresh context.
-  At the top level the epoch gate ahead of the stage drops those samples
-  with their on-time flag, but a symbol whose on-time sample arrived before
-  the restart can still be computed on the fresh context. Such a decision
-  leaves with the old epoch, and its slicer input and decision are not
-  specified. Its tap update is zero, because the fresh delay line is zero.
+- Tokens of an old epoch are not dropped in the stage. A symbol cancelled
+  by a restart (see Restart) still leaves its decision with the old epoch
+  for the demapper to discard, and its slicer input and decision are not
+  specified.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
 - The fourth-power detector is weak at 128-QAM: its self-noise is about

@@ -46,6 +46,8 @@ module dh_eq
   localparam int FB_NEW_STAGE = 10;  // newest decision, rotator index and feedback update read
   localparam int FB_WRITE_STAGE = 11;
   localparam int Z_STAGE = 14;  // slicer input
+  localparam int DEC_STAGE = 15;
+  localparam int POST_STAGE = 20;  // offload post
   localparam int LOOP_STAGE = 17;  // phase detector output
   localparam int STATE_STAGE = 18;  // phase loop state read
   localparam int ERR_STAGE = 21;  // errors written to the context
@@ -134,6 +136,11 @@ module dh_eq
     return chan == working;
   endfunction
 
+  // A restart cancels the channel's symbols in flight from its own cycle on.
+  function automatic logic restarted(chan_t chan, logic [NUM_CHANNELS-1:0] restart);
+    return restart[chan[CH_W-1:0]];
+  endfunction
+
   // SLOT SETTINGS
   // The phase loop settings of the slot before are kept for the symbols of
   // that slot whose loop update runs after the swap.
@@ -194,6 +201,7 @@ module dh_eq
   logic                go;
   logic                pend_r;
   epoch_t              pend_epoch_r;
+  chan_t               pend_chan_r;
   logic                pend_held_r;
   logic   [       1:0] since_on_r;
   logic   [       1:0] since_on_nxt;
@@ -204,7 +212,10 @@ module dh_eq
 
   assign line_we = beat_valid_r[2] && started_r && beat_tok_r[2].data_valid;
   assign go = beat_valid_r[2] && started_r && beat_tok_r[2].hdr.beat[0]
-      && (pend_r || (beat_tok_r[2].data_valid && beat_tok_r[2].strobe));
+      && (pend_r || (beat_tok_r[2].data_valid && beat_tok_r[2].strobe))
+      && !restarted(
+      beat_tok_r[2].hdr.chan, i_restart
+  );
   assign go_epoch = pend_r ? pend_epoch_r : beat_tok_r[2].hdr.epoch;
 
   // A level step holds the symbols whose span, or the upstream filters'
@@ -241,7 +252,10 @@ module dh_eq
     end else begin
       since_on_r <= since_on_nxt;
       if (beat_valid_r[2]) begin
-        pend_r <= started_r && !beat_tok_r[2].hdr.beat[0] && beat_tok_r[2].data_valid && beat_tok_r[2].strobe;
+        pend_r <= started_r && !beat_tok_r[2].hdr.beat[0] && beat_tok_r[2].data_valid && beat_tok_r[2].strobe
+            && !restarted(beat_tok_r[2].hdr.chan, i_restart);
+      end else if (restarted(pend_chan_r, i_restart)) begin
+        pend_r <= 1'b0;
       end
       if (swap) begin
         slot_first_r <= 1'b1;
@@ -254,6 +268,7 @@ module dh_eq
   always_ff @(posedge i_clk) begin
     if (beat_valid_r[2]) begin
       pend_epoch_r <= beat_tok_r[2].hdr.epoch;
+      pend_chan_r  <= beat_tok_r[2].hdr.chan;
       pend_held_r  <= hold_nxt != '0;
     end
   end
@@ -381,13 +396,34 @@ module dh_eq
   // stage_valid_r[k] is set in cycle k of the symbol's sweep.
   logic      [PIPE_LAST:1] stage_valid_r;
   logic      [PIPE_LAST:1] stage_retired_r;
-  sym_desc_t               stage_desc_r    [1:PIPE_LAST];
+  logic      [PIPE_LAST:1] stage_stale_r;  // cancelled by a restart of its channel
+  logic                    sweep_stale_r;
+  logic      [PIPE_LAST:1] stage_live;
+  sym_desc_t               stage_desc_r                                            [1:PIPE_LAST];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= '0;
     end else begin
       stage_valid_r <= {stage_valid_r[PIPE_LAST-1:1], sweep_active_r && (sweep_phase_r == 3'd0)};
+    end
+  end
+
+  always_comb begin
+    for (int stage = 1; stage <= PIPE_LAST; stage++) begin
+      stage_live[stage] = !stage_stale_r[stage] && !restarted(stage_desc_r[stage].chan, i_restart);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_stale_r <= 1'b0;
+      stage_stale_r <= '0;
+    end else begin
+      sweep_stale_r <= go ? 1'b0 : sweep_stale_r || restarted(sweep_desc_r.chan, i_restart);
+      stage_stale_r <= {
+        ~stage_live[PIPE_LAST-1:1], sweep_stale_r || restarted(sweep_desc_r.chan, i_restart)
+      };
     end
   end
 
@@ -562,11 +598,13 @@ module dh_eq
 
   // PHASE LOOP
   phase_set_t   loop_set;
+  logic         foff_valid;
   logic         phase_we;
   phase_state_t phase_state;
   index_t       phase_index;
 
   assign loop_set = stage_retired_r[LOOP_STAGE] ? last_set_r : slot_set_r;
+  assign o_foff_valid = foff_valid && stage_live[POST_STAGE];
 
   dh_eq_phase u_phase (
       .i_clk        (i_clk),
@@ -577,7 +615,7 @@ module dh_eq
       .i_desc       (stage_desc_r[LOOP_STAGE]),
       .i_set        (loop_set),
       .i_state      (state_view),
-      .o_foff_valid (o_foff_valid),
+      .o_foff_valid (foff_valid),
       .o_foff_chan  (o_foff_chan),
       .o_foff_epoch (o_foff_epoch),
       .o_foff       (o_foff),
@@ -595,7 +633,8 @@ module dh_eq
   tap_t [LANES-1:0] tap_new;
 
   assign tap_half = stage_valid_r[FB_OLD_STAGE];
-  assign tap_we = late_valid && (late_desc.eq_mode == EQ_CMA || late_desc.eq_mode == EQ_LMS);
+  assign tap_we = late_valid && (late_desc.eq_mode == EQ_CMA || late_desc.eq_mode == EQ_LMS)
+      && (stage_valid_r[FB_OLD_STAGE] ? stage_live[FB_OLD_STAGE] : stage_live[TAP_STAGE]);
   assign step = late_desc.step;
 
   always_comb begin : tap_adders
@@ -688,7 +727,7 @@ module dh_eq
     end
 
     // feedback taps
-    if (fb_write_valid) begin
+    if (fb_write_valid && stage_live[FB_WRITE_STAGE]) begin
       if (fb_in_work) begin
         work_d.fb_taps = fb_write_taps;
         work_we = 1'b1;
@@ -699,7 +738,7 @@ module dh_eq
     end
 
     // decision ring
-    if (dec_valid) begin
+    if (dec_valid && stage_live[DEC_STAGE]) begin
       if (dec_in_work) begin
         work_d.dec[dec_count] = {dec.re, dec.im};
         work_we = 1'b1;
@@ -710,7 +749,7 @@ module dh_eq
     end
 
     // errors, their mode, the held flag and the error power average
-    if (err_valid) begin
+    if (err_valid && stage_live[ERR_STAGE]) begin
       if (err_in_work) begin
         work_d.err_rot = err_rot_next;
         work_d.err_ff = err_ff_next;
@@ -729,7 +768,7 @@ module dh_eq
     end
 
     // phase loop
-    if (phase_we) begin
+    if (phase_we && stage_live[PHASE_STAGE]) begin
       if (phase_in_work) begin
         work_d.phase = phase_state;
         work_d.phase_index[phase_slot] = phase_index;
