@@ -451,7 +451,8 @@ module dh_eq
   tap_t         [   FB_TAPS-1:1] late_fb_taps;
   level_t       [  DEC_RING-1:0] late_dec;
   logic                          new_retired;
-  tap_t         [   FB_TAPS-1:0] new_fb_taps;
+  tap_t                          new_fb_tap;
+  tap_t         [   FB_TAPS-1:0] write_fb_taps;
   level_t       [  DEC_RING-1:0] new_dec_ring;
   eq_mode_e     [ LMS_DELAY-1:0] new_err_mode;
   err_t         [ LMS_DELAY-1:0] new_err_rot;
@@ -467,7 +468,8 @@ module dh_eq
   assign late_fb_taps = late_retired ? retired.fb_taps[FB_TAPS-1:1] : work.fb_taps[FB_TAPS-1:1];
   assign late_dec = late_retired ? retired.dec : work.dec;
   assign new_retired = stage_retired_r[FB_NEW_STAGE];
-  assign new_fb_taps = new_retired ? retired.fb_taps : work.fb_taps;
+  assign new_fb_tap = new_retired ? retired.fb_taps[0] : work.fb_taps[0];
+  assign write_fb_taps = stage_retired_r[FB_WRITE_STAGE] ? retired.fb_taps : work.fb_taps;
   assign new_dec_ring = new_retired ? retired.dec : work.dec;
   assign new_err_mode = new_retired ? retired.err_mode : work.err_mode;
   assign new_err_rot = new_retired ? retired.err_rot : work.err_rot;
@@ -521,12 +523,12 @@ module dh_eq
       .i_old_taps    (late_fb_taps),
       .i_old_dec     (old_dec),
       .i_new_valid   (stage_valid_r[FB_NEW_STAGE]),
-      .i_new_tap     (new_fb_taps[0]),
+      .i_new_tap     (new_fb_tap),
       .i_new_dec     (new_dec),
       .o_fb          (fb_sum),
       .i_update_valid(fb_update_valid),
       .i_update_clear(fb_update_clear),
-      .i_update_taps (new_fb_taps),
+      .i_update_taps (write_fb_taps),
       .i_update_dec  (fb_update_dec),
       .i_update_err  (fb_update_err),
       .i_update_step (new_desc.step),
@@ -538,6 +540,7 @@ module dh_eq
   // Symbol n is rotated by the index that the loop update of symbol n - 3
   // stored, at (n + 1) mod 4.
   index_t rotator_index;
+  index_t back_index;
   logic   z_valid;
   cplx_t  z;
   logic   rot_valid;
@@ -547,20 +550,27 @@ module dh_eq
 
   assign rotator_index = new_phase_index[RING_W'(new_desc.count+1'b1)];
 
+  // Entry (n + 1) mod 4 is written again only by the update of symbol n + 1.
+  assign back_index = stage_retired_r[STATE_STAGE] ?
+      retired.phase_index[RING_W'(stage_desc_r[STATE_STAGE].count + 1'b1)] :
+      work.phase_index[RING_W'(stage_desc_r[STATE_STAGE].count + 1'b1)];
+
   dh_eq_rotator u_rotator (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_tree       (tree),
-      .i_sum_valid  (stage_valid_r[SUM_STAGE]),
-      .i_index_valid(stage_valid_r[FB_NEW_STAGE]),
-      .i_index      (rotator_index),
-      .i_fb         (fb_sum),
-      .o_z_valid    (z_valid),
-      .o_z          (z),
-      .i_err_valid  (rot_valid),
-      .i_err        (rot_err),
-      .o_err_valid  (ff_err_valid),
-      .o_err        (ff_err)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_tree            (tree),
+      .i_sum_valid       (stage_valid_r[SUM_STAGE]),
+      .i_index_valid     (stage_valid_r[FB_NEW_STAGE]),
+      .i_index           (rotator_index),
+      .i_fb              (fb_sum),
+      .o_z_valid         (z_valid),
+      .o_z               (z),
+      .i_back_index_valid(stage_valid_r[STATE_STAGE]),
+      .i_back_index      (back_index),
+      .i_err_valid       (rot_valid),
+      .i_err             (rot_err),
+      .o_err_valid       (ff_err_valid),
+      .o_err             (ff_err)
   );
 
   // SLICER

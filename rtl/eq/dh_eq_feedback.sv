@@ -22,7 +22,7 @@ module dh_eq_feedback
     // TAP UPDATE
     input  logic                 i_update_valid,
     input  logic                 i_update_clear,  // write zero instead
-    input  tap_t   [FB_TAPS-1:0] i_update_taps,
+    input  tap_t   [FB_TAPS-1:0] i_update_taps,   // in the cycle of o_update_valid
     input  level_t [FB_TAPS-1:0] i_update_dec,    // decisions n-5 .. n-12
     input  err_t                 i_update_err,    // error of symbol n-4, slicer side
     input  logic   [ STEP_W-1:0] i_update_step,
@@ -31,10 +31,12 @@ module dh_eq_feedback
 );
 
   localparam int OLD_TERMS = FB_TAPS - 1;
-  localparam int UPDATE_W = ERR_W + LEVEL_W + 1 + LEVEL_SHIFT;
+  localparam int DOT_W = ERR_W + LEVEL_W + 1;  // one part of e conj(d)
+  localparam int UPDATE_W = DOT_W + LEVEL_SHIFT;
 
   typedef logic signed [FB_PROD_W-1:0] fb_prod_t;
   typedef logic signed [FB_SUM_W-1:0] fb_acc_t;
+  typedef logic signed [DOT_W-1:0] dot_t;
   typedef logic signed [UPDATE_W-1:0] update_t;
   typedef logic signed [UPDATE_W+1:0] wide_t;
 
@@ -45,12 +47,12 @@ module dh_eq_feedback
   // Tap at the multipliers times a level, 16 by 5 bits
   function automatic fb_prod_t product(logic signed [TAP_W-1:0] tap,
                                        logic signed [LEVEL_W-1:0] level);
-    return fb_prod_t'(coef(tap)) * fb_prod_t'(level);
+    return coef(tap) * level;
   endfunction
 
-  function automatic update_t error_product(logic signed [ERR_W-1:0] error,
-                                            logic signed [LEVEL_W-1:0] level);
-    return update_t'(error) * update_t'(level);
+  function automatic dot_t error_product(logic signed [ERR_W-1:0] error,
+                                         logic signed [LEVEL_W-1:0] level);
+    return error * level;
   endfunction
 
   function automatic logic signed [TAP_W-1:0] sat_tap(wide_t value);
@@ -112,11 +114,10 @@ module dh_eq_feedback
 
   // TAP UPDATE
   // 512 e conj(d) for every tap, then the rounded step of the forward taps
-  update_t [FB_TAPS-1:0] update_re_r;
-  update_t [FB_TAPS-1:0] update_im_r;
-  tap_t    [FB_TAPS-1:0] update_taps_r;
-  logic                  update_clear_r;
-  logic    [ STEP_W-1:0] update_step_r;
+  dot_t [FB_TAPS-1:0] update_re_r;
+  dot_t [FB_TAPS-1:0] update_im_r;
+  logic               update_clear_r;
+  logic [ STEP_W-1:0] update_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -130,18 +131,17 @@ module dh_eq_feedback
     if (i_update_valid) begin
       update_clear_r <= i_update_clear;
       update_step_r  <= i_update_step;
-      update_taps_r  <= i_update_taps;
       for (int k = 0; k < FB_TAPS; k++) begin
         update_re_r[k] <= (error_product(
             i_update_err.re, i_update_dec[k].re
         ) + error_product(
             i_update_err.im, i_update_dec[k].im
-        )) <<< LEVEL_SHIFT;
+        ));
         update_im_r[k] <= (error_product(
             i_update_err.im, i_update_dec[k].re
         ) - error_product(
             i_update_err.re, i_update_dec[k].im
-        )) <<< LEVEL_SHIFT;
+        ));
       end
     end
   end
@@ -152,14 +152,14 @@ module dh_eq_feedback
     update_t step_re;
     update_t step_im;
     for (int k = 0; k < FB_TAPS; k++) begin
-      half_re = update_re_r[k] >>> (update_step_r - 5'd1);
-      half_im = update_im_r[k] >>> (update_step_r - 5'd1);
+      half_re = (update_t'(update_re_r[k]) <<< LEVEL_SHIFT) >>> (update_step_r - 5'd1);
+      half_im = (update_t'(update_im_r[k]) <<< LEVEL_SHIFT) >>> (update_step_r - 5'd1);
       step_re = half_re >>> 1;
       step_im = half_im >>> 1;
       o_update_taps[k].re = update_clear_r ? '0 :
-          sat_tap(wide_t'(update_taps_r[k].re) + wide_t'(step_re) + wide_t'(half_re[0]));
+          sat_tap(wide_t'(i_update_taps[k].re) + wide_t'(step_re) + wide_t'(half_re[0]));
       o_update_taps[k].im = update_clear_r ? '0 :
-          sat_tap(wide_t'(update_taps_r[k].im) + wide_t'(step_im) + wide_t'(half_im[0]));
+          sat_tap(wide_t'(i_update_taps[k].im) + wide_t'(step_im) + wide_t'(half_im[0]));
     end
   end
 

@@ -40,7 +40,7 @@ module dh_eq_phase
 
   function automatic product_t gain_product(logic signed [LOOP_ERR_W-1:0] err,
                                             logic [3:0] mantissa);
-    return product_t'(err) * product_t'({1'b0, mantissa});
+    return err * $signed({1'b0, mantissa});
   endfunction
 
   function automatic fsum_t clamp_step(scaled_t value);

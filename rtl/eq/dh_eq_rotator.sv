@@ -22,17 +22,15 @@ module dh_eq_rotator
     output logic  o_z_valid,
     output cplx_t o_z,
 
-    // ERROR ROTATED BACK BY THE SAME PHASE
-    input  logic i_err_valid,
-    input  err_t i_err,
-    output logic o_err_valid,
-    output err_t o_err
+    // ERROR ROTATED BACK BY THE SAME PHASE, ITS INDEX READ AGAIN A CYCLE EARLIER
+    input  logic   i_back_index_valid,
+    input  index_t i_back_index,
+    input  logic   i_err_valid,
+    input  err_t   i_err,
+    output logic   o_err_valid,
+    output err_t   o_err
 );
 
-  // Cycles counted from the output sum
-  localparam int TRIG_STAGE = 1;
-  localparam int BACK_STAGE = 9;  // error of the same symbol at the multipliers
-  localparam int TRIG_DELAY = BACK_STAGE - TRIG_STAGE;
   localparam int ROT_PROD_W = SAMPLE_W + TRIG_W;
   localparam int ZSUM_W = ROT_PROD_W + 4;
   localparam int ROUND = 1 << (TRIG_W - 2);
@@ -131,14 +129,16 @@ module dh_eq_rotator
   end
 
   // TABLE
-  trig_t                  trig_r;
-  trig_t [TRIG_DELAY-1:0] trig_hist_r;
+  // One table serves the rotation and, eight cycles later, the back-rotation
+  // of the same symbol. Sweeps start six cycles apart, so the reads never meet.
+  trig_t trig_r;
 
   always_ff @(posedge i_clk) begin
     if (i_index_valid) begin
       trig_r <= table_trig(i_index);
+    end else if (i_back_index_valid) begin
+      trig_r <= table_trig(i_back_index);
     end
-    trig_hist_r <= {trig_hist_r[TRIG_DELAY-2:0], trig_r};
   end
 
   // MULTIPLIERS
@@ -157,7 +157,7 @@ module dh_eq_rotator
     if (i_err_valid) begin
       mul_a_re = i_err.re;
       mul_a_im = i_err.im;
-      mul_trig = trig_hist_r[TRIG_DELAY-1];
+      mul_trig = trig_r;
     end else begin
       mul_a_re = y_r.re;
       mul_a_im = y_r.im;
@@ -215,9 +215,13 @@ module dh_eq_rotator
 
   a_back_rotation_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> $past(
-      out_valid_r, TRIG_DELAY
+      i_back_index_valid
   ))
   else $error("dh_eq_rotator: error without the table entry of its symbol");
+
+  a_table_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_index_valid && i_back_index_valid))
+  else $error("dh_eq_rotator: two table reads in one cycle");
 `endif
 
 endmodule

@@ -182,8 +182,8 @@ module dh_eq_slicer
     dd_err_r.im <= sat_err(
         (SQ_W + 1)'(o_dec.im) * (SQ_W + 1)'(1 << LEVEL_SHIFT) - (SQ_W + 1)'(o_dec.slicer_in.im)
     );
-    dd_a_r <= (FB_PROD_W + 1)'(o_dec.slicer_in.im) * (FB_PROD_W + 1)'(o_dec.re);
-    dd_b_r <= (FB_PROD_W + 1)'(o_dec.slicer_in.re) * (FB_PROD_W + 1)'(o_dec.im);
+    dd_a_r <= o_dec.slicer_in.im * o_dec.re;
+    dd_b_r <= o_dec.slicer_in.re * o_dec.im;
     power_r <= (SQ_W + 1)'($unsigned(mul0_r)) + (SQ_W + 1)'($unsigned(mul1_r));
   end
 
