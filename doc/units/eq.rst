@@ -722,8 +722,8 @@ token, so the top level can drop posts of an old epoch.
 
 The decision of one symbol reaches the slicer input of the next symbol of
 the same channel in exactly six cycles: ring write at S + 15, which is
-S + 9 of the next sweep, read at its S + 10, product at S + 11, feedback sum
-at S + 12, slicer sum at S + 13 and slicer input at S + 14. The rotator sits
+S + 9 of the next sweep, read at its S + 10, feedback sum at S + 11,
+slicer sum at S + 13 and slicer input at S + 14. The rotator sits
 ahead of the feedback sum and adds nothing to that loop. The phase update of
 symbol n - 3 is written at its S + 22, at least 18 cycles after it started,
 so at or before S + 4 of symbol n, well ahead of the read at S + 10. The

@@ -16,7 +16,7 @@ module dh_eq_feedback
     input tap_t   i_new_tap,
     input level_t i_new_dec,
 
-    // FEEDBACK SUM, TWO CYCLES AFTER THE NEWEST TERM
+    // FEEDBACK SUM, ONE CYCLE AFTER THE NEWEST TERM
     output fb_sum_t o_fb,
 
     // TAP UPDATE
@@ -30,7 +30,6 @@ module dh_eq_feedback
     output tap_t   [FB_TAPS-1:0] o_update_taps
 );
 
-  localparam int OLD_TERMS = FB_TAPS - 1;
   localparam int DOT_W = ERR_W + LEVEL_W + 1;  // one part of e conj(d)
   localparam int UPDATE_W = DOT_W + LEVEL_SHIFT;
 
@@ -50,6 +49,23 @@ module dh_eq_feedback
     return coef(tap) * level;
   endfunction
 
+  // Real or imaginary part of the sum of taps 2 .. 8 times their decisions
+  function automatic fb_acc_t old_sum(tap_t [FB_TAPS-1:1] taps, level_t [FB_TAPS-1:1] dec,
+                                      logic imaginary);
+    fb_acc_t sum;
+    sum = '0;
+    for (int k = 1; k < FB_TAPS; k++) begin
+      if (imaginary) begin
+        sum = sum + fb_acc_t'(product(taps[k].re, dec[k].im)) +
+            fb_acc_t'(product(taps[k].im, dec[k].re));
+      end else begin
+        sum = sum + fb_acc_t'(product(taps[k].re, dec[k].re)) -
+            fb_acc_t'(product(taps[k].im, dec[k].im));
+      end
+    end
+    return sum;
+  endfunction
+
   function automatic dot_t error_product(logic signed [ERR_W-1:0] error,
                                          logic signed [LEVEL_W-1:0] level);
     return error * level;
@@ -62,54 +78,33 @@ module dh_eq_feedback
   endfunction
 
   // OLDER TERMS
-  fb_prod_t [OLD_TERMS-1:0] old_re_r;
-  fb_prod_t [OLD_TERMS-1:0] old_im_r;
-  fb_acc_t  [          1:0] part_re_r;
-  fb_acc_t  [          1:0] part_im_r;
-  fb_sum_t                  old_sum_r;
+  // The products are 16 by 5 bits, so the seven terms and their sum fit one
+  // stage.
+  fb_sum_t old_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (i_old_valid) begin
-      for (int k = 1; k < FB_TAPS; k++) begin
-        old_re_r[k-1] <= product(
-            i_old_taps[k].re, i_old_dec[k].re
-        ) - product(
-            i_old_taps[k].im, i_old_dec[k].im
-        );
-        old_im_r[k-1] <= product(
-            i_old_taps[k].re, i_old_dec[k].im
-        ) + product(
-            i_old_taps[k].im, i_old_dec[k].re
-        );
-      end
+      old_sum_r.re <= old_sum(i_old_taps, i_old_dec, 1'b0);
+      old_sum_r.im <= old_sum(i_old_taps, i_old_dec, 1'b1);
     end
-    part_re_r[0] <= fb_acc_t'(old_re_r[0]) + fb_acc_t'(old_re_r[1]) + fb_acc_t'(old_re_r[2])
-        + fb_acc_t'(old_re_r[3]);
-    part_re_r[1] <= fb_acc_t'(old_re_r[4]) + fb_acc_t'(old_re_r[5]) + fb_acc_t'(old_re_r[6]);
-    part_im_r[0] <= fb_acc_t'(old_im_r[0]) + fb_acc_t'(old_im_r[1]) + fb_acc_t'(old_im_r[2])
-        + fb_acc_t'(old_im_r[3]);
-    part_im_r[1] <= fb_acc_t'(old_im_r[4]) + fb_acc_t'(old_im_r[5]) + fb_acc_t'(old_im_r[6]);
-    old_sum_r.re <= part_re_r[0] + part_re_r[1];
-    old_sum_r.im <= part_im_r[0] + part_im_r[1];
   end
 
   // NEWEST TERM
   // The decision of symbol n-1 is made one cycle before this read when the
   // two symbols are back to back, so its term is added last.
-  fb_prod_t new_rr_r;
-  fb_prod_t new_ii_r;
-  fb_prod_t new_ri_r;
-  fb_prod_t new_ir_r;
-
   always_ff @(posedge i_clk) begin
     if (i_new_valid) begin
-      new_rr_r <= product(i_new_tap.re, i_new_dec.re);
-      new_ii_r <= product(i_new_tap.im, i_new_dec.im);
-      new_ri_r <= product(i_new_tap.re, i_new_dec.im);
-      new_ir_r <= product(i_new_tap.im, i_new_dec.re);
+      o_fb.re <= old_sum_r.re + fb_acc_t'(product(
+          i_new_tap.re, i_new_dec.re
+      )) - fb_acc_t'(product(
+          i_new_tap.im, i_new_dec.im
+      ));
+      o_fb.im <= old_sum_r.im + fb_acc_t'(product(
+          i_new_tap.re, i_new_dec.im
+      )) + fb_acc_t'(product(
+          i_new_tap.im, i_new_dec.re
+      ));
     end
-    o_fb.re <= old_sum_r.re + fb_acc_t'(new_rr_r) - fb_acc_t'(new_ii_r);
-    o_fb.im <= old_sum_r.im + fb_acc_t'(new_ri_r) + fb_acc_t'(new_ir_r);
   end
 
   // TAP UPDATE
