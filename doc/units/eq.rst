@@ -611,6 +611,28 @@ symbol error rate of 10^-3, so constant modulus hands over at every order.
 slowly rotating 16- or 32-QAM constellation can dip below ``eq_enter``,
 which the narrow-gear condition now keeps from posting good.
 
+False locks and false unlocks were counted by the acquisition runs
+``make test-tb-lockdet`` (roll-off 0.15) and ``make test-tb-lockdet-011``
+(roll-off 0.11), on a merge with those runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Roll-off
+     - EQ_DD rises that fell before LOCK.TS
+     - EQ_DD falls while locked
+   * - 0.15
+     - 14 in 31 acquisitions (0.45 each)
+     - 0 in 187 verdicts (below 0.016 each at 95%)
+   * - 0.11
+     - 7 in 23 acquisitions (0.30 each)
+     - 0 in 180 verdicts (below 0.017 each at 95%)
+
+Each false lock is the same event: EQ_DD rises on a constant-modulus figure
+just under ``eq_enter``, the first few hundred symbols of LMS raise the
+figure past ``eq_exit``, and EQ_DD rises again about 500 symbols later. It
+costs time, not a restart.
+
 The MER that each threshold stands for is
 10 log10(16,384 E|a|^2 w / T), with T the threshold, w the weight and
 E|a|^2 the mean constellation power of the order in level units:
@@ -900,10 +922,50 @@ already does.
 ``make test-eq-converge`` and ``make eq-floor`` run the C model alone (see
 Lock detector and the testbench's own notes).
 
-Until the new bench lands, the stage is checked at the top level only:
-``make test-tb-trace`` (loops open) and the blind acquisition runs
-``make test-tb-closed``, ``make test-tb-closed-mirror`` and
-``make test-tb-pullin``. Their results are in the test plan.
+Until the new bench lands, the stage is checked at the top level only. The
+runs below were made on a merge of this stage with the derotator's offload
+(and, where named, the AGC's level-step flag), from the tuning registers'
+reset values, roll-off 0.15.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make test-tb-trace``
+     - passes, 14,270 decisions equal to the model's (loops open, so the
+       rotator stays at phase zero)
+   * - ``make test-tb-closed``, ``make test-tb-closed-mirror``
+     - pass, 16 of 16 channels at 43.3 to 44.0 dB
+   * - the same runs with eight other transmitter seeds (four of each sign),
+       a scratch copy of the testbench
+     - 80 acquisitions in all, every one reaches LOCK.EQ_DD, 7 of 8 such
+       runs pass (the eighth fails on the MER register check)
+   * - ``make test-tb-pullin``
+     - passes, 8 of 8 channels, LOCK.EQ_DD after 4,994 to 16,506 symbols
+   * - 32- and 128-QAM at 6.92 and 1.74 MBaud, and 16- and 64-QAM at 1.74
+       MBaud, +-12% and +-4,000 ppm, three seeds, a scratch copy of
+       ``make test-tb-pullin``
+     - 24 acquisitions, 22 reach transport-stream lock within 50,000
+       symbols. The 128-QAM channel at 6.92 MBaud (-4,000 ppm, +12%) was
+       restarted once and three times and locked after 77,454 and 124,080
+       symbols in two of the three seeds
+   * - ``make test-tb-agc-step``, with the AGC's flag
+     - eight 20 dB steps on locked channels: no uncorrectable packet and no
+       lock event, the run fails only on the AGC's own trace
+   * - ``make test-tb-echo``
+     - fails, see Known limitations
+
+Front-end time at the target conditions (256-QAM, 6.92 MBaud, +-4,000 ppm,
++-10%), in symbols from the channel's start to LOCK.EQ_DD, over the 80
+acquisitions: median 8,543, 76 within 20,000. LOCK.EQ_DD follows the
+channel's entry into PHASE by a median of 0 and at most 2,317 symbols,
+because the narrow gear and the good posts come while the timing loop is
+still in FREQ. The four beyond 20,000 symbols waited for LOCK.TIMING (its
+third window, 24,868 and 25,059 symbols) or were restarted once at the FREQ
+limit without LOCK.TIMING (34,724 symbols twice). On the tree without the
+phase rotator the same ``make test-tb-closed`` gave a median of 25,743
+symbols and 4 of 8 beyond 20,000.
 
 Known limitations
 -----------------
@@ -915,9 +977,19 @@ Known limitations
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
 - The fourth-power detector is weak at 128-QAM: its self-noise is about
-  twice its slope per radian, so both gears are slowed there, and the wide
-  gear pulls in much less than the 0.4% Rs that the frequency loop can
-  leave.
-- The lock thresholds and the gear thresholds come from floating-point and
-  C models. Their false-lock and false-unlock rates at the top level have
-  not been measured.
+  twice its slope per radian, so both gears are slowed there, and at 6.92
+  MBaud a channel can miss LOCK.EQ_DD within the PHASE limit and be
+  restarted.
+- Under the echo profiles of ``make test-tb-echo`` no channel reaches
+  LOCK.EQ_DD. A probe of that run found the derotator's frequency settled
+  about 3% Rs away from the transmitted offset (F of -2.3 x 10^7 against
+  about +4.3 x 10^7 for +2% Rs) with LOCK.CARRIER set, far outside what the
+  wide gear pulls in, so the phase loop never locks there.
+- EQ_DD falls once shortly after its first rise in about a third of the
+  acquisitions (Lock detector).
+- The context (3,540 bits) is held in three register sets, and ``make
+  synth`` on a merge with the derotator and AGC branches counts 16,786
+  flip-flops in the stage against 13,494 before the rotator, and 49,577 in
+  the block against the 48,000 allowed. The stage's 38 multipliers wider
+  than 8 by 8 match the count above, 78 in the block against 96.
+- The gear thresholds come from floating-point models of the detector.
