@@ -36,8 +36,8 @@ numbered n = 0, 1, ... from its start.
 
 The centre tap is tap 16, which starts at one. With fresh taps and a rotator
 phase of zero, the slicer input equals the on-time sample of the symbol
-eight symbols earlier, exactly, for every sample of magnitude up to 16,384
-per axis, in both the linear and the decision-feedback mode. This is the
+eight symbols earlier, exactly, in both the linear and the decision-feedback
+mode. This is the
 ``EQ_HOLD`` path that the first end-to-end tests run.
 
 Formats
@@ -96,10 +96,12 @@ n is rotated by the table index i_n (0 to 1,023) that the phase loop stored
 for it (see Phase loop):
 
     quadrant q = i_n[9:8], j = i_n[7:0]
-    s = SIN_QUARTER[j], c = COS_QUARTER[j]
+    s = SIN_QUARTER[j], c = COS_QUARTER[j] for j > 0, and c = 32,768 for j = 0
     (C, S) = (c, s), (-s, c), (-c, -s), (s, -c) for q = 0, 1, 2, 3
 
-which is 32,767 times (cos, sin) of 2 pi i_n / 1,024.
+which is 32,767 times (cos, sin) of 2 pi i_n / 1,024, except that the
+table's 32,767 on the axes is taken as 32,768 (17 bits), so that a phase of
+0, 90, 180 or 270 degrees rotates exactly.
 
 Feedback sum
 ~~~~~~~~~~~~
@@ -121,8 +123,7 @@ Slicer input
     z_im = sat16( floor( (y_im C - y_re S + 1,024 B_im + 2^14) / 2^15 ) )
 
 This is y exp(-j 2 pi i_n / 1,024) plus the feedback term b d scaled to a
-sample (512 d), rounded once. With i_n = 0 the rotation gives y exactly for
-|y| up to 16,384, and one LSB toward zero beyond.
+sample (512 d), rounded once. With i_n = 0 and B = 0 it gives y exactly.
 
 Decision
 ~~~~~~~~
@@ -516,15 +517,19 @@ Restart
 -------
 
 A restart pulse of a channel (``i_restart``) in cycle t cancels that
-channel's symbols in flight:
+channel's symbols in flight. A token's sample enters the line two cycles
+after its ``i_tok_valid``, and a sweep starts in its cycle S - 1, when the
+symbol count is read.
 
-- a symbol whose sweep has started makes no context write (taps, feedback
-  taps, decision ring, errors, averages, held flag, phase loop) and no
-  offload post in cycle t or later, and its decision still leaves on
-  ``o_dec``,
-- a symbol whose on-time sample has entered the line but whose sweep has
-  not started by cycle t never starts, so it gives no decision and leaves
-  the symbol count unchanged.
+- A symbol whose sweep started before cycle t makes no context write
+  (taps, feedback taps, decision ring, errors, averages, held flag, phase
+  loop) and no offload post in cycle t or later, and its decision still
+  leaves on ``o_dec``.
+- A symbol whose on-time sample entered the line in cycle t or before and
+  whose sweep would start in cycle t or later never starts, so it gives no
+  decision and leaves the symbol count unchanged.
+- A symbol whose on-time sample enters the line after cycle t is not
+  cancelled. At the top level the epoch gate drops such a sample.
 
 Writes made before cycle t went to the channel's old context, which the
 context store replaces by a fresh one, so nothing of a cancelled symbol
@@ -557,7 +562,15 @@ that the slot's first beat carried, and
 
 - ``good`` when W < ``eq_enter``, the slot's ``eq_mode`` is ``EQ_LMS`` or
   the channel's gear is narrow, and the slot held no held symbol,
-- ``bad`` when W > ``eq_exit`` and the slot held no held symbol.
+- ``bad`` when W > ``eq_exit``, or when the slot's ``eq_mode`` is
+  ``EQ_LMS`` and the channel's gear is wide, and in either case the slot
+  held no held symbol.
+
+The second ``bad`` rule returns a channel to constant modulus when its
+phase loop has lost lock in LMS while the decision error figure stays just
+under ``eq_exit``. Without it a channel was seen to stay in LMS at about
+23.5 dB for 14,000 symbols, with the gear wide for most of that time,
+until the sequencer restarted it at the FRAME limit.
 
 The gear is the one left by the slot's last symbol. A slot "held a held
 symbol" when the context's held flag is set after the drain: the first
@@ -674,7 +687,11 @@ the in-span profile (a -20 dB pre-echo and post-echoes of -15 and -25 dB)
 in the linear and in the decision-feedback mode, and the long profile,
 which adds a -15 dB post-echo 6 symbols behind the main path. The 32
 feed-forward taps reach it from blind start in both modes, and in
-decision-feedback mode the feedback taps take it over once LMS runs.
+decision-feedback mode the feedback taps take it over once LMS runs. The
+30 dB holds for the long profile in decision-feedback mode only. In linear
+mode the echo's second-order term (about -30 dB, 12 symbols behind) lies
+beyond the forward taps and bounds the MER near 30 dB, so that case has no
+figure.
 
 The far profile adds to the in-span profile a -25 dB post-echo 8.2 symbols
 behind the main path, beyond the 7.5 symbols that the forward taps reach
@@ -848,7 +865,7 @@ Multipliers wider than 8 by 8
      - 16 by 16
    * - rotator, and the back-rotation of the error
      - 4
-     - 16 by 16
+     - 16 by 17
    * - total
      - 38
      -
@@ -919,8 +936,15 @@ alone must name ``rtl/derot/dh_derot_table_pkg.sv`` ahead of
 ``rtl/eq/eq.f``, which does not list it because the top level's list
 already does.
 
-``make test-eq-converge`` and ``make eq-floor`` run the C model alone (see
-Lock detector and the testbench's own notes).
+``make test-eq-converge`` runs the C model alone, 20,000 symbols of
+``EQ_CMA`` and then 30,000 of ``EQ_LMS`` on a noiseless signal with a 15%
+echo one symbol behind, with the phase loop off, and requires a decision
+error power at or below -40 dB of one level squared over the last 5,000
+symbols for every order, linear and with feedback. It checks the step
+sizes. With 32 forward taps in decision-feedback mode the one-symbol echo
+is shared between a forward tap and b_1, a direction in which LMS moves
+slowly, so 256-QAM with feedback ends near the bound. ``make eq-floor``
+prints the lock figures of the Lock detector section and checks nothing.
 
 Until the new bench lands, the stage is checked at the top level only. The
 runs below were made on a merge of this stage with the derotator's offload

@@ -63,7 +63,10 @@ module dh_eq_lock
   // unchanged until the next swap. The figure is weighted by order before the
   // compare, so that one pair of thresholds parts a locked constellation from
   // a rotating one at every order. Before LMS a good verdict also needs the
-  // phase loop's narrow gear, and a slot with held symbols posts neither.
+  // phase loop's narrow gear, and a slot with held symbols posts neither. In
+  // LMS a phase loop that has fallen back to the wide gear posts bad, so the
+  // equalizer returns to constant modulus instead of waiting on a figure
+  // that stays just under the exit threshold.
   logic                   post;
   logic  [      CH_W-1:0] index;
   logic                   weigh_r;
@@ -71,6 +74,7 @@ module dh_eq_lock
   logic  [WEIGHTED_W-1:0] weighted_r;
   logic                   judged_r;  // phase loop in the narrow gear or LMS
   logic                   held_r;
+  logic                   lost_r;  // phase loop back in the wide gear during LMS
 
   assign post  = open_r && !i_retired_open && retired_valid_r;
   assign index = i_retired_chan[CH_W-1:0];
@@ -88,6 +92,7 @@ module dh_eq_lock
       weigh_chan_r <= i_retired_chan;
       weighted_r   <= weigh_figure(i_retired_power, i_mode[index].order);
       judged_r     <= i_retired_lms || i_retired_narrow;
+      lost_r       <= i_retired_lms && !i_retired_narrow;
       held_r       <= i_retired_held;
     end
   end
@@ -110,7 +115,7 @@ module dh_eq_lock
       o_lock.chan  <= weigh_chan_r;
       o_lock.epoch <= retired_epoch_r;
       o_lock.good  <= weighted_r < WEIGHTED_W'(i_tune[weigh_index].eq_enter) && judged_r && !held_r;
-      o_lock.bad   <= weighted_r > WEIGHTED_W'(i_tune[weigh_index].eq_exit) && !held_r;
+      o_lock.bad   <= (weighted_r > WEIGHTED_W'(i_tune[weigh_index].eq_exit) || lost_r) && !held_r;
     end
   end
 

@@ -54,7 +54,7 @@ package dh_eq_pkg;
   localparam int STEP_MAX = 1 << 26;  // integral step bound
   localparam int GAIN_POINT = 20;  // loop gains are mantissa x 2^(GAIN_POINT - shift)
   localparam int INDEX_W = 10;  // table phase, 1,024 steps per cycle
-  localparam int TRIG_W = 16;
+  localparam int TRIG_W = 17;  // cosine and sine, one is 2^15
   localparam int PHASE_RING = 4;  // indices of the rotator, at n mod 4
   localparam int LOOP_ERR_W = 20;  // detector output after the order scaling
   localparam int FOFF_W = 24;  // offload post, the derotator's F units

@@ -33,7 +33,8 @@ module dh_eq_rotator
 
   localparam int ROT_PROD_W = SAMPLE_W + TRIG_W;
   localparam int ZSUM_W = ROT_PROD_W + 4;
-  localparam int ROUND = 1 << (TRIG_W - 2);
+  localparam int ONE = 1 << (TRIG_W - 2);
+  localparam int ROUND = 1 << (TRIG_W - 3);
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [ROT_PROD_W-1:0] rot_prod_t;
@@ -53,13 +54,15 @@ module dh_eq_rotator
     return scaled[SAMPLE_W-1:0];
   endfunction
 
-  // Cosine and sine of 2 pi index / 1,024, times 32,767
+  // Cosine and sine of 2 pi index / 1,024, times 32,767, except that the
+  // table's 32,767 at the axes is taken as 32,768, so that a phase of a
+  // multiple of 90 degrees rotates exactly.
   function automatic trig_t table_trig(index_t index);
     trig_t trig;
     logic signed [TRIG_W-1:0] near;
     logic signed [TRIG_W-1:0] far;
-    near = SIN_QUARTER[index[INDEX_W-3:0]];
-    far  = COS_QUARTER[index[INDEX_W-3:0]];
+    near = TRIG_W'(SIN_QUARTER[index[INDEX_W-3:0]]);
+    far  = (index[INDEX_W-3:0] == '0) ? TRIG_W'(ONE) : TRIG_W'(COS_QUARTER[index[INDEX_W-3:0]]);
     case (index[INDEX_W-1:INDEX_W-2])
       2'd0: begin
         trig.cos = far;
@@ -186,8 +189,8 @@ module dh_eq_rotator
 
   always_ff @(posedge i_clk) begin
     if (zsum_valid_r) begin
-      o_z.re <= sat_sample(zsum_re_r >>> (TRIG_W - 1));
-      o_z.im <= sat_sample(zsum_im_r >>> (TRIG_W - 1));
+      o_z.re <= sat_sample(zsum_re_r >>> (TRIG_W - 2));
+      o_z.im <= sat_sample(zsum_im_r >>> (TRIG_W - 2));
     end
   end
 
@@ -195,10 +198,10 @@ module dh_eq_rotator
   always_ff @(posedge i_clk) begin
     if (back_prod_valid_r) begin
       o_err.re <= sat_sample(
-          (zsum_t'(re_cos_r) - zsum_t'(im_sin_r) + zsum_t'(ROUND)) >>> (TRIG_W - 1)
+          (zsum_t'(re_cos_r) - zsum_t'(im_sin_r) + zsum_t'(ROUND)) >>> (TRIG_W - 2)
       );
       o_err.im <= sat_sample(
-          (zsum_t'(im_cos_r) + zsum_t'(re_sin_r) + zsum_t'(ROUND)) >>> (TRIG_W - 1)
+          (zsum_t'(im_cos_r) + zsum_t'(re_sin_r) + zsum_t'(ROUND)) >>> (TRIG_W - 2)
       );
     end
   end
