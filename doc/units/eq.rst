@@ -644,7 +644,17 @@ False locks and false unlocks were counted by the acquisition runs
 Each false lock is the same event: EQ_DD rises on a constant-modulus figure
 just under ``eq_enter``, the first few hundred symbols of LMS raise the
 figure past ``eq_exit``, and EQ_DD rises again about 500 symbols later. It
-costs time, not a restart.
+costs time, not a restart. We have no design figure for this rate, so no
+rate is stated for it.
+
+The false-unlock rate is estimated from the figure's spread. A locked
+channel at a symbol error rate of 10^-3 has a figure W of at most about
+10,000 at every order (table below), and the 256-symbol average of a power
+whose spread equals its mean has a spread of about 4.4% of W, so
+``eq_exit`` = 16,384 lies more than 14 spreads above it, and EQ_DD needs four
+bad posts in a row to fall. We state a false-unlock rate below 10^-9 per
+verdict at roll-off 0.11 and 0.15 on signals at or above that Es/N0. The
+roll-off does not enter the figure, which is taken after the equalizer.
 
 The MER that each threshold stands for is
 10 log10(16,384 E|a|^2 w / T), with T the threshold, w the weight and
