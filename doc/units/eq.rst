@@ -37,8 +37,7 @@ numbered n = 0, 1, ... from its start.
 The centre tap is tap 16, which starts at one. With fresh taps and a rotator
 phase of zero, the slicer input equals the on-time sample of the symbol
 eight symbols earlier, exactly, in both the linear and the decision-feedback
-mode. This is the
-``EQ_HOLD`` path that the first end-to-end tests run.
+mode. This is the ``EQ_HOLD`` path that the first end-to-end tests run.
 
 Formats
 ~~~~~~~
@@ -957,9 +956,9 @@ slowly, so 256-QAM with feedback ends near the bound. ``make eq-floor``
 prints the lock figures of the Lock detector section and checks nothing.
 
 Until the new bench lands, the stage is checked at the top level only. The
-runs below were made on a merge of this stage with the derotator's offload
-(and, where named, the AGC's level-step flag), from the tuning registers'
-reset values, roll-off 0.15.
+runs below were made on merges of this stage with the derotator's offload
+and the AGC's level-step flag, from the tuning registers' reset values,
+roll-off 0.15.
 
 .. list-table::
    :header-rows: 1
@@ -987,6 +986,11 @@ reset values, roll-off 0.15.
    * - ``make test-tb-agc-step``, with the AGC's flag
      - eight 20 dB steps on locked channels: no uncorrectable packet and no
        lock event, the run fails only on the AGC's own trace
+   * - ``make test-tb-loss``
+     - passes, 224,455 decisions equal to the model's with the taps held
+   * - ``make test-tb-stale-lms``, ``make test-tb-stale-post`` (with the
+       channel-restart runs and the interpolator fix of the main branch)
+     - pass, each new epoch of 128 restarts equal to the cold start
    * - ``make test-tb-echo``
      - fails, see Known limitations
 
