@@ -982,7 +982,10 @@ roll-off 0.15.
      - 24 acquisitions, 22 reach transport-stream lock within 50,000
        symbols. The 128-QAM channel at 6.92 MBaud (-4,000 ppm, +12%) was
        restarted once and three times and locked after 77,454 and 124,080
-       symbols in two of the three seeds
+       symbols in two of the three seeds. In one seed the 128-QAM channel at
+       1.74 MBaud measured 20.1 dB at the slicer over the 4,096 decisions
+       after its first packet against 38.5 dB in the MER register, while the
+       equalizer's own figure rose only briefly (not analysed)
    * - ``make test-tb-agc-step``, with the AGC's flag
      - eight 20 dB steps on locked channels: no uncorrectable packet and no
        lock event, the run fails only on the AGC's own trace
