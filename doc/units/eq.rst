@@ -559,11 +559,14 @@ cycles after the drain window closes, so it includes every symbol of the
 slot, and there is one post per slot. It carries the channel and the epoch
 that the slot's first beat carried, and
 
-- ``good`` when W < ``eq_enter``, the slot's ``eq_mode`` is ``EQ_LMS`` or
-  the channel's gear is narrow, and the slot held no held symbol,
-- ``bad`` when W > ``eq_exit``, or when the slot's ``eq_mode`` is
-  ``EQ_LMS`` and the channel's gear is wide, and in either case the slot
+- ``good`` when W < ``eq_enter``, the channel's gear is narrow or the
+  slot ran in ``EQ_LMS`` without the phase loop (``carrier_enable`` clear),
+  and the slot held no held symbol,
+- ``bad`` when W > ``eq_exit``, or when the slot ran in ``EQ_LMS`` with the
+  phase loop and the channel's gear is wide, and in either case the slot
   held no held symbol.
+
+A post is never both good and bad.
 
 The second ``bad`` rule returns a channel to constant modulus when its
 phase loop has lost lock in LMS while the decision error figure stays just

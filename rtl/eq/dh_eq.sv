@@ -803,6 +803,7 @@ module dh_eq
       .i_retired_chan  (retired_chan),
       .i_retired_power (retired.avg[AVG_W-1:AVG_SHIFT]),
       .i_retired_lms   (last_eq_mode_r == EQ_LMS),
+      .i_retired_run   (last_set_r.run),
       .i_retired_narrow(retired.phase.narrow),
       .i_retired_held  (retired.held),
       .i_mode          (i_mode),

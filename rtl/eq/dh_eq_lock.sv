@@ -16,6 +16,7 @@ module dh_eq_lock
     input chan_t                i_retired_chan,
     input logic   [POWER_W-1:0] i_retired_power,   // average error power of the retired set
     input logic                 i_retired_lms,     // the retired slot ran in LMS
+    input logic                 i_retired_run,     // and its phase loop ran
     input logic                 i_retired_narrow,  // phase loop gear of the retired set
     input logic                 i_retired_held,    // the retired slot held a level-step symbol
 
@@ -72,7 +73,7 @@ module dh_eq_lock
   logic                   weigh_r;
   chan_t                  weigh_chan_r;
   logic  [WEIGHTED_W-1:0] weighted_r;
-  logic                   judged_r;  // phase loop in the narrow gear or LMS
+  logic                   judged_r;  // narrow gear, or LMS without the phase loop
   logic                   held_r;
   logic                   lost_r;  // phase loop back in the wide gear during LMS
 
@@ -91,8 +92,8 @@ module dh_eq_lock
     if (post) begin
       weigh_chan_r <= i_retired_chan;
       weighted_r   <= weigh_figure(i_retired_power, i_mode[index].order);
-      judged_r     <= i_retired_lms || i_retired_narrow;
-      lost_r       <= i_retired_lms && !i_retired_narrow;
+      judged_r     <= i_retired_narrow || (i_retired_lms && !i_retired_run);
+      lost_r       <= i_retired_lms && i_retired_run && !i_retired_narrow;
       held_r       <= i_retired_held;
     end
   end
@@ -125,6 +126,10 @@ module dh_eq_lock
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_lock_valid |=> !o_lock_valid [* SLOT_CYCLES - 1])
   else $error("dh_eq_lock: two posts within one slot");
+
+  a_one_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock_valid |-> !(o_lock.good && o_lock.bad))
+  else $error("dh_eq_lock: a post both good and bad");
 
   a_post_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) post |-> !i_swap ##1 !i_swap)
