@@ -752,8 +752,9 @@ after ``i_tok_valid`` of beat 2k + 1.
      - feedback taps written back, rotation products formed
    * - S + 15
      - ``o_dec_valid``, decision written to the ring
-   * - S + 18
-     - phase loop state read (Theta, f, A and the gear)
+   * - S + 18 to S + 21
+     - phase loop state read (the gear at S + 18, A and f at S + 19, f and
+       the gear at S + 20, Theta at S + 21)
    * - S + 19
      - back-rotation products formed
    * - S + 20
@@ -779,7 +780,7 @@ ahead of the feedback sum and adds nothing to that loop. The phase update of
 symbol n - 3 is written at its S + 22, at least 18 cycles after it started,
 so at or before S + 4 of symbol n, well ahead of the read at S + 10. The
 update of symbol n - 1 is written at or before S + 16 of symbol n, ahead of
-the state read at S + 18.
+the state reads from S + 18 on.
 
 Context and RAM
 ---------------
@@ -1032,8 +1033,8 @@ Known limitations
 - EQ_DD falls once shortly after its first rise in about a third of the
   acquisitions (Lock detector).
 - The context (3,540 bits) is held in three register sets, and ``make
-  synth`` on a merge with the derotator and AGC branches counts 16,793
-  flip-flops in the stage against 13,494 before the rotator, and 49,584 in
+  synth`` on a merge with the derotator and AGC branches counts 16,469
+  flip-flops in the stage against 13,494 before the rotator, and 49,260 in
   the block against the 48,000 allowed. The three sets alone hold 10,620. The stage's 38 multipliers wider
   than 8 by 8 match the count above, 78 in the block against 96.
 - The gear thresholds come from floating-point models of the detector.

@@ -457,7 +457,7 @@ module dh_eq
   eq_mode_e     [ LMS_DELAY-1:0] new_err_mode;
   err_t         [ LMS_DELAY-1:0] new_err_rot;
   index_t       [PHASE_RING-1:0] new_phase_index;
-  phase_state_t                  state_view;
+  phase_state_t [           3:0] state_views;  // cycles 18 to 21
 
   assign late_valid = stage_valid_r[TAP_STAGE] || stage_valid_r[FB_OLD_STAGE];
   assign late_desc = stage_valid_r[FB_OLD_STAGE] ? stage_desc_r[FB_OLD_STAGE] :
@@ -474,7 +474,11 @@ module dh_eq
   assign new_err_mode = new_retired ? retired.err_mode : work.err_mode;
   assign new_err_rot = new_retired ? retired.err_rot : work.err_rot;
   assign new_phase_index = new_retired ? retired.phase_index : work.phase_index;
-  assign state_view = stage_retired_r[STATE_STAGE] ? retired.phase : work.phase;
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      state_views[k] = stage_retired_r[STATE_STAGE+k] ? retired.phase : work.phase;
+    end
+  end
 
   // FEEDBACK SECTION
   // Feedback is active in LMS only. The newest decision's term is added last
@@ -624,7 +628,7 @@ module dh_eq
       .i_lock       (loop_lock),
       .i_desc       (stage_desc_r[LOOP_STAGE]),
       .i_set        (loop_set),
-      .i_state      (state_view),
+      .i_state      (state_views),
       .o_foff_valid (foff_valid),
       .o_foff_chan  (o_foff_chan),
       .o_foff_epoch (o_foff_epoch),

@@ -13,8 +13,11 @@ module dh_eq_phase
     input sym_desc_t                    i_desc,
     input phase_set_t                   i_set,    // the symbol's slot settings
 
-    // LOOP STATE, READ ONE CYCLE LATER
-    input phase_state_t i_state,
+    // LOOP STATE IN THE FOUR CYCLES AFTER THE DETECTOR OUTPUT
+    // Nothing else writes it in that time, so each field is read where used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input phase_state_t [3:0] i_state,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // OFFLOAD POST
     output logic                     o_foff_valid,
@@ -94,22 +97,21 @@ module dh_eq_phase
 
   // GAIN PRODUCTS
   // The gain is the tracking gain in LMS and the gear's own gain before it.
-  gain_t                       gain;
-  logic         [         1:0] gear;
-  product_t                    kp_product_r;
-  product_t                    ki_product_r;
-  logic         [ SHIFT_W-1:0] kp_shift_r;
-  logic         [ SHIFT_W-1:0] ki_shift_r;
-  logic signed  [LOOP_ERR_W:0] lock_2r;
-  phase_state_t                state_2r;
+  gain_t                      gain;
+  logic        [         1:0] gear;
+  product_t                   kp_product_r;
+  product_t                   ki_product_r;
+  logic        [ SHIFT_W-1:0] kp_shift_r;
+  logic        [ SHIFT_W-1:0] ki_shift_r;
+  logic signed [LOOP_ERR_W:0] lock_2r;
 
   always_comb begin
     if (desc_r[1].eq_mode == EQ_LMS) begin
       gain = set_r[1].track;
       gear = 2'd0;
     end else begin
-      gain = i_state.narrow ? set_r[1].narrow : set_r[1].wide;
-      gear = gear_shift(desc_r[1].order, i_state.narrow);
+      gain = i_state[0].narrow ? set_r[1].narrow : set_r[1].wide;
+      gear = gear_shift(desc_r[1].order, i_state[0].narrow);
     end
   end
 
@@ -120,7 +122,6 @@ module dh_eq_phase
       kp_shift_r   <= SHIFT_W'(gain.kp_shift) + SHIFT_W'(gear);
       ki_shift_r   <= SHIFT_W'(gain.ki_shift) + SHIFT_W'({gear, 1'b0});
       lock_2r      <= lock_r;
-      state_2r     <= i_state;
     end
   end
 
@@ -129,9 +130,6 @@ module dh_eq_phase
   fsum_t                     freq_step_r;
   logic signed [ FOFF_W-1:0] post_r;
   phase_avg_t                avg_r;
-  logic signed [ FREQ_W-1:0] freq_3r;
-  logic                      narrow_3r;
-  logic        [THETA_W-1:0] theta_3r;
   // The phase step wraps modulo one cycle.
   /* verilator lint_off UNUSEDSIGNAL */
   scaled_t                   kp_scaled;
@@ -147,18 +145,15 @@ module dh_eq_phase
   // a wide gear that has not pulled in never reaches the front end.
   logic offload;
 
-  assign offload = set_r[2].offload && (desc_r[2].eq_mode == EQ_LMS || state_2r.narrow);
+  assign offload = set_r[2].offload && (desc_r[2].eq_mode == EQ_LMS || i_state[1].narrow);
 
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
       phase_step_r <= kp_scaled[THETA_W-1:0];
       freq_step_r <= clamp_step(ki_scaled);
-      post_r <= offload ? clamp_post(state_2r.freq >>> set_r[2].offload_shift) : '0;
-      avg_r <= avg_update ? state_2r.phase_avg - (state_2r.phase_avg >>> PHASE_AVG_SHIFT)
-          + phase_avg_t'(lock_2r) : state_2r.phase_avg;
-      freq_3r <= state_2r.freq;
-      narrow_3r <= state_2r.narrow;
-      theta_3r <= state_2r.theta;
+      post_r <= offload ? clamp_post(i_state[1].freq >>> set_r[2].offload_shift) : '0;
+      avg_r <= avg_update ? i_state[1].phase_avg - (i_state[1].phase_avg >>> PHASE_AVG_SHIFT)
+          + phase_avg_t'(lock_2r) : i_state[1].phase_avg;
     end
   end
 
@@ -185,23 +180,21 @@ module dh_eq_phase
   phase_avg_t                avg_4r;
   logic                      narrow_4r;
   logic        [THETA_W-1:0] phase_step_4r;
-  logic        [THETA_W-1:0] theta_4r;
   logic                      run_4r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[3]) begin
       freq_4r <= set_r[3].run ? clamp_freq(
-          fsum_t'(freq_3r) + freq_step_r - fsum_t'(post_r)
-      ) : freq_3r;
+          fsum_t'(i_state[2].freq) + freq_step_r - fsum_t'(post_r)
+      ) : i_state[2].freq;
       avg_4r <= avg_r;
       if (set_r[3].run && !desc_r[3].held) begin
         narrow_4r <= (avg_r >= phase_avg_t'(GEAR_ENTER)) ? 1'b1 :
-            (avg_r < phase_avg_t'(GEAR_EXIT)) ? 1'b0 : narrow_3r;
+            (avg_r < phase_avg_t'(GEAR_EXIT)) ? 1'b0 : i_state[2].narrow;
       end else begin
-        narrow_4r <= narrow_3r;
+        narrow_4r <= i_state[2].narrow;
       end
       phase_step_4r <= phase_step_r;
-      theta_4r      <= theta_3r;
       run_4r        <= set_r[3].run;
     end
   end
@@ -218,7 +211,8 @@ module dh_eq_phase
 
   always_ff @(posedge i_clk) begin
     if (valid_r[4]) begin
-      o_state.theta <= run_4r ? theta_4r + phase_step_4r + (THETA_W'(freq_4r) <<< 1) : theta_4r;
+      o_state.theta <= run_4r ? i_state[3].theta + phase_step_4r + (THETA_W'(freq_4r) <<< 1) :
+          i_state[3].theta;
       o_state.freq <= freq_4r;
       o_state.phase_avg <= avg_4r;
       o_state.narrow <= narrow_4r;

@@ -169,6 +169,7 @@ module dh_eq_slicer
   end
 
   // DECISION-DIRECTED ERROR, PHASE ERROR, POWER
+  // dd_err_r follows o_dec, which holds from stage 15 to stage 20.
   // power_r holds the power of the slicer input in stage 16 and that of the
   // decision error in stage 18.
   logic signed [FB_PROD_W:0] dd_a_r;
@@ -311,8 +312,6 @@ module dh_eq_slicer
 
   // ERROR ON THE SLICER SIDE
   err_t cma_err;
-  err_t dd_err_hold_r;
-  logic overload_hold_r;
 
   function automatic logic [POWER_W-1:0] sat_power(logic [SQ_W:0] value);
     logic [SQ_W:0] scaled;
@@ -324,13 +323,6 @@ module dh_eq_slicer
   always_comb begin
     cma_err.re = sat_err((SQ_W + 1)'(mul0_r >>> cma_err_shift(desc_r[18].order)));
     cma_err.im = sat_err((SQ_W + 1)'(mul1_r >>> cma_err_shift(desc_r[18].order)));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (valid_r[17]) begin
-      dd_err_hold_r   <= dd_err_r;
-      overload_hold_r <= overload_r;
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -351,7 +343,7 @@ module dh_eq_slicer
       end else begin
         case (desc_r[18].eq_mode)
           EQ_CMA:  o_rot_err <= modulus_overload_r ? '0 : cma_err;
-          EQ_LMS:  o_rot_err <= overload_hold_r ? '0 : dd_err_hold_r;
+          EQ_LMS:  o_rot_err <= overload_r ? '0 : dd_err_r;
           default: o_rot_err <= '0;
         endcase
       end
@@ -359,9 +351,8 @@ module dh_eq_slicer
   end
 
   // ERROR OUT, WITH THE BACK-ROTATION
-  err_t               rot_err_r;
-  logic [POWER_W-1:0] power_out_r;
-
+  // Both registers above hold until the next symbol's stage 18, six cycles
+  // on, so they serve the context write in stage 21 directly.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err_valid <= 1'b0;
@@ -370,16 +361,8 @@ module dh_eq_slicer
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (valid_r[19]) begin
-      rot_err_r   <= o_rot_err;
-      power_out_r <= power_hold_r;
-    end
-    if (valid_r[20]) begin
-      o_err       <= rot_err_r;
-      o_err_power <= power_out_r;
-    end
-  end
+  assign o_err = o_rot_err;
+  assign o_err_power = power_hold_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
