@@ -11,10 +11,14 @@ module dh_eq_lock
 
     // CONTEXT STORE
     input logic                 i_swap,
-    input epoch_t               i_swap_epoch,    // epoch of the slot that starts
+    input epoch_t               i_swap_epoch,      // epoch of the slot that starts
     input logic                 i_retired_open,
     input chan_t                i_retired_chan,
-    input logic   [POWER_W-1:0] i_retired_power, // average error power of the retired set
+    input logic   [POWER_W-1:0] i_retired_power,   // average error power of the retired set
+    input logic                 i_retired_lms,     // the retired slot ran in LMS
+    input logic                 i_retired_run,     // and its phase loop ran
+    input logic                 i_retired_narrow,  // phase loop gear of the retired set
+    input logic                 i_retired_held,    // the retired slot held a level-step symbol
 
     // ORDERS AND THRESHOLDS
     /* verilator lint_off UNUSEDSIGNAL */
@@ -59,12 +63,19 @@ module dh_eq_lock
   // The retired set is final once its drain window has closed and stays
   // unchanged until the next swap. The figure is weighted by order before the
   // compare, so that one pair of thresholds parts a locked constellation from
-  // a rotating one at every order.
+  // a rotating one at every order. Before LMS a good verdict also needs the
+  // phase loop's narrow gear, and a slot with held symbols posts neither. In
+  // LMS a phase loop that has fallen back to the wide gear posts bad, so the
+  // equalizer returns to constant modulus instead of waiting on a figure
+  // that stays just under the exit threshold.
   logic                   post;
   logic  [      CH_W-1:0] index;
   logic                   weigh_r;
   chan_t                  weigh_chan_r;
   logic  [WEIGHTED_W-1:0] weighted_r;
+  logic                   judged_r;  // narrow gear, or LMS without the phase loop
+  logic                   held_r;
+  logic                   lost_r;  // phase loop back in the wide gear during LMS
 
   assign post  = open_r && !i_retired_open && retired_valid_r;
   assign index = i_retired_chan[CH_W-1:0];
@@ -81,6 +92,9 @@ module dh_eq_lock
     if (post) begin
       weigh_chan_r <= i_retired_chan;
       weighted_r   <= weigh_figure(i_retired_power, i_mode[index].order);
+      judged_r     <= i_retired_narrow || (i_retired_lms && !i_retired_run);
+      lost_r       <= i_retired_lms && i_retired_run && !i_retired_narrow;
+      held_r       <= i_retired_held;
     end
   end
 
@@ -101,8 +115,8 @@ module dh_eq_lock
     if (weigh_r) begin
       o_lock.chan  <= weigh_chan_r;
       o_lock.epoch <= retired_epoch_r;
-      o_lock.good  <= weighted_r < WEIGHTED_W'(i_tune[weigh_index].eq_enter);
-      o_lock.bad   <= weighted_r > WEIGHTED_W'(i_tune[weigh_index].eq_exit);
+      o_lock.good  <= weighted_r < WEIGHTED_W'(i_tune[weigh_index].eq_enter) && judged_r && !held_r;
+      o_lock.bad   <= (weighted_r > WEIGHTED_W'(i_tune[weigh_index].eq_exit) || lost_r) && !held_r;
     end
   end
 
@@ -112,6 +126,10 @@ module dh_eq_lock
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_lock_valid |=> !o_lock_valid [* SLOT_CYCLES - 1])
   else $error("dh_eq_lock: two posts within one slot");
+
+  a_one_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock_valid |-> !(o_lock.good && o_lock.bad))
+  else $error("dh_eq_lock: a post both good and bad");
 
   a_post_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) post |-> !i_swap ##1 !i_swap)
