@@ -19,9 +19,10 @@ module dh_derot
     output logic o_tok_valid,
     output tok_t o_tok,
 
-    input logic               i_perr_valid,
-    input chan_t              i_perr_chan,
-    input logic signed [15:0] i_perr,
+    // CARRIER FREQUENCY MAILBOX
+    input logic                     i_foff_valid,
+    input chan_t                    i_foff_chan,
+    input logic signed [FOFF_W-1:0] i_foff,
 
     // MODE AND TUNING
     /* verilator lint_off UNUSEDSIGNAL */
@@ -39,9 +40,8 @@ module dh_derot
   localparam int END_STAGE = LAT + 9;  // slot's detector results reach the retired set
   localparam int DRAIN_CYCLES = END_STAGE - BEAT_CYCLES + 1;
   localparam int CH_W = $clog2(NUM_CHANNELS);
-  localparam int ESCALED_W = ESUM_W + 8;
-  localparam logic signed [ESUM_W-1:0] ESUM_MAX = (ESUM_W'(1) <<< (ESUM_W - 1)) - ESUM_W'(1);
-  localparam logic signed [ESUM_W-1:0] ESUM_MIN = -(ESUM_W'(1) <<< (ESUM_W - 1));
+  localparam logic signed [OFFLOAD_W-1:0] OFFLOAD_MAX = (OFFLOAD_W'(1) <<< (OFFLOAD_W - 1)) - OFFLOAD_W'(1);
+  localparam logic signed [OFFLOAD_W-1:0] OFFLOAD_MIN = -(OFFLOAD_W'(1) <<< (OFFLOAD_W - 1));
   localparam logic signed [FREQ_W:0] FREQ_MAX = ((FREQ_W + 1)'(1) <<< (FREQ_W - 1)) - (FREQ_W + 1)'(1);
   localparam logic signed [FREQ_W:0] FREQ_MIN = -((FREQ_W + 1)'(1) <<< (FREQ_W - 1));
 
@@ -85,67 +85,71 @@ module dh_derot
       .i_retired_d   (retired_d)
   );
 
-  // PHASE ERROR MAILBOX
-  // The slicer adds at any time; the slot start of the channel reads and
-  // clears. An add in the clearing cycle is kept for the next slot. A restart
-  // empties the channel's mailbox and drops an add in the same cycle.
-  logic signed [  ESUM_W-1:0] esum_r  [NUM_CHANNELS];
-  logic        [ECOUNT_W-1:0] ecount_r[NUM_CHANNELS];
+  // CARRIER FREQUENCY MAILBOX
+  // The equalizer's phase loop adds at any time; the slot start of the
+  // channel reads and clears. An add in the clearing cycle is kept for the
+  // next slot. A restart empties the channel's mailbox and drops an add in the
+  // same cycle.
+  logic signed [      OFFLOAD_W-1:0] offload_r      [NUM_CHANNELS];
+  logic        [OFFLOAD_COUNT_W-1:0] offload_count_r[NUM_CHANNELS];
 
-  function automatic logic signed [ESUM_W-1:0] sat_add(logic signed [ESUM_W-1:0] sum,
-                                                       logic signed [PERR_W-1:0] value);
-    logic signed [ESUM_W:0] wide;
-    wide = (ESUM_W + 1)'(sum) + (ESUM_W + 1)'(value);
-    if (wide > (ESUM_W + 1)'(ESUM_MAX)) begin
-      return ESUM_MAX;
+  function automatic logic signed [OFFLOAD_W-1:0] sat_add(logic signed [OFFLOAD_W-1:0] sum,
+                                                          logic signed [FOFF_W-1:0] value);
+    logic signed [OFFLOAD_W:0] wide;
+    wide = (OFFLOAD_W + 1)'(sum) + (OFFLOAD_W + 1)'(value);
+    if (wide > (OFFLOAD_W + 1)'(OFFLOAD_MAX)) begin
+      return OFFLOAD_MAX;
     end
-    if (wide < (ESUM_W + 1)'(ESUM_MIN)) begin
-      return ESUM_MIN;
+    if (wide < (OFFLOAD_W + 1)'(OFFLOAD_MIN)) begin
+      return OFFLOAD_MIN;
     end
-    return ESUM_W'(wide);
+    return OFFLOAD_W'(wide);
   endfunction
+
+  // One adder serves the post of the cycle
+  logic                              post_clear;
+  logic signed [      OFFLOAD_W-1:0] post_sum;
+  logic        [OFFLOAD_COUNT_W-1:0] post_count;
+
+  always_comb begin
+    post_clear = swap && (swap_chan == i_foff_chan);
+    post_sum   = sat_add(post_clear ? '0 : offload_r[i_foff_chan[CH_W-1:0]], i_foff);
+    post_count = post_clear ? '0 : offload_count_r[i_foff_chan[CH_W-1:0]];
+    if (post_count != '1) begin
+      post_count = post_count + OFFLOAD_COUNT_W'(1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        esum_r[c]   <= '0;
-        ecount_r[c] <= '0;
+        offload_r[c]       <= '0;
+        offload_count_r[c] <= '0;
       end
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        logic                       clear;
-        logic                       add;
-        logic signed [  ESUM_W-1:0] base_sum;
-        logic        [ECOUNT_W-1:0] base_count;
-        clear      = swap && (swap_chan == chan_t'(c));
-        add        = i_perr_valid && (i_perr_chan == chan_t'(c));
-        base_sum   = clear ? '0 : esum_r[c];
-        base_count = clear ? '0 : ecount_r[c];
         if (i_restart[c]) begin
-          esum_r[c]   <= '0;
-          ecount_r[c] <= '0;
-        end else if (add) begin
-          esum_r[c]   <= sat_add(base_sum, i_perr);
-          ecount_r[c] <= (base_count == '1) ? base_count : base_count + ECOUNT_W'(1);
-        end else begin
-          esum_r[c]   <= base_sum;
-          ecount_r[c] <= base_count;
+          offload_r[c]       <= '0;
+          offload_count_r[c] <= '0;
+        end else if (i_foff_valid && (i_foff_chan == chan_t'(c))) begin
+          offload_r[c]       <= post_sum;
+          offload_count_r[c] <= post_count;
+        end else if (swap && (swap_chan == chan_t'(c))) begin
+          offload_r[c]       <= '0;
+          offload_count_r[c] <= '0;
         end
       end
     end
   end
 
   // SLOT SETTINGS
-  // Sampled with the mailbox at the slot's first beat. The error sum is
-  // scaled by the order here, so every order meets the same loop gain.
-  logic signed [ESCALED_W-1:0] slot_esum_r;
-  logic [INTEGRAL_SHIFT_W-1:0] slot_integral_r;  // fourth-power gear lowers the integral path
-  logic slot_has_error_r;
+  // Sampled with the mailbox at the slot's first beat
+  logic signed [OFFLOAD_W-1:0] slot_offload_r;
+  logic slot_has_offload_r;
   logic slot_enable_r;
   logic slot_track_r;
   logic signed [CFREQ_W-1:0] slot_freq_r;
   qam_e slot_order_r;
-  loop_gain_t slot_gain_r;
   logic end_enable_r;  // settings of the slot that ended
   logic end_track_r;
 
@@ -159,25 +163,13 @@ module dh_derot
     end
   end
 
-  logic [ORDER_SHIFT_W-1:0] swap_shift;
-  logic                     swap_nda;
-
-  assign swap_nda = i_loopctl[swap_chan[CH_W-1:0]].eq_mode != EQ_LMS;
-  assign swap_shift = swap_nda ? nda_shift(
-      i_mode[swap_chan[CH_W-1:0]].order
-  ) : perr_shift(
-      i_mode[swap_chan[CH_W-1:0]].order
-  );
-
   always_ff @(posedge i_clk) begin
     if (swap) begin
-      slot_esum_r <= ESCALED_W'(esum_r[swap_chan[CH_W-1:0]]) <<< swap_shift;
-      slot_integral_r <= swap_nda ? INTEGRAL_SHIFT_W'(NDA_INTEGRAL_SHIFT) : '0;
-      slot_has_error_r <= (ecount_r[swap_chan[CH_W-1:0]] != '0);
+      slot_offload_r <= offload_r[swap_chan[CH_W-1:0]];
+      slot_has_offload_r <= (offload_count_r[swap_chan[CH_W-1:0]] != '0);
       slot_track_r <= i_loopctl[swap_chan[CH_W-1:0]].carrier_track;
       slot_freq_r <= i_live[swap_chan[CH_W-1:0]].carrier_freq;
       slot_order_r <= i_mode[swap_chan[CH_W-1:0]].order;
-      slot_gain_r <= i_tune[swap_chan[CH_W-1:0]].carrier_trk;
       end_track_r <= slot_track_r;
     end
   end
@@ -201,105 +193,92 @@ module dh_derot
       .o_tok  (stage_tok_r)
   );
 
-  // PHASE LOOP FILTER
-  // Cycle 1 scales the slot's summed error, cycle 2 steps the phase and the
-  // frequency integrator of the working set. It runs only on the tracking
-  // gear; in acquisition the frequency detector moves the integrator.
-  logic signed [ESCALED_W+4+8-1:0] weighted_p;
-  logic signed [ESCALED_W+4+8-1:0] weighted_i;
-  logic signed [      PHASE_W-1:0] phase_step_r;
-  logic signed [       FREQ_W-1:0] freq_step_r;
-  logic                            loop_step2_r;
+  // OFFLOAD STEP
+  // Cycle 1 of the slot's first beat adds the mailbox sum to F in the working
+  // set, on the tracking gear only.
+  logic offload_step;
+  logic signed [FREQ_W:0] offload_sum;
 
-  assign weighted_p = (ESCALED_W + 12)'(slot_esum_r) * $signed(
-      {1'b0, slot_gain_r.kp_mantissa}
-  ) <<< 8;
-  assign weighted_i = (ESCALED_W + 12)'(slot_esum_r) * $signed(
-      {1'b0, slot_gain_r.ki_mantissa}
-  ) <<< 8;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      loop_step2_r <= 1'b0;
-    end else begin
-      loop_step2_r <= stage_valid_r[1] && stage_tok_r[1].hdr.first && slot_enable_r &&
-          slot_track_r && slot_has_error_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    phase_step_r <= PHASE_W'(weighted_p >>> slot_gain_r.kp_shift);
-    freq_step_r  <= FREQ_W'(weighted_i >>> ({1'b0, slot_gain_r.ki_shift} + 6'(slot_integral_r)));
-  end
+  assign offload_step = stage_valid_r[1] && stage_tok_r[1].hdr.first && slot_enable_r &&
+      slot_track_r && slot_has_offload_r;
+  assign offload_sum = (FREQ_W + 1)'(work.freq) + (FREQ_W + 1)'(slot_offload_r);
 
   // NCO
-  // Cycle 3 reads the phase of this sample and advances it for the next one.
-  derot_ctx_t                stepped;
-  logic signed [   FREQ_W:0] freq_sum;
-  logic        [PHASE_W-1:0] advance;
-  logic                      sample3;
-  logic        [INDEX_W-1:0] index;
+  // Cycle 2 forms the phase advance from F, cycle 3 reads the phase of this
+  // sample and advances it for the next one.
+  derot_ctx_t               stepped;
+  logic       [PHASE_W-1:0] advance_r;
+  logic                     sample3;
+  logic       [INDEX_W-1:0] index;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[2]) begin
+      advance_r <= slot_enable_r ? slot_freq_r + PHASE_W'(work.freq >>> (FREQ_W - PHASE_W))
+                                 : slot_freq_r;
+    end
+  end
 
   assign sample3 = stage_valid_r[3] && stage_tok_r[3].data_valid;
 
   always_comb begin
-    freq_sum = (FREQ_W + 1)'(work.freq) + (FREQ_W + 1)'(freq_step_r);
-    stepped  = work;
-    if (loop_step2_r) begin
-      stepped.phase = work.phase + phase_step_r;
-      if (freq_sum > FREQ_MAX) begin
+    stepped = work;
+    if (offload_step) begin
+      if (offload_sum > FREQ_MAX) begin
         stepped.freq = FREQ_W'(FREQ_MAX);
-      end else if (freq_sum < FREQ_MIN) begin
+      end else if (offload_sum < FREQ_MIN) begin
         stepped.freq = FREQ_W'(FREQ_MIN);
       end else begin
-        stepped.freq = FREQ_W'(freq_sum);
+        stepped.freq = FREQ_W'(offload_sum);
       end
     end
-    advance = slot_freq_r;
-    if (slot_enable_r) begin
-      advance = slot_freq_r + PHASE_W'(work.freq >>> (FREQ_W - PHASE_W));
-    end
     if (sample3) begin
-      stepped.phase = work.phase + advance;
+      stepped.phase = work.phase + advance_r;
     end
   end
 
-  assign work_we = loop_step2_r || sample3;
+  assign work_we = offload_step || sample3;
   assign work_d  = stepped;
 
   // TABLE
-  logic signed [TRIG_W-1:0] cos_r;
-  logic signed [TRIG_W-1:0] sin_r;
+  // Cycle 2 looks up the quarter-wave entries of this sample's phase, which
+  // no write changes between cycles 1 and 3; cycle 3 unfolds the quadrant.
+  logic        [INDEX_W-3:0] offset;
+  logic signed [ TRIG_W-1:0] near_r;
+  logic signed [ TRIG_W-1:0] far_r;
+  logic        [        1:0] quadrant_r;
+  logic signed [ TRIG_W-1:0] cos_r;
+  logic signed [ TRIG_W-1:0] sin_r;
 
   // round to the nearest table step
   assign index = INDEX_W'((work.phase + PHASE_W'(1 << (PHASE_W - INDEX_W - 1))) >> (PHASE_W - INDEX_W));
-
-  logic [INDEX_W-3:0] offset;
-  logic signed [TRIG_W-1:0] near;
-  logic signed [TRIG_W-1:0] far;
-
   assign offset = index[INDEX_W-3:0];
-  assign near   = SIN_QUARTER[offset];
-  assign far    = COS_QUARTER[offset];
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[2]) begin
+      near_r     <= SIN_QUARTER[offset];
+      far_r      <= COS_QUARTER[offset];
+      quadrant_r <= index[INDEX_W-1-:2];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (stage_valid_r[3]) begin
-      case (index[INDEX_W-1-:2])
+      case (quadrant_r)
         2'd0: begin
-          cos_r <= far;
-          sin_r <= near;
+          cos_r <= far_r;
+          sin_r <= near_r;
         end
         2'd1: begin
-          cos_r <= -near;
-          sin_r <= far;
+          cos_r <= -near_r;
+          sin_r <= far_r;
         end
         2'd2: begin
-          cos_r <= -far;
-          sin_r <= -near;
+          cos_r <= -far_r;
+          sin_r <= -near_r;
         end
         default: begin
-          cos_r <= near;
-          sin_r <= -far;
+          cos_r <= near_r;
+          sin_r <= -far_r;
         end
       endcase
     end
@@ -401,6 +380,12 @@ module dh_derot
   sample_q_t   [            EDGE_TAPS-1:0] window_r;
   sample_q_t   [             LINE_LEN-1:0] end_line_r;
   logic        [EDGE_STAGE+6:EDGE_STAGE+1] out_valid_r;  // detector output of a sample
+  logic        [EDGE_STAGE+6:EDGE_STAGE+1] out_held_r;  // that output left out of the loop and lock
+  logic                                    sample_held;
+  logic        [               HOLD_W-1:0] hold_use;
+  logic        [               HOLD_W-1:0] hold_next;
+  logic        [               HOLD_W-1:0] hold_r;
+  logic        [               HOLD_W-1:0] end_hold_r;
   edge_t                                   even_low_r;
   edge_t                                   even_high_r;
   edge_t                                   odd_low_r;
@@ -419,6 +404,9 @@ module dh_derot
   logic signed [                AVG_W-1:0] average_use_late;
   logic        [             SETTLE_W-1:0] settle_r;
   logic        [             SETTLE_W-1:0] settle_use;
+  logic                                    out_used;
+  logic                                    slot_used_r;  // an output of the slot was taken
+  logic                                    slot_held_r;  // an output of the slot was held
 
   // Order of the slot at this stage, from its first token on
   always_ff @(posedge i_clk) begin
@@ -446,11 +434,36 @@ module dh_derot
     end
   end
 
+  // Level-step hold: a flagged token restarts the count, and every later
+  // sample is held while the count runs down
+  assign hold_use = stage_tok_r[EDGE_STAGE].hdr.first ? work.hold : hold_r;
+  assign sample_held = sample_out && (stage_tok_r[EDGE_STAGE].hold || hold_use != '0);
+
+  always_comb begin
+    hold_next = hold_use;
+    if (stage_tok_r[EDGE_STAGE].hold) begin
+      hold_next = HOLD_W'(HOLD_SPAN);
+    end else if (sample_out && hold_use != '0) begin
+      hold_next = hold_use - HOLD_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[EDGE_STAGE]) begin
+      hold_r <= hold_next;
+      if (stage_tok_r[EDGE_STAGE].hdr.last) begin
+        end_hold_r <= hold_next;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= '0;
+      out_held_r  <= '0;
     end else begin
       out_valid_r <= {out_valid_r[EDGE_STAGE+5:EDGE_STAGE+1], sample_out};
+      out_held_r  <= {out_held_r[EDGE_STAGE+5:EDGE_STAGE+1], sample_held};
     end
   end
 
@@ -494,20 +507,29 @@ module dh_derot
     output_r <= FD_W'((FD_W'(prod_a_r) - FD_W'(prod_b_r)) <<< out_shift_r[4]);
   end
 
-  // Cycle 12: slot sum, distance to the lock average and the output count
+  // Cycle 12: slot sum, distance to the lock average and the output count.
+  // A held output changes none of them.
   assign average_use = stage_tok_r[EDGE_STAGE+6].hdr.first ? work.average : average_r;
   assign average_use_late = stage_tok_r[EDGE_STAGE+7].hdr.first ? work.average : average_r;
   assign settle_use = stage_tok_r[EDGE_STAGE+6].hdr.first ? work.settle : settle_r;
 
+  assign out_used = out_valid_r[EDGE_STAGE+6] && !out_held_r[EDGE_STAGE+6];
+
   always_ff @(posedge i_clk) begin
     if (stage_valid_r[EDGE_STAGE+6]) begin
       if (stage_tok_r[EDGE_STAGE+6].hdr.first) begin
-        slot_sum_r <= out_valid_r[EDGE_STAGE+6] ? FSUM_W'(output_r) : '0;
-      end else if (out_valid_r[EDGE_STAGE+6]) begin
-        slot_sum_r <= slot_sum_r + FSUM_W'(output_r);
+        slot_sum_r  <= out_used ? FSUM_W'(output_r) : '0;
+        slot_used_r <= out_used;
+        slot_held_r <= out_held_r[EDGE_STAGE+6];
+      end else begin
+        if (out_used) begin
+          slot_sum_r <= slot_sum_r + FSUM_W'(output_r);
+        end
+        slot_used_r <= slot_used_r || out_used;
+        slot_held_r <= slot_held_r || out_held_r[EDGE_STAGE+6];
       end
-      delta_r  <= out_valid_r[EDGE_STAGE+6] ? (AVG_W'(output_r) <<< AVG_FRAC) - average_use : '0;
-      settle_r <= settle_use + SETTLE_W'(out_valid_r[EDGE_STAGE+6] && !settle_use[SETTLE_W-1]);
+      delta_r  <= out_used ? (AVG_W'(output_r) <<< AVG_FRAC) - average_use : '0;
+      settle_r <= settle_use + SETTLE_W'(out_used && !settle_use[SETTLE_W-1]);
     end
   end
 
@@ -539,6 +561,7 @@ module dh_derot
   logic                       end_bad_r;
   logic                       end_near_r;
   logic                       end_fine;
+  logic                       end_counts;
 
   assign end_gain  = i_tune[stage_tok_r[EDGE_STAGE+7].hdr.chan[CH_W-1:0]].carrier_acq;
   assign end_shift = {1'b0, end_gain.ki_shift} + (retired.fine ? 6'(FINE_SHIFT) : 6'd0);
@@ -549,13 +572,16 @@ module dh_derot
     fll_step_r     <= FREQ_W'(((FSUM_W + 14)'(fll_weighted_r) <<< 10) >>> fll_shift_r);
   end
 
+  // A slot whose outputs were all held gives no verdict
+  assign end_counts = slot_used_r || !slot_held_r;
+
   always_ff @(posedge i_clk) begin
     if (stage_valid_r[EDGE_STAGE+8] && stage_tok_r[EDGE_STAGE+8].hdr.last) begin
       end_average_r <= average_r;
       end_settle_r  <= settle_r;
-      end_good_r    <= (average_r < AVG_GOOD) && (average_r > -AVG_GOOD);
-      end_bad_r     <= (average_r > AVG_BAD) || (average_r < -AVG_BAD);
-      end_near_r    <= (average_r < AVG_FINE) && (average_r > -AVG_FINE);
+      end_good_r    <= end_counts && (average_r < AVG_GOOD) && (average_r > -AVG_GOOD);
+      end_bad_r     <= end_counts && ((average_r > AVG_BAD) || (average_r < -AVG_BAD));
+      end_near_r    <= end_counts && (average_r < AVG_FINE) && (average_r > -AVG_FINE);
     end
   end
 
@@ -570,6 +596,7 @@ module dh_derot
     retired_d.average = end_average_r;
     retired_d.settle  = end_settle_r;
     retired_d.fine    = end_fine;
+    retired_d.hold    = end_hold_r;
     if (fll_on) begin
       if (fll_sum > FREQ_MAX) begin
         retired_d.freq = FREQ_W'(FREQ_MAX);
@@ -616,10 +643,44 @@ module dh_derot
         "dh_derot: beat of channel %0d with channel %0d working", stage_tok_r[3].hdr.chan, work_chan
     );
 
-  a_perr_channel :
+  a_table_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_perr_valid |-> int'(i_perr_chan) < NUM_CHANNELS)
-  else $error("dh_derot: phase error for channel %0d out of range", i_perr_chan);
+      stage_valid_r[2] |-> work_chan == stage_tok_r[2].hdr.chan)
+  else
+    $error(
+        "dh_derot: table read of channel %0d with channel %0d working",
+        stage_tok_r[2].hdr.chan,
+        work_chan
+    );
+
+  a_foff_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_foff_valid |-> int'(i_foff_chan) < NUM_CHANNELS)
+  else $error("dh_derot: frequency post for channel %0d out of range", i_foff_chan);
+
+  a_offload_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[1] && stage_tok_r[1].hdr.first |-> work_chan == stage_tok_r[1].hdr.chan)
+  else
+    $error(
+        "dh_derot: offload step of channel %0d with channel %0d working",
+        stage_tok_r[1].hdr.chan,
+        work_chan
+    );
+
+  a_hold_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tok_valid |-> ##LAT o_tok_valid && o_tok.hold == $past(
+      i_tok.hold, LAT
+  ))
+  else $error("dh_derot: level-step flag changed in the pipeline");
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_mailbox_checks
+    a_empty_mailbox :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        offload_count_r[c] == '0 |-> offload_r[c] == '0)
+    else $error("dh_derot: mailbox of channel %0d holds a sum without a post", c);
+  end
 
   a_edge_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,11 +8,10 @@ package dh_derot_pkg;
   localparam int INDEX_W = 10;  // table phase, 1,024 steps per cycle
   localparam int TRIG_W = 16;  // cosine and sine, signed Q1.15
   localparam int PROD_W = SAMPLE_W + TRIG_W;
-  localparam int PERR_W = 16;
-  localparam int ESUM_W = 20;  // mailbox sum, saturating
-  localparam int ECOUNT_W = 5;  // mailbox count, saturating
+  localparam int FOFF_W = 24;  // offload post, signed Q0.32 step of F
+  localparam int OFFLOAD_W = 28;  // mailbox sum, saturating
+  localparam int OFFLOAD_COUNT_W = 5;  // mailbox count, saturating
   localparam int ORDER_SHIFT_W = 4;
-  localparam int INTEGRAL_SHIFT_W = 2;
 
   // FREQUENCY DETECTOR
   localparam int SAMPLE_Q_W = 8;  // detector input, rounded and saturated
@@ -29,6 +28,14 @@ package dh_derot_pkg;
   localparam int SETTLE_W = AVG_SHIFT + 2;  // outputs seen, up to 2^(AVG_SHIFT+1)
   localparam int FINE_SHIFT = 3;  // frequency gain divided by 8 once locked
 
+  // LEVEL-STEP HOLD
+  // After the flag ends, outputs stay held while the interpolator's 16 output
+  // intervals and the 13 older samples of the window still reach back to a
+  // flagged sample.
+  localparam int INTERP_SPAN = 16;
+  localparam int HOLD_SPAN = INTERP_SPAN + EDGE_TAPS - 1;
+  localparam int HOLD_W = $clog2(HOLD_SPAN + 1);
+
   // Tap k weights the sample k T/2 old. Even taps form the even sum, odd taps
   // the odd sum; together they are a 14-tap lowpass of about 0.04 cycle per
   // sample, shifted to the band edges at +-0.25 cycle per sample.
@@ -40,12 +47,14 @@ package dh_derot_pkg;
   localparam int LOCK_BAD = 4400;  // 0.02 cycle per T/2 sample
   localparam int FINE_ENTER = 440;  // 0.002 cycle per T/2 sample, fine gear from here
 
-  // Loop gain, MANTISSA * 2^-SHIFT on 256 times the summed phase error or
-  // 1,024 times the summed detector output
+  // Frequency loop gain, KI_MANTISSA * 2^-KI_SHIFT on 1,024 times the summed
+  // detector output
   typedef dh_pkg::gain_t loop_gain_t;
 
-  // Phase loop on carrier_trk, frequency detector on carrier_acq (KI only)
   localparam loop_gain_t GAIN_ACQ = '{4'd0, 5'd0, 4'd9, 5'd10};
+
+  // Decision-directed gain of the equalizer's phase loop; the field keeps its
+  // register and reset value
   localparam loop_gain_t GAIN_TRK = '{4'd7, 5'd8, 4'd13, 5'd8};
 
   typedef struct packed {
@@ -60,37 +69,12 @@ package dh_derot_pkg;
     logic signed [AVG_W-1:0]  average;  // lock figure
     logic [SETTLE_W-1:0]      settle;   // outputs since the start, saturating
     logic                     fine;     // frequency lock seen, fine gain
+    logic [HOLD_W-1:0]        hold;     // samples still held after a level step
   } derot_ctx_t;
 
   localparam int CTX_W = $bits(derot_ctx_t);
   localparam int CTX_WORD_W = 256;
   localparam string CTX_MACRO = "fakeram7_64x256";
-
-  // Shifts that bring the slicer's phase error and the detector's pair to
-  // one scale at every order: the mean constellation power is about 10, 20,
-  // 42, 82 and 170 level units for 16- to 256-QAM.
-  function automatic logic [ORDER_SHIFT_W-1:0] perr_shift(qam_e order);
-    case (order)
-      QAM16:   return 4'd4;
-      QAM32:   return 4'd3;
-      QAM64:   return 4'd2;
-      QAM128:  return 4'd1;
-      default: return 4'd0;
-    endcase
-  endfunction
-
-  // Shift of the fourth-power phase error that the slicer posts while the
-  // equalizer is not in LMS. Its slope is about 1,100 per radian per symbol
-  // at every order but 128-QAM, where it is 16 times smaller.
-  localparam int NDA_SHIFT = 3;
-  localparam int NDA_INTEGRAL_SHIFT = 3;  // integral path lowered further
-
-  function automatic logic [ORDER_SHIFT_W-1:0] nda_shift(qam_e order);
-    case (order)
-      QAM128:  return 4'(NDA_SHIFT + 4);
-      default: return 4'(NDA_SHIFT);
-    endcase
-  endfunction
 
   function automatic logic [ORDER_SHIFT_W-1:0] sample_shift(qam_e order);
     case (order)
