@@ -106,17 +106,23 @@ module dh_derot
     return OFFLOAD_W'(wide);
   endfunction
 
-  // One adder serves the post of the cycle
+  // One adder serves the post of the cycle. A post in the clearing cycle
+  // starts the sum on its own, selected after the adder so that the token's
+  // timing stays off the add.
   logic                              post_clear;
   logic signed [      OFFLOAD_W-1:0] post_sum;
   logic        [OFFLOAD_COUNT_W-1:0] post_count;
 
   always_comb begin
     post_clear = swap && (swap_chan == i_foff_chan);
-    post_sum   = sat_add(post_clear ? '0 : offload_r[i_foff_chan[CH_W-1:0]], i_foff);
-    post_count = post_clear ? '0 : offload_count_r[i_foff_chan[CH_W-1:0]];
+    post_sum   = sat_add(offload_r[i_foff_chan[CH_W-1:0]], i_foff);
+    post_count = offload_count_r[i_foff_chan[CH_W-1:0]];
     if (post_count != '1) begin
       post_count = post_count + OFFLOAD_COUNT_W'(1);
+    end
+    if (post_clear) begin
+      post_sum   = OFFLOAD_W'(i_foff);
+      post_count = OFFLOAD_COUNT_W'(1);
     end
   end
 
@@ -547,7 +553,7 @@ module dh_derot
   // retired set: scale, shift, add and clamp.
   // The detector has no proportional path, so KP of the acquisition gain is unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  loop_gain_t                 end_gain;
+  loop_gain_t                 end_gain_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [         5:0] end_shift;
   logic signed [FSUM_W+4-1:0] fll_weighted_r;
@@ -563,11 +569,16 @@ module dh_derot
   logic                       end_fine;
   logic                       end_counts;
 
-  assign end_gain  = i_tune[stage_tok_r[EDGE_STAGE+7].hdr.chan[CH_W-1:0]].carrier_acq;
-  assign end_shift = {1'b0, end_gain.ki_shift} + (retired.fine ? 6'(FINE_SHIFT) : 6'd0);
+  // The gain is taken a cycle ahead of its use, off the path from the tuning
+  // registers through the channel select into the scaling.
+  always_ff @(posedge i_clk) begin
+    end_gain_r <= i_tune[stage_tok_r[EDGE_STAGE+6].hdr.chan[CH_W-1:0]].carrier_acq;
+  end
+
+  assign end_shift = {1'b0, end_gain_r.ki_shift} + (retired.fine ? 6'(FINE_SHIFT) : 6'd0);
 
   always_ff @(posedge i_clk) begin
-    fll_weighted_r <= (FSUM_W + 4)'(slot_sum_r) * $signed({1'b0, end_gain.ki_mantissa});
+    fll_weighted_r <= (FSUM_W + 4)'(slot_sum_r) * $signed({1'b0, end_gain_r.ki_mantissa});
     fll_shift_r    <= end_shift;
     fll_step_r     <= FREQ_W'(((FSUM_W + 14)'(fll_weighted_r) <<< 10) >>> fll_shift_r);
   end
