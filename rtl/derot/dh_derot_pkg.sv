@@ -53,9 +53,9 @@ package dh_derot_pkg;
 
   localparam loop_gain_t GAIN_ACQ = '{4'd0, 5'd0, 4'd9, 5'd10};
 
-  // Decision-directed gain of the equalizer's phase loop; the field keeps its
-  // register and reset value
-  localparam loop_gain_t GAIN_TRK = '{4'd7, 5'd8, 4'd13, 5'd8};
+  // Decision-directed gain of the equalizer's phase loop, in that loop's units
+  // (equalizer note). The derotator does not read the field.
+  localparam loop_gain_t GAIN_TRK = '{4'd13, 5'd13, 4'd11, 5'd20};
 
   typedef struct packed {
     logic signed [SAMPLE_Q_W-1:0] re;
