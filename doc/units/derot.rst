@@ -189,13 +189,54 @@ The average spans about 2,000 outputs, 1,000 symbols. The detector posts
 whatever ``carrier_track`` is, so it also reports the frequency error left
 at the front while the offload drives F.
 
+False verdicts
+~~~~~~~~~~~~~~
+
+The rates below are a Gaussian estimate from a floating-point model of the
+detector and the average (the formulas above with the 8-bit rounding,
+256-QAM at the built-in setpoint, noiseless, no clock offset, the carrier
+held at a fixed offset with no loop, 8 million outputs at each roll-off).
+No make target runs this model. At zero offset A has a mean within 50
+output units of zero and a spread of 400 units at roll-off 0.11 and 360
+at 0.15, with a near-Gaussian shape (kurtosis below 0.1). A decorrelates
+over about 4,096 outputs, so a verdict interval of 2,048 symbols holds
+about one independent value of A. The small-offset gain is 2.37 x 10^5
+per cycle per sample at 0.11 and 2.27 x 10^5 at 0.15, which puts the good
+window at 0.0074 and 0.0078 cycle per sample and the bad window at 0.019.
+
+LOCK.CARRIER rises after 8 good posts in a row and falls after 16 bad ones
+(sequencer note). A fall needs abs(A) beyond 4,400 units, 11 standard
+deviations at 0.11 and 12 at 0.15. A rise that falls again needs the same,
+since the frequency loop goes on closing in on the offset after the rise:
+
+============================================= ============ ===============
+Case                                          Roll-off     Rate
+============================================= ============ ===============
+false unlock while locked (LOCK.CARRIER       0.11, 0.15   below 10^-9 per
+falls)                                                     2,048 symbols
+false lock (a rise that falls again before    0.11, 0.15   below 10^-9 per
+LOCK.TS)                                                   acquisition
+locked verdict not good (neutral post)        0.11         10^-5 per
+                                                           2,048 symbols
+locked verdict not good (neutral post)        0.15         10^-6 per
+                                                           2,048 symbols
+============================================= ============ ===============
+
+The Gaussian tails beyond 11 standard deviations are far below the stated
+bound of 10^-9, which leaves room for what the model leaves out: channel
+noise, a clock offset and a timing loop still pulling in. A fall of
+LOCK.CARRIER on a locked channel therefore points to a loop that moves F
+away from the offset (the offload or the frequency loop), not to the
+detector's noise. A neutral post ends a run of good posts and can delay a
+rise, but it does not drop the lock.
+
 The same figure selects the frequency loop's fine gear. A per-channel flag
 is set at the end of a slot once the count has reached 4,096 and abs(A) <
 440 x 16 (0.002 cycle per sample), and cleared at the end of a slot that
 posts ``bad``. It starts clear after a channel start, and a slot that posts
-neither flag because its outputs were held leaves it as it is. The wide gear thus
-runs until the offset is well inside the lock window, so the slow fine gear
-has little left to remove.
+neither flag because its outputs were held leaves it as it is. The wide
+gear thus runs until the offset is well inside the lock window, so the slow
+fine gear has little left to remove.
 
 Level-step hold
 ---------------
