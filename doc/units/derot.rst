@@ -256,8 +256,8 @@ with or without a sample, and counts down by one at every sample without
 the flag. A sample is held when its token is flagged or the count was not
 zero. A held sample still enters the detector's window and leaves the
 stage rotated as any other, but its output is left out of the slot sum
-S_fd, the lock average A and the output count. A slot whose outputs were
-all held therefore leaves F where it was.
+S_fd, the lock average A and the output count. After a slot whose outputs
+were all held, the frequency loop therefore leaves F where it was.
 
 Carrier-frequency mailbox
 -------------------------
