@@ -169,10 +169,16 @@ module dh_derot
     end
   end
 
+  // A restart in the swap cycle gives the slot a fresh context, so the sum of
+  // the old epoch read in that cycle must not reach it.
+  logic swap_fresh;
+
+  assign swap_fresh = i_restart[swap_chan[CH_W-1:0]];
+
   always_ff @(posedge i_clk) begin
     if (swap) begin
-      slot_offload_r <= offload_r[swap_chan[CH_W-1:0]];
-      slot_has_offload_r <= (offload_count_r[swap_chan[CH_W-1:0]] != '0);
+      slot_offload_r <= swap_fresh ? '0 : offload_r[swap_chan[CH_W-1:0]];
+      slot_has_offload_r <= !swap_fresh && (offload_count_r[swap_chan[CH_W-1:0]] != '0);
       slot_track_r <= i_loopctl[swap_chan[CH_W-1:0]].carrier_track;
       slot_freq_r <= i_live[swap_chan[CH_W-1:0]].carrier_freq;
       slot_order_r <= i_mode[swap_chan[CH_W-1:0]].order;
