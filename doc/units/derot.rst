@@ -51,8 +51,8 @@ held, and the mailbox is still read and cleared at every slot. Posts that
 arrive while the loop is open or acquiring are therefore discarded. Without
 loop steps, the n-th sample of a channel (n = 0, 1, ... counted from its
 start) is rotated by theta_n = (sum of W0 over the samples before it) mod
-2^24, so the first sample after a start is rotated by zero. Note that the table amplitude is
-32,767, so the rotation has a gain of 0.99997.
+2^24, so the first sample after a start is rotated by zero. Note that the
+table amplitude is 32,767, so the rotation has a gain of 0.99997.
 
 Rotation
 --------
@@ -358,7 +358,7 @@ The blind-acquisition, gain-variant and single-channel runs recorded for
 earlier builds closed the phase loop at the derotator and no longer
 describe this build, so they are not repeated here.
 
-On this build, with the equalizer ports renamed to the offload interface:
+Open loop, with the equalizer ports renamed to the offload interface:
 
 - ``make test-tb-trace`` and ``make test-tb-derot-sat`` pass. The
   derotator's outputs match the testbench model bit for bit on all eight
@@ -366,13 +366,46 @@ On this build, with the equalizer ports renamed to the offload interface:
 - ``make formal-derot-trig`` proves that the rotation factors never hold
   -32,768.
 
+Blind acquisition was run with the equalizer's phase loop and offload, the
+sequencer's lock detectors and the AGC's level-step flag of this build.
+Besides the three make targets, the same runs were repeated with other
+data seeds, set through a seed offset in a copy of the testbench (not a
+make target). Symbols are counted from the channel's start. The front end
+is the time to LOCK.EQ_DD of the first acquisition, among those that
+reached it:
+
+=============================================== ==== ======== ======== ======== ============== ============
+Runs                                            Runs Channels Packet   Restarts Front end,     Latest first
+                                                              by 50k                median / max packet
+=============================================== ==== ======== ======== ======== ============== ============
+``test-tb-closed``, ``-closed-mirror``,         3    24       24       1        8,419 / 12,558 28,609
+``-pullin``
+the same with five and two other data seeds     12   96       96       8        8,444 / 12,533 36,773
+=============================================== ==== ======== ======== ======== ============== ============
+
+Eight of the nine restarts were the sequencer's, for no timing lock within
+the FREQ limit, with LOCK.CARRIER set from about 3,300 symbols. The ninth
+followed an equalizer that stayed near the LMS entry threshold in FRAME.
+MER at the first packet was 42.7 to 44.4 dB. A display probe of F in the
+ten closed and mirror runs with other seeds showed the frequency loop
+leaving F up to 0.002 cycle per sample off the offset at the hand-over, and the offload then pulling it in with a time constant of
+about 1,000 symbols. From about 3,500 symbols after the hand-over F stayed
+within 1.2 x 10^-5 (median of 80 channels) and 6 x 10^-4 (worst) of the
+offset.
+
+``make test-tb-agc-step`` keeps every lock bit of its four channels
+through the 20 dB steps up and down, with 10 to 15 symbol errors after a
+step and no uncorrectable packet. It fails only on the AGC trace against
+the testbench model, which does not follow the AGC's level-step detection.
+
 Limitations
 -----------
 
 - The mailbox, the offload step and the level-step hold have no unit
   testbench and no proof. The open-loop traces do not reach them, because
-  the model has no carrier loop, so they are checked only by the
-  closed-loop runs at the top level.
+  the model has no carrier loop. The closed-loop runs and
+  ``test-tb-agc-step`` exercise them at the top level without checking
+  their rules one by one.
 - The hold count of 29 samples takes the interpolator's span as the full
   16 output intervals of its prototype. It does not follow the actual
   position of the flagged samples within that span, so it may hold a few
