@@ -378,19 +378,19 @@ reached it:
 Runs                                            Runs Channels Packet   Restarts Front end,     Latest first
                                                               by 50k                median / max packet
 =============================================== ==== ======== ======== ======== ============== ============
-``test-tb-closed``, ``-closed-mirror``,         3    24       24       1        8,419 / 12,558 28,609
+``test-tb-closed``, ``-closed-mirror``,         3    24       24       1        8,419 / 12,558 31,875
 ``-pullin``
-the same with five and two other data seeds     12   96       96       8        8,444 / 12,533 36,773
+the same with five and two other data seeds     12   96       96       3        8,450 / 16,640 41,666
 =============================================== ==== ======== ======== ======== ============== ============
 
-Eight of the nine restarts were the sequencer's, for no timing lock within
-the FREQ limit, with LOCK.CARRIER set from about 3,300 symbols. The ninth
+Three of the four restarts were the sequencer's, for no timing lock within
+the FREQ limit, with LOCK.CARRIER set from about 3,300 symbols. The fourth
 followed an equalizer that stayed near the LMS entry threshold in FRAME.
 MER at the first packet was 42.7 to 44.4 dB. A display probe of F in the
 ten closed and mirror runs with other seeds showed the frequency loop
 leaving F up to 0.002 cycle per sample off the offset at the hand-over, and the offload then pulling it in with a time constant of
 about 1,000 symbols. From about 3,500 symbols after the hand-over F stayed
-within 1.2 x 10^-5 (median of 80 channels) and 6 x 10^-4 (worst) of the
+within 1.1 x 10^-5 (median of 80 channels) and 6 x 10^-4 (worst) of the
 offset.
 
 ``make test-tb-agc-step`` keeps every lock bit of its four channels
