@@ -414,6 +414,14 @@ Limitations
   cycle per T/2 sample when the frequency loop freezes. The phase loop at
   the equalizer output must pull in that residual.
 - The detector is unbiased only for a spectrum that is symmetric about the
-  carrier. An echo makes it asymmetric, which biases F while the frequency
-  loop runs and the lock figure while the offload drives F.
+  carrier. An echo makes the two band edges unequal, which biases F while
+  the frequency loop runs and the lock figure while the offload drives F.
+  In the floating-point model of the detector (256-QAM, roll-off 0.15, one
+  echo at the worst of twelve phases) an echo 3.5 T/2 samples late gives
+  a bias of 3.1%, 1.8% and 1.0% of the symbol rate at -15, -20 and -25 dB,
+  and one 12.1 samples late 0.7%, 0.4% and 0.25%. This is more than the
+  0.4% of the symbol rate that the phase loop's wide gear is designed to
+  pull in, so with such echoes the frequency loop alone does not bring
+  the channel to EQ_DD (``make test-tb-echo`` fails on it). No make target
+  runs this model.
 - The lock windows are constants. There is no register for them.
