@@ -295,49 +295,96 @@ samples at the detector input,
 
     C = (P_on - P_mid) / (P_on + P_mid)
 
-summed over a window of 8,192 on-time samples. With the strobes on the
-symbol centres the raised-cosine pulse gives C = alpha / (4 - alpha), which
-is 0.028 at roll-off 0.11, 0.039 at 0.15 and 0.11 at 0.4. While the loop
-slips, and over noise, the two sums are equal on average and C is near 0.
-The ratio does not depend on the QAM order, the signal level or the loop
-gains, which the integrator's own spread does (it follows Ki and the square
-of the level, so it would need a threshold per setting). The price is a long
-window, since the contrast at small roll-off is a few percent.
+summed over the last four sub-windows of 2,048 on-time samples each, 8,192
+in all. With the strobes on the symbol centres the raised-cosine pulse gives
+C = alpha / (4 - alpha), which is 0.028 at roll-off 0.11, 0.039 at 0.15 and
+0.11 at 0.4. While the loop slips, and over noise, the two sums are equal on
+average and C is near 0. The ratio does not depend on the QAM order, the
+signal level or the loop gains, which the integrator's own spread does (it
+follows Ki and the square of the level, so it would need a threshold per
+setting). The price is a long window, since the contrast at small roll-off
+is a few percent. The sliding window gives a verdict every 2,048 symbols on
+the noise of 8,192.
 
 Each sample is cut to bits 14 to 7, saturated to 8 bits, and its power
-re^2 + im^2 (8 x 8 products) is added to the on-time or the midpoint sum.
-At the first on-time sample of the next window the stored sums are judged
-and cleared:
+p = re^2 + im^2 (8 x 8 products) is added to the sub-window's sum S and,
+with the sign of its phase (plus for on-time, minus for midpoint), to its
+difference D, both 27 bits. The on-time sample that completes a sub-window
+stores S / 2^10 and D / 2^10 (17 bits each, rounded down) in place of the
+oldest of the four kept sub-windows and starts the next one from zero.
+The midpoint samples after it belong to the next sub-window. The kept
+values and the running sums travel in the channel's context.
 
-- good when C > 2^-6 (0.0156)
-- bad when C <= 2^-8 (0.0039), which includes an all-zero input
-- neither in between, which is the hysteresis
+At the last beat of each slot the four kept sub-windows are judged, in three
+pipeline stages (two pair sums, the totals, the compare):
 
-The window's last midpoint sample is not counted. The verdict is held per
-channel until the next window ends, and a fresh or restarted channel
-posts neither good nor bad until its first window is complete. While
-``loopctl.timing_enable`` is clear the window is held empty and every post
-is bad, and once the loop is enabled the posts carry neither verdict until
-its first window is complete.
+- good when the sum of D exceeds 2^-6 (0.0156) of the sum of S
+- bad when it is at or below 2^-8 (0.0039) of it, which includes an
+  all-zero input
+- neither in between, which is the hysteresis, and neither while fewer than
+  four sub-windows have been kept since the start, the restart or the
+  enable of the loop
 
-At the last beat of each slot ``dh_ted`` posts the held verdict with the
-slot's channel and epoch (``o_lock_valid``, ``o_lock``), exactly once per
-slot. A verdict that changes within a slot is posted in the channel's next
-slot. For noise alone the contrast over 8,192 samples has a standard
-deviation of about 1 / sqrt(2 x 8,192) = 0.0078, so about 2% of such
-windows read good and about a third read bad (a Gaussian estimate, not a
-measured rate).
+The verdict is posted with the slot's channel and epoch at the same beat
+(``o_lock_valid``, ``o_lock``), exactly once per slot, so a sub-window that
+completes within a slot is first judged in the channel's next slot. While
+``loopctl.timing_enable`` is clear the kept sub-windows are dropped and
+every post is bad, and once the loop is enabled the posts carry neither
+verdict until four sub-windows are complete. The rounding of the kept
+values is at most 4 LSB of the summed D, below 0.2% of contrast at the
+16-QAM setpoint, where the summed S is about 2,500.
 
-In ``make test-tb-closed`` and its mirror the first window's verdict is
-often good while the clock offset is still being pulled in, and some of
-the channels that then enter PHASE do not lock there (derotator note). A
-copy of the tree in which the first window could post only bad or neither
-passed seven channels of each run, against eight and eight, because a
-channel without timing lock at the second window then missed the target.
-A shorter window was not run. We kept 8,192 on-time samples, which at
-roll-off 0.11 puts the expected contrast of 0.028 about 1.6 noise standard
-deviations (0.0078) above the good threshold. A window of 4,096 would leave
-1.1, an estimate that no run has checked.
+Level-step hold
+~~~~~~~~~~~~~~~
+
+A token whose ``hold`` flag is set, and the 56 T/2 samples of the channel
+after the last such token, still carry a sample taken during an AGC level
+step: the interpolator spreads each input sample over the 16 output
+intervals of its prototype, and the matched filter holds 40 samples behind
+the newest (``TED_HOLD_SPAN`` = 16 + 40 in ``dh_interp_pkg``). For these
+samples the detector computes no error, so nothing is posted to the timing
+mailbox, the proportional sum gets no term and the integrator keeps its
+value. The NCO goes on with the integrator it has. Each held sample also
+clears the stored on-time and midpoint samples, so the first error after
+the hold is formed from samples that all came after it. The lock detector
+leaves the held samples out of its sums and its sample count. The count of
+samples still to hold is kept per channel in the context.
+
+False verdicts
+~~~~~~~~~~~~~~
+
+The rates below are a Gaussian estimate, to be replaced by the counting
+runs of the lock detector at the top level. For N = 8,192 on-time and as
+many midpoint samples with independent, exponentially distributed powers,
+the contrast has a standard deviation of 1 / sqrt(2N) = 0.0078 around its
+mean. Neighbouring T/2 samples are correlated through the pulse, which
+raises the spread, so the rates are a lower bound on what the runs will
+show.
+
+===================================== ============ ============ =============
+Case                                  Mean C       Per verdict  Rate
+===================================== ============ ============ =============
+false lock during pull-in (slipping,  0            2.3% read    3 verdicts in
+mean zero), either roll-off                        good         FREQ: 6.8% at
+                                                                most
+false unlock when locked, roll-off    0.028        9.1e-4 read  one in 2.3
+0.11                                               bad          million
+                                                                symbols
+false unlock when locked, roll-off    0.039        3.6e-6 read  one in 570
+0.15                                               bad          million
+                                                                symbols
+locked verdict not good, roll-off     0.028        5.3%         (delays lock
+0.11                                                            by 2,048)
+locked verdict not good, roll-off     0.039        0.14%
+0.15
+===================================== ============ ============ =============
+
+A single bad verdict drops LOCK.TIMING, because the verdict is posted in
+every slot until the next one and the sequencer needs 16 bad posts in a
+row. Verdicts overlap by three quarters of their window, so false ones come
+in clusters and the rates above count each verdict. With the earlier
+window of 2,048 samples the same estimate gave 16% false good windows in
+pull-in and a false unlock every 35,000 symbols at roll-off 0.11.
 
 Latency
 -------
@@ -365,10 +412,12 @@ Unit      Fields                                       Bits   Word  RAM         
 ========= ============================================ ====== ===== ================== =====
 interp    16 x 2 accumulators (22), S (28), P (24),    759    256   fakeram7_64x256,   9
           parity, warm-up count (2)                                 3 rows per channel
-ted       last on-time and midpoint samples (2 x 32),  170    64    fakeram7_128x64,   4
-          their flags, integrator (32), lock window                 3 rows per channel
-          (count 13, full flag, two sums of 28,
-          verdict 2)
+ted       last on-time and midpoint samples (2 x 32),  310    64    fakeram7_128x64,   4
+          their flags, integrator (32), hold count                  5 rows per channel
+          (6), lock detector (count 11, kept
+          sub-windows 3, next slot 2, sum and
+          difference 2 x 27, four kept sub-windows
+          4 x 2 x 17)
 ========= ============================================ ====== ===== ================== =====
 
 Pipelining and synthesis
@@ -523,8 +572,12 @@ Known issues
   restart (integrator at 281,255 for an offset of 29,296), so the testbench
   restarts it where the signal starts, as an acquisition timeout would. The
   same was seen at other levels and gains.
-- The lock detector has not run at the top level, at roll-off 0.11 or with
-  echoes, and its rate of false good windows over noise is an estimate.
+- The lock detector's false-lock and false-unlock rates are a Gaussian
+  estimate. It has run at the top level only in the acquisition runs at
+  roll-off 0.15 (sequencer note), not at 0.11 or with echoes.
+- No unit test sets the level-step flag, so the hold of the detector and of
+  the lock sums is checked only by the assertions of ``dh_ted`` and the
+  top-level step runs.
 - No unit test opens the loop, so the bad posts of an open loop and the
   posts without a verdict after it is enabled are not checked.
 - ``tb_timing`` does not compare the figures of channel 0 with a run

@@ -82,26 +82,46 @@ package dh_interp_pkg;
 
   // TIMING LOCK DETECTOR
   // The figure is the contrast (on - mid) / (on + mid) between the summed powers
-  // of on-time and midpoint samples over a window of on-time samples.
-  localparam int LOCK_WINDOW_LOG2 = 13;  // on-time samples per window
+  // of on-time and midpoint samples over the last four sub-windows of on-time
+  // samples. Each sub-window keeps its sum and difference, cut by LOCK_KEEP_SHIFT.
+  localparam int LOCK_SUB_LOG2 = 11;  // on-time samples per sub-window
+  localparam int LOCK_SUBS = 4;  // sub-windows in the figure
+  localparam int LOCK_WINDOW_LOG2 = LOCK_SUB_LOG2 + $clog2(LOCK_SUBS);  // samples in the figure
+  localparam int LOCK_SUBS_W = $clog2(LOCK_SUBS + 1);
+  localparam int LOCK_SLOT_W = $clog2(LOCK_SUBS);
   localparam int LOCK_SAMPLE_W = 8;  // sample bits 14 .. 7, saturated
   localparam int LOCK_POWER_W = 2 * LOCK_SAMPLE_W - 1;  // re^2 + im^2
-  localparam int LOCK_SUM_W = LOCK_POWER_W + LOCK_WINDOW_LOG2;
+  localparam int LOCK_SUM_W = LOCK_POWER_W + LOCK_SUB_LOG2 + 1;  // on + mid, and on - mid
+  localparam int LOCK_KEEP_SHIFT = 10;
+  localparam int LOCK_KEEP_W = LOCK_SUM_W - LOCK_KEEP_SHIFT;
   localparam int LOCK_GOOD_SHIFT = 6;  // good above a contrast of 2^-6
   localparam int LOCK_BAD_SHIFT = 8;  // bad at or below 2^-8
 
+  // LEVEL-STEP HOLD
+  // T/2 samples that still carry a flagged AGC sample after the flag: the
+  // interpolator's 16 output intervals and the matched filter's 40 more taps.
+  localparam int MF_HISTORY = 40;  // matched-filter taps behind the newest sample
+  localparam int TED_HOLD_SPAN = TAPS + MF_HISTORY;
+  localparam int TED_HOLD_W = $clog2(TED_HOLD_SPAN + 1);
+
   typedef struct packed {
-    cplx_t                       prev;        // last on-time sample
-    cplx_t                       mid;         // midpoint after it
-    logic                        have_prev;
-    logic                        have_mid;
-    logic signed [INTEG_W-1:0]   integ;
-    logic [LOCK_WINDOW_LOG2-1:0] lock_count;  // on-time samples in the window
-    logic                        lock_full;   // the sums hold a whole window
-    logic [LOCK_SUM_W-1:0]       lock_on;     // on-time power
-    logic [LOCK_SUM_W-1:0]       lock_mid;    // midpoint power
-    logic                        lock_good;
-    logic                        lock_bad;
+    logic [LOCK_KEEP_W-1:0]        sum;
+    logic signed [LOCK_KEEP_W-1:0] diff;
+  } lock_keep_t;
+
+  typedef struct packed {
+    cplx_t                        prev;        // last on-time sample
+    cplx_t                        mid;         // midpoint after it
+    logic                         have_prev;
+    logic                         have_mid;
+    logic signed [INTEG_W-1:0]    integ;
+    logic [TED_HOLD_W-1:0]        hold;        // samples still held after the flag
+    logic [LOCK_SUB_LOG2-1:0]     lock_count;  // on-time samples in the sub-window
+    logic [LOCK_SUBS_W-1:0]       lock_subs;   // complete sub-windows kept, up to 4
+    logic [LOCK_SLOT_W-1:0]       lock_slot;   // keep that the next sub-window replaces
+    logic [LOCK_SUM_W-1:0]        lock_sum;    // on + mid power of the sub-window
+    logic signed [LOCK_SUM_W-1:0] lock_diff;   // on - mid power of the sub-window
+    lock_keep_t [LOCK_SUBS-1:0]   lock_keep;
   } ted_ctx_t;
 
   localparam int TED_CTX_W = $bits(ted_ctx_t);

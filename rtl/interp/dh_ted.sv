@@ -46,7 +46,8 @@ module dh_ted
   localparam int PROP_W = TERM_W + PROP_LIFT;
   localparam int STEP_W = TERM_W + STEP_LIFT;
   localparam int INTEG_SUM_W = INTEG_W + 1;
-  localparam int CONTRAST_W = LOCK_SUM_W + LOCK_BAD_SHIFT + 2;
+  localparam int FIGURE_W = LOCK_KEEP_W + LOCK_WINDOW_LOG2 - LOCK_SUB_LOG2 + 1;
+  localparam int COMPARE_W = FIGURE_W + LOCK_BAD_SHIFT + 1;
   localparam ted_ctx_t RESET_CTX = '0;
 
   // SLOT SETTINGS
@@ -116,11 +117,13 @@ module dh_ted
 
   logic front;
   logic sample;
+  logic held;
   logic err_go;
 
   assign front  = live_r;
   assign sample = front && tok1_r.data_valid;
-  assign err_go = sample && tok1_r.strobe && work.have_prev && work.have_mid;
+  assign held   = tok1_r.hold || (work.hold != '0);
+  assign err_go = sample && !held && tok1_r.strobe && work.have_prev && work.have_mid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -150,12 +153,23 @@ module dh_ted
 
   // SAMPLE HISTORY
   // A midpoint counts only after an on-time sample, so every error uses an
-  // on-time pair with the midpoint between them.
+  // on-time pair with the midpoint between them. A flagged sample and the
+  // TED_HOLD_SPAN samples after the flag still carry the level step, so they
+  // give no error and clear the history.
   ted_ctx_t history_d;
 
   always_comb begin
     history_d = work;
-    if (sample && tok1_r.strobe) begin
+    if (sample && tok1_r.hold) begin
+      history_d.hold = TED_HOLD_W'(TED_HOLD_SPAN);
+    end else if (sample && held) begin
+      history_d.hold = work.hold - 1'b1;
+    end
+
+    if (sample && held) begin
+      history_d.have_prev = 1'b0;
+      history_d.have_mid  = 1'b0;
+    end else if (sample && tok1_r.strobe) begin
       history_d.prev = tok1_r.data;
       history_d.have_prev = 1'b1;
       history_d.have_mid = 1'b0;
@@ -305,10 +319,11 @@ module dh_ted
   end
 
   // LOCK DETECTOR
-  // Every sample adds its power to the on-time or midpoint sum in the cycle
-  // after the front, while its slot still holds the working set. The first
-  // on-time sample of the next window judges the stored sums, which keeps the
-  // comparison off the accumulation path.
+  // Every sample adds its power to the sum of its sub-window, and to the
+  // difference with the sign of its phase, in the cycle after the front while
+  // its slot still holds the working set. The on-time sample that completes a
+  // sub-window replaces the oldest of the four kept ones. Held samples are
+  // left out.
   localparam int SCALED_W = SAMPLE_W - 7;
 
   function automatic logic signed [LOCK_SAMPLE_W-1:0] lock_sample(
@@ -325,16 +340,17 @@ module dh_ted
   logic signed [LOCK_SAMPLE_W-1:0] power_im;
   logic power_r;  // a sample's power waits in power_value_r
   logic power_on_time_r;
+  logic power_held_r;
   logic power_enable_r;
   logic [LOCK_POWER_W-1:0] power_value_r;
-  logic [LOCK_WINDOW_LOG2-1:0] lock_count_nxt;
-  logic lock_full_nxt;
-  logic [LOCK_SUM_W-1:0] lock_on_nxt;
-  logic [LOCK_SUM_W-1:0] lock_mid_nxt;
-  logic lock_good_nxt;
-  logic lock_bad_nxt;
-  logic signed [CONTRAST_W-1:0] contrast_diff;
-  logic signed [CONTRAST_W-1:0] contrast_sum;
+  logic [LOCK_SUB_LOG2-1:0] lock_count_nxt;
+  logic [LOCK_SUBS_W-1:0] lock_subs_nxt;
+  logic [LOCK_SLOT_W-1:0] lock_slot_nxt;
+  logic [LOCK_SUM_W-1:0] lock_sum_nxt;
+  logic signed [LOCK_SUM_W-1:0] lock_diff_nxt;
+  lock_keep_t [LOCK_SUBS-1:0] lock_keep_nxt;
+  logic [LOCK_SUM_W-1:0] sum_add;
+  logic signed [LOCK_SUM_W-1:0] diff_add;
 
   assign power_re = lock_sample(tok1_r.data.re[SAMPLE_W-1-:SCALED_W]);
   assign power_im = lock_sample(tok1_r.data.im[SAMPLE_W-1-:SCALED_W]);
@@ -349,42 +365,96 @@ module dh_ted
 
   always_ff @(posedge i_clk) begin
     power_on_time_r <= tok1_r.strobe;
+    power_held_r    <= held;
     power_enable_r  <= slot_enable_r;
     power_value_r   <= LOCK_POWER_W'(power_re * power_re) + LOCK_POWER_W'(power_im * power_im);
   end
 
-  assign contrast_diff = CONTRAST_W'(work.lock_on) - CONTRAST_W'(work.lock_mid);
-  assign contrast_sum  = CONTRAST_W'(work.lock_on) + CONTRAST_W'(work.lock_mid);
+  assign sum_add = work.lock_sum + LOCK_SUM_W'(power_value_r);
+  assign diff_add = power_on_time_r ? work.lock_diff + LOCK_SUM_W'(power_value_r)
+                                    : work.lock_diff - LOCK_SUM_W'(power_value_r);
 
   always_comb begin
     lock_count_nxt = work.lock_count;
-    lock_full_nxt = work.lock_full;
-    lock_on_nxt = work.lock_on;
-    lock_mid_nxt = work.lock_mid;
-    lock_good_nxt = work.lock_good;
-    lock_bad_nxt = work.lock_bad;
-    // An open loop posts bad from the slot's enable, so the held verdict is
-    // cleared and the loop posts neither until its first window once enabled.
+    lock_subs_nxt  = work.lock_subs;
+    lock_slot_nxt  = work.lock_slot;
+    lock_sum_nxt   = work.lock_sum;
+    lock_diff_nxt  = work.lock_diff;
+    lock_keep_nxt  = work.lock_keep;
+    // An open loop posts bad from the slot's enable, so the kept sub-windows
+    // are dropped and the loop posts neither until four are complete again.
     if (!power_enable_r) begin
       lock_count_nxt = '0;
-      lock_full_nxt = 1'b0;
-      lock_on_nxt = '0;
-      lock_mid_nxt = '0;
-      lock_good_nxt = 1'b0;
-      lock_bad_nxt = 1'b0;
-    end else if (power_on_time_r) begin
-      if (work.lock_full) begin
-        lock_good_nxt = (contrast_diff <<< LOCK_GOOD_SHIFT) > contrast_sum;
-        lock_bad_nxt  = (contrast_diff <<< LOCK_BAD_SHIFT) <= contrast_sum;
-        lock_on_nxt   = LOCK_SUM_W'(power_value_r);
-        lock_mid_nxt  = '0;
-      end else begin
-        lock_on_nxt = work.lock_on + LOCK_SUM_W'(power_value_r);
+      lock_subs_nxt  = '0;
+      lock_slot_nxt  = '0;
+      lock_sum_nxt   = '0;
+      lock_diff_nxt  = '0;
+    end else if (!power_held_r) begin
+      lock_sum_nxt  = sum_add;
+      lock_diff_nxt = diff_add;
+      if (power_on_time_r) begin
+        lock_count_nxt = work.lock_count + 1'b1;
+        if (work.lock_count == '1) begin
+          lock_keep_nxt[work.lock_slot].sum = LOCK_KEEP_W'(sum_add >> LOCK_KEEP_SHIFT);
+          lock_keep_nxt[work.lock_slot].diff = LOCK_KEEP_W'(diff_add >>> LOCK_KEEP_SHIFT);
+          lock_slot_nxt = work.lock_slot + 1'b1;
+          lock_sum_nxt = '0;
+          lock_diff_nxt = '0;
+          if (work.lock_subs != LOCK_SUBS_W'(LOCK_SUBS)) begin
+            lock_subs_nxt = work.lock_subs + 1'b1;
+          end
+        end
       end
-      lock_count_nxt = work.lock_count + 1'b1;
-      lock_full_nxt  = (work.lock_count == '1);
-    end else if (!work.lock_full) begin
-      lock_mid_nxt = work.lock_mid + LOCK_SUM_W'(power_value_r);
+    end
+  end
+
+  // LOCK VERDICT
+  // The slot's last beat judges the four kept sub-windows: pair sums, the
+  // figure, then the compare, one add deep each.
+  //   good: contrast above 2^-LOCK_GOOD_SHIFT, bad: at or below 2^-LOCK_BAD_SHIFT
+  logic judge;
+  logic [1:0] judge_r;
+  logic [LOCK_KEEP_W:0] pair_sum_r[2];
+  logic signed [LOCK_KEEP_W:0] pair_diff_r[2];
+  logic pair_full_r;
+  logic [FIGURE_W-1:0] figure_sum_r;
+  logic signed [FIGURE_W-1:0] figure_diff_r;
+  logic figure_full_r;
+  logic verdict_good_r;
+  logic verdict_bad_r;
+
+  assign judge = front && tok1_r.hdr.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      judge_r <= '0;
+    end else begin
+      judge_r <= {judge_r[0], judge};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (judge) begin
+      for (int k = 0; k < 2; k++) begin
+        pair_sum_r[k] <= (LOCK_KEEP_W + 1)'(work.lock_keep[2*k].sum) +
+            (LOCK_KEEP_W + 1)'(work.lock_keep[2*k+1].sum);
+        pair_diff_r[k] <= (LOCK_KEEP_W + 1)'(work.lock_keep[2*k].diff) +
+            (LOCK_KEEP_W + 1)'(work.lock_keep[2*k+1].diff);
+      end
+      pair_full_r <= (work.lock_subs == LOCK_SUBS_W'(LOCK_SUBS));
+    end
+    if (judge_r[0]) begin
+      figure_sum_r  <= FIGURE_W'(pair_sum_r[0]) + FIGURE_W'(pair_sum_r[1]);
+      figure_diff_r <= FIGURE_W'(pair_diff_r[0]) + FIGURE_W'(pair_diff_r[1]);
+      figure_full_r <= pair_full_r;
+    end
+    if (judge_r[1]) begin
+      verdict_good_r <= figure_full_r && ((COMPARE_W'(figure_diff_r) <<< LOCK_GOOD_SHIFT) > $signed(
+          COMPARE_W'(figure_sum_r)
+      ));
+      verdict_bad_r <= figure_full_r && ((COMPARE_W'(figure_diff_r) <<< LOCK_BAD_SHIFT) <= $signed(
+          COMPARE_W'(figure_sum_r)
+      ));
     end
   end
 
@@ -396,11 +466,11 @@ module dh_ted
     end
     if (power_r) begin
       work_d.lock_count = lock_count_nxt;
-      work_d.lock_full = lock_full_nxt;
-      work_d.lock_on = lock_on_nxt;
-      work_d.lock_mid = lock_mid_nxt;
-      work_d.lock_good = lock_good_nxt;
-      work_d.lock_bad = lock_bad_nxt;
+      work_d.lock_subs  = lock_subs_nxt;
+      work_d.lock_slot  = lock_slot_nxt;
+      work_d.lock_sum   = lock_sum_nxt;
+      work_d.lock_diff  = lock_diff_nxt;
+      work_d.lock_keep  = lock_keep_nxt;
     end
     work_we = front || (back && !back_retired) || power_r;
     retired_d = retired;
@@ -431,17 +501,10 @@ module dh_ted
   end
 
   // LOCK POST
-  // The slot's last beat posts the verdict of its set at the integrator stage,
-  // after every sample of the slot has been counted.
+  // The slot's last beat posts its verdict at the integrator stage.
   logic post;
-  logic post_retired;
-  logic post_good;
-  logic post_bad;
 
   assign post = last_r[BACK_STAGE-2];
-  assign post_retired = post && (chan_r[BACK_STAGE-2] != work_chan);
-  assign post_good = post_retired ? retired.lock_good : work.lock_good;
-  assign post_bad = post_retired ? retired.lock_bad : work.lock_bad;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -454,8 +517,8 @@ module dh_ted
   always_ff @(posedge i_clk) begin
     o_lock.chan  <= chan_r[BACK_STAGE-2];
     o_lock.epoch <= epoch_r[BACK_STAGE-2];
-    o_lock.good  <= enable_r[BACK_STAGE-2] && post_good;
-    o_lock.bad   <= !enable_r[BACK_STAGE-2] || post_bad;
+    o_lock.good  <= enable_r[BACK_STAGE-2] && verdict_good_r;
+    o_lock.bad   <= !enable_r[BACK_STAGE-2] || verdict_bad_r;
   end
 
   // ASSERTIONS
@@ -486,10 +549,18 @@ module dh_ted
   assert property (@(posedge i_clk) disable iff (!i_rst_n) power_r |-> (work_chan == chan_r[0]))
   else $error("dh_ted: power of channel %0d with channel %0d working", chan_r[0], work_chan);
 
-  a_post_window :
+  a_verdict_before_post :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) judge |-> ##[1:BACK_STAGE-1] post)
+  else $error("dh_ted: lock verdict of channel %0d not followed by its post", tok1_r.hdr.chan);
+
+  a_no_error_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sample && held |-> !err_go)
+  else $error("dh_ted: timing error from a held sample of channel %0d", tok1_r.hdr.chan);
+
+  a_held_no_history :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    post_retired |-> retired_open && (retired_chan == chan_r[BACK_STAGE-2]))
-  else $error("dh_ted: lock post of channel %0d outside the drain window", chan_r[BACK_STAGE-2]);
+    sample && held |=> !work.have_prev && !work.have_mid)
+  else $error("dh_ted: history of channel %0d kept across a held sample", work_chan);
 
   a_post_once_per_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
