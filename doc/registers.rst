@@ -121,44 +121,51 @@ Channel block
 
 The offsets below are relative to 0x1000 + 0x400 * c.
 
-======= ================ ======= ==========================================
-Offset  Name             Access  Description
-======= ================ ======= ==========================================
-0x000   CTRL             RW/W1P  Enable and restart
-0x004   MODE             RW      Staged mode
-0x008   RATIO            RW      Staged NCO step
-0x00C   ACTIVE_MODE      RO      Mode in use, and the running state
-0x010   ACTIVE_RATIO     RO      NCO step in use
-0x014   CARRIER_FREQ     RW      Open-loop carrier NCO word, live
-0x018   AGC              RW      AGC setpoint and loop gain, live
-0x01C   FSYNC            RW      Frame sync hysteresis, live
-0x020   CREDIT           RW      Output credit, live
-0x024   LOOPCTL          RW      Loop controls and their override, live
-0x028   TIMING_GAIN_ACQ  RW      Timing loop gains, acquisition, live
-0x02C   TIMING_GAIN_TRK  RW      Timing loop gains, tracking, live
-0x030   CARRIER_GAIN_ACQ RW      Carrier loop gains, acquisition, live
-0x034   CARRIER_GAIN_TRK RW      Carrier loop gains, tracking, live
-0x038   EQ_STEP          RW      Equalizer step sizes, live
-0x03C   EQ_THRESH        RW      Equalizer mode thresholds, live
-0x040   LOS_THRESH       RW      Loss-of-signal and frame timeout, live
-0x044   MER_WINDOW       RW      MER window length, live
-0x080   STATUS           W1C     Sticky events
-0x084   IRQ_ENABLE       RW      Interrupt enables, one per STATUS bit
-0x088   LOCK             RO      Lock state per loop and sequencer state
-0x08C   AGC_GAIN         RO      Latest AGC gain
-0x090   MER              RO      Error power over the last MER window
-0x094   MER_INFO         RO      Window length, mode and count of MER
-0x0A0   CNT_IN_DROPS     RO      Input beats dropped
-0x0A4   CNT_FIFO_ERRORS  RO      Input FIFO underflows and overflows
-0x0A8   CNT_PKTS_SENT    RO      Packets sent on the output
-0x0AC   CNT_CORR_BYTES   RO      Bytes corrected by the RS decoder
-0x0B0   CNT_CORR_BITS    RO      Bits corrected by the RS decoder
-0x0B4   CNT_UNCORR_PKTS  RO      Packets the RS decoder could not correct
-0x0B8   CNT_RING_DROPS   RO      Packets dropped at the packet store
-0x0BC   CNT_DEINT_LOST   RO      Packets lost in the deinterleaver
-0x100   MAP[0..63]       RW      Constellation map, 64 words
-0x200   SRRC[0..20]      RW      Loaded SRRC coefficient set, 21 words
-======= ================ ======= ==========================================
+======= ================= ======= ==========================================
+Offset  Name              Access  Description
+======= ================= ======= ==========================================
+0x000   CTRL              RW/W1P  Enable and restart
+0x004   MODE              RW      Staged mode
+0x008   RATIO             RW      Staged NCO step
+0x00C   ACTIVE_MODE       RO      Mode in use, and the running state
+0x010   ACTIVE_RATIO      RO      NCO step in use
+0x014   CARRIER_FREQ      RW      Open-loop carrier NCO word, live
+0x018   AGC               RW      AGC setpoint and loop gain, live
+0x01C   FSYNC             RW      Frame sync hysteresis, live
+0x020   CREDIT            RW      Output credit, live
+0x024   LOOPCTL           RW      Loop controls and their override, live
+0x028   TIMING_GAIN_ACQ   RW      Timing loop gains, acquisition, live
+0x02C   TIMING_GAIN_TRK   RW      Timing loop gains, tracking, live
+0x030   CARRIER_GAIN_ACQ  RW      Carrier loop gains, acquisition, live
+0x034   CARRIER_GAIN_TRK  RW      Carrier loop gains, tracking, live
+0x038   EQ_STEP           RW      Equalizer step sizes, live
+0x03C   EQ_THRESH         RW      Equalizer mode thresholds, live
+0x040   LOS_THRESH        RW      Loss-of-signal and frame timeout, live
+0x044   MER_WINDOW        RW      MER window length, live
+0x048   PHASE_GAIN_WIDE   RW      Phase loop gains, wide fourth-power gear,
+                                  live
+0x04C   PHASE_GAIN_NARROW RW      Phase loop gains, narrow fourth-power gear,
+                                  live
+0x050   PHASE_OFFLOAD     RW      Carrier frequency offload time constant,
+                                  live
+0x054   LOS_MARGIN        RW      Loss-of-signal gain margin, live
+0x080   STATUS            W1C     Sticky events
+0x084   IRQ_ENABLE        RW      Interrupt enables, one per STATUS bit
+0x088   LOCK              RO      Lock state per loop and sequencer state
+0x08C   AGC_GAIN          RO      Latest AGC gain
+0x090   MER               RO      Error power over the last MER window
+0x094   MER_INFO          RO      Window length, mode and count of MER
+0x0A0   CNT_IN_DROPS      RO      Input beats dropped
+0x0A4   CNT_FIFO_ERRORS   RO      Input FIFO underflows and overflows
+0x0A8   CNT_PKTS_SENT     RO      Packets sent on the output
+0x0AC   CNT_CORR_BYTES    RO      Bytes corrected by the RS decoder
+0x0B0   CNT_CORR_BITS     RO      Bits corrected by the RS decoder
+0x0B4   CNT_UNCORR_PKTS   RO      Packets the RS decoder could not correct
+0x0B8   CNT_RING_DROPS    RO      Packets dropped at the packet store
+0x0BC   CNT_DEINT_LOST    RO      Packets lost in the deinterleaver
+0x100   MAP[0..63]        RW      Constellation map, 64 words
+0x200   SRRC[0..20]       RW      Loaded SRRC coefficient set, 21 words
+======= ================= ======= ==========================================
 
 Enable, restart and mode
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -320,28 +327,50 @@ unchanged to the stage that uses it, and the stage's unit document gives its
 scale. The reset values are those of the stage packages, chosen so that
 software need not write these registers.
 
-================ ======= ============ ============ =======================
-Register         Bits    Field        Reset        Used by
-================ ======= ============ ============ =======================
-TIMING_GAIN_ACQ  [3:0]   KP_MANTISSA  0x0A040304   interpolator (timing
-                 [12:8]  KP_SHIFT                  loop)
-                 [19:16] KI_MANTISSA
-                 [28:24] KI_SHIFT
-TIMING_GAIN_TRK  as above             0x0D040504   interpolator
-CARRIER_GAIN_ACQ as above             0x0A090000   derotator
-CARRIER_GAIN_TRK as above             0x080D0807   derotator
-EQ_STEP          [4:0]   CMA          0x00000000   equalizer
-                 [12:8]  LMS
-EQ_THRESH        [15:0]  ENTER_LMS    0x40003000   equalizer
-                 [31:16] EXIT_LMS
-LOS_THRESH       [15:0]  POWER        0x30000800   AGC (POWER), sequencer
-                 [31:16] FRAME_TIMEOUT             (FRAME_TIMEOUT)
-MER_WINDOW       [4:0]   LOG2_SYMBOLS 0x0000000A   MER, below
-================ ======= ============ ============ =======================
+================= ======= ============ ============ =======================
+Register          Bits    Field        Reset        Used by
+================= ======= ============ ============ =======================
+TIMING_GAIN_ACQ   [3:0]   KP_MANTISSA  0x0A040304   interpolator (timing
+                  [12:8]  KP_SHIFT                  loop)
+                  [19:16] KI_MANTISSA
+                  [28:24] KI_SHIFT
+TIMING_GAIN_TRK   as above             0x0D040504   interpolator
+CARRIER_GAIN_ACQ  as above             0x0A090000   derotator (frequency
+                                                    loop)
+CARRIER_GAIN_TRK  as above             0x080D0807   equalizer (phase loop,
+                                                    decision-directed)
+PHASE_GAIN_WIDE   as above             below        equalizer (phase loop,
+                                                    wide fourth-power gear)
+PHASE_GAIN_NARROW as above             below        equalizer (phase loop,
+                                                    narrow fourth-power
+                                                    gear)
+PHASE_OFFLOAD     [4:0]   SHIFT        below        equalizer (frequency
+                                                    offload)
+EQ_STEP           [4:0]   CMA          0x00000000   equalizer
+                  [12:8]  LMS
+EQ_THRESH         [15:0]  ENTER_LMS    0x40003000   equalizer
+                  [31:16] EXIT_LMS
+LOS_THRESH        [15:0]  POWER        0x30000800   AGC (POWER), sequencer
+                  [31:16] FRAME_TIMEOUT             (FRAME_TIMEOUT)
+MER_WINDOW        [4:0]   LOG2_SYMBOLS 0x0000000A   MER, below
+LOS_MARGIN        [15:0]  MARGIN       0x00004519   sequencer
+================= ======= ============ ============ =======================
 
-In the four gain registers the proportional gain is KP_MANTISSA *
+The reset values of PHASE_GAIN_WIDE, PHASE_GAIN_NARROW and PHASE_OFFLOAD
+are ``PHASE_GAIN_WIDE_RESET``, ``PHASE_GAIN_NARROW_RESET`` and
+``OFFLOAD_SHIFT_RESET`` of ``dh_eq_pkg``, which the equalizer note gives with
+their reasons. The header repeats the values of the current package.
+
+LOS_MARGIN is an amplitude gain in the format of AGC_GAIN (Q4.12, base-2
+logarithm), unsigned, so 4,096 is 6.02 dB. Its reset value is
+``LOS_MARGIN_RESET`` of ``dh_seq_pkg``, 17,689 or 26 dB. The sequencer
+declares loss of signal when the AGC gain rises more than LOS_MARGIN above
+the gain it holds from the channel's last transport-stream lock (sequencer
+note).
+
+In the six gain registers the proportional gain is KP_MANTISSA *
 2^-KP_SHIFT and the integral gain KI_MANTISSA * 2^-KI_SHIFT, in the units of
-the loop's own detector. The reset words above are those of the current
+the loop's own detector. The other reset words above are those of the current
 stage packages (``dh_interp_pkg``, ``dh_derot_pkg``, ``dh_eq_pkg``,
 ``dh_agc_pkg`` and ``dh_seq_pkg``), and the header repeats them.
 
@@ -400,11 +429,14 @@ Bits    Field     Description
 [3]     EQ_DD     Equalizer decision error inside its lock window
 [4]     FRAME     Frame sync locked
 [5]     TS        Transport stream locked
+[6]     LOS       The channel waits for its signal after a restart for
+                  loss of signal
 [10:8]  SEQ_STATE Acquisition sequencer state, coded as in the sequencer
                   document
 ======= ========= ==========================================================
 
-LOCK shows the sequencer's lock state one cycle late, reset 0. It is read
+LOCK shows the sequencer's lock state one cycle late, reset 0. LOS is not
+a lock bit and sets no rise or fall status. It is read
 only, so a write meets no update. With OVERRIDE clear the equalizer runs LMS
 exactly while EQ_DD is set. With OVERRIDE set every lock bit follows its
 detector and the equalizer mode is LOOPCTL.EQ_MODE.

@@ -54,6 +54,7 @@ module dh_demod
   logic           [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] seq_state;
   logic           [NUM_CHANNELS-1:0]                  auto_restart;
   restart_cause_e [NUM_CHANNELS-1:0]                  auto_cause;
+  logic           [NUM_CHANNELS-1:0]                  los_wait;
   epoch_t         [NUM_CHANNELS-1:0]                  chan_epoch;
   logic           [NUM_CHANNELS-1:0]                  frame_lock;
 
@@ -665,6 +666,7 @@ module dh_demod
       .i_seq_state      (seq_state),
       .i_auto_restart   (auto_restart),
       .i_auto_cause     (auto_cause),
+      .i_los_wait       (los_wait),
       .i_lost_valid     (lost_valid),
       .i_lost_chan      (lost_chan),
       .i_lost_count     (lost_count),
@@ -699,8 +701,12 @@ module dh_demod
       .o_loopctl      (chan_loopctl),
       .o_lock         (chan_lock),
       .o_state        (seq_state),
+      .i_gain_valid   (gain_valid),
+      .i_gain_chan    (gain_chan),
+      .i_gain         (gain_value),
       .o_restart_req  (auto_restart),
-      .o_restart_cause(auto_cause)
+      .o_restart_cause(auto_cause),
+      .o_los_wait     (los_wait)
   );
 
   // ASSERTIONS

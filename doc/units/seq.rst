@@ -7,7 +7,8 @@ carrier frequency loop together with the blind equalizer, then the carrier
 phase loop and the decision-directed equalizer, then frame sync. It drives
 the loop controls that every stage samples at its slot boundary, keeps the
 LOCK bits, and asks for an automatic restart when the signal is lost, when a
-step runs past its time limit, or when frame lock stays lost.
+step runs past its time limit, or when frame lock stays lost. After a loss
+of signal the channel waits in AGC until the signal is back.
 
 We keep each channel's state in flip-flops, a few dozen bits per channel,
 so the four lock detectors and the packet and frame-lock inputs are served
@@ -35,11 +36,15 @@ Port                    Dir   Description
 ``i_frame_lock``        in    frame sync lock level per channel
 ``i_pkt_valid``         in    first byte of a packet leaving the
                               deinterleaver, channel in ``i_pkt_chan``
+``i_gain``              in    AGC gain post (signed Q4.12, base-2 log of the
+                              amplitude gain), with ``i_gain_valid`` and
+                              ``i_gain_chan``, once per slot
 ``o_loopctl``           out   loop controls per channel, to every stage
 ``o_lock``              out   LOCK bits per channel
 ``o_state``             out   sequencer state per channel
 ``o_restart_req``       out   one-cycle automatic restart request
 ``o_restart_cause``     out   cause of the request, valid with it
+``o_los_wait``          out   the channel waits for its signal (LOCK.LOS)
 ======================= ===== ================================================
 
 A post carries good (the figure is inside the lock window) and bad (outside
@@ -63,10 +68,14 @@ Code    State    timing  timing  carrier carrier eq_mode
 5       TRACK    1       1       1       1       LMS if EQ_DD, else CMA
 ======= ======== ======= ======= ======= ======= ==============================
 
-Codes 6 and 7 are never used. In FREQ the carrier loop runs on its frequency
-detector and both loops use their acquisition gains. From PHASE on, the
-carrier loop runs on the decision-directed phase detector and both loops use
-their tracking gains. With OVERRIDE clear, ``o_loopctl`` is this table for
+Codes 6 and 7 are never used. In FREQ the timing loop uses its acquisition
+gains, the derotator's band-edge frequency loop drives the carrier NCO, and
+the equalizer's phase loop runs its fourth-power detector in the wide and
+then the narrow gear. From PHASE on, the timing loop uses its tracking
+gains, the frequency loop is frozen and the phase loop's frequency term is
+offloaded to the derotator. The phase loop keeps its fourth-power gears
+until EQ_DD and the equalizer's LMS, and then runs decision-directed
+(equalizer and derotator notes). With OVERRIDE clear, ``o_loopctl`` is this table for
 the channel's state and LOCK.EQ_DD, and it changes in the same cycle as the
 state or EQ_DD that selects it. So ``eq_mode`` is LMS only while EQ_DD is
 set.
@@ -81,6 +90,7 @@ Transitions
 From           Condition                                     To
 ============== ============================================= ================
 IDLE           RUNNING set                                   AGC
+AGC            waiting for the signal                        AGC
 AGC            LOCK.FRAME                                    TRACK
 AGC            LOCK.AGC                                      FREQ
 FREQ           LOCK.FRAME                                    TRACK
@@ -117,8 +127,8 @@ AGC       AGC (good = settled, bad = loss of    4 good   16 bad     none
 TIMING    timing detector                       8 good   16 bad     none
 CARRIER   carrier frequency detector            8 good   16 bad     none
 EQ_DD     equalizer decision error (good =      8 good   4 bad      frame lock
-          below ENTER_LMS, bad = above                              fall
-          EXIT_LMS)
+          below ENTER_LMS in the narrow gear                        fall
+          or in LMS, bad = above EXIT_LMS)
 ========= ===================================== ======== ========== ==========
 
 A bit rises when its run of good posts reaches the lock count and falls when
@@ -126,6 +136,14 @@ its run of bad posts reaches the unlock count. While OVERRIDE is clear,
 EQ_DD rises only in PHASE, FRAME and TRACK. A run that reached the lock
 count earlier raises EQ_DD in the cycle after the channel enters PHASE. With
 OVERRIDE set every bit follows its detector in any state.
+
+EQ_DD is judged only in the phase loop's narrow gear. The equalizer posts
+good only there or in LMS, so the sequencer needs no gear input of its own.
+The equalizer's run of good posts counts from FREQ on, so the steps overlap
+where they do not conflict: a channel whose narrow gear already meets
+ENTER_LMS when timing and carrier lock rise goes from FREQ to PHASE and to
+FRAME in consecutive cycles. The equalizer does not enter LMS in FREQ,
+while the timing loop is still in its acquisition gear.
 
 LOCK.FRAME is the frame sync's lock level. LOCK.TS is set when a packet of
 the channel leaves the deinterleaver while the frame sync holds lock, and it
@@ -160,9 +178,10 @@ limits apply at every symbol rate. Once per frame (``NUM_CHANNELS`` x 48
 cycles, one slot of 16 input samples of each channel) a running channel's
 timer adds RATIO / (D x 2^21) symbols, truncated to a multiple of 2^-6
 symbol. The timer is cleared at every change of state, while OVERRIDE is
-set, while the channel is not running, and in TRACK while LOCK.FRAME is
-set. It stops at 65,536 symbols, which is beyond every limit, so it never
-wraps.
+set, while the channel is not running or waits for its signal, and in TRACK
+while LOCK.FRAME is set. It stops at 65,536 symbols, which is beyond every
+limit, so it never wraps. No limit applies while the channel waits for its
+signal.
 
 ========= ================================= ======================== ==========
 State     Limit                             At the limit             Cause
@@ -198,31 +217,75 @@ stretch with it.
 Automatic restart
 -----------------
 
-A running channel with OVERRIDE clear asks for a restart when one of these
-holds, in this order of priority for the cause:
+A running channel with OVERRIDE clear that does not wait for its signal asks
+for a restart when one of these holds, in this order of priority for the
+cause:
 
-- Loss of signal (LOS). The run of bad AGC posts has reached 16. The AGC
-  posts bad when its gain is at its limit and its output power is below
-  LOS_THRESH.POWER. LOS applies in every state from AGC on.
+- Loss of signal (LOS), in every state from AGC on, when either
+  - the run of bad AGC posts has reached 16 (the AGC posts bad when its gain
+    is at its limit and its output power is below LOS_THRESH.POWER), or
+  - the latest AGC gain post lies more than LOS_MARGIN above the held gain
+    (below).
 - ACQ_TIMEOUT. The timer of AGC, FREQ, PHASE or FRAME has reached its limit
   and the channel does not change state in that cycle.
 - FRAME_TIMEOUT. The channel is in TRACK and LOCK.FRAME has been clear for
   FRAME_TIMEOUT symbols.
 
-With no signal at all a channel keeps restarting for LOS, once each time its
-AGC gain reaches the limit again.
-
 ``o_restart_req`` is high for one cycle with ``o_restart_cause``. It is never
 raised for a channel whose ``i_enable`` is low, whose ``i_override`` is high,
-or which has a restart pulse in that cycle. After a request the channel makes
-no further request until its restart pulse arrives or it stops running. The
-register file turns the request into a restart one cycle later, and the
-restart then clears the condition.
+which has a restart pulse in that cycle or which waits for its signal. After
+a request the channel makes no further request until its restart pulse
+arrives or it stops running. The register file turns the request into a
+restart one cycle later, and the restart then clears the condition.
 
 A restart, whatever its source, returns the channel to AGC with every LOCK
 bit clear, every run and the timer cleared, and no request pending. A post,
 a packet or a frame-lock level that reaches the ports in the cycle of the
-restart pulse is discarded.
+restart pulse is discarded. A restart pulse that arrives while the channel's
+own request is pending is automatic. Any other restart pulse is a software
+start.
+
+Loss of signal
+--------------
+
+The restart that a loss of signal asks for is the only one while the signal
+stays away. With its pulse the channel enters AGC and waits there:
+
+- LOCK.LOS is set and the state stays AGC, whatever the lock bits do.
+- The timer stays at zero, so the AGC limit does not apply.
+- No restart is requested.
+- The AGC keeps running on whatever it receives, and its lock runs and
+  LOCK.AGC follow its posts as usual.
+
+The wait ends when the AGC's last four posts were good and the latest gain
+post lies within LOS_MARGIN of the held gain. LOS then clears and the
+channel acquires in its active mode from AGC with a fresh timer, as after
+any restart. A software start or a stop also ends the wait. Other channels
+are not touched.
+
+The margin rule covers a carrier that goes while noise stays. The AGC then
+lifts the noise to its setpoint, below its gain limit, so the power rule
+never fires. Without the rule the frame timeout restarted such a channel
+again and again without LOS status.
+
+The held gain is the AGC gain at the channel's last transport-stream lock.
+While LOCK.TS is set every gain post of the channel moves the held gain one
+LSB (2^-12, 0.0015 dB) towards the posted gain, except the first post of a
+lock, which the held gain takes whole. A post moves the held gain only if
+LOCK.TS is set in the cycle of the update. The AGC posts once per slot, so
+the held gain follows the signal's level at up to 1.5 dB per millisecond.
+It does not take every post because LOCK.TS falls only when the frame sync
+has missed FSYNC.MISSES sync bytes, three packets at the reset value (612
+symbols at 256-QAM, 1,224 at 16-QAM), while the AGC lifts the noise within
+a few dozen symbols. A held gain that took every post would follow the
+noise up before LOCK.TS falls and hide the loss. At 1.74 MBaud and 16-QAM
+the three packets last 0.7 ms, in which the held gain can rise about 1 dB.
+
+Every automatic restart keeps the held gain, so the margin rule still works
+in the wait that follows a loss. A stop or a software start drops it, and
+before the first transport-stream lock after that there is no held gain and
+only the power rule applies. A difference is taken as gain minus held gain
+in 17 bits, so it never wraps, and LOS_MARGIN is unsigned.
 
 Equalizer fallback
 ------------------
@@ -256,6 +319,9 @@ Timing
 
 Every input is registered once before it reaches a run, a LOCK bit or the
 state. The timer's 23-bit add and its limit compare are the longest paths.
+A gain post is registered, its difference to the held gain of its channel
+is formed in the next cycle, and the margin compare and the held gain's
+step follow in the cycle after that.
 
 ================================================ ==========================
 Event in cycle t                                 Seen at the outputs
@@ -268,6 +334,11 @@ run, state or timer value in cycle t that        ``o_restart_req`` in
 completes a restart condition                    cycle t + 1
 restart pulse or ``i_enable`` low in cycle t     cleared state in cycle t + 1
 OVERRIDE or LOOPCTL change in cycle t            ``o_loopctl`` in cycle t
+gain post in cycle t                             held gain and margin
+                                                 result in cycle t + 3,
+                                                 ``o_restart_req`` in cycle
+                                                 t + 4
+restart pulse of a LOS request in cycle t        ``o_los_wait`` in cycle t + 1
 ================================================ ==========================
 
 So the 16th bad AGC post in a row at cycle t clears LOCK.AGC in cycle t + 2
@@ -278,9 +349,10 @@ Constants
 
 The counts of the hysteresis table are the constants
 ``SEQ_<DETECTOR>_LOCK_POSTS`` and ``SEQ_<DETECTOR>_UNLOCK_POSTS`` of
-``dh_seq_pkg``, and the limits of the time-limit table are its
-``SEQ_<STATE>_LIMIT``. Only FRAME_TIMEOUT is a register, and its reset value
-is ``FRAME_TIMEOUT_RESET`` in the same package.
+``dh_seq_pkg``. The limits of the time-limit table are its
+``SEQ_<STATE>_LIMIT``. FRAME_TIMEOUT
+and LOS_MARGIN are registers, with the reset values
+``FRAME_TIMEOUT_RESET`` and ``LOS_MARGIN_RESET`` of the same package.
 
 Assertions
 ----------
@@ -288,11 +360,14 @@ Assertions
 ``dh_seq`` checks with concurrent assertions that a restart request is made
 only for a running channel out of override and without a restart pulse,
 that no channel asks twice before its restart arrives or in the cycle
-after a restart, that every LOCK bit
-is clear and the state is AGC or IDLE in the cycle after a restart pulse,
-that ``eq_mode`` is LMS only with EQ_DD set while OVERRIDE is clear, that
-``o_loopctl`` equals LOOPCTL while OVERRIDE is set, that TS is set only with
-FRAME, and that a post's channel lies within the build.
+after a restart, that no channel asks while it waits for its signal (so a
+loss of signal gives exactly one restart), that a waiting channel is in AGC
+with its timer at zero, that the held gain changes only in a cycle after
+one with LOCK.TS set, that every LOCK bit is clear and the state is AGC or
+IDLE in the cycle after a restart pulse, that ``eq_mode`` is LMS only with
+EQ_DD set while OVERRIDE is clear, that ``o_loopctl`` equals LOOPCTL while
+OVERRIDE is set, that TS is set only with FRAME, and that a post's channel
+lies within the build.
 
 Verification
 ------------

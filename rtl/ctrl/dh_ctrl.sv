@@ -74,6 +74,7 @@ module dh_ctrl
     input logic           [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] i_seq_state,
     input logic           [NUM_CHANNELS-1:0]                  i_auto_restart,
     input restart_cause_e [NUM_CHANNELS-1:0]                  i_auto_cause,
+    input logic           [NUM_CHANNELS-1:0]                  i_los_wait,
 
     // DEINTERLEAVER LOSSES
     input logic        i_lost_valid,
@@ -106,6 +107,7 @@ module dh_ctrl
   logic      [   NUM_CHANNELS-1:0][    STATUS_W-1:0] status;
   logic      [   NUM_CHANNELS-1:0][    STATUS_W-1:0] irq_enable;
   lock_t     [   NUM_CHANNELS-1:0]                   lock;
+  logic      [   NUM_CHANNELS-1:0]                   los_wait;
   logic      [   NUM_CHANNELS-1:0][ SEQ_STATE_W-1:0] seq_state;
   logic      [   NUM_CHANNELS-1:0][            15:0] agc_gain;
   logic      [   NUM_CHANNELS-1:0]                   irq_pending;
@@ -295,6 +297,22 @@ module dh_ctrl
             decode_write = WR_MER_WINDOW;
             decode_rdata = 32'(o_tune[addr_chan].mer_log2);
           end
+          OFS_PHASE_GAIN_WIDE: begin
+            decode_write = WR_PHASE_GAIN_WIDE;
+            decode_rdata = gain_word(o_tune[addr_chan].phase_wide);
+          end
+          OFS_PHASE_GAIN_NARROW: begin
+            decode_write = WR_PHASE_GAIN_NARROW;
+            decode_rdata = gain_word(o_tune[addr_chan].phase_narrow);
+          end
+          OFS_PHASE_OFFLOAD: begin
+            decode_write = WR_PHASE_OFFLOAD;
+            decode_rdata = 32'(o_tune[addr_chan].offload_shift);
+          end
+          OFS_LOS_MARGIN: begin
+            decode_write = WR_LOS_MARGIN;
+            decode_rdata = 32'(o_tune[addr_chan].los_margin);
+          end
           OFS_STATUS: begin
             decode_write = WR_STATUS;
             decode_rdata = status[addr_chan];
@@ -304,7 +322,9 @@ module dh_ctrl
             decode_rdata = irq_enable[addr_chan];
           end
           OFS_LOCK: begin
-            decode_rdata = {21'd0, seq_state[addr_chan], 2'd0, lock[addr_chan]};
+            decode_rdata = {
+              21'd0, seq_state[addr_chan], 1'b0, los_wait[addr_chan], lock[addr_chan]
+            };
           end
           OFS_AGC_GAIN: decode_rdata = {16'd0, agc_gain[addr_chan]};
           OFS_MER: decode_rdata = mer[addr_chan];
@@ -490,10 +510,12 @@ module dh_ctrl
       .i_gain        (i_gain),
       .i_lock        (i_lock),
       .i_seq_state   (i_seq_state),
+      .i_los_wait    (i_los_wait),
       .o_status      (status),
       .o_irq_enable  (irq_enable),
       .o_lock        (lock),
       .o_seq_state   (seq_state),
+      .o_los_wait    (los_wait),
       .o_agc_gain    (agc_gain),
       .o_pending     (irq_pending),
       .o_irq         (o_irq)

@@ -32,6 +32,10 @@ package dh_ctrl_pkg;
   localparam logic [OFS_W-1:0] OFS_EQ_THRESH = 10'h03C;
   localparam logic [OFS_W-1:0] OFS_LOS_THRESH = 10'h040;
   localparam logic [OFS_W-1:0] OFS_MER_WINDOW = 10'h044;
+  localparam logic [OFS_W-1:0] OFS_PHASE_GAIN_WIDE = 10'h048;
+  localparam logic [OFS_W-1:0] OFS_PHASE_GAIN_NARROW = 10'h04C;
+  localparam logic [OFS_W-1:0] OFS_PHASE_OFFLOAD = 10'h050;
+  localparam logic [OFS_W-1:0] OFS_LOS_MARGIN = 10'h054;
   localparam logic [OFS_W-1:0] OFS_STATUS = 10'h080;
   localparam logic [OFS_W-1:0] OFS_IRQ_ENABLE = 10'h084;
   localparam logic [OFS_W-1:0] OFS_LOCK = 10'h088;
@@ -48,6 +52,7 @@ package dh_ctrl_pkg;
   localparam int LOOPCTL_W = 6;  // fields below OVERRIDE
   localparam int LOOPCTL_OVERRIDE = 7;
   localparam int MER_WINDOW_W = 5;
+  localparam int OFFLOAD_SHIFT_W = 5;
   localparam logic [MER_WINDOW_W-1:0] MER_WINDOW_RESET = 5'd10;
 
   // CAPTURE
@@ -169,6 +174,10 @@ package dh_ctrl_pkg;
     WR_EQ_THRESH,
     WR_LOS_THRESH,
     WR_MER_WINDOW,
+    WR_PHASE_GAIN_WIDE,
+    WR_PHASE_GAIN_NARROW,
+    WR_PHASE_OFFLOAD,
+    WR_LOS_MARGIN,
     WR_STATUS,
     WR_IRQ_ENABLE
   } write_e;

@@ -207,6 +207,23 @@ module dh_ctrl_regs
             WR_MER_WINDOW: begin
               if (i_write.strobe[0]) tune_r[c].mer_log2 <= i_write.data[MER_WINDOW_W-1:0];
             end
+            WR_PHASE_GAIN_WIDE: begin
+              tune_r[c].phase_wide <= gain_fields(
+                  merge_lanes(gain_word(tune_r[c].phase_wide), i_write.data, i_write.strobe));
+            end
+            WR_PHASE_GAIN_NARROW: begin
+              tune_r[c].phase_narrow <= gain_fields(
+                  merge_lanes(gain_word(tune_r[c].phase_narrow), i_write.data, i_write.strobe));
+            end
+            WR_PHASE_OFFLOAD: begin
+              if (i_write.strobe[0]) begin
+                tune_r[c].offload_shift <= i_write.data[OFFLOAD_SHIFT_W-1:0];
+              end
+            end
+            WR_LOS_MARGIN: begin
+              tune_r[c].los_margin <=
+                  16'(merge_lanes(32'(tune_r[c].los_margin), i_write.data, i_write.strobe));
+            end
             default: ;
           endcase
         end

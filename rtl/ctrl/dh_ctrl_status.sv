@@ -27,12 +27,14 @@ module dh_ctrl_status
     input logic  [            15:0]                  i_gain,
     input lock_t [NUM_CHANNELS-1:0]                  i_lock,
     input logic  [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] i_seq_state,
+    input logic  [NUM_CHANNELS-1:0]                  i_los_wait,
 
     // REGISTERS
     output logic  [NUM_CHANNELS-1:0][   STATUS_W-1:0] o_status,
     output logic  [NUM_CHANNELS-1:0][   STATUS_W-1:0] o_irq_enable,
     output lock_t [NUM_CHANNELS-1:0]                  o_lock,
     output logic  [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] o_seq_state,
+    output logic  [NUM_CHANNELS-1:0]                  o_los_wait,
     output logic  [NUM_CHANNELS-1:0][           15:0] o_agc_gain,
     output logic  [NUM_CHANNELS-1:0]                  o_pending,
     output logic                                      o_irq
@@ -47,6 +49,7 @@ module dh_ctrl_status
   lock_t [NUM_CHANNELS-1:0]                  lock_r;
   lock_t [NUM_CHANNELS-1:0]                  lock_prev_r;
   logic  [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] seq_state_r;
+  logic  [NUM_CHANNELS-1:0]                  los_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -55,12 +58,14 @@ module dh_ctrl_status
       lock_r        <= '0;
       lock_prev_r   <= '0;
       seq_state_r   <= '0;
+      los_wait_r    <= '0;
     end else begin
       clamp_valid_r <= i_clamp_valid;
       gain_valid_r  <= i_gain_valid;
       lock_r        <= i_lock;
       lock_prev_r   <= lock_r;
       seq_state_r   <= i_seq_state;
+      los_wait_r    <= i_los_wait;
     end
   end
 
@@ -149,6 +154,7 @@ module dh_ctrl_status
   assign o_irq_enable = irq_enable_r;
   assign o_lock       = lock_r;
   assign o_seq_state  = seq_state_r;
+  assign o_los_wait   = los_wait_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

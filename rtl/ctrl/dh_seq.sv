@@ -33,12 +33,18 @@ module dh_seq
     input logic                          i_pkt_valid,
     input chan_t                         i_pkt_chan,
 
+    // AGC GAIN
+    input logic                         i_gain_valid,
+    input chan_t                        i_gain_chan,
+    input logic signed [SEQ_GAIN_W-1:0] i_gain,
+
     // LOOP CONTROLS, LOCK STATE AND RESTART
     output loopctl_t       [NUM_CHANNELS-1:0]                  o_loopctl,
     output lock_t          [NUM_CHANNELS-1:0]                  o_lock,
     output logic           [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] o_state,
     output logic           [NUM_CHANNELS-1:0]                  o_restart_req,
-    output restart_cause_e [NUM_CHANNELS-1:0]                  o_restart_cause
+    output restart_cause_e [NUM_CHANNELS-1:0]                  o_restart_cause,
+    output logic           [NUM_CHANNELS-1:0]                  o_los_wait
 );
 
   localparam int FRAME_CYCLES = NUM_CHANNELS * SLOT_CYCLES;
@@ -135,6 +141,41 @@ module dh_seq
     end
   end
 
+  // GAIN MARGIN
+  // A gain post is registered, then compared with its channel's held gain,
+  // and the difference reaches the channel a cycle later.
+  localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  logic        [   NUM_CHANNELS-1:0]                 gain_hit_nxt;
+  logic        [   NUM_CHANNELS-1:0]                 gain_hit_r;
+  logic        [   NUM_CHANNELS-1:0]                 diff_hit_r;
+  logic signed [     SEQ_GAIN_W-1:0]                 gain_r;
+  logic        [           CH_W-1:0]                 gain_chan_r;
+  logic signed [SEQ_GAIN_DIFF_W-1:0]                 diff_r;
+  logic signed [   NUM_CHANNELS-1:0][SEQ_GAIN_W-1:0] held_all;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      gain_hit_nxt[c] = i_gain_valid && (i_gain_chan == chan_t'(c)) && i_enable[c] && !i_restart[c];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_hit_r <= '0;
+      diff_hit_r <= '0;
+    end else begin
+      gain_hit_r <= gain_hit_nxt;
+      diff_hit_r <= gain_hit_r & i_enable & ~i_restart;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gain_r      <= i_gain;
+    gain_chan_r <= i_gain_chan[CH_W-1:0];
+    diff_r      <= SEQ_GAIN_DIFF_W'(gain_r) - SEQ_GAIN_DIFF_W'($signed(held_all[gain_chan_r]));
+  end
+
   // CHANNELS
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
     seq_run_t       [SEQ_DETECTORS-1:0] run_r;
@@ -165,8 +206,21 @@ module dh_seq
     logic                               pending_nxt;
     logic                               clear;
     logic                               frame_fall;
+    logic                               auto_restart;
+    logic signed    [   SEQ_GAIN_W-1:0] held_r;
+    logic signed    [   SEQ_GAIN_W-1:0] held_nxt;
+    logic                               held_valid_r;
+    logic                               held_valid_nxt;
+    logic                               held_synced_r;
+    logic                               held_synced_nxt;
+    logic                               over_r;
+    logic                               over_nxt;
+    logic                               wait_r;
+    logic                               wait_nxt;
+    logic                               signal_back;
 
     assign clear = !i_enable[c] || i_restart[c];
+    assign auto_restart = i_restart[c] && pending_r;
     assign frame_fall = frame_r && !frame_in_r[c];
 
     // LOCK RUNS AND BITS
@@ -229,7 +283,7 @@ module dh_seq
       state_nxt = state_r;
       if (clear) begin
         state_nxt = i_enable[c] ? SEQ_AGC : SEQ_IDLE;
-      end else if (!i_override[c]) begin
+      end else if (!i_override[c] && !wait_r) begin
         case (state_r)
           SEQ_IDLE:  state_nxt = SEQ_AGC;
           SEQ_AGC: begin
@@ -275,7 +329,8 @@ module dh_seq
       timer_sum = timer_r + SEQ_TIMER_W'(step);
 
       timer_nxt = timer_r;
-      if (clear || i_override[c] || (state_nxt != state_r) || ((state_r == SEQ_TRACK) && frame_r)) begin
+      if (clear || i_override[c] || wait_r || (state_nxt != state_r) ||
+          ((state_r == SEQ_TRACK) && frame_r)) begin
         timer_nxt = '0;
       end else if (tick_r && !timer_r[SEQ_TIMER_W-1]) begin
         timer_nxt = timer_sum;
@@ -292,11 +347,12 @@ module dh_seq
         default:   limit = SEQ_TIMER_WHOLE_W'(i_tune[c].frame_timeout);
       endcase
       limit_reached = (timer_r[SEQ_TIMER_W-1-:SEQ_TIMER_WHOLE_W] >= limit);
-      los = !run_r[SEQ_DET_AGC].good && (run_r[SEQ_DET_AGC].count >= SEQ_AGC_UNLOCK_POSTS);
+      los = over_r ||
+          (!run_r[SEQ_DET_AGC].good && (run_r[SEQ_DET_AGC].count >= SEQ_AGC_UNLOCK_POSTS));
 
       request_nxt = 1'b0;
       cause_nxt = cause_r;
-      if (!clear && !i_override[c]) begin
+      if (!clear && !i_override[c] && !wait_r) begin
         case (state_r)
           SEQ_AGC, SEQ_FREQ, SEQ_PHASE, SEQ_FRAME: begin
             request_nxt = los || (limit_reached && (state_nxt == state_r));
@@ -308,6 +364,59 @@ module dh_seq
           end
           default: ;
         endcase
+      end
+    end
+
+    // HELD GAIN
+    // While LOCK.TS is set the held gain follows the AGC gain by one LSB per
+    // post, 1.5 dB per millisecond. The frame sync needs several packets to
+    // drop lock after the carrier goes, while the AGC lifts the noise within
+    // a few dozen symbols, so a held gain that took every post would follow
+    // the noise up and hide the loss. The first post of a lock takes the gain
+    // whole. An automatic restart keeps the held gain, a stop or a software
+    // start drops it.
+    assign held_all[c] = held_r;
+
+    always_comb begin
+      held_nxt = held_r;
+      held_valid_nxt = held_valid_r;
+      held_synced_nxt = held_synced_r && ts_r;
+      if (diff_hit_r[c] && ts_r) begin
+        held_valid_nxt  = 1'b1;
+        held_synced_nxt = 1'b1;
+        if (!held_synced_r) begin
+          held_nxt = SEQ_GAIN_W'(diff_r + SEQ_GAIN_DIFF_W'(held_r));
+        end else if (diff_r > 0) begin
+          held_nxt = held_r + 1'b1;
+        end else if (diff_r < 0) begin
+          held_nxt = held_r - 1'b1;
+        end
+      end
+      if (!i_enable[c] || (i_restart[c] && !pending_r)) begin
+        held_valid_nxt  = 1'b0;
+        held_synced_nxt = 1'b0;
+      end
+    end
+
+    // LOSS-OF-SIGNAL WAIT
+    // The restart of a loss of signal leaves the channel in AGC with its timer
+    // stopped until the AGC has settled again inside the margin.
+    always_comb begin
+      over_nxt = over_r;
+      if (diff_hit_r[c]) begin
+        over_nxt = held_valid_r && (diff_r > $signed({1'b0, i_tune[c].los_margin}));
+      end
+      if (!i_enable[c] || (i_restart[c] && !pending_r)) begin
+        over_nxt = 1'b0;
+      end
+
+      signal_back = run_r[SEQ_DET_AGC].good && (run_r[SEQ_DET_AGC].count >= SEQ_AGC_LOCK_POSTS) &&
+          !over_r;
+      wait_nxt = wait_r && !signal_back;
+      if (auto_restart && (cause_r == CAUSE_LOS)) begin
+        wait_nxt = 1'b1;
+      end else if (clear) begin
+        wait_nxt = 1'b0;
       end
     end
 
@@ -325,6 +434,11 @@ module dh_seq
         request_r <= 1'b0;
         cause_r <= CAUSE_LOS;
         pending_r <= 1'b0;
+        held_r <= '0;
+        held_valid_r <= 1'b0;
+        held_synced_r <= 1'b0;
+        over_r <= 1'b0;
+        wait_r <= 1'b0;
       end else begin
         run_r <= run_nxt;
         det_lock_r <= det_lock_nxt;
@@ -335,6 +449,11 @@ module dh_seq
         request_r <= request_nxt;
         cause_r <= cause_nxt;
         pending_r <= pending_nxt;
+        held_r <= held_nxt;
+        held_valid_r <= held_valid_nxt;
+        held_synced_r <= held_synced_nxt;
+        over_r <= over_nxt;
+        wait_r <= wait_nxt;
       end
     end
 
@@ -350,11 +469,30 @@ module dh_seq
     assign o_lock[c].ts = ts_r;
     assign o_state[c] = state_r;
     assign o_restart_cause[c] = cause_r;
+    assign o_los_wait[c] = wait_r;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_check
+    a_no_request_while_waiting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_chan[c].wait_r |-> !o_restart_req[c])
+    else $error("dh_seq: restart request for channel %0d while it waits for its signal", c);
+
+    a_held_only_with_ts :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+        g_chan[c].held_r
+    ) |-> $past(
+        g_chan[c].ts_r
+    ))
+    else $error("dh_seq: held gain of channel %0d changed without transport-stream lock", c);
+
+    a_wait_in_agc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_chan[c].wait_r && !i_override[c] |-> (o_state[c] == SEQ_AGC) && (g_chan[c].timer_r == '0))
+    else
+      $error("dh_seq: channel %0d waits for its signal outside AGC or with its timer running", c);
+
     a_request_running :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_restart_req[c] |-> i_enable[c] && !i_override[c] && !i_restart[c])

@@ -62,6 +62,10 @@ package dh_seq_pkg;
   localparam seq_symbols_t SEQ_PHASE_LIMIT = 17'd20000;
   localparam seq_symbols_t SEQ_FRAME_LIMIT = 17'd14000;
 
+  // LOSS OF SIGNAL
+  localparam int SEQ_GAIN_W = 16;  // AGC gain post, signed Q4.12 log2 of the amplitude gain
+  localparam int SEQ_GAIN_DIFF_W = SEQ_GAIN_W + 1;
+
   // Reset value of LOS_THRESH.FRAME_TIMEOUT, in symbols
   localparam logic [15:0] FRAME_TIMEOUT_RESET = 16'd12288;
   localparam logic [15:0] LOS_MARGIN_RESET = 16'd17689;  // 26 dB in Q4.12 log2 of the amplitude gain
