@@ -312,11 +312,17 @@ with the sign of its phase (plus for on-time, minus for midpoint), to its
 difference D, both 27 bits. The on-time sample that completes a sub-window
 stores S / 2^10 and D / 2^10 (17 bits each, rounded down) in place of the
 oldest of the four kept sub-windows and starts the next one from zero.
-The midpoint samples after it belong to the next sub-window. The kept
-values and the running sums travel in the channel's context.
+The midpoint samples after it belong to the next sub-window. The running
+sums, the sample count, the number of kept sub-windows and the slot of the
+oldest travel in the channel's context. The kept sub-windows sit in a
+register file of ``NUM_CHANNELS`` x 4 words of 34 bits (one
+fakeregfile_64x64), written in the power cycle of the completing sample.
 
-At the last beat of each slot the four kept sub-windows are judged, in three
-pipeline stages (two pair sums, the totals, the compare):
+At the first beat of each slot the four kept sub-windows of the slot's
+channel are read and judged. The reads fall in the slot's front cycles and
+in the cycles before them, and a write only ever falls in the cycle after a
+front, so the two ports never meet on one word. A running total takes one
+add per read, and the compare follows:
 
 - good when the sum of D exceeds 2^-6 (0.0156) of the sum of S
 - bad when it is at or below 2^-8 (0.0039) of it, which includes an
@@ -325,9 +331,9 @@ pipeline stages (two pair sums, the totals, the compare):
   four sub-windows have been kept since the start, the restart or the
   enable of the loop
 
-The verdict is posted with the slot's channel and epoch at the same beat
-(``o_lock_valid``, ``o_lock``), exactly once per slot, so a sub-window that
-completes within a slot is first judged in the channel's next slot. While
+The verdict is posted with the slot's channel and epoch at the slot's last
+beat (``o_lock_valid``, ``o_lock``), exactly once per slot, so a sub-window
+that completes within a slot is first judged in the channel's next slot. While
 ``loopctl.timing_enable`` is clear the kept sub-windows are dropped and
 every post is bad, and once the loop is enabled the posts carry neither
 verdict until four sub-windows are complete. The rounding of the kept
@@ -412,12 +418,11 @@ Unit      Fields                                       Bits   Word  RAM         
 ========= ============================================ ====== ===== ================== =====
 interp    16 x 2 accumulators (22), S (28), P (24),    759    256   fakeram7_64x256,   9
           parity, warm-up count (2)                                 3 rows per channel
-ted       last on-time and midpoint samples (2 x 32),  310    64    fakeram7_128x64,   4
-          their flags, integrator (32), hold count                  5 rows per channel
+ted       last on-time and midpoint samples (2 x 32),  174    64    fakeram7_128x64,   4
+          their flags, integrator (32), hold count                  3 rows per channel
           (6), lock detector (count 11, kept
-          sub-windows 3, next slot 2, sum and
-          difference 2 x 27, four kept sub-windows
-          4 x 2 x 17)
+          sub-windows 3, oldest slot 2, sum and
+          difference 2 x 27)
 ========= ============================================ ====== ===== ================== =====
 
 Pipelining and synthesis
@@ -462,6 +467,11 @@ interp    11    tap products, weight (18) times gain-scaled sample (18)
 interp    2     u^2 then u^3, gain times I, u^4 and gain times Q (all 18 x 18)
 ted       1     Gardner products (16 x 17, real part then imaginary part)
 ========= ===== ==================================================================
+
+These unit figures predate the sub-window lock detector. In ``make
+synth`` of the whole block at eight channels ``u_ted`` went from 969 to
+1,036 flip-flops with it, and the register file of the kept sub-windows
+adds one fakeregfile_64x64.
 
 The constant products of the Farrow pieces, the loop gains and the lock
 detector's 8 x 8 squares are not counted. Of the flip-flops of
@@ -547,9 +557,9 @@ eighth of the signal is good.
 ============ ========= =========================== ==================== ===================================
 Channel      MER       Strobes                     Integrator (offset)  Lock posts
 ============ ========= =========================== ==================== ===================================
-0, +4000 ppm 39.2 dB   4,994 for 4,994.00 symbols  -58,088 (-57,817)    first verdict after 8,194 samples,
+0, +4000 ppm 39.2 dB   4,994 for 4,994.00 symbols  -58,088 (-57,817)    first verdict after 8,201 samples,
                                                                         6,690 of 6,690 good at the end
-1, -4000 ppm 38.1 dB   7,967 for 7,967.09 symbols  28,358 (29,296)      over noise 1,139 bad and 0 good,
+1, -4000 ppm 38.1 dB   7,967 for 7,967.09 symbols  28,358 (29,296)      over noise 1,138 bad and 0 good,
                                                                         717 of 717 good at the end
 ============ ========= =========================== ==================== ===================================
 

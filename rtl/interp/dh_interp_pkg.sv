@@ -121,7 +121,6 @@ package dh_interp_pkg;
     logic [LOCK_SLOT_W-1:0]       lock_slot;   // keep that the next sub-window replaces
     logic [LOCK_SUM_W-1:0]        lock_sum;    // on + mid power of the sub-window
     logic signed [LOCK_SUM_W-1:0] lock_diff;   // on - mid power of the sub-window
-    lock_keep_t [LOCK_SUBS-1:0]   lock_keep;
   } ted_ctx_t;
 
   localparam int TED_CTX_W = $bits(ted_ctx_t);

@@ -348,7 +348,8 @@ module dh_ted
   logic [LOCK_SLOT_W-1:0] lock_slot_nxt;
   logic [LOCK_SUM_W-1:0] lock_sum_nxt;
   logic signed [LOCK_SUM_W-1:0] lock_diff_nxt;
-  lock_keep_t [LOCK_SUBS-1:0] lock_keep_nxt;
+  logic keep_we;
+  lock_keep_t keep_wdata;
   logic [LOCK_SUM_W-1:0] sum_add;
   logic signed [LOCK_SUM_W-1:0] diff_add;
 
@@ -375,12 +376,14 @@ module dh_ted
                                     : work.lock_diff - LOCK_SUM_W'(power_value_r);
 
   always_comb begin
-    lock_count_nxt = work.lock_count;
-    lock_subs_nxt  = work.lock_subs;
-    lock_slot_nxt  = work.lock_slot;
-    lock_sum_nxt   = work.lock_sum;
-    lock_diff_nxt  = work.lock_diff;
-    lock_keep_nxt  = work.lock_keep;
+    lock_count_nxt  = work.lock_count;
+    lock_subs_nxt   = work.lock_subs;
+    lock_slot_nxt   = work.lock_slot;
+    lock_sum_nxt    = work.lock_sum;
+    lock_diff_nxt   = work.lock_diff;
+    keep_we         = 1'b0;
+    keep_wdata.sum  = LOCK_KEEP_W'(sum_add >> LOCK_KEEP_SHIFT);
+    keep_wdata.diff = LOCK_KEEP_W'(diff_add >>> LOCK_KEEP_SHIFT);
     // An open loop posts bad from the slot's enable, so the kept sub-windows
     // are dropped and the loop posts neither until four are complete again.
     if (!power_enable_r) begin
@@ -395,8 +398,7 @@ module dh_ted
       if (power_on_time_r) begin
         lock_count_nxt = work.lock_count + 1'b1;
         if (work.lock_count == '1) begin
-          lock_keep_nxt[work.lock_slot].sum = LOCK_KEEP_W'(sum_add >> LOCK_KEEP_SHIFT);
-          lock_keep_nxt[work.lock_slot].diff = LOCK_KEEP_W'(diff_add >>> LOCK_KEEP_SHIFT);
+          keep_we = 1'b1;
           lock_slot_nxt = work.lock_slot + 1'b1;
           lock_sum_nxt = '0;
           lock_diff_nxt = '0;
@@ -408,51 +410,88 @@ module dh_ted
     end
   end
 
+  // KEPT SUB-WINDOWS
+  // One word per channel and sub-window. A completed sub-window is written in
+  // its power cycle, one cycle after a front. The verdict reads only in front
+  // cycles and in the cycles before them, so no read meets a write.
+  localparam int KEEP_DEPTH = NUM_CHANNELS * LOCK_SUBS;
+  localparam int KEEP_AW = $clog2(KEEP_DEPTH);
+  localparam int JUDGE_CYCLES = 8;
+  localparam logic [JUDGE_CYCLES-1:0] JUDGE_READS = 8'b0010_1101;  // cycles 0, 2, 3 and 5
+  localparam logic [JUDGE_CYCLES-1:0] JUDGE_ADDS = JUDGE_READS << 1;
+
+  logic keep_re;
+  logic [KEEP_AW-1:0] keep_raddr;
+  lock_keep_t keep_rdata;
+
+  dh_ram_1r1w #(
+      .DEPTH(KEEP_DEPTH),
+      .WIDTH($bits(lock_keep_t)),
+      .MACRO("fakeregfile_64x64")
+  ) u_keep (
+      .i_clk  (i_clk),
+      .i_we   (power_r && keep_we),
+      .i_waddr({chan_r[0][CH_W-1:0], work.lock_slot}),
+      .i_wdata(keep_wdata),
+      .i_wmask('1),
+      .i_re   (keep_re),
+      .i_raddr(keep_raddr),
+      .o_rdata(keep_rdata)
+  );
+
   // LOCK VERDICT
-  // The slot's last beat judges the four kept sub-windows: pair sums, the
-  // figure, then the compare, one add deep each.
+  // The slot's first beat starts the verdict: four reads, a running total of
+  // the sums and differences, then the compare. It is ready long before the
+  // slot's last beat posts it.
   //   good: contrast above 2^-LOCK_GOOD_SHIFT, bad: at or below 2^-LOCK_BAD_SHIFT
   logic judge;
-  logic [1:0] judge_r;
-  logic [LOCK_KEEP_W:0] pair_sum_r[2];
-  logic signed [LOCK_KEEP_W:0] pair_diff_r[2];
-  logic pair_full_r;
+  logic [JUDGE_CYCLES-2:0] judge_r;
+  logic [JUDGE_CYCLES-1:0] judge_at;  // bit k: cycle k after the judging front
+  logic [CH_W-1:0] judge_chan_r;
+  logic [LOCK_SLOT_W-1:0] judge_slot_r;
+  logic judge_full_r;
   logic [FIGURE_W-1:0] figure_sum_r;
   logic signed [FIGURE_W-1:0] figure_diff_r;
-  logic figure_full_r;
   logic verdict_good_r;
   logic verdict_bad_r;
+  logic [CH_W-1:0] verdict_chan_r;
 
-  assign judge = front && tok1_r.hdr.last;
+  assign judge = front && tok1_r.hdr.first;
+  assign judge_at = {judge_r, judge};
+  assign keep_re = |(judge_at & JUDGE_READS);
+  assign keep_raddr = judge ? {tok1_r.hdr.chan[CH_W-1:0], LOCK_SLOT_W'(0)} : {judge_chan_r, judge_slot_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       judge_r <= '0;
     end else begin
-      judge_r <= {judge_r[0], judge};
+      judge_r <= judge_at[JUDGE_CYCLES-2:0];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (judge) begin
-      for (int k = 0; k < 2; k++) begin
-        pair_sum_r[k] <= (LOCK_KEEP_W + 1)'(work.lock_keep[2*k].sum) +
-            (LOCK_KEEP_W + 1)'(work.lock_keep[2*k+1].sum);
-        pair_diff_r[k] <= (LOCK_KEEP_W + 1)'(work.lock_keep[2*k].diff) +
-            (LOCK_KEEP_W + 1)'(work.lock_keep[2*k+1].diff);
-      end
-      pair_full_r <= (work.lock_subs == LOCK_SUBS_W'(LOCK_SUBS));
+      judge_chan_r <= tok1_r.hdr.chan[CH_W-1:0];
+      judge_slot_r <= LOCK_SLOT_W'(1);
+      judge_full_r <= (work.lock_subs == LOCK_SUBS_W'(LOCK_SUBS));
+    end else if (keep_re) begin
+      judge_slot_r <= judge_slot_r + 1'b1;
     end
-    if (judge_r[0]) begin
-      figure_sum_r  <= FIGURE_W'(pair_sum_r[0]) + FIGURE_W'(pair_sum_r[1]);
-      figure_diff_r <= FIGURE_W'(pair_diff_r[0]) + FIGURE_W'(pair_diff_r[1]);
-      figure_full_r <= pair_full_r;
+
+    if (judge_at[1]) begin
+      figure_sum_r  <= FIGURE_W'(keep_rdata.sum);
+      figure_diff_r <= FIGURE_W'(keep_rdata.diff);
+    end else if (|(judge_at & JUDGE_ADDS)) begin
+      figure_sum_r  <= figure_sum_r + FIGURE_W'(keep_rdata.sum);
+      figure_diff_r <= figure_diff_r + FIGURE_W'(keep_rdata.diff);
     end
-    if (judge_r[1]) begin
-      verdict_good_r <= figure_full_r && ((COMPARE_W'(figure_diff_r) <<< LOCK_GOOD_SHIFT) > $signed(
+
+    if (judge_at[JUDGE_CYCLES-1]) begin
+      verdict_chan_r <= judge_chan_r;
+      verdict_good_r <= judge_full_r && ((COMPARE_W'(figure_diff_r) <<< LOCK_GOOD_SHIFT) > $signed(
           COMPARE_W'(figure_sum_r)
       ));
-      verdict_bad_r <= figure_full_r && ((COMPARE_W'(figure_diff_r) <<< LOCK_BAD_SHIFT) <= $signed(
+      verdict_bad_r <= judge_full_r && ((COMPARE_W'(figure_diff_r) <<< LOCK_BAD_SHIFT) <= $signed(
           COMPARE_W'(figure_sum_r)
       ));
     end
@@ -470,7 +509,6 @@ module dh_ted
       work_d.lock_slot  = lock_slot_nxt;
       work_d.lock_sum   = lock_sum_nxt;
       work_d.lock_diff  = lock_diff_nxt;
-      work_d.lock_keep  = lock_keep_nxt;
     end
     work_we = front || (back && !back_retired) || power_r;
     retired_d = retired;
@@ -550,8 +588,13 @@ module dh_ted
   else $error("dh_ted: power of channel %0d with channel %0d working", chan_r[0], work_chan);
 
   a_verdict_before_post :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) judge |-> ##[1:BACK_STAGE-1] post)
-  else $error("dh_ted: lock verdict of channel %0d not followed by its post", tok1_r.hdr.chan);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    post && enable_r[BACK_STAGE-2] |-> verdict_chan_r == chan_r[BACK_STAGE-2][CH_W-1:0])
+  else $error("dh_ted: lock post of channel %0d without its verdict", chan_r[BACK_STAGE-2]);
+
+  a_keep_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep_re |-> !(power_r && keep_we))
+  else $error("dh_ted: kept sub-window read and written in one cycle");
 
   a_no_error_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sample && held |-> !err_go)
