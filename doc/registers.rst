@@ -327,34 +327,34 @@ unchanged to the stage that uses it, and the stage's unit document gives its
 scale. The reset values are those of the stage packages, chosen so that
 software need not write these registers.
 
-================= ======= ============ ============ =======================
-Register          Bits    Field        Reset        Used by
-================= ======= ============ ============ =======================
-TIMING_GAIN_ACQ   [3:0]   KP_MANTISSA  0x0A040304   interpolator (timing
-                  [12:8]  KP_SHIFT                  loop)
+================= ======= ============= ============ =======================
+Register          Bits    Field         Reset        Used by
+================= ======= ============= ============ =======================
+TIMING_GAIN_ACQ   [3:0]   KP_MANTISSA   0x0A040304   interpolator (timing
+                  [12:8]  KP_SHIFT                   loop)
                   [19:16] KI_MANTISSA
                   [28:24] KI_SHIFT
-TIMING_GAIN_TRK   as above             0x0D040504   interpolator
-CARRIER_GAIN_ACQ  as above             0x0A090000   derotator (frequency
-                                                    loop)
-CARRIER_GAIN_TRK  as above             0x080D0807   equalizer (phase loop,
-                                                    decision-directed)
-PHASE_GAIN_WIDE   as above             below        equalizer (phase loop,
-                                                    wide fourth-power gear)
-PHASE_GAIN_NARROW as above             below        equalizer (phase loop,
-                                                    narrow fourth-power
-                                                    gear)
-PHASE_OFFLOAD     [4:0]   SHIFT        below        equalizer (frequency
-                                                    offload)
-EQ_STEP           [4:0]   CMA          0x00000000   equalizer
+TIMING_GAIN_TRK           as above      0x0D040504   interpolator
+CARRIER_GAIN_ACQ          as above      0x0A090000   derotator (frequency
+                                                     loop)
+CARRIER_GAIN_TRK          as above      0x080D0807   equalizer (phase loop,
+                                                     decision-directed)
+PHASE_GAIN_WIDE           as above      below        equalizer (phase loop,
+                                                     wide fourth-power gear)
+PHASE_GAIN_NARROW         as above      below        equalizer (phase loop,
+                                                     narrow fourth-power
+                                                     gear)
+PHASE_OFFLOAD     [4:0]   SHIFT         below        equalizer (frequency
+                                                     offload)
+EQ_STEP           [4:0]   CMA           0x00000000   equalizer
                   [12:8]  LMS
-EQ_THRESH         [15:0]  ENTER_LMS    0x40003000   equalizer
+EQ_THRESH         [15:0]  ENTER_LMS     0x40003000   equalizer
                   [31:16] EXIT_LMS
-LOS_THRESH        [15:0]  POWER        0x30000800   AGC (POWER), sequencer
-                  [31:16] FRAME_TIMEOUT             (FRAME_TIMEOUT)
-MER_WINDOW        [4:0]   LOG2_SYMBOLS 0x0000000A   MER, below
-LOS_MARGIN        [15:0]  MARGIN       0x00004519   sequencer
-================= ======= ============ ============ =======================
+LOS_THRESH        [15:0]  POWER         0x30000800   AGC (POWER), sequencer
+                  [31:16] FRAME_TIMEOUT              (FRAME_TIMEOUT)
+MER_WINDOW        [4:0]   LOG2_SYMBOLS  0x0000000A   MER, below
+LOS_MARGIN        [15:0]  MARGIN        0x00004519   sequencer
+================= ======= ============= ============ =======================
 
 The reset values of PHASE_GAIN_WIDE, PHASE_GAIN_NARROW and PHASE_OFFLOAD
 are ``PHASE_GAIN_WIDE_RESET``, ``PHASE_GAIN_NARROW_RESET`` and
