@@ -177,42 +177,64 @@ Time is counted in symbols of the channel, from the active mode, so the same
 limits apply at every symbol rate. Once per frame (``NUM_CHANNELS`` x 48
 cycles, one slot of 16 input samples of each channel) a running channel's
 timer adds RATIO / (D x 2^21) symbols, truncated to a multiple of 2^-6
-symbol. The timer is cleared at every change of state, while OVERRIDE is
-set, while the channel is not running or waits for its signal, and in TRACK
-while LOCK.FRAME is set. It stops at 65,536 symbols, which is beyond every
-limit, so it never wraps. No limit applies while the channel waits for its
-signal.
+symbol. AGC, FREQ and PHASE share one timer, which starts with the channel
+and runs on from AGC into FREQ and from FREQ into PHASE. Every other change
+of state clears it. It is also cleared while OVERRIDE is set, while the
+channel is not running or waits for its signal, and in TRACK while
+LOCK.FRAME is set. It stops at 65,536 symbols, which is beyond every limit,
+so it never wraps.
 
 ========= ================================= ======================== ==========
 State     Limit                             At the limit             Cause
 ========= ================================= ======================== ==========
-AGC       2,000 symbols                     restart request          ACQ_TIMEOUT
-FREQ      26,000 symbols                    restart request          ACQ_TIMEOUT
-PHASE     20,000 symbols                    restart request          ACQ_TIMEOUT
-FRAME     14,000 symbols                    restart request          ACQ_TIMEOUT
+AGC       1,000 symbols from the start      restart request          ACQ_TIMEOUT
+FREQ      12,500 symbols from the start     restart request          ACQ_TIMEOUT
+PHASE     20,000 symbols from the start     restart request          ACQ_TIMEOUT
+FRAME     60 packets from entering FRAME:   restart request          ACQ_TIMEOUT
+          24,480 symbols at 16-QAM, 19,584
+          at 32-QAM, 16,320 at 64-QAM,
+          13,988 at 128-QAM, 12,240 at
+          256-QAM
 TRACK     LOS_THRESH.FRAME_TIMEOUT symbols  restart request          FRAME_TIMEOUT
           with LOCK.FRAME clear
 ========= ================================= ======================== ==========
 
 The limit is reached when the whole symbols of the timer are at or above the
-limit. FRAME_TIMEOUT resets to 12,288 symbols, and a value of 0 asks for a
-restart as soon as frame lock is lost in TRACK.
+limit. No limit applies while the channel waits for its signal.
+FRAME_TIMEOUT resets to 12,288 symbols, and a value of 0 asks for a restart
+as soon as frame lock is lost in TRACK.
 
-The FREQ limit covers three windows of the timing lock detector (8,192
-symbols each). The first window after the timing loop closes still holds
-the pull-in, and in ``test-tb-closed`` timing lock rose at the end of the
-second or the third window. The FRAME limit holds 68 packets at 256-QAM and
-34 at 16-QAM. The PHASE limit leaves room for the 17,800 symbols that the
-slowest channel of ``test-tb-closed`` spent in PHASE before EQ_DD rose
-(derotator note). A limit of 10,000 symbols, run in a copy of the tree,
-passed seven channels of ``test-tb-closed`` and six of its mirror against
-eight and eight, because second acquisitions also failed.
+The limits follow the acquisition budget. The front end, from the start to
+LOCK.EQ_DD, has 20,000 symbols in the worst case at the target conditions,
+and the PHASE limit is that budget. A channel that has not reached EQ_DD by
+then has missed its budget and starts again. Within it:
 
-The limits sum to 62,000 symbols. A channel that runs into a limit has
-therefore usually missed the 50,000-symbol lock-time target already, and
-the limits decide only how soon a stuck acquisition starts again. At 1.74
-MBaud a symbol lasts four times as long as at 6.92 MBaud, and the limits
-stretch with it.
+- AGC has 1,000 symbols. The AGC settles within about 150 symbols at every
+  rate of ``test-tb-closed``, and a channel without signal is caught by the
+  loss-of-signal rule long before the limit.
+- FREQ ends 12,500 symbols after the start. The timing lock detector gives
+  its first verdict 8,192 on-time samples after the loop closes and a new
+  one every 2,048 (interpolator note), so the limit leaves the first three
+  verdicts, at about 8,350, 10,400 and 12,450 symbols from the start with
+  the AGC's 150. The carrier frequency loop locks within 5,200 to 7,000
+  symbols. The budget leaves no room for a fourth verdict.
+- PHASE has what FREQ leaves, at least 7,500 symbols. The phase loop's wide
+  and narrow gears and the equalizer's lock posts are counted from the start
+  of constant modulus in FREQ (equalizer note), so EQ_DD can rise in the
+  cycle after the channel enters PHASE.
+
+FRAME covers frame lock. The back-end note gives the packets from clean
+decisions to the first packet out of the frame sync over 20,000 Monte Carlo
+starts, at most 40. The decisions are not clean when EQ_DD rises, since LMS
+only starts then, and in ``test-tb-closed`` frame lock came 1,100 to 8,200
+symbols (5 to 40 packets) after EQ_DD at 256-QAM. We allow 60 packets,
+which is what remains of the 50,000-symbol lock-time target at 16-QAM after
+the front end's 20,000 symbols and the 12 packets of group confirmation and
+deinterleaver priming that follow frame lock in TRACK, where LOCK.FRAME
+stops the timer (20,000 + 72 x 408 = 49,376). A first acquisition that
+ends within every limit therefore meets the target at every order, at
+256-QAM with at most 34,688 symbols. A restart at a limit leaves no room
+for a second acquisition within the target, which the budget accepts.
 
 Automatic restart
 -----------------
@@ -222,10 +244,12 @@ for a restart when one of these holds, in this order of priority for the
 cause:
 
 - Loss of signal (LOS), in every state from AGC on, when either
+
   - the run of bad AGC posts has reached 16 (the AGC posts bad when its gain
     is at its limit and its output power is below LOS_THRESH.POWER), or
   - the latest AGC gain post lies more than LOS_MARGIN above the held gain
     (below).
+
 - ACQ_TIMEOUT. The timer of AGC, FREQ, PHASE or FRAME has reached its limit
   and the channel does not change state in that cycle.
 - FRAME_TIMEOUT. The channel is in TRACK and LOCK.FRAME has been clear for
@@ -350,7 +374,7 @@ Constants
 The counts of the hysteresis table are the constants
 ``SEQ_<DETECTOR>_LOCK_POSTS`` and ``SEQ_<DETECTOR>_UNLOCK_POSTS`` of
 ``dh_seq_pkg``. The limits of the time-limit table are its
-``SEQ_<STATE>_LIMIT``. FRAME_TIMEOUT
+``SEQ_<STATE>_LIMIT`` and, for FRAME, ``seq_frame_limit``. FRAME_TIMEOUT
 and LOS_MARGIN are registers, with the reset values
 ``FRAME_TIMEOUT_RESET`` and ``LOS_MARGIN_RESET`` of the same package.
 
@@ -373,48 +397,60 @@ Verification
 ------------
 
 The top-level acquisition runs of ``dv/tb/acq.mk`` are written from this
-note. We simulated the unit in a scratch testbench outside the project,
-which is not kept. It ran directed cases for every latency of the timing
-table, the normal acquisition order, equalizer fallback, LOS, every time
-limit at 6.92 MBaud and the AGC limit at 1.74 MBaud, override and stopped
-channels, and two million random cycles at 8 and at 2 channels against a
-cycle model written from this note, with no mismatch and no assertion
-failure. ``test-tb-regs``, ``test-tb-loss`` and ``test-tb-sync`` passed with
-the sequencer in place while every channel was held in override.
+note. An earlier build of the unit was simulated in a scratch testbench
+outside the project, which is not kept: directed cases for every latency of
+the timing table, the acquisition order, equalizer fallback, LOS, the time
+limits, override and stopped channels, and two million random cycles at 8
+and at 2 channels against a cycle model. The held gain, the margin rule,
+the wait for the signal and the shared front-end timer have not run in a
+unit testbench. They are checked by the assertions above and by the
+top-level runs below.
 
-We also ran ``test-tb-closed`` with the timing, carrier and equalizer lock
-detectors in place, watching the sequencer from a scratch copy of the
-testbench. Every channel had LOCK.AGC about 150 symbols after its start and
-LOCK.CARRIER after 5,200 to 7,000 symbols. LOCK.TIMING rose at about 16,600
-symbols on four channels and 24,800 on three, and channel 3 had none within
-its limit. In PHASE the MER stayed between 19.4 and 19.9 dB, as it was in
-FREQ, so the carrier phase loop did not lock, EQ_DD never rose and each
-channel was restarted at what was then its PHASE limit of 12,000 symbols.
-The run therefore still failed at that point.
+The runs below were made on this build, with the carrier loop of the
+derotator note (phase loop closed at the derotator), before the
+equalizer's phase loop. Every channel runs 256-QAM at 6.92 MBaud with a
+clock offset of 4,000 ppm and a carrier offset of 10% of either sign, so a
+run is one sample of eight acquisitions, not a worst case.
 
-With the fourth-power phase error before LMS and the order-scaled timing
-detector, ``test-tb-closed`` and ``test-tb-closed-mirror`` pass on all
-eight channels, with first packets after 15,554 to 46,561 symbols and MER
-43.7 to 44.6 dB. Five channels of the sixteen were restarted once at a
-time limit, four at the PHASE limit and one at the FREQ limit for lack of
-timing lock. The derotator note gives every channel.
+=========================== ========================= =========================
+Figure                      ``test-tb-closed``        ``test-tb-closed-mirror``
+=========================== ========================= =========================
+LOCK.TIMING (from start)    8,400 to 12,560 symbols,  8,380 to 10,450 symbols
+                            one channel none by the
+                            FREQ limit
+Front end, start to EQ_DD,  9,600 to 16,400 symbols   9,400 to 13,600 symbols
+acquisitions that reached
+it
+Restarts at a limit         5 (4 PHASE, 1 FREQ)       4 (PHASE)
+Transport stream within     7 of 8 channels (channel  7 of 8 channels (channel
+50,000 symbols              5 restarted twice at the  7 restarted twice at the
+                            PHASE limit)              PHASE limit)
+=========================== ========================= =========================
 
-In ``test-tb-los`` the channel that loses its signal was restarted 36 times
-during the loss, with AUTO_RESTART and LOS set, the state back in AGC and
-the active mode kept. Its other checks passed, and the run failed only
-because no channel reached transport-stream lock.
+Timing lock came at the first, second or third verdict of the lock
+detector, 8,192, 10,240 and 12,288 on-time samples after FREQ began. The
+current carrier loop needed more than the 7,500 to 11,600 symbols that the
+front-end budget left it in PHASE on 8 of the 25 acquisitions of both
+runs, and on one channel of each it failed twice, so both runs fail.
+Before this build, with 20,000 symbols for PHASE alone (62,000 for all
+steps) and a timing window of 8,192 samples, both runs passed on every
+channel. The budget's limits are kept, because the
+front end must meet 20,000 symbols with the equalizer's phase loop, which
+these runs do not contain. They are to be repeated once it is in.
 
-In ``test-tb-pullin`` channel 7 (64-QAM at 6.92 MBaud, +2,000 ppm and -6%
-carrier offset) went through every state on its seventh acquisition. From
-that restart LOCK.AGC came after 150 symbols, LOCK.CARRIER after 5,200,
-LOCK.TIMING after 24,800 (the third timing window), EQ_DD 7,200 symbols
-into PHASE, frame lock 2,800 symbols later and LOCK.TS 4,400 symbols after
-that, about 39,000 symbols in all, with the MER at 36.7 dB in TRACK. The
-wait for timing lock was the longest step. Channels 0, 1 and 4 were
-restarted at their PHASE limit as above. Channels 2, 3, 5 and 6 (64- and
-16-QAM) had carrier lock but no timing lock within the FREQ limit at every
-attempt, and the run fails. On the current build the run passes on seven
-channels of eight and fails on channel 6 (16-QAM at 1.74 MBaud), whose
-first acquisition was restarted at the PHASE limit and whose second
-reached frame lock at 48,583 symbols but delivered no packet within
-50,000.
+In ``test-tb-los`` channel 3 loses its signal without noise for 40,000
+input samples while the other seven run on. The sequencer restarted it
+once, shortly after the loss began, with AUTO_RESTART and LOS set.
+The channel then waited in AGC with LOCK reading 0x140 (state AGC and
+LOCK.LOS) and made no further restart. LOCK.AGC rose when the signal
+returned, and the stream was back 36,550 symbols later, after
+one restart at the PHASE limit. The other seven channels saw no restart
+and lost no packet. The run fails for two reasons outside the wait: the
+first acquisition of channel 3 restarted twice at the PHASE limit and had
+no transport stream within 50,000 symbols, and the run expects LOCK to
+read exactly 0x100 during the wait, which LOCK.LOS now prevents. The
+noise-floor case (carrier removed, noise kept) has not been run.
+
+``test-tb-regs`` passes. ``test-tb-regmap`` fails on the four new
+registers, which its list of the register map does not hold yet, so it
+expects PSLVERR at 0x048 to 0x054 of every channel block.

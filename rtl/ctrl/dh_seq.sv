@@ -197,6 +197,7 @@ module dh_seq
     logic           [   SEQ_STEP_W-1:0] step;
     seq_symbols_t                       limit;
     logic                               limit_reached;
+    logic                               front_end_step;
     logic                               los;
     logic                               request_r;
     logic                               request_nxt;
@@ -328,8 +329,13 @@ module dh_seq
       endcase
       timer_sum = timer_r + SEQ_TIMER_W'(step);
 
+      // AGC, FREQ and PHASE share one timer from the start, so a step that
+      // ends early leaves its time to the next.
+      front_end_step = ((state_r == SEQ_AGC) && (state_nxt == SEQ_FREQ)) ||
+          ((state_r == SEQ_FREQ) && (state_nxt == SEQ_PHASE));
+
       timer_nxt = timer_r;
-      if (clear || i_override[c] || wait_r || (state_nxt != state_r) ||
+      if (clear || i_override[c] || wait_r || ((state_nxt != state_r) && !front_end_step) ||
           ((state_r == SEQ_TRACK) && frame_r)) begin
         timer_nxt = '0;
       end else if (tick_r && !timer_r[SEQ_TIMER_W-1]) begin
@@ -343,7 +349,7 @@ module dh_seq
         SEQ_AGC:   limit = SEQ_AGC_LIMIT;
         SEQ_FREQ:  limit = SEQ_FREQ_LIMIT;
         SEQ_PHASE: limit = SEQ_PHASE_LIMIT;
-        SEQ_FRAME: limit = SEQ_FRAME_LIMIT;
+        SEQ_FRAME: limit = seq_frame_limit(i_mode[c].order);
         default:   limit = SEQ_TIMER_WHOLE_W'(i_tune[c].frame_timeout);
       endcase
       limit_reached = (timer_r[SEQ_TIMER_W-1-:SEQ_TIMER_WHOLE_W] >= limit);

@@ -56,11 +56,23 @@ package dh_seq_pkg;
 
   typedef logic [SEQ_TIMER_WHOLE_W-1:0] seq_symbols_t;
 
-  // Time limits of the acquisition steps, in symbols
-  localparam seq_symbols_t SEQ_AGC_LIMIT = 17'd2000;
-  localparam seq_symbols_t SEQ_FREQ_LIMIT = 17'd26000;
+  // Time limits of the acquisition steps, in symbols. AGC, FREQ and PHASE
+  // count from the start, within the front end's 20,000 symbols. FRAME
+  // allows 60 packets of 1,632 bits at the order's bits per symbol.
+  localparam seq_symbols_t SEQ_AGC_LIMIT = 17'd1000;
+  localparam seq_symbols_t SEQ_FREQ_LIMIT = 17'd12500;
   localparam seq_symbols_t SEQ_PHASE_LIMIT = 17'd20000;
-  localparam seq_symbols_t SEQ_FRAME_LIMIT = 17'd14000;
+  localparam int SEQ_FRAME_BITS = 60 * 1632;
+
+  function automatic seq_symbols_t seq_frame_limit(dh_pkg::qam_e order);
+    case (order)
+      dh_pkg::QAM16:  return seq_symbols_t'(SEQ_FRAME_BITS / 4);
+      dh_pkg::QAM32:  return seq_symbols_t'(SEQ_FRAME_BITS / 5);
+      dh_pkg::QAM64:  return seq_symbols_t'(SEQ_FRAME_BITS / 6);
+      dh_pkg::QAM128: return seq_symbols_t'(SEQ_FRAME_BITS / 7);
+      default:        return seq_symbols_t'(SEQ_FRAME_BITS / 8);
+    endcase
+  endfunction
 
   // LOSS OF SIGNAL
   localparam int SEQ_GAIN_W = 16;  // AGC gain post, signed Q4.12 log2 of the amplitude gain
