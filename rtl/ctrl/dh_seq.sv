@@ -358,7 +358,7 @@ module dh_seq
 
       request_nxt = 1'b0;
       cause_nxt = cause_r;
-      if (!clear && !i_override[c] && !wait_r) begin
+      if (!clear && !i_override[c]) begin
         case (state_r)
           SEQ_AGC, SEQ_FREQ, SEQ_PHASE, SEQ_FRAME: begin
             request_nxt = los || (limit_reached && (state_nxt == state_r));
@@ -370,6 +370,12 @@ module dh_seq
           end
           default: ;
         endcase
+      end
+
+      // A channel that waits for its signal asks for nothing
+      if (wait_r) begin
+        request_nxt = 1'b0;
+        cause_nxt   = cause_r;
       end
     end
 
