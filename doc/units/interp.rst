@@ -385,6 +385,25 @@ locked verdict not good, roll-off     0.039        0.14%
 0.15
 ===================================== ============ ============ =============
 
+``make test-tb-lockdet`` (roll-off 0.15) and ``make test-tb-lockdet-011``
+(0.11, loaded set) count the verdicts against the testbench's timing
+truth, at 256-QAM and 6.92 MBaud with the loops closed by the sequencer and
+channels restarted after each transport-stream lock. Both were run on this
+build merged with the equalizer's phase loop and the derotator's offload:
+
+============ ============================== ============================ ==============================
+Roll-off     False good while slipping      Acquisitions with a false    Unlocks while locked
+                                            timing lock
+============ ============================== ============================ ==============================
+0.15         0 in 137 verdicts              0 in 33                      0 in 188 verdicts
+0.11         0 in 157 verdicts              0 in 37                      0 in 160 verdicts
+============ ============================== ============================ ==============================
+
+None of the counts exceeds the estimate. The samples are small: no false
+good in about 150 verdicts bounds the rate only at 2% (95%), so the runs
+confirm the estimate of false locks without narrowing it, and say nothing
+of false unlocks at the rates above.
+
 A single bad verdict drops LOCK.TIMING, because the verdict is posted in
 every slot until the next one and the sequencer needs 16 bad posts in a
 row. Verdicts overlap by three quarters of their window, so false ones come
@@ -583,8 +602,10 @@ Known issues
   restarts it where the signal starts, as an acquisition timeout would. The
   same was seen at other levels and gains.
 - The lock detector's false-lock and false-unlock rates are a Gaussian
-  estimate. It has run at the top level only in the acquisition runs at
-  roll-off 0.15 (sequencer note), not at 0.11 or with echoes.
+  estimate. The counting runs found no false verdict, but in about 150
+  verdicts per case, which confirms neither rate. With the echo profiles of
+  ``test-tb-echo`` every channel had timing lock at the first verdict, seen
+  by a probe in a scratch copy of that run, which itself fails at EQ_DD.
 - No unit test sets the level-step flag, so the hold of the detector and of
   the lock sums is checked only by the assertions of ``dh_ted`` and the
   top-level step runs.
