@@ -406,50 +406,64 @@ the wait for the signal and the shared front-end timer have not run in a
 unit testbench. They are checked by the assertions above and by the
 top-level runs below.
 
-The runs below were made on this build, with the carrier loop of the
-derotator note (phase loop closed at the derotator), before the
-equalizer's phase loop. Every channel runs 256-QAM at 6.92 MBaud with a
-clock offset of 4,000 ppm and a carrier offset of 10% of either sign, so a
-run is one sample of eight acquisitions, not a worst case.
+The runs below were made on this build merged with the equalizer's phase
+loop, the derotator's offload and the AGC's level-step detector, which
+land beside it. Every channel of ``test-tb-closed`` and its mirror runs
+256-QAM at 6.92 MBaud with a clock offset of 4,000 ppm and a carrier
+offset of 10% of either sign, so a run is one sample of eight
+acquisitions, not a worst case.
 
 =========================== ========================= =========================
 Figure                      ``test-tb-closed``        ``test-tb-closed-mirror``
 =========================== ========================= =========================
-LOCK.TIMING (from start)    8,400 to 12,560 symbols,  8,380 to 10,450 symbols
-                            one channel none by the
-                            FREQ limit
-Front end, start to EQ_DD,  9,600 to 16,400 symbols   9,400 to 13,600 symbols
-acquisitions that reached
-it
-Restarts at a limit         5 (4 PHASE, 1 FREQ)       4 (PHASE)
-Transport stream within     7 of 8 channels (channel  7 of 8 channels (channel
-50,000 symbols              5 restarted twice at the  7 restarted twice at the
-                            PHASE limit)              PHASE limit)
+Result                      passed                    passed
+Front end, start to EQ_DD   5,758 to 12,558 symbols   5,755 to 10,449 symbols
+First packet                10,654 to 28,609 symbols  12,285 to 17,191 symbols
+Restarts at a limit         1 (FREQ, no timing lock   none
+                            by 12,500 symbols)
 =========================== ========================= =========================
 
 Timing lock came at the first, second or third verdict of the lock
-detector, 8,192, 10,240 and 12,288 on-time samples after FREQ began. The
-current carrier loop needed more than the 7,500 to 11,600 symbols that the
-front-end budget left it in PHASE on 8 of the 25 acquisitions of both
-runs, and on one channel of each it failed twice, so both runs fail.
-Before this build, with 20,000 symbols for PHASE alone (62,000 for all
-steps) and a timing window of 8,192 samples, both runs passed on every
-channel. The budget's limits are kept, because the
-front end must meet 20,000 symbols with the equalizer's phase loop, which
-these runs do not contain. They are to be repeated once it is in.
+detector, 8,192, 10,240 and 12,288 on-time samples after FREQ began, and
+EQ_DD rose within 600 symbols of PHASE, mostly in the same cycle. A
+channel that reaches frame lock in constant modulus reaches EQ_DD in TRACK,
+which gives the front ends below 8,192 symbols. ``test-tb-pullin`` (16-,
+64- and 256-QAM at 6.92 and 1.74 MBaud, up to 4,000 ppm and 12% carrier
+offset) passed on the merged build with every channel on its first
+acquisition: front ends of 4,994 to 10,767 symbols and first packets after
+9,820 to 21,245 symbols, the latest at 16-QAM and 1.74 MBaud. In
+``test-tb-los-noise``
+two further channels restarted at the FREQ limit in their first
+acquisition and still delivered their first packet within 30,300 symbols.
 
-In ``test-tb-los`` channel 3 loses its signal without noise for 40,000
-input samples while the other seven run on. The sequencer restarted it
-once, shortly after the loss began, with AUTO_RESTART and LOS set.
-The channel then waited in AGC with LOCK reading 0x140 (state AGC and
-LOCK.LOS) and made no further restart. LOCK.AGC rose when the signal
-returned, and the stream was back 36,550 symbols later, after
-one restart at the PHASE limit. The other seven channels saw no restart
-and lost no packet. The run fails for two reasons outside the wait: the
-first acquisition of channel 3 restarted twice at the PHASE limit and had
-no transport stream within 50,000 symbols, and the run expects LOCK to
-read exactly 0x100 during the wait, which LOCK.LOS now prevents. The
-noise-floor case (carrier removed, noise kept) has not been run.
+On this build alone, with the phase loop still closed at the derotator,
+both runs fail: the carrier loop needed more than the 7,500 to 11,600
+symbols that the front-end budget left it in PHASE on 8 of 25
+acquisitions, and one channel of each run missed the 50,000-symbol target
+after two restarts at the PHASE limit. Before this build, with 20,000
+symbols for PHASE alone (62,000 for all steps), both runs passed there.
+
+In ``test-tb-los`` channel 3 loses its signal for 40,000 input samples
+while the other seven run on. On the merged build the run passes. The
+sequencer restarted the channel once, 25 symbols after the loss began,
+with AUTO_RESTART and LOS set. The channel then waited in AGC, and all 468
+reads of LOCK in the wait gave 0x140 (state AGC and LOCK.LOS). It made no
+further restart, and the stream was back 13,686 symbols after the signal
+returned, without a restart. On this build alone the wait was the same,
+but the first acquisition of channel 3 missed the target after two
+restarts at the PHASE limit, and the run's check there still expects LOCK
+to read 0x100 in the wait, which LOCK.LOS prevents.
+
+``test-tb-los-noise`` repeats the loss with AWGN 30 dB below the signal
+(Es/N0 33.6 dB), which stays when the carrier goes. This is the margin
+rule's case. On the merged build the channel was restarted once, 25
+symbols after the loss began, with LOS set, and waited in AGC with LOS.
+The AGC settled on the noise, so LOCK.AGC rose in the wait (LOCK 0x141).
+No further restart followed, and the stream was back 15,341 symbols after
+the carrier returned. The run still fails: its event check expects the
+reacquisition to begin with a rise of LOCK.AGC, which had already risen in
+the wait, and two other channels had restarted at the FREQ limit before
+the loss.
 
 ``test-tb-regs`` passes. ``test-tb-regmap`` fails on the four new
 registers, which its list of the register map does not hold yet, so it
