@@ -337,14 +337,14 @@ TIMING_GAIN_ACQ   [3:0]   KP_MANTISSA   0x0A040304   interpolator (timing
 TIMING_GAIN_TRK           as above      0x0D040504   interpolator
 CARRIER_GAIN_ACQ          as above      0x0A090000   derotator (frequency
                                                      loop)
-CARRIER_GAIN_TRK          as above      0x080D0807   equalizer (phase loop,
+CARRIER_GAIN_TRK          as above      0x140B0D0D   equalizer (phase loop,
                                                      decision-directed)
-PHASE_GAIN_WIDE           as above      below        equalizer (phase loop,
+PHASE_GAIN_WIDE           as above      0x0D070706   equalizer (phase loop,
                                                      wide fourth-power gear)
-PHASE_GAIN_NARROW         as above      below        equalizer (phase loop,
+PHASE_GAIN_NARROW         as above      0x130C0A08   equalizer (phase loop,
                                                      narrow fourth-power
                                                      gear)
-PHASE_OFFLOAD     [4:0]   SHIFT         below        equalizer (frequency
+PHASE_OFFLOAD     [4:0]   SHIFT         0x0000000A   equalizer (frequency
                                                      offload)
 EQ_STEP           [4:0]   CMA           0x00000000   equalizer
                   [12:8]  LMS
@@ -358,12 +358,14 @@ LOS_MARGIN        [15:0]  MARGIN        0x00004519   sequencer
 
 The reset values of PHASE_GAIN_WIDE, PHASE_GAIN_NARROW and PHASE_OFFLOAD
 are ``PHASE_GAIN_WIDE_RESET``, ``PHASE_GAIN_NARROW_RESET`` and
-``OFFLOAD_SHIFT_RESET`` of ``dh_eq_pkg``, which the equalizer note gives with
-their reasons. The header repeats the values of the current package.
+``OFFLOAD_SHIFT_RESET`` of ``dh_eq_pkg``, and that of CARRIER_GAIN_TRK is
+``CARRIER_GAIN_TRK_RESET`` of ``dh_derot_pkg``, set to the equalizer's
+decision-directed gain. The equalizer note gives their reasons.
 
 LOS_MARGIN is an amplitude gain in the format of AGC_GAIN (Q4.12, base-2
 logarithm), unsigned, so 4,096 is 6.02 dB. Its reset value is
-``LOS_MARGIN_RESET`` of ``dh_seq_pkg``, 17,689 or 26 dB. The sequencer
+``LOS_MARGIN_RESET`` of ``dh_seq_pkg``, 17,689 or 26 dB. All 16 bits read
+back as written, and the sequencer compares with bits [15:6] only. The sequencer
 declares loss of signal when the AGC gain rises more than LOS_MARGIN above
 the gain it holds from the channel's last transport-stream lock (sequencer
 note).

@@ -293,11 +293,14 @@ never fires. Without the rule the frame timeout restarted such a channel
 again and again without LOS status.
 
 The held gain is the AGC gain at the channel's last transport-stream lock.
-While LOCK.TS is set every gain post of the channel moves the held gain one
-LSB (2^-12, 0.0015 dB) towards the posted gain, except the first post of a
-lock, which the held gain takes whole. A post moves the held gain only if
-LOCK.TS is set in the cycle of the update. The AGC posts once per slot, so
-the held gain follows the signal's level at up to 1.5 dB per millisecond.
+It is kept, and compared, in Q4.6 (steps of 2^-6 of the base-2 logarithm,
+0.094 dB), so the posted gain and LOS_MARGIN lose their six low bits there
+and the reset margin acts as 17,664 (25.96 dB). While LOCK.TS is set, the
+post of the channel in one frame out of 64 moves the held gain one step
+towards the posted gain, and the first post of a lock sets it to the posted
+gain. A post moves the held gain only if LOCK.TS is set in the cycle of the
+update. The AGC posts once per frame, so the held gain follows the
+signal's level at up to 1.5 dB per millisecond.
 It does not take every post because LOCK.TS falls only when the frame sync
 has missed FSYNC.MISSES sync bytes, three packets at the reset value (612
 symbols at 256-QAM, 1,224 at 16-QAM), while the AGC lifts the noise within
@@ -309,7 +312,7 @@ Every automatic restart keeps the held gain, so the margin rule still works
 in the wait that follows a loss. A stop or a software start drops it, and
 before the first transport-stream lock after that there is no held gain and
 only the power rule applies. A difference is taken as gain minus held gain
-in 17 bits, so it never wraps, and LOS_MARGIN is unsigned.
+in 11 bits, so it never wraps, and LOS_MARGIN is unsigned.
 
 Equalizer fallback
 ------------------

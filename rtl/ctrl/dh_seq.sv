@@ -36,7 +36,9 @@ module dh_seq
     // AGC GAIN
     input logic                         i_gain_valid,
     input chan_t                        i_gain_chan,
-    input logic signed [SEQ_GAIN_W-1:0] i_gain,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic signed [SEQ_GAIN_W-1:0] i_gain,        // compared in Q4.6
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // LOOP CONTROLS, LOCK STATE AND RESTART
     output loopctl_t       [NUM_CHANNELS-1:0]                  o_loopctl,
@@ -146,13 +148,15 @@ module dh_seq
   // and the difference reaches the channel a cycle later.
   localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
-  logic        [   NUM_CHANNELS-1:0]                 gain_hit_nxt;
-  logic        [   NUM_CHANNELS-1:0]                 gain_hit_r;
-  logic        [   NUM_CHANNELS-1:0]                 diff_hit_r;
-  logic signed [     SEQ_GAIN_W-1:0]                 gain_r;
-  logic        [           CH_W-1:0]                 gain_chan_r;
-  logic signed [SEQ_GAIN_DIFF_W-1:0]                 diff_r;
-  logic signed [   NUM_CHANNELS-1:0][SEQ_GAIN_W-1:0] held_all;
+  logic        [        NUM_CHANNELS-1:0]                 gain_hit_nxt;
+  logic        [        NUM_CHANNELS-1:0]                 gain_hit_r;
+  logic        [        NUM_CHANNELS-1:0]                 diff_hit_r;
+  logic signed [          SEQ_HELD_W-1:0]                 gain_r;
+  logic        [                CH_W-1:0]                 gain_chan_r;
+  logic signed [     SEQ_HELD_DIFF_W-1:0]                 diff_r;
+  logic signed [        NUM_CHANNELS-1:0][SEQ_HELD_W-1:0] held_all;
+  logic        [SEQ_SLEW_FRAMES_LOG2-1:0]                 slew_count_r;
+  logic                                                   slew_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -171,9 +175,21 @@ module dh_seq
   end
 
   always_ff @(posedge i_clk) begin
-    gain_r      <= i_gain;
+    gain_r      <= i_gain[SEQ_GAIN_W-1:SEQ_HELD_SHIFT];
     gain_chan_r <= i_gain_chan[CH_W-1:0];
-    diff_r      <= SEQ_GAIN_DIFF_W'(gain_r) - SEQ_GAIN_DIFF_W'($signed(held_all[gain_chan_r]));
+    diff_r      <= SEQ_HELD_DIFF_W'(gain_r) - SEQ_HELD_DIFF_W'($signed(held_all[gain_chan_r]));
+  end
+
+  // Every channel posts once per frame, so a step in one frame of 64 moves
+  // each held gain at most once in 64 posts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slew_count_r <= '0;
+      slew_r <= 1'b0;
+    end else if (tick_r) begin
+      slew_count_r <= slew_count_r + 1'b1;
+      slew_r <= (slew_count_r == '0);
+    end
   end
 
   // CHANNELS
@@ -208,8 +224,8 @@ module dh_seq
     logic                               clear;
     logic                               frame_fall;
     logic                               auto_restart;
-    logic signed    [   SEQ_GAIN_W-1:0] held_r;
-    logic signed    [   SEQ_GAIN_W-1:0] held_nxt;
+    logic signed    [   SEQ_HELD_W-1:0] held_r;
+    logic signed    [   SEQ_HELD_W-1:0] held_nxt;
     logic                               held_valid_r;
     logic                               held_valid_nxt;
     logic                               held_synced_r;
@@ -380,8 +396,8 @@ module dh_seq
     end
 
     // HELD GAIN
-    // While LOCK.TS is set the held gain follows the AGC gain by one LSB per
-    // post, 1.5 dB per millisecond. The frame sync needs several packets to
+    // While LOCK.TS is set the held gain follows the AGC gain by one step of
+    // 2^-6 (0.09 dB) in 64 posts, 1.5 dB per millisecond. The frame sync needs several packets to
     // drop lock after the carrier goes, while the AGC lifts the noise within
     // a few dozen symbols, so a held gain that took every post would follow
     // the noise up and hide the loss. The first post of a lock takes the gain
@@ -397,7 +413,9 @@ module dh_seq
         held_valid_nxt  = 1'b1;
         held_synced_nxt = 1'b1;
         if (!held_synced_r) begin
-          held_nxt = SEQ_GAIN_W'(diff_r + SEQ_GAIN_DIFF_W'(held_r));
+          held_nxt = SEQ_HELD_W'(diff_r + SEQ_HELD_DIFF_W'(held_r));
+        end else if (!slew_r) begin
+          held_nxt = held_r;
         end else if (diff_r > 0) begin
           held_nxt = held_r + 1'b1;
         end else if (diff_r < 0) begin
@@ -416,7 +434,8 @@ module dh_seq
     always_comb begin
       over_nxt = over_r;
       if (diff_hit_r[c]) begin
-        over_nxt = held_valid_r && (diff_r > $signed({1'b0, i_tune[c].los_margin}));
+        over_nxt = held_valid_r &&
+            (diff_r > $signed({1'b0, i_tune[c].los_margin[SEQ_GAIN_W-1:SEQ_HELD_SHIFT]}));
       end
       if (!i_enable[c] || (i_restart[c] && !pending_r)) begin
         over_nxt = 1'b0;

@@ -60,7 +60,7 @@ package dh_seq_pkg;
   // count from the start, within the front end's 20,000 symbols. FRAME
   // allows 60 packets of 1,632 bits at the order's bits per symbol.
   localparam seq_symbols_t SEQ_AGC_LIMIT = 17'd1000;
-  localparam seq_symbols_t SEQ_FREQ_LIMIT = 17'd12500;
+  localparam seq_symbols_t SEQ_FREQ_LIMIT = 17'd16750;
   localparam seq_symbols_t SEQ_PHASE_LIMIT = 17'd20000;
   localparam int SEQ_FRAME_BITS = 60 * 1632;
 
@@ -76,7 +76,10 @@ package dh_seq_pkg;
 
   // LOSS OF SIGNAL
   localparam int SEQ_GAIN_W = 16;  // AGC gain post, signed Q4.12 log2 of the amplitude gain
-  localparam int SEQ_GAIN_DIFF_W = SEQ_GAIN_W + 1;
+  localparam int SEQ_HELD_SHIFT = 6;  // held gain and margin compare in Q4.6
+  localparam int SEQ_HELD_W = SEQ_GAIN_W - SEQ_HELD_SHIFT;
+  localparam int SEQ_HELD_DIFF_W = SEQ_HELD_W + 1;
+  localparam int SEQ_SLEW_FRAMES_LOG2 = 6;  // the held gain steps once in 64 frames
 
   // Reset value of LOS_THRESH.FRAME_TIMEOUT, in symbols
   localparam logic [15:0] FRAME_TIMEOUT_RESET = 16'd12288;
