@@ -188,7 +188,7 @@ so it never wraps.
 State     Limit                             At the limit             Cause
 ========= ================================= ======================== ==========
 AGC       1,000 symbols from the start      restart request          ACQ_TIMEOUT
-FREQ      12,500 symbols from the start     restart request          ACQ_TIMEOUT
+FREQ      16,750 symbols from the start     restart request          ACQ_TIMEOUT
 PHASE     20,000 symbols from the start     restart request          ACQ_TIMEOUT
 FRAME     60 packets from entering FRAME:   restart request          ACQ_TIMEOUT
           24,480 symbols at 16-QAM, 19,584
@@ -212,16 +212,18 @@ then has missed its budget and starts again. Within it:
 - AGC has 1,000 symbols. The AGC settles within about 150 symbols at every
   rate of ``test-tb-closed``, and a channel without signal is caught by the
   loss-of-signal rule long before the limit.
-- FREQ ends 12,500 symbols after the start. The timing lock detector gives
+- FREQ ends 16,750 symbols after the start. The timing lock detector gives
   its first verdict 8,192 on-time samples after the loop closes and a new
-  one every 2,048 (interpolator note), so the limit leaves the first three
-  verdicts, at about 8,350, 10,400 and 12,450 symbols from the start with
-  the AGC's 150. The carrier frequency loop locks within 5,200 to 7,000
-  symbols. The budget leaves no room for a fourth verdict.
-- PHASE has what FREQ leaves, at least 7,500 symbols. The phase loop's wide
-  and narrow gears and the equalizer's lock posts are counted from the start
-  of constant modulus in FREQ (equalizer note), so EQ_DD can rise in the
-  cycle after the channel enters PHASE.
+  one every 2,048 (interpolator note), so the limit leaves five verdicts,
+  the last at about 16,550 symbols from the start with the AGC's 150. The
+  carrier frequency loop locks within 5,200 to 7,000 symbols. At roll-off
+  0.11 a locked loop misses the good threshold on about one verdict in
+  20 (estimate), and a first verdict still holds part of the pull-in.
+- PHASE has what FREQ leaves, at least 3,250 symbols. With the equalizer's
+  phase loop, EQ_DD rose within 600 symbols of PHASE in the runs below,
+  because the wide and narrow gears and the equalizer's lock posts are
+  counted from the start of constant modulus in FREQ (equalizer note), so
+  EQ_DD can rise in the cycle after the channel enters PHASE.
 
 FRAME covers frame lock. The back-end note gives the packets from clean
 decisions to the first packet out of the frame sync over 20,000 Monte Carlo
@@ -411,9 +413,10 @@ top-level runs below.
 
 The runs below were made on this build merged with the equalizer's phase
 loop, the derotator's offload and the AGC's level-step detector, which
-land beside it. Every channel of ``test-tb-closed`` and its mirror runs
-256-QAM at 6.92 MBaud with a clock offset of 4,000 ppm and a carrier
-offset of 10% of either sign, so a run is one sample of eight
+land beside it. Unless stated otherwise they ran with the earlier FREQ
+limit of 12,500 symbols. Every channel of ``test-tb-closed`` and its
+mirror runs 256-QAM at 6.92 MBaud with a clock offset of 4,000 ppm and a
+carrier offset of 10% of either sign, so a run is one sample of eight
 acquisitions, not a worst case.
 
 =========================== ========================= =========================
@@ -438,6 +441,16 @@ acquisition: front ends of 4,994 to 10,767 symbols and first packets after
 ``test-tb-los-noise``
 two further channels restarted at the FREQ limit in their first
 acquisition and still delivered their first packet within 30,300 symbols.
+
+With the FREQ limit of 16,750 symbols, ``test-tb-closed`` passed again
+with the same front ends, channel 7 being restarted once at the FREQ limit
+with its timing loop held at a wrong rate (first packet after 31,875
+symbols). In ``test-tb-lockdet-011`` (roll-off 0.11, three channels
+restarted by software after every transport-stream lock, 8,000,000
+cycles) 19 acquisitions reached the transport stream, all within 50,000
+symbols, with 2 restarts at a limit. With the limit of 12,500 the same run
+gave 11, of which 9 within 50,000, with 22 restarts, most of them with the
+timing loop locked but no good verdict yet.
 
 On this build alone, with the phase loop still closed at the derotator,
 both runs fail: the carrier loop needed more than the 7,500 to 11,600
