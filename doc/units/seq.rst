@@ -452,6 +452,19 @@ symbols, with 2 restarts at a limit. With the limit of 12,500 the same run
 gave 11, of which 9 within 50,000, with 22 restarts, most of them with the
 timing loop locked but no good verdict yet.
 
+We also tried closing the timing loop in FREQ only once LOCK.CARRIER is
+set, in a copy of the tree with the limit of 16,750 symbols. The channels
+restarted above had their timing integrator at a rate of the wrong sign
+(about -4,300 ppm against +4,000) when the carrier locked, which suggests
+that the uncorrected carrier offset biases the timing error. With the loop
+closed at carrier lock, ``test-tb-closed``, its mirror and the first
+acquisitions of ``test-tb-los-noise`` had no restart, with front ends of
+8,077 to 13,967 symbols. But in ``test-tb-pullin`` channel 5 (64-QAM, 1.74
+MBaud, -4,000 ppm, +12%) then had no timing lock within the FREQ limit
+twice and missed the target, where it had passed with the loop closed
+from the start. With one run of each, we kept the loop closed from the
+start of FREQ.
+
 On this build alone, with the phase loop still closed at the derotator,
 both runs fail: the carrier loop needed more than the 7,500 to 11,600
 symbols that the front-end budget left it in PHASE on 8 of 25
