@@ -491,8 +491,10 @@ The AGC settled on the noise, so LOCK.AGC rose in the wait (LOCK 0x141).
 No further restart followed, and the stream was back 15,341 symbols after
 the carrier returned. The run still fails: its event check expects the
 reacquisition to begin with a rise of LOCK.AGC, which had already risen in
-the wait, and two other channels had restarted at the FREQ limit before
-the loss.
+the wait, and other channels had restarted at the FREQ limit before the
+loss (two with the limit of 12,500 symbols, one with 16,750). The figures
+of both loss-of-signal runs agreed within one symbol with the held gain in
+Q4.12 and in Q4.6.
 
 ``test-tb-regs`` passes. ``test-tb-regmap`` fails on the four new
 registers, which its list of the register map does not hold yet, so it
