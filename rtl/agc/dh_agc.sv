@@ -72,6 +72,18 @@ module dh_agc
     return (shift > limit) ? limit : shift;
   endfunction
 
+  // Out-of-window rail level: 2^(7 + n) with n the least integer for which
+  // 4^n >= S, so 4 to 8 times the RMS magnitude that S asks for
+  function automatic logic [SAMPLE_W-1:0] rail_level(logic [POWER_REG_W-1:0] setpoint);
+    int n;
+    n = 8;
+    for (int k = 7; k >= 0; k--) begin
+      if ({16'd0, setpoint} <= (32'd1 << (2 * k))) n = k;
+    end
+    return (RAIL_LOG2_BASE + n >= SAMPLE_W - 1) ? SAMPLE_W'(16'h7fff) :
+        SAMPLE_W'(1 << (RAIL_LOG2_BASE + n));
+  endfunction
+
   // CONTEXT STORE
   agc_ctx_t work;
   agc_ctx_t work_d;
@@ -92,7 +104,7 @@ module dh_agc
       .WORD_W      (CTX_W),
       .DRAIN_CYCLES(DRAIN),
       .RESET_CTX   ('0),
-      .MACRO       ("auto")
+      .MACRO       (CTX_MACRO)
   ) u_ctx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -149,6 +161,30 @@ module dh_agc
     end
   end
 
+  // STEP THRESHOLDS
+  // A rail is out of window when |y| >= A, which on the halved product h of
+  // the output rounding is h >= 2A - 1 or h <= -2A. Saturation is included,
+  // since A never exceeds 32,767.
+  localparam int RAIL_W = SAMPLE_W + 3;
+
+  logic        [       CH_W-1:0] work_index;
+  logic        [POWER_REG_W-1:0] work_setpoint_r;
+  logic signed [     RAIL_W-1:0] rail_high_r;
+  logic signed [     RAIL_W-1:0] rail_low_r;
+
+  assign work_index = work_chan[CH_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[1]) begin
+      work_setpoint_r <= (i_live[work_index].agc_setpoint != '0) ?
+          i_live[work_index].agc_setpoint : builtin_setpoint(i_mode[work_index].order);
+    end
+    if (stage_valid_r[2]) begin
+      rail_high_r <= (RAIL_W'(rail_level(work_setpoint_r)) <<< 1) - RAIL_W'(1);
+      rail_low_r  <= -(RAIL_W'(rail_level(work_setpoint_r)) <<< 1);
+    end
+  end
+
   // SHARED MULTIPLIERS
   // Cycle 1 squares the sample for the power sum, cycle 2 applies the gain.
   // Operands are registered a cycle ahead, so no select sits in front of the
@@ -192,10 +228,7 @@ module dh_agc
   // test runs beside it.
   localparam int HALF_W = SAMPLE_W + 2;
 
-  function automatic logic signed [SAMPLE_W-1:0] scale(logic signed [PROD_W-1:0] product,
-                                                       logic [4:0] shift);
-    logic signed [PROD_W-1:0] halved;
-    halved = product >>> (shift - 5'd1);
+  function automatic logic signed [SAMPLE_W-1:0] scale(logic signed [PROD_W-1:0] halved);
     if (halved >= PROD_W'(65535)) begin
       return 16'sd32767;
     end
@@ -204,6 +237,22 @@ module dh_agc
     end
     return SAMPLE_W'((HALF_W'(halved) + HALF_W'(1)) >>> 1);
   endfunction
+
+  logic signed [PROD_W-1:0] halved_re;
+  logic signed [PROD_W-1:0] halved_im;
+  logic                     out_of_window;
+  logic                     step_armed;
+  logic                     step_detect;
+
+  assign halved_re = prod_re_r >>> (shift_r - 5'd1);
+  assign halved_im = prod_im_r >>> (shift_r - 5'd1);
+  assign out_of_window = halved_re >= PROD_W'(rail_high_r) || halved_re <= PROD_W'(rail_low_r)
+      || halved_im >= PROD_W'(rail_high_r) || halved_im <= PROD_W'(rail_low_r);
+
+  // Detection is armed once a tracking update has followed the last jump, so
+  // the cold-start ramp runs as before.
+  assign step_armed = work.step == STEP_IDLE && work.updates != '0;
+  assign step_detect = sample3 && step_armed && out_of_window;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -218,11 +267,12 @@ module dh_agc
   always_ff @(posedge i_clk) begin
     o_tok       <= stage_tok_r[3];
     o_tok.data  <= '0;
+    o_tok.hold  <= stage_tok_r[3].hold || work.step != STEP_IDLE || step_detect;
     o_gain_chan <= stage_tok_r[3].hdr.chan;
     o_gain      <= post_r;
     if (sample3) begin
-      o_tok.data.re <= scale(prod_re_r, shift_r);
-      o_tok.data.im <= scale(prod_im_r, shift_r);
+      o_tok.data.re <= scale(halved_re);
+      o_tok.data.im <= scale(halved_im);
     end
   end
 
@@ -231,10 +281,19 @@ module dh_agc
   // so the write lands in the outgoing context.
   agc_ctx_t summed;
 
+  // The step window restarts at the first out-of-window sample, so the step
+  // jump measures the new level only.
   always_comb begin
     summed             = work;
     summed.short_sum   = work.short_sum + SHORT_W'(power_r);
     summed.short_count = work.short_count + SHORT_COUNT_W'(1);
+    summed.fast_sum    = work.fast_sum + FAST_W'(power_r);
+    summed.fast_count  = work.fast_count + FAST_COUNT_W'(1);
+    if (step_detect) begin
+      summed.fast_sum   = FAST_W'(power_r);
+      summed.fast_count = FAST_COUNT_W'(1);
+      summed.step       = STEP_DETECT;
+    end
   end
 
   // GAIN UPDATE
@@ -288,6 +347,10 @@ module dh_agc
   norm_t                    los_power_norm_r;
   logic  [             3:0] shift_limit_r;
   logic                     gain_at_max_r;
+  norm_t                    fast_sum_norm_r;
+  norm_t                    fast_count_norm_r;
+  logic                     fast_full_r;
+  logic                     fast_min_r;
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[0]) begin
@@ -300,6 +363,10 @@ module dh_agc
       los_power_norm_r   <= normalize(LONG_W'(los_power_r));
       shift_limit_r      <= i_live[retired_chan[CH_W-1:0]].agc_shift;
       gain_at_max_r      <= retired.gain == GAIN_W'((1 << (GAIN_W - 1)) - 1);
+      fast_sum_norm_r    <= normalize(LONG_W'(retired.fast_sum));
+      fast_count_norm_r  <= normalize(LONG_W'(retired.fast_count));
+      fast_full_r        <= retired.fast_count >= FAST_COUNT_W'(FAST_WINDOW);
+      fast_min_r         <= retired.fast_count >= FAST_COUNT_W'(FAST_MIN);
     end
   end
 
@@ -313,6 +380,8 @@ module dh_agc
   logic                           window_full_r;
   logic        [             3:0] track_shift_r;
   logic        [LONG_COUNT_W-1:0] window;
+  logic signed [       LOG_W-1:0] log_fast_sum_r;
+  logic signed [       LOG_W-1:0] log_fast_count_r;
 
   assign window = LONG_COUNT_W'(SHORT_WINDOW) << ((retired.updates > UPDATES_W'(LONG_LEVELS))
                                                   ? LONG_LEVELS : int'(retired.updates));
@@ -327,6 +396,8 @@ module dh_agc
       long_count_norm_r <= normalize(LONG_W'(long_count_r));
       window_full_r     <= long_count_r >= window;
       track_shift_r     <= track_shift(retired.updates, shift_limit_r);
+      log_fast_sum_r    <= log2_of(fast_sum_norm_r);
+      log_fast_count_r  <= log2_of(fast_count_norm_r);
     end
   end
 
@@ -336,6 +407,7 @@ module dh_agc
   logic signed [LOG_W-1:0] log_long_sum_r;
   logic signed [LOG_W-1:0] log_long_count_r;
   logic signed [LOG_W-1:0] los_margin_r;
+  logic signed [LOG_W-1:0] fast_power_r;
 
   // The output power of the short window is below the loss-of-signal power
   // exactly when the short error exceeds this margin.
@@ -346,17 +418,20 @@ module dh_agc
       target_r         <= log_setpoint_r - LOG_W'(retired.gain >>> (GAIN_FRAC - LOG_FRAC - 1));
       log_long_sum_r   <= log2_of(long_sum_norm_r);
       log_long_count_r <= log2_of(long_count_norm_r);
+      fast_power_r     <= log_fast_sum_r - log_fast_count_r;
     end
   end
 
   // Stage 3: short error, long log power
   logic signed [LOG_W-1:0] short_error_r;
   logic signed [LOG_W-1:0] long_power_r;
+  logic signed [LOG_W-1:0] fast_error_r;
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[3]) begin
       short_error_r <= target_r - short_power_r;
       long_power_r  <= log_long_sum_r - log_long_count_r;
+      fast_error_r  <= target_r - fast_power_r;
     end
   end
 
@@ -365,6 +440,25 @@ module dh_agc
   logic                    jump_r;
   logic                    settled_r;
   logic                    lost_r;
+  logic                    step_jump_r;
+
+  // Step jump: the pending jump of a detection, a step window 12 dB off the
+  // target while armed, or 6 dB off while settling
+  always_ff @(posedge i_clk) begin
+    if (update_stage_r[4]) begin
+      unique case (retired.step)
+        STEP_DETECT: step_jump_r <= fast_min_r;
+        STEP_SETTLE: begin
+          step_jump_r <= fast_full_r && (fast_error_r >= LOG_W'(RESTEP_ERROR)
+              || fast_error_r <= -LOG_W'(RESTEP_ERROR));
+        end
+        default: begin
+          step_jump_r <= fast_full_r && retired.updates != '0 && (fast_error_r >= LOG_W'(STEP_ERROR)
+              || fast_error_r <= -LOG_W'(STEP_ERROR));
+        end
+      endcase
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[4]) begin
@@ -391,21 +485,46 @@ module dh_agc
   logic signed [   STEP_W-1:0] step_r;
   logic        [UPDATES_W-1:0] updates_r;
   logic                        restart_window_r;
+  logic                        restart_short_r;
+  logic                        restart_fast_r;
+  logic                        write_r;
+  step_e                       step_next_r;
+  logic                        slow_update;
+
+  // The gear rules run on a full short window unless a step jump is pending
+  assign slow_update = short_full_r && retired.step != STEP_DETECT;
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[6]) begin
       step_r           <= '0;
       updates_r        <= retired.updates;
-      restart_window_r <= jump_held_r || window_full_r;
-      if (jump_held_r) begin
-        step_r    <= STEP_W'(short_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
-        updates_r <= '0;
-      end else if (reacquire_r) begin
-        step_r    <= STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
-        updates_r <= '0;
-      end else if (window_full_r) begin
-        step_r <= (STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1)) >>> track_shift_r;
-        if (retired.updates != '1) updates_r <= retired.updates + UPDATES_W'(1);
+      restart_window_r <= 1'b0;
+      restart_short_r  <= 1'b0;
+      restart_fast_r   <= fast_full_r && retired.step != STEP_DETECT;
+      write_r          <= (fast_full_r && retired.step != STEP_DETECT) || slow_update;
+      step_next_r      <= retired.step;
+      if (step_jump_r) begin
+        step_r           <= STEP_W'(fast_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+        updates_r        <= '0;
+        restart_window_r <= 1'b1;
+        restart_short_r  <= 1'b1;
+        restart_fast_r   <= 1'b1;
+        write_r          <= 1'b1;
+        step_next_r      <= STEP_SETTLE;
+      end else if (slow_update) begin
+        restart_window_r <= jump_held_r || window_full_r;
+        restart_short_r  <= 1'b1;
+        if (retired.step == STEP_SETTLE && !jump_held_r) step_next_r <= STEP_IDLE;
+        if (jump_held_r) begin
+          step_r    <= STEP_W'(short_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+          updates_r <= '0;
+        end else if (reacquire_r) begin
+          step_r    <= STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+          updates_r <= '0;
+        end else if (window_full_r) begin
+          step_r <= (STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1)) >>> track_shift_r;
+          if (retired.updates != '1) updates_r <= retired.updates + UPDATES_W'(1);
+        end
       end
     end
   end
@@ -420,15 +539,26 @@ module dh_agc
   always_comb begin
     gain_sum = STEP_W'(retired.gain) + step_r;
     updated = retired;
-    updated.short_sum = '0;
-    updated.short_count = '0;
     updated.updates = updates_r;
-    updated.long_sum = restart_window_r ? '0 : long_sum_r;
-    updated.long_count = restart_window_r ? '0 : long_count_r;
-    if (gain_sum > GAIN_MAX) begin
+    updated.step = step_next_r;
+    if (restart_short_r) begin
+      updated.short_sum   = '0;
+      updated.short_count = '0;
+      updated.long_sum    = restart_window_r ? '0 : long_sum_r;
+      updated.long_count  = restart_window_r ? '0 : long_count_r;
+    end
+    if (restart_fast_r) begin
+      updated.fast_sum   = '0;
+      updated.fast_count = '0;
+    end
+
+    // A step that takes the gain to a limit is left to the loss-of-signal rule
+    if (gain_sum >= GAIN_MAX) begin
       updated.gain = GAIN_W'(GAIN_MAX);
-    end else if (gain_sum < GAIN_MIN) begin
+      updated.step = STEP_IDLE;
+    end else if (gain_sum <= GAIN_MIN) begin
       updated.gain = GAIN_W'(GAIN_MIN);
+      updated.step = STEP_IDLE;
     end else begin
       updated.gain = GAIN_W'(gain_sum);
     end
@@ -436,11 +566,16 @@ module dh_agc
 
   assign work_we    = sample3;
   assign work_d     = summed;
-  assign retired_we = update_stage_r[7] && short_full_r;
+  assign retired_we = update_stage_r[7] && write_r;
   assign retired_d  = updated;
 
   // LOCK DETECTOR
-  // One post for every gain update, from the short window that drove it.
+  // One post for every full short window. A held channel posts neither good
+  // nor bad.
+  logic held;
+
+  assign held = retired.step != STEP_IDLE || step_jump_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_lock_valid <= 1'b0;
@@ -453,10 +588,11 @@ module dh_agc
     if (update_stage_r[5]) begin
       o_lock.chan  <= retired_chan;
       o_lock.epoch <= update_epoch_r;
-      o_lock.good  <= settled_r;
-      o_lock.bad   <= lost_r;
+      o_lock.good  <= settled_r && !held;
+      o_lock.bad   <= lost_r && !held;
     end
   end
+
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -479,13 +615,28 @@ module dh_agc
 
   a_short_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sample3 |-> work.short_count < SHORT_COUNT_W'(SHORT_WINDOW + SLOT_BEATS - 1))
+      sample3 |-> work.short_count < SHORT_COUNT_W'(SHORT_WINDOW + 2 * SLOT_BEATS))
   else $error("dh_agc: short window count %0d out of range", work.short_count);
 
   a_lock_post :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_lock_valid |-> !(o_lock.good && o_lock.bad) && o_lock.chan == retired_chan)
   else $error("dh_agc: lock post both good and bad, or of another channel");
+
+  a_fast_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sample3 |-> work.fast_count < FAST_COUNT_W'(FAST_WINDOW + SLOT_BEATS - 1))
+  else $error("dh_agc: step window count %0d out of range", work.fast_count);
+
+  a_step_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sample3 |-> work.step inside {STEP_IDLE, STEP_DETECT, STEP_SETTLE})
+  else $error("dh_agc: step state %0d", work.step);
+
+  a_held_posts_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_stage_r[5] && short_full_r && held |=> !o_lock.good && !o_lock.bad)
+  else $error("dh_agc: lock verdict posted while held");
 
   a_long_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,6 +25,20 @@ package dh_agc_pkg;
   localparam int REACQUIRE_ERROR = 3 << (LOG_FRAC - 3);  // 1.13 dB of power
   localparam int SETTLE_ERROR = 1 << LOG_FRAC;  // 3 dB of power, lock window
   localparam int POWER_REG_W = 16;  // setpoint and loss-of-signal power fields
+  localparam int FAST_W = 36;  // sum of |x|^2 over the step window
+  localparam int FAST_COUNT_W = 5;
+  localparam int FAST_WINDOW = 16;  // samples of a step-window test
+  localparam int FAST_MIN = 8;  // samples after a detection before the step jump
+  localparam int STEP_ERROR = 4 << LOG_FRAC;  // 12 dB of power, step detection
+  localparam int RESTEP_ERROR = 2 << LOG_FRAC;  // 6 dB of power, a further step jump
+  localparam int RAIL_LOG2_BASE = 7;  // out-of-window rail level 2^(7 + n), 4^n >= S
+
+  // Level-step state; every state but IDLE holds the channel's tokens
+  typedef enum logic [1:0] {
+    STEP_IDLE   = 2'd0,
+    STEP_DETECT = 2'd1,  // out-of-window sample seen, step jump pending
+    STEP_SETTLE = 2'd2   // step jump taken, waiting for the ramp's first update
+  } step_e;
 
   typedef struct packed {
     logic [LEAD_W-1:0] lead;
@@ -38,9 +52,13 @@ package dh_agc_pkg;
     logic [LONG_W-1:0]        long_sum;
     logic [LONG_COUNT_W-1:0]  long_count;
     logic [UPDATES_W-1:0]     updates;
+    logic [FAST_W-1:0]        fast_sum;
+    logic [FAST_COUNT_W-1:0]  fast_count;
+    step_e                    step;
   } agc_ctx_t;
 
   localparam int CTX_W = $bits(agc_ctx_t);
+  localparam string CTX_MACRO = "fakeram7_64x256";  // one row of 256 bits per channel
 
   // Setpoint of each order when the AGC register's field is zero. It puts the
   // mean constellation power 2 (M - 1) / 3 at 512 LSBs per level.
