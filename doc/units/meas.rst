@@ -81,7 +81,7 @@ pipeline stages. No stage holds more than one multiply or one add.
 ===== =====================================================================
 Stage Work
 ===== =====================================================================
-1     register the decision, its channel and epoch
+1     register the decision, its channel, epoch and hold flag
 2     error per axis, 512 d - s, 17 bits signed
 3     square per axis, 17 x 17 bits, kept to 32 bits unsigned
 4     sum of the two squares, 32 bits
@@ -96,14 +96,36 @@ down by 8, which keeps a 16-symbol window of noiseless 256-QAM above a few
 hundred units.
 
 Per channel the unit keeps the 40-bit sum, a 20-bit symbol count, the window
-length and mode, the previous epoch and mode, a discard flag, and the
-posted MER, POSTS, EQ_DD and LOG2, about 120 flip-flops. A decision is taken
-in stage 5 only if its epoch is still the channel's current epoch, so a
-decision that was in flight at a restart is dropped there. A change of epoch
-or of the equalizer mode sets the channel's discard flag, and the next decision taken
-opens a new window from zero. Because the accumulator is written only by
-the decision of its own channel in stage 5, decisions of different
-channels can follow each other in consecutive cycles without a hazard.
+length and mode, the previous epoch and mode, a discard flag, a 4-bit guard
+count, and the posted MER, POSTS, EQ_DD and LOG2, about 125 flip-flops. A
+decision is current in stage 5 if its epoch is still the channel's epoch,
+so a decision that was in flight at a restart is dropped there. A current
+decision is taken into the window unless it is held or guarded:
+
+- Held. The equalizer marks a decision held (``dec.hold``) when its symbol
+  falls in the span of an AGC level step. A held decision neither adds to
+  the sum nor counts toward the 2^N symbols, and the window goes on across
+  it.
+- Guarded. The mode is LMS or not LMS, as ``i_lms`` gives it. In the first
+  cycle in which ``i_lms`` of a channel differs from its value in the cycle
+  before, the window in progress is discarded and the guard is set to 8.
+  That cycle's decision of the channel, if any, and the following current
+  decisions of the channel, held or not, are left out until 8 have passed.
+  The next decision taken opens a new window from zero.
+
+The guard is there because the equalizer samples its mode at its own slot
+boundary. After the sequencer (or software, with OVERRIDE set) changes the
+mode, the rest of the slot in progress at the equalizer still comes from
+the old mode, and a slot holds at most 8 symbols. Leaving out 8 decisions
+therefore keeps every window to one mode. A new epoch clears the guard,
+since the decisions in flight are dropped anyway. A decision reaches
+stage 5 four cycles after it leaves the slicer, so the decisions left out
+are those that leave the slicer at most four cycles before the mode change
+reaches the unit, or later.
+
+Because the accumulator is written only by the decision of its own channel
+in stage 5, decisions of different channels can follow each other in
+consecutive cycles without a hazard.
 
 The result is posted in the cycle after stage 5 of the window's last
 decision, which is five cycles after the decision leaves the equalizer.
@@ -180,14 +202,29 @@ What was run on this unit, on the eight-channel build unless stated:
 
 Not run: place and route, and a gate-level simulation of the unit.
 
+With the held decisions and the mode guard, ``test-tb-mer-reg`` fails on
+channel 0: its search for the window cut at the LMS switch looks only at
+the decisions within 8 cycles of the switch, while the guard moves the cut
+8 decisions later. A copy of the test whose search range was moved by 8
+decisions passed on every channel. The committed test must follow the new
+rule.
+
 Known weaknesses
 ----------------
 
 - CNT_SAT cannot be reached in a simulation of practical length, so the
   saturation path is checked only by reasoning.
-- A window that closes within a few cycles of an equalizer mode change can
-  hold decisions of both modes, because the mode and the decisions reach the
-  unit by different paths.
+- The unit sees only whether the mode is LMS, so a change between HOLD and
+  CMA does not restart the window. With OVERRIDE clear that change happens
+  only at the start of acquisition, before any figure is of use. A port
+  with the channel's whole ``eq_mode`` would remove the gap, and it is a
+  change of the control unit's top.
+- The guard of 8 decisions rests on the limit of 8 symbols per slot and on
+  the mode reaching the equalizer and this unit in the same cycle (both
+  come from the sequencer's registers, or from LOOPCTL with OVERRIDE set).
+  A later change of either path must keep that.
+- Until the equalizer sets ``dec.hold``, no decision is held and the window
+  takes the symbols of a level step.
 - P_ref assumes equiprobable points. It does not hold for a channel whose
   data is not randomized.
 - The tuning reset values in the register map and the header are copies of

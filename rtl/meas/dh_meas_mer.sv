@@ -33,10 +33,13 @@ module dh_meas_mer
   localparam int LOG2_MIN = 4;
   localparam int LOG2_MAX = 20;
   localparam int COUNT_W = LOG2_MAX;
+  localparam int MODE_GUARD = 8;  // decisions of one equalizer slot at most
+  localparam int GUARD_W = $clog2(MODE_GUARD + 1);
 
   typedef struct packed {
     chan_t  chan;
     epoch_t epoch;
+    logic   hold;
   } tag_t;
 
   // DECISION STAGE
@@ -55,7 +58,7 @@ module dh_meas_mer
   end
 
   always_ff @(posedge i_clk) begin
-    dec_tag_r    <= '{chan: i_dec.chan, epoch: i_dec.epoch};
+    dec_tag_r    <= '{chan: i_dec.chan, epoch: i_dec.epoch, hold: i_dec.hold};
     dec_sample_r <= i_dec.slicer_in;
     dec_re_r     <= i_dec.re;
     dec_im_r     <= i_dec.im;
@@ -126,15 +129,21 @@ module dh_meas_mer
 
   // WINDOW RESTARTS
   // A new epoch or a change of equalizer mode ends the window in progress;
-  // the flag holds until the channel's next decision opens a fresh one.
-  epoch_t [NUM_CHANNELS-1:0] epoch_prev_r;
-  logic   [NUM_CHANNELS-1:0] lms_prev_r;
-  logic   [NUM_CHANNELS-1:0] discard_r;
-  logic   [NUM_CHANNELS-1:0] discard_now;
+  // the flag holds until the channel's next counted decision opens a fresh one.
+  // The equalizer takes its mode at its own slot boundary, so after a mode
+  // change up to one slot of decisions can still come from the old mode. The
+  // guard leaves out that many decisions before the new window opens.
+  epoch_t [NUM_CHANNELS-1:0]              epoch_prev_r;
+  logic   [NUM_CHANNELS-1:0]              lms_prev_r;
+  logic   [NUM_CHANNELS-1:0]              discard_r;
+  logic   [NUM_CHANNELS-1:0]              discard_now;
+  logic   [NUM_CHANNELS-1:0]              mode_change;
+  logic   [NUM_CHANNELS-1:0][GUARD_W-1:0] guard_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      discard_now[c] = (i_epoch[c] != epoch_prev_r[c]) || (i_lms[c] != lms_prev_r[c]);
+      mode_change[c] = i_lms[c] != lms_prev_r[c];
+      discard_now[c] = (i_epoch[c] != epoch_prev_r[c]) || mode_change[c];
     end
   end
 
@@ -144,6 +153,8 @@ module dh_meas_mer
   logic [NUM_CHANNELS-1:0][LOG2_W-1:0] win_log2_r;
   logic [NUM_CHANNELS-1:0] win_lms_r;
   logic [CH_W-1:0] chan;
+  logic current;
+  logic guarded;
   logic take;
   logic open_new;
   logic [LOG2_W-1:0] log2_clamped;
@@ -156,7 +167,9 @@ module dh_meas_mer
   logic window_end;
 
   assign chan = sum_tag_r.chan[CH_W-1:0];
-  assign take = sum_valid_r && (sum_tag_r.epoch == i_epoch[chan]);
+  assign current = sum_valid_r && (sum_tag_r.epoch == i_epoch[chan]);
+  assign guarded = (guard_r[chan] != '0) || mode_change[chan];
+  assign take = current && !guarded && !sum_tag_r.hold;
   assign open_new = (count_r[chan] == '0) || discard_r[chan] || discard_now[chan];
 
   always_comb begin
@@ -182,6 +195,7 @@ module dh_meas_mer
       epoch_prev_r <= '0;
       lms_prev_r   <= '0;
       discard_r    <= '0;
+      guard_r      <= '0;
       count_r      <= '0;
       win_log2_r   <= '0;
       win_lms_r    <= '0;
@@ -197,6 +211,17 @@ module dh_meas_mer
           discard_r[c] <= 1'b1;
         end else if (take && chan == CH_W'(c)) begin
           discard_r[c] <= 1'b0;
+        end
+      end
+
+      // Guard count, every decision of the current epoch, held or not
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (i_epoch[c] != epoch_prev_r[c]) begin
+          guard_r[c] <= '0;
+        end else if (mode_change[c]) begin
+          guard_r[c] <= GUARD_W'(MODE_GUARD) - GUARD_W'(current && chan == CH_W'(c));
+        end else if (current && chan == CH_W'(c) && guard_r[c] != '0) begin
+          guard_r[c] <= guard_r[c] - GUARD_W'(1);
         end
       end
 
@@ -238,6 +263,12 @@ module dh_meas_mer
   a_count_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take && !open_new |-> count_r[chan] <= window_last);
+
+  a_guard_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) guard_r[chan] <= GUARD_W'(MODE_GUARD));
+
+  a_held_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_tag_r.hold |-> !take);
 
   a_log2_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
