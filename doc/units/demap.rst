@@ -98,6 +98,19 @@ the four points with a >= 4 and b >= 4 for 128-QAM. For 32-QAM this gives
 n = 0 to 7 at (a, b) = (0, 0), (1, 0), (2, 0), (0, 1), (1, 1), (2, 1),
 (0, 2), (1, 2).
 
+Stopping a channel
+------------------
+
+A stop gives the demapper no restart pulse, and the active mode keeps its
+order until the next start. A decision still in flight when software stops
+the channel is therefore decoded like the decisions before it: nbits from
+the order that is still active, the MSBs against the previous quadrant of
+the same epoch, and the low bits from the table entry as the RAM holds it
+in the cycle in which the decision arrives. Software may rewrite the table
+once the channel is stopped, so such a decision can meet the new table
+(``registers.rst`` leaves the value free for a read next to a write). Its
+symbol carries the old epoch.
+
 Output
 ------
 
