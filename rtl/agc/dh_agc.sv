@@ -84,6 +84,21 @@ module dh_agc
         SAMPLE_W'(1 << (RAIL_LOG2_BASE + n));
   endfunction
 
+  // Low rail level: 8 sqrt(S) from the leading one p of S and the three bits
+  // below it, LOW_ROOT[8 (p mod 2) + f] 2^floor(p/2) / 4
+  function automatic logic [LOW_W-1:0] low_level(logic [POWER_REG_W-1:0] setpoint);
+    int lead;
+    logic [POWER_REG_W+2:0] scaled;
+    logic [3:0] index;
+    lead = 0;
+    for (int b = 0; b < POWER_REG_W; b++) begin
+      if (setpoint[b]) lead = b;
+    end
+    scaled = (POWER_REG_W + 3)'(setpoint) << 3;
+    index  = {1'(lead % 2), 3'(scaled >> lead)};
+    return LOW_W'((LOW_W'(LOW_ROOT[index]) << (lead / 2)) >> LOW_ROOT_SHIFT);
+  endfunction
+
   // CONTEXT STORE
   agc_ctx_t work;
   agc_ctx_t work_d;
@@ -164,24 +179,33 @@ module dh_agc
   // STEP THRESHOLDS
   // A rail is out of window when |y| >= A, which on the halved product h of
   // the output rounding is h >= 2A - 1 or h <= -2A. Saturation is included,
-  // since A never exceeds 32,767.
+  // since A never exceeds 32,767. A rail is low when |y| < B, which is
+  // 1 - 2B <= h <= 2B - 2.
   localparam int RAIL_W = SAMPLE_W + 3;
 
   logic        [       CH_W-1:0] work_index;
   logic        [POWER_REG_W-1:0] work_setpoint_r;
   logic signed [     RAIL_W-1:0] rail_high_r;
   logic signed [     RAIL_W-1:0] rail_low_r;
+  logic signed [     RAIL_W-1:0] quiet_high_r;
+  logic signed [     RAIL_W-1:0] quiet_low_r;
+  logic                          gain_at_max_work_r;
 
   assign work_index = work_chan[CH_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (stage_valid_r[1]) begin
       work_setpoint_r <= (i_live[work_index].agc_setpoint != '0) ?
-          i_live[work_index].agc_setpoint : builtin_setpoint(i_mode[work_index].order);
+          i_live[work_index].agc_setpoint : builtin_setpoint(
+          i_mode[work_index].order
+      );
+      gain_at_max_work_r <= work.gain == GAIN_W'((1 << (GAIN_W - 1)) - 1);
     end
     if (stage_valid_r[2]) begin
-      rail_high_r <= (RAIL_W'(rail_level(work_setpoint_r)) <<< 1) - RAIL_W'(1);
-      rail_low_r  <= -(RAIL_W'(rail_level(work_setpoint_r)) <<< 1);
+      rail_high_r  <= (RAIL_W'(rail_level(work_setpoint_r)) <<< 1) - RAIL_W'(1);
+      rail_low_r   <= -(RAIL_W'(rail_level(work_setpoint_r)) <<< 1);
+      quiet_high_r <= (RAIL_W'(low_level(work_setpoint_r)) <<< 1) - RAIL_W'(2);
+      quiet_low_r  <= RAIL_W'(1) - (RAIL_W'(low_level(work_setpoint_r)) <<< 1);
     end
   end
 
@@ -241,7 +265,10 @@ module dh_agc
   logic signed [PROD_W-1:0] halved_re;
   logic signed [PROD_W-1:0] halved_im;
   logic                     out_of_window;
+  logic                     low_sample;
   logic                     step_armed;
+  logic                     run_armed;
+  logic                     run_detect;
   logic                     step_detect;
 
   assign halved_re = prod_re_r >>> (shift_r - 5'd1);
@@ -249,10 +276,16 @@ module dh_agc
   assign out_of_window = halved_re >= PROD_W'(rail_high_r) || halved_re <= PROD_W'(rail_low_r)
       || halved_im >= PROD_W'(rail_high_r) || halved_im <= PROD_W'(rail_low_r);
 
+  assign low_sample = halved_re <= PROD_W'(quiet_high_r) && halved_re >= PROD_W'(quiet_low_r)
+      && halved_im <= PROD_W'(quiet_high_r) && halved_im >= PROD_W'(quiet_low_r);
+
   // Detection is armed once a tracking update has followed the last jump, so
-  // the cold-start ramp runs as before.
+  // the cold-start ramp runs as before. The low run is not counted at the
+  // gain's upper limit, where no step down can be followed.
   assign step_armed = work.step == STEP_IDLE && work.updates != '0;
-  assign step_detect = sample3 && step_armed && out_of_window;
+  assign run_armed = step_armed && !gain_at_max_work_r;
+  assign run_detect = run_armed && low_sample && work.fast_count == FAST_COUNT_W'(LOW_RUN - 1);
+  assign step_detect = sample3 && ((step_armed && out_of_window) || run_detect);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -281,18 +314,26 @@ module dh_agc
   // so the write lands in the outgoing context.
   agc_ctx_t summed;
 
-  // The step window restarts at the first out-of-window sample, so the step
-  // jump measures the new level only.
+  // While idle the step window holds the current run of low samples. It
+  // restarts at the first out-of-window sample, so the step jump measures the
+  // new level only.
   always_comb begin
     summed             = work;
     summed.short_sum   = work.short_sum + SHORT_W'(power_r);
     summed.short_count = work.short_count + SHORT_COUNT_W'(1);
     summed.fast_sum    = work.fast_sum + FAST_W'(power_r);
     summed.fast_count  = work.fast_count + FAST_COUNT_W'(1);
-    if (step_detect) begin
-      summed.fast_sum   = FAST_W'(power_r);
-      summed.fast_count = FAST_COUNT_W'(1);
-      summed.step       = STEP_DETECT;
+    if (work.step == STEP_IDLE) begin
+      if (step_armed && out_of_window) begin
+        summed.fast_sum   = FAST_W'(power_r);
+        summed.fast_count = FAST_COUNT_W'(1);
+        summed.step       = STEP_DETECT;
+      end else if (!run_armed || !low_sample) begin
+        summed.fast_sum   = '0;
+        summed.fast_count = '0;
+      end else if (run_detect) begin
+        summed.step = STEP_DETECT;
+      end
     end
   end
 
@@ -442,8 +483,8 @@ module dh_agc
   logic                    lost_r;
   logic                    step_jump_r;
 
-  // Step jump: the pending jump of a detection, a step window 12 dB off the
-  // target while armed, or 6 dB off while settling
+  // Step jump: the pending jump of a detection, or a step window 6 dB off the
+  // target while settling
   always_ff @(posedge i_clk) begin
     if (update_stage_r[4]) begin
       unique case (retired.step)
@@ -452,10 +493,7 @@ module dh_agc
           step_jump_r <= fast_full_r && (fast_error_r >= LOG_W'(RESTEP_ERROR)
               || fast_error_r <= -LOG_W'(RESTEP_ERROR));
         end
-        default: begin
-          step_jump_r <= fast_full_r && retired.updates != '0 && (fast_error_r >= LOG_W'(STEP_ERROR)
-              || fast_error_r <= -LOG_W'(STEP_ERROR));
-        end
+        default: step_jump_r <= 1'b0;
       endcase
     end
   end
@@ -500,8 +538,8 @@ module dh_agc
       updates_r        <= retired.updates;
       restart_window_r <= 1'b0;
       restart_short_r  <= 1'b0;
-      restart_fast_r   <= fast_full_r && retired.step != STEP_DETECT;
-      write_r          <= (fast_full_r && retired.step != STEP_DETECT) || slow_update;
+      restart_fast_r   <= fast_full_r && retired.step == STEP_SETTLE;
+      write_r          <= (fast_full_r && retired.step == STEP_SETTLE) || slow_update;
       step_next_r      <= retired.step;
       if (step_jump_r) begin
         step_r           <= STEP_W'(fast_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
@@ -547,10 +585,6 @@ module dh_agc
       updated.long_sum    = restart_window_r ? '0 : long_sum_r;
       updated.long_count  = restart_window_r ? '0 : long_count_r;
     end
-    if (restart_fast_r) begin
-      updated.fast_sum   = '0;
-      updated.fast_count = '0;
-    end
 
     // A step that takes the gain to a limit is left to the loss-of-signal rule
     if (gain_sum >= GAIN_MAX) begin
@@ -561,6 +595,12 @@ module dh_agc
       updated.step = STEP_IDLE;
     end else begin
       updated.gain = GAIN_W'(gain_sum);
+    end
+
+    // A return to idle starts the low run from zero
+    if (restart_fast_r || (retired.step != STEP_IDLE && updated.step == STEP_IDLE)) begin
+      updated.fast_sum   = '0;
+      updated.fast_count = '0;
     end
   end
 

@@ -29,14 +29,16 @@ package dh_agc_pkg;
   localparam int FAST_COUNT_W = 5;
   localparam int FAST_WINDOW = 16;  // samples of a step-window test
   localparam int FAST_MIN = 8;  // samples after a detection before the step jump
-  localparam int STEP_ERROR = 4 << LOG_FRAC;  // 12 dB of power, step detection
+  localparam int LOW_RUN = 16;  // low samples in a row that detect a step down
   localparam int RESTEP_ERROR = 2 << LOG_FRAC;  // 6 dB of power, a further step jump
   localparam int RAIL_LOG2_BASE = 7;  // out-of-window rail level 2^(7 + n), 4^n >= S
+  localparam int LOW_W = 11;  // low rail level, 8 sqrt(S) to within 3 %
+  localparam int LOW_ROOT_SHIFT = 2;
 
   // Level-step state; every state but IDLE holds the channel's tokens
   typedef enum logic [1:0] {
     STEP_IDLE   = 2'd0,
-    STEP_DETECT = 2'd1,  // out-of-window sample seen, step jump pending
+    STEP_DETECT = 2'd1,  // out-of-window sample or low run seen, step jump pending
     STEP_SETTLE = 2'd2   // step jump taken, waiting for the ramp's first update
   } step_e;
 
