@@ -96,7 +96,7 @@ module dh_agc
     end
     scaled = (POWER_REG_W + 3)'(setpoint) << 3;
     index  = {1'(lead % 2), 3'(scaled >> lead)};
-    return LOW_W'((LOW_W'(LOW_ROOT[index]) << (lead / 2)) >> LOW_ROOT_SHIFT);
+    return LOW_W'(((LOW_W + LOW_ROOT_SHIFT)'(LOW_ROOT[index]) << (lead / 2)) >> LOW_ROOT_SHIFT);
   endfunction
 
   // CONTEXT STORE
