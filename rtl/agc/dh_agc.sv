@@ -316,25 +316,36 @@ module dh_agc
 
   // While idle the step window holds the current run of low samples. It
   // restarts at the first out-of-window sample, so the step jump measures the
-  // new level only.
+  // new level only. A sample that ends a detected run before the slot end
+  // cancels the detection, since a quiet stretch of the signal ends so.
   always_comb begin
     summed             = work;
     summed.short_sum   = work.short_sum + SHORT_W'(power_r);
     summed.short_count = work.short_count + SHORT_COUNT_W'(1);
     summed.fast_sum    = work.fast_sum + FAST_W'(power_r);
     summed.fast_count  = work.fast_count + FAST_COUNT_W'(1);
-    if (work.step == STEP_IDLE) begin
-      if (step_armed && out_of_window) begin
-        summed.fast_sum   = FAST_W'(power_r);
-        summed.fast_count = FAST_COUNT_W'(1);
-        summed.step       = STEP_DETECT;
-      end else if (!run_armed || !low_sample) begin
-        summed.fast_sum   = '0;
-        summed.fast_count = '0;
-      end else if (run_detect) begin
-        summed.step = STEP_DETECT;
+    unique case (work.step)
+      STEP_IDLE: begin
+        if (step_armed && out_of_window) begin
+          summed.fast_sum   = FAST_W'(power_r);
+          summed.fast_count = FAST_COUNT_W'(1);
+          summed.step       = STEP_DETECT;
+        end else if (!run_armed || !low_sample) begin
+          summed.fast_sum   = '0;
+          summed.fast_count = '0;
+        end else if (run_detect) begin
+          summed.step = STEP_DROP;
+        end
       end
-    end
+      STEP_DROP: begin
+        if (!low_sample) begin
+          summed.fast_sum   = '0;
+          summed.fast_count = '0;
+          summed.step       = STEP_IDLE;
+        end
+      end
+      default: ;
+    endcase
   end
 
   // GAIN UPDATE
@@ -489,6 +500,7 @@ module dh_agc
     if (update_stage_r[4]) begin
       unique case (retired.step)
         STEP_DETECT: step_jump_r <= fast_min_r;
+        STEP_DROP: step_jump_r <= 1'b1;
         STEP_SETTLE: begin
           step_jump_r <= fast_full_r && (fast_error_r >= LOG_W'(RESTEP_ERROR)
               || fast_error_r <= -LOG_W'(RESTEP_ERROR));
@@ -530,7 +542,7 @@ module dh_agc
   logic                        slow_update;
 
   // The gear rules run on a full short window unless a step jump is pending
-  assign slow_update = short_full_r && retired.step != STEP_DETECT;
+  assign slow_update = short_full_r && retired.step inside {STEP_IDLE, STEP_SETTLE};
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[6]) begin
@@ -668,10 +680,10 @@ module dh_agc
       sample3 |-> work.fast_count < FAST_COUNT_W'(FAST_WINDOW + SLOT_BEATS - 1))
   else $error("dh_agc: step window count %0d out of range", work.fast_count);
 
-  a_step_state :
+  a_drop_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sample3 |-> work.step inside {STEP_IDLE, STEP_DETECT, STEP_SETTLE})
-  else $error("dh_agc: step state %0d", work.step);
+      sample3 && work.step == STEP_DROP |-> work.fast_count >= FAST_COUNT_W'(LOW_RUN))
+  else $error("dh_agc: low run of %0d samples in DROP", work.fast_count);
 
   a_held_posts_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -38,8 +38,9 @@ package dh_agc_pkg;
   // Level-step state; every state but IDLE holds the channel's tokens
   typedef enum logic [1:0] {
     STEP_IDLE   = 2'd0,
-    STEP_DETECT = 2'd1,  // out-of-window sample or low run seen, step jump pending
-    STEP_SETTLE = 2'd2   // step jump taken, waiting for the ramp's first update
+    STEP_DETECT = 2'd1,  // out-of-window sample seen, step jump pending
+    STEP_SETTLE = 2'd2,  // step jump taken, waiting for the ramp's first update
+    STEP_DROP   = 2'd3   // low run seen, step jump pending while the samples stay low
   } step_e;
 
   typedef struct packed {
