@@ -9,11 +9,13 @@ multipliers are shared by every channel: in cycle 1 of a beat they square
 the sample (I and Q) for the power sum, and in cycle 2 they apply the gain
 mantissa.
 
-Beside the gears, a level-step detector watches every output sample and a
-16-sample window. It catches a large step at once, takes a coarse jump after
-a few samples of the new level, and sets the hold flag (``tok.hold``) on the
-channel's tokens until the ramp's first update after that jump. The stages
-behind the AGC freeze their loops and lock detectors while the flag is set.
+Beside the gears, a level-step detector watches every output sample. A
+step up is caught at its first out-of-window sample and a step down by a
+run of 16 low samples, so a 20 dB step is found within 16 samples at any
+position. The AGC then jumps to the new level at the slot end and sets the
+hold flag (``tok.hold``) on the channel's tokens until the ramp's first
+update after that jump. The stages behind the AGC freeze their loops and
+lock detectors while the flag is set.
 
 The loop has three gears, chosen from the size of the error:
 
@@ -30,9 +32,8 @@ The loop has three gears, chosen from the size of the error:
   2^-``agc_shift`` of its error. A window whose error is 1.13 dB or more
   takes its whole error and starts the ramp again.
 
-A level step that reaches an out-of-window sample, or moves a 16-sample
-window by 12 dB or more, bypasses the gears. Its jump starts the ramp (see
-Level steps).
+A level step that reaches an out-of-window sample or a run of 16 low
+samples bypasses the gears. Its jump starts the ramp (see Level steps).
 
 The log of a short-window power is biased low, by about half its relative
 variance, which made the gain of a loop on 16-sample windows settle 1 to
@@ -61,7 +62,7 @@ long count Cl    unsigned 13  samples in the tracking window so far
 updates u        unsigned 16  windows since the last jump, saturates at 65,535
 step sum Pf      unsigned 36  sum of I^2 + Q^2 of the step window's input samples
 step count Cf    unsigned 5   samples in the step window
-step state       2 bits       IDLE (0), DETECT (1) or SETTLE (2)
+step state       2 bits       IDLE (0), DETECT (1), SETTLE (2) or DROP (3)
 ================ ============ ===============================================
 
 ``o_gain`` in decibels is 6.0206 x ``o_gain`` / 4,096. The applied gain runs
@@ -135,24 +136,55 @@ the gain up to its limit in jumps.
 Level steps
 -----------
 
-A sample is out of window when either rail of its output y (the value the
-AGC sends, after rounding and saturation) has a magnitude of at least
+Two tests on each output sample y (the value the AGC sends, after rounding
+and saturation) find a level step. A sample is out of window when either
+rail has a magnitude of at least
 
     A = min(2^(7 + n), 32,767), n the least integer with 4^n >= S
 
-which is 4 to 8 times the RMS magnitude sqrt(1,024 S) that the setpoint
+which is 4 to 8 times the RMS magnitude R = sqrt(1,024 S) that the setpoint
 asks for, 12 to 18 dB above the mean power. A saturated rail is always out
-of window, since A never exceeds 32,767. The built-in setpoints give A =
-8,192 at 16-QAM, 16,384 at 32- and 64-QAM and 32,767 at 128- and 256-QAM.
+of window, since A never exceeds 32,767. A sample is low when both rails
+have a magnitude below
+
+    B = floor(LOW_ROOT[8 (p mod 2) + f] x 2^floor(p/2) / 4)
+    LOW_ROOT[j] = round(32 sqrt((1 + (j mod 8 + 1/2) / 8) x 2^floor(j/8)))
+
+with p the position of the leading one of S and f = floor(8 S / 2^p) - 8
+the three bits below it. B is 8 sqrt(S) to within 3 %, so a low sample has
+both rails below a quarter of R. ``gen_agc_tables.py`` generates LOW_ROOT
+too. The built-in setpoints give:
+
+======== ======== =======
+Order    A        B
+======== ======== =======
+16-QAM   8,192    416
+32-QAM   16,384   592
+64-QAM   16,384   832
+128-QAM  32,767   1,184
+256-QAM  32,767   1,664
+======== ======== =======
+
 S is the setpoint of the channel's slot, as for the gain update.
 
 Detection is armed when the state is IDLE and u >= 1, so after a channel
-start or a gear jump it waits for the first tracking update. Per sample:
+start or a gear jump it waits for the first tracking update. The low run is
+counted only while detection is armed and G is below its upper limit
+2^23 - 1, where no step down could be followed. In IDLE the step window
+holds the current run of low samples, across slot ends. Per sample, in
+IDLE:
 
 - If detection is armed and the sample is out of window, the state becomes
-  DETECT, Pf = I^2 + Q^2 of this sample and Cf = 1. The step window now
-  holds only samples of the new level.
-- Otherwise Pf = Pf + I^2 + Q^2 and Cf = Cf + 1.
+  DETECT, Pf = I^2 + Q^2 of this sample and Cf = 1.
+- Otherwise, if the run is counted and the sample is low, Pf = Pf + I^2 +
+  Q^2 and Cf = Cf + 1. When Cf reaches 16 the state becomes DROP.
+- Otherwise Pf = 0 and Cf = 0.
+
+In DROP a sample that is not low cancels the detection: Pf = 0, Cf = 0 and
+the state returns to IDLE. A quiet stretch of the signal ends so, while
+every sample of a 20 dB step down stays low. In DETECT, SETTLE and for a
+low sample in DROP, every sample adds I^2 + Q^2 to Pf and one to Cf. I and
+Q are the input rails, as for Ps.
 
 After the last beat of each slot, with T as in the gear rules and
 
@@ -160,10 +192,8 @@ After the last beat of each slot, with T as in the gear rules and
 
 the first step rule that holds is applied:
 
-1. Pending jump, if the state is DETECT and Cf >= 8.
-2. Step, if the state is IDLE, u >= 1, Cf >= 16 and (ef >= 4,096 or
-   ef <= -4,096), 12 dB.
-3. Further jump, if the state is SETTLE, Cf >= 16 and (ef >= 2,048 or
+1. Pending jump, if the state is DETECT and Cf >= 8, or the state is DROP.
+2. Further jump, if the state is SETTLE, Cf >= 16 and (ef >= 2,048 or
    ef <= -2,048), 6 dB.
 
 A step jump sets G = G + ef x 2^9, u = 0, Ps = Cs = Pl = Cl = Pf = Cf = 0 and
@@ -172,40 +202,123 @@ the state to SETTLE. If no step rule applies:
 - In DETECT nothing changes, and the gear rules wait too.
 - Otherwise the gear rules run as above when Cs >= 64. If the state is
   SETTLE and the gear rule taken is not a jump (rule 1), the state becomes
-  IDLE. Then, if Cf >= 16, Pf = 0 and Cf = 0.
+  IDLE.
+- Then, if the state was SETTLE at this slot end and Cf >= 16 or the state
+  is now IDLE, Pf = 0 and Cf = 0. In IDLE the slot end leaves Pf and Cf as
+  they are.
 
 Whenever G is written and ends at -2^23 or 2^23 - 1, the state becomes
 IDLE, so a step that the gain cannot follow is left to the loss-of-signal
 rule. A channel start resets the state to IDLE and Pf, Cf to zero.
 
+The run suits a step down because shaped QAM has bounded peaks. In the
+counting runs below no rail exceeded 2.27 R (256-QAM), 2.19 R (64-QAM) or
+1.96 R (16-QAM), so 20 dB below the setpoint every rail stays under 0.23 R
+and every sample of the new level is low. A step down of less than about
+19 dB on 256-QAM (18 dB on 16-QAM) can leave samples above B, each of which
+restarts the run or cancels a detection, and a step of less than 12 dB is
+left to the gears, as before.
+
 Hold flag
 ~~~~~~~~~
 
-Every token of the channel leaves with ``hold`` set while the state is
-DETECT or SETTLE, with or without a sample, and so does the token whose
-sample moves the state to DETECT. The flag passes on any hold that arrives
-with the token. In samples of the channel at the AGC, with the decimator
-delivering its regular 16, 8 or 4 samples per slot at D = 1, 2 and 4:
+Every token of the channel leaves with ``hold`` set when the state it
+meets is DETECT, DROP or SETTLE, with or without a sample, and so does the
+token whose sample moves the state from IDLE to DETECT or DROP. The flag
+passes on any hold that arrives with the token. In samples of the channel at the AGC, counting the first
+sample of the new level as 1, with the decimator delivering its regular
+16, 8 or 4 samples per slot at D = 1, 2 and 4:
 
 - A step up whose samples reach A sets the flag on its first out-of-window
   sample. The jump follows at the first slot end with at least 8 samples in
   the step window, 8 to 23 samples later at D = 1, 8 to 15 at D = 2 and
   8 to 11 at D = 4.
-- A step that reaches no out-of-window sample (a step down, or a step up
-  that stays below A) is found by rule 2 at the end of the first 16-sample
-  step window that lies wholly after it. For a 20 dB step this window ends
-  16 to 31 samples after the step, and the jump is taken at the same slot
-  end. The flag is set from the first token of the
-  channel's next slot.
+- A 20 dB step down sets the flag on the 16th sample of the new level at the
+  latest, earlier when the last samples before the step were low too. The
+  jump is taken at the slot end that follows, with 16 to 31 samples in the
+  step window at D = 1, 16 to 23 at D = 2 and 16 to 19 at D = 4.
+- A cancelled detection flags the tokens from the one that moved the state
+  to DROP to the one whose sample cancelled it, both included.
 - The flag falls at the slot end of the first gear update after the last
   step jump, which comes when the short window holds 64 samples (64 to 79
   with an irregular cadence), provided that update is not a gear jump. The
   first token of the channel's next slot leaves without the flag. A further
-  jump (rule 3, or gear rule 1) starts those 64 samples again.
+  jump (rule 2, or gear rule 1) starts those 64 samples again.
 
-When one step jump suffices, a 20 dB step up at D = 1 is flagged for 72 to
-87 samples from its first out-of-window sample, and a 20 dB step down from
-16 to 31 samples after the step to 80 to 95 samples after it.
+The samples of a step down before its 16th are not flagged, since the run
+that finds the step is known only at its end. They are at most 15, and the
+consumers' hold spans must cover them.
+
+The table gives the detection latency (the sample of the new level that
+sets the flag), the sample after which the flag falls, and the gain error
+left by the first step jump, for 20 dB steps between input RMS levels of
+600 and 6,000. It comes from a Python model of the rules above, run outside
+the repository, over 256 steps per row (64 consecutive positions against
+the slots and the 64-sample window, on each of four transmitter seeds),
+with the gain settled at the old level and S at the built-in setpoint. The
+signal is shaped with roll-off 0.15 and sampled at 2.3 to 4.6 samples per
+symbol (sps) at the AGC. No make target measures it.
+
+========================= ====== ========= ========= ========= ====== ======
+Case                      Step   Flag on   Flag off  Miss      3 dB   1 dB
+========================= ====== ========= ========= ========= ====== ======
+256-QAM, D = 1, 2.31 sps  up     1 to 6    73 to 90  5.2 dB    75     87
+256-QAM, D = 1, 2.31 sps  down   14 to 16  81 to 96  2.3 dB    31     95
+16-QAM, D = 1, 2.31 sps   up     1 to 6    73 to 90  4.3 dB    75     88
+16-QAM, D = 1, 2.31 sps   down   15 to 16  81 to 96  1.9 dB    31     95
+256-QAM, D = 2, 4.6 sps   up     1 to 7    73 to 89  7.1 dB    79     463
+256-QAM, D = 2, 4.6 sps   down   12 to 16  78 to 88  2.6 dB    23     471
+16-QAM, D = 2, 4.6 sps    up     1 to 7    73 to 84  4.0 dB    72     208
+16-QAM, D = 2, 4.6 sps    down   15 to 16  80 to 88  2.4 dB    23     215
+256-QAM, D = 4, 2.3 sps   up     1 to 7    73 to 137 4.6 dB    120    203
+256-QAM, D = 4, 2.3 sps   down   14 to 16  80 to 84  4.3 dB    81     211
+16-QAM, D = 4, 2.3 sps    up     1 to 7    73 to 81  3.8 dB    73     203
+16-QAM, D = 4, 2.3 sps    down   15 to 16  80 to 84  3.3 dB    81     211
+========================= ====== ========= ========= ========= ====== ======
+
+"Flag on" is the sample of the new level that sets the flag, "Flag off"
+the first sample that leaves without it, and "Miss" the largest error of the
+gain after the first step jump. The 3 dB and 1 dB columns give the sample
+after which the gain stays within 3 dB and 1 dB of the new level, read at
+slot ends over the 6,000 samples after the step. Every step of every row
+was detected, none later than the 16th sample of the new level. A step up
+clips the output until its jump and a step down leaves it 20 dB low until
+its jump, both under the flag. The 1 dB figure at 4.6 samples per symbol is
+set by the ramp's first 64- and 128-sample windows, which hold only 14 and
+28 symbols.
+
+On a steady signal only a run of 16 low samples can fire. The rails of
+shaped QAM peaked at 2.27 R in the runs below, while A is at least 4 R, so
+an out-of-window sample needs a step or a noise burst. We counted runs of
+16 low samples on NumPy signals of shaped QAM at the setpoint's level,
+outside the repository, with B / R = 0.25 or the exact ratio of the
+built-in setpoint. No make target measures it.
+
+==================== ============= ========== ==========================
+Signal               Samples       Runs       Rate per sample
+==================== ============= ========== ==========================
+16-QAM, 4.6 sps      4.4 x 10^7    0          below 7 x 10^-8 (95 %)
+64-QAM, 2.31 sps     2.4 x 10^7    0          below 1.3 x 10^-7 (95 %)
+64-QAM, 4.6 sps      6.4 x 10^7    15         2.3 x 10^-7
+256-QAM, 2.0 sps     1.0 x 10^7    0          below 3 x 10^-7 (95 %)
+256-QAM, 2.31 sps    6.0 x 10^7    0          below 5 x 10^-8 (95 %)
+256-QAM, 4.6 sps     1.24 x 10^8   4          3.2 x 10^-8
+==================== ============= ========== ==========================
+
+The rate grows with the samples per symbol, since 16 samples then span
+fewer symbols. At 1.74 MBaud and D = 2 (8 Msps at the AGC) the 64-QAM rate
+is about 1.8 detections per second per channel. A detection whose run
+ends before the slot end is cancelled and costs only the flag on those few
+tokens. A run of L samples reaches the slot end with a chance of
+(L - 15) / n at n samples per slot, and the seven runs that were checked
+for it (16 to 18 samples long, at D = 2) took no step jump. Such a jump is
+taken on the run's own power, at least 9 dB below the setpoint since a low
+sample carries at most 2 B^2 = R^2 / 8, so it lifts the gain by 9 dB or
+more, and the further jump takes it back 16 samples later. In the model a
+16-sample dip of 20 dB at D = 1 was cancelled at 15 of 16 positions, with
+two samples flagged. At the one where the run's 16th sample ended a slot
+the gain jumped 19.5 dB, came back 16 samples later, and the flag stayed
+up for 81 samples.
 
 We recommend ``agc_shift`` = 6. The tracking time constant is then 2^6
 windows of 4,096 samples. With ``agc_shift`` = 0 every update takes the
@@ -265,23 +378,10 @@ The RMS error has a floor set by the gain step. Where the loop sits at the
 boundary between two mantissas it toggles between them, which gives
 0.135 %.
 
-The settling table gives, for a 20 dB step between input RMS levels of 600
-and 6,000, the number of AGC input samples from the step until the output
-level stays within 3 dB, 1 dB and 0.1 dB of the setpoint. Each figure is the
-worst over twelve step positions. The 0.1 dB figure is set by the ramp's
-averaging, not by the step.
-
-=================== ====== ====== ======== ======= ======= =========
-Case                Up 3   Up 1   Up 0.1   Down 3  Down 1  Down 0.1
-=================== ====== ====== ======== ======= ======= =========
-6.92 MBaud, D = 1   80     112    8,208    112     112     20,480
-1.74 MBaud, D = 2   96     224    20,448   112     304     20,512
-=================== ====== ====== ======== ======= ======= =========
-
-The table was taken before the level-step rules were added and has not
-been measured again. With those rules a step up is flagged at its first
-out-of-window sample and clips the output until the step jump, 8 to 23
-samples later at D = 1.
+The settling of a 20 dB step is given under Level steps. The earlier
+figures for the 0.1 dB band (8,208 to 20,512 samples, set by the ramp's
+averaging) were taken before the level-step rules and have not been
+measured again.
 
 Allowed transient at the top level. A 20 dB step up or down of the input of
 a channel that holds transport-stream lock, with every loop closed by the
@@ -290,16 +390,20 @@ cost at most 4 uncorrectable packets in the 12,000 symbols after it. The
 symbol errors of the transient are reported, not bounded, since the RS
 decoder corrects them. ``test-tb-agc-step`` checks both rules.
 
-``test-tb-agc-step`` (four 256-QAM channels at 6.92 MBaud, one seed, one
-20 dB step up and one down on each) was run with the level-step rules and
-a model that follows them, before the equalizer, the carrier loops and the
-timing detector hold on the flag. It still fails. The steps down cost no
-uncorrectable packet. The steps up cost 5, 12, 4 and 2 uncorrectable
-packets with 179 to 344 symbol errors, against 18, 6, 6 and 9 packets
-with 166 to 743 errors before the rules, and LOCK.EQ_DD fell on every
-channel that took a step up. The AGC trace was bit-exact on every channel.
-These eight steps are not a figure for the bound, which must be judged
-once every consumer holds.
+``test-tb-agc-step`` and ``test-tb-agc-step-2`` (32 steps each) were run
+with the low-run rule on a build merged with the equalizer, derotator,
+control and signal-path work of the same day and a copy of the C model
+that follows the rules above. The AGC trace was bit-exact on all eight
+channels through all 64 steps, and no step raised a lock event.
+``test-tb-agc-step-2`` passed, with no uncorrectable packet.
+``test-tb-agc-step`` failed on one step, the second step up of channel 7
+(256-QAM, decision feedback), with 14 uncorrectable packets and symbol
+errors from decision 25 to 424 after the step, against a last held
+decision of 84. No step down cost an uncorrectable packet, and on the
+linear channels their symbol errors all fell among the held decisions. The
+same build with the earlier step rules failed on the same step of channel
+7, there with EQ_DD, frame and transport-stream lock falling, and passed
+``test-tb-agc-step-2``.
 
 The chain study of the test plan (``DH_CHAIN_STUDY=1``), run on a copy of
 the C model with this update, gave 44.1 dB MER before the equalizer for
@@ -369,12 +473,13 @@ Each channel keeps G, Ps, Cs, Pl, Cl, u, Pf, Cf and the step state in a
 one ``fakeram7_64x256`` macro, one row per channel, which keeps the 1,480
 bits of eight channels out of flip-flops. The sums and the step state are
 written in cycle 3 of a beat, which for the slot's last beat is the swap
-cycle and lands in the outgoing context. The out-of-window test runs in
-the same cycle on the shifted product that the output rounding uses, and
-A is formed from the setpoint in cycles 1 and 2. The gain update is an
-eight-stage pipeline on the retired set, which it reads in the cycles
-after the swap and writes once, in the eighth, when a step jump is taken,
-when the gear rules run or when Cf >= 16. ``DRAIN_CYCLES`` is 8.
+cycle and lands in the outgoing context. The out-of-window and low tests
+run in the same cycle on the shifted product that the output rounding
+uses, and A and B are formed from the setpoint in cycles 1 and 2. The gain
+update is an eight-stage pipeline on the retired set, which it reads in
+the cycles after the swap and writes once, in the eighth, when a step jump
+is taken, when the gear rules run or when the state is SETTLE and
+Cf >= 16. ``DRAIN_CYCLES`` is 8.
 
 Multipliers
 -----------
@@ -382,10 +487,11 @@ Multipliers
 Two signed 16 x 16 multipliers, each used twice per beat (square, then
 gain). Their operands are registered a cycle ahead.
 
-``make synth`` on the eight-channel build with the level-step rules gave
-the AGC 1,459 flip-flops and its two 16 x 16 multipliers, and the block
-46,164 flip-flops (limit 48,000) with a worst setup slack of +29.8 ps in
-the synthesis estimate.
+``make synth`` on the eight-channel build with the low-run rule gave the
+AGC 1,471 flip-flops and its two 16 x 16 multipliers, and the block 46,176
+flip-flops (limit 48,000) with a worst setup slack of +9.2 ps in the
+synthesis estimate, on a path of the equalizer. The low test adds no
+multiplier.
 
 Changes from the first loop
 ---------------------------
@@ -414,6 +520,23 @@ Changes for level steps
   level step gives the same output as before. The testbench's model must
   follow the step rules for the AGC trace of a run with a step to match.
 
+Changes for the low run
+-----------------------
+
+- A step down is found by a run of 16 low samples (both rails below B),
+  counted in the step window while the state is IDLE. It replaces the
+  step rule on a 16-sample window 12 dB off the target, which found a step
+  down only 16 to 31 samples after it and flagged it from the next slot.
+- The new state DROP holds a detected run until the slot end, where the
+  step jump is taken. A sample that is not low cancels it.
+- B and the LOW_ROOT table are new. The run is not counted at the gain's
+  upper limit.
+- In IDLE a slot end no longer clears the step window. It is cleared when
+  the state returns to IDLE, and in SETTLE after each 16 samples as before.
+- The context and the out-of-window test are unchanged. A run without a
+  level step gives the same output as before, unless a run of 16 low
+  samples occurs (see Limitations).
+
 Limitations
 -----------
 
@@ -431,26 +554,36 @@ Limitations
 - A noise floor that stays above the loss-of-signal power after the carrier
   is removed keeps the gain below its limit, so no loss of signal is
   flagged. The frame timeout of the sequencer then restarts the channel.
-- A step down is found only by the 16-sample window, so it is flagged 16 to
-  31 samples after it, not within 16 samples, whenever it falls inside a
-  window. The up to 31 low samples before the flag are not held at the
-  AGC. They reach the equalizer's decisions after the matched filter's and
-  the equalizer's delays, and the consumers' hold spans must cover them.
-  A shorter window was not taken because the power of a few 256-QAM
-  symbols that all lie near the centre falls 12 dB below the mean, which
-  we expect too often below 16 samples (an estimate, not measured). A
-  sliding sum would need the last 16 samples of every channel in the
-  context, 512 bits each.
-- A step of less than 12 dB that reaches no out-of-window sample is left
-  to the gears, as before, and is not flagged.
-- The false-detection rate of the out-of-window test and of rule 2 on a
-  channel without a step was not measured. The top-level runs without a
-  step stayed bit-exact against the model's gear rules, so no detection
-  fired in them.
-- The step jump after a detection rests on 8 to 23 samples, so it can miss
-  the new level by several dB (one channel of ``test-tb-step`` jumped 16.2
-  dB on its 20 dB step and took rule 3 for the rest). Rule 3 and the
-  ramp's first update take what is left.
+- The up to 15 samples of a step down before its 16th are not held at
+  the AGC. They reach the equalizer's decisions after the matched filter's
+  and the equalizer's delays, and the consumers' hold spans must cover
+  them.
+- The gain changes only at a slot end, so the correction of a step down
+  starts 16 to 31 samples after the step at D = 1 (16 to 23 at D = 2, 16
+  to 19 at D = 4), and that of a step up 8 to 23 samples after its first
+  out-of-window sample at D = 1.
+- A run of 16 low samples on a steady signal is taken for a step down
+  about 2.3 x 10^-7 times per sample on 64-QAM at 4.6 samples per symbol
+  (see Level steps). Most such detections are cancelled at once, but a run
+  that lasts to the slot end takes a wrong step jump of 9 dB or more, for
+  which we estimate about one in five of the detections at D = 2, more at
+  D = 4 (4 samples per slot) and fewer at D = 1. 32- and 128-QAM were not
+  counted.
+- The margin of a 20 dB step down is thin on 256-QAM. Its rails peaked at
+  2.27 R, so 20 dB down they stay 0.8 dB below B. A signal with a higher
+  peak-to-average ratio (an echo, or noise added after the step) can leave
+  samples above B, and each of them restarts the run. A step of less than
+  about 19 dB down on 256-QAM (18 dB on 16-QAM) can be found later than 16
+  samples or only by the gears, and a step of less than 12 dB that reaches
+  no out-of-window sample is left to the gears and is not flagged.
+- The step jump of a step up rests on 8 to 23 samples, so it can miss the
+  new level by several dB (up to 7.1 dB in the runs of the table). Rule 2
+  and the ramp's first update take what is left, within the hold. Waiting
+  for 16 samples would bring the worst miss to about 2 dB, at the cost of a
+  later correction.
+- After the flag falls the gain is within 1 dB of its final value at
+  6.92 MBaud, but at 1.74 MBaud (D = 2, 4.6 samples per symbol) the ramp's
+  64-sample windows leave up to 471 samples before it stays within 1 dB.
 - A level change of less than 1.13 dB in tracking is followed only at the
   tracking rate, with a time constant of 2^``agc_shift`` windows of 4,096
   samples (262,144 samples at ``agc_shift`` = 6).
