@@ -1,21 +1,43 @@
 # Top-level runs of dh_tb_sw_acq.c
-TOP_TESTS += test-tb-closed-mirror test-tb-pullin test-tb-slip test-tb-los test-tb-skip
+ACQ_SEEDS      := 2 3 4
+ACQ_CLOSED     := $(ACQ_SEEDS:%=test-tb-closed-%) test-tb-closed-mirror $(ACQ_SEEDS:%=test-tb-closed-mirror-%)
+ACQ_PULLIN     := test-tb-pullin test-tb-pullin-2 test-tb-pullin-odd test-tb-pullin-odd-2
+ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip
 
-.PHONY: test-tb-closed-mirror test-tb-pullin test-tb-slip test-tb-los test-tb-skip
+TOP_TESTS += $(ACQ_TESTS)
+
+.PHONY: $(ACQ_TESTS) acq-table
 
 # BLIND ACQUISITION
 # The sequencer drives every loop from the reset values of the tuning
 # registers. Each run ends once every channel has locked and measured, or
-# when a channel's lock time has run out.
+# when a channel's lock time has run out. A test name ending in @N runs seed
+# N, with its own data, start phases and channel start times.
 
-# The target conditions mirrored: -4,000 ppm and a carrier offset of -10%
+# The target conditions at seeds 2 to 4 (seed 1 is test-tb-closed), and
+# mirrored: -4,000 ppm and a carrier offset of -10%
+$(ACQ_SEEDS:%=test-tb-closed-%): test-tb-closed-%: $(TB_SRRC_SET)
+	@$(call tb_run,closed_$*,$*51,+test=closed_loop@$* +trace_back +cycles=3000000 $(TB_TRACE_ARGS))
+
 test-tb-closed-mirror: $(TB_SRRC_SET)
 	@$(call tb_run,closed_mirror,52,+test=closed_mirror +trace_back +cycles=3000000 $(TB_TRACE_ARGS))
 
-# Eight channels over +-12% carrier and +-4,000 ppm at 16-, 64- and 256-QAM,
-# 6.92 MBaud and 1.74 MBaud at D = 2
+$(ACQ_SEEDS:%=test-tb-closed-mirror-%): test-tb-closed-mirror-%: $(TB_SRRC_SET)
+	@$(call tb_run,closed_mirror_$*,$*52,+test=closed_mirror@$* +trace_back +cycles=3000000 $(TB_TRACE_ARGS))
+
+# Eight channels over +-12% carrier and +-4,000 ppm at 6.92 MBaud and 1.74
+# MBaud at D = 2: 16-, 64- and 256-QAM, then 32- and 128-QAM, two seeds each
 test-tb-pullin: $(TB_SRRC_SET)
 	@$(call tb_run,pullin,107,+test=acq_pullin +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
+
+test-tb-pullin-2: $(TB_SRRC_SET)
+	@$(call tb_run,pullin_2,207,+test=acq_pullin@2 +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
+
+test-tb-pullin-odd: $(TB_SRRC_SET)
+	@$(call tb_run,pullin_odd,108,+test=acq_pullin_odd +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
+
+test-tb-pullin-odd-2: $(TB_SRRC_SET)
+	@$(call tb_run,pullin_odd_2,208,+test=acq_pullin_odd@2 +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
 
 # A 90-degree carrier slip on two locked 256-QAM channels
 test-tb-slip: $(TB_SRRC_SET)
@@ -26,6 +48,14 @@ test-tb-slip: $(TB_SRRC_SET)
 test-tb-los: $(TB_SRRC_SET)
 	@$(call tb_run,los,113,+test=acq_los +trace_back +cycles=7600000 $(TB_TRACE_ARGS))
 
+# The same with AWGN 30 dB below the signal left on channel 3 when its carrier goes
+test-tb-los-noise: $(TB_SRRC_SET)
+	@$(call tb_run,los_noise,114,+test=acq_los_noise +trace_back +cycles=7600000 $(TB_TRACE_ARGS))
+
 # One decision per transmitted symbol after lock at +4,000 ppm, D of 1, 2 and 4
 test-tb-skip: $(TB_SRRC_SET)
 	@$(call tb_run,skip,127,+test=acq_skip +trace_back +cycles=11000000 $(TB_TRACE_ARGS))
+
+# Table of every acquisition in the logs of the runs above, with the worst case
+acq-table:
+	@python3 $(ROOT)/dv/scripts/acq_table.py $(TB_BUILD)

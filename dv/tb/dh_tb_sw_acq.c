@@ -51,6 +51,8 @@ typedef struct {
 
 static acq_probe_t acq_probe[PLAN_COUNT];
 static int acq_flush_on_restart;
+static const char *acq_run_name = "";
+static int acq_run_seed = 1;
 
 static void acq_probe_clear(int chan) {
   memset(&acq_probe[chan], 0, sizeof acq_probe[chan]);
@@ -417,9 +419,10 @@ static double acq_mer_register(int chan, unsigned *info) {
 
 /* Waits until every channel of the mask has delivered its first packet and
    then its MER window, or its lock time has run out. A channel's lock time
-   counts from its software start, or from the last restart pulse when
-   from_restart is set. */
-static void acq_settle(int mask, long end_cycle, int from_restart) {
+   counts from its software start, or from from_cycle when that is not
+   negative, and then the first packet is the first one after the call. */
+static void acq_settle(int mask, long end_cycle, int from_cycle) {
+  int from_restart = from_cycle >= 0;
   for (int c = 0; c < PLAN_COUNT; c++)
     if ((mask >> c) & 1) memset(&acq_result[c], 0, sizeof acq_result[c]);
   for (;;) {
@@ -428,7 +431,7 @@ static void acq_settle(int mask, long end_cycle, int from_restart) {
     for (int c = 0; c < PLAN_COUNT; c++) {
       acq_result_t *r = &acq_result[c];
       if (!((mask >> c) & 1) || r->measured || r->gave_up) continue;
-      r->from_cycle = from_restart ? (int)acq_probe[c].restart_cycle : acq_chan[c].enabled;
+      r->from_cycle = from_restart ? from_cycle : acq_chan[c].enabled;
       int first = from_restart ? (tb_packets(c) > wait_base[c] ? tb_cycle() : -1) : tb_first_packet_cycle(c);
       if (!r->locked && first >= 0) {
         r->locked = 1;
@@ -451,6 +454,32 @@ static void acq_settle(int mask, long end_cycle, int from_restart) {
   }
 }
 
+/* Cycle of the first poll of the running acquisition that read every bit
+   of mask in LOCK, -1 if none did. */
+static int acq_first_lock(int chan, unsigned mask) {
+  acq_chan_t *a = &acq_chan[chan];
+  for (int i = a->epoch_event; i < a->events; i++)
+    if ((a->event[i].lock & mask) == mask) return a->event[i].cycle;
+  return -1;
+}
+
+/* One line per acquisition for the table of all runs (dv/scripts/acq_table.py):
+   the front end (start to LOCK.EQ_DD) from the software start and from the
+   start of the acquisition that locked, the first packet and the restarts. */
+static void acq_print_row(int chan) {
+  acq_result_t *r = &acq_result[chan];
+  acq_chan_t *a = &acq_chan[chan];
+  const plan_t *p = a->plan;
+  int eq = acq_first_lock(chan, DH_LOCK_EQ_DD_MASK);
+  int last = acq_probe[chan].restart_cycle > a->enabled ? (int)acq_probe[chan].restart_cycle : a->enabled;
+  printf("ACQ-ROW run=%s seed=%d chan=%d order=%d baud=%.2f ppm=%+.0f carrier=%+.0f%% rolloff=%.2f "
+         "front_end=%.0f front_end_last=%.0f first_packet=%.0f restarts=%d mer=%.1f mer_reg=%.1f\n",
+         acq_run_name, acq_run_seed, chan, 16 << p->order, p->baud * 1e-6, p->clock_ppm, 100 * p->carrier_fraction,
+         p->loaded ? srrc_rolloff : 0.15, eq >= 0 ? acq_symbols(chan, a->enabled, eq) : -1,
+         eq >= 0 ? acq_symbols(chan, last, eq) : -1, r->locked ? r->lock_symbols : -1, acq_probe[chan].restarts - 1,
+         r->measured ? r->mer_db : -1, r->measured ? r->mer_reg_db : -1);
+}
+
 /* Lock time, MER from the testbench and from the register, the final LOCK
    and the order of the lock events. */
 static void acq_check_channel(int chan, double mer_min) {
@@ -461,6 +490,7 @@ static void acq_check_channel(int chan, double mer_min) {
          "(MER_INFO 0x%06x), LOCK 0x%03x, %d restart pulses, %d epochs\n",
          chan, r->locked ? r->lock_symbols : -1, r->mer_db, acq_probe[chan].mer_count, r->mer_reg_db, r->mer_info,
          a->lock, acq_probe[chan].restarts, acq_probe[chan].epochs);
+  acq_print_row(chan);
   int late = tb_first_packet_cycle(chan);
   if (!r->locked && late > r->from_cycle)
     printf("channel %d: first packet after %.0f symbols, past the lock time\n", chan,
@@ -483,35 +513,70 @@ static void acq_check_channel(int chan, double mer_min) {
 }
 
 /* TESTS */
+/* Seed 1 keeps the stimulus of the first runs. Every further seed draws new
+   data and start phases, and starts the channels one after another with
+   gaps of up to ACQ_START_GAP cycles, so each meets the frame at its own
+   phase. */
+#define ACQ_START_GAP 30000
+
+static uint64_t acq_seed_base(uint64_t base) { return base + 1000 * (uint64_t)(acq_run_seed - 1); }
+
+static void acq_start_gap(uint64_t *draw) {
+  if (acq_run_seed > 1) wait_cycles(1 + (int)(splitmix(draw) % ACQ_START_GAP));
+}
+
 /* Every channel at the target conditions: 256-QAM at 6.92 MBaud, roll-off
    0.15, transmitter clock and carrier offset both positive or both negative. */
 static void acq_target_run(long cycles, double ppm, double carrier, uint64_t seed) {
   static plan_t plans[PLAN_COUNT];
+  uint64_t draw = acq_seed_base(seed);
   int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES;
   tb_sink_config(80, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     plan_t plan = {DH_QAM256, 1, 6.92e6, 0, ppm, carrier, 6, 0, 0, 0};
     plans[c] = plan;
-    acq_start(c, &plans[c], seed + (uint64_t)c);
+    acq_start_gap(&draw);
+    acq_start(c, &plans[c], acq_seed_base(seed) + (uint64_t)c);
   }
-  acq_settle(0xFF, end, 0);
+  acq_settle(0xFF, end, -1);
   for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, ACQ_MER_MIN_DB);
 }
 
-/* Eight channels over the pull-in range: three orders, 6.92 MBaud at D = 1
+/* Eight channels over the pull-in range: every order, 6.92 MBaud at D = 1
    and 1.74 MBaud at D = 2, carrier offsets to +-12% of the symbol rate and
-   clock offsets to +-4,000 ppm. */
-static void test_acq_pullin(long cycles) {
-  static const plan_t plans[PLAN_COUNT] = {
-      {DH_QAM256, 1, 6.92e6, 0, 4000, 0.12, 6, 0, 0, 0},  {DH_QAM256, 1, 6.92e6, 0, -4000, -0.12, 6, 0, 0, 0},
-      {DH_QAM64, 1, 6.92e6, 0, -4000, 0.12, 6, 0, 0, 0},  {DH_QAM16, 1, 6.92e6, 0, 4000, -0.12, 6, 0, 0, 0},
-      {DH_QAM256, 2, 1.74e6, 0, 4000, -0.12, 6, 0, 0, 0}, {DH_QAM64, 2, 1.74e6, 0, -4000, 0.12, 6, 0, 0, 0},
-      {DH_QAM16, 2, 1.74e6, 0, -4000, -0.12, 6, 0, 0, 0}, {DH_QAM64, 1, 6.92e6, 0, 2000, -0.06, 6, 0, 0, 0},
+   clock offsets to +-4,000 ppm. The first set holds 16-, 64- and 256-QAM,
+   the second 32- and 128-QAM at the corners of both rates. */
+static void test_acq_pullin(long cycles, int set) {
+  static const plan_t plans[2][PLAN_COUNT] = {
+      {
+          {DH_QAM256, 1, 6.92e6, 0, 4000, 0.12, 6, 0, 0, 0},
+          {DH_QAM256, 1, 6.92e6, 0, -4000, -0.12, 6, 0, 0, 0},
+          {DH_QAM64, 1, 6.92e6, 0, -4000, 0.12, 6, 0, 0, 0},
+          {DH_QAM16, 1, 6.92e6, 0, 4000, -0.12, 6, 0, 0, 0},
+          {DH_QAM256, 2, 1.74e6, 0, 4000, -0.12, 6, 0, 0, 0},
+          {DH_QAM64, 2, 1.74e6, 0, -4000, 0.12, 6, 0, 0, 0},
+          {DH_QAM16, 2, 1.74e6, 0, -4000, -0.12, 6, 0, 0, 0},
+          {DH_QAM64, 1, 6.92e6, 0, 2000, -0.06, 6, 0, 0, 0},
+      },
+      {
+          {DH_QAM128, 1, 6.92e6, 0, 4000, 0.12, 6, 0, 0, 0},
+          {DH_QAM128, 1, 6.92e6, 0, -4000, -0.12, 6, 0, 0, 0},
+          {DH_QAM32, 1, 6.92e6, 0, -4000, 0.12, 6, 0, 0, 0},
+          {DH_QAM32, 1, 6.92e6, 0, 4000, -0.12, 6, 0, 0, 0},
+          {DH_QAM128, 2, 1.74e6, 0, 4000, -0.12, 6, 0, 0, 0},
+          {DH_QAM128, 2, 1.74e6, 0, -4000, 0.12, 6, 0, 0, 0},
+          {DH_QAM32, 2, 1.74e6, 0, -4000, -0.12, 6, 0, 0, 0},
+          {DH_QAM32, 2, 1.74e6, 0, 4000, 0.12, 6, 0, 0, 0},
+      },
   };
+  uint64_t draw = acq_seed_base(5300 + 100 * (uint64_t)set);
   int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES;
   tb_sink_config(80, 0);
-  for (int c = 0; c < PLAN_COUNT; c++) acq_start(c, &plans[c], 5300 + (uint64_t)c);
-  acq_settle(0xFF, end, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    acq_start_gap(&draw);
+    acq_start(c, &plans[set][c], acq_seed_base(5300 + 100 * (uint64_t)set) + (uint64_t)c);
+  }
+  acq_settle(0xFF, end, -1);
   for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, ACQ_MER_MIN_DB);
 }
 
@@ -545,7 +610,7 @@ static void test_acq_slip(long cycles) {
 
   /* lock and a clean stream well before the slip */
   acq_mer_symbols = 4096;
-  acq_settle(mask, end, 0);
+  acq_settle(mask, end, -1);
   for (int i = 0; i < 2; i++) {
     int c = chans[i];
     acq_check_channel(c, ACQ_MER_MIN_DB);
@@ -612,88 +677,128 @@ static void test_acq_slip(long cycles) {
 /* Loss of signal on channel 3, which runs 256-QAM on the loaded SRRC set,
    while the other seven carry 256-QAM at the target conditions. Before the
    loss a different mode and ratio are staged on channel 3. The sequencer
-   must restart it on its own, keep the active mode and the loaded set, and
-   bring back the stream within the lock time of the restart that starts the
-   successful acquisition. The others lose nothing. */
+   must restart it once for loss of signal, then let it wait in its AGC step
+   for as long as the signal stays away, keep the active mode and the loaded
+   set, and bring back the stream within the lock time from the return. The
+   others see no lock event and lose or damage no packet. With noise_db set,
+   the carrier goes but AWGN that many dB below the signal over the 16 Msps
+   band stays, so the AGC lifts the noise instead of running into its gain
+   limit. The specification gives no MER in AWGN, so that channel is held to
+   its Es/N0 less ACQ_NOISE_MER_MARGIN, our own bound. */
 #define ACQ_LOS_CHANNEL 3
 #define ACQ_LOS_START 150000L
 #define ACQ_LOS_LENGTH 40000L
+#define ACQ_LOS_NOISE_DB 30.0 /* AWGN below the signal, the case of the design review */
+#define ACQ_NOISE_MER_MARGIN 3.0
+#define ACQ_LOCK_EVENTS                                                                                        \
+  (DH_STATUS_FRAME_LOCK_FALL_MASK | DH_STATUS_TS_LOCK_FALL_MASK | DH_STATUS_AGC_LOCK_RISE_MASK |              \
+   DH_STATUS_TIMING_LOCK_RISE_MASK | DH_STATUS_CARRIER_LOCK_RISE_MASK | DH_STATUS_EQ_DD_RISE_MASK |            \
+   DH_STATUS_FRAME_LOCK_RISE_MASK | DH_STATUS_TS_LOCK_RISE_MASK | DH_STATUS_AGC_LOCK_FALL_MASK |               \
+   DH_STATUS_TIMING_LOCK_FALL_MASK | DH_STATUS_CARRIER_LOCK_FALL_MASK | DH_STATUS_EQ_DD_FALL_MASK)
 
-static void test_acq_los(long cycles) {
+static void test_acq_los(long cycles, double noise_db) {
   static plan_t plans[PLAN_COUNT];
   const int chan = ACQ_LOS_CHANNEL, others = 0xFF & ~(1 << ACQ_LOS_CHANNEL);
   int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES;
+  double es_n0 = noise_db > 0 ? noise_db + 10 * log10(16e6 / 6.92e6) : 0;
+  double mer_min = noise_db > 0 ? es_n0 - ACQ_NOISE_MER_MARGIN : ACQ_MER_MIN_DB;
   tb_sink_config(80, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     plan_t plan = {DH_QAM256, 1, 6.92e6, 0, c & 1 ? -4000.0 : 4000.0, c & 2 ? -0.10 : 0.10, 6, 0, c == chan, 0};
     plans[c] = plan;
     if (c == chan) {
+      plans[c].es_n0_db = es_n0;
       memset(&impairments, 0, sizeof impairments);
       impairments.slip_symbol = -1;
       impairments.los_start = ACQ_LOS_START;
       impairments.los_length = ACQ_LOS_LENGTH;
       use_impairments = 1;
     }
-    acq_start(c, &plans[c], 5500 + (uint64_t)c);
+    acq_start(c, &plans[c], 5500 + (uint64_t)c + (noise_db > 0 ? 100 : 0));
   }
   tb_allow_loss(chan);
+  if (noise_db > 0) printf("channel %d: AWGN %.1f dB below the signal, Es/N0 %.2f dB\n", chan, noise_db, es_n0);
 
   /* every channel locked before the loss */
-  acq_settle(0xFF, end, 0);
+  acq_settle(0xFF, end, -1);
   int locked = 0;
   for (int c = 0; c < PLAN_COUNT; c++) {
-    acq_check_channel(c, ACQ_MER_MIN_DB);
+    acq_check_channel(c, c == chan ? mer_min : ACQ_MER_MIN_DB);
     locked |= acq_result[c].locked << c;
   }
   int loss_cycle = acq_chan[chan].enabled + 4 + (int)(ACQ_LOS_START * 3 * PLAN_COUNT);
   int back_cycle = loss_cycle + (int)(ACQ_LOS_LENGTH * 3 * PLAN_COUNT);
   SW_CHECK(tb_cycle() < loss_cycle, "channel %d: lock came too late for the loss at cycle %d", chan, loss_cycle);
 
-  /* a retune staged but not applied */
+  /* a retune staged but not applied, and the clean-packet counts of the others */
   unsigned active_mode = reg_read(DH_CH_ACTIVE_MODE(chan)), active_ratio = reg_read(DH_CH_ACTIVE_RATIO(chan));
   plan_t staged = {DH_QAM16, 2, 3.0e6, 0, 0, 0, 6, 0, 0, 1};
   reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, staged.order) |
                                   DH_FIELD_PREP(DH_MODE_DECIM, decim_code(staged.decim)) |
                                   DH_FIELD_PREP(DH_MODE_INVERT, staged.invert));
   reg_write(DH_CH_RATIO(chan), plan_step(&staged));
-  for (int c = 0; c < PLAN_COUNT; c++) acq_chan[c].seen = 0;
+  unsigned corrected[PLAN_COUNT], uncorrectable[PLAN_COUNT];
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    acq_chan[c].seen = 0;
+    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
+    corrected[c] = reg_read(DH_CH_CNT_CORR_BYTES(c));
+    uncorrectable[c] = reg_read(DH_CH_CNT_UNCORR_PKTS(c));
+  }
   int pulses = acq_probe[chan].restarts, before = tb_packets(chan);
 
-  /* the loss: a restart with LOS or a frame timeout, LOCK down */
-  unsigned lowest = ~0u;
-  int searching = 0;
+  /* the loss: one restart for loss of signal, then the channel waits in AGC */
+  int first_restart = -1, waiting_reads = 0, left_agc = 0, bare = 0;
+  unsigned status_at_restart = 0;
   while (tb_cycle() < back_cycle && tb_cycle() + ACQ_POLL_CYCLES < end) {
     wait_cycles(ACQ_POLL_CYCLES);
     acq_poll();
-    if (tb_cycle() > loss_cycle) lowest &= acq_chan[chan].lock;
-    searching |= tb_cycle() > loss_cycle && acq_chan[chan].lock == DH_FIELD_PREP(DH_LOCK_SEQ_STATE, ACQ_STATE_AGC);
+    if (tb_cycle() <= loss_cycle) {
+      pulses = acq_probe[chan].restarts;
+      continue;
+    }
+    acq_chan_t *a = &acq_chan[chan];
+    if (first_restart < 0 && acq_probe[chan].restarts > pulses) {
+      first_restart = (int)acq_probe[chan].restart_cycle;
+      status_at_restart = a->seen;
+      continue;
+    }
+    if (first_restart < 0) continue;
+    waiting_reads++;
+    left_agc += acq_state(a->lock) != ACQ_STATE_AGC || (a->lock & ACQ_LOCK_ALL & ~DH_LOCK_AGC_MASK) != 0;
+    bare += a->lock == DH_FIELD_PREP(DH_LOCK_SEQ_STATE, ACQ_STATE_AGC);
   }
   unsigned during = acq_chan[chan].seen;
   int automatic = acq_probe[chan].restarts - pulses;
-  printf("channel %d: %d restart pulses during the loss, STATUS 0x%08x, lowest LOCK 0x%03x, %d packets before\n", chan,
-         automatic, during, lowest, before);
-  SW_CHECK(automatic >= 1, "channel %d: no automatic restart during the loss of signal", chan);
+  printf("channel %d: %d restart pulses during the loss, the first %.0f symbols after the loss began, STATUS 0x%08x, "
+         "%d reads while waiting, %d of them outside AGC or with a lock bit, %d reading 0x100, %d packets before\n",
+         chan, automatic, first_restart >= 0 ? acq_symbols(chan, loss_cycle, first_restart) : -1, during,
+         waiting_reads, left_agc, bare, before);
+  SW_CHECK(automatic == 1, "channel %d: %d restarts during the loss of signal, exactly one expected", chan, automatic);
   SW_CHECK(during & DH_STATUS_AUTO_RESTART_MASK, "channel %d: AUTO_RESTART not set during the loss", chan);
   SW_CHECK(during & DH_STATUS_LOS_MASK, "channel %d: LOS not set during the loss", chan);
-  SW_CHECK((during & DH_STATUS_TS_LOCK_FALL_MASK) || !((locked >> chan) & 1),
+  SW_CHECK((status_at_restart | during) & DH_STATUS_TS_LOCK_FALL_MASK || !((locked >> chan) & 1),
            "channel %d: TS_LOCK_FALL not set during the loss", chan);
-  SW_CHECK((lowest & ACQ_LOCK_ALL) == 0 && searching,
-           "channel %d: LOCK never read 0x100 (state AGC, no lock bit) during the loss (lowest 0x%03x)", chan, lowest);
+  SW_CHECK(waiting_reads > 0 && left_agc == 0,
+           "channel %d: after its restart the channel left the AGC step or set a lock bit in %d of %d reads before "
+           "the signal returned", chan, left_agc, waiting_reads);
+  SW_CHECK(noise_db > 0 || bare > 0, "channel %d: LOCK never read 0x100 (state AGC, no lock bit) while waiting", chan);
   unsigned mode_after = reg_read(DH_CH_ACTIVE_MODE(chan)), ratio_after = reg_read(DH_CH_ACTIVE_RATIO(chan));
   SW_CHECK(mode_after == active_mode && ratio_after == active_ratio,
            "channel %d: ACTIVE_MODE 0x%08x ACTIVE_RATIO 0x%06x after the automatic restart, 0x%08x 0x%06x before", chan,
            mode_after, ratio_after, active_mode, active_ratio);
   SW_CHECK(reg_read(DH_CH_CTRL(chan)) == DH_CTRL_ENABLE_MASK, "channel %d: CTRL changed by the automatic restart", chan);
 
-  /* reacquisition on the active mode and the loaded set */
+  /* reacquisition on the active mode and the loaded set, timed from the return */
   wait_base[chan] = tb_packets(chan);
   acq_chan[chan].epoch_event = acq_chan[chan].events;
-  acq_settle(1 << chan, end, 1);
+  int pulses_back = acq_probe[chan].restarts;
+  acq_settle(1 << chan, end, back_cycle);
   acq_result_t *r = &acq_result[chan];
-  printf("channel %d: stream back %.0f symbols after the signal, %.0f after the last restart, %d lost in %d places\n",
-         chan, r->locked ? acq_symbols(chan, back_cycle, r->lock_cycle) : -1, r->lock_symbols, tb_lost(chan),
+  printf("channel %d: stream back %.0f symbols after the signal returned, %d restarts after the return, "
+         "%d packets lost in %d places\n",
+         chan, r->locked ? r->lock_symbols : -1, acq_probe[chan].restarts - pulses_back, tb_lost(chan),
          tb_losses(chan));
-  acq_check_channel(chan, ACQ_MER_MIN_DB);
+  acq_check_channel(chan, mer_min);
   SW_CHECK(reg_read(DH_CH_ACTIVE_MODE(chan)) == active_mode, "channel %d: ACTIVE_MODE changed after reacquisition", chan);
   for (int k = 0; k < (int)DH_SRRC_WORDS; k++) {
     unsigned word = reg_read(DH_CH_SRRC(chan, k));
@@ -703,13 +808,19 @@ static void test_acq_los(long cycles) {
   SW_CHECK(tb_losses(chan) == 1 || !r->locked || !((locked >> chan) & 1),
            "channel %d: packets lost in %d places, expected one", chan, tb_losses(chan));
 
-  /* nothing on the other seven that locked */
+  /* nothing on the other seven that locked: no restart, no lock event, every packet there and clean */
   for (int c = 0; c < PLAN_COUNT; c++) {
     if (!((others & locked) >> c & 1)) continue;
+    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
+    unsigned more_corrected = reg_read(DH_CH_CNT_CORR_BYTES(c)) - corrected[c];
+    unsigned more_uncorrectable = reg_read(DH_CH_CNT_UNCORR_PKTS(c)) - uncorrectable[c];
     SW_CHECK(acq_probe[c].restarts == 1, "channel %d: %d restart pulses, only its start expected", c,
              acq_probe[c].restarts);
-    SW_CHECK(!(acq_chan[c].seen & (ACQ_LOSSES | DH_STATUS_RS_FAIL_MASK)),
+    SW_CHECK(!(acq_chan[c].seen & (ACQ_LOSSES | ACQ_LOCK_EVENTS | DH_STATUS_RS_FAIL_MASK)),
              "channel %d: STATUS 0x%08x during the loss on channel %d", c, acq_chan[c].seen, chan);
+    SW_CHECK(more_corrected == 0 && more_uncorrectable == 0,
+             "channel %d: %u bytes corrected and %u packets uncorrectable during the loss on channel %d", c,
+             more_corrected, more_uncorrectable, chan);
     SW_CHECK(tb_lost(c) == 0, "channel %d: %d packets lost", c, tb_lost(c));
   }
 }
@@ -733,7 +844,7 @@ static void test_acq_skip(long cycles) {
   tb_sink_config(80, 0);
   for (int c = 0; c < 4; c++) acq_start(c, &plans[c], 5600 + (uint64_t)c);
   acq_mer_symbols = ACQ_SKIP_WINDOW;
-  acq_settle(0xF, end, 0);
+  acq_settle(0xF, end, -1);
   for (int c = 0; c < 4; c++) {
     acq_probe_t *p = &acq_probe[c];
     acq_check_channel(c, ACQ_MER_MIN_DB);
@@ -753,18 +864,32 @@ static void test_acq_skip(long cycles) {
   }
 }
 
-/* Returns 1 when the test name is one of this file's. */
-static int acq_dispatch(const char *test, long cycles) {
+/* Returns 1 when the test name is one of this file's. A name may end in
+   @SEED, which selects the seed of the run (1 when left out). */
+static int acq_dispatch(const char *name, long cycles) {
+  static char test[64];
+  const char *at = strchr(name, '@');
+  size_t length = at ? (size_t)(at - name) : strlen(name);
+  if (length >= sizeof test) return 0;
+  memcpy(test, name, length);
+  test[length] = 0;
+  acq_run_name = test;
+  acq_run_seed = at ? atoi(at + 1) : 1;
+  SW_CHECK(acq_run_seed >= 1, "test %s: seed must be 1 or more", name);
   if (!strcmp(test, "closed_loop"))
     acq_target_run(cycles, 4000, 0.10, 5100);
   else if (!strcmp(test, "closed_mirror"))
     acq_target_run(cycles, -4000, -0.10, 5200);
   else if (!strcmp(test, "acq_pullin"))
-    test_acq_pullin(cycles);
+    test_acq_pullin(cycles, 0);
+  else if (!strcmp(test, "acq_pullin_odd"))
+    test_acq_pullin(cycles, 1);
   else if (!strcmp(test, "acq_slip"))
     test_acq_slip(cycles);
   else if (!strcmp(test, "acq_los"))
-    test_acq_los(cycles);
+    test_acq_los(cycles, 0);
+  else if (!strcmp(test, "acq_los_noise"))
+    test_acq_los(cycles, ACQ_LOS_NOISE_DB);
   else if (!strcmp(test, "acq_skip"))
     test_acq_skip(cycles);
   else
