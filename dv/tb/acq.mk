@@ -2,7 +2,8 @@
 ACQ_SEEDS      := 2 3 4
 ACQ_CLOSED     := $(ACQ_SEEDS:%=test-tb-closed-%) test-tb-closed-mirror $(ACQ_SEEDS:%=test-tb-closed-mirror-%)
 ACQ_PULLIN     := test-tb-pullin test-tb-pullin-2 test-tb-pullin-odd test-tb-pullin-odd-2
-ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip
+ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011
+ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) $(ACQ_LOCKDET) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip
 
 TOP_TESTS += $(ACQ_TESTS)
 
@@ -38,6 +39,21 @@ test-tb-pullin-odd: $(TB_SRRC_SET)
 
 test-tb-pullin-odd-2: $(TB_SRRC_SET)
 	@$(call tb_run,pullin_odd_2,208,+test=acq_pullin_odd@2 +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
+
+# Lock-detector verdicts against the testbench's timing truth: false locks
+# during repeated pull-ins on four channels and unlocks on four locked ones,
+# at roll-off 0.15 (built-in set) and 0.11 (loaded set)
+ACQ_SRRC_011 := $(TB_BUILD)/srrc_011.txt
+
+$(ACQ_SRRC_011): $(ROOT)/dv/scripts/srrc_set.py
+	@mkdir -p $(TB_BUILD)
+	python3 $< --rolloff 0.11 --out $@
+
+test-tb-lockdet: $(TB_SRRC_SET)
+	@$(call tb_run,lockdet,131,+test=acq_lockdet +trace_back +cycles=8000000 $(TB_TRACE_ARGS))
+
+test-tb-lockdet-011: $(ACQ_SRRC_011)
+	@$(call tb_run,lockdet_011,137,+test=acq_lockdet_loaded +trace_back +cycles=8000000 +srrc_set=$(ACQ_SRRC_011) +srrc_rolloff=0.11)
 
 # A 90-degree carrier slip on two locked 256-QAM channels
 test-tb-slip: $(TB_SRRC_SET)

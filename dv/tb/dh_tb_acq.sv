@@ -26,7 +26,8 @@ module dh_tb_acq
     input int slicer_im,
     input int re,
     input int im,
-    input int skips
+    input int skips,
+    input int inputs
   );
   import "DPI-C" function void dh_acq_symbol(
     input int chan,
@@ -48,10 +49,15 @@ module dh_tb_acq
   // An interpolator input sample ends at most one output interval, so the
   // inputs without an interpolant are the inputs minus the outputs.
   int skips[NUM_CHANNELS];
+  int inputs[NUM_CHANNELS];
   initial foreach (skips[c]) skips[c] = 0;
+  initial foreach (inputs[c]) inputs[c] = 0;
   always @(posedge i_clk) begin
     if (i_rst_n) begin
-      if (i_interp_in_valid && i_interp_in.data_valid) skips[int'(i_interp_in.hdr.chan)]++;
+      if (i_interp_in_valid && i_interp_in.data_valid) begin
+        skips[int'(i_interp_in.hdr.chan)]++;
+        inputs[int'(i_interp_in.hdr.chan)]++;
+      end
       if (i_interp_out_valid && i_interp_out.data_valid) skips[int'(i_interp_out.hdr.chan)]--;
     end
   end
@@ -62,7 +68,7 @@ module dh_tb_acq
     if (i_rst_n && i_dec_valid)
       dh_acq_decision(int'(i_dec.chan), int'(i_dec.epoch), int'(i_dec.slicer_in.re),
                       int'(i_dec.slicer_in.im), int'(i_dec.re), int'(i_dec.im),
-                      skips[int'(i_dec.chan)]);
+                      skips[int'(i_dec.chan)], inputs[int'(i_dec.chan)]);
     if (i_rst_n && i_sym_valid)
       dh_acq_symbol(int'(i_sym.chan), int'(i_sym.epoch), int'(i_sym.bits), int'(i_sym.nbits));
   end

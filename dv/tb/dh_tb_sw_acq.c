@@ -29,6 +29,14 @@ typedef struct {
   int dec_re[ACQ_RING], dec_im[ACQ_RING];
   int skips;
   int restarts;
+
+  /* timing truth: decisions against the transmitted symbols in the
+     interpolator's input samples, which the scheduler takes at a fixed rate */
+  double symbols_per_input;
+  long decisions_total;
+  double slip_base; /* symbols gained (positive) or lost since the epoch began, at its first decision */
+  double slip_peak; /* the largest since the last poll */
+  int slip_fresh;
   long restart_cycle;
 
   /* MER window */
@@ -60,13 +68,18 @@ static void acq_probe_clear(int chan) {
   acq_probe[chan].sym_epoch = -1;
 }
 
-void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int skips) {
+void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int skips, int inputs) {
   acq_probe_t *p = &acq_probe[chan];
   if (epoch != p->epoch) {
     p->epoch = epoch;
     p->decisions = 0;
     p->epochs++;
+    p->slip_base = p->decisions_total - inputs * p->symbols_per_input;
   }
+  p->decisions_total++;
+  double slip = p->decisions_total - inputs * p->symbols_per_input - p->slip_base;
+  if (slip > p->slip_peak || p->slip_fresh) p->slip_peak = slip;
+  p->slip_fresh = 0;
   p->dec_re[p->decisions % ACQ_RING] = re;
   p->dec_im[p->decisions % ACQ_RING] = im;
   p->decisions++;
@@ -202,6 +215,9 @@ static void acq_place_begin(int chan) {
 
 /* CHANNEL STATE FROM THE REGISTERS */
 #define ACQ_MAX_EVENTS 256
+#define ACQ_HISTORY 1024 /* polls kept for the timing truth, 8,192 symbols at 1.74 MBaud need 904 */
+#define ACQ_TRUTH_SYMBOLS 2048 /* the verdict interval that the timing truth spans */
+#define ACQ_TRUTH_SLIP 2.0 /* symbols gained or lost over it that mark the timing as not locked */
 
 typedef struct {
   int cycle;
@@ -221,6 +237,22 @@ typedef struct {
   acq_event_t event[ACQ_MAX_EVENTS];
   int epoch_event; /* first event of the acquisition that is running */
   int order_errors;
+
+  /* lock verdicts against the testbench's truth */
+  int polls;
+  long dec_at[ACQ_HISTORY];
+  double slip_at[ACQ_HISTORY];
+  int epoch_at[ACQ_HISTORY];
+  unsigned pending; /* LOCK bits risen in this acquisition before LOCK.TS */
+  int rises[3], false_rises[3], unknown_rises[3]; /* timing, carrier, EQ_DD */
+  int locked_falls[3];
+  double unlocked_symbols; /* timing enabled, not locked by the slip truth, LOCK.TIMING clear */
+  double slipping_symbols; /* the same in the note's slipping case */
+  int slipping_rises;
+  int timing_open; /* held by software with the timing loop enabled at zero gain */
+  double locked_symbols; /* LOCK.TS set */
+  double locked_slip; /* largest slip of the timing truth while LOCK.TS is set */
+  int last_poll;
 } acq_chan_t;
 
 static acq_chan_t acq_chan[PLAN_COUNT];
@@ -239,6 +271,102 @@ static unsigned acq_falls(unsigned lock) {
 
 static double acq_symbols(int chan, int from_cycle, int to_cycle) {
   return (to_cycle - from_cycle) * acq_chan[chan].symbols_per_cycle;
+}
+
+/* LOCK VERDICTS */
+/* The timing truth: over the last ACQ_TRUTH_SYMBOLS decisions of the
+   acquisition, the decisions must keep pace with the transmitted symbols
+   that the interpolator's inputs carry to within ACQ_TRUTH_SLIP. The inputs
+   of a channel come in bursts of a slot and its decisions come later, so
+   the difference is a sawtooth of up to a slot's worth of symbols. Each poll
+   keeps its peak, which the sawtooth reaches at the same point of every
+   slot. Returns 1 when the timing is not locked by that rule, 0 when it is,
+   and -1 when the acquisition is younger than the interval. */
+/* Slip over the interval of ACQ_TRUTH_SYMBOLS decisions that ends ago
+   intervals before the last poll, NAN when the acquisition does not reach
+   back that far. */
+static double acq_slip_back(int chan, int ago) {
+  acq_chan_t *a = &acq_chan[chan];
+  int n = (a->polls - 1) % ACQ_HISTORY, end = -1;
+  for (int back = 0; back < ACQ_HISTORY && back < a->polls; back++) {
+    int m = (a->polls - 1 - back) % ACQ_HISTORY;
+    if (a->epoch_at[m] != a->epoch_at[n]) return NAN;
+    long behind = a->dec_at[n] - a->dec_at[m];
+    if (end < 0 && behind >= (long)ACQ_TRUTH_SYMBOLS * ago) end = m;
+    if (end >= 0 && a->dec_at[end] - a->dec_at[m] >= ACQ_TRUTH_SYMBOLS) return a->slip_at[end] - a->slip_at[m];
+  }
+  return NAN;
+}
+
+static double acq_slip_interval(int chan) { return acq_slip_back(chan, 0); }
+
+/* The interpolator note's case of a slipping loop: the timing slipped by at
+   least one whole symbol in each of the four sub-windows that one verdict
+   spans, so the contrast of every sub-window has a mean near zero. Returns
+   1 when it holds, 0 when not, -1 when the acquisition is too young. */
+static int acq_timing_slipping(int chan) {
+  for (int i = 0; i < 4; i++) {
+    double slip = acq_slip_back(chan, i);
+    if (isnan(slip)) return -1;
+    if (fabs(slip) < 1.0) return 0;
+  }
+  return 1;
+}
+
+static int acq_timing_unlocked(int chan) {
+  double slip = acq_slip_interval(chan);
+  return isnan(slip) ? -1 : fabs(slip) > ACQ_TRUTH_SLIP;
+}
+
+/* Rises of TIMING, CARRIER and EQ_DD are judged: a timing rise is false when
+   the truth says the timing is not locked, and every rise that falls again
+   before LOCK.TS within its acquisition is counted. Falls while LOCK.TS is
+   set are counted as unlocks of a locked channel. */
+static void acq_verdicts(int chan, unsigned lock, unsigned status) {
+  static const unsigned lock_bit[3] = {DH_LOCK_TIMING_MASK, DH_LOCK_CARRIER_MASK, DH_LOCK_EQ_DD_MASK};
+  static const unsigned rise_bit[3] = {DH_STATUS_TIMING_LOCK_RISE_MASK, DH_STATUS_CARRIER_LOCK_RISE_MASK,
+                                       DH_STATUS_EQ_DD_RISE_MASK};
+  static const unsigned fall_bit[3] = {DH_STATUS_TIMING_LOCK_FALL_MASK, DH_STATUS_CARRIER_LOCK_FALL_MASK,
+                                       DH_STATUS_EQ_DD_FALL_MASK};
+  acq_chan_t *a = &acq_chan[chan];
+  acq_probe_t *p = &acq_probe[chan];
+  int now = tb_cycle(), slot = a->polls % ACQ_HISTORY;
+  a->dec_at[slot] = p->decisions_total;
+  a->slip_at[slot] = p->slip_peak;
+  p->slip_fresh = 1;
+  a->epoch_at[slot] = p->epoch;
+  a->polls++;
+  int unlocked = acq_timing_unlocked(chan), slipping = acq_timing_slipping(chan);
+  double span = a->last_poll ? acq_symbols(chan, a->last_poll, now) : 0;
+  a->last_poll = now;
+
+  if (status & DH_STATUS_AUTO_RESTART_MASK) a->pending = 0;
+  if ((a->lock & DH_LOCK_TS_MASK) && (lock & DH_LOCK_TS_MASK)) {
+    double slip = acq_slip_interval(chan);
+    if (!isnan(slip) && fabs(slip) > a->locked_slip) a->locked_slip = fabs(slip);
+    a->locked_symbols += span;
+    for (int i = 0; i < 3; i++) a->locked_falls[i] += (status & fall_bit[i]) != 0;
+  }
+  if (acq_state(lock) >= 2 && !(lock & DH_LOCK_TIMING_MASK) && unlocked == 1) a->unlocked_symbols += span;
+  if ((acq_state(lock) >= 2 || a->timing_open) && !(lock & DH_LOCK_TIMING_MASK) && slipping == 1)
+    a->slipping_symbols += span;
+  for (int i = 0; i < 3; i++) {
+    if (status & rise_bit[i]) {
+      a->rises[i]++;
+      if (i == 0)
+        printf("channel %d: LOCK.TIMING rose with %.1f symbols of slip over the last %d decisions\n", chan,
+               acq_slip_interval(chan), ACQ_TRUTH_SYMBOLS);
+      if (i == 0 && unlocked == 1) a->false_rises[i]++;
+      if (i == 0 && slipping == 1) a->slipping_rises++;
+      if (i == 0 && unlocked < 0) a->unknown_rises[i]++;
+      a->pending |= lock_bit[i];
+    }
+    if ((a->pending & lock_bit[i]) && (status & fall_bit[i]) && !(lock & DH_LOCK_TS_MASK)) {
+      if (i > 0) a->false_rises[i]++;
+      a->pending &= ~lock_bit[i];
+    }
+  }
+  if (lock & DH_LOCK_TS_MASK) a->pending = 0;
 }
 
 /* Reads LOCK and STATUS of every running channel, clears the STATUS bits
@@ -263,6 +391,7 @@ static void acq_poll(void) {
              before, state);
     SW_CHECK(!restarted || ((status | a->status) & acq_falls(a->lock)) == acq_falls(a->lock),
              "channel %d: STATUS 0x%08x at an automatic restart lacks the falls of LOCK 0x%03x", c, status, a->lock);
+    acq_verdicts(c, lock, status);
     if (lock != a->lock || status != 0) {
       if (a->events < ACQ_MAX_EVENTS) {
         if (restarted) a->epoch_event = a->events;
@@ -357,6 +486,7 @@ static void acq_start(int chan, const plan_t *p, uint64_t seed) {
   if (!rx_started[chan]) dh_rx_init(chan, &rx_cfg);
   rx_started[chan] = 1;
   acq_probe_clear(chan);
+  acq_probe[chan].symbols_per_input = tx_cfg.symbol_rate * (1 + p->clock_ppm * 1e-6) * p->decim / 16e6;
 
   for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
   for (int k = 0; p->loaded && k < (int)DH_SRRC_WORDS; k++)
@@ -464,20 +594,26 @@ static int acq_first_lock(int chan, unsigned mask) {
 }
 
 /* One line per acquisition for the table of all runs (dv/scripts/acq_table.py):
-   the front end (start to LOCK.EQ_DD) from the software start and from the
-   start of the acquisition that locked, the first packet and the restarts. */
+   the front end (start to LOCK.EQ_DD) from the software start (or the
+   signal's return in the loss-of-signal runs) and from the start of the
+   acquisition that locked, the first packet and the restarts. */
 static void acq_print_row(int chan) {
   acq_result_t *r = &acq_result[chan];
   acq_chan_t *a = &acq_chan[chan];
   const plan_t *p = a->plan;
   int eq = acq_first_lock(chan, DH_LOCK_EQ_DD_MASK);
+  int from = r->from_cycle > a->enabled ? r->from_cycle : a->enabled;
   int last = acq_probe[chan].restart_cycle > a->enabled ? (int)acq_probe[chan].restart_cycle : a->enabled;
   printf("ACQ-ROW run=%s seed=%d chan=%d order=%d baud=%.2f ppm=%+.0f carrier=%+.0f%% rolloff=%.2f "
-         "front_end=%.0f front_end_last=%.0f first_packet=%.0f restarts=%d mer=%.1f mer_reg=%.1f\n",
+         "front_end=%.0f front_end_last=%.0f first_packet=%.0f restarts=%d mer=%.1f mer_reg=%.1f "
+         "timing_rises=%d timing_false=%d timing_early=%d carrier_rises=%d carrier_refell=%d eq_rises=%d "
+         "eq_refell=%d unlocked=%.0f slipping=%.0f slipping_rises=%d locked=%.0f locked_slip=%.1f falls=%d/%d/%d\n",
          acq_run_name, acq_run_seed, chan, 16 << p->order, p->baud * 1e-6, p->clock_ppm, 100 * p->carrier_fraction,
-         p->loaded ? srrc_rolloff : 0.15, eq >= 0 ? acq_symbols(chan, a->enabled, eq) : -1,
+         p->loaded ? srrc_rolloff : 0.15, eq >= 0 ? acq_symbols(chan, from, eq) : -1,
          eq >= 0 ? acq_symbols(chan, last, eq) : -1, r->locked ? r->lock_symbols : -1, acq_probe[chan].restarts - 1,
-         r->measured ? r->mer_db : -1, r->measured ? r->mer_reg_db : -1);
+         r->measured ? r->mer_db : -1, r->measured ? r->mer_reg_db : -1, a->rises[0], a->false_rises[0],
+         a->unknown_rises[0], a->rises[1], a->false_rises[1], a->rises[2], a->false_rises[2], a->unlocked_symbols,
+         a->slipping_symbols, a->slipping_rises, a->locked_symbols, a->locked_slip, a->locked_falls[0], a->locked_falls[1], a->locked_falls[2]);
 }
 
 /* Lock time, MER from the testbench and from the register, the final LOCK
@@ -864,6 +1000,154 @@ static void test_acq_skip(long cycles) {
   }
 }
 
+/* LOCK DETECTOR RATES */
+/* Channels 0 to 2 acquire again and again: once LOCK.TS is read, software
+   restarts the channel, so every acquisition adds a pull-in. Channels 3 and
+   4 are held by LOOPCTL.OVERRIDE with the timing loop enabled at zero gain,
+   so their strobes slip through the symbols at the clock offset, the
+   slipping case of the interpolator note. Channels 5 to 7 acquire once and
+   then stay locked. All run 256-QAM at 6.92 MBaud with
+   +-4,000 ppm and +-10% carrier, on the built-in roll-off 0.15 set or on a
+   loaded set (roll-off 0.11 from the make target). The verdicts are judged
+   against the testbench's timing truth (acq_verdicts) and counted per
+   verdict interval of 2,048 symbols: false timing locks against the
+   interval during which the timing was enabled and not locked, and unlocks
+   of any of TIMING, CARRIER and EQ_DD against the interval during which
+   LOCK.TS was set on the noiseless signal, where each unlock is false. */
+#define ACQ_LOCKDET_REPEAT 0x07
+#define ACQ_LOCKDET_OPEN 0x18
+#define ACQ_VERDICT_SYMBOLS 2048.0
+
+/* Rates per verdict from the interpolator note (False verdicts), -1 where
+   the specification states none. The carrier and equalizer notes state no
+   rate. */
+#define ACQ_TIMING_FALSE_GOOD 0.023 /* slipping verdicts that read good, either roll-off */
+#define ACQ_TIMING_FALSE_ACQ 0.068 /* acquisitions with a false timing lock in FREQ, at most */
+static double acq_rate_false_unlock(int loaded) { return loaded ? 9.1e-4 : 3.6e-6; }
+
+/* Chance of count or more events when mean are expected. */
+static double acq_poisson_tail(int count, double mean) {
+  double term = exp(-mean), below = 0;
+  for (int k = 0; k < count; k++) {
+    below += term;
+    term *= mean / (k + 1);
+  }
+  return 1 - below;
+}
+
+/* A count beyond the stated rate fails when its chance under that rate is
+   below 1%. The figure is printed with the bound that the sample sets. */
+static void acq_judge_rate(const char *what, int count, double trials, const char *unit, double rate) {
+  printf("LOCKDET %s: %d in %.1f %s (%.2e each)", what, count, trials, unit, trials > 0 ? count / trials : 0);
+  if (rate >= 0)
+    printf(", stated rate %.2e, expected %.2f, chance of %d or more %.3g", rate, rate * trials, count,
+           acq_poisson_tail(count, rate * trials));
+  else
+    printf(", no stated rate");
+  printf("; none would bound the rate at %.2e (95%%)\n", trials > 0 ? 3.0 / trials : 0);
+  SW_CHECK(trials > 0, "%s: nothing to judge", what);
+  SW_CHECK(rate >= 0, "%s: the specification states no rate to judge against", what);
+  SW_CHECK(rate < 0 || count == 0 || acq_poisson_tail(count, rate * trials) >= 0.01,
+           "%s: %d events against a stated rate of %.2e (%.2f expected in %.1f %s)", what, count, rate, rate * trials,
+           trials, unit);
+}
+
+static void test_acq_lockdet(long cycles, int loaded) {
+  static plan_t plans[PLAN_COUNT];
+  int end = tb_cycle() + (int)cycles, acquisitions = 0, locked_in_time = 0;
+  int restarted_at[PLAN_COUNT], pulses_at[PLAN_COUNT];
+  double rolloff = loaded ? srrc_rolloff : 0.15;
+  tb_sink_config(80, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plan_t plan = {DH_QAM256, 1, 6.92e6, 0, c & 1 ? -4000.0 : 4000.0, c & 2 ? -0.10 : 0.10, 6, 0, loaded, 0};
+    plans[c] = plan;
+    acq_start(c, &plans[c], 5700 + (uint64_t)c + (loaded ? 100 : 0));
+    restarted_at[c] = acq_chan[c].enabled;
+    pulses_at[c] = 1;
+    if ((ACQ_LOCKDET_REPEAT >> c) & 1) tb_allow_loss(c);
+    if ((ACQ_LOCKDET_OPEN >> c) & 1) {
+      reg_write(DH_CH_TIMING_GAIN_ACQ(c), 0);
+      reg_write(DH_CH_LOOPCTL(c), DH_LOOPCTL_OVERRIDE_MASK | DH_LOOPCTL_TIMING_ENABLE_MASK);
+      acq_chan[c].timing_open = 1;
+    }
+  }
+
+  while (tb_cycle() + ACQ_POLL_CYCLES < end) {
+    wait_cycles(ACQ_POLL_CYCLES);
+    acq_poll();
+    for (int c = 0; c < PLAN_COUNT; c++) {
+      if (!((ACQ_LOCKDET_REPEAT >> c) & 1)) continue;
+      if (acq_chan[c].lock & DH_LOCK_TS_MASK) {
+        double took = acq_symbols(c, restarted_at[c], tb_cycle());
+        printf("LOCKDET-ACQ rolloff=%.2f chan=%d ts_lock=%.0f automatic_restarts=%d\n", rolloff, c, took,
+               acq_probe[c].restarts - pulses_at[c]);
+        pulses_at[c] = acq_probe[c].restarts + 1;
+        acquisitions++;
+        locked_in_time += took <= ACQ_LOCK_SYMBOLS;
+        reg_write(DH_CH_CTRL(c), DH_CTRL_ENABLE_MASK | DH_CTRL_RESTART_MASK);
+        restarted_at[c] = tb_cycle();
+        acq_chan[c].lock = 0;
+        acq_chan[c].pending = 0;
+        acq_chan[c].epoch_event = acq_chan[c].events;
+      }
+    }
+  }
+
+  int timing_false = 0, timing_unknown = 0, timing_rises = 0, slipping_rises = 0, falls[3] = {0, 0, 0};
+  int refell[3] = {0, 0, 0}, starts = 0, acquisition_rises = 0;
+  double unlocked = 0, slipping = 0, locked = 0, locked_slip = 0;
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    acq_chan_t *a = &acq_chan[c];
+    printf("channel %d: %d acquisitions, %d timing rises (%d in the slipping case, %d with more than %.0f symbols of "
+           "slip over the last %d, %d too early to judge), carrier rises %d (%d fell before LOCK.TS), EQ_DD rises %d "
+           "(%d fell before LOCK.TS), %.0f symbols slipping and %.0f not locked with LOCK.TIMING clear, %.0f locked "
+           "(largest slip %.1f), unlocks %d/%d/%d, %ld wrong symbols\n",
+           c, acq_probe[c].restarts, a->rises[0], a->slipping_rises, a->false_rises[0], ACQ_TRUTH_SLIP,
+           ACQ_TRUTH_SYMBOLS, a->unknown_rises[0], a->rises[1], a->false_rises[1], a->rises[2], a->false_rises[2],
+           a->slipping_symbols, a->unlocked_symbols, a->locked_symbols, a->locked_slip, a->locked_falls[0],
+           a->locked_falls[1], a->locked_falls[2], acq_probe[c].wrong);
+    if (!a->timing_open) starts += acq_probe[c].restarts;
+    timing_rises += a->rises[0];
+    timing_false += a->false_rises[0];
+    slipping_rises += a->slipping_rises;
+    if (!a->timing_open) acquisition_rises += a->slipping_rises;
+    timing_unknown += a->unknown_rises[0];
+    unlocked += a->unlocked_symbols;
+    slipping += a->slipping_symbols;
+    locked += a->locked_symbols;
+    if (a->locked_slip > locked_slip) locked_slip = a->locked_slip;
+    for (int i = 0; i < 3; i++) {
+      falls[i] += a->locked_falls[i];
+      refell[i] += a->false_rises[i];
+    }
+  }
+  printf("LOCKDET rolloff %.2f: %d acquisitions started, %d of channels 0 to 2 reached LOCK.TS, %d of them within "
+         "%.0f symbols\n",
+         rolloff, starts, acquisitions, locked_in_time, ACQ_LOCK_SYMBOLS);
+  printf("LOCKDET rolloff %.2f: timing rises %d (%d too early to judge), %d with more than %.0f symbols of slip over "
+         "the last %d decisions against %.1f such intervals with LOCK.TIMING clear; carrier rises that fell again "
+         "before LOCK.TS %d, EQ_DD rises that did %d; largest slip while locked %.1f symbols\n",
+         rolloff, timing_rises, timing_unknown, timing_false, ACQ_TRUTH_SLIP, ACQ_TRUTH_SYMBOLS,
+         unlocked / ACQ_VERDICT_SYMBOLS, refell[1], refell[2], locked_slip);
+  SW_CHECK(locked_slip <= ACQ_TRUTH_SLIP, "the timing truth gave %.1f symbols of slip on a locked channel", locked_slip);
+  SW_CHECK(acquisitions >= 6, "only %d acquisitions reached LOCK.TS", acquisitions);
+  char what[96];
+  snprintf(what, sizeof what, "rolloff %.2f timing false locks, slipping verdicts", rolloff);
+  acq_judge_rate(what, slipping_rises, slipping / ACQ_VERDICT_SYMBOLS, "verdicts", ACQ_TIMING_FALSE_GOOD);
+  snprintf(what, sizeof what, "rolloff %.2f acquisitions with a false timing lock", rolloff);
+  acq_judge_rate(what, acquisition_rises, starts, "acquisitions", ACQ_TIMING_FALSE_ACQ);
+  snprintf(what, sizeof what, "rolloff %.2f timing unlocks while locked", rolloff);
+  acq_judge_rate(what, falls[0], locked / ACQ_VERDICT_SYMBOLS, "verdicts", acq_rate_false_unlock(loaded));
+  snprintf(what, sizeof what, "rolloff %.2f carrier false locks, rises that fell before LOCK.TS", rolloff);
+  acq_judge_rate(what, refell[1], starts, "acquisitions", -1);
+  snprintf(what, sizeof what, "rolloff %.2f carrier unlocks while locked", rolloff);
+  acq_judge_rate(what, falls[1], locked / ACQ_VERDICT_SYMBOLS, "verdicts", -1);
+  snprintf(what, sizeof what, "rolloff %.2f EQ_DD false locks, rises that fell before LOCK.TS", rolloff);
+  acq_judge_rate(what, refell[2], starts, "acquisitions", -1);
+  snprintf(what, sizeof what, "rolloff %.2f EQ_DD unlocks while locked", rolloff);
+  acq_judge_rate(what, falls[2], locked / ACQ_VERDICT_SYMBOLS, "verdicts", -1);
+}
+
 /* Returns 1 when the test name is one of this file's. A name may end in
    @SEED, which selects the seed of the run (1 when left out). */
 static int acq_dispatch(const char *name, long cycles) {
@@ -892,6 +1176,10 @@ static int acq_dispatch(const char *name, long cycles) {
     test_acq_los(cycles, ACQ_LOS_NOISE_DB);
   else if (!strcmp(test, "acq_skip"))
     test_acq_skip(cycles);
+  else if (!strcmp(test, "acq_lockdet"))
+    test_acq_lockdet(cycles, 0);
+  else if (!strcmp(test, "acq_lockdet_loaded"))
+    test_acq_lockdet(cycles, 1);
   else
     return 0;
   return 1;
