@@ -9,6 +9,9 @@
 #define ACQ_STATE_FRAME 4u
 #define ACQ_STATE_TRACK 5u
 #define ACQ_LOCK_ALL 0x3Fu
+#ifndef DH_LOCK_LOS_MASK
+#define DH_LOCK_LOS_MASK 0x40u /* LOCK.LOS of the register map, in headers that predate it */
+#endif
 #define ACQ_LOSSES (DH_STATUS_FRAME_LOCK_FALL_MASK | DH_STATUS_TS_LOCK_FALL_MASK | DH_STATUS_AUTO_RESTART_MASK)
 
 /* PROBE */
@@ -20,6 +23,7 @@
 #define ACQ_MATCH_SYMBOLS 48 /* symbols that must agree to place the stream */
 #define ACQ_SEARCH_SYMBOLS 6000 /* transmitted symbols searched back */
 #define ACQ_LOST_RUN 24 /* wrong symbols in a row that end the placement */
+#define ACQ_LEAK_SYMBOLS 512.0
 
 typedef struct {
   /* decisions */
@@ -34,6 +38,7 @@ typedef struct {
      interpolator's input samples, which the scheduler takes at a fixed rate */
   double symbols_per_input;
   long decisions_total;
+  double leak_signal, leak_error; /* decision-directed MER of the last ACQ_LEAK_SYMBOLS or so, for the event log */
   double slip_base; /* symbols gained (positive) or lost since the epoch began, at its first decision */
   double slip_peak; /* the largest since the last poll */
   int slip_fresh;
@@ -77,6 +82,9 @@ void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, 
     p->slip_base = p->decisions_total - inputs * p->symbols_per_input;
   }
   p->decisions_total++;
+  double lr = 512.0 * re, li = 512.0 * im, lre = slicer_re - lr, lie = slicer_im - li;
+  p->leak_signal += (lr * lr + li * li - p->leak_signal) / ACQ_LEAK_SYMBOLS;
+  p->leak_error += (lre * lre + lie * lie - p->leak_error) / ACQ_LEAK_SYMBOLS;
   double slip = p->decisions_total - inputs * p->symbols_per_input - p->slip_base;
   if (slip > p->slip_peak || p->slip_fresh) p->slip_peak = slip;
   p->slip_fresh = 0;
@@ -223,6 +231,7 @@ typedef struct {
   int cycle;
   unsigned lock;
   unsigned status;
+  float mer_db; /* leaky decision-directed MER at the slicer */
 } acq_event_t;
 
 typedef struct {
@@ -398,6 +407,9 @@ static void acq_poll(void) {
         a->event[a->events].cycle = tb_cycle();
         a->event[a->events].lock = lock;
         a->event[a->events].status = status;
+        a->event[a->events].mer_db = acq_probe[c].leak_error > 0
+                                         ? (float)(10 * log10(acq_probe[c].leak_signal / acq_probe[c].leak_error))
+                                         : 99.0f;
         a->events++;
       }
     }
@@ -409,8 +421,9 @@ static void acq_poll(void) {
 static void acq_print_events(int chan) {
   acq_chan_t *a = &acq_chan[chan];
   for (int i = 0; i < a->events; i++)
-    printf("channel %d: %8.0f symbols  LOCK 0x%03x  STATUS 0x%08x\n", chan,
-           acq_symbols(chan, a->enabled, a->event[i].cycle), a->event[i].lock, a->event[i].status);
+    printf("channel %d: %8.0f symbols  LOCK 0x%03x  STATUS 0x%08x  MER %5.1f dB\n", chan,
+           acq_symbols(chan, a->enabled, a->event[i].cycle), a->event[i].lock, a->event[i].status,
+           a->event[i].mer_db);
 }
 
 /* Poll index at which a STATUS bit was first seen in the acquisition that is
@@ -814,8 +827,9 @@ static void test_acq_slip(long cycles) {
    while the other seven carry 256-QAM at the target conditions. Before the
    loss a different mode and ratio are staged on channel 3. The sequencer
    must restart it once for loss of signal, then let it wait in its AGC step
-   for as long as the signal stays away, keep the active mode and the loaded
-   set, and bring back the stream within the lock time from the return. The
+   with LOCK.LOS set for as long as the signal stays away, keep the active
+   mode and the loaded set, and bring back the stream within the lock time
+   from the return. The
    others see no lock event and lose or damage no packet. With noise_db set,
    the carrier goes but AWGN that many dB below the signal over the 16 Msps
    band stays, so the AGC lifts the noise instead of running into its gain
@@ -900,13 +914,15 @@ static void test_acq_los(long cycles, double noise_db) {
     }
     if (first_restart < 0) continue;
     waiting_reads++;
-    left_agc += acq_state(a->lock) != ACQ_STATE_AGC || (a->lock & ACQ_LOCK_ALL & ~DH_LOCK_AGC_MASK) != 0;
-    bare += a->lock == DH_FIELD_PREP(DH_LOCK_SEQ_STATE, ACQ_STATE_AGC);
+    left_agc += acq_state(a->lock) != ACQ_STATE_AGC || (a->lock & ACQ_LOCK_ALL & ~DH_LOCK_AGC_MASK) != 0 ||
+                !(a->lock & DH_LOCK_LOS_MASK);
+    bare += a->lock == (DH_FIELD_PREP(DH_LOCK_SEQ_STATE, ACQ_STATE_AGC) | DH_LOCK_LOS_MASK);
   }
   unsigned during = acq_chan[chan].seen;
   int automatic = acq_probe[chan].restarts - pulses;
   printf("channel %d: %d restart pulses during the loss, the first %.0f symbols after the loss began, STATUS 0x%08x, "
-         "%d reads while waiting, %d of them outside AGC or with a lock bit, %d reading 0x100, %d packets before\n",
+         "%d reads while waiting, %d of them outside AGC, without LOCK.LOS or with a lock bit, %d reading 0x140, "
+         "%d packets before\n",
          chan, automatic, first_restart >= 0 ? acq_symbols(chan, loss_cycle, first_restart) : -1, during,
          waiting_reads, left_agc, bare, before);
   SW_CHECK(automatic == 1, "channel %d: %d restarts during the loss of signal, exactly one expected", chan, automatic);
@@ -915,9 +931,10 @@ static void test_acq_los(long cycles, double noise_db) {
   SW_CHECK((status_at_restart | during) & DH_STATUS_TS_LOCK_FALL_MASK || !((locked >> chan) & 1),
            "channel %d: TS_LOCK_FALL not set during the loss", chan);
   SW_CHECK(waiting_reads > 0 && left_agc == 0,
-           "channel %d: after its restart the channel left the AGC step or set a lock bit in %d of %d reads before "
-           "the signal returned", chan, left_agc, waiting_reads);
-  SW_CHECK(noise_db > 0 || bare > 0, "channel %d: LOCK never read 0x100 (state AGC, no lock bit) while waiting", chan);
+           "channel %d: after its restart the channel left the AGC step, cleared LOCK.LOS or set a lock bit other "
+           "than AGC in %d of %d reads before the signal returned", chan, left_agc, waiting_reads);
+  SW_CHECK(noise_db > 0 || bare > 0,
+           "channel %d: LOCK never read 0x140 (state AGC, LOS, no lock bit) while waiting", chan);
   unsigned mode_after = reg_read(DH_CH_ACTIVE_MODE(chan)), ratio_after = reg_read(DH_CH_ACTIVE_RATIO(chan));
   SW_CHECK(mode_after == active_mode && ratio_after == active_ratio,
            "channel %d: ACTIVE_MODE 0x%08x ACTIVE_RATIO 0x%06x after the automatic restart, 0x%08x 0x%06x before", chan,
