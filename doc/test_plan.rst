@@ -490,6 +490,18 @@ phase drawn from the run's seed, with the slot filter off. The scoreboard
 checks every packet against the transmitted stream and the model's back
 end, as in the other runs. The code is in ``dv/tb/dh_tb_sw_acq.c``.
 
+A run takes its seed from the test name (``closed_loop@3`` runs seed 3, no
+suffix runs seed 1). Seed 1 keeps the stimulus of the first runs. Every
+further seed draws other packets, noise and start phases, and starts the
+channels one after another with random gaps of up to 30,000 cycles, so
+each channel meets the slot frame at its own phase. The seeds run as
+separate targets, so they run in parallel. Every acquisition prints one
+``ACQ-ROW`` line with its plan, its front-end time (start to the first read
+of LOCK.EQ_DD, from the software start and from the start of the
+acquisition that locked), its first packet, its automatic restarts and its
+MER. ``make acq-table`` collects these lines from every run log into one
+table with the worst case of each run.
+
 A probe (``dh_tb_acq``) hands every decision, demapped symbol and restart
 pulse to the software:
 
@@ -504,6 +516,17 @@ pulse to the software:
   the transmitted points to find the quadrant that the carrier loop holds.
 - Interpolator skips, counted as the interpolator's input samples minus its
   outputs.
+- A timing truth. The scheduler hands the interpolator a fixed number of
+  input samples per slot, so the count of its inputs says how many
+  transmitted symbols have arrived. A locked channel gives one decision per
+  symbol. The decisions less the symbols carried by the inputs form a
+  sawtooth of up to one slot's worth of symbols, of which each read keeps
+  the peak. Over the last 2,048 decisions a slip of more than 2 symbols
+  (about 1,000 ppm) means that the timing is not locked. The slipping case
+  of the interpolator note (False verdicts) is a slip of at least one whole
+  symbol in each of the last four intervals of 2,048 decisions, which
+  leaves every sub-window of the lock detector with a contrast near zero.
+  On locked channels the slip stayed within 0.6 symbol.
 - Restart pulses. Once no packet of a restarted channel is open at the sink
   (and at least 4,096 cycles after the pulse, so that bytes of the old epoch
   have drained), the model's back end drops the packets it still holds for
@@ -554,25 +577,51 @@ symbols after the slip must be at least 38 dB.
      - Checks
      - Length
      - Wall time
-   * - ``test-tb-closed``
+   * - ``test-tb-closed``, ``-2``, ``-3``, ``-4``
      - All eight channels at 256-QAM, 6.92 MBaud, roll-off 0.15,
        transmitter clock +4,000 ppm and carrier offset +10% of the symbol
-       rate. Every channel as above.
+       rate, seeds 1 to 4. Every channel as above.
      - at most 3,150,000 cycles (56,900 symbols per channel)
-     - 42 s
-   * - ``test-tb-closed-mirror``
+     - 25 to 45 s each
+   * - ``test-tb-closed-mirror``, ``-2``, ``-3``, ``-4``
      - The same at -4,000 ppm and -10%
      - at most 3,150,000 cycles
-     - 38 s
-   * - ``test-tb-pullin``
-     - Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at +4,000 ppm and
-       +12%, 256-QAM at -4,000 ppm and -12%, 64-QAM at -4,000 ppm and
-       +12%, 16-QAM at +4,000 ppm and -12%. Channels 4 to 6 at 1.74 MBaud
-       (D = 2): 256-QAM at +4,000 ppm and -12%, 64-QAM at -4,000 ppm and
-       +12%, 16-QAM at -4,000 ppm and -12%. Channel 7 at 64-QAM, 6.92 MBaud,
-       +2,000 ppm and -6%. Every channel as above.
+     - 25 to 45 s each
+   * - ``test-tb-pullin``, ``test-tb-pullin-2``
+     - Seeds 1 and 2. Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at
+       +4,000 ppm and +12%, 256-QAM at -4,000 ppm and -12%, 64-QAM at
+       -4,000 ppm and +12%, 16-QAM at +4,000 ppm and -12%. Channels 4 to 6
+       at 1.74 MBaud (D = 2): 256-QAM at +4,000 ppm and -12%, 64-QAM at
+       -4,000 ppm and +12%, 16-QAM at -4,000 ppm and -12%. Channel 7 at
+       64-QAM, 6.92 MBaud, +2,000 ppm and -6%. Every channel as above.
      - at most 12,150,000 cycles (55,000 symbols at 1.74 MBaud)
-     - 176 s
+     - up to 176 s
+   * - ``test-tb-pullin-odd``, ``test-tb-pullin-odd-2``
+     - Seeds 1 and 2. 128-QAM and 32-QAM at the four corners of +-4,000 ppm
+       and +-12%, two of each order at 6.92 MBaud (D = 1) and two at 1.74
+       MBaud (D = 2). Every channel as above.
+     - at most 12,150,000 cycles
+     - up to 176 s
+   * - ``test-tb-lockdet``, ``test-tb-lockdet-011``
+     - Lock verdicts at roll-off 0.15 (built-in set) and 0.11 (loaded
+       set), 256-QAM at 6.92 MBaud, +-4,000 ppm and +-10%. Channels 0 to 2
+       are restarted by software at every LOCK.TS read, so each adds
+       pull-ins. Channels 3 and 4 are held by LOOPCTL.OVERRIDE with the
+       timing loop enabled at zero gain (TIMING_GAIN_ACQ = 0), so their
+       strobes slip at the clock offset. Channels 5 to 7 acquire once and
+       stay locked. Counted against the timing truth: LOCK.TIMING rises in
+       the slipping case per slipping verdict interval (2,048 symbols with
+       LOCK.TIMING clear) against the interpolator note's 2.3%, the
+       acquisitions with such a rise against its 6.8%, and TIMING, CARRIER
+       and EQ_DD falls while LOCK.TS is set per locked verdict interval
+       against the note's false-unlock rate. Carrier and EQ_DD rises that
+       fall again before LOCK.TS are counted as false locks per
+       acquisition. A count fails when its chance under the stated rate is
+       below 1%, and a count without a stated rate fails. Each count is
+       printed with the rate that a zero count would bound (3 over the
+       sample, 95%).
+     - 8,000,000 cycles (144,000 symbols per channel)
+     - about 70 s each
    * - ``test-tb-slip``
      - Channel 0 at +4,000 ppm and +10% and channel 5 at -4,000 ppm and
        -10%, 256-QAM at 6.92 MBaud, slip at transmitted symbol 60,000 and
@@ -586,15 +635,26 @@ symbols after the slip must be at least 38 dB.
        for 40,000 input samples (17,300 symbols) from input sample 150,000
        (64,900 symbols). Every channel locks as above before the loss. MODE
        (16-QAM, D = 2, inverted) and RATIO (3 MBaud) of channel 3 are then
-       staged. During the loss channel 3 must get a restart pulse, set
-       AUTO_RESTART, LOS and TS_LOCK_FALL and read LOCK as 0x100 (state AGC,
-       no lock bit) at least once, and ACTIVE_MODE, ACTIVE_RATIO and CTRL
-       must stay. After the signal returns its stream must come back within
-       50,000 symbols of its last restart pulse and pass the checks above,
-       with one place of loss that ends at a group start and the loaded set
-       reading back. The other seven channels get no restart pulse, no
-       lock fall, no RS_FAIL and lose no packet.
+       staged. During the loss channel 3 must get exactly one restart pulse,
+       set AUTO_RESTART, LOS and TS_LOCK_FALL, and from then until the
+       signal returns read LOCK with the state AGC, LOCK.LOS set and no lock
+       bit but AGC, and 0x140 at least once. ACTIVE_MODE, ACTIVE_RATIO and
+       CTRL must stay. Its stream must come back within 50,000 symbols of
+       the signal's return and pass the checks above, with one place of
+       loss that ends at a group start and the loaded set reading back. The
+       other seven channels get no restart pulse, no lock rise or fall, no
+       RS_FAIL, no corrected byte or uncorrectable packet, and lose no
+       packet.
      - at most 7,750,000 cycles (139,000 symbols)
+     - 105 s
+   * - ``test-tb-los-noise``
+     - As ``test-tb-los``, but channel 3 carries AWGN 30 dB below its
+       signal over the 16 Msps band (Es/N0 33.6 dB), and the noise stays
+       when the carrier goes, so the AGC lifts the noise instead of
+       reaching its gain limit. LOCK.AGC may be set while the channel
+       waits. The specification gives no MER in AWGN, so channel 3 is held
+       to its Es/N0 less 3 dB (30.6 dB), our own bound.
+     - at most 7,750,000 cycles
      - 105 s
    * - ``test-tb-skip``
      - Four channels at +4,000 ppm: 256-QAM at 6.92 MBaud (D = 1, +10%),
@@ -645,14 +705,24 @@ Limits of these runs:
   scratch run with the loops set through LOOPCTL.OVERRIDE, not kept as a
   target, gave 6 wrong symbols and 6 corrected bytes at a slip on a locked
   channel, with the decisions one quadrant on.
-- In the loss-of-signal run the lock time counts from the last restart
-  pulse, because the sequencer may restart a channel up to one AGC limit
-  (2,000 symbols) after the signal returns. The time from the return is
-  printed but not checked.
 - The skip run sees skips at every ratio below one, so it has no directed
   case of a single wrap. Its channel at D = 4 sets NCO_CLAMP again and
   again during pull-in, which no run here checks.
-- No acquisition run adds noise, drift or echoes.
+- Only ``test-tb-los-noise`` adds noise, and no acquisition run adds drift
+  or echoes.
+- The timing truth exists for the timing detector only. A carrier or
+  EQ_DD rise that falls again before LOCK.TS is counted as false, which
+  misses a false lock that holds, and the front residual of the carrier is
+  not known to the testbench.
+- The lock-detector runs count LOCK bit edges read every 2,000 cycles, not
+  the verdicts themselves. Good verdicts that follow each other give one
+  rise, so the false-lock count is a lower bound on the false good
+  verdicts. The samples are small against the stated rates: about 130
+  slipping and 190 to 230 locked verdict intervals per run, so a false
+  unlock rate of 3.6e-6 per verdict can only be shown not to be grossly
+  exceeded.
+- The front-end time is printed and collected by ``make acq-table`` but not
+  judged. The specification states no budget for it.
 
 Signal-path runs
 ----------------

@@ -6,6 +6,7 @@ import sys
 
 ROW = re.compile(r"^ACQ-ROW (.*)$")
 LOCK_SYMBOLS = 50000
+FRONT_END_BUDGET = 20000  # the architecture's budget from start to LOCK.EQ_DD, shown but not judged
 
 
 def rows(build):
@@ -50,6 +51,9 @@ def main():
             line += ", worst front end {:.0f}, worst first packet {:.0f}, most restarts {}, lowest MER {:.1f} dB".format(
                 max(number(r["front_end"]) for r in locked), max(number(r["first_packet"]) for r in locked),
                 max(int(r["restarts"]) for r in group), min(number(r["mer"]) for r in locked))
+        over = [r for r in group if number(r["front_end"]) < 0 or number(r["front_end"]) > FRONT_END_BUDGET]
+        line += f", {len(over)} without LOCK.EQ_DD within {FRONT_END_BUDGET} symbols"
+        line += ", {} restarted".format(sum(1 for r in group if int(r["restarts"]) > 0))
         print(line)
 
 
