@@ -616,8 +616,11 @@ symbols after the slip must be at least 38 dB.
        and EQ_DD falls while LOCK.TS is set per locked verdict interval
        against the note's false-unlock rate. Carrier and EQ_DD rises that
        fall again before LOCK.TS are counted as false locks per
-       acquisition. A count fails when its chance under the stated rate is
-       below 1%, and a count without a stated rate fails. Each count is
+       acquisition, and the carrier counts are judged against the
+       derotator note (False verdicts). A count fails when its chance under
+       the stated rate is below 1%, and a count without a stated rate
+       fails, as the EQ_DD counts do while the equalizer note states no
+       rate. Each count is
        printed with the rate that a zero count would bound (3 over the
        sample, 95%).
      - 8,000,000 cycles (144,000 symbols per channel)

@@ -1035,11 +1035,15 @@ static void test_acq_skip(long cycles) {
 #define ACQ_LOCKDET_OPEN 0x18
 #define ACQ_VERDICT_SYMBOLS 2048.0
 
-/* Rates per verdict from the interpolator note (False verdicts), -1 where
-   the specification states none. The carrier and equalizer notes state no
-   rate. */
+/* Stated rates, from the False verdicts sections of the interpolator note
+   (timing) and the derotator note (carrier), -1 where the specification
+   states none. The equalizer note states none. */
 #define ACQ_TIMING_FALSE_GOOD 0.023 /* slipping verdicts that read good, either roll-off */
 #define ACQ_TIMING_FALSE_ACQ 0.068 /* acquisitions with a false timing lock in FREQ, at most */
+#define ACQ_CARRIER_FALSE_LOCK 1e-9 /* per acquisition, a rise that falls again before LOCK.TS */
+#define ACQ_CARRIER_FALSE_UNLOCK 1e-9 /* per 2,048 symbols while locked */
+#define ACQ_EQ_FALSE_LOCK -1
+#define ACQ_EQ_FALSE_UNLOCK -1
 static double acq_rate_false_unlock(int loaded) { return loaded ? 9.1e-4 : 3.6e-6; }
 
 /* Chance of count or more events when mean are expected. */
@@ -1156,13 +1160,13 @@ static void test_acq_lockdet(long cycles, int loaded) {
   snprintf(what, sizeof what, "rolloff %.2f timing unlocks while locked", rolloff);
   acq_judge_rate(what, falls[0], locked / ACQ_VERDICT_SYMBOLS, "verdicts", acq_rate_false_unlock(loaded));
   snprintf(what, sizeof what, "rolloff %.2f carrier false locks, rises that fell before LOCK.TS", rolloff);
-  acq_judge_rate(what, refell[1], starts, "acquisitions", -1);
+  acq_judge_rate(what, refell[1], starts, "acquisitions", ACQ_CARRIER_FALSE_LOCK);
   snprintf(what, sizeof what, "rolloff %.2f carrier unlocks while locked", rolloff);
-  acq_judge_rate(what, falls[1], locked / ACQ_VERDICT_SYMBOLS, "verdicts", -1);
+  acq_judge_rate(what, falls[1], locked / ACQ_VERDICT_SYMBOLS, "verdicts", ACQ_CARRIER_FALSE_UNLOCK);
   snprintf(what, sizeof what, "rolloff %.2f EQ_DD false locks, rises that fell before LOCK.TS", rolloff);
-  acq_judge_rate(what, refell[2], starts, "acquisitions", -1);
+  acq_judge_rate(what, refell[2], starts, "acquisitions", ACQ_EQ_FALSE_LOCK);
   snprintf(what, sizeof what, "rolloff %.2f EQ_DD unlocks while locked", rolloff);
-  acq_judge_rate(what, falls[2], locked / ACQ_VERDICT_SYMBOLS, "verdicts", -1);
+  acq_judge_rate(what, falls[2], locked / ACQ_VERDICT_SYMBOLS, "verdicts", ACQ_EQ_FALSE_UNLOCK);
 }
 
 /* Returns 1 when the test name is one of this file's. A name may end in
