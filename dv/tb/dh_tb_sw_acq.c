@@ -289,8 +289,8 @@ static double acq_symbols(int chan, int from_cycle, int to_cycle) {
    of a channel come in bursts of a slot and its decisions come later, so
    the difference is a sawtooth of up to a slot's worth of symbols. Each poll
    keeps its peak, which the sawtooth reaches at the same point of every
-   slot. Returns 1 when the timing is not locked by that rule, 0 when it is,
-   and -1 when the acquisition is younger than the interval. */
+   slot. */
+
 /* Slip over the interval of ACQ_TRUTH_SYMBOLS decisions that ends ago
    intervals before the last poll, NAN when the acquisition does not reach
    back that far. */
@@ -322,6 +322,8 @@ static int acq_timing_slipping(int chan) {
   return 1;
 }
 
+/* 1 when the timing is not locked by the rule above, 0 when it is, and -1
+   when the acquisition is younger than the interval. */
 static int acq_timing_unlocked(int chan) {
   double slip = acq_slip_interval(chan);
   return isnan(slip) ? -1 : fabs(slip) > ACQ_TRUTH_SLIP;
