@@ -342,6 +342,9 @@ static void acq_verdicts(int chan, unsigned lock, unsigned status) {
   acq_chan_t *a = &acq_chan[chan];
   acq_probe_t *p = &acq_probe[chan];
   int now = tb_cycle(), slot = a->polls % ACQ_HISTORY;
+  if (status & DH_STATUS_AUTO_RESTART_MASK)
+    printf("channel %d: automatic restart from LOCK 0x%03x with %.1f symbols of slip over the last %d decisions\n",
+           chan, a->lock, a->polls > 0 ? acq_slip_interval(chan) : NAN, ACQ_TRUTH_SYMBOLS);
   a->dec_at[slot] = p->decisions_total;
   a->slip_at[slot] = p->slip_peak;
   p->slip_fresh = 1;
@@ -447,9 +450,12 @@ static int acq_first_state(int chan, unsigned state) {
 /* The order of the sequencer document's normal acquisition, within one
    poll: AGC, then TIMING and CARRIER, then EQ_DD, FRAME and TS. A channel
    that reaches frame lock before PHASE or FRAME skips to TRACK, and then
-   EQ_DD may come after FRAME. */
+   EQ_DD may come after FRAME. A channel that ends a wait for its signal
+   can start the acquisition with LOCK.AGC already set. */
 static void acq_check_order(int chan) {
   int agc = acq_first(chan, DH_STATUS_AGC_LOCK_RISE_MASK), timing = acq_first(chan, DH_STATUS_TIMING_LOCK_RISE_MASK);
+  acq_chan_t *a = &acq_chan[chan];
+  if (a->epoch_event < a->events && (a->event[a->epoch_event].lock & DH_LOCK_AGC_MASK)) agc = a->epoch_event;
   int carrier = acq_first(chan, DH_STATUS_CARRIER_LOCK_RISE_MASK), eq = acq_first(chan, DH_STATUS_EQ_DD_RISE_MASK);
   int frame = acq_first(chan, DH_STATUS_FRAME_LOCK_RISE_MASK), ts = acq_first(chan, DH_STATUS_TS_LOCK_RISE_MASK);
   int phase_state = acq_first_state(chan, ACQ_STATE_PHASE), frame_state = acq_first_state(chan, ACQ_STATE_FRAME);
@@ -890,8 +896,10 @@ static void test_acq_los(long cycles, double noise_db) {
                                   DH_FIELD_PREP(DH_MODE_INVERT, staged.invert));
   reg_write(DH_CH_RATIO(chan), plan_step(&staged));
   unsigned corrected[PLAN_COUNT], uncorrectable[PLAN_COUNT];
+  int restarts_before[PLAN_COUNT];
   for (int c = 0; c < PLAN_COUNT; c++) {
     acq_chan[c].seen = 0;
+    restarts_before[c] = acq_probe[c].restarts;
     reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
     corrected[c] = reg_read(DH_CH_CNT_CORR_BYTES(c));
     uncorrectable[c] = reg_read(DH_CH_CNT_UNCORR_PKTS(c));
@@ -969,8 +977,8 @@ static void test_acq_los(long cycles, double noise_db) {
     reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
     unsigned more_corrected = reg_read(DH_CH_CNT_CORR_BYTES(c)) - corrected[c];
     unsigned more_uncorrectable = reg_read(DH_CH_CNT_UNCORR_PKTS(c)) - uncorrectable[c];
-    SW_CHECK(acq_probe[c].restarts == 1, "channel %d: %d restart pulses, only its start expected", c,
-             acq_probe[c].restarts);
+    SW_CHECK(acq_probe[c].restarts == restarts_before[c], "channel %d: %d restart pulses during the loss on channel %d",
+             c, acq_probe[c].restarts - restarts_before[c], chan);
     SW_CHECK(!(acq_chan[c].seen & (ACQ_LOSSES | ACQ_LOCK_EVENTS | DH_STATUS_RS_FAIL_MASK)),
              "channel %d: STATUS 0x%08x during the loss on channel %d", c, acq_chan[c].seen, chan);
     SW_CHECK(more_corrected == 0 && more_uncorrectable == 0,
