@@ -4,6 +4,7 @@
 #define ACQ_LOCK_SYMBOLS 50000.0
 #define ACQ_MER_MIN_DB 38.0
 #define ACQ_MER_REG_TOLERANCE_DB 1.0
+#define ACQ_MER_TAIL 1024 /* decisions at the end of the MER window that the register's window of 2^10 is held to */
 #define ACQ_STATE_AGC 1u
 #define ACQ_STATE_PHASE 3u
 #define ACQ_STATE_FRAME 4u
@@ -48,6 +49,7 @@ typedef struct {
   long mer_wait, mer_left, mer_count;
   int mer_epoch, mer_broken;
   double mer_signal, mer_error;
+  double tail_signal, tail_error; /* the window's last ACQ_MER_TAIL decisions */
 
   /* symbol placement */
   int sym_epoch;
@@ -106,6 +108,10 @@ void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, 
   double dr = 512.0 * re, di = 512.0 * im, er = slicer_re - dr, ei = slicer_im - di;
   p->mer_signal += dr * dr + di * di;
   p->mer_error += er * er + ei * ei;
+  if (p->mer_left <= ACQ_MER_TAIL) {
+    p->tail_signal += dr * dr + di * di;
+    p->tail_error += er * er + ei * ei;
+  }
   p->mer_count++;
   p->mer_left--;
 }
@@ -202,6 +208,7 @@ static void acq_mer_begin(int chan, long wait, long count) {
   p->mer_count = 0;
   p->mer_broken = 0;
   p->mer_signal = p->mer_error = 0;
+  p->tail_signal = p->tail_error = 0;
 }
 
 static int acq_mer_done(int chan) { return acq_probe[chan].mer_left == 0; }
@@ -210,6 +217,12 @@ static double acq_mer_db(int chan) {
   acq_probe_t *p = &acq_probe[chan];
   if (p->mer_count == 0 || p->mer_broken) return -1;
   return p->mer_error > 0 ? 10 * log10(p->mer_signal / p->mer_error) : 99;
+}
+
+static double acq_mer_tail_db(int chan) {
+  acq_probe_t *p = &acq_probe[chan];
+  if (p->mer_count < ACQ_MER_TAIL || p->mer_broken) return -1;
+  return p->tail_error > 0 ? 10 * log10(p->tail_signal / p->tail_error) : 99;
 }
 
 static void acq_place_begin(int chan) {
@@ -541,6 +554,7 @@ typedef struct {
   double lock_symbols;
   int measured;
   double mer_db, mer_reg_db;
+  double mer_tail_db; /* over the window's last ACQ_MER_TAIL decisions */
   unsigned mer_info;
   int gave_up;
 } acq_result_t;
@@ -594,6 +608,7 @@ static void acq_settle(int mask, long end_cycle, int from_cycle) {
       }
       if (r->locked && acq_mer_done(c)) {
         r->mer_db = acq_mer_db(c);
+        r->mer_tail_db = acq_mer_tail_db(c);
         r->mer_reg_db = acq_mer_register(c, &r->mer_info);
         r->measured = 1;
       }
@@ -643,10 +658,10 @@ static void acq_check_channel(int chan, double mer_min) {
   acq_result_t *r = &acq_result[chan];
   acq_chan_t *a = &acq_chan[chan];
   acq_print_events(chan);
-  printf("channel %d: first packet after %.0f symbols, MER %.1f dB over %ld decisions, register %.1f dB "
-         "(MER_INFO 0x%06x), LOCK 0x%03x, %d restart pulses, %d epochs\n",
-         chan, r->locked ? r->lock_symbols : -1, r->mer_db, acq_probe[chan].mer_count, r->mer_reg_db, r->mer_info,
-         a->lock, acq_probe[chan].restarts, acq_probe[chan].epochs);
+  printf("channel %d: first packet after %.0f symbols, MER %.1f dB over %ld decisions (%.1f dB over the last %d), "
+         "register %.1f dB (MER_INFO 0x%06x), LOCK 0x%03x, %d restart pulses, %d epochs\n",
+         chan, r->locked ? r->lock_symbols : -1, r->mer_db, acq_probe[chan].mer_count, r->mer_tail_db, ACQ_MER_TAIL,
+         r->mer_reg_db, r->mer_info, a->lock, acq_probe[chan].restarts, acq_probe[chan].epochs);
   acq_print_row(chan);
   int late = tb_first_packet_cycle(chan);
   if (!r->locked && late > r->from_cycle)
@@ -660,8 +675,9 @@ static void acq_check_channel(int chan, double mer_min) {
            mer_min);
   SW_CHECK(r->mer_reg_db >= mer_min, "channel %d: MER register gives %.1f dB (MER_INFO 0x%06x), below %.1f dB", chan,
            r->mer_reg_db, r->mer_info, mer_min);
-  SW_CHECK(fabs(r->mer_reg_db - r->mer_db) <= ACQ_MER_REG_TOLERANCE_DB,
-           "channel %d: MER register %.1f dB against %.1f dB at the slicer", chan, r->mer_reg_db, r->mer_db);
+  SW_CHECK(fabs(r->mer_reg_db - r->mer_tail_db) <= ACQ_MER_REG_TOLERANCE_DB,
+           "channel %d: MER register %.1f dB against %.1f dB at the slicer over the last %d decisions", chan,
+           r->mer_reg_db, r->mer_tail_db, ACQ_MER_TAIL);
   SW_CHECK(a->lock == (ACQ_LOCK_ALL | DH_FIELD_PREP(DH_LOCK_SEQ_STATE, ACQ_STATE_TRACK)),
            "channel %d: LOCK 0x%03x at the end, expected every lock bit and TRACK", chan, a->lock);
   SW_CHECK(!(a->seen & ACQ_LOSSES), "channel %d: STATUS 0x%08x after the first packet shows a lock loss or restart",
