@@ -541,10 +541,13 @@ the sink. A channel passes when:
 
 - its first packet comes within 50,000 symbols;
 - the MER at the slicer over the 4,096 decisions after the first packet is
-  at least 38 dB, and so is the MER register's last window, which must be a
-  decision-directed one and lie within 1 dB of the slicer figure over the
-  last 1,024 of those decisions (the register's window at reset), since
-  the MER still climbs after the first packet. The
+  at least 38 dB, and so is the MER register's figure. Software waits for
+  a window to end, reads MER_INFO back to back near the end of the next
+  one, and reads MER once the new window is posted. That window must be a
+  decision-directed one, and its MER must lie within 0.1 dB of the
+  testbench's figure over the same decisions (the 2^N decisions up to the
+  last one at least 7 cycles before the read that showed the post), both
+  taken with the register's formula. The
   specification gives 38 dB for noiseless 256-QAM and no separate figure
   for the other orders, so 16- and 64-QAM are held to 38 dB as well;
 - LOCK ends at 0x53F (every lock bit set, state TRACK);

@@ -3,8 +3,7 @@
 #define ACQ_SLACK_CYCLES 150000 /* of the 200,000 that the watchdog allows past the run length */
 #define ACQ_LOCK_SYMBOLS 50000.0
 #define ACQ_MER_MIN_DB 38.0
-#define ACQ_MER_REG_TOLERANCE_DB 1.0
-#define ACQ_MER_TAIL 1024 /* decisions at the end of the MER window that the register's window of 2^10 is held to */
+#define ACQ_MER_REG_TOLERANCE_DB 0.1
 #define ACQ_STATE_AGC 1u
 #define ACQ_STATE_PHASE 3u
 #define ACQ_STATE_FRAME 4u
@@ -25,6 +24,7 @@
 #define ACQ_SEARCH_SYMBOLS 6000 /* transmitted symbols searched back */
 #define ACQ_LOST_RUN 24 /* wrong symbols in a row that end the placement */
 #define ACQ_LEAK_SYMBOLS 512.0
+#define ACQ_ERROR_RING 8192 /* holds the register's window up to 2^13 */
 
 typedef struct {
   /* decisions */
@@ -39,6 +39,8 @@ typedef struct {
      interpolator's input samples, which the scheduler takes at a fixed rate */
   double symbols_per_input;
   long decisions_total;
+  double error_ring[ACQ_ERROR_RING]; /* squared decision error of the latest decisions, for the MER register */
+  int cycle_ring[ACQ_ERROR_RING];
   double leak_signal, leak_error; /* decision-directed MER of the last ACQ_LEAK_SYMBOLS or so, for the event log */
   double slip_base; /* symbols gained (positive) or lost since the epoch began, at its first decision */
   double slip_peak; /* the largest since the last poll */
@@ -49,7 +51,6 @@ typedef struct {
   long mer_wait, mer_left, mer_count;
   int mer_epoch, mer_broken;
   double mer_signal, mer_error;
-  double tail_signal, tail_error; /* the window's last ACQ_MER_TAIL decisions */
 
   /* symbol placement */
   int sym_epoch;
@@ -75,7 +76,8 @@ static void acq_probe_clear(int chan) {
   acq_probe[chan].sym_epoch = -1;
 }
 
-void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int skips, int inputs) {
+void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int skips, int inputs,
+                     int cycle) {
   acq_probe_t *p = &acq_probe[chan];
   if (epoch != p->epoch) {
     p->epoch = epoch;
@@ -83,6 +85,9 @@ void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, 
     p->epochs++;
     p->slip_base = p->decisions_total - inputs * p->symbols_per_input;
   }
+  double ring_re = 512.0 * re - slicer_re, ring_im = 512.0 * im - slicer_im;
+  p->error_ring[p->decisions_total % ACQ_ERROR_RING] = ring_re * ring_re + ring_im * ring_im;
+  p->cycle_ring[p->decisions_total % ACQ_ERROR_RING] = cycle;
   p->decisions_total++;
   double lr = 512.0 * re, li = 512.0 * im, lre = slicer_re - lr, lie = slicer_im - li;
   p->leak_signal += (lr * lr + li * li - p->leak_signal) / ACQ_LEAK_SYMBOLS;
@@ -108,10 +113,7 @@ void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, 
   double dr = 512.0 * re, di = 512.0 * im, er = slicer_re - dr, ei = slicer_im - di;
   p->mer_signal += dr * dr + di * di;
   p->mer_error += er * er + ei * ei;
-  if (p->mer_left <= ACQ_MER_TAIL) {
-    p->tail_signal += dr * dr + di * di;
-    p->tail_error += er * er + ei * ei;
-  }
+
   p->mer_count++;
   p->mer_left--;
 }
@@ -208,7 +210,6 @@ static void acq_mer_begin(int chan, long wait, long count) {
   p->mer_count = 0;
   p->mer_broken = 0;
   p->mer_signal = p->mer_error = 0;
-  p->tail_signal = p->tail_error = 0;
 }
 
 static int acq_mer_done(int chan) { return acq_probe[chan].mer_left == 0; }
@@ -217,12 +218,6 @@ static double acq_mer_db(int chan) {
   acq_probe_t *p = &acq_probe[chan];
   if (p->mer_count == 0 || p->mer_broken) return -1;
   return p->mer_error > 0 ? 10 * log10(p->mer_signal / p->mer_error) : 99;
-}
-
-static double acq_mer_tail_db(int chan) {
-  acq_probe_t *p = &acq_probe[chan];
-  if (p->mer_count < ACQ_MER_TAIL || p->mer_broken) return -1;
-  return p->tail_error > 0 ? 10 * log10(p->tail_signal / p->tail_error) : 99;
 }
 
 static void acq_place_begin(int chan) {
@@ -554,7 +549,7 @@ typedef struct {
   double lock_symbols;
   int measured;
   double mer_db, mer_reg_db;
-  double mer_tail_db; /* over the window's last ACQ_MER_TAIL decisions */
+  double mer_same_db; /* the testbench's figure over the register's window */
   unsigned mer_info;
   int gave_up;
 } acq_result_t;
@@ -572,14 +567,57 @@ static double acq_mer_reference(int order) {
   return reference[order];
 }
 
-/* MER from the register pair, -1 if the last window was not in
-   decision-directed mode. */
-static double acq_mer_register(int chan, unsigned *info) {
-  unsigned value = reg_read(DH_CH_MER(chan));
+/* MER from the register pair against the testbench's MER of the same
+   window. Software waits for a window to end, reads MER_INFO back to back
+   near the end of the next one, and takes the first read that shows the
+   new window. Its setup cycle is 2 cycles before the read returns, and the
+   register posts 5 cycles after the window's last decision, so the window
+   is the 2^N decisions up to the last one 7 or more cycles before the
+   return. Decisions of a channel are at least 6 cycles apart, so at most
+   one decision at the window's edge can be taken wrongly. Both figures use
+   the register's formula. Returns -1 when no decision-directed window
+   ends in time. */
+static double acq_mer_register(int chan, unsigned *info, double *testbench_db) {
+  acq_probe_t *p = &acq_probe[chan];
+  *testbench_db = -1;
   *info = reg_read(DH_CH_MER_INFO(chan));
-  if (value == 0 || !DH_FIELD_GET(*info, DH_MER_INFO_EQ_DD)) return -1;
-  double window = ldexp(1.0, (int)DH_FIELD_GET(*info, DH_MER_INFO_LOG2));
-  return 10 * log10(acq_mer_reference(acq_chan[chan].plan->order) * window / value);
+  unsigned posts = DH_FIELD_GET(*info, DH_MER_INFO_POSTS);
+  int window = 1 << DH_FIELD_GET(*info, DH_MER_INFO_LOG2);
+  if (window > ACQ_ERROR_RING || window < 16) return -1;
+  double window_cycles = window / acq_chan[chan].symbols_per_cycle;
+  int limit = tb_cycle() + (int)(3 * window_cycles);
+
+  /* the end of one window, then the end of the next to within 3 cycles */
+  int next_poll = tb_cycle() + ACQ_POLL_CYCLES;
+  while (DH_FIELD_GET(*info, DH_MER_INFO_POSTS) == posts && tb_cycle() < limit) {
+    wait_cycles(256);
+    *info = reg_read(DH_CH_MER_INFO(chan));
+    if (tb_cycle() >= next_poll) {
+      acq_poll();
+      next_poll = tb_cycle() + ACQ_POLL_CYCLES;
+    }
+  }
+  posts = DH_FIELD_GET(*info, DH_MER_INFO_POSTS);
+  for (int wake = tb_cycle() + (int)(window_cycles * 0.9); tb_cycle() + ACQ_POLL_CYCLES < wake;) {
+    wait_cycles(ACQ_POLL_CYCLES);
+    acq_poll();
+  }
+  while (DH_FIELD_GET(*info, DH_MER_INFO_POSTS) == posts && tb_cycle() < limit)
+    *info = reg_read(DH_CH_MER_INFO(chan));
+  int boundary = tb_cycle() - 7;
+  unsigned value = reg_read(DH_CH_MER(chan));
+  if (DH_FIELD_GET(*info, DH_MER_INFO_POSTS) == posts || value == 0 || !DH_FIELD_GET(*info, DH_MER_INFO_EQ_DD))
+    return -1;
+
+  long last = p->decisions_total - 1;
+  while (last >= 0 && p->decisions_total - last < ACQ_ERROR_RING - window &&
+         p->cycle_ring[last % ACQ_ERROR_RING] > boundary)
+    last--;
+  double sum = 0;
+  for (long k = last - window + 1; k <= last; k++) sum += p->error_ring[k % ACQ_ERROR_RING];
+  double reference = acq_mer_reference(acq_chan[chan].plan->order) * window, own = floor(sum / 256);
+  if (own > 0) *testbench_db = 10 * log10(reference / own);
+  return 10 * log10(reference / value);
 }
 
 /* Waits until every channel of the mask has delivered its first packet and
@@ -608,8 +646,7 @@ static void acq_settle(int mask, long end_cycle, int from_cycle) {
       }
       if (r->locked && acq_mer_done(c)) {
         r->mer_db = acq_mer_db(c);
-        r->mer_tail_db = acq_mer_tail_db(c);
-        r->mer_reg_db = acq_mer_register(c, &r->mer_info);
+        r->mer_reg_db = acq_mer_register(c, &r->mer_info, &r->mer_same_db);
         r->measured = 1;
       }
       if (!r->locked && tb_cycle() > acq_deadline(c, r->from_cycle)) r->gave_up = 1;
@@ -658,10 +695,10 @@ static void acq_check_channel(int chan, double mer_min) {
   acq_result_t *r = &acq_result[chan];
   acq_chan_t *a = &acq_chan[chan];
   acq_print_events(chan);
-  printf("channel %d: first packet after %.0f symbols, MER %.1f dB over %ld decisions (%.1f dB over the last %d), "
-         "register %.1f dB (MER_INFO 0x%06x), LOCK 0x%03x, %d restart pulses, %d epochs\n",
-         chan, r->locked ? r->lock_symbols : -1, r->mer_db, acq_probe[chan].mer_count, r->mer_tail_db, ACQ_MER_TAIL,
-         r->mer_reg_db, r->mer_info, a->lock, acq_probe[chan].restarts, acq_probe[chan].epochs);
+  printf("channel %d: first packet after %.0f symbols, MER %.1f dB over %ld decisions, register %.2f dB against "
+         "%.2f dB from the testbench over its window (MER_INFO 0x%06x), LOCK 0x%03x, %d restart pulses, %d epochs\n",
+         chan, r->locked ? r->lock_symbols : -1, r->mer_db, acq_probe[chan].mer_count, r->mer_reg_db, r->mer_same_db,
+         r->mer_info, a->lock, acq_probe[chan].restarts, acq_probe[chan].epochs);
   acq_print_row(chan);
   int late = tb_first_packet_cycle(chan);
   if (!r->locked && late > r->from_cycle)
@@ -675,9 +712,9 @@ static void acq_check_channel(int chan, double mer_min) {
            mer_min);
   SW_CHECK(r->mer_reg_db >= mer_min, "channel %d: MER register gives %.1f dB (MER_INFO 0x%06x), below %.1f dB", chan,
            r->mer_reg_db, r->mer_info, mer_min);
-  SW_CHECK(fabs(r->mer_reg_db - r->mer_tail_db) <= ACQ_MER_REG_TOLERANCE_DB,
-           "channel %d: MER register %.1f dB against %.1f dB at the slicer over the last %d decisions", chan,
-           r->mer_reg_db, r->mer_tail_db, ACQ_MER_TAIL);
+  SW_CHECK(fabs(r->mer_reg_db - r->mer_same_db) <= ACQ_MER_REG_TOLERANCE_DB,
+           "channel %d: MER register %.2f dB against %.2f dB from the testbench over the same window", chan,
+           r->mer_reg_db, r->mer_same_db);
   SW_CHECK(a->lock == (ACQ_LOCK_ALL | DH_FIELD_PREP(DH_LOCK_SEQ_STATE, ACQ_STATE_TRACK)),
            "channel %d: LOCK 0x%03x at the end, expected every lock bit and TRACK", chan, a->lock);
   SW_CHECK(!(a->seen & ACQ_LOSSES), "channel %d: STATUS 0x%08x after the first packet shows a lock loss or restart",
