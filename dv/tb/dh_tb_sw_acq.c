@@ -350,9 +350,11 @@ static void acq_verdicts(int chan, unsigned lock, unsigned status) {
   acq_chan_t *a = &acq_chan[chan];
   acq_probe_t *p = &acq_probe[chan];
   int now = tb_cycle(), slot = a->polls % ACQ_HISTORY;
-  if (status & DH_STATUS_AUTO_RESTART_MASK)
-    printf("channel %d: automatic restart from LOCK 0x%03x with %.1f symbols of slip over the last %d decisions\n",
-           chan, a->lock, a->polls > 0 ? acq_slip_interval(chan) : NAN, ACQ_TRUTH_SYMBOLS);
+  if ((status & DH_STATUS_AUTO_RESTART_MASK) && a->polls > 0)
+    printf("channel %d: automatic restart from LOCK 0x%03x with %.1f, %.1f, %.1f and %.1f symbols of slip over the "
+           "last four intervals of %d decisions, the latest first\n",
+           chan, a->lock, acq_slip_back(chan, 0), acq_slip_back(chan, 1), acq_slip_back(chan, 2), acq_slip_back(chan, 3),
+           ACQ_TRUTH_SYMBOLS);
   a->dec_at[slot] = p->decisions_total;
   a->slip_at[slot] = p->slip_peak;
   p->slip_fresh = 1;
