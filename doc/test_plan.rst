@@ -682,27 +682,91 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-On the build with the order-scaled timing detector and the fourth-power
-phase error (the runs of one ``make test`` on eight cores) five of the six
-runs pass:
+The results below are from the build that closes the carrier phase loop at
+the equalizer, offloads its frequency to the derotator, judges timing lock
+on four sliding sub-windows and waits out a loss of signal in AGC. Every
+target was run once, two at a time on a shared machine, and ``make
+acq-table`` collected the rows.
 
-- ``test-tb-closed``: all eight channels, first packet after 20,448 to
-  46,561 symbols (channels 6 and 7 after one automatic restart), MER 43.7
-  to 44.0 dB at the slicer and 43.6 to 44.1 dB from the register.
-- ``test-tb-closed-mirror``: all eight channels, first packet after 15,554
-  to 46,559 symbols (channels 0, 5 and 7 after one restart), MER 43.7 to
-  44.6 dB.
-- ``test-tb-slip``: channel 0 has 5 wrong symbols and 5 corrected bytes at
-  its slip, channel 5 has 2 and 2, no packet is uncorrectable and the
-  decisions move one quadrant.
-- ``test-tb-los``: channel 3 is restarted 35 times for LOS during the loss,
-  keeps its active mode and loaded set, and its stream is back 49,601
-  symbols after the signal returns (21,245 after its last restart). The
-  other channels lose nothing.
-- ``test-tb-skip``: every channel passes the one-decision-per-symbol check
-  after lock.
-- ``test-tb-pullin`` fails on channel 6 (16-QAM, 1.74 MBaud, -4,000 ppm,
-  -12%), which has no packet within 50,000 symbols. The other seven pass.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-closed``, ``-2`` to ``-4``
+     - pass
+     - 32 of 32 acquisitions locked. First packet after 10,653 to 38,405
+       symbols, front end 5,758 to 29,172, MER 43.5 to 44.1 dB. Three
+       channels were restarted once: two at the FREQ limit with the timing
+       loop 8 to 18 symbols per 2,048 off the symbol rate, and one (seed 3,
+       channel 6) at the FRAME limit with EQ_DD held at a slicer MER of 22
+       to 24 dB.
+   * - ``test-tb-closed-mirror``, ``-2`` to ``-4``
+     - pass
+     - 32 of 32 locked. First packet after 10,658 to 26,974 symbols, front
+       end 5,755 to 20,894, MER 42.5 to 44.3 dB, one restart at the FREQ
+       limit (seed 2, channel 2).
+   * - ``test-tb-pullin``, ``-2``
+     - pass
+     - 16 of 16 locked. First packet after 9,820 to 27,773 symbols, front
+       end 4,994 to 20,021, one restart (seed 2, 16-QAM at 1.74 MBaud,
+       whose timing loop pulled in at about 8,000 symbols).
+   * - ``test-tb-pullin-odd``, ``-2``
+     - fails
+     - 14 of 16 locked. All eight 32-QAM acquisitions locked (one after a
+       restart). Of the 128-QAM ones, seed 1 channel 5 (1.74 MBaud, -4,000
+       ppm, +12%) and seed 2 channel 1 (6.92 MBaud, -4,000 ppm, -12%) had
+       no packet within 50,000 symbols, and five of the eight were restarted
+       in PHASE without EQ_DD.
+   * - ``test-tb-lockdet``
+     - fails
+     - Timing: no false good in 137 slipping verdicts (2.3% stated, 3.2
+       expected), no false timing lock in 33 acquisitions, no unlock in 188
+       locked verdicts. Carrier: no false lock, no unlock. EQ_DD: 14 of 33
+       acquisitions had a rise that fell again before LOCK.TS and none fell
+       while locked, but the equalizer note states no rate, so the run fails.
+   * - ``test-tb-lockdet-011``
+     - fails
+     - Timing: no false good in 157 slipping verdicts, none in 37
+       acquisitions, no unlock in 160 locked verdicts (9.1e-4 stated, 0.15
+       expected). Carrier as at 0.15. EQ_DD: 5 of 37, no rate stated. Of
+       the 22 automatic restarts, 20 came at the FREQ limit, twelve of them
+       with the timing locked by the truth but LOCK.TIMING still clear.
+   * - ``test-tb-los``
+     - pass
+     - One restart 25 symbols after the loss, LOCK read 0x140 at all 468
+       reads until the signal returned, stream back 13,700 symbols after
+       the return, the other seven undisturbed.
+   * - ``test-tb-los-noise``
+     - pass
+     - The same with the noise floor: one restart 25 symbols after the
+       loss, LOCK 0x141 or 0x140 while waiting, stream back 15,317 symbols
+       after the return, MER 33.2 dB against 30.6 dB. Two other channels
+       were restarted once at the FREQ limit before the loss and still
+       locked in time.
+   * - ``test-tb-slip``
+     - pass
+     - 5 and 2 wrong symbols, 5 and 2 corrected bytes, one quadrant on
+   * - ``test-tb-skip``
+     - pass
+     - Every decision after lock on its transmitted symbol (79,419, 76,967,
+       5,185 and 9,407 compared), with 24,053, 23,311, 501 and 6,168
+       interpolator skips.
+
+The MER register equalled the testbench's figure over the same window on
+every channel. Run one after another, the 18 targets took 1,382 s of wall
+time, two at a time. Spread over eight cores this is about 3 to 4 minutes,
+set by the longest run (``test-tb-pullin``, up to 193 s), an estimate that
+was not measured as one parallel run.
+
+On the build before it (carrier phase loop at the derotator) the same
+targets gave: ``test-tb-closed`` 30 of 32 and its mirror 29 of 32 within
+50,000 symbols, ``test-tb-pullin`` 15 of 16, ``test-tb-pullin-odd`` 5 of
+16 (no 128-QAM channel locked), 35 restarts in ``test-tb-los``, and
+``test-tb-lockdet`` with no false timing lock on the old 8,192-sample
+window.
 
 Limits of these runs:
 
