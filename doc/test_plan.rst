@@ -383,7 +383,7 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
      - pass
      - 64-QAM SER 3.3e-4 to 7.5e-4, 256-QAM 5.4e-4 to 9.6e-4, against 1e-3
    * - ``test-tb-closed``
-     - fails
+     - pass
      - See the blind acquisition results below.
    * - ``test-tb-group``
      - pass
