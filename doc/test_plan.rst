@@ -697,43 +697,44 @@ acq-table`` collected the rows.
      - Figures
    * - ``test-tb-closed``, ``-2`` to ``-4``
      - pass
-     - 32 of 32 acquisitions locked. First packet after 10,653 to 38,405
-       symbols, front end 5,758 to 29,172, MER 43.5 to 44.1 dB. Three
-       channels were restarted once: two at the FREQ limit with the timing
-       loop 8 to 18 symbols per 2,048 off the symbol rate, and one (seed 3,
-       channel 6) at the FRAME limit with EQ_DD held at a slicer MER of 22
-       to 24 dB.
+     - 32 of 32 acquisitions locked. First packet after 10,653 to 33,499
+       symbols, front end 5,758 to 25,275, MER 43.5 to 44.1 dB. Two
+       channels were restarted once at the FREQ limit: seed 1 channel 7
+       with its timing loop holding a rate about 20 symbols per 2,048 off,
+       and seed 3 channel 4, whose loop pulled in only at about 15,000
+       symbols.
    * - ``test-tb-closed-mirror``, ``-2`` to ``-4``
      - pass
-     - 32 of 32 locked. First packet after 10,658 to 26,974 symbols, front
-       end 5,755 to 20,894, MER 42.5 to 44.3 dB, one restart at the FREQ
-       limit (seed 2, channel 2).
+     - 32 of 32 locked. First packet after 10,658 to 33,508 symbols, front
+       end 5,755 to 25,136, MER 42.5 to 44.3 dB, one restart at the FREQ
+       limit (seed 2 channel 2, a late pull-in).
    * - ``test-tb-pullin``, ``-2``
      - pass
-     - 16 of 16 locked. First packet after 9,820 to 27,773 symbols, front
-       end 4,994 to 20,021, one restart (seed 2, 16-QAM at 1.74 MBaud,
-       whose timing loop pulled in at about 8,000 symbols).
+     - 16 of 16 locked without a restart. First packet after 9,820 to
+       24,509 symbols, front end 4,994 to 14,420, MER 43.3 to 44.2 dB.
    * - ``test-tb-pullin-odd``, ``-2``
      - fails
-     - 14 of 16 locked. All eight 32-QAM acquisitions locked (one after a
-       restart). Of the 128-QAM ones, seed 1 channel 5 (1.74 MBaud, -4,000
-       ppm, +12%) and seed 2 channel 1 (6.92 MBaud, -4,000 ppm, -12%) had
-       no packet within 50,000 symbols, and five of the eight were restarted
-       in PHASE without EQ_DD.
+     - 14 of 16 locked. All eight 32-QAM acquisitions locked, one after a
+       restart at the FREQ limit (timing loop at a wrong rate). Of the
+       128-QAM ones, seed 1 channel 5 (1.74 MBaud, -4,000 ppm, +12%) and
+       seed 2 channel 1 (6.92 MBaud, -4,000 ppm, -12%) had no packet within
+       50,000 symbols, and five of the eight were restarted in PHASE
+       without EQ_DD while their timing was locked.
    * - ``test-tb-lockdet``
      - fails
-     - Timing: no false good in 137 slipping verdicts (2.3% stated, 3.2
-       expected), no false timing lock in 33 acquisitions, no unlock in 188
-       locked verdicts. Carrier: no false lock, no unlock. EQ_DD: 14 of 33
-       acquisitions had a rise that fell again before LOCK.TS and none fell
-       while locked, but the equalizer note states no rate, so the run fails.
+     - Timing: no false good in 134 slipping verdicts (2.3% stated, 3.1
+       expected), no false timing lock in 31 acquisitions, no unlock in 188
+       locked verdicts. Carrier: no false lock in 31 acquisitions and no
+       unlock in 188 verdicts. EQ_DD: 13 of 31 acquisitions had a rise that
+       fell again before LOCK.TS and none fell while locked, but the
+       equalizer note states no rate, so the run fails.
    * - ``test-tb-lockdet-011``
      - fails
-     - Timing: no false good in 157 slipping verdicts, none in 37
-       acquisitions, no unlock in 160 locked verdicts (9.1e-4 stated, 0.15
-       expected). Carrier as at 0.15. EQ_DD: 5 of 37, no rate stated. Of
-       the 22 automatic restarts, 20 came at the FREQ limit, twelve of them
-       with the timing locked by the truth but LOCK.TIMING still clear.
+     - Timing: no false good in 147 slipping verdicts, none in 28
+       acquisitions, no unlock in 177 locked verdicts (9.1e-4 stated, 0.16
+       expected). Carrier: none. EQ_DD: 9 of 28, no rate stated. All 19
+       acquisitions that reached LOCK.TS did so within 50,000 symbols, and
+       three were restarted at the FREQ limit.
    * - ``test-tb-los``
      - pass
      - One restart 25 symbols after the loss, LOCK read 0x140 at all 468
@@ -742,24 +743,24 @@ acq-table`` collected the rows.
    * - ``test-tb-los-noise``
      - pass
      - The same with the noise floor: one restart 25 symbols after the
-       loss, LOCK 0x141 or 0x140 while waiting, stream back 15,317 symbols
-       after the return, MER 33.2 dB against 30.6 dB. Two other channels
-       were restarted once at the FREQ limit before the loss and still
-       locked in time.
+       loss, LOCK 0x141 or 0x140 at every read while waiting, stream back
+       15,307 symbols after the return, MER 33.2 dB against 30.6 dB. One
+       other channel was restarted at the FREQ limit before the loss and
+       still locked in time.
    * - ``test-tb-slip``
      - pass
      - 5 and 2 wrong symbols, 5 and 2 corrected bytes, one quadrant on
    * - ``test-tb-skip``
      - pass
      - Every decision after lock on its transmitted symbol (79,419, 76,967,
-       5,185 and 9,407 compared), with 24,053, 23,311, 501 and 6,168
+       5,191 and 19,204 compared), with 24,053, 23,311, 503 and 12,597
        interpolator skips.
 
 The MER register equalled the testbench's figure over the same window on
-every channel. Run one after another, the 18 targets took 1,382 s of wall
-time, two at a time. Spread over eight cores this is about 3 to 4 minutes,
-set by the longest run (``test-tb-pullin``, up to 193 s), an estimate that
-was not measured as one parallel run.
+every channel. Run two at a time, the 18 targets took 932 s of wall time
+together, the longest 105 s (``test-tb-pullin-odd-2``). Spread over eight
+cores this is about 2 to 3 minutes, an estimate that was not measured as
+one parallel run.
 
 On the build before it (carrier phase loop at the derotator) the same
 targets gave: ``test-tb-closed`` 30 of 32 and its mirror 29 of 32 within
