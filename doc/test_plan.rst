@@ -383,7 +383,7 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
      - pass
      - 64-QAM SER 3.3e-4 to 7.5e-4, 256-QAM 5.4e-4 to 9.6e-4, against 1e-3
    * - ``test-tb-closed``
-     - fails
+     - pass
      - See the blind acquisition results below.
    * - ``test-tb-group``
      - pass
@@ -490,6 +490,18 @@ phase drawn from the run's seed, with the slot filter off. The scoreboard
 checks every packet against the transmitted stream and the model's back
 end, as in the other runs. The code is in ``dv/tb/dh_tb_sw_acq.c``.
 
+A run takes its seed from the test name (``closed_loop@3`` runs seed 3, no
+suffix runs seed 1). Seed 1 keeps the stimulus of the first runs. Every
+further seed draws other packets, noise and start phases, and starts the
+channels one after another with random gaps of up to 30,000 cycles, so
+each channel meets the slot frame at its own phase. The seeds run as
+separate targets, so they run in parallel. Every acquisition prints one
+``ACQ-ROW`` line with its plan, its front-end time (start to the first read
+of LOCK.EQ_DD, from the software start and from the start of the
+acquisition that locked), its first packet, its automatic restarts and its
+MER. ``make acq-table`` collects these lines from every run log into one
+table with the worst case of each run.
+
 A probe (``dh_tb_acq``) hands every decision, demapped symbol and restart
 pulse to the software:
 
@@ -504,6 +516,17 @@ pulse to the software:
   the transmitted points to find the quadrant that the carrier loop holds.
 - Interpolator skips, counted as the interpolator's input samples minus its
   outputs.
+- A timing truth. The scheduler hands the interpolator a fixed number of
+  input samples per slot, so the count of its inputs says how many
+  transmitted symbols have arrived. A locked channel gives one decision per
+  symbol. The decisions less the symbols carried by the inputs form a
+  sawtooth of up to one slot's worth of symbols, of which each read keeps
+  the peak. Over the last 2,048 decisions a slip of more than 2 symbols
+  (about 1,000 ppm) means that the timing is not locked. The slipping case
+  of the interpolator note (False verdicts) is a slip of at least one whole
+  symbol in each of the last four intervals of 2,048 decisions, which
+  leaves every sub-window of the lock detector with a contrast near zero.
+  On locked channels the slip stayed within 0.6 symbol.
 - Restart pulses. Once no packet of a restarted channel is open at the sink
   (and at least 4,096 cycles after the pulse, so that bytes of the old epoch
   have drained), the model's back end drops the packets it still holds for
@@ -518,8 +541,13 @@ the sink. A channel passes when:
 
 - its first packet comes within 50,000 symbols;
 - the MER at the slicer over the 4,096 decisions after the first packet is
-  at least 38 dB, and so is the MER register's last window, which must be a
-  decision-directed one and lie within 1 dB of the slicer figure. The
+  at least 38 dB, and so is the MER register's figure. Software waits for
+  a window to end, reads MER_INFO back to back near the end of the next
+  one, and reads MER once the new window is posted. That window must be a
+  decision-directed one, and its MER must lie within 0.1 dB of the
+  testbench's figure over the same decisions (the 2^N decisions up to the
+  last one at least 7 cycles before the read that showed the post), both
+  taken with the register's formula. The
   specification gives 38 dB for noiseless 256-QAM and no separate figure
   for the other orders, so 16- and 64-QAM are held to 38 dB as well;
 - LOCK ends at 0x53F (every lock bit set, state TRACK);
@@ -554,25 +582,54 @@ symbols after the slip must be at least 38 dB.
      - Checks
      - Length
      - Wall time
-   * - ``test-tb-closed``
+   * - ``test-tb-closed``, ``-2``, ``-3``, ``-4``
      - All eight channels at 256-QAM, 6.92 MBaud, roll-off 0.15,
        transmitter clock +4,000 ppm and carrier offset +10% of the symbol
-       rate. Every channel as above.
+       rate, seeds 1 to 4. Every channel as above.
      - at most 3,150,000 cycles (56,900 symbols per channel)
-     - 42 s
-   * - ``test-tb-closed-mirror``
+     - 25 to 45 s each
+   * - ``test-tb-closed-mirror``, ``-2``, ``-3``, ``-4``
      - The same at -4,000 ppm and -10%
      - at most 3,150,000 cycles
-     - 38 s
-   * - ``test-tb-pullin``
-     - Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at +4,000 ppm and
-       +12%, 256-QAM at -4,000 ppm and -12%, 64-QAM at -4,000 ppm and
-       +12%, 16-QAM at +4,000 ppm and -12%. Channels 4 to 6 at 1.74 MBaud
-       (D = 2): 256-QAM at +4,000 ppm and -12%, 64-QAM at -4,000 ppm and
-       +12%, 16-QAM at -4,000 ppm and -12%. Channel 7 at 64-QAM, 6.92 MBaud,
-       +2,000 ppm and -6%. Every channel as above.
+     - 25 to 45 s each
+   * - ``test-tb-pullin``, ``test-tb-pullin-2``
+     - Seeds 1 and 2. Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at
+       +4,000 ppm and +12%, 256-QAM at -4,000 ppm and -12%, 64-QAM at
+       -4,000 ppm and +12%, 16-QAM at +4,000 ppm and -12%. Channels 4 to 6
+       at 1.74 MBaud (D = 2): 256-QAM at +4,000 ppm and -12%, 64-QAM at
+       -4,000 ppm and +12%, 16-QAM at -4,000 ppm and -12%. Channel 7 at
+       64-QAM, 6.92 MBaud, +2,000 ppm and -6%. Every channel as above.
      - at most 12,150,000 cycles (55,000 symbols at 1.74 MBaud)
-     - 176 s
+     - up to 176 s
+   * - ``test-tb-pullin-odd``, ``test-tb-pullin-odd-2``
+     - Seeds 1 and 2. 128-QAM and 32-QAM at the four corners of +-4,000 ppm
+       and +-12%, two of each order at 6.92 MBaud (D = 1) and two at 1.74
+       MBaud (D = 2). Every channel as above.
+     - at most 12,150,000 cycles
+     - up to 176 s
+   * - ``test-tb-lockdet``, ``test-tb-lockdet-011``
+     - Lock verdicts at roll-off 0.15 (built-in set) and 0.11 (loaded
+       set), 256-QAM at 6.92 MBaud, +-4,000 ppm and +-10%. Channels 0 to 2
+       are restarted by software at every LOCK.TS read, so each adds
+       pull-ins. Channels 3 and 4 are held by LOOPCTL.OVERRIDE with the
+       timing loop enabled at zero gain (TIMING_GAIN_ACQ = 0), so their
+       strobes slip at the clock offset. Channels 5 to 7 acquire once and
+       stay locked. Counted against the timing truth: LOCK.TIMING rises in
+       the slipping case per slipping verdict interval (2,048 symbols with
+       LOCK.TIMING clear) against the interpolator note's 2.3%, the
+       acquisitions with such a rise against its 6.8%, and TIMING, CARRIER
+       and EQ_DD falls while LOCK.TS is set per locked verdict interval
+       against the note's false-unlock rate. Carrier and EQ_DD rises that
+       fall again before LOCK.TS are counted as false locks per
+       acquisition, and the carrier counts are judged against the
+       derotator note (False verdicts). A count fails when its chance under
+       the stated rate is below 1%, and a count without a stated rate
+       fails, as the EQ_DD counts do while the equalizer note states no
+       rate. Each count is
+       printed with the rate that a zero count would bound (3 over the
+       sample, 95%).
+     - 8,000,000 cycles (144,000 symbols per channel)
+     - about 70 s each
    * - ``test-tb-slip``
      - Channel 0 at +4,000 ppm and +10% and channel 5 at -4,000 ppm and
        -10%, 256-QAM at 6.92 MBaud, slip at transmitted symbol 60,000 and
@@ -586,15 +643,26 @@ symbols after the slip must be at least 38 dB.
        for 40,000 input samples (17,300 symbols) from input sample 150,000
        (64,900 symbols). Every channel locks as above before the loss. MODE
        (16-QAM, D = 2, inverted) and RATIO (3 MBaud) of channel 3 are then
-       staged. During the loss channel 3 must get a restart pulse, set
-       AUTO_RESTART, LOS and TS_LOCK_FALL and read LOCK as 0x100 (state AGC,
-       no lock bit) at least once, and ACTIVE_MODE, ACTIVE_RATIO and CTRL
-       must stay. After the signal returns its stream must come back within
-       50,000 symbols of its last restart pulse and pass the checks above,
-       with one place of loss that ends at a group start and the loaded set
-       reading back. The other seven channels get no restart pulse, no
-       lock fall, no RS_FAIL and lose no packet.
+       staged. During the loss channel 3 must get exactly one restart pulse,
+       set AUTO_RESTART, LOS and TS_LOCK_FALL, and from then until the
+       signal returns read LOCK with the state AGC, LOCK.LOS set and no lock
+       bit but AGC, and 0x140 at least once. ACTIVE_MODE, ACTIVE_RATIO and
+       CTRL must stay. Its stream must come back within 50,000 symbols of
+       the signal's return and pass the checks above, with one place of
+       loss that ends at a group start and the loaded set reading back. The
+       other seven channels get no restart pulse, no lock rise or fall, no
+       RS_FAIL, no corrected byte or uncorrectable packet, and lose no
+       packet.
      - at most 7,750,000 cycles (139,000 symbols)
+     - 105 s
+   * - ``test-tb-los-noise``
+     - As ``test-tb-los``, but channel 3 carries AWGN 30 dB below its
+       signal over the 16 Msps band (Es/N0 33.6 dB), and the noise stays
+       when the carrier goes, so the AGC lifts the noise instead of
+       reaching its gain limit. LOCK.AGC may be set while the channel
+       waits. The specification gives no MER in AWGN, so channel 3 is held
+       to its Es/N0 less 3 dB (30.6 dB), our own bound.
+     - at most 7,750,000 cycles
      - 105 s
    * - ``test-tb-skip``
      - Four channels at +4,000 ppm: 256-QAM at 6.92 MBaud (D = 1, +10%),
@@ -614,27 +682,92 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-On the build with the order-scaled timing detector and the fourth-power
-phase error (the runs of one ``make test`` on eight cores) five of the six
-runs pass:
+The results below are from the build that closes the carrier phase loop at
+the equalizer, offloads its frequency to the derotator, judges timing lock
+on four sliding sub-windows and waits out a loss of signal in AGC. Every
+target was run once, two at a time on a shared machine, and ``make
+acq-table`` collected the rows.
 
-- ``test-tb-closed``: all eight channels, first packet after 20,448 to
-  46,561 symbols (channels 6 and 7 after one automatic restart), MER 43.7
-  to 44.0 dB at the slicer and 43.6 to 44.1 dB from the register.
-- ``test-tb-closed-mirror``: all eight channels, first packet after 15,554
-  to 46,559 symbols (channels 0, 5 and 7 after one restart), MER 43.7 to
-  44.6 dB.
-- ``test-tb-slip``: channel 0 has 5 wrong symbols and 5 corrected bytes at
-  its slip, channel 5 has 2 and 2, no packet is uncorrectable and the
-  decisions move one quadrant.
-- ``test-tb-los``: channel 3 is restarted 35 times for LOS during the loss,
-  keeps its active mode and loaded set, and its stream is back 49,601
-  symbols after the signal returns (21,245 after its last restart). The
-  other channels lose nothing.
-- ``test-tb-skip``: every channel passes the one-decision-per-symbol check
-  after lock.
-- ``test-tb-pullin`` fails on channel 6 (16-QAM, 1.74 MBaud, -4,000 ppm,
-  -12%), which has no packet within 50,000 symbols. The other seven pass.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-closed``, ``-2`` to ``-4``
+     - pass
+     - 32 of 32 acquisitions locked. First packet after 10,653 to 33,499
+       symbols, front end 5,758 to 25,275, MER 43.5 to 44.1 dB. Two
+       channels were restarted once at the FREQ limit: seed 1 channel 7
+       with its timing loop holding a rate about 20 symbols per 2,048 off,
+       and seed 3 channel 4, whose loop pulled in only at about 15,000
+       symbols.
+   * - ``test-tb-closed-mirror``, ``-2`` to ``-4``
+     - pass
+     - 32 of 32 locked. First packet after 10,658 to 33,508 symbols, front
+       end 5,755 to 25,136, MER 42.5 to 44.3 dB, one restart at the FREQ
+       limit (seed 2 channel 2, a late pull-in).
+   * - ``test-tb-pullin``, ``-2``
+     - pass
+     - 16 of 16 locked without a restart. First packet after 9,820 to
+       24,509 symbols, front end 4,994 to 14,420, MER 43.3 to 44.2 dB.
+   * - ``test-tb-pullin-odd``, ``-2``
+     - fails
+     - 14 of 16 locked. All eight 32-QAM acquisitions locked, one after a
+       restart at the FREQ limit (timing loop at a wrong rate). Of the
+       128-QAM ones, seed 1 channel 5 (1.74 MBaud, -4,000 ppm, +12%) and
+       seed 2 channel 1 (6.92 MBaud, -4,000 ppm, -12%) had no packet within
+       50,000 symbols, and five of the eight were restarted in PHASE
+       without EQ_DD while their timing was locked.
+   * - ``test-tb-lockdet``
+     - fails
+     - Timing: no false good in 134 slipping verdicts (2.3% stated, 3.1
+       expected), no false timing lock in 31 acquisitions, no unlock in 188
+       locked verdicts. Carrier: no false lock in 31 acquisitions and no
+       unlock in 188 verdicts. EQ_DD: 13 of 31 acquisitions had a rise that
+       fell again before LOCK.TS and none fell while locked, but the
+       equalizer note states no rate, so the run fails.
+   * - ``test-tb-lockdet-011``
+     - fails
+     - Timing: no false good in 147 slipping verdicts, none in 28
+       acquisitions, no unlock in 177 locked verdicts (9.1e-4 stated, 0.16
+       expected). Carrier: none. EQ_DD: 9 of 28, no rate stated. All 19
+       acquisitions that reached LOCK.TS did so within 50,000 symbols, and
+       three were restarted at the FREQ limit.
+   * - ``test-tb-los``
+     - pass
+     - One restart 25 symbols after the loss, LOCK read 0x140 at all 468
+       reads until the signal returned, stream back 13,700 symbols after
+       the return, the other seven undisturbed.
+   * - ``test-tb-los-noise``
+     - pass
+     - The same with the noise floor: one restart 25 symbols after the
+       loss, LOCK 0x141 or 0x140 at every read while waiting, stream back
+       15,307 symbols after the return, MER 33.2 dB against 30.6 dB. One
+       other channel was restarted at the FREQ limit before the loss and
+       still locked in time.
+   * - ``test-tb-slip``
+     - pass
+     - 5 and 2 wrong symbols, 5 and 2 corrected bytes, one quadrant on
+   * - ``test-tb-skip``
+     - pass
+     - Every decision after lock on its transmitted symbol (79,419, 76,967,
+       5,191 and 19,204 compared), with 24,053, 23,311, 503 and 12,597
+       interpolator skips.
+
+The MER register equalled the testbench's figure over the same window on
+every channel. Run two at a time, the 18 targets took 932 s of wall time
+together, the longest 105 s (``test-tb-pullin-odd-2``). Spread over eight
+cores this is about 2 to 3 minutes, an estimate that was not measured as
+one parallel run.
+
+On the build before it (carrier phase loop at the derotator) the same
+targets gave: ``test-tb-closed`` 30 of 32 and its mirror 29 of 32 within
+50,000 symbols, ``test-tb-pullin`` 15 of 16, ``test-tb-pullin-odd`` 5 of
+16 (no 128-QAM channel locked), 35 restarts in ``test-tb-los``, and
+``test-tb-lockdet`` with no false timing lock on the old 8,192-sample
+window.
 
 Limits of these runs:
 
@@ -645,14 +778,24 @@ Limits of these runs:
   scratch run with the loops set through LOOPCTL.OVERRIDE, not kept as a
   target, gave 6 wrong symbols and 6 corrected bytes at a slip on a locked
   channel, with the decisions one quadrant on.
-- In the loss-of-signal run the lock time counts from the last restart
-  pulse, because the sequencer may restart a channel up to one AGC limit
-  (2,000 symbols) after the signal returns. The time from the return is
-  printed but not checked.
 - The skip run sees skips at every ratio below one, so it has no directed
   case of a single wrap. Its channel at D = 4 sets NCO_CLAMP again and
   again during pull-in, which no run here checks.
-- No acquisition run adds noise, drift or echoes.
+- Only ``test-tb-los-noise`` adds noise, and no acquisition run adds drift
+  or echoes.
+- The timing truth exists for the timing detector only. A carrier or
+  EQ_DD rise that falls again before LOCK.TS is counted as false, which
+  misses a false lock that holds, and the front residual of the carrier is
+  not known to the testbench.
+- The lock-detector runs count LOCK bit edges read every 2,000 cycles, not
+  the verdicts themselves. Good verdicts that follow each other give one
+  rise, so the false-lock count is a lower bound on the false good
+  verdicts. The samples are small against the stated rates: about 130
+  slipping and 190 to 230 locked verdict intervals per run, so a false
+  unlock rate of 3.6e-6 per verdict can only be shown not to be grossly
+  exceeded.
+- The front-end time is printed and collected by ``make acq-table`` but not
+  judged. The specification states no budget for it.
 
 Signal-path runs
 ----------------
