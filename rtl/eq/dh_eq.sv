@@ -137,9 +137,12 @@ module dh_eq
   endfunction
 
   // A restart cancels the channel's symbols in flight from its own cycle on.
+  // The channel field is wider than the index at fewer than eight channels.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic restarted(chan_t chan, logic [NUM_CHANNELS-1:0] restart);
     return restart[chan[CH_W-1:0]];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SLOT SETTINGS
   // The phase loop settings of the slot before are kept for the symbols of
