@@ -68,12 +68,18 @@ test-tb-step: $(TB_SRRC_SET)
 test-tb-mer: $(TB_SRRC_SET)
 	@$(call tb_run,mer,41,+test=mer_open +trace_eq +measure_ser +trace_agc +trace_mf +trace_demap +trace_back +cycles=1500000 +mer_min=38 $(TB_TRACE_ARGS))
 
-# Pre-RS SER in AWGN at the theoretical Es/N0 for 1e-3 plus 0.5 dB, from SciPy
+# Pre-RS SER in AWGN at the theoretical Es/N0 for 1e-3 plus 0.5 dB, from SciPy.
+# About 67,000 symbols per channel, so that theory expects over 100 errors per
+# order; the pooled rate of each order is judged on its 95% interval.
 test-tb-ser: $(TB_SRRC_SET)
 	@es64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) && \
 	es256=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 256 --ser 1e-3) && \
-	$(call tb_run,ser,43,+test=ser_awgn +trace_eq +measure_ser +trace_back +cycles=1500000 +ser_max=1e-3 \
-	  +es_n0_64=$$es64 +es_n0_256=$$es256 $(TB_TRACE_ARGS))
+	mkdir -p $(TB_BUILD)/ser && cd $(TB_BUILD)/ser && \
+	$(call sim_run,$(TB_LIST),$(TB_DPI),dh_tb,43,dh_demod,+test=ser_awgn +trace_eq +measure_ser +trace_back \
+	  +cycles=4000000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(TB_TRACE_ARGS)) > run.log 2>&1; \
+	status=$$?; tail -n 40 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ] || exit 1; \
+	python3 $(ROOT)/dv/scripts/ser_judge.py --log run.log \
+	  --group 64:$$(python3 -c "print($$es64 + 0.5)"):0:3 --group 256:$$(python3 -c "print($$es256 + 0.5)"):4:7
 
 # Blind acquisition at +4,000 ppm and a carrier offset of 10% of the symbol rate. The run
 # measures the MER of each channel after its own lock, at the slicer and from the register.
