@@ -200,6 +200,7 @@ static int is_sync(uint8_t byte) { return byte == 0x47 || byte == 0xB8; }
 
 static void lose_lock(rx_t *r) {
   if (r->state == LOCKED) r->counts.sync_losses++;
+  r->counts.deint_lost += (uint32_t)(r->sops < PRIME_PACKETS ? r->sops : PRIME_PACKETS);
   r->state = SEARCH;
   r->flywheel = -1;
   r->confirmed = 0;

@@ -160,6 +160,7 @@ typedef struct {
   uint32_t corrected_bits;
   uint32_t uncorrectable;
   uint32_t sync_losses;
+  uint32_t deint_lost; /* packets held in the deinterleaver cells at each loss of lock */
 } dh_rx_counts_t;
 void dh_rx_counts(int chan, dh_rx_counts_t *counts);
 

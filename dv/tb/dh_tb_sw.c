@@ -801,6 +801,29 @@ static void test_reset_in_packet(long limit_cycles) {
   SW_CHECK(tb_gaps(0) > 0, "channel 0 lost no packet while its credit was held, so the hold proved nothing");
 }
 
+/* Packets lost in the deinterleaver at a loss of frame lock, against the
+   model's deinterleaver fed with the design's frame-sync bytes and against
+   the back-end note: 11 packets at a fall once the channel is primed. The
+   packets held in the cells are among those missing at the sink. */
+static void check_deint_lost(int chan, int falls) {
+  dh_rx_counts_t model;
+  dh_rx_counts(chan, &model);
+  reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
+  unsigned lost = reg_read(DH_CH_CNT_DEINT_LOST(chan));
+  int status = (reg_read(DH_CH_STATUS(chan)) & DH_STATUS_DEINT_LOST_MASK) != 0;
+  printf("channel %d: CNT_DEINT_LOST %u, model %u over %u losses of lock, %d packets missing at the sink, "
+         "DEINT_LOST %d\n",
+         chan, lost, model.deint_lost, model.sync_losses, tb_lost(chan), status);
+  SW_CHECK(lost == model.deint_lost, "channel %d: CNT_DEINT_LOST %u, model %u", chan, lost, model.deint_lost);
+  SW_CHECK(lost <= (unsigned)tb_lost(chan), "channel %d: CNT_DEINT_LOST %u, but only %d packets missing at the sink",
+           chan, lost, tb_lost(chan));
+  SW_CHECK(status == (lost > 0), "channel %d: DEINT_LOST %d with CNT_DEINT_LOST %u", chan, status, lost);
+  if (falls)
+    SW_CHECK(lost == 11 * model.sync_losses && model.sync_losses > 0,
+             "channel %d: CNT_DEINT_LOST %u over %u losses of a primed lock, expected 11 each", chan, lost,
+             model.sync_losses);
+}
+
 /* Loss of signal on channel 2 for 4,000 input samples, about six packets,
    from sample 30,000, well after its output has started. Frame lock must
    fall (LOCK.FRAME clear, FRAME_LOCK_FALL set) and come back, the packets
@@ -879,6 +902,7 @@ static void test_frame_loss(long limit_cycles) {
     if (c != chan && c != missed)
       SW_CHECK(!(other & DH_STATUS_FRAME_LOCK_FALL_MASK), "channel %d: FRAME_LOCK_FALL set without a loss", c);
     check_counters(c);
+    check_deint_lost(c, c == chan || c == missed);
   }
 }
 
