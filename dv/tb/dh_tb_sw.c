@@ -259,6 +259,7 @@ static int rx_started[PLAN_COUNT];
 /* Loop controls of the next channel started; zero keeps every loop open. */
 static unsigned loopctl_at_start;
 static int sequencer_at_start; /* leave the loops to the sequencer instead of LOOPCTL */
+static int dfe_at_start;       /* decision feedback in the mode of the next channel started */
 
 /* Impairments that a test adds to the next channel started. */
 static dh_tx_cfg_t impairments;
@@ -324,7 +325,7 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
   }
   reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)) |
                                   DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded) |
-                                  DH_FIELD_PREP(DH_MODE_INVERT, p->invert));
+                                  DH_FIELD_PREP(DH_MODE_INVERT, p->invert) | DH_FIELD_PREP(DH_MODE_DFE, dfe_at_start));
   reg_write(DH_CH_RATIO(chan), plan_step(p));
   reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, agc_setpoint(p->order)) |
                                  DH_FIELD_PREP(DH_AGC_SHIFT, alignment.agc_shift));
@@ -347,8 +348,10 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
   SW_CHECK(DH_FIELD_GET(active, DH_MODE_ORDER) == (unsigned)p->order &&
                DH_FIELD_GET(active, DH_MODE_DECIM) == (unsigned)decim_code(p->decim) &&
                DH_FIELD_GET(active, DH_MODE_ROLLOFF_LOADED) == (unsigned)p->loaded &&
-               DH_FIELD_GET(active, DH_MODE_INVERT) == (unsigned)p->invert,
+               DH_FIELD_GET(active, DH_MODE_INVERT) == (unsigned)p->invert &&
+               DH_FIELD_GET(active, DH_MODE_DFE) == (unsigned)dfe_at_start,
            "channel %d ACTIVE_MODE 0x%08x is not the mode started", chan, active);
+  dfe_at_start = 0;
   tb_source_start(chan, p->jitter);
   tb_expect(chan, 1, (int)p->packets);
 }

@@ -30,6 +30,7 @@ typedef struct {
   int cycle, phase;
   int old_epoch;
   long stale[PATH_POINTS];  /* values of the old epoch at a point from the restart cycle on */
+  int stale_last[PATH_POINTS]; /* cycles from the pulse to the last of them */
   int timing_in_flight;     /* an on-time token close enough that its post is still on its way */
   long compared[PATH_POINTS], differ[PATH_POINTS];
   int first_differ[PATH_POINTS];
@@ -198,7 +199,10 @@ static void path_value(int point, int chan, int epoch, int re, int im, int flag,
   path_record_t *rec = &path_record[chan];
   if (chan == path_subject && path_restart_count) {
     path_restart_t *r = &path_restarts[path_restart_count - 1];
-    if (epoch == r->old_epoch && cycle >= r->cycle) r->stale[point]++;
+    if (epoch == r->old_epoch && cycle >= r->cycle) {
+      r->stale[point]++;
+      r->stale_last[point] = cycle - r->cycle;
+    }
   }
   /* The twin keeps its first epoch, even if the sequencer restarts it. */
   if (epoch != rec->epoch[point]) {
@@ -293,8 +297,11 @@ static void path_check_counters(int chan) {
    error of the old epoch that reached a fresh mailbox would move the
    interpolator or derotator output. With the sequencer driving both
    channels, a lock post of the old epoch that counted towards a fresh lock
-   run would change the loop controls early. */
-enum { STALE_OPEN, STALE_CLOSED, STALE_SEQUENCER };
+   run would change the loop controls early. In the LMS variant both channels
+   run decision-directed LMS with decision feedback and the loops closed, so
+   taps, feedback decisions and the equalizer's phase loop and frequency
+   posts of the old epoch are in flight as well. */
+enum { STALE_OPEN, STALE_CLOSED, STALE_SEQUENCER, STALE_LMS };
 #define STALE_RESTARTS 128
 #define STALE_STEP 3 /* cycles between the pulse phases of successive restarts */
 #define STALE_SPACING 12000
@@ -328,6 +335,10 @@ static void test_stale(long cycles, int mode) {
     if (c == twin || c == subject || mode == STALE_SEQUENCER) {
       path_tx_config(&plan, c == twin ? 3200 : c == subject ? 3100 : 3000 + (uint64_t)c, &cfg);
       if (mode == STALE_CLOSED) loopctl_at_start = loops;
+      if (mode == STALE_LMS) {
+        loopctl_at_start = loops | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_LMS);
+        dfe_at_start = 1;
+      }
       sequencer_at_start = mode == STALE_SEQUENCER;
       path_start(c, &plan, &cfg, 1, 0);
       if (closed) {
@@ -386,6 +397,12 @@ static void test_stale(long cycles, int mode) {
            r->stale[6], r->timing_in_flight ? "in flight" : "none", r->compared[0], r->compared[1], r->compared[2],
            r->compared[3], r->compared[4], r->compared[5], r->compared[6], r->differ[0], r->differ[1], r->differ[2],
            r->differ[3], r->differ[4], r->differ[5], r->differ[6]);
+    if (!ok || r->stale[PATH_DEC])
+      printf("restart %d: first differing value at each point %d %d %d %d %d %d %d, last old-epoch value %d %d %d %d "
+             "%d %d %d cycles after the pulse\n",
+             k, r->first_differ[0], r->first_differ[1], r->first_differ[2], r->first_differ[3], r->first_differ[4],
+             r->first_differ[5], r->first_differ[6], r->stale_last[0], r->stale_last[1], r->stale_last[2],
+             r->stale_last[3], r->stale_last[4], r->stale_last[5], r->stale_last[6]);
     SW_CHECK(ok, "restart %d at phase %d: the new epoch differs from the cold start or was too short to compare", k,
              r->phase);
     clean += ok;
@@ -400,7 +417,7 @@ static void test_stale(long cycles, int mode) {
   for (int p = PATH_SCHED; p <= PATH_DEC; p++)
     SW_CHECK(stale_restarts[p] > 0, "no restart found old-epoch values at the %s output, so that gate was not tested",
              path_point_names[p]);
-  if (mode == STALE_CLOSED) SW_CHECK(timing_restarts > 0, "no restart had a timing post in flight");
+  if (mode == STALE_CLOSED || mode == STALE_LMS) SW_CHECK(timing_restarts > 0, "no restart had a timing post in flight");
 
   /* A beat that meets an automatic restart is dropped and counted, and the
      run does not know how many did, so those channels' counters are not
@@ -928,6 +945,8 @@ static int path_dispatch(const char *test, long cycles) {
     test_stale(cycles, STALE_CLOSED);
   else if (!strcmp(test, "stale_lock"))
     test_stale(cycles, STALE_SEQUENCER);
+  else if (!strcmp(test, "stale_lms"))
+    test_stale(cycles, STALE_LMS);
   else if (!strcmp(test, "neighbour"))
     test_neighbour(cycles);
   else if (!strcmp(test, "agc_step"))

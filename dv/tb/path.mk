@@ -1,9 +1,9 @@
 # Top-level runs of dh_tb_sw_path.c
 TOP_TESTS += test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-neighbour test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
-TOP_TESTS += test-tb-drift test-tb-mode-load test-tb-ratio-ends
+TOP_TESTS += test-tb-drift test-tb-mode-load test-tb-ratio-ends test-tb-stale-lms
 
 .PHONY: test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-neighbour test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
-.PHONY: test-tb-drift test-tb-mode-load test-tb-ratio-ends
+.PHONY: test-tb-drift test-tb-mode-load test-tb-ratio-ends test-tb-stale-lms
 
 # STALE SAMPLES AND LOOP POSTS
 # 128 software restarts of channel 2, each a beat later in the frame than
@@ -21,6 +21,11 @@ test-tb-stale-post: $(TB_SRRC_SET)
 # moves the equalizer out of its held mode
 test-tb-stale-lock: $(TB_SRRC_SET)
 	@$(call tb_run,stale_lock,125,+test=stale_lock +path_probe +path_tokens +trace_decim +trace_agc +trace_demap +trace_back +trace_mf +cycles=3300000 $(TB_TRACE_ARGS))
+
+# The same with both channels in LMS with decision feedback and the loops
+# closed; no equalizer trace, since the taps adapt
+test-tb-stale-lms: $(TB_SRRC_SET)
+	@$(call tb_run,stale_lms,129,+test=stale_lms +path_probe +path_tokens +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3300000 $(TB_TRACE_ARGS))
 
 # Channels 2 and 6 on the same samples with the carrier frequency loop
 # closed, beside a channel on another plan
