@@ -57,6 +57,21 @@ module dh_tb_regs
   int dec_re[NUM_CHANNELS][$];
   int dec_im[NUM_CHANNELS][$];
 
+  // DECISION DIGEST
+  // A running hash of every decision of each channel since the last reset,
+  // kept at every DIGEST_STEP-th decision, so that two runs can be compared
+  // decision for decision on the channels they share.
+  localparam int DIGEST_STEP = 8192;
+  localparam int DIGEST_KEEP = 64;
+  longint unsigned digest[NUM_CHANNELS];
+  longint digest_count[NUM_CHANNELS];
+  longint unsigned digest_at[NUM_CHANNELS][DIGEST_KEEP];
+
+  function automatic longint unsigned digest_step(longint unsigned hash, int value);
+    for (int k = 0; k < 4; k++) hash = (hash ^ 64'(value[8*k+:8])) * 64'h0000_0100_0000_01B3;
+    return hash;
+  endfunction
+
   bit irq_seen = 0;
 
   always @(negedge i_clk) begin
@@ -81,6 +96,22 @@ module dh_tb_regs
       irq_level.push_back(i_irq);
     end
     irq_seen = i_irq;
+
+    if (!i_rst_n) begin
+      foreach (digest[c]) begin
+        digest[c] = 64'hCBF2_9CE4_8422_2325;
+        digest_count[c] = 0;
+      end
+    end else if (i_dec_valid) begin
+      int chan;
+      chan = int'(i_dec.chan);
+      digest[chan] = digest_step(digest[chan], int'(i_dec.epoch));
+      digest[chan] = digest_step(digest[chan], {16'(i_dec.slicer_in.re), 16'(i_dec.slicer_in.im)});
+      digest[chan] = digest_step(digest[chan], {16'(i_dec.re), 16'(i_dec.im)});
+      digest_count[chan]++;
+      if (digest_count[chan] % DIGEST_STEP == 0 && digest_count[chan] / DIGEST_STEP <= DIGEST_KEEP)
+        digest_at[chan][digest_count[chan]/DIGEST_STEP-1] = digest[chan];
+    end
 
     if (i_rst_n && i_dec_valid && dec_mask[int'(i_dec.chan)]) begin
       int chan;
@@ -114,6 +145,7 @@ module dh_tb_regs
   export "DPI-C" function tb_regs_decisions;
   export "DPI-C" function tb_regs_decision;
   export "DPI-C" function tb_regs_log_decisions;
+  export "DPI-C" function tb_regs_digest;
 
   // Clears every event log and starts or stops logging.
   function automatic void tb_regs_log(input int on);
@@ -185,6 +217,15 @@ module dh_tb_regs
       dec_re[c].delete();
       dec_im[c].delete();
     end
+  endfunction
+
+  // Decisions of the channel since the last reset, and the digest after the
+  // given multiple of DIGEST_STEP of them (0 when it was not reached).
+  function automatic longint tb_regs_digest(input int chan, input int step,
+                                            output longint unsigned hash);
+    hash = step >= 1 && step <= DIGEST_KEEP && 64'(step) * DIGEST_STEP <= digest_count[chan] ?
+        digest_at[chan][step-1] : 0;
+    return digest_count[chan];
   endfunction
 
   function automatic int tb_regs_decisions(input int chan);

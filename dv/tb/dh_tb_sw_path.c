@@ -837,11 +837,26 @@ static void test_drift(long cycles) {
 
 /* MODE CHANGES UNDER LOAD */
 /* Seven channels carry 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier
-   offset. Once they hold LOCK.TS their MER is measured over 6,000
-   symbols, then channel 3 is stopped and started six times in new modes,
-   and their MER is measured again. It must agree within 0.2 dB, and no lock
-   event may be raised on them. */
+   offset under the sequencer. Once they hold LOCK.TS and have settled, their
+   MER is measured over a first window, channel 3 is stopped and started six
+   times in new modes, and the MER is measured again over a second window that
+   starts at a fixed cycle after the first. No lock event may be raised on the
+   seven and none of their packets may be uncorrectable. The control variant
+   leaves channel 3 alone. Both variants print the window MER and the decision
+   digests of the seven, which dv/scripts/mode_load_compare.py holds against
+   each other: a restart leaves the other channels' samples and timing as
+   they would be without it, so the digests must be equal and the MER of each
+   window within 0.2 dB of the control's. The long variants, with windows of
+   200,000 symbols, also judge the 0.2 dB rule from the first window to the
+   second, once the control shows that the windows move by at most 0.05 dB
+   on their own. */
 #define MODE_HOLD 120000
+#define MODE_SETTLE 1100000 /* cycles from the last lock to the first window, 20,000 symbols */
+#define MODE_WINDOW 1680000 /* cycles per MER window, 30,000 symbols */
+#define MODE_WINDOW_LONG 11100000
+#define MODE_PART 840000 /* cycles per part of a window whose MER is printed */
+#define MODE_GAP (6 * MODE_HOLD + 60000)
+#define MODE_DRAIN 200 /* cycles for the stopped channel's last decisions to leave */
 
 static const struct {
   plan_t plan;
@@ -852,58 +867,116 @@ static const struct {
     {{DH_QAM64, 4, 1.74e6, 0, 0, 0, 6, 0, 0, 0}, 0},  {{DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0}, 1},
 };
 
-static void test_mode_load(long cycles) {
+static void mode_window(int mask, long window, double *mer, const char *name) {
+  double signal[PLAN_COUNT], error[PLAN_COUNT];
+  for (int c = 0; c < PLAN_COUNT; c++) path_meter_start(c);
+  for (int part = 0; part < window / MODE_PART; part++) {
+    for (int c = 0; c < PLAN_COUNT; c++) {
+      signal[c] = path_meter[c].signal;
+      error[c] = path_meter[c].error;
+    }
+    wait_cycles(MODE_PART);
+    for (int c = 0; c < PLAN_COUNT; c++)
+      if ((mask >> c) & 1)
+        printf("channel %d %s, part %d: MER %.2f dB\n", c, name, part,
+               10 * log10((path_meter[c].signal - signal[c]) / (path_meter[c].error - error[c])));
+  }
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    mer[c] = path_meter_mer(c);
+    if ((mask >> c) & 1) path_report_meter(c, name);
+  }
+}
+
+/* Decisions of the changing channel from a few before the stop to a few
+   after it, with their epochs, so that a trace difference at a mode change
+   can be placed against the stop. */
+static void mode_stop_log(int chan, long long stop) {
+  int count = decisions_logged(chan), shown = 0;
+  for (int i = 0; i < count && shown < 16; i++) {
+    int epoch, slicer_re, slicer_im, re, im;
+    long long edge = decision(chan, i, &epoch, &slicer_re, &slicer_im, &re, &im);
+    if (edge > stop + 400) continue;
+    printf("channel %d: decision at stop %+lld edges, epoch %d, slicer input (%d, %d), decision (%d, %d)\n", chan,
+           edge - stop, epoch, slicer_re, slicer_im, re, im);
+    shown++;
+  }
+}
+
+static void test_mode_load(long cycles, int control, int long_windows) {
   plan_t busy = {DH_QAM256, 1, 6.92e6, 0, 4000, 0.10, 6, 0, 0, 0};
   const int chan = 3, seven = 0xFF & ~(1 << chan);
-  double mer[PLAN_COUNT];
+  double before[PLAN_COUNT], after[PLAN_COUNT];
+  unsigned flagged[PLAN_COUNT];
   dh_tx_cfg_t cfg;
   int steps = (int)(sizeof mode_steps / sizeof mode_steps[0]);
+  long window = long_windows ? MODE_WINDOW_LONG : MODE_WINDOW;
   tb_sink_config(90, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     path_tx_config(&busy, 3900 + (uint64_t)c, &cfg);
     path_draw_phases(&cfg);
     path_seq_start(c, &busy, &cfg, 0);
   }
-  int locked = path_wait_lock(seven, cycles - steps * MODE_HOLD - 900000);
+  int locked = path_wait_lock(seven, cycles - MODE_SETTLE - 2 * window - MODE_GAP - 300000);
   SW_CHECK(locked == seven, "not every loaded channel reached LOCK.TS");
   if (!locked) return;
+  wait_cycles(MODE_SETTLE);
   for (int c = 0; c < PLAN_COUNT; c++) {
     reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
-    path_meter_start(c);
+    flagged[c] = path_uncorrectable(c);
   }
-  SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched before the mode changes");
-  for (int c = 0; c < PLAN_COUNT; c++) {
-    mer[c] = path_meter_mer(c);
-    if ((locked >> c) & 1) path_report_meter(c, "before the mode changes");
-  }
+  int first = tb_cycle();
+  mode_window(locked, window, before, "first window");
 
-  for (int k = 0; k < steps; k++) {
+  for (int k = 0; k < steps && !control; k++) {
     const plan_t *p = &mode_steps[k].plan;
+    int write, addr, err, waits;
+    log_decisions(1 << chan);
+    wait_cycles(100);
     tb_source_stop(chan);
     reg_write(DH_CH_CTRL(chan), 0);
+    long long stop = last_access(&write, &addr, &err, &waits);
+    /* The model's transmitter and demapper share the channel's table, so the
+       next transmitter is set up only once the decisions in flight at the
+       stop have been demapped on the old one. */
+    wait_cycles(MODE_DRAIN);
     dh_rx_retune(chan, p->order);
     tb_restart_stream(chan);
     dh_rx_flush(chan);
     path_tx_config(p, 4000 + (uint64_t)k, &cfg);
     path_draw_phases(&cfg);
     path_seq_start(chan, p, &cfg, mode_steps[k].dfe);
-    printf("channel %d: mode %d started at cycle %d, order %d, %.2f MBaud, D = %d, inverted %d, loaded %d, DFE %d\n",
-           chan, k, tb_cycle(), p->order, p->baud / 1e6, p->decim, p->invert, p->loaded, mode_steps[k].dfe);
+    printf("channel %d: mode %d stopped at edge %lld and started at cycle %d, order %d, %.2f MBaud, D = %d, "
+           "inverted %d, loaded %d, DFE %d\n",
+           chan, k, stop, tb_cycle(), p->order, p->baud / 1e6, p->decim, p->invert, p->loaded, mode_steps[k].dfe);
+    mode_stop_log(chan, stop);
+    log_decisions(0);
     wait_cycles(MODE_HOLD);
   }
 
-  for (int c = 0; c < PLAN_COUNT; c++) path_meter_start(c);
-  SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched after the mode changes");
+  wait_cycles((int)(first + window + MODE_GAP - tb_cycle()));
+  mode_window(locked, window, after, "second window");
   for (int c = 0; c < PLAN_COUNT; c++) {
     if (!((locked >> c) & 1)) continue;
-    path_report_meter(c, "after the mode changes");
-    double moved = path_meter_mer(c) - mer[c];
-    printf("channel %d: MER moved by %+.2f dB\n", c, moved);
-    SW_CHECK(fabs(moved) <= 0.2, "channel %d: MER moved by %+.2f dB across the mode changes", c, moved);
-    SW_CHECK(path_uncorrectable(c) == 0, "channel %d: uncorrectable packets", c);
-    path_check_events(c, "after the mode changes");
-    path_check_counters(c);
+    unsigned uncorrectable = path_uncorrectable(c) - flagged[c];
+    printf("channel %d: MER moved by %+.2f dB from the first window to the second, %u uncorrectable packets\n", c,
+           after[c] - before[c], uncorrectable);
+    SW_CHECK(uncorrectable == 0, "channel %d: %u uncorrectable packets", c, uncorrectable);
+    path_check_events(c, control ? "after the second window" : "after the mode changes");
   }
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    if (!((seven >> c) & 1)) continue;
+    for (int step = 1;; step++) {
+      unsigned long long hash;
+      long long count = decision_digest(c, step, &hash);
+      if (!hash) {
+        printf("digest: channel %d, %lld decisions in all\n", c, count);
+        break;
+      }
+      printf("digest: channel %d decision %d: %016llx\n", c, step * 8192, hash);
+    }
+  }
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((locked >> c) & 1) path_check_counters(c);
 }
 
 /* ENDS OF THE RATIO RANGE */
@@ -959,8 +1032,8 @@ static int path_dispatch(const char *test, long cycles) {
     test_ser_closed(cycles, 1);
   else if (!strcmp(test, "drift"))
     test_drift(cycles);
-  else if (!strcmp(test, "mode_load"))
-    test_mode_load(cycles);
+  else if (!strncmp(test, "mode_load", 9))
+    test_mode_load(cycles, strstr(test, "control") != NULL, strstr(test, "long") != NULL);
   else if (!strcmp(test, "ratio_ends"))
     test_ratio_ends(cycles);
   else

@@ -15,6 +15,7 @@ extern long long tb_regs_irq_change(int index, int *level);
 extern void tb_regs_log_decisions(int mask);
 extern int tb_regs_decisions(int chan);
 extern long long tb_regs_decision(int chan, int index, int *epoch, int *slicer_re, int *slicer_im, int *re, int *im);
+extern long long tb_regs_digest(int chan, int step, unsigned long long *hash);
 
 static svScope regs_scope;
 
@@ -89,6 +90,12 @@ static long long decision(int chan, int index, int *epoch, int *slicer_re, int *
   long long edge;
   IN_REGS(edge, tb_regs_decision(chan, index, epoch, slicer_re, slicer_im, re, im));
   return edge;
+}
+/* Decisions of the channel since reset; hash gets the digest after step x 8,192 of them, 0 if not reached. */
+static long long decision_digest(int chan, int step, unsigned long long *hash) {
+  long long count;
+  IN_REGS(count, tb_regs_digest(chan, step, hash));
+  return count;
 }
 static long long edge_now(void) {
   long long edge;

@@ -96,6 +96,7 @@ module dh_tb_trace
   int     demap_errors = 0;
   int     expected_bits     [NUM_CHANNELS][$];
   int     expected_nbits    [NUM_CHANNELS][$];
+  longint expected_from     [NUM_CHANNELS][$];  // decision cycle, epoch and levels, for the log
   longint cycle = 0;
 
   function automatic int report_back();
@@ -277,6 +278,7 @@ module dh_tb_trace
       foreach (expected_bits[c]) begin
         expected_bits[c].delete();
         expected_nbits[c].delete();
+        expected_from[c].delete();
       end
     end else if (check_demap) begin
       // A restart in the cycle of a decision resets the previous quadrant
@@ -289,6 +291,7 @@ module dh_tb_trace
         expected_bits[chan].push_back(dh_dpi_demap(
                                       chan, int'(i_dec.epoch), int'(i_dec.re), int'(i_dec.im)));
         expected_nbits[chan].push_back(int'(qam_bits(i_mode[chan].order)));
+        expected_from[chan].push_back({cycle[39:0], 8'(i_dec.epoch), 8'(i_dec.re), 8'(i_dec.im)});
       end
 
       if (i_sym_valid) begin
@@ -299,19 +302,30 @@ module dh_tb_trace
           $error("trace demap: symbol on channel %0d without a decision", chan);
         end else begin
           int bits, nbits;
+          longint from;
           bits  = expected_bits[chan].pop_front();
           nbits = expected_nbits[chan].pop_front();
+          from  = expected_from[chan].pop_front();
           demap_checked++;
           if (int'(i_sym.bits) != bits || int'(i_sym.nbits) != nbits) begin
             demap_errors++;
             if (demap_errors < 20)
               $error(
-                  "trace demap: channel %0d bits %0h/%0d, model %0h/%0d",
+                  "trace demap: channel %0d bits %0h/%0d, model %0h/%0d, decision (%0d, %0d) epoch %0d at cycle %0d, symbol epoch %0d",
                   chan,
                   i_sym.bits,
                   i_sym.nbits,
                   bits,
-                  nbits
+                  nbits,
+                  $signed(
+                      from[15:8]
+                  ),
+                  $signed(
+                      from[7:0]
+                  ),
+                  from[23:16],
+                  from[63:24],
+                  i_sym.epoch
               );
           end
         end

@@ -3,7 +3,7 @@ TOP_TESTS += test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-
 TOP_TESTS += test-tb-drift test-tb-mode-load test-tb-ratio-ends test-tb-stale-lms
 
 .PHONY: test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-neighbour test-tb-agc-step test-tb-echo test-tb-ser-closed test-tb-ser-edge
-.PHONY: test-tb-drift test-tb-mode-load test-tb-ratio-ends test-tb-stale-lms
+.PHONY: test-tb-drift test-tb-mode-load test-tb-ratio-ends test-tb-stale-lms test-tb-mode-load-long
 
 # STALE SAMPLES AND LOOP POSTS
 # 128 software restarts of channel 2, each a beat later in the frame than
@@ -64,9 +64,29 @@ test-tb-drift: $(TB_SRRC_SET)
 	@$(call tb_run,drift,119,+test=drift +cycles=7500000 $(PATH_ARGS))
 
 # Six mode changes on channel 3 while seven channels carry 256-QAM at the
-# target conditions
+# target conditions, beside a control run without them. The seven must decide
+# exactly as in the control run, and their window MER must agree with it.
+# $(call mode_load_run,DIR,TEST,CYCLES)
+mode_load_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
+	$(call sim_run,$(TB_LIST),$(TB_DPI),dh_tb,121,dh_demod,+test=$(2) +cycles=$(3) $(PATH_ARGS)) > run.log 2>&1
+
+# $(call mode_load_pair,SUFFIX,CYCLES,COMPARE_OPTIONS): both runs at once, then the comparison
+mode_load_pair = ( $(call mode_load_run,mode_load_control$(1),mode_load_control$(1),$(2)) ) & \
+	( $(call mode_load_run,mode_load$(1),mode_load$(1),$(2)) ); wait; \
+	cd $(TB_BUILD) && grep -h "LOCK.TS\|MER moved\|mode [0-9] \|stop [-+]\|SW ERROR\|ERROR\|TEST" \
+	  mode_load$(1)/run.log | head -n 80; \
+	echo "control run:"; grep -h "LOCK.TS\|MER moved\|SW ERROR\|TEST" mode_load_control$(1)/run.log; \
+	python3 $(ROOT)/dv/scripts/mode_load_compare.py --control mode_load_control$(1)/run.log \
+	  --run mode_load$(1)/run.log $(3) && \
+	grep -q "TEST PASSED" mode_load_control$(1)/run.log && grep -q "TEST PASSED" mode_load$(1)/run.log
+
 test-tb-mode-load: $(TB_SRRC_SET)
-	@$(call tb_run,mode_load,121,+test=mode_load +cycles=5500000 $(PATH_ARGS))
+	@$(call mode_load_pair,,9600000,)
+
+# Windows of 200,000 symbols, long enough that the control run moves by at
+# most 0.05 dB, so the 0.2 dB rule is also judged within the run (outside CI)
+test-tb-mode-load-long: $(TB_SRRC_SET)
+	@$(call mode_load_pair,_long,29000000,--control-move 0.05)
 
 # 1.74 MBaud at D = 4 and 6.92 MBaud at D = 1 at the target conditions
 test-tb-ratio-ends: $(TB_SRRC_SET)
