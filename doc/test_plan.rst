@@ -197,7 +197,9 @@ from the logs. Wall times are from one run alone, and the whole list takes
    * - ``test-tb-regs``
      - Every register with a defined reset value (all but MAP and SRRC) read
        after the first reset and again 400 cycles later with every channel
-       disabled. STATUS of every channel is read first. Counters read zero
+       disabled. The reset values of PHASE_GAIN_WIDE, PHASE_GAIN_NARROW,
+       PHASE_OFFLOAD and LOS_MARGIN are typed in from the register map and
+       the equalizer note, not taken from the header. STATUS of every channel is read first. Counters read zero
        before and after a SNAPSHOT, IRQ_SUMMARY and o_irq are low. The same
        after a block reset in mid-traffic on all eight channels. Then beats
        sent to disabled channel 2 give input drops that the source counts.
@@ -257,9 +259,14 @@ from the logs. Wall times are from one run alone, and the whole list takes
    * - ``test-tb-ser``
      - 64-QAM on channels 0 to 3 and 256-QAM on 4 to 7 at the Es/N0 that
        SciPy gives for an SER of 1e-3 plus 0.5 dB (24.47 and 30.58 dB),
-       loops open: pre-RS SER at most 1e-3 on every channel
-     - 1,500,000 cycles, 24,000 symbols per channel
-     - 19 s
+       loops open. The symbol errors of each order are pooled over its four
+       channels, and ``dv/scripts/ser_judge.py`` gives the SER with its 95%
+       (Clopper-Pearson) interval and the loss against theory that it
+       implies. The run passes when theory expects at least 100 errors per
+       order over the symbols counted and each order's interval lies below
+       1e-3. An interval that contains 1e-3 decides nothing and fails.
+     - 4,000,000 cycles, 69,000 symbols per channel, 276,000 per order
+     - 44 s
    * - ``test-tb-closed``
      - 256-QAM at 6.92 MBaud on all channels, transmitter clock +4,000 ppm,
        carrier offset 10% of the symbol rate, software writing only the
@@ -306,7 +313,12 @@ from the logs. Wall times are from one run alone, and the whole list takes
        carry 0x00 for their sync bytes, so its lock falls at the third miss
        and must return on the live stream with the same checks. No other
        channel may lose a packet or see FRAME_LOCK_FALL. Counters against the
-       model, all traces but the interpolator's.
+       model, all traces but the interpolator's. CNT_DEINT_LOST of every
+       channel must equal the packets that the model's deinterleaver, fed
+       with the design's frame-sync bytes, holds at each loss of lock, 11
+       per loss on the two channels (the back-end note's count for a primed
+       channel), no more than the packets missing at the sink, and
+       DEINT_LOST must be set exactly where it is not zero.
      - 1,560,000 cycles, 224,000 decisions, 439 packets (41 lost on
        channel 2, 37 on channel 5)
      - 23 s
@@ -381,7 +393,12 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
      - MER 38.9 to 43.5 dB against the target of 38 dB
    * - ``test-tb-ser``
      - pass
-     - 64-QAM SER 3.3e-4 to 7.5e-4, 256-QAM 5.4e-4 to 9.6e-4, against 1e-3
+     - 64-QAM: 131 errors in 276,440 symbols, SER 4.74e-4 (95% interval
+       3.96e-4 to 5.62e-4), theory 4.61e-4, a loss of +0.02 dB (-0.09 to
+       +0.12 dB). 256-QAM: 187 errors in 276,322 symbols, SER 6.77e-4
+       (5.83e-4 to 7.81e-4), theory 4.57e-4, a loss of +0.24 dB (+0.15 to
+       +0.34 dB). Both intervals lie below 1e-3. Per channel, 64-QAM gave
+       4.2e-4 to 5.8e-4 and 256-QAM 5.8e-4 to 8.0e-4.
    * - ``test-tb-closed``
      - fails
      - See the blind acquisition results below.
@@ -392,7 +409,8 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
      - pass
      - lock fell 38,066 cycles into the loss of signal, 41 packets lost in
        one place on channel 2, and 37 on channel 5 after three missed sync
-       bytes
+       bytes. CNT_DEINT_LOST read 11 on both, as the model gave, and 0 on
+       the others.
    * - ``test-tb-reset-packet``
      - pass
      - one packet abandoned, 17 ring drops on channel 0 under the held
@@ -732,6 +750,15 @@ that start at the sample being drawn.
        are not checked, because a beat that meets an automatic restart is
        dropped and counted.
      - 1,619,000 cycles, 128 restarts
+   * - ``test-tb-stale-lms``
+     - As ``test-tb-stale-post``, with both channels in LMS
+       (LOOPCTL.EQ_MODE = 2 with OVERRIDE) and decision feedback
+       (MODE.DFE), so that taps, feedback decisions and the equalizer's
+       phase loop of the old epoch are in flight as well. No equalizer
+       trace, since the taps adapt. A restart that differs prints the first
+       differing value at every point and how many cycles after the pulse
+       the last old-epoch value left each point.
+     - 2,379,000 cycles, 128 restarts
    * - ``test-tb-neighbour``
      - Channels 2 and 6 cold-started on the same samples (64-QAM at
        6.92 MBaud, 26 dB) with the timing and carrier loops closed on their
@@ -785,10 +812,23 @@ that start at the sample being drawn.
        started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
        inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
        4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
-       D = 4, and 256-QAM with decision feedback. The MER of each of the
-       seven over 6,000 symbols before and after must agree within 0.2 dB,
-       with no lock event and no uncorrectable packet.
-     - at most 5,500,000 cycles
+       D = 4, and 256-QAM with decision feedback. The six changes take
+       place between two MER windows of 30,000 symbols, the first
+       20,000 symbols after the last of the seven locks. The same run
+       without the changes (the control) goes alongside. The seven must
+       raise no lock event and lose or flag no packet, and
+       ``dv/scripts/mode_load_compare.py`` requires their decisions to
+       equal the control's (a digest every 8,192 decisions) and each
+       window's MER to be within 0.2 dB of the control's. The next mode's
+       transmitter is set up 200 cycles after each stop, once the stopped
+       channel's last decisions have been demapped, because the model's
+       transmitter and demapper share the channel's table.
+     - 9,600,000 cycles, two runs at once
+   * - ``test-tb-mode-load-long``
+     - The same with windows of 200,000 symbols, outside CI. The control
+       must move by at most 0.05 dB from the first window to the second,
+       and the run with the changes by at most 0.2 dB.
+     - 29,000,000 cycles, two runs at once, 5 min
    * - ``test-tb-ratio-ends``
      - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
        on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
@@ -827,6 +867,16 @@ Results of the signal-path runs
      - pass
      - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
        were restarted by the sequencer during the run.
+   * - ``test-tb-stale-lms``
+     - fails
+     - 127 of 128 restarts equal to the cold start, a timing post in flight
+       at 17. Restart 96 (phase 42) is the first whose last old-epoch
+       decision leaves as late as 18 cycles after the pulse. Its new epoch
+       first differs at decision 10, slicer input (1, 1) where the cold
+       start has (0, 0), and then through the loops at the derotator from
+       value 135, the matched filter from 142 and the interpolator from 158.
+       A copy of the run without decision feedback, not kept, failed at the
+       same restart only, first at decision 5.
    * - ``test-tb-neighbour``
      - pass
      - All 2,048 values and 1,078 decisions equal. Before the build that
@@ -879,15 +929,28 @@ Results of the signal-path runs
        near 19.6 dB up to 54,000 symbols. The equalizer note states no MER
        for echoes, so the MER check cannot pass yet.
    * - ``test-tb-mode-load``
+     - pass
+     - All seven held LOCK.TS, after 13,810 to 70,994 symbols (channel 7
+       beyond the 50,000 of the lock target, which this run does not
+       judge). Their decisions equal the control's at all 140 digest
+       points, so each window's MER is the control's to 0.00 dB, with no
+       lock event and no uncorrectable packet. From the first window to
+       the second both runs moved by -0.02 to +0.25 dB, which is the
+       channels' own drift. On the build before, the demapper trace
+       differed on channel 3 at a stop: a decision of the old epoch leaving
+       up to 12 cycles after the stop was decoded by the design on its old
+       table entry and by the model on the next mode's table, which the
+       next transmitter had already loaded. The register map leaves either
+       value free, and the design's was the entry it still held.
+   * - ``test-tb-mode-load-long``
      - fails
-     - Only channels 2 and 4 of the seven held LOCK.TS, after 17,074 and
-       33,374 symbols. Across the six mode changes their MER moved by
-       +0.40 and +0.04 dB (45.56 to 45.96 dB on channel 2), with no lock
-       event and every packet clean. In the same run with the mode changes
-       left out, not kept, channel 2 moved by +0.43 dB and channel 4 by
-       +0.03 dB, so the move on channel 2 is its own drift over the run and
-       not the neighbour's changes. The 0.2 dB rule cannot tell the two
-       apart while a locked channel still drifts by that much.
+     - Decisions equal to the control at all 427 digest points, but the
+       control moved by +0.11 to +0.28 dB between its two windows of
+       200,000 symbols. The MER of every loaded channel was still rising
+       400,000 symbols after lock (channel 0 from 44.9 dB to 45.2 dB in
+       parts of 15,000 symbols), so windows of any practical length do not
+       hold the control to 0.05 dB, and the rule is judged on the paired
+       comparison of ``test-tb-mode-load`` instead.
 
 In copies of the top level that were not kept, we replaced the six token
 gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
@@ -907,8 +970,7 @@ spread of ``test-tb-ser``.
 
 Not covered by these runs:
 
-- The stale-data runs restart channel 2 only, at 6.92 MBaud and D = 1, with
-  the equalizer held or in constant modulus, never in LMS or with feedback.
+- The stale-data runs restart channel 2 only, at 6.92 MBaud and D = 1.
   The pulse phases step by one beat, so a window of one or two cycles can
   be missed.
 - The measurements of the sequencer runs have run only on the channels that
@@ -1004,10 +1066,16 @@ in a SNAPSHOT ending at T + 3.
        at 30 dB Es/N0 on 4 to 7. MER_WINDOW is left at reset (2^10) on
        channel 0, set to 0 (clamped to 2^4) on channel 2 and to 2^12 or
        2^13 on the others. Channel 3 changes from 2^10 to 2^12 just after a
-       window starts, channel 7 is restarted by software in mid-run, and
-       channel 0 is switched to LMS (LOOPCTL.EQ_MODE 2 with OVERRIDE), so
-       its windows must start again at the first decision after the
-       switch, with MER_INFO.EQ_DD set. EQ_THRESH keeps LOCK.EQ_DD still. The sources then stop, and MER and
+       window starts, and channel 7 is restarted by software in mid-run.
+       Channel 0 is switched to LMS (LOOPCTL.EQ_MODE 2 with OVERRIDE) and
+       later back to held taps. At each switch the window in progress must
+       be discarded and the measurement note's guard applied: the
+       decisions that leave the slicer from four cycles before the new mode
+       reaches the unit (the cycle after the LOOPCTL write) on, the first 8
+       are left out and the next opens a window. MER and MER_INFO read 6
+       edges after the third LMS window's last decision must hold that
+       window's exact sum, EQ_DD and the count of windows. EQ_THRESH keeps
+       LOCK.EQ_DD still. The sources then stop, and MER and
        MER_INFO must equal what the testbench computes from the logged
        decisions: the exact error sum of the last window over 256, the
        count of windows posted, LOG2 and EQ_DD. On windows of 2^12 symbols
@@ -1016,8 +1084,8 @@ in a SNAPSHOT ending at T + 3.
        MER_INFO read ending 5 edges after the last decision of a
        16-symbol window must show the old POSTS and one ending 6 edges
        after it the new.
-     - 1,018,000 cycles
-     - 17 s
+     - 1,300,000 cycles
+     - 22 s
    * - ``test-tb-capture``
      - Every channel at 6.92 MBaud, orders mixed, loops open. A capture
        armed on channel 0 before it starts, then one capture of each other
@@ -1091,7 +1159,16 @@ Results of the register and measurement runs
 
 Not covered by these runs:
 
-- CNT_SAT needs 2^32 events, and no run sets it.
+- CNT_SAT needs 2^32 events, and no top-level run sets it. The unit test
+  ``test-ctrl-count`` (``dv/unit/ctrl``) drives the counter unit alone
+  against a model of the counter rules for 200,000 cycles, with random
+  events on every input, snapshots with and without CLEAR, reads, a block
+  reset in mid-traffic, and counts put into the live counters' storage a
+  little below the limit or at it. Every counter kind reached the limit
+  exactly 27 to 384 times and took 675 to 4,801 increments at it, and
+  7,776 snapshots met an event landing on their channel in the same
+  cycle. The snapshot reads, the registered events and o_saturated
+  matched the model in every cycle.
 - The delays of the counters fed by the RS decoder, the packet store, the
   scheduler's FIFO errors and the deinterleaver count from an internal
   report, which the testbench does not see, so only their totals are
