@@ -247,6 +247,11 @@ static const reg_desc_t channel_regs[] = {
     CH_REG(EQ_THRESH, DH_CH_EQ_THRESH_RW_MASK),
     CH_REG(LOS_THRESH, DH_CH_LOS_THRESH_RW_MASK),
     CH_REG(MER_WINDOW, DH_CH_MER_WINDOW_RW_MASK),
+    /* offsets and reset values from the register map and the equalizer note */
+    {"PHASE_GAIN_WIDE", 0x048u, DH_ACC_RW, 0x0D070706u, DH_GAIN_RW_MASK},   /* KP 6 x 2^-7, KI 7 x 2^-13 */
+    {"PHASE_GAIN_NARROW", 0x04Cu, DH_ACC_RW, 0x130C0A08u, DH_GAIN_RW_MASK}, /* KP 8 x 2^-10, KI 12 x 2^-19 */
+    {"PHASE_OFFLOAD", 0x050u, DH_ACC_RW, 0x0000000Au, 0x0000001Fu},         /* 2^10 symbols */
+    {"LOS_MARGIN", 0x054u, DH_ACC_RW, 0x00004519u, 0x0000FFFFu},            /* 26 dB */
     CH_REG(STATUS, 0),
     CH_REG(IRQ_ENABLE, DH_CH_IRQ_ENABLE_RW_MASK),
     CH_REG(LOCK, 0),
@@ -264,6 +269,32 @@ static const reg_desc_t channel_regs[] = {
 };
 
 #define GLOBAL_REGS (sizeof global_regs / sizeof global_regs[0])
+
+/* The header's copies of the registers above that the table types in. */
+static void check_header_copies(void) {
+#ifdef DH_CH_LOS_MARGIN_RESET
+  static const struct {
+    const char *name;
+    unsigned offset, reset, rw_mask, header_offset, header_reset, header_rw_mask;
+  } copies[] = {
+      {"PHASE_GAIN_WIDE", 0x048u, 0x0D070706u, DH_GAIN_RW_MASK, DH_CH_PHASE_GAIN_WIDE_OFS, DH_CH_PHASE_GAIN_WIDE_RESET,
+       DH_GAIN_RW_MASK},
+      {"PHASE_GAIN_NARROW", 0x04Cu, 0x130C0A08u, DH_GAIN_RW_MASK, DH_CH_PHASE_GAIN_NARROW_OFS,
+       DH_CH_PHASE_GAIN_NARROW_RESET, DH_GAIN_RW_MASK},
+      {"PHASE_OFFLOAD", 0x050u, 0x0000000Au, 0x1Fu, DH_CH_PHASE_OFFLOAD_OFS, DH_CH_PHASE_OFFLOAD_RESET,
+       DH_CH_PHASE_OFFLOAD_RW_MASK},
+      {"LOS_MARGIN", 0x054u, 0x00004519u, 0xFFFFu, DH_CH_LOS_MARGIN_OFS, DH_CH_LOS_MARGIN_RESET, DH_CH_LOS_MARGIN_RW_MASK},
+  };
+  for (size_t i = 0; i < sizeof copies / sizeof copies[0]; i++)
+    SW_CHECK(copies[i].header_offset == copies[i].offset && copies[i].header_reset == copies[i].reset &&
+                 copies[i].header_rw_mask == copies[i].rw_mask,
+             "header: %s at 0x%03x, reset 0x%08x, mask 0x%08x, where the documents give 0x%03x, 0x%08x, 0x%08x",
+             copies[i].name, copies[i].header_offset, copies[i].header_reset, copies[i].header_rw_mask,
+             copies[i].offset, copies[i].reset, copies[i].rw_mask);
+#else
+  SW_CHECK(0, "the header gives none of PHASE_GAIN_WIDE, PHASE_GAIN_NARROW, PHASE_OFFLOAD and LOS_MARGIN");
+#endif
+}
 #define CHANNEL_REGS (sizeof channel_regs / sizeof channel_regs[0])
 
 static unsigned global_reset(const reg_desc_t *r) {
@@ -732,6 +763,7 @@ static void check_meetings(int chan) {
 
 static void test_regmap(void) {
   tb_sink_config(100, 0);
+  check_header_copies();
   check_reset_map("after the first reset");
   check_access_types();
   for (int c = 0; c < channels; c++) check_ctrl(c);
@@ -977,6 +1009,59 @@ static mer_result_t mer_windows(int chan, int from) {
   return result;
 }
 
+/* Windows from decision from up to decision to, where a change of the
+   equalizer mode discards the window in progress */
+static mer_result_t mer_windows_between(int chan, int from, int to) {
+  mer_result_t result = {0, 0, 0, 0};
+  int length = 1 << window_at(chan, 0);
+  for (int start = from; start + length <= to; start += length) {
+    unsigned long long error = 0;
+    double signal = 0;
+    for (int i = start; i < start + length; i++) {
+      int epoch, sre, sim, dre, dim;
+      decision(chan, i, &epoch, &sre, &sim, &dre, &dim);
+      long long er = 512LL * dre - sre, ei = 512LL * dim - sim;
+      error += (unsigned long long)(er * er + ei * ei);
+      signal += 262144.0 * ((double)dre * dre + (double)dim * dim);
+    }
+    result.windows++;
+    result.log2 = window_at(chan, 0);
+    result.error = error;
+    result.signal = signal;
+  }
+  return result;
+}
+
+/* MODE GUARD */
+/* With OVERRIDE set the mode is LOOPCTL.EQ_MODE = 2, which the unit sees
+   from the cycle after the write. Decisions that leave the slicer from four
+   cycles before that on are guarded: the first 8 are left out, and the next
+   opens a new window. The decision log files a decision under the edge that
+   ends its cycle, so the first guarded one is the first filed after edge
+   write - 4. */
+#define MER_GUARD 8
+#define MER_GUARD_LEAD 4
+
+/* cycles of running before the switches and after them, and of LMS after its third window */
+#define MER_HALF 500000
+#define MER_LMS_MORE 120000
+
+static int mer_guard_start(int chan, long long write_edge) {
+  return first_decision_after(chan, write_edge - MER_GUARD_LEAD, -1);
+}
+
+/* When the register's last window does not match the rule's cut, the cuts
+   near it that would explain it, for the log. */
+static void mer_explain(int chan, int rule_cut, int to, unsigned mer) {
+  for (int cut = rule_cut - 12; cut <= rule_cut + 12; cut++) {
+    if (cut < 0) continue;
+    mer_result_t r = mer_windows_between(chan, cut, to);
+    if (r.windows && r.error / 256 == mer)
+      printf("channel %d: MER 0x%08x is the window of a cut at decision %d, the rule gives %d\n", chan, mer, cut,
+             rule_cut);
+  }
+}
+
 /* Windows from the first decision that end before decision until */
 static mer_result_t mer_windows_until(int chan, int until) {
   mer_result_t result = {0, 0, 0, 0};
@@ -985,7 +1070,7 @@ static mer_result_t mer_windows_until(int chan, int until) {
   return result;
 }
 
-static void test_mer_register(long cycles) {
+static void test_mer_register(void) {
   plan_t quiet = {DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
   plan_t noisy = quiet;
   noisy.es_n0_db = 30;
@@ -1001,7 +1086,7 @@ static void test_mer_register(long cycles) {
     if (mer_window_at_start[c] >= 0) write_window(c, mer_window_at_start[c]);
     channel_start(c, c < 4 ? &quiet : &noisy, 3400 + (uint64_t)c, 0, 0);
   }
-  wait_cycles((int)(cycles / 2));
+  wait_cycles(MER_HALF);
 
   /* MER_INFO of the 16-symbol channel read 5 and 6 edges after the decision
      that ends a window: a read whose setup cycle is at least 5 cycles after
@@ -1021,10 +1106,39 @@ static void test_mer_register(long cycles) {
              DH_FIELD_GET(info, DH_MER_INFO_POSTS), posts);
   }
 
-  /* channel 0 switched to LMS, which with OVERRIDE set is the mode that
-     cuts the window in progress */
+  /* Channel 0 is switched to LMS, which with OVERRIDE set is the mode that
+     cuts the window in progress, and later back to held taps. Right after
+     the third window of the LMS stretch ends, MER and MER_INFO must show it. */
   reg_write(DH_CH_LOOPCTL(MER_DD), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_LMS));
   long long switched = access_edge();
+  int dd_length = 1 << window_at(MER_DD, 0);
+  wait_cycles(2000);
+  int guard_lms = mer_guard_start(MER_DD, switched), cut_lms = guard_lms + MER_GUARD;
+  {
+    int n = decisions_logged(MER_DD), last = cut_lms + 3 * dd_length - 1;
+    unsigned mer;
+    SW_CHECK(guard_lms >= 0 && last > n, "channel %d: the LMS stretch's third window ended before it was aimed at",
+             MER_DD);
+    skip_events(last - n);
+    access_after(EVENT_DECISION, MER_DD, MER_POST_DELAY + 1, 0, DH_CH_MER(MER_DD), 0, 0xF, &mer);
+    unsigned info = reg_read(DH_CH_MER_INFO(MER_DD));
+    mer_result_t r = mer_windows_between(MER_DD, cut_lms, last + 1);
+    int before = mer_windows_until(MER_DD, guard_lms).windows;
+    printf("channel %d: LMS from edge %lld, first guarded decision %d, windows restart at decision %d; MER 0x%08x "
+           "after the third LMS window, whose error sum over 256 is 0x%08llx, MER_INFO 0x%08x\n",
+           MER_DD, switched, guard_lms, cut_lms, mer, r.error / 256, info);
+    SW_CHECK(r.windows == 3 && mer == (unsigned)(r.error / 256),
+             "channel %d: MER 0x%08x after the third LMS window, the window from decision %d gives 0x%08llx", MER_DD,
+             mer, cut_lms, r.error / 256);
+    if (mer != (unsigned)(r.error / 256)) mer_explain(MER_DD, cut_lms, last + 1, mer);
+    SW_CHECK(DH_FIELD_GET(info, DH_MER_INFO_EQ_DD), "channel %d: MER_INFO.EQ_DD clear for a window in LMS", MER_DD);
+    SW_CHECK(DH_FIELD_GET(info, DH_MER_INFO_POSTS) == (unsigned)((before + 3) & 0xFF),
+             "channel %d: MER_INFO.POSTS %u, expected %d windows before LMS and 3 in it", MER_DD,
+             DH_FIELD_GET(info, DH_MER_INFO_POSTS), before);
+  }
+  wait_cycles(MER_LMS_MORE);
+  reg_write(DH_CH_LOOPCTL(MER_DD), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_HOLD));
+  long long switched_back = access_edge();
 
   /* a new length written just after a window has started */
   int length = 1 << clamp_log2(mer_window_at_start[MER_CHANGED]);
@@ -1037,37 +1151,25 @@ static void test_mer_register(long cycles) {
   tb_restart_stream(MER_RESTARTED);
   restart_running = 1;
   channel_start(MER_RESTARTED, &noisy, 3500, 0, 0);
-  wait_cycles((int)(cycles / 2));
+  wait_cycles(MER_HALF);
 
   /* stop every source, so nothing is posted while the results are read */
   for (int c = 0; c < channels; c++) tb_source_stop(c);
   wait_cycles(4000);
 
-  /* The window in progress at the switch is dropped and the next decision
-     opens a new one. Decisions within a few cycles of the switch may fall
-     on either side, so the cut is searched among those. */
-  int mer_cut = -1;
-  {
-    int low = first_decision_after(MER_DD, switched - 8, -1), high = first_decision_after(MER_DD, switched + 8, -1);
-    unsigned mer = reg_read(DH_CH_MER(MER_DD)), info = reg_read(DH_CH_MER_INFO(MER_DD));
-    for (int cut = low; cut >= 0 && cut <= high && mer_cut < 0; cut++) {
-      mer_result_t r = mer_windows(MER_DD, cut);
-      mer_result_t before = mer_windows_until(MER_DD, cut);
-      if ((unsigned)((before.windows + r.windows) & 0xFF) == DH_FIELD_GET(info, DH_MER_INFO_POSTS) &&
-          r.error / 256 == mer)
-        mer_cut = cut;
-    }
-    printf("channel %d: LMS from edge %lld, decisions %d to %d, windows restart at decision %d\n", MER_DD, switched,
-           low, high, mer_cut);
-    SW_CHECK(mer_cut >= 0, "channel %d: no cut between decisions %d and %d, where LMS started, explains MER 0x%08x "
-             "and MER_INFO 0x%08x", MER_DD, low, high, mer, info);
-    SW_CHECK(DH_FIELD_GET(info, DH_MER_INFO_EQ_DD), "channel %d: MER_INFO.EQ_DD clear for a window in LMS", MER_DD);
-  }
-  if (mer_cut < 0) mer_cut = 0;
+  /* Windows of channel 0: those before the switch to LMS, those of the LMS
+     stretch and those after the switch back, each stretch opening after its
+     guard and the window in progress at each switch discarded. */
+  int guard_hold = mer_guard_start(MER_DD, switched_back), mer_cut = guard_hold + MER_GUARD;
+  int dd_windows = mer_windows_until(MER_DD, guard_lms).windows + mer_windows_between(MER_DD, cut_lms, guard_hold).windows;
+  printf("channel %d: held taps from edge %lld, first guarded decision %d, windows restart at decision %d\n", MER_DD,
+         switched_back, guard_hold, mer_cut);
+  SW_CHECK(guard_hold > cut_lms, "channel %d: no decision after the switch back", MER_DD);
+  if (guard_hold <= cut_lms) mer_cut = 0;
   for (int c = 0; c < channels; c++) {
     unsigned mer = reg_read(DH_CH_MER(c)), info = reg_read(DH_CH_MER_INFO(c));
     mer_result_t expected = mer_windows(c, c == MER_DD ? mer_cut : 0);
-    if (c == MER_DD) expected.windows += mer_windows_until(c, mer_cut).windows;
+    if (c == MER_DD) expected.windows += dd_windows;
     unsigned long long scaled = expected.error / 256;
     unsigned want = scaled > 0xFFFFFFFFull ? 0xFFFFFFFFu : (unsigned)scaled;
     unsigned order = DH_FIELD_GET(reg_read(DH_CH_ACTIVE_MODE(c)), DH_MODE_ORDER);
@@ -1082,9 +1184,9 @@ static void test_mer_register(long cycles) {
              expected.windows);
     SW_CHECK(DH_FIELD_GET(info, DH_MER_INFO_LOG2) == (unsigned)expected.log2, "channel %d: MER_INFO.LOG2 %u, expected %d",
              c, DH_FIELD_GET(info, DH_MER_INFO_LOG2), expected.log2);
-    if (c != MER_DD)
-      SW_CHECK(!DH_FIELD_GET(info, DH_MER_INFO_EQ_DD), "channel %d: MER_INFO.EQ_DD set with the taps held", c);
+    SW_CHECK(!DH_FIELD_GET(info, DH_MER_INFO_EQ_DD), "channel %d: MER_INFO.EQ_DD set with the taps held", c);
     SW_CHECK(mer == want, "channel %d: MER 0x%08x, the window's error sum over 256 is 0x%08x", c, mer, want);
+    if (c == MER_DD && mer != want) mer_explain(c, mer_cut, decisions_logged(c), mer);
     if (expected.log2 >= MER_DB_MIN_LOG2)
       SW_CHECK(fabs(register_db - testbench_db) <= 0.3, "channel %d: MER %.2f dB from the register, %.2f dB measured "
                "by the testbench on the same symbols", c, register_db, testbench_db);
@@ -1616,7 +1718,7 @@ static int regs_dispatch(const char *test, long cycles) {
   else if (!strcmp(test, "counters"))
     test_counters(cycles);
   else if (!strcmp(test, "mer_register"))
-    test_mer_register(cycles);
+    test_mer_register();
   else if (!strcmp(test, "capture"))
     test_capture(cycles);
   else if (!strcmp(test, "irq"))
