@@ -1074,7 +1074,11 @@ in a SNAPSHOT ending at T + 3.
        reaches the unit (the cycle after the LOOPCTL write) on, the first 8
        are left out and the next opens a window. MER and MER_INFO read 6
        edges after the third LMS window's last decision must hold that
-       window's exact sum, EQ_DD and the count of windows. EQ_THRESH keeps
+       window's exact sum, EQ_DD and the count of windows. Channel 1 steps
+       down by 12 dB and later back up: the decisions that the equalizer
+       marks held (``dec.hold``, logged by the probe) must neither add to
+       a window nor count toward its length, at least one must be held, and
+       every packet is checked against the model's decoder. EQ_THRESH keeps
        LOCK.EQ_DD still. The sources then stop, and MER and
        MER_INFO must equal what the testbench computes from the logged
        decisions: the exact error sum of the last window over 256, the

@@ -56,6 +56,7 @@ module dh_tb_regs
   int dec_slicer_im[NUM_CHANNELS][$];
   int dec_re[NUM_CHANNELS][$];
   int dec_im[NUM_CHANNELS][$];
+  bit dec_hold[NUM_CHANNELS][$];
 
   // DECISION DIGEST
   // A running hash of every decision of each channel since the last reset,
@@ -122,6 +123,7 @@ module dh_tb_regs
       dec_slicer_im[chan].push_back(int'(i_dec.slicer_in.im));
       dec_re[chan].push_back(int'(i_dec.re));
       dec_im[chan].push_back(int'(i_dec.im));
+      dec_hold[chan].push_back(i_dec.hold);
     end
   end
 
@@ -146,6 +148,7 @@ module dh_tb_regs
   export "DPI-C" function tb_regs_decision;
   export "DPI-C" function tb_regs_log_decisions;
   export "DPI-C" function tb_regs_digest;
+  export "DPI-C" function tb_regs_decision_held;
 
   // Clears every event log and starts or stops logging.
   function automatic void tb_regs_log(input int on);
@@ -216,6 +219,7 @@ module dh_tb_regs
       dec_slicer_im[c].delete();
       dec_re[c].delete();
       dec_im[c].delete();
+      dec_hold[c].delete();
     end
   endfunction
 
@@ -226,6 +230,11 @@ module dh_tb_regs
     hash = step >= 1 && step <= DIGEST_KEEP && 64'(step) * DIGEST_STEP <= digest_count[chan] ?
         digest_at[chan][step-1] : 0;
     return digest_count[chan];
+  endfunction
+
+  // The hold flag of a logged decision
+  function automatic int tb_regs_decision_held(input int chan, input int index);
+    return int'(dec_hold[chan][index]);
   endfunction
 
   function automatic int tb_regs_decisions(input int chan);

@@ -16,6 +16,7 @@ extern void tb_regs_log_decisions(int mask);
 extern int tb_regs_decisions(int chan);
 extern long long tb_regs_decision(int chan, int index, int *epoch, int *slicer_re, int *slicer_im, int *re, int *im);
 extern long long tb_regs_digest(int chan, int step, unsigned long long *hash);
+extern int tb_regs_decision_held(int chan, int index);
 
 static svScope regs_scope;
 
@@ -90,6 +91,11 @@ static long long decision(int chan, int index, int *epoch, int *slicer_re, int *
   long long edge;
   IN_REGS(edge, tb_regs_decision(chan, index, epoch, slicer_re, slicer_im, re, im));
   return edge;
+}
+static int decision_held(int chan, int index) {
+  int held;
+  IN_REGS(held, tb_regs_decision_held(chan, index));
+  return held;
 }
 /* Decisions of the channel since reset; hash gets the digest after step x 8,192 of them, 0 if not reached. */
 static long long decision_digest(int chan, int step, unsigned long long *hash) {
@@ -931,6 +937,8 @@ static int first_decision_after(int chan, long long edge, int epoch) {
 #define MER_DD 0
 #define MER_CHANGED 3
 #define MER_RESTARTED 7
+#define MER_STEPPED 1
+#define MER_STEP_DB 12
 static const int mer_window_at_start[PLAN_COUNT] = {-1, 12, 0, 10, 12, 12, 13, 12};
 #define MER_WINDOW_LATER 12
 
@@ -982,19 +990,22 @@ static mer_result_t mer_windows(int chan, int from) {
   while (start < total) {
     int epoch, sre, sim, dre, dim;
     long long first = decision(chan, start, &epoch, &sre, &sim, &dre, &dim);
-    int log2 = window_at(chan, first), length = 1 << log2, end = start;
+    int log2 = window_at(chan, first), length = 1 << log2, end = start, taken = 0;
     unsigned long long error = 0;
     double signal = 0;
-    while (end < total && end - start < length) {
+    while (end < total && taken < length) {
       int e;
       decision(chan, end, &e, &sre, &sim, &dre, &dim);
       if (e != epoch) break;
-      long long er = 512LL * dre - sre, ei = 512LL * dim - sim;
-      error += (unsigned long long)(er * er + ei * ei);
-      signal += 262144.0 * ((double)dre * dre + (double)dim * dim);
+      if (!decision_held(chan, end)) {
+        long long er = 512LL * dre - sre, ei = 512LL * dim - sim;
+        error += (unsigned long long)(er * er + ei * ei);
+        signal += 262144.0 * ((double)dre * dre + (double)dim * dim);
+        taken++;
+      }
       end++;
     }
-    if (end - start == length) {
+    if (taken == length) {
       result.windows++;
       result.log2 = log2;
       result.error = error;
@@ -1014,16 +1025,21 @@ static mer_result_t mer_windows(int chan, int from) {
 static mer_result_t mer_windows_between(int chan, int from, int to) {
   mer_result_t result = {0, 0, 0, 0};
   int length = 1 << window_at(chan, 0);
-  for (int start = from; start + length <= to; start += length) {
+  for (int start = from;;) {
     unsigned long long error = 0;
     double signal = 0;
-    for (int i = start; i < start + length; i++) {
+    int i = start, taken = 0;
+    for (; i < to && taken < length; i++) {
       int epoch, sre, sim, dre, dim;
+      if (decision_held(chan, i)) continue;
       decision(chan, i, &epoch, &sre, &sim, &dre, &dim);
       long long er = 512LL * dre - sre, ei = 512LL * dim - sim;
       error += (unsigned long long)(er * er + ei * ei);
       signal += 262144.0 * ((double)dre * dre + (double)dim * dim);
+      taken++;
     }
+    if (taken < length) break;
+    start = i;
     result.windows++;
     result.log2 = window_at(chan, 0);
     result.error = error;
@@ -1065,8 +1081,9 @@ static void mer_explain(int chan, int rule_cut, int to, unsigned mer) {
 /* Windows from the first decision that end before decision until */
 static mer_result_t mer_windows_until(int chan, int until) {
   mer_result_t result = {0, 0, 0, 0};
-  int length = 1 << window_at(chan, 0);
-  result.windows = until / length;
+  int length = 1 << window_at(chan, 0), taken = 0;
+  for (int i = 0; i < until; i++) taken += !decision_held(chan, i);
+  result.windows = taken / length;
   return result;
 }
 
@@ -1106,6 +1123,10 @@ static void test_mer_register(void) {
              DH_FIELD_GET(info, DH_MER_INFO_POSTS), posts);
   }
 
+  /* A level step down on channel 1, and back up later. The decisions of the
+     step's span are held, and the windows go on across them. */
+  dh_tx_step_now(MER_STEPPED, -MER_STEP_DB);
+
   /* Channel 0 is switched to LMS, which with OVERRIDE set is the mode that
      cuts the window in progress, and later back to held taps. Right after
      the third window of the LMS stretch ends, MER and MER_INFO must show it. */
@@ -1137,6 +1158,7 @@ static void test_mer_register(void) {
              DH_FIELD_GET(info, DH_MER_INFO_POSTS), before);
   }
   wait_cycles(MER_LMS_MORE);
+  dh_tx_step_now(MER_STEPPED, MER_STEP_DB);
   reg_write(DH_CH_LOOPCTL(MER_DD), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_HOLD));
   long long switched_back = access_edge();
 
@@ -1166,6 +1188,13 @@ static void test_mer_register(void) {
          switched_back, guard_hold, mer_cut);
   SW_CHECK(guard_hold > cut_lms, "channel %d: no decision after the switch back", MER_DD);
   if (guard_hold <= cut_lms) mer_cut = 0;
+  int held[PLAN_COUNT] = {0};
+  for (int c = 0; c < channels; c++)
+    for (int i = 0; i < decisions_logged(c); i++) held[c] += decision_held(c, i);
+  printf("held decisions per channel: %d %d %d %d %d %d %d %d\n", held[0], held[1], held[2], held[3], held[4], held[5],
+         held[6], held[7]);
+  SW_CHECK(held[MER_STEPPED] > 0, "channel %d: no decision held across two %d dB level steps", MER_STEPPED,
+           MER_STEP_DB);
   for (int c = 0; c < channels; c++) {
     unsigned mer = reg_read(DH_CH_MER(c)), info = reg_read(DH_CH_MER_INFO(c));
     mer_result_t expected = mer_windows(c, c == MER_DD ? mer_cut : 0);

@@ -24,7 +24,7 @@ test-tb-counters: $(TB_SRRC_SET)
 # MER and MER_INFO against the testbench's own sums over the same windows,
 # 256-QAM noiseless on channels 0 to 3 and at 30 dB Es/N0 on 4 to 7
 test-tb-mer-reg: $(TB_SRRC_SET)
-	@$(call tb_run,mer_reg,127,+test=mer_register +cycles=1500000 $(TB_TRACE_ARGS))
+	@$(call tb_run,mer_reg,127,+test=mer_register +trace_back +trace_demap +cycles=1500000 $(TB_TRACE_ARGS))
 
 # A capture of every channel in turn with the other seven running, one armed
 # before its channel starts, a second START, a restart in mid-capture and a
