@@ -876,7 +876,10 @@ Results of the signal-path runs
        start has (0, 0), and then through the loops at the derotator from
        value 135, the matched filter from 142 and the interpolator from 158.
        A copy of the run without decision feedback, not kept, failed at the
-       same restart only, first at decision 5.
+       same restart only, first at decision 5. With the new equalizer and
+       derotator merged (and the new AGC and sequencer), the phase-42
+       restart equals the cold start, and the run fails instead at the
+       restart of phase 11, as ``test-tb-stale-post`` does there.
    * - ``test-tb-neighbour``
      - pass
      - All 2,048 values and 1,078 decisions equal. Before the build that
@@ -951,6 +954,15 @@ Results of the signal-path runs
        parts of 15,000 symbols), so windows of any practical length do not
        hold the control to 0.05 dB, and the rule is judged on the paired
        comparison of ``test-tb-mode-load`` instead.
+
+With the new equalizer and derotator merged, ``test-tb-stale-post`` fails
+at one restart of 128, the one whose pulse lands at phase 11: its second
+interpolator output is (-9, 29) where the cold start has (-9, 28), and the
+derotator, matched filter and decisions follow. The scheduler, decimator
+and AGC outputs of that epoch are equal, and no old-epoch value reached the
+interpolator after the pulse. Merges with the new AGC, the new sequencer,
+or both, pass all 128. The two new units do not build apart, so the fault
+was not placed in one of them.
 
 In copies of the top level that were not kept, we replaced the six token
 gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
@@ -1135,20 +1147,33 @@ Results of the register and measurement runs
    * - Target
      - Result
      - Figures
-   * - ``test-tb-regmap``, ``test-tb-regmap-two``
-     - pass
-     - Earlier builds read back CARRIER_FREQ sign-extended to 32 bits and
-       held other reset values of CARRIER_GAIN_ACQ, CARRIER_GAIN_TRK and
-       EQ_THRESH than the header. Later builds put those right.
+   * - ``test-tb-regmap``, ``test-tb-regmap-two``, ``test-tb-regs``
+     - fail
+     - With the phase-loop, offload and margin registers and the new
+       equalizer merged, the four new registers read the reset values of
+       the register map and the equalizer note on every channel and read
+       back their masks. CARRIER_GAIN_TRK reads 0x140B0D0D, the equalizer
+       note's gains, where the register map and the header still give
+       0x080D0807, and the header's copies of PHASE_GAIN_WIDE,
+       PHASE_GAIN_NARROW and PHASE_OFFLOAD are 0. Earlier builds read back
+       CARRIER_FREQ sign-extended to 32 bits and held other reset values of
+       CARRIER_GAIN_ACQ, CARRIER_GAIN_TRK and EQ_THRESH than the header.
    * - ``test-tb-counters``
      - pass
      - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on
        the others. Output started at packet 32 on channel 5.
    * - ``test-tb-mer-reg``
      - pass
-     - Register against testbench: 44.11 against 44.13 dB and 42.93
-       against 42.94 dB noiseless, 29.82 to 29.92 against 29.76 to 29.90 dB
-       at 30 dB Es/N0, and the exact sum on every channel.
+     - With the new AGC, equalizer and measurement unit merged: the exact
+       sum on every channel, the windows of channel 0 restarting 8
+       decisions after the first guarded one at both switches, the third
+       LMS window's sum read 6 edges after its end, and 147 held decisions
+       on channel 1 left out. Register against testbench 45.83 against
+       45.95 dB and 40.01 against 39.98 dB (channel 1 after its steps)
+       noiseless, 29.81 to 29.89 against 29.70 to 29.86 dB at 30 dB Es/N0.
+       On the build without the guard the run fails: the window after the
+       switch to LMS restarts at the first guarded decision, 8 earlier
+       than the rule, and no decision is held.
    * - ``test-tb-capture``
      - pass
      - 15 captures, every entry equal to the slicer input
