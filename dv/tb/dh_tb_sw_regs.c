@@ -275,6 +275,7 @@ static const reg_desc_t channel_regs[] = {
 };
 
 #define GLOBAL_REGS (sizeof global_regs / sizeof global_regs[0])
+#define CHANNEL_REGS (sizeof channel_regs / sizeof channel_regs[0])
 
 /* The header's copies of the registers above that the table types in. */
 static void check_header_copies(void) {
@@ -301,7 +302,6 @@ static void check_header_copies(void) {
   SW_CHECK(0, "the header gives none of PHASE_GAIN_WIDE, PHASE_GAIN_NARROW, PHASE_OFFLOAD and LOS_MARGIN");
 #endif
 }
-#define CHANNEL_REGS (sizeof channel_regs / sizeof channel_regs[0])
 
 static unsigned global_reset(const reg_desc_t *r) {
   return r->offset == DH_CONFIG ? DH_CONFIG_RESET(channels) : r->reset;
