@@ -1100,8 +1100,8 @@ in a SNAPSHOT ending at T + 3.
        MER_INFO read ending 5 edges after the last decision of a
        16-symbol window must show the old POSTS and one ending 6 edges
        after it the new.
-     - 1,300,000 cycles
-     - 22 s
+     - 1,304,000 cycles
+     - 16 s
    * - ``test-tb-capture``
      - Every channel at 6.92 MBaud, orders mixed, loops open. A capture
        armed on channel 0 before it starts, then one capture of each other
