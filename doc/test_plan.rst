@@ -398,7 +398,15 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
        +0.12 dB). 256-QAM: 187 errors in 276,322 symbols, SER 6.77e-4
        (5.83e-4 to 7.81e-4), theory 4.57e-4, a loss of +0.24 dB (+0.15 to
        +0.34 dB). Both intervals lie below 1e-3. Per channel, 64-QAM gave
-       4.2e-4 to 5.8e-4 and 256-QAM 5.8e-4 to 8.0e-4.
+       4.2e-4 to 5.8e-4 and 256-QAM 5.8e-4 to 8.0e-4. The 256-QAM loss
+       matches a noise floor near 43 dB at the slicer: the same chain gave
+       41.4 to 43.6 dB noiseless once the AGC's gain error was taken out
+       (a run not kept), and the gain error of the SER run itself (0.5% at
+       most) moves its MER by 0.01 dB at most. Part of that floor is the
+       testbench's: the transmitter's pulse spans 12 symbols either side,
+       which with the 41-tap matched filter leaves intersymbol interference
+       45.8 dB below the signal (47.8 dB with an untruncated pulse), worth
+       about 0.1 dB at 30.6 dB Es/N0. The rest was not placed in a unit.
    * - ``test-tb-closed``
      - fails
      - See the blind acquisition results below.
