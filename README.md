@@ -98,7 +98,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - `test-tb-pullin` fails: the 16-QAM channel at 1.74 MBaud, -4,000 ppm and -12% gets no EQ_DD within the PHASE time limit on its first acquisition, and its second ends after 50,000 symbols.
 - The lock-time margin is thin: at the target conditions two of the eight channels (three in the mirror run) need one automatic restart, and the latest first packet comes at 46,561 symbols. About four in nine acquisitions that enter PHASE at the first timing-lock window fail to raise EQ_DD there, and the cause was not found.
 - `test-tb-ser-closed` and `test-tb-ser-edge` fail: in AWGN not every channel acquires (the 64-QAM channels stay in PHASE), so the closed-loop SER target is not measured. `test-tb-ser-closed` also counts an input beat dropped at an automatic restart against its rule of no drops, although the interface counts such drops by design.
-- `test-tb-ser`, the open-loop diagnostic, meets 1e-3 on its pooled 95% intervals, but 256-QAM shows a loss of +0.24 dB against theory (+0.15 to +0.34 dB), so the open-loop chain already spends about half of the 0.5 dB allowance at 256-QAM. Its source was not isolated.
+- `test-tb-ser`, the open-loop diagnostic, meets 1e-3 on its pooled 95% intervals, but 256-QAM shows a loss of +0.24 dB against theory (+0.15 to +0.34 dB), so the open-loop chain already spends about half of the 0.5 dB allowance at 256-QAM. It matches a noise floor near 43 dB at the slicer, of which the testbench transmitter's truncated pulse accounts for about 0.1 dB; the rest was not placed in a unit.
 - `test-tb-agc-step` fails: a 20 dB step up costs 6 to 18 uncorrectable packets against the 4 that the AGC note allows, and can drop frame lock. Steps down ride through.
 - `test-tb-echo` fails: with the echo profiles the channels do not reach transport-stream lock, because the fourth-power phase error is not usable before the equalizer converges on the echoes. The 30 dB MER of the equalizer note is therefore not shown.
 - `test-tb-drift` and `test-tb-ratio-ends` fail because not every channel acquires in time (the 6.92 MBaud channel of `test-tb-ratio-ends` after 51,253 symbols).
