@@ -833,10 +833,11 @@ that start at the sample being drawn.
        transmitter and demapper share the channel's table.
      - 9,600,000 cycles, two runs at once
    * - ``test-tb-mode-load-long``
-     - The same with windows of 200,000 symbols, outside CI. The control
-       must move by at most 0.05 dB from the first window to the second,
-       and the run with the changes by at most 0.2 dB.
-     - 29,000,000 cycles, two runs at once, 5 min
+     - The same with windows of 200,000 symbols, the first from 600,000
+       symbols after the last lock, outside CI. The control must move by
+       at most 0.05 dB from the first window to the second, and the run
+       with the changes by at most 0.2 dB.
+     - 62,500,000 cycles, two runs at once, 10 min
    * - ``test-tb-ratio-ends``
      - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
        on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
@@ -955,13 +956,17 @@ Results of the signal-path runs
        value free, and the design's was the entry it still held.
    * - ``test-tb-mode-load-long``
      - fails
-     - Decisions equal to the control at all 427 digest points, but the
-       control moved by +0.11 to +0.28 dB between its two windows of
-       200,000 symbols. The MER of every loaded channel was still rising
-       400,000 symbols after lock (channel 0 from 44.9 dB to 45.2 dB in
-       parts of 15,000 symbols), so windows of any practical length do not
-       hold the control to 0.05 dB, and the rule is judged on the paired
-       comparison of ``test-tb-mode-load`` instead.
+     - Decisions equal to the control at all 448 digest points. The
+       control moved by -0.02 to +0.08 dB between its two windows (45.28
+       to 45.36 dB), within 0.05 dB on five channels but +0.06 dB on
+       channel 0 and +0.08 dB on channel 5, so the rule is not judged
+       there from one window to the next. The run with the changes moved
+       by the same amounts, within 0.2 dB on all seven. With the first
+       window 20,000 symbols after lock instead, the control moved by
+       +0.11 to +0.28 dB: the loaded channels' MER rises for several
+       hundred thousand symbols after lock (channel 0 from 44.9 to
+       45.2 dB in parts of 15,000 symbols), which is why
+       ``test-tb-mode-load`` judges the rule on the paired comparison.
 
 With the new equalizer and derotator merged, ``test-tb-stale-post`` fails
 at one restart of 128, the one whose pulse lands at phase 11: its second

@@ -847,13 +847,14 @@ static void test_drift(long cycles) {
    each other: a restart leaves the other channels' samples and timing as
    they would be without it, so the digests must be equal and the MER of each
    window within 0.2 dB of the control's. The long variants, with windows of
-   200,000 symbols, also judge the 0.2 dB rule from the first window to the
-   second, once the control shows that the windows move by at most 0.05 dB
-   on their own. */
+   200,000 symbols from 600,000 symbols after the last lock, also judge the
+   0.2 dB rule from the first window to the second, once the control shows
+   that the windows move by at most 0.05 dB on their own. */
 #define MODE_HOLD 120000
 #define MODE_SETTLE 1100000 /* cycles from the last lock to the first window, 20,000 symbols */
 #define MODE_WINDOW 1680000 /* cycles per MER window, 30,000 symbols */
 #define MODE_WINDOW_LONG 11100000
+#define MODE_SETTLE_LONG 33300000 /* 600,000 symbols, past the AGC's slow gear */
 #define MODE_PART 840000 /* cycles per part of a window whose MER is printed */
 #define MODE_GAP (6 * MODE_HOLD + 60000)
 #define MODE_DRAIN 200 /* cycles for the stopped channel's last decisions to leave */
@@ -910,16 +911,17 @@ static void test_mode_load(long cycles, int control, int long_windows) {
   dh_tx_cfg_t cfg;
   int steps = (int)(sizeof mode_steps / sizeof mode_steps[0]);
   long window = long_windows ? MODE_WINDOW_LONG : MODE_WINDOW;
+  long settle = long_windows ? MODE_SETTLE_LONG : MODE_SETTLE;
   tb_sink_config(90, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     path_tx_config(&busy, 3900 + (uint64_t)c, &cfg);
     path_draw_phases(&cfg);
     path_seq_start(c, &busy, &cfg, 0);
   }
-  int locked = path_wait_lock(seven, cycles - MODE_SETTLE - 2 * window - MODE_GAP - 300000);
+  int locked = path_wait_lock(seven, cycles - settle - 2 * window - MODE_GAP - 300000);
   SW_CHECK(locked == seven, "not every loaded channel reached LOCK.TS");
   if (!locked) return;
-  wait_cycles(MODE_SETTLE);
+  wait_cycles((int)settle);
   for (int c = 0; c < PLAN_COUNT; c++) {
     reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
     flagged[c] = path_uncorrectable(c);

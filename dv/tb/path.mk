@@ -83,10 +83,11 @@ mode_load_pair = ( $(call mode_load_run,mode_load_control$(1),mode_load_control$
 test-tb-mode-load: $(TB_SRRC_SET)
 	@$(call mode_load_pair,,9600000,)
 
-# Windows of 200,000 symbols, long enough that the control run moves by at
-# most 0.05 dB, so the 0.2 dB rule is also judged within the run (outside CI)
+# Windows of 200,000 symbols from 600,000 symbols after the last lock, long
+# enough that the control run moves by at most 0.05 dB, so the 0.2 dB rule is
+# also judged within the run (outside CI, about 10 minutes)
 test-tb-mode-load-long: $(TB_SRRC_SET)
-	@$(call mode_load_pair,_long,29000000,--control-move 0.05)
+	@$(call mode_load_pair,_long,62500000,--control-move 0.05)
 
 # 1.74 MBaud at D = 4 and 6.92 MBaud at D = 1 at the target conditions
 test-tb-ratio-ends: $(TB_SRRC_SET)

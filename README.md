@@ -102,7 +102,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - `test-tb-agc-step` fails: a 20 dB step up costs 6 to 18 uncorrectable packets against the 4 that the AGC note allows, and can drop frame lock. Steps down ride through.
 - `test-tb-echo` fails: with the echo profiles the channels do not reach transport-stream lock, because the fourth-power phase error is not usable before the equalizer converges on the echoes. The 30 dB MER of the equalizer note is therefore not shown.
 - `test-tb-drift` and `test-tb-ratio-ends` fail because not every channel acquires in time (the 6.92 MBaud channel of `test-tb-ratio-ends` after 51,253 symbols).
-- `test-tb-mode-load` passes: the seven loaded channels decide exactly as in a control run without the mode changes. The 0.2 dB rule is judged against the control, because the loaded channels' MER keeps rising for more than 400,000 symbols after lock (+0.11 to +0.28 dB between two windows of 200,000 symbols with no change at all), so `test-tb-mode-load-long`, which judges it from one window to the next, fails on its control run.
+- `test-tb-mode-load` passes: the seven loaded channels decide exactly as in a control run without the mode changes. The 0.2 dB rule is judged against the control, because the loaded channels' MER keeps rising for more than 400,000 symbols after lock (+0.11 to +0.28 dB between two windows of 200,000 symbols with no change at all, and still up to +0.08 dB when the first window starts 600,000 symbols after lock), so `test-tb-mode-load-long`, which judges it from one window to the next, fails on its control run for two of the seven channels.
 - With no signal at all a channel is restarted for loss of signal again and again (36 restarts in one loss in `test-tb-los`). Once in TRACK, a loss of timing or carrier lock alone changes nothing until frame lock falls.
 - The timing lock detector needs a window of 8,192 symbols, the longest wait in acquisition. A shorter window was not tried.
 - Mutants m43 and m45 (sequencer) survive the runs that pass and are held pending in `make mutants`; no run yet checks a lock bit against posts inside the hysteresis band, or counts restart pulses per request.
