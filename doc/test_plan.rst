@@ -885,10 +885,9 @@ Results of the signal-path runs
        start has (0, 0), and then through the loops at the derotator from
        value 135, the matched filter from 142 and the interpolator from 158.
        A copy of the run without decision feedback, not kept, failed at the
-       same restart only, first at decision 5. With the new equalizer and
-       derotator merged (and the new AGC and sequencer), the phase-42
-       restart equals the cold start, and the run fails instead at the
-       restart of phase 11, as ``test-tb-stale-post`` does there.
+       same restart only, first at decision 5. With the new equalizer,
+       derotator, AGC and sequencer merged, all 128 restarts equal the cold
+       start.
    * - ``test-tb-neighbour``
      - pass
      - All 2,048 values and 1,078 decisions equal. Before the build that
@@ -968,14 +967,14 @@ Results of the signal-path runs
        45.2 dB in parts of 15,000 symbols), which is why
        ``test-tb-mode-load`` judges the rule on the paired comparison.
 
-With the new equalizer and derotator merged, ``test-tb-stale-post`` fails
-at one restart of 128, the one whose pulse lands at phase 11: its second
-interpolator output is (-9, 29) where the cold start has (-9, 28), and the
-derotator, matched filter and decisions follow. The scheduler, decimator
-and AGC outputs of that epoch are equal, and no old-epoch value reached the
-interpolator after the pulse. Merges with the new AGC, the new sequencer,
-or both, pass all 128. The two new units do not build apart, so the fault
-was not placed in one of them.
+With the new equalizer and derotator merged, ``test-tb-stale-post`` and
+``test-tb-stale-lock`` failed at the one restart of 128 whose pulse lands at
+phase 11: its first or second interpolator output was off by one LSB, and
+the derotator, matched filter and decisions followed, while the scheduler,
+decimator and AGC outputs were equal. The interpolator now keeps a
+restarted channel's slot from taking the old epoch's timing mailbox when
+the restart falls in the cycle of its first token, and with that both runs
+and ``test-tb-stale-lms`` pass all 128 restarts on the merged build.
 
 In copies of the top level that were not kept, we replaced the six token
 gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
@@ -1161,16 +1160,18 @@ Results of the register and measurement runs
      - Result
      - Figures
    * - ``test-tb-regmap``, ``test-tb-regmap-two``, ``test-tb-regs``
-     - fail
+     - pass
      - With the phase-loop, offload and margin registers and the new
        equalizer merged, the four new registers read the reset values of
        the register map and the equalizer note on every channel and read
-       back their masks. CARRIER_GAIN_TRK reads 0x140B0D0D, the equalizer
-       note's gains, where the register map and the header still give
-       0x080D0807, and the header's copies of PHASE_GAIN_WIDE,
-       PHASE_GAIN_NARROW and PHASE_OFFLOAD are 0. Earlier builds read back
-       CARRIER_FREQ sign-extended to 32 bits and held other reset values of
-       CARRIER_GAIN_ACQ, CARRIER_GAIN_TRK and EQ_THRESH than the header.
+       back their masks, and the header's copies agree. An earlier merge
+       read CARRIER_GAIN_TRK as 0x140B0D0D, the equalizer note's gains,
+       while the register map and the header still gave 0x080D0807, and
+       the header's copies of the three equalizer words were 0. A build
+       without the four registers fails all three runs. Earlier builds read
+       back CARRIER_FREQ sign-extended to 32 bits and held other reset
+       values of CARRIER_GAIN_ACQ, CARRIER_GAIN_TRK and EQ_THRESH than the
+       header.
    * - ``test-tb-counters``
      - pass
      - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on
