@@ -960,7 +960,10 @@ Results of the signal-path runs
        to 45.36 dB), within 0.05 dB on five channels but +0.06 dB on
        channel 0 and +0.08 dB on channel 5, so the rule is not judged
        there from one window to the next. The run with the changes moved
-       by the same amounts, within 0.2 dB on all seven. With the first
+       by the same amounts, within 0.2 dB on all seven. On the build with
+       the new equalizer, derotator, AGC and sequencer merged, the control
+       moved by +0.01 to +0.09 dB, four channels above 0.05 dB, with the
+       decisions again equal at all 448 points. With the first
        window 20,000 symbols after lock instead, the control moved by
        +0.11 to +0.28 dB: the loaded channels' MER rises for several
        hundred thousand symbols after lock (channel 0 from 44.9 to
