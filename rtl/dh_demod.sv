@@ -54,6 +54,7 @@ module dh_demod
   logic           [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] seq_state;
   logic           [NUM_CHANNELS-1:0]                  auto_restart;
   restart_cause_e [NUM_CHANNELS-1:0]                  auto_cause;
+  logic           [NUM_CHANNELS-1:0]                  los_wait;
   epoch_t         [NUM_CHANNELS-1:0]                  chan_epoch;
   logic           [NUM_CHANNELS-1:0]                  frame_lock;
 
@@ -133,11 +134,11 @@ module dh_demod
   epoch_t                                             tim_epoch;
   logic signed    [            23:0]                  tim_prop;
   logic signed    [            23:0]                  tim_integ;
-  logic                                               perr_valid;
-  logic                                               perr_valid_current;
-  chan_t                                              perr_chan;
-  epoch_t                                             perr_epoch;
-  logic signed    [            15:0]                  perr_value;
+  logic                                               foff_valid;
+  logic                                               foff_valid_current;
+  chan_t                                              foff_chan;
+  epoch_t                                             foff_epoch;
+  logic signed    [            23:0]                  foff_value;
 
   // BACK END
   logic                                               dec_valid;
@@ -270,13 +271,13 @@ module dh_demod
 
   dh_post_gate #(
       .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_gate_perr (
-      .i_valid     (perr_valid),
-      .i_chan      (perr_chan),
-      .i_post_epoch(perr_epoch),
+  ) u_gate_foff (
+      .i_valid     (foff_valid),
+      .i_chan      (foff_chan),
+      .i_post_epoch(foff_epoch),
       .i_epoch     (chan_epoch),
       .i_restart   (chan_restart),
-      .o_valid     (perr_valid_current)
+      .o_valid     (foff_valid_current)
   );
 
   // Lock detector posts of an older epoch are dropped the same way.
@@ -393,9 +394,9 @@ module dh_demod
       .i_tok       (interp_tok_current),
       .o_tok_valid (derot_tok_valid),
       .o_tok       (derot_tok),
-      .i_perr_valid(perr_valid_current),
-      .i_perr_chan (perr_chan),
-      .i_perr      (perr_value),
+      .i_foff_valid(foff_valid_current),
+      .i_foff_chan (foff_chan),
+      .i_foff      (foff_value),
       .i_mode      (chan_mode),
       .i_tune      (chan_tune),
       .o_lock_valid(car_lock_valid),
@@ -457,10 +458,10 @@ module dh_demod
       .i_tok       (mf_tok_current),
       .o_dec_valid (dec_valid),
       .o_dec       (dec),
-      .o_perr_valid(perr_valid),
-      .o_perr_chan (perr_chan),
-      .o_perr_epoch(perr_epoch),
-      .o_perr      (perr_value),
+      .o_foff_valid(foff_valid),
+      .o_foff_chan (foff_chan),
+      .o_foff_epoch(foff_epoch),
+      .o_foff      (foff_value),
       .i_tune      (chan_tune),
       .o_lock_valid(eq_lock_valid),
       .o_lock      (eq_lock)
@@ -665,6 +666,7 @@ module dh_demod
       .i_seq_state      (seq_state),
       .i_auto_restart   (auto_restart),
       .i_auto_cause     (auto_cause),
+      .i_los_wait       (los_wait),
       .i_lost_valid     (lost_valid),
       .i_lost_chan      (lost_chan),
       .i_lost_count     (lost_count),
@@ -699,8 +701,12 @@ module dh_demod
       .o_loopctl      (chan_loopctl),
       .o_lock         (chan_lock),
       .o_state        (seq_state),
+      .i_gain_valid   (gain_valid),
+      .i_gain_chan    (gain_chan),
+      .i_gain         (gain_value),
       .o_restart_req  (auto_restart),
-      .o_restart_cause(auto_cause)
+      .o_restart_cause(auto_cause),
+      .o_los_wait     (los_wait)
   );
 
   // ASSERTIONS

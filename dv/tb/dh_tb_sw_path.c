@@ -30,6 +30,7 @@ typedef struct {
   int cycle, phase;
   int old_epoch;
   long stale[PATH_POINTS];  /* values of the old epoch at a point from the restart cycle on */
+  int stale_last[PATH_POINTS]; /* cycles from the pulse to the last of them */
   int timing_in_flight;     /* an on-time token close enough that its post is still on its way */
   long compared[PATH_POINTS], differ[PATH_POINTS];
   int first_differ[PATH_POINTS];
@@ -232,7 +233,10 @@ static void path_value(int point, int chan, int epoch, int re, int im, int flag,
   path_record_t *rec = &path_record[chan];
   if (chan == path_subject && path_restart_count) {
     path_restart_t *r = &path_restarts[path_restart_count - 1];
-    if (epoch == r->old_epoch && cycle >= r->cycle) r->stale[point]++;
+    if (epoch == r->old_epoch && cycle >= r->cycle) {
+      r->stale[point]++;
+      r->stale_last[point] = cycle - r->cycle;
+    }
   }
   /* The twin keeps its first epoch, even if the sequencer restarts it. */
   if (epoch != rec->epoch[point]) {
@@ -252,37 +256,8 @@ void dh_path_token(int stage, int chan, int epoch, int data_valid, int strobe, i
   path_value(stage, chan, epoch, re, im, strobe, cycle);
 }
 
-/* DECISION BLOCKS */
-/* A run may hash every channel's decisions in blocks of PATH_BLOCK, so
-   that two runs can be compared decision for decision. */
-#define PATH_BLOCK 1024
-#define PATH_BLOCKS 512
-
-typedef struct {
-  uint64_t hash[PATH_BLOCKS];
-  int cycle[PATH_BLOCKS]; /* probe cycle of the block's last decision */
-  int blocks;
-  uint64_t running;
-  long count;
-} path_blocks_t;
-
-static int path_hashing;
-static path_blocks_t path_blocks[PLAN_COUNT];
-
-static void path_hash_decision(int chan, int epoch, int in_re, int in_im, int re, int im, int cycle) {
-  path_blocks_t *b = &path_blocks[chan];
-  if (b->count % PATH_BLOCK == 0) b->running = 1469598103934665603ull;
-  int fields[5] = {epoch, in_re, in_im, re, im};
-  for (int k = 0; k < 5; k++) b->running = (b->running ^ (uint32_t)fields[k]) * 1099511628211ull;
-  if (++b->count % PATH_BLOCK == 0 && b->blocks < PATH_BLOCKS) {
-    b->hash[b->blocks] = b->running;
-    b->cycle[b->blocks++] = cycle;
-  }
-}
-
 void dh_path_decision(int chan, int epoch, int in_re, int in_im, int re, int im, int hold, int cycle) {
   if (chan < 0 || chan >= PLAN_COUNT) return;
-  if (path_hashing) path_hash_decision(chan, epoch, in_re, in_im, re, im, cycle);
   path_value(PATH_DEC, chan, epoch, in_re, in_im, (re & 0xFF) | (im & 0xFF) << 8, cycle);
   meter_decision(chan, epoch, in_re, in_im, re, im, hold);
 }
@@ -356,8 +331,11 @@ static void path_check_counters(int chan) {
    error of the old epoch that reached a fresh mailbox would move the
    interpolator or derotator output. With the sequencer driving both
    channels, a lock post of the old epoch that counted towards a fresh lock
-   run would change the loop controls early. */
-enum { STALE_OPEN, STALE_CLOSED, STALE_SEQUENCER };
+   run would change the loop controls early. In the LMS variant both channels
+   run decision-directed LMS with decision feedback and the loops closed, so
+   taps, feedback decisions and the equalizer's phase loop and frequency
+   posts of the old epoch are in flight as well. */
+enum { STALE_OPEN, STALE_CLOSED, STALE_SEQUENCER, STALE_LMS };
 #define STALE_RESTARTS 128
 #define STALE_STEP 3 /* cycles between the pulse phases of successive restarts */
 #define STALE_SPACING 12000
@@ -391,6 +369,10 @@ static void test_stale(long cycles, int mode) {
     if (c == twin || c == subject || mode == STALE_SEQUENCER) {
       path_tx_config(&plan, c == twin ? 3200 : c == subject ? 3100 : 3000 + (uint64_t)c, &cfg);
       if (mode == STALE_CLOSED) loopctl_at_start = loops;
+      if (mode == STALE_LMS) {
+        loopctl_at_start = loops | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_LMS);
+        dfe_at_start = 1;
+      }
       sequencer_at_start = mode == STALE_SEQUENCER;
       path_start(c, &plan, &cfg, 1, 0);
       if (closed) {
@@ -449,6 +431,12 @@ static void test_stale(long cycles, int mode) {
            r->stale[6], r->timing_in_flight ? "in flight" : "none", r->compared[0], r->compared[1], r->compared[2],
            r->compared[3], r->compared[4], r->compared[5], r->compared[6], r->differ[0], r->differ[1], r->differ[2],
            r->differ[3], r->differ[4], r->differ[5], r->differ[6]);
+    if (!ok || r->stale[PATH_DEC])
+      printf("restart %d: first differing value at each point %d %d %d %d %d %d %d, last old-epoch value %d %d %d %d "
+             "%d %d %d cycles after the pulse\n",
+             k, r->first_differ[0], r->first_differ[1], r->first_differ[2], r->first_differ[3], r->first_differ[4],
+             r->first_differ[5], r->first_differ[6], r->stale_last[0], r->stale_last[1], r->stale_last[2],
+             r->stale_last[3], r->stale_last[4], r->stale_last[5], r->stale_last[6]);
     SW_CHECK(ok, "restart %d at phase %d: the new epoch differs from the cold start or was too short to compare", k,
              r->phase);
     clean += ok;
@@ -463,7 +451,7 @@ static void test_stale(long cycles, int mode) {
   for (int p = PATH_SCHED; p <= PATH_DEC; p++)
     SW_CHECK(stale_restarts[p] > 0, "no restart found old-epoch values at the %s output, so that gate was not tested",
              path_point_names[p]);
-  if (mode == STALE_CLOSED) SW_CHECK(timing_restarts > 0, "no restart had a timing post in flight");
+  if (mode == STALE_CLOSED || mode == STALE_LMS) SW_CHECK(timing_restarts > 0, "no restart had a timing post in flight");
 
   /* A beat that meets an automatic restart is dropped and counted, and the
      run does not know how many did, so those channels' counters are not
@@ -1104,23 +1092,27 @@ static void test_drift(long cycles) {
 
 /* MODE CHANGES UNDER LOAD */
 /* Seven channels carry 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier
-   offset. Once they hold LOCK.TS and MODE_SETTLE more symbols have let
-   their equalizers converge, their MER is measured over 6,000 symbols,
-   then channel 3 is stopped and started six times in new modes,
-   and their MER is measured again, and no lock event may be raised on
-   them. The quiet run is the same without the mode changes, channel 3
-   running on, and writes every channel's decision blocks and MER move to
-   MODE_QUIET_FILE. The run with the changes then compares the seven
-   channels with it. A restart of one channel leaves the others' samples
-   and timing as they are without it (interface, "Channel restart"), so
-   every decision must be the same, and each MER must move within 0.2 dB
-   of its move in the quiet run, since a locked channel's MER still rises
-   slowly by itself. */
-#define MODE_QUIET_FILE "decision_blocks.txt"
-#define MODE_QUIET_PATH "../mode_load_quiet/" MODE_QUIET_FILE
+   offset under the sequencer. Once they hold LOCK.TS and have settled, their
+   MER is measured over a first window, channel 3 is stopped and started six
+   times in new modes, and the MER is measured again over a second window that
+   starts at a fixed cycle after the first. No lock event may be raised on the
+   seven and none of their packets may be uncorrectable. The control variant
+   leaves channel 3 alone. Both variants print the window MER and the decision
+   digests of the seven, which dv/scripts/mode_load_compare.py holds against
+   each other: a restart leaves the other channels' samples and timing as
+   they would be without it, so the digests must be equal and the MER of each
+   window within 0.2 dB of the control's. The long variants, with windows of
+   200,000 symbols from 600,000 symbols after the last lock, also judge the
+   0.2 dB rule from the first window to the second, once the control shows
+   that the windows move by at most 0.05 dB on their own. */
 #define MODE_HOLD 120000
-#define MODE_DRAIN 2000 /* cycles from a stop to the next table write */
-#define MODE_SETTLE 20000 /* symbols, since a locked channel's MER still rises for a while */
+#define MODE_SETTLE 1100000 /* cycles from the last lock to the first window, 20,000 symbols */
+#define MODE_WINDOW 1680000 /* cycles per MER window, 30,000 symbols */
+#define MODE_WINDOW_LONG 11100000
+#define MODE_SETTLE_LONG 33300000 /* 600,000 symbols, past the AGC's slow gear */
+#define MODE_PART 840000 /* cycles per part of a window whose MER is printed */
+#define MODE_GAP (6 * MODE_HOLD + 60000)
+#define MODE_DRAIN 200 /* cycles for the stopped channel's last decisions to leave */
 
 static const struct {
   plan_t plan;
@@ -1131,80 +1123,78 @@ static const struct {
     {{DH_QAM64, 4, 1.74e6, 0, 0, 0, 6, 0, 0, 0}, 0},  {{DH_QAM256, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0}, 1},
 };
 
-/* Decision blocks of the quiet run against this run's; returns the blocks
-   compared on the channel, or -1 at the first that differs. */
-static int mode_compare(FILE *quiet, int chan, int changes_end, int *covered) {
-  int c, index, cycle, compared = 0;
-  unsigned long long hash;
-  *covered = 0;
-  rewind(quiet);
-  while (fscanf(quiet, " b %d %d %llx %d", &c, &index, &hash, &cycle) == 4) {
-    if (c != chan || index >= path_blocks[chan].blocks) continue;
-    if (path_blocks[chan].hash[index] != hash || path_blocks[chan].cycle[index] != cycle) {
-      printf("channel %d: decision block %d (decisions %d to %d) differs from the quiet run, ending at cycle %d there "
-             "and %d here\n",
-             chan, index, index * PATH_BLOCK, (index + 1) * PATH_BLOCK - 1, cycle, path_blocks[chan].cycle[index]);
-      return -1;
+static void mode_window(int mask, long window, double *mer, const char *name) {
+  double signal[PLAN_COUNT], error[PLAN_COUNT];
+  for (int c = 0; c < PLAN_COUNT; c++) path_meter_start(c);
+  for (int part = 0; part < window / MODE_PART; part++) {
+    for (int c = 0; c < PLAN_COUNT; c++) {
+      signal[c] = path_meter[c].signal;
+      error[c] = path_meter[c].error;
     }
-    compared++;
-    *covered = cycle >= changes_end;
+    wait_cycles(MODE_PART);
+    for (int c = 0; c < PLAN_COUNT; c++)
+      if ((mask >> c) & 1)
+        printf("channel %d %s, part %d: MER %.2f dB\n", c, name, part,
+               10 * log10((path_meter[c].signal - signal[c]) / (path_meter[c].error - error[c])));
   }
-  return compared;
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    mer[c] = path_meter_mer(c);
+    if ((mask >> c) & 1) path_report_meter(c, name);
+  }
 }
 
-static void test_mode_load(long cycles, int quiet) {
+/* Decisions of the changing channel from a few before the stop to a few
+   after it, with their epochs, so that a trace difference at a mode change
+   can be placed against the stop. */
+static void mode_stop_log(int chan, long long stop) {
+  int count = decisions_logged(chan), shown = 0;
+  for (int i = 0; i < count && shown < 16; i++) {
+    int epoch, slicer_re, slicer_im, re, im;
+    long long edge = decision(chan, i, &epoch, &slicer_re, &slicer_im, &re, &im);
+    if (edge > stop + 400) continue;
+    printf("channel %d: decision at stop %+lld edges, epoch %d, slicer input (%d, %d), decision (%d, %d)\n", chan,
+           edge - stop, epoch, slicer_re, slicer_im, re, im);
+    shown++;
+  }
+}
+
+static void test_mode_load(long cycles, int control, int long_windows) {
   plan_t busy = {DH_QAM256, 1, 6.92e6, 0, 4000, 0.10, 6, 0, 0, 0};
   const int chan = 3, seven = 0xFF & ~(1 << chan);
-  double mer[PLAN_COUNT];
+  double before[PLAN_COUNT], after[PLAN_COUNT];
+  unsigned flagged[PLAN_COUNT];
   dh_tx_cfg_t cfg;
   int steps = (int)(sizeof mode_steps / sizeof mode_steps[0]);
-  path_hashing = 1;
-  tb_sink_config(PATH_SINK_READY, 0);
+  long window = long_windows ? MODE_WINDOW_LONG : MODE_WINDOW;
+  long settle = long_windows ? MODE_SETTLE_LONG : MODE_SETTLE;
+  tb_sink_config(90, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     path_tx_config(&busy, 3900 + (uint64_t)c, &cfg);
     path_draw_phases(&cfg);
     path_seq_start(c, &busy, &cfg, 0);
   }
-  int locked = path_wait_lock(seven, cycles - steps * MODE_HOLD - path_cycles_for(&busy, MODE_SETTLE) - 900000);
+  int locked = path_wait_lock(seven, cycles - settle - 2 * window - MODE_GAP - 300000);
   SW_CHECK(locked == seven, "not every loaded channel reached LOCK.TS");
   if (!locked) return;
-  wait_cycles((int)path_cycles_for(&busy, MODE_SETTLE));
+  wait_cycles((int)settle);
   for (int c = 0; c < PLAN_COUNT; c++) {
-    path_clear_status(c);
-    path_meter_start(c);
+    reg_write(DH_CH_STATUS(c), DH_STATUS_ALL_MASK);
+    flagged[c] = path_uncorrectable(c);
   }
-  SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched before the mode changes");
-  for (int c = 0; c < PLAN_COUNT; c++) {
-    mer[c] = path_meter_mer(c);
-    if ((locked >> c) & 1) path_report_meter(c, "before the mode changes");
-  }
+  int first = tb_cycle();
+  mode_window(locked, window, before, "first window");
 
-  if (quiet) {
-    wait_cycles(steps * (MODE_DRAIN + MODE_HOLD));
-    for (int c = 0; c < PLAN_COUNT; c++) path_meter_start(c);
-    SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched in the quiet run");
-    FILE *file = fopen(MODE_QUIET_FILE, "w");
-    SW_CHECK(file != NULL, "cannot write %s", MODE_QUIET_FILE);
-    for (int c = 0; file && c < PLAN_COUNT; c++)
-      for (int k = 0; k < path_blocks[c].blocks; k++)
-        fprintf(file, "b %d %d %llx %d\n", c, k, (unsigned long long)path_blocks[c].hash[k], path_blocks[c].cycle[k]);
-    for (int c = 0; c < PLAN_COUNT; c++)
-      if ((locked >> c) & 1) {
-        path_report_meter(c, "at the end of the quiet run");
-        printf("channel %d: MER moved by %+.2f dB without mode changes, %d decision blocks written\n", c,
-               path_meter_mer(c) - mer[c], path_blocks[c].blocks);
-        if (file) fprintf(file, "m %d %.4f\n", c, path_meter_mer(c) - mer[c]);
-      }
-    if (file) fclose(file);
-    return;
-  }
-
-  for (int k = 0; k < steps; k++) {
+  for (int k = 0; k < steps && !control; k++) {
     const plan_t *p = &mode_steps[k].plan;
+    int write, addr, err, waits;
+    log_decisions(1 << chan);
+    wait_cycles(100);
     tb_source_stop(chan);
     reg_write(DH_CH_CTRL(chan), 0);
-    /* The demapper note leaves free the bits of a decision still in flight
-       that meets a rewritten table, so the new table waits for them. */
+    long long stop = last_access(&write, &addr, &err, &waits);
+    /* The model's transmitter and demapper share the channel's table, so the
+       next transmitter is set up only once the decisions in flight at the
+       stop have been demapped on the old one. */
     wait_cycles(MODE_DRAIN);
     dh_rx_retune(chan, p->order);
     tb_restart_stream(chan);
@@ -1212,47 +1202,38 @@ static void test_mode_load(long cycles, int quiet) {
     path_tx_config(p, 4000 + (uint64_t)k, &cfg);
     path_draw_phases(&cfg);
     path_seq_start(chan, p, &cfg, mode_steps[k].dfe);
-    printf("channel %d: mode %d started at cycle %d, order %d, %.2f MBaud, D = %d, inverted %d, loaded %d, DFE %d\n",
-           chan, k, tb_cycle(), p->order, p->baud / 1e6, p->decim, p->invert, p->loaded, mode_steps[k].dfe);
+    printf("channel %d: mode %d stopped at edge %lld and started at cycle %d, order %d, %.2f MBaud, D = %d, "
+           "inverted %d, loaded %d, DFE %d\n",
+           chan, k, stop, tb_cycle(), p->order, p->baud / 1e6, p->decim, p->invert, p->loaded, mode_steps[k].dfe);
+    mode_stop_log(chan, stop);
+    log_decisions(0);
     wait_cycles(MODE_HOLD);
   }
-  int changes_end = tb_cycle();
 
-  for (int c = 0; c < PLAN_COUNT; c++) path_meter_start(c);
-  SW_CHECK(path_wait_symbols(locked, 6000, 450000), "too few symbols matched after the mode changes");
-
-  FILE *file = fopen(MODE_QUIET_PATH, "r");
-  SW_CHECK(file != NULL, "no decision blocks of the quiet run in %s, so the loaded channels cannot be compared",
-           MODE_QUIET_PATH);
-  for (int c = 0; file && c < PLAN_COUNT; c++) {
-    if (!((locked >> c) & 1)) continue;
-    int covered, compared = mode_compare(file, c, changes_end, &covered);
-    if (compared >= 0)
-      printf("channel %d: %d decision blocks (%d decisions) equal to the quiet run, %s the last mode change\n", c,
-             compared, compared * PATH_BLOCK, covered ? "reaching past" : "not reaching");
-    SW_CHECK(compared >= 0 && covered, "channel %d: decisions differ from the quiet run or end before the last mode change",
-             c);
-  }
-
+  wait_cycles((int)(first + window + MODE_GAP - tb_cycle()));
+  mode_window(locked, window, after, "second window");
   for (int c = 0; c < PLAN_COUNT; c++) {
     if (!((locked >> c) & 1)) continue;
-    path_report_meter(c, "after the mode changes");
-    double moved = path_meter_mer(c) - mer[c], alone = NAN, value;
-    int line_chan;
-    if (file) {
-      char line[128];
-      rewind(file);
-      while (fgets(line, sizeof line, file))
-        if (sscanf(line, "m %d %lf", &line_chan, &value) == 2 && line_chan == c) alone = value;
-    }
-    printf("channel %d: MER moved by %+.2f dB across the mode changes, %+.2f dB in the quiet run\n", c, moved, alone);
-    SW_CHECK(!isnan(alone) && fabs(moved - alone) <= 0.2,
-             "channel %d: MER moved by %+.2f dB across the mode changes and %+.2f dB without them", c, moved, alone);
-    SW_CHECK(path_uncorrectable(c) == 0, "channel %d: uncorrectable packets", c);
-    path_check_events(c, "after the mode changes");
-    path_seq_counters(c);
+    unsigned uncorrectable = path_uncorrectable(c) - flagged[c];
+    printf("channel %d: MER moved by %+.2f dB from the first window to the second, %u uncorrectable packets\n", c,
+           after[c] - before[c], uncorrectable);
+    SW_CHECK(uncorrectable == 0, "channel %d: %u uncorrectable packets", c, uncorrectable);
+    path_check_events(c, control ? "after the second window" : "after the mode changes");
   }
-  if (file) fclose(file);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    if (!((seven >> c) & 1)) continue;
+    for (int step = 1;; step++) {
+      unsigned long long hash;
+      long long count = decision_digest(c, step, &hash);
+      if (!hash) {
+        printf("digest: channel %d, %lld decisions in all\n", c, count);
+        break;
+      }
+      printf("digest: channel %d decision %d: %016llx\n", c, step * 8192, hash);
+    }
+  }
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((locked >> c) & 1) path_check_counters(c);
 }
 
 /* ENDS OF THE RATIO RANGE */
@@ -1294,6 +1275,8 @@ static int path_dispatch(const char *test, long cycles) {
     test_stale(cycles, STALE_CLOSED);
   else if (!strcmp(test, "stale_lock"))
     test_stale(cycles, STALE_SEQUENCER);
+  else if (!strcmp(test, "stale_lms"))
+    test_stale(cycles, STALE_LMS);
   else if (!strcmp(test, "neighbour"))
     test_neighbour(cycles);
   else if (!strcmp(test, "agc_step"))
@@ -1312,10 +1295,8 @@ static int path_dispatch(const char *test, long cycles) {
     test_ser_closed(cycles, DH_QAM256, 1);
   else if (!strcmp(test, "drift"))
     test_drift(cycles);
-  else if (!strcmp(test, "mode_load"))
-    test_mode_load(cycles, 0);
-  else if (!strcmp(test, "mode_load_quiet"))
-    test_mode_load(cycles, 1);
+  else if (!strncmp(test, "mode_load", 9))
+    test_mode_load(cycles, strstr(test, "control") != NULL, strstr(test, "long") != NULL);
   else if (!strcmp(test, "ratio_ends"))
     test_ratio_ends(cycles);
   else
