@@ -254,7 +254,7 @@ static long agc_log(unsigned long long v) {
   return 1024L * p + lround(1024.0 * log2(1.0 + r / 256.0));
 }
 
-enum { AGC_IDLE, AGC_DETECT, AGC_SETTLE };
+enum { AGC_IDLE, AGC_DETECT, AGC_SETTLE, AGC_DROP };
 
 static long agc_setpoint_of(const stage_t *s) { return s->cfg.agc_setpoint ? s->cfg.agc_setpoint : 1; }
 
@@ -264,6 +264,15 @@ static long agc_window(long setpoint) {
   int n = 0;
   while ((1L << (2 * n)) < setpoint) n++;
   return 7 + n >= 15 ? 32767 : 1L << (7 + n);
+}
+
+/* Low magnitude: both rails below about 8 sqrt(S), a quarter of the RMS
+   magnitude that the setpoint asks for. */
+static long agc_low(long setpoint) {
+  int p = 63 - __builtin_clzll((unsigned long long)setpoint);
+  int f = (int)((8 * setpoint) >> p) - 8, j = 8 * (p % 2) + f;
+  long root = lround(32.0 * sqrt((1.0 + (j % 8 + 0.5) / 8.0) * (double)(1 << (j / 8))));
+  return (root << (p / 2)) / 4;
 }
 
 static void agc_push(stage_t *s, double re, double im) {
@@ -279,12 +288,25 @@ static void agc_push(stage_t *s, double re, double im) {
   s->short_power += power;
   s->short_count++;
 
-  long limit = agc_window(agc_setpoint_of(s));
-  int out = labs(yr) >= limit || labs(yi) >= limit;
-  if (s->step_state == AGC_IDLE && s->updates >= 1 && out) {
-    s->step_state = AGC_DETECT;
-    s->step_power = power;
-    s->step_count = 1;
+  long limit = agc_window(agc_setpoint_of(s)), low_limit = agc_low(agc_setpoint_of(s));
+  int out = labs(yr) >= limit || labs(yi) >= limit, low = labs(yr) < low_limit && labs(yi) < low_limit;
+  int armed = s->step_state == AGC_IDLE && s->updates >= 1;
+  if (s->step_state == AGC_IDLE) {
+    if (armed && out) {
+      s->step_state = AGC_DETECT;
+      s->step_power = power;
+      s->step_count = 1;
+    } else if (armed && s->gain < 8388607 && low) {
+      s->step_power += power;
+      if (++s->step_count == 16) s->step_state = AGC_DROP;
+    } else {
+      s->step_power = 0;
+      s->step_count = 0;
+    }
+  } else if (s->step_state == AGC_DROP && !low) {
+    s->step_state = AGC_IDLE;
+    s->step_power = 0;
+    s->step_count = 0;
   } else {
     s->step_power += power;
     s->step_count++;
@@ -315,10 +337,10 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
   long target = agc_log((unsigned long long)setpoint) + 10240 - (long)floor_shift(s->gain, 9);
 
   long step_error = target - (agc_log(s->step_power) - agc_log((unsigned long long)s->step_count));
-  int pending = s->step_state == AGC_DETECT && s->step_count >= 8;
-  int step = s->step_state == AGC_IDLE && s->updates >= 1 && s->step_count >= 16 && labs(step_error) >= 4096;
+  int pending = (s->step_state == AGC_DETECT && s->step_count >= 8) || s->step_state == AGC_DROP;
   int further = s->step_state == AGC_SETTLE && s->step_count >= 16 && labs(step_error) >= 2048;
-  if (pending || step || further) {
+  int settling = s->step_state == AGC_SETTLE;
+  if (pending || further) {
     s->step_state = AGC_SETTLE;
     s->gain = (long)agc_clamp(s, s->gain + (long long)step_error * 512);
     s->updates = 0;
@@ -363,7 +385,7 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     s->short_power = 0;
     s->short_count = 0;
   }
-  if (s->step_count >= 16) {
+  if (settling && (s->step_count >= 16 || s->step_state == AGC_IDLE)) {
     s->step_power = 0;
     s->step_count = 0;
   }
