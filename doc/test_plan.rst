@@ -1074,20 +1074,26 @@ Results of the signal-path runs
      - fails
      - All eight channels held LOCK.TS after 11,072 to 17,010 symbols.
        31 of the 32 steps kept every lock, with at most 1 uncorrectable
-       packet (4 allowed), 74 symbol errors after a step up, 67 after a
+       packet (4 allowed), 74 symbol errors after a step up, 59 after a
        step down and 71 to 81 held decisions per step. The second step up
-       of channel 7 (256-QAM, decision feedback) cost 12 uncorrectable
-       packets, with symbol errors up to decision 424 after the step
-       against a last held decision of 84. On the earlier equalizer
-       7f220a5 to d807338 the same step raised EQ_DD_FALL,
-       FRAME_LOCK_FALL, TS_LOCK_FALL and DEINT_LOST instead. The AGC trace
-       was bit-exact against the level-step rules of the AGC note on every
-       channel.
+       of channel 7 (256-QAM, decision feedback) raised EQ_DD_FALL,
+       FRAME_LOCK_FALL, TS_LOCK_FALL and DEINT_LOST, with symbol errors up
+       to decision 424 after the step against a last held decision of 84,
+       and 3 uncorrectable packets. With the equalizer 39eeea6 the same
+       step kept its locks but cost 12 uncorrectable packets. The AGC
+       trace was bit-exact against the level-step rules of the AGC note,
+       the low run for a step down included, on every channel.
    * - ``test-tb-agc-step-2``
-     - pass
-     - All eight channels held LOCK.TS after 10,488 to 21,869 symbols. All
-       32 steps kept every lock, with no uncorrectable packet and at most
-       74 symbol errors after a step up and 85 after a step down.
+     - fails
+     - All eight channels held LOCK.TS after 10,488 to 21,869 symbols.
+       31 of the 32 steps kept every lock with no uncorrectable packet and
+       at most 74 symbol errors after a step up and 48 after a step down.
+       A step down on channel 4 (256-QAM, linear) cost 8 uncorrectable
+       packets, with symbol errors up to decision 321 against a last held
+       decision of 91, and no lock event. Before the AGC's low-run rule
+       and the equalizer 55d3788 were merged this run passed all 32 steps
+       with no uncorrectable packet; which change moved it is not
+       isolated. The AGC trace was bit-exact on every channel.
    * - ``test-tb-ser-closed-64``
      - pass
      - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
@@ -1185,7 +1191,12 @@ and ``test-tb-stale-lms`` pass all 128 restarts on the merged build.
 
 These results come from the signal-path runs merged with the equalizer
 (39eeea6), derotator (42ddd4d), control (276b938) and AGC (41f5e16)
-branches, each run once on its fixed seeds, two at a time. The runs took
+branches, each run once on its fixed seeds, two at a time. The two AGC
+step runs, the closed-loop SER runs, ``test-tb-drift``,
+``test-tb-ratio-ends`` and ``test-tb-echo`` were run again on main
+1ac7ef4 (with the AGC's low-run rule) and the equalizer 55d3788,
+derotator 0c8395b and control 276b938; the SER, drift, ratio and echo
+figures were the same, and the AGC rows give that build. The runs took
 57 and 61 seconds (``test-tb-ser-closed-64`` and ``-256``), 169 and 185
 seconds (``test-tb-ser-edge-64`` and ``-256``), 52 to 55 seconds
 (``test-tb-agc-step``, ``test-tb-agc-step-2``, ``test-tb-echo``,
