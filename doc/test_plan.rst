@@ -1192,7 +1192,7 @@ and ``test-tb-stale-lms`` pass all 128 restarts on the merged build.
 These results come from the signal-path runs merged with the equalizer
 (39eeea6), derotator (42ddd4d), control (276b938) and AGC (41f5e16)
 branches, each run once on its fixed seeds, two at a time. The two AGC
-step runs, the closed-loop SER runs, ``test-tb-drift``,
+step runs, the closed-loop and edge SER runs, ``test-tb-drift``,
 ``test-tb-ratio-ends`` and ``test-tb-echo`` were run again on main
 1ac7ef4 (with the AGC's low-run rule) and the equalizer 55d3788,
 derotator 0c8395b and control 276b938; the SER, drift, ratio and echo
