@@ -131,7 +131,7 @@ Two readings of the RTL against the specification, by reviewers who had not writ
      - Packets inside the deinterleaver at a loss of frame lock are lost without a count, against the interface's rule that losses are counted.
      - medium
      - The deinterleaver reports the packets a fall of frame lock discards, and CNT_DEINT_LOST counts them, with DEINT_LOST in STATUS.
-     - ``test-tb-loss`` checks the gap at the loss. No run checks the count's value against the packets lost.
+     - ``test-tb-loss`` checks the gap at the loss and the count's value against the packets that the model's deinterleaver held at each loss of lock.
    * - V6
      - The AGC's short power windows made its gain wander and settle 1 to 2.7% high, which held the open-loop MER at 31 to 36 dB.
      - high
@@ -182,3 +182,53 @@ The blind acquisition, the measurement units and the second set of top-level run
      - medium
      - The latched counters of every channel moved into one RAM macro, read from the setup cycle of a CNT access so the reads keep their timing.
      - ``make synth``
+
+Carrier and acquisition revision
+--------------------------------
+
+The first build closed the carrier phase loop at the derotator. It needed one or two tries to acquire at the target conditions and failed at 16-QAM at 1.74 MBaud, in AWGN at 64-QAM, with echoes and after 20 dB level steps, and it restarted a channel without signal again and again. The plan was revised to close the phase loop at the equalizer output, offload its frequency to the derotator, flag AGC level steps, give lock verdicts every 2,048 symbols and wait out a loss of signal. A reviewer who had no part in it read the requirements and the revised plan and found C1 to C5. A7 and A8 came from the top-level runs of this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 28 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - One pre-LMS gear of the phase loop cannot do both jobs at 256-QAM. Pulling in the 0.4% of the symbol rate that the frequency loop leaves needs a fourth-power loop of B_L T about 0.04, whose jitter (about 7 degrees) holds the MER near 18 dB, below the 23.6 dB at which EQ_DD is entered. A loop narrow enough for EQ_DD pulls in only 0.03 to 0.07%. The channel stalls in PHASE.
+     - high
+     - The fourth-power detector runs in a wide gear and then a narrow gear, switched on the loop's own lock figure with hysteresis, and the equalizer posts good only in the narrow gear or in LMS. Both bandwidths are stated per order in the equalizer note.
+     - ``test-eq`` (settings 5 and 6: carrier offset and phase step at 16- and 256-QAM, every gear and the switch seen, bit-exact against the model), the seeded blind acquisitions ``test-tb-closed`` to ``test-tb-closed-4`` and ``test-tb-closed-mirror`` to ``test-tb-closed-mirror-4``, ``test-tb-pullin``, ``test-tb-pullin-odd`` (see the README for their state)
+   * - C2
+     - Timing lock on one window of 2,048 symbols is too noisy. The contrast (0.039 at roll-off 0.15, 0.028 at 0.11) has a spread of 0.0156 over 2,048 symbols, equal to the good threshold, so about 16% of pull-in windows read good, and at 0.11 a locked channel drops timing lock about every 35,000 symbols.
+     - high
+     - The timing detector gives a verdict every slot on the sum of its last four sub-windows of 2,048 on-time samples. Each unit note states its detector's false-lock and false-unlock rates at roll-off 0.11 and 0.15. The front end has a budget of 20,000 symbols and the time limits follow from it.
+     - ``test-tb-lockdet`` and ``test-tb-lockdet-011`` count false verdicts during pull-in and when locked against the stated rates. They fail because the equalizer note states no EQ_DD rate (see the README).
+   * - C3
+     - A 20 dB step up on a locked 256-QAM channel. The hold flag started only after detection and ended with the AGC's step while the matched filter and equalizer still held step samples, errors already in the delayed-LMS pipeline were applied, and four clipped symbols pushed the equalizer's error average past the exit threshold, so EQ_DD fell and the feedback taps were reset.
+     - high
+     - The AGC detects a step on sample magnitude within 16 samples and flags the tokens from then until the step settles. Every consumer holds for the flag and for its upstream filter span: the timing loop and its lock detector, the frequency detector and carrier lock detector, the equalizer's phase loop, tap update and lock detector, and the MER window.
+     - ``test-tb-agc-step`` (20 dB up and down on locked 16- and 256-QAM channels, linear and decision feedback), ``test-tb-step``, ``test-eq`` setting 7 (held symbols against the model)
+   * - C4
+     - A 256-QAM channel at -15 dBFS with AWGN 30 dB down loses its carrier. The AGC lifts the noise to its setpoint at about +43 dB of gain, below its +48.2 dB limit, so loss of signal never fires, the frame timeout restarts the channel, and it restarts again and again without loss-of-signal status.
+     - medium
+     - Loss of signal also fires when the AGC gain rises more than LOS_MARGIN (reset 26 dB) above the gain held while the channel had transport-stream lock. After one restart the channel waits in its AGC step with LOCK.LOS set and its time limit stopped until the power returns.
+     - ``test-tb-los`` (signal removed) and ``test-tb-los-noise`` (noise floor kept): one restart, LOS status, no further restarts, reacquisition within 50,000 symbols, the other channels undisturbed
+   * - C5
+     - Decision-feedback mode could not acquire blind with a long post-echo. Constant modulus adapted only the 24 forward taps (3.5 symbols of post-cursor reach), so a -15 dB echo at 6 symbols left the MER near 15 dB, below EQ_DD entry, and feedback never started.
+     - high
+     - The 32 forward taps at T/2 run in both modes, and decision-feedback mode adds 8 feedback taps at T on 16 by 5 bit products, which start from zero when LMS starts.
+     - ``test-eq-echo`` (model, long profile, both modes), ``test-tb-echo`` (top level, both modes with a fallback mid-run), which fails (see the README)
+   * - A7
+     - With the equalizer's phase loop in place, a restart at one frame phase of 384 left the new epoch one LSB off the cold start from its second interpolator output. The restart fell in the cycle of the channel's first token at the interpolator, and that slot took the old epoch's proportional sum and integrator from the timing mailbox into the fresh context.
+     - medium
+     - A restart in the cycle of the slot's first token keeps the slot from taking the mailbox.
+     - ``test-tb-stale-post`` and ``test-tb-stale-lms`` (128 restarts a beat apart), which failed at that phase before the fix
+   * - A8
+     - At a mode change on one channel the demapper trace of the changing channel differed once from the model (32-QAM, design 0x04, model 0x0D).
+     - low
+     - Not a design fault. The last decision of the old run, still in flight at the stop, was decoded with the old order and table as the demapper note states. The testbench's model shared one map table with its transmitter, reloaded it for the next mode, and did not mask the entry to the order's low bits. Fixed in the testbench.
+     - ``test-tb-mode-load``
