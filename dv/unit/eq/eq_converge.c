@@ -2,9 +2,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 
-void eqm_reset(int ch);
-int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mode, int cma_step, int lms_step,
-               int *s_re, int *s_im, int *d_re, int *d_im, int *perr);
+#include "eq_model.h"
 
 #define CMA_SYMBOLS 20000
 #define LMS_SYMBOLS 30000
@@ -37,12 +35,13 @@ static double run(int order, int dfe) {
     cur_re = next_re;
     cur_im = next_im;
     draw(order, &next_re, &next_im);
-    eqm_sample(0, 512 * cur_re + 77 * prev_re - 30 * prev_im, 512 * cur_im + 77 * prev_im + 30 * prev_re,
-               1, order, dfe, mode, 0, 0, &s_re, &s_im, &d_re, &d_im, &perr);
+    eqm_slot(0, order, dfe, mode, 0, 0);
+    eqm_sample(0, 512 * cur_re + 77 * prev_re - 30 * prev_im, 512 * cur_im + 77 * prev_im + 30 * prev_re, 1, &s_re,
+               &s_im, &d_re, &d_im, &perr);
     if (n >= CMA_SYMBOLS + LMS_SYMBOLS - MEASURED)
       power += pow(d_re * 512.0 - s_re, 2) + pow(d_im * 512.0 - s_im, 2);
-    eqm_sample(0, 300 * (cur_re + next_re) - 40 * prev_re, 300 * (cur_im + next_im) - 40 * prev_im, 0,
-               order, dfe, mode, 0, 0, &s_re, &s_im, &d_re, &d_im, &perr);
+    eqm_sample(0, 300 * (cur_re + next_re) - 40 * prev_re, 300 * (cur_im + next_im) - 40 * prev_im, 0, &s_re, &s_im,
+               &d_re, &d_im, &perr);
   }
   return 10.0 * log10(power / MEASURED / (512.0 * 512.0));
 }

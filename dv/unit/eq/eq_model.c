@@ -31,9 +31,15 @@ typedef struct {
   int err_mode[LMS_DELAY];
   unsigned count;
   int64_t avg; /* decision error power average, times 2^AVG_SHIFT */
+  /* settings of the current slot */
+  int order, dfe, eq_mode, cma_step, lms_step;
 } chan_state;
 
 static chan_state chans[MAX_CHANNELS];
+
+/* Events of the whole run, for the testbench's coverage checks */
+enum { STAT_SKIPPED, STAT_FB_CLEARS, STAT_OVERLOADS, STAT_COUNT };
+static long stats[STAT_COUNT];
 
 static const int level_limit[5] = {3, 5, 7, 11, 15};
 static const int corner_limit[5] = {3, 3, 7, 7, 15};
@@ -60,6 +66,7 @@ static int order_index(int order) { return (order >= 0 && order <= 4) ? order : 
 
 void eqm_reset(int ch) {
   memset(&chans[ch], 0, sizeof(chans[ch]));
+  chans[ch].order = 4;
   chans[ch].tap_re[CENTRE_TAP] = 1 << 18;
   chans[ch].avg = AVG_FRESH;
 }
@@ -106,9 +113,19 @@ static int step_of(int o, int eq_mode, int cma_step, int lms_step) {
   return lms_step ? lms_step : step_lms[o];
 }
 
-int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mode, int cma_step, int lms_step,
-               int *s_re, int *s_im, int *d_re, int *d_im, int *perr) {
+/* Settings sampled at the swap that starts the channel's slot. */
+void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_step) {
   chan_state *st = &chans[ch];
+  st->order = order;
+  st->dfe = dfe;
+  st->eq_mode = eq_mode;
+  st->cma_step = cma_step;
+  st->lms_step = lms_step;
+}
+
+int eqm_sample(int ch, int re, int im, int strobe, int *s_re, int *s_im, int *d_re, int *d_im, int *perr) {
+  chan_state *st = &chans[ch];
+  int order = st->order, dfe = st->dfe, eq_mode = st->eq_mode, cma_step = st->cma_step, lms_step = st->lms_step;
   int o = order_index(order);
   int feedback = dfe && eq_mode == EQ_LMS;
 
@@ -143,6 +160,8 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
   if (eq_mode == EQ_CMA || eq_mode == EQ_LMS) {
     int step = step_of(o, eq_mode, cma_step, lms_step);
     int current = st->err_mode[n & 3] == eq_mode;
+    stats[STAT_SKIPPED] += !current;
+    stats[STAT_FB_CLEARS] += dfe && eq_mode == EQ_CMA;
     int64_t er = current ? st->err_re[n & 3] : 0, ei = current ? st->err_im[n & 3] : 0;
     for (int k = 0; k < NUM_TAPS; k++) {
       cpx x = regressor(st, k, LMS_DELAY, n, dfe, feedback, 0);
@@ -169,6 +188,7 @@ int eqm_sample(int ch, int re, int im, int strobe, int order, int dfe, int eq_mo
   int overload = llabs(dd_re) > 1024 || llabs(dd_im) > 1024;
   int modulus_overload = modulus > ((int64_t)overload_modulus[o] << 18);
   if ((eq_mode == EQ_CMA && modulus_overload) || (eq_mode == EQ_LMS && overload)) {
+    stats[STAT_OVERLOADS]++;
     st->err_re[n & 3] = 0;
     st->err_im[n & 3] = 0;
   } else if (eq_mode == EQ_CMA) {
@@ -215,6 +235,7 @@ int eqm_err(int ch, int i, int part) { return (int)(part ? chans[ch].err_im[i] :
 int eqm_count(int ch) { return (int)chans[ch].count; }
 int eqm_err_mode(int ch, int i) { return chans[ch].err_mode[i]; }
 int eqm_avg(int ch) { return (int)chans[ch].avg; }
+int eqm_stat(int which) { return (int)stats[which]; }
 
 /* Lock post of the channel as it stands: bit 0 good, bit 1 bad. The figure
    is weighted by order: twice up to 64-QAM, 1.5 times at 128-QAM. */

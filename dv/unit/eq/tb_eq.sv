@@ -19,22 +19,26 @@ module tb_eq
 
   // MODEL
   import "DPI-C" function void eqm_reset(input int ch);
+  import "DPI-C" function void eqm_slot(
+    input int ch,
+    input int order,
+    input int dfe,
+    input int eq_mode,
+    input int cma_step,
+    input int lms_step
+  );
   import "DPI-C" function int eqm_sample(
     input  int ch,
     input  int re,
     input  int im,
     input  int strobe,
-    input  int order,
-    input  int dfe,
-    input  int eq_mode,
-    input  int cma_step,
-    input  int lms_step,
     output int s_re,
     output int s_im,
     output int d_re,
     output int d_im,
     output int perr
   );
+  import "DPI-C" function int eqm_stat(input int which);
   import "DPI-C" function int eqm_tap(
     input int ch,
     input int k,
@@ -160,6 +164,11 @@ module tb_eq
   int      skipped_updates = 0;
   int      feedback_clears = 0;
   int      overload_drops = 0;
+
+  // Events counted by the model
+  localparam int STAT_SKIPPED = 0;  // updates skipped after a mode switch
+  localparam int STAT_FB_CLEARS = 1;  // feedback taps cleared in constant modulus
+  localparam int STAT_OVERLOADS = 2;  // overloaded symbols dropped from the update
 
   // EXPECTED LOCK POSTS
   // Taken from the model when the drain window of the channel's slot closes.
@@ -372,6 +381,10 @@ module tb_eq
             block_reset();
             break;
           end
+          // settings of the slot, as the stage samples them at its swap
+          if (beat == 0)
+            eqm_slot(ch, int'(order[ch]), int'(dfe[ch]), int'(mode_of_frame(frame)),
+                     int'(tune[ch].cma_step), int'(tune[ch].lms_step));
           t = '0;
           t.hdr.chan = chan_t'(ch);
           t.hdr.epoch = epoch_t'(epoch[ch]);
@@ -388,13 +401,6 @@ module tb_eq
                     int'(sample.re),
                     int'(sample.im),
                     int'(plan_strobe[beat]),
-                    int'(order[ch]),
-                    int'(dfe[ch]),
-                    int'(mode_of_frame(
-                        frame
-                    )),
-                    int'(tune[ch].cma_step),
-                    int'(tune[ch].lms_step),
                     s_re,
                     s_im,
                     d_re,
@@ -543,18 +549,6 @@ module tb_eq
     end
   end
 
-  // MODE SWITCH COVERAGE
-  // Updates that skip an error stored in the other mode, and feedback taps
-  // cleared in constant-modulus mode.
-  always @(posedge clk) begin
-    if (rst_n && dut.go && !dut.go_err_current && dut.slot_eq_mode_r inside {EQ_CMA, EQ_LMS})
-      skipped_updates++;
-    if (rst_n && dut.tap_we && dut.fb_clear) feedback_clears++;
-    if (rst_n && dut.u_slicer.valid_r[16] && dut.u_slicer.overload_r
-        && dut.u_slicer.desc_r[16].eq_mode inside {EQ_CMA, EQ_LMS})
-      overload_drops++;
-  end
-
   // LOCK POSTS
   always @(posedge clk) begin
     if (rst_n && lock_valid) begin
@@ -662,6 +656,9 @@ module tb_eq
   end
 
   task automatic finish_test();
+    skipped_updates = eqm_stat(STAT_SKIPPED);
+    feedback_clears = eqm_stat(STAT_FB_CLEARS);
+    overload_drops  = eqm_stat(STAT_OVERLOADS);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (dec_queue[c].size() != 0)
         report_error($sformatf("ch %0d: %0d decisions never came", c, dec_queue[c].size()));

@@ -6,6 +6,7 @@ EQ_BUILD := $(BUILD)/eq
 # and one run at eight
 EQ_RUNS  := 1 2 3 4
 EQ_WIDE  := 5
+EQ_C     := $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
 
 .PHONY: test-eq test-eq-sim test-eq-verilator test-eq-converge mutant-eq
 
@@ -14,15 +15,15 @@ test-eq: test-eq-sim test-eq-verilator test-eq-converge
 test-eq-sim:
 	@mkdir -p $(EQ_BUILD)
 	cd $(EQ_BUILD) && for run in $(EQ_RUNS); do \
-	  $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_DIR)/eq_model.c,tb_eq,$$run,dh_eq,+cfg=$$run) || exit 1; \
+	  $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$$run,dh_eq,+cfg=$$run) || exit 1; \
 	done
-	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_DIR)/eq_model.c,tb_eq,$(EQ_WIDE),dh_eq,+cfg=1 -GNUM_CHANNELS=8)
+	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$(EQ_WIDE),dh_eq,+cfg=1 -GNUM_CHANNELS=8)
 
 # The same testbench under Verilator, for line and branch coverage.
 test-eq-verilator:
 	@mkdir -p $(EQ_BUILD)
 	cd $(EQ_BUILD) && verilator --binary --timing --assert -Wno-fatal --top-module tb_eq \
-	  -F $(EQ_DIR)/tb_eq.f $(EQ_DIR)/eq_model.c -Mdir $(EQ_BUILD)/verilator -o tb_eq >/dev/null
+	  -F $(EQ_DIR)/tb_eq.f $(EQ_C) -Mdir $(EQ_BUILD)/verilator -o tb_eq >/dev/null
 	cd $(EQ_BUILD) && for run in $(EQ_RUNS); do \
 	  ./verilator/tb_eq +verilator+seed+$$run +verilator+rand+reset+2 +cfg=$$run || exit 1; \
 	done
@@ -45,7 +46,7 @@ mutant-eq:
 	  $(EQ_MUTANT)/rtl/eq/dh_eq.sv
 	printf '%s\n' $(ROOT)/rtl/dh_pkg.sv "-F $(ROOT)/rtl/common/common.f" "-F $(ROOT)/rtl/ram/ram.f" "-F $(ROOT)/rtl/ram/models/models.f" \
 	  "-F $(ROOT)/rtl/ctx/ctx.f" "-F $(EQ_MUTANT)/rtl/eq/eq.f" $(EQ_DIR)/tb_eq.sv > $(EQ_MUTANT)/tb.f
-	cd $(EQ_MUTANT) && if $(call sim_run,$(EQ_MUTANT)/tb.f,$(EQ_DIR)/eq_model.c,tb_eq,1,dh_eq,+cfg=1) > $(EQ_MUTANT)/sim.log 2>&1; \
+	cd $(EQ_MUTANT) && if $(call sim_run,$(EQ_MUTANT)/tb.f,$(EQ_C),tb_eq,1,dh_eq,+cfg=1) > $(EQ_MUTANT)/sim.log 2>&1; \
 	  then echo "planted fault survived"; exit 1; \
 	  else echo "planted fault caught:"; grep -m 3 -i "error\|fatal" $(EQ_MUTANT)/sim.log; fi
 
