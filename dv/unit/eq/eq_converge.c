@@ -6,12 +6,18 @@
 
 #define CMA_SYMBOLS 20000
 #define LMS_SYMBOLS 30000
+#define FALLBACK_AT 30000 /* long profile: back to constant modulus here */
+#define FALLBACK_SYMBOLS 2000
 #define MEASURED 5000
 #define LIMIT_DB (-40.0)
+#define LONG_MER_DB 30.0 /* the note's echo figure, at 256-QAM */
+#define LONG_DELAY 6 /* symbols behind the main path */
+#define HISTORY 8
 
 static const char *names[5] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
 static const int limit[5] = {3, 5, 7, 11, 15};
 static const int corner[5] = {3, 3, 7, 7, 15};
+static const double energy[5] = {10, 20, 42, 82, 170};
 
 static void draw(int order, int *re, int *im) {
   do {
@@ -20,45 +26,77 @@ static void draw(int order, int *re, int *im) {
   } while (abs(*re) > corner[order] && abs(*im) > corner[order]);
 }
 
-/* Decision error power in dB of a level squared, over the last symbols. */
-static double run(int order, int dfe) {
-  int prev_re = 0, prev_im = 0, cur_re = 0, cur_im = 0, next_re, next_im;
+/* Decision error power in dB of a level squared over the last symbols. The
+   short profile is a 15% echo one symbol behind; the long one adds a -15 dB
+   echo (phase 40 degrees) 6 symbols behind the main path. */
+static double run(int order, int dfe, int long_echo, double *mer) {
+  int re[HISTORY] = {0}, im[HISTORY] = {0}, next_re, next_im;
+  double gain = long_echo ? pow(10.0, -15.0 / 20.0) : 0.0;
+  double echo_re = gain * cos(40 * M_PI / 180), echo_im = gain * sin(40 * M_PI / 180);
   double power = 0.0;
   srand(1);
   eqm_reset(0);
   draw(order, &next_re, &next_im);
-  for (int n = 0; n < CMA_SYMBOLS + LMS_SYMBOLS; n++) {
+  int total = CMA_SYMBOLS + LMS_SYMBOLS + (long_echo ? FALLBACK_SYMBOLS : 0);
+  for (int n = 0; n < total; n++) {
     int mode = n < CMA_SYMBOLS ? 1 : 2;
-    int s_re, s_im, d_re, d_im, perr;
-    prev_re = cur_re;
-    prev_im = cur_im;
-    cur_re = next_re;
-    cur_im = next_im;
+    if (long_echo && n >= FALLBACK_AT && n < FALLBACK_AT + FALLBACK_SYMBOLS) mode = 1;
+    int s_re, s_im, d_re, d_im, held, post_valid, post;
+    for (int i = HISTORY - 1; i > 0; i--) {
+      re[i] = re[i - 1];
+      im[i] = im[i - 1];
+    }
+    re[0] = next_re;
+    im[0] = next_im;
     draw(order, &next_re, &next_im);
-    eqm_slot(0, order, dfe, mode, 0, 0);
-    eqm_sample(0, 512 * cur_re + 77 * prev_re - 30 * prev_im, 512 * cur_im + 77 * prev_im + 30 * prev_re, 1, &s_re,
-               &s_im, &d_re, &d_im, &perr);
-    if (n >= CMA_SYMBOLS + LMS_SYMBOLS - MEASURED)
-      power += pow(d_re * 512.0 - s_re, 2) + pow(d_im * 512.0 - s_im, 2);
-    eqm_sample(0, 300 * (cur_re + next_re) - 40 * prev_re, 300 * (cur_im + next_im) - 40 * prev_im, 0, &s_re, &s_im,
-               &d_re, &d_im, &perr);
+    /* re[0] is the current symbol, re[1] the one before */
+    double long_re = 512 * (echo_re * re[LONG_DELAY] - echo_im * im[LONG_DELAY]);
+    double long_im = 512 * (echo_re * im[LONG_DELAY] + echo_im * re[LONG_DELAY]);
+    double mid_re = 300 * (echo_re * (re[LONG_DELAY] + re[LONG_DELAY - 1]) - echo_im * (im[LONG_DELAY] + im[LONG_DELAY - 1]));
+    double mid_im = 300 * (echo_re * (im[LONG_DELAY] + im[LONG_DELAY - 1]) + echo_im * (re[LONG_DELAY] + re[LONG_DELAY - 1]));
+    eqm_slot(0, order, dfe, mode, 0, 0, 0, 0, 0, 0, 0, 0);
+    eqm_sample(0, 1, (int)lround(512 * re[0] + 77 * re[1] - 30 * im[1] + long_re),
+               (int)lround(512 * im[0] + 77 * im[1] + 30 * re[1] + long_im), 1, 0, &s_re, &s_im, &d_re, &d_im, &held,
+               &post_valid, &post);
+    if (n >= total - MEASURED) power += pow(d_re * 512.0 - s_re, 2) + pow(d_im * 512.0 - s_im, 2);
+    eqm_sample(0, 1, (int)lround(300 * (re[0] + next_re) - 40 * re[1] + mid_re),
+               (int)lround(300 * (im[0] + next_im) - 40 * im[1] + mid_im), 0, 0, &s_re, &s_im, &d_re, &d_im, &held,
+               &post_valid, &post);
   }
-  return 10.0 * log10(power / MEASURED / (512.0 * 512.0));
+  power /= MEASURED * 512.0 * 512.0;
+  *mer = 10.0 * log10(energy[order] / power);
+  return 10.0 * log10(power);
 }
 
 int main(void) {
   int failed = 0;
+  printf("short profile: 15%% echo one symbol behind, error power at most %.0f dB of a level squared\n", LIMIT_DB);
   for (int order = 0; order < 5; order++) {
     for (int dfe = 0; dfe < 2; dfe++) {
-      double db = run(order, dfe);
+      double mer;
+      double db = run(order, dfe, 0, &mer);
       int pass = db <= LIMIT_DB;
-      printf("%-8s %s  error power %6.1f dB  %s\n", names[order], dfe ? "DFE" : "LE ", db,
+      printf("%-8s %s  error power %6.1f dB  MER %6.2f dB  %s\n", names[order], dfe ? "DFE" : "LE ", db, mer,
              pass ? "ok" : "FAIL");
       failed += !pass;
     }
   }
+  printf("long profile: adds a -15 dB echo 6 symbols behind, with a fallback to constant modulus in mid-run;\n"
+         "MER at least %.0f dB at 256-QAM, the other orders are given as measured\n",
+         LONG_MER_DB);
+  for (int order = 0; order < 5; order++) {
+    for (int dfe = 0; dfe < 2; dfe++) {
+      double mer;
+      double db = run(order, dfe, 1, &mer);
+      int checked = order == 4;
+      int pass = !checked || mer >= LONG_MER_DB;
+      printf("%-8s %s  error power %6.1f dB  MER %6.2f dB  %s\n", names[order], dfe ? "DFE" : "LE ", db, mer,
+             checked ? (pass ? "ok" : "FAIL") : "");
+      failed += !pass;
+    }
+  }
   if (failed) {
-    printf("FAILED: %d settings above %.0f dB\n", failed, LIMIT_DB);
+    printf("FAILED: %d settings\n", failed);
     return 1;
   }
   printf("PASSED\n");

@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdint.h>
 #include <stdlib.h>
 #include <string.h>
@@ -9,36 +10,77 @@ extern "C" {
 #define MAX_CHANNELS 8
 #define NUM_TAPS 32
 #define CENTRE_TAP 16
-#define FB_FIRST 24
+#define NUM_FEEDBACK 8
 #define LMS_DELAY 4
 #define LINE_LEN 42
 #define DEC_RING 16
+#define INDEX_RING 4
 #define POWER_MAX ((1 << 20) - 1)
 #define AVG_SHIFT 8
 #define AVG_FRESH ((int64_t)0xFFFF << AVG_SHIFT)
+#define HOLD_SPAN 88
+#define FIGURE_SHIFT 10
+#define NARROW_ENTER 655360
+#define WIDE_ENTER 327680
+#define FREQ_LIMIT ((int64_t)1 << 25)
+#define STEP_LIMIT ((int64_t)1 << 26)
+#define QUARTER 256
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
+enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
 
 typedef struct {
   int64_t re, im;
 } cpx;
 
 typedef struct {
+  int kp_mantissa, kp_shift, ki_mantissa, ki_shift;
+} gain;
+
+typedef struct {
   int64_t tap_re[NUM_TAPS], tap_im[NUM_TAPS];
+  int64_t fb_re[NUM_FEEDBACK], fb_im[NUM_FEEDBACK]; /* b_1 .. b_8 */
   cpx line[LINE_LEN];
   int dec_re[DEC_RING], dec_im[DEC_RING];
-  int64_t err_re[LMS_DELAY], err_im[LMS_DELAY];
+  int64_t rot_re[LMS_DELAY], rot_im[LMS_DELAY]; /* e_rot at n mod 4 */
+  int64_t ff_re[LMS_DELAY], ff_im[LMS_DELAY];   /* e_ff at n mod 4 */
   int err_mode[LMS_DELAY];
   unsigned count;
   int64_t avg; /* decision error power average, times 2^AVG_SHIFT */
+  /* phase loop */
+  uint32_t theta;
+  int64_t freq;
+  int gear;
+  int32_t figure;
+  int index[INDEX_RING];
+  /* level-step hold */
+  int hold_count;
+  int held_flag;
+  int first_of_slot;
+  int slot_symbols, slot_held;
+  int held_run; /* symbols held in a row */
   /* settings of the current slot */
-  int order, dfe, eq_mode, cma_step, lms_step;
+  int order, dfe, eq_mode, cma_step, lms_step, carrier_enable, carrier_track, offload_shift;
+  gain wide, narrow, track;
 } chan_state;
 
 static chan_state chans[MAX_CHANNELS];
 
 /* Events of the whole run, for the testbench's coverage checks */
-enum { STAT_SKIPPED, STAT_FB_CLEARS, STAT_OVERLOADS, STAT_COUNT };
+enum {
+  STAT_SKIPPED,
+  STAT_FB_CLEARS,
+  STAT_OVERLOADS,
+  STAT_WIDE,
+  STAT_NARROW,
+  STAT_DD,
+  STAT_TO_NARROW,
+  STAT_TO_WIDE,
+  STAT_HELD,
+  STAT_POSTS,
+  STAT_HELD_SLOTS,
+  STAT_COUNT
+};
 static long stats[STAT_COUNT];
 
 static const int level_limit[5] = {3, 5, 7, 11, 15};
@@ -48,12 +90,29 @@ static const int cma_shift[5] = {8, 9, 10, 11, 12};
 static const int64_t overload_modulus[5] = {39, 62, 142, 227, 539};
 static const int step_lms[5] = {12, 13, 14, 15, 16};
 static const int nda_shift[5] = {5, 5, 6, 7, 7};
+static const int nda_scale[5] = {0, 1, 0, 4, 0};   /* a */
+static const int dd_scale[5] = {4, 3, 2, 1, 0};    /* r */
+static const int wide_slow[5] = {0, 0, 0, 2, 0};   /* j_w */
+static const int narrow_slow[5] = {0, 0, 0, 3, 0}; /* j_n */
+
+static int sin_quarter[QUARTER], cos_quarter[QUARTER];
+static int tables_ready;
+
+static void make_tables(void) {
+  for (int j = 0; j < QUARTER; j++) {
+    sin_quarter[j] = (int)floor(32767.0 * sin(2 * M_PI * j / 1024.0) + 0.5);
+    cos_quarter[j] = (int)floor(32767.0 * cos(2 * M_PI * j / 1024.0) + 0.5);
+  }
+  tables_ready = 1;
+}
 
 static int64_t sat(int64_t v, int bits) {
   int64_t hi = ((int64_t)1 << (bits - 1)) - 1;
   int64_t lo = -((int64_t)1 << (bits - 1));
   return v > hi ? hi : (v < lo ? lo : v);
 }
+
+static int64_t clamp(int64_t v, int64_t lo, int64_t hi) { return v > hi ? hi : (v < lo ? lo : v); }
 
 /* Arithmetic right shift, rounding toward minus infinity. */
 static int64_t asr(int64_t v, int n) {
@@ -64,17 +123,39 @@ static int64_t sat_nda(int64_t v) { return v > 127 ? 127 : (v < -127 ? -127 : v)
 
 static int order_index(int order) { return (order >= 0 && order <= 4) ? order : 4; }
 
-void eqm_reset(int ch) {
-  memset(&chans[ch], 0, sizeof(chans[ch]));
-  chans[ch].order = 4;
-  chans[ch].tap_re[CENTRE_TAP] = 1 << 18;
-  chans[ch].avg = AVG_FRESH;
+static gain unpack_gain(int packed) {
+  gain g = {(packed >> 14) & 15, (packed >> 9) & 31, (packed >> 5) & 15, packed & 31};
+  return g;
 }
 
-static cpx level_to_sample(int re, int im) {
-  cpx s = {(int64_t)re * 512, (int64_t)im * 512};
-  return s;
+void eqm_reset(int ch) {
+  if (!tables_ready) make_tables();
+  memset(&chans[ch], 0, sizeof(chans[ch]));
+  chans[ch].tap_re[CENTRE_TAP] = 1 << 18;
+  chans[ch].avg = AVG_FRESH;
+  chans[ch].order = 4;
 }
+
+/* Settings sampled at the swap that starts the channel's slot. */
+void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_step, int carrier_enable,
+              int carrier_track, int phase_wide, int phase_narrow, int carrier_trk, int offload_shift) {
+  chan_state *st = &chans[ch];
+  st->order = order;
+  st->dfe = dfe;
+  st->eq_mode = eq_mode;
+  st->cma_step = cma_step;
+  st->lms_step = lms_step;
+  st->carrier_enable = carrier_enable;
+  st->carrier_track = carrier_track;
+  st->wide = unpack_gain(phase_wide);
+  st->narrow = unpack_gain(phase_narrow);
+  st->track = unpack_gain(carrier_trk);
+  st->offload_shift = offload_shift;
+  st->first_of_slot = 1;
+  st->slot_symbols = 0;
+  st->slot_held = 0;
+}
+
 
 static int clamp_level(int v, int limit) { return v > limit ? limit : (v < -limit ? -limit : v); }
 
@@ -95,155 +176,261 @@ static void slice(int64_t sre, int64_t sim, int order, int *dre, int *dim) {
   *dim = li;
 }
 
-/* Regressor of one tap for the symbol whose count is n, lagged by lag symbols. */
-static cpx regressor(chan_state *st, int k, int lag, unsigned n, int dfe, int feedback, int skip_newest) {
-  cpx zero = {0, 0};
-  if (dfe && k >= FB_FIRST) {
-    if (!feedback) return zero;
-    if (skip_newest && k == FB_FIRST) return zero;
-    unsigned idx = (n - 1 - lag - (unsigned)(k - FB_FIRST)) & (DEC_RING - 1);
-    return level_to_sample(st->dec_re[idx], st->dec_im[idx]);
-  }
-  return st->line[k + 2 * lag];
-}
-
 /* Step shift of the mode: a non-zero field replaces the built-in shift. */
 static int step_of(int o, int eq_mode, int cma_step, int lms_step) {
   if (eq_mode == EQ_CMA) return cma_step ? cma_step : step_lms[o] + 2;
   return lms_step ? lms_step : step_lms[o];
 }
 
-/* Settings sampled at the swap that starts the channel's slot. */
-void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_step) {
-  chan_state *st = &chans[ch];
-  st->order = order;
-  st->dfe = dfe;
-  st->eq_mode = eq_mode;
-  st->cma_step = cma_step;
-  st->lms_step = lms_step;
+/* 32,767 (cos, sin) of 2 pi i / 1,024 from the quarter-wave tables */
+static void rotation(int i, int64_t *c, int64_t *s) {
+  int q = (i >> 8) & 3, j = i & 0xFF;
+  int64_t sv = sin_quarter[j], cv = cos_quarter[j];
+  switch (q) {
+    case 0: *c = cv; *s = sv; break;
+    case 1: *c = -sv; *s = cv; break;
+    case 2: *c = -cv; *s = -sv; break;
+    default: *c = sv; *s = -cv; break;
+  }
 }
 
-int eqm_sample(int ch, int re, int im, int strobe, int *s_re, int *s_im, int *d_re, int *d_im, int *perr) {
+static int64_t tap_step(int64_t tap, int64_t u, int step) {
+  return sat(tap + asr(u, step) + (asr(u, step - 1) & 1), 20);
+}
+
+static int theta_index(uint32_t theta) { return (int)((((uint64_t)theta + (1u << 21)) >> 22) & 1023); }
+
+int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int *z_re, int *z_im, int *d_re,
+               int *d_im, int *d_hold, int *foff_valid, int *foff) {
   chan_state *st = &chans[ch];
-  int order = st->order, dfe = st->dfe, eq_mode = st->eq_mode, cma_step = st->cma_step, lms_step = st->lms_step;
-  int o = order_index(order);
+  int o = order_index(st->order), eq_mode = st->eq_mode, dfe = st->dfe;
   int feedback = dfe && eq_mode == EQ_LMS;
+  *foff_valid = 0;
+  *foff = 0;
+  if (!data_valid) return 0;
 
   memmove(&st->line[1], &st->line[0], sizeof(cpx) * (LINE_LEN - 1));
   st->line[0].re = re;
   st->line[0].im = im;
+  if (hold)
+    st->hold_count = HOLD_SPAN;
+  else if (st->hold_count != 0)
+    st->hold_count--;
   if (!strobe) return 0;
 
   unsigned n = st->count;
+  int held = st->hold_count != 0;
 
-  /* filter with three products per tap, each floored by 2^6 */
+  /* feed-forward sum with three products per tap, each floored by 2^6 */
   int64_t k1 = 0, k2 = 0, k3 = 0;
   for (int k = 0; k < NUM_TAPS; k++) {
-    cpx x = regressor(st, k, 0, n, dfe, feedback, 1);
+    cpx x = st->line[k];
     int64_t wr = asr(st->tap_re[k], 4), wi = asr(st->tap_im[k], 4);
     k1 += asr(wr * (x.re + x.im), 6);
     k2 += asr(x.re * (wi - wr), 6);
     k3 += asr(x.im * (wr + wi), 6);
   }
-  int64_t yre = k1 - k3, yim = k1 + k2;
+  int64_t yre = sat(asr(k1 - k3, 8), 16), yim = sat(asr(k1 + k2, 8), 16);
 
-  /* newest decision term */
+  /* feedback sum on the decisions of symbols n - 1 to n - 8 */
+  int64_t bre = 0, bim = 0;
   if (feedback) {
-    unsigned idx = (n - 1) & (DEC_RING - 1);
-    int64_t wr = asr(st->tap_re[FB_FIRST], 4), wi = asr(st->tap_im[FB_FIRST], 4);
-    yre += (wr * st->dec_re[idx] - wi * st->dec_im[idx]) * 8;
-    yim += (wr * st->dec_im[idx] + wi * st->dec_re[idx]) * 8;
-  }
-  int64_t sre = sat(asr(yre, 8), 16), sim = sat(asr(yim, 8), 16);
-
-  /* delayed tap update with the error of symbol n - 4, if made in the same mode */
-  if (eq_mode == EQ_CMA || eq_mode == EQ_LMS) {
-    int step = step_of(o, eq_mode, cma_step, lms_step);
-    int current = st->err_mode[n & 3] == eq_mode;
-    stats[STAT_SKIPPED] += !current;
-    stats[STAT_FB_CLEARS] += dfe && eq_mode == EQ_CMA;
-    int64_t er = current ? st->err_re[n & 3] : 0, ei = current ? st->err_im[n & 3] : 0;
-    for (int k = 0; k < NUM_TAPS; k++) {
-      cpx x = regressor(st, k, LMS_DELAY, n, dfe, feedback, 0);
-      int64_t m1 = x.re * (er + ei);
-      int64_t m2 = er * (x.re + x.im);
-      int64_t m3 = ei * (x.re - x.im);
-      int64_t dre = m1 - m3, dim = m1 - m2;
-      st->tap_re[k] = sat(st->tap_re[k] + asr(dre, step) + (asr(dre, step - 1) & 1), 20);
-      st->tap_im[k] = sat(st->tap_im[k] + asr(dim, step) + (asr(dim, step - 1) & 1), 20);
-      if (dfe && eq_mode == EQ_CMA && k >= FB_FIRST) st->tap_re[k] = st->tap_im[k] = 0;
+    for (int k = 1; k <= NUM_FEEDBACK; k++) {
+      unsigned idx = (n - (unsigned)k) & (DEC_RING - 1);
+      int64_t vr = asr(st->fb_re[k - 1], 4), vi = asr(st->fb_im[k - 1], 4);
+      bre += vr * st->dec_re[idx] - vi * st->dec_im[idx];
+      bim += vr * st->dec_im[idx] + vi * st->dec_re[idx];
     }
   }
 
-  /* decision and errors */
-  int dre, dim;
-  slice(sre, sim, order, &dre, &dim);
-  int64_t dd_re = sat((int64_t)dre * 512 - sre, 16), dd_im = sat((int64_t)dim * 512 - sim, 16);
-  int64_t modulus = sre * sre + sim * sim;
-  int64_t z = sat(cma_radius[o] - (modulus >> 14), 16);
-  int64_t cma_re = sat(asr(sre * z, cma_shift[o]), 16), cma_im = sat(asr(sim * z, cma_shift[o]), 16);
+  /* rotator, with the index that the update of symbol n - 3 stored */
+  int rot_index = st->index[(n + 1) & (INDEX_RING - 1)];
+  int64_t c, s;
+  rotation(rot_index, &c, &s);
+  int64_t zre = sat(asr(yre * c + yim * s + 1024 * bre + (1 << 14), 15), 16);
+  int64_t zim = sat(asr(yim * c - yre * s + 1024 * bim + (1 << 14), 15), 16);
 
-  /* an overload more than two levels outside the constellation makes no
-     update and no phase error; constant modulus tests the modulus instead */
+  /* delayed tap update with the errors of symbol n - 4, if made in the same mode */
+  if (eq_mode == EQ_CMA || eq_mode == EQ_LMS) {
+    int step = step_of(o, eq_mode, st->cma_step, st->lms_step);
+    int slot = n & (LMS_DELAY - 1);
+    int current = st->err_mode[slot] == eq_mode;
+    stats[STAT_SKIPPED] += !current;
+    int64_t er = current ? st->ff_re[slot] : 0, ei = current ? st->ff_im[slot] : 0;
+    for (int k = 0; k < NUM_TAPS; k++) {
+      cpx x = st->line[k + 2 * LMS_DELAY];
+      int64_t m1 = x.re * (er + ei);
+      int64_t m2 = er * (x.re + x.im);
+      int64_t m3 = ei * (x.re - x.im);
+      st->tap_re[k] = tap_step(st->tap_re[k], m1 - m3, step);
+      st->tap_im[k] = tap_step(st->tap_im[k], m1 - m2, step);
+    }
+    if (feedback) {
+      int64_t rr = current ? st->rot_re[slot] : 0, ri = current ? st->rot_im[slot] : 0;
+      for (int k = 1; k <= NUM_FEEDBACK; k++) {
+        unsigned idx = (n - LMS_DELAY - (unsigned)k) & (DEC_RING - 1);
+        int64_t dr = st->dec_re[idx], di = st->dec_im[idx];
+        st->fb_re[k - 1] = tap_step(st->fb_re[k - 1], 512 * (rr * dr + ri * di), step);
+        st->fb_im[k - 1] = tap_step(st->fb_im[k - 1], 512 * (ri * dr - rr * di), step);
+      }
+    } else {
+      stats[STAT_FB_CLEARS] += dfe;
+      memset(st->fb_re, 0, sizeof(st->fb_re));
+      memset(st->fb_im, 0, sizeof(st->fb_im));
+    }
+  }
+
+  /* decision and errors on the rotated side */
+  int dre, dim;
+  slice(zre, zim, o, &dre, &dim);
+  int64_t dd_re = sat((int64_t)dre * 512 - zre, 16), dd_im = sat((int64_t)dim * 512 - zim, 16);
+  int64_t modulus = zre * zre + zim * zim;
+  int64_t g = sat(cma_radius[o] - (modulus >> 14), 16);
+  int64_t cma_re = sat(asr(zre * g, cma_shift[o]), 16), cma_im = sat(asr(zim * g, cma_shift[o]), 16);
   int overload = llabs(dd_re) > 1024 || llabs(dd_im) > 1024;
   int modulus_overload = modulus > ((int64_t)overload_modulus[o] << 18);
+
+  int64_t err_re = 0, err_im = 0;
   if ((eq_mode == EQ_CMA && modulus_overload) || (eq_mode == EQ_LMS && overload)) {
     stats[STAT_OVERLOADS]++;
-    st->err_re[n & 3] = 0;
-    st->err_im[n & 3] = 0;
+  } else if (held) {
   } else if (eq_mode == EQ_CMA) {
-    st->err_re[n & 3] = cma_re;
-    st->err_im[n & 3] = cma_im;
+    err_re = cma_re;
+    err_im = cma_im;
   } else if (eq_mode == EQ_LMS) {
-    st->err_re[n & 3] = dd_re;
-    st->err_im[n & 3] = dd_im;
-  } else {
-    st->err_re[n & 3] = 0;
-    st->err_im[n & 3] = 0;
+    err_re = dd_re;
+    err_im = dd_im;
   }
-  st->err_mode[n & 3] = eq_mode;
-  int64_t power = (dd_re * dd_re + dd_im * dd_im) >> 4;
-  st->avg = st->avg - (st->avg >> AVG_SHIFT) + (power > POWER_MAX ? POWER_MAX : power);
+  int slot = n & (LMS_DELAY - 1);
+  st->rot_re[slot] = err_re;
+  st->rot_im[slot] = err_im;
+  st->ff_re[slot] = sat(asr(err_re * c - err_im * s + (1 << 14), 15), 16);
+  st->ff_im[slot] = sat(asr(err_im * c + err_re * s + (1 << 14), 15), 16);
+  st->err_mode[slot] = eq_mode;
+
+  /* decision error power average, of symbols not held */
+  if (!held) {
+    int64_t power = (dd_re * dd_re + dd_im * dd_im) >> 4;
+    st->avg = st->avg - (st->avg >> AVG_SHIFT) + (power > POWER_MAX ? POWER_MAX : power);
+  }
   st->dec_re[n & (DEC_RING - 1)] = dre;
   st->dec_im[n & (DEC_RING - 1)] = dim;
   st->count = (n + 1) & (DEC_RING - 1);
 
-  *s_re = (int)sre;
-  *s_im = (int)sim;
+  /* phase detector: fourth power in constant modulus, decision directed in LMS */
+  int shift = nda_shift[o];
+  int64_t q_re = sat_nda(asr(zre + (1 << (shift - 1)), shift));
+  int64_t q_im = sat_nda(asr(zim + (1 << (shift - 1)), shift));
+  int64_t u = sat_nda(asr(q_re * q_re - q_im * q_im, 6));
+  int64_t v = sat_nda(asr(q_re * q_im, 6));
+  int nda_gate = !modulus_overload;
+  if (o == 1) nda_gate = nda_gate && modulus >= ((int64_t)14 << 18) && modulus <= ((int64_t)22 << 18);
+  int64_t lock_input = nda_gate ? (4 * v * v - u * u) * ((int64_t)1 << nda_scale[o]) : 0;
+  int64_t loop_error;
+  if (eq_mode == EQ_LMS)
+    loop_error = overload ? 0 : sat(asr(zim * dre - zre * dim, 3), 16) * ((int64_t)1 << dd_scale[o]);
+  else
+    loop_error = nda_gate ? -(u * v) * ((int64_t)1 << nda_scale[o]) : 0;
+  if (held) loop_error = 0;
+
+  /* loop filter, with the gain of the gear that the previous symbol left */
+  int runs = st->carrier_enable && (eq_mode == EQ_CMA || eq_mode == EQ_LMS);
+  if (runs) {
+    gain gn;
+    int j;
+    if (eq_mode == EQ_LMS) {
+      gn = st->track;
+      j = 0;
+      stats[STAT_DD]++;
+    } else if (st->gear == GEAR_NARROW) {
+      gn = st->narrow;
+      j = narrow_slow[o];
+      stats[STAT_NARROW]++;
+    } else {
+      gn = st->wide;
+      j = wide_slow[o];
+      stats[STAT_WIDE]++;
+    }
+    int64_t dp = asr(loop_error * gn.kp_mantissa * ((int64_t)1 << 20), gn.kp_shift + j);
+    int64_t di = clamp(asr(loop_error * gn.ki_mantissa * ((int64_t)1 << 20), gn.ki_shift + 2 * j), -STEP_LIMIT,
+                       STEP_LIMIT);
+    int offloading = st->carrier_track;
+    int64_t post = offloading ? clamp(asr(st->freq, st->offload_shift), -((int64_t)1 << 23), ((int64_t)1 << 23) - 1) : 0;
+    st->freq = clamp(st->freq + di - post, -FREQ_LIMIT, FREQ_LIMIT);
+    st->theta = (uint32_t)((uint64_t)st->theta + (uint64_t)dp + (uint64_t)(2 * st->freq));
+    if (offloading) {
+      *foff_valid = 1;
+      *foff = (int)post;
+      stats[STAT_POSTS]++;
+    }
+    if (!held) {
+      st->figure = (int32_t)((int64_t)st->figure - asr(st->figure, FIGURE_SHIFT) + lock_input);
+      if (st->figure >= NARROW_ENTER && st->gear == GEAR_WIDE) {
+        st->gear = GEAR_NARROW;
+        stats[STAT_TO_NARROW]++;
+      } else if (st->figure < WIDE_ENTER && st->gear == GEAR_NARROW) {
+        st->gear = GEAR_WIDE;
+        stats[STAT_TO_WIDE]++;
+      }
+    }
+  }
+  st->index[n & (INDEX_RING - 1)] = theta_index(st->theta);
+
+  /* held flag of the slot */
+  st->held_flag = st->first_of_slot ? held : (st->held_flag | held);
+  st->first_of_slot = 0;
+  st->slot_symbols++;
+  st->slot_held += held;
+  st->held_run = held ? st->held_run + 1 : 0;
+  stats[STAT_HELD] += held;
+
+  *z_re = (int)zre;
+  *z_im = (int)zim;
   *d_re = dre;
   *d_im = dim;
-  /* before LMS the phase error is the fourth-power one, -Im(y^4) / 4, on
-     the slicer input rounded to 8 bits; squares and cross product are cut
-     to 8 bits again before their product */
-  if (eq_mode != EQ_LMS) {
-    int shift = nda_shift[o];
-    int64_t q_re = sat_nda(asr(sre + (1 << (shift - 1)), shift));
-    int64_t q_im = sat_nda(asr(sim + (1 << (shift - 1)), shift));
-    int64_t diff = sat_nda(asr(q_re * q_re - q_im * q_im, 6));
-    int64_t half = sat_nda(asr(q_re * q_im, 6));
-    *perr = modulus_overload ? 0 : (int)(-(diff * half));
-  } else {
-    *perr = overload ? 0 : (int)sat(asr(sim * dre - sre * dim, 3), 16);
-  }
+  *d_hold = held;
   return 1;
 }
 
 int eqm_tap(int ch, int k, int part) { return (int)(part ? chans[ch].tap_im[k] : chans[ch].tap_re[k]); }
+int eqm_feedback(int ch, int k, int part) { return (int)(part ? chans[ch].fb_im[k] : chans[ch].fb_re[k]); }
 int eqm_line(int ch, int i, int part) { return (int)(part ? chans[ch].line[i].im : chans[ch].line[i].re); }
 int eqm_dec(int ch, int i, int part) { return part ? chans[ch].dec_im[i] : chans[ch].dec_re[i]; }
-int eqm_err(int ch, int i, int part) { return (int)(part ? chans[ch].err_im[i] : chans[ch].err_re[i]); }
+int eqm_err(int ch, int i, int part) { return (int)(part ? chans[ch].rot_im[i] : chans[ch].rot_re[i]); }
+int eqm_err_ff(int ch, int i, int part) { return (int)(part ? chans[ch].ff_im[i] : chans[ch].ff_re[i]); }
+int eqm_index(int ch, int i) { return chans[ch].index[i]; }
 int eqm_count(int ch) { return (int)chans[ch].count; }
 int eqm_err_mode(int ch, int i) { return chans[ch].err_mode[i]; }
 int eqm_avg(int ch) { return (int)chans[ch].avg; }
 int eqm_stat(int which) { return (int)stats[which]; }
 
-/* Lock post of the channel as it stands: bit 0 good, bit 1 bad. The figure
-   is weighted by order: twice up to 64-QAM, 1.5 times at 128-QAM. */
-int eqm_lock(int ch, int order, int enter, int exit_threshold) {
-  int64_t power = chans[ch].avg >> AVG_SHIFT, figure;
-  int o = order_index(order);
+/* Phase-loop and hold state, by the field numbers of the testbench */
+int eqm_loop(int ch, int field) {
+  chan_state *st = &chans[ch];
+  switch (field) {
+    case 0: return (int)st->theta;
+    case 1: return (int)st->freq;
+    case 2: return st->gear;
+    case 3: return (int)st->figure;
+    case 4: return st->hold_count;
+    case 5: return st->held_flag;
+    /* every symbol of the slot was held, and so were the four before it,
+       whose errors the slot's updates apply */
+    default: return st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY;
+  }
+}
+
+/* Lock post of the channel's slot as it stands: bit 0 good, bit 1 bad. The
+   figure is weighted by order: twice up to 64-QAM, 1.5 times at 128-QAM. */
+int eqm_lock(int ch, int enter, int exit_threshold) {
+  chan_state *st = &chans[ch];
+  int64_t power = st->avg >> AVG_SHIFT, figure;
+  int o = order_index(st->order);
   figure = o <= 2 ? 2 * power : o == 3 ? power + (power >> 1) : power;
-  return (figure < enter) | ((figure > exit_threshold) << 1);
+  if (st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY) stats[STAT_HELD_SLOTS]++;
+  if (st->held_flag) return 0;
+  int good = figure < enter && (st->eq_mode == EQ_LMS || st->gear == GEAR_NARROW);
+  return good | ((figure > exit_threshold) << 1);
 }
 
 #ifdef __cplusplus

@@ -42,6 +42,16 @@ void eqs_start(int ch, double offset) {
   carriers[ch].offset = offset;
 }
 
+/* A restart of the channel at the derotator: F, its phase and the mailbox
+   start from zero, the transmitted carrier runs on. */
+void eqs_restart(int ch) {
+  carrier *c = &carriers[ch];
+  c->loop_freq = 0;
+  c->derotation = 0;
+  c->mailbox = 0;
+  c->count = 0;
+}
+
 void eqs_step(int ch, double cycles) { carriers[ch].phase += cycles; }
 
 /* One T/2 sample through the carrier and the derotator. */

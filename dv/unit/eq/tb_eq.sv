@@ -6,6 +6,7 @@ module tb_eq
     parameter int NUM_CHANNELS = 2
 );
 
+  // SCHEDULE OF SETTINGS 1 TO 4
   localparam int FRAMES = 300;
   localparam int CMA_FRAME = 10;  // first frame in constant-modulus mode
   localparam int LMS_FRAME = 120;  // first frame in decision-directed mode
@@ -14,6 +15,40 @@ module tb_eq
   localparam int RESTART0_FRAME = 180;
   localparam int RESTART1_FRAME = 230;  // with a change of mode
   localparam int RESET_FRAME = 60;  // block reset inside the slot of channel 1
+
+  // SCHEDULE OF THE CARRIER SETTINGS
+  // The testbench sequences these channels as the acquisition sequencer does,
+  // on the model's lock posts.
+  localparam int LOOP_FRAMES = 1600;
+  localparam int PHASE_FRAMES = 40;  // frames of FREQ after AGC, counted from the channel's start
+  localparam int DD_LOCK_POSTS = 8;  // good posts in a row that set EQ_DD
+  localparam int DD_UNLOCK_POSTS = 4;  // bad posts in a row that clear it
+  localparam int DROP_FRAME = 700;  // EQ_DD cleared by the testbench, as a frame-lock fall
+  localparam int STEP_FRAME = 1000;  // carrier phase step
+  localparam int LOOP_RESTART0_FRAME = 1400;
+  localparam int LOOP_RESTART1_FRAME = 1460;
+
+  // Reset gains of the phase loop as the note gives them
+  localparam gain_t NOTE_WIDE = '{
+      kp_mantissa: 4'd6,
+      kp_shift: 5'd7,
+      ki_mantissa: 4'd7,
+      ki_shift: 5'd13
+  };
+  localparam gain_t NOTE_NARROW = '{
+      kp_mantissa: 4'd8,
+      kp_shift: 5'd10,
+      ki_mantissa: 4'd12,
+      ki_shift: 5'd19
+  };
+  localparam gain_t NOTE_TRK = '{
+      kp_mantissa: 4'd13,
+      kp_shift: 5'd13,
+      ki_mantissa: 4'd11,
+      ki_shift: 5'd20
+  };
+  localparam logic [4:0] NOTE_OFFLOAD = 5'd10;
+
   localparam int WATCHDOG_CYCLES = 2000;
   localparam int MAX_ERRORS = 20;
 
@@ -25,24 +60,48 @@ module tb_eq
     input int dfe,
     input int eq_mode,
     input int cma_step,
-    input int lms_step
+    input int lms_step,
+    input int carrier_enable,
+    input int carrier_track,
+    input int phase_wide,
+    input int phase_narrow,
+    input int carrier_trk,
+    input int offload_shift
   );
   import "DPI-C" function int eqm_sample(
     input  int ch,
+    input  int data_valid,
     input  int re,
     input  int im,
     input  int strobe,
+    input  int hold,
     output int s_re,
     output int s_im,
     output int d_re,
     output int d_im,
-    output int perr
+    output int d_hold,
+    output int foff_valid,
+    output int foff
   );
   import "DPI-C" function int eqm_stat(input int which);
   import "DPI-C" function int eqm_tap(
     input int ch,
     input int k,
     input int part
+  );
+  import "DPI-C" function int eqm_feedback(
+    input int ch,
+    input int k,
+    input int part
+  );
+  import "DPI-C" function int eqm_err_ff(
+    input int ch,
+    input int i,
+    input int part
+  );
+  import "DPI-C" function int eqm_index(
+    input int ch,
+    input int i
   );
   import "DPI-C" function int eqm_line(
     input int ch,
@@ -67,10 +126,40 @@ module tb_eq
   import "DPI-C" function int eqm_avg(input int ch);
   import "DPI-C" function int eqm_lock(
     input int ch,
-    input int order,
     input int enter,
     input int exit_threshold
   );
+  import "DPI-C" function int eqm_loop(
+    input int ch,
+    input int field
+  );
+
+  // CARRIER AND DEROTATOR
+  import "DPI-C" function void eqs_start(
+    input int  ch,
+    input real offset
+  );
+  import "DPI-C" function void eqs_restart(input int ch);
+  import "DPI-C" function void eqs_step(
+    input int  ch,
+    input real cycles
+  );
+  import "DPI-C" function void eqs_rotate(
+    input  int ch,
+    input  int re,
+    input  int im,
+    output int out_re,
+    output int out_im
+  );
+  import "DPI-C" function void eqs_post(
+    input int ch,
+    input int foff
+  );
+  import "DPI-C" function void eqs_slot(
+    input int ch,
+    input int apply
+  );
+  import "DPI-C" function real eqs_residual(input int ch);
 
   // DUT
   logic                           clk = 1'b0;
@@ -82,10 +171,10 @@ module tb_eq
   tok_t                           tok;
   logic                           dec_valid;
   dec_t                           dec;
-  logic                           perr_valid;
-  chan_t                          perr_chan;
-  epoch_t                         perr_epoch;
-  logic signed [            15:0] perr;
+  logic                           foff_valid;
+  chan_t                          foff_chan;
+  epoch_t                         foff_epoch;
+  logic signed [            23:0] foff;
   tune_t       [NUM_CHANNELS-1:0] tune;
   logic                           lock_valid;
   lock_post_t                     lock;
@@ -104,10 +193,10 @@ module tb_eq
       .i_tok       (tok),
       .o_dec_valid (dec_valid),
       .o_dec       (dec),
-      .o_perr_valid(perr_valid),
-      .o_perr_chan (perr_chan),
-      .o_perr_epoch(perr_epoch),
-      .o_perr      (perr),
+      .o_foff_valid(foff_valid),
+      .o_foff_chan (foff_chan),
+      .o_foff_epoch(foff_epoch),
+      .o_foff      (foff),
       .i_tune      (tune),
       .o_lock_valid(lock_valid),
       .o_lock      (lock)
@@ -120,55 +209,122 @@ module tb_eq
     int s_im;
     int d_re;
     int d_im;
-    int perr;
+    int hold;
   } expect_t;
 
-  expect_t dec_queue             [NUM_CHANNELS] [$];
-  int      perr_queue            [NUM_CHANNELS] [$];
-  int      errors = 0;
-  int      decisions = 0;
-  int      ctx_checks = 0;
-  int      cycle = 0;
-  int      last_dec_cycle = 0;
+  typedef struct {
+    int epoch;
+    int value;
+  } foff_expect_t;
+
+  expect_t      dec_queue          [NUM_CHANNELS]                                              [$];
+  foff_expect_t foff_queue         [NUM_CHANNELS]                                              [$];
+  int           errors = 0;
+  int           decisions = 0;
+  int           foff_posts = 0;
+  int           ctx_checks = 0;
+  int           cycle = 0;
+  int           last_dec_cycle = 0;
+  int           frames;
 
   // CHANNEL SETTINGS
-  qam_e    order                 [NUM_CHANNELS];
-  logic    dfe                   [NUM_CHANNELS];
-  int      epoch                 [NUM_CHANNELS];
-  logic    next_on               [NUM_CHANNELS];
-  logic    seen                  [NUM_CHANNELS];
-  logic    reset_due             [NUM_CHANNELS];
-  qam_e    order_after;
-  logic    dfe_after;
+  qam_e         order              [NUM_CHANNELS];
+  logic         dfe                [NUM_CHANNELS];
+  int           epoch              [NUM_CHANNELS];
+  logic         next_on            [NUM_CHANNELS];
+  logic         seen               [NUM_CHANNELS];
+  logic         reset_due          [NUM_CHANNELS];
+  loopctl_t     planned            [NUM_CHANNELS];  // loop controls of the channel's next slot
+  real          offset             [NUM_CHANNELS];  // cycles per T/2 sample
+  real          phase_step         [NUM_CHANNELS];  // cycles, at STEP_FRAME
+  qam_e         order_after;
+  logic         dfe_after;
+  int           restart0_frame;
+  int           restart1_frame;
+
+  // BENCH SEQUENCER OF THE CARRIER SETTINGS
+  int           start_frame        [NUM_CHANNELS];
+  logic         eq_dd              [NUM_CHANNELS];
+  int           good_run           [NUM_CHANNELS];
+  int           bad_run            [NUM_CHANNELS];
+  int           dd_rises = 0;
+  int           dd_falls = 0;
+
+  // LEVEL-STEP HOLD
+  // Setting 7 flags a span of beats on each channel and multiplies its
+  // samples by LEVEL_STEP, as a step that the AGC has not yet followed.
+  localparam int HOLD_BEATS = 40;
+  localparam int LEVEL_STEP = 10;
+  int hold_frame            [           3];
+  int hold_left             [NUM_CHANNELS];
+  int held_tokens = 0;
 
   // SYMBOL SOURCE
-  int      sym_prev_re           [NUM_CHANNELS];
-  int      sym_prev_im           [NUM_CHANNELS];
-  int      sym_cur_re            [NUM_CHANNELS];
-  int      sym_cur_im            [NUM_CHANNELS];
-  int      sym_next_re           [NUM_CHANNELS];
-  int      sym_next_im           [NUM_CHANNELS];
+  int sym_prev_re           [NUM_CHANNELS];
+  int sym_prev_im           [NUM_CHANNELS];
+  int sym_cur_re            [NUM_CHANNELS];
+  int sym_cur_im            [NUM_CHANNELS];
+  int sym_next_re           [NUM_CHANNELS];
+  int sym_next_im           [NUM_CHANNELS];
 
   // COVERAGE COUNTS
-  int      slots_7 = 0;
-  int      slots_8 = 0;
-  int      collisions = 0;
-  int      block_resets = 0;
-  int      saturated_inputs = 0;
-  int      saturated_taps = 0;
-  int      cfg;
-  int      last_beat_symbols = 0;
-  int      posts_good = 0;
-  int      posts_bad = 0;
-  int      posts_between = 0;
-  int      skipped_updates = 0;
-  int      feedback_clears = 0;
-  int      overload_drops = 0;
+  int slots_7 = 0;
+  int slots_8 = 0;
+  int collisions = 0;
+  int block_resets = 0;
+  int saturated_inputs = 0;
+  int saturated_taps = 0;
+  int cfg;
+  int last_beat_symbols = 0;
+  int posts_good = 0;
+  int posts_bad = 0;
+  int posts_between = 0;
+  int held_decisions = 0;
 
   // Events counted by the model
   localparam int STAT_SKIPPED = 0;  // updates skipped after a mode switch
   localparam int STAT_FB_CLEARS = 1;  // feedback taps cleared in constant modulus
   localparam int STAT_OVERLOADS = 2;  // overloaded symbols dropped from the update
+  localparam int STAT_WIDE = 3;  // phase-loop updates in the wide gear
+  localparam int STAT_NARROW = 4;  // in the narrow gear
+  localparam int STAT_DD = 5;  // decision directed
+  localparam int STAT_TO_NARROW = 6;  // switches from the wide to the narrow gear
+  localparam int STAT_TO_WIDE = 7;  // switches back
+  localparam int STAT_HELD = 8;  // symbols inside a hold span
+  localparam int STAT_POSTS = 9;  // offload posts
+  localparam int STAT_HELD_SLOTS = 10;  // slots whose symbols all fell in a hold span
+
+  // Phase-loop state of the model, for eqm_loop
+  localparam int LOOP_PHASE = 0;
+  localparam int LOOP_FREQ = 1;
+  localparam int LOOP_GEAR = 2;
+  localparam int LOOP_FIGURE = 3;
+  localparam int LOOP_HOLD = 4;  // hold count
+  localparam int LOOP_HELD = 5;  // held flag of the slot
+  localparam int LOOP_SLOT_HELD = 6;  // the slot and the four symbols before it were held
+
+  // CONTEXT LAYOUT
+  // Field offsets of the retired context from the least significant bit up,
+  // as the equalizer note lists them from the most significant bit down.
+  localparam int LINE_AT = 0;
+  localparam int FF_AT = LINE_AT + LINE_LEN * 32;
+  localparam int FB_AT = FF_AT + NUM_TAPS * 40;
+  localparam int DEC_AT = FB_AT + 8 * 40;
+  localparam int ERR_FF_AT = DEC_AT + DEC_RING * 10;
+  localparam int ERR_ROT_AT = ERR_FF_AT + LMS_DELAY * 32;
+  localparam int COUNT_AT = ERR_ROT_AT + LMS_DELAY * 32;
+  localparam int TAG_AT = COUNT_AT + 4;
+  localparam int INDEX_AT = TAG_AT + LMS_DELAY * 2;
+  localparam int THETA_AT = INDEX_AT + 4 * 10;
+  localparam int FREQ_AT = THETA_AT + 32;
+  localparam int GEAR_AT = FREQ_AT + 27;
+  localparam int FIGURE_AT = GEAR_AT + 1;
+  localparam int HOLD_AT = FIGURE_AT + 32;
+  localparam int HELD_AT = HOLD_AT + 7;
+  localparam int AVG_AT = HELD_AT + 1;
+  localparam int NOTE_CTX_W = AVG_AT + 28;
+
+  typedef logic [NOTE_CTX_W-1:0] ctx_bits_t;
 
   // EXPECTED LOCK POSTS
   // Taken from the model when the drain window of the channel's slot closes.
@@ -177,13 +333,50 @@ module tb_eq
     int   epoch;
     int   flags;
   } post_t;
-  post_t post_expect[NUM_CHANNELS];
+  post_t     post_expect          [NUM_CHANNELS];
 
+  // Retired context of the channel's previous slot, for the hold checks
+  ctx_bits_t last_ctx             [NUM_CHANNELS];
+  logic      last_valid           [NUM_CHANNELS];
+  int        post_sum             [NUM_CHANNELS];  // offload posts seen since
+  logic      slot_held_seen       [NUM_CHANNELS];  // a held decision since the last post
+  int        held_slot_checks = 0;
+  int        neutral_checks = 0;
+
+  function automatic logic loop_setting();
+    return cfg >= 5;
+  endfunction
+
+  // Setting 2 starts on the unused mode code, which acts as EQ_HOLD.
   function automatic eq_mode_e mode_of_frame(int frame);
-    if (frame < CMA_FRAME) return EQ_HOLD;
+    if (frame < CMA_FRAME) return (cfg == 2) ? eq_mode_e'(2'd3) : EQ_HOLD;
     if (frame < LMS_FRAME) return EQ_CMA;
     if (frame >= FALLBACK_FRAME && frame < RETURN_FRAME) return EQ_CMA;
     return EQ_LMS;
+  endfunction
+
+  // Loop controls of a channel's slot in a frame. Settings 1 to 4 keep the
+  // fixed mode schedule, with the carrier loop closed on some channels.
+  function automatic loopctl_t loopctl_of(int ch, int frame);
+    loopctl_t l;
+    int age;
+    l = '0;
+    if (!loop_setting()) begin
+      l.eq_mode = mode_of_frame(frame);
+      l.carrier_enable = (ch % 3 != 2);
+      l.carrier_track = (ch % 2 == 1);
+      return l;
+    end
+    age = frame - start_frame[ch];
+    if (age < CMA_FRAME) return l;
+    l.timing_enable  = 1'b1;
+    l.carrier_enable = 1'b1;
+    l.eq_mode        = EQ_CMA;
+    if (age < CMA_FRAME + PHASE_FRAMES) return l;
+    l.timing_track  = 1'b1;
+    l.carrier_track = 1'b1;
+    if (eq_dd[ch]) l.eq_mode = EQ_LMS;
+    return l;
   endfunction
 
   function automatic int limit_of(qam_e o);
@@ -211,10 +404,18 @@ module tb_eq
     return $urandom_range(64) - 32;
   endfunction
 
-  // Samples at two per symbol through a short echo, 512 LSBs per level.
-  task automatic make_sample(input int ch, input logic on_time, output cplx_t sample);
+  function automatic int clamp16(int v);
+    return v > 32767 ? 32767 : (v < -32768 ? -32768 : v);
+  endfunction
+
+  // Samples at two per symbol through a short echo, 512 LSBs per level,
+  // then through the carrier and the derotator.
+  task automatic make_sample(input int ch, input logic on_time, input logic step,
+                             output cplx_t sample);
     int re;
     int im;
+    int out_re;
+    int out_im;
     // setting 4 drives every saturation with full-scale noise
     if (cfg == 4) begin
       sample.re = 16'($urandom);
@@ -233,8 +434,13 @@ module tb_eq
       re = 300 * (sym_cur_re[ch] + sym_next_re[ch]) - 40 * sym_prev_re[ch] + noise();
       im = 300 * (sym_cur_im[ch] + sym_next_im[ch]) - 40 * sym_prev_im[ch] + noise();
     end
-    sample.re = 16'(re);
-    sample.im = 16'(im);
+    eqs_rotate(ch, re, im, out_re, out_im);
+    if (step) begin
+      out_re = clamp16(out_re * LEVEL_STEP);
+      out_im = clamp16(out_im * LEVEL_STEP);
+    end
+    sample.re = 16'(out_re);
+    sample.im = 16'(out_im);
   endtask
 
   // SLOT PLAN
@@ -267,16 +473,22 @@ module tb_eq
 
   // STIMULUS
   int          frame;
-  int          slot_beats;
   logic [15:0] plan_valid;
   logic [15:0] plan_strobe;
 
   initial begin
+    if ($bits(dut.u_ctx.o_retired) != NOTE_CTX_W)
+      $fatal(1, "context is %0d bits, the note lists %0d", $bits(dut.u_ctx.o_retired), NOTE_CTX_W);
     if (!$value$plusargs("cfg=%d", cfg)) cfg = 1;
+    frames = loop_setting() ? LOOP_FRAMES : FRAMES;
+    restart0_frame = loop_setting() ? LOOP_RESTART0_FRAME : RESTART0_FRAME;
+    restart1_frame = loop_setting() ? LOOP_RESTART1_FRAME : RESTART1_FRAME;
     // channels past the first two cycle through the orders
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       order[c] = qam_e'(c % 5);
-      dfe[c]   = c[0];
+      dfe[c] = c[0];
+      offset[c] = 0.0;
+      phase_step[c] = 0.0;
     end
     case (cfg)
       2: begin
@@ -295,6 +507,42 @@ module tb_eq
         order_after = QAM256;
         dfe_after = 1'b0;
       end
+      // Carrier offsets of about 0.4% of the symbol rate, as the frequency
+      // loop leaves them, and a phase step once the channel tracks.
+      5: begin
+        order[0] = QAM16;
+        dfe[0] = 1'b0;
+        order[1] = QAM16;
+        dfe[1] = 1'b1;
+        order_after = QAM16;
+        dfe_after = 1'b0;
+        offset[0] = 0.002;
+        offset[1] = -0.0015;
+        phase_step[0] = 0.05;
+        phase_step[1] = -0.04;
+      end
+      6: begin
+        order[0] = QAM256;
+        dfe[0] = 1'b1;
+        order[1] = QAM256;
+        dfe[1] = 1'b0;
+        order_after = QAM256;
+        dfe_after = 1'b1;
+        offset[0] = 0.002;
+        offset[1] = -0.0015;
+        phase_step[0] = 0.02;
+        phase_step[1] = -0.02;
+      end
+      7: begin
+        order[0] = QAM16;
+        dfe[0] = 1'b0;
+        order[1] = QAM256;
+        dfe[1] = 1'b1;
+        order_after = QAM256;
+        dfe_after = 1'b0;
+        offset[0] = 0.001;
+        offset[1] = -0.0005;
+      end
       default: begin
         order[0] = QAM16;
         dfe[0] = 1'b0;
@@ -305,12 +553,24 @@ module tb_eq
       end
     endcase
 
+    // hold spans: one in the fourth-power gears, two once decision directed
+    hold_frame = '{300, 900, 1200};
+
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       eqm_reset(c);
+      eqs_start(c, offset[c]);
       epoch[c] = c;
       next_on[c] = 1'b1;
       seen[c] = 1'b0;
       reset_due[c] = 1'b0;
+      start_frame[c] = 0;
+      eq_dd[c] = 1'b0;
+      good_run[c] = 0;
+      bad_run[c] = 0;
+      hold_left[c] = 0;
+      last_valid[c] = 1'b0;
+      post_sum[c] = 0;
+      slot_held_seen[c] = 1'b0;
       sym_prev_re[c] = 0;
       sym_prev_im[c] = 0;
       sym_cur_re[c] = 0;
@@ -319,11 +579,15 @@ module tb_eq
       mode[c] = '0;
       mode[c].order = order[c];
       mode[c].dfe = dfe[c];
-      loopctl[c] = '0;
-      loopctl[c].eq_mode = EQ_HOLD;
+      planned[c] = loopctl_of(c, 0);
+      loopctl[c] = planned[c];
       tune[c] = '0;
       tune[c].eq_enter = EQ_ENTER_RESET;
       tune[c].eq_exit = EQ_EXIT_RESET;
+      tune[c].carrier_trk = NOTE_TRK;
+      tune[c].phase_wide = NOTE_WIDE;
+      tune[c].phase_narrow = NOTE_NARROW;
+      tune[c].offload_shift = NOTE_OFFLOAD;
       post_expect[c].check = 1'b0;
     end
 
@@ -339,6 +603,25 @@ module tb_eq
         tune[0].cma_step = 5'd16;
         tune[0].lms_step = 5'd14;
         tune[1].cma_step = 5'd15;
+        tune[1].phase_wide = '{
+            kp_mantissa: 4'd9,
+            kp_shift: 5'd6,
+            ki_mantissa: 4'd5,
+            ki_shift: 5'd10
+        };
+        tune[1].phase_narrow = '{
+            kp_mantissa: 4'd3,
+            kp_shift: 5'd9,
+            ki_mantissa: 4'd9,
+            ki_shift: 5'd16
+        };
+        tune[1].carrier_trk = '{
+            kp_mantissa: 4'd7,
+            kp_shift: 5'd12,
+            ki_mantissa: 4'd15,
+            ki_shift: 5'd18
+        };
+        tune[1].offload_shift = 5'd6;
       end
       // Errors of overloaded symbols are dropped, so only a large step
       // drives the taps into saturation.
@@ -351,6 +634,11 @@ module tb_eq
       default: ;
     endcase
 
+    // the package's reset constants against the note
+    if (PHASE_GAIN_WIDE_RESET != NOTE_WIDE || PHASE_GAIN_NARROW_RESET != NOTE_NARROW
+        || OFFLOAD_SHIFT_RESET != NOTE_OFFLOAD)
+      report_error("phase-loop reset constants of the package differ from the note");
+
     rst_n = 1'b0;
     restart = '0;
     tok_valid = 1'b0;
@@ -361,12 +649,12 @@ module tb_eq
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    for (frame = 0; frame < FRAMES; frame++) begin
+    for (frame = 0; frame < frames; frame++) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         logic  collide_here;
         logic  collide_next;
         cplx_t sample;
-        int s_re, s_im, d_re, d_im, p;
+        int s_re, s_im, d_re, d_im, d_hold, post_valid, post;
 
         // The second-last channel ends its slot on an on-time sample and the last channel starts with one.
         collide_here = (frame % 3 == 1);
@@ -375,16 +663,37 @@ module tb_eq
                   (ch == NUM_CHANNELS - 1) && collide_next, plan_valid, plan_strobe);
         if (ch == NUM_CHANNELS - 1 && collide_here && plan_valid[0] && plan_strobe[0]) collisions++;
 
+        if (loop_setting() && frame == STEP_FRAME) eqs_step(ch, phase_step[ch]);
+        if (cfg == 7 && ch < 2 && frame inside {hold_frame[0], hold_frame[1], hold_frame[2]})
+          hold_left[ch] = HOLD_BEATS;
+
         for (int beat = 0; beat < SLOT_BEATS; beat++) begin
           tok_t t;
+          logic held;
           if (frame == RESET_FRAME && ch == 1 && beat == 5) begin
             block_reset();
             break;
           end
-          // settings of the slot, as the stage samples them at its swap
-          if (beat == 0)
-            eqm_slot(ch, int'(order[ch]), int'(dfe[ch]), int'(mode_of_frame(frame)),
-                     int'(tune[ch].cma_step), int'(tune[ch].lms_step));
+
+          // settings of the slot, as the stage samples them at its swap, and
+          // the derotator's mailbox read
+          if (beat == 0) begin
+            eqm_slot(ch, int'(order[ch]), int'(dfe[ch]), int'(planned[ch].eq_mode),
+                     int'(tune[ch].cma_step), int'(tune[ch].lms_step),
+                     int'(planned[ch].carrier_enable), int'(planned[ch].carrier_track),
+                     int'(tune[ch].phase_wide), int'(tune[ch].phase_narrow),
+                     int'(tune[ch].carrier_trk), int'(tune[ch].offload_shift));
+            eqs_slot(ch, int'(planned[ch].carrier_enable && planned[ch].carrier_track));
+          end
+
+          // a hold span starts at beat 5 of its slot
+          held = 1'b0;
+          if (hold_left[ch] > 0 && (hold_left[ch] < HOLD_BEATS || beat >= 5)) begin
+            held = 1'b1;
+            hold_left[ch]--;
+            held_tokens++;
+          end
+
           t = '0;
           t.hdr.chan = chan_t'(ch);
           t.hdr.epoch = epoch_t'(epoch[ch]);
@@ -393,25 +702,29 @@ module tb_eq
           t.hdr.last = (beat == SLOT_BEATS - 1);
           t.data_valid = plan_valid[beat];
           t.strobe = plan_strobe[beat];
-          if (plan_valid[beat]) begin
-            make_sample(ch, plan_strobe[beat], sample);
-            t.data = sample;
-            if (eqm_sample(
-                    ch,
-                    int'(sample.re),
-                    int'(sample.im),
-                    int'(plan_strobe[beat]),
-                    s_re,
-                    s_im,
-                    d_re,
-                    d_im,
-                    p
-                ) != 0) begin
-              dec_queue[ch].push_back('{epoch[ch], s_re, s_im, d_re, d_im, p});
-              perr_queue[ch].push_back(p);
-            end
-          end else begin
-            t.data = '{re: 16'($urandom), im: 16'($urandom)};
+          t.hold = held;
+          if (plan_valid[beat]) make_sample(ch, plan_strobe[beat], held, sample);
+          else sample = '{re: 16'($urandom), im: 16'($urandom)};
+          t.data = sample;
+          if (eqm_sample(
+                  ch,
+                  int'(plan_valid[beat]),
+                  int'(sample.re),
+                  int'(sample.im),
+                  int'(plan_strobe[beat]),
+                  int'(held),
+                  s_re,
+                  s_im,
+                  d_re,
+                  d_im,
+                  d_hold,
+                  post_valid,
+                  post
+              ) != 0)
+            dec_queue[ch].push_back('{epoch[ch], s_re, s_im, d_re, d_im, d_hold});
+          if (post_valid != 0) begin
+            foff_queue[ch].push_back('{epoch[ch], post});
+            eqs_post(ch, post);
           end
 
           tok_valid <= 1'b1;
@@ -419,7 +732,7 @@ module tb_eq
 
           // A change of the loop controls inside the channel's own slot must
           // wait for its next slot, so scramble them here.
-          if (beat == 3) loopctl[ch].eq_mode <= eq_mode_e'($urandom_range(3));
+          if (beat == 3) loopctl[ch] <= loopctl_t'($urandom);
 
           // loop controls of the next channel, well ahead of its slot
           if (beat == 8) begin
@@ -427,15 +740,16 @@ module tb_eq
             int next_frame;
             next_ch = (ch + 1) % NUM_CHANNELS;
             next_frame = (next_ch == 0) ? frame + 1 : frame;
-            loopctl[next_ch].eq_mode <= mode_of_frame(next_frame);
+            planned[next_ch] = loopctl_of(next_ch, next_frame);
+            loopctl[next_ch] <= planned[next_ch];
           end
 
           // restarts in the channel's own slot
-          if (beat == 8 && ch == 0 && frame == RESTART0_FRAME) begin
+          if (beat == 8 && ch == 0 && frame == restart0_frame) begin
             restart[0] <= 1'b1;
             reset_due[0] = 1'b1;
           end
-          if (beat == 8 && ch == 1 && frame == RESTART1_FRAME) begin
+          if (beat == 8 && ch == 1 && frame == restart1_frame) begin
             restart[1] <= 1'b1;
             reset_due[1] = 1'b1;
           end
@@ -447,6 +761,13 @@ module tb_eq
         end
         if (frame == RESET_FRAME && ch == 1) break;
         seen[ch] = 1'b1;
+
+        // a frame-lock fall drops EQ_DD
+        if (loop_setting() && frame == DROP_FRAME && eq_dd[ch]) begin
+          eq_dd[ch] = 1'b0;
+          good_run[ch] = 0;
+          dd_falls++;
+        end
       end
     end
 
@@ -470,7 +791,7 @@ module tb_eq
     finish_test();
   end
 
-  // DECISION AND PHASE-ERROR CHECKS
+  // DECISION AND OFFLOAD CHECKS
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && dec_valid) begin
@@ -484,36 +805,51 @@ module tb_eq
       end else begin
         e = dec_queue[ch].pop_front();
         if (dec.slicer_in.re == 16'sh7fff || dec.slicer_in.re == 16'sh8000) saturated_inputs++;
+        if (dec.hold) begin
+          held_decisions++;
+          slot_held_seen[ch] = 1'b1;
+        end
         if (int'(dec.epoch) != (e.epoch % 16) || int'(dec.slicer_in.re) != e.s_re
             || int'(dec.slicer_in.im) != e.s_im || int'(dec.re) != e.d_re
-            || int'(dec.im) != e.d_im) begin
+            || int'(dec.im) != e.d_im || int'(dec.hold) != e.hold) begin
           report_error($sformatf(
-                       "ch %0d decision: got epoch %0d in (%0d,%0d) level (%0d,%0d), expected epoch %0d in (%0d,%0d) level (%0d,%0d)",
+                       "ch %0d decision: got epoch %0d in (%0d,%0d) level (%0d,%0d) hold %0d, expected epoch %0d in (%0d,%0d) level (%0d,%0d) hold %0d",
                        ch,
                        dec.epoch,
                        dec.slicer_in.re,
                        dec.slicer_in.im,
                        dec.re,
                        dec.im,
+                       dec.hold,
                        e.epoch % 16,
                        e.s_re,
                        e.s_im,
                        e.d_re,
-                       e.d_im
+                       e.d_im,
+                       e.hold
                        ));
         end
       end
     end
-    if (rst_n && perr_valid) begin
+    if (rst_n && foff_valid) begin
       int ch;
-      int p;
-      ch = int'(perr_chan);
-      if (ch >= NUM_CHANNELS || perr_queue[ch].size() == 0) begin
-        report_error($sformatf("unexpected phase error on channel %0d", ch));
+      foff_expect_t e;
+      ch = int'(foff_chan);
+      foff_posts++;
+      if (ch < NUM_CHANNELS) post_sum[ch] += int'(foff);
+      if (ch >= NUM_CHANNELS || foff_queue[ch].size() == 0) begin
+        report_error($sformatf("unexpected offload post on channel %0d", ch));
       end else begin
-        p = perr_queue[ch].pop_front();
-        if (int'(perr) != p)
-          report_error($sformatf("ch %0d phase error %0d, expected %0d", ch, perr, p));
+        e = foff_queue[ch].pop_front();
+        if (int'(foff) != e.value || int'(foff_epoch) != e.epoch % 16)
+          report_error($sformatf(
+                       "ch %0d offload post %0d epoch %0d, expected %0d epoch %0d",
+                       ch,
+                       foff,
+                       foff_epoch,
+                       e.value,
+                       e.epoch % 16
+                       ));
       end
     end
   end
@@ -529,15 +865,21 @@ module tb_eq
       int ch;
       ch = int'(dut.u_ctx.o_retired_chan);
       if (ch < NUM_CHANNELS && seen[ch]) begin
-        check_context(ch, eq_ctx_t'(dut.u_ctx.o_retired));
+        check_context(ch, ctx_bits_t'(dut.u_ctx.o_retired));
         post_expect[ch].check = 1'b1;
         post_expect[ch].epoch = epoch[ch];
-        post_expect[ch].flags =
-            eqm_lock(ch, int'(order[ch]), int'(tune[ch].eq_enter), int'(tune[ch].eq_exit));
+        post_expect[ch].flags = eqm_lock(ch, int'(tune[ch].eq_enter), int'(tune[ch].eq_exit));
+        sequence_post(ch, post_expect[ch].flags);
         if (reset_due[ch]) begin
           eqm_reset(ch);
-          reset_due[ch] = 1'b0;
+          eqs_restart(ch);
+          reset_due[ch]  = 1'b0;
+          last_valid[ch] = 1'b0;
           epoch[ch]++;
+          start_frame[ch] = frame + 1;
+          eq_dd[ch] = 1'b0;
+          good_run[ch] = 0;
+          bad_run[ch] = 0;
           if (ch == 1) begin
             order[1] = order_after;
             dfe[1]   = dfe_after;
@@ -549,6 +891,30 @@ module tb_eq
     end
   end
 
+  // The lock runs of the acquisition sequencer: EQ_DD rises on a run of good
+  // posts once the channel tracks, and falls on a run of bad ones.
+  task automatic sequence_post(input int ch, input int flags);
+    if (!loop_setting()) return;
+    if (flags == 1) begin
+      good_run[ch]++;
+      bad_run[ch] = 0;
+    end else if (flags == 2) begin
+      bad_run[ch]++;
+      good_run[ch] = 0;
+    end else begin
+      good_run[ch] = 0;
+      bad_run[ch]  = 0;
+    end
+    if (!eq_dd[ch] && good_run[ch] >= DD_LOCK_POSTS && planned[ch].carrier_track) begin
+      eq_dd[ch] = 1'b1;
+      dd_rises++;
+    end
+    if (eq_dd[ch] && bad_run[ch] >= DD_UNLOCK_POSTS) begin
+      eq_dd[ch] = 1'b0;
+      dd_falls++;
+    end
+  endtask
+
   // LOCK POSTS
   always @(posedge clk) begin
     if (rst_n && lock_valid) begin
@@ -559,6 +925,13 @@ module tb_eq
       if (flags == 1) posts_good++;
       if (flags == 2) posts_bad++;
       if (flags == 0) posts_between++;
+      if (ch < NUM_CHANNELS && slot_held_seen[ch]) begin
+        neutral_checks++;
+        if (flags != 0)
+          report_error($sformatf("ch %0d: lock post %0d for a slot with a held decision", ch, flags
+                       ));
+      end
+      if (ch < NUM_CHANNELS) slot_held_seen[ch] = 1'b0;
       if (ch < NUM_CHANNELS && post_expect[ch].check) begin
         post_expect[ch].check = 1'b0;
         if (int'(lock.epoch) != post_expect[ch].epoch % 16 || flags != post_expect[ch].flags)
@@ -575,53 +948,132 @@ module tb_eq
     end
   end
 
-  task automatic check_context(input int ch, input eq_ctx_t ctx);
+  function automatic int field_of(input ctx_bits_t r, input int lsb, input int width,
+                                  input bit is_signed);
+    ctx_bits_t shifted;
+    longint    value;
+    shifted = r >> lsb;
+    value   = longint'(shifted[63:0]) & ((64'sd1 <<< width) - 1);
+    if (is_signed && value[width-1]) value = value - (64'sd1 <<< width);
+    return int'(value);
+  endfunction
+
+  // Part of a complex field of 2 x width bits, real part above
+  function automatic int part_of(input ctx_bits_t r, input int lsb, input int width,
+                                 input int part);
+    return field_of(r, part ? lsb : lsb + width, width, 1'b1);
+  endfunction
+
+  task automatic check_context(input int ch, input ctx_bits_t ctx);
     int bad;
     bad = 0;
     ctx_checks++;
-    if (int'(ctx.count) != eqm_count(ch)) bad++;
-    if (int'(ctx.avg) != eqm_avg(ch)) bad++;
+    if (field_of(ctx, COUNT_AT, 4, 0) != eqm_count(ch)) bad++;
+    if (field_of(ctx, AVG_AT, 28, 0) != eqm_avg(ch)) bad++;
     for (int i = 0; i < LMS_DELAY; i++) begin
-      if (int'(ctx.err_mode[i]) != eqm_err_mode(ch, i)) bad++;
-    end
-    for (int i = 0; i < LMS_DELAY; i++) begin
-      if (int'(ctx.err[i].re) != eqm_err(ch, i, 0) || int'(ctx.err[i].im) != eqm_err(ch, i, 1))
-        bad++;
+      if (field_of(ctx, TAG_AT + 2 * i, 2, 0) != eqm_err_mode(ch, i)) bad++;
+      for (int part = 0; part < 2; part++) begin
+        if (part_of(ctx, ERR_ROT_AT + 32 * i, 16, part) != eqm_err(ch, i, part)) bad++;
+        if (part_of(ctx, ERR_FF_AT + 32 * i, 16, part) != eqm_err_ff(ch, i, part)) bad++;
+      end
     end
     for (int i = 0; i < DEC_RING; i++) begin
-      if (int'(ctx.dec[i].re) != eqm_dec(ch, i, 0) || int'(ctx.dec[i].im) != eqm_dec(ch, i, 1))
-        bad++;
+      for (int part = 0; part < 2; part++)
+      if (part_of(ctx, DEC_AT + 10 * i, 5, part) != eqm_dec(ch, i, part)) bad++;
     end
     for (int k = 0; k < NUM_TAPS; k++) begin
-      if (ctx.taps[k].re == TAP_W'((1 << (TAP_W - 1)) - 1) || ctx.taps[k].re == TAP_W'(1 << (TAP_W - 1)))
-        saturated_taps++;
-      if (int'(ctx.taps[k].re) != eqm_tap(
-              ch, k, 0
-          ) || int'(ctx.taps[k].im) != eqm_tap(
-              ch, k, 1
-          )) begin
-        if (bad < 3)
-          $display(
-              "  tap %0d: (%0d,%0d) expected (%0d,%0d)",
-              k,
-              ctx.taps[k].re,
-              ctx.taps[k].im,
-              eqm_tap(
-                  ch, k, 0
-              ),
-              eqm_tap(
-                  ch, k, 1
-              )
-          );
-        bad++;
+      if (part_of(ctx, FF_AT + 40 * k, 20, 0) inside {(1 << 19) - 1, -(1 << 19)}) saturated_taps++;
+      for (int part = 0; part < 2; part++) begin
+        if (part_of(ctx, FF_AT + 40 * k, 20, part) != eqm_tap(ch, k, part)) begin
+          if (bad < 3)
+            $display(
+                "  tap %0d part %0d: %0d expected %0d",
+                k,
+                part,
+                part_of(
+                    ctx, FF_AT + 40 * k, 20, part
+                ),
+                eqm_tap(
+                    ch, k, part
+                )
+            );
+          bad++;
+        end
+      end
+    end
+    for (int k = 0; k < 8; k++) begin
+      for (int part = 0; part < 2; part++) begin
+        if (part_of(ctx, FB_AT + 40 * k, 20, part) != eqm_feedback(ch, k, part)) begin
+          if (bad < 3)
+            $display(
+                "  feedback tap b_%0d part %0d: %0d expected %0d",
+                k + 1,
+                part,
+                part_of(
+                    ctx, FB_AT + 40 * k, 20, part
+                ),
+                eqm_feedback(
+                    ch, k, part
+                )
+            );
+          bad++;
+        end
       end
     end
     for (int i = 0; i < LINE_LEN; i++) begin
-      if (int'(ctx.line[i].re) != eqm_line(ch, i, 0) || int'(ctx.line[i].im) != eqm_line(ch, i, 1))
-        bad++;
+      for (int part = 0; part < 2; part++)
+      if (part_of(ctx, LINE_AT + 32 * i, 16, part) != eqm_line(ch, i, part)) bad++;
     end
+    bad += check_loop(ch, ctx);
     if (bad != 0)
       report_error($sformatf("ch %0d context after its slot: %0d fields differ", ch, bad));
+    check_hold(ch, ctx);
+    last_ctx[ch]   = ctx;
+    last_valid[ch] = 1'b1;
+    post_sum[ch]   = 0;
+  endtask
+
+  // Phase loop and hold fields of the context against the model
+  function automatic int check_loop(input int ch, input ctx_bits_t ctx);
+    int bad;
+    int got [7];
+    got[LOOP_PHASE] = field_of(ctx, THETA_AT, 32, 0);
+    got[LOOP_FREQ] = field_of(ctx, FREQ_AT, 27, 1);
+    got[LOOP_GEAR] = field_of(ctx, GEAR_AT, 1, 0);
+    got[LOOP_FIGURE] = field_of(ctx, FIGURE_AT, 32, 1);
+    got[LOOP_HOLD] = field_of(ctx, HOLD_AT, 7, 0);
+    got[LOOP_HELD] = field_of(ctx, HELD_AT, 1, 0);
+    bad = 0;
+    for (int f = LOOP_PHASE; f <= LOOP_HELD; f++) begin
+      if (got[f] != eqm_loop(ch, f)) begin
+        $display("  loop field %0d: %0d expected %0d", f, got[f], eqm_loop(ch, f));
+        bad++;
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (field_of(ctx, INDEX_AT + 10 * i, 10, 0) != eqm_index(ch, i)) begin
+        $display("  rotator index P[%0d]: %0d expected %0d", i, field_of(ctx, INDEX_AT + 10 * i,
+                                                                         10, 0), eqm_index(ch, i));
+        bad++;
+      end
+    end
+    return bad;
+  endfunction
+
+  // A slot whose symbols, and the four before them, all fell in a hold span
+  // leaves the taps, the averages and the gear as the slot before left them,
+  // and its frequency term moves by the offload posts alone.
+  task automatic check_hold(input int ch, input ctx_bits_t ctx);
+    if (!last_valid[ch] || eqm_loop(ch, LOOP_SLOT_HELD) == 0) return;
+    held_slot_checks++;
+    if (ctx[FF_AT+:(NUM_TAPS+8)*40] != last_ctx[ch][FF_AT+:(NUM_TAPS+8)*40])
+      report_error($sformatf("ch %0d: taps moved in a held slot", ch));
+    if (ctx[GEAR_AT+:33] != last_ctx[ch][GEAR_AT+:33] || ctx[AVG_AT+:28] != last_ctx[ch][AVG_AT+:28])
+      report_error($sformatf("ch %0d: an average or the gear moved in a held slot", ch));
+    if (field_of(ctx, FREQ_AT, 27, 1) != field_of(last_ctx[ch], FREQ_AT, 27, 1) - post_sum[ch])
+      report_error($sformatf(
+                   "ch %0d: phase-loop frequency moved by other than its offload in a held slot", ch
+                   ));
   endtask
 
   // Results still in flight are lost, and the scheduler starts again with
@@ -632,12 +1084,20 @@ module tb_eq
     repeat (2) @(posedge clk);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       dec_queue[c].delete();
-      perr_queue[c].delete();
+      foff_queue[c].delete();
       eqm_reset(c);
+      eqs_restart(c);
       seen[c] = 1'b0;
       reset_due[c] = 1'b0;
+      last_valid[c] = 1'b0;
+      slot_held_seen[c] = 1'b0;
+      start_frame[c] = frame + 1;
+      eq_dd[c] = 1'b0;
+      good_run[c] = 0;
+      bad_run[c] = 0;
     end
-    loopctl[0].eq_mode <= mode_of_frame(frame + 1);
+    planned[0] = loopctl_of(0, frame + 1);
+    loopctl[0] <= planned[0];
     block_resets++;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -656,14 +1116,17 @@ module tb_eq
   end
 
   task automatic finish_test();
+    int skipped_updates;
+    int feedback_clears;
+    int overload_drops;
     skipped_updates = eqm_stat(STAT_SKIPPED);
     feedback_clears = eqm_stat(STAT_FB_CLEARS);
     overload_drops  = eqm_stat(STAT_OVERLOADS);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (dec_queue[c].size() != 0)
         report_error($sformatf("ch %0d: %0d decisions never came", c, dec_queue[c].size()));
-      if (perr_queue[c].size() != 0)
-        report_error($sformatf("ch %0d: %0d phase errors never came", c, perr_queue[c].size()));
+      if (foff_queue[c].size() != 0)
+        report_error($sformatf("ch %0d: %0d offload posts never came", c, foff_queue[c].size()));
     end
     if (slots_7 == 0 || slots_8 == 0 || collisions == 0 || last_beat_symbols == 0 || block_resets == 0)
       report_error($sformatf(
@@ -673,13 +1136,28 @@ module tb_eq
                    collisions
                    ));
     $display(
-        "cfg %0d, %0d channels: %0d decisions, %0d context checks, slots with 7 symbols %0d, with 8 %0d, collisions %0d",
-        cfg, NUM_CHANNELS, decisions, ctx_checks, slots_7, slots_8, collisions);
+        "cfg %0d, %0d channels: %0d decisions, %0d offload posts, %0d context checks, slots with 7 symbols %0d, with 8 %0d, collisions %0d",
+        cfg, NUM_CHANNELS, decisions, foff_posts, ctx_checks, slots_7, slots_8, collisions);
     $display("saturated slicer inputs %0d, saturated taps in context checks %0d", saturated_inputs,
              saturated_taps);
     $display("lock posts: good %0d, bad %0d, between %0d", posts_good, posts_bad, posts_between);
     $display("updates skipped after a mode switch %0d, feedback clears %0d, overloads %0d",
              skipped_updates, feedback_clears, overload_drops);
+    $display(
+        "phase loop: wide %0d, narrow %0d, decision directed %0d, to narrow %0d, to wide %0d; EQ_DD rises %0d, falls %0d",
+        eqm_stat(STAT_WIDE), eqm_stat(STAT_NARROW), eqm_stat(STAT_DD), eqm_stat(STAT_TO_NARROW),
+        eqm_stat(STAT_TO_WIDE), dd_rises, dd_falls);
+    $display(
+        "hold: %0d tokens flagged, %0d symbols held, %0d decisions flagged, %0d held slots checked, %0d neutral posts checked",
+        held_tokens, eqm_stat(STAT_HELD), held_decisions, held_slot_checks, neutral_checks);
+    for (int c = 0; c < NUM_CHANNELS && c < 2; c++)
+      $display(
+          "ch %0d: frequency left at the equalizer input %0.6f cycles per symbol",
+          c,
+          eqs_residual(
+              c
+          )
+      );
     if (cfg == 4 && overload_drops == 0) report_error("no overloaded symbol");
     if (skipped_updates == 0 || feedback_clears == 0)
       report_error($sformatf(
@@ -698,6 +1176,21 @@ module tb_eq
       report_error(
           $sformatf(
           "saturation not reached: %0d slicer inputs, %0d taps", saturated_inputs, saturated_taps));
+    if (loop_setting() && (eqm_stat(
+            STAT_WIDE
+        ) == 0 || eqm_stat(
+            STAT_NARROW
+        ) == 0 || eqm_stat(
+            STAT_DD
+        ) == 0 || eqm_stat(
+            STAT_TO_NARROW
+        ) == 0 || eqm_stat(
+            STAT_POSTS
+        ) == 0 || dd_rises == 0))
+      report_error("phase loop missed a gear, the switch to narrow, EQ_DD or an offload post");
+    if (cfg == 7 && (held_decisions == 0 || held_slot_checks == 0 || neutral_checks == 0))
+      report_error(
+          "hold setting saw no held decision, no wholly held slot or no post of a held slot");
     if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
     $display("PASSED");
     $finish;
