@@ -54,6 +54,8 @@ void eqs_restart(int ch) {
 
 void eqs_step(int ch, double cycles) { carriers[ch].phase += cycles; }
 
+void eqs_offset(int ch, double offset) { carriers[ch].offset = offset; }
+
 /* One T/2 sample through the carrier and the derotator. */
 void eqs_rotate(int ch, int re, int im, int *out_re, int *out_im) {
   carrier *c = &carriers[ch];

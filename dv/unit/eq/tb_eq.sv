@@ -25,6 +25,7 @@ module tb_eq
   localparam int DD_UNLOCK_POSTS = 4;  // bad posts in a row that clear it
   localparam int DROP_FRAME = 700;  // EQ_DD cleared by the testbench, as a frame-lock fall
   localparam int STEP_FRAME = 1000;  // carrier phase step
+  localparam int JUMP_FRAME = 850;  // carrier frequency step
   localparam int LOOP_RESTART0_FRAME = 1400;
   localparam int LOOP_RESTART1_FRAME = 1460;
 
@@ -140,6 +141,10 @@ module tb_eq
     input real offset
   );
   import "DPI-C" function void eqs_restart(input int ch);
+  import "DPI-C" function void eqs_offset(
+    input int  ch,
+    input real offset
+  );
   import "DPI-C" function void eqs_step(
     input int  ch,
     input real cycles
@@ -237,6 +242,7 @@ module tb_eq
   loopctl_t     planned            [NUM_CHANNELS];  // loop controls of the channel's next slot
   real          offset             [NUM_CHANNELS];  // cycles per T/2 sample
   real          phase_step         [NUM_CHANNELS];  // cycles, at STEP_FRAME
+  real          offset_after       [NUM_CHANNELS];  // cycles per T/2 sample, from JUMP_FRAME
   qam_e         order_after;
   logic         dfe_after;
   int           restart0_frame;
@@ -247,6 +253,7 @@ module tb_eq
   logic         eq_dd              [NUM_CHANNELS];
   int           good_run           [NUM_CHANNELS];
   int           bad_run            [NUM_CHANNELS];
+  int           last_gear          [NUM_CHANNELS];
   int           dd_rises = 0;
   int           dd_falls = 0;
 
@@ -489,6 +496,7 @@ module tb_eq
       dfe[c] = c[0];
       offset[c] = 0.0;
       phase_step[c] = 0.0;
+      offset_after[c] = 0.0;
     end
     case (cfg)
       2: begin
@@ -520,6 +528,10 @@ module tb_eq
         offset[1] = -0.0015;
         phase_step[0] = 0.05;
         phase_step[1] = -0.04;
+        // a frequency step on channel 1 that the decision-directed gear
+        // cannot follow, so the loop falls back and turns wide again
+        offset_after[0] = 0.002;
+        offset_after[1] = 0.0025;
       end
       6: begin
         order[0] = QAM256;
@@ -532,6 +544,8 @@ module tb_eq
         offset[1] = -0.0015;
         phase_step[0] = 0.02;
         phase_step[1] = -0.02;
+        offset_after[0] = 0.002;
+        offset_after[1] = -0.0015;
       end
       7: begin
         order[0] = QAM16;
@@ -542,6 +556,8 @@ module tb_eq
         dfe_after = 1'b0;
         offset[0] = 0.001;
         offset[1] = -0.0005;
+        offset_after[0] = 0.001;
+        offset_after[1] = -0.0005;
       end
       default: begin
         order[0] = QAM16;
@@ -567,6 +583,7 @@ module tb_eq
       eq_dd[c] = 1'b0;
       good_run[c] = 0;
       bad_run[c] = 0;
+      last_gear[c] = 0;
       hold_left[c] = 0;
       last_valid[c] = 1'b0;
       post_sum[c] = 0;
@@ -664,6 +681,7 @@ module tb_eq
         if (ch == NUM_CHANNELS - 1 && collide_here && plan_valid[0] && plan_strobe[0]) collisions++;
 
         if (loop_setting() && frame == STEP_FRAME) eqs_step(ch, phase_step[ch]);
+        if (loop_setting() && frame == JUMP_FRAME) eqs_offset(ch, offset_after[ch]);
         if (cfg == 7 && ch < 2 && frame inside {hold_frame[0], hold_frame[1], hold_frame[2]})
           hold_left[ch] = HOLD_BEATS;
 
@@ -877,6 +895,7 @@ module tb_eq
           last_valid[ch] = 1'b0;
           epoch[ch]++;
           start_frame[ch] = frame + 1;
+          last_gear[ch] = 0;
           eq_dd[ch] = 1'b0;
           good_run[ch] = 0;
           bad_run[ch] = 0;
@@ -905,13 +924,19 @@ module tb_eq
       good_run[ch] = 0;
       bad_run[ch]  = 0;
     end
+    if (eqm_loop(ch, LOOP_GEAR) != last_gear[ch]) begin
+      last_gear[ch] = eqm_loop(ch, LOOP_GEAR);
+      $display("ch %0d frame %0d: %s gear", ch, frame, last_gear[ch] != 0 ? "narrow" : "wide");
+    end
     if (!eq_dd[ch] && good_run[ch] >= DD_LOCK_POSTS && planned[ch].carrier_track) begin
       eq_dd[ch] = 1'b1;
       dd_rises++;
+      $display("ch %0d frame %0d: EQ_DD set", ch, frame);
     end
     if (eq_dd[ch] && bad_run[ch] >= DD_UNLOCK_POSTS) begin
       eq_dd[ch] = 1'b0;
       dd_falls++;
+      $display("ch %0d frame %0d: EQ_DD cleared on bad posts", ch, frame);
     end
   endtask
 
@@ -1092,6 +1117,7 @@ module tb_eq
       last_valid[c] = 1'b0;
       slot_held_seen[c] = 1'b0;
       start_frame[c] = frame + 1;
+      last_gear[c] = 0;
       eq_dd[c] = 1'b0;
       good_run[c] = 0;
       bad_run[c] = 0;
@@ -1188,6 +1214,8 @@ module tb_eq
             STAT_POSTS
         ) == 0 || dd_rises == 0))
       report_error("phase loop missed a gear, the switch to narrow, EQ_DD or an offload post");
+    if (cfg == 5 && eqm_stat(STAT_TO_WIDE) == 0)
+      report_error("phase loop never fell back to the wide gear after the frequency step");
     if (cfg == 7 && (held_decisions == 0 || held_slot_checks == 0 || neutral_checks == 0))
       report_error(
           "hold setting saw no held decision, no wholly held slot or no post of a held slot");

@@ -3,8 +3,9 @@ UNIT_TESTS += test-eq
 EQ_DIR   := $(ROOT)/dv/unit/eq
 EQ_BUILD := $(BUILD)/eq
 # Seed and channel configuration pairs (see cfg in tb_eq.sv) at two channels,
-# and one run at eight
-EQ_RUNS  := 1 2 3 4
+# and one run at eight. Settings 5 and 6 carry a carrier offset and a phase
+# step through every gear of the phase loop, and 7 a level step with holds.
+EQ_RUNS  := 1 2 3 4 5 6 7
 EQ_WIDE  := 5
 EQ_C     := $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
 
