@@ -287,6 +287,8 @@ module tb_eq
   int posts_bad = 0;
   int posts_between = 0;
   int held_decisions = 0;
+  int saturated_freqs = 0;
+  int saturated_posts = 0;
 
   // Events counted by the model
   localparam int STAT_SKIPPED = 0;  // updates skipped after a mode switch
@@ -371,7 +373,7 @@ module tb_eq
     if (!loop_setting()) begin
       l.eq_mode = mode_of_frame(frame);
       l.carrier_enable = (ch % 3 != 2);
-      l.carrier_track = (ch % 2 == 1);
+      l.carrier_track = (cfg == 4) ? (ch % 2 == 0) : (ch % 2 == 1);
       return l;
     end
     age = frame - start_frame[ch];
@@ -621,31 +623,43 @@ module tb_eq
         tune[0].lms_step = 5'd14;
         tune[1].cma_step = 5'd15;
         tune[1].phase_wide = '{
-            kp_mantissa: 4'd9,
+            kp_mantissa: 4'd5,
             kp_shift: 5'd6,
-            ki_mantissa: 4'd5,
-            ki_shift: 5'd10
+            ki_mantissa: 4'd3,
+            ki_shift: 5'd12
         };
         tune[1].phase_narrow = '{
-            kp_mantissa: 4'd3,
+            kp_mantissa: 4'd7,
             kp_shift: 5'd9,
             ki_mantissa: 4'd9,
-            ki_shift: 5'd16
-        };
-        tune[1].carrier_trk = '{
-            kp_mantissa: 4'd7,
-            kp_shift: 5'd12,
-            ki_mantissa: 4'd15,
             ki_shift: 5'd18
         };
-        tune[1].offload_shift = 5'd6;
+        tune[1].carrier_trk = '{
+            kp_mantissa: 4'd9,
+            kp_shift: 5'd12,
+            ki_mantissa: 4'd7,
+            ki_shift: 5'd19
+        };
+        tune[1].offload_shift = 5'd8;
       end
       // Errors of overloaded symbols are dropped, so only a large step
       // drives the taps into saturation.
+      // Full gains drive the loop filter into its clamps as well, the
+      // frequency term on the channels without offload and the post on the
+      // others.
       4: begin
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           tune[c].cma_step = 5'd2;
           tune[c].lms_step = 5'd2;
+          tune[c].phase_wide = '{
+              kp_mantissa: 4'd15,
+              kp_shift: 5'd0,
+              ki_mantissa: 4'd15,
+              ki_shift: 5'd0
+          };
+          tune[c].phase_narrow = tune[c].phase_wide;
+          tune[c].carrier_trk = tune[c].phase_wide;
+          tune[c].offload_shift = 5'd0;
         end
       end
       default: ;
@@ -789,10 +803,21 @@ module tb_eq
       end
     end
 
-    // empty slots keep the swaps going while the last results drain
+    // Empty slots keep the swaps going while the last results drain. Their
+    // posts follow the loop controls of their own swap, as every post does.
+    for (int c = 0; c < NUM_CHANNELS; c++) loopctl[c] <= planned[c];
     for (int slot = 0; slot < 2 * NUM_CHANNELS; slot++) begin
       for (int beat = 0; beat < SLOT_BEATS; beat++) begin
         tok_t t;
+        if (beat == 0) begin
+          int c;
+          c = slot % NUM_CHANNELS;
+          eqm_slot(c, int'(order[c]), int'(dfe[c]), int'(planned[c].eq_mode),
+                   int'(tune[c].cma_step), int'(tune[c].lms_step), int'(planned[c].carrier_enable),
+                   int'(planned[c].carrier_track), int'(tune[c].phase_wide),
+                   int'(tune[c].phase_narrow), int'(tune[c].carrier_trk),
+                   int'(tune[c].offload_shift));
+        end
         t = '0;
         t.hdr.chan = chan_t'(slot % NUM_CHANNELS);
         t.hdr.epoch = epoch_t'(epoch[slot%NUM_CHANNELS]);
@@ -855,6 +880,7 @@ module tb_eq
       ch = int'(foff_chan);
       foff_posts++;
       if (ch < NUM_CHANNELS) post_sum[ch] += int'(foff);
+      if (foff == 24'sh7fffff || foff == 24'sh800000) saturated_posts++;
       if (ch >= NUM_CHANNELS || foff_queue[ch].size() == 0) begin
         report_error($sformatf("unexpected offload post on channel %0d", ch));
       end else begin
@@ -1062,12 +1088,13 @@ module tb_eq
   function automatic int check_loop(input int ch, input ctx_bits_t ctx);
     int bad;
     int got [7];
-    got[LOOP_PHASE] = field_of(ctx, THETA_AT, 32, 0);
-    got[LOOP_FREQ] = field_of(ctx, FREQ_AT, 27, 1);
-    got[LOOP_GEAR] = field_of(ctx, GEAR_AT, 1, 0);
+    got[LOOP_PHASE]  = field_of(ctx, THETA_AT, 32, 0);
+    got[LOOP_FREQ]   = field_of(ctx, FREQ_AT, 27, 1);
+    got[LOOP_GEAR]   = field_of(ctx, GEAR_AT, 1, 0);
     got[LOOP_FIGURE] = field_of(ctx, FIGURE_AT, 32, 1);
-    got[LOOP_HOLD] = field_of(ctx, HOLD_AT, 7, 0);
-    got[LOOP_HELD] = field_of(ctx, HELD_AT, 1, 0);
+    got[LOOP_HOLD]   = field_of(ctx, HOLD_AT, 7, 0);
+    got[LOOP_HELD]   = field_of(ctx, HELD_AT, 1, 0);
+    if (got[LOOP_FREQ] inside {1 << 25, -(1 << 25)}) saturated_freqs++;
     bad = 0;
     for (int f = LOOP_PHASE; f <= LOOP_HELD; f++) begin
       if (got[f] != eqm_loop(ch, f)) begin
@@ -1164,8 +1191,9 @@ module tb_eq
     $display(
         "cfg %0d, %0d channels: %0d decisions, %0d offload posts, %0d context checks, slots with 7 symbols %0d, with 8 %0d, collisions %0d",
         cfg, NUM_CHANNELS, decisions, foff_posts, ctx_checks, slots_7, slots_8, collisions);
-    $display("saturated slicer inputs %0d, saturated taps in context checks %0d", saturated_inputs,
-             saturated_taps);
+    $display(
+        "saturated slicer inputs %0d, saturated taps in context checks %0d, loop frequencies %0d, posts %0d",
+        saturated_inputs, saturated_taps, saturated_freqs, saturated_posts);
     $display("lock posts: good %0d, bad %0d, between %0d", posts_good, posts_bad, posts_between);
     $display("updates skipped after a mode switch %0d, feedback clears %0d, overloads %0d",
              skipped_updates, feedback_clears, overload_drops);
@@ -1198,10 +1226,15 @@ module tb_eq
                    posts_bad,
                    posts_between
                    ));
-    if (cfg == 4 && (saturated_inputs == 0 || saturated_taps == 0))
-      report_error(
-          $sformatf(
-          "saturation not reached: %0d slicer inputs, %0d taps", saturated_inputs, saturated_taps));
+    if (cfg == 4 && (saturated_inputs == 0 || saturated_taps == 0 || saturated_freqs == 0
+        || saturated_posts == 0))
+      report_error($sformatf(
+                   "saturation not reached: %0d slicer inputs, %0d taps, %0d loop frequencies, %0d posts",
+                   saturated_inputs,
+                   saturated_taps,
+                   saturated_freqs,
+                   saturated_posts
+                   ));
     if (loop_setting() && (eqm_stat(
             STAT_WIDE
         ) == 0 || eqm_stat(
