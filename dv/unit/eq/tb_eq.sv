@@ -215,6 +215,7 @@ module tb_eq
     int d_re;
     int d_im;
     int hold;
+    int posted;  // the symbol made an offload post
   } expect_t;
 
   typedef struct {
@@ -753,7 +754,7 @@ module tb_eq
                   post_valid,
                   post
               ) != 0)
-            dec_queue[ch].push_back('{epoch[ch], s_re, s_im, d_re, d_im, d_hold});
+            dec_queue[ch].push_back('{epoch[ch], s_re, s_im, d_re, d_im, d_hold, post_valid});
           if (post_valid != 0) begin
             foff_queue[ch].push_back('{epoch[ch], post});
             eqs_post(ch, post);
@@ -835,18 +836,45 @@ module tb_eq
   end
 
   // DECISION AND OFFLOAD CHECKS
+  // The latency from the completing token is 18 cycles for an odd beat and
+  // 21 for an even one, and the post follows its decision by 5 cycles.
+  localparam int LATENCY_ODD = 18;
+  localparam int LATENCY_EVEN = 21;
+  localparam int POST_AFTER_DECISION = 5;
+  localparam int SYMBOL_SPACING = 6;
+
+  int strobe_cycle[NUM_CHANNELS][$];  // cycle at which each decision is due
+  int post_cycle[NUM_CHANNELS][$];  // and each post
+  int last_dec_valid = -SYMBOL_SPACING;
+  int last_post_valid = -SYMBOL_SPACING;
+  int latency_checks = 0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && tok_valid && tok.data_valid && tok.strobe && int'(tok.hdr.chan) < NUM_CHANNELS)
+      strobe_cycle[int'(tok.hdr.chan)].push_back(
+          cycle + (tok.hdr.beat[0] ? LATENCY_ODD : LATENCY_EVEN));
     if (rst_n && dec_valid) begin
       int ch;
       expect_t e;
       ch = int'(dec.chan);
       decisions++;
       last_dec_cycle <= cycle;
+      if (cycle - last_dec_valid < SYMBOL_SPACING)
+        report_error($sformatf("decisions %0d cycles apart", cycle - last_dec_valid));
+      last_dec_valid = cycle;
       if (ch >= NUM_CHANNELS || dec_queue[ch].size() == 0) begin
         report_error($sformatf("unexpected decision on channel %0d", ch));
       end else begin
         e = dec_queue[ch].pop_front();
+        if (strobe_cycle[ch].size() != 0) begin
+          int due;
+          due = strobe_cycle[ch].pop_front();
+          latency_checks++;
+          if (cycle != due)
+            report_error($sformatf("ch %0d decision at cycle %0d, due at %0d", ch, cycle, due));
+        end
+        if (e.posted != 0) post_cycle[ch].push_back(cycle + POST_AFTER_DECISION);
         if (dec.slicer_in.re == 16'sh7fff || dec.slicer_in.re == 16'sh8000) saturated_inputs++;
         if (dec.hold) begin
           held_decisions++;
@@ -879,6 +907,15 @@ module tb_eq
       foff_expect_t e;
       ch = int'(foff_chan);
       foff_posts++;
+      if (cycle - last_post_valid < SYMBOL_SPACING)
+        report_error($sformatf("offload posts %0d cycles apart", cycle - last_post_valid));
+      last_post_valid = cycle;
+      if (ch < NUM_CHANNELS && post_cycle[ch].size() != 0) begin
+        int due;
+        due = post_cycle[ch].pop_front();
+        if (cycle != due)
+          report_error($sformatf("ch %0d offload post at cycle %0d, due at %0d", ch, cycle, due));
+      end
       if (ch < NUM_CHANNELS) post_sum[ch] += int'(foff);
       if (foff == 24'sh7fffff || foff == 24'sh800000) saturated_posts++;
       if (ch >= NUM_CHANNELS || foff_queue[ch].size() == 0) begin
@@ -1137,6 +1174,8 @@ module tb_eq
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       dec_queue[c].delete();
       foff_queue[c].delete();
+      strobe_cycle[c].delete();
+      post_cycle[c].delete();
       eqm_reset(c);
       eqs_restart(c);
       seen[c] = 1'b0;
@@ -1194,7 +1233,8 @@ module tb_eq
     $display(
         "saturated slicer inputs %0d, saturated taps in context checks %0d, loop frequencies %0d, posts %0d",
         saturated_inputs, saturated_taps, saturated_freqs, saturated_posts);
-    $display("lock posts: good %0d, bad %0d, between %0d", posts_good, posts_bad, posts_between);
+    $display("lock posts: good %0d, bad %0d, between %0d; decision latencies checked %0d",
+             posts_good, posts_bad, posts_between, latency_checks);
     $display("updates skipped after a mode switch %0d, feedback clears %0d, overloads %0d",
              skipped_updates, feedback_clears, overload_drops);
     $display(
