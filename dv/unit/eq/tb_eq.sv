@@ -414,6 +414,8 @@ module tb_eq
     return $urandom_range(64) - 32;
   endfunction
 
+  localparam int EDGES[8] = '{16384, -16384, 16383, -16383, 16385, -16385, 32767, -32768};
+
   function automatic int clamp16(int v);
     return v > 32767 ? 32767 : (v < -32768 ? -32768 : v);
   endfunction
@@ -426,10 +428,15 @@ module tb_eq
     int im;
     int out_re;
     int out_im;
-    // setting 4 drives every saturation with full-scale noise
+    // Setting 4 drives every saturation with full-scale noise, after the
+    // edges of the exact rotation on the fresh path of its first frames.
     if (cfg == 4) begin
       sample.re = 16'($urandom);
       sample.im = 16'($urandom);
+      if (on_time && frame < CMA_FRAME) begin
+        sample.re = 16'(EDGES[$urandom_range(7)]);
+        sample.im = 16'(EDGES[$urandom_range(7)]);
+      end
       return;
     end
     if (on_time) begin
@@ -1049,7 +1056,7 @@ module tb_eq
   // Part of a complex field of 2 x width bits, real part above
   function automatic int part_of(input ctx_bits_t r, input int lsb, input int width,
                                  input int part);
-    return field_of(r, part ? lsb : lsb + width, width, 1'b1);
+    return field_of(r, (part != 0) ? lsb : lsb + width, width, 1'b1);
   endfunction
 
   task automatic check_context(input int ch, input ctx_bits_t ctx);
