@@ -46,10 +46,13 @@ mutant-eq:
 	sed -i "s/assign err_in_work = in_work(err_chan, work_chan);/assign err_in_work = 1'b1;/" \
 	  $(EQ_MUTANT)/rtl/eq/dh_eq.sv
 	printf '%s\n' $(ROOT)/rtl/dh_pkg.sv "-F $(ROOT)/rtl/common/common.f" "-F $(ROOT)/rtl/ram/ram.f" "-F $(ROOT)/rtl/ram/models/models.f" \
-	  "-F $(ROOT)/rtl/ctx/ctx.f" "-F $(EQ_MUTANT)/rtl/eq/eq.f" $(EQ_DIR)/tb_eq.sv > $(EQ_MUTANT)/tb.f
+	  "-F $(ROOT)/rtl/ctx/ctx.f" $(ROOT)/rtl/derot/dh_derot_table_pkg.sv "-F $(EQ_MUTANT)/rtl/eq/eq.f" \
+	  $(EQ_DIR)/tb_eq.sv > $(EQ_MUTANT)/tb.f
 	cd $(EQ_MUTANT) && if $(call sim_run,$(EQ_MUTANT)/tb.f,$(EQ_C),tb_eq,1,dh_eq,+cfg=1) > $(EQ_MUTANT)/sim.log 2>&1; \
-	  then echo "planted fault survived"; exit 1; \
-	  else echo "planted fault caught:"; grep -m 3 -i "error\|fatal" $(EQ_MUTANT)/sim.log; fi
+	  then echo "planted fault survived"; exit 1; fi
+	@# a run that failed to build or crashed is no catch
+	grep -q "FAILED with\|watchdog" $(EQ_MUTANT)/sim.log
+	@echo "planted fault caught:"; grep -m 3 -i "error\|fatal" $(EQ_MUTANT)/sim.log
 
 # Lock figure that constant modulus reaches on the model, locked and rotating,
 # which sets the reset thresholds. Not part of make test.
