@@ -1,6 +1,7 @@
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
+#include <string.h>
 
 #include "eq_model.h"
 
@@ -13,6 +14,7 @@
 #define LONG_MER_DB 30.0 /* the note's echo figure, at 256-QAM */
 #define LONG_DELAY 6 /* symbols behind the main path */
 #define HISTORY 8
+#define SEEDS 8 /* data sequences per case */
 
 static const char *names[5] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
 static const int limit[5] = {3, 5, 7, 11, 15};
@@ -28,13 +30,15 @@ static void draw(int order, int *re, int *im) {
 
 /* Decision error power in dB of a level squared over the last symbols. The
    short profile is a 15% echo one symbol behind; the long one adds a -15 dB
-   echo (phase 40 degrees) 6 symbols behind the main path. */
-static double run(int order, int dfe, int long_echo, double *mer) {
+   echo (phase 40 degrees) 6 symbols behind the main path. With loop set the
+   phase loop runs at the reset gains, without offload, on a carrier with no
+   offset. */
+static double run(int order, int dfe, int long_echo, int loop, int seed, double *mer) {
   int re[HISTORY] = {0}, im[HISTORY] = {0}, next_re, next_im;
   double gain = long_echo ? pow(10.0, -15.0 / 20.0) : 0.0;
   double echo_re = gain * cos(40 * M_PI / 180), echo_im = gain * sin(40 * M_PI / 180);
   double power = 0.0;
-  srand(1);
+  srand(seed);
   eqm_reset(0);
   draw(order, &next_re, &next_im);
   int total = CMA_SYMBOLS + LMS_SYMBOLS + (long_echo ? FALLBACK_SYMBOLS : 0);
@@ -54,7 +58,8 @@ static double run(int order, int dfe, int long_echo, double *mer) {
     double long_im = 512 * (echo_re * im[LONG_DELAY] + echo_im * re[LONG_DELAY]);
     double mid_re = 300 * (echo_re * (re[LONG_DELAY] + re[LONG_DELAY - 1]) - echo_im * (im[LONG_DELAY] + im[LONG_DELAY - 1]));
     double mid_im = 300 * (echo_re * (im[LONG_DELAY] + im[LONG_DELAY - 1]) + echo_im * (re[LONG_DELAY] + re[LONG_DELAY - 1]));
-    eqm_slot(0, order, dfe, mode, 0, 0, 0, 0, 0, 0, 0, 0);
+    eqm_slot(0, order, dfe, mode, 0, 0, loop, 0, EQM_GAIN(6, 7, 7, 13), EQM_GAIN(8, 10, 12, 19),
+             EQM_GAIN(13, 13, 11, 20), 10);
     eqm_sample(0, 1, (int)lround(512 * re[0] + 77 * re[1] - 30 * im[1] + long_re),
                (int)lround(512 * im[0] + 77 * im[1] + 30 * re[1] + long_im), 1, 0, &s_re, &s_im, &d_re, &d_im, &held,
                &post_valid, &post);
@@ -68,33 +73,48 @@ static double run(int order, int dfe, int long_echo, double *mer) {
   return 10.0 * log10(power);
 }
 
-int main(void) {
+/* Every order in both modes over SEEDS data sequences. The short profile
+   checks the error power of every sequence against LIMIT_DB, the long ones
+   the MER of every sequence at 256-QAM against LONG_MER_DB. */
+static int run_all(int long_echo, int loop) {
   int failed = 0;
-  printf("short profile: 15%% echo one symbol behind, error power at most %.0f dB of a level squared\n", LIMIT_DB);
   for (int order = 0; order < 5; order++) {
     for (int dfe = 0; dfe < 2; dfe++) {
-      double mer;
-      double db = run(order, dfe, 0, &mer);
-      int pass = db <= LIMIT_DB;
-      printf("%-8s %s  error power %6.1f dB  MER %6.2f dB  %s\n", names[order], dfe ? "DFE" : "LE ", db, mer,
-             pass ? "ok" : "FAIL");
-      failed += !pass;
+      double low = 1e9, high = -1e9, mer_low = 1e9, mer_high = -1e9;
+      int misses = 0, checked = !long_echo || order == 4;
+      for (int seed = 1; seed <= SEEDS; seed++) {
+        double mer;
+        double db = run(order, dfe, long_echo, loop, seed, &mer);
+        low = db < low ? db : low;
+        high = db > high ? db : high;
+        mer_low = mer < mer_low ? mer : mer_low;
+        mer_high = mer > mer_high ? mer : mer_high;
+        misses += long_echo ? mer < LONG_MER_DB : db > LIMIT_DB;
+      }
+      printf("%-8s %s  error power %6.1f to %6.1f dB  MER %6.2f to %6.2f dB  %s\n", names[order], dfe ? "DFE" : "LE ",
+             low, high, mer_low, mer_high, !checked ? "" : misses ? "FAIL" : "ok");
+      if (checked && misses) {
+        printf("         %d of %d sequences miss\n", misses, SEEDS);
+        failed++;
+      }
     }
   }
-  printf("long profile: adds a -15 dB echo 6 symbols behind, with a fallback to constant modulus in mid-run;\n"
-         "MER at least %.0f dB at 256-QAM, the other orders are given as measured\n",
-         LONG_MER_DB);
-  for (int order = 0; order < 5; order++) {
-    for (int dfe = 0; dfe < 2; dfe++) {
-      double mer;
-      double db = run(order, dfe, 1, &mer);
-      int checked = order == 4;
-      int pass = !checked || mer >= LONG_MER_DB;
-      printf("%-8s %s  error power %6.1f dB  MER %6.2f dB  %s\n", names[order], dfe ? "DFE" : "LE ", db, mer,
-             checked ? (pass ? "ok" : "FAIL") : "");
-      failed += !pass;
-    }
-  }
+  return failed;
+}
+
+int main(int argc, char **argv) {
+  int long_echo = argc > 1 && (strcmp(argv[1], "long") == 0 || strcmp(argv[1], "loop") == 0);
+  int loop = argc > 1 && strcmp(argv[1], "loop") == 0;
+  if (!long_echo)
+    printf("short profile: 15%% echo one symbol behind, phase loop off, %d data sequences;\n"
+           "error power at most %.0f dB of a level squared in every sequence\n",
+           SEEDS, LIMIT_DB);
+  else
+    printf("long profile: adds a -15 dB echo 6 symbols behind, with a fallback to constant modulus in mid-run;\n"
+           "phase loop %s, %d data sequences; MER at least %.0f dB at 256-QAM in every sequence,\n"
+           "the other orders are given as measured\n",
+           loop ? "closed at the reset gains, no carrier offset" : "off", SEEDS, LONG_MER_DB);
+  int failed = run_all(long_echo, loop);
   if (failed) {
     printf("FAILED: %d settings\n", failed);
     return 1;

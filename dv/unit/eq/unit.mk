@@ -9,9 +9,9 @@ EQ_RUNS  := 1 2 3 4 5 6 7
 EQ_WIDE  := 5
 EQ_C     := $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
 
-.PHONY: test-eq test-eq-sim test-eq-verilator test-eq-converge mutant-eq
+.PHONY: test-eq test-eq-sim test-eq-verilator test-eq-converge test-eq-echo test-eq-echo-loop mutant-eq
 
-test-eq: test-eq-sim test-eq-verilator test-eq-converge
+test-eq: test-eq-sim test-eq-verilator
 
 test-eq-sim:
 	@mkdir -p $(EQ_BUILD)
@@ -29,11 +29,22 @@ test-eq-verilator:
 	  ./verilator/tb_eq +verilator+seed+$$run +verilator+rand+reset+2 +cfg=$$run || exit 1; \
 	done
 
-# Step sizes on the model alone: blind start, then decision-directed, every order.
-test-eq-converge:
+# Step sizes on the model alone: blind start, then decision-directed, every
+# order, over eight data sequences. Then the long echo profile with the phase
+# loop off and closed.
+UNIT_TESTS += test-eq-converge test-eq-echo test-eq-echo-loop
+test-eq-converge: $(EQ_BUILD)/eq_converge
+	$(EQ_BUILD)/eq_converge short
+
+test-eq-echo: $(EQ_BUILD)/eq_converge
+	$(EQ_BUILD)/eq_converge long
+
+test-eq-echo-loop: $(EQ_BUILD)/eq_converge
+	$(EQ_BUILD)/eq_converge loop
+
+$(EQ_BUILD)/eq_converge: $(EQ_DIR)/eq_converge.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
-	cc -O2 -o $(EQ_BUILD)/eq_converge $(EQ_DIR)/eq_converge.c $(EQ_DIR)/eq_model.c -lm
-	$(EQ_BUILD)/eq_converge
+	cc -O2 -o $@ $(EQ_DIR)/eq_converge.c $(EQ_DIR)/eq_model.c -lm
 
 # A planted fault in a copy of the equalizer must make the test fail. The fault
 # sends every error write to the working set, so the error of a slot's last
