@@ -294,8 +294,10 @@ The gain is a ``gain_t`` (KP_MANTISSA, KP_SHIFT, KI_MANTISSA, KI_SHIFT):
 ``tune.phase_wide`` in ``EQ_CMA`` in the wide gear, ``tune.phase_narrow`` in
 ``EQ_CMA`` in the narrow gear, and ``tune.carrier_trk`` in ``EQ_LMS``, with
 j = j_w, j_n and 0 respectively. The gear is the one that the update of the
-channel's previous symbol left. Offloading is on when the loop runs and
-``loopctl.carrier_track`` is set. For a symbol on which the loop runs:
+channel's previous symbol left. Offloading is on when the loop runs,
+``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS`` or in the
+narrow gear (again the gear that the previous symbol left). For a symbol on
+which the loop runs:
 
     dP = floor( E x KP_MANTISSA x 2^20 / 2^(KP_SHIFT + j) ) mod 2^32
     dI = clamp( floor( E x KI_MANTISSA x 2^20 / 2^(KI_SHIFT + 2 j) ), -2^26, 2^26 )
@@ -332,6 +334,13 @@ used there only by the lock post and by a later return to ``EQ_CMA``.
 
 Offload
 ~~~~~~~
+
+A loop that has not pulled in does not offload. Its frequency term then
+carries the detector's noise, and moved to the derotator that noise would
+shift the front end's frequency, which the frequency loop no longer
+corrects once ``carrier_track`` is set. In a probe of ``make test-tb-echo``
+on a scratch copy, with offloading also in the wide gear, the frequency term
+of the unlocked loops wandered between its limits (+-1.56% Rs).
 
 Every update with offloading on gives one post on ``o_foff_valid``,
 ``o_foff_chan``, ``o_foff_epoch`` and ``o_foff`` (the value ``post``, also
@@ -503,6 +512,27 @@ For a held symbol:
 - the decision error power average is not updated,
 - the slot's lock post is neither good nor bad (below).
 
+Restart
+-------
+
+A restart pulse of a channel (``i_restart``) in cycle t cancels that
+channel's symbols in flight:
+
+- a symbol whose sweep has started makes no context write (taps, feedback
+  taps, decision ring, errors, averages, held flag, phase loop) and no
+  offload post in cycle t or later, and its decision still leaves on
+  ``o_dec``,
+- a symbol whose on-time sample has entered the line but whose sweep has
+  not started by cycle t never starts, so it gives no decision and leaves
+  the symbol count unchanged.
+
+Writes made before cycle t went to the channel's old context, which the
+context store replaces by a fresh one, so nothing of a cancelled symbol
+reaches the context that the new epoch starts from. Without this rule a
+symbol whose sweep started late could write a decision-directed error and
+a phase loop update into the fresh context (``make test-tb-stale-lms``,
+restart 96 of 128).
+
 Lock detector
 -------------
 
@@ -624,6 +654,13 @@ which adds a -15 dB post-echo 6 symbols behind the main path. The 32
 feed-forward taps reach it from blind start in both modes, and in
 decision-feedback mode the feedback taps take it over once LMS runs.
 
+The far profile adds to the in-span profile a -25 dB post-echo 8.2 symbols
+behind the main path, beyond the 7.5 symbols that the forward taps reach
+behind the centre tap and within the feedback taps. In decision-feedback
+mode the equalizer must reach 30 dB from blind acquisition there as well.
+The linear mode has no figure for the far profile: the part of the echo
+that no forward tap reaches, about -25 dB, bounds its MER near 25 dB.
+
 Sweep grid and latency
 ----------------------
 
@@ -665,14 +702,16 @@ after ``i_tok_valid`` of beat 2k + 1.
    * - S + 15
      - ``o_dec_valid``, decision written to the ring
    * - S + 18
-     - phase loop f and gear read
+     - phase loop state read (Theta, f, A and the gear)
    * - S + 19
      - back-rotation products formed
    * - S + 20
-     - ``o_foff_valid``, phase loop Theta and A read
+     - ``o_foff_valid``
    * - S + 21
-     - errors, mode tag, held flag, error power average, Theta, f, A, gear
-       and P[n mod 4] written to the context
+     - errors, mode tag, held flag and error power average written to the
+       context
+   * - S + 22
+     - Theta, f, A, the gear and P[n mod 4] written to the context
 
 The latency from the ``i_tok_valid`` of the token that completes the symbol
 to ``o_dec_valid`` is 18 cycles when that token is beat 2k + 1 and 21 cycles
@@ -686,8 +725,10 @@ the same channel in exactly six cycles: ring write at S + 15, which is
 S + 9 of the next sweep, read at its S + 10, product at S + 11, feedback sum
 at S + 12, slicer sum at S + 13 and slicer input at S + 14. The rotator sits
 ahead of the feedback sum and adds nothing to that loop. The phase update of
-symbol n - 3 is written at its S + 21, at least 18 cycles after it started,
-so at or before S + 3 of symbol n, well ahead of the read at S + 10.
+symbol n - 3 is written at its S + 22, at least 18 cycles after it started,
+so at or before S + 4 of symbol n, well ahead of the read at S + 10. The
+update of symbol n - 1 is written at or before S + 16 of symbol n, ahead of
+the state read at S + 18.
 
 Context and RAM
 ---------------
@@ -745,8 +786,8 @@ The stage swaps contexts one cycle after the first beat of a slot arrives.
 The sweep of a slot's last pair starts one cycle before that swap and reads
 the retired set from its third cycle on. Its writes land in the retired set
 of its own channel: feed-forward taps at swap + 4 and swap + 7, feedback taps
-at swap + 10, the decision at swap + 14 and errors and phase loop at
-swap + 20. Every write goes to the working set if its channel is the working
+at swap + 10, the decision at swap + 14, the errors at swap + 20 and the
+phase loop at swap + 21. Every write goes to the working set if its channel is the working
 channel and to the retired set otherwise, and an assertion checks that the
 retired set is open and holds that channel.
 
@@ -756,13 +797,13 @@ retired set is open and holds that channel.
    * - Step
      - Cycles
    * - drain (``DRAIN_CYCLES``, one spare)
-     - 21
+     - 22
    * - write-back
      - 7
    * - prefetch, with the read latency
      - 8
    * - total, of the 48-cycle slot
-     - 36
+     - 37
 
 Multipliers wider than 8 by 8
 -----------------------------
@@ -851,6 +892,11 @@ from this note by their own owners and are not yet in the tree, so
 ``make test-eq`` at this revision still runs the bench of the previous
 revision, which has no rotator, and fails.
 
+The rotator reads the derotator's table package, so a file list of the unit
+alone must name ``rtl/derot/dh_derot_table_pkg.sv`` ahead of
+``rtl/eq/eq.f``, which does not list it because the top level's list
+already does.
+
 ``make test-eq-converge`` and ``make eq-floor`` run the C model alone (see
 Lock detector and the testbench's own notes).
 
@@ -862,16 +908,10 @@ Until the new bench lands, the stage is checked at the top level only:
 Known limitations
 -----------------
 
-- Tokens of an old epoch are not dropped in the stage. They are processed
-  and their decisions carry the old epoch for the demapper to discard. A
-  restart that reaches the context store while the channel's context sits
-  in the shadow set makes the coming slot fresh, and samples of that slot
-  that left the scheduler before the restart then enter the fresh context.
-  At the top level the epoch gate ahead of the stage drops those samples
-  with their on-time flag, but a symbol whose on-time sample arrived before
-  the restart can still be computed on the fresh context. Such a decision
-  leaves with the old epoch, and its slicer input and decision are not
-  specified. Its tap update is zero, because the fresh delay line is zero.
+- Tokens of an old epoch are not dropped in the stage. A symbol cancelled
+  by a restart (see Restart) still leaves its decision with the old epoch
+  for the demapper to discard, and its slicer input and decision are not
+  specified.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
 - The fourth-power detector is weak at 128-QAM: its self-noise is about
