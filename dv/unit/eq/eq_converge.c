@@ -56,17 +56,18 @@ static double run(int order, int dfe, int long_echo, int loop, int seed, double 
     /* re[0] is the current symbol, re[1] the one before */
     double long_re = 512 * (echo_re * re[LONG_DELAY] - echo_im * im[LONG_DELAY]);
     double long_im = 512 * (echo_re * im[LONG_DELAY] + echo_im * re[LONG_DELAY]);
-    double mid_re = 300 * (echo_re * (re[LONG_DELAY] + re[LONG_DELAY - 1]) - echo_im * (im[LONG_DELAY] + im[LONG_DELAY - 1]));
-    double mid_im = 300 * (echo_re * (im[LONG_DELAY] + im[LONG_DELAY - 1]) + echo_im * (re[LONG_DELAY] + re[LONG_DELAY - 1]));
+    double pair_re = re[LONG_DELAY] + re[LONG_DELAY - 1], pair_im = im[LONG_DELAY] + im[LONG_DELAY - 1];
+    double mid_re = 300 * (echo_re * pair_re - echo_im * pair_im);
+    double mid_im = 300 * (echo_re * pair_im + echo_im * pair_re);
     eqm_slot(0, order, dfe, mode, 0, 0, loop, 0, EQM_GAIN(6, 7, 7, 13), EQM_GAIN(8, 10, 12, 19),
              EQM_GAIN(13, 13, 11, 20), 10);
     eqm_sample(0, 1, (int)lround(512 * re[0] + 77 * re[1] - 30 * im[1] + long_re),
-               (int)lround(512 * im[0] + 77 * im[1] + 30 * re[1] + long_im), 1, 0, &s_re, &s_im, &d_re, &d_im, &held,
-               &post_valid, &post);
+               (int)lround(512 * im[0] + 77 * im[1] + 30 * re[1] + long_im), 1, 0, EQM_NO_RESTART,
+               &s_re, &s_im, &d_re, &d_im, &held, &post_valid, &post);
     if (n >= total - MEASURED) power += pow(d_re * 512.0 - s_re, 2) + pow(d_im * 512.0 - s_im, 2);
     eqm_sample(0, 1, (int)lround(300 * (re[0] + next_re) - 40 * re[1] + mid_re),
-               (int)lround(300 * (im[0] + next_im) - 40 * im[1] + mid_im), 0, 0, &s_re, &s_im, &d_re, &d_im, &held,
-               &post_valid, &post);
+               (int)lround(300 * (im[0] + next_im) - 40 * im[1] + mid_im), 0, 0, EQM_NO_RESTART,
+               &s_re, &s_im, &d_re, &d_im, &held, &post_valid, &post);
   }
   power /= MEASURED * 512.0 * 512.0;
   *mer = 10.0 * log10(energy[order] / power);

@@ -47,11 +47,11 @@ static void run(int order, double rotation, double sigma, int lms_at, int *low, 
     double br = 300 * (cur_re + next_re) - 40 * prev_re, bi = 300 * (cur_im + next_im) - 40 * prev_im;
     eqm_slot(0, order, 0, n < lms_at ? 1 : 2, 0, 0, 0, 0, 0, 0, 0, 0);
     eqm_sample(0, 1, (int)lround(ar * c - ai * s + sigma * gaussian()),
-               (int)lround(ar * s + ai * c + sigma * gaussian()), 1, 0, &s_re, &s_im, &d_re, &d_im, &held, &post_valid,
-               &post);
+               (int)lround(ar * s + ai * c + sigma * gaussian()), 1, 0, EQM_NO_RESTART,
+               &s_re, &s_im, &d_re, &d_im, &held, &post_valid, &post);
     eqm_sample(0, 1, (int)lround(br * c - bi * s + sigma * gaussian()),
-               (int)lround(br * s + bi * c + sigma * gaussian()), 0, 0, &s_re, &s_im, &d_re, &d_im, &held, &post_valid,
-               &post);
+               (int)lround(br * s + bi * c + sigma * gaussian()), 0, 0, EQM_NO_RESTART,
+               &s_re, &s_im, &d_re, &d_im, &held, &post_valid, &post);
     if (n == lms_at) printf("  switch to LMS at a figure of %d\n", eqm_avg(0) >> 8);
     if (n >= SETTLE && n % EVERY == 0) {
       int figure = eqm_avg(0) >> 8;

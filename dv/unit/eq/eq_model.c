@@ -24,6 +24,7 @@ extern "C" {
 #define WIDE_ENTER 327680
 #define FREQ_LIMIT ((int64_t)1 << 25)
 #define STEP_LIMIT ((int64_t)1 << 26)
+#define POST_LIMIT ((int64_t)1 << 23)
 #define QUARTER 256
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
@@ -200,8 +201,62 @@ static int64_t tap_step(int64_t tap, int64_t u, int step) {
 
 static int theta_index(uint32_t theta) { return (int)((((uint64_t)theta + (1u << 21)) >> 22) & 1023); }
 
-int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int *z_re, int *z_im, int *d_re,
-               int *d_im, int *d_hold, int *foff_valid, int *foff) {
+/* Cycles after S, the first read of a sweep, at which each group of
+   context writes lands, and the offload post leaves. The count is written
+   at S - 1, so a symbol that has started always counts. */
+enum {
+  WRITE_TAPS_LOW = 5,
+  WRITE_TAPS_HIGH = 8,
+  WRITE_FEEDBACK = 11,
+  WRITE_DECISION = 15,
+  WRITE_POST = 20,
+  WRITE_ERRORS = 21,
+  WRITE_LOOP = 22
+};
+
+/* A restart in cycle S + cut cancels the writes of the symbol from that
+   cycle on; a symbol whose sweep would start after it (cut < 0) never
+   starts. Without a restart cut is larger than every write's cycle. */
+static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, int cut, int *foff_valid) {
+  if (cut <= WRITE_TAPS_LOW) {
+    memcpy(st->tap_re, before->tap_re, sizeof(st->tap_re[0]) * NUM_TAPS / 2);
+    memcpy(st->tap_im, before->tap_im, sizeof(st->tap_im[0]) * NUM_TAPS / 2);
+  }
+  if (cut <= WRITE_TAPS_HIGH) {
+    memcpy(&st->tap_re[NUM_TAPS / 2], &before->tap_re[NUM_TAPS / 2], sizeof(st->tap_re[0]) * NUM_TAPS / 2);
+    memcpy(&st->tap_im[NUM_TAPS / 2], &before->tap_im[NUM_TAPS / 2], sizeof(st->tap_im[0]) * NUM_TAPS / 2);
+  }
+  if (cut <= WRITE_FEEDBACK) {
+    memcpy(st->fb_re, before->fb_re, sizeof(st->fb_re));
+    memcpy(st->fb_im, before->fb_im, sizeof(st->fb_im));
+  }
+  if (cut <= WRITE_DECISION) {
+    st->dec_re[n & (DEC_RING - 1)] = before->dec_re[n & (DEC_RING - 1)];
+    st->dec_im[n & (DEC_RING - 1)] = before->dec_im[n & (DEC_RING - 1)];
+  }
+  if (cut <= WRITE_POST) *foff_valid = 0;
+  if (cut <= WRITE_ERRORS) {
+    int slot = n & (LMS_DELAY - 1);
+    st->rot_re[slot] = before->rot_re[slot];
+    st->rot_im[slot] = before->rot_im[slot];
+    st->ff_re[slot] = before->ff_re[slot];
+    st->ff_im[slot] = before->ff_im[slot];
+    st->err_mode[slot] = before->err_mode[slot];
+    st->avg = before->avg;
+    st->held_flag = before->held_flag;
+    st->first_of_slot = before->first_of_slot;
+  }
+  if (cut <= WRITE_LOOP) {
+    st->theta = before->theta;
+    st->freq = before->freq;
+    st->gear = before->gear;
+    st->figure = before->figure;
+    st->index[n & (INDEX_RING - 1)] = before->index[n & (INDEX_RING - 1)];
+  }
+}
+
+int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int cut, int *z_re, int *z_im,
+               int *d_re, int *d_im, int *d_hold, int *foff_valid, int *foff) {
   chan_state *st = &chans[ch];
   int o = order_index(st->order), eq_mode = st->eq_mode, dfe = st->dfe;
   int feedback = dfe && eq_mode == EQ_LMS;
@@ -216,8 +271,9 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     st->hold_count = HOLD_SPAN;
   else if (st->hold_count != 0)
     st->hold_count--;
-  if (!strobe) return 0;
+  if (!strobe || cut < 0) return 0;
 
+  chan_state before = *st;
   unsigned n = st->count;
   int held = st->hold_count != 0;
 
@@ -354,8 +410,9 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     int64_t dp = asr(loop_error * gn.kp_mantissa * ((int64_t)1 << 20), gn.kp_shift + j);
     int64_t di = clamp(asr(loop_error * gn.ki_mantissa * ((int64_t)1 << 20), gn.ki_shift + 2 * j), -STEP_LIMIT,
                        STEP_LIMIT);
-    int offloading = st->carrier_track;
-    int64_t post = offloading ? clamp(asr(st->freq, st->offload_shift), -((int64_t)1 << 23), ((int64_t)1 << 23) - 1) : 0;
+    /* no offload before the loop has pulled in */
+    int offloading = st->carrier_track && (eq_mode == EQ_LMS || st->gear == GEAR_NARROW);
+    int64_t post = offloading ? clamp(asr(st->freq, st->offload_shift), -POST_LIMIT, POST_LIMIT - 1) : 0;
     st->freq = clamp(st->freq + di - post, -FREQ_LIMIT, FREQ_LIMIT);
     st->theta = (uint32_t)((uint64_t)st->theta + (uint64_t)dp + (uint64_t)(2 * st->freq));
     if (offloading) {
@@ -383,6 +440,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   st->slot_held += held;
   st->held_run = held ? st->held_run + 1 : 0;
   stats[STAT_HELD] += held;
+  cancel_writes(st, &before, n, cut, foff_valid);
 
   *z_re = (int)zre;
   *z_im = (int)zim;

@@ -6,8 +6,11 @@ enum { EQM_HOLD = 0, EQM_CMA = 1, EQM_LMS = 2 };
 void eqm_reset(int ch);
 void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_step, int carrier_enable,
               int carrier_track, int phase_wide, int phase_narrow, int carrier_trk, int offload_shift);
-int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int *z_re, int *z_im, int *d_re,
-               int *d_im, int *d_hold, int *foff_valid, int *foff);
+/* cut: cycles from the first read of the symbol's sweep to a restart of the
+   channel, EQM_NO_RESTART without one */
+#define EQM_NO_RESTART 1000
+int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int cut, int *z_re, int *z_im,
+               int *d_re, int *d_im, int *d_hold, int *foff_valid, int *foff);
 int eqm_avg(int ch);
 int eqm_loop(int ch, int field);
 

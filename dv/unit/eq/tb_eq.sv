@@ -76,6 +76,7 @@ module tb_eq
     input  int im,
     input  int strobe,
     input  int hold,
+    input  int cut,
     output int s_re,
     output int s_im,
     output int d_re,
@@ -216,6 +217,7 @@ module tb_eq
     int d_im;
     int hold;
     int posted;  // the symbol made an offload post
+    bit cancelled;  // left after a restart that cancelled it: values not specified
   } expect_t;
 
   typedef struct {
@@ -263,17 +265,17 @@ module tb_eq
   // samples by LEVEL_STEP, as a step that the AGC has not yet followed.
   localparam int HOLD_BEATS = 40;
   localparam int LEVEL_STEP = 10;
-  int hold_frame            [           3];
-  int hold_left             [NUM_CHANNELS];
+  int hold_frame              [           3];
+  int hold_left               [NUM_CHANNELS];
   int held_tokens = 0;
 
   // SYMBOL SOURCE
-  int sym_prev_re           [NUM_CHANNELS];
-  int sym_prev_im           [NUM_CHANNELS];
-  int sym_cur_re            [NUM_CHANNELS];
-  int sym_cur_im            [NUM_CHANNELS];
-  int sym_next_re           [NUM_CHANNELS];
-  int sym_next_im           [NUM_CHANNELS];
+  int sym_prev_re             [NUM_CHANNELS];
+  int sym_prev_im             [NUM_CHANNELS];
+  int sym_cur_re              [NUM_CHANNELS];
+  int sym_cur_im              [NUM_CHANNELS];
+  int sym_next_re             [NUM_CHANNELS];
+  int sym_next_im             [NUM_CHANNELS];
 
   // COVERAGE COUNTS
   int slots_7 = 0;
@@ -288,6 +290,8 @@ module tb_eq
   int posts_bad = 0;
   int posts_between = 0;
   int held_decisions = 0;
+  int cancelled_decisions = 0;
+  int never_started = 0;
   int saturated_freqs = 0;
   int saturated_posts = 0;
 
@@ -489,6 +493,14 @@ module tb_eq
   endtask
 
   // STIMULUS
+  localparam int RESTART_FROM_BEAT = 8;
+  localparam int EQM_NO_RESTART = 1000;  // as in the model
+  localparam int DECISION_AFTER_S = 15;  // a decision leaves at S + 15
+  logic restart_here;
+  // A restart two cycles after an on-time token falls on no sweep start and
+  // after the token's sample has entered the line.
+  localparam int RESTART_DELAY = 2;
+  int          restart_beat;  // the first on-time beat from RESTART_FROM_BEAT on
   int          frame;
   logic [15:0] plan_valid;
   logic [15:0] plan_strobe;
@@ -707,9 +719,14 @@ module tb_eq
         if (cfg == 7 && ch < 2 && frame inside {hold_frame[0], hold_frame[1], hold_frame[2]})
           hold_left[ch] = HOLD_BEATS;
 
+        restart_here = (ch == 0 && frame == restart0_frame) || (ch == 1 && frame == restart1_frame);
+        restart_beat = SLOT_BEATS - 1;
+        for (int b = SLOT_BEATS - 1; b >= RESTART_FROM_BEAT; b--)
+        if (plan_strobe[b]) restart_beat = b;
         for (int beat = 0; beat < SLOT_BEATS; beat++) begin
           tok_t t;
           logic held;
+          int   cut;
           if (frame == RESET_FRAME && ch == 1 && beat == 5) begin
             block_reset();
             break;
@@ -743,6 +760,13 @@ module tb_eq
           t.data_valid = plan_valid[beat];
           t.strobe = plan_strobe[beat];
           t.hold = held;
+          // Symbols in flight at a restart: the cycles from each one's first
+          // read S to the restart. A symbol completed in beat 2k or 2k + 1
+          // starts 3 cycles after the token of beat 2k + 1.
+          cut = EQM_NO_RESTART;
+          if (restart_here && beat <= restart_beat)
+            cut = BEAT_CYCLES * restart_beat + RESTART_DELAY - (BEAT_CYCLES * ((beat | 1) + 1));
+          if (plan_strobe[beat]) strobe_starts[ch].push_back(cut >= 0);
           if (plan_valid[beat]) make_sample(ch, plan_strobe[beat], held, sample);
           else sample = '{re: 16'($urandom), im: 16'($urandom)};
           t.data = sample;
@@ -753,6 +777,7 @@ module tb_eq
                   int'(sample.im),
                   int'(plan_strobe[beat]),
                   int'(held),
+                  cut,
                   s_re,
                   s_im,
                   d_re,
@@ -761,7 +786,8 @@ module tb_eq
                   post_valid,
                   post
               ) != 0)
-            dec_queue[ch].push_back('{epoch[ch], s_re, s_im, d_re, d_im, d_hold, post_valid});
+            dec_queue[ch].push_back('{epoch[ch], s_re, s_im, d_re, d_im, d_hold, post_valid,
+                                    cut <= DECISION_AFTER_S});
           if (post_valid != 0) begin
             foff_queue[ch].push_back('{epoch[ch], post});
             eqs_post(ch, post);
@@ -784,20 +810,21 @@ module tb_eq
             loopctl[next_ch] <= planned[next_ch];
           end
 
-          // restarts in the channel's own slot
-          if (beat == 8 && ch == 0 && frame == restart0_frame) begin
-            restart[0] <= 1'b1;
-            reset_due[0] = 1'b1;
-          end
-          if (beat == 8 && ch == 1 && frame == restart1_frame) begin
-            restart[1] <= 1'b1;
-            reset_due[1] = 1'b1;
-          end
-
           @(posedge clk);
           tok_valid <= 1'b0;
-          restart   <= '0;
-          repeat (BEAT_CYCLES - 1) @(posedge clk);
+
+          // A restart in the channel's own slot, RESTART_DELAY cycles after
+          // an on-time token, whose symbol then never starts
+          if (beat == restart_beat && restart_here) begin
+            repeat (RESTART_DELAY - 1) @(posedge clk);
+            restart[ch] <= 1'b1;
+            reset_due[ch] = 1'b1;
+            @(posedge clk);
+            restart <= '0;
+            repeat (BEAT_CYCLES - 1 - RESTART_DELAY) @(posedge clk);
+          end else begin
+            repeat (BEAT_CYCLES - 1) @(posedge clk);
+          end
         end
         if (frame == RESET_FRAME && ch == 1) break;
         seen[ch] = 1'b1;
@@ -851,6 +878,7 @@ module tb_eq
   localparam int SYMBOL_SPACING = 6;
 
   int strobe_cycle[NUM_CHANNELS][$];  // cycle at which each decision is due
+  bit strobe_starts[NUM_CHANNELS][$];  // whether each planned symbol starts its sweep
   int post_cycle[NUM_CHANNELS][$];  // and each post
   int last_dec_valid = -SYMBOL_SPACING;
   int last_post_valid = -SYMBOL_SPACING;
@@ -858,9 +886,16 @@ module tb_eq
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && tok_valid && tok.data_valid && tok.strobe && int'(tok.hdr.chan) < NUM_CHANNELS)
-      strobe_cycle[int'(tok.hdr.chan)].push_back(
-          cycle + (tok.hdr.beat[0] ? LATENCY_ODD : LATENCY_EVEN));
+    if (rst_n && tok_valid && tok.data_valid && tok.strobe && int'(tok.hdr.chan) < NUM_CHANNELS) begin
+      if (strobe_starts[int'(tok.hdr.chan)].size() == 0) begin
+        report_error("on-time token that the stimulus did not plan");
+      end else if (strobe_starts[int'(tok.hdr.chan)].pop_front()) begin
+        strobe_cycle[int'(tok.hdr.chan)].push_back(
+            cycle + (tok.hdr.beat[0] ? LATENCY_ODD : LATENCY_EVEN));
+      end else begin
+        never_started++;
+      end
+    end
     if (rst_n && dec_valid) begin
       int ch;
       expect_t e;
@@ -887,9 +922,10 @@ module tb_eq
           held_decisions++;
           slot_held_seen[ch] = 1'b1;
         end
-        if (int'(dec.epoch) != (e.epoch % 16) || int'(dec.slicer_in.re) != e.s_re
-            || int'(dec.slicer_in.im) != e.s_im || int'(dec.re) != e.d_re
-            || int'(dec.im) != e.d_im || int'(dec.hold) != e.hold) begin
+        if (e.cancelled) cancelled_decisions++;
+        if (int'(dec.epoch) != (e.epoch % 16) || int'(dec.hold) != e.hold || (!e.cancelled && (
+            int'(dec.slicer_in.re) != e.s_re || int'(dec.slicer_in.im) != e.s_im
+            || int'(dec.re) != e.d_re || int'(dec.im) != e.d_im))) begin
           report_error($sformatf(
                        "ch %0d decision: got epoch %0d in (%0d,%0d) level (%0d,%0d) hold %0d, expected epoch %0d in (%0d,%0d) level (%0d,%0d) hold %0d",
                        ch,
@@ -1182,6 +1218,7 @@ module tb_eq
       dec_queue[c].delete();
       foff_queue[c].delete();
       strobe_cycle[c].delete();
+      strobe_starts[c].delete();
       post_cycle[c].delete();
       eqm_reset(c);
       eqs_restart(c);
@@ -1259,6 +1296,10 @@ module tb_eq
               c
           )
       );
+    $display("restarts: %0d decisions cancelled in flight, %0d symbols never started",
+             cancelled_decisions, never_started);
+    if (cancelled_decisions == 0 || never_started == 0)
+      report_error("no restart cancelled a symbol in flight or stopped one from starting");
     if (cfg == 4 && overload_drops == 0) report_error("no overloaded symbol");
     if (skipped_updates == 0 || feedback_clears == 0)
       report_error($sformatf(
