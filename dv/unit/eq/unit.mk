@@ -3,10 +3,11 @@ UNIT_TESTS += test-eq
 EQ_DIR   := $(ROOT)/dv/unit/eq
 EQ_BUILD := $(BUILD)/eq
 # Seed and channel configuration pairs (see cfg in tb_eq.sv) at two channels,
-# and one run at eight. Settings 5 and 6 carry a carrier offset and a phase
-# step through every gear of the phase loop, and 7 a level step with holds.
+# and settings 1 and 5 at eight. Settings 5 and 6 carry a carrier offset and a
+# phase step through every gear of the phase loop, and 7 a level step with holds.
 EQ_RUNS  := 1 2 3 4 5 6 7
 EQ_WIDE  := 5
+EQ_WIDE_LOOP := 8
 EQ_C     := $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
 
 .PHONY: test-eq test-eq-sim test-eq-verilator test-eq-converge test-eq-echo test-eq-echo-loop mutant-eq
@@ -19,6 +20,7 @@ test-eq-sim:
 	  $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$$run,dh_eq,+cfg=$$run) || exit 1; \
 	done
 	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$(EQ_WIDE),dh_eq,+cfg=1 -GNUM_CHANNELS=8)
+	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$(EQ_WIDE_LOOP),dh_eq,+cfg=5 -GNUM_CHANNELS=8)
 
 # The same testbench under Verilator, for line and branch coverage.
 test-eq-verilator:
