@@ -182,6 +182,7 @@ module tb_eq
   epoch_t                         foff_epoch;
   logic signed [            23:0] foff;
   tune_t       [NUM_CHANNELS-1:0] tune;
+  tune_t       [NUM_CHANNELS-1:0] tune_plan;  // as programmed, without the scrambling
   logic                           lock_valid;
   lock_post_t                     lock;
 
@@ -464,6 +465,18 @@ module tb_eq
     sample.im = 16'(out_im);
   endtask
 
+  // The fields that the stage samples at its swap, scrambled inside the
+  // channel's own slot. The thresholds are sampled just before the lock
+  // post, which falls in the next slot, so they keep their values.
+  task automatic scramble_tune(input int ch);
+    tune[ch].cma_step <= 5'($urandom);
+    tune[ch].lms_step <= 5'($urandom);
+    tune[ch].phase_wide <= gain_t'($urandom);
+    tune[ch].phase_narrow <= gain_t'($urandom);
+    tune[ch].carrier_trk <= gain_t'($urandom);
+    tune[ch].offload_shift <= 5'($urandom);
+  endtask
+
   // SLOT PLAN
   // Flipping beat 7 between sample and skip moves every later on-time sample by one beat.
   task automatic plan_slot(input int ch, input logic want_last_on, input logic want_end_on,
@@ -685,6 +698,8 @@ module tb_eq
       default: ;
     endcase
 
+    tune_plan = tune;
+
     // the package's reset constants against the note
     if (PHASE_GAIN_WIDE_RESET != NOTE_WIDE || PHASE_GAIN_NARROW_RESET != NOTE_NARROW
         || OFFLOAD_SHIFT_RESET != NOTE_OFFLOAD)
@@ -736,10 +751,10 @@ module tb_eq
           // the derotator's mailbox read
           if (beat == 0) begin
             eqm_slot(ch, int'(order[ch]), int'(dfe[ch]), int'(planned[ch].eq_mode),
-                     int'(tune[ch].cma_step), int'(tune[ch].lms_step),
+                     int'(tune_plan[ch].cma_step), int'(tune_plan[ch].lms_step),
                      int'(planned[ch].carrier_enable), int'(planned[ch].carrier_track),
-                     int'(tune[ch].phase_wide), int'(tune[ch].phase_narrow),
-                     int'(tune[ch].carrier_trk), int'(tune[ch].offload_shift));
+                     int'(tune_plan[ch].phase_wide), int'(tune_plan[ch].phase_narrow),
+                     int'(tune_plan[ch].carrier_trk), int'(tune_plan[ch].offload_shift));
             eqs_slot(ch, int'(planned[ch].carrier_enable && planned[ch].carrier_track));
           end
 
@@ -798,7 +813,10 @@ module tb_eq
 
           // A change of the loop controls inside the channel's own slot must
           // wait for its next slot, so scramble them here.
-          if (beat == 3) loopctl[ch] <= loopctl_t'($urandom);
+          if (beat == 3) begin
+            loopctl[ch] <= loopctl_t'($urandom);
+            scramble_tune(ch);
+          end
 
           // loop controls of the next channel, well ahead of its slot
           if (beat == 8) begin
@@ -808,6 +826,7 @@ module tb_eq
             next_frame = (next_ch == 0) ? frame + 1 : frame;
             planned[next_ch] = loopctl_of(next_ch, next_frame);
             loopctl[next_ch] <= planned[next_ch];
+            tune[next_ch] <= tune_plan[next_ch];
           end
 
           @(posedge clk);
@@ -840,7 +859,10 @@ module tb_eq
 
     // Empty slots keep the swaps going while the last results drain. Their
     // posts follow the loop controls of their own swap, as every post does.
-    for (int c = 0; c < NUM_CHANNELS; c++) loopctl[c] <= planned[c];
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      loopctl[c] <= planned[c];
+      tune[c] <= tune_plan[c];
+    end
     for (int slot = 0; slot < 2 * NUM_CHANNELS; slot++) begin
       for (int beat = 0; beat < SLOT_BEATS; beat++) begin
         tok_t t;
@@ -848,10 +870,10 @@ module tb_eq
           int c;
           c = slot % NUM_CHANNELS;
           eqm_slot(c, int'(order[c]), int'(dfe[c]), int'(planned[c].eq_mode),
-                   int'(tune[c].cma_step), int'(tune[c].lms_step), int'(planned[c].carrier_enable),
-                   int'(planned[c].carrier_track), int'(tune[c].phase_wide),
-                   int'(tune[c].phase_narrow), int'(tune[c].carrier_trk),
-                   int'(tune[c].offload_shift));
+                   int'(tune_plan[c].cma_step), int'(tune_plan[c].lms_step),
+                   int'(planned[c].carrier_enable), int'(planned[c].carrier_track),
+                   int'(tune_plan[c].phase_wide), int'(tune_plan[c].phase_narrow),
+                   int'(tune_plan[c].carrier_trk), int'(tune_plan[c].offload_shift));
         end
         t = '0;
         t.hdr.chan = chan_t'(slot % NUM_CHANNELS);
@@ -1234,6 +1256,7 @@ module tb_eq
     end
     planned[0] = loopctl_of(0, frame + 1);
     loopctl[0] <= planned[0];
+    tune[0] <= tune_plan[0];
     block_resets++;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
