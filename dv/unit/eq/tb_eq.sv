@@ -378,8 +378,23 @@ module tb_eq
     l = '0;
     if (!loop_setting()) begin
       l.eq_mode = mode_of_frame(frame);
-      l.carrier_enable = (ch % 3 != 2);
-      l.carrier_track = (cfg == 4) ? (ch % 2 == 0) : (ch % 2 == 1);
+      // The loop runs on one of the two channels, so that the other's posts
+      // still reach good in LMS on this schedule, which ignores the loop's
+      // lock. Setting 4 runs it on both.
+      case (cfg)
+        3: begin
+          l.carrier_enable = (ch % 3 == 0);
+          l.carrier_track  = (ch % 2 == 0);
+        end
+        4: begin
+          l.carrier_enable = (ch % 3 != 2);
+          l.carrier_track  = (ch % 2 == 0);
+        end
+        default: begin
+          l.carrier_enable = (ch % 3 == 1);
+          l.carrier_track  = (ch % 2 == 1);
+        end
+      endcase
       return l;
     end
     age = frame - start_frame[ch];
@@ -655,25 +670,25 @@ module tb_eq
         tune[0].cma_step = 5'd16;
         tune[0].lms_step = 5'd14;
         tune[1].cma_step = 5'd15;
-        tune[1].phase_wide = '{
+        tune[0].phase_wide = '{
             kp_mantissa: 4'd5,
             kp_shift: 5'd6,
             ki_mantissa: 4'd3,
             ki_shift: 5'd12
         };
-        tune[1].phase_narrow = '{
+        tune[0].phase_narrow = '{
             kp_mantissa: 4'd7,
             kp_shift: 5'd9,
             ki_mantissa: 4'd9,
             ki_shift: 5'd18
         };
-        tune[1].carrier_trk = '{
+        tune[0].carrier_trk = '{
             kp_mantissa: 4'd9,
             kp_shift: 5'd12,
             ki_mantissa: 4'd7,
             ki_shift: 5'd19
         };
-        tune[1].offload_shift = 5'd8;
+        tune[0].offload_shift = 5'd8;
       end
       // Errors of overloaded symbols are dropped, so only a large step
       // drives the taps into saturation.
