@@ -44,9 +44,11 @@ test-eq-echo: $(EQ_BUILD)/eq_converge
 test-eq-echo-loop: $(EQ_BUILD)/eq_converge
 	$(EQ_BUILD)/eq_converge loop
 
+# The test runner builds the three targets at once, so each build renames
+# its own output into place.
 $(EQ_BUILD)/eq_converge: $(EQ_DIR)/eq_converge.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
-	cc -O2 -o $@ $(EQ_DIR)/eq_converge.c $(EQ_DIR)/eq_model.c -lm
+	cc -O2 -o $@.$$$$ $(EQ_DIR)/eq_converge.c $(EQ_DIR)/eq_model.c -lm && mv -f $@.$$$$ $@
 
 # A planted fault in a copy of the equalizer must make the test fail. The fault
 # sends every error write to the working set, so the error of a slot's last
