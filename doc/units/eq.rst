@@ -36,9 +36,8 @@ numbered n = 0, 1, ... from its start.
 
 The centre tap is tap 16, which starts at one. With fresh taps and a rotator
 phase of zero, the slicer input equals the on-time sample of the symbol
-eight symbols earlier, exactly, for every sample of magnitude up to 16,384
-per axis, in both the linear and the decision-feedback mode. This is the
-``EQ_HOLD`` path that the first end-to-end tests run.
+eight symbols earlier, exactly, in both the linear and the decision-feedback
+mode. This is the ``EQ_HOLD`` path that the first end-to-end tests run.
 
 Formats
 ~~~~~~~
@@ -96,10 +95,12 @@ n is rotated by the table index i_n (0 to 1,023) that the phase loop stored
 for it (see Phase loop):
 
     quadrant q = i_n[9:8], j = i_n[7:0]
-    s = SIN_QUARTER[j], c = COS_QUARTER[j]
+    s = SIN_QUARTER[j], c = COS_QUARTER[j] for j > 0, and c = 32,768 for j = 0
     (C, S) = (c, s), (-s, c), (-c, -s), (s, -c) for q = 0, 1, 2, 3
 
-which is 32,767 times (cos, sin) of 2 pi i_n / 1,024.
+which is 32,767 times (cos, sin) of 2 pi i_n / 1,024, except that the
+table's 32,767 on the axes is taken as 32,768 (17 bits), so that a phase of
+0, 90, 180 or 270 degrees rotates exactly.
 
 Feedback sum
 ~~~~~~~~~~~~
@@ -121,8 +122,7 @@ Slicer input
     z_im = sat16( floor( (y_im C - y_re S + 1,024 B_im + 2^14) / 2^15 ) )
 
 This is y exp(-j 2 pi i_n / 1,024) plus the feedback term b d scaled to a
-sample (512 d), rounded once. With i_n = 0 the rotation gives y exactly for
-|y| up to 16,384, and one LSB toward zero beyond.
+sample (512 d), rounded once. With i_n = 0 and B = 0 it gives y exactly.
 
 Decision
 ~~~~~~~~
@@ -516,15 +516,19 @@ Restart
 -------
 
 A restart pulse of a channel (``i_restart``) in cycle t cancels that
-channel's symbols in flight:
+channel's symbols in flight. A token's sample enters the line two cycles
+after its ``i_tok_valid``, and a sweep starts in its cycle S - 1, when the
+symbol count is read.
 
-- a symbol whose sweep has started makes no context write (taps, feedback
-  taps, decision ring, errors, averages, held flag, phase loop) and no
-  offload post in cycle t or later, and its decision still leaves on
-  ``o_dec``,
-- a symbol whose on-time sample has entered the line but whose sweep has
-  not started by cycle t never starts, so it gives no decision and leaves
-  the symbol count unchanged.
+- A symbol whose sweep started before cycle t makes no context write
+  (taps, feedback taps, decision ring, errors, averages, held flag, phase
+  loop) and no offload post in cycle t or later, and its decision still
+  leaves on ``o_dec``.
+- A symbol whose on-time sample entered the line in cycle t or before and
+  whose sweep would start in cycle t or later never starts, so it gives no
+  decision and leaves the symbol count unchanged.
+- A symbol whose on-time sample enters the line after cycle t is not
+  cancelled. At the top level the epoch gate drops such a sample.
 
 Writes made before cycle t went to the channel's old context, which the
 context store replaces by a fresh one, so nothing of a cancelled symbol
@@ -555,9 +559,20 @@ cycles after the drain window closes, so it includes every symbol of the
 slot, and there is one post per slot. It carries the channel and the epoch
 that the slot's first beat carried, and
 
-- ``good`` when W < ``eq_enter``, the slot's ``eq_mode`` is ``EQ_LMS`` or
-  the channel's gear is narrow, and the slot held no held symbol,
-- ``bad`` when W > ``eq_exit`` and the slot held no held symbol.
+- ``good`` when W < ``eq_enter``, the channel's gear is narrow or the
+  slot ran in ``EQ_LMS`` without the phase loop (``carrier_enable`` clear),
+  and the slot held no held symbol,
+- ``bad`` when W > ``eq_exit``, or when the slot ran in ``EQ_LMS`` with the
+  phase loop and the channel's gear is wide, and in either case the slot
+  held no held symbol.
+
+A post is never both good and bad.
+
+The second ``bad`` rule returns a channel to constant modulus when its
+phase loop has lost lock in LMS while the decision error figure stays just
+under ``eq_exit``. Without it a channel was seen to stay in LMS at about
+23.5 dB for 14,000 symbols, with the gear wide for most of that time,
+until the sequencer restarted it at the FRAME limit.
 
 The gear is the one left by the slot's last symbol. A slot "held a held
 symbol" when the context's held flag is set after the drain: the first
@@ -611,6 +626,38 @@ symbol error rate of 10^-3, so constant modulus hands over at every order.
 slowly rotating 16- or 32-QAM constellation can dip below ``eq_enter``,
 which the narrow-gear condition now keeps from posting good.
 
+False locks and false unlocks were counted by the acquisition runs
+``make test-tb-lockdet`` (roll-off 0.15) and ``make test-tb-lockdet-011``
+(roll-off 0.11), on a merge with those runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Roll-off
+     - EQ_DD rises that fell before LOCK.TS
+     - EQ_DD falls while locked
+   * - 0.15
+     - 14 in 31 acquisitions (0.45 each)
+     - 0 in 187 verdicts (below 0.016 each at 95%)
+   * - 0.11
+     - 7 in 23 acquisitions (0.30 each)
+     - 0 in 180 verdicts (below 0.017 each at 95%)
+
+Each false lock is the same event: EQ_DD rises on a constant-modulus figure
+just under ``eq_enter``, the first few hundred symbols of LMS raise the
+figure past ``eq_exit``, and EQ_DD rises again about 500 symbols later. It
+costs time, not a restart. We have no design figure for this rate, so no
+rate is stated for it.
+
+The false-unlock rate is estimated from the figure's spread. A locked
+channel at a symbol error rate of 10^-3 has a figure W of at most about
+10,000 at every order (table below), and the 256-symbol average of a power
+whose spread equals its mean has a spread of about 4.4% of W, so
+``eq_exit`` = 16,384 lies more than 14 spreads above it, and EQ_DD needs four
+bad posts in a row to fall. We state a false-unlock rate below 10^-9 per
+verdict at roll-off 0.11 and 0.15 on signals at or above that Es/N0. The
+roll-off does not enter the figure, which is taken after the equalizer.
+
 The MER that each threshold stands for is
 10 log10(16,384 E|a|^2 w / T), with T the threshold, w the weight and
 E|a|^2 the mean constellation power of the order in level units:
@@ -652,7 +699,11 @@ the in-span profile (a -20 dB pre-echo and post-echoes of -15 and -25 dB)
 in the linear and in the decision-feedback mode, and the long profile,
 which adds a -15 dB post-echo 6 symbols behind the main path. The 32
 feed-forward taps reach it from blind start in both modes, and in
-decision-feedback mode the feedback taps take it over once LMS runs.
+decision-feedback mode the feedback taps take it over once LMS runs. The
+30 dB holds for the long profile in decision-feedback mode only. In linear
+mode the echo's second-order term (about -30 dB, 12 symbols behind) lies
+beyond the forward taps and bounds the MER near 30 dB, so that case has no
+figure.
 
 The far profile adds to the in-span profile a -25 dB post-echo 8.2 symbols
 behind the main path, beyond the 7.5 symbols that the forward taps reach
@@ -701,8 +752,9 @@ after ``i_tok_valid`` of beat 2k + 1.
      - feedback taps written back, rotation products formed
    * - S + 15
      - ``o_dec_valid``, decision written to the ring
-   * - S + 18
-     - phase loop state read (Theta, f, A and the gear)
+   * - S + 18 to S + 21
+     - phase loop state read (the gear at S + 18, A and f at S + 19, f and
+       the gear at S + 20, Theta at S + 21)
    * - S + 19
      - back-rotation products formed
    * - S + 20
@@ -722,13 +774,13 @@ token, so the top level can drop posts of an old epoch.
 
 The decision of one symbol reaches the slicer input of the next symbol of
 the same channel in exactly six cycles: ring write at S + 15, which is
-S + 9 of the next sweep, read at its S + 10, product at S + 11, feedback sum
-at S + 12, slicer sum at S + 13 and slicer input at S + 14. The rotator sits
+S + 9 of the next sweep, read at its S + 10, feedback sum at S + 11,
+slicer sum at S + 13 and slicer input at S + 14. The rotator sits
 ahead of the feedback sum and adds nothing to that loop. The phase update of
 symbol n - 3 is written at its S + 22, at least 18 cycles after it started,
 so at or before S + 4 of symbol n, well ahead of the read at S + 10. The
 update of symbol n - 1 is written at or before S + 16 of symbol n, ahead of
-the state read at S + 18.
+the state reads from S + 18 on.
 
 Context and RAM
 ---------------
@@ -826,7 +878,7 @@ Multipliers wider than 8 by 8
      - 16 by 16
    * - rotator, and the back-rotation of the error
      - 4
-     - 16 by 16
+     - 16 by 17
    * - total
      - 38
      -
@@ -897,13 +949,68 @@ alone must name ``rtl/derot/dh_derot_table_pkg.sv`` ahead of
 ``rtl/eq/eq.f``, which does not list it because the top level's list
 already does.
 
-``make test-eq-converge`` and ``make eq-floor`` run the C model alone (see
-Lock detector and the testbench's own notes).
+``make test-eq-converge`` runs the C model alone, 20,000 symbols of
+``EQ_CMA`` and then 30,000 of ``EQ_LMS`` on a noiseless signal with a 15%
+echo one symbol behind, with the phase loop off, and requires a decision
+error power at or below -40 dB of one level squared over the last 5,000
+symbols for every order, linear and with feedback. It checks the step
+sizes. With 32 forward taps in decision-feedback mode the one-symbol echo
+is shared between a forward tap and b_1, a direction in which LMS moves
+slowly, so 256-QAM with feedback ends near the bound. ``make eq-floor``
+prints the lock figures of the Lock detector section and checks nothing.
 
-Until the new bench lands, the stage is checked at the top level only:
-``make test-tb-trace`` (loops open) and the blind acquisition runs
-``make test-tb-closed``, ``make test-tb-closed-mirror`` and
-``make test-tb-pullin``. Their results are in the test plan.
+Until the new bench lands, the stage is checked at the top level only. The
+runs below were made on merges of this stage with the derotator's offload
+and the AGC's level-step flag, from the tuning registers' reset values,
+roll-off 0.15.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make test-tb-trace``
+     - passes, 14,270 decisions equal to the model's (loops open, so the
+       rotator stays at phase zero)
+   * - ``make test-tb-closed``, ``make test-tb-closed-mirror``
+     - pass, 16 of 16 channels at 43.3 to 44.0 dB
+   * - the same runs with eight other transmitter seeds (four of each sign),
+       a scratch copy of the testbench
+     - 80 acquisitions in all, every one reaches LOCK.EQ_DD, 7 of 8 such
+       runs pass (the eighth fails on the MER register check)
+   * - ``make test-tb-pullin``
+     - passes, 8 of 8 channels, LOCK.EQ_DD after 4,994 to 16,506 symbols
+   * - 32- and 128-QAM at 6.92 and 1.74 MBaud, and 16- and 64-QAM at 1.74
+       MBaud, +-12% and +-4,000 ppm, three seeds, a scratch copy of
+       ``make test-tb-pullin``
+     - 24 acquisitions, 22 reach transport-stream lock within 50,000
+       symbols. The 128-QAM channel at 6.92 MBaud (-4,000 ppm, +12%) was
+       restarted once and three times and locked after 77,454 and 124,080
+       symbols in two of the three seeds. In one seed the 128-QAM channel at
+       1.74 MBaud measured 20.1 dB at the slicer over the 4,096 decisions
+       after its first packet against 38.5 dB in the MER register, while the
+       equalizer's own figure rose only briefly (not analysed)
+   * - ``make test-tb-agc-step``, with the AGC's flag
+     - eight 20 dB steps on locked channels: no uncorrectable packet and no
+       lock event, the run fails only on the AGC's own trace
+   * - ``make test-tb-loss``
+     - passes, 224,455 decisions equal to the model's with the taps held
+   * - ``make test-tb-stale-lms``, ``make test-tb-stale-post`` (with the
+       channel-restart runs and the interpolator fix of the main branch)
+     - pass, each new epoch of 128 restarts equal to the cold start
+   * - ``make test-tb-echo``
+     - fails, see Known limitations
+
+Front-end time at the target conditions (256-QAM, 6.92 MBaud, +-4,000 ppm,
++-10%), in symbols from the channel's start to LOCK.EQ_DD, over the 80
+acquisitions: median 8,543, 76 within 20,000. LOCK.EQ_DD follows the
+channel's entry into PHASE by a median of 0 and at most 2,317 symbols,
+because the narrow gear and the good posts come while the timing loop is
+still in FREQ. The four beyond 20,000 symbols waited for LOCK.TIMING (its
+third window, 24,868 and 25,059 symbols) or were restarted once at the FREQ
+limit without LOCK.TIMING (34,724 symbols twice). On the tree without the
+phase rotator the same ``make test-tb-closed`` gave a median of 25,743
+symbols and 4 of 8 beyond 20,000.
 
 Known limitations
 -----------------
@@ -915,9 +1022,19 @@ Known limitations
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
 - The fourth-power detector is weak at 128-QAM: its self-noise is about
-  twice its slope per radian, so both gears are slowed there, and the wide
-  gear pulls in much less than the 0.4% Rs that the frequency loop can
-  leave.
-- The lock thresholds and the gear thresholds come from floating-point and
-  C models. Their false-lock and false-unlock rates at the top level have
-  not been measured.
+  twice its slope per radian, so both gears are slowed there, and at 6.92
+  MBaud a channel can miss LOCK.EQ_DD within the PHASE limit and be
+  restarted.
+- Under the echo profiles of ``make test-tb-echo`` no channel reaches
+  LOCK.EQ_DD. A probe of that run found the derotator's frequency settled
+  about 3% Rs away from the transmitted offset (F of -2.3 x 10^7 against
+  about +4.3 x 10^7 for +2% Rs) with LOCK.CARRIER set, far outside what the
+  wide gear pulls in, so the phase loop never locks there.
+- EQ_DD falls once shortly after its first rise in about a third of the
+  acquisitions (Lock detector).
+- The context (3,540 bits) is held in three register sets, and ``make
+  synth`` on a merge with the derotator and AGC branches counts 16,469
+  flip-flops in the stage against 13,494 before the rotator, and 49,260 in
+  the block against the 48,000 allowed. The three sets alone hold 10,620. The stage's 38 multipliers wider
+  than 8 by 8 match the count above, 78 in the block against 96.
+- The gear thresholds come from floating-point models of the detector.
