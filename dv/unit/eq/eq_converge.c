@@ -11,7 +11,7 @@
 #define FALLBACK_SYMBOLS 2000
 #define MEASURED 5000
 #define LIMIT_DB (-40.0)
-#define LONG_MER_DB 30.0 /* the note's echo figure, at 256-QAM */
+#define LONG_MER_DB 30.0 /* the note's echo figure, at 256-QAM with decision feedback */
 #define LONG_DELAY 6 /* symbols behind the main path */
 #define HISTORY 8
 #define SEEDS 8 /* data sequences per case */
@@ -76,13 +76,14 @@ static double run(int order, int dfe, int long_echo, int loop, int seed, double 
 
 /* Every order in both modes over SEEDS data sequences. The short profile
    checks the error power of every sequence against LIMIT_DB, the long ones
-   the MER of every sequence at 256-QAM against LONG_MER_DB. */
+   the MER of every sequence at 256-QAM with decision feedback against
+   LONG_MER_DB. The linear mode has no figure on the long profile. */
 static int run_all(int long_echo, int loop) {
   int failed = 0;
   for (int order = 0; order < 5; order++) {
     for (int dfe = 0; dfe < 2; dfe++) {
       double low = 1e9, high = -1e9, mer_low = 1e9, mer_high = -1e9;
-      int misses = 0, checked = !long_echo || order == 4;
+      int misses = 0, checked = !long_echo || (order == 4 && dfe);
       for (int seed = 1; seed <= SEEDS; seed++) {
         double mer;
         double db = run(order, dfe, long_echo, loop, seed, &mer);
@@ -112,8 +113,8 @@ int main(int argc, char **argv) {
            SEEDS, LIMIT_DB);
   else
     printf("long profile: adds a -15 dB echo 6 symbols behind, with a fallback to constant modulus in mid-run;\n"
-           "phase loop %s, %d data sequences; MER at least %.0f dB at 256-QAM in every sequence,\n"
-           "the other orders are given as measured\n",
+           "phase loop %s, %d data sequences; MER at least %.0f dB at 256-QAM with decision feedback\n"
+           "in every sequence, the linear mode and the other orders are given as measured\n",
            loop ? "closed at the reset gains, no carrier offset" : "off", SEEDS, LONG_MER_DB);
   int failed = run_all(long_echo, loop);
   if (failed) {

@@ -80,6 +80,8 @@ enum {
   STAT_HELD,
   STAT_POSTS,
   STAT_HELD_SLOTS,
+  STAT_AXIS_TURNS,
+  STAT_WIDE_BAD,
   STAT_COUNT
 };
 static long stats[STAT_COUNT];
@@ -183,10 +185,12 @@ static int step_of(int o, int eq_mode, int cma_step, int lms_step) {
   return lms_step ? lms_step : step_lms[o];
 }
 
-/* 32,767 (cos, sin) of 2 pi i / 1,024 from the quarter-wave tables */
+/* 32,767 (cos, sin) of 2 pi i / 1,024 from the quarter-wave tables. The
+   axis entry counts as 32,768, so multiples of 90 degrees rotate exactly. */
 static void rotation(int i, int64_t *c, int64_t *s) {
   int q = (i >> 8) & 3, j = i & 0xFF;
-  int64_t sv = sin_quarter[j], cv = cos_quarter[j];
+  int64_t sv = sin_quarter[j], cv = j == 0 ? 32768 : cos_quarter[j];
+  stats[STAT_AXIS_TURNS] += j == 0 && q != 0;
   switch (q) {
     case 0: *c = cv; *s = sv; break;
     case 1: *c = -sv; *s = cv; break;
@@ -479,7 +483,8 @@ int eqm_loop(int ch, int field) {
 }
 
 /* Lock post of the channel's slot as it stands: bit 0 good, bit 1 bad. The
-   figure is weighted by order: twice up to 64-QAM, 1.5 times at 128-QAM. */
+   figure is weighted by order: twice up to 64-QAM, 1.5 times at 128-QAM. A
+   slot in LMS with the phase loop posts bad while the gear is wide. */
 int eqm_lock(int ch, int enter, int exit_threshold) {
   chan_state *st = &chans[ch];
   int64_t power = st->avg >> AVG_SHIFT, figure;
@@ -487,8 +492,11 @@ int eqm_lock(int ch, int enter, int exit_threshold) {
   figure = o <= 2 ? 2 * power : o == 3 ? power + (power >> 1) : power;
   if (st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY) stats[STAT_HELD_SLOTS]++;
   if (st->held_flag) return 0;
-  int good = figure < enter && (st->eq_mode == EQ_LMS || st->gear == GEAR_NARROW);
-  return good | ((figure > exit_threshold) << 1);
+  int lms = st->eq_mode == EQ_LMS;
+  int good = figure < enter && (st->gear == GEAR_NARROW || (lms && !st->carrier_enable));
+  int wide_bad = lms && st->carrier_enable && st->gear == GEAR_WIDE;
+  stats[STAT_WIDE_BAD] += wide_bad && figure <= exit_threshold;
+  return good | ((figure > exit_threshold || wide_bad) << 1);
 }
 
 #ifdef __cplusplus

@@ -308,6 +308,8 @@ module tb_eq
   localparam int STAT_HELD = 8;  // symbols inside a hold span
   localparam int STAT_POSTS = 9;  // offload posts
   localparam int STAT_HELD_SLOTS = 10;  // slots whose symbols all fell in a hold span
+  localparam int STAT_AXIS_TURNS = 11;  // rotations by 90, 180 or 270 degrees
+  localparam int STAT_WIDE_BAD = 12;  // bad posts of LMS slots in the wide gear alone
 
   // Phase-loop state of the model, for eqm_loop
   localparam int LOOP_PHASE = 0;
@@ -395,6 +397,9 @@ module tb_eq
           l.carrier_track  = (ch % 2 == 1);
         end
       endcase
+      // In setting 2 the loop channel posts bad in LMS while its gear is
+      // wide, and then runs LMS without the loop, whose posts can be good.
+      if (cfg == 2 && frame >= RETURN_FRAME) l.carrier_enable = 1'b0;
       return l;
     end
     age = frame - start_frame[ch];
@@ -525,10 +530,13 @@ module tb_eq
   localparam int EQM_NO_RESTART = 1000;  // as in the model
   localparam int DECISION_AFTER_S = 15;  // a decision leaves at S + 15
   logic restart_here;
-  // A restart two cycles after an on-time token falls on no sweep start and
-  // after the token's sample has entered the line.
-  localparam int RESTART_DELAY = 2;
+  // A token's sample enters the line two cycles after its token. Channel 0
+  // is restarted in that cycle, so the token's symbol never starts, and
+  // channel 1 one cycle earlier, so the symbol is not cancelled.
+  localparam int SAMPLE_ENTRY = 2;
+  int          restart_delay;  // cycles from the on-time token to the restart
   int          restart_beat;  // the first on-time beat from RESTART_FROM_BEAT on
+  int          late_samples = 0;  // on-time samples entering after a restart
   int          frame;
   logic [15:0] plan_valid;
   logic [15:0] plan_strobe;
@@ -794,8 +802,14 @@ module tb_eq
           // read S to the restart. A symbol completed in beat 2k or 2k + 1
           // starts 3 cycles after the token of beat 2k + 1.
           cut = EQM_NO_RESTART;
-          if (restart_here && beat <= restart_beat)
-            cut = BEAT_CYCLES * restart_beat + RESTART_DELAY - (BEAT_CYCLES * ((beat | 1) + 1));
+          restart_delay = (ch == 1) ? SAMPLE_ENTRY - 1 : SAMPLE_ENTRY;
+          if (restart_here && beat <= restart_beat) begin
+            if (beat == restart_beat && restart_delay < SAMPLE_ENTRY) begin
+              if (plan_strobe[beat]) late_samples++;
+            end else begin
+              cut = BEAT_CYCLES * restart_beat + restart_delay - (BEAT_CYCLES * ((beat | 1) + 1));
+            end
+          end
           if (plan_strobe[beat]) strobe_starts[ch].push_back(cut >= 0);
           if (plan_valid[beat]) make_sample(ch, plan_strobe[beat], held, sample);
           else sample = '{re: 16'($urandom), im: 16'($urandom)};
@@ -847,15 +861,15 @@ module tb_eq
           @(posedge clk);
           tok_valid <= 1'b0;
 
-          // A restart in the channel's own slot, RESTART_DELAY cycles after
-          // an on-time token, whose symbol then never starts
+          // A restart in the channel's own slot, one or two cycles after an
+          // on-time token
           if (beat == restart_beat && restart_here) begin
-            repeat (RESTART_DELAY - 1) @(posedge clk);
+            repeat (restart_delay - 1) @(posedge clk);
             restart[ch] <= 1'b1;
             reset_due[ch] = 1'b1;
             @(posedge clk);
             restart <= '0;
-            repeat (BEAT_CYCLES - 1 - RESTART_DELAY) @(posedge clk);
+            repeat (BEAT_CYCLES - 1 - restart_delay) @(posedge clk);
           end else begin
             repeat (BEAT_CYCLES - 1) @(posedge clk);
           end
@@ -1315,8 +1329,10 @@ module tb_eq
     $display(
         "saturated slicer inputs %0d, saturated taps in context checks %0d, loop frequencies %0d, posts %0d",
         saturated_inputs, saturated_taps, saturated_freqs, saturated_posts);
-    $display("lock posts: good %0d, bad %0d, between %0d; decision latencies checked %0d",
-             posts_good, posts_bad, posts_between, latency_checks);
+    $display(
+        "lock posts: good %0d, bad %0d (%0d of them by the wide gear in LMS alone), between %0d; decision latencies checked %0d",
+        posts_good, posts_bad, eqm_stat(STAT_WIDE_BAD), posts_between, latency_checks);
+    $display("rotations by 90, 180 or 270 degrees %0d", eqm_stat(STAT_AXIS_TURNS));
     $display("updates skipped after a mode switch %0d, feedback clears %0d, overloads %0d",
              skipped_updates, feedback_clears, overload_drops);
     $display(
@@ -1334,11 +1350,17 @@ module tb_eq
               c
           )
       );
-    $display("restarts: %0d decisions cancelled in flight, %0d symbols never started",
-             cancelled_decisions, never_started);
-    if (cancelled_decisions == 0 || never_started == 0)
-      report_error("no restart cancelled a symbol in flight or stopped one from starting");
+    $display(
+        "restarts: %0d decisions cancelled in flight, %0d symbols never started, %0d samples entered after the restart",
+        cancelled_decisions, never_started, late_samples);
+    if (cancelled_decisions == 0 || never_started == 0 || late_samples == 0)
+      report_error(
+          "no restart cancelled a symbol in flight, stopped one from starting or came before a sample entered");
     if (cfg == 4 && overload_drops == 0) report_error("no overloaded symbol");
+    if (cfg == 4 && eqm_stat(STAT_AXIS_TURNS) == 0)
+      report_error("no rotation by a multiple of 90 degrees other than zero");
+    if (cfg == 2 && eqm_stat(STAT_WIDE_BAD) == 0)
+      report_error("no bad post of an LMS slot in the wide gear with a figure below eq_exit");
     if (skipped_updates == 0 || feedback_clears == 0)
       report_error($sformatf(
                    "mode switch not exercised: %0d skipped updates, %0d feedback clears",
