@@ -57,9 +57,10 @@ EQ_MUTANT := $(EQ_BUILD)/mutant
 mutant-eq:
 	rm -rf $(EQ_MUTANT) && mkdir -p $(EQ_MUTANT)/rtl
 	cp -r $(ROOT)/rtl/eq $(EQ_MUTANT)/rtl/
-	grep -q "assign err_in_work = in_work(err_chan, work_chan);" $(EQ_MUTANT)/rtl/eq/dh_eq.sv
-	sed -i "s/assign err_in_work = in_work(err_chan, work_chan);/assign err_in_work = 1'b1;/" \
+	grep -qF "assign err_in_work = !stage_retired_r[ERR_STAGE];" $(EQ_MUTANT)/rtl/eq/dh_eq.sv
+	sed -i "s/assign err_in_work = !stage_retired_r\[ERR_STAGE\];/assign err_in_work = 1'b1;/" \
 	  $(EQ_MUTANT)/rtl/eq/dh_eq.sv
+	grep -qF "assign err_in_work = 1'b1;" $(EQ_MUTANT)/rtl/eq/dh_eq.sv
 	printf '%s\n' $(ROOT)/rtl/dh_pkg.sv "-F $(ROOT)/rtl/common/common.f" "-F $(ROOT)/rtl/ram/ram.f" "-F $(ROOT)/rtl/ram/models/models.f" \
 	  "-F $(ROOT)/rtl/ctx/ctx.f" $(ROOT)/rtl/derot/dh_derot_table_pkg.sv "-F $(EQ_MUTANT)/rtl/eq/eq.f" \
 	  $(EQ_DIR)/tb_eq.sv > $(EQ_MUTANT)/tb.f
@@ -67,7 +68,7 @@ mutant-eq:
 	  then echo "planted fault survived"; exit 1; fi
 	@# a run that failed to build or crashed is no catch
 	grep -q "FAILED with\|watchdog" $(EQ_MUTANT)/sim.log
-	@echo "planted fault caught:"; grep -m 3 -i "error\|fatal" $(EQ_MUTANT)/sim.log
+	@echo "planted fault caught:"; grep -m 3 "ERROR.*tb_eq.sv" $(EQ_MUTANT)/sim.log
 
 # Lock figure that constant modulus reaches on the model, locked and rotating,
 # which sets the reset thresholds. Not part of make test.
