@@ -933,16 +933,21 @@ derotator's ``i_foff_valid``, ``i_foff_chan`` and ``i_foff``.
 Verification
 ------------
 
-``make test-eq`` runs the unit testbench (``dv/unit/eq``) against a C model
-written from this note. Every decision and offload post is compared with
-the model, and at the end of every drain window the whole retired context
-(taps of both kinds, delay line, rings, mode tags, count, averages, hold
-count, held flag and phase loop state) is compared with the model's state
-of that channel. Every lock post is compared with the post that the model
-gives at that point. The testbench and model of this revision are written
-from this note by their own owners and are not yet in the tree, so
-``make test-eq`` at this revision still runs the bench of the previous
-revision, which has no rotator, and fails.
+``make test-eq`` runs the unit testbench (``dv/unit/eq``) in the simulator
+and in Verilator against a C model written from this note. Every decision
+and offload post is compared with the model, and at the end of every drain
+window the whole retired context (taps of both kinds, delay line, rings,
+mode tags, count, averages, hold count, held flag and phase loop state) is
+compared with the model's state of that channel. Every lock post is
+compared with the post that the model gives at that point, and the bench
+checks the decision and post latencies of Sweep grid and latency. Seven
+settings at two channels and two at eight drive the fixed mode schedule,
+the saturations and the rotations by 90, 180 and 270 degrees, the phase
+loop through every gear with carrier offsets and steps, the level-step
+hold, and restarts one and two cycles after an on-time token. The settings
+and the counts that each run must reach are in the testbench's notes.
+``make mutant-eq`` sends every error write to the working set in a copy of
+the stage and passes only if the bench then fails.
 
 The rotator reads the derotator's table package, so a file list of the unit
 alone must name ``rtl/derot/dh_derot_table_pkg.sv`` ahead of
@@ -956,13 +961,18 @@ error power at or below -40 dB of one level squared over the last 5,000
 symbols for every order, linear and with feedback. It checks the step
 sizes. With 32 forward taps in decision-feedback mode the one-symbol echo
 is shared between a forward tap and b_1, a direction in which LMS moves
-slowly, so 256-QAM with feedback ends near the bound. ``make eq-floor``
-prints the lock figures of the Lock detector section and checks nothing.
+slowly, so 256-QAM with feedback ends near the bound, and one of eight
+data sequences misses it (-39.1 dB). ``make test-eq-echo`` runs the long
+profile of Echoes on the model alone, with a fallback to ``EQ_CMA`` in
+mid-run, and requires 30 dB at 256-QAM with feedback in each of eight
+sequences (37.66 to 38.24 dB). ``make test-eq-echo-loop`` does the same
+with the phase loop closed, and one sequence ends at 23.79 dB. ``make
+eq-floor`` prints the lock figures of the Lock detector section and checks
+nothing.
 
-Until the new bench lands, the stage is checked at the top level only. The
-runs below were made on merges of this stage with the derotator's offload
-and the AGC's level-step flag, from the tuning registers' reset values,
-roll-off 0.15.
+The top-level runs below were made on merges of this stage with the
+derotator's offload and the AGC's level-step flag, from the tuning
+registers' reset values, roll-off 0.15.
 
 .. list-table::
    :header-rows: 1
