@@ -942,8 +942,8 @@ compared with the model's state of that channel. Every lock post is
 compared with the post that the model gives at that point, and the bench
 checks the decision and post latencies of Sweep grid and latency. Seven
 settings at two channels and two at eight drive the fixed mode schedule,
-the saturations and the rotations by 90, 180 and 270 degrees, the phase
-loop through every gear with carrier offsets and steps, the level-step
+the saturations, the phase loop through every gear and through rotations
+by 90, 180 and 270 degrees with carrier offsets and steps, the level-step
 hold, and restarts one and two cycles after an on-time token. The settings
 and the counts that each run must reach are in the testbench's notes.
 ``make mutant-eq`` sends every error write to the working set in a copy of

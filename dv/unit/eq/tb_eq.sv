@@ -1357,7 +1357,7 @@ module tb_eq
       report_error(
           "no restart cancelled a symbol in flight, stopped one from starting or came before a sample entered");
     if (cfg == 4 && overload_drops == 0) report_error("no overloaded symbol");
-    if (cfg == 4 && eqm_stat(STAT_AXIS_TURNS) == 0)
+    if (loop_setting() && eqm_stat(STAT_AXIS_TURNS) == 0)
       report_error("no rotation by a multiple of 90 degrees other than zero");
     if (cfg == 2 && eqm_stat(STAT_WIDE_BAD) == 0)
       report_error("no bad post of an LMS slot in the wide gear with a figure below eq_exit");
