@@ -532,12 +532,13 @@ module tb_eq
   logic restart_here;
   // A token's sample enters the line two cycles after its token. Channel 0
   // is restarted in that cycle, so the token's symbol never starts, and
-  // channel 1 one cycle earlier, so the symbol is not cancelled.
+  // channel 1 one cycle earlier, so the symbol is not cancelled. The
+  // plusargs restart_delay0 and restart_delay1 move them.
   localparam int SAMPLE_ENTRY = 2;
-  int          restart_delay;  // cycles from the on-time token to the restart
-  int          restart_beat;  // the first on-time beat from RESTART_FROM_BEAT on
-  int          late_samples = 0;  // on-time samples entering after a restart
-  int          frame;
+  int restart_delay[2];  // cycles from the on-time token to the restart
+  int restart_beat;  // the first on-time beat from RESTART_FROM_BEAT on
+  int late_samples = 0;  // on-time samples entering after a restart
+  int frame;
   logic [15:0] plan_valid;
   logic [15:0] plan_strobe;
 
@@ -545,6 +546,9 @@ module tb_eq
     if ($bits(dut.u_ctx.o_retired) != NOTE_CTX_W)
       $fatal(1, "context is %0d bits, the note lists %0d", $bits(dut.u_ctx.o_retired), NOTE_CTX_W);
     if (!$value$plusargs("cfg=%d", cfg)) cfg = 1;
+    if (!$value$plusargs("restart_delay0=%d", restart_delay[0])) restart_delay[0] = SAMPLE_ENTRY;
+    if (!$value$plusargs("restart_delay1=%d", restart_delay[1]))
+      restart_delay[1] = SAMPLE_ENTRY - 1;
     frames = loop_setting() ? LOOP_FRAMES : FRAMES;
     restart0_frame = loop_setting() ? LOOP_RESTART0_FRAME : RESTART0_FRAME;
     restart1_frame = loop_setting() ? LOOP_RESTART1_FRAME : RESTART1_FRAME;
@@ -671,8 +675,9 @@ module tb_eq
       2: begin
         tune[0].cma_step = 5'd19;
         tune[0].lms_step = 5'd17;
-        tune[1].eq_enter = 16'd30000;
-        tune[1].eq_exit  = 16'd50000;
+        // +swap_thresh puts eq_enter above eq_exit
+        tune[1].eq_enter = $test$plusargs("swap_thresh") ? 16'd50000 : 16'd30000;
+        tune[1].eq_exit  = $test$plusargs("swap_thresh") ? 16'd30000 : 16'd50000;
       end
       3: begin
         tune[0].cma_step = 5'd16;
@@ -802,13 +807,12 @@ module tb_eq
           // read S to the restart. A symbol completed in beat 2k or 2k + 1
           // starts 3 cycles after the token of beat 2k + 1.
           cut = EQM_NO_RESTART;
-          restart_delay = (ch == 1) ? SAMPLE_ENTRY - 1 : SAMPLE_ENTRY;
-          if (restart_here && beat <= restart_beat) begin
-            if (beat == restart_beat && restart_delay < SAMPLE_ENTRY) begin
-              if (plan_strobe[beat]) late_samples++;
-            end else begin
-              cut = BEAT_CYCLES * restart_beat + restart_delay - (BEAT_CYCLES * ((beat | 1) + 1));
-            end
+          if (restart_here) begin
+            int restart_at;
+            restart_at = BEAT_CYCLES * restart_beat + restart_delay[ch];
+            if (BEAT_CYCLES * beat + SAMPLE_ENTRY <= restart_at)
+              cut = restart_at - (BEAT_CYCLES * ((beat | 1) + 1));
+            else if (beat == restart_beat && plan_strobe[beat]) late_samples++;
           end
           if (plan_strobe[beat]) strobe_starts[ch].push_back(cut >= 0);
           if (plan_valid[beat]) make_sample(ch, plan_strobe[beat], held, sample);
@@ -864,15 +868,18 @@ module tb_eq
           // A restart in the channel's own slot, one or two cycles after an
           // on-time token
           if (beat == restart_beat && restart_here) begin
-            repeat (restart_delay - 1) @(posedge clk);
-            restart[ch] <= 1'b1;
-            reset_due[ch] = 1'b1;
-            @(posedge clk);
-            restart <= '0;
-            repeat (BEAT_CYCLES - 1 - restart_delay) @(posedge clk);
-          end else begin
-            repeat (BEAT_CYCLES - 1) @(posedge clk);
+            fork
+              begin
+                automatic int restart_ch = ch;
+                repeat (restart_delay[restart_ch] - 1) @(posedge clk);
+                restart[restart_ch] <= 1'b1;
+                reset_due[restart_ch] = 1'b1;
+                @(posedge clk);
+                restart[restart_ch] <= 1'b0;
+              end
+            join_none
           end
+          repeat (BEAT_CYCLES - 1) @(posedge clk);
         end
         if (frame == RESET_FRAME && ch == 1) break;
         seen[ch] = 1'b1;
@@ -1107,6 +1114,8 @@ module tb_eq
       if (flags == 1) posts_good++;
       if (flags == 2) posts_bad++;
       if (flags == 0) posts_between++;
+      if (flags == 3)
+        report_error($sformatf("ch %0d: lock post both good and bad, which the note excludes", ch));
       if (ch < NUM_CHANNELS && slot_held_seen[ch]) begin
         neutral_checks++;
         if (flags != 0)
@@ -1353,13 +1362,15 @@ module tb_eq
     $display(
         "restarts: %0d decisions cancelled in flight, %0d symbols never started, %0d samples entered after the restart",
         cancelled_decisions, never_started, late_samples);
-    if (cancelled_decisions == 0 || never_started == 0 || late_samples == 0)
+    // Moved restarts need only cancel a symbol in flight.
+    if (cancelled_decisions == 0 || ((never_started == 0 || late_samples == 0)
+        && restart_delay[0] == SAMPLE_ENTRY && restart_delay[1] == SAMPLE_ENTRY - 1))
       report_error(
           "no restart cancelled a symbol in flight, stopped one from starting or came before a sample entered");
     if (cfg == 4 && overload_drops == 0) report_error("no overloaded symbol");
     if (loop_setting() && eqm_stat(STAT_AXIS_TURNS) == 0)
       report_error("no rotation by a multiple of 90 degrees other than zero");
-    if (cfg == 2 && eqm_stat(STAT_WIDE_BAD) == 0)
+    if (cfg == 2 && !$test$plusargs("swap_thresh") && eqm_stat(STAT_WIDE_BAD) == 0)
       report_error("no bad post of an LMS slot in the wide gear with a figure below eq_exit");
     if (skipped_updates == 0 || feedback_clears == 0)
       report_error($sformatf(

@@ -22,6 +22,25 @@ test-eq-sim:
 	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$(EQ_WIDE),dh_eq,+cfg=1 -GNUM_CHANNELS=8)
 	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$(EQ_WIDE_LOOP),dh_eq,+cfg=5 -GNUM_CHANNELS=8)
 
+# Setting 2 with eq_enter programmed above eq_exit on channel 1, where a
+# figure between the two meets both post rules.
+UNIT_TESTS += test-eq-thresh
+.PHONY: test-eq-thresh
+test-eq-thresh:
+	@mkdir -p $(EQ_BUILD)/thresh
+	cd $(EQ_BUILD)/thresh && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,2,dh_eq,+cfg=2 +swap_thresh)
+
+# Setting 1 with both restarts moved to 3 to 9 cycles after the on-time
+# token, which puts them on and after the sweep starts of the symbols in
+# flight.
+UNIT_TESTS += test-eq-restart
+.PHONY: test-eq-restart
+test-eq-restart:
+	@mkdir -p $(EQ_BUILD)/restart
+	cd $(EQ_BUILD)/restart && for delay in 3 4 5 6 7 8 9; do \
+	  $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$$delay,dh_eq,+cfg=1 +restart_delay0=$$delay +restart_delay1=$$delay) || exit 1; \
+	done
+
 # The same testbench under Verilator, for line and branch coverage.
 test-eq-verilator:
 	@mkdir -p $(EQ_BUILD)
