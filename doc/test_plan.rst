@@ -197,7 +197,9 @@ from the logs. Wall times are from one run alone, and the whole list takes
    * - ``test-tb-regs``
      - Every register with a defined reset value (all but MAP and SRRC) read
        after the first reset and again 400 cycles later with every channel
-       disabled. STATUS of every channel is read first. Counters read zero
+       disabled. The reset values of PHASE_GAIN_WIDE, PHASE_GAIN_NARROW,
+       PHASE_OFFLOAD and LOS_MARGIN are typed in from the register map and
+       the equalizer note, not taken from the header. STATUS of every channel is read first. Counters read zero
        before and after a SNAPSHOT, IRQ_SUMMARY and o_irq are low. The same
        after a block reset in mid-traffic on all eight channels. Then beats
        sent to disabled channel 2 give input drops that the source counts.
@@ -257,9 +259,14 @@ from the logs. Wall times are from one run alone, and the whole list takes
    * - ``test-tb-ser``
      - 64-QAM on channels 0 to 3 and 256-QAM on 4 to 7 at the Es/N0 that
        SciPy gives for an SER of 1e-3 plus 0.5 dB (24.47 and 30.58 dB),
-       loops open: pre-RS SER at most 1e-3 on every channel
-     - 1,500,000 cycles, 24,000 symbols per channel
-     - 19 s
+       loops open. The symbol errors of each order are pooled over its four
+       channels, and ``dv/scripts/ser_judge.py`` gives the SER with its 95%
+       (Clopper-Pearson) interval and the loss against theory that it
+       implies. The run passes when theory expects at least 100 errors per
+       order over the symbols counted and each order's interval lies below
+       1e-3. An interval that contains 1e-3 decides nothing and fails.
+     - 4,000,000 cycles, 69,000 symbols per channel, 276,000 per order
+     - 44 s
    * - ``test-tb-closed``
      - 256-QAM at 6.92 MBaud on all channels, transmitter clock +4,000 ppm,
        carrier offset 10% of the symbol rate, software writing only the
@@ -306,7 +313,12 @@ from the logs. Wall times are from one run alone, and the whole list takes
        carry 0x00 for their sync bytes, so its lock falls at the third miss
        and must return on the live stream with the same checks. No other
        channel may lose a packet or see FRAME_LOCK_FALL. Counters against the
-       model, all traces but the interpolator's.
+       model, all traces but the interpolator's. CNT_DEINT_LOST of every
+       channel must equal the packets that the model's deinterleaver, fed
+       with the design's frame-sync bytes, holds at each loss of lock, 11
+       per loss on the two channels (the back-end note's count for a primed
+       channel), no more than the packets missing at the sink, and
+       DEINT_LOST must be set exactly where it is not zero.
      - 1,560,000 cycles, 224,000 decisions, 439 packets (41 lost on
        channel 2, 37 on channel 5)
      - 23 s
@@ -381,9 +393,22 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
      - MER 38.9 to 43.5 dB against the target of 38 dB
    * - ``test-tb-ser``
      - pass
-     - 64-QAM SER 3.3e-4 to 7.5e-4, 256-QAM 5.4e-4 to 9.6e-4, against 1e-3
+     - 64-QAM: 131 errors in 276,440 symbols, SER 4.74e-4 (95% interval
+       3.96e-4 to 5.62e-4), theory 4.61e-4, a loss of +0.02 dB (-0.09 to
+       +0.12 dB). 256-QAM: 187 errors in 276,322 symbols, SER 6.77e-4
+       (5.83e-4 to 7.81e-4), theory 4.57e-4, a loss of +0.24 dB (+0.15 to
+       +0.34 dB). Both intervals lie below 1e-3. Per channel, 64-QAM gave
+       4.2e-4 to 5.8e-4 and 256-QAM 5.8e-4 to 8.0e-4. The 256-QAM loss
+       matches a noise floor near 43 dB at the slicer: the same chain gave
+       41.4 to 43.6 dB noiseless once the AGC's gain error was taken out
+       (a run not kept), and the gain error of the SER run itself (0.5% at
+       most) moves its MER by 0.01 dB at most. Part of that floor is the
+       testbench's: the transmitter's pulse spans 12 symbols either side,
+       which with the 41-tap matched filter leaves intersymbol interference
+       45.8 dB below the signal (47.8 dB with an untruncated pulse), worth
+       about 0.1 dB at 30.6 dB Es/N0. The rest was not placed in a unit.
    * - ``test-tb-closed``
-     - fails
+     - pass
      - See the blind acquisition results below.
    * - ``test-tb-group``
      - pass
@@ -392,7 +417,8 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
      - pass
      - lock fell 38,066 cycles into the loss of signal, 41 packets lost in
        one place on channel 2, and 37 on channel 5 after three missed sync
-       bytes
+       bytes. CNT_DEINT_LOST read 11 on both, as the model gave, and 0 on
+       the others.
    * - ``test-tb-reset-packet``
      - pass
      - one packet abandoned, 17 ring drops on channel 0 under the held
@@ -490,6 +516,18 @@ phase drawn from the run's seed, with the slot filter off. The scoreboard
 checks every packet against the transmitted stream and the model's back
 end, as in the other runs. The code is in ``dv/tb/dh_tb_sw_acq.c``.
 
+A run takes its seed from the test name (``closed_loop@3`` runs seed 3, no
+suffix runs seed 1). Seed 1 keeps the stimulus of the first runs. Every
+further seed draws other packets, noise and start phases, and starts the
+channels one after another with random gaps of up to 30,000 cycles, so
+each channel meets the slot frame at its own phase. The seeds run as
+separate targets, so they run in parallel. Every acquisition prints one
+``ACQ-ROW`` line with its plan, its front-end time (start to the first read
+of LOCK.EQ_DD, from the software start and from the start of the
+acquisition that locked), its first packet, its automatic restarts and its
+MER. ``make acq-table`` collects these lines from every run log into one
+table with the worst case of each run.
+
 A probe (``dh_tb_acq``) hands every decision, demapped symbol and restart
 pulse to the software:
 
@@ -504,6 +542,17 @@ pulse to the software:
   the transmitted points to find the quadrant that the carrier loop holds.
 - Interpolator skips, counted as the interpolator's input samples minus its
   outputs.
+- A timing truth. The scheduler hands the interpolator a fixed number of
+  input samples per slot, so the count of its inputs says how many
+  transmitted symbols have arrived. A locked channel gives one decision per
+  symbol. The decisions less the symbols carried by the inputs form a
+  sawtooth of up to one slot's worth of symbols, of which each read keeps
+  the peak. Over the last 2,048 decisions a slip of more than 2 symbols
+  (about 1,000 ppm) means that the timing is not locked. The slipping case
+  of the interpolator note (False verdicts) is a slip of at least one whole
+  symbol in each of the last four intervals of 2,048 decisions, which
+  leaves every sub-window of the lock detector with a contrast near zero.
+  On locked channels the slip stayed within 0.6 symbol.
 - Restart pulses. Once no packet of a restarted channel is open at the sink
   (and at least 4,096 cycles after the pulse, so that bytes of the old epoch
   have drained), the model's back end drops the packets it still holds for
@@ -518,8 +567,13 @@ the sink. A channel passes when:
 
 - its first packet comes within 50,000 symbols;
 - the MER at the slicer over the 4,096 decisions after the first packet is
-  at least 38 dB, and so is the MER register's last window, which must be a
-  decision-directed one and lie within 1 dB of the slicer figure. The
+  at least 38 dB, and so is the MER register's figure. Software waits for
+  a window to end, reads MER_INFO back to back near the end of the next
+  one, and reads MER once the new window is posted. That window must be a
+  decision-directed one, and its MER must lie within 0.1 dB of the
+  testbench's figure over the same decisions (the 2^N decisions up to the
+  last one at least 7 cycles before the read that showed the post), both
+  taken with the register's formula. The
   specification gives 38 dB for noiseless 256-QAM and no separate figure
   for the other orders, so 16- and 64-QAM are held to 38 dB as well;
 - LOCK ends at 0x53F (every lock bit set, state TRACK);
@@ -554,25 +608,54 @@ symbols after the slip must be at least 38 dB.
      - Checks
      - Length
      - Wall time
-   * - ``test-tb-closed``
+   * - ``test-tb-closed``, ``-2``, ``-3``, ``-4``
      - All eight channels at 256-QAM, 6.92 MBaud, roll-off 0.15,
        transmitter clock +4,000 ppm and carrier offset +10% of the symbol
-       rate. Every channel as above.
+       rate, seeds 1 to 4. Every channel as above.
      - at most 3,150,000 cycles (56,900 symbols per channel)
-     - 42 s
-   * - ``test-tb-closed-mirror``
+     - 25 to 45 s each
+   * - ``test-tb-closed-mirror``, ``-2``, ``-3``, ``-4``
      - The same at -4,000 ppm and -10%
      - at most 3,150,000 cycles
-     - 38 s
-   * - ``test-tb-pullin``
-     - Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at +4,000 ppm and
-       +12%, 256-QAM at -4,000 ppm and -12%, 64-QAM at -4,000 ppm and
-       +12%, 16-QAM at +4,000 ppm and -12%. Channels 4 to 6 at 1.74 MBaud
-       (D = 2): 256-QAM at +4,000 ppm and -12%, 64-QAM at -4,000 ppm and
-       +12%, 16-QAM at -4,000 ppm and -12%. Channel 7 at 64-QAM, 6.92 MBaud,
-       +2,000 ppm and -6%. Every channel as above.
+     - 25 to 45 s each
+   * - ``test-tb-pullin``, ``test-tb-pullin-2``
+     - Seeds 1 and 2. Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at
+       +4,000 ppm and +12%, 256-QAM at -4,000 ppm and -12%, 64-QAM at
+       -4,000 ppm and +12%, 16-QAM at +4,000 ppm and -12%. Channels 4 to 6
+       at 1.74 MBaud (D = 2): 256-QAM at +4,000 ppm and -12%, 64-QAM at
+       -4,000 ppm and +12%, 16-QAM at -4,000 ppm and -12%. Channel 7 at
+       64-QAM, 6.92 MBaud, +2,000 ppm and -6%. Every channel as above.
      - at most 12,150,000 cycles (55,000 symbols at 1.74 MBaud)
-     - 176 s
+     - up to 176 s
+   * - ``test-tb-pullin-odd``, ``test-tb-pullin-odd-2``
+     - Seeds 1 and 2. 128-QAM and 32-QAM at the four corners of +-4,000 ppm
+       and +-12%, two of each order at 6.92 MBaud (D = 1) and two at 1.74
+       MBaud (D = 2). Every channel as above.
+     - at most 12,150,000 cycles
+     - up to 176 s
+   * - ``test-tb-lockdet``, ``test-tb-lockdet-011``
+     - Lock verdicts at roll-off 0.15 (built-in set) and 0.11 (loaded
+       set), 256-QAM at 6.92 MBaud, +-4,000 ppm and +-10%. Channels 0 to 2
+       are restarted by software at every LOCK.TS read, so each adds
+       pull-ins. Channels 3 and 4 are held by LOOPCTL.OVERRIDE with the
+       timing loop enabled at zero gain (TIMING_GAIN_ACQ = 0), so their
+       strobes slip at the clock offset. Channels 5 to 7 acquire once and
+       stay locked. Counted against the timing truth: LOCK.TIMING rises in
+       the slipping case per slipping verdict interval (2,048 symbols with
+       LOCK.TIMING clear) against the interpolator note's 2.3%, the
+       acquisitions with such a rise against its 6.8%, and TIMING, CARRIER
+       and EQ_DD falls while LOCK.TS is set per locked verdict interval
+       against the note's false-unlock rate. Carrier and EQ_DD rises that
+       fall again before LOCK.TS are counted as false locks per
+       acquisition, and the carrier counts are judged against the
+       derotator note (False verdicts). A count fails when its chance under
+       the stated rate is below 1%, and a count without a stated rate
+       fails, as the EQ_DD counts do while the equalizer note states no
+       rate. Each count is
+       printed with the rate that a zero count would bound (3 over the
+       sample, 95%).
+     - 8,000,000 cycles (144,000 symbols per channel)
+     - about 70 s each
    * - ``test-tb-slip``
      - Channel 0 at +4,000 ppm and +10% and channel 5 at -4,000 ppm and
        -10%, 256-QAM at 6.92 MBaud, slip at transmitted symbol 60,000 and
@@ -586,15 +669,26 @@ symbols after the slip must be at least 38 dB.
        for 40,000 input samples (17,300 symbols) from input sample 150,000
        (64,900 symbols). Every channel locks as above before the loss. MODE
        (16-QAM, D = 2, inverted) and RATIO (3 MBaud) of channel 3 are then
-       staged. During the loss channel 3 must get a restart pulse, set
-       AUTO_RESTART, LOS and TS_LOCK_FALL and read LOCK as 0x100 (state AGC,
-       no lock bit) at least once, and ACTIVE_MODE, ACTIVE_RATIO and CTRL
-       must stay. After the signal returns its stream must come back within
-       50,000 symbols of its last restart pulse and pass the checks above,
-       with one place of loss that ends at a group start and the loaded set
-       reading back. The other seven channels get no restart pulse, no
-       lock fall, no RS_FAIL and lose no packet.
+       staged. During the loss channel 3 must get exactly one restart pulse,
+       set AUTO_RESTART, LOS and TS_LOCK_FALL, and from then until the
+       signal returns read LOCK with the state AGC, LOCK.LOS set and no lock
+       bit but AGC, and 0x140 at least once. ACTIVE_MODE, ACTIVE_RATIO and
+       CTRL must stay. Its stream must come back within 50,000 symbols of
+       the signal's return and pass the checks above, with one place of
+       loss that ends at a group start and the loaded set reading back. The
+       other seven channels get no restart pulse, no lock rise or fall, no
+       RS_FAIL, no corrected byte or uncorrectable packet, and lose no
+       packet.
      - at most 7,750,000 cycles (139,000 symbols)
+     - 105 s
+   * - ``test-tb-los-noise``
+     - As ``test-tb-los``, but channel 3 carries AWGN 30 dB below its
+       signal over the 16 Msps band (Es/N0 33.6 dB), and the noise stays
+       when the carrier goes, so the AGC lifts the noise instead of
+       reaching its gain limit. LOCK.AGC may be set while the channel
+       waits. The specification gives no MER in AWGN, so channel 3 is held
+       to its Es/N0 less 3 dB (30.6 dB), our own bound.
+     - at most 7,750,000 cycles
      - 105 s
    * - ``test-tb-skip``
      - Four channels at +4,000 ppm: 256-QAM at 6.92 MBaud (D = 1, +10%),
@@ -614,27 +708,92 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-On the build with the order-scaled timing detector and the fourth-power
-phase error (the runs of one ``make test`` on eight cores) five of the six
-runs pass:
+The results below are from the build that closes the carrier phase loop at
+the equalizer, offloads its frequency to the derotator, judges timing lock
+on four sliding sub-windows and waits out a loss of signal in AGC. Every
+target was run once, two at a time on a shared machine, and ``make
+acq-table`` collected the rows.
 
-- ``test-tb-closed``: all eight channels, first packet after 20,448 to
-  46,561 symbols (channels 6 and 7 after one automatic restart), MER 43.7
-  to 44.0 dB at the slicer and 43.6 to 44.1 dB from the register.
-- ``test-tb-closed-mirror``: all eight channels, first packet after 15,554
-  to 46,559 symbols (channels 0, 5 and 7 after one restart), MER 43.7 to
-  44.6 dB.
-- ``test-tb-slip``: channel 0 has 5 wrong symbols and 5 corrected bytes at
-  its slip, channel 5 has 2 and 2, no packet is uncorrectable and the
-  decisions move one quadrant.
-- ``test-tb-los``: channel 3 is restarted 35 times for LOS during the loss,
-  keeps its active mode and loaded set, and its stream is back 49,601
-  symbols after the signal returns (21,245 after its last restart). The
-  other channels lose nothing.
-- ``test-tb-skip``: every channel passes the one-decision-per-symbol check
-  after lock.
-- ``test-tb-pullin`` fails on channel 6 (16-QAM, 1.74 MBaud, -4,000 ppm,
-  -12%), which has no packet within 50,000 symbols. The other seven pass.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-closed``, ``-2`` to ``-4``
+     - pass
+     - 32 of 32 acquisitions locked. First packet after 10,653 to 33,499
+       symbols, front end 5,758 to 25,275, MER 43.5 to 44.1 dB. Two
+       channels were restarted once at the FREQ limit: seed 1 channel 7
+       with its timing loop holding a rate about 20 symbols per 2,048 off,
+       and seed 3 channel 4, whose loop pulled in only at about 15,000
+       symbols.
+   * - ``test-tb-closed-mirror``, ``-2`` to ``-4``
+     - pass
+     - 32 of 32 locked. First packet after 10,658 to 33,508 symbols, front
+       end 5,755 to 25,136, MER 42.5 to 44.3 dB, one restart at the FREQ
+       limit (seed 2 channel 2, a late pull-in).
+   * - ``test-tb-pullin``, ``-2``
+     - pass
+     - 16 of 16 locked without a restart. First packet after 9,820 to
+       24,509 symbols, front end 4,994 to 14,420, MER 43.3 to 44.2 dB.
+   * - ``test-tb-pullin-odd``, ``-2``
+     - fails
+     - 14 of 16 locked. All eight 32-QAM acquisitions locked, one after a
+       restart at the FREQ limit (timing loop at a wrong rate). Of the
+       128-QAM ones, seed 1 channel 5 (1.74 MBaud, -4,000 ppm, +12%) and
+       seed 2 channel 1 (6.92 MBaud, -4,000 ppm, -12%) had no packet within
+       50,000 symbols, and five of the eight were restarted in PHASE
+       without EQ_DD while their timing was locked.
+   * - ``test-tb-lockdet``
+     - fails
+     - Timing: no false good in 134 slipping verdicts (2.3% stated, 3.1
+       expected), no false timing lock in 31 acquisitions, no unlock in 188
+       locked verdicts. Carrier: no false lock in 31 acquisitions and no
+       unlock in 188 verdicts. EQ_DD: 13 of 31 acquisitions had a rise that
+       fell again before LOCK.TS and none fell while locked, but the
+       equalizer note states no rate, so the run fails.
+   * - ``test-tb-lockdet-011``
+     - fails
+     - Timing: no false good in 147 slipping verdicts, none in 28
+       acquisitions, no unlock in 177 locked verdicts (9.1e-4 stated, 0.16
+       expected). Carrier: none. EQ_DD: 9 of 28, no rate stated. All 19
+       acquisitions that reached LOCK.TS did so within 50,000 symbols, and
+       three were restarted at the FREQ limit.
+   * - ``test-tb-los``
+     - pass
+     - One restart 25 symbols after the loss, LOCK read 0x140 at all 468
+       reads until the signal returned, stream back 13,700 symbols after
+       the return, the other seven undisturbed.
+   * - ``test-tb-los-noise``
+     - pass
+     - The same with the noise floor: one restart 25 symbols after the
+       loss, LOCK 0x141 or 0x140 at every read while waiting, stream back
+       15,307 symbols after the return, MER 33.2 dB against 30.6 dB. One
+       other channel was restarted at the FREQ limit before the loss and
+       still locked in time.
+   * - ``test-tb-slip``
+     - pass
+     - 5 and 2 wrong symbols, 5 and 2 corrected bytes, one quadrant on
+   * - ``test-tb-skip``
+     - pass
+     - Every decision after lock on its transmitted symbol (79,419, 76,967,
+       5,191 and 19,204 compared), with 24,053, 23,311, 503 and 12,597
+       interpolator skips.
+
+The MER register equalled the testbench's figure over the same window on
+every channel. Run two at a time, the 18 targets took 932 s of wall time
+together, the longest 105 s (``test-tb-pullin-odd-2``). Spread over eight
+cores this is about 2 to 3 minutes, an estimate that was not measured as
+one parallel run.
+
+On the build before it (carrier phase loop at the derotator) the same
+targets gave: ``test-tb-closed`` 30 of 32 and its mirror 29 of 32 within
+50,000 symbols, ``test-tb-pullin`` 15 of 16, ``test-tb-pullin-odd`` 5 of
+16 (no 128-QAM channel locked), 35 restarts in ``test-tb-los``, and
+``test-tb-lockdet`` with no false timing lock on the old 8,192-sample
+window.
 
 Limits of these runs:
 
@@ -645,14 +804,24 @@ Limits of these runs:
   scratch run with the loops set through LOOPCTL.OVERRIDE, not kept as a
   target, gave 6 wrong symbols and 6 corrected bytes at a slip on a locked
   channel, with the decisions one quadrant on.
-- In the loss-of-signal run the lock time counts from the last restart
-  pulse, because the sequencer may restart a channel up to one AGC limit
-  (2,000 symbols) after the signal returns. The time from the return is
-  printed but not checked.
 - The skip run sees skips at every ratio below one, so it has no directed
   case of a single wrap. Its channel at D = 4 sets NCO_CLAMP again and
   again during pull-in, which no run here checks.
-- No acquisition run adds noise, drift or echoes.
+- Only ``test-tb-los-noise`` adds noise, and no acquisition run adds drift
+  or echoes.
+- The timing truth exists for the timing detector only. A carrier or
+  EQ_DD rise that falls again before LOCK.TS is counted as false, which
+  misses a false lock that holds, and the front residual of the carrier is
+  not known to the testbench.
+- The lock-detector runs count LOCK bit edges read every 2,000 cycles, not
+  the verdicts themselves. Good verdicts that follow each other give one
+  rise, so the false-lock count is a lower bound on the false good
+  verdicts. The samples are small against the stated rates: about 130
+  slipping and 190 to 230 locked verdict intervals per run, so a false
+  unlock rate of 3.6e-6 per verdict can only be shown not to be grossly
+  exceeded.
+- The front-end time is printed and collected by ``make acq-table`` but not
+  judged. The specification states no budget for it.
 
 Signal-path runs
 ----------------
@@ -732,6 +901,15 @@ that start at the sample being drawn.
        are not checked, because a beat that meets an automatic restart is
        dropped and counted.
      - 1,619,000 cycles, 128 restarts
+   * - ``test-tb-stale-lms``
+     - As ``test-tb-stale-post``, with both channels in LMS
+       (LOOPCTL.EQ_MODE = 2 with OVERRIDE) and decision feedback
+       (MODE.DFE), so that taps, feedback decisions and the equalizer's
+       phase loop of the old epoch are in flight as well. No equalizer
+       trace, since the taps adapt. A restart that differs prints the first
+       differing value at every point and how many cycles after the pulse
+       the last old-epoch value left each point.
+     - 2,379,000 cycles, 128 restarts
    * - ``test-tb-neighbour``
      - Channels 2 and 6 cold-started on the same samples (64-QAM at
        6.92 MBaud, 26 dB) with the timing and carrier loops closed on their
@@ -785,10 +963,24 @@ that start at the sample being drawn.
        started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
        inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
        4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
-       D = 4, and 256-QAM with decision feedback. The MER of each of the
-       seven over 6,000 symbols before and after must agree within 0.2 dB,
-       with no lock event and no uncorrectable packet.
-     - at most 5,500,000 cycles
+       D = 4, and 256-QAM with decision feedback. The six changes take
+       place between two MER windows of 30,000 symbols, the first
+       20,000 symbols after the last of the seven locks. The same run
+       without the changes (the control) goes alongside. The seven must
+       raise no lock event and lose or flag no packet, and
+       ``dv/scripts/mode_load_compare.py`` requires their decisions to
+       equal the control's (a digest every 8,192 decisions) and each
+       window's MER to be within 0.2 dB of the control's. The next mode's
+       transmitter is set up 200 cycles after each stop, once the stopped
+       channel's last decisions have been demapped, because the model's
+       transmitter and demapper share the channel's table.
+     - 9,600,000 cycles, two runs at once
+   * - ``test-tb-mode-load-long``
+     - The same with windows of 200,000 symbols, the first from 600,000
+       symbols after the last lock, outside CI. The control must move by
+       at most 0.05 dB from the first window to the second, and the run
+       with the changes by at most 0.2 dB.
+     - 62,500,000 cycles, two runs at once, 10 min
    * - ``test-tb-ratio-ends``
      - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
        on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
@@ -827,6 +1019,18 @@ Results of the signal-path runs
      - pass
      - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
        were restarted by the sequencer during the run.
+   * - ``test-tb-stale-lms``
+     - fails
+     - 127 of 128 restarts equal to the cold start, a timing post in flight
+       at 17. Restart 96 (phase 42) is the first whose last old-epoch
+       decision leaves as late as 18 cycles after the pulse. Its new epoch
+       first differs at decision 10, slicer input (1, 1) where the cold
+       start has (0, 0), and then through the loops at the derotator from
+       value 135, the matched filter from 142 and the interpolator from 158.
+       A copy of the run without decision feedback, not kept, failed at the
+       same restart only, first at decision 5. With the new equalizer,
+       derotator, AGC and sequencer merged, all 128 restarts equal the cold
+       start.
    * - ``test-tb-neighbour``
      - pass
      - All 2,048 values and 1,078 decisions equal. Before the build that
@@ -879,15 +1083,44 @@ Results of the signal-path runs
        near 19.6 dB up to 54,000 symbols. The equalizer note states no MER
        for echoes, so the MER check cannot pass yet.
    * - ``test-tb-mode-load``
+     - pass
+     - All seven held LOCK.TS, after 13,810 to 70,994 symbols (channel 7
+       beyond the 50,000 of the lock target, which this run does not
+       judge). Their decisions equal the control's at all 140 digest
+       points, so each window's MER is the control's to 0.00 dB, with no
+       lock event and no uncorrectable packet. From the first window to
+       the second both runs moved by -0.02 to +0.25 dB, which is the
+       channels' own drift. On the build before, the demapper trace
+       differed on channel 3 at a stop: a decision of the old epoch leaving
+       up to 12 cycles after the stop was decoded by the design on its old
+       table entry and by the model on the next mode's table, which the
+       next transmitter had already loaded. The register map leaves either
+       value free, and the design's was the entry it still held.
+   * - ``test-tb-mode-load-long``
      - fails
-     - Only channels 2 and 4 of the seven held LOCK.TS, after 17,074 and
-       33,374 symbols. Across the six mode changes their MER moved by
-       +0.40 and +0.04 dB (45.56 to 45.96 dB on channel 2), with no lock
-       event and every packet clean. In the same run with the mode changes
-       left out, not kept, channel 2 moved by +0.43 dB and channel 4 by
-       +0.03 dB, so the move on channel 2 is its own drift over the run and
-       not the neighbour's changes. The 0.2 dB rule cannot tell the two
-       apart while a locked channel still drifts by that much.
+     - Decisions equal to the control at all 448 digest points. The
+       control moved by -0.02 to +0.08 dB between its two windows (45.28
+       to 45.36 dB), within 0.05 dB on five channels but +0.06 dB on
+       channel 0 and +0.08 dB on channel 5, so the rule is not judged
+       there from one window to the next. The run with the changes moved
+       by the same amounts, within 0.2 dB on all seven. On the build with
+       the new equalizer, derotator, AGC and sequencer merged, the control
+       moved by +0.01 to +0.09 dB, four channels above 0.05 dB, with the
+       decisions again equal at all 448 points. With the first
+       window 20,000 symbols after lock instead, the control moved by
+       +0.11 to +0.28 dB: the loaded channels' MER rises for several
+       hundred thousand symbols after lock (channel 0 from 44.9 to
+       45.2 dB in parts of 15,000 symbols), which is why
+       ``test-tb-mode-load`` judges the rule on the paired comparison.
+
+With the new equalizer and derotator merged, ``test-tb-stale-post`` and
+``test-tb-stale-lock`` failed at the one restart of 128 whose pulse lands at
+phase 11: its first or second interpolator output was off by one LSB, and
+the derotator, matched filter and decisions followed, while the scheduler,
+decimator and AGC outputs were equal. The interpolator now keeps a
+restarted channel's slot from taking the old epoch's timing mailbox when
+the restart falls in the cycle of its first token, and with that both runs
+and ``test-tb-stale-lms`` pass all 128 restarts on the merged build.
 
 In copies of the top level that were not kept, we replaced the six token
 gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
@@ -907,8 +1140,7 @@ spread of ``test-tb-ser``.
 
 Not covered by these runs:
 
-- The stale-data runs restart channel 2 only, at 6.92 MBaud and D = 1, with
-  the equalizer held or in constant modulus, never in LMS or with feedback.
+- The stale-data runs restart channel 2 only, at 6.92 MBaud and D = 1.
   The pulse phases step by one beat, so a window of one or two cycles can
   be missed.
 - The measurements of the sequencer runs have run only on the channels that
@@ -1004,10 +1236,20 @@ in a SNAPSHOT ending at T + 3.
        at 30 dB Es/N0 on 4 to 7. MER_WINDOW is left at reset (2^10) on
        channel 0, set to 0 (clamped to 2^4) on channel 2 and to 2^12 or
        2^13 on the others. Channel 3 changes from 2^10 to 2^12 just after a
-       window starts, channel 7 is restarted by software in mid-run, and
-       channel 0 is switched to LMS (LOOPCTL.EQ_MODE 2 with OVERRIDE), so
-       its windows must start again at the first decision after the
-       switch, with MER_INFO.EQ_DD set. EQ_THRESH keeps LOCK.EQ_DD still. The sources then stop, and MER and
+       window starts, and channel 7 is restarted by software in mid-run.
+       Channel 0 is switched to LMS (LOOPCTL.EQ_MODE 2 with OVERRIDE) and
+       later back to held taps. At each switch the window in progress must
+       be discarded and the measurement note's guard applied: the
+       decisions that leave the slicer from four cycles before the new mode
+       reaches the unit (the cycle after the LOOPCTL write) on, the first 8
+       are left out and the next opens a window. MER and MER_INFO read 6
+       edges after the third LMS window's last decision must hold that
+       window's exact sum, EQ_DD and the count of windows. Channel 1 steps
+       down by 12 dB and later back up: the decisions that the equalizer
+       marks held (``dec.hold``, logged by the probe) must neither add to
+       a window nor count toward its length, at least one must be held, and
+       every packet is checked against the model's decoder. EQ_THRESH keeps
+       LOCK.EQ_DD still. The sources then stop, and MER and
        MER_INFO must equal what the testbench computes from the logged
        decisions: the exact error sum of the last window over 256, the
        count of windows posted, LOG2 and EQ_DD. On windows of 2^12 symbols
@@ -1016,8 +1258,8 @@ in a SNAPSHOT ending at T + 3.
        MER_INFO read ending 5 edges after the last decision of a
        16-symbol window must show the old POSTS and one ending 6 edges
        after it the new.
-     - 1,018,000 cycles
-     - 17 s
+     - 1,304,000 cycles
+     - 16 s
    * - ``test-tb-capture``
      - Every channel at 6.92 MBaud, orders mixed, loops open. A capture
        armed on channel 0 before it starts, then one capture of each other
@@ -1063,20 +1305,35 @@ Results of the register and measurement runs
    * - Target
      - Result
      - Figures
-   * - ``test-tb-regmap``, ``test-tb-regmap-two``
+   * - ``test-tb-regmap``, ``test-tb-regmap-two``, ``test-tb-regs``
      - pass
-     - Earlier builds read back CARRIER_FREQ sign-extended to 32 bits and
-       held other reset values of CARRIER_GAIN_ACQ, CARRIER_GAIN_TRK and
-       EQ_THRESH than the header. Later builds put those right.
+     - With the phase-loop, offload and margin registers and the new
+       equalizer merged, the four new registers read the reset values of
+       the register map and the equalizer note on every channel and read
+       back their masks, and the header's copies agree. An earlier merge
+       read CARRIER_GAIN_TRK as 0x140B0D0D, the equalizer note's gains,
+       while the register map and the header still gave 0x080D0807, and
+       the header's copies of the three equalizer words were 0. A build
+       without the four registers fails all three runs. Earlier builds read
+       back CARRIER_FREQ sign-extended to 32 bits and held other reset
+       values of CARRIER_GAIN_ACQ, CARRIER_GAIN_TRK and EQ_THRESH than the
+       header.
    * - ``test-tb-counters``
      - pass
      - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on
        the others. Output started at packet 32 on channel 5.
    * - ``test-tb-mer-reg``
      - pass
-     - Register against testbench: 44.11 against 44.13 dB and 42.93
-       against 42.94 dB noiseless, 29.82 to 29.92 against 29.76 to 29.90 dB
-       at 30 dB Es/N0, and the exact sum on every channel.
+     - With the new AGC, equalizer and measurement unit merged: the exact
+       sum on every channel, the windows of channel 0 restarting 8
+       decisions after the first guarded one at both switches, the third
+       LMS window's sum read 6 edges after its end, and 147 held decisions
+       on channel 1 left out. Register against testbench 45.83 against
+       45.95 dB and 40.01 against 39.98 dB (channel 1 after its steps)
+       noiseless, 29.81 to 29.89 against 29.70 to 29.86 dB at 30 dB Es/N0.
+       On the build without the guard the run fails: the window after the
+       switch to LMS restarts at the first guarded decision, 8 earlier
+       than the rule, and no decision is held.
    * - ``test-tb-capture``
      - pass
      - 15 captures, every entry equal to the slicer input
@@ -1091,7 +1348,16 @@ Results of the register and measurement runs
 
 Not covered by these runs:
 
-- CNT_SAT needs 2^32 events, and no run sets it.
+- CNT_SAT needs 2^32 events, and no top-level run sets it. The unit test
+  ``test-ctrl-count`` (``dv/unit/ctrl``) drives the counter unit alone
+  against a model of the counter rules for 200,000 cycles, with random
+  events on every input, snapshots with and without CLEAR, reads, a block
+  reset in mid-traffic, and counts put into the live counters' storage a
+  little below the limit or at it. Every counter kind reached the limit
+  exactly 27 to 384 times and took 675 to 4,801 increments at it, and
+  7,776 snapshots met an event landing on their channel in the same
+  cycle. The snapshot reads, the registered events and o_saturated
+  matched the model in every cycle.
 - The delays of the counters fed by the RS decoder, the packet store, the
   scheduler's FIFO errors and the deinterleaver count from an internal
   report, which the testbench does not see, so only their totals are
