@@ -3,35 +3,71 @@ UNIT_TESTS += test-eq
 EQ_DIR   := $(ROOT)/dv/unit/eq
 EQ_BUILD := $(BUILD)/eq
 # Seed and channel configuration pairs (see cfg in tb_eq.sv) at two channels,
-# and one run at eight
-EQ_RUNS  := 1 2 3 4
+# and settings 1 and 5 at eight. Settings 5 and 6 carry a carrier offset and a
+# phase step through every gear of the phase loop, and 7 a level step with holds.
+EQ_RUNS  := 1 2 3 4 5 6 7
 EQ_WIDE  := 5
+EQ_WIDE_LOOP := 8
+EQ_C     := $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
 
-.PHONY: test-eq test-eq-sim test-eq-verilator test-eq-converge mutant-eq
+.PHONY: test-eq test-eq-sim test-eq-verilator test-eq-converge test-eq-echo test-eq-echo-loop mutant-eq
 
-test-eq: test-eq-sim test-eq-verilator test-eq-converge
+test-eq: test-eq-sim test-eq-verilator
 
 test-eq-sim:
 	@mkdir -p $(EQ_BUILD)
 	cd $(EQ_BUILD) && for run in $(EQ_RUNS); do \
-	  $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_DIR)/eq_model.c,tb_eq,$$run,dh_eq,+cfg=$$run) || exit 1; \
+	  $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$$run,dh_eq,+cfg=$$run) || exit 1; \
 	done
-	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_DIR)/eq_model.c,tb_eq,$(EQ_WIDE),dh_eq,+cfg=1 -GNUM_CHANNELS=8)
+	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$(EQ_WIDE),dh_eq,+cfg=1 -GNUM_CHANNELS=8)
+	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$(EQ_WIDE_LOOP),dh_eq,+cfg=5 -GNUM_CHANNELS=8)
+
+# Setting 2 with eq_enter programmed above eq_exit on channel 1, where a
+# figure between the two meets both post rules.
+UNIT_TESTS += test-eq-thresh
+.PHONY: test-eq-thresh
+test-eq-thresh:
+	@mkdir -p $(EQ_BUILD)/thresh
+	cd $(EQ_BUILD)/thresh && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,2,dh_eq,+cfg=2 +swap_thresh)
+
+# Setting 1 with both restarts moved to 3 to 9 cycles after the on-time
+# token, which puts them on and after the sweep starts of the symbols in
+# flight.
+UNIT_TESTS += test-eq-restart
+.PHONY: test-eq-restart
+test-eq-restart:
+	@mkdir -p $(EQ_BUILD)/restart
+	cd $(EQ_BUILD)/restart && for delay in 3 4 5 6 7 8 9; do \
+	  $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$$delay,dh_eq,+cfg=1 +restart_delay0=$$delay +restart_delay1=$$delay) || exit 1; \
+	done
 
 # The same testbench under Verilator, for line and branch coverage.
 test-eq-verilator:
 	@mkdir -p $(EQ_BUILD)
 	cd $(EQ_BUILD) && verilator --binary --timing --assert -Wno-fatal --top-module tb_eq \
-	  -F $(EQ_DIR)/tb_eq.f $(EQ_DIR)/eq_model.c -Mdir $(EQ_BUILD)/verilator -o tb_eq >/dev/null
+	  -F $(EQ_DIR)/tb_eq.f $(EQ_C) -Mdir $(EQ_BUILD)/verilator -o tb_eq >/dev/null
 	cd $(EQ_BUILD) && for run in $(EQ_RUNS); do \
 	  ./verilator/tb_eq +verilator+seed+$$run +verilator+rand+reset+2 +cfg=$$run || exit 1; \
 	done
 
-# Step sizes on the model alone: blind start, then decision-directed, every order.
-test-eq-converge:
+# Step sizes on the model alone: blind start, then decision-directed, every
+# order, over eight data sequences. Then the long echo profile with the phase
+# loop off and closed.
+UNIT_TESTS += test-eq-converge test-eq-echo test-eq-echo-loop
+test-eq-converge: $(EQ_BUILD)/eq_converge
+	$(EQ_BUILD)/eq_converge short
+
+test-eq-echo: $(EQ_BUILD)/eq_converge
+	$(EQ_BUILD)/eq_converge long
+
+test-eq-echo-loop: $(EQ_BUILD)/eq_converge
+	$(EQ_BUILD)/eq_converge loop
+
+# The test runner builds the three targets at once, so each build renames
+# its own output into place.
+$(EQ_BUILD)/eq_converge: $(EQ_DIR)/eq_converge.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
-	cc -O2 -o $(EQ_BUILD)/eq_converge $(EQ_DIR)/eq_converge.c $(EQ_DIR)/eq_model.c -lm
-	$(EQ_BUILD)/eq_converge
+	cc -O2 -o $@.$$$$ $(EQ_DIR)/eq_converge.c $(EQ_DIR)/eq_model.c -lm && mv -f $@.$$$$ $@
 
 # A planted fault in a copy of the equalizer must make the test fail. The fault
 # sends every error write to the working set, so the error of a slot's last
@@ -40,14 +76,18 @@ EQ_MUTANT := $(EQ_BUILD)/mutant
 mutant-eq:
 	rm -rf $(EQ_MUTANT) && mkdir -p $(EQ_MUTANT)/rtl
 	cp -r $(ROOT)/rtl/eq $(EQ_MUTANT)/rtl/
-	grep -q "assign err_in_work = in_work(err_chan, work_chan);" $(EQ_MUTANT)/rtl/eq/dh_eq.sv
-	sed -i "s/assign err_in_work = in_work(err_chan, work_chan);/assign err_in_work = 1'b1;/" \
+	grep -qF "assign err_in_work = !stage_retired_r[ERR_STAGE];" $(EQ_MUTANT)/rtl/eq/dh_eq.sv
+	sed -i "s/assign err_in_work = !stage_retired_r\[ERR_STAGE\];/assign err_in_work = 1'b1;/" \
 	  $(EQ_MUTANT)/rtl/eq/dh_eq.sv
+	grep -qF "assign err_in_work = 1'b1;" $(EQ_MUTANT)/rtl/eq/dh_eq.sv
 	printf '%s\n' $(ROOT)/rtl/dh_pkg.sv "-F $(ROOT)/rtl/common/common.f" "-F $(ROOT)/rtl/ram/ram.f" "-F $(ROOT)/rtl/ram/models/models.f" \
-	  "-F $(ROOT)/rtl/ctx/ctx.f" "-F $(EQ_MUTANT)/rtl/eq/eq.f" $(EQ_DIR)/tb_eq.sv > $(EQ_MUTANT)/tb.f
-	cd $(EQ_MUTANT) && if $(call sim_run,$(EQ_MUTANT)/tb.f,$(EQ_DIR)/eq_model.c,tb_eq,1,dh_eq,+cfg=1) > $(EQ_MUTANT)/sim.log 2>&1; \
-	  then echo "planted fault survived"; exit 1; \
-	  else echo "planted fault caught:"; grep -m 3 -i "error\|fatal" $(EQ_MUTANT)/sim.log; fi
+	  "-F $(ROOT)/rtl/ctx/ctx.f" $(ROOT)/rtl/derot/dh_derot_table_pkg.sv "-F $(EQ_MUTANT)/rtl/eq/eq.f" \
+	  $(EQ_DIR)/tb_eq.sv > $(EQ_MUTANT)/tb.f
+	cd $(EQ_MUTANT) && if $(call sim_run,$(EQ_MUTANT)/tb.f,$(EQ_C),tb_eq,1,dh_eq,+cfg=1) > $(EQ_MUTANT)/sim.log 2>&1; \
+	  then echo "planted fault survived"; exit 1; fi
+	@# a run that failed to build or crashed is no catch
+	grep -q "FAILED with\|watchdog" $(EQ_MUTANT)/sim.log
+	@echo "planted fault caught:"; grep -m 3 "ERROR.*tb_eq.sv" $(EQ_MUTANT)/sim.log
 
 # Lock figure that constant modulus reaches on the model, locked and rotating,
 # which sets the reset thresholds. Not part of make test.
