@@ -561,12 +561,13 @@ that the slot's first beat carried, and
 
 - ``good`` when W < ``eq_enter``, the channel's gear is narrow or the
   slot ran in ``EQ_LMS`` without the phase loop (``carrier_enable`` clear),
-  and the slot held no held symbol,
+  the slot held no held symbol, and the post is not bad,
 - ``bad`` when W > ``eq_exit``, or when the slot ran in ``EQ_LMS`` with the
   phase loop and the channel's gear is wide, and in either case the slot
   held no held symbol.
 
-A post is never both good and bad.
+A post is never both good and bad. Where software programs ``eq_enter``
+above ``eq_exit``, a figure between the two is bad.
 
 The second ``bad`` rule returns a channel to constant modulus when its
 phase loop has lost lock in LMS while the decision error figure stays just

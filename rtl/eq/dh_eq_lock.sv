@@ -99,9 +99,16 @@ module dh_eq_lock
   end
 
   // POST
+  // A figure above the exit threshold is bad even when software has set the
+  // entry threshold above it, so a post is never both good and bad.
   logic [CH_W-1:0] weigh_index;
+  logic            post_bad;
+  logic            post_good;
 
   assign weigh_index = weigh_chan_r[CH_W-1:0];
+  assign post_bad = (weighted_r > WEIGHTED_W'(i_tune[weigh_index].eq_exit) || lost_r) && !held_r;
+  assign post_good = weighted_r < WEIGHTED_W'(i_tune[weigh_index].eq_enter) && judged_r && !held_r
+      && !post_bad;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -115,8 +122,8 @@ module dh_eq_lock
     if (weigh_r) begin
       o_lock.chan  <= weigh_chan_r;
       o_lock.epoch <= retired_epoch_r;
-      o_lock.good  <= weighted_r < WEIGHTED_W'(i_tune[weigh_index].eq_enter) && judged_r && !held_r;
-      o_lock.bad   <= (weighted_r > WEIGHTED_W'(i_tune[weigh_index].eq_exit) || lost_r) && !held_r;
+      o_lock.good  <= post_good;
+      o_lock.bad   <= post_bad;
     end
   end
 
