@@ -228,7 +228,8 @@ noise, a clock offset and a timing loop still pulling in. A fall of
 LOCK.CARRIER on a locked channel therefore points to a loop that moves F
 away from the offset (the offload or the frequency loop), not to the
 detector's noise. A neutral post ends a run of good posts and can delay a
-rise, but it does not drop the lock.
+rise, but it does not drop the lock. The rates hold for a channel without
+echoes. An echo biases A (see Limitations).
 
 The same figure selects the frequency loop's fine gear. A per-channel flag
 is set at the end of a slot once the count has reached 4,096 and abs(A) <
@@ -423,5 +424,10 @@ Limitations
   0.4% of the symbol rate that the phase loop's wide gear is designed to
   pull in, so with such echoes the frequency loop alone does not bring
   the channel to EQ_DD (``make test-tb-echo`` fails on it). No make target
-  runs this model.
+  runs this model. Once the offload has brought F to the offset, A reads
+  the same bias. In a copy of ``make test-tb-echo`` whose equalizer added
+  a frequency term to its wide gear, so that F reached the offset, A stood
+  at 3,600 to 3,900 output units in tracking, between the windows, and
+  briefly beyond the bad window of 4,400. LOCK.CARRIER can therefore fall
+  on a locked channel with strong echoes.
 - The lock windows are constants. There is no register for them.
