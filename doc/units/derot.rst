@@ -375,14 +375,14 @@ make target). Symbols are counted from the channel's start. The front end
 is the time to LOCK.EQ_DD of the first acquisition, among those that
 reached it:
 
-=============================================== ==== ======== ======== ======== ============== ============
-Runs                                            Runs Channels Packet   Restarts Front end,     Latest first
-                                                              by 50k                median / max packet
-=============================================== ==== ======== ======== ======== ============== ============
-``test-tb-closed``, ``-closed-mirror``,         3    24       24       1        8,419 / 12,558 31,875
+=========================================== ==== ======== ======== ======== ================ ============
+Set                                         Runs Channels Packet   Restarts Front end,       Latest first
+                                                          by 50k            median / max     packet
+=========================================== ==== ======== ======== ======== ================ ============
+``test-tb-closed``, ``-closed-mirror``,     3    24       24       1        8,419 / 12,558   31,875
 ``-pullin``
-the same with five and two other data seeds     12   96       96       3        8,450 / 16,640 41,666
-=============================================== ==== ======== ======== ======== ============== ============
+the same with five and two other data seeds 12   96       96       3        8,450 / 16,640   41,666
+=========================================== ==== ======== ======== ======== ================ ============
 
 Three of the four restarts were the sequencer's, for no timing lock within
 the FREQ limit, with LOCK.CARRIER set from about 3,300 symbols. The fourth
