@@ -7,7 +7,8 @@ carrier frequency loop together with the blind equalizer, then the carrier
 phase loop and the decision-directed equalizer, then frame sync. It drives
 the loop controls that every stage samples at its slot boundary, keeps the
 LOCK bits, and asks for an automatic restart when the signal is lost, when a
-step runs past its time limit, or when frame lock stays lost.
+step runs past its time limit, or when frame lock stays lost. After a loss
+of signal the channel waits in AGC until the signal is back.
 
 We keep each channel's state in flip-flops, a few dozen bits per channel,
 so the four lock detectors and the packet and frame-lock inputs are served
@@ -35,11 +36,15 @@ Port                    Dir   Description
 ``i_frame_lock``        in    frame sync lock level per channel
 ``i_pkt_valid``         in    first byte of a packet leaving the
                               deinterleaver, channel in ``i_pkt_chan``
+``i_gain``              in    AGC gain post (signed Q4.12, base-2 log of the
+                              amplitude gain), with ``i_gain_valid`` and
+                              ``i_gain_chan``, once per slot
 ``o_loopctl``           out   loop controls per channel, to every stage
 ``o_lock``              out   LOCK bits per channel
 ``o_state``             out   sequencer state per channel
 ``o_restart_req``       out   one-cycle automatic restart request
 ``o_restart_cause``     out   cause of the request, valid with it
+``o_los_wait``          out   the channel waits for its signal (LOCK.LOS)
 ======================= ===== ================================================
 
 A post carries good (the figure is inside the lock window) and bad (outside
@@ -63,10 +68,14 @@ Code    State    timing  timing  carrier carrier eq_mode
 5       TRACK    1       1       1       1       LMS if EQ_DD, else CMA
 ======= ======== ======= ======= ======= ======= ==============================
 
-Codes 6 and 7 are never used. In FREQ the carrier loop runs on its frequency
-detector and both loops use their acquisition gains. From PHASE on, the
-carrier loop runs on the decision-directed phase detector and both loops use
-their tracking gains. With OVERRIDE clear, ``o_loopctl`` is this table for
+Codes 6 and 7 are never used. In FREQ the timing loop uses its acquisition
+gains, the derotator's band-edge frequency loop drives the carrier NCO, and
+the equalizer's phase loop runs its fourth-power detector in the wide and
+then the narrow gear. From PHASE on, the timing loop uses its tracking
+gains, the frequency loop is frozen and the phase loop's frequency term is
+offloaded to the derotator. The phase loop keeps its fourth-power gears
+until EQ_DD and the equalizer's LMS, and then runs decision-directed
+(equalizer and derotator notes). With OVERRIDE clear, ``o_loopctl`` is this table for
 the channel's state and LOCK.EQ_DD, and it changes in the same cycle as the
 state or EQ_DD that selects it. So ``eq_mode`` is LMS only while EQ_DD is
 set.
@@ -81,6 +90,7 @@ Transitions
 From           Condition                                     To
 ============== ============================================= ================
 IDLE           RUNNING set                                   AGC
+AGC            waiting for the signal                        AGC
 AGC            LOCK.FRAME                                    TRACK
 AGC            LOCK.AGC                                      FREQ
 FREQ           LOCK.FRAME                                    TRACK
@@ -117,8 +127,8 @@ AGC       AGC (good = settled, bad = loss of    4 good   16 bad     none
 TIMING    timing detector                       8 good   16 bad     none
 CARRIER   carrier frequency detector            8 good   16 bad     none
 EQ_DD     equalizer decision error (good =      8 good   4 bad      frame lock
-          below ENTER_LMS, bad = above                              fall
-          EXIT_LMS)
+          below ENTER_LMS in the narrow gear                        fall
+          or in LMS, bad = above EXIT_LMS)
 ========= ===================================== ======== ========== ==========
 
 A bit rises when its run of good posts reaches the lock count and falls when
@@ -126,6 +136,14 @@ its run of bad posts reaches the unlock count. While OVERRIDE is clear,
 EQ_DD rises only in PHASE, FRAME and TRACK. A run that reached the lock
 count earlier raises EQ_DD in the cycle after the channel enters PHASE. With
 OVERRIDE set every bit follows its detector in any state.
+
+EQ_DD is judged only in the phase loop's narrow gear. The equalizer posts
+good only there or in LMS, so the sequencer needs no gear input of its own.
+The equalizer's run of good posts counts from FREQ on, so the steps overlap
+where they do not conflict: a channel whose narrow gear already meets
+ENTER_LMS when timing and carrier lock rise goes from FREQ to PHASE and to
+FRAME in consecutive cycles. The equalizer does not enter LMS in FREQ,
+while the timing loop is still in its acquisition gear.
 
 LOCK.FRAME is the frame sync's lock level. LOCK.TS is set when a packet of
 the channel leaves the deinterleaver while the frame sync holds lock, and it
@@ -159,70 +177,144 @@ Time is counted in symbols of the channel, from the active mode, so the same
 limits apply at every symbol rate. Once per frame (``NUM_CHANNELS`` x 48
 cycles, one slot of 16 input samples of each channel) a running channel's
 timer adds RATIO / (D x 2^21) symbols, truncated to a multiple of 2^-6
-symbol. The timer is cleared at every change of state, while OVERRIDE is
-set, while the channel is not running, and in TRACK while LOCK.FRAME is
-set. It stops at 65,536 symbols, which is beyond every limit, so it never
-wraps.
+symbol. AGC, FREQ and PHASE share one timer, which starts with the channel
+and runs on from AGC into FREQ and from FREQ into PHASE. Every other change
+of state clears it. It is also cleared while OVERRIDE is set, while the
+channel is not running or waits for its signal, and in TRACK while
+LOCK.FRAME is set. It stops at 65,536 symbols, which is beyond every limit,
+so it never wraps.
 
 ========= ================================= ======================== ==========
 State     Limit                             At the limit             Cause
 ========= ================================= ======================== ==========
-AGC       2,000 symbols                     restart request          ACQ_TIMEOUT
-FREQ      26,000 symbols                    restart request          ACQ_TIMEOUT
-PHASE     20,000 symbols                    restart request          ACQ_TIMEOUT
-FRAME     14,000 symbols                    restart request          ACQ_TIMEOUT
+AGC       1,000 symbols from the start      restart request          ACQ_TIMEOUT
+FREQ      16,750 symbols from the start     restart request          ACQ_TIMEOUT
+PHASE     20,000 symbols from the start     restart request          ACQ_TIMEOUT
+FRAME     60 packets from entering FRAME:   restart request          ACQ_TIMEOUT
+          24,480 symbols at 16-QAM, 19,584
+          at 32-QAM, 16,320 at 64-QAM,
+          13,988 at 128-QAM, 12,240 at
+          256-QAM
 TRACK     LOS_THRESH.FRAME_TIMEOUT symbols  restart request          FRAME_TIMEOUT
           with LOCK.FRAME clear
 ========= ================================= ======================== ==========
 
 The limit is reached when the whole symbols of the timer are at or above the
-limit. FRAME_TIMEOUT resets to 12,288 symbols, and a value of 0 asks for a
-restart as soon as frame lock is lost in TRACK.
+limit. No limit applies while the channel waits for its signal.
+FRAME_TIMEOUT resets to 12,288 symbols, and a value of 0 asks for a restart
+as soon as frame lock is lost in TRACK.
 
-The FREQ limit covers three windows of the timing lock detector (8,192
-symbols each). The first window after the timing loop closes still holds
-the pull-in, and in ``test-tb-closed`` timing lock rose at the end of the
-second or the third window. The FRAME limit holds 68 packets at 256-QAM and
-34 at 16-QAM. The PHASE limit leaves room for the 17,800 symbols that the
-slowest channel of ``test-tb-closed`` spent in PHASE before EQ_DD rose
-(derotator note). A limit of 10,000 symbols, run in a copy of the tree,
-passed seven channels of ``test-tb-closed`` and six of its mirror against
-eight and eight, because second acquisitions also failed.
+The limits follow the acquisition budget. The front end, from the start to
+LOCK.EQ_DD, has 20,000 symbols in the worst case at the target conditions,
+and the PHASE limit is that budget. A channel that has not reached EQ_DD by
+then has missed its budget and starts again. Within it:
 
-The limits sum to 62,000 symbols. A channel that runs into a limit has
-therefore usually missed the 50,000-symbol lock-time target already, and
-the limits decide only how soon a stuck acquisition starts again. At 1.74
-MBaud a symbol lasts four times as long as at 6.92 MBaud, and the limits
-stretch with it.
+- AGC has 1,000 symbols. The AGC settles within about 150 symbols at every
+  rate of ``test-tb-closed``, and a channel without signal is caught by the
+  loss-of-signal rule long before the limit.
+- FREQ ends 16,750 symbols after the start. The timing lock detector gives
+  its first verdict 8,192 on-time samples after the loop closes and a new
+  one every 2,048 (interpolator note), so the limit leaves five verdicts,
+  the last at about 16,550 symbols from the start with the AGC's 150. The
+  carrier frequency loop locks within 5,200 to 7,000 symbols. At roll-off
+  0.11 a locked loop misses the good threshold on about one verdict in
+  20 (estimate), and a first verdict still holds part of the pull-in.
+- PHASE has what FREQ leaves, at least 3,250 symbols. With the equalizer's
+  phase loop, EQ_DD rose within 600 symbols of PHASE in the runs below,
+  because the wide and narrow gears and the equalizer's lock posts are
+  counted from the start of constant modulus in FREQ (equalizer note), so
+  EQ_DD can rise in the cycle after the channel enters PHASE.
+
+FRAME covers frame lock. The back-end note gives the packets from clean
+decisions to the first packet out of the frame sync over 20,000 Monte Carlo
+starts, at most 40. The decisions are not clean when EQ_DD rises, since LMS
+only starts then, and in ``test-tb-closed`` frame lock came 1,100 to 8,200
+symbols (5 to 40 packets) after EQ_DD at 256-QAM. We allow 60 packets,
+which is what remains of the 50,000-symbol lock-time target at 16-QAM after
+the front end's 20,000 symbols and the 12 packets of group confirmation and
+deinterleaver priming that follow frame lock in TRACK, where LOCK.FRAME
+stops the timer (20,000 + 72 x 408 = 49,376). A first acquisition that
+ends within every limit therefore meets the target at every order, at
+256-QAM with at most 34,688 symbols. A restart at a limit leaves no room
+for a second acquisition within the target, which the budget accepts.
 
 Automatic restart
 -----------------
 
-A running channel with OVERRIDE clear asks for a restart when one of these
-holds, in this order of priority for the cause:
+A running channel with OVERRIDE clear that does not wait for its signal asks
+for a restart when one of these holds, in this order of priority for the
+cause:
 
-- Loss of signal (LOS). The run of bad AGC posts has reached 16. The AGC
-  posts bad when its gain is at its limit and its output power is below
-  LOS_THRESH.POWER. LOS applies in every state from AGC on.
+- Loss of signal (LOS), in every state from AGC on, when either
+
+  - the run of bad AGC posts has reached 16 (the AGC posts bad when its gain
+    is at its limit and its output power is below LOS_THRESH.POWER), or
+  - the latest AGC gain post lies more than LOS_MARGIN above the held gain
+    (below).
+
 - ACQ_TIMEOUT. The timer of AGC, FREQ, PHASE or FRAME has reached its limit
   and the channel does not change state in that cycle.
 - FRAME_TIMEOUT. The channel is in TRACK and LOCK.FRAME has been clear for
   FRAME_TIMEOUT symbols.
 
-With no signal at all a channel keeps restarting for LOS, once each time its
-AGC gain reaches the limit again.
-
 ``o_restart_req`` is high for one cycle with ``o_restart_cause``. It is never
 raised for a channel whose ``i_enable`` is low, whose ``i_override`` is high,
-or which has a restart pulse in that cycle. After a request the channel makes
-no further request until its restart pulse arrives or it stops running. The
-register file turns the request into a restart one cycle later, and the
-restart then clears the condition.
+which has a restart pulse in that cycle or which waits for its signal. After
+a request the channel makes no further request until its restart pulse
+arrives or it stops running. The register file turns the request into a
+restart one cycle later, and the restart then clears the condition.
 
 A restart, whatever its source, returns the channel to AGC with every LOCK
 bit clear, every run and the timer cleared, and no request pending. A post,
 a packet or a frame-lock level that reaches the ports in the cycle of the
-restart pulse is discarded.
+restart pulse is discarded. A restart pulse that arrives while the channel's
+own request is pending is automatic. Any other restart pulse is a software
+start.
+
+Loss of signal
+--------------
+
+The restart that a loss of signal asks for is the only one while the signal
+stays away. With its pulse the channel enters AGC and waits there:
+
+- LOCK.LOS is set and the state stays AGC, whatever the lock bits do.
+- The timer stays at zero, so the AGC limit does not apply.
+- No restart is requested.
+- The AGC keeps running on whatever it receives, and its lock runs and
+  LOCK.AGC follow its posts as usual.
+
+The wait ends when the AGC's last four posts were good and the latest gain
+post lies within LOS_MARGIN of the held gain. LOS then clears and the
+channel acquires in its active mode from AGC with a fresh timer, as after
+any restart. A software start or a stop also ends the wait. Other channels
+are not touched.
+
+The margin rule covers a carrier that goes while noise stays. The AGC then
+lifts the noise to its setpoint, below its gain limit, so the power rule
+never fires. Without the rule the frame timeout restarted such a channel
+again and again without LOS status.
+
+The held gain is the AGC gain at the channel's last transport-stream lock.
+It is kept, and compared, in Q4.6 (steps of 2^-6 of the base-2 logarithm,
+0.094 dB), so the posted gain and LOS_MARGIN lose their six low bits there
+and the reset margin acts as 17,664 (25.96 dB). While LOCK.TS is set, the
+post of the channel in one frame out of 64 moves the held gain one step
+towards the posted gain, and the first post of a lock sets it to the posted
+gain. A post moves the held gain only if LOCK.TS is set in the cycle of the
+update. The AGC posts once per frame, so the held gain follows the
+signal's level at up to 1.5 dB per millisecond.
+It does not take every post because LOCK.TS falls only when the frame sync
+has missed FSYNC.MISSES sync bytes, three packets at the reset value (612
+symbols at 256-QAM, 1,224 at 16-QAM), while the AGC lifts the noise within
+a few dozen symbols. A held gain that took every post would follow the
+noise up before LOCK.TS falls and hide the loss. At 1.74 MBaud and 16-QAM
+the three packets last 0.7 ms, in which the held gain can rise about 1 dB.
+
+Every automatic restart keeps the held gain, so the margin rule still works
+in the wait that follows a loss. A stop or a software start drops it, and
+before the first transport-stream lock after that there is no held gain and
+only the power rule applies. A difference is taken as gain minus held gain
+in 11 bits, so it never wraps, and LOS_MARGIN is unsigned.
 
 Equalizer fallback
 ------------------
@@ -256,6 +348,9 @@ Timing
 
 Every input is registered once before it reaches a run, a LOCK bit or the
 state. The timer's 23-bit add and its limit compare are the longest paths.
+A gain post is registered, its difference to the held gain of its channel
+is formed in the next cycle, and the margin compare and the held gain's
+step follow in the cycle after that.
 
 ================================================ ==========================
 Event in cycle t                                 Seen at the outputs
@@ -268,6 +363,11 @@ run, state or timer value in cycle t that        ``o_restart_req`` in
 completes a restart condition                    cycle t + 1
 restart pulse or ``i_enable`` low in cycle t     cleared state in cycle t + 1
 OVERRIDE or LOOPCTL change in cycle t            ``o_loopctl`` in cycle t
+gain post in cycle t                             held gain and margin
+                                                 result in cycle t + 3,
+                                                 ``o_restart_req`` in cycle
+                                                 t + 4
+restart pulse of a LOS request in cycle t        ``o_los_wait`` in cycle t + 1
 ================================================ ==========================
 
 So the 16th bad AGC post in a row at cycle t clears LOCK.AGC in cycle t + 2
@@ -278,9 +378,10 @@ Constants
 
 The counts of the hysteresis table are the constants
 ``SEQ_<DETECTOR>_LOCK_POSTS`` and ``SEQ_<DETECTOR>_UNLOCK_POSTS`` of
-``dh_seq_pkg``, and the limits of the time-limit table are its
-``SEQ_<STATE>_LIMIT``. Only FRAME_TIMEOUT is a register, and its reset value
-is ``FRAME_TIMEOUT_RESET`` in the same package.
+``dh_seq_pkg``. The limits of the time-limit table are its
+``SEQ_<STATE>_LIMIT`` and, for FRAME, ``seq_frame_limit``. FRAME_TIMEOUT
+and LOS_MARGIN are registers, with the reset values
+``FRAME_TIMEOUT_RESET`` and ``LOS_MARGIN_RESET`` of the same package.
 
 Assertions
 ----------
@@ -288,58 +389,113 @@ Assertions
 ``dh_seq`` checks with concurrent assertions that a restart request is made
 only for a running channel out of override and without a restart pulse,
 that no channel asks twice before its restart arrives or in the cycle
-after a restart, that every LOCK bit
-is clear and the state is AGC or IDLE in the cycle after a restart pulse,
-that ``eq_mode`` is LMS only with EQ_DD set while OVERRIDE is clear, that
-``o_loopctl`` equals LOOPCTL while OVERRIDE is set, that TS is set only with
-FRAME, and that a post's channel lies within the build.
+after a restart, that no channel asks while it waits for its signal (so a
+loss of signal gives exactly one restart), that a waiting channel is in AGC
+with its timer at zero, that the held gain changes only in a cycle after
+one with LOCK.TS set, that every LOCK bit is clear and the state is AGC or
+IDLE in the cycle after a restart pulse, that ``eq_mode`` is LMS only with
+EQ_DD set while OVERRIDE is clear, that ``o_loopctl`` equals LOOPCTL while
+OVERRIDE is set, that TS is set only with FRAME, and that a post's channel
+lies within the build.
 
 Verification
 ------------
 
 The top-level acquisition runs of ``dv/tb/acq.mk`` are written from this
-note. We simulated the unit in a scratch testbench outside the project,
-which is not kept. It ran directed cases for every latency of the timing
-table, the normal acquisition order, equalizer fallback, LOS, every time
-limit at 6.92 MBaud and the AGC limit at 1.74 MBaud, override and stopped
-channels, and two million random cycles at 8 and at 2 channels against a
-cycle model written from this note, with no mismatch and no assertion
-failure. ``test-tb-regs``, ``test-tb-loss`` and ``test-tb-sync`` passed with
-the sequencer in place while every channel was held in override.
+note. An earlier build of the unit was simulated in a scratch testbench
+outside the project, which is not kept: directed cases for every latency of
+the timing table, the acquisition order, equalizer fallback, LOS, the time
+limits, override and stopped channels, and two million random cycles at 8
+and at 2 channels against a cycle model. The held gain, the margin rule,
+the wait for the signal and the shared front-end timer have not run in a
+unit testbench. They are checked by the assertions above and by the
+top-level runs below.
 
-We also ran ``test-tb-closed`` with the timing, carrier and equalizer lock
-detectors in place, watching the sequencer from a scratch copy of the
-testbench. Every channel had LOCK.AGC about 150 symbols after its start and
-LOCK.CARRIER after 5,200 to 7,000 symbols. LOCK.TIMING rose at about 16,600
-symbols on four channels and 24,800 on three, and channel 3 had none within
-its limit. In PHASE the MER stayed between 19.4 and 19.9 dB, as it was in
-FREQ, so the carrier phase loop did not lock, EQ_DD never rose and each
-channel was restarted at what was then its PHASE limit of 12,000 symbols.
-The run therefore still failed at that point.
+The runs below were made on this build merged with the equalizer's phase
+loop, the derotator's offload and the AGC's level-step detector, which
+land beside it. Unless stated otherwise they ran with the earlier FREQ
+limit of 12,500 symbols. Every channel of ``test-tb-closed`` and its
+mirror runs 256-QAM at 6.92 MBaud with a clock offset of 4,000 ppm and a
+carrier offset of 10% of either sign, so a run is one sample of eight
+acquisitions, not a worst case.
 
-With the fourth-power phase error before LMS and the order-scaled timing
-detector, ``test-tb-closed`` and ``test-tb-closed-mirror`` pass on all
-eight channels, with first packets after 15,554 to 46,561 symbols and MER
-43.7 to 44.6 dB. Five channels of the sixteen were restarted once at a
-time limit, four at the PHASE limit and one at the FREQ limit for lack of
-timing lock. The derotator note gives every channel.
+=========================== ========================= =========================
+Figure                      ``test-tb-closed``        ``test-tb-closed-mirror``
+=========================== ========================= =========================
+Result                      passed                    passed
+Front end, start to EQ_DD   5,758 to 12,558 symbols   5,755 to 10,449 symbols
+First packet                10,654 to 28,609 symbols  12,285 to 17,191 symbols
+Restarts at a limit         1 (FREQ, no timing lock   none
+                            by 12,500 symbols)
+=========================== ========================= =========================
 
-In ``test-tb-los`` the channel that loses its signal was restarted 36 times
-during the loss, with AUTO_RESTART and LOS set, the state back in AGC and
-the active mode kept. Its other checks passed, and the run failed only
-because no channel reached transport-stream lock.
+Timing lock came at the first, second or third verdict of the lock
+detector, 8,192, 10,240 and 12,288 on-time samples after FREQ began, and
+EQ_DD rose within 600 symbols of PHASE, mostly in the same cycle. A
+channel that reaches frame lock in constant modulus reaches EQ_DD in TRACK,
+which gives the front ends below 8,192 symbols. ``test-tb-pullin`` (16-,
+64- and 256-QAM at 6.92 and 1.74 MBaud, up to 4,000 ppm and 12% carrier
+offset) passed on the merged build with every channel on its first
+acquisition: front ends of 4,994 to 10,767 symbols and first packets after
+9,820 to 21,245 symbols, the latest at 16-QAM and 1.74 MBaud. In
+``test-tb-los-noise``
+two further channels restarted at the FREQ limit in their first
+acquisition and still delivered their first packet within 30,300 symbols.
 
-In ``test-tb-pullin`` channel 7 (64-QAM at 6.92 MBaud, +2,000 ppm and -6%
-carrier offset) went through every state on its seventh acquisition. From
-that restart LOCK.AGC came after 150 symbols, LOCK.CARRIER after 5,200,
-LOCK.TIMING after 24,800 (the third timing window), EQ_DD 7,200 symbols
-into PHASE, frame lock 2,800 symbols later and LOCK.TS 4,400 symbols after
-that, about 39,000 symbols in all, with the MER at 36.7 dB in TRACK. The
-wait for timing lock was the longest step. Channels 0, 1 and 4 were
-restarted at their PHASE limit as above. Channels 2, 3, 5 and 6 (64- and
-16-QAM) had carrier lock but no timing lock within the FREQ limit at every
-attempt, and the run fails. On the current build the run passes on seven
-channels of eight and fails on channel 6 (16-QAM at 1.74 MBaud), whose
-first acquisition was restarted at the PHASE limit and whose second
-reached frame lock at 48,583 symbols but delivered no packet within
-50,000.
+With the FREQ limit of 16,750 symbols, ``test-tb-closed`` passed again
+with the same front ends, channel 7 being restarted once at the FREQ limit
+with its timing loop held at a wrong rate (first packet after 31,875
+symbols). In ``test-tb-lockdet-011`` (roll-off 0.11, three channels
+restarted by software after every transport-stream lock, 8,000,000
+cycles) 19 acquisitions reached the transport stream, all within 50,000
+symbols, with 2 restarts at a limit. With the limit of 12,500 the same run
+gave 11, of which 9 within 50,000, with 22 restarts, most of them with the
+timing loop locked but no good verdict yet.
+
+We also tried closing the timing loop in FREQ only once LOCK.CARRIER is
+set, in a copy of the tree with the limit of 16,750 symbols. The channels
+restarted above had their timing integrator at a rate of the wrong sign
+(about -4,300 ppm against +4,000) when the carrier locked, which suggests
+that the uncorrected carrier offset biases the timing error. With the loop
+closed at carrier lock, ``test-tb-closed``, its mirror and the first
+acquisitions of ``test-tb-los-noise`` had no restart, with front ends of
+8,077 to 13,967 symbols. But in ``test-tb-pullin`` channel 5 (64-QAM, 1.74
+MBaud, -4,000 ppm, +12%) then had no timing lock within the FREQ limit
+twice and missed the target, where it had passed with the loop closed
+from the start. With one run of each, we kept the loop closed from the
+start of FREQ.
+
+On this build alone, with the phase loop still closed at the derotator,
+both runs fail: the carrier loop needed more than the 7,500 to 11,600
+symbols that the front-end budget left it in PHASE on 8 of 25
+acquisitions, and one channel of each run missed the 50,000-symbol target
+after two restarts at the PHASE limit. Before this build, with 20,000
+symbols for PHASE alone (62,000 for all steps), both runs passed there.
+
+In ``test-tb-los`` channel 3 loses its signal for 40,000 input samples
+while the other seven run on. On the merged build the run passes. The
+sequencer restarted the channel once, 25 symbols after the loss began,
+with AUTO_RESTART and LOS set. The channel then waited in AGC, and all 468
+reads of LOCK in the wait gave 0x140 (state AGC and LOCK.LOS). It made no
+further restart, and the stream was back 13,686 symbols after the signal
+returned, without a restart. On this build alone the wait was the same,
+but the first acquisition of channel 3 missed the target after two
+restarts at the PHASE limit, and the run's check there still expects LOCK
+to read 0x100 in the wait, which LOCK.LOS prevents.
+
+``test-tb-los-noise`` repeats the loss with AWGN 30 dB below the signal
+(Es/N0 33.6 dB), which stays when the carrier goes. This is the margin
+rule's case. On the merged build the channel was restarted once, 25
+symbols after the loss began, with LOS set, and waited in AGC with LOS.
+The AGC settled on the noise, so LOCK.AGC rose in the wait (LOCK 0x141).
+No further restart followed, and the stream was back 15,341 symbols after
+the carrier returned. The run still fails: its event check expects the
+reacquisition to begin with a rise of LOCK.AGC, which had already risen in
+the wait, and other channels had restarted at the FREQ limit before the
+loss (two with the limit of 12,500 symbols, one with 16,750). The figures
+of both loss-of-signal runs agreed within one symbol with the held gain in
+Q4.12 and in Q4.6.
+
+``test-tb-regs`` passes. ``test-tb-regmap`` fails on the four new
+registers, which its list of the register map does not hold yet, so it
+expects PSLVERR at 0x048 to 0x054 of every channel block.

@@ -259,6 +259,7 @@ static int rx_started[PLAN_COUNT];
 /* Loop controls of the next channel started; zero keeps every loop open. */
 static unsigned loopctl_at_start;
 static int sequencer_at_start; /* leave the loops to the sequencer instead of LOOPCTL */
+static int dfe_at_start;       /* decision feedback in the mode of the next channel started */
 
 /* Impairments that a test adds to the next channel started. */
 static dh_tx_cfg_t impairments;
@@ -324,7 +325,7 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
   }
   reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)) |
                                   DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded) |
-                                  DH_FIELD_PREP(DH_MODE_INVERT, p->invert));
+                                  DH_FIELD_PREP(DH_MODE_INVERT, p->invert) | DH_FIELD_PREP(DH_MODE_DFE, dfe_at_start));
   reg_write(DH_CH_RATIO(chan), plan_step(p));
   reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, agc_setpoint(p->order)) |
                                  DH_FIELD_PREP(DH_AGC_SHIFT, alignment.agc_shift));
@@ -347,8 +348,10 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
   SW_CHECK(DH_FIELD_GET(active, DH_MODE_ORDER) == (unsigned)p->order &&
                DH_FIELD_GET(active, DH_MODE_DECIM) == (unsigned)decim_code(p->decim) &&
                DH_FIELD_GET(active, DH_MODE_ROLLOFF_LOADED) == (unsigned)p->loaded &&
-               DH_FIELD_GET(active, DH_MODE_INVERT) == (unsigned)p->invert,
+               DH_FIELD_GET(active, DH_MODE_INVERT) == (unsigned)p->invert &&
+               DH_FIELD_GET(active, DH_MODE_DFE) == (unsigned)dfe_at_start,
            "channel %d ACTIVE_MODE 0x%08x is not the mode started", chan, active);
+  dfe_at_start = 0;
   tb_source_start(chan, p->jitter);
   tb_expect(chan, 1, (int)p->packets);
 }
@@ -801,6 +804,29 @@ static void test_reset_in_packet(long limit_cycles) {
   SW_CHECK(tb_gaps(0) > 0, "channel 0 lost no packet while its credit was held, so the hold proved nothing");
 }
 
+/* Packets lost in the deinterleaver at a loss of frame lock, against the
+   model's deinterleaver fed with the design's frame-sync bytes and against
+   the back-end note: 11 packets at a fall once the channel is primed. The
+   packets held in the cells are among those missing at the sink. */
+static void check_deint_lost(int chan, int falls) {
+  dh_rx_counts_t model;
+  dh_rx_counts(chan, &model);
+  reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
+  unsigned lost = reg_read(DH_CH_CNT_DEINT_LOST(chan));
+  int status = (reg_read(DH_CH_STATUS(chan)) & DH_STATUS_DEINT_LOST_MASK) != 0;
+  printf("channel %d: CNT_DEINT_LOST %u, model %u over %u losses of lock, %d packets missing at the sink, "
+         "DEINT_LOST %d\n",
+         chan, lost, model.deint_lost, model.sync_losses, tb_lost(chan), status);
+  SW_CHECK(lost == model.deint_lost, "channel %d: CNT_DEINT_LOST %u, model %u", chan, lost, model.deint_lost);
+  SW_CHECK(lost <= (unsigned)tb_lost(chan), "channel %d: CNT_DEINT_LOST %u, but only %d packets missing at the sink",
+           chan, lost, tb_lost(chan));
+  SW_CHECK(status == (lost > 0), "channel %d: DEINT_LOST %d with CNT_DEINT_LOST %u", chan, status, lost);
+  if (falls)
+    SW_CHECK(lost == 11 * model.sync_losses && model.sync_losses > 0,
+             "channel %d: CNT_DEINT_LOST %u over %u losses of a primed lock, expected 11 each", chan, lost,
+             model.sync_losses);
+}
+
 /* Loss of signal on channel 2 for 4,000 input samples, about six packets,
    from sample 30,000, well after its output has started. Frame lock must
    fall (LOCK.FRAME clear, FRAME_LOCK_FALL set) and come back, the packets
@@ -879,6 +905,7 @@ static void test_frame_loss(long limit_cycles) {
     if (c != chan && c != missed)
       SW_CHECK(!(other & DH_STATUS_FRAME_LOCK_FALL_MASK), "channel %d: FRAME_LOCK_FALL set without a loss", c);
     check_counters(c);
+    check_deint_lost(c, c == chan || c == missed);
   }
 }
 
@@ -1097,6 +1124,10 @@ static const reset_value_t channel_reset[] = {
     {DH_CH_EQ_THRESH_OFS, DH_CH_EQ_THRESH_RESET},
     {DH_CH_LOS_THRESH_OFS, DH_CH_LOS_THRESH_RESET},
     {DH_CH_MER_WINDOW_OFS, DH_CH_MER_WINDOW_RESET},
+    {0x048u, 0x0D070706u}, /* PHASE_GAIN_WIDE, from the register map and the equalizer note */
+    {0x04Cu, 0x130C0A08u}, /* PHASE_GAIN_NARROW */
+    {0x050u, 0x0000000Au}, /* PHASE_OFFLOAD */
+    {0x054u, 0x00004519u}, /* LOS_MARGIN */
     {DH_CH_IRQ_ENABLE_OFS, DH_CH_IRQ_ENABLE_RESET},
     {DH_CH_LOCK_OFS, DH_CH_LOCK_RESET},
     {DH_CH_AGC_GAIN_OFS, DH_CH_AGC_GAIN_RESET},
