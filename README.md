@@ -6,16 +6,16 @@ An eight-channel DVB-C demodulator in SystemVerilog. Each channel takes 12-bit c
  AXIS in (I/Q, TDEST)
    |
    v
- input FIFOs -> decimator -> AGC -> interpolator -> derotator -> matched filter -> equalizer -> demapper
- scheduler      by 1, 2, 4   |      timing NCO      carrier NCO      |             and slicer      |
-                             |          ^           and FLL          |                 |           |
-                             |          |               ^            v                 |           |
-                             |          +--------- timing detector <-+                 |           |
-                             |                          +------- phase error ----------+           |
-                             |                                                                     |
-                             +-----> lock detectors -> acquisition sequencer -> loop controls     |
-                                                                                                    |
-   +------------------------------------------------------------------------------------------------+
+ input FIFOs -> decimator -> AGC -> interpolator -> derotator -> matched filter -> equalizer, phase -> demapper
+ scheduler      by 1, 2, 4   |      timing NCO      carrier NCO      |             rotator, slicer        |
+                             |          ^           and FLL          |             and phase loop         |
+                             |          |               ^            v                 |                  |
+                             |          +--------- timing detector <-+                 |                  |
+                             |                          +--- frequency offload --------+                  |
+                             |                                                                            |
+                             +-----> lock detectors -> acquisition sequencer -> loop controls             |
+                                                                                                          |
+   +------------------------------------------------------------------------------------------------------+
    |
    v
  frame sync -> deinterleaver -> packet store <-> RS(204,188) decoder
@@ -30,15 +30,17 @@ An eight-channel DVB-C demodulator in SystemVerilog. Each channel takes 12-bit c
 
 What is built and runs at the top level:
 
-- eight channels (`NUM_CHANNELS`, a power of two from 2 to 8) in fixed 48-cycle slots through one datapath, with per-stage context stores, drain windows, epoch gates on every stage input and loop post, and per-channel restart that leaves the other channels untouched
+- eight channels (`NUM_CHANNELS`, a power of two from 2 to 8) in fixed 48-cycle slots through one datapath, with per-stage context stores of two register sets each, drain windows, epoch gates on every stage input and loop post, and per-channel restart that leaves the other channels untouched
 - input FIFOs of 64 samples per channel with a start watermark and a stated input cadence, drops and FIFO errors counted
-- halfband decimation by 1, 2 or 4 with spectral inversion, a log-domain digital AGC with a built-in setpoint per order, a decimating Farrow interpolator with its modulo-1 timing NCO, a carrier NCO and derotator, a 41-tap folded SRRC matched filter with a built-in 0.15 set and one loadable set per channel
-- blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then the carrier phase loop and decision-directed LMS, then frame sync, on lock detectors with hysteresis and time limits; loss of signal and a lasting loss of frame lock restart a channel automatically in its active mode
-- a Gardner timing detector with its PI loop, a band-edge carrier frequency loop and a decision-directed phase loop (fourth-power error until LMS), gains programmable per channel as mantissa and shift, the detectors normalised per QAM order
-- a 32-tap fractionally spaced equalizer with an optional decision-feedback section, constant-modulus and decision-directed LMS adaptation with fallback, and the slicer inside the stage
+- halfband decimation by 1, 2 or 4 with spectral inversion, a log-domain digital AGC with a built-in setpoint per order that detects a 20 dB level step on sample magnitude within 16 samples and flags the step's tokens, a decimating Farrow interpolator with its modulo-1 timing NCO, a carrier NCO and derotator with a band-edge frequency loop, a 41-tap folded SRRC matched filter with a built-in 0.15 set and one loadable set per channel
+- a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: a fourth-power detector in a wide and then a narrow gear before LMS, the decision-directed detector with LMS, and its frequency term offloaded to the derotator slowly enough that no hand-over steps phase or frequency
+- a 32-tap fractionally spaced equalizer whose forward taps run in both modes, with 8 feedback taps at T in decision-feedback mode, constant-modulus and decision-directed LMS adaptation with fallback, the forward taps adapting on the error rotated back, and the slicer inside the stage
+- blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then LMS, then frame sync, on lock detectors with hysteresis and time limits set from a front-end budget of 20,000 symbols; the timing lock detector judges every slot on its last four sub-windows of 2,048 symbols
+- every loop, lock detector and the MER window hold through a flagged level step and the span of the filters behind it
+- loss of signal on power at full gain or on an AGC gain risen more than a programmed margin (26 dB) above the gain held at transport-stream lock, with one restart and a wait in the AGC step until the power returns; a lasting loss of frame lock restarts a channel in its active mode
 - a table-driven demapper with differential quadrant decoding, so a 90-degree carrier slip corrupts one symbol
 - frame sync at every bit alignment with hysteresis and a group-index flywheel, a convolutional deinterleaver (I = 12, M = 17) that reports the packets a loss of lock discards, a per-channel packet ring, one shared RS(204,188) decoder, descrambling from a constant start state per group position, sync restoration, TEI and TUSER, and a round-robin output with per-channel credit
-- an APB4 register file with staged modes, live settings and tuning, lock state per loop, sticky status with one interrupt, eight saturating counters per channel with snapshot, MER over a window of 2^N symbols, a 4,096-symbol constellation capture, and the constellation and coefficient tables
+- an APB4 register file with staged modes, live settings and tuning, lock state per loop, sticky status with one interrupt, eight saturating counters per channel with snapshot, MER over a window of 2^N symbols that restarts at an equalizer mode change and leaves held symbols out, a 4,096-symbol constellation capture, and the constellation and coefficient tables
 
 ## Documents
 
@@ -57,7 +59,7 @@ The test command, which CI runs through `.ci/run`:
 make ci
 ```
 
-It runs `make lint elab`, then `make mutants` and `make test`. The tests need Python 3 with numpy, scipy and reedsolo, Verilator, slang, Verible and the tools named in `tools/README.rst`.
+It runs `make lint elab`, then `make mutants` and `make test`. The tests need Python 3 with numpy, scipy and reedsolo (`.ci/run` installs them into a virtual environment under `build/`), Verilator, slang, Verible and the tools named in `tools/README.rst`.
 
 | Target | What it does |
 | --- | --- |
@@ -71,48 +73,55 @@ It runs `make lint elab`, then `make mutants` and `make test`. The tests need Py
 
 ## Measured results
 
-Figures from the make targets named, on the eight-channel build. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable.
+Figures from the make targets named, on the eight-channel build. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| MER at the target conditions | at least 38 dB | 43.7 to 44.0 dB on all eight channels, at the slicer over 4,096 decisions after each channel's lock; the MER register's window of 1,024 symbols reads within 0.3 dB of it | `make test-tb-closed` |
-| Transport-stream lock at the target conditions | within 50,000 symbols | first packet after 20,448 to 46,561 symbols on all eight channels, two of them after one automatic restart | `make test-tb-closed` |
-| The same at -4,000 ppm and -10% | as above | 43.7 to 44.6 dB, first packet after 15,554 to 46,559 symbols, all eight channels, three after one automatic restart | `make test-tb-closed-mirror` |
-| Blind pull-in over +-12% and +-4,000 ppm, 16-, 64- and 256-QAM, 1.74 and 6.92 MBaud | every channel within 50,000 symbols | seven of eight channels; the 16-QAM channel at 1.74 MBaud, -4,000 ppm and -12% has no packet within 50,000 symbols, so not met | `make test-tb-pullin` |
-| Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | not measured: not every channel acquires in AWGN, so not met | `make test-tb-ser-closed` |
-| Pre-RS SER at the theoretical Es/N0 for 1e-3 plus 0.5 dB, loops open, no offsets (diagnostic) | at most 1e-3 | pooled over four channels and 276,000 symbols per order: 64-QAM 4.74e-4 (95% interval 3.96e-4 to 5.62e-4, 131 errors), 256-QAM 6.77e-4 (5.83e-4 to 7.81e-4, 187 errors), both met; the loss against theory is +0.02 dB and +0.24 dB | `make test-tb-ser` |
+| MER at the target conditions | at least 38 dB | 43.5 to 44.1 dB on all 32 acquisitions of four seeds, at the slicer over 4,096 decisions after each channel's lock, equal to the MER register over the same window | `make test-tb-closed`, `test-tb-closed-2` to `-4` |
+| Transport-stream lock at the target conditions | within 50,000 symbols | 32 of 32 acquisitions; first packet after 10,653 to 33,499 symbols, two channels after one automatic restart | the same |
+| The same at -4,000 ppm and -10% | as above | 32 of 32, first packet after at most 33,508 symbols, MER 42.5 to 44.3 dB, one channel after one restart | `make test-tb-closed-mirror`, `-2` to `-4` |
+| Front end, channel start to LOCK.EQ_DD, at the target conditions and mirrored (the plan's budget) | at most 20,000 symbols | 61 of 64 acquisitions within 5,755 to 12,570 symbols; three timing loops without lock at the FREQ limit, front end 25,136 to 25,275 symbols after their restart | the eight runs above, collected by `make acq-table` |
+| Blind pull-in over +-12% and +-4,000 ppm, 16-, 64- and 256-QAM, 1.74 and 6.92 MBaud | every channel within 50,000 symbols | 16 of 16 over two seeds, first packet after at most 24,509 symbols | `make test-tb-pullin`, `test-tb-pullin-2` |
+| The same with 32- and 128-QAM | as above | 14 of 16; two 128-QAM channels miss, so not met | `make test-tb-pullin-odd`, `-odd-2` |
+| Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.31 dB (95% interval +0.22 to +0.40), 256-QAM +0.44 dB (+0.35 to +0.52), about 250 errors per point at three points per order | `make test-tb-ser-closed-64`, `-256` |
+| The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.36 dB, 256-QAM +0.35 dB | `make test-tb-ser-edge-64`, `-256` |
+| Pre-RS SER at the theoretical Es/N0 for 1e-3 plus 0.5 dB, loops open, no offsets (diagnostic) | at most 1e-3 | 64-QAM 4.74e-4 (131 errors), 256-QAM 6.77e-4 (187 errors, 0.24 dB from theory) | `make test-tb-ser` |
 | MER, noiseless 256-QAM at 6.92 MBaud, no offsets, loops open (diagnostic) | (not the target conditions) | 38.8 to 43.2 dB | `make test-tb-mer` |
-| MER register against the testbench's measure on the same symbols | within 0.3 dB | 0.02 dB noiseless, 29.82 to 29.92 dB against 29.76 to 29.90 dB at 30 dB Es/N0, with the exact error sum on every channel | `make test-tb-mer-reg` |
+| MER register against the testbench's measure on the same symbols | within 0.3 dB | within 0.12 dB noiseless and at 30 dB Es/N0, held decisions of a level step left out, the window restarted at an equalizer mode change | `make test-tb-mer-reg` |
+| 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | 62 of 64 steps over two seeds; one step up drops EQ_DD, frame and stream lock (3 packets), one step down costs 8 packets, so not met | `make test-tb-agc-step`, `-agc-step-2` |
+| Loss of signal, with and without a noise floor | one restart, then a wait, reacquisition within 50,000 symbols, other channels undisturbed | met: one restart each, stream back within 17,187 and 33,507 symbols of the return | `make test-tb-los`, `test-tb-los-noise` |
 | Interpolator in-band error and rejection, worst over roll-off 0.11 to 0.4 and 2.05 to 4.6 samples per symbol | at most -45 dB, at least 35 dB | -48.0 dB, 48.0 dB | `make interp-study` |
-| Multipliers wider than 8 by 8 | at most 96 | 74 | `make synth` |
-| Flip-flops | at most 48,000 | 47,142 | `make synth` |
-| Setup slack at 384 MHz, ASAP7 slow corner | at least 0 | +13.6 ps, a synthesis estimate of wires, buffers and clock tree, not a layout | `make synth` |
-| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +32.7 ps against the 90% aim, so met in the estimate | `make synth-margin` |
+| Multipliers wider than 8 by 8 | at most 96 | 78 | `make synth` |
+| Flip-flops | at most 48,000 | 42,582 | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner | at least 0 | +34.8 ps, a synthesis estimate of wires, buffers and clock tree, not a layout | `make synth` |
+| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +6.6 ps against the 90% aim, so met in the estimate | `make synth-margin` |
 
-`make ci` ran in a clean clone with an empty HOME in 13 minutes on eight cores: lint, elaboration and every mutant row passed, and `make test` passed 42 runs, with the nine failing runs of the known-issues list below. Place and route (`make pnr`) has not been run, so no figure here comes from a layout.
+CI_SENTENCE Place and route (`make pnr`) has not been run, so no figure here comes from a layout.
 
 ## Known issues
 
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` and does not fail CI.
 
-- `test-tb-pullin` fails: the 16-QAM channel at 1.74 MBaud, -4,000 ppm and -12% gets no EQ_DD within the PHASE time limit on its first acquisition, and its second ends after 50,000 symbols.
-- The lock-time margin is thin: at the target conditions two of the eight channels (three in the mirror run) need one automatic restart, and the latest first packet comes at 46,561 symbols. About four in nine acquisitions that enter PHASE at the first timing-lock window fail to raise EQ_DD there, and the cause was not found.
-- `test-tb-ser-closed` and `test-tb-ser-edge` fail: in AWGN not every channel acquires (the 64-QAM channels stay in PHASE), so the closed-loop SER target is not measured. `test-tb-ser-closed` also counts an input beat dropped at an automatic restart against its rule of no drops, although the interface counts such drops by design.
-- `test-tb-ser`, the open-loop diagnostic, meets 1e-3 on its pooled 95% intervals, but 256-QAM shows a loss of +0.24 dB against theory (+0.15 to +0.34 dB), so the open-loop chain already spends about half of the 0.5 dB allowance at 256-QAM. It matches a noise floor near 43 dB at the slicer, of which the testbench transmitter's truncated pulse accounts for about 0.1 dB; the rest was not placed in a unit.
-- `test-tb-agc-step` fails: a 20 dB step up costs 6 to 18 uncorrectable packets against the 4 that the AGC note allows, and can drop frame lock. Steps down ride through.
-- `test-tb-echo` fails: with the echo profiles the channels do not reach transport-stream lock, because the fourth-power phase error is not usable before the equalizer converges on the echoes. The 30 dB MER of the equalizer note is therefore not shown.
-- `test-tb-drift` and `test-tb-ratio-ends` fail because not every channel acquires in time (the 6.92 MBaud channel of `test-tb-ratio-ends` after 51,253 symbols).
-- `test-tb-mode-load` passes: the seven loaded channels decide exactly as in a control run without the mode changes. The 0.2 dB rule is judged against the control, because the loaded channels' MER keeps rising for more than 400,000 symbols after lock (+0.11 to +0.28 dB between two windows of 200,000 symbols with no change at all, and still up to +0.08 dB when the first window starts 600,000 symbols after lock), so `test-tb-mode-load-long`, which judges it from one window to the next, fails on its control run for two of the seven channels.
-- With no signal at all a channel is restarted for loss of signal again and again (36 restarts in one loss in `test-tb-los`). Once in TRACK, a loss of timing or carrier lock alone changes nothing until frame lock falls.
-- The timing lock detector needs a window of 8,192 symbols, the longest wait in acquisition. A shorter window was not tried.
-- Mutants m43 and m45 (sequencer) survive the runs that pass and are held pending in `make mutants`; no run yet checks a lock bit against posts inside the hysteresis band, or counts restart pulses per request.
-- Not run: place and route, equivalence of a routed netlist, gate-level simulation, and the 90% line and branch coverage target. The unrepaired netlist of `make synth` reports -2.8 ns at the input FIFO register file's write-mask pins (ideal clock, wide nets not buffered), which was not analysed.
-- The formal proofs run outside CI, and the scheduler and back-end proofs run at reduced sizes and mostly bounded (`formal/README.rst`). The proofs were last run on the build before the sequencer's last constants and the fourth-power phase error, which none of them reads.
-- Six mutants are shown equivalent by a Yosys miter proved with ABC, and one (m15) by a SymbiYosys invariant and the arithmetic that follows from it, instead of eqy or mcy. Two are waived with their reasons in `dv/mutants/mutants.tsv`.
+- `test-tb-pullin-odd` and `test-tb-pullin-odd-2` fail: in each, one 128-QAM channel (1.74 MBaud, -4,000 ppm, +12%; 6.92 MBaud, -4,000 ppm, -12%) gets no EQ_DD within the front-end limit and has no packet within 50,000 symbols. The fourth-power detector's self-noise at 128-QAM is about twice its slope, so its gears are slower there, and four of eight 128-QAM acquisitions needed a restart.
+- The front-end budget of 20,000 symbols is missed in 3 of 64 acquisitions at the target conditions: the timing loop had no lock at the FREQ limit, and the channel locked after one restart. Some timing loops settle on a wrong rate (17 to 30 symbols of slip per 2,048), which only a restart clears; the timing loop filter was not reworked.
+- `test-tb-agc-step` and `test-tb-agc-step-2` fail: one 20 dB step up on a 256-QAM channel with decision feedback drops EQ_DD, frame and transport-stream lock with 3 uncorrectable packets, and one step down on linear 256-QAM costs 8 uncorrectable packets. In both, symbol errors run on for 230 to 340 symbols after the last held decision, while the AGC trace is bit-exact. The cause behind the AGC was not found.
+- `test-tb-echo` fails: with the echo profiles the band-edge frequency loop sets LOCK.CARRIER 2 to 5% of the symbol rate away from the carrier, beyond the phase loop's pull-in, so no channel reaches EQ_DD. The echo MER in either mode and the fallback to constant modulus with echoes are therefore not shown at the top level. The model alone (`test-eq-echo`) reaches 37.7 to 38.2 dB on the long profile with decision feedback.
+- `test-tb-lockdet` and `test-tb-lockdet-011` fail because the equalizer note states no false-lock or false-unlock rate for EQ_DD. Their timing and carrier counts meet the stated rates. EQ_DD rose and fell again before transport-stream lock in 14 of 31 and 7 of 23 acquisitions, which costs 500 to 1,000 symbols each time, never a restart.
+- `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) and `test-eq-echo-loop` (one of eight sequences stuck at 23.8 dB, near the constant-modulus figure, with the phase loop closed on the long echo) fail in the equalizer's model runs.
+- `test-tb-mode-load-long` (outside CI) fails its condition that a run without a mode change moves the MER by at most 0.05 dB: windows of 200,000 symbols still move by up to 0.09 dB, because the locked channels' MER keeps rising slowly. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples, where the seven loaded channels decide bit for bit as without the change.
+- The closed-loop SER of 256-QAM is 0.44 dB from theory, with a 95% interval reaching 0.52 dB, on one seed.
+- The AGC flags a step down on the 12th to 16th low sample, so up to 15 samples before the flag are not held, and at D = 1 its correction starts only at the slot's end, 16 to 31 samples after the step. Its false-detection rate (2.3e-7 per sample on 64-QAM at 4.6 samples per symbol) and the cancel rule of a step down were measured only in models outside the repository, and `test-tb-step` does not tell the step-down rule from the earlier one. 256-QAM's peaks leave only 0.8 dB below the low level after a 20 dB step.
+- The held gain of the loss-of-signal rule follows the AGC at 1.5 dB per ms while transport-stream lock holds, so at the lowest rates it can follow the noise by about 1 dB before lock falls, and two 20 dB steps within about 13 ms can raise a false loss of signal (by reasoning). A software start in the cycle of an automatic request keeps the held gain. The sequencer and the timing detector's level-step hold have no unit testbench.
+- Mutants m60 and m61 (sequencer) and m66 and m67 (derotator) survive their runs and are held pending in `make mutants`: no run checks that LOCK.TS rises only with the channel's own packet, that a channel without lock is restarted at its limit, the derotator bit-exact with the offload running, or the carrier detector's first verdict.
+- Once in TRACK, a loss of timing or carrier lock alone changes nothing until frame lock falls.
+- The MER unit sees only whether the equalizer is in LMS, so a change between HOLD and constant modulus does not restart the MER window.
+- Probes outside the repository saw, once each and not analysed: a 128-QAM channel at 1.74 MBaud with 20.1 dB at the slicer against 38.5 dB in the MER register after its first packet, and CNT_CORR_BITS and CNT_CORR_BYTES below the model's count in a level-dip run.
+- During the drift run the MER falls to 30.9 dB with no lock event or symbol error; the specification gives no MER there.
+- Not run: place and route, equivalence of a routed netlist, gate-level simulation, and the 90% line and branch coverage target. The unrepaired netlist of `make synth` reports -3.8 ns (ideal clock, wide nets not buffered), which was not analysed.
+- The formal proofs run outside CI, and the scheduler and back-end proofs run at reduced sizes and mostly bounded (`formal/README.rst`). The context-store proofs were rerun on this build and pass; the scheduler, back-end and derotator proofs were not.
+- Seven mutants are shown equivalent by a Yosys miter proved with ABC or by eqy, and one (m15) by a SymbiYosys invariant and the arithmetic that follows from it, instead of eqy or mcy throughout. One is waived with its reason in `dv/mutants/mutants.tsv`.
 - The zero-crossing timing detector is not offered for tracking.
 - Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
-- CNT_DEINT_LOST is checked only in `test-tb-loss`, on two losses of a primed lock (11 packets each). Counter saturation is checked in the counter unit's own test (`test-ctrl-count`), with counts put into its storage near the limit, and not at the top level.
 - The tuning reset values in `sw/dh_demod_regs.h` and `doc/registers.rst` are copied by hand from the stage packages; `test-tb-regmap` checks them against the RTL.
-- A MER window that closes within a few cycles of an equalizer mode change can hold decisions of both modes.
-- The stale-data runs restart one channel at 6.92 MBaud only. `test-tb-stale-lms` fails: with the equalizer in LMS and decision feedback, restart 96 of 128 (pulse phase 42, whose last old-epoch decision leaves 18 cycles after the pulse) differs from the cold start from its 10th decision on.
+- The stale-data runs restart one channel at one symbol rate. Samples that reach the equalizer after a restart within the same slot run on the old context, which the equalizer note does not specify.
 - The simulator labels its random start-state option a trial in this release.
