@@ -586,6 +586,15 @@ the sink. A channel passes when:
   EQ_DD needs a state from PHASE on, and the state never goes back without
   AUTO_RESTART. A read with AUTO_RESTART must also show the falls of every
   lock bit that the read before it found set.
+- LOCK.TS rises no earlier than the channel's own deinterleaver can send
+  its first packet after frame lock. The frame sync sends bytes only from a
+  confirmed group start, and the deinterleaver then takes 11 packets (2,244
+  bytes, 2,244 x 8 / m symbols at m bits per symbol) before the first one
+  leaves. A TS rise read less than that, less 16 symbols for the burst of
+  one slot, after the last read that found LOCK.FRAME clear fails, and so
+  does a TS rise when neither that read, the one before nor STATUS shows
+  frame lock. A rise more than two reads early is always caught, which other
+  channels' packets during the priming would give.
 
 A 90-degree carrier slip is allowed this damage. The transmitter turns its
 signal by +90 degrees from the slip symbol on. The differential coding of
@@ -701,6 +710,26 @@ symbols after the slip must be at least 38 dB.
        interpolator skip must fall in the window.
      - at most 11,150,000 cycles (55,000 symbols at 1.9 MBaud)
      - 152 s
+   * - ``test-tb-acq-limit``
+     - Channel 2 runs 16-QAM at 6.92 MBaud and carries no signal but a CW
+       tone at the signal's power, 5% of the symbol rate off the carrier.
+       The AGC settles on it, but every sample reaching the timing lock
+       detector has the same power, so the contrast is zero and LOCK.TIMING
+       cannot rise. At 16-QAM a decision held still repeats its four bits in
+       every byte, which is never a sync byte. The channel must be restarted
+       at the FREQ limit, within one frame of 2,426 frames from its start
+       (16,750 symbols at the timer's step of 442/64 symbols per frame,
+       16,784 symbols at 6.92 MBaud), the first read after the pulse must
+       show AUTO_RESTART without LOS and a fresh AGC step, the read before
+       it state FREQ with LOCK.AGC, and the next acquisition must end at the
+       limit again. No read may show LOS, timing lock, frame lock or a state
+       beyond FREQ. The register map gives no cause field, so ACQ_TIMEOUT
+       is told from the other causes by LOS clear and by the channel never
+       reaching TRACK. The other seven channels carry 256-QAM at +-4,000
+       ppm and +-10%, and are held to every check above with no restart
+       pulse within a frame of channel 2's and no packet lost.
+     - 1,870,000 cycles, two limits (33,600 symbols) on channel 2
+     - 37 s
 
 A run ends once every channel has measured, or once every channel that has
 not locked has run past its lock time, so a passing run is shorter than the
@@ -781,6 +810,15 @@ acq-table`` collected the rows.
      - Every decision after lock on its transmitted symbol (79,419, 76,967,
        5,191 and 19,204 compared), with 24,053, 23,311, 503 and 12,597
        interpolator skips.
+   * - ``test-tb-acq-limit``
+     - pass
+     - Channel 2 was restarted 931,344 and 931,584 cycles after the start
+       of each acquisition (16,784 and 16,788 symbols at 6.92 MBaud, the
+       window being 931,200 to 931,592), each time from FREQ with LOCK
+       0x205 (AGC and CARRIER) and AUTO_RESTART without LOS, and each
+       restart was followed by a fresh AGC step. The other seven locked
+       without a restart, first packet after 10,653 to 18,821 symbols, MER
+       43.0 to 44.1 dB.
 
 The MER register equalled the testbench's figure over the same window on
 every channel. Run two at a time, the 18 targets took 932 s of wall time
@@ -822,6 +860,13 @@ Limits of these runs:
   exceeded.
 - The front-end time is printed and collected by ``make acq-table`` but not
   judged. The specification states no budget for it.
+- The time-limit run reaches only the FREQ limit, on one channel and one
+  seed. The AGC, PHASE and FRAME limits and FRAME_TIMEOUT have no run that
+  must reach them. The restart cause is not in the register map, so the
+  run tells ACQ_TIMEOUT from the other causes only by LOS and by the state.
+- The priming check bounds LOCK.TS from below only. A TS rise that comes
+  late, or a bound met through another channel's packet that happens to
+  arrive after the priming time, is not caught.
 
 Signal-path runs
 ----------------

@@ -72,6 +72,9 @@ typedef struct {
   double neighbour_hz[DH_MAX_NEIGHBOURS];
   double neighbour_rate[DH_MAX_NEIGHBOURS];
   double neighbour_db[DH_MAX_NEIGHBOURS]; /* power against the wanted signal */
+  int tone;                      /* a CW tone in the slot, added after the loss of signal */
+  double tone_hz;
+  double tone_db;                /* power against the wanted signal */
   long slip_symbol;              /* 90-degree slip from this symbol on, -1 none */
   long los_start;                /* input sample, -1 none */
   long los_length;

@@ -404,6 +404,11 @@ void dh_tx_sample_float(int chan, double *out_re, double *out_im) {
     }
 
   neighbour_sample(t, seconds, &re, &im);
+  if (c->tone) {
+    double amplitude = sqrt(pow(10, c->tone_db / 10) * t->symbol_energy), turn = 2 * M_PI * c->tone_hz * seconds;
+    re += amplitude * cos(turn);
+    im += amplitude * sin(turn);
+  }
 
   /* noise */
   if (t->noise_sigma > 0) {

@@ -3,7 +3,8 @@ ACQ_SEEDS      := 2 3 4
 ACQ_CLOSED     := $(ACQ_SEEDS:%=test-tb-closed-%) test-tb-closed-mirror $(ACQ_SEEDS:%=test-tb-closed-mirror-%)
 ACQ_PULLIN     := test-tb-pullin test-tb-pullin-2 test-tb-pullin-odd test-tb-pullin-odd-2
 ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011
-ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) $(ACQ_LOCKDET) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip
+ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) $(ACQ_LOCKDET) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip \
+                  test-tb-acq-limit
 
 TOP_TESTS += $(ACQ_TESTS)
 
@@ -71,6 +72,11 @@ test-tb-los-noise: $(TB_SRRC_SET)
 # One decision per transmitted symbol after lock at +4,000 ppm, D of 1, 2 and 4
 test-tb-skip: $(TB_SRRC_SET)
 	@$(call tb_run,skip,127,+test=acq_skip +trace_back +cycles=11000000 $(TB_TRACE_ARGS))
+
+# A CW tone in place of channel 2's signal: AGC lock without timing lock, so
+# the sequencer must restart the channel at each FREQ limit while the others lock
+test-tb-acq-limit: $(TB_SRRC_SET)
+	@$(call tb_run,acq_limit,141,+test=acq_limit +trace_back +cycles=3000000 $(TB_TRACE_ARGS))
 
 # Table of every acquisition in the logs of the runs above, with the worst case
 acq-table:

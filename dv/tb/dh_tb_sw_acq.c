@@ -25,6 +25,7 @@
 #define ACQ_LOST_RUN 24 /* wrong symbols in a row that end the placement */
 #define ACQ_LEAK_SYMBOLS 512.0
 #define ACQ_ERROR_RING 8192 /* holds the register's window up to 2^13 */
+#define ACQ_RESTART_HISTORY 8
 
 typedef struct {
   /* decisions */
@@ -46,6 +47,7 @@ typedef struct {
   double slip_peak; /* the largest since the last poll */
   int slip_fresh;
   long restart_cycle;
+  int restart_at[ACQ_RESTART_HISTORY]; /* cycles of the first restart pulses, the software start first */
 
   /* MER window */
   long mer_wait, mer_left, mer_count;
@@ -191,6 +193,7 @@ void dh_acq_symbol(int chan, int epoch, int bits, int nbits) {
 }
 
 void dh_acq_restart(int chan, int cycle) {
+  if (acq_probe[chan].restarts < ACQ_RESTART_HISTORY) acq_probe[chan].restart_at[acq_probe[chan].restarts] = cycle;
   acq_probe[chan].restarts++;
   acq_probe[chan].restart_cycle = cycle;
 }
@@ -270,6 +273,11 @@ typedef struct {
   double locked_symbols; /* LOCK.TS set */
   double locked_slip; /* largest slip of the timing truth while LOCK.TS is set */
   int last_poll;
+
+  /* LOCK.TS against the deinterleaver's priming */
+  int frame_clear_at; /* cycle before the last LOCK read that found LOCK.FRAME clear */
+  int ts_rises;
+  double ts_margin; /* least symbols by which a LOCK.TS rise could have come after the priming bound */
 } acq_chan_t;
 
 static acq_chan_t acq_chan[PLAN_COUNT];
@@ -393,6 +401,43 @@ static void acq_verdicts(int chan, unsigned lock, unsigned status) {
   if (lock & DH_LOCK_TS_MASK) a->pending = 0;
 }
 
+/* LOCK.TS AND PRIMING */
+/* LOCK.TS rises with a packet of the channel's own deinterleaver while frame
+   lock holds. After LOCK.FRAME rises the frame sync sends bytes only from a
+   confirmed group start, and the deinterleaver then takes 11 packets before
+   the first one leaves (back-end note, Priming), so LOCK.TS cannot rise
+   until 11 x 204 bytes of the channel have arrived after LOCK.FRAME. The
+   frame lock rose after the last read that found LOCK.FRAME clear, and the
+   TS rise came before the read that shows it, so a rise read less than the
+   priming time after that read is early. The check therefore catches every
+   rise that comes more than two polls early. Decisions leave in bursts of up
+   to one slot, which ACQ_PRIME_SLACK_SYMBOLS allows for. */
+#define ACQ_PRIME_BYTES (11 * 204)
+#define ACQ_PRIME_SLACK_SYMBOLS 16.0
+
+static void acq_check_priming(int chan, unsigned lock, unsigned status, int sampled) {
+  acq_chan_t *a = &acq_chan[chan];
+  int rose = (status & DH_STATUS_TS_LOCK_RISE_MASK) || ((lock & DH_LOCK_TS_MASK) && !(a->lock & DH_LOCK_TS_MASK));
+  if (rose) {
+    double prime = ACQ_PRIME_BYTES * 8.0 / dh_qam_bits(a->plan->order) - ACQ_PRIME_SLACK_SYMBOLS;
+    double since = acq_symbols(chan, a->frame_clear_at, tb_cycle());
+    int framed = (lock & DH_LOCK_FRAME_MASK) || (a->lock & DH_LOCK_FRAME_MASK) ||
+                 (status & DH_STATUS_FRAME_LOCK_RISE_MASK);
+    if (a->ts_rises == 0 || since - prime < a->ts_margin) a->ts_margin = since - prime;
+    a->ts_rises++;
+    printf("channel %d: LOCK.TS rose within %.0f symbols of the last read with LOCK.FRAME clear, priming takes at "
+           "least %.0f\n",
+           chan, since, prime);
+    SW_CHECK(framed, "channel %d: LOCK.TS rose while LOCK.FRAME was clear (LOCK 0x%03x, before 0x%03x, STATUS 0x%08x)",
+             chan, lock, a->lock, status);
+    SW_CHECK(since >= prime,
+             "channel %d: LOCK.TS rose at most %.0f symbols after LOCK.FRAME, before the deinterleaver can be primed "
+             "(%.0f symbols)",
+             chan, since, prime);
+  }
+  if (!(lock & DH_LOCK_FRAME_MASK)) a->frame_clear_at = sampled;
+}
+
 /* Reads LOCK and STATUS of every running channel, clears the STATUS bits
    read and keeps the changes, so the order of events shows to within one
    poll. The state may only go forward within one acquisition, and an
@@ -401,7 +446,9 @@ static void acq_poll(void) {
   for (int c = 0; c < PLAN_COUNT; c++) {
     acq_chan_t *a = &acq_chan[c];
     if (!a->running) continue;
+    int sampled = tb_cycle();
     unsigned lock = reg_read(DH_CH_LOCK(c)), status = reg_read(DH_CH_STATUS(c));
+    acq_check_priming(c, lock, status, sampled);
     if (status) reg_write(DH_CH_STATUS(c), status);
     unsigned state = acq_state(lock), before = acq_state(a->lock);
     int restarted = (status & DH_STATUS_AUTO_RESTART_MASK) != 0;
@@ -508,6 +555,9 @@ static void acq_start(int chan, const plan_t *p, uint64_t seed) {
     tx_cfg.slip_symbol = impairments.slip_symbol;
     tx_cfg.los_start = impairments.los_start;
     tx_cfg.los_length = impairments.los_length;
+    tx_cfg.tone = impairments.tone;
+    tx_cfg.tone_hz = impairments.tone_hz;
+    tx_cfg.tone_db = impairments.tone_db;
     use_impairments = 0;
   }
   tx_cfg.seed = seed;
@@ -533,6 +583,7 @@ static void acq_start(int chan, const plan_t *p, uint64_t seed) {
   a->running = 1;
   a->plan = p;
   a->enabled = tb_cycle();
+  a->frame_clear_at = a->enabled;
   a->symbols_per_cycle = tx_cfg.symbol_rate * (1 + p->clock_ppm * 1e-6) / 384e6;
   unsigned active = reg_read(DH_CH_ACTIVE_MODE(chan));
   SW_CHECK(active == (mode | DH_ACTIVE_MODE_RUNNING_MASK), "channel %d: ACTIVE_MODE 0x%08x after the start, MODE 0x%08x",
@@ -1082,6 +1133,150 @@ static void test_acq_skip(long cycles) {
   }
 }
 
+/* TIME LIMIT */
+/* Channel 2 carries no signal but a CW tone at the signal's power, so the
+   AGC settles while every sample that reaches the timing lock detector has
+   the same power. The contrast of on-time and midpoint power is then zero,
+   every verdict is bad and LOCK.TIMING cannot rise (interpolator note). The
+   channel runs 16-QAM, where a decision held still repeats its four bits in
+   every byte, which is never a sync byte, so frame lock cannot end the step
+   either. The sequencer must restart the channel in FREQ once its timer
+   reaches the FREQ limit, without loss of signal, and the acquisition that
+   follows must start from AGC with a fresh timer and reach the limit again.
+   The timer adds RATIO / (D x 2^21) symbols per frame, truncated to 2^-6,
+   from the start pulse, so the pulse that ends an acquisition falls within
+   one frame of the limit's count of frames. The other seven channels carry
+   256-QAM at the target conditions and are held to every blind-run check,
+   with no restart pulse within a frame of channel 2's. */
+#define ACQ_LIMIT_CHANNEL 2
+#define ACQ_LIMIT_FREQ_SYMBOLS 16750 /* FREQ limit from the start, sequencer note */
+#define ACQ_LIMIT_ACQUISITIONS 2 /* that must end at the limit */
+#define ACQ_LIMIT_TONE 0.05 /* tone offset, of the symbol rate */
+#define ACQ_FRAME_CYCLES (PLAN_COUNT * 48)
+#define ACQ_LIMIT_LATE_CYCLES 8 /* restart request, pulse and input registers after the frame */
+
+static void test_acq_limit(long cycles) {
+  static plan_t plans[PLAN_COUNT];
+  const int chan = ACQ_LIMIT_CHANNEL, others = 0xFF & ~(1 << ACQ_LIMIT_CHANNEL);
+  int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES;
+  tb_sink_config(80, 0);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    plan_t plan = {DH_QAM256, 1, 6.92e6, 0, c & 1 ? -4000.0 : 4000.0, c & 4 ? -0.10 : 0.10, 6, 0, 0, 0};
+    plans[c] = plan;
+    if (c == chan) {
+      plan_t tone = {DH_QAM16, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
+      plans[c] = tone;
+      memset(&impairments, 0, sizeof impairments);
+      impairments.slip_symbol = -1;
+      impairments.los_start = 0;
+      impairments.los_length = 1L << 40;
+      impairments.tone = 1;
+      impairments.tone_hz = ACQ_LIMIT_TONE * plan_exact_baud(&plans[c]);
+      impairments.tone_db = 0;
+      use_impairments = 1;
+    }
+    acq_start(c, &plans[c], 5800 + (uint64_t)c);
+  }
+  tb_allow_loss(chan);
+
+  /* frames to the limit from the timer's step */
+  unsigned step = plan_step(&plans[chan]);
+  long increment = (long)(step / ((unsigned)plans[chan].decim << 15)); /* 2^-6 symbols per frame */
+  long frames = ((long)ACQ_LIMIT_FREQ_SYMBOLS * 64 + increment - 1) / increment;
+  long earliest = (frames - 1) * ACQ_FRAME_CYCLES, latest = frames * ACQ_FRAME_CYCLES + ACQ_LIMIT_LATE_CYCLES;
+  double programmed = plans[chan].baud / 384e6; /* symbols per cycle at the programmed rate */
+  printf("channel %d: CW tone at %+.0f Hz, RATIO 0x%06x, timer step %ld/64 symbols per frame, FREQ limit after %ld "
+         "frames, restart pulse expected %ld to %ld cycles (%.0f to %.0f symbols) after each start\n",
+         chan, impairments.tone_hz, step, increment, frames, earliest, latest, earliest * programmed,
+         latest * programmed);
+
+  /* the others lock and measure, then channel 2 runs on past its second limit */
+  acq_settle(others, end, -1);
+  int stop = acq_probe[chan].restart_at[0] + (int)(ACQ_LIMIT_ACQUISITIONS * latest) + 2 * ACQ_POLL_CYCLES;
+  while (tb_cycle() < stop && tb_cycle() + ACQ_POLL_CYCLES < end) {
+    wait_cycles(ACQ_POLL_CYCLES);
+    acq_poll();
+  }
+  acq_poll();
+
+  /* every restart pulse of channel 2 at the limit of the acquisition before it */
+  acq_probe_t *p = &acq_probe[chan];
+  acq_chan_t *a = &acq_chan[chan];
+  acq_print_events(chan);
+  int pulses = p->restarts < ACQ_RESTART_HISTORY ? p->restarts : ACQ_RESTART_HISTORY;
+  SW_CHECK(p->restarts == 1 + ACQ_LIMIT_ACQUISITIONS,
+           "channel %d: %d restart pulses after the start in %d cycles, %d expected (one per FREQ limit)", chan,
+           p->restarts - 1, tb_cycle() - p->restart_at[0], ACQ_LIMIT_ACQUISITIONS);
+  for (int k = 1; k < pulses; k++) {
+    long after = (long)p->restart_at[k] - p->restart_at[k - 1];
+    printf("channel %d: restart pulse %d %ld cycles (%.1f symbols at the programmed rate) after the one before\n", chan,
+           k, after, after * programmed);
+    SW_CHECK(after >= earliest && after <= latest,
+             "channel %d: restart pulse %d came %ld cycles after the start of its acquisition, outside %ld to %ld", chan,
+             k, after, earliest, latest);
+    for (int c = 0; c < PLAN_COUNT; c++) {
+      if (c == chan) continue;
+      int near = 0;
+      for (int j = 0; j < acq_probe[c].restarts && j < ACQ_RESTART_HISTORY; j++)
+        near += abs(acq_probe[c].restart_at[j] - p->restart_at[k]) <= ACQ_FRAME_CYCLES;
+      SW_CHECK(near == 0, "channel %d: restart pulse within a frame of channel %d's at cycle %d", c, chan,
+               p->restart_at[k]);
+    }
+  }
+
+  /* the reads: AUTO_RESTART without LOS once per pulse, from FREQ with AGC lock
+     and without timing lock, and a fresh acquisition after each */
+  int auto_reads = 0, los_reads = 0, timing_reads = 0, beyond_freq = 0, frame_reads = 0;
+  int pulse = 1, before_state = -1, freq_again = 0, fresh = 0;
+  unsigned before_lock = 0;
+  for (int i = 0; i < a->events; i++) {
+    acq_event_t *e = &a->event[i];
+    while (pulse < pulses && e->cycle > p->restart_at[pulse]) {
+      printf("channel %d: last read before restart pulse %d gave LOCK 0x%03x\n", chan, pulse, before_lock);
+      SW_CHECK(before_state == 2 && (before_lock & DH_LOCK_AGC_MASK),
+               "channel %d: LOCK 0x%03x before restart pulse %d, expected state FREQ with LOCK.AGC", chan,
+               before_lock, pulse);
+      SW_CHECK(pulse == 1 || freq_again, "channel %d: the acquisition before restart pulse %d did not reach FREQ", chan,
+               pulse);
+      SW_CHECK(e->status & DH_STATUS_AUTO_RESTART_MASK,
+               "channel %d: the first read after restart pulse %d lacks AUTO_RESTART (STATUS 0x%08x)", chan, pulse,
+               e->status);
+      fresh += acq_state(e->lock) == ACQ_STATE_AGC || (e->status & DH_STATUS_AGC_LOCK_RISE_MASK);
+      freq_again = 0;
+      pulse++;
+    }
+    auto_reads += (e->status & DH_STATUS_AUTO_RESTART_MASK) != 0;
+    los_reads += (e->status & DH_STATUS_LOS_MASK) || (e->lock & DH_LOCK_LOS_MASK);
+    timing_reads += (e->lock & DH_LOCK_TIMING_MASK) || (e->status & DH_STATUS_TIMING_LOCK_RISE_MASK);
+    beyond_freq += acq_state(e->lock) > 2;
+    frame_reads += (e->lock & (DH_LOCK_FRAME_MASK | DH_LOCK_TS_MASK)) != 0;
+    if (pulse > 1 && acq_state(e->lock) == 2 && (e->lock & DH_LOCK_AGC_MASK)) freq_again = 1;
+    before_state = (int)acq_state(e->lock);
+    before_lock = e->lock;
+  }
+  printf("channel %d: %d reads with AUTO_RESTART, %d with LOS, %d with timing lock, %d beyond FREQ, %d with frame "
+         "lock, %d restarts followed by a read in AGC or an AGC lock rise, last LOCK 0x%03x\n",
+         chan, auto_reads, los_reads, timing_reads, beyond_freq, frame_reads, fresh, a->lock);
+  SW_CHECK(a->events < ACQ_MAX_EVENTS, "channel %d: more lock events than the log holds", chan);
+  SW_CHECK(auto_reads == pulses - 1, "channel %d: AUTO_RESTART read %d times for %d automatic restart pulses", chan,
+           auto_reads, pulses - 1);
+  SW_CHECK(los_reads == 0, "channel %d: loss of signal reported in %d reads", chan, los_reads);
+  SW_CHECK(timing_reads == 0, "channel %d: LOCK.TIMING set or risen in %d reads on the tone", chan, timing_reads);
+  SW_CHECK(beyond_freq == 0 && frame_reads == 0, "channel %d: %d reads beyond FREQ and %d with frame lock", chan,
+           beyond_freq, frame_reads);
+  SW_CHECK(fresh == pulses - 1, "channel %d: only %d of %d restarts were followed by a fresh AGC step", chan, fresh,
+           pulses - 1);
+  SW_CHECK(acq_state(a->lock) >= ACQ_STATE_AGC && acq_state(a->lock) <= 2,
+           "channel %d: LOCK 0x%03x at the end, expected AGC or FREQ", chan, a->lock);
+
+  /* the other seven as in every blind run */
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    if (c == chan) continue;
+    acq_check_channel(c, ACQ_MER_MIN_DB);
+    SW_CHECK(tb_lost(c) == 0, "channel %d: %d packets lost", c, tb_lost(c));
+  }
+}
+
 /* LOCK DETECTOR RATES */
 /* Channels 0 to 2 acquire again and again: once LOCK.TS is read, software
    restarts the channel, so every acquisition adds a pull-in. Channels 3 and
@@ -1173,6 +1368,7 @@ static void test_acq_lockdet(long cycles, int loaded) {
         reg_write(DH_CH_CTRL(c), DH_CTRL_ENABLE_MASK | DH_CTRL_RESTART_MASK);
         restarted_at[c] = tb_cycle();
         acq_chan[c].lock = 0;
+        acq_chan[c].frame_clear_at = restarted_at[c];
         acq_chan[c].pending = 0;
         acq_chan[c].epoch_event = acq_chan[c].events;
       }
@@ -1262,6 +1458,8 @@ static int acq_dispatch(const char *name, long cycles) {
     test_acq_los(cycles, ACQ_LOS_NOISE_DB);
   else if (!strcmp(test, "acq_skip"))
     test_acq_skip(cycles);
+  else if (!strcmp(test, "acq_limit"))
+    test_acq_limit(cycles);
   else if (!strcmp(test, "acq_lockdet"))
     test_acq_lockdet(cycles, 0);
   else if (!strcmp(test, "acq_lockdet_loaded"))
