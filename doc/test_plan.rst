@@ -826,6 +826,13 @@ together, the longest 105 s (``test-tb-pullin-odd-2``). Spread over eight
 cores this is about 2 to 3 minutes, an estimate that was not measured as
 one parallel run.
 
+The LOCK.TS priming check came after these runs. We ran the 18 targets
+again with it, two at a time, and ``test-tb-acq-limit`` with them. The same targets passed and failed as in the table, none of
+them on the new check. Over the 177 TS rises read, the smallest lead over
+the bound (2,228 symbols at 256-QAM) was 1,044 symbols, about the five
+packets of group confirmation that the frame sync needs after lock at
+FSYNC.HITS of 3.
+
 On the build before it (carrier phase loop at the derotator) the same
 targets gave: ``test-tb-closed`` 30 of 32 and its mirror 29 of 32 within
 50,000 symbols, ``test-tb-pullin`` 15 of 16, ``test-tb-pullin-odd`` 5 of
