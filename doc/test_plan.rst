@@ -914,7 +914,18 @@ the search again. MER is decision-directed at the slicer input. Every packet
 is checked by the scoreboard against the model's decoder on the design's
 bytes, with the decimator, AGC, demapper and back-end traces on. A channel
 that does not reach LOCK.TS fails the run, and the channels that do are
-still measured.
+still measured. While a run waits for LOCK.TS it prints every change of
+LOCK with the MER since the last change and the carrier frequency left at
+the slicer input, taken from the mean turn of the fourth power of the
+slicer input between successive decisions, which needs no decision. On
+noiseless 256-QAM without echoes that estimate reads within 0.008 of the
+symbol rate in FREQ and within 0.001 once locked. The decision probe also
+carries the equalizer's hold flag, so the meter leaves held decisions out
+of the MER and counts their errors apart. The RS counters of a sequencer
+run are compared 5,000 cycles after one of the channel's packets has left
+the deinterleaver, so that no packet is in the shared decoder, and a
+channel that the sequencer restarted has its counters left unchecked,
+since a beat that meets an automatic restart is dropped and counted.
 
 The model gained for these runs a twin stream (a transmitter that sends
 another channel's packets, interleaver fill and noise), a main path that
@@ -972,43 +983,61 @@ that start at the sample being drawn.
        1,000 decisions must equal channel 6's.
      - 63,000 cycles
    * - ``test-tb-agc-step``
-     - 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset on channels
-       0 to 3. Once the channels hold LOCK.TS, channels 0 and 2 step up by
-       20 dB from -32 dBFS and 1 and 3 down from -12 dBFS, and 12,000
-       symbols later each steps back. STATUS must show no lock event (a lock fall,
-       AUTO_RESTART, LOS or DEINT_LOST) and LOCK.TS must hold. The symbol
-       errors and uncorrectable packets of each step are printed, and no
-       limit is checked, because the AGC note states none.
-     - at most 5,000,000 cycles
+     - 16- and 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset,
+       linear and decision feedback, on eight channels. Once they hold
+       LOCK.TS and 3,000 quiet symbols have raised no lock event, each
+       channel steps by 20 dB between -32 and -12 dBFS four times,
+       12,000 symbols apart (16 steps up, 16 down). After each step STATUS
+       must show no lock event (a lock fall, AUTO_RESTART, LOS or
+       DEINT_LOST), LOCK.TS must hold, and at most 4 packets may be
+       uncorrectable in the 12,000 symbols (AGC note). Symbol errors, held
+       decisions, their errors and the MER of unheld decisions are printed
+       for every step. ``test-tb-agc-step-2`` runs the same on other
+       transmitter seeds.
+     - at most 6,800,000 cycles each
    * - ``test-tb-echo``
-     - 256-QAM at 6.92 MBaud, +500 ppm, 2% carrier offset. A -20 dB echo
-       leading the main path by 4 samples and post-echoes of -15 dB at 4
-       and -25 dB at 9 samples on channel 0 (linear) and 1 (decision
-       feedback). A further -15 dB post-echo at 14 samples (6 symbols),
-       beyond the 3.5 symbols that the forward taps reach behind the centre
-       tap, on channel 2 (decision feedback) and 3 (linear). MER over 8,000
-       symbols after LOCK.TS against the equalizer note's figure for each
-       case, and the run fails while the note states none.
-     - at most 3,600,000 cycles
-   * - ``test-tb-ser-closed``
-     - 64-QAM on channels 0 to 3 and 256-QAM on 4 to 7 at 6.92 MBaud,
-       +500 ppm and 2% carrier offset, Es/N0 as in ``test-tb-ser``, from
-       reset. 20,000 symbols per channel after LOCK.TS, pooled SER of each
-       order at most 1e-3.
-     - at most 4,200,000 cycles
-   * - ``test-tb-ser-edge``
+     - 256-QAM at 6.92 MBaud, +500 ppm, 2% carrier offset, eight channels.
+       The in-span profile has a -20 dB echo 4 samples ahead of the main
+       path and post-echoes of -15 dB at 4 and -25 dB at 9 samples. The
+       long profile adds -15 dB at 14 samples (6 symbols, inside the
+       forward taps), the far profile -25 dB at 19 samples (8.2 symbols,
+       beyond the forward taps, within the feedback taps). Each profile runs
+       linear and with decision feedback. MER over 8,000 symbols after
+       LOCK.TS against the equalizer note's figure for the case, printed
+       only where the note gives none (the far profile in linear mode).
+       Then a noise burst (Es/N0 12 dB for 1,000 symbols) on two more
+       decision-feedback channels (long and far) must make EQ_DD fall, and
+       the channel must regain LOCK.EQ_DD and LOCK.TS within 12,000 symbols
+       without a restart and meet the MER again.
+     - at most 5,300,000 cycles
+   * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
+     - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
+       +2% carrier offset and half at -500 ppm and -2%, from reset at the
+       theoretical Es/N0 of SER 1e-3 (SciPy) plus 0.5 dB. After LOCK.TS the
+       noise steps to +0.5, 0 and -0.5 dB around it. After 1,000 symbols of
+       settling, each point counts until the pooled errors reach 250 (at
+       most 75,000 symbols per channel), which puts the 95% interval of
+       each point's SER at about +-12%. The Es/N0 of SER 1e-3,
+       interpolated on log SER between the points around it, must lie
+       within 0.5 dB of theory. Every decision must be matched to the
+       transmitter and no lock event may come during a point.
+       ``test-tb-ser-closed`` runs both.
+     - at most 16,500,000 cycles each
+   * - ``test-tb-ser-edge-64``, ``test-tb-ser-edge-256``
      - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
        the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
        8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
-       the slot, 6,000 symbols per channel. The AWGN covers the whole
-       16 Msps band.
-     - at most 12,200,000 cycles
+       the slot. The AWGN covers the whole 16 Msps band.
+       ``test-tb-ser-edge`` runs both.
+     - at most 62,000,000 cycles each
    * - ``test-tb-drift``
      - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
        carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
        carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
-       no uncorrectable packet.
-     - at most 7,500,000 cycles
+       no uncorrectable packet. The MER from lock to the ramp, which
+       starts 4,000 symbols after the last channel locks, and during the
+       ramp is printed.
+     - at most 7,800,000 cycles
    * - ``test-tb-mode-load``
      - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
        channels. Once they hold LOCK.TS, channel 3 is stopped and
@@ -1095,45 +1124,83 @@ Results of the signal-path runs
        64- or 256-QAM, at 4 MBaud or inverted.
    * - ``test-tb-agc-step``
      - fails
-     - Channels 0 and 2 held LOCK.TS after 28,553 and 30,167 symbols,
-       channels 1 and 3 stayed in PHASE. The step up on channel 0 (from
-       -32 dBFS) dropped frame and transport-stream lock (FRAME_LOCK_FALL,
-       TS_LOCK_FALL, EQ_DD_FALL, DEINT_LOST) with 190 symbol errors in the
-       2,301 symbols matched after it and 2 uncorrectable packets. The step
-       up on channel 2 held frame lock but raised EQ_DD_FALL, with 622
-       symbol errors in 11,651 symbols and 17 uncorrectable packets. The
-       steps down rode through with 42 and 63 symbol errors in 11,907
-       symbols and no uncorrectable packet. On the build before, the step
-       up dropped frame lock on both channels that were stepped up from
-       -32 dBFS.
-   * - ``test-tb-ser-closed``
+     - All eight channels held LOCK.TS after 11,072 to 17,010 symbols.
+       31 of the 32 steps kept every lock, with at most 1 uncorrectable
+       packet (4 allowed), 74 symbol errors after a step up, 59 after a
+       step down and 71 to 81 held decisions per step. The second step up
+       of channel 7 (256-QAM, decision feedback) raised EQ_DD_FALL,
+       FRAME_LOCK_FALL, TS_LOCK_FALL and DEINT_LOST, with symbol errors up
+       to decision 424 after the step against a last held decision of 84,
+       and 3 uncorrectable packets. With the equalizer 39eeea6 the same
+       step kept its locks but cost 12 uncorrectable packets. The AGC
+       trace was bit-exact against the level-step rules of the AGC note,
+       the low run for a step down included, on every channel.
+   * - ``test-tb-agc-step-2``
      - fails
-     - Only channel 6 (256-QAM) held LOCK.TS, after 48,081 symbols, with an
-       SER of 9.99e-4 (20 errors in 20,023 symbols) and an MER of 30.2 dB.
-       The others stayed in PHASE or FREQ with LOCK.EQ_DD clear, at 15.5
-       to 15.9 dB on 64-QAM and near 19.6 dB on 256-QAM, up to the lock
-       limit of 53,000 symbols.
-   * - ``test-tb-ser-edge``
-     - fails
-     - No channel reached LOCK.TS within 50,400 symbols, all in FREQ or
-       PHASE at 14.8 to 15.6 dB on 64-QAM and 19.6 to 19.9 dB on 256-QAM.
+     - All eight channels held LOCK.TS after 10,488 to 21,869 symbols.
+       31 of the 32 steps kept every lock with no uncorrectable packet and
+       at most 74 symbol errors after a step up and 48 after a step down.
+       A step down on channel 4 (256-QAM, linear) cost 8 uncorrectable
+       packets, with symbol errors up to decision 321 against a last held
+       decision of 91, and no lock event. Before the AGC's low-run rule
+       and the equalizer 55d3788 were merged this run passed all 32 steps
+       with no uncorrectable packet; which change moved it is not
+       isolated. The AGC trace was bit-exact on every channel.
+   * - ``test-tb-ser-closed-64``
+     - pass
+     - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
+       Pooled SER 7.73e-4, 1.53e-3 and 3.24e-3 at 24.46, 23.96 and
+       23.46 dB (254, 252 and 252 errors in 328,701, 164,350 and 77,854
+       symbols). SER 1e-3 at 24.28 dB, +0.31 dB from theory (+0.22 to
+       +0.40 dB with both points at the ends of their 95% intervals).
+   * - ``test-tb-ser-closed-256``
+     - pass
+     - All eight channels held LOCK.TS after 13,754 to 34,986 symbols,
+       one of them after an automatic restart. Pooled SER 9.21e-4,
+       1.84e-3 and 3.58e-3 at 30.58, 30.08 and 29.58 dB (251, 252 and 253 errors in 272,476, 136,961 and 70,648
+       symbols). SER 1e-3 at 30.52 dB, +0.44 dB from theory (+0.35 to
+       +0.52 dB), so the margin to the target is within the spread.
+   * - ``test-tb-ser-edge-64``
+     - pass
+     - Pooled SER 8.14e-4, 1.71e-3 and 2.83e-3 (250 errors each, in
+       307,128, 145,876 and 88,499 symbols). SER 1e-3 at 24.33 dB,
+       +0.36 dB from theory (+0.27 to +0.44 dB).
+   * - ``test-tb-ser-edge-256``
+     - pass
+     - Pooled SER 8.16e-4, 1.61e-3 and 2.78e-3 (250 to 252 errors, in
+       306,377, 154,878 and 90,753 symbols). SER 1e-3 at 30.43 dB,
+       +0.35 dB from theory (+0.25 to +0.44 dB).
    * - ``test-tb-drift``
-     - fails
-     - Channel 0 held LOCK.TS after 17,090 symbols and rode through the
-       whole ramp with no lock event, no uncorrectable packet and one
-       symbol error in 72,086, at an MER of 32.0 dB during the ramp.
-       Channels 1 to 3 did not lock within 59,300 symbols.
+     - pass
+     - All four channels held LOCK.TS after 13,837 to 17,088 symbols, at
+       43.4 to 44.1 dB MER before the ramp. Through the ramp of 72,086
+       symbols no lock event, no symbol error and no uncorrectable
+       packet, at 30.9 dB MER, which the phase loop's lag on the carrier
+       ramp (10% of the symbol rate in 10.4 ms) can explain. The run
+       states no MER limit during the ramp.
    * - ``test-tb-ratio-ends``
-     - fails
-     - Channel 3 (6.92 MBaud) held LOCK.TS only after 190,022 symbols,
-       with automatic restarts before it, and then 45.1 dB. Channel 1
-       (1.74 MBaud) reached TRACK with frame lock but no LOCK.TS within
-       52,400 symbols, channel 0 stayed in PHASE and channel 2 in FREQ.
+     - pass
+     - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
+       and 18,658 symbols at 6.92 MBaud, MER 44.17 to 44.35 dB after it.
    * - ``test-tb-echo``
      - fails
-     - All four channels stayed in PHASE with LOCK.EQ_DD clear and an MER
-       near 19.6 dB up to 54,000 symbols. The equalizer note states no MER
-       for echoes, so the MER check cannot pass yet.
+     - Every channel, on every profile and in both modes, raised
+       LOCK.TIMING and LOCK.CARRIER at about 8,500 symbols and then stayed
+       in PHASE without LOCK.EQ_DD at 19.6 to 19.7 dB MER until the PHASE
+       limit restarted it (three tries in 60,000 symbols), so the MER
+       checks and the fallback have not run on the echoes (control
+       3922291 and later). The carrier left at the slicer input, estimated from the
+       turn of its fourth power between decisions, was +0.020 to +0.048 of
+       the symbol rate through FREQ and PHASE on every channel, against
+       +0.002 without the echoes, so the frequency loop's residual under
+       echoes lies beyond the phase loop's pull-in. On earlier control
+       builds LOCK.TIMING never rose. In a run outside the repository with
+       the echoes left out and the main path still delayed, all eight
+       channels reached LOCK.TS at 12,121 to 21,890 symbols with 44.2 to
+       44.9 dB MER, and the noise burst made
+       EQ_DD fall on both burst channels, which regained LOCK.EQ_DD and
+       LOCK.TS after 541 and 9,021 symbols without a restart, at 43.8 and
+       45.0 dB.
    * - ``test-tb-mode-load``
      - pass
      - All seven held LOCK.TS, after 13,810 to 70,994 symbols (channel 7
@@ -1174,21 +1241,21 @@ restarted channel's slot from taking the old epoch's timing mailbox when
 the restart falls in the cycle of its first token, and with that both runs
 and ``test-tb-stale-lms`` pass all 128 restarts on the merged build.
 
-In copies of the top level that were not kept, we replaced the six token
-gates by wires, and ``test-tb-stale-sample`` then failed at 15 of the 128
-restarts (pulse phases 0 to 42), with the first difference at the first
-interpolator output of the new epoch. ``test-tb-stale-post`` failed there
-too. With only the timing and phase-error post gates replaced,
-``test-tb-stale-post`` failed at 21 restarts (phases 42 to 102) with the
-first difference at the fourth interpolator output, while
-``test-tb-stale-sample`` passed, since its loops are open. With the four
-lock-post gates replaced, ``test-tb-stale-lock`` failed at all 128
-restarts, the first at its 279th interpolator output.
-
-The meter of the sequencer runs was checked on ``test-tb-ser-closed`` with
-the loops held open by software and no offsets, a run that is not kept. It
-gave a pooled SER of 5.3e-4 on 64-QAM and 6.4e-4 on 256-QAM, within the
-spread of ``test-tb-ser``.
+These results come from the signal-path runs merged with the equalizer
+(39eeea6), derotator (42ddd4d), control (276b938) and AGC (41f5e16)
+branches, each run once on its fixed seeds, two at a time. The two AGC
+step runs, the closed-loop and edge SER runs, ``test-tb-drift``,
+``test-tb-ratio-ends`` and ``test-tb-echo`` were run again on main
+1ac7ef4 (with the AGC's low-run rule) and the equalizer 55d3788,
+derotator 0c8395b and control 276b938; the SER, drift, ratio and echo
+figures were the same, and the AGC rows give that build. The runs took
+57 and 61 seconds (``test-tb-ser-closed-64`` and ``-256``), 169 and 185
+seconds (``test-tb-ser-edge-64`` and ``-256``), 52 to 55 seconds
+(``test-tb-agc-step``, ``test-tb-agc-step-2``, ``test-tb-echo``,
+``test-tb-drift`` and ``test-tb-ratio-ends``), and
+4 to 29 seconds (the stale-data runs and ``test-tb-neighbour``, which all
+pass). On a machine loaded to a load average of about 20 on eight cores
+the same runs took up to three times as long.
 
 Not covered by these runs:
 
@@ -1196,9 +1263,11 @@ Not covered by these runs:
   The pulse phases step by one beat, so a window of one or two cycles can
   be missed.
 - The measurements of the sequencer runs have run only on the channels that
-  locked. The MER checks of ``test-tb-echo`` and the SER of
-  ``test-tb-ser-edge`` have not run, because no channel of those runs
-  locked.
+  locked. The MER checks and the fallback of ``test-tb-echo`` have not run,
+  because no channel of that run locked.
+- Each SER, AGC-step and echo figure comes from one run on fixed seeds.
+  The SER points pool eight channels and 250 errors, and the AGC run 32
+  steps, but no second seed was run.
 - The lock lost in the restart cycle, the sequencer's own restart and a
   restart in the equalizer's drain window are not aimed at.
 - The sequencer runs measure MER in the testbench, not through the MER
