@@ -359,11 +359,15 @@ The blind-acquisition, gain-variant and single-channel runs recorded for
 earlier builds closed the phase loop at the derotator and no longer
 describe this build, so they are not repeated here.
 
-Open loop, with the equalizer ports renamed to the offload interface:
+Open loop:
 
-- ``make test-tb-trace`` and ``make test-tb-derot-sat`` pass. The
-  derotator's outputs match the testbench model bit for bit on all eight
-  channels (loops open, ``carrier_enable`` clear).
+- ``make test-tb-trace`` passes, and the derotator's outputs match the
+  testbench model bit for bit on all eight channels (loops open,
+  ``carrier_enable`` clear). ``make test-tb-derot-sat`` gives the same
+  bit-exact match for the derotator, with 18 and 21 outputs at the two
+  limits, but the run fails on the AGC's trace, whose model does not
+  follow the AGC's level-step detection. Before the AGC change, with the
+  equalizer ports renamed to the offload interface, both runs passed.
 - ``make formal-derot-trig`` proves that the rotation factors never hold
   -32,768.
 
