@@ -359,7 +359,7 @@ LOS_MARGIN        [15:0]  MARGIN        0x00004519   sequencer
 The reset values of PHASE_GAIN_WIDE, PHASE_GAIN_NARROW and PHASE_OFFLOAD
 are ``PHASE_GAIN_WIDE_RESET``, ``PHASE_GAIN_NARROW_RESET`` and
 ``OFFLOAD_SHIFT_RESET`` of ``dh_eq_pkg``, and that of CARRIER_GAIN_TRK is
-``CARRIER_GAIN_TRK_RESET`` of ``dh_derot_pkg``, set to the equalizer's
+``CARRIER_GAIN_TRK_RESET`` of the same package, the equalizer's
 decision-directed gain. The equalizer note gives their reasons.
 
 LOS_MARGIN is an amplitude gain in the format of AGC_GAIN (Q4.12, base-2

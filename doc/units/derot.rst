@@ -160,9 +160,8 @@ an eighth of that in the fine gear (8,800 symbols). The time constant in
 symbols does not depend on the symbol rate, because N grows with it.
 
 CARRIER_GAIN_TRK is now the gain of the equalizer's decision-directed phase
-loop, and the derotator does not read the field. Its reset constant is
-still defined in ``dh_derot_pkg``, with the value that the equalizer note
-gives.
+loop, and the derotator does not read the field. Its reset constant is in
+``dh_eq_pkg``.
 
 Lock detector
 -------------

@@ -40,7 +40,7 @@ module dh_ctrl_regs
       timing_acq: dh_interp_pkg::TIMING_GAIN_ACQ_RESET,
       timing_trk: dh_interp_pkg::TIMING_GAIN_TRK_RESET,
       carrier_acq: dh_derot_pkg::CARRIER_GAIN_ACQ_RESET,
-      carrier_trk: dh_derot_pkg::CARRIER_GAIN_TRK_RESET,
+      carrier_trk: dh_eq_pkg::CARRIER_GAIN_TRK_RESET,
       cma_step: dh_eq_pkg::CMA_STEP_RESET,
       lms_step: dh_eq_pkg::LMS_STEP_RESET,
       eq_enter: dh_eq_pkg::EQ_ENTER_RESET,

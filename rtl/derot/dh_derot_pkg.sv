@@ -53,10 +53,6 @@ package dh_derot_pkg;
 
   localparam loop_gain_t GAIN_ACQ = '{4'd0, 5'd0, 4'd9, 5'd10};
 
-  // Decision-directed gain of the equalizer's phase loop, in that loop's units
-  // (equalizer note). The derotator does not read the field.
-  localparam loop_gain_t GAIN_TRK = '{4'd13, 5'd13, 4'd11, 5'd20};
-
   typedef struct packed {
     logic signed [SAMPLE_Q_W-1:0] re;
     logic signed [SAMPLE_Q_W-1:0] im;
@@ -96,8 +92,7 @@ package dh_derot_pkg;
     endcase
   endfunction
 
-  // Reset values of CARRIER_GAIN_ACQ and CARRIER_GAIN_TRK
+  // Reset value of CARRIER_GAIN_ACQ
   localparam dh_pkg::gain_t CARRIER_GAIN_ACQ_RESET = GAIN_ACQ;
-  localparam dh_pkg::gain_t CARRIER_GAIN_TRK_RESET = GAIN_TRK;
 
 endpackage

@@ -300,6 +300,8 @@ package dh_eq_pkg;
   localparam logic [4:0] LMS_STEP_RESET = 5'd0;
   localparam logic [15:0] EQ_ENTER_RESET = 16'd12288;  // 0.75 level squared
   localparam logic [15:0] EQ_EXIT_RESET = 16'd16384;  // one level squared
+  // Decision-directed gear of the phase loop
+  localparam gain_t CARRIER_GAIN_TRK_RESET = '{4'd13, 5'd13, 4'd11, 5'd20};
   localparam gain_t PHASE_GAIN_WIDE_RESET = '{4'd6, 5'd7, 4'd7, 5'd13};
   localparam gain_t PHASE_GAIN_NARROW_RESET = '{4'd8, 5'd10, 4'd12, 5'd19};
   localparam logic [4:0] OFFLOAD_SHIFT_RESET = 5'd10;
