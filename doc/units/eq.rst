@@ -1047,9 +1047,9 @@ Known limitations
   wide gear pulls in, so the phase loop never locks there.
 - EQ_DD falls once shortly after its first rise in about a third of the
   acquisitions (Lock detector).
-- The context (3,540 bits) is held in three register sets, and ``make
-  synth`` on a merge with the derotator and AGC branches counts 16,469
-  flip-flops in the stage against 13,494 before the rotator, and 49,260 in
-  the block against the 48,000 allowed. The three sets alone hold 10,620. The stage's 38 multipliers wider
-  than 8 by 8 match the count above, 78 in the block against 96.
+- The context (3,540 bits) is held in two register sets of the context
+  store. ``make synth`` counts 13,056 flip-flops in the stage (13,494 before
+  the rotator, with three sets) and 42,582 in the block against the 48,000
+  allowed. The stage's 38 multipliers wider than 8 by 8 match the count
+  above, 78 in the block against 96.
 - The gear thresholds come from floating-point models of the detector.
