@@ -1101,9 +1101,10 @@ Results of the signal-path runs
      - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
        were restarted by the sequencer during the run.
    * - ``test-tb-stale-lms``
-     - fails
-     - 127 of 128 restarts equal to the cold start, a timing post in flight
-       at 17. Restart 96 (phase 42) is the first whose last old-epoch
+     - pass
+     - 128 of 128 restarts equal to the cold start on this build. On the
+       build before the equalizer's phase loop, 127 of 128 were equal, a
+       timing post in flight at 17. Restart 96 (phase 42) is the first whose last old-epoch
        decision leaves as late as 18 cycles after the pulse. Its new epoch
        first differs at decision 10, slicer input (1, 1) where the cold
        start has (0, 0), and then through the loops at the derotator from
