@@ -68,7 +68,7 @@ It runs `make lint elab`, then `make mutants` and `make test`. The tests need Py
 | `make test` | unit and top-level tests in parallel, closing with one "N passed, M failed" line; a listed known failure does not fail it |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, with flip-flop and multiplier counts |
 | `make synth-margin` | the same synthesis aimed at 90% of the clock period, which shows every path within 10% of it |
-| `make mutants` | the planted-fault runs of `dv/mutants/` (51 rows: 41 killed, 8 shown equivalent, 2 waived) |
+| `make mutants` | the planted-fault runs of `dv/mutants/` (61 rows: 46 killed, 9 shown equivalent, 2 waived, 4 survivors held pending) |
 | `make formal` | the SymbiYosys proofs of `formal/` (outside CI) |
 
 ## Measured results
@@ -112,14 +112,14 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - The closed-loop SER of 256-QAM is 0.44 dB from theory, with a 95% interval reaching 0.52 dB, on one seed.
 - The AGC flags a step down on the 12th to 16th low sample, so up to 15 samples before the flag are not held, and at D = 1 its correction starts only at the slot's end, 16 to 31 samples after the step. Its false-detection rate (2.3e-7 per sample on 64-QAM at 4.6 samples per symbol) and the cancel rule of a step down were measured only in models outside the repository, and `test-tb-step` does not tell the step-down rule from the earlier one. 256-QAM's peaks leave only 0.8 dB below the low level after a 20 dB step.
 - The held gain of the loss-of-signal rule follows the AGC at 1.5 dB per ms while transport-stream lock holds, so at the lowest rates it can follow the noise by about 1 dB before lock falls, and two 20 dB steps within about 13 ms can raise a false loss of signal (by reasoning). A software start in the cycle of an automatic request keeps the held gain. The sequencer and the timing detector's level-step hold have no unit testbench.
-- Mutants m60 and m61 (sequencer) and m66 and m67 (derotator) survive their runs and are held pending in `make mutants`: no run checks that LOCK.TS rises only with the channel's own packet, that a channel without lock is restarted at its limit, the derotator bit-exact with the offload running, or the carrier detector's first verdict.
+- Mutants m58 and m59 (phase loop) and m66 and m67 (derotator) survive their runs and are held pending in `make mutants`: no run places a slot boundary inside a phase-loop update or a lock figure exactly on the gear's exit threshold, traces the derotator bit-exact with the offload running, or checks the carrier detector's first verdict against its count.
 - Once in TRACK, a loss of timing or carrier lock alone changes nothing until frame lock falls.
 - The MER unit sees only whether the equalizer is in LMS, so a change between HOLD and constant modulus does not restart the MER window.
 - Probes outside the repository saw, once each and not analysed: a 128-QAM channel at 1.74 MBaud with 20.1 dB at the slicer against 38.5 dB in the MER register after its first packet, and CNT_CORR_BITS and CNT_CORR_BYTES below the model's count in a level-dip run.
 - During the drift run the MER falls to 30.9 dB with no lock event or symbol error; the specification gives no MER there.
 - Not run: place and route, equivalence of a routed netlist, gate-level simulation, and the 90% line and branch coverage target. The unrepaired netlist of `make synth` reports -3.8 ns (ideal clock, wide nets not buffered), which was not analysed.
 - The formal proofs run outside CI, and the scheduler and back-end proofs run at reduced sizes and mostly bounded (`formal/README.rst`). The context-store proofs were rerun on this build and pass; the scheduler, back-end and derotator proofs were not.
-- Seven mutants are shown equivalent by a Yosys miter proved with ABC or by eqy, and one (m15) by a SymbiYosys invariant and the arithmetic that follows from it, instead of eqy or mcy throughout. One is waived with its reason in `dv/mutants/mutants.tsv`.
+- Eight mutants are shown equivalent by a Yosys miter proved with ABC or by eqy, and one (m15) by a SymbiYosys invariant and the arithmetic that follows from it, instead of eqy or mcy throughout. The proof front end reads some unpacked arrays of registers as undriven, so an eqy answer is taken only where the mutated logic does not depend on them. Two rows (m24, m56) are waived with their reasons in `dv/mutants/mutants.tsv`.
 - The zero-crossing timing detector is not offered for tracking.
 - Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
 - The tuning reset values in `sw/dh_demod_regs.h` and `doc/registers.rst` are copied by hand from the stage packages; `test-tb-regmap` checks them against the RTL.
