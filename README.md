@@ -105,7 +105,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - `test-tb-pullin-odd` and `test-tb-pullin-odd-2` fail: in each, one 128-QAM channel (1.74 MBaud, -4,000 ppm, +12%; 6.92 MBaud, -4,000 ppm, -12%) gets no EQ_DD within the front-end limit and has no packet within 50,000 symbols. The fourth-power detector's self-noise at 128-QAM is about twice its slope, so its gears are slower there, and four of eight 128-QAM acquisitions needed a restart.
 - The front-end budget of 20,000 symbols is missed in 3 of 64 acquisitions at the target conditions: the timing loop had no lock at the FREQ limit, and the channel locked after one restart. Some timing loops settle on a wrong rate (17 to 30 symbols of slip per 2,048), which only a restart clears; the timing loop filter was not reworked.
 - `test-tb-agc-step` and `test-tb-agc-step-2` fail: one 20 dB step up on a 256-QAM channel with decision feedback drops EQ_DD, frame and transport-stream lock with 3 uncorrectable packets, and one step down on linear 256-QAM costs 8 uncorrectable packets. In both, symbol errors run on for 230 to 340 symbols after the last held decision, while the AGC trace is bit-exact. The cause behind the AGC was not found.
-- `test-tb-echo` fails: with the echo profiles the band-edge frequency loop sets LOCK.CARRIER 2 to 5% of the symbol rate away from the carrier, beyond the phase loop's pull-in, so no channel reaches EQ_DD. The echo MER in either mode and the fallback to constant modulus with echoes are therefore not shown at the top level. The model alone (`test-eq-echo`) reaches 37.7 to 38.2 dB on the long profile with decision feedback.
+- `test-tb-echo` fails: with the echo profiles the band-edge frequency loop sets LOCK.CARRIER 2 to 5% of the symbol rate away from the carrier, beyond the phase loop's pull-in, so no channel reaches EQ_DD. The echo MER in either mode and the fallback to constant modulus with echoes are therefore not shown at the top level. The model alone (`test-eq-echo`) reaches 37.7 to 38.2 dB on the long profile with decision feedback. In a scratch copy, not part of this build, a fourth-power frequency term in the phase loop's wide gear with the offload running in that gear brought four of four echo channels to transport-stream lock, one of them at 26.2 dB against the 30 dB of the equalizer note.
 - `test-tb-lockdet` and `test-tb-lockdet-011` fail because the equalizer note states no false-lock or false-unlock rate for EQ_DD. Their timing and carrier counts meet the stated rates. EQ_DD rose and fell again before transport-stream lock in 14 of 31 and 7 of 23 acquisitions, which costs 500 to 1,000 symbols each time, never a restart.
 - `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) and `test-eq-echo-loop` (one of eight sequences stuck at 23.8 dB, near the constant-modulus figure, with the phase loop closed on the long echo) fail in the equalizer's model runs.
 - `test-tb-mode-load-long` (outside CI) fails its condition that a run without a mode change moves the MER by at most 0.05 dB: windows of 200,000 symbols still move by up to 0.09 dB, because the locked channels' MER keeps rising slowly. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples, where the seven loaded channels decide bit for bit as without the change.
