@@ -947,9 +947,9 @@ the saturations, the phase loop through every gear and through rotations
 by 90, 180 and 270 degrees with carrier offsets and steps, the level-step
 hold, and restarts one and two cycles after an on-time token. ``make
 test-eq-restart`` moves the restarts to 3 to 9 cycles after the token.
-``make test-eq-thresh`` programs ``eq_enter`` above ``eq_exit`` and fails,
-because the stage then posts good and bad together, which Lock detector
-excludes. The settings and the counts that each run must reach are in the
+``make test-eq-thresh`` programs ``eq_enter`` above ``eq_exit`` on one
+channel and checks that a figure between the two posts bad and never good
+(33 such posts in the run). The settings and the counts that each run must reach are in the
 testbench's notes.
 ``make mutant-eq`` sends every error write to the working set in a copy of
 the stage and passes only if the bench then fails.

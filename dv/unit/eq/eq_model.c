@@ -82,6 +82,7 @@ enum {
   STAT_HELD_SLOTS,
   STAT_AXIS_TURNS,
   STAT_WIDE_BAD,
+  STAT_SWAPPED_BAD,
   STAT_COUNT
 };
 static long stats[STAT_COUNT];
@@ -484,7 +485,9 @@ int eqm_loop(int ch, int field) {
 
 /* Lock post of the channel's slot as it stands: bit 0 good, bit 1 bad. The
    figure is weighted by order: twice up to 64-QAM, 1.5 times at 128-QAM. A
-   slot in LMS with the phase loop posts bad while the gear is wide. */
+   slot in LMS with the phase loop posts bad while the gear is wide. A bad
+   post is never good, so with eq_enter above eq_exit a figure between the
+   two is bad. */
 int eqm_lock(int ch, int enter, int exit_threshold) {
   chan_state *st = &chans[ch];
   int64_t power = st->avg >> AVG_SHIFT, figure;
@@ -495,8 +498,10 @@ int eqm_lock(int ch, int enter, int exit_threshold) {
   int lms = st->eq_mode == EQ_LMS;
   int good = figure < enter && (st->gear == GEAR_NARROW || (lms && !st->carrier_enable));
   int wide_bad = lms && st->carrier_enable && st->gear == GEAR_WIDE;
+  int bad = figure > exit_threshold || wide_bad;
   stats[STAT_WIDE_BAD] += wide_bad && figure <= exit_threshold;
-  return good | ((figure > exit_threshold || wide_bad) << 1);
+  stats[STAT_SWAPPED_BAD] += good && figure > exit_threshold;
+  return (good && !bad) | (bad << 1);
 }
 
 #ifdef __cplusplus

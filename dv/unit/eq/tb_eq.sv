@@ -310,6 +310,7 @@ module tb_eq
   localparam int STAT_HELD_SLOTS = 10;  // slots whose symbols all fell in a hold span
   localparam int STAT_AXIS_TURNS = 11;  // rotations by 90, 180 or 270 degrees
   localparam int STAT_WIDE_BAD = 12;  // bad posts of LMS slots in the wide gear alone
+  localparam int STAT_SWAPPED_BAD = 13;  // bad posts below eq_enter and above eq_exit
 
   // Phase-loop state of the model, for eqm_loop
   localparam int LOOP_PHASE = 0;
@@ -1341,6 +1342,7 @@ module tb_eq
     $display(
         "lock posts: good %0d, bad %0d (%0d of them by the wide gear in LMS alone), between %0d; decision latencies checked %0d",
         posts_good, posts_bad, eqm_stat(STAT_WIDE_BAD), posts_between, latency_checks);
+    $display("bad posts between eq_exit and a higher eq_enter %0d", eqm_stat(STAT_SWAPPED_BAD));
     $display("rotations by 90, 180 or 270 degrees %0d", eqm_stat(STAT_AXIS_TURNS));
     $display("updates skipped after a mode switch %0d, feedback clears %0d, overloads %0d",
              skipped_updates, feedback_clears, overload_drops);
@@ -1372,6 +1374,8 @@ module tb_eq
       report_error("no rotation by a multiple of 90 degrees other than zero");
     if (cfg == 2 && !$test$plusargs("swap_thresh") && eqm_stat(STAT_WIDE_BAD) == 0)
       report_error("no bad post of an LMS slot in the wide gear with a figure below eq_exit");
+    if ($test$plusargs("swap_thresh") && eqm_stat(STAT_SWAPPED_BAD) == 0)
+      report_error("no bad post with a figure between eq_exit and the higher eq_enter");
     if (skipped_updates == 0 || feedback_clears == 0)
       report_error($sformatf(
                    "mode switch not exercised: %0d skipped updates, %0d feedback clears",

@@ -23,7 +23,7 @@ test-eq-sim:
 	cd $(EQ_BUILD) && $(call sim_run,$(EQ_DIR)/tb_eq.f,$(EQ_C),tb_eq,$(EQ_WIDE_LOOP),dh_eq,+cfg=5 -GNUM_CHANNELS=8)
 
 # Setting 2 with eq_enter programmed above eq_exit on channel 1, where a
-# figure between the two meets both post rules.
+# figure between the two must post bad and never good.
 UNIT_TESTS += test-eq-thresh
 .PHONY: test-eq-thresh
 test-eq-thresh:
