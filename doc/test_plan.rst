@@ -1344,7 +1344,10 @@ in a SNAPSHOT ending at T + 3.
        new capture while CAPTURE_DONE of the old one is still set. A software restart after 1,500 entries
        leaves CUT, an even ENTRIES and CAPTURE_DONE, and the entries held
        must match. A capture with WAIT_LOCK stays armed while LOCK.EQ_DD is
-       clear and starts with the first decision after it rises.
+       clear and starts with the first decision after it rises. Its channel
+       is put in LMS under OVERRIDE (the phase loop does not run with the
+       loops open), where EQ_DD must rise with the reset thresholds, fall
+       with EXIT_LMS at 0 and rise again with ENTER_LMS at 0xFFFF.
      - 3,614,000 cycles, 49,000 APB accesses
      - 57 s
    * - ``test-tb-irq``
@@ -1358,10 +1361,11 @@ in a SNAPSHOT ending at T + 3.
        with the symbols half a symbol off the strobes (3), RS_FAIL from a packet
        with nine byte errors (4), RING_DROP with credit held (5), the lock
        rises and falls, AUTO_RESTART and LOS from the sequencer with its
-       reset settings, whose signal is taken away once EQ_DD has risen or
-       after 1,700,000 cycles (6), and CAPTURE_DONE (7). Each set bit is then enabled alone: IRQ_SUMMARY
+       reset settings, whose signal is taken away once the AGC, timing,
+       carrier and EQ_DD lock bits have all risen or after 1,700,000 cycles
+       (6), and CAPTURE_DONE (7). Each set bit is then enabled alone: IRQ_SUMMARY
        and ``o_irq`` must follow it, and a W1C must clear the bit and both.
-     - 1,660,000 cycles
+     - 650,000 cycles
      - 23 s
 
 Results of the register and measurement runs
@@ -1409,9 +1413,12 @@ Results of the register and measurement runs
    * - ``test-tb-irq``
      - pass
      - Every source set its bit, and every bit followed its enable to
-       IRQ_SUMMARY and ``o_irq`` and cleared on W1C. On channel 6 EQ_DD
-       rose only after about 1,600,000 cycles (29,000 symbols), after at
-       least one automatic restart, and LOCK.FRAME was still clear then. A
+       IRQ_SUMMARY and ``o_irq`` and cleared on W1C. Channel 6 reached
+       frame lock in constant modulus before the timing detector's first
+       verdict, so it went to TRACK and EQ_DD rose there with LOCK.TIMING
+       still clear (LOCK 0x51D after 330,000 cycles). The signal is now
+       taken away once LOCK.TIMING has risen too, which came after 450,000
+       cycles (LOCK 0x51F), and its removal then cleared every lock bit. A
        20 dB level step with the timing loop closed, tried first for
        NCO_CLAMP, never reached the clamp.
 

@@ -1429,10 +1429,17 @@ static void test_capture(long cycles) {
     compare_capture(chan, first_decision_after(chan, start, -1), (int)entries, "capture cut by a restart");
 
   /* WAIT_LOCK: armed while EQ_DD is clear, taken from the first decision
-     after it rises. Every equalizer post counts as bad with EXIT_LMS at 0
-     and as good with ENTER_LMS at its top, and OVERRIDE keeps the taps
-     held. */
+     after it rises. With the loops open the equalizer posts good only in
+     LMS, where the phase loop does not run, so OVERRIDE puts the channel in
+     LMS first and EQ_DD rises with the reset thresholds. Every post then
+     counts as bad with EXIT_LMS at 0 and as good with ENTER_LMS at its
+     top. */
   chan = 4;
+  reg_write(DH_CH_LOOPCTL(chan), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_LMS));
+  for (int waited = 0; waited < 50000 && !(reg_read(DH_CH_LOCK(chan)) & DH_LOCK_EQ_DD_MASK); waited += 500)
+    wait_cycles(500);
+  SW_CHECK(reg_read(DH_CH_LOCK(chan)) & DH_LOCK_EQ_DD_MASK,
+           "channel %d: LOCK.EQ_DD did not rise in LMS with the loops open and the reset thresholds", chan);
   reg_write(DH_CH_EQ_THRESH(chan), 0);
   for (int waited = 0; waited < 50000 && (reg_read(DH_CH_LOCK(chan)) & DH_LOCK_EQ_DD_MASK); waited += 500)
     wait_cycles(500);
@@ -1488,6 +1495,7 @@ static void test_capture(long cycles) {
   }
   compare_capture(chan, first, DH_CAPTURE_ENTRIES, "capture on lock");
   reg_write(DH_CH_EQ_THRESH(chan), DH_CH_EQ_THRESH_RESET);
+  reg_write(DH_CH_LOOPCTL(chan), DH_LOOPCTL_OVERRIDE_MASK);
   log_events(0);
   log_decisions(0);
 }
@@ -1680,7 +1688,11 @@ static void test_irq(long cycles) {
   tb_hold_credit(5, 10 * (int)cycles);
 
   /* the sequencer with its reset settings; the signal is taken away once
-     EQ_DD has risen, or after 30,000 symbols without it */
+     the AGC, timing, carrier and EQ_DD lock bits have all risen, or after
+     30,000 symbols without them. Frame lock can come in constant modulus
+     before the timing detector's first verdict, 8,192 on-time samples
+     after the loop closes, and the channel then reaches EQ_DD in TRACK
+     with LOCK.TIMING still clear. */
   sequencer_at_start = 1;
   channel_start(6, &plan64, 3904, 0, 0);
   tb_allow_loss(6);
@@ -1698,8 +1710,10 @@ static void test_irq(long cycles) {
   } awaited[] = {{7, DH_STATUS_CAPTURE_DONE_MASK}, {4, DH_STATUS_RS_FAIL_MASK}, {5, DH_STATUS_RING_DROP_MASK},
                  {1, DH_STATUS_DEINT_LOST_MASK},   {1, DH_STATUS_TS_LOCK_FALL_MASK}, {6, DH_STATUS_LOS_MASK},
                  {3, DH_STATUS_NCO_CLAMP_MASK}};
+  const unsigned rises = DH_STATUS_AGC_LOCK_RISE_MASK | DH_STATUS_TIMING_LOCK_RISE_MASK |
+                         DH_STATUS_CARRIER_LOCK_RISE_MASK | DH_STATUS_EQ_DD_RISE_MASK;
   long waited = 0;
-  while (waited < 1700000 && !(reg_read(DH_CH_STATUS(6)) & DH_STATUS_EQ_DD_RISE_MASK)) {
+  while (waited < 1700000 && (reg_read(DH_CH_STATUS(6)) & rises) != rises) {
     wait_cycles(10000);
     waited += 10000;
   }
