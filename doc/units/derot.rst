@@ -160,9 +160,8 @@ an eighth of that in the fine gear (8,800 symbols). The time constant in
 symbols does not depend on the symbol rate, because N grows with it.
 
 CARRIER_GAIN_TRK is now the gain of the equalizer's decision-directed phase
-loop, and the derotator does not read the field. Its reset constant is
-still defined in ``dh_derot_pkg``, with the value that the equalizer note
-gives.
+loop, and the derotator does not read the field. Its reset constant is in
+``dh_eq_pkg``.
 
 Lock detector
 -------------
@@ -228,7 +227,8 @@ noise, a clock offset and a timing loop still pulling in. A fall of
 LOCK.CARRIER on a locked channel therefore points to a loop that moves F
 away from the offset (the offload or the frequency loop), not to the
 detector's noise. A neutral post ends a run of good posts and can delay a
-rise, but it does not drop the lock.
+rise, but it does not drop the lock. The rates hold for a channel without
+echoes. An echo biases A (see Limitations).
 
 The same figure selects the frequency loop's fine gear. A per-channel flag
 is set at the end of a slot once the count has reached 4,096 and abs(A) <
@@ -358,11 +358,15 @@ The blind-acquisition, gain-variant and single-channel runs recorded for
 earlier builds closed the phase loop at the derotator and no longer
 describe this build, so they are not repeated here.
 
-Open loop, with the equalizer ports renamed to the offload interface:
+Open loop:
 
-- ``make test-tb-trace`` and ``make test-tb-derot-sat`` pass. The
-  derotator's outputs match the testbench model bit for bit on all eight
-  channels (loops open, ``carrier_enable`` clear).
+- ``make test-tb-trace`` passes, and the derotator's outputs match the
+  testbench model bit for bit on all eight channels (loops open,
+  ``carrier_enable`` clear). ``make test-tb-derot-sat`` gives the same
+  bit-exact match for the derotator, with 18 and 21 outputs at the two
+  limits, but the run fails on the AGC's trace, whose model does not
+  follow the AGC's level-step detection. Before the AGC change, with the
+  equalizer ports renamed to the offload interface, both runs passed.
 - ``make formal-derot-trig`` proves that the rotation factors never hold
   -32,768.
 
@@ -374,14 +378,14 @@ make target). Symbols are counted from the channel's start. The front end
 is the time to LOCK.EQ_DD of the first acquisition, among those that
 reached it:
 
-=============================================== ==== ======== ======== ======== ============== ============
-Runs                                            Runs Channels Packet   Restarts Front end,     Latest first
-                                                              by 50k                median / max packet
-=============================================== ==== ======== ======== ======== ============== ============
-``test-tb-closed``, ``-closed-mirror``,         3    24       24       1        8,419 / 12,558 31,875
+=========================================== ==== ======== ======== ======== ================ ============
+Set                                         Runs Channels Packet   Restarts Front end,       Latest first
+                                                          by 50k            median / max     packet
+=========================================== ==== ======== ======== ======== ================ ============
+``test-tb-closed``, ``-closed-mirror``,     3    24       24       1        8,419 / 12,558   31,875
 ``-pullin``
-the same with five and two other data seeds     12   96       96       3        8,450 / 16,640 41,666
-=============================================== ==== ======== ======== ======== ============== ============
+the same with five and two other data seeds 12   96       96       3        8,450 / 16,640   41,666
+=========================================== ==== ======== ======== ======== ================ ============
 
 Three of the four restarts were the sequencer's, for no timing lock within
 the FREQ limit, with LOCK.CARRIER set from about 3,300 symbols. The fourth
@@ -423,5 +427,10 @@ Limitations
   0.4% of the symbol rate that the phase loop's wide gear is designed to
   pull in, so with such echoes the frequency loop alone does not bring
   the channel to EQ_DD (``make test-tb-echo`` fails on it). No make target
-  runs this model.
+  runs this model. Once the offload has brought F to the offset, A reads
+  the same bias. In a copy of ``make test-tb-echo`` whose equalizer added
+  a frequency term to its wide gear, so that F reached the offset, A stood
+  at 3,600 to 3,900 output units in tracking, between the windows, and
+  briefly beyond the bad window of 4,400. LOCK.CARRIER can therefore fall
+  on a locked channel with strong echoes.
 - The lock windows are constants. There is no register for them.
