@@ -83,6 +83,20 @@ package dh_pkg;
     endcase
   endfunction
 
+  // Left shift that brings an error scaled by the order's mean power (about
+  // 10, 20, 42, 82 and 170 level units) to the scale of 256-QAM
+  localparam int POWER_SHIFT_W = 3;
+
+  function automatic logic [POWER_SHIFT_W-1:0] order_power_shift(qam_e order);
+    case (order)
+      QAM16:   return 3'd4;
+      QAM32:   return 3'd3;
+      QAM64:   return 3'd2;
+      QAM128:  return 3'd1;
+      default: return 3'd0;
+    endcase
+  endfunction
+
   // LIVE SETTINGS
   typedef struct packed {
     logic [15:0]               agc_setpoint;   // target mean |x|^2 at the AGC output, see doc

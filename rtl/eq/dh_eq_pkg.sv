@@ -267,17 +267,6 @@ package dh_eq_pkg;
     endcase
   endfunction
 
-  // Scaling of the decision-directed phase error to one slope
-  function automatic logic [2:0] dd_order_shift(qam_e order);
-    case (order)
-      QAM16:   return 3'd4;
-      QAM32:   return 3'd3;
-      QAM64:   return 3'd2;
-      QAM128:  return 3'd1;
-      default: return 3'd0;
-    endcase
-  endfunction
-
   // Slower fourth-power gears at 128-QAM, whose detector self-noise is high
   function automatic logic [1:0] gear_shift(qam_e order, logic narrow);
     if (order == QAM128) return narrow ? 2'd3 : 2'd2;

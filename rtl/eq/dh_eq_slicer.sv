@@ -292,7 +292,7 @@ module dh_eq_slicer
       if (desc_r[16].held) begin
         o_loop_err <= '0;
       end else if (desc_r[16].eq_mode == EQ_LMS) begin
-        o_loop_err <= overload ? '0 : LOOP_ERR_W'(dd_phase) <<< dd_order_shift(desc_r[16].order);
+        o_loop_err <= overload ? '0 : LOOP_ERR_W'(dd_phase) <<< order_power_shift(desc_r[16].order);
       end else begin
         o_loop_err <= nda_take ? LOOP_ERR_W'(nda_err) <<< nda_order_shift(desc_r[16].order) : '0;
       end

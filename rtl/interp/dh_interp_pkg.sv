@@ -51,20 +51,6 @@ package dh_interp_pkg;
   localparam int INTEG_W = 32;  // loop integrator, 2^-32 per input sample
   localparam int MANT_W = 4;  // gain mantissa of gain_t
 
-  // Left shift of the detector's error per order, from the mean constellation
-  // power of about 10, 20, 42, 82 and 170 level units for 16- to 256-QAM
-  localparam int TED_SHIFT_W = 3;
-
-  function automatic logic [TED_SHIFT_W-1:0] ted_order_shift(qam_e order);
-    case (order)
-      QAM16:   return 3'd4;
-      QAM32:   return 3'd3;
-      QAM64:   return 3'd2;
-      QAM128:  return 3'd1;
-      default: return 3'd0;
-    endcase
-  endfunction
-
   // Reset values of TIMING_GAIN_ACQ and TIMING_GAIN_TRK. Kp = mantissa x 2^-shift
   // in output intervals per unit error, Ki likewise per input sample.
   localparam gain_t TIMING_GAIN_ACQ_RESET = '{

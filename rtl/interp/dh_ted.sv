@@ -212,12 +212,12 @@ module dh_ted
   // The detector's gain grows with the signal power, which the AGC holds at
   // its own setpoint per order, so the error is raised by the order's shift
   // to the scale of 256-QAM. The shift is read a cycle ahead of its use.
-  logic [TED_SHIFT_W-1:0] order_shift_r;
+  logic [POWER_SHIFT_W-1:0] order_shift_r;
   logic signed [PROD_W:0] err_scaled;
 
   always_ff @(posedge i_clk) begin
     if (err_r[1]) begin
-      order_shift_r <= ted_order_shift(i_mode[chan_r[1][CH_W-1:0]].order);
+      order_shift_r <= order_power_shift(i_mode[chan_r[1][CH_W-1:0]].order);
     end
   end
 
