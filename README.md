@@ -118,7 +118,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - Probes outside the repository saw, once each and not analysed: a 128-QAM channel at 1.74 MBaud with 20.1 dB at the slicer against 38.5 dB in the MER register after its first packet, and CNT_CORR_BITS and CNT_CORR_BYTES below the model's count in a level-dip run.
 - During the drift run the MER falls to 30.9 dB with no lock event or symbol error; the specification gives no MER there.
 - Not run: place and route, equivalence of a routed netlist, gate-level simulation, and the 90% line and branch coverage target. The unrepaired netlist of `make synth` reports -3.8 ns (ideal clock, wide nets not buffered), which was not analysed.
-- The formal proofs run outside CI, and the scheduler and back-end proofs run at reduced sizes and mostly bounded (`formal/README.rst`). The context-store proofs were rerun on this build and pass; the scheduler, back-end and derotator proofs were not.
+- The formal proofs run outside CI, and the scheduler and back-end proofs run at reduced sizes and mostly bounded (`formal/README.rst`). Every task of `make formal` passed on this build (the context store's after its change to two register sets), but no proof reads the equalizer's phase loop, the offload, the level-step hold or the loss-of-signal wait.
 - Eight mutants are shown equivalent by a Yosys miter proved with ABC or by eqy, and one (m15) by a SymbiYosys invariant and the arithmetic that follows from it, instead of eqy or mcy throughout. The proof front end reads some unpacked arrays of registers as undriven, so an eqy answer is taken only where the mutated logic does not depend on them. Two rows (m24, m56) are waived with their reasons in `dv/mutants/mutants.tsv`.
 - The zero-crossing timing detector is not offered for tracking.
 - Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
