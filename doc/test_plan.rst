@@ -147,7 +147,8 @@ Runs
 
 Each run is a make target in ``TOP_TESTS``, on a fixed seed. Lengths are
 from the logs. Wall times are from one run alone, and the whole list takes
-3 minutes when run in parallel on 8 cores.
+about 9 minutes when run in parallel on 8 cores, as part of a ``make ci`` of
+13 minutes.
 
 .. list-table::
    :header-rows: 1
