@@ -96,7 +96,7 @@ Figures from the make targets named, on the eight-channel build. The MER and loc
 | Setup slack at 384 MHz, ASAP7 slow corner | at least 0 | +34.8 ps, a synthesis estimate of wires, buffers and clock tree, not a layout | `make synth` |
 | Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +6.6 ps against the 90% aim, so met in the estimate | `make synth-margin` |
 
-`make ci` (`.ci/run`) ran in a clean clone with an empty HOME in 13 minutes on eight cores: lint, elaboration and every mutant row that is not held pending passed, and `make test` passed 65 runs, with the nine failing runs of the known-issues list below. Place and route (`make pnr`) has not been run, so no figure here comes from a layout.
+`make ci` (`.ci/run`) ran in a clean clone with an empty HOME in 11 to 13 minutes on eight cores (two runs): lint, elaboration and every mutant row that is not held pending passed, and `make test` passed 65 runs, with the nine failing runs of the known-issues list below. Place and route (`make pnr`) has not been run, so no figure here comes from a layout.
 
 ## Known issues
 
