@@ -60,14 +60,14 @@ module dh_eq_lock
   end
 
   // WEIGHTED FIGURE
-  // The retired set is final once its drain window has closed and stays
-  // unchanged until the next swap. The figure is weighted by order before the
-  // compare, so that one pair of thresholds parts a locked constellation from
-  // a rotating one at every order. Before LMS a good verdict also needs the
-  // phase loop's narrow gear, and a slot with held symbols posts neither. In
-  // LMS a phase loop that has fallen back to the wide gear posts bad, so the
-  // equalizer returns to constant modulus instead of waiting on a figure
-  // that stays just under the exit threshold.
+  // The retired set is final once its drain window has closed, and it is
+  // read in the next cycle, before the prefetch replaces it. The figure is
+  // weighted by order before the compare, so that one pair of thresholds
+  // parts a locked constellation from a rotating one at every order. Before
+  // LMS a good verdict also needs the phase loop's narrow gear, and a slot
+  // with held symbols posts neither. In LMS a phase loop that has fallen back
+  // to the wide gear posts bad, so the equalizer returns to constant modulus
+  // instead of waiting on a figure that stays just under the exit threshold.
   logic                   post;
   logic  [      CH_W-1:0] index;
   logic                   weigh_r;
