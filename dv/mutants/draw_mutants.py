@@ -31,6 +31,7 @@ UNIT_TESTS = {
     "ctrl": "test-tb-one",
     "meas": "test-tb-mer-reg",
     "common": "test-tb-trace",
+    "gate": "test-tb-stale-sample",
 }
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "state", "old", "new", "note"]
