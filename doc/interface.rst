@@ -166,6 +166,8 @@ Reset
 
 The block has one clock domain and one reset. While ``i_rst_n`` is low, and in the cycle it rises, the block takes no transfer: ``o_s_tready`` and ``o_pready`` are low and ``o_m_tvalid`` is low. From the next cycle on every port works.
 
+``i_rst_n`` must stay low for at least two clock cycles. Every register resets in one, but the block's assertions sample the cycle in which a one-cycle reset rises as if the reset had already ended, and five of them then fail on state from before the reset. ``test-tb-reset-short`` runs the two-cycle reset.
+
 A block reset in mid-traffic:
 
 - abandons a packet open on the output. Its remaining bytes are never sent, and the packet has no TLAST. The sink shares the reset and discards the partial packet.

@@ -500,11 +500,12 @@ static void test_mode_change(long cycles) {
 }
 
 /* Block reset in mid-traffic: an APB read in the first cycle after it, every
-   register back at reset, then every channel started again with fresh models. */
-static void test_block_reset(long cycles) {
+   register back at reset, then every channel started again with fresh models.
+   One run holds the reset low for the shortest time the interface allows. */
+static void test_block_reset(long cycles, int reset_cycles) {
   int err;
   test_trace(cycles / 3);
-  unsigned id = block_reset(10, &err);
+  unsigned id = block_reset(reset_cycles, &err);
   SW_CHECK(id == DH_ID_VALUE && !err, "ID read in the first cycle after reset gave 0x%08x, PSLVERR %d", id, err);
 
   for (int c = 0; c < PLAN_COUNT; c++) {
@@ -1339,7 +1340,9 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
   else if (!strcmp(test, "mer_open"))
     test_mer_open(cycles);
   else if (!strcmp(test, "block_reset"))
-    test_block_reset(cycles);
+    test_block_reset(cycles, 10);
+  else if (!strcmp(test, "block_reset_short"))
+    test_block_reset(cycles, 2);
   else if (!strcmp(test, "group_lock"))
     test_group_lock(cycles);
   else if (!strcmp(test, "sync_error"))

@@ -8,11 +8,11 @@ TB_CFLAGS := -O2 -Wall -Wextra
 
 TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
 TOP_TESTS += test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure test-tb-saturate test-tb-restart-packet test-tb-two
-TOP_TESTS += test-tb-regs test-tb-derot-sat
+TOP_TESTS += test-tb-regs test-tb-derot-sat test-tb-reset-short
 
 .PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
 .PHONY: test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure test-tb-saturate test-tb-restart-packet test-tb-two
-.PHONY: test-tb-regs test-tb-derot-sat
+.PHONY: test-tb-regs test-tb-derot-sat test-tb-reset-short
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -51,6 +51,9 @@ test-tb-cadence: $(TB_SRRC_SET)
 
 test-tb-reset: $(TB_SRRC_SET)
 	@$(call tb_run,reset,17,+test=block_reset +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
+
+test-tb-reset-short: $(TB_SRRC_SET)
+	@$(call tb_run,reset_short,23,+test=block_reset_short +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
 
 test-tb-one: $(TB_SRRC_SET)
 	@$(call tb_run,one,21,+test=one_channel +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
