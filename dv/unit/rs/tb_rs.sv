@@ -449,6 +449,24 @@ module tb_rs;
     end
     $display("reset in mid-packet: 8 trials passed their following packets");
 
+    // a two-cycle reset at every cycle from a packet's last byte to its done,
+    // so that every decoding step is cut once, then one packet after it
+    ready_percent = 100;
+    for (int delay = 0; delay <= LATENCY_BASE + 8; delay++) begin
+      send_packet($urandom_range(num_vectors - 1), random_desc(), 0);
+      repeat (delay) @(negedge clk);
+      apply_reset(2);
+      checked_before = checked;
+      send_packet($urandom_range(num_vectors - 1), random_desc(), 0);
+      wait_drained();
+      if (checked - checked_before != 1) begin
+        $error("reset %0d cycles after the last byte: %0d packets done, expected 1", delay,
+               checked - checked_before);
+        errors++;
+      end
+    end
+    $display("reset while decoding: %0d trials passed their following packet", LATENCY_BASE + 9);
+
     foreach (KIND_NAMES[k]) begin
       $display("%-22s corrected %4d, failed %4d", KIND_NAMES[k], decided[k][0], decided[k][1]);
     end
