@@ -195,6 +195,11 @@ about 9 minutes when run in parallel on 8 cores, as part of a ``make ci`` of
        at reset, then all channels started again with every trace exact.
      - 187,000 cycles, 17,000 decisions
      - 5 s
+   * - ``test-tb-reset-short``
+     - As ``test-tb-reset``, with the reset held low for two cycles, the
+       shortest that the interface allows
+     - 187,000 cycles, 17,000 decisions
+     - 10 s
    * - ``test-tb-regs``
      - Every register with a defined reset value (all but MAP and SRRC) read
        after the first reset and again 400 cycles later with every channel

@@ -272,7 +272,10 @@ both runs any cycle lost against one packet per 204 cycles is an error), 8
 packets with corrections sent while ``i_fix_ready`` is held low for 1,500
 cycles (the input must stop at a packet boundary and every packet must
 finish once it is released), and eight resets in mid-packet with two packets queued behind, each followed by
-three packets starting in the first cycle after the reset.
+three packets starting in the first cycle after the reset. Then a two-cycle
+reset comes at every cycle from a packet's last byte to 8 cycles past its
+done, so that each step of the decoder is cut once, and one packet must
+complete after each.
 A watchdog fails the test after 3,000 cycles without a done while packets
 are outstanding.
 
