@@ -27,14 +27,16 @@ def file_lists(rtl, unit, black_boxes=True):
     return " ".join(str(item) for item in lists)
 
 
-def prove_sequential(folder, row, top, params, limit):
+def prove_sequential(folder, row, top, params, limit, wrapper=None):
     """Miter of gold and gate from one all-zero state under free inputs, reset included."""
-    # The macro models are read in full, so that both sides hold the same memories
+    # The macro models are read in full, so that both sides hold the same memories. A
+    # wrapper from dv/mutants/proof may zero the outputs that are not valid.
+    extra = f" {wrapper}" if wrapper else ""
     lines = []
     for side in ("gold", "gate"):
         lines += [
             "read_slang --ignore-assertions"
-            f" {file_lists(folder / side / 'rtl', row['unit'], black_boxes=False)}"
+            f" {file_lists(folder / side / 'rtl', row['unit'], black_boxes=False)}{extra}"
             f" --top {top} {params}",
             f"prep -flatten -top {top}",
             "memory_map",
@@ -55,6 +57,9 @@ def prove_sequential(folder, row, top, params, limit):
         "opt -fast -nodffe -nosdff",
         "aigmap",
         "opt_clean",
+        # Unknown values left by the macro models after a write, and by selects past a
+        # vector's end, read as zero on both sides
+        "setundef -zero",
         f"write_aiger -zinit {folder / 'miter.aig'}",
     ]
     script = folder / "miter.ys"
@@ -83,6 +88,8 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
     parser.add_argument("--sequential", action="store_true",
                         help="prove a miter of the two designs from one start state with sby")
+    parser.add_argument("--wrapper", help="file of dv/mutants/proof holding the --top module"
+                        " of a sequential proof")
     parser.add_argument("--depth", type=int, default=10, help="time steps of eqy's sat strategy")
     parser.add_argument("--limit", type=int, default=1800, help="seconds for the proof engine")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants" / "eqy"))
@@ -105,7 +112,8 @@ def main():
     # Memories become flip-flops so that both sides are plain netlists
     params = " ".join(f"-G {p}" for p in args.param)
     if args.sequential:
-        return prove_sequential(folder, row, top, params, args.limit)
+        wrapper = ROOT / "dv" / "mutants" / "proof" / args.wrapper if args.wrapper else None
+        return prove_sequential(folder, row, top, params, args.limit, wrapper)
     sections = []
     for side in ("gold", "gate"):
         sections.append(
