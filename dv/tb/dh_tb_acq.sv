@@ -26,6 +26,7 @@ module dh_tb_acq
     input int slicer_im,
     input int re,
     input int im,
+    input int hold,
     input int skips,
     input int inputs,
     input int cycle
@@ -68,7 +69,7 @@ module dh_tb_acq
     cycle <= cycle + 1;
     if (i_rst_n && i_dec_valid)
       dh_acq_decision(int'(i_dec.chan), int'(i_dec.epoch), int'(i_dec.slicer_in.re),
-                      int'(i_dec.slicer_in.im), int'(i_dec.re), int'(i_dec.im),
+                      int'(i_dec.slicer_in.im), int'(i_dec.re), int'(i_dec.im), int'(i_dec.hold),
                       skips[int'(i_dec.chan)], inputs[int'(i_dec.chan)], int'(cycle));
     if (i_rst_n && i_sym_valid)
       dh_acq_symbol(int'(i_sym.chan), int'(i_sym.epoch), int'(i_sym.bits), int'(i_sym.nbits));

@@ -42,6 +42,8 @@ typedef struct {
   long decisions_total;
   double error_ring[ACQ_ERROR_RING]; /* squared decision error of the latest decisions, for the MER register */
   int cycle_ring[ACQ_ERROR_RING];
+  char hold_ring[ACQ_ERROR_RING]; /* the equalizer's level-step hold flag */
+  long held;
   double leak_signal, leak_error; /* decision-directed MER of the last ACQ_LEAK_SYMBOLS or so, for the event log */
   double slip_base; /* symbols gained (positive) or lost since the epoch began, at its first decision */
   double slip_peak; /* the largest since the last poll */
@@ -78,8 +80,8 @@ static void acq_probe_clear(int chan) {
   acq_probe[chan].sym_epoch = -1;
 }
 
-void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int skips, int inputs,
-                     int cycle) {
+void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int hold, int skips,
+                     int inputs, int cycle) {
   acq_probe_t *p = &acq_probe[chan];
   if (epoch != p->epoch) {
     p->epoch = epoch;
@@ -90,6 +92,8 @@ void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, 
   double ring_re = 512.0 * re - slicer_re, ring_im = 512.0 * im - slicer_im;
   p->error_ring[p->decisions_total % ACQ_ERROR_RING] = ring_re * ring_re + ring_im * ring_im;
   p->cycle_ring[p->decisions_total % ACQ_ERROR_RING] = cycle;
+  p->hold_ring[p->decisions_total % ACQ_ERROR_RING] = (char)(hold != 0);
+  p->held += hold != 0;
   p->decisions_total++;
   double lr = 512.0 * re, li = 512.0 * im, lre = slicer_re - lr, lie = slicer_im - li;
   p->leak_signal += (lr * lr + li * li - p->leak_signal) / ACQ_LEAK_SYMBOLS;
