@@ -844,7 +844,13 @@ static void test_acq_pullin(long cycles, int set) {
     acq_start(c, &plans[set][c], acq_seed_base(5300 + 100 * (uint64_t)set) + (uint64_t)c);
   }
   acq_settle(0xFF, end, -1);
-  for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, ACQ_MER_MIN_DB);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    acq_check_channel(c, ACQ_MER_MIN_DB);
+    /* 32- and 128-QAM must lock from the software start, not after a restart */
+    if (set == 1)
+      SW_CHECK(acq_probe[c].restarts == 1, "channel %d: %d automatic restarts, a cross order must lock without one",
+               c, acq_probe[c].restarts - 1);
+  }
 }
 
 /* A 90-degree slip of the transmitted carrier on two locked 256-QAM
