@@ -1307,13 +1307,13 @@ static void test_acq_limit(long cycles) {
 
 /* Stated rates, from the False verdicts sections of the interpolator note
    (timing) and the derotator note (carrier), -1 where the specification
-   states none. The equalizer note states none. */
+   states none. The equalizer note states no false-lock rate. */
 #define ACQ_TIMING_FALSE_GOOD 0.023 /* slipping verdicts that read good, either roll-off */
 #define ACQ_TIMING_FALSE_ACQ 0.068 /* acquisitions with a false timing lock in FREQ, at most */
 #define ACQ_CARRIER_FALSE_LOCK 1e-9 /* per acquisition, a rise that falls again before LOCK.TS */
 #define ACQ_CARRIER_FALSE_UNLOCK 1e-9 /* per 2,048 symbols while locked */
 #define ACQ_EQ_FALSE_LOCK -1
-#define ACQ_EQ_FALSE_UNLOCK -1
+#define ACQ_EQ_FALSE_UNLOCK 1e-9 /* per verdict, equalizer note (Lock detector) */
 static double acq_rate_false_unlock(int loaded) { return loaded ? 9.1e-4 : 3.6e-6; }
 
 /* Chance of count or more events when mean are expected. */
@@ -1423,6 +1423,7 @@ static void test_acq_lockdet(long cycles, int loaded) {
          unlocked / ACQ_VERDICT_SYMBOLS, refell[1], refell[2], locked_slip);
   SW_CHECK(locked_slip <= ACQ_TRUTH_SLIP, "the timing truth gave %.1f symbols of slip on a locked channel", locked_slip);
   SW_CHECK(acquisitions >= 6, "only %d acquisitions reached LOCK.TS", acquisitions);
+  SW_CHECK(timing_unknown == 0, "%d timing rises came before the truth could judge them", timing_unknown);
   char what[96];
   snprintf(what, sizeof what, "rolloff %.2f timing false locks, slipping verdicts", rolloff);
   acq_judge_rate(what, slipping_rises, slipping / ACQ_VERDICT_SYMBOLS, "verdicts", ACQ_TIMING_FALSE_GOOD);
