@@ -800,6 +800,7 @@ static const echo_case_t echo_cases[PLAN_COUNT] = {
 static const double echo_mer_min[ECHO_PROFILES][2] = {{30, 30}, {30, 30}, {ECHO_NO_FIGURE, 30}};
 
 #define ECHO_LOCK_SYMBOLS 60000
+#define ECHO_TS_SYMBOLS 50000 /* from the start to LOCK.TS, the requirements' lock time */
 #define ECHO_MER_SYMBOLS 8000
 #define ECHO_BURST_ES_N0 12  /* dB, far below the EQ_DD exit of 256-QAM */
 #define ECHO_BURST_SYMBOLS 1000
@@ -844,8 +845,8 @@ static void echo_check_mer(int chan, const char *when) {
            path_meter_mer(chan), floor);
 }
 
-static void test_echo(long cycles) {
-  plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
+static void test_echo(long cycles, int order) {
+  plan_t plan = {order, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
   int bursts = 0;
   (void)cycles;
@@ -860,6 +861,11 @@ static void test_echo(long cycles) {
   int locked = path_wait_lock(0xFF, path_cycles_for(&plan, ECHO_LOCK_SYMBOLS));
   SW_CHECK(locked == 0xFF, "not every channel reached LOCK.TS within %d symbols", ECHO_LOCK_SYMBOLS);
   if (!locked) return;
+  for (int c = 0; c < PLAN_COUNT; c++)
+    if ((locked >> c) & 1)
+      SW_CHECK(path_symbols(c, path_locked[c] - path_enabled[c]) <= ECHO_TS_SYMBOLS,
+               "channel %d: LOCK.TS after %.0f symbols, beyond %d", c, path_symbols(c, path_locked[c] - path_enabled[c]),
+               ECHO_TS_SYMBOLS);
   SW_CHECK(path_wait_symbols(locked, ECHO_MER_SYMBOLS, path_cycles_for(&plan, 1.2 * ECHO_MER_SYMBOLS)),
            "too few symbols matched after lock");
   for (int c = 0; c < PLAN_COUNT; c++)
@@ -899,6 +905,8 @@ static void test_echo(long cycles) {
     printf("channel %d after the burst: STATUS 0x%08x, LOCK 0x%03x\n", c, status, lock);
     SW_CHECK(status & DH_STATUS_EQ_DD_FALL_MASK, "channel %d: the burst did not make EQ_DD fall", c);
     SW_CHECK(!(status & DH_STATUS_AUTO_RESTART_MASK), "channel %d: restarted after the burst", c);
+    SW_CHECK(!(status & (DH_STATUS_CARRIER_LOCK_FALL_MASK | DH_STATUS_CARRIER_LOCK_RISE_MASK)),
+             "channel %d: carrier lock event in STATUS 0x%08x after the burst", c, status);
     SW_CHECK((back >> c) & 1, "channel %d: no LOCK.EQ_DD and LOCK.TS within %d symbols of the burst, LOCK 0x%03x", c,
              ECHO_RETURN_SYMBOLS, lock);
   }
@@ -1284,7 +1292,7 @@ static int path_dispatch(const char *test, long cycles) {
   else if (!strcmp(test, "agc_step_2"))
     test_agc_step(cycles, 3450);
   else if (!strcmp(test, "echo"))
-    test_echo(cycles);
+    test_echo(cycles, DH_QAM256);
   else if (!strcmp(test, "ser_closed_64"))
     test_ser_closed(cycles, DH_QAM64, 0);
   else if (!strcmp(test, "ser_closed_256"))

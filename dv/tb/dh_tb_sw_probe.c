@@ -346,6 +346,14 @@ static int probe_dispatch(const char *name, long cycles) {
     test_probe_dip(cycles, 3750);
   else if (!strcmp(name, "probe_mer_mode"))
     test_probe_mer_mode(cycles);
+  else if (!strcmp(name, "agc_step_3"))
+    test_agc_step(cycles, 3600);
+  else if (!strcmp(name, "agc_step_4"))
+    test_agc_step(cycles, 3650);
+  else if (!strcmp(name, "echo_64"))
+    test_echo(cycles, DH_QAM64);
+  else if (!strcmp(name, "echo_128"))
+    test_echo(cycles, DH_QAM128);
   else
     return 0;
   return 1;
