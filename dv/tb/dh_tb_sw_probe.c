@@ -23,6 +23,8 @@ typedef struct {
   double register_db[PROBE_POSTS];
   long post_end[PROBE_POSTS]; /* decision index that ends each matched window, -1 unmatched */
   unsigned post_info[PROBE_POSTS];
+  int blocks; /* blocks of the span measured, taken while the ring still holds them */
+  double block_db[PROBE_SPAN / PROBE_BLOCK];
 } probe_mer_t;
 
 static probe_mer_t probe_mer[PLAN_COUNT];
@@ -99,6 +101,16 @@ static void probe_mer_follow(int chan) {
     acq_mer_begin(chan, 0, PROBE_SPAN);
     return;
   }
+  if (!t->blocks && p->decisions_total >= t->from + PROBE_SPAN) {
+    int order = acq_chan[chan].plan->order;
+    for (int b = 0; b < PROBE_SPAN / PROBE_BLOCK; b++) {
+      double sum = 0;
+      for (long k = t->from + b * PROBE_BLOCK; k < t->from + (b + 1) * PROBE_BLOCK; k++)
+        sum += p->error_ring[k % ACQ_ERROR_RING];
+      t->block_db[b] = probe_db(order, sum, PROBE_BLOCK);
+    }
+    t->blocks = PROBE_SPAN / PROBE_BLOCK;
+  }
   if (t->done) return;
   unsigned info = reg_read(DH_CH_MER_INFO(chan));
   int now = tb_cycle();
@@ -116,7 +128,6 @@ static void probe_mer_follow(int chan) {
 static void probe_mer_report(int chan) {
   probe_mer_t *t = &probe_mer[chan];
   acq_probe_t *p = &acq_probe[chan];
-  int order = acq_chan[chan].plan->order;
   acq_print_events(chan);
   if (!t->tracking) {
     printf("channel %d: no packet, MER not followed\n", chan);
@@ -126,17 +137,7 @@ static void probe_mer_report(int chan) {
   printf("channel %d: slicer MER %.1f dB over the %ld decisions after the first packet (%ld held in the run), blocks "
          "of %d:",
          chan, span_db, p->mer_count, p->held, PROBE_BLOCK);
-  for (long b = 0; b < PROBE_SPAN / PROBE_BLOCK; b++) {
-    long last = t->from + (b + 1) * PROBE_BLOCK - 1;
-    double sum = 0;
-    int count = 0;
-    for (long k = last - PROBE_BLOCK + 1; k <= last && p->decisions_total - k < ACQ_ERROR_RING; k++)
-      if (k < p->decisions_total) {
-        sum += p->error_ring[k % ACQ_ERROR_RING];
-        count++;
-      }
-    if (count == PROBE_BLOCK) printf(" %.1f", probe_db(order, sum, count));
-  }
+  for (int b = 0; b < t->blocks; b++) printf(" %.1f", t->block_db[b]);
   printf("\n");
   for (int n = 0; n < t->compared && n < PROBE_POSTS; n++)
     if (span_db >= 0 && t->register_db[n] - span_db > 3)
@@ -187,12 +188,54 @@ static void test_probe_mer(long cycles) {
    (register map, Counters), as at the end of every sequencer run. */
 #define PROBE_DIPS 3
 #define PROBE_DIP_SPACING 12000
+#define PROBE_LAG_POLL 10
+#define PROBE_LAG_LIMIT 200000
+
+/* The model counts a packet's corrections as its last byte leaves the
+   deinterleaver, and the design once the shared decoder has finished it, so
+   a read in between finds the design below the model. Waits for the model's
+   next packet with corrections and prints how long the design's snapshot
+   takes to catch up. */
+static void probe_counter_lag(int chan) {
+  dh_rx_counts_t model;
+  dh_rx_counts(chan, &model);
+  uint32_t bytes = model.corrected_bytes;
+  long waited = 0;
+  for (; waited < PROBE_LAG_LIMIT && model.corrected_bytes == bytes; waited += PROBE_LAG_POLL) {
+    wait_cycles(PROBE_LAG_POLL);
+    dh_rx_counts(chan, &model);
+  }
+  if (model.corrected_bytes == bytes) {
+    printf("channel %d: no packet with corrections within %d cycles, lag not measured\n", chan, PROBE_LAG_LIMIT);
+    return;
+  }
+  int start = tb_cycle(), first = 1;
+  unsigned design_bytes = 0, design_bits = 0, first_bytes = 0, first_bits = 0;
+  while (tb_cycle() - start < PROBE_LAG_LIMIT) {
+    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
+    design_bytes = reg_read(DH_CH_CNT_CORR_BYTES(chan));
+    design_bits = reg_read(DH_CH_CNT_CORR_BITS(chan));
+    if (first) {
+      first_bytes = design_bytes;
+      first_bits = design_bits;
+      first = 0;
+    }
+    if (design_bytes == model.corrected_bytes && design_bits == model.corrected_bits) break;
+    wait_cycles(PROBE_LAG_POLL);
+  }
+  printf("PROBE-LAG chan=%d model_bytes=%u model_bits=%u first_read_bytes=%u first_read_bits=%u caught_up_cycles=%d "
+         "equal=%d\n",
+         chan, model.corrected_bytes, model.corrected_bits, first_bytes, first_bits, tb_cycle() - start,
+         design_bytes == model.corrected_bytes && design_bits == model.corrected_bits);
+}
 
 static void test_probe_dip(long cycles, uint64_t seed) {
   static const long dip_cycles[PROBE_DIPS] = {384, 5549, 55491}; /* 16 samples, 100 and 1,000 symbols */
   plan_t plans[2] = {{DH_QAM16, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}, {DH_QAM256, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}};
   dh_tx_cfg_t cfg;
   (void)cycles;
+  SW_CHECK(2 * PROBE_DIPS <= DH_MAX_STEPS, "the transmitter takes %d level steps, the run needs %d", DH_MAX_STEPS,
+           2 * PROBE_DIPS);
   tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     path_tx_config(&plans[c >> 2], seed + (uint64_t)c, &cfg);
@@ -232,6 +275,7 @@ static void test_probe_dip(long cycles, uint64_t seed) {
              c, c >> 2 ? "256" : "16", (c >> 1) & 1 ? "decision feedback" : "linear", dip_cycles[dip], m->errors,
              m->symbols, m->held, path_uncorrectable(c) - before[c], status, lock, lost, model.deint_lost,
              model.sync_losses);
+      probe_counter_lag(c);
       path_seq_counters(c);
     }
   }
