@@ -670,8 +670,14 @@ static double acq_mer_register(int chan, unsigned *info, double *testbench_db) {
   while (last >= 0 && p->decisions_total - last < ACQ_ERROR_RING - window &&
          p->cycle_ring[last % ACQ_ERROR_RING] > boundary)
     last--;
+
+  /* held decisions neither add to the window nor count toward its length */
   double sum = 0;
-  for (long k = last - window + 1; k <= last; k++) sum += p->error_ring[k % ACQ_ERROR_RING];
+  for (long k = last, taken = 0; k >= 0 && taken < window && p->decisions_total - k < ACQ_ERROR_RING; k--) {
+    if (p->hold_ring[k % ACQ_ERROR_RING]) continue;
+    sum += p->error_ring[k % ACQ_ERROR_RING];
+    taken++;
+  }
   double reference = acq_mer_reference(acq_chan[chan].plan->order) * window, own = floor(sum / 256);
   if (own > 0) *testbench_db = 10 * log10(reference / own);
   return 10 * log10(reference / value);
