@@ -23,6 +23,7 @@ typedef struct {
   double register_db[PROBE_POSTS];
   long post_end[PROBE_POSTS]; /* decision index that ends each matched window, -1 unmatched */
   unsigned post_info[PROBE_POSTS];
+  unsigned lock_at_packet;
   int blocks; /* blocks of the span measured, taken while the ring still holds them */
   double block_db[PROBE_SPAN / PROBE_BLOCK];
 } probe_mer_t;
@@ -98,6 +99,7 @@ static void probe_mer_follow(int chan) {
     t->from = p->decisions_total;
     t->posts = DH_FIELD_GET(reg_read(DH_CH_MER_INFO(chan)), DH_MER_INFO_POSTS);
     t->last_read = tb_cycle();
+    t->lock_at_packet = reg_read(DH_CH_LOCK(chan));
     acq_mer_begin(chan, 0, PROBE_SPAN);
     return;
   }
@@ -134,9 +136,9 @@ static void probe_mer_report(int chan) {
     return;
   }
   double span_db = acq_mer_db(chan);
-  printf("channel %d: slicer MER %.1f dB over the %ld decisions after the first packet (%ld held in the run), blocks "
-         "of %d:",
-         chan, span_db, p->mer_count, p->held, PROBE_BLOCK);
+  printf("channel %d: LOCK 0x%03x at the first packet, slicer MER %.1f dB over the %ld decisions after it (%ld held "
+         "in the run), blocks of %d:",
+         chan, t->lock_at_packet, span_db, p->mer_count, p->held, PROBE_BLOCK);
   for (int b = 0; b < t->blocks; b++) printf(" %.1f", t->block_db[b]);
   printf("\n");
   for (int n = 0; n < t->compared && n < PROBE_POSTS; n++)
