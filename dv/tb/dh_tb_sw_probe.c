@@ -190,45 +190,53 @@ static void test_probe_mer(long cycles) {
    (register map, Counters), as at the end of every sequencer run. */
 #define PROBE_DIPS 3
 #define PROBE_DIP_SPACING 12000
-#define PROBE_LAG_POLL 10
-#define PROBE_LAG_LIMIT 200000
+#define PROBE_LAG_POLL 20
 
 /* The model counts a packet's corrections as its last byte leaves the
    deinterleaver, and the design once the shared decoder has finished it, so
-   a read in between finds the design below the model. Waits for the model's
-   next packet with corrections and prints how long the design's snapshot
-   takes to catch up. */
-static void probe_counter_lag(int chan) {
-  dh_rx_counts_t model;
-  dh_rx_counts(chan, &model);
-  uint32_t bytes = model.corrected_bytes;
-  long waited = 0;
-  for (; waited < PROBE_LAG_LIMIT && model.corrected_bytes == bytes; waited += PROBE_LAG_POLL) {
+   a read in between finds the design below the model. For the given number
+   of cycles, every change of the model's count is followed by snapshots of
+   the channel until the design's CORR_BYTES and CORR_BITS equal it. */
+typedef struct {
+  uint32_t model_bytes, model_bits;
+  int pending, since;
+  int packets, below_reads, worst_lag, unsettled;
+} probe_lag_t;
+
+static void probe_watch_lag(int mask, long cycles, probe_lag_t *lag) {
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    dh_rx_counts_t model;
+    dh_rx_counts(c, &model);
+    memset(&lag[c], 0, sizeof lag[c]);
+    lag[c].model_bytes = model.corrected_bytes;
+    lag[c].model_bits = model.corrected_bits;
+  }
+  for (int start = tb_cycle(); tb_cycle() - start < cycles;) {
     wait_cycles(PROBE_LAG_POLL);
-    dh_rx_counts(chan, &model);
-  }
-  if (model.corrected_bytes == bytes) {
-    printf("channel %d: no packet with corrections within %d cycles, lag not measured\n", chan, PROBE_LAG_LIMIT);
-    return;
-  }
-  int start = tb_cycle(), first = 1;
-  unsigned design_bytes = 0, design_bits = 0, first_bytes = 0, first_bits = 0;
-  while (tb_cycle() - start < PROBE_LAG_LIMIT) {
-    reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
-    design_bytes = reg_read(DH_CH_CNT_CORR_BYTES(chan));
-    design_bits = reg_read(DH_CH_CNT_CORR_BITS(chan));
-    if (first) {
-      first_bytes = design_bytes;
-      first_bits = design_bits;
-      first = 0;
+    for (int c = 0; c < PLAN_COUNT; c++) {
+      if (!((mask >> c) & 1)) continue;
+      probe_lag_t *l = &lag[c];
+      dh_rx_counts_t model;
+      dh_rx_counts(c, &model);
+      if (model.corrected_bytes != l->model_bytes || model.corrected_bits != l->model_bits) {
+        if (!l->pending) l->since = tb_cycle();
+        l->pending = 1;
+        l->packets++;
+        l->model_bytes = model.corrected_bytes;
+        l->model_bits = model.corrected_bits;
+      }
+      if (!l->pending) continue;
+      reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, c));
+      unsigned bytes = reg_read(DH_CH_CNT_CORR_BYTES(c)), bits = reg_read(DH_CH_CNT_CORR_BITS(c));
+      if (bytes == l->model_bytes && bits == l->model_bits) {
+        if (tb_cycle() - l->since > l->worst_lag) l->worst_lag = tb_cycle() - l->since;
+        l->pending = 0;
+      } else {
+        l->below_reads += bytes < l->model_bytes || bits < l->model_bits;
+      }
     }
-    if (design_bytes == model.corrected_bytes && design_bits == model.corrected_bits) break;
-    wait_cycles(PROBE_LAG_POLL);
   }
-  printf("PROBE-LAG chan=%d model_bytes=%u model_bits=%u first_read_bytes=%u first_read_bits=%u caught_up_cycles=%d "
-         "equal=%d\n",
-         chan, model.corrected_bytes, model.corrected_bits, first_bytes, first_bits, tb_cycle() - start,
-         design_bytes == model.corrected_bytes && design_bits == model.corrected_bits);
+  for (int c = 0; c < PLAN_COUNT; c++) lag[c].unsettled = lag[c].pending;
 }
 
 static void test_probe_dip(long cycles, uint64_t seed) {
@@ -264,7 +272,8 @@ static void test_probe_dip(long cycles, uint64_t seed) {
     wait_cycles((int)dip_cycles[dip]);
     for (int c = 0; c < PLAN_COUNT; c++)
       if ((locked >> c) & 1) dh_tx_step_now(c, 20);
-    wait_cycles((int)path_cycles_for(&plans[0], PROBE_DIP_SPACING));
+    probe_lag_t lag[PLAN_COUNT];
+    probe_watch_lag(locked, path_cycles_for(&plans[0], PROBE_DIP_SPACING), lag);
     for (int c = 0; c < PLAN_COUNT; c++) {
       if (!((locked >> c) & 1)) continue;
       path_meter_t *m = &path_meter[c];
@@ -277,7 +286,9 @@ static void test_probe_dip(long cycles, uint64_t seed) {
              c, c >> 2 ? "256" : "16", (c >> 1) & 1 ? "decision feedback" : "linear", dip_cycles[dip], m->errors,
              m->symbols, m->held, path_uncorrectable(c) - before[c], status, lock, lost, model.deint_lost,
              model.sync_losses);
-      probe_counter_lag(c);
+      printf("PROBE-LAG chan=%d dip_cycles=%ld packets_with_corrections=%d reads_below_model=%d worst_lag_cycles=%d "
+             "unsettled=%d\n",
+             c, dip_cycles[dip], lag[c].packets, lag[c].below_reads, lag[c].worst_lag, lag[c].unsettled);
       path_seq_counters(c);
     }
   }
