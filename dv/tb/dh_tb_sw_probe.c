@@ -187,7 +187,8 @@ static void test_probe_mer(long cycles) {
    back, once per dip length: 16 input samples, then 100 and 1,000 symbols,
    PROBE_DIP_SPACING symbols apart. After every dip the RS counters of each
    channel are compared with the model's decoder on the design's bytes
-   (register map, Counters), as at the end of every sequencer run. */
+   (register map, Counters), as at the end of every sequencer run, and the
+   dip is held to the rule of two level steps. */
 #define PROBE_DIPS 3
 #define PROBE_DIP_SPACING 12000
 #define PROBE_LAG_POLL 20
@@ -280,16 +281,21 @@ static void test_probe_dip(long cycles, uint64_t seed) {
       dh_rx_counts_t model;
       dh_rx_counts(c, &model);
       unsigned status = reg_read(DH_CH_STATUS(c)), lock = reg_read(DH_CH_LOCK(c));
-      unsigned lost = reg_read(DH_CH_CNT_DEINT_LOST(c));
+      unsigned flagged = path_uncorrectable(c) - before[c], lost = reg_read(DH_CH_CNT_DEINT_LOST(c));
       printf("channel %d (%s-QAM, %s): dip of %ld cycles, %ld symbol errors in %ld matched, %ld held, %u "
              "uncorrectable packets, STATUS 0x%08x, LOCK 0x%03x, CNT_DEINT_LOST %u (model %u, %u sync losses)\n",
              c, c >> 2 ? "256" : "16", (c >> 1) & 1 ? "decision feedback" : "linear", dip_cycles[dip], m->errors,
-             m->symbols, m->held, path_uncorrectable(c) - before[c], status, lock, lost, model.deint_lost,
-             model.sync_losses);
+             m->symbols, m->held, flagged, status, lock, lost, model.deint_lost, model.sync_losses);
       printf("PROBE-LAG chan=%d dip_cycles=%ld packets_with_corrections=%d reads_below_model=%d worst_lag_cycles=%d "
              "unsettled=%d\n",
              c, dip_cycles[dip], lag[c].packets, lag[c].below_reads, lag[c].worst_lag, lag[c].unsettled);
       path_seq_counters(c);
+
+      /* a dip is two 20 dB steps, each allowed AGC_STEP_FLAGGED_MAX packets and no lock event */
+      SW_CHECK(flagged <= 2 * AGC_STEP_FLAGGED_MAX, "channel %d: %u uncorrectable packets after a dip of %ld cycles",
+               c, flagged, dip_cycles[dip]);
+      SW_CHECK(!(status & PATH_LOCK_EVENTS), "channel %d: lock events in STATUS 0x%08x after a dip of %ld cycles", c,
+               status & PATH_LOCK_EVENTS, dip_cycles[dip]);
     }
   }
 }
