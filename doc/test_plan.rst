@@ -1498,3 +1498,158 @@ Not covered by these runs:
   checked, nor the saturation value of MER.
 - A capture of the AGC output does not exist, and SOURCE is checked only as
   reading zero.
+
+Probe and audit runs
+--------------------
+
+These runs (``dv/tb/dh_tb_sw_probe.c``, targets in ``dv/tb/probe.mk``)
+follow up two probes that were seen once and not analysed, check the MER
+window at every kind of equalizer mode change, and add the seeds and
+orders that the acquisition, AGC-step and echo conditions ask for. The
+acquisition probe now carries the equalizer's hold flag with each decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Target
+     - Checks
+     - Length
+   * - ``test-tb-probe-mer-odd``, ``-2``
+     - Eight 128-QAM channels at 1.74 MBaud (D = 2), two at each corner of
+       +-4,000 ppm and +-12%, seeds 1 and 2, blind start. From each
+       channel's first packet, 8 register windows (N = 10) are followed.
+       MER must equal the testbench's sum over some run of 1,024 unheld
+       decisions that ends between the two MER_INFO reads around the post,
+       divided by 256 and rounded down (register map, MER), which is an
+       exact check. The slicer figure over the 4,096 decisions after the
+       first packet and its four blocks of 1,024, and LOCK at the first
+       packet, are printed beside the posts. A channel that delivers no
+       packet is printed and not judged.
+     - at most 12,150,000 cycles
+   * - ``test-tb-probe-dip``, ``-2``
+     - The eight channels of ``test-tb-agc-step`` (16- and 256-QAM, linear
+       and decision feedback) at -12 dBFS, transmitter seeds 3700 and 3750.
+       Once locked, every channel dips by 20 dB and comes back three times:
+       for 16 input samples, 100 symbols and 1,000 symbols, 12,000 symbols
+       apart. Through each dip, every change of the model's corrected bytes
+       or bits is followed by a SNAPSHOT of the channel every 20 cycles
+       until CNT_CORR_BYTES and CNT_CORR_BITS equal the model, and the lag
+       is printed. After each dip the counters are compared with the model
+       at a quiet point as in every sequencer run (CNT_CORR_BYTES,
+       CNT_CORR_BITS and CNT_UNCORR_PKTS equal, CNT_PKTS_SENT and
+       CNT_RING_DROPS against the sink). A dip is two 20 dB steps, so it
+       may raise no lock event and cost at most 8 uncorrectable packets.
+     - at most 6,800,000 cycles
+   * - ``test-tb-probe-mer-mode``
+     - Eight 256-QAM channels at 6.92 MBaud with the loops open, OVERRIDE
+       set and MER_WINDOW = 10. Half a window after a post, one write of
+       LOOPCTL.EQ_MODE per channel: CMA to HOLD, HOLD to CMA, CMA to LMS,
+       LMS to HOLD, HOLD to LMS, LMS to CMA, HOLD to 3 (no change) and no
+       write. A window never spans a change of equalizer mode (register
+       map, MER), so after each real change the next post must close a
+       window of 1,024 decisions from the change, within 1,000 to 1,056
+       decisions of the write (the guard of 8 and the poll of 200 cycles
+       included), with MER_INFO.EQ_DD set only after a change to LMS.
+       Without a change it must close the old window, within 1,000.
+     - at most 1,000,000 cycles
+   * - ``test-tb-pullin-odd-3``, ``-4``
+     - ``test-tb-pullin-odd`` on seeds 3 and 4. The cross-order runs now
+       also fail a channel that has an automatic restart, since every 32-
+       and 128-QAM channel must lock within 50,000 symbols without one.
+     - at most 12,150,000 cycles
+   * - ``test-tb-agc-step-3``, ``-4``
+     - ``test-tb-agc-step`` on transmitter seeds 3600 and 3650
+     - at most 6,800,000 cycles
+   * - ``test-tb-echo-64``, ``test-tb-echo-128``
+     - ``test-tb-echo`` on 64- and 128-QAM, with the same profiles, cases
+       and 30 dB floors (the equalizer note states its echo figures at
+       256-QAM only). The echo runs now also fail a LOCK.TS later than
+       50,000 symbols from the start (they still wait 60,000) and a carrier
+       lock event after the forced fallback.
+     - at most 5,300,000 cycles
+
+The lock-detector runs now judge EQ_DD falls while locked against the
+equalizer note's false-unlock rate (below 10^-9 per verdict) and fail a
+LOCK.TIMING rise that came before the timing truth spanned one verdict
+interval. The EQ_DD false-lock count still fails, because the note states
+no rate for it.
+
+Results of the probe and audit runs
+-----------------------------------
+
+Every target was run once on the RTL of main 5ef3304, two at a time on a
+machine shared with seven other simulations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-probe-mer-odd``, ``-2``
+     - pass
+     - 48 posts on 6 channels, every one equal to the testbench's sum over
+       a window of 1,024 decisions (within 0.001 dB), no decision held.
+       Only 6 of the 16 acquisitions delivered a packet: the other 10 were
+       restarted from PHASE without EQ_DD (21 automatic restarts), and the
+       slicer MER logged in PHASE without EQ_DD was 20.0 to 20.7 dB at all
+       31 such events.
+   * - ``test-tb-probe-dip``
+     - fails
+     - The counters equal the model at every quiet point, but the
+       1,000-symbol dip drops frame and transport-stream lock on channel 4
+       (256-QAM, linear) with 418 symbol errors, 3 uncorrectable packets
+       and 11 packets lost in the deinterleaver, which the scoreboard sees
+       as a gap.
+   * - ``test-tb-probe-dip-2``
+     - pass
+     - 24 dips, no lock event and no uncorrectable packet, counters equal
+       the model at all 24 quiet points.
+   * - ``test-tb-probe-mer-mode``
+     - fails
+     - CMA to HOLD and HOLD to CMA post 512 and 508 decisions after the
+       write, so the old window runs on across the change. The four
+       changes to or from LMS post after 1,036 to 1,038 decisions, and the
+       two channels without a change after 512.
+   * - ``test-tb-pullin-odd`` to ``-4``
+     - fail
+     - 32 acquisitions over four seeds. 32-QAM: 16 of 16 locked within
+       50,000 symbols, 13 without a restart. 128-QAM: 11 of 16 locked
+       within 50,000 symbols, 6 without a restart, and 5 delivered no
+       packet in time. So 19 of 32 meet the cross-order condition. Every
+       MER register window equalled the testbench's figure within 0.1 dB.
+
+The two probes, analysed:
+
+- 128-QAM at 1.74 MBaud, 20.1 dB at the slicer against 38.5 dB in the MER
+  register. This is a false alarm: the two figures cover different
+  symbols. The acquisition runs take the slicer figure over the 4,096
+  decisions after the first packet, in whatever equalizer mode, and the
+  register figure from a later window that must have MER_INFO.EQ_DD set.
+  In ``test-tb-probe-mer-odd`` the slicer MER of a 128-QAM channel in PHASE
+  without EQ_DD was 20.0 to 20.7 dB at all 31 such events, the probe's
+  figure, so the probe's span lay mostly in constant modulus. That is
+  possible after the first packet because the sequencer lets a channel that
+  reaches frame lock before EQ_DD go to TRACK, and because EQ_DD falls once
+  after its first rise in about a third of the acquisitions (equalizer
+  note). The register was exact against the testbench over its own window
+  at all 48 posts compared, and within 0.1 dB at every channel of the four
+  cross-order seeds. The acquisition runs did sum the last 2^N decisions
+  without regard to the hold flag, and they now leave held decisions out
+  as the register does; no acquisition run held a decision, so no figure
+  moved. None of the 33 cross-order channels that locked in these runs
+  showed the probe's low slicer figure after its first packet, so the
+  event itself was not seen again.
+- CNT_CORR_BITS and CNT_CORR_BYTES below the model in a level-dip run.
+  Also a false alarm, of timing. The model counts a packet's corrections as
+  its last byte leaves the deinterleaver, and the design after the shared
+  decoder has finished it. Through the dips of ``test-tb-probe-dip`` and
+  ``-2``, 427 packets with corrections left the model, and the design's
+  snapshot reached the model's count at most 778 cycles later (the slowest
+  case per channel and dip took 494 to 778 cycles).
+  In that gap 6,837 snapshots read the design below the model. At every
+  quiet point, 5,000 cycles after a packet, all 48 comparisons were equal.
+  The sequencer runs compare only at such a point, so they are not
+  affected, but a read at any other time will show the probe's figure.
