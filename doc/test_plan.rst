@@ -1598,11 +1598,13 @@ machine shared with seven other simulations.
        31 such events.
    * - ``test-tb-probe-dip``
      - fails
-     - The counters equal the model at every quiet point, but the
+     - The counters equal the model at all 24 quiet points, but the
        1,000-symbol dip drops frame and transport-stream lock on channel 4
        (256-QAM, linear) with 418 symbol errors, 3 uncorrectable packets
-       and 11 packets lost in the deinterleaver, which the scoreboard sees
-       as a gap.
+       and 11 packets lost in the deinterleaver (CNT_DEINT_LOST 11, model
+       11), which the scoreboard also reports as a gap. The other 23 dips
+       keep every lock with at most 4 uncorrectable packets. Seen twice on
+       this seed.
    * - ``test-tb-probe-dip-2``
      - pass
      - 24 dips, no lock event and no uncorrectable packet, counters equal
