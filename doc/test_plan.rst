@@ -1622,6 +1622,30 @@ machine shared with seven other simulations.
        within 50,000 symbols, 6 without a restart, and 5 delivered no
        packet in time. So 19 of 32 meet the cross-order condition. Every
        MER register window equalled the testbench's figure within 0.1 dB.
+   * - ``test-tb-agc-step-3``, ``-4``
+     - pass
+     - 64 steps (32 up, 32 down), no lock event and no uncorrectable
+       packet, at most 45 symbol errors after a step up and 38 after a step
+       down. With ``test-tb-agc-step`` and ``-2`` the four seeds give 126
+       of 128 steps within the rule.
+   * - ``test-tb-echo-64``, ``test-tb-echo-128``
+     - fail
+     - As at 256-QAM, no channel reaches EQ_DD: each is restarted from
+       PHASE about every 20,000 symbols, at 15.7 to 16.1 dB (64-QAM, 2 to
+       5% of the symbol rate left at the slicer) and 19.9 to 20.2 dB
+       (128-QAM, 0 to 11%). No lock time, MER or fallback is judged.
+   * - ``test-tb-lockdet``
+     - fails
+     - Only on the EQ_DD false-lock count, which has no stated rate (13
+       rises that fell before LOCK.TS in 31 acquisitions). EQ_DD falls
+       while locked: 0 in 187.5 verdicts against 10^-9, which bounds the
+       rate only at 1.6 x 10^-2 (95%). No timing rise came too early to
+       judge. The timing and carrier counts are as before.
+   * - ``test-tb-lockdet-011``
+     - fails
+     - Only on the EQ_DD false-lock count (9 in 28 acquisitions, no stated
+       rate). EQ_DD falls while locked: 0 in 177.1 verdicts. No timing
+       rise came too early to judge.
 
 The two probes, analysed:
 
@@ -1650,7 +1674,8 @@ The two probes, analysed:
   decoder has finished it. Through the dips of ``test-tb-probe-dip`` and
   ``-2``, 427 packets with corrections left the model, and the design's
   snapshot reached the model's count at most 778 cycles later (the slowest
-  case per channel and dip took 494 to 778 cycles).
+  case of each channel and dip with a corrected packet took 491 to 778
+  cycles, over 47 such cases).
   In that gap 6,837 snapshots read the design below the model. At every
   quiet point, 5,000 cycles after a packet, all 48 comparisons were equal.
   The sequencer runs compare only at such a point, so they are not
