@@ -1569,6 +1569,11 @@ acquisition probe now carries the equalizer's hold flag with each decision.
        lock event after the forced fallback.
      - at most 5,300,000 cycles
 
+The transmitter now takes up to eight level steps per channel. With four,
+it dropped the third dip of the dip run without notice (that dip showed
+no held decision and no symbol error), and the dip run now fails when it
+needs more steps than the transmitter takes.
+
 The lock-detector runs now judge EQ_DD falls while locked against the
 equalizer note's false-unlock rate (below 10^-9 per verdict) and fail a
 LOCK.TIMING rise that came before the timing truth spanned one verdict
@@ -1579,7 +1584,9 @@ Results of the probe and audit runs
 -----------------------------------
 
 Every target was run once on the RTL of main 5ef3304, two at a time on a
-machine shared with seven other simulations.
+machine shared with seven other simulations, and ``test-tb-closed`` passed
+again with the hold flag in the acquisition probe. Two targets were also
+run on the level-step branch, with the file list pointed at its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1609,12 +1616,23 @@ machine shared with seven other simulations.
      - pass
      - 24 dips, no lock event and no uncorrectable packet, counters equal
        the model at all 24 quiet points.
+   * - ``test-tb-probe-dip`` on the level-step branch (789d2ab, with the
+       slicer amplitude restore)
+     - pass
+     - 24 dips, no lock event, 3 uncorrectable packets in all and at most
+       2 in one dip. Channel 4's 1,000-symbol dip has 55 symbol errors and
+       no uncorrectable packet. One run, one seed.
    * - ``test-tb-probe-mer-mode``
      - fails
      - CMA to HOLD and HOLD to CMA post 512 and 508 decisions after the
        write, so the old window runs on across the change. The four
        changes to or from LMS post after 1,036 to 1,038 decisions, and the
        two channels without a change after 512.
+   * - ``test-tb-probe-mer-mode`` on the level-step branch (789d2ab, the
+       unit takes the whole equalizer mode)
+     - pass
+     - Every one of the six changes posts after 1,036 to 1,038 decisions,
+       and the two channels without a change after 512.
    * - ``test-tb-pullin-odd`` to ``-4``
      - fail
      - 32 acquisitions over four seeds. 32-QAM: 16 of 16 locked within
