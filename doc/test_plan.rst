@@ -1698,3 +1698,22 @@ The two probes, analysed:
   quiet point, 5,000 cycles after a packet, all 48 comparisons were equal.
   The sequencer runs compare only at such a point, so they are not
   affected, but a read at any other time will show the probe's figure.
+
+Limits of these runs:
+
+- The MER probe accepts a post when any window ending between the two
+  reads around it gives the register's value exactly, which is 10 to 16
+  candidate ends at 1.74 MBaud. A register value off by less than the
+  error of one decision could still find a match, so the check catches a
+  window that covers other symbols or a wrong sum, not an error of a few
+  LSBs. Only 6 of its 16 channels delivered a packet, so 48 posts were
+  compared.
+- The mode-change run makes one change of each kind on one seed with the
+  loops open. A change of LOCK.EQ_DD with OVERRIDE clear is still not
+  aimed at.
+- The dip run covers three dip lengths on two seeds at 6.92 MBaud and
+  -12 dBFS. The counter lag is read every 20 cycles, so it is known to
+  within about 30 cycles.
+- The probe's own 128-QAM event was not seen again. Its analysis rests on
+  the constant-modulus figure at the slicer and on the register's exact
+  match, not on a rerun of that acquisition.
