@@ -1616,12 +1616,12 @@ run on the level-step branch, with the file list pointed at its RTL.
      - pass
      - 24 dips, no lock event and no uncorrectable packet, counters equal
        the model at all 24 quiet points.
-   * - ``test-tb-probe-dip`` on the level-step branch (789d2ab, with the
-       slicer amplitude restore)
+   * - ``test-tb-probe-dip``, ``-2`` on the level-step branch (789d2ab,
+       with the slicer amplitude restore)
      - pass
-     - 24 dips, no lock event, 3 uncorrectable packets in all and at most
-       2 in one dip. Channel 4's 1,000-symbol dip has 55 symbol errors and
-       no uncorrectable packet. One run, one seed.
+     - 48 dips, no lock event, 3 uncorrectable packets in all and at most
+       2 in one dip. Channel 4's 1,000-symbol dip on seed 3700 has 55
+       symbol errors and no uncorrectable packet.
    * - ``test-tb-probe-mer-mode``
      - fails
      - CMA to HOLD and HOLD to CMA post 512 and 508 decisions after the
