@@ -1585,8 +1585,10 @@ Results of the probe and audit runs
 
 Every target was run once on the RTL of main 5ef3304, two at a time on a
 machine shared with seven other simulations, and ``test-tb-closed`` passed
-again with the hold flag in the acquisition probe. Two targets were also
-run on the level-step branch, with the file list pointed at its RTL.
+again with the hold flag in the acquisition probe. ``test-tb-echo``,
+``test-tb-pullin-odd`` and ``-2`` were run again with the new judgement and
+fail only as the known-issues list says. Three targets were also run on the
+level-step branch, with the file list pointed at its RTL.
 
 .. list-table::
    :header-rows: 1
