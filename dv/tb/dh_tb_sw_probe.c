@@ -22,7 +22,6 @@ typedef struct {
   double worst_db;
   double register_db[PROBE_POSTS];
   long post_end[PROBE_POSTS]; /* decision index that ends each matched window, -1 unmatched */
-  unsigned post_info[PROBE_POSTS];
   unsigned lock_at_packet;
   int blocks; /* blocks of the span measured, taken while the ring still holds them */
   double block_db[PROBE_SPAN / PROBE_BLOCK];
@@ -81,7 +80,6 @@ static void probe_mer_post(int chan, unsigned info, int read_cycle) {
   if (n < PROBE_POSTS) {
     t->register_db[n] = reg_db;
     t->post_end[n] = matched_end >= 0 ? matched_end : best_end;
-    t->post_info[n] = info;
   }
   printf("channel %d: post %d MER_INFO 0x%06x, register %.2f dB, testbench %.2f dB over the closest window ending "
          "%ld decisions after the first packet, %s\n",
