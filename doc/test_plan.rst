@@ -1503,3 +1503,224 @@ Not covered by these runs:
   checked, nor the saturation value of MER.
 - A capture of the AGC output does not exist, and SOURCE is checked only as
   reading zero.
+
+Probe and audit runs
+--------------------
+
+These runs (``dv/tb/dh_tb_sw_probe.c``, targets in ``dv/tb/probe.mk``)
+follow up two probes that were seen once and not analysed, check the MER
+window at every kind of equalizer mode change, and add the seeds and
+orders that the acquisition, AGC-step and echo conditions ask for. The
+acquisition probe now carries the equalizer's hold flag with each decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Target
+     - Checks
+     - Length
+   * - ``test-tb-probe-mer-odd``, ``-2``
+     - Eight 128-QAM channels at 1.74 MBaud (D = 2), two at each corner of
+       +-4,000 ppm and +-12%, seeds 1 and 2, blind start. From each
+       channel's first packet, 8 register windows (N = 10) are followed.
+       MER must equal the testbench's sum over some run of 1,024 unheld
+       decisions that ends between the two MER_INFO reads around the post,
+       divided by 256 and rounded down (register map, MER), which is an
+       exact check. The slicer figure over the 4,096 decisions after the
+       first packet and its four blocks of 1,024, and LOCK at the first
+       packet, are printed beside the posts. A channel that delivers no
+       packet is printed and not judged.
+     - at most 12,150,000 cycles
+   * - ``test-tb-probe-dip``, ``-2``
+     - The eight channels of ``test-tb-agc-step`` (16- and 256-QAM, linear
+       and decision feedback) at -12 dBFS, transmitter seeds 3700 and 3750.
+       Once locked, every channel dips by 20 dB and comes back three times:
+       for 16 input samples, 100 symbols and 1,000 symbols, 12,000 symbols
+       apart. Through each dip, every change of the model's corrected bytes
+       or bits is followed by a SNAPSHOT of the channel every 20 cycles
+       until CNT_CORR_BYTES and CNT_CORR_BITS equal the model, and the lag
+       is printed. After each dip the counters are compared with the model
+       at a quiet point as in every sequencer run (CNT_CORR_BYTES,
+       CNT_CORR_BITS and CNT_UNCORR_PKTS equal, CNT_PKTS_SENT and
+       CNT_RING_DROPS against the sink). A dip is two 20 dB steps, so it
+       may raise no lock event and cost at most 8 uncorrectable packets.
+     - at most 6,800,000 cycles
+   * - ``test-tb-probe-mer-mode``
+     - Eight 256-QAM channels at 6.92 MBaud with the loops open, OVERRIDE
+       set and MER_WINDOW = 10. Half a window after a post, one write of
+       LOOPCTL.EQ_MODE per channel: CMA to HOLD, HOLD to CMA, CMA to LMS,
+       LMS to HOLD, HOLD to LMS, LMS to CMA, HOLD to 3 (no change) and no
+       write. A window never spans a change of equalizer mode (register
+       map, MER), so after each real change the next post must close a
+       window of 1,024 decisions from the change, within 1,000 to 1,056
+       decisions of the write (the guard of 8 and the poll of 200 cycles
+       included), with MER_INFO.EQ_DD set only after a change to LMS.
+       Without a change it must close the old window, within 1,000.
+     - at most 1,000,000 cycles
+   * - ``test-tb-pullin-odd-3``, ``-4``
+     - ``test-tb-pullin-odd`` on seeds 3 and 4. The cross-order runs now
+       also fail a channel that has an automatic restart, since every 32-
+       and 128-QAM channel must lock within 50,000 symbols without one.
+     - at most 12,150,000 cycles
+   * - ``test-tb-agc-step-3``, ``-4``
+     - ``test-tb-agc-step`` on transmitter seeds 3600 and 3650
+     - at most 6,800,000 cycles
+   * - ``test-tb-echo-64``, ``test-tb-echo-128``
+     - ``test-tb-echo`` on 64- and 128-QAM, with the same profiles, cases
+       and 30 dB floors (the equalizer note states its echo figures at
+       256-QAM only). The echo runs now also fail a LOCK.TS later than
+       50,000 symbols from the start (they still wait 60,000) and a carrier
+       lock event after the forced fallback.
+     - at most 5,300,000 cycles
+
+The transmitter now takes up to eight level steps per channel. With four,
+it dropped the third dip of the dip run without notice (that dip showed
+no held decision and no symbol error), and the dip run now fails when it
+needs more steps than the transmitter takes.
+
+The lock-detector runs now judge EQ_DD falls while locked against the
+equalizer note's false-unlock rate (below 10^-9 per verdict) and fail a
+LOCK.TIMING rise that came before the timing truth spanned one verdict
+interval. The EQ_DD false-lock count still fails, because the note states
+no rate for it.
+
+Results of the probe and audit runs
+-----------------------------------
+
+Every target was run once on the RTL of main 5ef3304, two at a time on a
+machine shared with seven other simulations, and ``test-tb-closed`` passed
+again with the hold flag in the acquisition probe. ``test-tb-echo``,
+``test-tb-pullin-odd`` and ``-2`` were run again with the new judgement and
+fail only as the known-issues list says. Three targets were also run on the
+level-step branch, with the file list pointed at its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-probe-mer-odd``, ``-2``
+     - pass
+     - 48 posts on 6 channels, every one equal to the testbench's sum over
+       a window of 1,024 decisions (within 0.001 dB), no decision held.
+       Only 6 of the 16 acquisitions delivered a packet: the other 10 were
+       restarted from PHASE without EQ_DD (21 automatic restarts), and the
+       slicer MER logged in PHASE without EQ_DD was 20.0 to 20.7 dB at all
+       31 such events.
+   * - ``test-tb-probe-dip``
+     - fails
+     - The counters equal the model at all 24 quiet points, but the
+       1,000-symbol dip drops frame and transport-stream lock on channel 4
+       (256-QAM, linear) with 418 symbol errors, 3 uncorrectable packets
+       and 11 packets lost in the deinterleaver (CNT_DEINT_LOST 11, model
+       11), which the scoreboard also reports as a gap. The other 23 dips
+       keep every lock with at most 4 uncorrectable packets. Seen twice on
+       this seed.
+   * - ``test-tb-probe-dip-2``
+     - pass
+     - 24 dips, no lock event and no uncorrectable packet, counters equal
+       the model at all 24 quiet points.
+   * - ``test-tb-probe-dip``, ``-2`` on the level-step branch (789d2ab,
+       with the slicer amplitude restore)
+     - pass
+     - 48 dips, no lock event, 3 uncorrectable packets in all and at most
+       2 in one dip. Channel 4's 1,000-symbol dip on seed 3700 has 55
+       symbol errors and no uncorrectable packet.
+   * - ``test-tb-probe-mer-mode``
+     - fails
+     - CMA to HOLD and HOLD to CMA post 512 and 508 decisions after the
+       write, so the old window runs on across the change. The four
+       changes to or from LMS post after 1,036 to 1,038 decisions, and the
+       two channels without a change after 512.
+   * - ``test-tb-probe-mer-mode`` on the level-step branch (789d2ab, the
+       unit takes the whole equalizer mode)
+     - pass
+     - Every one of the six changes posts after 1,036 to 1,038 decisions,
+       and the two channels without a change after 512.
+   * - ``test-tb-pullin-odd`` to ``-4``
+     - fail
+     - 32 acquisitions over four seeds. 32-QAM: 16 of 16 locked within
+       50,000 symbols, 13 without a restart. 128-QAM: 11 of 16 locked
+       within 50,000 symbols, 6 without a restart, and 5 delivered no
+       packet in time. So 19 of 32 meet the cross-order condition. Every
+       MER register window equalled the testbench's figure within 0.1 dB.
+   * - ``test-tb-agc-step-3``, ``-4``
+     - pass
+     - 64 steps (32 up, 32 down), no lock event and no uncorrectable
+       packet, at most 45 symbol errors after a step up and 38 after a step
+       down. With ``test-tb-agc-step`` and ``-2`` the four seeds give 126
+       of 128 steps within the rule.
+   * - ``test-tb-echo-64``, ``test-tb-echo-128``
+     - fail
+     - As at 256-QAM, no channel reaches EQ_DD: each is restarted from
+       PHASE about every 20,000 symbols, at 15.7 to 16.1 dB (64-QAM, 2 to
+       5% of the symbol rate left at the slicer) and 19.9 to 20.2 dB
+       (128-QAM, 0 to 11%). No lock time, MER or fallback is judged.
+   * - ``test-tb-lockdet``
+     - fails
+     - Only on the EQ_DD false-lock count, which has no stated rate (13
+       rises that fell before LOCK.TS in 31 acquisitions). EQ_DD falls
+       while locked: 0 in 187.5 verdicts against 10^-9, which bounds the
+       rate only at 1.6 x 10^-2 (95%). No timing rise came too early to
+       judge. The timing and carrier counts are as before.
+   * - ``test-tb-lockdet-011``
+     - fails
+     - Only on the EQ_DD false-lock count (9 in 28 acquisitions, no stated
+       rate). EQ_DD falls while locked: 0 in 177.1 verdicts. No timing
+       rise came too early to judge.
+
+The two probes, analysed:
+
+- 128-QAM at 1.74 MBaud, 20.1 dB at the slicer against 38.5 dB in the MER
+  register. This is a false alarm: the two figures cover different
+  symbols. The acquisition runs take the slicer figure over the 4,096
+  decisions after the first packet, in whatever equalizer mode, and the
+  register figure from a later window that must have MER_INFO.EQ_DD set.
+  In ``test-tb-probe-mer-odd`` the slicer MER of a 128-QAM channel in PHASE
+  without EQ_DD was 20.0 to 20.7 dB at all 31 such events, the probe's
+  figure, so the probe's span lay mostly in constant modulus. That is
+  possible after the first packet because the sequencer lets a channel that
+  reaches frame lock before EQ_DD go to TRACK, and because EQ_DD falls once
+  after its first rise in about a third of the acquisitions (equalizer
+  note). The register was exact against the testbench over its own window
+  at all 48 posts compared, and within 0.1 dB at every channel of the four
+  cross-order seeds. The acquisition runs did sum the last 2^N decisions
+  without regard to the hold flag, and they now leave held decisions out
+  as the register does; no acquisition run held a decision, so no figure
+  moved. None of the 33 cross-order channels that locked in these runs
+  showed the probe's low slicer figure after its first packet, so the
+  event itself was not seen again.
+- CNT_CORR_BITS and CNT_CORR_BYTES below the model in a level-dip run.
+  Also a false alarm, of timing. The model counts a packet's corrections as
+  its last byte leaves the deinterleaver, and the design after the shared
+  decoder has finished it. Through the dips of ``test-tb-probe-dip`` and
+  ``-2``, 427 packets with corrections left the model, and the design's
+  snapshot reached the model's count at most 778 cycles later (the slowest
+  case of each channel and dip with a corrected packet took 491 to 778
+  cycles, over 47 such cases).
+  In that gap 6,837 snapshots read the design below the model. At every
+  quiet point, 5,000 cycles after a packet, all 48 comparisons were equal.
+  The sequencer runs compare only at such a point, so they are not
+  affected, but a read at any other time will show the probe's figure.
+
+Limits of these runs:
+
+- The MER probe accepts a post when any window ending between the two
+  reads around it gives the register's value exactly, which is 10 to 16
+  candidate ends at 1.74 MBaud. A register value off by less than the
+  error of one decision could still find a match, so the check catches a
+  window that covers other symbols or a wrong sum, not an error of a few
+  LSBs. Only 6 of its 16 channels delivered a packet, so 48 posts were
+  compared.
+- The mode-change run makes one change of each kind on one seed with the
+  loops open. A change of LOCK.EQ_DD with OVERRIDE clear is still not
+  aimed at.
+- The dip run covers three dip lengths on two seeds at 6.92 MBaud and
+  -12 dBFS. The counter lag is read every 20 cycles, so it is known to
+  within about 30 cycles.
+- The probe's own 128-QAM event was not seen again. Its analysis rests on
+  the constant-modulus figure at the slicer and on the register's exact
+  match, not on a rerun of that acquisition.

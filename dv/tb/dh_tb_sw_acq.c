@@ -42,6 +42,8 @@ typedef struct {
   long decisions_total;
   double error_ring[ACQ_ERROR_RING]; /* squared decision error of the latest decisions, for the MER register */
   int cycle_ring[ACQ_ERROR_RING];
+  char hold_ring[ACQ_ERROR_RING]; /* the equalizer's level-step hold flag */
+  long held;
   double leak_signal, leak_error; /* decision-directed MER of the last ACQ_LEAK_SYMBOLS or so, for the event log */
   double slip_base; /* symbols gained (positive) or lost since the epoch began, at its first decision */
   double slip_peak; /* the largest since the last poll */
@@ -78,8 +80,8 @@ static void acq_probe_clear(int chan) {
   acq_probe[chan].sym_epoch = -1;
 }
 
-void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int skips, int inputs,
-                     int cycle) {
+void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int hold, int skips,
+                     int inputs, int cycle) {
   acq_probe_t *p = &acq_probe[chan];
   if (epoch != p->epoch) {
     p->epoch = epoch;
@@ -90,6 +92,8 @@ void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, 
   double ring_re = 512.0 * re - slicer_re, ring_im = 512.0 * im - slicer_im;
   p->error_ring[p->decisions_total % ACQ_ERROR_RING] = ring_re * ring_re + ring_im * ring_im;
   p->cycle_ring[p->decisions_total % ACQ_ERROR_RING] = cycle;
+  p->hold_ring[p->decisions_total % ACQ_ERROR_RING] = (char)(hold != 0);
+  p->held += hold != 0;
   p->decisions_total++;
   double lr = 512.0 * re, li = 512.0 * im, lre = slicer_re - lr, lie = slicer_im - li;
   p->leak_signal += (lr * lr + li * li - p->leak_signal) / ACQ_LEAK_SYMBOLS;
@@ -666,8 +670,14 @@ static double acq_mer_register(int chan, unsigned *info, double *testbench_db) {
   while (last >= 0 && p->decisions_total - last < ACQ_ERROR_RING - window &&
          p->cycle_ring[last % ACQ_ERROR_RING] > boundary)
     last--;
+
+  /* held decisions neither add to the window nor count toward its length */
   double sum = 0;
-  for (long k = last - window + 1; k <= last; k++) sum += p->error_ring[k % ACQ_ERROR_RING];
+  for (long k = last, taken = 0; k >= 0 && taken < window && p->decisions_total - k < ACQ_ERROR_RING; k--) {
+    if (p->hold_ring[k % ACQ_ERROR_RING]) continue;
+    sum += p->error_ring[k % ACQ_ERROR_RING];
+    taken++;
+  }
   double reference = acq_mer_reference(acq_chan[chan].plan->order) * window, own = floor(sum / 256);
   if (own > 0) *testbench_db = 10 * log10(reference / own);
   return 10 * log10(reference / value);
@@ -840,7 +850,13 @@ static void test_acq_pullin(long cycles, int set) {
     acq_start(c, &plans[set][c], acq_seed_base(5300 + 100 * (uint64_t)set) + (uint64_t)c);
   }
   acq_settle(0xFF, end, -1);
-  for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, ACQ_MER_MIN_DB);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    acq_check_channel(c, ACQ_MER_MIN_DB);
+    /* 32- and 128-QAM must lock from the software start, not after a restart */
+    if (set == 1)
+      SW_CHECK(acq_probe[c].restarts == 1, "channel %d: %d automatic restarts, a cross order must lock without one",
+               c, acq_probe[c].restarts - 1);
+  }
 }
 
 /* A 90-degree slip of the transmitted carrier on two locked 256-QAM
@@ -1297,13 +1313,13 @@ static void test_acq_limit(long cycles) {
 
 /* Stated rates, from the False verdicts sections of the interpolator note
    (timing) and the derotator note (carrier), -1 where the specification
-   states none. The equalizer note states none. */
+   states none. The equalizer note states no false-lock rate. */
 #define ACQ_TIMING_FALSE_GOOD 0.023 /* slipping verdicts that read good, either roll-off */
 #define ACQ_TIMING_FALSE_ACQ 0.068 /* acquisitions with a false timing lock in FREQ, at most */
 #define ACQ_CARRIER_FALSE_LOCK 1e-9 /* per acquisition, a rise that falls again before LOCK.TS */
 #define ACQ_CARRIER_FALSE_UNLOCK 1e-9 /* per 2,048 symbols while locked */
 #define ACQ_EQ_FALSE_LOCK -1
-#define ACQ_EQ_FALSE_UNLOCK -1
+#define ACQ_EQ_FALSE_UNLOCK 1e-9 /* per verdict, equalizer note (Lock detector) */
 static double acq_rate_false_unlock(int loaded) { return loaded ? 9.1e-4 : 3.6e-6; }
 
 /* Chance of count or more events when mean are expected. */
@@ -1413,6 +1429,7 @@ static void test_acq_lockdet(long cycles, int loaded) {
          unlocked / ACQ_VERDICT_SYMBOLS, refell[1], refell[2], locked_slip);
   SW_CHECK(locked_slip <= ACQ_TRUTH_SLIP, "the timing truth gave %.1f symbols of slip on a locked channel", locked_slip);
   SW_CHECK(acquisitions >= 6, "only %d acquisitions reached LOCK.TS", acquisitions);
+  SW_CHECK(timing_unknown == 0, "%d timing rises came before the truth could judge them", timing_unknown);
   char what[96];
   snprintf(what, sizeof what, "rolloff %.2f timing false locks, slipping verdicts", rolloff);
   acq_judge_rate(what, slipping_rises, slipping / ACQ_VERDICT_SYMBOLS, "verdicts", ACQ_TIMING_FALSE_GOOD);
