@@ -122,6 +122,7 @@ long dh_ts_packet_index(const uint8_t pkt[DH_TS_BYTES]);
 int dh_tx_symbol(int chan, long k, int *re, int *im, int *bits);
 long dh_tx_symbol_count(int chan);
 double dh_tx_symbol_position(int chan); /* symbol index at the next sample */
+int dh_tx_slipped(int chan);             /* 1 once the 90-degree slip has begun */
 
 /* RECEIVER BACK END */
 typedef struct {

@@ -230,6 +230,11 @@ long dh_tx_symbol_count(int chan) { return tx[chan].symbol_count; }
 
 double dh_tx_symbol_position(int chan) { return tx[chan].position; }
 
+int dh_tx_slipped(int chan) {
+  const dh_tx_cfg_t *c = &tx[chan].cfg;
+  return tx[chan].active && c->slip_symbol >= 0 && tx[chan].position >= c->slip_symbol;
+}
+
 /* SET-UP */
 void dh_tx_defaults(dh_tx_cfg_t *cfg) {
   memset(cfg, 0, sizeof *cfg);
