@@ -13,6 +13,7 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 include $(wildcard $(ROOT)/dv/unit/*/unit.mk)
 include $(wildcard $(ROOT)/dv/tb/tb.mk)
+include $(ROOT)/dv/tb/cover.mk
 include $(ROOT)/dv/mutants/mutants.mk
 include $(ROOT)/formal/formal.mk
 
