@@ -435,7 +435,8 @@ Its gain wandered with each window and settled 1 to 2.7 % high.
 Cover points
 ------------
 
-The runs above reach these cases. None is collected as a covergroup yet.
+The runs above reach these cases. The cover groups of ``make coverage``
+(see Coverage below) count a part of them.
 
 - D of 1, 2 and 4, all five orders, built-in and loaded filter sets,
   spectral inversion, carrier words of both signs
@@ -1498,3 +1499,447 @@ Not covered by these runs:
   checked, nor the saturation value of MER.
 - A capture of the AGC output does not exist, and SOURCE is checked only as
   reading zero.
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so ``make coverage``
+builds the same testbench in Verilator 5.052 with ``--coverage-line`` and
+``--coverage-user``, runs a set of top-level runs and the unit benches,
+merges their counts with ``verilator_coverage --write`` into
+``build/coverage/merged.dat`` and reports them per unit with
+``dv/scripts/coverage_report.py``. Every point left at zero is written to
+``build/coverage/uncovered.txt``. The target fails on a build error, a run
+that fails or crashes, a missing or empty coverage file and a line of the
+coverage file that the script cannot parse. It does not fail on a figure
+below the goal.
+
+What Verilator counts
+~~~~~~~~~~~~~~~~~~~~~
+
+We read what ``--coverage-line`` records from the coverage file of a small
+probe module and of the design. Each point carries its file, line, column,
+a kind (``o``) and the source lines it stands for (``S``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Kind
+     - Point
+   * - ``block``
+     - every process and function body, with the lines of its own statements
+   * - ``if``, ``elsif``, ``else``
+     - each arm of an if that has an else, with the lines of the arm
+   * - ``if``, ``else`` (type ``branch``)
+     - an if without an else; the else point has no lines
+   * - ``case``
+     - each case item, ``default`` included
+   * - ``cond_then``, ``cond_else``
+     - the two sides of every ``?:`` operator
+
+The line figure of a unit is the share of the source lines named by any of
+its points that have a count above zero. The branch figure is the share of
+the decision outcomes (``if``, ``elsif``, ``else``, ``case``,
+``cond_then`` and ``cond_else`` points) above zero. Counts are merged over
+instances and over runs, so a line counts once however many channels or
+benches reach it.
+
+An arm that ends in a ``return`` (a saturation clamp such as
+``if (value > MAX) return MAX;``, or a case item in a function) always
+reads zero in this Verilator: on the probe every such arm read zero
+although the probe took each of them. The script lists these arms as not
+measured and leaves them out of both figures, rather than counting them as
+missed. The implicit else of such an if is counted normally.
+
+The figures leave out, by rule and without line numbers, so that edits to
+the RTL do not move them:
+
+- the testbench, the unit benches and the macro models (``rtl/ram/models``)
+- assertion code: each module from its ``// ASSERTIONS`` label to
+  ``endmodule``, and every ```ifndef SYNTHESIS`` region
+- code in a generate branch that no build elaborates, which has no points.
+  The top level runs at ``NUM_CHANNELS`` = 8. The unit benches add other
+  sizes of their own units (the scheduler and context store at 2 and 8, the
+  interpolator and equalizer at 2). A tile choice of the RAM wrappers that
+  no build makes is not counted.
+
+Runs
+~~~~
+
+The top-level runs reuse the simulator targets' tests, seeds and plusargs,
+with the same SRRC set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 14 14
+
+   * - Run (test)
+     - Reaches
+     - Cycles
+     - CPU time
+   * - los (``acq_los``)
+     - loss of signal on channel 3 with a retune staged, the sequencer's restart, wait and reacquisition while seven channels run
+     - 5,619,273
+     - 218 s
+   * - closed (``closed_loop``)
+     - blind acquisition from reset on eight 256-QAM channels at +4,000 ppm and +10% carrier offset
+     - 2,182,819
+     - 78 s
+   * - all (``all_channels``)
+     - eight channels on mixed plans end to end
+     - 1,843,518
+     - 74 s
+   * - credit
+     - output credit per channel
+     - 1,673,551
+     - 62 s
+   * - loss (``frame_loss``)
+     - loss of signal until frame lock falls, re-lock, missed sync bytes
+     - 1,559,701
+     - 52 s
+   * - one (``one_channel``)
+     - one channel end to end, packets with exactly 8 and 9 byte errors, a 90-degree carrier slip
+     - 1,160,546
+     - 47 s
+   * - step (``level_step``)
+     - 20 dB level steps
+     - 1,203,518
+     - 44 s
+   * - cadence
+     - the source within and far beyond the cadence bound
+     - 303,392
+     - 11 s
+   * - mode (``mode_change``)
+     - one channel retuned while seven carry 256-QAM
+     - 204,160
+     - 8 s
+   * - reset (``block_reset``)
+     - block reset in mid-traffic and every channel started again
+     - 186,744
+     - 7 s
+   * - trace
+     - stage traces on every channel
+     - 153,308
+     - 5 s
+   * - regs (``registers``)
+     - reset values and SNAPSHOT
+     - 33,997
+     - 2 s
+
+The unit benches run as in their own Verilator targets: ``tb_eq`` with
+settings 1 to 7 at two channels, ``tb_interp`` and ``tb_timing``,
+``tb_rs``, the four scheduler and context-store tops at two and eight
+channels, and ``tb_ctrl_count``. Together they add little to the top-level
+runs (the RAM wrappers at two channels, a few interpolator and counter
+branches).
+
+Four register runs cannot run in this build: ``regmap``, ``counters``,
+``capture`` and ``irq`` place APB accesses at exact clock edges or a fixed
+number of cycles after an event or a reset, which needs the event-driven
+simulator, and under Verilator they fail those checks by design of the
+testbench. What only they reach (the tuning registers' write decode and
+byte strobes, PSLVERR on unmapped offsets and refused table writes, the
+constellation capture) is therefore counted as not reached.
+
+The whole target took 19 min 33 s of wall time and 19 min of CPU time
+when we ran it with ``make -j2 coverage`` (``COV_BUILD_JOBS`` = 2) on the
+shared 8-core machine at a load of about 33. The top-level build took 541 s
+of that, the twelve runs 607 s of CPU time (the loss-of-signal run alone
+218 s) and the unit benches' builds most of the rest. We did not measure it
+on 8 free cores. There the top-level build and the loss-of-signal run,
+which depends on it, form the longest chain: by the CPU times above, about
+5 to 6 minutes with ``make -j8 coverage COV_BUILD_JOBS=8``, which is an
+estimate and not a measurement. The runs are listed longest first so that
+a parallel make starts them first.
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` on this build. The goal is 90% of lines and
+90% of branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 16 18 18 16
+
+   * - Unit (``rtl/``)
+     - Lines hit
+     - Line figure
+     - Branches hit
+     - Branch figure
+     - Arms not measured
+   * - agc
+     - 245/248
+     - 98.8%
+     - 96/98
+     - 98.0%
+     - 2
+   * - common
+     - 11/11
+     - 100.0%
+     - 2/2
+     - 100.0%
+     - 
+   * - ctrl
+     - 612/665
+     - 92.0%
+     - 221/265
+     - 83.4% (missed)
+     - 
+   * - ctx
+     - 79/79
+     - 100.0%
+     - 28/28
+     - 100.0%
+     - 
+   * - decim
+     - 198/198
+     - 100.0%
+     - 78/79
+     - 98.7%
+     - 
+   * - deint
+     - 113/113
+     - 100.0%
+     - 50/51
+     - 98.0%
+     - 
+   * - demap
+     - 61/61
+     - 100.0%
+     - 23/23
+     - 100.0%
+     - 
+   * - derot
+     - 225/229
+     - 98.3%
+     - 94/98
+     - 95.9%
+     - 16
+   * - eq
+     - 732/732
+     - 100.0%
+     - 291/292
+     - 99.7%
+     - 21
+   * - fsync
+     - 107/108
+     - 99.1%
+     - 53/55
+     - 96.4%
+     - 
+   * - gate
+     - 4/4
+     - 100.0%
+     - none
+     - 
+     - 
+   * - interp
+     - 470/472
+     - 99.6%
+     - 178/179
+     - 99.4%
+     - 6
+   * - meas
+     - 141/163
+     - 86.5% (missed)
+     - 51/62
+     - 82.3% (missed)
+     - 2
+   * - mf
+     - 119/119
+     - 100.0%
+     - 36/37
+     - 97.3%
+     - 2
+   * - out
+     - 72/72
+     - 100.0%
+     - 37/37
+     - 100.0%
+     - 
+   * - pktbuf
+     - 172/173
+     - 99.4%
+     - 88/89
+     - 98.9%
+     - 
+   * - ram
+     - 17/17
+     - 100.0%
+     - 12/12
+     - 100.0%
+     - 
+   * - rs
+     - 226/226
+     - 100.0%
+     - 102/103
+     - 99.0%
+     - 
+   * - sched
+     - 134/134
+     - 100.0%
+     - 42/42
+     - 100.0%
+     - 
+   * - all
+     - 3,738/3,824
+     - 97.8%
+     - 1,482/1,552
+     - 95.5%
+     - 49
+
+Both goals are met over the whole RTL and missed in two units. The control
+unit's branches and the measurement unit's lines and branches fall short
+because the four register runs that reach them need the event-driven
+simulator (see Runs). 59 points of assertion code are left out by the rule
+above.
+
+Cover groups
+~~~~~~~~~~~~
+
+``dv/tb/dh_tb_cover.sv`` is bound into ``dh_tb`` by the coverage build only,
+so the simulator's build is unchanged. It samples the top-level nets that
+the testbench already probes (``chan_enable``, ``chan_mode``,
+``chan_lock``, ``seq_state``, the sequencer's restart and loss-of-signal
+outputs, the RS decoder's result and the interpolator's tokens) and asks
+the transmitter model whether its carrier slip has begun. Verilator's
+``get_coverage()`` returns 0, so the script reads the bins from the
+coverage file.
+
+- ``cg_mode``: order (5) x D (3, the rate band) x filter set (built-in 0.15
+  or loaded) x spectral inversion x equalizer (linear or decision feedback),
+  sampled at each channel start and mode change, 120 crossed bins.
+- ``cg_seq``: the 17 state changes that the sequencer's next-state logic
+  can make, sampled on every change of a channel's state.
+- ``cg_corner``: a skip (an interpolator input without an interpolant) with
+  the timing lock set, and the same at an NCO step of 0.9 or more; a mode
+  change while the seven other channels run 256-QAM, and while they are also
+  in frame lock; a 90-degree carrier slip reaching a channel in frame lock,
+  and frame lock still held 100,000 cycles later; a packet with exactly
+  eight bytes corrected and an uncorrectable packet; a sequencer restart
+  for loss of signal, the wait for the power, and transport-stream lock
+  after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Bin
+     - Hits
+     - Run that hits it
+   * - skip with the timing lock set
+     - 288,730
+     - every run with the timing loop closed
+   * - skip at an NCO step of 0.9 or more
+     - 0
+     - none; ``test-tb-skip`` aims at it in the simulator
+   * - mode change while seven channels run 256-QAM
+     - 1
+     - mode
+   * - the same with the seven in frame lock
+     - 0
+     - none; ``test-tb-mode-load`` aims at it in the simulator
+   * - 90-degree slip on a channel in frame lock
+     - 1
+     - one
+   * - frame lock held 100,000 cycles after the slip
+     - 1
+     - one
+   * - exactly eight bytes corrected
+     - 1
+     - one
+   * - uncorrectable packet
+     - 3
+     - one, loss
+   * - restart for loss of signal
+     - 1
+     - los
+   * - wait for the power to return
+     - 1
+     - los
+   * - transport-stream lock after that restart
+     - 1
+     - los
+
+Sequencer steps hit: IDLE to AGC 98, AGC to FREQ 18, FREQ to PHASE 15,
+PHASE to FRAME 15, FRAME to TRACK 15, FREQ to TRACK 2, AGC to IDLE 1, FREQ to
+AGC 1 and TRACK to AGC 1, so 9 of the 17. Never hit: AGC to TRACK, PHASE to
+TRACK, PHASE to AGC (a restart at the PHASE limit), FRAME to AGC, and FREQ,
+PHASE, FRAME or TRACK to IDLE (a channel disabled there).
+
+Modes: every order, D and filter set and both inversions are sampled, but
+no top-level run in the set starts a channel with decision feedback, so
+both ``dfe`` bins stay at zero (``tb_eq`` runs it at the unit level, outside
+the cover groups). Of the 120 crossed bins 10 are hit, all linear:
+16-, 32- and 128-QAM (inverted) at D = 1 with the built-in set, 64-QAM at
+D = 1 and 2 and loaded and inverted at D = 2, and 256-QAM at D = 1, 2 and 4
+and loaded at D = 1. ``build/coverage/report.txt`` names the other 110.
+In all, 41 of the 162 bins are hit.
+
+Regions not covered
+~~~~~~~~~~~~~~~~~~~
+
+Every point at zero is in ``build/coverage/uncovered.txt``. We looked up
+each branch point below in the source. Where the table gives no design
+reason, the point is reachable as far as we read, and these runs do not
+reach it. None of them is left out of the figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Region
+     - Reason
+   * - ``ctrl/dh_ctrl_regs.sv``: writes to the tuning registers (timing,
+       carrier and phase gains, EQ_STEP, EQ_THRESH, LOS_THRESH, MER_WINDOW,
+       PHASE_OFFLOAD, LOS_MARGIN), byte strobes of AGC, FSYNC, CREDIT and
+       LOOPCTL, CTRL with START clear or an invalid mode
+     - not reached: only ``test-tb-regmap`` writes them, and it needs the
+       event-driven simulator
+   * - ``ctrl/dh_ctrl.sv``: CAPTURE_CTRL and CAPTURE_STATUS decode, capture
+       reads while busy, unmapped offsets, a refused coefficient write
+     - not reached: ``test-tb-regmap`` and ``test-tb-capture`` only
+   * - ``ctrl/dh_ctrl.sv``: SNAPSHOT and CAPTURE_CTRL naming a channel that
+       does not exist
+     - a parameter value not built: every 3-bit channel number exists at
+       ``NUM_CHANNELS`` = 8 (``test-tb-regmap-two`` reaches it at 2 in the
+       simulator)
+   * - ``meas/dh_meas_capture.sv``: start, first entry, restart cut, entry
+       writes and completion
+     - not reached: ``test-tb-capture`` only
+   * - ``ctrl/dh_seq.sv``: AGC to TRACK on frame lock
+     - not reached yet: frame lock before the AGC step ends
+   * - ``agc/dh_agc.sv``: the reacquire step without a held jump, and the
+       update count at its limit
+     - not reached yet
+   * - ``decim/dh_decim.sv``: the second operand pair at the last pair
+       index outside phase 2
+     - not reached yet, not analysed further
+   * - ``deint/dh_deint.sv``: frame lock lost before the deinterleaver is
+       primed
+     - not reached yet
+   * - ``derot/dh_derot.sv``: the offload count at its limit, a swap in the
+       restart cycle, the offload frequency limits
+     - not reached yet
+   * - ``eq/dh_eq.sv``: the count of lines since the on-time sample at its
+       limit
+     - not reached yet
+   * - ``fsync/dh_fsync.sv``: a group index that fails its check in
+       GROUP_SET, FSYNC.HITS of 0
+     - not reached yet (HITS of 0 only through ``test-tb-regmap``)
+   * - ``interp/dh_ted.sv``: the loop step at its positive limit
+     - not reached yet
+   * - ``meas/dh_meas_mer.sv``: the accumulator at its limit
+     - not reached yet
+   * - ``mf/dh_mf.sv``: the slot cycle count held at its end
+     - not reached yet
+   * - ``pktbuf/dh_pktbuf.sv``: ``default`` of the fix state machine
+     - unreachable by design: the four states fill the two-bit state
+   * - ``rs/dh_rs_chien.sv``: the root count at its limit of 15
+     - unreachable by design: the error locator has degree 8 at most, so at
+       most 8 roots
+   * - 49 arms ending in a return (saturation clamps in agc, derot, eq,
+       interp, meas and mf, and the order tables of ``dh_derot_pkg``)
+     - not measured by Verilator, listed in ``uncovered.txt``
