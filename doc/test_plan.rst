@@ -1581,31 +1581,36 @@ with the same SRRC set.
    * - los (``acq_los``)
      - loss of signal on channel 3 with a retune staged, the sequencer's restart, wait and reacquisition while seven channels run
      - 5,619,273
-     - 218 s
+     - 223 s
+   * - lms (``stale_lms``)
+     - 128 restarts of channel 2 in LMS with decision feedback and the loops
+       closed, beside channel 6 cold-started on the same transmitter
+     - 2,380,843
+     - 99 s
    * - closed (``closed_loop``)
      - blind acquisition from reset on eight 256-QAM channels at +4,000 ppm and +10% carrier offset
      - 2,182,819
-     - 78 s
+     - 90 s
    * - all (``all_channels``)
      - eight channels on mixed plans end to end
      - 1,843,518
-     - 74 s
+     - 72 s
    * - credit
      - output credit per channel
      - 1,673,551
-     - 62 s
+     - 63 s
    * - loss (``frame_loss``)
      - loss of signal until frame lock falls, re-lock, missed sync bytes
      - 1,559,701
-     - 52 s
+     - 56 s
    * - one (``one_channel``)
      - one channel end to end, packets with exactly 8 and 9 byte errors, a 90-degree carrier slip
      - 1,160,546
-     - 47 s
+     - 40 s
    * - step (``level_step``)
      - 20 dB level steps
      - 1,203,518
-     - 44 s
+     - 46 s
    * - cadence
      - the source within and far beyond the cadence bound
      - 303,392
@@ -1613,7 +1618,7 @@ with the same SRRC set.
    * - mode (``mode_change``)
      - one channel retuned while seven carry 256-QAM
      - 204,160
-     - 8 s
+     - 9 s
    * - reset (``block_reset``)
      - block reset in mid-traffic and every channel started again
      - 186,744
@@ -1621,7 +1626,7 @@ with the same SRRC set.
    * - trace
      - stage traces on every channel
      - 153,308
-     - 5 s
+     - 8 s
    * - regs (``registers``)
      - reset values and SNAPSHOT
      - 33,997
@@ -1642,16 +1647,16 @@ testbench. What only they reach (the tuning registers' write decode and
 byte strobes, PSLVERR on unmapped offsets and refused table writes, the
 constellation capture) is therefore counted as not reached.
 
-The whole target took 19 min 33 s of wall time and 19 min of CPU time
-when we ran it with ``make -j2 coverage`` (``COV_BUILD_JOBS`` = 2) on the
-shared 8-core machine at a load of about 33. The top-level build took 541 s
-of that, the twelve runs 607 s of CPU time (the loss-of-signal run alone
-218 s) and the unit benches' builds most of the rest. We did not measure it
-on 8 free cores. There the top-level build and the loss-of-signal run,
-which depends on it, form the longest chain: by the CPU times above, about
-5 to 6 minutes with ``make -j8 coverage COV_BUILD_JOBS=8``, which is an
-estimate and not a measurement. The runs are listed longest first so that
-a parallel make starts them first.
+The whole target took 16 min 33 s of wall time and 21 min of CPU time
+when we ran it from a clean build folder with ``make -j2 coverage``
+(``COV_BUILD_JOBS`` = 2) on the shared 8-core machine at a load of 15 to
+25. The top-level build took 333 s of that, the thirteen runs 725 s of CPU
+time (the loss-of-signal run alone 223 s), and the builds the rest. We did not measure it on 8 free cores. There the
+top-level build and the loss-of-signal run, which depends on it, form the
+longest chain, and by the CPU times above it should take about 5 to 6
+minutes with ``make -j8 coverage COV_BUILD_JOBS=8``. That is an estimate,
+not a measurement. The runs are listed longest first so that a parallel
+make starts them first.
 
 Results
 ~~~~~~~
@@ -1714,8 +1719,8 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
    * - derot
      - 225/229
      - 98.3%
-     - 94/98
-     - 95.9%
+     - 95/98
+     - 96.9%
      - 16
    * - eq
      - 732/732
@@ -1774,8 +1779,8 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
    * - rs
      - 226/226
      - 100.0%
-     - 102/103
-     - 99.0%
+     - 103/103
+     - 100.0%
      - 
    * - sched
      - 134/134
@@ -1786,8 +1791,8 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
    * - all
      - 3,738/3,824
      - 97.8%
-     - 1,482/1,552
-     - 95.5%
+     - 1,484/1,552
+     - 95.6%
      - 49
 
 Both goals are met over the whole RTL and missed in two units. The control
@@ -1863,20 +1868,19 @@ coverage file.
      - 1
      - los
 
-Sequencer steps hit: IDLE to AGC 98, AGC to FREQ 18, FREQ to PHASE 15,
+Sequencer steps hit: IDLE to AGC 106, AGC to FREQ 18, FREQ to PHASE 15,
 PHASE to FRAME 15, FRAME to TRACK 15, FREQ to TRACK 2, AGC to IDLE 1, FREQ to
 AGC 1 and TRACK to AGC 1, so 9 of the 17. Never hit: AGC to TRACK, PHASE to
 TRACK, PHASE to AGC (a restart at the PHASE limit), FRAME to AGC, and FREQ,
 PHASE, FRAME or TRACK to IDLE (a channel disabled there).
 
-Modes: every order, D and filter set and both inversions are sampled, but
-no top-level run in the set starts a channel with decision feedback, so
-both ``dfe`` bins stay at zero (``tb_eq`` runs it at the unit level, outside
-the cover groups). Of the 120 crossed bins 10 are hit, all linear:
-16-, 32- and 128-QAM (inverted) at D = 1 with the built-in set, 64-QAM at
-D = 1 and 2 and loaded and inverted at D = 2, and 256-QAM at D = 1, 2 and 4
-and loaded at D = 1. ``build/coverage/report.txt`` names the other 110.
-In all, 41 of the 162 bins are hit.
+Modes: every order, D, filter set, inversion and equalizer mode is
+sampled, but only one run (lms) starts channels with decision feedback. Of
+the 120 crossed bins 11 are hit: 16-, 32- and 128-QAM (inverted) at D = 1
+with the built-in set, 64-QAM at D = 1 (linear and decision feedback) and
+D = 2, loaded and inverted at D = 2, and 256-QAM at D = 1, 2 and 4 and
+loaded at D = 1. ``build/coverage/report.txt`` names the other 109. In all,
+43 of the 162 bins are hit.
 
 Regions not covered
 ~~~~~~~~~~~~~~~~~~~
@@ -1920,8 +1924,8 @@ reach it. None of them is left out of the figures.
    * - ``deint/dh_deint.sv``: frame lock lost before the deinterleaver is
        primed
      - not reached yet
-   * - ``derot/dh_derot.sv``: the offload count at its limit, a swap in the
-       restart cycle, the offload frequency limits
+   * - ``derot/dh_derot.sv``: the offload count at its limit and the
+       offload frequency limits
      - not reached yet
    * - ``eq/dh_eq.sv``: the count of lines since the on-time sample at its
        limit
@@ -1937,9 +1941,6 @@ reach it. None of them is left out of the figures.
      - not reached yet
    * - ``pktbuf/dh_pktbuf.sv``: ``default`` of the fix state machine
      - unreachable by design: the four states fill the two-bit state
-   * - ``rs/dh_rs_chien.sv``: the root count at its limit of 15
-     - unreachable by design: the error locator has degree 8 at most, so at
-       most 8 roots
    * - 49 arms ending in a return (saturation clamps in agc, derot, eq,
        interp, meas and mf, and the order tables of ``dh_derot_pkg``)
      - not measured by Verilator, listed in ``uncovered.txt``
