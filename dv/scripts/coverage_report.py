@@ -44,12 +44,10 @@ def parse(path):
     return points
 
 
-def excluded_lines(source):
+def excluded_lines(body):
     """Lines of assertion code: each ASSERTIONS section to its endmodule, and
     every `ifndef SYNTHESIS region."""
     lines = set()
-    with open(source, encoding="utf-8") as text:
-        body = text.read().split("\n")
     in_asserts = False
     depth = 0
     for number, line in enumerate(body, 1):
@@ -115,8 +113,8 @@ def main():
             if relative not in excluded:
                 if not os.path.isfile(source):
                     fail(f"coverage point in {relative}, which is not in {args.root}/rtl")
-                excluded[relative] = excluded_lines(source)
                 texts[relative] = source_lines(source)
+                excluded[relative] = excluded_lines(texts[relative])
             lineno = int(fields["l"])
             if lineno in excluded[relative]:
                 excluded_points += 1
