@@ -993,8 +993,8 @@ that start at the sample being drawn.
        DEINT_LOST), LOCK.TS must hold, and at most 4 packets may be
        uncorrectable in the 12,000 symbols (AGC note). Symbol errors, held
        decisions, their errors and the MER of unheld decisions are printed
-       for every step. ``test-tb-agc-step-2`` runs the same on other
-       transmitter seeds.
+       for every step. ``test-tb-agc-step-2``, ``-3`` and ``-4`` run the
+       same on other transmitter seeds.
      - at most 6,800,000 cycles each
    * - ``test-tb-echo``
      - 256-QAM at 6.92 MBaud, +500 ppm, 2% carrier offset, eight channels.
@@ -1148,6 +1148,20 @@ Results of the signal-path runs
        and the equalizer 55d3788 were merged this run passed all 32 steps
        with no uncorrectable packet; which change moved it is not
        isolated. The AGC trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-3``
+     - pass
+     - All eight channels held LOCK.TS after 7,233 to 17,749 symbols. All
+       32 steps kept every lock with no uncorrectable packet, at most 43
+       symbol errors after a step up and 39 after a step down, and 71 to
+       81 held decisions per step. The AGC trace was bit-exact on every
+       channel.
+   * - ``test-tb-agc-step-4``
+     - pass
+     - All eight channels held LOCK.TS after 13,742 to 17,752 symbols. All
+       32 steps kept every lock with no uncorrectable packet, at most 38
+       symbol errors after a step up and 40 after a step down, and 71 to
+       81 held decisions per step. The AGC trace was bit-exact on every
+       channel.
    * - ``test-tb-ser-closed-64``
      - pass
      - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.

@@ -702,7 +702,7 @@ static void path_check_events(int chan, const char *when) {
    raised and LOCK.TS must hold, and the AGC note allows at most
    AGC_STEP_FLAGGED_MAX uncorrectable packets in the AGC_STEP_SYMBOLS after
    it. Symbol errors, held decisions and the MER of unheld decisions are
-   printed for every step. The two runs differ in their transmitter seeds
+   printed for every step. The four runs differ in their transmitter seeds
    only. */
 #define AGC_STEP_SYMBOLS 12000
 #define AGC_STEPS 4              /* per channel, at most the transmitter's DH_MAX_STEPS */
@@ -1283,6 +1283,10 @@ static int path_dispatch(const char *test, long cycles) {
     test_agc_step(cycles, 3400);
   else if (!strcmp(test, "agc_step_2"))
     test_agc_step(cycles, 3450);
+  else if (!strcmp(test, "agc_step_3"))
+    test_agc_step(cycles, 3600);
+  else if (!strcmp(test, "agc_step_4"))
+    test_agc_step(cycles, 3650);
   else if (!strcmp(test, "echo"))
     test_echo(cycles);
   else if (!strcmp(test, "ser_closed_64"))

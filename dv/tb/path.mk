@@ -1,11 +1,11 @@
 # Top-level runs of dh_tb_sw_path.c
 TOP_TESTS += test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-stale-lms test-tb-neighbour
-TOP_TESTS += test-tb-agc-step test-tb-agc-step-2 test-tb-echo
+TOP_TESTS += test-tb-agc-step test-tb-agc-step-2 test-tb-agc-step-3 test-tb-agc-step-4 test-tb-echo
 TOP_TESTS += test-tb-ser-closed-64 test-tb-ser-closed-256 test-tb-ser-edge-64 test-tb-ser-edge-256
 TOP_TESTS += test-tb-drift test-tb-mode-load test-tb-ratio-ends
 
 .PHONY: test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-stale-lms test-tb-neighbour
-.PHONY: test-tb-agc-step test-tb-agc-step-2 test-tb-echo
+.PHONY: test-tb-agc-step test-tb-agc-step-2 test-tb-agc-step-3 test-tb-agc-step-4 test-tb-echo
 .PHONY: test-tb-ser-closed test-tb-ser-edge
 .PHONY: test-tb-ser-closed-64 test-tb-ser-closed-256 test-tb-ser-edge-64 test-tb-ser-edge-256
 .PHONY: test-tb-drift test-tb-mode-load test-tb-mode-load-long test-tb-ratio-ends
@@ -50,6 +50,12 @@ test-tb-agc-step: $(TB_SRRC_SET)
 # The same on other transmitter seeds
 test-tb-agc-step-2: $(TB_SRRC_SET)
 	@$(call tb_run,agc_step_2,131,+test=agc_step_2 +cycles=6800000 $(PATH_ARGS))
+
+test-tb-agc-step-3: $(TB_SRRC_SET)
+	@$(call tb_run,agc_step_3,133,+test=agc_step_3 +cycles=6800000 $(PATH_ARGS))
+
+test-tb-agc-step-4: $(TB_SRRC_SET)
+	@$(call tb_run,agc_step_4,139,+test=agc_step_4 +cycles=6800000 $(PATH_ARGS))
 
 # Echo profiles within the forward taps' reach, and one beyond it that only
 # the feedback taps reach, linear and decision feedback from blind start;
