@@ -1375,7 +1375,8 @@ in a SNAPSHOT ending at T + 3.
        2^13 on the others. Channel 3 changes from 2^10 to 2^12 just after a
        window starts, and channel 7 is restarted by software in mid-run.
        Channel 0 is switched to LMS (LOOPCTL.EQ_MODE 2 with OVERRIDE) and
-       later back to held taps. At each switch the window in progress must
+       later back to held taps, and channel 4 at the same time to constant
+       modulus (EQ_MODE 1) and back. At each switch the window in progress must
        be discarded and the measurement note's guard applied: the
        decisions that leave the slicer from four cycles before the new mode
        reaches the unit (the cycle after the LOOPCTL write) on, the first 8
@@ -1474,7 +1475,10 @@ Results of the register and measurement runs
        noiseless, 29.81 to 29.89 against 29.70 to 29.86 dB at 30 dB Es/N0.
        On the build without the guard the run fails: the window after the
        switch to LMS restarts at the first guarded decision, 8 earlier
-       than the rule, and no decision is held.
+       than the rule, and no decision is held. With the whole equalizer
+       mode at the measurement unit, channel 4's windows restart at both
+       constant-modulus switches and the run passes; on the build whose
+       unit saw only LMS it fails on channel 4.
    * - ``test-tb-capture``
      - pass
      - 15 captures, every entry equal to the slicer input

@@ -672,7 +672,8 @@ module dh_demod
       .i_lost_count     (lost_count),
       .i_dec_valid      (dec_valid),
       .i_dec            (dec),
-      .i_epoch          (chan_epoch)
+      .i_epoch          (chan_epoch),
+      .i_loopctl        (chan_loopctl)
   );
 
   // ACQUISITION SEQUENCER

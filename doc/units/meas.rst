@@ -51,11 +51,11 @@ events are the differences between the two, so an edge sets its STATUS bit
 two cycles after it appears on ``i_lock``. The registered EQ_DD bit is also
 the capture's WAIT_LOCK trigger.
 
-The MER window follows the equalizer mode rather than the lock bit. With
-OVERRIDE clear the sequencer runs LMS exactly while EQ_DD is set, so the
-mode is the registered EQ_DD. With OVERRIDE set the lock bits follow their
-detectors while software holds the equalizer mode, so the mode is
-LOOPCTL.EQ_MODE = 2.
+The MER window follows the equalizer mode that the stages run, which the
+unit takes from the sequencer's loop controls (``i_loopctl``, whose
+``eq_mode`` is LOOPCTL.EQ_MODE with OVERRIDE set and the sequencer's mode
+otherwise). It does not follow the lock bit, because with OVERRIDE set the
+lock bits follow their detectors while software holds the mode.
 
 Counters
 --------
@@ -96,8 +96,10 @@ down by 8, which keeps a 16-symbol window of noiseless 256-QAM above a few
 hundred units.
 
 Per channel the unit keeps the 40-bit sum, a 20-bit symbol count, the window
-length and mode, the previous epoch and mode, a discard flag, a 4-bit guard
-count, and the posted MER, POSTS, EQ_DD and LOG2, about 125 flip-flops. A
+length and whether it runs in LMS, the previous epoch and 2-bit mode, a
+discard flag, a 4-bit guard count, and the posted MER, POSTS, EQ_DD and
+LOG2, about 126 flip-flops. MER_INFO.EQ_DD is set for a window that opened
+in ``EQ_LMS``. A
 decision is current in stage 5 if its epoch is still the channel's epoch,
 so a decision that was in flight at a restart is dropped there. A current
 decision is taken into the window unless it is held or guarded:
@@ -106,9 +108,11 @@ decision is taken into the window unless it is held or guarded:
   falls in the span of an AGC level step. A held decision neither adds to
   the sum nor counts toward the 2^N symbols, and the window goes on across
   it.
-- Guarded. The mode is LMS or not LMS, as ``i_lms`` gives it. In the first
-  cycle in which ``i_lms`` of a channel differs from its value in the cycle
-  before, the window in progress is discarded and the guard is set to 8.
+- Guarded. The mode is one of ``EQ_HOLD``, ``EQ_CMA`` and ``EQ_LMS`` (and
+  the unused code 3), as ``i_eq_mode`` gives it. In the first cycle in which
+  ``i_eq_mode`` of a channel differs from its value in the cycle before, the
+  window in progress is discarded and the guard is set to 8. Every change
+  counts, also one between held taps and constant modulus.
   That cycle's decision of the channel, if any, and the following current
   decisions of the channel, held or not, are left out until 8 have passed.
   The next decision taken opens a new window from zero.
@@ -202,6 +206,13 @@ What was run on this unit, on the eight-channel build unless stated:
 
 Not run: place and route, and a gate-level simulation of the unit.
 
+``test-tb-mer-reg`` also switches channel 4 (30 dB Es/N0, windows of 2^12
+symbols) from held taps to constant modulus and back beside the LMS switch
+of channel 0, and checks its last window against a cut at each switch. On
+the build whose unit saw only LMS against the rest it fails there (MER
+0x0023abde against 0x0023ef7e for the rule's windows), and with the whole
+mode it passes on every channel.
+
 With the held decisions and the mode guard, ``test-tb-mer-reg`` fails on
 channel 0: its search for the window cut at the LMS switch looks only at
 the decisions within 8 cycles of the switch, while the guard moves the cut
@@ -214,11 +225,6 @@ Known weaknesses
 
 - CNT_SAT cannot be reached in a simulation of practical length, so the
   saturation path is checked only by reasoning.
-- The unit sees only whether the mode is LMS, so a change between HOLD and
-  CMA does not restart the window. With OVERRIDE clear that change happens
-  only at the start of acquisition, before any figure is of use. A port
-  with the channel's whole ``eq_mode`` would remove the gap, and it is a
-  change of the control unit's top.
 - The guard of 8 decisions rests on the limit of 8 symbols per slot and on
   the mode reaching the equalizer and this unit in the same cycle (both
   come from the sequencer's registers, or from LOOPCTL with OVERRIDE set).

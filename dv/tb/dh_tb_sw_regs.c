@@ -938,6 +938,7 @@ static int first_decision_after(int chan, long long edge, int epoch) {
 #define MER_CHANGED 3
 #define MER_RESTARTED 7
 #define MER_STEPPED 1
+#define MER_CMA 4 /* switched to constant modulus and back beside MER_DD */
 #define MER_STEP_DB 12
 static const int mer_window_at_start[PLAN_COUNT] = {-1, 12, 0, 10, 12, 12, 13, 12};
 #define MER_WINDOW_LATER 12
@@ -1021,10 +1022,12 @@ static mer_result_t mer_windows(int chan, int from) {
 }
 
 /* Windows from decision from up to decision to, where a change of the
-   equalizer mode discards the window in progress */
+   equalizer mode discards the window in progress. The channels that switch
+   mode keep one window length for the whole run. */
+#define MER_LAST_EDGE (1LL << 62)
 static mer_result_t mer_windows_between(int chan, int from, int to) {
   mer_result_t result = {0, 0, 0, 0};
-  int length = 1 << window_at(chan, 0);
+  int length = 1 << window_at(chan, MER_LAST_EDGE);
   for (int start = from;;) {
     unsigned long long error = 0;
     double signal = 0;
@@ -1041,7 +1044,7 @@ static mer_result_t mer_windows_between(int chan, int from, int to) {
     if (taken < length) break;
     start = i;
     result.windows++;
-    result.log2 = window_at(chan, 0);
+    result.log2 = window_at(chan, MER_LAST_EDGE);
     result.error = error;
     result.signal = signal;
   }
@@ -1081,7 +1084,7 @@ static void mer_explain(int chan, int rule_cut, int to, unsigned mer) {
 /* Windows from the first decision that end before decision until */
 static mer_result_t mer_windows_until(int chan, int until) {
   mer_result_t result = {0, 0, 0, 0};
-  int length = 1 << window_at(chan, 0), taken = 0;
+  int length = 1 << window_at(chan, MER_LAST_EDGE), taken = 0;
   for (int i = 0; i < until; i++) taken += !decision_held(chan, i);
   result.windows = taken / length;
   return result;
@@ -1132,6 +1135,10 @@ static void test_mer_register(void) {
      the third window of the LMS stretch ends, MER and MER_INFO must show it. */
   reg_write(DH_CH_LOOPCTL(MER_DD), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_LMS));
   long long switched = access_edge();
+  /* Channel MER_CMA goes from held taps to constant modulus and back, which
+     must cut its windows in the same way. */
+  reg_write(DH_CH_LOOPCTL(MER_CMA), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_CMA));
+  long long switched_cma = access_edge();
   int dd_length = 1 << window_at(MER_DD, 0);
   wait_cycles(2000);
   int guard_lms = mer_guard_start(MER_DD, switched), cut_lms = guard_lms + MER_GUARD;
@@ -1161,6 +1168,8 @@ static void test_mer_register(void) {
   dh_tx_step_now(MER_STEPPED, MER_STEP_DB);
   reg_write(DH_CH_LOOPCTL(MER_DD), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_HOLD));
   long long switched_back = access_edge();
+  reg_write(DH_CH_LOOPCTL(MER_CMA), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_HOLD));
+  long long switched_back_cma = access_edge();
 
   /* a new length written just after a window has started */
   int length = 1 << clamp_log2(mer_window_at_start[MER_CHANGED]);
@@ -1188,6 +1197,15 @@ static void test_mer_register(void) {
          switched_back, guard_hold, mer_cut);
   SW_CHECK(guard_hold > cut_lms, "channel %d: no decision after the switch back", MER_DD);
   if (guard_hold <= cut_lms) mer_cut = 0;
+  int guard_cma = mer_guard_start(MER_CMA, switched_cma), cut_cma = guard_cma + MER_GUARD;
+  int guard_cma_back = mer_guard_start(MER_CMA, switched_back_cma), cma_cut = guard_cma_back + MER_GUARD;
+  int cma_windows = mer_windows_until(MER_CMA, guard_cma).windows +
+                    mer_windows_between(MER_CMA, cut_cma, guard_cma_back).windows;
+  printf("channel %d: constant modulus from edge %lld, windows restart at decision %d; held taps from edge %lld, "
+         "windows restart at decision %d; %d windows before the switch back\n",
+         MER_CMA, switched_cma, cut_cma, switched_back_cma, cma_cut, cma_windows);
+  SW_CHECK(guard_cma >= 0 && guard_cma_back > cut_cma, "channel %d: no decision after a mode switch", MER_CMA);
+  if (guard_cma < 0 || guard_cma_back <= cut_cma) cma_cut = 0;
   int held[PLAN_COUNT] = {0};
   for (int c = 0; c < channels; c++)
     for (int i = 0; i < decisions_logged(c); i++) held[c] += decision_held(c, i);
@@ -1197,8 +1215,9 @@ static void test_mer_register(void) {
            MER_STEP_DB);
   for (int c = 0; c < channels; c++) {
     unsigned mer = reg_read(DH_CH_MER(c)), info = reg_read(DH_CH_MER_INFO(c));
-    mer_result_t expected = mer_windows(c, c == MER_DD ? mer_cut : 0);
+    mer_result_t expected = mer_windows(c, c == MER_DD ? mer_cut : c == MER_CMA ? cma_cut : 0);
     if (c == MER_DD) expected.windows += dd_windows;
+    if (c == MER_CMA) expected.windows += cma_windows;
     unsigned long long scaled = expected.error / 256;
     unsigned want = scaled > 0xFFFFFFFFull ? 0xFFFFFFFFu : (unsigned)scaled;
     unsigned order = DH_FIELD_GET(reg_read(DH_CH_ACTIVE_MODE(c)), DH_MODE_ORDER);
@@ -1216,6 +1235,7 @@ static void test_mer_register(void) {
     SW_CHECK(!DH_FIELD_GET(info, DH_MER_INFO_EQ_DD), "channel %d: MER_INFO.EQ_DD set with the taps held", c);
     SW_CHECK(mer == want, "channel %d: MER 0x%08x, the window's error sum over 256 is 0x%08x", c, mer, want);
     if (c == MER_DD && mer != want) mer_explain(c, mer_cut, decisions_logged(c), mer);
+    if (c == MER_CMA && mer != want) mer_explain(c, cma_cut, decisions_logged(c), mer);
     if (expected.log2 >= MER_DB_MIN_LOG2)
       SW_CHECK(fabs(register_db - testbench_db) <= 0.3, "channel %d: MER %.2f dB from the register, %.2f dB measured "
                "by the testbench on the same symbols", c, register_db, testbench_db);

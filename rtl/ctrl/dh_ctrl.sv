@@ -82,9 +82,10 @@ module dh_ctrl
     input logic  [3:0] i_lost_count,
 
     // DECISIONS FOR MER AND CAPTURE
-    input logic                      i_dec_valid,
-    input dec_t                      i_dec,
-    input epoch_t [NUM_CHANNELS-1:0] i_epoch
+    input logic                        i_dec_valid,
+    input dec_t                        i_dec,
+    input epoch_t   [NUM_CHANNELS-1:0] i_epoch,
+    input loopctl_t [NUM_CHANNELS-1:0] i_loopctl     // as the stages run it
 );
 
   localparam logic [31:0] CONFIG_VALUE = {
@@ -487,7 +488,7 @@ module dh_ctrl
   logic capture_end;
   logic [CH_W-1:0] capture_end_chan;
   logic [NUM_CHANNELS-1:0] eq_dd;
-  logic [NUM_CHANNELS-1:0] eq_lms;
+  eq_mode_e [NUM_CHANNELS-1:0] eq_mode;
 
   dh_ctrl_status #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -559,12 +560,12 @@ module dh_ctrl
   );
 
   // MEASUREMENTS
-  // Under OVERRIDE the lock bit follows its detector while software sets the
-  // equalizer mode, so the MER window follows LOOPCTL.EQ_MODE instead.
+  // The MER window follows the mode that the equalizer runs, which under
+  // OVERRIDE is LOOPCTL.EQ_MODE whatever the lock bit shows.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      eq_dd[c]  = lock[c].eq_dd;
-      eq_lms[c] = o_override[c] ? (o_loopctl[c].eq_mode == EQ_LMS) : lock[c].eq_dd;
+      eq_dd[c]   = lock[c].eq_dd;
+      eq_mode[c] = i_loopctl[c].eq_mode;
     end
   end
 
@@ -577,7 +578,7 @@ module dh_ctrl
       .i_dec      (i_dec),
       .i_epoch    (i_epoch),
       .i_log2     (mer_window),
-      .i_lms      (eq_lms),
+      .i_eq_mode  (eq_mode),
       .o_mer      (mer),
       .o_posts    (mer_posts),
       .o_lms      (mer_lms),

@@ -15,8 +15,8 @@ module dh_meas_mer
     input epoch_t [NUM_CHANNELS-1:0] i_epoch,
 
     // CHANNEL STATE
-    input logic [NUM_CHANNELS-1:0][LOG2_W-1:0] i_log2,
-    input logic [NUM_CHANNELS-1:0]             i_lms,
+    input logic     [NUM_CHANNELS-1:0][LOG2_W-1:0] i_log2,
+    input eq_mode_e [NUM_CHANNELS-1:0]             i_eq_mode,
 
     // RESULTS
     output logic [NUM_CHANNELS-1:0][      31:0] o_mer,
@@ -128,21 +128,21 @@ module dh_meas_mer
   end
 
   // WINDOW RESTARTS
-  // A new epoch or a change of equalizer mode ends the window in progress;
-  // the flag holds until the channel's next counted decision opens a fresh one.
+  // A new epoch or a change between any two equalizer modes ends the window in
+  // progress; the flag holds until the channel's next counted decision opens a fresh one.
   // The equalizer takes its mode at its own slot boundary, so after a mode
   // change up to one slot of decisions can still come from the old mode. The
   // guard leaves out that many decisions before the new window opens.
-  epoch_t [NUM_CHANNELS-1:0]              epoch_prev_r;
-  logic   [NUM_CHANNELS-1:0]              lms_prev_r;
-  logic   [NUM_CHANNELS-1:0]              discard_r;
-  logic   [NUM_CHANNELS-1:0]              discard_now;
-  logic   [NUM_CHANNELS-1:0]              mode_change;
-  logic   [NUM_CHANNELS-1:0][GUARD_W-1:0] guard_r;
+  epoch_t   [NUM_CHANNELS-1:0]              epoch_prev_r;
+  eq_mode_e [NUM_CHANNELS-1:0]              mode_prev_r;
+  logic     [NUM_CHANNELS-1:0]              discard_r;
+  logic     [NUM_CHANNELS-1:0]              discard_now;
+  logic     [NUM_CHANNELS-1:0]              mode_change;
+  logic     [NUM_CHANNELS-1:0][GUARD_W-1:0] guard_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      mode_change[c] = i_lms[c] != lms_prev_r[c];
+      mode_change[c] = i_eq_mode[c] != mode_prev_r[c];
       discard_now[c] = (i_epoch[c] != epoch_prev_r[c]) || mode_change[c];
     end
   end
@@ -193,7 +193,7 @@ module dh_meas_mer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       epoch_prev_r <= '0;
-      lms_prev_r   <= '0;
+      mode_prev_r  <= {NUM_CHANNELS{EQ_HOLD}};
       discard_r    <= '0;
       guard_r      <= '0;
       count_r      <= '0;
@@ -205,7 +205,7 @@ module dh_meas_mer
       o_log2       <= '0;
     end else begin
       epoch_prev_r <= i_epoch;
-      lms_prev_r   <= i_lms;
+      mode_prev_r  <= i_eq_mode;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (discard_now[c]) begin
           discard_r[c] <= 1'b1;
@@ -228,7 +228,7 @@ module dh_meas_mer
       if (take) begin
         if (open_new) begin
           win_log2_r[chan] <= log2_clamped;
-          win_lms_r[chan]  <= i_lms[chan];
+          win_lms_r[chan]  <= i_eq_mode[chan] == EQ_LMS;
         end
         if (window_end) begin
           count_r[chan] <= '0;
