@@ -388,7 +388,19 @@ a channel that holds transport-stream lock, with every loop closed by the
 sequencer, must not drop frame lock or transport-stream lock, and it may
 cost at most 4 uncorrectable packets in the 12,000 symbols after it. The
 symbol errors of the transient are reported, not bounded, since the RS
-decoder corrects them. ``test-tb-agc-step`` checks both rules.
+decoder corrects them. ``test-tb-agc-step`` checks both rules, and
+``test-tb-agc-step-2`` to ``-4`` check them on other transmitter seeds.
+
+The AGC's first correction of a step leaves an amplitude error of up to
+about 1.5 dB when the equalizer's hold ends, which its later ramp windows
+remove only over hundreds of symbols. The equalizer restores the amplitude
+at its slicer in the last 24 symbols of its hold and hands the correction
+back to its taps and to this loop (equalizer note, Level steps). With that
+restore all four runs pass: 128 steps, every lock kept, no uncorrectable
+packet, and at most 56 symbol errors in a step, nearly all among the held
+decisions. The AGC trace was bit-exact on every channel in every run.
+
+The results below were taken before the restore.
 
 ``test-tb-agc-step`` and ``test-tb-agc-step-2`` (32 steps each) were run
 with the low-run rule on a build merged with the equalizer, derotator,

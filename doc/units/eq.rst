@@ -118,11 +118,17 @@ zero (the fresh ring). Every product is 16 by 5 bits.
 Slicer input
 ~~~~~~~~~~~~
 
-    z_re = sat16( floor( (y_re C + y_im S + 1,024 B_re + 2^14) / 2^15 ) )
-    z_im = sat16( floor( (y_im C - y_re S + 1,024 B_im + 2^14) / 2^15 ) )
+The rotation takes the table entry scaled by the slicer gain a_n (see
+Level steps), which is one except after a level step:
 
-This is y exp(-j 2 pi i_n / 1,024) plus the feedback term b d scaled to a
-sample (512 d), rounded once. With i_n = 0 and B = 0 it gives y exactly.
+    C' = floor( (C a_n + 2^13) / 2^14 ), S' = floor( (S a_n + 2^13) / 2^14 )
+    z_re = sat16( floor( (y_re C' + y_im S' + 1,024 B_re + 2^14) / 2^15 ) )
+    z_im = sat16( floor( (y_im C' - y_re S' + 1,024 B_im + 2^14) / 2^15 ) )
+
+This is a_n y exp(-j 2 pi i_n / 1,024) plus the feedback term b d scaled to
+a sample (512 d), rounded once. With a_n = 2^14 (one) the scaled entry
+equals the table entry, and with i_n = 0 and B = 0 the slicer input is y
+exactly.
 
 Decision
 ~~~~~~~~
@@ -153,7 +159,7 @@ The error stored for the symbol, e_rot, is the decision-directed error in
 ``EQ_LMS`` and the constant-modulus error in ``EQ_CMA``, and zero in
 ``EQ_HOLD``, for an overloaded symbol (see Adaptation) and for a held
 symbol. The feed-forward error is e_rot rotated back by the same table
-entry:
+entry, without the slicer gain:
 
     e_ff,re = sat16( floor( (e_rot,re C - e_rot,im S + 2^14) / 2^15 ) )
     e_ff,im = sat16( floor( (e_rot,im C + e_rot,re S + 2^14) / 2^15 ) )
@@ -492,15 +498,17 @@ Level steps
 -----------
 
 The AGC flags the tokens of a level step (``tok.hold``). Each channel keeps
-a hold count h of 7 bits. Every token with ``data_valid`` that enters the
-delay line sets h = 88 if it carries ``tok.hold``, and otherwise h = h - 1
+a hold count h of 8 bits. Every token with ``data_valid`` that enters the
+delay line sets h = 136 if it carries ``tok.hold``, and otherwise h = h - 1
 if h is not zero. A symbol is held when h is not zero right after its
 on-time sample has entered the line.
 
-The count 88 covers the 32 samples of the symbol's own span, the 41 taps of
-the matched filter (40 samples) and the 16 output intervals of the
-interpolator's prototype (16 samples), so a symbol is held while any sample
-in its span carries the flag or was computed from one that did upstream.
+Of the count, 88 samples cover the 32 samples of the symbol's own span, the
+41 taps of the matched filter (40 samples) and the 16 output intervals of
+the interpolator's prototype (16 samples), so a symbol is held while any
+sample in its span carries the flag or was computed from one that did
+upstream. The last 48 samples (24 symbols, h from 48 down to 1) have clean
+spans and restore the amplitude at the slicer before the hold ends.
 
 For a held symbol:
 
@@ -511,6 +519,83 @@ For a held symbol:
   and A and the gear are unchanged,
 - the decision error power average is not updated,
 - the slot's lock post is neither good nor bad (below).
+
+Amplitude after a step
+~~~~~~~~~~~~~~~~~~~~~~
+
+The hold keeps the taps from learning the step, but it does not restore the
+amplitude. The AGC's first correction of a step rests on 8 to 31 samples,
+and the first ramp update that ends its flag on 64, so the slicer still sees
+an amplitude error when the span has passed. The tap update alone removes it
+at the LMS rate, with a time constant of about 1 / (2^-16 x 170), or 385
+symbols, on 256-QAM, whose outer level has a margin of one level in 15
+(0.56 dB). Before the restore, an error near 1 dB flipped outer decisions
+for a few hundred symbols after the hold (``make test-tb-agc-step``, errors
+up to decision 424 after a step against a last held decision of 84).
+
+We confirmed this on a model outside the repository before building the
+restore: the AGC's step rules copied from the testbench's bit-exact model,
+256-QAM shaped with roll-off 0.15 at 2.31 samples per symbol and 40 dB MER, a
+matched filter with ideal timing, one gain tap adapted by delayed LMS at the
+built-in step, and the 88-sample hold. Over 32 steps of 20 dB (16 seeds, up
+and down) the amplitude error when the hold ended reached 1.45 dB, and 168
+symbol errors fell after the hold, 53 in the worst step. On 16-QAM the same
+steps left no error after the hold.
+
+Each channel therefore keeps a slicer gain a, which scales the rotation (see
+Slicer input) and moves only in ``EQ_LMS``. It is a 20-bit value with one at
+2^18, kept as a ring of four entries: symbol n writes the gain after its
+update at n mod 4, reads the gain before it at (n - 1) mod 4, and is scaled
+by a_n, the entry at (n + 1) mod 4 that symbol n - 3 left, taken as
+floor(a / 16). Each symbol in ``EQ_LMS`` makes one step of the kinds below,
+chosen when its sweep starts:
+
+============ ======================================= ===== ====
+Kind         Symbols                                 k     Leak
+============ ======================================= ===== ====
+fast         held, 25 <= h <= 48                     3     no
+slow         held, 1 <= h <= 24                      5     no
+track        not held, tracking count t above zero   6     yes
+leak         not held, t = 0                         none  yes
+============ ======================================= ===== ====
+
+A held symbol with h above 48 and every symbol outside ``EQ_LMS`` make no
+step. A fast or slow symbol sets t = 511, and a track symbol lowers it by
+one. The step reads only the inner levels, plus or minus 1 and 3 on each
+axis, which an amplitude error of up to about 2 dB cannot flip. With d the
+decision and z the slicer input of the symbol, per axis
+
+    q = 512 d - z if d is 1 or 3, z - 512 d if d is -1 or -3, else 0
+
+and with q the sum of both axes and a the gain before the symbol,
+
+    a' = clamp( a + q 2^(9 - k) - L, 2^17, 2^19 - 16 )
+    L  = floor( (a - 2^18) / 2^10 ) for track and leak, else 0
+
+which moves a by 2^-k of the inner error in level units. The clamp keeps
+the applied gain between one half and just under two, so the scaled table
+entry fits 17 bits. A fresh context holds a = one in every entry and t = 0,
+so a channel that never meets a step in LMS rotates exactly as before.
+
+The fast and slow steps restore the amplitude within the last 24 symbols of
+the hold. The tracking steps then follow the AGC's ramp updates, which still
+move its gain after the flag falls, while the leak hands the correction over
+to the tap update and the AGC with a time constant of 1,024 symbols. A gain
+left less than 2^-8 above one stays there, which the taps absorb.
+
+The settings come from the model above. With them it left no symbol error
+after the hold in the 32 steps, with at most 0.26 dB of amplitude error when
+the hold ended. Three results set the design:
+
+- Without the leak the later AGC ramp updates arrive on top of the restored
+  gain, and one step kept 1,842 errors, so the gain must hand over.
+- The gain must act within a few symbols of the slicer. Applied at the
+  equalizer input, 10 symbols of loop delay made the same setting oscillate
+  (2,659 errors, 1,246 in one step), and the slower settings that stayed
+  stable needed 48 to 64 symbols and still left 12 to 24 errors.
+- At 4.6 samples per symbol (D = 2) the same setting left 9 errors over
+  32 steps, because the AGC's ramp there still moves the gain by up to 1 dB
+  after the hold.
 
 Restart
 -------
@@ -746,9 +831,11 @@ after ``i_tok_valid`` of beat 2k + 1.
      - feed-forward taps 0-15, taps 16-31 written back
    * - S + 8
      - feedback taps b_2 to b_8 and decisions d_{n-2} to d_{n-8} read
+   * - S + 9
+     - rotator index P[(n+1) mod 4] and slicer gain a[(n+1) mod 4] read
    * - S + 10
-     - feedback tap b_1, decision d_{n-1}, rotator index P[(n+1) mod 4] read,
-       feedback update operands (b_1 to b_8, d_{n-5} to d_{n-12}) read
+     - feedback tap b_1, decision d_{n-1}, feedback update operands (b_1 to
+       b_8, d_{n-5} to d_{n-12}) read, table entry scaled by the gain
    * - S + 11
      - feedback taps written back, rotation products formed
    * - S + 15
@@ -757,12 +844,12 @@ after ``i_tok_valid`` of beat 2k + 1.
      - phase loop state read (the gear at S + 18, A and f at S + 19, f and
        the gear at S + 20, Theta at S + 21)
    * - S + 19
-     - back-rotation products formed
+     - back-rotation products formed, slicer gain a[(n-1) mod 4] read
    * - S + 20
      - ``o_foff_valid``
    * - S + 21
-     - errors, mode tag, held flag and error power average written to the
-       context
+     - errors, mode tag, held flag, error power average and slicer gain
+       a[n mod 4] written to the context
    * - S + 22
      - Theta, f, A, the gear and P[n mod 4] written to the context
 
@@ -772,6 +859,11 @@ when it is beat 2k. ``o_foff_valid`` follows ``o_dec_valid`` by 5 cycles.
 Decisions and posts leave in symbol order, at most one every six cycles.
 The decision and the post carry the channel and epoch of the completing
 token, so the top level can drop posts of an old epoch.
+
+The rotator index and the gain that symbol n reads at S + 9 were written by
+symbol n - 3 at its S + 22 and S + 21, at or before S + 4 of symbol n. The
+gain that its update reads at S + 19 was written by symbol n - 1 at or
+before S + 15.
 
 The decision of one symbol reaches the slicer input of the next symbol of
 the same channel in exactly six cycles: ring write at S + 15, which is
@@ -793,12 +885,16 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
 
    * - Field
      - Bits
+   * - gain tracking count t
+     - 9
+   * - slicer gain ring a, 4 entries of 20 bits
+     - 80
    * - decision error power average A_p
      - 28
    * - held flag of the slot
      - 1
    * - hold count h
-     - 7
+     - 8
    * - phase lock figure A (signed)
      - 32
    * - gear (1 = narrow)
@@ -826,11 +922,14 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,540
+     - 3,630
 
-A fresh context holds zeros, tap 16 at one and A_p = 65,535 x 256. The
-context RAM has words of 512 bits, seven per channel, in two
-fakeram7_64x256 tiles (56 words at eight channels).
+A fresh context holds zeros, tap 16 at one, every slicer gain at one and
+A_p = 65,535 x 256. The context RAM has words of 512 bits, eight per
+channel, in two fakeram7_64x256 tiles (64 words at eight channels, every
+row). The restore added 90 bits (the gain ring, the tracking count and one
+bit of the hold count) to the 3,540 of the build before, which took the
+context from seven words to eight.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -852,11 +951,11 @@ retired set is open and holds that channel.
    * - drain (``DRAIN_CYCLES``, one spare)
      - 22
    * - write-back
-     - 7
-   * - prefetch, with the read latency
      - 8
+   * - prefetch, with the read latency
+     - 9
    * - total, of the 48-cycle slot
-     - 37
+     - 39
 
 Multipliers wider than 8 by 8
 -----------------------------
@@ -880,8 +979,11 @@ Multipliers wider than 8 by 8
    * - rotator, and the back-rotation of the error
      - 4
      - 16 by 17
+   * - slicer gain on the table entry (cosine and sine)
+     - 2
+     - 17 by 17
    * - total
-     - 38
+     - 40
      -
 
 The four rotator multipliers form the rotation of a symbol at S + 11 and
@@ -896,6 +998,9 @@ counts are read from the RTL.
 The two error multipliers square the slicer input at S + 14, square the
 decision error at S + 16 and scale the slicer input at S + 17.
 
+The two gain multipliers scale the table entry of the rotation at S + 10,
+once per symbol. The back-rotation reads the bare entry.
+
 Adder stages
 ~~~~~~~~~~~~
 
@@ -904,7 +1009,9 @@ one expression so that synthesis builds a carry-save row ahead of one
 carry-propagate adder. The tap write-back adds the tap, the shifted update
 and the rounding bit in one stage in the same way, and so do the slicer sum
 (two products, the feedback term and the rounding constant) and the
-phase accumulator (Theta, dP and 2 f).
+phase accumulator (Theta, dP and 2 f). The gain update adds the two axes'
+inner errors in one stage and the gain, the shifted step and the leak in
+the next, then clamps in a third.
 
 Ports to the derotator
 ----------------------
@@ -939,13 +1046,16 @@ and in Verilator against a C model written from this note. Every decision
 and offload post is compared with the model, and at the end of every drain
 window the whole retired context (taps of both kinds, delay line, rings,
 mode tags, count, averages, hold count, held flag and phase loop state) is
-compared with the model's state of that channel. Every lock post is
+compared with the model's state of that channel, the slicer gain ring and
+its tracking count included. Every lock post is
 compared with the post that the model gives at that point, and the bench
 checks the decision and post latencies of Sweep grid and latency. Seven
 settings at two channels and two at eight drive the fixed mode schedule,
 the saturations, the phase loop through every gear and through rotations
 by 90, 180 and 270 degrees with carrier offsets and steps, the level-step
-hold, and restarts one and two cycles after an on-time token. ``make
+hold with the amplitude restore (setting 7 must see restore symbols and a
+gain other than one: 120 and 8,836 symbols in its run), and restarts one
+and two cycles after an on-time token. ``make
 test-eq-restart`` moves the restarts to 3 to 9 cycles after the token.
 ``make test-eq-thresh`` programs ``eq_enter`` above ``eq_exit`` on one
 channel and checks that a figure between the two posts bad and never good
@@ -1005,9 +1115,13 @@ registers' reset values, roll-off 0.15.
        1.74 MBaud measured 20.1 dB at the slicer over the 4,096 decisions
        after its first packet against 38.5 dB in the MER register, while the
        equalizer's own figure rose only briefly (not analysed)
-   * - ``make test-tb-agc-step``, with the AGC's flag
-     - eight 20 dB steps on locked channels: no uncorrectable packet and no
-       lock event, the run fails only on the AGC's own trace
+   * - ``make test-tb-agc-step`` to ``-4``, with the amplitude restore
+     - pass, 128 steps of 20 dB on locked 16- and 256-QAM channels, linear
+       and decision feedback: no lock event, no uncorrectable packet, at
+       most 56 symbol errors in a step, and errors after the hold in 2 steps
+       (7 and 1). Before the restore ``-agc-step`` and ``-2`` failed (3 and
+       8 uncorrectable packets, errors up to 340 and 230 symbols after the
+       hold)
    * - ``make test-tb-loss``
      - passes, 224,455 decisions equal to the model's with the taps held
    * - ``make test-tb-stale-lms``, ``make test-tb-stale-post`` (with the
@@ -1053,3 +1167,12 @@ Known limitations
   allowed. The stage's 38 multipliers wider than 8 by 8 match the count
   above, 78 in the block against 96.
 - The gear thresholds come from floating-point models of the detector.
+- The amplitude restore was measured at 6.92 MBaud only. At 1.74 MBaud
+  (4.6 samples per symbol) the model left a few errors after the hold,
+  because the AGC's ramp there still moves the gain by up to 1 dB.
+- On the cross constellations a decision in a missing corner moves one
+  axis to plus or minus C, which the restore reads as an inner level at
+  32-QAM (C = 3). Such decisions are rare on a locked channel, and 32- and
+  128-QAM steps were not run.
+- The restore assumes that the channel was in LMS with correct decisions
+  before the step. A hold in constant modulus makes no gain step.

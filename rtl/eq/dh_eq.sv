@@ -200,18 +200,22 @@ module dh_eq
   // A symbol completes with its on-time sample. Its sweep starts on the grid
   // after the odd beat of the pair, and since_on counts the samples written
   // after the on-time one so the sweep can still find it in the line.
-  logic                line_we;
-  logic                go;
-  logic                pend_r;
-  epoch_t              pend_epoch_r;
-  chan_t               pend_chan_r;
-  logic                pend_held_r;
-  logic   [       1:0] since_on_r;
-  logic   [       1:0] since_on_nxt;
-  epoch_t              go_epoch;
-  logic   [HOLD_W-1:0] hold_nxt;
-  logic                go_held;
-  logic                slot_first_r;  // no symbol of the slot has started yet
+  logic                     line_we;
+  logic                     go;
+  logic                     pend_r;
+  epoch_t                   pend_epoch_r;
+  chan_t                    pend_chan_r;
+  logic                     pend_held_r;
+  logic       [        1:0] since_on_r;
+  logic       [        1:0] since_on_nxt;
+  epoch_t                   go_epoch;
+  logic       [ HOLD_W-1:0] hold_nxt;
+  logic                     go_held;
+  logic                     slot_first_r;  // no symbol of the slot has started yet
+  logic       [ HOLD_W-1:0] pend_hold_r;
+  logic       [ HOLD_W-1:0] go_hold;
+  gain_step_e               go_gain_step;
+  logic       [TRACK_W-1:0] go_track;
 
   assign line_we = beat_valid_r[2] && started_r && beat_tok_r[2].data_valid;
   assign go = beat_valid_r[2] && started_r && beat_tok_r[2].hdr.beat[0]
@@ -235,6 +239,27 @@ module dh_eq
   end
 
   assign go_held = pend_r ? pend_held_r : (hold_nxt != '0);
+  assign go_hold = pend_r ? pend_hold_r : hold_nxt;
+
+  // SLICER GAIN STEP
+  // In LMS the last RESTORE_SAMPLES of a hold restore the amplitude from the
+  // inner decisions, and the symbols after them track it for 2^TRACK_W - 1
+  // symbols before the leak alone runs.
+  always_comb begin
+    go_gain_step = GAIN_NONE;
+    go_track = work.track;
+    if (slot_eq_mode_r == EQ_LMS) begin
+      if (go_hold == '0) begin
+        go_gain_step = (work.track != '0) ? GAIN_TRACK : GAIN_LEAK;
+        if (work.track != '0) begin
+          go_track = work.track - 1'b1;
+        end
+      end else if (go_hold <= HOLD_W'(RESTORE_SAMPLES)) begin
+        go_gain_step = (go_hold > HOLD_W'(RESTORE_SAMPLES / 2)) ? GAIN_FAST : GAIN_SLOW;
+        go_track = '1;
+      end
+    end
+  end
 
   always_comb begin
     since_on_nxt = since_on_r;
@@ -273,6 +298,7 @@ module dh_eq
       pend_epoch_r <= beat_tok_r[2].hdr.epoch;
       pend_chan_r  <= beat_tok_r[2].hdr.chan;
       pend_held_r  <= hold_nxt != '0;
+      pend_hold_r  <= hold_nxt;
     end
   end
 
@@ -326,16 +352,17 @@ module dh_eq
 
   always_ff @(posedge i_clk) begin
     if (go) begin
-      sweep_desc_r.chan    <= beat_tok_r[2].hdr.chan;
-      sweep_desc_r.epoch   <= go_epoch;
-      sweep_desc_r.order   <= slot_order_r;
-      sweep_desc_r.dfe     <= slot_dfe_r;
-      sweep_desc_r.eq_mode <= slot_eq_mode_r;
-      sweep_desc_r.step    <= slot_step_r;
-      sweep_desc_r.count   <= go_count;
-      sweep_desc_r.held    <= go_held;
-      sweep_desc_r.first   <= slot_first_r;
-      sweep_err_r          <= go_err_current ? work.err_ff[go_count[ERR_RING_W-1:0]] : '0;
+      sweep_desc_r.chan      <= beat_tok_r[2].hdr.chan;
+      sweep_desc_r.epoch     <= go_epoch;
+      sweep_desc_r.order     <= slot_order_r;
+      sweep_desc_r.dfe       <= slot_dfe_r;
+      sweep_desc_r.eq_mode   <= slot_eq_mode_r;
+      sweep_desc_r.step      <= slot_step_r;
+      sweep_desc_r.count     <= go_count;
+      sweep_desc_r.held      <= go_held;
+      sweep_desc_r.gain_step <= go_gain_step;
+      sweep_desc_r.first     <= slot_first_r;
+      sweep_err_r            <= go_err_current ? work.err_ff[go_count[ERR_RING_W-1:0]] : '0;
     end
   end
 
@@ -441,26 +468,25 @@ module dh_eq
   // CONTEXT VIEWS OF THE LATER STAGES
   // Stages TAP_STAGE and FB_OLD_STAGE are three cycles apart and never hold
   // symbols at once, so they share one view of the context.
-  logic                          late_valid;
-  logic                          late_retired;
+  logic                         late_valid;
+  logic                         late_retired;
   // Behind the lanes a symbol needs its mode, step, count and feedback flag.
   /* verilator lint_off UNUSEDSIGNAL */
-  sym_desc_t                     late_desc;
-  sym_desc_t                     new_desc;
-  sym_desc_t                     err_desc;
-  sym_desc_t                     phase_desc;
+  sym_desc_t                    late_desc;
+  sym_desc_t                    new_desc;
+  sym_desc_t                    err_desc;
+  sym_desc_t                    phase_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  tap_t         [  NUM_TAPS-1:0] late_taps;
-  tap_t         [   FB_TAPS-1:1] late_fb_taps;
-  level_t       [  DEC_RING-1:0] late_dec;
-  logic                          new_retired;
-  tap_t                          new_fb_tap;
-  tap_t         [   FB_TAPS-1:0] write_fb_taps;
-  level_t       [  DEC_RING-1:0] new_dec_ring;
-  eq_mode_e     [ LMS_DELAY-1:0] new_err_mode;
-  err_t         [ LMS_DELAY-1:0] new_err_rot;
-  index_t       [PHASE_RING-1:0] new_phase_index;
-  phase_state_t [           3:0] state_views;  // cycles 18 to 21
+  tap_t         [ NUM_TAPS-1:0] late_taps;
+  tap_t         [  FB_TAPS-1:1] late_fb_taps;
+  level_t       [ DEC_RING-1:0] late_dec;
+  logic                         new_retired;
+  tap_t                         new_fb_tap;
+  tap_t         [  FB_TAPS-1:0] write_fb_taps;
+  level_t       [ DEC_RING-1:0] new_dec_ring;
+  eq_mode_e     [LMS_DELAY-1:0] new_err_mode;
+  err_t         [LMS_DELAY-1:0] new_err_rot;
+  phase_state_t [          3:0] state_views;  // cycles 18 to 21
 
   assign late_valid = stage_valid_r[TAP_STAGE] || stage_valid_r[FB_OLD_STAGE];
   assign late_desc = stage_valid_r[FB_OLD_STAGE] ? stage_desc_r[FB_OLD_STAGE] :
@@ -476,7 +502,6 @@ module dh_eq
   assign new_dec_ring = new_retired ? retired.dec : work.dec;
   assign new_err_mode = new_retired ? retired.err_mode : work.err_mode;
   assign new_err_rot = new_retired ? retired.err_rot : work.err_rot;
-  assign new_phase_index = new_retired ? retired.phase_index : work.phase_index;
   always_comb begin
     for (int k = 0; k < 4; k++) begin
       state_views[k] = stage_retired_r[STATE_STAGE+k] ? retired.phase : work.phase;
@@ -545,17 +570,27 @@ module dh_eq
 
   // ROTATOR
   // Symbol n is rotated by the index that the loop update of symbol n - 3
-  // stored, at (n + 1) mod 4.
-  index_t rotator_index;
-  index_t back_index;
-  logic   z_valid;
-  cplx_t  z;
-  logic   rot_valid;
-  err_t   rot_err;
-  logic   ff_err_valid;
-  err_t   ff_err;
+  // stored, at (n + 1) mod 4, and scaled by the slicer gain that the same
+  // symbol left. Both are read with the last lane sum.
+  index_t                    back_index;
+  logic                      z_valid;
+  cplx_t                     z;
+  logic                      rot_valid;
+  err_t                      rot_err;
+  logic                      ff_err_valid;
+  err_t                      ff_err;
 
-  assign rotator_index = new_phase_index[RING_W'(new_desc.count+1'b1)];
+  index_t                    rotator_index;
+  logic   [GAIN_APPLY_W-1:0] rotator_gain;
+  logic                      sum_retired;
+  logic   [     COUNT_W-1:0] sum_count;
+
+  assign sum_retired = stage_retired_r[SUM_STAGE];
+  assign sum_count = stage_desc_r[SUM_STAGE].count;
+  assign rotator_index = sum_retired ? retired.phase_index[RING_W'(sum_count + 1'b1)] :
+      work.phase_index[RING_W'(sum_count + 1'b1)];
+  assign rotator_gain = GAIN_APPLY_W'((sum_retired ? retired.gain[RING_W'(sum_count + 1'b1)] :
+      work.gain[RING_W'(sum_count + 1'b1)]) >> GAIN_APPLY_SHIFT);
 
   // Entry (n + 1) mod 4 is written again only by the update of symbol n + 1.
   assign back_index = stage_retired_r[STATE_STAGE] ?
@@ -567,8 +602,9 @@ module dh_eq
       .i_rst_n           (i_rst_n),
       .i_tree            (tree),
       .i_sum_valid       (stage_valid_r[SUM_STAGE]),
-      .i_index_valid     (stage_valid_r[FB_NEW_STAGE]),
+      .i_index_valid     (stage_valid_r[SUM_STAGE]),
       .i_index           (rotator_index),
+      .i_gain            (rotator_gain),
       .i_fb              (fb_sum),
       .o_z_valid         (z_valid),
       .o_z               (z),
@@ -612,6 +648,32 @@ module dh_eq
 
   assign o_dec_valid = dec_valid;
   assign o_dec = dec;
+
+  // SLICER GAIN UPDATE
+  // The gain that symbol n - 1 left is read in stage GAIN_READ_STAGE, after
+  // its own write in stage ERR_STAGE of its sweep.
+  localparam int GAIN_READ_STAGE = 19;
+
+  logic                       gain_valid;
+  slicer_gain_t               gain_new;
+  slicer_gain_t               gain_before;
+  logic         [COUNT_W-1:0] gain_count;
+
+  assign gain_count = stage_desc_r[GAIN_READ_STAGE].count;
+  assign gain_before = stage_retired_r[GAIN_READ_STAGE] ? retired.gain[RING_W'(gain_count - 1'b1)] :
+      work.gain[RING_W'(gain_count - 1'b1)];
+
+  dh_eq_gain u_gain (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_dec_valid(dec_valid),
+      .i_level    ('{re: dec.re, im: dec.im}),
+      .i_slicer_in(dec.slicer_in),
+      .i_step     (stage_desc_r[DEC_STAGE].gain_step),
+      .i_gain     (gain_before),
+      .o_valid    (gain_valid),
+      .o_gain     (gain_new)
+  );
 
   // PHASE LOOP
   phase_set_t   loop_set;
@@ -692,7 +754,11 @@ module dh_eq
   assign err_index = err_desc.count[ERR_RING_W-1:0];
 
   // The first symbol of a slot restarts the held flag, later ones add to it.
+  slicer_gain_t [PHASE_RING-1:0] gain_next;
+
   always_comb begin
+    gain_next = err_in_work ? work.gain : retired.gain;
+    gain_next[err_desc.count[RING_W-1:0]] = gain_new;
     err_rot_next = err_in_work ? work.err_rot : retired.err_rot;
     err_ff_next = err_in_work ? work.err_ff : retired.err_ff;
     err_mode_next = err_in_work ? work.err_mode : retired.err_mode;
@@ -723,9 +789,10 @@ module dh_eq
       work_we = 1'b1;
     end
 
-    // symbol count
+    // symbol count and gain tracking
     if (go) begin
       work_d.count = go_count + 1'b1;
+      work_d.track = go_track;
       work_we = 1'b1;
     end
 
@@ -773,6 +840,7 @@ module dh_eq
         work_d.err_mode = err_mode_next;
         work_d.held = held_next;
         work_d.avg = avg_next;
+        work_d.gain = gain_next;
         work_we = 1'b1;
       end else begin
         retired_d.err_rot = err_rot_next;
@@ -780,6 +848,7 @@ module dh_eq
         retired_d.err_mode = err_mode_next;
         retired_d.held = held_next;
         retired_d.avg = avg_next;
+        retired_d.gain = gain_next;
         retired_we = 1'b1;
       end
     end
@@ -902,6 +971,9 @@ module dh_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_we |-> phase_in_work == in_work(
       phase_desc.chan, work_chan
   ));
+
+  gain_alignment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gain_valid == err_valid);
 
   stage_alignment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

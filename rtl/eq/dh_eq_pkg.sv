@@ -66,9 +66,32 @@ package dh_eq_pkg;
   localparam int RING32_HIGH = 22;
 
   // LEVEL-STEP HOLD
-  // Own span of 32 samples, matched filter 40 and interpolator prototype 16
-  localparam int HOLD_SPAN = 88;
-  localparam int HOLD_W = 7;
+  // Own span of 32 samples, matched filter 40 and interpolator prototype 16,
+  // then the amplitude restore
+  localparam int RESTORE_SAMPLES = 48;  // the last 24 symbols of the hold
+  localparam int HOLD_SPAN = 88 + RESTORE_SAMPLES;
+  localparam int HOLD_W = 8;
+
+  // SLICER GAIN
+  localparam int GAIN_W = 20;  // Q2.18, one is 2^18
+  localparam int GAIN_ONE = 1 << 18;
+  localparam int GAIN_MIN = 1 << 17;
+  localparam int GAIN_MAX = (1 << 19) - 16;  // applied gain stays below two
+  localparam int GAIN_APPLY_W = 16;  // Q2.14, the gain as the rotator takes it
+  localparam int GAIN_APPLY_SHIFT = GAIN_W - GAIN_APPLY_W;
+  localparam int GAIN_LEAK_SHIFT = 10;
+  localparam int GAIN_INNER = 3;  // levels the restore reads
+  localparam int TRACK_W = 9;  // symbols of gain tracking after a restore
+
+  typedef enum logic [2:0] {
+    GAIN_NONE,
+    GAIN_FAST,   // first half of the restore, step 2^-3
+    GAIN_SLOW,   // second half, 2^-5
+    GAIN_TRACK,  // after the restore, 2^-6 and the leak
+    GAIN_LEAK    // the leak alone
+  } gain_step_e;
+
+  typedef logic [GAIN_W-1:0] slicer_gain_t;
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [TREE_W-1:0] tree_t;
@@ -129,19 +152,21 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
-    logic [AVG_W-1:0]         avg;          // decision error power average
-    logic                     held;         // a held symbol in the slot
-    logic [HOLD_W-1:0]        hold_count;   // samples left of a level step's span
-    phase_state_t             phase;        // phase loop
-    index_t [PHASE_RING-1:0]  phase_index;  // rotator index for symbol n + 3 at n mod 4
-    eq_mode_e [LMS_DELAY-1:0] err_mode;     // mode in which each stored error was made
-    logic [COUNT_W-1:0]       count;        // symbols since the channel started, modulo 16
-    err_t [LMS_DELAY-1:0]     err_rot;      // error of symbol n at n mod 4, slicer side
-    err_t [LMS_DELAY-1:0]     err_ff;       // the same, rotated back
-    level_t [DEC_RING-1:0]    dec;          // decision of symbol n at n mod 16
-    tap_t [FB_TAPS-1:0]       fb_taps;      // fb_taps[k-1] weighs the decision of n-k
-    tap_t [NUM_TAPS-1:0]      taps;
-    cplx_t [LINE_LEN-1:0]     line;         // line[0] is the newest sample
+    logic [TRACK_W-1:0]            track;        // symbols of gain tracking left
+    slicer_gain_t [PHASE_RING-1:0] gain;         // slicer gain after symbol n at n mod 4
+    logic [AVG_W-1:0]              avg;          // decision error power average
+    logic                          held;         // a held symbol in the slot
+    logic [HOLD_W-1:0]             hold_count;   // samples left of a level step's span
+    phase_state_t                  phase;        // phase loop
+    index_t [PHASE_RING-1:0]       phase_index;  // rotator index for symbol n + 3 at n mod 4
+    eq_mode_e [LMS_DELAY-1:0]      err_mode;     // mode in which each stored error was made
+    logic [COUNT_W-1:0]            count;        // symbols since the channel started, modulo 16
+    err_t [LMS_DELAY-1:0]          err_rot;      // error of symbol n at n mod 4, slicer side
+    err_t [LMS_DELAY-1:0]          err_ff;       // the same, rotated back
+    level_t [DEC_RING-1:0]         dec;          // decision of symbol n at n mod 16
+    tap_t [FB_TAPS-1:0]            fb_taps;      // fb_taps[k-1] weighs the decision of n-k
+    tap_t [NUM_TAPS-1:0]           taps;
+    cplx_t [LINE_LEN-1:0]          line;         // line[0] is the newest sample
   } eq_ctx_t;
 
   localparam int CTX_W = $bits(eq_ctx_t);
@@ -153,10 +178,11 @@ package dh_eq_pkg;
     qam_e               order;
     logic               dfe;
     eq_mode_e           eq_mode;
-    logic [STEP_W-1:0]  step;     // tap update step 2^-step in level units
+    logic [STEP_W-1:0]  step;       // tap update step 2^-step in level units
     logic [COUNT_W-1:0] count;
-    logic               held;     // level-step hold
-    logic               first;    // first symbol of its slot
+    logic               held;       // level-step hold
+    gain_step_e         gain_step;
+    logic               first;      // first symbol of its slot
   } sym_desc_t;
   localparam int CTX_WORD_W = 512;
   localparam string CTX_MACRO = "fakeram7_64x256";
@@ -165,6 +191,9 @@ package dh_eq_pkg;
     eq_ctx_t ctx;
     ctx = '0;
     ctx.avg = AVG_FRESH;
+    for (int i = 0; i < PHASE_RING; i++) begin
+      ctx.gain[i] = GAIN_W'(GAIN_ONE);
+    end
     ctx.taps[CENTRE_TAP].re = TAP_W'(TAP_ONE);
     return ctx;
   endfunction

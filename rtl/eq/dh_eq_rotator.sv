@@ -11,9 +11,10 @@ module dh_eq_rotator
     input tree_t i_tree,
     input logic  i_sum_valid, // the sweep's last lane sum is on i_tree
 
-    // ROTATOR INDEX, ONE CYCLE AFTER THE OUTPUT SUM
-    input logic   i_index_valid,
-    input index_t i_index,
+    // ROTATOR INDEX AND SLICER GAIN, WITH THE LAST LANE SUM
+    input logic                      i_index_valid,
+    input index_t                    i_index,
+    input logic   [GAIN_APPLY_W-1:0] i_gain,
 
     // FEEDBACK SUM, TWO CYCLES AFTER THE INDEX
     input fb_sum_t i_fb,
@@ -132,20 +133,43 @@ module dh_eq_rotator
   end
 
   // TABLE
-  // One table serves the rotation and, eight cycles later, the back-rotation
+  // One table serves the rotation and, nine cycles later, the back-rotation
   // of the same symbol. Sweeps start six cycles apart, so the reads never meet.
-  trig_t trig_r;
+  trig_t                    trig_r;
+  logic  [GAIN_APPLY_W-1:0] gain_r;
 
   always_ff @(posedge i_clk) begin
     if (i_index_valid) begin
       trig_r <= table_trig(i_index);
+      gain_r <= i_gain;
     end else if (i_back_index_valid) begin
       trig_r <= table_trig(i_back_index);
     end
   end
 
+  // SLICER GAIN
+  // The rotation takes the table entry times the slicer gain, rounded. The
+  // gain stays below two, so the product fits the table's width, and a gain
+  // of one leaves the entry exact. The back-rotation takes the bare entry.
+  localparam int GAIN_PROD_W = TRIG_W + GAIN_APPLY_W + 1;
+  localparam int GAIN_ROUND = 1 << (GAIN_APPLY_W - 3);
+
+  trig_t trig_gain_r;
+
+  function automatic logic signed [TRIG_W-1:0] scale_trig(logic signed [TRIG_W-1:0] value,
+                                                          logic [GAIN_APPLY_W-1:0] gain);
+    logic signed [GAIN_PROD_W-1:0] product;
+    product = GAIN_PROD_W'(value) * $signed({1'b0, gain}) + GAIN_PROD_W'(GAIN_ROUND);
+    return TRIG_W'(product >>> (GAIN_APPLY_W - 2));
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    trig_gain_r.cos <= scale_trig(trig_r.cos, gain_r);
+    trig_gain_r.sin <= scale_trig(trig_r.sin, gain_r);
+  end
+
   // MULTIPLIERS
-  // Four products rotate the output sum one cycle after the table read and
+  // Four products rotate the output sum two cycles after the table read and
   // the error of the same symbol eight cycles later. Sweeps start six
   // cycles apart, so the two uses never meet.
   logic signed [SAMPLE_W-1:0] mul_a_re;
@@ -164,7 +188,7 @@ module dh_eq_rotator
     end else begin
       mul_a_re = y_r.re;
       mul_a_im = y_r.im;
-      mul_trig = trig_r;
+      mul_trig = trig_gain_r;
     end
   end
 
@@ -213,7 +237,7 @@ module dh_eq_rotator
   else $error("dh_eq_rotator: rotation and back-rotation in one cycle");
 
   a_index_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid_r |-> i_index_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sum_valid |-> i_index_valid)
   else $error("dh_eq_rotator: output sum without its rotator index");
 
   a_back_rotation_in_time :

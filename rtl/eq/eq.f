@@ -5,4 +5,5 @@ dh_eq_rotator.sv
 dh_eq_slicer.sv
 dh_eq_phase.sv
 dh_eq_lock.sv
+dh_eq_gain.sv
 dh_eq.sv

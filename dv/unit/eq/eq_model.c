@@ -18,7 +18,13 @@ extern "C" {
 #define POWER_MAX ((1 << 20) - 1)
 #define AVG_SHIFT 8
 #define AVG_FRESH ((int64_t)0xFFFF << AVG_SHIFT)
-#define HOLD_SPAN 88
+#define RESTORE_SAMPLES 48
+#define HOLD_SPAN (88 + RESTORE_SAMPLES)
+#define GAIN_ONE ((int64_t)1 << 18)
+#define GAIN_MIN ((int64_t)1 << 17)
+#define GAIN_MAX (((int64_t)1 << 19) - 16)
+#define GAIN_LEAK_SHIFT 10
+#define GAIN_TRACK_SYMBOLS 511
 #define FIGURE_SHIFT 10
 #define NARROW_ENTER 655360
 #define WIDE_ENTER 327680
@@ -29,6 +35,7 @@ extern "C" {
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
+enum { GAIN_NONE, GAIN_FAST, GAIN_SLOW, GAIN_TRACK, GAIN_LEAK };
 
 typedef struct {
   int64_t re, im;
@@ -60,6 +67,9 @@ typedef struct {
   int first_of_slot;
   int slot_symbols, slot_held;
   int held_run; /* symbols held in a row */
+  /* slicer gain after symbol n at n mod 4, Q2.18, and symbols of tracking left */
+  int64_t slicer_gain[INDEX_RING];
+  int gain_track;
   /* settings of the current slot */
   int order, dfe, eq_mode, cma_step, lms_step, carrier_enable, carrier_track, offload_shift;
   gain wide, narrow, track;
@@ -83,6 +93,8 @@ enum {
   STAT_AXIS_TURNS,
   STAT_WIDE_BAD,
   STAT_SWAPPED_BAD,
+  STAT_RESTORE,   /* symbols of an amplitude restore in LMS */
+  STAT_GAIN_OFF,  /* symbols that left a slicer gain other than one */
   STAT_COUNT
 };
 static long stats[STAT_COUNT];
@@ -138,6 +150,14 @@ void eqm_reset(int ch) {
   chans[ch].tap_re[CENTRE_TAP] = 1 << 18;
   chans[ch].avg = AVG_FRESH;
   chans[ch].order = 4;
+  for (int i = 0; i < INDEX_RING; i++) chans[ch].slicer_gain[i] = GAIN_ONE;
+}
+
+/* Error of an inner decision on one axis, signed toward the decision */
+static int64_t inner_error(int level, int64_t sample) {
+  if (level > 3 || level < -3) return 0;
+  int64_t e = 512 * (int64_t)level - sample;
+  return level < 0 ? -e : e;
 }
 
 /* Settings sampled at the swap that starts the channel's slot. */
@@ -250,6 +270,7 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->avg = before->avg;
     st->held_flag = before->held_flag;
     st->first_of_slot = before->first_of_slot;
+    st->slicer_gain[n & (INDEX_RING - 1)] = before->slicer_gain[n & (INDEX_RING - 1)];
   }
   if (cut <= WRITE_LOOP) {
     st->theta = before->theta;
@@ -282,6 +303,19 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   unsigned n = st->count;
   int held = st->hold_count != 0;
 
+  /* slicer gain step: restore in the last RESTORE_SAMPLES of a hold, then
+     tracking, then the leak alone, all in LMS */
+  int gain_step = GAIN_NONE;
+  if (eq_mode == EQ_LMS) {
+    if (st->hold_count == 0) {
+      gain_step = st->gain_track ? GAIN_TRACK : GAIN_LEAK;
+      if (st->gain_track) st->gain_track--;
+    } else if (st->hold_count <= RESTORE_SAMPLES) {
+      gain_step = st->hold_count > RESTORE_SAMPLES / 2 ? GAIN_FAST : GAIN_SLOW;
+      st->gain_track = GAIN_TRACK_SYMBOLS;
+    }
+  }
+
   /* feed-forward sum with three products per tap, each floored by 2^6 */
   int64_t k1 = 0, k2 = 0, k3 = 0;
   for (int k = 0; k < NUM_TAPS; k++) {
@@ -308,8 +342,11 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   int rot_index = st->index[(n + 1) & (INDEX_RING - 1)];
   int64_t c, s;
   rotation(rot_index, &c, &s);
-  int64_t zre = sat(asr(yre * c + yim * s + 1024 * bre + (1 << 14), 15), 16);
-  int64_t zim = sat(asr(yim * c - yre * s + 1024 * bim + (1 << 14), 15), 16);
+  /* scaled by the slicer gain that the same symbol left, Q2.14 */
+  int64_t applied = st->slicer_gain[(n + 1) & (INDEX_RING - 1)] >> 4;
+  int64_t cg = asr(c * applied + (1 << 13), 14), sg = asr(s * applied + (1 << 13), 14);
+  int64_t zre = sat(asr(yre * cg + yim * sg + 1024 * bre + (1 << 14), 15), 16);
+  int64_t zim = sat(asr(yim * cg - yre * sg + 1024 * bim + (1 << 14), 15), 16);
 
   /* delayed tap update with the errors of symbol n - 4, if made in the same mode */
   if (eq_mode == EQ_CMA || eq_mode == EQ_LMS) {
@@ -377,6 +414,20 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   st->dec_re[n & (DEC_RING - 1)] = dre;
   st->dec_im[n & (DEC_RING - 1)] = dim;
   st->count = (n + 1) & (DEC_RING - 1);
+
+  /* slicer gain update on the inner decisions */
+  {
+    static const int gain_shift[5] = {0, 6, 4, 3, 0};
+    int64_t prev = st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
+    int64_t sum = inner_error(dre, zre) + inner_error(dim, zim);
+    int64_t delta = (gain_step == GAIN_FAST || gain_step == GAIN_SLOW || gain_step == GAIN_TRACK)
+                        ? sum * ((int64_t)1 << gain_shift[gain_step])
+                        : 0;
+    int64_t leak = (gain_step == GAIN_TRACK || gain_step == GAIN_LEAK) ? asr(prev - GAIN_ONE, GAIN_LEAK_SHIFT) : 0;
+    st->slicer_gain[n & (INDEX_RING - 1)] = clamp(prev + delta - leak, GAIN_MIN, GAIN_MAX);
+    stats[STAT_RESTORE] += gain_step == GAIN_FAST || gain_step == GAIN_SLOW;
+    stats[STAT_GAIN_OFF] += st->slicer_gain[n & (INDEX_RING - 1)] != GAIN_ONE;
+  }
 
   /* phase detector: fourth power in constant modulus, decision directed in LMS */
   int shift = nda_shift[o];
@@ -465,6 +516,8 @@ int eqm_index(int ch, int i) { return chans[ch].index[i]; }
 int eqm_count(int ch) { return (int)chans[ch].count; }
 int eqm_err_mode(int ch, int i) { return chans[ch].err_mode[i]; }
 int eqm_avg(int ch) { return (int)chans[ch].avg; }
+int eqm_gain(int ch, int i) { return (int)chans[ch].slicer_gain[i]; }
+int eqm_gain_track(int ch) { return chans[ch].gain_track; }
 int eqm_stat(int which) { return (int)stats[which]; }
 
 /* Phase-loop and hold state, by the field numbers of the testbench */

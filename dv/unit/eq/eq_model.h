@@ -12,6 +12,8 @@ void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_ste
 int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int cut, int *z_re, int *z_im,
                int *d_re, int *d_im, int *d_hold, int *foff_valid, int *foff);
 int eqm_avg(int ch);
+int eqm_gain(int ch, int i);
+int eqm_gain_track(int ch);
 int eqm_loop(int ch, int field);
 
 /* gain_t as packed in the tuning registers */

@@ -126,6 +126,11 @@ module tb_eq
     input int i
   );
   import "DPI-C" function int eqm_avg(input int ch);
+  import "DPI-C" function int eqm_gain(
+    input int ch,
+    input int i
+  );
+  import "DPI-C" function int eqm_gain_track(input int ch);
   import "DPI-C" function int eqm_lock(
     input int ch,
     input int enter,
@@ -311,6 +316,8 @@ module tb_eq
   localparam int STAT_AXIS_TURNS = 11;  // rotations by 90, 180 or 270 degrees
   localparam int STAT_WIDE_BAD = 12;  // bad posts of LMS slots in the wide gear alone
   localparam int STAT_SWAPPED_BAD = 13;  // bad posts below eq_enter and above eq_exit
+  localparam int STAT_RESTORE = 14;  // symbols of an amplitude restore
+  localparam int STAT_GAIN_OFF = 15;  // symbols that left a slicer gain other than one
 
   // Phase-loop state of the model, for eqm_loop
   localparam int LOOP_PHASE = 0;
@@ -338,9 +345,11 @@ module tb_eq
   localparam int GEAR_AT = FREQ_AT + 27;
   localparam int FIGURE_AT = GEAR_AT + 1;
   localparam int HOLD_AT = FIGURE_AT + 32;
-  localparam int HELD_AT = HOLD_AT + 7;
+  localparam int HELD_AT = HOLD_AT + 8;
   localparam int AVG_AT = HELD_AT + 1;
-  localparam int NOTE_CTX_W = AVG_AT + 28;
+  localparam int GAIN_AT = AVG_AT + 28;
+  localparam int TRACK_AT = GAIN_AT + 4 * 20;
+  localparam int NOTE_CTX_W = TRACK_AT + 9;
 
   typedef logic [NOTE_CTX_W-1:0] ctx_bits_t;
 
@@ -1233,7 +1242,7 @@ module tb_eq
     got[LOOP_FREQ]   = field_of(ctx, FREQ_AT, 27, 1);
     got[LOOP_GEAR]   = field_of(ctx, GEAR_AT, 1, 0);
     got[LOOP_FIGURE] = field_of(ctx, FIGURE_AT, 32, 1);
-    got[LOOP_HOLD]   = field_of(ctx, HOLD_AT, 7, 0);
+    got[LOOP_HOLD]   = field_of(ctx, HOLD_AT, 8, 0);
     got[LOOP_HELD]   = field_of(ctx, HELD_AT, 1, 0);
     if (got[LOOP_FREQ] inside {1 << 25, -(1 << 25)}) saturated_freqs++;
     bad = 0;
@@ -1242,6 +1251,18 @@ module tb_eq
         $display("  loop field %0d: %0d expected %0d", f, got[f], eqm_loop(ch, f));
         bad++;
       end
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (field_of(ctx, GAIN_AT + 20 * i, 20, 0) != eqm_gain(ch, i)) begin
+        $display("  slicer gain G[%0d]: %0d expected %0d", i, field_of(ctx, GAIN_AT + 20 * i, 20, 0
+                 ), eqm_gain(ch, i));
+        bad++;
+      end
+    end
+    if (field_of(ctx, TRACK_AT, 9, 0) != eqm_gain_track(ch)) begin
+      $display("  gain tracking count: %0d expected %0d", field_of(ctx, TRACK_AT, 9, 0),
+               eqm_gain_track(ch));
+      bad++;
     end
     for (int i = 0; i < 4; i++) begin
       if (field_of(ctx, INDEX_AT + 10 * i, 10, 0) != eqm_index(ch, i)) begin
@@ -1353,6 +1374,8 @@ module tb_eq
     $display(
         "hold: %0d tokens flagged, %0d symbols held, %0d decisions flagged, %0d held slots checked, %0d neutral posts checked",
         held_tokens, eqm_stat(STAT_HELD), held_decisions, held_slot_checks, neutral_checks);
+    $display("slicer gain: %0d restore symbols, %0d symbols left a gain other than one", eqm_stat(
+             STAT_RESTORE), eqm_stat(STAT_GAIN_OFF));
     for (int c = 0; c < NUM_CHANNELS && c < 2; c++)
       $display(
           "ch %0d: frequency left at the equalizer input %0.6f cycles per symbol",
@@ -1415,6 +1438,8 @@ module tb_eq
     if (cfg == 7 && (held_decisions == 0 || held_slot_checks == 0 || neutral_checks == 0))
       report_error(
           "hold setting saw no held decision, no wholly held slot or no post of a held slot");
+    if (cfg == 7 && (eqm_stat(STAT_RESTORE) == 0 || eqm_stat(STAT_GAIN_OFF) == 0))
+      report_error("hold setting saw no amplitude restore in LMS");
     if (errors != 0) $fatal(1, "FAILED with %0d errors", errors);
     $display("PASSED");
     $finish;

@@ -1,0 +1,141 @@
+// Slicer gain update: amplitude restore after a level step, tracking and leak toward one.
+module dh_eq_gain
+  import dh_pkg::*;
+  import dh_eq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // DECISION, STAGE 15
+    input logic       i_dec_valid,
+    input level_t     i_level,
+    input cplx_t      i_slicer_in,
+    input gain_step_e i_step,
+
+    // GAIN AFTER THE SYMBOL BEFORE, STAGE 19
+    input slicer_gain_t i_gain,
+
+    // GAIN AFTER THIS SYMBOL, STAGE 21
+    output logic         o_valid,
+    output slicer_gain_t o_gain
+);
+
+  // Stages counted from the first read of the sweep
+  localparam int FIRST = 15;
+  localparam int READ = 19;
+  localparam int LAST = 21;
+  localparam int AXIS_W = SAMPLE_W + 2;
+  localparam int SUM_W = AXIS_W + 1;
+  localparam int CHANGE_W = SUM_W + LEVEL_SHIFT;
+  localparam int NEXT_W = CHANGE_W + 2;
+
+  // The error of an inner decision, signed toward the decision's own sign, so
+  // a positive sum asks for more gain.
+  function automatic logic signed [AXIS_W-1:0] inner_error(logic signed [LEVEL_W-1:0] level,
+                                                           logic signed [SAMPLE_W-1:0] sample);
+    logic signed [AXIS_W-1:0] error;
+    error = (AXIS_W'(level) <<< LEVEL_SHIFT) - AXIS_W'(sample);
+    if (level > LEVEL_W'(GAIN_INNER) || level < -LEVEL_W'(GAIN_INNER)) return '0;
+    return level[LEVEL_W-1] ? -error : error;
+  endfunction
+
+  // A step of 2^-k in level units is 2^(9 - k) gain LSBs per slicer LSB.
+  function automatic logic [2:0] step_shift(gain_step_e step);
+    case (step)
+      GAIN_FAST:  return 3'd6;
+      GAIN_SLOW:  return 3'd4;
+      GAIN_TRACK: return 3'd3;
+      default:    return 3'd0;
+    endcase
+  endfunction
+
+  // STAGE CONTROL
+  logic       [LAST:FIRST+1] valid_r;
+  gain_step_e                step_r  [FIRST+1:LAST];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LAST-1:FIRST+1], i_dec_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    step_r[FIRST+1] <= i_step;
+    for (int stage = FIRST + 2; stage <= LAST; stage++) begin
+      step_r[stage] <= step_r[stage-1];
+    end
+  end
+
+  // INNER ERRORS
+  logic signed [AXIS_W-1:0] error_re_r;
+  logic signed [AXIS_W-1:0] error_im_r;
+
+  always_ff @(posedge i_clk) begin
+    error_re_r <= inner_error(i_level.re, i_slicer_in.re);
+    error_im_r <= inner_error(i_level.im, i_slicer_in.im);
+  end
+
+  // SUM OF THE TWO AXES
+  logic signed [SUM_W-1:0] sum_r;
+
+  always_ff @(posedge i_clk) begin
+    sum_r <= SUM_W'(error_re_r) + SUM_W'(error_im_r);
+  end
+
+  // STEP
+  logic signed [CHANGE_W-1:0] delta_r;
+  logic signed [CHANGE_W-1:0] delta_hold_r;
+  logic                       change;
+
+  assign change = step_r[FIRST+2] inside {GAIN_FAST, GAIN_SLOW, GAIN_TRACK};
+
+  always_ff @(posedge i_clk) begin
+    delta_r      <= change ? CHANGE_W'(sum_r) <<< step_shift(step_r[FIRST+2]) : CHANGE_W'(0);
+    delta_hold_r <= delta_r;
+  end
+
+  // UPDATE
+  // The tracking and the leak let the tap update and the AGC take the
+  // correction over. A gain left within 2^-8 above one stays there.
+  logic signed [NEXT_W-1:0] gain;
+  logic signed [NEXT_W-1:0] leak;
+  logic signed [NEXT_W-1:0] next_r;
+  logic                     leaking;
+
+  assign gain = $signed(NEXT_W'(i_gain));
+  assign leaking = step_r[READ] inside {GAIN_TRACK, GAIN_LEAK};
+  assign leak = leaking ? (gain - NEXT_W'(GAIN_ONE)) >>> GAIN_LEAK_SHIFT : NEXT_W'(0);
+
+  always_ff @(posedge i_clk) begin
+    next_r <= gain + NEXT_W'(delta_hold_r) - leak;
+  end
+
+  // CLAMP
+  always_ff @(posedge i_clk) begin
+    if (next_r > NEXT_W'(GAIN_MAX)) begin
+      o_gain <= GAIN_W'(GAIN_MAX);
+    end else if (next_r < NEXT_W'(GAIN_MIN)) begin
+      o_gain <= GAIN_W'(GAIN_MIN);
+    end else begin
+      o_gain <= next_r[GAIN_W-1:0];
+    end
+  end
+
+  assign o_valid = valid_r[LAST];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_gain_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[READ] |-> i_gain >= GAIN_W'(GAIN_MIN) && i_gain <= GAIN_W'(GAIN_MAX))
+  else $error("dh_eq_gain: stored gain out of its range");
+
+  a_gain_written_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> o_gain >= GAIN_W'(GAIN_MIN) && o_gain <= GAIN_W'(GAIN_MAX))
+  else $error("dh_eq_gain: new gain out of its range");
+`endif
+
+endmodule
