@@ -487,10 +487,11 @@ old values. Nothing else changes them, and a write to either is ignored.
 
 A window never spans a change of equalizer mode or a restart:
 
-- When the equalizer changes between LMS and another mode, the window in
-  progress is discarded and the next decision starts a new one. The mode is
-  LOCK.EQ_DD with OVERRIDE clear and LOOPCTL.EQ_MODE = 2 with OVERRIDE set.
-  The decisions made within a few cycles of the change can fall in either
+- When the equalizer's mode changes (held taps, constant modulus or LMS),
+  the window in progress is discarded and the next decision starts a new
+  one. The mode is the sequencer's with OVERRIDE clear and LOOPCTL.EQ_MODE
+  with OVERRIDE set, where the codes 0 and 3 are the same mode. The
+  decisions made within a few cycles of the change can fall in either
   window, because the mode and the decisions reach the measurement by
   different paths.
 - A restart or a stop of the channel (a new epoch) discards the window in

@@ -208,7 +208,9 @@ Not run: place and route, and a gate-level simulation of the unit.
 
 ``test-tb-mer-reg`` also switches channel 4 (30 dB Es/N0, windows of 2^12
 symbols) from held taps to constant modulus and back beside the LMS switch
-of channel 0, and checks its last window against a cut at each switch. On
+of channel 0, and checks its last window against a cut at each switch. It
+writes EQ_MODE = 3 and then 0 on channel 5, which the register file passes
+on as held taps both times, and checks that its windows go on uncut. On
 the build whose unit saw only LMS against the rest it fails there (MER
 0x0023abde against 0x0023ef7e for the rule's windows), and with the whole
 mode it passes on every channel.

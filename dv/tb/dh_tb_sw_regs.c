@@ -939,6 +939,7 @@ static int first_decision_after(int chan, long long edge, int epoch) {
 #define MER_RESTARTED 7
 #define MER_STEPPED 1
 #define MER_CMA 4 /* switched to constant modulus and back beside MER_DD */
+#define MER_CODE3 5 /* EQ_MODE written as 3 and back to 0, both held taps */
 #define MER_STEP_DB 12
 static const int mer_window_at_start[PLAN_COUNT] = {-1, 12, 0, 10, 12, 12, 13, 12};
 #define MER_WINDOW_LATER 12
@@ -1139,6 +1140,10 @@ static void test_mer_register(void) {
      must cut its windows in the same way. */
   reg_write(DH_CH_LOOPCTL(MER_CMA), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_CMA));
   long long switched_cma = access_edge();
+  /* Code 3 holds the taps as 0 does, so channel MER_CODE3's windows must go
+     on across these writes: its final check expects no cut. */
+  unsigned code3_loopctl = reg_read(DH_CH_LOOPCTL(MER_CODE3)) & ~DH_LOOPCTL_EQ_MODE_MASK;
+  reg_write(DH_CH_LOOPCTL(MER_CODE3), code3_loopctl | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, 3));
   int dd_length = 1 << window_at(MER_DD, 0);
   wait_cycles(2000);
   int guard_lms = mer_guard_start(MER_DD, switched), cut_lms = guard_lms + MER_GUARD;
@@ -1170,6 +1175,7 @@ static void test_mer_register(void) {
   long long switched_back = access_edge();
   reg_write(DH_CH_LOOPCTL(MER_CMA), DH_LOOPCTL_OVERRIDE_MASK | DH_FIELD_PREP(DH_LOOPCTL_EQ_MODE, DH_EQ_MODE_HOLD));
   long long switched_back_cma = access_edge();
+  reg_write(DH_CH_LOOPCTL(MER_CODE3), code3_loopctl);
 
   /* a new length written just after a window has started */
   int length = 1 << clamp_log2(mer_window_at_start[MER_CHANGED]);
