@@ -476,8 +476,10 @@ Order    P_ref
 N is LOG2_SYMBOLS clamped to the range 4 to 20 (16 to 1,048,576 symbols).
 It is read at the first symbol of each window, so a change of MER_WINDOW
 applies from the next window on. Every decision of the channel counts, in
-both equalizer modes and whether the loops are locked or not. MER reads
-0xFFFFFFFF when the mean error power over the window exceeds
+every equalizer mode and whether the loops are locked or not, except the
+decisions that the equalizer holds at an AGC level step (its note gives the
+span), which neither add to the sum nor count toward the 2^N symbols. MER
+reads 0xFFFFFFFF when the mean error power over the window exceeds
 2^40 / 2^N LSBs squared (at N = 20, an MER below 16.3 dB at 256-QAM).
 
 A window ends with its 2^N-th symbol. MER and MER_INFO take the result

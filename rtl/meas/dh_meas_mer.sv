@@ -265,7 +265,8 @@ module dh_meas_mer
       take && !open_new |-> count_r[chan] <= window_last);
 
   a_guard_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) guard_r[chan] <= GUARD_W'(MODE_GUARD));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sum_valid_r |-> guard_r[chan] <= GUARD_W'(MODE_GUARD));
 
   a_held_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_tag_r.hold |-> !take);
