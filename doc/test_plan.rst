@@ -658,10 +658,10 @@ symbols after the slip must be at least 38 dB.
        against the note's false-unlock rate. Carrier and EQ_DD rises that
        fall again before LOCK.TS are counted as false locks per
        acquisition, and the carrier counts are judged against the
-       derotator note (False verdicts). A count fails when its chance under
+       derotator note (False verdicts) and the EQ_DD counts against the
+       equalizer note (Lock detector). A count fails when its chance under
        the stated rate is below 1%, and a count without a stated rate
-       fails, as the EQ_DD counts do while the equalizer note states no
-       rate. Each count is
+       fails. Each count is
        printed with the rate that a zero count would bound (3 over the
        sample, 95%).
      - 8,000,000 cycles (144,000 symbols per channel)
@@ -777,20 +777,26 @@ acq-table`` collected the rows.
        50,000 symbols, and five of the eight were restarted in PHASE
        without EQ_DD while their timing was locked.
    * - ``test-tb-lockdet``
-     - fails
-     - Timing: no false good in 134 slipping verdicts (2.3% stated, 3.1
-       expected), no false timing lock in 31 acquisitions, no unlock in 188
-       locked verdicts. Carrier: no false lock in 31 acquisitions and no
-       unlock in 188 verdicts. EQ_DD: 13 of 31 acquisitions had a rise that
-       fell again before LOCK.TS and none fell while locked, but the
-       equalizer note states no rate, so the run fails.
+     - pass
+     - With the phase loop's LMS hand-over after 1,023 symbols and the
+       EQ_DD rates of the equalizer note typed in. Timing: no false good in
+       133 slipping verdicts, no false timing lock in 33 acquisitions, no
+       unlock in 188 locked verdicts. Carrier: no false lock in 33
+       acquisitions and no unlock in 188 verdicts. EQ_DD: no rise that fell
+       again before LOCK.TS in 33 acquisitions and no fall in 188 locked
+       verdicts. 27 acquisitions reached LOCK.TS, all within 50,000
+       symbols. With the hand-over at once the same run had 13 such rises
+       in 31 acquisitions.
    * - ``test-tb-lockdet-011``
      - fails
-     - Timing: no false good in 147 slipping verdicts, none in 28
-       acquisitions, no unlock in 177 locked verdicts (9.1e-4 stated, 0.16
-       expected). Carrier: none. EQ_DD: 9 of 28, no rate stated. All 19
-       acquisitions that reached LOCK.TS did so within 50,000 symbols, and
-       three were restarted at the FREQ limit.
+     - With the same build. Timing: no false good in 145 slipping verdicts,
+       none in 29 acquisitions, no unlock in 177 locked verdicts (9.1e-4
+       stated, 0.16 expected). Carrier: none. EQ_DD: 1 of 29 acquisitions
+       had a rise that fell again before LOCK.TS (stated rate below 1e-9),
+       a frame-lock fall about 700 symbols into LMS while every post of the
+       equalizer's detector was good (equalizer note, Lock detector), and
+       none fell while locked. 20 acquisitions reached LOCK.TS, all within
+       50,000 symbols. With the hand-over at once: 9 of 28.
    * - ``test-tb-los``
      - pass
      - One restart 25 symbols after the loss, LOCK read 0x140 at all 468

@@ -1296,14 +1296,14 @@ static void test_acq_limit(long cycles) {
 #define ACQ_VERDICT_SYMBOLS 2048.0
 
 /* Stated rates, from the False verdicts sections of the interpolator note
-   (timing) and the derotator note (carrier), -1 where the specification
-   states none. The equalizer note states none. */
+   (timing) and the derotator note (carrier) and the Lock detector section
+   of the equalizer note, -1 where the specification states none. */
 #define ACQ_TIMING_FALSE_GOOD 0.023 /* slipping verdicts that read good, either roll-off */
 #define ACQ_TIMING_FALSE_ACQ 0.068 /* acquisitions with a false timing lock in FREQ, at most */
 #define ACQ_CARRIER_FALSE_LOCK 1e-9 /* per acquisition, a rise that falls again before LOCK.TS */
 #define ACQ_CARRIER_FALSE_UNLOCK 1e-9 /* per 2,048 symbols while locked */
-#define ACQ_EQ_FALSE_LOCK -1
-#define ACQ_EQ_FALSE_UNLOCK -1
+#define ACQ_EQ_FALSE_LOCK 1e-9 /* per acquisition, a rise that falls again before LOCK.TS */
+#define ACQ_EQ_FALSE_UNLOCK 1e-9 /* per 2,048 symbols while locked */
 static double acq_rate_false_unlock(int loaded) { return loaded ? 9.1e-4 : 3.6e-6; }
 
 /* Chance of count or more events when mean are expected. */

@@ -200,22 +200,23 @@ module dh_eq
   // A symbol completes with its on-time sample. Its sweep starts on the grid
   // after the odd beat of the pair, and since_on counts the samples written
   // after the on-time one so the sweep can still find it in the line.
-  logic                     line_we;
-  logic                     go;
-  logic                     pend_r;
-  epoch_t                   pend_epoch_r;
-  chan_t                    pend_chan_r;
-  logic                     pend_held_r;
-  logic       [        1:0] since_on_r;
-  logic       [        1:0] since_on_nxt;
-  epoch_t                   go_epoch;
-  logic       [ HOLD_W-1:0] hold_nxt;
-  logic                     go_held;
-  logic                     slot_first_r;  // no symbol of the slot has started yet
-  logic       [ HOLD_W-1:0] pend_hold_r;
-  logic       [ HOLD_W-1:0] go_hold;
-  gain_step_e               go_gain_step;
-  logic       [TRACK_W-1:0] go_track;
+  logic                       line_we;
+  logic                       go;
+  logic                       pend_r;
+  epoch_t                     pend_epoch_r;
+  chan_t                      pend_chan_r;
+  logic                       pend_held_r;
+  logic       [          1:0] since_on_r;
+  logic       [          1:0] since_on_nxt;
+  epoch_t                     go_epoch;
+  logic       [   HOLD_W-1:0] hold_nxt;
+  logic                       go_held;
+  logic                       slot_first_r;  // no symbol of the slot has started yet
+  logic       [   HOLD_W-1:0] pend_hold_r;
+  logic       [   HOLD_W-1:0] go_hold;
+  gain_step_e                 go_gain_step;
+  logic       [  TRACK_W-1:0] go_track;
+  logic       [LMS_AGE_W-1:0] go_lms_age;
 
   assign line_we = beat_valid_r[2] && started_r && beat_tok_r[2].data_valid;
   assign go = beat_valid_r[2] && started_r && beat_tok_r[2].hdr.beat[0]
@@ -240,6 +241,14 @@ module dh_eq
 
   assign go_held = pend_r ? pend_held_r : (hold_nxt != '0);
   assign go_hold = pend_r ? pend_hold_r : hold_nxt;
+
+  // PHASE DETECTOR HAND-OVER
+  // The phase loop keeps its pre-LMS detector and narrow gear for the first
+  // 2^LMS_AGE_W - 1 symbols of LMS. Taking the decision-directed detector at
+  // once, while the decisions at the entry figure are still often wrong,
+  // lost the equalizer again in about a third of the acquisitions.
+  assign go_lms_age = (slot_eq_mode_r != EQ_LMS) ? '0 :
+      (work.lms_age == '1) ? work.lms_age : work.lms_age + 1'b1;
 
   // SLICER GAIN STEP
   // In LMS the last RESTORE_SAMPLES of a hold restore the amplitude from the
@@ -361,6 +370,7 @@ module dh_eq
       sweep_desc_r.count     <= go_count;
       sweep_desc_r.held      <= go_held;
       sweep_desc_r.gain_step <= go_gain_step;
+      sweep_desc_r.phase_dd  <= slot_eq_mode_r == EQ_LMS && work.lms_age == '1;
       sweep_desc_r.first     <= slot_first_r;
       sweep_err_r            <= go_err_current ? work.err_ff[go_count[ERR_RING_W-1:0]] : '0;
     end
@@ -793,6 +803,7 @@ module dh_eq
     if (go) begin
       work_d.count = go_count + 1'b1;
       work_d.track = go_track;
+      work_d.lms_age = go_lms_age;
       work_we = 1'b1;
     end
 

@@ -96,7 +96,8 @@ module dh_eq_phase
   end
 
   // GAIN PRODUCTS
-  // The gain is the tracking gain in LMS and the gear's own gain before it.
+  // The gain is the tracking gain once LMS has handed the loop to the
+  // decision-directed detector, and the gear's own gain before that.
   gain_t                      gain;
   logic        [         1:0] gear;
   product_t                   kp_product_r;
@@ -106,7 +107,7 @@ module dh_eq_phase
   logic signed [LOOP_ERR_W:0] lock_2r;
 
   always_comb begin
-    if (desc_r[1].eq_mode == EQ_LMS) begin
+    if (desc_r[1].phase_dd) begin
       gain = set_r[1].track;
       gear = 2'd0;
     end else begin

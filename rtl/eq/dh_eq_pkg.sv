@@ -83,6 +83,9 @@ package dh_eq_pkg;
   localparam int GAIN_INNER = 3;  // levels the restore reads
   localparam int TRACK_W = 9;  // symbols of gain tracking after a restore
 
+  // LMS symbols before the phase loop takes the decision-directed detector
+  localparam int LMS_AGE_W = 10;
+
   typedef enum logic [2:0] {
     GAIN_NONE,
     GAIN_FAST,   // first half of the restore, step 2^-3
@@ -152,6 +155,7 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
+    logic [LMS_AGE_W-1:0]          lms_age;      // LMS symbols since the switch, saturating
     logic [TRACK_W-1:0]            track;        // symbols of gain tracking left
     slicer_gain_t [PHASE_RING-1:0] gain;         // slicer gain after symbol n at n mod 4
     logic [AVG_W-1:0]              avg;          // decision error power average
@@ -182,6 +186,7 @@ package dh_eq_pkg;
     logic [COUNT_W-1:0] count;
     logic               held;       // level-step hold
     gain_step_e         gain_step;
+    logic               phase_dd;   // decision-directed phase detector and gains
     logic               first;      // first symbol of its slot
   } sym_desc_t;
   localparam int CTX_WORD_W = 512;

@@ -291,7 +291,7 @@ module dh_eq_slicer
       ) : '0;
       if (desc_r[16].held) begin
         o_loop_err <= '0;
-      end else if (desc_r[16].eq_mode == EQ_LMS) begin
+      end else if (desc_r[16].phase_dd) begin
         o_loop_err <= overload ? '0 : LOOP_ERR_W'(dd_phase) <<< order_power_shift(desc_r[16].order);
       end else begin
         o_loop_err <= nda_take ? LOOP_ERR_W'(nda_err) <<< nda_order_shift(desc_r[16].order) : '0;

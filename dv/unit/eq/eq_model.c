@@ -25,6 +25,7 @@ extern "C" {
 #define GAIN_MAX (((int64_t)1 << 19) - 16)
 #define GAIN_LEAK_SHIFT 10
 #define GAIN_TRACK_SYMBOLS 511
+#define LMS_AGE_MAX 1023 /* LMS symbols before the decision-directed phase detector */
 #define FIGURE_SHIFT 10
 #define NARROW_ENTER 655360
 #define WIDE_ENTER 327680
@@ -70,6 +71,7 @@ typedef struct {
   /* slicer gain after symbol n at n mod 4, Q2.18, and symbols of tracking left */
   int64_t slicer_gain[INDEX_RING];
   int gain_track;
+  int lms_age; /* LMS symbols since the switch, saturating */
   /* settings of the current slot */
   int order, dfe, eq_mode, cma_step, lms_step, carrier_enable, carrier_track, offload_shift;
   gain wide, narrow, track;
@@ -303,6 +305,11 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   unsigned n = st->count;
   int held = st->hold_count != 0;
 
+  /* the phase loop takes the decision-directed detector and the tracking
+     gains only after LMS_AGE_MAX symbols of LMS */
+  int phase_dd = eq_mode == EQ_LMS && st->lms_age == LMS_AGE_MAX;
+  st->lms_age = eq_mode != EQ_LMS ? 0 : st->lms_age == LMS_AGE_MAX ? LMS_AGE_MAX : st->lms_age + 1;
+
   /* slicer gain step: restore in the last RESTORE_SAMPLES of a hold, then
      tracking, then the leak alone, all in LMS */
   int gain_step = GAIN_NONE;
@@ -439,7 +446,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   if (o == 1) nda_gate = nda_gate && modulus >= ((int64_t)14 << 18) && modulus <= ((int64_t)22 << 18);
   int64_t lock_input = nda_gate ? (4 * v * v - u * u) * ((int64_t)1 << nda_scale[o]) : 0;
   int64_t loop_error;
-  if (eq_mode == EQ_LMS)
+  if (phase_dd)
     loop_error = overload ? 0 : sat(asr(zim * dre - zre * dim, 3), 16) * ((int64_t)1 << dd_scale[o]);
   else
     loop_error = nda_gate ? -(u * v) * ((int64_t)1 << nda_scale[o]) : 0;
@@ -450,7 +457,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   if (runs) {
     gain gn;
     int j;
-    if (eq_mode == EQ_LMS) {
+    if (phase_dd) {
       gn = st->track;
       j = 0;
       stats[STAT_DD]++;
@@ -518,6 +525,7 @@ int eqm_err_mode(int ch, int i) { return chans[ch].err_mode[i]; }
 int eqm_avg(int ch) { return (int)chans[ch].avg; }
 int eqm_gain(int ch, int i) { return (int)chans[ch].slicer_gain[i]; }
 int eqm_gain_track(int ch) { return chans[ch].gain_track; }
+int eqm_lms_age(int ch) { return chans[ch].lms_age; }
 int eqm_stat(int which) { return (int)stats[which]; }
 
 /* Phase-loop and hold state, by the field numbers of the testbench */

@@ -131,6 +131,7 @@ module tb_eq
     input int i
   );
   import "DPI-C" function int eqm_gain_track(input int ch);
+  import "DPI-C" function int eqm_lms_age(input int ch);
   import "DPI-C" function int eqm_lock(
     input int ch,
     input int enter,
@@ -349,7 +350,8 @@ module tb_eq
   localparam int AVG_AT = HELD_AT + 1;
   localparam int GAIN_AT = AVG_AT + 28;
   localparam int TRACK_AT = GAIN_AT + 4 * 20;
-  localparam int NOTE_CTX_W = TRACK_AT + 9;
+  localparam int LMS_AGE_AT = TRACK_AT + 9;
+  localparam int NOTE_CTX_W = LMS_AGE_AT + 10;
 
   typedef logic [NOTE_CTX_W-1:0] ctx_bits_t;
 
@@ -1258,6 +1260,10 @@ module tb_eq
                  ), eqm_gain(ch, i));
         bad++;
       end
+    end
+    if (field_of(ctx, LMS_AGE_AT, 10, 0) != eqm_lms_age(ch)) begin
+      $display("  LMS age: %0d expected %0d", field_of(ctx, LMS_AGE_AT, 10, 0), eqm_lms_age(ch));
+      bad++;
     end
     if (field_of(ctx, TRACK_AT, 9, 0) != eqm_gain_track(ch)) begin
       $display("  gain tracking count: %0d expected %0d", field_of(ctx, TRACK_AT, 9, 0),
