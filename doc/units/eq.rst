@@ -19,10 +19,11 @@ phase loop directly.
 
 For symbol n the stage computes
 
-    z = y x exp(-j phi_n) + B
+    z = a_n x y x exp(-j phi_n) + B
 
-where y is the feed-forward sum, phi_n the rotator phase and B the feedback
-sum, and the slicer decides on z. The feed-forward taps adapt with the error
+where y is the feed-forward sum, phi_n the rotator phase, a_n the slicer
+gain (one except after a level step) and B the feedback sum, and the slicer
+decides on z. The feed-forward taps adapt with the error
 rotated back by phi_n, and the feedback taps with the error itself.
 
 Normal operation
@@ -919,7 +920,7 @@ S + 9 of the next sweep, read at its S + 10, feedback sum at S + 11,
 slicer sum at S + 13 and slicer input at S + 14. The rotator sits
 ahead of the feedback sum and adds nothing to that loop. The phase update of
 symbol n - 3 is written at its S + 22, at least 18 cycles after it started,
-so at or before S + 4 of symbol n, well ahead of the read at S + 10. The
+so at or before S + 4 of symbol n, well ahead of the read at S + 9. The
 update of symbol n - 1 is written at or before S + 16 of symbol n, ahead of
 the state reads from S + 18 on.
 
