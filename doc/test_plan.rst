@@ -1132,6 +1132,161 @@ Results of the signal-path runs
        64- or 256-QAM, at 4 MBaud or inverted.
    * - ``test-tb-agc-step``
      - pass
+     - With the slicer amplitude restore and the phase loop's delayed LMS
+       hand-over of the equalizer note. All eight channels held LOCK.TS
+       after 11,072 to 17,010 symbols. All 32 steps kept every lock with no
+       uncorrectable packet, at most 51 symbol errors after a step up and
+       55 after a step down, and 96 to 105 held decisions per step. One
+       step (channel 6, 256-QAM with decision feedback, a step down) left
+       12 errors after its hold, up to decision 168 against a last held
+       122; every other error fell among the held decisions. The second
+       step up of channel 7, which before the restore raised EQ_DD_FALL,
+       FRAME_LOCK_FALL, TS_LOCK_FALL and DEINT_LOST with errors up to
+       decision 424 against a last held 84 and 3 uncorrectable packets, now
+       has 15 errors from decision 27 to 86 against a last held 108. The
+       AGC trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-2``
+     - pass
+     - Same build. All eight channels held LOCK.TS after 10,488 to 16,997
+       symbols. All 32 steps kept every lock with no uncorrectable packet,
+       at most 69 symbol errors after a step up and 43 after a step down,
+       and 96 to 104 held decisions per step. One step up (channel 7,
+       256-QAM with decision feedback) left 28 errors after its hold, up to
+       decision 249 against a last held 115. Before the restore a step
+       down on channel 4 (256-QAM, linear) cost 8 uncorrectable packets,
+       with errors up to decision 321 against a last held 91. The AGC
+       trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-3``
+     - pass
+     - Same build. All eight channels held LOCK.TS after 12,115 to 17,751
+       symbols. All 32 steps kept every lock with no uncorrectable packet,
+       at most 38 symbol errors after a step up and 33 after a step down,
+       all among the 95 to 106 held decisions of each step. Before the
+       restore the run also passed, with at most 43 and 39 errors and 71
+       to 81 held decisions.
+   * - ``test-tb-agc-step-4``
+     - pass
+     - Same build. All eight channels held LOCK.TS after 13,742 to 17,751
+       symbols. All 32 steps kept every lock with no uncorrectable packet,
+       at most 36 symbol errors after a step up and 32 after a step down,
+       and 96 to 105 held decisions per step. One step down (channel 5,
+       256-QAM linear) left 1 error after its hold. Before the restore the
+       run also passed, with at most 38 and 40 errors.
+   * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
+     - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
+       +2% carrier offset and half at -500 ppm and -2%, from reset at the
+       theoretical Es/N0 of SER 1e-3 (SciPy) plus 0.5 dB. After LOCK.TS the
+       noise steps to +0.5, 0 and -0.5 dB around it. After 1,000 symbols of
+       settling, each point counts until the pooled errors reach 250 (at
+       most 75,000 symbols per channel), which puts the 95% interval of
+       each point's SER at about +-12%. The Es/N0 of SER 1e-3,
+       interpolated on log SER between the points around it, must lie
+       within 0.5 dB of theory. Every decision must be matched to the
+       transmitter and no lock event may come during a point.
+       ``test-tb-ser-closed`` runs both.
+     - at most 16,500,000 cycles each
+   * - ``test-tb-ser-edge-64``, ``test-tb-ser-edge-256``
+     - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
+       the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
+       8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
+       the slot. The AWGN covers the whole 16 Msps band.
+       ``test-tb-ser-edge`` runs both.
+     - at most 62,000,000 cycles each
+   * - ``test-tb-drift``
+     - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
+       carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
+       carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
+       no uncorrectable packet. The MER from lock to the ramp, which
+       starts 4,000 symbols after the last channel locks, and during the
+       ramp is printed.
+     - at most 7,800,000 cycles
+   * - ``test-tb-mode-load``
+     - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
+       channels. Once they hold LOCK.TS, channel 3 is stopped and
+       started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
+       inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
+       4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
+       D = 4, and 256-QAM with decision feedback. The six changes take
+       place between two MER windows of 30,000 symbols, the first
+       20,000 symbols after the last of the seven locks. The same run
+       without the changes (the control) goes alongside. The seven must
+       raise no lock event and lose or flag no packet, and
+       ``dv/scripts/mode_load_compare.py`` requires their decisions to
+       equal the control's (a digest every 8,192 decisions) and each
+       window's MER to be within 0.2 dB of the control's. The next mode's
+       transmitter is set up 200 cycles after each stop, once the stopped
+       channel's last decisions have been demapped, because the model's
+       transmitter and demapper share the channel's table.
+     - 9,600,000 cycles, two runs at once
+   * - ``test-tb-mode-load-long``
+     - The same with windows of 200,000 symbols, the first from 600,000
+       symbols after the last lock, outside CI. The control must move by
+       at most 0.05 dB from the first window to the second, and the run
+       with the changes by at most 0.2 dB.
+     - 62,500,000 cycles, two runs at once, 10 min
+   * - ``test-tb-ratio-ends``
+     - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
+       on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
+       within 50,000 symbols and MER of at least 38 dB over 4,000 symbols
+       after it.
+     - at most 12,500,000 cycles
+
+Results of the signal-path runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-stale-sample``
+     - pass
+     - 128 of 128 restarts equal to the cold start. Old-epoch values met
+       the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
+       decimator and derotator, 20 at the interpolator, 18 at the matched
+       filter and 21 at the decisions. On earlier builds the run failed in
+       the shared traces on decisions of the old epoch after the pulse. The
+       demapper trace decoded a decision in the cycle of the pulse before
+       resetting the previous quadrant, where the design resets first, and
+       the equalizer trace met a decision of the old epoch with a slicer
+       input of (0, 0), made from an on-time flag whose sample the gate had
+       dropped, on the fresh context. Both were changed, in the traces and
+       in the gate, before this result.
+   * - ``test-tb-stale-post``
+     - pass
+     - 128 of 128 restarts equal to the cold start, a timing post in flight
+       at 17.
+   * - ``test-tb-stale-lock``
+     - pass
+     - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
+       were restarted by the sequencer during the run.
+   * - ``test-tb-stale-lms``
+     - pass
+     - 128 of 128 restarts equal to the cold start on this build. On the
+       build before the equalizer's phase loop, 127 of 128 were equal, a
+       timing post in flight at 17. Restart 96 (phase 42) is the first whose last old-epoch
+       decision leaves as late as 18 cycles after the pulse. Its new epoch
+       first differs at decision 10, slicer input (1, 1) where the cold
+       start has (0, 0), and then through the loops at the derotator from
+       value 135, the matched filter from 142 and the interpolator from 158.
+       A copy of the run without decision feedback, not kept, failed at the
+       same restart only, first at decision 5. With the new equalizer,
+       derotator, AGC and sequencer merged, all 128 restarts equal the cold
+       start.
+   * - ``test-tb-neighbour``
+     - pass
+     - All 2,048 values and 1,078 decisions equal. Before the build that
+       carries the detector's output shift with its sample across the slot
+       boundary, channel 2's derotator output differed from channel 6's
+       from its 77th value on. In runs that were not kept, with channel 3
+       on the samples of the others and only its plan changed, the two
+       channels differed whenever channel 3 ran 32- or 128-QAM (detector
+       shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
+       64- or 256-QAM, at 4 MBaud or inverted.
+   * - ``test-tb-agc-step``
+     - pass
      - With the slicer amplitude restore of the equalizer note. All eight
        channels held LOCK.TS after 11,072 to 17,010 symbols. All 32 steps
        kept every lock with no uncorrectable packet, at most 52 symbol

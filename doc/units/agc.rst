@@ -397,7 +397,7 @@ remove only over hundreds of symbols. The equalizer restores the amplitude
 at its slicer in the last 24 symbols of its hold and hands the correction
 back to its taps and to this loop (equalizer note, Level steps). With that
 restore all four runs pass: 128 steps, every lock kept, no uncorrectable
-packet, and at most 56 symbol errors in a step, nearly all among the held
+packet, and at most 69 symbol errors in a step, nearly all among the held
 decisions. The AGC trace was bit-exact on every channel in every run.
 
 The results below were taken before the restore.

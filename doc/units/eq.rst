@@ -1170,10 +1170,10 @@ registers' reset values, roll-off 0.15.
    * - ``make test-tb-agc-step`` to ``-4``, with the amplitude restore
      - pass, 128 steps of 20 dB on locked 16- and 256-QAM channels, linear
        and decision feedback: no lock event, no uncorrectable packet, at
-       most 56 symbol errors in a step, and errors after the hold in 2 steps
-       (7 and 1). Before the restore ``-agc-step`` and ``-2`` failed (3 and
-       8 uncorrectable packets, errors up to 340 and 230 symbols after the
-       hold)
+       most 69 symbol errors in a step, and errors after the hold in 3 steps
+       (28, 12 and 1). Before the restore ``-agc-step`` and ``-2`` failed (3
+       and 8 uncorrectable packets, errors up to 340 and 230 symbols after
+       the hold)
    * - ``make test-tb-loss``
      - passes, 224,455 decisions equal to the model's with the taps held
    * - ``make test-tb-stale-lms``, ``make test-tb-stale-post`` (with the
