@@ -305,11 +305,15 @@ gear, and ``tune.carrier_trk`` in ``EQ_LMS`` once handed over, with j = j_w,
 j_n and 0 respectively.
 
 Each channel counts its symbols in ``EQ_LMS`` in a 10-bit count that
-saturates at 1,023 and returns to zero in any other mode. The count is read
-and written when a symbol's sweep starts, and a symbol is handed over when
-its slot runs ``EQ_LMS`` and the count it reads is 1,023. So the first 1,023
-symbols of every stretch of LMS keep the fourth-power detector and the
-gear's gains. Taking the decision-directed detector at the first LMS symbol
+saturates at 1,023, returns to zero in ``EQ_CMA`` and holds in ``EQ_HOLD``.
+A fresh context holds 1,023. The count is read and written when a symbol's
+sweep starts, and a symbol is handed over when its slot runs ``EQ_LMS`` and
+the count it reads is 1,023. So the first 1,023 symbols of LMS after
+constant modulus keep the fourth-power detector and the gear's gains, while
+a channel that software starts in LMS (``make test-tb-stale-lms``) hands
+over at once, as before; with the count starting at zero there, the twin
+channel of that run, decision feedback from a cold start, never delivered a
+packet. Taking the decision-directed detector at the first LMS symbol
 lost the equalizer again in 13 of 31 acquisitions of ``make
 test-tb-lockdet``: at the entry figure (23.6 dB at 256-QAM) many decisions
 are wrong, the decision error figure rose from about 11,000 to past
@@ -975,8 +979,8 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - total
      - 3,640
 
-A fresh context holds zeros, tap 16 at one, every slicer gain at one and
-A_p = 65,535 x 256. The context RAM has words of 512 bits, eight per
+A fresh context holds zeros, tap 16 at one, every slicer gain at one, the
+LMS count at 1,023 and A_p = 65,535 x 256. The context RAM has words of 512 bits, eight per
 channel, in two fakeram7_64x256 tiles (64 words at eight channels, every
 row). The restore added 90 bits (the gain ring, the tracking count and one
 bit of the hold count) and the phase detector's hand-over 10 to the 3,540

@@ -243,12 +243,20 @@ module dh_eq
   assign go_hold = pend_r ? pend_hold_r : hold_nxt;
 
   // PHASE DETECTOR HAND-OVER
-  // The phase loop keeps its pre-LMS detector and narrow gear for the first
-  // 2^LMS_AGE_W - 1 symbols of LMS. Taking the decision-directed detector at
-  // once, while the decisions at the entry figure are still often wrong,
-  // lost the equalizer again in about a third of the acquisitions.
-  assign go_lms_age = (slot_eq_mode_r != EQ_LMS) ? '0 :
-      (work.lms_age == '1) ? work.lms_age : work.lms_age + 1'b1;
+  // After constant modulus the phase loop keeps its pre-LMS detector and
+  // narrow gear for the first 2^LMS_AGE_W - 1 symbols of LMS. Taking the
+  // decision-directed detector at once, while the decisions at the entry
+  // figure are still often wrong, lost the equalizer again in about a third
+  // of the acquisitions. The count starts full, so a channel that software
+  // starts in LMS hands over at once.
+  always_comb begin
+    go_lms_age = work.lms_age;
+    if (slot_eq_mode_r == EQ_CMA) begin
+      go_lms_age = '0;
+    end else if (slot_eq_mode_r == EQ_LMS && work.lms_age != '1) begin
+      go_lms_age = work.lms_age + 1'b1;
+    end
+  end
 
   // SLICER GAIN STEP
   // In LMS the last RESTORE_SAMPLES of a hold restore the amplitude from the

@@ -196,6 +196,7 @@ package dh_eq_pkg;
     eq_ctx_t ctx;
     ctx = '0;
     ctx.avg = AVG_FRESH;
+    ctx.lms_age = '1;
     for (int i = 0; i < PHASE_RING; i++) begin
       ctx.gain[i] = GAIN_W'(GAIN_ONE);
     end

@@ -153,6 +153,7 @@ void eqm_reset(int ch) {
   chans[ch].avg = AVG_FRESH;
   chans[ch].order = 4;
   for (int i = 0; i < INDEX_RING; i++) chans[ch].slicer_gain[i] = GAIN_ONE;
+  chans[ch].lms_age = LMS_AGE_MAX;
 }
 
 /* Error of an inner decision on one axis, signed toward the decision */
@@ -308,7 +309,10 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   /* the phase loop takes the decision-directed detector and the tracking
      gains only after LMS_AGE_MAX symbols of LMS */
   int phase_dd = eq_mode == EQ_LMS && st->lms_age == LMS_AGE_MAX;
-  st->lms_age = eq_mode != EQ_LMS ? 0 : st->lms_age == LMS_AGE_MAX ? LMS_AGE_MAX : st->lms_age + 1;
+  if (eq_mode == EQ_CMA)
+    st->lms_age = 0;
+  else if (eq_mode == EQ_LMS && st->lms_age != LMS_AGE_MAX)
+    st->lms_age++;
 
   /* slicer gain step: restore in the last RESTORE_SAMPLES of a hold, then
      tracking, then the leak alone, all in LMS */
