@@ -1223,12 +1223,13 @@ Known limitations
   sequence with feedback, not judged there, now ends at 20.75 dB (36.91 dB
   or more before), where the fourth-power detector is weakest.
 - The context (3,640 bits) is held in two register sets of the context
-  store. ``make synth`` with the amplitude restore counts 13,492 flip-flops
-  in the stage and 43,022 in the block against the 48,000 allowed, and the
-  stage's 40 multipliers wider than 8 by 8 match the count above, 80 in the
-  block against 96. Its worst estimated setup slack is 0.0 ps, on a path of
-  the interpolator. The build before the restore counted 13,056 and
-  42,582 flip-flops and 38 and 78 multipliers.
+  store. ``make synth`` with the amplitude restore and the phase loop's
+  LMS count gives 13,531 flip-flops in the stage and 43,061 in the block
+  against the 48,000 allowed, and the stage's 40 multipliers wider than 8
+  by 8 match the count above, 80 in the block against 96. The worst
+  estimated setup slack is +12.4 ps, on a path of the interpolator. The
+  build before the restore counted 13,056 and 42,582 flip-flops and 38 and
+  78 multipliers.
 - The gear thresholds come from floating-point models of the detector.
 - The amplitude restore was measured at 6.92 MBaud only. At 1.74 MBaud
   (4.6 samples per symbol) the model left a few errors after the hold,
