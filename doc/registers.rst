@@ -476,8 +476,10 @@ Order    P_ref
 N is LOG2_SYMBOLS clamped to the range 4 to 20 (16 to 1,048,576 symbols).
 It is read at the first symbol of each window, so a change of MER_WINDOW
 applies from the next window on. Every decision of the channel counts, in
-both equalizer modes and whether the loops are locked or not. MER reads
-0xFFFFFFFF when the mean error power over the window exceeds
+every equalizer mode and whether the loops are locked or not, except the
+decisions that the equalizer holds at an AGC level step (its note gives the
+span), which neither add to the sum nor count toward the 2^N symbols. MER
+reads 0xFFFFFFFF when the mean error power over the window exceeds
 2^40 / 2^N LSBs squared (at N = 20, an MER below 16.3 dB at 256-QAM).
 
 A window ends with its 2^N-th symbol. MER and MER_INFO take the result
@@ -487,10 +489,11 @@ old values. Nothing else changes them, and a write to either is ignored.
 
 A window never spans a change of equalizer mode or a restart:
 
-- When the equalizer changes between LMS and another mode, the window in
-  progress is discarded and the next decision starts a new one. The mode is
-  LOCK.EQ_DD with OVERRIDE clear and LOOPCTL.EQ_MODE = 2 with OVERRIDE set.
-  The decisions made within a few cycles of the change can fall in either
+- When the equalizer's mode changes (held taps, constant modulus or LMS),
+  the window in progress is discarded and the next decision starts a new
+  one. The mode is the sequencer's with OVERRIDE clear and LOOPCTL.EQ_MODE
+  with OVERRIDE set, where the codes 0 and 3 are the same mode. The
+  decisions made within a few cycles of the change can fall in either
   window, because the mode and the decisions reach the measurement by
   different paths.
 - A restart or a stop of the channel (a new epoch) discards the window in
