@@ -344,7 +344,7 @@ PHASE_GAIN_WIDE           as above      0x0D070706   equalizer (phase loop,
 PHASE_GAIN_NARROW         as above      0x130C0A08   equalizer (phase loop,
                                                      narrow fourth-power
                                                      gear)
-PHASE_OFFLOAD     [4:0]   SHIFT         0x0000000A   equalizer (frequency
+PHASE_OFFLOAD     [4:0]   SHIFT         0x0000000D   equalizer (frequency
                                                      offload)
 EQ_STEP           [4:0]   CMA           0x00000000   equalizer
                   [12:8]  LMS
@@ -427,7 +427,8 @@ Bits    Field     Description
 ======= ========= ==========================================================
 [0]     AGC       AGC settled
 [1]     TIMING    Timing loop locked
-[2]     CARRIER   Carrier frequency locked
+[2]     CARRIER   Carrier frequency locked (band-edge detector until PHASE,
+                  then the phase loop's narrow gear)
 [3]     EQ_DD     Equalizer decision error inside its lock window
 [4]     FRAME     Frame sync locked
 [5]     TS        Transport stream locked

@@ -103,6 +103,7 @@ module dh_demod
   logic                                               car_lock_current;
   logic                                               eq_lock_valid;
   lock_post_t                                         eq_lock;
+  lock_post_t                                         eq_lock_carrier;
   logic                                               eq_lock_current;
 
   // DATAPATH TOKENS
@@ -449,22 +450,23 @@ module dh_demod
   dh_eq #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_eq (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_restart   (chan_restart),
-      .i_mode      (chan_mode),
-      .i_loopctl   (chan_loopctl),
-      .i_tok_valid (mf_tok_valid),
-      .i_tok       (mf_tok_current),
-      .o_dec_valid (dec_valid),
-      .o_dec       (dec),
-      .o_foff_valid(foff_valid),
-      .o_foff_chan (foff_chan),
-      .o_foff_epoch(foff_epoch),
-      .o_foff      (foff_value),
-      .i_tune      (chan_tune),
-      .o_lock_valid(eq_lock_valid),
-      .o_lock      (eq_lock)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_restart     (chan_restart),
+      .i_mode        (chan_mode),
+      .i_loopctl     (chan_loopctl),
+      .i_tok_valid   (mf_tok_valid),
+      .i_tok         (mf_tok_current),
+      .o_dec_valid   (dec_valid),
+      .o_dec         (dec),
+      .o_foff_valid  (foff_valid),
+      .o_foff_chan   (foff_chan),
+      .o_foff_epoch  (foff_epoch),
+      .o_foff        (foff_value),
+      .i_tune        (chan_tune),
+      .o_lock_valid  (eq_lock_valid),
+      .o_lock        (eq_lock),
+      .o_lock_carrier(eq_lock_carrier)
   );
 
   // DEMAPPER
@@ -695,6 +697,7 @@ module dh_demod
       .i_carrier      (car_lock),
       .i_eq_valid     (eq_lock_current),
       .i_eq           (eq_lock),
+      .i_eq_carrier   (eq_lock_carrier),
       .i_frame_lock   (frame_lock),
       .i_pkt_valid    (deint_byte_valid && deint_byte.sop),
       .i_pkt_chan     (deint_byte.chan),

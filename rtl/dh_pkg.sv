@@ -178,7 +178,8 @@ package dh_pkg;
   typedef enum logic [1:0] {
     CAUSE_LOS           = 2'd0,  // power below LOS_THRESH at full gain
     CAUSE_ACQ_TIMEOUT   = 2'd1,  // an acquisition step ran past its time limit
-    CAUSE_FRAME_TIMEOUT = 2'd2   // frame lock lost for FRAME_TIMEOUT
+    CAUSE_FRAME_TIMEOUT = 2'd2,  // frame lock lost for FRAME_TIMEOUT
+    CAUSE_CARRIER       = 2'd3   // band-edge residual past its tracking limit
   } restart_cause_e;
 
   // EQUALIZER TO DEMAPPER

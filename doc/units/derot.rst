@@ -183,6 +183,14 @@ channel and epoch:
   (4% of the symbol rate),
 - neither in between.
 
+Once the channel tracks (``carrier_track`` set for the slot) the bad
+window moves out to abs(A) > 7,500 x 16, the tracking limit of about 0.04
+cycle per T/2 sample (8% of the symbol rate, taking the S-curve's fall to
+about 0.85 of the small-offset gain there). The band-edge loop is then open,
+and the sequencer reads only this bad flag, for its CARRIER restart
+(sequencer note). The limit lies above the band-edge bias of every echo
+profile of ``make test-tb-echo`` (equalizer note, Echoes).
+
 A slot that had held outputs and none that were taken posts neither flag.
 The average spans about 2,000 outputs, 1,000 symbols. The detector posts
 whatever ``carrier_track`` is, so it also reports the frequency error left
@@ -424,13 +432,10 @@ Limitations
   echo at the worst of twelve phases) an echo 3.5 T/2 samples late gives
   a bias of 3.1%, 1.8% and 1.0% of the symbol rate at -15, -20 and -25 dB,
   and one 12.1 samples late 0.7%, 0.4% and 0.25%. This is more than the
-  0.4% of the symbol rate that the phase loop's wide gear is designed to
-  pull in, so with such echoes the frequency loop alone does not bring
-  the channel to EQ_DD (``make test-tb-echo`` fails on it). No make target
-  runs this model. Once the offload has brought F to the offset, A reads
-  the same bias. In a copy of ``make test-tb-echo`` whose equalizer added
-  a frequency term to its wide gear, so that F reached the offset, A stood
-  at 3,600 to 3,900 output units in tracking, between the windows, and
-  briefly beyond the bad window of 4,400. LOCK.CARRIER can therefore fall
-  on a locked channel with strong echoes.
+  0.4% of the symbol rate that the phase loop's wide gear pulls in alone,
+  so the equalizer's frequency term takes the residual over after constant
+  modulus (equalizer note). No make target runs this model. Once the
+  offload has brought F to the offset, A reads the same bias, which is why
+  the sequencer judges the carrier from the phase loop after the hand-over
+  and reads A only against the tracking limit.
 - The lock windows are constants. There is no register for them.

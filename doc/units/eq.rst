@@ -60,7 +60,8 @@ Formats
    * - Rotator phase Theta
      - unsigned 32 bit, 2^-32 cycle
    * - Phase loop frequency f
-     - signed 27 bit, 2^-32 cycle per T/2 sample, within +-2^25
+     - signed 29 bit, 2^-32 cycle per T/2 sample, within +-2^27 (+-2^25 at
+       32- and 128-QAM)
    * - Offload post ``o_foff``
      - signed 24 bit, 2^-32 cycle per T/2 sample (the derotator's F)
 
@@ -204,8 +205,9 @@ Phase loop
 ----------
 
 Each channel has a phase loop with a phase accumulator Theta, a frequency
-term f, a gear (wide or narrow), a lock figure A and a ring P of four table
-indices. All are zero (wide gear) in a fresh context. The loop runs for a
+term f, a gear (wide or narrow), a lock figure A, the fourth power Q of the
+last symbol and a ring P of four table indices. All are zero (wide gear) in
+a fresh context. The loop runs for a
 symbol when ``loopctl.carrier_enable`` is set and ``eq_mode`` is ``EQ_CMA``
 or ``EQ_LMS`` (sampled at the slot's swap, as ``eq_mode``).
 
@@ -287,6 +289,57 @@ E4     1,090   1,229   1,086   1,253   1,100
 DD     10,240  10,240  10,752  10,496  10,880
 ====== ======= ======= ======= ======= =======
 
+Frequency term
+~~~~~~~~~~~~~~
+
+The band-edge loop at the derotator reads the two edges of the spectrum,
+which an echo tilts, so under echoes it stops several percent of the symbol
+rate off (derotator note). Constant modulus converges with a frequency
+offset on its input, since neither its cost nor its update changes under a
+common rotation. So in ``EQ_CMA`` a decision-free frequency term after the
+equalizer drives f directly and pulls in what the band-edge loop leaves.
+
+Every symbol's fourth power is taken from the detector's u and v to 8
+bits, and the turn of it from the symbol before is the frequency error:
+
+    Q_re = clamp( floor((u^2 - 4 v^2 + 2^7) / 2^8), -127, 127 )
+    Q_im = clamp( floor((4 u v + 2^7) / 2^8), -127, 127 )
+    G = Q_im x Q'_re - Q_re x Q'_im
+
+where Q' is the value stored by the channel's previous symbol. Q is zero
+for a symbol that the modulus test drops or that is held, at 32- and
+128-QAM, and it is stored as zero when the loop does not run. For a residual of Delta cycles per
+symbol at the rotator output the mean of G is about |E Q|^2 sin(8 pi
+Delta), so G keeps its sign up to 12.5% of the symbol rate, and the loop
+pulls in any residual inside that range.
+
+Slope, spread and S-curve of G (floating-point model of the formulas
+above, noiseless, 400,000 symbols per order; slope per cycle per symbol
+measured at 1% Rs, spread one standard deviation per symbol at that
+offset, S-curve as the mean over slope times offset):
+
+====== ======= ======= ======= ======= =======
+Order  16      32      64      128     256
+====== ======= ======= ======= ======= =======
+slope  419     534     462     2       457
+spread 66      1,212   120     7       136
+at 6%  0.69    0.64    0.66    0.69    0.67
+at 10% 0.24    0.22    0.23    0.28    0.24
+====== ======= ======= ======= ======= =======
+
+The cross constellations have a normalized fourth moment of about -0.19
+against -0.6 on the square orders. At 32-QAM the term keeps about the
+slope of the square orders but its spread is ten times theirs, and at
+128-QAM the 8-bit Q of the scaled slicer input is nearly always zero. On
+the model (``test-eq-echo-loop`` and a scratch trial of 32-QAM at offsets
+of 3% and -5% Rs with the in-span echoes) the term drove the 32-QAM loop
+off in several sequences, with Q taken from every symbol and with Q taken
+from the (+-3, +-3) ring alone, so the cross constellations have no
+frequency term. Their wide gear alone also wandered off within the wider
+range of f, so f keeps the former limit of +-2^25 (1.56% Rs) at 32- and
+128-QAM and has +-2^27 (6.25% Rs) at the square orders, which is the pull-in
+range of the term.
+
 Loop filter
 ~~~~~~~~~~~
 
@@ -295,17 +348,19 @@ The gain is a ``gain_t`` (KP_MANTISSA, KP_SHIFT, KI_MANTISSA, KI_SHIFT):
 ``EQ_CMA`` in the narrow gear, and ``tune.carrier_trk`` in ``EQ_LMS``, with
 j = j_w, j_n and 0 respectively. The gear is the one that the update of the
 channel's previous symbol left. Offloading is on when the loop runs,
-``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS`` or in the
-narrow gear (again the gear that the previous symbol left). For a symbol on
-which the loop runs:
+``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS``. The
+frequency term runs in ``EQ_CMA`` in the wide gear. For a symbol on which
+the loop runs:
 
     dP = floor( E x KP_MANTISSA x 2^20 / 2^(KP_SHIFT + j) ) mod 2^32
-    dI = clamp( floor( E x KI_MANTISSA x 2^20 / 2^(KI_SHIFT + 2 j) ), -2^26, 2^26 )
+    dI = clamp( floor( E x KI_MANTISSA x 2^20 / 2^(KI_SHIFT + 2 j) ), -2^28, 2^28 )
+    dF = wide CMA ? clamp( floor( G x 8 x 2^20 / 2^12 ), -2^28, 2^28 ) : 0
     post = offloading ? clamp( floor( f / 2^offload_shift ), -2^23, 2^23 - 1 ) : 0
-    f = clamp( f + dI - post, -2^25, 2^25 )
+    f = clamp( f + dI + dF - post, -L, L )
     Theta = (Theta + dP + 2 f) mod 2^32
 
-using the new f in the last line. Theta advances by 2 f because one symbol
+with L = 2^25 at 32- and 128-QAM and 2^27 otherwise, using the new f in
+the last line. Theta advances by 2 f because one symbol
 is two T/2 samples. The post leaves on ``o_foff`` (below) and is taken off f
 in the same update, so the phase that the rotator and the derotator remove
 together is not stepped by the hand-over. A held symbol runs the update
@@ -335,12 +390,22 @@ used there only by the lock post and by a later return to ``EQ_CMA``.
 Offload
 ~~~~~~~
 
-A loop that has not pulled in does not offload. Its frequency term then
-carries the detector's noise, and moved to the derotator that noise would
-shift the front end's frequency, which the frequency loop no longer
-corrects once ``carrier_track`` is set. In a probe of ``make test-tb-echo``
-on a scratch copy, with offloading also in the wide gear, the frequency term
-of the unlocked loops wandered between its limits (+-1.56% Rs).
+Nothing is offloaded before ``EQ_LMS``. A constant-modulus equalizer that
+converged at an offset Delta carries it as a phase ramp across its taps
+(2 pi Delta per symbol of distance from the centre tap), and moving the
+frequency to the front turns every tap by that ramp. The offload must
+therefore be slow enough for the LMS update to follow across the taps'
+reach. The tap update at the built-in LMS step has a time constant of about
+1 / (2^-m E|a|^2), 385 symbols at 256-QAM and the same within a factor of
+two at the other orders. With the offload's time constant 2^s symbols, a
+tap k symbols from the centre lags its new phase by about 2 pi k Delta x 385
+/ 2^s radians. We require this lag to stay below 0.06 radian for Delta = 5%
+Rs and k = 4 (the reach of the in-span echoes), which leaves a -15 dB echo
+tap with an error 40 dB under the main path. That needs s >= 13, the reset
+value of ``offload_shift``: a time constant of 8,192 symbols. At the former
+reset of 10 the same tap lagged 27 degrees, and a floating-point trial of
+the loop with an echo-free channel at 3% Rs lost EQ_DD repeatedly during
+the offload.
 
 Every update with offloading on gives one post on ``o_foff_valid``,
 ``o_foff_chan``, ``o_foff_epoch`` and ``o_foff`` (the value ``post``, also
@@ -350,10 +415,10 @@ A change of F reaches the slicer after the matched filter's delay (20
 samples, 10 symbols), the equalizer's centre tap (16 samples, 8 symbols),
 a few cycles of pipeline and the wait for the channel's next slot at the
 derotator (up to one slot, at most 8 symbols), so at most about 27 symbols
-after the post. The reset time constant 2^10 = 1,024 symbols is 38 times
+after the post. The reset time constant 2^13 = 8,192 symbols is 300 times
 that delay. Over the delay the posted frequency is removed at neither
 place, which gives the loop a lag of about 1 degree for a residual of
-0.4% Rs at the reset shift, and no step.
+3% Rs at the reset shift, and no step.
 
 Bandwidths
 ~~~~~~~~~~
@@ -388,7 +453,21 @@ PHASE_GAIN_NARROW   8           10       12          19
 CARRIER_GAIN_TRK    13          13       11          20
 =================== =========== ======== =========== ========
 
-``OFFLOAD_SHIFT_RESET`` is 10.
+``OFFLOAD_SHIFT_RESET`` is 13. The frequency term's gain (mantissa 8,
+shift 12, the same at every order) is the constant pair ``FLL_MANTISSA``
+and ``FLL_SHIFT`` of ``dh_eq_pkg``, with no register. It moves the residual
+by a fraction slope / 2^19 per symbol, a first-order loop with a time
+constant of 2^19 / slope symbols and B_L T of slope / 2^21:
+
+=================== ======== ======== ======== ======== ========
+Frequency term      16-QAM   32-QAM   64-QAM   128-QAM  256-QAM
+=================== ======== ======== ======== ======== ========
+time constant       1,250    none     1,130    none     1,150
+B_L T               0.0002   none     0.00022  none     0.00022
+=================== ======== ======== ======== ======== ========
+
+A residual of 6% Rs sits at 0.67 of the linear slope, so the pull-in from
+there takes two to four time constants.
 
 Adaptation
 ----------
@@ -569,6 +648,12 @@ that the slot's first beat carried, and
 A post is never both good and bad. Where software programs ``eq_enter``
 above ``eq_exit``, a figure between the two is bad.
 
+With every post the stage gives the phase loop's carrier verdict on
+``o_lock_carrier``, with the post's channel and epoch: good when the gear
+left by the slot's last symbol is narrow, bad when it is wide, and neither
+when the slot held a held symbol. The sequencer judges LOCK.CARRIER from it
+once the channel tracks (sequencer note).
+
 The second ``bad`` rule returns a channel to constant modulus when its
 phase loop has lost lock in LMS while the decision error figure stays just
 under ``eq_exit``. Without it a channel was seen to stay in LMS at about
@@ -713,6 +798,64 @@ mode the equalizer must reach 30 dB from blind acquisition there as well.
 The linear mode has no figure for the far profile: the part of the echo
 that no forward tap reaches, about -25 dB, bounds its MER near 25 dB.
 
+The same figures hold at 64- and 32-QAM for the in-span and the far
+profile (``make test-tb-echo-orders``), since the echo residual, not the
+order, sets the MER.
+
+The echoes tilt the spectrum that the band-edge loop compares, so it
+hands over at a biased frequency, and the frequency term pulls the rest
+in (Frequency term). Every channel must reach transport-stream lock within
+50,000 symbols of its start, and a fallback to constant modulus in
+decision-feedback mode must return to LMS and transport-stream lock without
+a restart and without a carrier lock event.
+
+Results on this build (one run each, fixed seeds, +500 ppm and a carrier
+offset of +2% Rs; MER over 8,000 symbols after LOCK.TS):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run, order
+     - Profile
+     - LOCK.TS, symbols
+     - MER, linear
+     - MER, decision feedback
+   * - ``test-tb-echo``, 256-QAM
+     - in-span
+     - 15,403 and 17,023
+     - 43.1 dB
+     - 44.0 dB
+   * - ``test-tb-echo``, 256-QAM
+     - long
+     - 20,266 and 21,884 (23,669 for the burst channel)
+     - 26.3 dB (no figure)
+     - 35.5 dB (32.2 dB on the burst channel)
+   * - ``test-tb-echo``, 256-QAM
+     - far
+     - 13,754 and 13,748 (20,416 for the burst channel)
+     - 28.9 dB (no figure)
+     - 40.2 dB (39.7 dB on the burst channel)
+   * - ``test-tb-echo-orders``, 64-QAM
+     - in-span
+     - 11,789 and 9,615
+     - 43.3 dB
+     - 43.8 dB
+   * - ``test-tb-echo-orders``, 64-QAM
+     - far
+     - 11,777 and 9,603 (burst channel)
+     - 29.2 dB (no figure)
+     - 40.8 dB (burst channel)
+   * - ``test-tb-echo-orders``, 32-QAM
+     - in-span and far
+     - none within 50,000
+     - stays in PHASE at 15 dB
+     - stays in PHASE at 15 dB
+
+After the noise burst the far-profile channels (256- and 64-QAM) regained
+LOCK.EQ_DD and LOCK.TS after 10,470 and 10,644 symbols without a restart
+and without a carrier lock event, at 39.5 and 40.4 dB. The long-profile
+burst channel at 256-QAM was restarted (see Known limitations).
+
 Sweep grid and latency
 ----------------------
 
@@ -799,12 +942,14 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 1
    * - hold count h
      - 7
+   * - fourth power Q of the last symbol, real then imaginary
+     - 16
    * - phase lock figure A (signed)
      - 32
    * - gear (1 = narrow)
      - 1
    * - phase loop frequency f (signed)
-     - 27
+     - 29
    * - phase accumulator Theta
      - 32
    * - rotator index ring P, 4 entries of 10 bits
@@ -826,7 +971,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,540
+     - 3,558
 
 A fresh context holds zeros, tap 16 at one and A_p = 65,535 x 256. The
 context RAM has words of 512 bits, seven per channel, in two
@@ -889,7 +1034,8 @@ the back-rotation of its error at S + 19. All sweeps start at the same cycle
 modulo 6, and 11 and 19 differ modulo 6, so no two uses meet, and an
 assertion checks it. The feedback sum (32 products), the feedback update
 (32) and the decision-directed detector (two) multiply by a 5-bit level,
-the fourth-power detector and its lock input (five) multiply 8 by 8 bits,
+the fourth-power detector and its lock input (five) and the frequency
+term (two) multiply 8 by 8 bits,
 and the loop gains are 4-bit mantissas, so none of them is counted. The
 counts are read from the RTL.
 
@@ -939,8 +1085,9 @@ and in Verilator against a C model written from this note. Every decision
 and offload post is compared with the model, and at the end of every drain
 window the whole retired context (taps of both kinds, delay line, rings,
 mode tags, count, averages, hold count, held flag and phase loop state) is
-compared with the model's state of that channel. Every lock post is
-compared with the post that the model gives at that point, and the bench
+compared with the model's state of that channel, including the stored
+fourth power Q. Every lock post and the carrier verdict that goes with it
+are compared with what the model gives at that point, and the bench
 checks the decision and post latencies of Sweep grid and latency. Seven
 settings at two channels and two at eight drive the fixed mode schedule,
 the saturations, the phase loop through every gear and through rotations
@@ -971,7 +1118,8 @@ data sequences misses it (-39.1 dB). ``make test-eq-echo`` runs the long
 profile of Echoes on the model alone, with a fallback to ``EQ_CMA`` in
 mid-run, and requires 30 dB at 256-QAM with feedback in each of eight
 sequences (37.66 to 38.24 dB). ``make test-eq-echo-loop`` does the same
-with the phase loop closed, and one sequence ends at 23.79 dB. ``make
+with the phase loop closed, and two sequences end below 30 dB (Known
+limitations). ``make
 eq-floor`` prints the lock figures of the Lock detector section and checks
 nothing.
 
@@ -1040,16 +1188,32 @@ Known limitations
   twice its slope per radian, so both gears are slowed there, and at 6.92
   MBaud a channel can miss LOCK.EQ_DD within the PHASE limit and be
   restarted.
-- Under the echo profiles of ``make test-tb-echo`` no channel reaches
-  LOCK.EQ_DD. A probe of that run found the derotator's frequency settled
-  about 3% Rs away from the transmitted offset (F of -2.3 x 10^7 against
-  about +4.3 x 10^7 for +2% Rs) with LOCK.CARRIER set, far outside what the
-  wide gear pulls in, so the phase loop never locks there.
+- The cross constellations have no frequency term (Frequency term), so
+  under echoes a 32- or 128-QAM channel keeps the band-edge bias, beyond
+  what the wide gear pulls in. In ``make test-tb-echo-orders`` the four
+  32-QAM channels stay in PHASE at 15 dB and are restarted.
+- In ``make test-tb-echo`` the 256-QAM channel with the long profile in
+  decision-feedback mode is restarted after the noise burst instead of
+  returning to LMS. The fallback writes the feedback taps to zero, so the
+  -15 dB echo 6 symbols out, which LMS had moved to them, returns at once,
+  and constant modulus relearns it in the forward taps slowly at 256-QAM.
+  The restart cause was not read out.
+- The frequency term's gain is a constant of the package, not a register.
+- With the phase loop closed and LMS forced on at fixed symbols (after
+  20,000 symbols of constant modulus, and again after a fallback of 2,000),
+  ``make test-eq-echo-loop`` ends below 30 dB in 2 of 8 sequences at
+  256-QAM with feedback (23.9 dB, one of 8 before the frequency term). In
+  both, LMS starts from
+  a constant-modulus figure of about 24 dB, does not converge, and the
+  decision-directed loop falls back to the wide gear. Dropping the phase
+  error of symbols with a decision error above 3/4 or 1/2 of a level made
+  it worse (4 and 6 of 8), and halving or doubling the decision-directed
+  loop's bandwidth gave 3 of 8.
 - EQ_DD falls once shortly after its first rise in about a third of the
   acquisitions (Lock detector).
-- The context (3,540 bits) is held in two register sets of the context
-  store. ``make synth`` counts 13,056 flip-flops in the stage (13,494 before
-  the rotator, with three sets) and 42,582 in the block against the 48,000
+- The context (3,558 bits) is held in two register sets of the context
+  store. ``make synth`` counts 13,188 flip-flops in the stage (13,056
+  before the frequency term) and 42,765 in the block against the 48,000
   allowed. The stage's 38 multipliers wider than 8 by 8 match the count
-  above, 78 in the block against 96.
+  above, 78 in the block against 96, and the worst setup slack is 25 ps.
 - The gear thresholds come from floating-point models of the detector.

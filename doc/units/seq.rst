@@ -33,6 +33,9 @@ Port                    Dir   Description
 ``i_carrier``           in    carrier frequency lock post, with
                               ``i_carrier_valid``
 ``i_eq``                in    equalizer lock post, with ``i_eq_valid``
+``i_eq_carrier``        in    the phase loop's carrier verdict, valid with
+                              ``i_eq_valid`` (good in the narrow gear, bad
+                              in the wide gear, neither in a held slot)
 ``i_frame_lock``        in    frame sync lock level per channel
 ``i_pkt_valid``         in    first byte of a packet leaving the
                               deinterleaver, channel in ``i_pkt_chan``
@@ -125,7 +128,8 @@ LOCK bit  Detector                              Lock     Unlock     Other fall
 AGC       AGC (good = settled, bad = loss of    4 good   16 bad     none
           signal)
 TIMING    timing detector                       8 good   16 bad     none
-CARRIER   carrier frequency detector            8 good   16 bad     none
+CARRIER   carrier frequency detector, from      8 good   16 bad     none
+          PHASE on the phase loop's gear
 EQ_DD     equalizer decision error (good =      8 good   4 bad      frame lock
           below ENTER_LMS in the narrow gear                        fall
           or in LMS, bad = above EXIT_LMS)
@@ -256,6 +260,9 @@ cause:
   and the channel does not change state in that cycle.
 - FRAME_TIMEOUT. The channel is in TRACK and LOCK.FRAME has been clear for
   FRAME_TIMEOUT symbols.
+- CARRIER. The channel is in PHASE, FRAME or TRACK and the derotator's
+  last 16 carrier posts were all bad (see Carrier lock after the
+  hand-over).
 
 ``o_restart_req`` is high for one cycle with ``o_restart_cause``. It is never
 raised for a channel whose ``i_enable`` is low, whose ``i_override`` is high,
@@ -315,6 +322,33 @@ in the wait that follows a loss. A stop or a software start drops it, and
 before the first transport-stream lock after that there is no held gain and
 only the power rule applies. A difference is taken as gain minus held gain
 in 11 bits, so it never wraps, and LOS_MARGIN is unsigned.
+
+Carrier lock after the hand-over
+--------------------------------
+
+From PHASE on the band-edge frequency loop is open (derotator note), and it
+stays open until the channel restarts, also through a fallback of the
+equalizer to constant modulus. Its detector still reads the spectrum, which
+an echo tilts by up to several percent of the symbol rate, so it no longer
+judges the carrier. In PHASE, FRAME and TRACK with OVERRIDE clear:
+
+- LOCK.CARRIER takes its posts from ``i_eq_carrier``, one with every
+  equalizer lock post. The phase loop reaches its narrow gear only once its
+  frequency term and its phase have pulled in (equalizer note), so a good
+  post stands for a carrier locked at the slicer.
+- A bad post (wide gear) counts only after the channel has seen a good one
+  since it entered PHASE. Before that it ends a run as a neutral post does.
+  So the pull-in after the hand-over, during which the bit keeps the value
+  that the band-edge loop gave it, drops nothing.
+- The usual counts apply: 8 good posts to rise and 16 bad ones to fall.
+- The derotator's posts only feed the CARRIER restart. Once the channel
+  tracks, the derotator posts bad only beyond its tracking limit, about 8%
+  of the symbol rate, which lies above the band-edge bias of every echo
+  profile that the equalizer note states.
+
+A fallback to constant modulus keeps the phase loop's gear, so it makes no
+carrier lock event. Entering PHASE restarts neither the run of the bit nor
+its value.
 
 Equalizer fallback
 ------------------

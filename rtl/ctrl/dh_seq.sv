@@ -28,6 +28,7 @@ module dh_seq
     input lock_post_t                    i_carrier,
     input logic                          i_eq_valid,
     input lock_post_t                    i_eq,
+    input lock_post_t                    i_eq_carrier,     // phase loop verdict, posted with i_eq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [NUM_CHANNELS-1:0] i_frame_lock,
     input logic                          i_pkt_valid,
@@ -105,6 +106,8 @@ module dh_seq
   logic       [ NUM_CHANNELS-1:0]                    pkt_nxt;
   logic       [ NUM_CHANNELS-1:0]                    pkt_r;
   logic       [ NUM_CHANNELS-1:0]                    frame_in_r;
+  logic                                              loop_good_r;
+  logic                                              loop_bad_r;
 
   assign post_valid[SEQ_DET_AGC] = i_agc_valid;
   assign post_valid[SEQ_DET_TIMING] = i_timing_valid;
@@ -130,6 +133,8 @@ module dh_seq
       hit_r <= '0;
       good_r <= '0;
       bad_r <= '0;
+      loop_good_r <= 1'b0;
+      loop_bad_r <= 1'b0;
       pkt_r <= '0;
       frame_in_r <= '0;
     end else begin
@@ -138,6 +143,8 @@ module dh_seq
         good_r[d] <= post[d].good && !post[d].bad;
         bad_r[d]  <= post[d].bad && !post[d].good;
       end
+      loop_good_r <= i_eq_carrier.good && !i_eq_carrier.bad;
+      loop_bad_r <= i_eq_carrier.bad && !i_eq_carrier.good;
       pkt_r <= pkt_nxt;
       frame_in_r <= i_frame_lock & i_enable & ~i_restart;
     end
@@ -235,24 +242,68 @@ module dh_seq
     logic                               wait_r;
     logic                               wait_nxt;
     logic                               signal_back;
+    logic                               handed_over;
+    logic                               loop_seen_r;
+    logic                               loop_seen_nxt;
+    logic           [    SEQ_RUN_W-1:0] far_count_r;
+    logic           [    SEQ_RUN_W-1:0] far_count_nxt;
+    logic                               far;
+    logic           [SEQ_DETECTORS-1:0] det_hit;
+    logic           [SEQ_DETECTORS-1:0] det_good;
+    logic           [SEQ_DETECTORS-1:0] det_bad;
 
     assign clear = !i_enable[c] || i_restart[c];
     assign auto_restart = i_restart[c] && pending_r;
+
+    // CARRIER AFTER THE HAND-OVER
+    // From PHASE on the band-edge loop is open and reads an echo's tilt, so
+    // LOCK.CARRIER follows the phase loop's gear. Its wide posts count only
+    // once the loop has reached the narrow gear since the hand-over, so the
+    // pull-in after it drops nothing. The band-edge posts then only restart
+    // the channel when their residual stays past the tracking limit.
+    assign handed_over = !i_override[c] && (state_r inside {SEQ_PHASE, SEQ_FRAME, SEQ_TRACK});
+
+    always_comb begin
+      det_hit  = hit_r[c];
+      det_good = good_r;
+      det_bad  = bad_r;
+      if (handed_over) begin
+        det_hit[SEQ_DET_CARRIER]  = hit_r[c][SEQ_DET_EQ];
+        det_good[SEQ_DET_CARRIER] = loop_good_r;
+        det_bad[SEQ_DET_CARRIER]  = loop_bad_r && loop_seen_r;
+      end
+
+      loop_seen_nxt = handed_over && (loop_seen_r || (hit_r[c][SEQ_DET_EQ] && loop_good_r));
+
+      far_count_nxt = far_count_r;
+      if (handed_over && hit_r[c][SEQ_DET_CARRIER]) begin
+        if (!bad_r[SEQ_DET_CARRIER]) begin
+          far_count_nxt = '0;
+        end else if (far_count_r != '1) begin
+          far_count_nxt = far_count_r + 1'b1;
+        end
+      end
+      if (clear || !handed_over) begin
+        loop_seen_nxt = 1'b0;
+        far_count_nxt = '0;
+      end
+      far = far_count_r >= SEQ_CARRIER_UNLOCK_POSTS;
+    end
     assign frame_fall = frame_r && !frame_in_r[c];
 
     // LOCK RUNS AND BITS
     always_comb begin
       for (int d = 0; d < SEQ_DETECTORS; d++) begin
         run_nxt[d] = run_r[d];
-        if (hit_r[c][d]) begin
-          if (!good_r[d] && !bad_r[d]) begin
+        if (det_hit[d]) begin
+          if (!det_good[d] && !det_bad[d]) begin
             run_nxt[d] = '0;
-          end else if ((run_r[d].count != '0) && (run_r[d].good == good_r[d])) begin
+          end else if ((run_r[d].count != '0) && (run_r[d].good == det_good[d])) begin
             if (run_r[d].count != '1) begin
               run_nxt[d].count = run_r[d].count + 1'b1;
             end
           end else begin
-            run_nxt[d].good  = good_r[d];
+            run_nxt[d].good  = det_good[d];
             run_nxt[d].count = SEQ_RUN_W'(1);
           end
         end
@@ -377,12 +428,12 @@ module dh_seq
       if (!clear && !i_override[c]) begin
         case (state_r)
           SEQ_AGC, SEQ_FREQ, SEQ_PHASE, SEQ_FRAME: begin
-            request_nxt = los || (limit_reached && (state_nxt == state_r));
-            cause_nxt   = los ? CAUSE_LOS : CAUSE_ACQ_TIMEOUT;
+            request_nxt = los || far || (limit_reached && (state_nxt == state_r));
+            cause_nxt   = los ? CAUSE_LOS : far ? CAUSE_CARRIER : CAUSE_ACQ_TIMEOUT;
           end
           SEQ_TRACK: begin
-            request_nxt = los || (limit_reached && !frame_r);
-            cause_nxt   = los ? CAUSE_LOS : CAUSE_FRAME_TIMEOUT;
+            request_nxt = los || far || (limit_reached && !frame_r);
+            cause_nxt   = los ? CAUSE_LOS : far ? CAUSE_CARRIER : CAUSE_FRAME_TIMEOUT;
           end
           default: ;
         endcase
@@ -457,6 +508,8 @@ module dh_seq
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         run_r <= '0;
+        far_count_r <= '0;
+        loop_seen_r <= 1'b0;
         det_lock_r <= '0;
         frame_r <= 1'b0;
         ts_r <= 1'b0;
@@ -472,6 +525,8 @@ module dh_seq
         wait_r <= 1'b0;
       end else begin
         run_r <= run_nxt;
+        far_count_r <= far_count_nxt;
+        loop_seen_r <= loop_seen_nxt;
         det_lock_r <= det_lock_nxt;
         frame_r <= frame_nxt;
         ts_r <= ts_nxt;
@@ -569,7 +624,8 @@ module dh_seq
 
     a_cause_code :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_restart_req[c] |-> o_restart_cause[c] inside {CAUSE_LOS, CAUSE_ACQ_TIMEOUT, CAUSE_FRAME_TIMEOUT})
+        o_restart_req[c] |-> o_restart_cause[c] inside {CAUSE_LOS, CAUSE_ACQ_TIMEOUT, CAUSE_FRAME_TIMEOUT,
+        CAUSE_CARRIER})
     else $error("dh_seq: channel %0d restart request with cause %0d", c, o_restart_cause[c]);
   end
 

@@ -349,6 +349,7 @@ module dh_derot
   // Working copies follow the slot's samples and leave at its end.
   localparam logic signed [AVG_W-1:0] AVG_GOOD = AVG_W'(LOCK_GOOD) <<< AVG_FRAC;
   localparam logic signed [AVG_W-1:0] AVG_BAD = AVG_W'(LOCK_BAD) <<< AVG_FRAC;
+  localparam logic signed [AVG_W-1:0] AVG_FAR = AVG_W'(LOCK_FAR) <<< AVG_FRAC;
   localparam logic signed [AVG_W-1:0] AVG_FINE = AVG_W'(FINE_ENTER) <<< AVG_FRAC;
   localparam int EDGE_PROD_W = EDGE_W + SAMPLE_Q_W;
   localparam int HALF_TAPS = EDGE_TAPS / 2;
@@ -571,6 +572,7 @@ module dh_derot
   logic        [SETTLE_W-1:0] end_settle_r;
   logic                       end_good_r;
   logic                       end_bad_r;
+  logic                       end_far_r;
   logic                       end_near_r;
   logic                       end_fine;
   logic                       end_counts;
@@ -598,6 +600,7 @@ module dh_derot
       end_settle_r  <= settle_r;
       end_good_r    <= end_counts && (average_r < AVG_GOOD) && (average_r > -AVG_GOOD);
       end_bad_r     <= end_counts && ((average_r > AVG_BAD) || (average_r < -AVG_BAD));
+      end_far_r     <= end_counts && ((average_r > AVG_FAR) || (average_r < -AVG_FAR));
       end_near_r    <= end_counts && (average_r < AVG_FINE) && (average_r > -AVG_FINE);
     end
   end
@@ -642,7 +645,7 @@ module dh_derot
     o_lock.chan  <= stage_tok_r[END_STAGE].hdr.chan;
     o_lock.epoch <= stage_tok_r[END_STAGE].hdr.epoch;
     o_lock.good  <= end_good_r;
-    o_lock.bad   <= end_bad_r;
+    o_lock.bad   <= end_track_r ? end_far_r : end_bad_r;
   end
 
   // ASSERTIONS

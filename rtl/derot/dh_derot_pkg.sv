@@ -45,6 +45,7 @@ package dh_derot_pkg;
   // about 2.2e5 per cycle per T/2 sample of small offset at every order.
   localparam int LOCK_GOOD = 1760;  // 0.008 cycle per T/2 sample
   localparam int LOCK_BAD = 4400;  // 0.02 cycle per T/2 sample
+  localparam int LOCK_FAR = 7500;  // about 0.04 cycle per T/2 sample, bad once the channel tracks
   localparam int FINE_ENTER = 440;  // 0.002 cycle per T/2 sample, fine gear from here
 
   // Frequency loop gain, KI_MANTISSA * 2^-KI_SHIFT on 1,024 times the summed

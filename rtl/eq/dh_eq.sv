@@ -33,9 +33,10 @@ module dh_eq
     input tune_t [NUM_CHANNELS-1:0] i_tune,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // LOCK DETECTOR
+    // LOCK DETECTOR, AND THE PHASE LOOP'S CARRIER VERDICT POSTED WITH IT
     output logic       o_lock_valid,
-    output lock_post_t o_lock
+    output lock_post_t o_lock,
+    output lock_post_t o_lock_carrier
 );
 
   // PIPELINE STAGES
@@ -587,6 +588,7 @@ module dh_eq
   logic                         loop_valid;
   logic signed [LOOP_ERR_W-1:0] loop_err;
   logic signed [  LOOP_ERR_W:0] loop_lock;
+  quad_t                        loop_quad;
   logic                         err_valid;
   err_t                         err;
   logic        [   POWER_W-1:0] err_power;
@@ -603,6 +605,7 @@ module dh_eq
       .o_loop_valid(loop_valid),
       .o_loop_err  (loop_err),
       .o_loop_lock (loop_lock),
+      .o_loop_quad (loop_quad),
       .o_rot_valid (rot_valid),
       .o_rot_err   (rot_err),
       .o_err_valid (err_valid),
@@ -629,6 +632,7 @@ module dh_eq
       .i_valid      (loop_valid),
       .i_err        (loop_err),
       .i_lock       (loop_lock),
+      .i_quad       (loop_quad),
       .i_desc       (stage_desc_r[LOOP_STAGE]),
       .i_set        (loop_set),
       .i_state      (state_views),
@@ -818,6 +822,23 @@ module dh_eq
       .o_lock_valid    (o_lock_valid),
       .o_lock          (o_lock)
   );
+
+  // CARRIER VERDICT
+  // The lock post reads the retired set two cycles before it leaves, so the
+  // gear and the held flag are delayed to match: narrow is good, wide is bad,
+  // and a slot with held symbols posts neither.
+  logic [1:0] verdict_narrow_r;
+  logic [1:0] verdict_held_r;
+
+  always_ff @(posedge i_clk) begin
+    verdict_narrow_r <= {verdict_narrow_r[0], retired.phase.narrow};
+    verdict_held_r   <= {verdict_held_r[0], retired.held};
+  end
+
+  assign o_lock_carrier.chan  = o_lock.chan;
+  assign o_lock_carrier.epoch = o_lock.epoch;
+  assign o_lock_carrier.good  = verdict_narrow_r[1] && !verdict_held_r[1];
+  assign o_lock_carrier.bad   = !verdict_narrow_r[1] && !verdict_held_r[1];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -10,6 +10,7 @@ module dh_eq_phase
     input logic                         i_valid,
     input logic signed [LOOP_ERR_W-1:0] i_err,
     input logic signed [  LOOP_ERR_W:0] i_lock,
+    input quad_t                        i_quad,
     input sym_desc_t                    i_desc,
     input phase_set_t                   i_set,    // the symbol's slot settings
 
@@ -40,6 +41,7 @@ module dh_eq_phase
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [FSUM_W-1:0] fsum_t;
   typedef logic signed [PHASE_AVG_W-1:0] phase_avg_t;
+  typedef logic signed [QUAD_ERR_W+4:0] quad_product_t;
 
   function automatic product_t gain_product(logic signed [LOOP_ERR_W-1:0] err,
                                             logic [3:0] mantissa);
@@ -58,9 +60,13 @@ module dh_eq_phase
     return value[FOFF_W-1:0];
   endfunction
 
-  function automatic logic signed [FREQ_W-1:0] clamp_freq(fsum_t value);
-    if (value > fsum_t'(FREQ_MAX)) return FREQ_W'(FREQ_MAX);
-    if (value < -fsum_t'(FREQ_MAX)) return -FREQ_W'(FREQ_MAX);
+  // The cross constellations have no frequency term, and their wide gear
+  // alone wandered off within the wider range, so they keep the narrow one.
+  function automatic logic signed [FREQ_W-1:0] clamp_freq(fsum_t value, qam_e order);
+    fsum_t limit;
+    limit = (order inside {QAM32, QAM128}) ? fsum_t'(FREQ_MAX_CROSS) : fsum_t'(FREQ_MAX);
+    if (value > limit) return FREQ_W'(limit);
+    if (value < -limit) return FREQ_W'(-limit);
     return value[FREQ_W-1:0];
   endfunction
 
@@ -79,6 +85,7 @@ module dh_eq_phase
   // INPUT
   logic signed [LOOP_ERR_W-1:0] err_r;
   logic signed [  LOOP_ERR_W:0] lock_r;
+  quad_t                        quad_r;
   sym_desc_t                    desc_r [1:3];
   phase_set_t                   set_r  [1:3];
 
@@ -86,6 +93,7 @@ module dh_eq_phase
     if (i_valid) begin
       err_r  <= i_err;
       lock_r <= i_lock;
+      quad_r <= i_quad;
     end
     desc_r[1] <= i_desc;
     set_r[1]  <= i_set;
@@ -125,9 +133,29 @@ module dh_eq_phase
     end
   end
 
+  // FREQUENCY TERM
+  // Im(q_n conj(q_n-1)) of the fourth powers, times the gain mantissa. Both
+  // products are 8 by 8 bits.
+  logic signed   [2*NDA_W-1:0] quad_cross_a;
+  logic signed   [2*NDA_W-1:0] quad_cross_b;
+  quad_product_t               freq_product_r;
+
+  assign quad_cross_a = quad_r.im * i_state[0].quad.re;
+  assign quad_cross_b = quad_r.re * i_state[0].quad.im;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[1]) begin
+      freq_product_r <= (quad_product_t'(quad_cross_a) - quad_product_t'(quad_cross_b)) *
+          $signed({1'b0, FLL_MANTISSA});
+    end
+  end
+
   // STEPS, POST AND LOCK FIGURE
   logic        [THETA_W-1:0] phase_step_r;
   fsum_t                     freq_step_r;
+  fsum_t                     fll_step_r;
+  scaled_t                   fll_scaled;
+  logic                      fll_on;
   logic signed [ FOFF_W-1:0] post_r;
   phase_avg_t                avg_r;
   // The phase step wraps modulo one cycle.
@@ -137,20 +165,24 @@ module dh_eq_phase
   scaled_t                   ki_scaled;
   logic                      avg_update;
 
-  assign kp_scaled  = (scaled_t'(kp_product_r) <<< GAIN_POINT) >>> kp_shift_r;
-  assign ki_scaled  = (scaled_t'(ki_product_r) <<< GAIN_POINT) >>> ki_shift_r;
+  assign kp_scaled = (scaled_t'(kp_product_r) <<< GAIN_POINT) >>> kp_shift_r;
+  assign ki_scaled = (scaled_t'(ki_product_r) <<< GAIN_POINT) >>> ki_shift_r;
   assign avg_update = set_r[2].run && !desc_r[2].held;
+  assign fll_scaled = (scaled_t'(freq_product_r) <<< GAIN_POINT) >>> FLL_SHIFT;
+  assign fll_on = desc_r[2].eq_mode == EQ_CMA && !i_state[1].narrow;
 
-  // Only a locked loop hands its frequency to the derotator, so the noise of
-  // a wide gear that has not pulled in never reaches the front end.
+  // Nothing is handed to the derotator before LMS. A constant-modulus
+  // equalizer that converged at an offset holds it as a phase ramp across its
+  // taps, which the offload would twist faster than constant modulus follows.
   logic offload;
 
-  assign offload = set_r[2].offload && (desc_r[2].eq_mode == EQ_LMS || i_state[1].narrow);
+  assign offload = set_r[2].offload && desc_r[2].eq_mode == EQ_LMS;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
       phase_step_r <= kp_scaled[THETA_W-1:0];
       freq_step_r <= clamp_step(ki_scaled);
+      fll_step_r <= fll_on ? clamp_step(fll_scaled) : '0;
       post_r <= offload ? clamp_post(i_state[1].freq >>> set_r[2].offload_shift) : '0;
       avg_r <= avg_update ? i_state[1].phase_avg - (i_state[1].phase_avg >>> PHASE_AVG_SHIFT)
           + phase_avg_t'(lock_2r) : i_state[1].phase_avg;
@@ -185,7 +217,7 @@ module dh_eq_phase
   always_ff @(posedge i_clk) begin
     if (valid_r[3]) begin
       freq_4r <= set_r[3].run ? clamp_freq(
-          fsum_t'(i_state[2].freq) + freq_step_r - fsum_t'(post_r)
+          fsum_t'(i_state[2].freq) + freq_step_r + fll_step_r - fsum_t'(post_r), desc_r[3].order
       ) : i_state[2].freq;
       avg_4r <= avg_r;
       if (set_r[3].run && !desc_r[3].held) begin
@@ -216,6 +248,7 @@ module dh_eq_phase
       o_state.freq <= freq_4r;
       o_state.phase_avg <= avg_4r;
       o_state.narrow <= narrow_4r;
+      o_state.quad <= run_4r ? quad_r : '0;
     end
   end
 

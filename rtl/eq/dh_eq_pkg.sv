@@ -49,9 +49,10 @@ package dh_eq_pkg;
 
   // PHASE LOOP
   localparam int THETA_W = 32;  // rotator phase, 2^-32 cycle
-  localparam int FREQ_W = 27;  // 2^-32 cycle per T/2 sample, within +-FREQ_MAX
-  localparam int FREQ_MAX = 1 << 25;
-  localparam int STEP_MAX = 1 << 26;  // integral step bound
+  localparam int FREQ_W = 29;  // 2^-32 cycle per T/2 sample, within +-FREQ_MAX
+  localparam int FREQ_MAX = 1 << 27;
+  localparam int FREQ_MAX_CROSS = 1 << 25;  // the limit at 32- and 128-QAM
+  localparam int STEP_MAX = 1 << 28;  // integral step bound
   localparam int GAIN_POINT = 20;  // loop gains are mantissa x 2^(GAIN_POINT - shift)
   localparam int INDEX_W = 10;  // table phase, 1,024 steps per cycle
   localparam int TRIG_W = 17;  // cosine and sine, one is 2^15
@@ -62,6 +63,10 @@ package dh_eq_pkg;
   localparam int PHASE_AVG_SHIFT = 10;
   localparam int GEAR_ENTER = 640 << PHASE_AVG_SHIFT;  // narrow gear at or above
   localparam int GEAR_EXIT = 320 << PHASE_AVG_SHIFT;  // wide gear below
+  localparam int QUAD_SHIFT = 8;  // fourth power to NDA_W bits for the frequency term
+  localparam int QUAD_ERR_W = 2 * NDA_W + 1;
+  localparam logic [3:0] FLL_MANTISSA = 4'd8;  // frequency term gain, mantissa and shift
+  localparam logic [4:0] FLL_SHIFT = 5'd12;
   localparam int RING32_LOW = 14;  // squared modulus window of the 32-QAM detector
   localparam int RING32_HIGH = 22;
 
@@ -112,6 +117,12 @@ package dh_eq_pkg;
 
   // PHASE LOOP STATE AND SETTINGS
   typedef struct packed {
+    logic signed [NDA_W-1:0] re;
+    logic signed [NDA_W-1:0] im;
+  } quad_t;
+
+  typedef struct packed {
+    quad_t                         quad;       // fourth power of the symbol before
     logic signed [PHASE_AVG_W-1:0] phase_avg;  // lock figure
     logic                          narrow;     // gear
     logic signed [FREQ_W-1:0]      freq;
@@ -293,6 +304,6 @@ package dh_eq_pkg;
   localparam gain_t CARRIER_GAIN_TRK_RESET = '{4'd13, 5'd13, 4'd11, 5'd20};
   localparam gain_t PHASE_GAIN_WIDE_RESET = '{4'd6, 5'd7, 4'd7, 5'd13};
   localparam gain_t PHASE_GAIN_NARROW_RESET = '{4'd8, 5'd10, 4'd12, 5'd19};
-  localparam logic [4:0] OFFLOAD_SHIFT_RESET = 5'd10;
+  localparam logic [4:0] OFFLOAD_SHIFT_RESET = 5'd13;
 
 endpackage

@@ -20,6 +20,7 @@ module dh_eq_slicer
     output logic                         o_loop_valid,
     output logic signed [LOOP_ERR_W-1:0] o_loop_err,
     output logic signed [  LOOP_ERR_W:0] o_loop_lock,
+    output quad_t                        o_loop_quad,
 
     // ERROR TO THE BACK-ROTATION
     output logic o_rot_valid,
@@ -270,6 +271,22 @@ module dh_eq_slicer
     end
   end
 
+  // FOURTH POWER FOR THE FREQUENCY TERM
+  // Every symbol that passes the modulus test gives z^4 = (u^2 - 4 v^2, 4 u v)
+  // to 8 bits. The cross constellations give none, because their fourth
+  // moment is weak and the term's self-noise drove the loop off on them.
+  logic signed [NDA_SQ_W-1:0] quad_re_full;
+  logic signed [NDA_SQ_W-1:0] quad_im_full;
+
+  function automatic nda_t quantize_quad(logic signed [NDA_SQ_W-1:0] value);
+    logic signed [2*NDA_W:0] rounded;
+    rounded = (2 * NDA_W + 1)'((value + NDA_SQ_W'(1 << (QUAD_SHIFT - 1))) >>> QUAD_SHIFT);
+    return sat_nda(rounded);
+  endfunction
+
+  assign quad_re_full = -nda_lock;
+  assign quad_im_full = -(NDA_SQ_W'(nda_err) <<< 2);
+
   // PHASE-LOOP ERROR AND LOCK INPUT
   logic signed [ERR_W-1:0] dd_phase;
 
@@ -286,6 +303,12 @@ module dh_eq_slicer
   always_ff @(posedge i_clk) begin
     if (valid_r[16]) begin
       overload_r <= overload;
+      if (modulus_overload || desc_r[16].held || desc_r[16].order inside {QAM32, QAM128}) begin
+        o_loop_quad <= '0;
+      end else begin
+        o_loop_quad.re <= quantize_quad(quad_re_full);
+        o_loop_quad.im <= quantize_quad(quad_im_full);
+      end
       o_loop_lock <= nda_take ? (LOOP_ERR_W + 1)'(nda_lock) <<< nda_order_shift(
           desc_r[16].order
       ) : '0;

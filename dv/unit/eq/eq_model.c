@@ -22,8 +22,9 @@ extern "C" {
 #define FIGURE_SHIFT 10
 #define NARROW_ENTER 655360
 #define WIDE_ENTER 327680
-#define FREQ_LIMIT ((int64_t)1 << 25)
-#define STEP_LIMIT ((int64_t)1 << 26)
+#define FREQ_LIMIT ((int64_t)1 << 27)
+#define FREQ_LIMIT_CROSS ((int64_t)1 << 25)
+#define STEP_LIMIT ((int64_t)1 << 28)
 #define POST_LIMIT ((int64_t)1 << 23)
 #define QUARTER 256
 
@@ -54,6 +55,7 @@ typedef struct {
   int gear;
   int32_t figure;
   int index[INDEX_RING];
+  int64_t quad_re, quad_im; /* fourth power of the symbol before, 8 bits */
   /* level-step hold */
   int hold_count;
   int held_flag;
@@ -98,6 +100,9 @@ static const int nda_scale[5] = {0, 1, 0, 4, 0};   /* a */
 static const int dd_scale[5] = {4, 3, 2, 1, 0};    /* r */
 static const int wide_slow[5] = {0, 0, 0, 2, 0};   /* j_w */
 static const int narrow_slow[5] = {0, 0, 0, 3, 0}; /* j_n */
+static const int freq_slow[5] = {0, 0, 0, 0, 0}; /* j_f */
+static const int freq_mantissa = 8, freq_shift = 12;
+#define QUAD_SHIFT 8
 
 static int sin_quarter[QUARTER], cos_quarter[QUARTER];
 static int tables_ready;
@@ -256,6 +261,8 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->freq = before->freq;
     st->gear = before->gear;
     st->figure = before->figure;
+    st->quad_re = before->quad_re;
+    st->quad_im = before->quad_im;
     st->index[n & (INDEX_RING - 1)] = before->index[n & (INDEX_RING - 1)];
   }
 }
@@ -394,6 +401,13 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     loop_error = nda_gate ? -(u * v) * ((int64_t)1 << nda_scale[o]) : 0;
   if (held) loop_error = 0;
 
+  /* frequency term: turn of the fourth power from the symbol before, none
+     on the cross constellations */
+  int quad_gate = !modulus_overload && !held && o != 1 && o != 3;
+  int64_t quad_re = quad_gate ? sat_nda(asr(u * u - 4 * v * v + (1 << (QUAD_SHIFT - 1)), QUAD_SHIFT)) : 0;
+  int64_t quad_im = quad_gate ? sat_nda(asr(4 * u * v + (1 << (QUAD_SHIFT - 1)), QUAD_SHIFT)) : 0;
+  int64_t freq_error = quad_im * st->quad_re - quad_re * st->quad_im;
+
   /* loop filter, with the gain of the gear that the previous symbol left */
   int runs = st->carrier_enable && (eq_mode == EQ_CMA || eq_mode == EQ_LMS);
   if (runs) {
@@ -416,9 +430,13 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     int64_t di = clamp(asr(loop_error * gn.ki_mantissa * ((int64_t)1 << 20), gn.ki_shift + 2 * j), -STEP_LIMIT,
                        STEP_LIMIT);
     /* no offload before the loop has pulled in */
-    int offloading = st->carrier_track && (eq_mode == EQ_LMS || st->gear == GEAR_NARROW);
+    int offloading = st->carrier_track && eq_mode == EQ_LMS;
     int64_t post = offloading ? clamp(asr(st->freq, st->offload_shift), -POST_LIMIT, POST_LIMIT - 1) : 0;
-    st->freq = clamp(st->freq + di - post, -FREQ_LIMIT, FREQ_LIMIT);
+    int64_t df = 0;
+    if (eq_mode == EQ_CMA && st->gear == GEAR_WIDE)
+      df = clamp(asr(freq_error * freq_mantissa * ((int64_t)1 << 20), freq_shift + freq_slow[o]), -STEP_LIMIT, STEP_LIMIT);
+    int64_t limit = (o == 1 || o == 3) ? FREQ_LIMIT_CROSS : FREQ_LIMIT;
+    st->freq = clamp(st->freq + di + df - post, -limit, limit);
     st->theta = (uint32_t)((uint64_t)st->theta + (uint64_t)dp + (uint64_t)(2 * st->freq));
     if (offloading) {
       *foff_valid = 1;
@@ -436,6 +454,8 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
       }
     }
   }
+  st->quad_re = runs ? quad_re : 0;
+  st->quad_im = runs ? quad_im : 0;
   st->index[n & (INDEX_RING - 1)] = theta_index(st->theta);
 
   /* held flag of the slot */
@@ -477,6 +497,8 @@ int eqm_loop(int ch, int field) {
     case 3: return (int)st->figure;
     case 4: return st->hold_count;
     case 5: return st->held_flag;
+    case 7: return (int)st->quad_re;
+    case 8: return (int)st->quad_im;
     /* every symbol of the slot was held, and so were the four before it,
        whose errors the slot's updates apply */
     default: return st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY;

@@ -48,7 +48,7 @@ module tb_eq
       ki_mantissa: 4'd11,
       ki_shift: 5'd20
   };
-  localparam logic [4:0] NOTE_OFFLOAD = 5'd10;
+  localparam logic [4:0] NOTE_OFFLOAD = 5'd13;
 
   localparam int WATCHDOG_CYCLES = 2000;
   localparam int MAX_ERRORS = 20;
@@ -184,6 +184,7 @@ module tb_eq
   tune_t       [NUM_CHANNELS-1:0] tune;
   tune_t       [NUM_CHANNELS-1:0] tune_plan;  // as programmed, without the scrambling
   logic                           lock_valid;
+  lock_post_t                     lock_carrier;
   lock_post_t                     lock;
 
   always #1 clk = ~clk;
@@ -191,22 +192,23 @@ module tb_eq
   dh_eq #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_restart   (restart),
-      .i_mode      (mode),
-      .i_loopctl   (loopctl),
-      .i_tok_valid (tok_valid),
-      .i_tok       (tok),
-      .o_dec_valid (dec_valid),
-      .o_dec       (dec),
-      .o_foff_valid(foff_valid),
-      .o_foff_chan (foff_chan),
-      .o_foff_epoch(foff_epoch),
-      .o_foff      (foff),
-      .i_tune      (tune),
-      .o_lock_valid(lock_valid),
-      .o_lock      (lock)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_restart     (restart),
+      .i_mode        (mode),
+      .i_loopctl     (loopctl),
+      .i_tok_valid   (tok_valid),
+      .i_tok         (tok),
+      .o_dec_valid   (dec_valid),
+      .o_dec         (dec),
+      .o_foff_valid  (foff_valid),
+      .o_foff_chan   (foff_chan),
+      .o_foff_epoch  (foff_epoch),
+      .o_foff        (foff),
+      .i_tune        (tune),
+      .o_lock_valid  (lock_valid),
+      .o_lock        (lock),
+      .o_lock_carrier(lock_carrier)
   );
 
   // EXPECTED RESULTS
@@ -320,6 +322,8 @@ module tb_eq
   localparam int LOOP_HOLD = 4;  // hold count
   localparam int LOOP_HELD = 5;  // held flag of the slot
   localparam int LOOP_SLOT_HELD = 6;  // the slot and the four symbols before it were held
+  localparam int LOOP_QUAD_RE = 7;  // fourth power of the last symbol, 8 bits
+  localparam int LOOP_QUAD_IM = 8;
 
   // CONTEXT LAYOUT
   // Field offsets of the retired context from the least significant bit up,
@@ -335,9 +339,10 @@ module tb_eq
   localparam int INDEX_AT = TAG_AT + LMS_DELAY * 2;
   localparam int THETA_AT = INDEX_AT + 4 * 10;
   localparam int FREQ_AT = THETA_AT + 32;
-  localparam int GEAR_AT = FREQ_AT + 27;
+  localparam int GEAR_AT = FREQ_AT + 29;
   localparam int FIGURE_AT = GEAR_AT + 1;
-  localparam int HOLD_AT = FIGURE_AT + 32;
+  localparam int QUAD_AT = FIGURE_AT + 32;
+  localparam int HOLD_AT = QUAD_AT + 16;
   localparam int HELD_AT = HOLD_AT + 7;
   localparam int AVG_AT = HELD_AT + 1;
   localparam int NOTE_CTX_W = AVG_AT + 28;
@@ -350,6 +355,7 @@ module tb_eq
     logic check;
     int   epoch;
     int   flags;
+    int   carrier;  // 1 good, 2 bad, 0 neither
   } post_t;
   post_t     post_expect          [NUM_CHANNELS];
 
@@ -1052,6 +1058,9 @@ module tb_eq
         post_expect[ch].check = 1'b1;
         post_expect[ch].epoch = epoch[ch];
         post_expect[ch].flags = eqm_lock(ch, int'(tune[ch].eq_enter), int'(tune[ch].eq_exit));
+        // the phase loop's carrier verdict: narrow good, wide bad, a held slot neither
+        post_expect[ch].carrier = eqm_loop(ch, LOOP_HELD) != 0 ? 0 :
+            eqm_loop(ch, LOOP_GEAR) != 0 ? 1 : 2;
         sequence_post(ch, post_expect[ch].flags);
         if (reset_due[ch]) begin
           eqm_reset(ch);
@@ -1126,6 +1135,15 @@ module tb_eq
       if (ch < NUM_CHANNELS) slot_held_seen[ch] = 1'b0;
       if (ch < NUM_CHANNELS && post_expect[ch].check) begin
         post_expect[ch].check = 1'b0;
+        if ({lock_carrier.bad, lock_carrier.good} != 2'(post_expect[ch].carrier)
+            || lock_carrier.chan != lock.chan || lock_carrier.epoch != lock.epoch)
+          report_error($sformatf(
+                       "ch %0d carrier verdict: good %0d bad %0d, expected %0d",
+                       ch,
+                       lock_carrier.good,
+                       lock_carrier.bad,
+                       post_expect[ch].carrier
+                       ));
         if (int'(lock.epoch) != post_expect[ch].epoch % 16 || flags != post_expect[ch].flags)
           report_error($sformatf(
                        "ch %0d lock post: epoch %0d good %0d bad %0d, expected epoch %0d flags %0d",
@@ -1228,16 +1246,19 @@ module tb_eq
   // Phase loop and hold fields of the context against the model
   function automatic int check_loop(input int ch, input ctx_bits_t ctx);
     int bad;
-    int got [7];
-    got[LOOP_PHASE]  = field_of(ctx, THETA_AT, 32, 0);
-    got[LOOP_FREQ]   = field_of(ctx, FREQ_AT, 27, 1);
-    got[LOOP_GEAR]   = field_of(ctx, GEAR_AT, 1, 0);
+    int got [9];
+    got[LOOP_PHASE] = field_of(ctx, THETA_AT, 32, 0);
+    got[LOOP_FREQ] = field_of(ctx, FREQ_AT, 29, 1);
+    got[LOOP_GEAR] = field_of(ctx, GEAR_AT, 1, 0);
     got[LOOP_FIGURE] = field_of(ctx, FIGURE_AT, 32, 1);
-    got[LOOP_HOLD]   = field_of(ctx, HOLD_AT, 7, 0);
-    got[LOOP_HELD]   = field_of(ctx, HELD_AT, 1, 0);
-    if (got[LOOP_FREQ] inside {1 << 25, -(1 << 25)}) saturated_freqs++;
+    got[LOOP_HOLD] = field_of(ctx, HOLD_AT, 7, 0);
+    got[LOOP_HELD] = field_of(ctx, HELD_AT, 1, 0);
+    got[LOOP_QUAD_IM] = field_of(ctx, QUAD_AT, 8, 1);
+    got[LOOP_QUAD_RE] = field_of(ctx, QUAD_AT + 8, 8, 1);
+    if (got[LOOP_FREQ] inside {1 << 27, -(1 << 27)}) saturated_freqs++;
     bad = 0;
-    for (int f = LOOP_PHASE; f <= LOOP_HELD; f++) begin
+    for (int f = LOOP_PHASE; f <= LOOP_QUAD_IM; f++) begin
+      if (f == LOOP_SLOT_HELD) continue;
       if (got[f] != eqm_loop(ch, f)) begin
         $display("  loop field %0d: %0d expected %0d", f, got[f], eqm_loop(ch, f));
         bad++;
@@ -1263,7 +1284,7 @@ module tb_eq
       report_error($sformatf("ch %0d: taps moved in a held slot", ch));
     if (ctx[GEAR_AT+:33] != last_ctx[ch][GEAR_AT+:33] || ctx[AVG_AT+:28] != last_ctx[ch][AVG_AT+:28])
       report_error($sformatf("ch %0d: an average or the gear moved in a held slot", ch));
-    if (field_of(ctx, FREQ_AT, 27, 1) != field_of(last_ctx[ch], FREQ_AT, 27, 1) - post_sum[ch])
+    if (field_of(ctx, FREQ_AT, 29, 1) != field_of(last_ctx[ch], FREQ_AT, 29, 1) - post_sum[ch])
       report_error($sformatf(
                    "ch %0d: phase-loop frequency moved by other than its offload in a held slot", ch
                    ));
