@@ -637,8 +637,8 @@ symbols after the slip must be at least 38 dB.
        64-QAM, 6.92 MBaud, +2,000 ppm and -6%. Every channel as above.
      - at most 12,150,000 cycles (55,000 symbols at 1.74 MBaud)
      - up to 176 s
-   * - ``test-tb-pullin-odd``, ``test-tb-pullin-odd-2``
-     - Seeds 1 and 2. 128-QAM and 32-QAM at the four corners of +-4,000 ppm
+   * - ``test-tb-pullin-odd``, ``test-tb-pullin-odd-2`` to ``-4``
+     - Seeds 1 to 4. 128-QAM and 32-QAM at the four corners of +-4,000 ppm
        and +-12%, two of each order at 6.92 MBaud (D = 1) and two at 1.74
        MBaud (D = 2). Every channel as above.
      - at most 12,150,000 cycles
@@ -1003,13 +1003,20 @@ that start at the sample being drawn.
        long profile adds -15 dB at 14 samples (6 symbols, inside the
        forward taps), the far profile -25 dB at 19 samples (8.2 symbols,
        beyond the forward taps, within the feedback taps). Each profile runs
-       linear and with decision feedback. MER over 8,000 symbols after
-       LOCK.TS against the equalizer note's figure for the case, printed
-       only where the note gives none (the far profile in linear mode).
-       Then a noise burst (Es/N0 12 dB for 1,000 symbols) on two more
+       linear and with decision feedback. Every channel must reach LOCK.TS
+       within 50,000 symbols. MER over 8,000 symbols after LOCK.TS against
+       the equalizer note's figure for the case, printed only where the
+       note gives none (the long and the far profile in linear mode). Then
+       a noise burst (Es/N0 12 dB for 1,000 symbols) on two more
        decision-feedback channels (long and far) must make EQ_DD fall, and
        the channel must regain LOCK.EQ_DD and LOCK.TS within 12,000 symbols
-       without a restart and meet the MER again.
+       without a restart and without a carrier lock event (a rise or fall
+       of LOCK.CARRIER in STATUS) and meet the MER again.
+     - at most 5,300,000 cycles
+   * - ``test-tb-echo-orders``
+     - The same checks on 64- and 32-QAM, four channels each: the in-span
+       profile linear and with decision feedback, the far profile linear,
+       and the far profile with decision feedback and the noise burst.
      - at most 5,300,000 cycles
    * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
      - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
@@ -1185,6 +1192,28 @@ Results of the signal-path runs
      - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
        and 18,658 symbols at 6.92 MBaud, MER 44.17 to 44.35 dB after it.
    * - ``test-tb-echo``
+     - fails
+     - With the equalizer's frequency term (carrier branch) every channel
+       reached LOCK.TS after 13,748 to 23,669 symbols and met the MER of
+       the equalizer note (Echoes gives the figures). The far-profile burst
+       channel regained LOCK.EQ_DD and LOCK.TS 10,470 symbols after the
+       burst without a restart or a carrier lock event, at 39.5 dB. The
+       long-profile burst channel was restarted after the burst, which
+       fails the run. With the frequency term set to zero in a scratch
+       copy, the carrier left at the slicer from 2,200 to 8,500 symbols
+       (6,300 decisions, the band-edge bias with whatever the unlocked
+       wide gear held) was +0.036 and +0.044 of the symbol rate on the
+       in-span channels, +0.032 to +0.044 on the long ones and +0.036 to
+       +0.047 on the far ones.
+   * - ``test-tb-echo-orders``
+     - fails
+     - The four 64-QAM channels reached LOCK.TS after 9,603 to 11,789
+       symbols at 43.3 and 43.8 dB (in-span), 29.2 dB (far, linear,
+       printed only) and 40.8 dB (far with feedback), and the burst
+       channel returned after 10,644 symbols at 40.4 dB without a restart
+       or a carrier lock event. The four 32-QAM channels stayed in PHASE
+       at 15 dB, since the cross constellations have no frequency term.
+   * - ``test-tb-echo`` before the frequency term
      - fails
      - Every channel, on every profile and in both modes, raised
        LOCK.TIMING and LOCK.CARRIER at about 8,500 symbols and then stayed

@@ -1,7 +1,8 @@
 # Top-level runs of dh_tb_sw_acq.c
 ACQ_SEEDS      := 2 3 4
 ACQ_CLOSED     := $(ACQ_SEEDS:%=test-tb-closed-%) test-tb-closed-mirror $(ACQ_SEEDS:%=test-tb-closed-mirror-%)
-ACQ_PULLIN     := test-tb-pullin test-tb-pullin-2 test-tb-pullin-odd test-tb-pullin-odd-2
+ACQ_PULLIN     := test-tb-pullin test-tb-pullin-2 test-tb-pullin-odd test-tb-pullin-odd-2 test-tb-pullin-odd-3 \
+                  test-tb-pullin-odd-4
 ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011
 ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) $(ACQ_LOCKDET) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip \
                   test-tb-acq-limit
@@ -40,6 +41,12 @@ test-tb-pullin-odd: $(TB_SRRC_SET)
 
 test-tb-pullin-odd-2: $(TB_SRRC_SET)
 	@$(call tb_run,pullin_odd_2,208,+test=acq_pullin_odd@2 +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
+
+test-tb-pullin-odd-3: $(TB_SRRC_SET)
+	@$(call tb_run,pullin_odd_3,308,+test=acq_pullin_odd@3 +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
+
+test-tb-pullin-odd-4: $(TB_SRRC_SET)
+	@$(call tb_run,pullin_odd_4,408,+test=acq_pullin_odd@4 +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
 
 # Lock-detector verdicts against the testbench's timing truth: false locks
 # during repeated pull-ins on four channels and unlocks on four locked ones,

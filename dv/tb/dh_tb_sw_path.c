@@ -783,23 +783,42 @@ enum { ECHO_IN_SPAN, ECHO_LONG, ECHO_FAR, ECHO_PROFILES };
 static const char *echo_profile_names[ECHO_PROFILES] = {"in-span", "long", "far"};
 
 typedef struct {
+  int order;
   int dfe;
   int profile;
   int fallback; /* a noise burst forces constant modulus after the first measurement */
 } echo_case_t;
 
-static const echo_case_t echo_cases[PLAN_COUNT] = {
-    {0, ECHO_IN_SPAN, 0}, {1, ECHO_IN_SPAN, 0}, {0, ECHO_LONG, 0}, {1, ECHO_LONG, 0},
-    {0, ECHO_FAR, 0},     {1, ECHO_FAR, 0},     {1, ECHO_LONG, 1}, {1, ECHO_FAR, 1},
+/* 256-QAM on every profile, then 64- and 32-QAM on the in-span and the far
+   profile */
+static const echo_case_t echo_cases[2][PLAN_COUNT] = {
+    {{DH_QAM256, 0, ECHO_IN_SPAN, 0},
+     {DH_QAM256, 1, ECHO_IN_SPAN, 0},
+     {DH_QAM256, 0, ECHO_LONG, 0},
+     {DH_QAM256, 1, ECHO_LONG, 0},
+     {DH_QAM256, 0, ECHO_FAR, 0},
+     {DH_QAM256, 1, ECHO_FAR, 0},
+     {DH_QAM256, 1, ECHO_LONG, 1},
+     {DH_QAM256, 1, ECHO_FAR, 1}},
+    {{DH_QAM64, 0, ECHO_IN_SPAN, 0},
+     {DH_QAM64, 1, ECHO_IN_SPAN, 0},
+     {DH_QAM64, 0, ECHO_FAR, 0},
+     {DH_QAM64, 1, ECHO_FAR, 1},
+     {DH_QAM32, 0, ECHO_IN_SPAN, 0},
+     {DH_QAM32, 1, ECHO_IN_SPAN, 0},
+     {DH_QAM32, 0, ECHO_FAR, 0},
+     {DH_QAM32, 1, ECHO_FAR, 1}},
 };
+static int echo_set;
+static const char *echo_order_names[] = {"16", "32", "64", "128", "256"};
 
 /* MER that the equalizer note states, per profile, linear then decision
-   feedback. The note gives the linear mode no figure for the far profile,
-   whose MER is then only printed. */
+   feedback, at every order. The note gives the linear mode no figure for the
+   long and the far profile, whose MER is then only printed. */
 #define ECHO_NO_FIGURE (-1.0)
-static const double echo_mer_min[ECHO_PROFILES][2] = {{30, 30}, {30, 30}, {ECHO_NO_FIGURE, 30}};
+static const double echo_mer_min[ECHO_PROFILES][2] = {{30, 30}, {ECHO_NO_FIGURE, 30}, {ECHO_NO_FIGURE, 30}};
 
-#define ECHO_LOCK_SYMBOLS 60000
+#define ECHO_LOCK_SYMBOLS 50000
 #define ECHO_MER_SYMBOLS 8000
 #define ECHO_BURST_ES_N0 12  /* dB, far below the EQ_DD exit of 256-QAM */
 #define ECHO_BURST_SYMBOLS 1000
@@ -831,9 +850,9 @@ static void echo_profile(dh_tx_cfg_t *cfg, int profile) {
 }
 
 static void echo_check_mer(int chan, const char *when) {
-  const echo_case_t *e = &echo_cases[chan];
+  const echo_case_t *e = &echo_cases[echo_set][chan];
   double floor = echo_mer_min[e->profile][e->dfe];
-  printf("channel %d: %s, %s profile%s\n", chan, e->dfe ? "decision feedback" : "linear",
+  printf("channel %d: %s-QAM, %s, %s profile%s\n", chan, echo_order_names[e->order], e->dfe ? "decision feedback" : "linear",
          echo_profile_names[e->profile], e->fallback ? ", noise burst" : "");
   path_report_meter(chan, when);
   if (floor == ECHO_NO_FIGURE) {
@@ -844,18 +863,20 @@ static void echo_check_mer(int chan, const char *when) {
            path_meter_mer(chan), floor);
 }
 
-static void test_echo(long cycles) {
+static void test_echo(long cycles, int set) {
   plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
   int bursts = 0;
   (void)cycles;
+  echo_set = set;
   tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
-    path_tx_config(&plan, 3500 + (uint64_t)c, &cfg);
+    plan.order = echo_cases[set][c].order;
+    path_tx_config(&plan, 3500 + (uint64_t)c + 100 * (uint64_t)set, &cfg);
     path_draw_phases(&cfg);
-    echo_profile(&cfg, echo_cases[c].profile);
-    path_seq_start(c, &plan, &cfg, echo_cases[c].dfe);
-    bursts |= echo_cases[c].fallback << c;
+    echo_profile(&cfg, echo_cases[set][c].profile);
+    path_seq_start(c, &plan, &cfg, echo_cases[set][c].dfe);
+    bursts |= echo_cases[set][c].fallback << c;
   }
   int locked = path_wait_lock(0xFF, path_cycles_for(&plan, ECHO_LOCK_SYMBOLS));
   SW_CHECK(locked == 0xFF, "not every channel reached LOCK.TS within %d symbols", ECHO_LOCK_SYMBOLS);
@@ -899,6 +920,8 @@ static void test_echo(long cycles) {
     printf("channel %d after the burst: STATUS 0x%08x, LOCK 0x%03x\n", c, status, lock);
     SW_CHECK(status & DH_STATUS_EQ_DD_FALL_MASK, "channel %d: the burst did not make EQ_DD fall", c);
     SW_CHECK(!(status & DH_STATUS_AUTO_RESTART_MASK), "channel %d: restarted after the burst", c);
+    SW_CHECK(!(status & (DH_STATUS_CARRIER_LOCK_FALL_MASK | DH_STATUS_CARRIER_LOCK_RISE_MASK)),
+             "channel %d: a carrier lock event after the burst", c);
     SW_CHECK((back >> c) & 1, "channel %d: no LOCK.EQ_DD and LOCK.TS within %d symbols of the burst, LOCK 0x%03x", c,
              ECHO_RETURN_SYMBOLS, lock);
   }
@@ -1284,7 +1307,9 @@ static int path_dispatch(const char *test, long cycles) {
   else if (!strcmp(test, "agc_step_2"))
     test_agc_step(cycles, 3450);
   else if (!strcmp(test, "echo"))
-    test_echo(cycles);
+    test_echo(cycles, 0);
+  else if (!strcmp(test, "echo_orders"))
+    test_echo(cycles, 1);
   else if (!strcmp(test, "ser_closed_64"))
     test_ser_closed(cycles, DH_QAM64, 0);
   else if (!strcmp(test, "ser_closed_256"))

@@ -1,11 +1,11 @@
 # Top-level runs of dh_tb_sw_path.c
 TOP_TESTS += test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-stale-lms test-tb-neighbour
-TOP_TESTS += test-tb-agc-step test-tb-agc-step-2 test-tb-echo
+TOP_TESTS += test-tb-agc-step test-tb-agc-step-2 test-tb-echo test-tb-echo-orders
 TOP_TESTS += test-tb-ser-closed-64 test-tb-ser-closed-256 test-tb-ser-edge-64 test-tb-ser-edge-256
 TOP_TESTS += test-tb-drift test-tb-mode-load test-tb-ratio-ends
 
 .PHONY: test-tb-stale-sample test-tb-stale-post test-tb-stale-lock test-tb-stale-lms test-tb-neighbour
-.PHONY: test-tb-agc-step test-tb-agc-step-2 test-tb-echo
+.PHONY: test-tb-agc-step test-tb-agc-step-2 test-tb-echo test-tb-echo-orders
 .PHONY: test-tb-ser-closed test-tb-ser-edge
 .PHONY: test-tb-ser-closed-64 test-tb-ser-closed-256 test-tb-ser-edge-64 test-tb-ser-edge-256
 .PHONY: test-tb-drift test-tb-mode-load test-tb-mode-load-long test-tb-ratio-ends
@@ -56,6 +56,11 @@ test-tb-agc-step-2: $(TB_SRRC_SET)
 # then a noise burst forces two feedback channels back to constant modulus
 test-tb-echo: $(TB_SRRC_SET)
 	@$(call tb_run,echo,113,+test=echo +cycles=5300000 $(PATH_ARGS))
+
+# The in-span and the far profile on 64- and 32-QAM, linear and decision
+# feedback, with a noise burst on one decision-feedback channel of each order
+test-tb-echo-orders: $(TB_SRRC_SET)
+	@$(call tb_run,echo_orders,114,+test=echo_orders +cycles=5300000 $(PATH_ARGS))
 
 # Pre-RS SER of one order on eight channels, loops closed from reset, at
 # three Es/N0 points around the theoretical one for 1e-3 (from SciPy). The
