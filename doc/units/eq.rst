@@ -308,10 +308,11 @@ bits, and the turn of it from the symbol before is the frequency error:
 
 where Q' is the value stored by the channel's previous symbol. Q is zero
 for a symbol that the modulus test drops or that is held, at 32- and
-128-QAM, and it is stored as zero when the loop does not run. For a residual of Delta cycles per
-symbol at the rotator output the mean of G is about |E Q|^2 sin(8 pi
-Delta), so G keeps its sign up to 12.5% of the symbol rate, and the loop
-pulls in any residual inside that range.
+128-QAM, and it is stored as zero when the loop does not run. For a
+residual of Delta cycles per symbol at the rotator output the mean of G is
+about |E Q|^2 sin(8 pi Delta), so G keeps its sign up to 12.5% of the
+symbol rate. The range of f, +-6.25% Rs at the square orders, sets the
+pull-in range.
 
 Slope, spread and S-curve of G (floating-point model of the formulas
 above, noiseless, 400,000 symbols per order; slope per cycle per symbol
@@ -330,15 +331,14 @@ at 10% 0.24    0.22    0.23    0.28    0.24
 The cross constellations have a normalized fourth moment of about -0.19
 against -0.6 on the square orders. At 32-QAM the term keeps about the
 slope of the square orders but its spread is ten times theirs, and at
-128-QAM the 8-bit Q of the scaled slicer input is nearly always zero. On
-the model (``test-eq-echo-loop`` and a scratch trial of 32-QAM at offsets
-of 3% and -5% Rs with the in-span echoes) the term drove the 32-QAM loop
-off in several sequences, with Q taken from every symbol and with Q taken
-from the (+-3, +-3) ring alone, so the cross constellations have no
-frequency term. Their wide gear alone also wandered off within the wider
-range of f, so f keeps the former limit of +-2^25 (1.56% Rs) at 32- and
-128-QAM and has +-2^27 (6.25% Rs) at the square orders, which is the pull-in
-range of the term.
+128-QAM the 8-bit Q of the scaled slicer input is nearly always zero. A
+scratch trial on the model of 32-QAM with the in-span echoes at offsets of
+3% and -5% Rs, with Q taken from the (+-3, +-3) ring alone, missed EQ_DD
+within 30,000 symbols in 2 of 6 runs, and with the gain quartered (and
+40,000 symbols) in 5 of 12. So the cross constellations have no frequency
+term. Their wide gear alone wandered off within the wider range of f
+(``test-eq-echo-loop`` fell to 15 dB at 32-QAM in some sequences), so f
+keeps the former limit of +-2^25 (1.56% Rs) at 32- and 128-QAM.
 
 Loop filter
 ~~~~~~~~~~~
@@ -1185,9 +1185,14 @@ Known limitations
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
 - The fourth-power detector is weak at 128-QAM: its self-noise is about
-  twice its slope per radian, so both gears are slowed there, and at 6.92
-  MBaud a channel can miss LOCK.EQ_DD within the PHASE limit and be
-  restarted.
+  twice its slope per radian, so both gears are slowed there, and a channel
+  can miss LOCK.EQ_DD within the PHASE limit and be restarted (at 1.74
+  MBaud in every run of ``make test-tb-pullin-odd`` and ``-3``). Taking
+  only the (+-3, +-3) ring, at the 32-QAM input shift and with the gears
+  slowed by 2 and 3, reached EQ_DD within 25,000 symbols in 11 of 18 trials
+  of a scratch model (residuals of +-0.4% and +0.1% Rs, six seeds) against
+  14 of 18 for the present detector, so it was not adopted. The sqrt(2)
+  ring rounds to zero at that shift.
 - The cross constellations have no frequency term (Frequency term), so
   under echoes a 32- or 128-QAM channel keeps the band-edge bias, beyond
   what the wide gear pulls in. In ``make test-tb-echo-orders`` the four
