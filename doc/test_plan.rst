@@ -768,7 +768,15 @@ acq-table`` collected the rows.
      - pass
      - 16 of 16 locked without a restart. First packet after 9,820 to
        24,509 symbols, front end 4,994 to 14,420, MER 43.3 to 44.2 dB.
-   * - ``test-tb-pullin-odd``, ``-2``
+   * - ``test-tb-pullin-odd``, ``-2`` to ``-4``, with the equalizer's
+       frequency term (carrier branch)
+     - fails
+     - 22 of 32 delivered a packet within 50,000 symbols. All 16 32-QAM
+       acquisitions did, three of them after one restart. Of the 16 128-QAM
+       ones, 6 did: at 6.92 MBaud 5 of 8 (one after a restart), at 1.74
+       MBaud only seed 4's channel 4. The others were restarted in PHASE
+       without EQ_DD at the slicer's constant-modulus figure of 20 dB.
+   * - ``test-tb-pullin-odd``, ``-2`` on the build before
      - fails
      - 14 of 16 locked. All eight 32-QAM acquisitions locked, one after a
        restart at the FREQ limit (timing loop at a wrong rate). Of the

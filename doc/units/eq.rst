@@ -1187,7 +1187,8 @@ Known limitations
 - The fourth-power detector is weak at 128-QAM: its self-noise is about
   twice its slope per radian, so both gears are slowed there, and a channel
   can miss LOCK.EQ_DD within the PHASE limit and be restarted (at 1.74
-  MBaud in every run of ``make test-tb-pullin-odd`` and ``-3``). Taking
+  MBaud in 7 of 8 acquisitions of ``make test-tb-pullin-odd`` to ``-4``,
+  at 6.92 MBaud in 4 of 8). Taking
   only the (+-3, +-3) ring, at the 32-QAM input shift and with the gears
   slowed by 2 and 3, reached EQ_DD within 25,000 symbols in 11 of 18 trials
   of a scratch model (residuals of +-0.4% and +0.1% Rs, six seeds) against
