@@ -344,7 +344,7 @@ PHASE_GAIN_WIDE           as above      0x0D070706   equalizer (phase loop,
 PHASE_GAIN_NARROW         as above      0x130C0A08   equalizer (phase loop,
                                                      narrow fourth-power
                                                      gear)
-PHASE_OFFLOAD     [4:0]   SHIFT         0x0000000D   equalizer (frequency
+PHASE_OFFLOAD     [4:0]   SHIFT         0x0000000A   equalizer (frequency
                                                      offload)
 EQ_STEP           [4:0]   CMA           0x00000000   equalizer
                   [12:8]  LMS

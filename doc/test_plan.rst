@@ -771,11 +771,14 @@ acq-table`` collected the rows.
    * - ``test-tb-pullin-odd``, ``-2`` to ``-4``, with the equalizer's
        frequency term (carrier branch)
      - fails
-     - 22 of 32 delivered a packet within 50,000 symbols. All 16 32-QAM
-       acquisitions did, three of them after one restart. Of the 16 128-QAM
-       ones, 6 did: at 6.92 MBaud 5 of 8 (one after a restart), at 1.74
-       MBaud only seed 4's channel 4. The others were restarted in PHASE
-       without EQ_DD at the slicer's constant-modulus figure of 20 dB.
+     - 27 of 32 delivered a packet within 50,000 symbols, 19 of them
+       without a restart. All 16 32-QAM acquisitions did, three after one
+       restart. Of the 16 128-QAM ones, 11 did, 5 of them after a restart:
+       at 6.92 MBaud 7 of 8, at 1.74 MBaud 4 of 8. The five others were
+       restarted in PHASE without EQ_DD at the slicer's constant-modulus
+       figure of 20 dB. With the square orders' offload rule also at the
+       cross orders (nothing before LMS, eight times slower), the 1.74 MBaud
+       128-QAM channels delivered a packet in 1 of 8.
    * - ``test-tb-pullin-odd``, ``-2`` on the build before
      - fails
      - 14 of 16 locked. All eight 32-QAM acquisitions locked, one after a

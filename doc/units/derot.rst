@@ -11,9 +11,10 @@ The stage also moves the loop frequency. While the channel acquires
 (``carrier_track = 0``), a non-data-aided frequency detector on the
 derotator's own output drives the frequency integrator F. The carrier phase
 loop closes at the equalizer output (equalizer note), and once the channel
-tracks (``carrier_track = 1``) and the equalizer runs LMS, that loop hands
-its frequency term to F through a mailbox in this stage, slowly enough for
-the equalizer's taps to follow, so the equalizer input returns to near zero
+tracks (``carrier_track = 1``) and the equalizer runs LMS (at 32- and
+128-QAM from the phase loop's narrow gear on), that loop hands its frequency
+term to F through a mailbox in this stage, slowly enough for the
+equalizer's taps to follow, so the equalizer input returns to near zero
 frequency. The frequency loop is then frozen, but its detector keeps
 feeding the carrier lock detector, which reports the frequency residual at
 the front in every state.

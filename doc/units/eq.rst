@@ -348,14 +348,16 @@ The gain is a ``gain_t`` (KP_MANTISSA, KP_SHIFT, KI_MANTISSA, KI_SHIFT):
 ``EQ_CMA`` in the narrow gear, and ``tune.carrier_trk`` in ``EQ_LMS``, with
 j = j_w, j_n and 0 respectively. The gear is the one that the update of the
 channel's previous symbol left. Offloading is on when the loop runs,
-``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS``. The
-frequency term runs in ``EQ_CMA`` in the wide gear. For a symbol on which
-the loop runs:
+``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS``, and at 32-
+and 128-QAM also in the narrow gear. The offload shift s is
+``offload_shift`` + 3 at the square orders and ``offload_shift`` at 32- and
+128-QAM. The frequency term runs in ``EQ_CMA`` in the wide gear. For a
+symbol on which the loop runs:
 
     dP = floor( E x KP_MANTISSA x 2^20 / 2^(KP_SHIFT + j) ) mod 2^32
     dI = clamp( floor( E x KI_MANTISSA x 2^20 / 2^(KI_SHIFT + 2 j) ), -2^28, 2^28 )
     dF = wide CMA ? clamp( floor( G x 8 x 2^20 / 2^12 ), -2^28, 2^28 ) : 0
-    post = offloading ? clamp( floor( f / 2^offload_shift ), -2^23, 2^23 - 1 ) : 0
+    post = offloading ? clamp( floor( f / 2^s ), -2^23, 2^23 - 1 ) : 0
     f = clamp( f + dI + dF - post, -L, L )
     Theta = (Theta + dP + 2 f) mod 2^32
 
@@ -390,7 +392,8 @@ used there only by the lock post and by a later return to ``EQ_CMA``.
 Offload
 ~~~~~~~
 
-Nothing is offloaded before ``EQ_LMS``. A constant-modulus equalizer that
+At the square orders nothing is offloaded before ``EQ_LMS``. A
+constant-modulus equalizer that
 converged at an offset Delta carries it as a phase ramp across its taps
 (2 pi Delta per symbol of distance from the centre tap), and moving the
 frequency to the front turns every tap by that ramp. The offload must
@@ -401,11 +404,19 @@ two at the other orders. With the offload's time constant 2^s symbols, a
 tap k symbols from the centre lags its new phase by about 2 pi k Delta x 385
 / 2^s radians. We require this lag to stay below 0.06 radian for Delta = 5%
 Rs and k = 4 (the reach of the in-span echoes), which leaves a -15 dB echo
-tap with an error 40 dB under the main path. That needs s >= 13, the reset
-value of ``offload_shift``: a time constant of 8,192 symbols. At the former
-reset of 10 the same tap lagged 27 degrees, and a floating-point trial of
-the loop with an echo-free channel at 3% Rs lost EQ_DD repeatedly during
-the offload.
+tap with an error 40 dB under the main path. That needs s >= 13, which the
+reset ``offload_shift`` of 10 gives at the square orders: a time constant
+of 8,192 symbols. With s = 10 the same tap lagged 27 degrees, and a trial of
+the loop on the model with an echo-free channel at 3% Rs lost EQ_DD
+repeatedly during the offload.
+
+The cross orders have no frequency term, so f stays within +-1.56% Rs, and
+their narrow gear (slowed by j_n) follows the front end's frequency mostly
+through the offload. They keep the offload from the narrow gear on, at
+s = ``offload_shift``. With the square orders' rule (nothing before LMS, s
+= 13) the 128-QAM channels at 1.74 MBaud of ``make test-tb-pullin-odd-2``
+stayed in PHASE at 20 dB until restarted, and with the offload in the narrow
+gear at s = 10 both locked (scratch copies of that run).
 
 Every update with offloading on gives one post on ``o_foff_valid``,
 ``o_foff_chan``, ``o_foff_epoch`` and ``o_foff`` (the value ``post``, also
@@ -415,8 +426,8 @@ A change of F reaches the slicer after the matched filter's delay (20
 samples, 10 symbols), the equalizer's centre tap (16 samples, 8 symbols),
 a few cycles of pipeline and the wait for the channel's next slot at the
 derotator (up to one slot, at most 8 symbols), so at most about 27 symbols
-after the post. The reset time constant 2^13 = 8,192 symbols is 300 times
-that delay. Over the delay the posted frequency is removed at neither
+after the post. The time constant 2^13 = 8,192 symbols at the square orders
+is 300 times that delay. Over the delay the posted frequency is removed at neither
 place, which gives the loop a lag of about 1 degree for a residual of
 3% Rs at the reset shift, and no step.
 
@@ -453,7 +464,8 @@ PHASE_GAIN_NARROW   8           10       12          19
 CARRIER_GAIN_TRK    13          13       11          20
 =================== =========== ======== =========== ========
 
-``OFFLOAD_SHIFT_RESET`` is 13. The frequency term's gain (mantissa 8,
+``OFFLOAD_SHIFT_RESET`` is 10 (``OFFLOAD_SLOW`` adds 3 at the square
+orders). The frequency term's gain (mantissa 8,
 shift 12, the same at every order) is the constant pair ``FLL_MANTISSA``
 and ``FLL_SHIFT`` of ``dh_eq_pkg``, with no register. It moves the residual
 by a fraction slope / 2^19 per symbol, a first-order loop with a time
@@ -1186,9 +1198,9 @@ Known limitations
   and midpoint. An assertion checks this within a slot, not across slots.
 - The fourth-power detector is weak at 128-QAM: its self-noise is about
   twice its slope per radian, so both gears are slowed there, and a channel
-  can miss LOCK.EQ_DD within the PHASE limit and be restarted (at 1.74
-  MBaud in 7 of 8 acquisitions of ``make test-tb-pullin-odd`` to ``-4``,
-  at 6.92 MBaud in 4 of 8). Taking
+  can miss LOCK.EQ_DD within the PHASE limit and be restarted (in 10 of 16
+  acquisitions of ``make test-tb-pullin-odd`` to ``-4``, 5 of them without
+  a packet within 50,000 symbols). Taking
   only the (+-3, +-3) ring, at the 32-QAM input shift and with the gears
   slowed by 2 and 3, reached EQ_DD within 25,000 symbols in 11 of 18 trials
   of a scratch model (residuals of +-0.4% and +0.1% Rs, six seeds) against

@@ -356,8 +356,8 @@ its wide gear for 16 posts after it had reached the narrow one. In ``make
 test-tb-lockdet`` (roll-off 0.15) that happened in 1 of 32 acquisitions,
 while EQ_DD rose and fell before LOCK.TS, and in none at roll-off 0.11
 (``make test-tb-lockdet-011``). At 128-QAM the gear turns often, and one
-channel of ``make test-tb-pullin-odd`` (five acquisitions, four of them
-ended by restarts) raised LOCK.CARRIER 18 times and dropped it 16 times. We have no design figure for either, so none is stated.
+channel of ``make test-tb-pullin-odd`` (two acquisitions, the first ended
+by a restart) raised LOCK.CARRIER 9 times and dropped it 7 times. We have no design figure for either, so none is stated.
 
 Equalizer fallback
 ------------------

@@ -1126,7 +1126,7 @@ static const reset_value_t channel_reset[] = {
     {DH_CH_MER_WINDOW_OFS, DH_CH_MER_WINDOW_RESET},
     {0x048u, 0x0D070706u}, /* PHASE_GAIN_WIDE, from the register map and the equalizer note */
     {0x04Cu, 0x130C0A08u}, /* PHASE_GAIN_NARROW */
-    {0x050u, 0x0000000Du}, /* PHASE_OFFLOAD */
+    {0x050u, 0x0000000Au}, /* PHASE_OFFLOAD */
     {0x054u, 0x00004519u}, /* LOS_MARGIN */
     {DH_CH_IRQ_ENABLE_OFS, DH_CH_IRQ_ENABLE_RESET},
     {DH_CH_LOCK_OFS, DH_CH_LOCK_RESET},

@@ -256,7 +256,7 @@ static const reg_desc_t channel_regs[] = {
     /* offsets and reset values from the register map and the equalizer note */
     {"PHASE_GAIN_WIDE", 0x048u, DH_ACC_RW, 0x0D070706u, DH_GAIN_RW_MASK},   /* KP 6 x 2^-7, KI 7 x 2^-13 */
     {"PHASE_GAIN_NARROW", 0x04Cu, DH_ACC_RW, 0x130C0A08u, DH_GAIN_RW_MASK}, /* KP 8 x 2^-10, KI 12 x 2^-19 */
-    {"PHASE_OFFLOAD", 0x050u, DH_ACC_RW, 0x0000000Du, 0x0000001Fu},         /* 2^13 symbols */
+    {"PHASE_OFFLOAD", 0x050u, DH_ACC_RW, 0x0000000Au, 0x0000001Fu},         /* 2^10 symbols */
     {"LOS_MARGIN", 0x054u, DH_ACC_RW, 0x00004519u, 0x0000FFFFu},            /* 26 dB */
     CH_REG(STATUS, 0),
     CH_REG(IRQ_ENABLE, DH_CH_IRQ_ENABLE_RW_MASK),
@@ -288,7 +288,7 @@ static void check_header_copies(void) {
        DH_GAIN_RW_MASK},
       {"PHASE_GAIN_NARROW", 0x04Cu, 0x130C0A08u, DH_GAIN_RW_MASK, DH_CH_PHASE_GAIN_NARROW_OFS,
        DH_CH_PHASE_GAIN_NARROW_RESET, DH_GAIN_RW_MASK},
-      {"PHASE_OFFLOAD", 0x050u, 0x0000000Du, 0x1Fu, DH_CH_PHASE_OFFLOAD_OFS, DH_CH_PHASE_OFFLOAD_RESET,
+      {"PHASE_OFFLOAD", 0x050u, 0x0000000Au, 0x1Fu, DH_CH_PHASE_OFFLOAD_OFS, DH_CH_PHASE_OFFLOAD_RESET,
        DH_CH_PHASE_OFFLOAD_RW_MASK},
       {"LOS_MARGIN", 0x054u, 0x00004519u, 0xFFFFu, DH_CH_LOS_MARGIN_OFS, DH_CH_LOS_MARGIN_RESET, DH_CH_LOS_MARGIN_RW_MASK},
   };

@@ -171,19 +171,28 @@ module dh_eq_phase
   assign fll_scaled = (scaled_t'(freq_product_r) <<< GAIN_POINT) >>> FLL_SHIFT;
   assign fll_on = desc_r[2].eq_mode == EQ_CMA && !i_state[1].narrow;
 
-  // Nothing is handed to the derotator before LMS. A constant-modulus
-  // equalizer that converged at an offset holds it as a phase ramp across its
-  // taps, which the offload would twist faster than constant modulus follows.
-  logic offload;
+  // At the square orders nothing is handed to the derotator before LMS, and
+  // then eight times slower. A constant-modulus equalizer that converged at an
+  // offset holds it as a phase ramp across its taps, which a fast offload
+  // would twist faster than the taps follow. The cross orders keep their
+  // small range of f and offload from the narrow gear on, because their
+  // narrow gear is too slow to follow the front end's frequency alone.
+  logic               offload;
+  logic               cross_order;
+  logic [SHIFT_W-1:0] offload_shift;
 
-  assign offload = set_r[2].offload && desc_r[2].eq_mode == EQ_LMS;
+  assign cross_order = desc_r[2].order inside {QAM32, QAM128};
+  assign offload = set_r[2].offload && (desc_r[2].eq_mode == EQ_LMS || (cross_order
+      && i_state[1].narrow));
+  assign offload_shift = SHIFT_W'(set_r[2].offload_shift) + (cross_order ? SHIFT_W'(0) :
+      SHIFT_W'(OFFLOAD_SLOW));
 
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
       phase_step_r <= kp_scaled[THETA_W-1:0];
       freq_step_r <= clamp_step(ki_scaled);
       fll_step_r <= fll_on ? clamp_step(fll_scaled) : '0;
-      post_r <= offload ? clamp_post(i_state[1].freq >>> set_r[2].offload_shift) : '0;
+      post_r <= offload ? clamp_post(i_state[1].freq >>> offload_shift) : '0;
       avg_r <= avg_update ? i_state[1].phase_avg - (i_state[1].phase_avg >>> PHASE_AVG_SHIFT)
           + phase_avg_t'(lock_2r) : i_state[1].phase_avg;
     end

@@ -52,6 +52,7 @@ package dh_eq_pkg;
   localparam int FREQ_W = 29;  // 2^-32 cycle per T/2 sample, within +-FREQ_MAX
   localparam int FREQ_MAX = 1 << 27;
   localparam int FREQ_MAX_CROSS = 1 << 25;  // the limit at 32- and 128-QAM
+  localparam int OFFLOAD_SLOW = 3;  // added to the offload shift at the square orders
   localparam int STEP_MAX = 1 << 28;  // integral step bound
   localparam int GAIN_POINT = 20;  // loop gains are mantissa x 2^(GAIN_POINT - shift)
   localparam int INDEX_W = 10;  // table phase, 1,024 steps per cycle
@@ -304,6 +305,6 @@ package dh_eq_pkg;
   localparam gain_t CARRIER_GAIN_TRK_RESET = '{4'd13, 5'd13, 4'd11, 5'd20};
   localparam gain_t PHASE_GAIN_WIDE_RESET = '{4'd6, 5'd7, 4'd7, 5'd13};
   localparam gain_t PHASE_GAIN_NARROW_RESET = '{4'd8, 5'd10, 4'd12, 5'd19};
-  localparam logic [4:0] OFFLOAD_SHIFT_RESET = 5'd13;
+  localparam logic [4:0] OFFLOAD_SHIFT_RESET = 5'd10;
 
 endpackage

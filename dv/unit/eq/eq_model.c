@@ -24,6 +24,7 @@ extern "C" {
 #define WIDE_ENTER 327680
 #define FREQ_LIMIT ((int64_t)1 << 27)
 #define FREQ_LIMIT_CROSS ((int64_t)1 << 25)
+#define OFFLOAD_SLOW 3 /* added to the offload shift at the square orders */
 #define STEP_LIMIT ((int64_t)1 << 28)
 #define POST_LIMIT ((int64_t)1 << 23)
 #define QUARTER 256
@@ -430,8 +431,10 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     int64_t di = clamp(asr(loop_error * gn.ki_mantissa * ((int64_t)1 << 20), gn.ki_shift + 2 * j), -STEP_LIMIT,
                        STEP_LIMIT);
     /* no offload before the loop has pulled in */
-    int offloading = st->carrier_track && eq_mode == EQ_LMS;
-    int64_t post = offloading ? clamp(asr(st->freq, st->offload_shift), -POST_LIMIT, POST_LIMIT - 1) : 0;
+    int cross = o == 1 || o == 3;
+    int offloading = st->carrier_track && (eq_mode == EQ_LMS || (cross && st->gear == GEAR_NARROW));
+    int post_shift = st->offload_shift + (cross ? 0 : OFFLOAD_SLOW);
+    int64_t post = offloading ? clamp(asr(st->freq, post_shift), -POST_LIMIT, POST_LIMIT - 1) : 0;
     int64_t df = 0;
     if (eq_mode == EQ_CMA && st->gear == GEAR_WIDE)
       df = clamp(asr(freq_error * freq_mantissa * ((int64_t)1 << 20), freq_shift + freq_slow[o]), -STEP_LIMIT, STEP_LIMIT);

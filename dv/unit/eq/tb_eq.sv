@@ -48,7 +48,7 @@ module tb_eq
       ki_mantissa: 4'd11,
       ki_shift: 5'd20
   };
-  localparam logic [4:0] NOTE_OFFLOAD = 5'd13;
+  localparam logic [4:0] NOTE_OFFLOAD = 5'd10;
 
   localparam int WATCHDOG_CYCLES = 2000;
   localparam int MAX_ERRORS = 20;
