@@ -1142,7 +1142,12 @@ Results of the signal-path runs
        channels differed whenever channel 3 ran 32- or 128-QAM (detector
        shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
        64- or 256-QAM, at 4 MBaud or inverted.
-   * - ``test-tb-agc-step``
+   * - ``test-tb-agc-step``, with the equalizer's frequency term (carrier
+       branch)
+     - passes
+     - Two runs on this build, one before and one after the cross orders
+       kept their offload (the run uses 16- and 256-QAM only).
+   * - ``test-tb-agc-step`` on the build before
      - fails
      - All eight channels held LOCK.TS after 11,072 to 17,010 symbols.
        31 of the 32 steps kept every lock, with at most 1 uncorrectable

@@ -1233,5 +1233,5 @@ Known limitations
   store. ``make synth`` counts 13,188 flip-flops in the stage (13,056
   before the frequency term) and 42,765 in the block against the 48,000
   allowed. The stage's 38 multipliers wider than 8 by 8 match the count
-  above, 78 in the block against 96, and the worst setup slack is 25 ps.
+  above, 78 in the block against 96, and the worst setup slack is 68 ps.
 - The gear thresholds come from floating-point models of the detector.
