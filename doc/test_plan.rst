@@ -658,10 +658,10 @@ symbols after the slip must be at least 38 dB.
        against the note's false-unlock rate. Carrier and EQ_DD rises that
        fall again before LOCK.TS are counted as false locks per
        acquisition, and the carrier counts are judged against the
-       derotator note (False verdicts). A count fails when its chance under
+       derotator note (False verdicts) and the EQ_DD counts against the
+       equalizer note (Lock detector). A count fails when its chance under
        the stated rate is below 1%, and a count without a stated rate
-       fails, as the EQ_DD counts do while the equalizer note states no
-       rate. Each count is
+       fails. Each count is
        printed with the rate that a zero count would bound (3 over the
        sample, 95%).
      - 8,000,000 cycles (144,000 symbols per channel)
@@ -788,20 +788,26 @@ acq-table`` collected the rows.
        50,000 symbols, and five of the eight were restarted in PHASE
        without EQ_DD while their timing was locked.
    * - ``test-tb-lockdet``
-     - fails
-     - Timing: no false good in 134 slipping verdicts (2.3% stated, 3.1
-       expected), no false timing lock in 31 acquisitions, no unlock in 188
-       locked verdicts. Carrier: no false lock in 31 acquisitions and no
-       unlock in 188 verdicts. EQ_DD: 13 of 31 acquisitions had a rise that
-       fell again before LOCK.TS and none fell while locked, but the
-       equalizer note states no rate, so the run fails.
+     - pass
+     - With the phase loop's LMS hand-over after 1,023 symbols and the
+       EQ_DD rates of the equalizer note typed in. Timing: no false good in
+       133 slipping verdicts, no false timing lock in 33 acquisitions, no
+       unlock in 188 locked verdicts. Carrier: no false lock in 33
+       acquisitions and no unlock in 188 verdicts. EQ_DD: no rise that fell
+       again before LOCK.TS in 33 acquisitions and no fall in 188 locked
+       verdicts. 27 acquisitions reached LOCK.TS, all within 50,000
+       symbols. With the hand-over at once the same run had 13 such rises
+       in 31 acquisitions.
    * - ``test-tb-lockdet-011``
      - fails
-     - Timing: no false good in 147 slipping verdicts, none in 28
-       acquisitions, no unlock in 177 locked verdicts (9.1e-4 stated, 0.16
-       expected). Carrier: none. EQ_DD: 9 of 28, no rate stated. All 19
-       acquisitions that reached LOCK.TS did so within 50,000 symbols, and
-       three were restarted at the FREQ limit.
+     - With the same build. Timing: no false good in 145 slipping verdicts,
+       none in 29 acquisitions, no unlock in 177 locked verdicts (9.1e-4
+       stated, 0.16 expected). Carrier: none. EQ_DD: 1 of 29 acquisitions
+       had a rise that fell again before LOCK.TS (stated rate below 1e-9),
+       a frame-lock fall about 700 symbols into LMS while every post of the
+       equalizer's detector was good (equalizer note, Lock detector), and
+       none fell while locked. 20 acquisitions reached LOCK.TS, all within
+       50,000 symbols. With the hand-over at once: 9 of 28.
    * - ``test-tb-los``
      - pass
      - One restart 25 symbols after the loss, LOCK read 0x140 at all 468
@@ -1004,8 +1010,8 @@ that start at the sample being drawn.
        DEINT_LOST), LOCK.TS must hold, and at most 4 packets may be
        uncorrectable in the 12,000 symbols (AGC note). Symbol errors, held
        decisions, their errors and the MER of unheld decisions are printed
-       for every step. ``test-tb-agc-step-2`` runs the same on other
-       transmitter seeds.
+       for every step. ``test-tb-agc-step-2``, ``-3`` and ``-4`` run the
+       same on other transmitter seeds.
      - at most 6,800,000 cycles each
    * - ``test-tb-echo``
      - 256-QAM at 6.92 MBaud, +500 ppm, 2% carrier offset, eight channels.
@@ -1142,12 +1148,314 @@ Results of the signal-path runs
        channels differed whenever channel 3 ran 32- or 128-QAM (detector
        shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
        64- or 256-QAM, at 4 MBaud or inverted.
-   * - ``test-tb-agc-step``, with the equalizer's frequency term (carrier
-       branch)
-     - passes
-     - Two runs on this build, one before and one after the cross orders
-       kept their offload (the run uses 16- and 256-QAM only).
-   * - ``test-tb-agc-step`` on the build before
+   * - ``test-tb-agc-step``
+     - pass
+     - With the slicer amplitude restore and the phase loop's delayed LMS
+       hand-over of the equalizer note. All eight channels held LOCK.TS
+       after 11,072 to 17,010 symbols. All 32 steps kept every lock with no
+       uncorrectable packet, at most 51 symbol errors after a step up and
+       55 after a step down, and 96 to 105 held decisions per step. One
+       step (channel 6, 256-QAM with decision feedback, a step down) left
+       12 errors after its hold, up to decision 168 against a last held
+       122; every other error fell among the held decisions. The second
+       step up of channel 7, which before the restore raised EQ_DD_FALL,
+       FRAME_LOCK_FALL, TS_LOCK_FALL and DEINT_LOST with errors up to
+       decision 424 against a last held 84 and 3 uncorrectable packets, now
+       has 15 errors from decision 27 to 86 against a last held 108. The
+       AGC trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-2``
+     - pass
+     - Same build. All eight channels held LOCK.TS after 10,488 to 16,997
+       symbols. All 32 steps kept every lock with no uncorrectable packet,
+       at most 69 symbol errors after a step up and 43 after a step down,
+       and 96 to 104 held decisions per step. One step up (channel 7,
+       256-QAM with decision feedback) left 28 errors after its hold, up to
+       decision 249 against a last held 115. Before the restore a step
+       down on channel 4 (256-QAM, linear) cost 8 uncorrectable packets,
+       with errors up to decision 321 against a last held 91. The AGC
+       trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-3``
+     - pass
+     - Same build. All eight channels held LOCK.TS after 12,115 to 17,751
+       symbols. All 32 steps kept every lock with no uncorrectable packet,
+       at most 38 symbol errors after a step up and 33 after a step down,
+       all among the 95 to 106 held decisions of each step. Before the
+       restore the run also passed, with at most 43 and 39 errors and 71
+       to 81 held decisions.
+   * - ``test-tb-agc-step-4``
+     - pass
+     - Same build. All eight channels held LOCK.TS after 13,742 to 17,751
+       symbols. All 32 steps kept every lock with no uncorrectable packet,
+       at most 36 symbol errors after a step up and 32 after a step down,
+       and 96 to 105 held decisions per step. One step down (channel 5,
+       256-QAM linear) left 1 error after its hold. Before the restore the
+       run also passed, with at most 38 and 40 errors.
+   * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
+     - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
+       +2% carrier offset and half at -500 ppm and -2%, from reset at the
+       theoretical Es/N0 of SER 1e-3 (SciPy) plus 0.5 dB. After LOCK.TS the
+       noise steps to +0.5, 0 and -0.5 dB around it. After 1,000 symbols of
+       settling, each point counts until the pooled errors reach 250 (at
+       most 75,000 symbols per channel), which puts the 95% interval of
+       each point's SER at about +-12%. The Es/N0 of SER 1e-3,
+       interpolated on log SER between the points around it, must lie
+       within 0.5 dB of theory. Every decision must be matched to the
+       transmitter and no lock event may come during a point.
+       ``test-tb-ser-closed`` runs both.
+     - at most 16,500,000 cycles each
+   * - ``test-tb-ser-edge-64``, ``test-tb-ser-edge-256``
+     - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
+       the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
+       8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
+       the slot. The AWGN covers the whole 16 Msps band.
+       ``test-tb-ser-edge`` runs both.
+     - at most 62,000,000 cycles each
+   * - ``test-tb-drift``
+     - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
+       carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
+       carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
+       no uncorrectable packet. The MER from lock to the ramp, which
+       starts 4,000 symbols after the last channel locks, and during the
+       ramp is printed.
+     - at most 7,800,000 cycles
+   * - ``test-tb-mode-load``
+     - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
+       channels. Once they hold LOCK.TS, channel 3 is stopped and
+       started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
+       inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
+       4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
+       D = 4, and 256-QAM with decision feedback. The six changes take
+       place between two MER windows of 30,000 symbols, the first
+       20,000 symbols after the last of the seven locks. The same run
+       without the changes (the control) goes alongside. The seven must
+       raise no lock event and lose or flag no packet, and
+       ``dv/scripts/mode_load_compare.py`` requires their decisions to
+       equal the control's (a digest every 8,192 decisions) and each
+       window's MER to be within 0.2 dB of the control's. The next mode's
+       transmitter is set up 200 cycles after each stop, once the stopped
+       channel's last decisions have been demapped, because the model's
+       transmitter and demapper share the channel's table.
+     - 9,600,000 cycles, two runs at once
+   * - ``test-tb-mode-load-long``
+     - The same with windows of 200,000 symbols, the first from 600,000
+       symbols after the last lock, outside CI. The control must move by
+       at most 0.05 dB from the first window to the second, and the run
+       with the changes by at most 0.2 dB.
+     - 62,500,000 cycles, two runs at once, 10 min
+   * - ``test-tb-ratio-ends``
+     - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
+       on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
+       within 50,000 symbols and MER of at least 38 dB over 4,000 symbols
+       after it.
+     - at most 12,500,000 cycles
+
+Results of the signal-path runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-stale-sample``
+     - pass
+     - 128 of 128 restarts equal to the cold start. Old-epoch values met
+       the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
+       decimator and derotator, 20 at the interpolator, 18 at the matched
+       filter and 21 at the decisions. On earlier builds the run failed in
+       the shared traces on decisions of the old epoch after the pulse. The
+       demapper trace decoded a decision in the cycle of the pulse before
+       resetting the previous quadrant, where the design resets first, and
+       the equalizer trace met a decision of the old epoch with a slicer
+       input of (0, 0), made from an on-time flag whose sample the gate had
+       dropped, on the fresh context. Both were changed, in the traces and
+       in the gate, before this result.
+   * - ``test-tb-stale-post``
+     - pass
+     - 128 of 128 restarts equal to the cold start, a timing post in flight
+       at 17.
+   * - ``test-tb-stale-lock``
+     - pass
+     - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
+       were restarted by the sequencer during the run.
+   * - ``test-tb-stale-lms``
+     - pass
+     - 128 of 128 restarts equal to the cold start on this build. On the
+       build before the equalizer's phase loop, 127 of 128 were equal, a
+       timing post in flight at 17. Restart 96 (phase 42) is the first whose last old-epoch
+       decision leaves as late as 18 cycles after the pulse. Its new epoch
+       first differs at decision 10, slicer input (1, 1) where the cold
+       start has (0, 0), and then through the loops at the derotator from
+       value 135, the matched filter from 142 and the interpolator from 158.
+       A copy of the run without decision feedback, not kept, failed at the
+       same restart only, first at decision 5. With the new equalizer,
+       derotator, AGC and sequencer merged, all 128 restarts equal the cold
+       start.
+   * - ``test-tb-neighbour``
+     - pass
+     - All 2,048 values and 1,078 decisions equal. Before the build that
+       carries the detector's output shift with its sample across the slot
+       boundary, channel 2's derotator output differed from channel 6's
+       from its 77th value on. In runs that were not kept, with channel 3
+       on the samples of the others and only its plan changed, the two
+       channels differed whenever channel 3 ran 32- or 128-QAM (detector
+       shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
+       64- or 256-QAM, at 4 MBaud or inverted.
+   * - ``test-tb-agc-step``
+     - pass
+     - With the slicer amplitude restore of the equalizer note. All eight
+       channels held LOCK.TS after 11,072 to 17,010 symbols. All 32 steps
+       kept every lock with no uncorrectable packet, at most 52 symbol
+       errors after a step up and 51 after a step down, and 95 to 105 held
+       decisions per step. One step (channel 6, 256-QAM with decision
+       feedback, a step down) left 7 errors after its hold, up to decision
+       154 against a last held 122; every other error fell among the held
+       decisions. The second step up of channel 7, which before the
+       restore raised EQ_DD_FALL, FRAME_LOCK_FALL, TS_LOCK_FALL and
+       DEINT_LOST with errors up to decision 424 against a last held 84,
+       now has 18 errors from decision 25 to 86 against a last held 108.
+       The AGC trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-2``
+     - pass
+     - With the restore. All eight channels held LOCK.TS after 10,488 to
+       21,869 symbols. All 32 steps kept every lock with no uncorrectable
+       packet, at most 56 symbol errors after a step up and 32 after a step
+       down, all among the 95 to 105 held decisions of each step. Before
+       the restore a step down on channel 4 (256-QAM, linear) cost 8
+       uncorrectable packets, with errors up to decision 321 against a last
+       held 91. The AGC trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-3``
+     - pass
+     - With the restore. All eight channels held LOCK.TS after 7,233 to
+       17,749 symbols. All 32 steps kept every lock with no uncorrectable
+       packet, at most 38 symbol errors after a step up and 39 after a step
+       down, and 95 to 105 held decisions per step. One step (channel 6, a
+       step down) left 1 error after its hold. Before the restore the run
+       also passed, with at most 43 and 39 errors and 71 to 81 held
+       decisions.
+   * - ``test-tb-agc-step-4``
+     - pass
+     - With the restore. All eight channels held LOCK.TS after 13,742 to
+       17,752 symbols. All 32 steps kept every lock with no uncorrectable
+       packet, at most 38 symbol errors after a step up and 36 after a step
+       down, all among the held decisions. Before the restore the run also
+       passed, with at most 38 and 40 errors.
+   * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
+     - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
+       +2% carrier offset and half at -500 ppm and -2%, from reset at the
+       theoretical Es/N0 of SER 1e-3 (SciPy) plus 0.5 dB. After LOCK.TS the
+       noise steps to +0.5, 0 and -0.5 dB around it. After 1,000 symbols of
+       settling, each point counts until the pooled errors reach 250 (at
+       most 75,000 symbols per channel), which puts the 95% interval of
+       each point's SER at about +-12%. The Es/N0 of SER 1e-3,
+       interpolated on log SER between the points around it, must lie
+       within 0.5 dB of theory. Every decision must be matched to the
+       transmitter and no lock event may come during a point.
+       ``test-tb-ser-closed`` runs both.
+     - at most 16,500,000 cycles each
+   * - ``test-tb-ser-edge-64``, ``test-tb-ser-edge-256``
+     - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
+       the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
+       8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
+       the slot. The AWGN covers the whole 16 Msps band.
+       ``test-tb-ser-edge`` runs both.
+     - at most 62,000,000 cycles each
+   * - ``test-tb-drift``
+     - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
+       carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
+       carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
+       no uncorrectable packet. The MER from lock to the ramp, which
+       starts 4,000 symbols after the last channel locks, and during the
+       ramp is printed.
+     - at most 7,800,000 cycles
+   * - ``test-tb-mode-load``
+     - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
+       channels. Once they hold LOCK.TS, channel 3 is stopped and
+       started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
+       inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
+       4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
+       D = 4, and 256-QAM with decision feedback. The six changes take
+       place between two MER windows of 30,000 symbols, the first
+       20,000 symbols after the last of the seven locks. The same run
+       without the changes (the control) goes alongside. The seven must
+       raise no lock event and lose or flag no packet, and
+       ``dv/scripts/mode_load_compare.py`` requires their decisions to
+       equal the control's (a digest every 8,192 decisions) and each
+       window's MER to be within 0.2 dB of the control's. The next mode's
+       transmitter is set up 200 cycles after each stop, once the stopped
+       channel's last decisions have been demapped, because the model's
+       transmitter and demapper share the channel's table.
+     - 9,600,000 cycles, two runs at once
+   * - ``test-tb-mode-load-long``
+     - The same with windows of 200,000 symbols, the first from 600,000
+       symbols after the last lock, outside CI. The control must move by
+       at most 0.05 dB from the first window to the second, and the run
+       with the changes by at most 0.2 dB.
+     - 62,500,000 cycles, two runs at once, 10 min
+   * - ``test-tb-ratio-ends``
+     - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
+       on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
+       within 50,000 symbols and MER of at least 38 dB over 4,000 symbols
+       after it.
+     - at most 12,500,000 cycles
+
+Results of the signal-path runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-stale-sample``
+     - pass
+     - 128 of 128 restarts equal to the cold start. Old-epoch values met
+       the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
+       decimator and derotator, 20 at the interpolator, 18 at the matched
+       filter and 21 at the decisions. On earlier builds the run failed in
+       the shared traces on decisions of the old epoch after the pulse. The
+       demapper trace decoded a decision in the cycle of the pulse before
+       resetting the previous quadrant, where the design resets first, and
+       the equalizer trace met a decision of the old epoch with a slicer
+       input of (0, 0), made from an on-time flag whose sample the gate had
+       dropped, on the fresh context. Both were changed, in the traces and
+       in the gate, before this result.
+   * - ``test-tb-stale-post``
+     - pass
+     - 128 of 128 restarts equal to the cold start, a timing post in flight
+       at 17.
+   * - ``test-tb-stale-lock``
+     - pass
+     - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
+       were restarted by the sequencer during the run.
+   * - ``test-tb-stale-lms``
+     - pass
+     - 128 of 128 restarts equal to the cold start on this build. On the
+       build before the equalizer's phase loop, 127 of 128 were equal, a
+       timing post in flight at 17. Restart 96 (phase 42) is the first whose last old-epoch
+       decision leaves as late as 18 cycles after the pulse. Its new epoch
+       first differs at decision 10, slicer input (1, 1) where the cold
+       start has (0, 0), and then through the loops at the derotator from
+       value 135, the matched filter from 142 and the interpolator from 158.
+       A copy of the run without decision feedback, not kept, failed at the
+       same restart only, first at decision 5. With the new equalizer,
+       derotator, AGC and sequencer merged, all 128 restarts equal the cold
+       start.
+   * - ``test-tb-neighbour``
+     - pass
+     - All 2,048 values and 1,078 decisions equal. Before the build that
+       carries the detector's output shift with its sample across the slot
+       boundary, channel 2's derotator output differed from channel 6's
+       from its 77th value on. In runs that were not kept, with channel 3
+       on the samples of the others and only its plan changed, the two
+       channels differed whenever channel 3 ran 32- or 128-QAM (detector
+       shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
+       64- or 256-QAM, at 4 MBaud or inverted.
+   * - ``test-tb-agc-step``
      - fails
      - All eight channels held LOCK.TS after 11,072 to 17,010 symbols.
        31 of the 32 steps kept every lock, with at most 1 uncorrectable
@@ -1171,6 +1479,20 @@ Results of the signal-path runs
        and the equalizer 55d3788 were merged this run passed all 32 steps
        with no uncorrectable packet; which change moved it is not
        isolated. The AGC trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-3``
+     - pass
+     - All eight channels held LOCK.TS after 7,233 to 17,749 symbols. All
+       32 steps kept every lock with no uncorrectable packet, at most 43
+       symbol errors after a step up and 39 after a step down, and 71 to
+       81 held decisions per step. The AGC trace was bit-exact on every
+       channel.
+   * - ``test-tb-agc-step-4``
+     - pass
+     - All eight channels held LOCK.TS after 13,742 to 17,752 symbols. All
+       32 steps kept every lock with no uncorrectable packet, at most 38
+       symbol errors after a step up and 40 after a step down, and 71 to
+       81 held decisions per step. The AGC trace was bit-exact on every
+       channel.
    * - ``test-tb-ser-closed-64``
      - pass
      - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
@@ -1209,18 +1531,20 @@ Results of the signal-path runs
        and 18,658 symbols at 6.92 MBaud, MER 44.17 to 44.35 dB after it.
    * - ``test-tb-echo``
      - fails
-     - With the equalizer's frequency term (carrier branch) every channel
-       reached LOCK.TS after 13,748 to 23,669 symbols and met the MER of
-       the equalizer note (Echoes gives the figures). The far-profile burst
-       channel regained LOCK.EQ_DD and LOCK.TS 10,470 symbols after the
-       burst without a restart or a carrier lock event, at 39.5 dB. The
-       long-profile burst channel was restarted after the burst, which
-       fails the run. With the frequency term set to zero in a scratch
+     - With the equalizer's frequency term (carrier branch, merged with
+       the slicer amplitude restore) every channel reached LOCK.TS after
+       12,145 to 21,885 symbols and met the MER of the equalizer note
+       (Echoes gives the figures). The far-profile burst channel regained
+       LOCK.EQ_DD and LOCK.TS 7,401 symbols after the burst without a
+       restart or a carrier lock event, at 39.9 dB. The long-profile burst
+       channel did not regain LOCK.TS within 12,000 symbols, which fails
+       the run (before the merge it was restarted). With the frequency term set to zero in a scratch
        copy, the carrier left at the slicer from 2,200 to 8,500 symbols
-       (6,300 decisions, the band-edge bias with whatever the unlocked
-       wide gear held) was +0.036 and +0.044 of the symbol rate on the
-       in-span channels, +0.032 to +0.044 on the long ones and +0.036 to
-       +0.047 on the far ones.
+       (6,300 decisions) was +0.001 of the symbol rate on an in-span
+       channel, +0.020 to +0.039 on the long ones and +0.053 and +0.057 on
+       the far ones (six channels). The figure mixes the band-edge bias with
+       what the unlocked wide gear held, so it is no clean measure of the
+       bias, which no run reads from the derotator directly.
    * - ``test-tb-echo-orders``
      - fails
      - The four 64-QAM channels reached LOCK.TS after 9,603 to 11,789
@@ -1406,7 +1730,8 @@ in a SNAPSHOT ending at T + 3.
        2^13 on the others. Channel 3 changes from 2^10 to 2^12 just after a
        window starts, and channel 7 is restarted by software in mid-run.
        Channel 0 is switched to LMS (LOOPCTL.EQ_MODE 2 with OVERRIDE) and
-       later back to held taps. At each switch the window in progress must
+       later back to held taps, and channel 4 at the same time to constant
+       modulus (EQ_MODE 1) and back. At each switch the window in progress must
        be discarded and the measurement note's guard applied: the
        decisions that leave the slicer from four cycles before the new mode
        reaches the unit (the cycle after the LOOPCTL write) on, the first 8
@@ -1505,7 +1830,10 @@ Results of the register and measurement runs
        noiseless, 29.81 to 29.89 against 29.70 to 29.86 dB at 30 dB Es/N0.
        On the build without the guard the run fails: the window after the
        switch to LMS restarts at the first guarded decision, 8 earlier
-       than the rule, and no decision is held.
+       than the rule, and no decision is held. With the whole equalizer
+       mode at the measurement unit, channel 4's windows restart at both
+       constant-modulus switches and the run passes; on the build whose
+       unit saw only LMS it fails on channel 4.
    * - ``test-tb-capture``
      - pass
      - 15 captures, every entry equal to the slicer input

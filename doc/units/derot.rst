@@ -190,8 +190,9 @@ window moves out to abs(A) > 7,500 x 16, the tracking limit of about 0.04
 cycle per T/2 sample (8% of the symbol rate, taking the S-curve's fall to
 about 0.85 of the small-offset gain there). The band-edge loop is then open,
 and the sequencer reads only this bad flag, for its CARRIER restart
-(sequencer note). The limit lies above the band-edge bias of every echo
-profile of ``make test-tb-echo`` (equalizer note, Echoes).
+(sequencer note). The limit lies above the residual of up to 5.7% of the
+symbol rate that a scratch copy of ``make test-tb-echo`` without the
+equalizer's frequency term left at the slicer (test plan).
 
 A slot that had held outputs and none that were taken posts neither flag.
 The average spans about 2,000 outputs, 1,000 symbols. The detector posts

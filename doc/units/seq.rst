@@ -343,8 +343,8 @@ judges the carrier. In PHASE, FRAME and TRACK with OVERRIDE clear:
 - The usual counts apply: 8 good posts to rise and 16 bad ones to fall.
 - The derotator's posts only feed the CARRIER restart. Once the channel
   tracks, the derotator posts bad only beyond its tracking limit, about 8%
-  of the symbol rate, which lies above the band-edge bias of every echo
-  profile that the equalizer note states.
+  of the symbol rate, above the residual of up to 5.7% that the echo
+  profiles left (derotator note).
 
 A fallback to constant modulus keeps the phase loop's gear, so it makes no
 carrier lock event. Entering PHASE restarts neither the run of the bit nor
