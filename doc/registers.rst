@@ -427,7 +427,8 @@ Bits    Field     Description
 ======= ========= ==========================================================
 [0]     AGC       AGC settled
 [1]     TIMING    Timing loop locked
-[2]     CARRIER   Carrier frequency locked
+[2]     CARRIER   Carrier frequency locked (band-edge detector until PHASE,
+                  then the phase loop's narrow gear)
 [3]     EQ_DD     Equalizer decision error inside its lock window
 [4]     FRAME     Frame sync locked
 [5]     TS        Transport stream locked

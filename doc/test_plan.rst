@@ -643,8 +643,8 @@ symbols after the slip must be at least 38 dB.
        64-QAM, 6.92 MBaud, +2,000 ppm and -6%. Every channel as above.
      - at most 12,150,000 cycles (55,000 symbols at 1.74 MBaud)
      - up to 176 s
-   * - ``test-tb-pullin-odd``, ``test-tb-pullin-odd-2``
-     - Seeds 1 and 2. 128-QAM and 32-QAM at the four corners of +-4,000 ppm
+   * - ``test-tb-pullin-odd``, ``test-tb-pullin-odd-2`` to ``-4``
+     - Seeds 1 to 4. 128-QAM and 32-QAM at the four corners of +-4,000 ppm
        and +-12%, two of each order at 6.92 MBaud (D = 1) and two at 1.74
        MBaud (D = 2). Every channel as above.
      - at most 12,150,000 cycles
@@ -774,7 +774,18 @@ acq-table`` collected the rows.
      - pass
      - 16 of 16 locked without a restart. First packet after 9,820 to
        24,509 symbols, front end 4,994 to 14,420, MER 43.3 to 44.2 dB.
-   * - ``test-tb-pullin-odd``, ``-2``
+   * - ``test-tb-pullin-odd``, ``-2`` to ``-4``, with the equalizer's
+       frequency term (carrier branch)
+     - fails
+     - 27 of 32 delivered a packet within 50,000 symbols, 19 of them
+       without a restart. All 16 32-QAM acquisitions did, three after one
+       restart. Of the 16 128-QAM ones, 11 did, 5 of them after a restart:
+       at 6.92 MBaud 7 of 8, at 1.74 MBaud 4 of 8. The five others were
+       restarted in PHASE without EQ_DD at the slicer's constant-modulus
+       figure of 20 dB. With the square orders' offload rule also at the
+       cross orders (nothing before LMS, eight times slower), the 1.74 MBaud
+       128-QAM channels delivered a packet in 1 of 8.
+   * - ``test-tb-pullin-odd``, ``-2`` on the build before
      - fails
      - 14 of 16 locked. All eight 32-QAM acquisitions locked, one after a
        restart at the FREQ limit (timing loop at a wrong rate). Of the
@@ -1015,13 +1026,20 @@ that start at the sample being drawn.
        long profile adds -15 dB at 14 samples (6 symbols, inside the
        forward taps), the far profile -25 dB at 19 samples (8.2 symbols,
        beyond the forward taps, within the feedback taps). Each profile runs
-       linear and with decision feedback. MER over 8,000 symbols after
-       LOCK.TS against the equalizer note's figure for the case, printed
-       only where the note gives none (the far profile in linear mode).
-       Then a noise burst (Es/N0 12 dB for 1,000 symbols) on two more
+       linear and with decision feedback. Every channel must reach LOCK.TS
+       within 50,000 symbols. MER over 8,000 symbols after LOCK.TS against
+       the equalizer note's figure for the case, printed only where the
+       note gives none (the long and the far profile in linear mode). Then
+       a noise burst (Es/N0 12 dB for 1,000 symbols) on two more
        decision-feedback channels (long and far) must make EQ_DD fall, and
        the channel must regain LOCK.EQ_DD and LOCK.TS within 12,000 symbols
-       without a restart and meet the MER again.
+       without a restart and without a carrier lock event (a rise or fall
+       of LOCK.CARRIER in STATUS) and meet the MER again.
+     - at most 5,300,000 cycles
+   * - ``test-tb-echo-orders``
+     - The same checks on 64- and 32-QAM, four channels each: the in-span
+       profile linear and with decision feedback, the far profile linear,
+       and the far profile with decision feedback and the noise burst.
      - at most 5,300,000 cycles
    * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
      - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
@@ -1518,6 +1536,30 @@ Results of the signal-path runs
      - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
        and 18,658 symbols at 6.92 MBaud, MER 44.17 to 44.35 dB after it.
    * - ``test-tb-echo``
+     - fails
+     - With the equalizer's frequency term (carrier branch, merged with
+       the slicer amplitude restore) every channel reached LOCK.TS after
+       12,145 to 21,885 symbols and met the MER of the equalizer note
+       (Echoes gives the figures). The far-profile burst channel regained
+       LOCK.EQ_DD and LOCK.TS 7,401 symbols after the burst without a
+       restart or a carrier lock event, at 39.9 dB. The long-profile burst
+       channel did not regain LOCK.TS within 12,000 symbols, which fails
+       the run (before the merge it was restarted). With the frequency term set to zero in a scratch
+       copy, the carrier left at the slicer from 2,200 to 8,500 symbols
+       (6,300 decisions) was +0.001 of the symbol rate on an in-span
+       channel, +0.020 to +0.039 on the long ones and +0.053 and +0.057 on
+       the far ones (six channels). The figure mixes the band-edge bias with
+       what the unlocked wide gear held, so it is no clean measure of the
+       bias, which no run reads from the derotator directly.
+   * - ``test-tb-echo-orders``
+     - fails
+     - The four 64-QAM channels reached LOCK.TS after 9,603 to 11,789
+       symbols at 43.3 and 43.8 dB (in-span), 29.2 dB (far, linear,
+       printed only) and 40.8 dB (far with feedback), and the burst
+       channel returned after 10,644 symbols at 40.4 dB without a restart
+       or a carrier lock event. The four 32-QAM channels stayed in PHASE
+       at 15 dB, since the cross constellations have no frequency term.
+   * - ``test-tb-echo`` before the frequency term
      - fails
      - Every channel, on every profile and in both modes, raised
        LOCK.TIMING and LOCK.CARRIER at about 8,500 symbols and then stayed

@@ -61,7 +61,8 @@ Formats
    * - Rotator phase Theta
      - unsigned 32 bit, 2^-32 cycle
    * - Phase loop frequency f
-     - signed 27 bit, 2^-32 cycle per T/2 sample, within +-2^25
+     - signed 29 bit, 2^-32 cycle per T/2 sample, within +-2^27 (+-2^25 at
+       32- and 128-QAM)
    * - Offload post ``o_foff``
      - signed 24 bit, 2^-32 cycle per T/2 sample (the derotator's F)
 
@@ -211,8 +212,9 @@ Phase loop
 ----------
 
 Each channel has a phase loop with a phase accumulator Theta, a frequency
-term f, a gear (wide or narrow), a lock figure A and a ring P of four table
-indices. All are zero (wide gear) in a fresh context. The loop runs for a
+term f, a gear (wide or narrow), a lock figure A, the fourth power Q of the
+last symbol and a ring P of four table indices. All are zero (wide gear) in
+a fresh context. The loop runs for a
 symbol when ``loopctl.carrier_enable`` is set and ``eq_mode`` is ``EQ_CMA``
 or ``EQ_LMS`` (sampled at the slot's swap, as ``eq_mode``).
 
@@ -296,6 +298,57 @@ E4     1,090   1,229   1,086   1,253   1,100
 DD     10,240  10,240  10,752  10,496  10,880
 ====== ======= ======= ======= ======= =======
 
+Frequency term
+~~~~~~~~~~~~~~
+
+The band-edge loop at the derotator reads the two edges of the spectrum,
+which an echo tilts, so under echoes it stops several percent of the symbol
+rate off (derotator note). Constant modulus converges with a frequency
+offset on its input, since neither its cost nor its update changes under a
+common rotation. So in ``EQ_CMA`` a decision-free frequency term after the
+equalizer drives f directly and pulls in what the band-edge loop leaves.
+
+Every symbol's fourth power is taken from the detector's u and v to 8
+bits, and the turn of it from the symbol before is the frequency error:
+
+    Q_re = clamp( floor((u^2 - 4 v^2 + 2^7) / 2^8), -127, 127 )
+    Q_im = clamp( floor((4 u v + 2^7) / 2^8), -127, 127 )
+    G = Q_im x Q'_re - Q_re x Q'_im
+
+where Q' is the value stored by the channel's previous symbol. Q is zero
+for a symbol that the modulus test drops or that is held, at 32- and
+128-QAM, and it is stored as zero when the loop does not run. For a
+residual of Delta cycles per symbol at the rotator output the mean of G is
+about |E Q|^2 sin(8 pi Delta), so G keeps its sign up to 12.5% of the
+symbol rate. The range of f, +-6.25% Rs at the square orders, sets the
+pull-in range.
+
+Slope, spread and S-curve of G (floating-point model of the formulas
+above, noiseless, 400,000 symbols per order; slope per cycle per symbol
+measured at 1% Rs, spread one standard deviation per symbol at that
+offset, S-curve as the mean over slope times offset):
+
+====== ======= ======= ======= ======= =======
+Order  16      32      64      128     256
+====== ======= ======= ======= ======= =======
+slope  419     534     462     2       457
+spread 66      1,212   120     7       136
+at 6%  0.69    0.64    0.66    0.69    0.67
+at 10% 0.24    0.22    0.23    0.28    0.24
+====== ======= ======= ======= ======= =======
+
+The cross constellations have a normalized fourth moment of about -0.19
+against -0.6 on the square orders. At 32-QAM the term keeps about the
+slope of the square orders but its spread is ten times theirs, and at
+128-QAM the 8-bit Q of the scaled slicer input is nearly always zero. A
+scratch trial on the model of 32-QAM with the in-span echoes at offsets of
+3% and -5% Rs, with Q taken from the (+-3, +-3) ring alone, missed EQ_DD
+within 30,000 symbols in 2 of 6 runs, and with the gain quartered (and
+40,000 symbols) in 5 of 12. So the cross constellations have no frequency
+term. Their wide gear alone wandered off within the wider range of f
+(``test-eq-echo-loop`` fell to 15 dB at 32-QAM in some sequences), so f
+keeps the former limit of +-2^25 (1.56% Rs) at 32- and 128-QAM.
+
 Loop filter
 ~~~~~~~~~~~
 
@@ -322,17 +375,21 @@ the fourth-power detector in LMS for good had no such fall in 32
 acquisitions, but its locked MER stayed near 27.5 dB, so the hand-over is
 delayed, not dropped. The gear is the one that the update of the
 channel's previous symbol left. Offloading is on when the loop runs,
-``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS`` or in the
-narrow gear (again the gear that the previous symbol left). For a symbol on
-which the loop runs:
+``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS``, and at 32-
+and 128-QAM also in the narrow gear. The offload shift s is
+``offload_shift`` + 3 at the square orders and ``offload_shift`` at 32- and
+128-QAM. The frequency term runs in ``EQ_CMA`` in the wide gear. For a
+symbol on which the loop runs:
 
     dP = floor( E x KP_MANTISSA x 2^20 / 2^(KP_SHIFT + j) ) mod 2^32
-    dI = clamp( floor( E x KI_MANTISSA x 2^20 / 2^(KI_SHIFT + 2 j) ), -2^26, 2^26 )
-    post = offloading ? clamp( floor( f / 2^offload_shift ), -2^23, 2^23 - 1 ) : 0
-    f = clamp( f + dI - post, -2^25, 2^25 )
+    dI = clamp( floor( E x KI_MANTISSA x 2^20 / 2^(KI_SHIFT + 2 j) ), -2^28, 2^28 )
+    dF = wide CMA ? clamp( floor( G x 8 x 2^20 / 2^12 ), -2^28, 2^28 ) : 0
+    post = offloading ? clamp( floor( f / 2^s ), -2^23, 2^23 - 1 ) : 0
+    f = clamp( f + dI + dF - post, -L, L )
     Theta = (Theta + dP + 2 f) mod 2^32
 
-using the new f in the last line. Theta advances by 2 f because one symbol
+with L = 2^25 at 32- and 128-QAM and 2^27 otherwise, using the new f in
+the last line. Theta advances by 2 f because one symbol
 is two T/2 samples. The post leaves on ``o_foff`` (below) and is taken off f
 in the same update, so the phase that the rotator and the derotator remove
 together is not stepped by the hand-over. A held symbol runs the update
@@ -362,12 +419,31 @@ used there only by the lock post and by a later return to ``EQ_CMA``.
 Offload
 ~~~~~~~
 
-A loop that has not pulled in does not offload. Its frequency term then
-carries the detector's noise, and moved to the derotator that noise would
-shift the front end's frequency, which the frequency loop no longer
-corrects once ``carrier_track`` is set. In a probe of ``make test-tb-echo``
-on a scratch copy, with offloading also in the wide gear, the frequency term
-of the unlocked loops wandered between its limits (+-1.56% Rs).
+At the square orders nothing is offloaded before ``EQ_LMS``. A
+constant-modulus equalizer that
+converged at an offset Delta carries it as a phase ramp across its taps
+(2 pi Delta per symbol of distance from the centre tap), and moving the
+frequency to the front turns every tap by that ramp. The offload must
+therefore be slow enough for the LMS update to follow across the taps'
+reach. The tap update at the built-in LMS step has a time constant of about
+1 / (2^-m E|a|^2), 385 symbols at 256-QAM and the same within a factor of
+two at the other orders. With the offload's time constant 2^s symbols, a
+tap k symbols from the centre lags its new phase by about 2 pi k Delta x 385
+/ 2^s radians. We require this lag to stay below 0.06 radian for Delta = 5%
+Rs and k = 4 (the reach of the in-span echoes), which leaves a -15 dB echo
+tap with an error 40 dB under the main path. That needs s >= 13, which the
+reset ``offload_shift`` of 10 gives at the square orders: a time constant
+of 8,192 symbols. With s = 10 the same tap lagged 27 degrees, and a trial of
+the loop on the model with an echo-free channel at 3% Rs lost EQ_DD
+repeatedly during the offload.
+
+The cross orders have no frequency term, so f stays within +-1.56% Rs, and
+their narrow gear (slowed by j_n) follows the front end's frequency mostly
+through the offload. They keep the offload from the narrow gear on, at
+s = ``offload_shift``. With the square orders' rule (nothing before LMS, s
+= 13) the 128-QAM channels at 1.74 MBaud of ``make test-tb-pullin-odd-2``
+stayed in PHASE at 20 dB until restarted, and with the offload in the narrow
+gear at s = 10 both locked (scratch copies of that run).
 
 Every update with offloading on gives one post on ``o_foff_valid``,
 ``o_foff_chan``, ``o_foff_epoch`` and ``o_foff`` (the value ``post``, also
@@ -377,10 +453,10 @@ A change of F reaches the slicer after the matched filter's delay (20
 samples, 10 symbols), the equalizer's centre tap (16 samples, 8 symbols),
 a few cycles of pipeline and the wait for the channel's next slot at the
 derotator (up to one slot, at most 8 symbols), so at most about 27 symbols
-after the post. The reset time constant 2^10 = 1,024 symbols is 38 times
-that delay. Over the delay the posted frequency is removed at neither
+after the post. The time constant 2^13 = 8,192 symbols at the square orders
+is 300 times that delay. Over the delay the posted frequency is removed at neither
 place, which gives the loop a lag of about 1 degree for a residual of
-0.4% Rs at the reset shift, and no step.
+3% Rs at the reset shift, and no step.
 
 Bandwidths
 ~~~~~~~~~~
@@ -415,7 +491,22 @@ PHASE_GAIN_NARROW   8           10       12          19
 CARRIER_GAIN_TRK    13          13       11          20
 =================== =========== ======== =========== ========
 
-``OFFLOAD_SHIFT_RESET`` is 10.
+``OFFLOAD_SHIFT_RESET`` is 10 (``OFFLOAD_SLOW`` adds 3 at the square
+orders). The frequency term's gain (mantissa 8,
+shift 12, the same at every order) is the constant pair ``FLL_MANTISSA``
+and ``FLL_SHIFT`` of ``dh_eq_pkg``, with no register. It moves the residual
+by a fraction slope / 2^19 per symbol, a first-order loop with a time
+constant of 2^19 / slope symbols and B_L T of slope / 2^21:
+
+=================== ======== ======== ======== ======== ========
+Frequency term      16-QAM   32-QAM   64-QAM   128-QAM  256-QAM
+=================== ======== ======== ======== ======== ========
+time constant       1,250    none     1,130    none     1,150
+B_L T               0.0002   none     0.00022  none     0.00022
+=================== ======== ======== ======== ======== ========
+
+A residual of 6% Rs sits at 0.67 of the linear slope, so the pull-in from
+there takes two to four time constants.
 
 Adaptation
 ----------
@@ -675,6 +766,12 @@ that the slot's first beat carried, and
 A post is never both good and bad. Where software programs ``eq_enter``
 above ``eq_exit``, a figure between the two is bad.
 
+With every post the stage gives the phase loop's carrier verdict on
+``o_lock_carrier``, with the post's channel and epoch: good when the gear
+left by the slot's last symbol is narrow, bad when it is wide, and neither
+when the slot held a held symbol. The sequencer judges LOCK.CARRIER from it
+once the channel tracks (sequencer note).
+
 The second ``bad`` rule returns a channel to constant modulus when its
 phase loop has lost lock in LMS while the decision error figure stays just
 under ``eq_exit``. Without it a channel was seen to stay in LMS at about
@@ -850,6 +947,65 @@ mode the equalizer must reach 30 dB from blind acquisition there as well.
 The linear mode has no figure for the far profile: the part of the echo
 that no forward tap reaches, about -25 dB, bounds its MER near 25 dB.
 
+The same figures hold at 64- and 32-QAM for the in-span and the far
+profile (``make test-tb-echo-orders``), since the echo residual, not the
+order, sets the MER.
+
+The echoes tilt the spectrum that the band-edge loop compares, so it
+hands over at a biased frequency, and the frequency term pulls the rest
+in (Frequency term). Every channel must reach transport-stream lock within
+50,000 symbols of its start, and a fallback to constant modulus in
+decision-feedback mode must return to LMS and transport-stream lock without
+a restart and without a carrier lock event.
+
+Results on this build (one run each, fixed seeds, +500 ppm and a carrier
+offset of +2% Rs; MER over 8,000 symbols or more after LOCK.TS):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run, order
+     - Profile
+     - LOCK.TS, symbols
+     - MER, linear
+     - MER, decision feedback
+   * - ``test-tb-echo``, 256-QAM
+     - in-span
+     - 15,403 and 12,145
+     - 43.0 dB
+     - 43.8 dB
+   * - ``test-tb-echo``, 256-QAM
+     - long
+     - 21,885 and 15,385 (15,367 for the burst channel)
+     - 26.2 dB (no figure)
+     - 35.1 dB (35.1 dB on the burst channel)
+   * - ``test-tb-echo``, 256-QAM
+     - far
+     - 17,003 and 13,747 (16,985 for the burst channel)
+     - 28.9 dB (no figure)
+     - 40.0 dB (39.4 dB on the burst channel)
+   * - ``test-tb-echo-orders``, 64-QAM
+     - in-span
+     - 11,789 and 9,615
+     - 43.3 dB
+     - 43.7 dB
+   * - ``test-tb-echo-orders``, 64-QAM
+     - far
+     - 11,777 and 9,603 (burst channel)
+     - 29.2 dB (no figure)
+     - 40.8 dB (burst channel)
+   * - ``test-tb-echo-orders``, 32-QAM
+     - in-span and far
+     - none within 50,000
+     - stays in PHASE at 15 dB
+     - stays in PHASE at 15 dB
+
+After the noise burst the far-profile channels (256- and 64-QAM) regained
+LOCK.EQ_DD and LOCK.TS after 7,401 and 10,644 symbols without a restart
+and without a carrier lock event, at 39.9 and 40.4 dB. The long-profile
+burst channel at 256-QAM did not regain LOCK.TS within the run's 12,000
+symbols (see Known limitations).
+
 Sweep grid and latency
 ----------------------
 
@@ -950,12 +1106,14 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 1
    * - hold count h
      - 8
+   * - fourth power Q of the last symbol, real then imaginary
+     - 16
    * - phase lock figure A (signed)
      - 32
    * - gear (1 = narrow)
      - 1
    * - phase loop frequency f (signed)
-     - 27
+     - 29
    * - phase accumulator Theta
      - 32
    * - rotator index ring P, 4 entries of 10 bits
@@ -977,14 +1135,15 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,640
+     - 3,658
 
 A fresh context holds zeros, tap 16 at one, every slicer gain at one, the
 LMS count at 1,023 and A_p = 65,535 x 256. The context RAM has words of 512 bits, eight per
 channel, in two fakeram7_64x256 tiles (64 words at eight channels, every
 row). The restore added 90 bits (the gain ring, the tracking count and one
-bit of the hold count) and the phase detector's hand-over 10 to the 3,540
-of the build before, which took the context from seven words to eight.
+bit of the hold count), the phase detector's hand-over 10 and the
+frequency term 18 to the 3,540 of the build before, which took the context
+from seven words to eight.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -1046,7 +1205,8 @@ the back-rotation of its error at S + 19. All sweeps start at the same cycle
 modulo 6, and 11 and 19 differ modulo 6, so no two uses meet, and an
 assertion checks it. The feedback sum (32 products), the feedback update
 (32) and the decision-directed detector (two) multiply by a 5-bit level,
-the fourth-power detector and its lock input (five) multiply 8 by 8 bits,
+the fourth-power detector and its lock input (five) and the frequency
+term (two) multiply 8 by 8 bits,
 and the loop gains are 4-bit mantissas, so none of them is counted. The
 counts are read from the RTL.
 
@@ -1101,9 +1261,10 @@ and in Verilator against a C model written from this note. Every decision
 and offload post is compared with the model, and at the end of every drain
 window the whole retired context (taps of both kinds, delay line, rings,
 mode tags, count, averages, hold count, held flag and phase loop state) is
-compared with the model's state of that channel, the slicer gain ring and
-its tracking count included. Every lock post is
-compared with the post that the model gives at that point, and the bench
+compared with the model's state of that channel, the fourth power Q, the
+slicer gain ring and its tracking count included. Every lock post and the
+carrier verdict that goes with it are compared with what the model gives at
+that point, and the bench
 checks the decision and post latencies of Sweep grid and latency. Seven
 settings at two channels and two at eight drive the fixed mode schedule,
 the saturations, the phase loop through every gear and through rotations
@@ -1136,8 +1297,7 @@ data sequences misses it (-39.1 dB). ``make test-eq-echo`` runs the long
 profile of Echoes on the model alone, with a fallback to ``EQ_CMA`` in
 mid-run, and requires 30 dB at 256-QAM with feedback in each of eight
 sequences (37.66 to 38.24 dB). ``make test-eq-echo-loop`` does the same
-with the phase loop closed and passes since the phase loop's hand-over was
-delayed (36.66 to 37.74 dB, one sequence at 23.79 dB before). ``make
+with the phase loop closed (figures in Known limitations). ``make
 eq-floor`` prints the lock figures of the Lock detector section and checks
 nothing.
 
@@ -1207,14 +1367,39 @@ Known limitations
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
 - The fourth-power detector is weak at 128-QAM: its self-noise is about
-  twice its slope per radian, so both gears are slowed there, and at 6.92
-  MBaud a channel can miss LOCK.EQ_DD within the PHASE limit and be
-  restarted.
-- Under the echo profiles of ``make test-tb-echo`` no channel reaches
-  LOCK.EQ_DD. A probe of that run found the derotator's frequency settled
-  about 3% Rs away from the transmitted offset (F of -2.3 x 10^7 against
-  about +4.3 x 10^7 for +2% Rs) with LOCK.CARRIER set, far outside what the
-  wide gear pulls in, so the phase loop never locks there.
+  twice its slope per radian, so both gears are slowed there, and a channel
+  can miss LOCK.EQ_DD within the PHASE limit and be restarted (in 10 of 16
+  acquisitions of ``make test-tb-pullin-odd`` to ``-4``, 5 of them without
+  a packet within 50,000 symbols). Taking
+  only the (+-3, +-3) ring, at the 32-QAM input shift and with the gears
+  slowed by 2 and 3, reached EQ_DD within 25,000 symbols in 11 of 18 trials
+  of a scratch model (residuals of +-0.4% and +0.1% Rs, six seeds) against
+  14 of 18 for the present detector, so it was not adopted. The sqrt(2)
+  ring rounds to zero at that shift.
+- The cross constellations have no frequency term (Frequency term), so
+  under echoes a 32- or 128-QAM channel keeps the band-edge bias, beyond
+  what the wide gear pulls in. In ``make test-tb-echo-orders`` the four
+  32-QAM channels stay in PHASE at 15 dB and are restarted.
+- In ``make test-tb-echo`` the 256-QAM channel with the long profile in
+  decision-feedback mode does not regain LOCK.TS within 12,000 symbols of
+  the noise burst (on the build before the slicer amplitude restore it was
+  restarted). The fallback writes the feedback taps to zero, so the
+  -15 dB echo 6 symbols out, which LMS had moved to them, returns at once,
+  and constant modulus relearns it in the forward taps slowly at 256-QAM.
+  This cause is inferred, not traced, and the earlier restart's cause was
+  not read out.
+- The frequency term's gain is a constant of the package, not a register.
+- With the phase loop closed and LMS forced on at fixed symbols (after
+  20,000 symbols of constant modulus, and again after a fallback of 2,000),
+  ``make test-eq-echo-loop`` ended below 30 dB in 2 of 8 sequences at
+  256-QAM with feedback (23.9 dB) on the frequency term's build without the
+  delayed hand-over of the phase loop. In both, LMS started from a
+  constant-modulus figure of about 24 dB, did not converge, and the
+  decision-directed loop fell back to the wide gear. Dropping the phase
+  error of symbols with a decision error above 3/4 or 1/2 of a level made
+  it worse (4 and 6 of 8), and halving or doubling the decision-directed
+  loop's bandwidth gave 3 of 8. With the delayed hand-over every 256-QAM sequence
+  with feedback ends at 36.78 to 37.69 dB, and the run passes.
 - At roll-off 0.11 one acquisition in 29 lost EQ_DD with a frame-lock fall
   about 700 symbols into LMS, of unknown cause (Lock detector).
 - The phase loop's hand-over after 1,023 symbols of LMS was counted at
@@ -1222,14 +1407,16 @@ Known limitations
   sequence above 36.6 dB (one ended at 23.8 dB before), but one 128-QAM
   sequence with feedback, not judged there, now ends at 20.75 dB (36.91 dB
   or more before), where the fourth-power detector is weakest.
-- The context (3,640 bits) is held in two register sets of the context
-  store. ``make synth`` with the amplitude restore and the phase loop's
-  LMS count gives 13,531 flip-flops in the stage and 43,061 in the block
-  against the 48,000 allowed, and the stage's 40 multipliers wider than 8
-  by 8 match the count above, 80 in the block against 96. The worst
-  estimated setup slack is +12.4 ps, on a path of the interpolator. The
-  build before the restore counted 13,056 and 42,582 flip-flops and 38 and
-  78 multipliers.
+- EQ_DD falls once shortly after its first rise in about a third of the
+  acquisitions (Lock detector).
+- The context (3,658 bits) is held in two register sets of the context
+  store. ``make synth`` with the amplitude restore, the phase loop's
+  LMS count and the frequency term gives 13,663 flip-flops in the stage and
+  43,244 in the block against the 48,000 allowed, and the stage's 40
+  multipliers wider than 8 by 8 match the count above, 80 in the block
+  against 96. The worst estimated setup slack is +63.1 ps. The build before
+  the restore and the frequency term counted 13,056 and 42,582 flip-flops
+  and 38 and 78 multipliers.
 - The gear thresholds come from floating-point models of the detector.
 - The amplitude restore was measured at 6.92 MBaud only. At 1.74 MBaud
   (4.6 samples per symbol) the model left a few errors after the hold,
