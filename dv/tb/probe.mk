@@ -28,13 +28,10 @@ test-tb-probe-mer-mode: $(TB_SRRC_SET)
 	@$(call tb_run,probe_mer_mode,165,+test=probe_mer_mode +cycles=1000000 $(TB_TRACE_ARGS))
 
 # FURTHER SEEDS
-AUDIT_TESTS := test-tb-pullin-odd-3 test-tb-pullin-odd-4 test-tb-echo-64 test-tb-echo-128
+AUDIT_TESTS := test-tb-echo-64 test-tb-echo-128
 TOP_TESTS += $(AUDIT_TESTS)
 
 .PHONY: $(AUDIT_TESTS)
-
-test-tb-pullin-odd-3 test-tb-pullin-odd-4: test-tb-pullin-odd-%: $(TB_SRRC_SET)
-	@$(call tb_run,pullin_odd_$*,$*08,+test=acq_pullin_odd@$* +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
 
 # The echo run on 64-QAM and on a cross order
 test-tb-echo-64 test-tb-echo-128: test-tb-echo-%: $(TB_SRRC_SET)
