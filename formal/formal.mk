@@ -2,8 +2,13 @@ FORMAL_DIR   := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SEEDS ?= 1 2 3
 
-# unit:task pairs of the .sby files; cover tasks show that the proofs are not vacuous
-FORMAL_RUNS := ctx:drain4 ctx:nodrain ctx:tight sched:order sched:iso sched:iso_timing sched:cover back:bmc back:cover derot:trig
+# unit:task pairs of the .sby files, longest first so that a parallel run ends
+# early; cover tasks show that the proofs are not vacuous
+FORMAL_RUNS := back:bmc sched:iso sched:order sched:iso_timing ctx:tight ctx:drain4 ctx:nodrain back:reach \
+               derot:trig sched:cover seq:cover mailbox:prove mailbox:cover
+
+# Tasks that CI runs at once beside the mutants and tests
+FORMAL_JOBS ?= 2
 
 # REDUCED SIZES
 # The scheduler and back-end proofs read the shared package with shorter slots,
@@ -23,6 +28,24 @@ $(FORMAL_PKG): $(ROOT)/rtl/dh_pkg.sv
 	     -e 's/\(localparam int TS_BYTES = \)188;/\14;/' $< > $@
 	@test $$(diff $< $@ | grep -c '^>') -eq 6 || { echo "formal: package constants not found"; exit 1; }
 
+# The AGC proof reads its package with a short window of 4 samples, so the
+# first tracking update and an armed level-step detector come within the depth
+FORMAL_AGC_PKG := $(FORMAL_BUILD)/small_agc/dh_agc_pkg.sv
+
+$(FORMAL_AGC_PKG): $(ROOT)/rtl/agc/dh_agc_pkg.sv
+	@mkdir -p $(dir $@)
+	@sed -e 's/\(localparam int SHORT_WINDOW = \)64;/\14;/' $< > $@
+	@test $$(diff $< $@ | grep -c '^>') -eq 1 || { echo "formal: AGC package constant not found"; exit 1; }
+
+# The sequencer proof reads its package with 4 bad AGC posts to a loss of
+# signal instead of 16, so the wait for the signal starts and ends within the depth
+FORMAL_SEQ_PKG := $(FORMAL_BUILD)/small_seq/dh_seq_pkg.sv
+
+$(FORMAL_SEQ_PKG): $(ROOT)/rtl/ctrl/dh_seq_pkg.sv
+	@mkdir -p $(dir $@)
+	@sed -e 's/\(SEQ_AGC_UNLOCK_POSTS = \)5.d16;/\15'"'"'d4;/' $< > $@
+	@test $$(diff $< $@ | grep -c '^>') -eq 1 || { echo "formal: sequencer package constant not found"; exit 1; }
+
 $(FORMAL_BUILD)/back_rtl/%.sv: $(ROOT)/rtl/pktbuf/%.sv
 	@mkdir -p $(dir $@)
 	@perl -0pe 's/^[ \t]*\w+[ \t]*:[ \t]*\n[ \t]*assert property\b.*?;[ \t]*\n//gms' $< > $@
@@ -32,33 +55,49 @@ $(FORMAL_BUILD)/back_rtl/%.sv: $(ROOT)/rtl/out/%.sv
 	@perl -0pe 's/^[ \t]*\w+[ \t]*:[ \t]*\n[ \t]*assert property\b.*?;[ \t]*\n//gms' $< > $@
 
 # PROOFS
-# $(call formal_run,UNIT,TASK): one task of formal/UNIT/UNIT.sby, failing unless it passes
+# $(call formal_run,UNIT,TASK): one task of formal/UNIT/UNIT.sby, failing unless it passes.
+# A reach task asserts that a point is never reached, and passes only when that
+# assertion fails within the depth (sby's expected result), so the point is reached.
 define formal_run
 .PHONY: formal-$(1)-$(2)
-formal-$(1)-$(2): $(FORMAL_PKG) $(FORMAL_BACK_RTL)
+formal-$(1)-$(2): $(FORMAL_PKG) $(FORMAL_BACK_RTL) $(FORMAL_AGC_PKG) $(FORMAL_SEQ_PKG)
+	@mkdir -p $(FORMAL_BUILD)
 	@cd $(FORMAL_DIR)/$(1) && sby -f -d $(FORMAL_BUILD)/$(1)_$(2) $(1).sby $(2) > $(FORMAL_BUILD)/$(1)_$(2).log 2>&1; \
 	  rc=$$$$?; read result code seconds < $(FORMAL_BUILD)/$(1)_$(2)/status 2>/dev/null || result=ERROR; \
-	  echo "formal $(1) $(2): $$$$result in $$$${seconds:-?} s"; \
-	  [ $$$$rc -eq 0 ] && [ "$$$$result" = PASS ]
+	  expected=PASS; [ "$(2)" = reach ] && expected=FAIL; \
+	  verdict=FAILED; [ $$$$rc -eq 0 ] && [ "$$$$result" = "$$$$expected" ] && verdict=PASS; \
+	  echo "formal $(1) $(2): $$$$verdict in $$$${seconds:-?} s (sby $$$$result, expected $$$$expected)"; \
+	  [ $$$$verdict = PASS ]
 endef
 
 FORMAL_TARGETS := $(foreach r,$(FORMAL_RUNS),formal-$(subst :,-,$(r)))
 $(foreach r,$(FORMAL_RUNS),$(eval $(call formal_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
 
-.PHONY: formal formal-sim
+.PHONY: formal formal-ci formal-sim
 
 formal: $(FORMAL_TARGETS)
 
+# Every task, whatever fails, then one closing count. The sub-make gets its own
+# job count, so the proofs keep to FORMAL_JOBS cores beside the simulations.
+formal-ci:
+	@mkdir -p $(FORMAL_BUILD)
+	@MAKEFLAGS= $(MAKE) -s -k -j$(FORMAL_JOBS) formal > $(FORMAL_BUILD)/ci.log 2>&1; status=$$?; \
+	  cat $(FORMAL_BUILD)/ci.log; passed=$$(grep -c ': PASS in' $(FORMAL_BUILD)/ci.log); \
+	  echo "formal: $$passed passed, $$(( $(words $(FORMAL_TARGETS)) - passed )) failed"; \
+	  [ $$status -eq 0 ] && [ $$passed -eq $(words $(FORMAL_TARGETS)) ]
+
 # THE SAME PROPERTIES IN SIMULATION
-# Full-size package and RAM models, registers of the named unit from a random start
-FORMAL_SIMS := ctx:dh_ctx_sim:dh_ctx sched:dh_sched_sim:dh_sched back:dh_back_sim:dh_pktbuf
+# Full-size package and RAM models, registers of the named unit from a random
+# start. The testbenches of two copies track channel seed mod 2.
+FORMAL_SIMS := ctx:dh_ctx_sim:dh_ctx sched:dh_sched_sim:dh_sched back:dh_back_sim:dh_pktbuf \
+               seq:dh_seq_sim:dh_seq mailbox:dh_mailbox_sim:dh_derot agc:dh_agc_sim:dh_agc
 
 formal-sim:
 	@mkdir -p $(FORMAL_BUILD)/sim
 	@set -e; cd $(FORMAL_BUILD)/sim; for run in $(FORMAL_SIMS); do \
 	  unit=$${run%%:*}; rest=$${run#*:}; top=$${rest%%:*}; dut=$${rest#*:}; \
 	  for seed in $(FORMAL_SEEDS); do \
-	    $(call sim_run,$(FORMAL_DIR)/$$unit/$${unit}_sim.f,,$$top,$$seed,$$dut,) > $${top}_$$seed.log 2>&1 \
+	    $(call sim_run,$(FORMAL_DIR)/$$unit/$${unit}_sim.f,,$$top,$$seed,$$dut,+chan=$$((seed % 2))) > $${top}_$$seed.log 2>&1 \
 	      || { tail -n 20 $${top}_$$seed.log; echo "$$top seed $$seed FAILED"; exit 1; }; \
 	    echo "seed $$seed: $$(grep -h PASSED $${top}_$$seed.log)"; \
 	  done; \

@@ -265,6 +265,13 @@ module dh_back_props
   c_packet_out :
   cover property (@(posedge i_clk) i_rst_n && out_take && o_m_tlast);
 
+  // The same point as an assertion that must fail, for the bit-level engine,
+  // which finds the trace in a fraction of the time of the cover search
+`ifdef FORMAL_REACH
+  r_packet_out :
+  assert property (@(posedge i_clk) !(i_rst_n && out_take && o_m_tlast));
+`endif
+
   // CONCURRENT FORM
 `ifndef FORMAL
   sa_out_packet :

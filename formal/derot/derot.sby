@@ -1,17 +1,24 @@
 [tasks]
 trig
+iso
 
 [options]
-mode prove
+trig: mode prove
+iso: mode bmc
+iso: depth 160
+vcd off
 
 [engines]
-abc pdr
+trig: abc pdr
+iso: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top dh_derot_trig_harness dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_derot_pkg.sv dh_derot.sv dh_derot_trig_props.sv dh_derot_trig_harness.sv
-prep -top dh_derot_trig_harness
-memory_map
-setundef -init -zero
+trig: read_slang -DFORMAL -DSYNTHESIS --top dh_derot_trig_harness dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_derot_pkg.sv dh_derot.sv dh_derot_trig_props.sv dh_derot_trig_harness.sv
+trig: prep -top dh_derot_trig_harness
+trig: memory_map
+trig: setundef -init -zero
+iso: read_slang -DFORMAL -DSYNTHESIS --top dh_derot_harness dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_derot_pkg.sv dh_derot.sv dh_slot_tokens.sv dh_stage_iso_props.sv dh_derot_harness.sv
+iso: prep -top dh_derot_harness
 
 [files]
 ../../rtl/dh_pkg.sv
@@ -27,3 +34,6 @@ setundef -init -zero
 ../../rtl/derot/dh_derot.sv
 dh_derot_trig_props.sv
 dh_derot_trig_harness.sv
+../common/dh_slot_tokens.sv
+../common/dh_stage_iso_props.sv
+dh_derot_harness.sv

@@ -1,0 +1,10 @@
+../../rtl/dh_pkg.sv
+-F ../../rtl/ram/ram.f
+-F ../../rtl/ram/models/models.f
+-F ../../rtl/ctx/ctx.f
+../../rtl/common/dh_beat_pipe.sv
+-F ../../rtl/derot/derot.f
+../common/dh_slot_tokens.sv
+../common/dh_stage_iso_props.sv
+dh_derot_harness.sv
+dh_derot_sim.sv

@@ -1,0 +1,11 @@
+../../rtl/dh_pkg.sv
+-F ../../rtl/ram/ram.f
+-F ../../rtl/ram/models/models.f
+-F ../../rtl/ctx/ctx.f
+../../rtl/common/dh_beat_pipe.sv
+../../rtl/derot/dh_derot_table_pkg.sv
+-F ../../rtl/eq/eq.f
+../common/dh_slot_tokens.sv
+dh_eq_phase_iso_props.sv
+dh_eq_harness.sv
+dh_eq_sim.sv

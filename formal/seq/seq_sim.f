@@ -1,0 +1,6 @@
+../../rtl/dh_pkg.sv
+../../rtl/ctrl/dh_seq_pkg.sv
+../../rtl/ctrl/dh_seq.sv
+dh_seq_iso_props.sv
+dh_seq_harness.sv
+dh_seq_sim.sv
