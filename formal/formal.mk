@@ -5,7 +5,7 @@ FORMAL_SEEDS ?= 1 2 3
 # unit:task pairs of the .sby files, longest first so that a parallel run ends
 # early; cover tasks show that the proofs are not vacuous
 FORMAL_RUNS := back:bmc sched:iso sched:order sched:iso_timing ctx:tight ctx:drain4 ctx:nodrain back:reach \
-               derot:trig sched:cover seq:cover mailbox:prove mailbox:cover
+               derot:trig sched:cover seq:iso seq:cover mailbox:prove mailbox:cover
 
 # Tasks that CI runs at once beside the mutants and tests
 FORMAL_JOBS ?= 2
@@ -37,14 +37,16 @@ $(FORMAL_AGC_PKG): $(ROOT)/rtl/agc/dh_agc_pkg.sv
 	@sed -e 's/\(localparam int SHORT_WINDOW = \)64;/\14;/' $< > $@
 	@test $$(diff $< $@ | grep -c '^>') -eq 1 || { echo "formal: AGC package constant not found"; exit 1; }
 
-# The sequencer proof reads its package with 4 bad AGC posts to a loss of
-# signal instead of 16, so the wait for the signal starts and ends within the depth
+# The sequencer proof reads its package with 2 bad AGC posts to a loss of
+# signal instead of 16 and 2 good ones to lock instead of 4, so the wait for
+# the signal starts and ends within the depth
 FORMAL_SEQ_PKG := $(FORMAL_BUILD)/small_seq/dh_seq_pkg.sv
 
 $(FORMAL_SEQ_PKG): $(ROOT)/rtl/ctrl/dh_seq_pkg.sv
 	@mkdir -p $(dir $@)
-	@sed -e 's/\(SEQ_AGC_UNLOCK_POSTS = \)5.d16;/\15'"'"'d4;/' $< > $@
-	@test $$(diff $< $@ | grep -c '^>') -eq 1 || { echo "formal: sequencer package constant not found"; exit 1; }
+	@sed -e 's/\(SEQ_AGC_UNLOCK_POSTS = \)5.d16;/\15'"'"'d2;/' \
+	     -e 's/\(SEQ_AGC_LOCK_POSTS = \)5.d4;/\15'"'"'d2;/' $< > $@
+	@test $$(diff $< $@ | grep -c '^>') -eq 2 || { echo "formal: sequencer package constants not found"; exit 1; }
 
 $(FORMAL_BUILD)/back_rtl/%.sv: $(ROOT)/rtl/pktbuf/%.sv
 	@mkdir -p $(dir $@)
@@ -62,11 +64,11 @@ define formal_run
 .PHONY: formal-$(1)-$(2)
 formal-$(1)-$(2): $(FORMAL_PKG) $(FORMAL_BACK_RTL) $(FORMAL_AGC_PKG) $(FORMAL_SEQ_PKG)
 	@mkdir -p $(FORMAL_BUILD)
-	@cd $(FORMAL_DIR)/$(1) && sby -f -d $(FORMAL_BUILD)/$(1)_$(2) $(1).sby $(2) > $(FORMAL_BUILD)/$(1)_$(2).log 2>&1; \
+	@start=$$$$(date +%s); cd $(FORMAL_DIR)/$(1) && sby -f -d $(FORMAL_BUILD)/$(1)_$(2) $(1).sby $(2) > $(FORMAL_BUILD)/$(1)_$(2).log 2>&1; \
 	  rc=$$$$?; read result code seconds < $(FORMAL_BUILD)/$(1)_$(2)/status 2>/dev/null || result=ERROR; \
 	  expected=PASS; [ "$(2)" = reach ] && expected=FAIL; \
 	  verdict=FAILED; [ $$$$rc -eq 0 ] && [ "$$$$result" = "$$$$expected" ] && verdict=PASS; \
-	  echo "formal $(1) $(2): $$$$verdict in $$$${seconds:-?} s (sby $$$$result, expected $$$$expected)"; \
+	  echo "formal $(1) $(2): $$$$verdict in $$$$(( $$$$(date +%s) - start )) s (sby $$$$result, expected $$$$expected)"; \
 	  [ $$$$verdict = PASS ]
 endef
 

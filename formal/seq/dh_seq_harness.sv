@@ -130,6 +130,7 @@ module dh_seq_harness
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_chan         (i_chan),
+      .i_restart      (a_restart[i_chan]),
       .a_loopctl      (a_loopctl),
       .a_lock         (a_lock),
       .a_state        (a_state),

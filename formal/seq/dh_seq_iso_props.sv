@@ -8,6 +8,7 @@ module dh_seq_iso_props
     input logic i_clk,
     input logic i_rst_n,
     input logic [CH_W-1:0] i_chan,  // channel whose input both copies share
+    input logic i_restart,  // restart pulse of that channel
     input loopctl_t [NUM_CHANNELS-1:0] a_loopctl,
     input lock_t [NUM_CHANNELS-1:0] a_lock,
     input logic [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] a_state,
@@ -49,10 +50,13 @@ module dh_seq_iso_props
   a_los_wait_equal :
   assert property (@(posedge i_clk) !i_rst_n || (a_waits == b_waits));
 
-  // Both ends of the wait are reachable in the tracked channel
+  // Both ends of the wait are reachable in the tracked channel, the end
+  // without a restart or a stop
   logic waited_r;
+  logic restart_r;
 
   always_ff @(posedge i_clk) begin
+    restart_r <= i_restart;
     if (!i_rst_n) waited_r <= 1'b0;
     else if (a_waits) waited_r <= 1'b1;
   end
@@ -61,7 +65,8 @@ module dh_seq_iso_props
   cover property (@(posedge i_clk) i_rst_n && a_waits);
 
   c_los_wait_left :
-  cover property (@(posedge i_clk) i_rst_n && waited_r && !a_waits && a_state[i_chan] != '0);
+  cover property (@(posedge i_clk)
+    i_rst_n && waited_r && !a_waits && !restart_r && (a_state[i_chan] != '0));
 
   // CONCURRENT FORM
 `ifndef FORMAL

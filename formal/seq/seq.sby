@@ -5,7 +5,7 @@ cover
 [options]
 iso: mode bmc
 cover: mode cover
-depth 20
+depth 12
 
 [engines]
 iso: smtbmc bitwuzla
