@@ -5,7 +5,7 @@ FORMAL_SEEDS ?= 1 2 3
 # unit:task pairs of the .sby files, longest first so that a parallel run ends
 # early; cover tasks show that the proofs are not vacuous
 FORMAL_RUNS := back:bmc sched:iso sched:order sched:iso_timing ctx:tight ctx:drain4 ctx:nodrain back:reach \
-               derot:trig sched:cover seq:iso seq:cover mailbox:prove mailbox:cover
+               derot:trig sched:cover seq:iso seq:cover mailbox:prove mailbox:cover agc:ctx derot:ctx
 
 # Tasks that CI runs at once beside the mutants and tests
 FORMAL_JOBS ?= 2
@@ -72,8 +72,12 @@ formal-$(1)-$(2): $(FORMAL_PKG) $(FORMAL_BACK_RTL) $(FORMAL_AGC_PKG) $(FORMAL_SE
 	  [ $$$$verdict = PASS ]
 endef
 
+# Tasks that did not close at a useful depth in CI time, kept as targets of
+# their own (see README.rst)
+FORMAL_EXTRA := agc:iso agc:reach derot:iso
+
 FORMAL_TARGETS := $(foreach r,$(FORMAL_RUNS),formal-$(subst :,-,$(r)))
-$(foreach r,$(FORMAL_RUNS),$(eval $(call formal_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
+$(foreach r,$(FORMAL_RUNS) $(FORMAL_EXTRA),$(eval $(call formal_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
 
 .PHONY: formal formal-ci formal-sim
 
@@ -92,7 +96,8 @@ formal-ci:
 # Full-size package and RAM models, registers of the named unit from a random
 # start. The testbenches of two copies track channel seed mod 2.
 FORMAL_SIMS := ctx:dh_ctx_sim:dh_ctx sched:dh_sched_sim:dh_sched back:dh_back_sim:dh_pktbuf \
-               seq:dh_seq_sim:dh_seq mailbox:dh_mailbox_sim:dh_derot agc:dh_agc_sim:dh_agc
+               seq:dh_seq_sim:dh_seq mailbox:dh_mailbox_sim:dh_derot agc:dh_agc_sim:dh_agc \
+               derot:dh_derot_sim:dh_derot eq:dh_eq_sim:dh_eq
 
 formal-sim:
 	@mkdir -p $(FORMAL_BUILD)/sim

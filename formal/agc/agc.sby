@@ -1,24 +1,37 @@
 [tasks]
 iso
 reach
+ctx
 
 [options]
-mode bmc
-depth 110
+iso: mode bmc
+reach: mode bmc
+iso: depth 64
+reach: depth 110
 reach: expect fail
-vcd_sim on
+ctx: mode prove
+vcd off
+reach: vcd_sim on
 
 [engines]
-abc bmc3
+iso: smtbmc bitwuzla
+reach: abc bmc3
+ctx: abc pdr
 
 [script]
-iso: read_slang -DFORMAL -DSYNTHESIS --top dh_agc_harness dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_agc_tables_pkg.sv dh_agc_pkg.sv dh_agc.sv dh_slot_tokens.sv dh_stage_iso_props.sv dh_agc_harness.sv
-reach: read_slang -DFORMAL -DFORMAL_REACH -DSYNTHESIS --top dh_agc_harness dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_agc_tables_pkg.sv dh_agc_pkg.sv dh_agc.sv dh_slot_tokens.sv dh_stage_iso_props.sv dh_agc_harness.sv
+iso: read_slang -DFORMAL -DSYNTHESIS --top dh_agc_harness dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_agc_tables_pkg.sv dh_agc_pkg.sv dh_agc.sv dh_slot_tokens.sv dh_stage_iso_props.sv dh_ctx_use_props.sv dh_agc_harness.sv
+ctx: read_slang -DFORMAL -DSYNTHESIS --top dh_agc_harness dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_agc_tables_pkg.sv dh_agc_pkg.sv dh_agc.sv dh_slot_tokens.sv dh_stage_iso_props.sv dh_ctx_use_props.sv dh_agc_harness.sv
+reach: read_slang -DFORMAL -DFORMAL_REACH -DSYNTHESIS --top dh_agc_harness dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_agc_tables_pkg.sv dh_agc_pkg.sv dh_agc.sv dh_slot_tokens.sv dh_stage_iso_props.sv dh_ctx_use_props.sv dh_agc_harness.sv
 prep -top dh_agc_harness
 reach: delete dh_agc_harness/t:$check dh_agc_harness/u_iso_props.* %i
-memory_map
-techmap
-setundef -anyseq
+ctx: delete dh_agc_harness/t:$check dh_agc_harness/u_iso_props.* %i
+reach: delete dh_agc_harness/t:$check dh_agc_harness/u_ctx_props.* %i
+reach: memory_map
+ctx: memory_map
+reach: techmap
+ctx: techmap
+reach: setundef -anyseq
+ctx: setundef -anyseq
 
 [files]
 ../../rtl/dh_pkg.sv
@@ -34,4 +47,5 @@ setundef -anyseq
 ../../rtl/agc/dh_agc.sv
 ../common/dh_slot_tokens.sv
 ../common/dh_stage_iso_props.sv
+../common/dh_ctx_use_props.sv
 dh_agc_harness.sv

@@ -6,5 +6,6 @@
 -F ../../rtl/agc/agc.f
 ../common/dh_slot_tokens.sv
 ../common/dh_stage_iso_props.sv
+../common/dh_ctx_use_props.sv
 dh_agc_harness.sv
 dh_agc_sim.sv

@@ -140,6 +140,24 @@ module dh_agc_harness
       .b_post      (b_gain)
   );
 
+  // Copy A's use of its context store
+  dh_ctx_use_props #(
+      .NUM_CHANNELS     (NUM_CHANNELS),
+      .SWAP_DELAY       (0),
+      .WORK_WRITE_DELAYS(16'h0008)
+  ) u_ctx_props (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tok_valid   (tok_valid),
+      .i_tok         (a_tok),
+      .i_swap        (u_agc_a.u_ctx.i_swap),
+      .i_swap_chan   (u_agc_a.u_ctx.i_swap_chan),
+      .i_work_chan   (u_agc_a.u_ctx.o_work_chan),
+      .i_work_we     (u_agc_a.u_ctx.i_work_we),
+      .i_retired_open(u_agc_a.u_ctx.o_retired_open),
+      .i_retired_we  (u_agc_a.u_ctx.i_retired_we)
+  );
+
   // INPUT RULES
   // Both copies see the same restarts, settings and token content of the
   // tracked channel. The simulation testbench follows the same rules by

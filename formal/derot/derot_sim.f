@@ -6,5 +6,6 @@
 -F ../../rtl/derot/derot.f
 ../common/dh_slot_tokens.sv
 ../common/dh_stage_iso_props.sv
+../common/dh_ctx_use_props.sv
 dh_derot_harness.sv
 dh_derot_sim.sv

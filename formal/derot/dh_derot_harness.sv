@@ -150,6 +150,24 @@ module dh_derot_harness
       .b_post      (1'b0)
   );
 
+  // Copy A's use of its context store
+  dh_ctx_use_props #(
+      .NUM_CHANNELS     (NUM_CHANNELS),
+      .SWAP_DELAY       (0),
+      .WORK_WRITE_DELAYS(16'h000a)
+  ) u_ctx_props (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tok_valid   (tok_valid),
+      .i_tok         (a_tok),
+      .i_swap        (u_derot_a.u_ctx.i_swap),
+      .i_swap_chan   (u_derot_a.u_ctx.i_swap_chan),
+      .i_work_chan   (u_derot_a.u_ctx.o_work_chan),
+      .i_work_we     (u_derot_a.u_ctx.i_work_we),
+      .i_retired_open(u_derot_a.u_ctx.o_retired_open),
+      .i_retired_we  (u_derot_a.u_ctx.i_retired_we)
+  );
+
   // INPUT RULES
   // Both copies see the same restarts, settings, token content and frequency
   // posts of the tracked channel. The simulation testbench follows the same
