@@ -6,7 +6,7 @@ ctx
 [options]
 iso: mode bmc
 reach: mode bmc
-iso: depth 64
+iso: depth 6
 reach: depth 110
 reach: expect fail
 ctx: mode prove

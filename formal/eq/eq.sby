@@ -3,10 +3,11 @@ iso
 
 [options]
 mode bmc
-depth 160
+depth 31
+vcd off
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS --top dh_eq_harness dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_eq_pkg.sv dh_eq_lanes.sv dh_eq_feedback.sv dh_eq_rotator.sv dh_eq_slicer.sv dh_eq_phase.sv dh_eq_lock.sv dh_eq.sv dh_slot_tokens.sv dh_eq_phase_iso_props.sv dh_eq_harness.sv

@@ -97,7 +97,7 @@ module dh_mailbox_props
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     sa_own_events_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_restart[c] && !post[c] && !read[c] |=> $stable(
+      i_rst_n && !i_restart[c] && !post[c] && !read[c] |=> $stable(
         i_sum[c]
     ) && $stable(
         i_count[c]
@@ -106,19 +106,19 @@ module dh_mailbox_props
 
     sa_read_keeps_post :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      post[c] && read[c] && !i_restart[c] |=> (i_sum[c] == SUM_W'($past(
+      i_rst_n && post[c] && read[c] && !i_restart[c] |=> (i_sum[c] == SUM_W'($past(
         i_foff
     ))) && (i_count[c] == 1))
     else $error("dh_mailbox_props: channel %0d lost the post that met its read", c);
 
     sa_restart_empties :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restart[c] |=> (i_sum[c] == '0) && (i_count[c] == '0))
+      i_rst_n && i_restart[c] |=> (i_sum[c] == '0) && (i_count[c] == '0))
     else $error("dh_mailbox_props: channel %0d mailbox not empty after a restart", c);
 
     sa_post_adds :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      post[c] && !read[c] && !i_restart[c] |=> (i_sum[c] == $past(
+      i_rst_n && post[c] && !read[c] && !i_restart[c] |=> (i_sum[c] == $past(
         sum_nxt[c]
     )) && (i_count[c] == $past(
         count_nxt[c]
