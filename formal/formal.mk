@@ -87,7 +87,7 @@ formal: $(FORMAL_TARGETS)
 # job count, so the proofs keep to FORMAL_JOBS cores beside the simulations.
 formal-ci:
 	@mkdir -p $(FORMAL_BUILD)
-	@MAKEFLAGS= $(MAKE) -s -k -j$(FORMAL_JOBS) formal > $(FORMAL_BUILD)/ci.log 2>&1; status=$$?; \
+	@$(MAKE) -s -k -j$(FORMAL_JOBS) formal > $(FORMAL_BUILD)/ci.log 2>&1; status=$$?; \
 	  cat $(FORMAL_BUILD)/ci.log; passed=$$(grep -c ': PASS in' $(FORMAL_BUILD)/ci.log); \
 	  echo "formal: $$passed passed, $$(( $(words $(FORMAL_TARGETS)) - passed )) failed"; \
 	  [ $$status -eq 0 ] && [ $$passed -eq $(words $(FORMAL_TARGETS)) ]
