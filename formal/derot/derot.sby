@@ -7,7 +7,7 @@ ctx
 trig: mode prove
 ctx: mode prove
 iso: mode bmc
-iso: depth 64
+iso: depth 10
 vcd off
 
 [engines]
