@@ -74,7 +74,7 @@ endef
 
 # Tasks that did not close at a useful depth in CI time, kept as targets of
 # their own (see README.rst)
-FORMAL_EXTRA := agc:iso agc:reach derot:iso eq:iso
+FORMAL_EXTRA := agc:iso agc:reach derot:iso eq:iso eq:write
 
 FORMAL_TARGETS := $(foreach r,$(FORMAL_RUNS),formal-$(subst :,-,$(r)))
 $(foreach r,$(FORMAL_RUNS) $(FORMAL_EXTRA),$(eval $(call formal_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))

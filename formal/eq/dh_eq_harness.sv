@@ -80,9 +80,9 @@ module dh_eq_harness
   end
 
   // COPIES
-  /* verilator lint_off UNUSEDSIGNAL */
   logic a_dec_valid;
   dec_t a_dec;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic a_lock_valid;
   lock_post_t a_lock;
   logic b_dec_valid;
@@ -193,6 +193,22 @@ module dh_eq_harness
       .b_retired_chan(u_eq_b.u_ctx.o_retired_chan),
       .b_retired_open(u_eq_b.u_ctx.o_retired_open),
       .b_retired     (b_retired)
+  );
+
+  // Copy A's writes of each symbol
+  dh_eq_write_props #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_write_props (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_restart     (a_restart),
+      .i_dec_valid   (a_dec_valid),
+      .i_dec_chan    (a_dec.chan),
+      .i_work_chan   (u_eq_a.u_ctx.o_work_chan),
+      .i_work_we     (u_eq_a.u_ctx.i_work_we),
+      .i_retired_chan(u_eq_a.u_ctx.o_retired_chan),
+      .i_retired_open(u_eq_a.u_ctx.o_retired_open),
+      .i_retired_we  (u_eq_a.u_ctx.i_retired_we)
   );
 
   // INPUT RULES

@@ -7,5 +7,6 @@
 -F ../../rtl/eq/eq.f
 ../common/dh_slot_tokens.sv
 dh_eq_phase_iso_props.sv
+dh_eq_write_props.sv
 dh_eq_harness.sv
 dh_eq_sim.sv
