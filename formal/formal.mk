@@ -4,8 +4,8 @@ FORMAL_SEEDS ?= 1 2 3
 
 # unit:task pairs of the .sby files, longest first so that a parallel run ends
 # early; cover tasks show that the proofs are not vacuous
-FORMAL_RUNS := back:bmc sched:iso sched:order sched:iso_timing ctx:tight ctx:drain4 ctx:nodrain back:reach \
-               derot:trig sched:cover seq:iso seq:cover mailbox:prove mailbox:cover agc:ctx derot:ctx
+FORMAL_RUNS := back:bmc sched:iso sched:order eq:write agc:ctx sched:iso_timing ctx:tight seq:iso back:reach \
+               ctx:drain4 ctx:nodrain derot:trig derot:ctx seq:cover mailbox:prove mailbox:cover sched:cover
 
 # Tasks that CI runs at once beside the mutants and tests
 FORMAL_JOBS ?= 2
@@ -74,7 +74,7 @@ endef
 
 # Tasks that did not close at a useful depth in CI time, kept as targets of
 # their own (see README.rst)
-FORMAL_EXTRA := agc:iso agc:reach derot:iso eq:iso eq:write
+FORMAL_EXTRA := agc:iso agc:reach derot:iso eq:iso
 
 FORMAL_TARGETS := $(foreach r,$(FORMAL_RUNS),formal-$(subst :,-,$(r)))
 $(foreach r,$(FORMAL_RUNS) $(FORMAL_EXTRA),$(eval $(call formal_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
