@@ -83,11 +83,13 @@ $(foreach r,$(FORMAL_RUNS) $(FORMAL_EXTRA),$(eval $(call formal_run,$(word 1,$(s
 
 formal: $(FORMAL_TARGETS)
 
-# Every task, whatever fails, then one closing count. The sub-make gets its own
-# job count, so the proofs keep to FORMAL_JOBS cores beside the simulations.
+# Every task, whatever fails, then the SVA testbenches and one closing count.
+# The sub-make gets its own job count, so the proofs keep to FORMAL_JOBS cores
+# beside the mutants and tests.
 formal-ci:
 	@mkdir -p $(FORMAL_BUILD)
 	@$(MAKE) -s -k -j$(FORMAL_JOBS) formal > $(FORMAL_BUILD)/ci.log 2>&1; status=$$?; \
+	  $(MAKE) -s formal-sim >> $(FORMAL_BUILD)/ci.log 2>&1 || status=1; \
 	  cat $(FORMAL_BUILD)/ci.log; passed=$$(grep -c ': PASS in' $(FORMAL_BUILD)/ci.log); \
 	  echo "formal: $$passed passed, $$(( $(words $(FORMAL_TARGETS)) - passed )) failed"; \
 	  [ $$status -eq 0 ] && [ $$passed -eq $(words $(FORMAL_TARGETS)) ]
