@@ -149,12 +149,14 @@ Offset  Name              Access  Description
 0x050   PHASE_OFFLOAD     RW      Carrier frequency offload time constant,
                                   live
 0x054   LOS_MARGIN        RW      Loss-of-signal gain margin, live
+0x058   TIMING_LIMIT      RW      Timing loop integrator limit, live
 0x080   STATUS            W1C     Sticky events
 0x084   IRQ_ENABLE        RW      Interrupt enables, one per STATUS bit
 0x088   LOCK              RO      Lock state per loop and sequencer state
 0x08C   AGC_GAIN          RO      Latest AGC gain
 0x090   MER               RO      Error power over the last MER window
 0x094   MER_INFO          RO      Window length, mode and count of MER
+0x098   TIMING_RELOADS    RO      Timing integrator reloads at the limit
 0x0A0   CNT_IN_DROPS      RO      Input beats dropped
 0x0A4   CNT_FIFO_ERRORS   RO      Input FIFO underflows and overflows
 0x0A8   CNT_PKTS_SENT     RO      Packets sent on the output
@@ -330,7 +332,7 @@ software need not write these registers.
 ================= ======= ============= ============ =======================
 Register          Bits    Field         Reset        Used by
 ================= ======= ============= ============ =======================
-TIMING_GAIN_ACQ   [3:0]   KP_MANTISSA   0x0A040304   interpolator (timing
+TIMING_GAIN_ACQ   [3:0]   KP_MANTISSA   0x09040204   interpolator (timing
                   [12:8]  KP_SHIFT                   loop)
                   [19:16] KI_MANTISSA
                   [28:24] KI_SHIFT
@@ -354,6 +356,7 @@ LOS_THRESH        [15:0]  POWER         0x30000800   AGC (POWER), sequencer
                   [31:16] FRAME_TIMEOUT              (FRAME_TIMEOUT)
 MER_WINDOW        [4:0]   LOG2_SYMBOLS  0x0000000A   MER, below
 LOS_MARGIN        [15:0]  MARGIN        0x00004519   sequencer
+TIMING_LIMIT      [7:0]   BOUND         0x00000062   timing detector
 ================= ======= ============= ============ =======================
 
 The reset values of PHASE_GAIN_WIDE, PHASE_GAIN_NARROW and PHASE_OFFLOAD
@@ -369,6 +372,17 @@ back as written, and the sequencer compares with bits [15:6] only. The sequencer
 declares loss of signal when the AGC gain rises more than LOS_MARGIN above
 the gain it holds from the channel's last transport-stream lock (sequencer
 note).
+
+TIMING_LIMIT.BOUND limits the timing loop's integrator to plus or minus
+BOUND x 2^-14 of the channel's ratio (ACTIVE_RATIO), which is BOUND x 61.04
+ppm of the symbol rate at every rate. The reset value 98 gives 5,981 ppm
+and so covers a clock offset of 4,000 ppm with a margin of half of it.
+Timing errors that find the integrator on its bound are counted, and a
+good verdict of the timing lock detector clears the count. The 1,024th
+such error sets the integrator to zero, which restores the programmed
+ratio, and the reload is counted in TIMING_RELOADS and sets TIMING_RELOAD
+in STATUS. A BOUND of 0 holds the integrator at zero and reloads it once
+every 1,024 timing errors until the timing lock detector reads good.
 
 In the six gain registers the proportional gain is KP_MANTISSA *
 2^-KP_SHIFT and the integral gain KI_MANTISSA * 2^-KI_SHIFT, in the units of
@@ -413,6 +427,8 @@ Bit     Field              Set by
 [19]    EQ_DD_FALL         LOCK.EQ_DD going from 1 to 0
 [20]    AUTO_RESTART       an automatic restart of the channel, any cause
 [21]    LOS                an automatic restart for loss of signal
+[22]    TIMING_RELOAD      the timing integrator reloaded at its limit
+                           (TIMING_LIMIT)
 [24]    CAPTURE_DONE       the end of a capture of this channel, complete
                            or cut short by a restart (CAPTURE_STATUS)
 [25]    CNT_SAT            an increment that leaves one of the channel's
@@ -507,6 +523,19 @@ Bits    Field  Reset Description
 [8]     EQ_DD  0     The equalizer ran LMS during the posted window
 [20:16] LOG2   0     N of the posted window
 ======= ====== ===== ======================================================
+
+TIMING_RELOADS
+
+======= ====== ===== ======================================================
+Bits    Field  Reset Description
+======= ====== ===== ======================================================
+[15:0]  COUNT  0     Reloads of the timing integrator at its limit since
+                     the block reset, saturating at 0xFFFF
+======= ====== ===== ======================================================
+
+A reload reaches COUNT and STATUS two cycles after the timing detector
+posts it. A channel restart does not clear COUNT, and the count is read
+live, without SNAPSHOT.
 
 Counters
 ~~~~~~~~

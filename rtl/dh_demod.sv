@@ -130,6 +130,8 @@ module dh_demod
   // MAILBOX WRITES
   logic                                               tim_valid;
   logic                                               tim_valid_current;
+  logic                                               tim_reload;
+  logic                                               tim_reload_valid;
   chan_t                                              tim_chan;
   epoch_t                                             tim_epoch;
   logic signed    [            23:0]                  tim_prop;
@@ -268,6 +270,8 @@ module dh_demod
       .i_restart   (chan_restart),
       .o_valid     (tim_valid_current)
   );
+
+  assign tim_reload_valid = tim_valid_current && tim_reload;
 
   dh_post_gate #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -434,11 +438,14 @@ module dh_demod
       .i_loopctl   (chan_loopctl),
       .i_tok_valid (mf_tok_valid),
       .i_tok       (mf_tok_current),
+      .i_acq_valid (derot_tok_valid),
+      .i_acq_tok   (derot_tok_current),
       .o_tim_valid (tim_valid),
       .o_tim_chan  (tim_chan),
       .o_tim_epoch (tim_epoch),
       .o_tim_prop  (tim_prop),
       .o_tim_integ (tim_integ),
+      .o_tim_reload(tim_reload),
       .i_tune      (chan_tune),
       .i_mode      (chan_mode),
       .o_lock_valid(tim_lock_valid),
@@ -650,6 +657,8 @@ module dh_demod
       .i_fifo_err_chan  (fifo_err_chan),
       .i_clamp_valid    (clamp_valid),
       .i_clamp_chan     (clamp_chan),
+      .i_reload_valid   (tim_reload_valid),
+      .i_reload_chan    (tim_chan),
       .i_gain_valid     (gain_valid),
       .i_gain_chan      (gain_chan),
       .i_gain           (gain_value),

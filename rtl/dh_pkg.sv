@@ -151,6 +151,7 @@ package dh_pkg;
     gain_t       phase_narrow;   // PHASE_GAIN_NARROW, fourth-power narrow gear
     logic [4:0]  offload_shift;  // PHASE_OFFLOAD.SHIFT, frequency offload time constant
     logic [15:0] los_margin;     // LOS_MARGIN, AGC gain rise over the gain at the last TS lock
+    logic [7:0]  timing_limit;   // TIMING_LIMIT.BOUND, timing integrator limit
   } tune_t;
 
   // LOCK DETECTORS

@@ -79,12 +79,14 @@
 #define DH_CH_PHASE_GAIN_NARROW_OFS 0x04Cu
 #define DH_CH_PHASE_OFFLOAD_OFS    0x050u
 #define DH_CH_LOS_MARGIN_OFS       0x054u
+#define DH_CH_TIMING_LIMIT_OFS     0x058u
 #define DH_CH_STATUS_OFS           0x080u
 #define DH_CH_IRQ_ENABLE_OFS       0x084u
 #define DH_CH_LOCK_OFS             0x088u
 #define DH_CH_AGC_GAIN_OFS         0x08Cu
 #define DH_CH_MER_OFS              0x090u
 #define DH_CH_MER_INFO_OFS         0x094u
+#define DH_CH_TIMING_RELOADS_OFS   0x098u
 #define DH_CH_CNT_IN_DROPS_OFS     0x0A0u
 #define DH_CH_CNT_FIFO_ERRORS_OFS  0x0A4u
 #define DH_CH_CNT_PKTS_SENT_OFS    0x0A8u
@@ -118,12 +120,14 @@
 #define DH_CH_PHASE_GAIN_NARROW(c) (DH_CH_BASE(c) + DH_CH_PHASE_GAIN_NARROW_OFS)
 #define DH_CH_PHASE_OFFLOAD(c)    (DH_CH_BASE(c) + DH_CH_PHASE_OFFLOAD_OFS)
 #define DH_CH_LOS_MARGIN(c)       (DH_CH_BASE(c) + DH_CH_LOS_MARGIN_OFS)
+#define DH_CH_TIMING_LIMIT(c)     (DH_CH_BASE(c) + DH_CH_TIMING_LIMIT_OFS)
 #define DH_CH_STATUS(c)           (DH_CH_BASE(c) + DH_CH_STATUS_OFS)
 #define DH_CH_IRQ_ENABLE(c)       (DH_CH_BASE(c) + DH_CH_IRQ_ENABLE_OFS)
 #define DH_CH_LOCK(c)             (DH_CH_BASE(c) + DH_CH_LOCK_OFS)
 #define DH_CH_AGC_GAIN(c)         (DH_CH_BASE(c) + DH_CH_AGC_GAIN_OFS)
 #define DH_CH_MER(c)              (DH_CH_BASE(c) + DH_CH_MER_OFS)
 #define DH_CH_MER_INFO(c)         (DH_CH_BASE(c) + DH_CH_MER_INFO_OFS)
+#define DH_CH_TIMING_RELOADS(c)   (DH_CH_BASE(c) + DH_CH_TIMING_RELOADS_OFS)
 #define DH_CH_CNT_IN_DROPS(c)     (DH_CH_BASE(c) + DH_CH_CNT_IN_DROPS_OFS)
 #define DH_CH_CNT_FIFO_ERRORS(c)  (DH_CH_BASE(c) + DH_CH_CNT_FIFO_ERRORS_OFS)
 #define DH_CH_CNT_PKTS_SENT(c)    (DH_CH_BASE(c) + DH_CH_CNT_PKTS_SENT_OFS)
@@ -256,6 +260,12 @@
 #define DH_LOS_MARGIN_MASK                   0x0000FFFFu /* Q4.12 log2 of the amplitude gain */
 #define DH_LOS_MARGIN_SHIFT                  0
 
+/* TIMING_LIMIT, TIMING_RELOADS */
+#define DH_TIMING_LIMIT_BOUND_MASK           0x000000FFu /* 2^-14 of RATIO, 61 ppm */
+#define DH_TIMING_LIMIT_BOUND_SHIFT          0
+#define DH_TIMING_RELOADS_COUNT_MASK         0x0000FFFFu /* saturating */
+#define DH_TIMING_RELOADS_COUNT_SHIFT        0
+
 /* STATUS, IRQ_ENABLE */
 #define DH_STATUS_IN_DROP_MASK            0x00000001u
 #define DH_STATUS_IN_DROP_SHIFT           0
@@ -297,13 +307,15 @@
 #define DH_STATUS_AUTO_RESTART_SHIFT      20
 #define DH_STATUS_LOS_MASK                0x00200000u
 #define DH_STATUS_LOS_SHIFT               21
+#define DH_STATUS_TIMING_RELOAD_MASK      0x00400000u
+#define DH_STATUS_TIMING_RELOAD_SHIFT     22
 #define DH_STATUS_CAPTURE_DONE_MASK       0x01000000u
 #define DH_STATUS_CAPTURE_DONE_SHIFT      24
 #define DH_STATUS_CNT_SAT_MASK            0x02000000u
 #define DH_STATUS_CNT_SAT_SHIFT           25
 #define DH_STATUS_DEINT_LOST_MASK         0x04000000u
 #define DH_STATUS_DEINT_LOST_SHIFT        26
-#define DH_STATUS_ALL_MASK                0x073F3FFFu
+#define DH_STATUS_ALL_MASK                0x077F3FFFu
 
 /* LOCK */
 #define DH_LOCK_AGC_MASK        0x00000001u
@@ -395,7 +407,7 @@
 #define DH_CH_LOOPCTL_RESET           0x00000000u
 #define DH_CH_LOOPCTL_RW_MASK         0x000000BFu
 #define DH_CH_TIMING_GAIN_ACQ_ACCESS  DH_ACC_RW
-#define DH_CH_TIMING_GAIN_ACQ_RESET   0x0A040304u
+#define DH_CH_TIMING_GAIN_ACQ_RESET   0x09040204u
 #define DH_CH_TIMING_GAIN_TRK_ACCESS  DH_ACC_RW
 #define DH_CH_TIMING_GAIN_TRK_RESET   0x0D040504u
 #define DH_CH_CARRIER_GAIN_ACQ_ACCESS DH_ACC_RW
@@ -425,6 +437,9 @@
 #define DH_CH_LOS_MARGIN_ACCESS       DH_ACC_RW
 #define DH_CH_LOS_MARGIN_RESET        0x00004519u /* 17,689, 26 dB */
 #define DH_CH_LOS_MARGIN_RW_MASK      0x0000FFFFu
+#define DH_CH_TIMING_LIMIT_ACCESS     DH_ACC_RW
+#define DH_CH_TIMING_LIMIT_RESET      0x00000062u /* 98, 5,981 ppm */
+#define DH_CH_TIMING_LIMIT_RW_MASK    0x000000FFu
 #define DH_CH_STATUS_ACCESS           DH_ACC_W1C
 #define DH_CH_STATUS_RESET            0x00000000u
 #define DH_CH_IRQ_ENABLE_ACCESS       DH_ACC_RW
@@ -438,6 +453,8 @@
 #define DH_CH_MER_RESET               0x00000000u
 #define DH_CH_MER_INFO_ACCESS         DH_ACC_RO
 #define DH_CH_MER_INFO_RESET          0x00000000u
+#define DH_CH_TIMING_RELOADS_ACCESS   DH_ACC_RO
+#define DH_CH_TIMING_RELOADS_RESET    0x00000000u
 #define DH_CH_CNT_ACCESS              DH_ACC_RO /* every CNT_* register */
 #define DH_CH_CNT_RESET               0x00000000u
 #define DH_CH_MAP_ACCESS              DH_ACC_TABLE

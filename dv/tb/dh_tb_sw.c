@@ -1128,6 +1128,7 @@ static const reset_value_t channel_reset[] = {
     {0x04Cu, 0x130C0A08u}, /* PHASE_GAIN_NARROW */
     {0x050u, 0x0000000Au}, /* PHASE_OFFLOAD */
     {0x054u, 0x00004519u}, /* LOS_MARGIN */
+    {0x058u, 0x00000062u}, /* TIMING_LIMIT */
     {DH_CH_IRQ_ENABLE_OFS, DH_CH_IRQ_ENABLE_RESET},
     {DH_CH_LOCK_OFS, DH_CH_LOCK_RESET},
     {DH_CH_AGC_GAIN_OFS, DH_CH_AGC_GAIN_RESET},

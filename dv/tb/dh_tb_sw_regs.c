@@ -258,12 +258,14 @@ static const reg_desc_t channel_regs[] = {
     {"PHASE_GAIN_NARROW", 0x04Cu, DH_ACC_RW, 0x130C0A08u, DH_GAIN_RW_MASK}, /* KP 8 x 2^-10, KI 12 x 2^-19 */
     {"PHASE_OFFLOAD", 0x050u, DH_ACC_RW, 0x0000000Au, 0x0000001Fu},         /* 2^10 symbols */
     {"LOS_MARGIN", 0x054u, DH_ACC_RW, 0x00004519u, 0x0000FFFFu},            /* 26 dB */
+    {"TIMING_LIMIT", 0x058u, DH_ACC_RW, 0x00000062u, 0x000000FFu},          /* 5,981 ppm */
     CH_REG(STATUS, 0),
     CH_REG(IRQ_ENABLE, DH_CH_IRQ_ENABLE_RW_MASK),
     CH_REG(LOCK, 0),
     CH_REG(AGC_GAIN, 0),
     CH_REG(MER, 0),
     CH_REG(MER_INFO, 0),
+    {"TIMING_RELOADS", 0x098u, DH_ACC_RO, 0x00000000u, 0},
     CH_CNT(CNT_IN_DROPS),
     CH_CNT(CNT_FIFO_ERRORS),
     CH_CNT(CNT_PKTS_SENT),

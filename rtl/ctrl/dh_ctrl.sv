@@ -56,6 +56,8 @@ module dh_ctrl
     input chan_t                    i_fifo_err_chan,
     input logic                     i_clamp_valid,
     input chan_t                    i_clamp_chan,
+    input logic                     i_reload_valid,     // timing integrator reloaded at its limit
+    input chan_t                    i_reload_chan,
     input logic                     i_gain_valid,
     input chan_t                    i_gain_chan,
     input logic  [            15:0] i_gain,
@@ -110,6 +112,7 @@ module dh_ctrl
   logic      [   NUM_CHANNELS-1:0]                   los_wait;
   logic      [   NUM_CHANNELS-1:0][ SEQ_STATE_W-1:0] seq_state;
   logic      [   NUM_CHANNELS-1:0][            15:0] agc_gain;
+  logic      [   NUM_CHANNELS-1:0][            15:0] timing_reloads;
   logic      [   NUM_CHANNELS-1:0]                   irq_pending;
   logic      [   NUM_COUNTERS-1:0][       CNT_W-1:0] read_snap;
   logic                                              snap_read_r;
@@ -313,6 +316,10 @@ module dh_ctrl
             decode_write = WR_LOS_MARGIN;
             decode_rdata = 32'(o_tune[addr_chan].los_margin);
           end
+          OFS_TIMING_LIMIT: begin
+            decode_write = WR_TIMING_LIMIT;
+            decode_rdata = 32'(o_tune[addr_chan].timing_limit);
+          end
           OFS_STATUS: begin
             decode_write = WR_STATUS;
             decode_rdata = status[addr_chan];
@@ -327,6 +334,7 @@ module dh_ctrl
             };
           end
           OFS_AGC_GAIN: decode_rdata = {16'd0, agc_gain[addr_chan]};
+          OFS_TIMING_RELOADS: decode_rdata = {16'd0, timing_reloads[addr_chan]};
           OFS_MER: decode_rdata = mer[addr_chan];
           OFS_MER_INFO: begin
             decode_rdata = {
@@ -505,6 +513,8 @@ module dh_ctrl
       .i_capture_chan(capture_end_chan),
       .i_clamp_valid (i_clamp_valid),
       .i_clamp_chan  (i_clamp_chan),
+      .i_reload_valid(i_reload_valid),
+      .i_reload_chan (i_reload_chan),
       .i_gain_valid  (i_gain_valid),
       .i_gain_chan   (i_gain_chan),
       .i_gain        (i_gain),
@@ -517,6 +527,7 @@ module dh_ctrl
       .o_seq_state   (seq_state),
       .o_los_wait    (los_wait),
       .o_agc_gain    (agc_gain),
+      .o_reloads     (timing_reloads),
       .o_pending     (irq_pending),
       .o_irq         (o_irq)
   );

@@ -36,12 +36,14 @@ package dh_ctrl_pkg;
   localparam logic [OFS_W-1:0] OFS_PHASE_GAIN_NARROW = 10'h04C;
   localparam logic [OFS_W-1:0] OFS_PHASE_OFFLOAD = 10'h050;
   localparam logic [OFS_W-1:0] OFS_LOS_MARGIN = 10'h054;
+  localparam logic [OFS_W-1:0] OFS_TIMING_LIMIT = 10'h058;
   localparam logic [OFS_W-1:0] OFS_STATUS = 10'h080;
   localparam logic [OFS_W-1:0] OFS_IRQ_ENABLE = 10'h084;
   localparam logic [OFS_W-1:0] OFS_LOCK = 10'h088;
   localparam logic [OFS_W-1:0] OFS_AGC_GAIN = 10'h08C;
   localparam logic [OFS_W-1:0] OFS_MER = 10'h090;
   localparam logic [OFS_W-1:0] OFS_MER_INFO = 10'h094;
+  localparam logic [OFS_W-1:0] OFS_TIMING_RELOADS = 10'h098;
   localparam logic [OFS_W-1:0] OFS_CNT_FIRST = 10'h0A0;
   localparam logic [1:0] OFS_MAP_PAGE = 2'b01;  // 0x100 .. 0x1FC
   localparam logic [1:0] OFS_SRRC_PAGE = 2'b10;  // 0x200 .. 0x250
@@ -76,10 +78,11 @@ package dh_ctrl_pkg;
   localparam int ST_LOCK_FALL = 16;  // LOCK bit k falls, k < 4: status bit 16 + k
   localparam int ST_AUTO_RESTART = 20;
   localparam int ST_LOS = 21;
+  localparam int ST_TIMING_RELOAD = 22;
   localparam int ST_CAPTURE_DONE = 24;
   localparam int ST_CNT_SAT = 25;
   localparam int ST_DEINT_LOST = 26;
-  localparam logic [STATUS_W-1:0] STATUS_MASK = 32'h073F_3FFF;
+  localparam logic [STATUS_W-1:0] STATUS_MASK = 32'h077F_3FFF;
 
   localparam int LOCK_W = 6;
   localparam int LOCK_FRAME = 4;
@@ -178,6 +181,7 @@ package dh_ctrl_pkg;
     WR_PHASE_GAIN_NARROW,
     WR_PHASE_OFFLOAD,
     WR_LOS_MARGIN,
+    WR_TIMING_LIMIT,
     WR_STATUS,
     WR_IRQ_ENABLE
   } write_e;

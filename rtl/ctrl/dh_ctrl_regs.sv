@@ -51,7 +51,8 @@ module dh_ctrl_regs
       phase_wide: dh_eq_pkg::PHASE_GAIN_WIDE_RESET,
       phase_narrow: dh_eq_pkg::PHASE_GAIN_NARROW_RESET,
       offload_shift: dh_eq_pkg::OFFLOAD_SHIFT_RESET,
-      los_margin: dh_seq_pkg::LOS_MARGIN_RESET
+      los_margin: dh_seq_pkg::LOS_MARGIN_RESET,
+      timing_limit: dh_interp_pkg::TIMING_LIMIT_RESET
   };
 
   // REGISTERS
@@ -223,6 +224,11 @@ module dh_ctrl_regs
             WR_LOS_MARGIN: begin
               tune_r[c].los_margin <=
                   16'(merge_lanes(32'(tune_r[c].los_margin), i_write.data, i_write.strobe));
+            end
+            WR_TIMING_LIMIT: begin
+              if (i_write.strobe[0]) begin
+                tune_r[c].timing_limit <= i_write.data[7:0];
+              end
             end
             default: ;
           endcase

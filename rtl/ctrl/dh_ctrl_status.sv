@@ -22,6 +22,8 @@ module dh_ctrl_status
     input logic  [        CH_W-1:0]                  i_capture_chan,
     input logic                                      i_clamp_valid,
     input chan_t                                     i_clamp_chan,
+    input logic                                      i_reload_valid,
+    input chan_t                                     i_reload_chan,
     input logic                                      i_gain_valid,
     input chan_t                                     i_gain_chan,
     input logic  [            15:0]                  i_gain,
@@ -36,6 +38,7 @@ module dh_ctrl_status
     output logic  [NUM_CHANNELS-1:0][SEQ_STATE_W-1:0] o_seq_state,
     output logic  [NUM_CHANNELS-1:0]                  o_los_wait,
     output logic  [NUM_CHANNELS-1:0][           15:0] o_agc_gain,
+    output logic  [NUM_CHANNELS-1:0][           15:0] o_reloads,
     output logic  [NUM_CHANNELS-1:0]                  o_pending,
     output logic                                      o_irq
 );
@@ -73,6 +76,35 @@ module dh_ctrl_status
     clamp_chan_r <= i_clamp_chan[CH_W-1:0];
     gain_chan_r  <= i_gain_chan[CH_W-1:0];
     gain_r       <= i_gain;
+  end
+
+  // TIMING RELOADS
+  logic            reload_r;
+  logic [CH_W-1:0] reload_chan_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reload_r <= 1'b0;
+    end else begin
+      reload_r <= i_reload_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reload_chan_r <= i_reload_chan[CH_W-1:0];
+  end
+
+  // The count saturates and is cleared only by the block reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_reloads <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (reload_r && reload_chan_r == CH_W'(c) && o_reloads[c] != '1) begin
+          o_reloads[c] <= o_reloads[c] + 1'b1;
+        end
+      end
+    end
   end
 
   // STATUS SET AND CLEAR
@@ -117,6 +149,7 @@ module dh_ctrl_status
       end
       status_set[c][ST_AUTO_RESTART] = i_auto_restart[c];
       status_set[c][ST_LOS] = i_auto_los[c];
+      status_set[c][ST_TIMING_RELOAD] = reload_r && (reload_chan_r == CH_W'(c));
       status_set[c][ST_CAPTURE_DONE] = i_capture_end && (i_capture_chan == CH_W'(c));
       status_set[c][ST_CNT_SAT] = i_saturated[c];
       status_set[c][ST_DEINT_LOST] = event_hit(i_event_valid[CNT_DEINT_LOST],
@@ -176,6 +209,7 @@ module dh_ctrl_status
   a_event_chan_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_clamp_valid -> 4'(i_clamp_chan) < 4'(NUM_CHANNELS)) &&
+      (i_reload_valid -> 4'(i_reload_chan) < 4'(NUM_CHANNELS)) &&
       (i_gain_valid -> 4'(i_gain_chan) < 4'(NUM_CHANNELS)));
 `endif
 

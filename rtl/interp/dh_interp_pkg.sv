@@ -51,13 +51,21 @@ package dh_interp_pkg;
   localparam int INTEG_W = 32;  // loop integrator, 2^-32 per input sample
   localparam int MANT_W = 4;  // gain mantissa of gain_t
 
+  // ACQUISITION PRE-FILTER AND INTEGRATOR LIMIT
+  localparam int PRE_HISTORY = 8;  // past derotator samples of the 9-tap low-pass
+  localparam int PRE_LATENCY = 4;  // cycles from the detector's front to the filtered sample
+  localparam int LIMIT_W = 8;  // TIMING_LIMIT.BOUND, in units of 2^-14 of the ratio (61 ppm)
+  localparam int LIMIT_SHIFT = 6;  // ratio x BOUND / 2^6 is the bound in 2^-32 per input sample
+  localparam logic [LIMIT_W-1:0] TIMING_LIMIT_RESET = 8'd98;  // 5,981 ppm
+  localparam int REST_W = 10;  // errors on the limit without a good lock verdict, 2^REST_W
+
   // Reset values of TIMING_GAIN_ACQ and TIMING_GAIN_TRK. Kp = mantissa x 2^-shift
   // in output intervals per unit error, Ki likewise per input sample.
   localparam gain_t TIMING_GAIN_ACQ_RESET = '{
       kp_mantissa: 4'd4,
-      kp_shift: 5'd3,
+      kp_shift: 5'd2,
       ki_mantissa: 4'd4,
-      ki_shift: 5'd10
+      ki_shift: 5'd9
   };
   localparam gain_t TIMING_GAIN_TRK_RESET = '{
       kp_mantissa: 4'd4,
@@ -96,17 +104,20 @@ package dh_interp_pkg;
   } lock_keep_t;
 
   typedef struct packed {
-    cplx_t                        prev;        // last on-time sample
-    cplx_t                        mid;         // midpoint after it
-    logic                         have_prev;
-    logic                         have_mid;
-    logic signed [INTEG_W-1:0]    integ;
-    logic [TED_HOLD_W-1:0]        hold;        // samples still held after the flag
-    logic [LOCK_SUB_LOG2-1:0]     lock_count;  // on-time samples in the sub-window
-    logic [LOCK_SUBS_W-1:0]       lock_subs;   // complete sub-windows kept, up to 4
-    logic [LOCK_SLOT_W-1:0]       lock_slot;   // keep that the next sub-window replaces
-    logic [LOCK_SUM_W-1:0]        lock_sum;    // on + mid power of the sub-window
-    logic signed [LOCK_SUM_W-1:0] lock_diff;   // on - mid power of the sub-window
+    cplx_t prev;  // last on-time sample
+    cplx_t mid;  // midpoint after it
+    logic have_prev;
+    logic have_mid;
+    logic signed [INTEG_W-1:0] integ;
+    logic [REST_W-1:0] rest;  // errors on the integrator limit since a good verdict
+    cplx_t [PRE_HISTORY-1:0] line;  // pre-filter delay line, newest first
+    logic hist_track;  // prev and mid came from the matched filter
+    logic [TED_HOLD_W-1:0] hold;  // samples still held after the flag
+    logic [LOCK_SUB_LOG2-1:0] lock_count;  // on-time samples in the sub-window
+    logic [LOCK_SUBS_W-1:0] lock_subs;  // complete sub-windows kept, up to 4
+    logic [LOCK_SLOT_W-1:0] lock_slot;  // keep that the next sub-window replaces
+    logic [LOCK_SUM_W-1:0] lock_sum;  // on + mid power of the sub-window
+    logic signed [LOCK_SUM_W-1:0] lock_diff;  // on - mid power of the sub-window
   } ted_ctx_t;
 
   localparam int TED_CTX_W = $bits(ted_ctx_t);

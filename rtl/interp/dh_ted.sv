@@ -13,12 +13,17 @@ module dh_ted
     input logic i_tok_valid,
     input tok_t i_tok,
 
+    // DEROTATOR OUTPUT FOR ACQUISITION
+    input logic i_acq_valid,
+    input tok_t i_acq_tok,
+
     // TIMING MAILBOX
     output logic o_tim_valid,
     output chan_t o_tim_chan,
     output epoch_t o_tim_epoch,
     output logic signed [TIM_W-1:0] o_tim_prop,
     output logic signed [TIM_W-1:0] o_tim_integ,
+    output logic o_tim_reload,  // with o_tim_valid: the integrator rested on its limit and restarts
 
     // TUNING
     /* verilator lint_off UNUSEDSIGNAL */
@@ -34,8 +39,11 @@ module dh_ted
   localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam string CTX_MACRO = "fakeram7_128x64";  // 3 rows of 64 bits per channel
   localparam int CTX_WORD_W = 64;
-  localparam int PIPE = 6;
-  localparam int BACK_STAGE = 7;  // integrator updates in this cycle after i_tok_valid
+  localparam int PIPE = 10;
+  localparam int LATE = PRE_LATENCY;  // the Gardner error starts this many cycles after the front
+  localparam int BACK_STAGE = 7 + LATE;  // integrator updates in this cycle after i_tok_valid
+  localparam int POST_STAGE = 5;  // lock post leaves in the cycle after this one
+  localparam int REST_MAX = 2 ** REST_W - 1;
   localparam int DRAIN_CYCLES = BACK_STAGE - BEAT_CYCLES;
   localparam int DIFF_W = SAMPLE_W + 1;
   localparam int PROD_W = SAMPLE_W + DIFF_W;
@@ -118,12 +126,11 @@ module dh_ted
   logic front;
   logic sample;
   logic held;
-  logic err_go;
+  logic err_go;  // a Gardner error starts from the late sample
 
   assign front  = live_r;
   assign sample = front && tok1_r.data_valid;
   assign held   = tok1_r.hold || (work.hold != '0);
-  assign err_go = sample && !held && tok1_r.strobe && work.have_prev && work.have_mid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -151,33 +158,134 @@ module dh_ted
     end
   end
 
-  // SAMPLE HISTORY
-  // A midpoint counts only after an on-time sample, so every error uses an
-  // on-time pair with the midpoint between them. A flagged sample and the
-  // TED_HOLD_SPAN samples after the flag still carry the level step, so they
-  // give no error and clear the history.
-  ted_ctx_t history_d;
+  // PRE-FILTER
+  // The line takes every derotator sample in the front cycle, in both gears,
+  // so the filter is primed whenever the gear changes.
+  cplx_t newest;
+  cplx_t filtered;
+  cplx_t [PRE_HISTORY-1:0] line_d;
+
+  dh_ted_prefilter u_prefilter (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_src_valid(i_acq_valid),
+      .i_src_tok  (i_acq_tok),
+      .i_tok_valid(i_tok_valid),
+      .i_tok      (i_tok),
+      .o_newest   (newest),
+      .i_front    (front),
+      .i_line     (work.line),
+      .o_filtered (filtered)
+  );
+
+  assign line_d = {work.line[PRE_HISTORY-2:0], newest};
+
+  // HOLD COUNT
+  // A flagged sample and the TED_HOLD_SPAN samples after the flag still carry
+  // the level step, so they give no error, clear the history and stay out of
+  // the lock sums.
+  logic [TED_HOLD_W-1:0] hold_d;
 
   always_comb begin
-    history_d = work;
+    hold_d = work.hold;
     if (sample && tok1_r.hold) begin
-      history_d.hold = TED_HOLD_W'(TED_HOLD_SPAN);
+      hold_d = TED_HOLD_W'(TED_HOLD_SPAN);
     end else if (sample && held) begin
-      history_d.hold = work.hold - 1'b1;
-    end
-
-    if (sample && held) begin
-      history_d.have_prev = 1'b0;
-      history_d.have_mid  = 1'b0;
-    end else if (sample && tok1_r.strobe) begin
-      history_d.prev = tok1_r.data;
-      history_d.have_prev = 1'b1;
-      history_d.have_mid = 1'b0;
-    end else if (sample) begin
-      history_d.mid = tok1_r.data;
-      history_d.have_mid = work.have_prev;
+      hold_d = work.hold - 1'b1;
     end
   end
+
+  // LATE SAMPLE
+  // The detector's samples wait PRE_LATENCY cycles for the pre-filter. The
+  // acquisition gear takes the filtered derotator sample and the tracking gear
+  // the matched-filter sample, delayed alike. The last sample of a slot
+  // arrives after the swap and updates the retired set.
+  logic [LATE-1:0] late_sample_r;
+  logic [LATE-1:0] late_strobe_r;
+  logic [LATE-1:0] late_held_r;
+  cplx_t late_data_r[LATE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_sample_r <= '0;
+    end else begin
+      late_sample_r <= {late_sample_r[LATE-2:0], sample};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_strobe_r  <= {late_strobe_r[LATE-2:0], tok1_r.strobe};
+    late_held_r    <= {late_held_r[LATE-2:0], held};
+    late_data_r[0] <= tok1_r.data;
+    for (int s = 1; s < LATE; s++) begin
+      late_data_r[s] <= late_data_r[s-1];
+    end
+  end
+
+  logic late;
+  logic late_retired;
+  logic late_strobe;
+  logic late_held;
+  logic late_track;
+  cplx_t late_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ted_ctx_t late_set;  // history fields only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic late_same_gear;
+
+  assign late = late_sample_r[LATE-1];
+  assign late_retired = late && (chan_r[LATE-1] != work_chan);
+  assign late_strobe = late_strobe_r[LATE-1];
+  assign late_held = late_held_r[LATE-1];
+  assign late_track = track_r[LATE-1];
+  assign late_data = late_track ? late_data_r[LATE-1] : filtered;
+  assign late_set = late_retired ? retired : work;
+  assign late_same_gear = (late_set.hist_track == late_track);
+  assign err_go = late && !late_held && late_strobe && late_same_gear &&
+      late_set.have_prev && late_set.have_mid;
+
+  // SAMPLE HISTORY
+  // A midpoint counts only after an on-time sample, so every error uses an
+  // on-time pair with the midpoint between them. A change of gear changes the
+  // source and its delay, so the history of the other source is dropped.
+  logic history_prev;
+  logic history_mid;
+  logic history_have_prev;
+  logic history_have_mid;
+
+  always_comb begin
+    history_have_prev = late_same_gear && late_set.have_prev;
+    history_have_mid  = late_same_gear && late_set.have_mid;
+    history_prev      = 1'b0;
+    history_mid       = 1'b0;
+    if (late_held) begin
+      history_have_prev = 1'b0;
+      history_have_mid  = 1'b0;
+    end else if (late_strobe) begin
+      history_prev      = 1'b1;
+      history_have_prev = 1'b1;
+      history_have_mid  = 1'b0;
+    end else begin
+      history_mid      = 1'b1;
+      history_have_mid = history_have_prev;
+    end
+  end
+
+  function automatic ted_ctx_t with_history(ted_ctx_t set, cplx_t data, logic track, logic to_prev,
+                                            logic to_mid, logic have_prev, logic have_mid);
+    ted_ctx_t result;
+    result = set;
+    if (to_prev) begin
+      result.prev = data;
+    end
+    if (to_mid) begin
+      result.mid = data;
+    end
+    result.have_prev  = have_prev;
+    result.have_mid   = have_mid;
+    result.hist_track = track;
+    return result;
+  endfunction
 
   // GARDNER ERROR
   // e = Re{conj(mid) (y[k] - y[k-1])}, positive when the samples are late.
@@ -194,10 +302,10 @@ module dh_ted
 
   always_ff @(posedge i_clk) begin
     if (err_go) begin
-      mult_a_r  <= work.mid.re;
-      mult_b_r  <= DIFF_W'(tok1_r.data.re) - DIFF_W'(work.prev.re);
-      mid_im_r  <= work.mid.im;
-      diff_im_r <= DIFF_W'(tok1_r.data.im) - DIFF_W'(work.prev.im);
+      mult_a_r  <= late_set.mid.re;
+      mult_b_r  <= DIFF_W'(late_data.re) - DIFF_W'(late_set.prev.re);
+      mid_im_r  <= late_set.mid.im;
+      diff_im_r <= DIFF_W'(late_data.im) - DIFF_W'(late_set.prev.im);
     end else if (err_r[0]) begin
       mult_a_r <= mid_im_r;
       mult_b_r <= diff_im_r;
@@ -217,7 +325,7 @@ module dh_ted
 
   always_ff @(posedge i_clk) begin
     if (err_r[1]) begin
-      order_shift_r <= order_power_shift(i_mode[chan_r[1][CH_W-1:0]].order);
+      order_shift_r <= order_power_shift(i_mode[chan_r[LATE+1][CH_W-1:0]].order);
     end
   end
 
@@ -243,8 +351,30 @@ module dh_ted
 
   always_ff @(posedge i_clk) begin
     if (err_r[2]) begin
-      gain_r <= track_r[2] ? i_tune[chan_r[2][CH_W-1:0]].timing_trk
-                           : i_tune[chan_r[2][CH_W-1:0]].timing_acq;
+      gain_r <= track_r[LATE+2] ? i_tune[chan_r[LATE+2][CH_W-1:0]].timing_trk
+                                : i_tune[chan_r[LATE+2][CH_W-1:0]].timing_acq;
+    end
+  end
+
+  // INTEGRATOR LIMIT
+  // The bound is a fraction of the channel's ratio, so one setting holds the
+  // same clock offset at every rate. The product is 24 x 8 bits.
+  localparam int BOUND_W = RATIO_W + LIMIT_W;
+
+  logic [RATIO_W-1:0] limit_ratio_r;
+  logic [LIMIT_W-1:0] limit_r;
+  logic [BOUND_W-1:0] bound_product;
+  logic signed [INTEG_SUM_W-1:0] bound_r;
+
+  assign bound_product = BOUND_W'(limit_ratio_r) * BOUND_W'(limit_r);
+
+  always_ff @(posedge i_clk) begin
+    if (err_r[2]) begin
+      limit_ratio_r <= i_mode[chan_r[LATE+2][CH_W-1:0]].ratio;
+      limit_r       <= i_tune[chan_r[LATE+2][CH_W-1:0]].timing_limit;
+    end
+    if (err_r[3]) begin
+      bound_r <= INTEG_SUM_W'(bound_product >> LIMIT_SHIFT);
     end
   end
 
@@ -281,40 +411,60 @@ module dh_ted
 
   // INTEGRATOR
   // The integrator is read two cycles before it is written, so the set select,
-  // the add and the saturation fall in different cycles. The last symbols of a
-  // slot reach these stages after the swap and use the retired set. With the
-  // loop open the integrator is held at zero.
+  // the add and the limit fall in different cycles. The last symbols of a slot
+  // reach these stages after the swap and use the retired set. With the loop
+  // open the integrator is held at zero.
+  //
+  // The limit replaces the saturation at 32 bits. Errors that find the
+  // integrator on the limit are counted until a good lock verdict clears the
+  // count. The count is not cleared inside the limit, because a loop slipping
+  // near the limit leaves it every slip cycle. At 2^REST_W the integrator is
+  // taken back to zero, which gives the NCO the programmed ratio again.
+  localparam int ERR_STAGE = BACK_STAGE - LATE - 2;  // err_r index of the write-back
+  localparam int CHAN_STAGE = BACK_STAGE - 2;  // chan_r index of the write-back
+
   logic read;
   logic read_retired;
   logic back;
   logic back_retired;
   logic signed [INTEG_W-1:0] integ_in_r;
+  logic [REST_W-1:0] rest_in_r;
   logic signed [INTEG_SUM_W-1:0] integ_sum_r;
   logic signed [INTEG_W-1:0] integ_new;
+  logic [REST_W-1:0] rest_new;
+  logic reload;
 
-  assign read = err_r[BACK_STAGE-4];
-  assign read_retired = read && (chan_r[BACK_STAGE-4] != work_chan);
-  assign back = err_r[BACK_STAGE-2];
-  assign back_retired = back && (chan_r[BACK_STAGE-2] != work_chan);
+  assign read = err_r[ERR_STAGE-2];
+  assign read_retired = read && (chan_r[CHAN_STAGE-2] != work_chan);
+  assign back = err_r[ERR_STAGE];
+  assign back_retired = back && (chan_r[CHAN_STAGE] != work_chan);
 
   always_ff @(posedge i_clk) begin
     if (read) begin
       integ_in_r <= read_retired ? retired.integ : work.integ;
+      rest_in_r  <= read_retired ? retired.rest : work.rest;
     end
-    if (err_r[BACK_STAGE-3]) begin
+    if (err_r[ERR_STAGE-1]) begin
       integ_sum_r <= INTEG_SUM_W'(integ_in_r) + INTEG_SUM_W'(step_r);
     end
   end
 
   always_comb begin
-    if (!enable_r[BACK_STAGE-2]) begin
+    integ_new = INTEG_W'(integ_sum_r);
+    rest_new  = '0;
+    reload    = 1'b0;
+    if (!enable_r[CHAN_STAGE]) begin
       integ_new = '0;
-    end else if (integ_sum_r > INTEG_SUM_W'(2 ** (INTEG_W - 1) - 1)) begin
-      integ_new = {1'b0, {(INTEG_W - 1) {1'b1}}};
-    end else if (integ_sum_r < -INTEG_SUM_W'(2 ** (INTEG_W - 1))) begin
-      integ_new = {1'b1, {(INTEG_W - 1) {1'b0}}};
+    end else if ((integ_sum_r >= bound_r) || (integ_sum_r <= -bound_r)) begin
+      if (rest_in_r == REST_W'(REST_MAX)) begin
+        integ_new = '0;
+        reload    = 1'b1;
+      end else begin
+        integ_new = (integ_sum_r >= bound_r) ? INTEG_W'(bound_r) : INTEG_W'(-bound_r);
+        rest_new  = rest_in_r + 1'b1;
+      end
     end else begin
-      integ_new = INTEG_W'(integ_sum_r);
+      rest_new = rest_in_r;
     end
   end
 
@@ -452,11 +602,15 @@ module dh_ted
   logic judge_full_r;
   logic [FIGURE_W-1:0] figure_sum_r;
   logic signed [FIGURE_W-1:0] figure_diff_r;
+  logic verdict_good;
   logic verdict_good_r;
   logic verdict_bad_r;
   logic [CH_W-1:0] verdict_chan_r;
 
   assign judge = front && tok1_r.hdr.first;
+  assign verdict_good = judge_full_r && ((COMPARE_W'(figure_diff_r) <<< LOCK_GOOD_SHIFT) > $signed(
+      COMPARE_W'(figure_sum_r)
+  ));
   assign judge_at = {judge_r, judge};
   assign keep_re = |(judge_at & JUDGE_READS);
   assign keep_raddr = judge ? {tok1_r.hdr.chan[CH_W-1:0], LOCK_SLOT_W'(0)} : {judge_chan_r, judge_slot_r};
@@ -488,9 +642,7 @@ module dh_ted
 
     if (judge_at[JUDGE_CYCLES-1]) begin
       verdict_chan_r <= judge_chan_r;
-      verdict_good_r <= judge_full_r && ((COMPARE_W'(figure_diff_r) <<< LOCK_GOOD_SHIFT) > $signed(
-          COMPARE_W'(figure_sum_r)
-      ));
+      verdict_good_r <= verdict_good;
       verdict_bad_r <= judge_full_r && ((COMPARE_W'(figure_diff_r) <<< LOCK_BAD_SHIFT) <= $signed(
           COMPARE_W'(figure_sum_r)
       ));
@@ -498,10 +650,33 @@ module dh_ted
   end
 
   // CONTEXT WRITES
+  // Front, late sample, write-back and lock sums each own their fields, so
+  // writes that meet in one cycle merge.
   always_comb begin
-    work_d = front ? history_d : work;
+    work_d = work;
+    if (sample) begin
+      work_d.line = line_d;
+    end
+    if (front) begin
+      work_d.hold = hold_d;
+    end
+    if (late && !late_retired) begin
+      work_d = with_history(
+        work_d,
+        late_data,
+        late_track,
+        history_prev,
+        history_mid,
+        history_have_prev,
+        history_have_mid
+      );
+    end
     if (back && !back_retired) begin
       work_d.integ = integ_new;
+      work_d.rest  = rest_new;
+    end
+    if (judge_at[JUDGE_CYCLES-1] && verdict_good) begin
+      work_d.rest = '0;
     end
     if (power_r) begin
       work_d.lock_count = lock_count_nxt;
@@ -510,10 +685,25 @@ module dh_ted
       work_d.lock_sum   = lock_sum_nxt;
       work_d.lock_diff  = lock_diff_nxt;
     end
-    work_we = front || (back && !back_retired) || power_r;
+    work_we = front || (late && !late_retired) || (back && !back_retired) || power_r ||
+        judge_at[JUDGE_CYCLES-1];
     retired_d = retired;
-    retired_d.integ = integ_new;
-    retired_we = back_retired;
+    if (late_retired) begin
+      retired_d = with_history(
+        retired_d,
+        late_data,
+        late_track,
+        history_prev,
+        history_mid,
+        history_have_prev,
+        history_have_mid
+      );
+    end
+    if (back_retired) begin
+      retired_d.integ = integ_new;
+      retired_d.rest  = rest_new;
+    end
+    retired_we = late_retired || back_retired;
   end
 
   // MAILBOX POST
@@ -526,9 +716,10 @@ module dh_ted
   end
 
   always_ff @(posedge i_clk) begin
-    o_tim_chan  <= chan_r[BACK_STAGE-2];
-    o_tim_epoch <= epoch_r[BACK_STAGE-2];
-    o_tim_integ <= TIM_W'(integ_new >>> (INTEG_W - TIM_W));
+    o_tim_chan   <= chan_r[CHAN_STAGE];
+    o_tim_epoch  <= epoch_r[CHAN_STAGE];
+    o_tim_integ  <= TIM_W'(integ_new >>> (INTEG_W - TIM_W));
+    o_tim_reload <= reload;
     if (prop_r > PROP_W'(2 ** (TIM_W - 1) - 1)) begin
       o_tim_prop <= {1'b0, {(TIM_W - 1) {1'b1}}};
     end else if (prop_r < -PROP_W'(2 ** (TIM_W - 1))) begin
@@ -542,7 +733,7 @@ module dh_ted
   // The slot's last beat posts its verdict at the integrator stage.
   logic post;
 
-  assign post = last_r[BACK_STAGE-2];
+  assign post = last_r[POST_STAGE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -553,10 +744,10 @@ module dh_ted
   end
 
   always_ff @(posedge i_clk) begin
-    o_lock.chan  <= chan_r[BACK_STAGE-2];
-    o_lock.epoch <= epoch_r[BACK_STAGE-2];
-    o_lock.good  <= enable_r[BACK_STAGE-2] && verdict_good_r;
-    o_lock.bad   <= !enable_r[BACK_STAGE-2] || verdict_bad_r;
+    o_lock.chan  <= chan_r[POST_STAGE];
+    o_lock.epoch <= epoch_r[POST_STAGE];
+    o_lock.good  <= enable_r[POST_STAGE] && verdict_good_r;
+    o_lock.bad   <= !enable_r[POST_STAGE] || verdict_bad_r;
   end
 
   // ASSERTIONS
@@ -567,8 +758,28 @@ module dh_ted
 
   a_read_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_retired |-> retired_open && (retired_chan == chan_r[BACK_STAGE-4]))
-  else $error("dh_ted: late read of channel %0d outside the drain window", chan_r[BACK_STAGE-4]);
+    read_retired |-> retired_open && (retired_chan == chan_r[CHAN_STAGE-2]))
+  else $error("dh_ted: late read of channel %0d outside the drain window", chan_r[CHAN_STAGE-2]);
+
+  a_late_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_retired |-> retired_open && (retired_chan == chan_r[LATE-1]))
+  else $error("dh_ted: late sample of channel %0d outside the drain window", chan_r[LATE-1]);
+
+  a_verdict_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    judge_at[JUDGE_CYCLES-1] |-> work_chan[CH_W-1:0] == judge_chan_r)
+  else $error("dh_ted: verdict of channel %0d outside its slot", judge_chan_r);
+
+  a_integ_within_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    back |-> (INTEG_SUM_W'(integ_new) <= bound_r) && (INTEG_SUM_W'(integ_new) >= -bound_r))
+  else $error("dh_ted: integrator of channel %0d beyond its limit", chan_r[CHAN_STAGE]);
+
+  a_reload_at_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    back && reload |-> integ_new == '0 && rest_in_r == REST_W'(REST_MAX))
+  else $error("dh_ted: integrator of channel %0d reloaded off its limit", chan_r[CHAN_STAGE]);
 
   a_errors_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_go |=> !err_go ##1 !err_go)
@@ -576,8 +787,8 @@ module dh_ted
 
   a_back_retired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    back_retired |-> retired_open && (retired_chan == chan_r[BACK_STAGE-2]))
-  else $error("dh_ted: late error of channel %0d outside the drain window", chan_r[BACK_STAGE-2]);
+    back_retired |-> retired_open && (retired_chan == chan_r[CHAN_STAGE]))
+  else $error("dh_ted: late error of channel %0d outside the drain window", chan_r[CHAN_STAGE]);
 
   a_front_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) front |-> (work_chan == tok1_r.hdr.chan))
@@ -589,20 +800,20 @@ module dh_ted
 
   a_verdict_before_post :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    post && enable_r[BACK_STAGE-2] |-> verdict_chan_r == chan_r[BACK_STAGE-2][CH_W-1:0])
-  else $error("dh_ted: lock post of channel %0d without its verdict", chan_r[BACK_STAGE-2]);
+    post && enable_r[POST_STAGE] |-> verdict_chan_r == chan_r[POST_STAGE][CH_W-1:0])
+  else $error("dh_ted: lock post of channel %0d without its verdict", chan_r[POST_STAGE]);
 
   a_keep_read_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) keep_re |-> !(power_r && keep_we))
   else $error("dh_ted: kept sub-window read and written in one cycle");
 
   a_no_error_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sample && held |-> !err_go)
-  else $error("dh_ted: timing error from a held sample of channel %0d", tok1_r.hdr.chan);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late && late_held |-> !err_go)
+  else $error("dh_ted: timing error from a held sample of channel %0d", chan_r[LATE-1]);
 
   a_held_no_history :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sample && held |=> !work.have_prev && !work.have_mid)
+    late && late_held && !late_retired |=> !work.have_prev && !work.have_mid)
   else $error("dh_ted: history of channel %0d kept across a held sample", work_chan);
 
   a_post_once_per_slot :

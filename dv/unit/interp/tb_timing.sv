@@ -8,7 +8,12 @@ module tb_timing;
   localparam real MER_LIMIT_DB = 25.0;  // unit check of the loop, QPSK at 0.15 roll-off
   localparam real INTEG_TOLERANCE = 0.1;  // of the clock offset
   localparam int LOCK_WINDOW = 2 ** dh_interp_pkg::LOCK_WINDOW_LOG2;
-  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int WATCHDOG_CYCLES = 5_000_000;
+  localparam int REST_ERRORS = 2 ** dh_interp_pkg::REST_W - 1;  // posts on the limit before a reload
+  localparam int SLOT_ERRORS = 8;  // errors a slot can post before its lock post
+  localparam int LIMIT_SAMPLES = 48000;  // per channel in the limit case
+  localparam logic [7:0] LIMIT_LOW = 8'd33;  // 2,014 ppm, below channel 0's offset
+  localparam int PRE_TAPS = dh_interp_pkg::PRE_HISTORY + 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -55,6 +60,24 @@ module tb_timing;
 
   // The detector reads the interpolator output directly, since the stimulus
   // already has the raised-cosine pulses that the matched filter would give.
+  // Its pre-filter takes the same samples one beat earlier, as the derotator
+  // output leads the matched filter's.
+  logic [BEAT_CYCLES-1:0] ted_valid_r;
+  tok_t ted_tok_r[BEAT_CYCLES];
+  logic tim_reload;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ted_valid_r <= '0;
+    end else begin
+      ted_valid_r <= {ted_valid_r[BEAT_CYCLES-2:0], interp_valid};
+    end
+    ted_tok_r[0] <= interp_tok;
+    for (int s = 1; s < BEAT_CYCLES; s++) begin
+      ted_tok_r[s] <= ted_tok_r[s-1];
+    end
+  end
+
   dh_ted #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_ted (
@@ -62,13 +85,16 @@ module tb_timing;
       .i_rst_n     (rst_n),
       .i_restart   (restart),
       .i_loopctl   (loopctl),
-      .i_tok_valid (interp_valid),
-      .i_tok       (interp_tok),
+      .i_tok_valid (ted_valid_r[BEAT_CYCLES-1]),
+      .i_tok       (ted_tok_r[BEAT_CYCLES-1]),
+      .i_acq_valid (interp_valid),
+      .i_acq_tok   (interp_tok),
       .o_tim_valid (tim_valid),
       .o_tim_chan  (tim_chan),
       .o_tim_epoch (tim_epoch),
       .o_tim_prop  (tim_prop),
       .o_tim_integ (tim_integ),
+      .o_tim_reload(tim_reload),
       .i_tune      (tune),
       .i_mode      (mode),
       .o_lock_valid(lock_valid),
@@ -106,6 +132,86 @@ module tb_timing;
   int end_good[NUM_CHANNELS];
   logic restarted = 1'b0;
   int errors = 0;
+
+  // INTEGRATOR LIMIT
+  // Posts with the integrator on its bound since the channel's last good lock
+  // post, and reloads, per channel. The bound is the ratio times BOUND / 2^6
+  // in 2^-32, and the mailbox carries the integrator / 2^8 rounded down. The
+  // detector clears its own count when it judges a slot good, before that
+  // slot's errors, so the count here may lag it by one slot's errors.
+  int on_bound[NUM_CHANNELS];
+  int reloads[NUM_CHANNELS];
+
+  always @(posedge clk) begin
+    if (rst_n && tim_valid) begin
+      automatic int c = int'(tim_chan);
+      automatic longint bound = (longint'(ratio_word[c]) * longint'(tune[c].timing_limit)) >>> 6;
+      automatic longint high = bound >>> 8;
+      automatic longint low = -((bound + 255) >>> 8);
+      automatic longint integ = longint'(tim_integ);
+      if (integ > high || integ < low) begin
+        $error("tb_timing: channel %0d integrator %0d beyond its bound %0d", c, integ, high);
+        errors++;
+      end
+      if (tim_reload) begin
+        reloads[c]++;
+        if (integ != 0 || on_bound[c] > REST_ERRORS || on_bound[c] < REST_ERRORS - SLOT_ERRORS) begin
+          $error("tb_timing: channel %0d reload to %0d after %0d posts on the bound", c, integ,
+                 on_bound[c]);
+          errors++;
+        end
+        on_bound[c] = 0;
+      end else if (integ == high || integ == low) begin
+        on_bound[c]++;
+      end
+    end
+    if (rst_n && lock_valid && lock.good) on_bound[int'(lock.chan)] = 0;
+  end
+
+  // PRE-FILTER
+  // Channel 0 is never restarted, so every filtered sample of its acquisition
+  // gear is the tap sum over its last nine samples, rounded half up.
+  int pre_taps[PRE_TAPS] = '{-1, 1, -2, 2, 16, 2, -2, 1, -1};
+  int pre_line_re[PRE_TAPS];
+  int pre_line_im[PRE_TAPS];
+  int pre_expect_re[$];
+  int pre_expect_im[$];
+  int pre_checked;
+
+  function automatic int pre_round(int sum);
+    return (sum + 16) >>> 5;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && interp_valid && interp_tok.data_valid && interp_tok.hdr.chan == '0) begin
+      automatic int sum_re = 0;
+      automatic int sum_im = 0;
+      for (int k = PRE_TAPS - 1; k > 0; k--) begin
+        pre_line_re[k] = pre_line_re[k-1];
+        pre_line_im[k] = pre_line_im[k-1];
+      end
+      pre_line_re[0] = int'(interp_tok.data.re);
+      pre_line_im[0] = int'(interp_tok.data.im);
+      for (int k = 0; k < PRE_TAPS; k++) begin
+        sum_re += pre_taps[k] * pre_line_re[k];
+        sum_im += pre_taps[k] * pre_line_im[k];
+      end
+      pre_expect_re.push_back(pre_round(sum_re));
+      pre_expect_im.push_back(pre_round(sum_im));
+    end
+    if (rst_n && u_ted.late && u_ted.chan_r[dh_interp_pkg::PRE_LATENCY-1] == '0) begin
+      automatic int want_re = pre_expect_re.pop_front();
+      automatic int want_im = pre_expect_im.pop_front();
+      if (!u_ted.late_track) begin
+        pre_checked++;
+        if (int'(u_ted.filtered.re) != want_re || int'(u_ted.filtered.im) != want_im) begin
+          $error("tb_timing: pre-filter gave (%0d, %0d) for (%0d, %0d)", u_ted.filtered.re,
+                 u_ted.filtered.im, want_re, want_im);
+          errors++;
+        end
+      end
+    end
+  end
 
   initial begin
     #(2 * WATCHDOG_CYCLES);
@@ -291,14 +397,17 @@ module tb_timing;
     end
   endtask
 
-  // SEQUENCE
-  initial begin
-    string path;
-    if (!$value$plusargs("loop=%s", path)) $fatal(1, "tb_timing: +loop=FILE missing");
-    read_stimulus(path);
+  task automatic start_state();
     tok_valid = 1'b0;
     tok = '0;
     restart = '0;
+    restarted = 1'b0;
+    pre_expect_re.delete();
+    pre_expect_im.delete();
+    for (int k = 0; k < PRE_TAPS; k++) begin
+      pre_line_re[k] = 0;
+      pre_line_im[k] = 0;
+    end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       mode[c] = '0;
       mode[c].order = QAM256;
@@ -308,6 +417,7 @@ module tb_timing;
       tune[c] = '0;
       tune[c].timing_acq = dh_interp_pkg::TIMING_GAIN_ACQ_RESET;
       tune[c].timing_trk = dh_interp_pkg::TIMING_GAIN_TRK_RESET;
+      tune[c].timing_limit = dh_interp_pkg::TIMING_LIMIT_RESET;
       lock_syms[c] = 0;
       first_verdict[c] = -1;
       noise_good[c] = 0;
@@ -317,12 +427,49 @@ module tb_timing;
       sent[c] = 0;
       num_syms[c] = 0;
       clamps[c] = 0;
+      on_bound[c] = 0;
+      reloads[c] = 0;
     end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    string path;
+    if (!$value$plusargs("loop=%s", path)) $fatal(1, "tb_timing: +loop=FILE missing");
+    read_stimulus(path);
+    pre_checked = 0;
+    start_state();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     drive();
     for (int c = 0; c < NUM_CHANNELS; c++) check_channel(c);
     for (int c = 0; c < NUM_CHANNELS; c++) check_lock(c);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      $display("tb_timing: ch%0d %0d reloads at the reset limit", c, reloads[c]);
+    end
+    if (pre_checked == 0) begin
+      $error("tb_timing: no pre-filter output checked");
+      errors++;
+    end
+    $display("tb_timing: %0d pre-filter outputs of channel 0 as the tap sum", pre_checked);
+
+    // Channel 0 needs more than a limit below its offset allows, so its
+    // integrator rests on the bound and is reloaded again and again.
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    start_state();
+    tune[0].timing_limit = LIMIT_LOW;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      num_samples[c]  = LIMIT_SAMPLES;
+      track_sample[c] = LIMIT_SAMPLES;
+    end
+    rst_n <= 1'b1;
+    drive();
+    $display("tb_timing: limit case, ch0 %0d reloads, ch1 %0d", reloads[0], reloads[1]);
+    if (reloads[0] == 0) begin
+      $error("tb_timing: channel 0 never reloaded below its offset");
+      errors++;
+    end
     if (errors != 0) $fatal(1, "tb_timing: FAILED with %0d errors", errors);
     $display("tb_timing: PASSED");
     $finish;
