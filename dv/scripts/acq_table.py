@@ -32,14 +32,15 @@ def main():
         print(f"no acquisition rows in {build}/*/run.log")
         sys.exit(1)
     header = ("run", "seed", "ch", "QAM", "MBd", "ppm", "carrier", "front end", "last try", "first packet",
-              "restarts", "MER dB")
-    print("{:15s} {:>4s} {:>2s} {:>4s} {:>5s} {:>6s} {:>7s} {:>9s} {:>8s} {:>12s} {:>8s} {:>6s}".format(*header))
+              "restarts", "reloads", "MER dB")
+    print("{:15s} {:>4s} {:>2s} {:>4s} {:>5s} {:>6s} {:>7s} {:>9s} {:>8s} {:>12s} {:>8s} {:>7s} {:>6s}".format(
+        *header))
     for r in table:
         missed = number(r["first_packet"]) < 0 or number(r["first_packet"]) > LOCK_SYMBOLS
-        print("{:15s} {:>4s} {:>2s} {:>4s} {:>5s} {:>6s} {:>7s} {:>9.0f} {:>8.0f} {:>12.0f} {:>8s} {:>6s}{}".format(
+        print("{:15s} {:>4s} {:>2s} {:>4s} {:>5s} {:>6s} {:>7s} {:>9.0f} {:>8.0f} {:>12.0f} {:>8s} {:>7s} {:>6s}{}".format(
             r["run"], r["seed"], r["chan"], r["order"], r["baud"], r["ppm"], r["carrier"], number(r["front_end"]),
-            number(r["front_end_last"]), number(r["first_packet"]), r["restarts"], r["mer"],
-            "  MISSED" if missed else ""))
+            number(r["front_end_last"]), number(r["first_packet"]), r["restarts"], r.get("timing_reloads", "-"),
+            r["mer"], "  MISSED" if missed else ""))
     print()
     runs = sorted({r["run"] for r in table})
     for run in runs:
@@ -54,6 +55,7 @@ def main():
         over = [r for r in group if number(r["front_end"]) < 0 or number(r["front_end"]) > FRONT_END_BUDGET]
         line += f", {len(over)} without LOCK.EQ_DD within {FRONT_END_BUDGET} symbols"
         line += ", {} restarted".format(sum(1 for r in group if int(r["restarts"]) > 0))
+        line += ", {} timing reloads".format(sum(int(r.get("timing_reloads", 0)) for r in group))
         print(line)
 
 

@@ -1,7 +1,7 @@
 # Top-level runs of dh_tb_sw_acq.c
-ACQ_SEEDS      := 2 3 4
+ACQ_SEEDS      := 2 3 4 5 6 7 8
 ACQ_CLOSED     := $(ACQ_SEEDS:%=test-tb-closed-%) test-tb-closed-mirror $(ACQ_SEEDS:%=test-tb-closed-mirror-%)
-ACQ_PULLIN     := test-tb-pullin test-tb-pullin-2 test-tb-pullin-odd test-tb-pullin-odd-2
+ACQ_PULLIN     := test-tb-pullin test-tb-pullin-2 test-tb-pullin-3 test-tb-pullin-4 test-tb-pullin-odd test-tb-pullin-odd-2
 ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011
 ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) $(ACQ_LOCKDET) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip \
                   test-tb-acq-limit
@@ -16,7 +16,7 @@ TOP_TESTS += $(ACQ_TESTS)
 # when a channel's lock time has run out. A test name ending in @N runs seed
 # N, with its own data, start phases and channel start times.
 
-# The target conditions at seeds 2 to 4 (seed 1 is test-tb-closed), and
+# The target conditions at seeds 2 to 8 (seed 1 is test-tb-closed), and
 # mirrored: -4,000 ppm and a carrier offset of -10%
 $(ACQ_SEEDS:%=test-tb-closed-%): test-tb-closed-%: $(TB_SRRC_SET)
 	@$(call tb_run,closed_$*,$*51,+test=closed_loop@$* +trace_back +cycles=3000000 $(TB_TRACE_ARGS))
@@ -34,6 +34,12 @@ test-tb-pullin: $(TB_SRRC_SET)
 
 test-tb-pullin-2: $(TB_SRRC_SET)
 	@$(call tb_run,pullin_2,207,+test=acq_pullin@2 +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
+
+test-tb-pullin-3: $(TB_SRRC_SET)
+	@$(call tb_run,pullin_3,307,+test=acq_pullin@3 +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
+
+test-tb-pullin-4: $(TB_SRRC_SET)
+	@$(call tb_run,pullin_4,407,+test=acq_pullin@4 +trace_back +cycles=12000000 $(TB_TRACE_ARGS))
 
 test-tb-pullin-odd: $(TB_SRRC_SET)
 	@$(call tb_run,pullin_odd,108,+test=acq_pullin_odd +trace_back +cycles=12000000 $(TB_TRACE_ARGS))

@@ -730,13 +730,15 @@ static void acq_print_row(int chan) {
   int eq = acq_first_lock(chan, DH_LOCK_EQ_DD_MASK);
   int from = r->from_cycle > a->enabled ? r->from_cycle : a->enabled;
   int last = acq_probe[chan].restart_cycle > a->enabled ? (int)acq_probe[chan].restart_cycle : a->enabled;
+  unsigned reloads = DH_FIELD_GET(reg_read(DH_CH_TIMING_RELOADS(chan)), DH_TIMING_RELOADS_COUNT);
   printf("ACQ-ROW run=%s seed=%d chan=%d order=%d baud=%.2f ppm=%+.0f carrier=%+.0f%% rolloff=%.2f "
-         "front_end=%.0f front_end_last=%.0f first_packet=%.0f restarts=%d mer=%.1f mer_reg=%.1f "
+         "front_end=%.0f front_end_last=%.0f first_packet=%.0f restarts=%d timing_reloads=%u mer=%.1f mer_reg=%.1f "
          "timing_rises=%d timing_false=%d timing_early=%d carrier_rises=%d carrier_refell=%d eq_rises=%d "
          "eq_refell=%d unlocked=%.0f slipping=%.0f slipping_rises=%d locked=%.0f locked_slip=%.1f falls=%d/%d/%d\n",
          acq_run_name, acq_run_seed, chan, 16 << p->order, p->baud * 1e-6, p->clock_ppm, 100 * p->carrier_fraction,
          p->loaded ? srrc_rolloff : 0.15, eq >= 0 ? acq_symbols(chan, from, eq) : -1,
          eq >= 0 ? acq_symbols(chan, last, eq) : -1, r->locked ? r->lock_symbols : -1, acq_probe[chan].restarts - 1,
+         reloads,
          r->measured ? r->mer_db : -1, r->measured ? r->mer_reg_db : -1, a->rises[0], a->false_rises[0],
          a->unknown_rises[0], a->rises[1], a->false_rises[1], a->rises[2], a->false_rises[2], a->unlocked_symbols,
          a->slipping_symbols, a->slipping_rises, a->locked_symbols, a->locked_slip, a->locked_falls[0], a->locked_falls[1], a->locked_falls[2]);
