@@ -1024,6 +1024,8 @@ static void test_acq_los(long cycles, double noise_db) {
       pulses = acq_probe[chan].restarts;
       continue;
     }
+    /* the last poll of the loop can land after the signal is back */
+    if (tb_cycle() >= back_cycle) break;
     acq_chan_t *a = &acq_chan[chan];
     if (first_restart < 0 && acq_probe[chan].restarts > pulses) {
       first_restart = (int)acq_probe[chan].restart_cycle;
