@@ -11,8 +11,9 @@ module tb_timing;
   localparam int WATCHDOG_CYCLES = 5_000_000;
   localparam int REST_ERRORS = 2 ** dh_interp_pkg::REST_W - 1;  // posts on the limit before a reload
   localparam int SLOT_ERRORS = 8;  // errors a slot can post before its lock post
-  localparam int LIMIT_SAMPLES = 48000;  // per channel in the limit case
-  localparam logic [7:0] LIMIT_LOW = 8'd33;  // 2,014 ppm, below channel 0's offset
+  localparam int LIMIT_SAMPLES = 44000;  // per channel in the limit case
+  localparam int LIMIT_RELEASE = 20000;  // channel 0's sample that restores the reset bound
+  localparam logic [7:0] LIMIT_LOW = 8'd8;  // 488 ppm, far below channel 0's offset
   localparam int PRE_TAPS = dh_interp_pkg::PRE_HISTORY + 1;
 
   logic clk = 1'b0;
@@ -141,6 +142,7 @@ module tb_timing;
   // slot's errors, so the count here may lag it by one slot's errors.
   int on_bound[NUM_CHANNELS];
   int reloads[NUM_CHANNELS];
+  int release_sample;  // channel 0's bound returns to the reset value here
 
   always @(posedge clk) begin
     if (rst_n && tim_valid) begin
@@ -166,6 +168,99 @@ module tb_timing;
       end
     end
     if (rst_n && lock_valid && lock.good) on_bound[int'(lock.chan)] = 0;
+  end
+
+  // LOCK DETECTOR MODEL
+  // Channel 0's posts in both passes against a model of the sub-window
+  // sums. The judge reads kept sub-window 0 before the slot's first sample
+  // is summed, sub-windows 1 and 2 after it, and sub-window 3 after the
+  // second sample, as the detector's register file is read and written.
+  localparam int LOCK_SUBS = dh_interp_pkg::LOCK_SUBS;
+  localparam int LOCK_SUB = 2 ** dh_interp_pkg::LOCK_SUB_LOG2;
+
+  logic lock_model_on;
+  longint lock_sum;
+  longint lock_diff;
+  int lock_count;
+  int lock_kept;
+  int lock_slot;
+  longint kept_sum[LOCK_SUBS];
+  longint kept_diff[LOCK_SUBS];
+  longint judged_sum;
+  longint judged_diff;
+  logic judged_full;
+  int lock_beat;
+  logic expect_good[$];
+  logic expect_bad[$];
+  int lock_checked;
+
+  function automatic longint lock_cut(logic signed [SAMPLE_W-1:0] value);
+    automatic int scaled = int'(value) >>> 7;
+    if (scaled > 127) return 127;
+    if (scaled < -127) return -127;
+    return longint'(scaled);
+  endfunction
+
+  task automatic lock_model_sample(tok_t t);
+    automatic longint power;
+    automatic longint sum_add;
+    automatic longint diff_add;
+    if (!t.data_valid) return;
+    power = lock_cut(t.data.re) ** 2 + lock_cut(t.data.im) ** 2;
+    sum_add = lock_sum + power;
+    diff_add = t.strobe ? lock_diff + power : lock_diff - power;
+    if (t.strobe && lock_count == LOCK_SUB - 1) begin
+      kept_sum[lock_slot] = sum_add >>> 10;
+      kept_diff[lock_slot] = diff_add >>> 10;
+      lock_slot = (lock_slot + 1) % LOCK_SUBS;
+      if (lock_kept < LOCK_SUBS) lock_kept++;
+      lock_count = 0;
+      lock_sum   = 0;
+      lock_diff  = 0;
+    end else begin
+      if (t.strobe) lock_count++;
+      lock_sum  = sum_add;
+      lock_diff = diff_add;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && lock_model_on && ted_valid_r[BEAT_CYCLES-1] &&
+        ted_tok_r[BEAT_CYCLES-1].hdr.chan == '0) begin
+      automatic tok_t t = ted_tok_r[BEAT_CYCLES-1];
+      lock_beat = t.hdr.first ? 0 : lock_beat + 1;
+      if (lock_beat == 0) begin
+        judged_full = (lock_kept == LOCK_SUBS);
+        judged_sum  = kept_sum[0];
+        judged_diff = kept_diff[0];
+        lock_model_sample(t);
+        judged_sum += kept_sum[1] + kept_sum[2];
+        judged_diff += kept_diff[1] + kept_diff[2];
+      end else if (lock_beat == 1) begin
+        lock_model_sample(t);
+        judged_sum += kept_sum[3];
+        judged_diff += kept_diff[3];
+        expect_good.push_back(judged_full && judged_diff * 64 > judged_sum);
+        expect_bad.push_back(judged_full && judged_diff * 256 <= judged_sum);
+      end else begin
+        lock_model_sample(t);
+      end
+    end
+    if (rst_n && lock_model_on && lock_valid && lock.chan == '0) begin
+      if (expect_good.size() == 0) begin
+        $error("tb_timing: channel 0 lock post without a judged slot");
+        errors++;
+      end else begin
+        automatic logic want_good = expect_good.pop_front();
+        automatic logic want_bad = expect_bad.pop_front();
+        lock_checked++;
+        if (lock.good != want_good || lock.bad != want_bad) begin
+          $error("tb_timing: channel 0 lock post %0d good %0b bad %0b, model good %0b bad %0b",
+                 lock_checked, lock.good, lock.bad, want_good, want_bad);
+          errors++;
+        end
+      end
+    end
   end
 
   // PRE-FILTER
@@ -278,6 +373,9 @@ module tb_timing;
     while (done < NUM_CHANNELS) begin
       int c = slots % NUM_CHANNELS;
       if (sent[c] >= track_sample[c]) loopctl[c].timing_track = 1'b1;
+      if (c == 0 && sent[c] >= release_sample) begin
+        tune[c].timing_limit = dh_interp_pkg::TIMING_LIMIT_RESET;
+      end
       // channel 1 restarts where its signal starts, with its slot's first token
       pulse = (c == 1) && !restarted && (sent[c] >= noise_samples[c]);
       restarted |= pulse;
@@ -402,6 +500,19 @@ module tb_timing;
     tok = '0;
     restart = '0;
     restarted = 1'b0;
+    lock_model_on = 1'b1;
+    lock_sum = 0;
+    lock_diff = 0;
+    lock_count = 0;
+    lock_kept = 0;
+    lock_slot = 0;
+    lock_beat = 0;
+    expect_good.delete();
+    expect_bad.delete();
+    for (int k = 0; k < LOCK_SUBS; k++) begin
+      kept_sum[k]  = 0;
+      kept_diff[k] = 0;
+    end
     pre_expect_re.delete();
     pre_expect_im.delete();
     for (int k = 0; k < PRE_TAPS; k++) begin
@@ -438,6 +549,8 @@ module tb_timing;
     if (!$value$plusargs("loop=%s", path)) $fatal(1, "tb_timing: +loop=FILE missing");
     read_stimulus(path);
     pre_checked = 0;
+    lock_checked = 0;
+    release_sample = MAX_SAMPLES;
     start_state();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -452,13 +565,23 @@ module tb_timing;
       errors++;
     end
     $display("tb_timing: %0d pre-filter outputs of channel 0 as the tap sum", pre_checked);
+    $display("tb_timing: %0d lock posts of channel 0 as the model", lock_checked);
+    if (lock_checked == 0 || expect_good.size() > 1) begin
+      $error("tb_timing: %0d lock posts of channel 0 checked, %0d judged slots left", lock_checked,
+             expect_good.size());
+      errors++;
+    end
+    lock_checked = 0;
 
     // Channel 0 needs more than a limit below its offset allows, so its
-    // integrator rests on the bound and is reloaded again and again.
+    // integrator rests on the bound and is reloaded again and again. The
+    // reset bound then returns, the loop locks, and the lock posts move from
+    // bad to good as locked sub-windows replace the slipping ones.
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
     start_state();
     tune[0].timing_limit = LIMIT_LOW;
+    release_sample = LIMIT_RELEASE;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       num_samples[c]  = LIMIT_SAMPLES;
       track_sample[c] = LIMIT_SAMPLES;
@@ -466,6 +589,12 @@ module tb_timing;
     rst_n <= 1'b1;
     drive();
     $display("tb_timing: limit case, ch0 %0d reloads, ch1 %0d", reloads[0], reloads[1]);
+    $display("tb_timing: limit case, %0d lock posts of channel 0 as the model, %0d good at the end",
+             lock_checked, end_good[0]);
+    if (lock_checked == 0 || end_good[0] == 0) begin
+      $error("tb_timing: no lock post of channel 0 checked in the limit case");
+      errors++;
+    end
     if (reloads[0] == 0) begin
       $error("tb_timing: channel 0 never reloaded below its offset");
       errors++;
