@@ -618,18 +618,18 @@ symbols after the slip must be at least 38 dB.
      - Checks
      - Length
      - Wall time
-   * - ``test-tb-closed``, ``-2``, ``-3``, ``-4``
+   * - ``test-tb-closed``, ``-2`` to ``-8``
      - All eight channels at 256-QAM, 6.92 MBaud, roll-off 0.15,
        transmitter clock +4,000 ppm and carrier offset +10% of the symbol
-       rate, seeds 1 to 4. Every channel as above.
+       rate, seeds 1 to 8. Every channel as above.
      - at most 3,150,000 cycles (56,900 symbols per channel)
      - 25 to 45 s each
-   * - ``test-tb-closed-mirror``, ``-2``, ``-3``, ``-4``
+   * - ``test-tb-closed-mirror``, ``-2`` to ``-8``
      - The same at -4,000 ppm and -10%
      - at most 3,150,000 cycles
      - 25 to 45 s each
-   * - ``test-tb-pullin``, ``test-tb-pullin-2``
-     - Seeds 1 and 2. Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at
+   * - ``test-tb-pullin``, ``-2``, ``-3``, ``-4``
+     - Seeds 1 to 4. Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at
        +4,000 ppm and +12%, 256-QAM at -4,000 ppm and -12%, 64-QAM at
        -4,000 ppm and +12%, 16-QAM at +4,000 ppm and -12%. Channels 4 to 6
        at 1.74 MBaud (D = 2): 256-QAM at +4,000 ppm and -12%, 64-QAM at
@@ -751,7 +751,12 @@ acq-table`` collected the rows.
    * - Target
      - Result
      - Figures
-   * - ``test-tb-closed``, ``-2`` to ``-4``
+   * - ``test-tb-closed``, ``-2`` to ``-8``, with the timing pre-filter
+     - pass
+     - 64 of 64 locked without a restart, front end at most 9,905 symbols,
+       first packet at most 20,452, MER at least 43.0 dB (``make
+       acq-table``).
+   * - ``test-tb-closed``, ``-2`` to ``-4``, before the pre-filter
      - pass
      - 32 of 32 acquisitions locked. First packet after 10,653 to 33,499
        symbols, front end 5,758 to 25,275, MER 43.5 to 44.1 dB. Two
@@ -759,12 +764,20 @@ acq-table`` collected the rows.
        with its timing loop holding a rate about 20 symbols per 2,048 off,
        and seed 3 channel 4, whose loop pulled in only at about 15,000
        symbols.
-   * - ``test-tb-closed-mirror``, ``-2`` to ``-4``
+   * - ``test-tb-closed-mirror``, ``-2`` to ``-8``, with the pre-filter
+     - pass
+     - 64 of 64 locked without a restart, front end at most 10,104
+       symbols, first packet at most 20,450, MER at least 43.5 dB.
+   * - ``test-tb-closed-mirror``, ``-2`` to ``-4``, before the pre-filter
      - pass
      - 32 of 32 locked. First packet after 10,658 to 33,508 symbols, front
        end 5,755 to 25,136, MER 42.5 to 44.3 dB, one restart at the FREQ
        limit (seed 2 channel 2, a late pull-in).
-   * - ``test-tb-pullin``, ``-2``
+   * - ``test-tb-pullin``, ``-2`` to ``-4``, with the pre-filter
+     - pass
+     - 32 of 32 locked without a restart, front end at most 8,854 symbols,
+       first packet at most 21,244, MER at least 42.6 dB.
+   * - ``test-tb-pullin``, ``-2``, before the pre-filter
      - pass
      - 16 of 16 locked without a restart. First packet after 9,820 to
        24,509 symbols, front end 4,994 to 14,420, MER 43.3 to 44.2 dB.

@@ -18,9 +18,12 @@ the oldest accumulator leaves as one interpolant and the others shift down. An i
 sample therefore yields at most one interpolant. A sample without a wrap
 yields none (a skip). A stuff cannot occur.
 
-The timing detector (``dh_ted``) computes a Gardner error once per symbol
-from the matched-filter output, runs a PI loop filter and posts its terms to
-a timing mailbox inside ``dh_interp``. It also runs the timing lock detector
+The timing detector (``dh_ted``) computes a Gardner error once per symbol,
+runs a PI loop filter and posts its terms to a timing mailbox inside
+``dh_interp``. In tracking it takes the matched-filter output. During
+acquisition it takes the derotator output through a fixed wide low-pass
+(``dh_ted_prefilter``), so the timing loop closes from the channel's start
+beside the carrier frequency loop. It also runs the timing lock detector
 that the acquisition sequencer reads.
 
 Prototype
@@ -179,6 +182,7 @@ Formats
 Signal              Format            Meaning
 =================== ================= ==============================================
 ``i_tok.data``      signed 16, Q0.15  AGC output, I and Q
+``i_acq_tok.data``  signed 16, Q0.15  derotator output at the detector (``dh_ted``)
 ``o_tok.data``      signed 16, Q0.15  interpolant, unity gain in band, saturated
 ``o_tok.strobe``    1 bit             on-time sample, with ``data_valid`` only
 ``mode.ratio``      unsigned Q0.24    output intervals per input sample
@@ -217,15 +221,16 @@ Every post carries the channel and epoch of the on-time token its error was
 computed from (``o_tim_chan``, ``o_tim_epoch``). At the top level a post
 passes to ``i_tim_valid`` only when its epoch equals the channel's current
 epoch and the channel's restart is not asserted in that cycle. The errors of
-symbols that entered before a restart can leave the detector up to 8 cycles
+symbols that entered before a restart can leave the detector up to 12 cycles
 later, and they are dropped there, so the restarted channel starts with I, R
 and the count at zero.
 
 Timing detector and loop filter
 -------------------------------
 
-``dh_ted`` keeps the last on-time sample y and the midpoint after it. At each
-on-time sample y(k) that has both, it computes
+``dh_ted`` keeps the last on-time sample y and the midpoint after it, from
+the source of the gear (see the pre-filter below). At each on-time sample
+y(k) that has both, it computes
 
     e = Re{conj(mid) x (y(k) - y(k-1))}
 
@@ -253,7 +258,7 @@ reach. The reset values are:
 ======== ==================== ========================= =============================
 Gear     Register value       Kp (output intervals)     Ki (output intervals/sample)
 ======== ==================== ========================= =============================
-acquire  ``0x0A04_0304``      4 x 2^-3                  4 x 2^-10
+acquire  ``0x0904_0204``      4 x 2^-2                  4 x 2^-9
 track    ``0x0D04_0504``      4 x 2^-5                  4 x 2^-13
 ======== ==================== ========================= =============================
 
@@ -282,6 +287,26 @@ the third on three, and not within the sequencer's FREQ limit on one. With
 the doubled pair seven channels had it at the end of their first or second
 window, and in ``make test-tb-closed-mirror`` all eight did.
 
+With the pre-filter the pair was doubled again, from 4 x 2^-3 and 4 x
+2^-10. At the older pair one of 112 acquisitions of ``test-tb-closed`` and
+its mirror (seed 7, channel 5) had no timing lock by the FREQ limit. A probe
+of its mailbox posts in a scratch copy showed the integrator going the wrong
+way in its first 500 errors, to about -2,000 ppm against +4,000, and
+pulling in only after 14,000 symbols, while the other channels of the run
+pulled in after 700 to 4,000 errors. The pull-in time of the PI loop grows
+with the square of the rate difference over the cube of its natural
+frequency, so a noise excursion to the wrong side lengthens it sharply. In
+the floating-point model, with the gains scaled to the block's (a detector
+input power of 0.045, taken from the spread of the posted errors), the
+older pair pulled 4,000 ppm in after 500 to 3,500 symbols at 256-QAM,
+roll-off 0.15 and 10% (24 seeds), and missed 5,000 symbols in 3 of 12 seeds
+at 64-QAM, roll-off 0.11 and 12%. Doubling both gains gave 150 to 580 and
+210 to 2,310 symbols, also with 10 symbols of loop delay. Four times the
+gains gave 80 to 420 symbols, but in ``tb_timing``, whose detector input is
+four times stronger, the loop then followed the noise of channel 1 so
+closely that its lock posts over the noise were neither good nor bad, so we
+took the doubled pair.
+
 The tracking pair was raised from 4 x 2^-6 and 4 x 2^-15 to twice the
 bandwidth at the same damping. With the fourth-power phase error of the
 carrier loop (derotator note) the older pair passed ``make test-tb-closed``
@@ -289,6 +314,114 @@ on seven channels and its mirror on eight, and the raised pair on eight
 and eight. A channel that enters the sequencer's PHASE state at the first
 window of the lock detector can still be pulling in its clock offset, and
 the tracking gear must finish that pull-in.
+
+Acquisition pre-filter
+----------------------
+
+Behind the matched filter the detector sees the carrier offset that the
+frequency loop has not removed yet. The SRRC then cuts one band edge, and
+the timing information of a Gardner detector lies in the two excess bands
+around plus and minus Rs/2, so its S-curve flattens. We computed the slope
+of the mean error at the symbol centre, per symbol of timing offset, for a
+matched filter of unity DC gain and symbols of unit power, in a
+floating-point model outside the project:
+
+============ ========== ============= =============
+Roll-off     No offset  Offset 10% Rs Offset 12% Rs
+============ ========== ============= =============
+0.11         0.315      0.000         -0.001
+0.15         0.435      0.047         0.012
+0.25         0.727      0.353         0.252
+0.4          1.146      0.861         0.760
+============ ========== ============= =============
+
+The mean error stays zero at the centre, but at roll-off 0.15 and 12% the
+slope is 3% of its value without offset, so the detector's noise moves the
+integrator almost freely. In the same model a loop on the matched-filter
+output at roll-off 0.15, 12%, +4,000 ppm and 30 dB SNR kept its integrator
+within 310 ppm of zero for 8,000 symbols at each of four seeds, while the
+same loop on the pre-filtered derotator output reached the offset within
+10% after 6,600 to 7,500 symbols at three seeds and stood at 1,400 ppm at
+the end at the fourth. The model's loop gains are its own (Kp 2^-6 and Ki
+2^-14 per unit error), so its times are no figure of the block. We take
+this flat S-curve to be the cause of the wrong-rate settling that restarted
+channels at the FREQ limit. The integrator limit below bounds the wander.
+
+During acquisition (``loopctl.timing_track`` clear) the detector therefore
+takes the derotator output through a fixed 9-tap low-pass at T/2 with the
+taps (-1, 1, -2, 2, 16, 2, -2, 1, -1) / 32, each a single power of two. Up
+to 0.82 Rs, the widest roll-off plus the carrier range, its gain stays
+within -2.2 and +1.7 dB of its DC gain, and it is 12 dB down at Rs. With it
+the model's slope changes by at most 0.5% from no offset to 12% at roll-off
+0.11, 2.5% at 0.25 and 6.4% at 0.4. The group delay is four T/2 samples, an even number,
+so an on-time sample stays on time behind the filter.
+
+The taps sum to one half. Without offset the slope behind a unity-gain
+pre-filter is 3.3 times that of the matched filter at every roll-off of the
+table, and the detector gain follows the square of the amplitude, so the
+acquisition gear works at 0.82 times the tracking detector's gain. The
+magnitudes of the taps sum to 7/8, so the output stays within 16 bits and
+needs no saturation.
+
+The derotator passes each token on 10 cycles before the matched filter
+does. A queue of four samples in ``dh_ted_prefilter`` holds the derotator
+samples until the detector receives the same token, and assertions check
+that the queue neither overflows nor runs empty and that the channels match.
+The eight past samples of the filter sit in the detector's context and take
+every sample in both gears, so the filter is primed when the gear changes.
+The arithmetic takes one add per stage:
+
+#. front cycle: the new sample and the line give four pair sums and the
+   centre
+#. the two differences of pairs with equal weights
+#. twice the first difference plus the second, and the centre plus one
+#. 16 times that centre plus the side sum, shifted right by five (rounded
+   half up)
+
+The Gardner error, the sample history and the gear check therefore start
+PRE_LATENCY = 4 cycles after the front cycle, in both gears, and the
+tracking gear's matched-filter sample waits in a register pipeline for the
+same time. The last sample of a slot then arrives after the swap and
+updates the retired set.
+
+The gear is taken at the slot boundary. The history records the gear of its
+samples, and a sample of the other gear drops it, so no error mixes the two
+sources, whose delays differ (4 against 20 T/2 samples). The first error of
+the new gear comes at the second on-time sample after the change. The
+integrator and the proportional sum go on unchanged, and the two gears'
+detector gains differ by the factor of 0.82 above, so the change puts no
+step into the NCO. The lock detector keeps the matched-filter samples in
+both gears, because its thresholds rest on the raised-cosine contrast.
+
+Integrator limit
+----------------
+
+The integrator is limited to plus or minus the channel's ratio times
+TIMING_LIMIT.BOUND / 2^14, which replaces the saturation at 32 bits. The
+bound follows the ratio, so one setting holds the same clock offset at every
+rate, and its product is 24 x 8 bits, which is not counted as a multiplier.
+The ratio and BOUND are read by the channel of each error one cycle ahead of
+the product, and the bound is registered before the compare. The reset
+BOUND of 98 gives 5,981 ppm, which covers the pull-in range of 4,000 ppm with
+a margin of half of it.
+
+A count of errors that find the integrator sum on the bound (``rest``, 10
+bits) is kept in the context beside the integrator. Such an error sets the
+integrator to the bound and counts, an error inside the bound leaves the
+count alone, and a good verdict of the lock detector clears it in the
+slot's judging cycle. The error that finds 1,023 sets the integrator to zero
+instead, so the NCO runs at the programmed ratio again, clears the count and
+marks its post with ``o_tim_reload``. The register file counts the reload in
+TIMING_RELOADS and sets STATUS bit 22 (TIMING_RELOAD). While the loop is
+open the integrator and the count are held at zero.
+
+The count is not cleared inside the bound because a loop that slips near
+its bound leaves the bound in every slip cycle. In ``tb_timing``, with the
+offset of 4,000 ppm and a bound of 2,258 ppm, a count of errors in a row
+never reached 1,024 in 20,000 symbols, while the count above, at a bound of
+2,014 ppm, reached it twice (runs of earlier versions of the testbench). A
+locked loop is judged good in every slot, so it is never reloaded, whatever
+its rate.
 
 Timing lock detector
 --------------------
@@ -423,7 +556,8 @@ Path                                   Cycles
 ``i_tok_valid`` to ``o_tok_valid``     14, every token
 sample to ``o_clamp_valid``            4 after its ``i_tok_valid``
 ``i_tim_valid`` to the mailbox         1
-on-time token to ``o_tim_valid``       8 after its ``i_tok_valid`` in ``dh_ted``
+on-time token to ``o_tim_valid``       12 after its ``i_tok_valid`` in ``dh_ted``
+token to its filtered sample           5 after its ``i_tok_valid`` in ``dh_ted``
 last beat to ``o_lock_valid``          8 after its ``i_tok_valid`` in ``dh_ted``
 ====================================== ==========================================
 
@@ -433,19 +567,27 @@ Context and RAM
 Both units keep their per-channel state in a ``dh_ctx`` store. The NCO fields
 are read and written within the beat of their sample. The accumulators of a
 slot's last three beats are updated after the swap, in the retired set, and
-the same holds for the integrator of ``dh_ted``.
+the same holds for the sample history of the slot's last sample and the
+integrator of its last errors in ``dh_ted``.
 
 ========= ============================================ ====== ===== ================== =====
 Unit      Fields                                       Bits   Word  RAM                Drain
 ========= ============================================ ====== ===== ================== =====
 interp    16 x 2 accumulators (22), S (28), P (24),    759    256   fakeram7_64x256,   9
           parity, warm-up count (2)                                 3 rows per channel
-ted       last on-time and midpoint samples (2 x 32),  174    64    fakeram7_128x64,   4
-          their flags, integrator (32), hold count                  3 rows per channel
-          (6), lock detector (count 11, kept
-          sub-windows 3, oldest slot 2, sum and
-          difference 2 x 27)
+ted       last on-time and midpoint samples (2 x 32),  441    64    fakeram7_128x64,   8
+          their flags and gear, integrator (32) and                 7 rows per channel
+          its count on the bound (10), pre-filter
+          line (8 x 32), hold count (6), lock
+          detector (count 11, kept sub-windows 3,
+          oldest slot 2, sum and difference 2 x 27)
 ========= ============================================ ====== ===== ================== =====
+
+The pre-filter line and the limit count took the detector's context from
+174 bits in 3 rows to 441 bits in 7 rows, 56 of the macro's 128 rows at
+eight channels. The drain went from 4 to 8 cycles with the later error.
+Drain, write-back and prefetch then end 23 cycles after the swap, within
+the 48 of a slot (``dh_ctx`` checks this at elaboration).
 
 Pipelining and synthesis
 ------------------------
@@ -494,6 +636,15 @@ These unit figures predate the sub-window lock detector. In ``make
 synth`` of the whole block at eight channels ``u_ted`` went from 969 to
 1,036 flip-flops with it, and the register file of the kept sub-windows
 adds one fakeregfile_64x64.
+
+With the pre-filter and the integrator limit, ``make synth`` at eight
+channels gave ``u_ted`` 2,141 flip-flops (from 1,036), mostly the two
+context sets of 441 bits, the alignment queue and the pre-filter's stages,
+and the whole block 44,054 flip-flops and 78 counted multipliers against
+48,000 and 96, with a worst estimated setup slack of +83.4 ps, outside
+``u_ted``. The pre-filter adds no multiplier. The bound's 24 x 8 product is
+not counted, and ``u_ted`` still holds one counted multiplier. The 90% aim
+of the unit runs above was not repeated for this build.
 
 The constant products of the Farrow pieces, the loop gains and the lock
 detector's 8 x 8 squares are not counted. Of the flip-flops of
@@ -558,7 +709,9 @@ Results of the last run:
      - as the model
 
 ``dv/unit/interp/tb_timing.sv`` closes the loop: the detector reads the
-interpolator output directly, and the stimulus is QPSK with raised-cosine
+interpolator output directly, one beat later, and its pre-filter reads the
+same tokens as they leave the interpolator, as the derotator output leads
+the matched filter's. The stimulus is QPSK with raised-cosine
 pulses (roll-off 0.15) at 0.3 per axis, as the matched filter would leave
 it, for 20,000 symbols per channel. Channel 0 runs at 6.92 MBaud with
 +4,000 ppm. Channel 1 runs at 4.6 samples per symbol with -4,000 ppm, after
@@ -576,14 +729,39 @@ window of on-time samples has been seen since the start or restart, no post
 over the noise is good and at least one is bad, and every post over the last
 eighth of the signal is good.
 
+Every lock post of channel 0 is also compared with a testbench model of
+the sub-window sums and the verdict, which follows the rules above and reads
+kept sub-window 0 before the slot's first sample is summed, sub-windows 1 and
+2 after it and sub-window 3 after the second sample, as the register file is
+read and written.
+
+It also checks the two additions of the acquisition gear. Every filtered
+sample of channel 0 in that gear must equal the tap sum over the channel's
+last nine samples, rounded half up, computed by the testbench. No post may
+carry an integrator beyond the bound, and a reload must post zero after
+1,016 to 1,023 posts on the bound since the channel's last good lock post
+(the detector clears its count before the errors of the slot it judges, the
+testbench at the post). A second pass, after a block reset, runs 44,000
+samples per channel in the acquisition gear with channel 0's BOUND at 8
+(488 ppm, an eighth of its offset) until its 20,000th sample and at the
+reset value after it. Channel 0 must be reloaded at least once, its lock
+posts must agree with the model, and some must be good at the end.
+
 ============ ========= =========================== ==================== ===================================
 Channel      MER       Strobes                     Integrator (offset)  Lock posts
 ============ ========= =========================== ==================== ===================================
 0, +4000 ppm 39.2 dB   4,994 for 4,994.00 symbols  -58,088 (-57,817)    first verdict after 8,201 samples,
                                                                         6,690 of 6,690 good at the end
-1, -4000 ppm 38.1 dB   7,967 for 7,967.09 symbols  28,358 (29,296)      over noise 1,138 bad and 0 good,
+1, -4000 ppm 38.1 dB   8,037 for 8,037.15 symbols  28,359 (29,296)      over noise 1,141 bad and 0 good,
                                                                         717 of 717 good at the end
 ============ ========= =========================== ==================== ===================================
+
+The pre-filter matched the testbench's sum on all 19,985 filtered samples
+of channel 0, and the lock posts the model on all 9,226 posts of channel 0.
+Neither channel was reloaded at the reset bound. In the second pass channel
+0 was reloaded once on the low bound, with every post within its bound, and
+then locked, with 2,751 posts as the model and 345 good posts over the last
+eighth. The same results came from the simulator and from Verilator.
 
 Both channels carry the order 256-QAM, so the order shift is 0 and the
 loop runs at the gains of the table above. With the older tracking pair the
@@ -599,11 +777,31 @@ Known issues
 - The loop gain follows the square of the level at the detector. The order
   shift removes the AGC setpoint of each order, but the reset gains do not
   acquire at 0.088 per axis (see the loop filter above).
-- During noise alone the integrator wanders without a bound below its 32
-  bits. In ``tb_timing`` channel 1 did not acquire after its noise without a
-  restart (integrator at 281,255 for an offset of 29,296), so the testbench
-  restarts it where the signal starts, as an acquisition timeout would. The
-  same was seen at other levels and gains.
+- Before the integrator limit, channel 1 of ``tb_timing`` did not acquire
+  after its noise without a restart (integrator at 281,255 for an offset of
+  29,296), so the testbench restarts it where the signal starts, as an
+  acquisition timeout would. The bound now holds the integrator within
+  5,981 ppm over the noise, but the run without the restart has not been
+  repeated.
+- The acquisition gains were chosen on the floating-point model, with the
+  loop gain scaled to the block's from the spread of the posted errors. The
+  doubled pair was not tried against four times the older one at the top
+  level.
+- The 128-QAM failures of ``test-tb-pullin-odd`` and ``-odd-2`` happen in
+  PHASE after timing lock, but their number moved with the timing
+  acquisition. Of the 8 128-QAM acquisitions, 2 missed the 50,000-symbol
+  target before the pre-filter, 1 with the pre-filter at the older gains,
+  and 4 at the doubled gains. Eight acquisitions are too few to tell a
+  trend, and the mechanism is not known.
+- The lock detector still reads the matched-filter output, whose contrast
+  the carrier offset also lowers before frequency lock. Most front ends
+  therefore sit near 8,400 symbols, the AGC step plus the 8,192 on-time
+  samples that the first verdict needs, while the model's loop pulls in
+  after a few hundred symbols.
+- The pre-filter's gain varies by -2.2 to +1.7 dB up to 0.82 Rs. Its effect
+  on the detector was computed in the model at roll-offs 0.11 to 0.4 and
+  offsets up to 12%, but the top-level runs only use roll-offs 0.11, 0.15
+  and 0.25.
 - The lock detector's false-lock and false-unlock rates are a Gaussian
   estimate. The counting runs found no false verdict, but in about 150
   verdicts per case, which confirms neither rate. With the echo profiles of

@@ -69,10 +69,10 @@ Code    State    timing  timing  carrier carrier eq_mode
 ======= ======== ======= ======= ======= ======= ==============================
 
 Codes 6 and 7 are never used. In FREQ the timing loop uses its acquisition
-gains, the derotator's band-edge frequency loop drives the carrier NCO, and
+gains on the pre-filtered derotator output (interpolator note), the derotator's band-edge frequency loop drives the carrier NCO, and
 the equalizer's phase loop runs its fourth-power detector in the wide and
 then the narrow gear. From PHASE on, the timing loop uses its tracking
-gains, the frequency loop is frozen and the phase loop's frequency term is
+gains on the matched-filter output, the frequency loop is frozen and the phase loop's frequency term is
 offloaded to the derotator. The phase loop keeps its fourth-power gears
 until EQ_DD and the equalizer's LMS, and then runs decision-directed
 (equalizer and derotator notes). With OVERRIDE clear, ``o_loopctl`` is this table for
@@ -464,6 +464,37 @@ MBaud, -4,000 ppm, +12%) then had no timing lock within the FREQ limit
 twice and missed the target, where it had passed with the loop closed
 from the start. With one run of each, we kept the loop closed from the
 start of FREQ.
+
+The timing detector now takes the pre-filtered derotator output in FREQ
+(interpolator note), so the timing loop closes from the start of FREQ
+beside the frequency loop at any carrier offset. The acquisition runs of
+``dv/tb/acq.mk`` were run on that build, merged with the phase loop and
+offload as above, with the FREQ limit of 16,750 symbols. ``make
+acq-table`` collects their front ends:
+
+=============================== ============= ============== ============
+Run, seeds                      Acquisitions  Worst front    Restarts
+                                              end (symbols)
+=============================== ============= ============== ============
+``test-tb-closed``, 1 to 8      64            9,905          none
+``test-tb-closed-mirror``, 1    64            10,104         none
+to 8
+``test-tb-pullin``, 1 to 4      32            8,854          none
+=============================== ============= ============== ============
+
+The pull-in corner of 64-QAM at 1.74 MBaud, -4,000 ppm and +12% is channel
+5 of ``test-tb-pullin``, with front ends of 8,286, 5,824, 8,189 and 4,270
+symbols at the four seeds. In ``test-tb-lockdet`` and
+``test-tb-lockdet-011`` the 54 acquisitions that reached the transport
+stream did so within 19,567 symbols, so within their front-end budget,
+without a restart, and ``test-tb-slip``, ``test-tb-skip``,
+``test-tb-los``, ``test-tb-los-noise`` and ``test-tb-acq-limit`` had no
+restart at a limit beyond the ones they provoke. No run reloaded a timing
+integrator. Most front ends lie near 8,400 symbols, the AGC step plus the
+four sub-windows of 2,048 on-time samples that the timing lock detector
+needs for its first verdict. The 128-QAM channels of
+``test-tb-pullin-odd`` and ``-odd-2`` still miss EQ_DD within the PHASE
+limit after timing lock (known issues).
 
 On this build alone, with the phase loop still closed at the derotator,
 both runs fail: the carrier loop needed more than the 7,500 to 11,600
