@@ -468,8 +468,13 @@ add per read, and the compare follows:
   enable of the loop
 
 The verdict is posted with the slot's channel and epoch at the slot's last
-beat (``o_lock_valid``, ``o_lock``), exactly once per slot, so a sub-window
-that completes within a slot is first judged in the channel's next slot. While
+beat (``o_lock_valid``, ``o_lock``), exactly once per slot. A sub-window
+that completes within a slot is first judged in the channel's next slot,
+with one exception: kept sub-windows 1 and 2 are read after the slot's first
+sample has been summed and sub-window 3 after its second, so a sub-window
+that those samples complete into one of them counts in the same slot's
+verdict. Whether the loop had four sub-windows is taken before the first
+sample. While
 ``loopctl.timing_enable`` is clear the kept sub-windows are dropped and
 every post is bad, and once the loop is enabled the posts carry neither
 verdict until four sub-windows are complete. The rounding of the kept
