@@ -232,3 +232,78 @@ The first build closed the carrier phase loop at the derotator. It needed one or
      - low
      - Not a design fault. The last decision of the old run, still in flight at the stop, was decoded with the old order and table as the demapper note states. The testbench's model shared one map table with its transmitter, reloaded it for the next mode, and did not mask the entry to the order's low bits. Fixed in the testbench.
      - ``test-tb-mode-load``
+
+Second acquisition revision
+---------------------------
+
+The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at the target conditions, but some timing loops settled at a wrong rate, the band-edge loop stopped 2 to 5% of the symbol rate off under echoes, two 128-QAM acquisitions missed and 2 of 64 level steps lost packets. The plan was revised and read once more by one reviewer (D1 to D5). The runs of the revised build, a verifier who worked from the specification alone, and reasoning brought E1 to E7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 28 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D1
+     - Holding the timing loop until band-edge lock puts the loops in series. At 64-QAM, 1.74 MBaud, -4,000 ppm and +12% the pull-in, the verdict, the timing pull-in and four sub-windows all come out of the 20,000-symbol budget, and behind the matched filter the Gardner slope at 12% offset is 3% of nominal at roll-off 0.15 and zero at 0.11, so some loops settled near -4,300 ppm.
+     - high
+     - During acquisition the detector reads the derotator output through a fixed 9-tap shift-and-add low-pass, its delay line in the timing context, and tracking reads the matched filter. The integrator is bounded by TIMING_LIMIT (reset 5,981 ppm), and 1,024 errors on the bound reload the programmed ratio and count in TIMING_RELOADS. The acquisition gains were doubled after a model of the loop showed the pull-in too slow.
+     - ``test-tb-closed`` to ``-8``, ``test-tb-closed-mirror`` to ``-8``, ``test-tb-pullin`` to ``-4`` (the corner is channel 5 of the pull-in runs), the lock-detector runs and ``test-interp-loop``; ``make acq-table`` collects the front ends
+   * - D2
+     - The AGC's first correction of a 20 dB step, from 16 samples, leaves an amplitude error near 1 dB at 256-QAM, and a window long enough to refine it takes about 1,000 symbols, so outer decisions flip while the loops are held and the burst spreads over many packets. A scratch model of the AGC rules, matched filter and a one-tap LMS confirmed it: up to 1.45 dB when the hold ends, over 32 steps.
+     - high
+     - The equalizer's hold runs 24 symbols longer, and in those symbols a per-channel slicer gain is restored from the inner decisions, then tracks for 511 symbols and leaks back toward one, so the taps and the AGC take the correction over.
+     - ``test-tb-agc-step`` to ``-4`` (20 dB up and down on locked 16- and 256-QAM channels, linear and decision feedback), ``test-eq`` setting 7 against the bit-exact model
+   * - D3
+     - After the hand-over the band-edge loop still acted. Left closed, it pushed the shared frequency integrator back toward its echo bias. Opened, the carrier lock detector read the bias on a locked channel, carrier lock fell and the channel cycled. Under the echo profiles no channel reached EQ_DD at all.
+     - high
+     - After constant modulus a decision-free frequency term, the turn of each symbol's fourth power against the last, drives the phase loop's frequency integrator over 6.25% of the symbol rate. From the hand-over on, LOCK.CARRIER follows the phase loop's gear, and the band-edge detector only posts bad beyond about 8% of the symbol rate, where 16 such posts restart the channel.
+     - ``test-tb-echo``, ``test-tb-echo-64`` and ``test-tb-echo-orders`` (64- and 256-QAM from blind start, both modes, a noise burst forcing constant modulus with no carrier lock event allowed)
+   * - D4
+     - Offloading a frequency taken over after the equalizer twists converged echo taps, since a tap k symbols out carries a phase ramp of 2 pi f k.
+     - high
+     - At the square orders nothing is offloaded before LMS, and then with a time constant of 8,192 symbols (PHASE_OFFLOAD plus a fixed 3).
+     - The MER figures of the echo runs above
+   * - D5
+     - Clean-point selection by radius fails on 128-QAM, and the fourth-power detector's self-noise there is about twice its slope.
+     - medium
+     - Not fixed. The (3, 3) ring alone at 128-QAM reached EQ_DD in 11 of 18 model trials against 14 of 18 for the present detector, so it was not built. The cross orders get no frequency term after constant modulus, because its self-noise drove their loop off.
+     - ``test-tb-pullin-odd`` to ``-4``, ``test-tb-echo-orders`` (32-QAM) and ``test-tb-echo-128``, which fail (see the README)
+   * - E1
+     - EQ_DD rose and fell again before transport-stream lock in 13 of 31 ordinary acquisitions, each costing 500 to 1,000 symbols.
+     - high
+     - The phase loop handed over to the decision-directed detector at the first LMS symbol, at about 23.6 dB. It now keeps the fourth-power detector and its narrow gear for the first 1,023 LMS symbols. The equalizer note states the EQ_DD rates.
+     - ``test-tb-lockdet`` and ``test-tb-lockdet-011``
+   * - E2
+     - A change of LOOPCTL.EQ_MODE between HOLD and constant modulus did not restart the MER window, because the MER unit saw only whether the mode was LMS.
+     - low
+     - The MER unit takes the whole mode.
+     - ``test-tb-mer-reg`` (HOLD, constant modulus, HOLD on channel 4), ``test-tb-probe-mer-mode`` (every change of mode)
+   * - E3
+     - A 20 dB dip of 1,000 symbols dropped frame and transport-stream lock on a linear 256-QAM channel (418 symbol errors, 11 packets lost).
+     - medium
+     - The slicer amplitude restore of D2.
+     - ``test-tb-probe-dip`` and ``-2``, which check the RS counters against the model at every quiet point too
+   * - E4
+     - A block reset held low for one cycle. Every register resets, but five concurrent assertions start an attempt in the cycle the reset rises, read the state of before the reset and fail.
+     - low
+     - The interface requires the reset low for at least two cycles. The assertions were not rewritten.
+     - ``test-tb-reset-short`` (two cycles), and the RS unit bench's sweep of two-cycle resets over a packet's decoding
+   * - E5
+     - In a four-state run the MER unit's guard assertion read an index from a data register without reset, so it failed from reset to the first decision.
+     - low
+     - The assertion is qualified with a valid decision.
+     - The gate-level runs, which run the RTL beside the netlist from unknown values
+   * - E6
+     - Two probes saw a 128-QAM channel with 20.1 dB at the slicer against 38.5 dB in the MER register, and corrected-byte and bit counts below the model's in a level-dip run.
+     - none
+     - Not design faults. The testbench's figure covered the first 4,096 decisions after the first packet, partly in constant modulus, while the register posts only windows in LMS, and the register equalled the testbench on the same decisions at all 48 posts compared. The counters lag the model's count by the RS decoder's latency, at most 778 cycles, and equal it at every quiet point.
+     - ``test-tb-probe-mer-odd`` and ``-2``, ``test-tb-probe-dip`` and ``-2``
+   * - E7
+     - Testbench faults: the acquisition runs' comparison with the MER register counted held decisions, and the transmitter silently ignored level steps beyond four.
+     - low
+     - Both fixed in the testbench. No published figure changed.
+     - ``test-tb-closed``, ``test-tb-probe-dip``

@@ -256,6 +256,8 @@ typedef struct {
   double symbols_per_cycle; /* transmitted */
   unsigned lock; /* last LOCK read */
   unsigned status; /* last STATUS read, which a bit that falls just after its LOCK read lands in */
+  unsigned restart_lock; /* LOCK of a poll whose STATUS read came after a restart that its LOCK read missed */
+  int restart_late; /* the falls of restart_lock are due by the next poll */
   unsigned seen; /* STATUS bits since the last acq_seen_clear */
   int events;
   acq_event_t event[ACQ_MAX_EVENTS];
@@ -456,16 +458,27 @@ static void acq_poll(void) {
     if (status) reg_write(DH_CH_STATUS(c), status);
     unsigned state = acq_state(lock), before = acq_state(a->lock);
     int restarted = (status & DH_STATUS_AUTO_RESTART_MASK) != 0;
+    int late = a->restart_late;
+    /* LOCK is read before STATUS, so a restart between the two reads sets
+       AUTO_RESTART while LOCK still shows the state before it, and the falls
+       come one cycle after the restart pulse. Both are then judged at the
+       next poll. */
+    int missed = restarted && state > ACQ_STATE_AGC;
     a->seen |= status;
     SW_CHECK(state <= ACQ_STATE_TRACK, "channel %d: LOCK 0x%03x holds state %u, beyond TRACK", c, lock, state);
     SW_CHECK(!(lock & DH_LOCK_TS_MASK) || (lock & DH_LOCK_FRAME_MASK), "channel %d: LOCK 0x%03x has TS without FRAME", c,
              lock);
     SW_CHECK(!(lock & DH_LOCK_EQ_DD_MASK) || state >= ACQ_STATE_PHASE,
              "channel %d: LOCK 0x%03x has EQ_DD in a state before PHASE", c, lock);
-    SW_CHECK(state >= before || restarted, "channel %d: state went from %u back to %u without an automatic restart", c,
-             before, state);
-    SW_CHECK(!restarted || ((status | a->status) & acq_falls(a->lock)) == acq_falls(a->lock),
+    SW_CHECK(state >= before || restarted || late,
+             "channel %d: state went from %u back to %u without an automatic restart", c, before, state);
+    SW_CHECK(!restarted || missed || ((status | a->status) & acq_falls(a->lock)) == acq_falls(a->lock),
              "channel %d: STATUS 0x%08x at an automatic restart lacks the falls of LOCK 0x%03x", c, status, a->lock);
+    SW_CHECK(!late || ((status | a->status) & acq_falls(a->restart_lock)) == acq_falls(a->restart_lock),
+             "channel %d: STATUS 0x%08x after an automatic restart lacks the falls of LOCK 0x%03x", c, status,
+             a->restart_lock);
+    a->restart_late = missed;
+    a->restart_lock = lock;
     acq_verdicts(c, lock, status);
     if (lock != a->lock || status != 0) {
       if (a->events < ACQ_MAX_EVENTS) {
@@ -1261,7 +1274,9 @@ static void test_acq_limit(long cycles) {
       SW_CHECK(e->status & DH_STATUS_AUTO_RESTART_MASK,
                "channel %d: the first read after restart pulse %d lacks AUTO_RESTART (STATUS 0x%08x)", chan, pulse,
                e->status);
-      fresh += acq_state(e->lock) == ACQ_STATE_AGC || (e->status & DH_STATUS_AGC_LOCK_RISE_MASK);
+      /* a LOCK read just before the pulse shows the step in the next read */
+      fresh += acq_state(e->lock) == ACQ_STATE_AGC || (e->status & DH_STATUS_AGC_LOCK_RISE_MASK) ||
+               (i + 1 < a->events && acq_state(a->event[i + 1].lock) == ACQ_STATE_AGC);
       freq_again = 0;
       pulse++;
     }
