@@ -41,7 +41,8 @@ read_sdc $sdc_file
 if {[info exists ::env(DH_SYNTH_AIM)] && $::env(DH_SYNTH_AIM) ne ""} {
   set_layout_estimate -figures [list aim $::env(DH_SYNTH_AIM)]
 }
-synthesize -dump wopt=$out_dir/words.v
+# The inner stages guide the equivalence check and leave the netlist as it is
+synthesize -dump wopt=$out_dir/words.v -stages $out_dir/stages
 
 # REPORTS
 write_netlist $out_dir/netlist.v

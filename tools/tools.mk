@@ -29,3 +29,19 @@ elab_macros = $(foreach f,$(1),--ours $(f)) $(foreach m,$(2),--blackbox $(m))
 SYNTH_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))synth.tcl
 SYNTH_AIM ?=
 synth_run = DH_SYNTH_AIM=$(SYNTH_AIM) $(SYNTH_EXE) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5) $(6) '$(7)' $(8)
+
+# NETLISTS
+# $(call sim_run_netlist,FILELIST,EXTRA_SOURCES,CELL_MODEL_FILES,TOP,SEED,PLUSARGS)
+# Four-state run of a netlist from X: the cell models are read as libraries, so none of their cells
+# becomes a top, and their specify blocks are off.
+sim_run_netlist = $(SIM_EXE) sim -nospecify --timescale 1ns/1ps -F $(1) $(2) $(foreach f,$(3),-v $(f)) \
+	--top $(4) --seed $(5) $(6)
+
+# $(call equiv_reference,OUT_FILE,FINDINGS_FILE,FILELIST,TOP,LIBERTY_FILES)
+# The RTL as a flat word-level reference for the equivalence check; the macros are library cells.
+equiv_reference = $(SYNTH_EXE) ref --top $(4) $(foreach f,$(5),--lib $(f)) -o $(1) --findings $(2) -F $(3)
+
+# $(call equiv_run,RUN_DIR,JOB_PREFIX,REFERENCE,NETLIST,HINTS,TOP,CLOCK,BUDGET_S,IGNORED_CELLS,LIBERTY_FILES)
+# Proves NETLIST equal to REFERENCE with the stages of its synthesis as HINTS ("-" for none); see equiv.sh.
+EQUIV_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))equiv.sh
+equiv_run = $(EQUIV_SCRIPT) $(1) $(2) $(3) $(4) $(5) $(6) $(7) $(8) '$(9)' $(10)
