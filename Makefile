@@ -15,6 +15,7 @@ include $(wildcard $(ROOT)/dv/unit/*/unit.mk)
 include $(wildcard $(ROOT)/dv/tb/tb.mk)
 include $(ROOT)/dv/mutants/mutants.mk
 include $(ROOT)/formal/formal.mk
+include $(ROOT)/syn/netlist.mk
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth synth-margin pnr clean
 

@@ -1,4 +1,10 @@
 // Top-level testbench: model-driven source, credit sink, software over DPI.
+
+// The gate-level run puts its own stand-in for dh_demod here
+`ifndef DH_DUT
+`define DH_DUT dh_demod
+`endif
+
 module dh_tb #(
     parameter int NUM_CHANNELS = 8
 );
@@ -34,7 +40,7 @@ module dh_tb #(
   logic [3:0] pstrb;
   logic [2:0] pprot;
 
-  dh_demod #(
+  `DH_DUT #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_dut (
       .i_clk         (clk),

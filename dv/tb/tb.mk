@@ -38,8 +38,10 @@ $(TB_SRRC_SET): $(ROOT)/dv/scripts/srrc_set.py
 
 TB_TRACE_ARGS := +srrc_set=$(TB_SRRC_SET) +srrc_rolloff=$(TB_SRRC_ROLLOFF)
 
+TB_TRACE_TEST := +test=trace +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=150000
+
 test-tb-trace: $(TB_SRRC_SET)
-	@$(call tb_run,trace,11,+test=trace +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=150000 $(TB_TRACE_ARGS))
+	@$(call tb_run,trace,11,$(TB_TRACE_TEST) $(TB_TRACE_ARGS))
 
 test-tb-mode: $(TB_SRRC_SET)
 	@$(call tb_run,mode,13,+test=mode_change +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=200000 $(TB_TRACE_ARGS))
@@ -52,8 +54,10 @@ test-tb-cadence: $(TB_SRRC_SET)
 test-tb-reset: $(TB_SRRC_SET)
 	@$(call tb_run,reset,17,+test=block_reset +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
 
+TB_ONE_TEST := +test=one_channel +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000
+
 test-tb-one: $(TB_SRRC_SET)
-	@$(call tb_run,one,21,+test=one_channel +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,one,21,$(TB_ONE_TEST) $(TB_TRACE_ARGS))
 
 test-tb-all: $(TB_SRRC_SET)
 	@$(call tb_run,all,31,+test=all_channels +trace_eq +measure_ser +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=6000000 $(TB_TRACE_ARGS))

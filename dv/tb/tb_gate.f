@@ -1,0 +1,3 @@
++define+DH_DUT=dh_tb_gate
+-F tb.f
+dh_tb_gate.sv
