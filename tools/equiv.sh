@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
-# Usage: equiv.sh RUN_DIR JOB_PREFIX REFERENCE NETLIST HINTS TOP CLOCK BUDGET_S IGNORED_CELLS LIBERTY_FILES..
+# Usage: equiv.sh RUN_DIR JOB_PREFIX REFERENCE NETLIST HINTS TOP CLOCK RESET BUDGET_S IGNORED_CELLS LIBERTY_FILES..
 # All paths but the Liberty files are relative to RUN_DIR and lie in folders below it, because eqcheck
-# refuses inputs in its working folder. HINTS may be "-". IGNORED_CELLS is a space-separated list of
-# cells without pins (taps, fillers), or "-". Writes JOB_PREFIX.yaml, .json, .log and .out, runs
-# eqcheck in RUN_DIR and exits with its status: only 0 is a pass.
+# refuses inputs in its working folder. RESET is PORT=LEVEL, held for two clocks before the comparison
+# starts. HINTS may be "-". IGNORED_CELLS is a space-separated list of cells without pins (taps,
+# fillers), or "-". Writes JOB_PREFIX.yaml, .json, .log and .out, runs eqcheck in RUN_DIR and exits
+# with its status: only 0 is a pass.
 set -euo pipefail
 
-run_dir=$1 prefix=$2 reference=$3 netlist=$4 hints=$5 top=$6 clock=$7 budget=$8 ignored=$9
-shift 9
+run_dir=$1 prefix=$2 reference=$3 netlist=$4 hints=$5 top=$6 clock=$7 reset=$8 budget=$9 ignored=${10}
+shift 10
 [ $# -gt 0 ] || { echo "equiv.sh: no Liberty files" >&2; exit 4; }
 
 run_dir=$(realpath "$run_dir")
@@ -34,6 +35,8 @@ job=$prefix.yaml
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['$clock']"
+  echo "reset: {${reset%%=*}: ${reset#*=}}"
+  echo "reset_cycles: 2"
   [ "$hints" = "-" ] || echo "hints: ['$hints']"
   # shellcheck disable=SC2086
   [ "$ignored" = "-" ] || echo "ignored_cells: $(quote_list $ignored)"

@@ -41,7 +41,8 @@ sim_run_netlist = $(SIM_EXE) sim -nospecify --timescale 1ns/1ps -F $(1) $(2) $(f
 # The RTL as a flat word-level reference for the equivalence check; the macros are library cells.
 equiv_reference = $(SYNTH_EXE) ref --top $(4) $(foreach f,$(5),--lib $(f)) -o $(1) --findings $(2) -F $(3)
 
-# $(call equiv_run,RUN_DIR,JOB_PREFIX,REFERENCE,NETLIST,HINTS,TOP,CLOCK,BUDGET_S,IGNORED_CELLS,LIBERTY_FILES)
-# Proves NETLIST equal to REFERENCE with the stages of its synthesis as HINTS ("-" for none); see equiv.sh.
+# $(call equiv_run,RUN_DIR,JOB_PREFIX,REFERENCE,NETLIST,HINTS,TOP,CLOCK,RESET,BUDGET_S,IGNORED_CELLS,LIBERTY_FILES)
+# Proves NETLIST equal to REFERENCE after RESET (PORT=LEVEL), with the stages of its synthesis as
+# HINTS ("-" for none); see equiv.sh.
 EQUIV_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))equiv.sh
-equiv_run = $(EQUIV_SCRIPT) $(1) $(2) $(3) $(4) $(5) $(6) $(7) $(8) '$(9)' $(10)
+equiv_run = $(EQUIV_SCRIPT) $(1) $(2) $(3) $(4) $(5) $(6) $(7) $(8) $(9) '$(10)' $(11)
