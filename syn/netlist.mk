@@ -4,8 +4,9 @@
 .PHONY: equiv equiv-synth equiv-routed gate-sim gate-sim-one
 
 EQUIV_DIR      = $(BUILD)/equiv
-EQUIV_BUDGET_S ?= 3600
+EQUIV_BUDGET_S ?= 3000
 EQUIV_CLOCK    := i_clk
+EQUIV_RESET    := i_rst_n=0
 
 # Taps, fillers and decaps of the layout have no pins
 EQUIV_NO_PINS  := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
@@ -27,14 +28,14 @@ equiv-synth: $(BUILD)/equiv/ref.v
 	@test -f $(SYN_DIR)/netlist.v && test -d $(SYN_DIR)/stages \
 	  || { echo "equivalence: no synthesized netlist and stages in $(SYN_DIR); run make synth"; exit 1; }
 	@test $(SYN_DIR) = $(BUILD)/syn || { echo "equivalence: the netlist must lie in $(BUILD)/syn"; exit 1; }
-	@$(call equiv_run,$(BUILD),equiv/synth,equiv/ref.v,syn/netlist.v,syn/stages,$(TOP),$(EQUIV_CLOCK),$(EQUIV_BUDGET_S),-,$(SYN_LIBS))
+	@$(call equiv_run,$(BUILD),equiv/synth,equiv/ref.v,syn/netlist.v,syn/stages,$(TOP),$(EQUIV_CLOCK),$(EQUIV_RESET),$(EQUIV_BUDGET_S),-,$(SYN_LIBS))
 
 # The routed netlist is copied beside the reference. The stages of make synth guide the search where
 # they are present, and nothing in them is taken on trust.
 equiv-routed: $(BUILD)/equiv/ref.v
 	@test -f $(ROUTED_NETLIST) || { echo "equivalence: no routed netlist at $(ROUTED_NETLIST); run make pnr or set ROUTED_NETLIST"; exit 1; }
 	@mkdir -p $(EQUIV_DIR)/routed && cp -L $(ROUTED_NETLIST) $(EQUIV_DIR)/routed/netlist.v
-	@$(call equiv_run,$(BUILD),equiv/routed/routed,equiv/routed/netlist.v,$(if $(wildcard $(SYN_DIR)/stages),syn/stages,-),$(TOP),$(EQUIV_CLOCK),$(EQUIV_BUDGET_S),$(EQUIV_NO_PINS),$(SYN_LIBS))
+	@$(call equiv_run,$(BUILD),equiv/routed/routed,equiv/ref.v,equiv/routed/netlist.v,$(if $(wildcard $(SYN_DIR)/stages),syn/stages,-),$(TOP),$(EQUIV_CLOCK),$(EQUIV_RESET),$(EQUIV_BUDGET_S),$(EQUIV_NO_PINS),$(SYN_LIBS))
 
 # GATE-LEVEL RUNS
 # Top-level runs on the netlist of the whole block from X, the routed one where it exists. The netlist's
