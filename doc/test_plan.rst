@@ -1498,3 +1498,106 @@ Not covered by these runs:
   checked, nor the saturation value of MER.
 - A capture of the AGC output does not exist, and SOURCE is checked only as
   reading zero.
+
+Netlist checks
+--------------
+
+The netlist of the whole block is checked in two ways, both outside CI
+because each takes far longer than two minutes.
+
+Equivalence. ``make equiv-synth`` proves the netlist of ``make synth``
+(``build/syn/netlist.v``, ASAP7 slow-corner RVT cells, every register in its
+own polarity) equal to the RTL, with the inner stages of that synthesis as
+hints. ``make equiv-routed`` does the same for the routed netlist of ``make
+pnr``, or for the one named by ``ROUTED_NETLIST``, with the taps, fillers and
+decaps left out since they have no pins. ``make equiv`` runs both. The
+macros are library cells on both sides, so they are compared at their
+pins. Registers are matched freely, ``i_clk`` is the only clock, the
+comparison starts after ``i_rst_n`` has been held low for two clocks, and
+an x of the RTL must be matched whatever value it takes. Only a proof
+passes, and an answer not found within ``EQUIV_BUDGET_S`` (3,000 s) fails.
+
+Gate-level runs. ``make gate-sim`` runs ``test-tb-trace`` on the netlist of
+the whole block, the routed one where ``ROUTED_NETLIST`` exists and the
+synthesized one otherwise, in the simulator in four states from X, with no
+random start. The cells come from the kit's RVT models with their specify
+blocks off, and the macros from ``rtl/ram/models``. ``make gate-sim-one``
+runs ``test-tb-one`` the same way, which carries 41 packets to the output
+port. The file list ``dv/tb/tb_gate.f`` puts the stand-in ``dh_tb_gate`` in
+place of ``dh_demod``, and it does the following:
+
+- The netlist, its top renamed on a copy in ``build/gate``, drives every
+  port of the testbench.
+- The RTL runs beside it on the same inputs, also from X, and drives the
+  stage probes, because the netlist keeps none of the token wires.
+- On every falling clock edge from the first reset edge on, every output
+  bit that the RTL holds known must equal the netlist's.
+- From the first cycle after reset, ``o_s_tready``, ``o_m_tvalid``,
+  ``o_pready``, ``o_pslverr`` and ``o_irq`` must be known in every cycle,
+  and so must TDATA, TLAST, TDEST and TUSER while TVALID is high and
+  PRDATA while PREADY is high.
+
+The stage traces therefore check the RTL beside the netlist, and the
+netlist is held to them only through its ports. In the trace run no
+packet reaches the output (the frame sync sees no bytes), so the ports
+that carry traffic there are TREADY, APB and the interrupt.
+
+Results
+~~~~~~~
+
+The netlists are those of ``make synth`` and of the first complete ``make
+pnr`` run, both from the RTL of this build. The routed run was made in
+another build folder and named by ``ROUTED_NETLIST``. The wall times were
+taken while other runs loaded the machine (load average 25 to 40 on 8
+cores), so they are upper figures. Each proof holds for a start from
+reset, with registers matched freely rather than one to one, and its glitch
+guard on clocks and resets is a best-effort check only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 44 18
+
+   * - Target
+     - Netlist
+     - Result
+     - Wall time
+   * - ``equiv-synth``
+     - synthesized
+     - Equivalent after reset (exit 0), 26 macros compared at their pins.
+       A first attempt without the reset gave no answer within 3,000 s.
+     - 2,509 s, 8 GB
+   * - ``equiv-routed``
+     - routed
+     - Equivalent after reset (exit 0), 26 macros compared at their pins,
+       with a budget of 2,400 s
+     - 1,171 s, 8 GB
+   * - ``gate-sim``
+     - synthesized
+     - Passed: 153,302 cycles, 14,270 decisions, 666 APB accesses, no
+       port mismatch, every control output known from the first cycle
+       after reset
+     - 459 s, 1 GB
+   * - ``gate-sim``
+     - routed
+     - Passed, with the same counts
+     - 502 s, 1 GB
+   * - ``gate-sim-one``
+     - synthesized
+     - Passed: 1,160,546 cycles, 41 packets checked at the output port
+       (one with TEI), no port mismatch, every control output known from
+       the first cycle after reset
+     - 3,010 s, 1 GB
+
+No run showed an x at a port that the RTL held known, so no register
+without reset was found to feed control. ``gate-sim-one`` was not run on
+the routed netlist. To see that the checks can fail, the driver of
+``o_pready`` was cut in a copy of the routed netlist and the trace run was
+started for 3,000 cycles by hand. The port comparison and the check of
+known control outputs failed in every cycle they cover, and so did the
+testbench's reset assertion.
+
+``a_guard_in_range`` of the MER unit is turned off in the RTL beside the
+netlist. It indexes the guard counters with a channel tag that no reset
+sets, so in a four-state run it fails on every cycle until the first
+decision reaches the unit. The logic does not read the tag without a
+valid, and the assertion runs in every other test.
