@@ -29,3 +29,14 @@ elab_macros = $(foreach f,$(1),--ours $(f)) $(foreach m,$(2),--blackbox $(m))
 SYNTH_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))synth.tcl
 SYNTH_AIM ?=
 synth_run = DH_SYNTH_AIM=$(SYNTH_AIM) $(SYNTH_EXE) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5) $(6) '$(7)' $(8)
+
+# $(call pnr_run,WORK_DIR,CONFIG,RESULTS_DIR,MAKE_WORDS)
+# Runs the stock OpenROAD-flow-scripts with the router in place of openroad. The netlist and
+# constraints in RESULTS_DIR are named up to date (-o), so the flow never synthesizes again.
+FLOW_HOME ?= /opt/orfs/flow
+# The virtual clock of the port delays follows the clock tree (PNR_ALIGN_VIRTUAL_CLOCKS), and the
+# final report gets the figures of each corner from pnr_figures.tcl.
+PNR_FIGURES_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/pnr_figures.tcl
+pnr_run = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) WORK_HOME=$(1) \
+	OPENROAD_EXE=$(shell command -v $(ROUTER_EXE)) PNR_ALIGN_VIRTUAL_CLOCKS=1 POST_FINAL_REPORT_TCL=$(PNR_FIGURES_TCL) \
+	-o $(3)/1_2_yosys.v -o $(3)/1_2_yosys.sdc $(4)
