@@ -89,5 +89,23 @@ synth:
 synth-margin:
 	@$(MAKE) --no-print-directory synth SYN_DIR=$(BUILD)/syn_margin SYNTH_AIM=0.9
 
+# LAYOUT
+# The whole block from the netlist of make synth, outside CI; figures in build/pnr/summary.txt
+PNR_DIR     := $(BUILD)/pnr
+PNR_CONFIG  := $(ROOT)/syn/pnr/config.mk
+PNR_RESULTS := $(PNR_DIR)/results/asap7/$(TOP)/base
+NUM_CORES   ?= 4
+
+pnr:
+	@test -f $(SYN_DIR)/netlist.v || { echo "no netlist: run make synth first"; exit 1; }
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_RESULTS)
+	@cp -p $(SYN_DIR)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
+	@cp -p $(ROOT)/syn/pnr/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "layout of $(TOP), log in $(PNR_DIR)/flow.log"
+	@/usr/bin/time -v -o $(PNR_DIR)/time.txt \
+	  $(call pnr_run,$(PNR_DIR),$(PNR_CONFIG),$(PNR_RESULTS),NUM_CORES=$(NUM_CORES) DH_MACROS="$(MACROS)" finish) \
+	  > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	@python3 $(ROOT)/syn/pnr_report.py $(PNR_DIR)
+
 clean:
 	rm -rf $(BUILD)

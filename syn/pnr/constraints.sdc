@@ -1,0 +1,24 @@
+# CLOCK
+# One clock at 384 MHz, in the picoseconds of the standard-cell libraries
+create_clock -name clk -period 2604 [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# PORTS
+# The neighbours' registers hang on the same clock tree, so the port delays count from a
+# virtual clock that the flow aligns with the tree's arrival at our registers. Against
+# the ideal edge at i_clk every input would miss hold by the whole insertion delay.
+create_clock -name clk_io -period 2604
+set_clock_uncertainty 50 [get_clocks {clk clk_io}]
+
+# Ports are registered on the far side: a third of the period each way at most, none at least
+set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
+set_input_delay  -max 868 -clock clk_io $non_clock_inputs
+set_input_delay  -min 0 -clock clk_io $non_clock_inputs
+set_output_delay -max 868 -clock clk_io [all_outputs]
+set_output_delay -min 0 -clock clk_io [all_outputs]
+
+# RESET
+# Before placement the synchronous reset is one unbuffered net to some 40,000 register
+# data pins, so only the other data paths are timed then. The hook reset_timing.tcl
+# takes this exception back before the clock tree, once placement has buffered the net.
+set_false_path -from [get_ports i_rst_n] -comment "reset unbuffered before placement"
