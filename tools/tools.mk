@@ -34,9 +34,9 @@ synth_run = DH_SYNTH_AIM=$(SYNTH_AIM) $(SYNTH_EXE) $(SYNTH_SCRIPT) $(1) $(2) $(3
 # Runs the stock OpenROAD-flow-scripts with the router in place of openroad. The netlist and
 # constraints in RESULTS_DIR are named up to date (-o), so the flow never synthesizes again.
 FLOW_HOME ?= /opt/orfs/flow
-# The virtual clock of the port delays follows the clock tree (PNR_ALIGN_VIRTUAL_CLOCKS), and the
-# final report gets the figures of each corner from pnr_figures.tcl.
-PNR_FIGURES_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/pnr_figures.tcl
+# Two hooks of the router's own: after the floorplan the virtual clock of the port delays starts to
+# follow the clock tree, and the final report gets the figures of each corner.
+TOOLS_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 pnr_run = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) WORK_HOME=$(1) \
-	OPENROAD_EXE=$(shell command -v $(ROUTER_EXE)) PNR_ALIGN_VIRTUAL_CLOCKS=1 POST_FINAL_REPORT_TCL=$(PNR_FIGURES_TCL) \
-	-o $(3)/1_2_yosys.v -o $(3)/1_2_yosys.sdc $(4)
+	OPENROAD_EXE=$(shell command -v $(ROUTER_EXE)) POST_FLOORPLAN_TCL=$(TOOLS_DIR)/pnr_clock_follow.tcl \
+	POST_FINAL_REPORT_TCL=$(TOOLS_DIR)/pnr_figures.tcl -o $(3)/1_2_yosys.v -o $(3)/1_2_yosys.sdc $(4)
