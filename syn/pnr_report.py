@@ -86,7 +86,7 @@ def main():
         finish = read_metrics(logs / "6_report.json", (
             "finish__design__core__area", "finish__design__instance__utilization",
             "finish__design__instance__count", "finish__design__instance__count__stdcell",
-            "finish__design__instance__count__macros"))
+            "finish__design__instance__count__macros", "finish__design__instance__count__class:fill_cell"))
         route = read_metrics(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
         corners, figures = read_final_log(logs / "6_report.log")
         seconds, memory_kb = read_time(run / "time.txt")
@@ -117,8 +117,8 @@ def main():
     lines.append(f"Wiring faults (opens):       {faults} ({verdict(faults == 0, 'every net routed')})")
     lines.append(f"Core area:                   {finish['finish__design__core__area']:.0f} um2")
     lines.append(f"Utilization:                 {100 * finish['finish__design__instance__utilization']:.1f}%")
-    lines.append(f"Cells:                       {finish['finish__design__instance__count']:.0f} "
-                 f"({finish['finish__design__instance__count__stdcell']:.0f} standard cells with taps and fill)")
+    lines.append(f"Standard cells:              {finish['finish__design__instance__count__stdcell']:.0f} with taps, "
+                 f"and {finish['finish__design__instance__count__class:fill_cell']:.0f} fill cells")
     lines.append(f"Flip-flops:                  {figures['flip_flops']}")
     lines.append(f"Macros:                      {finish['finish__design__instance__count__macros']:.0f}")
     lines.append(f"Wall time, peak memory:      {seconds / 60:.1f} min, {memory_kb / 1024 / 1024:.1f} GiB")

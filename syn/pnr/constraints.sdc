@@ -22,3 +22,13 @@ set_output_delay -min 0 -clock clk_io [all_outputs]
 # data pins, so only the other data paths are timed then. The hook reset_timing.tcl
 # takes this exception back before the clock tree, once placement has buffered the net.
 set_false_path -from [get_ports i_rst_n] -comment "reset unbuffered before placement"
+
+# RESET FEEDTHROUGHS
+# i_rst_n reaches o_s_tready, o_pready, o_pslverr and o_m_tvalid through one gate each,
+# so that no port offers a transfer in a cycle that the reset takes. Registers of the
+# neighbours launch and catch these paths on one tree at one corner, but the virtual
+# clock has a single latency over both corners, so its hold check would ask the block
+# for the spread between the fast tree's earliest and the slow tree's latest arrival.
+# Their hold is therefore a least delay of the clock uncertainty through the block.
+set_min_delay -ignore_clock_latency 50 -from [get_ports i_rst_n] \
+  -to [get_ports {o_s_tready o_pready o_pslverr o_m_tvalid}]
