@@ -19,9 +19,10 @@ set_output_delay -min 0 -clock clk_io [all_outputs]
 
 # RESET
 # Before placement the synchronous reset is one unbuffered net to some 40,000 register
-# data pins, so only the other data paths are timed then. The hook reset_timing.tcl
-# takes this exception back before the clock tree, once placement has buffered the net.
-set_false_path -from [get_ports i_rst_n] -comment "reset unbuffered before placement"
+# data pins, so only the other data paths are timed for setup then. The hook
+# reset_timing.tcl takes this exception back before the clock tree, once placement has
+# buffered the net. Hold is first repaired behind the tree, so it needs no exception.
+set_false_path -setup -from [get_ports i_rst_n] -comment "reset unbuffered before placement"
 
 # RESET FEEDTHROUGHS
 # i_rst_n reaches o_s_tready, o_pready, o_pslverr and o_m_tvalid through one gate each,

@@ -1,2 +1,3 @@
-# The reset was buffered in placement, so its paths are timed again from here on
-unset_path_exceptions -from [get_ports i_rst_n]
+# The reset was buffered in placement, so its paths are timed for setup again from here on.
+# Only the setup side is taken back, which leaves the least delay of the reset feedthroughs.
+unset_path_exceptions -setup -from [get_ports i_rst_n]
