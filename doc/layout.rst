@@ -1,0 +1,120 @@
+Layout
+======
+
+The whole eight-channel block is laid out flat on ASAP7 by the stock OpenROAD flow, from the netlist of ``make synth`` (``build/syn/netlist.v``). ``make pnr`` runs it outside CI. The flow's settings are ``syn/pnr/config.mk``, the constraints ``syn/pnr/constraints.sdc``, and ``syn/pnr_report.py`` reads the flow's metrics and final report into ``build/pnr/summary.txt``. The commands of the router itself are reached through ``tools/`` only.
+
+Results
+-------
+
+The figures below were measured by ``make pnr`` on the netlist of ``make synth`` at RTL commit 5ef3304, in 18.3 minutes on four cores with a peak of 4.6 GiB. Slacks are those of the final report, on wires extracted from the detailed route.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Setup, worst and total negative slack
+     - +93.0 ps, 0
+     - +317.7 ps, 0
+   * - Hold, worst and total negative slack
+     - +37.3 ps, 0
+     - +7.7 ps, 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Nets routed
+     - all, no open wire
+   * - Routing DRC violations
+     - 0
+   * - Core area
+     - 133,294 um2 (365 x 365 um)
+   * - Utilization of the core by cells and macros
+     - 49.5%
+   * - Standard cells, with 14,803 taps and without fill
+     - 345,318
+   * - Flip-flops
+     - 42,582
+   * - Macros
+     - 26
+
+Every target is met: every net routed, no setup or hold violation at either corner, and no DRC violation. The worst setup path at the slow corner is the reset's feedthrough to ``o_s_tready`` (+93.0 ps). Among the paths to registers and macros the worst has +190.8 ps (``u_ctrl.table_wdata_r``), followed by the equalizer's feedback sums and the counter snapshot's RAM inputs. The repairs added about 57,000 buffers and 9,700 inverters, most of them hold buffers placed after the clock tree. The clock tree has 1,921 buffers, and its latency at the registers is 405 to 508 ps. ``report_clock_min_period`` gives 2,405 ps for the paths between registers and 2,511 ps for the port paths, against the clock of 2,604 ps. Hold is repaired to a margin of 10 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 7.7 ps remain at the fast corner after extraction.
+
+Floorplan
+---------
+
+- The core is square and sized for 45% of its area by the cells and macros of the netlist (``CORE_UTILIZATION``), with a 2 um margin. About 23,200 um2 of the 60,000 um2 of instances are macros, so the standard cells fill about a third of the rows, and global placement aims at a density of 0.6.
+- The macros are placed by the flow's macro placer with a 2 um halo, and rows beside them keep the platform's 2 um halo.
+- Signals route on M2 to M7 and the clock on M4 to M7, as the platform sets them. The power grid is the platform's M1, M2, M5 and M6 strategy.
+- The flow's pin placer places the 151 ports on M4 and M5.
+
+Macros
+------
+
+Every memory over 4,096 bits is a macro of the platform behind ``dh_ram_sp`` or ``dh_ram_1r1w``. The netlist holds 26:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Count
+     - Store
+   * - ``fakeram7_64x256``
+     - 7
+     - stage contexts of the AGC, interpolator, derotator, matched filter and equalizer (two), and the counter snapshot
+   * - ``fakeram7_256x32``
+     - 9
+     - deinterleaver cells
+   * - ``fakeram7_2048x39``
+     - 2
+     - packet store and constellation capture
+   * - ``fakeregfile_128x64``
+     - 2
+     - input FIFOs of the scheduler
+   * - ``fakeram_512x8``
+     - 3
+     - constellation map and the matched filter's loaded coefficients (two)
+   * - ``fakeram7_128x64``
+     - 1
+     - timing detector context
+   * - ``fakeregfile_64x64``
+     - 1
+     - timing lock detector's kept sums (``u_ted.u_keep``)
+   * - ``fakeram_256x64``
+     - 1
+     - decimator context
+
+The Makefile's ``MACROS`` list also names ``fakeram7_256x256`` and ``fakeram_256x128``, which no wrapper picks at eight channels. Their LEF and Liberty files are read all the same.
+
+Constraints
+-----------
+
+The clock is the one of synthesis, 2,604 ps with 50 ps of uncertainty. Every input and output has a maximum delay of a third of the period and a minimum delay of zero, as in synthesis, but counted from a virtual clock ``clk_io``. The block's neighbours hang on the same clock tree, so after the floorplan a hook has ``clk_io`` follow the tree's arrival at our registers. Against the ideal edge at ``i_clk`` every input would miss hold by the whole insertion delay.
+
+The two corners are the platform's slow (WC, 0.63 V, 100 C) and fast (BC, 0.77 V, 25 C) RVT libraries. The fakeram macros have a single Liberty model, which serves at both corners.
+
+Timing exceptions
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exception
+     - Where
+     - Reason
+   * - ``set_false_path -setup -from i_rst_n``
+     - from the floorplan to the end of placement
+     - The synchronous reset reaches some 40,000 register data pins through one net, which placement buffers. Before that its paths say nothing about the layout, so only the other data paths are timed for setup. The hook ``syn/pnr/reset_timing.tcl`` takes the exception back before the clock tree is built, so the reset is timed at both corners from clock tree synthesis to sign-off. Hold is first repaired behind the tree and needs no exception.
+   * - ``set_min_delay -ignore_clock_latency 50`` from ``i_rst_n`` to ``o_s_tready``, ``o_pready``, ``o_pslverr`` and ``o_m_tvalid``
+     - throughout
+     - The reset reaches these outputs through one gate each, so that no port offers a transfer in a cycle that the reset takes. The neighbours' registers launch and catch these paths on one tree at one corner, but the virtual clock has a single latency over both corners, and its hold check would ask the block for the spread between the fast tree's earliest arrival and the slow tree's latest (some 270 ps). Their hold is therefore a least delay of the clock uncertainty through the block. Their setup stays as the port delays give it.
+
+There is no other exception.
+
+Worst path of the unrepaired netlist
+------------------------------------
+
+``make synth`` reports -3.8 ns on the netlist as mapped, with an ideal clock and no buffering of wide nets. The ten worst endpoints are the write pointers of the scheduler's input FIFOs (``u_sched.wptr_r``). The path runs from the registered input channel through the fill level to the push decision, and then through a 5-input AND and an inverter of the smallest size. These two gates form the write mask of the two FIFO register files and drive 49 and 50 loads (about 260 fF on each net, mostly the macros' mask pins), which cost 1.7 ns and 3.1 ns. It is a fanout that synthesis leaves to the layout, not a logic depth. The layout buffers these nets, and no path of the scheduler is among the fifteen worst endpoints after routing, so no RTL change was needed for it. No other path was left short by the layout's repair either.
