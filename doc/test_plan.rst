@@ -195,6 +195,11 @@ about 9 minutes when run in parallel on 8 cores, as part of a ``make ci`` of
        at reset, then all channels started again with every trace exact.
      - 187,000 cycles, 17,000 decisions
      - 5 s
+   * - ``test-tb-reset-short``
+     - As ``test-tb-reset``, with the reset held low for two cycles, the
+       shortest that the interface allows
+     - 187,000 cycles, 17,000 decisions
+     - 10 s
    * - ``test-tb-regs``
      - Every register with a defined reset value (all but MAP and SRRC) read
        after the first reset and again 400 cycles later with every channel
@@ -435,7 +440,8 @@ Its gain wandered with each window and settled 1 to 2.7 % high.
 Cover points
 ------------
 
-The runs above reach these cases. None is collected as a covergroup yet.
+The runs above reach these cases. The cover groups of ``make coverage``
+(see Coverage below) count a part of them.
 
 - D of 1, 2 and 4, all five orders, built-in and loaded filter sets,
   spectral inversion, carrier words of both signs
@@ -618,18 +624,18 @@ symbols after the slip must be at least 38 dB.
      - Checks
      - Length
      - Wall time
-   * - ``test-tb-closed``, ``-2``, ``-3``, ``-4``
+   * - ``test-tb-closed``, ``-2`` to ``-8``
      - All eight channels at 256-QAM, 6.92 MBaud, roll-off 0.15,
        transmitter clock +4,000 ppm and carrier offset +10% of the symbol
-       rate, seeds 1 to 4. Every channel as above.
+       rate, seeds 1 to 8. Every channel as above.
      - at most 3,150,000 cycles (56,900 symbols per channel)
      - 25 to 45 s each
-   * - ``test-tb-closed-mirror``, ``-2``, ``-3``, ``-4``
+   * - ``test-tb-closed-mirror``, ``-2`` to ``-8``
      - The same at -4,000 ppm and -10%
      - at most 3,150,000 cycles
      - 25 to 45 s each
-   * - ``test-tb-pullin``, ``test-tb-pullin-2``
-     - Seeds 1 and 2. Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at
+   * - ``test-tb-pullin``, ``-2``, ``-3``, ``-4``
+     - Seeds 1 to 4. Channels 0 to 3 at 6.92 MBaud (D = 1): 256-QAM at
        +4,000 ppm and +12%, 256-QAM at -4,000 ppm and -12%, 64-QAM at
        -4,000 ppm and +12%, 16-QAM at +4,000 ppm and -12%. Channels 4 to 6
        at 1.74 MBaud (D = 2): 256-QAM at +4,000 ppm and -12%, 64-QAM at
@@ -637,8 +643,8 @@ symbols after the slip must be at least 38 dB.
        64-QAM, 6.92 MBaud, +2,000 ppm and -6%. Every channel as above.
      - at most 12,150,000 cycles (55,000 symbols at 1.74 MBaud)
      - up to 176 s
-   * - ``test-tb-pullin-odd``, ``test-tb-pullin-odd-2``
-     - Seeds 1 and 2. 128-QAM and 32-QAM at the four corners of +-4,000 ppm
+   * - ``test-tb-pullin-odd``, ``test-tb-pullin-odd-2`` to ``-4``
+     - Seeds 1 to 4. 128-QAM and 32-QAM at the four corners of +-4,000 ppm
        and +-12%, two of each order at 6.92 MBaud (D = 1) and two at 1.74
        MBaud (D = 2). Every channel as above.
      - at most 12,150,000 cycles
@@ -658,10 +664,10 @@ symbols after the slip must be at least 38 dB.
        against the note's false-unlock rate. Carrier and EQ_DD rises that
        fall again before LOCK.TS are counted as false locks per
        acquisition, and the carrier counts are judged against the
-       derotator note (False verdicts). A count fails when its chance under
+       derotator note (False verdicts) and the EQ_DD counts against the
+       equalizer note (Lock detector). A count fails when its chance under
        the stated rate is below 1%, and a count without a stated rate
-       fails, as the EQ_DD counts do while the equalizer note states no
-       rate. Each count is
+       fails. Each count is
        printed with the rate that a zero count would bound (3 over the
        sample, 95%).
      - 8,000,000 cycles (144,000 symbols per channel)
@@ -751,7 +757,12 @@ acq-table`` collected the rows.
    * - Target
      - Result
      - Figures
-   * - ``test-tb-closed``, ``-2`` to ``-4``
+   * - ``test-tb-closed``, ``-2`` to ``-8``, with the timing pre-filter
+     - pass
+     - 64 of 64 locked without a restart, front end at most 9,905 symbols,
+       first packet at most 20,452, MER at least 43.0 dB (``make
+       acq-table``).
+   * - ``test-tb-closed``, ``-2`` to ``-4``, before the pre-filter
      - pass
      - 32 of 32 acquisitions locked. First packet after 10,653 to 33,499
        symbols, front end 5,758 to 25,275, MER 43.5 to 44.1 dB. Two
@@ -759,16 +770,35 @@ acq-table`` collected the rows.
        with its timing loop holding a rate about 20 symbols per 2,048 off,
        and seed 3 channel 4, whose loop pulled in only at about 15,000
        symbols.
-   * - ``test-tb-closed-mirror``, ``-2`` to ``-4``
+   * - ``test-tb-closed-mirror``, ``-2`` to ``-8``, with the pre-filter
+     - pass
+     - 64 of 64 locked without a restart, front end at most 10,104
+       symbols, first packet at most 20,450, MER at least 43.5 dB.
+   * - ``test-tb-closed-mirror``, ``-2`` to ``-4``, before the pre-filter
      - pass
      - 32 of 32 locked. First packet after 10,658 to 33,508 symbols, front
        end 5,755 to 25,136, MER 42.5 to 44.3 dB, one restart at the FREQ
        limit (seed 2 channel 2, a late pull-in).
-   * - ``test-tb-pullin``, ``-2``
+   * - ``test-tb-pullin``, ``-2`` to ``-4``, with the pre-filter
+     - pass
+     - 32 of 32 locked without a restart, front end at most 8,854 symbols,
+       first packet at most 21,244, MER at least 42.6 dB.
+   * - ``test-tb-pullin``, ``-2``, before the pre-filter
      - pass
      - 16 of 16 locked without a restart. First packet after 9,820 to
        24,509 symbols, front end 4,994 to 14,420, MER 43.3 to 44.2 dB.
-   * - ``test-tb-pullin-odd``, ``-2``
+   * - ``test-tb-pullin-odd``, ``-2`` to ``-4``, with the equalizer's
+       frequency term (carrier branch)
+     - fails
+     - 27 of 32 delivered a packet within 50,000 symbols, 19 of them
+       without a restart. All 16 32-QAM acquisitions did, three after one
+       restart. Of the 16 128-QAM ones, 11 did, 5 of them after a restart:
+       at 6.92 MBaud 7 of 8, at 1.74 MBaud 4 of 8. The five others were
+       restarted in PHASE without EQ_DD at the slicer's constant-modulus
+       figure of 20 dB. With the square orders' offload rule also at the
+       cross orders (nothing before LMS, eight times slower), the 1.74 MBaud
+       128-QAM channels delivered a packet in 1 of 8.
+   * - ``test-tb-pullin-odd``, ``-2`` on the build before
      - fails
      - 14 of 16 locked. All eight 32-QAM acquisitions locked, one after a
        restart at the FREQ limit (timing loop at a wrong rate). Of the
@@ -777,20 +807,26 @@ acq-table`` collected the rows.
        50,000 symbols, and five of the eight were restarted in PHASE
        without EQ_DD while their timing was locked.
    * - ``test-tb-lockdet``
-     - fails
-     - Timing: no false good in 134 slipping verdicts (2.3% stated, 3.1
-       expected), no false timing lock in 31 acquisitions, no unlock in 188
-       locked verdicts. Carrier: no false lock in 31 acquisitions and no
-       unlock in 188 verdicts. EQ_DD: 13 of 31 acquisitions had a rise that
-       fell again before LOCK.TS and none fell while locked, but the
-       equalizer note states no rate, so the run fails.
+     - pass
+     - With the phase loop's LMS hand-over after 1,023 symbols and the
+       EQ_DD rates of the equalizer note typed in. Timing: no false good in
+       133 slipping verdicts, no false timing lock in 33 acquisitions, no
+       unlock in 188 locked verdicts. Carrier: no false lock in 33
+       acquisitions and no unlock in 188 verdicts. EQ_DD: no rise that fell
+       again before LOCK.TS in 33 acquisitions and no fall in 188 locked
+       verdicts. 27 acquisitions reached LOCK.TS, all within 50,000
+       symbols. With the hand-over at once the same run had 13 such rises
+       in 31 acquisitions.
    * - ``test-tb-lockdet-011``
      - fails
-     - Timing: no false good in 147 slipping verdicts, none in 28
-       acquisitions, no unlock in 177 locked verdicts (9.1e-4 stated, 0.16
-       expected). Carrier: none. EQ_DD: 9 of 28, no rate stated. All 19
-       acquisitions that reached LOCK.TS did so within 50,000 symbols, and
-       three were restarted at the FREQ limit.
+     - With the same build. Timing: no false good in 145 slipping verdicts,
+       none in 29 acquisitions, no unlock in 177 locked verdicts (9.1e-4
+       stated, 0.16 expected). Carrier: none. EQ_DD: 1 of 29 acquisitions
+       had a rise that fell again before LOCK.TS (stated rate below 1e-9),
+       a frame-lock fall about 700 symbols into LMS while every post of the
+       equalizer's detector was good (equalizer note, Lock detector), and
+       none fell while locked. 20 acquisitions reached LOCK.TS, all within
+       50,000 symbols. With the hand-over at once: 9 of 28.
    * - ``test-tb-los``
      - pass
      - One restart 25 symbols after the loss, LOCK read 0x140 at all 468
@@ -993,8 +1029,8 @@ that start at the sample being drawn.
        DEINT_LOST), LOCK.TS must hold, and at most 4 packets may be
        uncorrectable in the 12,000 symbols (AGC note). Symbol errors, held
        decisions, their errors and the MER of unheld decisions are printed
-       for every step. ``test-tb-agc-step-2`` runs the same on other
-       transmitter seeds.
+       for every step. ``test-tb-agc-step-2``, ``-3`` and ``-4`` run the
+       same on other transmitter seeds.
      - at most 6,800,000 cycles each
    * - ``test-tb-echo``
      - 256-QAM at 6.92 MBaud, +500 ppm, 2% carrier offset, eight channels.
@@ -1003,14 +1039,328 @@ that start at the sample being drawn.
        long profile adds -15 dB at 14 samples (6 symbols, inside the
        forward taps), the far profile -25 dB at 19 samples (8.2 symbols,
        beyond the forward taps, within the feedback taps). Each profile runs
-       linear and with decision feedback. MER over 8,000 symbols after
-       LOCK.TS against the equalizer note's figure for the case, printed
-       only where the note gives none (the far profile in linear mode).
-       Then a noise burst (Es/N0 12 dB for 1,000 symbols) on two more
+       linear and with decision feedback. Every channel must reach LOCK.TS
+       within 50,000 symbols. MER over 8,000 symbols after LOCK.TS against
+       the equalizer note's figure for the case, printed only where the
+       note gives none (the long and the far profile in linear mode). Then
+       a noise burst (Es/N0 12 dB for 1,000 symbols) on two more
        decision-feedback channels (long and far) must make EQ_DD fall, and
        the channel must regain LOCK.EQ_DD and LOCK.TS within 12,000 symbols
-       without a restart and meet the MER again.
+       without a restart and without a carrier lock event (a rise or fall
+       of LOCK.CARRIER in STATUS) and meet the MER again.
      - at most 5,300,000 cycles
+   * - ``test-tb-echo-orders``
+     - The same checks on 64- and 32-QAM, four channels each: the in-span
+       profile linear and with decision feedback, the far profile linear,
+       and the far profile with decision feedback and the noise burst.
+     - at most 5,300,000 cycles
+   * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
+     - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
+       +2% carrier offset and half at -500 ppm and -2%, from reset at the
+       theoretical Es/N0 of SER 1e-3 (SciPy) plus 0.5 dB. After LOCK.TS the
+       noise steps to +0.5, 0 and -0.5 dB around it. After 1,000 symbols of
+       settling, each point counts until the pooled errors reach 250 (at
+       most 75,000 symbols per channel), which puts the 95% interval of
+       each point's SER at about +-12%. The Es/N0 of SER 1e-3,
+       interpolated on log SER between the points around it, must lie
+       within 0.5 dB of theory. Every decision must be matched to the
+       transmitter and no lock event may come during a point.
+       ``test-tb-ser-closed`` runs both.
+     - at most 16,500,000 cycles each
+   * - ``test-tb-ser-edge-64``, ``test-tb-ser-edge-256``
+     - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
+       the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
+       8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
+       the slot. The AWGN covers the whole 16 Msps band.
+       ``test-tb-ser-edge`` runs both.
+     - at most 62,000,000 cycles each
+   * - ``test-tb-drift``
+     - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
+       carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
+       carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
+       no uncorrectable packet. The MER from lock to the ramp, which
+       starts 4,000 symbols after the last channel locks, and during the
+       ramp is printed.
+     - at most 7,800,000 cycles
+   * - ``test-tb-mode-load``
+     - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
+       channels. Once they hold LOCK.TS, channel 3 is stopped and
+       started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
+       inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
+       4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
+       D = 4, and 256-QAM with decision feedback. The six changes take
+       place between two MER windows of 30,000 symbols, the first
+       20,000 symbols after the last of the seven locks. The same run
+       without the changes (the control) goes alongside. The seven must
+       raise no lock event and lose or flag no packet, and
+       ``dv/scripts/mode_load_compare.py`` requires their decisions to
+       equal the control's (a digest every 8,192 decisions) and each
+       window's MER to be within 0.2 dB of the control's. The next mode's
+       transmitter is set up 200 cycles after each stop, once the stopped
+       channel's last decisions have been demapped, because the model's
+       transmitter and demapper share the channel's table.
+     - 9,600,000 cycles, two runs at once
+   * - ``test-tb-mode-load-long``
+     - The same with windows of 200,000 symbols, the first from 600,000
+       symbols after the last lock, outside CI. The control must move by
+       at most 0.05 dB from the first window to the second, and the run
+       with the changes by at most 0.2 dB.
+     - 62,500,000 cycles, two runs at once, 10 min
+   * - ``test-tb-ratio-ends``
+     - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
+       on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
+       within 50,000 symbols and MER of at least 38 dB over 4,000 symbols
+       after it.
+     - at most 12,500,000 cycles
+
+Results of the signal-path runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-stale-sample``
+     - pass
+     - 128 of 128 restarts equal to the cold start. Old-epoch values met
+       the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
+       decimator and derotator, 20 at the interpolator, 18 at the matched
+       filter and 21 at the decisions. On earlier builds the run failed in
+       the shared traces on decisions of the old epoch after the pulse. The
+       demapper trace decoded a decision in the cycle of the pulse before
+       resetting the previous quadrant, where the design resets first, and
+       the equalizer trace met a decision of the old epoch with a slicer
+       input of (0, 0), made from an on-time flag whose sample the gate had
+       dropped, on the fresh context. Both were changed, in the traces and
+       in the gate, before this result.
+   * - ``test-tb-stale-post``
+     - pass
+     - 128 of 128 restarts equal to the cold start, a timing post in flight
+       at 17.
+   * - ``test-tb-stale-lock``
+     - pass
+     - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
+       were restarted by the sequencer during the run.
+   * - ``test-tb-stale-lms``
+     - pass
+     - 128 of 128 restarts equal to the cold start on this build. On the
+       build before the equalizer's phase loop, 127 of 128 were equal, a
+       timing post in flight at 17. Restart 96 (phase 42) is the first whose last old-epoch
+       decision leaves as late as 18 cycles after the pulse. Its new epoch
+       first differs at decision 10, slicer input (1, 1) where the cold
+       start has (0, 0), and then through the loops at the derotator from
+       value 135, the matched filter from 142 and the interpolator from 158.
+       A copy of the run without decision feedback, not kept, failed at the
+       same restart only, first at decision 5. With the new equalizer,
+       derotator, AGC and sequencer merged, all 128 restarts equal the cold
+       start.
+   * - ``test-tb-neighbour``
+     - pass
+     - All 2,048 values and 1,078 decisions equal. Before the build that
+       carries the detector's output shift with its sample across the slot
+       boundary, channel 2's derotator output differed from channel 6's
+       from its 77th value on. In runs that were not kept, with channel 3
+       on the samples of the others and only its plan changed, the two
+       channels differed whenever channel 3 ran 32- or 128-QAM (detector
+       shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
+       64- or 256-QAM, at 4 MBaud or inverted.
+   * - ``test-tb-agc-step``
+     - pass
+     - With the slicer amplitude restore and the phase loop's delayed LMS
+       hand-over of the equalizer note. All eight channels held LOCK.TS
+       after 11,072 to 17,010 symbols. All 32 steps kept every lock with no
+       uncorrectable packet, at most 51 symbol errors after a step up and
+       55 after a step down, and 96 to 105 held decisions per step. One
+       step (channel 6, 256-QAM with decision feedback, a step down) left
+       12 errors after its hold, up to decision 168 against a last held
+       122; every other error fell among the held decisions. The second
+       step up of channel 7, which before the restore raised EQ_DD_FALL,
+       FRAME_LOCK_FALL, TS_LOCK_FALL and DEINT_LOST with errors up to
+       decision 424 against a last held 84 and 3 uncorrectable packets, now
+       has 15 errors from decision 27 to 86 against a last held 108. The
+       AGC trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-2``
+     - pass
+     - Same build. All eight channels held LOCK.TS after 10,488 to 16,997
+       symbols. All 32 steps kept every lock with no uncorrectable packet,
+       at most 69 symbol errors after a step up and 43 after a step down,
+       and 96 to 104 held decisions per step. One step up (channel 7,
+       256-QAM with decision feedback) left 28 errors after its hold, up to
+       decision 249 against a last held 115. Before the restore a step
+       down on channel 4 (256-QAM, linear) cost 8 uncorrectable packets,
+       with errors up to decision 321 against a last held 91. The AGC
+       trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-3``
+     - pass
+     - Same build. All eight channels held LOCK.TS after 12,115 to 17,751
+       symbols. All 32 steps kept every lock with no uncorrectable packet,
+       at most 38 symbol errors after a step up and 33 after a step down,
+       all among the 95 to 106 held decisions of each step. Before the
+       restore the run also passed, with at most 43 and 39 errors and 71
+       to 81 held decisions.
+   * - ``test-tb-agc-step-4``
+     - pass
+     - Same build. All eight channels held LOCK.TS after 13,742 to 17,751
+       symbols. All 32 steps kept every lock with no uncorrectable packet,
+       at most 36 symbol errors after a step up and 32 after a step down,
+       and 96 to 105 held decisions per step. One step down (channel 5,
+       256-QAM linear) left 1 error after its hold. Before the restore the
+       run also passed, with at most 38 and 40 errors.
+   * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
+     - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
+       +2% carrier offset and half at -500 ppm and -2%, from reset at the
+       theoretical Es/N0 of SER 1e-3 (SciPy) plus 0.5 dB. After LOCK.TS the
+       noise steps to +0.5, 0 and -0.5 dB around it. After 1,000 symbols of
+       settling, each point counts until the pooled errors reach 250 (at
+       most 75,000 symbols per channel), which puts the 95% interval of
+       each point's SER at about +-12%. The Es/N0 of SER 1e-3,
+       interpolated on log SER between the points around it, must lie
+       within 0.5 dB of theory. Every decision must be matched to the
+       transmitter and no lock event may come during a point.
+       ``test-tb-ser-closed`` runs both.
+     - at most 16,500,000 cycles each
+   * - ``test-tb-ser-edge-64``, ``test-tb-ser-edge-256``
+     - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
+       the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
+       8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
+       the slot. The AWGN covers the whole 16 Msps band.
+       ``test-tb-ser-edge`` runs both.
+     - at most 62,000,000 cycles each
+   * - ``test-tb-drift``
+     - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
+       carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
+       carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
+       no uncorrectable packet. The MER from lock to the ramp, which
+       starts 4,000 symbols after the last channel locks, and during the
+       ramp is printed.
+     - at most 7,800,000 cycles
+   * - ``test-tb-mode-load``
+     - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
+       channels. Once they hold LOCK.TS, channel 3 is stopped and
+       started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
+       inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
+       4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
+       D = 4, and 256-QAM with decision feedback. The six changes take
+       place between two MER windows of 30,000 symbols, the first
+       20,000 symbols after the last of the seven locks. The same run
+       without the changes (the control) goes alongside. The seven must
+       raise no lock event and lose or flag no packet, and
+       ``dv/scripts/mode_load_compare.py`` requires their decisions to
+       equal the control's (a digest every 8,192 decisions) and each
+       window's MER to be within 0.2 dB of the control's. The next mode's
+       transmitter is set up 200 cycles after each stop, once the stopped
+       channel's last decisions have been demapped, because the model's
+       transmitter and demapper share the channel's table.
+     - 9,600,000 cycles, two runs at once
+   * - ``test-tb-mode-load-long``
+     - The same with windows of 200,000 symbols, the first from 600,000
+       symbols after the last lock, outside CI. The control must move by
+       at most 0.05 dB from the first window to the second, and the run
+       with the changes by at most 0.2 dB.
+     - 62,500,000 cycles, two runs at once, 10 min
+   * - ``test-tb-ratio-ends``
+     - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
+       on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
+       within 50,000 symbols and MER of at least 38 dB over 4,000 symbols
+       after it.
+     - at most 12,500,000 cycles
+
+Results of the signal-path runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-stale-sample``
+     - pass
+     - 128 of 128 restarts equal to the cold start. Old-epoch values met
+       the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
+       decimator and derotator, 20 at the interpolator, 18 at the matched
+       filter and 21 at the decisions. On earlier builds the run failed in
+       the shared traces on decisions of the old epoch after the pulse. The
+       demapper trace decoded a decision in the cycle of the pulse before
+       resetting the previous quadrant, where the design resets first, and
+       the equalizer trace met a decision of the old epoch with a slicer
+       input of (0, 0), made from an on-time flag whose sample the gate had
+       dropped, on the fresh context. Both were changed, in the traces and
+       in the gate, before this result.
+   * - ``test-tb-stale-post``
+     - pass
+     - 128 of 128 restarts equal to the cold start, a timing post in flight
+       at 17.
+   * - ``test-tb-stale-lock``
+     - pass
+     - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
+       were restarted by the sequencer during the run.
+   * - ``test-tb-stale-lms``
+     - pass
+     - 128 of 128 restarts equal to the cold start on this build. On the
+       build before the equalizer's phase loop, 127 of 128 were equal, a
+       timing post in flight at 17. Restart 96 (phase 42) is the first whose last old-epoch
+       decision leaves as late as 18 cycles after the pulse. Its new epoch
+       first differs at decision 10, slicer input (1, 1) where the cold
+       start has (0, 0), and then through the loops at the derotator from
+       value 135, the matched filter from 142 and the interpolator from 158.
+       A copy of the run without decision feedback, not kept, failed at the
+       same restart only, first at decision 5. With the new equalizer,
+       derotator, AGC and sequencer merged, all 128 restarts equal the cold
+       start.
+   * - ``test-tb-neighbour``
+     - pass
+     - All 2,048 values and 1,078 decisions equal. Before the build that
+       carries the detector's output shift with its sample across the slot
+       boundary, channel 2's derotator output differed from channel 6's
+       from its 77th value on. In runs that were not kept, with channel 3
+       on the samples of the others and only its plan changed, the two
+       channels differed whenever channel 3 ran 32- or 128-QAM (detector
+       shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
+       64- or 256-QAM, at 4 MBaud or inverted.
+   * - ``test-tb-agc-step``
+     - pass
+     - With the slicer amplitude restore of the equalizer note. All eight
+       channels held LOCK.TS after 11,072 to 17,010 symbols. All 32 steps
+       kept every lock with no uncorrectable packet, at most 52 symbol
+       errors after a step up and 51 after a step down, and 95 to 105 held
+       decisions per step. One step (channel 6, 256-QAM with decision
+       feedback, a step down) left 7 errors after its hold, up to decision
+       154 against a last held 122; every other error fell among the held
+       decisions. The second step up of channel 7, which before the
+       restore raised EQ_DD_FALL, FRAME_LOCK_FALL, TS_LOCK_FALL and
+       DEINT_LOST with errors up to decision 424 against a last held 84,
+       now has 18 errors from decision 25 to 86 against a last held 108.
+       The AGC trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-2``
+     - pass
+     - With the restore. All eight channels held LOCK.TS after 10,488 to
+       21,869 symbols. All 32 steps kept every lock with no uncorrectable
+       packet, at most 56 symbol errors after a step up and 32 after a step
+       down, all among the 95 to 105 held decisions of each step. Before
+       the restore a step down on channel 4 (256-QAM, linear) cost 8
+       uncorrectable packets, with errors up to decision 321 against a last
+       held 91. The AGC trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-3``
+     - pass
+     - With the restore. All eight channels held LOCK.TS after 7,233 to
+       17,749 symbols. All 32 steps kept every lock with no uncorrectable
+       packet, at most 38 symbol errors after a step up and 39 after a step
+       down, and 95 to 105 held decisions per step. One step (channel 6, a
+       step down) left 1 error after its hold. Before the restore the run
+       also passed, with at most 43 and 39 errors and 71 to 81 held
+       decisions.
+   * - ``test-tb-agc-step-4``
+     - pass
+     - With the restore. All eight channels held LOCK.TS after 13,742 to
+       17,752 symbols. All 32 steps kept every lock with no uncorrectable
+       packet, at most 38 symbol errors after a step up and 36 after a step
+       down, all among the held decisions. Before the restore the run also
+       passed, with at most 38 and 40 errors.
    * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
      - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
        +2% carrier offset and half at -500 ppm and -2%, from reset at the
@@ -1148,6 +1498,20 @@ Results of the signal-path runs
        and the equalizer 55d3788 were merged this run passed all 32 steps
        with no uncorrectable packet; which change moved it is not
        isolated. The AGC trace was bit-exact on every channel.
+   * - ``test-tb-agc-step-3``
+     - pass
+     - All eight channels held LOCK.TS after 7,233 to 17,749 symbols. All
+       32 steps kept every lock with no uncorrectable packet, at most 43
+       symbol errors after a step up and 39 after a step down, and 71 to
+       81 held decisions per step. The AGC trace was bit-exact on every
+       channel.
+   * - ``test-tb-agc-step-4``
+     - pass
+     - All eight channels held LOCK.TS after 13,742 to 17,752 symbols. All
+       32 steps kept every lock with no uncorrectable packet, at most 38
+       symbol errors after a step up and 40 after a step down, and 71 to
+       81 held decisions per step. The AGC trace was bit-exact on every
+       channel.
    * - ``test-tb-ser-closed-64``
      - pass
      - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
@@ -1185,6 +1549,30 @@ Results of the signal-path runs
      - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
        and 18,658 symbols at 6.92 MBaud, MER 44.17 to 44.35 dB after it.
    * - ``test-tb-echo``
+     - fails
+     - With the equalizer's frequency term (carrier branch, merged with
+       the slicer amplitude restore) every channel reached LOCK.TS after
+       12,145 to 21,885 symbols and met the MER of the equalizer note
+       (Echoes gives the figures). The far-profile burst channel regained
+       LOCK.EQ_DD and LOCK.TS 7,401 symbols after the burst without a
+       restart or a carrier lock event, at 39.9 dB. The long-profile burst
+       channel did not regain LOCK.TS within 12,000 symbols, which fails
+       the run (before the merge it was restarted). With the frequency term set to zero in a scratch
+       copy, the carrier left at the slicer from 2,200 to 8,500 symbols
+       (6,300 decisions) was +0.001 of the symbol rate on an in-span
+       channel, +0.020 to +0.039 on the long ones and +0.053 and +0.057 on
+       the far ones (six channels). The figure mixes the band-edge bias with
+       what the unlocked wide gear held, so it is no clean measure of the
+       bias, which no run reads from the derotator directly.
+   * - ``test-tb-echo-orders``
+     - fails
+     - The four 64-QAM channels reached LOCK.TS after 9,603 to 11,789
+       symbols at 43.3 and 43.8 dB (in-span), 29.2 dB (far, linear,
+       printed only) and 40.8 dB (far with feedback), and the burst
+       channel returned after 10,644 symbols at 40.4 dB without a restart
+       or a carrier lock event. The four 32-QAM channels stayed in PHASE
+       at 15 dB, since the cross constellations have no frequency term.
+   * - ``test-tb-echo`` before the frequency term
      - fails
      - Every channel, on every profile and in both modes, raised
        LOCK.TIMING and LOCK.CARRIER at about 8,500 symbols and then stayed
@@ -1361,7 +1749,8 @@ in a SNAPSHOT ending at T + 3.
        2^13 on the others. Channel 3 changes from 2^10 to 2^12 just after a
        window starts, and channel 7 is restarted by software in mid-run.
        Channel 0 is switched to LMS (LOOPCTL.EQ_MODE 2 with OVERRIDE) and
-       later back to held taps. At each switch the window in progress must
+       later back to held taps, and channel 4 at the same time to constant
+       modulus (EQ_MODE 1) and back. At each switch the window in progress must
        be discarded and the measurement note's guard applied: the
        decisions that leave the slicer from four cycles before the new mode
        reaches the unit (the cycle after the LOOPCTL write) on, the first 8
@@ -1460,7 +1849,10 @@ Results of the register and measurement runs
        noiseless, 29.81 to 29.89 against 29.70 to 29.86 dB at 30 dB Es/N0.
        On the build without the guard the run fails: the window after the
        switch to LMS restarts at the first guarded decision, 8 earlier
-       than the rule, and no decision is held.
+       than the rule, and no decision is held. With the whole equalizer
+       mode at the measurement unit, channel 4's windows restart at both
+       constant-modulus switches and the run passes; on the build whose
+       unit saw only LMS it fails on channel 4.
    * - ``test-tb-capture``
      - pass
      - 15 captures, every entry equal to the slicer input
@@ -1498,3 +1890,669 @@ Not covered by these runs:
   checked, nor the saturation value of MER.
 - A capture of the AGC output does not exist, and SOURCE is checked only as
   reading zero.
+
+Probe and audit runs
+--------------------
+
+These runs (``dv/tb/dh_tb_sw_probe.c``, targets in ``dv/tb/probe.mk``)
+follow up two probes that were seen once and not analysed, check the MER
+window at every kind of equalizer mode change, and add the seeds and
+orders that the acquisition, AGC-step and echo conditions ask for. The
+acquisition probe now carries the equalizer's hold flag with each decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Target
+     - Checks
+     - Length
+   * - ``test-tb-probe-mer-odd``, ``-2``
+     - Eight 128-QAM channels at 1.74 MBaud (D = 2), two at each corner of
+       +-4,000 ppm and +-12%, seeds 1 and 2, blind start. From each
+       channel's first packet, 8 register windows (N = 10) are followed.
+       MER must equal the testbench's sum over some run of 1,024 unheld
+       decisions that ends between the two MER_INFO reads around the post,
+       divided by 256 and rounded down (register map, MER), which is an
+       exact check. The slicer figure over the 4,096 decisions after the
+       first packet and its four blocks of 1,024, and LOCK at the first
+       packet, are printed beside the posts. A channel that delivers no
+       packet is printed and not judged.
+     - at most 12,150,000 cycles
+   * - ``test-tb-probe-dip``, ``-2``
+     - The eight channels of ``test-tb-agc-step`` (16- and 256-QAM, linear
+       and decision feedback) at -12 dBFS, transmitter seeds 3700 and 3750.
+       Once locked, every channel dips by 20 dB and comes back three times:
+       for 16 input samples, 100 symbols and 1,000 symbols, 12,000 symbols
+       apart. Through each dip, every change of the model's corrected bytes
+       or bits is followed by a SNAPSHOT of the channel every 20 cycles
+       until CNT_CORR_BYTES and CNT_CORR_BITS equal the model, and the lag
+       is printed. After each dip the counters are compared with the model
+       at a quiet point as in every sequencer run (CNT_CORR_BYTES,
+       CNT_CORR_BITS and CNT_UNCORR_PKTS equal, CNT_PKTS_SENT and
+       CNT_RING_DROPS against the sink). A dip is two 20 dB steps, so it
+       may raise no lock event and cost at most 8 uncorrectable packets.
+     - at most 6,800,000 cycles
+   * - ``test-tb-probe-mer-mode``
+     - Eight 256-QAM channels at 6.92 MBaud with the loops open, OVERRIDE
+       set and MER_WINDOW = 10. Half a window after a post, one write of
+       LOOPCTL.EQ_MODE per channel: CMA to HOLD, HOLD to CMA, CMA to LMS,
+       LMS to HOLD, HOLD to LMS, LMS to CMA, HOLD to 3 (no change) and no
+       write. A window never spans a change of equalizer mode (register
+       map, MER), so after each real change the next post must close a
+       window of 1,024 decisions from the change, within 1,000 to 1,056
+       decisions of the write (the guard of 8 and the poll of 200 cycles
+       included), with MER_INFO.EQ_DD set only after a change to LMS.
+       Without a change it must close the old window, within 1,000.
+     - at most 1,000,000 cycles
+   * - ``test-tb-pullin-odd-3``, ``-4``
+     - ``test-tb-pullin-odd`` on seeds 3 and 4. The cross-order runs now
+       also fail a channel that has an automatic restart, since every 32-
+       and 128-QAM channel must lock within 50,000 symbols without one.
+     - at most 12,150,000 cycles
+   * - ``test-tb-agc-step-3``, ``-4``
+     - ``test-tb-agc-step`` on transmitter seeds 3600 and 3650
+     - at most 6,800,000 cycles
+   * - ``test-tb-echo-64``, ``test-tb-echo-128``
+     - ``test-tb-echo`` on 64- and 128-QAM, with the same profiles, cases
+       and 30 dB floors (the equalizer note states its echo figures at
+       256-QAM only). The echo runs now also fail a LOCK.TS later than
+       50,000 symbols from the start (they still wait 60,000) and a carrier
+       lock event after the forced fallback.
+     - at most 5,300,000 cycles
+
+The transmitter now takes up to eight level steps per channel. With four,
+it dropped the third dip of the dip run without notice (that dip showed
+no held decision and no symbol error), and the dip run now fails when it
+needs more steps than the transmitter takes.
+
+The lock-detector runs now judge EQ_DD falls while locked against the
+equalizer note's false-unlock rate (below 10^-9 per verdict) and fail a
+LOCK.TIMING rise that came before the timing truth spanned one verdict
+interval. The EQ_DD false-lock count still fails, because the note states
+no rate for it.
+
+Results of the probe and audit runs
+-----------------------------------
+
+Every target was run once on the RTL of main 5ef3304, two at a time on a
+machine shared with seven other simulations, and ``test-tb-closed`` passed
+again with the hold flag in the acquisition probe. ``test-tb-echo``,
+``test-tb-pullin-odd`` and ``-2`` were run again with the new judgement and
+fail only as the known-issues list says. Three targets were also run on the
+level-step branch, with the file list pointed at its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-probe-mer-odd``, ``-2``
+     - pass
+     - 48 posts on 6 channels, every one equal to the testbench's sum over
+       a window of 1,024 decisions (within 0.001 dB), no decision held.
+       Only 6 of the 16 acquisitions delivered a packet: the other 10 were
+       restarted from PHASE without EQ_DD (21 automatic restarts), and the
+       slicer MER logged in PHASE without EQ_DD was 20.0 to 20.7 dB at all
+       31 such events.
+   * - ``test-tb-probe-dip``
+     - fails
+     - The counters equal the model at all 24 quiet points, but the
+       1,000-symbol dip drops frame and transport-stream lock on channel 4
+       (256-QAM, linear) with 418 symbol errors, 3 uncorrectable packets
+       and 11 packets lost in the deinterleaver (CNT_DEINT_LOST 11, model
+       11), which the scoreboard also reports as a gap. The other 23 dips
+       keep every lock with at most 4 uncorrectable packets. Seen twice on
+       this seed.
+   * - ``test-tb-probe-dip-2``
+     - pass
+     - 24 dips, no lock event and no uncorrectable packet, counters equal
+       the model at all 24 quiet points.
+   * - ``test-tb-probe-dip``, ``-2`` on the level-step branch (789d2ab,
+       with the slicer amplitude restore)
+     - pass
+     - 48 dips, no lock event, 3 uncorrectable packets in all and at most
+       2 in one dip. Channel 4's 1,000-symbol dip on seed 3700 has 55
+       symbol errors and no uncorrectable packet.
+   * - ``test-tb-probe-mer-mode``
+     - fails
+     - CMA to HOLD and HOLD to CMA post 512 and 508 decisions after the
+       write, so the old window runs on across the change. The four
+       changes to or from LMS post after 1,036 to 1,038 decisions, and the
+       two channels without a change after 512.
+   * - ``test-tb-probe-mer-mode`` on the level-step branch (789d2ab, the
+       unit takes the whole equalizer mode)
+     - pass
+     - Every one of the six changes posts after 1,036 to 1,038 decisions,
+       and the two channels without a change after 512.
+   * - ``test-tb-pullin-odd`` to ``-4``
+     - fail
+     - 32 acquisitions over four seeds. 32-QAM: 16 of 16 locked within
+       50,000 symbols, 13 without a restart. 128-QAM: 11 of 16 locked
+       within 50,000 symbols, 6 without a restart, and 5 delivered no
+       packet in time. So 19 of 32 meet the cross-order condition. Every
+       MER register window equalled the testbench's figure within 0.1 dB.
+   * - ``test-tb-agc-step-3``, ``-4``
+     - pass
+     - 64 steps (32 up, 32 down), no lock event and no uncorrectable
+       packet, at most 45 symbol errors after a step up and 38 after a step
+       down. With ``test-tb-agc-step`` and ``-2`` the four seeds give 126
+       of 128 steps within the rule.
+   * - ``test-tb-echo-64``, ``test-tb-echo-128``
+     - fail
+     - As at 256-QAM, no channel reaches EQ_DD: each is restarted from
+       PHASE about every 20,000 symbols, at 15.7 to 16.1 dB (64-QAM, 2 to
+       5% of the symbol rate left at the slicer) and 19.9 to 20.2 dB
+       (128-QAM, 0 to 11%). No lock time, MER or fallback is judged.
+   * - ``test-tb-lockdet``
+     - fails
+     - Only on the EQ_DD false-lock count, which has no stated rate (13
+       rises that fell before LOCK.TS in 31 acquisitions). EQ_DD falls
+       while locked: 0 in 187.5 verdicts against 10^-9, which bounds the
+       rate only at 1.6 x 10^-2 (95%). No timing rise came too early to
+       judge. The timing and carrier counts are as before.
+   * - ``test-tb-lockdet-011``
+     - fails
+     - Only on the EQ_DD false-lock count (9 in 28 acquisitions, no stated
+       rate). EQ_DD falls while locked: 0 in 177.1 verdicts. No timing
+       rise came too early to judge.
+
+The two probes, analysed:
+
+- 128-QAM at 1.74 MBaud, 20.1 dB at the slicer against 38.5 dB in the MER
+  register. This is a false alarm: the two figures cover different
+  symbols. The acquisition runs take the slicer figure over the 4,096
+  decisions after the first packet, in whatever equalizer mode, and the
+  register figure from a later window that must have MER_INFO.EQ_DD set.
+  In ``test-tb-probe-mer-odd`` the slicer MER of a 128-QAM channel in PHASE
+  without EQ_DD was 20.0 to 20.7 dB at all 31 such events, the probe's
+  figure, so the probe's span lay mostly in constant modulus. That is
+  possible after the first packet because the sequencer lets a channel that
+  reaches frame lock before EQ_DD go to TRACK, and because EQ_DD falls once
+  after its first rise in about a third of the acquisitions (equalizer
+  note). The register was exact against the testbench over its own window
+  at all 48 posts compared, and within 0.1 dB at every channel of the four
+  cross-order seeds. The acquisition runs did sum the last 2^N decisions
+  without regard to the hold flag, and they now leave held decisions out
+  as the register does; no acquisition run held a decision, so no figure
+  moved. None of the 33 cross-order channels that locked in these runs
+  showed the probe's low slicer figure after its first packet, so the
+  event itself was not seen again.
+- CNT_CORR_BITS and CNT_CORR_BYTES below the model in a level-dip run.
+  Also a false alarm, of timing. The model counts a packet's corrections as
+  its last byte leaves the deinterleaver, and the design after the shared
+  decoder has finished it. Through the dips of ``test-tb-probe-dip`` and
+  ``-2``, 427 packets with corrections left the model, and the design's
+  snapshot reached the model's count at most 778 cycles later (the slowest
+  case of each channel and dip with a corrected packet took 491 to 778
+  cycles, over 47 such cases).
+  In that gap 6,837 snapshots read the design below the model. At every
+  quiet point, 5,000 cycles after a packet, all 48 comparisons were equal.
+  The sequencer runs compare only at such a point, so they are not
+  affected, but a read at any other time will show the probe's figure.
+
+Limits of these runs:
+
+- The MER probe accepts a post when any window ending between the two
+  reads around it gives the register's value exactly, which is 10 to 16
+  candidate ends at 1.74 MBaud. A register value off by less than the
+  error of one decision could still find a match, so the check catches a
+  window that covers other symbols or a wrong sum, not an error of a few
+  LSBs. Only 6 of its 16 channels delivered a packet, so 48 posts were
+  compared.
+- The mode-change run makes one change of each kind on one seed with the
+  loops open. A change of LOCK.EQ_DD with OVERRIDE clear is still not
+  aimed at.
+- The dip run covers three dip lengths on two seeds at 6.92 MBaud and
+  -12 dBFS. The counter lag is read every 20 cycles, so it is known to
+  within about 30 cycles.
+- The probe's own 128-QAM event was not seen again. Its analysis rests on
+  the constant-modulus figure at the slicer and on the register's exact
+  match, not on a rerun of that acquisition.
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so ``make coverage``
+builds the same testbench in Verilator 5.052 with ``--coverage-line`` and
+``--coverage-user``, runs a set of top-level runs and the unit benches,
+merges their counts with ``verilator_coverage --write`` into
+``build/coverage/merged.dat`` and reports them per unit with
+``dv/scripts/coverage_report.py``. Every point left at zero is written to
+``build/coverage/uncovered.txt``. The target fails on a build error, a run
+that fails or crashes, a missing or empty coverage file and a line of the
+coverage file that the script cannot parse. It does not fail on a figure
+below the goal.
+
+What Verilator counts
+~~~~~~~~~~~~~~~~~~~~~
+
+We read what ``--coverage-line`` records from the coverage file of a small
+probe module and of the design. Each point carries its file, line, column,
+a kind (``o``) and the source lines it stands for (``S``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Kind
+     - Point
+   * - ``block``
+     - every process and function body, with the lines of its own statements
+   * - ``if``, ``elsif``, ``else``
+     - each arm of an if that has an else, with the lines of the arm
+   * - ``if``, ``else`` (type ``branch``)
+     - an if without an else; the else point has no lines
+   * - ``case``
+     - each case item, ``default`` included
+   * - ``cond_then``, ``cond_else``
+     - the two sides of every ``?:`` operator
+
+The line figure of a unit is the share of the source lines named by any of
+its points that have a count above zero. The branch figure is the share of
+the decision outcomes (``if``, ``elsif``, ``else``, ``case``,
+``cond_then`` and ``cond_else`` points) above zero. Counts are merged over
+instances and over runs, so a line counts once however many channels or
+benches reach it.
+
+An arm that ends in a ``return`` (a saturation clamp such as
+``if (value > MAX) return MAX;``, or a case item in a function) always
+reads zero in this Verilator: on the probe every such arm read zero
+although the probe took each of them. The script lists these arms as not
+measured and leaves them out of both figures, rather than counting them as
+missed. The implicit else of such an if is counted normally.
+
+The figures leave out, by rule and without line numbers, so that edits to
+the RTL do not move them:
+
+- the testbench, the unit benches and the macro models (``rtl/ram/models``)
+- assertion code: each module from its ``// ASSERTIONS`` label to
+  ``endmodule``, and every ```ifndef SYNTHESIS`` region
+- code in a generate branch that no build elaborates, which has no points.
+  The top level runs at ``NUM_CHANNELS`` = 8. The unit benches add other
+  sizes of their own units (the scheduler and context store at 2 and 8, the
+  interpolator and equalizer at 2). A tile choice of the RAM wrappers that
+  no build makes is not counted.
+
+Runs
+~~~~
+
+The top-level runs reuse the simulator targets' tests, seeds and plusargs,
+with the same SRRC set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 14 14
+
+   * - Run (test)
+     - Reaches
+     - Cycles
+     - CPU time
+   * - los (``acq_los``)
+     - loss of signal on channel 3 with a retune staged, the sequencer's restart, wait and reacquisition while seven channels run
+     - 5,619,273
+     - 223 s
+   * - lms (``stale_lms``)
+     - 128 restarts of channel 2 in LMS with decision feedback and the loops
+       closed, beside channel 6 cold-started on the same transmitter
+     - 2,380,843
+     - 99 s
+   * - closed (``closed_loop``)
+     - blind acquisition from reset on eight 256-QAM channels at +4,000 ppm and +10% carrier offset
+     - 2,182,819
+     - 90 s
+   * - all (``all_channels``)
+     - eight channels on mixed plans end to end
+     - 1,843,518
+     - 72 s
+   * - credit
+     - output credit per channel
+     - 1,673,551
+     - 63 s
+   * - loss (``frame_loss``)
+     - loss of signal until frame lock falls, re-lock, missed sync bytes
+     - 1,559,701
+     - 56 s
+   * - one (``one_channel``)
+     - one channel end to end, packets with exactly 8 and 9 byte errors, a 90-degree carrier slip
+     - 1,160,546
+     - 40 s
+   * - step (``level_step``)
+     - 20 dB level steps
+     - 1,203,518
+     - 46 s
+   * - cadence
+     - the source within and far beyond the cadence bound
+     - 303,392
+     - 11 s
+   * - mode (``mode_change``)
+     - one channel retuned while seven carry 256-QAM
+     - 204,160
+     - 9 s
+   * - reset (``block_reset``)
+     - block reset in mid-traffic and every channel started again
+     - 186,744
+     - 7 s
+   * - trace
+     - stage traces on every channel
+     - 153,308
+     - 8 s
+   * - regs (``registers``)
+     - reset values and SNAPSHOT
+     - 33,997
+     - 2 s
+
+The unit benches run as in their own Verilator targets: ``tb_eq`` with
+settings 1 to 7 at two channels, ``tb_interp`` and ``tb_timing``,
+``tb_rs``, the four scheduler and context-store tops at two and eight
+channels, and ``tb_ctrl_count``. Together they add little to the top-level
+runs (the RAM wrappers at two channels, a few interpolator and counter
+branches).
+
+Four register runs cannot run in this build: ``regmap``, ``counters``,
+``capture`` and ``irq`` place APB accesses at exact clock edges or a fixed
+number of cycles after an event or a reset, which needs the event-driven
+simulator, and under Verilator they fail those checks by design of the
+testbench. What only they reach (the tuning registers' write decode and
+byte strobes, PSLVERR on unmapped offsets and refused table writes, the
+constellation capture) is therefore counted as not reached.
+
+The whole target took 16 min 33 s of wall time and 21 min of CPU time
+when we ran it from a clean build folder with ``make -j2 coverage``
+(``COV_BUILD_JOBS`` = 2) on the shared 8-core machine at a load of 15 to
+25. The top-level build took 333 s of that, the thirteen runs 725 s of CPU
+time (the loss-of-signal run alone 223 s), and the builds the rest. We did not measure it on 8 free cores. There the
+top-level build and the loss-of-signal run, which depends on it, form the
+longest chain, and by the CPU times above it should take about 5 to 6
+minutes with ``make -j8 coverage COV_BUILD_JOBS=8``. That is an estimate,
+not a measurement. The runs are listed longest first so that a parallel
+make starts them first.
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` on this build. The goal is 90% of lines and
+90% of branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 16 18 18 16
+
+   * - Unit (``rtl/``)
+     - Lines hit
+     - Line figure
+     - Branches hit
+     - Branch figure
+     - Arms not measured
+   * - agc
+     - 245/248
+     - 98.8%
+     - 96/98
+     - 98.0%
+     - 2
+   * - common
+     - 11/11
+     - 100.0%
+     - 2/2
+     - 100.0%
+     - 
+   * - ctrl
+     - 612/665
+     - 92.0%
+     - 221/265
+     - 83.4% (missed)
+     - 
+   * - ctx
+     - 79/79
+     - 100.0%
+     - 28/28
+     - 100.0%
+     - 
+   * - decim
+     - 198/198
+     - 100.0%
+     - 78/79
+     - 98.7%
+     - 
+   * - deint
+     - 113/113
+     - 100.0%
+     - 50/51
+     - 98.0%
+     - 
+   * - demap
+     - 61/61
+     - 100.0%
+     - 23/23
+     - 100.0%
+     - 
+   * - derot
+     - 225/229
+     - 98.3%
+     - 95/98
+     - 96.9%
+     - 16
+   * - eq
+     - 732/732
+     - 100.0%
+     - 291/292
+     - 99.7%
+     - 21
+   * - fsync
+     - 107/108
+     - 99.1%
+     - 53/55
+     - 96.4%
+     - 
+   * - gate
+     - 4/4
+     - 100.0%
+     - none
+     - 
+     - 
+   * - interp
+     - 470/472
+     - 99.6%
+     - 178/179
+     - 99.4%
+     - 6
+   * - meas
+     - 141/163
+     - 86.5% (missed)
+     - 51/62
+     - 82.3% (missed)
+     - 2
+   * - mf
+     - 119/119
+     - 100.0%
+     - 36/37
+     - 97.3%
+     - 2
+   * - out
+     - 72/72
+     - 100.0%
+     - 37/37
+     - 100.0%
+     - 
+   * - pktbuf
+     - 172/173
+     - 99.4%
+     - 88/89
+     - 98.9%
+     - 
+   * - ram
+     - 17/17
+     - 100.0%
+     - 12/12
+     - 100.0%
+     - 
+   * - rs
+     - 226/226
+     - 100.0%
+     - 103/103
+     - 100.0%
+     - 
+   * - sched
+     - 134/134
+     - 100.0%
+     - 42/42
+     - 100.0%
+     - 
+   * - all
+     - 3,738/3,824
+     - 97.8%
+     - 1,484/1,552
+     - 95.6%
+     - 49
+
+Both goals are met over the whole RTL and missed in two units. The control
+unit's branches and the measurement unit's lines and branches fall short
+because the four register runs that reach them need the event-driven
+simulator (see Runs). 59 points of assertion code are left out by the rule
+above.
+
+Cover groups
+~~~~~~~~~~~~
+
+``dv/tb/dh_tb_cover.sv`` is bound into ``dh_tb`` by the coverage build only,
+so the simulator's build is unchanged. It samples the top-level nets that
+the testbench already probes (``chan_enable``, ``chan_mode``,
+``chan_lock``, ``seq_state``, the sequencer's restart and loss-of-signal
+outputs, the RS decoder's result and the interpolator's tokens) and asks
+the transmitter model whether its carrier slip has begun. Verilator's
+``get_coverage()`` returns 0, so the script reads the bins from the
+coverage file.
+
+- ``cg_mode``: order (5) x D (3, the rate band) x filter set (built-in 0.15
+  or loaded) x spectral inversion x equalizer (linear or decision feedback),
+  sampled at each channel start and mode change, 120 crossed bins.
+- ``cg_seq``: the 17 state changes that the sequencer's next-state logic
+  can make, sampled on every change of a channel's state.
+- ``cg_corner``: a skip (an interpolator input without an interpolant) with
+  the timing lock set, and the same at an NCO step of 0.9 or more; a mode
+  change while the seven other channels run 256-QAM, and while they are also
+  in frame lock; a 90-degree carrier slip reaching a channel in frame lock,
+  and frame lock still held 100,000 cycles later; a packet with exactly
+  eight bytes corrected and an uncorrectable packet; a sequencer restart
+  for loss of signal, the wait for the power, and transport-stream lock
+  after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Bin
+     - Hits
+     - Run that hits it
+   * - skip with the timing lock set
+     - 288,730
+     - every run with the timing loop closed
+   * - skip at an NCO step of 0.9 or more
+     - 0
+     - none; ``test-tb-skip`` aims at it in the simulator
+   * - mode change while seven channels run 256-QAM
+     - 1
+     - mode
+   * - the same with the seven in frame lock
+     - 0
+     - none; ``test-tb-mode-load`` aims at it in the simulator
+   * - 90-degree slip on a channel in frame lock
+     - 1
+     - one
+   * - frame lock held 100,000 cycles after the slip
+     - 1
+     - one
+   * - exactly eight bytes corrected
+     - 1
+     - one
+   * - uncorrectable packet
+     - 3
+     - one, loss
+   * - restart for loss of signal
+     - 1
+     - los
+   * - wait for the power to return
+     - 1
+     - los
+   * - transport-stream lock after that restart
+     - 1
+     - los
+
+Sequencer steps hit: IDLE to AGC 106, AGC to FREQ 18, FREQ to PHASE 15,
+PHASE to FRAME 15, FRAME to TRACK 15, FREQ to TRACK 2, AGC to IDLE 1, FREQ to
+AGC 1 and TRACK to AGC 1, so 9 of the 17. Never hit: AGC to TRACK, PHASE to
+TRACK, PHASE to AGC (a restart at the PHASE limit), FRAME to AGC, and FREQ,
+PHASE, FRAME or TRACK to IDLE (a channel disabled there).
+
+Modes: every order, D, filter set, inversion and equalizer mode is
+sampled, but only one run (lms) starts channels with decision feedback. Of
+the 120 crossed bins 11 are hit: 16-, 32- and 128-QAM (inverted) at D = 1
+with the built-in set, 64-QAM at D = 1 (linear and decision feedback) and
+D = 2, loaded and inverted at D = 2, and 256-QAM at D = 1, 2 and 4 and
+loaded at D = 1. ``build/coverage/report.txt`` names the other 109. In all,
+43 of the 162 bins are hit.
+
+Regions not covered
+~~~~~~~~~~~~~~~~~~~
+
+Every point at zero is in ``build/coverage/uncovered.txt``. We looked up
+each branch point below in the source. Where the table gives no design
+reason, the point is reachable as far as we read, and these runs do not
+reach it. None of them is left out of the figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Region
+     - Reason
+   * - ``ctrl/dh_ctrl_regs.sv``: writes to the tuning registers (timing,
+       carrier and phase gains, EQ_STEP, EQ_THRESH, LOS_THRESH, MER_WINDOW,
+       PHASE_OFFLOAD, LOS_MARGIN), byte strobes of AGC, FSYNC, CREDIT and
+       LOOPCTL, CTRL with START clear or an invalid mode
+     - not reached: only ``test-tb-regmap`` writes them, and it needs the
+       event-driven simulator
+   * - ``ctrl/dh_ctrl.sv``: CAPTURE_CTRL and CAPTURE_STATUS decode, capture
+       reads while busy, unmapped offsets, a refused coefficient write
+     - not reached: ``test-tb-regmap`` and ``test-tb-capture`` only
+   * - ``ctrl/dh_ctrl.sv``: SNAPSHOT and CAPTURE_CTRL naming a channel that
+       does not exist
+     - a parameter value not built: every 3-bit channel number exists at
+       ``NUM_CHANNELS`` = 8 (``test-tb-regmap-two`` reaches it at 2 in the
+       simulator)
+   * - ``meas/dh_meas_capture.sv``: start, first entry, restart cut, entry
+       writes and completion
+     - not reached: ``test-tb-capture`` only
+   * - ``ctrl/dh_seq.sv``: AGC to TRACK on frame lock
+     - not reached yet: frame lock before the AGC step ends
+   * - ``agc/dh_agc.sv``: the reacquire step without a held jump, and the
+       update count at its limit
+     - not reached yet
+   * - ``decim/dh_decim.sv``: the second operand pair at the last pair
+       index outside phase 2
+     - not reached yet, not analysed further
+   * - ``deint/dh_deint.sv``: frame lock lost before the deinterleaver is
+       primed
+     - not reached yet
+   * - ``derot/dh_derot.sv``: the offload count at its limit and the
+       offload frequency limits
+     - not reached yet
+   * - ``eq/dh_eq.sv``: the count of lines since the on-time sample at its
+       limit
+     - not reached yet
+   * - ``fsync/dh_fsync.sv``: a group index that fails its check in
+       GROUP_SET, FSYNC.HITS of 0
+     - not reached yet (HITS of 0 only through ``test-tb-regmap``)
+   * - ``interp/dh_ted.sv``: the loop step at its positive limit
+     - not reached yet
+   * - ``meas/dh_meas_mer.sv``: the accumulator at its limit
+     - not reached yet
+   * - ``mf/dh_mf.sv``: the slot cycle count held at its end
+     - not reached yet
+   * - ``pktbuf/dh_pktbuf.sv``: ``default`` of the fix state machine
+     - unreachable by design: the four states fill the two-bit state
+   * - 49 arms ending in a return (saturation clamps in agc, derot, eq,
+       interp, meas and mf, and the order tables of ``dh_derot_pkg``)
+     - not measured by Verilator, listed in ``uncovered.txt``

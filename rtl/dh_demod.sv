@@ -103,6 +103,7 @@ module dh_demod
   logic                                               car_lock_current;
   logic                                               eq_lock_valid;
   lock_post_t                                         eq_lock;
+  lock_post_t                                         eq_lock_carrier;
   logic                                               eq_lock_current;
 
   // DATAPATH TOKENS
@@ -130,6 +131,8 @@ module dh_demod
   // MAILBOX WRITES
   logic                                               tim_valid;
   logic                                               tim_valid_current;
+  logic                                               tim_reload;
+  logic                                               tim_reload_valid;
   chan_t                                              tim_chan;
   epoch_t                                             tim_epoch;
   logic signed    [            23:0]                  tim_prop;
@@ -268,6 +271,8 @@ module dh_demod
       .i_restart   (chan_restart),
       .o_valid     (tim_valid_current)
   );
+
+  assign tim_reload_valid = tim_valid_current && tim_reload;
 
   dh_post_gate #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -434,11 +439,14 @@ module dh_demod
       .i_loopctl   (chan_loopctl),
       .i_tok_valid (mf_tok_valid),
       .i_tok       (mf_tok_current),
+      .i_acq_valid (derot_tok_valid),
+      .i_acq_tok   (derot_tok_current),
       .o_tim_valid (tim_valid),
       .o_tim_chan  (tim_chan),
       .o_tim_epoch (tim_epoch),
       .o_tim_prop  (tim_prop),
       .o_tim_integ (tim_integ),
+      .o_tim_reload(tim_reload),
       .i_tune      (chan_tune),
       .i_mode      (chan_mode),
       .o_lock_valid(tim_lock_valid),
@@ -449,22 +457,23 @@ module dh_demod
   dh_eq #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_eq (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_restart   (chan_restart),
-      .i_mode      (chan_mode),
-      .i_loopctl   (chan_loopctl),
-      .i_tok_valid (mf_tok_valid),
-      .i_tok       (mf_tok_current),
-      .o_dec_valid (dec_valid),
-      .o_dec       (dec),
-      .o_foff_valid(foff_valid),
-      .o_foff_chan (foff_chan),
-      .o_foff_epoch(foff_epoch),
-      .o_foff      (foff_value),
-      .i_tune      (chan_tune),
-      .o_lock_valid(eq_lock_valid),
-      .o_lock      (eq_lock)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_restart     (chan_restart),
+      .i_mode        (chan_mode),
+      .i_loopctl     (chan_loopctl),
+      .i_tok_valid   (mf_tok_valid),
+      .i_tok         (mf_tok_current),
+      .o_dec_valid   (dec_valid),
+      .o_dec         (dec),
+      .o_foff_valid  (foff_valid),
+      .o_foff_chan   (foff_chan),
+      .o_foff_epoch  (foff_epoch),
+      .o_foff        (foff_value),
+      .i_tune        (chan_tune),
+      .o_lock_valid  (eq_lock_valid),
+      .o_lock        (eq_lock),
+      .o_lock_carrier(eq_lock_carrier)
   );
 
   // DEMAPPER
@@ -650,6 +659,8 @@ module dh_demod
       .i_fifo_err_chan  (fifo_err_chan),
       .i_clamp_valid    (clamp_valid),
       .i_clamp_chan     (clamp_chan),
+      .i_reload_valid   (tim_reload_valid),
+      .i_reload_chan    (tim_chan),
       .i_gain_valid     (gain_valid),
       .i_gain_chan      (gain_chan),
       .i_gain           (gain_value),
@@ -672,7 +683,8 @@ module dh_demod
       .i_lost_count     (lost_count),
       .i_dec_valid      (dec_valid),
       .i_dec            (dec),
-      .i_epoch          (chan_epoch)
+      .i_epoch          (chan_epoch),
+      .i_loopctl        (chan_loopctl)
   );
 
   // ACQUISITION SEQUENCER
@@ -695,6 +707,7 @@ module dh_demod
       .i_carrier      (car_lock),
       .i_eq_valid     (eq_lock_current),
       .i_eq           (eq_lock),
+      .i_eq_carrier   (eq_lock_carrier),
       .i_frame_lock   (frame_lock),
       .i_pkt_valid    (deint_byte_valid && deint_byte.sop),
       .i_pkt_chan     (deint_byte.chan),

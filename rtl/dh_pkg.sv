@@ -151,6 +151,7 @@ package dh_pkg;
     gain_t       phase_narrow;   // PHASE_GAIN_NARROW, fourth-power narrow gear
     logic [4:0]  offload_shift;  // PHASE_OFFLOAD.SHIFT, frequency offload time constant
     logic [15:0] los_margin;     // LOS_MARGIN, AGC gain rise over the gain at the last TS lock
+    logic [7:0]  timing_limit;   // TIMING_LIMIT.BOUND, timing integrator limit
   } tune_t;
 
   // LOCK DETECTORS
@@ -178,7 +179,8 @@ package dh_pkg;
   typedef enum logic [1:0] {
     CAUSE_LOS           = 2'd0,  // power below LOS_THRESH at full gain
     CAUSE_ACQ_TIMEOUT   = 2'd1,  // an acquisition step ran past its time limit
-    CAUSE_FRAME_TIMEOUT = 2'd2   // frame lock lost for FRAME_TIMEOUT
+    CAUSE_FRAME_TIMEOUT = 2'd2,  // frame lock lost for FRAME_TIMEOUT
+    CAUSE_CARRIER       = 2'd3   // band-edge residual past its tracking limit
   } restart_cause_e;
 
   // EQUALIZER TO DEMAPPER

@@ -11,8 +11,10 @@ The stage also moves the loop frequency. While the channel acquires
 (``carrier_track = 0``), a non-data-aided frequency detector on the
 derotator's own output drives the frequency integrator F. The carrier phase
 loop closes at the equalizer output (equalizer note), and once the channel
-tracks (``carrier_track = 1``) that loop hands its frequency term to F
-through a mailbox in this stage, so the equalizer input stays near zero
+tracks (``carrier_track = 1``) and the equalizer runs LMS (at 32- and
+128-QAM from the phase loop's narrow gear on), that loop hands its frequency
+term to F through a mailbox in this stage, slowly enough for the
+equalizer's taps to follow, so the equalizer input returns to near zero
 frequency. The frequency loop is then frozen, but its detector keeps
 feeding the carrier lock detector, which reports the frequency residual at
 the front in every state.
@@ -182,6 +184,15 @@ channel and epoch:
 - ``bad`` when abs(A) > 4,400 x 16, an offset above 0.02 cycle per sample
   (4% of the symbol rate),
 - neither in between.
+
+Once the channel tracks (``carrier_track`` set for the slot) the bad
+window moves out to abs(A) > 7,500 x 16, the tracking limit of about 0.04
+cycle per T/2 sample (8% of the symbol rate, taking the S-curve's fall to
+about 0.85 of the small-offset gain there). The band-edge loop is then open,
+and the sequencer reads only this bad flag, for its CARRIER restart
+(sequencer note). The limit lies above the residual of up to 5.7% of the
+symbol rate that a scratch copy of ``make test-tb-echo`` without the
+equalizer's frequency term left at the slicer (test plan).
 
 A slot that had held outputs and none that were taken posts neither flag.
 The average spans about 2,000 outputs, 1,000 symbols. The detector posts
@@ -424,13 +435,10 @@ Limitations
   echo at the worst of twelve phases) an echo 3.5 T/2 samples late gives
   a bias of 3.1%, 1.8% and 1.0% of the symbol rate at -15, -20 and -25 dB,
   and one 12.1 samples late 0.7%, 0.4% and 0.25%. This is more than the
-  0.4% of the symbol rate that the phase loop's wide gear is designed to
-  pull in, so with such echoes the frequency loop alone does not bring
-  the channel to EQ_DD (``make test-tb-echo`` fails on it). No make target
-  runs this model. Once the offload has brought F to the offset, A reads
-  the same bias. In a copy of ``make test-tb-echo`` whose equalizer added
-  a frequency term to its wide gear, so that F reached the offset, A stood
-  at 3,600 to 3,900 output units in tracking, between the windows, and
-  briefly beyond the bad window of 4,400. LOCK.CARRIER can therefore fall
-  on a locked channel with strong echoes.
+  0.4% of the symbol rate that the phase loop's wide gear pulls in alone,
+  so the equalizer's frequency term takes the residual over after constant
+  modulus (equalizer note). No make target runs this model. Once the
+  offload has brought F to the offset, A reads the same bias, which is why
+  the sequencer judges the carrier from the phase loop after the hand-over
+  and reads A only against the tracking limit.
 - The lock windows are constants. There is no register for them.

@@ -500,11 +500,12 @@ static void test_mode_change(long cycles) {
 }
 
 /* Block reset in mid-traffic: an APB read in the first cycle after it, every
-   register back at reset, then every channel started again with fresh models. */
-static void test_block_reset(long cycles) {
+   register back at reset, then every channel started again with fresh models.
+   One run holds the reset low for the shortest time the interface allows. */
+static void test_block_reset(long cycles, int reset_cycles) {
   int err;
   test_trace(cycles / 3);
-  unsigned id = block_reset(10, &err);
+  unsigned id = block_reset(reset_cycles, &err);
   SW_CHECK(id == DH_ID_VALUE && !err, "ID read in the first cycle after reset gave 0x%08x, PSLVERR %d", id, err);
 
   for (int c = 0; c < PLAN_COUNT; c++) {
@@ -1128,6 +1129,7 @@ static const reset_value_t channel_reset[] = {
     {0x04Cu, 0x130C0A08u}, /* PHASE_GAIN_NARROW */
     {0x050u, 0x0000000Au}, /* PHASE_OFFLOAD */
     {0x054u, 0x00004519u}, /* LOS_MARGIN */
+    {0x058u, 0x00000062u}, /* TIMING_LIMIT */
     {DH_CH_IRQ_ENABLE_OFS, DH_CH_IRQ_ENABLE_RESET},
     {DH_CH_LOCK_OFS, DH_CH_LOCK_RESET},
     {DH_CH_AGC_GAIN_OFS, DH_CH_AGC_GAIN_RESET},
@@ -1309,6 +1311,7 @@ static void test_derot_saturate(long cycles) {
 #include "dh_tb_sw_acq.c"
 #include "dh_tb_sw_regs.c"
 #include "dh_tb_sw_path.c"
+#include "dh_tb_sw_probe.c"
 
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
@@ -1318,7 +1321,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
   SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels") || !strcmp(test, "registers") ||
                !strcmp(test, "regmap"), "test %s needs %d channels, the build has %d", test,
            PLAN_COUNT, channels);
-  if (acq_dispatch(test, cycles) || regs_dispatch(test, cycles) || path_dispatch(test, cycles))
+  if (acq_dispatch(test, cycles) || regs_dispatch(test, cycles) || path_dispatch(test, cycles) ||
+      probe_dispatch(test, cycles))
     return;
   if (!strcmp(test, "one_channel"))
     test_one_channel(cycles);
@@ -1339,7 +1343,9 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
   else if (!strcmp(test, "mer_open"))
     test_mer_open(cycles);
   else if (!strcmp(test, "block_reset"))
-    test_block_reset(cycles);
+    test_block_reset(cycles, 10);
+  else if (!strcmp(test, "block_reset_short"))
+    test_block_reset(cycles, 2);
   else if (!strcmp(test, "group_lock"))
     test_group_lock(cycles);
   else if (!strcmp(test, "sync_error"))

@@ -42,6 +42,8 @@ typedef struct {
   long decisions_total;
   double error_ring[ACQ_ERROR_RING]; /* squared decision error of the latest decisions, for the MER register */
   int cycle_ring[ACQ_ERROR_RING];
+  char hold_ring[ACQ_ERROR_RING]; /* the equalizer's level-step hold flag */
+  long held;
   double leak_signal, leak_error; /* decision-directed MER of the last ACQ_LEAK_SYMBOLS or so, for the event log */
   double slip_base; /* symbols gained (positive) or lost since the epoch began, at its first decision */
   double slip_peak; /* the largest since the last poll */
@@ -78,8 +80,8 @@ static void acq_probe_clear(int chan) {
   acq_probe[chan].sym_epoch = -1;
 }
 
-void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int skips, int inputs,
-                     int cycle) {
+void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, int im, int hold, int skips,
+                     int inputs, int cycle) {
   acq_probe_t *p = &acq_probe[chan];
   if (epoch != p->epoch) {
     p->epoch = epoch;
@@ -90,6 +92,8 @@ void dh_acq_decision(int chan, int epoch, int slicer_re, int slicer_im, int re, 
   double ring_re = 512.0 * re - slicer_re, ring_im = 512.0 * im - slicer_im;
   p->error_ring[p->decisions_total % ACQ_ERROR_RING] = ring_re * ring_re + ring_im * ring_im;
   p->cycle_ring[p->decisions_total % ACQ_ERROR_RING] = cycle;
+  p->hold_ring[p->decisions_total % ACQ_ERROR_RING] = (char)(hold != 0);
+  p->held += hold != 0;
   p->decisions_total++;
   double lr = 512.0 * re, li = 512.0 * im, lre = slicer_re - lr, lie = slicer_im - li;
   p->leak_signal += (lr * lr + li * li - p->leak_signal) / ACQ_LEAK_SYMBOLS;
@@ -666,8 +670,14 @@ static double acq_mer_register(int chan, unsigned *info, double *testbench_db) {
   while (last >= 0 && p->decisions_total - last < ACQ_ERROR_RING - window &&
          p->cycle_ring[last % ACQ_ERROR_RING] > boundary)
     last--;
+
+  /* held decisions neither add to the window nor count toward its length */
   double sum = 0;
-  for (long k = last - window + 1; k <= last; k++) sum += p->error_ring[k % ACQ_ERROR_RING];
+  for (long k = last, taken = 0; k >= 0 && taken < window && p->decisions_total - k < ACQ_ERROR_RING; k--) {
+    if (p->hold_ring[k % ACQ_ERROR_RING]) continue;
+    sum += p->error_ring[k % ACQ_ERROR_RING];
+    taken++;
+  }
   double reference = acq_mer_reference(acq_chan[chan].plan->order) * window, own = floor(sum / 256);
   if (own > 0) *testbench_db = 10 * log10(reference / own);
   return 10 * log10(reference / value);
@@ -730,13 +740,15 @@ static void acq_print_row(int chan) {
   int eq = acq_first_lock(chan, DH_LOCK_EQ_DD_MASK);
   int from = r->from_cycle > a->enabled ? r->from_cycle : a->enabled;
   int last = acq_probe[chan].restart_cycle > a->enabled ? (int)acq_probe[chan].restart_cycle : a->enabled;
+  unsigned reloads = DH_FIELD_GET(reg_read(DH_CH_TIMING_RELOADS(chan)), DH_TIMING_RELOADS_COUNT);
   printf("ACQ-ROW run=%s seed=%d chan=%d order=%d baud=%.2f ppm=%+.0f carrier=%+.0f%% rolloff=%.2f "
-         "front_end=%.0f front_end_last=%.0f first_packet=%.0f restarts=%d mer=%.1f mer_reg=%.1f "
+         "front_end=%.0f front_end_last=%.0f first_packet=%.0f restarts=%d timing_reloads=%u mer=%.1f mer_reg=%.1f "
          "timing_rises=%d timing_false=%d timing_early=%d carrier_rises=%d carrier_refell=%d eq_rises=%d "
          "eq_refell=%d unlocked=%.0f slipping=%.0f slipping_rises=%d locked=%.0f locked_slip=%.1f falls=%d/%d/%d\n",
          acq_run_name, acq_run_seed, chan, 16 << p->order, p->baud * 1e-6, p->clock_ppm, 100 * p->carrier_fraction,
          p->loaded ? srrc_rolloff : 0.15, eq >= 0 ? acq_symbols(chan, from, eq) : -1,
          eq >= 0 ? acq_symbols(chan, last, eq) : -1, r->locked ? r->lock_symbols : -1, acq_probe[chan].restarts - 1,
+         reloads,
          r->measured ? r->mer_db : -1, r->measured ? r->mer_reg_db : -1, a->rises[0], a->false_rises[0],
          a->unknown_rises[0], a->rises[1], a->false_rises[1], a->rises[2], a->false_rises[2], a->unlocked_symbols,
          a->slipping_symbols, a->slipping_rises, a->locked_symbols, a->locked_slip, a->locked_falls[0], a->locked_falls[1], a->locked_falls[2]);
@@ -840,7 +852,13 @@ static void test_acq_pullin(long cycles, int set) {
     acq_start(c, &plans[set][c], acq_seed_base(5300 + 100 * (uint64_t)set) + (uint64_t)c);
   }
   acq_settle(0xFF, end, -1);
-  for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, ACQ_MER_MIN_DB);
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    acq_check_channel(c, ACQ_MER_MIN_DB);
+    /* 32- and 128-QAM must lock from the software start, not after a restart */
+    if (set == 1)
+      SW_CHECK(acq_probe[c].restarts == 1, "channel %d: %d automatic restarts, a cross order must lock without one",
+               c, acq_probe[c].restarts - 1);
+  }
 }
 
 /* A 90-degree slip of the transmitted carrier on two locked 256-QAM
@@ -1022,6 +1040,8 @@ static void test_acq_los(long cycles, double noise_db) {
       pulses = acq_probe[chan].restarts;
       continue;
     }
+    /* the last poll of the loop can land after the signal is back */
+    if (tb_cycle() >= back_cycle) break;
     acq_chan_t *a = &acq_chan[chan];
     if (first_restart < 0 && acq_probe[chan].restarts > pulses) {
       first_restart = (int)acq_probe[chan].restart_cycle;
@@ -1296,14 +1316,14 @@ static void test_acq_limit(long cycles) {
 #define ACQ_VERDICT_SYMBOLS 2048.0
 
 /* Stated rates, from the False verdicts sections of the interpolator note
-   (timing) and the derotator note (carrier), -1 where the specification
-   states none. The equalizer note states none. */
+   (timing) and the derotator note (carrier) and the Lock detector section
+   of the equalizer note, -1 where the specification states none. */
 #define ACQ_TIMING_FALSE_GOOD 0.023 /* slipping verdicts that read good, either roll-off */
 #define ACQ_TIMING_FALSE_ACQ 0.068 /* acquisitions with a false timing lock in FREQ, at most */
 #define ACQ_CARRIER_FALSE_LOCK 1e-9 /* per acquisition, a rise that falls again before LOCK.TS */
 #define ACQ_CARRIER_FALSE_UNLOCK 1e-9 /* per 2,048 symbols while locked */
-#define ACQ_EQ_FALSE_LOCK -1
-#define ACQ_EQ_FALSE_UNLOCK -1
+#define ACQ_EQ_FALSE_LOCK 1e-9 /* per acquisition, a rise that falls again before LOCK.TS */
+#define ACQ_EQ_FALSE_UNLOCK 1e-9 /* per 2,048 symbols while locked */
 static double acq_rate_false_unlock(int loaded) { return loaded ? 9.1e-4 : 3.6e-6; }
 
 /* Chance of count or more events when mean are expected. */
@@ -1413,6 +1433,7 @@ static void test_acq_lockdet(long cycles, int loaded) {
          unlocked / ACQ_VERDICT_SYMBOLS, refell[1], refell[2], locked_slip);
   SW_CHECK(locked_slip <= ACQ_TRUTH_SLIP, "the timing truth gave %.1f symbols of slip on a locked channel", locked_slip);
   SW_CHECK(acquisitions >= 6, "only %d acquisitions reached LOCK.TS", acquisitions);
+  SW_CHECK(timing_unknown == 0, "%d timing rises came before the truth could judge them", timing_unknown);
   char what[96];
   snprintf(what, sizeof what, "rolloff %.2f timing false locks, slipping verdicts", rolloff);
   acq_judge_rate(what, slipping_rises, slipping / ACQ_VERDICT_SYMBOLS, "verdicts", ACQ_TIMING_FALSE_GOOD);

@@ -56,6 +56,8 @@ module dh_ctrl
     input chan_t                    i_fifo_err_chan,
     input logic                     i_clamp_valid,
     input chan_t                    i_clamp_chan,
+    input logic                     i_reload_valid,     // timing integrator reloaded at its limit
+    input chan_t                    i_reload_chan,
     input logic                     i_gain_valid,
     input chan_t                    i_gain_chan,
     input logic  [            15:0] i_gain,
@@ -82,9 +84,10 @@ module dh_ctrl
     input logic  [3:0] i_lost_count,
 
     // DECISIONS FOR MER AND CAPTURE
-    input logic                      i_dec_valid,
-    input dec_t                      i_dec,
-    input epoch_t [NUM_CHANNELS-1:0] i_epoch
+    input logic                        i_dec_valid,
+    input dec_t                        i_dec,
+    input epoch_t   [NUM_CHANNELS-1:0] i_epoch,
+    input loopctl_t [NUM_CHANNELS-1:0] i_loopctl     // as the stages run it
 );
 
   localparam logic [31:0] CONFIG_VALUE = {
@@ -110,6 +113,7 @@ module dh_ctrl
   logic      [   NUM_CHANNELS-1:0]                   los_wait;
   logic      [   NUM_CHANNELS-1:0][ SEQ_STATE_W-1:0] seq_state;
   logic      [   NUM_CHANNELS-1:0][            15:0] agc_gain;
+  logic      [   NUM_CHANNELS-1:0][            15:0] timing_reloads;
   logic      [   NUM_CHANNELS-1:0]                   irq_pending;
   logic      [   NUM_COUNTERS-1:0][       CNT_W-1:0] read_snap;
   logic                                              snap_read_r;
@@ -313,6 +317,10 @@ module dh_ctrl
             decode_write = WR_LOS_MARGIN;
             decode_rdata = 32'(o_tune[addr_chan].los_margin);
           end
+          OFS_TIMING_LIMIT: begin
+            decode_write = WR_TIMING_LIMIT;
+            decode_rdata = 32'(o_tune[addr_chan].timing_limit);
+          end
           OFS_STATUS: begin
             decode_write = WR_STATUS;
             decode_rdata = status[addr_chan];
@@ -327,6 +335,7 @@ module dh_ctrl
             };
           end
           OFS_AGC_GAIN: decode_rdata = {16'd0, agc_gain[addr_chan]};
+          OFS_TIMING_RELOADS: decode_rdata = {16'd0, timing_reloads[addr_chan]};
           OFS_MER: decode_rdata = mer[addr_chan];
           OFS_MER_INFO: begin
             decode_rdata = {
@@ -487,7 +496,7 @@ module dh_ctrl
   logic capture_end;
   logic [CH_W-1:0] capture_end_chan;
   logic [NUM_CHANNELS-1:0] eq_dd;
-  logic [NUM_CHANNELS-1:0] eq_lms;
+  eq_mode_e [NUM_CHANNELS-1:0] eq_mode;
 
   dh_ctrl_status #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -505,6 +514,8 @@ module dh_ctrl
       .i_capture_chan(capture_end_chan),
       .i_clamp_valid (i_clamp_valid),
       .i_clamp_chan  (i_clamp_chan),
+      .i_reload_valid(i_reload_valid),
+      .i_reload_chan (i_reload_chan),
       .i_gain_valid  (i_gain_valid),
       .i_gain_chan   (i_gain_chan),
       .i_gain        (i_gain),
@@ -517,6 +528,7 @@ module dh_ctrl
       .o_seq_state   (seq_state),
       .o_los_wait    (los_wait),
       .o_agc_gain    (agc_gain),
+      .o_reloads     (timing_reloads),
       .o_pending     (irq_pending),
       .o_irq         (o_irq)
   );
@@ -559,12 +571,12 @@ module dh_ctrl
   );
 
   // MEASUREMENTS
-  // Under OVERRIDE the lock bit follows its detector while software sets the
-  // equalizer mode, so the MER window follows LOOPCTL.EQ_MODE instead.
+  // The MER window follows the mode that the equalizer runs, which under
+  // OVERRIDE is LOOPCTL.EQ_MODE whatever the lock bit shows.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      eq_dd[c]  = lock[c].eq_dd;
-      eq_lms[c] = o_override[c] ? (o_loopctl[c].eq_mode == EQ_LMS) : lock[c].eq_dd;
+      eq_dd[c]   = lock[c].eq_dd;
+      eq_mode[c] = i_loopctl[c].eq_mode;
     end
   end
 
@@ -577,7 +589,7 @@ module dh_ctrl
       .i_dec      (i_dec),
       .i_epoch    (i_epoch),
       .i_log2     (mer_window),
-      .i_lms      (eq_lms),
+      .i_eq_mode  (eq_mode),
       .o_mer      (mer),
       .o_posts    (mer_posts),
       .o_lms      (mer_lms),

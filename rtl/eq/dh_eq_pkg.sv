@@ -49,9 +49,11 @@ package dh_eq_pkg;
 
   // PHASE LOOP
   localparam int THETA_W = 32;  // rotator phase, 2^-32 cycle
-  localparam int FREQ_W = 27;  // 2^-32 cycle per T/2 sample, within +-FREQ_MAX
-  localparam int FREQ_MAX = 1 << 25;
-  localparam int STEP_MAX = 1 << 26;  // integral step bound
+  localparam int FREQ_W = 29;  // 2^-32 cycle per T/2 sample, within +-FREQ_MAX
+  localparam int FREQ_MAX = 1 << 27;
+  localparam int FREQ_MAX_CROSS = 1 << 25;  // the limit at 32- and 128-QAM
+  localparam int OFFLOAD_SLOW = 3;  // added to the offload shift at the square orders
+  localparam int STEP_MAX = 1 << 28;  // integral step bound
   localparam int GAIN_POINT = 20;  // loop gains are mantissa x 2^(GAIN_POINT - shift)
   localparam int INDEX_W = 10;  // table phase, 1,024 steps per cycle
   localparam int TRIG_W = 17;  // cosine and sine, one is 2^15
@@ -62,13 +64,43 @@ package dh_eq_pkg;
   localparam int PHASE_AVG_SHIFT = 10;
   localparam int GEAR_ENTER = 640 << PHASE_AVG_SHIFT;  // narrow gear at or above
   localparam int GEAR_EXIT = 320 << PHASE_AVG_SHIFT;  // wide gear below
+  localparam int QUAD_SHIFT = 8;  // fourth power to NDA_W bits for the frequency term
+  localparam int QUAD_ERR_W = 2 * NDA_W + 1;
+  localparam logic [3:0] FLL_MANTISSA = 4'd8;  // frequency term gain, mantissa and shift
+  localparam logic [4:0] FLL_SHIFT = 5'd12;
   localparam int RING32_LOW = 14;  // squared modulus window of the 32-QAM detector
   localparam int RING32_HIGH = 22;
 
   // LEVEL-STEP HOLD
-  // Own span of 32 samples, matched filter 40 and interpolator prototype 16
-  localparam int HOLD_SPAN = 88;
-  localparam int HOLD_W = 7;
+  // Own span of 32 samples, matched filter 40 and interpolator prototype 16,
+  // then the amplitude restore
+  localparam int RESTORE_SAMPLES = 48;  // the last 24 symbols of the hold
+  localparam int HOLD_SPAN = 88 + RESTORE_SAMPLES;
+  localparam int HOLD_W = 8;
+
+  // SLICER GAIN
+  localparam int GAIN_W = 20;  // Q2.18, one is 2^18
+  localparam int GAIN_ONE = 1 << 18;
+  localparam int GAIN_MIN = 1 << 17;
+  localparam int GAIN_MAX = (1 << 19) - 16;  // applied gain stays below two
+  localparam int GAIN_APPLY_W = 16;  // Q2.14, the gain as the rotator takes it
+  localparam int GAIN_APPLY_SHIFT = GAIN_W - GAIN_APPLY_W;
+  localparam int GAIN_LEAK_SHIFT = 10;
+  localparam int GAIN_INNER = 3;  // levels the restore reads
+  localparam int TRACK_W = 9;  // symbols of gain tracking after a restore
+
+  // LMS symbols before the phase loop takes the decision-directed detector
+  localparam int LMS_AGE_W = 10;
+
+  typedef enum logic [2:0] {
+    GAIN_NONE,
+    GAIN_FAST,   // first half of the restore, step 2^-3
+    GAIN_SLOW,   // second half, 2^-5
+    GAIN_TRACK,  // after the restore, 2^-6 and the leak
+    GAIN_LEAK    // the leak alone
+  } gain_step_e;
+
+  typedef logic [GAIN_W-1:0] slicer_gain_t;
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [TREE_W-1:0] tree_t;
@@ -112,6 +144,12 @@ package dh_eq_pkg;
 
   // PHASE LOOP STATE AND SETTINGS
   typedef struct packed {
+    logic signed [NDA_W-1:0] re;
+    logic signed [NDA_W-1:0] im;
+  } quad_t;
+
+  typedef struct packed {
+    quad_t                         quad;       // fourth power of the symbol before
     logic signed [PHASE_AVG_W-1:0] phase_avg;  // lock figure
     logic                          narrow;     // gear
     logic signed [FREQ_W-1:0]      freq;
@@ -129,19 +167,22 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
-    logic [AVG_W-1:0]         avg;          // decision error power average
-    logic                     held;         // a held symbol in the slot
-    logic [HOLD_W-1:0]        hold_count;   // samples left of a level step's span
-    phase_state_t             phase;        // phase loop
-    index_t [PHASE_RING-1:0]  phase_index;  // rotator index for symbol n + 3 at n mod 4
-    eq_mode_e [LMS_DELAY-1:0] err_mode;     // mode in which each stored error was made
-    logic [COUNT_W-1:0]       count;        // symbols since the channel started, modulo 16
-    err_t [LMS_DELAY-1:0]     err_rot;      // error of symbol n at n mod 4, slicer side
-    err_t [LMS_DELAY-1:0]     err_ff;       // the same, rotated back
-    level_t [DEC_RING-1:0]    dec;          // decision of symbol n at n mod 16
-    tap_t [FB_TAPS-1:0]       fb_taps;      // fb_taps[k-1] weighs the decision of n-k
-    tap_t [NUM_TAPS-1:0]      taps;
-    cplx_t [LINE_LEN-1:0]     line;         // line[0] is the newest sample
+    logic [LMS_AGE_W-1:0]          lms_age;      // LMS symbols since the switch, saturating
+    logic [TRACK_W-1:0]            track;        // symbols of gain tracking left
+    slicer_gain_t [PHASE_RING-1:0] gain;         // slicer gain after symbol n at n mod 4
+    logic [AVG_W-1:0]              avg;          // decision error power average
+    logic                          held;         // a held symbol in the slot
+    logic [HOLD_W-1:0]             hold_count;   // samples left of a level step's span
+    phase_state_t                  phase;        // phase loop
+    index_t [PHASE_RING-1:0]       phase_index;  // rotator index for symbol n + 3 at n mod 4
+    eq_mode_e [LMS_DELAY-1:0]      err_mode;     // mode in which each stored error was made
+    logic [COUNT_W-1:0]            count;        // symbols since the channel started, modulo 16
+    err_t [LMS_DELAY-1:0]          err_rot;      // error of symbol n at n mod 4, slicer side
+    err_t [LMS_DELAY-1:0]          err_ff;       // the same, rotated back
+    level_t [DEC_RING-1:0]         dec;          // decision of symbol n at n mod 16
+    tap_t [FB_TAPS-1:0]            fb_taps;      // fb_taps[k-1] weighs the decision of n-k
+    tap_t [NUM_TAPS-1:0]           taps;
+    cplx_t [LINE_LEN-1:0]          line;         // line[0] is the newest sample
   } eq_ctx_t;
 
   localparam int CTX_W = $bits(eq_ctx_t);
@@ -153,10 +194,12 @@ package dh_eq_pkg;
     qam_e               order;
     logic               dfe;
     eq_mode_e           eq_mode;
-    logic [STEP_W-1:0]  step;     // tap update step 2^-step in level units
+    logic [STEP_W-1:0]  step;       // tap update step 2^-step in level units
     logic [COUNT_W-1:0] count;
-    logic               held;     // level-step hold
-    logic               first;    // first symbol of its slot
+    logic               held;       // level-step hold
+    gain_step_e         gain_step;
+    logic               phase_dd;   // decision-directed phase detector and gains
+    logic               first;      // first symbol of its slot
   } sym_desc_t;
   localparam int CTX_WORD_W = 512;
   localparam string CTX_MACRO = "fakeram7_64x256";
@@ -165,6 +208,10 @@ package dh_eq_pkg;
     eq_ctx_t ctx;
     ctx = '0;
     ctx.avg = AVG_FRESH;
+    ctx.lms_age = '1;
+    for (int i = 0; i < PHASE_RING; i++) begin
+      ctx.gain[i] = GAIN_W'(GAIN_ONE);
+    end
     ctx.taps[CENTRE_TAP].re = TAP_W'(TAP_ONE);
     return ctx;
   endfunction
