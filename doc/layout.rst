@@ -6,7 +6,7 @@ The whole eight-channel block is laid out flat on ASAP7 by the stock OpenROAD fl
 Results
 -------
 
-The figures below were measured by ``make pnr`` on the netlist of ``make synth`` at RTL commit 5ef3304, in 18.3 minutes on four cores with a peak of 4.6 GiB. Slacks are those of the final report, on wires extracted from the detailed route.
+The figures below were measured by ``make pnr`` on the netlist of ``make synth`` at RTL commit 5ef3304 with a macro halo of 2 um, in 18.3 minutes on four cores with a peak of 4.6 GiB. Slacks are those of the final report, on wires extracted from the detailed route. The later RTL of the merge 0d369ad is given at the end of this section.
 
 .. list-table::
    :header-rows: 1
@@ -43,11 +43,13 @@ The figures below were measured by ``make pnr`` on the netlist of ``make synth``
 
 Every target is met: every net routed, no setup or hold violation at either corner, and no DRC violation. The worst setup path at the slow corner is the reset's feedthrough to ``o_s_tready`` (+93.0 ps). Among the paths to registers and macros the worst has +190.8 ps (``u_ctrl.table_wdata_r``), followed by the equalizer's feedback sums and the counter snapshot's RAM inputs. The repairs added about 57,000 buffers and 9,700 inverters, most of them hold buffers placed after the clock tree. The clock tree has 1,921 buffers, and its latency at the registers is 405 to 508 ps. ``report_clock_min_period`` gives 2,405 ps for the paths between registers and 2,511 ps for the port paths, against the clock of 2,604 ps. Hold is repaired to a margin of 10 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 7.7 ps remain at the fast corner after extraction.
 
+The RTL of the merge 0d369ad (44,730 flip-flops) was laid out twice, in 10 to 12 minutes and up to 4.8 GiB each. With the 2 um halo the router left 6 DRC violations at the M4 pins of one input FIFO register file (``u_sched.u_fifo_ram``), one of them a short to the macro's VDD, so the final report stopped at extraction. With a 4 um halo, the present setting, the layout routes with no DRC violation and meets setup at both corners (+43.8 ps slow, +292.7 ps fast) and hold at the slow corner (+20.1 ps), but one endpoint misses hold at the fast corner by 1.4 ps, a write data pin of a deinterleaver RAM (``u_deint.u_cells`` row 6, ``wd_in[28]``). Hold is repaired to a 10 ps margin on estimated wires, and extraction took more than that margin at this end. This is a listed miss of that build.
+
 Floorplan
 ---------
 
 - The core is square and sized for 45% of its area by the cells and macros of the netlist (``CORE_UTILIZATION``), with a 2 um margin. About 23,200 um2 of the 60,000 um2 of instances are macros, so the standard cells fill about a third of the rows, and global placement aims at a density of 0.6.
-- The macros are placed by the flow's macro placer with a 2 um halo, and rows beside them keep the platform's 2 um halo.
+- The macros are placed by the flow's macro placer with a 4 um halo (2 um for the figures of 5ef3304), and rows beside them keep the platform's 2 um halo.
 - Signals route on M2 to M7 and the clock on M4 to M7, as the platform sets them. The power grid is the platform's M1, M2, M5 and M6 strategy.
 - The flow's pin placer places the 151 ports on M4 and M5.
 
