@@ -119,4 +119,4 @@ There is no other exception.
 Worst path of the unrepaired netlist
 ------------------------------------
 
-``make synth`` reports -3.8 ns on the netlist as mapped, with an ideal clock and no buffering of wide nets. The ten worst endpoints are the write pointers of the scheduler's input FIFOs (``u_sched.wptr_r``). The path runs from the registered input channel through the fill level to the push decision, and then through a 5-input AND and an inverter of the smallest size. These two gates form the write mask of the two FIFO register files and drive 49 and 50 loads (about 260 fF on each net, mostly the macros' mask pins), which cost 1.7 ns and 3.1 ns. It is a fanout that synthesis leaves to the layout, not a logic depth. The layout buffers these nets, and no path of the scheduler is among the fifteen worst endpoints after routing, so no RTL change was needed for it. No other path was left short by the layout's repair either.
+``make synth`` reports -3.8 ns on the netlist as mapped, with an ideal clock and no buffering of wide nets. The ten worst endpoints are the write pointers of the scheduler's input FIFOs (``u_sched.wptr_r``). The path runs from the registered input channel through the fill level to the push decision, and then through a 5-input AND and an inverter of the smallest size. These two gates form the write mask of the two FIFO register files and drive 49 and 50 loads (about 260 fF on each net, mostly the macros' mask pins), which cost 1.7 ns and 3.1 ns. It is a fanout that synthesis leaves to the layout, not a logic depth. On the RTL of the merge 0d369ad the figure is -2.8 ns, with the same FIFO mask pins as its worst endpoints. The layout buffers these nets, and no path of the scheduler is among the fifteen worst endpoints after routing, so no RTL change was needed for it. No other path was left short by the layout's repair either.
