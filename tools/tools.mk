@@ -46,3 +46,14 @@ equiv_reference = $(SYNTH_EXE) ref --top $(4) $(foreach f,$(5),--lib $(f)) -o $(
 # HINTS ("-" for none); see equiv.sh.
 EQUIV_SCRIPT := $(dir $(lastword $(MAKEFILE_LIST)))equiv.sh
 equiv_run = $(EQUIV_SCRIPT) $(1) $(2) $(3) $(4) $(5) $(6) $(7) $(8) $(9) '$(10)' $(11)
+
+# $(call pnr_run,WORK_DIR,CONFIG,RESULTS_DIR,MAKE_WORDS)
+# Runs the stock OpenROAD-flow-scripts with the router in place of openroad. The netlist and
+# constraints in RESULTS_DIR are named up to date (-o), so the flow never synthesizes again.
+FLOW_HOME ?= /opt/orfs/flow
+# Two hooks of the router's own: after the floorplan the virtual clock of the port delays starts to
+# follow the clock tree, and the final report gets the figures of each corner.
+TOOLS_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+pnr_run = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) WORK_HOME=$(1) \
+	OPENROAD_EXE=$(shell command -v $(ROUTER_EXE)) POST_FLOORPLAN_TCL=$(TOOLS_DIR)/pnr_clock_follow.tcl \
+	POST_FINAL_REPORT_TCL=$(TOOLS_DIR)/pnr_figures.tcl -o $(3)/1_2_yosys.v -o $(3)/1_2_yosys.sdc $(4)
