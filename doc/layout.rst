@@ -6,7 +6,7 @@ The whole eight-channel block is laid out flat on ASAP7 by the stock OpenROAD fl
 Results
 -------
 
-The figures below were measured by ``make pnr`` on the netlist of ``make synth`` at RTL commit 5ef3304 with a macro halo of 2 um, in 18.3 minutes on four cores with a peak of 4.6 GiB. Slacks are those of the final report, on wires extracted from the detailed route. The later RTL of the merge 0d369ad is given at the end of this section.
+The figures below were measured by ``make pnr`` on the netlist of ``make synth`` of this build, in 9.8 minutes on four cores with a peak of 4.9 GiB. Slacks are those of the final report, on wires extracted from the detailed route.
 
 .. list-table::
    :header-rows: 1
@@ -15,11 +15,11 @@ The figures below were measured by ``make pnr`` on the netlist of ``make synth``
      - Slow corner (WC)
      - Fast corner (BC)
    * - Setup, worst and total negative slack
-     - +93.0 ps, 0
-     - +317.7 ps, 0
+     - +46.5 ps, 0
+     - +303.9 ps, 0
    * - Hold, worst and total negative slack
-     - +37.3 ps, 0
-     - +7.7 ps, 0
+     - +41.3 ps, 0
+     - +15.7 ps, 0
 
 .. list-table::
    :header-rows: 1
@@ -31,25 +31,27 @@ The figures below were measured by ``make pnr`` on the netlist of ``make synth``
    * - Routing DRC violations
      - 0
    * - Core area
-     - 133,294 um2 (365 x 365 um)
+     - 136,327 um2
    * - Utilization of the core by cells and macros
-     - 49.5%
-   * - Standard cells, with 14,803 taps and without fill
-     - 345,318
+     - 51.2%
+   * - Standard cells, with taps and without fill
+     - 380,923 (and 421,573 fill cells)
    * - Flip-flops
-     - 42,582
+     - 44,730
    * - Macros
      - 26
 
-Every target is met: every net routed, no setup or hold violation at either corner, and no DRC violation. The worst setup path at the slow corner is the reset's feedthrough to ``o_s_tready`` (+93.0 ps). Among the paths to registers and macros the worst has +190.8 ps (``u_ctrl.table_wdata_r``), followed by the equalizer's feedback sums and the counter snapshot's RAM inputs. The repairs added about 57,000 buffers and 9,700 inverters, most of them hold buffers placed after the clock tree. The clock tree has 1,921 buffers, and its latency at the registers is 405 to 508 ps. ``report_clock_min_period`` gives 2,405 ps for the paths between registers and 2,511 ps for the port paths, against the clock of 2,604 ps. Hold is repaired to a margin of 10 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 7.7 ps remain at the fast corner after extraction.
+Every target is met: every net routed, no setup or hold violation at either corner, and no DRC violation. Hold is repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 15.7 ps remain at the fast corner after extraction.
 
-The RTL of the merge 0d369ad (44,730 flip-flops) was laid out twice, in 10 to 12 minutes and up to 4.8 GiB each. With the 2 um halo the router left 6 DRC violations at the M4 pins of one input FIFO register file (``u_sched.u_fifo_ram``), one of them a short to the macro's VDD, so the final report stopped at extraction. With a 4 um halo, the present setting, the layout routes with no DRC violation and meets setup at both corners (+43.8 ps slow, +292.7 ps fast) and hold at the slow corner (+20.1 ps), but one endpoint misses hold at the fast corner by 1.4 ps, a write data pin of a deinterleaver RAM (``u_deint.u_cells`` row 6, ``wd_in[28]``). Hold is repaired to a 10 ps margin on estimated wires, and extraction took more than that margin at this end. This is a listed miss of that build.
+The layout took three tries on this build. With a 2 um macro halo the router left 6 DRC violations at the M4 pins of one input FIFO register file (``u_sched.u_fifo_ram``), one a short to the macro's VDD, so the final report stopped at extraction. With a 4 um halo, the present setting, it routed clean and met setup at both corners, but with a hold margin of 10 ps one write data pin of a deinterleaver RAM (``u_deint.u_cells`` row 6, ``wd_in[28]``) missed hold at the fast corner by 1.4 ps after extraction. The margin was then raised to 25 ps.
+
+An earlier build, before the timing pre-filter, the frequency term after constant modulus and the slicer amplitude restore (42,582 flip-flops), met every target with a 2 um halo and a 10 ps margin: setup +93.0 ps and +317.7 ps, hold +37.3 ps and +7.7 ps at the slow and fast corner, 345,318 standard cells on a core of 133,294 um2 at 49.5%, in 18.3 minutes. Its worst setup path at the slow corner was the reset's feedthrough to ``o_s_tready``. Among the paths to registers and macros the worst had +190.8 ps (``u_ctrl.table_wdata_r``), followed by the equalizer's feedback sums and the counter snapshot's RAM inputs. The repairs added about 57,000 buffers and 9,700 inverters, most of them hold buffers placed after the clock tree. The clock tree had 1,921 buffers, and its latency at the registers was 405 to 508 ps.
 
 Floorplan
 ---------
 
 - The core is square and sized for 45% of its area by the cells and macros of the netlist (``CORE_UTILIZATION``), with a 2 um margin. About 23,200 um2 of the 60,000 um2 of instances are macros, so the standard cells fill about a third of the rows, and global placement aims at a density of 0.6.
-- The macros are placed by the flow's macro placer with a 4 um halo (2 um for the figures of 5ef3304), and rows beside them keep the platform's 2 um halo.
+- The macros are placed by the flow's macro placer with a 4 um halo, and rows beside them keep the platform's 2 um halo.
 - Signals route on M2 to M7 and the clock on M4 to M7, as the platform sets them. The power grid is the platform's M1, M2, M5 and M6 strategy.
 - The flow's pin placer places the 151 ports on M4 and M5.
 
@@ -119,4 +121,4 @@ There is no other exception.
 Worst path of the unrepaired netlist
 ------------------------------------
 
-``make synth`` reports -3.8 ns on the netlist as mapped, with an ideal clock and no buffering of wide nets. The ten worst endpoints are the write pointers of the scheduler's input FIFOs (``u_sched.wptr_r``). The path runs from the registered input channel through the fill level to the push decision, and then through a 5-input AND and an inverter of the smallest size. These two gates form the write mask of the two FIFO register files and drive 49 and 50 loads (about 260 fF on each net, mostly the macros' mask pins), which cost 1.7 ns and 3.1 ns. It is a fanout that synthesis leaves to the layout, not a logic depth. On the RTL of the merge 0d369ad the figure is -2.8 ns, with the same FIFO mask pins as its worst endpoints. The layout buffers these nets, and no path of the scheduler is among the fifteen worst endpoints after routing, so no RTL change was needed for it. No other path was left short by the layout's repair either.
+``make synth`` reports -3.8 ns on the netlist as mapped, with an ideal clock and no buffering of wide nets. The ten worst endpoints are the write pointers of the scheduler's input FIFOs (``u_sched.wptr_r``). The path runs from the registered input channel through the fill level to the push decision, and then through a 5-input AND and an inverter of the smallest size. These two gates form the write mask of the two FIFO register files and drive 49 and 50 loads (about 260 fF on each net, mostly the macros' mask pins), which cost 1.7 ns and 3.1 ns. It is a fanout that synthesis leaves to the layout, not a logic depth. On this build the figure is -2.8 ns, with the same FIFO mask pins as its worst endpoints. The layout buffers these nets, and no path of the scheduler is among the fifteen worst endpoints after routing, so no RTL change was needed for it. No other path was left short by the layout's repair either.

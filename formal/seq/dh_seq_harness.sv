@@ -18,6 +18,7 @@ module dh_seq_harness
     input loopctl_t [NUM_CHANNELS-1:0] a_loopctl_sw,
     input logic [SEQ_DETECTORS-1:0] a_post_valid,
     input lock_post_t [SEQ_DETECTORS-1:0] a_post,
+    input lock_post_t a_eq_carrier,  // posted with the equalizer's post
     input logic [NUM_CHANNELS-1:0] a_frame_lock,
     input logic a_pkt_valid,
     input chan_t a_pkt_chan,
@@ -33,6 +34,7 @@ module dh_seq_harness
     input loopctl_t [NUM_CHANNELS-1:0] b_loopctl_sw,
     input logic [SEQ_DETECTORS-1:0] b_post_valid,
     input lock_post_t [SEQ_DETECTORS-1:0] b_post,
+    input lock_post_t b_eq_carrier,
     input logic [NUM_CHANNELS-1:0] b_frame_lock,
     input logic b_pkt_valid,
     input chan_t b_pkt_chan,
@@ -68,6 +70,7 @@ module dh_seq_harness
       .i_carrier      (a_post[SEQ_DET_CARRIER]),
       .i_eq_valid     (a_post_valid[SEQ_DET_EQ]),
       .i_eq           (a_post[SEQ_DET_EQ]),
+      .i_eq_carrier   (a_eq_carrier),
       .i_frame_lock   (a_frame_lock),
       .i_pkt_valid    (a_pkt_valid),
       .i_pkt_chan     (a_pkt_chan),
@@ -109,6 +112,7 @@ module dh_seq_harness
       .i_carrier      (b_post[SEQ_DET_CARRIER]),
       .i_eq_valid     (b_post_valid[SEQ_DET_EQ]),
       .i_eq           (b_post[SEQ_DET_EQ]),
+      .i_eq_carrier   (b_eq_carrier),
       .i_frame_lock   (b_frame_lock),
       .i_pkt_valid    (b_pkt_valid),
       .i_pkt_chan     (b_pkt_chan),
@@ -191,6 +195,8 @@ module dh_seq_harness
           == (b_post_valid[d] && (b_post[d].chan == chan_t'(i_chan))));
       if (a_post_valid[d] && (a_post[d].chan == chan_t'(i_chan))) assume (a_post[d] == b_post[d]);
     end
+    if (a_post_valid[SEQ_DET_EQ] && (a_post[SEQ_DET_EQ].chan == chan_t'(i_chan)))
+      assume (a_eq_carrier == b_eq_carrier);
   end
 `endif
 

@@ -33,6 +33,7 @@ module dh_seq_sim;
   loopctl_t [NUM_CHANNELS-1:0] a_loopctl_sw, b_loopctl_sw, b_loopctl_sw_own;
   logic [SEQ_DETECTORS-1:0] a_post_valid, b_post_valid, b_post_valid_own;
   lock_post_t [SEQ_DETECTORS-1:0] a_post, b_post, b_post_own;
+  lock_post_t a_eq_carrier, b_eq_carrier, b_eq_carrier_own;
   logic [NUM_CHANNELS-1:0] a_frame_lock, b_frame_lock, b_frame_lock_own;
   logic a_pkt_valid, b_pkt_valid, b_pkt_valid_own;
   chan_t a_pkt_chan, b_pkt_chan, b_pkt_chan_own;
@@ -57,6 +58,7 @@ module dh_seq_sim;
       .a_loopctl_sw(a_loopctl_sw),
       .a_post_valid(a_post_valid),
       .a_post      (a_post),
+      .a_eq_carrier(a_eq_carrier),
       .a_frame_lock(a_frame_lock),
       .a_pkt_valid (a_pkt_valid),
       .a_pkt_chan  (a_pkt_chan),
@@ -71,6 +73,7 @@ module dh_seq_sim;
       .b_loopctl_sw(b_loopctl_sw),
       .b_post_valid(b_post_valid),
       .b_post      (b_post),
+      .b_eq_carrier(b_eq_carrier),
       .b_frame_lock(b_frame_lock),
       .b_pkt_valid (b_pkt_valid),
       .b_pkt_chan  (b_pkt_chan),
@@ -180,6 +183,10 @@ module dh_seq_sim;
       b_post_own[d] <= new_post(ch, (d == SEQ_DET_AGC) ? b_regime[ch].agc : b_regime[ch].loops);
     end
 
+    // the phase loop's carrier verdict rides with the equalizer's post
+    a_eq_carrier <= new_post(a_post[SEQ_DET_EQ].chan, a_regime[a_post[SEQ_DET_EQ].chan].loops);
+    b_eq_carrier_own <= new_post(b_post_own[SEQ_DET_EQ].chan, b_regime[b_post_own[SEQ_DET_EQ].chan].loops);
+
     // packets and gain posts, the gain near a level set by the regime
     a_pkt_valid <= ($urandom_range(15) == 0);
     a_pkt_chan <= chan_t'($urandom_range(NUM_CHANNELS - 1));
@@ -220,6 +227,8 @@ module dh_seq_sim;
         b_post_valid[d] = 1'b1;
       end
     end
+    b_eq_carrier = b_eq_carrier_own;
+    if (a_post_valid[SEQ_DET_EQ] && (a_post[SEQ_DET_EQ].chan == chan_t'(chan))) b_eq_carrier = a_eq_carrier;
     b_pkt_chan  = b_pkt_chan_own;
     b_pkt_valid = b_pkt_valid_own && (b_pkt_chan_own != chan_t'(chan));
     if (a_pkt_valid && (a_pkt_chan == chan_t'(chan))) begin

@@ -33,7 +33,7 @@ export MACRO_PLACE_HALO  = 4 4
 export PLACE_DENSITY     = 0.60
 
 # TIMING REPAIR
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 25
 export TNS_END_PERCENT   = 100
 
 # Put the reset's paths back under timing once placement has buffered the reset
