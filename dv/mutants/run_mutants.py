@@ -12,7 +12,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-COPIED = ["rtl", "dv", "tools", "sw", "formal", "Makefile"]
+COPIED = ["rtl", "dv", "tools", "sw", "formal", "syn", "Makefile"]
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "state", "old", "new", "note"]
 
 # A surviving row in one of these states does not fail the run
