@@ -465,9 +465,20 @@ module dh_tb #(
     input int data,
     input int err
   );
+  import "DPI-C" context function int dh_sw_request_timing(
+    output longint target_edge,
+    output int write,
+    output int strobe,
+    output int event_kind,
+    output int chan,
+    output int offset
+  );
+  import "DPI-C" context function void dh_sw_reply_edge(input longint event_edge);
 
   task automatic run_software(input string test, input int cycles);
     int kind, addr, data, rdata, err;
+    int write, strobe, event_kind, chan, offset;
+    longint target_edge;
     dh_sw_begin(test, cycles, srrc_path, srrc_rolloff, es_n0_64, es_n0_256);
     forever begin
       kind = dh_sw_request(addr, data);
@@ -481,6 +492,17 @@ module dh_tb #(
         5: block_reset(data, rdata, err);
         6: block_reset_in_packet(data, rdata, err);
         7: write_in_packet(addr >> 16, addr & 'hFFFF, data, err);
+        8, 9, 10: begin
+          void'(dh_sw_request_timing(target_edge, write, strobe, event_kind, chan, offset));
+          if (kind == 8)
+            u_regs.tb_regs_access_at(target_edge, write, addr, data, strobe, rdata, err);
+          else if (kind == 9) u_regs.tb_regs_reset_access(offset, write, addr, data, rdata, err);
+          else begin
+            u_regs.tb_regs_access_after(event_kind, chan, offset, write, addr, data, strobe,
+                                        target_edge, rdata, err);
+            dh_sw_reply_edge(target_edge);
+          end
+        end
         default: $fatal(1, "software request %0d", kind);
       endcase
       dh_sw_reply(rdata, err);

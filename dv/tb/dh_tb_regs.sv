@@ -30,7 +30,8 @@ module dh_tb_regs
   // edges as the count before it, because edges moves by a nonblocking
   // assignment. The logs sample at the falling edge, so they never race the
   // software, and file what they see against the next rising edge, at which
-  // a transfer completes.
+  // a transfer completes. The APB requester changes its ports at the falling
+  // edge too, so the bus is read once it signals that they are set.
   longint edges = 0;
   always @(posedge i_clk) edges <= edges + 1;
 
@@ -75,7 +76,7 @@ module dh_tb_regs
 
   bit irq_seen = 0;
 
-  always @(negedge i_clk) begin
+  always @(dh_tb.u_apb.driven) begin
     longint now;
     now = edges + 1;
     if (i_psel && !i_penable) setup_edge = now;
@@ -85,6 +86,11 @@ module dh_tb_regs
       access_err   = i_pslverr;
       access_addr  = int'(i_paddr);
     end
+  end
+
+  always @(negedge i_clk) begin
+    longint now;
+    now = edges + 1;
     if (log_on && i_rst_n) begin
       if (i_s_tvalid && i_s_tready) beat_edge[int'(i_s_tdest)].push_back(now);
       if (i_m_tvalid && i_m_tready && i_m_tlast) packet_edge[int'(i_m_tdest)].push_back(now);
@@ -252,13 +258,14 @@ module dh_tb_regs
     return dec_edge[chan][index];
   endfunction
 
-`ifndef VERILATOR
   // TIMED ACCESSES
-  // Verilator cannot run a time-consuming exported task, so these exist only
-  // in the event-driven simulator and the runs that need them fail there.
+  // The software calls these over DPI. A time-consuming exported task does
+  // not build in Verilator, so there the testbench's request loop calls them.
+`ifndef VERILATOR
   export "DPI-C" task tb_regs_access_at;
   export "DPI-C" task tb_regs_reset_access;
   export "DPI-C" task tb_regs_access_after;
+`endif
 
   // An APB access whose access phase ends at edge target, so a register
   // takes a write at that edge. Returns at once with err = -1 if the edge is
@@ -338,6 +345,5 @@ module dh_tb_regs
     dh_tb.rst_n <= 1'b1;
     dh_tb.u_apb.transfer_now(write != 0, addr, data, rdata, err);
   endtask
-`endif
 
 endmodule

@@ -30,7 +30,19 @@ extern void tb_write_strobe(int strobe);
 extern int tb_source_sent(int chan);
 extern int tb_irq(void);
 
-enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE, REQ_RESET, REQ_RESET_IN_PACKET, REQ_WRITE_IN_PACKET };
+enum {
+  REQ_NONE,
+  REQ_WRITE,
+  REQ_READ,
+  REQ_WAIT,
+  REQ_DONE,
+  REQ_RESET,
+  REQ_RESET_IN_PACKET,
+  REQ_WRITE_IN_PACKET,
+  REQ_ACCESS_AT,
+  REQ_RESET_ACCESS,
+  REQ_ACCESS_AFTER
+};
 
 #ifdef DH_SW_COROUTINE
 #include <ucontext.h>
@@ -38,6 +50,10 @@ enum { REQ_NONE, REQ_WRITE, REQ_READ, REQ_WAIT, REQ_DONE, REQ_RESET, REQ_RESET_I
 static ucontext_t sw_context, tb_context;
 static int req_kind, req_addr, req_data, req_err;
 static char *sw_stack;
+
+/* Timing of the timed register accesses */
+static long long req_edge;
+static int req_write, req_strobe, req_event, req_chan, req_offset;
 
 static void sw_yield(int kind, int addr, int data) {
   req_kind = kind;
@@ -1403,6 +1419,18 @@ int dh_sw_request(int *addr, int *data) {
   *data = req_data;
   return req_kind;
 }
+
+int dh_sw_request_timing(long long *edge, int *write, int *strobe, int *event, int *chan, int *offset) {
+  *edge = req_edge;
+  *write = req_write;
+  *strobe = req_strobe;
+  *event = req_event;
+  *chan = req_chan;
+  *offset = req_offset;
+  return req_kind;
+}
+
+void dh_sw_reply_edge(long long edge) { req_edge = edge; }
 
 void dh_sw_reply(int data, int err) {
   req_data = data;

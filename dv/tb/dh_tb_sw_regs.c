@@ -110,20 +110,22 @@ static long long edge_now(void) {
 }
 
 #ifdef DH_SW_COROUTINE
-/* The timed accesses need the event-driven simulator. */
+/* The testbench's request loop runs each timed access as its own request. */
 static unsigned regs_access_at(long long edge, int write, unsigned addr, unsigned data, int strobe, int *err) {
-  (void)edge;
-  (void)strobe;
-  SW_CHECK(0, "an access at an exact edge needs the event-driven simulator");
-  return (unsigned)reg_access(write, addr, data, err);
+  req_edge = edge;
+  req_write = write;
+  req_strobe = strobe;
+  sw_yield(REQ_ACCESS_AT, (int)addr, (int)data);
+  *err = req_err;
+  return (unsigned)req_data;
 }
 
 static unsigned regs_reset_access(int cycles, int write, unsigned addr, unsigned data, int *err) {
-  (void)write;
-  (void)addr;
-  (void)data;
-  SW_CHECK(0, "an access after a reset needs the event-driven simulator");
-  return block_reset(cycles, err);
+  req_write = write;
+  req_offset = cycles;
+  sw_yield(REQ_RESET_ACCESS, (int)addr, (int)data);
+  *err = req_err;
+  return (unsigned)req_data;
 }
 #else
 extern void tb_regs_access_at(long long target, int write, int addr, int data, int strobe, int *rdata, int *err);
@@ -167,25 +169,25 @@ static int access_waits(void) {
    the kind on the channel; returns the event's edge. */
 enum { EVENT_BEAT, EVENT_TLAST, EVENT_RESTART, EVENT_DECISION };
 
-#ifdef DH_SW_COROUTINE
-static long long regs_access_after(int kind, int chan, int offset, int write, unsigned addr, unsigned data, int strobe,
-                                   unsigned *rdata, int *err) {
-  (void)kind;
-  (void)chan;
-  (void)offset;
-  (void)strobe;
-  SW_CHECK(0, "an access after an event needs the event-driven simulator");
-  *rdata = (unsigned)reg_access(write, addr, data, err);
-  return -1;
-}
-
-static void skip_events(int count) { (void)count; }
-#else
 extern void tb_regs_skip(int count);
 
 /* Matching events that the next access_after lets pass first */
 static void skip_events(int count) { IN_REGS_VOID(tb_regs_skip(count)); }
 
+#ifdef DH_SW_COROUTINE
+static long long regs_access_after(int kind, int chan, int offset, int write, unsigned addr, unsigned data, int strobe,
+                                   unsigned *rdata, int *err) {
+  req_event = kind;
+  req_chan = chan;
+  req_offset = offset;
+  req_write = write;
+  req_strobe = strobe;
+  sw_yield(REQ_ACCESS_AFTER, (int)addr, (int)data);
+  *rdata = (unsigned)req_data;
+  *err = req_err;
+  return req_edge;
+}
+#else
 extern void tb_regs_access_after(int kind, int chan, int offset, int write, int addr, int data, int strobe,
                                  long long *event_edge, int *rdata, int *err);
 
