@@ -508,7 +508,7 @@ static void check_ctrl(int chan) {
   reg_write(DH_CH_RATIO(chan), 0);
 }
 
-/* Byte lanes of an RW word and the two ignored address bits */
+/* Byte lanes of the RW words and the two ignored address bits */
 static void check_lanes(int chan) {
   unsigned addr = DH_CH_EQ_THRESH(chan);
   static const int strobes[] = {0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x0};
@@ -527,6 +527,30 @@ static void check_lanes(int chan) {
   SW_CHECK(reg_read(addr + 1) == 0x12345678u && reg_read(addr + 3) == 0x12345678u,
            "channel %d EQ_THRESH: PADDR[1:0] not ignored", chan);
   reg_write(addr, DH_CH_EQ_THRESH_RESET);
+
+  /* each lane alone and none, setting and clearing, on every RW word */
+  static const int single[] = {0x1, 0x2, 0x4, 0x8, 0x0};
+  for (size_t i = 0; i < CHANNEL_REGS; i++) {
+    const reg_desc_t *r = &channel_regs[i];
+    if (r->access != DH_ACC_RW) continue;
+    unsigned word = DH_CH_BASE(chan) + r->offset;
+    for (size_t k = 0; k < sizeof single / sizeof single[0]; k++) {
+      unsigned lanes = 0;
+      for (int b = 0; b < 4; b++)
+        if (single[k] >> b & 1) lanes |= 0xFFu << (8 * b);
+      for (int set = 0; set < 2; set++) {
+        unsigned old = set ? 0u : 0xFFFFFFFFu;
+        reg_write(word, old);
+        tb_write_strobe(single[k]);
+        reg_write(word, ~old);
+        tb_write_strobe(0xF);
+        unsigned value = reg_read(word), expected = ((~old & lanes) | (old & ~lanes)) & r->rw_mask;
+        SW_CHECK(value == expected, "channel %d %s: PSTRB 0x%x over 0x%08x gave 0x%08x, expected 0x%08x", chan,
+                 r->name, single[k], old, value, expected);
+      }
+    }
+    reg_write(word, r->reset);
+  }
 }
 
 /* PSLVERR, with no side effect and no wait state, on every word that no
