@@ -61,7 +61,10 @@ keeps assertions on and stops at a cycle watchdog.
        and reaches the block only through the exported tasks ``apb_write``
        and ``apb_read``. Under Verilator, which cannot run a time-consuming
        exported task, the same C runs as a coroutine and the testbench
-       performs each access it yields. At the end of a run the software takes
+       performs each access it yields, the timed accesses of the register
+       runs included. The APB requester sets the bus after a rising edge and
+       puts it on the ports at the falling edge, so the block never samples
+       a port in the timestep that it changes. At the end of a run the software takes
        a snapshot of each channel's counters and compares them with the
        sink and the model. The software can set the PSTRB of its writes.
    * - Stage traces
@@ -1294,11 +1297,13 @@ A probe (``dh_tb_regs``) logs the block's port events by clock edge: every
 input beat taken, every output transfer with TLAST, every restart pulse,
 every change of ``o_irq``, and the decisions of chosen channels with their
 slicer input and epoch. It samples on the falling edge, so it never races
-the software. It can also start an APB access whose access phase ends a
+the software, and reads the APB ports once the requester has set them at
+that edge. It can also start an APB access whose access phase ends a
 given number of edges after the next input beat, TLAST or restart pulse of
 a channel, which is how a write is made to meet a hardware update in one
-cycle. These timed accesses need the event-driven simulator, so the
-Verilator build runs none of these tests.
+cycle. The simulator's software calls these timed accesses over DPI, and
+the Verilator build's request loop calls the same tasks, so both run every
+test of this section.
 
 We count edges as the registers do. An input beat taken at edge B lands in
 CNT_IN_DROPS and sets IN_DROP at edge B + 3, so a SNAPSHOT whose access
@@ -1324,7 +1329,9 @@ in a SNAPSHOT ending at T + 3.
        words of every channel read back within 3 and 23 wait states. CTRL:
        ENABLE reads back, RESTART reads zero, a start with RATIO 0 sets
        CONFIG_ERR alone, RESTART and W1C with PSTRB[0] low do nothing.
-       Byte lanes of EQ_THRESH and the ignored PADDR[1:0]. PSLVERR with no
+       Byte lanes of EQ_THRESH and the ignored PADDR[1:0], and on every RW
+       word of one idle channel each lane alone and none, setting ones over
+       zeros and zeros over ones. PSLVERR with no
        wait state on all 11,346 unmapped words, read and written, with no
        change to any register or table word. Table writes refused with a
        lane missing and while the channel runs. Writes meeting an input
@@ -1336,7 +1343,7 @@ in a SNAPSHOT ending at T + 3.
        PSLVERR on a window read while a capture is armed on an idle channel.
        IRQ_ENABLE written, and CONFIG and FSYNC read, in the first cycle
        after a reset.
-     - 96,000 cycles, 28,600 APB accesses
+     - 99,000 cycles, 29,600 APB accesses
      - 10 s
    * - ``test-tb-regmap-two``
      - ``test-tb-regmap`` on the two-channel build, where SNAPSHOT and
@@ -1344,7 +1351,7 @@ in a SNAPSHOT ending at T + 3.
        PSLVERR, and a SNAPSHOT with PSTRB[0] low must not. The beats of a
        channel come every 6 cycles here, and the expected values follow
        from the log.
-     - 81,000 cycles
+     - 84,000 cycles
      - 9 s
    * - ``test-tb-counters``
      - All eight channels at 64-QAM, 6.92 MBaud, loops open. Channel 5's
@@ -1794,7 +1801,9 @@ Runs
 ~~~~
 
 The top-level runs reuse the simulator targets' tests, seeds and plusargs,
-with the same SRRC set.
+with the same SRRC set. The register runs time their accesses to exact
+edges as they do in the simulator (see the register section), and every
+run must print ``TEST PASSED``.
 
 .. list-table::
    :header-rows: 1
@@ -1807,56 +1816,61 @@ with the same SRRC set.
    * - los (``acq_los``)
      - loss of signal on channel 3 with a retune staged, the sequencer's restart, wait and reacquisition while seven channels run
      - 5,619,273
-     - 223 s
+     - 193 s
+   * - capture
+     - the constellation capture: armed before the start, on every channel, a second START, a START meeting the end of a capture, a restart in mid-capture and a wait for LOCK.EQ_DD
+     - 3,621,868
+     - 138 s
+   * - closed (``closed_loop``)
+     - blind acquisition from reset on eight 256-QAM channels at +4,000 ppm and +10% carrier offset
+     - 2,182,819
+     - 87 s
    * - lms (``stale_lms``)
      - 128 restarts of channel 2 in LMS with decision feedback and the loops
        closed, beside channel 6 cold-started on the same transmitter
      - 2,380,843
-     - 99 s
-   * - closed (``closed_loop``)
-     - blind acquisition from reset on eight 256-QAM channels at +4,000 ppm and +10% carrier offset
-     - 2,182,819
-     - 90 s
-   * - all (``all_channels``)
-     - eight channels on mixed plans end to end
-     - 1,843,518
-     - 72 s
-   * - credit
-     - output credit per channel
-     - 1,673,551
-     - 63 s
-   * - loss (``frame_loss``)
-     - loss of signal until frame lock falls, re-lock, missed sync bytes
-     - 1,559,701
-     - 56 s
+     - 74 s
    * - one (``one_channel``)
      - one channel end to end, packets with exactly 8 and 9 byte errors, a 90-degree carrier slip
      - 1,160,546
-     - 40 s
-   * - step (``level_step``)
-     - 20 dB level steps
-     - 1,203,518
-     - 46 s
+     - 43 s
+   * - counters
+     - the error and packet counters against the model, SNAPSHOT meeting a beat or a TLAST
+     - 986,109
+     - 36 s
+   * - irq
+     - every STATUS source alone through IRQ_SUMMARY and ``o_irq``, W1C
+     - 649,658
+     - 18 s
    * - cadence
      - the source within and far beyond the cadence bound
      - 303,392
-     - 11 s
+     - 9 s
    * - mode (``mode_change``)
      - one channel retuned while seven carry 256-QAM
      - 204,160
-     - 9 s
-   * - reset (``block_reset``)
-     - block reset in mid-traffic and every channel started again
-     - 186,744
-     - 7 s
+     - 8 s
    * - trace
      - stage traces on every channel
      - 153,308
-     - 8 s
+     - 6 s
+   * - regmap
+     - every register's reset value and access type, byte lanes, unmapped
+       offsets, refused table writes, writes meeting hardware updates, the
+       first cycle after a reset
+     - 98,813
+     - 3 s
    * - regs (``registers``)
      - reset values and SNAPSHOT
      - 33,997
-     - 2 s
+     - 1 s
+
+Each of these runs reaches a coverage point or a cover bin that the others
+miss. We also ran ``all_channels``, ``credit``, ``frame_loss``,
+``level_step``, ``block_reset`` and ``mer_register`` in this build, and
+all passed, but together they added no point and no bin to the twelve
+above, so they are left out. They took 262 s of CPU time. A
+run can be put back by adding its name and plusargs in ``dv/tb/cover.mk``.
 
 The unit benches run as in their own Verilator targets: ``tb_eq`` with
 settings 1 to 7 at two channels, ``tb_interp`` and ``tb_timing``,
@@ -1865,24 +1879,13 @@ channels, and ``tb_ctrl_count``. Together they add little to the top-level
 runs (the RAM wrappers at two channels, a few interpolator and counter
 branches).
 
-Four register runs cannot run in this build: ``regmap``, ``counters``,
-``capture`` and ``irq`` place APB accesses at exact clock edges or a fixed
-number of cycles after an event or a reset, which needs the event-driven
-simulator, and under Verilator they fail those checks by design of the
-testbench. What only they reach (the tuning registers' write decode and
-byte strobes, PSLVERR on unmapped offsets and refused table writes, the
-constellation capture) is therefore counted as not reached.
-
-The whole target took 16 min 33 s of wall time and 21 min of CPU time
-when we ran it from a clean build folder with ``make -j2 coverage``
-(``COV_BUILD_JOBS`` = 2) on the shared 8-core machine at a load of 15 to
-25. The top-level build took 333 s of that, the thirteen runs 725 s of CPU
-time (the loss-of-signal run alone 223 s), and the builds the rest. We did not measure it on 8 free cores. There the
+With all eighteen runs the whole target took 12 min 7 s of wall time
+from a clean build folder with ``make -j2 coverage``
+(``COV_BUILD_JOBS`` = 2), on the shared 8-core machine at a load average
+of 20 to 29. We did not measure it on 8 free cores. There the
 top-level build and the loss-of-signal run, which depends on it, form the
-longest chain, and by the CPU times above it should take about 5 to 6
-minutes with ``make -j8 coverage COV_BUILD_JOBS=8``. That is an estimate,
-not a measurement. The runs are listed longest first so that a parallel
-make starts them first.
+longest chain. The runs are listed longest first so that a parallel make
+starts them first.
 
 Results
 ~~~~~~~
@@ -1913,10 +1916,10 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
      - 100.0%
      - 
    * - ctrl
-     - 612/665
-     - 92.0%
-     - 221/265
-     - 83.4% (missed)
+     - 663/665
+     - 99.7%
+     - 262/265
+     - 98.9%
      - 
    * - ctx
      - 79/79
@@ -1955,10 +1958,10 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
      - 99.7%
      - 21
    * - fsync
-     - 107/108
-     - 99.1%
-     - 53/55
-     - 96.4%
+     - 108/108
+     - 100.0%
+     - 54/55
+     - 98.2%
      - 
    * - gate
      - 4/4
@@ -1973,10 +1976,10 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
      - 99.4%
      - 6
    * - meas
-     - 141/163
-     - 86.5% (missed)
-     - 51/62
-     - 82.3% (missed)
+     - 163/163
+     - 100.0%
+     - 61/62
+     - 98.4%
      - 2
    * - mf
      - 119/119
@@ -2015,17 +2018,14 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
      - 100.0%
      - 
    * - all
-     - 3,738/3,824
-     - 97.8%
-     - 1,484/1,552
-     - 95.6%
+     - 3,812/3,824
+     - 99.7%
+     - 1,536/1,552
+     - 99.0%
      - 49
 
-Both goals are met over the whole RTL and missed in two units. The control
-unit's branches and the measurement unit's lines and branches fall short
-because the four register runs that reach them need the event-driven
-simulator (see Runs). 59 points of assertion code are left out by the rule
-above.
+Both goals are met over the whole RTL and in every unit. 59 points of
+assertion code are left out by the rule above.
 
 Cover groups
 ~~~~~~~~~~~~
@@ -2061,8 +2061,8 @@ coverage file.
      - Hits
      - Run that hits it
    * - skip with the timing lock set
-     - 288,730
-     - every run with the timing loop closed
+     - 301,408
+     - los, closed, lms, irq
    * - skip at an NCO step of 0.9 or more
      - 0
      - none; ``test-tb-skip`` aims at it in the simulator
@@ -2079,34 +2079,34 @@ coverage file.
      - 1
      - one
    * - exactly eight bytes corrected
-     - 1
-     - one
+     - 2
+     - one, counters
    * - uncorrectable packet
-     - 3
-     - one, loss
+     - 5
+     - one, counters, irq
    * - restart for loss of signal
-     - 1
-     - los
+     - 2
+     - los, irq
    * - wait for the power to return
-     - 1
-     - los
+     - 2
+     - los, irq
    * - transport-stream lock after that restart
      - 1
      - los
 
-Sequencer steps hit: IDLE to AGC 106, AGC to FREQ 18, FREQ to PHASE 15,
-PHASE to FRAME 15, FRAME to TRACK 15, FREQ to TRACK 2, AGC to IDLE 1, FREQ to
-AGC 1 and TRACK to AGC 1, so 9 of the 17. Never hit: AGC to TRACK, PHASE to
+Sequencer steps hit: IDLE to AGC 90, AGC to FREQ 19, AGC to IDLE 17, FREQ
+to PHASE 15, PHASE to FRAME 15, FRAME to TRACK 15, FREQ to TRACK 3, TRACK
+to AGC 2 and FREQ to AGC 1, so 9 of the 17. Never hit: AGC to TRACK, PHASE to
 TRACK, PHASE to AGC (a restart at the PHASE limit), FRAME to AGC, and FREQ,
 PHASE, FRAME or TRACK to IDLE (a channel disabled there).
 
 Modes: every order, D, filter set, inversion and equalizer mode is
 sampled, but only one run (lms) starts channels with decision feedback. Of
-the 120 crossed bins 11 are hit: 16-, 32- and 128-QAM (inverted) at D = 1
-with the built-in set, 64-QAM at D = 1 (linear and decision feedback) and
-D = 2, loaded and inverted at D = 2, and 256-QAM at D = 1, 2 and 4 and
-loaded at D = 1. ``build/coverage/report.txt`` names the other 109. In all,
-43 of the 162 bins are hit.
+the 120 crossed bins 12 are hit: 16- and 32-QAM at D = 1 with the built-in
+set, 128-QAM at D = 1 plain and inverted, 64-QAM at D = 1 (linear and
+decision feedback) and D = 2, loaded and inverted at D = 2, and 256-QAM at
+D = 1, 2 and 4 and loaded at D = 1. ``build/coverage/report.txt`` names the
+other 108. In all, 44 of the 162 bins are hit.
 
 Regions not covered
 ~~~~~~~~~~~~~~~~~~~
@@ -2122,23 +2122,11 @@ reach it. None of them is left out of the figures.
 
    * - Region
      - Reason
-   * - ``ctrl/dh_ctrl_regs.sv``: writes to the tuning registers (timing,
-       carrier and phase gains, EQ_STEP, EQ_THRESH, LOS_THRESH, MER_WINDOW,
-       PHASE_OFFLOAD, LOS_MARGIN), byte strobes of AGC, FSYNC, CREDIT and
-       LOOPCTL, CTRL with START clear or an invalid mode
-     - not reached: only ``test-tb-regmap`` writes them, and it needs the
-       event-driven simulator
-   * - ``ctrl/dh_ctrl.sv``: CAPTURE_CTRL and CAPTURE_STATUS decode, capture
-       reads while busy, unmapped offsets, a refused coefficient write
-     - not reached: ``test-tb-regmap`` and ``test-tb-capture`` only
    * - ``ctrl/dh_ctrl.sv``: SNAPSHOT and CAPTURE_CTRL naming a channel that
        does not exist
      - a parameter value not built: every 3-bit channel number exists at
        ``NUM_CHANNELS`` = 8 (``test-tb-regmap-two`` reaches it at 2 in the
        simulator)
-   * - ``meas/dh_meas_capture.sv``: start, first entry, restart cut, entry
-       writes and completion
-     - not reached: ``test-tb-capture`` only
    * - ``ctrl/dh_seq.sv``: AGC to TRACK on frame lock
      - not reached yet: frame lock before the AGC step ends
    * - ``agc/dh_agc.sv``: the reacquire step without a held jump, and the
@@ -2156,13 +2144,16 @@ reach it. None of them is left out of the figures.
    * - ``eq/dh_eq.sv``: the count of lines since the on-time sample at its
        limit
      - not reached yet
-   * - ``fsync/dh_fsync.sv``: a group index that fails its check in
-       GROUP_SET, FSYNC.HITS of 0
-     - not reached yet (HITS of 0 only through ``test-tb-regmap``)
+   * - ``fsync/dh_fsync.sv``: a sync byte found with FSYNC.HITS of 0, which
+       goes straight to LOCKED
+     - not reached yet: ``regmap`` writes HITS of 0 on an idle channel only,
+       and no run starts a channel with it
    * - ``interp/dh_ted.sv``: the loop step at its positive limit
      - not reached yet
    * - ``meas/dh_meas_mer.sv``: the accumulator at its limit
-     - not reached yet
+     - not reached yet: it needs a mean error energy above 2^20 per
+       decision over a window, that is slicer inputs far outside the outer
+       points for most of the window, and no run drives that
    * - ``mf/dh_mf.sv``: the slot cycle count held at its end
      - not reached yet
    * - ``pktbuf/dh_pktbuf.sv``: ``default`` of the fix state machine

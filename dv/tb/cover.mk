@@ -20,22 +20,20 @@ $(COV_MODEL): $(COV_TB_SOURCES)
 
 # TOP-LEVEL RUNS
 # Seed and plusargs of each run; the names follow the simulator's targets.
-# The longest runs come first, so a parallel make starts them first. The
-# register runs regmap, counters, capture and irq are left out: they time APB
-# accesses to exact edges, which only the event-driven simulator can do.
-COV_TOP_RUNS := los lms closed all credit loss one step cadence mode reset trace regs
+# The longest runs come first, so a parallel make starts them first. Each
+# run reaches a point or a bin that the others miss.
+COV_TOP_RUNS := los lms closed capture one counters irq cadence mode trace regmap regs
 cov_run_trace    := 11 +test=trace +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=150000
 cov_run_mode     := 13 +test=mode_change +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=200000
 cov_run_cadence  := 19 +test=cadence +trace_eq +trace_decim +trace_agc +trace_derot +trace_demap +trace_mf +cycles=300000
-cov_run_reset    := 17 +test=block_reset +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000
 cov_run_regs     := 101 +test=registers +cycles=40000
 cov_run_one      := 21 +test=one_channel +trace_eq +trace_demap +trace_back +trace_mf +cycles=3000000
-cov_run_all      := 31 +test=all_channels +trace_eq +trace_demap +trace_back +cycles=6000000
-cov_run_credit   := 37 +test=credit +trace_eq +trace_demap +trace_back +trace_mf +cycles=6000000
-cov_run_step     := 47 +test=level_step +trace_eq +trace_decim +trace_agc +trace_derot +trace_demap +trace_back +trace_mf +cycles=1200000
 cov_run_closed   := 51 +test=closed_loop +trace_back +cycles=3000000
-cov_run_loss     := 67 +test=frame_loss +trace_eq +trace_demap +trace_back +cycles=3000000
 cov_run_los      := 113 +test=acq_los +trace_back +cycles=7600000
+cov_run_regmap   := 107 +test=regmap +cycles=100000
+cov_run_counters := 113 +test=counters +trace_back +trace_demap +cycles=1600000
+cov_run_capture  := 131 +test=capture +cycles=4500000
+cov_run_irq      := 137 +test=irq +trace_back +cycles=2600000
 cov_run_lms      := 129 +test=stale_lms +path_probe +path_tokens +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3300000
 
 COV_TOP_DATA := $(COV_TOP_RUNS:%=$(COV_BUILD)/run/%/coverage.dat)
