@@ -1869,7 +1869,8 @@ Each of these runs reaches a coverage point or a cover bin that the others
 miss. We also ran ``all_channels``, ``credit``, ``frame_loss``,
 ``level_step``, ``block_reset`` and ``mer_register`` in this build, and
 all passed, but together they added no point and no bin to the twelve
-above, so they are left out. They took 262 s of CPU time. A
+above, so they are left out. We found them by leaving out one run at a
+time, longest first, and merging the rest with the unit benches. They took 262 s of CPU time. A
 run can be put back by adding its name and plusargs in ``dv/tb/cover.mk``.
 
 The unit benches run as in their own Verilator targets: ``tb_eq`` with
@@ -1879,10 +1880,12 @@ channels, and ``tb_ctrl_count``. Together they add little to the top-level
 runs (the RAM wrappers at two channels, a few interpolator and counter
 branches).
 
-With all eighteen runs the whole target took 12 min 7 s of wall time
-from a clean build folder with ``make -j2 coverage``
-(``COV_BUILD_JOBS`` = 2), on the shared 8-core machine at a load average
-of 20 to 29. We did not measure it on 8 free cores. There the
+The whole target with the twelve runs took 9 min 11 s of wall time from a
+clean build folder with ``make -j2 coverage`` (``COV_BUILD_JOBS`` = 2), on
+the shared 8-core machine at a load average of 3 to 10. The top-level
+build took 185 s of that and the twelve runs 615 s of CPU time. With all
+eighteen runs it had taken 12 min 7 s at a load average of 20 to 29. We
+did not measure it on 8 free cores. There the
 top-level build and the loss-of-signal run, which depends on it, form the
 longest chain. The runs are listed longest first so that a parallel make
 starts them first.
