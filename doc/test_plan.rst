@@ -1816,36 +1816,36 @@ run must print ``TEST PASSED``.
    * - los (``acq_los``)
      - loss of signal on channel 3 with a retune staged, the sequencer's restart, wait and reacquisition while seven channels run
      - 5,619,273
-     - 193 s
+     - 195 s
    * - capture
      - the constellation capture: armed before the start, on every channel, a second START, a START meeting the end of a capture, a restart in mid-capture and a wait for LOCK.EQ_DD
      - 3,621,868
-     - 138 s
+     - 108 s
    * - closed (``closed_loop``)
      - blind acquisition from reset on eight 256-QAM channels at +4,000 ppm and +10% carrier offset
      - 2,182,819
-     - 87 s
+     - 78 s
    * - lms (``stale_lms``)
      - 128 restarts of channel 2 in LMS with decision feedback and the loops
        closed, beside channel 6 cold-started on the same transmitter
      - 2,380,843
-     - 74 s
+     - 77 s
    * - one (``one_channel``)
      - one channel end to end, packets with exactly 8 and 9 byte errors, a 90-degree carrier slip
      - 1,160,546
-     - 43 s
+     - 36 s
    * - counters
      - the error and packet counters against the model, SNAPSHOT meeting a beat or a TLAST
      - 986,109
-     - 36 s
+     - 34 s
    * - irq
      - every STATUS source alone through IRQ_SUMMARY and ``o_irq``, W1C
      - 649,658
-     - 18 s
+     - 22 s
    * - cadence
      - the source within and far beyond the cadence bound
      - 303,392
-     - 9 s
+     - 10 s
    * - mode (``mode_change``)
      - one channel retuned while seven carry 256-QAM
      - 204,160
@@ -1853,7 +1853,7 @@ run must print ``TEST PASSED``.
    * - trace
      - stage traces on every channel
      - 153,308
-     - 6 s
+     - 5 s
    * - regmap
      - every register's reset value and access type, byte lanes, unmapped
        offsets, refused table writes, writes meeting hardware updates, the
@@ -1869,9 +1869,10 @@ Each of these runs reaches a coverage point or a cover bin that the others
 miss. We also ran ``all_channels``, ``credit``, ``frame_loss``,
 ``level_step``, ``block_reset`` and ``mer_register`` in this build, and
 all passed, but together they added no point and no bin to the twelve
-above, so they are left out. We found them by leaving out one run at a
-time, longest first, and merging the rest with the unit benches. They took 262 s of CPU time. A
-run can be put back by adding its name and plusargs in ``dv/tb/cover.mk``.
+above, so they are left out. They took 262 s of CPU time in the loaded
+eighteen-run measurement. We found them by leaving out one run at a
+time, longest first, and merging the rest with the unit benches. A run can
+be put back by adding its name and plusargs in ``dv/tb/cover.mk``.
 
 The unit benches run as in their own Verilator targets: ``tb_eq`` with
 settings 1 to 7 at two channels, ``tb_interp`` and ``tb_timing``,
@@ -1883,7 +1884,7 @@ branches).
 The whole target with the twelve runs took 9 min 11 s of wall time from a
 clean build folder with ``make -j2 coverage`` (``COV_BUILD_JOBS`` = 2), on
 the shared 8-core machine at a load average of 3 to 10. The top-level
-build took 185 s of that and the twelve runs 615 s of CPU time. With all
+build took 185 s of that and the twelve runs 577 s of CPU time. With all
 eighteen runs it had taken 12 min 7 s at a load average of 20 to 29. We
 did not measure it on 8 free cores. There the
 top-level build and the loss-of-signal run, which depends on it, form the

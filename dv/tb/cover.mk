@@ -22,7 +22,7 @@ $(COV_MODEL): $(COV_TB_SOURCES)
 # Seed and plusargs of each run; the names follow the simulator's targets.
 # The longest runs come first, so a parallel make starts them first. Each
 # run reaches a point or a bin that the others miss.
-COV_TOP_RUNS := los lms closed capture one counters irq cadence mode trace regmap regs
+COV_TOP_RUNS := los capture closed lms one counters irq cadence mode trace regmap regs
 cov_run_trace    := 11 +test=trace +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=150000
 cov_run_mode     := 13 +test=mode_change +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=200000
 cov_run_cadence  := 19 +test=cadence +trace_eq +trace_decim +trace_agc +trace_derot +trace_demap +trace_mf +cycles=300000
