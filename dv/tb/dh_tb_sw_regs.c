@@ -110,20 +110,22 @@ static long long edge_now(void) {
 }
 
 #ifdef DH_SW_COROUTINE
-/* The timed accesses need the event-driven simulator. */
+/* The testbench's request loop runs each timed access as its own request. */
 static unsigned regs_access_at(long long edge, int write, unsigned addr, unsigned data, int strobe, int *err) {
-  (void)edge;
-  (void)strobe;
-  SW_CHECK(0, "an access at an exact edge needs the event-driven simulator");
-  return (unsigned)reg_access(write, addr, data, err);
+  req_edge = edge;
+  req_write = write;
+  req_strobe = strobe;
+  sw_yield(REQ_ACCESS_AT, (int)addr, (int)data);
+  *err = req_err;
+  return (unsigned)req_data;
 }
 
 static unsigned regs_reset_access(int cycles, int write, unsigned addr, unsigned data, int *err) {
-  (void)write;
-  (void)addr;
-  (void)data;
-  SW_CHECK(0, "an access after a reset needs the event-driven simulator");
-  return block_reset(cycles, err);
+  req_write = write;
+  req_offset = cycles;
+  sw_yield(REQ_RESET_ACCESS, (int)addr, (int)data);
+  *err = req_err;
+  return (unsigned)req_data;
 }
 #else
 extern void tb_regs_access_at(long long target, int write, int addr, int data, int strobe, int *rdata, int *err);
@@ -167,25 +169,25 @@ static int access_waits(void) {
    the kind on the channel; returns the event's edge. */
 enum { EVENT_BEAT, EVENT_TLAST, EVENT_RESTART, EVENT_DECISION };
 
-#ifdef DH_SW_COROUTINE
-static long long regs_access_after(int kind, int chan, int offset, int write, unsigned addr, unsigned data, int strobe,
-                                   unsigned *rdata, int *err) {
-  (void)kind;
-  (void)chan;
-  (void)offset;
-  (void)strobe;
-  SW_CHECK(0, "an access after an event needs the event-driven simulator");
-  *rdata = (unsigned)reg_access(write, addr, data, err);
-  return -1;
-}
-
-static void skip_events(int count) { (void)count; }
-#else
 extern void tb_regs_skip(int count);
 
 /* Matching events that the next access_after lets pass first */
 static void skip_events(int count) { IN_REGS_VOID(tb_regs_skip(count)); }
 
+#ifdef DH_SW_COROUTINE
+static long long regs_access_after(int kind, int chan, int offset, int write, unsigned addr, unsigned data, int strobe,
+                                   unsigned *rdata, int *err) {
+  req_event = kind;
+  req_chan = chan;
+  req_offset = offset;
+  req_write = write;
+  req_strobe = strobe;
+  sw_yield(REQ_ACCESS_AFTER, (int)addr, (int)data);
+  *rdata = (unsigned)req_data;
+  *err = req_err;
+  return req_edge;
+}
+#else
 extern void tb_regs_access_after(int kind, int chan, int offset, int write, int addr, int data, int strobe,
                                  long long *event_edge, int *rdata, int *err);
 
@@ -508,7 +510,7 @@ static void check_ctrl(int chan) {
   reg_write(DH_CH_RATIO(chan), 0);
 }
 
-/* Byte lanes of an RW word and the two ignored address bits */
+/* Byte lanes of the RW words and the two ignored address bits */
 static void check_lanes(int chan) {
   unsigned addr = DH_CH_EQ_THRESH(chan);
   static const int strobes[] = {0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x0};
@@ -527,6 +529,30 @@ static void check_lanes(int chan) {
   SW_CHECK(reg_read(addr + 1) == 0x12345678u && reg_read(addr + 3) == 0x12345678u,
            "channel %d EQ_THRESH: PADDR[1:0] not ignored", chan);
   reg_write(addr, DH_CH_EQ_THRESH_RESET);
+
+  /* each lane alone and none, setting and clearing, on every RW word */
+  static const int single[] = {0x1, 0x2, 0x4, 0x8, 0x0};
+  for (size_t i = 0; i < CHANNEL_REGS; i++) {
+    const reg_desc_t *r = &channel_regs[i];
+    if (r->access != DH_ACC_RW) continue;
+    unsigned word = DH_CH_BASE(chan) + r->offset;
+    for (size_t k = 0; k < sizeof single / sizeof single[0]; k++) {
+      unsigned lanes = 0;
+      for (int b = 0; b < 4; b++)
+        if (single[k] >> b & 1) lanes |= 0xFFu << (8 * b);
+      for (int set = 0; set < 2; set++) {
+        unsigned old = set ? 0u : 0xFFFFFFFFu;
+        reg_write(word, old);
+        tb_write_strobe(single[k]);
+        reg_write(word, ~old);
+        tb_write_strobe(0xF);
+        unsigned value = reg_read(word), expected = ((~old & lanes) | (old & ~lanes)) & r->rw_mask;
+        SW_CHECK(value == expected, "channel %d %s: PSTRB 0x%x over 0x%08x gave 0x%08x, expected 0x%08x", chan,
+                 r->name, single[k], old, value, expected);
+      }
+    }
+    reg_write(word, r->reset);
+  }
 }
 
 /* PSLVERR, with no side effect and no wait state, on every word that no
