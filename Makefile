@@ -51,13 +51,14 @@ lint-format:
 test:
 	@python3 $(ROOT)/dv/scripts/run_tests.py $(UNIT_TESTS) $(TOP_TESTS)
 
-# CI runs the per-landing checks, with the proofs beside the mutants and tests
+# CI runs the per-landing checks, with the proofs beside the mutants, tests and coverage
 ci: lint elab
 	@mkdir -p $(BUILD)
 	@$(MAKE) -s formal-ci > $(BUILD)/formal_ci.out 2>&1 & proofs=$$!; status=0; \
 	  jobs=$$(( $$(nproc) - $(FORMAL_JOBS) )); [ $$jobs -ge 1 ] || jobs=1; \
 	  $(MAKE) -s mutants MUTANT_JOBS=$$jobs || status=1; \
 	  $(MAKE) -s test || status=1; \
+	  $(MAKE) -s coverage COV_BUILD_JOBS=$$(nproc) || status=1; \
 	  wait $$proofs || status=1; cat $(BUILD)/formal_ci.out; exit $$status
 
 # MACROS

@@ -103,12 +103,14 @@ Figures from the make targets named, on the eight-channel build. The MER and loc
 | Multipliers wider than 8 by 8 | at most 96 | 80 | `make synth` |
 | Flip-flops | at most 48,000 | 44,730 | `make synth` |
 | Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +14.3 ps (worst path into the equalizer's feedback sum) | `make synth` |
-LAYOUT_ROWS
-COVERAGE_ROWS
-FORMAL_ROWS
-MUTANT_ROWS
+| Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner | every net routed, no DRC violation, no negative setup or hold slack | met: setup +46.5 ps (slow) and +303.9 ps (fast), hold +41.3 ps and +15.7 ps, total negative slack 0, every net routed, 0 DRC violations; core 136,327 um2 at 51.2% utilization, 380,923 standard cells, 44,730 flip-flops, 26 macros, 9.8 minutes on four cores | `make pnr` |
+| Synthesized and routed netlist equal to the RTL | proved | both proved equivalent on this build, from a two-cycle reset, registers matched freely, the 26 macros compared at their pins | `make equiv-synth`, `make equiv-routed` |
+| Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | the trace run (153,302 cycles) passes on the synthesized and on the routed netlist with no port mismatch against the RTL, every control output known from cycle 20 | `make gate-sim` |
+| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | 99.7% of lines (3,812 of 3,824) and 99.0% of branches (1,536 of 1,552), every unit above 96% of its branches; 49 arms that end in a return are not counted by Verilator and are listed; 44 of 162 cover bins hit (9 of 11 corner cases), measured on the build before the last RTL merges | `make coverage` |
+| Proofs of isolation and ordering at two channels | every task proved or bounded at its stated depth | 17 of 17 tasks pass: context store (unbounded), scheduler order and isolation (bounded at 36 and 40 cycles, and unbounded without the sample data), back end (bounded at 48, first packet reached at step 44), sequencer isolation with the loss-of-signal wait (bounded at 12, reduced post counts), carrier mailbox (unbounded), the AGC, derotator and equalizer writing only their own channel's register set (unbounded); the same properties pass in 24 simulation runs | `make formal-ci` |
+| Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 94 rows (50 control, 44 datapath) over every unit: 76 killed, 11 proved equivalent, 1 waived, 6 survivors held pending | `make mutants` |
 
-CI_SENTENCE
+`make ci` (`.ci/run`) was run once in a clean clone with an empty HOME on eight cores before landing; its time is given in `doc/test_plan.rst`.
 
 ## Known issues
 
@@ -129,7 +131,11 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - Once in TRACK, a loss of timing or carrier lock alone changes nothing until frame lock falls.
 - During the drift run the MER falls to 30.9 dB with no lock event or symbol error; the specification gives no MER there.
 - The frequency-term gain after constant modulus is a package constant, not a register. The band-edge loop's bias under each echo profile was not measured cleanly; a probe with the term off gave 0.1 to 5.7% of the symbol rate at the slicer, mixed with what the unlocked wide gear held.
-KNOWN_BACKEND
+- Mutants m58 and m59 (phase loop: a slot boundary inside an update, a lock figure exactly on the gear's exit threshold), m66 and m67 (derotator: the NCO advance in the cycle the offload changes its frequency, the carrier detector's first verdict), m83 (every deinterleaver cell of a channel shifted up by one, inside the channel's words) and m93 (the offload post's epoch one stage early) survive their runs and are held pending. m83 and m93 look equivalent by reasoning, but no proof closed (m83's sequential proof gave no answer in 1,200 s).
+- The two-copy proofs of the AGC, derotator and equalizer stop at 6 to 31 steps, so no proof shows that a slot reads only its own channel's set; the proofs show where writes land, and the isolation of reads rests on simulation. The sequencer proof uses 2 AGC posts to lose signal and 2 to lock instead of 16 and 4, and the scheduler and back-end proofs run at reduced sizes (`formal/README.rst`).
+- Layout: hold at the fast corner keeps 15.7 ps. One latency of the ports' virtual clock serves both corners, so port hold checks are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
+- The equivalence proofs hold from a reset of two cycles with registers matched freely, and the checker's glitch guard is best-effort. The one-channel gate-level run, which carries packets to the output port, was run on an earlier build's synthesized netlist only (`make gate-sim-one`).
+- The synthesis estimate leaves 14.3 ps at the equalizer's feedback sum, which adds seven complex products of 16 by 5 bits in one stage.
 - The zero-crossing timing detector is not offered for tracking.
 - Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
 - The tuning reset values in `sw/dh_demod_regs.h` and `doc/registers.rst` are copied by hand from the stage packages; `test-tb-regmap` checks them against the RTL.
