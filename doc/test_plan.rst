@@ -2598,13 +2598,11 @@ that carry traffic there are TREADY, APB and the interrupt.
 Results
 ~~~~~~~
 
-The netlists are those of ``make synth`` and of the first complete ``make
-pnr`` run, both from the RTL of this build. The routed run was made in
-another build folder and named by ``ROUTED_NETLIST``. The wall times were
-taken while other runs loaded the machine (load average 25 to 40 on 8
-cores), so they are upper figures. Each proof holds for a start from
-reset, with registers matched freely rather than one to one, and its glitch
-guard on clocks and resets is a best-effort check only.
+The netlists of this build are those of ``make synth`` and of the ``make
+pnr`` run that the README gives. Each proof holds for a start from reset,
+with registers matched freely rather than one to one, and its glitch guard
+on clocks and resets is a best-effort check only. The wall times are from a
+machine that other runs loaded, so they are upper figures.
 
 .. list-table::
    :header-rows: 1
@@ -2616,41 +2614,38 @@ guard on clocks and resets is a best-effort check only.
      - Wall time
    * - ``equiv-synth``
      - synthesized
-     - Equivalent after reset (exit 0), 26 macros compared at their pins.
-       A first attempt without the reset gave no answer within 3,000 s.
-     - 2,509 s, 8 GB
+     - Equivalent after reset (exit 0), 26 macros compared at their pins
+     - 285 s
    * - ``equiv-routed``
      - routed
-     - Equivalent after reset (exit 0), 26 macros compared at their pins,
-       with a budget of 2,400 s
-     - 1,171 s, 8 GB
+     - Equivalent after reset (exit 0), 26 macros compared at their pins
+     - 400 s
    * - ``gate-sim``
      - synthesized
-     - Passed: 153,302 cycles, 14,270 decisions, 666 APB accesses, no
-       port mismatch, every control output known from the first cycle
-       after reset
-     - 459 s, 1 GB
+     - Passed: 153,302 cycles, no port mismatch, every control output known
+       from cycle 20
+     - 111 s
    * - ``gate-sim``
      - routed
      - Passed, with the same counts
-     - 502 s, 1 GB
-   * - ``gate-sim-one``
-     - synthesized
-     - Passed: 1,160,546 cycles, 41 packets checked at the output port
-       (one with TEI), no port mismatch, every control output known from
-       the first cycle after reset
-     - 3,010 s, 1 GB
+     - 324 s
+
+On an earlier build (before the timing pre-filter, the frequency term and
+the slicer amplitude restore) the same targets passed on that build's
+netlists, where the synthesized netlist's proof took 2,509 s and a first
+attempt without the reset gave no answer within 3,000 s. ``gate-sim-one``
+passed there on the synthesized netlist, over 1,160,546 cycles with 41
+packets checked at the output port (one with TEI), in 3,010 s. It was not
+run on this build's netlists, nor on any routed netlist.
 
 No run showed an x at a port that the RTL held known, so no register
-without reset was found to feed control. ``gate-sim-one`` was not run on
-the routed netlist. To see that the checks can fail, the driver of
-``o_pready`` was cut in a copy of the routed netlist and the trace run was
-started for 3,000 cycles by hand. The port comparison and the check of
-known control outputs failed in every cycle they cover, and so did the
-testbench's reset assertion.
+without reset was found to feed control. To see that the checks can fail,
+the driver of ``o_pready`` was cut in a copy of a routed netlist and the
+trace run was started for 3,000 cycles by hand. The port comparison and the
+check of known control outputs failed in every cycle they cover, and so did
+the testbench's reset assertion.
 
-``a_guard_in_range`` of the MER unit is turned off in the RTL beside the
-netlist. It indexes the guard counters with a channel tag that no reset
-sets, so in a four-state run it fails on every cycle until the first
-decision reaches the unit. The logic does not read the tag without a
-valid, and the assertion runs in every other test.
+The MER unit's guard assertion once indexed its counters with a channel tag
+that no reset sets, so in a four-state run it failed until the first
+decision. It is now qualified with a valid decision, and it runs beside the
+netlist like every other assertion.

@@ -115,11 +115,6 @@ module dh_tb_gate
       .o_irq         (rtl_irq)
   );
 
-  // The guard check of the MER unit indexes its counters with a channel
-  // register that no reset sets, so in a four-state run it fails until the
-  // first decision arrives. It is turned off here and runs in every other test.
-  initial $assertoff(0, u_rtl.u_ctrl.u_mer.a_guard_in_range);
-
   // STAGE PROBES
   // The testbench probes these wires of dh_demod by name. The netlist keeps
   // none of them, so they come from the RTL, which the port comparison below

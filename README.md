@@ -103,6 +103,7 @@ Figures from the make targets named, on the eight-channel build. The MER and loc
 | Multipliers wider than 8 by 8 | at most 96 | 80 | `make synth` |
 | Flip-flops | at most 48,000 | 44,730 | `make synth` |
 | Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +14.3 ps (worst path into the equalizer's feedback sum) | `make synth` |
+| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +20.9 ps against the 90% aim, so met in the estimate | `make synth-margin` |
 | Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner | every net routed, no DRC violation, no negative setup or hold slack | met: setup +46.5 ps (slow) and +303.9 ps (fast), hold +41.3 ps and +15.7 ps, total negative slack 0, every net routed, 0 DRC violations; core 136,327 um2 at 51.2% utilization, 380,923 standard cells, 44,730 flip-flops, 26 macros, 9.8 minutes on four cores | `make pnr` |
 | Synthesized and routed netlist equal to the RTL | proved | both proved equivalent on this build, from a two-cycle reset, registers matched freely, the 26 macros compared at their pins | `make equiv-synth`, `make equiv-routed` |
 | Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | the trace run (153,302 cycles) passes on the synthesized and on the routed netlist with no port mismatch against the RTL, every control output known from cycle 20 | `make gate-sim` |
