@@ -149,9 +149,9 @@ Runs
 ----
 
 Each run is a make target in ``TOP_TESTS``, on a fixed seed. Lengths are
-from the logs. Wall times are from one run alone, and the whole list takes
-about 9 minutes when run in parallel on 8 cores, as part of a ``make ci`` of
-13 minutes.
+from the logs. Wall times are from one run alone. In CI the whole list runs
+in parallel on 8 cores beside the proofs, after the mutants and before the
+coverage runs, and the whole ``make ci`` took 24 minutes on this build.
 
 .. list-table::
    :header-rows: 1
@@ -2280,7 +2280,7 @@ starts them first.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on this build. The goal is 90% of lines and
+Measured by ``make coverage`` in the CI run of this build. The goal is 90% of lines and
 90% of branches.
 
 .. list-table::
@@ -2306,10 +2306,10 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
      - 100.0%
      - 
    * - ctrl
-     - 663/665
+     - 712/714
      - 99.7%
-     - 262/265
-     - 98.9%
+     - 282/287
+     - 98.3%
      - 
    * - ctx
      - 79/79
@@ -2336,17 +2336,17 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
      - 100.0%
      - 
    * - derot
-     - 225/229
+     - 226/230
      - 98.3%
-     - 95/98
-     - 96.9%
+     - 97/100
+     - 97.0%
      - 16
    * - eq
-     - 732/732
+     - 825/825
      - 100.0%
-     - 291/292
+     - 333/334
      - 99.7%
-     - 21
+     - 26
    * - fsync
      - 108/108
      - 100.0%
@@ -2360,10 +2360,10 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
      - 
      - 
    * - interp
-     - 470/472
-     - 99.6%
-     - 178/179
-     - 99.4%
+     - 582/584
+     - 99.7%
+     - 218/219
+     - 99.5%
      - 6
    * - meas
      - 163/163
@@ -2408,14 +2408,16 @@ Measured by ``make coverage`` on this build. The goal is 90% of lines and
      - 100.0%
      - 
    * - all
-     - 3,812/3,824
+     - 4,067/4,079
      - 99.7%
-     - 1,536/1,552
-     - 99.0%
-     - 49
+     - 1,640/1,658
+     - 98.9%
+     - 54
 
 Both goals are met over the whole RTL and in every unit. 59 points of
-assertion code are left out by the rule above.
+assertion code are left out by the rule above. 43 of the 162 cover bins
+were hit: 9 of 11 corner cases, 8 of 17 sequencer steps, 14 of 14 single
+mode bins and 12 of 120 mode crosses.
 
 Cover groups
 ~~~~~~~~~~~~

@@ -107,11 +107,11 @@ Figures from the make targets named, on the eight-channel build. The MER and loc
 | Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner | every net routed, no DRC violation, no negative setup or hold slack | met: setup +46.5 ps (slow) and +303.9 ps (fast), hold +41.3 ps and +15.7 ps, total negative slack 0, every net routed, 0 DRC violations; core 136,327 um2 at 51.2% utilization, 380,923 standard cells, 44,730 flip-flops, 26 macros, 9.8 minutes on four cores | `make pnr` |
 | Synthesized and routed netlist equal to the RTL | proved | both proved equivalent on this build, from a two-cycle reset, registers matched freely, the 26 macros compared at their pins | `make equiv-synth`, `make equiv-routed` |
 | Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | the trace run (153,302 cycles) passes on the synthesized and on the routed netlist with no port mismatch against the RTL, every control output known from cycle 20 | `make gate-sim` |
-| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | 99.7% of lines (3,812 of 3,824) and 99.0% of branches (1,536 of 1,552), every unit above 96% of its branches; 49 arms that end in a return are not counted by Verilator and are listed; 44 of 162 cover bins hit (9 of 11 corner cases), measured on the build before the last RTL merges | `make coverage` |
+| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | 99.7% of lines (4,067 of 4,079) and 98.9% of branches (1,640 of 1,658), every unit at 97% of its branches or more; 54 arms that end in a return are not counted by Verilator and are listed; 43 of 162 cover bins hit (9 of 11 corner cases, 8 of 17 sequencer steps, 14 of 14 single mode bins, 12 of 120 mode crosses) | `make coverage` |
 | Proofs of isolation and ordering at two channels | every task proved or bounded at its stated depth | 17 of 17 tasks pass: context store (unbounded), scheduler order and isolation (bounded at 36 and 40 cycles, and unbounded without the sample data), back end (bounded at 48, first packet reached at step 44), sequencer isolation with the loss-of-signal wait (bounded at 12, reduced post counts), carrier mailbox (unbounded), the AGC, derotator and equalizer writing only their own channel's register set (unbounded); the same properties pass in 24 simulation runs | `make formal-ci` |
 | Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 94 rows (50 control, 44 datapath) over every unit: 76 killed, 11 proved equivalent, 1 waived, 6 survivors held pending | `make mutants` |
 
-`make ci` (`.ci/run`) was run once in a clean clone with an empty HOME on eight cores before landing; its time is given in `doc/test_plan.rst`.
+`make ci` (`.ci/run`) ran in a clean clone with an empty HOME on eight cores in 24 minutes: lint, elaboration, the 76 mutant rows it runs, 88 passing runs of `make test` with the 9 failing runs of the known-issues list, `make coverage` and 17 of 17 proof tasks passed. After that run only documents and the gate-level stand-in, which CI does not run, changed.
 
 ## Known issues
 
