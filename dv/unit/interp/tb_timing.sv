@@ -170,6 +170,40 @@ module tb_timing;
     if (rst_n && lock_valid && lock.good) on_bound[int'(lock.chan)] = 0;
   end
 
+  // COUNT CLEAR
+  // A good verdict clears the channel's count of errors on the bound, and the
+  // channel's next integrator write-back must count from zero. The verdict
+  // lands one cycle before the slot's first integrator read, so this also
+  // guards that order against a change of the detector's latencies.
+  logic [NUM_CHANNELS-1:0] clear_pending;
+  int clears;
+  int clears_counted;  // the count was above zero when it was cleared
+  int clears_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_pending <= '0;
+    end else begin
+      if (u_ted.back) begin
+        automatic int c = int'(u_ted.chan_r[u_ted.CHAN_STAGE]);
+        if (clear_pending[c]) begin
+          clears_checked++;
+          if (u_ted.rest_new > 1 || u_ted.reload) begin
+            $error("tb_timing: channel %0d counts %0d errors on the bound after a good verdict", c,
+                   u_ted.rest_new);
+            errors++;
+          end
+          clear_pending[c] <= 1'b0;
+        end
+      end
+      if (u_ted.judge_at[u_ted.JUDGE_CYCLES-1] && u_ted.verdict_good) begin
+        clears++;
+        if (u_ted.work.rest != 0) clears_counted++;
+        clear_pending[int'(u_ted.judge_chan_r)] <= 1'b1;
+      end
+    end
+  end
+
   // LOCK DETECTOR MODEL
   // Channel 0's posts in both passes against a model of the sub-window
   // sums. The judge reads kept sub-window 0 before the slot's first sample
@@ -597,6 +631,13 @@ module tb_timing;
     end
     if (reloads[0] == 0) begin
       $error("tb_timing: channel 0 never reloaded below its offset");
+      errors++;
+    end
+    $display(
+        "tb_timing: %0d good verdicts, %0d of them on a count above zero, %0d next write-backs counted from zero",
+        clears, clears_counted, clears_checked);
+    if (clears_counted == 0 || clears_checked == 0) begin
+      $error("tb_timing: no good verdict cleared a count above zero");
       errors++;
     end
     if (errors != 0) $fatal(1, "tb_timing: FAILED with %0d errors", errors);
