@@ -649,6 +649,22 @@ module dh_ted
     end
   end
 
+  // COUNT CLEAR
+  // A good verdict clears the count in the cycle before the slot's first
+  // integrator read. A later clear would meet a read whose write-back then
+  // restores the old count, so the latencies are checked here.
+  logic rest_clear;
+
+  assign rest_clear = judge_at[JUDGE_CYCLES-1] && verdict_good;
+
+  if (JUDGE_CYCLES > BACK_STAGE - 3) begin : g_clear_check
+    $error(
+        "dh_ted: the verdict in cycle %0d misses the first integrator read in cycle %0d",
+        JUDGE_CYCLES,
+        BACK_STAGE - 2
+    );
+  end
+
   // CONTEXT WRITES
   // Front, late sample, write-back and lock sums each own their fields, so
   // writes that meet in one cycle merge.
@@ -675,7 +691,7 @@ module dh_ted
       work_d.integ = integ_new;
       work_d.rest  = rest_new;
     end
-    if (judge_at[JUDGE_CYCLES-1] && verdict_good) begin
+    if (rest_clear) begin
       work_d.rest = '0;
     end
     if (power_r) begin
@@ -770,6 +786,12 @@ module dh_ted
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     judge_at[JUDGE_CYCLES-1] |-> work_chan[CH_W-1:0] == judge_chan_r)
   else $error("dh_ted: verdict of channel %0d outside its slot", judge_chan_r);
+
+  a_clear_before_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rest_clear |-> !(err_r[ERR_STAGE-2] && (chan_r[CHAN_STAGE-2][CH_W-1:0] == judge_chan_r)) &&
+        !(err_r[ERR_STAGE-1] && (chan_r[CHAN_STAGE-1][CH_W-1:0] == judge_chan_r)))
+  else $error("dh_ted: count of channel %0d cleared under an integrator read", judge_chan_r);
 
   a_integ_within_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
