@@ -290,8 +290,8 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
    * - E4
      - A block reset held low for one cycle. Every register resets, but five concurrent assertions start an attempt in the cycle the reset rises, read the state of before the reset and fail.
      - low
-     - The interface requires the reset low for at least two cycles. The assertions were not rewritten.
-     - ``test-tb-reset-short`` (two cycles), and the RS unit bench's sweep of two-cycle resets over a packet's decoding
+     - Each such assertion takes the sampled reset into its antecedent, so no attempt starts in the cycle the reset rises, and the interface requires the reset low at one clock edge.
+     - ``test-tb-reset-short`` (one cycle), ``test-tb-reset-sweep`` (one cycle at 48 offsets), and the RS unit bench's sweep of two-cycle resets over a packet's decoding
    * - E5
      - In a four-state run the MER unit's guard assertion read an index from a data register without reset, so it failed from reset to the first decision.
      - low
@@ -307,3 +307,8 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
      - low
      - Both fixed in the testbench. No published figure changed.
      - ``test-tb-closed``, ``test-tb-probe-dip``
+   * - E8
+     - Rewriting the assertions of E4 found more that start an attempt in the cycle a one-cycle reset rises and then read a pipeline or counter restarted by it: the scheduler's token spacing and slot order, the context stores' swap spacing (both fired with the reset at other offsets), and by reading every assertion over more than one cycle, the counters' no-fall rule, the status event rule, the held APB map and coefficient requests, the map and coefficient service times and the packet store's held outputs.
+     - low
+     - As E4, in each of them.
+     - ``test-tb-reset-sweep``, with four-state and Verilator runs of the same reset

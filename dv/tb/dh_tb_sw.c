@@ -1361,7 +1361,7 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
   else if (!strcmp(test, "block_reset"))
     test_block_reset(cycles, 10);
   else if (!strcmp(test, "block_reset_short"))
-    test_block_reset(cycles, 2);
+    test_block_reset(cycles, 1);
   else if (!strcmp(test, "group_lock"))
     test_group_lock(cycles);
   else if (!strcmp(test, "sync_error"))

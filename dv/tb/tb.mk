@@ -54,8 +54,25 @@ test-tb-cadence: $(TB_SRRC_SET)
 test-tb-reset: $(TB_SRRC_SET)
 	@$(call tb_run,reset,17,+test=block_reset +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
 
+# A reset low at one clock edge, in mid-traffic
 test-tb-reset-short: $(TB_SRRC_SET)
 	@$(call tb_run,reset_short,23,+test=block_reset_short +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
+
+# The same reset at 48 offsets a cycle apart, which meet every phase of a
+# slot at every stage, without the stage traces. Outside CI, about 25 minutes
+# with make -j2.
+RESET_SWEEP := $(addprefix reset-sweep-,$(shell seq 0 47))
+.PHONY: test-tb-reset-sweep $(RESET_SWEEP)
+
+test-tb-reset-sweep: $(RESET_SWEEP)
+	@echo "one-cycle reset at $(words $(RESET_SWEEP)) offsets: every run passed"
+
+$(RESET_SWEEP): reset-sweep-%: $(TB_SRRC_SET)
+	@mkdir -p $(TB_BUILD)/reset_sweep/$* && cd $(TB_BUILD)/reset_sweep/$* && \
+	  $(call sim_run,$(TB_LIST),$(TB_DPI),dh_tb,23,dh_demod,+test=block_reset_short +cycles=$$((180000 + 3 * $*)) $(TB_TRACE_ARGS)) \
+	  > run.log 2>&1; status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q "TEST PASSED" run.log; then echo "reset offset $*: pass"; \
+	  else echo "reset offset $*: FAIL"; grep -m 6 "ERROR\|Scope" run.log; exit 1; fi
 
 TB_ONE_TEST := +test=one_channel +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3000000
 

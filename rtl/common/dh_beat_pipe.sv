@@ -47,7 +47,8 @@ module dh_beat_pipe
   end
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##STAGES o_valid[STAGES])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_valid |-> ##STAGES o_valid[STAGES])
   else $error("dh_beat_pipe: token lost in the pipeline");
 `endif
 

@@ -668,7 +668,7 @@ module dh_ctrl
 
   a_map_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_map_req && !i_map_ack |=> o_map_req && $stable(
+      i_rst_n && o_map_req && !i_map_ack |=> o_map_req && $stable(
       o_map_addr
   ) && $stable(
       o_map_we
@@ -678,7 +678,7 @@ module dh_ctrl
 
   a_coef_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_coef_req && !i_coef_ack |=> o_coef_req && $stable(
+      i_rst_n && o_coef_req && !i_coef_ack |=> o_coef_req && $stable(
       o_coef_addr
   ) && $stable(
       o_coef_we

@@ -197,7 +197,7 @@ module dh_ctrl_count
     for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_kind
       a_count_never_falls :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !(i_snapshot && i_snapshot_clear && i_snapshot_chan == CH_W'(c)) |=>
+          i_rst_n && !(i_snapshot && i_snapshot_clear && i_snapshot_chan == CH_W'(c)) |=>
           count_r[c][k] >= $past(
           count_r[c][k]
       ));

@@ -197,14 +197,14 @@ module dh_ctrl_status
 
   a_event_beats_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (status_set[0] != '0) |=> (status_r[0] & $past(
+      i_rst_n && (status_set[0] != '0) |=> (status_r[0] & $past(
       status_set[0]
   )) == $past(
       status_set[0]
   ));
 
   a_irq_follows_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_irq == $past(|o_pending));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> o_irq == $past(|o_pending));
 
   a_event_chan_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

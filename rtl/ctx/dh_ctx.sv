@@ -257,7 +257,7 @@ module dh_ctx
 
   a_swap_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_swap |=> (!i_swap) [* SLOT_CYCLES - 1] ##1 i_swap)
+    i_rst_n && i_swap |=> (!i_swap) [* SLOT_CYCLES - 1] ##1 i_swap)
   else $error("dh_ctx: swaps are not %0d cycles apart", SLOT_CYCLES);
 
   a_slot_order :

@@ -225,7 +225,7 @@ module dh_demap
 
   a_map_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_map_req && !apb_busy_r |-> ##[1:2] o_map_ack);
+      i_rst_n && i_map_req && !apb_busy_r |-> ##[1:2] o_map_ack);
 `endif
 
 endmodule

@@ -690,7 +690,7 @@ module dh_derot
 
   a_hold_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tok_valid |-> ##LAT o_tok_valid && o_tok.hold == $past(
+      i_rst_n && i_tok_valid |-> ##LAT o_tok_valid && o_tok.hold == $past(
       i_tok.hold, LAT
   ))
   else $error("dh_derot: level-step flag changed in the pipeline");

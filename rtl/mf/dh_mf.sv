@@ -388,7 +388,7 @@ module dh_mf
 `ifndef SYNTHESIS
   a_token_cadence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid ##1 i_tok_valid);
+      i_rst_n && i_tok_valid |=> !i_tok_valid ##1 !i_tok_valid ##1 i_tok_valid);
 
   a_token_on_working_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -411,7 +411,7 @@ module dh_mf
 
   a_coef_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_coef_req && !apb_busy_r |-> ##[1:SRRC_WORDS+1] o_coef_ack);
+      i_rst_n && i_coef_req && !apb_busy_r |-> ##[1:SRRC_WORDS+1] o_coef_ack);
 `endif
 
 endmodule

@@ -598,7 +598,7 @@ module dh_pktbuf
 
   a_rs_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rs_valid && !i_rs_ready |=> o_rs_valid && $stable(
+      i_rst_n && o_rs_valid && !i_rs_ready |=> o_rs_valid && $stable(
       o_rs_data
   ) && $stable(
       o_rs_desc
@@ -607,7 +607,7 @@ module dh_pktbuf
 
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
+      i_rst_n && o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
       o_rd_data
   ) && $stable(
       o_rd_last

@@ -122,7 +122,7 @@ module dh_pktbuf_stream #(
 
   a_data_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ) && $stable(
       o_last

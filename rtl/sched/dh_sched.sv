@@ -395,7 +395,7 @@ module dh_sched
 
   a_tok_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tok_valid |=> (!o_tok_valid) [* BEAT_CYCLES - 1] ##1 o_tok_valid)
+    i_rst_n && o_tok_valid |=> (!o_tok_valid) [* BEAT_CYCLES - 1] ##1 o_tok_valid)
   else $error("dh_sched: tokens not %0d cycles apart", BEAT_CYCLES);
 
   a_tok_flags :
@@ -407,7 +407,7 @@ module dh_sched
 
   a_slot_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_tok_valid && !o_tok.hdr.last) ##BEAT_CYCLES o_tok_valid
+    (i_rst_n && o_tok_valid && !o_tok.hdr.last) ##BEAT_CYCLES o_tok_valid
       |-> (o_tok.hdr.chan == $past(
       o_tok.hdr.chan, BEAT_CYCLES
   )) && (o_tok.hdr.beat == $past(
@@ -417,7 +417,7 @@ module dh_sched
 
   a_slot_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_tok_valid && o_tok.hdr.last) ##BEAT_CYCLES o_tok_valid
+    (i_rst_n && o_tok_valid && o_tok.hdr.last) ##BEAT_CYCLES o_tok_valid
       |-> (o_tok.hdr.chan == chan_t'((int'($past(
       o_tok.hdr.chan, BEAT_CYCLES
   )) + 1) % NUM_CHANNELS)) && o_tok.hdr.first)
