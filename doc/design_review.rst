@@ -312,3 +312,8 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
      - low
      - As E4, in each of them.
      - ``test-tb-reset-sweep``, with four-state and Verilator runs of the same reset
+   * - E9
+     - The timing detector reads its count of errors on the integrator bound two cycles before the write-back, so a good lock verdict that cleared the count between read and write-back would be overwritten.
+     - none
+     - Not reachable. The verdict clears the count 8 cycles after the slot's first token and the slot's first integrator read is at 9, and the errors of the previous slot still in flight belong to another channel. An elaboration check and an assertion now guard this order.
+     - ``test-interp-loop``, which checks that every write-back after a good verdict counts from zero

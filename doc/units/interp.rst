@@ -408,12 +408,22 @@ a margin of half of it.
 A count of errors that find the integrator sum on the bound (``rest``, 10
 bits) is kept in the context beside the integrator. Such an error sets the
 integrator to the bound and counts, an error inside the bound leaves the
-count alone, and a good verdict of the lock detector clears it in the
-slot's judging cycle. The error that finds 1,023 sets the integrator to zero
+count alone, and a good verdict of the lock detector clears it. The
+error that finds 1,023 sets the integrator to zero
 instead, so the NCO runs at the programmed ratio again, clears the count and
 marks its post with ``o_tim_reload``. The register file counts the reload in
 TIMING_RELOADS and sets STATUS bit 22 (TIMING_RELOAD). While the loop is
 open the integrator and the count are held at zero.
+
+The count is read two cycles before its write-back, so a clear between the
+read and the write-back would be overwritten by the old count. The verdict
+clears the count 8 cycles after the slot's first token, and the slot's
+first integrator read comes at 9 cycles, so the clear takes effect before
+every error of the slot it judges. The errors of the previous slot that are
+still in flight belong to another channel and update the retired set. An
+elaboration check refuses latencies that would move the clear past the
+first read, and the assertion ``a_clear_before_read`` checks every clear
+against the two integrator stages in flight.
 
 The count is not cleared inside the bound because a loop that slips near
 its bound leaves the bound in every slip cycle. In ``tb_timing``, with the
@@ -746,7 +756,8 @@ last nine samples, rounded half up, computed by the testbench. No post may
 carry an integrator beyond the bound, and a reload must post zero after
 1,016 to 1,023 posts on the bound since the channel's last good lock post
 (the detector clears its count before the errors of the slot it judges, the
-testbench at the post). A second pass, after a block reset, runs 44,000
+testbench at the post). After every good verdict of a channel, that
+channel's next write-back must leave a count of 0 or 1, with no reload. A second pass, after a block reset, runs 44,000
 samples per channel in the acquisition gear with channel 0's BOUND at 8
 (488 ppm, an eighth of its offset) until its 20,000th sample and at the
 reset value after it. Channel 0 must be reloaded at least once, its lock
@@ -766,7 +777,11 @@ of channel 0, and the lock posts the model on all 9,226 posts of channel 0.
 Neither channel was reloaded at the reset bound. In the second pass channel
 0 was reloaded once on the low bound, with every post within its bound, and
 then locked, with 2,751 posts as the model and 345 good posts over the last
-eighth. The same results came from the simulator and from Verilator.
+eighth. Over both passes 12,387 good verdicts were posted, 4 of them on a
+count above zero, and all 6,059 write-backs that followed a clear counted
+from zero. A copy of the detector with the clear one cycle later failed
+that check and the assertion. The same results came from the simulator and
+from Verilator.
 
 Both channels carry the order 256-QAM, so the order shift is 0 and the
 loop runs at the gains of the table above. With the older tracking pair the
@@ -815,6 +830,9 @@ Known issues
 - No unit test sets the level-step flag, so the hold of the detector and of
   the lock sums is checked only by the assertions of ``dh_ted`` and the
   top-level step runs.
+- Only 4 of the 12,387 good verdicts in ``tb_timing`` clear a count above
+  zero, all in the limit pass, so the clear of a standing count is checked
+  on few cases.
 - No unit test opens the loop, so the bad posts of an open loop and the
   posts without a verdict after it is enabled are not checked.
 - ``tb_timing`` does not compare the figures of channel 0 with a run
