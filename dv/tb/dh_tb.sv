@@ -257,6 +257,82 @@ module dh_tb #(
       .i_restart     (u_dut.chan_restart)
   );
 
+  // RESTART PROBE
+  // Stage inputs ahead of and behind their epoch gates, and the context stores
+  logic [5:0] restart_in_valid;
+  tok_t restart_in_raw[6];
+  tok_t restart_in_gated[6];
+  logic [6:0] restart_swap;
+  chan_t restart_swap_chan[7];
+  logic [6:0] restart_work_reset;
+
+  assign restart_in_valid = {
+    u_dut.mf_tok_valid,
+    u_dut.derot_tok_valid,
+    u_dut.interp_tok_valid,
+    u_dut.agc_tok_valid,
+    u_dut.decim_tok_valid,
+    u_dut.sched_tok_valid
+  };
+  assign restart_in_raw = '{
+          u_dut.sched_tok,
+          u_dut.decim_tok,
+          u_dut.agc_tok,
+          u_dut.interp_tok,
+          u_dut.derot_tok,
+          u_dut.mf_tok
+      };
+  assign restart_in_gated = '{
+          u_dut.sched_tok_current,
+          u_dut.decim_tok_current,
+          u_dut.agc_tok_current,
+          u_dut.interp_tok_current,
+          u_dut.derot_tok_current,
+          u_dut.mf_tok_current
+      };
+  assign restart_swap = {
+    u_dut.u_eq.u_ctx.i_swap,
+    u_dut.u_ted.u_ctx.i_swap,
+    u_dut.u_mf.u_ctx.i_swap,
+    u_dut.u_derot.u_ctx.i_swap,
+    u_dut.u_interp.u_ctx.i_swap,
+    u_dut.u_agc.u_ctx.i_swap,
+    u_dut.u_decim.u_ctx.i_swap
+  };
+  assign restart_swap_chan = '{
+          u_dut.u_decim.u_ctx.i_swap_chan,
+          u_dut.u_agc.u_ctx.i_swap_chan,
+          u_dut.u_interp.u_ctx.i_swap_chan,
+          u_dut.u_derot.u_ctx.i_swap_chan,
+          u_dut.u_mf.u_ctx.i_swap_chan,
+          u_dut.u_ted.u_ctx.i_swap_chan,
+          u_dut.u_eq.u_ctx.i_swap_chan
+      };
+  assign restart_work_reset = {
+    u_dut.u_eq.u_ctx.o_work == u_dut.u_eq.u_ctx.RESET_CTX,
+    u_dut.u_ted.u_ctx.o_work == u_dut.u_ted.u_ctx.RESET_CTX,
+    u_dut.u_mf.u_ctx.o_work == u_dut.u_mf.u_ctx.RESET_CTX,
+    u_dut.u_derot.u_ctx.o_work == u_dut.u_derot.u_ctx.RESET_CTX,
+    u_dut.u_interp.u_ctx.o_work == u_dut.u_interp.u_ctx.RESET_CTX,
+    u_dut.u_agc.u_ctx.o_work == u_dut.u_agc.u_ctx.RESET_CTX,
+    u_dut.u_decim.u_ctx.o_work == u_dut.u_decim.u_ctx.RESET_CTX
+  };
+
+  dh_tb_restart_probe #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_restart_probe (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_restart   (u_dut.chan_restart),
+      .i_epoch     (u_dut.chan_epoch),
+      .i_valid     (restart_in_valid),
+      .i_raw       (restart_in_raw),
+      .i_gated     (restart_in_gated),
+      .i_swap      (restart_swap),
+      .i_swap_chan (restart_swap_chan),
+      .i_work_reset(restart_work_reset)
+  );
+
   // STAGE ACTIVITY
   int activity[10];
   initial foreach (activity[i]) activity[i] = 0;
@@ -666,6 +742,7 @@ module dh_tb #(
         u_trace_interp.report(trace_limit_db) + u_trace_derot.report(trace_limit_db) +
         u_trace_mf.report(trace_limit_db);
     if (trace_failures != 0) $error("%0d stage traces off the model", trace_failures);
+    trace_failures += u_restart_probe.report();
     $display("derotator outputs at -32768: %0d, at 32767: %0d", derot_at_low, derot_at_high);
     if (need_derot_clamp && (derot_at_low == 0 || derot_at_high == 0)) begin
       assert_errors++;

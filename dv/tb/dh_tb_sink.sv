@@ -31,6 +31,14 @@ module dh_tb_sink #(
   int count;
   bit open_tuser, tuser_mixed, tdest_mixed;
   logic [CH_W-1:0] open_dest;
+  int dump_fd = 0;  // every complete packet, for a comparison between runs
+
+  initial begin
+    string path;
+    if ($value$plusargs("packet_dump=%s", path)) dump_fd = $fopen(path, "w");
+  end
+
+  final if (dump_fd != 0) $fclose(dump_fd);
 
   // CREDIT
   // The sink grants its free buffers after reset and returns one credit per
@@ -109,6 +117,11 @@ module dh_tb_sink #(
             first_packet[open_dest] = int'(cycle);
           if (count == TS_BYTES)
             scoreboard.packet(int'(open_dest), data, open_tuser, tuser_mixed, tdest_mixed);
+          if (count == TS_BYTES && dump_fd != 0) begin
+            $fwrite(dump_fd, "%0d", open_dest);
+            foreach (data[k]) $fwrite(dump_fd, " %02x", data[k]);
+            $fwrite(dump_fd, "\n");
+          end
           release_at.push_back(cycle + $urandom_range(400, 20));
           release_chan.push_back(int'(open_dest));
           count = 0;

@@ -250,14 +250,22 @@ static void path_value(int point, int chan, int epoch, int re, int im, int flag,
   rec->count[point]++;
 }
 
+/* Every value of the channels other than path_dump_skip, in the order each
+   point produced them, for a comparison between runs. */
+static FILE *path_dump;
+static int path_dump_skip = -1;
+
 void dh_path_token(int stage, int chan, int epoch, int data_valid, int strobe, int re, int im, int cycle) {
   if (chan < 0 || chan >= PLAN_COUNT || !data_valid) return;
+  if (path_dump && chan != path_dump_skip) fprintf(path_dump, "%d %d %d %d %d\n", chan, stage, re, im, strobe);
   if (stage == PATH_MF && strobe) path_record[chan].last_strobe_cycle = cycle;
   path_value(stage, chan, epoch, re, im, strobe, cycle);
 }
 
 void dh_path_decision(int chan, int epoch, int in_re, int in_im, int re, int im, int hold, int cycle) {
   if (chan < 0 || chan >= PLAN_COUNT) return;
+  if (path_dump && chan != path_dump_skip)
+    fprintf(path_dump, "%d %d %d %d %d\n", chan, PATH_DEC, in_re, in_im, (re & 0xFF) | (im & 0xFF) << 8);
   path_value(PATH_DEC, chan, epoch, in_re, in_im, (re & 0xFF) | (im & 0xFF) << 8, cycle);
   meter_decision(chan, epoch, in_re, in_im, re, im, hold);
 }
@@ -1299,6 +1307,59 @@ static void test_ratio_ends(long cycles) {
   }
 }
 
+/* RESTART WITHIN A SLOT */
+/* Channel 2 is restarted SLOT_RESTARTS times, each pulse SLOT_STEP cycles
+   later in the frame than the last, so the pulses cover every cycle of the
+   frame and every phase of a beat. The pulses that fall in the channel's
+   slot at a stage meet old-epoch samples of the channel at that stage's
+   input, which the testbench's restart probe checks at every stage. The
+   control run makes no restart. Both runs write every value of the other
+   channels at every probe point to path_dump.txt, and the sink writes every
+   packet, for the make target to compare. */
+#define SLOT_RESTARTS 77
+#define SLOT_STEP 5 /* 77 x 5 cycles cover the frame of 384 */
+#define SLOT_SPACING 3000
+#define SLOT_PACKETS 3
+
+static void test_restart_slot(long cycles, int control) {
+  const int subject = 2;
+  plan_t plans[PLAN_COUNT];
+  dh_tx_cfg_t cfg;
+  (void)cycles;
+  memcpy(plans, mixed_plans, sizeof plans);
+  need_alignment = 1;
+  tb_sink_config(80, 0);
+  path_subject = subject;
+  path_dump_skip = subject;
+  path_dump = fopen("path_dump.txt", "w");
+  SW_CHECK(path_dump != NULL, "cannot write path_dump.txt");
+  for (int c = 0; c < PLAN_COUNT; c++) channel_start(c, &plans[c], 3500 + (uint64_t)c, 0, 0);
+  wait_cycles(30000);
+
+  /* The pulse lands a fixed time after the write starts, which the first
+     restart measures. The control run waits as long. */
+  path_tx_config(&plans[subject], 3600, &cfg);
+  int start = tb_cycle();
+  if (!control) {
+    path_restart(subject, &plans[subject], &cfg, 0);
+    path_write_latency = path_last_pulse - start;
+  } else {
+    path_write_latency = 0;
+  }
+  wait_cycles(SLOT_SPACING);
+  for (int k = 0; k < SLOT_RESTARTS; k++) {
+    int target = SLOT_STEP * k + 48 * subject;
+    wait_cycles(((target - (tb_cycle() + path_write_latency)) % 384 + 384) % 384);
+    if (!control) path_restart(subject, &plans[subject], &cfg, 0);
+    wait_cycles(SLOT_SPACING);
+  }
+
+  for (int c = 0; c < PLAN_COUNT; c++) plans[c].packets = c == subject ? -1 : SLOT_PACKETS;
+  SW_CHECK(wait_for_packets(0xFF & ~(1u << subject), plans, 1500000), "not every other channel delivered its packets");
+  fclose(path_dump);
+  path_dump = NULL;
+}
+
 /* TEST LIST */
 /* Returns 1 when the test name is one of this file's. */
 static int path_dispatch(const char *test, long cycles) {
@@ -1338,6 +1399,8 @@ static int path_dispatch(const char *test, long cycles) {
     test_mode_load(cycles, strstr(test, "control") != NULL, strstr(test, "long") != NULL);
   else if (!strcmp(test, "ratio_ends"))
     test_ratio_ends(cycles);
+  else if (!strncmp(test, "restart_slot", 12))
+    test_restart_slot(cycles, strstr(test, "control") != NULL);
   else
     return 0;
   return 1;

@@ -117,3 +117,27 @@ test-tb-mode-load-long: $(TB_SRRC_SET)
 # 1.74 MBaud at D = 4 and 6.92 MBaud at D = 1 at the target conditions
 test-tb-ratio-ends: $(TB_SRRC_SET)
 	@$(call tb_run,ratio_ends,123,+test=ratio_ends +cycles=12500000 $(PATH_ARGS))
+
+# RESTART WITHIN A SLOT
+# Channel 2 is restarted at 77 phases across the frame, beside a control run
+# without restarts. The restart probe checks every stage with a context, and
+# the other seven channels' values at every probe point and their packets
+# must equal the control run's, in order per channel and point. Outside CI,
+# about 4 minutes with both runs at once, because the slowest channels need
+# about 1.7 million cycles for their packets.
+.PHONY: test-tb-restart-slot
+
+# $(call restart_slot_run,TEST,PLUSARGS)
+restart_slot_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
+	$(call sim_run,$(TB_LIST),$(TB_DPI),dh_tb,151,dh_demod,+test=$(1) $(2) +path_probe +path_tokens \
+	  +packet_dump=packets.txt +cycles=1800000 $(TB_TRACE_ARGS)) > run.log 2>&1 && grep -q "TEST PASSED" run.log
+
+test-tb-restart-slot: $(TB_SRRC_SET)
+	@( $(call restart_slot_run,restart_slot_control,) ) & control=$$!; \
+	( $(call restart_slot_run,restart_slot,+restart_probe=2) ); status=$$?; \
+	wait $$control || { echo "control run failed"; status=1; }; \
+	cd $(TB_BUILD) && grep -h "restart probe\|SW ERROR\|ERROR\|TEST" restart_slot/run.log | head -n 40; \
+	grep -h "SW ERROR\|ERROR\|TEST" restart_slot_control/run.log | head -n 10; \
+	python3 $(ROOT)/dv/scripts/restart_slot_compare.py --control restart_slot_control --run restart_slot \
+	  --subject 2 || status=1; \
+	exit $$status
