@@ -493,6 +493,11 @@ the cycles after the swap and writes once, in the eighth, when a step jump
 is taken, when the gear rules run or when the state is SETTLE and
 Cf >= 16. ``DRAIN_CYCLES`` is 8.
 
+A restart that falls inside the channel's slot at this stage follows the
+rule under Restart within a slot in the equalizer note: the rest of the
+slot's samples carry the old epoch and are dropped at the stage's epoch
+gate, and the next swap into the channel delivers the reset context.
+
 Multipliers
 -----------
 

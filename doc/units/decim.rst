@@ -124,6 +124,11 @@ channel) in one ``fakeram_256x64``. The partial sums carry the products that
 the schedule computes ahead of the output, so an output may straddle two
 slots of its channel. A fresh channel starts from an all-zero context.
 
+A restart that falls inside the channel's slot at this stage follows the
+rule under Restart within a slot in the equalizer note: the rest of the
+slot's samples carry the old epoch and are dropped at the stage's epoch
+gate, and the next swap into the channel delivers the reset context.
+
 ================ ======== ==================================================
 Field            Bits     Content
 ================ ======== ==================================================

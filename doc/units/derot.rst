@@ -353,6 +353,11 @@ after it. Working copies of the line, A, the count and the hold count follow
 the samples within the slot and are loaded from the working set at the
 first beat. The mailbox (33 bits per channel) is not context.
 
+A restart that falls inside the channel's slot at this stage follows the
+rule under Restart within a slot in the equalizer note: the rest of the
+slot's samples carry the old epoch and are dropped at the stage's epoch
+gate, and the next swap into the channel delivers the reset context.
+
 Multipliers
 -----------
 

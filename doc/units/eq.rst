@@ -734,6 +734,38 @@ symbol whose sweep started late could write a decision-directed error and
 a phase loop update into the fresh context (``make test-tb-stale-lms``,
 restart 96 of 128).
 
+Restart within a slot
+~~~~~~~~~~~~~~~~~~~~~
+
+A restart pulse in cycle t can fall inside the channel's slot at a stage,
+while the channel's context is that stage's working set. The same rule then
+holds at every stage that keeps a context (decimator, AGC, interpolator,
+timing detector, derotator, matched filter and equalizer):
+
+- Every sample of the channel that reaches the stage input in cycle t or
+  later within that slot left the scheduler before the restart and carries
+  the old epoch. The epoch gate ahead of the stage drops it with its on-time
+  flag, so it starts nothing in the stage.
+- No sample of the new epoch reaches the stage in that slot, because the
+  restart flushes the channel's FIFO and the scheduler waits for the start
+  watermark at a later slot start.
+- Samples that passed the stage input before cycle t finish in the working
+  set and leave with the old epoch, so the next stage's gate drops them, and
+  their loop and lock posts are dropped by the post gates. In the equalizer
+  the cancel rule above applies as well.
+- Every write to the channel's working or retired set from cycle t on is
+  lost, because the channel's next swap at the stage delivers the reset
+  context.
+
+The new epoch therefore starts at every stage from the reset context with
+its first sample, and the other channels see nothing of the restart.
+``make test-tb-restart-slot`` restarts channel 2 77 times, each pulse 5
+cycles later in the frame of 384 cycles than the last, so the pulses fall at
+every phase of the channel's slot at every stage. A probe checks the rule at
+every stage input and the first swap into the channel at all seven stores,
+and the other seven channels' values at every probe point and their packets
+must equal those of a control run without the restarts.
+
 Lock detector
 -------------
 

@@ -151,6 +151,10 @@ symbols may be added to j.
 A restart takes effect at the channel's next context prefetch, so samples
 delivered in the slot in which the restart arrives still use the old
 context.
+At the top level every such sample carries the old epoch and is dropped at
+the epoch gate ahead of the interpolator and ahead of the timing detector,
+as the equalizer note states under Restart within a slot, and the next swap
+into the channel delivers the reset context in both stores.
 
 Strobes per symbol
 ------------------
