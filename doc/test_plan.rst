@@ -199,10 +199,16 @@ coverage runs, and the whole ``make ci`` took 24 minutes on this build.
      - 187,000 cycles, 17,000 decisions
      - 5 s
    * - ``test-tb-reset-short``
-     - As ``test-tb-reset``, with the reset held low for two cycles, the
+     - As ``test-tb-reset``, with the reset low at one clock edge, the
        shortest that the interface allows
      - 187,000 cycles, 17,000 decisions
      - 10 s
+   * - ``test-tb-reset-sweep``
+     - As ``test-tb-reset-short`` without the stage traces, with the reset
+       at 48 offsets one cycle apart, so that it meets every phase of a
+       slot at every stage. Outside CI.
+     - 48 runs of about 187,000 cycles
+     - 21 min with ``make -j2``
    * - ``test-tb-regs``
      - Every register with a defined reset value (all but MAP and SRRC) read
        after the first reset and again 400 cycles later with every channel
@@ -1022,7 +1028,17 @@ that start at the sample being drawn.
        first 2,048 values of channel 2 at every token point and its first
        1,000 decisions must equal channel 6's.
      - 63,000 cycles
-   * - ``test-tb-agc-step``
+   * - ``test-tb-restart-slot``
+     - The mixed plans of ``test-tb-all`` with the loops open. Channel 2 is
+       restarted 77 times, each pulse 5 cycles later in the frame than the
+       last. At every stage input the old-epoch samples of channel 2 that
+       arrive after a pulse within its slot must be dropped by the epoch
+       gate, and no sample of the new epoch may arrive in that slot, and
+       every context store's next swap into channel 2 must give the reset
+       context. The other seven channels' values at every probe point and
+       their packets must equal those of a control run without restarts.
+       Outside CI.
+     - 1,713,000 cycles per run, 77 restarts, two runs
      - 16- and 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset,
        linear and decision feedback, on eight channels. Once they hold
        LOCK.TS and 3,000 quiet symbols have raised no lock event, each

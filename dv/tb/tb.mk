@@ -59,7 +59,7 @@ test-tb-reset-short: $(TB_SRRC_SET)
 	@$(call tb_run,reset_short,23,+test=block_reset_short +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=180000 $(TB_TRACE_ARGS))
 
 # The same reset at 48 offsets a cycle apart, which meet every phase of a
-# slot at every stage, without the stage traces. Outside CI, about 25 minutes
+# slot at every stage, without the stage traces. Outside CI, about 21 minutes
 # with make -j2.
 RESET_SWEEP := $(addprefix reset-sweep-,$(shell seq 0 47))
 .PHONY: test-tb-reset-sweep $(RESET_SWEEP)
