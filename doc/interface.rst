@@ -166,7 +166,7 @@ Reset
 
 The block has one clock domain and one reset. While ``i_rst_n`` is low, and in the cycle it rises, the block takes no transfer: ``o_s_tready`` and ``o_pready`` are low and ``o_m_tvalid`` is low. From the next cycle on every port works.
 
-``i_rst_n`` must be low at one rising clock edge at least. A reset of one cycle resets every register, and ``test-tb-reset-short`` runs it in mid-traffic.
+``i_rst_n`` must be low for at least one rising clock edge. A reset of one cycle resets every register, and ``test-tb-reset-short`` runs it in mid-traffic.
 
 A block reset in mid-traffic:
 
