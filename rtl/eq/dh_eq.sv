@@ -636,16 +636,32 @@ module dh_eq
   );
 
   // SLICER
-  logic                         dec_valid;
-  dec_t                         dec;
-  logic        [   COUNT_W-1:0] dec_count;
-  logic                         loop_valid;
-  logic signed [LOOP_ERR_W-1:0] loop_err;
-  logic signed [  LOOP_ERR_W:0] loop_lock;
-  quad_t                        loop_quad;
-  logic                         err_valid;
-  err_t                         err;
-  logic        [   POWER_W-1:0] err_power;
+  logic                          dec_valid;
+  dec_t                          dec;
+  logic        [    COUNT_W-1:0] dec_count;
+  logic                          loop_valid;
+  logic signed [ LOOP_ERR_W-1:0] loop_err;
+  logic signed [   LOOP_ERR_W:0] loop_lock;
+  quad_t                         loop_quad;
+  logic                          err_valid;
+  err_t                          err;
+  logic        [    POWER_W-1:0] err_power;
+  logic signed [ LOOP_ERR_W-1:0] ring_err;
+  logic signed [   LOOP_ERR_W:0] ring_lock;
+  quad_t                         ring_quad;
+  logic        [  RING_Q2_W-1:0] loop_q2;
+  // The fraction of the mean is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [RING_MEAN_W-1:0] ring_mean_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ RING_REF_W-1:0] ring_mean;
+
+  // The mean of the symbol's parity was last written by symbol n - 2, whose
+  // loop state write lands before this read.
+  assign ring_mean_read = stage_retired_r[DEC_STAGE] ?
+      retired.phase.ring_mean[stage_desc_r[DEC_STAGE].count[0]] :
+      work.phase.ring_mean[stage_desc_r[DEC_STAGE].count[0]];
+  assign ring_mean = ring_mean_read[RING_MEAN_W-1:RING_MEAN_SHIFT];
 
   dh_eq_slicer u_slicer (
       .i_clk       (i_clk),
@@ -653,6 +669,7 @@ module dh_eq
       .i_z_valid   (z_valid),
       .i_z         (z),
       .i_desc      (stage_desc_r[Z_STAGE]),
+      .i_ring_mean (ring_mean),
       .o_dec_valid (dec_valid),
       .o_dec       (dec),
       .o_dec_count (dec_count),
@@ -660,6 +677,10 @@ module dh_eq
       .o_loop_err  (loop_err),
       .o_loop_lock (loop_lock),
       .o_loop_quad (loop_quad),
+      .o_ring_err  (ring_err),
+      .o_ring_lock (ring_lock),
+      .o_ring_quad (ring_quad),
+      .o_loop_q2   (loop_q2),
       .o_rot_valid (rot_valid),
       .o_rot_err   (rot_err),
       .o_err_valid (err_valid),
@@ -690,6 +711,7 @@ module dh_eq
       .i_dec_valid(dec_valid),
       .i_level    ('{re: dec.re, im: dec.im}),
       .i_slicer_in(dec.slicer_in),
+      .i_order    (stage_desc_r[DEC_STAGE].order),
       .i_step     (stage_desc_r[DEC_STAGE].gain_step),
       .i_gain     (gain_before),
       .o_valid    (gain_valid),
@@ -713,6 +735,10 @@ module dh_eq
       .i_err        (loop_err),
       .i_lock       (loop_lock),
       .i_quad       (loop_quad),
+      .i_ring_err   (ring_err),
+      .i_ring_lock  (ring_lock),
+      .i_ring_quad  (ring_quad),
+      .i_q2         (loop_q2),
       .i_desc       (stage_desc_r[LOOP_STAGE]),
       .i_set        (loop_set),
       .i_state      (state_views),

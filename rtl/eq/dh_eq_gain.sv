@@ -10,6 +10,7 @@ module dh_eq_gain
     input logic       i_dec_valid,
     input level_t     i_level,
     input cplx_t      i_slicer_in,
+    input qam_e       i_order,
     input gain_step_e i_step,
 
     // GAIN AFTER THE SYMBOL BEFORE, STAGE 19
@@ -30,12 +31,16 @@ module dh_eq_gain
   localparam int NEXT_W = CHANGE_W + 2;
 
   // The error of an inner decision, signed toward the decision's own sign, so
-  // a positive sum asks for more gain.
-  function automatic logic signed [AXIS_W-1:0] inner_error(logic signed [LEVEL_W-1:0] level,
-                                                           logic signed [SAMPLE_W-1:0] sample);
+  // a positive sum asks for more gain. At 32-QAM the corner clamp moves an
+  // axis to +-3 from beyond its decision region, and such an axis is skipped,
+  // because its error measures the clamp and not the gain.
+  function automatic logic signed [AXIS_W-1:0] inner_error(
+      logic signed [LEVEL_W-1:0] level, logic signed [SAMPLE_W-1:0] sample, qam_e order);
     logic signed [AXIS_W-1:0] error;
     error = (AXIS_W'(level) <<< LEVEL_SHIFT) - AXIS_W'(sample);
     if (level > LEVEL_W'(GAIN_INNER) || level < -LEVEL_W'(GAIN_INNER)) return '0;
+    if (order == QAM32 && (error > AXIS_W'(1 << LEVEL_SHIFT) || error < -AXIS_W'(1 << LEVEL_SHIFT)))
+      return '0;
     return level[LEVEL_W-1] ? -error : error;
   endfunction
 
@@ -73,8 +78,8 @@ module dh_eq_gain
   logic signed [AXIS_W-1:0] error_im_r;
 
   always_ff @(posedge i_clk) begin
-    error_re_r <= inner_error(i_level.re, i_slicer_in.re);
-    error_im_r <= inner_error(i_level.im, i_slicer_in.im);
+    error_re_r <= inner_error(i_level.re, i_slicer_in.re, i_order);
+    error_im_r <= inner_error(i_level.im, i_slicer_in.im, i_order);
   end
 
   // SUM OF THE TWO AXES

@@ -11,8 +11,12 @@ module dh_eq_phase
     input logic signed [LOOP_ERR_W-1:0] i_err,
     input logic signed [  LOOP_ERR_W:0] i_lock,
     input quad_t                        i_quad,
+    input logic signed [LOOP_ERR_W-1:0] i_ring_err,   // ring-weighted detector
+    input logic signed [  LOOP_ERR_W:0] i_ring_lock,
+    input quad_t                        i_ring_quad,
+    input logic        [ RING_Q2_W-1:0] i_q2,
     input sym_desc_t                    i_desc,
-    input phase_set_t                   i_set,    // the symbol's slot settings
+    input phase_set_t                   i_set,        // the symbol's slot settings
 
     // LOOP STATE IN THE FOUR CYCLES AFTER THE DETECTOR OUTPUT
     // Nothing else writes it in that time, so each field is read where used.
@@ -60,13 +64,9 @@ module dh_eq_phase
     return value[FOFF_W-1:0];
   endfunction
 
-  // The cross constellations have no frequency term, and their wide gear
-  // alone wandered off within the wider range, so they keep the narrow one.
-  function automatic logic signed [FREQ_W-1:0] clamp_freq(fsum_t value, qam_e order);
-    fsum_t limit;
-    limit = (order inside {QAM32, QAM128}) ? fsum_t'(FREQ_MAX_CROSS) : fsum_t'(FREQ_MAX);
-    if (value > limit) return FREQ_W'(limit);
-    if (value < -limit) return FREQ_W'(-limit);
+  function automatic logic signed [FREQ_W-1:0] clamp_freq(fsum_t value);
+    if (value > fsum_t'(FREQ_MAX)) return FREQ_W'(FREQ_MAX);
+    if (value < -fsum_t'(FREQ_MAX)) return FREQ_W'(-FREQ_MAX);
     return value[FREQ_W-1:0];
   endfunction
 
@@ -86,20 +86,48 @@ module dh_eq_phase
   logic signed [LOOP_ERR_W-1:0] err_r;
   logic signed [  LOOP_ERR_W:0] lock_r;
   quad_t                        quad_r;
-  sym_desc_t                    desc_r [1:3];
-  phase_set_t                   set_r  [1:3];
+  logic signed [LOOP_ERR_W-1:0] ring_err_r;
+  logic signed [  LOOP_ERR_W:0] ring_lock_r;
+  quad_t                        ring_quad_r;
+  logic        [ RING_Q2_W-1:0] q2_r;
+  sym_desc_t                    desc_r      [1:3];
+  phase_set_t                   set_r       [1:3];
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      err_r  <= i_err;
-      lock_r <= i_lock;
-      quad_r <= i_quad;
+      err_r       <= i_err;
+      lock_r      <= i_lock;
+      quad_r      <= i_quad;
+      ring_err_r  <= i_ring_err;
+      ring_lock_r <= i_ring_lock;
+      ring_quad_r <= i_ring_quad;
+      q2_r        <= i_q2;
     end
     desc_r[1] <= i_desc;
     set_r[1]  <= i_set;
     for (int stage = 2; stage <= 3; stage++) begin
       desc_r[stage] <= desc_r[stage-1];
       set_r[stage]  <= set_r[stage-1];
+    end
+  end
+
+  // DETECTOR CHOICE
+  // At 32- and 128-QAM the ring-weighted detector replaces the plain fourth
+  // power while the channel's mean |q|^2 is settled and the symbol not held.
+  logic                         ring;
+  logic signed [LOOP_ERR_W-1:0] err_pick;
+  logic signed [  LOOP_ERR_W:0] lock_pick;
+  quad_t                        quad_pick;
+  quad_t                        quad_pick_r;
+
+  assign ring = cross_order(desc_r[1].order) && i_state[0].ring_settled && !desc_r[1].held;
+  assign err_pick = (ring && !desc_r[1].phase_dd) ? ring_err_r : err_r;
+  assign lock_pick = ring ? ring_lock_r : lock_r;
+  assign quad_pick = ring ? ring_quad_r : quad_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[1]) begin
+      quad_pick_r <= quad_pick;
     end
   end
 
@@ -126,11 +154,11 @@ module dh_eq_phase
 
   always_ff @(posedge i_clk) begin
     if (valid_r[1]) begin
-      kp_product_r <= gain_product(err_r, gain.kp_mantissa);
-      ki_product_r <= gain_product(err_r, gain.ki_mantissa);
+      kp_product_r <= gain_product(err_pick, gain.kp_mantissa);
+      ki_product_r <= gain_product(err_pick, gain.ki_mantissa);
       kp_shift_r   <= SHIFT_W'(gain.kp_shift) + SHIFT_W'(gear);
       ki_shift_r   <= SHIFT_W'(gain.ki_shift) + SHIFT_W'({gear, 1'b0});
-      lock_2r      <= lock_r;
+      lock_2r      <= lock_pick;
     end
   end
 
@@ -141,8 +169,8 @@ module dh_eq_phase
   logic signed   [2*NDA_W-1:0] quad_cross_b;
   quad_product_t               freq_product_r;
 
-  assign quad_cross_a = quad_r.im * i_state[0].quad.re;
-  assign quad_cross_b = quad_r.re * i_state[0].quad.im;
+  assign quad_cross_a = quad_pick.im * i_state[0].quad.re;
+  assign quad_cross_b = quad_pick.re * i_state[0].quad.im;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[1]) begin
@@ -169,24 +197,80 @@ module dh_eq_phase
   assign kp_scaled = (scaled_t'(kp_product_r) <<< GAIN_POINT) >>> kp_shift_r;
   assign ki_scaled = (scaled_t'(ki_product_r) <<< GAIN_POINT) >>> ki_shift_r;
   assign avg_update = set_r[2].run && !desc_r[2].held;
-  assign fll_scaled = (scaled_t'(freq_product_r) <<< GAIN_POINT) >>> FLL_SHIFT;
+  assign fll_scaled = (scaled_t'(freq_product_r) <<< GAIN_POINT) >>> (SHIFT_W'(FLL_SHIFT)
+      + SHIFT_W'(fll_slow(
+      desc_r[2].order
+  )));
   assign fll_on = desc_r[2].eq_mode == EQ_CMA && !i_state[1].narrow;
 
-  // At the square orders nothing is handed to the derotator before LMS, and
-  // then eight times slower. A constant-modulus equalizer that converged at an
-  // offset holds it as a phase ramp across its taps, which a fast offload
-  // would twist faster than the taps follow. The cross orders keep their
-  // small range of f and offload from the narrow gear on, because their
-  // narrow gear is too slow to follow the front end's frequency alone.
+  // Nothing is handed to the derotator before LMS, and then eight times
+  // slower than the programmed shift. A constant-modulus equalizer that
+  // converged at an offset holds it as a phase ramp across its taps, which a
+  // fast offload would twist faster than the taps follow.
   logic               offload;
-  logic               cross_order;
   logic [SHIFT_W-1:0] offload_shift;
 
-  assign cross_order = desc_r[2].order inside {QAM32, QAM128};
-  assign offload = set_r[2].offload && (desc_r[2].eq_mode == EQ_LMS || (cross_order
-      && i_state[1].narrow));
-  assign offload_shift = SHIFT_W'(set_r[2].offload_shift) + (cross_order ? SHIFT_W'(0) :
-      SHIFT_W'(OFFLOAD_SLOW));
+  assign offload = set_r[2].offload && desc_r[2].eq_mode == EQ_LMS;
+  assign offload_shift = SHIFT_W'(set_r[2].offload_shift) + SHIFT_W'(OFFLOAD_SLOW);
+
+  // FALLBACK HOLD
+  // After a fallback to constant modulus f holds while the gear is wide, until
+  // the gear turns narrow, so a detector that the lost feedback has left weak
+  // cannot walk it off.
+  logic fallback;
+  logic freq_hold_r;
+  logic fallback_r;
+  logic fallback_4r;
+
+  assign fallback = desc_r[2].eq_mode == EQ_CMA && (i_state[1].frozen || i_state[1].lms_last);
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[2]) begin
+      freq_hold_r <= fallback && !i_state[1].narrow;
+      fallback_r  <= fallback;
+    end
+  end
+
+  // MEAN |q|^2 AND ITS CHECK
+  // A check every 2^RING_COUNT_W symbols not held compares the mean of the
+  // symbol's parity with the one stored at the check before.
+  logic                                     parity;
+  logic [ RING_MEAN_W-1:0]                  mean_now;
+  logic [ RING_MEAN_W-1:0]                  mean_next;
+  logic [  RING_REF_W-1:0]                  mean_ref;
+  logic [  RING_REF_W-1:0]                  mean_change;
+  logic [             1:0][RING_MEAN_W-1:0] ring_mean_r;
+  logic [  RING_REF_W-1:0]                  ring_ref_r;
+  logic [RING_COUNT_W-1:0]                  ring_count_r;
+  logic                                     ring_settled_r;
+
+  assign parity = desc_r[2].count[0];
+  assign mean_now = i_state[1].ring_mean[parity];
+  assign mean_next = mean_now - (mean_now >> RING_MEAN_SHIFT) + RING_MEAN_W'(q2_r);
+  assign mean_ref = mean_next[RING_MEAN_W-1:RING_MEAN_SHIFT];
+  assign mean_change = (mean_ref > i_state[1].ring_ref) ? mean_ref - i_state[1].ring_ref :
+      i_state[1].ring_ref - mean_ref;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[2]) begin
+      ring_mean_r <= i_state[1].ring_mean;
+      ring_ref_r <= i_state[1].ring_ref;
+      ring_settled_r <= i_state[1].ring_settled;
+      if (desc_r[2].held) begin
+        ring_count_r   <= '0;
+        ring_settled_r <= 1'b0;
+      end else begin
+        ring_mean_r[parity] <= mean_next;
+        if (i_state[1].ring_count == '1) begin
+          ring_settled_r <= mean_change <= (i_state[1].ring_ref >> 6) + (i_state[1].ring_ref >> 7);
+          ring_ref_r <= mean_ref;
+          ring_count_r <= '0;
+        end else begin
+          ring_count_r <= i_state[1].ring_count + 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
@@ -223,21 +307,28 @@ module dh_eq_phase
   logic                      narrow_4r;
   logic        [THETA_W-1:0] phase_step_4r;
   logic                      run_4r;
+  logic                      lms_4r;
+  logic                      to_narrow_4r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[3]) begin
       freq_4r <= set_r[3].run ? clamp_freq(
-          fsum_t'(i_state[2].freq) + freq_step_r + fll_step_r - fsum_t'(post_r), desc_r[3].order
+          fsum_t'(i_state[2].freq) + (freq_hold_r ? fsum_t'(0) : freq_step_r + fll_step_r)
+          - fsum_t'(post_r)
       ) : i_state[2].freq;
+      fallback_4r <= fallback_r;
       avg_4r <= avg_r;
       if (set_r[3].run && !desc_r[3].held) begin
         narrow_4r <= (avg_r >= phase_avg_t'(GEAR_ENTER)) ? 1'b1 :
             (avg_r < phase_avg_t'(GEAR_EXIT)) ? 1'b0 : i_state[2].narrow;
+        to_narrow_4r <= avg_r >= phase_avg_t'(GEAR_ENTER) && !i_state[2].narrow;
       end else begin
         narrow_4r <= i_state[2].narrow;
+        to_narrow_4r <= 1'b0;
       end
       phase_step_4r <= phase_step_r;
       run_4r        <= set_r[3].run;
+      lms_4r        <= desc_r[3].eq_mode == EQ_LMS;
     end
   end
 
@@ -258,7 +349,13 @@ module dh_eq_phase
       o_state.freq <= freq_4r;
       o_state.phase_avg <= avg_4r;
       o_state.narrow <= narrow_4r;
-      o_state.quad <= run_4r ? quad_r : '0;
+      o_state.quad <= run_4r ? quad_pick_r : '0;
+      o_state.ring_mean <= ring_mean_r;
+      o_state.ring_ref <= ring_ref_r;
+      o_state.ring_count <= ring_count_r;
+      o_state.ring_settled <= ring_settled_r;
+      o_state.frozen <= fallback_4r && !to_narrow_4r;
+      o_state.lms_last <= lms_4r;
     end
   end
 

@@ -32,7 +32,6 @@ package dh_eq_pkg;
   localparam int ERR_W = 16;
   localparam int PERR_SHIFT = 3;  // decision-directed phase detector
   localparam int NDA_W = 8;  // fourth-power detector operands, saturated to +-127
-  localparam int NDA_PROD_SHIFT = 6;  // squares and cross product to NDA_W bits
   localparam int CMA_SQ_SHIFT = 14;
   localparam int STEP_W = 5;
   localparam int OVERLOAD_ERROR = 2 << LEVEL_SHIFT;  // two levels, on either axis
@@ -51,8 +50,7 @@ package dh_eq_pkg;
   localparam int THETA_W = 32;  // rotator phase, 2^-32 cycle
   localparam int FREQ_W = 29;  // 2^-32 cycle per T/2 sample, within +-FREQ_MAX
   localparam int FREQ_MAX = 1 << 27;
-  localparam int FREQ_MAX_CROSS = 1 << 25;  // the limit at 32- and 128-QAM
-  localparam int OFFLOAD_SLOW = 3;  // added to the offload shift at the square orders
+  localparam int OFFLOAD_SLOW = 3;  // added to the offload shift
   localparam int STEP_MAX = 1 << 28;  // integral step bound
   localparam int GAIN_POINT = 20;  // loop gains are mantissa x 2^(GAIN_POINT - shift)
   localparam int INDEX_W = 10;  // table phase, 1,024 steps per cycle
@@ -68,8 +66,16 @@ package dh_eq_pkg;
   localparam int QUAD_ERR_W = 2 * NDA_W + 1;
   localparam logic [3:0] FLL_MANTISSA = 4'd8;  // frequency term gain, mantissa and shift
   localparam logic [4:0] FLL_SHIFT = 5'd12;
-  localparam int RING32_LOW = 14;  // squared modulus window of the 32-QAM detector
-  localparam int RING32_HIGH = 22;
+
+  // RING WEIGHTS AT 32- AND 128-QAM
+  localparam int RING_Q2_W = 16;  // |q|^2 of the detector operands
+  localparam int RING_MEAN_SHIFT = 10;  // leak of the mean |q|^2 of each parity
+  localparam int RING_MEAN_W = RING_Q2_W + RING_MEAN_SHIFT - 1;
+  localparam int RING_REF_W = RING_MEAN_W - RING_MEAN_SHIFT;
+  localparam int RING_COUNT_W = 10;  // symbols between two checks of the mean
+  localparam int RING_QUAD_SHIFT = 6;  // weighted fourth power to NDA_W bits
+  // Fresh mean: the nominal mean |q|^2 of both cross orders to within 1.3%
+  localparam int RING_REF_FRESH = 5184;
 
   // LEVEL-STEP HOLD
   // Own span of 32 samples, matched filter 40 and interpolator prototype 16,
@@ -149,9 +155,15 @@ package dh_eq_pkg;
   } quad_t;
 
   typedef struct packed {
-    quad_t                         quad;       // fourth power of the symbol before
-    logic signed [PHASE_AVG_W-1:0] phase_avg;  // lock figure
-    logic                          narrow;     // gear
+    logic [1:0][RING_MEAN_W-1:0]   ring_mean;     // mean |q|^2 of even and odd symbols
+    logic [RING_REF_W-1:0]         ring_ref;      // mean at the last check
+    logic [RING_COUNT_W-1:0]       ring_count;    // symbols since the last check
+    logic                          ring_settled;  // mean within 0.1 dB over the last window
+    logic                          frozen;        // f held after a fallback
+    logic                          lms_last;      // the symbol before ran LMS
+    quad_t                         quad;          // fourth power of the symbol before
+    logic signed [PHASE_AVG_W-1:0] phase_avg;     // lock figure
+    logic                          narrow;        // gear
     logic signed [FREQ_W-1:0]      freq;
     logic [THETA_W-1:0]            theta;
   } phase_state_t;
@@ -213,6 +225,8 @@ package dh_eq_pkg;
       ctx.gain[i] = GAIN_W'(GAIN_ONE);
     end
     ctx.taps[CENTRE_TAP].re = TAP_W'(TAP_ONE);
+    ctx.phase.ring_mean = {2{RING_MEAN_W'(RING_REF_FRESH) << RING_MEAN_SHIFT}};
+    ctx.phase.ring_ref = RING_REF_W'(RING_REF_FRESH);
     return ctx;
   endfunction
 
@@ -305,30 +319,47 @@ package dh_eq_pkg;
     endcase
   endfunction
 
-  // Scaling of the fourth-power error and lock input to one slope
+  function automatic logic cross_order(qam_e order);
+    return order inside {QAM32, QAM128};
+  endfunction
+
+  // Scaling of the plain fourth-power error and lock input to one slope
   function automatic logic [2:0] nda_order_shift(qam_e order);
     case (order)
-      QAM32:   return 3'd1;
+      QAM32:   return 3'd3;
+      QAM128:  return 3'd2;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  // Slower gears at the cross orders, whose detector gain is highest on
+  // clean rings
+  function automatic logic [1:0] gear_shift(qam_e order, logic narrow);
+    if (cross_order(order)) return narrow ? 2'd2 : 2'd1;
+    return 2'd0;
+  endfunction
+
+  // Frequency term gain shift beyond FLL_SHIFT
+  function automatic logic [2:0] fll_slow(qam_e order);
+    case (order)
+      QAM32:   return 3'd5;
       QAM128:  return 3'd4;
       default: return 3'd0;
     endcase
   endfunction
 
-  // Slower fourth-power gears at 128-QAM, whose detector self-noise is high
-  function automatic logic [1:0] gear_shift(qam_e order, logic narrow);
-    if (order == QAM128) return narrow ? 2'd3 : 2'd2;
-    return 2'd0;
-  endfunction
-
-  // Slicer input to the fourth-power detector's NDA_W bits, rounded. The
-  // detector's slope is then about 1,100 per radian per symbol at 16-, 64-
-  // and 256-QAM, 1,220 at 32-QAM and 76 at 128-QAM.
+  // Slicer input to the fourth-power detector's NDA_W bits, rounded
   function automatic logic [3:0] nda_input_shift(qam_e order);
     case (order)
-      QAM16, QAM32: return 4'd5;
-      QAM64:        return 4'd6;
-      default:      return 4'd7;
+      QAM16, QAM32:  return 4'd5;
+      QAM64, QAM128: return 4'd6;
+      default:       return 4'd7;
     endcase
+  endfunction
+
+  // Squares and cross product of the operands to NDA_W bits
+  function automatic logic [2:0] nda_product_shift(qam_e order);
+    return cross_order(order) ? 3'd7 : 3'd6;
   endfunction
 
   // Reset values of EQ_STEP and EQ_THRESH

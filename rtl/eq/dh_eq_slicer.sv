@@ -2,6 +2,7 @@
 module dh_eq_slicer
   import dh_pkg::*;
   import dh_eq_pkg::*;
+  import dh_eq_ring_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -10,6 +11,9 @@ module dh_eq_slicer
     input logic      i_z_valid,
     input cplx_t     i_z,
     input sym_desc_t i_desc,
+
+    // MEAN |q|^2 OF THE SYMBOL'S PARITY, IN STAGE 15
+    input logic [RING_REF_W-1:0] i_ring_mean,
 
     // DECISION
     output logic               o_dec_valid,
@@ -21,6 +25,10 @@ module dh_eq_slicer
     output logic signed [LOOP_ERR_W-1:0] o_loop_err,
     output logic signed [  LOOP_ERR_W:0] o_loop_lock,
     output quad_t                        o_loop_quad,
+    output logic signed [LOOP_ERR_W-1:0] o_ring_err,
+    output logic signed [  LOOP_ERR_W:0] o_ring_lock,
+    output quad_t                        o_ring_quad,
+    output logic        [ RING_Q2_W-1:0] o_loop_q2,
 
     // ERROR TO THE BACK-ROTATION
     output logic o_rot_valid,
@@ -219,6 +227,7 @@ module dh_eq_slicer
   endfunction
 
   logic        [         3:0] nda_shift;
+  logic        [         2:0] nda_product;
   nda_t                       nda_re;
   nda_t                       nda_im;
   nda_prod_t                  nda_sq_re;
@@ -232,6 +241,7 @@ module dh_eq_slicer
   logic signed [NDA_SQ_W-1:0] nda_lock;
 
   assign nda_shift = nda_input_shift(desc_r[15].order);
+  assign nda_product = nda_product_shift(desc_r[15].order);
   assign nda_re = quantize_nda(o_dec.slicer_in.re, nda_shift);
   assign nda_im = quantize_nda(o_dec.slicer_in.im, nda_shift);
   assign nda_sq_re = nda_re * nda_re;
@@ -240,9 +250,9 @@ module dh_eq_slicer
 
   always_ff @(posedge i_clk) begin
     nda_diff_r <= sat_nda(
-        ((2 * NDA_W + 1)'(nda_sq_re) - (2 * NDA_W + 1)'(nda_sq_im)) >>> NDA_PROD_SHIFT
+        ((2 * NDA_W + 1)'(nda_sq_re) - (2 * NDA_W + 1)'(nda_sq_im)) >>> nda_product
     );
-    nda_half_r <= sat_nda((2 * NDA_W + 1)'(nda_cross) >>> NDA_PROD_SHIFT);
+    nda_half_r <= sat_nda((2 * NDA_W + 1)'(nda_cross) >>> nda_product);
   end
 
   assign nda_err = -(nda_diff_r * nda_half_r);
@@ -250,10 +260,9 @@ module dh_eq_slicer
   assign nda_diff_sq = nda_diff_r * nda_diff_r;
   assign nda_lock = (NDA_SQ_W'(nda_half_sq) <<< 2) - NDA_SQ_W'(nda_diff_sq);
 
-  // MODULUS TESTS
+  // MODULUS TEST
   // Constant modulus drops a symbol whose modulus is past the order's limit,
-  // and so does the fourth-power detector. At 32-QAM the detector only takes
-  // the four points at (+-3, +-3), whose fourth power is real.
+  // and so does the fourth-power detector.
   logic modulus_overload;
   logic modulus_overload_r;
   logic nda_take;
@@ -261,9 +270,91 @@ module dh_eq_slicer
   assign modulus_overload = power_r > ((SQ_W + 1)'(overload_modulus(
       desc_r[16].order
   )) << (2 * LEVEL_SHIFT));
-  assign nda_take = !modulus_overload && (desc_r[16].order != QAM32
-      || (power_r >= ((SQ_W + 1)'(RING32_LOW) << (2 * LEVEL_SHIFT))
-      && power_r <= ((SQ_W + 1)'(RING32_HIGH) << (2 * LEVEL_SHIFT))));
+  assign nda_take = !modulus_overload;
+
+  // RING BINS
+  // The bin of |q|^2 is read against the mean of the symbol's parity: bin b
+  // holds 128 |q|^2 >= threshold b x mean. The thresholds times the mean are
+  // formed in stage 15 as sums of the shifted mean, and the weights apply as
+  // a 3-bit magnitude of shifted terms, so neither needs a multiplier.
+  typedef logic [RING_REF_W+8:0] ring_bound_t;
+  typedef logic signed [2*NDA_W+RING_WEIGHT_POINT+3:0] ring_err_full_t;
+  typedef logic signed [NDA_SQ_W+RING_WEIGHT_POINT+3:0] ring_lock_full_t;
+
+  logic            [ RING_Q2_W-1:0] q2_r;
+  ring_bound_t                      bound_r        [RING_BINS_MAX-1];
+  logic            [           3:0] ring_bin;
+  logic signed     [           3:0] ring_mantissa;
+  logic            [           4:0] ring_shift;
+  ring_err_full_t                   ring_err_full;
+  ring_lock_full_t                  ring_lock_full;
+  logic signed     [LOOP_ERR_W-1:0] ring_err;
+  logic signed     [LOOP_ERR_W-1:0] ring_lock;
+
+  function automatic ring_bound_t scale_mean(logic [8:0] threshold, logic [RING_REF_W-1:0] mean);
+    ring_bound_t sum;
+    sum = '0;
+    for (int k = 0; k < 9; k++) begin
+      if (threshold[k]) sum = sum + (ring_bound_t'(mean) << k);
+    end
+    return sum;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    q2_r <= RING_Q2_W'(nda_sq_re) + RING_Q2_W'(nda_sq_im);
+    for (int b = 0; b < RING_BINS_MAX - 1; b++) begin
+      bound_r[b] <= (desc_r[15].order == QAM32) ? scale_mean(RING32_THRESHOLD[b], i_ring_mean) :
+          scale_mean(RING128_THRESHOLD[b], i_ring_mean);
+    end
+  end
+
+  logic [4:0] bin_last;
+
+  assign bin_last = (desc_r[16].order == QAM32) ? 5'(RING32_BINS - 1) : 5'(RING128_BINS - 1);
+
+  always_comb begin
+    ring_bin = '0;
+    for (int b = 0; b < RING_BINS_MAX - 1; b++) begin
+      if (5'(b) < bin_last && ring_bin == 4'(b)
+          && (ring_bound_t'({q2_r, 7'd0}) >= bound_r[b])) begin
+        ring_bin = 4'(b + 1);
+      end
+    end
+    if (desc_r[16].order == QAM32) begin
+      ring_mantissa = RING32_MANTISSA[ring_bin];
+      ring_shift = RING32_SHIFT[ring_bin];
+    end else begin
+      ring_mantissa = RING128_MANTISSA[ring_bin];
+      ring_shift = RING128_SHIFT[ring_bin];
+    end
+  end
+
+  function automatic logic signed [LOOP_ERR_W-1:0] clamp_loop(ring_lock_full_t value);
+    if (value > ring_lock_full_t'((1 << (LOOP_ERR_W - 1)) - 1))
+      return LOOP_ERR_W'((1 << (LOOP_ERR_W - 1)) - 1);
+    if (value < -ring_lock_full_t'(1 << (LOOP_ERR_W - 1)))
+      return LOOP_ERR_W'(-(1 << (LOOP_ERR_W - 1)));
+    return value[LOOP_ERR_W-1:0];
+  endfunction
+
+  // Value times the signed mantissa, before the shift
+  function automatic ring_lock_full_t weigh(ring_lock_full_t value, logic signed [3:0] mantissa);
+    ring_lock_full_t sum;
+    logic [2:0] magnitude;
+    magnitude = mantissa[3] ? 3'(-mantissa) : mantissa[2:0];
+    sum = (magnitude[0] ? value : '0) + (magnitude[1] ? value <<< 1 : '0)
+        + (magnitude[2] ? value <<< 2 : '0);
+    return mantissa[3] ? -sum : sum;
+  endfunction
+
+  assign ring_err_full = ring_err_full_t'((weigh(
+      ring_lock_full_t'(nda_err), ring_mantissa
+  ) <<< RING_WEIGHT_POINT) >>> ring_shift);
+  assign ring_lock_full = (weigh(
+      ring_lock_full_t'(nda_lock), ring_mantissa
+  ) <<< RING_WEIGHT_POINT) >>> ring_shift;
+  assign ring_err = clamp_loop(ring_lock_full_t'(ring_err_full));
+  assign ring_lock = clamp_loop(ring_lock_full);
 
   always_ff @(posedge i_clk) begin
     if (valid_r[16]) begin
@@ -287,6 +378,14 @@ module dh_eq_slicer
   assign quad_re_full = -nda_lock;
   assign quad_im_full = -(NDA_SQ_W'(nda_err) <<< 2);
 
+  function automatic nda_t quantize_ring(logic signed [LOOP_ERR_W+2:0] value);
+    logic signed [LOOP_ERR_W+2:0] rounded;
+    rounded = (value + (LOOP_ERR_W + 3)'(1 << (RING_QUAD_SHIFT - 1))) >>> RING_QUAD_SHIFT;
+    if (rounded > (LOOP_ERR_W + 3)'(2 ** (NDA_W - 1) - 1)) return nda_t'(2 ** (NDA_W - 1) - 1);
+    if (rounded < -(LOOP_ERR_W + 3)'(2 ** (NDA_W - 1) - 1)) return -nda_t'(2 ** (NDA_W - 1) - 1);
+    return rounded[NDA_W-1:0];
+  endfunction
+
   // PHASE-LOOP ERROR AND LOCK INPUT
   logic signed [ERR_W-1:0] dd_phase;
 
@@ -303,12 +402,24 @@ module dh_eq_slicer
   always_ff @(posedge i_clk) begin
     if (valid_r[16]) begin
       overload_r <= overload;
-      if (modulus_overload || desc_r[16].held || desc_r[16].order inside {QAM32, QAM128}) begin
+      if (modulus_overload || desc_r[16].held || cross_order(desc_r[16].order)) begin
         o_loop_quad <= '0;
       end else begin
         o_loop_quad.re <= quantize_quad(quad_re_full);
         o_loop_quad.im <= quantize_quad(quad_im_full);
       end
+      // The phase loop takes these only while the ring is on.
+      if (modulus_overload || desc_r[16].held) begin
+        o_ring_err  <= '0;
+        o_ring_lock <= '0;
+        o_ring_quad <= '0;
+      end else begin
+        o_ring_err <= ring_err;
+        o_ring_lock <= (LOOP_ERR_W + 1)'(ring_lock);
+        o_ring_quad.re <= quantize_ring(-(LOOP_ERR_W + 3)'(ring_lock));
+        o_ring_quad.im <= quantize_ring(-((LOOP_ERR_W + 3)'(ring_err) <<< 2));
+      end
+      o_loop_q2 <= q2_r;
       o_loop_lock <= nda_take ? (LOOP_ERR_W + 1)'(nda_lock) <<< nda_order_shift(
           desc_r[16].order
       ) : '0;

@@ -3,6 +3,8 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "eq_ring_table.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -30,11 +32,16 @@ extern "C" {
 #define NARROW_ENTER 655360
 #define WIDE_ENTER 327680
 #define FREQ_LIMIT ((int64_t)1 << 27)
-#define FREQ_LIMIT_CROSS ((int64_t)1 << 25)
 #define OFFLOAD_SLOW 3 /* added to the offload shift at the square orders */
 #define STEP_LIMIT ((int64_t)1 << 28)
 #define POST_LIMIT ((int64_t)1 << 23)
 #define QUARTER 256
+#define RING_MEAN_SHIFT 10 /* mean |q|^2 of each symbol parity, times 2^10 */
+#define RING_WINDOW 1024   /* symbols between two checks of the mean */
+#define RING_WEIGHT_POINT 8
+#define RING_QUAD_SHIFT 6
+#define RING_REF_FRESH 5184 /* fresh mean, nominal at both cross orders */
+#define LOOP_ERR_LIMIT ((int64_t)1 << 19)
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -65,6 +72,12 @@ typedef struct {
   int32_t figure;
   int index[INDEX_RING];
   int64_t quad_re, quad_im; /* fourth power of the symbol before, 8 bits */
+  int64_t ring_mean[2];      /* mean |q|^2 of the even and odd symbols, times 2^10 */
+  int64_t ring_ref;          /* mean at the last check */
+  int ring_count;            /* symbols since the last check */
+  int ring_settled;          /* the mean moved by 0.1 dB or less over the last window */
+  int frozen;                /* a fallback without a switch to the narrow gear since */
+  int lms_last;              /* the symbol before ran LMS */
   /* level-step hold */
   int hold_count;
   int held_flag;
@@ -100,6 +113,8 @@ enum {
   STAT_SWAPPED_BAD,
   STAT_RESTORE,   /* symbols of an amplitude restore in LMS */
   STAT_GAIN_OFF,  /* symbols that left a slicer gain other than one */
+  STAT_RING,      /* phase-loop updates with the ring-weighted detector */
+  STAT_FROZEN,    /* phase-loop updates with f held after a fallback */
   STAT_COUNT
 };
 static long stats[STAT_COUNT];
@@ -110,12 +125,13 @@ static const int64_t cma_radius[5] = {211, 419, 928, 1762, 3795};
 static const int cma_shift[5] = {8, 9, 10, 11, 12};
 static const int64_t overload_modulus[5] = {39, 62, 142, 227, 539};
 static const int step_lms[5] = {12, 13, 14, 15, 16};
-static const int nda_shift[5] = {5, 5, 6, 7, 7};
-static const int nda_scale[5] = {0, 1, 0, 4, 0};   /* a */
+static const int nda_shift[5] = {5, 5, 6, 6, 7};
+static const int nda_product[5] = {6, 7, 6, 7, 6}; /* p */
+static const int nda_scale[5] = {0, 3, 0, 2, 0};   /* a */
 static const int dd_scale[5] = {4, 3, 2, 1, 0};    /* r */
-static const int wide_slow[5] = {0, 0, 0, 2, 0};   /* j_w */
-static const int narrow_slow[5] = {0, 0, 0, 3, 0}; /* j_n */
-static const int freq_slow[5] = {0, 0, 0, 0, 0}; /* j_f */
+static const int wide_slow[5] = {0, 1, 0, 1, 0};   /* j_w */
+static const int narrow_slow[5] = {0, 2, 0, 2, 0}; /* j_n */
+static const int freq_slow[5] = {0, 5, 0, 4, 0};   /* j_f */
 static const int freq_mantissa = 8, freq_shift = 12;
 #define QUAD_SHIFT 8
 
@@ -160,12 +176,16 @@ void eqm_reset(int ch) {
   chans[ch].order = 4;
   for (int i = 0; i < INDEX_RING; i++) chans[ch].slicer_gain[i] = GAIN_ONE;
   chans[ch].lms_age = LMS_AGE_MAX;
+  chans[ch].ring_mean[0] = chans[ch].ring_mean[1] = (int64_t)RING_REF_FRESH << RING_MEAN_SHIFT;
+  chans[ch].ring_ref = RING_REF_FRESH;
 }
 
-/* Error of an inner decision on one axis, signed toward the decision */
-static int64_t inner_error(int level, int64_t sample) {
+/* Error of an inner decision on one axis, signed toward the decision; at
+   32-QAM an axis that the corner clamp moved is skipped */
+static int64_t inner_error(int level, int64_t sample, int o) {
   if (level > 3 || level < -3) return 0;
   int64_t e = 512 * (int64_t)level - sample;
+  if (o == 1 && (e > 512 || e < -512)) return 0;
   return level < 0 ? -e : e;
 }
 
@@ -282,6 +302,12 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->slicer_gain[n & (INDEX_RING - 1)] = before->slicer_gain[n & (INDEX_RING - 1)];
   }
   if (cut <= WRITE_LOOP) {
+    memcpy(st->ring_mean, before->ring_mean, sizeof(st->ring_mean));
+    st->ring_ref = before->ring_ref;
+    st->ring_count = before->ring_count;
+    st->ring_settled = before->ring_settled;
+    st->frozen = before->frozen;
+    st->lms_last = before->lms_last;
     st->theta = before->theta;
     st->freq = before->freq;
     st->gear = before->gear;
@@ -438,7 +464,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   {
     static const int gain_shift[5] = {0, 6, 4, 3, 0};
     int64_t prev = st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
-    int64_t sum = inner_error(dre, zre) + inner_error(dim, zim);
+    int64_t sum = inner_error(dre, zre, o) + inner_error(dim, zim, o);
     int64_t delta = (gain_step == GAIN_FAST || gain_step == GAIN_SLOW || gain_step == GAIN_TRACK)
                         ? sum * ((int64_t)1 << gain_shift[gain_step])
                         : 0;
@@ -452,27 +478,60 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   int shift = nda_shift[o];
   int64_t q_re = sat_nda(asr(zre + (1 << (shift - 1)), shift));
   int64_t q_im = sat_nda(asr(zim + (1 << (shift - 1)), shift));
-  int64_t u = sat_nda(asr(q_re * q_re - q_im * q_im, 6));
-  int64_t v = sat_nda(asr(q_re * q_im, 6));
+  int64_t u = sat_nda(asr(q_re * q_re - q_im * q_im, nda_product[o]));
+  int64_t v = sat_nda(asr(q_re * q_im, nda_product[o]));
+  int64_t q2 = q_re * q_re + q_im * q_im;
   int nda_gate = !modulus_overload;
-  if (o == 1) nda_gate = nda_gate && modulus >= ((int64_t)14 << 18) && modulus <= ((int64_t)22 << 18);
-  int64_t lock_input = nda_gate ? (4 * v * v - u * u) * ((int64_t)1 << nda_scale[o]) : 0;
+  int cross = o == 1 || o == 3;
+
+  /* ring weight of |q|^2 against the mean of the symbols of the same parity */
+  int parity = n & 1;
+  int64_t mean = st->ring_mean[parity] >> RING_MEAN_SHIFT;
+  int ring = cross && st->ring_settled && !held;
+  int64_t ring_err = 0, ring_lock = 0;
+  if (cross) {
+    int k = o == 1 ? 0 : 1, b = 0;
+    while (b < ring_bins[k] - 1 && 128 * q2 >= (int64_t)ring_threshold[k][b] * mean) b++;
+    int64_t m = (int64_t)ring_mantissa[k][b] * (1 << RING_WEIGHT_POINT);
+    ring_err = clamp(asr(-(u * v) * m, ring_shift_table[k][b]), -LOOP_ERR_LIMIT, LOOP_ERR_LIMIT - 1);
+    ring_lock = clamp(asr((4 * v * v - u * u) * m, ring_shift_table[k][b]), -LOOP_ERR_LIMIT, LOOP_ERR_LIMIT - 1);
+  }
+
+  int64_t lock_input;
+  if (!nda_gate)
+    lock_input = 0;
+  else if (ring)
+    lock_input = ring_lock;
+  else
+    lock_input = (4 * v * v - u * u) * ((int64_t)1 << nda_scale[o]);
   int64_t loop_error;
   if (phase_dd)
     loop_error = overload ? 0 : sat(asr(zim * dre - zre * dim, 3), 16) * ((int64_t)1 << dd_scale[o]);
+  else if (!nda_gate)
+    loop_error = 0;
+  else if (ring)
+    loop_error = ring_err;
   else
-    loop_error = nda_gate ? -(u * v) * ((int64_t)1 << nda_scale[o]) : 0;
+    loop_error = -(u * v) * ((int64_t)1 << nda_scale[o]);
   if (held) loop_error = 0;
 
-  /* frequency term: turn of the fourth power from the symbol before, none
-     on the cross constellations */
-  int quad_gate = !modulus_overload && !held && o != 1 && o != 3;
-  int64_t quad_re = quad_gate ? sat_nda(asr(u * u - 4 * v * v + (1 << (QUAD_SHIFT - 1)), QUAD_SHIFT)) : 0;
-  int64_t quad_im = quad_gate ? sat_nda(asr(4 * u * v + (1 << (QUAD_SHIFT - 1)), QUAD_SHIFT)) : 0;
+  /* frequency term: turn of the fourth power from the symbol before, at the
+     cross orders of the ring-weighted one and only while the ring is on */
+  int quad_gate = !modulus_overload && !held && (!cross || ring);
+  int64_t quad_re = 0, quad_im = 0;
+  if (quad_gate && ring) {
+    quad_re = sat_nda(asr(-ring_lock + (1 << (RING_QUAD_SHIFT - 1)), RING_QUAD_SHIFT));
+    quad_im = sat_nda(asr(-4 * ring_err + (1 << (RING_QUAD_SHIFT - 1)), RING_QUAD_SHIFT));
+  } else if (quad_gate) {
+    quad_re = sat_nda(asr(u * u - 4 * v * v + (1 << (QUAD_SHIFT - 1)), QUAD_SHIFT));
+    quad_im = sat_nda(asr(4 * u * v + (1 << (QUAD_SHIFT - 1)), QUAD_SHIFT));
+  }
   int64_t freq_error = quad_im * st->quad_re - quad_re * st->quad_im;
 
   /* loop filter, with the gain of the gear that the previous symbol left */
   int runs = st->carrier_enable && (eq_mode == EQ_CMA || eq_mode == EQ_LMS);
+  int fallback = eq_mode == EQ_CMA && (st->frozen || st->lms_last);
+  int to_narrow = 0;
   if (runs) {
     gain gn;
     int j;
@@ -492,16 +551,21 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     int64_t dp = asr(loop_error * gn.kp_mantissa * ((int64_t)1 << 20), gn.kp_shift + j);
     int64_t di = clamp(asr(loop_error * gn.ki_mantissa * ((int64_t)1 << 20), gn.ki_shift + 2 * j), -STEP_LIMIT,
                        STEP_LIMIT);
-    /* offload in LMS, and at the cross orders from the narrow gear on */
-    int cross = o == 1 || o == 3;
-    int offloading = st->carrier_track && (eq_mode == EQ_LMS || (cross && st->gear == GEAR_NARROW));
-    int post_shift = st->offload_shift + (cross ? 0 : OFFLOAD_SLOW);
-    int64_t post = offloading ? clamp(asr(st->freq, post_shift), -POST_LIMIT, POST_LIMIT - 1) : 0;
+    /* offload in LMS only */
+    int offloading = st->carrier_track && eq_mode == EQ_LMS;
+    int64_t post =
+        offloading ? clamp(asr(st->freq, st->offload_shift + OFFLOAD_SLOW), -POST_LIMIT, POST_LIMIT - 1) : 0;
     int64_t df = 0;
     if (eq_mode == EQ_CMA && st->gear == GEAR_WIDE)
       df = clamp(asr(freq_error * freq_mantissa * ((int64_t)1 << 20), freq_shift + freq_slow[o]), -STEP_LIMIT, STEP_LIMIT);
-    int64_t limit = (o == 1 || o == 3) ? FREQ_LIMIT_CROSS : FREQ_LIMIT;
-    st->freq = clamp(st->freq + di + df - post, -limit, limit);
+    /* after a fallback f holds in the wide gear */
+    if (fallback && st->gear == GEAR_WIDE) {
+      di = 0;
+      df = 0;
+      stats[STAT_FROZEN]++;
+    }
+    stats[STAT_RING] += ring;
+    st->freq = clamp(st->freq + di + df - post, -FREQ_LIMIT, FREQ_LIMIT);
     st->theta = (uint32_t)((uint64_t)st->theta + (uint64_t)dp + (uint64_t)(2 * st->freq));
     if (offloading) {
       *foff_valid = 1;
@@ -512,6 +576,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
       st->figure = (int32_t)((int64_t)st->figure - asr(st->figure, FIGURE_SHIFT) + lock_input);
       if (st->figure >= NARROW_ENTER && st->gear == GEAR_WIDE) {
         st->gear = GEAR_NARROW;
+        to_narrow = 1;
         stats[STAT_TO_NARROW]++;
       } else if (st->figure < WIDE_ENTER && st->gear == GEAR_NARROW) {
         st->gear = GEAR_WIDE;
@@ -521,6 +586,25 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   }
   st->quad_re = runs ? quad_re : 0;
   st->quad_im = runs ? quad_im : 0;
+  st->frozen = fallback && !to_narrow;
+  st->lms_last = eq_mode == EQ_LMS;
+
+  /* mean |q|^2 and its check, on symbols not held */
+  if (held) {
+    st->ring_count = 0;
+    st->ring_settled = 0;
+  } else {
+    st->ring_mean[parity] = st->ring_mean[parity] - (st->ring_mean[parity] >> RING_MEAN_SHIFT) + q2;
+    if (st->ring_count == RING_WINDOW - 1) {
+      int64_t now = st->ring_mean[parity] >> RING_MEAN_SHIFT;
+      int64_t change = now > st->ring_ref ? now - st->ring_ref : st->ring_ref - now;
+      st->ring_settled = change <= (st->ring_ref >> 6) + (st->ring_ref >> 7);
+      st->ring_ref = now;
+      st->ring_count = 0;
+    } else {
+      st->ring_count++;
+    }
+  }
   st->index[n & (INDEX_RING - 1)] = theta_index(st->theta);
 
   /* held flag of the slot */
@@ -567,6 +651,13 @@ int eqm_loop(int ch, int field) {
     case 5: return st->held_flag;
     case 7: return (int)st->quad_re;
     case 8: return (int)st->quad_im;
+    case 9: return (int)st->ring_mean[0];
+    case 10: return (int)st->ring_mean[1];
+    case 11: return (int)st->ring_ref;
+    case 12: return st->ring_count;
+    case 13: return st->ring_settled;
+    case 14: return st->frozen;
+    case 15: return st->lms_last;
     /* every symbol of the slot was held, and so were the four before it,
        whose errors the slot's updates apply */
     default: return st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY;

@@ -26,6 +26,7 @@ module tb_eq
   localparam int DROP_FRAME = 700;  // EQ_DD cleared by the testbench, as a frame-lock fall
   localparam int STEP_FRAME = 1000;  // carrier phase step
   localparam int JUMP_FRAME = 850;  // carrier frequency step
+  localparam int FALLBACK_FORCED = 1100;  // setting 8: constant modulus from LMS until the restarts
   localparam int LOOP_RESTART0_FRAME = 1400;
   localparam int LOOP_RESTART1_FRAME = 1460;
 
@@ -321,6 +322,8 @@ module tb_eq
   localparam int STAT_SWAPPED_BAD = 13;  // bad posts below eq_enter and above eq_exit
   localparam int STAT_RESTORE = 14;  // symbols of an amplitude restore
   localparam int STAT_GAIN_OFF = 15;  // symbols that left a slicer gain other than one
+  localparam int STAT_RING = 16;  // loop updates with the ring-weighted detector
+  localparam int STAT_FROZEN = 17;  // loop updates with f held after a fallback
 
   // Phase-loop state of the model, for eqm_loop
   localparam int LOOP_PHASE = 0;
@@ -332,6 +335,13 @@ module tb_eq
   localparam int LOOP_SLOT_HELD = 6;  // the slot and the four symbols before it were held
   localparam int LOOP_QUAD_RE = 7;  // fourth power of the last symbol, 8 bits
   localparam int LOOP_QUAD_IM = 8;
+  localparam int LOOP_RING_MEAN0 = 9;  // mean |q|^2 of the even symbols
+  localparam int LOOP_RING_MEAN1 = 10;
+  localparam int LOOP_RING_REF = 11;
+  localparam int LOOP_RING_COUNT = 12;
+  localparam int LOOP_SETTLED = 13;
+  localparam int LOOP_FROZEN = 14;
+  localparam int LOOP_LMS_LAST = 15;
 
   // CONTEXT LAYOUT
   // Field offsets of the retired context from the least significant bit up,
@@ -350,7 +360,13 @@ module tb_eq
   localparam int GEAR_AT = FREQ_AT + 29;
   localparam int FIGURE_AT = GEAR_AT + 1;
   localparam int QUAD_AT = FIGURE_AT + 32;
-  localparam int HOLD_AT = QUAD_AT + 16;
+  localparam int LMS_LAST_AT = QUAD_AT + 16;
+  localparam int FROZEN_AT = LMS_LAST_AT + 1;
+  localparam int SETTLED_AT = FROZEN_AT + 1;
+  localparam int RING_COUNT_AT = SETTLED_AT + 1;
+  localparam int RING_REF_AT = RING_COUNT_AT + 10;
+  localparam int RING_MEAN_AT = RING_REF_AT + 15;
+  localparam int HOLD_AT = RING_MEAN_AT + 2 * 25;
   localparam int HELD_AT = HOLD_AT + 8;
   localparam int AVG_AT = HELD_AT + 1;
   localparam int GAIN_AT = AVG_AT + 28;
@@ -429,6 +445,7 @@ module tb_eq
     l.timing_track  = 1'b1;
     l.carrier_track = 1'b1;
     if (eq_dd[ch]) l.eq_mode = EQ_LMS;
+    if (cfg == 8 && frame >= FALLBACK_FORCED && frame < FALLBACK_FORCED + 300) l.eq_mode = EQ_CMA;
     return l;
   endfunction
 
@@ -627,6 +644,24 @@ module tb_eq
         offset_after[0] = 0.002;
         offset_after[1] = -0.0015;
       end
+      // The cross orders through every gear with the ring-weighted detector,
+      // and a forced fallback from LMS (FALLBACK_FORCED) with a frequency
+      // step inside it that the narrow gear cannot follow, so the loop turns
+      // wide with f held.
+      8: begin
+        order[0] = QAM32;
+        dfe[0] = 1'b0;
+        order[1] = QAM128;
+        dfe[1] = 1'b1;
+        order_after = QAM128;
+        dfe_after = 1'b0;
+        offset[0] = 0.002;
+        offset[1] = -0.0015;
+        phase_step[0] = 0.03;
+        phase_step[1] = -0.02;
+        offset_after[0] = 0.006;
+        offset_after[1] = -0.0055;
+      end
       7: begin
         order[0] = QAM16;
         dfe[0] = 1'b0;
@@ -776,7 +811,8 @@ module tb_eq
         if (ch == NUM_CHANNELS - 1 && collide_here && plan_valid[0] && plan_strobe[0]) collisions++;
 
         if (loop_setting() && frame == STEP_FRAME) eqs_step(ch, phase_step[ch]);
-        if (loop_setting() && frame == JUMP_FRAME) eqs_offset(ch, offset_after[ch]);
+        if (loop_setting() && frame == ((cfg == 8) ? FALLBACK_FORCED + 2 : JUMP_FRAME))
+          eqs_offset(ch, offset_after[ch]);
         if (cfg == 7 && ch < 2 && frame inside {hold_frame[0], hold_frame[1], hold_frame[2]})
           hold_left[ch] = HOLD_BEATS;
 
@@ -1257,7 +1293,7 @@ module tb_eq
   // Phase loop and hold fields of the context against the model
   function automatic int check_loop(input int ch, input ctx_bits_t ctx);
     int bad;
-    int got [9];
+    int got [16];
     got[LOOP_PHASE] = field_of(ctx, THETA_AT, 32, 0);
     got[LOOP_FREQ] = field_of(ctx, FREQ_AT, 29, 1);
     got[LOOP_GEAR] = field_of(ctx, GEAR_AT, 1, 0);
@@ -1266,9 +1302,16 @@ module tb_eq
     got[LOOP_HELD] = field_of(ctx, HELD_AT, 1, 0);
     got[LOOP_QUAD_IM] = field_of(ctx, QUAD_AT, 8, 1);
     got[LOOP_QUAD_RE] = field_of(ctx, QUAD_AT + 8, 8, 1);
+    got[LOOP_RING_MEAN0] = field_of(ctx, RING_MEAN_AT, 25, 0);
+    got[LOOP_RING_MEAN1] = field_of(ctx, RING_MEAN_AT + 25, 25, 0);
+    got[LOOP_RING_REF] = field_of(ctx, RING_REF_AT, 15, 0);
+    got[LOOP_RING_COUNT] = field_of(ctx, RING_COUNT_AT, 10, 0);
+    got[LOOP_SETTLED] = field_of(ctx, SETTLED_AT, 1, 0);
+    got[LOOP_FROZEN] = field_of(ctx, FROZEN_AT, 1, 0);
+    got[LOOP_LMS_LAST] = field_of(ctx, LMS_LAST_AT, 1, 0);
     if (got[LOOP_FREQ] inside {1 << 27, -(1 << 27)}) saturated_freqs++;
     bad = 0;
-    for (int f = LOOP_PHASE; f <= LOOP_QUAD_IM; f++) begin
+    for (int f = LOOP_PHASE; f <= LOOP_LMS_LAST; f++) begin
       if (f == LOOP_SLOT_HELD) continue;
       if (got[f] != eqm_loop(ch, f)) begin
         $display("  loop field %0d: %0d expected %0d", f, got[f], eqm_loop(ch, f));
@@ -1398,6 +1441,8 @@ module tb_eq
         "phase loop: wide %0d, narrow %0d, decision directed %0d, to narrow %0d, to wide %0d; EQ_DD rises %0d, falls %0d",
         eqm_stat(STAT_WIDE), eqm_stat(STAT_NARROW), eqm_stat(STAT_DD), eqm_stat(STAT_TO_NARROW),
         eqm_stat(STAT_TO_WIDE), dd_rises, dd_falls);
+    $display("ring-weighted detector: %0d updates, f held after a fallback in %0d", eqm_stat(
+             STAT_RING), eqm_stat(STAT_FROZEN));
     $display(
         "hold: %0d tokens flagged, %0d symbols held, %0d decisions flagged, %0d held slots checked, %0d neutral posts checked",
         held_tokens, eqm_stat(STAT_HELD), held_decisions, held_slot_checks, neutral_checks);
@@ -1452,14 +1497,24 @@ module tb_eq
             STAT_WIDE
         ) == 0 || eqm_stat(
             STAT_NARROW
-        ) == 0 || eqm_stat(
+        ) == 0 || (eqm_stat(
             STAT_DD
-        ) == 0 || eqm_stat(
+        ) == 0 && cfg != 8) || eqm_stat(
             STAT_TO_NARROW
         ) == 0 || eqm_stat(
             STAT_POSTS
         ) == 0 || dd_rises == 0))
       report_error("phase loop missed a gear, the switch to narrow, EQ_DD or an offload post");
+    if (cfg == 8 && (eqm_stat(STAT_RING) == 0 || eqm_stat(STAT_FROZEN) == 0))
+      report_error($sformatf(
+                   "cross orders: %0d ring-weighted updates, %0d updates with f held after a fallback",
+                   eqm_stat(
+                       STAT_RING
+                   ),
+                   eqm_stat(
+                       STAT_FROZEN
+                   )
+                   ));
     if (cfg == 5 && eqm_stat(STAT_TO_WIDE) == 0)
       report_error("phase loop never fell back to the wide gear after the frequency step");
     if (cfg == 7 && (held_decisions == 0 || held_slot_checks == 0 || neutral_checks == 0))

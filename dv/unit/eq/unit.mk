@@ -5,7 +5,7 @@ EQ_BUILD := $(BUILD)/eq
 # Seed and channel configuration pairs (see cfg in tb_eq.sv) at two channels,
 # and settings 1 and 5 at eight. Settings 5 and 6 carry a carrier offset and a
 # phase step through every gear of the phase loop, and 7 a level step with holds.
-EQ_RUNS  := 1 2 3 4 5 6 7
+EQ_RUNS  := 1 2 3 4 5 6 7 8
 EQ_WIDE  := 5
 EQ_WIDE_LOOP := 8
 EQ_C     := $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
@@ -96,3 +96,24 @@ eq-floor:
 	@mkdir -p $(EQ_BUILD)
 	cc -O2 -o $(EQ_BUILD)/eq_floor $(EQ_DIR)/eq_floor.c $(EQ_DIR)/eq_model.c -lm
 	$(EQ_BUILD)/eq_floor
+
+# Model decision between the plain and the ring-weighted fourth power at the
+# cross orders: detector statistics over interference and scale, the phase
+# loop alone over seeds, and blind acquisition of the whole model on the echo
+# profiles against the model of build 93272e3, whose detector was the plain
+# fourth power. Not part of make test.
+EQ_RING_BASE := 93272e3
+.PHONY: eq-ring eq-ring-echo
+eq-ring:
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -I$(EQ_DIR) -o $(EQ_BUILD)/eq_ring $(EQ_DIR)/eq_ring.c -lm
+	$(EQ_BUILD)/eq_ring all 20000
+
+eq-ring-echo:
+	@mkdir -p $(EQ_BUILD)
+	git -C $(ROOT) show $(EQ_RING_BASE):dv/unit/eq/eq_model.c > $(EQ_BUILD)/eq_model_base.c
+	cc -O2 -I$(EQ_DIR) -o $(EQ_BUILD)/eq_ring_echo $(EQ_DIR)/eq_ring_echo.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c -lm
+	cc -O2 -I$(EQ_DIR) -o $(EQ_BUILD)/eq_ring_echo_base $(EQ_DIR)/eq_ring_echo.c $(EQ_BUILD)/eq_model_base.c \
+	  $(EQ_DIR)/eq_source.c -lm
+	$(EQ_BUILD)/eq_ring_echo "ring-weighted model"
+	$(EQ_BUILD)/eq_ring_echo_base "model of $(EQ_RING_BASE)"

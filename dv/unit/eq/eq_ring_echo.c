@@ -1,0 +1,202 @@
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "eq_model.h"
+
+/* Blind acquisition of the equalizer model at 32- and 128-QAM on the
+   top-level echo profiles and at the pull-in corner: constant modulus with
+   the phase loop from the start, LMS after 8 good lock posts in a row, back
+   after 4 bad ones, as the sequencer runs it. The same program is linked with
+   the present model and with the model of an earlier build (see unit.mk), so
+   both detectors meet the same channels. */
+
+int eqm_lock(int ch, int enter, int exit_threshold);
+void eqs_start(int ch, double offset);
+void eqs_rotate(int ch, int re, int im, int *out_re, int *out_im);
+void eqs_post(int ch, int foff);
+void eqs_slot(int ch, int apply);
+
+#define SEEDS 16
+#define SYMBOLS 30000
+#define SLOT 8 /* symbols of a slot */
+#define ENTER 12288
+#define EXIT 16384
+#define MER_SYMBOLS 2000
+#define HISTORY 64
+#define PROFILES 4
+
+static const char *names[5] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
+static const int limit[5] = {3, 5, 7, 11, 15};
+static const int corner[5] = {3, 3, 7, 7, 15};
+static const double energy[5] = {10, 20, 42, 82, 170};
+static const char *profile_names[PROFILES] = {"corner", "in-span", "long", "far"};
+
+/* Echoes in T/2 samples from the main path, as the top-level profiles set
+   them (main path 6 samples late) */
+typedef struct {
+  int count;
+  int delay[4];
+  double re[4], im[4];
+} profile_t;
+
+static const profile_t profiles[PROFILES] = {
+    {0, {0}, {0}, {0}},
+    {3, {-4, 4, 9}, {0.07, -0.12, 0.04}, {-0.07, 0.12, 0.04}},
+    {4, {-4, 4, 9, 14}, {0.07, -0.12, 0.04, 0.0}, {-0.07, 0.12, 0.04, -0.178}},
+    {4, {-4, 4, 9, 19}, {0.07, -0.12, 0.04, -0.0398}, {-0.07, 0.12, 0.04, 0.0398}},
+};
+
+static uint64_t rng;
+static double uniform(void) {
+  rng ^= rng << 13;
+  rng ^= rng >> 7;
+  rng ^= rng << 17;
+  return ((rng >> 11) + 0.5) / 9007199254740992.0;
+}
+static double gaussian(void) {
+  double radius = uniform();
+  double angle = uniform();
+  return sqrt(-2 * log(radius)) * cos(2 * M_PI * angle);
+}
+
+static void draw(int order, double *re, double *im) {
+  int a, b;
+  do {
+    a = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
+    b = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
+  } while (abs(a) > corner[order] && abs(b) > corner[order]);
+  *re = a;
+  *im = b;
+}
+
+typedef struct {
+  int lms_at;     /* symbol of the first switch to LMS, -1 for none */
+  int in_lms;     /* in LMS at the end */
+  int fallbacks;  /* returns to constant modulus */
+  double mer;     /* dB over the last MER_SYMBOLS */
+} result_t;
+
+/* residual: carrier offset at the equalizer input in cycles per symbol */
+static result_t run(int order, int dfe, int profile, double residual, double es_n0, uint64_t seed) {
+  result_t r = {-1, 0, 0, 0};
+  const profile_t *p = &profiles[profile];
+  double sym_re[HISTORY] = {0}, sym_im[HISTORY] = {0};
+  double clean_re[2 * HISTORY] = {0}, clean_im[2 * HISTORY] = {0};
+  double sigma = 512 * sqrt(energy[order] / 2 * pow(10, -es_n0 / 10));
+  double power = 0;
+  int good_run = 0, bad_run = 0, lms = 0;
+  rng = seed * 0x9E3779B97F4A7C15ull + 12345;
+  eqm_reset(0);
+  eqs_start(0, residual / 2);
+  /* symbols run 8 ahead, so pre-echoes and the mid sample see the future */
+  for (int k = 0; k < HISTORY; k++) draw(order, &sym_re[k], &sym_im[k]);
+  for (int n = 0; n < SYMBOLS; n++) {
+    if (n % SLOT == 0) {
+      if (n > 0) {
+        int post = eqm_lock(0, ENTER, EXIT);
+        if (post & 1) {
+          good_run++;
+          bad_run = 0;
+        } else if (post & 2) {
+          bad_run++;
+          good_run = 0;
+        }
+        if (!lms && good_run >= 8) {
+          lms = 1;
+          if (r.lms_at < 0) r.lms_at = n;
+        } else if (lms && bad_run >= 4) {
+          lms = 0;
+          r.fallbacks++;
+        }
+      }
+      eqs_slot(0, 1);
+      eqm_slot(0, order, dfe, lms ? EQM_LMS : EQM_CMA, 0, 0, 1, 1, EQM_GAIN(6, 7, 7, 13), EQM_GAIN(8, 10, 12, 19),
+               EQM_GAIN(13, 13, 11, 20), 10);
+    }
+    memmove(&sym_re[1], &sym_re[0], sizeof(double) * (HISTORY - 1));
+    memmove(&sym_im[1], &sym_im[0], sizeof(double) * (HISTORY - 1));
+    draw(order, &sym_re[0], &sym_im[0]);
+    /* two T/2 samples of symbol c = sym[8]: on time, then half a symbol later */
+    for (int half = 0; half < 2; half++) {
+      const int c = 8;
+      double re, im;
+      if (half == 0) {
+        re = sym_re[c];
+        im = sym_im[c];
+      } else {
+        re = 0.6 * (sym_re[c] + sym_re[c - 1]) - 0.1 * (sym_re[c + 1] + sym_re[c - 2]);
+        im = 0.6 * (sym_im[c] + sym_im[c - 1]) - 0.1 * (sym_im[c + 1] + sym_im[c - 2]);
+      }
+      memmove(&clean_re[1], &clean_re[0], sizeof(double) * (2 * HISTORY - 1));
+      memmove(&clean_im[1], &clean_im[0], sizeof(double) * (2 * HISTORY - 1));
+      clean_re[0] = re;
+      clean_im[0] = im;
+      /* the output sample is the clean stream 8 samples back, plus echoes */
+      const int base = 8;
+      double yr = clean_re[base], yi = clean_im[base];
+      for (int e = 0; e < p->count; e++) {
+        int k = base + p->delay[e];
+        yr += p->re[e] * clean_re[k] - p->im[e] * clean_im[k];
+        yi += p->re[e] * clean_im[k] + p->im[e] * clean_re[k];
+      }
+      int in_re = (int)lround(512 * yr + sigma * gaussian());
+      int in_im = (int)lround(512 * yi + sigma * gaussian());
+      in_re = in_re > 32767 ? 32767 : (in_re < -32768 ? -32768 : in_re);
+      in_im = in_im > 32767 ? 32767 : (in_im < -32768 ? -32768 : in_im);
+      int rot_re, rot_im, s_re, s_im, d_re, d_im, held, post_valid, post;
+      eqs_rotate(0, in_re, in_im, &rot_re, &rot_im);
+      if (eqm_sample(0, 1, rot_re, rot_im, half == 0, 0, EQM_NO_RESTART, &s_re, &s_im, &d_re, &d_im, &held,
+                     &post_valid, &post)) {
+        if (n >= SYMBOLS - MER_SYMBOLS) power += pow(d_re * 512.0 - s_re, 2) + pow(d_im * 512.0 - s_im, 2);
+      }
+      if (post_valid) eqs_post(0, post);
+    }
+  }
+  r.in_lms = lms;
+  r.mer = 10 * log10(energy[order] * 512.0 * 512.0 * MER_SYMBOLS / (power > 0 ? power : 1));
+  return r;
+}
+
+int main(int argc, char **argv) {
+  const char *label = argc > 1 ? argv[1] : "model";
+  double es_n0 = 30;
+  printf("%s: blind start, %d symbols, Es/N0 %.0f dB, %d seeds a case; residual 0.5%% Rs at the corner and\n"
+         "+-3%% Rs (sign by seed) under echoes; LMS from 8 good posts in a row, back after 4 bad ones\n",
+         label, SYMBOLS, es_n0, SEEDS);
+  printf("%-8s %-4s %-8s %9s %9s %11s %10s %14s\n", "order", "mode", "profile", "to LMS", "in LMS", "median LMS",
+         "fallbacks", "MER at end");
+  for (int order = 1; order <= 3; order += 2)
+    for (int dfe = 0; dfe < 2; dfe++)
+      for (int profile = 0; profile < PROFILES; profile++) {
+        int reached = 0, ended = 0, falls = 0, times[SEEDS], count = 0;
+        double low = 1e9, high = -1e9;
+        for (int seed = 1; seed <= SEEDS; seed++) {
+          double residual = profile == 0 ? 0.005 : (seed & 1 ? 0.03 : -0.03);
+          result_t r = run(order, dfe, profile, residual, es_n0, (uint64_t)seed * 100 + profile);
+          reached += r.lms_at >= 0;
+          ended += r.in_lms;
+          falls += r.fallbacks;
+          if (r.lms_at >= 0) times[count++] = r.lms_at;
+          if (r.in_lms) {
+            low = r.mer < low ? r.mer : low;
+            high = r.mer > high ? r.mer : high;
+          }
+        }
+        for (int a = 0; a < count; a++)
+          for (int b = a + 1; b < count; b++)
+            if (times[b] < times[a]) {
+              int x = times[a];
+              times[a] = times[b];
+              times[b] = x;
+            }
+        char mer[32] = "-";
+        if (ended) snprintf(mer, sizeof(mer), "%.1f to %.1f", low, high);
+        printf("%-8s %-4s %-8s %6d/%2d %6d/%2d %11d %10d %14s\n", names[order], dfe ? "DFE" : "LE", profile_names[profile],
+               reached, SEEDS, ended, SEEDS, count ? times[count / 2] : -1, falls, mer);
+        fflush(stdout);
+      }
+  return 0;
+}
