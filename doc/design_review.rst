@@ -307,3 +307,63 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
      - low
      - Both fixed in the testbench. No published figure changed.
      - ``test-tb-closed``, ``test-tb-probe-dip``
+
+Cross-order carrier revision
+----------------------------
+
+The second revision left 32- and 128-QAM without blind acquisition under echoes and missed the 128-QAM pull-in target. The plan was revised to give the cross orders a ring-weighted fourth power before LMS, and one reviewer read the revision (F1 to F5). The model study before the build brought F6, and reasoning F7 to F9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 28 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - Ring bins assume an exact output scale. 128-QAM's outer rings lie 0.2 dB apart in |y|^2, so a table read on a fixed scale loses most of its figure at +-0.25 dB and turns negative at -1 dB, the error left by a level step's first correction, and likewise during constant-modulus convergence and after a setpoint write.
+     - high
+     - The lookup reads |q|^2 against the channel's own mean of |q|^2, kept per symbol parity. The weights are used only while that mean moved by 0.1 dB or less over the last 1,024 symbols and no level-step hold is up, and the plain fourth power otherwise.
+     - ``test-eq`` setting 8 (the means, check and flag against the model). ``make eq-ring`` (figure over -1 to +1 dB of scale, read against the mean and on a fixed scale). The top-level level-step runs at 32- and 128-QAM were not run on this build by the designer.
+   * - F2
+     - A table made for clean rings collapses under residual interference (at 128-QAM and -15 dB it falls below the plain fourth power), so under the echo profiles the frequency term would be weaker than before.
+     - high
+     - The table is generated at -20 dB of interference with the weight of best mean-to-spread ratio per bin, and stays above the plain fourth power from clean to -15 dB at both cross orders.
+     - ``make eq-ring`` (ratio from clean to -15 dB, both tables). ``make eq-ring-echo`` (whole model on the echo profiles, 16 seeds a case). ``test-tb-echo-orders`` and ``test-tb-echo-128``.
+   * - F3
+     - Square orders regress if they take a table: at 256-QAM with a -15 dB echo a clean table gave 0.13 against 0.27 plain.
+     - high
+     - The square orders keep the plain fourth power. A table made at -20 dB was not at least as good at 64-QAM at -15 dB, nor at 16-QAM at -1 dB of scale.
+     - ``make eq-ring`` (square orders at -15 dB and +-1 dB). The square-order regressions rerun unchanged.
+   * - F4
+     - Detector gain varies several times with residual interference, so thresholds set on clean runs keep echo runs in the wide gear, thresholds set for echoes false-lock, and an unsigned figure reports lock at the inverted 45-degree point.
+     - medium
+     - The lock figure is signed. The table is scaled to the same mean lock input at -20 dB as the square orders have clean, so the thresholds stay, and the gears at the cross orders are one and two shifts slower, damped at 0.73 to 0.75 at -20 dB and at most 1.02 on clean rings.
+     - ``make eq-ring`` (slopes, bandwidths and damping). The lock-detector run at 128-QAM does not exist yet.
+   * - F5
+     - A fallback in decision-feedback mode at 128-QAM with a -15 dB post-echo stops the feedback at once, the ring figure drops, the loop is open in effect, and the frame-loss timer restarts the channel before constant modulus re-converges.
+     - medium
+     - After a fallback the phase loop's f holds while the gear is wide, until the gear turns narrow again, at every order.
+     - ``test-eq`` setting 8 (forced fallback with a frequency step, 1,409 updates with f held). The forced fallback of ``test-tb-echo-128``.
+   * - F6
+     - With the square orders' product shift the cross orders' u and v clipped for rotated outer points, which bent the frequency term's S-curve.
+     - medium
+     - The product shift is 7 at 32- and 128-QAM.
+     - ``make eq-ring`` (slopes of G at every level).
+   * - F7
+     - At 32-QAM the slicer amplitude restore read a decision that the corner clamp had moved to +-3 as an inner level, with an error of more than one level.
+     - low
+     - The restore skips an axis whose inner error exceeds one level at 32-QAM, which only the corner clamp produces.
+     - Not exercised by the unit bench, whose level steps run at 16- and 256-QAM. The top-level level-step runs at 32-QAM were not run on this build by the designer.
+   * - F8
+     - 128-QAM on the long echo profile (a -15 dB post-echo 7 symbols behind) reaches LMS in none of 16 model acquisitions, with either detector, and in the loop alone 128-QAM does not lock at -20 dB of residual interference.
+     - high
+     - None. Listed as a known issue.
+     - ``make eq-ring-echo``, ``make eq-ring``, ``test-tb-echo-128``
+   * - F9
+     - If the carrier frequency moves during a fallback, the held f cannot follow it, the gear cannot turn narrow, and f stays held until the channel restarts.
+     - low
+     - None in the equalizer. The band-edge residual check restarts a channel past its limit.
+     - None.

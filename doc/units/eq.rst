@@ -61,8 +61,7 @@ Formats
    * - Rotator phase Theta
      - unsigned 32 bit, 2^-32 cycle
    * - Phase loop frequency f
-     - signed 29 bit, 2^-32 cycle per T/2 sample, within +-2^27 (+-2^25 at
-       32- and 128-QAM)
+     - signed 29 bit, 2^-32 cycle per T/2 sample, within +-2^27
    * - Offload post ``o_foff``
      - signed 24 bit, 2^-32 cycle per T/2 sample (the derotator's F)
 
@@ -237,11 +236,11 @@ Detector
 The detector works on z. In ``EQ_CMA`` it is the fourth-power error, which
 needs no decision and holds its sign over +-45 degrees. The slicer input is
 rounded to 8 bits by a shift q of the order, and the two factors of the
-product are cut to 8 bits again:
+product are cut to 8 bits again by a shift p:
 
     qr = clamp( floor((zr + 2^(q-1)) / 2^q), -127, 127 ), same for qi
-    u = clamp( floor((qr^2 - qi^2) / 64), -127, 127 )
-    v = clamp( floor((qr * qi) / 64), -127, 127 )
+    u = clamp( floor((qr^2 - qi^2) / 2^p), -127, 127 )
+    v = clamp( floor((qr * qi) / 2^p), -127, 127 )
     e4 = -(u * v)
     k4 = 4 v^2 - u^2
 
@@ -262,9 +261,10 @@ by which z leads d.
 Both are scaled to about the same slope at every order, giving the loop
 error E (signed, 20 bits) and the lock input K:
 
-- ``EQ_CMA``: E = e4 x 2^a and K = k4 x 2^a, both taken as zero for a
-  symbol that the modulus test drops (see Adaptation), and at 32-QAM also
-  unless 14 x 2^18 <= zr^2 + zi^2 <= 22 x 2^18.
+- ``EQ_CMA``: E = e4 x 2^a and K = k4 x 2^a (the plain fourth power), or
+  at 32- and 128-QAM while the ring is on E = Ew and K = Kw (the
+  ring-weighted fourth power, below). Both are taken as zero for a symbol
+  that the modulus test drops (see Adaptation).
 - ``EQ_LMS``, handed over: E = pd x 2^r, taken as zero for an overloaded
   symbol. K is formed as in ``EQ_CMA``, so the lock figure keeps running.
 - ``EQ_LMS`` before the hand-over: E and K as in ``EQ_CMA``.
@@ -273,30 +273,85 @@ error E (signed, 20 bits) and the lock input K:
 ====== ==== ==== ==== ==== ====
 Order  16   32   64   128  256
 ====== ==== ==== ==== ==== ====
-q      5    5    6    7    7
-a      0    1    0    4    0
+q      5    5    6    6    7
+p      6    7    6    7    6
+a      0    3    0    2    0
 r      4    3    2    1    0
-j_w    0    0    0    2    0
-j_n    0    0    0    3    0
+j_w    0    1    0    1    0
+j_n    0    2    0    2    0
 ====== ==== ==== ==== ==== ====
 
-At 32-QAM the fourth power of the whole constellation has a self-noise of
-about 1.8 times its slope per radian, against 0.45 at 256-QAM, so the
-detector only takes the four points at (+-3, +-3), whose fourth power is
-real. Their window of squared modulus 14 to 22 level units excludes every
-other point of the order. At 128-QAM no such window helped (self-noise
-about 2.0 times the slope with or without one), so the gears are slower
-there by the shifts j_w and j_n.
+At the cross orders p = 7 keeps u and v of the outermost ring inside 8 bits
+at every rotation. With p = 6 they clipped for rotated outer points, which
+bent the frequency term's S-curve.
 
-With the slicer input on its nominal scale the slopes of E are (floating
-point model of the formulas above, noiseless, ``/ rad``):
+With the slicer input on its nominal scale the slopes of E are (model of
+the formulas above, ``make eq-ring``, ``/ rad``; the cross orders with the
+ring on, clean and at -20 dB of residual interference):
 
-====== ======= ======= ======= ======= =======
-Order  16      32      64      128     256
-====== ======= ======= ======= ======= =======
-E4     1,090   1,229   1,086   1,253   1,100
-DD     10,240  10,240  10,752  10,496  10,880
-====== ======= ======= ======= ======= =======
+====== ======= =============== ======= =============== =======
+Order  16      32              64      128             256
+====== ======= =============== ======= =============== =======
+E4     1,290   1,392 / 1,071   1,033   2,038 / 1,100   1,119
+DD     10,240  10,240          10,752  10,496          10,880
+====== ======= =============== ======= =============== =======
+
+Ring weights
+~~~~~~~~~~~~
+
+The fourth moment of the cross constellations is weak (normalized about
+-0.19 against -0.6 at the square orders), and the plain fourth power of
+their symbols has a mean-to-spread ratio per symbol of about 0.15 at
+128-QAM. Each ring of equal |s|^2 has its own mean direction of s^4, of
+either sign, so at 32- and 128-QAM every symbol's fourth power is scaled
+by a signed weight of its ring.
+
+The ring is found from |q|^2 = qr^2 + qi^2, a phase-free quantity, against
+the channel's own mean M of |q|^2. Bin b (0 to B - 1) holds the symbols with
+
+    T_(b-1) x M <= 128 |q|^2 < T_b x M
+
+and its weight is a mantissa w_b of -7 to 7 with a right shift s_b:
+
+    Ew = clamp( floor( e4 x w_b x 2^8 / 2^s_b ), -2^19, 2^19 - 1 )
+    Kw = clamp( floor( k4 x w_b x 2^8 / 2^s_b ), -2^19, 2^19 - 1 )
+
+The thresholds T_b lie at the mid-points between rings in units of the mean
+(x 128), 4 at 32-QAM (5 bins) and 15 at 128-QAM (16 bins). The table
+``dh_eq_ring_pkg`` is generated by ``rtl/eq/gen_eq_ring_table.py``: a
+bin's weight is the mean of k4 over the mean of k4^2 + 16 e4^2 of the
+symbols that land in it, with complex Gaussian interference at -20 dB of
+the constellation's power, which is the weight of best mean-to-spread
+ratio, scaled so that the mean of Kw at -20 dB is 1,100 and rounded to a
+mantissa of at most 7. On clean rings it is the ring's mean direction over
+its mean |s|^4. ``make eq-ring`` checks that the committed table follows
+from the rule.
+
+M is kept for the even and the odd symbols apart (M_0 and M_1, symbol n
+reads and updates M_(n mod 2)), each a leaky sum
+
+    M_i = M_i - floor(M_i / 2^10) + |q|^2
+
+over the symbols that are not held, read as floor(M_i / 2^10). Keeping two
+sums lets symbol n read the value that symbol n - 2 wrote, whatever the
+spacing of the symbols. Every 1,024 symbols that are not held the mean just
+written is compared with the one stored at the check before, R:
+
+    settled = |floor(M_i / 2^10) - R| <= floor(R / 2^6) + floor(R / 2^7)
+
+that is within 0.1 dB, and R takes the new mean. A held symbol clears the
+count and the settled flag. The ring is on for a symbol at 32- or 128-QAM
+when the flag that the previous symbol left is set and the symbol is not
+held, and the plain fourth power is used otherwise. A fresh context holds
+M_0 = M_1 = 5,184 x 2^10 and R = 5,184, the nominal mean |q|^2 of both
+cross orders to within 1.3%, so the first check comes 1,024 symbols after a
+start.
+
+The lookup follows the scale of the slicer input through M, so the gain
+after a level step and a setpoint write do not move the bins. The check is
+a bound on the rate of change, not on the error of M: after a 1 dB step the
+flag returns with M about 0.25 dB from the new scale, inside the +-0.5 dB
+over which the table stays above the plain fourth power (Model decision).
 
 Frequency term
 ~~~~~~~~~~~~~~
@@ -315,13 +370,18 @@ bits, and the turn of it from the symbol before is the frequency error:
     Q_im = clamp( floor((4 u v + 2^7) / 2^8), -127, 127 )
     G = Q_im x Q'_re - Q_re x Q'_im
 
-where Q' is the value stored by the channel's previous symbol. Q is zero
-for a symbol that the modulus test drops or that is held, at 32- and
-128-QAM, and it is stored as zero when the loop does not run. For a
-residual of Delta cycles per symbol at the rotator output the mean of G is
-about |E Q|^2 sin(8 pi Delta), so G keeps its sign up to 12.5% of the
-symbol rate. The range of f, +-6.25% Rs at the square orders, sets the
-pull-in range.
+where Q' is the value stored by the channel's previous symbol. At 32- and
+128-QAM Q is the ring-weighted fourth power while the ring is on,
+
+    Q_re = clamp( floor((-Kw + 2^5) / 2^6), -127, 127 )
+    Q_im = clamp( floor((-4 Ew + 2^5) / 2^6), -127, 127 )
+
+and zero while it is off. Q is zero for a symbol that the modulus test
+drops or that is held, and it is stored as zero when the loop does not run.
+For a residual of Delta cycles per symbol at the rotator output the mean of
+G is about |E Q|^2 sin(8 pi Delta), so G keeps its sign up to 12.5% of the
+symbol rate. The range of f, +-6.25% Rs at every order, sets the pull-in
+range.
 
 Slope, spread and S-curve of G (floating-point model of the formulas
 above, noiseless, 400,000 symbols per order; slope per cycle per symbol
@@ -337,17 +397,12 @@ at 6%  0.69    0.64    0.66    0.69    0.67
 at 10% 0.24    0.22    0.23    0.28    0.24
 ====== ======= ======= ======= ======= =======
 
-The cross constellations have a normalized fourth moment of about -0.19
-against -0.6 on the square orders. At 32-QAM the term keeps about the
-slope of the square orders but its spread is ten times theirs, and at
-128-QAM the 8-bit Q of the scaled slicer input is nearly always zero. A
-scratch trial on the model of 32-QAM with the in-span echoes at offsets of
-3% and -5% Rs, with Q taken from the (+-3, +-3) ring alone, missed EQ_DD
-within 30,000 symbols in 2 of 6 runs, and with the gain quartered (and
-40,000 symbols) in 5 of 12. So the cross constellations have no frequency
-term. Their wide gear alone wandered off within the wider range of f
-(``test-eq-echo-loop`` fell to 15 dB at 32-QAM in some sequences), so f
-keeps the former limit of +-2^25 (1.56% Rs) at 32- and 128-QAM.
+The gain of G is 8 / 2^(12 + j_f), with j_f = 5 at 32-QAM, 4 at 128-QAM
+and 0 otherwise. At the cross orders the slope of G moves with the
+residual interference far more than that of E, because it goes with the
+square of the mean weighted fourth power. j_f is chosen so that the time
+constant at the clean end is near that of the square orders (Bandwidths)
+and the term is still 1,000 to 4,000 symbols at -20 dB.
 
 Loop filter
 ~~~~~~~~~~~
@@ -375,21 +430,19 @@ the fourth-power detector in LMS for good had no such fall in 32
 acquisitions, but its locked MER stayed near 27.5 dB, so the hand-over is
 delayed, not dropped. The gear is the one that the update of the
 channel's previous symbol left. Offloading is on when the loop runs,
-``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS``, and at 32-
-and 128-QAM also in the narrow gear. The offload shift s is
-``offload_shift`` + 3 at the square orders and ``offload_shift`` at 32- and
-128-QAM. The frequency term runs in ``EQ_CMA`` in the wide gear. For a
-symbol on which the loop runs:
+``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS``, at every
+order. The offload shift s is ``offload_shift`` + 3. The frequency term
+runs in ``EQ_CMA`` in the wide gear. For a symbol on which the loop runs:
 
     dP = floor( E x KP_MANTISSA x 2^20 / 2^(KP_SHIFT + j) ) mod 2^32
     dI = clamp( floor( E x KI_MANTISSA x 2^20 / 2^(KI_SHIFT + 2 j) ), -2^28, 2^28 )
-    dF = wide CMA ? clamp( floor( G x 8 x 2^20 / 2^12 ), -2^28, 2^28 ) : 0
+    dF = wide CMA ? clamp( floor( G x 8 x 2^20 / 2^(12 + j_f) ), -2^28, 2^28 ) : 0
     post = offloading ? clamp( floor( f / 2^s ), -2^23, 2^23 - 1 ) : 0
-    f = clamp( f + dI + dF - post, -L, L )
+    f = clamp( f + dI + dF - post, -2^27, 2^27 )
     Theta = (Theta + dP + 2 f) mod 2^32
 
-with L = 2^25 at 32- and 128-QAM and 2^27 otherwise, using the new f in
-the last line. Theta advances by 2 f because one symbol
+using the new f in the last line, with dI = dF = 0 while f holds after a
+fallback (below). Theta advances by 2 f because one symbol
 is two T/2 samples. The post leaves on ``o_foff`` (below) and is taken off f
 in the same update, so the phase that the rotator and the derotator remove
 together is not stepped by the hand-over. A held symbol runs the update
@@ -400,6 +453,29 @@ posted.
 The four gains in radians per radian, g1 (proportional) and g2 (integral,
 per symbol), follow from the slopes: g1 = KP x 2pi x slope / 2^32 and
 g2 = KI x 4pi x slope / 2^32, with KP and KI the step per unit of E.
+
+Fallback hold
+~~~~~~~~~~~~~
+
+A fallback from ``EQ_LMS`` to ``EQ_CMA`` stops the feedback taps at once,
+and under a strong post-echo the decision-free detector is then too weak to
+hold the frequency that LMS left. So f holds while the gear is wide after a
+fallback, until the gear turns narrow again. Each channel keeps two bits,
+``lms_last`` (the previous symbol ran ``EQ_LMS``) and ``frozen``. For every
+symbol
+
+    fallback = (eq_mode = EQ_CMA) and (frozen or lms_last)
+    f holds (dI = dF = 0) if fallback and the gear it starts with is wide
+    frozen = fallback and not (the update switched the gear to narrow)
+    lms_last = (eq_mode = EQ_LMS)
+
+Theta keeps turning at the held f and by dP. A fallback in the narrow gear
+holds nothing until the figure falls to the wide gear. The re-entry time is
+that of the narrow gear's entry (about 900 symbols after the loop locks
+again, Lock figure and gears). If the carrier frequency itself moved during
+the fallback, the held f cannot follow it and the channel stays in the
+wide gear until the sequencer restarts it; the band-edge residual check
+bounds that case.
 
 Lock figure and gears
 ~~~~~~~~~~~~~~~~~~~~~
@@ -412,8 +488,13 @@ a leaky average with a time constant of 1,024 symbols, kept as a signed
 32-bit value (1,024 times the mean of K). Then the gear becomes narrow if
 A >= 655,360 (640 x 2^10), wide if A < 327,680 (320 x 2^10), and stays
 otherwise. A locked constellation gives a mean K of about 1,100 at every
-order and a turning one about zero, so the narrow gear starts about 900
-symbols after the loop locks. The gear changes in ``EQ_LMS`` too, but is
+order (at 32- and 128-QAM with the ring on, at -20 dB of interference,
+rising to 1,480 and 2,140 on clean rings) and a turning one about zero, so
+the narrow gear starts about 900 symbols after the loop locks. The figure
+is signed: a loop resting at the inverted 45-degree point has a mean K of
+minus that value, so its figure is negative and reads bad. The thresholds
+are the same at every order because the ring table is scaled to the same
+mean K at its stated worst case. The gear changes in ``EQ_LMS`` too, but is
 used there only by the lock post and by a later return to ``EQ_CMA``.
 
 Offload
@@ -437,13 +518,9 @@ of 8,192 symbols. With s = 10 the same tap lagged 27 degrees, and a trial of
 the loop on the model with an echo-free channel at 3% Rs lost EQ_DD
 repeatedly during the offload.
 
-The cross orders have no frequency term, so f stays within +-1.56% Rs, and
-their narrow gear (slowed by j_n) follows the front end's frequency mostly
-through the offload. They keep the offload from the narrow gear on, at
-s = ``offload_shift``. With the square orders' rule (nothing before LMS, s
-= 13) the 128-QAM channels at 1.74 MBaud of ``make test-tb-pullin-odd-2``
-stayed in PHASE at 20 dB until restarted, and with the offload in the narrow
-gear at s = 10 both locked (scratch copies of that run).
+The cross orders follow the same rule. Their earlier offload from the
+narrow gear at s = ``offload_shift`` stood in for the frequency term they
+lacked.
 
 Every update with offloading on gives one post on ``o_foff_valid``,
 ``o_foff_chan``, ``o_foff_epoch`` and ``o_foff`` (the value ``post``, also
@@ -462,24 +539,23 @@ Bandwidths
 ~~~~~~~~~~
 
 Loop noise bandwidth B_L T of the linear model (update of symbol n reaches
-the rotation of symbol n + 3, detector slopes above) at the reset gains:
+the rotation of symbol n + 3, detector slopes above) and the damping
+g1 / (2 sqrt(g2)) at the reset gains. The cross orders are given at the
+slope of -20 dB of residual interference, their stated worst case, and on
+clean rings (``make eq-ring``):
 
-=================== ======== ======== ======== ======== ========
-Gear                16-QAM   32-QAM   64-QAM   128-QAM  256-QAM
-=================== ======== ======== ======== ======== ========
-wide (E4)           0.037    0.041    0.037    0.0084   0.037
-narrow (E4)         0.0049   0.0054   0.0049   0.0007   0.0049
-LMS (DD)            0.0103   0.0103   0.0107   0.0105   0.0108
-=================== ======== ======== ======== ======== ========
+=================== ================ ================ ======== ================ ========
+Gear                16-QAM           32-QAM           64-QAM   128-QAM          256-QAM
+=================== ================ ================ ======== ================ ========
+wide (E4)           0.037            0.016 / 0.020    0.038    0.016 / 0.028    0.038
+damping             0.73             0.73 / 0.83      0.74     0.74 / 1.00      0.74
+narrow (E4)         0.0049           0.0012 / 0.0014  0.0050   0.0012 / 0.0019  0.0050
+damping             0.75             0.74 / 0.84      0.76     0.75 / 1.02      0.76
+LMS (DD)            0.0103           0.0103           0.0107   0.0105           0.0108
+=================== ================ ================ ======== ================ ========
 
-The damping is 0.73 to 0.80 in every case. A floating-point model of the
-loop alone (the detector, gates, gears and loop filter above, no
-equalizer, Es/N0 of 26, 24, 24, 22 and 20 dB at 256-, 128-, 64-, 32- and
-16-QAM, 20,000 symbols, three seeds each for residuals of +0.4%, -0.4% and
-+0.1% Rs) pulled in every residual at 16- to 256-QAM and entered the narrow
-gear after 770 to 1,710 symbols. At 128-QAM it entered the narrow gear
-after 1,840 to 8,610 symbols, and in two of nine runs it ended out of lock.
-No make target runs this model.
+The DD damping is 0.73 to 0.80. At the clean end the cross orders' gears
+are over-damped rather than under-damped, so the worst case sets the gains.
 
 Reset gains, in the layout of ``gain_t``:
 
@@ -491,22 +567,103 @@ PHASE_GAIN_NARROW   8           10       12          19
 CARRIER_GAIN_TRK    13          13       11          20
 =================== =========== ======== =========== ========
 
-``OFFLOAD_SHIFT_RESET`` is 10 (``OFFLOAD_SLOW`` adds 3 at the square
-orders). The frequency term's gain (mantissa 8,
-shift 12, the same at every order) is the constant pair ``FLL_MANTISSA``
-and ``FLL_SHIFT`` of ``dh_eq_pkg``, with no register. It moves the residual
-by a fraction slope / 2^19 per symbol, a first-order loop with a time
-constant of 2^19 / slope symbols and B_L T of slope / 2^21:
+``OFFLOAD_SHIFT_RESET`` is 10 (``OFFLOAD_SLOW`` adds 3). The frequency
+term's gain (mantissa 8, shift 12 + j_f) is the constant pair
+``FLL_MANTISSA`` and ``FLL_SHIFT`` of ``dh_eq_pkg`` with ``fll_slow``, with
+no register. It moves the residual by a fraction slope / 2^(19 + j_f) per
+symbol, a first-order loop with a time constant of 2^(19 + j_f) / slope
+symbols and B_L T of a quarter of its inverse (``make eq-ring``, G slope
+per cycle per symbol measured at 1% Rs, 200,000 symbols):
 
-=================== ======== ======== ======== ======== ========
-Frequency term      16-QAM   32-QAM   64-QAM   128-QAM  256-QAM
-=================== ======== ======== ======== ======== ========
-time constant       1,250    none     1,130    none     1,150
-B_L T               0.0002   none     0.00022  none     0.00022
-=================== ======== ======== ======== ======== ========
+=================== ======== =============== ======== =============== ========
+Frequency term      16-QAM   32-QAM          64-QAM   128-QAM         256-QAM
+=================== ======== =============== ======== =============== ========
+G slope             436      6,467 / 12,649  471      2,055 / 14,018  468
+time constant       1,200    2,590 / 1,330   1,110    4,080 / 600     1,120
+B_L T               0.00021  0.00010 / 0.00019 0.00023 0.00006 / 0.00042 0.00022
+=================== ======== =============== ======== =============== ========
 
-A residual of 6% Rs sits at 0.67 of the linear slope, so the pull-in from
-there takes two to four time constants.
+The cross orders are given at -20 dB / clean. A residual of 6% Rs sits at
+0.67 of the linear slope, so the pull-in from there takes two to four time
+constants. The pull-in range is +-6.25% Rs, the range of f, at every order.
+
+Model decision
+~~~~~~~~~~~~~~
+
+The ring-weighted detector was compared with the plain fourth power of the
+build before on the model before it was built. ``make eq-ring`` gives the
+detector statistics (200,000 symbols a point) and the phase loop alone with
+its gears and frequency term on a symbol-level channel (16 seeds a point,
+20,000 symbols a run). ``make eq-ring-echo`` runs the whole equalizer model
+from blind start on the top-level echo profiles against the model of build
+93272e3 (16 seeds a case, 30,000 symbols a run).
+
+Mean-to-spread ratio per symbol (mean of K over the spread of the complex
+weighted fourth power), interference in dB to the constellation:
+
+=================================== ===== ===== ===== ===== ===== =====
+Detector                            clean -35   -30   -25   -20   -15
+=================================== ===== ===== ===== ===== ===== =====
+32-QAM, plain on (+-3, +-3) before  0.535 0.533 0.529 0.493 0.295 0.068
+32-QAM, ring, table at -20 dB       1.22  1.20  1.19  1.07  0.627 0.205
+32-QAM, ring, table made clean      1.33  1.27  1.22  1.05  0.529 0.143
+128-QAM, plain before               0.146 0.145 0.144 0.143 0.138 0.125
+128-QAM, ring, table at -20 dB      0.456 0.446 0.408 0.318 0.212 0.171
+128-QAM, ring, table made clean     1.03  0.827 0.631 0.334 0.103 0.053
+=================================== ===== ===== ===== ===== ===== =====
+
+A table made for clean rings falls below the plain fourth power at -15 dB
+at 128-QAM, and the table made at -20 dB stays above it from clean to
+-15 dB at both cross orders. With the mean read from the symbols the ratio
+at -20 dB stays between 0.52 and 0.73 at 32-QAM and between 0.19 and 0.25
+at 128-QAM for scale errors of -1 to +1 dB. With bins on a fixed nominal
+scale instead it falls to -0.14 (32-QAM) and 0.05 (128-QAM) at -1 dB.
+
+The square orders keep the plain fourth power. At -15 dB a table made for
+them reached 0.573 against 0.496 at 16-QAM, 0.392 against 0.399 at 64-QAM
+and 0.386 against 0.379 at 256-QAM, and at 16-QAM it fell to 0.485 at
+-1 dB of scale, so it is not at least as good at every square order.
+
+Phase loop alone, acquisitions locked at the end of 20,000 symbols out of
+16 (narrow gear, f within 0.05% Rs and rms phase error below 3 degrees over
+the last 2,000 symbols), for residuals of 0.2% to 6% Rs:
+
+========= ===== ========================== ==========================
+Order     dB    plain, before               ring, as built
+========= ===== ========================== ==========================
+32-QAM    -30   16 at 0.2 to 1%, 0 from 3%  16 at every residual
+32-QAM    -25   16 at 0.2 to 1%, 0 from 3%  16 at every residual
+32-QAM    -20   8 to 9 at 0.2 to 1%, 0 from 3%  16 to 5%, 14 at 6%
+32-QAM    -15   0                          0
+128-QAM   -30   1 to 4 to 1%, 0 from 3%    13 to 15
+128-QAM   -25   0 to 4                     7 to 10
+128-QAM   -20   0 to 5                     0
+128-QAM   -15   0 to 1                     0
+========= ===== ========================== ==========================
+
+Whole model, blind start on the top-level profiles (Es/N0 30 dB, residual
+0.5% Rs at the pull-in corner and 3% Rs of either sign under echoes),
+acquisitions that reach LMS within 30,000 symbols out of 16, linear and
+decision feedback alike:
+
+========= ============ ============== ==============
+Order     Profile      before         ring, as built
+========= ============ ============== ==============
+32-QAM    corner       16             16
+32-QAM    in-span      0              16
+32-QAM    long         0              16
+32-QAM    far          0              16
+128-QAM   corner       7              15
+128-QAM   in-span      0              15
+128-QAM   long         0              0
+128-QAM   far          0              7
+========= ============ ============== ==============
+
+The ring-weighted detector wins at both cross orders, at every level and
+profile where either detector acquires, and it was built. 128-QAM on the
+long profile (a -15 dB post-echo 7 symbols behind) and 128-QAM at -20 dB
+of residual interference in the loop alone do not acquire with either
+detector.
 
 Adaptation
 ----------
@@ -678,6 +835,10 @@ axis, which an amplitude error of up to about 2 dB cannot flip. With d the
 decision and z the slicer input of the symbol, per axis
 
     q = 512 d - z if d is 1 or 3, z - 512 d if d is -1 or -3, else 0
+
+except that at 32-QAM an axis with |512 d - z| above 512 gives q = 0. Only
+the corner clamp produces such an axis there (Decision), and its error
+measures the clamp, not the gain.
 
 and with q the sum of both axes and a the gain before the symbol,
 
@@ -1106,6 +1267,18 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 1
    * - hold count h
      - 8
+   * - ring means M_1 then M_0
+     - 50
+   * - ring mean at the last check R
+     - 15
+   * - symbols since the last check
+     - 10
+   * - ring settled flag
+     - 1
+   * - fallback hold (``frozen``)
+     - 1
+   * - ``lms_last``
+     - 1
    * - fourth power Q of the last symbol, real then imaginary
      - 16
    * - phase lock figure A (signed)
@@ -1135,15 +1308,17 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,658
+     - 3,736
 
 A fresh context holds zeros, tap 16 at one, every slicer gain at one, the
-LMS count at 1,023 and A_p = 65,535 x 256. The context RAM has words of 512 bits, eight per
+LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
+R = 5,184. The context RAM has words of 512 bits, eight per
 channel, in two fakeram7_64x256 tiles (64 words at eight channels, every
 row). The restore added 90 bits (the gain ring, the tracking count and one
 bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
-from seven words to eight.
+from seven words to eight. The ring detector and the fallback hold added
+78 bits, which still fit in eight words.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -1208,7 +1383,9 @@ assertion checks it. The feedback sum (32 products), the feedback update
 the fourth-power detector and its lock input (five) and the frequency
 term (two) multiply 8 by 8 bits,
 and the loop gains are 4-bit mantissas, so none of them is counted. The
-counts are read from the RTL.
+ring detector adds no multiplier: its thresholds times the mean are sums of
+the shifted mean, and its weights apply as a 3-bit magnitude of shifted
+terms. The counts are read from the RTL.
 
 The two error multipliers square the slicer input at S + 14, square the
 decision error at S + 16 and scale the slicer input at S + 17.
@@ -1265,13 +1442,15 @@ compared with the model's state of that channel, the fourth power Q, the
 slicer gain ring and its tracking count included. Every lock post and the
 carrier verdict that goes with it are compared with what the model gives at
 that point, and the bench
-checks the decision and post latencies of Sweep grid and latency. Seven
+checks the decision and post latencies of Sweep grid and latency. Eight
 settings at two channels and two at eight drive the fixed mode schedule,
 the saturations, the phase loop through every gear and through rotations
 by 90, 180 and 270 degrees with carrier offsets and steps, the level-step
 hold with the amplitude restore (setting 7 must see restore symbols and a
-gain other than one: 120 and 8,836 symbols in its run), and restarts one
-and two cycles after an on-time token. ``make
+gain other than one: 120 and 8,836 symbols in its run), the ring-weighted
+detector at 32- and 128-QAM with a forced fallback (setting 8 must see
+ring updates and updates with f held: 18,160 and 1,409 in its run), and
+restarts one and two cycles after an on-time token. ``make
 test-eq-restart`` moves the restarts to 3 to 9 cycles after the token.
 ``make test-eq-thresh`` programs ``eq_enter`` above ``eq_exit`` on one
 channel and checks that a figure between the two posts bad and never good
@@ -1283,7 +1462,9 @@ the stage and passes only if the bench then fails.
 The rotator reads the derotator's table package, so a file list of the unit
 alone must name ``rtl/derot/dh_derot_table_pkg.sv`` ahead of
 ``rtl/eq/eq.f``, which does not list it because the top level's list
-already does.
+already does. ``rtl/eq/eq.f`` lists the generated ``dh_eq_ring_pkg.sv``
+after ``dh_eq_pkg.sv``; a file list that names the stage's files one by one
+must add it.
 
 ``make test-eq-converge`` runs the C model alone, 20,000 symbols of
 ``EQ_CMA`` and then 30,000 of ``EQ_LMS`` on a noiseless signal with a 15%
@@ -1409,8 +1590,11 @@ Known limitations
   or more before), where the fourth-power detector is weakest.
 - EQ_DD falls once shortly after its first rise in about a third of the
   acquisitions (Lock detector).
-- The context (3,658 bits) is held in two register sets of the context
-  store. ``make synth`` with the amplitude restore, the phase loop's
+- The context (3,736 bits since the ring detector, 3,658 before) is held in
+  two register sets of the context store. ``make synth`` was not rerun after
+  the ring detector, which adds 156 context flip-flops and about 520 in its
+  pipeline (15 threshold products of 24 bits and the detector outputs); the
+  figures below are those of the build before. ``make synth`` with the amplitude restore, the phase loop's
   LMS count and the frequency term gives 13,663 flip-flops in the stage and
   43,244 in the block against the 48,000 allowed, and the stage's 40
   multipliers wider than 8 by 8 match the count above, 80 in the block
@@ -1422,8 +1606,16 @@ Known limitations
   (4.6 samples per symbol) the model left a few errors after the hold,
   because the AGC's ramp there still moves the gain by up to 1 dB.
 - On the cross constellations a decision in a missing corner moves one
-  axis to plus or minus C, which the restore reads as an inner level at
-  32-QAM (C = 3). Such decisions are rare on a locked channel, and 32- and
-  128-QAM steps were not run.
+  axis to plus or minus C. At 32-QAM (C = 3) the restore skips such an axis
+  (its error exceeds one level). The unit bench does not reach this case,
+  and 32- and 128-QAM level steps were not run by the designer on this build.
+- 128-QAM does not acquire on the long echo profile in the model (0 of 16
+  with either detector), and in the loop alone it does not lock at -20 dB of
+  residual interference (Model decision).
+- The ring's settled check bounds the rate of change of the mean, not its
+  error: after a 1 dB step the flag returns with the mean about 0.25 dB off.
+- After a fallback f holds in the wide gear. If the carrier moved during the
+  fallback the gear cannot turn narrow again and f stays held until a
+  restart.
 - The restore assumes that the channel was in LMS with correct decisions
   before the step. A hold in constant modulus makes no gain step.
