@@ -311,7 +311,7 @@ the channel's own mean M of |q|^2. Bin b (0 to B - 1) holds the symbols with
 
     T_(b-1) x M <= 128 |q|^2 < T_b x M
 
-and its weight is a mantissa w_b of -7 to 7 with a right shift s_b:
+(bin 0 has no lower bound and bin B - 1 no upper one), and its weight is a mantissa w_b of -7 to 7 with a right shift s_b:
 
     Ew = clamp( floor( e4 x w_b x 2^8 / 2^s_b ), -2^19, 2^19 - 1 )
     Kw = clamp( floor( k4 x w_b x 2^8 / 2^s_b ), -2^19, 2^19 - 1 )
@@ -350,8 +350,9 @@ start.
 The lookup follows the scale of the slicer input through M, so the gain
 after a level step and a setpoint write do not move the bins. The check is
 a bound on the rate of change, not on the error of M: after a 1 dB step the
-flag returns with M about 0.25 dB from the new scale, inside the +-0.5 dB
-over which the table stays above the plain fourth power (Model decision).
+flag can return with M still about 0.25 dB from the new scale (estimated
+from the time constants, not measured), inside the +-0.5 dB over which the
+table stays above the plain fourth power (Model decision).
 
 Frequency term
 ~~~~~~~~~~~~~~
