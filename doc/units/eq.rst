@@ -472,8 +472,17 @@ symbol
 
 Theta keeps turning at the held f and by dP. A fallback in the narrow gear
 holds nothing until the figure falls to the wide gear. The re-entry time is
-that of the narrow gear's entry (about 900 symbols after the loop locks
-again, Lock figure and gears). If the carrier frequency itself moved during
+that of the narrow gear's entry, about 900 symbols once the phase is back
+within the detector's range (Lock figure and gears). In the forced
+fallbacks of ``make eq-ring-echo`` (3,000 symbols of constant modulus 5,000
+symbols into LMS, 16 seeds a case) the gear never left narrow, so this time
+is not measured there.
+
+Holding f through the whole fallback, in the narrow gear too, was tried.
+On the model six 32-QAM cases of ``make eq-ring-echo`` then ended one
+acquisition of 16 outside LMS, and in one run of ``make
+test-tb-echo-orders`` the linear 32-QAM channel on the in-span profile took
+45,500 symbols to transport-stream lock against 22,054, so it was not kept. If the carrier frequency itself moved during
 the fallback, the held f cannot follow it and the channel stays in the
 wide gear until the sequencer restarts it; the band-edge residual check
 bounds that case.

@@ -72,8 +72,12 @@ static void draw(int order, double *re, double *im) {
   *im = b;
 }
 
+#define FORCED_AFTER 5000  /* symbols of LMS before a forced fallback */
+#define FORCED_SYMBOLS 3000 /* of constant modulus */
+
 typedef struct {
   int lms_at;     /* symbol of the first switch to LMS, -1 for none */
+  int reentry;    /* symbols from the forced fallback to the last with f held, -1 for none held */
   int in_lms;     /* in LMS at the end */
   int fallbacks;  /* returns to constant modulus */
   double mer;     /* dB over the last MER_SYMBOLS */
@@ -81,7 +85,8 @@ typedef struct {
 
 /* residual: carrier offset at the equalizer input in cycles per symbol */
 static result_t run(int order, int dfe, int profile, double residual, double es_n0, uint64_t seed) {
-  result_t r = {-1, 0, 0, 0};
+  result_t r = {-1, -1, 0, 0, 0};
+  int forced_at = -1;
   const profile_t *p = &profiles[profile];
   double sym_re[HISTORY] = {0}, sym_im[HISTORY] = {0};
   double clean_re[2 * HISTORY] = {0}, clean_im[2 * HISTORY] = {0};
@@ -107,13 +112,18 @@ static result_t run(int order, int dfe, int profile, double residual, double es_
         if (!lms && good_run >= 8) {
           lms = 1;
           if (r.lms_at < 0) r.lms_at = n;
-        } else if (lms && bad_run >= 4) {
+        } else if (lms && bad_run >= 4 && !(forced_at >= 0 && n < forced_at + FORCED_SYMBOLS + SLOT)) {
           lms = 0;
           r.fallbacks++;
         }
       }
+      /* one forced fallback of FORCED_SYMBOLS after FORCED_AFTER symbols of LMS */
+      if (forced_at < 0 && r.lms_at >= 0 && lms && n >= r.lms_at + FORCED_AFTER) forced_at = n;
+      int forced = forced_at >= 0 && n < forced_at + FORCED_SYMBOLS;
+      /* f holds while the fallback flag is up and the gear is wide */
+      if (forced && n > forced_at && eqm_loop(0, 14) && eqm_loop(0, 2) == 0) r.reentry = n - forced_at;
       eqs_slot(0, 1);
-      eqm_slot(0, order, dfe, lms ? EQM_LMS : EQM_CMA, 0, 0, 1, 1, EQM_GAIN(6, 7, 7, 13), EQM_GAIN(8, 10, 12, 19),
+      eqm_slot(0, order, dfe, lms && !forced ? EQM_LMS : EQM_CMA, 0, 0, 1, 1, EQM_GAIN(6, 7, 7, 13), EQM_GAIN(8, 10, 12, 19),
                EQM_GAIN(13, 13, 11, 20), 10);
     }
     memmove(&sym_re[1], &sym_re[0], sizeof(double) * (HISTORY - 1));
@@ -166,12 +176,15 @@ int main(int argc, char **argv) {
   printf("%s: blind start, %d symbols, Es/N0 %.0f dB, %d seeds a case; residual 0.5%% Rs at the corner and\n"
          "+-3%% Rs (sign by seed) under echoes; LMS from 8 good posts in a row, back after 4 bad ones\n",
          label, SYMBOLS, es_n0, SEEDS);
-  printf("%-8s %-4s %-8s %9s %9s %11s %10s %14s\n", "order", "mode", "profile", "to LMS", "in LMS", "median LMS",
-         "fallbacks", "MER at end");
+  printf("A forced fallback of %d symbols comes %d symbols after the first switch to LMS; re-entry is the\n"
+         "median time from it to the last symbol with f held, over the acquisitions that held f (their count)\n",
+         FORCED_SYMBOLS, FORCED_AFTER);
+  printf("%-8s %-4s %-8s %9s %9s %11s %10s %14s %9s\n", "order", "mode", "profile", "to LMS", "in LMS", "median LMS",
+         "fallbacks", "MER at end", "re-entry");
   for (int order = 1; order <= 3; order += 2)
     for (int dfe = 0; dfe < 2; dfe++)
       for (int profile = 0; profile < PROFILES; profile++) {
-        int reached = 0, ended = 0, falls = 0, times[SEEDS], count = 0;
+        int reached = 0, ended = 0, falls = 0, times[SEEDS], count = 0, entries[SEEDS], entered = 0;
         double low = 1e9, high = -1e9;
         for (int seed = 1; seed <= SEEDS; seed++) {
           double residual = profile == 0 ? 0.005 : (seed & 1 ? 0.03 : -0.03);
@@ -180,6 +193,7 @@ int main(int argc, char **argv) {
           ended += r.in_lms;
           falls += r.fallbacks;
           if (r.lms_at >= 0) times[count++] = r.lms_at;
+          if (r.reentry >= 0) entries[entered++] = r.reentry;
           if (r.in_lms) {
             low = r.mer < low ? r.mer : low;
             high = r.mer > high ? r.mer : high;
@@ -192,10 +206,18 @@ int main(int argc, char **argv) {
               times[a] = times[b];
               times[b] = x;
             }
+        for (int a = 0; a < entered; a++)
+          for (int b = a + 1; b < entered; b++)
+            if (entries[b] < entries[a]) {
+              int x = entries[a];
+              entries[a] = entries[b];
+              entries[b] = x;
+            }
         char mer[32] = "-";
         if (ended) snprintf(mer, sizeof(mer), "%.1f to %.1f", low, high);
-        printf("%-8s %-4s %-8s %6d/%2d %6d/%2d %11d %10d %14s\n", names[order], dfe ? "DFE" : "LE", profile_names[profile],
-               reached, SEEDS, ended, SEEDS, count ? times[count / 2] : -1, falls, mer);
+        printf("%-8s %-4s %-8s %6d/%2d %6d/%2d %11d %10d %14s %5d (%d)\n", names[order], dfe ? "DFE" : "LE",
+               profile_names[profile], reached, SEEDS, ended, SEEDS, count ? times[count / 2] : -1, falls, mer,
+               entered ? entries[entered / 2] : -1, entered);
         fflush(stdout);
       }
   return 0;
