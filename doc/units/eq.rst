@@ -1621,7 +1621,20 @@ Known limitations
   and 32- and 128-QAM level steps were not run by the designer on this build.
 - 128-QAM does not acquire on the long echo profile in the model (0 of 16
   with either detector), and in the loop alone it does not lock at -20 dB of
-  residual interference (Model decision).
+  residual interference (Model decision). At the top level the three
+  long-profile channels of ``make test-tb-echo-128`` stay in PHASE at about
+  20 dB.
+- At the 128-QAM pull-in corner (1.74 MBaud, -4,000 ppm, +12%) one channel
+  in each of ``make test-tb-pullin-odd-3`` and ``-odd-4`` enters and leaves
+  the narrow gear many times without EQ_DD and locks only after a restart
+  (first packet at 41,995 and 43,859 symbols). The other 30 cross-order
+  acquisitions of the four pull-in runs lock without a restart. Widening
+  the 128-QAM narrow gear (j_n = 1) made the loop alone worse (1 to 4 of 16
+  at -30 dB against 13 to 15), so it was not built. Cause not traced.
+- The decision-feedback channels on the far profile with a noise burst, at
+  32-QAM (``make test-tb-echo-orders``) and at 128-QAM (``make
+  test-tb-echo-128``), keep LOCK.CARRIER but do not return to EQ_DD within
+  the 12,000 symbols that the run allows. Cause not traced.
 - The ring's settled check bounds the rate of change of the mean, not its
   error: after a 1 dB step the flag returns with the mean about 0.25 dB off.
 - After a fallback f holds in the wide gear. If the carrier moved during the
