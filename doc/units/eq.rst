@@ -1630,7 +1630,10 @@ Known limitations
   (first packet at 41,995 and 43,859 symbols). The other 30 cross-order
   acquisitions of the four pull-in runs lock without a restart. Widening
   the 128-QAM narrow gear (j_n = 1) made the loop alone worse (1 to 4 of 16
-  at -30 dB against 13 to 15), so it was not built. Cause not traced.
+  at -30 dB against 13 to 15), and raising the cross orders' gear
+  thresholds to 800 and 400 or 960 and 480 (x 2^10) did not improve it
+  (``make eq-ring`` with the changed constants), so neither was built.
+  Cause not traced.
 - The decision-feedback channels on the far profile with a noise burst, at
   32-QAM (``make test-tb-echo-orders``) and at 128-QAM (``make
   test-tb-echo-128``), keep LOCK.CARRIER but do not return to EQ_DD within
