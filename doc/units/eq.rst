@@ -1636,8 +1636,11 @@ Known limitations
   Cause not traced.
 - The decision-feedback channels on the far profile with a noise burst, at
   32-QAM (``make test-tb-echo-orders``) and at 128-QAM (``make
-  test-tb-echo-128``), keep LOCK.CARRIER but do not return to EQ_DD within
-  the 12,000 symbols that the run allows. Cause not traced.
+  test-tb-echo-128``), are back in EQ_DD and frame lock but not in LOCK.TS
+  at the 12,000 symbols that the run allows (LOCK 0x51f), without a restart
+  or a carrier lock event. The runs do not show when EQ_DD returned, so a
+  late return and the deinterleaver's priming cannot be told apart. Cause
+  not traced.
 - The ring's settled check bounds the rate of change of the mean, not its
   error: after a 1 dB step the flag returns with the mean about 0.25 dB off.
 - After a fallback f holds in the wide gear. If the carrier moved during the
