@@ -367,3 +367,8 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - low
      - None in the equalizer. The band-edge residual check restarts a channel past its limit.
      - None.
+   * - F10
+     - While the ring is off, the plain fourth power at 32-QAM has a mean lock input of about 2,500 against the 1,100 that the gear thresholds assume (spread about 13,000 per symbol), so a turning loop's figure reaches the narrow threshold at about 2.2 standard deviations.
+     - medium
+     - None yet: a = 2 at 32-QAM would match the thresholds. Found after the top-level runs and not tried.
+     - None. It may take part in the 32-QAM burst channel's late return in ``test-tb-echo-orders``; not traced.

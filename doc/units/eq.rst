@@ -1641,6 +1641,14 @@ Known limitations
   or a carrier lock event. The runs do not show when EQ_DD returned, so a
   late return and the deinterleaver's priming cannot be told apart. Cause
   not traced.
+- While the ring is off, 32-QAM uses the plain fourth power with a = 3,
+  whose mean lock input is about 2,500 (model of the formulas, clean to
+  -15 dB) against the 1,100 that the gear thresholds assume, with a spread of
+  about 13,000 per symbol. A turning loop's figure then reaches the narrow
+  gear's threshold at about 2.2 standard deviations, so false narrow entries
+  are likely while the ring is off (after a start, a level step or a burst).
+  a = 2 would match the thresholds. This was found after the runs above and
+  is not changed. At 128-QAM the plain mean is about 1,260.
 - The ring's settled check bounds the rate of change of the mean, not its
   error: after a 1 dB step the flag returns with the mean about 0.25 dB off.
 - After a fallback f holds in the wide gear. If the carrier moved during the
