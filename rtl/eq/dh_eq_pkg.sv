@@ -326,7 +326,7 @@ package dh_eq_pkg;
   // Scaling of the plain fourth-power error and lock input to one slope
   function automatic logic [2:0] nda_order_shift(qam_e order);
     case (order)
-      QAM32:   return 3'd3;
+      QAM32:   return 3'd2;
       QAM128:  return 3'd2;
       default: return 3'd0;
     endcase
