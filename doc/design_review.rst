@@ -311,7 +311,7 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
 Cross-order carrier revision
 ----------------------------
 
-The second revision left 32- and 128-QAM without blind acquisition under echoes and missed the 128-QAM pull-in target. The plan was revised to give the cross orders a ring-weighted fourth power before LMS, and one reviewer read the revision (F1 to F5). The model study before the build brought F6, and reasoning F7 to F9.
+The second revision left 32- and 128-QAM without blind acquisition under echoes and missed the 128-QAM pull-in target. The plan was revised to give the cross orders a ring-weighted fourth power before LMS, and one reviewer read the revision (F1 to F5). The model study before the build brought F6, and reasoning F7 to F10.
 
 .. list-table::
    :header-rows: 1
@@ -368,7 +368,7 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - None in the equalizer. The band-edge residual check restarts a channel past its limit.
      - None.
    * - F10
-     - While the ring is off, the plain fourth power at 32-QAM has a mean lock input of about 2,500 against the 1,100 that the gear thresholds assume (spread about 13,000 per symbol), so a turning loop's figure reaches the narrow threshold at about 2.2 standard deviations.
+     - While the ring was off, the plain fourth power at 32-QAM had a mean lock input of about 2,500 against the 1,100 that the gear thresholds assume (spread about 13,000 per symbol), so a turning loop's figure reached the narrow threshold at about 2.2 standard deviations. The 32-QAM burst channel of ``test-tb-echo-orders`` missed LOCK.TS within 12,000 symbols of its burst.
      - medium
-     - None yet: a = 2 at 32-QAM would match the thresholds. Found after the top-level runs and not tried.
-     - None. It may take part in the 32-QAM burst channel's late return in ``test-tb-echo-orders``; not traced.
+     - The plain order scaling at 32-QAM is a = 2 (mean about 1,250).
+     - ``test-tb-echo-orders`` (the burst channel back in 722 symbols).

@@ -275,7 +275,7 @@ Order  16   32   64   128  256
 ====== ==== ==== ==== ==== ====
 q      5    5    6    6    7
 p      6    7    6    7    6
-a      0    3    0    2    0
+a      0    2    0    2    0
 r      4    3    2    1    0
 j_w    0    1    0    1    0
 j_n    0    2    0    2    0
@@ -284,6 +284,15 @@ j_n    0    2    0    2    0
 At the cross orders p = 7 keeps u and v of the outermost ring inside 8 bits
 at every rotation. With p = 6 they clipped for rotated outer points, which
 bent the frequency term's S-curve.
+
+Plain scale at 32-QAM. While the ring is off, the plain fourth power's
+mean lock input is about 1,250 at 32-QAM and 1,260 at 128-QAM (model of the
+formulas, clean to -15 dB), near the 1,100 that the gear thresholds
+assume. A first build with a = 3 at 32-QAM doubled it, which put the narrow
+gear's threshold at about 2.2 standard deviations of a turning loop's
+figure; with it the decision-feedback 32-QAM channel on the far profile of
+``make test-tb-echo-orders`` did not reach LOCK.TS within 12,000 symbols of
+its noise burst, and with a = 2 it did so in 722 symbols.
 
 With the slicer input on its nominal scale the slopes of E are (model of
 the formulas above, ``make eq-ring``, ``/ rad``; the cross orders with the
@@ -1634,21 +1643,14 @@ Known limitations
   thresholds to 800 and 400 or 960 and 480 (x 2^10) did not improve it
   (``make eq-ring`` with the changed constants), so neither was built.
   Cause not traced.
-- The decision-feedback channels on the far profile with a noise burst, at
-  32-QAM (``make test-tb-echo-orders``) and at 128-QAM (``make
-  test-tb-echo-128``), are back in EQ_DD and frame lock but not in LOCK.TS
-  at the 12,000 symbols that the run allows (LOCK 0x51f), without a restart
-  or a carrier lock event. The runs do not show when EQ_DD returned, so a
-  late return and the deinterleaver's priming cannot be told apart. Cause
-  not traced.
-- While the ring is off, 32-QAM uses the plain fourth power with a = 3,
-  whose mean lock input is about 2,500 (model of the formulas, clean to
-  -15 dB) against the 1,100 that the gear thresholds assume, with a spread of
-  about 13,000 per symbol. A turning loop's figure then reaches the narrow
-  gear's threshold at about 2.2 standard deviations, so false narrow entries
-  are likely while the ring is off (after a start, a level step or a burst).
-  a = 2 would match the thresholds. This was found after the runs above and
-  is not changed. At 128-QAM the plain mean is about 1,260.
+- The 128-QAM decision-feedback channel on the far profile with a noise
+  burst (``make test-tb-echo-128``) is back in EQ_DD and frame lock but not
+  in LOCK.TS at the 12,000 symbols that the run allows (LOCK 0x51f), without
+  a restart or a carrier lock event. The run does not show when EQ_DD
+  returned, so a late return and the deinterleaver's priming cannot be told
+  apart. Cause not traced. The 32-QAM channel of the same case in ``make
+  test-tb-echo-orders`` missed the same way while its plain fourth power
+  was scaled by a = 3 (Plain scale at 32-QAM, below).
 - The ring's settled check bounds the rate of change of the mean, not its
   error: after a 1 dB step the flag returns with the mean about 0.25 dB off.
 - After a fallback f holds in the wide gear. If the carrier moved during the
