@@ -346,7 +346,7 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - A fallback in decision-feedback mode at 128-QAM with a -15 dB post-echo stops the feedback at once, the ring figure drops, the loop is open in effect, and the frame-loss timer restarts the channel before constant modulus re-converges.
      - medium
      - After a fallback the phase loop's f holds while the gear is wide, until the gear turns narrow again, at every order.
-     - ``test-eq`` setting 8 (forced fallback with a frequency step, 1,409 updates with f held). The forced fallback of ``test-tb-echo-128``.
+     - ``test-eq`` setting 8 (forced fallback with a frequency step, 809 updates with f held). The forced fallback of ``test-tb-echo-128``.
    * - F6
      - With the square orders' product shift the cross orders' u and v clipped for rotated outer points, which bent the frequency term's S-curve.
      - medium

@@ -1468,7 +1468,7 @@ by 90, 180 and 270 degrees with carrier offsets and steps, the level-step
 hold with the amplitude restore (setting 7 must see restore symbols and a
 gain other than one: 120 and 8,836 symbols in its run), the ring-weighted
 detector at 32- and 128-QAM with a forced fallback (setting 8 must see
-ring updates and updates with f held: 18,160 and 1,409 in its run), and
+ring updates and updates with f held: 18,160 and 809 in its run), and
 restarts one and two cycles after an on-time token. ``make
 test-eq-restart`` moves the restarts to 3 to 9 cycles after the token.
 ``make test-eq-thresh`` programs ``eq_enter`` above ``eq_exit`` on one
