@@ -3,7 +3,7 @@ ACQ_SEEDS      := 2 3 4 5 6 7 8
 ACQ_CLOSED     := $(ACQ_SEEDS:%=test-tb-closed-%) test-tb-closed-mirror $(ACQ_SEEDS:%=test-tb-closed-mirror-%)
 ACQ_PULLIN     := test-tb-pullin test-tb-pullin-2 test-tb-pullin-3 test-tb-pullin-4 test-tb-pullin-odd test-tb-pullin-odd-2 \
                   test-tb-pullin-odd-3 test-tb-pullin-odd-4
-ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011
+ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011 test-tb-lockdet-128
 ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) $(ACQ_LOCKDET) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip \
                   test-tb-acq-limit
 
@@ -56,18 +56,24 @@ test-tb-pullin-odd-4: $(TB_SRRC_SET)
 
 # Lock-detector verdicts against the testbench's timing truth: false locks
 # during repeated pull-ins on four channels and unlocks on four locked ones,
-# at roll-off 0.15 (built-in set) and 0.11 (loaded set)
+# at roll-off 0.15 (built-in set) and 0.11 (loaded set). ACQ_LOCKDET_ARGS
+# takes extra plusargs, such as +trace_lock for the lock-post probe.
 ACQ_SRRC_011 := $(TB_BUILD)/srrc_011.txt
+ACQ_LOCKDET_ARGS ?=
 
 $(ACQ_SRRC_011): $(ROOT)/dv/scripts/srrc_set.py
 	@mkdir -p $(TB_BUILD)
 	python3 $< --rolloff 0.11 --out $@
 
 test-tb-lockdet: $(TB_SRRC_SET)
-	@$(call tb_run,lockdet,131,+test=acq_lockdet +trace_back +cycles=8000000 $(TB_TRACE_ARGS))
+	@$(call tb_run,lockdet,131,+test=acq_lockdet +trace_back +cycles=8000000 $(TB_TRACE_ARGS) $(ACQ_LOCKDET_ARGS))
 
 test-tb-lockdet-011: $(ACQ_SRRC_011)
-	@$(call tb_run,lockdet_011,137,+test=acq_lockdet_loaded +trace_back +cycles=8000000 +srrc_set=$(ACQ_SRRC_011) +srrc_rolloff=0.11)
+	@$(call tb_run,lockdet_011,137,+test=acq_lockdet_loaded +trace_back +cycles=8000000 +srrc_set=$(ACQ_SRRC_011) +srrc_rolloff=0.11 $(ACQ_LOCKDET_ARGS))
+
+# The same at 128-QAM on the built-in set, with the ring-weighted detector
+test-tb-lockdet-128: $(TB_SRRC_SET)
+	@$(call tb_run,lockdet_128,139,+test=acq_lockdet_128 +trace_back +cycles=8000000 $(TB_TRACE_ARGS) $(ACQ_LOCKDET_ARGS))
 
 # A 90-degree carrier slip on two locked 256-QAM channels
 test-tb-slip: $(TB_SRRC_SET)

@@ -3,6 +3,7 @@
 // The gate-level run puts its own stand-in for dh_demod here
 `ifndef DH_DUT
 `define DH_DUT dh_demod
+`define DH_TB_RTL_DUT
 `endif
 
 module dh_tb #(
@@ -234,6 +235,16 @@ module dh_tb #(
       .i_sink_count      (u_sink.count),
       .i_sink_chan       (int'(u_sink.open_dest))
   );
+
+  // The lock-post probe reads the equalizer's internals, which the netlist lacks
+`ifdef DH_TB_RTL_DUT
+  dh_tb_lock_probe #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_lock_probe (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
+`endif
 
   dh_tb_path_probe #(
       .NUM_CHANNELS(NUM_CHANNELS)

@@ -1318,7 +1318,7 @@ static void test_acq_limit(long cycles) {
    4 are held by LOOPCTL.OVERRIDE with the timing loop enabled at zero gain,
    so their strobes slip through the symbols at the clock offset, the
    slipping case of the interpolator note. Channels 5 to 7 acquire once and
-   then stay locked. All run 256-QAM at 6.92 MBaud with
+   then stay locked. All run 256-QAM (or 128-QAM) at 6.92 MBaud with
    +-4,000 ppm and +-10% carrier, on the built-in roll-off 0.15 set or on a
    loaded set (roll-off 0.11 from the make target). The verdicts are judged
    against the testbench's timing truth (acq_verdicts) and counted per
@@ -1368,16 +1368,17 @@ static void acq_judge_rate(const char *what, int count, double trials, const cha
            trials, unit);
 }
 
-static void test_acq_lockdet(long cycles, int loaded) {
+static void test_acq_lockdet(long cycles, int loaded, int order) {
   static plan_t plans[PLAN_COUNT];
   int end = tb_cycle() + (int)cycles, acquisitions = 0, locked_in_time = 0;
   int restarted_at[PLAN_COUNT], pulses_at[PLAN_COUNT];
   double rolloff = loaded ? srrc_rolloff : 0.15;
+  int points = 1 << dh_qam_bits(order);
   tb_sink_config(80, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
-    plan_t plan = {DH_QAM256, 1, 6.92e6, 0, c & 1 ? -4000.0 : 4000.0, c & 2 ? -0.10 : 0.10, 6, 0, loaded, 0};
+    plan_t plan = {order, 1, 6.92e6, 0, c & 1 ? -4000.0 : 4000.0, c & 2 ? -0.10 : 0.10, 6, 0, loaded, 0};
     plans[c] = plan;
-    acq_start(c, &plans[c], 5700 + (uint64_t)c + (loaded ? 100 : 0));
+    acq_start(c, &plans[c], 5700 + (uint64_t)c + (loaded ? 100 : 0) + (order == DH_QAM256 ? 0 : 200));
     restarted_at[c] = acq_chan[c].enabled;
     pulses_at[c] = 1;
     if ((ACQ_LOCKDET_REPEAT >> c) & 1) tb_allow_loss(c);
@@ -1395,7 +1396,7 @@ static void test_acq_lockdet(long cycles, int loaded) {
       if (!((ACQ_LOCKDET_REPEAT >> c) & 1)) continue;
       if (acq_chan[c].lock & DH_LOCK_TS_MASK) {
         double took = acq_symbols(c, restarted_at[c], tb_cycle());
-        printf("LOCKDET-ACQ rolloff=%.2f chan=%d ts_lock=%.0f automatic_restarts=%d\n", rolloff, c, took,
+        printf("LOCKDET-ACQ qam=%d rolloff=%.2f chan=%d ts_lock=%.0f automatic_restarts=%d\n", points, rolloff, c, took,
                acq_probe[c].restarts - pulses_at[c]);
         pulses_at[c] = acq_probe[c].restarts + 1;
         acquisitions++;
@@ -1438,31 +1439,31 @@ static void test_acq_lockdet(long cycles, int loaded) {
       refell[i] += a->false_rises[i];
     }
   }
-  printf("LOCKDET rolloff %.2f: %d acquisitions started, %d of channels 0 to 2 reached LOCK.TS, %d of them within "
+  printf("LOCKDET %d-QAM rolloff %.2f: %d acquisitions started, %d of channels 0 to 2 reached LOCK.TS, %d of them within "
          "%.0f symbols\n",
-         rolloff, starts, acquisitions, locked_in_time, ACQ_LOCK_SYMBOLS);
-  printf("LOCKDET rolloff %.2f: timing rises %d (%d too early to judge), %d with more than %.0f symbols of slip over "
+         points, rolloff, starts, acquisitions, locked_in_time, ACQ_LOCK_SYMBOLS);
+  printf("LOCKDET %d-QAM rolloff %.2f: timing rises %d (%d too early to judge), %d with more than %.0f symbols of slip over "
          "the last %d decisions against %.1f such intervals with LOCK.TIMING clear; carrier rises that fell again "
          "before LOCK.TS %d, EQ_DD rises that did %d; largest slip while locked %.1f symbols\n",
-         rolloff, timing_rises, timing_unknown, timing_false, ACQ_TRUTH_SLIP, ACQ_TRUTH_SYMBOLS,
+         points, rolloff, timing_rises, timing_unknown, timing_false, ACQ_TRUTH_SLIP, ACQ_TRUTH_SYMBOLS,
          unlocked / ACQ_VERDICT_SYMBOLS, refell[1], refell[2], locked_slip);
   SW_CHECK(locked_slip <= ACQ_TRUTH_SLIP, "the timing truth gave %.1f symbols of slip on a locked channel", locked_slip);
   SW_CHECK(acquisitions >= 6, "only %d acquisitions reached LOCK.TS", acquisitions);
   SW_CHECK(timing_unknown == 0, "%d timing rises came before the truth could judge them", timing_unknown);
   char what[96];
-  snprintf(what, sizeof what, "rolloff %.2f timing false locks, slipping verdicts", rolloff);
+  snprintf(what, sizeof what, "%d-QAM rolloff %.2f timing false locks, slipping verdicts", points, rolloff);
   acq_judge_rate(what, slipping_rises, slipping / ACQ_VERDICT_SYMBOLS, "verdicts", ACQ_TIMING_FALSE_GOOD);
-  snprintf(what, sizeof what, "rolloff %.2f acquisitions with a false timing lock", rolloff);
+  snprintf(what, sizeof what, "%d-QAM rolloff %.2f acquisitions with a false timing lock", points, rolloff);
   acq_judge_rate(what, acquisition_rises, starts, "acquisitions", ACQ_TIMING_FALSE_ACQ);
-  snprintf(what, sizeof what, "rolloff %.2f timing unlocks while locked", rolloff);
+  snprintf(what, sizeof what, "%d-QAM rolloff %.2f timing unlocks while locked", points, rolloff);
   acq_judge_rate(what, falls[0], locked / ACQ_VERDICT_SYMBOLS, "verdicts", acq_rate_false_unlock(loaded));
-  snprintf(what, sizeof what, "rolloff %.2f carrier false locks, rises that fell before LOCK.TS", rolloff);
+  snprintf(what, sizeof what, "%d-QAM rolloff %.2f carrier false locks, rises that fell before LOCK.TS", points, rolloff);
   acq_judge_rate(what, refell[1], starts, "acquisitions", ACQ_CARRIER_FALSE_LOCK);
-  snprintf(what, sizeof what, "rolloff %.2f carrier unlocks while locked", rolloff);
+  snprintf(what, sizeof what, "%d-QAM rolloff %.2f carrier unlocks while locked", points, rolloff);
   acq_judge_rate(what, falls[1], locked / ACQ_VERDICT_SYMBOLS, "verdicts", ACQ_CARRIER_FALSE_UNLOCK);
-  snprintf(what, sizeof what, "rolloff %.2f EQ_DD false locks, rises that fell before LOCK.TS", rolloff);
+  snprintf(what, sizeof what, "%d-QAM rolloff %.2f EQ_DD false locks, rises that fell before LOCK.TS", points, rolloff);
   acq_judge_rate(what, refell[2], starts, "acquisitions", ACQ_EQ_FALSE_LOCK);
-  snprintf(what, sizeof what, "rolloff %.2f EQ_DD unlocks while locked", rolloff);
+  snprintf(what, sizeof what, "%d-QAM rolloff %.2f EQ_DD unlocks while locked", points, rolloff);
   acq_judge_rate(what, falls[2], locked / ACQ_VERDICT_SYMBOLS, "verdicts", ACQ_EQ_FALSE_UNLOCK);
 }
 
@@ -1497,9 +1498,11 @@ static int acq_dispatch(const char *name, long cycles) {
   else if (!strcmp(test, "acq_limit"))
     test_acq_limit(cycles);
   else if (!strcmp(test, "acq_lockdet"))
-    test_acq_lockdet(cycles, 0);
+    test_acq_lockdet(cycles, 0, DH_QAM256);
   else if (!strcmp(test, "acq_lockdet_loaded"))
-    test_acq_lockdet(cycles, 1);
+    test_acq_lockdet(cycles, 1, DH_QAM256);
+  else if (!strcmp(test, "acq_lockdet_128"))
+    test_acq_lockdet(cycles, 0, DH_QAM128);
   else
     return 0;
   return 1;

@@ -8,4 +8,5 @@ dh_tb_regs.sv
 dh_tb_stage.sv
 dh_tb_acq.sv
 dh_tb_path_probe.sv
+dh_tb_lock_probe.sv
 dh_tb.sv
