@@ -256,10 +256,14 @@ void dh_path_token(int stage, int chan, int epoch, int data_valid, int strobe, i
   path_value(stage, chan, epoch, re, im, strobe, cycle);
 }
 
+/* a test's own look at every decision, after the meter's */
+static void (*path_decision_watch)(int chan, int in_re, int in_im, int re, int im, int hold);
+
 void dh_path_decision(int chan, int epoch, int in_re, int in_im, int re, int im, int hold, int cycle) {
   if (chan < 0 || chan >= PLAN_COUNT) return;
   path_value(PATH_DEC, chan, epoch, in_re, in_im, (re & 0xFF) | (im & 0xFF) << 8, cycle);
   meter_decision(chan, epoch, in_re, in_im, re, im, hold);
+  if (path_decision_watch) path_decision_watch(chan, in_re, in_im, re, im, hold);
 }
 
 /* CHANNEL SET-UP */
