@@ -35,7 +35,7 @@
 #define ODD_QUIET 3000
 #define ODD_FLAGGED_MAX 4
 #define ODD_LOCK_SYMBOLS 60000
-#define ODD_EARLY_SYMBOLS 6000 /* in FREQ, the step before EQ_DD waits for this much constant modulus */
+#define ODD_EARLY_SYMBOLS 3000 /* in FREQ, the step before EQ_DD waits for this much constant modulus */
 #define ODD_SETPOINT_DB 1.5
 #define ODD_RESTORE_SYMBOLS 24
 #define ODD_AFTER_SYMBOLS 1000
