@@ -307,3 +307,18 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
      - low
      - Both fixed in the testbench. No published figure changed.
      - ``test-tb-closed``, ``test-tb-probe-dip``
+   * - L1
+     - The phase loop's narrow gear was lost again after 57 of 123 entries before LMS in ``test-tb-lockdet`` and ``-011``. Before PHASE no LOCK bit follows the gear, but the two losses that came in PHASE dropped LOCK.CARRIER before LOCK.TS (one at each roll-off).
+     - medium
+     - Not fixed. A quarter of the wide gear's integral gain (26 of 58 lost) and a narrow gear started from a 64-symbol average of the frequency term (26 of 59 at each roll-off) were tried on a copy and did not help. In a traced loss the loop's own detector read locked while the decision error figure rose from 13,600 to 30,000. The cause was not found.
+     - ``test-tb-lockdet``, ``test-tb-lockdet-011`` (known failures)
+   * - L2
+     - After the phase loop's hand-over to the decision-directed detector the equalizer's decision error figure rose from 3,400 to 5,400 to about 11,000 within 300 symbols in 2 of 35 traced acquisitions, while the fourth-power figure stayed high and the detector's mean error stayed within 3 degrees. One such channel lost EQ_DD on bad posts, the other lost frame lock in TRACK and EQ_DD with it.
+     - medium
+     - Not fixed. The cause inside the equalizer was not found.
+     - ``test-tb-lockdet`` (known failure)
+   * - L3
+     - EQ_DD entries at the edge of ``eq_enter`` at 256-QAM. One entry at a figure of 12,081 (threshold 12,288) lost LMS within 12 posts, and at roll-off 0.11 a frame lock taken in constant modulus at 12,127 fell while LMS held the figure near 11,500, taking EQ_DD with it as the fallback rule requires.
+     - low
+     - Not fixed. 1 of 8 entries above 11,900 failed against none of 25 below.
+     - ``test-tb-lockdet``, ``test-tb-lockdet-011`` (known failures)

@@ -350,14 +350,63 @@ A fallback to constant modulus keeps the phase loop's gear, so it makes no
 carrier lock event. Entering PHASE restarts neither the run of the bit nor
 its value.
 
-The derotator note's false-verdict rates hold for LOCK.CARRIER until PHASE
-only. After the hand-over the bit falls whenever the phase loop stays in
-its wide gear for 16 posts after it had reached the narrow one. In ``make
-test-tb-lockdet`` (roll-off 0.15) that happened in 1 of 32 acquisitions,
-while EQ_DD rose and fell before LOCK.TS, and in none at roll-off 0.11
-(``make test-tb-lockdet-011``). At 128-QAM the gear turns often, and one
-channel of ``make test-tb-pullin-odd`` (two acquisitions, the first ended
-by a restart) raised LOCK.CARRIER 9 times and dropped it 7 times. We have no design figure for either, so none is stated.
+LOCK.CARRIER must meet the derotator note's rates at every order and in
+every state: a false lock (a rise that falls again before LOCK.TS) below
+10^-9 per acquisition and a false unlock below 10^-9 per verdict interval
+of 2,048 symbols. Until PHASE the derotator note's estimate stands behind
+them. After the hand-over the bit falls whenever the phase loop returns to
+its wide gear for 16 posts after it had reached the narrow one, so the same
+rates hold only if the phase loop keeps its narrow gear once it has reached
+it. The equalizer note gives no spread of the loop's lock figure from which
+an estimate could follow, at 128-QAM or at any other order. The rates are
+therefore targets that the lock-detector runs check, not estimates.
+
+The lock-post probe of the testbench (plusarg ``+trace_lock``, passed with
+``make test-tb-lockdet ACQ_LOCKDET_ARGS=+trace_lock``) writes every
+equalizer lock post with the state, LOCK, the decision error figure, the
+phase loop's figure, frequency term and gear, and the loop error of the
+slot's symbols. With it every false rise of ``make test-tb-lockdet`` and
+``make test-tb-lockdet-011`` on this build was traced to the equalizer or
+its phase loop, none to the sequencer:
+
+============ ========= ======================================================
+Run          Bit       Cause
+============ ========= ======================================================
+0.15, ch 2   CARRIER   the phase loop lost its narrow gear in PHASE 70 posts
+                       after reaching it
+0.11, ch 7   CARRIER   the same, 76 posts after reaching it
+0.15, ch 5   EQ_DD,    the decision error figure rose from 3,400 to past
+             CARRIER   ``eq_exit`` after the phase loop's hand-over to the
+                       decision-directed detector, and the loop then lost
+                       its narrow gear
+0.15, ch 2   EQ_DD     the same rise after the hand-over, to about 10,600,
+                       and frame lock fell in TRACK, taking EQ_DD with it
+0.15, ch 1   EQ_DD     LMS was lost within 12 posts of an entry at a figure
+                       of 12,081, just below ``eq_enter``
+0.11, ch 5   EQ_DD     frame lock taken in constant modulus at a figure of
+                       12,127 fell while LMS held the figure near 11,500
+============ ========= ======================================================
+
+Before LMS the narrow gear was lost again after 57 of 123 entries in those
+runs (channels 0 to 2 and 5 to 7, the latter over the first 1.7 million
+cycles at roll-off 0.11). Before PHASE this changes no LOCK bit.
+Two trials on a copy of the tree did not lower that share: a wide gear with
+a quarter of the integral gain (26 of 58 entries lost at roll-off 0.15) and
+a narrow gear that starts from a 64-symbol average of the wide gear's
+frequency term (26 of 59 at each roll-off). In a traced loss the frequency
+term held still and the fourth-power error's mean stayed at zero within its
+standard error, while the decision error figure rose from 13,600 to 30,000,
+so the equalizer's output degraded under a loop that read locked. The sequencer was left as it is. Holding LOCK.CARRIER or EQ_DD
+through these losses would hide a phase loop or an equalizer that has lost
+lock. The runs stay known failures (``dv/known_failures.txt``) until the
+equalizer keeps its gear and its figure.
+
+At 128-QAM, with the plain fourth power, ``make test-tb-lockdet-128``
+found 41 LOCK.CARRIER rises that fell before LOCK.TS in 31 acquisitions and
+1 such EQ_DD rise. Only 10 of the acquisitions of channels 0 to 2 reached
+LOCK.TS, 8 of them within 50,000 symbols. Every traced carrier fall came
+from the wide gear, and 40 of 54 narrow entries before LMS were lost again
+(channels 0 to 2 and 5).
 
 Equalizer fallback
 ------------------
