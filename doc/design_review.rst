@@ -322,3 +322,8 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
      - low
      - Not fixed. 1 of 8 entries above 11,900 failed against none of 25 below.
      - ``test-tb-lockdet``, ``test-tb-lockdet-011`` (known failures)
+   * - L4
+     - Two 20 dB steps down within about 10 ms on a locked channel. The held gain follows the AGC gain at 1.5 dB per millisecond under LOCK.TS, so the second step put the gain more than LOS_MARGIN above it, the margin rule restarted the channel with LOS, and the wait never ended because the held gain moves only under LOCK.TS.
+     - high
+     - The margin rule asks for a restart only once LOCK.TS has fallen. A carrier lost under noise is now restarted after the frame sync's missed sync bytes (494 symbols after the loss in the noise run, 25 before). A LOCK.TS fall from another cause within that window after such a step still leads to a lasting wait (sequencer note).
+     - ``test-tb-agc-double`` (steps 2, 6, 9 and 12 ms apart at 16- and 32-QAM), ``test-tb-los-noise``, ``test-tb-los``

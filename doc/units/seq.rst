@@ -253,8 +253,8 @@ cause:
 
   - the run of bad AGC posts has reached 16 (the AGC posts bad when its gain
     is at its limit and its output power is below LOS_THRESH.POWER), or
-  - the latest AGC gain post lies more than LOS_MARGIN above the held gain
-    (below).
+  - LOCK.TS is clear and the latest AGC gain post lies more than
+    LOS_MARGIN above the held gain (below).
 
 - ACQ_TIMEOUT. The timer of AGC, FREQ, PHASE or FRAME has reached its limit
   and the channel does not change state in that cycle.
@@ -316,6 +316,19 @@ symbols at 256-QAM, 1,224 at 16-QAM), while the AGC lifts the noise within
 a few dozen symbols. A held gain that took every post would follow the
 noise up before LOCK.TS falls and hide the loss. At 1.74 MBaud and 16-QAM
 the three packets last 0.7 ms, in which the held gain can rise about 1 dB.
+
+The margin rule asks for a restart only once LOCK.TS has fallen. A level
+step that keeps the stream leaves the channel running at its new level, and
+two 20 dB steps down within about 10 ms (each within the AGC's range) put
+the gain 40 dB above a held gain that has caught up with the first step by
+less than 15 dB. With the rule armed under LOCK.TS such a channel was
+restarted with LOS and then waited for good, since the held gain moves only
+under LOCK.TS (``make test-tb-agc-double``). A carrier that goes while
+noise stays now asks for its restart when LOCK.TS falls, after FSYNC.MISSES
+missed sync bytes, instead of within a few dozen symbols of the loss. The
+window that remains: if LOCK.TS falls for another cause while such a step
+has left the gain more than LOS_MARGIN above the held gain, the channel is
+restarted with LOS and waits until software restarts it.
 
 Every automatic restart keeps the held gain, so the margin rule still works
 in the wait that follows a loss. A stop or a software start drops it, and
@@ -596,28 +609,24 @@ after two restarts at the PHASE limit. Before this build, with 20,000
 symbols for PHASE alone (62,000 for all steps), both runs passed there.
 
 In ``test-tb-los`` channel 3 loses its signal for 40,000 input samples
-while the other seven run on. On the merged build the run passes. The
-sequencer restarted the channel once, 25 symbols after the loss began,
-with AUTO_RESTART and LOS set. The channel then waited in AGC, and all 468
-reads of LOCK in the wait gave 0x140 (state AGC and LOCK.LOS). It made no
-further restart, and the stream was back 13,686 symbols after the signal
-returned, without a restart. On this build alone the wait was the same,
-but the first acquisition of channel 3 missed the target after two
-restarts at the PHASE limit, and the run's check there still expects LOCK
-to read 0x100 in the wait, which LOCK.LOS prevents.
+while the other seven run on. The run passes. The sequencer restarted the
+channel once, 459 symbols after the loss began (25 while the margin rule
+was armed under LOCK.TS), with AUTO_RESTART and LOS set. The channel then
+waited in AGC, and all 456 reads of LOCK in the wait gave 0x140 (state AGC
+and LOCK.LOS). It made no further restart, and the stream was back 18,593
+symbols after the signal returned, without a restart.
 
 ``test-tb-los-noise`` repeats the loss with AWGN 30 dB below the signal
 (Es/N0 33.6 dB), which stays when the carrier goes. This is the margin
-rule's case. On the merged build the channel was restarted once, 25
-symbols after the loss began, with LOS set, and waited in AGC with LOS.
-The AGC settled on the noise, so LOCK.AGC rose in the wait (LOCK 0x141).
-No further restart followed, and the stream was back 15,341 symbols after
-the carrier returned. The run still fails: its event check expects the
-reacquisition to begin with a rise of LOCK.AGC, which had already risen in
-the wait, and other channels had restarted at the FREQ limit before the
-loss (two with the limit of 12,500 symbols, one with 16,750). The figures
-of both loss-of-signal runs agreed within one symbol with the held gain in
-Q4.12 and in Q4.6.
+rule's case. With the rule armed only once LOCK.TS has fallen the run
+passes: the channel was restarted once, 494 symbols after the loss began
+(25 with the rule armed under LOCK.TS), with LOS set, and all 454 reads in
+the wait found it in AGC with LOCK.LOS. No further restart followed, and
+the stream was back 13,678 symbols after the carrier returned.
+``test-tb-agc-double`` passes on the same build: every channel kept
+LOCK.TS through both steps at spacings of 2, 6, 9 and 12 ms, where the
+rule armed under LOCK.TS had restarted the channels of the three shorter
+spacings with LOS for good.
 
 ``test-tb-regs`` passes. ``test-tb-regmap`` fails on the four new
 registers, which its list of the register map does not hold yet, so it

@@ -420,7 +420,10 @@ module dh_seq
         default:   limit = SEQ_TIMER_WHOLE_W'(i_tune[c].frame_timeout);
       endcase
       limit_reached = (timer_r[SEQ_TIMER_W-1-:SEQ_TIMER_WHOLE_W] >= limit);
-      los = over_r ||
+      // The margin rule waits for LOCK.TS to fall. A level step that keeps
+      // the stream is a new level, and the held gain follows it too slowly
+      // for a second step within about 10 ms.
+      los = (over_r && !ts_r) ||
           (!run_r[SEQ_DET_AGC].good && (run_r[SEQ_DET_AGC].count >= SEQ_AGC_UNLOCK_POSTS));
 
       request_nxt = 1'b0;
