@@ -327,6 +327,11 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
      - high
      - The margin rule asks for a restart only once LOCK.TS has fallen. A carrier lost under noise is now restarted after the frame sync's missed sync bytes (494 symbols after the loss in the noise run, 25 before). A LOCK.TS fall from another cause within that window after such a step still leads to a lasting wait (sequencer note).
      - ``test-tb-agc-double`` (steps 2, 6, 9 and 12 ms apart at 16- and 32-QAM), ``test-tb-los-noise``, ``test-tb-los``
+   * - L5
+     - At 128-QAM the ring-weighted detector's narrow gear was lost again after 127 of 150 entries before LMS on channels 0 to 2 and 5 of ``test-tb-lockdet-128``, and each loss in PHASE dropped LOCK.CARRIER: 72 rises fell before LOCK.TS in 27 acquisitions (41 in 31 with the plain fourth power, whose narrow gear was lost after 40 of 54 entries).
+     - medium
+     - Not fixed. The detector reached LOCK.TS in 17 acquisitions of the repeated channels, all within 50,000 symbols, against 10 with the plain fourth power.
+     - ``test-tb-lockdet-128`` (known failure)
 
 Cross-order carrier revision
 ----------------------------

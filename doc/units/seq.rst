@@ -414,12 +414,18 @@ through these losses would hide a phase loop or an equalizer that has lost
 lock. The runs stay known failures (``dv/known_failures.txt``) until the
 equalizer keeps its gear and its figure.
 
-At 128-QAM, with the plain fourth power, ``make test-tb-lockdet-128``
-found 41 LOCK.CARRIER rises that fell before LOCK.TS in 31 acquisitions and
-1 such EQ_DD rise. Only 10 of the acquisitions of channels 0 to 2 reached
-LOCK.TS, 8 of them within 50,000 symbols. Every traced carrier fall came
-from the wide gear, and 40 of 54 narrow entries before LMS were lost again
-(channels 0 to 2 and 5).
+At 128-QAM ``make test-tb-lockdet-128`` runs the same test. With the
+plain fourth power it found 41 LOCK.CARRIER rises that fell before LOCK.TS
+in 31 acquisitions and 1 such EQ_DD rise, and only 10 acquisitions of
+channels 0 to 2 reached LOCK.TS, 8 of them within 50,000 symbols. With the
+ring-weighted detector (equalizer note) 17 reached LOCK.TS, all within
+50,000 symbols, but the carrier count rose to 72 in 27 acquisitions, with 2
+EQ_DD rises that fell. Every traced carrier fall came from the wide gear in
+PHASE (one in TRACK), and on channels 0 to 2 and 5 127 of 150 narrow
+entries before LMS were lost again (40 of 54 with the plain fourth power). No timing verdict and no
+unlock was false in either run. On the same merged build
+``make test-tb-lockdet`` and ``make test-tb-lockdet-011`` gave the same
+events as before the merge, and ``make test-tb-closed`` passed.
 
 Equalizer fallback
 ------------------
