@@ -325,9 +325,9 @@ less than 15 dB. With the rule armed under LOCK.TS such a channel was
 restarted with LOS and then waited for good, since the held gain moves only
 under LOCK.TS (``make test-tb-agc-double``). A carrier that goes while
 noise stays now asks for its restart when LOCK.TS falls, after FSYNC.MISSES
-missed sync bytes, instead of within a few dozen symbols of the loss. The
-window that remains: if LOCK.TS falls for another cause while such a step
-has left the gain more than LOS_MARGIN above the held gain, the channel is
+missed sync bytes, instead of within a few dozen symbols of the loss. One
+window remains. If LOCK.TS falls for another cause while such a step has
+left the gain more than LOS_MARGIN above the held gain, the channel is
 restarted with LOS and waits until software restarts it.
 
 Every automatic restart keeps the held gain, so the margin rule still works
@@ -406,12 +406,13 @@ cycles at roll-off 0.11). Before PHASE this changes no LOCK bit.
 Two trials on a copy of the tree did not lower that share: a wide gear with
 a quarter of the integral gain (26 of 58 entries lost at roll-off 0.15) and
 a narrow gear that starts from a 64-symbol average of the wide gear's
-frequency term (26 of 59 at each roll-off). In a traced loss the frequency
-term held still and the fourth-power error's mean stayed at zero within its
-standard error, while the decision error figure rose from 13,600 to 30,000,
-so the equalizer's output degraded under a loop that read locked. The sequencer was left as it is. Holding LOCK.CARRIER or EQ_DD
-through these losses would hide a phase loop or an equalizer that has lost
-lock. The runs stay known failures (``dv/known_failures.txt``) until the
+frequency term (26 of 59 at each roll-off). In a traced loss of the second
+trial the frequency term held still and the fourth-power error's mean
+stayed at zero within its standard error, while the decision error figure
+rose from 13,600 to 30,000, so the equalizer's output degraded under a loop
+that read locked. The sequencer was left as it is. Holding LOCK.CARRIER or
+EQ_DD through these losses would hide a phase loop or an equalizer that has
+lost lock. The runs stay known failures (``dv/known_failures.txt``) until the
 equalizer keeps its gear and its figure.
 
 At 128-QAM ``make test-tb-lockdet-128`` runs the same test. With the
@@ -422,10 +423,10 @@ ring-weighted detector (equalizer note) 17 reached LOCK.TS, all within
 50,000 symbols, but the carrier count rose to 72 in 27 acquisitions, with 2
 EQ_DD rises that fell. Every traced carrier fall came from the wide gear in
 PHASE (one in TRACK), and on channels 0 to 2 and 5 127 of 150 narrow
-entries before LMS were lost again (40 of 54 with the plain fourth power). No timing verdict and no
-unlock was false in either run. On the same merged build
-``make test-tb-lockdet`` and ``make test-tb-lockdet-011`` gave the same
-events as before the merge, and ``make test-tb-closed`` passed.
+entries before LMS were lost again (40 of 54 with the plain fourth power).
+No timing verdict and no unlock was false in either run. On the same
+merged build ``make test-tb-lockdet`` and ``make test-tb-lockdet-011`` gave
+the same events as before the merge, and ``make test-tb-closed`` passed.
 
 Equalizer fallback
 ------------------
