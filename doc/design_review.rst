@@ -315,7 +315,7 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
    * - L2
      - After the phase loop's hand-over to the decision-directed detector the equalizer's decision error figure rose from 3,400 to 5,400 to about 11,000 within 300 symbols in 2 of 35 traced acquisitions, while the fourth-power figure stayed high and the detector's mean error stayed within 3 degrees. One such channel lost EQ_DD on bad posts, the other lost frame lock in TRACK and EQ_DD with it.
      - medium
-     - Not fixed. The cause inside the equalizer was not found.
+     - Not fixed. The rise follows the decision-directed loop's gain. With CARRIER_GAIN_TRK at a quarter of its reset gains, at the reset gains and at four times them, 8, 3 and 1 EQ_DD rises of the roll-off 0.15 run kept a figure above 5,000 for 220 posts (5 and 2 at 0.11 for the reset and four times). The reset gains stay until the noise and damping checks of the equalizer note are made at the higher gain.
      - ``test-tb-lockdet`` (known failure)
    * - L3
      - EQ_DD entries at the edge of ``eq_enter`` at 256-QAM. One entry at a figure of 12,081 (threshold 12,288) lost LMS within 12 posts, and at roll-off 0.11 a frame lock taken in constant modulus at 12,127 fell while LMS held the figure near 11,500, taking EQ_DD with it as the fallback rule requires.

@@ -410,9 +410,20 @@ frequency term (26 of 59 at each roll-off). In a traced loss of the second
 trial the frequency term held still and the fourth-power error's mean
 stayed at zero within its standard error, while the decision error figure
 rose from 13,600 to 30,000, so the equalizer's output degraded under a loop
-that read locked. The sequencer was left as it is. Holding LOCK.CARRIER or
-EQ_DD through these losses would hide a phase loop or an equalizer that has
-lost lock. The runs stay known failures (``dv/known_failures.txt``) until the
+that read locked.
+
+The rise of the decision error figure after the hand-over follows the
+decision-directed loop's gain. With CARRIER_GAIN_TRK written to a quarter
+of its reset gains, 8 of the 0.15 run's EQ_DD rises still had a figure
+above 5,000 220 posts later, against 3 at the reset gains and 1 at four
+times them (5 and 2 on channels 0 to 2 at roll-off 0.11).
+``make test-tb-closed`` passed at four times the gains, with MER registers
+of 43.6 to 44.8 dB. A gain change needs the noise and damping checks of the
+equalizer note first, so the reset value is unchanged.
+
+The sequencer was left as it is. Holding LOCK.CARRIER or EQ_DD through
+these losses would hide a phase loop or an equalizer that has lost lock.
+The runs stay known failures (``dv/known_failures.txt``) until the
 equalizer keeps its gear and its figure.
 
 At 128-QAM ``make test-tb-lockdet-128`` runs the same test. With the
