@@ -317,6 +317,31 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
      - none
      - Not reachable. The verdict clears the count 8 cycles after the slot's first token and the slot's first integrator read is at 9, and the errors of the previous slot still in flight belong to another channel. An elaboration check and an assertion now guard this order.
      - ``test-interp-loop``, which checks that every write-back after a good verdict counts from zero
+   * - L1
+     - The phase loop's narrow gear was lost again after 57 of 123 entries before LMS in ``test-tb-lockdet`` and ``-011``. Before PHASE no LOCK bit follows the gear, but the two losses that came in PHASE dropped LOCK.CARRIER before LOCK.TS (one at each roll-off).
+     - medium
+     - Not fixed. A quarter of the wide gear's integral gain (26 of 58 lost) and a narrow gear started from a 64-symbol average of the frequency term (26 of 59 at each roll-off) were tried on a copy and did not help. In a traced loss the loop's own detector read locked while the decision error figure rose from 13,600 to 30,000. The cause was not found.
+     - ``test-tb-lockdet``, ``test-tb-lockdet-011`` (known failures)
+   * - L2
+     - After the phase loop's hand-over to the decision-directed detector the equalizer's decision error figure rose from 3,400 to 5,400 to about 11,000 within 300 symbols in 2 of 35 traced acquisitions, while the fourth-power figure stayed high and the detector's mean error stayed within 3 degrees. One such channel lost EQ_DD on bad posts, the other lost frame lock in TRACK and EQ_DD with it.
+     - medium
+     - Not fixed. The rise follows the decision-directed loop's gain. With CARRIER_GAIN_TRK at a quarter of its reset gains, at the reset gains and at four times them, 8, 3 and 1 EQ_DD rises of the roll-off 0.15 run kept a figure above 5,000 for 220 posts (5 and 2 at 0.11 for the reset and four times). The reset gains stay until the noise and damping checks of the equalizer note are made at the higher gain.
+     - ``test-tb-lockdet`` (known failure)
+   * - L3
+     - EQ_DD entries at the edge of ``eq_enter`` at 256-QAM. One entry at a figure of 12,081 (threshold 12,288) lost LMS within 12 posts, and at roll-off 0.11 a frame lock taken in constant modulus at 12,127 fell while LMS held the figure near 11,500, taking EQ_DD with it as the fallback rule requires.
+     - low
+     - Not fixed. 1 of 8 entries above 11,900 failed against none of 25 below.
+     - ``test-tb-lockdet``, ``test-tb-lockdet-011`` (known failures)
+   * - L4
+     - Two 20 dB steps down within about 10 ms on a locked channel. The held gain follows the AGC gain at 1.5 dB per millisecond under LOCK.TS, so the second step put the gain more than LOS_MARGIN above it, the margin rule restarted the channel with LOS, and the wait never ended because the held gain moves only under LOCK.TS.
+     - high
+     - The margin rule asks for a restart only once LOCK.TS has fallen. A carrier lost under noise is now restarted after the frame sync's missed sync bytes (494 symbols after the loss in the noise run, 25 before). A LOCK.TS fall from another cause within that window after such a step still leads to a lasting wait (sequencer note).
+     - ``test-tb-agc-double`` (steps 2, 6, 9 and 12 ms apart at 16- and 32-QAM), ``test-tb-los-noise``, ``test-tb-los``
+   * - L5
+     - At 128-QAM the ring-weighted detector's narrow gear was lost again after 127 of 150 entries before LMS on channels 0 to 2 and 5 of ``test-tb-lockdet-128``, and each loss in PHASE dropped LOCK.CARRIER: 72 rises fell before LOCK.TS in 27 acquisitions (41 in 31 with the plain fourth power, whose narrow gear was lost after 40 of 54 entries).
+     - medium
+     - Not fixed. The detector reached LOCK.TS in 17 acquisitions of the repeated channels, all within 50,000 symbols, against 10 with the plain fourth power.
+     - ``test-tb-lockdet-128`` (known failure)
 
 Cross-order carrier revision
 ----------------------------

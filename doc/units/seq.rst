@@ -253,8 +253,8 @@ cause:
 
   - the run of bad AGC posts has reached 16 (the AGC posts bad when its gain
     is at its limit and its output power is below LOS_THRESH.POWER), or
-  - the latest AGC gain post lies more than LOS_MARGIN above the held gain
-    (below).
+  - LOCK.TS is clear and the latest AGC gain post lies more than
+    LOS_MARGIN above the held gain (below).
 
 - ACQ_TIMEOUT. The timer of AGC, FREQ, PHASE or FRAME has reached its limit
   and the channel does not change state in that cycle.
@@ -317,6 +317,19 @@ a few dozen symbols. A held gain that took every post would follow the
 noise up before LOCK.TS falls and hide the loss. At 1.74 MBaud and 16-QAM
 the three packets last 0.7 ms, in which the held gain can rise about 1 dB.
 
+The margin rule asks for a restart only once LOCK.TS has fallen. A level
+step that keeps the stream leaves the channel running at its new level, and
+two 20 dB steps down within about 10 ms (each within the AGC's range) put
+the gain 40 dB above a held gain that has caught up with the first step by
+less than 15 dB. With the rule armed under LOCK.TS such a channel was
+restarted with LOS and then waited for good, since the held gain moves only
+under LOCK.TS (``make test-tb-agc-double``). A carrier that goes while
+noise stays now asks for its restart when LOCK.TS falls, after FSYNC.MISSES
+missed sync bytes, instead of within a few dozen symbols of the loss. One
+window remains. If LOCK.TS falls for another cause while such a step has
+left the gain more than LOS_MARGIN above the held gain, the channel is
+restarted with LOS and waits until software restarts it.
+
 Every automatic restart keeps the held gain, so the margin rule still works
 in the wait that follows a loss. A stop or a software start drops it, and
 before the first transport-stream lock after that there is no held gain and
@@ -350,14 +363,81 @@ A fallback to constant modulus keeps the phase loop's gear, so it makes no
 carrier lock event. Entering PHASE restarts neither the run of the bit nor
 its value.
 
-The derotator note's false-verdict rates hold for LOCK.CARRIER until PHASE
-only. After the hand-over the bit falls whenever the phase loop stays in
-its wide gear for 16 posts after it had reached the narrow one. In ``make
-test-tb-lockdet`` (roll-off 0.15) that happened in 1 of 32 acquisitions,
-while EQ_DD rose and fell before LOCK.TS, and in none at roll-off 0.11
-(``make test-tb-lockdet-011``). At 128-QAM the gear turns often, and one
-channel of ``make test-tb-pullin-odd`` (two acquisitions, the first ended
-by a restart) raised LOCK.CARRIER 9 times and dropped it 7 times. We have no design figure for either, so none is stated.
+LOCK.CARRIER must meet the derotator note's rates at every order and in
+every state: a false lock (a rise that falls again before LOCK.TS) below
+10^-9 per acquisition and a false unlock below 10^-9 per verdict interval
+of 2,048 symbols. Until PHASE the derotator note's estimate stands behind
+them. After the hand-over the bit falls whenever the phase loop returns to
+its wide gear for 16 posts after it had reached the narrow one, so the same
+rates hold only if the phase loop keeps its narrow gear once it has reached
+it. The equalizer note gives no spread of the loop's lock figure from which
+an estimate could follow, at 128-QAM or at any other order. The rates are
+therefore targets that the lock-detector runs check, not estimates.
+
+The lock-post probe of the testbench (plusarg ``+trace_lock``, passed with
+``make test-tb-lockdet ACQ_LOCKDET_ARGS=+trace_lock``) writes every
+equalizer lock post with the state, LOCK, the decision error figure, the
+phase loop's figure, frequency term and gear, and the loop error of the
+slot's symbols. With it every false rise of ``make test-tb-lockdet`` and
+``make test-tb-lockdet-011`` on this build was traced to the equalizer or
+its phase loop, none to the sequencer:
+
+============ ========= ======================================================
+Run          Bit       Cause
+============ ========= ======================================================
+0.15, ch 2   CARRIER   the phase loop lost its narrow gear in PHASE 70 posts
+                       after reaching it
+0.11, ch 7   CARRIER   the same, 76 posts after reaching it
+0.15, ch 5   EQ_DD,    the decision error figure rose from 3,400 to past
+             CARRIER   ``eq_exit`` after the phase loop's hand-over to the
+                       decision-directed detector, and the loop then lost
+                       its narrow gear
+0.15, ch 2   EQ_DD     the same rise after the hand-over, to about 10,600,
+                       and frame lock fell in TRACK, taking EQ_DD with it
+0.15, ch 1   EQ_DD     LMS was lost within 12 posts of an entry at a figure
+                       of 12,081, just below ``eq_enter``
+0.11, ch 5   EQ_DD     frame lock taken in constant modulus at a figure of
+                       12,127 fell while LMS held the figure near 11,500
+============ ========= ======================================================
+
+Before LMS the narrow gear was lost again after 57 of 123 entries in those
+runs (channels 0 to 2 and 5 to 7, the latter over the first 1.7 million
+cycles at roll-off 0.11). Before PHASE this changes no LOCK bit.
+Two trials on a copy of the tree did not lower that share: a wide gear with
+a quarter of the integral gain (26 of 58 entries lost at roll-off 0.15) and
+a narrow gear that starts from a 64-symbol average of the wide gear's
+frequency term (26 of 59 at each roll-off). In a traced loss of the second
+trial the frequency term held still and the fourth-power error's mean
+stayed at zero within its standard error, while the decision error figure
+rose from 13,600 to 30,000, so the equalizer's output degraded under a loop
+that read locked.
+
+The rise of the decision error figure after the hand-over follows the
+decision-directed loop's gain. With CARRIER_GAIN_TRK written to a quarter
+of its reset gains, 8 of the 0.15 run's EQ_DD rises still had a figure
+above 5,000 220 posts later, against 3 at the reset gains and 1 at four
+times them (5 and 2 on channels 0 to 2 at roll-off 0.11).
+``make test-tb-closed`` passed at four times the gains, with MER registers
+of 43.6 to 44.8 dB. A gain change needs the noise and damping checks of the
+equalizer note first, so the reset value is unchanged.
+
+The sequencer was left as it is. Holding LOCK.CARRIER or EQ_DD through
+these losses would hide a phase loop or an equalizer that has lost lock.
+The runs stay known failures (``dv/known_failures.txt``) until the
+equalizer keeps its gear and its figure.
+
+At 128-QAM ``make test-tb-lockdet-128`` runs the same test. With the
+plain fourth power it found 41 LOCK.CARRIER rises that fell before LOCK.TS
+in 31 acquisitions and 1 such EQ_DD rise, and only 10 acquisitions of
+channels 0 to 2 reached LOCK.TS, 8 of them within 50,000 symbols. With the
+ring-weighted detector (equalizer note) 17 reached LOCK.TS, all within
+50,000 symbols, but the carrier count rose to 72 in 27 acquisitions, with 2
+EQ_DD rises that fell. Every traced carrier fall came from the wide gear in
+PHASE (one in TRACK), and on channels 0 to 2 and 5 127 of 150 narrow
+entries before LMS were lost again (40 of 54 with the plain fourth power).
+No timing verdict and no unlock was false in either run. On the same
+merged build ``make test-tb-lockdet`` and ``make test-tb-lockdet-011`` gave
+the same events as before the merge, and ``make test-tb-closed`` passed.
 
 Equalizer fallback
 ------------------
@@ -547,28 +627,24 @@ after two restarts at the PHASE limit. Before this build, with 20,000
 symbols for PHASE alone (62,000 for all steps), both runs passed there.
 
 In ``test-tb-los`` channel 3 loses its signal for 40,000 input samples
-while the other seven run on. On the merged build the run passes. The
-sequencer restarted the channel once, 25 symbols after the loss began,
-with AUTO_RESTART and LOS set. The channel then waited in AGC, and all 468
-reads of LOCK in the wait gave 0x140 (state AGC and LOCK.LOS). It made no
-further restart, and the stream was back 13,686 symbols after the signal
-returned, without a restart. On this build alone the wait was the same,
-but the first acquisition of channel 3 missed the target after two
-restarts at the PHASE limit, and the run's check there still expects LOCK
-to read 0x100 in the wait, which LOCK.LOS prevents.
+while the other seven run on. The run passes. The sequencer restarted the
+channel once, 459 symbols after the loss began (25 while the margin rule
+was armed under LOCK.TS), with AUTO_RESTART and LOS set. The channel then
+waited in AGC, and all 456 reads of LOCK in the wait gave 0x140 (state AGC
+and LOCK.LOS). It made no further restart, and the stream was back 18,593
+symbols after the signal returned, without a restart.
 
 ``test-tb-los-noise`` repeats the loss with AWGN 30 dB below the signal
 (Es/N0 33.6 dB), which stays when the carrier goes. This is the margin
-rule's case. On the merged build the channel was restarted once, 25
-symbols after the loss began, with LOS set, and waited in AGC with LOS.
-The AGC settled on the noise, so LOCK.AGC rose in the wait (LOCK 0x141).
-No further restart followed, and the stream was back 15,341 symbols after
-the carrier returned. The run still fails: its event check expects the
-reacquisition to begin with a rise of LOCK.AGC, which had already risen in
-the wait, and other channels had restarted at the FREQ limit before the
-loss (two with the limit of 12,500 symbols, one with 16,750). The figures
-of both loss-of-signal runs agreed within one symbol with the held gain in
-Q4.12 and in Q4.6.
+rule's case. With the rule armed only once LOCK.TS has fallen the run
+passes: the channel was restarted once, 494 symbols after the loss began
+(25 with the rule armed under LOCK.TS), with LOS set, and all 454 reads in
+the wait found it in AGC with LOCK.LOS. No further restart followed, and
+the stream was back 13,678 symbols after the carrier returned.
+``test-tb-agc-double`` passes on the same build: every channel kept
+LOCK.TS through both steps at spacings of 2, 6, 9 and 12 ms, where the
+rule armed under LOCK.TS had restarted the channels of the three shorter
+spacings with LOS for good.
 
 ``test-tb-regs`` passes. ``test-tb-regmap`` fails on the four new
 registers, which its list of the register map does not hold yet, so it
