@@ -12,11 +12,11 @@ MUTANT_RUN   := python3 $(MUTANT_DIR)/run_mutants.py
 MUTANT_UNITS   := rs sched ctx ram eq interp decim agc derot mf demap ctrl fsync deint pktbuf out meas common gate
 MUTANT_PENDING :=
 # Rows whose catching run does not pass yet; they run in make mutants-pending
-MUTANT_PENDING_IDS := m58 m59 m66 m67 m83 m93
+MUTANT_PENDING_IDS :=
 MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 300
 
-.PHONY: mutants mutants-check mutants-pending mutants-draw
+.PHONY: mutants mutants-check mutants-pending mutants-draw mutants-proofs
 
 mutants:
 	@$(MUTANT_RUN) --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
@@ -44,3 +44,19 @@ mutants-draw:
 	  $(if $(filter-out 0,$(MUTANT_ADD)),--add $(MUTANT_ADD)) \
 	  $(if $(MUTANT_DRAW_UNITS),--units $(MUTANT_DRAW_UNITS)) \
 	  $(if $(MUTANT_DRAW_FILES),--files $(MUTANT_DRAW_FILES))
+
+# Proofs of equivalent rows that need a harness of their own, as file:task
+# pairs of dv/mutants/proof. A reach task asserts that the proved case is
+# never reached and passes only when that assertion fails.
+MUTANT_PROOFS := eq_phase:epoch eq_phase:epoch_reach eq_phase:run eq_phase:run_reach
+
+mutants-proofs:
+	@mkdir -p $(MUTANT_BUILD)/proofs; status=0; \
+	for run in $(MUTANT_PROOFS); do \
+	  file=$${run%%:*}; task=$${run##*:}; expected=PASS; [ $$task = reach ] && expected=FAIL; \
+	  (cd $(MUTANT_DIR)/proof && sby -f -d $(MUTANT_BUILD)/proofs/$${file}_$$task $$file.sby $$task \
+	    > $(MUTANT_BUILD)/proofs/$${file}_$$task.log 2>&1); \
+	  result=ERROR; read result rest < $(MUTANT_BUILD)/proofs/$${file}_$$task/status 2>/dev/null; \
+	  verdict=FAILED; [ "$$result" = $$expected ] && verdict=PASS; [ $$verdict = PASS ] || status=1; \
+	  echo "mutant proof $$file $$task: $$verdict (sby $$result, expected $$expected)"; \
+	done; exit $$status
