@@ -12,6 +12,7 @@ module dh_tb_eq_gear;
   logic signed [LOOP_ERR_W-1:0] err;
   logic signed [LOOP_ERR_W:0] lock;
   quad_t quad;
+  logic [RING_Q2_W-1:0] q2;
   sym_desc_t desc;
   phase_set_t set;
   phase_state_t [3:0] state;
@@ -32,6 +33,10 @@ module dh_tb_eq_gear;
       .i_err        (err),
       .i_lock       (lock),
       .i_quad       (quad),
+      .i_ring_err   (err),
+      .i_ring_lock  (lock),
+      .i_ring_quad  (quad),
+      .i_q2         (q2),
       .i_desc       (desc),
       .i_set        (set),
       .i_state      (state),
@@ -72,6 +77,7 @@ module dh_tb_eq_gear;
     err = '0;
     lock = '0;
     quad = '0;
+    q2 = '0;
     desc = '0;
     desc.order = QAM256;
     desc.eq_mode = EQ_CMA;
