@@ -468,6 +468,8 @@ def main():
                         help="draw only from the lines of these units")
     parser.add_argument("--files", nargs="*", default=[],
                         help="draw only from the lines of these files (paths from the repository root)")
+    parser.add_argument("--lines", nargs="*", default=[],
+                        help="draw only from these line ranges, each FILE:FIRST-LAST")
     parser.add_argument("--scratch", default=str(ROOT / "build" / "mutants" / "draw"))
     parser.add_argument("--list", action="store_true", help="print the eligible lines only")
     args = parser.parse_args()
@@ -483,6 +485,18 @@ def main():
         if missing:
             sys.exit(f"no eligible lines in: {' '.join(missing)}")
         pool = [entry for entry in pool if entry["file"] in args.files]
+    if args.lines:
+        ranges = []
+        for item in args.lines:
+            match = re.fullmatch(r"(.+):(\d+)-(\d+)", item)
+            if not match:
+                sys.exit(f"line range not FILE:FIRST-LAST: {item}")
+            ranges.append((match.group(1), int(match.group(2)), int(match.group(3))))
+        pool = [entry for entry in pool
+                if any(entry["file"] == name and first <= entry["line"] <= last
+                       for name, first, last in ranges)]
+        if not pool:
+            sys.exit("no eligible lines in the ranges given")
     if args.list:
         for entry in pool:
             print(f"{entry['class']:8s} {entry['file']}:{entry['line']}: {entry['text'].strip()}")
