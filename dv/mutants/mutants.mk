@@ -12,7 +12,7 @@ MUTANT_RUN   := python3 $(MUTANT_DIR)/run_mutants.py
 MUTANT_UNITS   := rs sched ctx ram eq interp decim agc derot mf demap ctrl fsync deint pktbuf out meas common gate
 MUTANT_PENDING :=
 # Rows whose catching run does not pass yet; they run in make mutants-pending
-MUTANT_PENDING_IDS :=
+MUTANT_PENDING_IDS := m103 m104
 MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 300
 
@@ -48,7 +48,8 @@ mutants-draw:
 # Proofs of equivalent rows that need a harness of their own, as file:task
 # pairs of dv/mutants/proof. A reach task asserts that the proved case is
 # never reached and passes only when that assertion fails.
-MUTANT_PROOFS := eq_phase:epoch eq_phase:epoch_reach eq_phase:run eq_phase:run_reach
+MUTANT_PROOFS := eq_phase:epoch eq_phase:epoch_reach eq_phase:run eq_phase:run_reach eq_phase:mean \
+                 eq_phase:mean_reach
 
 mutants-proofs:
 	@mkdir -p $(MUTANT_BUILD)/proofs; status=0; \

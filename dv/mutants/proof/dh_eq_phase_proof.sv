@@ -86,9 +86,10 @@ module dh_eq_phase_proof
   // PROPERTIES
   // EPOCH: in every cycle that latches the offload post's epoch, the phase
   // loop's stages 1 and 2 hold the same epoch. RUN: in every cycle of the
-  // frequency update, stages 2 and 3 hold the same run flag. A REACH build
-  // asserts instead that such a cycle with a nonzero epoch or a set run flag
-  // never comes, which must fail.
+  // frequency update, stages 2 and 3 hold the same run flag. MEAN: in every
+  // cycle that reads the means of |q|^2, the state views of cycles 0 and 1
+  // hold the same means. A REACH build asserts instead that such a cycle
+  // with a nonzero value never comes, which must fail.
 `ifdef FORMAL
   logic past_valid_r = 1'b0;
   logic check;
@@ -99,7 +100,14 @@ module dh_eq_phase_proof
     if (!past_valid_r) assume (!i_rst_n);
   end
 
-`ifdef EPOCH
+`ifdef MEAN
+`ifdef REACH
+  assign check = !(u_eq.u_phase.valid_r[2] && u_eq.u_phase.i_state[1].ring_mean != '0);
+`else
+  assign check = !u_eq.u_phase.valid_r[2] ||
+      u_eq.u_phase.i_state[0].ring_mean == u_eq.u_phase.i_state[1].ring_mean;
+`endif
+`elsif EPOCH
 `ifdef REACH
   assign check = !(u_eq.u_phase.valid_r[2] && u_eq.u_phase.desc_r[2].epoch != '0);
 `else
