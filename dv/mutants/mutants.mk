@@ -46,15 +46,16 @@ mutants-draw:
 	  $(if $(MUTANT_DRAW_FILES),--files $(MUTANT_DRAW_FILES))
 
 # Proofs of equivalent rows that need a harness of their own, as file:task
-# pairs of dv/mutants/proof. A reach task asserts that the proved case is
-# never reached and passes only when that assertion fails.
+# pairs of dv/mutants/proof. A task whose name ends in reach asserts that a
+# using cycle with a nonzero value never comes, and passes only when that
+# assertion fails.
 MUTANT_PROOFS := eq_phase:epoch eq_phase:epoch_reach eq_phase:run eq_phase:run_reach eq_phase:mean \
                  eq_phase:mean_reach
 
 mutants-proofs:
 	@mkdir -p $(MUTANT_BUILD)/proofs; status=0; \
 	for run in $(MUTANT_PROOFS); do \
-	  file=$${run%%:*}; task=$${run##*:}; expected=PASS; [ $$task = reach ] && expected=FAIL; \
+	  file=$${run%%:*}; task=$${run##*:}; expected=PASS; case $$task in *reach) expected=FAIL;; esac; \
 	  (cd $(MUTANT_DIR)/proof && sby -f -d $(MUTANT_BUILD)/proofs/$${file}_$$task $$file.sby $$task \
 	    > $(MUTANT_BUILD)/proofs/$${file}_$$task.log 2>&1); \
 	  result=ERROR; read result rest < $(MUTANT_BUILD)/proofs/$${file}_$$task/status 2>/dev/null; \
