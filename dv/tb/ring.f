@@ -1,0 +1,2 @@
+-F ../../rtl/dh_demod_sim.f
+dh_tb_eq_ring.sv
