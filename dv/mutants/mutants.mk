@@ -12,7 +12,7 @@ MUTANT_RUN   := python3 $(MUTANT_DIR)/run_mutants.py
 MUTANT_UNITS   := rs sched ctx ram eq interp decim agc derot mf demap ctrl fsync deint pktbuf out meas common gate
 MUTANT_PENDING :=
 # Rows whose catching run does not pass yet; they run in make mutants-pending
-MUTANT_PENDING_IDS := m103 m104
+MUTANT_PENDING_IDS :=
 MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 300
 
