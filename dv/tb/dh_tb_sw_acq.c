@@ -590,7 +590,9 @@ static void acq_start(int chan, const plan_t *p, uint64_t seed) {
   for (int k = 0; p->loaded && k < (int)DH_SRRC_WORDS; k++)
     reg_write(DH_CH_SRRC(chan, k), (unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK);
   unsigned mode = DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)) |
-                  DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded) | DH_FIELD_PREP(DH_MODE_INVERT, p->invert);
+                  DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded) | DH_FIELD_PREP(DH_MODE_INVERT, p->invert) |
+                  DH_FIELD_PREP(DH_MODE_DFE, dfe_at_start);
+  dfe_at_start = 0;
   reg_write(DH_CH_MODE(chan), mode);
   reg_write(DH_CH_RATIO(chan), plan_step(p));
   reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK);
