@@ -15,14 +15,14 @@ COV_MODEL      := $(COV_BUILD)/top/dh_tb_cov
 $(COV_MODEL): $(COV_TB_SOURCES)
 	@mkdir -p $(COV_BUILD)/top
 	cd $(COV_BUILD)/top && $(COV_VERILATOR) --coverage-user -j $(COV_BUILD_JOBS) -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-	  -CFLAGS "-DDH_SW_COROUTINE -O1" -F $(TB_LIST) $(TB_DIR)/dh_tb_cover.sv $(TB_DPI) --top-module dh_tb \
+	  -CFLAGS "-DDH_SW_COROUTINE -O1" -F $(TB_LIST) $(TB_DIR)/dh_tb_cover.sv $(SEQ_PROBE) $(TB_DPI) --top-module dh_tb \
 	  -Mdir $(COV_BUILD)/top -o dh_tb_cov > build.log 2>&1 || { tail -n 30 build.log; exit 1; }
 
 # TOP-LEVEL RUNS
 # Seed and plusargs of each run; the names follow the simulator's targets.
 # The longest runs come first, so a parallel make starts them first. Each
 # run reaches a point or a bin that the others miss.
-COV_TOP_RUNS := los capture closed lms one counters irq cadence mode trace regmap regs
+COV_TOP_RUNS := los seven capture seq closed lms modes one counters irq cadence mode trace regmap regs
 cov_run_trace    := 11 +test=trace +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=150000
 cov_run_mode     := 13 +test=mode_change +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=200000
 cov_run_cadence  := 19 +test=cadence +trace_eq +trace_decim +trace_agc +trace_derot +trace_demap +trace_mf +cycles=300000
@@ -34,6 +34,9 @@ cov_run_regmap   := 107 +test=regmap +cycles=100000
 cov_run_counters := 113 +test=counters +trace_back +trace_demap +cycles=1600000
 cov_run_capture  := 131 +test=capture +cycles=4500000
 cov_run_irq      := 137 +test=irq +trace_back +cycles=2600000
+cov_run_seq      := 149 +test=seq_steps +trace_back +cycles=6000000
+cov_run_seven    := 157 +test=acq_mode_seven +trace_back +cycles=6000000
+cov_run_modes    := 163 +test=acq_modes_start +cycles=6000000
 cov_run_lms      := 129 +test=stale_lms +path_probe +path_tokens +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=3300000
 
 COV_TOP_DATA := $(COV_TOP_RUNS:%=$(COV_BUILD)/run/%/coverage.dat)

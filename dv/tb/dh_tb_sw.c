@@ -1329,6 +1329,7 @@ static void test_derot_saturate(long cycles) {
 #include "dh_tb_sw_path.c"
 #include "dh_tb_sw_probe.c"
 #include "dh_tb_sw_modes.c"
+#include "dh_tb_sw_seq.c"
 
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
@@ -1339,7 +1340,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
                !strcmp(test, "regmap"), "test %s needs %d channels, the build has %d", test,
            PLAN_COUNT, channels);
   if (acq_dispatch(test, cycles) || regs_dispatch(test, cycles) || path_dispatch(test, cycles) ||
-      probe_dispatch(test, cycles) || modes_dispatch(test, cycles))
+      probe_dispatch(test, cycles) || modes_dispatch(test, cycles) ||
+      seq_dispatch(test, cycles))
     return;
   if (!strcmp(test, "one_channel"))
     test_one_channel(cycles);

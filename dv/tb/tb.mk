@@ -158,4 +158,4 @@ test-tb-verilator: $(TB_SRRC_SET)
 	  +verilator+seed+11 +verilator+rand+reset+2 > run.log 2>&1; status=$$?; tail -n 20 run.log; \
 	  grep -q "TEST PASSED" run.log && exit $$status; exit 1
 
-include $(TB_DIR)/acq.mk $(TB_DIR)/regs.mk $(TB_DIR)/path.mk $(TB_DIR)/probe.mk $(TB_DIR)/modes.mk
+include $(TB_DIR)/acq.mk $(TB_DIR)/regs.mk $(TB_DIR)/path.mk $(TB_DIR)/probe.mk $(TB_DIR)/modes.mk $(TB_DIR)/seq.mk
