@@ -37,7 +37,14 @@ def main():
     for order in ("16", "32", "64", "128", "256"):
         mine = [r for r in rows if r["order"] == order]
         passed = [r for r in mine if r["result"] == "pass"]
-        print(f"{order}-QAM: {len(passed)} of {len(mine)} crosses acquired within 50,000 symbols and met the MER")
+        line = f"{order}-QAM: {len(passed)} of {len(mine)} crosses acquired within 50,000 symbols and met the MER"
+        locked = [float(r["first_packet"]) for r in mine if float(r["first_packet"]) >= 0]
+        mer = [float(r["mer"]) for r in mine if float(r["mer"]) >= 0]
+        if locked and mer:
+            line += (f", first packet {min(locked):,.0f} to {max(locked):,.0f} symbols,"
+                     f" MER {min(mer):.1f} to {max(mer):.1f} dB,"
+                     f" {sum(int(r['restarts']) for r in mine)} automatic restarts")
+        print(line)
     passed = sum(r["result"] == "pass" for r in rows)
     print(f"all: {passed} of {len(rows)} channels passed, {len(crosses)} distinct crosses of 120")
     if missing:
