@@ -915,6 +915,212 @@ Limits of these runs:
   late, or a bound met through another channel's packet that happens to
   arrive after the priming time, is not caught.
 
+Mode sweep and sequencer steps
+------------------------------
+
+These runs leave the channels to the sequencer as the blind acquisition
+runs do, and reuse their start, polling, MER and packet checks. The code is
+in ``dv/tb/dh_tb_sw_modes.c`` and ``dv/tb/dh_tb_sw_seq.c``.
+
+Mode sweep
+~~~~~~~~~~
+
+``make test-tb-modes`` runs every cross of order (5), rate band (D of 1, 2
+and 4), filter set (built-in 0.15 or loaded), spectral inversion and
+equalizer mode (linear or decision feedback), 120 in all, eight channels
+to a run over 15 runs (``test-tb-modes-1`` to ``-15``). Runs 1 to 9 carry
+the square orders and runs 10 to 15 the cross orders. Channel c takes the
+filter set, inversion and equalizer mode from the bits of c. The order and
+band come from a pair that advances by a fixed step per channel, so each
+pair meets each of the eight settings in exactly one run, and every run
+holds both equalizer modes and all orders of its kind.
+
+Each channel draws its own symbol rate within its band (3.5 to 6.92 MBaud
+at D = 1, 1.75 to 3.88 at D = 2, 1.75 to 1.95 at D = 4), a clock offset
+within +-4,000 ppm and a carrier offset within +-12% of the symbol rate.
+The loaded set of run N has roll-off 0.11, 0.25 or 0.40 in turn. Channels
+start one after another with random gaps of up to 30,000 cycles.
+
+Every channel must deliver its first packet within 50,000 symbols of its
+start, reach an MER of 38 dB at the slicer and in the MER register over
+4,096 decisions after it, end with every lock bit set in TRACK and show no
+lock loss or restart after its first packet. The equalizer note gives no
+noiseless MER figure per order, so the requirement's 38 dB is applied at
+every order. The scoreboard checks every packet against the transmitted
+stream and the model's back end. Every channel prints one ``MODES-ROW``
+line, and ``make modes-table`` collects them into one table with a count
+per order.
+
+The sweep runs outside CI. CI runs ``test-tb-modes-1`` and
+``test-tb-modes-10`` (``make test-tb-modes-ci``), which hold every order
+and both equalizer modes.
+
+``make test-tb-mode-seven`` acquires eight 256-QAM channels blind, then
+stops channel 0 and starts it in 64-QAM at 3.8 MBaud and D = 2, an NCO
+step of 0.95. The seven others must keep every lock bit, lose no packet
+and set no loss or restart status while channel 0 reacquires, and channel
+0 must skip interpolator inputs once locked.
+
+Sequencer steps
+~~~~~~~~~~~~~~~
+
+``make test-tb-seq-steps`` is one run in which each channel follows its own
+script, at 256-QAM and 6.92 MBaud with offsets of up to 4,000 ppm and 12%.
+A probe (``dv/tb/dh_tb_seq_probe.sv``), bound into the testbench for this
+run and the coverage build only, reports every state change with the LOCK
+bits of the cycle of the change and the two cycles before it, and every
+automatic request with its cause, which the register map does not show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 24 70
+
+   * - Channel
+     - Script
+     - Changes judged, and how
+   * - 0
+     - normal
+     - IDLE to AGC to FREQ to PHASE to FRAME to TRACK, then a stop 100,000
+       cycles after LOCK.TS (TRACK to IDLE). No packet may leave between
+       20,000 and 60,000 cycles after the stop.
+   * - 1
+     - stops
+     - A stop in AGC, FREQ, PHASE and FRAME, each after a fresh start.
+       PHASE is held open by ENTER_LMS at 0 for that start.
+   * - 2
+     - restarts
+     - A software RESTART in FREQ, FRAME and TRACK (after LOCK.TS), then
+       LOCK.TS within 50,000 symbols of the last restart.
+   * - 3
+     - PHASE limit
+     - An empty constellation map and ENTER_LMS at 0, so neither EQ_DD nor
+       frame lock can come: the restart request must carry ACQ_TIMEOUT and
+       come in the frame in which the timer reaches 20,000 symbols from the
+       start (one frame either side allowed).
+   * - 4
+     - FRAME limit
+     - An empty constellation map, so no sync byte can be formed: the same
+       at 12,240 symbols from the entry into FRAME.
+   * - 5, 6
+     - AGC or FREQ to TRACK
+     - OVERRIDE is set in AGC (or FREQ), software steps the loop controls
+       as the sequencer would until LOCK.FRAME, then clears OVERRIDE. The
+       state must stay put under OVERRIDE and change to TRACK within 8
+       cycles of the write.
+   * - 7
+     - PHASE to TRACK
+     - ENTER_LMS at 0 holds the channel in PHASE. If frame lock in constant
+       modulus does not come within 3,000 symbols, software sets LMS
+       under OVERRIDE with ENTER_LMS back at its reset value and clears
+       OVERRIDE at frame lock, with EQ_DD also set, so the upper row of
+       the table (TRACK) must win over PHASE to FRAME.
+
+Every stop and restart is judged on the change the probe saw (from the
+state read just before the write, within 8 cycles of it), the LOCK bits in
+the cycle of the change (all clear), LOCK read 40 cycles later (the new
+state, every bit and LOS clear), ACTIVE_MODE.RUNNING, the falls in STATUS
+of every bit that was set, and AUTO_RESTART and LOS. At the end every
+change in the log is checked against the transition table: the LOCK bits
+of the cycle before it hold its condition and not the condition of an
+upper row, and the cycle before that does not hold it, since a change
+comes in the cycle after its bits are first seen. CNT_PKTS_SENT of every
+channel must equal the packets at the sink. The run prints a
+``SEQ-STEP`` line per change with how often it was seen and judged, and
+fails unless all 17 were judged.
+
+Results of the mode sweep and sequencer steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sweep ran once per target, two targets at a time on a shared machine.
+Runs 1 to 7 ran on the build before the ring-weighted detector of the cross
+orders was merged, runs 8 to 15 on the build with it. ``make
+modes-table`` gives, per order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 26 24 24
+
+   * - Order
+     - Crosses passed
+     - First packet (symbols)
+     - MER at the slicer
+     - Automatic restarts
+   * - 16-QAM
+     - 24 of 24
+     - 14,718 to 21,261
+     - 44.3 to 49.5 dB
+     - none
+   * - 32-QAM
+     - 24 of 24
+     - 11,783 to 22,240
+     - 43.5 to 50.2 dB
+     - none
+   * - 64-QAM
+     - 24 of 24
+     - 9,828 to 18,533
+     - 44.1 to 49.8 dB
+     - none
+   * - 128-QAM
+     - 24 of 24
+     - 8,426 to 42,004
+     - 44.6 to 50.2 dB
+     - 2
+   * - 256-QAM
+     - 24 of 24
+     - 9,012 to 38,391
+     - 42.6 to 49.9 dB
+     - 1
+
+So all 120 crosses acquired blind to LOCK.TS within 50,000 symbols, each
+on one channel and one seed, and the MER register agreed with the
+testbench's figure over its window within 0.1 dB on every channel. Three
+first acquisitions ended in an automatic restart and the second one
+locked in time. Two 128-QAM channels of run 13 (decision feedback, 6.28
+MBaud at D = 1 and 3.63 MBaud at D = 2, roll-off 0.15) were restarted from
+PHASE with timing and carrier lock but no EQ_DD, at the PHASE limit, and
+locked after 40,155 and 42,004 symbols. A 256-QAM channel of run 7
+(decision feedback, 4.41 MBaud at D = 1, loaded roll-off 0.11, -9.6%) was
+restarted from FRAME with LOCK.CARRIER and EQ_DD already fallen, and
+locked after 38,391 symbols. Its restart cause was not read out. One
+channel per cross is one sample, so these figures show that every cross
+can acquire, not how often it does.
+
+``test-tb-mode-seven`` passed: the eight 256-QAM channels locked after
+13,919 to 15,557 symbols at 43.8 to 44.4 dB, channel 0 locked in its new
+mode after 14,192 symbols at 44.2 dB with 11,462 inputs without an
+interpolant, and the seven others kept LOCK 0x53f, lost no packet and
+delivered 175 packets each meanwhile, with STATUS clear.
+
+``test-tb-seq-steps`` passed, with all 17 changes reached and judged and
+57 changes in all (1,844,013 cycles). The PHASE limit request came 2,895.5
+frames after the start, in the 2,896th frame that the timer's step of
+442/64 symbols gives for 20,000 symbols, and the FRAME limit 1,772.2 frames
+after the entry into FRAME against the 1,773rd, both with cause
+ACQ_TIMEOUT and AUTO_RESTART set without LOS. Every hand-back from
+OVERRIDE changed the state to TRACK 5 cycles after the start of the LOOPCTL
+write. The channel held in PHASE by ENTER_LMS at 0 did not reach frame lock
+in constant modulus within 3,000 symbols, so PHASE to TRACK was reached
+through the hand-back.
+
+Limits of these runs:
+
+- The mode bins of the coverage build are reached by a run that only
+  starts each cross and checks that it leaves AGC in 1,200 symbols. The
+  acquisition of each cross is judged by the sweep in the simulator, which
+  has no coverage counters.
+- The note gives no latency from clearing OVERRIDE to the state change,
+  nor how long packets of a stopped channel may still leave. The run holds
+  them to 8 cycles and to no packet between 20,000 and 60,000 cycles after
+  the stop.
+- The restart cause is read from the probe, not from a register.
+- The changes to AGC are judged for a software restart (FREQ, FRAME, TRACK)
+  and for the PHASE and FRAME limits. A restart for loss of signal, frame
+  timeout or carrier loss has no directed case here (``test-tb-los`` and
+  ``test-tb-acq-limit`` reach LOS and the FREQ limit).
+- Frame lock in constant modulus after PHASE was seen only in a trial of
+  the script that kept ENTER_LMS at 0 through the hand-back, not in the
+  committed run.
+
 Signal-path runs
 ----------------
 
@@ -2203,6 +2409,18 @@ run must print ``TEST PASSED``.
      - loss of signal on channel 3 with a retune staged, the sequencer's restart, wait and reacquisition while seven channels run
      - 5,619,273
      - 195 s
+   * - seven (``acq_mode_seven``)
+     - a mode change beside seven 256-QAM channels in frame lock, then a channel locked at an NCO step of 0.95
+     - 3,679,370
+     - 224 s
+   * - seq (``seq_steps``)
+     - all 17 state changes of the sequencer, the PHASE and FRAME limits, OVERRIDE hand-backs
+     - 2,205,323
+     - 129 s
+   * - modes (``acq_modes_start``)
+     - each of the 120 mode crosses started, eight at a time
+     - 3,893,966
+     - 236 s
    * - capture
      - the constellation capture: armed before the start, on every channel, a second START, a START meeting the end of a capture, a restart in mid-capture and a wait for LOCK.EQ_DD
      - 3,621,868
@@ -2456,14 +2674,14 @@ coverage file.
      - 301,408
      - los, closed, lms, irq
    * - skip at an NCO step of 0.9 or more
-     - 0
-     - none; ``test-tb-skip`` aims at it in the simulator
+     - 1,210
+     - seven
    * - mode change while seven channels run 256-QAM
      - 1
      - mode
    * - the same with the seven in frame lock
-     - 0
-     - none; ``test-tb-mode-load`` aims at it in the simulator
+     - 1
+     - seven
    * - 90-degree slip on a channel in frame lock
      - 1
      - one
@@ -2486,19 +2704,19 @@ coverage file.
      - 1
      - los
 
-Sequencer steps hit: IDLE to AGC 90, AGC to FREQ 19, AGC to IDLE 17, FREQ
-to PHASE 15, PHASE to FRAME 15, FRAME to TRACK 15, FREQ to TRACK 3, TRACK
-to AGC 2 and FREQ to AGC 1, so 9 of the 17. Never hit: AGC to TRACK, PHASE to
-TRACK, PHASE to AGC (a restart at the PHASE limit), FRAME to AGC, and FREQ,
-PHASE, FRAME or TRACK to IDLE (a channel disabled there).
-
-Modes: every order, D, filter set, inversion and equalizer mode is
-sampled, but only one run (lms) starts channels with decision feedback. Of
-the 120 crossed bins 12 are hit: 16- and 32-QAM at D = 1 with the built-in
-set, 128-QAM at D = 1 plain and inverted, 64-QAM at D = 1 (linear and
-decision feedback) and D = 2, loaded and inverted at D = 2, and 256-QAM at
-D = 1, 2 and 4 and loaded at D = 1. ``build/coverage/report.txt`` names the
-other 108. In all, 44 of the 162 bins are hit.
+The seq run reaches all 17 sequencer changes and the modes run all 120
+mode bins, so 162 of the 162 bins are hit. The hit counts above of the two
+corner bins that the seven run reaches, and this count, come from a merge
+of the los, seven, seq, modes and one runs alone (the other bins' counts
+are those of the full target before these runs were added). After the
+three runs were added, ``make coverage`` was started once on the shared
+machine, on the build before the ring-weighted detector was merged: the
+build of the top level took about 30 minutes at a load average of 22, los
+and seven passed, and the target was stopped at the
+capture run for lack of time. seq, modes and one then ran from the same
+model through the rule of ``dv/tb/cover.mk``, and all five passed. The
+line and branch figures of the full target with the three runs were not
+measured.
 
 Regions not covered
 ~~~~~~~~~~~~~~~~~~~
