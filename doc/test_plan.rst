@@ -1031,10 +1031,12 @@ fails unless all 17 were judged.
 Results of the mode sweep and sequencer steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sweep ran once per target, two targets at a time on a shared machine.
-Runs 1 to 7 ran on the build before the ring-weighted detector of the cross
-orders was merged, runs 8 to 15 on the build with it. ``make
-modes-table`` gives, per order:
+The sweep ran once per target, two targets at a time on a shared machine,
+in 3 to 7 minutes of wall time each, on the build with the ring-weighted
+detector of the cross orders. Runs 1 to 7, ``test-tb-mode-seven`` and
+``test-tb-seq-steps`` also ran on the build before it, with the same cycle
+counts and results, since the square orders do not use the detector.
+``make modes-table`` gives, per order:
 
 .. list-table::
    :header-rows: 1
