@@ -1,14 +1,17 @@
 #!/usr/bin/env python3
-"""Pooled symbol error rate of each order from a run's log, with its 95% interval, judged against a limit."""
+"""Symbol error rates from a run's log with their 95% intervals: pooled per order against a limit, or the
+distance from theory at 1e-3 from the Es/N0 points of a closed-loop run."""
 import argparse
 import re
 import sys
 
+import numpy as np
 from scipy import stats
 
 import qam_ser
 
 LINE = re.compile(r"channel (\d+): (\d+) symbol errors in (\d+) symbols")
+POINT = re.compile(r"(\d+)-QAM at Es/N0 [-\d.]+ dB \(theory for 1e-3 ([-+][\d.]+) dB\): (\d+) symbol errors in (\d+) symbols")
 
 
 def interval(errors, symbols, level=0.95):
@@ -24,15 +27,97 @@ def loss_db(order, es_n0_db, rate):
     return es_n0_db - qam_ser.es_n0_for(order, rate) if rate > 0 else float("-inf")
 
 
+def distance_at(order, points, target):
+    """Distance from theory at the target SER, interpolated on log SER between the two points around it.
+
+    Each point is (Es/N0 in dB, SER). The distance of a point is its Es/N0 less the Es/N0 at which theory
+    gives its SER, so the curvature of the theoretical curve between the points drops out."""
+    (es_a, ser_a), (es_b, ser_b) = points
+    if not 0 < ser_a < ser_b:
+        return float("nan")
+    loss_a = loss_db(order, es_a, ser_a)
+    loss_b = loss_db(order, es_b, ser_b)
+    share = (np.log(target) - np.log(ser_a)) / (np.log(ser_b) - np.log(ser_a))
+    return loss_a + share * (loss_b - loss_a)
+
+
+def judge_points(log_name, order, theory, limit_db, min_errors, target=1e-3):
+    """Distance from theory at the target SER with a 95% interval, from the Es/N0 points of one run.
+
+    The interval takes every corner of the two points' Clopper-Pearson intervals at the level sqrt(0.95),
+    so it holds the distance with at least 95% confidence under the interpolation."""
+    points = []
+    with open(log_name) as log:
+        text = log.read()
+    for match in POINT.finditer(text):
+        if int(match.group(1)) == order:
+            points.append((theory + float(match.group(2)), int(match.group(3)), int(match.group(4))))
+    if len(points) < 2:
+        print(f"{order}-QAM: {len(points)} Es/N0 points in the log, two or more needed")
+        return False
+    if "TEST PASSED" not in text:
+        print(f"{order}-QAM: the run did not pass, so its points are not judged")
+        return False
+
+    points.sort(reverse=True)
+    level = np.sqrt(0.95)
+    good = True
+    for es, errors, symbols in points:
+        low, high = interval(errors, symbols, level)
+        print(f"{order}-QAM at {es:.3f} dB ({es - theory:+.1f} dB): {errors} errors in {symbols} symbols, "
+              f"SER {errors / symbols:.3e} ({level:.4f} interval {low:.3e} to {high:.3e}), "
+              f"{loss_db(order, es, errors / symbols):+.3f} dB from theory "
+              f"({loss_db(order, es, low):+.3f} to {loss_db(order, es, high):+.3f} dB)")
+        if errors < min_errors:
+            print(f"{order}-QAM at {es:.3f} dB: {errors} errors, fewer than {min_errors}")
+            good = False
+
+    rates = [errors / symbols for _, errors, symbols in points]
+    k = 0
+    while k + 2 < len(points) and rates[k + 1] < target:
+        k += 1
+    pair = points[k:k + 2]
+    bounds = [interval(errors, symbols, level) for _, errors, symbols in pair]
+    middle = distance_at(order, [(pair[0][0], rates[k]), (pair[1][0], rates[k + 1])], target)
+    corners = [distance_at(order, [(pair[0][0], a), (pair[1][0], b)], target)
+               for a in bounds[0] for b in bounds[1]]
+    low, high = min(corners), max(corners)
+    bracketed = rates[k] <= target <= rates[k + 1]
+    print(f"{order}-QAM: SER {target:.0e} {'between' if bracketed else 'outside'} the points at "
+          f"{pair[0][0]:.3f} and {pair[1][0]:.3f} dB, {middle:+.3f} dB from theory "
+          f"(95% interval {low:+.3f} to {high:+.3f} dB)")
+    if not bracketed:
+        print(f"{order}-QAM: the points do not bracket {target:.0e}, so the distance is extrapolated")
+        good = False
+    if np.isnan(low) or np.isnan(high) or low < -limit_db or high > limit_db:
+        print(f"{order}-QAM: the 95% interval is not inside +-{limit_db} dB of theory")
+        good = False
+    else:
+        print(f"{order}-QAM: the 95% interval lies inside +-{limit_db} dB of theory")
+    return good
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--log", required=True)
-    parser.add_argument("--group", action="append", required=True,
+    parser.add_argument("--group", action="append",
                         help="ORDER:ES_N0_DB:FIRST_CHANNEL:LAST_CHANNEL, once per order")
+    parser.add_argument("--points", metavar="ORDER:THEORY_DB",
+                        help="judge the Es/N0 points of a closed-loop run of one order, given the "
+                             "theoretical Es/N0 of 1e-3")
     parser.add_argument("--limit", type=float, default=1e-3)
+    parser.add_argument("--limit-db", type=float, default=0.5,
+                        help="largest distance from theory that the interval of --points may reach")
     parser.add_argument("--min-errors", type=int, default=100,
-                        help="errors that theory predicts over the symbols counted, at least")
+                        help="errors that theory predicts over the symbols counted, at least; "
+                             "with --points, errors counted at each point, at least")
     args = parser.parse_args()
+    if bool(args.group) == bool(args.points):
+        parser.error("give either --group or --points")
+
+    if args.points:
+        order, theory = args.points.split(":")
+        return 0 if judge_points(args.log, int(order), float(theory), args.limit_db, args.min_errors) else 1
 
     counts = {}
     with open(args.log) as log:

@@ -953,12 +953,18 @@ static void test_echo(long cycles, int set, int order) {
    decisions of every channel are matched to the transmitted symbols until
    the pooled count holds SER_ERRORS_MIN errors. The Es/N0 at which the
    pooled SER crosses 1e-3, interpolated on log SER between the points
-   around it, must lie within 0.5 dB of theory. */
+   around it, must lie within 0.5 dB of theory. The release runs count more
+   errors per point, on the transmitter seeds of the name's @SEED, and
+   ser_judge.py judges the interval of their distance from theory. 256-QAM
+   counts twice as many as 64-QAM because its distance lies nearer 0.5 dB. */
 #define SER_POINTS 3
 #define SER_ERRORS_MIN 250
 #define SER_SETTLE 1000          /* symbols after a noise step before counting */
 #define SER_POINT_SYMBOLS 75000  /* per channel, the most that one point may take */
 #define SER_LOCK_SYMBOLS 60000   /* from the start, the most that acquisition may take */
+#define SER_RELEASE_ERRORS_64 1000
+#define SER_RELEASE_ERRORS_256 2000
+#define SER_RELEASE_SYMBOLS 450000 /* per channel and point in the release runs */
 
 static const double ser_offset[SER_POINTS] = {0.5, 0.0, -0.5}; /* dB from the theoretical Es/N0 of 1e-3 */
 
@@ -976,7 +982,7 @@ static long path_pooled(int locked, long *symbols, long *unmatched) {
   return errors;
 }
 
-static void test_ser_closed(long cycles, int order, int edge) {
+static void test_ser_closed(long cycles, int order, int edge, int seed, long errors_min, long point_symbols) {
   double theory = order == DH_QAM64 ? es_n0_64 : es_n0_256;
   const char *name = order == DH_QAM64 ? "64" : "256";
   plan_t plan = {order, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
@@ -997,7 +1003,8 @@ static void test_ser_closed(long cycles, int order, int edge) {
       p.clock_ppm = -p.clock_ppm;
       p.carrier_fraction = -p.carrier_fraction;
     }
-    path_tx_config(&p, 3600 + (uint64_t)c + 100 * (uint64_t)edge + 1000 * (uint64_t)order, &cfg);
+    path_tx_config(&p, 3600 + (uint64_t)c + 100 * (uint64_t)edge + 1000 * (uint64_t)order + 100000 * (uint64_t)(seed - 1),
+                   &cfg);
     path_draw_phases(&cfg);
     if (edge) {
       /* the next 8 MHz slot at the band edge and a 1.8 MBaud signal beside
@@ -1026,8 +1033,8 @@ static void test_ser_closed(long cycles, int order, int edge) {
       path_clear_status(c);
       path_meter_start(c);
     }
-    long limit = path_cycles_for(&plan, SER_POINT_SYMBOLS), symbols, unmatched, errors;
-    for (long waited = 0; (errors = path_pooled(locked, &symbols, &unmatched)) < SER_ERRORS_MIN && waited < limit;
+    long limit = path_cycles_for(&plan, point_symbols), symbols, unmatched, errors;
+    for (long waited = 0; (errors = path_pooled(locked, &symbols, &unmatched)) < errors_min && waited < limit;
          waited += PATH_POLL)
       wait_cycles(PATH_POLL);
     ser[k] = symbols ? (double)errors / symbols : 1.0;
@@ -1042,8 +1049,8 @@ static void test_ser_closed(long cycles, int order, int edge) {
     printf("%s-QAM at Es/N0 %.2f dB (theory for 1e-3 %+.1f dB): %ld symbol errors in %ld symbols over %d channels, "
            "SER %.3e\n",
            name, es[k], ser_offset[k], errors, symbols, __builtin_popcount((unsigned)locked), ser[k]);
-    SW_CHECK(errors >= SER_ERRORS_MIN, "%s-QAM at %.2f dB: %ld symbol errors, fewer than %d", name, es[k], errors,
-             SER_ERRORS_MIN);
+    SW_CHECK(errors >= errors_min, "%s-QAM at %.2f dB: %ld symbol errors, fewer than %ld", name, es[k], errors,
+             errors_min);
     SW_CHECK(unmatched == 0, "%s-QAM at %.2f dB: %ld decisions not matched to the transmitter, so errors may be missed",
              name, es[k], unmatched);
   }
@@ -1325,13 +1332,21 @@ static int path_dispatch(const char *test, long cycles) {
   else if (!strcmp(test, "echo_orders"))
     test_echo(cycles, 1, -1);
   else if (!strcmp(test, "ser_closed_64"))
-    test_ser_closed(cycles, DH_QAM64, 0);
+    test_ser_closed(cycles, DH_QAM64, 0, 1, SER_ERRORS_MIN, SER_POINT_SYMBOLS);
   else if (!strcmp(test, "ser_closed_256"))
-    test_ser_closed(cycles, DH_QAM256, 0);
+    test_ser_closed(cycles, DH_QAM256, 0, 1, SER_ERRORS_MIN, SER_POINT_SYMBOLS);
   else if (!strcmp(test, "ser_edge_64"))
-    test_ser_closed(cycles, DH_QAM64, 1);
+    test_ser_closed(cycles, DH_QAM64, 1, 1, SER_ERRORS_MIN, SER_POINT_SYMBOLS);
   else if (!strcmp(test, "ser_edge_256"))
-    test_ser_closed(cycles, DH_QAM256, 1);
+    test_ser_closed(cycles, DH_QAM256, 1, 1, SER_ERRORS_MIN, SER_POINT_SYMBOLS);
+  else if (!strncmp(test, "ser_release_", 12)) {
+    const char *at = strchr(test, '@');
+    int order = atoi(test + 12), seed = at ? atoi(at + 1) : 1;
+    SW_CHECK((order == 64 || order == 256) && seed >= 1, "test %s: no such order or seed", test);
+    if ((order == 64 || order == 256) && seed >= 1)
+      test_ser_closed(cycles, order == 64 ? DH_QAM64 : DH_QAM256, 0, seed,
+                      order == 64 ? SER_RELEASE_ERRORS_64 : SER_RELEASE_ERRORS_256, SER_RELEASE_SYMBOLS);
+  }
   else if (!strcmp(test, "drift"))
     test_drift(cycles);
   else if (!strncmp(test, "mode_load", 9))

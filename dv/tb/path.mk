@@ -84,6 +84,29 @@ test-tb-ser-closed-64 test-tb-ser-closed-256: test-tb-ser-closed-%: $(TB_SRRC_SE
 test-tb-ser-edge-64 test-tb-ser-edge-256: test-tb-ser-edge-%: $(TB_SRRC_SET)
 	@$(SER_ES_N0) && $(call tb_run,ser_edge_$*,117,+test=ser_edge_$* +cycles=62000000 +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS))
 
+# The closed-loop SER runs with 1,000 errors per point at 64-QAM and 2,000 at
+# 256-QAM, on transmitter seeds 1 and 2, outside CI. Each seed is judged on its own: the 95% interval of the
+# distance from theory at 1e-3 must lie inside 0.5 dB. The two seeds of an
+# order run as two jobs.
+SER_RELEASE_RUNS := 64-1 64-2 256-1 256-2
+
+.PHONY: test-tb-ser-release test-tb-ser-release-64 test-tb-ser-release-256 $(SER_RELEASE_RUNS:%=test-tb-ser-release-%)
+
+test-tb-ser-release: test-tb-ser-release-64 test-tb-ser-release-256
+
+test-tb-ser-release-64 test-tb-ser-release-256: test-tb-ser-release-%: $(TB_SRRC_SET)
+	@$(MAKE) -s -j2 --no-print-directory test-tb-ser-release-$*-1 test-tb-ser-release-$*-2
+
+$(SER_RELEASE_RUNS:%=test-tb-ser-release-%): test-tb-ser-release-%: $(TB_SRRC_SET)
+	@order=$(word 1,$(subst -, ,$*)); seed=$(word 2,$(subst -, ,$*)); \
+	$(SER_ES_N0) && dir=$(TB_BUILD)/ser_release_$* && mkdir -p $$dir && cd $$dir && \
+	$(call sim_run,$(TB_LIST),$(TB_DPI),dh_tb,$${seed}15,dh_demod,+test=ser_release_$$order@$$seed +cycles=80000000 \
+	  +es_n0_64=$$es64 +es_n0_256=$$es256 $(PATH_ARGS)) > run.log 2>&1; \
+	status=$$?; grep -h "QAM\|LOCK.TS\|ERROR\|TEST" run.log | tail -n 30; \
+	theory=$$( [ $$order = 64 ] && echo $$es64 || echo $$es256 ); \
+	python3 $(ROOT)/dv/scripts/ser_judge.py --log run.log --points $$order:$$theory --min-errors $$( [ $$order = 64 ] && echo 1000 || echo 2000 ) && \
+	grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]
+
 # Clock ramp from -4,000 to +4,000 ppm and carrier from +5% to -5% while locked
 test-tb-drift: $(TB_SRRC_SET)
 	@$(call tb_run,drift,119,+test=drift +cycles=7800000 $(PATH_ARGS))
