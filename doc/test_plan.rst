@@ -1658,13 +1658,92 @@ Not covered by these runs:
 - The measurements of the sequencer runs have run only on the channels that
   locked. The MER checks and the fallback of ``test-tb-echo`` have not run,
   because no channel of that run locked.
-- Each SER, AGC-step and echo figure comes from one run on fixed seeds.
-  The SER points pool eight channels and 250 errors, and the AGC run 32
-  steps, but no second seed was run.
+- Each AGC-step and echo figure comes from one run on fixed seeds. The
+  AGC run counts 32 steps. The SER points of ``test-tb-ser-closed-*`` pool
+  eight channels and 250 errors on one seed, and the release SER runs below
+  count 1,000 or 2,000 errors on two seeds.
 - The lock lost in the restart cycle, the sequencer's own restart and a
   restart in the equalizer's drain window are not aimed at.
 - The sequencer runs measure MER in the testbench, not through the MER
   register.
+
+Release SER runs
+----------------
+
+The requirement's SER figure is measured outside CI with more errors than
+``test-tb-ser-closed-64`` and ``-256`` count, so that the 95% interval of
+the distance from theory is narrow enough to decide the 0.5 dB limit. The
+runs repeat the closed-loop SER run (eight channels of one order at
+6.92 MBaud, half at +500 ppm and +2% carrier offset and half at -500 ppm
+and -2%, acquisition by the sequencer from reset, then the noise at +0.5,
+0 and -0.5 dB around the theoretical Es/N0 of 1e-3). Each point counts
+until the pooled errors reach 1,000 at 64-QAM or 2,000 at 256-QAM. We
+count more at 256-QAM because its distance lies nearer the limit. The
+name's seed (``ser_release_256@2``) moves every transmitter seed, so the
+data, the noise and the start phases change, and seed 1 keeps the
+transmitters of ``test-tb-ser-closed-*``.
+
+``ser_judge.py --points`` judges each seed on its own. The distance of a
+point from theory is its Es/N0 less the Es/N0 at which theory gives its
+SER, and the distance at 1e-3 is interpolated on log SER between the two
+points around it. Its interval is the range over every corner of the two
+points' Clopper-Pearson intervals at a level of 0.975 each (the square root
+of 0.95), so it holds with at least 95% confidence. The run passes when
+every point has its errors, every decision is matched to the transmitter,
+no lock event comes during a point, and the interval lies inside +-0.5 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Runs
+   * - ``test-tb-ser-release-64``
+     - Seeds 1 and 2 as two jobs (``test-tb-ser-release-64-1`` and
+       ``-64-2``), at most 80,000,000 cycles each
+   * - ``test-tb-ser-release-256``
+     - The same at 256-QAM (``-256-1`` and ``-256-2``)
+   * - ``test-tb-ser-release``
+     - both orders
+
+Results on this build, each run once, two at a time on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 56 22
+
+   * - Order
+     - Seed
+     - Points (+0.5, 0 and -0.5 dB): errors in symbols, SER
+     - Distance at 1e-3 (95% interval)
+   * - 64-QAM
+     - 1
+     - 1,000 in 1,359,491 (7.36e-4), 1,002 in 642,983 (1.56e-3), 1,002 in
+       348,888 (2.87e-3)
+     - +0.30 dB (+0.25 to +0.35)
+   * - 64-QAM
+     - 2
+     - 1,000 in 1,352,285 (7.40e-4), 1,002 in 683,354 (1.47e-3), 1,005 in
+       337,353 (2.98e-3)
+     - +0.29 dB (+0.23 to +0.34)
+   * - 256-QAM
+     - 1
+     - 2,002 in 2,249,005 (8.90e-4), 2,000 in 1,161,985 (1.72e-3), 2,003 in
+       650,199 (3.08e-3)
+     - +0.42 dB (+0.38 to +0.45)
+   * - 256-QAM
+     - 2
+     - 2,000 in 2,394,609 (8.35e-4), 2,000 in 1,164,868 (1.72e-3), 2,003 in
+       618,481 (3.24e-3)
+     - +0.38 dB (+0.35 to +0.41)
+
+Every run passed. All eight channels of each run reached LOCK.TS without a
+restart, after 9,569 to 18,420 symbols at 64-QAM and 12,127 to 17,028
+symbols at 256-QAM. The distance of single points lies between +0.27 and
++0.31 dB at 64-QAM and between +0.33 and +0.42 dB at 256-QAM. At 256-QAM
+the two seeds differ by 0.04 dB at 1e-3, about the half-width of each
+interval. The interval covers the noise of the count only, and two seeds
+say little about how the distance varies from one acquisition to the next.
 
 Register and measurement runs
 -----------------------------
