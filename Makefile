@@ -14,11 +14,12 @@ TOP_TESTS  :=
 include $(wildcard $(ROOT)/dv/unit/*/unit.mk)
 include $(wildcard $(ROOT)/dv/tb/tb.mk)
 include $(ROOT)/dv/tb/cover.mk
+include $(ROOT)/dv/tb/long.mk
 include $(ROOT)/dv/mutants/mutants.mk
 include $(ROOT)/formal/formal.mk
 include $(ROOT)/syn/netlist.mk
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth synth-margin pnr clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test test-long elab synth synth-margin pnr clean
 
 all: lint test elab
 
@@ -48,8 +49,21 @@ lint-format:
 	exit $$status
 
 # TESTS
+# CI runs every test but those of LONG_TESTS, further seeds and scenarios that
+# kill no mutant and add no coverage point to the runs kept (make
+# coverage-gain). Each keeps its own target. make test-long runs them with the
+# other runs outside CI.
+LONG_TESTS := $(foreach s,3 4 5 6 7 8,test-tb-closed-$(s) test-tb-closed-mirror-$(s)) \
+              test-tb-pullin-2 test-tb-pullin-3 test-tb-pullin-4 test-tb-pullin-odd-2 test-tb-pullin-odd-3 \
+              test-tb-pullin-odd-4 test-tb-agc-step-2 test-tb-agc-step-3 test-tb-agc-step-4 test-tb-probe-mer-odd-2 \
+              test-tb-probe-dip-2 test-tb-ser-edge-64 test-tb-ser-edge-256 test-tb-los-noise test-tb-verilator
+OUTSIDE_CI := test-tb-ser-release-64 test-tb-ser-release-256 test-tb-mode-load-long
+
 test:
-	@python3 $(ROOT)/dv/scripts/run_tests.py $(UNIT_TESTS) $(TOP_TESTS)
+	@python3 $(ROOT)/dv/scripts/run_tests.py $(filter-out $(LONG_TESTS),$(UNIT_TESTS) $(TOP_TESTS))
+
+test-long:
+	@python3 $(ROOT)/dv/scripts/run_tests.py $(LONG_TESTS) $(OUTSIDE_CI)
 
 # CI runs the per-landing checks, with the proofs beside the mutants, tests and coverage
 ci: lint elab

@@ -149,9 +149,10 @@ Runs
 ----
 
 Each run is a make target in ``TOP_TESTS``, on a fixed seed. Lengths are
-from the logs. Wall times are from one run alone. In CI the whole list runs
-in parallel on 8 cores beside the proofs, after the mutants and before the
-coverage runs, and the whole ``make ci`` took 24 minutes on this build.
+from the logs. Wall times are from one run alone. In CI the list runs in
+parallel on 8 cores beside the proofs, after the mutants and before the
+coverage runs, less the runs that "Runs outside CI" below moves to
+``make test-long``.
 
 .. list-table::
    :header-rows: 1
@@ -2197,6 +2198,115 @@ Limits of these runs:
 - The probe's own 128-QAM event was not seen again. Its analysis rests on
   the constant-modulus figure at the slicer and on the register's exact
   match, not on a rerun of that acquisition.
+
+Runs outside CI
+---------------
+
+``make test`` runs every unit and top-level test except those of
+``LONG_TESTS`` in the ``Makefile``, and ``make test-long`` runs those with
+the release SER runs and ``test-tb-mode-load-long``. Every run keeps its own
+target, so each figure that a moved run measures is still reached by name.
+A run may move only when both hold:
+
+- it kills no mutant. ``dv/mutants/mutants.tsv`` names the run that kills
+  each row, and none of the moved runs is named there.
+- it adds no line, branch or cover bin to the runs that CI keeps. In CI only
+  the coverage runs of ``dv/tb/cover.mk`` count, and a simulator run of
+  ``make test`` counts nothing, so we ask whether the run would add a point
+  if it were a coverage run. ``make coverage-gain`` runs the moved runs in
+  the coverage model and compares each with the merge of ``make coverage``
+  and the runs that stay in CI (``dv/scripts/coverage_gain.py``).
+
+CI keeps the mutant killers, the simulator twins of the coverage runs, the
+first seed of every scenario, and every run that was seen to add a point.
+
+We measured the gain of single runs on the build before the ring-weighted
+detector, against the merge of the twelve top-level coverage runs and the
+other runs named below (the unit benches left out, so the base is a subset
+of CI's and a point that it misses may still be hit in CI).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Run
+     - Base
+     - Points that the base misses
+   * - ``closed_loop@2`` (``test-tb-closed-2``)
+     - twelve runs and ``closed_mirror``
+     - one, the ``elsif`` at ``interp/dh_interp.sv`` line 185, so
+       ``test-tb-closed-2`` stays in CI
+   * - ``closed_mirror@2`` (``test-tb-closed-mirror-2``)
+     - the same
+     - one, the carrier cause of a TRACK restart request at
+       ``ctrl/dh_seq.sv`` line 436, so ``test-tb-closed-mirror-2`` stays in CI
+   * - ``acq_los_noise`` (``test-tb-los-noise``)
+     - the same
+     - none
+   * - ``agc_step`` (``test-tb-agc-step``)
+     - the same with ``closed_loop@2`` and ``closed_mirror@2``
+     - three: the 16- and 256-QAM decision-feedback mode bins at D = 1 and
+       the ``elsif`` at ``ctrl/dh_seq.sv`` line 358, so it stays in CI
+   * - ``agc_step_2`` (``test-tb-agc-step-2``)
+     - the same with ``agc_step``
+     - none
+   * - ``acq_los_noise`` again
+     - the same with ``agc_step``
+     - none
+
+The moved runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Moved run
+     - Kept in CI
+     - Why it is moved
+   * - ``test-tb-closed-3`` to ``-8``, ``test-tb-closed-mirror-3`` to ``-8``
+     - ``test-tb-closed``, ``-2``, ``test-tb-closed-mirror``, ``-2``
+     - further seeds of the same plans, not measured
+   * - ``test-tb-pullin-2`` to ``-4``
+     - ``test-tb-pullin``
+     - further seeds of the same plan, not measured
+   * - ``test-tb-pullin-odd-2`` to ``-4``
+     - ``test-tb-pullin-odd``
+     - further seeds of the same plan, not measured. They are known
+       failures and leave no coverage file, and the restarts in PHASE that
+       they show come in ``test-tb-pullin-odd`` as well.
+   * - ``test-tb-agc-step-2`` to ``-4``
+     - ``test-tb-agc-step``
+     - measured for ``-2`` above, no point. ``-3`` and ``-4`` are further
+       transmitter seeds of the same plan, not measured.
+   * - ``test-tb-probe-mer-odd-2``, ``test-tb-probe-dip-2``
+     - ``test-tb-probe-mer-odd``, ``test-tb-probe-dip``
+     - further seeds of the same plans, not measured
+   * - ``test-tb-ser-edge-64``, ``-256``
+     - ``test-tb-ser-closed-64``, ``-256``
+     - not measured. The channelizer's slot filter, the neighbours and the
+       full-band noise are in the model, and 64- and 256-QAM at D = 2 are
+       hit by the coverage runs.
+   * - ``test-tb-los-noise``
+     - ``test-tb-los``
+     - measured above, no point
+   * - ``test-tb-verilator``
+     - ``make coverage``
+     - builds the testbench in Verilator and runs 20,000 cycles of the
+       trace run, which the coverage build and its 150,000-cycle trace run
+       do in CI anyway
+
+Of the three further seeds that we measured, two added one branch each
+that depends on the data. For the runs marked "not measured" the second
+condition is therefore assumed, not shown, and one of them may add such a
+branch. ``make coverage-gain`` checks every moved run that passes. It was
+not run in full for this change, because the coverage model is slow on the long runs
+(a closed-loop run of 1.6 million cycles took 2 to 5 minutes in it on the
+loaded machine).
+
+The moved runs took about 2,300 s of the roughly 5,100 s that the runs of
+``make test`` take one at a time on a free machine (the wall times of this
+plan), so the test step of CI carries a little over half its former load.
+A whole ``.ci/run`` was not run for this change.
 
 Coverage
 --------
