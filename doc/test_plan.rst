@@ -2221,37 +2221,33 @@ CI keeps the mutant killers, the simulator twins of the coverage runs, the
 first seed of every scenario, and every run that was seen to add a point.
 
 We measured the gain of single runs on the build before the ring-weighted
-detector, against the merge of the twelve top-level coverage runs and the
-other runs named below (the unit benches left out, so the base is a subset
-of CI's and a point that it misses may still be hit in CI).
+detector. The base is the merge of the twelve top-level coverage runs and of
+the measured runs that stay in CI (``closed_mirror``, ``closed_loop@2``,
+``closed_mirror@2``, ``agc_step`` and ``acq_pullin``), each of those
+measured against the base without it. The unit benches are left out, so
+the base is a subset of CI's and a point that it misses may still be hit
+in CI. The base hits 2,210 of the 2,401 points.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 20 56
+   :widths: 34 66
 
    * - Run
-     - Base
      - Points that the base misses
    * - ``closed_loop@2`` (``test-tb-closed-2``)
-     - twelve runs and ``closed_mirror``
-     - one, the ``elsif`` at ``interp/dh_interp.sv`` line 185, so
-       ``test-tb-closed-2`` stays in CI
+     - one, the ``elsif`` at ``interp/dh_interp.sv`` line 185, so the run
+       stays in CI
    * - ``closed_mirror@2`` (``test-tb-closed-mirror-2``)
-     - the same
      - one, the carrier cause of a TRACK restart request at
-       ``ctrl/dh_seq.sv`` line 436, so ``test-tb-closed-mirror-2`` stays in CI
-   * - ``acq_los_noise`` (``test-tb-los-noise``)
-     - the same
-     - none
+       ``ctrl/dh_seq.sv`` line 436, so the run stays in CI
    * - ``agc_step`` (``test-tb-agc-step``)
-     - the same with ``closed_loop@2`` and ``closed_mirror@2``
-     - three: the 16- and 256-QAM decision-feedback mode bins at D = 1 and
-       the ``elsif`` at ``ctrl/dh_seq.sv`` line 358, so it stays in CI
-   * - ``agc_step_2`` (``test-tb-agc-step-2``)
-     - the same with ``agc_step``
+     - three, the 16- and 256-QAM decision-feedback mode bins at D = 1 and
+       the ``elsif`` at ``ctrl/dh_seq.sv`` line 358, so the run stays in CI
+   * - ``acq_pullin`` (``test-tb-pullin``)
+     - one, the 16-QAM mode bin at D = 2, so the run stays in CI
+   * - ``closed_loop@3``, ``@4``, ``closed_mirror@3``, ``@4``
      - none
-   * - ``acq_los_noise`` again
-     - the same with ``agc_step``
+   * - ``acq_pullin@2``, ``agc_step_2``, ``acq_los_noise``
      - none
 
 The moved runs:
@@ -2265,10 +2261,12 @@ The moved runs:
      - Why it is moved
    * - ``test-tb-closed-3`` to ``-8``, ``test-tb-closed-mirror-3`` to ``-8``
      - ``test-tb-closed``, ``-2``, ``test-tb-closed-mirror``, ``-2``
-     - further seeds of the same plans, not measured
+     - measured for ``-3`` and ``-4``, no point. ``-5`` to ``-8`` are
+       further seeds of the same plans, not measured.
    * - ``test-tb-pullin-2`` to ``-4``
      - ``test-tb-pullin``
-     - further seeds of the same plan, not measured
+     - measured for ``-2``, no point. ``-3`` and ``-4`` are further seeds
+       of the same plan, not measured.
    * - ``test-tb-pullin-odd-2`` to ``-4``
      - ``test-tb-pullin-odd``
      - further seeds of the same plan, not measured. They are known
@@ -2295,8 +2293,8 @@ The moved runs:
        trace run, which the coverage build and its 150,000-cycle trace run
        do in CI anyway
 
-Of the three further seeds that we measured, two added one branch each
-that depends on the data. For the runs marked "not measured" the second
+Of the eight further seeds that we measured, two added one branch each
+that depends on the data, and both stay in CI. For the runs marked "not measured" the second
 condition is therefore assumed, not shown, and one of them may add such a
 branch. ``make coverage-gain`` checks every moved run that passes. It was
 not run in full for this change, because the coverage model is slow on the long runs
