@@ -1707,7 +1707,10 @@ no lock event comes during a point, and the interval lies inside +-0.5 dB.
    * - ``test-tb-ser-release``
      - both orders
 
-Results on this build, each run once, two at a time on the shared machine:
+Results, each run once, two or three at a time on the shared machine. The
+runs were made before the ring-weighted detector was merged and repeated
+after it, and all four repeats gave the same error and symbol counts and
+lock times.
 
 .. list-table::
    :header-rows: 1
@@ -2269,9 +2272,9 @@ The moved runs:
        of the same plan, not measured.
    * - ``test-tb-pullin-odd-2`` to ``-4``
      - ``test-tb-pullin-odd``
-     - further seeds of the same plan, not measured. They are known
-       failures and leave no coverage file, and the restarts in PHASE that
-       they show come in ``test-tb-pullin-odd`` as well.
+     - further seeds of the same plan, not measured. They were known
+       failures on the measured build, and a failing run leaves no coverage
+       file.
    * - ``test-tb-agc-step-2`` to ``-4``
      - ``test-tb-agc-step``
      - measured for ``-2`` above, no point. ``-3`` and ``-4`` are further
@@ -2294,12 +2297,12 @@ The moved runs:
        do in CI anyway
 
 Of the eight further seeds that we measured, two added one branch each
-that depends on the data, and both stay in CI. For the runs marked "not measured" the second
-condition is therefore assumed, not shown, and one of them may add such a
-branch. ``make coverage-gain`` checks every moved run that passes. It was
-not run in full for this change, because the coverage model is slow on the long runs
-(a closed-loop run of 1.6 million cycles took 2 to 5 minutes in it on the
-loaded machine).
+that depends on the data, and both stay in CI. For the runs marked "not
+measured" the second condition is therefore assumed, not shown, and one of
+them may add such a branch. ``make coverage-gain`` checks every moved run
+that passes. It was not run in full for this change, because the coverage
+model is slow on the long runs (a closed-loop run of 1.6 million cycles
+took 2 to 5 minutes in it on the loaded machine).
 
 The moved runs took about 2,300 s of the roughly 5,100 s that the runs of
 ``make test`` take one at a time on a free machine (the wall times of this
