@@ -149,9 +149,10 @@ Runs
 ----
 
 Each run is a make target in ``TOP_TESTS``, on a fixed seed. Lengths are
-from the logs. Wall times are from one run alone. In CI the whole list runs
-in parallel on 8 cores beside the proofs, after the mutants and before the
-coverage runs, and the whole ``make ci`` took 24 minutes on this build.
+from the logs. Wall times are from one run alone. In CI the list runs in
+parallel on 8 cores beside the proofs, after the mutants and before the
+coverage runs, less the runs that "Runs outside CI" below moves to
+``make test-long``.
 
 .. list-table::
    :header-rows: 1
@@ -1882,13 +1883,95 @@ Not covered by these runs:
 - The measurements of the sequencer runs have run only on the channels that
   locked. The MER checks and the fallback of ``test-tb-echo`` have not run,
   because no channel of that run locked.
-- Each SER, AGC-step and echo figure comes from one run on fixed seeds.
-  The SER points pool eight channels and 250 errors, and the AGC run 32
-  steps, but no second seed was run.
+- Each AGC-step and echo figure comes from one run on fixed seeds. The
+  AGC run counts 32 steps. The SER points of ``test-tb-ser-closed-*`` pool
+  eight channels and 250 errors on one seed, and the release SER runs below
+  count 1,000 or 2,000 errors on two seeds.
 - The lock lost in the restart cycle, the sequencer's own restart and a
   restart in the equalizer's drain window are not aimed at.
 - The sequencer runs measure MER in the testbench, not through the MER
   register.
+
+Release SER runs
+----------------
+
+The requirement's SER figure is measured outside CI with more errors than
+``test-tb-ser-closed-64`` and ``-256`` count, so that the 95% interval of
+the distance from theory is narrow enough to decide the 0.5 dB limit. The
+runs repeat the closed-loop SER run (eight channels of one order at
+6.92 MBaud, half at +500 ppm and +2% carrier offset and half at -500 ppm
+and -2%, acquisition by the sequencer from reset, then the noise at +0.5,
+0 and -0.5 dB around the theoretical Es/N0 of 1e-3). Each point counts
+until the pooled errors reach 1,000 at 64-QAM or 2,000 at 256-QAM. We
+count more at 256-QAM because its distance lies nearer the limit. The
+name's seed (``ser_release_256@2``) moves every transmitter seed, so the
+data, the noise and the start phases change, and seed 1 keeps the
+transmitters of ``test-tb-ser-closed-*``.
+
+``ser_judge.py --points`` judges each seed on its own. The distance of a
+point from theory is its Es/N0 less the Es/N0 at which theory gives its
+SER, and the distance at 1e-3 is interpolated on log SER between the two
+points around it. Its interval is the range over every corner of the two
+points' Clopper-Pearson intervals at a level of 0.975 each (the square root
+of 0.95), so it holds with at least 95% confidence. The run passes when
+every point has its errors, every decision is matched to the transmitter,
+no lock event comes during a point, and the interval lies inside +-0.5 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Runs
+   * - ``test-tb-ser-release-64``
+     - Seeds 1 and 2 as two jobs (``test-tb-ser-release-64-1`` and
+       ``-64-2``), at most 80,000,000 cycles each
+   * - ``test-tb-ser-release-256``
+     - The same at 256-QAM (``-256-1`` and ``-256-2``)
+   * - ``test-tb-ser-release``
+     - both orders
+
+Results, each run once, two or three at a time on the shared machine. The
+runs were made before the ring-weighted detector was merged and repeated
+after it, and all four repeats gave the same error and symbol counts and
+lock times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 56 22
+
+   * - Order
+     - Seed
+     - Points (+0.5, 0 and -0.5 dB): errors in symbols, SER
+     - Distance at 1e-3 (95% interval)
+   * - 64-QAM
+     - 1
+     - 1,000 in 1,359,491 (7.36e-4), 1,002 in 642,983 (1.56e-3), 1,002 in
+       348,888 (2.87e-3)
+     - +0.30 dB (+0.25 to +0.35)
+   * - 64-QAM
+     - 2
+     - 1,000 in 1,352,285 (7.40e-4), 1,002 in 683,354 (1.47e-3), 1,005 in
+       337,353 (2.98e-3)
+     - +0.29 dB (+0.23 to +0.34)
+   * - 256-QAM
+     - 1
+     - 2,002 in 2,249,005 (8.90e-4), 2,000 in 1,161,985 (1.72e-3), 2,003 in
+       650,199 (3.08e-3)
+     - +0.42 dB (+0.38 to +0.45)
+   * - 256-QAM
+     - 2
+     - 2,000 in 2,394,609 (8.35e-4), 2,000 in 1,164,868 (1.72e-3), 2,003 in
+       618,481 (3.24e-3)
+     - +0.38 dB (+0.35 to +0.41)
+
+Every run passed. All eight channels of each run reached LOCK.TS without a
+restart, after 9,569 to 18,420 symbols at 64-QAM and 12,127 to 17,028
+symbols at 256-QAM. The distance of single points lies between +0.27 and
++0.31 dB at 64-QAM and between +0.33 and +0.42 dB at 256-QAM. At 256-QAM
+the two seeds differ by 0.04 dB at 1e-3, about the half-width of each
+interval. The interval covers the noise of the count only, and two seeds
+say little about how the distance varies from one acquisition to the next.
 
 Register and measurement runs
 -----------------------------
@@ -2342,6 +2425,113 @@ Limits of these runs:
 - The probe's own 128-QAM event was not seen again. Its analysis rests on
   the constant-modulus figure at the slicer and on the register's exact
   match, not on a rerun of that acquisition.
+
+Runs outside CI
+---------------
+
+``make test`` runs every unit and top-level test except those of
+``LONG_TESTS`` in the ``Makefile``, and ``make test-long`` runs those with
+the release SER runs and ``test-tb-mode-load-long``. Every run keeps its own
+target, so each figure that a moved run measures is still reached by name.
+A run may move only when both hold:
+
+- it kills no mutant. ``dv/mutants/mutants.tsv`` names the run that kills
+  each row, and none of the moved runs is named there.
+- it adds no line, branch or cover bin to the runs that CI keeps. In CI only
+  the coverage runs of ``dv/tb/cover.mk`` count, and a simulator run of
+  ``make test`` counts nothing, so we ask whether the run would add a point
+  if it were a coverage run. ``make coverage-gain`` runs the moved runs in
+  the coverage model and compares each with the merge of ``make coverage``
+  and the runs that stay in CI (``dv/scripts/coverage_gain.py``).
+
+CI keeps the mutant killers, the simulator twins of the coverage runs, the
+first seed of every scenario, and every run that was seen to add a point.
+
+We measured the gain of single runs on the build before the ring-weighted
+detector. The base is the merge of the twelve top-level coverage runs and of
+the measured runs that stay in CI (``closed_mirror``, ``closed_loop@2``,
+``closed_mirror@2``, ``agc_step`` and ``acq_pullin``), each of those
+measured against the base without it. The unit benches are left out, so
+the base is a subset of CI's and a point that it misses may still be hit
+in CI. The base hits 2,210 of the 2,401 points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Points that the base misses
+   * - ``closed_loop@2`` (``test-tb-closed-2``)
+     - one, the ``elsif`` at ``interp/dh_interp.sv`` line 185, so the run
+       stays in CI
+   * - ``closed_mirror@2`` (``test-tb-closed-mirror-2``)
+     - one, the carrier cause of a TRACK restart request at
+       ``ctrl/dh_seq.sv`` line 436, so the run stays in CI
+   * - ``agc_step`` (``test-tb-agc-step``)
+     - three, the 16- and 256-QAM decision-feedback mode bins at D = 1 and
+       the ``elsif`` at ``ctrl/dh_seq.sv`` line 358, so the run stays in CI
+   * - ``acq_pullin`` (``test-tb-pullin``)
+     - one, the 16-QAM mode bin at D = 2, so the run stays in CI
+   * - ``closed_loop@3``, ``@4``, ``closed_mirror@3``, ``@4``
+     - none
+   * - ``acq_pullin@2``, ``agc_step_2``, ``acq_los_noise``
+     - none
+
+The moved runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Moved run
+     - Kept in CI
+     - Why it is moved
+   * - ``test-tb-closed-3`` to ``-8``, ``test-tb-closed-mirror-3`` to ``-8``
+     - ``test-tb-closed``, ``-2``, ``test-tb-closed-mirror``, ``-2``
+     - measured for ``-3`` and ``-4``, no point. ``-5`` to ``-8`` are
+       further seeds of the same plans, not measured.
+   * - ``test-tb-pullin-2`` to ``-4``
+     - ``test-tb-pullin``
+     - measured for ``-2``, no point. ``-3`` and ``-4`` are further seeds
+       of the same plan, not measured.
+   * - ``test-tb-pullin-odd-2`` to ``-4``
+     - ``test-tb-pullin-odd``
+     - further seeds of the same plan, not measured. They were known
+       failures on the measured build, and a failing run leaves no coverage
+       file.
+   * - ``test-tb-agc-step-2`` to ``-4``
+     - ``test-tb-agc-step``
+     - measured for ``-2`` above, no point. ``-3`` and ``-4`` are further
+       transmitter seeds of the same plan, not measured.
+   * - ``test-tb-probe-mer-odd-2``, ``test-tb-probe-dip-2``
+     - ``test-tb-probe-mer-odd``, ``test-tb-probe-dip``
+     - further seeds of the same plans, not measured
+   * - ``test-tb-ser-edge-64``, ``-256``
+     - ``test-tb-ser-closed-64``, ``-256``
+     - not measured. The channelizer's slot filter, the neighbours and the
+       full-band noise are in the model, and 64- and 256-QAM at D = 2 are
+       hit by the coverage runs.
+   * - ``test-tb-los-noise``
+     - ``test-tb-los``
+     - measured above, no point
+   * - ``test-tb-verilator``
+     - ``make coverage``
+     - builds the testbench in Verilator and runs 20,000 cycles of the
+       trace run, which the coverage build and its 150,000-cycle trace run
+       do in CI anyway
+
+Of the eight further seeds that we measured, two added one branch each
+that depends on the data, and both stay in CI. For the runs marked "not
+measured" the second condition is therefore assumed, not shown, and one of
+them may add such a branch. ``make coverage-gain`` checks every moved run
+that passes. It was not run in full for this change, because the coverage
+model is slow on the long runs (a closed-loop run of 1.6 million cycles
+took 2 to 5 minutes in it on the loaded machine).
+
+The moved runs took about 2,300 s of the roughly 5,100 s that the runs of
+``make test`` take one at a time on a free machine (the wall times of this
+plan), so the test step of CI carries a little over half its former load.
+A whole ``.ci/run`` was not run for this change.
 
 Coverage
 --------
