@@ -1666,6 +1666,119 @@ Not covered by these runs:
 - The sequencer runs measure MER in the testbench, not through the MER
   register.
 
+Level steps at the cross orders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs (``dv/tb/dh_tb_sw_step.c``) take the judgement of
+``test-tb-agc-step`` to 32- and 128-QAM. Every channel is left to the
+sequencer at +1,000 ppm and 2% carrier offset. A channel that holds
+LOCK.TS after a quiet stretch steps by 20 dB and back, 12,000 of its own
+symbols apart, four times at 6.92 MBaud and twice at 1.74 MBaud. After each
+step STATUS must show no lock event (a lock fall, AUTO_RESTART, LOS or
+DEINT_LOST), LOCK.TS must hold and at most 4 packets may be uncorrectable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Channels
+   * - ``test-tb-agc-step-odd``
+     - 0 to 3 at 6.92 MBaud: 32-QAM linear and decision feedback, 128-QAM
+       linear and decision feedback. 4 and 5 at 1.74 MBaud (D = 2): 32- and
+       128-QAM, one linear and one decision feedback. 6 takes one step
+       while it is still in constant modulus (the first poll in FREQ after
+       3,000 symbols, or in PHASE, with LOCK.EQ_DD clear) and must then
+       reach LOCK.TS within 60,000 symbols with no lock fall and no
+       restart. 7 gets a live write of AGC.SETPOINT 1.5 dB below or above
+       the built-in value once it holds LOCK.TS, judged as a step, and its
+       AGC trace ends there because the model takes a setpoint only at an
+       epoch.
+   * - ``-odd-2`` to ``-odd-4``
+     - The same on other transmitter seeds (3800 + 50 k). The order of
+       channels 6 and 7, the mode of channels 4 to 7, the sign of the
+       setpoint write and the direction of every first step change from run
+       to run. In ``-odd-3`` and ``-odd-4`` the 32-QAM channels carry a
+       fixed noise floor, 22 dB Es/N0 at -32 dBFS and 42 dB at -12 dBFS.
+       These three run outside CI.
+   * - ``test-tb-agc-double``
+     - 16-QAM on channels 0 to 3 and 32-QAM on 4 to 7 at 6.92 MBaud from
+       -12 dBFS, linear and decision feedback mixed. Every channel steps
+       20 dB down, and 20 dB down again 2, 6, 9 or 12 ms later, to
+       -52 dBFS. From the first step to 12,000 symbols after the second
+       the step rules above apply to each step.
+
+On 32-QAM a slicer input in a missing corner (both axes beyond four
+levels) is decided with one axis at 3, which the equalizer's amplitude
+restore reads as an inner level. The runs count such inputs among the held
+decisions, among the last 24 held decisions of each hold (where the
+restore steps) and in the 1,000 decisions after the hold, and print the
+MER and symbol errors of those 1,000 decisions.
+
+The double step is aimed at the loss-of-signal margin. The held gain follows
+the posted gain by 0.094 dB every 64 frames (1.47 dB per ms) while LOCK.TS
+is set, so a second step down t ms after the first leaves the gain about
+40 - 1.47 t dB above the held gain, more than the 26 dB of LOS_MARGIN at
+reset for t below about 9.5 ms.
+
+Results on the build before the ring-weighted detector (main 93272e3),
+simulator seeds 141 to 144 and 151:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-agc-step-odd``
+     - fails
+     - 24 step windows and the setpoint write (-1.5 dB, 32-QAM) passed
+       with no uncorrectable packet. Channel 6 (128-QAM, linear, step down
+       at 3,080 symbols in FREQ) was restarted twice at the PHASE limit
+       without EQ_DD and reached no LOCK.TS within 60,000 symbols. Channel
+       2, the same order and mode without a step, was restarted once too
+       and locked after 45,561 symbols.
+   * - ``-odd-2``
+     - fails
+     - The setpoint write of +1.5 dB on channel 7 (128-QAM, decision
+       feedback) cost 19 uncorrectable packets and a fall of EQ_DD, with
+       526 symbol errors from decision 70 to 3,705 after the write. The
+       32-QAM step in constant modulus (up, 3,080 symbols) locked after
+       11,579 symbols without a lock event. Channels 3 and 5 (128-QAM) were
+       restarted at the PHASE limit and reached no LOCK.TS. 22 step windows
+       passed with no uncorrectable packet.
+   * - ``-odd-3``
+     - pass
+     - 28 step windows and the setpoint write (-1.5 dB, 32-QAM) with no
+       uncorrectable packet and no lock event. The 128-QAM step in constant
+       modulus (down, 3,080 symbols) locked after 21,337 symbols.
+   * - ``-odd-4``
+     - fails
+     - Channels 2 and 3 (128-QAM at 6.92 MBaud) reached no LOCK.TS
+       within 60,000 symbols. The setpoint write of +1.5 dB on channel 7
+       (128-QAM, linear) cost 11 symbol errors and no packet. The 32-QAM
+       step in constant modulus (up, 3,080 symbols) locked after 16,821
+       symbols without a lock event. 20 step windows passed.
+   * - ``test-tb-agc-double``
+     - fails
+     - At 2, 6 and 9 ms, on 16- and 32-QAM alike, the second step raised
+       LOS and an automatic restart, every lock bit fell, and the channel
+       still waited in AGC with LOCK.LOS 12,000 symbols later. At 12 ms
+       both channels kept every lock with no uncorrectable packet, at
+       25.3 dB MER at -52 dBFS. The AGC trace was exact on every channel.
+
+Over the four seeds 94 step windows (56 at 32-QAM, 38 at 128-QAM, 14 of
+them at 1.74 MBaud) cost no uncorrectable packet and raised no lock event,
+with at most 34 symbol errors in a step. The restore window met a corner
+input once, on a noisy 32-QAM step down in ``-odd-4``, whose next 1,000
+decisions had no symbol error and 21.9 dB MER, the channel's MER at that
+level. Every other corner input (225 at 32-QAM) fell in the held decisions
+before the restore starts. So the runs show the misread as rare and, in the one case
+met, without effect, but they do not load it enough to show it harmless in
+general. Wall times were 9 to 16 minutes a run, two at a time on a machine
+at a load average of about 25.
+
 Register and measurement runs
 -----------------------------
 
