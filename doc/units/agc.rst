@@ -30,7 +30,9 @@ The loop has three gears, chosen from the size of the error:
   until the share reaches 2^-``agc_shift``.
 - Track. From then on every 4,096-sample window moves the gain by
   2^-``agc_shift`` of its error. A window whose error is 1.13 dB or more
-  takes its whole error and starts the ramp again.
+  takes its whole error and starts the ramp again. This reacquire jump
+  sets the hold flag as a step jump does, because the stages behind the
+  AGC see it as a level step of the same size.
 
 A level step that reaches an out-of-window sample or a run of 16 low
 samples bypasses the gears. Its jump starts the ramp (see Level steps).
@@ -114,7 +116,8 @@ The first of these rules that holds is applied:
 1. Jump, if es >= 2,048 or es <= -2,048: G = G + es x 2^9, u = 0,
    Pl = 0, Cl = 0.
 2. Reacquire, if Cl' >= W, u >= 6 and (el >= 384 or el <= -384):
-   G = G + el x 2^9, u = 0, Pl = 0, Cl = 0.
+   G = G + el x 2^9, u = 0, Pl = 0, Cl = 0, Pf = 0, Cf = 0 and the state
+   becomes SETTLE.
 3. Track, if Cl' >= W: G = G + floor(el x 2^9 / 2^k), u = min(u + 1,
    65,535), Pl = 0, Cl = 0.
 4. Otherwise Pl = Pl', Cl = Cl' and G is unchanged.
@@ -202,7 +205,8 @@ the state to SETTLE. If no step rule applies:
 - In DETECT nothing changes, and the gear rules wait too.
 - Otherwise the gear rules run as above when Cs >= 64. If the state is
   SETTLE and the gear rule taken is not a jump (rule 1), the state becomes
-  IDLE.
+  IDLE. A reacquire (gear rule 2) sets the state to SETTLE. It can only be
+  taken in IDLE, since u is zero throughout SETTLE.
 - Then, if the state was SETTLE at this slot end and Cf >= 16 or the state
   is now IDLE, Pf = 0 and Cf = 0. In IDLE the slot end leaves Pf and Cf as
   they are.
@@ -244,6 +248,18 @@ sample of the new level as 1, with the decimator delivering its regular
   with an irregular cadence), provided that update is not a gear jump. The
   first token of the channel's next slot leaves without the flag. A further
   jump (rule 2, or gear rule 1) starts those 64 samples again.
+- A reacquire jump (gear rule 2) is taken at a slot end like a step jump.
+  The flag is set from the first token of the channel's next slot, the
+  first to carry the new gain, and falls as after a step jump. No token
+  before the jump is flagged.
+
+In SETTLE after a reacquire the step window is checked against the 6 dB
+threshold of step rule 2 every 16 samples, as after a step jump. The
+reacquire's own error is normally below 6 dB, since gear rule 1 takes a
+larger one, so a further jump there is taken on a level step that arrives within the
+span (which detection, disarmed until the next tracking update, would
+otherwise miss) or on a 16-sample window of a steady signal that lies 6 dB
+off its mean. The rate of the latter has not been measured.
 
 The samples of a step down before its 16th are not flagged, since the run
 that finds the step is known only at its end. They are at most 15, and the
@@ -549,6 +565,20 @@ Changes for the low run
   level step gives the same output as before, unless a run of 16 low
   samples occurs (see Limitations).
 
+Changes for the reacquire hold
+------------------------------
+
+- A reacquire (gear rule 2) now sets the state to SETTLE and clears the
+  step window, so the channel's tokens carry the hold flag until the next
+  gear update and the consumers hold and restore their amplitude as after a
+  level step. Before, the jump reached the slicer unflagged,
+  and a live setpoint write of +1.5 dB on a locked 128-QAM channel cost an
+  EQ_DD fall and 19 uncorrectable packets (``test-tb-agc-step-odd-2``).
+- The lock post of the gear update after a reacquire carries neither
+  verdict, as it is made in SETTLE.
+- The context, the pipeline and the other rules are unchanged. A run in
+  which no reacquire is taken gives the same output as before.
+
 Limitations
 -----------
 
@@ -596,6 +626,8 @@ Limitations
 - After the flag falls the gain is within 1 dB of its final value at
   6.92 MBaud, but at 1.74 MBaud (D = 2, 4.6 samples per symbol) the ramp's
   64-sample windows leave up to 471 samples before it stays within 1 dB.
+- A live setpoint write of 1.13 dB or more is taken whole and held, as
+  above, but one below 1.13 dB is followed unflagged at the tracking rate.
 - A level change of less than 1.13 dB in tracking is followed only at the
   tracking rate, with a time constant of 2^``agc_shift`` windows of 4,096
   samples (262,144 samples at ``agc_shift`` = 6).
