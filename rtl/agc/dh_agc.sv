@@ -532,6 +532,8 @@ module dh_agc
   end
 
   // Stage 6: gain step and the next gear
+  // A reacquire is held like a step jump, since the slicer sees it as a
+  // level step. It is taken only in IDLE, as u stays zero through SETTLE.
   logic signed [   STEP_W-1:0] step_r;
   logic        [UPDATES_W-1:0] updates_r;
   logic                        restart_window_r;
@@ -569,8 +571,10 @@ module dh_agc
           step_r    <= STEP_W'(short_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
           updates_r <= '0;
         end else if (reacquire_r) begin
-          step_r    <= STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
-          updates_r <= '0;
+          step_r         <= STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+          updates_r      <= '0;
+          restart_fast_r <= 1'b1;
+          step_next_r    <= STEP_SETTLE;
         end else if (window_full_r) begin
           step_r <= (STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1)) >>> track_shift_r;
           if (retired.updates != '1) updates_r <= retired.updates + UPDATES_W'(1);
@@ -689,6 +693,11 @@ module dh_agc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       update_stage_r[5] && short_full_r && held |=> !o_lock.good && !o_lock.bad)
   else $error("dh_agc: lock verdict posted while held");
+
+  a_reacquire_from_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_stage_r[6] && slow_update && !jump_held_r && reacquire_r |-> retired.step == STEP_IDLE)
+  else $error("dh_agc: reacquire taken in step state %0d", retired.step);
 
   a_long_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
