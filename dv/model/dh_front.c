@@ -357,7 +357,7 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     long long_error = target - (agc_log(long_power) - agc_log((unsigned long long)long_count));
     int window = 64 << (s->updates < 6 ? s->updates : 6);
     long long g = s->gain;
-    int jump = 0, written = 1;
+    int jump = 0, reacquire = 0, written = 1;
 
     if (labs(short_error) >= 2048) {
       g += (long long)short_error * 512;
@@ -370,6 +370,7 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
       s->updates = 0;
       long_power = 0;
       long_count = 0;
+      reacquire = 1;
     } else if (long_count >= window) {
       g += floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
       if (s->updates < 65535) s->updates++;
@@ -379,6 +380,11 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
       written = 0;
     }
     if (s->step_state == AGC_SETTLE && !jump) s->step_state = AGC_IDLE;
+    if (reacquire) {
+      s->step_state = AGC_SETTLE;
+      s->step_power = 0;
+      s->step_count = 0;
+    }
     s->gain = (long)(written ? agc_clamp(s, g) : g);
     s->long_power = long_power;
     s->long_count = long_count;
