@@ -571,13 +571,20 @@ Changes for the reacquire hold
 - A reacquire (gear rule 2) now sets the state to SETTLE and clears the
   step window, so the channel's tokens carry the hold flag until the next
   gear update and the consumers hold and restore their amplitude as after a
-  level step. Before, the jump reached the slicer unflagged,
-  and a live setpoint write of +1.5 dB on a locked 128-QAM channel cost an
-  EQ_DD fall and 19 uncorrectable packets (``test-tb-agc-step-odd-2``).
+  level step. Before, the jump reached the slicer unflagged.
+- At the live setpoint write of +1.5 dB on 128-QAM channel 7,
+  ``test-tb-agc-step-odd-2`` (decision feedback) and ``-odd-4`` (linear)
+  lost 6 and 14 uncorrectable packets and EQ_DD fell on the build before
+  this change. With the hold they lost no packet and raised no lock event,
+  with 34 and 28 symbol errors, all among the 95 held decisions. These are
+  two writes, one on each transmitter seed. The other seven channels of
+  both runs reported the same figures as before the change.
 - The lock post of the gear update after a reacquire carries neither
   verdict, as it is made in SETTLE.
 - The context, the pipeline and the other rules are unchanged. A run in
   which no reacquire is taken gives the same output as before.
+- The AGC trace of the written channel ends at the write, so no run
+  compares a reacquire and the SETTLE span after it with the model.
 
 Limitations
 -----------
