@@ -367,3 +367,8 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - low
      - None in the equalizer. The band-edge residual check restarts a channel past its limit.
      - None.
+   * - F10
+     - A live setpoint write of +1.5 dB on a locked 128-QAM channel in decision feedback dropped EQ_DD and cost uncorrectable packets. The AGC took it whole at a 4,096-sample window by its reacquire rule without the hold flag, so no consumer held and the equalizer's slicer amplitude restore never ran, while the tap update alone followed the 1.5 dB scale step too slowly for 128-QAM's outer level.
+     - high
+     - A reacquire jump puts the AGC in SETTLE and clears its step window, so the channel's tokens carry the hold flag until the next gear update, as after a step jump, and the equalizer holds and restores its slicer amplitude. A run without a reacquire is unchanged.
+     - ``test-tb-agc-step-odd-2`` (channel 7: 34 symbol errors, all among the 95 held decisions, no uncorrectable packet and no lock event, against 496 symbol errors, 6 uncorrectable packets and falls of LOCK.CARRIER, EQ_DD, frame and transport-stream lock on the build without the hold) and ``test-tb-agc-step-odd-4`` (channel 7, 128-QAM linear: 28 symbol errors, all among the 95 held decisions, and no packet, against 225 symbol errors, 14 uncorrectable packets and an EQ_DD fall without the hold). The AGC trace of the written channel ends at the write, so no run compares the reacquire's hold with the model.
