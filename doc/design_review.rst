@@ -346,7 +346,7 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
 Cross-order carrier revision
 ----------------------------
 
-The second revision left 32- and 128-QAM without blind acquisition under echoes and missed the 128-QAM pull-in target. The plan was revised to give the cross orders a ring-weighted fourth power before LMS, and one reviewer read the revision (F1 to F5). The model study before the build brought F6, and reasoning F7 to F10.
+The second revision left 32- and 128-QAM without blind acquisition under echoes and missed the 128-QAM pull-in target. The plan was revised to give the cross orders a ring-weighted fourth power before LMS, and one reviewer read the revision (F1 to F5). The model study before the build brought F6, and reasoning F7 to F10. F11 came from a level-step run.
 
 .. list-table::
    :header-rows: 1
