@@ -341,7 +341,11 @@ reads and updates M_(n mod 2)), each a leaky sum
 
     M_i = M_i - floor(M_i / 2^10) + |q|^2
 
-over the symbols that are not held, read as floor(M_i / 2^10). Keeping two
+over the symbols that are not held, in every mode and also when the
+modulus test drops the symbol, read as floor(M_i / 2^10). The means, the
+check's fields and the two bits of the fallback hold below belong to the
+phase loop state, so a restart's cut treats them as it treats Theta and f.
+Keeping two
 sums lets symbol n read the value that symbol n - 2 wrote, whatever the
 spacing of the symbols. Every 1,024 symbols that are not held the mean just
 written is compared with the one stored at the check before, R:
@@ -508,7 +512,7 @@ a leaky average with a time constant of 1,024 symbols, kept as a signed
 A >= 655,360 (640 x 2^10), wide if A < 327,680 (320 x 2^10), and stays
 otherwise. A locked constellation gives a mean K of about 1,100 at every
 order (at 32- and 128-QAM with the ring on, at -20 dB of interference,
-rising to 1,480 and 2,140 on clean rings) and a turning one about zero, so
+rising to 1,450 and 2,180 on clean rings) and a turning one about zero, so
 the narrow gear starts about 900 symbols after the loop locks. The figure
 is signed: a loop resting at the inverted 45-degree point has a mean K of
 minus that value, so its figure is negative and reads bad. The thresholds
@@ -624,19 +628,19 @@ weighted fourth power), interference in dB to the constellation:
 Detector                            clean -35   -30   -25   -20   -15
 =================================== ===== ===== ===== ===== ===== =====
 32-QAM, plain on (+-3, +-3) before  0.535 0.533 0.529 0.493 0.295 0.068
-32-QAM, ring, table at -20 dB       1.22  1.20  1.19  1.07  0.627 0.205
-32-QAM, ring, table made clean      1.33  1.27  1.22  1.05  0.529 0.143
+32-QAM, ring, table at -20 dB       1.19  1.17  1.15  1.05  0.625 0.206
+32-QAM, ring, table made clean      1.33  1.16  1.13  0.986 0.515 0.143
 128-QAM, plain before               0.146 0.145 0.144 0.143 0.138 0.125
-128-QAM, ring, table at -20 dB      0.456 0.446 0.408 0.318 0.212 0.171
-128-QAM, ring, table made clean     1.03  0.827 0.631 0.334 0.103 0.053
+128-QAM, ring, table at -20 dB      0.464 0.449 0.410 0.321 0.210 0.142
+128-QAM, ring, table made clean     0.985 0.861 0.649 0.359 0.124 0.065
 =================================== ===== ===== ===== ===== ===== =====
 
 A table made for clean rings falls below the plain fourth power at -15 dB
 at 128-QAM, and the table made at -20 dB stays above it from clean to
 -15 dB at both cross orders. With the mean read from the symbols the ratio
-at -20 dB stays between 0.52 and 0.73 at 32-QAM and between 0.19 and 0.25
+at -20 dB stays between 0.52 and 0.72 at 32-QAM and between 0.19 and 0.23
 at 128-QAM for scale errors of -1 to +1 dB. With bins on a fixed nominal
-scale instead it falls to -0.14 (32-QAM) and 0.05 (128-QAM) at -1 dB.
+scale instead it falls to -0.15 (32-QAM) and 0.06 (128-QAM) at -1 dB.
 
 The square orders keep the plain fourth power. At -15 dB a table made for
 them reached 0.573 against 0.496 at 16-QAM, 0.392 against 0.399 at 64-QAM
