@@ -1779,6 +1779,67 @@ met, without effect, but they do not load it enough to show it harmless in
 general. Wall times were 9 to 16 minutes a run, two at a time on a machine
 at a load average of about 25.
 
+Results with the ring-weighted detector (cc89556 and its note, merged onto
+the build above), the same seeds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-agc-step-odd``
+     - pass
+     - Every channel reached LOCK.TS, after 13,930 to 23,161 symbols. 28
+       step windows and the setpoint write (-1.5 dB, 32-QAM) with no
+       uncorrectable packet and no lock event, at most 31 symbol errors in
+       a step. The 128-QAM step in constant modulus (down, 3,080 symbols)
+       locked after 13,930 symbols without a lock fall.
+   * - ``-odd-2``
+     - fails
+     - Every channel reached LOCK.TS. The setpoint write of +1.5 dB on
+       channel 7 (128-QAM, decision feedback) cost 6 uncorrectable packets,
+       496 symbol errors from decision 1,422 to 6,407, and falls of EQ_DD,
+       LOCK.CARRIER, frame lock and LOCK.TS, which had not returned 12,000
+       symbols later. After the 32-QAM step in constant modulus LOCK.CARRIER
+       fell once in PHASE (8,867 symbols) before LOCK.TS at 19,352. 28 step
+       windows passed.
+   * - ``-odd-3``
+     - fails
+     - Every channel reached LOCK.TS. After the 128-QAM step in constant
+       modulus LOCK.CARRIER fell once in PHASE (9,590 symbols) and rose
+       again, LOCK.TS at 17,545. 28 step windows and the setpoint write
+       (-1.5 dB, 32-QAM) passed.
+   * - ``-odd-4``
+     - fails
+     - Every channel reached LOCK.TS. The setpoint write of +1.5 dB on
+       channel 7 (128-QAM, linear) cost 14 uncorrectable packets, 225 symbol
+       errors from decision 1,124 to 2,395, and a fall of EQ_DD (11 symbol
+       errors and no packet before). After the 32-QAM step in constant
+       modulus LOCK.EQ_DD rose at 8,505 symbols, fell at 9,047 and rose
+       again at 10,313, LOCK.TS at 19,352. 28 step windows passed.
+   * - ``test-tb-agc-double``
+     - fails
+     - As before. At 2, 6 and 9 ms both orders raised LOS and a restart,
+       every lock fell, and the channel still waited with LOCK.LOS 12,000
+       symbols later. At 12 ms there was no lock event and no uncorrectable
+       packet.
+
+On this build every channel of the four seeds reaches LOCK.TS, and no step
+window costs an uncorrectable packet. The lock falls after the steps in
+constant modulus may not be the steps' own. In ``test-tb-agc-step-odd`` the
+two 128-QAM channels without such a step let LOCK.CARRIER fall and rise 4
+and 8 times in PHASE, which is the lock detector's false carrier verdict at
+the cross orders, and the pull-in runs show EQ_DD rises that fall again
+before LOCK.TS without any step. No channel of the same order and mode
+without a step runs beside the stepped one, so the cause is not settled.
+The restore window met no 32-QAM corner input on this build, where the
+restore skips an axis that the corner clamp moved (it met two 128-QAM
+corner inputs, whose clamped level 7 the restore never reads). The live
+setpoint write of +1.5 dB on 128-QAM fails in both modes. Wall times were 6
+to 9 minutes a run.
+
 Register and measurement runs
 -----------------------------
 
