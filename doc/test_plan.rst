@@ -1826,8 +1826,10 @@ the build above), the same seeds:
        symbols later. At 12 ms there was no lock event and no uncorrectable
        packet.
 
-On this build every channel of the four seeds reaches LOCK.TS, and no step
-window costs an uncorrectable packet. The lock falls after the steps in
+On this build every channel of the four seeds reaches LOCK.TS, and none of
+the 112 step windows (56 at each order, 16 at 1.74 MBaud) costs an
+uncorrectable packet or raises a lock event, with at most 32 symbol errors
+in a step. The lock falls after the steps in
 constant modulus may not be the steps' own. In ``test-tb-agc-step-odd`` the
 two 128-QAM channels without such a step let LOCK.CARRIER fall and rise 4
 and 8 times in PHASE, which is the lock detector's false carrier verdict at
