@@ -311,7 +311,7 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
 Cross-order carrier revision
 ----------------------------
 
-The second revision left 32- and 128-QAM without blind acquisition under echoes and missed the 128-QAM pull-in target. The plan was revised to give the cross orders a ring-weighted fourth power before LMS, and one reviewer read the revision (F1 to F5). The model study before the build brought F6, and reasoning F7 to F9.
+The second revision left 32- and 128-QAM without blind acquisition under echoes and missed the 128-QAM pull-in target. The plan was revised to give the cross orders a ring-weighted fourth power before LMS, and one reviewer read the revision (F1 to F5). The model study before the build brought F6, and reasoning F7 to F10.
 
 .. list-table::
    :header-rows: 1
@@ -346,7 +346,7 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - A fallback in decision-feedback mode at 128-QAM with a -15 dB post-echo stops the feedback at once, the ring figure drops, the loop is open in effect, and the frame-loss timer restarts the channel before constant modulus re-converges.
      - medium
      - After a fallback the phase loop's f holds while the gear is wide, until the gear turns narrow again, at every order.
-     - ``test-eq`` setting 8 (forced fallback with a frequency step, 1,409 updates with f held). The forced fallback of ``test-tb-echo-128``.
+     - ``test-eq`` setting 8 (forced fallback with a frequency step, 809 updates with f held). The forced fallback of ``test-tb-echo-128``.
    * - F6
      - With the square orders' product shift the cross orders' u and v clipped for rotated outer points, which bent the frequency term's S-curve.
      - medium
@@ -367,3 +367,8 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - low
      - None in the equalizer. The band-edge residual check restarts a channel past its limit.
      - None.
+   * - F10
+     - While the ring was off, the plain fourth power at 32-QAM had a mean lock input of about 2,500 against the 1,100 that the gear thresholds assume (spread about 13,000 per symbol), so a turning loop's figure reached the narrow threshold at about 2.2 standard deviations. The 32-QAM burst channel of ``test-tb-echo-orders`` missed LOCK.TS within 12,000 symbols of its burst.
+     - medium
+     - The plain order scaling at 32-QAM is a = 2 (mean about 1,250).
+     - ``test-tb-echo-orders`` (the burst channel back in 722 symbols).

@@ -275,7 +275,7 @@ Order  16   32   64   128  256
 ====== ==== ==== ==== ==== ====
 q      5    5    6    6    7
 p      6    7    6    7    6
-a      0    3    0    2    0
+a      0    2    0    2    0
 r      4    3    2    1    0
 j_w    0    1    0    1    0
 j_n    0    2    0    2    0
@@ -284,6 +284,15 @@ j_n    0    2    0    2    0
 At the cross orders p = 7 keeps u and v of the outermost ring inside 8 bits
 at every rotation. With p = 6 they clipped for rotated outer points, which
 bent the frequency term's S-curve.
+
+Plain scale at 32-QAM. While the ring is off, the plain fourth power's
+mean lock input is about 1,250 at 32-QAM and 1,260 at 128-QAM (model of the
+formulas, clean to -15 dB), near the 1,100 that the gear thresholds
+assume. A first build with a = 3 at 32-QAM doubled it, which put the narrow
+gear's threshold at about 2.2 standard deviations of a turning loop's
+figure; with it the decision-feedback 32-QAM channel on the far profile of
+``make test-tb-echo-orders`` did not reach LOCK.TS within 12,000 symbols of
+its noise burst, and with a = 2 it did so in 722 symbols.
 
 With the slicer input on its nominal scale the slopes of E are (model of
 the formulas above, ``make eq-ring``, ``/ rad``; the cross orders with the
@@ -472,8 +481,17 @@ symbol
 
 Theta keeps turning at the held f and by dP. A fallback in the narrow gear
 holds nothing until the figure falls to the wide gear. The re-entry time is
-that of the narrow gear's entry (about 900 symbols after the loop locks
-again, Lock figure and gears). If the carrier frequency itself moved during
+that of the narrow gear's entry, about 900 symbols once the phase is back
+within the detector's range (Lock figure and gears). In the forced
+fallbacks of ``make eq-ring-echo`` (3,000 symbols of constant modulus 5,000
+symbols into LMS, 16 seeds a case) the gear never left narrow, so this time
+is not measured there.
+
+Holding f through the whole fallback, in the narrow gear too, was tried.
+On the model six 32-QAM cases of ``make eq-ring-echo`` then ended one
+acquisition of 16 outside LMS, and in one run of ``make
+test-tb-echo-orders`` the linear 32-QAM channel on the in-span profile took
+45,500 symbols to transport-stream lock against 22,054, so it was not kept. If the carrier frequency itself moved during
 the fallback, the held f cannot follow it and the channel stays in the
 wide gear until the sequencer restarts it; the band-edge residual check
 bounds that case.
@@ -1450,7 +1468,7 @@ by 90, 180 and 270 degrees with carrier offsets and steps, the level-step
 hold with the amplitude restore (setting 7 must see restore symbols and a
 gain other than one: 120 and 8,836 symbols in its run), the ring-weighted
 detector at 32- and 128-QAM with a forced fallback (setting 8 must see
-ring updates and updates with f held: 18,160 and 1,409 in its run), and
+ring updates and updates with f held: 18,160 and 809 in its run), and
 restarts one and two cycles after an on-time token. ``make
 test-eq-restart`` moves the restarts to 3 to 9 cycles after the token.
 ``make test-eq-thresh`` programs ``eq_enter`` above ``eq_exit`` on one
@@ -1612,7 +1630,27 @@ Known limitations
   and 32- and 128-QAM level steps were not run by the designer on this build.
 - 128-QAM does not acquire on the long echo profile in the model (0 of 16
   with either detector), and in the loop alone it does not lock at -20 dB of
-  residual interference (Model decision).
+  residual interference (Model decision). At the top level the three
+  long-profile channels of ``make test-tb-echo-128`` stay in PHASE at about
+  20 dB.
+- At the 128-QAM pull-in corner (1.74 MBaud, -4,000 ppm, +12%) one channel
+  in each of ``make test-tb-pullin-odd-3`` and ``-odd-4`` enters and leaves
+  the narrow gear many times without EQ_DD and locks only after a restart
+  (first packet at 41,995 and 43,859 symbols). The other 30 cross-order
+  acquisitions of the four pull-in runs lock without a restart. Widening
+  the 128-QAM narrow gear (j_n = 1) made the loop alone worse (1 to 4 of 16
+  at -30 dB against 13 to 15), and raising the cross orders' gear
+  thresholds to 800 and 400 or 960 and 480 (x 2^10) did not improve it
+  (``make eq-ring`` with the changed constants), so neither was built.
+  Cause not traced.
+- The 128-QAM decision-feedback channel on the far profile with a noise
+  burst (``make test-tb-echo-128``) is back in EQ_DD and frame lock but not
+  in LOCK.TS at the 12,000 symbols that the run allows (LOCK 0x51f), without
+  a restart or a carrier lock event. The run does not show when EQ_DD
+  returned, so a late return and the deinterleaver's priming cannot be told
+  apart. Cause not traced. The 32-QAM channel of the same case in ``make
+  test-tb-echo-orders`` missed the same way while its plain fourth power
+  was scaled by a = 3 (Plain scale at 32-QAM, below).
 - The ring's settled check bounds the rate of change of the mean, not its
   error: after a 1 dB step the flag returns with the mean about 0.25 dB off.
 - After a fallback f holds in the wide gear. If the carrier moved during the
