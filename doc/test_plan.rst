@@ -1842,6 +1842,18 @@ corner inputs, whose clamped level 7 the restore never reads). The live
 setpoint write of +1.5 dB on 128-QAM fails in both modes. Wall times were 6
 to 9 minutes a run.
 
+With the revised detector (11e5b73, which scales the plain fourth power
+at 32-QAM by 2^2 while the ring is off) the four level-step runs were run
+once more. ``test-tb-agc-step-odd`` passes, and every channel of the four
+seeds reaches LOCK.TS, with 112 step windows again free of uncorrectable
+packets and lock events. ``-odd-2`` and ``-odd-4`` fail on the setpoint
+write exactly as above. After the 32-QAM step in constant modulus of
+``-odd-2`` LOCK.CARRIER fell at 8,686 symbols and EQ_DD rose, fell at
+9,409 and rose again at 10,675, with LOCK.TS at 24,589. The one of
+``-odd-4`` now raises no lock fall. ``-odd-3`` fails as above on the
+128-QAM step in constant modulus. ``test-tb-agc-double`` was not run on
+this revision. The runs took 2.5 to 3 minutes each.
+
 Register and measurement runs
 -----------------------------
 
