@@ -1851,8 +1851,9 @@ write exactly as above. After the 32-QAM step in constant modulus of
 ``-odd-2`` LOCK.CARRIER fell at 8,686 symbols and EQ_DD rose, fell at
 9,409 and rose again at 10,675, with LOCK.TS at 24,589. The one of
 ``-odd-4`` now raises no lock fall. ``-odd-3`` fails as above on the
-128-QAM step in constant modulus. ``test-tb-agc-double`` was not run on
-this revision. The runs took 2.5 to 3 minutes each.
+128-QAM step in constant modulus. ``test-tb-agc-double`` fails as before
+at 2, 6 and 9 ms and passes at 12 ms. The runs took 2 to 3 minutes each
+on a lightly loaded machine.
 
 Register and measurement runs
 -----------------------------
