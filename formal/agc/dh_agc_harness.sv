@@ -28,37 +28,53 @@ module dh_agc_harness
     input cplx_t b_data
 );
 
-  // TOKEN TIMING
+  // SHARED INPUTS
+  localparam int SET_W = 1 + $bits(live_t) + $bits(mode_t) + $bits(tune_t);
+
   logic tok_valid;
-  beat_hdr_t hdr;
   logic [CH_W-1:0] slot_chan;
   tok_t a_tok;
   tok_t b_tok;
-
-  dh_slot_tokens #(
-      .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_tokens (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_tok_valid(tok_valid),
-      .o_hdr      (hdr),
-      .o_slot_chan(slot_chan)
-  );
+  logic [NUM_CHANNELS-1:0][SET_W-1:0] a_set;
+  logic [NUM_CHANNELS-1:0][SET_W-1:0] b_set;
 
   always_comb begin
-    a_tok = '0;
-    a_tok.hdr = hdr;
-    a_tok.hdr.epoch = a_epoch;
-    a_tok.data_valid = a_data_valid;
-    a_tok.hold = a_hold;
-    a_tok.data = a_data_valid ? a_data : '0;
-    b_tok = '0;
-    b_tok.hdr = hdr;
-    b_tok.hdr.epoch = b_epoch;
-    b_tok.data_valid = b_data_valid;
-    b_tok.hold = b_hold;
-    b_tok.data = b_data_valid ? b_data : '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      a_set[c] = {a_restart[c], a_live[c], a_mode[c], a_tune[c]};
+      b_set[c] = {b_restart[c], b_live[c], b_mode[c], b_tune[c]};
+    end
   end
+
+  dh_iso_harness #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .SET_W       (SET_W)
+  ) u_inputs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_chan      (i_chan),
+      .a_set       (a_set),
+      .b_set       (b_set),
+      .a_post_valid(1'b0),
+      .a_post_chan ('0),
+      .a_post      (1'b0),
+      .b_post_valid(1'b0),
+      .b_post_chan ('0),
+      .b_post      (1'b0),
+      .a_data_valid(a_data_valid),
+      .a_strobe    (1'b0),
+      .a_hold      (a_hold),
+      .a_epoch     (a_epoch),
+      .a_data      (a_data),
+      .b_data_valid(b_data_valid),
+      .b_strobe    (1'b0),
+      .b_hold      (b_hold),
+      .b_epoch     (b_epoch),
+      .b_data      (b_data),
+      .o_tok_valid (tok_valid),
+      .o_slot_chan (slot_chan),
+      .o_a_tok     (a_tok),
+      .o_b_tok     (b_tok)
+  );
 
   // COPIES
   logic a_out_valid;
@@ -158,36 +174,35 @@ module dh_agc_harness
       .i_retired_we  (u_agc_a.u_ctx.i_retired_we)
   );
 
-  // INPUT RULES
-  // Both copies see the same restarts, settings and token content of the
-  // tracked channel. The simulation testbench follows the same rules by
-  // construction.
+  // Copy A's reads of its context store. Cycles 1 and 3 of every beat read
+  // the working set, and the slot end update reads the retired set in the
+  // eight cycles from cycle 4 of the slot's last beat.
+  logic [7:0] a_update;
+
+  assign a_update = u_agc_a.update_stage_r;
+
+  dh_ctx_read_props #(
+      .READS (10),
+      .DELAYS({8'd11, 8'd10, 8'd9, 8'd8, 8'd7, 8'd6, 8'd5, 8'd4, 8'd3, 8'd1})
+  ) u_read_props (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tok_valid   (tok_valid),
+      .i_tok_chan    (a_tok.hdr.chan),
+      .i_work_read   ({8'h00, u_agc_a.stage_valid_r[3], u_agc_a.stage_valid_r[1]}),
+      .i_retired_read({a_update, 2'b00}),
+      .i_work_chan   (u_agc_a.u_ctx.o_work_chan),
+      .i_retired_chan(u_agc_a.u_ctx.o_retired_chan),
+      .i_retired_open(u_agc_a.u_ctx.o_retired_open)
+  );
+
+  // Hold flags that came in on the tracked channel's tokens
 `ifdef FORMAL
-  logic past_valid_r = 1'b0;
-  logic [CH_W-1:0] chan_r;
   logic hold_in_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
-    past_valid_r <= 1'b1;
-    chan_r <= i_chan;
     if (tok_valid && (slot_chan == i_chan) && a_hold) hold_in_r <= 1'b1;
   end
-
-  always_comb begin
-    if (!past_valid_r) assume (!i_rst_n);
-    if (past_valid_r) assume (i_chan == chan_r);
-    assume (a_restart[i_chan] == b_restart[i_chan]);
-    assume (a_live[i_chan] == b_live[i_chan]);
-    assume (a_mode[i_chan] == b_mode[i_chan]);
-    assume (a_tune[i_chan] == b_tune[i_chan]);
-    if (slot_chan == i_chan) begin
-      assume (a_data_valid == b_data_valid);
-      assume (a_hold == b_hold);
-      assume (a_epoch == b_epoch);
-      assume (a_data == b_data);
-    end
-  end
-
 `endif
 
   // REACHABILITY

@@ -5,7 +5,9 @@
 ../../rtl/common/dh_beat_pipe.sv
 -F ../../rtl/derot/derot.f
 ../common/dh_slot_tokens.sv
+../common/dh_iso_harness.sv
 ../common/dh_stage_iso_props.sv
 ../common/dh_ctx_use_props.sv
+../common/dh_ctx_read_props.sv
 dh_derot_harness.sv
 dh_derot_sim.sv

@@ -39,39 +39,56 @@ module dh_derot_harness
     input logic signed [FOFF_W-1:0] b_foff
 );
 
-  // TOKEN TIMING
+  // SHARED INPUTS
+  localparam int SET_W = 1 + $bits(live_t) + $bits(loopctl_t) + $bits(mode_t) + $bits(tune_t);
+
   logic tok_valid;
-  beat_hdr_t hdr;
-  logic [CH_W-1:0] slot_chan;
+  logic [CH_W-1:0] slot_chan;  // read by the simulation testbench
   tok_t a_tok;
   tok_t b_tok;
-
-  dh_slot_tokens #(
-      .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_tokens (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_tok_valid(tok_valid),
-      .o_hdr      (hdr),
-      .o_slot_chan(slot_chan)
-  );
+  logic [NUM_CHANNELS-1:0][SET_W-1:0] a_set;
+  logic [NUM_CHANNELS-1:0][SET_W-1:0] b_set;
 
   always_comb begin
-    a_tok = '0;
-    a_tok.hdr = hdr;
-    a_tok.hdr.epoch = a_epoch;
-    a_tok.data_valid = a_data_valid;
-    a_tok.strobe = a_data_valid && a_strobe;
-    a_tok.hold = a_hold;
-    a_tok.data = a_data_valid ? a_data : '0;
-    b_tok = '0;
-    b_tok.hdr = hdr;
-    b_tok.hdr.epoch = b_epoch;
-    b_tok.data_valid = b_data_valid;
-    b_tok.strobe = b_data_valid && b_strobe;
-    b_tok.hold = b_hold;
-    b_tok.data = b_data_valid ? b_data : '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      a_set[c] = {a_restart[c], a_live[c], a_loopctl[c], a_mode[c], a_tune[c]};
+      b_set[c] = {b_restart[c], b_live[c], b_loopctl[c], b_mode[c], b_tune[c]};
+    end
   end
+
+  dh_iso_harness #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .SET_W       (SET_W),
+      .POSTS       (1),
+      .POST_W      (FOFF_W),
+      .STROBE      (1)
+  ) u_inputs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_chan      (i_chan),
+      .a_set       (a_set),
+      .b_set       (b_set),
+      .a_post_valid(a_foff_valid),
+      .a_post_chan (a_foff_chan),
+      .a_post      (a_foff),
+      .b_post_valid(b_foff_valid),
+      .b_post_chan (b_foff_chan),
+      .b_post      (b_foff),
+      .a_data_valid(a_data_valid),
+      .a_strobe    (a_strobe),
+      .a_hold      (a_hold),
+      .a_epoch     (a_epoch),
+      .a_data      (a_data),
+      .b_data_valid(b_data_valid),
+      .b_strobe    (b_strobe),
+      .b_hold      (b_hold),
+      .b_epoch     (b_epoch),
+      .b_data      (b_data),
+      .o_tok_valid (tok_valid),
+      .o_slot_chan (slot_chan),
+      .o_a_tok     (a_tok),
+      .o_b_tok     (b_tok)
+  );
 
   // COPIES
   logic a_out_valid;
@@ -168,44 +185,36 @@ module dh_derot_harness
       .i_retired_we  (u_derot_a.u_ctx.i_retired_we)
   );
 
-  // INPUT RULES
-  // Both copies see the same restarts, settings, token content and frequency
-  // posts of the tracked channel. The simulation testbench follows the same
-  // rules by construction.
-`ifdef FORMAL
-  logic past_valid_r = 1'b0;
-  logic [CH_W-1:0] chan_r;
-  logic a_foff_own;
-  logic b_foff_own;
-
-  assign a_foff_own = a_foff_valid && (a_foff_chan == chan_t'(i_chan));
-  assign b_foff_own = b_foff_valid && (b_foff_chan == chan_t'(i_chan));
-
-  always_ff @(posedge i_clk) begin
-    past_valid_r <= 1'b1;
-    chan_r <= i_chan;
-  end
+  // Copy A's reads of its context store. Cycles 2 and 3 of every beat read
+  // the working set, and so do cycles 1, 6, 12 and 13 of the slot's first
+  // beat. Cycles 13 and 15 of its last beat read the retired set.
+  logic [15:1] a_valid;
+  logic [15:1] a_first;
+  logic [15:1] a_last;
 
   always_comb begin
-    if (!past_valid_r) assume (!i_rst_n);
-    if (past_valid_r) assume (i_chan == chan_r);
-    assume (a_restart[i_chan] == b_restart[i_chan]);
-    assume (a_live[i_chan] == b_live[i_chan]);
-    assume (a_loopctl[i_chan] == b_loopctl[i_chan]);
-    assume (a_mode[i_chan] == b_mode[i_chan]);
-    assume (a_tune[i_chan] == b_tune[i_chan]);
-    assume (a_foff_chan < NUM_CHANNELS);
-    assume (b_foff_chan < NUM_CHANNELS);
-    assume (a_foff_own == b_foff_own);
-    if (a_foff_own) assume (a_foff == b_foff);
-    if (slot_chan == i_chan) begin
-      assume (a_data_valid == b_data_valid);
-      assume (a_strobe == b_strobe);
-      assume (a_hold == b_hold);
-      assume (a_epoch == b_epoch);
-      assume (a_data == b_data);
+    for (int k = 1; k <= 15; k++) begin
+      a_valid[k] = u_derot_a.stage_valid_r[k];
+      a_first[k] = a_valid[k] && u_derot_a.stage_tok_r[k].hdr.first;
+      a_last[k]  = a_valid[k] && u_derot_a.stage_tok_r[k].hdr.last;
     end
   end
-`endif
+
+  dh_ctx_read_props #(
+      .READS (8),
+      .DELAYS({8'd15, 8'd13, 8'd13, 8'd12, 8'd6, 8'd3, 8'd2, 8'd1})
+  ) u_read_props (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tok_valid(tok_valid),
+      .i_tok_chan(a_tok.hdr.chan),
+      .i_work_read({
+        2'b00, a_first[13], a_first[12], a_first[6], a_valid[3], a_valid[2], a_first[1]
+      }),
+      .i_retired_read({a_last[15], a_last[13], 6'b000000}),
+      .i_work_chan(u_derot_a.u_ctx.o_work_chan),
+      .i_retired_chan(u_derot_a.u_ctx.o_retired_chan),
+      .i_retired_open(u_derot_a.u_ctx.o_retired_open)
+  );
 
 endmodule

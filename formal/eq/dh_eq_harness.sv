@@ -30,54 +30,58 @@ module dh_eq_harness
     input cplx_t b_data
 );
 
-  // TOKEN TIMING
-  // The same slots in both copies. Each channel's samples alternate between
-  // on-time and midpoint in each copy.
+  // SHARED INPUTS
+  // Each channel's samples alternate between on-time and midpoint in each
+  // copy.
+  localparam int SET_W = 1 + $bits(mode_t) + $bits(loopctl_t) + $bits(tune_t);
+
   logic tok_valid;
-  beat_hdr_t hdr;
-  logic [CH_W-1:0] slot_chan;
-
-  dh_slot_tokens #(
-      .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_tokens (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_tok_valid(tok_valid),
-      .o_hdr      (hdr),
-      .o_slot_chan(slot_chan)
-  );
-
-  logic [NUM_CHANNELS-1:0] a_on_time_r;
-  logic [NUM_CHANNELS-1:0] b_on_time_r;
+  logic [CH_W-1:0] slot_chan;  // read by the simulation testbench
   tok_t a_tok;
   tok_t b_tok;
+  logic [NUM_CHANNELS-1:0][SET_W-1:0] a_set;
+  logic [NUM_CHANNELS-1:0][SET_W-1:0] b_set;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      a_on_time_r <= '1;
-      b_on_time_r <= '1;
-    end else if (tok_valid) begin
-      if (a_data_valid) a_on_time_r[slot_chan] <= !a_on_time_r[slot_chan];
-      if (b_data_valid) b_on_time_r[slot_chan] <= !b_on_time_r[slot_chan];
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      a_set[c] = {a_restart[c], a_mode[c], a_loopctl[c], a_tune[c]};
+      b_set[c] = {b_restart[c], b_mode[c], b_loopctl[c], b_tune[c]};
     end
   end
 
-  always_comb begin
-    a_tok = '0;
-    a_tok.hdr = hdr;
-    a_tok.hdr.epoch = a_epoch;
-    a_tok.data_valid = a_data_valid;
-    a_tok.strobe = a_data_valid && a_on_time_r[slot_chan];
-    a_tok.hold = a_hold;
-    a_tok.data = a_data_valid ? a_data : '0;
-    b_tok = '0;
-    b_tok.hdr = hdr;
-    b_tok.hdr.epoch = b_epoch;
-    b_tok.data_valid = b_data_valid;
-    b_tok.strobe = b_data_valid && b_on_time_r[slot_chan];
-    b_tok.hold = b_hold;
-    b_tok.data = b_data_valid ? b_data : '0;
-  end
+  dh_iso_harness #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .SET_W       (SET_W),
+      .POSTS       (1),
+      .POST_W      (1),
+      .STROBE      (2)
+  ) u_inputs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_chan      (i_chan),
+      .a_set       (a_set),
+      .b_set       (b_set),
+      .a_post_valid(1'b0),
+      .a_post_chan ('0),
+      .a_post      (1'b0),
+      .b_post_valid(1'b0),
+      .b_post_chan ('0),
+      .b_post      (1'b0),
+      .a_data_valid(a_data_valid),
+      .a_strobe    (1'b0),
+      .a_hold      (a_hold),
+      .a_epoch     (a_epoch),
+      .a_data      (a_data),
+      .b_data_valid(b_data_valid),
+      .b_strobe    (1'b0),
+      .b_hold      (b_hold),
+      .b_epoch     (b_epoch),
+      .b_data      (b_data),
+      .o_tok_valid (tok_valid),
+      .o_slot_chan (slot_chan),
+      .o_a_tok     (a_tok),
+      .o_b_tok     (b_tok)
+  );
 
   // COPIES
   logic a_dec_valid;
@@ -211,39 +215,78 @@ module dh_eq_harness
       .i_retired_we  (u_eq_a.u_ctx.i_retired_we)
   );
 
-  // INPUT RULES
-  // Both copies see the same restarts, settings and token content of the
-  // tracked channel. The proof cuts the phase detector's outputs (error and
-  // lock input) free in both copies and takes them equal for the tracked
-  // channel's symbols, which stands for the isolation of the filter, rotator
-  // and slicer ahead of it. The simulation runs the whole stage.
+  // Copy A's reads of its context store. The beat's cycle 2 starts a
+  // symbol's sweep from the working set. From then on the symbol carries
+  // its channel in its descriptor, and each stage that reads the context
+  // takes the working or, after a swap, the retired set.
+  dh_ctx_read_props #(
+      .READS (1),
+      .DELAYS(8'd2)
+  ) u_read_props (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tok_valid   (tok_valid),
+      .i_tok_chan    (a_tok.hdr.chan),
+      .i_work_read   (u_eq_a.go || u_eq_a.line_we),
+      .i_retired_read(1'b0),
+      .i_work_chan   (u_eq_a.u_ctx.o_work_chan),
+      .i_retired_chan(u_eq_a.u_ctx.o_retired_chan),
+      .i_retired_open(u_eq_a.u_ctx.o_retired_open)
+  );
+
+  localparam int READ_STAGES = 11;
+  // sweep (0), late taps and feedback (5, 8), lane sum (9), newest terms
+  // (10), feedback write (11), phase loop and gain (18 to 22)
+  localparam logic [8*READ_STAGES-1:0] READ_STAGE = {
+    8'd22, 8'd21, 8'd20, 8'd19, 8'd18, 8'd11, 8'd10, 8'd9, 8'd8, 8'd5, 8'd0
+  };
+
+  logic  [READ_STAGES-1:0] a_sym_valid;
+  logic  [READ_STAGES-1:0] a_sym_retired;
+  chan_t [READ_STAGES-1:0] a_sym_chan;
+
+  always_comb begin
+    a_sym_valid[0]   = u_eq_a.sweep_active_r;
+    a_sym_retired[0] = u_eq_a.sweep_retired_r;
+    a_sym_chan[0]    = u_eq_a.sweep_desc_r.chan;
+    for (int r = 1; r < READ_STAGES; r++) begin
+      a_sym_valid[r]   = u_eq_a.stage_valid_r[READ_STAGE[8*r+:8]];
+      a_sym_retired[r] = u_eq_a.stage_retired_r[READ_STAGE[8*r+:8]];
+      a_sym_chan[r]    = u_eq_a.stage_desc_r[READ_STAGE[8*r+:8]].chan;
+    end
+  end
+
+  for (genvar r = 0; r < READ_STAGES; r++) begin : g_sym_read
+    dh_ctx_read_props #(
+        .READS  (1),
+        .HISTORY(2),
+        .DELAYS (8'd0)
+    ) u_read_props (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_tok_valid   (a_sym_valid[r]),
+        .i_tok_chan    (a_sym_chan[r]),
+        .i_work_read   (a_sym_valid[r] && !a_sym_retired[r]),
+        .i_retired_read(a_sym_valid[r] && a_sym_retired[r]),
+        .i_work_chan   (u_eq_a.u_ctx.o_work_chan),
+        .i_retired_chan(u_eq_a.u_ctx.o_retired_chan),
+        .i_retired_open(u_eq_a.u_ctx.o_retired_open)
+    );
+  end
+
+  // DETECTOR CUT
+  // The proof cuts the phase detector's outputs (error and lock input) free
+  // in both copies and takes them equal for the tracked channel's symbols,
+  // which stands for the isolation of the filter, rotator and slicer ahead
+  // of it. The simulation runs the whole stage.
 `ifdef FORMAL
-  logic past_valid_r = 1'b0;
-  logic [CH_W-1:0] chan_r;
   logic a_loop_own;
   logic b_loop_own;
 
   assign a_loop_own = u_eq_a.loop_valid && (u_eq_a.u_phase.i_desc.chan == chan_t'(i_chan));
   assign b_loop_own = u_eq_b.loop_valid && (u_eq_b.u_phase.i_desc.chan == chan_t'(i_chan));
 
-  always_ff @(posedge i_clk) begin
-    past_valid_r <= 1'b1;
-    chan_r <= i_chan;
-  end
-
   always_comb begin
-    if (!past_valid_r) assume (!i_rst_n);
-    if (past_valid_r) assume (i_chan == chan_r);
-    assume (a_restart[i_chan] == b_restart[i_chan]);
-    assume (a_mode[i_chan] == b_mode[i_chan]);
-    assume (a_loopctl[i_chan] == b_loopctl[i_chan]);
-    assume (a_tune[i_chan] == b_tune[i_chan]);
-    if (slot_chan == i_chan) begin
-      assume (a_data_valid == b_data_valid);
-      assume (a_hold == b_hold);
-      assume (a_epoch == b_epoch);
-      assume (a_data == b_data);
-    end
     if (a_loop_own && b_loop_own) begin
       assume (u_eq_a.loop_err == u_eq_b.loop_err);
       assume (u_eq_a.loop_lock == u_eq_b.loop_lock);
