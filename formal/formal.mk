@@ -2,10 +2,11 @@ FORMAL_DIR   := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SEEDS ?= 1 2 3
 
-# unit:task pairs of the .sby files, longest first so that a parallel run ends
-# early; cover tasks show that the proofs are not vacuous
-FORMAL_RUNS := back:bmc sched:iso sched:order eq:write agc:ctx sched:iso_timing ctx:tight seq:iso back:reach \
-               ctx:drain4 ctx:nodrain derot:trig derot:ctx seq:cover mailbox:prove mailbox:cover sched:cover
+# unit:task pairs of the .sby files that CI runs, longest first so that a
+# parallel run ends early; cover tasks show that the proofs are not vacuous
+FORMAL_RUNS := back:bmc sched:iso sched:order eq:write agc:ctx sched:iso_timing derot:ctx ctx:tight back:reach \
+               read:ted ctx:drain4 ctx:nodrain derot:trig read:interp read:decim read:mf seq:prove seq:cover \
+               mailbox:prove mailbox:cover sched:cover
 
 # Tasks that CI runs at once beside the mutants and tests
 FORMAL_JOBS ?= 2
@@ -37,17 +38,6 @@ $(FORMAL_AGC_PKG): $(ROOT)/rtl/agc/dh_agc_pkg.sv
 	@sed -e 's/\(localparam int SHORT_WINDOW = \)64;/\14;/' $< > $@
 	@test $$(diff $< $@ | grep -c '^>') -eq 1 || { echo "formal: AGC package constant not found"; exit 1; }
 
-# The sequencer proof reads its package with 2 bad AGC posts to a loss of
-# signal instead of 16 and 2 good ones to lock instead of 4, so the wait for
-# the signal starts and ends within the depth
-FORMAL_SEQ_PKG := $(FORMAL_BUILD)/small_seq/dh_seq_pkg.sv
-
-$(FORMAL_SEQ_PKG): $(ROOT)/rtl/ctrl/dh_seq_pkg.sv
-	@mkdir -p $(dir $@)
-	@sed -e 's/\(SEQ_AGC_UNLOCK_POSTS = \)5.d16;/\15'"'"'d2;/' \
-	     -e 's/\(SEQ_AGC_LOCK_POSTS = \)5.d4;/\15'"'"'d2;/' $< > $@
-	@test $$(diff $< $@ | grep -c '^>') -eq 2 || { echo "formal: sequencer package constants not found"; exit 1; }
-
 $(FORMAL_BUILD)/back_rtl/%.sv: $(ROOT)/rtl/pktbuf/%.sv
 	@mkdir -p $(dir $@)
 	@perl -0pe 's/^[ \t]*\w+[ \t]*:[ \t]*\n[ \t]*assert property\b.*?;[ \t]*\n//gms' $< > $@
@@ -62,7 +52,7 @@ $(FORMAL_BUILD)/back_rtl/%.sv: $(ROOT)/rtl/out/%.sv
 # assertion fails within the depth (sby's expected result), so the point is reached.
 define formal_run
 .PHONY: formal-$(1)-$(2)
-formal-$(1)-$(2): $(FORMAL_PKG) $(FORMAL_BACK_RTL) $(FORMAL_AGC_PKG) $(FORMAL_SEQ_PKG)
+formal-$(1)-$(2): $(FORMAL_PKG) $(FORMAL_BACK_RTL) $(FORMAL_AGC_PKG)
 	@mkdir -p $(FORMAL_BUILD)
 	@start=$$$$(date +%s); cd $(FORMAL_DIR)/$(1) && sby -f -d $(FORMAL_BUILD)/$(1)_$(2) $(1).sby $(2) > $(FORMAL_BUILD)/$(1)_$(2).log 2>&1; \
 	  rc=$$$$?; read result code seconds < $(FORMAL_BUILD)/$(1)_$(2)/status 2>/dev/null || result=ERROR; \
@@ -72,26 +62,32 @@ formal-$(1)-$(2): $(FORMAL_PKG) $(FORMAL_BACK_RTL) $(FORMAL_AGC_PKG) $(FORMAL_SE
 	  [ $$$$verdict = PASS ]
 endef
 
-# Tasks that did not close at a useful depth in CI time, kept as targets of
-# their own (see README.rst)
-FORMAL_EXTRA := agc:iso agc:reach derot:iso eq:iso
+# Bounded two-copy tasks that take longer than CI allows, run by make formal
+# but not by CI (see README.rst)
+FORMAL_LONG := eq:iso derot:iso agc:iso
+
+# A reach task that did not finish, kept as a target of its own
+FORMAL_EXTRA := agc:reach
 
 FORMAL_TARGETS := $(foreach r,$(FORMAL_RUNS),formal-$(subst :,-,$(r)))
-$(foreach r,$(FORMAL_RUNS) $(FORMAL_EXTRA),$(eval $(call formal_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
+FORMAL_LONG_TARGETS := $(foreach r,$(FORMAL_LONG),formal-$(subst :,-,$(r)))
+$(foreach r,$(FORMAL_RUNS) $(FORMAL_LONG) $(FORMAL_EXTRA),$(eval $(call formal_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
 
-.PHONY: formal formal-ci formal-sim
+.PHONY: formal formal-ci formal-ci-tasks formal-sim
 
-formal: $(FORMAL_TARGETS)
+formal: $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS)
 
-# Every task, whatever fails, then the SVA testbenches and one closing count.
-# The sub-make gets its own job count, so the proofs keep to FORMAL_JOBS cores
-# beside the mutants and tests.
+formal-ci-tasks: $(FORMAL_TARGETS)
+
+# Every CI task, whatever fails, then the SVA testbenches and one closing
+# count. The sub-make gets its own job count, so the proofs keep to
+# FORMAL_JOBS cores beside the mutants and tests.
 formal-ci:
 	@mkdir -p $(FORMAL_BUILD)
-	@$(MAKE) -s -k -j$(FORMAL_JOBS) formal > $(FORMAL_BUILD)/ci.log 2>&1; status=$$?; \
+	@start=$$(date +%s); $(MAKE) -s -k -j$(FORMAL_JOBS) formal-ci-tasks > $(FORMAL_BUILD)/ci.log 2>&1; status=$$?; \
 	  $(MAKE) -s formal-sim >> $(FORMAL_BUILD)/ci.log 2>&1 || status=1; \
 	  cat $(FORMAL_BUILD)/ci.log; passed=$$(grep -c ': PASS in' $(FORMAL_BUILD)/ci.log); \
-	  echo "formal: $$passed passed, $$(( $(words $(FORMAL_TARGETS)) - passed )) failed"; \
+	  echo "formal: $$passed passed, $$(( $(words $(FORMAL_TARGETS)) - passed )) failed in $$(( $$(date +%s) - start )) s"; \
 	  [ $$status -eq 0 ] && [ $$passed -eq $(words $(FORMAL_TARGETS)) ]
 
 # THE SAME PROPERTIES IN SIMULATION
