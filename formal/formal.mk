@@ -4,7 +4,7 @@ FORMAL_SEEDS ?= 1 2 3
 
 # unit:task pairs of the .sby files that CI runs, longest first so that a
 # parallel run ends early; cover tasks show that the proofs are not vacuous
-FORMAL_RUNS := back:bmc sched:iso sched:order eq:write agc:ctx sched:iso_timing derot:ctx ctx:tight back:reach \
+FORMAL_RUNS := back:bmc sched:iso sched:order eq:write eq:read agc:ctx sched:iso_timing derot:ctx ctx:tight back:reach \
                read:ted ctx:drain4 ctx:nodrain derot:trig read:interp read:decim read:mf seq:prove seq:cover \
                mailbox:prove mailbox:cover sched:cover
 

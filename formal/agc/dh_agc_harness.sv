@@ -191,6 +191,8 @@ module dh_agc_harness
       .i_tok_chan    (a_tok.hdr.chan),
       .i_work_read   ({8'h00, u_agc_a.stage_valid_r[3], u_agc_a.stage_valid_r[1]}),
       .i_retired_read({a_update, 2'b00}),
+      .i_work_we     (u_agc_a.u_ctx.i_work_we),
+      .i_retired_we  (u_agc_a.u_ctx.i_retired_we),
       .i_work_chan   (u_agc_a.u_ctx.o_work_chan),
       .i_retired_chan(u_agc_a.u_ctx.o_retired_chan),
       .i_retired_open(u_agc_a.u_ctx.o_retired_open)

@@ -1,4 +1,4 @@
-// Every read of a stage's working or retired set serves a beat of the set's own channel.
+// Every read of a stage's working or retired set serves a beat of the set's own channel, and every write comes with such a read.
 module dh_ctx_read_props
   import dh_pkg::*;
 #(
@@ -12,6 +12,8 @@ module dh_ctx_read_props
     input chan_t             i_tok_chan,
     input logic  [READS-1:0] i_work_read,     // read r takes the working set now
     input logic  [READS-1:0] i_retired_read,  // read r takes the retired set now
+    input logic              i_work_we,
+    input logic              i_retired_we,
     input chan_t             i_work_chan,
     input chan_t             i_retired_chan,
     input logic              i_retired_open
@@ -40,6 +42,14 @@ module dh_ctx_read_props
   end
 
   // PROPERTIES OF ONE EXPRESSION
+  // A stage writes a set back in the cycle in which it reads the fields it
+  // changes, so each write must meet a read of the same set.
+  a_work_write_read :
+  assert property (@(posedge i_clk) !(i_rst_n && i_work_we) || (|i_work_read));
+
+  a_retired_write_read :
+  assert property (@(posedge i_clk) !(i_rst_n && i_retired_we) || (|i_retired_read));
+
   for (genvar r = 0; r < READS; r++) begin : g_read
     localparam int DELAY = int'(DELAYS[8*r+:8]);
 

@@ -212,6 +212,8 @@ module dh_derot_harness
         2'b00, a_first[13], a_first[12], a_first[6], a_valid[3], a_valid[2], a_first[1]
       }),
       .i_retired_read({a_last[15], a_last[13], 6'b000000}),
+      .i_work_we(u_derot_a.u_ctx.i_work_we),
+      .i_retired_we(u_derot_a.u_ctx.i_retired_we),
       .i_work_chan(u_derot_a.u_ctx.o_work_chan),
       .i_retired_chan(u_derot_a.u_ctx.o_retired_chan),
       .i_retired_open(u_derot_a.u_ctx.o_retired_open)

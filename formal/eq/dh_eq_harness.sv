@@ -229,6 +229,8 @@ module dh_eq_harness
       .i_tok_chan    (a_tok.hdr.chan),
       .i_work_read   (u_eq_a.go || u_eq_a.line_we),
       .i_retired_read(1'b0),
+      .i_work_we     (1'b0),
+      .i_retired_we  (1'b0),
       .i_work_chan   (u_eq_a.u_ctx.o_work_chan),
       .i_retired_chan(u_eq_a.u_ctx.o_retired_chan),
       .i_retired_open(u_eq_a.u_ctx.o_retired_open)
@@ -268,6 +270,8 @@ module dh_eq_harness
         .i_tok_chan    (a_sym_chan[r]),
         .i_work_read   (a_sym_valid[r] && !a_sym_retired[r]),
         .i_retired_read(a_sym_valid[r] && a_sym_retired[r]),
+        .i_work_we     (1'b0),
+        .i_retired_we  (1'b0),
         .i_work_chan   (u_eq_a.u_ctx.o_work_chan),
         .i_retired_chan(u_eq_a.u_ctx.o_retired_chan),
         .i_retired_open(u_eq_a.u_ctx.o_retired_open)

@@ -80,6 +80,8 @@ module dh_decim_read_harness
         sums5 && !late, u_dut.push2_4 && !late, u_dut.sample3, u_dut.sample2, u_dut.stage_valid_r[1]
       }),
       .i_retired_read({sums5 && late, u_dut.push2_4 && late, 3'b000}),
+      .i_work_we(u_dut.u_ctx.i_work_we),
+      .i_retired_we(u_dut.u_ctx.i_retired_we),
       .i_work_chan(u_dut.u_ctx.o_work_chan),
       .i_retired_chan(u_dut.u_ctx.o_retired_chan),
       .i_retired_open(u_dut.u_ctx.o_retired_open)

@@ -89,6 +89,8 @@ module dh_interp_read_harness
       .i_tok_chan    (tok.hdr.chan),
       .i_work_read   ({u_dut.back && !u_dut.back_retired, u_dut.front3, u_dut.front1}),
       .i_retired_read({u_dut.back_retired, 2'b00}),
+      .i_work_we     (u_dut.u_ctx.i_work_we),
+      .i_retired_we  (u_dut.u_ctx.i_retired_we),
       .i_work_chan   (u_dut.u_ctx.o_work_chan),
       .i_retired_chan(u_dut.u_ctx.o_retired_chan),
       .i_retired_open(u_dut.u_ctx.o_retired_open)

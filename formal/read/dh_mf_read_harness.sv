@@ -86,6 +86,8 @@ module dh_mf_read_harness
       .i_tok_chan    (tok.hdr.chan),
       .i_work_read   ({u_dut.phase2_r, u_dut.phase1_r, u_dut.in_valid_r}),
       .i_retired_read(3'b000),
+      .i_work_we     (u_dut.u_ctx.i_work_we),
+      .i_retired_we  (u_dut.u_ctx.i_retired_we),
       .i_work_chan   (u_dut.u_ctx.o_work_chan),
       .i_retired_chan(u_dut.u_ctx.o_retired_chan),
       .i_retired_open(u_dut.u_ctx.o_retired_open)

@@ -109,6 +109,8 @@ module dh_ted_read_harness
         u_dut.front
       }),
       .i_retired_read({1'b0, u_dut.back_retired, u_dut.read_retired, u_dut.late_retired, 2'b00}),
+      .i_work_we(u_dut.u_ctx.i_work_we),
+      .i_retired_we(u_dut.u_ctx.i_retired_we),
       .i_work_chan(u_dut.u_ctx.o_work_chan),
       .i_retired_chan(u_dut.u_ctx.o_retired_chan),
       .i_retired_open(u_dut.u_ctx.o_retired_open)
