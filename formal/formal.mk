@@ -4,7 +4,7 @@ FORMAL_SEEDS ?= 1 2 3
 
 # unit:task pairs of the .sby files that CI runs, longest first so that a
 # parallel run ends early; cover tasks show that the proofs are not vacuous
-FORMAL_RUNS := back:bmc sched:iso sched:order eq:write eq:read agc:ctx sched:iso_timing derot:ctx ctx:tight back:reach \
+FORMAL_RUNS := back:bmc eq:write eq:read agc:ctx sched:iso_timing derot:ctx ctx:tight back:reach \
                read:ted ctx:drain4 ctx:nodrain derot:trig read:interp read:decim read:mf seq:prove seq:cover \
                mailbox:prove mailbox:cover sched:cover
 
@@ -62,9 +62,9 @@ formal-$(1)-$(2): $(FORMAL_PKG) $(FORMAL_BACK_RTL) $(FORMAL_AGC_PKG)
 	  [ $$$$verdict = PASS ]
 endef
 
-# Bounded two-copy tasks that take longer than CI allows, run by make formal
-# but not by CI (see README.rst)
-FORMAL_LONG := eq:iso derot:iso agc:iso
+# Bounded tasks that take longer than CI allows, run by make formal but not by
+# CI (see README.rst)
+FORMAL_LONG := sched:iso sched:order eq:iso derot:iso agc:iso
 
 # A reach task that did not finish, kept as a target of its own
 FORMAL_EXTRA := agc:reach
