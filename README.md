@@ -1,4 +1,4 @@
-# Dhahran-DEMOD
+# Dhahran-DEMOD 1.0
 
 An eight-channel DVB-C demodulator in SystemVerilog. Each channel takes 12-bit complex baseband at 16 Msps, runs 16- to 256-QAM at 1.74 to 6.92 MBaud and delivers its own MPEG transport stream. All channels share one time-multiplexed datapath on a single 384 MHz clock, with each channel's state swapped in from SRAM slot by slot. The reference flow is ASAP7.
 
@@ -34,12 +34,12 @@ What is built and runs at the top level:
 - input FIFOs of 64 samples per channel with a start watermark and a stated input cadence, drops and FIFO errors counted
 - halfband decimation by 1, 2 or 4 with spectral inversion, a log-domain digital AGC with a built-in setpoint per order that detects a 20 dB level step on sample magnitude within 16 samples and flags the step's tokens, a decimating Farrow interpolator with its modulo-1 timing NCO, a carrier NCO and derotator with a band-edge frequency loop, a 41-tap folded SRRC matched filter with a built-in 0.15 set and one loadable set per channel
 - a Gardner timing detector that acquires on the derotator output through a fixed 9-tap shift-and-add low-pass, so timing closes beside the frequency loop, and tracks on the matched-filter output; its integrator is bounded by a programmable range, and a loop resting on the bound reloads the programmed ratio and is counted
-- a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: a fourth-power detector in a wide and then a narrow gear before LMS, a decision-free frequency term from the turn of successive fourth powers after constant modulus at 16-, 64- and 256-QAM, so a carrier that the band-edge loop leaves biased under echoes is still pulled in, the decision-directed detector after the first 1,023 LMS symbols, and its frequency term offloaded to the derotator only in LMS and slowly enough that converged echo taps follow
+- a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: before LMS a decision-free detector in a wide and then a narrow gear, the plain fourth power at 16-, 64- and 256-QAM and at 32- and 128-QAM a ring-weighted fourth power (a signed weight per ring of |y|^2 read against the channel's own measured mean power, from a generated table, used only while that mean has settled within 0.1 dB and no level-step hold is up); a decision-free frequency term from the turn of successive fourth powers after constant modulus at every order, so a carrier that the band-edge loop leaves biased under echoes is still pulled in over +-6.25% of the symbol rate; the frequency integrator held after a fallback to constant modulus until the narrow gear returns; the decision-directed detector after the first 1,023 LMS symbols, and its frequency term offloaded to the derotator only in LMS and slowly enough that converged echo taps follow
 - carrier lock after the hand-over judged from the phase loop, with the band-edge loop report-only and restarting a channel only beyond about 8% of the symbol rate
 - a 32-tap fractionally spaced equalizer whose forward taps run in both modes, with 8 feedback taps at T in decision-feedback mode, constant-modulus and decision-directed LMS adaptation with fallback, the forward taps adapting on the error rotated back, and the slicer inside the stage
 - blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then LMS, then frame sync, on lock detectors with hysteresis and time limits set from a front-end budget of 20,000 symbols; the timing lock detector judges every slot on its last four sub-windows of 2,048 symbols
-- every loop, lock detector and the MER window hold through a flagged level step and the span of the filters behind it, and in the hold's last 24 symbols a per-channel slicer gain restores the amplitude from the inner decisions, then leaks back as the taps and the AGC take the correction over
-- loss of signal on power at full gain or on an AGC gain risen more than a programmed margin (26 dB) above the gain held at transport-stream lock, with one restart and a wait in the AGC step until the power returns; a lasting loss of frame lock restarts a channel in its active mode
+- every loop, lock detector and the MER window hold through a flagged level step, and through the AGC's reacquire jump (a setpoint write or a slow change of 1.13 dB or more), and the span of the filters behind it, and in the hold's last 24 symbols a per-channel slicer gain restores the amplitude from the inner decisions, then leaks back as the taps and the AGC take the correction over
+- loss of signal on power at full gain or on an AGC gain risen more than a programmed margin (26 dB) above the gain held at transport-stream lock once transport-stream lock has fallen, so two level steps in quick succession on a locked channel raise none, with one restart and a wait in the AGC step until the power returns; a lasting loss of frame lock restarts a channel in its active mode
 - a table-driven demapper with differential quadrant decoding, so a 90-degree carrier slip corrupts one symbol
 - frame sync at every bit alignment with hysteresis and a group-index flywheel, a convolutional deinterleaver (I = 12, M = 17) that reports the packets a loss of lock discards, a per-channel packet ring, one shared RS(204,188) decoder, descrambling from a constant start state per group position, sync restoration, TEI and TUSER, and a round-robin output with per-channel credit
 - an APB4 register file with staged modes, live settings and tuning, lock state per loop, sticky status with one interrupt, eight saturating counters per channel with snapshot, a timing-reload count, MER over a window of 2^N symbols that restarts at every equalizer mode change and leaves held symbols out, a 4,096-symbol constellation capture, and the constellation and coefficient tables
@@ -65,12 +65,16 @@ make ci
 
 It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutants` and `make test`, then `make coverage`. The tests need Python 3 with numpy, scipy and reedsolo (`.ci/run` installs them into a virtual environment under `build/`), Verilator, slang, Verible, SymbiYosys with its solvers and the tools named in `tools/README.rst`.
 
+`make test` leaves out further seeds and scenarios that kill no planted fault and add no coverage point to the runs that CI keeps (`LONG_TESTS` in the `Makefile`), and the runs that are too long for CI (`OUTSIDE_CI`). `make test-long` runs both lists: the closed-loop seeds 3 to 8 and their mirrors, the pull-in seeds 2 to 4 of both order groups, the level-step seeds 2 to 4 of both order groups, the second probe seeds, the SER runs near the band edge and for the release, the noise-floor loss run, the Verilator trace run and the long mode-load run. Also outside CI: the whole mode sweep (`make test-tb-modes`; CI runs `test-tb-modes-ci`, runs 1 and 10, which hold every order and both equalizer modes), `make test-tb-restart-slot`, `make test-tb-reset-sweep`, the bounded proofs of `make formal`, the planted-fault proofs (`make mutants-proofs`), the detector studies (`make eq-ring`, `make eq-ring-echo`) and everything after synthesis.
+
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang at 8 and 2 channels, and a Verible format check |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make test` | unit and top-level tests in parallel, closing with one "N passed, M failed" line; a listed known failure does not fail it |
+| `make test-long` | the runs of `make test` left out of CI, and the release SER runs |
 | `make mutants` | the planted-fault runs of `dv/mutants/`, deliberate test bugs applied to copies |
+| `make mutants-proofs` | the property proofs that show planted faults equivalent (outside CI) |
 | `make formal`, `make formal-ci` | the SymbiYosys proofs of `formal/`; `formal-ci` adds their simulation runs |
 | `make coverage` | line, branch and cover-bin coverage of the RTL in Verilator over the top-level and unit runs, per unit |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, with flip-flop and multiplier counts (outside CI) |
