@@ -358,9 +358,9 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - Fix
      - Test or run
    * - F1
-     - Ring bins assume an exact output scale, and 128-QAM's outer rings lie a fraction of a dB apart in |y|^2. On the model a table read on a fixed scale falls at -1 dB of scale, the error left by a level step's first correction, to 0.06 at 128-QAM and -0.15 at 32-QAM (mean-to-spread ratio at -20 dB), and the scale also moves during constant-modulus convergence and after a setpoint write.
+     - Ring bins assume an exact output scale, and 128-QAM's outer rings lie a fraction of a dB apart in ``|y|^2``. On the model a table read on a fixed scale falls at -1 dB of scale, the error left by a level step's first correction, to 0.06 at 128-QAM and -0.15 at 32-QAM (mean-to-spread ratio at -20 dB), and the scale also moves during constant-modulus convergence and after a setpoint write.
      - high
-     - The lookup reads |q|^2 against the channel's own mean of |q|^2, kept per symbol parity. The weights are used only while that mean moved by 0.1 dB or less over the last 1,024 symbols and no level-step hold is up, and the plain fourth power otherwise.
+     - The lookup reads ``|q|^2`` against the channel's own mean of ``|q|^2``, kept per symbol parity. The weights are used only while that mean moved by 0.1 dB or less over the last 1,024 symbols and no level-step hold is up, and the plain fourth power otherwise.
      - ``test-eq`` setting 8 (the means, check and flag against the model). ``make eq-ring`` (figure over -1 to +1 dB of scale, read against the mean and on a fixed scale). The top-level level-step runs at 32- and 128-QAM were not run on this build by the designer.
    * - F2
      - A table made for clean rings collapses under residual interference (at 128-QAM and -15 dB it falls below the plain fourth power), so under the echo profiles the frequency term would be weaker than before.
