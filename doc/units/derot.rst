@@ -421,11 +421,11 @@ the testbench model, which does not follow the AGC's level-step detection.
 Limitations
 -----------
 
-- The mailbox, the offload step and the level-step hold have no unit
-  testbench and no proof. The open-loop traces do not reach them, because
-  the model has no carrier loop. The closed-loop runs and
-  ``test-tb-agc-step`` exercise them at the top level without checking
-  their rules one by one.
+- ``make test-tb-derot-nco`` checks the offload step against a model of
+  the NCO, with offload posts through the mailbox, and the count of held
+  outputs, on two channels at the tracking gear. None of these has a proof,
+  and the open-loop traces do not reach them, because the model has no
+  carrier loop.
 - The hold count of 29 samples takes the interpolator's span as the full
   16 output intervals of its prototype. It does not follow the actual
   position of the flagged samples within that span, so it may hold a few
