@@ -682,6 +682,11 @@ symbols after the slip must be at least 38 dB.
        sample, 95%).
      - 8,000,000 cycles (144,000 symbols per channel)
      - about 70 s each
+   * - ``test-tb-lockdet-128``
+     - The same counts at 128-QAM and roll-off 0.15 with the ring-weighted
+       detector. In CI, and a known failure (``dv/known_failures.txt``).
+     - 8,000,000 cycles
+     - not measured
    * - ``test-tb-slip``
      - Channel 0 at +4,000 ppm and +10% and channel 5 at -4,000 ppm and
        -10%, 256-QAM at 6.92 MBaud, slip at transmitted symbol 60,000 and
@@ -915,8 +920,16 @@ Limits of these runs:
 - The front-end time is printed and collected by ``make acq-table`` but not
   judged. The specification states no budget for it.
 - The time-limit run reaches only the FREQ limit, on one channel and one
-  seed. The AGC, PHASE and FRAME limits and FRAME_TIMEOUT have no run that
-  must reach them. The restart cause is not in the register map, so the
+  seed, and ``test-tb-seq-steps`` reaches the PHASE and FRAME limits on
+  purpose. The AGC limit and FRAME_TIMEOUT have no run that must reach
+  them. The PHASE and FRAME limits were also reached where they should not
+  be: in the mode sweep three first acquisitions were restarted and locked
+  on the second try inside the 50,000-symbol target, two 128-QAM channels
+  of run 13 at the PHASE limit with LOCK.CARRIER toggling and a 256-QAM
+  channel of run 7 (roll-off 0.11, decision feedback) at the FRAME limit
+  with its MER stuck at 22 to 23 dB. These are misses of the aim of
+  acquisition without a restart (Results of the mode sweep and sequencer
+  steps). The restart cause is not in the register map, so the
   run tells ACQ_TIMEOUT from the other causes only by LOS and by the state.
 - The priming check bounds LOCK.TS from below only. A TS rise that comes
   late, or a bound met through another channel's packet that happens to
@@ -1083,14 +1096,18 @@ counts and results, since the square orders do not use the detector.
 So all 120 crosses acquired blind to LOCK.TS within 50,000 symbols, each
 on one channel and one seed, and the MER register agreed with the
 testbench's figure over its window within 0.1 dB on every channel. Three
-first acquisitions ended in an automatic restart and the second one
-locked in time. Two 128-QAM channels of run 13 (decision feedback, 6.28
-MBaud at D = 1 and 3.63 MBaud at D = 2, roll-off 0.15) were restarted from
-PHASE with timing and carrier lock but no EQ_DD, at the PHASE limit, and
-locked after 40,155 and 42,004 symbols. A 256-QAM channel of run 7
-(decision feedback, 4.41 MBaud at D = 1, loaded roll-off 0.11, -9.6%) was
-restarted from FRAME with LOCK.CARRIER and EQ_DD already fallen, and
-locked after 38,391 symbols. Its restart cause was not read out. One
+first acquisitions missed the aim of acquisition without a restart. Each
+was restarted by the sequencer and locked on the second try inside the
+50,000-symbol target, which the sweep's checks allow, since they judge
+restarts only after the first packet. Two 128-QAM channels of run 13
+(decision feedback, 6.28 MBaud at D = 1 and 3.63 MBaud at D = 2, roll-off
+0.15) stayed in PHASE with timing lock and LOCK.CARRIER toggling but no
+EQ_DD until the PHASE limit restarted them, and locked after 40,155 and
+42,004 symbols. A 256-QAM channel of run 7 (decision feedback, 4.41 MBaud
+at D = 1, loaded roll-off 0.11, -9.6%) was restarted at the FRAME limit
+with its MER stuck at 22 to 23 dB and LOCK.CARRIER and EQ_DD already
+fallen, and locked after 38,391 symbols. The causes of these misses are
+not traced. One
 channel per cross is one sample, so these figures show that every cross
 can acquire, not how often it does.
 
@@ -1248,6 +1265,7 @@ that start at the sample being drawn.
        their packets must equal those of a control run without restarts.
        Outside CI.
      - 1,713,000 cycles per run, 77 restarts, two runs
+   * - ``test-tb-agc-step``
      - 16- and 256-QAM at 6.92 MBaud, +1,000 ppm and 2% carrier offset,
        linear and decision feedback, on eight channels. Once they hold
        LOCK.TS and 3,000 quiet symbols have raised no lock event, each
@@ -1437,309 +1455,6 @@ Results of the signal-path runs
        and 96 to 105 held decisions per step. One step down (channel 5,
        256-QAM linear) left 1 error after its hold. Before the restore the
        run also passed, with at most 38 and 40 errors.
-   * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
-     - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
-       +2% carrier offset and half at -500 ppm and -2%, from reset at the
-       theoretical Es/N0 of SER 1e-3 (SciPy) plus 0.5 dB. After LOCK.TS the
-       noise steps to +0.5, 0 and -0.5 dB around it. After 1,000 symbols of
-       settling, each point counts until the pooled errors reach 250 (at
-       most 75,000 symbols per channel), which puts the 95% interval of
-       each point's SER at about +-12%. The Es/N0 of SER 1e-3,
-       interpolated on log SER between the points around it, must lie
-       within 0.5 dB of theory. Every decision must be matched to the
-       transmitter and no lock event may come during a point.
-       ``test-tb-ser-closed`` runs both.
-     - at most 16,500,000 cycles each
-   * - ``test-tb-ser-edge-64``, ``test-tb-ser-edge-256``
-     - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
-       the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
-       8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
-       the slot. The AWGN covers the whole 16 Msps band.
-       ``test-tb-ser-edge`` runs both.
-     - at most 62,000,000 cycles each
-   * - ``test-tb-drift``
-     - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
-       carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
-       carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
-       no uncorrectable packet. The MER from lock to the ramp, which
-       starts 4,000 symbols after the last channel locks, and during the
-       ramp is printed.
-     - at most 7,800,000 cycles
-   * - ``test-tb-mode-load``
-     - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
-       channels. Once they hold LOCK.TS, channel 3 is stopped and
-       started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
-       inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
-       4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
-       D = 4, and 256-QAM with decision feedback. The six changes take
-       place between two MER windows of 30,000 symbols, the first
-       20,000 symbols after the last of the seven locks. The same run
-       without the changes (the control) goes alongside. The seven must
-       raise no lock event and lose or flag no packet, and
-       ``dv/scripts/mode_load_compare.py`` requires their decisions to
-       equal the control's (a digest every 8,192 decisions) and each
-       window's MER to be within 0.2 dB of the control's. The next mode's
-       transmitter is set up 200 cycles after each stop, once the stopped
-       channel's last decisions have been demapped, because the model's
-       transmitter and demapper share the channel's table.
-     - 9,600,000 cycles, two runs at once
-   * - ``test-tb-mode-load-long``
-     - The same with windows of 200,000 symbols, the first from 600,000
-       symbols after the last lock, outside CI. The control must move by
-       at most 0.05 dB from the first window to the second, and the run
-       with the changes by at most 0.2 dB.
-     - 62,500,000 cycles, two runs at once, 10 min
-   * - ``test-tb-ratio-ends``
-     - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
-       on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
-       within 50,000 symbols and MER of at least 38 dB over 4,000 symbols
-       after it.
-     - at most 12,500,000 cycles
-
-Results of the signal-path runs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 12 66
-
-   * - Target
-     - Result
-     - Figures
-   * - ``test-tb-stale-sample``
-     - pass
-     - 128 of 128 restarts equal to the cold start. Old-epoch values met
-       the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
-       decimator and derotator, 20 at the interpolator, 18 at the matched
-       filter and 21 at the decisions. On earlier builds the run failed in
-       the shared traces on decisions of the old epoch after the pulse. The
-       demapper trace decoded a decision in the cycle of the pulse before
-       resetting the previous quadrant, where the design resets first, and
-       the equalizer trace met a decision of the old epoch with a slicer
-       input of (0, 0), made from an on-time flag whose sample the gate had
-       dropped, on the fresh context. Both were changed, in the traces and
-       in the gate, before this result.
-   * - ``test-tb-stale-post``
-     - pass
-     - 128 of 128 restarts equal to the cold start, a timing post in flight
-       at 17.
-   * - ``test-tb-stale-lock``
-     - pass
-     - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
-       were restarted by the sequencer during the run.
-   * - ``test-tb-stale-lms``
-     - pass
-     - 128 of 128 restarts equal to the cold start on this build. On the
-       build before the equalizer's phase loop, 127 of 128 were equal, a
-       timing post in flight at 17. Restart 96 (phase 42) is the first whose last old-epoch
-       decision leaves as late as 18 cycles after the pulse. Its new epoch
-       first differs at decision 10, slicer input (1, 1) where the cold
-       start has (0, 0), and then through the loops at the derotator from
-       value 135, the matched filter from 142 and the interpolator from 158.
-       A copy of the run without decision feedback, not kept, failed at the
-       same restart only, first at decision 5. With the new equalizer,
-       derotator, AGC and sequencer merged, all 128 restarts equal the cold
-       start.
-   * - ``test-tb-neighbour``
-     - pass
-     - All 2,048 values and 1,078 decisions equal. Before the build that
-       carries the detector's output shift with its sample across the slot
-       boundary, channel 2's derotator output differed from channel 6's
-       from its 77th value on. In runs that were not kept, with channel 3
-       on the samples of the others and only its plan changed, the two
-       channels differed whenever channel 3 ran 32- or 128-QAM (detector
-       shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
-       64- or 256-QAM, at 4 MBaud or inverted.
-   * - ``test-tb-agc-step``
-     - pass
-     - With the slicer amplitude restore of the equalizer note. All eight
-       channels held LOCK.TS after 11,072 to 17,010 symbols. All 32 steps
-       kept every lock with no uncorrectable packet, at most 52 symbol
-       errors after a step up and 51 after a step down, and 95 to 105 held
-       decisions per step. One step (channel 6, 256-QAM with decision
-       feedback, a step down) left 7 errors after its hold, up to decision
-       154 against a last held 122; every other error fell among the held
-       decisions. The second step up of channel 7, which before the
-       restore raised EQ_DD_FALL, FRAME_LOCK_FALL, TS_LOCK_FALL and
-       DEINT_LOST with errors up to decision 424 against a last held 84,
-       now has 18 errors from decision 25 to 86 against a last held 108.
-       The AGC trace was bit-exact on every channel.
-   * - ``test-tb-agc-step-2``
-     - pass
-     - With the restore. All eight channels held LOCK.TS after 10,488 to
-       21,869 symbols. All 32 steps kept every lock with no uncorrectable
-       packet, at most 56 symbol errors after a step up and 32 after a step
-       down, all among the 95 to 105 held decisions of each step. Before
-       the restore a step down on channel 4 (256-QAM, linear) cost 8
-       uncorrectable packets, with errors up to decision 321 against a last
-       held 91. The AGC trace was bit-exact on every channel.
-   * - ``test-tb-agc-step-3``
-     - pass
-     - With the restore. All eight channels held LOCK.TS after 7,233 to
-       17,749 symbols. All 32 steps kept every lock with no uncorrectable
-       packet, at most 38 symbol errors after a step up and 39 after a step
-       down, and 95 to 105 held decisions per step. One step (channel 6, a
-       step down) left 1 error after its hold. Before the restore the run
-       also passed, with at most 43 and 39 errors and 71 to 81 held
-       decisions.
-   * - ``test-tb-agc-step-4``
-     - pass
-     - With the restore. All eight channels held LOCK.TS after 13,742 to
-       17,752 symbols. All 32 steps kept every lock with no uncorrectable
-       packet, at most 38 symbol errors after a step up and 36 after a step
-       down, all among the held decisions. Before the restore the run also
-       passed, with at most 38 and 40 errors.
-   * - ``test-tb-ser-closed-64``, ``test-tb-ser-closed-256``
-     - One order on all eight channels at 6.92 MBaud, half at +500 ppm and
-       +2% carrier offset and half at -500 ppm and -2%, from reset at the
-       theoretical Es/N0 of SER 1e-3 (SciPy) plus 0.5 dB. After LOCK.TS the
-       noise steps to +0.5, 0 and -0.5 dB around it. After 1,000 symbols of
-       settling, each point counts until the pooled errors reach 250 (at
-       most 75,000 symbols per channel), which puts the 95% interval of
-       each point's SER at about +-12%. The Es/N0 of SER 1e-3,
-       interpolated on log SER between the points around it, must lie
-       within 0.5 dB of theory. Every decision must be matched to the
-       transmitter and no lock event may come during a point.
-       ``test-tb-ser-closed`` runs both.
-     - at most 16,500,000 cycles each
-   * - ``test-tb-ser-edge-64``, ``test-tb-ser-edge-256``
-     - The same at 1.8 MBaud with D = 2, with the channelizer's slot filter,
-       the next slot (6.92 MBaud, 6 dB above the wanted signal, centred
-       8 MHz away) and a 1.8 MBaud signal of equal power 2.9 MHz away inside
-       the slot. The AWGN covers the whole 16 Msps band.
-       ``test-tb-ser-edge`` runs both.
-     - at most 62,000,000 cycles each
-   * - ``test-tb-drift``
-     - 256-QAM at 6.92 MBaud on channels 0 to 3 from -4,000 ppm and +5%
-       carrier offset. After LOCK.TS the clock ramps to +4,000 ppm and the
-       carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
-       no uncorrectable packet. The MER from lock to the ramp, which
-       starts 4,000 symbols after the last channel locks, and during the
-       ramp is printed.
-     - at most 7,800,000 cycles
-   * - ``test-tb-mode-load``
-     - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven
-       channels. Once they hold LOCK.TS, channel 3 is stopped and
-       started six times, 120,000 cycles apart: 16-QAM, 32-QAM at 6 MBaud
-       inverted, 64-QAM at 5 MBaud with decision feedback, 128-QAM at
-       4 MBaud on the loaded roll-off 0.25 set, 64-QAM at 1.74 MBaud with
-       D = 4, and 256-QAM with decision feedback. The six changes take
-       place between two MER windows of 30,000 symbols, the first
-       20,000 symbols after the last of the seven locks. The same run
-       without the changes (the control) goes alongside. The seven must
-       raise no lock event and lose or flag no packet, and
-       ``dv/scripts/mode_load_compare.py`` requires their decisions to
-       equal the control's (a digest every 8,192 decisions) and each
-       window's MER to be within 0.2 dB of the control's. The next mode's
-       transmitter is set up 200 cycles after each stop, once the stopped
-       channel's last decisions have been demapped, because the model's
-       transmitter and demapper share the channel's table.
-     - 9,600,000 cycles, two runs at once
-   * - ``test-tb-mode-load-long``
-     - The same with windows of 200,000 symbols, the first from 600,000
-       symbols after the last lock, outside CI. The control must move by
-       at most 0.05 dB from the first window to the second, and the run
-       with the changes by at most 0.2 dB.
-     - 62,500,000 cycles, two runs at once, 10 min
-   * - ``test-tb-ratio-ends``
-     - 256-QAM at +4,000 ppm and 10% carrier offset, 1.74 MBaud with D = 4
-       on channels 0 and 1 and 6.92 MBaud with D = 1 on 2 and 3. LOCK.TS
-       within 50,000 symbols and MER of at least 38 dB over 4,000 symbols
-       after it.
-     - at most 12,500,000 cycles
-
-Results of the signal-path runs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 12 66
-
-   * - Target
-     - Result
-     - Figures
-   * - ``test-tb-stale-sample``
-     - pass
-     - 128 of 128 restarts equal to the cold start. Old-epoch values met
-       the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
-       decimator and derotator, 20 at the interpolator, 18 at the matched
-       filter and 21 at the decisions. On earlier builds the run failed in
-       the shared traces on decisions of the old epoch after the pulse. The
-       demapper trace decoded a decision in the cycle of the pulse before
-       resetting the previous quadrant, where the design resets first, and
-       the equalizer trace met a decision of the old epoch with a slicer
-       input of (0, 0), made from an on-time flag whose sample the gate had
-       dropped, on the fresh context. Both were changed, in the traces and
-       in the gate, before this result.
-   * - ``test-tb-stale-post``
-     - pass
-     - 128 of 128 restarts equal to the cold start, a timing post in flight
-       at 17.
-   * - ``test-tb-stale-lock``
-     - pass
-     - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
-       were restarted by the sequencer during the run.
-   * - ``test-tb-stale-lms``
-     - pass
-     - 128 of 128 restarts equal to the cold start on this build. On the
-       build before the equalizer's phase loop, 127 of 128 were equal, a
-       timing post in flight at 17. Restart 96 (phase 42) is the first whose last old-epoch
-       decision leaves as late as 18 cycles after the pulse. Its new epoch
-       first differs at decision 10, slicer input (1, 1) where the cold
-       start has (0, 0), and then through the loops at the derotator from
-       value 135, the matched filter from 142 and the interpolator from 158.
-       A copy of the run without decision feedback, not kept, failed at the
-       same restart only, first at decision 5. With the new equalizer,
-       derotator, AGC and sequencer merged, all 128 restarts equal the cold
-       start.
-   * - ``test-tb-neighbour``
-     - pass
-     - All 2,048 values and 1,078 decisions equal. Before the build that
-       carries the detector's output shift with its sample across the slot
-       boundary, channel 2's derotator output differed from channel 6's
-       from its 77th value on. In runs that were not kept, with channel 3
-       on the samples of the others and only its plan changed, the two
-       channels differed whenever channel 3 ran 32- or 128-QAM (detector
-       shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
-       64- or 256-QAM, at 4 MBaud or inverted.
-   * - ``test-tb-agc-step``
-     - fails
-     - All eight channels held LOCK.TS after 11,072 to 17,010 symbols.
-       31 of the 32 steps kept every lock, with at most 1 uncorrectable
-       packet (4 allowed), 74 symbol errors after a step up, 59 after a
-       step down and 71 to 81 held decisions per step. The second step up
-       of channel 7 (256-QAM, decision feedback) raised EQ_DD_FALL,
-       FRAME_LOCK_FALL, TS_LOCK_FALL and DEINT_LOST, with symbol errors up
-       to decision 424 after the step against a last held decision of 84,
-       and 3 uncorrectable packets. With the equalizer 39eeea6 the same
-       step kept its locks but cost 12 uncorrectable packets. The AGC
-       trace was bit-exact against the level-step rules of the AGC note,
-       the low run for a step down included, on every channel.
-   * - ``test-tb-agc-step-2``
-     - fails
-     - All eight channels held LOCK.TS after 10,488 to 21,869 symbols.
-       31 of the 32 steps kept every lock with no uncorrectable packet and
-       at most 74 symbol errors after a step up and 48 after a step down.
-       A step down on channel 4 (256-QAM, linear) cost 8 uncorrectable
-       packets, with symbol errors up to decision 321 against a last held
-       decision of 91, and no lock event. Before the AGC's low-run rule
-       and the equalizer 55d3788 were merged this run passed all 32 steps
-       with no uncorrectable packet; which change moved it is not
-       isolated. The AGC trace was bit-exact on every channel.
-   * - ``test-tb-agc-step-3``
-     - pass
-     - All eight channels held LOCK.TS after 7,233 to 17,749 symbols. All
-       32 steps kept every lock with no uncorrectable packet, at most 43
-       symbol errors after a step up and 39 after a step down, and 71 to
-       81 held decisions per step. The AGC trace was bit-exact on every
-       channel.
-   * - ``test-tb-agc-step-4``
-     - pass
-     - All eight channels held LOCK.TS after 13,742 to 17,752 symbols. All
-       32 steps kept every lock with no uncorrectable packet, at most 38
-       symbol errors after a step up and 40 after a step down, and 71 to
-       81 held decisions per step. The AGC trace was bit-exact on every
-       channel.
    * - ``test-tb-ser-closed-64``
      - pass
      - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
@@ -1793,13 +1508,18 @@ Results of the signal-path runs
        what the unlocked wide gear held, so it is no clean measure of the
        bias, which no run reads from the derotator directly.
    * - ``test-tb-echo-orders``
-     - fails
-     - The four 64-QAM channels reached LOCK.TS after 9,603 to 11,789
-       symbols at 43.3 and 43.8 dB (in-span), 29.2 dB (far, linear,
-       printed only) and 40.8 dB (far with feedback), and the burst
-       channel returned after 10,644 symbols at 40.4 dB without a restart
-       or a carrier lock event. The four 32-QAM channels stayed in PHASE
-       at 15 dB, since the cross constellations have no frequency term.
+     - pass
+     - With the ring-weighted detector and the plain scale of a = 2 at
+       32-QAM, the 32-QAM decision-feedback channel on the far profile
+       regained LOCK.TS 722 symbols after its burst (equalizer note, Plain
+       scale at 32-QAM), and the run is no longer a known failure. The
+       other figures of that build are not given here. On the build before
+       the frequency term reached the cross orders, the four 64-QAM
+       channels reached LOCK.TS after 9,603 to 11,789 symbols at 43.3 and
+       43.8 dB (in-span), 29.2 dB (far, linear, printed only) and 40.8 dB
+       (far with feedback), the burst channel returned after 10,644 symbols
+       at 40.4 dB without a restart or a carrier lock event, and the four
+       32-QAM channels stayed in PHASE at 15 dB.
    * - ``test-tb-echo`` before the frequency term
      - fails
      - Every channel, on every profile and in both modes, raised
@@ -1865,8 +1585,10 @@ branches, each run once on its fixed seeds, two at a time. The two AGC
 step runs, the closed-loop and edge SER runs, ``test-tb-drift``,
 ``test-tb-ratio-ends`` and ``test-tb-echo`` were run again on main
 1ac7ef4 (with the AGC's low-run rule) and the equalizer 55d3788,
-derotator 0c8395b and control 276b938; the SER, drift, ratio and echo
-figures were the same, and the AGC rows give that build. The runs took
+derotator 0c8395b and control 276b938, and the SER, drift, ratio and echo
+figures were the same. The four AGC step runs were run once more with the
+slicer amplitude restore and the phase loop's delayed LMS hand-over, and
+their rows give that build. The runs took
 57 and 61 seconds (``test-tb-ser-closed-64`` and ``-256``), 169 and 185
 seconds (``test-tb-ser-edge-64`` and ``-256``), 52 to 55 seconds
 (``test-tb-agc-step``, ``test-tb-agc-step-2``, ``test-tb-echo``,
@@ -2086,8 +1808,8 @@ met, without effect, but they do not load it enough to show it harmless in
 general. Wall times were 9 to 16 minutes a run, two at a time on a machine
 at a load average of about 25.
 
-Results with the ring-weighted detector (cc89556 and its note, merged onto
-the build above), the same seeds:
+Results on the first candidate of the ring-weighted detector (cc89556 and
+its note, merged onto the build above), the same seeds:
 
 .. list-table::
    :header-rows: 1
@@ -2133,8 +1855,8 @@ the build above), the same seeds:
        symbols later. At 12 ms there was no lock event and no uncorrectable
        packet.
 
-On this build every channel of the four seeds reaches LOCK.TS, and none of
-the 112 step windows (56 at each order, 16 at 1.74 MBaud) costs an
+On the first candidate every channel of the four seeds reaches LOCK.TS,
+and none of the 112 step windows (56 at each order, 16 at 1.74 MBaud) costs an
 uncorrectable packet or raises a lock event, with at most 32 symbol errors
 in a step. The lock falls after the steps in
 constant modulus may not be the steps' own. In ``test-tb-agc-step-odd`` the
@@ -2146,12 +1868,12 @@ without a step runs beside the stepped one, so the cause is not settled.
 The restore window met no 32-QAM corner input on this build, where the
 restore skips an axis that the corner clamp moved (it met two 128-QAM
 corner inputs, whose clamped level 7 the restore never reads). The live
-setpoint write of +1.5 dB on 128-QAM fails in both modes. Wall times were 6
-to 9 minutes a run.
+setpoint write of +1.5 dB on 128-QAM failed there in both modes. Wall times
+were 6 to 9 minutes a run.
 
 With the revised detector (11e5b73, which scales the plain fourth power
-at 32-QAM by 2^2 while the ring is off) the four level-step runs were run
-once more. ``test-tb-agc-step-odd`` passes, and every channel of the four
+at 32-QAM by 2^2 while the ring is off), and still before the AGC's
+reacquire hold, the four level-step runs were run once more. ``test-tb-agc-step-odd`` passes, and every channel of the four
 seeds reaches LOCK.TS, with 112 step windows again free of uncorrectable
 packets and lock events. ``-odd-2`` and ``-odd-4`` fail on the setpoint
 write exactly as above. After the 32-QAM step in constant modulus of
@@ -2161,6 +1883,13 @@ write exactly as above. After the 32-QAM step in constant modulus of
 128-QAM step in constant modulus. ``test-tb-agc-double`` fails as before
 at 2, 6 and 9 ms and passes at 12 ms. The runs took 2 to 3 minutes each
 on a lightly loaded machine.
+
+The AGC's reacquire hold (AGC note) makes the setpoint writes of ``-odd-2``
+and ``-odd-4`` pass, with 34 and 28 symbol errors, all among the held
+decisions, no uncorrectable packet and no lock event. Both runs still fail
+on channel 6's lock event after its step in constant modulus
+(``dv/known_failures.txt``). The full results of ``-odd-2`` and ``-odd-4``
+have not been repeated on the final build.
 
 Register and measurement runs
 -----------------------------
@@ -2615,14 +2344,94 @@ Limits of these runs:
   the constant-modulus figure at the slicer and on the register's exact
   match, not on a rerun of that acquisition.
 
+Stage benches and other targets
+-------------------------------
+
+Three benches drive one stage on its own against a model of its rule, and
+each kills rows of the mutant table (``dv/mutants/mutants.tsv``), so CI
+keeps them. The other targets below are described in their own sections
+and are listed here with their place in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Target
+     - Checks
+     - CI
+   * - ``test-tb-derot-nco``
+     - The derotator on two channels at the tracking gear with offload
+       posts, empty beats and flagged tokens. Every output bit-exact
+       against a model of the NCO and its offload step, the held-output
+       count, and every lock post at its slot end once 4,096 outputs were
+       taken. Kills m66 and m67.
+     - ``make test``
+   * - ``test-tb-eq-gear``
+     - The phase loop's lock figure placed exactly on the enter and exit
+       thresholds and one below and above them, from either gear. Kills
+       m59.
+     - ``make test``
+   * - ``test-tb-eq-ring``
+     - Single 32- and 128-QAM symbols in the innermost ring with the
+       largest weight, past the modulus limit and held, against the rules
+       for Q and for dropped symbols of the ring-weighted detector. Kills
+       m103 and m104.
+     - ``make test``
+   * - ``test-tb-agc-step-odd``, ``test-tb-agc-double``
+     - Level steps at the cross orders, and two steps down on one channel
+       (Level steps at the cross orders)
+     - ``make test``
+   * - ``test-tb-agc-step-odd-2`` to ``-4``
+     - further transmitter seeds of ``test-tb-agc-step-odd``
+     - ``make test-long`` (``OUTSIDE_CI``)
+   * - ``make test-tb-modes-ci``
+     - runs 1 and 10 of the mode sweep (Mode sweep)
+     - ``make test``
+   * - ``make test-tb-modes``
+     - all 15 runs of the mode sweep
+     - outside CI, own target only
+   * - ``test-tb-mode-seven``, ``test-tb-seq-steps``
+     - a mode change beside seven locked channels, and the sequencer's
+       17 state changes (Mode sweep and sequencer steps)
+     - ``make test``
+   * - ``test-tb-restart-slot``, ``test-tb-reset-sweep``
+     - restarts within a slot, and the one-cycle reset at 48 offsets
+       (Signal-path runs, Runs)
+     - outside CI, own targets only
+   * - ``test-tb-ser-release-64``, ``-256``
+     - the release SER runs (Release SER runs)
+     - ``make test-long`` (``OUTSIDE_CI``)
+   * - ``make eq-ring``, ``make eq-ring-echo``
+     - C model studies of the equalizer (``dv/unit/eq``): the plain against
+       the ring-weighted fourth power at the cross orders over interference
+       and scale, the phase loop alone over seeds, and blind acquisition of
+       the whole model on the echo profiles against the model of build
+       93272e3. They print figures, and ``make eq-ring`` fails only when
+       the committed ring table differs from its generator rule.
+     - outside CI
+   * - ``make mutants-proofs``
+     - the proofs of the equivalent mutant rows that need a harness of their
+       own (``dv/mutants/README.rst``)
+     - outside CI
+   * - ``make coverage-gain``
+     - each run of ``LONG_TESTS`` in the coverage model against the runs
+       that CI keeps (Runs outside CI). Needs ``make coverage`` first.
+     - outside CI
+
 Runs outside CI
 ---------------
 
-``make test`` runs every unit and top-level test except those of
-``LONG_TESTS`` in the ``Makefile``, and ``make test-long`` runs those with
-the release SER runs and ``test-tb-mode-load-long``. Every run keeps its own
-target, so each figure that a moved run measures is still reached by name.
-A run may move only when both hold:
+``make test`` runs every unit and top-level test of ``UNIT_TESTS`` and
+``TOP_TESTS`` except those of ``LONG_TESTS`` in the ``Makefile``. ``make
+test-long`` runs ``LONG_TESTS`` and ``OUTSIDE_CI``, which holds the release
+SER runs, ``test-tb-mode-load-long`` and the three further cross-order
+level-step seeds (``test-tb-agc-step-odd-2`` to ``-4``). A few runs are in
+neither list and run only by their own targets: the restart run within a
+slot (``test-tb-restart-slot``), the reset sweep (``test-tb-reset-sweep``)
+and the whole mode sweep (``make test-tb-modes``, all 15 runs, of which CI
+keeps runs 1 and 10). Every run keeps its own target, so each figure that a
+moved run measures is still reached by name. A run of ``LONG_TESTS`` may
+move only when both hold:
 
 - it kills no mutant. ``dv/mutants/mutants.tsv`` names the run that kills
   each row, and none of the moved runs is named there.
@@ -2695,6 +2504,10 @@ The moved runs:
    * - ``test-tb-probe-mer-odd-2``, ``test-tb-probe-dip-2``
      - ``test-tb-probe-mer-odd``, ``test-tb-probe-dip``
      - further seeds of the same plans, not measured
+   * - ``test-tb-agc-step-odd-2`` to ``-4`` (``OUTSIDE_CI``)
+     - ``test-tb-agc-step-odd``
+     - further transmitter seeds of the same plan, not measured. They take
+       about four minutes of CPU time each.
    * - ``test-tb-ser-edge-64``, ``-256``
      - ``test-tb-ser-closed-64``, ``-256``
      - not measured. The channelizer's slot filter, the neighbours and the
@@ -2895,144 +2708,9 @@ starts them first.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` in the CI run of this build. The goal is 90% of lines and
-90% of branches.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 18 16 18 18 16
-
-   * - Unit (``rtl/``)
-     - Lines hit
-     - Line figure
-     - Branches hit
-     - Branch figure
-     - Arms not measured
-   * - agc
-     - 245/248
-     - 98.8%
-     - 96/98
-     - 98.0%
-     - 2
-   * - common
-     - 11/11
-     - 100.0%
-     - 2/2
-     - 100.0%
-     - 
-   * - ctrl
-     - 712/714
-     - 99.7%
-     - 282/287
-     - 98.3%
-     - 
-   * - ctx
-     - 79/79
-     - 100.0%
-     - 28/28
-     - 100.0%
-     - 
-   * - decim
-     - 198/198
-     - 100.0%
-     - 78/79
-     - 98.7%
-     - 
-   * - deint
-     - 113/113
-     - 100.0%
-     - 50/51
-     - 98.0%
-     - 
-   * - demap
-     - 61/61
-     - 100.0%
-     - 23/23
-     - 100.0%
-     - 
-   * - derot
-     - 226/230
-     - 98.3%
-     - 97/100
-     - 97.0%
-     - 16
-   * - eq
-     - 825/825
-     - 100.0%
-     - 333/334
-     - 99.7%
-     - 26
-   * - fsync
-     - 108/108
-     - 100.0%
-     - 54/55
-     - 98.2%
-     - 
-   * - gate
-     - 4/4
-     - 100.0%
-     - none
-     - 
-     - 
-   * - interp
-     - 582/584
-     - 99.7%
-     - 218/219
-     - 99.5%
-     - 6
-   * - meas
-     - 163/163
-     - 100.0%
-     - 61/62
-     - 98.4%
-     - 2
-   * - mf
-     - 119/119
-     - 100.0%
-     - 36/37
-     - 97.3%
-     - 2
-   * - out
-     - 72/72
-     - 100.0%
-     - 37/37
-     - 100.0%
-     - 
-   * - pktbuf
-     - 172/173
-     - 99.4%
-     - 88/89
-     - 98.9%
-     - 
-   * - ram
-     - 17/17
-     - 100.0%
-     - 12/12
-     - 100.0%
-     - 
-   * - rs
-     - 226/226
-     - 100.0%
-     - 103/103
-     - 100.0%
-     - 
-   * - sched
-     - 134/134
-     - 100.0%
-     - 42/42
-     - 100.0%
-     - 
-   * - all
-     - 4,067/4,079
-     - 99.7%
-     - 1,640/1,658
-     - 98.9%
-     - 54
-
-Both goals are met over the whole RTL and in every unit. 59 points of
-assertion code are left out by the rule above. 43 of the 162 cover bins
-were hit: 9 of 11 corner cases, 8 of 17 sequencer steps, 14 of 14 single
-mode bins and 12 of 120 mode crosses.
+The goal is 90% of lines and 90% of branches. The line, branch and
+cover-bin figures of this build are given in the README under ``make
+coverage``.
 
 Cover groups
 ~~~~~~~~~~~~
@@ -3102,18 +2780,16 @@ coverage file.
      - los
 
 The seq run reaches all 17 sequencer changes and the modes run all 120
-mode bins, so 162 of the 162 bins are hit. The hit counts above of the two
-corner bins that the seven run reaches, and this count, come from a merge
-of the los, seven, seq, modes and one runs alone (the other bins' counts
-are those of the full target before these runs were added). After the
+mode bins. The hit counts above of the two corner bins that the seven run
+reaches come from a merge of the los, seven, seq, modes and one runs alone
+(the other bins' counts are those of the full target before these runs
+were added). After the
 three runs were added, ``make coverage`` was started once on the shared
 machine, on the build before the ring-weighted detector was merged: the
 build of the top level took about 30 minutes at a load average of 22, los
 and seven passed, and the target was stopped at the
 capture run for lack of time. seq, modes and one then ran from the same
-model through the rule of ``dv/tb/cover.mk``, and all five passed. The
-line and branch figures of the full target with the three runs were not
-measured.
+model through the rule of ``dv/tb/cover.mk``, and all five passed.
 
 Regions not covered
 ~~~~~~~~~~~~~~~~~~~
@@ -3136,9 +2812,12 @@ reach it. None of them is left out of the figures.
        simulator)
    * - ``ctrl/dh_seq.sv``: AGC to TRACK on frame lock
      - not reached yet: frame lock before the AGC step ends
-   * - ``agc/dh_agc.sv``: the reacquire step without a held jump, and the
-       update count at its limit
-     - not reached yet
+   * - ``agc/dh_agc.sv``: the reacquire (gear rule 2), which now enters
+       SETTLE with the hold flag (AGC note), and the update count at its
+       limit
+     - not reached yet: no coverage run takes a reacquire. The live
+       setpoint writes of ``test-tb-agc-step-odd-2`` and ``-odd-4`` do, and
+       they run outside CI.
    * - ``decim/dh_decim.sv``: the second operand pair at the last pair
        index outside phase 2
      - not reached yet, not analysed further
