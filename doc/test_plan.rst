@@ -148,7 +148,8 @@ the points at odd multiples of 512 at the slicer, and the AGC shift is 6.
 Runs
 ----
 
-Each run is a make target in ``TOP_TESTS``, on a fixed seed. Lengths are
+Each run is a make target on a fixed seed, in ``TOP_TESTS`` unless its row
+says that it runs outside CI. Lengths are
 from the logs. Wall times are from one run alone. In CI the list runs in
 parallel on 8 cores beside the proofs, after the mutants and before the
 coverage runs, less the runs that "Runs outside CI" below moves to
@@ -1603,8 +1604,7 @@ Not covered by these runs:
   The pulse phases step by one beat, so a window of one or two cycles can
   be missed.
 - The measurements of the sequencer runs have run only on the channels that
-  locked. The MER checks and the fallback of ``test-tb-echo`` have not run,
-  because no channel of that run locked.
+  locked.
 - Each AGC-step and echo figure comes from one run on fixed seeds. The
   AGC run counts 32 steps. The SER points of ``test-tb-ser-closed-*`` pool
   eight channels and 250 errors on one seed, and the release SER runs below
