@@ -1873,8 +1873,9 @@ were 6 to 9 minutes a run.
 
 With the revised detector (11e5b73, which scales the plain fourth power
 at 32-QAM by 2^2 while the ring is off), and still before the AGC's
-reacquire hold, the four level-step runs were run once more. ``test-tb-agc-step-odd`` passes, and every channel of the four
-seeds reaches LOCK.TS, with 112 step windows again free of uncorrectable
+reacquire hold, the four level-step runs were run once more.
+``test-tb-agc-step-odd`` passes, and every channel of the four seeds
+reaches LOCK.TS, with 112 step windows again free of uncorrectable
 packets and lock events. ``-odd-2`` and ``-odd-4`` fail on the setpoint
 write exactly as above. After the 32-QAM step in constant modulus of
 ``-odd-2`` LOCK.CARRIER fell at 8,686 symbols and EQ_DD rose, fell at
@@ -1888,8 +1889,11 @@ The AGC's reacquire hold (AGC note) makes the setpoint writes of ``-odd-2``
 and ``-odd-4`` pass, with 34 and 28 symbol errors, all among the held
 decisions, no uncorrectable packet and no lock event. Both runs still fail
 on channel 6's lock event after its step in constant modulus
-(``dv/known_failures.txt``). The full results of ``-odd-2`` and ``-odd-4``
-have not been repeated on the final build.
+(``dv/known_failures.txt``). The entry of ``-odd-4`` there gives the
+figures of the first candidate (EQ_DD fell at 9,047 symbols and rose at
+10,313), while on the revised detector above that step raised no lock fall,
+so the two disagree. Neither run has been repeated in full on the final
+build, and no full figures of it are given here.
 
 Register and measurement runs
 -----------------------------
