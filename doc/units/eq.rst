@@ -1212,9 +1212,9 @@ offset of +2% Rs; MER over 8,000 symbols or more after LOCK.TS):
      - 40.8 dB (burst channel)
    * - ``test-tb-echo-orders``, 32-QAM
      - in-span and far
-     - none within 50,000
-     - stays in PHASE at 15 dB
-     - stays in PHASE at 15 dB
+     - every channel within 22,054
+     - 42.6 dB in-span, 29.0 dB far (no figure)
+     - 43.1 dB in-span, 40.2 dB far
 
 After the noise burst the far-profile channels (256- and 64-QAM) regained
 LOCK.EQ_DD and LOCK.TS after 7,401 and 10,644 symbols without a restart
@@ -1602,20 +1602,17 @@ Known limitations
   specified.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
-- The fourth-power detector is weak at 128-QAM: its self-noise is about
-  twice its slope per radian, so both gears are slowed there, and a channel
-  can miss LOCK.EQ_DD within the PHASE limit and be restarted (in 10 of 16
-  acquisitions of ``make test-tb-pullin-odd`` to ``-4``, 5 of them without
-  a packet within 50,000 symbols). Taking
-  only the (+-3, +-3) ring, at the 32-QAM input shift and with the gears
-  slowed by 2 and 3, reached EQ_DD within 25,000 symbols in 11 of 18 trials
-  of a scratch model (residuals of +-0.4% and +0.1% Rs, six seeds) against
-  14 of 18 for the present detector, so it was not adopted. The sqrt(2)
-  ring rounds to zero at that shift.
-- The cross constellations have no frequency term (Frequency term), so
-  under echoes a 32- or 128-QAM channel keeps the band-edge bias, beyond
-  what the wide gear pulls in. In ``make test-tb-echo-orders`` the four
-  32-QAM channels stay in PHASE at 15 dB and are restarted.
+- The plain fourth-power detector is weak at 128-QAM, and the ring-weighted
+  one loses its narrow gear again after most entries before LMS (127 of 150
+  in ``make test-tb-lockdet-128``), so LOCK.CARRIER toggles in PHASE and a
+  128-QAM channel at 1.74 MBaud at the pull-in corner can reach the PHASE
+  limit and be restarted (one channel each in ``make test-tb-pullin-odd-3``
+  and ``-odd-4``). A wider narrow gear and higher gear thresholds did not
+  help on the model, so the cause is not found.
+- The 32-QAM figures of ``make test-tb-echo-orders`` in the table above are
+  from the first build of the ring-weighted detector, whose 32-QAM burst
+  channel missed LOCK.TS after its burst; with the plain scaling a = 2 it
+  is back after 722 symbols.
 - In ``make test-tb-echo`` the 256-QAM channel with the long profile in
   decision-feedback mode does not regain LOCK.TS within 12,000 symbols of
   the noise burst (on the build before the slicer amplitude restore it was
