@@ -598,13 +598,13 @@ symbol, a first-order loop with a time constant of 2^(19 + j_f) / slope
 symbols and B_L T of a quarter of its inverse (``make eq-ring``, G slope
 per cycle per symbol measured at 1% Rs, 200,000 symbols):
 
-=================== ======== =============== ======== =============== ========
-Frequency term      16-QAM   32-QAM          64-QAM   128-QAM         256-QAM
-=================== ======== =============== ======== =============== ========
-G slope             436      6,467 / 12,649  471      2,055 / 14,018  468
-time constant       1,200    2,590 / 1,330   1,110    4,080 / 600     1,120
-B_L T               0.00021  0.00010 / 0.00019 0.00023 0.00006 / 0.00042 0.00022
-=================== ======== =============== ======== =============== ========
+============== ======= ================= ======= ================= =======
+Frequency term 16-QAM  32-QAM            64-QAM  128-QAM           256-QAM
+============== ======= ================= ======= ================= =======
+G slope        436     6,467 / 12,649    471     2,055 / 14,018    468
+time constant  1,200   2,590 / 1,330     1,110   4,080 / 600       1,120
+B_L T          0.00021 0.00010 / 0.00019 0.00023 0.00006 / 0.00042 0.00022
+============== ======= ================= ======= ================= =======
 
 The cross orders are given at -20 dB / clean. A residual of 6% Rs sits at
 0.67 of the linear slope, so the pull-in from there takes two to four time
