@@ -651,18 +651,18 @@ Phase loop alone, acquisitions locked at the end of 20,000 symbols out of
 16 (narrow gear, f within 0.05% Rs and rms phase error below 3 degrees over
 the last 2,000 symbols), for residuals of 0.2% to 6% Rs:
 
-========= ===== ========================== ==========================
-Order     dB    plain, before               ring, as built
-========= ===== ========================== ==========================
-32-QAM    -30   16 at 0.2 to 1%, 0 from 3%  16 at every residual
-32-QAM    -25   16 at 0.2 to 1%, 0 from 3%  16 at every residual
-32-QAM    -20   8 to 9 at 0.2 to 1%, 0 from 3%  16 to 5%, 14 at 6%
-32-QAM    -15   0                          0
-128-QAM   -30   1 to 4 to 1%, 0 from 3%    13 to 15
-128-QAM   -25   0 to 4                     7 to 10
-128-QAM   -20   0 to 5                     0
-128-QAM   -15   0 to 1                     0
-========= ===== ========================== ==========================
+======= === ============================== ====================
+Order   dB  plain, before                  ring, as built
+======= === ============================== ====================
+32-QAM  -30 16 at 0.2 to 1%, 0 from 3%     16 at every residual
+32-QAM  -25 16 at 0.2 to 1%, 0 from 3%     16 at every residual
+32-QAM  -20 8 to 9 at 0.2 to 1%, 0 from 3% 16 to 5%, 14 at 6%
+32-QAM  -15 0                              0
+128-QAM -30 1 to 4 to 1%, 0 from 3%        13 to 15
+128-QAM -25 0 to 4                         7 to 10
+128-QAM -20 0 to 5                         0
+128-QAM -15 0 to 1                         0
+======= === ============================== ====================
 
 Whole model, blind start on the top-level profiles (Es/N0 30 dB, residual
 0.5% Rs at the pull-in corner and 3% Rs of either sign under echoes),
