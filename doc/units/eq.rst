@@ -246,7 +246,7 @@ product are cut to 8 bits again by a shift p:
 
 e4 is -Im(z^4) / 4 and k4 is -Re(z^4) on this scale. For square QAM
 E s^4 is real and negative, so for a constellation turned by theta the mean
-of e4 is about |E s^4| sin(4 theta) / 4 and that of k4 is |E s^4| cos(4
+of e4 is about ``|E s^4|`` sin(4 theta) / 4 and that of k4 is ``|E s^4|`` cos(4
 theta). The error has four stable points 90 degrees apart, which the
 differential decoding of the quadrant takes up.
 
@@ -350,7 +350,7 @@ sums lets symbol n read the value that symbol n - 2 wrote, whatever the
 spacing of the symbols. Every 1,024 symbols that are not held the mean just
 written is compared with the one stored at the check before, R:
 
-    settled = |floor(M_i / 2^10) - R| <= floor(R / 2^6) + floor(R / 2^7)
+    settled = ``|floor(M_i / 2^10) - R|`` <= floor(R / 2^6) + floor(R / 2^7)
 
 that is within 0.1 dB, and R takes the new mean. A held symbol clears the
 count and the settled flag. The ring is on for a symbol at 32- or 128-QAM
@@ -393,7 +393,7 @@ where Q' is the value stored by the channel's previous symbol. At 32- and
 and zero while it is off. Q is zero for a symbol that the modulus test
 drops or that is held, and it is stored as zero when the loop does not run.
 For a residual of Delta cycles per symbol at the rotator output the mean of
-G is about |E Q|^2 sin(8 pi Delta), so G keeps its sign up to 12.5% of the
+G is about ``|E Q|^2`` sin(8 pi Delta), so G keeps its sign up to 12.5% of the
 symbol rate. The range of f, +-6.25% Rs at every order, sets the pull-in
 range.
 
@@ -859,7 +859,7 @@ decision and z the slicer input of the symbol, per axis
 
     q = 512 d - z if d is 1 or 3, z - 512 d if d is -1 or -3, else 0
 
-except that at 32-QAM an axis with |512 d - z| above 512 gives q = 0. Only
+except that at 32-QAM an axis with ``|512 d - z|`` above 512 gives q = 0. Only
 the corner clamp produces such an axis there (Decision), and its error
 measures the clamp, not the gain.
 
