@@ -269,6 +269,8 @@ module dh_tb #(
   );
 
   // RESTART PROBE
+  // It reads the stages' epoch gates and context stores, which the netlist lacks
+`ifdef DH_TB_RTL_DUT
   // Stage inputs ahead of and behind their epoch gates, and the context stores
   logic [5:0] restart_in_valid;
   tok_t restart_in_raw[6];
@@ -343,6 +345,7 @@ module dh_tb #(
       .i_swap_chan (restart_swap_chan),
       .i_work_reset(restart_work_reset)
   );
+`endif
 
   // STAGE ACTIVITY
   int activity[10];
@@ -753,7 +756,9 @@ module dh_tb #(
         u_trace_interp.report(trace_limit_db) + u_trace_derot.report(trace_limit_db) +
         u_trace_mf.report(trace_limit_db);
     if (trace_failures != 0) $error("%0d stage traces off the model", trace_failures);
+`ifdef DH_TB_RTL_DUT
     trace_failures += u_restart_probe.report();
+`endif
     $display("derotator outputs at -32768: %0d, at 32767: %0d", derot_at_low, derot_at_high);
     if (need_derot_clamp && (derot_at_low == 0 || derot_at_high == 0)) begin
       assert_errors++;
