@@ -391,6 +391,9 @@ static void check_counters(int chan) {
   dh_rx_counts_t model;
   dh_rx_counts(chan, &model);
   int expect_uncorrectable = (int)model.uncorrectable, expect_corrected = (int)model.corrected_bytes;
+  /* A packet can reach the sink between the snapshot and the sink count read
+     after it, so the count is bounded by the sink on both sides */
+  int seen_before = tb_packets(chan) - count_base[chan];
   reg_write(DH_SNAPSHOT, DH_FIELD_PREP(DH_SNAPSHOT_CHANNEL, chan));
   unsigned sent = reg_read(DH_CH_CNT_PKTS_SENT(chan));
   unsigned drops = reg_read(DH_CH_CNT_IN_DROPS(chan));
@@ -406,7 +409,8 @@ static void check_counters(int chan) {
          chan, seen, sent, drops, fifo, corrected, uncorrectable, ring, status);
   unsigned bits = reg_read(DH_CH_CNT_CORR_BITS(chan));
   SW_CHECK(bits == model.corrected_bits, "channel %d: CNT_CORR_BITS %u, model %u", chan, bits, model.corrected_bits);
-  SW_CHECK(sent >= (unsigned)seen && sent <= (unsigned)seen + 1, "channel %d: CNT_PKTS_SENT %u, sink saw %d", chan, sent,
+  SW_CHECK(sent >= (unsigned)seen_before && sent <= (unsigned)seen + 1,
+           "channel %d: CNT_PKTS_SENT %u, sink saw %d before the snapshot and %d after it", chan, sent, seen_before,
            seen);
   SW_CHECK(drops == 0, "channel %d: CNT_IN_DROPS %u within the cadence bound", chan, drops);
   SW_CHECK(fifo == expected_fifo_errors[chan], "channel %d: CNT_FIFO_ERRORS %u, expected %u", chan, fifo,
