@@ -317,6 +317,11 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
      - none
      - Not reachable. The verdict clears the count 8 cycles after the slot's first token and the slot's first integrator read is at 9, and the errors of the previous slot still in flight belong to another channel. An elaboration check and an assertion now guard this order.
      - ``test-interp-loop``, which checks that every write-back after a good verdict counts from zero
+   * - E10
+     - Testbench fault: the counter check read the sink's packet count after the counter snapshot and its register reads, so a packet that reached the sink in between failed the two-channel run (17 sent, 18 seen) once this build's timing moved.
+     - low
+     - The sink count is read before the snapshot as well, and the counter must lie between the two.
+     - ``test-tb-two`` and every run that checks the counters
    * - L1
      - The phase loop's narrow gear was lost again after 57 of 123 entries before LMS in ``test-tb-lockdet`` and ``-011``. Before PHASE no LOCK bit follows the gear, but the two losses that came in PHASE dropped LOCK.CARRIER before LOCK.TS (one at each roll-off).
      - medium
