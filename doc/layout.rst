@@ -6,7 +6,7 @@ The whole eight-channel block is laid out flat on ASAP7 by the stock OpenROAD fl
 Results
 -------
 
-The figures below were measured by ``make pnr`` on the netlist of ``make synth`` of this build, in 9.8 minutes on four cores with a peak of 4.9 GiB. Slacks are those of the final report, on wires extracted from the detailed route.
+The figures below were measured by ``make pnr`` on the netlist of ``make synth`` of this build, in 44.8 minutes on four cores with a peak of 5.0 GiB, on a machine that ran the tests and the equivalence check beside it. Slacks are those of the final report, on wires extracted from the detailed route.
 
 .. list-table::
    :header-rows: 1
@@ -15,11 +15,11 @@ The figures below were measured by ``make pnr`` on the netlist of ``make synth``
      - Slow corner (WC)
      - Fast corner (BC)
    * - Setup, worst and total negative slack
-     - +46.5 ps, 0
-     - +303.9 ps, 0
+     - +56.3 ps, 0
+     - +299.5 ps, 0
    * - Hold, worst and total negative slack
-     - +41.3 ps, 0
-     - +15.7 ps, 0
+     - +44.0 ps, 0
+     - +11.2 ps, 0
 
 .. list-table::
    :header-rows: 1
@@ -31,19 +31,21 @@ The figures below were measured by ``make pnr`` on the netlist of ``make synth``
    * - Routing DRC violations
      - 0
    * - Core area
-     - 136,327 um2
+     - 138,268 um2
    * - Utilization of the core by cells and macros
-     - 51.2%
+     - 51.0%
    * - Standard cells, with taps and without fill
-     - 380,923 (and 421,573 fill cells)
+     - 389,059 (and 436,341 fill cells)
    * - Flip-flops
-     - 44,730
+     - 45,517
    * - Macros
      - 26
 
-Every target is met: every net routed, no setup or hold violation at either corner, and no DRC violation. Hold is repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 15.7 ps remain at the fast corner after extraction.
+Every target is met: every net routed, no setup or hold violation at either corner, and no DRC violation. Hold is repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 11.2 ps remain at the fast corner after extraction.
 
-The layout took three tries on this build. With a 2 um macro halo the router left 6 DRC violations at the M4 pins of one input FIFO register file (``u_sched.u_fifo_ram``), one a short to the macro's VDD, so the final report stopped at extraction. With a 4 um halo, the present setting, it routed clean and met setup at both corners, but with a hold margin of 10 ps one write data pin of a deinterleaver RAM (``u_deint.u_cells`` row 6, ``wd_in[28]``) missed hold at the fast corner by 1.4 ps after extraction. The margin was then raised to 25 ps.
+The layout took two tries on this build, the release. With the 4 um macro halo of the build before (44,730 flip-flops) the router left 299 violations after four rounds, corner spacing between signal wires and the VDD and VSS rails on M4 along one column at x = 189 um, and stopped with unrouted nets. With a 6 um halo, the present setting, it routed clean and met every target.
+
+On the build before, with 44,730 flip-flops and a 4 um halo, the layout met every target in 9.8 minutes (setup +46.5 ps and +303.9 ps, hold +41.3 ps and +15.7 ps). It had taken three tries: a 2 um halo left 6 DRC violations at the M4 pins of one input FIFO register file (``u_sched.u_fifo_ram``), and a hold margin of 10 ps left one write data pin of a deinterleaver RAM 1.4 ps short at the fast corner, so the margin was raised to 25 ps.
 
 An earlier build, before the timing pre-filter, the frequency term after constant modulus and the slicer amplitude restore (42,582 flip-flops), met every target with a 2 um halo and a 10 ps margin: setup +93.0 ps and +317.7 ps, hold +37.3 ps and +7.7 ps at the slow and fast corner, 345,318 standard cells on a core of 133,294 um2 at 49.5%, in 18.3 minutes. Its worst setup path at the slow corner was the reset's feedthrough to ``o_s_tready``. Among the paths to registers and macros the worst had +190.8 ps (``u_ctrl.table_wdata_r``), followed by the equalizer's feedback sums and the counter snapshot's RAM inputs. The repairs added about 57,000 buffers and 9,700 inverters, most of them hold buffers placed after the clock tree. The clock tree had 1,921 buffers, and its latency at the registers was 405 to 508 ps.
 
@@ -51,7 +53,7 @@ Floorplan
 ---------
 
 - The core is square and sized for 45% of its area by the cells and macros of the netlist (``CORE_UTILIZATION``), with a 2 um margin. About 23,200 um2 of the 60,000 um2 of instances are macros, so the standard cells fill about a third of the rows, and global placement aims at a density of 0.6.
-- The macros are placed by the flow's macro placer with a 4 um halo, and rows beside them keep the platform's 2 um halo.
+- The macros are placed by the flow's macro placer with a 6 um halo, and rows beside them keep the platform's 2 um halo.
 - Signals route on M2 to M7 and the clock on M4 to M7, as the platform sets them. The power grid is the platform's M1, M2, M5 and M6 strategy.
 - The flow's pin placer places the 151 ports on M4 and M5.
 
