@@ -85,64 +85,73 @@ It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutant
 
 ## Measured results
 
-Figures from the make targets named, on the eight-channel build. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
+Release 1.0. Every figure below was measured on the RTL of this release by the make target named, on the eight-channel build. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | MER at the target conditions | at least 38 dB | 43.3 to 44.6 dB on all 64 acquisitions of eight seeds, at the slicer over 4,096 decisions after each channel's lock, equal to the MER register over the same window | `make test-tb-closed`, `test-tb-closed-2` to `-8` |
-| Transport-stream lock at the target conditions | within 50,000 symbols | 64 of 64 acquisitions, none restarted; first packet after 10,653 to 18,823 symbols | the same |
+| Transport-stream lock at the target conditions | within 50,000 symbols | 64 of 64 acquisitions, none restarted; first packet after at most 18,823 symbols | the same |
 | The same at -4,000 ppm and -10% | as above | 64 of 64, none restarted, first packet after at most 18,817 symbols, MER 43.5 to 44.6 dB | `make test-tb-closed-mirror`, `-2` to `-8` |
-| Front end, channel start to LOCK.EQ_DD, at the target conditions and mirrored (the plan's budget) | at most 20,000 symbols | 128 of 128 acquisitions, 4,912 to 10,680 symbols, no timing reload | the sixteen runs above, collected by `make acq-table` |
-| Blind pull-in over +-12% and +-4,000 ppm, 16-, 64- and 256-QAM, 1.74 and 6.92 MBaud | every channel within 50,000 symbols | 32 of 32 over four seeds, none restarted, front end at most 9,747 symbols, first packet after at most 21,266 symbols, MER 42.7 to 44.7 dB | `make test-tb-pullin`, `-2` to `-4` |
-| The same with 32- and 128-QAM | as above, without a restart | 32-QAM 16 of 16 without a restart; 128-QAM 9 of 16 within 50,000 symbols, 7 of them without a restart, so not met | `make test-tb-pullin-odd`, `-odd-2` to `-odd-4` |
-| Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | met at 256-QAM (lock after 13,748 to 20,263 symbols, MER 34.1 to 43.8 dB where the note gives a figure, bursts back after 8,845 and 10,649 symbols at 35.2 and 40.3 dB) and at 64-QAM (11,760 to 16,266 symbols, 32.9 to 43.8 dB, back after 8,123 and 10,468 symbols); one transmitter seed each | `make test-tb-echo`, `test-tb-echo-64` |
-| The same at 32- and 128-QAM | as above | no 32- or 128-QAM channel reaches transport-stream lock, so not met | `make test-tb-echo-orders`, `test-tb-echo-128` |
-| Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.31 dB (95% interval +0.22 to +0.40), 256-QAM +0.44 dB (+0.34 to +0.53), about 250 errors per point at three points per order | `make test-tb-ser-closed-64`, `-256` |
-| The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB, 256-QAM +0.39 dB | `make test-tb-ser-edge-64`, `-256` |
-| Pre-RS SER at the theoretical Es/N0 for 1e-3 plus 0.5 dB, loops open, no offsets (diagnostic) | at most 1e-3 | 64-QAM 4.74e-4 (131 errors), 256-QAM 6.77e-4 (187 errors) | `make test-tb-ser` |
-| MER, noiseless 256-QAM at 6.92 MBaud, no offsets, loops open (diagnostic) | (not the target conditions) | 38.8 to 43.2 dB | `make test-tb-mer` |
+| Front end, channel start to LOCK.EQ_DD, at the target conditions and mirrored (the plan's budget) | at most 20,000 symbols | 128 of 128 acquisitions, at most 10,680 symbols, no timing reload | the sixteen runs above, collected by `make acq-table` |
+| Blind pull-in over +-12% and +-4,000 ppm, 16-, 64- and 256-QAM, 1.74 and 6.92 MBaud | every channel within 50,000 symbols | 32 of 32 over four seeds, none restarted, front end at most 9,747 symbols, first packet after at most 21,267 symbols, MER 42.7 to 44.7 dB | `make test-tb-pullin`, `-2` to `-4` |
+| The same with 32- and 128-QAM | every channel within 50,000 symbols, none restarted, front end within 20,000 symbols | 32 of 32 within 50,000 symbols (first packet at most 43,859), but 2 of the 16 128-QAM acquisitions (1.74 MBaud, -4,000 ppm, +12%) were restarted once at the PHASE limit (front end 35,455 and 39,215), so not met; the other 30 at most 17,107 symbols of front end, MER 42.5 to 44.8 dB | `make test-tb-pullin-odd`, `-odd-2` to `-odd-4` |
+| Every cross of order, rate band (decimation 1, 2, 4), filter set (built-in 0.15 or loaded), spectral inversion and equalizer mode acquires blind | 120 crosses to transport-stream lock within 50,000 symbols, MER at least 38 dB, every packet equal to the model | 120 of 120, one channel each, offsets differing per channel; first packet 8,426 to 42,004 symbols, MER 42.6 to 50.2 dB; three first acquisitions were restarted once (two 128-QAM at the PHASE limit, one 256-QAM at the FRAME limit) | `make test-tb-modes` (15 runs, outside CI); CI runs `test-tb-modes-ci` |
+| Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | met at 256-QAM (lock after 13,748 to 20,263 symbols, bursts back after 8,845 and 10,649 symbols at 40.3 and 35.2 dB) and at 64-QAM (11,760 to 16,266 symbols, back after 8,123 and 10,468 symbols); one transmitter seed each | `make test-tb-echo`, `test-tb-echo-64` |
+| The same at 32-QAM | as above | met: every channel within 22,054 symbols, MER 42.6 to 43.1 dB in-span and 40.2 dB far with decision feedback, the burst channel back after 722 symbols | `make test-tb-echo-orders` |
+| The same at 128-QAM | as above | not met: in-span and far channels lock after 17,549 to 23,174 symbols at 40.0 to 44.0 dB, but the three long-profile channels never reach LMS, and the far burst channel has EQ_DD and frame lock but not transport-stream lock 12,000 symbols after its burst | `make test-tb-echo-128` |
+| Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3 | `make test-tb-ser-release-64`, `-256` (outside CI) |
+| The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB (+0.25 to +0.42), 256-QAM +0.39 dB (+0.28 to +0.48) | `make test-tb-ser-edge-64`, `-256` (outside CI) |
+| The same, about 250 errors per point (in CI) | as above | 64-QAM +0.31 dB (+0.22 to +0.40), 256-QAM +0.44 dB (+0.34 to +0.53) | `make test-tb-ser-closed-64`, `-256` |
 | 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | 128 of 128 steps over four seeds, no lock event, no uncorrectable packet, at most 55 symbol errors in a step | `make test-tb-agc-step`, `-2` to `-4` |
+| The same on 32- and 128-QAM at 6.92 and 1.74 MBaud, a step in constant modulus and a live setpoint write | as above | every step window on locked channels and every setpoint write of +-1.5 dB met over four seeds (112 windows, no uncorrectable packet); a step while still in constant modulus is followed by one LOCK.CARRIER or EQ_DD fall before lock in two of four seeds, so not met | `make test-tb-agc-step-odd` (CI), `-odd-2` to `-odd-4` (outside CI) |
+| Two 20 dB steps down within 13 ms on one channel | no false loss of signal | met at 2, 6, 9 and 12 ms on 16- and 32-QAM | `make test-tb-agc-double` |
 | Loss of signal, with and without a noise floor | one restart, then a wait, reacquisition within 50,000 symbols, other channels undisturbed | met: one restart each, stream back within 18,593 and 13,678 symbols of the return | `make test-tb-los`, `test-tb-los-noise` |
+| Every sequencer state change | reached and its outcome checked | 17 of 17 in one run, with the PHASE- and FRAME-limit restarts within a frame of their programmed times | `make test-tb-seq-steps` |
+| One-cycle block reset, and restarts at every phase of a channel's slot | every assertion holds, other channels bit-exact | a one-cycle reset passes, and at 48 offsets; 77 restarts of one channel across its slot left the other seven channels equal to a control run at every probe point and packet | `make test-tb-reset-short`, `test-tb-reset-sweep`, `test-tb-restart-slot` (the last two outside CI) |
 | Interpolator in-band error and rejection, worst over roll-off 0.11 to 0.4 and 2.05 to 4.6 samples per symbol | at most -45 dB, at least 35 dB | -48.0 dB, 48.0 dB | `make interp-study` |
 | Multipliers wider than 8 by 8 | at most 96 | 80 | `make synth` |
-| Flip-flops | at most 48,000 | 44,730 | `make synth` |
-| Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +14.3 ps (worst path into the equalizer's feedback sum) | `make synth` |
-| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +20.9 ps against the 90% aim, so met in the estimate | `make synth-margin` |
-| Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner | every net routed, no DRC violation, no negative setup or hold slack | met: setup +46.5 ps (slow) and +303.9 ps (fast), hold +41.3 ps and +15.7 ps, total negative slack 0, every net routed, 0 DRC violations; core 136,327 um2 at 51.2% utilization, 380,923 standard cells, 44,730 flip-flops, 26 macros, 9.8 minutes on four cores | `make pnr` |
-| Synthesized and routed netlist equal to the RTL | proved | both proved equivalent on this build, from a two-cycle reset, registers matched freely, the 26 macros compared at their pins | `make equiv-synth`, `make equiv-routed` |
-| Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | the trace run (153,302 cycles) passes on the synthesized and on the routed netlist with no port mismatch against the RTL, every control output known from cycle 20 | `make gate-sim` |
-| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | 99.7% of lines (4,067 of 4,079) and 98.9% of branches (1,640 of 1,658), every unit at 97% of its branches or more; 54 arms that end in a return are not counted by Verilator and are listed; 43 of 162 cover bins hit (9 of 11 corner cases, 8 of 17 sequencer steps, 14 of 14 single mode bins, 12 of 120 mode crosses) | `make coverage` |
-| Proofs of isolation and ordering at two channels | every task proved or bounded at its stated depth | 17 of 17 tasks pass: context store (unbounded), scheduler order and isolation (bounded at 36 and 40 cycles, and unbounded without the sample data), back end (bounded at 48, first packet reached at step 44), sequencer isolation with the loss-of-signal wait (bounded at 12, reduced post counts), carrier mailbox (unbounded), the AGC, derotator and equalizer writing only their own channel's register set (unbounded); the same properties pass in 24 simulation runs | `make formal-ci` |
-| Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 94 rows (50 control, 44 datapath) over every unit: 76 killed, 11 proved equivalent, 1 waived, 6 survivors held pending | `make mutants` |
+| Flip-flops | at most 48,000 | 45,517 | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +75.8 ps (worst path into the phase loop's ring check) | `make synth` |
+| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +41.6 ps against the 90% aim, so met in the estimate | `make synth-margin` |
+| Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner | every net routed, no DRC violation, no negative setup or hold slack | met: setup +56.3 ps (slow) and +299.5 ps (fast), hold +44.0 ps and +11.2 ps, total negative slack 0, every net routed, 0 DRC violations; core 138,268 um2 at 51.0% utilization, 389,059 standard cells, 45,517 flip-flops, 26 macros; met on the second try with a 6 um macro halo (the 4 um halo left 299 violations at one column of M4 rails), 44.8 minutes on four cores beside other runs | `make pnr` |
+| Synthesized and routed netlist equal to the RTL | proved | both proved equivalent on this build, from a two-cycle reset, registers matched freely, the 26 macros compared at their pins (1,099 s and 1,582 s beside other runs) | `make equiv-synth`, `make equiv-routed` |
+| Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | the trace run (153,302 cycles) passes on the synthesized and on the routed netlist of this build with no port mismatch against the RTL, every control output known from cycle 20; the one-channel run was started on both netlists and stopped unfinished (the synthesized one after 70 minutes of its up to 3,000,000 cycles), so it was not run to its end on this build | `make gate-sim`, `make gate-sim-one` |
+| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | 99.7% of lines (4,165 of 4,177) and 99.1% of branches (1,682 of 1,697), every unit at 97% of its branches or more; 59 arms that end in a return are not counted by Verilator; 162 of 162 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins) | `make coverage` |
+| Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
+| Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 101 rows over every unit: 85 killed, 14 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93 and m107 pass on this build |  `make mutants`, `make mutants-proofs` |
 
-`make ci` (`.ci/run`) ran in a clean clone with an empty HOME on eight cores in 24 minutes: lint, elaboration, the 76 mutant rows it runs, 88 passing runs of `make test` with the 9 failing runs of the known-issues list, `make coverage` and 17 of 17 proof tasks passed. After that run only documents and the gate-level stand-in, which CI does not run, changed.
+`make ci` (`.ci/run`) passed in a clean clone with an empty HOME on eight cores in 53 minutes (3,184 s): lint, elaboration, 85 planted faults killed and 16 survivors proved equivalent or waived, `make test` with 75 passing runs and the 5 failing runs of the known-issues list, `make coverage` and 20 of 20 proof tasks (2,504 s on two lanes). The layout, its equivalence check and the gate-level runs ran beside it for its first 40 minutes, at a load of 20 to 28, so the time alone on eight cores was not measured. After that run only documents changed.
 
 ## Known issues
 
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` and does not fail CI.
 
-- 128-QAM blind acquisition misses its target: over four seeds of `test-tb-pullin-odd`, 7 of 16 128-QAM acquisitions deliver no packet within 50,000 symbols and 2 more lock only after a restart, all in PHASE without EQ_DD. The fourth-power detector's self-noise at 128-QAM is about twice its slope. Selecting the (3, 3) ring reached EQ_DD less often than the present detector in a model trial (11 against 14 of 18), so it was not built, and the cross orders have no frequency term after constant modulus (review D5, not fixed).
-- Under the echo profiles no 32- or 128-QAM channel reaches transport-stream lock (`test-tb-echo-orders`, `test-tb-echo-128`): without a frequency term after constant modulus the cross orders keep the band-edge loop's echo bias.
-- The echo runs use one transmitter seed per case, so each echo MER figure is one acquisition. The long-profile decision-feedback channel comes back from its noise burst after about 10,500 symbols against a 12,000-symbol window, and missed that window on one build before the timing revision. The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only.
-- `test-tb-lockdet` and `test-tb-lockdet-011` fail: 2 and 1 LOCK.CARRIER rises and 3 and 1 LOCK.EQ_DD rises fell again before transport-stream lock in 34 and 33 acquisitions, against stated false-lock rates of 1e-9. Since the hand-over LOCK.CARRIER follows the phase loop's gear. The build with the EQ_DD hand-over delay alone had no such EQ_DD rise in 33 acquisitions; the cause on the merged build was not traced. The samples of about 190 verdicts can show a stated rate of 1e-9 only not grossly exceeded, never met.
-- `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) fails in the equalizer's model runs.
-- `test-tb-mode-load-long` (outside CI) fails its condition that a run without a mode change moves the MER by at most 0.05 dB: windows of 200,000 symbols still move by up to 0.09 dB, because the locked channels' MER keeps rising slowly. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples.
-- The closed-loop SER of 256-QAM is 0.44 dB from theory, with a 95% interval reaching 0.53 dB, on one seed.
-- The timing integrator's bound catches a loop that wanders onto it, not a wrong rate inside it. The timing lock detector still reads the matched filter, so most front ends sit near 8,400 symbols.
-- The slicer amplitude restore was not measured at 1.74 MBaud or on 32- and 128-QAM. At 32-QAM a corner-clamped decision can be read by it as an inner level. Its leak stops once the gain is within 2^-8 of one.
+- CI is not shown to take under 30 minutes on eight cores. The one run of this release took 53 minutes with the layout's checks beside it. 26 runs that kill no planted fault and add no coverage point were moved to `make test-long` (18 of them judged by reasoning, not by a coverage-gain run), and the proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
+
+- 128-QAM blind pull-in at its corner still misses: in `test-tb-pullin-odd-3` and `-odd-4` the 128-QAM channel at 1.74 MBaud, -4,000 ppm and +12% enters and leaves the phase loop's narrow gear again and again in PHASE, is restarted once at the PHASE limit and delivers its first packet after 41,995 and 43,859 symbols (front end 35,455 and 39,215 against 20,000). 30 of 32 cross-order acquisitions of the four pull-in seeds lock without a restart. Two model trials on the narrow gear (a wider gear, higher gear thresholds) did not help, so the cause is not traced.
+- The ring-weighted detector's narrow gear is lost again after most entries at 128-QAM (127 of 150 before LMS in `test-tb-lockdet-128`, against 40 of 54 with the plain fourth power), so LOCK.CARRIER toggles in PHASE: `test-tb-lockdet-128` counts 72 carrier and 2 EQ_DD rises that fell again before transport-stream lock in 27 acquisitions against the stated 1e-9. It reaches transport-stream lock more often than the plain detector (17 against 10 of the repeated acquisitions).
+- Under the long echo profile (-15 dB post-echo 7 symbols behind) 128-QAM acquires in neither equalizer mode, on the model (0 of 16 seeds with either detector) as in `test-tb-echo-128`. The far-profile 128-QAM burst channel has EQ_DD and frame lock back but not transport-stream lock 12,000 symbols after its burst. 32-QAM passes every echo case (`test-tb-echo-orders`).
+- `test-tb-lockdet` and `-011` still fail (2 and 1 LOCK.CARRIER, 3 and 1 LOCK.EQ_DD rises that fell again, in 34 and 33 acquisitions). Each event was traced with the lock-post probe to the equalizer side: the narrow gear lost in PHASE while the phase loop's own error stayed near zero and the decision error figure rose (the equalizer output degrades under a loop that reads locked; a start of the narrow gear from an averaged frequency and a quieter wide gear were tried and did not help), the decision error figure rising after the hand-over to the decision-directed detector (fewer such events at four times the tracking gain, not adopted because its noise and damping were not checked), an EQ_DD entry just under `eq_enter`, and a frame lock taken in constant modulus that fell in LMS. The sequencer follows the posts as specified. Samples of about 33 acquisitions can show a rate of 1e-9 only not grossly exceeded.
+- After a 20 dB step on a cross-order channel still in constant modulus, one LOCK.CARRIER or EQ_DD fall comes before transport-stream lock in `test-tb-agc-step-odd-2` and `-odd-3` (outside CI). Unstepped 128-QAM channels toggle LOCK.CARRIER too, so we read this as the gear fault above, but no unstepped twin ran beside it.
+- A live setpoint write below 1.13 dB is followed unflagged at the AGC's tracking rate. The reacquire hold (1.13 dB or more) has no trace comparison with the model in any run, and step rule 2 may fire during its span on a steady signal (rate not measured).
+- `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) fails in the equalizer's model runs. The test runs LMS without the phase loop, so the first decisions are wrong and the feedback taps pick up content that leaves slowly; the sequence reaches -40.2 dB after 50,000 LMS symbols.
+- `test-tb-mode-load-long` (outside CI) failed on the build before its condition that a run without a mode change moves the MER by at most 0.05 dB (windows of 200,000 symbols moved by up to 0.09 dB, because the locked channels' MER keeps rising slowly); on this build it was stopped unfinished for time. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples.
+- The mode sweep takes one channel and one seed per cross, so it shows that each cross can lock, not how often. Three first acquisitions of it needed a restart and then locked inside the target: two 128-QAM channels at the PHASE limit and a 256-QAM channel with roll-off 0.11 and decision feedback at the FRAME limit, whose MER stayed at 22 to 23 dB in LMS (not traced). The equalizer note gives no MER per order, so every cross was judged against 38 dB.
+- The echo runs use one transmitter seed per case, so each echo MER figure is one acquisition. The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only.
+- The timing integrator's bound catches a loop that wanders onto it, not a wrong rate inside it. The timing lock detector still reads the matched filter, so most front ends sit near 8,400 symbols. The check that a good verdict clears the count on the bound met only 4 clears of a nonzero count in `test-interp-loop`.
 - The AGC flags a step down on the 12th to 16th low sample, so up to 15 samples before the flag are not held, and at D = 1 its correction starts only at the slot's end, 16 to 31 samples after the step. Its false-detection rate (2.3e-7 per sample on 64-QAM at 4.6 samples per symbol) and the cancel rule of a step down were measured only in models outside the repository.
-- The held gain of the loss-of-signal rule follows the AGC at 1.5 dB per ms while transport-stream lock holds, so at the lowest rates it can follow the noise by about 1 dB before lock falls, and two 20 dB steps within about 13 ms can raise a false loss of signal (by reasoning). The sequencer and the timing detector's level-step hold have no unit testbench.
-- A block reset must be held low for two cycles (`doc/interface.rst`). With one cycle every register resets, but five concurrent assertions read the state of before the reset in the cycle it rises and fail; they were not rewritten.
+- The loss-of-signal margin rule acts only once transport-stream lock has fallen. If lock falls for another reason while a level step has left the gain more than the margin above the held gain, the channel waits in AGC until software restarts it.
 - Once in TRACK, a loss of timing or carrier lock alone changes nothing until frame lock falls.
 - During the drift run the MER falls to 30.9 dB with no lock event or symbol error; the specification gives no MER there.
-- The frequency-term gain after constant modulus is a package constant, not a register. The band-edge loop's bias under each echo profile was not measured cleanly; a probe with the term off gave 0.1 to 5.7% of the symbol rate at the slicer, mixed with what the unlocked wide gear held.
-- Mutants m58 and m59 (phase loop: a slot boundary inside an update, a lock figure exactly on the gear's exit threshold), m66 and m67 (derotator: the NCO advance in the cycle the offload changes its frequency, the carrier detector's first verdict), m83 (every deinterleaver cell of a channel shifted up by one, inside the channel's words) and m93 (the offload post's epoch one stage early) survive their runs and are held pending. m83 and m93 look equivalent by reasoning, but no proof closed (m83's sequential proof gave no answer in 1,200 s).
-- The two-copy proofs of the AGC, derotator and equalizer stop at 6 to 31 steps, so no proof shows that a slot reads only its own channel's set; the proofs show where writes land, and the isolation of reads rests on simulation. The sequencer proof uses 2 AGC posts to lose signal and 2 to lock instead of 16 and 4, and the scheduler and back-end proofs run at reduced sizes (`formal/README.rst`).
-- Layout: hold at the fast corner keeps 15.7 ps. One latency of the ports' virtual clock serves both corners, so port hold checks are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
-- The equivalence proofs hold from a reset of two cycles with registers matched freely, and the checker's glitch guard is best-effort. The one-channel gate-level run, which carries packets to the output port, was run on an earlier build's synthesized netlist only (`make gate-sim-one`).
-- The synthesis estimate leaves 14.3 ps at the equalizer's feedback sum, which adds seven complex products of 16 by 5 bits in one stage.
+- The frequency-term gains after constant modulus are package constants, not registers. A fallback holds the phase loop's frequency until the narrow gear returns, so a carrier that moves during a fallback is not followed (the band-edge residual check restarts a channel past its limit); the re-entry time was not measured, because the model's forced fallbacks never left the narrow gear.
+- The 32-QAM slicer amplitude restore's skip of a corner-clamped axis is not reached by the unit bench, and the top-level step runs met a corner input in the restore window once (before the skip was built).
+- The weights of the ring table and the figures of the equalizer note come from `make eq-ring`; `make eq-ring-echo` was run by its author only.
+- Planted faults m24 and m83 are waived on reasoning: m83 (every deinterleaver cell of a channel shifted up by one) is equivalent by the byte-spacing rule, but three proofs gave no answer. The equivalence proofs of m58, m93 and m107 must be rerun (`make mutants-proofs`, outside CI) whenever the equalizer changes. The three planted-fault benches (`test-tb-derot-nco`, `test-tb-eq-gear`, `test-tb-eq-ring`) run one fixed case set on one seed.
+- Proofs: the read-isolation properties name the read cycles of each stage as listed from the RTL by hand, and do not cover the matched filter's coefficient table, the timing detector's lock-sum table or the interpolator's timing mailbox. The two-copy proofs of the AGC, derotator and equalizer stay bounded (6, 10 and 31 steps, `make formal`), and the scheduler and back-end proofs run at reduced sizes, with a written argument, not a proof, that they stand for the shipped sizes (`formal/README.rst`).
+- Layout: hold at the fast corner keeps 11.2 ps. Port hold checks use one latency of the ports' virtual clock for both corners, so they are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
+- The equivalence proofs hold from a reset of two cycles with registers matched freely, and the checker's glitch guard is best-effort. The one-channel gate-level run (`make gate-sim-one`), which carries packets to the output port, did not finish on this build's netlists; it last passed on an earlier build's synthesized netlist.
 - The zero-crossing timing detector is not offered for tracking.
 - Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
 - The tuning reset values in `sw/dh_demod_regs.h` and `doc/registers.rst` are copied by hand from the stage packages; `test-tb-regmap` checks them against the RTL.
-- The stale-data runs restart one channel at one symbol rate. Samples that reach the equalizer after a restart within the same slot run on the old context, which the equalizer note does not specify.
+- The restart-within-a-slot run restarts one channel with the loops open, and only about nine restarts per stage land in the slot with samples present. The stale-data runs restart one channel at one symbol rate.
 - The simulator labels its random start-state option a trial in this release.
