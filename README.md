@@ -120,7 +120,7 @@ Release 1.0. Every figure below was measured on the RTL of this release by the m
 | Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
 | Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 101 rows over every unit: 85 killed, 14 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93 and m107 pass on this build |  `make mutants`, `make mutants-proofs` |
 
-`make ci` (`.ci/run`) passed in a clean clone with an empty HOME on eight cores in 53 minutes (3,184 s): lint, elaboration, 85 planted faults killed and 16 survivors proved equivalent or waived, `make test` with 75 passing runs and the 5 failing runs of the known-issues list, `make coverage` and 20 of 20 proof tasks (2,504 s on two lanes). The layout, its equivalence check and the gate-level runs ran beside it for its first 40 minutes, at a load of 20 to 28, so the time alone on eight cores was not measured. After that run only documents changed.
+`make ci` (`.ci/run`) passed in a clean clone with an empty HOME on eight cores in 53 minutes (3,184 s): lint, elaboration, 85 planted faults killed and 16 survivors proved equivalent or waived, `make test` with 75 passing runs and the 5 failing runs of the known-issues list, `make coverage` and 20 of 20 proof tasks (2,504 s on two lanes). The layout, its equivalence check and the gate-level runs ran beside it for its first 40 minutes, at a load of 20 to 28, so the time alone on eight cores was not measured. After that run only documents and the layout's macro halo, which CI does not use, changed.
 
 ## Known issues
 
