@@ -21,28 +21,21 @@ module dh_ted_read_harness
 
   // TOKENS
   logic tok_valid;
-  beat_hdr_t hdr;
   tok_t tok;
 
-  dh_slot_tokens #(
+  dh_free_tokens #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_tokens (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_tok_valid(tok_valid),
-      .o_hdr      (hdr),
-      .o_slot_chan()
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_data_valid(i_data_valid),
+      .i_strobe    (i_strobe),
+      .i_hold      (i_hold),
+      .i_epoch     (i_epoch),
+      .i_data      (i_data),
+      .o_tok_valid (tok_valid),
+      .o_tok       (tok)
   );
-
-  always_comb begin
-    tok = '0;
-    tok.hdr = hdr;
-    tok.hdr.epoch = i_epoch;
-    tok.data_valid = i_data_valid;
-    tok.strobe = i_data_valid && i_strobe;
-    tok.hold = i_hold;
-    tok.data = i_data_valid ? i_data : '0;
-  end
 
   // STAGE
   /* verilator lint_off UNUSEDSIGNAL */
