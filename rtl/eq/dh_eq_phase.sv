@@ -262,7 +262,7 @@ module dh_eq_phase
       end else begin
         ring_mean_r[parity] <= mean_next;
         if (i_state[1].ring_count == '1) begin
-          ring_settled_r <= mean_change <= (i_state[1].ring_ref >> 6) + (i_state[1].ring_ref >> 7);
+          ring_settled_r <= mean_change <= ring_settle_limit(i_state[1].ring_ref);
           ring_ref_r <= mean_ref;
           ring_count_r <= '0;
         end else begin

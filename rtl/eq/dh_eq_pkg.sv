@@ -77,6 +77,11 @@ package dh_eq_pkg;
   // Fresh mean: the nominal mean |q|^2 of both cross orders to within 1.3%
   localparam int RING_REF_FRESH = 5184;
 
+  // Largest change of the mean at a check that still counts as settled, about 0.1 dB
+  function automatic logic [RING_REF_W-1:0] ring_settle_limit(logic [RING_REF_W-1:0] mean);
+    return (mean >> 6) + (mean >> 7);
+  endfunction
+
   // LEVEL-STEP HOLD
   // Own span of 32 samples, matched filter 40 and interpolator prototype 16,
   // then the amplitude restore

@@ -49,10 +49,27 @@ module dh_eq_slicer
 
   typedef logic signed [LEVEL7_W-1:0] level7_t;
 
+  // ROUNDING AND SATURATION
+  // Every operand fits ROUND_W bits, so the rounding offset never overflows.
+  localparam int ROUND_W = SQ_W + 1;
+
+  typedef logic signed [ROUND_W-1:0] round_t;
+
+  // Round half up by shift bits, then saturate to width bits, to +-(2^(width-1) - 1) if symmetric
+  function automatic round_t round_saturate(round_t value, int width, int shift, logic symmetric);
+    round_t rounded;
+    round_t high;
+    round_t low;
+    rounded = (value + round_t'((ROUND_W'(1) << shift) >> 1)) >>> shift;
+    high = (round_t'(1) <<< (width - 1)) - round_t'(1);
+    low = symmetric ? -high : -high - round_t'(1);
+    if (rounded > high) return high;
+    if (rounded < low) return low;
+    return rounded;
+  endfunction
+
   function automatic logic signed [ERR_W-1:0] sat_err(logic signed [SQ_W:0] value);
-    if (value > (SQ_W + 1)'(32767)) return 16'sd32767;
-    if (value < -(SQ_W + 1)'(32768)) return -16'sd32768;
-    return value[ERR_W-1:0];
+    return ERR_W'(round_saturate(round_t'(value), ERR_W, 0, 1'b0));
   endfunction
 
   function automatic logic signed [LEVEL7_W-1:0] clamp_level(level7_t level,
@@ -215,15 +232,11 @@ module dh_eq_slicer
   typedef logic signed [2*NDA_W-1:0] nda_prod_t;
 
   function automatic nda_t sat_nda(logic signed [2*NDA_W:0] value);
-    if (value > (2 * NDA_W + 1)'(2 ** (NDA_W - 1) - 1)) return nda_t'(2 ** (NDA_W - 1) - 1);
-    if (value < -(2 * NDA_W + 1)'(2 ** (NDA_W - 1) - 1)) return -nda_t'(2 ** (NDA_W - 1) - 1);
-    return value[NDA_W-1:0];
+    return NDA_W'(round_saturate(round_t'(value), NDA_W, 0, 1'b1));
   endfunction
 
   function automatic nda_t quantize_nda(logic signed [SAMPLE_W-1:0] value, logic [3:0] shift);
-    logic signed [SAMPLE_W:0] rounded;
-    rounded = ((SAMPLE_W + 1)'(value) + ((SAMPLE_W + 1)'(1) <<< (shift - 4'd1))) >>> shift;
-    return sat_nda((2 * NDA_W + 1)'(rounded));
+    return NDA_W'(round_saturate(round_t'(value), NDA_W, int'(shift), 1'b1));
   endfunction
 
   logic        [         3:0] nda_shift;
@@ -278,18 +291,17 @@ module dh_eq_slicer
   // formed in stage 15 as sums of the shifted mean, and the weights apply as
   // a 3-bit magnitude of shifted terms, so neither needs a multiplier.
   typedef logic [RING_REF_W+8:0] ring_bound_t;
-  typedef logic signed [2*NDA_W+RING_WEIGHT_POINT+3:0] ring_err_full_t;
-  typedef logic signed [NDA_SQ_W+RING_WEIGHT_POINT+3:0] ring_lock_full_t;
+  typedef logic signed [NDA_SQ_W+RING_WEIGHT_POINT+3:0] ring_full_t;
 
-  logic            [ RING_Q2_W-1:0] q2_r;
-  ring_bound_t                      bound_r        [RING_BINS_MAX-1];
-  logic            [           3:0] ring_bin;
-  logic signed     [           3:0] ring_mantissa;
-  logic            [           4:0] ring_shift;
-  ring_err_full_t                   ring_err_full;
-  ring_lock_full_t                  ring_lock_full;
-  logic signed     [LOOP_ERR_W-1:0] ring_err;
-  logic signed     [LOOP_ERR_W-1:0] ring_lock;
+  logic        [ RING_Q2_W-1:0] q2_r;
+  ring_bound_t                  bound_r        [RING_BINS_MAX-1];
+  logic        [           3:0] ring_bin;
+  logic signed [           3:0] ring_mantissa;
+  logic        [           4:0] ring_shift;
+  ring_full_t                   ring_err_full;
+  ring_full_t                   ring_lock_full;
+  logic signed [LOOP_ERR_W-1:0] ring_err;
+  logic signed [LOOP_ERR_W-1:0] ring_lock;
 
   function automatic ring_bound_t scale_mean(logic [8:0] threshold, logic [RING_REF_W-1:0] mean);
     ring_bound_t sum;
@@ -329,17 +341,9 @@ module dh_eq_slicer
     end
   end
 
-  function automatic logic signed [LOOP_ERR_W-1:0] clamp_loop(ring_lock_full_t value);
-    if (value > ring_lock_full_t'((1 << (LOOP_ERR_W - 1)) - 1))
-      return LOOP_ERR_W'((1 << (LOOP_ERR_W - 1)) - 1);
-    if (value < -ring_lock_full_t'(1 << (LOOP_ERR_W - 1)))
-      return LOOP_ERR_W'(-(1 << (LOOP_ERR_W - 1)));
-    return value[LOOP_ERR_W-1:0];
-  endfunction
-
   // Value times the signed mantissa, before the shift
-  function automatic ring_lock_full_t weigh(ring_lock_full_t value, logic signed [3:0] mantissa);
-    ring_lock_full_t sum;
+  function automatic ring_full_t weigh(ring_full_t value, logic signed [3:0] mantissa);
+    ring_full_t sum;
     logic [2:0] magnitude;
     magnitude = mantissa[3] ? 3'(-mantissa) : mantissa[2:0];
     sum = (magnitude[0] ? value : '0) + (magnitude[1] ? value <<< 1 : '0)
@@ -347,14 +351,14 @@ module dh_eq_slicer
     return mantissa[3] ? -sum : sum;
   endfunction
 
-  assign ring_err_full = ring_err_full_t'((weigh(
-      ring_lock_full_t'(nda_err), ring_mantissa
-  ) <<< RING_WEIGHT_POINT) >>> ring_shift);
-  assign ring_lock_full = (weigh(
-      ring_lock_full_t'(nda_lock), ring_mantissa
+  assign ring_err_full = (weigh(
+      ring_full_t'(nda_err), ring_mantissa
   ) <<< RING_WEIGHT_POINT) >>> ring_shift;
-  assign ring_err = clamp_loop(ring_lock_full_t'(ring_err_full));
-  assign ring_lock = clamp_loop(ring_lock_full);
+  assign ring_lock_full = (weigh(
+      ring_full_t'(nda_lock), ring_mantissa
+  ) <<< RING_WEIGHT_POINT) >>> ring_shift;
+  assign ring_err = LOOP_ERR_W'(round_saturate(round_t'(ring_err_full), LOOP_ERR_W, 0, 1'b0));
+  assign ring_lock = LOOP_ERR_W'(round_saturate(round_t'(ring_lock_full), LOOP_ERR_W, 0, 1'b0));
 
   always_ff @(posedge i_clk) begin
     if (valid_r[16]) begin
@@ -368,23 +372,17 @@ module dh_eq_slicer
   // moment is weak and the term's self-noise drove the loop off on them.
   logic signed [NDA_SQ_W-1:0] quad_re_full;
   logic signed [NDA_SQ_W-1:0] quad_im_full;
+  round_t                     ring_quad_re_full;
+  round_t                     ring_quad_im_full;
 
   function automatic nda_t quantize_quad(logic signed [NDA_SQ_W-1:0] value);
-    logic signed [2*NDA_W:0] rounded;
-    rounded = (2 * NDA_W + 1)'((value + NDA_SQ_W'(1 << (QUAD_SHIFT - 1))) >>> QUAD_SHIFT);
-    return sat_nda(rounded);
+    return NDA_W'(round_saturate(round_t'(value), NDA_W, QUAD_SHIFT, 1'b1));
   endfunction
 
   assign quad_re_full = -nda_lock;
   assign quad_im_full = -(NDA_SQ_W'(nda_err) <<< 2);
-
-  function automatic nda_t quantize_ring(logic signed [LOOP_ERR_W+2:0] value);
-    logic signed [LOOP_ERR_W+2:0] rounded;
-    rounded = (value + (LOOP_ERR_W + 3)'(1 << (RING_QUAD_SHIFT - 1))) >>> RING_QUAD_SHIFT;
-    if (rounded > (LOOP_ERR_W + 3)'(2 ** (NDA_W - 1) - 1)) return nda_t'(2 ** (NDA_W - 1) - 1);
-    if (rounded < -(LOOP_ERR_W + 3)'(2 ** (NDA_W - 1) - 1)) return -nda_t'(2 ** (NDA_W - 1) - 1);
-    return rounded[NDA_W-1:0];
-  endfunction
+  assign ring_quad_re_full = -round_t'(ring_lock);
+  assign ring_quad_im_full = -(round_t'(ring_err) <<< 2);
 
   // PHASE-LOOP ERROR AND LOCK INPUT
   logic signed [ERR_W-1:0] dd_phase;
@@ -416,8 +414,8 @@ module dh_eq_slicer
       end else begin
         o_ring_err <= ring_err;
         o_ring_lock <= (LOOP_ERR_W + 1)'(ring_lock);
-        o_ring_quad.re <= quantize_ring(-(LOOP_ERR_W + 3)'(ring_lock));
-        o_ring_quad.im <= quantize_ring(-((LOOP_ERR_W + 3)'(ring_err) <<< 2));
+        o_ring_quad.re <= NDA_W'(round_saturate(ring_quad_re_full, NDA_W, RING_QUAD_SHIFT, 1'b1));
+        o_ring_quad.im <= NDA_W'(round_saturate(ring_quad_im_full, NDA_W, RING_QUAD_SHIFT, 1'b1));
       end
       o_loop_q2 <= q2_r;
       o_loop_lock <= nda_take ? (LOOP_ERR_W + 1)'(nda_lock) <<< nda_order_shift(
