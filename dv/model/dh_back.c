@@ -120,7 +120,7 @@ int dh_demap(int chan, int dec_re, int dec_im) {
     y = -swap;
   }
   int a = (x - 1) / 2, b = (y - 1) / 2;
-  int low = dh_map_get(chan, (b << 3) | a) & ((1 << (m - 2)) - 1); /* higher entry bits are ignored */
+  int low = dh_map_get(chan, dh_map_index(r->cfg.order, a, b)) & ((1 << (m - 2)) - 1); /* higher entry bits are ignored */
   int msbs = rotation_msbs[(quadrant - r->quadrant) & 3];
   r->quadrant = quadrant;
   return (msbs << (m - 2)) | low;
@@ -259,6 +259,7 @@ static void start_sending(rx_t *r) {
 
 void dh_rx_push_bits(int chan, int bits, int nbits) {
   rx_t *r = &rx[chan];
+  int emitted = 0;
   for (int k = nbits - 1; k >= 0; k--) {
     r->history = (uint8_t)((r->history << 1) | ((bits >> k) & 1));
 
@@ -280,6 +281,7 @@ void dh_rx_push_bits(int chan, int bits, int nbits) {
       if (r->sending) {
         r->byte_bits = 0;
         fsync_emit(r, r->history, 1, r->flywheel);
+        emitted++;
       }
       continue;
     }
@@ -291,14 +293,17 @@ void dh_rx_push_bits(int chan, int bits, int nbits) {
       if (r->sending) {
         r->byte_bits = 0;
         fsync_emit(r, byte, 1, r->flywheel);
+        emitted++;
       }
       continue;
     }
     if (r->sending && ++r->byte_bits == 8) {
       r->byte_bits = 0;
       fsync_emit(r, r->history, 0, r->flywheel);
+      emitted++;
     }
   }
+  if (emitted > 1) r->counts.double_bytes++;
 }
 
 /* BACK-END TRACES */

@@ -1,3 +1,5 @@
+#include <math.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "dh_model.h"
@@ -167,11 +169,16 @@ void dh_randomize(uint8_t pkt[DH_TS_BYTES], int group_index) {
 }
 
 /* CONSTELLATION */
-int dh_qam_bits(int order) { return 4 + order; }
+int dh_qam_bits(int order) { return order == DH_QAM1024 ? 10 : 4 + order; }
 
 int dh_qam_side(int order) {
-  static const int side[] = {2, 3, 4, 6, 8};
+  static const int side[] = {2, 3, 4, 6, 8, 16};
   return side[order];
+}
+
+int dh_qam_level(int order) {
+  static const int level[] = {3, 5, 7, 11, 15, 31};
+  return level[order];
 }
 
 int dh_map_valid(int order, int a, int b) {
@@ -182,10 +189,21 @@ int dh_map_valid(int order, int a, int b) {
   return 1;
 }
 
+int dh_map_entries(int order) { return order == DH_QAM1024 ? 256 : 64; }
+
+int dh_map_index(int order, int a, int b) { return order == DH_QAM1024 ? (b << 4) | a : (b << 3) | a; }
+
+void dh_map_point(int order, int index, int *a, int *b) {
+  int shift = order == DH_QAM1024 ? 4 : 3;
+  *a = index & ((1 << shift) - 1);
+  *b = index >> shift;
+}
+
 static int gray(int n) { return n ^ (n >> 1); }
 
 int dh_map_default(int order, int index) {
-  int a = index & 7, b = index >> 3;
+  int a, b;
+  dh_map_point(order, index, &a, &b);
   if (!dh_map_valid(order, a, b)) return 0;
   switch (order) {
     case DH_QAM16:
@@ -194,6 +212,8 @@ int dh_map_default(int order, int index) {
       return (gray(b) << 2) | gray(a);
     case DH_QAM256:
       return (gray(b) << 3) | gray(a);
+    case DH_QAM1024:
+      return (gray(b) << 4) | gray(a);
     default: {
       int n = 0;
       for (int i = 0; i < index; i++)
@@ -203,12 +223,57 @@ int dh_map_default(int order, int index) {
   }
 }
 
+/* Inverse of each channel's table, rebuilt after any change */
 static int map_table[DH_MAX_CHANNELS][DH_MAP_SIZE];
+static int map_order[DH_MAX_CHANNELS];
+static int map_inverse[DH_MAX_CHANNELS][DH_MAP_SIZE];
+static int map_inverse_ready[DH_MAX_CHANNELS];
 
 void dh_map_load(int chan, int order) {
-  for (int i = 0; i < DH_MAP_SIZE; i++) map_table[chan][i] = dh_map_default(order, i);
+  map_order[chan] = order;
+  for (int i = 0; i < DH_MAP_SIZE; i++) map_table[chan][i] = i < dh_map_entries(order) ? dh_map_default(order, i) : 0;
+  map_inverse_ready[chan] = 0;
 }
 
 int dh_map_get(int chan, int index) { return map_table[chan][index]; }
 
-void dh_map_set(int chan, int index, int low_bits) { map_table[chan][index] = low_bits; }
+void dh_map_set(int chan, int index, int low_bits) {
+  map_table[chan][index] = low_bits;
+  map_inverse_ready[chan] = 0;
+}
+
+/* Lowest valid index whose entry holds the low bits, or -1. */
+int dh_map_find(int chan, int low_bits) {
+  if (!map_inverse_ready[chan]) {
+    int order = map_order[chan], entries = dh_map_entries(order);
+    for (int v = 0; v < DH_MAP_SIZE; v++) map_inverse[chan][v] = -1;
+    for (int i = entries - 1; i >= 0; i--) {
+      int a, b;
+      dh_map_point(order, i, &a, &b);
+      if (dh_map_valid(order, a, b) && map_table[chan][i] >= 0 && map_table[chan][i] < DH_MAP_SIZE)
+        map_inverse[chan][map_table[chan][i]] = i;
+    }
+    map_inverse_ready[chan] = 1;
+  }
+  return low_bits >= 0 && low_bits < DH_MAP_SIZE ? map_inverse[chan][low_bits] : -1;
+}
+
+/* SLICER */
+static int slice_rail(double v, int level) {
+  int d = 2 * (int)floor(v / 2) + 1;
+  return d > level ? level : d < -level ? -level : d;
+}
+
+void dh_slice(int order, double re, double im, int *dec_re, int *dec_im) {
+  int level = dh_qam_level(order);
+  int x = slice_rail(re, level), y = slice_rail(im, level);
+  int limit = order == DH_QAM32 ? 3 : order == DH_QAM128 ? 7 : level;
+  if (abs(x) > limit && abs(y) > limit) {
+    if (fabs(re) >= fabs(im))
+      y = y > 0 ? limit : -limit;
+    else
+      x = x > 0 ? limit : -limit;
+  }
+  *dec_re = x;
+  *dec_im = y;
+}

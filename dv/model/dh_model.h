@@ -20,10 +20,10 @@ extern "C" {
 #define DH_MAX_ECHOES 4
 #define DH_MAX_STEPS 8
 #define DH_MAX_NEIGHBOURS 2
-#define DH_MAP_SIZE 64
+#define DH_MAP_SIZE 256 /* 1024-QAM; the lower orders use the first 64 */
 
 /* Order codes follow qam_e of the RTL package. */
-enum { DH_QAM16 = 0, DH_QAM32, DH_QAM64, DH_QAM128, DH_QAM256 };
+enum { DH_QAM16 = 0, DH_QAM32, DH_QAM64, DH_QAM128, DH_QAM256, DH_QAM1024 };
 
 /* GALOIS FIELD AND RS(204,188) */
 uint8_t dh_gf_mul(uint8_t a, uint8_t b);
@@ -40,12 +40,23 @@ void dh_randomize(uint8_t pkt[DH_TS_BYTES], int group_index);
 /* CONSTELLATION */
 int dh_qam_bits(int order);
 int dh_qam_side(int order); /* first-quadrant points per axis */
+int dh_qam_level(int order); /* largest level on a rail */
 int dh_map_valid(int order, int a, int b);
-/* Low bits of the first-quadrant point (2a+1, 2b+1), table index b * 8 + a. */
+/* Table index of the first-quadrant point (2a+1, 2b+1): b * 8 + a up to
+   256-QAM, b * 16 + a at 1024-QAM. */
+int dh_map_entries(int order);
+int dh_map_index(int order, int a, int b);
+void dh_map_point(int order, int index, int *a, int *b);
 int dh_map_default(int order, int index);
 void dh_map_load(int chan, int order);
+int dh_map_find(int chan, int low_bits); /* lowest valid index holding them, -1 none */
 int dh_map_get(int chan, int index);
 void dh_map_set(int chan, int index, int low_bits);
+
+/* SLICER */
+/* Nearest point of the order to (re, im) in level units, with the corner
+   rule of the cross orders. */
+void dh_slice(int order, double re, double im, int *dec_re, int *dec_im);
 
 /* TRANSMITTER AND CHANNEL */
 typedef struct {
@@ -91,6 +102,7 @@ typedef struct {
   int filter_slot;               /* channelizer 8 MHz slot filter on */
   int stream_of;                 /* 1 + channel whose packets, fill and noise are sent, 0 its own */
   uint64_t seed;
+  int lead_bits;                 /* random bits sent ahead of the first byte, at most 24 */
 } dh_tx_cfg_t;
 
 void dh_tx_defaults(dh_tx_cfg_t *cfg);
@@ -138,7 +150,7 @@ void dh_demap_reset(int chan);
 int dh_demap_epoch(int chan, int epoch, int dec_re, int dec_im);
 void dh_rx_set_order(int chan, int order);
 void dh_rx_retune(int chan, int order);
-/* Symbol bits into frame sync; returns bytes emitted into out (at most 2). */
+/* Symbol bits into frame sync. */
 void dh_rx_push_bits(int chan, int bits, int nbits);
 /* Next complete output packet: 1 when one is ready. */
 int dh_rx_pop_packet(int chan, uint8_t pkt[DH_TS_BYTES], int *tei);
@@ -167,6 +179,7 @@ typedef struct {
   uint32_t uncorrectable;
   uint32_t sync_losses;
   uint32_t deint_lost; /* packets held in the deinterleaver cells at each loss of lock */
+  uint32_t double_bytes; /* symbols that closed two bytes at the frame sync */
 } dh_rx_counts_t;
 void dh_rx_counts(int chan, dh_rx_counts_t *counts);
 

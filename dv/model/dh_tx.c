@@ -5,6 +5,7 @@
 #include "dh_model.h"
 
 #define SRRC_SPAN 12        /* symbols either side */
+#define SRRC_SPAN_1024 32   /* longer at 1024-QAM, whose decisions see the truncation */
 #define SRRC_STEPS 512      /* table points per symbol */
 #define SLOT_TAPS 63        /* channelizer filter */
 #define ECHO_HISTORY 64
@@ -29,10 +30,11 @@ typedef struct {
   long symbol_count;
   long symbol_alloc;
   int8_t *symbol_re, *symbol_im;
-  uint8_t *symbol_bits;
+  uint16_t *symbol_bits;
 
   /* shaping */
-  double *pulse;            /* (2 SPAN) x STEPS + 1 points */
+  double *pulse;            /* (2 span) x STEPS + 1 points and a zero */
+  int span;
   double position;          /* transmitter symbol index of the next sample */
   long sample;
   double symbol_energy;
@@ -192,13 +194,9 @@ static void next_symbol(tx_t *t, int chan) {
   t->quadrant = (t->quadrant + msb_rotation[msbs]) & 3;
 
   /* first-quadrant point of the low bits */
-  int index = -1;
-  for (int i = 0; i < DH_MAP_SIZE; i++)
-    if (dh_map_valid(t->cfg.order, i & 7, i >> 3) && dh_map_get(chan, i) == low) {
-      index = i;
-      break;
-    }
-  int x = 2 * (index & 7) + 1, y = 2 * (index >> 3) + 1;
+  int a, b;
+  dh_map_point(t->cfg.order, dh_map_find(chan, low), &a, &b);
+  int x = 2 * a + 1, y = 2 * b + 1;
   for (int r = 0; r < t->quadrant; r++) {
     int swap = x;
     x = -y;
@@ -209,11 +207,11 @@ static void next_symbol(tx_t *t, int chan) {
     t->symbol_alloc = t->symbol_alloc ? 2 * t->symbol_alloc : 65536;
     t->symbol_re = (int8_t *)realloc(t->symbol_re, t->symbol_alloc);
     t->symbol_im = (int8_t *)realloc(t->symbol_im, t->symbol_alloc);
-    t->symbol_bits = (uint8_t *)realloc(t->symbol_bits, t->symbol_alloc);
+    t->symbol_bits = (uint16_t *)realloc(t->symbol_bits, sizeof(uint16_t) * (size_t)t->symbol_alloc);
   }
   t->symbol_re[t->symbol_count] = (int8_t)x;
   t->symbol_im[t->symbol_count] = (int8_t)y;
-  t->symbol_bits[t->symbol_count] = (uint8_t)bits;
+  t->symbol_bits[t->symbol_count] = (uint16_t)bits;
   t->symbol_count++;
 }
 
@@ -281,6 +279,11 @@ void dh_tx_init(int chan, const dh_tx_cfg_t *cfg) {
   t->coded_pos = DH_PKT_BYTES;
   t->packet = cfg->first_packet;
   uint64_t fill = cfg->seed ^ 0xA5A5A5A5ull ^ (uint64_t)stream;
+  if (cfg->lead_bits > 0) {
+    uint64_t lead = cfg->seed ^ 0x5A5A5A5Aull ^ (uint64_t)stream;
+    t->bit_count = cfg->lead_bits;
+    t->bit_buffer = (unsigned)(splitmix(&lead) & ((1u << cfg->lead_bits) - 1));
+  }
   for (int j = 1; j < DH_IL_BRANCHES; j++) {
     t->branch[j] = (uint8_t *)malloc((size_t)(j * DH_IL_DEPTH));
     for (int i = 0; i < j * DH_IL_DEPTH; i++) t->branch[j][i] = (uint8_t)splitmix(&fill);
@@ -288,11 +291,15 @@ void dh_tx_init(int chan, const dh_tx_cfg_t *cfg) {
   dh_map_load(chan, cfg->order);
 
   /* unit-energy pulse in symbol time */
-  int points = 2 * SRRC_SPAN * SRRC_STEPS + 1;
+  /* The zero after the last point serves a symbol exactly one span away,
+     which reads it with a zero weight. */
+  t->span = cfg->order == DH_QAM1024 ? SRRC_SPAN_1024 : SRRC_SPAN;
+  int points = 2 * t->span * SRRC_STEPS + 1;
   double energy = 0;
-  t->pulse = (double *)malloc(sizeof(double) * (size_t)points);
+  t->pulse = (double *)malloc(sizeof(double) * (size_t)(points + 1));
+  t->pulse[points] = 0;
   for (int i = 0; i < points; i++) {
-    t->pulse[i] = dh_srrc(cfg->rolloff, (double)(i - SRRC_SPAN * SRRC_STEPS) / SRRC_STEPS);
+    t->pulse[i] = dh_srrc(cfg->rolloff, (double)(i - t->span * SRRC_STEPS) / SRRC_STEPS);
     energy += t->pulse[i] * t->pulse[i];
   }
   for (int i = 0; i < points; i++) t->pulse[i] /= sqrt(energy / SRRC_STEPS);
@@ -336,11 +343,11 @@ static void neighbour_sample(tx_t *t, double seconds, double *out_re, double *ou
   const dh_tx_cfg_t *c = &t->cfg;
   for (int n = 0; n < c->neighbour_count; n++) {
     double position = seconds * c->neighbour_rate[n], re = 0, im = 0;
-    long first = (long)ceil(position - SRRC_SPAN), last = (long)floor(position + SRRC_SPAN);
+    long first = (long)ceil(position - t->span), last = (long)floor(position + t->span);
     for (long k = first; k <= last; k++) {
-      double offset = (position - k + SRRC_SPAN) * SRRC_STEPS, pr, pi;
+      double offset = (position - k + t->span) * SRRC_STEPS, pr, pi;
       int i = (int)offset;
-      if (i < 0 || i >= 2 * SRRC_SPAN * SRRC_STEPS) continue;
+      if (i < 0 || i >= 2 * t->span * SRRC_STEPS) continue;
       double h = t->pulse[i] + (offset - i) * (t->pulse[i + 1] - t->pulse[i]);
       neighbour_point(t, n, k, &pr, &pi);
       re += h * pr;
@@ -364,11 +371,11 @@ void dh_tx_sample_float(int chan, double *out_re, double *out_im) {
   double seconds = t->sample / DH_SAMPLE_RATE;
 
   /* shaped symbols around the current position */
-  long first = (long)ceil(t->position - SRRC_SPAN), last = (long)floor(t->position + SRRC_SPAN);
+  long first = (long)ceil(t->position - t->span), last = (long)floor(t->position + t->span);
   while (t->symbol_count <= last) next_symbol(t, chan);
   for (long k = first; k <= last; k++) {
     if (k < 0) continue;
-    double offset = (t->position - k + SRRC_SPAN) * SRRC_STEPS;
+    double offset = (t->position - k + t->span) * SRRC_STEPS;
     int i = (int)offset;
     double frac = offset - i, h = t->pulse[i] + frac * (t->pulse[i + 1] - t->pulse[i]);
     re += h * t->symbol_re[k];
