@@ -51,12 +51,13 @@ static void check_prbs(void) {
 }
 
 /* TRANSMITTER TO BACK END OVER HARD DECISIONS */
-static void check_loopback(int chan, int order, int error_bytes) {
+static void check_loopback_at(int chan, int order, int error_bytes, int lead_bits, long packets) {
   dh_tx_cfg_t cfg;
   dh_rx_cfg_t rcfg = {order, 3, 3};
   dh_tx_defaults(&cfg);
   cfg.order = order;
   cfg.seed = 7 + (uint64_t)chan;
+  cfg.lead_bits = lead_bits > 0 ? lead_bits : 0;
   if (error_bytes) {
     cfg.error_count = 2;
     cfg.error_packet[0] = 30;
@@ -67,7 +68,7 @@ static void check_loopback(int chan, int order, int error_bytes) {
   dh_tx_init(chan, &cfg);
   dh_rx_init(chan, &rcfg);
 
-  long packets = 64, symbols = packets * DH_PKT_BYTES * 8 / dh_qam_bits(order);
+  long symbols = packets * DH_PKT_BYTES * 8 / dh_qam_bits(order);
   double dummy_re, dummy_im;
   while (dh_tx_symbol_count(chan) < symbols) dh_tx_sample_float(chan, &dummy_re, &dummy_im);
 
@@ -103,9 +104,160 @@ static void check_loopback(int chan, int order, int error_bytes) {
   if (error_bytes == DH_RS_T) CHECK(tei_seen == 1, "chan %d: %ld TEI packets", chan, tei_seen);
   dh_rx_counts_t counts;
   dh_rx_counts(chan, &counts);
-  printf("loopback chan %d order %d errors %d: %ld packets from %ld, corrected %u bytes, %u uncorrectable\n", chan, order,
-         error_bytes, seen, expected - seen, counts.corrected_bytes, counts.uncorrectable);
+  if (lead_bits >= 0) {
+    int m = dh_qam_bits(order);
+    printf("loopback chan %d order %d lead %d (first sync byte at bit %d of symbol %d): %ld packets from %ld, %u symbols "
+           "closed two bytes\n",
+           chan, order, lead_bits, lead_bits % m, lead_bits / m, seen, expected - seen, counts.double_bytes);
+    if (m > 8) CHECK(counts.double_bytes > 0, "chan %d lead %d: no symbol closed two bytes", chan, lead_bits);
+  } else {
+    printf("loopback chan %d order %d errors %d: %ld packets from %ld, corrected %u bytes, %u uncorrectable\n", chan,
+           order, error_bytes, seen, expected - seen, counts.corrected_bytes, counts.uncorrectable);
+  }
   dh_tx_free(chan);
+}
+
+static void check_loopback(int chan, int order, int error_bytes) { check_loopback_at(chan, order, error_bytes, -1, 64); }
+
+/* 1024-QAM TABLE */
+/* The 256 entries must be a bijection onto 0..255, and the neighbours of a
+   point along either axis must differ in one bit. */
+static void check_gray_1024(void) {
+  int seen[256] = {0}, distinct = 0, bad_neighbours = 0, entries = dh_map_entries(DH_QAM1024);
+  CHECK(entries == 256, "1024-QAM table has %d entries", entries);
+  for (int i = 0; i < entries; i++) {
+    int value = dh_map_default(DH_QAM1024, i);
+    CHECK(value >= 0 && value < 256, "1024-QAM entry %d is %d", i, value);
+    if (value >= 0 && value < 256) seen[value]++;
+  }
+  for (int v = 0; v < 256; v++) {
+    CHECK(seen[v] == 1, "1024-QAM low bits %02x appear %d times", v, seen[v]);
+    distinct += seen[v] > 0;
+  }
+  for (int b = 0; b < 16; b++)
+    for (int a = 0; a < 16; a++) {
+      int here = dh_map_default(DH_QAM1024, dh_map_index(DH_QAM1024, a, b));
+      if (a < 15 && __builtin_popcount(here ^ dh_map_default(DH_QAM1024, dh_map_index(DH_QAM1024, a + 1, b))) != 1)
+        bad_neighbours++;
+      if (b < 15 && __builtin_popcount(here ^ dh_map_default(DH_QAM1024, dh_map_index(DH_QAM1024, a, b + 1))) != 1)
+        bad_neighbours++;
+    }
+  CHECK(bad_neighbours == 0, "1024-QAM table: %d neighbour pairs differ in more than one bit", bad_neighbours);
+  printf("1024-QAM table: %d entries, %d distinct values, %d of 480 neighbour pairs differ in more than one bit\n", entries,
+         distinct, bad_neighbours);
+}
+
+/* The first sync byte of the wire must start at the lead's bit position,
+   counted from the first bit of symbol 0. */
+static void check_lead(int lead_bits) {
+  int chan = 4;
+  dh_tx_cfg_t cfg;
+  dh_tx_defaults(&cfg);
+  cfg.order = DH_QAM1024;
+  cfg.lead_bits = lead_bits;
+  dh_tx_init(chan, &cfg);
+  double re, im;
+  while (dh_tx_symbol_count(chan) < 4) dh_tx_sample_float(chan, &re, &im);
+  unsigned wire = 0;
+  for (long k = 0; k < 4; k++) {
+    int sr, si, bits;
+    dh_tx_symbol(chan, k, &sr, &si, &bits);
+    if (k < 3) wire = (wire << 10) | (unsigned)bits;
+  }
+  unsigned first = (wire >> (30 - lead_bits - 8)) & 0xFF;
+  CHECK(first == 0xB8, "lead %d: wire byte at bit %d is %02x, not the first sync byte B8", lead_bits, lead_bits, first);
+  dh_tx_free(chan);
+}
+
+/* FLOAT RECEIVER IN AWGN */
+/* At 4 MBaud every fourth input sample is a symbol centre, so a long SRRC
+   matched filter at four samples per symbol and the slicer make the whole
+   receiver and no interpolator is needed. */
+#define SER_PER_SYMBOL 4
+#define SER_SPAN 48
+#define SER_TAPS (2 * SER_SPAN * SER_PER_SYMBOL + 1)
+
+static double square_ser(int order, double es_n0_db) {
+  double side = dh_qam_side(order) * 2, es_n0 = pow(10, es_n0_db / 10);
+  double p = (1 - 1 / side) * erfc(sqrt(1.5 * es_n0 / (side * side - 1)));
+  return 1 - (1 - p) * (1 - p);
+}
+
+static double receive(int order, double es_n0_db, long symbols, uint64_t seed, long *errors_out) {
+  int chan = 3;
+  dh_tx_cfg_t cfg;
+  dh_tx_defaults(&cfg);
+  cfg.order = order;
+  cfg.symbol_rate = DH_SAMPLE_RATE / SER_PER_SYMBOL;
+  cfg.filter_slot = 0;
+  cfg.es_n0_db = es_n0_db;
+  cfg.seed = seed;
+  dh_tx_init(chan, &cfg);
+
+  double taps[SER_TAPS], energy = 0;
+  int side = dh_qam_side(order), count = 0;
+  dh_srrc_taps(cfg.rolloff, SER_TAPS, SER_PER_SYMBOL, taps);
+  for (int b = 0; b < side; b++)
+    for (int a = 0; a < side; a++)
+      if (dh_map_valid(order, a, b)) {
+        energy += (2 * a + 1) * (2 * a + 1) + (2 * b + 1) * (2 * b + 1);
+        count++;
+      }
+  double unit = SER_PER_SYMBOL * 2047.0 * pow(10, cfg.level_dbfs / 20) / sqrt(energy / count);
+
+  /* each sample is written twice, so the newest SER_TAPS lie in a row from slot */
+  static double hist_re[2 * SER_TAPS], hist_im[2 * SER_TAPS];
+  double error = 0, signal = 0;
+  long errors = 0, counted = 0;
+  memset(hist_re, 0, sizeof hist_re);
+  memset(hist_im, 0, sizeof hist_im);
+  for (long n = 0; counted < symbols; n++) {
+    double re, im;
+    int slot = SER_TAPS - 1 - (int)(n % SER_TAPS);
+    dh_tx_sample_float(chan, &re, &im);
+    hist_re[slot] = hist_re[slot + SER_TAPS] = re;
+    hist_im[slot] = hist_im[slot + SER_TAPS] = im;
+    long centre = n - SER_SPAN * SER_PER_SYMBOL, k = centre / SER_PER_SYMBOL;
+    if (centre < 0 || centre % SER_PER_SYMBOL || k < 2 * SER_SPAN) continue;
+
+    double yr = 0, yi = 0;
+    for (int j = 0; j < SER_TAPS; j++) {
+      yr += taps[j] * hist_re[slot + j];
+      yi += taps[j] * hist_im[slot + j];
+    }
+    yr /= unit;
+    yi /= unit;
+    int sr, si, bits, dr, di;
+    dh_tx_symbol(chan, k, &sr, &si, &bits);
+    dh_slice(order, yr, yi, &dr, &di);
+    errors += dr != sr || di != si;
+    error += (yr - sr) * (yr - sr) + (yi - si) * (yi - si);
+    signal += sr * sr + si * si;
+    counted++;
+  }
+  dh_tx_free(chan);
+  *errors_out = errors;
+  return 10 * log10(signal / error);
+}
+
+/* Noiseless MER first, then each point with enough symbols for about 2,500
+   errors at the theoretical rate; ser_judge.py sets the interval against
+   SciPy's theory. */
+static void check_ser(int order, double theory_db) {
+  long errors;
+  double mer = receive(order, 0, 100000, 31, &errors);
+  printf("%d-QAM float receiver noiseless: 100000 symbols, MER %.1f dB, %ld symbol errors\n", 1 << dh_qam_bits(order), mer,
+         errors);
+  CHECK(mer > 65 && errors == 0, "noiseless MER %.1f dB with %ld errors", mer, errors);
+
+  static const double offsets[] = {-0.4, 0.0, 0.4};
+  for (int p = 0; p < 3; p++) {
+    double es_n0_db = theory_db + offsets[p];
+    long symbols = (long)ceil(2500 / square_ser(order, es_n0_db));
+    mer = receive(order, es_n0_db, symbols, 101 + (uint64_t)p, &errors);
+    printf("%d-QAM float receiver at Es/N0 %.3f dB: %ld symbol errors in %ld symbols, MER %.2f dB\n",
+           1 << dh_qam_bits(order), es_n0_db, errors, symbols, mer);
+  }
 }
 
 /* FLOATING-POINT CHAIN */
@@ -289,6 +441,11 @@ static void check_srrc_set(const char *scipy_path) {
 }
 
 int main(int argc, char **argv) {
+  if (argc > 2 && !strcmp(argv[1], "--ser")) {
+    check_ser(DH_QAM1024, atof(argv[2]));
+    printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
+    return failures != 0;
+  }
   FILE *vectors = argc > 1 ? fopen(argv[1], "w") : NULL;
   check_prbs();
   check_srrc_set(argc > 2 ? argv[2] : NULL);
@@ -297,6 +454,13 @@ int main(int argc, char **argv) {
   for (int order = DH_QAM16; order <= DH_QAM256; order++) check_loopback(order, order, 0);
   check_loopback(5, DH_QAM64, DH_RS_T);
   check_loopback(6, DH_QAM256, DH_RS_T);
+  check_gray_1024();
+  check_loopback(DH_QAM1024, DH_QAM1024, 0);
+  check_loopback(7, DH_QAM1024, DH_RS_T);
+  for (int lead = 0; lead < 10; lead++) {
+    check_lead(lead);
+    check_loopback_at(lead % DH_MAX_CHANNELS, DH_QAM1024, 0, lead, 200);
+  }
   check_chain(DH_QAM256, 6.92e6, 0);
   check_chain(DH_QAM64, 4.0e6, 0);
   check_chain(DH_QAM64, 4.0e6, 0.25);

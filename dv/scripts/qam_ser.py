@@ -26,7 +26,7 @@ def ser_cross(order, es_n0):
 
 def ser(order, es_n0_db):
     es_n0 = 10 ** (es_n0_db / 10)
-    return ser_square(order, es_n0) if order in (16, 64, 256) else ser_cross(order, es_n0)
+    return ser_square(order, es_n0) if order in (16, 64, 256, 1024) else ser_cross(order, es_n0)
 
 
 def es_n0_for(order, target):

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Symbol error rates from a run's log with their 95% intervals: pooled per order against a limit, or the
-distance from theory at 1e-3 from the Es/N0 points of a closed-loop run."""
+"""Symbol error rates from a run's log with their 95% intervals: pooled per order against a limit, the
+distance from theory at 1e-3 from the Es/N0 points of a closed-loop run, or the model's float-receiver
+points against theory."""
 import argparse
 import re
 import sys
@@ -97,6 +98,44 @@ def judge_points(log_name, order, theory, limit_db, min_errors, target=1e-3):
     return good
 
 
+MODEL = re.compile(r"(\d+)-QAM float receiver at Es/N0 ([-\d.]+) dB: (\d+) symbol errors in (\d+) symbols")
+
+
+def judge_model(log_name, order, limit_db, min_errors, points_needed=3):
+    """Each Es/N0 point of the model's float receiver against theory: its 95% interval of the distance from
+    theory must lie inside +-limit_db."""
+    with open(log_name) as log:
+        text = log.read()
+    points = [(float(m.group(2)), int(m.group(3)), int(m.group(4)))
+              for m in MODEL.finditer(text) if int(m.group(1)) == order]
+    good = True
+    if len(points) < points_needed:
+        print(f"{order}-QAM: {len(points)} float-receiver points in the log, {points_needed} needed")
+        good = False
+    if "PASSED" not in text:
+        print(f"{order}-QAM: the model check did not pass")
+        good = False
+    for es, errors, symbols in points:
+        rate = errors / symbols
+        low, high = interval(errors, symbols)
+        theory = qam_ser.ser(order, es)
+        loss_low, loss_high = loss_db(order, es, low), loss_db(order, es, high)
+        print(f"{order}-QAM at {es:.3f} dB: {errors} errors in {symbols} symbols, SER {rate:.4e} "
+              f"(95% interval {low:.4e} to {high:.4e}), theory {theory:.4e}, "
+              f"{loss_db(order, es, rate):+.3f} dB from theory ({loss_low:+.3f} to {loss_high:+.3f} dB)")
+        if errors < min_errors:
+            print(f"{order}-QAM at {es:.3f} dB: {errors} errors, fewer than {min_errors}")
+            good = False
+        if not -limit_db <= loss_low <= loss_high <= limit_db:
+            print(f"{order}-QAM at {es:.3f} dB: the 95% interval is not inside +-{limit_db} dB of theory")
+            good = False
+    rates = [errors / symbols for _, errors, symbols in points]
+    if points and not min(rates) <= 1e-3 <= max(rates):
+        print(f"{order}-QAM: the points do not bracket 1e-3")
+        good = False
+    return good
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--log", required=True)
@@ -105,6 +144,10 @@ def main():
     parser.add_argument("--points", metavar="ORDER:THEORY_DB",
                         help="judge the Es/N0 points of a closed-loop run of one order, given the "
                              "theoretical Es/N0 of 1e-3")
+    parser.add_argument("--model", type=int, metavar="ORDER",
+                        help="judge the Es/N0 points of the model's float receiver of one order")
+    parser.add_argument("--expect-db", type=float,
+                        help="with --model, the Es/N0 of 1e-3 that the specification states, to one decimal")
     parser.add_argument("--limit", type=float, default=1e-3)
     parser.add_argument("--limit-db", type=float, default=0.5,
                         help="largest distance from theory that the interval of --points may reach")
@@ -112,8 +155,18 @@ def main():
                         help="errors that theory predicts over the symbols counted, at least; "
                              "with --points, errors counted at each point, at least")
     args = parser.parse_args()
-    if bool(args.group) == bool(args.points):
-        parser.error("give either --group or --points")
+    if sum(map(bool, (args.group, args.points, args.model))) != 1:
+        parser.error("give one of --group, --points and --model")
+
+    if args.model:
+        good = judge_model(args.log, args.model, args.limit_db, args.min_errors)
+        if args.expect_db is not None:
+            theory = qam_ser.es_n0_for(args.model, 1e-3)
+            same = round(theory, 1) == args.expect_db
+            print(f"{args.model}-QAM: theory reaches 1e-3 at {theory:.3f} dB Es/N0, "
+                  f"{'as' if same else 'not as'} the specification's {args.expect_db} dB")
+            good = good and same
+        return 0 if good else 1
 
     if args.points:
         order, theory = args.points.split(":")

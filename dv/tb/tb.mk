@@ -8,11 +8,11 @@ TB_CFLAGS := -O2 -Wall -Wextra
 
 TOP_TESTS += test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
 TOP_TESTS += test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure test-tb-saturate test-tb-restart-packet test-tb-two
-TOP_TESTS += test-tb-regs test-tb-derot-sat test-tb-reset-short
+TOP_TESTS += test-tb-regs test-tb-derot-sat test-tb-reset-short test-tb-model-1024
 
 .PHONY: test-tb-model test-tb-trace test-tb-mode test-tb-cadence test-tb-reset test-tb-one test-tb-all test-tb-credit test-tb-step test-tb-mer test-tb-ser test-tb-closed test-tb-verilator
 .PHONY: test-tb-group test-tb-sync test-tb-reset-packet test-tb-loss test-tb-coef test-tb-staged test-tb-backpressure test-tb-saturate test-tb-restart-packet test-tb-two
-.PHONY: test-tb-regs test-tb-derot-sat test-tb-reset-short
+.PHONY: test-tb-regs test-tb-derot-sat test-tb-reset-short test-tb-model-1024
 
 # MODEL
 # RS round trips, PRBS start, transmitter to back end over hard decisions, then reedsolo on the model's codewords.
@@ -22,6 +22,18 @@ test-tb-model:
 	python3 $(ROOT)/dv/scripts/srrc_set.py --rolloff 0.15 --out $(TB_BUILD)/model/srrc_015.txt
 	cd $(TB_BUILD)/model && ./model_check rs_vectors.txt srrc_015.txt
 	python3 $(ROOT)/dv/scripts/rs_check.py $(TB_BUILD)/model/rs_vectors.txt
+
+# The float receiver's 1024-QAM SER at three Es/N0 points around theory's 1e-3,
+# each inside +-0.1 dB of theory at 95%, and theory's Es/N0 against the 36.1 dB
+# that the specification gives
+test-tb-model-1024:
+	@mkdir -p $(TB_BUILD)/model_1024
+	cc $(TB_CFLAGS) -o $(TB_BUILD)/model_1024/model_check $(filter %.c,$(TB_MODEL)) -lm
+	cd $(TB_BUILD)/model_1024 && \
+	  ./model_check --ser $$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 1024 --ser 1e-3) > ser.log; status=$$?; \
+	  cat ser.log; \
+	  python3 $(ROOT)/dv/scripts/ser_judge.py --log ser.log --model 1024 --expect-db 36.1 --limit-db 0.1 \
+	    --min-errors 2000 && exit $$status
 
 # TOP-LEVEL RUNS
 # $(call tb_run,NAME,SEED,PLUSARGS)
