@@ -148,6 +148,40 @@ static unsigned reg_read(unsigned addr) {
   return value;
 }
 
+/* CONSTELLATION TABLE */
+/* The register map places the 64 MAP words of the orders up to 256-QAM
+   only. It gives no address for the 256 entries of 1024-QAM, so such a load
+   fails rather than write them over the words behind MAP. */
+static int map_address(int chan, int order, int index, unsigned *addr) {
+  if (dh_map_entries(order) > (int)DH_MAP_ENTRIES) return 0;
+  *addr = DH_CH_MAP(chan, index);
+  return 1;
+}
+
+static void map_load(int chan, int order) {
+  for (int i = 0; i < dh_map_entries(order); i++) {
+    unsigned addr;
+    if (!map_address(chan, order, i, &addr)) {
+      SW_CHECK(0, "channel %d: no MAP address for entry %d of a %d-entry table", chan, i, dh_map_entries(order));
+      return;
+    }
+    reg_write(addr, (unsigned)dh_map_default(order, i));
+  }
+}
+
+/* Every stride-th entry read back */
+static void map_verify(int chan, int order, int stride) {
+  for (int i = 0; i < dh_map_entries(order); i += stride) {
+    unsigned addr;
+    if (!map_address(chan, order, i, &addr)) {
+      SW_CHECK(0, "channel %d: no MAP address for entry %d of a %d-entry table", chan, i, dh_map_entries(order));
+      return;
+    }
+    unsigned back = reg_read(addr);
+    SW_CHECK(back == (unsigned)dh_map_default(order, i), "channel %d MAP[%d] reads 0x%x", chan, i, back);
+  }
+}
+
 /* CHANNEL PLANS */
 typedef struct {
   int order;
@@ -198,7 +232,7 @@ static const alignment_t alignment = {{0, 10, 40}, -1.0, 6};
 
 /* Mean power at the AGC output of 512 LSBs per decision level. */
 static unsigned agc_setpoint(int order) {
-  static const unsigned energy[] = {10, 20, 42, 82, 170};
+  static const unsigned energy[] = {10, 20, 42, 82, 170, 682};
   return energy[order] * 256;
 }
 
@@ -326,8 +360,7 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
   setup_stage_models(chan, p, carrier_word);
 
   int tables = !restart_running;
-  for (int i = 0; tables && i < (int)DH_MAP_ENTRIES; i++)
-    reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
+  if (tables) map_load(chan, p->order);
   if (p->loaded && tables) {
     for (int k = 0; k < (int)DH_SRRC_WORDS; k++) {
       reg_write(DH_CH_SRRC(chan, k), (unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK);
@@ -335,14 +368,14 @@ static void channel_start(int chan, const plan_t *p, uint64_t seed, int credit, 
       SW_CHECK(back == ((unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK), "channel %d SRRC[%d] reads 0x%x", chan, k, back);
     }
   }
-  for (int i = 0; i < (int)DH_MAP_ENTRIES; i += 9) {
-    unsigned back = reg_read(DH_CH_MAP(chan, i));
-    SW_CHECK(back == (unsigned)dh_map_default(p->order, i), "channel %d MAP[%d] reads 0x%x", chan, i, back);
-  }
+  map_verify(chan, p->order, 9);
   reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)) |
                                   DH_FIELD_PREP(DH_MODE_ROLLOFF_LOADED, p->loaded) |
                                   DH_FIELD_PREP(DH_MODE_INVERT, p->invert) | DH_FIELD_PREP(DH_MODE_DFE, dfe_at_start));
   reg_write(DH_CH_RATIO(chan), plan_step(p));
+  /* 1024-QAM at 512 LSBs per level asks for more than SETPOINT holds */
+  SW_CHECK(agc_setpoint(p->order) <= DH_AGC_SETPOINT_MASK >> DH_AGC_SETPOINT_SHIFT,
+           "channel %d: AGC setpoint %u of order %d does not fit SETPOINT", chan, agc_setpoint(p->order), p->order);
   reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, agc_setpoint(p->order)) |
                                  DH_FIELD_PREP(DH_AGC_SHIFT, alignment.agc_shift));
   reg_write(DH_CH_CARRIER_FREQ(chan), DH_FIELD_PREP(DH_CARRIER_FREQ, (unsigned)carrier_word));
@@ -554,7 +587,7 @@ static void test_mer_open(long cycles) {
 /* Pre-RS symbol error rate in AWGN: 64-QAM on channels 0 to 3 and 256-QAM on
    4 to 7, each at the Es/N0 that SciPy gives for an SER of 1e-3 plus the
    0.5 dB allowance. The testbench then requires an SER of at most 1e-3. */
-static double es_n0_64, es_n0_256;
+static double es_n0_64, es_n0_256, es_n0_1024;
 
 static void test_ser_awgn(long cycles) {
   plan_t plan64 = {DH_QAM64, 1, 6.92e6, 0, 0, 0, 6, 0, 0, 0};
@@ -1335,6 +1368,7 @@ static void test_derot_saturate(long cycles) {
 #include "dh_tb_sw_probe.c"
 #include "dh_tb_sw_modes.c"
 #include "dh_tb_sw_seq.c"
+#include "dh_tb_sw_qam1024.c"
 
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
@@ -1346,7 +1380,7 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
            PLAN_COUNT, channels);
   if (acq_dispatch(test, cycles) || regs_dispatch(test, cycles) || path_dispatch(test, cycles) ||
       step_dispatch(test, cycles) || probe_dispatch(test, cycles) || modes_dispatch(test, cycles) ||
-      seq_dispatch(test, cycles))
+      seq_dispatch(test, cycles) || qam1024_dispatch(test, cycles))
     return;
   if (!strcmp(test, "one_channel"))
     test_one_channel(cycles);

@@ -586,7 +586,7 @@ static void acq_start(int chan, const plan_t *p, uint64_t seed) {
   acq_probe_clear(chan);
   acq_probe[chan].symbols_per_input = tx_cfg.symbol_rate * (1 + p->clock_ppm * 1e-6) * p->decim / 16e6;
 
-  for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
+  map_load(chan, p->order);
   for (int k = 0; p->loaded && k < (int)DH_SRRC_WORDS; k++)
     reg_write(DH_CH_SRRC(chan, k), (unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK);
   unsigned mode = DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)) |
@@ -633,9 +633,11 @@ static int acq_deadline(int chan, int from_cycle) {
   return from_cycle + (int)(ACQ_LOCK_SYMBOLS / acq_chan[chan].symbols_per_cycle) + ACQ_POLL_CYCLES;
 }
 
+/* The register map lists no P_ref for 1024-QAM, so its value follows the
+   rule of the others: 512^2 / 256 times the mean power of 682. */
 static double acq_mer_reference(int order) {
   static const unsigned reference[] = {DH_MER_PREF_QAM16, DH_MER_PREF_QAM32, DH_MER_PREF_QAM64, DH_MER_PREF_QAM128,
-                                       DH_MER_PREF_QAM256};
+                                       DH_MER_PREF_QAM256, 1024u * 682u};
   return reference[order];
 }
 
@@ -760,7 +762,7 @@ static void acq_print_row(int chan) {
          "front_end=%.0f front_end_last=%.0f first_packet=%.0f restarts=%d timing_reloads=%u mer=%.1f mer_reg=%.1f "
          "timing_rises=%d timing_false=%d timing_early=%d carrier_rises=%d carrier_refell=%d eq_rises=%d "
          "eq_refell=%d unlocked=%.0f slipping=%.0f slipping_rises=%d locked=%.0f locked_slip=%.1f falls=%d/%d/%d\n",
-         acq_run_name, acq_run_seed, chan, 16 << p->order, p->baud * 1e-6, p->clock_ppm, 100 * p->carrier_fraction,
+         acq_run_name, acq_run_seed, chan, 1 << dh_qam_bits(p->order), p->baud * 1e-6, p->clock_ppm, 100 * p->carrier_fraction,
          p->loaded ? srrc_rolloff : 0.15, eq >= 0 ? acq_symbols(chan, from, eq) : -1,
          eq >= 0 ? acq_symbols(chan, last, eq) : -1, r->locked ? r->lock_symbols : -1, acq_probe[chan].restarts - 1,
          reloads,
@@ -815,21 +817,21 @@ static void acq_start_gap(uint64_t *draw) {
   if (acq_run_seed > 1) wait_cycles(1 + (int)(splitmix(draw) % ACQ_START_GAP));
 }
 
-/* Every channel at the target conditions: 256-QAM at 6.92 MBaud, roll-off
+/* Every channel at the target conditions: one order at 6.92 MBaud, roll-off
    0.15, transmitter clock and carrier offset both positive or both negative. */
-static void acq_target_run(long cycles, double ppm, double carrier, uint64_t seed) {
+static void acq_target_run(long cycles, int order, double ppm, double carrier, uint64_t seed, double mer_min) {
   static plan_t plans[PLAN_COUNT];
   uint64_t draw = acq_seed_base(seed);
   int end = tb_cycle() + (int)cycles + ACQ_SLACK_CYCLES;
   tb_sink_config(80, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
-    plan_t plan = {DH_QAM256, 1, 6.92e6, 0, ppm, carrier, 6, 0, 0, 0};
+    plan_t plan = {order, 1, 6.92e6, 0, ppm, carrier, 6, 0, 0, 0};
     plans[c] = plan;
     acq_start_gap(&draw);
     acq_start(c, &plans[c], acq_seed_base(seed) + (uint64_t)c);
   }
   acq_settle(0xFF, end, -1);
-  for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, ACQ_MER_MIN_DB);
+  for (int c = 0; c < PLAN_COUNT; c++) acq_check_channel(c, mer_min);
 }
 
 /* Eight channels over the pull-in range: every order, 6.92 MBaud at D = 1
@@ -1482,9 +1484,9 @@ static int acq_dispatch(const char *name, long cycles) {
   acq_run_seed = at ? atoi(at + 1) : 1;
   SW_CHECK(acq_run_seed >= 1, "test %s: seed must be 1 or more", name);
   if (!strcmp(test, "closed_loop"))
-    acq_target_run(cycles, 4000, 0.10, 5100);
+    acq_target_run(cycles, DH_QAM256, 4000, 0.10, 5100, ACQ_MER_MIN_DB);
   else if (!strcmp(test, "closed_mirror"))
-    acq_target_run(cycles, -4000, -0.10, 5200);
+    acq_target_run(cycles, DH_QAM256, -4000, -0.10, 5200, ACQ_MER_MIN_DB);
   else if (!strcmp(test, "acq_pullin"))
     test_acq_pullin(cycles, 0);
   else if (!strcmp(test, "acq_pullin_odd"))

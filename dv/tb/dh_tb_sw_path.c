@@ -564,7 +564,7 @@ static void path_seq_start(int chan, const plan_t *p, const dh_tx_cfg_t *cfg, in
   rx_started[chan] = 1;
   path_stage_models(chan, p);
 
-  for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), (unsigned)dh_map_default(p->order, i));
+  map_load(chan, p->order);
   for (int k = 0; p->loaded && k < (int)DH_SRRC_WORDS; k++)
     reg_write(DH_CH_SRRC(chan, k), (unsigned)srrc_loaded[k] & DH_SRRC_COEF_MASK);
   unsigned mode = DH_FIELD_PREP(DH_MODE_ORDER, p->order) | DH_FIELD_PREP(DH_MODE_DECIM, decim_code(p->decim)) |
@@ -722,8 +722,8 @@ static void path_check_events(int chan, const char *when) {
 #define AGC_STEP_FLAGGED_MAX 4
 #define AGC_STEP_LOCK_SYMBOLS 60000
 
-static void test_agc_step(long cycles, uint64_t seed) {
-  plan_t plans[2] = {{DH_QAM16, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}, {DH_QAM256, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}};
+static void test_agc_step(long cycles, uint64_t seed, int low_order, int high_order) {
+  plan_t plans[2] = {{low_order, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}, {high_order, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}};
   dh_tx_cfg_t cfg;
   (void)cycles;
   tb_sink_config(PATH_SINK_READY, 0);
@@ -760,10 +760,10 @@ static void test_agc_step(long cycles, uint64_t seed) {
       int up = (c % 2 == 0) == (step % 2 == 0);
       path_meter_t *m = &path_meter[c];
       unsigned flagged = path_uncorrectable(c) - before[c];
-      printf("channel %d (%s-QAM, %s): 20 dB step %s, %ld symbol errors in %ld matched symbols after it (%ld not "
+      printf("channel %d (%d-QAM, %s): 20 dB step %s, %ld symbol errors in %ld matched symbols after it (%ld not "
              "matched), %ld decisions held with %ld errors among them, MER %.2f dB over %ld unheld, %u uncorrectable "
              "packets\n",
-             c, c >> 2 ? "256" : "16", (c >> 1) & 1 ? "decision feedback" : "linear", up ? "up" : "down", m->errors,
+             c, 1 << dh_qam_bits(plans[c >> 2].order), (c >> 1) & 1 ? "decision feedback" : "linear", up ? "up" : "down", m->errors,
              m->symbols, m->unmatched, m->held, m->held_errors, path_meter_mer(c), m->measured, flagged);
       printf("channel %d: decisions after the step numbered from 0, errors from %ld to %ld, last held %ld\n", c,
              m->first_error, m->last_error, m->last_held);
@@ -823,7 +823,7 @@ static const echo_case_t echo_cases[2][PLAN_COUNT] = {
 };
 static int echo_set;
 static int echo_order = -1; /* every case at this order when zero or more */
-static const char *echo_order_names[] = {"16", "32", "64", "128", "256"};
+static const char *echo_order_names[] = {"16", "32", "64", "128", "256", "1024"};
 
 /* MER that the equalizer note states, per profile, linear then decision
    feedback, at every order. The note gives the linear mode no figure for the
@@ -980,6 +980,12 @@ static void test_echo(long cycles, int set, int order) {
 
 static const double ser_offset[SER_POINTS] = {0.5, 0.0, -0.5}; /* dB from the theoretical Es/N0 of 1e-3 */
 
+/* 1024-QAM may lose 1.0 dB, so its points span that loss and bracket 1e-3
+   only where the target is met */
+static const double ser_offset_1024[SER_POINTS] = {1.0, 0.5, 0.0};
+#define SER_LOSS_DB 0.5
+#define SER_LOSS_1024_DB 1.0
+
 /* Pooled symbol errors, matched and unmatched symbols of the locked
    channels. */
 static long path_pooled(int locked, long *symbols, long *unmatched) {
@@ -995,8 +1001,10 @@ static long path_pooled(int locked, long *symbols, long *unmatched) {
 }
 
 static void test_ser_closed(long cycles, int order, int edge, int seed, long errors_min, long point_symbols) {
-  double theory = order == DH_QAM64 ? es_n0_64 : es_n0_256;
-  const char *name = order == DH_QAM64 ? "64" : "256";
+  double theory = order == DH_QAM64 ? es_n0_64 : order == DH_QAM1024 ? es_n0_1024 : es_n0_256;
+  const char *name = order == DH_QAM64 ? "64" : order == DH_QAM1024 ? "1024" : "256";
+  const double *offset = order == DH_QAM1024 ? ser_offset_1024 : ser_offset;
+  double loss_limit = order == DH_QAM1024 ? SER_LOSS_1024_DB : SER_LOSS_DB;
   plan_t plan = {order, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
   double es[SER_POINTS], ser[SER_POINTS], spread[SER_POINTS];
@@ -1007,7 +1015,7 @@ static void test_ser_closed(long cycles, int order, int edge, int seed, long err
     plan.decim = 2;
     plan.baud = 1.8e6;
   }
-  plan.es_n0_db = theory + ser_offset[0];
+  plan.es_n0_db = theory + offset[0];
   tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     plan_t p = plan;
@@ -1037,7 +1045,7 @@ static void test_ser_closed(long cycles, int order, int edge, int seed, long err
   if (!locked) return;
 
   for (int k = 0; k < SER_POINTS; k++) {
-    es[k] = theory + ser_offset[k];
+    es[k] = theory + offset[k];
     for (int c = 0; c < PLAN_COUNT; c++)
       if ((locked >> c) & 1) dh_tx_noise_now(c, es[k]);
     wait_cycles((int)path_cycles_for(&plan, SER_SETTLE));
@@ -1060,7 +1068,7 @@ static void test_ser_closed(long cycles, int order, int edge, int seed, long err
       }
     printf("%s-QAM at Es/N0 %.2f dB (theory for 1e-3 %+.1f dB): %ld symbol errors in %ld symbols over %d channels, "
            "SER %.3e\n",
-           name, es[k], ser_offset[k], errors, symbols, __builtin_popcount((unsigned)locked), ser[k]);
+           name, es[k], offset[k], errors, symbols, __builtin_popcount((unsigned)locked), ser[k]);
     SW_CHECK(errors >= errors_min, "%s-QAM at %.2f dB: %ld symbol errors, fewer than %ld", name, es[k], errors,
              errors_min);
     SW_CHECK(unmatched == 0, "%s-QAM at %.2f dB: %ld decisions not matched to the transmitter, so errors may be missed",
@@ -1084,8 +1092,8 @@ static void test_ser_closed(long cycles, int order, int edge, int seed, long err
          "%+.2f to %+.2f dB with both points at the ends of their 95%% intervals\n",
          name, crossing, bracketed ? "interpolated" : "extrapolated", es[k], es[k + 1], theory, crossing - theory,
          fmin(low, high) - theory, fmax(low, high) - theory);
-  SW_CHECK(!isnan(crossing) && fabs(crossing - theory) <= 0.5, "%s-QAM: SER 1e-3 at %.2f dB, theory %.2f dB", name,
-           crossing, theory);
+  SW_CHECK(!isnan(crossing) && fabs(crossing - theory) <= loss_limit, "%s-QAM: SER 1e-3 at %.2f dB, theory %.2f dB",
+           name, crossing, theory);
   for (int c = 0; c < PLAN_COUNT; c++)
     if ((locked >> c) & 1) path_seq_counters(c);
 }
@@ -1385,13 +1393,13 @@ static int path_dispatch(const char *test, long cycles) {
   else if (!strcmp(test, "neighbour"))
     test_neighbour(cycles);
   else if (!strcmp(test, "agc_step"))
-    test_agc_step(cycles, 3400);
+    test_agc_step(cycles, 3400, DH_QAM16, DH_QAM256);
   else if (!strcmp(test, "agc_step_2"))
-    test_agc_step(cycles, 3450);
+    test_agc_step(cycles, 3450, DH_QAM16, DH_QAM256);
   else if (!strcmp(test, "agc_step_3"))
-    test_agc_step(cycles, 3600);
+    test_agc_step(cycles, 3600, DH_QAM16, DH_QAM256);
   else if (!strcmp(test, "agc_step_4"))
-    test_agc_step(cycles, 3650);
+    test_agc_step(cycles, 3650, DH_QAM16, DH_QAM256);
   else if (!strcmp(test, "echo"))
     test_echo(cycles, 0, -1);
   else if (!strcmp(test, "echo_orders"))

@@ -143,8 +143,10 @@ static void seq_start(int chan, int zero_map, unsigned enter_lms, uint64_t seed)
   rx_started[chan] = 1;
   acq_probe_clear(chan);
 
-  for (int i = 0; i < (int)DH_MAP_ENTRIES; i++)
-    reg_write(DH_CH_MAP(chan, i), zero_map ? 0u : (unsigned)dh_map_default(p->order, i));
+  if (zero_map)
+    for (int i = 0; i < (int)DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(chan, i), 0u);
+  else
+    map_load(chan, p->order);
   reg_write(DH_CH_EQ_THRESH(chan), (DH_CH_EQ_THRESH_RESET & ~DH_EQ_THRESH_ENTER_LMS_MASK) |
                                        DH_FIELD_PREP(DH_EQ_THRESH_ENTER_LMS, enter_lms));
   reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, p->order) |
