@@ -101,9 +101,12 @@ interpolator is a floating-point reference, and the back end is byte-exact.
   encoder, I = 12, M = 17 interleaver (started with random bytes),
   byte-to-symbol conversion, differential quadrant coding and the team's
   constellation tables, SRRC shaping at any symbol rate and roll-off,
-  evaluated at each 16 Msps sampling instant. It can force a number of byte
+  evaluated at each 16 Msps sampling instant. The pulse spans 12 symbols
+  either side up to 256-QAM and 32 at 1024-QAM. It can force a number of byte
   errors into chosen packets, replace the sync byte of chosen packets, and
-  start from any packet index, so at any position of the 8-packet group.
+  start from any packet index, so at any position of the 8-packet group. It
+  can also send up to 24 random bits ahead of the first byte, which places
+  the first sync byte at any bit of a symbol.
 - Channel: clock offset with drift, carrier offset and phase, complex
   echoes, AWGN at a given Es/N0 over the 16 Msps band, a 90-degree carrier
   slip from a given symbol, loss of signal, level steps, and the
@@ -111,6 +114,8 @@ interpolator is a floating-point reference, and the back end is byte-exact.
   the slot filter off, because its delay would move the open-loop timing.
 - Stages: the interpolator reference takes the band-limited value of its
   input (Kaiser-windowed sinc, 48 taps) at each documented output position.
+- Slicer: the nearest point of the order on the level grid, with the corner
+  rule of 32- and 128-QAM. Only the model's own checks use it.
 - Back end: demapper with differential decoding, frame sync with its
   search, verify and flywheel rules, deinterleaver with priming, RS decoder,
   descrambler, sync restoration and the error flag. The frame sync reports
@@ -118,10 +123,18 @@ interpolator is a floating-point reference, and the back end is byte-exact.
   knows once the first group start after the lock leaves. Its hysteresis can
   be changed for a running channel.
 
+The model also covers 1024-QAM (order code 5), which the design does not
+carry yet: 10-bit symbols, 32 levels per rail, the test table of the
+demapper note, and a frame sync that closes two bytes in one symbol where
+the byte ends fall so. Against the model before the addition, the lower
+orders gave the same 200,000 samples with noise, symbols and decoded bits
+per order.
+
 ``dv/scripts`` holds the Python helpers: ``rs_check.py`` checks the model's
 codewords with reedsolo, ``srrc_set.py`` makes SRRC coefficient sets with
 SciPy, and ``qam_ser.py`` gives the theoretical symbol error rate of each
-order and the Es/N0 for a given rate.
+order and the Es/N0 for a given rate. It puts 1e-3 at 36.14 dB Es/N0 for
+1024-QAM, the 36.1 dB that the architecture gives.
 
 Open-loop alignment
 -------------------
@@ -168,9 +181,24 @@ coverage runs, less the runs that "Runs outside CI" below moves to
        bytes (03 F6 08 34), the built-in matched-filter set (centre 17,025,
        sum 32,767) against SciPy, transmitter to back end over hard
        decisions for every order with packets of 8 and 9 byte errors, a
-       floating-point chain at 44 dB MER, and 50 codewords against reedsolo
-     - 64 packets per order
+       floating-point chain at 44 dB MER, and 50 codewords against reedsolo.
+       At 1024-QAM: the test table is a bijection onto 0 to 255 with
+       one-bit neighbours along both axes, and the loopback is bit-exact
+       with the first sync byte at each bit 0 to 9 of a symbol, where some
+       symbols must close two bytes.
+     - 64 packets per order, 200 per 1024-QAM alignment
      - 5 s
+   * - ``test-tb-model-1024``
+     - The model's float receiver at 1024-QAM (4 MBaud, roll-off 0.15, a
+       385-tap matched filter, the slicer) in AWGN. Noiseless it must give
+       no symbol error and more than 65 dB MER. At the theoretical Es/N0 of
+       1e-3 and 0.4 dB either side, each point takes enough symbols for
+       2,500 errors at theory and must count at least 2,000, and
+       ``ser_judge.py --model`` requires the 95% interval of each point's
+       distance from theory to lie inside 0.1 dB. It also checks that
+       theory reaches 1e-3 at 36.1 dB.
+     - 8.6 million symbols
+     - 38 s
    * - ``test-tb-trace``
      - Stage traces on all eight channels with orders, rates and D of 1, 2
        and 4 mixed, spectral inversion on channel 3 and open-loop carrier
@@ -440,6 +468,20 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
      - pass
      - one packet abandoned, 17 ring drops on channel 0 under the held
        credit, all counted
+   * - ``test-tb-model-1024``
+     - pass
+     - Noiseless: 100,000 symbols, MER 70.1 dB, no error. At 35.74 dB
+       Es/N0: 2,518 errors in 1,413,979 symbols, SER 1.781e-3 (95%
+       interval 1.712e-3 to 1.852e-3), theory 1.768e-3, +0.005 dB from
+       theory (-0.024 to +0.034 dB). At 36.14 dB: 2,594 in 2,501,572,
+       SER 1.037e-3 (9.97e-4 to 1.078e-3), theory 9.99e-4, +0.025 dB
+       (-0.001 to +0.051 dB). At 36.54 dB: 2,589 in 4,660,278, SER
+       5.556e-4 (5.344e-4 to 5.774e-4), theory 5.364e-4, +0.022 dB
+       (-0.002 to +0.045 dB). The MER at each point is 0.02 dB below its
+       Es/N0 because the transmitted symbols' mean power is about 0.3%
+       below the constellation's (679 to 680 against 682, in a probe of
+       1,000,000 symbols on two seeds that was not kept), while the noise
+       is set from the constellation's.
    * - all others
      - pass
      -
@@ -2431,11 +2473,11 @@ test-long`` runs ``LONG_TESTS`` and ``OUTSIDE_CI``, which holds the release
 SER runs, ``test-tb-mode-load-long`` and the three further cross-order
 level-step seeds (``test-tb-agc-step-odd-2`` to ``-4``). A few runs are in
 neither list and run only by their own targets: the restart run within a
-slot (``test-tb-restart-slot``), the reset sweep (``test-tb-reset-sweep``)
-and the whole mode sweep (``make test-tb-modes``, all 15 runs, of which CI
-keeps runs 1 and 10). Every run keeps its own target, so each figure that a
-moved run measures is still reached by name. A run of ``LONG_TESTS`` may
-move only when both hold:
+slot (``test-tb-restart-slot``), the reset sweep (``test-tb-reset-sweep``),
+the whole mode sweep (``make test-tb-modes``, all 15 runs, of which CI
+keeps runs 1 and 10) and the 1024-QAM runs (1024-QAM runs). Every run keeps
+its own target, so each figure that a moved run measures is still reached
+by name. A run of ``LONG_TESTS`` may move only when both hold:
 
 - it kills no mutant. ``dv/mutants/mutants.tsv`` names the run that kills
   each row, and none of the moved runs is named there.
@@ -2538,6 +2580,63 @@ The moved runs took about 2,300 s of the roughly 5,100 s that the runs of
 ``make test`` take one at a time on a free machine (the wall times of this
 plan), so the test step of CI carries a little over half its former load.
 A whole ``.ci/run`` was not run for this change.
+
+1024-QAM runs
+-------------
+
+The runs below measure the 1024-QAM targets of the architecture. They are
+written and have not been run, because the design does not carry order 5
+yet: a start with ORDER 5 is refused with ``CONFIG_ERR``, and the table
+RAM holds 64 entries per channel. They are in neither ``TOP_TESTS`` nor
+``LONG_TESTS`` and run only by name (``make test-tb-qam1024`` runs them
+all). Until the design and the register map take the order, each of them
+fails at its first table load, since the testbench has no MAP address for
+entries 64 to 255.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Target
+     - Checks
+     - Length
+   * - ``test-tb-qam1024-closed``, ``-closed-mirror``
+     - All eight channels at 1024-QAM, 6.92 MBaud, roll-off 0.15, +4,000 ppm
+       and +10% carrier (mirrored: -4,000 ppm and -10%), acquired by the
+       sequencer from reset. First packet within 50,000 symbols, no lock
+       loss or restart, MER at least 44 dB from the testbench and from the
+       register.
+     - 3,000,000 cycles
+   * - ``test-tb-qam1024-pullin``
+     - Eight channels at the four corners of +-12% carrier and +-4,000 ppm,
+       at 6.92 MBaud (D = 1) and 1.74 MBaud (D = 2). Lock within 50,000
+       symbols with no automatic restart, MER at least 44 dB.
+     - 12,000,000 cycles
+   * - ``test-tb-qam1024-ser``
+     - Eight channels acquired from reset at theory + 1.0 dB, then points at
+       theory + 1.0, + 0.5 and + 0 dB with at least 2,000 pooled errors
+       each. The crossing of 1e-3 must lie within 1.0 dB of theory, and
+       ``ser_judge.py`` requires the 95% interval of that distance to lie
+       inside 1.0 dB. The points bracket 1e-3 only when the loss is 0 to
+       1.0 dB, so a larger loss fails as an extrapolation.
+     - up to 160,000,000 cycles
+   * - ``test-tb-qam1024-agc-step``
+     - Eight locked channels, linear and decision feedback, 20 dB steps up
+       and down, four per channel. No lock event, LOCK.TS held, at most 4
+       uncorrectable packets after each step.
+     - 6,800,000 cycles
+   * - ``test-tb-qam1024-echo``
+     - The in-span, long and far echo profiles, linear and decision
+       feedback, with the noise burst on two channels. LOCK.TS within
+       50,000 symbols. The MER floors are those of the lower orders (30 dB
+       with decision feedback), because the equalizer note states no
+       1024-QAM figure yet.
+     - 5,300,000 cycles
+
+The SystemVerilog side of the testbench takes its decision and symbol types
+and the bits per symbol from the design's package, so it should follow the
+wider decisions and 10-bit symbols once the package carries them. That has
+not been tried.
 
 Coverage
 --------

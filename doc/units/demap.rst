@@ -98,6 +98,26 @@ the four points with a >= 4 and b >= 4 for 128-QAM. For 32-QAM this gives
 n = 0 to 7 at (a, b) = (0, 0), (1, 0), (2, 0), (0, 1), (1, 1), (2, 1),
 (0, 2), (1, 2).
 
+1024-QAM test table
+~~~~~~~~~~~~~~~~~~~
+
+1024-QAM (order code 5) is the next order and the demapper does not carry
+it yet. A symbol carries 10 bits and a rail has the 32 levels -31 to 31.
+The two MSBs stay differential as above, and the 256 first-quadrant points
+(a and b from 0 to 15) map to the 8 low bits. We define the test table as
+
+    low bits of (a, b) = {gray(b), gray(a)}, 4 bits each
+
+so the entry of (a, b) = (5, 2) is {0011, 0111} = 0x37. It is a bijection
+onto 0 to 255, and two points that are neighbours along either axis within
+the quadrant differ in exactly one bit. Points on either side of an axis
+differ in the MSBs as well, as at the lower orders. This is a table of our
+own, and the block claims no standard 1024-QAM mapping.
+
+The model indexes the table as 16 * b + a. The register map places only the
+64 MAP words of the lower orders, so it does not yet say where software
+writes the 256 entries of a 1024-QAM table.
+
 Stopping a channel
 ------------------
 
