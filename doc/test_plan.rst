@@ -2633,6 +2633,13 @@ entries 64 to 255.
        1024-QAM figure yet.
      - 5,300,000 cycles
 
+The model's chain study (``DH_CHAIN_STUDY=1`` on the model check) includes
+1024-QAM at 6.92 MBaud and D = 1. The release 1.0 stage models (bit-exact
+decimator, AGC, derotator and 41-tap matched filter, with the reference
+interpolator) give 45.8 dB MER on a noiseless signal at the on-time matched
+filter outputs, 46.9 dB at the best scale, before any equalizer. The
+architecture's share for the whole signal path is 50 dB.
+
 The SystemVerilog side of the testbench takes its decision and symbol types
 and the bits per symbol from the design's package, so it should follow the
 wider decisions and 10-bit symbols once the package carries them. That has

@@ -342,7 +342,7 @@ static void check_chain(int order, double baud, double phase_offset) {
    update after every 16 input samples of the channel. */
 static double chain_mer(int order, int decim, double baud, int shift, int settle_symbols) {
   int chan = 6;
-  static const int energy[] = {10, 20, 42, 82, 170};
+  static const int energy[] = {10, 20, 42, 82, 170, 682};
   double step = ldexp(round(ldexp(2.0 * baud * decim / DH_SAMPLE_RATE, 24)), -24);
   double exact_baud = step * DH_SAMPLE_RATE / (2.0 * decim);
   static const double centre[] = {0, 0, 10, 0, 40};
@@ -414,7 +414,7 @@ static void check_specified_chain(void) {
     int order, decim;
     double baud;
   } cases[] = {{DH_QAM256, 1, 6.92e6}, {DH_QAM64, 1, 5.0e6}, {DH_QAM128, 1, 4.0e6}, {DH_QAM256, 2, 3.2e6},
-               {DH_QAM256, 4, 1.9e6}};
+               {DH_QAM256, 4, 1.9e6}, {DH_QAM1024, 1, 6.92e6}};
   for (unsigned i = 0; i < sizeof cases / sizeof cases[0]; i++)
     for (int shift = 4; shift <= 8; shift += 2)
       printf("specified chain order %d D %d %.2f MBaud AGC shift %d: MER %.1f dB\n", cases[i].order, cases[i].decim,
