@@ -134,7 +134,7 @@ per order.
 codewords with reedsolo, ``srrc_set.py`` makes SRRC coefficient sets with
 SciPy, and ``qam_ser.py`` gives the theoretical symbol error rate of each
 order and the Es/N0 for a given rate. It puts 1e-3 at 36.14 dB Es/N0 for
-1024-QAM, the 36.1 dB that the architecture gives.
+1024-QAM, which rounds to the 36.1 dB of the 1024-QAM SER target.
 
 Open-loop alignment
 -------------------
@@ -187,7 +187,7 @@ coverage runs, less the runs that "Runs outside CI" below moves to
        with the first sync byte at each bit 0 to 9 of a symbol, where some
        symbols must close two bytes.
      - 64 packets per order, 200 per 1024-QAM alignment
-     - 5 s
+     - 7 s
    * - ``test-tb-model-1024``
      - The model's float receiver at 1024-QAM (4 MBaud, roll-off 0.15, a
        385-tap matched filter, the slicer) in AWGN. Noiseless it must give
@@ -196,7 +196,8 @@ coverage runs, less the runs that "Runs outside CI" below moves to
        2,500 errors at theory and must count at least 2,000, and
        ``ser_judge.py --model`` requires the 95% interval of each point's
        distance from theory to lie inside 0.1 dB. It also checks that
-       theory reaches 1e-3 at 36.1 dB.
+       theory reaches 1e-3 at 36.1 dB, the figure of the 1024-QAM SER
+       target.
      - 8.6 million symbols
      - 38 s
    * - ``test-tb-trace``
@@ -2584,7 +2585,7 @@ A whole ``.ci/run`` was not run for this change.
 1024-QAM runs
 -------------
 
-The runs below measure the 1024-QAM targets of the architecture. They are
+The runs below measure the 1024-QAM targets. They are
 written and have not been run, because the design does not carry order 5
 yet: a start with ORDER 5 is refused with ``CONFIG_ERR``, and the table
 RAM holds 64 entries per channel. They are in neither ``TOP_TESTS`` nor
@@ -2637,8 +2638,10 @@ The model's chain study (``DH_CHAIN_STUDY=1`` on the model check) includes
 1024-QAM at 6.92 MBaud and D = 1. The release 1.0 stage models (bit-exact
 decimator, AGC, derotator and 41-tap matched filter, with the reference
 interpolator) give 45.8 dB MER on a noiseless signal at the on-time matched
-filter outputs, 46.9 dB at the best scale, before any equalizer. The
-architecture's share for the whole signal path is 50 dB.
+filter outputs, 46.9 dB at the best scale, before any equalizer, where the
+1024-QAM error budget gives the fixed error of the whole signal path 50 dB.
+The study sets the AGC model to the setpoint of 512 LSBs per level
+(174,592), which SETPOINT cannot hold.
 
 The SystemVerilog side of the testbench takes its decision and symbol types
 and the bits per symbol from the design's package, so it should follow the

@@ -25,13 +25,12 @@ test-tb-model:
 
 # The float receiver's 1024-QAM SER at three Es/N0 points around theory's 1e-3,
 # each inside +-0.1 dB of theory at 95%, and theory's Es/N0 against the 36.1 dB
-# that the specification gives
+# of the 1024-QAM SER target
 test-tb-model-1024:
 	@mkdir -p $(TB_BUILD)/model_1024
 	cc $(TB_CFLAGS) -o $(TB_BUILD)/model_1024/model_check $(filter %.c,$(TB_MODEL)) -lm
-	cd $(TB_BUILD)/model_1024 && \
-	  ./model_check --ser $$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 1024 --ser 1e-3) > ser.log; status=$$?; \
-	  cat ser.log; \
+	cd $(TB_BUILD)/model_1024 && theory=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 1024 --ser 1e-3) && \
+	  [ -n "$$theory" ] && { ./model_check --ser $$theory > ser.log; status=$$?; cat ser.log; } && \
 	  python3 $(ROOT)/dv/scripts/ser_judge.py --log ser.log --model 1024 --expect-db 36.1 --limit-db 0.1 \
 	    --min-errors 2000 && exit $$status
 
