@@ -183,14 +183,17 @@ coverage runs, less the runs that "Runs outside CI" below moves to
        decisions for every order with packets of 8 and 9 byte errors, a
        floating-point chain at 44 dB MER, and 50 codewords against reedsolo.
        At 1024-QAM: the test table is a bijection onto 0 to 255 with
-       one-bit neighbours along both axes, and the loopback is bit-exact
-       with the first sync byte at each bit 0 to 9 of a symbol, where some
-       symbols must close two bytes.
+       one-bit neighbours along both axes, and a noiseless loopback from
+       the transmitter's samples through the float receiver (see
+       ``test-tb-model-1024``) and the back end is bit-exact with the first
+       sync byte at each bit 0 to 9 of a symbol, where some symbols must
+       close two bytes.
      - 64 packets per order, 200 per 1024-QAM alignment
      - 7 s
    * - ``test-tb-model-1024``
-     - The model's float receiver at 1024-QAM (4 MBaud, roll-off 0.15, a
-       385-tap matched filter, the slicer) in AWGN. Noiseless it must give
+     - The model's float receiver at 1024-QAM (4 MBaud, so four samples
+       per symbol and no interpolator, roll-off 0.15, a 385-tap matched
+       filter, the slicer) in AWGN. Noiseless it must give
        no symbol error and more than 65 dB MER. At the theoretical Es/N0 of
        1e-3 and 0.4 dB either side, each point takes enough symbols for
        2,500 errors at theory and must count at least 2,000, and
@@ -199,7 +202,7 @@ coverage runs, less the runs that "Runs outside CI" below moves to
        theory reaches 1e-3 at 36.1 dB, the figure of the 1024-QAM SER
        target.
      - 8.6 million symbols
-     - 38 s
+     - 45 s
    * - ``test-tb-trace``
      - Stage traces on all eight channels with orders, rates and D of 1, 2
        and 4 mixed, spectral inversion on channel 3 and open-loop carrier
@@ -472,17 +475,23 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
    * - ``test-tb-model-1024``
      - pass
      - Noiseless: 100,000 symbols, MER 70.1 dB, no error. At 35.74 dB
-       Es/N0: 2,518 errors in 1,413,979 symbols, SER 1.781e-3 (95%
-       interval 1.712e-3 to 1.852e-3), theory 1.768e-3, +0.005 dB from
-       theory (-0.024 to +0.034 dB). At 36.14 dB: 2,594 in 2,501,572,
-       SER 1.037e-3 (9.97e-4 to 1.078e-3), theory 9.99e-4, +0.025 dB
-       (-0.001 to +0.051 dB). At 36.54 dB: 2,589 in 4,660,278, SER
-       5.556e-4 (5.344e-4 to 5.774e-4), theory 5.364e-4, +0.022 dB
-       (-0.002 to +0.045 dB). The MER at each point is 0.02 dB below its
-       Es/N0 because the transmitted symbols' mean power is about 0.3%
-       below the constellation's (679 to 680 against 682, in a probe of
-       1,000,000 symbols on two seeds that was not kept), while the noise
-       is set from the constellation's.
+       Es/N0: 2,505 errors in 1,413,979 symbols, SER 1.772e-3 (95%
+       interval 1.703e-3 to 1.842e-3), theory 1.768e-3, +0.001 dB from
+       theory (-0.027 to +0.030 dB). At 36.14 dB: 2,641 in 2,501,572,
+       SER 1.056e-3 (1.016e-3 to 1.097e-3), theory 9.99e-4, +0.037 dB
+       (+0.011 to +0.063 dB). At 36.54 dB: 2,570 in 4,660,278, SER
+       5.515e-4 (5.304e-4 to 5.732e-4), theory 5.364e-4, +0.017 dB
+       (-0.007 to +0.041 dB). Every interval lies inside 0.1 dB, but at
+       36.14 dB theory lies just outside the point's interval. Probes that
+       were not kept, at that point over the same 2,501,572 symbols, gave
+       2,439 errors on another seed (2,500 expected), and 2,531 and 2,469
+       on the two seeds with uniformly random symbols in place of the
+       stream, so we read the point as chance on top of a small loss of
+       the stream itself. The stream's symbols have a mean power about
+       0.3% below the constellation's (679 to 680 against 682 over
+       1,000,000 symbols on two seeds), and the noise is set from the
+       constellation's, so the MER at each point is 0.02 dB below its
+       Es/N0. With uniformly random symbols it is not.
    * - all others
      - pass
      -

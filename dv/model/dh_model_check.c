@@ -50,11 +50,82 @@ static void check_prbs(void) {
   for (int i = 0; i < 4; i++) CHECK(dh_prbs_byte(i) == start[i], "prbs byte %d is %02x", i, dh_prbs_byte(i));
 }
 
+/* FLOAT RECEIVER */
+/* At 4 MBaud every fourth input sample is a symbol centre, so a long SRRC
+   matched filter at four samples per symbol and the slicer make the whole
+   receiver and no interpolator is needed. The transmitter starts SER_SPAN
+   symbols early, so symbol 0 has its whole pulse in the filter. */
+#define SER_PER_SYMBOL 4
+#define SER_SPAN 48
+#define SER_TAPS (2 * SER_SPAN * SER_PER_SYMBOL + 1)
+
+typedef struct {
+  int chan;
+  long sample;
+  double taps[SER_TAPS];
+  double unit;
+  double hist_re[2 * SER_TAPS], hist_im[2 * SER_TAPS]; /* each sample twice, so a window lies in a row */
+} float_rx_t;
+
+static void float_rx_config(dh_tx_cfg_t *cfg, int order, uint64_t seed) {
+  dh_tx_defaults(cfg);
+  cfg->order = order;
+  cfg->symbol_rate = DH_SAMPLE_RATE / SER_PER_SYMBOL;
+  cfg->timing_phase = -SER_SPAN;
+  cfg->filter_slot = 0;
+  cfg->seed = seed;
+}
+
+static void float_rx_start(float_rx_t *f, int chan, const dh_tx_cfg_t *cfg) {
+  double energy = 0;
+  int side = dh_qam_side(cfg->order), count = 0;
+  memset(f, 0, sizeof *f);
+  f->chan = chan;
+  dh_tx_init(chan, cfg);
+  dh_srrc_taps(cfg->rolloff, SER_TAPS, SER_PER_SYMBOL, f->taps);
+  for (int b = 0; b < side; b++)
+    for (int a = 0; a < side; a++)
+      if (dh_map_valid(cfg->order, a, b)) {
+        energy += (2 * a + 1) * (2 * a + 1) + (2 * b + 1) * (2 * b + 1);
+        count++;
+      }
+  f->unit = SER_PER_SYMBOL * 2047.0 * pow(10, cfg->level_dbfs / 20) / sqrt(energy / count);
+}
+
+/* Matched-filter output of the next symbol in level units; returns its index. */
+static long float_rx_next(float_rx_t *f, double *out_re, double *out_im) {
+  for (;;) {
+    double re, im;
+    long n = f->sample++;
+    int slot = SER_TAPS - 1 - (int)(n % SER_TAPS);
+    dh_tx_sample_float(f->chan, &re, &im);
+    f->hist_re[slot] = f->hist_re[slot + SER_TAPS] = re;
+    f->hist_im[slot] = f->hist_im[slot + SER_TAPS] = im;
+    long centre = n - SER_SPAN * SER_PER_SYMBOL;
+    if (centre < SER_SPAN * SER_PER_SYMBOL || centre % SER_PER_SYMBOL) continue;
+
+    double yr = 0, yi = 0;
+    for (int j = 0; j < SER_TAPS; j++) {
+      yr += f->taps[j] * f->hist_re[slot + j];
+      yi += f->taps[j] * f->hist_im[slot + j];
+    }
+    *out_re = yr / f->unit;
+    *out_im = yi / f->unit;
+    return centre / SER_PER_SYMBOL - SER_SPAN;
+  }
+}
+
 /* TRANSMITTER TO BACK END OVER HARD DECISIONS */
-static void check_loopback_at(int chan, int order, int error_bytes, int lead_bits, long packets) {
+/* With sliced set, the decisions come from the float receiver on the
+   noiseless samples instead of the transmitted points. */
+static void check_loopback_at(int chan, int order, int error_bytes, int lead_bits, long packets, int sliced) {
+  static float_rx_t receiver;
   dh_tx_cfg_t cfg;
   dh_rx_cfg_t rcfg = {order, 3, 3};
-  dh_tx_defaults(&cfg);
+  if (sliced)
+    float_rx_config(&cfg, order, 7 + (uint64_t)chan);
+  else
+    dh_tx_defaults(&cfg);
   cfg.order = order;
   cfg.seed = 7 + (uint64_t)chan;
   cfg.lead_bits = lead_bits > 0 ? lead_bits : 0;
@@ -65,17 +136,29 @@ static void check_loopback_at(int chan, int order, int error_bytes, int lead_bit
     cfg.error_packet[1] = 41;
     cfg.error_bytes[1] = error_bytes + 1;
   }
-  dh_tx_init(chan, &cfg);
+  if (sliced)
+    float_rx_start(&receiver, chan, &cfg);
+  else
+    dh_tx_init(chan, &cfg);
   dh_rx_init(chan, &rcfg);
 
   long symbols = packets * DH_PKT_BYTES * 8 / dh_qam_bits(order);
   double dummy_re, dummy_im;
-  while (dh_tx_symbol_count(chan) < symbols) dh_tx_sample_float(chan, &dummy_re, &dummy_im);
+  while (!sliced && dh_tx_symbol_count(chan) < symbols) dh_tx_sample_float(chan, &dummy_re, &dummy_im);
 
-  long expected = -1, seen = 0, tei_seen = 0;
+  long expected = -1, seen = 0, tei_seen = 0, wrong = 0;
   for (long k = 0; k < symbols; k++) {
     int re, im, bits;
-    dh_tx_symbol(chan, k, &re, &im, &bits);
+    if (sliced) {
+      double yr, yi;
+      int sent_re, sent_im;
+      long at = float_rx_next(&receiver, &yr, &yi);
+      dh_slice(order, yr, yi, &re, &im);
+      dh_tx_symbol(chan, at, &sent_re, &sent_im, &bits);
+      wrong += at != k || re != sent_re || im != sent_im;
+    } else {
+      dh_tx_symbol(chan, k, &re, &im, &bits);
+    }
     int decoded = dh_demap(chan, re, im);
     if (k > 0) CHECK(decoded == bits, "chan %d symbol %ld: demapped %x sent %x", chan, k, decoded, bits);
     dh_rx_push_bits(chan, decoded, dh_qam_bits(order));
@@ -104,11 +187,13 @@ static void check_loopback_at(int chan, int order, int error_bytes, int lead_bit
   if (error_bytes == DH_RS_T) CHECK(tei_seen == 1, "chan %d: %ld TEI packets", chan, tei_seen);
   dh_rx_counts_t counts;
   dh_rx_counts(chan, &counts);
+  CHECK(wrong == 0, "chan %d: %ld float-receiver decisions off the transmitted point", chan, wrong);
   if (lead_bits >= 0) {
     int m = dh_qam_bits(order);
-    printf("loopback chan %d order %d lead %d (first sync byte at bit %d of symbol %d): %ld packets from %ld, %u symbols "
-           "closed two bytes\n",
-           chan, order, lead_bits, lead_bits % m, lead_bits / m, seen, expected - seen, counts.double_bytes);
+    printf("loopback chan %d order %d lead %d (first sync byte at bit %d of symbol %d)%s: %ld packets from %ld, %u "
+           "symbols closed two bytes\n",
+           chan, order, lead_bits, lead_bits % m, lead_bits / m, sliced ? " through the float receiver" : "", seen,
+           expected - seen, counts.double_bytes);
     if (m > 8) CHECK(counts.double_bytes > 0, "chan %d lead %d: no symbol closed two bytes", chan, lead_bits);
   } else {
     printf("loopback chan %d order %d errors %d: %ld packets from %ld, corrected %u bytes, %u uncorrectable\n", chan,
@@ -117,7 +202,7 @@ static void check_loopback_at(int chan, int order, int error_bytes, int lead_bit
   dh_tx_free(chan);
 }
 
-static void check_loopback(int chan, int order, int error_bytes) { check_loopback_at(chan, order, error_bytes, -1, 64); }
+static void check_loopback(int chan, int order, int error_bytes) { check_loopback_at(chan, order, error_bytes, -1, 64, 0); }
 
 /* 1024-QAM TABLE */
 /* The 256 entries must be a bijection onto 0..255, and the neighbours of a
@@ -170,13 +255,6 @@ static void check_lead(int lead_bits) {
 }
 
 /* FLOAT RECEIVER IN AWGN */
-/* At 4 MBaud every fourth input sample is a symbol centre, so a long SRRC
-   matched filter at four samples per symbol and the slicer make the whole
-   receiver and no interpolator is needed. */
-#define SER_PER_SYMBOL 4
-#define SER_SPAN 48
-#define SER_TAPS (2 * SER_SPAN * SER_PER_SYMBOL + 1)
-
 static double square_ser(int order, double es_n0_db) {
   double side = dh_qam_side(order) * 2, es_n0 = pow(10, es_n0_db / 10);
   double p = (1 - 1 / side) * erfc(sqrt(1.5 * es_n0 / (side * side - 1)));
@@ -184,58 +262,25 @@ static double square_ser(int order, double es_n0_db) {
 }
 
 static double receive(int order, double es_n0_db, long symbols, uint64_t seed, long *errors_out) {
-  int chan = 3;
+  static float_rx_t receiver;
   dh_tx_cfg_t cfg;
-  dh_tx_defaults(&cfg);
-  cfg.order = order;
-  cfg.symbol_rate = DH_SAMPLE_RATE / SER_PER_SYMBOL;
-  cfg.filter_slot = 0;
+  float_rx_config(&cfg, order, seed);
   cfg.es_n0_db = es_n0_db;
-  cfg.seed = seed;
-  dh_tx_init(chan, &cfg);
+  float_rx_start(&receiver, 3, &cfg);
 
-  double taps[SER_TAPS], energy = 0;
-  int side = dh_qam_side(order), count = 0;
-  dh_srrc_taps(cfg.rolloff, SER_TAPS, SER_PER_SYMBOL, taps);
-  for (int b = 0; b < side; b++)
-    for (int a = 0; a < side; a++)
-      if (dh_map_valid(order, a, b)) {
-        energy += (2 * a + 1) * (2 * a + 1) + (2 * b + 1) * (2 * b + 1);
-        count++;
-      }
-  double unit = SER_PER_SYMBOL * 2047.0 * pow(10, cfg.level_dbfs / 20) / sqrt(energy / count);
-
-  /* each sample is written twice, so the newest SER_TAPS lie in a row from slot */
-  static double hist_re[2 * SER_TAPS], hist_im[2 * SER_TAPS];
   double error = 0, signal = 0;
-  long errors = 0, counted = 0;
-  memset(hist_re, 0, sizeof hist_re);
-  memset(hist_im, 0, sizeof hist_im);
-  for (long n = 0; counted < symbols; n++) {
-    double re, im;
-    int slot = SER_TAPS - 1 - (int)(n % SER_TAPS);
-    dh_tx_sample_float(chan, &re, &im);
-    hist_re[slot] = hist_re[slot + SER_TAPS] = re;
-    hist_im[slot] = hist_im[slot + SER_TAPS] = im;
-    long centre = n - SER_SPAN * SER_PER_SYMBOL, k = centre / SER_PER_SYMBOL;
-    if (centre < 0 || centre % SER_PER_SYMBOL || k < 2 * SER_SPAN) continue;
-
-    double yr = 0, yi = 0;
-    for (int j = 0; j < SER_TAPS; j++) {
-      yr += taps[j] * hist_re[slot + j];
-      yi += taps[j] * hist_im[slot + j];
-    }
-    yr /= unit;
-    yi /= unit;
+  long errors = 0;
+  for (long counted = 0; counted < symbols; counted++) {
+    double yr, yi;
     int sr, si, bits, dr, di;
-    dh_tx_symbol(chan, k, &sr, &si, &bits);
+    long k = float_rx_next(&receiver, &yr, &yi);
+    dh_tx_symbol(3, k, &sr, &si, &bits);
     dh_slice(order, yr, yi, &dr, &di);
     errors += dr != sr || di != si;
     error += (yr - sr) * (yr - sr) + (yi - si) * (yi - si);
     signal += sr * sr + si * si;
-    counted++;
   }
-  dh_tx_free(chan);
+  dh_tx_free(3);
   *errors_out = errors;
   return 10 * log10(signal / error);
 }
@@ -459,7 +504,7 @@ int main(int argc, char **argv) {
   check_loopback(7, DH_QAM1024, DH_RS_T);
   for (int lead = 0; lead < 10; lead++) {
     check_lead(lead);
-    check_loopback_at(lead % DH_MAX_CHANNELS, DH_QAM1024, 0, lead, 200);
+    check_loopback_at(lead % DH_MAX_CHANNELS, DH_QAM1024, 0, lead, 200, 1);
   }
   check_chain(DH_QAM256, 6.92e6, 0);
   check_chain(DH_QAM64, 4.0e6, 0);
