@@ -120,7 +120,8 @@ int dh_demap(int chan, int dec_re, int dec_im) {
     y = -swap;
   }
   int a = (x - 1) / 2, b = (y - 1) / 2;
-  int low = dh_map_get(chan, dh_map_index(r->cfg.order, a, b)) & ((1 << (m - 2)) - 1); /* higher entry bits are ignored */
+  /* higher entry bits are ignored */
+  int low = dh_map_get(chan, dh_map_index(r->cfg.order, a, b)) & ((1 << (m - 2)) - 1);
   int msbs = rotation_msbs[(quadrant - r->quadrant) & 3];
   r->quadrant = quadrant;
   return (msbs << (m - 2)) | low;

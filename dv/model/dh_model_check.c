@@ -202,7 +202,9 @@ static void check_loopback_at(int chan, int order, int error_bytes, int lead_bit
   dh_tx_free(chan);
 }
 
-static void check_loopback(int chan, int order, int error_bytes) { check_loopback_at(chan, order, error_bytes, -1, 64, 0); }
+static void check_loopback(int chan, int order, int error_bytes) {
+  check_loopback_at(chan, order, error_bytes, -1, 64, 0);
+}
 
 /* 1024-QAM TABLE */
 /* The 256 entries must be a bijection onto 0..255, and the neighbours of a
@@ -228,8 +230,8 @@ static void check_gray_1024(void) {
         bad_neighbours++;
     }
   CHECK(bad_neighbours == 0, "1024-QAM table: %d neighbour pairs differ in more than one bit", bad_neighbours);
-  printf("1024-QAM table: %d entries, %d distinct values, %d of 480 neighbour pairs differ in more than one bit\n", entries,
-         distinct, bad_neighbours);
+  printf("1024-QAM table: %d entries, %d distinct values, %d of 480 neighbour pairs differ in more than one bit\n",
+         entries, distinct, bad_neighbours);
 }
 
 /* The first sync byte of the wire must start at the lead's bit position,
@@ -291,8 +293,8 @@ static double receive(int order, double es_n0_db, long symbols, uint64_t seed, l
 static void check_ser(int order, double theory_db) {
   long errors;
   double mer = receive(order, 0, 100000, 31, &errors);
-  printf("%d-QAM float receiver noiseless: 100000 symbols, MER %.1f dB, %ld symbol errors\n", 1 << dh_qam_bits(order), mer,
-         errors);
+  printf("%d-QAM float receiver noiseless: 100000 symbols, MER %.1f dB, %ld symbol errors\n", 1 << dh_qam_bits(order),
+         mer, errors);
   CHECK(mer > 65 && errors == 0, "noiseless MER %.1f dB with %ld errors", mer, errors);
 
   static const double offsets[] = {-0.4, 0.0, 0.4};

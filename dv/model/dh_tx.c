@@ -291,8 +291,8 @@ void dh_tx_init(int chan, const dh_tx_cfg_t *cfg) {
   dh_map_load(chan, cfg->order);
 
   /* unit-energy pulse in symbol time */
-  /* The zero after the last point serves a symbol exactly one span away,
-     which reads it with a zero weight. */
+  /* A zero follows the last point, because a symbol exactly one span away
+     reads the point after it with a zero weight. */
   t->span = cfg->order == DH_QAM1024 ? SRRC_SPAN_1024 : SRRC_SPAN;
   int points = 2 * t->span * SRRC_STEPS + 1;
   double energy = 0;

@@ -762,7 +762,8 @@ static void acq_print_row(int chan) {
          "front_end=%.0f front_end_last=%.0f first_packet=%.0f restarts=%d timing_reloads=%u mer=%.1f mer_reg=%.1f "
          "timing_rises=%d timing_false=%d timing_early=%d carrier_rises=%d carrier_refell=%d eq_rises=%d "
          "eq_refell=%d unlocked=%.0f slipping=%.0f slipping_rises=%d locked=%.0f locked_slip=%.1f falls=%d/%d/%d\n",
-         acq_run_name, acq_run_seed, chan, 1 << dh_qam_bits(p->order), p->baud * 1e-6, p->clock_ppm, 100 * p->carrier_fraction,
+         acq_run_name, acq_run_seed, chan, 1 << dh_qam_bits(p->order), p->baud * 1e-6, p->clock_ppm,
+         100 * p->carrier_fraction,
          p->loaded ? srrc_rolloff : 0.15, eq >= 0 ? acq_symbols(chan, from, eq) : -1,
          eq >= 0 ? acq_symbols(chan, last, eq) : -1, r->locked ? r->lock_symbols : -1, acq_probe[chan].restarts - 1,
          reloads,

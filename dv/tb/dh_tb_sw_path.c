@@ -723,7 +723,8 @@ static void path_check_events(int chan, const char *when) {
 #define AGC_STEP_LOCK_SYMBOLS 60000
 
 static void test_agc_step(long cycles, uint64_t seed, int low_order, int high_order) {
-  plan_t plans[2] = {{low_order, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}, {high_order, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}};
+  plan_t plans[2] = {{low_order, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0},
+                     {high_order, 1, 6.92e6, 0, 1000, 0.02, 6, 0, 0, 0}};
   dh_tx_cfg_t cfg;
   (void)cycles;
   tb_sink_config(PATH_SINK_READY, 0);
@@ -763,8 +764,9 @@ static void test_agc_step(long cycles, uint64_t seed, int low_order, int high_or
       printf("channel %d (%d-QAM, %s): 20 dB step %s, %ld symbol errors in %ld matched symbols after it (%ld not "
              "matched), %ld decisions held with %ld errors among them, MER %.2f dB over %ld unheld, %u uncorrectable "
              "packets\n",
-             c, 1 << dh_qam_bits(plans[c >> 2].order), (c >> 1) & 1 ? "decision feedback" : "linear", up ? "up" : "down", m->errors,
-             m->symbols, m->unmatched, m->held, m->held_errors, path_meter_mer(c), m->measured, flagged);
+             c, 1 << dh_qam_bits(plans[c >> 2].order), (c >> 1) & 1 ? "decision feedback" : "linear",
+             up ? "up" : "down", m->errors, m->symbols, m->unmatched, m->held, m->held_errors, path_meter_mer(c),
+             m->measured, flagged);
       printf("channel %d: decisions after the step numbered from 0, errors from %ld to %ld, last held %ld\n", c,
              m->first_error, m->last_error, m->last_held);
       SW_CHECK(flagged <= AGC_STEP_FLAGGED_MAX, "channel %d: %u uncorrectable packets after a step %s, more than %d",
