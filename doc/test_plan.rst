@@ -2643,6 +2643,17 @@ entries 64 to 255.
        1024-QAM figure yet.
      - 5,300,000 cycles
 
+Two values that these runs need are not specified for 1024-QAM, so the
+testbench follows the rule of the lower orders and the runs will show
+whether the design agrees:
+
+- the built-in AGC setpoint, which the AGC trace of the signal-path runs
+  models as 682 x 256 = 174,592 (512 LSBs per level). SETPOINT has 16 bits
+  and cannot hold it, so an open-loop start at 1024-QAM fails its setpoint
+  check.
+- the MER reference P_ref, taken as 1,024 x 682 = 698,368 for the MER
+  register check.
+
 The model's chain study (``DH_CHAIN_STUDY=1`` on the model check) includes
 1024-QAM at 6.92 MBaud and D = 1. The release 1.0 stage models (bit-exact
 decimator, AGC, derotator and 41-tap matched filter, with the reference
