@@ -2594,10 +2594,10 @@ A whole ``.ci/run`` was not run for this change.
 1024-QAM runs
 -------------
 
-The runs below measure the 1024-QAM targets. They are
-written and have not been run, because the design does not carry order 5
-yet: a start with ORDER 5 is refused with ``CONFIG_ERR``, and the table
-RAM holds 64 entries per channel. They are in neither ``TOP_TESTS`` nor
+The runs below measure the 1024-QAM targets. They are written and have not
+been run, because the design does not carry order 5 yet. A start with
+ORDER 5 is refused with ``CONFIG_ERR``, and the table RAM holds 64 entries
+per channel. They are in neither ``TOP_TESTS`` nor
 ``LONG_TESTS`` and run only by name (``make test-tb-qam1024`` runs them
 all). Until the design and the register map take the order, each of them
 fails at its first table load, since the testbench has no MAP address for
@@ -2620,7 +2620,9 @@ entries 64 to 255.
    * - ``test-tb-qam1024-pullin``
      - Eight channels at the four corners of +-12% carrier and +-4,000 ppm,
        at 6.92 MBaud (D = 1) and 1.74 MBaud (D = 2). Lock within 50,000
-       symbols with no automatic restart, MER at least 44 dB.
+       symbols with no automatic restart. Like the other acquisition runs
+       it also asks for the MER target (44 dB) at every corner, which the
+       1024-QAM targets state only at +-10% and +-4,000 ppm.
      - 12,000,000 cycles
    * - ``test-tb-qam1024-ser``
      - Eight channels acquired from reset at theory + 1.0 dB, then points at
