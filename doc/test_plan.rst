@@ -187,7 +187,8 @@ coverage runs, less the runs that "Runs outside CI" below moves to
        the transmitter's samples through the float receiver (see
        ``test-tb-model-1024``) and the back end is bit-exact with the first
        sync byte at each bit 0 to 9 of a symbol, where some symbols must
-       close two bytes.
+       close two bytes. Decisions turned by 90 degrees from one symbol on
+       must change the decoded bits of that symbol alone.
      - 64 packets per order, 200 per 1024-QAM alignment
      - 7 s
    * - ``test-tb-model-1024``

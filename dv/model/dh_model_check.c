@@ -234,6 +234,35 @@ static void check_gray_1024(void) {
          entries, distinct, bad_neighbours);
 }
 
+/* Decisions turned by 90 degrees from symbol SLIP_AT on must decode to the
+   sent bits everywhere but at that symbol, whose MSBs see the turn. */
+#define SLIP_AT 5000
+
+static void check_slip_1024(void) {
+  int chan = 2;
+  dh_tx_cfg_t cfg;
+  dh_rx_cfg_t rcfg = {DH_QAM1024, 3, 3};
+  dh_tx_defaults(&cfg);
+  cfg.order = DH_QAM1024;
+  dh_tx_init(chan, &cfg);
+  dh_rx_init(chan, &rcfg);
+  double re, im;
+  while (dh_tx_symbol_count(chan) < 2 * SLIP_AT) dh_tx_sample_float(chan, &re, &im);
+  long wrong = 0, wrong_at = -1;
+  for (long k = 0; k < 2 * SLIP_AT; k++) {
+    int x, y, bits;
+    dh_tx_symbol(chan, k, &x, &y, &bits);
+    int decoded = k < SLIP_AT ? dh_demap(chan, x, y) : dh_demap(chan, -y, x);
+    if (decoded != bits) {
+      wrong++;
+      wrong_at = k;
+    }
+  }
+  printf("1024-QAM slip of 90 degrees at symbol %d: %ld wrong symbols, the last at %ld\n", SLIP_AT, wrong, wrong_at);
+  CHECK(wrong == 1 && wrong_at == SLIP_AT, "slip: %ld wrong symbols, the last at %ld", wrong, wrong_at);
+  dh_tx_free(chan);
+}
+
 /* The first sync byte of the wire must start at the lead's bit position,
    counted from the first bit of symbol 0. */
 static void check_lead(int lead_bits) {
@@ -502,6 +531,7 @@ int main(int argc, char **argv) {
   check_loopback(5, DH_QAM64, DH_RS_T);
   check_loopback(6, DH_QAM256, DH_RS_T);
   check_gray_1024();
+  check_slip_1024();
   check_loopback(DH_QAM1024, DH_QAM1024, 0);
   check_loopback(7, DH_QAM1024, DH_RS_T);
   for (int lead = 0; lead < 10; lead++) {
