@@ -203,7 +203,7 @@ coverage runs, less the runs that "Runs outside CI" below moves to
        theory reaches 1e-3 at 36.1 dB, the figure of the 1024-QAM SER
        target.
      - 8.6 million symbols
-     - 45 s
+     - 46 s of CPU, 38 to 110 s on the loaded machine
    * - ``test-tb-trace``
      - Stage traces on all eight channels with orders, rates and D of 1, 2
        and 4 mixed, spectral inversion on channel 3 and open-loop carrier
