@@ -194,8 +194,8 @@ coverage runs, less the runs that "Runs outside CI" below moves to
    * - ``test-tb-model-1024``
      - The model's float receiver at 1024-QAM (4 MBaud, so four samples
        per symbol and no interpolator, roll-off 0.15, a 385-tap matched
-       filter, the slicer) in AWGN. Noiseless it must give
-       no symbol error and more than 65 dB MER. At the theoretical Es/N0 of
+       filter, the slicer) in AWGN. Noiseless it must give no symbol
+       error and more than 65 dB MER. At the theoretical Es/N0 of
        1e-3 and 0.4 dB either side, each point takes enough symbols for
        2,500 errors at theory and must count at least 2,000, and
        ``ser_judge.py --model`` requires the 95% interval of each point's
@@ -2598,11 +2598,10 @@ A whole ``.ci/run`` was not run for this change.
 The runs below measure the 1024-QAM targets. They are written and have not
 been run, because the design does not carry order 5 yet. A start with
 ORDER 5 is refused with ``CONFIG_ERR``, and the table RAM holds 64 entries
-per channel. They are in neither ``TOP_TESTS`` nor
-``LONG_TESTS`` and run only by name (``make test-tb-qam1024`` runs them
-all). Until the design and the register map take the order, each of them
-fails at its first table load, since the testbench has no MAP address for
-entries 64 to 255.
+per channel. They are in neither ``TOP_TESTS`` nor ``LONG_TESTS`` and run
+only by name (``make test-tb-qam1024`` runs them all). Until the design and
+the register map take the order, each of them fails at its first table
+load, since the testbench has no MAP address for entries 64 to 255.
 
 .. list-table::
    :header-rows: 1
