@@ -50,13 +50,85 @@ static void check_prbs(void) {
   for (int i = 0; i < 4; i++) CHECK(dh_prbs_byte(i) == start[i], "prbs byte %d is %02x", i, dh_prbs_byte(i));
 }
 
+/* FLOAT RECEIVER */
+/* At 4 MBaud every fourth input sample is a symbol centre, so a long SRRC
+   matched filter at four samples per symbol and the slicer make the whole
+   receiver and no interpolator is needed. The transmitter starts SER_SPAN
+   symbols early, so symbol 0 has its whole pulse in the filter. */
+#define SER_PER_SYMBOL 4
+#define SER_SPAN 48
+#define SER_TAPS (2 * SER_SPAN * SER_PER_SYMBOL + 1)
+
+typedef struct {
+  int chan;
+  long sample;
+  double taps[SER_TAPS];
+  double unit;
+  double hist_re[2 * SER_TAPS], hist_im[2 * SER_TAPS]; /* each sample twice, so a window lies in a row */
+} float_rx_t;
+
+static void float_rx_config(dh_tx_cfg_t *cfg, int order, uint64_t seed) {
+  dh_tx_defaults(cfg);
+  cfg->order = order;
+  cfg->symbol_rate = DH_SAMPLE_RATE / SER_PER_SYMBOL;
+  cfg->timing_phase = -SER_SPAN;
+  cfg->filter_slot = 0;
+  cfg->seed = seed;
+}
+
+static void float_rx_start(float_rx_t *f, int chan, const dh_tx_cfg_t *cfg) {
+  double energy = 0;
+  int side = dh_qam_side(cfg->order), count = 0;
+  memset(f, 0, sizeof *f);
+  f->chan = chan;
+  dh_tx_init(chan, cfg);
+  dh_srrc_taps(cfg->rolloff, SER_TAPS, SER_PER_SYMBOL, f->taps);
+  for (int b = 0; b < side; b++)
+    for (int a = 0; a < side; a++)
+      if (dh_map_valid(cfg->order, a, b)) {
+        energy += (2 * a + 1) * (2 * a + 1) + (2 * b + 1) * (2 * b + 1);
+        count++;
+      }
+  f->unit = SER_PER_SYMBOL * 2047.0 * pow(10, cfg->level_dbfs / 20) / sqrt(energy / count);
+}
+
+/* Matched-filter output of the next symbol in level units; returns its index. */
+static long float_rx_next(float_rx_t *f, double *out_re, double *out_im) {
+  for (;;) {
+    double re, im;
+    long n = f->sample++;
+    int slot = SER_TAPS - 1 - (int)(n % SER_TAPS);
+    dh_tx_sample_float(f->chan, &re, &im);
+    f->hist_re[slot] = f->hist_re[slot + SER_TAPS] = re;
+    f->hist_im[slot] = f->hist_im[slot + SER_TAPS] = im;
+    long centre = n - SER_SPAN * SER_PER_SYMBOL;
+    if (centre < SER_SPAN * SER_PER_SYMBOL || centre % SER_PER_SYMBOL) continue;
+
+    double yr = 0, yi = 0;
+    for (int j = 0; j < SER_TAPS; j++) {
+      yr += f->taps[j] * f->hist_re[slot + j];
+      yi += f->taps[j] * f->hist_im[slot + j];
+    }
+    *out_re = yr / f->unit;
+    *out_im = yi / f->unit;
+    return centre / SER_PER_SYMBOL - SER_SPAN;
+  }
+}
+
 /* TRANSMITTER TO BACK END OVER HARD DECISIONS */
-static void check_loopback(int chan, int order, int error_bytes) {
+/* With sliced set, the decisions come from the float receiver on the
+   noiseless samples instead of the transmitted points. */
+static void check_loopback_at(int chan, int order, int error_bytes, int lead_bits, long packets, int sliced) {
+  static float_rx_t receiver;
   dh_tx_cfg_t cfg;
   dh_rx_cfg_t rcfg = {order, 3, 3};
-  dh_tx_defaults(&cfg);
+  if (sliced)
+    float_rx_config(&cfg, order, 7 + (uint64_t)chan);
+  else
+    dh_tx_defaults(&cfg);
   cfg.order = order;
   cfg.seed = 7 + (uint64_t)chan;
+  cfg.lead_bits = lead_bits > 0 ? lead_bits : 0;
   if (error_bytes) {
     cfg.error_count = 2;
     cfg.error_packet[0] = 30;
@@ -64,17 +136,29 @@ static void check_loopback(int chan, int order, int error_bytes) {
     cfg.error_packet[1] = 41;
     cfg.error_bytes[1] = error_bytes + 1;
   }
-  dh_tx_init(chan, &cfg);
+  if (sliced)
+    float_rx_start(&receiver, chan, &cfg);
+  else
+    dh_tx_init(chan, &cfg);
   dh_rx_init(chan, &rcfg);
 
-  long packets = 64, symbols = packets * DH_PKT_BYTES * 8 / dh_qam_bits(order);
+  long symbols = packets * DH_PKT_BYTES * 8 / dh_qam_bits(order);
   double dummy_re, dummy_im;
-  while (dh_tx_symbol_count(chan) < symbols) dh_tx_sample_float(chan, &dummy_re, &dummy_im);
+  while (!sliced && dh_tx_symbol_count(chan) < symbols) dh_tx_sample_float(chan, &dummy_re, &dummy_im);
 
-  long expected = -1, seen = 0, tei_seen = 0;
+  long expected = -1, seen = 0, tei_seen = 0, wrong = 0;
   for (long k = 0; k < symbols; k++) {
     int re, im, bits;
-    dh_tx_symbol(chan, k, &re, &im, &bits);
+    if (sliced) {
+      double yr, yi;
+      int sent_re, sent_im;
+      long at = float_rx_next(&receiver, &yr, &yi);
+      dh_slice(order, yr, yi, &re, &im);
+      dh_tx_symbol(chan, at, &sent_re, &sent_im, &bits);
+      wrong += at != k || re != sent_re || im != sent_im;
+    } else {
+      dh_tx_symbol(chan, k, &re, &im, &bits);
+    }
     int decoded = dh_demap(chan, re, im);
     if (k > 0) CHECK(decoded == bits, "chan %d symbol %ld: demapped %x sent %x", chan, k, decoded, bits);
     dh_rx_push_bits(chan, decoded, dh_qam_bits(order));
@@ -103,9 +187,153 @@ static void check_loopback(int chan, int order, int error_bytes) {
   if (error_bytes == DH_RS_T) CHECK(tei_seen == 1, "chan %d: %ld TEI packets", chan, tei_seen);
   dh_rx_counts_t counts;
   dh_rx_counts(chan, &counts);
-  printf("loopback chan %d order %d errors %d: %ld packets from %ld, corrected %u bytes, %u uncorrectable\n", chan, order,
-         error_bytes, seen, expected - seen, counts.corrected_bytes, counts.uncorrectable);
+  CHECK(wrong == 0, "chan %d: %ld float-receiver decisions off the transmitted point", chan, wrong);
+  if (lead_bits >= 0) {
+    int m = dh_qam_bits(order);
+    printf("loopback chan %d order %d lead %d (first sync byte at bit %d of symbol %d)%s: %ld packets from %ld, %u "
+           "symbols closed two bytes\n",
+           chan, order, lead_bits, lead_bits % m, lead_bits / m, sliced ? " through the float receiver" : "", seen,
+           expected - seen, counts.double_bytes);
+    if (m > 8) CHECK(counts.double_bytes > 0, "chan %d lead %d: no symbol closed two bytes", chan, lead_bits);
+  } else {
+    printf("loopback chan %d order %d errors %d: %ld packets from %ld, corrected %u bytes, %u uncorrectable\n", chan,
+           order, error_bytes, seen, expected - seen, counts.corrected_bytes, counts.uncorrectable);
+  }
   dh_tx_free(chan);
+}
+
+static void check_loopback(int chan, int order, int error_bytes) {
+  check_loopback_at(chan, order, error_bytes, -1, 64, 0);
+}
+
+/* 1024-QAM TABLE */
+/* The 256 entries must be a bijection onto 0..255, and the neighbours of a
+   point along either axis must differ in one bit. */
+static void check_gray_1024(void) {
+  int seen[256] = {0}, distinct = 0, bad_neighbours = 0, entries = dh_map_entries(DH_QAM1024);
+  CHECK(entries == 256, "1024-QAM table has %d entries", entries);
+  for (int i = 0; i < entries; i++) {
+    int value = dh_map_default(DH_QAM1024, i);
+    CHECK(value >= 0 && value < 256, "1024-QAM entry %d is %d", i, value);
+    if (value >= 0 && value < 256) seen[value]++;
+  }
+  for (int v = 0; v < 256; v++) {
+    CHECK(seen[v] == 1, "1024-QAM low bits %02x appear %d times", v, seen[v]);
+    distinct += seen[v] > 0;
+  }
+  for (int b = 0; b < 16; b++)
+    for (int a = 0; a < 16; a++) {
+      int here = dh_map_default(DH_QAM1024, dh_map_index(DH_QAM1024, a, b));
+      if (a < 15 && __builtin_popcount(here ^ dh_map_default(DH_QAM1024, dh_map_index(DH_QAM1024, a + 1, b))) != 1)
+        bad_neighbours++;
+      if (b < 15 && __builtin_popcount(here ^ dh_map_default(DH_QAM1024, dh_map_index(DH_QAM1024, a, b + 1))) != 1)
+        bad_neighbours++;
+    }
+  CHECK(bad_neighbours == 0, "1024-QAM table: %d neighbour pairs differ in more than one bit", bad_neighbours);
+  printf("1024-QAM table: %d entries, %d distinct values, %d of 480 neighbour pairs differ in more than one bit\n",
+         entries, distinct, bad_neighbours);
+}
+
+/* Decisions turned by 90 degrees from symbol SLIP_AT on must decode to the
+   sent bits everywhere but at that symbol, whose MSBs see the turn. */
+#define SLIP_AT 5000
+
+static void check_slip_1024(void) {
+  int chan = 2;
+  dh_tx_cfg_t cfg;
+  dh_rx_cfg_t rcfg = {DH_QAM1024, 3, 3};
+  dh_tx_defaults(&cfg);
+  cfg.order = DH_QAM1024;
+  dh_tx_init(chan, &cfg);
+  dh_rx_init(chan, &rcfg);
+  double re, im;
+  while (dh_tx_symbol_count(chan) < 2 * SLIP_AT) dh_tx_sample_float(chan, &re, &im);
+  long wrong = 0, wrong_at = -1;
+  for (long k = 0; k < 2 * SLIP_AT; k++) {
+    int x, y, bits;
+    dh_tx_symbol(chan, k, &x, &y, &bits);
+    int decoded = k < SLIP_AT ? dh_demap(chan, x, y) : dh_demap(chan, -y, x);
+    if (decoded != bits) {
+      wrong++;
+      wrong_at = k;
+    }
+  }
+  printf("1024-QAM slip of 90 degrees at symbol %d: %ld wrong symbols, the last at %ld\n", SLIP_AT, wrong, wrong_at);
+  CHECK(wrong == 1 && wrong_at == SLIP_AT, "slip: %ld wrong symbols, the last at %ld", wrong, wrong_at);
+  dh_tx_free(chan);
+}
+
+/* The first sync byte of the wire must start at the lead's bit position,
+   counted from the first bit of symbol 0. */
+static void check_lead(int lead_bits) {
+  int chan = 4;
+  dh_tx_cfg_t cfg;
+  dh_tx_defaults(&cfg);
+  cfg.order = DH_QAM1024;
+  cfg.lead_bits = lead_bits;
+  dh_tx_init(chan, &cfg);
+  double re, im;
+  while (dh_tx_symbol_count(chan) < 4) dh_tx_sample_float(chan, &re, &im);
+  unsigned wire = 0;
+  for (long k = 0; k < 4; k++) {
+    int sr, si, bits;
+    dh_tx_symbol(chan, k, &sr, &si, &bits);
+    if (k < 3) wire = (wire << 10) | (unsigned)bits;
+  }
+  unsigned first = (wire >> (30 - lead_bits - 8)) & 0xFF;
+  CHECK(first == 0xB8, "lead %d: wire byte at bit %d is %02x, not the first sync byte B8", lead_bits, lead_bits, first);
+  dh_tx_free(chan);
+}
+
+/* FLOAT RECEIVER IN AWGN */
+static double square_ser(int order, double es_n0_db) {
+  double side = dh_qam_side(order) * 2, es_n0 = pow(10, es_n0_db / 10);
+  double p = (1 - 1 / side) * erfc(sqrt(1.5 * es_n0 / (side * side - 1)));
+  return 1 - (1 - p) * (1 - p);
+}
+
+static double receive(int order, double es_n0_db, long symbols, uint64_t seed, long *errors_out) {
+  static float_rx_t receiver;
+  dh_tx_cfg_t cfg;
+  float_rx_config(&cfg, order, seed);
+  cfg.es_n0_db = es_n0_db;
+  float_rx_start(&receiver, 3, &cfg);
+
+  double error = 0, signal = 0;
+  long errors = 0;
+  for (long counted = 0; counted < symbols; counted++) {
+    double yr, yi;
+    int sr, si, bits, dr, di;
+    long k = float_rx_next(&receiver, &yr, &yi);
+    dh_tx_symbol(3, k, &sr, &si, &bits);
+    dh_slice(order, yr, yi, &dr, &di);
+    errors += dr != sr || di != si;
+    error += (yr - sr) * (yr - sr) + (yi - si) * (yi - si);
+    signal += sr * sr + si * si;
+  }
+  dh_tx_free(3);
+  *errors_out = errors;
+  return 10 * log10(signal / error);
+}
+
+/* Noiseless MER first, then each point with enough symbols for about 2,500
+   errors at the theoretical rate; ser_judge.py sets the interval against
+   SciPy's theory. */
+static void check_ser(int order, double theory_db) {
+  long errors;
+  double mer = receive(order, 0, 100000, 31, &errors);
+  printf("%d-QAM float receiver noiseless: 100000 symbols, MER %.1f dB, %ld symbol errors\n", 1 << dh_qam_bits(order),
+         mer, errors);
+  CHECK(mer > 65 && errors == 0, "noiseless MER %.1f dB with %ld errors", mer, errors);
+
+  static const double offsets[] = {-0.4, 0.0, 0.4};
+  for (int p = 0; p < 3; p++) {
+    double es_n0_db = theory_db + offsets[p];
+    long symbols = (long)ceil(2500 / square_ser(order, es_n0_db));
+    mer = receive(order, es_n0_db, symbols, 101 + (uint64_t)p, &errors);
+    printf("%d-QAM float receiver at Es/N0 %.3f dB: %ld symbol errors in %ld symbols, MER %.2f dB\n",
+           1 << dh_qam_bits(order), es_n0_db, errors, symbols, mer);
+  }
 }
 
 /* FLOATING-POINT CHAIN */
@@ -190,7 +418,7 @@ static void check_chain(int order, double baud, double phase_offset) {
    update after every 16 input samples of the channel. */
 static double chain_mer(int order, int decim, double baud, int shift, int settle_symbols) {
   int chan = 6;
-  static const int energy[] = {10, 20, 42, 82, 170};
+  static const int energy[] = {10, 20, 42, 82, 170, 682};
   double step = ldexp(round(ldexp(2.0 * baud * decim / DH_SAMPLE_RATE, 24)), -24);
   double exact_baud = step * DH_SAMPLE_RATE / (2.0 * decim);
   static const double centre[] = {0, 0, 10, 0, 40};
@@ -262,7 +490,7 @@ static void check_specified_chain(void) {
     int order, decim;
     double baud;
   } cases[] = {{DH_QAM256, 1, 6.92e6}, {DH_QAM64, 1, 5.0e6}, {DH_QAM128, 1, 4.0e6}, {DH_QAM256, 2, 3.2e6},
-               {DH_QAM256, 4, 1.9e6}};
+               {DH_QAM256, 4, 1.9e6}, {DH_QAM1024, 1, 6.92e6}};
   for (unsigned i = 0; i < sizeof cases / sizeof cases[0]; i++)
     for (int shift = 4; shift <= 8; shift += 2)
       printf("specified chain order %d D %d %.2f MBaud AGC shift %d: MER %.1f dB\n", cases[i].order, cases[i].decim,
@@ -289,6 +517,11 @@ static void check_srrc_set(const char *scipy_path) {
 }
 
 int main(int argc, char **argv) {
+  if (argc > 2 && !strcmp(argv[1], "--ser")) {
+    check_ser(DH_QAM1024, atof(argv[2]));
+    printf("%s: %d failures\n", failures ? "FAILED" : "PASSED", failures);
+    return failures != 0;
+  }
   FILE *vectors = argc > 1 ? fopen(argv[1], "w") : NULL;
   check_prbs();
   check_srrc_set(argc > 2 ? argv[2] : NULL);
@@ -297,6 +530,14 @@ int main(int argc, char **argv) {
   for (int order = DH_QAM16; order <= DH_QAM256; order++) check_loopback(order, order, 0);
   check_loopback(5, DH_QAM64, DH_RS_T);
   check_loopback(6, DH_QAM256, DH_RS_T);
+  check_gray_1024();
+  check_slip_1024();
+  check_loopback(DH_QAM1024, DH_QAM1024, 0);
+  check_loopback(7, DH_QAM1024, DH_RS_T);
+  for (int lead = 0; lead < 10; lead++) {
+    check_lead(lead);
+    check_loopback_at(lead % DH_MAX_CHANNELS, DH_QAM1024, 0, lead, 200, 1);
+  }
   check_chain(DH_QAM256, 6.92e6, 0);
   check_chain(DH_QAM64, 4.0e6, 0);
   check_chain(DH_QAM64, 4.0e6, 0.25);
