@@ -1691,3 +1691,383 @@ Known limitations
   restart.
 - The restore assumes that the channel was in LMS with correct decisions
   before the step. A hold in constant modulus makes no gain step.
+
+1024-QAM
+--------
+
+The RTL does not carry 1024-QAM yet, and this stage still treats order code
+5 as a reserved code. The settings below were chosen on the C model
+(``dv/unit/eq/eq_model.c``), which carries the order, with the study
+program ``dv/unit/eq/eq_1024.c``, and they are what the RTL will take when
+the order is built. A rail has 32 levels (plus or minus 1 to 31), so a
+decision has 6 bits per rail. Every figure below names the make target that
+measured it. None of these targets is part of ``make test``.
+
+Scale
+~~~~~
+
+At 512 LSBs per level the AGC would need S = 682 x 256 = 174,592, which the
+16-bit ``SETPOINT`` field cannot hold, and the peaks of shaped 1024-QAM
+would sit about 0.4 dB under the 16-bit output limit (the AGC note's
+256-QAM peak of 2.27 R, raised by the 0.3 dB higher peak-to-average ratio
+of 1024-QAM), which leaves no room for echoes or for the out-of-window
+test. We therefore carry 1024-QAM at 256 LSBs per level
+up to the equalizer input and shift the feed-forward sum by 7 instead of 8
+(y = sat16(Y >> 7)), so that the slicer keeps 512 LSBs per level and
+everything behind the sum is unchanged. The slicer input peaks at 15,872 on
+each axis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - 1024-QAM
+   * - E|a|^2, E|a|^4 in level units
+     - 682, 650,628
+   * - Built-in AGC setpoint S (E|a|^2 x 64)
+     - 43,648, which gives A = 32,767 as at 256-QAM and B near 8 sqrt(S)
+       = 1,671
+   * - Equalizer input, slicer input
+     - 256 and 512 LSBs per level
+   * - MER reference power P_ref (MER register units)
+     - 698,368
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - 1024-QAM
+     - 256-QAM, for comparison
+   * - Largest level, corner limit C
+     - 31, 31
+     - 15, 15
+   * - Feed-forward output shift
+     - 7
+     - 8
+   * - Constant-modulus radius R
+     - 15,264 (16 x 954.0)
+     - 3,795
+   * - Constant-modulus error shift c
+     - 14
+     - 12
+   * - Overload modulus M (12 bits, 10 before)
+     - 2,102
+     - 539
+   * - Constant-modulus step
+     - 2^-20
+     - 2^-18
+   * - LMS entry step
+     - 2^-17, until the hand-over
+     - none
+   * - LMS tracking step
+     - 2^-18, from the hand-over on
+     - 2^-16
+   * - Hand-over of the phase detector and the step
+     - after 1,023 LMS symbols and once F < 8,192 (half a level squared)
+     - after 1,023 LMS symbols
+   * - Lock figure weight W
+     - floor(F / 2)
+     - F
+   * - LMS entry and fallback at the reset ``eq_enter``, ``eq_exit``
+     - F < 24,576 (26.6 dB), F > 32,768 (25.3 dB)
+     - F < 12,288 (23.6 dB), F > 16,384 (22.3 dB)
+   * - Fourth-power detector q, p, a
+     - 8, 6, 0
+     - 7, 6, 0
+   * - Gear shifts j_w, j_n, j_f
+     - 0, 0, 0
+     - 0, 0, 0
+   * - Gear thresholds
+     - 640 and 320 x 2^10, as every order
+     - the same
+   * - Decision-directed detector
+     - Im(z conj(d)) >> 5, r = 0
+     - Im(z conj(d)) >> 3, r = 0
+   * - Decision-directed gain
+     - ``CARRIER_GAIN_TRK`` reset (13, 13, 11, 20)
+     - the same
+   * - Hold count after a flagged token
+     - 136, of which the last 80 restore
+     - 136, of which the last 48 restore
+   * - Levels that the restore reads
+     - 1, 3 and 5
+     - 1 and 3
+   * - Gain steps: fast, slow, tracking
+     - 2^-3 (h 80 to 41), 2^-5 (h 40 to 1), 2^-5
+     - 2^-3, 2^-5, 2^-6
+
+The constant-modulus error e = sat16((z g) >> 14) stays within 16 bits up
+to the overload modulus. The decision-directed detector is shifted by two
+more bits because E|d|^2 is four times that of 256-QAM, which keeps its
+slope at 64 x 682 / 4 = 10,912 per radian, the slope that the reset gain
+was set for. The fourth-power operands at q = 8 span the same range as at
+256-QAM, and the locked mean of K is about 1,075 (below), so the gears keep
+the bandwidths and thresholds of the square orders.
+
+The switch from the entry step to the tracking step is the phase loop's
+hand-over, so it needs no state beyond the LMS count and the figure that
+the context already holds. At 1024-QAM the hand-over also waits for the
+figure to settle, because constant modulus leaves F near 11,000 (below),
+where 8 to 9% of the decisions on each rail are wrong. Handing over on the
+count alone put the decision-directed detector on those decisions, and in
+``make eq-1024-acquire`` the echo cases then fell back 88 to 97 times in 16
+acquisitions against 0 to 4 with the settled rule.
+
+The restore span ahead of the restore is 56 samples (matched filter 40 and
+interpolator 16). The equalizer's own 32 samples are not waited for,
+because the restore changes only the slicer gain, and the tap update still
+resumes at the end of the 136-sample hold with a clean regressor. Level 5
+moves by 0.6 of a level at 1 dB of amplitude error, so the restore may read
+it, which gives it twice the information of levels 1 and 3 alone.
+
+Results
+~~~~~~~
+
+Every figure is over 16 seeds a case unless the table says otherwise. The
+model runs use the symbol-level channel of the other model runs (clean, and
+the top-level in-span and long profiles) and the level steps use
+square-root raised-cosine shaping with roll-off 0.15 at two samples per
+symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - F of constant modulus at 2^-20, mean over the last 10,000 of
+       40,000 symbols, phase loop closed
+     - 11,611 (11,047 to 12,001) clean, 11,737 at 37 dB, 11,859 and 11,974
+       on the in-span profile; the 256-symbol average peaks at 16,444
+     - below the entry, F < 24,576
+     - ``make eq-1024-cma``
+   * - Narrow gear reached in constant modulus, median
+     - 1,540 symbols clean, 2,254 and 2,400 in-span
+     -
+     - ``make eq-1024-cma``
+   * - Lowest F of a turning constellation, loop open, 37 dB
+     - 11,539 at 3 x 10^-4 rad per symbol, 17,219 at 10^-3, 31,366 at 10^-2
+     - the narrow-gear condition keeps these from posting good
+     - ``make eq-1024-cma``
+   * - LMS misadjustment at 37 dB, entry 2^-17, tracking 2^-18
+     - 1.3% +- 0.3% clean, 1.1% +- 0.2% in-span, so 2.6 x 10^-6 of Es
+     - with timing jitter at most 2.5 x 10^-5 of Es
+     - ``make eq-1024-lms``
+   * - The same at tracking 2^-16, 2^-17, 2^-19
+     - 7.7%, 3.3% and 0.4% clean
+     -
+     - ``make eq-1024-lms``
+   * - Noiseless error power, clean, tracking 2^-18 (2^-19)
+     - 3.1 x 10^-7 of Es, -65.1 dB (-58.6 dB)
+     - part of the -50 dB fixed error
+     - ``make eq-1024-lms``
+   * - Phase jitter at the reset decision-directed gain, 37 dB, clean
+     - 0.085 degrees rms (highest seed 0.091), 16 linear and 14
+       decision-feedback runs that reached the detector
+     - at most 0.2 degrees
+     - ``make eq-1024-phase``
+   * - The same at half, double and a quarter of the gain
+     - 0.055, 0.130 and 0.032 degrees
+     -
+     - ``make eq-1024-phase``
+   * - Lock figure A / 2^10, wide gear, unlocked (carrier 7% or 10% Rs,
+       beyond the range of f), clean, 37 dB and 20 dB
+     - mean -88 to -10, spread at most 61, highest 252
+     - ``GEAR_ENTER`` 640 at least 3 spreads above the mean
+     - ``make eq-1024-gears``
+   * - Lock figure A / 2^10, narrow gear, locked, the same levels
+     - mean 1,024 (20 dB) to 1,075 (clean), spread at most 58, lowest 816
+     - ``GEAR_EXIT`` 320 at least 4 spreads below the mean
+     - ``make eq-1024-gears``
+   * - Blind acquisition, clean, 0.5% Rs, 40,000 symbols
+     - LMS in 16 of 16 (median 1,476 to 1,504, latest 3,576 symbols); F below 4,096
+       in 15 of 16 linear and 11 of 16 decision feedback at 37 dB, 16 and
+       15 of 16 noiseless
+     - front end within 20,000 symbols
+     - ``make eq-1024-acquire``
+   * - Blind acquisition, in-span and long profiles, +-3% Rs
+     - LMS in 16 of 16, F below 4,096 in 1 of 16 (in-span, linear, 37 dB)
+       and 0 of 16 in the other seven cases; MER near 30 dB
+     - MER of the echo note, front end within 20,000 symbols
+     - ``make eq-1024-acquire``
+
+The gear rule holds with a wide margin: the entry threshold lies at least
+10 spreads above every unlocked mean and the exit threshold at least 12
+spreads below every locked mean. The misadjustment and the phase jitter together
+take 4.8 x 10^-6 of Es at 37 dB (phase jitter of 0.085 degrees is 2.2 x
+10^-6). Timing jitter is not in the model, so the misadjustment and timing
+share is checked for its misadjustment part only.
+
+The tracking step 2^-16 and 2^-17 also meet the share, but an entry step of
+2^-16 left a higher error power after it than 2^-17 did (3.0 x 10^-4
+against 2.0 x 10^-4 of Es at a tracking step of 2^-17), so the entry step is
+2^-17 and the tracking step one shift smaller. The misadjustment is read
+from a second run of the same seed at the tracking shift plus 2, taking
+M to scale with the step, and the runs have the phase loop open and no
+carrier offset.
+
+Level steps
+~~~~~~~~~~~
+
+``make eq-1024-step`` runs four 20 dB steps a run (up and down in turn,
+between input RMS levels of 600 and 6,000) on channels that hold LMS, over
+16 seeds, with the AGC's step and gear rules of the AGC note in floating
+point. A decision is wrong when no quarter turn of the sent point matches
+it, since the differential decoding makes a slip cost one symbol. The span
+column counts detection and the flagged span (the hold before the restore).
+Steps on a channel with more than 10 wrong decisions in the 1,000 symbols
+before the step are skipped and counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Restore
+     - Case
+     - Steps
+     - Wrong, mean (max)
+     - Over 76
+     - Span, restore, after, mean (max)
+     - Skipped
+   * - 1024-QAM (above)
+     - linear, noiseless
+     - 60
+     - 41.7 (90)
+     - 2
+     - 36.2 (57), 3.1 (39), 2.4 (26)
+     - 4
+   * - 1024-QAM (above)
+     - feedback, noiseless
+     - 52
+     - 40.4 (83)
+     - 1
+     - 36.8 (57), 1.8 (12), 1.8 (24)
+     - 12
+   * - 1024-QAM (above)
+     - linear, 37 dB
+     - 50
+     - 178.3 (1,272)
+     - 37
+     - 37.0 (56), 12.1 (39), 129.3 (1,206)
+     - 14
+   * - 1024-QAM (above)
+     - feedback, 37 dB
+     - 32
+     - 160.4 (1,265)
+     - 22
+     - 36.7 (55), 11.4 (39), 112.4 (1,180)
+     - 32
+   * - as the other orders
+     - linear, noiseless
+     - 58
+     - 82.3 (1,075)
+     - 9
+     - 42.1 (72), 4.3 (22), 35.9 (997)
+     - 6
+   * - as the other orders
+     - feedback, noiseless
+     - 50
+     - 83.1 (972)
+     - 7
+     - 41.8 (72), 3.8 (21), 37.5 (895)
+     - 14
+
+The flag lasts at most 87 samples, and the hold ends at most 115 symbols
+after the step. Noiseless, the restore brings the amplitude into the
+decision margin within its 40 symbols in all but a few steps, and the last
+wrong decision comes at most 530 symbols after the step. The wrong symbols
+exceed the budget of 76 in 3 of 112 noiseless steps (90 and 83 at most), so
+the budget is not met. Detection and the flagged span alone take up to 57 symbols,
+set by the AGC's flag of up to 87 samples and the second correction, whose
+64-sample window left 1.36 dB in the worst step we traced, and the worst
+steps are those in which that error reaches the margin of level 5. At 2.31
+samples per symbol (D = 1) the same 87 samples are about 38 symbols
+against 44 here. We did not
+change the AGC's first correction on the model.
+
+At 37 dB the budget is missed in most steps: an amplitude error of 0.1 dB
+already moves level 31 by 0.36 of a level, the restore and its tracking
+reach that precision only over hundreds of symbols, and the later ramp
+updates of the AGC move the gain by tenths of a decibel after the hold.
+The errors after the hold raise F past the fallback threshold, and a channel
+that falls back meets the acquisition problem below. The release restore
+has fewer fallbacks at 37 dB (1 and 7 against 7 and 29) but more wrong
+symbols noiseless.
+
+Context and RAM
+~~~~~~~~~~~~~~~
+
+The decision ring grows from 5 to 6 bits per rail, 160 to 192 bits. No
+other field of ``eq_ctx_t`` changes: the hold count keeps 8 bits (136), the
+entry step and the settled hand-over use the LMS count and A_p that the
+context holds, and no tap is widened, because the noiseless floor at the
+tracking step is -65.1 dB with the present 20-bit taps (-58.6 dB at 2^-19,
+where update rounding starts to show).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Release 1.0
+     - With 1024-QAM
+   * - ``eq_ctx_t``
+     - 3,736 bits
+     - 3,768 bits
+   * - Words of 512 bits per channel
+     - 8
+     - 8 (328 bits spare)
+   * - Drain, write-back, prefetch
+     - 22 + 8 + 9 = 39 of 48 cycles
+     - 39 of 48 cycles
+   * - RAM
+     - two fakeram7_64x256 tiles, 64 words at eight channels
+     - the same
+
+The word is kept at 512 bits. With the drain window of 22 cycles, W may be
+at most 12 words, so the word must hold at least 314 bits; 256-bit words
+(15 of them) would need 53 cycles. This assumes that the 1024-QAM logic adds
+no stage to the drain window.
+
+Open points
+~~~~~~~~~~~
+
+- Blind acquisition under the echo profiles does not reach the tracking
+  state at 1024-QAM (above). We found the cause on the model: constant
+  modulus converges on these profiles to about -30 dB of residual
+  interference, F near 11,000. At 256-QAM the same fraction of Es is F
+  near 2,800, which LMS leaves at once. At F near 11,000 8 to 9% of the
+  decisions on each rail are wrong, and LMS with the fourth-power narrow
+  gear stays there: a scratch run with a very small constant-modulus step
+  (2^-24, four seeds) gave F of 4,400 to 12,900 from the gear's jitter
+  alone, about 1.5 degrees rms. With the phase loop open, LMS left it after
+  2,000 to 6,000 symbols in 3 of 4 sequences. Scratch builds of the model,
+  not kept, did not fix it with constant-modulus steps of 2^-21 and 2^-22,
+  the narrow gear slowed by one or two shifts, the narrow gear slowed by
+  three or four shifts in LMS before the hand-over, or a hand-over
+  threshold of 10,240 (16 seeds each in the acquisition run), nor with
+  entry steps of 2^-13 to 2^-15, a decision-directed detector on the inner
+  points before the hand-over, or tap updates limited to decisions with an
+  error below a half or a quarter of a level (three seeds each). The order
+  needs a different start of LMS before the RTL carries it.
+- After a fallback a 1024-QAM channel meets the same problem, which is why
+  the 37 dB level steps lose lock.
+- The tap time constant at the tracking step is about 2^19 / 682 = 770
+  symbols, twice the 385 that the offload rule assumed, and the budget at
+  1024-QAM is tighter. By the offload rule's arithmetic the total offload
+  shift s at 1024-QAM would have to be at least 15 to keep a -15 dB echo tap
+  4 symbols out 45 dB under the main path. This was not run.
+- The rotator's 10-bit index leaves up to 0.18 degrees of phase error
+  (0.10 degrees rms) while the phase turns, -55 dB of Es at 1024-QAM, a
+  third of the fixed-error share. This was reasoned, not measured.
+- Phase jitter was measured on the clean profile only, since the echo
+  cases did not reach the decision-directed detector.
+- The level-step model runs the AGC at two samples per symbol without the
+  interpolator, in floating point, and was not compared with the
+  testbench's bit-exact AGC model.
+- ``make test-eq-converge``, ``make test-eq-echo`` and ``make
+  test-eq-echo-loop`` give the release figures unchanged for 16- to
+  256-QAM with the model's 1024-QAM additions. The unit testbench and the
+  top level were not run, since no RTL changed.

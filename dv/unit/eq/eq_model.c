@@ -42,6 +42,31 @@ extern "C" {
 #define RING_QUAD_SHIFT 6
 #define RING_REF_FRESH 5184 /* fresh mean, nominal at both cross orders */
 #define LOOP_ERR_LIMIT ((int64_t)1 << 19)
+#define QAM1024 5
+/* 1024-QAM: the input carries 256 LSBs per level, so the feed-forward sum
+   is shifted one less to keep 512 at the slicer */
+#define OUT_SHIFT_1024 7
+#define CMA_STEP_1024 20
+#define LMS_ENTRY_1024 17 /* step shift until the phase loop hands over */
+#define LOCK_WEIGHT_SHIFT_1024 1 /* decision error figure halved */
+/* The hand-over also waits for the figure F to fall below this (half a
+   level squared). The level-step constants can be overridden to compare
+   with the 256-QAM restore. */
+#ifndef HANDOVER_1024
+#define HANDOVER_1024 8192
+#endif
+#ifndef SPAN_1024
+#define SPAN_1024 56 /* hold samples ahead of the restore */
+#endif
+#ifndef RESTORE_SAMPLES_1024
+#define RESTORE_SAMPLES_1024 80
+#endif
+#ifndef GAIN_INNER_1024
+#define GAIN_INNER_1024 5 /* largest level that the restore reads */
+#endif
+#ifndef GAIN_TRACK_1024
+#define GAIN_TRACK_1024 5 /* step 2^-k of the tracking after a restore */
+#endif
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -119,19 +144,19 @@ enum {
 };
 static long stats[STAT_COUNT];
 
-static const int level_limit[5] = {3, 5, 7, 11, 15};
-static const int corner_limit[5] = {3, 3, 7, 7, 15};
-static const int64_t cma_radius[5] = {211, 419, 928, 1762, 3795};
-static const int cma_shift[5] = {8, 9, 10, 11, 12};
-static const int64_t overload_modulus[5] = {39, 62, 142, 227, 539};
-static const int step_lms[5] = {12, 13, 14, 15, 16};
-static const int nda_shift[5] = {5, 5, 6, 6, 7};
-static const int nda_product[5] = {6, 7, 6, 7, 6}; /* p */
-static const int nda_scale[5] = {0, 2, 0, 2, 0};   /* a */
-static const int dd_scale[5] = {4, 3, 2, 1, 0};    /* r */
-static const int wide_slow[5] = {0, 1, 0, 1, 0};   /* j_w */
-static const int narrow_slow[5] = {0, 2, 0, 2, 0}; /* j_n */
-static const int freq_slow[5] = {0, 5, 0, 4, 0};   /* j_f */
+static const int level_limit[6] = {3, 5, 7, 11, 15, 31};
+static const int corner_limit[6] = {3, 3, 7, 7, 15, 31};
+static const int64_t cma_radius[6] = {211, 419, 928, 1762, 3795, 15264};
+static const int cma_shift[6] = {8, 9, 10, 11, 12, 14};
+static const int64_t overload_modulus[6] = {39, 62, 142, 227, 539, 2102};
+static const int step_lms[6] = {12, 13, 14, 15, 16, 19};
+static const int nda_shift[6] = {5, 5, 6, 6, 7, 8};
+static const int nda_product[6] = {6, 7, 6, 7, 6, 6}; /* p */
+static const int nda_scale[6] = {0, 2, 0, 2, 0, 0};   /* a */
+static const int dd_scale[6] = {4, 3, 2, 1, 0, 0};    /* r, 1024-QAM shifts by 2 more */
+static const int wide_slow[6] = {0, 1, 0, 1, 0, 0};   /* j_w */
+static const int narrow_slow[6] = {0, 2, 0, 2, 0, 0}; /* j_n */
+static const int freq_slow[6] = {0, 5, 0, 4, 0, 0};   /* j_f */
 static const int freq_mantissa = 8, freq_shift = 12;
 #define QUAD_SHIFT 8
 
@@ -161,7 +186,7 @@ static int64_t asr(int64_t v, int n) {
 
 static int64_t sat_nda(int64_t v) { return v > 127 ? 127 : (v < -127 ? -127 : v); }
 
-static int order_index(int order) { return (order >= 0 && order <= 4) ? order : 4; }
+static int order_index(int order) { return (order >= 0 && order <= QAM1024) ? order : 4; }
 
 static gain unpack_gain(int packed) {
   gain g = {(packed >> 14) & 15, (packed >> 9) & 31, (packed >> 5) & 15, packed & 31};
@@ -183,7 +208,8 @@ void eqm_reset(int ch) {
 /* Error of an inner decision on one axis, signed toward the decision; at
    32-QAM an axis that the corner clamp moved is skipped */
 static int64_t inner_error(int level, int64_t sample, int o) {
-  if (level > 3 || level < -3) return 0;
+  int inner = o == QAM1024 ? GAIN_INNER_1024 : 3;
+  if (level > inner || level < -inner) return 0;
   int64_t e = 512 * (int64_t)level - sample;
   if (o == 1 && (e > 512 || e < -512)) return 0;
   return level < 0 ? -e : e;
@@ -231,6 +257,7 @@ static void slice(int64_t sre, int64_t sim, int order, int *dre, int *dim) {
 
 /* Step shift of the mode: a non-zero field replaces the built-in shift. */
 static int step_of(int o, int eq_mode, int cma_step, int lms_step) {
+  if (eq_mode == EQ_CMA && o == QAM1024) return cma_step ? cma_step : CMA_STEP_1024;
   if (eq_mode == EQ_CMA) return cma_step ? cma_step : step_lms[o] + 2;
   return lms_step ? lms_step : step_lms[o];
 }
@@ -330,8 +357,9 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   memmove(&st->line[1], &st->line[0], sizeof(cpx) * (LINE_LEN - 1));
   st->line[0].re = re;
   st->line[0].im = im;
+  int restore = o == QAM1024 ? RESTORE_SAMPLES_1024 : RESTORE_SAMPLES;
   if (hold)
-    st->hold_count = HOLD_SPAN;
+    st->hold_count = o == QAM1024 ? SPAN_1024 + RESTORE_SAMPLES_1024 : HOLD_SPAN;
   else if (st->hold_count != 0)
     st->hold_count--;
   if (!strobe || cut < 0) return 0;
@@ -343,6 +371,8 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   /* the phase loop takes the decision-directed detector and the tracking
      gains only after LMS_AGE_MAX symbols of LMS */
   int phase_dd = eq_mode == EQ_LMS && st->lms_age == LMS_AGE_MAX;
+  /* at 1024-QAM also only once the decision error figure has settled */
+  if (o == QAM1024 && (st->avg >> AVG_SHIFT) >= HANDOVER_1024) phase_dd = 0;
   if (eq_mode == EQ_CMA)
     st->lms_age = 0;
   else if (eq_mode == EQ_LMS && st->lms_age != LMS_AGE_MAX)
@@ -355,8 +385,8 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     if (st->hold_count == 0) {
       gain_step = st->gain_track ? GAIN_TRACK : GAIN_LEAK;
       if (st->gain_track) st->gain_track--;
-    } else if (st->hold_count <= RESTORE_SAMPLES) {
-      gain_step = st->hold_count > RESTORE_SAMPLES / 2 ? GAIN_FAST : GAIN_SLOW;
+    } else if (st->hold_count <= restore) {
+      gain_step = st->hold_count > restore / 2 ? GAIN_FAST : GAIN_SLOW;
       st->gain_track = GAIN_TRACK_SYMBOLS;
     }
   }
@@ -370,7 +400,8 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     k2 += asr(x.re * (wi - wr), 6);
     k3 += asr(x.im * (wr + wi), 6);
   }
-  int64_t yre = sat(asr(k1 - k3, 8), 16), yim = sat(asr(k1 + k2, 8), 16);
+  int out_shift = o == QAM1024 ? OUT_SHIFT_1024 : 8;
+  int64_t yre = sat(asr(k1 - k3, out_shift), 16), yim = sat(asr(k1 + k2, out_shift), 16);
 
   /* feedback sum on the decisions of symbols n - 1 to n - 8 */
   int64_t bre = 0, bim = 0;
@@ -396,6 +427,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   /* delayed tap update with the errors of symbol n - 4, if made in the same mode */
   if (eq_mode == EQ_CMA || eq_mode == EQ_LMS) {
     int step = step_of(o, eq_mode, st->cma_step, st->lms_step);
+    if (o == QAM1024 && eq_mode == EQ_LMS && !st->lms_step && !phase_dd) step = LMS_ENTRY_1024;
     int slot = n & (LMS_DELAY - 1);
     int current = st->err_mode[slot] == eq_mode;
     stats[STAT_SKIPPED] += !current;
@@ -465,8 +497,9 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     static const int gain_shift[5] = {0, 6, 4, 3, 0};
     int64_t prev = st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
     int64_t sum = inner_error(dre, zre, o) + inner_error(dim, zim, o);
+    int up = gain_step == GAIN_TRACK && o == QAM1024 ? 9 - GAIN_TRACK_1024 : gain_shift[gain_step];
     int64_t delta = (gain_step == GAIN_FAST || gain_step == GAIN_SLOW || gain_step == GAIN_TRACK)
-                        ? sum * ((int64_t)1 << gain_shift[gain_step])
+                        ? sum * ((int64_t)1 << up)
                         : 0;
     int64_t leak = (gain_step == GAIN_TRACK || gain_step == GAIN_LEAK) ? asr(prev - GAIN_ONE, GAIN_LEAK_SHIFT) : 0;
     st->slicer_gain[n & (INDEX_RING - 1)] = clamp(prev + delta - leak, GAIN_MIN, GAIN_MAX);
@@ -506,7 +539,8 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     lock_input = (4 * v * v - u * u) * ((int64_t)1 << nda_scale[o]);
   int64_t loop_error;
   if (phase_dd)
-    loop_error = overload ? 0 : sat(asr(zim * dre - zre * dim, 3), 16) * ((int64_t)1 << dd_scale[o]);
+    loop_error = overload ? 0
+                          : sat(asr(zim * dre - zre * dim, o == QAM1024 ? 5 : 3), 16) * ((int64_t)1 << dd_scale[o]);
   else if (!nda_gate)
     loop_error = 0;
   else if (ring)
@@ -673,7 +707,7 @@ int eqm_lock(int ch, int enter, int exit_threshold) {
   chan_state *st = &chans[ch];
   int64_t power = st->avg >> AVG_SHIFT, figure;
   int o = order_index(st->order);
-  figure = o <= 2 ? 2 * power : o == 3 ? power + (power >> 1) : power;
+  figure = o <= 2 ? 2 * power : o == 3 ? power + (power >> 1) : o == QAM1024 ? power >> LOCK_WEIGHT_SHIFT_1024 : power;
   if (st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY) stats[STAT_HELD_SLOTS]++;
   if (st->held_flag) return 0;
   int lms = st->eq_mode == EQ_LMS;

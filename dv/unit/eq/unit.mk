@@ -117,3 +117,47 @@ eq-ring-echo:
 	  $(EQ_DIR)/eq_source.c -lm
 	$(EQ_BUILD)/eq_ring_echo "ring-weighted model"
 	$(EQ_BUILD)/eq_ring_echo_base "model of $(EQ_RING_BASE)"
+
+# 1024-QAM settings on the model: constant modulus, LMS steps and
+# misadjustment, phase jitter, gear figures, blind acquisition and level
+# steps. Each target prints its table. Not part of make test.
+EQ_1024_SRC := $(EQ_DIR)/eq_1024.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
+EQ_1024_ONLY := -DHANDOVER_1024='(1 << 30)'
+EQ_1024_RESTORE_256 := -DSPAN_1024=88 -DRESTORE_SAMPLES_1024=48 -DGAIN_INNER_1024=3 -DGAIN_TRACK_1024=6
+.PHONY: eq-1024 eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step
+
+$(EQ_BUILD)/eq_1024: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -I$(EQ_DIR) -o $@ $(EQ_1024_SRC) -lm
+
+$(EQ_BUILD)/eq_1024_count: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -I$(EQ_DIR) $(EQ_1024_ONLY) -o $@ $(EQ_1024_SRC) -lm
+
+$(EQ_BUILD)/eq_1024_restore_256: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -I$(EQ_DIR) $(EQ_1024_RESTORE_256) -o $@ $(EQ_1024_SRC) -lm
+
+eq-1024: eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step
+
+eq-1024-cma: $(EQ_BUILD)/eq_1024
+	$(EQ_BUILD)/eq_1024 cma
+
+eq-1024-lms: $(EQ_BUILD)/eq_1024
+	$(EQ_BUILD)/eq_1024 lms
+
+eq-1024-phase: $(EQ_BUILD)/eq_1024
+	$(EQ_BUILD)/eq_1024 phase
+
+eq-1024-gears: $(EQ_BUILD)/eq_1024
+	$(EQ_BUILD)/eq_1024 gears
+
+# The hand-over as built, then on the LMS count alone as at the other orders
+eq-1024-acquire: $(EQ_BUILD)/eq_1024 $(EQ_BUILD)/eq_1024_count
+	$(EQ_BUILD)/eq_1024 acquire "hand-over after 1,023 LMS symbols and below F = 8,192"
+	$(EQ_BUILD)/eq_1024_count acquire "hand-over after 1,023 LMS symbols"
+
+# The restore as built, then with the span, levels and tracking of the other orders
+eq-1024-step: $(EQ_BUILD)/eq_1024 $(EQ_BUILD)/eq_1024_restore_256
+	$(EQ_BUILD)/eq_1024 step "restore of 1024-QAM"
+	$(EQ_BUILD)/eq_1024_restore_256 step "restore of the other orders"
