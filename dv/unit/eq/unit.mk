@@ -120,7 +120,8 @@ eq-ring-echo:
 
 # 1024-QAM settings on the model: constant modulus, LMS steps and
 # misadjustment, phase jitter, gear figures, blind acquisition and level
-# steps. Each target prints its table. Not part of make test.
+# steps. Each target prints its table. Not part of make test. Builds rename
+# their output into place, since the targets may run at once.
 EQ_1024_SRC := $(EQ_DIR)/eq_1024.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
 EQ_1024_ONLY := -DHANDOVER_1024='(1 << 30)'
 EQ_1024_RESTORE_256 := -DSPAN_1024=88 -DRESTORE_SAMPLES_1024=48 -DGAIN_INNER_1024=3 -DGAIN_TRACK_1024=6
@@ -128,15 +129,15 @@ EQ_1024_RESTORE_256 := -DSPAN_1024=88 -DRESTORE_SAMPLES_1024=48 -DGAIN_INNER_102
 
 $(EQ_BUILD)/eq_1024: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
-	cc -O2 -I$(EQ_DIR) -o $@ $(EQ_1024_SRC) -lm
+	cc -O2 -I$(EQ_DIR) -o $@.$$$$ $(EQ_1024_SRC) -lm && mv -f $@.$$$$ $@
 
 $(EQ_BUILD)/eq_1024_count: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
-	cc -O2 -I$(EQ_DIR) $(EQ_1024_ONLY) -o $@ $(EQ_1024_SRC) -lm
+	cc -O2 -I$(EQ_DIR) $(EQ_1024_ONLY) -o $@.$$$$ $(EQ_1024_SRC) -lm && mv -f $@.$$$$ $@
 
 $(EQ_BUILD)/eq_1024_restore_256: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
-	cc -O2 -I$(EQ_DIR) $(EQ_1024_RESTORE_256) -o $@ $(EQ_1024_SRC) -lm
+	cc -O2 -I$(EQ_DIR) $(EQ_1024_RESTORE_256) -o $@.$$$$ $(EQ_1024_SRC) -lm && mv -f $@.$$$$ $@
 
 eq-1024: eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step
 
