@@ -1711,8 +1711,8 @@ At 512 LSBs per level the AGC would need S = 682 x 256 = 174,592, which the
 would sit about 0.4 dB under the 16-bit output limit (the AGC note's
 256-QAM peak of 2.27 R, raised by the 0.3 dB higher peak-to-average ratio
 of 1024-QAM), which leaves no room for echoes or for the out-of-window
-test. We therefore carry 1024-QAM at 256 LSBs per level
-up to the equalizer input and shift the feed-forward sum by 7 instead of 8
+test. We therefore carry 1024-QAM at 256 LSBs per level up to the
+equalizer input and shift the feed-forward sum by 7 instead of 8
 (y = sat16(Y >> 7)), so that the slicer keeps 512 LSBs per level and
 everything behind the sum is unchanged. The slicer input peaks at 15,872 on
 each axis.
@@ -1814,7 +1814,9 @@ figure to settle, because constant modulus leaves F near 11,000 (below),
 where 8 to 9% of the decisions on each rail are wrong. Handing over on the
 count alone put the decision-directed detector on those decisions, and in
 ``make eq-1024-acquire`` the echo cases then fell back 88 to 97 times in 16
-acquisitions against 0 to 4 with the settled rule.
+acquisitions against 0 to 4 with the settled rule. On the clean profile the
+two rules settle about as often (at 37 dB 15 of 16 linear with either, and
+14 and 11 of 16 with decision feedback, the count alone first).
 
 The restore span ahead of the restore is 56 samples (matched filter 40 and
 interpolator 16). The equalizer's own 32 samples are not waited for,
@@ -1884,9 +1886,9 @@ symbol.
      - ``GEAR_EXIT`` 320 at least 4 spreads below the mean
      - ``make eq-1024-gears``
    * - Blind acquisition, clean, 0.5% Rs, 40,000 symbols
-     - LMS in 16 of 16 (median 1,476 to 1,504, latest 3,576 symbols); F below 4,096
-       in 15 of 16 linear and 11 of 16 decision feedback at 37 dB, 16 and
-       15 of 16 noiseless
+     - LMS in 16 of 16 (median 1,476 to 1,504, latest 3,576 symbols); F
+       below 4,096 in 15 of 16 linear and 11 of 16 decision feedback at
+       37 dB, 16 and 15 of 16 noiseless
      - front end within 20,000 symbols
      - ``make eq-1024-acquire``
    * - Blind acquisition, in-span and long profiles, +-3% Rs
@@ -1897,9 +1899,9 @@ symbol.
 
 The gear rule holds with a wide margin: the entry threshold lies at least
 10 spreads above every unlocked mean and the exit threshold at least 12
-spreads below every locked mean. The misadjustment and the phase jitter together
-take 4.8 x 10^-6 of Es at 37 dB (phase jitter of 0.085 degrees is 2.2 x
-10^-6). Timing jitter is not in the model, so the misadjustment and timing
+spreads below every locked mean. The misadjustment and the phase jitter
+together take 4.8 x 10^-6 of Es at 37 dB (phase jitter of 0.085 degrees is
+2.2 x 10^-6). Timing jitter is not in the model, so the misadjustment and timing
 share is checked for its misadjustment part only.
 
 The tracking step 2^-16 and 2^-17 also meet the share, but an entry step of
@@ -1976,26 +1978,26 @@ before the step are skipped and counted.
      - 14
 
 The flag lasts at most 87 samples, and the hold ends at most 115 symbols
-after the step. Noiseless, the restore brings the amplitude into the
-decision margin within its 40 symbols in all but a few steps, and the last
-wrong decision comes at most 530 symbols after the step. The wrong symbols
-exceed the budget of 76 in 3 of 112 noiseless steps (90 and 83 at most), so
-the budget is not met. Detection and the flagged span alone take up to 57 symbols,
-set by the AGC's flag of up to 87 samples and the second correction, whose
-64-sample window left 1.36 dB in the worst step we traced, and the worst
-steps are those in which that error reaches the margin of level 5. At 2.31
+after the step. Noiseless, the restore of 40 symbols costs 3.1 wrong
+symbols on average (39 at most), and the last wrong decision comes at most
+530 symbols after the step. The wrong symbols exceed the budget of 76 in 3
+of 112 noiseless steps (90 and 83 at most), so the budget is not met.
+Detection and the flagged span alone take up to 57 symbols, set by the
+AGC's flag of up to 87 samples and by the second correction, whose
+64-sample window left 1.36 dB in the worst step we traced. The worst steps
+are those in which that error reaches the margin of level 5. At 2.31
 samples per symbol (D = 1) the same 87 samples are about 38 symbols
-against 44 here. We did not
-change the AGC's first correction on the model.
+against 44 here. We did not change the AGC's first correction on the
+model.
 
 At 37 dB the budget is missed in most steps: an amplitude error of 0.1 dB
 already moves level 31 by 0.36 of a level, the restore and its tracking
 reach that precision only over hundreds of symbols, and the later ramp
 updates of the AGC move the gain by tenths of a decibel after the hold.
-The errors after the hold raise F past the fallback threshold, and a channel
-that falls back meets the acquisition problem below. The release restore
-has fewer fallbacks at 37 dB (1 and 7 against 7 and 29) but more wrong
-symbols noiseless.
+The errors after the hold raise F past the fallback threshold, and the
+channel falls back to constant modulus. The restore of the other orders has
+fewer fallbacks at 37 dB (1 and 7 against 7 and 29) but more wrong symbols
+noiseless.
 
 Context and RAM
 ~~~~~~~~~~~~~~~
@@ -2035,25 +2037,29 @@ Open points
 ~~~~~~~~~~~
 
 - Blind acquisition under the echo profiles does not reach the tracking
-  state at 1024-QAM (above). We found the cause on the model: constant
-  modulus converges on these profiles to about -30 dB of residual
-  interference, F near 11,000. At 256-QAM the same fraction of Es is F
-  near 2,800, which LMS leaves at once. At F near 11,000 8 to 9% of the
-  decisions on each rail are wrong, and LMS with the fourth-power narrow
-  gear stays there: a scratch run with a very small constant-modulus step
-  (2^-24, four seeds) gave F of 4,400 to 12,900 from the gear's jitter
-  alone, about 1.5 degrees rms. With the phase loop open, LMS left it after
-  2,000 to 6,000 symbols in 3 of 4 sequences. Scratch builds of the model,
-  not kept, did not fix it with constant-modulus steps of 2^-21 and 2^-22,
-  the narrow gear slowed by one or two shifts, the narrow gear slowed by
-  three or four shifts in LMS before the hand-over, or a hand-over
-  threshold of 10,240 (16 seeds each in the acquisition run), nor with
-  entry steps of 2^-13 to 2^-15, a decision-directed detector on the inner
-  points before the hand-over, or tap updates limited to decisions with an
-  error below a half or a quarter of a level (three seeds each). The order
-  needs a different start of LMS before the RTL carries it.
-- After a fallback a 1024-QAM channel meets the same problem, which is why
-  the 37 dB level steps lose lock.
+  state at 1024-QAM (above). Constant modulus at 2^-20 leaves F near
+  11,000 on every profile, 8 to 9% wrong decisions on each rail. On the
+  clean profile LMS leaves that point within a few thousand symbols. On the
+  in-span and long profiles LMS with the fourth-power narrow gear stays
+  there, while with the phase loop open it left it after 2,000 to 6,000
+  symbols in 3 of 4 sequences (a scratch run). The narrow gear's jitter is
+  large at 1024-QAM: with a very small constant-modulus step (2^-24, four
+  seeds, clean) the loop alone gave F of 4,400 to 12,900, about 1.5 degrees
+  rms. We take this jitter, acting with the echo, as the cause, but did not
+  trace it further. Scratch builds of the model, not kept, did not fix it
+  with constant-modulus steps of 2^-21 and 2^-22, the narrow gear slowed by
+  one or two shifts, the narrow gear slowed by three or four shifts in LMS
+  before the hand-over, or a hand-over threshold of 10,240 (16 seeds each
+  in the acquisition run), nor with entry steps of 2^-13 to 2^-15, a
+  decision-directed detector on the inner points before the hand-over, tap
+  updates limited to decisions with an error below a half or a quarter of a
+  level, the phase loop holding its phase in LMS before the hand-over, or
+  the constant-modulus error added to the decision-directed one there (three
+  or four seeds each). The order needs a different start of LMS before the
+  RTL carries it.
+- A channel that falls back after a level step must settle in LMS again,
+  which at 37 dB often had not happened by the next step 8,000 symbols
+  later (the skipped steps in the level-step table).
 - The tap time constant at the tracking step is about 2^19 / 682 = 770
   symbols, twice the 385 that the offload rule assumed, and the budget at
   1024-QAM is tighter. By the offload rule's arithmetic the total offload
@@ -2069,5 +2075,7 @@ Open points
   testbench's bit-exact AGC model.
 - ``make test-eq-converge``, ``make test-eq-echo`` and ``make
   test-eq-echo-loop`` give the release figures unchanged for 16- to
-  256-QAM with the model's 1024-QAM additions. The unit testbench and the
-  top level were not run, since no RTL changed.
+  256-QAM with the model's 1024-QAM additions (``test-eq-converge`` keeps
+  its known miss), and ``make test-eq``, ``test-eq-thresh`` and
+  ``test-eq-restart`` pass against the model. The top level was not run,
+  since no RTL changed.
