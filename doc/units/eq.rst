@@ -1877,7 +1877,8 @@ symbol.
      -
      - ``make eq-1024-phase``
    * - Lock figure A / 2^10, wide gear, unlocked (carrier 7% or 10% Rs,
-       beyond the range of f), clean, 37 dB and 20 dB
+       beyond the range of f), noiseless, 37 dB and 20 dB (the stated worst
+       case of -20 dB of residual interference), clean and in-span
      - mean -88 to -10, spread at most 61, highest 252
      - ``GEAR_ENTER`` 640 at least 3 spreads above the mean
      - ``make eq-1024-gears``
@@ -1897,7 +1898,8 @@ symbol.
      - MER of the echo note, front end within 20,000 symbols
      - ``make eq-1024-acquire``
 
-The gear rule holds with a wide margin: the entry threshold lies at least
+The spread is one standard deviation of the figure sampled every 64 symbols
+from symbol 10,000 to 40,000. The gear rule holds with a wide margin: the entry threshold lies at least
 10 spreads above every unlocked mean and the exit threshold at least 12
 spreads below every locked mean. The misadjustment and the phase jitter
 together take 4.8 x 10^-6 of Es at 37 dB (phase jitter of 0.085 degrees is
