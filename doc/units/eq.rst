@@ -2051,8 +2051,9 @@ Open points
   trace it further. Scratch builds of the model, not kept, did not fix it
   with constant-modulus steps of 2^-21 and 2^-22, the narrow gear slowed by
   one or two shifts, the narrow gear slowed by three or four shifts in LMS
-  before the hand-over, or a hand-over threshold of 10,240 (16 seeds each
-  in the acquisition run), nor with entry steps of 2^-13 to 2^-15, a
+  before the hand-over, a hand-over threshold of 10,240, or a lock-figure
+  weight of one, alone and with the narrow gear slowed by two or three
+  shifts in LMS (16 seeds each in the acquisition run), nor with entry steps of 2^-13 to 2^-15, a
   decision-directed detector on the inner points before the hand-over, tap
   updates limited to decisions with an error below a half or a quarter of a
   level, the phase loop holding its phase in LMS before the hand-over, or
