@@ -1790,13 +1790,13 @@ Settings
      - ``CARRIER_GAIN_TRK`` reset (13, 13, 11, 20)
      - the same
    * - Hold count after a flagged token
-     - 136, of which the last 80 restore
+     - 136, of which the last 96 restore
      - 136, of which the last 48 restore
    * - Levels that the restore reads
      - 1, 3 and 5
      - 1 and 3
    * - Gain steps: fast, slow, tracking
-     - 2^-3 (h 80 to 41), 2^-5 (h 40 to 1), 2^-5
+     - 2^-3 (h 96 to 49), 2^-5 (h 48 to 1), 2^-5
      - 2^-3, 2^-5, 2^-6
 
 The constant-modulus error e = sat16((z g) >> 14) stays within 16 bits up
@@ -1818,12 +1818,15 @@ acquisitions against 0 to 4 with the settled rule. On the clean profile the
 two rules settle about as often (at 37 dB 15 of 16 linear with either, and
 14 and 11 of 16 with decision feedback, the count alone first).
 
-The restore span ahead of the restore is 56 samples (matched filter 40 and
-interpolator 16). The equalizer's own 32 samples are not waited for,
-because the restore changes only the slicer gain, and the tap update still
-resumes at the end of the 136-sample hold with a clean regressor. Level 5
-moves by 0.6 of a level at 1 dB of amplitude error, so the restore may read
-it, which gives it twice the information of levels 1 and 3 alone.
+The span ahead of the restore is 40 samples, the matched filter's. The
+equalizer's own 32 samples are not waited for, because the restore changes
+only the slicer gain, and the tap update still resumes at the end of the
+136-sample hold with a clean regressor. The interpolator's 16 samples are
+not waited for either, and the model has no interpolator, so the top level
+must confirm that choice. A span of 56 samples, which waits for them, missed
+the budget below in 3 of 112 noiseless steps. Level 5 moves by 0.6 of a
+level at 1 dB of amplitude error, so the restore may read it, which gives it
+twice the information of levels 1 and 3 alone.
 
 Results
 ~~~~~~~
@@ -1939,31 +1942,31 @@ before the step are skipped and counted.
    * - 1024-QAM (above)
      - linear, noiseless
      - 60
-     - 41.7 (90)
-     - 2
-     - 36.2 (57), 3.1 (39), 2.4 (26)
+     - 38.3 (76)
+     - 0
+     - 33.5 (49), 2.9 (18), 2.0 (24)
      - 4
    * - 1024-QAM (above)
      - feedback, noiseless
      - 52
-     - 40.4 (83)
-     - 1
-     - 36.8 (57), 1.8 (12), 1.8 (24)
+     - 39.0 (76)
+     - 0
+     - 34.3 (49), 2.8 (20), 1.9 (23)
      - 12
    * - 1024-QAM (above)
      - linear, 37 dB
      - 50
-     - 178.3 (1,272)
-     - 37
-     - 37.0 (56), 12.1 (39), 129.3 (1,206)
+     - 172.0 (1,444)
+     - 35
+     - 34.1 (49), 13.7 (39), 124.2 (1,362)
      - 14
    * - 1024-QAM (above)
      - feedback, 37 dB
-     - 32
-     - 160.4 (1,265)
-     - 22
-     - 36.7 (55), 11.4 (39), 112.4 (1,180)
-     - 32
+     - 27
+     - 183.4 (1,460)
+     - 20
+     - 33.9 (47), 14.6 (39), 135.0 (1,378)
+     - 37
    * - as the other orders
      - linear, noiseless
      - 58
@@ -1980,17 +1983,19 @@ before the step are skipped and counted.
      - 14
 
 The flag lasts at most 87 samples, and the hold ends at most 115 symbols
-after the step. Noiseless, the restore of 40 symbols costs 3.1 wrong
-symbols on average (39 at most), and the last wrong decision comes at most
-530 symbols after the step. The wrong symbols exceed the budget of 76 in 3
-of 112 noiseless steps (90 and 83 at most), so the budget is not met.
-Detection and the flagged span alone take up to 57 symbols, set by the
-AGC's flag of up to 87 samples and by the second correction, whose
+after the step. Noiseless, the restore of 48 symbols costs 2.9 wrong
+symbols on average (20 at most), and the last wrong decision comes at most
+527 symbols after the step. The worst noiseless step reaches the budget of
+76 exactly, in both modes, so the budget is met on the model with no
+margin. Detection and the flagged span alone take up to 49 symbols, set by
+the AGC's flag of up to 87 samples and by the second correction, whose
 64-sample window left 1.36 dB in the worst step we traced. The worst steps
 are those in which that error reaches the margin of level 5. At 2.31
 samples per symbol (D = 1) the same 87 samples are about 38 symbols
 against 44 here. We did not change the AGC's first correction on the
-model.
+model. The skipped steps are on runs that had not settled in LMS before
+the step, and the runs of a skipped step may also fall back (2 and 12
+fallbacks noiseless).
 
 At 37 dB the budget is missed in most steps: an amplitude error of 0.1 dB
 already moves level 31 by 0.36 of a level, the restore and its tracking
@@ -1998,7 +2003,7 @@ reach that precision only over hundreds of symbols, and the later ramp
 updates of the AGC move the gain by tenths of a decibel after the hold.
 The errors after the hold raise F past the fallback threshold, and the
 channel falls back to constant modulus. The restore of the other orders has
-fewer fallbacks at 37 dB (1 and 7 against 7 and 29) but more wrong symbols
+fewer fallbacks at 37 dB (1 and 7 against 15 and 26) but more wrong symbols
 noiseless.
 
 Context and RAM

@@ -620,7 +620,7 @@ static void study_acquire(const char *label) {
 #define STEP_COUNT_SPAN 1500 /* symbols after a step in which errors are counted */
 #define STEP_BUDGET 76
 #ifndef RESTORE_SAMPLES_1024
-#define RESTORE_SAMPLES_1024 80 /* as the model's, to split the hold */
+#define RESTORE_SAMPLES_1024 96 /* as the model's, to split the hold */
 #endif
 
 enum { AGC_IDLE, AGC_DETECT, AGC_SETTLE, AGC_DROP };

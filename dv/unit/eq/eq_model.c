@@ -56,10 +56,10 @@ extern "C" {
 #define HANDOVER_1024 8192
 #endif
 #ifndef SPAN_1024
-#define SPAN_1024 56 /* hold samples ahead of the restore */
+#define SPAN_1024 40 /* hold samples ahead of the restore */
 #endif
 #ifndef RESTORE_SAMPLES_1024
-#define RESTORE_SAMPLES_1024 80
+#define RESTORE_SAMPLES_1024 96
 #endif
 #ifndef GAIN_INNER_1024
 #define GAIN_INNER_1024 5 /* largest level that the restore reads */
