@@ -76,6 +76,12 @@ ci: lint elab
 	  $(MAKE) -s coverage COV_BUILD_JOBS=$$(nproc) || status=1; \
 	  wait $$proofs || status=1; cat $(BUILD)/formal_ci.out; exit $$status
 
+# NOISE BUDGET
+# Shares of the 1024-QAM signal-path error on bit-true stage models (outside CI)
+.PHONY: noise-budget
+noise-budget:
+	python3 $(ROOT)/dv/scripts/noise_budget.py
+
 # MACROS
 # Macro tiles that the RAM wrappers may name, each with its simulation model
 MACROS       := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 \

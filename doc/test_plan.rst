@@ -2413,6 +2413,12 @@ and are listed here with their place in CI.
        93272e3. They print figures, and ``make eq-ring`` fails only when
        the committed ring table differs from its generator rule.
      - outside CI
+   * - ``make interp-study``, ``make noise-budget``
+     - the interpolator's prototype figures with the form proposed for
+       1024-QAM (interpolator note), and the 1024-QAM fixed-error shares of
+       the signal path on bit-true stage models (architecture note, 1024-QAM
+       noise budget). Both print figures and fail when a target is missed.
+     - outside CI
    * - ``make mutants-proofs``
      - the proofs of the equivalent mutant rows that need a harness of their
        own (``dv/mutants/README.rst``)

@@ -32,6 +32,13 @@ COEF_FRAC = 15
 U_FRAC = 17
 W_FRAC = 15
 
+# 1024-QAM
+# Form proposed for the in-band figure at roll-off 0.15, fitted as the release form is
+ROLLOFF_1024 = 0.15
+TARGET_1024_DB = -53.0
+PROPOSED = (20, 5, STOP_WEIGHT)  # length, degree, stop weight
+CANDIDATES_1024 = [(16, 5, 0.1), (18, 5, 0.2), (18, 5, 0.3), (20, 4, 0.1), (20, 5, STOP_WEIGHT), (24, 4, 0.1)]
+
 FMAX = 16.0  # images above this frequency are left out of the sums
 QUAD = leggauss(200)
 
@@ -199,6 +206,47 @@ def worst(coef, rolloffs, ratios):
     return error[1], error[0], -leak[2], leak[0], per_rolloff
 
 
+def multipliers(length, degree):
+    """Multipliers wider than 8 x 8: 2 L tap products and degree + 1 power and gain
+    products per input sample, each multiplier taking one product per cycle of a
+    three-cycle beat. The constant products of the pieces are not counted."""
+    return -(-2 * length // 3) + -(-(degree + 1) // 3)
+
+
+def study_1024(ratios, release_error):
+    length, degree, stop_weight = PROPOSED
+    print()
+    print(f"For 1024-QAM: in-band error at roll-off {ROLLOFF_1024} over {SPS_MIN} to {SPS_MAX} samples per symbol, "
+          f"about {TARGET_1024_DB:.0f} dB")
+    print(f"Release form L={LENGTH} P={DEGREE}: {release_error:.1f} dB, "
+          f"{'meets' if release_error <= TARGET_1024_DB else 'misses'} it")
+    print(f"{'length':>6} {'degree':>6} {'stop weight':>11} {'0.15 dB':>8} {'0.4 dB':>7} {'rejection dB':>13} "
+          f"{'multipliers':>11}")
+    for cand_length, cand_degree, cand_weight in CANDIDATES_1024:
+        coef = quantized(design(cand_length, cand_degree, stop_weight=cand_weight))
+        error_15, _ = figures(coef, ROLLOFF_1024, ratios)
+        error_40, leak_40 = figures(coef, FIT_ROLLOFF, ratios)
+        mark = "  proposed" if (cand_length, cand_degree, cand_weight) == PROPOSED else ""
+        print(f"{cand_length:>6} {cand_degree:>6} {cand_weight:>11} {error_15:>8.1f} {error_40:>7.1f} "
+              f"{-leak_40:>13.1f} {multipliers(cand_length, cand_degree):>11}{mark}")
+
+    coef = quantized(design(length, degree, stop_weight=stop_weight))
+    print()
+    print(f"Proposed L={length} P={degree}, stop weight {stop_weight}, {COEF_FRAC}-bit table, by roll-off")
+    print(f"{'roll-off':>8} {'in-band dB':>11} {'rejection dB':>13}")
+    error, error_at, rejection, rejection_at, rows = worst(coef, ROLLOFFS, ratios)
+    for rolloff, row_error, row_leak in rows:
+        print(f"{rolloff:>8} {row_error:>11.1f} {-row_leak:>13.1f}")
+    error_15 = dict((row[0], row[1]) for row in rows)[ROLLOFF_1024]
+    met = error_15 <= TARGET_1024_DB and error <= TARGET_ERROR_DB and rejection >= TARGET_REJECTION_DB
+    print()
+    print(f"Proposed form: {error_15:.1f} dB at roll-off {ROLLOFF_1024} (about {TARGET_1024_DB:.0f}), worst case "
+          f"{error:.1f} dB at roll-off {error_at} and rejection {rejection:.1f} dB at roll-off {rejection_at} "
+          f"(targets {TARGET_ERROR_DB:.0f} and {TARGET_REJECTION_DB:.0f}), {multipliers(length, degree)} multipliers "
+          f"against {multipliers(LENGTH, DEGREE)}, {'met' if met else 'MISSED'}")
+    return met
+
+
 def study(_args):
     ratios = 2.0 / np.linspace(SPS_MIN, SPS_MAX, 120)
     edges = (min(ROLLOFFS), max(ROLLOFFS))
@@ -223,7 +271,9 @@ def study(_args):
           f"in-band error {error:.1f} dB at roll-off {error_at} (target {TARGET_ERROR_DB:.0f}), "
           f"rejection {rejection:.1f} dB at roll-off {rejection_at} (target {TARGET_REJECTION_DB:.0f}), "
           f"{'met' if met else 'MISSED'}")
-    return 0 if met else 1
+    release_15 = dict((row[0], row[1]) for row in rows)[ROLLOFF_1024]
+    met_1024 = study_1024(ratios, release_15)
+    return 0 if met and met_1024 else 1
 
 
 def table(args):

@@ -77,6 +77,7 @@ It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutant
 | `make mutants-proofs` | the property proofs that show planted faults equivalent (outside CI) |
 | `make formal`, `make formal-ci` | the SymbiYosys proofs of `formal/`; `formal-ci` adds their simulation runs |
 | `make coverage` | line, branch and cover-bin coverage of the RTL in Verilator over the top-level and unit runs, per unit |
+| `make noise-budget` | the fixed-error shares of the signal path at 1024-QAM on bit-true stage models, for the release and the proposed widths (outside CI) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, with flip-flop and multiplier counts (outside CI) |
 | `make synth-margin` | the same synthesis aimed at 90% of the clock period (outside CI) |
 | `make pnr` | layout of the whole block from the netlist of `make synth` at both corners, summed up in `build/pnr/summary.txt` (outside CI) |
