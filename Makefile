@@ -79,8 +79,9 @@ ci: lint elab
 # NOISE BUDGET
 # Shares of the 1024-QAM signal-path error on bit-true stage models (outside CI)
 .PHONY: noise-budget
+NOISE_BUDGET_ARGS ?=
 noise-budget:
-	python3 $(ROOT)/dv/scripts/noise_budget.py
+	python3 $(ROOT)/dv/scripts/noise_budget.py $(NOISE_BUDGET_ARGS)
 
 # MACROS
 # Macro tiles that the RAM wrappers may name, each with its simulation model

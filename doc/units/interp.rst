@@ -87,6 +87,56 @@ same fit. Each piece i is stored as c0 + c1 u + ... + c4 u^4 with
 u = s - 1/2 in its interval, scaled by 2^15. Even and odd parts in u give
 the taps on both sides of the output from one evaluation.
 
+Prototype for 1024-QAM
+~~~~~~~~~~~~~~~~~~~~~~
+
+1024-QAM needs an in-band error of about -53 dB at roll-off 0.15 over 2.05
+to 4.6 samples per symbol, while the other roll-offs keep the targets above.
+The release form reaches only -48.0 dB at 0.15, the same figure as at 0.4,
+because its worst case is set by the passband ripple and the images across
+the whole band, not at the band edge. Wider words cannot help, since the
+error comes from the length and the degree.
+
+We propose L = 20 and degree 5, fitted exactly as the release form (roll-off
+0.4, stop weight 0.2, class sums for p up to 4) and rounded to the same
+15-bit table. ``make interp-study`` prints the candidates below after the
+release figures and fails if the proposed form misses its figure at 0.15 or
+a release target at any roll-off. The first row is the release form. Longer
+forms of degree 4 did no better than it with the weights tried, and a tighter
+stop weight only trades passband for stopband.
+
+====== ====== =========== =============== =============== ============ ===========
+Length Degree Stop weight In-band at 0.15 In-band at 0.4  Rejection at Multipliers
+                          dB              dB              0.4 dB
+====== ====== =========== =============== =============== ============ ===========
+16     4      0.2         -48.0           -48.0           48.0         13
+16     5      0.1         -45.8           -45.7           51.1         13
+18     5      0.2         -52.8           -52.8           54.7         14
+18     5      0.3         -53.3           -53.3           52.5         14
+20     4      0.1         -44.8           -44.8           50.4         16
+20     5      0.2         -58.5           -58.5           59.5         16
+24     4      0.1         -45.9           -45.9           51.7         18
+====== ====== =========== =============== =============== ============ ===========
+
+With its 15-bit table the proposed form gives -58.5 dB in-band error and
+59.5 dB rejection at each roll-off taken (0.11, 0.15 and steps of 0.05 up to
+0.4). The forms of length 18 sit at the -53 dB line with no margin.
+
+The multipliers are counted as in the synthesis figures below. The 40 tap
+products of an input sample take 14 multipliers over the three cycles of a
+beat. The powers u^2 to u^5 and the two gain products are six products, so
+two multipliers still cover them: one forms u^2, u^3 and u^5 = u^2 u^3, the
+other the gain products and u^4. The unit then holds 16 counted multipliers
+instead of 13, and the block 83 of its 96. The constant products grow from
+8 x 5 to 10 x 6 coefficients and are not counted. The context gains four
+accumulator pairs (176 bits, 935 in all), which takes four words of 256
+bits instead of three, and the delay L/2 grows to 10 output intervals, which
+moves the warm-up and the first output.
+
+The RTL still carries L = 16 and degree 4, and ``make interp-table`` still
+writes that form. The share of the interpolator in the 1024-QAM noise budget
+is given in the architecture note.
+
 Timing NCO
 ----------
 

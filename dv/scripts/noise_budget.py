@@ -500,7 +500,7 @@ def report(config, rows, interp, eq, step_shift):
     print(f"Interpolator over {len(interp)} ratios from {256 / max(interp):.3f} to {256 / min(interp):.3f} "
           f"samples per symbol: {db(interp_raw[1][0]):.1f} dB before the equalizer (at {256 / interp_raw[0]:.3f}), "
           f"{db(interp_worst[1][1]):.1f} dB after it (at {256 / interp_worst[0]:.3f})")
-    derot_case, derot_shares, derot_offset = max(rows, key=lambda row: row[1]["derot"][1])
+    derot_case, _, derot_offset = max(rows, key=lambda row: row[1]["derot"][1])
     print(f"Derotator worst at a carrier offset of {100 * derot_offset:g}% of the symbol rate "
           f"(D = {derot_case.decimation}, {derot_case.sps:.3f} samples per symbol), offsets "
           + ", ".join(f"{100 * offset:g}" for offset in DEROT_OFFSETS) + "%")
