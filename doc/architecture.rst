@@ -182,7 +182,7 @@ Every RAM sits behind ``dh_ram_sp`` or ``dh_ram_1r1w``. The ASAP7 macros have no
 
 The RTL does not carry 1024-QAM yet. Before it does, we measured the fixed error that each stage of the signal path adds at 1024-QAM, on bit-true models of the stages. The sum must be at or below -50 dB of the mean symbol power at the slicer on a noiseless signal, at roll-off 0.15 and every ratio from 2.05 to 4.6 samples per symbol, and the interpolator's share must be about -53 dB.
 
-``make noise-budget`` (``dv/scripts/noise_budget.py``) runs each stage bit-true alone, from the formulas of its unit note and the committed constant tables, while every other stage is exact. The test signal is noiseless 1024-QAM that repeats after 64 m symbols, with the ratio word set to m x 2^17 (256 / m samples per symbol at the interpolator), so every stage sees a whole number of samples per period and the exact signal is known at any instant. A stage's error is carried through an exact matched filter to the symbol instants and taken after a least-squares equalizer of 32 taps at T/2, because the equalizer removes the fixed linear part of an error (the truncation of the matched filter and the ripple of the halfbands and the interpolator). The fit carries a ridge of 1e-8 of the mean regressor power, which keeps its taps inside the 20-bit tap word. The program also prints each share before the equalizer.
+``make noise-budget`` (``dv/scripts/noise_budget.py``) runs each stage bit-true alone, from the formulas of its unit note and the committed constant tables, while every other stage is exact. The test signal is noiseless 1024-QAM that repeats after W / 2^11 symbols, where the ratio word W is a multiple of 2^11, so every stage sees a whole number of samples per period (16,384 at the interpolator input) and the exact signal is known at any instant. A stage's error is carried through an exact matched filter to the symbol instants and taken after a least-squares equalizer of 32 taps at T/2, because the equalizer removes the fixed linear part of an error (the truncation of the matched filter and the ripple of the halfbands and the interpolator). The fit carries a ridge of 1e-8 of the mean regressor power, which keeps its taps inside the 20-bit tap word. The program also prints each share before the equalizer.
 
 The measurement assumes the following:
 
@@ -191,7 +191,7 @@ The measurement assumes the following:
 - The carrier offset is +12% of the symbol rate ahead of the derotator. The derotator itself is run at seven offsets from 0.02% to 12%, and the worst counts.
 - The LMS step shift is 16 at 256 LSBs per level (2^-18 per level unit, the 256-QAM step for four times the power), and the decisions are the true symbols.
 
-The cases are the ratios of 4.571, 4.0, 3.413, 2.876, 2.393 and 2.065 samples per symbol at D = 2 and 4, and the five of them up to 6.92 MBaud at D = 1, 17 cases of 3,584 to 7,936 symbols. The grid ends at 2.065 and 4.571, the nearest ratios of this form inside 2.05 to 4.6. The interpolator also runs at 35 ratios from 2.065 to 4.571 samples per symbol, and the equalizer at three (2.065, 2.876 and 4.571, D = 1). The rotator takes 20,000 symbols at each of 36 phases. The errors are fixed for a given signal, and a second seed of the symbols (``make noise-budget NOISE_BUDGET_ARGS=--seed=12``) moved no share and neither sum by more than 0.2 dB.
+The cases are the ratios of 4.600, 4.571, 4.0, 3.413, 2.876, 2.393, 2.065 and 2.050 samples per symbol at D = 2 and 4, and the six of them up to 6.92 MBaud at D = 1, 22 cases of 3,562 to 7,992 symbols. At D = 2 and 4 this takes in symbol rates outside 1.74 to 6.92 MBaud (down to 0.87 MBaud), which can only raise the worst case. The end ratios are 4.5997 and 2.0501, the nearest of this form inside the range. The interpolator also runs at 37 ratios from 2.050 to 4.600 samples per symbol, and the equalizer at three (2.065, 2.876 and 4.571, D = 1). The rotator takes 20,000 symbols at each of 36 phases. The errors are fixed for a given signal, and a second seed of the symbols (``make noise-budget NOISE_BUDGET_ARGS=--seed=12``) moved no share and neither sum by more than 0.1 dB.
 
 Shares, worst case over the cases, in dB of the mean symbol power:
 
@@ -207,24 +207,24 @@ Shares, worst case over the cases, in dB of the mean symbol power:
      - -62.8
      - -62.8
    * - Halfbands
-     - -72.5
-     - -72.5
-     - -59.0
+     - -72.4
+     - -72.4
+     - -59.1
    * - AGC gain step of 1/256 octave
      - -57.3
      - -57.3
      - -57.3
    * - Interpolator
      - -56.4
-     - -66.2
-     - -62.0 (release form -51.6)
+     - -66.3
+     - -62.1 (release form -51.7)
    * - Derotator sine table, 1,024 entries
-     - -55.5
-     - -55.5
+     - -55.4
+     - -55.4
      - -55.4
    * - Matched filter, 41 taps of 16 bits
-     - -61.7
-     - -61.7
+     - -61.8
+     - -61.8
      - -47.5
    * - Phase rotator sine table
      - -50.2 (1,024 entries)
@@ -244,16 +244,15 @@ The sum is taken case by case, and the table gives its worst case. The worst sha
 Two changes are needed, and no other stage is widened:
 
 - The phase rotator's table index grows from 10 to 12 bits (1,024 entries per quarter). A loop that keeps the mean phase right alternates between the two entries around the carrier phase, so at the worst phase the error is half a step (0.18 degree, -50.2 dB). The stored indices of the phase loop widen with it. The derotator keeps its own 10-bit table, as the sum does not need it wider.
-- The interpolator takes L = 20 and degree 5 (interpolator note), for its own figure. By ``make interp-study`` the release form has -48.0 dB in-band error at roll-off 0.15 against about -53 dB, and here it has -51.6 dB before the equalizer. Its share after the equalizer (-56.4 dB) would pass, but only because the equalizer takes out the passband ripple, which the in-band figure counts. The proposed form has -58.5 dB in-band error and a share of -66.2 dB.
+- The interpolator takes L = 20 and degree 5 (interpolator note), for its own figure. By ``make interp-study`` the release form has -48.0 dB in-band error at roll-off 0.15 against about -53 dB, and here it has -51.7 dB before the equalizer. Its share after the equalizer (-56.4 dB) would pass, but only because the equalizer takes out the passband ripple, which the in-band figure counts. The proposed form has -58.5 dB in-band error and a share of -66.3 dB.
 
-``make noise-budget`` also sums the proposal taken for some stages only. The rotator alone gives -50.7 dB and the interpolator alone -48.1 dB, so the sum needs the rotator table and the interpolator's own figure needs the new form. The AGC gain step and the derotator table are the largest shares left (-57.3 and -55.5 dB), and a wider gain mantissa or derotator table would be the next step if another share grew.
+``make noise-budget`` also sums the proposal taken for some stages only. The rotator alone gives -50.7 dB and the interpolator alone -48.1 dB, so the sum needs the rotator table and the interpolator's own figure needs the new form. The AGC gain step and the derotator table are the largest shares left (-57.3 and -55.4 dB), and a wider gain mantissa or derotator table would be the next step if another share grew.
 
 Known weaknesses of the measurement:
 
 - The stage models were written from the unit notes and read the committed tables, but were not compared bit for bit with the RTL. The proposed interpolator is modelled at the release word widths.
 - The AGC share takes the applied gain toggling between two neighbouring steps at every 4,096-sample update, with the equalizer at the mean gain. A gain that wanders over several steps, or a reacquire jump, is not covered.
 - The derotator share is taken without the phase loop. It is about the same at every offset and worst at 0.2% of the symbol rate, where the loop would follow part of it. The rotator share assumes that the loop holds the mean phase, and the loop's jitter is a share of its own.
-- The equalizer share starts from the least-squares taps with known decisions, so convergence from the centre tap, the feedback section and the slicer gain are outside it. The tracking step for 1024-QAM is not chosen yet. With a step four times smaller (``NOISE_BUDGET_ARGS=--step-shift=18``) the share is -69.6 dB.
+- The equalizer share starts from the least-squares taps with known decisions, so convergence from the centre tap, the feedback section and the slicer gain are outside it. The tracking step for 1024-QAM is not chosen yet. With a step four times smaller (``NOISE_BUDGET_ARGS=--step-shift=18``) the share is -69.3 dB.
 - The input share holds at the testbench level only. A level 20 dB lower raises it by 20 dB, to about -43 dB.
-- The budget's ratios stop at 2.065 and 4.571 samples per symbol, so the ends of the range (2.05 and 4.6) are covered only by the figures of ``make interp-study``.
 - The halfbands were measured at +12% carrier offset only, and the shares are summed as powers, as if the errors of the stages were uncorrelated.

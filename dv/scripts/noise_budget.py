@@ -21,7 +21,6 @@ LEVEL_LSB = 256  # 16-bit paths keep the 256-QAM signal level at 1024-QAM
 INPUT_RMS = 2047.0 * 10 ** (-15.0 / 20.0)  # complex RMS of the 12-bit input
 FRONT_OFFSET = 0.12  # carrier offset ahead of the derotator, in Rs
 DEROT_OFFSETS = (0.0002, 0.002, 0.01, 0.03, 0.06, 0.1, 0.12)
-SYMBOLS_PER_M = 64  # a period holds 64 m symbols at 256 / m input samples per symbol
 EQ_TAPS = 32
 EQ_CENTRE = 16
 RIDGE = 1e-8  # of the mean regressor power
@@ -32,11 +31,13 @@ TARGET_SUM_DB = -50.0
 TARGET_INTERP_DB = -53.0
 
 # RATIOS
-# The ratio word is m x 2^17, exactly 256 / m input samples per symbol, so a
-# period of 64 m symbols is a whole number of samples at every rate.
-STAGE_M = (56, 64, 75, 89, 107, 124)
-INTERP_M = tuple(range(56, 125, 2))
-EQ_M = (56, 89, 124)
+# Every ratio word is a multiple of 2^11, so a period of word / 2^11 symbols is
+# exactly 16,384 samples at the interpolator input. The last two words are the
+# nearest of that form inside 2.05 and 4.6 samples per symbol.
+ENDS = (999 << 14, 1781 << 12)
+STAGE_WORDS = tuple(sorted(tuple(m << 17 for m in (56, 64, 75, 89, 107, 124)) + ENDS))
+INTERP_WORDS = tuple(sorted(tuple(m << 17 for m in range(56, 125, 2)) + ENDS))
+EQ_WORDS = (56 << 17, 89 << 17, 124 << 17)
 MAX_BAUD = 6.92e6
 INPUT_RATE = 16e6
 
@@ -85,12 +86,12 @@ def db(value):
 class Case:
     """Noiseless 1024-QAM at roll-off 0.15, periodic over N symbols."""
 
-    def __init__(self, m, decimation, seed):
-        self.m = m
+    def __init__(self, word, decimation, seed):
+        self.word = word
         self.decimation = decimation
-        self.sps = 256.0 / m
-        self.baud = INPUT_RATE * m / (256.0 * decimation)
-        self.n = SYMBOLS_PER_M * m
+        self.sps = 2.0**25 / word
+        self.baud = INPUT_RATE / (self.sps * decimation)
+        self.n = word >> 11
         self.input_len = 16384 * decimation
         rng = np.random.default_rng(seed)
         self.a = (2 * rng.integers(0, LEVELS, self.n) - LEVELS + 1) + 1j * (
@@ -251,7 +252,7 @@ def farrow_weights(mu, pieces):
 
 
 def interp_stage(case, pieces):
-    ratio = case.m << 17
+    ratio = case.word
     gain = ratio >> 8
     period = case.input_len // case.decimation
     x = case.samples(period, 0.0, case.front_shift) * LEVEL_LSB
@@ -275,7 +276,7 @@ def interp_stage(case, pieces):
     half = 1 << (out_shift - 1)
     out = (sat((acc_re[first:first + 2 * case.n] + half) >> out_shift, 16)
            + 1j * sat((acc_im[first:first + 2 * case.n] + half) >> out_shift, 16))
-    offset = -case.m / 256.0
+    offset = -1.0 / case.sps
     reference = case.samples(2 * case.n, offset, case.front_shift) * LEVEL_LSB
     return case.shares((out - reference) / LEVEL_LSB, offset, case.front_shift)
 
@@ -442,17 +443,17 @@ def measure(config, step_shift, seed):
     rotator = rotator_stage(config.rotator_bits, seed)
 
     interp = {}
-    for m in INTERP_M:
-        interp[m] = interp_stage(Case(m, 1, seed + m), pieces)
+    for word in INTERP_WORDS:
+        interp[word] = interp_stage(Case(word, 1, seed + (word >> 11)), pieces)
     eq = {}
-    for m in EQ_M:
-        eq[m] = eq_stage(Case(m, 1, seed + m), taps, step_shift)
+    for word in EQ_WORDS:
+        eq[word] = eq_stage(Case(word, 1, seed + (word >> 11)), taps, step_shift)
     eq_worst = max(v[0] for v in eq.values())
 
     rows = []
     for decimation in (1, 2, 4):
-        for m in STAGE_M:
-            case = Case(m, decimation, seed + m + decimation)
+        for word in STAGE_WORDS:
+            case = Case(word, decimation, seed + (word >> 11) + decimation)
             if decimation == 1 and case.baud > MAX_BAUD:
                 continue
             derot = derot_stage(case, config.derot_bits)
@@ -460,7 +461,7 @@ def measure(config, step_shift, seed):
                 "input": input_stage(case),
                 "halfband": halfband_stage(case, hb1, hb2),
                 "agc": agc_stage(case, config.agc_bits),
-                "interp": interp[m] if m in interp else interp_stage(case, pieces),
+                "interp": interp[word] if word in interp else interp_stage(case, pieces),
                 "derot": derot[1:],
                 "mf": mf_stage(case, taps),
                 "rotator": rotator,
@@ -497,15 +498,15 @@ def report(config, rows, interp, eq, step_shift):
     interp_worst = max(interp.items(), key=lambda item: item[1][1])
     interp_raw = max(interp.items(), key=lambda item: item[1][0])
     print()
-    print(f"Interpolator over {len(interp)} ratios from {256 / max(interp):.3f} to {256 / min(interp):.3f} "
-          f"samples per symbol: {db(interp_raw[1][0]):.1f} dB before the equalizer (at {256 / interp_raw[0]:.3f}), "
-          f"{db(interp_worst[1][1]):.1f} dB after it (at {256 / interp_worst[0]:.3f})")
+    print(f"Interpolator over {len(interp)} ratios from {2**25 / max(interp):.3f} to {2**25 / min(interp):.3f} "
+          f"samples per symbol: {db(interp_raw[1][0]):.1f} dB before the equalizer (at {2**25 / interp_raw[0]:.3f}), "
+          f"{db(interp_worst[1][1]):.1f} dB after it (at {2**25 / interp_worst[0]:.3f})")
     derot_case, _, derot_offset = max(rows, key=lambda row: row[1]["derot"][1])
     print(f"Derotator worst at a carrier offset of {100 * derot_offset:g}% of the symbol rate "
           f"(D = {derot_case.decimation}, {derot_case.sps:.3f} samples per symbol), offsets "
           + ", ".join(f"{100 * offset:g}" for offset in DEROT_OFFSETS) + "%")
-    for m, (share, bit_true, floor) in eq.items():
-        print(f"Equalizer at {256 / m:.3f} samples per symbol: bit-true LMS {db(bit_true):.1f} dB, "
+    for word, (share, bit_true, floor) in eq.items():
+        print(f"Equalizer at {2**25 / word:.3f} samples per symbol: bit-true LMS {db(bit_true):.1f} dB, "
               f"least-squares floor {db(floor):.1f} dB, share {db(share):.1f} dB")
     met_sum = worst <= 10 ** (TARGET_SUM_DB / 10)
     met_interp = interp_worst[1][1] <= 10 ** (TARGET_INTERP_DB / 10)
