@@ -67,6 +67,21 @@ extern "C" {
 #ifndef GAIN_TRACK_1024
 #define GAIN_TRACK_1024 5 /* step 2^-k of the tracking after a restore */
 #endif
+#ifndef GAIN_SLOW_1024
+#define GAIN_SLOW_1024 5 /* step 2^-k of the slow restore */
+#endif
+#ifndef GAIN_SLOW_INNER_1024
+#define GAIN_SLOW_INNER_1024 GAIN_INNER_1024 /* largest level of the slow restore */
+#endif
+#ifndef GAIN_TRACK_INNER_1024
+#define GAIN_TRACK_INNER_1024 GAIN_INNER_1024 /* largest level of the tracking */
+#endif
+/* Before the hand-over, update on a rail only where the decision-directed
+   and the constant-modulus error agree in sign. Off unless a study build
+   sets it. */
+#ifndef STOP_GO_1024
+#define STOP_GO_1024 0
+#endif
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -207,8 +222,7 @@ void eqm_reset(int ch) {
 
 /* Error of an inner decision on one axis, signed toward the decision; at
    32-QAM an axis that the corner clamp moved is skipped */
-static int64_t inner_error(int level, int64_t sample, int o) {
-  int inner = o == QAM1024 ? GAIN_INNER_1024 : 3;
+static int64_t inner_error(int level, int64_t sample, int o, int inner) {
   if (level > inner || level < -inner) return 0;
   int64_t e = 512 * (int64_t)level - sample;
   if (o == 1 && (e > 512 || e < -512)) return 0;
@@ -239,6 +253,15 @@ void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_ste
 static int clamp_level(int v, int limit) { return v > limit ? limit : (v < -limit ? -limit : v); }
 
 static int64_t rough_mag(int64_t v) { return v >= 0 ? v : -v - 1; }
+
+/* A decision given from outside for the next symbol, which replaces the
+   slicer's. Only the study programs set it. */
+static int given_valid, given_re, given_im;
+void eqm_give_decision(int re, int im) {
+  given_valid = 1;
+  given_re = re;
+  given_im = im;
+}
 
 static void slice(int64_t sre, int64_t sim, int order, int *dre, int *dim) {
   int o = order_index(order);
@@ -458,6 +481,11 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   /* decision and errors on the rotated side */
   int dre, dim;
   slice(zre, zim, o, &dre, &dim);
+  if (given_valid) {
+    dre = given_re;
+    dim = given_im;
+    given_valid = 0;
+  }
   int64_t dd_re = sat((int64_t)dre * 512 - zre, 16), dd_im = sat((int64_t)dim * 512 - zim, 16);
   int64_t modulus = zre * zre + zim * zim;
   int64_t g = sat(cma_radius[o] - (modulus >> 14), 16);
@@ -475,6 +503,10 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   } else if (eq_mode == EQ_LMS) {
     err_re = dd_re;
     err_im = dd_im;
+    if (STOP_GO_1024 && o == QAM1024 && !phase_dd) {
+      if (dd_re * cma_re <= 0) err_re = 0;
+      if (dd_im * cma_im <= 0) err_im = 0;
+    }
   }
   int slot = n & (LMS_DELAY - 1);
   st->rot_re[slot] = err_re;
@@ -496,8 +528,14 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   {
     static const int gain_shift[5] = {0, 6, 4, 3, 0};
     int64_t prev = st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
-    int64_t sum = inner_error(dre, zre, o) + inner_error(dim, zim, o);
-    int up = gain_step == GAIN_TRACK && o == QAM1024 ? 9 - GAIN_TRACK_1024 : gain_shift[gain_step];
+    int inner = o != QAM1024             ? 3
+                : gain_step == GAIN_SLOW  ? GAIN_SLOW_INNER_1024
+                : gain_step == GAIN_TRACK ? GAIN_TRACK_INNER_1024
+                                          : GAIN_INNER_1024;
+    int64_t sum = inner_error(dre, zre, o, inner) + inner_error(dim, zim, o, inner);
+    int up = gain_shift[gain_step];
+    if (o == QAM1024 && gain_step == GAIN_TRACK) up = 9 - GAIN_TRACK_1024;
+    if (o == QAM1024 && gain_step == GAIN_SLOW) up = 9 - GAIN_SLOW_1024;
     int64_t delta = (gain_step == GAIN_FAST || gain_step == GAIN_SLOW || gain_step == GAIN_TRACK)
                         ? sum * ((int64_t)1 << up)
                         : 0;
