@@ -8,6 +8,8 @@
 
 int eqm_lock(int ch, int enter, int exit_threshold);
 int eqm_stat(int which);
+int eqm_tap(int ch, int k, int part);
+void eqm_give_decision(int re, int im);
 void eqs_start(int ch, double offset);
 void eqs_rotate(int ch, int re, int im, int *out_re, int *out_im);
 void eqs_post(int ch, int foff);
@@ -180,6 +182,7 @@ typedef struct {
   source_t source;
   int n, lms, lms_symbols, good_run, bad_run, lms_at, fallbacks, forced_mode;
   int z_re, z_im, d_re, d_im, held;
+  int given_lag, given_turn; /* sent symbol and quarter turn that replace the decisions in LMS */
 } channel_t;
 
 static void channel_start(channel_t *c, const setup_t *u, uint64_t seed) {
@@ -187,6 +190,7 @@ static void channel_start(channel_t *c, const setup_t *u, uint64_t seed) {
   c->setup = *u;
   c->lms_at = -1;
   c->forced_mode = -1;
+  c->given_lag = -1;
   seed_rng(seed);
   source_start(&c->source, u->profile, u->es_n0);
   eqm_reset(0);
@@ -227,6 +231,15 @@ static void channel_symbol(channel_t *c) {
   }
   int in_re[2], in_im[2];
   source_symbol(&c->source, in_re, in_im);
+  if (c->given_lag >= 0 && c->lms) {
+    int re = (int)c->source.sym_re[c->given_lag], im = (int)c->source.sym_im[c->given_lag];
+    for (int turn = 0; turn < c->given_turn; turn++) {
+      int w = re;
+      re = -im;
+      im = w;
+    }
+    eqm_give_decision(re, im);
+  }
   for (int half = 0; half < 2; half++) {
     int rot_re, rot_im, post_valid, post;
     eqs_rotate(0, in_re[half], in_im[half], &rot_re, &rot_im);
@@ -267,7 +280,7 @@ static void study_cma(void) {
          "%d seeds a case; F over the last %d symbols (2^-14 level squared), narrow gear entry\n",
          CMA_SYMBOLS, SEEDS, CMA_TAIL);
   printf("%-6s %-8s %-6s %22s %18s %16s %14s\n", "shift", "profile", "Es/N0", "F mean (lowest-highest)",
-         "F peak of window", "MER at F mean", "narrow median");
+         "F peak of window", "decision MER", "narrow median");
   for (int p = 0; p < 2; p++)
     for (int l = 0; l < 2; l++)
       for (size_t s = 0; s < sizeof(steps) / sizeof(steps[0]); s++) {
@@ -541,24 +554,292 @@ static void study_gears(void) {
       }
 }
 
+/* HAND-OVER TRACE */
+
+#define SETTLED 4096 /* F of a channel that LMS has settled, a quarter level squared */
+
+#define TRACE_CMA 12000
+#define TRACE_SYMBOLS 40000
+#define TRACE_WINDOW 1024
+#define TRACE_BLOCK 32
+#define TRACE_POINTS 4
+#define TRACE_VARIANTS 7
+
+enum { AS_BUILT, NO_OFFSET, PHASE_GIVEN, FROZEN, FROZEN_PHASE_GIVEN, GIVEN_DECISIONS, NARROW_SLOW };
+
+static const char *variant_names[TRACE_VARIANTS] = {"as built",    "no carrier offset",      "phase given",
+                                                    "taps frozen", "frozen and phase given", "decisions given",
+                                                    "narrow gear j_n = 2"};
+
+/* Windows of TRACE_WINDOW symbols, from the start of LMS: the end of
+   constant modulus, the hand-over count, and two later */
+static const int trace_from[TRACE_POINTS] = {-TRACE_WINDOW, 1024, 4096, TRACE_SYMBOLS - TRACE_CMA - TRACE_WINDOW};
+
+typedef struct {
+  double figure, mer, mer_rest, jitter, wrong, moved, dd;
+} trace_t;
+
+/* Sent symbols against the decisions: the lag and quarter turn with the
+   most matches over the last TRACE_WINDOW symbols */
+static void find_lag(const int (*sent)[2], const int (*decided)[2], int n, int *lag, int *turn) {
+  int best = -1;
+  for (int l = 0; l < HISTORY; l++)
+    for (int q = 0; q < 4; q++) {
+      int hits = 0;
+      for (int m = n - TRACE_WINDOW; m < n; m++) {
+        int x = sent[m - l][0], y = sent[m - l][1];
+        for (int t = 0; t < q; t++) {
+          int w = x;
+          x = -y;
+          y = w;
+        }
+        hits += x == decided[m][0] && y == decided[m][1];
+      }
+      if (hits > best) {
+        best = hits;
+        *lag = l;
+        *turn = q;
+      }
+    }
+}
+
+/* One window against the sent symbols. Each block of TRACE_BLOCK symbols
+   takes its own phase and quarter turn, S = sum z conj(a) in level units;
+   the error left after that phase is the rest, and the spread of the
+   block phases about their mean the jitter. */
+static void trace_window(const int (*sent)[2], const int (*decided)[2], const double (*slicer)[2], int from, int lag,
+                         trace_t *t) {
+  double total = 0, rest = 0, energy = 0, phases[TRACE_WINDOW / TRACE_BLOCK];
+  int wrong = 0, blocks = 0;
+  for (int b = from; b + TRACE_BLOCK <= from + TRACE_WINDOW; b += TRACE_BLOCK) {
+    double s_re = 0, s_im = 0, z2 = 0, a2 = 0;
+    for (int m = b; m < b + TRACE_BLOCK; m++) {
+      double ar = sent[m - lag][0], ai = sent[m - lag][1], zr = slicer[m][0] / 512.0, zi = slicer[m][1] / 512.0;
+      s_re += zr * ar + zi * ai;
+      s_im += zi * ar - zr * ai;
+      z2 += zr * zr + zi * zi;
+      a2 += ar * ar + ai * ai;
+    }
+    /* the quarter turn that brings S nearest the real axis */
+    int q = 0;
+    double best = -1e300;
+    for (int k = 0; k < 4; k++) {
+      double c = cos(k * M_PI / 2), s = sin(k * M_PI / 2), re = s_re * c + s_im * s;
+      if (re > best) {
+        best = re;
+        q = k;
+      }
+    }
+    double c = cos(q * M_PI / 2), s = sin(q * M_PI / 2);
+    double re = s_re * c + s_im * s, im = s_im * c - s_re * s;
+    total += z2 - 2 * re + a2;
+    rest += z2 - 2 * sqrt(re * re + im * im) + a2;
+    energy += a2;
+    phases[blocks++] = atan2(im, re);
+    for (int m = b; m < b + TRACE_BLOCK; m++) {
+      int x = sent[m - lag][0], y = sent[m - lag][1];
+      for (int k = 0; k < q; k++) {
+        int w = x;
+        x = -y;
+        y = w;
+      }
+      wrong += x != decided[m][0] || y != decided[m][1];
+    }
+  }
+  stats_t p = summarize(phases, blocks);
+  t->mer = to_db(energy / total);
+  t->mer_rest = to_db(energy / rest);
+  t->jitter = p.spread * 180 / M_PI;
+  t->wrong = 100.0 * wrong / (blocks * TRACE_BLOCK);
+}
+
+/* Depth of constant modulus against the sent symbols, by step and
+   narrow-gear gain, with the loop as built and with the phase given */
+#define DEPTH_SYMBOLS 40000
+#define DEPTH_POINTS 4
+static void study_depth(void) {
+  static const int at[DEPTH_POINTS] = {5000, 10000, 20000, 40000};
+  static const int steps[][2] = {{20, 20}, {21, 21}, {22, 22}, {23, 23}, {20, 22}, {20, 23}};
+  static int sent[DEPTH_SYMBOLS][2], decided[DEPTH_SYMBOLS][2];
+  static double slicer[DEPTH_SYMBOLS][2];
+  printf("constant modulus at 1024-QAM, %d symbols, 37 dB, %d seeds a case; step shift before and after symbol\n"
+         "8,000; narrow gear slowed by 0 to 2 shifts; medians over the seeds of the MER against the sent\n"
+         "symbols, MER rest and jitter over the %d symbols before each point\n",
+         DEPTH_SYMBOLS, SEEDS, TRACE_WINDOW);
+  for (int p = 0; p < PROFILES; p++)
+    for (int g = 0; g < 4; g++)
+      for (size_t s = 0; s < sizeof(steps) / sizeof(steps[0]); s++) {
+        /* the slower gears and the phase given with 2^-20, 2^-22 and the schedules only */
+        int schedule = steps[s][0] != steps[s][1];
+        if (g && !schedule && s != 0 && s != 2) continue;
+        static trace_t traces[DEPTH_POINTS][SEEDS];
+        for (int seed = 1; seed <= SEEDS; seed++) {
+          setup_t u = default_setup();
+          u.profile = p;
+          u.sequencer = 0;
+          u.residual = g == 3 ? 0 : p == 0 ? 0.005 : (seed & 1 ? 0.03 : -0.03);
+          u.loop = g != 3;
+          u.cma_step = steps[s][0];
+          int slow = g == 3 ? 0 : g;
+          u.narrow = EQM_GAIN(8, 10 + slow, 12, 19 + 2 * slow);
+          channel_t c;
+          channel_start(&c, &u, (uint64_t)seed * 101 + p);
+          c.forced_mode = EQM_CMA;
+          int point = 0;
+          for (int n = 0; n < DEPTH_SYMBOLS; n++) {
+            if (n == 8000) c.setup.cma_step = steps[s][1];
+            channel_symbol(&c);
+            sent[n][0] = (int)c.source.sym_re[0];
+            sent[n][1] = (int)c.source.sym_im[0];
+            decided[n][0] = c.d_re;
+            decided[n][1] = c.d_im;
+            slicer[n][0] = c.z_re;
+            slicer[n][1] = c.z_im;
+            if (n + 1 == at[point]) {
+              int lag, turn;
+              find_lag(sent, decided, n + 1, &lag, &turn);
+              trace_window(sent, decided, slicer, n + 1 - TRACE_WINDOW, lag, &traces[point][seed - 1]);
+              point++;
+            }
+          }
+        }
+        static const char *gears[4] = {"as built", "narrow +1", "narrow +2", "phase given"};
+        printf("%-8s %-12s step %d then %d:", profile_names[p], gears[g], steps[s][0], steps[s][1]);
+        for (int k = 0; k < DEPTH_POINTS; k++) {
+          double mer[SEEDS], rest[SEEDS], jitter[SEEDS];
+          for (int i = 0; i < SEEDS; i++) {
+            mer[i] = traces[k][i].mer;
+            rest[i] = traces[k][i].mer_rest;
+            jitter[i] = traces[k][i].jitter;
+          }
+          printf("  %5.1f %5.1f %4.2f", median(mer, SEEDS), median(rest, SEEDS), median(jitter, SEEDS));
+        }
+        printf("\n");
+        fflush(stdout);
+      }
+}
+
+static void study_handover(const char *label, const char *variants) {
+  static const double levels[] = {37, NOISELESS};
+  static int sent[TRACE_SYMBOLS][2], decided[TRACE_SYMBOLS][2];
+  static double slicer[TRACE_SYMBOLS][2];
+  printf("%s: 1024-QAM through the hand-over: %d symbols of constant modulus, then LMS to %d symbols, both forced,\n"
+         "%d seeds a case; residual 0.5%% Rs clean, +-3%% Rs under echoes, unless the variant has none; per window\n"
+         "of %d symbols the medians over the seeds of F, the MER against the sent symbols, the MER left after\n"
+         "removing the phase of each block of %d symbols, the rms of those phases, the wrong decisions, the\n"
+         "distance the feed-forward taps moved since LMS started (dB of their norm) and the share of symbols\n"
+         "on the decision-directed phase detector\n",
+         label, TRACE_CMA, TRACE_SYMBOLS, SEEDS, TRACE_WINDOW, TRACE_BLOCK);
+  printf("%-24s %-8s %-4s %-6s %7s %8s %8s %9s %9s %8s %8s %6s %8s\n", "variant", "profile", "mode", "Es/N0", "window",
+         "F", "MER", "MER rest", "jitter", "wrong", "moved", "DD", "settled");
+  for (int v = 0; v < TRACE_VARIANTS; v++)
+    for (int p = 0; p < PROFILES; p++)
+      for (int dfe = 0; dfe < 2; dfe++)
+        for (int l = 0; l < 2; l++) {
+          if (!strchr(variants, '0' + v)) continue;
+          static trace_t traces[TRACE_POINTS][SEEDS];
+          int settled = 0;
+          for (int seed = 1; seed <= SEEDS; seed++) {
+            setup_t u = default_setup();
+            u.profile = p;
+            u.dfe = dfe;
+            u.es_n0 = levels[l];
+            u.sequencer = 0;
+            int still = v == NO_OFFSET || v == PHASE_GIVEN || v == FROZEN_PHASE_GIVEN;
+            u.residual = still ? 0 : p == 0 ? 0.005 : (seed & 1 ? 0.03 : -0.03);
+            u.loop = v != PHASE_GIVEN && v != FROZEN_PHASE_GIVEN;
+            if (v == FROZEN || v == FROZEN_PHASE_GIVEN) u.lms_entry = u.lms_track = 31;
+            if (v == NARROW_SLOW) u.narrow = EQM_GAIN(8, 12, 12, 23);
+            channel_t c;
+            channel_start(&c, &u, (uint64_t)seed * 101 + p);
+            c.forced_mode = EQM_CMA;
+            double start_taps[2 * 32], figure_sum = 0;
+            long dd_from = 0;
+            int point = 0;
+            for (int n = 0; n < TRACE_SYMBOLS; n++) {
+              if (n == TRACE_CMA) {
+                c.forced_mode = EQM_LMS;
+                for (int k = 0; k < 32; k++) {
+                  start_taps[2 * k] = eqm_tap(0, k, 0);
+                  start_taps[2 * k + 1] = eqm_tap(0, k, 1);
+                }
+                if (v == GIVEN_DECISIONS) find_lag(sent, decided, n, &c.given_lag, &c.given_turn);
+              }
+              int window_start = point < TRACE_POINTS ? TRACE_CMA + trace_from[point] : -1;
+              if (n == window_start) {
+                figure_sum = 0;
+                dd_from = eqm_stat(STAT_DD);
+              }
+              channel_symbol(&c);
+              sent[n][0] = (int)c.source.sym_re[0];
+              sent[n][1] = (int)c.source.sym_im[0];
+              decided[n][0] = c.d_re;
+              decided[n][1] = c.d_im;
+              slicer[n][0] = c.z_re;
+              slicer[n][1] = c.z_im;
+              if (window_start >= 0 && n >= window_start) figure_sum += eqm_avg(0) >> 8;
+              if (window_start >= 0 && n == window_start + TRACE_WINDOW - 1) {
+                int lag, turn;
+                find_lag(sent, decided, n + 1, &lag, &turn);
+                trace_t *t = &traces[point][seed - 1];
+                trace_window(sent, decided, slicer, window_start, lag, t);
+                t->figure = figure_sum / TRACE_WINDOW;
+                t->dd = (double)(eqm_stat(STAT_DD) - dd_from) / TRACE_WINDOW;
+                double moved = 0, norm = 0;
+                for (int k = 0; k < 32; k++)
+                  for (int part = 0; part < 2; part++) {
+                    double now = eqm_tap(0, k, part), then = start_taps[2 * k + part];
+                    moved += (now - then) * (now - then);
+                    norm += then * then;
+                  }
+                t->moved = n < TRACE_CMA ? -99 : to_db(moved / norm + 1e-12);
+                point++;
+              }
+            }
+            settled += (eqm_avg(0) >> 8) < SETTLED;
+          }
+          char level[16];
+          snprintf(level, sizeof(level), l == 1 ? "clean" : "%.0f dB", levels[l]);
+          for (int k = 0; k < TRACE_POINTS; k++) {
+            double column[7][SEEDS];
+            for (int s = 0; s < SEEDS; s++) {
+              const trace_t *t = &traces[k][s];
+              double values[7] = {t->figure, t->mer, t->mer_rest, t->jitter, t->wrong, t->moved, t->dd};
+              for (int i = 0; i < 7; i++) column[i][s] = values[i];
+            }
+            double m[7];
+            for (int i = 0; i < 7; i++) m[i] = median(column[i], SEEDS);
+            char settle[16] = "";
+            if (k == TRACE_POINTS - 1) snprintf(settle, sizeof(settle), "%d/%d", settled, SEEDS);
+            printf("%-24s %-8s %-4s %-6s %7d %8.0f %8.1f %9.1f %9.2f %7.1f%% %8.1f %6.2f %8s\n", variant_names[v],
+                   profile_names[p], dfe ? "DFE" : "LE", level, trace_from[k], m[0], m[1], m[2], m[3], m[4],
+                   k ? m[5] : 0.0, m[6], settle);
+          }
+          fflush(stdout);
+        }
+}
+
 /* ACQUISITION WITH THE SEQUENCER */
 
 #define ACQ_SYMBOLS 40000
 #define ACQ_MER 5000
-#define SETTLED 4096 /* F of a channel that LMS has settled, a quarter level squared */
 
-static void study_acquire(const char *label) {
+static void study_acquire(const char *label, int narrow_slow) {
+  static int sent[ACQ_SYMBOLS][2], decided[ACQ_SYMBOLS][2];
+  static double slicer[ACQ_SYMBOLS][2];
   printf("%s: blind acquisition at 1024-QAM with the built-in steps and reset gains, %d symbols, %d seeds a case;\n"
          "LMS after 8 good posts in a row, back after 4 bad ones; residual 0.5%% Rs clean, +-3%% Rs under echoes;\n"
-         "settled is the first symbol in LMS with F below %d\n",
-         label, ACQ_SYMBOLS, SEEDS, SETTLED);
-  printf("%-8s %-4s %-6s %12s %14s %10s %10s %18s %10s %16s\n", "profile", "mode", "Es/N0", "reached LMS",
-         "median to LMS", "latest", "fallbacks", "MER at end", "settled", "median, latest");
+         "settled is the first symbol in LMS with F below %d; MER at end on the decisions over the last %d\n"
+         "symbols, and against the sent symbols over the last %d (lowest, median)\n",
+         label, ACQ_SYMBOLS, SEEDS, SETTLED, ACQ_MER, TRACE_WINDOW);
+  if (narrow_slow) printf("narrow gear slowed by j_n = %d\n", narrow_slow);
+  printf("%-8s %-4s %-6s %12s %14s %10s %10s %18s %10s %16s %18s\n", "profile", "mode", "Es/N0", "reached LMS",
+         "median to LMS", "latest", "fallbacks", "MER at end", "settled", "median, latest", "sent MER at end");
   static const double levels[] = {37, NOISELESS};
   for (int p = 0; p < PROFILES; p++)
     for (int dfe = 0; dfe < 2; dfe++)
       for (int l = 0; l < 2; l++) {
-        double times[SEEDS], mers[SEEDS], settles[SEEDS];
+        double times[SEEDS], mers[SEEDS], settles[SEEDS], true_mers[SEEDS];
         int reached = 0, falls = 0, ended = 0, latest = 0, settled = 0;
         for (int seed = 1; seed <= SEEDS; seed++) {
           setup_t u = default_setup();
@@ -566,15 +847,27 @@ static void study_acquire(const char *label) {
           u.dfe = dfe;
           u.es_n0 = levels[l];
           u.residual = p == 0 ? 0.005 : (seed & 1 ? 0.03 : -0.03);
+          u.narrow = EQM_GAIN(8, 10 + narrow_slow, 12, 19 + 2 * narrow_slow);
           channel_t c;
           channel_start(&c, &u, (uint64_t)seed * 101 + p);
           double power = 0;
           int settle = -1;
           for (int n = 0; n < ACQ_SYMBOLS; n++) {
             channel_symbol(&c);
+            sent[n][0] = (int)c.source.sym_re[0];
+            sent[n][1] = (int)c.source.sym_im[0];
+            decided[n][0] = c.d_re;
+            decided[n][1] = c.d_im;
+            slicer[n][0] = c.z_re;
+            slicer[n][1] = c.z_im;
             if (n >= ACQ_SYMBOLS - ACQ_MER) power += error_power(&c);
             if (settle < 0 && c.lms && (eqm_avg(0) >> 8) < SETTLED) settle = n;
           }
+          int lag, turn;
+          trace_t t;
+          find_lag(sent, decided, ACQ_SYMBOLS, &lag, &turn);
+          trace_window(sent, decided, slicer, ACQ_SYMBOLS - TRACE_WINDOW, lag, &t);
+          true_mers[seed - 1] = t.mer;
           if (settle >= 0) settles[settled++] = settle;
           if (c.lms_at >= 0) {
             times[reached++] = c.lms_at;
@@ -591,9 +884,11 @@ static void study_acquire(const char *label) {
         }
         double last_settle = 0;
         for (int i = 0; i < settled; i++) last_settle = settles[i] > last_settle ? settles[i] : last_settle;
-        printf("%-8s %-4s %-6s %9d/%2d %14.0f %10d %10d %18s %7d/%2d %8.0f %7.0f\n", profile_names[p],
+        stats_t truth = summarize(true_mers, SEEDS);
+        printf("%-8s %-4s %-6s %9d/%2d %14.0f %10d %10d %18s %7d/%2d %8.0f %7.0f %8.1f %4.1f dB\n", profile_names[p],
                dfe ? "DFE" : "LE", level, reached, SEEDS, reached ? median(times, reached) : -1, latest, falls, mer,
-               settled, SEEDS, settled ? median(settles, settled) : -1, last_settle);
+               settled, SEEDS, settled ? median(settles, settled) : -1, last_settle, truth.low,
+               median(true_mers, SEEDS));
         fflush(stdout);
       }
 }
@@ -775,12 +1070,30 @@ static void srrc(double *h, int taps, double rolloff) {
   for (int k = 0; k < taps; k++) h[k] /= sqrt(energy);
 }
 
+enum { PART_DETECT, PART_SPAN, PART_RESTORE, PART_AFTER, PARTS };
+enum { AMP_END, AMP_EARLY, AMP_LATE, AMP_FIRST, AMP_SECOND, AMP_AGC_AFTER, AMPS };
+#define AMP_BLOCK 32
+
 typedef struct {
   int steps, slips, unlocked, fallbacks, wrong_total, wrong_worst, after_hold, last_worst, flagged_worst, held_worst;
-  int part_total[3], part_worst[3]; /* wrong symbols in the span, in the restore, after the hold */
+  int part_total[PARTS], part_worst[PARTS]; /* wrong symbols in detection, span, restore and after */
   double gain_error_worst; /* dB at the slicer when the hold ends */
+  /* amplitude errors in dB: at the slicer over the last 16 held symbols, in blocks of AMP_BLOCK symbols
+     over the 256 and the 257th to 1,024th symbols after the hold, of the AGC after its first and second
+     correction, and every move of the AGC after the last held decision */
+  double amp_sq[AMPS], amp_worst[AMPS];
+  int amp_count[AMPS];
+  double amp_values[AMPS][2 * SEEDS * STEPS_PER_RUN * 1024 / AMP_BLOCK];
   int wrong[2 * SEEDS * STEPS_PER_RUN];
 } step_result_t;
+
+static void amp_add(step_result_t *r, int which, double db) {
+  r->amp_sq[which] += db * db;
+  if (r->amp_count[which] < (int)(sizeof(r->amp_values[0]) / sizeof(double)))
+    r->amp_values[which][r->amp_count[which]] = fabs(db);
+  r->amp_count[which]++;
+  if (fabs(db) > fabs(r->amp_worst[which])) r->amp_worst[which] = db;
+}
 
 /* Steps of 20 dB between input RMS levels of 600 and 6,000, alternately
    up and down, at sample offsets that move against the AGC's slots. The
@@ -809,7 +1122,10 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
   int step_index = 0, lag = -1, rotation = 0;
   int counting = -1, wrong = 0, last_wrong = 0, last_held = -1, flagged = 0;
   double gain_error = 0;
-  int holding = 0, last_match = 0, good_run = 0, bad_run = 0, lms = 0, before = 0, part[3] = {0, 0, 0};
+  int holding = 0, last_match = 0, good_run = 0, bad_run = 0, lms = 0, before = 0, part[PARTS] = {0};
+  double agc_last = 0, amp_before = 0, block_re = 0, block_a2 = 0, held_re = 0, held_a2 = 0;
+  int agc_moves = 0, hold_end = -1, first_move = -1, falls_before = r->fallbacks;
+  double end_error = 0;
 
   for (int t = 0; t < 2 * total; t++) {
     int on_time = (t & 1) == 0;
@@ -855,6 +1171,10 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
       before = 0;
       wrong = 0;
       memset(part, 0, sizeof(part));
+      agc_moves = 0;
+      hold_end = -1;
+      first_move = -1;
+      block_re = block_a2 = held_re = held_a2 = 0;
       last_wrong = 0;
       last_held = -1;
       flagged = 0;
@@ -863,6 +1183,14 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
     double a_re, a_im;
     int flag = agc_sample(&agc, s_re, s_im, &a_re, &a_im);
     flagged += counting >= 0 && flag;
+    if (agc.gain != agc_last && counting >= 0) {
+      double db = 20 * log10(pow(2, agc.gain) * level / sqrt(AGC_SETPOINT * 1024));
+      if (agc_moves < 2) amp_add(r, AMP_FIRST + agc_moves, db);
+      if (!agc_moves) first_move = t;
+      if (hold_end >= 0) amp_add(r, AMP_AGC_AFTER, 20 * log10(pow(2, agc.gain - agc_last)));
+      agc_moves++;
+    }
+    agc_last = agc.gain;
 
     memmove(&mf_re[1], &mf_re[0], sizeof(double) * (MF_TAPS - 1));
     memmove(&mf_im[1], &mf_im[0], sizeof(double) * (MF_TAPS - 1));
@@ -913,6 +1241,11 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
         y0 = w;
       }
       before += !hit;
+      /* amplitude at the slicer before the step, on the decisions, as the reference */
+      if (m > step_at[step_index] / 2 - 256) amp_before += (z_re * (double)d_re + z_im * (double)d_im) / 512.0 /
+                                                           (d_re * d_re + d_im * d_im) / 256.0;
+      else
+        amp_before = 0;
     }
     if (lag < 0 || counting < 0) continue;
 
@@ -942,16 +1275,53 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
       for (int i = 0; i < 4; i++) slicer += eqm_gain(0, i) / 4.0 / 262144.0;
       gain_error = 20 * log10(pow(2, agc.gain) * level / sqrt(AGC_SETPOINT * 1024) * slicer);
     }
+    /* amplitude at the slicer against the sent point, every symbol */
+    {
+      int ar = sent_re[k], ai = sent_im[k];
+      for (int turn = 0; turn < rotation; turn++) {
+        int w = ar;
+        ar = -ai;
+        ai = w;
+      }
+      double re = (z_re * (double)ar + z_im * (double)ai) / 512.0, a2 = ar * ar + ai * ai;
+      if (held && eqm_loop(0, 4) <= 32) {
+        held_re += re;
+        held_a2 += a2;
+      }
+      if (!held && last_held >= 0) {
+        if (hold_end < 0) {
+          hold_end = since;
+          end_error = held_a2 > 0 ? 20 * log10(held_re / held_a2 / amp_before) : 0;
+          if (held_a2 > 0) amp_add(r, AMP_END, end_error);
+        }
+        block_re += re;
+        block_a2 += a2;
+        int after = since - hold_end + 1;
+        if (after % AMP_BLOCK == 0 && after <= 1024) {
+          amp_add(r, after <= 256 ? AMP_EARLY : AMP_LATE, 20 * log10(block_re / block_a2 / amp_before));
+          block_re = block_a2 = 0;
+        }
+      }
+    }
     if (match < 0) {
-      part[!held ? 2 : eqm_loop(0, 4) > RESTORE_SAMPLES_1024 ? 0 : 1]++;
+      /* a symbol whose centre sample left the AGC before its first correction
+         counts to detection */
+      int detect = first_move < 0 || t - MF_TAPS / 2 - 16 < first_move;
+      part[detect ? PART_DETECT
+                  : held ? (eqm_loop(0, 4) > RESTORE_SAMPLES_1024 ? PART_SPAN : PART_RESTORE) : PART_AFTER]++;
       wrong++;
       last_wrong = since;
       if (last_held >= 0 && !held) r->after_hold++;
     }
     if (since == STEP_COUNT_SPAN) {
+      if (wrong > STEP_BUDGET)
+        printf("  over budget: seed %d, step %d %s, wrong %d (%d, %d, %d, %d), slicer at hold end %+.2f dB, "
+               "%d fallbacks in the run so far\n",
+               (int)(seed / 7919), step_index, level > 1000 ? "up" : "down", wrong, part[0], part[1], part[2],
+               part[3], end_error, r->fallbacks - falls_before);
       r->wrong[r->steps++] = wrong;
       r->wrong_total += wrong;
-      for (int i = 0; i < 3; i++) {
+      for (int i = 0; i < PARTS; i++) {
         r->part_total[i] += part[i];
         r->part_worst[i] = part[i] > r->part_worst[i] ? part[i] : r->part_worst[i];
       }
@@ -975,7 +1345,7 @@ static void study_step(const char *label) {
          "over budget", "after hold", "last wrong, max", "held to, max", "flag samples", "gain error, max", "slips", "not locked", "fallbacks");
   for (int dfe = 0; dfe < 2; dfe++)
     for (int l = 0; l < 2; l++) {
-      step_result_t r;
+      static step_result_t r;
       memset(&r, 0, sizeof(r));
       for (int seed = 1; seed <= SEEDS; seed++) step_run(dfe, levels[l], (uint64_t)seed * 7919, &r);
       int over = 0;
@@ -986,9 +1356,19 @@ static void study_step(const char *label) {
       printf("%-4s %-6s %6d %9.1f (%4d) %10d %12d %16d %14d %14d %13.2f dB %6d %11d %10d\n", dfe ? "DFE" : "LE",
              level, r.steps, r.wrong_total / steps, r.wrong_worst, over, r.after_hold, r.last_worst, r.held_worst,
              r.flagged_worst, r.gain_error_worst, r.slips, r.unlocked, r.fallbacks);
-      printf("%11s wrong in the span %.1f (%d), in the restore %.1f (%d), after the hold %.1f (%d)\n", "",
-             r.part_total[0] / steps, r.part_worst[0], r.part_total[1] / steps, r.part_worst[1],
-             r.part_total[2] / steps, r.part_worst[2]);
+      printf("%11s wrong in detection %.1f (%d), in the span %.1f (%d), in the restore %.1f (%d), "
+             "after the hold %.1f (%d)\n", "", r.part_total[0] / steps, r.part_worst[0], r.part_total[1] / steps,
+             r.part_worst[1], r.part_total[2] / steps, r.part_worst[2], r.part_total[3] / steps, r.part_worst[3]);
+      static const char *amp_names[AMPS] = {"slicer, end of hold", "slicer, 256 after", "slicer, 257 to 1,024 after",
+                                            "AGC, first correction", "AGC, second correction", "AGC moves after hold"};
+      for (int i = 0; i < AMPS; i++) {
+        int count = r.amp_count[i];
+        double middle = count ? median(r.amp_values[i], count) : 0;
+        double high = count ? r.amp_values[i][(int)(0.9 * (count - 1))] : 0;
+        printf("%11s amplitude error, %-28s rms %.3f dB, magnitude median %.3f dB, 90%% %.3f dB, largest %+.2f dB, "
+               "%d values\n", "", amp_names[i], count ? sqrt(r.amp_sq[i] / count) : 0, middle, high, r.amp_worst[i],
+               count);
+      }
       fflush(stdout);
     }
 }
@@ -1005,7 +1385,11 @@ int main(int argc, char **argv) {
   } else if (!strcmp(what, "gears")) {
     study_gears();
   } else if (!strcmp(what, "acquire")) {
-    study_acquire(argc > 2 ? argv[2] : "model");
+    study_acquire(argc > 2 ? argv[2] : "model", argc > 3 ? atoi(argv[3]) : 0);
+  } else if (!strcmp(what, "depth")) {
+    study_depth();
+  } else if (!strcmp(what, "handover")) {
+    study_handover(argc > 2 ? argv[2] : "model", argc > 3 ? argv[3] : "0123456");
   } else if (!strcmp(what, "step")) {
     study_step(argc > 2 ? argv[2] : "model");
   } else {

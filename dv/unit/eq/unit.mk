@@ -120,26 +120,31 @@ eq-ring-echo:
 
 # 1024-QAM settings on the model: constant modulus, LMS steps and
 # misadjustment, phase jitter, gear figures, blind acquisition and level
-# steps. Each target prints its table. Not part of make test. Builds rename
-# their output into place, since the targets may run at once.
+# steps, then the traces of the acquisition and the level-step remedies.
+# Each target prints its table. Not part of make test. Builds rename their
+# output into place, since the targets may run at once.
 EQ_1024_SRC := $(EQ_DIR)/eq_1024.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
-EQ_1024_ONLY := -DHANDOVER_1024='(1 << 30)'
-EQ_1024_RESTORE_256 := -DSPAN_1024=88 -DRESTORE_SAMPLES_1024=48 -DGAIN_INNER_1024=3 -DGAIN_TRACK_1024=6
-.PHONY: eq-1024 eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step
+EQ_1024_VARIANTS := count restore_256 stop_go levels_31 levels_15 levels_9 longer
+EQ_1024_FLAGS_count := -DHANDOVER_1024='(1 << 30)'
+EQ_1024_FLAGS_restore_256 := -DSPAN_1024=88 -DRESTORE_SAMPLES_1024=48 -DGAIN_INNER_1024=3 -DGAIN_TRACK_1024=6
+EQ_1024_FLAGS_stop_go := -DSTOP_GO_1024=1
+EQ_1024_FLAGS_levels_31 := -DGAIN_SLOW_INNER_1024=11 -DGAIN_TRACK_INNER_1024=31 -DGAIN_TRACK_1024=9
+EQ_1024_FLAGS_levels_15 := -DGAIN_SLOW_INNER_1024=9 -DGAIN_TRACK_INNER_1024=15 -DGAIN_TRACK_1024=7
+EQ_1024_FLAGS_levels_9 := -DGAIN_SLOW_INNER_1024=9 -DGAIN_TRACK_INNER_1024=9 -DGAIN_TRACK_1024=7
+EQ_1024_FLAGS_longer := -DRESTORE_SAMPLES_1024=192 -DGAIN_TRACK_1024=7
+.PHONY: eq-1024 eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step \
+  eq-1024-depth eq-1024-handover
 
 $(EQ_BUILD)/eq_1024: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
 	cc -O2 -I$(EQ_DIR) -o $@.$$$$ $(EQ_1024_SRC) -lm && mv -f $@.$$$$ $@
 
-$(EQ_BUILD)/eq_1024_count: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
+$(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_VARIANTS)): $(EQ_BUILD)/eq_1024_%: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
-	cc -O2 -I$(EQ_DIR) $(EQ_1024_ONLY) -o $@.$$$$ $(EQ_1024_SRC) -lm && mv -f $@.$$$$ $@
+	cc -O2 -I$(EQ_DIR) $(EQ_1024_FLAGS_$*) -o $@.$$$$ $(EQ_1024_SRC) -lm && mv -f $@.$$$$ $@
 
-$(EQ_BUILD)/eq_1024_restore_256: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
-	@mkdir -p $(EQ_BUILD)
-	cc -O2 -I$(EQ_DIR) $(EQ_1024_RESTORE_256) -o $@.$$$$ $(EQ_1024_SRC) -lm && mv -f $@.$$$$ $@
-
-eq-1024: eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step
+eq-1024: eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step eq-1024-depth \
+  eq-1024-handover
 
 eq-1024-cma: $(EQ_BUILD)/eq_1024
 	$(EQ_BUILD)/eq_1024 cma
@@ -153,12 +158,31 @@ eq-1024-phase: $(EQ_BUILD)/eq_1024
 eq-1024-gears: $(EQ_BUILD)/eq_1024
 	$(EQ_BUILD)/eq_1024 gears
 
-# The hand-over as built, then on the LMS count alone as at the other orders
-eq-1024-acquire: $(EQ_BUILD)/eq_1024 $(EQ_BUILD)/eq_1024_count
+# The hand-over as built, on the LMS count alone as at the other orders, and
+# with the stop-and-go start, also with the narrow gear two shifts slower
+eq-1024-acquire: $(EQ_BUILD)/eq_1024 $(EQ_BUILD)/eq_1024_count $(EQ_BUILD)/eq_1024_stop_go
 	$(EQ_BUILD)/eq_1024 acquire "hand-over after 1,023 LMS symbols and below F = 8,192"
 	$(EQ_BUILD)/eq_1024_count acquire "hand-over after 1,023 LMS symbols"
+	$(EQ_BUILD)/eq_1024_stop_go acquire "stop-and-go start"
+	$(EQ_BUILD)/eq_1024_stop_go acquire "stop-and-go start" 2
 
-# The restore as built, then with the span, levels and tracking of the other orders
-eq-1024-step: $(EQ_BUILD)/eq_1024 $(EQ_BUILD)/eq_1024_restore_256
+# The restore as built, with the span, levels and tracking of the other
+# orders, with more levels (three sets) and with a longer average
+eq-1024-step: $(EQ_BUILD)/eq_1024 $(addprefix $(EQ_BUILD)/eq_1024_,restore_256 levels_31 levels_15 levels_9 longer)
 	$(EQ_BUILD)/eq_1024 step "restore of 1024-QAM"
 	$(EQ_BUILD)/eq_1024_restore_256 step "restore of the other orders"
+	$(EQ_BUILD)/eq_1024_levels_31 step "slow restore to level 11, tracking on every level at 2^-9"
+	$(EQ_BUILD)/eq_1024_levels_15 step "slow restore to level 9, tracking to level 15 at 2^-7"
+	$(EQ_BUILD)/eq_1024_levels_9 step "slow restore and tracking to level 9, tracking at 2^-7"
+	$(EQ_BUILD)/eq_1024_longer step "restore over 192 samples, tracking at 2^-7"
+
+# Constant modulus against the sent symbols, by step and narrow-gear gain
+eq-1024-depth: $(EQ_BUILD)/eq_1024
+	$(EQ_BUILD)/eq_1024 depth
+
+# The hand-over traced against the sent symbols: as built, without carrier
+# offset, with the phase given, taps frozen, both, and decisions given; then
+# the stop-and-go start alone and with the narrow gear two shifts slower
+eq-1024-handover: $(EQ_BUILD)/eq_1024 $(EQ_BUILD)/eq_1024_stop_go
+	$(EQ_BUILD)/eq_1024 handover "model as built" 012345
+	$(EQ_BUILD)/eq_1024_stop_go handover "stop-and-go start" 06
