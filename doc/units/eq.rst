@@ -1809,9 +1809,13 @@ the bandwidths and thresholds of the square orders.
 
 The switch from the entry step to the tracking step is the phase loop's
 hand-over, so it needs no state beyond the LMS count and the figure that
-the context already holds. At 1024-QAM the hand-over also waits for the
-figure to settle, because constant modulus leaves F near 11,000 (below),
-where 8 to 9% of the decisions on each rail are wrong. Handing over on the
+the context already holds. At 1024-QAM the hand-over also waits for
+F to fall below 8,192. Constant modulus leaves F near 11,000 (below), but
+that value is the figure's ceiling, not a measure of the error. A slicer
+error spread evenly over a decision cell gives 2/3 of a level squared
+(F = 10,923) and a decision MER of 30.1 dB. Against the sent symbols 53%
+(clean) to 84% (long profile) of the symbols are wrong at the end of
+constant modulus (Blind acquisition, below). Handing over on the
 count alone put the decision-directed detector on those decisions, and in
 ``make eq-1024-acquire`` the echo cases then fell back 88 to 97 times in 16
 acquisitions against 0 to 4 with the settled rule. On the clean profile the
@@ -1897,7 +1901,9 @@ symbol.
      - ``make eq-1024-acquire``
    * - Blind acquisition, in-span and long profiles, +-3% Rs
      - LMS in 16 of 16, F below 4,096 in 1 of 16 (in-span, linear, 37 dB)
-       and 0 of 16 in the other seven cases; MER near 30 dB
+       and 0 of 16 in the other seven cases. The MER on the decisions ends
+       at 29.6 to 30.1 dB, the ceiling of F, and against the sent symbols
+       at 15.0 to 17.1 dB (medians)
      - MER of the echo note, front end within 20,000 symbols
      - ``make eq-1024-acquire``
 
@@ -1917,6 +1923,252 @@ from a second run of the same seed at the tracking shift plus 2, taking
 M to scale with the step, and the runs have the phase loop open and no
 carrier offset.
 
+Blind acquisition
+~~~~~~~~~~~~~~~~~
+
+``make eq-1024-handover`` traces the acquisition against the sent symbols.
+Each run has 12,000 symbols of constant modulus and then 28,000 of LMS, both
+forced, so that every run enters LMS at the same point. It covers 16 seeds a
+case on the clean, in-span and long profiles, in both modes, at 37 dB and
+noiseless. Over windows of 1,024 symbols it reports the MER against the sent
+symbols, the MER left once the phase of each block of 32 symbols is removed
+(the rest below, which holds the taps' error, misadjustment and noise), the
+rms of those block phases (the jitter, whose floor from the measurement
+itself is about 0.3 degrees) and the share of wrong symbols. The variants
+are:
+
+- the model as built,
+- no carrier offset, loop closed,
+- phase given: no carrier offset and the loop open, so the rotator holds
+  the true phase,
+- taps frozen in LMS (step 2^-31), with the loop as built and with the
+  phase given,
+- decisions given: in LMS the sent symbol, turned to the quadrant found at
+  the end of constant modulus, replaces the slicer's decision.
+
+.. list-table:: ``make eq-1024-handover``, 37 dB, medians over 16 seeds, settled is F below 4,096 after 28,000 LMS symbols
+   :header-rows: 1
+
+   * - Variant
+     - Profile
+     - End of constant modulus: MER, rest, jitter, wrong symbols
+     - Settled, linear and decision feedback
+   * - As built
+     - clean
+     - 24.7 dB, 26.9 dB, 2.0 degrees, 53%
+     - 15 and 12 of 16
+   * - As built
+     - in-span
+     - 22.9 dB, 24.8 dB, 2.5 degrees, 66%
+     - 3 and 2 of 16
+   * - As built
+     - long
+     - 19.4 dB, 20.2 dB, 2.5 degrees, 84%
+     - 0 and 0 of 16
+   * - No carrier offset
+     - in-span
+     - 22.9 dB, 24.9 dB, 2.5 degrees, 66%
+     - 5 and 2 of 16
+   * - Phase given
+     - clean
+     - 27.3 dB, 27.4 dB, 0.3 degrees, 35%
+     - 16 and 16 of 16
+   * - Phase given
+     - in-span
+     - 24.3 dB, 25.3 dB, 0.4 degrees, 61%
+     - 8 and 7 of 16
+   * - Phase given
+     - long
+     - 20.0 dB, 20.4 dB, 0.7 degrees, 83%
+     - 0 and 0 of 16
+   * - Taps frozen, either phase
+     - every profile
+     - as the row without frozen taps
+     - 0 of 16 in every case
+   * - Decisions given
+     - clean
+     - as built
+     - 9 and 9 of 16 (16 and 16 noiseless)
+   * - Decisions given
+     - in-span
+     - as built
+     - 6 and 6 of 16 (16 and 16 noiseless)
+   * - Decisions given
+     - long
+     - as built
+     - 0 and 1 of 16 (0 and 13 noiseless)
+
+The miss has four causes, which hold one another in place:
+
+- F cannot see how far the equalizer is from lock. At the end of constant
+  modulus more than half of the symbols are wrong on every profile, while
+  F sits near its ceiling (11,500 to 14,200), below the LMS entry threshold
+  of 24,576. The sequencer therefore enters LMS as soon as the narrow gear
+  is reached, however far constant modulus has got. The decision MER that
+  ``make eq-1024-acquire`` gives for the echo cases (29.6 to 30.1 dB) is the
+  same ceiling. Against the sent symbols those runs end at 15.0 to 17.1 dB
+  (medians), 12.9 dB in the worst run.
+- Constant modulus at 2^-20 leaves too much error for LMS at this order.
+  With the phase given it ends at 27.3, 24.3 and 20.0 dB (rest) on the
+  three profiles. In ``make eq-1024-depth`` (40,000 symbols of constant
+  modulus at 37 dB, 16 seeds) with the phase given, smaller steps lower
+  the rest on the clean profile (32.1 to 34.2 dB at 2^-22). The in-span
+  profile reaches only 27.5 dB (30.0 dB rest) after 40,000 symbols with
+  2^-20 followed by 2^-22, and the long profile stays between 20.8 and
+  21.8 dB (rest) at every step and schedule from 2^-20 to 2^-23. With the
+  decisions given, a linear
+  equalizer on the long profile reaches only 22.5 dB (rest), so on that
+  profile the 32 forward taps set the limit, not the step.
+- The fourth-power narrow gear adds 2.0 to 2.5 degrees rms of jitter,
+  against 0.3 degrees with the phase given, which costs 1.4 to 2.6 dB at
+  the end of constant modulus. Two shifts slower (j_n = 2) it gives 0.7
+  to 1.5 degrees (``make eq-1024-depth``). The carrier offset of 3% Rs is
+  not a cause, since without it the in-span cases settle about as rarely.
+- LMS does not pull in on its own decisions from there, and the hand-over
+  cannot come. With the phase given LMS settles in 8 and 7 of 16 in-span
+  runs and in none on the long profile. With the taps frozen, F and the MER
+  stay where constant modulus left them, and LMS at the entry step does
+  no better on the in-span profile (MER 22.1 to 23.4 dB 4,096 symbols
+  into LMS). With the decisions given, the in-span rest rises from 24.8 to
+  32.7 dB within 2,048 LMS symbols, so the wrong decisions are what stop
+  LMS. The hand-over then needs F below 8,192, half a level squared, which
+  the fourth-power gear alone prevents at 37 dB, because 1.5 degrees rms
+  of phase error gives that error even with perfect taps. With the
+  decisions given, F is the true error (15,700 to 28,900 in-span) and only
+  6 of 16 runs hand over at 37 dB, all 16 noiseless. The clean runs as
+  built hand over because their wrong decisions keep F below the true
+  error.
+
+We tried two remedies on the model, over the same seeds. Both stay study
+builds and change nothing at the other orders.
+
+- Stop-and-go start (``STOP_GO_1024``). In LMS before the hand-over, the
+  decision-directed error of a rail updates the taps only where it has the
+  sign of the constant-modulus error on that rail, and is zero otherwise.
+  The stage computes both errors already, so the logic is one sign
+  comparison per rail.
+- The same with the narrow gear two shifts slower (j_n = 2), against the
+  jitter.
+
+.. list-table:: ``make eq-1024-acquire``, 16 seeds a case, sequencer, 40,000 symbols, 37 dB
+   :header-rows: 1
+
+   * - Start
+     - Profile, mode
+     - Settled (noiseless)
+     - Settling symbol, median and latest
+     - Fallbacks
+     - MER against the sent symbols at the end, lowest and median
+   * - As built
+     - clean, linear
+     - 15 (16) of 16
+     - 4,411, 7,931
+     - 2
+     - 9.5, 36.8 dB
+   * - As built
+     - clean, feedback
+     - 11 (15) of 16
+     - 4,463, 8,101
+     - 2
+     - 9.6, 36.7 dB
+   * - As built
+     - in-span, linear
+     - 1 (0) of 16
+     - 26,274
+     - 3
+     - 15.6, 17.1 dB
+   * - As built
+     - in-span, feedback
+     - 0 (0) of 16
+     -
+     - 4
+     - 14.0, 15.9 dB
+   * - As built
+     - long, either mode
+     - 0 (0) of 16
+     -
+     - 3 and 4
+     - 12.9 to 15.9 dB
+   * - Stop-and-go
+     - clean, linear
+     - 15 (16) of 16
+     - 4,926, 8,490
+     - 2
+     - 24.2, 36.8 dB
+   * - Stop-and-go
+     - clean, feedback
+     - 15 (16) of 16
+     - 5,192, 13,344
+     - 2
+     - 9.5, 36.8 dB
+   * - Stop-and-go
+     - in-span, linear
+     - 13 (16) of 16
+     - 34,700, 38,810
+     - 3
+     - 23.4, 35.9 dB
+   * - Stop-and-go
+     - in-span, feedback
+     - 16 (16) of 16
+     - 27,964, 37,809
+     - 3
+     - 36.3, 36.6 dB
+   * - Stop-and-go
+     - long, either mode
+     - 0 (0) of 16
+     -
+     - 5 and 3
+     - 18.0 to 20.3 dB
+   * - Stop-and-go, j_n = 2
+     - clean, linear
+     - 15 (16) of 16
+     - 7,546, 39,548
+     - 80
+     - 9.5, 36.8 dB
+   * - Stop-and-go, j_n = 2
+     - clean, feedback
+     - 15 (16) of 16
+     - 7,356, 30,734
+     - 58
+     - 9.6, 36.8 dB
+   * - Stop-and-go, j_n = 2
+     - in-span, linear
+     - 16 (15) of 16
+     - 23,786, 29,619
+     - 31
+     - 35.6, 36.0 dB
+   * - Stop-and-go, j_n = 2
+     - in-span, feedback
+     - 16 (16) of 16
+     - 19,174, 21,633
+     - 31
+     - 36.2, 36.6 dB
+   * - Stop-and-go, j_n = 2
+     - long, either mode
+     - 0 (0) of 16
+     -
+     - 26 and 25
+     - 19.7 to 21.5 dB
+
+A run whose lowest MER is near 9.5 dB ended in constant modulus after a
+fallback. The trace shows the same picture without the sequencer: with the
+stop-and-go start 16 and 15 of 16 in-span runs settle at 37 dB (linear and
+decision feedback) and 16 of 16 noiseless, but the in-span MER 4,096
+symbols into LMS is still 23.6 dB, so the start is slow.
+
+We keep the stop-and-go start for the order, because it is the only change
+tried that lets LMS pull in on the in-span profile, and it also lifts the
+clean decision-feedback case from 11 to 15 of 16. It is not yet the
+model's setting. It misses the front end's 20,000 symbols (in-span median
+28,000 to 35,000), and the long profile does not acquire with it. The
+slower narrow gear shortens the in-span acquisition but falls back 25 to
+91 times in 16 runs against 0 to 5, and the cause of those fallbacks was
+not traced, so it is not taken. Nothing tried reaches the long profile,
+whose blind start is bounded by the linear section (22.5 dB with the
+decisions given). Running the feedback section during the start or
+reaching further with the forward taps would address it, which was
+reasoned, not tried.
+
 Level steps
 ~~~~~~~~~~~
 
@@ -1924,87 +2176,188 @@ Level steps
 between input RMS levels of 600 and 6,000) on channels that hold LMS, over
 16 seeds, with the AGC's step and gear rules of the AGC note in floating
 point. A decision is wrong when no quarter turn of the sent point matches
-it, since the differential decoding makes a slip cost one symbol. The span
-column counts detection and the flagged span (the hold before the restore).
-Steps on a channel with more than 10 wrong decisions in the 1,000 symbols
-before the step are skipped and counted.
+it, since the differential decoding makes a slip cost one symbol. The wrong
+symbols of a step are split four ways:
 
-.. list-table::
+- detection, a symbol whose centre sample left the AGC before its first
+  correction,
+- span, a later symbol held before the restore,
+- restore, a symbol of the last 96 samples of the hold,
+- after, a symbol after the hold.
+
+Steps on a channel with more than 10 wrong decisions in the 1,000 symbols
+before the step are skipped and counted, so the number of steps differs
+between cases. The program also takes the amplitude error at the slicer
+against the sent symbols, over the last 16 held symbols and in blocks of
+32 symbols after the hold, relative to the 256 symbols before the step,
+and the AGC's own gain error after each correction. The distributions of
+these errors have long tails, so the tables give the median and the 90th
+percentile of their magnitude.
+
+.. list-table:: ``make eq-1024-step``, restore as built, 16 seeds
    :header-rows: 1
 
-   * - Restore
-     - Case
+   * - Case
      - Steps
      - Wrong, mean (max)
      - Over 76
-     - Span, restore, after, mean (max)
+     - Detection, span, restore, after, mean (max)
      - Skipped
-   * - 1024-QAM (above)
-     - linear, noiseless
+   * - linear, noiseless
      - 60
      - 38.3 (76)
      - 0
-     - 33.5 (49), 2.9 (18), 2.0 (24)
+     - 13.1 (18), 20.4 (34), 2.9 (18), 2.0 (24)
      - 4
-   * - 1024-QAM (above)
-     - feedback, noiseless
+   * - feedback, noiseless
      - 52
      - 39.0 (76)
      - 0
-     - 34.3 (49), 2.8 (20), 1.9 (23)
+     - 13.2 (18), 21.1 (34), 2.8 (20), 1.9 (23)
      - 12
-   * - 1024-QAM (above)
-     - linear, 37 dB
+   * - linear, 37 dB
      - 50
      - 172.0 (1,444)
      - 35
-     - 34.1 (49), 13.7 (39), 124.2 (1,362)
+     - 13.0 (17), 21.1 (34), 13.7 (39), 124.2 (1,362)
      - 14
-   * - 1024-QAM (above)
-     - feedback, 37 dB
+   * - feedback, 37 dB
      - 27
      - 183.4 (1,460)
      - 20
-     - 33.9 (47), 14.6 (39), 135.0 (1,378)
+     - 12.7 (17), 21.1 (34), 14.6 (39), 135.0 (1,378)
      - 37
-   * - as the other orders
-     - linear, noiseless
-     - 58
-     - 82.3 (1,075)
-     - 9
-     - 42.1 (72), 4.3 (22), 35.9 (997)
-     - 6
-   * - as the other orders
-     - feedback, noiseless
-     - 50
-     - 83.1 (972)
-     - 7
-     - 41.8 (72), 3.8 (21), 37.5 (895)
-     - 14
+
+.. list-table:: ``make eq-1024-step``, amplitude errors with the restore as built, linear, magnitude median and 90th percentile
+   :header-rows: 1
+
+   * - Error
+     - Noiseless
+     - 37 dB
+   * - AGC after its first correction
+     - 0.64 and 1.40 dB (largest 3.25 dB in either mode)
+     - 0.60 and 1.46 dB
+   * - AGC after its second correction
+     - 0.29 and 0.72 dB (largest 1.38 dB)
+     - 0.32 and 0.71 dB
+   * - AGC moves after the last held decision, about three a step
+     - 0.08 and 0.24 dB (largest 0.49 dB)
+     - 0.09 and 0.24 dB
+   * - Slicer, last 16 held symbols
+     - 0.06 and 0.13 dB
+     - 0.22 and 0.43 dB
+   * - Slicer, first 256 symbols after the hold
+     - 0.04 and 0.13 dB
+     - 0.12 and 0.29 dB
 
 The flag lasts at most 87 samples, and the hold ends at most 115 symbols
-after the step. Noiseless, the restore of 48 symbols costs 2.9 wrong
-symbols on average (20 at most), and the last wrong decision comes at most
-527 symbols after the step. The worst noiseless step reaches the budget of
-76 exactly, in both modes, so the budget is met on the model with no
-margin. Detection and the flagged span alone take up to 49 symbols, set by
-the AGC's flag of up to 87 samples and by the second correction, whose
-64-sample window left 1.36 dB in the worst step we traced. The worst steps
-are those in which that error reaches the margin of level 5. At 2.31
-samples per symbol (D = 1) the same 87 samples are about 38 symbols
-against 44 here. We did not change the AGC's first correction on the
-model. The skipped steps are on runs that had not settled in LMS before
-the step, and the runs of a skipped step may also fall back (2 and 12
-fallbacks noiseless).
+after the step. The miss has three parts.
 
-At 37 dB the budget is missed in most steps: an amplitude error of 0.1 dB
-already moves level 31 by 0.36 of a level, the restore and its tracking
-reach that precision only over hundreds of symbols, and the later ramp
-updates of the AGC move the gain by tenths of a decibel after the hold.
-The errors after the hold raise F past the fallback threshold, and the
-channel falls back to constant modulus. The restore of the other orders has
-fewer fallbacks at 37 dB (1 and 7 against 15 and 26) but more wrong symbols
-noiseless.
+- Detection and the span do not change with the noise. They take 13 and
+  21 symbols on average and up to 48 together (a step down on seed 6), so
+  in the worst step the restore and what follows have 28 of the 76 symbols
+  left. The span is set by the AGC's flag of up to 87 samples and by its second
+  correction, whose 64-sample window leaves up to 1.38 dB. We did not
+  change the AGC on the model.
+- Under noise the restore cannot estimate the amplitude closely enough.
+  At 37 dB the noise is 0.26 of a level rms on each rail, and an error of
+  0.1 dB moves level 29 by a third of a level, so outer decisions already
+  fail at a few percent and the amplitude must be held to about 0.05 dB.
+  Levels 1, 3 and 5 are 3 of the 16 levels of a rail, and over the 48
+  symbols of the restore they carry a sum of squared levels near 210,
+  which bounds the estimate at about 0.16 dB rms at 37 dB. The tracking
+  step of 2^-5 on the same levels keeps a spread of the same size. The
+  measured errors (0.22 dB median at the end of the hold, 0.12 dB after)
+  agree, and most wrong symbols of a noisy step come after the hold. The
+  AGC adds to this, since an update of its gain just before the hold ends
+  at the slicer reaches the slicer after it (0.9 dB in the noiseless step
+  of seed 7 described below).
+- The restore can run away. It reads levels up to L and cannot tell a
+  point of level L + 2 that was decided as L. Once the gain is low by more
+  than (L + 1) / (L + 2), 1.3 dB for L = 5, those points read as too large
+  and the gain falls to its clamp of one half. In the first step of seed 13
+  at 37 dB the fast restore's noise took the gain from 1.0 to 0.86 in
+  six symbols and then down to the clamp, about -4 dB at the end of the
+  hold. That step alone gave 1,444 (linear) and 1,460 (decision feedback)
+  wrong symbols, and the channel did not fall back within the 1,500
+  symbols counted.
+
+We tried two remedies over the same seeds. Both are study builds of the
+model's constants (``GAIN_SLOW_INNER_1024``, ``GAIN_TRACK_INNER_1024``,
+``GAIN_TRACK_1024`` and ``RESTORE_SAMPLES_1024``).
+
+- Amplitude from more levels. The fast restore keeps levels 1 to 5 at
+  2^-3, while the slow restore and the tracking read further out with a
+  smaller step, since a step of 2^-k over levels up to L moves the gain by
+  about 2^-k times the mean level read. With the first set (slow restore
+  to level 11, tracking on every level at 2^-9) the tracking stalled in
+  noiseless steps with errors up to 0.83 dB after the hold, beyond the
+  edge of 0.27 dB that the rule above gives for L = 31, so two sets with
+  lower L were run as well (tracking to 15 and to 9 at 2^-7).
+- A longer average. The restore runs over 192 samples instead of 96 and
+  the tracking at 2^-7 instead of 2^-5, on levels 1 to 5.
+
+.. list-table:: ``make eq-1024-step``, 16 seeds a case, steps over the budget of 76 (steps counted)
+   :header-rows: 1
+
+   * - Restore
+     - Linear, noiseless
+     - Feedback, noiseless
+     - Linear, 37 dB
+     - Feedback, 37 dB
+   * - 1024-QAM as built
+     - 0 of 60, worst 76
+     - 0 of 52, worst 76
+     - 35 of 50
+     - 20 of 27
+   * - Other orders' restore and span
+     - 9 of 58, worst 1,075
+     - 7 of 50, worst 972
+     - 35 of 52
+     - 17 of 30
+   * - Slow to 11, tracking every level at 2^-9
+     - 3 of 60, worst 215
+     - 2 of 52, worst 92
+     - 6 of 52
+     - 3 of 28
+   * - Slow to 9, tracking to 15 at 2^-7
+     - 2 of 60, worst 100
+     - 1 of 52, worst 77
+     - 3 of 49
+     - 3 of 29
+   * - Slow to 9, tracking to 9 at 2^-7
+     - 1 of 60, worst 82
+     - 1 of 52, worst 84
+     - 8 of 51
+     - 6 of 29
+   * - Restore over 192 samples, tracking at 2^-7
+     - 1 of 60, worst 77
+     - 1 of 52, worst 79
+     - 23 of 56
+     - 18 of 37
+
+With the tracking to level 15 the slicer error at 37 dB falls to 0.12 dB
+median at the end of the hold and 0.05 dB after it (0.32 and 0.15 dB at
+the 90th percentile), and the wrong symbols after the hold to 40.5 and
+70.9 on average. The first step of seed 13 still runs away with every
+remedy, since none changes the fast restore, and it is the worst step of
+each noisy case (1,399 to 1,462 wrong symbols). The longer average lowers
+the errors after the hold (87.5 against 124.2 on average, linear) but
+doubles those of the restore (29.2 against 13.7, 87 at most).
+
+No remedy meets the budget in all four cases, so none is taken into the
+model. The amplitude from more levels is the direction to keep: tracking
+to level 15 cuts the noisy steps over the budget from 35 of 50 to 3 of 49
+(linear) and from 20 of 27 to 3 of 29 (decision feedback). It costs the
+noiseless cases 2 of 60 and 1 of 52 steps over. In the worse of them
+(seed 7, linear, a step down) the AGC's update after its second
+correction moved the gain by 0.9 dB as the hold ended, past the runaway
+edge of 0.53 dB for L = 15, and the tracking needed about 130 symbols to
+return, with 78 wrong symbols after the hold. Two further changes are
+needed. Detection and the span must give up symbols (the AGC's first and
+second corrections), and the fast restore must not run away, for example
+by taking a level only while its error is below half a level. Both were
+reasoned from these runs and not tried.
 
 Context and RAM
 ~~~~~~~~~~~~~~~
@@ -2043,28 +2396,29 @@ no stage to the drain window.
 Open points
 ~~~~~~~~~~~
 
-- Blind acquisition under the echo profiles does not reach the tracking
-  state at 1024-QAM (above). Constant modulus at 2^-20 leaves F near
-  11,000 on every profile, 8 to 9% wrong decisions on each rail. On the
-  clean profile LMS leaves that point within a few thousand symbols. On the
-  in-span and long profiles LMS with the fourth-power narrow gear stays
-  there, while with the phase loop open it left it after 2,000 to 6,000
-  symbols in 3 of 4 sequences (a scratch run). The narrow gear's jitter is
-  large at 1024-QAM: with a very small constant-modulus step (2^-24, four
-  seeds, clean) the loop alone gave F of 4,400 to 12,900, about 1.5 degrees
-  rms. We take this jitter, acting with the echo, as the cause, but did not
-  trace it further. Scratch builds of the model, not kept, did not fix it
-  with constant-modulus steps of 2^-21 and 2^-22, the narrow gear slowed by
-  one or two shifts, the narrow gear slowed by three or four shifts in LMS
-  before the hand-over, a hand-over threshold of 10,240, or a lock-figure
-  weight of one, alone and with the narrow gear slowed by two or three
-  shifts in LMS (16 seeds each in the acquisition run), nor with entry steps of 2^-13 to 2^-15, a
-  decision-directed detector on the inner points before the hand-over, tap
-  updates limited to decisions with an error below a half or a quarter of a
-  level, the phase loop holding its phase in LMS before the hand-over, or
-  the constant-modulus error added to the decision-directed one there (three
-  or four seeds each). The order needs a different start of LMS before the
-  RTL carries it.
+- Blind acquisition on the echo profiles still misses at 1024-QAM (Blind
+  acquisition, above). The stop-and-go start reaches tracking on the
+  in-span profile, but after a median of 28,000 to 35,000 symbols at
+  37 dB against the front end's 20,000, and nothing tried reaches the long
+  profile. Earlier scratch builds of the model, not kept, tried
+  constant-modulus steps of 2^-21 and 2^-22, the narrow gear slowed by one
+  to four shifts, a hand-over threshold of 10,240, a lock-figure weight of
+  one (16 seeds each in the acquisition run), entry steps of 2^-13 to
+  2^-15, a decision-directed detector on the inner points, tap updates
+  limited to decisions with an error below a half or a quarter of a
+  level, the phase held in LMS before the hand-over, and the
+  constant-modulus error added to the decision-directed one (three or four
+  seeds each). None of them fixed it.
+- F cannot tell a 1024-QAM channel at 20 dB from one at 30 dB, since it
+  stops near 10,923 once the slicer error fills a decision cell. The
+  sequencer's LMS entry and its fallback read F, so a 1024-QAM channel
+  enters LMS unready and a lost one need not fall back (the level step of
+  seed 13 did not within 1,500 symbols). A figure that does not saturate
+  there was not studied.
+- The level-step budget is missed at 37 dB (Level steps, above).
+  Detection and the span take up to 48 of the 76 symbols, and the fast
+  restore can run away to its clamp. Shortening the AGC's part and
+  bounding the fast restore were reasoned, not tried.
 - A channel that falls back after a level step must settle in LMS again,
   which at 37 dB often had not happened by the next step 8,000 symbols
   later (the skipped steps in the level-step table).
@@ -2081,9 +2435,11 @@ Open points
 - The level-step model runs the AGC at two samples per symbol without the
   interpolator, in floating point, and was not compared with the
   testbench's bit-exact AGC model.
-- ``make test-eq-converge``, ``make test-eq-echo`` and ``make
-  test-eq-echo-loop`` give the release figures unchanged for 16- to
-  256-QAM with the model's 1024-QAM additions (``test-eq-converge`` keeps
-  its known miss), and ``make test-eq``, ``test-eq-thresh`` and
-  ``test-eq-restart`` pass against the model. The top level was not run,
-  since no RTL changed.
+- The model carries the study's switches (a decision given from outside,
+  the stop-and-go start and the level sets of the restore), all off or at
+  the values above unless a study build sets them. With them, ``make
+  test-eq-converge``, ``make test-eq-echo`` and ``make test-eq-echo-loop``
+  give the release figures unchanged for 16- to 256-QAM
+  (``test-eq-converge`` keeps its known miss), and ``make test-eq``,
+  ``test-eq-thresh`` and ``test-eq-restart`` pass against the model. The
+  top level was not run, since no RTL changed.
