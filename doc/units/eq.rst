@@ -2009,35 +2009,37 @@ The miss has four causes, which hold one another in place:
   same ceiling. Against the sent symbols those runs end at 15.0 to 17.1 dB
   (medians), 12.9 dB in the worst run.
 - Constant modulus at 2^-20 leaves too much error for LMS at this order.
-  With the phase given it ends at 27.3, 24.3 and 20.0 dB (rest) on the
-  three profiles. In ``make eq-1024-depth`` (40,000 symbols of constant
-  modulus at 37 dB, 16 seeds) with the phase given, smaller steps lower
-  the rest on the clean profile (32.1 to 34.2 dB at 2^-22). The in-span
-  profile reaches only 27.5 dB (30.0 dB rest) after 40,000 symbols with
-  2^-20 followed by 2^-22, and the long profile stays between 20.8 and
-  21.8 dB (rest) at every step and schedule from 2^-20 to 2^-23. With the
-  decisions given, a linear
+  With the phase given it ends at 27.3, 24.3 and 20.0 dB (rest) on the three
+  profiles. In ``make eq-1024-depth`` (40,000 symbols of constant modulus at
+  37 dB, 16 seeds) with the phase given, smaller steps lower the rest on the
+  clean profile (32.1 to 34.2 dB at 2^-22). The in-span profile reaches only
+  27.5 dB (30.0 dB rest) after 40,000 symbols with 2^-20 followed by 2^-22,
+  and the long profile stays between 20.8 and 21.8 dB (rest) at every step
+  and schedule from 2^-20 to 2^-23. With the decisions given, a linear
   equalizer on the long profile reaches only 22.5 dB (rest), so on that
   profile the 32 forward taps set the limit, not the step.
 - The fourth-power narrow gear adds 2.0 to 2.5 degrees rms of jitter,
-  against 0.3 degrees with the phase given, which costs 1.4 to 2.6 dB at
+  against 0.3 degrees with the phase given, which costs 0.6 to 2.6 dB at
   the end of constant modulus. Two shifts slower (j_n = 2) it gives 0.7
   to 1.5 degrees (``make eq-1024-depth``). The carrier offset of 3% Rs is
   not a cause, since without it the in-span cases settle about as rarely.
 - LMS does not pull in on its own decisions from there, and the hand-over
   cannot come. With the phase given LMS settles in 8 and 7 of 16 in-span
   runs and in none on the long profile. With the taps frozen, F and the MER
-  stay where constant modulus left them, and LMS at the entry step does
-  no better on the in-span profile (MER 22.1 to 23.4 dB 4,096 symbols
-  into LMS). With the decisions given, the in-span rest rises from 24.8 to
-  32.7 dB within 2,048 LMS symbols, so the wrong decisions are what stop
-  LMS. The hand-over then needs F below 8,192, half a level squared, which
-  the fourth-power gear alone prevents at 37 dB, because 1.5 degrees rms
-  of phase error gives that error even with perfect taps. With the
-  decisions given, F is the true error (15,700 to 28,900 in-span) and only
-  6 of 16 runs hand over at 37 dB, all 16 noiseless. The clean runs as
-  built hand over because their wrong decisions keep F below the true
-  error.
+  stay where constant modulus left them, and LMS at the entry step does no
+  better on the in-span profile (MER 22.1 to 23.4 dB 4,096 symbols into
+  LMS). The taps do move. By the end of the in-span runs at 37 dB they have
+  moved by -23 dB of their norm since LMS started, more than in the clean
+  runs that settle (-30 and -31 dB), while the MER falls to 20.1 dB (linear)
+  and 18.1 dB (decision feedback), so LMS on those decisions walks the taps
+  away. With the decisions given, the in-span rest rises from 24.8 to 32.7
+  dB within 2,048 LMS symbols, so the wrong decisions are what stop LMS. The
+  hand-over then needs F below 8,192, half a level squared, which the
+  fourth-power gear alone prevents at 37 dB, because 1.5 degrees rms of
+  phase error gives that error even with perfect taps. With the decisions
+  given, F is the true error (15,700 to 28,900 in-span) and only 6 of 16
+  runs hand over at 37 dB, all 16 noiseless. The clean runs as built hand
+  over because their wrong decisions keep F below the true error.
 
 We tried two remedies on the model, over the same seeds. Both stay study
 builds and change nothing at the other orders.
