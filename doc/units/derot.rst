@@ -427,9 +427,11 @@ Limitations
   and the open-loop traces do not reach them, because the model has no
   carrier loop.
 - The hold count of 29 samples takes the interpolator's span as the full
-  16 output intervals of its prototype. It does not follow the actual
-  position of the flagged samples within that span, so it may hold a few
-  samples more than needed.
+  16 output intervals of its release 1.0 prototype. It does not follow the
+  actual position of the flagged samples within that span, so it may hold a
+  few samples more than needed. The prototype of L = 20 reaches 4 samples
+  further, with at most 0.0044 of a flagged sample's amplitude, and the
+  count has not been changed for it.
 - The detector's self-noise leaves F with an error of up to about 0.002
   cycle per T/2 sample when the frequency loop freezes. The phase loop at
   the equalizer output must pull in that residual.

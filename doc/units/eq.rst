@@ -799,7 +799,9 @@ Of the count, 88 samples cover the 32 samples of the symbol's own span, the
 41 taps of the matched filter (40 samples) and the 16 output intervals of
 the interpolator's prototype (16 samples), so a symbol is held while any
 sample in its span carries the flag or was computed from one that did
-upstream. The last 48 samples (24 symbols, h from 48 down to 1) have clean
+upstream. The count was set for the release 1.0 prototype. The prototype of
+L = 20 reaches 4 samples further, with at most 0.0044 of a flagged sample's
+amplitude, and the count has not been changed for it. The last 48 samples (24 symbols, h from 48 down to 1) have clean
 spans and restore the amplitude at the slicer before the hold ends.
 
 For a held symbol:
