@@ -184,14 +184,14 @@ and the first output leaves 2 and 5 output intervals later than with them.
 Outputs below k = 11 still lack early input samples and are part of the
 start-up transient.
 
+For an open-loop test, symbol j of the transmitter must therefore be centred
+at input position s(2j) = 2j x 2^24 / ratio - 1. Any whole number of
+symbols may be added to j.
+
 The delay is also part of the timing loop. A phase step moves the input
 samples that arrive after it, and the interpolants centred on them leave 10
 output intervals later. The loop delay is therefore one symbol longer than
 with L = 16. The loop gains were kept.
-
-For an open-loop test, symbol j of the transmitter must therefore be centred
-at input position s(2j) = 2j x 2^24 / ratio - 1. Any whole number of
-symbols may be added to j.
 
 A restart takes effect at the channel's next context prefetch, so samples
 delivered in the slot in which the restart arrives still use the old
