@@ -871,6 +871,42 @@ MER was 45.4 and 43.6 dB. The raised pair costs about 6 dB here, where the
 detector sees the interpolator output without the matched filter, and
 about 0.5 dB at the top level.
 
+Top-level checks of L = 20
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver model's interpolator is the windowed-sinc value at each output
+position, which does not depend on L, and the output index keeps its first
+on-time sample at k = -4, so the traces compare the new form without a
+change to the model. The runs below were repeated on L = 20. Every other
+traced stage stayed bit-exact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result with L = 20
+   * - ``make test-tb-trace``
+     - passed, interpolator trace -49.9 to -57.9 dB against the model over
+       eight channels (limit -40 dB)
+   * - ``make test-tb-mode``, ``test-tb-reset``
+     - passed, interpolator trace -49.5 to -53.1 dB and -49.2 to -57.8 dB
+   * - ``make test-tb-neighbour``
+     - passed, channels 2 and 6 equal at every stage, trace -55.4 dB
+   * - ``make test-tb-stale-sample``, ``test-tb-stale-post``
+     - passed, worst trace -43.6 dB on the channel restarted 128 times
+       (-43.1 dB with L = 16), where the start-up transients dominate
+   * - ``make test-tb-closed``
+     - 8 of 8 channels locked without a restart, first packet after 12,290
+       to 15,557 symbols, MER 43.7 to 44.7 dB
+   * - ``make test-tb-pullin``
+     - 8 of 8 channels locked without a restart, front end at most 8,434
+       symbols, first packet after at most 18,525, MER 43.8 to 44.7 dB
+   * - ``make formal-read-interp``, ``formal-read-ted``
+     - both proved (unbounded)
+
+The closed-loop runs are one seed each. The other seeds, the mirror runs,
+the level-step runs and coverage were not repeated on L = 20.
+
 Known issues
 ------------
 
