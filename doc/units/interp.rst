@@ -888,24 +888,33 @@ traced stage stayed bit-exact.
    * - ``make test-tb-trace``
      - passed, interpolator trace -49.9 to -57.9 dB against the model over
        eight channels (limit -40 dB)
-   * - ``make test-tb-mode``, ``test-tb-reset``
-     - passed, interpolator trace -49.5 to -53.1 dB and -49.2 to -57.8 dB
+   * - ``make test-tb-mode``, ``test-tb-reset``, ``test-tb-reset-short``,
+       ``test-tb-coef``
+     - passed, interpolator trace -43.8 to -57.8 dB
    * - ``make test-tb-neighbour``
      - passed, channels 2 and 6 equal at every stage, trace -55.4 dB
-   * - ``make test-tb-stale-sample``, ``test-tb-stale-post``
+   * - ``make test-tb-stale-sample``, ``test-tb-stale-post``,
+       ``test-tb-stale-lms``
      - passed, worst trace -43.6 dB on the channel restarted 128 times
        (-43.1 dB with L = 16), where the start-up transients dominate
    * - ``make test-tb-closed``
      - 8 of 8 channels locked without a restart, first packet after 12,290
        to 15,557 symbols, MER 43.7 to 44.7 dB
+   * - ``make test-tb-closed-mirror``
+     - 8 of 8 channels locked without a restart, first packet after 9,031
+       to 15,556 symbols, MER 43.9 to 44.6 dB
+   * - ``make test-tb-agc-step``
+     - passed, 32 steps of 20 dB with no LOCK bit fall and no uncorrectable
+       packet, at most 38 symbol errors in a step
    * - ``make test-tb-pullin``
      - 8 of 8 channels locked without a restart, front end at most 8,434
        symbols, first packet after at most 18,525, MER 43.8 to 44.7 dB
    * - ``make formal-read-interp``, ``formal-read-ted``
      - both proved (unbounded)
 
-The closed-loop runs are one seed each. The other seeds, the mirror runs,
-the level-step runs and coverage were not repeated on L = 20.
+The closed-loop and step runs are one seed each. The other seeds, the
+cross-order step runs, the 1024-QAM runs and coverage were not repeated on
+L = 20.
 
 Known issues
 ------------
@@ -968,7 +977,8 @@ Known issues
   count 16 output intervals for the interpolator, while the detector's
   follows ``TAPS``. A flagged sample therefore reaches the last 4 samples
   after those holds through the outer pieces of the prototype, at most
-  0.0044 of its amplitude (-47 dB). No step run was repeated with L = 20.
+  0.0044 of its amplitude (-47 dB). Of the step runs only
+  ``test-tb-agc-step`` (one seed) was repeated with L = 20, and it passed.
 - The receiver model's interpolator (``dv/model/dh_front.c``) is a
   windowed-sinc band-limited reference, not the Farrow form, so the
   top-level traces judge the interpolator against the ideal value within
