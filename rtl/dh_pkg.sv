@@ -16,7 +16,8 @@ package dh_pkg;
   // SAMPLE FORMATS
   localparam int IN_W = 12;  // AXIS input I and Q
   localparam int SAMPLE_W = 16;  // every complex sample between stages
-  localparam int SYM_BITS_W = 8;  // up to 256-QAM
+  localparam int SYM_BITS_W = 10;  // up to 1024-QAM
+  localparam int SYM_NBITS_W = $clog2(SYM_BITS_W + 1);
 
   typedef logic [CHAN_W-1:0] chan_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
@@ -47,11 +48,12 @@ package dh_pkg;
 
   // CHANNEL MODE
   typedef enum logic [2:0] {
-    QAM16  = 3'd0,
-    QAM32  = 3'd1,
-    QAM64  = 3'd2,
-    QAM128 = 3'd3,
-    QAM256 = 3'd4
+    QAM16   = 3'd0,
+    QAM32   = 3'd1,
+    QAM64   = 3'd2,
+    QAM128  = 3'd3,
+    QAM256  = 3'd4,
+    QAM1024 = 3'd5
   } qam_e;
 
   typedef enum logic [1:0] {
@@ -73,13 +75,14 @@ package dh_pkg;
   } mode_t;
 
   // Bits per symbol of each order.
-  function automatic logic [3:0] qam_bits(qam_e order);
+  function automatic logic [SYM_NBITS_W-1:0] qam_bits(qam_e order);
     case (order)
-      QAM16:   return 4'd4;
-      QAM32:   return 4'd5;
-      QAM64:   return 4'd6;
-      QAM128:  return 4'd7;
-      default: return 4'd8;
+      QAM16:   return SYM_NBITS_W'(4);
+      QAM32:   return SYM_NBITS_W'(5);
+      QAM64:   return SYM_NBITS_W'(6);
+      QAM128:  return SYM_NBITS_W'(7);
+      QAM1024: return SYM_NBITS_W'(10);
+      default: return SYM_NBITS_W'(8);
     endcase
   endfunction
 
@@ -196,10 +199,10 @@ package dh_pkg;
 
   // DEMAPPER TO FRAME SYNC
   typedef struct packed {
-    chan_t                 chan;
-    epoch_t                epoch;
-    logic [3:0]            nbits;  // bits per symbol
-    logic [SYM_BITS_W-1:0] bits;   // right aligned, bit nbits-1 is the first on the wire
+    chan_t                  chan;
+    epoch_t                 epoch;
+    logic [SYM_NBITS_W-1:0] nbits;  // bits per symbol
+    logic [SYM_BITS_W-1:0]  bits;   // right aligned, bit nbits-1 is the first on the wire
   } sym_t;
 
   // BYTES BEHIND THE FRAME SYNC

@@ -11,10 +11,14 @@ None of these units swaps contexts. Their per-channel state is small and sits in
 flip-flops indexed by channel, except the deinterleaver cells and the packet
 slots, which are in single-port SRAM.
 
-The symbol stream may carry one symbol every 3 cycles overall and one every 6
-cycles per channel. A symbol holds at most 8 bits, so at most one byte leaves
-the frame sync per symbol and bytes are always at least 3 cycles apart. Both
-rules are checked by assertions.
+The equalizer starts a symbol only on every other beat, so the symbol stream
+carries at most one symbol every 6 cycles, whichever channels it comes from.
+A symbol holds up to 10 bits (1024-QAM) and can end two bytes. The frame sync
+sends the first at once and holds the second for one beat, so bytes always
+leave at least 3 cycles apart, and two bytes of one channel can come exactly
+3 cycles apart. The frame sync asserts the symbol spacing, the byte spacing
+and that no byte meets a held one. The deinterleaver asserts the byte
+spacing again at its input.
 
 Frame sync
 ----------
@@ -57,6 +61,29 @@ c is locked. It changes two cycles after the symbol that decides it.
 A restart of the channel, a block reset, or a symbol whose epoch differs from
 the one the channel was following, puts the channel back into search with its
 bit history cleared to zeros.
+
+Two bytes in one symbol
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A 10-bit symbol ends a second byte when 6 or 7 bits of the current byte
+came before it, which happens in every fourth symbol of an aligned channel.
+Search looks at all 10 bit positions as above. At most one of the two bytes
+can start a packet, and the rules of the single byte apply to it:
+
+- If the first byte is checked, the second is byte 1 of the packet and
+  leaves with the same verdict as the sync byte.
+- If the second byte is checked, the first is byte 203 of the previous
+  packet and leaves if the channel was sending before the symbol, whatever
+  the check decides. At 8 bits that byte leaves in an earlier symbol, with
+  the same outcome.
+- A failed check on either byte resumes the search with the bit after that
+  byte.
+
+When both bytes leave, the second is held in a register and leaves one beat
+(3 cycles) after the first. A restart of its channel while it is held
+discards it. The next symbol comes at least 6 cycles after the previous one,
+so a held byte never meets another byte, and bytes leave in the order they
+were completed.
 
 Group flywheel
 ~~~~~~~~~~~~~~
@@ -331,7 +358,7 @@ Read from the RTL and seen in the scratch regression.
 ============================================ ======
 Path                                         Cycles
 ============================================ ======
-``i_sym_valid`` to ``o_byte_valid`` (fsync)  2
+``i_sym_valid`` to ``o_byte_valid`` (fsync)  2, and 5 for a second byte
 ``i_byte_valid`` to ``o_byte_valid`` (deint) 3
 last input byte to first ``o_rs_valid``      4 (queue empty, RS stream idle)
 ``i_done_valid`` to ``o_pkt_ready``          2
@@ -364,13 +391,63 @@ target, and at 16-QAM 21,216 symbols. The timing, carrier and equalizer
 acquisition must fit in the rest. A relock after a loss of lock takes the
 same time from the first clean symbol.
 
+Occupancy at 1024-QAM
+---------------------
+
+Eight channels of 1024-QAM at 6.92 MBaud carry 69.2 Mbyte/s, one byte every
+5.5 cycles on average and one RS packet every 1,132 cycles. One channel's slot
+gives at most 8 symbols in 48 cycles. Since a channel ends two bytes in at
+most every fourth symbol, that is at most 10 bytes. The figures below are
+read from the timing of the RTL and the unit notes. No run reaches 1024-QAM
+yet, so none of them is measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Stage
+     - Eight channels at 6.92 MBaud
+     - Slot burst, 10 bytes in 48 cycles
+   * - Frame sync
+     - One symbol in its two stages, one byte in the output register and at
+       most one held byte. A byte is held for 3 cycles in about one symbol
+       of four, 11% of the cycles.
+     - The same, with at most two held bytes in the slot, one at a time.
+   * - Deinterleaver
+     - One byte in its read-modify-write stages and one in the output
+       register. The RAM port is busy at most two cycles per byte, 36% of
+       the cycles. Cells stay at 1,122 per channel.
+     - 20 of the 48 cycles of the port, and 4 of 6 cycles behind a
+       two-byte symbol.
+   * - Packet store input
+     - Up to 3 gathered bytes per channel, and a word write every fourth
+       byte of a channel.
+     - At most 3 word writes in the slot.
+   * - Packet store ring
+     - At most 2 of the 4 slots per channel with the sink ready and credit
+       given (see below).
+     - A slot burst is 5% of a packet, so it adds no slot.
+   * - Output
+     - 63.8 Mbyte/s of payload, one byte every 6 cycles, against one byte
+       per cycle at the port.
+     - As on the left, since output is per packet.
+
+The ring figure is a bound. A channel completes a packet every 9,055 cycles.
+In the worst case all eight channels complete one within a frame. The
+decoder then reads them 204 cycles apart and gives the last done about
+1,428 + 204 + 267 + 64 = 1,963 cycles later (16 fixes at most, each at
+least 4 cycles apart), and the output has sent all eight 188-byte packets
+within about 2,200 cycles. Each packet has therefore left before its
+channel completes the next one, and a channel holds one filling and at most
+one finished packet.
+
 Storage and arithmetic
 ----------------------
 
 ======== ====================================== =============================
 Unit     RAM                                    Flip-flops (synthesis, 8 ch.)
 ======== ====================================== =============================
-fsync    none                                   342
+fsync    none                                   342 (before the held byte)
 deint    8 x 281 x 32 bits, 9 fakeram7_256x32   949
 pktbuf   8 x 256 x 32 bits, 1 fakeram7_2048x39  1,498
 out      none                                   126
@@ -395,6 +472,14 @@ Limits
   candidates fall in every packet length, so acquisition may try several
   before the true sync byte. Each false candidate costs one packet length
   (see Time to lock).
+- The two-byte path of the frame sync is run only by its own bench
+  (``make test-fsync``), which feeds it 10-bit symbols at every bit
+  alignment. No top-level run reaches 1024-QAM. That the deinterleaver takes
+  two bytes of one channel 3 cycles apart follows from its pipeline (the
+  channel's branch and pointers are written in the cycle of the byte, and
+  its cell write lands the cycle before the next byte's read), not from a
+  run. The packet store proof (``formal/back``) drives bytes of either
+  channel 3 cycles apart.
 - The frame sync and deinterleaver have no epoch input. They start a channel
   afresh on its restart pulse and again when its symbols change epoch, so a
   few symbols of the old epoch that arrive after the pulse only restart the

@@ -114,11 +114,11 @@ module dh_demap
   assign o_map_rdata = ram_rdata;
 
   // LOOKUP STAGE
-  logic         look_valid_r;
-  chan_t        look_chan_r;
-  epoch_t       look_epoch_r;
-  logic   [1:0] look_quadrant_r;
-  logic   [3:0] look_nbits_r;
+  logic                     look_valid_r;
+  chan_t                    look_chan_r;
+  epoch_t                   look_epoch_r;
+  logic   [            1:0] look_quadrant_r;
+  logic   [SYM_NBITS_W-1:0] look_nbits_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -170,11 +170,13 @@ module dh_demap
   end
 
   // SYMBOL ASSEMBLY
-  logic [SYM_BITS_W-1:0] low_mask;
-  logic [SYM_BITS_W-1:0] symbol_bits;
+  logic [SYM_NBITS_W-1:0] low_count;
+  logic [ SYM_BITS_W-1:0] low_mask;
+  logic [ SYM_BITS_W-1:0] symbol_bits;
 
-  assign low_mask = SYM_BITS_W'((9'd1 << (look_nbits_r - 4'd2)) - 9'd1);
-  assign symbol_bits = (SYM_BITS_W'(msbs) << (look_nbits_r - 4'd2)) |
+  assign low_count = look_nbits_r - SYM_NBITS_W'(2);
+  assign low_mask = SYM_BITS_W'(((SYM_BITS_W + 1)'(1) << low_count) - (SYM_BITS_W + 1)'(1));
+  assign symbol_bits = (SYM_BITS_W'(msbs) << low_count) |
       (SYM_BITS_W'(ram_rdata[ENTRY_W-1:0]) & low_mask);
 
   always_ff @(posedge i_clk) begin
@@ -215,6 +217,10 @@ module dh_demap
   a_rotated_into_first_quadrant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dec_valid |-> first_x > 0 && first_y > 0 && first_x[0] && first_y[0]);
+
+  a_sym_nbits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sym_valid |-> (o_sym.nbits >= SYM_NBITS_W'(4)) && (o_sym.nbits <= SYM_NBITS_W'(SYM_BITS_W)));
 
   a_map_chan_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,8 +25,13 @@ module dh_fsync
   localparam int BIT_POS_W = $clog2(PKT_BITS);
   localparam int HISTORY_W = 7;
   localparam int RUN_W = 4;  // as wide as fsync_hits and fsync_misses
-  localparam int NBITS_W = 4;  // as wide as the symbol's nbits
+  localparam int NBITS_W = SYM_NBITS_W;
   localparam int WINDOW_W = HISTORY_W + SYM_BITS_W;
+  localparam int POS_W = $clog2(SYM_BITS_W);
+  localparam int SYM_SPACING = 2 * BEAT_CYCLES;  // symbols of any channels, at least
+  localparam int HOLD_CYCLES = BEAT_CYCLES;  // second byte of a symbol, behind the first
+  localparam int HOLD_W = $clog2(HOLD_CYCLES);
+  localparam int PICK_W = (1 << POS_W) + 7;  // window read at any position code
   localparam logic [7:0] SYNC_BYTE = 8'h47;
   localparam logic [7:0] SYNC_BYTE_INV = 8'hB8;
 
@@ -102,12 +107,16 @@ module dh_fsync
   logic [CH_W-1:0] s1_chan;
   logic [NBITS_W-1:0] sym_bits;
   logic [WINDOW_W-1:0] window;
+  logic [PICK_W-1:0] window_pick;
   logic [SYM_BITS_W-1:0] pos_valid;
   logic [SYM_BITS_W-1:0] pos_sync;
   logic [2:0] end_offset;
   logic end_in_sym;
-  logic [2:0] end_pos;
+  logic [POS_W-1:0] end_pos;
   logic [7:0] end_byte;
+  logic second_in_sym;
+  logic [POS_W-1:0] second_pos;
+  logic [7:0] second_byte;
   logic [7:0] byte_index;
   logic [BIT_POS_W:0] bit_pos_sum;
   // The frame sync reads only the two hysteresis fields of the live settings
@@ -117,17 +126,23 @@ module dh_fsync
   logic [RUN_W-1:0] miss_limit;
 
   chan_state_t next_state;
+  logic check_first;
+  logic check_second;
   logic check;
+  logic [POS_W-1:0] check_pos;
+  logic [7:0] check_byte;
   logic check_hit;
   logic check_inv;
   logic hunt;
   logic [SYM_BITS_W-1:0] hunt_mask;
   logic found;
-  logic [2:0] found_pos;
+  logic [POS_W-1:0] found_pos;
   logic [7:0] found_byte;
   logic [2:0] group_next;
   logic emit;
   logic emit_sop;
+  logic emit_second;
+  logic [2:0] first_group;
 
   assign s1_chan = s1_sym_r.chan[CH_W-1:0];
   assign sym_bits = s1_sym_r.nbits;
@@ -137,6 +152,7 @@ module dh_fsync
   // Bit p of the window is followed by p newer bits of this symbol, so the
   // byte at position p ends at the symbol's bit sym_bits-1-p.
   assign window = (WINDOW_W'(s1_state_r.history) << sym_bits) | WINDOW_W'(s1_sym_r.bits);
+  assign window_pick = PICK_W'(window);
 
   always_comb begin
     for (int p = 0; p < SYM_BITS_W; p++) begin
@@ -145,11 +161,15 @@ module dh_fsync
     end
   end
 
-  // Byte completed by this symbol on the current alignment
+  // Bytes completed by this symbol on the current alignment. A symbol of
+  // more than eight bits can end a second byte, eight bits after the first.
   assign end_offset = 3'd7 - s1_state_r.bit_pos[2:0];
   assign end_in_sym = (NBITS_W'(end_offset) < sym_bits);
-  assign end_pos = 3'(sym_bits - NBITS_W'(1) - NBITS_W'(end_offset));
-  assign end_byte = window[{1'b0, end_pos}+:8];
+  assign end_pos = POS_W'(sym_bits - NBITS_W'(1) - NBITS_W'(end_offset));
+  assign end_byte = window_pick[{1'b0, end_pos}+:8];
+  assign second_in_sym = end_in_sym && (end_pos >= POS_W'(8));
+  assign second_pos = end_pos - POS_W'(8);
+  assign second_byte = window_pick[{1'b0, second_pos}+:8];
   assign byte_index = s1_state_r.bit_pos[BIT_POS_W-1:3];
   assign bit_pos_sum = {1'b0, s1_state_r.bit_pos} + (BIT_POS_W + 1)'(sym_bits);
 
@@ -159,15 +179,21 @@ module dh_fsync
     for (int p = 0; p < SYM_BITS_W; p++) begin
       if (hunt_mask[p] && pos_sync[p]) begin
         found = 1'b1;
-        found_pos = 3'(p);
+        found_pos = POS_W'(p);
       end
     end
-    found_byte = window[{1'b0, found_pos}+:8];
+    found_byte = window_pick[{1'b0, found_pos}+:8];
   end
 
-  assign check = (s1_state_r.state != SEARCH) && end_in_sym && (byte_index == '0);
-  assign check_hit = (end_byte == SYNC_BYTE) || (end_byte == SYNC_BYTE_INV);
-  assign check_inv = (end_byte == SYNC_BYTE_INV);
+  // At most one of the two bytes is a packet's first byte
+  assign check_first = (s1_state_r.state != SEARCH) && end_in_sym && (byte_index == '0);
+  assign check_second = (s1_state_r.state != SEARCH) && second_in_sym &&
+      (byte_index == 8'(PKT_BYTES - 1));
+  assign check = check_first || check_second;
+  assign check_pos = check_second ? second_pos : end_pos;
+  assign check_byte = check_second ? second_byte : end_byte;
+  assign check_hit = (check_byte == SYNC_BYTE) || (check_byte == SYNC_BYTE_INV);
+  assign check_inv = (check_byte == SYNC_BYTE_INV);
   assign group_next = s1_state_r.group + 3'd1;
 
   always_comb begin
@@ -177,6 +203,7 @@ module dh_fsync
     hunt_mask = pos_valid;
     emit = 1'b0;
     emit_sop = 1'b0;
+    emit_second = 1'b0;
 
     if (bit_pos_sum >= (BIT_POS_W + 1)'(PKT_BITS)) begin
       next_state.bit_pos = BIT_POS_W'(bit_pos_sum - (BIT_POS_W + 1)'(PKT_BITS));
@@ -234,23 +261,35 @@ module dh_fsync
           (next_state.group == '0)) begin
         next_state.open = 1'b1;
       end
-      emit = next_state.open && !hunt;
-      emit_sop = 1'b1;
+
+      // The byte ahead of a checked second byte ends the previous packet
+      if (check_second) begin
+        emit = s1_state_r.open;
+        emit_second = next_state.open && !hunt;
+      end else begin
+        emit = next_state.open && !hunt;
+        emit_sop = 1'b1;
+        emit_second = second_in_sym && next_state.open && !hunt;
+      end
     end else if (end_in_sym) begin
       emit = s1_state_r.open;
+      emit_second = second_in_sym && s1_state_r.open;
     end
 
     // A failed check hunts on in the bits after the checked byte
     if (hunt) begin
       if (s1_state_r.state != SEARCH) begin
-        hunt_mask = pos_valid & ((SYM_BITS_W'(1) << end_pos) - SYM_BITS_W'(1));
+        hunt_mask = pos_valid & ((SYM_BITS_W'(1) << check_pos) - SYM_BITS_W'(1));
       end
       next_state.state = SEARCH;
       next_state.run = '0;
       next_state.group_state = GROUP_NONE;
       next_state.group = '0;
       next_state.open = 1'b0;
-      emit = 1'b0;
+      if (!check_second) begin
+        emit = 1'b0;
+      end
+      emit_second = 1'b0;
       if (found) begin
         next_state.state   = (live.fsync_hits == '0) ? LOCKED : VERIFY;
         next_state.bit_pos = BIT_POS_W'(8 + 32'(found_pos));
@@ -260,6 +299,8 @@ module dh_fsync
       end
     end
   end
+
+  assign first_group = check_second ? s1_state_r.group : next_state.group;
 
   // CHANNEL STATE
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
@@ -275,24 +316,69 @@ module dh_fsync
   end
 
   // BYTE OUTPUT
-  logic  byte_valid_r;
-  byte_t byte_r;
+  // The first byte of a symbol leaves at once. When a second one leaves too
+  // it is held for one beat, which the next symbol, a beat later at the
+  // earliest, never meets.
+  logic               byte_valid_r;
+  byte_t              byte_r;
+  logic               emit_first_out;
+  logic               emit_second_out;
+  logic               hold_valid_r;
+  byte_t              hold_r;
+  logic  [HOLD_W-1:0] hold_wait_r;
+  logic               hold_drop;
+  logic               hold_release;
+  byte_t              first_out;
+  byte_t              second_out;
+
+  assign emit_first_out = s1_valid_r && emit && !i_restart[s1_chan];
+  assign emit_second_out = s1_valid_r && emit_second && !i_restart[s1_chan];
+
+  assign first_out = '{
+          chan: s1_sym_r.chan,
+          epoch: s1_sym_r.epoch,
+          sop: emit_sop,
+          group: first_group,
+          data: end_byte
+      };
+  assign second_out = '{
+          chan: s1_sym_r.chan,
+          epoch: s1_sym_r.epoch,
+          sop: check_second,
+          group: next_state.group,
+          data: second_byte
+      };
+
+  assign hold_drop = i_restart[hold_r.chan[CH_W-1:0]];
+  assign hold_release = hold_valid_r && (hold_wait_r == '0) && !hold_drop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       byte_valid_r <= 1'b0;
+      hold_valid_r <= 1'b0;
+      hold_wait_r  <= '0;
     end else begin
-      byte_valid_r <= s1_valid_r && emit && !i_restart[s1_chan];
+      byte_valid_r <= emit_first_out || emit_second_out || hold_release;
+      if (emit_first_out && emit_second_out) begin
+        hold_valid_r <= 1'b1;
+        hold_wait_r  <= HOLD_W'(HOLD_CYCLES - 1);
+      end else if (hold_valid_r) begin
+        hold_valid_r <= (hold_wait_r != '0) && !hold_drop;
+        hold_wait_r  <= hold_wait_r - 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_valid_r && emit) begin
-      byte_r.chan  <= s1_sym_r.chan;
-      byte_r.epoch <= s1_sym_r.epoch;
-      byte_r.sop   <= emit_sop;
-      byte_r.group <= next_state.group;
-      byte_r.data  <= end_byte;
+    if (emit_first_out) begin
+      byte_r <= first_out;
+    end else if (emit_second_out) begin
+      byte_r <= second_out;
+    end else if (hold_release) begin
+      byte_r <= hold_r;
+    end
+    if (emit_first_out && emit_second_out) begin
+      hold_r <= second_out;
     end
   end
 
@@ -301,15 +387,33 @@ module dh_fsync
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Cycles since the last symbol, for the spacing rule of the input
+  logic [$clog2(SYM_SPACING)-1:0] sym_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sym_gap_r <= '1;
+    end else if (i_sym_valid) begin
+      sym_gap_r <= '0;
+    end else if (sym_gap_r != '1) begin
+      sym_gap_r <= sym_gap_r + 1'b1;
+    end
+  end
+
   // The state read in stage 1 must see the update of the channel's previous symbol
   a_chan_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r |-> !(i_sym_valid && (in_chan == s1_chan)))
   else $error("dh_fsync: symbol of channel %0d while its previous one is in stage 1", in_chan);
 
+  a_sym_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sym_valid |-> 32'(sym_gap_r) >= SYM_SPACING - 1)
+  else $error("dh_fsync: symbol %0d cycles after the previous one", sym_gap_r + 1);
+
   a_nbits_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sym_valid |-> (i_sym.nbits >= NBITS_W'(4)) && (i_sym.nbits <= NBITS_W'(8)))
+      i_sym_valid |-> (i_sym.nbits >= NBITS_W'(4)) && (i_sym.nbits <= NBITS_W'(SYM_BITS_W)))
   else $error("dh_fsync: symbol of %0d bits", i_sym.nbits);
 
   a_chan_range :
@@ -317,14 +421,37 @@ module dh_fsync
       i_sym_valid |-> (32'(i_sym.chan) < NUM_CHANNELS))
   else $error("dh_fsync: symbol for channel %0d beyond the build", i_sym.chan);
 
+  // The last byte of a packet leaves ahead of a failed check in the same symbol
   a_open_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_valid_r && emit |-> next_state.state == LOCKED)
+      s1_valid_r && emit |-> (check_second ? s1_state_r.state : next_state.state) == LOCKED)
   else $error("dh_fsync: byte of channel %0d leaves without lock", s1_chan);
 
-  a_one_byte_per_symbol :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_byte_valid |=> !o_byte_valid)
-  else $error("dh_fsync: bytes in consecutive cycles");
+  a_second_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && emit_second |-> next_state.state == LOCKED)
+  else $error("dh_fsync: second byte of channel %0d leaves without lock", s1_chan);
+
+  a_second_needs_wide_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && second_in_sym |-> sym_bits > NBITS_W'(8))
+  else $error("dh_fsync: second byte in a symbol of %0d bits", sym_bits);
+
+  a_one_check_per_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> !(check_first && check_second))
+  else $error("dh_fsync: two sync byte checks in one symbol");
+
+  // A held byte is never overwritten, and no later byte overtakes it
+  a_hold_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_valid_r |-> !(s1_valid_r && (emit || emit_second)))
+  else $error("dh_fsync: byte of channel %0d while a second byte is held", s1_chan);
+
+  a_bytes_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_byte_valid |=> !o_byte_valid ##1 !o_byte_valid)
+  else $error("dh_fsync: bytes less than %0d cycles apart", BEAT_CYCLES);
 `endif
 
 endmodule
