@@ -169,8 +169,8 @@ Memories
      - 8 x 4 x 204 bytes
      - single-port SRAM, 4 bytes per word
    * - Constellation maps
-     - 8 x 64 x 6 bits
-     - one ``fakeram_512x8``
+     - 8 x 256 x 8 bits
+     - four ``fakeram_512x8``, two channels each
    * - Loaded SRRC sets
      - 8 x 21 x 16 bits
      - kept beside the matched filter's context

@@ -95,6 +95,8 @@ Every memory over 4,096 bits is a macro of the platform behind ``dh_ram_sp`` or 
 
 The Makefile's ``MACROS`` list also names ``fakeram7_256x256`` and ``fakeram_256x128``, which no wrapper picks at eight channels. Their LEF and Liberty files are read all the same.
 
+The constellation map has since grown to 256 entries of 8 bits per channel, and at eight channels it takes four ``fakeram_512x8`` where the table above has one, so the RTL now holds 29 macros. The layout has not been rerun with the three added macros, and the figures on this page are those of the 26-macro netlist.
+
 Constraints
 -----------
 

@@ -5,10 +5,10 @@ The block is controlled over APB4 with 32-bit data and a 16-bit byte address
 (PADDR[15:0]), on the datapath clock. Every register is one aligned 32-bit
 word. A global block at 0x0000 identifies the block and holds the commands
 that span channels. Channel c has its own block at 0x1000 + 0x400 * c, for c
-from 0 to NUM_CHANNELS - 1. The capture window at 0x8000 reads back the
-constellation capture. The C header ``sw/dh_demod_regs.h`` gives every
-address, field mask and shift below, and the reset value and access type of
-every register.
+from 0 to NUM_CHANNELS - 1. The map window at 0x4000 holds the constellation
+maps, and the capture window at 0x8000 reads back the constellation capture.
+The C header ``sw/dh_demod_regs.h`` gives every address, field mask and shift
+below, and the reset value and access type of every register.
 
 Access types used in the tables:
 
@@ -46,8 +46,8 @@ with each register and collected in the table at the end.
 
 PSLVERR is asserted, with no side effect, for:
 
-- an address that no register, table or window occupies, including a channel
-  block at or above NUM_CHANNELS;
+- an address that no register, table or window occupies, including the channel
+  block and the map window of a channel at or above NUM_CHANNELS;
 - a table write while the channel is running (RUNNING set in ACTIVE_MODE);
 - a table write whose PSTRB does not include every byte lane of the entry
   (PSTRB[0] for a map entry, PSTRB[1:0] for a coefficient);
@@ -165,7 +165,7 @@ Offset  Name              Access  Description
 0x0B4   CNT_UNCORR_PKTS   RO      Packets the RS decoder could not correct
 0x0B8   CNT_RING_DROPS    RO      Packets dropped at the packet store
 0x0BC   CNT_DEINT_LOST    RO      Packets lost in the deinterleaver
-0x100   MAP[0..63]        RW      Constellation map, 64 words
+0x100   MAP[0..63]        RW      Constellation map, entries 0 to 63
 0x200   SRRC[0..20]       RW      Loaded SRRC coefficient set, 21 words
 ======= ================= ======= ==========================================
 
@@ -215,7 +215,8 @@ MODE
 Bits    Field          Reset Description
 ======= ============== ===== ==============================================
 [2:0]   ORDER          0     0, 1, 2, 3, 4: 16-, 32-, 64-, 128-, 256-QAM.
-                             5 to 7 are reserved.
+                             5 is reserved for 1024-QAM, which is not
+                             yet built. 6 and 7 are reserved.
 [5:4]   DECIM          0     0, 1, 2: decimation by 1, 2, 4. 3 is reserved.
 [8]     ROLLOFF_LOADED 0     0: built-in roll-off 0.15 set, 1: the
                              channel's loaded SRRC set
@@ -238,7 +239,7 @@ without a programmed RATIO does not start.
 
 A start accepts the mode only if all of these hold:
 
-- ORDER is at most 4;
+- ORDER is at most 4, so 1024-QAM (5) is refused for now;
 - DECIM is at most 2;
 - STEP is at most 16,368,015 (0xF9C18F), the largest step below 2 / 2.05,
   which keeps at least 2.05 input samples per symbol;
@@ -664,14 +665,33 @@ error.
 Constellation map
 -----------------
 
-MAP[i] at offset 0x100 + 4 * i holds in [5:0] the low bits of the
-first-quadrant point with levels (2a + 1, 2b + 1), where i = 8 * b + a. The
-bits are right aligned (m - 2 bits for an m-bit symbol). The demapper
-document gives the decoding rule and the tables the tests load. Reads are
-served at any time. Writes are refused while the channel runs. A decision
-still in flight when the channel stops can read an entry in the cycle before
-or after a write to it, and which value it gets is free. Only that stale
-symbol is affected.
+Each channel has a map of 256 entries, one per first-quadrant point of
+1024-QAM. Entry i holds in [7:0] the low bits of the point with levels
+(2a + 1, 2b + 1), where
+
+    i = 64 * (2 * (b >> 3) + (a >> 3)) + 8 * (b & 7) + (a & 7)
+
+so the points with a and b below 8, which are all the points of the lower
+orders, take entries 0 to 63 at i = 8 * b + a. The bits are right aligned
+(m - 2 bits for an m-bit symbol), and the demapper ignores the entry bits
+above them. The demapper document gives the decoding rule and the tables the
+tests load.
+
+=================== ======= ===== ===========================================
+Address             Name    Reset Description
+=================== ======= ===== ===========================================
+0x4000 + 0x400 * c  MAP_WIN none  Entries 0 to 255 of channel c at
++ 4 * i                           offset 4 * i
+0x1000 + 0x400 * c  MAP     none  Entries 0 to 63 of channel c, the same
++ 0x100 + 4 * i                   entries as MAP_WIN[0..63]
+=================== ======= ===== ===========================================
+
+Both views reach the same RAM, so a write through one is read back through
+the other. Reads are served at any time. Writes are refused while the
+channel runs. A decision still in flight when the channel stops can read an
+entry in the cycle before or after a write to it, and which value it gets is
+free. Only that stale symbol is affected. The RAM content is undefined after
+power-up until software writes the entries of the order in use.
 
 SRRC coefficient set
 --------------------

@@ -1937,15 +1937,19 @@ in a SNAPSHOT ending at T + 3.
        RW words take five patterns and read back through their
        ``_RW_MASK``, RO words ignore a write of their complement, SNAPSHOT
        reads zero, STATUS of an idle channel ignores ones, MAP and SRRC
-       words of every channel read back within 3 and 23 wait states. CTRL:
-       ENABLE reads back, RESTART reads zero, a start with RATIO 0 sets
-       CONFIG_ERR alone, RESTART and W1C with PSTRB[0] low do nothing.
+       words of every channel read back within 3 and 23 wait states. All
+       256 entries of every channel's map window read back 8 bits within 3
+       wait states, and MAP and the window's first 64 entries read the same
+       after writes through either. CTRL: ENABLE reads back, RESTART reads
+       zero, a start with RATIO 0 sets CONFIG_ERR alone, RESTART and W1C
+       with PSTRB[0] low do nothing, and a start with order code 5, 6 or 7
+       sets CONFIG_ERR and leaves the channel stopped.
        Byte lanes of EQ_THRESH and the ignored PADDR[1:0], and on every RW
        word of one idle channel each lane alone and none, setting ones over
        zeros and zeros over ones. PSLVERR with no
-       wait state on all 11,346 unmapped words, read and written, with no
-       change to any register or table word. Table writes refused with a
-       lane missing and while the channel runs. Writes meeting an input
+       wait state on all 9,250 unmapped words, read and written, with no
+       change to any register or table word. Table writes, the map window's
+       among them, refused with a lane missing and while the channel runs. Writes meeting an input
        drop: W1C at B + 2, B + 3 and B + 4, STATUS reads at B + 4 and
        B + 5, SNAPSHOT with CLEAR at B + 2 to B + 5, every beat accounted
        for between the latched and the live value, and a SNAPSHOT with
@@ -1954,15 +1958,15 @@ in a SNAPSHOT ending at T + 3.
        PSLVERR on a window read while a capture is armed on an idle channel.
        IRQ_ENABLE written, and CONFIG and FSYNC read, in the first cycle
        after a reset.
-     - 99,000 cycles, 29,600 APB accesses
-     - 10 s
+     - 128,700 cycles, 34,100 APB accesses
+     - under 25 s
    * - ``test-tb-regmap-two``
      - ``test-tb-regmap`` on the two-channel build, where SNAPSHOT and
        CAPTURE_CTRL naming channels 2 to 7 with PSTRB[0] set must get
        PSLVERR, and a SNAPSHOT with PSTRB[0] low must not. The beats of a
        channel come every 6 cycles here, and the expected values follow
        from the log.
-     - 84,000 cycles
+     - 91,200 cycles
      - 9 s
    * - ``test-tb-counters``
      - All eight channels at 64-QAM, 6.92 MBaud, loops open. Channel 5's

@@ -60,7 +60,7 @@ module dh_demod
 
   logic                                               map_req;
   logic                                               map_we;
-  logic           [      CHAN_W+5:0]                  map_addr;
+  map_addr_t                                          map_addr;
   logic           [             7:0]                  map_wdata;
   logic                                               map_ack;
   logic           [             7:0]                  map_rdata;

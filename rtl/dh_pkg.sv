@@ -19,8 +19,12 @@ package dh_pkg;
   localparam int SYM_BITS_W = 10;  // up to 1024-QAM
   localparam int SYM_NBITS_W = $clog2(SYM_BITS_W + 1);
 
+  localparam int MAP_INDEX_W = 8;  // constellation table entries per channel, 256 first-quadrant points
+  localparam int MAP_ENTRY_W = 8;
+
   typedef logic [CHAN_W-1:0] chan_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [CHAN_W+MAP_INDEX_W-1:0] map_addr_t;  // channel, then table entry
 
   typedef struct packed {
     logic signed [SAMPLE_W-1:0] re;

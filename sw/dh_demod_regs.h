@@ -54,6 +54,13 @@
 #define DH_CAPTURE_Q_SHIFT    16
 #define DH_CAPTURE_LEVEL      16 /* one decision level unit */
 
+/* MAP WINDOW */
+#define DH_MAP_WIN_BASE       0x4000u
+#define DH_MAP_WIN_ENTRIES    256u
+#define DH_MAP_WIN(c, i)      (DH_MAP_WIN_BASE + 0x400u * (unsigned)(c) + 4u * (unsigned)(i))
+#define DH_MAP_WIN_INDEX(a, b) \
+  (64u * (2u * ((unsigned)(b) >> 3) + ((unsigned)(a) >> 3)) + 8u * ((unsigned)(b) & 7u) + ((unsigned)(a) & 7u))
+
 /* CHANNEL BLOCK */
 #define DH_CH_BASE(c)          (0x1000u + 0x400u * (unsigned)(c))
 
@@ -141,7 +148,7 @@
 #define DH_MAP_ENTRIES          64u
 #define DH_CH_MAP(c, i)         (DH_CH_BASE(c) + DH_CH_MAP_OFS + 4u * (unsigned)(i))
 #define DH_MAP_INDEX(a, b)      (8u * (unsigned)(b) + (unsigned)(a))
-#define DH_MAP_BITS_MASK        0x0000003Fu
+#define DH_MAP_BITS_MASK        0x000000FFu
 #define DH_MAP_BITS_SHIFT       0
 
 #define DH_SRRC_WORDS           21u
@@ -176,6 +183,7 @@
 #define DH_ORDER_QAM64  2u
 #define DH_ORDER_QAM128 3u
 #define DH_ORDER_QAM256 4u
+#define DH_ORDER_QAM1024 5u /* reserved, a start refuses it */
 
 #define DH_DECIM_1 0u
 #define DH_DECIM_2 1u
@@ -458,6 +466,7 @@
 #define DH_CH_CNT_ACCESS              DH_ACC_RO /* every CNT_* register */
 #define DH_CH_CNT_RESET               0x00000000u
 #define DH_CH_MAP_ACCESS              DH_ACC_TABLE
+#define DH_MAP_WIN_ACCESS             DH_ACC_TABLE
 #define DH_CH_SRRC_ACCESS             DH_ACC_TABLE
 
 /* FIELD ACCESS */

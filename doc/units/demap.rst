@@ -2,19 +2,27 @@ Demapper
 ========
 
 The demapper turns each slicer decision into the m bits of its symbol, for
-m = 4, 5, 6, 7, 8 at 16-, 32-, 64-, 128- and 256-QAM. The two most
-significant bits are decoded differentially from the change of quadrant.
-The remaining m - 2 bits come from a per-channel table indexed by the
-decision after it is rotated back into the first quadrant. The table is
-loaded over APB (MAP in the register map), so the block claims no bit-exact
-standard mapping above 16-QAM.
+m = 4, 5, 6, 7, 8 at 16-, 32-, 64-, 128- and 256-QAM and m = 10 at 1024-QAM.
+The two most significant bits are decoded differentially from the change of
+quadrant. The remaining m - 2 bits come from a per-channel table indexed by
+the decision after it is rotated back into the first quadrant. The table is
+loaded over APB (MAP_WIN and MAP in the register map), so the block claims
+no bit-exact standard mapping above 16-QAM.
+
+1024-QAM is built here up to the symbol, but a start with its order code is
+still refused and the decisions carry 5-bit rails (levels -15 to 15), so no
+decision reaches the outer 1024-QAM points yet. The demapper takes its rail
+width from ``dec_t``, so when the equalizer widens the rails of ``dec_t`` to
+6 bits the demapper needs no change. The rotation, the table index and the
+assertions all follow that width.
 
 Decoding rule
 -------------
 
-A decision carries the odd levels (re, im), each from -15 to 15. The slicer
-has already clamped the missing corners of 32- and 128-QAM, so every
-decision is a valid point of the channel's order.
+A decision carries the odd levels (re, im), each from -15 to 15 up to
+256-QAM and from -31 to 31 at 1024-QAM. The slicer has already clamped the
+missing corners of 32- and 128-QAM, so every decision is a valid point of
+the channel's order.
 
 The quadrant index q is taken from the signs:
 
@@ -41,9 +49,14 @@ q  (X, Y)
 3  (-im, re)
 == ===========
 
-With X = 2a + 1 and Y = 2b + 1 (a and b from 0 to 7) the table entry is
-MAP[8 * b + a], and its m - 2 low bits, right aligned, are the low bits of
-the symbol. Higher entry bits are ignored.
+With X = 2a + 1 and Y = 2b + 1 (a and b from 0 to 15) the table entry is
+
+    i = 64 * (2 * (b >> 3) + (a >> 3)) + 8 * (b & 7) + (a & 7)
+
+and its m - 2 low bits, right aligned, are the low bits of the symbol.
+Higher entry bits are ignored. The points of the lower orders have a and b
+below 8, so they use entries 0 to 63 at i = 8 * b + a, and the index does
+not depend on the order. 1024-QAM uses all 256 entries.
 
 The two MSBs follow the differential coding of the reference document
 ("Konzeption und Implementierung einer digitalen Symboltaktsynchronisation
@@ -98,6 +111,8 @@ the four points with a >= 4 and b >= 4 for 128-QAM. For 32-QAM this gives
 n = 0 to 7 at (a, b) = (0, 0), (1, 0), (2, 0), (0, 1), (1, 1), (2, 1),
 (0, 2), (1, 2).
 
+No test loads a 1024-QAM table yet, since no run can start the order.
+
 Stopping a channel
 ------------------
 
@@ -115,9 +130,9 @@ Output
 ------
 
 Each decision gives one sym_t to the frame sync with the decision's channel
-and epoch, nbits = m from the channel's active order, and bits holding the
-symbol right aligned with bit nbits - 1 first on the wire. Bits above
-nbits - 1 are zero.
+and epoch, nbits = m from the channel's active order, and bits (10 wide)
+holding the symbol right aligned with bit nbits - 1 first on the wire. Bits
+above nbits - 1 are zero.
 
 ============== =========================================================
 Property       Value
@@ -131,13 +146,16 @@ Multipliers    none
 Table RAM
 ---------
 
-All channels' maps share one fakeram_512x8 macro behind dh_ram_sp, entry
-{channel, b, a}, bits [5:0] used. Each decision reads it once, in the cycle
-the decision arrives. An APB access over the map port is performed in a
-cycle with no decision, so it waits at most one cycle for the RAM. The ack
-comes the cycle after the RAM access, with the read data, which makes two
-or three APB wait states in all. A write while the channel runs is refused
-in the register file and never reaches the demapper.
+All channels' maps share one RAM of NUM_CHANNELS x 256 entries of 8 bits
+(16 kbit at eight channels) behind dh_ram_sp, word {channel, i}. The wrapper
+builds it from fakeram_512x8 tiles, two channels to a tile, so four tiles at
+eight channels and one at two. Each decision reads it once, in the cycle the
+decision arrives. An APB access over the map port is performed in a cycle
+with no decision, so it waits at most one cycle for the RAM. The ack comes
+the cycle after the RAM access, with the read data, which makes two or
+three APB wait states in all. A write while the channel runs is refused in
+the register file and never reaches the demapper. Both APB views of the map
+reach the same port, with the entry index of the window.
 
 The demapper keeps no context in dh_ctx. Its per-channel state is the
 previous quadrant (2 bits) and the epoch of the previous decision, in flip

@@ -326,6 +326,7 @@ static int address_mapped(unsigned addr) {
     return 0;
   }
   if (addr >= DH_CAPTURE_BASE) return addr < DH_CAPTURE_ENTRY(DH_CAPTURE_ENTRIES);
+  if (addr >= DH_MAP_WIN_BASE) return addr < DH_MAP_WIN(channels, 0);
   if (addr >= DH_CH_BASE(channels)) return 0;
   return channel_word_mapped((addr - DH_CH_BASE(0)) % 0x400u);
 }
@@ -346,7 +347,7 @@ static void check_reset_map(const char *when) {
 }
 
 /* Every readable word, for showing that refused accesses change nothing. */
-#define DUMP_WORDS (GLOBAL_REGS + 8 * (CHANNEL_REGS + DH_MAP_ENTRIES + DH_SRRC_WORDS))
+#define DUMP_WORDS (GLOBAL_REGS + 8 * (CHANNEL_REGS + DH_MAP_WIN_ENTRIES + DH_SRRC_WORDS))
 static unsigned dump_addr[DUMP_WORDS];
 static int dump_words;
 
@@ -356,6 +357,7 @@ static void dump_registers(unsigned *values) {
   for (int c = 0; c < channels; c++) {
     for (size_t i = 0; i < CHANNEL_REGS; i++) dump_addr[dump_words++] = DH_CH_BASE(c) + channel_regs[i].offset;
     for (unsigned i = 0; i < DH_MAP_ENTRIES; i++) dump_addr[dump_words++] = DH_CH_MAP(c, i);
+    for (unsigned i = DH_MAP_ENTRIES; i < DH_MAP_WIN_ENTRIES; i++) dump_addr[dump_words++] = DH_MAP_WIN(c, i);
     for (unsigned k = 0; k < DH_SRRC_WORDS; k++) dump_addr[dump_words++] = DH_CH_SRRC(c, k);
   }
   for (int i = 0; i < dump_words; i++) values[i] = reg_read(dump_addr[i]);
@@ -443,11 +445,33 @@ static void check_access_types(void) {
 
     /* tables of an idle channel, with their wait states */
     int map_waits = 0, srrc_waits = 0;
-    for (unsigned i = 0; i < DH_MAP_ENTRIES; i++) reg_write(DH_CH_MAP(c, i), 0xFFFFFFC0u | ((i * 5 + (unsigned)c) & 0x3F));
+    for (unsigned i = 0; i < DH_MAP_ENTRIES; i++)
+      reg_write(DH_CH_MAP(c, i), ~DH_MAP_BITS_MASK | ((i * 5 + (unsigned)c) & DH_MAP_BITS_MASK));
     for (unsigned i = 0; i < DH_MAP_ENTRIES; i++) {
       unsigned value = reg_read(DH_CH_MAP(c, i));
       if (access_waits() > map_waits) map_waits = access_waits();
-      SW_CHECK(value == ((i * 5 + (unsigned)c) & 0x3F), "channel %d MAP[%u] reads 0x%08x", c, i, value);
+      SW_CHECK(value == ((i * 5 + (unsigned)c) & DH_MAP_BITS_MASK), "channel %d MAP[%u] reads 0x%08x", c, i, value);
+    }
+
+    /* the map window holds all 256 entries, the first 64 of them the same as MAP */
+    for (unsigned i = 0; i < DH_MAP_ENTRIES; i++) {
+      unsigned value = reg_read(DH_MAP_WIN(c, i));
+      if (access_waits() > map_waits) map_waits = access_waits();
+      SW_CHECK(value == ((i * 5 + (unsigned)c) & DH_MAP_BITS_MASK), "channel %d window entry %u reads 0x%08x", c, i,
+               value);
+    }
+    for (unsigned i = 0; i < DH_MAP_WIN_ENTRIES; i++)
+      reg_write(DH_MAP_WIN(c, i), ~DH_MAP_BITS_MASK | ((i * 7 + 3 * (unsigned)c + 1) & DH_MAP_BITS_MASK));
+    for (unsigned i = 0; i < DH_MAP_WIN_ENTRIES; i++) {
+      unsigned value = reg_read(DH_MAP_WIN(c, i));
+      if (access_waits() > map_waits) map_waits = access_waits();
+      SW_CHECK(value == ((i * 7 + 3 * (unsigned)c + 1) & DH_MAP_BITS_MASK), "channel %d window entry %u reads 0x%08x",
+               c, i, value);
+    }
+    for (unsigned i = 0; i < DH_MAP_ENTRIES; i++) {
+      unsigned value = reg_read(DH_CH_MAP(c, i));
+      SW_CHECK(value == ((i * 7 + 3 * (unsigned)c + 1) & DH_MAP_BITS_MASK),
+               "channel %d MAP[%u] reads 0x%08x after the window writes", c, i, value);
     }
     for (unsigned k = 0; k < DH_SRRC_WORDS; k++) reg_write(DH_CH_SRRC(c, k), 0xABCD0000u | (k * 3121u + (unsigned)c));
     for (unsigned k = 0; k < DH_SRRC_WORDS; k++) {
@@ -506,6 +530,20 @@ static void check_ctrl(int chan) {
   reg_write(DH_CH_STATUS(chan), DH_STATUS_CONFIG_ERR_MASK);
   SW_CHECK(reg_read(DH_CH_STATUS(chan)) == 0, "channel %d: CONFIG_ERR did not clear", chan);
   reg_write(DH_CH_CTRL(chan), 0);
+
+  /* every reserved order code, 1024-QAM among them, is refused at a start */
+  for (unsigned order = DH_ORDER_QAM1024; order <= 7u; order++) {
+    start_valid(chan);
+    reg_write(DH_CH_MODE(chan), DH_FIELD_PREP(DH_MODE_ORDER, order));
+    reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK | DH_CTRL_RESTART_MASK);
+    status = reg_read(DH_CH_STATUS(chan));
+    active = reg_read(DH_CH_ACTIVE_MODE(chan));
+    SW_CHECK(status == DH_STATUS_CONFIG_ERR_MASK && !DH_FIELD_GET(active, DH_ACTIVE_MODE_RUNNING),
+             "channel %d: a start with order code %u gave STATUS 0x%08x ACTIVE_MODE 0x%08x", chan, order, status,
+             active);
+    reg_write(DH_CH_STATUS(chan), DH_STATUS_CONFIG_ERR_MASK);
+    reg_write(DH_CH_CTRL(chan), 0);
+  }
   reg_write(DH_CH_MODE(chan), 0);
   reg_write(DH_CH_RATIO(chan), 0);
 }
@@ -609,6 +647,12 @@ static void check_table_refusals(int chan) {
   SW_CHECK(!err && !err_srrc, "channel %d: table writes with their lanes got PSLVERR", chan);
   SW_CHECK(reg_read(DH_CH_MAP(chan, 9)) == 0x2A && reg_read(DH_CH_SRRC(chan, 4)) == 0x4321,
            "channel %d: table writes with their lanes did not land", chan);
+  reg_write(DH_MAP_WIN(chan, 200), 0xC3);
+  tb_write_strobe(0x2);
+  reg_access(1, DH_MAP_WIN(chan, 200), 0x3C, &err);
+  tb_write_strobe(0xF);
+  SW_CHECK(err, "channel %d window write with PSTRB 0x2 completed without PSLVERR", chan);
+  SW_CHECK(reg_read(DH_MAP_WIN(chan, 200)) == 0xC3, "channel %d: a refused window write changed the entry", chan);
 
   start_valid(chan);
   reg_access(1, DH_CH_MAP(chan, 9), 0x15, &err);
@@ -617,7 +661,11 @@ static void check_table_refusals(int chan) {
   reg_access(1, DH_CH_SRRC(chan, 4), 0x1234, &err);
   SW_CHECK(err && access_waits() == 0, "channel %d: SRRC write while running, PSLVERR %d after %d wait states", chan,
            err, access_waits());
-  SW_CHECK(reg_read(DH_CH_MAP(chan, 9)) == 0x2A && reg_read(DH_CH_SRRC(chan, 4)) == 0x4321,
+  reg_access(1, DH_MAP_WIN(chan, 200), 0x3C, &err);
+  SW_CHECK(err && access_waits() == 0, "channel %d: window write while running, PSLVERR %d after %d wait states", chan,
+           err, access_waits());
+  SW_CHECK(reg_read(DH_CH_MAP(chan, 9)) == 0x2A && reg_read(DH_CH_SRRC(chan, 4)) == 0x4321 &&
+               reg_read(DH_MAP_WIN(chan, 200)) == 0xC3,
            "channel %d: refused table writes changed the table", chan);
   reg_write(DH_CH_CTRL(chan), 0);
   reg_write(DH_CH_MODE(chan), 0);

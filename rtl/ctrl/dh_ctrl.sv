@@ -32,18 +32,18 @@ module dh_ctrl
     output tune_t    [NUM_CHANNELS-1:0] o_tune,
 
     // TABLE PORTS
-    output logic              o_map_req,
-    output logic              o_map_we,
-    output logic [CHAN_W+5:0] o_map_addr,
-    output logic [       7:0] o_map_wdata,
-    input  logic              i_map_ack,
-    input  logic [       7:0] i_map_rdata,
-    output logic              o_coef_req,
-    output logic              o_coef_we,
-    output logic [CHAN_W+4:0] o_coef_addr,
-    output logic [      15:0] o_coef_wdata,
-    input  logic              i_coef_ack,
-    input  logic [      15:0] i_coef_rdata,
+    output logic                   o_map_req,
+    output logic                   o_map_we,
+    output map_addr_t              o_map_addr,
+    output logic      [       7:0] o_map_wdata,
+    input  logic                   i_map_ack,
+    input  logic      [       7:0] i_map_rdata,
+    output logic                   o_coef_req,
+    output logic                   o_coef_we,
+    output logic      [CHAN_W+4:0] o_coef_addr,
+    output logic      [      15:0] o_coef_wdata,
+    input  logic                   i_coef_ack,
+    input  logic      [      15:0] i_coef_rdata,
 
     // EVENTS
     // Frame lock reaches the registers through the sequencer's lock state
@@ -138,7 +138,7 @@ module dh_ctrl
   logic                                              pready_r;
   logic                                              req_r;
   logic                                              table_we_r;
-  logic      [                5:0]                   table_index_r;
+  logic      [    MAP_INDEX_W-1:0]                   table_index_r;
   logic      [               15:0]                   table_wdata_r;
   logic      [CAPTURE_INDEX_W-1:0]                   capture_index_r;
 
@@ -153,22 +153,27 @@ module dh_ctrl
   assign write_done   = done && i_pwrite && (access_r == ACC_REG);
 
   // ADDRESS DECODE
-  logic    [      5:0] addr_block;
-  logic    [OFS_W-1:0] addr_ofs;
-  logic    [ CH_W-1:0] addr_chan;
-  logic                addr_global;
-  logic                addr_channel;
-  logic                addr_capture;
-  logic                table_write_ok;
-  logic                write_chan_bad;
-  access_e             decode_access;
-  write_e              decode_write;
-  logic    [     31:0] decode_rdata;
-  logic                addr_counter;
-  logic                snap_read;
-  logic    [OFS_W-1:0] counter_offset;
-  logic    [      2:0] counter_index;
-  logic    [      4:0] coef_index;
+  logic    [            5:0] addr_block;
+  logic    [      OFS_W-1:0] addr_ofs;
+  logic    [       CH_W-1:0] addr_chan;
+  logic                      addr_map_window;
+  logic    [       CH_W-1:0] window_chan;
+  logic                      window_chan_ok;
+  logic    [       CH_W-1:0] table_chan;
+  logic    [MAP_INDEX_W-1:0] table_index;
+  logic                      addr_global;
+  logic                      addr_channel;
+  logic                      addr_capture;
+  logic                      table_write_ok;
+  logic                      write_chan_bad;
+  access_e                   decode_access;
+  write_e                    decode_write;
+  logic    [           31:0] decode_rdata;
+  logic                      addr_counter;
+  logic                      snap_read;
+  logic    [      OFS_W-1:0] counter_offset;
+  logic    [            2:0] counter_index;
+  logic    [            4:0] coef_index;
 
   assign addr_block = i_paddr[15:10];
   assign addr_ofs = {i_paddr[OFS_W-1:2], 2'b00};
@@ -177,8 +182,16 @@ module dh_ctrl
   assign addr_channel = (addr_block >= CHAN_BLOCK_FIRST) &&
       ({1'b0, addr_block} < {1'b0, CHAN_BLOCK_FIRST} + 7'(NUM_CHANNELS));
   assign addr_capture = (i_paddr[15:14] == 2'b10);
-  assign table_write_ok = !o_enable[addr_chan] &&
-      (i_pstrb[0] && (addr_ofs[9:8] == OFS_MAP_PAGE || i_pstrb[1]));
+
+  // The map window reaches all 256 entries of a channel's map, the channel
+  // block only the first 64
+  assign addr_map_window = (i_paddr[15:13] == MAP_WINDOW);
+  assign window_chan = CH_W'(i_paddr[12:10]);
+  assign window_chan_ok = ({1'b0, i_paddr[12:10]} < 4'(NUM_CHANNELS));
+  assign table_chan = addr_map_window ? window_chan : addr_chan;
+  assign table_index = addr_map_window ? i_paddr[MAP_INDEX_W+1:2] : MAP_INDEX_W'(addr_ofs[7:2]);
+  assign table_write_ok = !o_enable[table_chan] &&
+      (i_pstrb[0] && (addr_map_window || addr_ofs[9:8] == OFS_MAP_PAGE || i_pstrb[1]));
   assign write_chan_bad = i_pstrb[0] && ({1'b0, i_pwdata[2:0]} >= 4'(NUM_CHANNELS));
   assign counter_offset = addr_ofs - OFS_CNT_FIRST;
   assign counter_index = counter_offset[4:2];
@@ -215,6 +228,12 @@ module dh_ctrl
         end
         default:         decode_access = ACC_ERR;
       endcase
+    end else if (addr_map_window) begin
+      if (!window_chan_ok || (i_pwrite && !table_write_ok)) begin
+        decode_access = ACC_ERR;
+      end else begin
+        decode_access = ACC_MAP;
+      end
     end else if (addr_capture) begin
       if (!i_pwrite) begin
         decode_access = capture_busy ? ACC_ERR : ACC_CAPTURE;
@@ -385,13 +404,13 @@ module dh_ctrl
       if (setup && !req_r) begin
         access_r <= decode_access;
         write_sel_r <= decode_write;
-        chan_r <= addr_chan;
+        chan_r <= table_chan;
         rdata_r <= decode_rdata;
         pready_r <= (decode_access == ACC_REG) || (decode_access == ACC_ERR);
         req_r           <= (decode_access == ACC_MAP) || (decode_access == ACC_COEF) ||
             (decode_access == ACC_CAPTURE);
         table_we_r <= i_pwrite;
-        table_index_r <= addr_ofs[7:2];
+        table_index_r <= table_index;
         table_wdata_r <= i_pwdata[15:0];
         capture_index_r <= i_paddr[CAPTURE_INDEX_W+1:2];
       end else if (done) begin
@@ -425,7 +444,7 @@ module dh_ctrl
   assign o_map_req = req_r && (access_r == ACC_MAP);
   assign o_map_we = table_we_r;
   assign o_map_addr = {CHAN_W'(chan_r), table_index_r};
-  assign o_map_wdata = {2'b00, table_wdata_r[MAP_BITS-1:0]};
+  assign o_map_wdata = table_wdata_r[MAP_BITS-1:0];
 
   assign o_coef_req = req_r && (access_r == ACC_COEF);
   assign o_coef_we = table_we_r;
@@ -628,9 +647,9 @@ module dh_ctrl
   end
 
   // ASSERTIONS
-  // PPROT, the byte offset and the spare map bits carry no meaning here.
+  // PPROT and the byte offset carry no meaning here.
   logic unused_inputs;
-  assign unused_inputs = ^{i_pprot, i_paddr[1:0], i_map_rdata[7:MAP_BITS]};
+  assign unused_inputs = ^{i_pprot, i_paddr[1:0]};
 
 `ifndef SYNTHESIS
   a_penable_with_psel :

@@ -47,8 +47,9 @@ package dh_ctrl_pkg;
   localparam logic [OFS_W-1:0] OFS_CNT_FIRST = 10'h0A0;
   localparam logic [1:0] OFS_MAP_PAGE = 2'b01;  // 0x100 .. 0x1FC
   localparam logic [1:0] OFS_SRRC_PAGE = 2'b10;  // 0x200 .. 0x250
+  localparam logic [2:0] MAP_WINDOW = 3'b010;  // 0x4000 + 0x400 * c, 256 entries per channel
 
-  localparam int MAP_BITS = 6;
+  localparam int MAP_BITS = 8;
   localparam int SRRC_WORDS = 21;
 
   localparam int LOOPCTL_W = 6;  // fields below OVERRIDE
@@ -102,7 +103,7 @@ package dh_ctrl_pkg;
   localparam int CNT_DEINT_LOST = 7;
 
   // MODE LIMITS
-  localparam logic [2:0] ORDER_MAX = 3'd4;
+  localparam logic [2:0] ORDER_MAX = 3'd4;  // 1024-QAM (5) is refused until the equalizer decides it
   localparam logic [1:0] DECIM_MAX = 2'd2;
   localparam logic [23:0] RATIO_MIN = 24'd7294442;  // just above 2 / 4.6 in Q0.24
   localparam logic [23:0] RATIO_MAX = 24'd16368015;  // just below 2 / 2.05 in Q0.24

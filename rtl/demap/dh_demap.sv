@@ -21,28 +21,32 @@ module dh_demap
     output sym_t o_sym,
 
     // MAP TABLE PORT
-    input  logic              i_map_req,
-    input  logic              i_map_we,
-    input  logic [CHAN_W+5:0] i_map_addr,
-    input  logic [       7:0] i_map_wdata,
-    output logic              o_map_ack,
-    output logic [       7:0] o_map_rdata
+    input  logic                        i_map_req,
+    input  logic                        i_map_we,
+    input  map_addr_t                   i_map_addr,
+    input  logic      [MAP_ENTRY_W-1:0] i_map_wdata,
+    output logic                        o_map_ack,
+    output logic      [MAP_ENTRY_W-1:0] o_map_rdata
 );
 
-  localparam int ENTRY_W = 6;  // {b, a} of the first-quadrant point
-  localparam int MAP_DEPTH = NUM_CHANNELS << ENTRY_W;
-  localparam int MAP_AW = CH_W + ENTRY_W;
+  // The rail width comes from dec_t, so wider decision rails need no change here.
+  localparam int LEVEL_W = $bits(i_dec.re);
+  localparam int AXIS_INDEX_W = MAP_INDEX_W / 2;  // a or b of a 1024-QAM point
+  localparam int INNER_W = 3;  // a or b of the inner 8 x 8 points that every order uses
+  localparam int MAP_DEPTH = NUM_CHANNELS << MAP_INDEX_W;
+  localparam int MAP_AW = CH_W + MAP_INDEX_W;
 
   // ROTATION INTO THE FIRST QUADRANT
-  logic        [1:0] quadrant;
-  logic signed [4:0] first_x;
-  logic signed [4:0] first_y;
-  logic        [2:0] level_a;
-  logic        [2:0] level_b;
+  logic        [             1:0] quadrant;
+  logic signed [     LEVEL_W-1:0] first_x;
+  logic signed [     LEVEL_W-1:0] first_y;
+  logic        [AXIS_INDEX_W-1:0] level_a;
+  logic        [AXIS_INDEX_W-1:0] level_b;
+  logic        [ MAP_INDEX_W-1:0] entry;
 
   always_comb begin
     unique case ({
-      i_dec.re[4], i_dec.im[4]
+      i_dec.re[LEVEL_W-1], i_dec.im[LEVEL_W-1]
     })
       2'b00: begin
         quadrant = 2'd0;
@@ -68,30 +72,40 @@ module dh_demap
   end
 
   // Odd levels 2a + 1 and 2b + 1.
-  assign level_a = first_x[3:1];
-  assign level_b = first_y[3:1];
+  assign level_a = AXIS_INDEX_W'(first_x[LEVEL_W-2:1]);
+  assign level_b = AXIS_INDEX_W'(first_y[LEVEL_W-2:1]);
+
+  // The inner 8 x 8 points take entries 0 to 63 at 8b + a, so the lower
+  // orders never depend on the order here. The top bits of a and b pick
+  // one of four such tiles for the outer 1024-QAM points.
+  assign entry = {
+    level_b[AXIS_INDEX_W-1:INNER_W],
+    level_a[AXIS_INDEX_W-1:INNER_W],
+    level_b[INNER_W-1:0],
+    level_a[INNER_W-1:0]
+  };
 
   // TABLE RAM
   // A decision always takes the RAM in its own cycle. APB gets the cycles in
   // between, so it waits at most one cycle.
-  logic              ram_ce;
-  logic              ram_we;
-  logic [MAP_AW-1:0] ram_addr;
-  logic [       7:0] ram_wdata;
-  logic [       7:0] ram_rdata;
-  logic              apb_issue;
-  logic              apb_busy_r;
+  logic                   ram_ce;
+  logic                   ram_we;
+  logic [     MAP_AW-1:0] ram_addr;
+  logic [MAP_ENTRY_W-1:0] ram_wdata;
+  logic [MAP_ENTRY_W-1:0] ram_rdata;
+  logic                   apb_issue;
+  logic                   apb_busy_r;
 
   assign apb_issue = i_map_req && !apb_busy_r && !i_dec_valid;
   assign ram_ce = i_dec_valid || apb_issue;
   assign ram_we = apb_issue && i_map_we;
-  assign ram_addr  = i_dec_valid ? {i_dec.chan[CH_W-1:0], level_b, level_a} :
-      {i_map_addr[CH_W+ENTRY_W-1:ENTRY_W], i_map_addr[ENTRY_W-1:0]};
+  assign ram_addr  = i_dec_valid ? {i_dec.chan[CH_W-1:0], entry} :
+      {i_map_addr[CH_W+MAP_INDEX_W-1:MAP_INDEX_W], i_map_addr[MAP_INDEX_W-1:0]};
   assign ram_wdata = i_map_wdata;
 
   dh_ram_sp #(
       .DEPTH(MAP_DEPTH),
-      .WIDTH(8),
+      .WIDTH(MAP_ENTRY_W),
       .MACRO("fakeram_512x8")
   ) u_map (
       .i_clk  (i_clk),
@@ -176,8 +190,7 @@ module dh_demap
 
   assign low_count = look_nbits_r - SYM_NBITS_W'(2);
   assign low_mask = SYM_BITS_W'(((SYM_BITS_W + 1)'(1) << low_count) - (SYM_BITS_W + 1)'(1));
-  assign symbol_bits = (SYM_BITS_W'(msbs) << low_count) |
-      (SYM_BITS_W'(ram_rdata[ENTRY_W-1:0]) & low_mask);
+  assign symbol_bits = (SYM_BITS_W'(msbs) << low_count) | (SYM_BITS_W'(ram_rdata) & low_mask);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -218,13 +231,19 @@ module dh_demap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dec_valid |-> first_x > 0 && first_y > 0 && first_x[0] && first_y[0]);
 
+  // The orders below 1024-QAM keep to the inner 64 entries of their table
+  a_inner_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec_valid && (i_mode[i_dec.chan[CH_W-1:0]].order != QAM1024) |->
+      entry < MAP_INDEX_W'(64));
+
   a_sym_nbits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sym_valid |-> (o_sym.nbits >= SYM_NBITS_W'(4)) && (o_sym.nbits <= SYM_NBITS_W'(SYM_BITS_W)));
 
   a_map_chan_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_map_req |-> 4'(i_map_addr[CHAN_W+5:ENTRY_W]) < 4'(NUM_CHANNELS));
+      i_map_req |-> 4'(i_map_addr[CHAN_W+MAP_INDEX_W-1:MAP_INDEX_W]) < 4'(NUM_CHANNELS));
 
   a_map_ack_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_map_ack |=> !o_map_ack);
