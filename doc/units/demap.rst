@@ -14,7 +14,11 @@ still refused and the decisions carry 5-bit rails (levels -15 to 15), so no
 decision reaches the outer 1024-QAM points yet. The demapper takes its rail
 width from ``dec_t``, so when the equalizer widens the rails of ``dec_t`` to
 6 bits the demapper needs no change. The rotation, the table index and the
-assertions all follow that width.
+assertions all follow that width. ``make test-demap`` reads the demapper
+unchanged with a copy of the package whose rails are 6 bits, loads random
+tables over the map port and checks 15,000 decisions of 1024-QAM on one
+channel and 3,000 of each lower order on the other against the rules
+below, with every one of the 256 entries read at 1024-QAM.
 
 Decoding rule
 -------------

@@ -240,7 +240,7 @@ module tb_fsync;
   // SYMBOL SOURCE
   // Slots of 16 beats per channel in turn, a symbol at most on every other
   // beat, as the equalizer sweeps.
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     int c;
     logic [SYM_BITS_W-1:0] bits;
     cycle <= cycle + 1;
@@ -266,7 +266,7 @@ module tb_fsync;
   // RESTART WHILE A SECOND BYTE IS HELD
   assign restart = trial_restart | held_restart;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       held_restart <= '0;
     end else if (restart_chan >= 0 && restart_cycle < 0 && u_dut.hold_valid_r &&
@@ -280,7 +280,7 @@ module tb_fsync;
   end
 
   // OUTPUT MONITOR
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (rst_n && byte_valid) begin
       if (cycle - last_byte_cycle < BEAT_CYCLES) begin
         $error("bytes %0d cycles apart", cycle - last_byte_cycle);
