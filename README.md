@@ -40,8 +40,8 @@ What is built and runs at the top level:
 - blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then LMS, then frame sync, on lock detectors with hysteresis and time limits set from a front-end budget of 20,000 symbols; the timing lock detector judges every slot on its last four sub-windows of 2,048 symbols
 - every loop, lock detector and the MER window hold through a flagged level step, and through the AGC's reacquire jump (a setpoint write or a slow change of 1.13 dB or more), and the span of the filters behind it, and in the hold's last 24 symbols a per-channel slicer gain restores the amplitude from the inner decisions, then leaks back as the taps and the AGC take the correction over
 - loss of signal on power at full gain or on an AGC gain risen more than a programmed margin (26 dB) above the gain held at transport-stream lock once transport-stream lock has fallen, so two level steps in quick succession on a locked channel raise none, with one restart and a wait in the AGC step until the power returns; a lasting loss of frame lock restarts a channel in its active mode
-- a table-driven demapper with differential quadrant decoding, so a 90-degree carrier slip corrupts one symbol
-- frame sync at every bit alignment with hysteresis and a group-index flywheel, a convolutional deinterleaver (I = 12, M = 17) that reports the packets a loss of lock discards, a per-channel packet ring, one shared RS(204,188) decoder, descrambling from a constant start state per group position, sync restoration, TEI and TUSER, and a round-robin output with per-channel credit
+- a table-driven demapper with differential quadrant decoding, so a 90-degree carrier slip corrupts one symbol, and a table of 256 entries per channel that already holds the first quadrant of 1024-QAM
+- frame sync at every bit alignment with hysteresis and a group-index flywheel, ready for the two bytes that a 10-bit symbol can end, a convolutional deinterleaver (I = 12, M = 17) that reports the packets a loss of lock discards, a per-channel packet ring, one shared RS(204,188) decoder, descrambling from a constant start state per group position, sync restoration, TEI and TUSER, and a round-robin output with per-channel credit
 - an APB4 register file with staged modes, live settings and tuning, lock state per loop, sticky status with one interrupt, eight saturating counters per channel with snapshot, a timing-reload count, MER over a window of 2^N symbols that restarts at every equalizer mode change and leaves held symbols out, a 4,096-symbol constellation capture, and the constellation and coefficient tables
 
 ## Documents
@@ -126,6 +126,8 @@ Release 1.0. Every figure below was measured on the RTL of this release by the m
 
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` and does not fail CI.
 
+- 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
+- The constellation map now takes four `fakeram_512x8` at eight channels instead of one. Synthesis, the layout and the equivalence checks were not rerun with them, so the synthesis, layout and equivalence figures above are those of release 1.0, and `make coverage` does not include `make test-fsync`.
 - CI is not shown to take under 30 minutes on eight cores. The one run of this release took 53 minutes with the layout's checks beside it. 26 runs that kill no planted fault and add no coverage point were moved to `make test-long` (18 of them judged by reasoning, not by a coverage-gain run), and the proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
 
 - 128-QAM blind pull-in at its corner still misses: in `test-tb-pullin-odd-3` and `-odd-4` the 128-QAM channel at 1.74 MBaud, -4,000 ppm and +12% enters and leaves the phase loop's narrow gear again and again in PHASE, is restarted once at the PHASE limit and delivers its first packet after 41,995 and 43,859 symbols (front end 35,455 and 39,215 against 20,000). 30 of 32 cross-order acquisitions of the four pull-in seeds lock without a restart. Two model trials on the narrow gear (a wider gear, higher gear thresholds) did not help, so the cause is not traced.
