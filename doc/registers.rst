@@ -677,14 +677,22 @@ orders, take entries 0 to 63 at i = 8 * b + a. The bits are right aligned
 above them. The demapper document gives the decoding rule and the tables the
 tests load.
 
-=================== ======= ===== ===========================================
-Address             Name    Reset Description
-=================== ======= ===== ===========================================
-0x4000 + 0x400 * c  MAP_WIN none  Entries 0 to 255 of channel c at
-+ 4 * i                           offset 4 * i
-0x1000 + 0x400 * c  MAP     none  Entries 0 to 63 of channel c, the same
-+ 0x100 + 4 * i                   entries as MAP_WIN[0..63]
-=================== ======= ===== ===========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 10 42
+
+   * - Address of entry i of channel c
+     - Name
+     - Reset
+     - Description
+   * - 0x4000 + 0x400 * c + 4 * i
+     - MAP_WIN
+     - none
+     - Entries 0 to 255
+   * - 0x1000 + 0x400 * c + 0x100 + 4 * i
+     - MAP
+     - none
+     - Entries 0 to 63, the same entries as MAP_WIN[0..63]
 
 Both views reach the same RAM, so a write through one is read back through
 the other. Reads are served at any time. Writes are refused while the

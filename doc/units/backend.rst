@@ -473,8 +473,17 @@ Limits
   before the true sync byte. Each false candidate costs one packet length
   (see Time to lock).
 - The two-byte path of the frame sync is run only by its own bench
-  (``make test-fsync``), which feeds it 10-bit symbols at every bit
-  alignment. No top-level run reaches 1024-QAM. That the deinterleaver takes
+  (``make test-fsync``). No top-level run reaches 1024-QAM. The bench
+  builds streams of packets in which a sync pattern appears only at a
+  placed sync byte, and feeds two channels in slots of 16 beats, a symbol
+  on at most every other beat. It runs 10-bit symbols at start offsets 0
+  to 9 and three random offsets of each width from 4 to 8 bits, with random
+  hit and miss settings, and a run of corrupted sync bytes in every trial
+  that drops lock and is followed by a new acquisition. Every byte is
+  compared with the stream (data, sop, group and channel), and bytes must be
+  3 cycles apart or more. A last trial restarts a channel while its second
+  byte is held, and that byte must not leave. On seed 7 it met 31 second
+  bytes that open a packet and 4 failed checks on a second byte. That the deinterleaver takes
   two bytes of one channel 3 cycles apart follows from its pipeline (the
   channel's branch and pointers are written in the cycle of the byte, and
   its cell write lands the cycle before the next byte's read), not from a

@@ -115,7 +115,8 @@ the four points with a >= 4 and b >= 4 for 128-QAM. For 32-QAM this gives
 n = 0 to 7 at (a, b) = (0, 0), (1, 0), (2, 0), (0, 1), (1, 1), (2, 1),
 (0, 2), (1, 2).
 
-No test loads a 1024-QAM table yet, since no run can start the order.
+The team has no 1024-QAM table yet, since no top-level run can start the
+order. ``make test-demap`` loads random tables.
 
 Stopping a channel
 ------------------
