@@ -316,9 +316,9 @@ module dh_fsync
   end
 
   // BYTE OUTPUT
-  // The first byte of a symbol leaves at once. When a second one leaves too
-  // it is held for one beat, which the next symbol, a beat later at the
-  // earliest, never meets.
+  // The first byte of a symbol leaves at once. A second one is held for one
+  // beat, and the next symbol comes two beats after this one at the
+  // earliest, so its bytes never meet the held byte.
   logic               byte_valid_r;
   byte_t              byte_r;
   logic               emit_first_out;
