@@ -447,11 +447,16 @@ Storage and arithmetic
 ======== ====================================== =============================
 Unit     RAM                                    Flip-flops (synthesis, 8 ch.)
 ======== ====================================== =============================
-fsync    none                                   342 (before the held byte)
+fsync    none                                   366 (unit alone, see below)
 deint    8 x 281 x 32 bits, 9 fakeram7_256x32   949
 pktbuf   8 x 256 x 32 bits, 1 fakeram7_2048x39  1,498
 out      none                                   126
 ======== ====================================== =============================
+
+The frame sync figure comes from ``make synth TOP=dh_fsync`` on the unit
+alone, with the held byte, where the block's synthesis of release 1.0 gave
+342. That run also estimates a setup slack of +513 ps at 384 MHz at the slow
+corner. The other rows are from the block's synthesis of release 1.0.
 
 The back end has no multiplier. The only product, channel x 281 in the
 deinterleaver's word address, is a constant and synthesizes to adds.
