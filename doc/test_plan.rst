@@ -2357,7 +2357,9 @@ Stage benches and other targets
 
 Three benches drive one stage on its own against a model of its rule, and
 each kills rows of the mutant table (``dv/mutants/mutants.tsv``), so CI
-keeps them. The other targets below are described in their own sections
+keeps them. Two more, ``test-fsync`` and ``test-demap``, run the parts of
+1024-QAM that no top-level run can reach while a start refuses the order.
+No mutant row names them yet. The other targets below are described in their own sections
 and are listed here with their place in CI.
 
 .. list-table::
@@ -2384,6 +2386,20 @@ and are listed here with their place in CI.
        largest weight, past the modulus limit and held, against the rules
        for Q and for dropped symbols of the ring-weighted detector. Kills
        m103 and m104.
+     - ``make test``
+   * - ``test-fsync``
+     - The frame sync alone on two channels fed in slots, 10-bit symbols at
+       every start offset and 4- to 8-bit symbols at random ones, each
+       trial with a lock loss and a new acquisition, and a restart while a
+       second byte is held. Every byte against the stream, and the byte
+       spacing (``doc/units/backend.rst``, Limits). It is the only run of
+       the frame sync's two bytes per symbol.
+     - ``make test``
+   * - ``test-demap``
+     - The demapper read unchanged with 6-bit decision rails in a copy of
+       the package, random tables over the map port, 1024-QAM beside each
+       lower order against the decoding rule (``doc/units/demap.rst``).
+       It is the only run of the 1024-QAM table path.
      - ``make test``
    * - ``test-tb-agc-step-odd``, ``test-tb-agc-double``
      - Level steps at the cross orders, and two steps down on one channel
