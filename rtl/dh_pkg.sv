@@ -19,7 +19,7 @@ package dh_pkg;
   localparam int SYM_BITS_W = 10;  // up to 1024-QAM
   localparam int SYM_NBITS_W = $clog2(SYM_BITS_W + 1);
 
-  localparam int MAP_INDEX_W = 8;  // constellation table entries per channel, 256 first-quadrant points
+  localparam int MAP_INDEX_W = 8;  // constellation table index, 256 first-quadrant points per channel
   localparam int MAP_ENTRY_W = 8;
 
   typedef logic [CHAN_W-1:0] chan_t;
