@@ -75,9 +75,9 @@ module dh_demap
   assign level_a = AXIS_INDEX_W'(first_x[LEVEL_W-2:1]);
   assign level_b = AXIS_INDEX_W'(first_y[LEVEL_W-2:1]);
 
-  // The inner 8 x 8 points take entries 0 to 63 at 8b + a, so the lower
-  // orders never depend on the order here. The top bits of a and b pick
-  // one of four such tiles for the outer 1024-QAM points.
+  // The inner 8 x 8 points, which hold every point of the lower orders,
+  // take entries 0 to 63 at 8b + a, so the index needs no order. The top
+  // bits of a and b pick one of four such tiles at 1024-QAM.
   assign entry = {
     level_b[AXIS_INDEX_W-1:INNER_W],
     level_a[AXIS_INDEX_W-1:INNER_W],
