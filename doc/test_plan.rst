@@ -2623,11 +2623,11 @@ A whole ``.ci/run`` was not run for this change.
 
 The runs below measure the 1024-QAM targets. They are written and have not
 been run, because the design does not carry order 5 yet. A start with
-ORDER 5 is refused with ``CONFIG_ERR``, and the table RAM holds 64 entries
-per channel. They are in neither ``TOP_TESTS`` nor ``LONG_TESTS`` and run
-only by name (``make test-tb-qam1024`` runs them all). Until the design and
-the register map take the order, each of them fails at its first table
-load, since the testbench has no MAP address for entries 64 to 255.
+ORDER 5 is refused with ``CONFIG_ERR``. They are in neither ``TOP_TESTS``
+nor ``LONG_TESTS`` and run only by name (``make test-tb-qam1024`` runs them
+all). The testbench loads a 1024-QAM table through the map window, entry
+(a, b) of the model at the window index of ``registers.rst``, so each of them
+now fails at the refused start.
 
 .. list-table::
    :header-rows: 1

@@ -152,9 +152,14 @@ static unsigned reg_read(unsigned addr) {
 /* The register map places the 64 MAP words of the orders up to 256-QAM
    only. It gives no address for the 256 entries of 1024-QAM, so such a load
    fails rather than write them over the words behind MAP. */
+/* The model numbers a 1024-QAM entry 16 b + a, the map window by its own index */
 static int map_address(int chan, int order, int index, unsigned *addr) {
-  if (dh_map_entries(order) > (int)DH_MAP_ENTRIES) return 0;
-  *addr = DH_CH_MAP(chan, index);
+  if (dh_map_entries(order) > (int)DH_MAP_WIN_ENTRIES) return 0;
+  if (dh_map_entries(order) > (int)DH_MAP_ENTRIES) {
+    *addr = DH_MAP_WIN(chan, DH_MAP_WIN_INDEX(index & 15, index >> 4));
+  } else {
+    *addr = DH_CH_MAP(chan, index);
+  }
   return 1;
 }
 
