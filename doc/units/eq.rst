@@ -685,13 +685,17 @@ Order   dB  plain, before                  ring, as built
 ======= === ============================== ====================
 32-QAM  -30 16 at 0.2 to 1%, 0 from 3%     16 at every residual
 32-QAM  -25 16 at 0.2 to 1%, 0 from 3%     16 at every residual
-32-QAM  -20 8 to 9 at 0.2 to 1%, 0 from 3% 16 to 5%, 14 at 6%
+32-QAM  -20 7 to 9 at 0.2 to 1%, 0 from 3% 16 to 5%, 15 at 6%
 32-QAM  -15 0                              0
-128-QAM -30 1 to 4 to 1%, 0 from 3%        13 to 15
-128-QAM -25 0 to 4                         7 to 10
-128-QAM -20 0 to 5                         0
+128-QAM -30 0 to 5 to 1%, 0 from 3%        14 to 15
+128-QAM -25 0 to 5                         7 to 10
+128-QAM -20 0 to 2                         0 to 1
 128-QAM -15 0 to 1                         0
 ======= === ============================== ====================
+
+The loop in this table rotates by the 4,096-step index. With the 1,024-step
+index of the build that made the decision, every count was within 3 of
+these, and the ring locked in none at 128-QAM and -20 dB.
 
 Whole model, blind start on the top-level profiles (Es/N0 30 dB, residual
 0.5% Rs at the pull-in corner and 3% Rs of either sign under echoes),
@@ -713,9 +717,9 @@ Order     Profile      before         ring, as built
 
 The ring-weighted detector wins at both cross orders, at every level and
 profile where either detector acquires, and it was built. 128-QAM on the
-long profile (a -15 dB post-echo 7 symbols behind) and 128-QAM at -20 dB
-of residual interference in the loop alone do not acquire with either
-detector.
+long profile (a -15 dB post-echo 7 symbols behind) does not acquire with
+either detector, and 128-QAM at -20 dB of residual interference in the
+loop alone acquires in at most 2 of 16 with either.
 
 Adaptation
 ----------
@@ -1843,10 +1847,10 @@ the context already holds. At 1024-QAM the hand-over also waits for the
 figure to settle, because constant modulus leaves F near 11,000 (below),
 where 8 to 9% of the decisions on each rail are wrong. Handing over on the
 count alone put the decision-directed detector on those decisions, and in
-``make eq-1024-acquire`` the echo cases then fell back 88 to 97 times in 16
-acquisitions against 0 to 4 with the settled rule. On the clean profile the
+``make eq-1024-acquire`` the echo cases then fell back 86 to 100 times in 16
+acquisitions against 3 to 5 with the settled rule. On the clean profile the
 two rules settle about as often (at 37 dB 15 of 16 linear with either, and
-14 and 11 of 16 with decision feedback, the count alone first).
+14 and 12 of 16 with decision feedback, the count alone first).
 
 The span ahead of the restore is 40 samples, the matched filter's. The
 equalizer's own 32 samples are not waited for, because the restore changes
@@ -1862,10 +1866,9 @@ Results
 ~~~~~~~
 
 Every figure is over 16 seeds a case unless the table says otherwise. The
-rows of ``make eq-1024-cma``, ``eq-1024-lms``, ``eq-1024-phase`` and
-``eq-1024-gears`` are of the model with the 4,096-step rotator. Those of
-``make eq-1024-acquire`` and ``eq-1024-step`` were taken with 1,024 steps
-and were not rerun. The model runs use the symbol-level channel of the other model runs (clean, and
+rows of ``make eq-1024-cma``, ``eq-1024-lms``, ``eq-1024-phase``,
+``eq-1024-gears`` and ``eq-1024-acquire`` are of the model with the
+4,096-step rotator. The model runs use the symbol-level channel of the other model runs (clean, and
 the top-level in-span and long profiles) and the level steps use
 square-root raised-cosine shaping with roll-off 0.15 at two samples per
 symbol.
@@ -1925,14 +1928,15 @@ symbol.
      - ``GEAR_EXIT`` 320 at least 4 spreads below the mean
      - ``make eq-1024-gears``
    * - Blind acquisition, clean, 0.5% Rs, 40,000 symbols
-     - LMS in 16 of 16 (median 1,476 to 1,504, latest 3,576 symbols); F
-       below 4,096 in 15 of 16 linear and 11 of 16 decision feedback at
+     - LMS in 16 of 16 (median 1,436 to 1,476, latest 5,200 symbols); F
+       below 4,096 in 15 of 16 linear and 12 of 16 decision feedback at
        37 dB, 16 and 15 of 16 noiseless
      - front end within 20,000 symbols
      - ``make eq-1024-acquire``
    * - Blind acquisition, in-span and long profiles, +-3% Rs
-     - LMS in 16 of 16, F below 4,096 in 1 of 16 (in-span, linear, 37 dB)
-       and 0 of 16 in the other seven cases; MER near 30 dB
+     - LMS in 16 of 16, F below 4,096 in 0 of 16 in every case; MER 29.7
+       to 30.1 dB (1 of 16 settled in-span, linear, 37 dB with the
+       1,024-step rotator)
      - MER of the echo note, front end within 20,000 symbols
      - ``make eq-1024-acquire``
 
@@ -1976,60 +1980,63 @@ before the step are skipped and counted.
      - Skipped
    * - 1024-QAM (above)
      - linear, noiseless
-     - 60
-     - 38.3 (76)
-     - 0
-     - 33.5 (49), 2.9 (18), 2.0 (24)
-     - 4
+     - 56
+     - 38.5 (78)
+     - 1
+     - 33.7 (49), 2.7 (19), 2.1 (25)
+     - 8
    * - 1024-QAM (above)
      - feedback, noiseless
-     - 52
-     - 39.0 (76)
-     - 0
-     - 34.3 (49), 2.8 (20), 1.9 (23)
-     - 12
+     - 44
+     - 39.0 (78)
+     - 1
+     - 34.5 (49), 2.9 (19), 1.5 (26)
+     - 20
    * - 1024-QAM (above)
      - linear, 37 dB
-     - 50
-     - 172.0 (1,444)
-     - 35
-     - 34.1 (49), 13.7 (39), 124.2 (1,362)
-     - 14
+     - 53
+     - 175.4 (1,459)
+     - 41
+     - 33.9 (47), 12.8 (39), 128.7 (1,377)
+     - 11
    * - 1024-QAM (above)
      - feedback, 37 dB
-     - 27
-     - 183.4 (1,460)
-     - 20
-     - 33.9 (47), 14.6 (39), 135.0 (1,378)
-     - 37
+     - 24
+     - 204.5 (1,459)
+     - 16
+     - 31.3 (46), 13.1 (39), 160.2 (1,377)
+     - 40
    * - as the other orders
      - linear, noiseless
-     - 58
-     - 82.3 (1,075)
+     - 56
+     - 80.4 (1,014)
      - 9
-     - 42.1 (72), 4.3 (22), 35.9 (997)
-     - 6
+     - 42.3 (72), 4.1 (22), 34.0 (937)
+     - 8
    * - as the other orders
      - feedback, noiseless
-     - 50
-     - 83.1 (972)
-     - 7
-     - 41.8 (72), 3.8 (21), 37.5 (895)
-     - 14
+     - 42
+     - 73.8 (1,151)
+     - 5
+     - 42.5 (72), 3.5 (19), 27.8 (1,076)
+     - 22
 
-The flag lasts at most 87 samples, and the hold ends at most 115 symbols
-after the step. Noiseless, the restore of 48 symbols costs 2.9 wrong
-symbols on average (20 at most), and the last wrong decision comes at most
-527 symbols after the step. The worst noiseless step reaches the budget of
-76 exactly, in both modes, so the budget is met on the model with no
-margin. Detection and the flagged span alone take up to 49 symbols, set by
+The table is of the model with the 4,096-step rotator. The flag lasts at
+most 87 samples, and the hold ends at most 115 symbols after the step.
+Noiseless, the restore of 48 symbols costs 2.7 to 2.9 wrong symbols on
+average (19 at most), and the last wrong decision comes at most 530
+symbols after the step. The worst noiseless step of each mode takes 78
+wrong symbols, two over the budget of 76, so the budget is missed on the
+model in one step of each mode. With the 1,024-step rotator the worst
+noiseless steps reached 76 exactly, and the cause of the two extra symbols
+was not traced. Detection and the flagged span alone take up to 49 symbols, set by
 the AGC's flag of up to 87 samples and by the second correction, whose
 64-sample window left 1.36 dB in the worst step we traced. The worst steps
 are those in which that error reaches the margin of level 5. At 2.31
 samples per symbol (D = 1) the same 87 samples are about 38 symbols
 against 44 here. We did not change the AGC's first correction on the
 model. The skipped steps are on runs that had not settled in LMS before
-the step, and the runs of a skipped step may also fall back (2 and 12
+the step, and the runs of a skipped step may also fall back (2 and 19
 fallbacks noiseless).
 
 At 37 dB the budget is missed in most steps: an amplitude error of 0.1 dB
@@ -2038,7 +2045,7 @@ reach that precision only over hundreds of symbols, and the later ramp
 updates of the AGC move the gain by tenths of a decibel after the hold.
 The errors after the hold raise F past the fallback threshold, and the
 channel falls back to constant modulus. The restore of the other orders has
-fewer fallbacks at 37 dB (1 and 7 against 15 and 26) but more wrong symbols
+fewer fallbacks at 37 dB (0 and 2 against 9 and 19) but more wrong symbols
 noiseless.
 
 Context and RAM
@@ -2100,6 +2107,10 @@ Open points
   the constant-modulus error added to the decision-directed one there (three
   or four seeds each). The order needs a different start of LMS before the
   RTL carries it.
+- With the 4,096-step rotator the noiseless level steps miss the budget of
+  76 wrong symbols by two symbols in one step of each mode (Level steps),
+  where the 1,024-step rotator met it with no margin. The cause was not
+  traced.
 - A channel that falls back after a level step must settle in LMS again,
   which at 37 dB often had not happened by the next step 8,000 symbols
   later (the skipped steps in the level-step table).
