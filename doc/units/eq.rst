@@ -715,6 +715,8 @@ Order     Profile      before         ring, as built
 128-QAM   far          0              7
 ========= ============ ============== ==============
 
+The model with the 4,096-step rotator gives the same counts.
+
 The ring-weighted detector wins at both cross orders, at every level and
 profile where either detector acquires, and it was built. 128-QAM on the
 long profile (a -15 dB post-echo 7 symbols behind) does not acquire with
