@@ -973,12 +973,10 @@ Known issues
   multipliers and the estimate of about 47,100 flip-flops for the block are
   not measured.
 - The level-step holds of the derotator (``INTERP_SPAN`` in
-  ``dh_derot_pkg``) and of the equalizer (88 of its 136 samples) still
-  count 16 output intervals for the interpolator, while the detector's
-  follows ``TAPS``. A flagged sample therefore reaches the last 4 samples
-  after those holds through the outer pieces of the prototype, at most
-  0.0044 of its amplitude (-47 dB). Of the step runs only
-  ``test-tb-agc-step`` (one seed) was repeated with L = 20, and it passed.
+  ``dh_derot_pkg``) and of the equalizer (92 of its 140 samples) count the
+  20 output intervals of the interpolator as constants of their own, while
+  the timing detector's follows ``TAPS``, so a later change of the length
+  must change all three.
 - The receiver model's interpolator (``dv/model/dh_front.c``) is a
   windowed-sinc band-limited reference, not the Farrow form, so the
   top-level traces judge the interpolator against the ideal value within

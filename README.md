@@ -154,7 +154,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - Proofs: the read-isolation properties name the read cycles of each stage as listed from the RTL by hand, and do not cover the matched filter's coefficient table, the timing detector's lock-sum table or the interpolator's timing mailbox. The two-copy proofs of the AGC, derotator and equalizer stay bounded (6, 10 and 31 steps, `make formal`), and the scheduler and back-end proofs run at reduced sizes, with a written argument, not a proof, that they stand for the shipped sizes (`formal/README.rst`).
 - Layout: hold at the fast corner keeps 11.2 ps. Port hold checks use one latency of the ports' virtual clock for both corners, so they are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
 - The equivalence proofs hold from a reset of two cycles with registers matched freely, and the checker's glitch guard is best-effort. The one-channel gate-level run (`make gate-sim-one`), which carries packets to the output port, did not finish on this build's netlists; it last passed on an earlier build's synthesized netlist.
-- The interpolator now has L = 20 and degree 5. `make synth`, the layout, the equivalence checks, the gate-level runs and coverage were not rerun on it, so the multiplier, flip-flop, slack and layout rows above are of release 1.0. We expect 83 counted multipliers and about 47,100 flip-flops (interpolator note). The level-step holds of the derotator and equalizer still count the release span of 16 output intervals.
+- The interpolator now has L = 20 and degree 5. `make synth`, the layout, the equivalence checks, the gate-level runs and coverage were not rerun on it, so the multiplier, flip-flop, slack and layout rows above are of release 1.0. We expect 83 counted multipliers and about 47,100 flip-flops (interpolator note).
 - The zero-crossing timing detector is not offered for tracking.
 - Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
 - The tuning reset values in `sw/dh_demod_regs.h` and `doc/registers.rst` are copied by hand from the stage packages; `test-tb-regmap` checks them against the RTL.
