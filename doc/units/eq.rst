@@ -520,6 +520,110 @@ are the same at every order because the ring table is scaled to the same
 mean K at its stated worst case. The gear changes in ``EQ_LMS`` too, but is
 used there only by the lock post and by a later return to ``EQ_CMA``.
 
+Gear study
+~~~~~~~~~~
+
+``make eq-gear`` (``dv/unit/eq/eq_gear.c``) runs the whole equalizer model
+from blind start in constant modulus with the phase loop on, as a channel
+runs in PHASE before LMS, 30,000 symbols a run. The program knows the
+transmitted symbols, so it classes every symbol by the true phase error at
+the slicer over the last 1,024 symbols, the window of the figure: locked
+when the error stayed within 10 degrees of a multiple of 90 degrees, and
+unlocked when it passed 22.5 degrees. For the locked figure the runs start
+at residuals of 0.2, 0.5 and 2% Rs and keep the narrow gear once it is
+reached (48 runs a row). For the unlocked figure they start at 7, 8, 10 and
+12% Rs, beyond the range of f, and keep the wide gear (64 runs a row).
+
+The stated worst case is modelled as AWGN at -21 dB of the constellation
+power, which leaves -19.1 to -20.3 dB of interference at the slicer once
+constant modulus has converged. The clean end adds no noise, and the
+misadjustment of constant modulus then leaves -23.6 to -28.4 dB. The
+figure A / 2^10 on the model of release 1.0 (n in thousands of symbols;
+neighbouring figures are correlated over about 1,024 symbols, so a row
+holds about n / 1,024 independent figures):
+
+======= ===== ============== ===== ===== === ==== ===== ===== ===== ========
+Order   End   Class          n     mean  sd  min  0.1%  99.9% max   slicer
+======= ===== ============== ===== ===== === ==== ===== ===== ===== ========
+16-QAM  worst wide, unlocked 1,919 -35   60  -247 -207  118   158
+16-QAM  worst narrow, locked 1,345 1,037 65  614  646   1,182 1,233 -20.1 dB
+16-QAM  clean wide, unlocked 1,919 -38   62  -259 -211  129   165
+16-QAM  clean narrow, locked 1,366 1,066 70  587  649   1,212 1,246 -27.1 dB
+32-QAM  worst wide, unlocked 1,919 -8    58  -507 -361  298   535
+32-QAM  worst narrow, locked 1,091 997   68  553  640   1,229 1,331 -20.3 dB
+32-QAM  clean wide, unlocked 1,919 -33   66  -555 -364  283   448
+32-QAM  clean narrow, locked 1,261 1,414 77  776  877   1,517 1,633 -28.4 dB
+64-QAM  worst wide, unlocked 1,919 -32   69  -286 -227  176   237
+64-QAM  worst narrow, locked 1,294 1,030 64  598  657   1,200 1,248 -19.3 dB
+64-QAM  clean wide, unlocked 1,919 -36   68  -295 -243  163   206
+64-QAM  clean narrow, locked 1,322 1,059 67  617  654   1,222 1,260 -24.2 dB
+128-QAM worst wide, unlocked 1,919 60    125 -576 -368  442   610
+128-QAM worst narrow, locked 44    1,032 94  648  670   1,315 1,336 -19.9 dB
+128-QAM clean wide, unlocked 1,919 5     128 -709 -423  409   710
+128-QAM clean narrow, locked 746   1,665 145 989  1,079 2,015 2,075 -26.1 dB
+256-QAM worst wide, unlocked 1,919 -30   71  -305 -259  174   214
+256-QAM worst narrow, locked 1,291 1,023 67  610  659   1,203 1,250 -19.1 dB
+256-QAM clean wide, unlocked 1,919 -30   70  -313 -240  173   226
+256-QAM clean narrow, locked 1,305 1,055 69  612  652   1,227 1,283 -23.6 dB
+======= ===== ============== ===== ===== === ==== ===== ===== ===== ========
+
+The slicer column is the interference at the slicer over the locked
+symbols. At the worst case the 128-QAM loop reaches a lock in few runs
+(44,000 locked symbols of 1.4 million), as the loop-alone runs of Model
+decision found at -20 dB.
+
+The gear rule asks for an entry at least three spreads above the unlocked
+mean and an exit at least four spreads below the locked mean, taking the
+worse of the two ends. On the model of release 1.0 that allows an entry
+from 147, 167, 173, 435 and 183 and an exit up to 779, 726, 773, 654 and
+756 at 16- to 256-QAM. The shared thresholds of release 1.0 (640 and 320)
+meet the rule at every order.
+
+Acquisitions on the same model with those thresholds (16 seeds at each of
+0.2, 0.5, 2 and 5% Rs, 64 runs a row) count the narrow entries and the
+entries lost again before LMS. The frequency error at entry is the
+residual less the loop's f, median over the entries kept and over those
+lost. First narrow is the median symbol of the first narrow gear, and No
+narrow counts the runs without one:
+
+======= ===== ======= ==== ========= ============ ========= =========
+Order   End   Entries Lost No narrow First narrow df kept   df lost
+======= ===== ======= ==== ========= ============ ========= =========
+16-QAM  worst 64      0    0         1,504        0.025% Rs
+16-QAM  clean 64      0    0         1,610        0.016% Rs
+32-QAM  worst 94      30   0         5,144        0.010% Rs 0.035% Rs
+32-QAM  clean 70      6    0         2,795        0.013% Rs 0.037% Rs
+64-QAM  worst 75      11   0         1,833        0.036% Rs 0.151% Rs
+64-QAM  clean 72      8    0         1,879        0.044% Rs 0.154% Rs
+128-QAM worst 37      35   36        16,581       0.012% Rs 0.124% Rs
+128-QAM clean 268     205  0         2,342        0.018% Rs 0.099% Rs
+256-QAM worst 79      15   0         2,272        0.066% Rs 0.137% Rs
+256-QAM clean 82      18   0         2,014        0.044% Rs 0.146% Rs
+======= ===== ======= ==== ========= ============ ========= =========
+
+No loss came with the loop locked over the whole window, so the spread of
+the figure loses no gear on the model. Each loss is a slip of a narrow gear
+that started with too large a frequency error. The narrow gear takes f from
+the wide gear at the symbol of the switch, and in the wide gear f carries
+the integral noise of a loop about ten times wider. At 128-QAM, with
+j_n = 2, the narrow gear has a natural frequency of about 0.0022 radian per
+symbol and holds a frequency error of only about 0.02% Rs (the peak phase
+error 2 pi df / omega_n must stay well inside the detector's 45 degrees),
+while the entries lost again started about 0.1% Rs off. At the square orders
+the narrow gear holds about 0.085% Rs, so fewer entries are lost. The
+narrow gear then turns, its figure falls below the exit within a few
+hundred symbols, and the wide gear takes the loop back and enters again
+(197 of the 204 losses at 128-QAM clean were followed by a new entry
+within 2,048 symbols).
+
+The top level shows the same. In ``make test-tb-lockdet-128
+ACQ_LOCKDET_ARGS=+trace_lock`` on release 1.0, 63 of 74 narrow entries in
+PHASE before LMS on channels 0 to 2 were lost again after a median of 602
+symbols, the figure in the narrow gear was 600 +- 200 (mean and spread over
+the posts), and the loop's f at the narrow entries of one acquisition
+spread by 0.096% Rs (median over the 9 acquisitions with three entries or
+more), against a narrow gear that holds about 0.02% Rs.
+
 Offload
 ~~~~~~~
 

@@ -29,8 +29,6 @@ extern "C" {
 #define GAIN_TRACK_SYMBOLS 511
 #define LMS_AGE_MAX 1023 /* LMS symbols before the decision-directed phase detector */
 #define FIGURE_SHIFT 10
-#define NARROW_ENTER 655360
-#define WIDE_ENTER 327680
 #define FREQ_LIMIT ((int64_t)1 << 27)
 #define OFFLOAD_SLOW 3 /* added to the offload shift at the square orders */
 #define STEP_LIMIT ((int64_t)1 << 28)
@@ -133,6 +131,10 @@ static const int wide_slow[5] = {0, 1, 0, 1, 0};   /* j_w */
 static const int narrow_slow[5] = {0, 2, 0, 2, 0}; /* j_n */
 static const int freq_slow[5] = {0, 5, 0, 4, 0};   /* j_f */
 static const int freq_mantissa = 8, freq_shift = 12;
+/* gear thresholds of the lock figure, times 2^10: narrow at or above the
+   entry, wide below the exit */
+static int64_t gear_enter[5] = {640 << 10, 640 << 10, 640 << 10, 640 << 10, 640 << 10};
+static int64_t gear_exit[5] = {320 << 10, 320 << 10, 320 << 10, 320 << 10, 320 << 10};
 #define QUAD_SHIFT 8
 
 static int sin_quarter[QUARTER], cos_quarter[QUARTER];
@@ -574,11 +576,11 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     }
     if (!held) {
       st->figure = (int32_t)((int64_t)st->figure - asr(st->figure, FIGURE_SHIFT) + lock_input);
-      if (st->figure >= NARROW_ENTER && st->gear == GEAR_WIDE) {
+      if (st->figure >= gear_enter[o] && st->gear == GEAR_WIDE) {
         st->gear = GEAR_NARROW;
         to_narrow = 1;
         stats[STAT_TO_NARROW]++;
-      } else if (st->figure < WIDE_ENTER && st->gear == GEAR_NARROW) {
+      } else if (st->figure < gear_exit[o] && st->gear == GEAR_NARROW) {
         st->gear = GEAR_WIDE;
         stats[STAT_TO_WIDE]++;
       }
@@ -638,6 +640,12 @@ int eqm_gain(int ch, int i) { return (int)chans[ch].slicer_gain[i]; }
 int eqm_gain_track(int ch) { return chans[ch].gain_track; }
 int eqm_lms_age(int ch) { return chans[ch].lms_age; }
 int eqm_stat(int which) { return (int)stats[which]; }
+
+/* Gear thresholds of an order in place of the built-in ones, for the studies */
+void eqm_gear(int order, int64_t enter, int64_t exit_threshold) {
+  gear_enter[order_index(order)] = enter;
+  gear_exit[order_index(order)] = exit_threshold;
+}
 
 /* Phase-loop and hold state, by the field numbers of the testbench */
 int eqm_loop(int ch, int field) {
