@@ -2372,8 +2372,9 @@ and are listed here with their place in CI.
      - ``make test``
    * - ``test-tb-eq-gear``
      - The phase loop's lock figure placed exactly on the enter and exit
-       thresholds and one below and above them, from either gear. Kills
-       m59.
+       thresholds of each order and one below and above them, from either
+       gear, with the frequency average and the load of f at a switch to
+       narrow checked in each case. Kills m59.
      - ``make test``
    * - ``test-tb-eq-ring``
      - Single 32- and 128-QAM symbols in the innermost ring with the
@@ -2412,6 +2413,13 @@ and are listed here with their place in CI.
        the whole model on the echo profiles against the model of build
        93272e3. They print figures, and ``make eq-ring`` fails only when
        the committed ring table differs from its generator rule.
+     - outside CI
+   * - ``make eq-gear``
+     - C model study of the phase loop's gears (``dv/unit/eq``): the lock
+       figure per gear and order, locked and unlocked, at the stated worst
+       case and clean, the gear rule's bounds, and narrow entries and
+       losses in acquisitions against the model of release 1.0. It prints
+       figures and checks nothing.
      - outside CI
    * - ``make mutants-proofs``
      - the proofs of the equivalent mutant rows that need a harness of their

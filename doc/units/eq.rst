@@ -278,7 +278,7 @@ p      6    7    6    7    6
 a      0    2    0    2    0
 r      4    3    2    1    0
 j_w    0    1    0    1    0
-j_n    0    2    0    2    0
+j_n    0    1    0    1    0
 ====== ==== ==== ==== ==== ====
 
 At the cross orders p = 7 keeps u and v of the outermost ring inside 8 bits
@@ -456,7 +456,9 @@ runs in ``EQ_CMA`` in the wide gear. For a symbol on which the loop runs:
     Theta = (Theta + dP + 2 f) mod 2^32
 
 using the new f in the last line, with dI = dF = 0 while f holds after a
-fallback (below). Theta advances by 2 f because one symbol
+fallback (below). After the update, a symbol that switches the gear to
+narrow while the fourth-power detector drives the loop replaces f by its
+average (Lock figure and gears). Theta advances by 2 f because one symbol
 is two T/2 samples. The post leaves on ``o_foff`` (below) and is taken off f
 in the same update, so the phase that the rotator and the derotator remove
 together is not stepped by the hand-over. A held symbol runs the update
@@ -509,16 +511,40 @@ For a symbol on which the loop runs and that is not held,
 
 a leaky average with a time constant of 1,024 symbols, kept as a signed
 32-bit value (1,024 times the mean of K). Then the gear becomes narrow if
-A >= 655,360 (640 x 2^10), wide if A < 327,680 (320 x 2^10), and stays
-otherwise. A locked constellation gives a mean K of about 1,100 at every
-order (at 32- and 128-QAM with the ring on, at -20 dB of interference,
-rising to 1,450 and 2,180 on clean rings) and a turning one about zero, so
-the narrow gear starts about 900 symbols after the loop locks. The figure
-is signed: a loop resting at the inverted 45-degree point has a mean K of
-minus that value, so its figure is negative and reads bad. The thresholds
-are the same at every order because the ring table is scaled to the same
-mean K at its stated worst case. The gear changes in ``EQ_LMS`` too, but is
-used there only by the lock post and by a later return to ``EQ_CMA``.
+A >= entry x 2^10, wide if A < exit x 2^10, and stays otherwise, with the
+thresholds of the channel's order (``gear_enter`` and ``gear_exit`` in
+``dh_eq_pkg``):
+
+======= ===== ====
+Order   Entry Exit
+======= ===== ====
+16-QAM  640   512
+32-QAM  640   512
+64-QAM  640   512
+128-QAM 640   480
+256-QAM 640   512
+======= ===== ====
+
+A locked constellation gives a mean K of about 1,000 at every order at the
+stated worst case (at 32- and 128-QAM with the ring on, rising to 1,400 and
+1,650 at the clean end) and a turning one about zero, so the narrow gear
+starts about 1,000 symbols after the loop locks. The figure is signed: a
+loop resting at the inverted 45-degree point has a mean K of minus that
+value, so its figure is negative and reads bad. The gear changes in
+``EQ_LMS`` too, but is used there only by the lock post and by a later
+return to ``EQ_CMA``.
+
+Each channel keeps an average F_a of f over the wide gear. For every symbol
+on which the loop runs and that starts in the wide gear, after f is updated,
+
+    F_a = F_a + floor( (f - F_a) / 2^8 )
+
+and F_a is unchanged otherwise. F_a is zero in a fresh context. When the
+symbol switches the gear to narrow and the loop is not handed over to the
+decision-directed detector, f takes the new F_a, so the narrow gear starts
+from the wide gear's mean frequency over the last 256 symbols, not from its
+value at one symbol (Gear study). The switch itself steps neither Theta nor
+the rotation of that symbol.
 
 Gear study
 ~~~~~~~~~~
@@ -624,6 +650,82 @@ the posts), and the loop's f at the narrow entries of one acquisition
 spread by 0.096% Rs (median over the 9 acquisitions with three entries or
 more), against a narrow gear that holds about 0.02% Rs.
 
+We therefore treated the frequency at the switch, not the thresholds
+alone. The trials below ran on the model with the release thresholds, 8
+seeds at each of the four residuals (32 runs a point), and give narrow
+entries / entries lost again. The AWGN of each column is in its head.
+
+========================================================== =============== ============== =============== ============== ============== =============
+Change                                                     128-QAM, -24 dB 128-QAM, clean 256-QAM, -22 dB 256-QAM, clean 32-QAM, -22 dB 32-QAM, clean
+========================================================== =============== ============== =============== ============== ============== =============
+none (release 1.0)                                         102 / 86        117 / 86       44 / 12         38 / 6         47 / 15        34 / 2
+narrow gear starts from a 256-symbol average of f          61 / 36         62 / 30                                       32 / 0         43 / 11
+the same with a 1,024-symbol average                       90 / 66         201 / 169
+j_n = 1 at the cross orders                                90 / 67         65 / 33
+both (built)                                               38 / 7          41 / 9         32 / 0          32 / 0         32 / 0         33 / 1
+frequency term off while A >= exit                         90 / 60         88 / 56
+entry 900, exit 400 (20 runs of 32 never narrow at -24 dB) 13 / 8          140 / 109
+========================================================== =============== ============== =============== ============== ============== =============
+
+A longer average of f lags the pull-in that precedes the entry and did
+worse. A wider narrow gear alone halves the losses at the clean end only,
+and the average alone helps at -24 dB but not at the clean end of 32-QAM.
+Together they remove nearly every loss at 32- and 256-QAM and most at
+128-QAM, so both were built: the narrow gear starts from F_a (Lock figure
+and gears), and j_n is 1 at the cross orders, which doubles the narrow
+bandwidth there to 0.0024 at the stated worst case (Bandwidths), still
+half that of the square orders, and doubles the frequency error that the
+narrow gear holds to about 0.04% Rs. The frequency term and the gains of
+the wide gear are unchanged.
+
+The rule's bounds on the built model are an entry from 147, 167, 173, 435
+and 183 and an exit up to 770, 717, 755, 587 and 750 at 16- to 256-QAM.
+The entry stays at 640 at every order, above each bound, so the narrow
+gear starts as before, about 1,000 symbols after the loop locks. Each exit
+is the lower of five spreads below the locked mean at the worse end and
+128 below the entry, rounded down to a multiple of 32: 512 at every order
+but 128-QAM, where five spreads below its worst-case mean (991 - 5 x 101)
+give 480. A higher exit lets a slipped narrow gear go sooner, and the
+sequencer's carrier dwell (sequencer note) keeps a gear lost and regained
+within 2,048 symbols from reaching LOCK.CARRIER. The acquisitions of
+``make eq-gear`` on the built model with these thresholds (16 seeds at
+each residual, 64 runs a row):
+
+======= ===== ======= ==== ========= ============ ========= =========
+Order   End   Entries Lost No narrow First narrow df kept   df lost
+======= ===== ======= ==== ========= ============ ========= =========
+16-QAM  worst 64      0    0         1,504        0.009% Rs
+16-QAM  clean 64      0    0         1,610        0.010% Rs
+32-QAM  worst 65      1    0         5,144        0.006% Rs 0.034% Rs
+32-QAM  clean 68      4    0         2,795        0.029% Rs 0.073% Rs
+64-QAM  worst 64      0    0         1,833        0.011% Rs
+64-QAM  clean 64      0    0         1,879        0.008% Rs
+128-QAM worst 38      21   36        16,581       0.017% Rs 0.064% Rs
+128-QAM clean 88      24   0         2,342        0.023% Rs 0.086% Rs
+256-QAM worst 64      0    0         2,272        0.013% Rs
+256-QAM clean 64      0    0         2,014        0.010% Rs
+======= ===== ======= ==== ========= ============ ========= =========
+
+No loss came with the loop locked over its window. The losses left are at
+the cross orders, nearly all at 128-QAM, where the entries lost again still
+started with about three times the frequency error of those kept. The
+wider narrow gear costs phase jitter at the cross orders. In the loop-alone
+runs of ``make eq-ring`` (16 seeds at each of six residuals) the 128-QAM
+narrow gear now holds to the end of every run at -25 and -30 dB of
+interference, but with an rms phase error of 3.5 to 4.1 degrees (median)
+against 2.4 to 2.7 degrees with j_n = 2, so those runs fail that program's
+3-degree criterion and count 0 to 4 of 16 locked where the build before
+counted 7 to 15. At 32-QAM the rms error rises from 0.8 to 1.1 degrees to
+1.1 to 1.7 degrees and every run at -20 to -30 dB counts as locked. On the
+whole model the 128-QAM decision error figure F in the locked narrow gear
+rises from 5,240 to 6,624 at the clean end (interference at the slicer
+-26.1 and -24.5 dB), which still posts good against the reset
+``eq_enter``, and from 10,562 to 11,164 at the worst case, where neither
+build posts good. At the
+stated worst case 36 of 64 128-QAM runs reach no narrow gear within 30,000
+symbols on the built model, as on the model of release 1.0 (Known
+limitations).
+
 Offload
 ~~~~~~~
 
@@ -676,7 +778,7 @@ Gear                16-QAM           32-QAM           64-QAM   128-QAM          
 =================== ================ ================ ======== ================ ========
 wide (E4)           0.037            0.016 / 0.020    0.038    0.016 / 0.028    0.038
 damping             0.73             0.73 / 0.83      0.74     0.74 / 1.00      0.74
-narrow (E4)         0.0049           0.0012 / 0.0014  0.0050   0.0012 / 0.0019  0.0050
+narrow (E4)         0.0049           0.0024 / 0.0029  0.0050   0.0024 / 0.0039  0.0050
 damping             0.75             0.74 / 0.84      0.76     0.75 / 1.02      0.76
 LMS (DD)            0.0103           0.0103           0.0107   0.0105           0.0108
 =================== ================ ================ ======== ================ ========
@@ -1426,6 +1528,8 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 1
    * - hold count h
      - 8
+   * - frequency average F_a (signed)
+     - 29
    * - ring means M_1 then M_0
      - 50
    * - ring mean at the last check R
@@ -1467,7 +1571,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,736
+     - 3,765
 
 A fresh context holds zeros, tap 16 at one, every slicer gain at one, the
 LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
@@ -1477,7 +1581,7 @@ row). The restore added 90 bits (the gain ring, the tracking count and one
 bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
 from seven words to eight. The ring detector and the fallback hold added
-78 bits, which still fit in eight words.
+78 bits and the frequency average 29, which still fit in eight words.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -1736,7 +1840,8 @@ Known limitations
   error of symbols with a decision error above 3/4 or 1/2 of a level made
   it worse (4 and 6 of 8), and halving or doubling the decision-directed
   loop's bandwidth gave 3 of 8. With the delayed hand-over every 256-QAM sequence
-  with feedback ends at 36.78 to 37.69 dB, and the run passes.
+  with feedback ends at 36.78 to 37.69 dB, and the run passes (37.12 to
+  37.70 dB with the frequency average and the per-order gear thresholds).
 - At roll-off 0.11 one acquisition in 29 lost EQ_DD with a frame-lock fall
   about 700 symbols into LMS, of unknown cause (Lock detector).
 - The phase loop's hand-over after 1,023 symbols of LMS was counted at

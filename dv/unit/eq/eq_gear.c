@@ -39,7 +39,7 @@ static const double energy[5] = {10, 20, 42, 82, 170};
 static const int release_enter[5] = {640, 640, 640, 640, 640};
 static const int release_exit[5] = {320, 320, 320, 320, 320};
 static int build_enter[5] = {640, 640, 640, 640, 640};
-static int build_exit[5] = {320, 320, 320, 320, 320};
+static int build_exit[5] = {512, 512, 512, 480, 512};
 
 /* ---------------------------------------------------------------- random */
 static uint64_t rng;
@@ -92,6 +92,8 @@ typedef struct {
   int regained;      /* losses followed by a new entry */
   int regained_early; /* of those, within DWELL symbols */
   double interference; /* dB at the slicer to the constellation, locked symbols */
+  double decision;     /* mean decision error figure F of the narrow gear while locked */
+  long decisions;
 } run_t;
 
 /* One acquisition in constant modulus. residual: carrier at the equalizer
@@ -100,7 +102,7 @@ typedef struct {
    its class when figures is given. */
 static run_t run(int order, double interference, double residual, uint64_t seed, float *figures,
                  unsigned char *classes, long *count) {
-  run_t r = {0, 0, 0, -1, 0, 0, 0, 0, 0, 0};
+  run_t r = {0, 0, 0, -1, 0, 0, 0, 0, 0, 0, 0, 0};
   int entry = -1;
   double sym_re[HISTORY] = {0}, sym_im[HISTORY] = {0};
   double clean_re[2 * HISTORY] = {0}, clean_im[2 * HISTORY] = {0};
@@ -192,6 +194,10 @@ static run_t run(int order, double interference, double residual, uint64_t seed,
       }
       if (now && gear && was_locked && last_over == symbol) r.slips++;
       gear = now;
+      if (now && locked) {
+        r.decision += eqm_avg(0) >> 8;
+        r.decisions++;
+      }
       if (figures && *count < MAX_SAMPLES) {
         int cls = (!now && unlocked) ? CLASS_WIDE_UNLOCKED : (now && locked) ? CLASS_NARROW_LOCKED : CLASS_OTHER;
         if (cls != CLASS_OTHER) {
@@ -279,7 +285,8 @@ static void part_figures(int seeds) {
   for (int o = first_order; o <= last_order; o++)
     for (int l = 0; l < LEVELS; l++) {
       long count = 0;
-      double interference = 0;
+      double interference = 0, decision = 0;
+      long decisions = 0;
       int runs = 0, slips = 0, locked_runs = 0;
       set_gear(o, (int64_t)640 << 10, NEVER_EXIT);
       for (int k = 0; k < LOCKED_RESIDUALS; k++)
@@ -290,6 +297,8 @@ static void part_figures(int seeds) {
             interference += r.interference;
             locked_runs++;
           }
+          decision += r.decision;
+          decisions += r.decisions;
           slips += r.slips;
           runs++;
         }
@@ -308,9 +317,10 @@ static void part_figures(int seeds) {
       printf("%-8s %-7s %-13s %9ld %8.1f %7.1f %8.1f %8.1f %8.1f %8.1f %8.1f %8.1f\n", names[o], level_names[l],
              "wide, unlock", wide.n, wide.mean, wide.spread, wide.low, wide.q001, wide.q01, wide.q99, wide.q999,
              wide.high);
-      printf("%-8s %-7s %-13s %9ld %8.1f %7.1f %8.1f %8.1f %8.1f %8.1f %8.1f %8.1f %6.1f  (%d slips in %d runs)\n",
+      printf("%-8s %-7s %-13s %9ld %8.1f %7.1f %8.1f %8.1f %8.1f %8.1f %8.1f %8.1f %6.1f  (%d slips in %d runs, F %.0f)\n",
              names[o], level_names[l], "narrow, lock", narrow.n, narrow.mean, narrow.spread, narrow.low, narrow.q001,
-             narrow.q01, narrow.q99, narrow.q999, narrow.high, locked_runs ? interference / locked_runs : NAN, slips, runs);
+             narrow.q01, narrow.q99, narrow.q999, narrow.high, locked_runs ? interference / locked_runs : NAN, slips, runs,
+             decisions ? decision / decisions : NAN);
       fflush(stdout);
     }
   for (int o = 0; o < 5; o++) set_gear(o, (int64_t)release_enter[o] << 10, (int64_t)release_exit[o] << 10);

@@ -40,6 +40,7 @@ extern "C" {
 #define RING_QUAD_SHIFT 6
 #define RING_REF_FRESH 5184 /* fresh mean, nominal at both cross orders */
 #define LOOP_ERR_LIMIT ((int64_t)1 << 19)
+#define FREQ_AVG_SHIFT 8 /* average of f in the wide gear, 256 symbols */
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -66,6 +67,7 @@ typedef struct {
   /* phase loop */
   uint32_t theta;
   int64_t freq;
+  int64_t freq_avg; /* f averaged in the wide gear, loaded at a switch to narrow */
   int gear;
   int32_t figure;
   int index[INDEX_RING];
@@ -128,13 +130,13 @@ static const int nda_product[5] = {6, 7, 6, 7, 6}; /* p */
 static const int nda_scale[5] = {0, 2, 0, 2, 0};   /* a */
 static const int dd_scale[5] = {4, 3, 2, 1, 0};    /* r */
 static const int wide_slow[5] = {0, 1, 0, 1, 0};   /* j_w */
-static const int narrow_slow[5] = {0, 2, 0, 2, 0}; /* j_n */
+static const int narrow_slow[5] = {0, 1, 0, 1, 0}; /* j_n */
 static const int freq_slow[5] = {0, 5, 0, 4, 0};   /* j_f */
 static const int freq_mantissa = 8, freq_shift = 12;
 /* gear thresholds of the lock figure, times 2^10: narrow at or above the
    entry, wide below the exit */
 static int64_t gear_enter[5] = {640 << 10, 640 << 10, 640 << 10, 640 << 10, 640 << 10};
-static int64_t gear_exit[5] = {320 << 10, 320 << 10, 320 << 10, 320 << 10, 320 << 10};
+static int64_t gear_exit[5] = {512 << 10, 512 << 10, 512 << 10, 480 << 10, 512 << 10};
 #define QUAD_SHIFT 8
 
 static int sin_quarter[QUARTER], cos_quarter[QUARTER];
@@ -312,6 +314,7 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->lms_last = before->lms_last;
     st->theta = before->theta;
     st->freq = before->freq;
+    st->freq_avg = before->freq_avg;
     st->gear = before->gear;
     st->figure = before->figure;
     st->quad_re = before->quad_re;
@@ -535,6 +538,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   int fallback = eq_mode == EQ_CMA && (st->frozen || st->lms_last);
   int to_narrow = 0;
   if (runs) {
+    int wide_before = st->gear == GEAR_WIDE;
     gain gn;
     int j;
     if (phase_dd) {
@@ -585,6 +589,10 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
         stats[STAT_TO_WIDE]++;
       }
     }
+    /* the narrow gear starts from the wide gear's average f, before the
+       decision-directed hand-over */
+    if (wide_before) st->freq_avg += asr(st->freq - st->freq_avg, FREQ_AVG_SHIFT);
+    if (to_narrow && !phase_dd) st->freq = st->freq_avg;
   }
   st->quad_re = runs ? quad_re : 0;
   st->quad_im = runs ? quad_im : 0;
@@ -666,6 +674,7 @@ int eqm_loop(int ch, int field) {
     case 13: return st->ring_settled;
     case 14: return st->frozen;
     case 15: return st->lms_last;
+    case 16: return (int)st->freq_avg;
     /* every symbol of the slot was held, and so were the four before it,
        whose errors the slot's updates apply */
     default: return st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY;
