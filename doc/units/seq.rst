@@ -129,7 +129,8 @@ AGC       AGC (good = settled, bad = loss of    4 good   16 bad     none
           signal)
 TIMING    timing detector                       8 good   16 bad     none
 CARRIER   carrier frequency detector, from      8 good   16 bad     none
-          PHASE on the phase loop's gear
+          PHASE on the phase loop's gear,
+          settled over 2,048 symbols before LMS
 EQ_DD     equalizer decision error (good =      8 good   4 bad      frame lock
           below ENTER_LMS in the narrow gear                        fall
           or in LMS, bad = above EXIT_LMS)
@@ -349,6 +350,9 @@ judges the carrier. In PHASE, FRAME and TRACK with OVERRIDE clear:
   equalizer lock post. The phase loop reaches its narrow gear only once its
   frequency term and its phase have pulled in (equalizer note), so a good
   post stands for a carrier locked at the slicer.
+- Before LMS (LOCK.EQ_DD clear) the post is taken from the settled gear
+  (Gear dwell), not from the gear itself. With LOCK.EQ_DD set it is the
+  verdict of ``i_eq_carrier`` as it comes.
 - A bad post (wide gear) counts only after the channel has seen a good one
   since it entered PHASE. Before that it ends a run as a neutral post does.
   So the pull-in after the hand-over, during which the bit keeps the value
@@ -363,16 +367,45 @@ A fallback to constant modulus keeps the phase loop's gear, so it makes no
 carrier lock event. Entering PHASE restarts neither the run of the bit nor
 its value.
 
+Gear dwell
+~~~~~~~~~~
+
+Each channel keeps a settled gear and a dwell count. The count adds, with
+every equalizer post whose carrier verdict is good or bad, the symbols of
+one slot as the step timer counts them (RATIO / (D x 2^21), in units of
+2^-6 symbol). A post whose verdict equals the settled gear clears the
+count, and a neutral post (a slot with a held symbol) leaves it. When the
+count would reach 2,048 symbols (``SEQ_CARRIER_DWELL``) the settled gear
+takes the verdict's gear and the count clears. The settled gear is used
+from the next post on, so before LMS LOCK.CARRIER follows a change of the
+phase loop's gear only after the change has held for 2,048 unheld symbols,
+and a gear lost and regained within that time changes no LOCK bit. The
+count runs in every state, so the settled gear is current when the channel
+enters PHASE. A restart or a stop clears both (wide gear, count zero).
+
+The dwell costs no acquisition time, because after FREQ no step of the
+sequencer waits on LOCK.CARRIER and EQ_DD is judged by the equalizer's own
+posts in the narrow gear. It delays the bit itself: before LMS a real loss
+of the narrow gear clears LOCK.CARRIER after 2,048 symbols, one slot and 16
+bad posts instead of 16 bad posts (about 2,160 symbols at 6.92 MBaud), and
+a LOCK.CARRIER that fell rises again 2,048 symbols, one slot and 8 good
+posts after the narrow gear returns. The dwell is taken from the model,
+where 197 of the 204 narrow gears lost at 128-QAM on the model of release
+1.0 returned within 2,048 symbols (equalizer note, Gear study).
+
 LOCK.CARRIER must meet the derotator note's rates at every order and in
 every state: a false lock (a rise that falls again before LOCK.TS) below
 10^-9 per acquisition and a false unlock below 10^-9 per verdict interval
 of 2,048 symbols. Until PHASE the derotator note's estimate stands behind
-them. After the hand-over the bit falls whenever the phase loop returns to
-its wide gear for 16 posts after it had reached the narrow one, so the same
-rates hold only if the phase loop keeps its narrow gear once it has reached
-it. The equalizer note gives no spread of the loop's lock figure from which
-an estimate could follow, at 128-QAM or at any other order. The rates are
-therefore targets that the lock-detector runs check, not estimates.
+them. After the hand-over the bit falls when the phase loop stays in its
+wide gear for the dwell and 16 posts after it had reached the narrow one,
+so the same rates hold only if the phase loop keeps its narrow gear once it
+has reached it, or regains it within the dwell. The equalizer note gives
+the spread of the loop's lock figure per order (Gear study), and its gear
+thresholds lie four spreads or more from the locked mean, but the gear on
+the model is lost by slips, not by the spread, so no rate follows from it.
+The rates are therefore targets that the lock-detector runs check, not
+estimates.
 
 The lock-post probe of the testbench (plusarg ``+trace_lock``, passed with
 ``make test-tb-lockdet ACQ_LOCKDET_ARGS=+trace_lock``) writes every
