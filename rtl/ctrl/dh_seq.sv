@@ -266,7 +266,9 @@ module dh_seq
     // GEAR DWELL
     // The settled gear takes the phase loop's gear once every unheld post
     // for SEQ_CARRIER_DWELL symbols has differed from it. Each post adds the
-    // symbols of one slot, and a held slot's neutral post adds none.
+    // symbols of one slot, and a held slot's neutral post adds none. In LMS
+    // a narrow verdict is taken at once, so a fallback to constant modulus
+    // starts from the gear that LOCK.CARRIER last followed.
     assign gear_post = hit_r[c][SEQ_DET_EQ] && (loop_good_r || loop_bad_r);
     assign dwell_sum = {1'b0, dwell_r} + (SEQ_DWELL_W + 1)'(step);
 
@@ -276,7 +278,8 @@ module dh_seq
       if (gear_post) begin
         if (loop_good_r == gear_r) begin
           dwell_nxt = '0;
-        end else if (dwell_sum >= (SEQ_DWELL_W + 1)'(SEQ_CARRIER_DWELL << SEQ_TIMER_FRAC_W)) begin
+        end else if ((det_lock_r[SEQ_DET_EQ] && loop_good_r) ||
+                     (dwell_sum >= (SEQ_DWELL_W + 1)'(SEQ_CARRIER_DWELL << SEQ_TIMER_FRAC_W))) begin
           gear_nxt  = loop_good_r;
           dwell_nxt = '0;
         end else begin
