@@ -678,6 +678,33 @@ half that of the square orders, and doubles the frequency error that the
 narrow gear holds to about 0.04% Rs. The frequency term and the gains of
 the wide gear are unchanged.
 
+The figure on the built model, measured as above:
+
+======= ===== ============== ===== ===== === ===== =====
+Order   End   Class          n     mean  sd  0.1%  99.9%
+======= ===== ============== ===== ===== === ===== =====
+16-QAM  worst wide, unlocked 1,919 -35   60  -206  118
+16-QAM  worst narrow, locked 1,360 1,036 66  651   1,182
+16-QAM  clean wide, unlocked 1,919 -38   62  -211  129
+16-QAM  clean narrow, locked 1,366 1,066 69  650   1,213
+32-QAM  worst wide, unlocked 1,919 -8    58  -361  298
+32-QAM  worst narrow, locked 1,199 991   68  646   1,191
+32-QAM  clean wide, unlocked 1,919 -33   66  -364  283
+32-QAM  clean narrow, locked 1,254 1,413 76  860   1,512
+64-QAM  worst wide, unlocked 1,919 -32   68  -227  176
+64-QAM  worst narrow, locked 1,339 1,028 68  646   1,199
+64-QAM  clean wide, unlocked 1,919 -36   68  -243  163
+64-QAM  clean narrow, locked 1,342 1,058 69  664   1,222
+128-QAM worst wide, unlocked 1,919 60    125 -368  442
+128-QAM worst narrow, locked 92    991   101 590   1,288
+128-QAM clean wide, unlocked 1,919 5     128 -423  409
+128-QAM clean narrow, locked 1,175 1,649 134 1,036 1,980
+256-QAM worst wide, unlocked 1,919 -30   71  -259  174
+256-QAM worst narrow, locked 1,323 1,022 68  654   1,202
+256-QAM clean wide, unlocked 1,919 -30   70  -240  172
+256-QAM clean narrow, locked 1,334 1,054 71  656   1,227
+======= ===== ============== ===== ===== === ===== =====
+
 The rule's bounds on the built model are an entry from 147, 167, 173, 435
 and 183 and an exit up to 770, 717, 755, 587 and 750 at 16- to 256-QAM.
 The entry stays at 640 at every order, above each bound, so the narrow
@@ -713,7 +740,8 @@ wider narrow gear costs phase jitter at the cross orders. In the loop-alone
 runs of ``make eq-ring`` (16 seeds at each of six residuals) the 128-QAM
 narrow gear now holds to the end of every run at -25 and -30 dB of
 interference, but with an rms phase error of 3.5 to 4.1 degrees (median)
-against 2.4 to 2.7 degrees with j_n = 2, so those runs fail that program's
+against 2.4 to 2.7 degrees with j_n = 2 and the same average, so those
+runs fail that program's
 3-degree criterion and count 0 to 4 of 16 locked where the build before
 counted 7 to 15. At 32-QAM the rms error rises from 0.8 to 1.1 degrees to
 1.1 to 1.7 degrees and every run at -20 to -30 dB counts as locked. On the
@@ -721,10 +749,9 @@ whole model the 128-QAM decision error figure F in the locked narrow gear
 rises from 5,240 to 6,624 at the clean end (interference at the slicer
 -26.1 and -24.5 dB), which still posts good against the reset
 ``eq_enter``, and from 10,562 to 11,164 at the worst case, where neither
-build posts good. At the
-stated worst case 36 of 64 128-QAM runs reach no narrow gear within 30,000
-symbols on the built model, as on the model of release 1.0 (Known
-limitations).
+build posts good. At the stated worst case 36 of 64 128-QAM runs reach no
+narrow gear within 30,000 symbols on the built model, as on the model of
+release 1.0 (Known limitations).
 
 Offload
 ~~~~~~~
@@ -1288,6 +1315,15 @@ judge the counts against these rates:
    * - roll-off 0.11, hand-over after 1,023 symbols
      - 1 in 29 acquisitions
      - 0 in 177 verdicts (below 0.017 each at 95%)
+   * - roll-off 0.15, per-order gears, frequency average, carrier dwell
+     - 1 in 34 acquisitions
+     - 0 in 189 verdicts
+   * - roll-off 0.11, the same
+     - 0 in 34 acquisitions (below 0.09 each at 95%)
+     - 0 in 188 verdicts (below 0.016 each at 95%)
+   * - 128-QAM, roll-off 0.15, the same
+     - 1 in 31 acquisitions
+     - 0 in 187 verdicts
 
 Before the phase loop's hand-over was delayed (see Loop filter), each false
 lock was the same event: EQ_DD rose on a constant-modulus figure of 10,700
@@ -1306,6 +1342,14 @@ restarted channels on slips at roll-off 0.11, which makes it the first
 suspect. The false-lock rate is therefore met at roll-off 0.15 and missed at
 0.11 by this one event, and ``make test-tb-lockdet-011`` stays a known
 failure.
+
+With the per-order gears, the frequency average and the sequencer's
+carrier dwell the roll-off 0.11 run has no false lock, and one EQ_DD event
+is left in each of the other two. At roll-off 0.15 LMS was lost within two
+posts of an entry at a figure of 12,086, just under ``eq_enter`` (channel
+2). At 128-QAM the figure rose from about 11,500 to past ``eq_exit`` in
+FRAME, in LMS before the phase loop's hand-over (channel 1). In both the
+phase loop kept its narrow gear, so neither is a gear loss.
 
 The false-unlock rate is estimated from the figure's spread. A locked
 channel at a symbol error rate of 10^-3 has a figure W of at most about
@@ -1810,13 +1854,13 @@ Known limitations
   specified.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
-- The plain fourth-power detector is weak at 128-QAM, and the ring-weighted
-  one loses its narrow gear again after most entries before LMS (127 of 150
-  in ``make test-tb-lockdet-128``), so LOCK.CARRIER toggles in PHASE and a
-  128-QAM channel at 1.74 MBaud at the pull-in corner can reach the PHASE
-  limit and be restarted (one channel each in ``make test-tb-pullin-odd-3``
-  and ``-odd-4``). A wider narrow gear and higher gear thresholds did not
-  help on the model, so the cause is not found.
+- In ``make test-tb-lockdet-128`` the narrow gear before LMS is still lost
+  again after 55 of 82 entries on channels 0 to 2, but 77 of those entries
+  and 52 of the losses fall in FREQ, while the band-edge loop still moves
+  the carrier under the phase loop. In PHASE 3 of 5 entries were lost (63
+  of 74 on release 1.0). LOCK.CARRIER follows the band-edge loop in FREQ
+  and the settled gear in PHASE, so none of these made a carrier lock
+  event in that run.
 - The 32-QAM figures of ``make test-tb-echo-orders`` in the table above are
   from the first build of the ring-weighted detector, whose 32-QAM burst
   channel missed LOCK.TS after its burst; with the plain scaling a = 2 it
@@ -1851,6 +1895,9 @@ Known limitations
   or more before), where the fourth-power detector is weakest.
 - EQ_DD falls once shortly after its first rise in about a third of the
   acquisitions (Lock detector).
+- The frequency average adds 29 bits to the context (58 flip-flops in the
+  two register sets) and about 100 pipeline flip-flops, and ``make synth``
+  was not rerun after it.
 - The context (3,736 bits since the ring detector, 3,658 before) is held in
   two register sets of the context store. ``make synth`` was not rerun after
   the ring detector, which adds 156 context flip-flops and about 520 in its
@@ -1875,16 +1922,16 @@ Known limitations
   residual interference (Model decision). At the top level the three
   long-profile channels of ``make test-tb-echo-128`` stay in PHASE at about
   20 dB.
-- At the 128-QAM pull-in corner (1.74 MBaud, -4,000 ppm, +12%) one channel
-  in each of ``make test-tb-pullin-odd-3`` and ``-odd-4`` enters and leaves
-  the narrow gear many times without EQ_DD and locks only after a restart
-  (first packet at 41,995 and 43,859 symbols). The other 30 cross-order
-  acquisitions of the four pull-in runs lock without a restart. Widening
-  the 128-QAM narrow gear (j_n = 1) made the loop alone worse (1 to 4 of 16
-  at -30 dB against 13 to 15), and raising the cross orders' gear
-  thresholds to 800 and 400 or 960 and 480 (x 2^10) did not improve it
-  (``make eq-ring`` with the changed constants), so neither was built.
-  Cause not traced.
+- The 128-QAM narrow gear is still lost again after some entries on the
+  model (24 of 88 at the clean end, Gear study), and at the stated worst
+  case 36 of 64 128-QAM runs reach no narrow gear within 30,000 symbols.
+  At the top level the 128-QAM pull-in corner (1.74 MBaud, -4,000 ppm,
+  +12%) locks without a restart in all four seeds of ``make
+  test-tb-pullin-odd`` to ``-odd-4``, where release 1.0 restarted it twice.
+- The wider narrow gear at the cross orders raises the phase jitter before
+  LMS (Gear study). It was judged on the model and on the top-level runs
+  named there, not against a jitter budget, because the note states none
+  for the gears.
 - The 128-QAM decision-feedback channel on the far profile with a noise
   burst (``make test-tb-echo-128``) is back in EQ_DD and frame lock but not
   in LOCK.TS at the 12,000 symbols that the run allows (LOCK 0x51f), without

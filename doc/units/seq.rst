@@ -459,10 +459,14 @@ times them (5 and 2 on channels 0 to 2 at roll-off 0.11).
 of 43.6 to 44.8 dB. A gain change needs the noise and damping checks of the
 equalizer note first, so the reset value is unchanged.
 
-The sequencer was left as it is. Holding LOCK.CARRIER or EQ_DD through
-these losses would hide a phase loop or an equalizer that has lost lock.
-The runs stay known failures (``dv/known_failures.txt``) until the
-equalizer keeps its gear and its figure.
+Release 1.0 left the sequencer as it was, because holding LOCK.CARRIER or
+EQ_DD through these losses would hide a phase loop or an equalizer that has
+lost lock. The equalizer note's Gear study then traced the lost narrow
+gears to the frequency that the narrow gear took from the wide one, and
+the equalizer was changed at that cause. The carrier dwell (Gear dwell)
+was added beside it and holds LOCK.CARRIER through a narrow gear lost for
+less than 2,048 symbols before LMS, which is also how long it hides a real
+loss. EQ_DD is not held.
 
 At 128-QAM ``make test-tb-lockdet-128`` runs the same test. With the
 plain fourth power it found 41 LOCK.CARRIER rises that fell before LOCK.TS
@@ -476,6 +480,15 @@ entries before LMS were lost again (40 of 54 with the plain fourth power).
 No timing verdict and no unlock was false in either run. On the same
 merged build ``make test-tb-lockdet`` and ``make test-tb-lockdet-011`` gave
 the same events as before the merge, and ``make test-tb-closed`` passed.
+
+With the per-order gears, the frequency average and the carrier dwell no
+LOCK.CARRIER rise fell again before LOCK.TS in any of the three runs: 0 in
+34, 34 and 31 acquisitions at roll-off 0.15, 0.11 and at 128-QAM. One
+EQ_DD rise fell in each of the 0.15 and 128-QAM runs, with the phase loop
+in its narrow gear (equalizer note, Lock detector), so both runs stay known
+failures. 25 acquisitions of channels 0 to 2 reached LOCK.TS in the
+128-QAM run, all within 50,000 symbols. No timing verdict and no unlock was
+false.
 
 Equalizer fallback
 ------------------

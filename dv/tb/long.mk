@@ -3,8 +3,9 @@
 # merge of make coverage and the runs of COV_GAIN_KEEP, which stay in CI but
 # are not coverage runs. A run of LONG_TESTS belongs outside CI only while it
 # adds no point here. Seeds and plusargs are those of each run's own target.
-# The known failures among the moved runs (test-tb-pullin-odd-2 to -4) leave
-# no coverage file, so they are not in the list.
+# test-tb-pullin-odd-2 to -4 are not in the list. When it was drawn up -3 and
+# -4 were known failures, which leave no coverage file, and no coverage-gain
+# run has been made since they pass.
 COV_GAIN_KEEP := closed_2 closed_mirror closed_mirror_2 pullin agc_step probe_mer_odd probe_dip
 COV_GAIN_RUNS := $(foreach s,3 4 5 6 7 8,closed_$(s) closed_mirror_$(s)) pullin_2 pullin_3 pullin_4 \
                  agc_step_2 agc_step_3 agc_step_4 probe_mer_odd_2 probe_dip_2 ser_edge_64 ser_edge_256 los_noise
