@@ -376,17 +376,19 @@ one slot as the step timer counts them (RATIO / (D x 2^21), in units of
 2^-6 symbol). A post whose verdict equals the settled gear clears the
 count, and a neutral post (a slot with a held symbol) leaves it. When the
 count would reach 2,048 symbols (``SEQ_CARRIER_DWELL``) the settled gear
-takes the verdict's gear and the count clears. With LOCK.EQ_DD set a good
-verdict settles the narrow gear at once, so a fallback to constant modulus
-starts from the gear that LOCK.CARRIER followed in LMS. Without that rule a
-128-QAM channel whose narrow gear had been reached less than 2,048 symbols
-before EQ_DD rose dropped LOCK.CARRIER after its first fallback (``make
-test-tb-agc-step-odd-3``, channel 6). The settled gear is used
+takes the verdict's gear and the count clears. The settled gear is used
 from the next post on, so before LMS LOCK.CARRIER follows a change of the
 phase loop's gear only after the change has held for 2,048 unheld symbols,
 and a gear lost and regained within that time changes no LOCK bit. The
 count runs in every state, so the settled gear is current when the channel
 enters PHASE. A restart or a stop clears both (wide gear, count zero).
+
+With LOCK.EQ_DD set a good verdict settles the narrow gear at once, so a
+fallback to constant modulus starts from the gear that LOCK.CARRIER
+followed in LMS. Without that rule ``make test-tb-agc-step-odd-3`` dropped
+LOCK.CARRIER on its 128-QAM channel 6 181 symbols after EQ_DD fell in
+TRACK, and with it the bit holds. We read this as a settled gear still wide
+from before the rise of EQ_DD, which was not traced with the probe.
 
 The dwell costs no acquisition time, because after FREQ no step of the
 sequencer waits on LOCK.CARRIER and EQ_DD is judged by the equalizer's own
