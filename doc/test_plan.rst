@@ -1018,6 +1018,26 @@ that argument, not by a rerun.
      - pass
      - ``test-eq-converge`` fails as before on the one 256-QAM sequence
        with decision feedback (-39.1 dB).
+   * - ``make lint``, ``make elab``
+     - pass
+     - Verilator and slang at 8 and 2 channels, the format check of the
+       changed files, and the synthesis tool's elaboration check.
+   * - ``formal-seq-prove``, ``formal-seq-cover``, ``formal-eq-read``,
+       ``formal-eq-write``
+     - pass
+     - The sequencer's isolation invariant now includes the settled gear
+       and the dwell count. 4, 11, 514 and 590 s.
+   * - ``make formal-sim`` for the sequencer and the equalizer
+     - pass
+     - Three seeds each. The other units' simulation runs were not rerun.
+   * - ``make mutants-proofs``
+     - pass
+     - The six tasks behind m58, m93 and m107 on the changed equalizer.
+   * - m59 by ``run_mutants.py --ids m59``
+     - killed
+     - By ``test-tb-eq-gear`` at its re-pointed line (the 16-QAM exit
+       case). The other re-pointed rows changed line only, and were not
+       rerun.
 
 Mode sweep and sequencer steps
 ------------------------------

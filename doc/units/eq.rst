@@ -735,7 +735,11 @@ Order   End   Entries Lost No narrow First narrow df kept   df lost
 
 No loss came with the loop locked over its window. The losses left are at
 the cross orders, nearly all at 128-QAM, where the entries lost again still
-started with about three times the frequency error of those kept. The
+started with about three times the frequency error of those kept. At the
+clean end every one of them was followed by a new entry within 2,048
+symbols (the longest stay in the wide gear 1,377 symbols at 128-QAM), and
+at the worst case 6 of the 10 that were followed by one (the longest
+11,947 symbols). The
 wider narrow gear costs phase jitter at the cross orders. In the loop-alone
 runs of ``make eq-ring`` (16 seeds at each of six residuals) the 128-QAM
 narrow gear now holds to the end of every run at -25 and -30 dB of

@@ -398,7 +398,8 @@ bad posts instead of 16 bad posts (about 2,160 symbols at 6.92 MBaud), and
 a LOCK.CARRIER that fell rises again 2,048 symbols, one slot and 8 good
 posts after the narrow gear returns. The dwell is taken from the model,
 where 197 of the 204 narrow gears lost at 128-QAM on the model of release
-1.0 returned within 2,048 symbols (equalizer note, Gear study).
+1.0 returned within 2,048 symbols, and all 24 lost at the clean end on the
+built model (equalizer note, Gear study).
 
 LOCK.CARRIER must meet the derotator note's rates at every order and in
 every state: a false lock (a rise that falls again before LOCK.TS) below
