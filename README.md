@@ -134,6 +134,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - The cross orders' narrow gear is twice as wide as in release 1.0. On the model this raises the 128-QAM decision error in the locked narrow gear by about 1 dB at the clean end, and the loop-alone runs of `make eq-ring` now see 3.5 to 4.1 degrees rms there against 2.4 to 2.7. No jitter budget is stated for the gears, so this was judged on the acquisition runs only.
 - Before LMS, LOCK.CARRIER reports a real loss of the narrow gear up to 2,048 symbols (the carrier dwell) and one slot later than the gear itself, and rises as much later after the gear returns.
 - In the cross-order pull-in runs 4 of 32 acquisitions had a LOCK.EQ_DD rise that fell again before transport-stream lock (none a LOCK.CARRIER rise). These runs do not judge lock events. A copy of release 1.0 run on `test-tb-pullin-odd` had one such EQ_DD fall and three LOCK.CARRIER falls in its 8 acquisitions, against one EQ_DD fall on this build.
+- The phase loop's gear change (per-order thresholds, the frequency average, the wider cross-order narrow gear) and the carrier dwell add about 100 flip-flops in the equalizer's pipeline, 58 in its context sets and 152 in the sequencer. `make synth`, the layout, the equivalence checks, `make coverage`, `make mutants` and a whole CI run were not repeated after them, so the flip-flop, slack, layout, coverage and CI figures above are those of release 1.0. The runs that were made are listed in `doc/test_plan.rst` (Runs with the per-order gears and the carrier dwell).
 - After a 20 dB step on the 128-QAM channel of `test-tb-agc-step-odd-3` (outside CI) while it is still in constant modulus, LOCK.EQ_DD falls once in TRACK 542 symbols after its rise and before transport-stream lock, and rises again 362 symbols later, with LOCK.CARRIER held. Its cause is not traced (no lock-post probe ran on that channel). `test-tb-agc-step-odd`, `-odd-2` and `-odd-4` pass.
 - A live setpoint write below 1.13 dB is followed unflagged at the AGC's tracking rate. The reacquire hold (1.13 dB or more) has no trace comparison with the model in any run, and step rule 2 may fire during its span on a steady signal (rate not measured).
 - `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) fails in the equalizer's model runs. The test runs LMS without the phase loop, so the first decisions are wrong and the feedback taps pick up content that leaves slowly; the sequence reaches -40.2 dB after 50,000 LMS symbols.
