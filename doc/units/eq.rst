@@ -888,39 +888,46 @@ Phase loop alone, acquisitions locked at the end of 20,000 symbols out of
 16 (narrow gear, f within 0.05% Rs and rms phase error below 3 degrees over
 the last 2,000 symbols), for residuals of 0.2% to 6% Rs:
 
-======= === ============================== ====================
-Order   dB  plain, before                  ring, as built
-======= === ============================== ====================
-32-QAM  -30 16 at 0.2 to 1%, 0 from 3%     16 at every residual
-32-QAM  -25 16 at 0.2 to 1%, 0 from 3%     16 at every residual
-32-QAM  -20 8 to 9 at 0.2 to 1%, 0 from 3% 16 to 5%, 14 at 6%
-32-QAM  -15 0                              0
-128-QAM -30 1 to 4 to 1%, 0 from 3%        13 to 15
-128-QAM -25 0 to 4                         7 to 10
-128-QAM -20 0 to 5                         0
-128-QAM -15 0 to 1                         0
-======= === ============================== ====================
+======= === ============================== ==================== ====================
+Order   dB  plain, before                  ring, release 1.0    ring, gear build
+======= === ============================== ==================== ====================
+32-QAM  -30 16 at 0.2 to 1%, 0 from 3%     16 at every residual 16 at every residual
+32-QAM  -25 16 at 0.2 to 1%, 0 from 3%     16 at every residual 16 at every residual
+32-QAM  -20 8 to 9 at 0.2 to 1%, 0 from 3% 16 to 5%, 14 at 6%   16 at every residual
+32-QAM  -15 0                              0                    0
+128-QAM -30 1 to 4 to 1%, 0 from 3%        13 to 15             1 to 4
+128-QAM -25 0 to 4                         7 to 10              0 to 1
+128-QAM -20 0 to 5                         0                    0
+128-QAM -15 0 to 1                         0                    0
+======= === ============================== ==================== ====================
 
 Whole model, blind start on the top-level profiles (Es/N0 30 dB, residual
 0.5% Rs at the pull-in corner and 3% Rs of either sign under echoes),
 acquisitions that reach LMS within 30,000 symbols out of 16, linear and
 decision feedback alike:
 
-========= ============ ============== ==============
-Order     Profile      before         ring, as built
-========= ============ ============== ==============
-32-QAM    corner       16             16
-32-QAM    in-span      0              16
-32-QAM    long         0              16
-32-QAM    far          0              16
-128-QAM   corner       7              15
-128-QAM   in-span      0              15
-128-QAM   long         0              0
-128-QAM   far          0              7
-========= ============ ============== ==============
+========= ============ ============== ================= ================
+Order     Profile      before         ring, release 1.0 ring, gear build
+========= ============ ============== ================= ================
+32-QAM    corner       16             16                16
+32-QAM    in-span      0              16                16
+32-QAM    long         0              16                16
+32-QAM    far          0              16                16
+128-QAM   corner       7              15                16
+128-QAM   in-span      0              15                16
+128-QAM   long         0              0                 0
+128-QAM   far          0              7                 16
+========= ============ ============== ================= ================
 
 The ring-weighted detector wins at both cross orders, at every level and
-profile where either detector acquires, and it was built. 128-QAM on the
+profile where either detector acquires, and it was built. The gear build
+columns come from the same programs after the changes of the Gear study.
+In the loop alone its 128-QAM narrow gear holds in every run at -25 and
+-30 dB, but above the 3-degree criterion (Gear study). On the whole model
+the 128-QAM far-profile runs with the gear build all reach LMS, and 14
+(linear) and 15 (decision feedback) of 16 are in LMS at the end, with
+MER 21.6 to 27.8 dB; this was run on the present model only, not on the
+top level. 128-QAM on the
 long profile (a -15 dB post-echo 7 symbols behind) and 128-QAM at -20 dB
 of residual interference in the loop alone do not acquire with either
 detector.
