@@ -889,7 +889,7 @@ Phase loop alone, acquisitions locked at the end of 20,000 symbols out of
 the last 2,000 symbols), for residuals of 0.2% to 6% Rs:
 
 ======= === ============================== ==================== ====================
-Order   dB  plain, before                  ring, release 1.0    ring, gear build
+Order   dB  plain, before                  ring, first build    ring, gear build
 ======= === ============================== ==================== ====================
 32-QAM  -30 16 at 0.2 to 1%, 0 from 3%     16 at every residual 16 at every residual
 32-QAM  -25 16 at 0.2 to 1%, 0 from 3%     16 at every residual 16 at every residual
@@ -907,7 +907,7 @@ acquisitions that reach LMS within 30,000 symbols out of 16, linear and
 decision feedback alike:
 
 ========= ============ ============== ================= ================
-Order     Profile      before         ring, release 1.0 ring, gear build
+Order     Profile      before         ring, first build ring, gear build
 ========= ============ ============== ================= ================
 32-QAM    corner       16             16                16
 32-QAM    in-span      0              16                16
