@@ -946,12 +946,10 @@ These runs were made on the build with the per-order gear thresholds, the
 narrow gear that starts from the wide gear's average frequency, the wider
 narrow gear at the cross orders and the sequencer's carrier dwell (the
 equalizer and sequencer notes), two at a time on the shared machine. The
-lock-detector runs had the lock-post probe on. ``test-tb-closed``,
-``test-tb-pullin`` and ``test-tb-pullin-odd-4`` ran before the dwell's
-rule for LMS (a narrow verdict settles the gear at once) was added. That
-rule acts only after a fall of EQ_DD, and none of the 24 acquisitions of
-those three runs had one, so their outcome stands for the final build by
-that argument, not by a rerun.
+lock-detector runs had the lock-post probe on. Every run in the table was
+made on the final build, and ``test-tb-closed``, ``test-tb-pullin`` and
+``test-tb-pullin-odd-4`` also on the build before the dwell's rule for LMS
+(a narrow verdict settles the gear at once), with the same figures.
 
 .. list-table::
    :header-rows: 1
