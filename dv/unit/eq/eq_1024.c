@@ -917,13 +917,38 @@ static void study_acquire(const char *label, int narrow_slow) {
 #ifndef RESTORE_SAMPLES_1024
 #define RESTORE_SAMPLES_1024 96 /* as the model's, to split the hold */
 #endif
+/* Level-step variants of the AGC, the AGC note's rules unless a study
+   build sets them: samples in the step window before the jump of a step
+   up, samples of the short window whose gear update ends the flag after a
+   step jump, and a step jump taken at the sample that completes its rule
+   instead of at the slot end. */
+#ifndef AGC_UP_COUNT
+#define AGC_UP_COUNT 8
+#endif
+#ifndef AGC_SETTLE_COUNT
+#define AGC_SETTLE_COUNT 64
+#endif
+#ifndef AGC_AT_SAMPLE
+#define AGC_AT_SAMPLE 0
+#endif
+/* The step window keeps summing from the detection through SETTLE, and the
+   gear update that ends the flag takes its error from it. */
+#ifndef AGC_POOL
+#define AGC_POOL 0
+#endif
+/* Largest move of a ramp update (u >= 1) after a step jump, in log2 of
+   amplitude, none unless a study build sets it. A gear jump ends the limit,
+   so that a start from a wrong gain is not slowed. */
+#ifndef AGC_RAMP_LIMIT
+#define AGC_RAMP_LIMIT 0
+#endif
 
 enum { AGC_IDLE, AGC_DETECT, AGC_SETTLE, AGC_DROP };
 
 typedef struct {
   double gain; /* log2 of the amplitude gain */
   double ps, pl, pf;
-  int cs, cl, cf, u, state, count;
+  int cs, cl, cf, u, state, count, limited;
   double out_limit, low_limit;
 } agc_t;
 
@@ -946,16 +971,22 @@ static void agc_set(agc_t *a, double gain) {
 }
 
 static void agc_jump(agc_t *a, double error) {
+  int keep = AGC_POOL && a->state != AGC_SETTLE;
+  a->limited = 1;
   a->u = 0;
-  a->ps = a->pl = a->pf = 0;
-  a->cs = a->cl = a->cf = 0;
+  a->ps = a->pl = 0;
+  a->cs = a->cl = 0;
+  if (!keep) {
+    a->pf = 0;
+    a->cf = 0;
+  }
   a->state = AGC_SETTLE;
   agc_set(a, a->gain + error / 2);
 }
 
 static void agc_slot_end(agc_t *a) {
   double ef = a->cf ? agc_target(a) - log2(a->pf / a->cf) : 0;
-  if ((a->state == AGC_DETECT && a->cf >= 8) || a->state == AGC_DROP) {
+  if ((a->state == AGC_DETECT && a->cf >= AGC_UP_COUNT) || a->state == AGC_DROP) {
     agc_jump(a, ef);
     return;
   }
@@ -965,21 +996,23 @@ static void agc_slot_end(agc_t *a) {
   }
   if (a->state == AGC_DETECT) return;
   int was_settle = a->state == AGC_SETTLE;
-  if (a->cs >= 64) {
+  if (a->cs >= (was_settle ? AGC_SETTLE_COUNT : 64)) {
     double es = agc_target(a) - log2(a->ps / a->cs);
-    double pl = a->pl + a->ps;
-    int cl = a->cl + a->cs;
+    double pl = AGC_POOL && was_settle ? a->pf : a->pl + a->ps;
+    int cl = AGC_POOL && was_settle ? a->cf : a->cl + a->cs;
     double el = agc_target(a) - log2(pl / cl);
-    int window = 64 << (a->u < 6 ? a->u : 6);
+    int window = AGC_POOL && was_settle ? 0 : 64 << (a->u < 6 ? a->u : 6);
     int jump = 0;
     if (fabs(es) >= 2) {
       agc_set(a, a->gain + es / 2);
+      a->limited = 0;
       a->u = 0;
       a->pl = 0;
       a->cl = 0;
       jump = 1;
     } else if (cl >= window && a->u >= 6 && fabs(el) >= 0.375) {
       agc_set(a, a->gain + el / 2);
+      a->limited = 0;
       a->u = 0;
       a->pl = a->pf = 0;
       a->cl = a->cf = 0;
@@ -992,7 +1025,9 @@ static void agc_slot_end(agc_t *a) {
         k = (int)floor(log2(v));
         k = k < 1 ? 1 : (k > AGC_SHIFT ? AGC_SHIFT : k);
       }
-      agc_set(a, a->gain + el / 2 / (1 << k));
+      double move = el / 2 / (1 << k);
+      if (AGC_RAMP_LIMIT > 0 && a->limited && a->u >= 1) move = fmax(-AGC_RAMP_LIMIT, fmin(AGC_RAMP_LIMIT, move));
+      agc_set(a, a->gain + move);
       a->u = a->u < 65535 ? a->u + 1 : 65535;
       a->pl = 0;
       a->cl = 0;
@@ -1004,7 +1039,7 @@ static void agc_slot_end(agc_t *a) {
     a->cs = 0;
     if (was_settle && !jump) a->state = AGC_IDLE;
   }
-  if (was_settle && (a->cf >= 16 || a->state == AGC_IDLE)) {
+  if (was_settle && ((!AGC_POOL && a->cf >= 16) || a->state == AGC_IDLE)) {
     a->pf = 0;
     a->cf = 0;
   }
@@ -1043,6 +1078,8 @@ static int agc_sample(agc_t *a, double in_re, double in_im, double *out_re, doub
   a->ps += power;
   a->cs++;
   int flag = before != AGC_IDLE || a->state == AGC_DETECT || a->state == AGC_DROP;
+  if (AGC_AT_SAMPLE && ((a->state == AGC_DETECT && a->cf >= AGC_UP_COUNT) || a->state == AGC_DROP))
+    agc_jump(a, agc_target(a) - log2(a->pf / a->cf));
   if (++a->count == AGC_SLOT) {
     a->count = 0;
     agc_slot_end(a);
@@ -1078,6 +1115,7 @@ typedef struct {
   int steps, slips, unlocked, fallbacks, wrong_total, wrong_worst, after_hold, last_worst, flagged_worst, held_worst;
   int part_total[PARTS], part_worst[PARTS]; /* wrong symbols in detection, span, restore and after */
   double gain_error_worst; /* dB at the slicer when the hold ends */
+  long first_total, flagged_total; /* samples from the step to the AGC's first correction, and flagged */
   /* amplitude errors in dB: at the slicer over the last 16 held symbols, in blocks of AMP_BLOCK symbols
      over the 256 and the 257th to 1,024th symbols after the hold, of the AGC after its first and second
      correction, and every move of the AGC after the last held decision */
@@ -1164,6 +1202,8 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
       level = level > 1000 ? 600 : 6000;
       counting = t;
       if (before > 10) {
+        printf("  skipped: seed %d, step %d, %d wrong in the 1,000 symbols before it\n", (int)(seed / 7919), step_index,
+               before);
         r->unlocked++;
         counting = -1;
         step_index++;
@@ -1320,6 +1360,8 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
                (int)(seed / 7919), step_index, level > 1000 ? "up" : "down", wrong, part[0], part[1], part[2],
                part[3], end_error, r->fallbacks - falls_before);
       r->wrong[r->steps++] = wrong;
+      r->first_total += first_move - counting;
+      r->flagged_total += flagged;
       r->wrong_total += wrong;
       for (int i = 0; i < PARTS; i++) {
         r->part_total[i] += part[i];
@@ -1359,6 +1401,8 @@ static void study_step(const char *label) {
       printf("%11s wrong in detection %.1f (%d), in the span %.1f (%d), in the restore %.1f (%d), "
              "after the hold %.1f (%d)\n", "", r.part_total[0] / steps, r.part_worst[0], r.part_total[1] / steps,
              r.part_worst[1], r.part_total[2] / steps, r.part_worst[2], r.part_total[3] / steps, r.part_worst[3]);
+      printf("%11s samples from the step to the AGC's first correction %.1f, flagged %.1f, means\n", "",
+             r.first_total / steps, r.flagged_total / steps);
       static const char *amp_names[AMPS] = {"slicer, end of hold", "slicer, 256 after", "slicer, 257 to 1,024 after",
                                             "AGC, first correction", "AGC, second correction", "AGC moves after hold"};
       for (int i = 0; i < AMPS; i++) {

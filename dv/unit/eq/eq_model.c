@@ -76,6 +76,14 @@ extern "C" {
 #ifndef GAIN_TRACK_INNER_1024
 #define GAIN_TRACK_INNER_1024 GAIN_INNER_1024 /* largest level of the tracking */
 #endif
+/* Bounds of the slicer gain at 1024-QAM, those of the other orders unless a
+   study build narrows them */
+#ifndef GAIN_MIN_1024
+#define GAIN_MIN_1024 GAIN_MIN
+#endif
+#ifndef GAIN_MAX_1024
+#define GAIN_MAX_1024 GAIN_MAX
+#endif
 /* Before the hand-over, update on a rail only where the decision-directed
    and the constant-modulus error agree in sign. Off unless a study build
    sets it. */
@@ -540,7 +548,8 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
                         ? sum * ((int64_t)1 << up)
                         : 0;
     int64_t leak = (gain_step == GAIN_TRACK || gain_step == GAIN_LEAK) ? asr(prev - GAIN_ONE, GAIN_LEAK_SHIFT) : 0;
-    st->slicer_gain[n & (INDEX_RING - 1)] = clamp(prev + delta - leak, GAIN_MIN, GAIN_MAX);
+    st->slicer_gain[n & (INDEX_RING - 1)] = o == QAM1024 ? clamp(prev + delta - leak, GAIN_MIN_1024, GAIN_MAX_1024)
+                                                        : clamp(prev + delta - leak, GAIN_MIN, GAIN_MAX);
     stats[STAT_RESTORE] += gain_step == GAIN_FAST || gain_step == GAIN_SLOW;
     stats[STAT_GAIN_OFF] += st->slicer_gain[n & (INDEX_RING - 1)] != GAIN_ONE;
   }

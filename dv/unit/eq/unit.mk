@@ -124,7 +124,8 @@ eq-ring-echo:
 # Each target prints its table. Not part of make test. Builds rename their
 # output into place, since the targets may run at once.
 EQ_1024_SRC := $(EQ_DIR)/eq_1024.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
-EQ_1024_VARIANTS := count restore_256 stop_go levels_31 levels_15 levels_9 longer
+EQ_1024_VARIANTS := count restore_256 stop_go levels_31 levels_15 levels_9 longer agc_sample agc_up_16 agc_pool bounded \
+  agc_pool_levels_15 agc_pool_bounded agc_pool_sample_bounded
 EQ_1024_FLAGS_count := -DHANDOVER_1024='(1 << 30)'
 EQ_1024_FLAGS_restore_256 := -DSPAN_1024=88 -DRESTORE_SAMPLES_1024=48 -DGAIN_INNER_1024=3 -DGAIN_TRACK_1024=6
 EQ_1024_FLAGS_stop_go := -DSTOP_GO_1024=1
@@ -132,8 +133,15 @@ EQ_1024_FLAGS_levels_31 := -DGAIN_SLOW_INNER_1024=11 -DGAIN_TRACK_INNER_1024=31 
 EQ_1024_FLAGS_levels_15 := -DGAIN_SLOW_INNER_1024=9 -DGAIN_TRACK_INNER_1024=15 -DGAIN_TRACK_1024=7
 EQ_1024_FLAGS_levels_9 := -DGAIN_SLOW_INNER_1024=9 -DGAIN_TRACK_INNER_1024=9 -DGAIN_TRACK_1024=7
 EQ_1024_FLAGS_longer := -DRESTORE_SAMPLES_1024=192 -DGAIN_TRACK_1024=7
+EQ_1024_FLAGS_agc_sample := -DAGC_AT_SAMPLE=1
+EQ_1024_FLAGS_agc_up_16 := -DAGC_UP_COUNT=16
+EQ_1024_FLAGS_agc_pool := -DAGC_POOL=1 -DAGC_SETTLE_COUNT=32 -DAGC_RAMP_LIMIT='(0.25 / 6.0206)'
+EQ_1024_FLAGS_bounded := $(EQ_1024_FLAGS_levels_15) -DGAIN_MIN_1024=225703 -DGAIN_MAX_1024=304469
+EQ_1024_FLAGS_agc_pool_levels_15 := $(EQ_1024_FLAGS_agc_pool) $(EQ_1024_FLAGS_levels_15)
+EQ_1024_FLAGS_agc_pool_bounded := $(EQ_1024_FLAGS_agc_pool) $(EQ_1024_FLAGS_bounded)
+EQ_1024_FLAGS_agc_pool_sample_bounded := $(EQ_1024_FLAGS_agc_pool_bounded) -DAGC_AT_SAMPLE=1
 .PHONY: eq-1024 eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step \
-  eq-1024-depth eq-1024-handover
+  eq-1024-depth eq-1024-handover eq-1024-step-agc
 
 $(EQ_BUILD)/eq_1024: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
@@ -144,7 +152,7 @@ $(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_VARIANTS)): $(EQ_BUILD)/eq_1024_%: $(
 	cc -O2 -I$(EQ_DIR) $(EQ_1024_FLAGS_$*) -o $@.$$$$ $(EQ_1024_SRC) -lm && mv -f $@.$$$$ $@
 
 eq-1024: eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step eq-1024-depth \
-  eq-1024-handover
+  eq-1024-handover eq-1024-step-agc
 
 eq-1024-cma: $(EQ_BUILD)/eq_1024
 	$(EQ_BUILD)/eq_1024 cma
@@ -186,3 +194,17 @@ eq-1024-depth: $(EQ_BUILD)/eq_1024
 eq-1024-handover: $(EQ_BUILD)/eq_1024 $(EQ_BUILD)/eq_1024_stop_go
 	$(EQ_BUILD)/eq_1024 handover "model as built" 012345
 	$(EQ_BUILD)/eq_1024_stop_go handover "stop-and-go start" 06
+
+# Level steps with the AGC's jump taken at the sample, 16 samples before the
+# jump of a step up, and the pooled second correction with a limited ramp;
+# the restore bounded to 1.3 dB with the level set to 15; and the
+# combinations
+EQ_1024_STEP_AGC := agc_sample agc_up_16 agc_pool bounded agc_pool_levels_15 agc_pool_bounded agc_pool_sample_bounded
+eq-1024-step-agc: $(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_STEP_AGC))
+	$(EQ_BUILD)/eq_1024_agc_sample step "step jump at the sample that completes its rule"
+	$(EQ_BUILD)/eq_1024_agc_up_16 step "16 samples before the jump of a step up"
+	$(EQ_BUILD)/eq_1024_agc_pool step "pooled second correction after 32 samples, ramp limited to 0.25 dB"
+	$(EQ_BUILD)/eq_1024_bounded step "restore bounded to 1.3 dB, slow to level 9, tracking to level 15 at 2^-7"
+	$(EQ_BUILD)/eq_1024_agc_pool_levels_15 step "pooled second correction, limited ramp, slow to 9, tracking to 15"
+	$(EQ_BUILD)/eq_1024_agc_pool_bounded step "pooled second correction, limited ramp, bounded restore"
+	$(EQ_BUILD)/eq_1024_agc_pool_sample_bounded step "as the line above, with the step jump at the sample"
