@@ -2347,19 +2347,166 @@ each noisy case (1,399 to 1,462 wrong symbols). The longer average lowers
 the errors after the hold (87.5 against 124.2 on average, linear) but
 doubles those of the restore (29.2 against 13.7, 87 at most).
 
-No remedy meets the budget in all four cases, so none is taken into the
-model. The amplitude from more levels is the direction to keep: tracking
-to level 15 cuts the noisy steps over the budget from 35 of 50 to 3 of 49
-(linear) and from 20 of 27 to 3 of 29 (decision feedback). It costs the
-noiseless cases 2 of 60 and 1 of 52 steps over. In the worse of them
-(seed 7, linear, a step down) the AGC's update after its second
-correction moved the gain by 0.9 dB as the hold ended, past the runaway
-edge of 0.53 dB for L = 15, and the tracking needed about 130 symbols to
-return, with 78 wrong symbols after the hold. Two further changes are
-needed. Detection and the span must give up symbols (the AGC's first and
-second corrections), and the fast restore must not run away, for example
-by taking a level only while its error is below half a level. Both were
-reasoned from these runs and not tried.
+None of these remedies meets the budget in all four cases. The amplitude
+from more levels is the direction to keep: tracking to level 15 cuts the
+noisy steps over the budget from 35 of 50 to 3 of 49 (linear) and from 20
+of 27 to 3 of 29 (decision feedback). It costs the noiseless cases 2 of 60
+and 1 of 52 steps over. In the worse of them (seed 7, linear, a step down)
+the AGC's update after its second correction moved the gain by 0.9 dB as
+the hold ended, past the runaway edge of 0.53 dB for L = 15, and the
+tracking needed about 130 symbols to return, with 78 wrong symbols after
+the hold.
+
+We then shortened the AGC's part and bounded the restore. ``make
+eq-1024-step-agc`` runs the same 16 seeds and steps with study builds of
+the AGC rules in ``eq_1024.c`` (``AGC_AT_SAMPLE``, ``AGC_UP_COUNT``,
+``AGC_POOL``, ``AGC_SETTLE_COUNT``, ``AGC_RAMP_LIMIT``) and of the model's
+slicer gain bounds (``GAIN_MIN_1024``, ``GAIN_MAX_1024``). With the AGC
+note's rules the first correction comes 19.7 samples after the step on
+average and the flag lasts 76 samples, most of them for the 64-sample
+window of the second correction. The variants are:
+
+- Jump at the sample. The step jump is taken at the sample that completes
+  its rule (the 8th sample of a step up in the step window, the 16th low
+  sample of a step down) instead of at the next slot end.
+- 16 samples before the jump of a step up, instead of 8.
+- Pooled second correction. The step window keeps summing from the
+  detection through SETTLE, and the gear update that ends the flag is
+  taken once the short window holds 32 samples, with the error of the
+  whole step window (40 to 78 samples) as a full correction. A ramp update
+  after a step jump then moves the gain by at most 0.25 dB.
+- Bounded restore. At 1024-QAM the slicer gain is kept between 225,703
+  and 304,469 (plus and minus 1.3 dB) instead of one half and just under
+  two, with the slow restore to level 9 and the tracking to level 15 at
+  2^-7 (the level set above). 1.3 dB is the runaway edge of the fast
+  restore on levels up to 5.
+
+.. list-table:: ``make eq-1024-step-agc``, 16 seeds a case, steps over the budget of 76 (steps counted)
+   :header-rows: 1
+
+   * - Variant
+     - Linear, noiseless
+     - Feedback, noiseless
+     - Linear, 37 dB
+     - Feedback, 37 dB
+   * - Jump at the sample
+     - 0 of 60, worst 76
+     - 1 of 52, worst 79
+     - 39 of 49
+     - 19 of 27
+   * - 16 samples before a step-up jump
+     - 0 of 60, worst 76
+     - 0 of 52, worst 76
+     - 35 of 50
+     - 21 of 30
+   * - Pooled second correction
+     - 0 of 60, worst 61
+     - 0 of 52, worst 52
+     - 29 of 50
+     - 19 of 31
+   * - Bounded restore
+     - 1 of 60, worst 77
+     - 1 of 52, worst 77
+     - 1 of 52, worst 408
+     - 2 of 32, worst 644
+   * - Pooled, tracking to 15, not bounded
+     - 0 of 60, worst 55
+     - 0 of 52, worst 47
+     - 1 of 52, worst 1,347
+     - 1 of 32, worst 815
+   * - Pooled and bounded
+     - 0 of 60, worst 55
+     - 0 of 52, worst 45
+     - 0 of 52, worst 65
+     - 0 of 32, worst 62
+   * - Pooled and bounded, jump at the sample
+     - 0 of 60, worst 56
+     - 0 of 52, worst 46
+     - 0 of 52, worst 66
+     - 0 of 32, worst 64
+
+.. list-table:: ``make eq-1024-step-agc``, pooled and bounded, wrong symbols a step, mean (max)
+   :header-rows: 1
+
+   * - Case
+     - Steps
+     - Wrong
+     - Detection, span, restore, after
+     - Flag, samples
+   * - linear, noiseless
+     - 60
+     - 27.9 (55)
+     - 13.1 (18), 11.6 (18), 3.3 (24), 0.0 (1)
+     - 44.1
+   * - feedback, noiseless
+     - 52
+     - 28.2 (45)
+     - 13.3 (18), 12.0 (18), 3.0 (12), 0.0 (0)
+     - 44.5
+   * - linear, 37 dB
+     - 52
+     - 40.2 (65)
+     - 13.0 (19), 11.7 (18), 10.9 (31), 4.6 (17)
+     - 43.9
+   * - feedback, 37 dB
+     - 32
+     - 39.8 (62)
+     - 12.9 (19), 11.8 (18), 11.5 (31), 3.7 (10)
+     - 44.1
+
+What the runs show:
+
+- Moving the first correction only trades detection against the span. The
+  jump at the sample brings it to 12.1 samples after the step and detection
+  from 13.1 to 9.2 wrong symbols (linear, noiseless), but it rests on fewer
+  samples (0.76 dB median and 1.96 dB at the 90th percentile, against 0.64
+  and 1.40 dB), and the span rises from 20.4 to 26.0. Waiting for 16
+  samples lowers the error to 0.54 and 1.26 dB, while detection rises to
+  15.1 and the span falls to 19.1. With the pooled correction the jump at
+  the sample again moves 4 symbols from detection to the span. The first
+  correction was not improved.
+- The span is what the AGC can give up. The pooled correction ends the
+  flag after 44 samples instead of 76 and halves the span (11.6 against
+  20.4 on average, 18 against 34 at most), while the second correction's
+  error rises only from 0.29 to 0.42 dB median (0.72 to 0.82 dB at the 90th
+  percentile, 1.32 dB at most), since its window starts at the detection.
+- The AGC's ramp must not move the gain much after the hold. In the two
+  large misses of the bounded restore (seed 6, a step down, 408 and 644
+  wrong symbols at 37 dB), traced in the linear case, the AGC's first ramp
+  update after the flag moved the gain by 1.0 dB as the hold ended, after
+  the restore had taken up the second correction's error, and the tracking
+  to level 15 ran away. Its 128-sample window had read the power 1.1 dB
+  low. A study build of the pooled correction without the ramp limit, not
+  kept, did the same on the next step of seed 6 (0.92 dB from a window
+  1.4 dB low, 1,130 wrong symbols). With the limit the moves after the
+  hold stay within 0.25 dB. The other three misses of the bounded restore
+  (77, 77 and 79) carry 30 to 32 wrong symbols in the span.
+- The bound stops the runaway. Without it the first step of seed 13 still
+  ran away at 37 dB (slicer 1.6 dB low at the end of the hold, 1,347 and
+  815 wrong symbols). With it the slicer ends the hold at most 0.54 dB
+  off (0.09 dB median at 37 dB).
+
+We choose the pooled second correction with the limited ramp and the
+bounded restore. It is the only variant with no step over the budget in
+the four cases (196 steps, worst 65), and the jump at the sample adds
+nothing to it. The choice was made after seeing these results on the same
+16 seeds, which were also used to find the causes, so it has not been
+confirmed on fresh seeds. With no step over in 52 or 32 steps of a case,
+a rate of misses of a few percent per step is not excluded. It is not yet
+the model's setting: the model's defaults and the figures of ``make
+eq-1024-step`` are unchanged, and the AGC rules exist only in the study's
+floating-point AGC. The AGC note (1024-QAM) states the AGC changes. On the
+equalizer side the RTL needs, for order 5, the two bounds of the slicer
+gain and the level limits 9 and 15 of the slow restore and the tracking
+with its step of 2^-7, all constants of the order.
+
+Every step skipped in the chosen runs belongs to a run that had not
+settled in LMS before its first step (seed 9 linear noiseless, seeds 5, 9
+and 10 linear at 37 dB, 2, 5 and 7 feedback noiseless, and 8 of the 16
+seeds feedback at 37 dB), so the feedback case at 37 dB rests on 8 seeds.
+The runs counted 0, 1, 1 and 2 fallbacks after the first step (linear and
+feedback, noiseless and 37 dB), none of which cost a step its budget or
+the next step its lock. Their cause was not traced.
 
 Context and RAM
 ~~~~~~~~~~~~~~~
@@ -2417,13 +2564,20 @@ Open points
   enters LMS unready and a lost one need not fall back (the level step of
   seed 13 did not within 1,500 symbols). A figure that does not saturate
   there was not studied.
-- The level-step budget is missed at 37 dB (Level steps, above).
-  Detection and the span take up to 48 of the 76 symbols, and the fast
-  restore can run away to its clamp. Shortening the AGC's part and
-  bounding the fast restore were reasoned, not tried.
-- A channel that falls back after a level step must settle in LMS again,
-  which at 37 dB often had not happened by the next step 8,000 symbols
-  later (the skipped steps in the level-step table).
+- The level-step budget is met only with the AGC's pooled second
+  correction and limited ramp and the bounded restore (Level steps,
+  above), which neither the model's defaults nor the RTL carry. The choice
+  was made on the seeds that measured it and rests on 196 steps, 32 of
+  them with decision feedback at 37 dB. The largest error of the pooled
+  second correction seen (1.32 dB) already lies beyond the bound of
+  1.3 dB, and the slicer leaves any excess to the taps and the AGC's ramp.
+- The level-step study runs at two samples per symbol with 16 samples per
+  AGC slot (D = 1). D = 2 and D = 4, the interpolator and a restore that
+  reads the AGC's own gain moves (passed with the tokens) were not run.
+- Most steps skipped as built, and every one in the chosen runs, belong to
+  runs that had not settled in LMS before their first step. As built, a
+  few more followed a step after which the channel fell back (seed 6 at
+  37 dB, and seed 13 with decision feedback).
 - The tap time constant at the tracking step is about 2^19 / 682 = 770
   symbols, twice the 385 that the offload rule assumed, and the budget at
   1024-QAM is tighter. By the offload rule's arithmetic the total offload
