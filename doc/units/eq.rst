@@ -2592,10 +2592,12 @@ Open points
   interpolator, in floating point, and was not compared with the
   testbench's bit-exact AGC model.
 - The model carries the study's switches (a decision given from outside,
-  the stop-and-go start and the level sets of the restore), all off or at
-  the values above unless a study build sets them. With them, ``make
-  test-eq-converge``, ``make test-eq-echo`` and ``make test-eq-echo-loop``
-  give the release figures unchanged for 16- to 256-QAM
-  (``test-eq-converge`` keeps its known miss), and ``make test-eq``,
-  ``test-eq-thresh`` and ``test-eq-restart`` pass against the model. The
-  top level was not run, since no RTL changed.
+  the stop-and-go start, the level sets of the restore and the bounds of
+  the slicer gain), all off or at the values above unless a study build
+  sets them. With them, ``make test-eq-converge``, ``make test-eq-echo``
+  and ``make test-eq-echo-loop`` give the release figures unchanged for
+  16- to 256-QAM (``test-eq-converge`` keeps its known miss), and ``make
+  eq-1024-step`` gives the figures above unchanged. ``make test-eq``,
+  ``test-eq-thresh`` and ``test-eq-restart`` passed against the model
+  before the bounds were added and were not run again. The top level was
+  not run, since no RTL changed.
