@@ -615,7 +615,9 @@ order are:
   reacquire.
 
 Together with the equalizer's bounded restore they gave no step over the
-budget in 196 steps, noiseless and at 37 dB, in both modes. The flag falls
+budget in the 196 steps of the seeds on which they were chosen, and 3 of
+416 steps over on 32 further seeds, all at 37 dB and set by the
+equalizer's restore. The flag falls
 44 samples after the step on average instead of 76. The span falls from
 20.4 to 11.6 wrong symbols on average (34 to 18 at most), while the error
 left by the second correction rises from 0.29 to 0.42 dB (median). The

@@ -2490,15 +2490,62 @@ We choose the pooled second correction with the limited ramp and the
 bounded restore. It is the only variant with no step over the budget in
 the four cases (196 steps, worst 65), and the jump at the sample adds
 nothing to it. The choice was made after seeing these results on the same
-16 seeds, which were also used to find the causes, so it has not been
-confirmed on fresh seeds. With no step over in 52 or 32 steps of a case,
-a rate of misses of a few percent per step is not excluded. It is not yet
-the model's setting: the model's defaults and the figures of ``make
-eq-1024-step`` are unchanged, and the AGC rules exist only in the study's
-floating-point AGC. The AGC note (1024-QAM) states the AGC changes. On the
-equalizer side the RTL needs, for order 5, the two bounds of the slicer
-gain and the level limits 9 and 15 of the slow restore and the tracking
-with its step of 2^-7, all constants of the order.
+16 seeds, which were also used to find the causes, so the last four runs
+of ``make eq-1024-step-agc`` repeat it and the model as built on seeds 17
+to 48, which took no part in it.
+
+.. list-table:: ``make eq-1024-step-agc``, fresh seeds, 16 a row, steps over the budget of 76 (steps counted)
+   :header-rows: 1
+
+   * - Seeds, model
+     - Linear, noiseless
+     - Feedback, noiseless
+     - Linear, 37 dB
+     - Feedback, 37 dB
+   * - 17 to 32, as built
+     - 1 of 56, worst 90
+     - 2 of 56, worst 88
+     - 46 of 54
+     - 28 of 34
+   * - 17 to 32, pooled and bounded
+     - 0 of 56, worst 56
+     - 0 of 56, worst 47
+     - 1 of 56, worst 92
+     - 2 of 36, worst 615
+   * - 33 to 48, as built
+     - 1 of 64, worst 77
+     - 1 of 64, worst 85
+     - 45 of 55
+     - 17 of 24
+   * - 33 to 48, pooled and bounded
+     - 0 of 64, worst 47
+     - 0 of 64, worst 48
+     - 0 of 56, worst 74
+     - 0 of 28, worst 66
+
+No remedy therefore meets the budget in every step. Over the 48 seeds the
+chosen one misses 3 of 260 steps at 37 dB (1 of 164 linear, 2 of 96
+decision feedback, worst 615) and none of 352 noiseless steps, against
+136 of 167 noisy steps as built on seeds 17 to 48. These are the best figures reached. The three
+misses are steps down, where the restore itself ends far off (28 to 41
+wrong symbols in the restore, the slicer 0.74 to 1.41 dB low at the end
+of the hold). We traced the worst (seed 29, decision feedback). The AGC
+left the gain 0.68 dB low, the fast restore ended near where it started
+under the noise, and the slow restore on levels up to 9 then took the
+slicer gain down by 0.9 dB instead of up. At 0.68 dB low and 0.26 of a
+level of noise, level 11 lands below the boundary at 10 in about a quarter
+of its symbols and is read as a level 9 that is too large, which is
+beyond the slow restore's edge. The two misses of seed 23 were not traced.
+A study build with the slow restore on levels up to 5, not kept, missed
+more (3 and 3 noisy steps on seeds 17 to 32, 3 and 5 on seeds 33 to 48).
+
+The chosen variant is not yet the model's setting: the model's defaults
+and the figures of ``make eq-1024-step`` are unchanged, and the AGC rules
+exist only in the study's floating-point AGC. The AGC note (1024-QAM)
+states the AGC changes. On the equalizer side the RTL needs, for order 5,
+the two bounds of the slicer gain and the level limits 9 and 15 of the
+slow restore and the tracking with its step of 2^-7, all constants of the
+order.
 
 Every step skipped in the chosen runs belongs to a run that had not
 settled in LMS before its first step (seed 9 linear noiseless, seeds 5, 9
@@ -2564,11 +2611,12 @@ Open points
   enters LMS unready and a lost one need not fall back (the level step of
   seed 13 did not within 1,500 symbols). A figure that does not saturate
   there was not studied.
-- The level-step budget is met only with the AGC's pooled second
-  correction and limited ramp and the bounded restore (Level steps,
-  above), which neither the model's defaults nor the RTL carry. The choice
-  was made on the seeds that measured it and rests on 196 steps, 32 of
-  them with decision feedback at 37 dB. The largest error of the pooled
+- The level-step budget is not met in every step at 37 dB. With the
+  AGC's pooled second correction and limited ramp and the bounded restore
+  (Level steps, above), which neither the model's defaults nor the RTL
+  carry, 3 of 260 noisy steps over 48 seeds miss it (worst 615), because
+  the restore cannot always estimate the amplitude under the noise. No
+  remedy for that was tried. The largest error of the pooled
   second correction seen (1.32 dB) already lies beyond the bound of
   1.3 dB, and the slicer leaves any excess to the taps and the AGC's ramp.
 - The level-step study runs at two samples per symbol with 16 samples per

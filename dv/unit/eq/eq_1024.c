@@ -922,6 +922,10 @@ static void study_acquire(const char *label, int narrow_slow) {
    up, samples of the short window whose gear update ends the flag after a
    step jump, and a step jump taken at the sample that completes its rule
    instead of at the slot end. */
+/* Added to the seed numbers, to check a choice on seeds it was not made on */
+#ifndef STEP_SEED_OFFSET
+#define STEP_SEED_OFFSET 0
+#endif
 #ifndef AGC_UP_COUNT
 #define AGC_UP_COUNT 8
 #endif
@@ -1389,7 +1393,7 @@ static void study_step(const char *label) {
     for (int l = 0; l < 2; l++) {
       static step_result_t r;
       memset(&r, 0, sizeof(r));
-      for (int seed = 1; seed <= SEEDS; seed++) step_run(dfe, levels[l], (uint64_t)seed * 7919, &r);
+      for (int seed = 1; seed <= SEEDS; seed++) step_run(dfe, levels[l], (uint64_t)(seed + STEP_SEED_OFFSET) * 7919, &r);
       int over = 0;
       for (int i = 0; i < r.steps; i++) over += r.wrong[i] > STEP_BUDGET;
       char level[16];

@@ -125,7 +125,8 @@ eq-ring-echo:
 # output into place, since the targets may run at once.
 EQ_1024_SRC := $(EQ_DIR)/eq_1024.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
 EQ_1024_VARIANTS := count restore_256 stop_go levels_31 levels_15 levels_9 longer agc_sample agc_up_16 agc_pool bounded \
-  agc_pool_levels_15 agc_pool_bounded agc_pool_sample_bounded
+  agc_pool_levels_15 agc_pool_bounded agc_pool_sample_bounded fresh fresh_33 agc_pool_bounded_fresh \
+  agc_pool_bounded_fresh_33
 EQ_1024_FLAGS_count := -DHANDOVER_1024='(1 << 30)'
 EQ_1024_FLAGS_restore_256 := -DSPAN_1024=88 -DRESTORE_SAMPLES_1024=48 -DGAIN_INNER_1024=3 -DGAIN_TRACK_1024=6
 EQ_1024_FLAGS_stop_go := -DSTOP_GO_1024=1
@@ -140,6 +141,10 @@ EQ_1024_FLAGS_bounded := $(EQ_1024_FLAGS_levels_15) -DGAIN_MIN_1024=225703 -DGAI
 EQ_1024_FLAGS_agc_pool_levels_15 := $(EQ_1024_FLAGS_agc_pool) $(EQ_1024_FLAGS_levels_15)
 EQ_1024_FLAGS_agc_pool_bounded := $(EQ_1024_FLAGS_agc_pool) $(EQ_1024_FLAGS_bounded)
 EQ_1024_FLAGS_agc_pool_sample_bounded := $(EQ_1024_FLAGS_agc_pool_bounded) -DAGC_AT_SAMPLE=1
+EQ_1024_FLAGS_fresh := -DSTEP_SEED_OFFSET=16
+EQ_1024_FLAGS_agc_pool_bounded_fresh := $(EQ_1024_FLAGS_agc_pool_bounded) -DSTEP_SEED_OFFSET=16
+EQ_1024_FLAGS_fresh_33 := -DSTEP_SEED_OFFSET=32
+EQ_1024_FLAGS_agc_pool_bounded_fresh_33 := $(EQ_1024_FLAGS_agc_pool_bounded) -DSTEP_SEED_OFFSET=32
 .PHONY: eq-1024 eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step \
   eq-1024-depth eq-1024-handover eq-1024-step-agc
 
@@ -198,8 +203,10 @@ eq-1024-handover: $(EQ_BUILD)/eq_1024 $(EQ_BUILD)/eq_1024_stop_go
 # Level steps with the AGC's jump taken at the sample, 16 samples before the
 # jump of a step up, and the pooled second correction with a limited ramp;
 # the restore bounded to 1.3 dB with the level set to 15; and the
-# combinations
-EQ_1024_STEP_AGC := agc_sample agc_up_16 agc_pool bounded agc_pool_levels_15 agc_pool_bounded agc_pool_sample_bounded
+# combinations. The last four runs repeat the model as built and the pooled,
+# bounded variant on seeds 17 to 32 and 33 to 48.
+EQ_1024_STEP_AGC := agc_sample agc_up_16 agc_pool bounded agc_pool_levels_15 agc_pool_bounded agc_pool_sample_bounded \
+  fresh fresh_33 agc_pool_bounded_fresh agc_pool_bounded_fresh_33
 eq-1024-step-agc: $(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_STEP_AGC))
 	$(EQ_BUILD)/eq_1024_agc_sample step "step jump at the sample that completes its rule"
 	$(EQ_BUILD)/eq_1024_agc_up_16 step "16 samples before the jump of a step up"
@@ -208,3 +215,7 @@ eq-1024-step-agc: $(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_STEP_AGC))
 	$(EQ_BUILD)/eq_1024_agc_pool_levels_15 step "pooled second correction, limited ramp, slow to 9, tracking to 15"
 	$(EQ_BUILD)/eq_1024_agc_pool_bounded step "pooled second correction, limited ramp, bounded restore"
 	$(EQ_BUILD)/eq_1024_agc_pool_sample_bounded step "as the line above, with the step jump at the sample"
+	$(EQ_BUILD)/eq_1024_fresh step "restore of 1024-QAM, seeds 17 to 32"
+	$(EQ_BUILD)/eq_1024_fresh_33 step "restore of 1024-QAM, seeds 33 to 48"
+	$(EQ_BUILD)/eq_1024_agc_pool_bounded_fresh step "pooled second correction, limited ramp, bounded restore, seeds 17 to 32"
+	$(EQ_BUILD)/eq_1024_agc_pool_bounded_fresh_33 step "pooled second correction, limited ramp, bounded restore, seeds 33 to 48"
