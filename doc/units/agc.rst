@@ -598,12 +598,12 @@ The RTL does not carry the rules of this section. At 1024-QAM a 20 dB step
 may cost at most 76 wrong symbols (equalizer note, 1024-QAM, Level steps).
 With the rules above the AGC's part of them, the symbols decided before
 its first correction and the span up to the end of the flag, is 34 on
-average and up to 48, and the 64-sample window of the second correction
-is most of the flag. We studied the step rules on the floating-point copy
-of them in the equalizer's study program, at two samples per symbol and
-D = 1 without the interpolator, with ``make eq-1024-step-agc`` (16 seeds,
-4 steps a run, 32 to 60 steps a case). The rules that we propose for the
-order are:
+average and up to 48 (``make eq-1024-step``), and the 64-sample window of
+the second correction is most of the flag. We studied the step rules on
+the floating-point copy of them in the equalizer's study program, at two
+samples per symbol and D = 1 without the interpolator, with ``make
+eq-1024-step-agc`` (16 seeds, 4 steps a run, 32 to 60 steps a case). The
+rules that we propose for the order are:
 
 - Pooled second correction. Pf and Cf keep summing from the detection
   through SETTLE and are not cleared every 16 samples, so step rule 2 reads
@@ -617,18 +617,19 @@ order are:
 Together with the equalizer's bounded restore they gave no step over the
 budget in the 196 steps of the seeds on which they were chosen, and 3 of
 416 steps over on 32 further seeds, all at 37 dB and set by the
-equalizer's restore. The flag falls
-44 samples after the step on average instead of 76. The span falls from
-20.4 to 11.6 wrong symbols on average (34 to 18 at most), while the error
-left by the second correction rises from 0.29 to 0.42 dB (median). The
-limit keeps the ramp's moves after the equalizer's hold within 0.25 dB.
-Unlimited, they reached 0.49 dB after the hold, and on one step a move of
-1.0 dB landed as the hold ended, which the equalizer's tracking could not
-follow. The first correction was not
-improved. Taking the step jump at the sample that completes its rule
-(12.1 instead of 19.7 samples after the step on average) or waiting for
-16 samples of a step up only moved wrong symbols between detection and the
-span.
+equalizer's restore. The flag falls 44 samples after the step on average
+instead of 76. The span falls from 20.4 to 11.6 wrong symbols on average
+(34 to 18 at most), while the error left by the second correction rises
+from 0.29 to 0.42 dB (median). The limit keeps the ramp's moves after the
+equalizer's hold within 0.25 dB. Unlimited, they reached 0.49 dB after the
+hold, and in a traced step a move of 1.0 dB landed as the hold ended,
+which the equalizer's tracking could not follow.
+
+The first correction was not improved. Taking the step jump at the sample
+that completes its rule (12.1 instead of 19.7 samples after the step on
+average) or waiting for 16 samples of a step up only moved wrong symbols
+between detection and the span. The jump at the sample would also need a
+gain write inside the beat, outside the gain-update pipeline.
 
 The RTL would need Cf widened from 5 to 7 bits and Pf from 36 to 38 bits,
 one bit that marks a ramp after a step jump, the SETTLE condition on Cs,
