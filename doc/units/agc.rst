@@ -631,6 +631,13 @@ average) or waiting for 16 samples of a step up only moved wrong symbols
 between detection and the span. The jump at the sample would also need a
 gain write inside the beat, outside the gain-update pipeline.
 
+A gear jump ends the limit because the study's runs start from a wrong
+step jump (the shaping filter's first samples form a low run), and with the
+limit kept there the slower ramp changed which runs acquired. A level
+change of 1.13 to 6 dB within the first six ramp updates after a step jump
+is followed at 0.25 dB an update until the reacquire rule can act. This
+was reasoned, not run.
+
 The RTL would need Cf widened from 5 to 7 bits and Pf from 36 to 38 bits,
 one bit that marks a ramp after a step jump, the SETTLE condition on Cs,
 the choice of ef as the update's error in SETTLE, and a saturation of the
