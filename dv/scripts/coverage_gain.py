@@ -1,39 +1,38 @@
 #!/usr/bin/env python3
-"""RTL line and branch points and cover bins that each run's coverage file hits and a base merge misses."""
+"""RTL lines, branches and cover bins that each run's coverage file hits and a base merge misses."""
 
 import argparse
 import os
 import sys
 from collections import defaultdict
 
-from coverage_report import RTL_PATH, excluded_lines, fail, parse, source_lines
+from coverage_report import fail, parse, tally
+
+KINDS = ("lines", "branches", "bins")
 
 
-def hits(path, root, excluded):
-    """Points of one coverage file, merged over instances, with their counts."""
-    counts = defaultdict(int)
-    for fields, count in parse(path):
-        page = fields["page"]
-        if page.startswith(("v_line", "v_branch")):
-            match = RTL_PATH.search(os.path.normpath(fields["f"]))
-            if not match:
-                continue
-            relative = match.group(1)
-            if relative not in excluded:
-                source = os.path.join(root, "rtl", relative)
-                if not os.path.isfile(source):
-                    fail(f"coverage point in {relative}, which is not in {root}/rtl")
-                excluded[relative] = excluded_lines(source_lines(source))
-            if int(fields["l"]) in excluded[relative]:
-                continue
-            counts[(f"rtl/{relative}:{fields['l']}:{fields.get('n', '')}", fields.get("o", "line"))] += count
-        elif page.startswith("v_covergroup"):
-            counts[(fields["h"], "bin")] += count
-        else:
-            fail(f"point of unknown kind {page!r}")
-    if not counts:
+def load(path, root, sources):
+    """Counts of one coverage file by kind, merged over instances, in the terms of make coverage."""
+    counts = tally(parse(path), root, sources)
+    kinds = {"lines": counts.line_hits, "branches": counts.branch, "bins": counts.bins}
+    if not any(kinds.values()):
         fail(f"no points in {path}")
-    return counts
+    return kinds
+
+
+def named(text):
+    name, sep, path = text.partition("=")
+    if not sep or not os.path.isfile(path):
+        fail(f"no coverage file for {text}")
+    return name, path
+
+
+def label(kind, key):
+    if kind == "lines":
+        return f"rtl/{key[0]}:{key[1]} line"
+    if kind == "branches":
+        return f"rtl/{key[0]}:{key[1]}:{key[2]} {key[3]}"
+    return f"{key} bin"
 
 
 def main():
@@ -47,39 +46,45 @@ def main():
     parser.add_argument("runs", nargs="+", help="NAME=FILE, one coverage file per run")
     args = parser.parse_args()
 
-    excluded = {}
+    sources = {}
     if not args.base and not args.keep:
         fail("no base: give --base, --keep or both")
     if args.base and not os.path.isfile(args.base):
         fail(f"no coverage file {args.base}")
-    base = hits(args.base, args.root, excluded) if args.base else None
+    base = {kind: defaultdict(int) for kind in KINDS}
+    if args.base:
+        for kind, counts in load(args.base, args.root, sources).items():
+            base[kind].update(counts)
+
+    # A file whose points the base lacks comes from another build
+    def check_build(name, kinds):
+        for kind in KINDS:
+            if not set(kinds[kind]) <= set(base[kind]):
+                fail(f"{name}: {kind} that the base lacks, so the files come from different builds")
+
     for run in args.keep:
-        name, sep, path = run.partition("=")
-        if not sep or not os.path.isfile(path):
-            fail(f"no coverage file for {run}")
-        counts = hits(path, args.root, excluded)
-        if base is None:
-            base = defaultdict(int)
-        elif args.base and not set(counts) <= set(base):
-            fail(f"{name}: points that the base lacks, so the files come from different builds")
-        for key, count in counts.items():
-            base[key] += count
-    print(f"base{' merge' if args.base else ''} with {len(args.keep)} runs kept: "
-          f"{sum(1 for c in base.values() if c)} of {len(base)} points hit")
+        name, path = named(run)
+        kinds = load(path, args.root, sources)
+        if args.base:
+            check_build(name, kinds)
+        for kind in KINDS:
+            for key, count in kinds[kind].items():
+                base[kind][key] += count
+    print(f"base{' merge' if args.base else ''} with {len(args.keep)} runs kept: " + ", ".join(
+        f"{sum(1 for c in base[kind].values() if c)} of {len(base[kind])} {kind}" for kind in KINDS))
 
     adding = 0
     for run in args.runs:
-        name, sep, path = run.partition("=")
-        if not sep or not os.path.isfile(path):
-            fail(f"no coverage file for {run}")
-        counts = hits(path, args.root, excluded)
-        new = sorted(key for key, count in counts.items() if count and not base.get(key))
-        if not set(counts) <= set(base):
-            fail(f"{name}: points that the base lacks, so the files come from different builds")
-        adding += bool(new)
-        print(f"{name}: {len(new)} points that the base misses")
-        for point, kind in new:
-            print(f"  {point} {kind}")
+        name, path = named(run)
+        kinds = load(path, args.root, sources)
+        check_build(name, kinds)
+        new = {kind: sorted(key for key, count in kinds[kind].items() if count and not base[kind].get(key))
+               for kind in KINDS}
+        adding += any(new.values())
+        print(f"{name}: " + ", ".join(f"{len(new[kind])} {kind}" for kind in KINDS) + " that the base misses")
+        for kind in KINDS:
+            for key in new[kind]:
+                print(f"  {label(kind, key)}")
     print(f"{adding} of {len(args.runs)} runs add a point")
 
 

@@ -82,6 +82,61 @@ def line_set(spec, lineno):
     return result or {lineno}
 
 
+class Tally:
+    """Points merged over instances, in the terms of the report."""
+
+    def __init__(self):
+        self.line_hits = defaultdict(int)  # (file, line) -> count
+        self.branch = defaultdict(int)  # (file, line, column, comment) -> count
+        self.bins = defaultdict(int)
+        self.unmeasured = set()
+        self.excluded_points = 0
+
+
+def tally(points, root, sources):
+    """Line, branch and bin counts of parsed points. sources caches each RTL
+    file's text and assertion lines across calls."""
+    counts = Tally()
+    for fields, count in points:
+        page = fields["page"]
+        if page.startswith(("v_line", "v_branch")):
+            match = RTL_PATH.search(os.path.normpath(fields["f"]))
+            if not match:
+                continue
+            relative = match.group(1)
+            if relative not in sources:
+                source = os.path.join(root, "rtl", relative)
+                if not os.path.isfile(source):
+                    fail(f"coverage point in {relative}, which is not in {root}/rtl")
+                text = source_lines(source)
+                sources[relative] = (text, excluded_lines(text))
+            text, excluded = sources[relative]
+            lineno = int(fields["l"])
+            if lineno in excluded:
+                counts.excluded_points += 1
+                continue
+            comment = fields.get("o", "")
+            covered_lines = line_set(fields.get("S", ""), lineno)
+            # Verilator counts an arm after its last statement, so an arm that
+            # ends in a return never counts: such arms are listed, not judged.
+            last = text[max(covered_lines) - 1] if max(covered_lines) <= len(text) else ""
+            if comment in ARM_COMMENTS and "S" in fields and RETURN.search(last):
+                counts.unmeasured.add((relative, lineno, fields.get("n", ""), comment))
+                continue
+            for covered in covered_lines:
+                if covered not in excluded:
+                    counts.line_hits[(relative, covered)] += count
+            if comment in BRANCH_COMMENTS:
+                counts.branch[(relative, lineno, fields.get("n", ""), comment)] += count
+        elif page.startswith("v_covergroup"):
+            if "h" not in fields:
+                fail(f"cover bin without a name: {fields}")
+            counts.bins[fields["h"]] += count
+        else:
+            fail(f"point of unknown kind {page!r}")
+    return counts
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True, help="merged coverage file")
@@ -93,53 +148,9 @@ def main():
         fail(f"no coverage file {args.data}")
     points = parse(args.data)
 
-    # Points merged over instances: (file, line, column, comment) -> count
-    branch = defaultdict(int)
-    branch_unit = {}
-    line_hits = defaultdict(int)  # (file, line) -> count
-    bins = defaultdict(int)
-    excluded = {}
-    texts = {}
-    unmeasured = set()
-    excluded_points = 0
-    for fields, count in points:
-        page = fields["page"]
-        if page.startswith(("v_line", "v_branch")):
-            match = RTL_PATH.search(os.path.normpath(fields["f"]))
-            if not match:
-                continue
-            relative = match.group(1)
-            source = os.path.join(args.root, "rtl", relative)
-            if relative not in excluded:
-                if not os.path.isfile(source):
-                    fail(f"coverage point in {relative}, which is not in {args.root}/rtl")
-                texts[relative] = source_lines(source)
-                excluded[relative] = excluded_lines(texts[relative])
-            lineno = int(fields["l"])
-            if lineno in excluded[relative]:
-                excluded_points += 1
-                continue
-            comment = fields.get("o", "")
-            covered_lines = line_set(fields.get("S", ""), lineno)
-            # Verilator counts an arm after its last statement, so an arm that
-            # ends in a return never counts: such arms are listed, not judged.
-            last = texts[relative][max(covered_lines) - 1] if max(covered_lines) <= len(texts[relative]) else ""
-            if comment in ARM_COMMENTS and "S" in fields and RETURN.search(last):
-                unmeasured.add((relative, lineno, fields.get("n", ""), comment))
-                continue
-            for covered in covered_lines:
-                if covered not in excluded[relative]:
-                    line_hits[(relative, covered)] += count
-            if comment in BRANCH_COMMENTS:
-                key = (relative, lineno, fields.get("n", ""), comment)
-                branch[key] += count
-                branch_unit[key] = relative
-        elif page.startswith("v_covergroup"):
-            if "h" not in fields:
-                fail(f"cover bin without a name: {fields}")
-            bins[fields["h"]] += count
-        else:
-            fail(f"point of unknown kind {page!r}")
+    counts = tally(points, args.root, {})
+    line_hits, branch, bins, unmeasured = counts.line_hits, counts.branch, counts.bins, counts.unmeasured
+    excluded_points = counts.excluded_points
 
     if not line_hits:
         fail("no RTL line points in the coverage file")
