@@ -3,9 +3,11 @@
 # merge of make coverage and the runs of COV_GAIN_KEEP, which stay in CI but
 # are not coverage runs. A run of LONG_TESTS belongs outside CI only while it
 # adds no point here. Seeds and plusargs are those of each run's own target.
-# The known failures among the moved runs (test-tb-pullin-odd-3 and -4) leave
-# no coverage file, so they are not in the list.
+# A known failure stops at its closing $error before the model writes its
+# counts, so it runs to its end under the failing rule below.
 COV_GAIN_KEEP := closed_2 closed_mirror closed_mirror_2 pullin pullin_odd agc_step probe_mer_odd probe_dip
+COV_GAIN_KEEP_FAILING := pullin_odd_4
+COV_GAIN_FAILING      := pullin_odd_3
 COV_GAIN_RUNS := $(foreach s,3 4 5 6 7 8,closed_$(s) closed_mirror_$(s)) pullin_2 pullin_3 pullin_4 pullin_odd_2 \
                  agc_step_2 agc_step_3 agc_step_4 probe_mer_odd_2 probe_dip_2 ser_edge_64 ser_edge_256 los_noise verilator
 COV_SER_ARGS  := +es_n0_64=$$(python3 $(ROOT)/dv/scripts/qam_ser.py --order 64 --ser 1e-3) \
@@ -33,10 +35,25 @@ cov_run_los_noise       := 114 +test=acq_los_noise +trace_back +cycles=7600000
 # test-tb-verilator builds without coverage counters, so its trace run is measured here
 cov_run_verilator       := 11 +test=trace +trace_eq +trace_decim +trace_agc +trace_interp +trace_derot +trace_demap +trace_back +trace_mf +cycles=20000
 
+# KNOWN FAILURES
+# The error limit lets the closing $error pass, so the run reaches $finish and
+# writes its counts. It must end on TEST FAILED or TEST PASSED.
+$(COV_BUILD)/failing/%/coverage.dat: $(COV_MODEL) $(TB_SRRC_SET)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@cd $(@D) && args="$(cov_run_$*)" && [ -n "$$args" ] && seed=$${args%% *} && \
+	  $(COV_MODEL) $${args#* } $(TB_TRACE_ARGS) +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+error+limit+10 \
+	    +verilator+coverage+file+$(@D)/run.dat > run.log 2>&1; status=$$?; \
+	  if [ $$status -ne 0 ] || ! grep -q -E "^TEST (PASSED|FAILED)" run.log || [ ! -s run.dat ]; then \
+	    tail -n 20 run.log; echo "coverage run $* did not reach its end"; exit 1; fi; \
+	  mv run.dat $@; echo "coverage run $*: $$(grep -m 1 '^test ' run.log), $$(grep -m 1 '^TEST ' run.log)"
+
 .PHONY: coverage-gain
 
-coverage-gain: $(COV_GAIN_KEEP:%=$(COV_BUILD)/run/%/coverage.dat) $(COV_GAIN_RUNS:%=$(COV_BUILD)/run/%/coverage.dat)
+coverage-gain: $(COV_GAIN_KEEP:%=$(COV_BUILD)/run/%/coverage.dat) $(COV_GAIN_RUNS:%=$(COV_BUILD)/run/%/coverage.dat) \
+               $(COV_GAIN_KEEP_FAILING:%=$(COV_BUILD)/failing/%/coverage.dat) $(COV_GAIN_FAILING:%=$(COV_BUILD)/failing/%/coverage.dat)
 	@test -f $(COV_BUILD)/merged.dat || { echo "no $(COV_BUILD)/merged.dat: run make coverage first"; exit 1; }
 	@python3 $(ROOT)/dv/scripts/coverage_gain.py --base $(COV_BUILD)/merged.dat --root $(ROOT) \
 	  $(foreach r,$(COV_GAIN_KEEP),--keep $(r)=$(COV_BUILD)/run/$(r)/coverage.dat) \
-	  $(foreach r,$(COV_GAIN_RUNS),$(r)=$(COV_BUILD)/run/$(r)/coverage.dat)
+	  $(foreach r,$(COV_GAIN_KEEP_FAILING),--keep $(r)=$(COV_BUILD)/failing/$(r)/coverage.dat) \
+	  $(foreach r,$(COV_GAIN_RUNS),$(r)=$(COV_BUILD)/run/$(r)/coverage.dat) \
+	  $(foreach r,$(COV_GAIN_FAILING),$(r)=$(COV_BUILD)/failing/$(r)/coverage.dat)
