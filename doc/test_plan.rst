@@ -2418,7 +2418,7 @@ and are listed here with their place in CI.
        own (``dv/mutants/README.rst``)
      - outside CI
    * - ``make coverage-gain``
-     - each run of ``LONG_TESTS`` in the coverage model against the runs
+     - each run of ``LONG_TESTS`` in the coverage model, against the runs
        that CI keeps (Runs outside CI). Needs ``make coverage`` first.
      - outside CI
 
@@ -2437,8 +2437,12 @@ keeps runs 1 and 10). Every run keeps its own target, so each figure that a
 moved run measures is still reached by name. A run of ``LONG_TESTS`` may
 move only when both hold:
 
-- it kills no mutant. ``dv/mutants/mutants.tsv`` names the run that kills
-  each row, and none of the moved runs is named there.
+- it kills no mutant. ``dv/mutants/mutants.tsv`` names the one run that
+  each row is tried against, and none of the moved runs is named there, so
+  no moved run has been run against a mutant. Every row is killed by a run
+  that CI keeps or proved equivalent, except m24 and m83, which are waived
+  as equivalent by reasoning (``dv/mutants/README.rst``). No row is
+  therefore left for a moved run to kill, unless that reasoning is wrong.
 - it adds no line, branch or cover bin to the runs that CI keeps. In CI only
   the coverage runs of ``dv/tb/cover.mk`` count, and a simulator run of
   ``make test`` counts nothing, so we ask whether the run would add a point
@@ -2449,95 +2453,237 @@ move only when both hold:
 CI keeps the mutant killers, the simulator twins of the coverage runs, the
 first seed of every scenario, and every run that was seen to add a point.
 
-We measured the gain of single runs on the build before the ring-weighted
-detector. The base is the merge of the twelve top-level coverage runs and of
-the measured runs that stay in CI (``closed_mirror``, ``closed_loop@2``,
-``closed_mirror@2``, ``agc_step`` and ``acq_pullin``), each of those
-measured against the base without it. The unit benches are left out, so
-the base is a subset of CI's and a point that it misses may still be hit
-in CI. The base hits 2,210 of the 2,401 points.
+Coverage gain of the moved runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``make coverage`` and ``make coverage-gain`` on this build for
+the 27 runs that ``LONG_TESTS`` held. Before this, seven of them
+(``test-tb-closed-3``, ``-4``, ``test-tb-closed-mirror-3``, ``-4``,
+``test-tb-pullin-2``, ``test-tb-agc-step-2`` and ``test-tb-los-noise``)
+had been measured on the build before the ring-weighted detector, and the
+other 20 had been moved by reasoning. The base is the merge of ``make
+coverage`` (the 15 top-level runs and the unit benches) and the eight runs of
+``COV_GAIN_KEEP``: ``closed_loop@2``, ``closed_mirror``,
+``closed_mirror@2``, ``acq_pullin``, ``acq_pullin_odd``, ``agc_step``,
+``probe_mer_odd`` and ``probe_dip``. Lines, branches and bins are counted
+as ``make coverage`` counts them, with assertion code and the arms that end
+in a return left out. The base hits 4,165 of 4,177 lines, 1,682 of 1,697
+branches and 162 of 162 bins.
+
+Some notes on the method:
+
+- The other runs of ``make test`` (the lock-detector, echo, SER, drift,
+  stale-data and cross-order level-step runs among them) are not in the
+  base. A point that a moved run adds over the base could still be hit by
+  one of them, but a run that adds nothing to the base adds nothing to CI.
+- Each coverage run takes the test, seed and plusargs of its simulator
+  target. It starts from Verilator's random register state for that seed,
+  not the simulator's, so the two runs are not cycle-identical.
+- ``test-tb-verilator`` builds the testbench without coverage counters. We
+  measured its trace run in the coverage model instead, on its seed and
+  plusargs and cut at its 20,000 cycles (``verilator`` in
+  ``COV_GAIN_RUNS``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 34 11 11 11 33
 
    * - Run
-     - Points that the base misses
-   * - ``closed_loop@2`` (``test-tb-closed-2``)
-     - one, the ``elsif`` at ``interp/dh_interp.sv`` line 185, so the run
-       stays in CI
-   * - ``closed_mirror@2`` (``test-tb-closed-mirror-2``)
-     - one, the carrier cause of a TRACK restart request at
-       ``ctrl/dh_seq.sv`` line 436, so the run stays in CI
-   * - ``agc_step`` (``test-tb-agc-step``)
-     - three, the 16- and 256-QAM decision-feedback mode bins at D = 1 and
-       the ``elsif`` at ``ctrl/dh_seq.sv`` line 358, so the run stays in CI
-   * - ``acq_pullin`` (``test-tb-pullin``)
-     - one, the 16-QAM mode bin at D = 2, so the run stays in CI
-   * - ``closed_loop@3``, ``@4``, ``closed_mirror@3``, ``@4``
-     - none
-   * - ``acq_pullin@2``, ``agc_step_2``, ``acq_los_noise``
-     - none
-
-The moved runs:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 22 48
-
-   * - Moved run
-     - Kept in CI
-     - Why it is moved
-   * - ``test-tb-closed-3`` to ``-8``, ``test-tb-closed-mirror-3`` to ``-8``
-     - ``test-tb-closed``, ``-2``, ``test-tb-closed-mirror``, ``-2``
-     - measured for ``-3`` and ``-4``, no point. ``-5`` to ``-8`` are
-       further seeds of the same plans, not measured.
-   * - ``test-tb-pullin-2`` to ``-4``
-     - ``test-tb-pullin``
-     - measured for ``-2``, no point. ``-3`` and ``-4`` are further seeds
-       of the same plan, not measured.
-   * - ``test-tb-pullin-odd-2`` to ``-4``
-     - ``test-tb-pullin-odd``
-     - further seeds of the same plan, not measured. They were known
-       failures on the measured build, and a failing run leaves no coverage
-       file.
-   * - ``test-tb-agc-step-2`` to ``-4``
-     - ``test-tb-agc-step``
-     - measured for ``-2`` above, no point. ``-3`` and ``-4`` are further
-       transmitter seeds of the same plan, not measured.
-   * - ``test-tb-probe-mer-odd-2``, ``test-tb-probe-dip-2``
-     - ``test-tb-probe-mer-odd``, ``test-tb-probe-dip``
-     - further seeds of the same plans, not measured
-   * - ``test-tb-agc-step-odd-2`` to ``-4`` (``OUTSIDE_CI``)
-     - ``test-tb-agc-step-odd``
-     - further transmitter seeds of the same plan, not measured. They take
-       about four minutes of CPU time each.
-   * - ``test-tb-ser-edge-64``, ``-256``
-     - ``test-tb-ser-closed-64``, ``-256``
-     - not measured. The channelizer's slot filter, the neighbours and the
-       full-band noise are in the model, and 64- and 256-QAM at D = 2 are
-       hit by the coverage runs.
+     - Lines added
+     - Branches added
+     - Bins added
+     - Decision
+   * - ``test-tb-closed-3``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-4``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-5``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-6``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-7``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-8``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-mirror-3``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-mirror-4``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-mirror-5``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-mirror-6``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-mirror-7``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-closed-mirror-8``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-pullin-2``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-pullin-3``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-pullin-4``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-pullin-odd-2``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-pullin-odd-3``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``, a known failure
+   * - ``test-tb-pullin-odd-4``
+     - 2
+     - 1
+     - 0
+     - back in ``make test``, a known failure
+   * - ``test-tb-agc-step-2``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-agc-step-3``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-agc-step-4``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-probe-mer-odd-2``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-probe-dip-2``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-ser-edge-64``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
+   * - ``test-tb-ser-edge-256``
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
    * - ``test-tb-los-noise``
-     - ``test-tb-los``
-     - measured above, no point
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
    * - ``test-tb-verilator``
-     - ``make coverage``
-     - builds the testbench in Verilator and runs 20,000 cycles of the
-       trace run, which the coverage build and its 150,000-cycle trace run
-       do in CI anyway
+     - 0
+     - 0
+     - 0
+     - stays in ``LONG_TESTS``
 
-Of the eight further seeds that we measured, two added one branch each
-that depends on the data, and both stay in CI. For the runs marked "not
-measured" the second condition is therefore assumed, not shown, and one of
-them may add such a branch. ``make coverage-gain`` checks every moved run
-that passes. It was not run in full for this change, because the coverage
-model is slow on the long runs (a closed-loop run of 1.6 million cycles
-took 2 to 5 minutes in it on the loaded machine).
+The known failures ``test-tb-pullin-odd-3`` and ``-4`` fail in the
+coverage model as in the simulator, on the automatic restart of 128-QAM
+channel 5, and end after 11,000,551 and 10,160,753 cycles. Verilator stops at the closing
+``$error`` before it writes its counts, so ``make coverage-gain`` runs
+them under a rule of their own with ``+verilator+error+limit+10``, which
+lets the run reach ``$finish`` (``COV_GAIN_FAILING`` and
+``COV_GAIN_KEEP_FAILING`` in ``dv/tb/long.mk``). Their counts are those of
+a failing run.
 
-The moved runs took about 2,300 s of the roughly 5,100 s that the runs of
-``make test`` take one at a time on a free machine (the wall times of this
-plan), so the test step of CI carries a little over half its former load.
-A whole ``.ci/run`` was not run for this change.
+``test-tb-pullin-odd-4`` is the only run that adds a point. It reaches the
+negative clamp of the timing loop's integrator step
+(``interp/dh_ted.sv``, the ``elsif`` at line 402 and its two lines), which
+no other run of the base reaches. It goes back into ``make test``, where
+it stays a listed known failure that does not fail CI. Note that the clamp
+still counts in no ``make coverage`` figure, because a run of ``make test``
+counts nothing and a failing run cannot be a coverage run. The base of
+``make coverage-gain`` now holds it, with 4,167 of 4,177 lines and 1,683
+of 1,697 branches, and against that base none of the 26 runs left in
+``LONG_TESTS`` adds a point. The 10 lines and 14 branches that remain
+missed (``build/coverage/uncovered.txt`` less the clamp) are missed by
+every measured run as well. The three further cross-order level-step
+seeds of ``OUTSIDE_CI`` (``test-tb-agc-step-odd-2`` to ``-4``) stay
+outside CI for their length, and their gain was not measured.
+
+``make test-tb-pullin-odd-4`` took 179 s of wall time in the simulator,
+as our only job on the shared machine at a load average of about 14, and
+failed as listed. That is about as long as ``test-tb-pullin-odd``, which
+CI already runs. Spread over the eight jobs of CI's test step it adds
+about 22 s to a CI run, and at most its own 179 s if it were the last run
+to end. A whole ``.ci/run`` was not run with it.
+
+The eight runs of ``COV_GAIN_KEEP`` add no point over ``make coverage``
+either, each measured alone against it. On the build before the
+ring-weighted detector the same comparison, against the twelve top-level
+runs without the unit benches, found one point in ``closed_loop@2`` (an
+``elsif`` of ``interp/dh_interp.sv``), one in ``closed_mirror@2`` (the
+carrier cause of a TRACK restart in ``ctrl/dh_seq.sv``), three in
+``agc_step`` (two decision-feedback mode bins at D = 1 and a branch of the
+sequencer) and one in ``acq_pullin`` (the 16-QAM mode bin at D = 2), so
+those runs stayed in CI. ``test-tb-closed-2`` and ``test-tb-closed-mirror-2``
+are not first seeds, so on this build they would meet both conditions for
+``LONG_TESTS``. We left them in CI, because this change measured the
+moved runs only.
+
+Each coverage run took 79 s (``closed_loop@3``) to 1,706 s
+(``ser_edge_64``) of wall time, three at a time on the shared eight-core
+machine at a load average of 10 to 20. The whole measurement, from the
+model build to the last run, took about 95 minutes, and the two known
+failures under their own rule 12 minutes more.
+
+The 27 moved runs took about 2,300 s of the roughly 5,100 s that the runs
+of ``make test`` take one at a time on a free machine (the wall times of
+this plan), so the test step of CI carried a little over half its former
+load. ``test-tb-pullin-odd-4`` (up to 176 s in the run table) now runs in
+CI again.
 
 Coverage
 --------

@@ -65,7 +65,7 @@ make ci
 
 It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutants` and `make test`, then `make coverage`. The tests need Python 3 with numpy, scipy and reedsolo (`.ci/run` installs them into a virtual environment under `build/`), Verilator, slang, Verible, SymbiYosys with its solvers and the tools named in `tools/README.rst`.
 
-`make test` leaves out further seeds and scenarios that kill no planted fault and add no coverage point to the runs that CI keeps (`LONG_TESTS` in the `Makefile`), and the runs that are too long for CI (`OUTSIDE_CI`). `make test-long` runs both lists: the closed-loop seeds 3 to 8 and their mirrors, the pull-in seeds 2 to 4 of both order groups, the level-step seeds 2 to 4 of both order groups, the second probe seeds, the SER runs near the band edge and for the release, the noise-floor loss run, the Verilator trace run and the long mode-load run. Also outside CI: the whole mode sweep (`make test-tb-modes`; CI runs `test-tb-modes-ci`, runs 1 and 10, which hold every order and both equalizer modes), `make test-tb-restart-slot`, `make test-tb-reset-sweep`, the bounded proofs of `make formal`, the planted-fault proofs (`make mutants-proofs`), the detector studies (`make eq-ring`, `make eq-ring-echo`) and everything after synthesis.
+`make test` leaves out 26 further seeds and scenarios (`LONG_TESTS` in the `Makefile`) and the runs that are too long for CI (`OUTSIDE_CI`). No planted-fault row names a run of `LONG_TESTS`, and on this release `make coverage-gain` found that none of them adds a line, branch or cover bin to `make coverage` and the runs that CI keeps. `make test-long` runs both lists: the closed-loop seeds 3 to 8 and their mirrors, the pull-in seeds 2 to 4, the cross-order pull-in seeds 2 and 3, the level-step seeds 2 to 4 of both order groups, the second probe seeds, the SER runs near the band edge and for the release, the noise-floor loss run, the Verilator trace run and the long mode-load run. Also outside CI: the whole mode sweep (`make test-tb-modes`; CI runs `test-tb-modes-ci`, runs 1 and 10, which hold every order and both equalizer modes), `make test-tb-restart-slot`, `make test-tb-reset-sweep`, the bounded proofs of `make formal`, the planted-fault proofs (`make mutants-proofs`), the detector studies (`make eq-ring`, `make eq-ring-echo`) and everything after synthesis.
 
 | Target | What it does |
 | --- | --- |
@@ -126,7 +126,8 @@ Release 1.0. Every figure below was measured on the RTL of this release by the m
 
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` and does not fail CI.
 
-- CI is not shown to take under 30 minutes on eight cores. The one run of this release took 53 minutes with the layout's checks beside it. 26 runs that kill no planted fault and add no coverage point were moved to `make test-long` (18 of them judged by reasoning, not by a coverage-gain run), and the proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
+- CI is not shown to take under 30 minutes on eight cores. The one run of this release took 53 minutes with the layout's checks beside it. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
+- `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on this release. Only `test-tb-pullin-odd-4` adds a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`, where it stays a known failure. That point still counts in no `make coverage` figure, because a failing run cannot be a coverage run. The gains of `test-tb-pullin-odd-3` and `-4` come from failing runs, which the coverage model runs to their end with a raised error limit. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
 - 128-QAM blind pull-in at its corner still misses: in `test-tb-pullin-odd-3` and `-odd-4` the 128-QAM channel at 1.74 MBaud, -4,000 ppm and +12% enters and leaves the phase loop's narrow gear again and again in PHASE, is restarted once at the PHASE limit and delivers its first packet after 41,995 and 43,859 symbols (front end 35,455 and 39,215 against 20,000). 30 of 32 cross-order acquisitions of the four pull-in seeds lock without a restart. Two model trials on the narrow gear (a wider gear, higher gear thresholds) did not help, so the cause is not traced.
 - The ring-weighted detector's narrow gear is lost again after most entries at 128-QAM (127 of 150 before LMS in `test-tb-lockdet-128`, against 40 of 54 with the plain fourth power), so LOCK.CARRIER toggles in PHASE: `test-tb-lockdet-128` counts 72 carrier and 2 EQ_DD rises that fell again before transport-stream lock in 27 acquisitions against the stated 1e-9. It reaches transport-stream lock more often than the plain detector (17 against 10 of the repeated acquisitions).
