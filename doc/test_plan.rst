@@ -2639,9 +2639,11 @@ lets the run reach ``$finish`` (``COV_GAIN_FAILING`` and
 a failing run.
 
 ``test-tb-pullin-odd-4`` is the only run that adds a point. It reaches the
-negative clamp of the timing loop's integrator step
+negative clamp of the timing loop's integrator step once
 (``interp/dh_ted.sv``, the ``elsif`` at line 402 and its two lines), which
-no other run of the base reaches. It goes back into ``make test``, where
+no other run of the base reaches. The clamp reads only registers that an
+error beat has loaded, so the hit does not come from the random start
+state. It goes back into ``make test``, where
 it stays a listed known failure that does not fail CI. Note that the clamp
 still counts in no ``make coverage`` figure, because a run of ``make test``
 counts nothing and a failing run cannot be a coverage run. The base of
