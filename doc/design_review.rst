@@ -55,7 +55,7 @@ Before design work started the plan was given to reviewers who had no part in it
    * - R9
      - The flip-flop guide left out small stores kept in flip-flops, and recounted it reached about 43,000 of 48,000.
      - medium
-     - Small stores go to small macros where that saves flip-flops. The maps use one ``fakeram_512x8`` and the loaded SRRC sets a RAM of their own.
+     - Small stores go to small macros where that saves flip-flops. The maps use one ``fakeram_512x8`` and the loaded SRRC sets a RAM of their own. Since the map grew to 256 entries per channel for 1024-QAM it takes four ``fakeram_512x8`` at eight channels.
      - ``make synth`` flip-flop count with its breakdown.
    * - R10
      - A locked run costs about 2.8 million cycles, so mutants and corner cases in units without a testbench of their own would take over an hour.
@@ -417,3 +417,43 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - high
      - A reacquire jump puts the AGC in SETTLE and clears its step window, so the channel's tokens carry the hold flag until the next gear update, as after a step jump, and the equalizer holds and restores its slicer amplitude. A run without a reacquire is unchanged.
      - ``test-tb-agc-step-odd-2`` (channel 7: 34 symbol errors, all among the 95 held decisions, no uncorrectable packet and no lock event, against 496 symbol errors, 6 uncorrectable packets and falls of LOCK.CARRIER, EQ_DD, frame and transport-stream lock on the build without the hold) and ``test-tb-agc-step-odd-4`` (channel 7, 128-QAM linear: 28 symbol errors, all among the 95 held decisions, and no packet, against 225 symbol errors, 14 uncorrectable packets and an EQ_DD fall without the hold). The AGC trace of the written channel ends at the write, so no run compares the reacquire's hold with the model.
+   * - F12
+     - At 128-QAM the phase loop's narrow gear was lost again after 127 of 150 entries before LMS in ``test-tb-lockdet-128`` (72 LOCK.CARRIER rises that fell again in 27 acquisitions), and two pull-in acquisitions at 1.74 MBaud, -4,000 ppm and +12% were restarted at the PHASE limit. On the model the figure's spread met the gear rule at every order, and every loss began at the switch, where the narrow gear took the wide gear's frequency of one symbol, about 0.10% of the symbol rate off against the 0.02% that the 128-QAM narrow gear holds.
+     - high
+     - The narrow gear starts from the wide gear's frequency averaged over 256 symbols, the cross orders' narrow gear is one shift wider, the gear thresholds are set per order by the rule of the equalizer note (entry three spreads above the unlocked wide-gear mean, exit four below the locked narrow-gear mean), and LOCK.CARRIER before LMS follows a gear change only after it has held for 2,048 unheld symbols.
+     - ``make eq-gear`` (figure distributions and gear rule per order), ``test-tb-lockdet-128`` (no LOCK.CARRIER event, one LOCK.EQ_DD event left and listed), ``test-tb-pullin-odd-3`` and ``-odd-4`` (no restart), ``test-tb-lockdet-011``.
+
+1024-QAM addition
+-----------------
+
+The first addition after release 1.0 is 1024-QAM. One reviewer read the requirements and the plan with the addition and found G1 to G4, which the plan now carries. The order is not yet built: the rows give what has been measured on models and built so far, and the runs that will cover each finding once the equalizer carries the order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 28 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G1
+     - The noiseless MER target did not protect the SER target. A loss of 1.0 dB at a symbol error rate of 1e-3 puts the run at 37.1 dB Es/N0, where the receiver may add only 5.0e-5 of the symbol power, and a -47 dB floor with 0.3 degrees of phase jitter left almost nothing for misadjustment and timing.
+     - high
+     - The receiver's share is split: fixed error of the signal path at or below -50 dB, decision-directed phase jitter at most 0.2 degrees rms, misadjustment and timing jitter at most 2.5e-5, each at 37 dB Es/N0. The noiseless MER target is 44 dB.
+     - ``make noise-budget`` (fixed error, -51.8 dB worst case with the 4,096-step rotator and the interpolator of length 20 and degree 5, both now built), ``make eq-1024-phase`` and ``eq-1024-lms`` on the equalizer model (0.082 degrees rms, misadjustment 1.3%). The 1024-QAM SER run (``test-tb-qam1024-ser``) is written and not run.
+   * - G2
+     - The interpolator's in-band error of -45 dB alone broke the fixed-error share. It moves with mu at every interpolant, so the equalizer cannot remove it, and wider words cannot reduce it.
+     - high
+     - The interpolator has length 20 and degree 5 within the multiplier budget (83 of 96). Its in-band error is -58.5 dB at every roll-off.
+     - ``make interp-study``, the interpolator unit benches and the open-loop traces. The 1024-QAM MER run at the target conditions (``test-tb-qam1024-closed``) is written and not run.
+   * - G3
+     - A 20 dB level step on a locked 1024-QAM channel flips every level from about 9 outward with a 1 dB first correction, so a restore longer than about 36 symbols gives more than 108 wrong bytes, which the deinterleaver spreads past t = 8 in every packet of the burst.
+     - medium
+     - The wrong symbols of a step must total at most 76. On the equalizer model the AGC's pooled second correction with a limited ramp and a restore bounded to 1.3 dB meet it in every noiseless step but miss it in 3 of 260 steps at 37 dB (equalizer and AGC notes). Not built.
+     - ``make eq-1024-step``, ``eq-1024-step-agc``. The top-level step run (``test-tb-qam1024-agc-step``) is written and not run.
+   * - G4
+     - The equalizer context no longer fits the plan's 144-bit word with 6-bit decisions: about 19 words, and drain, write-back and prefetch on one port take more than the 48 cycles of a slot.
+     - low
+     - The word is set from the real bit count. With 6-bit decisions the context is 3,773 plus 32 bits, so the RAM keeps its 512-bit word, 8 words per channel, and drain, write-back and prefetch take 39 of 48 cycles (equalizer note, 1024-QAM).
+     - Reasoned from the context struct, not built. The context store's assertions and proofs and the restart and mode-change runs at 1024-QAM will cover it.
