@@ -260,11 +260,11 @@ derotator passes the flag on with the token, unchanged, and holds its
 frequency detector:
 
 - for every sample of a token with ``hold`` set,
-- for the 33 samples after the last flagged token, the 20 output intervals
+- for the 29 samples after the last flagged token, the 16 output intervals
   over which the interpolator's prototype reaches back plus the 13 older
   samples of the detector's window.
 
-A per-channel count in the context is set to 33 by every flagged token,
+A per-channel count in the context is set to 29 by every flagged token,
 with or without a sample, and counts down by one at every sample without
 the flag. A sample is held when its token is flagged or the count was not
 zero. A held sample still enters the detector's window and leaves the
@@ -428,8 +428,8 @@ Limitations
   outputs, on two channels at the tracking gear. None of these has a proof,
   and the open-loop traces do not reach them, because the model has no
   carrier loop.
-- The hold count of 33 samples takes the interpolator's span as the full
-  20 output intervals of its prototype. It does not follow the actual
+- The hold count of 29 samples takes the interpolator's span as the full
+  16 output intervals of its prototype. It does not follow the actual
   position of the flagged samples within that span, so it may hold a few
   samples more than needed.
 - The detector's self-noise leaves F with an error of up to about 0.002

@@ -1071,13 +1071,13 @@ Level steps
 
 The AGC flags the tokens of a level step (``tok.hold``). Each channel keeps
 a hold count h of 8 bits. Every token with ``data_valid`` that enters the
-delay line sets h = 140 if it carries ``tok.hold``, and otherwise h = h - 1
+delay line sets h = 136 if it carries ``tok.hold``, and otherwise h = h - 1
 if h is not zero. A symbol is held when h is not zero right after its
 on-time sample has entered the line.
 
-Of the count, 92 samples cover the 32 samples of the symbol's own span, the
-41 taps of the matched filter (40 samples) and the 20 output intervals of
-the interpolator's prototype (20 samples), so a symbol is held while any
+Of the count, 88 samples cover the 32 samples of the symbol's own span, the
+41 taps of the matched filter (40 samples) and the 16 output intervals of
+the interpolator's prototype (16 samples), so a symbol is held while any
 sample in its span carries the flag or was computed from one that did
 upstream. The last 48 samples (24 symbols, h from 48 down to 1) have clean
 spans and restore the amplitude at the slicer before the hold ends.

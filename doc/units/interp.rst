@@ -12,7 +12,7 @@ Its phase is then the fractional position of each input sample on the output
 grid, which is what the transposed structure needs, and no divide is
 required.
 
-For every input sample the NCO advances, each of the twenty output
+For every input sample the NCO advances, each of the sixteen output
 accumulators adds the sample times its tap weight, and when the phase wraps
 the oldest accumulator leaves as one interpolant and the others shift down. An input
 sample therefore yields at most one interpolant. A sample without a wrap
@@ -29,14 +29,14 @@ that the acquisition sequencer reads.
 Prototype
 ---------
 
-h(t) spans L = 20 output intervals and is a polynomial of degree 5 on each
+h(t) spans L = 16 output intervals and is a polynomial of degree 4 on each
 interval (section 5.6.1 of the thesis describes the Farrow form). It is
-symmetric and continuous, and it is zero at its ends. The ten pieces are
+symmetric and continuous, and it is zero at its ends. The eight pieces are
 fitted by a minimax linear program at roll-off 0.4 and a carrier offset of
-12% of the symbol rate, with a stop weight of 0.2. In output intervals the
-band edge is then 0.41 (0.82 Rs) and the stopband starts at 0.59 (1.18 Rs).
-Every smaller roll-off has a narrower band and a later stopband, so a fit at
-0.4 holds for all roll-offs from 0.11 up.
+12% of the symbol rate. In output intervals the band edge is then 0.41
+(0.82 Rs) and the stopband starts at 0.59 (1.18 Rs). Every smaller roll-off
+has a narrower band and a later stopband, so a fit at 0.4 holds for all
+roll-offs from 0.11 up.
 
 The figures are computed from the spectrum H(f) of the prototype at a
 constant ratio r (output intervals per input sample). A tone at f leaves as
@@ -57,12 +57,10 @@ first L = 16 design at -44.9 dB at r = 1/2, where ``tb_interp`` measured
 the same figure.
 
 ``make interp-study`` (``dv/scripts/farrow/farrow.py study``) prints the
-candidates, the chosen table by roll-off, the worst case over roll-off and
-ratio and the 1024-QAM figure at roll-off 0.15, and fails if a target is
-missed. Targets are an in-band error of at most -45 dB and a rejection of at
-least 35 dB at every roll-off, and about -53 dB in-band error at roll-off
-0.15 for 1024-QAM (the architecture note's noise budget). The candidates,
-each fitted with the same weights and judged at roll-offs 0.11 and 0.4:
+candidates, the chosen table by roll-off and the worst case over roll-off
+and ratio, and fails if a target is missed. Targets are an in-band error of
+at most -45 dB and a rejection of at least 35 dB. The candidates, each
+fitted with the same weights and judged at roll-offs 0.11 and 0.4:
 
 ====== ====== ========== ============
 Length Degree In-band dB Rejection dB
@@ -74,16 +72,38 @@ Length Degree In-band dB Rejection dB
 16     4      -47.9      48.0
 16     5      -47.8      49.2
 18     4      -46.1      49.9
-20     5      -58.6      59.3
 ====== ====== ========== ============
 
-Release 1.0 used L = 16 and degree 4, the shortest form that meets the first
-two targets. Its worst case, -48.0 dB, is the same at roll-off 0.15 as at
-0.4, because it is set by the passband ripple and the images across the
-whole band, not at the band edge, so it misses the 1024-QAM figure. Wider
-words cannot help, since the error comes from the length and the degree.
-The 1024-QAM candidates of ``make interp-study``, fitted with the same class
-sums:
+We chose L = 16 and degree 4, the shortest form that meets both figures.
+With the 15-bit coefficient table it reaches -48.0 dB in-band error and
+48.0 dB rejection at each roll-off taken (0.11, 0.15 and steps of 0.05 up to
+0.4), which is the worst case over roll-off and ratio. The previous L = 10
+prototype, fitted at roll-off 0.15, reached -20.1 dB and 19.3 dB at 0.4 by
+the earlier figures, which summed all images as powers. No
+band-limit filter is needed ahead of the interpolator.
+
+``make interp-table`` writes ``rtl/interp/dh_interp_coef_pkg.sv`` from the
+same fit. Each piece i is stored as c0 + c1 u + ... + c4 u^4 with
+u = s - 1/2 in its interval, scaled by 2^15. Even and odd parts in u give
+the taps on both sides of the output from one evaluation.
+
+Prototype for 1024-QAM
+~~~~~~~~~~~~~~~~~~~~~~
+
+1024-QAM needs an in-band error of about -53 dB at roll-off 0.15 over 2.05
+to 4.6 samples per symbol, while the other roll-offs keep the targets above.
+The release form reaches only -48.0 dB at 0.15, the same figure as at 0.4,
+because its worst case is set by the passband ripple and the images across
+the whole band, not at the band edge. Wider words cannot help, since the
+error comes from the length and the degree.
+
+We propose L = 20 and degree 5, fitted exactly as the release form (roll-off
+0.4, stop weight 0.2, class sums for p up to 4) and rounded to the same
+15-bit table. ``make interp-study`` prints the candidates below after the
+release figures and fails if the proposed form misses its figure at 0.15 or
+a release target at any roll-off. The first row is the release form. Longer
+forms of degree 4 did no better than it with the weights tried, and a tighter
+stop weight only trades passband for stopband.
 
 ====== ====== =========== =============== =============== ============ ===========
 Length Degree Stop weight In-band at 0.15 In-band at 0.4  Rejection at Multipliers
@@ -98,33 +118,24 @@ Length Degree Stop weight In-band at 0.15 In-band at 0.4  Rejection at Multiplie
 24     4      0.1         -45.9           -45.9           51.7         18
 ====== ====== =========== =============== =============== ============ ===========
 
-We chose L = 20 and degree 5. The forms of length 18 sit at the -53 dB line
-with no margin, longer forms of degree 4 did no better than the release form
-with the weights tried, and a tighter stop weight only trades passband for
-stopband. With the 15-bit coefficient table the chosen form gives, over 2.05
-to 4.6 samples per symbol (``make interp-study``):
+With its 15-bit table the proposed form gives -58.5 dB in-band error and
+59.5 dB rejection at each roll-off taken (0.11, 0.15 and steps of 0.05 up to
+0.4). The forms of length 18 sit at the -53 dB line with no margin.
 
-======== ========== ============
-Roll-off In-band dB Rejection dB
-======== ========== ============
-0.11     -58.5      59.5
-0.15     -58.5      59.5
-0.2      -58.5      59.5
-0.25     -58.5      59.5
-0.3      -58.5      59.5
-0.35     -58.5      59.5
-0.4      -58.5      59.5
-======== ========== ============
+The multipliers are counted as in the synthesis figures below. The 40 tap
+products of an input sample take 14 multipliers over the three cycles of a
+beat. The powers u^2 to u^5 and the two gain products are six products, so
+two multipliers still cover them: one forms u^2, u^3 and u^5 = u^2 u^3, the
+other the gain products and u^4. The unit then holds 16 counted multipliers
+instead of 13, and the block 83 of its 96. The constant products grow from
+8 x 5 to 10 x 6 coefficients and are not counted. The context gains four
+accumulator pairs (176 bits, 935 in all), which takes four words of 256
+bits instead of three, and the delay L/2 grows to 10 output intervals, which
+moves the warm-up and the first output.
 
-The previous L = 10 prototype, fitted at roll-off 0.15, reached -20.1 dB and
-19.3 dB at 0.4 by the earlier figures, which summed all images as powers. No
-band-limit filter is needed ahead of the interpolator. The share of the
-interpolator in the 1024-QAM noise budget is given in the architecture note.
-
-``make interp-table`` writes ``rtl/interp/dh_interp_coef_pkg.sv`` from the
-same fit. Each piece i is stored as c0 + c1 u + ... + c5 u^5 with
-u = s - 1/2 in its interval, scaled by 2^15. Even and odd parts in u give
-the taps on both sides of the output from one evaluation.
+The RTL still carries L = 16 and degree 4, and ``make interp-table`` still
+writes that form. The share of the interpolator in the 1024-QAM noise budget
+is given in the architecture note.
 
 Timing NCO
 ----------
@@ -163,7 +174,7 @@ Output timing
 -------------
 
 A channel starts with P = 0, S = 0, empty accumulators, the parity clear and
-a warm-up count of 5. Count the channel's input samples
+a warm-up count of 3. Count the channel's input samples
 m = 0, 1, 2, ... from the first sample that the stage receives with the fresh
 context. Without a phase step, sample m ends at output position
 tau(m) = (m + 1) x ratio / 2^24.
@@ -173,25 +184,19 @@ Output k sits at input-sample position
     s(k) = k x 2^24 / ratio - 1
 
 and it is an on-time (``strobe`` = 1) sample for even k and a midpoint for
-odd k. The prototype is centred, so its delay is L/2 = 10 output intervals:
+odd k. The prototype is centred, so its delay is L/2 = 8 output intervals:
 interpolant k is formed with the first input sample m for which
-tau(m) >= k + 10. The first one formed is k = -9. While the warm-up count is
+tau(m) >= k + 8. The first one formed is k = -7. While the warm-up count is
 not zero a wrap forms an interpolant that does not leave, and the count
-steps down, so k = -9 to -5 are dropped and the first interpolant that
+steps down, so k = -7, -6 and -5 are dropped and the first interpolant that
 leaves is the on-time sample k = -4. The output sequence is therefore the
-same as that of release 1.0 (L = 16) and of the earlier L = 10 prototype,
-and the first output leaves 2 and 5 output intervals later than with them.
-Outputs below k = 11 still lack early input samples and are part of the
+same as that of the earlier L = 10 prototype, only 3 output intervals later.
+Outputs below k = 9 still lack early input samples and are part of the
 start-up transient.
 
 For an open-loop test, symbol j of the transmitter must therefore be centred
 at input position s(2j) = 2j x 2^24 / ratio - 1. Any whole number of
 symbols may be added to j.
-
-The delay is also part of the timing loop. A phase step moves the input
-samples that arrive after it, and the interpolants centred on them leave 10
-output intervals later. The loop delay is therefore one symbol longer than
-with L = 16. The loop gains were kept.
 
 A restart takes effect at the channel's next context prefetch, so samples
 delivered in the slot in which the restart arrives still use the old
@@ -543,12 +548,11 @@ values is at most 4 LSB of the summed D, below 0.2% of contrast at the
 Level-step hold
 ~~~~~~~~~~~~~~~
 
-A token whose ``hold`` flag is set, and the 60 T/2 samples of the channel
+A token whose ``hold`` flag is set, and the 56 T/2 samples of the channel
 after the last such token, still carry a sample taken during an AGC level
-step: the interpolator spreads each input sample over the 20 output
+step: the interpolator spreads each input sample over the 16 output
 intervals of its prototype, and the matched filter holds 40 samples behind
-the newest (``TED_HOLD_SPAN`` = 20 + 40 in ``dh_interp_pkg``). The count
-follows ``TAPS``, and its 6 bits still hold 60. For these
+the newest (``TED_HOLD_SPAN`` = 16 + 40 in ``dh_interp_pkg``). For these
 samples the detector computes no error, so nothing is posted to the timing
 mailbox, the proportional sum gets no term and the integrator keeps its
 value. The NCO goes on with the integrator it has. Each held sample also
@@ -638,8 +642,8 @@ integrator of its last errors in ``dh_ted``.
 ========= ============================================ ====== ===== ================== =====
 Unit      Fields                                       Bits   Word  RAM                Drain
 ========= ============================================ ====== ===== ================== =====
-interp    20 x 2 accumulators (22), S (28), P (24),    936    256   fakeram7_64x256,   9
-          parity, warm-up count (3)                                 4 rows per channel
+interp    16 x 2 accumulators (22), S (28), P (24),    759    256   fakeram7_64x256,   9
+          parity, warm-up count (2)                                 3 rows per channel
 ted       last on-time and midpoint samples (2 x 32),  441    64    fakeram7_128x64,   8
           their flags and gear, integrator (32) and                 7 rows per channel
           its count on the bound (10), pre-filter
@@ -647,11 +651,6 @@ ted       last on-time and midpoint samples (2 x 32),  441    64    fakeram7_128
           detector (count 11, kept sub-windows 3,
           oldest slot 2, sum and difference 2 x 27)
 ========= ============================================ ====== ===== ================== =====
-
-The four accumulator pairs of L = 20 and the wider warm-up count took the
-interpolator's context from 759 bits in 3 rows to 936 bits in 4 rows, 32
-of the macro's 64 rows at eight channels. Its drain stays at 9 cycles, so
-drain, write-back and prefetch end 18 cycles after the swap.
 
 The pre-filter line and the limit count took the detector's context from
 174 bits in 3 rows to 441 bits in 7 rows, 56 of the macro's 128 rows at
@@ -667,16 +666,10 @@ that layout keeps at least 260 ps. Each stage holds one 18 x 18 product, one
 constant product or one sum, and the datapath follows a few rules beyond
 that:
 
-- The 2 x 20 tap products of an input sample share 14 multipliers over the
-  three cycles of a beat. Multiplier m forms product 3m + s in cycle s, and
-  the last multiplier has only product 39.
-- Two multipliers form u^2 to u^5 and both gain products, each taking one
-  product per cycle. The first forms u^2, u^3 = u^2 u and u^5 = u^2 u^3, the
-  second the gain product of I, u^4 = u^2 u^2 and the gain product of Q.
-- u^5 is ready one cycle after the other powers, so its constant products
-  join the odd part in the weight stage, a three-input sum like the even
-  part's. The weights keep their five cycles and the unit its latency of
-  14 cycles.
+- The 2 x 16 tap products of an input sample share 11 multipliers over the
+  three cycles of a beat. Multiplier m forms product 3m + s in cycle s.
+- Two multipliers form u^2, u^3, u^4 and both gain products, each taking one
+  product per cycle.
 - The accumulators take the working or the retired set by a registered flag
   that records a swap since the beat entered, not by a channel compare.
 - The timing mailbox forms its saturated sums from registers alone, and the
@@ -696,20 +689,15 @@ interp    6,032 6,335      13           constant product of u^4          +24.8 p
 ted       1,014 1,047      1            Gardner multiplier               +41.6 ps
 ========= ===== ========== ============ ================================ ==============
 
-These runs are of the release 1.0 form (L = 16, degree 4) and were not
-repeated for L = 20. The constant products of u^5 have the shape of those of
-u^4 (a registered power into a constant product), and the weight stage now
-adds three terms as the even part did before, so we expect the same worst
-paths. The unrepaired netlists (ideal clock, wide nets not buffered) show
-+213.9 ps and +231.4 ps at the full period. Multipliers with both operands
-wider than 8 bits, as built:
+The unrepaired netlists (ideal clock, wide nets not buffered) show +213.9 ps
+and +231.4 ps at the full period. Multipliers with both operands wider than
+8 bits:
 
 ========= ===== ==================================================================
 Unit      Count Use
 ========= ===== ==================================================================
-interp    14    tap products, weight (18) times gain-scaled sample (18)
-interp    2     u^2, u^3 and u^5, then gain times I, u^4 and gain times Q
-                (all 18 x 18)
+interp    11    tap products, weight (18) times gain-scaled sample (18)
+interp    2     u^2 then u^3, gain times I, u^4 and gain times Q (all 18 x 18)
 ted       1     Gardner products (16 x 17, real part then imaginary part)
 ========= ===== ==================================================================
 
@@ -729,17 +717,7 @@ of the unit runs above was not repeated for this build.
 
 The constant products of the Farrow pieces, the loop gains and the lock
 detector's 8 x 8 squares are not counted. Of the flip-flops of
-``dh_interp``, 2,302 are the context sets and 1,880 the weights pipeline
-(release 1.0 form).
-
-``make synth`` has not been run on L = 20. By the count above we expect 16
-counted multipliers in ``dh_interp`` instead of 13, and 83 in the block
-against the 80 of release 1.0 and the limit of 96. We estimate about 1,600
-more flip-flops in ``dh_interp``: about 530 in the three context sets of
-936 bits, about 850 in the weights pipeline (70 registered sums of the
-pieces instead of 48) and about 240 behind the three new tap multipliers.
-From the 45,517 of release 1.0 that is about 47,100 against 48,000, so
-little is left for the other 1024-QAM additions.
+``dh_interp``, 2,302 are the context sets and 1,880 the weights pipeline.
 
 Verification
 ------------
@@ -769,7 +747,7 @@ context. Each case ends with a block reset while its last tokens are still
 in the pipeline, and the next case's first token follows in the first cycle
 after reset. Both testbenches have a cycle watchdog.
 
-Results of the last run, with L = 20 and degree 5:
+Results of the last run:
 
 .. list-table::
    :header-rows: 1
@@ -778,16 +756,16 @@ Results of the last run, with L = 20 and degree 5:
      - Figure
      - Target
    * - Ratio sweep, 2.05 to 4.6 samples per symbol, tones at 0.69 Rs and -0.5 Rs
-     - in-band error -61.5 to -74.2 dB at the documented positions
+     - in-band error -49.7 to -53.0 dB at the documented positions
      - -45 dB at most
    * - Ratio sweep, out-of-band tones from 1.32 Rs to 2.3 Rs
-     - tone at the output -66.0 to -68.9 dB
+     - tone at the output -53.0 to -61.9 dB
      - -35 dB at most
    * - All cases against the model
-     - -72.1 to -83.4 dB, worst 3.4 LSB (11.2 LSB after a 64-sample stall)
+     - -73.1 to -82.3 dB, worst 3.5 LSB (9.9 LSB after a 64-sample stall)
      - 2 LSB + 0.25 LSB per summed sample
    * - Skip
-     - 24 to 28 skips per 768 samples, as the model
+     - 22 to 26 skips per 768 samples, as the model
      - as the model
    * - Clamp
      - 96 and 64 clamp pulses, as the model
@@ -798,11 +776,6 @@ Results of the last run, with L = 20 and degree 5:
    * - Carried phase step of 18.9 intervals, saturated at 8
      - 306 clamped samples, as the model
      - as the model
-
-The channels of the sweep that carry the out-of-band tones show -43.0 to
--45.2 dB against the model. Their output is the rejected tone alone, so the
-figure is taken against a very small signal. Every interpolant is still
-within the LSB bound, as with L = 16.
 
 ``dv/unit/interp/tb_timing.sv`` closes the loop: the detector reads the
 interpolator output directly, one beat later, and its pre-filter reads the
@@ -847,14 +820,13 @@ posts must agree with the model, and some must be good at the end.
 ============ ========= =========================== ==================== ===================================
 Channel      MER       Strobes                     Integrator (offset)  Lock posts
 ============ ========= =========================== ==================== ===================================
-0, +4000 ppm 40.6 dB   4,993 for 4,993.13 symbols  -58,391 (-57,817)    first verdict after 8,200 samples,
+0, +4000 ppm 39.2 dB   4,994 for 4,994.00 symbols  -58,088 (-57,817)    first verdict after 8,201 samples,
                                                                         6,690 of 6,690 good at the end
-1, -4000 ppm 38.6 dB   8,039 for 8,039.11 symbols  28,367 (29,296)      over noise 1,145 bad and 0 good,
+1, -4000 ppm 38.1 dB   8,037 for 8,037.15 symbols  28,359 (29,296)      over noise 1,141 bad and 0 good,
                                                                         717 of 717 good at the end
 ============ ========= =========================== ==================== ===================================
 
-These are the results with L = 20 and degree 5. With L = 16 the MER was
-39.2 and 38.1 dB. The pre-filter matched the testbench's sum on all 19,983 filtered samples
+The pre-filter matched the testbench's sum on all 19,985 filtered samples
 of channel 0, and the lock posts the model on all 9,226 posts of channel 0.
 Neither channel was reloaded at the reset bound. In the second pass channel
 0 was reloaded once on the low bound, with every post within its bound, and
@@ -870,51 +842,6 @@ loop runs at the gains of the table above. With the older tracking pair the
 MER was 45.4 and 43.6 dB. The raised pair costs about 6 dB here, where the
 detector sees the interpolator output without the matched filter, and
 about 0.5 dB at the top level.
-
-Top-level checks of L = 20
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The receiver model's interpolator is the windowed-sinc value at each output
-position, which does not depend on L, and the output index keeps its first
-on-time sample at k = -4, so the traces compare the new form without a
-change to the model. The runs below were repeated on L = 20. Every other
-traced stage stayed bit-exact.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result with L = 20
-   * - ``make test-tb-trace``
-     - passed, interpolator trace -49.9 to -57.9 dB against the model over
-       eight channels (limit -40 dB)
-   * - ``make test-tb-mode``, ``test-tb-reset``, ``test-tb-reset-short``,
-       ``test-tb-coef``
-     - passed, interpolator trace -43.8 to -57.8 dB
-   * - ``make test-tb-neighbour``
-     - passed, channels 2 and 6 equal at every stage, trace -55.4 dB
-   * - ``make test-tb-stale-sample``, ``test-tb-stale-post``,
-       ``test-tb-stale-lms``
-     - passed, worst trace -43.6 dB on the channel restarted 128 times
-       (-43.1 dB with L = 16), where the start-up transients dominate
-   * - ``make test-tb-closed``
-     - 8 of 8 channels locked without a restart, first packet after 12,290
-       to 15,557 symbols, MER 43.7 to 44.7 dB
-   * - ``make test-tb-closed-mirror``
-     - 8 of 8 channels locked without a restart, first packet after 9,031
-       to 15,556 symbols, MER 43.9 to 44.6 dB
-   * - ``make test-tb-agc-step``
-     - passed, 32 steps of 20 dB with no LOCK bit fall and no uncorrectable
-       packet, at most 38 symbol errors in a step
-   * - ``make test-tb-pullin``
-     - 8 of 8 channels locked without a restart, front end at most 8,434
-       symbols, first packet after at most 18,525, MER 43.8 to 44.7 dB
-   * - ``make formal-read-interp``, ``formal-read-ted``
-     - both proved (unbounded)
-
-The closed-loop and step runs are one seed each. The other seeds, the
-cross-order step runs, the 1024-QAM runs and coverage were not repeated on
-L = 20.
 
 Known issues
 ------------
@@ -966,21 +893,8 @@ Known issues
   without the restart of channel 1.
 - The zero-crossing detector of the thesis is not offered for tracking.
 - Neither unit has been taken through the router. The 90% margin was
-  checked on unit runs of the release 1.0 form with the estimate's aim
-  changed in a local copy of the synthesis script, not by a make target, and
-  not repeated for L = 20.
-- ``make synth`` has not been run on L = 20, so the counts of 16 and 83
-  multipliers and the estimate of about 47,100 flip-flops for the block are
-  not measured.
-- The level-step holds of the derotator (``INTERP_SPAN`` in
-  ``dh_derot_pkg``) and of the equalizer (92 of its 140 samples) count the
-  20 output intervals of the interpolator as constants of their own, while
-  the timing detector's follows ``TAPS``, so a later change of the length
-  must change all three.
-- The receiver model's interpolator (``dv/model/dh_front.c``) is a
-  windowed-sinc band-limited reference, not the Farrow form, so the
-  top-level traces judge the interpolator against the ideal value within
-  their -40 dB limit, not bit for bit.
+  checked on unit runs with the estimate's aim changed in a local copy of
+  the synthesis script, not by a make target.
 - The in-band figure at a ratio p/q is exact only for p up to 6. Between
   such ratios the images drift in phase, and the error of a short stretch
   of samples can approach the amplitude sum.

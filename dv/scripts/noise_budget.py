@@ -226,7 +226,7 @@ def agc_stage(case, mant_bits):
 
 
 def interp_pieces(form):
-    """Centred piece coefficients, from the package for the form that the RTL carries."""
+    """Centred piece coefficients, from the package for the release form."""
     if form == (farrow.LENGTH, farrow.DEGREE, farrow.STOP_WEIGHT):
         path = "rtl/interp/dh_interp_coef_pkg.sv"
         return np.array([sv_array(path, f"C{p}") for p in range(farrow.DEGREE + 1)]).T
@@ -428,7 +428,7 @@ class Config:
         self.form = form
 
 
-RELEASE = Config("release 1.0", 10, 10, 8, (*farrow.RELEASE_FORM, farrow.STOP_WEIGHT))
+RELEASE = Config("release 1.0", 10, 10, 8, (farrow.LENGTH, farrow.DEGREE, farrow.STOP_WEIGHT))
 
 STAGES = (
     ("input", "input quantization, 12 bits"),
@@ -543,8 +543,7 @@ def main():
 
     release_rows, interp, eq = measure(RELEASE, args.step_shift, args.seed)
     report(RELEASE, release_rows, interp, eq, args.step_shift)
-    proposed = Config("proposed", args.derot_bits, args.rotator_bits, args.agc_bits,
-                      (farrow.LENGTH, farrow.DEGREE, farrow.STOP_WEIGHT))
+    proposed = Config("proposed", args.derot_bits, args.rotator_bits, args.agc_bits, farrow.PROPOSED)
     proposed_rows, interp, eq = measure(proposed, args.step_shift, args.seed)
     met = report(proposed, proposed_rows, interp, eq, args.step_shift)
 

@@ -29,10 +29,10 @@ package dh_derot_pkg;
   localparam int FINE_SHIFT = 3;  // frequency gain divided by 8 once locked
 
   // LEVEL-STEP HOLD
-  // After the flag ends, outputs stay held while the interpolator's 20 output
+  // After the flag ends, outputs stay held while the interpolator's 16 output
   // intervals and the 13 older samples of the window still reach back to a
   // flagged sample.
-  localparam int INTERP_SPAN = 20;
+  localparam int INTERP_SPAN = 16;
   localparam int HOLD_SPAN = INTERP_SPAN + EDGE_TAPS - 1;
   localparam int HOLD_W = $clog2(HOLD_SPAN + 1);
 

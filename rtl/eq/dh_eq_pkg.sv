@@ -82,10 +82,10 @@ package dh_eq_pkg;
   endfunction
 
   // LEVEL-STEP HOLD
-  // Own span of 32 samples, matched filter 40 and interpolator prototype 20,
+  // Own span of 32 samples, matched filter 40 and interpolator prototype 16,
   // then the amplitude restore
   localparam int RESTORE_SAMPLES = 48;  // the last 24 symbols of the hold
-  localparam int HOLD_SPAN = 92 + RESTORE_SAMPLES;
+  localparam int HOLD_SPAN = 88 + RESTORE_SAMPLES;
   localparam int HOLD_W = 8;
 
   // SLICER GAIN

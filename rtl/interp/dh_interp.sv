@@ -28,7 +28,7 @@ module dh_interp
 );
 
   localparam int CH_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
-  localparam string CTX_MACRO = "fakeram7_64x256";  // 4 rows of 256 bits per channel
+  localparam string CTX_MACRO = "fakeram7_64x256";  // 3 rows of 256 bits per channel
   localparam int WEIGHTS_STAGE = 4;  // a sample enters the weights in this cycle after i_tok_valid
   localparam int TAPS_STAGE = WEIGHTS_STAGE + WEIGHTS_DEPTH;  // weights ready
   localparam int BACK_STAGE = TAPS_STAGE + 3;  // accumulators update in this cycle

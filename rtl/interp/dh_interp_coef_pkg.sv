@@ -1,19 +1,18 @@
 // Farrow prototype coefficients, written by dv/scripts/farrow/farrow.py table.
 package dh_interp_coef_pkg;
 
-  localparam int TAPS = 20;
-  localparam int PIECES = 10;
+  localparam int TAPS = 16;
+  localparam int PIECES = 8;
   localparam int COEF_FRAC = 15;
   localparam int U_FRAC = 17;
   localparam int W_FRAC = 15;
 
-  // Piece i covers |t| from i to i + 1 output intervals, as c0 + c1 u + .. + c5 u^5
+  // Piece i covers |t| from i to i + 1 output intervals, as c0 + c1 u + .. + c4 u^4
   // with u = |t| - i - 1/2, scaled by 2^COEF_FRAC.
-  localparam int C0[PIECES] = '{20734, -6579, 3573, -2192, 1381, -859, 512, -284, 142, -60};
-  localparam int C1[PIECES] = '{-41546, 4461, -1508, 695, -363, 211, -110, 63, -53, -55};
-  localparam int C2[PIECES] = '{-18855, 29317, -16906, 10555, -6685, 4182, -2535, 1349, -770, 130};
-  localparam int C3[PIECES] = '{39539, -21303, 8565, -4606, 2810, -2031, 1165, -857, 860, 445};
-  localparam int C4[PIECES] = '{5817, -11926, 10332, -7049, 4478, -2844, 1856, -656, 828, 645};
-  localparam int C5[PIECES] = '{-13487, 9773, -6452, 4052, -2703, 2620, -1225, 1319, -1851, -1302};
+  localparam int C0[PIECES] = '{20710, -6508, 3461, -2046, 1220, -698, 380, -189};
+  localparam int C1[PIECES] = '{-41341, 4330, -1447, 681, -373, 205, -162, -24};
+  localparam int C2[PIECES] = '{-18786, 29018, -16383, 9731, -5802, 3237, -2314, 577};
+  localparam int C3[PIECES] = '{35620, -18577, 6915, -3694, 2295, -1377, 1188, -251};
+  localparam int C4[PIECES] = '{5918, -11809, 10043, -5998, 3542, -1424, 3491, 1404};
 
 endpackage

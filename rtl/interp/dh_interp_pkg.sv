@@ -93,7 +93,7 @@ package dh_interp_pkg;
 
   // LEVEL-STEP HOLD
   // T/2 samples that still carry a flagged AGC sample after the flag: the
-  // interpolator's TAPS output intervals and the matched filter's 40 more taps.
+  // interpolator's 16 output intervals and the matched filter's 40 more taps.
   localparam int MF_HISTORY = 40;  // matched-filter taps behind the newest sample
   localparam int TED_HOLD_SPAN = TAPS + MF_HISTORY;
   localparam int TED_HOLD_W = $clog2(TED_HOLD_SPAN + 1);

@@ -56,9 +56,9 @@ module dh_interp_weights
   end
 
   // MULTIPLIERS
-  // Samples are three cycles apart, so two multipliers serve the six
-  // products. The first takes u^2, u^3 and then u^5 = u^2 u^3, the second the
-  // real gain product, u^4 and then the imaginary gain product.
+  // Samples are three cycles apart, so two multipliers serve the five
+  // products. The first takes u^2 and then u^3, the second the real gain
+  // product, u^4 and then the imaginary gain product.
   logic signed [U_W-1:0] mult_a_x;
   logic signed [U_W-1:0] mult_a_y;
   logic signed [U_W-1:0] mult_b_x;
@@ -66,11 +66,8 @@ module dh_interp_weights
   logic signed [PROD_W-1:0] prod_a_r;
   logic signed [PROD_W-1:0] prod_b_r;
   logic signed [U_W-1:0] u2;
-  logic signed [U_W-1:0] u2_r;
-  logic signed [U_W-1:0] u3;
 
   assign u2 = U_W'(prod_a_r >>> U_FRAC);
-  assign u3 = U_W'(prod_a_r >>> U_FRAC);
 
   always_comb begin
     mult_a_x = u_0;
@@ -83,8 +80,6 @@ module dh_interp_weights
       mult_b_x = u2;
       mult_b_y = u2;
     end else if (stage_r[1]) begin
-      mult_a_x = u2_r;
-      mult_a_y = u3;
       mult_b_x = U_W'(x_im_r);
       mult_b_y = gain_r;
     end
@@ -98,6 +93,7 @@ module dh_interp_weights
   // POWERS OF U AND GAIN PRODUCTS
   // The gain products wait until the tap multipliers read them, up to two
   // cycles after the weights appear, so each passes a second register.
+  logic signed [ U_W-1:0] u2_r;
   logic signed [XR_W-1:0] xr_re_r[2];
   logic signed [XR_W-1:0] xr_im_r[2];
 
@@ -116,16 +112,15 @@ module dh_interp_weights
   end
 
   // CONSTANT PRODUCTS
+  logic signed [  U_W-1:0] u3;
   logic signed [  U_W-1:0] u4;
-  logic signed [  U_W-1:0] u5;
   logic signed [SUM_W-1:0] c1u_r [PIECES];
   logic signed [SUM_W-1:0] c2u2_r[PIECES];
   logic signed [SUM_W-1:0] c3u3_r[PIECES];
   logic signed [SUM_W-1:0] c4u4_r[PIECES];
-  logic signed [SUM_W-1:0] c5u5_r[PIECES];
 
+  assign u3 = U_W'(prod_a_r >>> U_FRAC);
   assign u4 = U_W'(prod_b_r >>> U_FRAC);
-  assign u5 = U_W'(prod_a_r >>> U_FRAC);
 
   always_ff @(posedge i_clk) begin
     if (stage_r[1]) begin
@@ -134,11 +129,6 @@ module dh_interp_weights
         c2u2_r[i] <= SUM_W'(u2_r) * SUM_W'(C2[i]);
         c3u3_r[i] <= SUM_W'(u3) * SUM_W'(C3[i]);
         c4u4_r[i] <= SUM_W'(u4) * SUM_W'(C4[i]);
-      end
-    end
-    if (stage_r[2]) begin
-      for (int i = 0; i < PIECES; i++) begin
-        c5u5_r[i] <= SUM_W'(u5) * SUM_W'(C5[i]);
       end
     end
   end
@@ -158,14 +148,11 @@ module dh_interp_weights
 
   // TAP WEIGHTS
   // Taps below PIECES see the sample mu after their output, the others 1 - mu before it.
-  // The fifth-power term arrives one cycle after the others, so it joins the
-  // odd part here, in a three-input sum like the even part's.
   always_ff @(posedge i_clk) begin
     if (stage_r[3]) begin
       for (int j = 0; j < PIECES; j++) begin
-        o_weight[j] <= W_W'(
-            (even_r[PIECES-1-j] + odd_r[PIECES-1-j] + c5u5_r[PIECES-1-j]) >>> W_SHIFT);
-        o_weight[PIECES+j] <= W_W'((even_r[j] - odd_r[j] - c5u5_r[j]) >>> W_SHIFT);
+        o_weight[j] <= W_W'((even_r[PIECES-1-j] + odd_r[PIECES-1-j]) >>> W_SHIFT);
+        o_weight[PIECES+j] <= W_W'((even_r[j] - odd_r[j]) >>> W_SHIFT);
       end
     end
   end

@@ -22,8 +22,8 @@ TARGET_REJECTION_DB = 35.0
 # CHOSEN FORM
 # The widest roll-off has the widest band and the narrowest transition, so a
 # fit there holds for every roll-off below it.
-LENGTH = 20  # output intervals spanned by the prototype
-DEGREE = 5
+LENGTH = 16  # output intervals spanned by the prototype
+DEGREE = 4
 FIT_ROLLOFF = 0.4
 STOP_WEIGHT = 0.2  # stopband error weight against the passband in the fit
 
@@ -33,13 +33,11 @@ U_FRAC = 17
 W_FRAC = 15
 
 # 1024-QAM
-# In-band figure at roll-off 0.15, with the forms tried for it (length, degree,
-# stop weight). The first is the release 1.0 form.
+# Form proposed for the in-band figure at roll-off 0.15, fitted as the release form is
 ROLLOFF_1024 = 0.15
 TARGET_1024_DB = -53.0
-RELEASE_FORM = (16, 4)
-CANDIDATES_1024 = [(16, 4, STOP_WEIGHT), (16, 5, 0.1), (18, 5, 0.2), (18, 5, 0.3), (20, 4, 0.1),
-                   (20, 5, STOP_WEIGHT), (24, 4, 0.1)]
+PROPOSED = (20, 5, STOP_WEIGHT)  # length, degree, stop weight
+CANDIDATES_1024 = [(16, 5, 0.1), (18, 5, 0.2), (18, 5, 0.3), (20, 4, 0.1), (20, 5, STOP_WEIGHT), (24, 4, 0.1)]
 
 FMAX = 16.0  # images above this frequency are left out of the sums
 QUAD = leggauss(200)
@@ -215,28 +213,37 @@ def multipliers(length, degree):
     return -(-2 * length // 3) + -(-(degree + 1) // 3)
 
 
-def study_1024(ratios, chosen_15):
+def study_1024(ratios, release_error):
+    length, degree, stop_weight = PROPOSED
     print()
     print(f"For 1024-QAM: in-band error at roll-off {ROLLOFF_1024} over {SPS_MIN} to {SPS_MAX} samples per symbol, "
           f"about {TARGET_1024_DB:.0f} dB")
+    print(f"Release form L={LENGTH} P={DEGREE}: {release_error:.1f} dB, "
+          f"{'meets' if release_error <= TARGET_1024_DB else 'misses'} it")
     print(f"{'length':>6} {'degree':>6} {'stop weight':>11} {'0.15 dB':>8} {'0.4 dB':>7} {'rejection dB':>13} "
           f"{'multipliers':>11}")
     for cand_length, cand_degree, cand_weight in CANDIDATES_1024:
         coef = quantized(design(cand_length, cand_degree, stop_weight=cand_weight))
         error_15, _ = figures(coef, ROLLOFF_1024, ratios)
         error_40, leak_40 = figures(coef, FIT_ROLLOFF, ratios)
-        mark = ""
-        if (cand_length, cand_degree, cand_weight) == (LENGTH, DEGREE, STOP_WEIGHT):
-            mark = "  chosen"
-        elif (cand_length, cand_degree) == RELEASE_FORM:
-            mark = "  release 1.0"
+        mark = "  proposed" if (cand_length, cand_degree, cand_weight) == PROPOSED else ""
         print(f"{cand_length:>6} {cand_degree:>6} {cand_weight:>11} {error_15:>8.1f} {error_40:>7.1f} "
               f"{-leak_40:>13.1f} {multipliers(cand_length, cand_degree):>11}{mark}")
-    met = chosen_15 <= TARGET_1024_DB
+
+    coef = quantized(design(length, degree, stop_weight=stop_weight))
     print()
-    print(f"Chosen form at roll-off {ROLLOFF_1024}: {chosen_15:.1f} dB (about {TARGET_1024_DB:.0f}), "
-          f"{multipliers(LENGTH, DEGREE)} multipliers against {multipliers(*RELEASE_FORM)} of the release form, "
-          f"{'met' if met else 'MISSED'}")
+    print(f"Proposed L={length} P={degree}, stop weight {stop_weight}, {COEF_FRAC}-bit table, by roll-off")
+    print(f"{'roll-off':>8} {'in-band dB':>11} {'rejection dB':>13}")
+    error, error_at, rejection, rejection_at, rows = worst(coef, ROLLOFFS, ratios)
+    for rolloff, row_error, row_leak in rows:
+        print(f"{rolloff:>8} {row_error:>11.1f} {-row_leak:>13.1f}")
+    error_15 = dict((row[0], row[1]) for row in rows)[ROLLOFF_1024]
+    met = error_15 <= TARGET_1024_DB and error <= TARGET_ERROR_DB and rejection >= TARGET_REJECTION_DB
+    print()
+    print(f"Proposed form: {error_15:.1f} dB at roll-off {ROLLOFF_1024} (about {TARGET_1024_DB:.0f}), worst case "
+          f"{error:.1f} dB at roll-off {error_at} and rejection {rejection:.1f} dB at roll-off {rejection_at} "
+          f"(targets {TARGET_ERROR_DB:.0f} and {TARGET_REJECTION_DB:.0f}), {multipliers(length, degree)} multipliers "
+          f"against {multipliers(LENGTH, DEGREE)}, {'met' if met else 'MISSED'}")
     return met
 
 
@@ -246,7 +253,7 @@ def study(_args):
     print(f"Decimating Farrow prototypes fitted at roll-off {FIT_ROLLOFF}, worst case over roll-off "
           f"{edges[0]} and {edges[1]} and over {SPS_MIN} to {SPS_MAX} input samples per symbol")
     print(f"{'length':>6} {'degree':>6} {'in-band dB':>11} {'rejection dB':>13}")
-    for length, degree in [(10, 4), (12, 4), (14, 4), (16, 3), (16, 4), (16, 5), (18, 4), (20, 5)]:
+    for length, degree in [(10, 4), (12, 4), (14, 4), (16, 3), (16, 4), (16, 5), (18, 4)]:
         error, _, rejection, _, _ = worst(design(length, degree), edges, ratios)
         mark = "  chosen" if (length, degree) == (LENGTH, DEGREE) else ""
         print(f"{length:>6} {degree:>6} {error:>11.1f} {rejection:>13.1f}{mark}")
@@ -264,8 +271,8 @@ def study(_args):
           f"in-band error {error:.1f} dB at roll-off {error_at} (target {TARGET_ERROR_DB:.0f}), "
           f"rejection {rejection:.1f} dB at roll-off {rejection_at} (target {TARGET_REJECTION_DB:.0f}), "
           f"{'met' if met else 'MISSED'}")
-    chosen_15 = dict((row[0], row[1]) for row in rows)[ROLLOFF_1024]
-    met_1024 = study_1024(ratios, chosen_15)
+    release_15 = dict((row[0], row[1]) for row in rows)[ROLLOFF_1024]
+    met_1024 = study_1024(ratios, release_15)
     return 0 if met and met_1024 else 1
 
 

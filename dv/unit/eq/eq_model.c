@@ -21,7 +21,7 @@ extern "C" {
 #define AVG_SHIFT 8
 #define AVG_FRESH ((int64_t)0xFFFF << AVG_SHIFT)
 #define RESTORE_SAMPLES 48
-#define HOLD_SPAN (92 + RESTORE_SAMPLES)
+#define HOLD_SPAN (88 + RESTORE_SAMPLES)
 #define GAIN_ONE ((int64_t)1 << 18)
 #define GAIN_MIN ((int64_t)1 << 17)
 #define GAIN_MAX (((int64_t)1 << 19) - 16)

@@ -109,8 +109,7 @@ Release 1.0. Every figure below was measured on the RTL of this release by the m
 | Loss of signal, with and without a noise floor | one restart, then a wait, reacquisition within 50,000 symbols, other channels undisturbed | met: one restart each, stream back within 18,593 and 13,678 symbols of the return | `make test-tb-los`, `test-tb-los-noise` |
 | Every sequencer state change | reached and its outcome checked | 17 of 17 in one run, with the PHASE- and FRAME-limit restarts within a frame of their programmed times | `make test-tb-seq-steps` |
 | One-cycle block reset, and restarts at every phase of a channel's slot | every assertion holds, other channels bit-exact | a one-cycle reset passes, and at 48 offsets; 77 restarts of one channel across its slot left the other seven channels equal to a control run at every probe point and packet | `make test-tb-reset-short`, `test-tb-reset-sweep`, `test-tb-restart-slot` (the last two outside CI) |
-| Interpolator in-band error and rejection, worst over roll-off 0.11 to 0.4 and 2.05 to 4.6 samples per symbol | at most -45 dB, at least 35 dB | -58.5 dB, 59.5 dB (L = 20, degree 5) | `make interp-study` |
-| Interpolator in-band error for 1024-QAM, roll-off 0.15, 2.05 to 4.6 samples per symbol | about -53 dB | -58.5 dB | `make interp-study` |
+| Interpolator in-band error and rejection, worst over roll-off 0.11 to 0.4 and 2.05 to 4.6 samples per symbol | at most -45 dB, at least 35 dB | -48.0 dB, 48.0 dB | `make interp-study` |
 | Multipliers wider than 8 by 8 | at most 96 | 80 | `make synth` |
 | Flip-flops | at most 48,000 | 45,517 | `make synth` |
 | Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +75.8 ps (worst path into the phase loop's ring check) | `make synth` |
@@ -158,7 +157,6 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - Proofs: the read-isolation properties name the read cycles of each stage as listed from the RTL by hand, and do not cover the matched filter's coefficient table, the timing detector's lock-sum table or the interpolator's timing mailbox. The two-copy proofs of the AGC, derotator and equalizer stay bounded (6, 10 and 31 steps, `make formal`), and the scheduler and back-end proofs run at reduced sizes, with a written argument, not a proof, that they stand for the shipped sizes (`formal/README.rst`).
 - Layout: hold at the fast corner keeps 11.2 ps. Port hold checks use one latency of the ports' virtual clock for both corners, so they are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
 - The equivalence proofs hold from a reset of two cycles with registers matched freely, and the checker's glitch guard is best-effort. The one-channel gate-level run (`make gate-sim-one`), which carries packets to the output port, did not finish on this build's netlists; it last passed on an earlier build's synthesized netlist.
-- The interpolator now has L = 20 and degree 5. `make synth`, the layout, the equivalence checks, the gate-level runs and coverage were not rerun on it, so the multiplier, flip-flop, slack and layout rows above are of release 1.0. We expect 83 counted multipliers and about 47,100 flip-flops (interpolator note).
 - The zero-crossing timing detector is not offered for tracking.
 - Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
 - The tuning reset values in `sw/dh_demod_regs.h` and `doc/registers.rst` are copied by hand from the stage packages; `test-tb-regmap` checks them against the RTL.
