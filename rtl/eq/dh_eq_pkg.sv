@@ -347,15 +347,15 @@ package dh_eq_pkg;
   // Lock figure in units of the mean lock input. The narrow gear starts at
   // or above the entry and ends below the exit.
   localparam int GEAR_ENTER_QAM16 = 640;
-  localparam int GEAR_EXIT_QAM16 = 512;
+  localparam int GEAR_EXIT_QAM16 = 320;
   localparam int GEAR_ENTER_QAM32 = 640;
   localparam int GEAR_EXIT_QAM32 = 512;
   localparam int GEAR_ENTER_QAM64 = 640;
-  localparam int GEAR_EXIT_QAM64 = 512;
+  localparam int GEAR_EXIT_QAM64 = 320;
   localparam int GEAR_ENTER_QAM128 = 640;
   localparam int GEAR_EXIT_QAM128 = 480;
   localparam int GEAR_ENTER_QAM256 = 640;
-  localparam int GEAR_EXIT_QAM256 = 512;
+  localparam int GEAR_EXIT_QAM256 = 320;
 
   typedef logic signed [PHASE_AVG_W-1:0] phase_avg_t;
 

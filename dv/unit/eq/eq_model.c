@@ -184,7 +184,7 @@ static const int freq_mantissa = 8, freq_shift = 12;
 /* gear thresholds of the lock figure, times 2^10: narrow at or above the
    entry, wide below the exit */
 static int64_t gear_enter[6] = {640 << 10, 640 << 10, 640 << 10, 640 << 10, 640 << 10, 640 << 10};
-static int64_t gear_exit[6] = {512 << 10, 512 << 10, 512 << 10, 480 << 10, 512 << 10, 320 << 10};
+static int64_t gear_exit[6] = {320 << 10, 512 << 10, 320 << 10, 480 << 10, 320 << 10, 320 << 10};
 #define QUAD_SHIFT 8
 
 static int sin_quarter[QUARTER], cos_quarter[QUARTER];
