@@ -244,7 +244,7 @@ The sum is taken case by case, and the table gives its worst case. The worst sha
 Two changes are needed, and no other stage is widened:
 
 - The phase rotator's table index grows from 10 to 12 bits (1,024 entries per quarter). A loop that keeps the mean phase right alternates between the two entries around the carrier phase, so at the worst phase the error is half a step (0.18 degree, -50.2 dB). The stored indices of the phase loop widen with it. The derotator keeps its own 10-bit table, as the sum does not need it wider. The RTL carries this change (equalizer note, Rotator), and ``make noise-budget`` takes the rotator's 4,096-step entries from its committed table package, ``dh_eq_table_pkg``.
-- The interpolator takes L = 20 and degree 5 (interpolator note), for its own figure. By ``make interp-study`` the release form has -48.0 dB in-band error at roll-off 0.15 against about -53 dB, and here it has -51.7 dB before the equalizer. Its share after the equalizer (-56.4 dB) would pass, but only because the equalizer takes out the passband ripple, which the in-band figure counts. The proposed form has -58.5 dB in-band error and a share of -66.3 dB.
+- The interpolator takes L = 20 and degree 5 (interpolator note), for its own figure. This is not built. A build of it passed the interpolator's unit benches, traces and proofs, but the burst channel of ``test-tb-echo`` restarted after its burst and ``test-tb-agc-step-odd`` saw a lock fall after a step in constant modulus, where both pass with the release form, so it was taken out again. The cause was not traced. By ``make interp-study`` the release form has -48.0 dB in-band error at roll-off 0.15 against about -53 dB, and here it has -51.7 dB before the equalizer. Its share after the equalizer (-56.4 dB) would pass, but only because the equalizer takes out the passband ripple, which the in-band figure counts. The proposed form has -58.5 dB in-band error and a share of -66.3 dB.
 
 ``make noise-budget`` also sums the proposal taken for some stages only. The rotator alone gives -50.7 dB and the interpolator alone -48.1 dB, so the sum needs the rotator table and the interpolator's own figure needs the new form. The AGC gain step and the derotator table are the largest shares left (-57.3 and -55.4 dB), and a wider gain mantissa or derotator table would be the next step if another share grew.
 

@@ -134,7 +134,14 @@ bits instead of three, and the delay L/2 grows to 10 output intervals, which
 moves the warm-up and the first output.
 
 The RTL still carries L = 16 and degree 4, and ``make interp-table`` still
-writes that form. The share of the interpolator in the 1024-QAM noise budget
+writes that form. A build of the proposed form passed the unit benches
+against the model, the open-loop traces and the read proof, but on it the
+burst channel of ``test-tb-echo`` was restarted after its burst and
+``test-tb-agc-step-odd`` saw a lock fall after a step in constant modulus,
+where both pass with the release form. Its one more symbol of delay in the
+timing loop and the longer level-step span that the derotator and equalizer
+holds must cover are the first suspects, but the cause was not traced, so
+the form was taken out again. The share of the interpolator in the 1024-QAM noise budget
 is given in the architecture note.
 
 Timing NCO
