@@ -346,15 +346,17 @@ module dh_eq_phase
   // FREQUENCY AVERAGE
   // The wide gear's f moves with its integral noise, by more than the narrow
   // gear can hold at the cross orders, so the narrow gear starts from the
-  // average of f over the last 256 symbols of the wide gear. The decision-
-  // directed loop has its own gain and is never loaded.
+  // average of f over the last 256 symbols of the wide gear. Outside the wide
+  // gear the average follows f, because the offload moves f in LMS, and a
+  // short wide spell after a fallback must not restore the f of acquisition.
+  // The decision-directed loop has its own gain and is never loaded.
   logic signed [  FREQ_W:0] freq_avg_diff;
   logic signed [FREQ_W-1:0] freq_avg_next;
   logic signed [FREQ_W-1:0] freq_next;
 
   assign freq_avg_diff = (FREQ_W + 1)'(freq_4r) - (FREQ_W + 1)'(i_state[3].freq_avg);
   assign freq_avg_next = (run_4r && !i_state[3].narrow) ?
-      i_state[3].freq_avg + FREQ_W'(freq_avg_diff >>> FREQ_AVG_SHIFT) : i_state[3].freq_avg;
+      i_state[3].freq_avg + FREQ_W'(freq_avg_diff >>> FREQ_AVG_SHIFT) : freq_4r;
   assign freq_next = (to_narrow_4r && !dd_4r) ? freq_avg_next : freq_4r;
 
   // PHASE

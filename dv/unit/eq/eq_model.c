@@ -671,9 +671,16 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
       }
     }
     /* the narrow gear starts from the wide gear's average f, before the
-       decision-directed hand-over */
-    if (wide_before) st->freq_avg += asr(st->freq - st->freq_avg, FREQ_AVG_SHIFT);
+       decision-directed hand-over; outside the wide gear the average
+       follows f, so a short wide spell starts from the present f */
+    if (wide_before) {
+      st->freq_avg += asr(st->freq - st->freq_avg, FREQ_AVG_SHIFT);
+    } else {
+      st->freq_avg = st->freq;
+    }
     if (to_narrow && !phase_dd) st->freq = st->freq_avg;
+  } else {
+    st->freq_avg = st->freq;
   }
   st->quad_re = runs ? quad_re : 0;
   st->quad_im = runs ? quad_im : 0;
