@@ -159,8 +159,6 @@ Registers and interrupt
 
 The register map is in ``registers.rst`` and the C header ``sw/dh_demod_regs.h``. Unmapped addresses and refused accesses complete with ``o_pslverr`` high and no side effect. ``o_irq`` is high while any channel has a sticky status bit set whose interrupt enable is set, one cycle after the bit is set. The sticky bits include every lock gained and lost, each automatic restart and the end of a capture.
 
-From the PHASE step on, and until the equalizer runs LMS, ``LOCK.CARRIER`` follows the phase loop's gear only once a change of gear has held for 2,048 symbols that are not held for a level step, so a gear lost and regained within that time changes no LOCK bit. The dwell adds nothing to the time to transport-stream lock, since no acquisition step after FREQ waits on ``LOCK.CARRIER``. A real loss of the carrier before LMS clears ``LOCK.CARRIER`` up to 2,048 symbols and one slot later than without it (about 2,160 symbols after the loss at 6.92 MBaud), and the bit rises as much later after the gear returns. The sequencer note (``units/seq.rst``) gives the rule.
-
 Each channel's MER is measured over windows of 2^N symbols and posted to its MER register at the end of each window. The constellation capture stores 4,096 slicer inputs of one channel and is read through the window at 0x8000 once it is done. A counter snapshot includes an event when it comes at least the delay given for that counter in ``registers.rst`` after the event.
 
 Reset

@@ -457,9 +457,6 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
        which with the 41-tap matched filter leaves intersymbol interference
        45.8 dB below the signal (47.8 dB with an untruncated pulse), worth
        about 0.1 dB at 30.6 dB Es/N0. The rest was not placed in a unit.
-   * - ``test-tb-seq-steps``
-     - pass
-     - 17 of 17 sequencer changes reached and judged.
    * - ``test-tb-closed``
      - pass
      - See the blind acquisition results below.
@@ -991,104 +988,6 @@ Limits of these runs:
 - The priming check bounds LOCK.TS from below only. A TS rise that comes
   late, or a bound met through another channel's packet that happens to
   arrive after the priming time, is not caught.
-
-Runs with the per-order gears and the carrier dwell
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These runs were made on the build with the per-order gear thresholds, the
-narrow gear that starts from the wide gear's average frequency, the wider
-narrow gear at the cross orders and the sequencer's carrier dwell (the
-equalizer and sequencer notes), two at a time on the shared machine. The
-lock-detector runs had the lock-post probe on. Every run in the table was
-made on the final build, and ``test-tb-closed``, ``test-tb-pullin`` and
-``test-tb-pullin-odd-4`` also on the build before the dwell's rule for LMS
-(a narrow verdict settles the gear at once), with the same figures.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 10 68
-
-   * - Target
-     - Result
-     - Figures
-   * - ``test-tb-lockdet``
-     - fails
-     - No LOCK.CARRIER rise fell again before LOCK.TS in 34 acquisitions
-       (2 on release 1.0), one EQ_DD rise did (3): LMS lost within two
-       posts of an entry at a figure of 12,086, the narrow gear held. The
-       timing counts are within their stated rates, and no unlock came in
-       189 locked verdicts. 28 acquisitions of channels 0 to 2 reached
-       LOCK.TS, all within 50,000 symbols.
-   * - ``test-tb-lockdet-011``
-     - pass
-     - No LOCK.CARRIER or EQ_DD rise fell again before LOCK.TS in 34
-       acquisitions, no unlock in 188 locked verdicts. 28 reached LOCK.TS
-       within 50,000 symbols.
-   * - ``test-tb-lockdet-128``
-     - fails
-     - No LOCK.CARRIER rise fell again before LOCK.TS in 31 acquisitions
-       (72 in 27 on release 1.0), one EQ_DD rise did (2): the figure rose
-       past ``eq_exit`` in LMS before the phase loop's hand-over, the
-       narrow gear held. No unlock in 187 locked verdicts. 25 acquisitions
-       of channels 0 to 2 reached LOCK.TS (17), all within 50,000 symbols.
-   * - ``test-tb-pullin-odd``, ``-2``, ``-3``, ``-4``
-     - pass
-     - 32 of 32 without a restart, front end 5,909 to 11,140 symbols,
-       first packet after 11,779 to 22,243 symbols, MER 42.7 to 44.7 dB.
-       The 128-QAM channel at 1.74 MBaud, -4,000 ppm and +12% had a front
-       end of 8,570, 9,546, 8,929 and 10,888 symbols (35,455 and 39,215 on
-       release 1.0 at seeds 3 and 4, after a restart). Four acquisitions
-       had an EQ_DD rise that fell again before LOCK.TS and none a
-       LOCK.CARRIER rise; the runs do not judge these. A copy of release
-       1.0 run on ``test-tb-pullin-odd`` had one such EQ_DD fall and three
-       LOCK.CARRIER falls in its 8 acquisitions.
-   * - ``test-tb-seq-steps``
-     - pass
-     - 17 of 17 sequencer changes reached and judged.
-   * - ``test-tb-closed``
-     - pass
-     - 8 of 8 without a restart, front end at most 8,827 symbols, first
-       packet after at most 17,188, MER 43.8 to 44.6 dB.
-   * - ``test-tb-pullin``
-     - pass
-     - 8 of 8 without a restart, front end at most 8,419 symbols, first
-       packet after at most 21,267, MER 43.3 to 44.6 dB.
-   * - ``test-tb-agc-step-odd``, ``-odd-2``, ``-odd-4``
-     - pass
-     - The channel stepped in constant modulus locks without a lock event
-       (in ``-odd-2`` it fell once on release 1.0), and every step window
-       and the setpoint write pass.
-   * - ``test-tb-agc-step-odd-3``
-     - fails
-     - The 128-QAM channel stepped in constant modulus (channel 6) loses
-       EQ_DD once in TRACK 542 symbols after its rise, before LOCK.TIMING
-       and LOCK.TS, and regains it 362 symbols later. LOCK.CARRIER holds.
-       Every step window and the setpoint write pass.
-   * - ``test-tb-eq-gear``, ``make test-eq``, ``test-eq-thresh``,
-       ``test-eq-restart``, ``test-eq-echo``, ``test-eq-echo-loop``
-     - pass
-     - ``test-eq-converge`` fails as before on the one 256-QAM sequence
-       with decision feedback (-39.1 dB).
-   * - ``make lint``, ``make elab``
-     - pass
-     - Verilator and slang at 8 and 2 channels, the format check of the
-       changed files, and the synthesis tool's elaboration check.
-   * - ``formal-seq-prove``, ``formal-seq-cover``, ``formal-eq-read``,
-       ``formal-eq-write``
-     - pass
-     - The sequencer's isolation invariant now includes the settled gear
-       and the dwell count. 4, 11, 514 and 590 s.
-   * - ``make formal-sim`` for the sequencer and the equalizer
-     - pass
-     - Three seeds each. The other units' simulation runs were not rerun.
-   * - ``make mutants-proofs``
-     - pass
-     - The six tasks behind m58, m93 and m107 on the changed equalizer.
-   * - m59 by ``run_mutants.py --ids m59``
-     - killed
-     - By ``test-tb-eq-gear`` at its re-pointed line (the 16-QAM exit
-       case). The other re-pointed rows changed line only, and were not
-       rerun.
 
 Mode sweep and sequencer steps
 ------------------------------
@@ -2532,9 +2431,8 @@ and are listed here with their place in CI.
      - ``make test``
    * - ``test-tb-eq-gear``
      - The phase loop's lock figure placed exactly on the enter and exit
-       thresholds of each order and one below and above them, from either
-       gear, with the frequency average and the load of f at a switch to
-       narrow checked in each case. Kills m59.
+       thresholds and one below and above them, from either gear. Kills
+       m59.
      - ``make test``
    * - ``test-tb-eq-ring``
      - Single 32- and 128-QAM symbols in the innermost ring with the
@@ -2593,13 +2491,6 @@ and are listed here with their place in CI.
        1024-QAM (interpolator note), and the 1024-QAM fixed-error shares of
        the signal path on bit-true stage models (architecture note, 1024-QAM
        noise budget). Both print figures and fail when a target is missed.
-     - outside CI
-   * - ``make eq-gear``
-     - C model study of the phase loop's gears (``dv/unit/eq``): the lock
-       figure per gear and order, locked and unlocked, at the stated worst
-       case and clean, the gear rule's bounds, and narrow entries and
-       losses in acquisitions against the model of release 1.0. It prints
-       figures and checks nothing.
      - outside CI
    * - ``make mutants-proofs``
      - the proofs of the equivalent mutant rows that need a harness of their

@@ -307,7 +307,7 @@ p      6    7    6    7    6
 a      0    2    0    2    0
 r      4    3    2    1    0
 j_w    0    1    0    1    0
-j_n    0    1    0    1    0
+j_n    0    2    0    2    0
 ====== ==== ==== ==== ==== ====
 
 At the cross orders p = 7 keeps u and v of the outermost ring inside 8 bits
@@ -485,9 +485,7 @@ runs in ``EQ_CMA`` in the wide gear. For a symbol on which the loop runs:
     Theta = (Theta + dP + 2 f) mod 2^32
 
 using the new f in the last line, with dI = dF = 0 while f holds after a
-fallback (below). After the update, a symbol that switches the gear to
-narrow while the fourth-power detector drives the loop replaces f by its
-average (Lock figure and gears). Theta advances by 2 f because one symbol
+fallback (below). Theta advances by 2 f because one symbol
 is two T/2 samples. The post leaves on ``o_foff`` (below) and is taken off f
 in the same update, so the phase that the rotator and the derotator remove
 together is not stepped by the hand-over. A held symbol runs the update
@@ -540,251 +538,16 @@ For a symbol on which the loop runs and that is not held,
 
 a leaky average with a time constant of 1,024 symbols, kept as a signed
 32-bit value (1,024 times the mean of K). Then the gear becomes narrow if
-A >= entry x 2^10, wide if A < exit x 2^10, and stays otherwise, with the
-thresholds of the channel's order (``gear_enter`` and ``gear_exit`` in
-``dh_eq_pkg``):
-
-======= ===== ====
-Order   Entry Exit
-======= ===== ====
-16-QAM  640   512
-32-QAM  640   512
-64-QAM  640   512
-128-QAM 640   480
-256-QAM 640   512
-======= ===== ====
-
-A locked constellation gives a mean K of about 1,000 at every order at the
-stated worst case (at 32- and 128-QAM with the ring on, rising to 1,400 and
-1,650 at the clean end) and a turning one about zero, so the narrow gear
-starts about 1,000 symbols after the loop locks. The figure is signed: a
-loop resting at the inverted 45-degree point has a mean K of minus that
-value, so its figure is negative and reads bad. The gear changes in
-``EQ_LMS`` too, but is used there only by the lock post and by a later
-return to ``EQ_CMA``.
-
-Each channel keeps an average F_a of f over the wide gear. For every symbol
-on which the loop runs and that starts in the wide gear, after f is updated,
-
-    F_a = F_a + floor( (f - F_a) / 2^8 )
-
-and F_a is unchanged otherwise. F_a is zero in a fresh context. When the
-symbol switches the gear to narrow and the loop is not handed over to the
-decision-directed detector, f takes the new F_a, so the narrow gear starts
-from the wide gear's mean frequency over the last 256 symbols, not from its
-value at one symbol (Gear study). The switch itself steps neither Theta nor
-the rotation of that symbol.
-
-Gear study
-~~~~~~~~~~
-
-``make eq-gear`` (``dv/unit/eq/eq_gear.c``) runs the whole equalizer model
-from blind start in constant modulus with the phase loop on, as a channel
-runs in PHASE before LMS, 30,000 symbols a run. The program knows the
-transmitted symbols, so it classes every symbol by the true phase error at
-the slicer over the last 1,024 symbols, the window of the figure: locked
-when the error stayed within 10 degrees of a multiple of 90 degrees, and
-unlocked when it passed 22.5 degrees. For the locked figure the runs start
-at residuals of 0.2, 0.5 and 2% Rs and keep the narrow gear once it is
-reached (48 runs a row). For the unlocked figure they start at 7, 8, 10 and
-12% Rs, beyond the range of f, and keep the wide gear (64 runs a row).
-
-The stated worst case is modelled as AWGN at -21 dB of the constellation
-power, which leaves -19.1 to -20.3 dB of interference at the slicer once
-constant modulus has converged. The clean end adds no noise, and the
-misadjustment of constant modulus then leaves -23.6 to -28.4 dB. The
-figure A / 2^10 on the model of release 1.0 (n in thousands of symbols;
-neighbouring figures are correlated over about 1,024 symbols, so a row
-holds about n / 1,024 independent figures):
-
-======= ===== ============== ===== ===== === ==== ===== ===== ===== ========
-Order   End   Class          n     mean  sd  min  0.1%  99.9% max   slicer
-======= ===== ============== ===== ===== === ==== ===== ===== ===== ========
-16-QAM  worst wide, unlocked 1,919 -35   60  -247 -207  118   158
-16-QAM  worst narrow, locked 1,345 1,037 65  614  646   1,182 1,233 -20.1 dB
-16-QAM  clean wide, unlocked 1,919 -38   62  -259 -211  129   165
-16-QAM  clean narrow, locked 1,366 1,066 70  587  649   1,212 1,246 -27.1 dB
-32-QAM  worst wide, unlocked 1,919 -8    58  -507 -361  298   535
-32-QAM  worst narrow, locked 1,091 997   68  553  640   1,229 1,331 -20.3 dB
-32-QAM  clean wide, unlocked 1,919 -33   66  -555 -364  283   448
-32-QAM  clean narrow, locked 1,261 1,414 77  776  877   1,517 1,633 -28.4 dB
-64-QAM  worst wide, unlocked 1,919 -32   69  -286 -227  176   237
-64-QAM  worst narrow, locked 1,294 1,030 64  598  657   1,200 1,248 -19.3 dB
-64-QAM  clean wide, unlocked 1,919 -36   68  -295 -243  163   206
-64-QAM  clean narrow, locked 1,322 1,059 67  617  654   1,222 1,260 -24.2 dB
-128-QAM worst wide, unlocked 1,919 60    125 -576 -368  442   610
-128-QAM worst narrow, locked 44    1,032 94  648  670   1,315 1,336 -19.9 dB
-128-QAM clean wide, unlocked 1,919 5     128 -709 -423  409   710
-128-QAM clean narrow, locked 746   1,665 145 989  1,079 2,015 2,075 -26.1 dB
-256-QAM worst wide, unlocked 1,919 -30   71  -305 -259  174   214
-256-QAM worst narrow, locked 1,291 1,023 67  610  659   1,203 1,250 -19.1 dB
-256-QAM clean wide, unlocked 1,919 -30   70  -313 -240  173   226
-256-QAM clean narrow, locked 1,305 1,055 69  612  652   1,227 1,283 -23.6 dB
-======= ===== ============== ===== ===== === ==== ===== ===== ===== ========
-
-The slicer column is the interference at the slicer over the locked
-symbols. At the worst case the 128-QAM loop reaches a lock in few runs
-(44,000 locked symbols of 1.4 million), as the loop-alone runs of Model
-decision found at -20 dB.
-
-The gear rule asks for an entry at least three spreads above the unlocked
-mean and an exit at least four spreads below the locked mean, taking the
-worse of the two ends. On the model of release 1.0 that allows an entry
-from 147, 167, 173, 435 and 183 and an exit up to 779, 726, 773, 654 and
-756 at 16- to 256-QAM. The shared thresholds of release 1.0 (640 and 320)
-meet the rule at every order.
-
-Acquisitions on the same model with those thresholds (16 seeds at each of
-0.2, 0.5, 2 and 5% Rs, 64 runs a row) count the narrow entries and the
-entries lost again before LMS. The frequency error at entry is the
-residual less the loop's f, median over the entries kept and over those
-lost. First narrow is the median symbol of the first narrow gear, and No
-narrow counts the runs without one:
-
-======= ===== ======= ==== ========= ============ ========= =========
-Order   End   Entries Lost No narrow First narrow df kept   df lost
-======= ===== ======= ==== ========= ============ ========= =========
-16-QAM  worst 64      0    0         1,504        0.025% Rs
-16-QAM  clean 64      0    0         1,610        0.016% Rs
-32-QAM  worst 94      30   0         5,144        0.010% Rs 0.035% Rs
-32-QAM  clean 70      6    0         2,795        0.013% Rs 0.037% Rs
-64-QAM  worst 75      11   0         1,833        0.036% Rs 0.151% Rs
-64-QAM  clean 72      8    0         1,879        0.044% Rs 0.154% Rs
-128-QAM worst 37      35   36        16,581       0.012% Rs 0.124% Rs
-128-QAM clean 268     205  0         2,342        0.018% Rs 0.099% Rs
-256-QAM worst 79      15   0         2,272        0.066% Rs 0.137% Rs
-256-QAM clean 82      18   0         2,014        0.044% Rs 0.146% Rs
-======= ===== ======= ==== ========= ============ ========= =========
-
-No loss came with the loop locked over the whole window, so the spread of
-the figure loses no gear on the model. Each loss is a slip of a narrow gear
-that started with too large a frequency error. The narrow gear takes f from
-the wide gear at the symbol of the switch, and in the wide gear f carries
-the integral noise of a loop about ten times wider. At 128-QAM, with
-j_n = 2, the narrow gear has a natural frequency of about 0.0022 radian per
-symbol and holds a frequency error of only about 0.02% Rs (the peak phase
-error 2 pi df / omega_n must stay well inside the detector's 45 degrees),
-while the entries lost again started about 0.1% Rs off. At the square orders
-the narrow gear holds about 0.085% Rs, so fewer entries are lost. The
-narrow gear then turns, its figure falls below the exit within a few
-hundred symbols, and the wide gear takes the loop back and enters again
-(197 of the 204 losses at 128-QAM clean were followed by a new entry
-within 2,048 symbols).
-
-The top level shows the same. In ``make test-tb-lockdet-128
-ACQ_LOCKDET_ARGS=+trace_lock`` on release 1.0, 63 of 74 narrow entries in
-PHASE before LMS on channels 0 to 2 were lost again after a median of 602
-symbols, the figure in the narrow gear was 600 +- 200 (mean and spread over
-the posts), and the loop's f at the narrow entries of one acquisition
-spread by 0.096% Rs (median over the 9 acquisitions with three entries or
-more), against a narrow gear that holds about 0.02% Rs.
-
-We therefore treated the frequency at the switch, not the thresholds
-alone. The trials below ran on the model with the release thresholds, 8
-seeds at each of the four residuals (32 runs a point), and give narrow
-entries / entries lost again. The AWGN of each column is in its head.
-
-========================================================== =============== ============== =============== ============== ============== =============
-Change                                                     128-QAM, -24 dB 128-QAM, clean 256-QAM, -22 dB 256-QAM, clean 32-QAM, -22 dB 32-QAM, clean
-========================================================== =============== ============== =============== ============== ============== =============
-none (release 1.0)                                         102 / 86        117 / 86       44 / 12         38 / 6         47 / 15        34 / 2
-narrow gear starts from a 256-symbol average of f          61 / 36         62 / 30                                       32 / 0         43 / 11
-the same with a 1,024-symbol average                       90 / 66         201 / 169
-j_n = 1 at the cross orders                                90 / 67         65 / 33
-both (built)                                               38 / 7          41 / 9         32 / 0          32 / 0         32 / 0         33 / 1
-frequency term off while A >= exit                         90 / 60         88 / 56
-entry 900, exit 400 (20 runs of 32 never narrow at -24 dB) 13 / 8          140 / 109
-========================================================== =============== ============== =============== ============== ============== =============
-
-A longer average of f lags the pull-in that precedes the entry and did
-worse. A wider narrow gear alone halves the losses at the clean end only,
-and the average alone helps at -24 dB but not at the clean end of 32-QAM.
-Together they remove nearly every loss at 32- and 256-QAM and most at
-128-QAM, so both were built: the narrow gear starts from F_a (Lock figure
-and gears), and j_n is 1 at the cross orders, which doubles the narrow
-bandwidth there to 0.0024 at the stated worst case (Bandwidths), still
-half that of the square orders, and doubles the frequency error that the
-narrow gear holds to about 0.04% Rs. The frequency term and the gains of
-the wide gear are unchanged.
-
-The figure on the built model, measured as above:
-
-======= ===== ============== ===== ===== === ===== =====
-Order   End   Class          n     mean  sd  0.1%  99.9%
-======= ===== ============== ===== ===== === ===== =====
-16-QAM  worst wide, unlocked 1,919 -35   60  -206  118
-16-QAM  worst narrow, locked 1,360 1,036 66  651   1,182
-16-QAM  clean wide, unlocked 1,919 -38   62  -211  129
-16-QAM  clean narrow, locked 1,366 1,066 69  650   1,213
-32-QAM  worst wide, unlocked 1,919 -8    58  -361  298
-32-QAM  worst narrow, locked 1,199 991   68  646   1,191
-32-QAM  clean wide, unlocked 1,919 -33   66  -364  283
-32-QAM  clean narrow, locked 1,254 1,413 76  860   1,512
-64-QAM  worst wide, unlocked 1,919 -32   68  -227  176
-64-QAM  worst narrow, locked 1,339 1,028 68  646   1,199
-64-QAM  clean wide, unlocked 1,919 -36   68  -243  163
-64-QAM  clean narrow, locked 1,342 1,058 69  664   1,222
-128-QAM worst wide, unlocked 1,919 60    125 -368  442
-128-QAM worst narrow, locked 92    991   101 590   1,288
-128-QAM clean wide, unlocked 1,919 5     128 -423  409
-128-QAM clean narrow, locked 1,175 1,649 134 1,036 1,980
-256-QAM worst wide, unlocked 1,919 -30   71  -259  174
-256-QAM worst narrow, locked 1,323 1,022 68  654   1,202
-256-QAM clean wide, unlocked 1,919 -30   70  -240  172
-256-QAM clean narrow, locked 1,334 1,054 71  656   1,227
-======= ===== ============== ===== ===== === ===== =====
-
-The rule's bounds on the built model are an entry from 147, 167, 173, 435
-and 183 and an exit up to 770, 717, 755, 587 and 750 at 16- to 256-QAM.
-The entry stays at 640 at every order, above each bound, so the narrow
-gear starts as before, about 1,000 symbols after the loop locks. Each exit
-is the lower of five spreads below the locked mean at the worse end and
-128 below the entry, rounded down to a multiple of 32: 512 at every order
-but 128-QAM, where five spreads below its worst-case mean (991 - 5 x 101)
-give 480. A higher exit lets a slipped narrow gear go sooner, and the
-sequencer's carrier dwell (sequencer note) keeps a gear lost and regained
-within 2,048 symbols from reaching LOCK.CARRIER. The acquisitions of
-``make eq-gear`` on the built model with these thresholds (16 seeds at
-each residual, 64 runs a row):
-
-======= ===== ======= ==== ========= ============ ========= =========
-Order   End   Entries Lost No narrow First narrow df kept   df lost
-======= ===== ======= ==== ========= ============ ========= =========
-16-QAM  worst 64      0    0         1,504        0.009% Rs
-16-QAM  clean 64      0    0         1,610        0.010% Rs
-32-QAM  worst 65      1    0         5,144        0.006% Rs 0.034% Rs
-32-QAM  clean 68      4    0         2,795        0.029% Rs 0.073% Rs
-64-QAM  worst 64      0    0         1,833        0.011% Rs
-64-QAM  clean 64      0    0         1,879        0.008% Rs
-128-QAM worst 38      21   36        16,581       0.017% Rs 0.064% Rs
-128-QAM clean 88      24   0         2,342        0.023% Rs 0.086% Rs
-256-QAM worst 64      0    0         2,272        0.013% Rs
-256-QAM clean 64      0    0         2,014        0.010% Rs
-======= ===== ======= ==== ========= ============ ========= =========
-
-No loss came with the loop locked over its window. The losses left are at
-the cross orders, nearly all at 128-QAM, where the entries lost again still
-started with about three times the frequency error of those kept. At the
-clean end every one of them was followed by a new entry within 2,048
-symbols (the longest stay in the wide gear 1,377 symbols at 128-QAM), and
-at the worst case 6 of the 10 that were followed by one (the longest
-11,947 symbols). The
-wider narrow gear costs phase jitter at the cross orders. In the loop-alone
-runs of ``make eq-ring`` (16 seeds at each of six residuals) the 128-QAM
-narrow gear now holds to the end of every run at -25 and -30 dB of
-interference, but with an rms phase error of 3.5 to 4.1 degrees (median)
-against 2.4 to 2.7 degrees with j_n = 2 and the same average, so those
-runs fail that program's
-3-degree criterion and count 0 to 4 of 16 locked where the build before
-counted 7 to 15. At 32-QAM the rms error rises from 0.8 to 1.1 degrees to
-1.1 to 1.7 degrees and every run at -20 to -30 dB counts as locked. On the
-whole model the 128-QAM decision error figure F in the locked narrow gear
-rises from 5,240 to 6,624 at the clean end (interference at the slicer
--26.1 and -24.5 dB), which still posts good against the reset
-``eq_enter``, and from 10,562 to 11,164 at the worst case, where neither
-build posts good. At the stated worst case 36 of 64 128-QAM runs reach no
-narrow gear within 30,000 symbols on the built model, as on the model of
-release 1.0 (Known limitations).
+A >= 655,360 (640 x 2^10), wide if A < 327,680 (320 x 2^10), and stays
+otherwise. A locked constellation gives a mean K of about 1,100 at every
+order (at 32- and 128-QAM with the ring on, at -20 dB of interference,
+rising to 1,450 and 2,180 on clean rings) and a turning one about zero, so
+the narrow gear starts about 900 symbols after the loop locks. The figure
+is signed: a loop resting at the inverted 45-degree point has a mean K of
+minus that value, so its figure is negative and reads bad. The thresholds
+are the same at every order because the ring table is scaled to the same
+mean K at its stated worst case. The gear changes in ``EQ_LMS`` too, but is
+used there only by the lock post and by a later return to ``EQ_CMA``.
 
 Offload
 ~~~~~~~
@@ -838,7 +601,7 @@ Gear                16-QAM           32-QAM           64-QAM   128-QAM          
 =================== ================ ================ ======== ================ ========
 wide (E4)           0.037            0.016 / 0.020    0.038    0.016 / 0.028    0.038
 damping             0.73             0.73 / 0.83      0.74     0.74 / 1.00      0.74
-narrow (E4)         0.0049           0.0024 / 0.0029  0.0050   0.0024 / 0.0039  0.0050
+narrow (E4)         0.0049           0.0012 / 0.0014  0.0050   0.0012 / 0.0019  0.0050
 damping             0.75             0.74 / 0.84      0.76     0.75 / 1.02      0.76
 LMS (DD)            0.0103           0.0103           0.0107   0.0105           0.0108
 =================== ================ ================ ======== ================ ========
@@ -917,56 +680,48 @@ Phase loop alone, acquisitions locked at the end of 20,000 symbols out of
 16 (narrow gear, f within 0.05% Rs and rms phase error below 3 degrees over
 the last 2,000 symbols), for residuals of 0.2% to 6% Rs:
 
-======= === ============================== ==================== ====================
-Order   dB  plain, before                  ring, first build    ring, gear build
-======= === ============================== ==================== ====================
-32-QAM  -30 16 at 0.2 to 1%, 0 from 3%     16 at every residual 16 at every residual
-32-QAM  -25 16 at 0.2 to 1%, 0 from 3%     16 at every residual 16 at every residual
-32-QAM  -20 8 to 9 at 0.2 to 1%, 0 from 3% 16 to 5%, 14 at 6%   16 at every residual
-32-QAM  -15 0                              0                    0
-128-QAM -30 1 to 4 to 1%, 0 from 3%        13 to 15             1 to 4
-128-QAM -25 0 to 4                         7 to 10              0 to 1
-128-QAM -20 0 to 5                         0                    0
-128-QAM -15 0 to 1                         0                    0
-======= === ============================== ==================== ====================
+======= === ============================== ====================
+Order   dB  plain, before                  ring, as built
+======= === ============================== ====================
+32-QAM  -30 16 at 0.2 to 1%, 0 from 3%     16 at every residual
+32-QAM  -25 16 at 0.2 to 1%, 0 from 3%     16 at every residual
+32-QAM  -20 7 to 9 at 0.2 to 1%, 0 from 3% 16 to 5%, 15 at 6%
+32-QAM  -15 0                              0
+128-QAM -30 0 to 5 to 1%, 0 from 3%        14 to 15
+128-QAM -25 0 to 5                         7 to 10
+128-QAM -20 0 to 2                         0 to 1
+128-QAM -15 0 to 1                         0
+======= === ============================== ====================
 
-The columns of this table were taken with the 1,024-step rotator index. A
-rerun of the first build's ring column with the 4,096-step index gave every
-count within 3 of these and 0 to 1 at 128-QAM and -20 dB. The gear build
-column was not rerun with the 4,096-step index.
+The loop in this table rotates by the 4,096-step index. With the 1,024-step
+index of the build that made the decision, every count was within 3 of
+these, and the ring locked in none at 128-QAM and -20 dB.
 
 Whole model, blind start on the top-level profiles (Es/N0 30 dB, residual
 0.5% Rs at the pull-in corner and 3% Rs of either sign under echoes),
 acquisitions that reach LMS within 30,000 symbols out of 16, linear and
 decision feedback alike:
 
-========= ============ ============== ================= ================
-Order     Profile      before         ring, first build ring, gear build
-========= ============ ============== ================= ================
-32-QAM    corner       16             16                16
-32-QAM    in-span      0              16                16
-32-QAM    long         0              16                16
-32-QAM    far          0              16                16
-128-QAM   corner       7              15                16
-128-QAM   in-span      0              15                16
-128-QAM   long         0              0                 0
-128-QAM   far          0              7                 16
-========= ============ ============== ================= ================
+========= ============ ============== ==============
+Order     Profile      before         ring, as built
+========= ============ ============== ==============
+32-QAM    corner       16             16
+32-QAM    in-span      0              16
+32-QAM    long         0              16
+32-QAM    far          0              16
+128-QAM   corner       7              15
+128-QAM   in-span      0              15
+128-QAM   long         0              0
+128-QAM   far          0              7
+========= ============ ============== ==============
 
 The model with the 4,096-step rotator gives the same counts.
 
 The ring-weighted detector wins at both cross orders, at every level and
-profile where either detector acquires, and it was built. The gear build
-columns come from the same programs after the changes of the Gear study.
-In the loop alone its 128-QAM narrow gear holds in every run at -25 and
--30 dB, but above the 3-degree criterion (Gear study). On the whole model
-the 128-QAM far-profile runs with the gear build all reach LMS, and 14
-(linear) and 15 (decision feedback) of 16 are in LMS at the end, with
-MER 21.6 to 27.8 dB; this was run on the present model only, not on the
-top level. 128-QAM on the
-long profile (a -15 dB post-echo 7 symbols behind) and 128-QAM at -20 dB
-of residual interference in the loop alone do not acquire with either
-detector.
+profile where either detector acquires, and it was built. 128-QAM on the
+long profile (a -15 dB post-echo 7 symbols behind) does not acquire with
+either detector, and 128-QAM at -20 dB of residual interference in the
+loop alone acquires in at most 2 of 16 with either.
 
 Adaptation
 ----------
@@ -1362,15 +1117,6 @@ judge the counts against these rates:
    * - roll-off 0.11, hand-over after 1,023 symbols
      - 1 in 29 acquisitions
      - 0 in 177 verdicts (below 0.017 each at 95%)
-   * - roll-off 0.15, per-order gears, frequency average, carrier dwell
-     - 1 in 34 acquisitions
-     - 0 in 189 verdicts
-   * - roll-off 0.11, the same
-     - 0 in 34 acquisitions (below 0.09 each at 95%)
-     - 0 in 188 verdicts (below 0.016 each at 95%)
-   * - 128-QAM, roll-off 0.15, the same
-     - 1 in 31 acquisitions
-     - 0 in 187 verdicts
 
 Before the phase loop's hand-over was delayed (see Loop filter), each false
 lock was the same event: EQ_DD rose on a constant-modulus figure of 10,700
@@ -1389,14 +1135,6 @@ restarted channels on slips at roll-off 0.11, which makes it the first
 suspect. The false-lock rate is therefore met at roll-off 0.15 and missed at
 0.11 by this one event, and ``make test-tb-lockdet-011`` stays a known
 failure.
-
-With the per-order gears, the frequency average and the sequencer's
-carrier dwell the roll-off 0.11 run has no false lock, and one EQ_DD event
-is left in each of the other two. At roll-off 0.15 LMS was lost within two
-posts of an entry at a figure of 12,086, just under ``eq_enter`` (channel
-2). At 128-QAM the figure rose from about 11,500 to past ``eq_exit`` in
-FRAME, in LMS before the phase loop's hand-over (channel 1). In both the
-phase loop kept its narrow gear, so neither is a gear loss.
 
 The false-unlock rate is estimated from the figure's spread. A locked
 channel at a symbol error rate of 10^-3 has a figure W of at most about
@@ -1619,8 +1357,6 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 1
    * - hold count h
      - 8
-   * - frequency average F_a (signed)
-     - 29
    * - ring means M_1 then M_0
      - 50
    * - ring mean at the last check R
@@ -1662,7 +1398,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,773
+     - 3,744
 
 A fresh context holds zeros, tap 16 at one, every slicer gain at one, the
 LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
@@ -1672,8 +1408,7 @@ row). The restore added 90 bits (the gain ring, the tracking count and one
 bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
 from seven words to eight. The ring detector and the fallback hold added
-78 bits, the 12-bit rotator index 8 and the frequency average 29, which
-still fit in eight words.
+78 bits and the 12-bit rotator index 8, which still fit in eight words.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -1899,13 +1634,13 @@ Known limitations
   specified.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
-- In ``make test-tb-lockdet-128`` the narrow gear before LMS is still lost
-  again after 55 of 82 entries on channels 0 to 2, but 77 of those entries
-  and 52 of the losses fall in FREQ, while the band-edge loop still moves
-  the carrier under the phase loop. In PHASE 3 of 5 entries were lost (63
-  of 74 on release 1.0). LOCK.CARRIER follows the band-edge loop in FREQ
-  and the settled gear in PHASE, so none of these made a carrier lock
-  event in that run.
+- The plain fourth-power detector is weak at 128-QAM, and the ring-weighted
+  one loses its narrow gear again after most entries before LMS (127 of 150
+  in ``make test-tb-lockdet-128``), so LOCK.CARRIER toggles in PHASE and a
+  128-QAM channel at 1.74 MBaud at the pull-in corner can reach the PHASE
+  limit and be restarted (one channel each in ``make test-tb-pullin-odd-3``
+  and ``-odd-4``). A wider narrow gear and higher gear thresholds did not
+  help on the model, so the cause is not found.
 - The 32-QAM figures of ``make test-tb-echo-orders`` in the table above are
   from the first build of the ring-weighted detector, whose 32-QAM burst
   channel missed LOCK.TS after its burst; with the plain scaling a = 2 it
@@ -1930,9 +1665,7 @@ Known limitations
   it worse (4 and 6 of 8), and halving or doubling the decision-directed
   loop's bandwidth gave 3 of 8. With the delayed hand-over every 256-QAM sequence
   with feedback ends at 36.78 to 37.69 dB, and the run passes. With the
-  4,096-step rotator it ends at 36.40 to 37.79 dB, and with the frequency average
-  and the per-order gear thresholds on the 1,024-step rotator at 37.12 to
-  37.70 dB.
+  4,096-step rotator it ends at 36.40 to 37.79 dB.
 - At roll-off 0.11 one acquisition in 29 lost EQ_DD with a frame-lock fall
   about 700 symbols into LMS, of unknown cause (Lock detector).
 - The phase loop's hand-over after 1,023 symbols of LMS was counted at
@@ -1943,15 +1676,12 @@ Known limitations
   or more before), where the fourth-power detector is weakest.
 - EQ_DD falls once shortly after its first rise in about a third of the
   acquisitions (Lock detector).
-- The frequency average adds 29 bits to the context (58 flip-flops in the
-  two register sets) and about 100 pipeline flip-flops, and ``make synth``
-  was not rerun after it.
-- The context (3,773 bits with the 12-bit rotator index and the frequency
-  average, 3,736 since the ring detector, 3,658 before) is held in two
-  register sets of the context store. ``make synth`` was not rerun after
-  the rotator's larger tables, whose index adds 16 flip-flops to the two
-  context register sets, nor after the ring detector, which adds 156 context flip-flops and about 520 in its
-  pipeline (15 threshold products of 24 bits and the detector outputs); the
+- The context (3,744 bits since the 12-bit rotator index, 3,736 since the
+  ring detector, 3,658 before) is held in two register sets of the context
+  store. ``make synth`` was not rerun after the rotator's larger tables,
+  whose index adds 16 flip-flops to the two context register sets, nor
+  after the ring detector, which adds 156 context flip-flops and about 520
+  in its pipeline (15 threshold products of 24 bits and the detector outputs); the
   figures below are those of the build before. ``make synth`` with the amplitude restore, the phase loop's
   LMS count and the frequency term gives 13,663 flip-flops in the stage and
   43,244 in the block against the 48,000 allowed, and the stage's 40
@@ -1972,16 +1702,16 @@ Known limitations
   residual interference (Model decision). At the top level the three
   long-profile channels of ``make test-tb-echo-128`` stay in PHASE at about
   20 dB.
-- The 128-QAM narrow gear is still lost again after some entries on the
-  model (24 of 88 at the clean end, Gear study), and at the stated worst
-  case 36 of 64 128-QAM runs reach no narrow gear within 30,000 symbols.
-  At the top level the 128-QAM pull-in corner (1.74 MBaud, -4,000 ppm,
-  +12%) locks without a restart in all four seeds of ``make
-  test-tb-pullin-odd`` to ``-odd-4``, where release 1.0 restarted it twice.
-- The wider narrow gear at the cross orders raises the phase jitter before
-  LMS (Gear study). It was judged on the model and on the top-level runs
-  named there, not against a jitter budget, because the note states none
-  for the gears.
+- At the 128-QAM pull-in corner (1.74 MBaud, -4,000 ppm, +12%) one channel
+  in each of ``make test-tb-pullin-odd-3`` and ``-odd-4`` enters and leaves
+  the narrow gear many times without EQ_DD and locks only after a restart
+  (first packet at 41,995 and 43,859 symbols). The other 30 cross-order
+  acquisitions of the four pull-in runs lock without a restart. Widening
+  the 128-QAM narrow gear (j_n = 1) made the loop alone worse (1 to 4 of 16
+  at -30 dB against 13 to 15), and raising the cross orders' gear
+  thresholds to 800 and 400 or 960 and 480 (x 2^10) did not improve it
+  (``make eq-ring`` with the changed constants), so neither was built.
+  Cause not traced.
 - The 128-QAM decision-feedback channel on the far profile with a noise
   burst (``make test-tb-echo-128``) is back in EQ_DD and frame lock but not
   in LOCK.TS at the 12,000 symbols that the run allows (LOCK 0x51f), without

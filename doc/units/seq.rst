@@ -129,8 +129,7 @@ AGC       AGC (good = settled, bad = loss of    4 good   16 bad     none
           signal)
 TIMING    timing detector                       8 good   16 bad     none
 CARRIER   carrier frequency detector, from      8 good   16 bad     none
-          PHASE on the phase loop's gear,
-          settled over 2,048 symbols before LMS
+          PHASE on the phase loop's gear
 EQ_DD     equalizer decision error (good =      8 good   4 bad      frame lock
           below ENTER_LMS in the narrow gear                        fall
           or in LMS, bad = above EXIT_LMS)
@@ -350,9 +349,6 @@ judges the carrier. In PHASE, FRAME and TRACK with OVERRIDE clear:
   equalizer lock post. The phase loop reaches its narrow gear only once its
   frequency term and its phase have pulled in (equalizer note), so a good
   post stands for a carrier locked at the slicer.
-- Before LMS (LOCK.EQ_DD clear) the post is taken from the settled gear
-  (Gear dwell), not from the gear itself. With LOCK.EQ_DD set it is the
-  verdict of ``i_eq_carrier`` as it comes.
 - A bad post (wide gear) counts only after the channel has seen a good one
   since it entered PHASE. Before that it ends a run as a neutral post does.
   So the pull-in after the hand-over, during which the bit keeps the value
@@ -367,53 +363,16 @@ A fallback to constant modulus keeps the phase loop's gear, so it makes no
 carrier lock event. Entering PHASE restarts neither the run of the bit nor
 its value.
 
-Gear dwell
-~~~~~~~~~~
-
-Each channel keeps a settled gear and a dwell count. The count adds, with
-every equalizer post whose carrier verdict is good or bad, the symbols of
-one slot as the step timer counts them (RATIO / (D x 2^21), in units of
-2^-6 symbol). A post whose verdict equals the settled gear clears the
-count, and a neutral post (a slot with a held symbol) leaves it. When the
-count would reach 2,048 symbols (``SEQ_CARRIER_DWELL``) the settled gear
-takes the verdict's gear and the count clears. The settled gear is used
-from the next post on, so before LMS LOCK.CARRIER follows a change of the
-phase loop's gear only after the change has held for 2,048 unheld symbols,
-and a gear lost and regained within that time changes no LOCK bit. The
-count runs in every state, so the settled gear is current when the channel
-enters PHASE. A restart or a stop clears both (wide gear, count zero).
-
-With LOCK.EQ_DD set a good verdict settles the narrow gear at once, so a
-fallback to constant modulus starts from the gear that LOCK.CARRIER
-followed in LMS. Without that rule ``make test-tb-agc-step-odd-3`` dropped
-LOCK.CARRIER on its 128-QAM channel 6 181 symbols after EQ_DD fell in
-TRACK, and with it the bit holds. We read this as a settled gear still wide
-from before the rise of EQ_DD, which was not traced with the probe.
-
-The dwell costs no acquisition time, because after FREQ no step of the
-sequencer waits on LOCK.CARRIER and EQ_DD is judged by the equalizer's own
-posts in the narrow gear. It delays the bit itself: before LMS a real loss
-of the narrow gear clears LOCK.CARRIER after 2,048 symbols, one slot and 16
-bad posts instead of 16 bad posts (about 2,160 symbols at 6.92 MBaud), and
-a LOCK.CARRIER that fell rises again 2,048 symbols, one slot and 8 good
-posts after the narrow gear returns. The dwell is taken from the model,
-where 197 of the 204 narrow gears lost at 128-QAM on the model of release
-1.0 returned within 2,048 symbols, and all 24 lost at the clean end on the
-built model (equalizer note, Gear study).
-
 LOCK.CARRIER must meet the derotator note's rates at every order and in
 every state: a false lock (a rise that falls again before LOCK.TS) below
 10^-9 per acquisition and a false unlock below 10^-9 per verdict interval
 of 2,048 symbols. Until PHASE the derotator note's estimate stands behind
-them. After the hand-over the bit falls when the phase loop stays in its
-wide gear for the dwell and 16 posts after it had reached the narrow one,
-so the same rates hold only if the phase loop keeps its narrow gear once it
-has reached it, or regains it within the dwell. The equalizer note gives
-the spread of the loop's lock figure per order (Gear study), and its gear
-thresholds lie four spreads or more from the locked mean, but the gear on
-the model is lost by slips, not by the spread, so no rate follows from it.
-The rates are therefore targets that the lock-detector runs check, not
-estimates.
+them. After the hand-over the bit falls whenever the phase loop returns to
+its wide gear for 16 posts after it had reached the narrow one, so the same
+rates hold only if the phase loop keeps its narrow gear once it has reached
+it. The equalizer note gives no spread of the loop's lock figure from which
+an estimate could follow, at 128-QAM or at any other order. The rates are
+therefore targets that the lock-detector runs check, not estimates.
 
 The lock-post probe of the testbench (plusarg ``+trace_lock``, passed with
 ``make test-tb-lockdet ACQ_LOCKDET_ARGS=+trace_lock``) writes every
@@ -462,14 +421,10 @@ times them (5 and 2 on channels 0 to 2 at roll-off 0.11).
 of 43.6 to 44.8 dB. A gain change needs the noise and damping checks of the
 equalizer note first, so the reset value is unchanged.
 
-Release 1.0 left the sequencer as it was, because holding LOCK.CARRIER or
-EQ_DD through these losses would hide a phase loop or an equalizer that has
-lost lock. The equalizer note's Gear study then traced the lost narrow
-gears to the frequency that the narrow gear took from the wide one, and
-the equalizer was changed at that cause. The carrier dwell (Gear dwell)
-was added beside it and holds LOCK.CARRIER through a narrow gear lost for
-less than 2,048 symbols before LMS, which is also how long it hides a real
-loss. EQ_DD is not held.
+The sequencer was left as it is. Holding LOCK.CARRIER or EQ_DD through
+these losses would hide a phase loop or an equalizer that has lost lock.
+The runs stay known failures (``dv/known_failures.txt``) until the
+equalizer keeps its gear and its figure.
 
 At 128-QAM ``make test-tb-lockdet-128`` runs the same test. With the
 plain fourth power it found 41 LOCK.CARRIER rises that fell before LOCK.TS
@@ -483,15 +438,6 @@ entries before LMS were lost again (40 of 54 with the plain fourth power).
 No timing verdict and no unlock was false in either run. On the same
 merged build ``make test-tb-lockdet`` and ``make test-tb-lockdet-011`` gave
 the same events as before the merge, and ``make test-tb-closed`` passed.
-
-With the per-order gears, the frequency average and the carrier dwell no
-LOCK.CARRIER rise fell again before LOCK.TS in any of the three runs: 0 in
-34, 34 and 31 acquisitions at roll-off 0.15, 0.11 and at 128-QAM. One
-EQ_DD rise fell in each of the 0.15 and 128-QAM runs, with the phase loop
-in its narrow gear (equalizer note, Lock detector), so both runs stay known
-failures. 25 acquisitions of channels 0 to 2 reached LOCK.TS in the
-128-QAM run, all within 50,000 symbols. No timing verdict and no unlock was
-false.
 
 Equalizer fallback
 ------------------

@@ -273,8 +273,6 @@ module dh_seq_harness
         (u_seq_a.g_chan[c].run_r == u_seq_b.g_chan[c].run_r)
         && (u_seq_a.g_chan[c].far_count_r == u_seq_b.g_chan[c].far_count_r)
         && (u_seq_a.g_chan[c].loop_seen_r == u_seq_b.g_chan[c].loop_seen_r)
-        && (u_seq_a.g_chan[c].gear_r == u_seq_b.g_chan[c].gear_r)
-        && (u_seq_a.g_chan[c].dwell_r == u_seq_b.g_chan[c].dwell_r)
         && (u_seq_a.g_chan[c].det_lock_r == u_seq_b.g_chan[c].det_lock_r)
         && (u_seq_a.g_chan[c].frame_r == u_seq_b.g_chan[c].frame_r)
         && (u_seq_a.g_chan[c].ts_r == u_seq_b.g_chan[c].ts_r)

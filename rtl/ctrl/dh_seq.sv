@@ -251,58 +251,9 @@ module dh_seq
     logic           [SEQ_DETECTORS-1:0] det_hit;
     logic           [SEQ_DETECTORS-1:0] det_good;
     logic           [SEQ_DETECTORS-1:0] det_bad;
-    logic                               gear_r;
-    logic                               gear_nxt;
-    logic           [  SEQ_DWELL_W-1:0] dwell_r;
-    logic           [  SEQ_DWELL_W-1:0] dwell_nxt;
-    logic           [    SEQ_DWELL_W:0] dwell_sum;
-    logic                               gear_post;
-    logic                               loop_good;
-    logic                               loop_bad;
 
     assign clear = !i_enable[c] || i_restart[c];
     assign auto_restart = i_restart[c] && pending_r;
-
-    // GEAR DWELL
-    // The settled gear takes the phase loop's gear once every unheld post
-    // for SEQ_CARRIER_DWELL symbols has differed from it. Each post adds the
-    // symbols of one slot, and a held slot's neutral post adds none. In LMS
-    // a narrow verdict is taken at once, so a fallback to constant modulus
-    // starts from the gear that LOCK.CARRIER last followed.
-    assign gear_post = hit_r[c][SEQ_DET_EQ] && (loop_good_r || loop_bad_r);
-    assign dwell_sum = {1'b0, dwell_r} + (SEQ_DWELL_W + 1)'(step);
-
-    always_comb begin
-      gear_nxt  = gear_r;
-      dwell_nxt = dwell_r;
-      if (gear_post) begin
-        if (loop_good_r == gear_r) begin
-          dwell_nxt = '0;
-        end else if ((det_lock_r[SEQ_DET_EQ] && loop_good_r) ||
-                     (dwell_sum >= (SEQ_DWELL_W + 1)'(SEQ_CARRIER_DWELL << SEQ_TIMER_FRAC_W))) begin
-          gear_nxt  = loop_good_r;
-          dwell_nxt = '0;
-        end else begin
-          dwell_nxt = dwell_sum[SEQ_DWELL_W-1:0];
-        end
-      end
-      if (clear) begin
-        gear_nxt  = 1'b0;
-        dwell_nxt = '0;
-      end
-    end
-
-    // Before LMS the verdict is the settled gear, from the post after the
-    // one that settled it. In LMS it is the gear itself.
-    always_comb begin
-      if (det_lock_r[SEQ_DET_EQ]) begin
-        loop_good = loop_good_r;
-        loop_bad  = loop_bad_r;
-      end else begin
-        loop_good = gear_post && gear_r;
-        loop_bad  = gear_post && !gear_r;
-      end
-    end
 
     // CARRIER AFTER THE HAND-OVER
     // From PHASE on the band-edge loop is open and reads an echo's tilt, so
@@ -318,11 +269,11 @@ module dh_seq
       det_bad  = bad_r;
       if (handed_over) begin
         det_hit[SEQ_DET_CARRIER]  = hit_r[c][SEQ_DET_EQ];
-        det_good[SEQ_DET_CARRIER] = loop_good;
-        det_bad[SEQ_DET_CARRIER]  = loop_bad && loop_seen_r;
+        det_good[SEQ_DET_CARRIER] = loop_good_r;
+        det_bad[SEQ_DET_CARRIER]  = loop_bad_r && loop_seen_r;
       end
 
-      loop_seen_nxt = handed_over && (loop_seen_r || (hit_r[c][SEQ_DET_EQ] && loop_good));
+      loop_seen_nxt = handed_over && (loop_seen_r || (hit_r[c][SEQ_DET_EQ] && loop_good_r));
 
       far_count_nxt = far_count_r;
       if (handed_over && hit_r[c][SEQ_DET_CARRIER]) begin
@@ -562,8 +513,6 @@ module dh_seq
         run_r <= '0;
         far_count_r <= '0;
         loop_seen_r <= 1'b0;
-        gear_r <= 1'b0;
-        dwell_r <= '0;
         det_lock_r <= '0;
         frame_r <= 1'b0;
         ts_r <= 1'b0;
@@ -581,8 +530,6 @@ module dh_seq
         run_r <= run_nxt;
         far_count_r <= far_count_nxt;
         loop_seen_r <= loop_seen_nxt;
-        gear_r <= gear_nxt;
-        dwell_r <= dwell_nxt;
         det_lock_r <= det_lock_nxt;
         frame_r <= frame_nxt;
         ts_r <= ts_nxt;
@@ -677,28 +624,6 @@ module dh_seq
     a_state_code :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_state[c] <= SEQ_STATE_W'(SEQ_TRACK))
     else $error("dh_seq: channel %0d in unused state %0d", c, o_state[c]);
-
-    a_dwell_below_limit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_chan[c].dwell_r < SEQ_DWELL_W'(SEQ_CARRIER_DWELL << SEQ_TIMER_FRAC_W))
-    else $error("dh_seq: channel %0d gear dwell past its limit", c);
-
-    a_gear_settles_after_dwell :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
-        g_chan[c].gear_r
-    ) && !$past(
-        i_restart[c] || !i_enable[c]
-    ) |-> $past(
-        g_chan[c].gear_post
-    ) && ($past(
-        loop_good_r
-    ) == g_chan[c].gear_r))
-    else $error("dh_seq: channel %0d settled gear changed without a post", c);
-
-    a_dwell_cleared :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_restart[c] || !i_enable[c] |=> !g_chan[c].gear_r && (g_chan[c].dwell_r == '0))
-    else $error("dh_seq: channel %0d keeps its gear dwell across a restart or stop", c);
 
     a_cause_code :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -46,13 +46,6 @@ package dh_seq_pkg;
     SEQ_EQ_UNLOCK_POSTS, SEQ_CARRIER_UNLOCK_POSTS, SEQ_TIMING_UNLOCK_POSTS, SEQ_AGC_UNLOCK_POSTS
   };
 
-  // CARRIER DWELL
-  // Before LMS, LOCK.CARRIER follows the phase loop's gear only once a change
-  // has held for SEQ_CARRIER_DWELL unheld symbols, counted in the timer's
-  // units of 2^-6 symbol.
-  localparam int SEQ_CARRIER_DWELL = 2048;
-  localparam int SEQ_DWELL_W = 18;
-
   // STEP TIMER
   // Symbols in units of 2^-6. One frame adds RATIO / D / 2^15 of them.
   localparam int SEQ_TIMER_FRAC_W = 6;

@@ -44,6 +44,7 @@ module dh_eq_phase
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [FSUM_W-1:0] fsum_t;
+  typedef logic signed [PHASE_AVG_W-1:0] phase_avg_t;
   typedef logic signed [QUAD_ERR_W+4:0] quad_product_t;
 
   function automatic product_t gain_product(logic signed [LOOP_ERR_W-1:0] err,
@@ -147,7 +148,7 @@ module dh_eq_phase
       gear = 2'd0;
     end else begin
       gain = i_state[0].narrow ? set_r[1].narrow : set_r[1].wide;
-      gear = gear_shift(desc_r[1].order);
+      gear = gear_shift(desc_r[1].order, i_state[0].narrow);
     end
   end
 
@@ -271,17 +272,6 @@ module dh_eq_phase
     end
   end
 
-  // Thresholds of the symbol's order, a cycle ahead of the compare
-  phase_avg_t enter_r;
-  phase_avg_t exit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (valid_r[2]) begin
-      enter_r <= gear_enter(desc_r[2].order);
-      exit_r  <= gear_exit(desc_r[2].order);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
       phase_step_r <= kp_scaled[THETA_W-1:0];
@@ -318,7 +308,6 @@ module dh_eq_phase
   logic        [THETA_W-1:0] phase_step_4r;
   logic                      run_4r;
   logic                      lms_4r;
-  logic                      dd_4r;
   logic                      to_narrow_4r;
 
   always_ff @(posedge i_clk) begin
@@ -330,8 +319,9 @@ module dh_eq_phase
       fallback_4r <= fallback_r;
       avg_4r <= avg_r;
       if (set_r[3].run && !desc_r[3].held) begin
-        narrow_4r <= (avg_r >= enter_r) ? 1'b1 : (avg_r < exit_r) ? 1'b0 : i_state[2].narrow;
-        to_narrow_4r <= avg_r >= enter_r && !i_state[2].narrow;
+        narrow_4r <= (avg_r >= phase_avg_t'(GEAR_ENTER)) ? 1'b1 :
+            (avg_r < phase_avg_t'(GEAR_EXIT)) ? 1'b0 : i_state[2].narrow;
+        to_narrow_4r <= avg_r >= phase_avg_t'(GEAR_ENTER) && !i_state[2].narrow;
       end else begin
         narrow_4r <= i_state[2].narrow;
         to_narrow_4r <= 1'b0;
@@ -339,25 +329,8 @@ module dh_eq_phase
       phase_step_4r <= phase_step_r;
       run_4r        <= set_r[3].run;
       lms_4r        <= desc_r[3].eq_mode == EQ_LMS;
-      dd_4r         <= desc_r[3].phase_dd;
     end
   end
-
-  // FREQUENCY AVERAGE
-  // The wide gear's f moves with its integral noise, by more than the narrow
-  // gear can hold at the cross orders, so the narrow gear starts from the
-  // average of f over the last 256 symbols of the wide gear. Outside the wide
-  // gear the average follows f, because the offload moves f in LMS, and a
-  // short wide spell after a fallback must not restore the f of acquisition.
-  // The decision-directed loop has its own gain and is never loaded.
-  logic signed [  FREQ_W:0] freq_avg_diff;
-  logic signed [FREQ_W-1:0] freq_avg_next;
-  logic signed [FREQ_W-1:0] freq_next;
-
-  assign freq_avg_diff = (FREQ_W + 1)'(freq_4r) - (FREQ_W + 1)'(i_state[3].freq_avg);
-  assign freq_avg_next = (run_4r && !i_state[3].narrow) ?
-      i_state[3].freq_avg + FREQ_W'(freq_avg_diff >>> FREQ_AVG_SHIFT) : freq_4r;
-  assign freq_next = (to_narrow_4r && !dd_4r) ? freq_avg_next : freq_4r;
 
   // PHASE
   // The phase turns by two steps of the new frequency, one per T/2 sample.
@@ -373,8 +346,7 @@ module dh_eq_phase
     if (valid_r[4]) begin
       o_state.theta <= run_4r ? i_state[3].theta + phase_step_4r + (THETA_W'(freq_4r) <<< 1) :
           i_state[3].theta;
-      o_state.freq <= freq_next;
-      o_state.freq_avg <= freq_avg_next;
+      o_state.freq <= freq_4r;
       o_state.phase_avg <= avg_4r;
       o_state.narrow <= narrow_4r;
       o_state.quad <= run_4r ? quad_pick_r : '0;
@@ -402,16 +374,6 @@ module dh_eq_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_write_valid |-> o_state.freq <= FREQ_W'(FREQ_MAX) && o_state.freq >= -FREQ_W'(FREQ_MAX))
   else $error("dh_eq_phase: frequency term out of range");
-
-  a_freq_avg_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_write_valid |-> o_state.freq_avg <= FREQ_W'(FREQ_MAX) && o_state.freq_avg >= -FREQ_W'(FREQ_MAX))
-  else $error("dh_eq_phase: average of the frequency term out of range");
-
-  a_narrow_starts_from_average :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[4] && to_narrow_4r && !dd_4r |=> o_state.freq == o_state.freq_avg)
-  else $error("dh_eq_phase: narrow gear did not start from the average frequency");
 `endif
 
 endmodule

@@ -60,7 +60,8 @@ package dh_eq_pkg;
   localparam int FOFF_W = 24;  // offload post, the derotator's F units
   localparam int PHASE_AVG_W = 32;  // lock figure of the loop, signed
   localparam int PHASE_AVG_SHIFT = 10;
-  localparam int FREQ_AVG_SHIFT = 8;  // f averaged over 256 symbols in the wide gear
+  localparam int GEAR_ENTER = 640 << PHASE_AVG_SHIFT;  // narrow gear at or above
+  localparam int GEAR_EXIT = 320 << PHASE_AVG_SHIFT;  // wide gear below
   localparam int QUAD_SHIFT = 8;  // fourth power to NDA_W bits for the frequency term
   localparam int QUAD_ERR_W = 2 * NDA_W + 1;
   localparam logic [3:0] FLL_MANTISSA = 4'd8;  // frequency term gain, mantissa and shift
@@ -159,7 +160,6 @@ package dh_eq_pkg;
   } quad_t;
 
   typedef struct packed {
-    logic signed [FREQ_W-1:0]      freq_avg;      // f averaged in the wide gear
     logic [1:0][RING_MEAN_W-1:0]   ring_mean;     // mean |q|^2 of even and odd symbols
     logic [RING_REF_W-1:0]         ring_ref;      // mean at the last check
     logic [RING_COUNT_W-1:0]       ring_count;    // symbols since the last check
@@ -339,44 +339,9 @@ package dh_eq_pkg;
 
   // Slower gears at the cross orders, whose detector gain is highest on
   // clean rings
-  function automatic logic [1:0] gear_shift(qam_e order);
-    return cross_order(order) ? 2'd1 : 2'd0;
-  endfunction
-
-  // GEAR THRESHOLDS
-  // Lock figure in units of the mean lock input. The narrow gear starts at
-  // or above the entry and ends below the exit.
-  localparam int GEAR_ENTER_QAM16 = 640;
-  localparam int GEAR_EXIT_QAM16 = 320;
-  localparam int GEAR_ENTER_QAM32 = 640;
-  localparam int GEAR_EXIT_QAM32 = 512;
-  localparam int GEAR_ENTER_QAM64 = 640;
-  localparam int GEAR_EXIT_QAM64 = 320;
-  localparam int GEAR_ENTER_QAM128 = 640;
-  localparam int GEAR_EXIT_QAM128 = 480;
-  localparam int GEAR_ENTER_QAM256 = 640;
-  localparam int GEAR_EXIT_QAM256 = 320;
-
-  typedef logic signed [PHASE_AVG_W-1:0] phase_avg_t;
-
-  function automatic phase_avg_t gear_enter(qam_e order);
-    case (order)
-      QAM16:   return phase_avg_t'(GEAR_ENTER_QAM16 << PHASE_AVG_SHIFT);
-      QAM32:   return phase_avg_t'(GEAR_ENTER_QAM32 << PHASE_AVG_SHIFT);
-      QAM64:   return phase_avg_t'(GEAR_ENTER_QAM64 << PHASE_AVG_SHIFT);
-      QAM128:  return phase_avg_t'(GEAR_ENTER_QAM128 << PHASE_AVG_SHIFT);
-      default: return phase_avg_t'(GEAR_ENTER_QAM256 << PHASE_AVG_SHIFT);
-    endcase
-  endfunction
-
-  function automatic phase_avg_t gear_exit(qam_e order);
-    case (order)
-      QAM16:   return phase_avg_t'(GEAR_EXIT_QAM16 << PHASE_AVG_SHIFT);
-      QAM32:   return phase_avg_t'(GEAR_EXIT_QAM32 << PHASE_AVG_SHIFT);
-      QAM64:   return phase_avg_t'(GEAR_EXIT_QAM64 << PHASE_AVG_SHIFT);
-      QAM128:  return phase_avg_t'(GEAR_EXIT_QAM128 << PHASE_AVG_SHIFT);
-      default: return phase_avg_t'(GEAR_EXIT_QAM256 << PHASE_AVG_SHIFT);
-    endcase
+  function automatic logic [1:0] gear_shift(qam_e order, logic narrow);
+    if (cross_order(order)) return narrow ? 2'd2 : 2'd1;
+    return 2'd0;
   endfunction
 
   // Frequency term gain shift beyond FLL_SHIFT

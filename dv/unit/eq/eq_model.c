@@ -29,6 +29,8 @@ extern "C" {
 #define GAIN_TRACK_SYMBOLS 511
 #define LMS_AGE_MAX 1023 /* LMS symbols before the decision-directed phase detector */
 #define FIGURE_SHIFT 10
+#define NARROW_ENTER 655360
+#define WIDE_ENTER 327680
 #define FREQ_LIMIT ((int64_t)1 << 27)
 #define OFFLOAD_SLOW 3 /* added to the offload shift at the square orders */
 #define STEP_LIMIT ((int64_t)1 << 28)
@@ -88,7 +90,6 @@ extern "C" {
 #ifndef STOP_GO_1024
 #define STOP_GO_1024 0
 #endif
-#define FREQ_AVG_SHIFT 8 /* average of f in the wide gear, 256 symbols */
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -115,7 +116,6 @@ typedef struct {
   /* phase loop */
   uint32_t theta;
   int64_t freq;
-  int64_t freq_avg; /* f averaged in the wide gear, loaded at a switch to narrow */
   int gear;
   int32_t figure;
   int index[INDEX_RING];
@@ -178,13 +178,9 @@ static const int nda_product[6] = {6, 7, 6, 7, 6, 6}; /* p */
 static const int nda_scale[6] = {0, 2, 0, 2, 0, 0};   /* a */
 static const int dd_scale[6] = {4, 3, 2, 1, 0, 0};    /* r, 1024-QAM shifts by 2 more */
 static const int wide_slow[6] = {0, 1, 0, 1, 0, 0};   /* j_w */
-static const int narrow_slow[6] = {0, 1, 0, 1, 0, 0}; /* j_n */
+static const int narrow_slow[6] = {0, 2, 0, 2, 0, 0}; /* j_n */
 static const int freq_slow[6] = {0, 5, 0, 4, 0, 0};   /* j_f */
 static const int freq_mantissa = 8, freq_shift = 12;
-/* gear thresholds of the lock figure, times 2^10: narrow at or above the
-   entry, wide below the exit */
-static int64_t gear_enter[6] = {640 << 10, 640 << 10, 640 << 10, 640 << 10, 640 << 10, 640 << 10};
-static int64_t gear_exit[6] = {320 << 10, 512 << 10, 320 << 10, 480 << 10, 320 << 10, 320 << 10};
 #define QUAD_SHIFT 8
 
 static int sin_quarter[QUARTER], cos_quarter[QUARTER];
@@ -372,7 +368,6 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->lms_last = before->lms_last;
     st->theta = before->theta;
     st->freq = before->freq;
-    st->freq_avg = before->freq_avg;
     st->gear = before->gear;
     st->figure = before->figure;
     st->quad_re = before->quad_re;
@@ -619,7 +614,6 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   int fallback = eq_mode == EQ_CMA && (st->frozen || st->lms_last);
   int to_narrow = 0;
   if (runs) {
-    int wide_before = st->gear == GEAR_WIDE;
     gain gn;
     int j;
     if (phase_dd) {
@@ -661,26 +655,15 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     }
     if (!held) {
       st->figure = (int32_t)((int64_t)st->figure - asr(st->figure, FIGURE_SHIFT) + lock_input);
-      if (st->figure >= gear_enter[o] && st->gear == GEAR_WIDE) {
+      if (st->figure >= NARROW_ENTER && st->gear == GEAR_WIDE) {
         st->gear = GEAR_NARROW;
         to_narrow = 1;
         stats[STAT_TO_NARROW]++;
-      } else if (st->figure < gear_exit[o] && st->gear == GEAR_NARROW) {
+      } else if (st->figure < WIDE_ENTER && st->gear == GEAR_NARROW) {
         st->gear = GEAR_WIDE;
         stats[STAT_TO_WIDE]++;
       }
     }
-    /* the narrow gear starts from the wide gear's average f, before the
-       decision-directed hand-over; outside the wide gear the average
-       follows f, so a short wide spell starts from the present f */
-    if (wide_before) {
-      st->freq_avg += asr(st->freq - st->freq_avg, FREQ_AVG_SHIFT);
-    } else {
-      st->freq_avg = st->freq;
-    }
-    if (to_narrow && !phase_dd) st->freq = st->freq_avg;
-  } else {
-    st->freq_avg = st->freq;
   }
   st->quad_re = runs ? quad_re : 0;
   st->quad_im = runs ? quad_im : 0;
@@ -737,12 +720,6 @@ int eqm_gain_track(int ch) { return chans[ch].gain_track; }
 int eqm_lms_age(int ch) { return chans[ch].lms_age; }
 int eqm_stat(int which) { return (int)stats[which]; }
 
-/* Gear thresholds of an order in place of the built-in ones, for the studies */
-void eqm_gear(int order, int64_t enter, int64_t exit_threshold) {
-  gear_enter[order_index(order)] = enter;
-  gear_exit[order_index(order)] = exit_threshold;
-}
-
 /* Phase-loop and hold state, by the field numbers of the testbench */
 int eqm_loop(int ch, int field) {
   chan_state *st = &chans[ch];
@@ -762,7 +739,6 @@ int eqm_loop(int ch, int field) {
     case 13: return st->ring_settled;
     case 14: return st->frozen;
     case 15: return st->lms_last;
-    case 16: return (int)st->freq_avg;
     /* every symbol of the slot was held, and so were the four before it,
        whose errors the slot's updates apply */
     default: return st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY;

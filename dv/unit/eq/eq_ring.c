@@ -33,7 +33,7 @@ static const int old_narrow_slow[ORDERS] = {0, 0, 0, 3, 0};
 static const int ring_shift[ORDERS] = {5, 5, 6, 6, 7};
 static const int ring_product[ORDERS] = {6, 7, 6, 7, 6};
 static int ring_wide_slow[ORDERS] = {0, 1, 0, 1, 0};
-static int ring_narrow_slow[ORDERS] = {0, 1, 0, 1, 0};
+static int ring_narrow_slow[ORDERS] = {0, 2, 0, 2, 0};
 static int ring_freq_shift[ORDERS] = {12, 17, 12, 16, 12};
 
 /* ---------------------------------------------------------------- random */
@@ -313,13 +313,12 @@ typedef struct {
   int freq_shift;     /* frequency term gain 8 / 2^shift, 0 for none */
   int64_t freq_limit;
   int enter, exit;    /* gear thresholds, times 2^10 */
-  int average;        /* the narrow gear starts from the wide gear's average f */
 } loop_cfg;
 
 static int run_loop(int order, const loop_cfg *cfg, const table_t *t, double residual, double interference_db,
                     int symbols, uint64_t seed, int *narrow_at) {
   uint32_t theta = 0;
-  int64_t freq = 0, freq_avg = 0, figure = 0, quad_re = 0, quad_im = 0;
+  int64_t freq = 0, figure = 0, quad_re = 0, quad_im = 0;
   int narrow = 0, index[4] = {0}, good = 0;
   double square = 0;
   int shift = cfg->ring ? ring_shift[order] : old_shift[order];
@@ -348,10 +347,8 @@ static int run_loop(int order, const loop_cfg *cfg, const table_t *t, double res
     freq = clamp(freq + di + df, -cfg->freq_limit, cfg->freq_limit);
     theta = (uint32_t)((uint64_t)theta + (uint64_t)dp + (uint64_t)(2 * freq));
     figure = figure - asr(figure, 10) + d.lock;
-    if (!narrow) freq_avg += asr(freq - freq_avg, 8);
     if (figure >= ((int64_t)cfg->enter << 10) && !narrow) {
       narrow = 1;
-      if (cfg->average) freq = freq_avg;
       if (*narrow_at < 0) *narrow_at = n;
     } else if (figure < ((int64_t)cfg->exit << 10) && narrow) {
       narrow = 0;
@@ -519,9 +516,8 @@ static void part_loops(int symbols) {
   for (int o = 1; o <= 3; o += 2) {
     table_t t;
     committed_table(o, &t);
-    loop_cfg present = {0, old_wide_slow[o], old_narrow_slow[o], 0, (int64_t)1 << 25, 640, 320, 0};
-    loop_cfg ring = {1, ring_wide_slow[o], ring_narrow_slow[o], ring_freq_shift[o], (int64_t)1 << 27, 640,
-                     o == 3 ? 480 : 512, 1};
+    loop_cfg present = {0, old_wide_slow[o], old_narrow_slow[o], 0, (int64_t)1 << 25, 640, 320};
+    loop_cfg ring = {1, ring_wide_slow[o], ring_narrow_slow[o], ring_freq_shift[o], (int64_t)1 << 27, 640, 320};
     const loop_cfg *cfgs[2] = {&present, &ring};
     const char *label[2] = {"present", "ring"};
     printf("%-8s %-8s %5s", names[o], "detector", "dB");

@@ -342,7 +342,6 @@ module tb_eq
   localparam int LOOP_SETTLED = 13;
   localparam int LOOP_FROZEN = 14;
   localparam int LOOP_LMS_LAST = 15;
-  localparam int LOOP_FREQ_AVG = 16;  // f averaged in the wide gear
 
   // CONTEXT LAYOUT
   // Field offsets of the retired context from the least significant bit up,
@@ -367,8 +366,7 @@ module tb_eq
   localparam int RING_COUNT_AT = SETTLED_AT + 1;
   localparam int RING_REF_AT = RING_COUNT_AT + 10;
   localparam int RING_MEAN_AT = RING_REF_AT + 15;
-  localparam int FREQ_AVG_AT = RING_MEAN_AT + 2 * 25;
-  localparam int HOLD_AT = FREQ_AVG_AT + 29;
+  localparam int HOLD_AT = RING_MEAN_AT + 2 * 25;
   localparam int HELD_AT = HOLD_AT + 8;
   localparam int AVG_AT = HELD_AT + 1;
   localparam int GAIN_AT = AVG_AT + 28;
@@ -1295,7 +1293,7 @@ module tb_eq
   // Phase loop and hold fields of the context against the model
   function automatic int check_loop(input int ch, input ctx_bits_t ctx);
     int bad;
-    int got [17];
+    int got [16];
     got[LOOP_PHASE] = field_of(ctx, THETA_AT, 32, 0);
     got[LOOP_FREQ] = field_of(ctx, FREQ_AT, 29, 1);
     got[LOOP_GEAR] = field_of(ctx, GEAR_AT, 1, 0);
@@ -1311,10 +1309,9 @@ module tb_eq
     got[LOOP_SETTLED] = field_of(ctx, SETTLED_AT, 1, 0);
     got[LOOP_FROZEN] = field_of(ctx, FROZEN_AT, 1, 0);
     got[LOOP_LMS_LAST] = field_of(ctx, LMS_LAST_AT, 1, 0);
-    got[LOOP_FREQ_AVG] = field_of(ctx, FREQ_AVG_AT, 29, 1);
     if (got[LOOP_FREQ] inside {1 << 27, -(1 << 27)}) saturated_freqs++;
     bad = 0;
-    for (int f = LOOP_PHASE; f <= LOOP_FREQ_AVG; f++) begin
+    for (int f = LOOP_PHASE; f <= LOOP_LMS_LAST; f++) begin
       if (f == LOOP_SLOT_HELD) continue;
       if (got[f] != eqm_loop(ch, f)) begin
         $display("  loop field %0d: %0d expected %0d", f, got[f], eqm_loop(ch, f));

@@ -199,23 +199,6 @@ eq-1024-depth: $(EQ_BUILD)/eq_1024
 eq-1024-handover: $(EQ_BUILD)/eq_1024 $(EQ_BUILD)/eq_1024_stop_go
 	$(EQ_BUILD)/eq_1024 handover "model as built" 012345
 	$(EQ_BUILD)/eq_1024_stop_go handover "stop-and-go start" 06
-
-# Lock figure of the phase loop in each gear over seeds (wide gear unlocked,
-# narrow gear locked), the gear rule per order, and acquisitions with the
-# release and the present thresholds; then the same acquisitions on the model
-# of release 1.0. Not part of make test.
-EQ_GEAR_BASE := 9ba4366
-.PHONY: eq-gear
-eq-gear:
-	@mkdir -p $(EQ_BUILD)
-	git -C $(ROOT) show $(EQ_GEAR_BASE):dv/unit/eq/eq_model.c > $(EQ_BUILD)/eq_model_gear_base.c
-	cc -O2 -I$(EQ_DIR) -o $(EQ_BUILD)/eq_gear $(EQ_DIR)/eq_gear.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c -lm
-	cc -O2 -I$(EQ_DIR) -o $(EQ_BUILD)/eq_gear_base $(EQ_DIR)/eq_gear.c $(EQ_BUILD)/eq_model_gear_base.c \
-	  $(EQ_DIR)/eq_source.c -lm
-	$(EQ_BUILD)/eq_gear all 16
-	@echo "model of $(EQ_GEAR_BASE):"
-	$(EQ_BUILD)/eq_gear_base check 16
-
 # Level steps with the AGC's jump taken at the sample, 16 samples before the
 # jump of a step up, and the pooled second correction with a limited ramp;
 # the restore bounded to 1.3 dB with the level set to 15; and the

@@ -34,8 +34,8 @@ What is built and runs at the top level:
 - input FIFOs of 64 samples per channel with a start watermark and a stated input cadence, drops and FIFO errors counted
 - halfband decimation by 1, 2 or 4 with spectral inversion, a log-domain digital AGC with a built-in setpoint per order that detects a 20 dB level step on sample magnitude within 16 samples and flags the step's tokens, a decimating Farrow interpolator with its modulo-1 timing NCO, a carrier NCO and derotator with a band-edge frequency loop, a 41-tap folded SRRC matched filter with a built-in 0.15 set and one loadable set per channel
 - a Gardner timing detector that acquires on the derotator output through a fixed 9-tap shift-and-add low-pass, so timing closes beside the frequency loop, and tracks on the matched-filter output; its integrator is bounded by a programmable range, and a loop resting on the bound reloads the programmed ratio and is counted
-- a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: before LMS a decision-free detector in a wide and then a narrow gear, switched on the loop's lock figure at thresholds set per order, the narrow gear starting from the wide gear's frequency averaged over 256 symbols, the plain fourth power at 16-, 64- and 256-QAM and at 32- and 128-QAM a ring-weighted fourth power (a signed weight per ring of |y|^2 read against the channel's own measured mean power, from a generated table, used only while that mean has settled within 0.1 dB and no level-step hold is up); a decision-free frequency term from the turn of successive fourth powers after constant modulus at every order, so a carrier that the band-edge loop leaves biased under echoes is still pulled in over +-6.25% of the symbol rate; the frequency integrator held after a fallback to constant modulus until the narrow gear returns; the decision-directed detector after the first 1,023 LMS symbols, and its frequency term offloaded to the derotator only in LMS and slowly enough that converged echo taps follow
-- carrier lock after the hand-over judged from the phase loop, following a change of its gear before LMS only after the change has held for 2,048 symbols, with the band-edge loop report-only and restarting a channel only beyond about 8% of the symbol rate
+- a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: before LMS a decision-free detector in a wide and then a narrow gear, the plain fourth power at 16-, 64- and 256-QAM and at 32- and 128-QAM a ring-weighted fourth power (a signed weight per ring of |y|^2 read against the channel's own measured mean power, from a generated table, used only while that mean has settled within 0.1 dB and no level-step hold is up); a decision-free frequency term from the turn of successive fourth powers after constant modulus at every order, so a carrier that the band-edge loop leaves biased under echoes is still pulled in over +-6.25% of the symbol rate; the frequency integrator held after a fallback to constant modulus until the narrow gear returns; the decision-directed detector after the first 1,023 LMS symbols, and its frequency term offloaded to the derotator only in LMS and slowly enough that converged echo taps follow
+- carrier lock after the hand-over judged from the phase loop, with the band-edge loop report-only and restarting a channel only beyond about 8% of the symbol rate
 - a 32-tap fractionally spaced equalizer whose forward taps run in both modes, with 8 feedback taps at T in decision-feedback mode, constant-modulus and decision-directed LMS adaptation with fallback, the forward taps adapting on the error rotated back, and the slicer inside the stage
 - blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then LMS, then frame sync, on lock detectors with hysteresis and time limits set from a front-end budget of 20,000 symbols; the timing lock detector judges every slot on its last four sub-windows of 2,048 symbols
 - every loop, lock detector and the MER window hold through a flagged level step, and through the AGC's reacquire jump (a setpoint write or a slow change of 1.13 dB or more), and the span of the filters behind it, and in the hold's last 24 symbols a per-channel slicer gain restores the amplitude from the inner decisions, then leaks back as the taps and the AGC take the correction over
@@ -95,7 +95,7 @@ Release 1.0. Every figure below was measured on the RTL of this release by the m
 | The same at -4,000 ppm and -10% | as above | 64 of 64, none restarted, first packet after at most 18,817 symbols, MER 43.5 to 44.6 dB | `make test-tb-closed-mirror`, `-2` to `-8` |
 | Front end, channel start to LOCK.EQ_DD, at the target conditions and mirrored (the plan's budget) | at most 20,000 symbols | 128 of 128 acquisitions, at most 10,680 symbols, no timing reload | the sixteen runs above, collected by `make acq-table` |
 | Blind pull-in over +-12% and +-4,000 ppm, 16-, 64- and 256-QAM, 1.74 and 6.92 MBaud | every channel within 50,000 symbols | 32 of 32 over four seeds, none restarted, front end at most 9,747 symbols, first packet after at most 21,267 symbols, MER 42.7 to 44.7 dB | `make test-tb-pullin`, `-2` to `-4` |
-| The same with 32- and 128-QAM | every channel within 50,000 symbols, none restarted, front end within 20,000 symbols | met: 32 of 32 over four seeds, none restarted, front end at most 11,140 symbols, first packet after at most 22,243 symbols, MER 42.7 to 44.7 dB (release 1.0 restarted two 128-QAM channels at 1.74 MBaud, -4,000 ppm, +12%) | `make test-tb-pullin-odd`, `-odd-2` to `-odd-4` |
+| The same with 32- and 128-QAM | every channel within 50,000 symbols, none restarted, front end within 20,000 symbols | 32 of 32 within 50,000 symbols (first packet at most 43,859), but 2 of the 16 128-QAM acquisitions (1.74 MBaud, -4,000 ppm, +12%) were restarted once at the PHASE limit (front end 35,455 and 39,215), so not met; the other 30 at most 17,107 symbols of front end, MER 42.5 to 44.8 dB | `make test-tb-pullin-odd`, `-odd-2` to `-odd-4` |
 | Every cross of order, rate band (decimation 1, 2, 4), filter set (built-in 0.15 or loaded), spectral inversion and equalizer mode acquires blind | 120 crosses to transport-stream lock within 50,000 symbols, MER at least 38 dB, every packet equal to the model | 120 of 120, one channel each, offsets differing per channel; first packet 8,426 to 42,004 symbols, MER 42.6 to 50.2 dB; three first acquisitions were restarted once (two 128-QAM at the PHASE limit, one 256-QAM at the FRAME limit) | `make test-tb-modes` (15 runs, outside CI); CI runs `test-tb-modes-ci` |
 | Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | met at 256-QAM (lock after 13,748 to 20,263 symbols, bursts back after 8,845 and 10,649 symbols at 40.3 and 35.2 dB) and at 64-QAM (11,760 to 16,266 symbols, back after 8,123 and 10,468 symbols); one transmitter seed each | `make test-tb-echo`, `test-tb-echo-64` |
 | The same at 32-QAM | as above | met: every channel within 22,054 symbols, MER 42.6 to 43.1 dB in-span and 40.2 dB far with decision feedback, the burst channel back after 722 symbols | `make test-tb-echo-orders` |
@@ -104,7 +104,7 @@ Release 1.0. Every figure below was measured on the RTL of this release by the m
 | The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB (+0.25 to +0.42), 256-QAM +0.39 dB (+0.28 to +0.48) | `make test-tb-ser-edge-64`, `-256` (outside CI) |
 | The same, about 250 errors per point (in CI) | as above | 64-QAM +0.31 dB (+0.22 to +0.40), 256-QAM +0.44 dB (+0.34 to +0.53) | `make test-tb-ser-closed-64`, `-256` |
 | 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | 128 of 128 steps over four seeds, no lock event, no uncorrectable packet, at most 55 symbol errors in a step | `make test-tb-agc-step`, `-2` to `-4` |
-| The same on 32- and 128-QAM at 6.92 and 1.74 MBaud, a step in constant modulus and a live setpoint write | as above | every step window on locked channels and every setpoint write of +-1.5 dB met over four seeds (112 windows, no uncorrectable packet, measured on release 1.0); after the per-order gears and the carrier dwell, seeds 1, 2 and 4 pass, and in seed 3 the 128-QAM channel stepped in constant modulus loses EQ_DD once before lock (LOCK.CARRIER holds), so not met | `make test-tb-agc-step-odd` (CI), `-odd-2` to `-odd-4` (outside CI) |
+| The same on 32- and 128-QAM at 6.92 and 1.74 MBaud, a step in constant modulus and a live setpoint write | as above | every step window on locked channels and every setpoint write of +-1.5 dB met over four seeds (112 windows, no uncorrectable packet); a step while still in constant modulus is followed by one LOCK.CARRIER or EQ_DD fall before lock in two of four seeds, so not met | `make test-tb-agc-step-odd` (CI), `-odd-2` to `-odd-4` (outside CI) |
 | Two 20 dB steps down within 13 ms on one channel | no false loss of signal | met at 2, 6, 9 and 12 ms on 16- and 32-QAM | `make test-tb-agc-double` |
 | Loss of signal, with and without a noise floor | one restart, then a wait, reacquisition within 50,000 symbols, other channels undisturbed | met: one restart each, stream back within 18,593 and 13,678 symbols of the return | `make test-tb-los`, `test-tb-los-noise` |
 | Every sequencer state change | reached and its outcome checked | 17 of 17 in one run, with the PHASE- and FRAME-limit restarts within a frame of their programmed times | `make test-tb-seq-steps` |
@@ -132,14 +132,11 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - CI is not shown to take under 30 minutes on eight cores. The one run of this release took 53 minutes with the layout's checks beside it. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0, before the per-order gears. Only `test-tb-pullin-odd-4`, then a known failure, adds a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`. It passes on this build, and whether it still reaches that point here was not measured. The gains of `test-tb-pullin-odd-3` and `-4` were taken from runs that failed on that RTL, which the coverage model runs to their end with a raised error limit. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
-- `test-tb-lockdet-128` still fails by one LOCK.EQ_DD rise that fell again before transport-stream lock in 31 acquisitions: the decision error figure rose past `eq_exit` in LMS before the phase loop's hand-over, with the narrow gear held. Its 72 LOCK.CARRIER events of release 1.0 are gone (per-order gear thresholds, a narrow gear that starts from the wide gear's average frequency, a wider narrow gear at the cross orders, and a 2,048-symbol carrier dwell in the sequencer). On the equalizer model the 128-QAM narrow gear is still lost again after 24 of 88 entries at the clean end, and at the stated worst case about half of the 128-QAM runs reach no narrow gear within 30,000 symbols (`make eq-gear`).
+- 128-QAM blind pull-in at its corner still misses: in `test-tb-pullin-odd-3` and `-odd-4` the 128-QAM channel at 1.74 MBaud, -4,000 ppm and +12% enters and leaves the phase loop's narrow gear again and again in PHASE, is restarted once at the PHASE limit and delivers its first packet after 41,995 and 43,859 symbols (front end 35,455 and 39,215 against 20,000). 30 of 32 cross-order acquisitions of the four pull-in seeds lock without a restart. Two model trials on the narrow gear (a wider gear, higher gear thresholds) did not help, so the cause is not traced.
+- The ring-weighted detector's narrow gear is lost again after most entries at 128-QAM (127 of 150 before LMS in `test-tb-lockdet-128`, against 40 of 54 with the plain fourth power), so LOCK.CARRIER toggles in PHASE: `test-tb-lockdet-128` counts 72 carrier and 2 EQ_DD rises that fell again before transport-stream lock in 27 acquisitions against the stated 1e-9. It reaches transport-stream lock more often than the plain detector (17 against 10 of the repeated acquisitions).
 - Under the long echo profile (-15 dB post-echo 7 symbols behind) 128-QAM acquires in neither equalizer mode, on the model (0 of 16 seeds with either detector) as in `test-tb-echo-128`. The far-profile 128-QAM burst channel has EQ_DD and frame lock back but not transport-stream lock 12,000 symbols after its burst. 32-QAM passes every echo case (`test-tb-echo-orders`).
-- `test-tb-lockdet` still fails by one LOCK.EQ_DD rise that fell again before transport-stream lock in 34 acquisitions: LMS was lost within two posts of an entry at a decision error figure of 12,086, just under `eq_enter`, with the narrow gear held. No LOCK.CARRIER rise fell, and `test-tb-lockdet-011` now passes. Samples of about 33 acquisitions can show a rate of 1e-9 only not grossly exceeded.
-- The cross orders' narrow gear is twice as wide as in release 1.0. On the model this raises the 128-QAM decision error in the locked narrow gear by about 1 dB at the clean end, and the loop-alone runs of `make eq-ring` now see 3.5 to 4.1 degrees rms there against 2.4 to 2.7. No jitter budget is stated for the gears, so this was judged on the acquisition runs only.
-- Before LMS, LOCK.CARRIER reports a real loss of the narrow gear up to 2,048 symbols (the carrier dwell) and one slot later than the gear itself, and rises as much later after the gear returns.
-- In the cross-order pull-in runs 4 of 32 acquisitions had a LOCK.EQ_DD rise that fell again before transport-stream lock (none a LOCK.CARRIER rise). These runs do not judge lock events. A copy of release 1.0 run on `test-tb-pullin-odd` had one such EQ_DD fall and three LOCK.CARRIER falls in its 8 acquisitions, against one EQ_DD fall on this build.
-- The phase loop's gear change (per-order thresholds, the frequency average, the wider cross-order narrow gear) and the carrier dwell add about 100 flip-flops in the equalizer's pipeline, 58 in its context sets and 152 in the sequencer. `make synth`, the layout, the equivalence checks, `make coverage`, `make mutants` and a whole CI run were not repeated after them, so the flip-flop, slack, layout, coverage and CI figures above are those of release 1.0. The runs that were made are listed in `doc/test_plan.rst` (Runs with the per-order gears and the carrier dwell).
-- After a 20 dB step on the 128-QAM channel of `test-tb-agc-step-odd-3` (outside CI) while it is still in constant modulus, LOCK.EQ_DD falls once in TRACK 542 symbols after its rise and before transport-stream lock, and rises again 362 symbols later, with LOCK.CARRIER held. Its cause is not traced (no lock-post probe ran on that channel). `test-tb-agc-step-odd`, `-odd-2` and `-odd-4` pass.
+- `test-tb-lockdet` and `-011` still fail (2 and 1 LOCK.CARRIER, 3 and 1 LOCK.EQ_DD rises that fell again, in 34 and 33 acquisitions). Each event was traced with the lock-post probe to the equalizer side: the narrow gear lost in PHASE while the phase loop's own error stayed near zero and the decision error figure rose (the equalizer output degrades under a loop that reads locked; a start of the narrow gear from an averaged frequency and a quieter wide gear were tried and did not help), the decision error figure rising after the hand-over to the decision-directed detector (fewer such events at four times the tracking gain, not adopted because its noise and damping were not checked), an EQ_DD entry just under `eq_enter`, and a frame lock taken in constant modulus that fell in LMS. The sequencer follows the posts as specified. Samples of about 33 acquisitions can show a rate of 1e-9 only not grossly exceeded.
+- After a 20 dB step on a cross-order channel still in constant modulus, one LOCK.CARRIER or EQ_DD fall comes before transport-stream lock in `test-tb-agc-step-odd-2` and `-odd-3` (outside CI). Unstepped 128-QAM channels toggle LOCK.CARRIER too, so we read this as the gear fault above, but no unstepped twin ran beside it.
 - A live setpoint write below 1.13 dB is followed unflagged at the AGC's tracking rate. The reacquire hold (1.13 dB or more) has no trace comparison with the model in any run, and step rule 2 may fire during its span on a steady signal (rate not measured).
 - `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) fails in the equalizer's model runs. The test runs LMS without the phase loop, so the first decisions are wrong and the feedback taps pick up content that leaves slowly; the sequence reaches -40.2 dB after 50,000 LMS symbols.
 - `test-tb-mode-load-long` (outside CI) failed on the build before its condition that a run without a mode change moves the MER by at most 0.05 dB (windows of 200,000 symbols moved by up to 0.09 dB, because the locked channels' MER keeps rising slowly); on this build it was stopped unfinished for time. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples.
