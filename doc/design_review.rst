@@ -351,7 +351,7 @@ The phase-loop build reached transport-stream lock in 64 of 64 acquisitions at t
 Cross-order carrier revision
 ----------------------------
 
-The second revision left 32- and 128-QAM without blind acquisition under echoes and missed the 128-QAM pull-in target. The plan was revised to give the cross orders a ring-weighted fourth power before LMS, and one reviewer read the revision (F1 to F5). The model study before the build brought F6, and reasoning F7 to F10. F11 came from a level-step run.
+The second revision left 32- and 128-QAM without blind acquisition under echoes and missed the 128-QAM pull-in target. The plan was revised to give the cross orders a ring-weighted fourth power before LMS, and one reviewer read the revision (F1 to F5). The model study before the build brought F6, and reasoning F7 to F10. F11 came from a level-step run, and F12 from the lock-detector runs and a model study after release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -418,10 +418,10 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - A reacquire jump puts the AGC in SETTLE and clears its step window, so the channel's tokens carry the hold flag until the next gear update, as after a step jump, and the equalizer holds and restores its slicer amplitude. A run without a reacquire is unchanged.
      - ``test-tb-agc-step-odd-2`` (channel 7: 34 symbol errors, all among the 95 held decisions, no uncorrectable packet and no lock event, against 496 symbol errors, 6 uncorrectable packets and falls of LOCK.CARRIER, EQ_DD, frame and transport-stream lock on the build without the hold) and ``test-tb-agc-step-odd-4`` (channel 7, 128-QAM linear: 28 symbol errors, all among the 95 held decisions, and no packet, against 225 symbol errors, 14 uncorrectable packets and an EQ_DD fall without the hold). The AGC trace of the written channel ends at the write, so no run compares the reacquire's hold with the model.
    * - F12
-     - At 128-QAM the phase loop's narrow gear was lost again after 127 of 150 entries before LMS in ``test-tb-lockdet-128`` (72 LOCK.CARRIER rises that fell again in 27 acquisitions), and two pull-in acquisitions at 1.74 MBaud, -4,000 ppm and +12% were restarted at the PHASE limit. On the model the figure's spread met the gear rule at every order, and every loss began at the switch, where the narrow gear took the wide gear's frequency of one symbol, about 0.10% of the symbol rate off against the 0.02% that the 128-QAM narrow gear holds.
+     - At 128-QAM the phase loop's narrow gear was lost again after 127 of 150 entries before LMS in ``test-tb-lockdet-128`` (72 LOCK.CARRIER rises that fell again in 27 acquisitions), and two pull-in acquisitions at 1.74 MBaud, -4,000 ppm and +12% were restarted at the PHASE limit. On the equalizer model the lock figure's spread met the gear rule at every order with the release thresholds, and every loss began at the switch, where the narrow gear took the wide gear's frequency of one symbol, about 0.10% of the symbol rate off against the 0.02% that the 128-QAM narrow gear holds.
      - high
-     - The narrow gear starts from the wide gear's frequency averaged over 256 symbols, the cross orders' narrow gear is one shift wider, the gear thresholds are set per order by the rule of the equalizer note (entry three spreads above the unlocked wide-gear mean, exit four below the locked narrow-gear mean), and LOCK.CARRIER before LMS follows a gear change only after it has held for 2,048 unheld symbols.
-     - ``make eq-gear`` (figure distributions and gear rule per order), ``test-tb-lockdet-128`` (no LOCK.CARRIER event, one LOCK.EQ_DD event left and listed), ``test-tb-pullin-odd-3`` and ``-odd-4`` (no restart), ``test-tb-lockdet-011``.
+     - None in the RTL. A build that started the narrow gear from the wide gear's frequency averaged over 256 symbols, widened the cross orders' narrow gear by one shift, set the exits per order (512 at the square and 32-QAM, 480 at 128-QAM) and let LOCK.CARRIER follow a gear change before LMS only after 2,048 unheld symbols removed every LOCK.CARRIER event of ``test-tb-lockdet-128`` and the two pull-in restarts, but the burst channel of ``test-tb-echo`` was restarted after its burst. With the release exits at the square orders and an average that follows f outside the wide gear, the burst channels of ``test-tb-echo-64`` and ``-echo-orders`` also missed their return and ``test-tb-lockdet-011`` counted two EQ_DD events, so the build was taken out. The study program and its figures went with it.
+     - ``test-tb-lockdet-128``, ``test-tb-pullin-odd-3`` and ``-odd-4`` stay listed as known failures.
 
 1024-QAM addition
 -----------------
