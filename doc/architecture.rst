@@ -243,14 +243,14 @@ The sum is taken case by case, and the table gives its worst case. The worst sha
 
 Two changes are needed, and no other stage is widened:
 
-- The phase rotator's table index grows from 10 to 12 bits (1,024 entries per quarter). A loop that keeps the mean phase right alternates between the two entries around the carrier phase, so at the worst phase the error is half a step (0.18 degree, -50.2 dB). The stored indices of the phase loop widen with it. The derotator keeps its own 10-bit table, as the sum does not need it wider. The RTL carries this change (equalizer note, Rotator), and ``make noise-budget`` takes the rotator's 4,096-step entries from its committed table package, ``dh_eq_table_pkg``.
+- The phase rotator's table index grows from 10 to 12 bits (1,024 entries per quarter). A loop that keeps the mean phase right alternates between the two entries around the carrier phase, so at the worst phase the error is half a step (0.18 degree, -50.2 dB). The stored indices of the phase loop widen with it. The derotator keeps its own 10-bit table, as the sum does not need it wider. This is not built. A build of it with a second quarter table of 1,024 entries passed the equalizer's unit tests, but the burst channels of ``test-tb-echo`` and ``-echo-orders`` missed their return after the burst with it, where they pass without it, so it was taken out again. The cause was not traced.
 - The interpolator takes L = 20 and degree 5 (interpolator note), for its own figure. This is not built. A build of it passed the interpolator's unit benches, traces and proofs, but the burst channel of ``test-tb-echo`` restarted after its burst and ``test-tb-agc-step-odd`` saw a lock fall after a step in constant modulus, where both pass with the release form, so it was taken out again. The cause was not traced. By ``make interp-study`` the release form has -48.0 dB in-band error at roll-off 0.15 against about -53 dB, and here it has -51.7 dB before the equalizer. Its share after the equalizer (-56.4 dB) would pass, but only because the equalizer takes out the passband ripple, which the in-band figure counts. The proposed form has -58.5 dB in-band error and a share of -66.3 dB.
 
 ``make noise-budget`` also sums the proposal taken for some stages only. The rotator alone gives -50.7 dB and the interpolator alone -48.1 dB, so the sum needs the rotator table and the interpolator's own figure needs the new form. The AGC gain step and the derotator table are the largest shares left (-57.3 and -55.4 dB), and a wider gain mantissa or derotator table would be the next step if another share grew.
 
 Known weaknesses of the measurement:
 
-- The stage models were written from the unit notes and read the committed tables, but were not compared bit for bit with the RTL. The rotator model forms the table entry as the equalizer model does, which ``make test-eq-sim`` compares with the RTL, but its rounding of the rotated sample was not compared. The proposed interpolator is modelled at the release word widths.
+- The stage models were written from the unit notes and read the committed tables, but were not compared bit for bit with the RTL. The proposed interpolator is modelled at the release word widths.
 - The AGC share takes the applied gain toggling between two neighbouring steps at every 4,096-sample update, with the equalizer at the mean gain. A gain that wanders over several steps, or a reacquire jump, is not covered.
 - The derotator share is taken without the phase loop. It is about the same at every offset and worst at 0.2% of the symbol rate, where the loop would follow part of it. The rotator share assumes that the loop holds the mean phase, and the loop's jitter is a share of its own.
 - The equalizer share starts from the least-squares taps with known decisions, so convergence from the centre tap, the feedback section and the slicer gain are outside it. The tracking step for 1024-QAM is not chosen yet. With a step four times smaller (``NOISE_BUDGET_ARGS=--step-shift=18``) the share is -69.3 dB.

@@ -441,7 +441,7 @@ The first addition after release 1.0 is 1024-QAM. One reviewer read the requirem
      - The noiseless MER target did not protect the SER target. A loss of 1.0 dB at a symbol error rate of 1e-3 puts the run at 37.1 dB Es/N0, where the receiver may add only 5.0e-5 of the symbol power, and a -47 dB floor with 0.3 degrees of phase jitter left almost nothing for misadjustment and timing.
      - high
      - The receiver's share is split: fixed error of the signal path at or below -50 dB, decision-directed phase jitter at most 0.2 degrees rms, misadjustment and timing jitter at most 2.5e-5, each at 37 dB Es/N0. The noiseless MER target is 44 dB.
-     - ``make noise-budget`` (fixed error, -51.8 dB worst case with the 4,096-step rotator, which is built, and the interpolator of length 20 and degree 5, which is not; -47.6 dB with the release forms), ``make eq-1024-phase`` and ``eq-1024-lms`` on the equalizer model (0.082 degrees rms, misadjustment 1.3%). The 1024-QAM SER run (``test-tb-qam1024-ser``) is written and not run.
+     - ``make noise-budget`` (fixed error, -51.8 dB worst case with a 4,096-step rotator and the interpolator of length 20 and degree 5, -47.6 dB with the release forms; both were built once and taken out again, because echo burst or level-step runs failed with them), ``make eq-1024-phase`` and ``eq-1024-lms`` on the equalizer model (0.082 degrees rms, misadjustment 1.3%). The 1024-QAM SER run (``test-tb-qam1024-ser``) is written and not run.
    * - G2
      - The interpolator's in-band error of -45 dB alone broke the fixed-error share. It moves with mu at every interpolant, so the equalizer cannot remove it, and wider words cannot reduce it.
      - high

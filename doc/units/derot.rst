@@ -67,9 +67,7 @@ Rotation
     y_im = sat16( floor((x_im cos - x_re sin + 2^14) / 2^15) )
 
 This is y = x exp(-j 2 pi theta) with the phase rounded to 1/1,024 cycle.
-``rtl/derot/gen_derot_table.py`` generates ``dh_derot_table_pkg.sv``, and
-from the same formulas the equalizer rotator's 1,024-entry quarter tables
-(``rtl/eq/dh_eq_table_pkg.sv``).
+``rtl/derot/gen_derot_table.py`` generates ``dh_derot_table_pkg.sv``.
 
 Accuracy against an exact rotation, from a model of the formulas above over
 200,000 random phases and samples of up to 12,000 per rail:

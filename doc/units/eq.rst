@@ -90,47 +90,18 @@ decision-feedback mode.
 Rotator
 ~~~~~~~
 
-The rotator has its own quarter-wave tables (``dh_eq_table_pkg``, 1,024
-entries of round(32,767 sin(2 pi j / 4,096)) and of the cosine). Symbol n is
-rotated by the table index i_n (0 to 4,095) that the phase loop stored for
-it (see Phase loop):
+The rotator uses the derotator's quarter-wave tables (``dh_derot_table_pkg``,
+256 entries of round(32,767 sin(2 pi j / 1,024)) and of the cosine). Symbol
+n is rotated by the table index i_n (0 to 1,023) that the phase loop stored
+for it (see Phase loop):
 
-    quadrant q = i_n[11:10], j = i_n[9:0]
+    quadrant q = i_n[9:8], j = i_n[7:0]
     s = SIN_QUARTER[j], c = COS_QUARTER[j] for j > 0, and c = 32,768 for j = 0
     (C, S) = (c, s), (-s, c), (-c, -s), (s, -c) for q = 0, 1, 2, 3
 
-which is 32,767 times (cos, sin) of 2 pi i_n / 4,096, except that the
+which is 32,767 times (cos, sin) of 2 pi i_n / 1,024, except that the
 table's 32,767 on the axes is taken as 32,768 (17 bits), so that a phase of
 0, 90, 180 or 270 degrees rotates exactly.
-
-The index has 12 bits because of the fixed-error budget at 1024-QAM. A loop
-that holds the mean phase alternates between the two entries around the
-carrier phase, so at the worst phase the rotation is half a step off. With
-1,024 steps per cycle that is 0.18 degree and -50.2 dB of the symbol power,
-the largest share of the budget, and with 4,096 steps it is -62.3 dB
-(``make noise-budget``, architecture note). The derotator keeps its
-256-entry tables. ``rtl/derot/gen_derot_table.py`` writes both packages.
-
-We store the finer table rather than refine the coarse one:
-
-- A first-order turn of the coarse entry by the two fraction bits f
-  (c - d s and s + d c, with d = 2 pi f / 4,096 formed by shifts and adds)
-  needs no larger table, but it puts a carry-save sum and two
-  carry-propagate adders behind the table read. The back-rotation
-  multipliers take the entry in the next cycle, so the adders would
-  lengthen the read's own cycle, and the stage has no spare cycle to move
-  them into.
-- Linear interpolation between neighbouring entries needs a second read of
-  each table as well as the adders.
-- The 1,024-entry table adds two levels of multiplexing to the read and no
-  arithmetic, and every entry is within half an LSB of 32,767 sin. A
-  synthesis of the table read alone, outside the make targets, gave about
-  1,200 more cells for the larger tables and about 400 for the first-order
-  turn. By its estimate of a build for speed the larger tables lengthen the
-  read's path by 0.17 ns and the turn by 0.69 ns.
-
-The table is read at S + 9 for the rotation and at S + 18 for the
-back-rotation, as before.
 
 Feedback sum
 ~~~~~~~~~~~~
@@ -155,7 +126,7 @@ Level steps), which is one except after a level step:
     z_re = sat16( floor( (y_re C' + y_im S' + 1,024 B_re + 2^14) / 2^15 ) )
     z_im = sat16( floor( (y_im C' - y_re S' + 1,024 B_im + 2^14) / 2^15 ) )
 
-This is a_n y exp(-j 2 pi i_n / 4,096) plus the feedback term b d scaled to
+This is a_n y exp(-j 2 pi i_n / 1,024) plus the feedback term b d scaled to
 a sample (512 d), rounded once. With a_n = 2^14 (one) the scaled entry
 equals the table entry, and with i_n = 0 and B = 0 the slicer input is y
 exactly.
@@ -251,7 +222,7 @@ Rotator delay
 
 The update of symbol n ends by writing P[n mod 4] = index(Theta), with
 
-    index(Theta) = floor((Theta + 2^19) / 2^20) mod 4,096
+    index(Theta) = floor((Theta + 2^21) / 2^22) mod 1,024
 
 and symbol n is rotated by i_n = P[(n + 1) mod 4], which the update of
 symbol n - 3 wrote. The phase that rotates symbol n therefore includes the
@@ -685,17 +656,13 @@ Order   dB  plain, before                  ring, as built
 ======= === ============================== ====================
 32-QAM  -30 16 at 0.2 to 1%, 0 from 3%     16 at every residual
 32-QAM  -25 16 at 0.2 to 1%, 0 from 3%     16 at every residual
-32-QAM  -20 7 to 9 at 0.2 to 1%, 0 from 3% 16 to 5%, 15 at 6%
+32-QAM  -20 8 to 9 at 0.2 to 1%, 0 from 3% 16 to 5%, 14 at 6%
 32-QAM  -15 0                              0
-128-QAM -30 0 to 5 to 1%, 0 from 3%        14 to 15
-128-QAM -25 0 to 5                         7 to 10
-128-QAM -20 0 to 2                         0 to 1
+128-QAM -30 1 to 4 to 1%, 0 from 3%        13 to 15
+128-QAM -25 0 to 4                         7 to 10
+128-QAM -20 0 to 5                         0
 128-QAM -15 0 to 1                         0
 ======= === ============================== ====================
-
-The loop in this table rotates by the 4,096-step index. With the 1,024-step
-index of the build that made the decision, every count was within 3 of
-these, and the ring locked in none at 128-QAM and -20 dB.
 
 Whole model, blind start on the top-level profiles (Es/N0 30 dB, residual
 0.5% Rs at the pull-in corner and 3% Rs of either sign under echoes),
@@ -715,13 +682,11 @@ Order     Profile      before         ring, as built
 128-QAM   far          0              7
 ========= ============ ============== ==============
 
-The model with the 4,096-step rotator gives the same counts.
-
 The ring-weighted detector wins at both cross orders, at every level and
 profile where either detector acquires, and it was built. 128-QAM on the
-long profile (a -15 dB post-echo 7 symbols behind) does not acquire with
-either detector, and 128-QAM at -20 dB of residual interference in the
-loop alone acquires in at most 2 of 16 with either.
+long profile (a -15 dB post-echo 7 symbols behind) and 128-QAM at -20 dB
+of residual interference in the loop alone do not acquire with either
+detector.
 
 Adaptation
 ----------
@@ -1379,8 +1344,8 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 29
    * - phase accumulator Theta
      - 32
-   * - rotator index ring P, 4 entries of 12 bits
-     - 48
+   * - rotator index ring P, 4 entries of 10 bits
+     - 40
    * - mode tags of the last 4 error pairs
      - 8
    * - symbol count modulo 16
@@ -1398,7 +1363,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,744
+     - 3,736
 
 A fresh context holds zeros, tap 16 at one, every slicer gain at one, the
 LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
@@ -1408,7 +1373,7 @@ row). The restore added 90 bits (the gain ring, the tracking count and one
 bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
 from seven words to eight. The ring detector and the fallback hold added
-78 bits and the 12-bit rotator index 8, which still fit in eight words.
+78 bits, which still fit in eight words.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -1549,9 +1514,12 @@ testbench's notes.
 ``make mutant-eq`` sends every error write to the working set in a copy of
 the stage and passes only if the bench then fails.
 
-``rtl/eq/eq.f`` lists the generated ``dh_eq_ring_pkg.sv`` and
-``dh_eq_table_pkg.sv`` after ``dh_eq_pkg.sv``. A file list that names the
-stage's files one by one must add both.
+The rotator reads the derotator's table package, so a file list of the unit
+alone must name ``rtl/derot/dh_derot_table_pkg.sv`` ahead of
+``rtl/eq/eq.f``, which does not list it because the top level's list
+already does. ``rtl/eq/eq.f`` lists the generated ``dh_eq_ring_pkg.sv``
+after ``dh_eq_pkg.sv``; a file list that names the stage's files one by one
+must add it.
 
 ``make test-eq-converge`` runs the C model alone, 20,000 symbols of
 ``EQ_CMA`` and then 30,000 of ``EQ_LMS`` on a noiseless signal with a 15%
@@ -1664,24 +1632,20 @@ Known limitations
   error of symbols with a decision error above 3/4 or 1/2 of a level made
   it worse (4 and 6 of 8), and halving or doubling the decision-directed
   loop's bandwidth gave 3 of 8. With the delayed hand-over every 256-QAM sequence
-  with feedback ends at 36.78 to 37.69 dB, and the run passes. With the
-  4,096-step rotator it ends at 36.40 to 37.79 dB.
+  with feedback ends at 36.78 to 37.69 dB, and the run passes.
 - At roll-off 0.11 one acquisition in 29 lost EQ_DD with a frame-lock fall
   about 700 symbols into LMS, of unknown cause (Lock detector).
 - The phase loop's hand-over after 1,023 symbols of LMS was counted at
   256-QAM only. In ``make test-eq-echo-loop`` it brought every 256-QAM
-  sequence above 36.6 dB with the 1,024-step rotator and above 36.4 dB with
-  the 4,096-step one (one ended at 23.8 dB before), but one 128-QAM
+  sequence above 36.6 dB (one ended at 23.8 dB before), but one 128-QAM
   sequence with feedback, not judged there, now ends at 20.75 dB (36.91 dB
   or more before), where the fourth-power detector is weakest.
 - EQ_DD falls once shortly after its first rise in about a third of the
   acquisitions (Lock detector).
-- The context (3,744 bits since the 12-bit rotator index, 3,736 since the
-  ring detector, 3,658 before) is held in two register sets of the context
-  store. ``make synth`` was not rerun after the rotator's larger tables,
-  whose index adds 16 flip-flops to the two context register sets, nor
-  after the ring detector, which adds 156 context flip-flops and about 520
-  in its pipeline (15 threshold products of 24 bits and the detector outputs); the
+- The context (3,736 bits since the ring detector, 3,658 before) is held in
+  two register sets of the context store. ``make synth`` was not rerun after
+  the ring detector, which adds 156 context flip-flops and about 520 in its
+  pipeline (15 threshold products of 24 bits and the detector outputs); the
   figures below are those of the build before. ``make synth`` with the amplitude restore, the phase loop's
   LMS count and the frequency term gives 13,663 flip-flops in the stage and
   43,244 in the block against the 48,000 allowed, and the stage's 40
@@ -1853,10 +1817,10 @@ error spread evenly over a decision cell gives 2/3 of a level squared
 (clean) to 84% (long profile) of the symbols are wrong at the end of
 constant modulus (Blind acquisition, below). Handing over on the
 count alone put the decision-directed detector on those decisions, and in
-``make eq-1024-acquire`` the echo cases then fell back 86 to 100 times in 16
-acquisitions against 3 to 5 with the settled rule. On the clean profile the
+``make eq-1024-acquire`` the echo cases then fell back 88 to 97 times in 16
+acquisitions against 0 to 4 with the settled rule. On the clean profile the
 two rules settle about as often (at 37 dB 15 of 16 linear with either, and
-14 and 12 of 16 with decision feedback, the count alone first).
+14 and 11 of 16 with decision feedback, the count alone first).
 
 The span ahead of the restore is 40 samples, the matched filter's. The
 equalizer's own 32 samples are not waited for, because the restore changes
@@ -1872,11 +1836,7 @@ Results
 ~~~~~~~
 
 Every figure is over 16 seeds a case unless the table says otherwise. The
-rows of ``make eq-1024-cma``, ``eq-1024-lms``, ``eq-1024-phase`` and
-``eq-1024-gears`` are of the model with the 4,096-step rotator. The
-acquisition and level-step figures of ``eq-1024-acquire``,
-``eq-1024-handover``, ``eq-1024-depth`` and ``eq-1024-step`` are of the
-1,024-step rotator unless a line says otherwise. The model runs use the symbol-level channel of the other model runs (clean, and
+model runs use the symbol-level channel of the other model runs (clean, and
 the top-level in-span and long profiles) and the level steps use
 square-root raised-cosine shaping with roll-off 0.15 at two samples per
 symbol.
@@ -1890,12 +1850,12 @@ symbol.
      - Make target
    * - F of constant modulus at 2^-20, mean over the last 10,000 of
        40,000 symbols, phase loop closed
-     - 11,617 (11,043 to 12,012) clean, 11,734 at 37 dB, 11,861 and 11,977
-       on the in-span profile; the 256-symbol average peaks at 16,448
+     - 11,611 (11,047 to 12,001) clean, 11,737 at 37 dB, 11,859 and 11,974
+       on the in-span profile; the 256-symbol average peaks at 16,444
      - below the entry, F < 24,576
      - ``make eq-1024-cma``
    * - Narrow gear reached in constant modulus, median
-     - 1,534 symbols clean, 2,068 and 2,382 in-span
+     - 1,540 symbols clean, 2,254 and 2,400 in-span
      -
      - ``make eq-1024-cma``
    * - Lowest F of a turning constellation, loop open, 37 dB
@@ -1915,29 +1875,27 @@ symbol.
      - part of the -50 dB fixed error
      - ``make eq-1024-lms``
    * - Phase jitter at the reset decision-directed gain, 37 dB, clean
-     - 0.082 degrees rms (highest seed 0.087), 16 linear and 14
-       decision-feedback runs that reached the detector; 0.085 (0.091)
-       with the 1,024-step rotator
+     - 0.085 degrees rms (highest seed 0.091), 16 linear and 14
+       decision-feedback runs that reached the detector
      - at most 0.2 degrees
      - ``make eq-1024-phase``
    * - The same at half, double and a quarter of the gain
-     - 0.054, 0.123 and 0.032 degrees (0.055, 0.130 and 0.032 with the
-       1,024-step rotator)
+     - 0.055, 0.130 and 0.032 degrees
      -
      - ``make eq-1024-phase``
    * - Lock figure A / 2^10, wide gear, unlocked (carrier 7% or 10% Rs,
        beyond the range of f), noiseless, 37 dB and 20 dB (the stated worst
        case of -20 dB of residual interference), clean and in-span
-     - mean -89 to -13, spread at most 61, highest 262
+     - mean -88 to -10, spread at most 61, highest 252
      - ``GEAR_ENTER`` 640 at least 3 spreads above the mean
      - ``make eq-1024-gears``
    * - Lock figure A / 2^10, narrow gear, locked, the same levels
-     - mean 1,024 (20 dB) to 1,075 (clean), spread at most 60, lowest 672
+     - mean 1,024 (20 dB) to 1,075 (clean), spread at most 58, lowest 816
      - ``GEAR_EXIT`` 320 at least 4 spreads below the mean
      - ``make eq-1024-gears``
    * - Blind acquisition, clean, 0.5% Rs, 40,000 symbols
-     - LMS in 16 of 16 (median 1,436 to 1,476, latest 5,200 symbols); F
-       below 4,096 in 15 of 16 linear and 12 of 16 decision feedback at
+     - LMS in 16 of 16 (median 1,476 to 1,504, latest 3,576 symbols); F
+       below 4,096 in 15 of 16 linear and 11 of 16 decision feedback at
        37 dB, 16 and 15 of 16 noiseless
      - front end within 20,000 symbols
      - ``make eq-1024-acquire``
@@ -1951,10 +1909,10 @@ symbol.
 
 The spread is one standard deviation of the figure sampled every 64 symbols
 from symbol 10,000 to 40,000. The gear rule holds with a wide margin: the entry threshold lies at least
-10 spreads above every unlocked mean and the exit threshold at least 11
+10 spreads above every unlocked mean and the exit threshold at least 12
 spreads below every locked mean. The misadjustment and the phase jitter
-together take 4.7 x 10^-6 of Es at 37 dB (phase jitter of 0.082 degrees is
-2.0 x 10^-6). Timing jitter is not in the model, so the misadjustment and timing
+together take 4.8 x 10^-6 of Es at 37 dB (phase jitter of 0.085 degrees is
+2.2 x 10^-6). Timing jitter is not in the model, so the misadjustment and timing
 share is checked for its misadjustment part only.
 
 The tracking step 2^-16 and 2^-17 also meet the share, but an entry step of
@@ -2294,13 +2252,6 @@ percentile of their magnitude.
      - 0.04 and 0.13 dB
      - 0.12 and 0.29 dB
 
-The tables above were taken with the 1,024-step rotator. With the 4,096-step
-rotator of the RTL a rerun of ``make eq-1024-step`` with the restore as
-built (16 seeds) gave 56 linear and 44 decision-feedback noiseless steps
-with at most 78 wrong symbols, one step of each mode over the budget of 76,
-and 41 of 53 and 16 of 24 steps over it at 37 dB. The remedies below were
-not rerun with the 4,096-step rotator.
-
 The flag lasts at most 87 samples, and the hold ends at most 115 symbols
 after the step. The miss has three parts.
 
@@ -2622,10 +2573,10 @@ where update rounding starts to show).
      - With 1024-QAM
    * - ``eq_ctx_t``
      - 3,736 bits
-     - 3,776 bits
+     - 3,768 bits
    * - Words of 512 bits per channel
      - 8
-     - 8 (320 bits spare)
+     - 8 (328 bits spare)
    * - Drain, write-back, prefetch
      - 22 + 8 + 9 = 39 of 48 cycles
      - 39 of 48 cycles
@@ -2634,7 +2585,7 @@ where update rounding starts to show).
      - the same
 
 The word is kept at 512 bits. With the drain window of 22 cycles, W may be
-at most 12 words, so the word must hold at least 315 bits; 256-bit words
+at most 12 words, so the word must hold at least 314 bits; 256-bit words
 (15 of them) would need 53 cycles. This assumes that the 1024-QAM logic adds
 no stage to the drain window.
 
@@ -2675,15 +2626,18 @@ Open points
   runs that had not settled in LMS before their first step. As built, a
   few more followed a step after which the channel fell back (seed 6 at
   37 dB, and seed 13 with decision feedback).
-- With the 4,096-step rotator the noiseless level steps as built miss the
-  budget of 76 wrong symbols by two symbols in one step of each mode
-  (Level steps), where the 1,024-step rotator met it with no margin. The
-  cause was not traced, and the remedies were not rerun with that rotator.
+- On a model build with a 4,096-step rotator, which the RTL does not carry,
+  the noiseless level steps as built missed the budget of 76 wrong symbols
+  by two symbols in one step of each mode (Level steps), where the
+  1,024-step rotator met it with no margin. The cause was not traced.
 - The tap time constant at the tracking step is about 2^19 / 682 = 770
   symbols, twice the 385 that the offload rule assumed, and the budget at
   1024-QAM is tighter. By the offload rule's arithmetic the total offload
   shift s at 1024-QAM would have to be at least 15 to keep a -15 dB echo tap
   4 symbols out 45 dB under the main path. This was not run.
+- The rotator's 10-bit index leaves up to 0.18 degrees of phase error
+  (0.10 degrees rms) while the phase turns, -55 dB of Es at 1024-QAM, a
+  third of the fixed-error share. This was reasoned, not measured.
 - Phase jitter was measured on the clean profile only, since the echo
   cases did not reach the decision-directed detector.
 - The level-step model runs the AGC at two samples per symbol without the

@@ -281,17 +281,10 @@ def interp_stage(case, pieces):
     return case.shares((out - reference) / LEVEL_LSB, offset, case.front_shift)
 
 
-# Committed quarter-wave tables by index bits: the derotator's and the phase rotator's
-TABLE_PACKAGES = {10: "rtl/derot/dh_derot_table_pkg.sv", 12: "rtl/eq/dh_eq_table_pkg.sv"}
-
-
 def sine_table(bits):
-    if bits in TABLE_PACKAGES:
-        path = TABLE_PACKAGES[bits]
-        sin_q, cos_q = sv_array(path, "SIN_QUARTER"), sv_array(path, "COS_QUARTER")
-        if len(sin_q) != 2 ** (bits - 2) or len(cos_q) != 2 ** (bits - 2):
-            sys.exit(f"{path} does not hold {2 ** (bits - 2)} entries per quarter")
-        return sin_q, cos_q
+    if bits == 10:
+        path = "rtl/derot/dh_derot_table_pkg.sv"
+        return sv_array(path, "SIN_QUARTER"), sv_array(path, "COS_QUARTER")
     quarter = 2 ** (bits - 2)
     angle = 2 * np.pi * np.arange(quarter) / 2**bits
     return np.round(DEROT_AMPLITUDE * np.sin(angle)).astype(np.int64), np.round(

@@ -3,6 +3,7 @@
 -F ../../rtl/ram/models/models.f
 -F ../../rtl/ctx/ctx.f
 ../../rtl/common/dh_beat_pipe.sv
+../../rtl/derot/dh_derot_table_pkg.sv
 -F ../../rtl/eq/eq.f
 ../common/dh_slot_tokens.sv
 ../common/dh_iso_harness.sv

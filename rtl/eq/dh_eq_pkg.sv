@@ -53,7 +53,7 @@ package dh_eq_pkg;
   localparam int OFFLOAD_SLOW = 3;  // added to the offload shift
   localparam int STEP_MAX = 1 << 28;  // integral step bound
   localparam int GAIN_POINT = 20;  // loop gains are mantissa x 2^(GAIN_POINT - shift)
-  localparam int INDEX_W = 12;  // table phase, 4,096 steps per cycle
+  localparam int INDEX_W = 10;  // table phase, 1,024 steps per cycle
   localparam int TRIG_W = 17;  // cosine and sine, one is 2^15
   localparam int PHASE_RING = 4;  // indices of the rotator, at n mod 4
   localparam int LOOP_ERR_W = 20;  // detector output after the order scaling

@@ -2,7 +2,7 @@
 module dh_eq_rotator
   import dh_pkg::*;
   import dh_eq_pkg::*;
-  import dh_eq_table_pkg::*;
+  import dh_derot_table_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -55,7 +55,7 @@ module dh_eq_rotator
     return scaled[SAMPLE_W-1:0];
   endfunction
 
-  // Cosine and sine of 2 pi index / 4,096, times 32,767, except that the
+  // Cosine and sine of 2 pi index / 1,024, times 32,767, except that the
   // table's 32,767 at the axes is taken as 32,768, so that a phase of a
   // multiple of 90 degrees rotates exactly.
   function automatic trig_t table_trig(index_t index);

@@ -1,6 +1,5 @@
 dh_eq_pkg.sv
 dh_eq_ring_pkg.sv
-dh_eq_table_pkg.sv
 dh_eq_lanes.sv
 dh_eq_feedback.sv
 dh_eq_rotator.sv

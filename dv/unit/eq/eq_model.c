@@ -35,7 +35,7 @@ extern "C" {
 #define OFFLOAD_SLOW 3 /* added to the offload shift at the square orders */
 #define STEP_LIMIT ((int64_t)1 << 28)
 #define POST_LIMIT ((int64_t)1 << 23)
-#define QUARTER 1024
+#define QUARTER 256
 #define RING_MEAN_SHIFT 10 /* mean |q|^2 of each symbol parity, times 2^10 */
 #define RING_WINDOW 1024   /* symbols between two checks of the mean */
 #define RING_WEIGHT_POINT 8
@@ -188,8 +188,8 @@ static int tables_ready;
 
 static void make_tables(void) {
   for (int j = 0; j < QUARTER; j++) {
-    sin_quarter[j] = (int)floor(32767.0 * sin(2 * M_PI * j / (4.0 * QUARTER)) + 0.5);
-    cos_quarter[j] = (int)floor(32767.0 * cos(2 * M_PI * j / (4.0 * QUARTER)) + 0.5);
+    sin_quarter[j] = (int)floor(32767.0 * sin(2 * M_PI * j / 1024.0) + 0.5);
+    cos_quarter[j] = (int)floor(32767.0 * cos(2 * M_PI * j / 1024.0) + 0.5);
   }
   tables_ready = 1;
 }
@@ -293,10 +293,10 @@ static int step_of(int o, int eq_mode, int cma_step, int lms_step) {
   return lms_step ? lms_step : step_lms[o];
 }
 
-/* 32,767 (cos, sin) of 2 pi i / 4,096 from the quarter-wave tables. The
+/* 32,767 (cos, sin) of 2 pi i / 1,024 from the quarter-wave tables. The
    axis entry counts as 32,768, so multiples of 90 degrees rotate exactly. */
 static void rotation(int i, int64_t *c, int64_t *s) {
-  int q = (i / QUARTER) & 3, j = i % QUARTER;
+  int q = (i >> 8) & 3, j = i & 0xFF;
   int64_t sv = sin_quarter[j], cv = j == 0 ? 32768 : cos_quarter[j];
   stats[STAT_AXIS_TURNS] += j == 0 && q != 0;
   switch (q) {
@@ -311,7 +311,7 @@ static int64_t tap_step(int64_t tap, int64_t u, int step) {
   return sat(tap + asr(u, step) + (asr(u, step - 1) & 1), 20);
 }
 
-static int theta_index(uint32_t theta) { return (int)((((uint64_t)theta + (1u << 19)) >> 20) & 4095); }
+static int theta_index(uint32_t theta) { return (int)((((uint64_t)theta + (1u << 21)) >> 22) & 1023); }
 
 /* Cycles after S, the first read of a sweep, at which each group of
    context writes lands, and the offload post leaves. The count is written

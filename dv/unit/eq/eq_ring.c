@@ -328,7 +328,7 @@ static int run_loop(int order, const loop_cfg *cfg, const table_t *t, double res
   *narrow_at = -1;
   for (int n = 0; n < symbols; n++) {
     int rot = index[(n + 1) & 3];
-    double carrier = 2 * M_PI * (phase0 + residual * n - rot / 4096.0);
+    double carrier = 2 * M_PI * (phase0 + residual * n - rot / 1024.0);
     int sre, sim;
     int64_t zre, zim;
     channel(order, carrier, interference_db, 0, &sre, &sim, &zre, &zim);
@@ -353,10 +353,10 @@ static int run_loop(int order, const loop_cfg *cfg, const table_t *t, double res
     } else if (figure < ((int64_t)cfg->exit << 10) && narrow) {
       narrow = 0;
     }
-    index[n & 3] = (int)((((uint64_t)theta + (1u << 19)) >> 20) & 4095);
+    index[n & 3] = (int)((((uint64_t)theta + (1u << 21)) >> 22) & 1023);
     /* the rotator removes 2 f per symbol; the residual is in cycles per symbol */
     double f_err = residual - ldexp((double)freq, -31);
-    double e = fmod(phase0 + residual * n - rot / 4096.0, 0.25);
+    double e = fmod(phase0 + residual * n - rot / 1024.0, 0.25);
     if (e < 0) e += 0.25;
     if (e > 0.125) e -= 0.25;
     if (n >= symbols - 2000) {

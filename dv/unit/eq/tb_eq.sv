@@ -355,7 +355,7 @@ module tb_eq
   localparam int COUNT_AT = ERR_ROT_AT + LMS_DELAY * 32;
   localparam int TAG_AT = COUNT_AT + 4;
   localparam int INDEX_AT = TAG_AT + LMS_DELAY * 2;
-  localparam int THETA_AT = INDEX_AT + 4 * 12;
+  localparam int THETA_AT = INDEX_AT + 4 * 10;
   localparam int FREQ_AT = THETA_AT + 32;
   localparam int GEAR_AT = FREQ_AT + 29;
   localparam int FIGURE_AT = GEAR_AT + 1;
@@ -1335,9 +1335,9 @@ module tb_eq
       bad++;
     end
     for (int i = 0; i < 4; i++) begin
-      if (field_of(ctx, INDEX_AT + 12 * i, 12, 0) != eqm_index(ch, i)) begin
-        $display("  rotator index P[%0d]: %0d expected %0d", i, field_of(ctx, INDEX_AT + 12 * i,
-                                                                         12, 0), eqm_index(ch, i));
+      if (field_of(ctx, INDEX_AT + 10 * i, 10, 0) != eqm_index(ch, i)) begin
+        $display("  rotator index P[%0d]: %0d expected %0d", i, field_of(ctx, INDEX_AT + 10 * i,
+                                                                         10, 0), eqm_index(ch, i));
         bad++;
       end
     end

@@ -81,7 +81,7 @@ mutant-eq:
 	  $(EQ_MUTANT)/rtl/eq/dh_eq.sv
 	grep -qF "assign err_in_work = 1'b1;" $(EQ_MUTANT)/rtl/eq/dh_eq.sv
 	printf '%s\n' $(ROOT)/rtl/dh_pkg.sv "-F $(ROOT)/rtl/common/common.f" "-F $(ROOT)/rtl/ram/ram.f" "-F $(ROOT)/rtl/ram/models/models.f" \
-	  "-F $(ROOT)/rtl/ctx/ctx.f" "-F $(EQ_MUTANT)/rtl/eq/eq.f" \
+	  "-F $(ROOT)/rtl/ctx/ctx.f" $(ROOT)/rtl/derot/dh_derot_table_pkg.sv "-F $(EQ_MUTANT)/rtl/eq/eq.f" \
 	  $(EQ_DIR)/tb_eq.sv > $(EQ_MUTANT)/tb.f
 	cd $(EQ_MUTANT) && if $(call sim_run,$(EQ_MUTANT)/tb.f,$(EQ_C),tb_eq,1,dh_eq,+cfg=1) > $(EQ_MUTANT)/sim.log 2>&1; \
 	  then echo "planted fault survived"; exit 1; fi

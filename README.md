@@ -159,4 +159,3 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - The tuning reset values in `sw/dh_demod_regs.h` and `doc/registers.rst` are copied by hand from the stage packages; `test-tb-regmap` checks them against the RTL.
 - The restart-within-a-slot run restarts one channel with the loops open, and only about nine restarts per stage land in the slot with samples present. The stale-data runs restart one channel at one symbol rate.
 - The simulator labels its random start-state option a trial in this release.
-- The equalizer's phase rotator has taken 4,096 steps per cycle from its own 1,024-entry quarter table since release 1.0. `make synth` and `make pnr` were not run on it, so the synthesis and layout figures above are those of the release. A synthesis of the table read alone, outside the make targets, gave about 1,200 more cells and, by its estimate of a build for speed, a path 0.17 ns longer in the cycle that feeds the back-rotation multipliers. On the equalizer model the 1024-QAM level steps with this rotator miss their noiseless budget of 76 wrong symbols by two in one step of each equalizer mode (`make eq-1024-step`), where the 1,024-step rotator met it with no margin; not traced.
