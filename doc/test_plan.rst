@@ -3254,3 +3254,76 @@ The MER unit's guard assertion once indexed its counters with a channel tag
 that no reset sets, so in a four-state run it failed until the first
 decision. It is now qualified with a valid decision, and it runs beside the
 netlist like every other assertion.
+
+Runs on the build after release 1.0
+-----------------------------------
+
+This build differs from release 1.0 in the slicer's rounding helpers, which
+were proved equivalent to the release's module, and in the back end's
+preparation for 1024-QAM: the demapper's table of 256 entries per channel
+with its register window, the 10-bit symbol word and the frame sync's second
+byte per symbol. No order below 1024-QAM ends two bytes in one symbol, so the
+front end and the packets of every run should match release 1.0, and the
+runs below check that. A clean-clone ``make ci`` ran beside them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Runs
+     - Result on this build
+   * - ``make ci`` (lint, elaboration, ``make mutants``, ``make test``, ``make coverage``, ``make formal-ci``)
+     - Passed in 2,514 s at a load of 17 to 23. 85 planted faults killed,
+       16 proved equivalent or waived. ``make test``: 78 passed and the 6
+       listed known failures (``test-eq-converge``, ``test-tb-pullin-odd-4``,
+       ``test-tb-lockdet``, ``-lockdet-011``, ``-lockdet-128``,
+       ``test-tb-echo-128``) with the figures of release 1.0. Coverage 99.4%
+       of lines and 98.5% of branches, frame sync 90.8% and 84.7%. Proofs 20
+       of 20.
+   * - ``test-tb-closed-3`` to ``-8`` and ``test-tb-closed-mirror-3`` to ``-8``, with the CI runs of seeds 1 and 2 (``make acq-table``)
+     - 128 of 128 acquisitions, none restarted, front end at most 10,680
+       symbols, first packet at most 18,823 symbols, MER 43.3 to 44.6 dB,
+       the same acquisitions as on release 1.0.
+   * - ``test-tb-pullin-2`` to ``-4`` with ``test-tb-pullin``
+     - 32 of 32, none restarted, front end at most 9,747 symbols, first packet
+       at most 21,267 symbols, MER from 42.7 dB.
+   * - ``test-tb-agc-step-2`` to ``-4``
+     - Passed.
+   * - ``test-tb-modes-2`` to ``-9`` and ``-11`` to ``-15`` with the CI runs 1 and 10 (``make modes-table``)
+     - 120 of 120 crosses, first packet 8,425 to 42,004 symbols, MER 42.6 to
+       50.2 dB, three first acquisitions restarted once, as on release 1.0.
+   * - ``test-tb-ser-release-64-1``, ``-256-1``
+     - 64-QAM +0.30 dB from theory at 1e-3 (95% interval +0.25 to +0.35),
+       256-QAM +0.42 dB (+0.38 to +0.45), 1,000 and 2,000 errors per point.
+   * - ``test-tb-ser-release-64-2``, ``-256-2``
+     - Not finished when this note was written.
+   * - ``test-tb-mode-load-long``, ``test-tb-agc-step-odd-2`` to ``-4``, ``test-tb-pullin-odd-2``, ``-3``, ``test-tb-probe-*-2``, ``test-tb-ser-edge-*``, ``test-tb-los-noise``, ``test-tb-verilator``
+     - Not run on this build.
+
+``make synth`` gives 45,533 flip-flops, 80 multipliers and +48.5 ps of
+estimated setup slack, ``make synth-margin`` +33.1 ps against the 90% aim,
+and ``make equiv-synth`` proves the netlist equivalent to the RTL with the
+29 macros compared at their pins in 1,225 s. The layout, ``make
+equiv-routed`` and the gate-level runs were not repeated.
+
+Three front-end changes were built on the way to this build and taken out
+again, because runs that pass on release 1.0 failed with them. Each passed
+its own unit benches and the closed-loop spot checks:
+
+- per-order phase-loop gears, a narrow gear started from the wide gear's
+  frequency averaged over 256 symbols and a 2,048-symbol carrier dwell:
+  ``test-tb-pullin-odd-3`` and ``-4`` and ``test-tb-lockdet-011`` passed and
+  ``test-tb-lockdet-128`` lost its LOCK.CARRIER events, but the long-profile
+  burst channel of ``test-tb-echo`` was restarted after its burst. With the
+  release exits at the square orders and an average that follows f outside
+  the wide gear, ``test-tb-echo-64``, ``-echo-orders`` and ``-lockdet-011``
+  failed as well.
+- an interpolator of length 20 and degree 5: ``test-tb-echo`` (the
+  long-profile burst channel restarted) and ``test-tb-agc-step-odd`` (a lock
+  fall after a step in constant modulus).
+- a phase rotator of 4,096 steps: ``test-tb-echo`` and ``-echo-orders`` (the
+  burst channels missed their return within 12,000 symbols).
+
+These were found by running the build with each change and without it, one
+transmitter seed per echo case, so they show that the burst returns fail
+with the changes, not why.

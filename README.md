@@ -1,4 +1,4 @@
-# Dhahran-DEMOD 1.0
+# Dhahran-DEMOD
 
 An eight-channel DVB-C demodulator in SystemVerilog. Each channel takes 12-bit complex baseband at 16 Msps, runs 16- to 256-QAM at 1.74 to 6.92 MBaud and delivers its own MPEG transport stream. All channels share one time-multiplexed datapath on a single 384 MHz clock, with each channel's state swapped in from SRAM slot by slot. The reference flow is ASAP7.
 
@@ -86,7 +86,7 @@ It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutant
 
 ## Measured results
 
-Release 1.0. Every figure below was measured on the RTL of this release by the make target named, on the eight-channel build. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
+Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, and the frame sync's second byte per symbol, which no order below 1024-QAM produces. On this build the runs of `make ci` and the further runs listed in the test plan (Runs on the build after release 1.0) were repeated, and so were `make synth`, `make synth-margin` and `make equiv-synth`; the layout, the routed equivalence and the gate-level runs were not. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -110,29 +110,30 @@ Release 1.0. Every figure below was measured on the RTL of this release by the m
 | Every sequencer state change | reached and its outcome checked | 17 of 17 in one run, with the PHASE- and FRAME-limit restarts within a frame of their programmed times | `make test-tb-seq-steps` |
 | One-cycle block reset, and restarts at every phase of a channel's slot | every assertion holds, other channels bit-exact | a one-cycle reset passes, and at 48 offsets; 77 restarts of one channel across its slot left the other seven channels equal to a control run at every probe point and packet | `make test-tb-reset-short`, `test-tb-reset-sweep`, `test-tb-restart-slot` (the last two outside CI) |
 | Interpolator in-band error and rejection, worst over roll-off 0.11 to 0.4 and 2.05 to 4.6 samples per symbol | at most -45 dB, at least 35 dB | -48.0 dB, 48.0 dB | `make interp-study` |
-| Multipliers wider than 8 by 8 | at most 96 | 80 | `make synth` |
-| Flip-flops | at most 48,000 | 45,517 | `make synth` |
-| Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +75.8 ps (worst path into the phase loop's ring check) | `make synth` |
-| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +41.6 ps against the 90% aim, so met in the estimate | `make synth-margin` |
+| Multipliers wider than 8 by 8 | at most 96 | 80 on this build, as on release 1.0 | `make synth` |
+| Flip-flops | at most 48,000 | 45,533 on this build (45,517 on release 1.0) | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +48.5 ps on this build (worst path into the equalizer's feedback update), +75.8 ps on release 1.0 | `make synth` |
+| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +33.1 ps against the 90% aim on this build (+41.6 ps on release 1.0), so met in the estimate | `make synth-margin` |
 | Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner | every net routed, no DRC violation, no negative setup or hold slack | met: setup +56.3 ps (slow) and +299.5 ps (fast), hold +44.0 ps and +11.2 ps, total negative slack 0, every net routed, 0 DRC violations; core 138,268 um2 at 51.0% utilization, 389,059 standard cells, 45,517 flip-flops, 26 macros; met on the second try with a 6 um macro halo (the 4 um halo left 299 violations at one column of M4 rails), 44.8 minutes on four cores beside other runs | `make pnr` |
-| Synthesized and routed netlist equal to the RTL | proved | both proved equivalent on this build, from a two-cycle reset, registers matched freely, the 26 macros compared at their pins (1,099 s and 1,582 s beside other runs) | `make equiv-synth`, `make equiv-routed` |
+| Synthesized and routed netlist equal to the RTL | proved | the synthesized netlist of this build proved equivalent to its RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (1,225 s beside other runs); the routed netlist proved equivalent on release 1.0 (1,582 s), not rerun | `make equiv-synth`, `make equiv-routed` |
 | Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | the trace run (153,302 cycles) passes on the synthesized and on the routed netlist of this build with no port mismatch against the RTL, every control output known from cycle 20; the one-channel run was started on both netlists and stopped unfinished (the synthesized one after 70 minutes of its up to 3,000,000 cycles), so it was not run to its end on this build | `make gate-sim`, `make gate-sim-one` |
-| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | 99.7% of lines (4,165 of 4,177) and 99.1% of branches (1,682 of 1,697), every unit at 97% of its branches or more; 59 arms that end in a return are not counted by Verilator; 162 of 162 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins) | `make coverage` |
+| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | on this build 99.4% of lines (4,175 of 4,199) and 98.5% of branches (1,692 of 1,717); every unit meets both but frame sync, at 90.8% of lines and 84.7% of branches, because its second byte per symbol is reached only by `make test-fsync`, which `make coverage` does not run, so not met; 53 arms that end in a return are not counted by Verilator; 162 of 162 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins) | `make coverage` |
 | Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
 | Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 101 rows over every unit: 85 killed, 14 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93 and m107 pass on this build |  `make mutants`, `make mutants-proofs` |
 
-`make ci` (`.ci/run`) passed in a clean clone with an empty HOME on eight cores in 53 minutes (3,184 s): lint, elaboration, 85 planted faults killed and 16 survivors proved equivalent or waived, `make test` with 75 passing runs and the 5 failing runs of the known-issues list, `make coverage` and 20 of 20 proof tasks (2,504 s on two lanes). The layout, its equivalence check and the gate-level runs ran beside it for its first 40 minutes, at a load of 20 to 28, so the time alone on eight cores was not measured. After that run only documents and the layout's macro halo, which CI does not use, changed.
+`make ci` (`.ci/run`) passed on this build in a clean clone with an empty HOME on eight cores in 42 minutes (2,514 s), beside the further runs of this build, its synthesis and its equivalence check at a load of 17 to 23: lint, elaboration, 85 planted faults killed and 16 survivors proved equivalent or waived, `make test` with 78 passing runs and the 6 failing runs of the known-issues list, `make coverage` and 20 of 20 proof tasks (1,895 s on two lanes). Release 1.0 passed it in 53 minutes, also beside other work.
 
 ## Known issues
 
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` and does not fail CI.
 
+- Three front-end changes made after release 1.0 were built, passed their own unit benches and the closed-loop spot checks, and were taken out again before this build because the echo runs with a noise burst failed with them, on their one transmitter seed: per-order phase-loop gears with a narrow gear started from an averaged frequency and a 2,048-symbol carrier dwell (the 128-QAM pull-in corner and every LOCK.CARRIER event of `test-tb-lockdet-128` were gone with it, but the long-profile burst channel of `test-tb-echo` was restarted after its burst, and two changes at that cause made `test-tb-echo-64`, `-echo-orders` and `-lockdet-011` fail too), an interpolator of length 20 and degree 5 (`test-tb-echo` and `test-tb-agc-step-odd`), and a phase rotator of 4,096 steps (`test-tb-echo` and `-echo-orders`). The causes were not traced. That a rotator only four times finer loses a burst return suggests that these burst returns sit at a margin that one seed cannot judge. The design review (F12) and the notes of the equalizer, interpolator and architecture (1024-QAM noise budget) give the figures.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
-- The constellation map now takes four `fakeram_512x8` at eight channels instead of one. Synthesis, the layout and the equivalence checks were not rerun with them, so the synthesis, layout and equivalence figures above are those of release 1.0, and `make coverage` does not include `make test-fsync`.
+- The constellation map now takes four `fakeram_512x8` at eight channels instead of one, 29 macros in all. `make synth`, `make synth-margin` and `make equiv-synth` were rerun with them, but the layout, the routed netlist's equivalence and the gate-level runs were not, so their figures above are those of release 1.0 with 26 macros. `make coverage` does not include `make test-fsync` or `make test-demap`.
 - CI is not shown to take under 30 minutes on eight cores. The one run of this release took 53 minutes with the layout's checks beside it. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
-- `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0, before the per-order gears. Only `test-tb-pullin-odd-4`, then a known failure, adds a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`. It passes on this build, and whether it still reaches that point here was not measured. The gains of `test-tb-pullin-odd-3` and `-4` were taken from runs that failed on that RTL, which the coverage model runs to their end with a raised error limit. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
+- `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, a known failure, adds a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`. That point still counts in no `make coverage` figure, because a failing run cannot be a coverage run. The gains of `test-tb-pullin-odd-3` and `-4` were taken from their failing runs, which the coverage model runs to their end with a raised error limit. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
-- 128-QAM blind pull-in at its corner still misses: in `test-tb-pullin-odd-3` and `-odd-4` the 128-QAM channel at 1.74 MBaud, -4,000 ppm and +12% enters and leaves the phase loop's narrow gear again and again in PHASE, is restarted once at the PHASE limit and delivers its first packet after 41,995 and 43,859 symbols (front end 35,455 and 39,215 against 20,000). 30 of 32 cross-order acquisitions of the four pull-in seeds lock without a restart. Two model trials on the narrow gear (a wider gear, higher gear thresholds) did not help, so the cause is not traced.
+- 128-QAM blind pull-in at its corner still misses: in `test-tb-pullin-odd-3` and `-odd-4` the 128-QAM channel at 1.74 MBaud, -4,000 ppm and +12% enters and leaves the phase loop's narrow gear again and again in PHASE, is restarted once at the PHASE limit and delivers its first packet after 41,995 and 43,859 symbols (front end 35,455 and 39,215 against 20,000). 30 of 32 cross-order acquisitions of the four pull-in seeds lock without a restart. On the equalizer model every loss of the narrow gear begins at the switch, where the narrow gear takes the wide gear's frequency of one symbol (design review F12); a build that started it from an averaged frequency locked both corner channels without a restart but was taken out again (above).
 - The ring-weighted detector's narrow gear is lost again after most entries at 128-QAM (127 of 150 before LMS in `test-tb-lockdet-128`, against 40 of 54 with the plain fourth power), so LOCK.CARRIER toggles in PHASE: `test-tb-lockdet-128` counts 72 carrier and 2 EQ_DD rises that fell again before transport-stream lock in 27 acquisitions against the stated 1e-9. It reaches transport-stream lock more often than the plain detector (17 against 10 of the repeated acquisitions).
 - Under the long echo profile (-15 dB post-echo 7 symbols behind) 128-QAM acquires in neither equalizer mode, on the model (0 of 16 seeds with either detector) as in `test-tb-echo-128`. The far-profile 128-QAM burst channel has EQ_DD and frame lock back but not transport-stream lock 12,000 symbols after its burst. 32-QAM passes every echo case (`test-tb-echo-orders`).
 - `test-tb-lockdet` and `-011` still fail (2 and 1 LOCK.CARRIER, 3 and 1 LOCK.EQ_DD rises that fell again, in 34 and 33 acquisitions). Each event was traced with the lock-post probe to the equalizer side: the narrow gear lost in PHASE while the phase loop's own error stayed near zero and the decision error figure rose (the equalizer output degrades under a loop that reads locked; a start of the narrow gear from an averaged frequency and a quieter wide gear were tried and did not help), the decision error figure rising after the hand-over to the decision-directed detector (fewer such events at four times the tracking gain, not adopted because its noise and damping were not checked), an EQ_DD entry just under `eq_enter`, and a frame lock taken in constant modulus that fell in LMS. The sequencer follows the posts as specified. Samples of about 33 acquisitions can show a rate of 1e-9 only not grossly exceeded.
