@@ -3292,11 +3292,10 @@ runs below check that. A clean-clone ``make ci`` ran beside them.
    * - ``test-tb-modes-2`` to ``-9`` and ``-11`` to ``-15`` with the CI runs 1 and 10 (``make modes-table``)
      - 120 of 120 crosses, first packet 8,425 to 42,004 symbols, MER 42.6 to
        50.2 dB, three first acquisitions restarted once, as on release 1.0.
-   * - ``test-tb-ser-release-64-1``, ``-256-1``
-     - 64-QAM +0.30 dB from theory at 1e-3 (95% interval +0.25 to +0.35),
-       256-QAM +0.42 dB (+0.38 to +0.45), 1,000 and 2,000 errors per point.
-   * - ``test-tb-ser-release-64-2``, ``-256-2``
-     - Not finished when this note was written.
+   * - ``test-tb-ser-release-64``, ``-256`` (seeds 1 and 2)
+     - 64-QAM +0.30 and +0.29 dB from theory at 1e-3 (95% intervals +0.25
+       to +0.35 and +0.23 to +0.34), 256-QAM +0.42 and +0.38 dB (+0.38 to
+       +0.45 and +0.35 to +0.41), 1,000 and 2,000 errors per point.
    * - ``test-tb-mode-load-long``, ``test-tb-agc-step-odd-2`` to ``-4``, ``test-tb-pullin-odd-2``, ``-3``, ``test-tb-probe-*-2``, ``test-tb-ser-edge-*``, ``test-tb-los-noise``, ``test-tb-verilator``
      - Not run on this build.
 

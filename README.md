@@ -100,7 +100,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | met at 256-QAM (lock after 13,748 to 20,263 symbols, bursts back after 8,845 and 10,649 symbols at 40.3 and 35.2 dB) and at 64-QAM (11,760 to 16,266 symbols, back after 8,123 and 10,468 symbols); one transmitter seed each | `make test-tb-echo`, `test-tb-echo-64` |
 | The same at 32-QAM | as above | met: every channel within 22,054 symbols, MER 42.6 to 43.1 dB in-span and 40.2 dB far with decision feedback, the burst channel back after 722 symbols | `make test-tb-echo-orders` |
 | The same at 128-QAM | as above | not met: in-span and far channels lock after 17,549 to 23,174 symbols at 40.0 to 44.0 dB, but the three long-profile channels never reach LMS, and the far burst channel has EQ_DD and frame lock but not transport-stream lock 12,000 symbols after its burst | `make test-tb-echo-128` |
-| Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3 | `make test-tb-ser-release-64`, `-256` (outside CI) |
+| Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3; on this build +0.30 and +0.29 dB (64) and +0.42 and +0.38 dB (256), every interval inside 0.5 dB | `make test-tb-ser-release-64`, `-256` (outside CI) |
 | The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB (+0.25 to +0.42), 256-QAM +0.39 dB (+0.28 to +0.48) | `make test-tb-ser-edge-64`, `-256` (outside CI) |
 | The same, about 250 errors per point (in CI) | as above | 64-QAM +0.31 dB (+0.22 to +0.40), 256-QAM +0.44 dB (+0.34 to +0.53) | `make test-tb-ser-closed-64`, `-256` |
 | 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | 128 of 128 steps over four seeds, no lock event, no uncorrectable packet, at most 55 symbol errors in a step | `make test-tb-agc-step`, `-2` to `-4` |
