@@ -137,11 +137,25 @@ def tally(points, root, sources):
     return counts
 
 
+def floor_of(text):
+    """UNIT:KIND:PERCENT, a listed unit's own floor for lines or branches."""
+    unit, kind, figure = (text.split(":") + ["", ""])[:3]
+    if kind not in ("lines", "branches"):
+        raise argparse.ArgumentTypeError(f"{text!r}: kind must be lines or branches")
+    try:
+        return unit, kind, float(figure)
+    except ValueError:
+        raise argparse.ArgumentTypeError(f"{text!r}: no percentage") from None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True, help="merged coverage file")
     parser.add_argument("--root", required=True, help="repository root")
     parser.add_argument("--uncovered", help="write every uncovered RTL point here")
+    parser.add_argument("--goal", type=float, default=90.0, help="percent of lines and of branches per unit")
+    parser.add_argument("--floor", type=floor_of, action="append", default=[],
+                        help="UNIT:lines|branches:PERCENT, a listed miss that fails below PERCENT")
     args = parser.parse_args()
 
     if not os.path.isfile(args.data):
@@ -174,10 +188,30 @@ def main():
 
     print(f"{'unit':8} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}")
     totals = [0, 0, 0, 0]
-    for unit in sorted(set(lines_by_unit) | set(branches_by_unit)):
+    floors = {(unit, kind): figure for unit, kind, figure in args.floor}
+    misses, notes = [], []
+    units = sorted(set(lines_by_unit) | set(branches_by_unit))
+    for unit, kind in floors:
+        if unit not in units:
+            misses.append(f"{unit} is listed with a floor of its {kind} but is not in the report")
+    for unit in units:
         line_hit, line_total = lines_by_unit[unit]
         branch_hit, branch_total = branches_by_unit[unit]
         totals = [a + b for a, b in zip(totals, (line_hit, line_total, branch_hit, branch_total))]
+        for kind, hit, total in (("lines", line_hit, line_total), ("branches", branch_hit, branch_total)):
+            if not total:
+                continue
+            figure = round(100.0 * hit / total, 1)
+            floor = floors.get((unit, kind))
+            if floor is None and figure < args.goal:
+                misses.append(f"{unit} {kind} {figure:.1f}% below the goal of {args.goal:.0f}%")
+            elif floor is not None and figure < floor:
+                misses.append(f"{unit} {kind} {figure:.1f}% below its listed floor of {floor:.1f}%")
+            elif floor is not None and figure >= args.goal:
+                notes.append(f"{unit} {kind} {figure:.1f}% meets the goal: take its floor out of cover.mk")
+            elif floor is not None:
+                notes.append(f"{unit} {kind} {figure:.1f}% below the goal of {args.goal:.0f}%, "
+                             f"a listed miss with a floor of {floor:.1f}%")
         print(f"{unit:8} {line_hit:7}/{line_total:<7} {percent(line_hit, line_total):>7} "
               f"{branch_hit:7}/{branch_total:<7} {percent(branch_hit, branch_total):>8}")
     print(f"{'all':8} {totals[0]:7}/{totals[1]:<7} {percent(totals[0], totals[1]):>7} "
@@ -211,7 +245,17 @@ def main():
             never.append(name)
     print(f"{len(bins) - len(never)} of {len(bins)} bins hit")
     for name in never:
-        print(f"  never hit: {name}")
+        misses.append(f"cover bin never hit: {name}")
+
+    print()
+    for note in notes:
+        print(f"note: {note}")
+    for miss in misses:
+        print(f"MISS: {miss}")
+    if misses:
+        print(f"coverage FAILED: {len(misses)} misses")
+        sys.exit(1)
+    print("coverage goals met but for the listed floors" if notes else "coverage goals met")
 
 
 if __name__ == "__main__":

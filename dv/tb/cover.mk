@@ -1,7 +1,8 @@
 # Line, branch and cover-bin coverage: the top-level testbench and the unit
 # benches built in Verilator with coverage counters, merged, then one report
 # per RTL unit. A run that fails, crashes or leaves no coverage file fails the
-# target; a figure below the goal does not.
+# target, and so does a unit below the goal in lines or branches or a cover
+# bin never hit.
 COV_BUILD      := $(BUILD)/coverage
 COV_VERILATOR  := verilator --binary --timing --assert --coverage-line -Wno-fatal
 COV_BUILD_JOBS ?= 2
@@ -105,9 +106,18 @@ $(COV_BUILD)/unit/ctrl_count/done: $(COV_TB_SOURCES) $(wildcard $(CTRL_DIR)/*)
 	@touch $@
 
 # MERGE AND REPORT
+# Percent of lines and of branches that every unit must reach
+COV_GOAL := 90
+
+# Listed misses, each as UNIT:lines|branches:FLOOR, and the unit then fails
+# below its floor. Frame sync stands at 84.7% of branches because its second
+# byte per symbol is reached only by make test-fsync, which is not run here.
+COV_FLOORS := fsync:branches:84.7
+
 coverage: $(COV_TOP_DATA) $(COV_UNIT_DATA)
 	@verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_TOP_DATA) \
 	  $(foreach u,$(COV_UNITS),$(wildcard $(COV_BUILD)/unit/$(u)/*.dat))
 	@python3 $(ROOT)/dv/scripts/coverage_report.py --data $(COV_BUILD)/merged.dat --root $(ROOT) \
+	  --goal $(COV_GOAL) $(COV_FLOORS:%=--floor %) \
 	  --uncovered $(COV_BUILD)/uncovered.txt > $(COV_BUILD)/report.txt; status=$$?; \
 	  cat $(COV_BUILD)/report.txt; exit $$status
