@@ -36,9 +36,13 @@ test-tb-model-1024:
 
 # TOP-LEVEL RUNS
 # $(call tb_run,NAME,SEED,PLUSARGS)
+# The failure lines above the last 40 lines are printed too, so that the test
+# runner can compare a listed known failure with its listed checks.
+TB_FAILURE_LINE := '^(SW ERROR|ERROR|FATAL):|\bFAIL(ED)?\b'
 tb_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
 	$(call sim_run,$(TB_LIST),$(TB_DPI),dh_tb,$(2),dh_demod,$(3)) > run.log 2>&1; \
-	status=$$?; tail -n 40 run.log; grep -q "TEST PASSED" run.log && exit $$status; exit 1
+	status=$$?; head -n -40 run.log | grep -E $(TB_FAILURE_LINE); tail -n 40 run.log; \
+	grep -q "TEST PASSED" run.log && exit $$status; exit 1
 
 TB_SRRC_ROLLOFF := 0.25
 TB_SRRC_SET     := $(TB_BUILD)/srrc_025.txt
