@@ -898,7 +898,8 @@ static void test_echo(long cycles, int set, int order) {
     bursts |= echo_cases[set][c].fallback << c;
   }
   int locked = path_wait_lock(0xFF, path_cycles_for(&plan, ECHO_LOCK_SYMBOLS));
-  SW_CHECK(locked == 0xFF, "not every channel reached LOCK.TS within %d symbols", ECHO_LOCK_SYMBOLS);
+  for (int c = 0; c < PLAN_COUNT; c++)
+    SW_CHECK((locked >> c) & 1, "channel %d: no LOCK.TS within %d symbols", c, ECHO_LOCK_SYMBOLS);
   if (!locked) return;
   for (int c = 0; c < PLAN_COUNT; c++)
     if ((locked >> c) & 1)
