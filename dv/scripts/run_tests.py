@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run make test targets in parallel and summarise them in one closing line."""
 import concurrent.futures
+import os
 import pathlib
 import re
 import subprocess
@@ -82,7 +83,8 @@ def run(target):
 def main():
     targets = sys.argv[1:]
     known = known_failures()
-    jobs = max(1, min(len(targets), int(subprocess.check_output(["nproc"]))))
+    jobs = int(os.environ.get("TEST_JOBS") or subprocess.check_output(["nproc"]))
+    jobs = max(1, min(len(targets), jobs))
     passed, failed, expected, fixed = [], [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for target, code, seconds, log in pool.map(run, targets):
