@@ -166,7 +166,27 @@ says that it runs outside CI. Lengths are
 from the logs. Wall times are from one run alone. In CI the list runs in
 parallel on 8 cores beside the proofs, after the mutants and before the
 coverage runs, less the runs that "Runs outside CI" below moves to
-``make test-long``.
+``make test-long``. ``TEST_JOBS`` sets how many runs go at once (every
+core by default).
+
+A failing run passes ``make test`` as a known failure only in the way
+``dv/known_failures.txt`` lists it. Under its target and reason the file
+holds one regular expression per failure line that the run is known to
+print (a simulator ``ERROR`` or ``FATAL``, a software ``SW ERROR``, or a
+``FAIL`` verdict of a C bench), with the measured numbers left open. The
+test runner ``dv/scripts/run_tests.py`` judges such a run as follows:
+
+* It must reach its closing verdict (``TEST FAILED``, or ``FAILED: N
+  settings`` of the equalizer model bench), so a build error, a crash or
+  the watchdog fails it.
+* Every failure line of its log must match a listed expression, and every
+  listed expression must match at least once.
+* A listed run without expressions fails.
+
+Anything else fails ``make test`` with the reason. A listed run that passes
+does not fail it, but the summary names it. Because ``tb_run`` prints only
+the last 40 lines of a run's log, it prints the failure lines above them
+first.
 
 .. list-table::
    :header-rows: 1
@@ -2855,8 +2875,16 @@ merges their counts with ``verilator_coverage --write`` into
 ``dv/scripts/coverage_report.py``. Every point left at zero is written to
 ``build/coverage/uncovered.txt``. The target fails on a build error, a run
 that fails or crashes, a missing or empty coverage file and a line of the
-coverage file that the script cannot parse. It does not fail on a figure
-below the goal.
+coverage file that the script cannot parse. It also fails when a unit is
+below 90% of its lines or of its branches (``COV_GOAL``) or a cover bin is
+never hit, and the report then ends with one ``MISS`` line per miss.
+
+A listed miss is written once, in ``COV_FLOORS`` of ``dv/tb/cover.mk``,
+with its reason and its current figure as the floor. The unit then fails
+only below that floor, and a floor that the unit has outgrown is reported
+as a note. One miss is listed, frame sync's branches at 84.7%, because
+its second byte per symbol is reached only by ``make test-fsync``, which
+``make coverage`` does not run.
 
 What Verilator counts
 ~~~~~~~~~~~~~~~~~~~~~

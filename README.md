@@ -71,12 +71,12 @@ It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutant
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang at 8 and 2 channels, and a Verible format check |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
-| `make test` | unit and top-level tests in parallel, closing with one "N passed, M failed" line; a listed known failure does not fail it |
+| `make test` | unit and top-level tests in parallel, closing with one "N passed, M failed" line; a run listed in `dv/known_failures.txt` fails it unless the run reaches its closing verdict and fails in exactly the checks listed for it, and a listed run that passes is named in the summary |
 | `make test-long` | the runs of `make test` left out of CI, and the release SER runs |
 | `make mutants` | the planted-fault runs of `dv/mutants/`, deliberate test bugs applied to copies |
 | `make mutants-proofs` | the property proofs that show planted faults equivalent (outside CI) |
 | `make formal`, `make formal-ci` | the SymbiYosys proofs of `formal/`; `formal-ci` adds their simulation runs |
-| `make coverage` | line, branch and cover-bin coverage of the RTL in Verilator over the top-level and unit runs, per unit |
+| `make coverage` | line, branch and cover-bin coverage of the RTL in Verilator over the top-level and unit runs, per unit; fails on a unit below 90% of lines or branches or a cover bin never hit, where a listed miss (`COV_FLOORS` in `dv/tb/cover.mk`) fails below its own floor instead |
 | `make noise-budget` | the fixed-error shares of the signal path at 1024-QAM on bit-true stage models, for the release and the proposed widths (outside CI) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner, with flip-flop and multiplier counts (outside CI) |
 | `make synth-margin` | the same synthesis aimed at 90% of the clock period (outside CI) |
@@ -125,12 +125,13 @@ Every figure below was measured by the make target named, on the eight-channel b
 
 ## Known issues
 
-Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` and does not fail CI.
+Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` with the failure lines it is known to print, and does not fail CI while it fails in those checks alone.
 
 - Three front-end changes made after release 1.0 were built, passed their own unit benches and the closed-loop spot checks, and were taken out again before this build because the echo runs with a noise burst failed with them, on their one transmitter seed: per-order phase-loop gears with a narrow gear started from an averaged frequency and a 2,048-symbol carrier dwell (the 128-QAM pull-in corner and every LOCK.CARRIER event of `test-tb-lockdet-128` were gone with it, but the long-profile burst channel of `test-tb-echo` was restarted after its burst, and two changes at that cause made `test-tb-echo-64`, `-echo-orders` and `-lockdet-011` fail too), an interpolator of length 20 and degree 5 (`test-tb-echo` and `test-tb-agc-step-odd`), and a phase rotator of 4,096 steps (`test-tb-echo` and `-echo-orders`). The causes were not traced. That a rotator only four times finer loses a burst return suggests that these burst returns sit at a margin that one seed cannot judge. The design review (F12) and the notes of the equalizer, interpolator and architecture (1024-QAM noise budget) give the figures.
-- Frame sync misses the coverage goal in `make coverage` (90.8% of lines, 84.7% of branches), because its second byte per symbol is reached only by its own bench, `make test-fsync`, which `make coverage` does not build in Verilator.
+- Frame sync misses the coverage goal in `make coverage` (90.8% of lines, 84.7% of branches), because its second byte per symbol is reached only by its own bench, `make test-fsync`, which `make coverage` does not build in Verilator. `make coverage` passes it down to 84.7% of branches (`COV_FLOORS` in `dv/tb/cover.mk`) and fails below that.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
 - The constellation map now takes four `fakeram_512x8` at eight channels instead of one, 29 macros in all. `make synth`, `make synth-margin` and `make equiv-synth` were rerun with them, but the layout, the routed netlist's equivalence and the gate-level runs were not, so their figures above are those of release 1.0 with 26 macros. `make coverage` does not include `make test-fsync` or `make test-demap`.
+- Three listed runs outside `make test` (`test-tb-pullin-odd-3`, `test-tb-agc-step-odd-3` and `test-tb-mode-load-long`) have no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails them. The long mode-load run prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
 - CI is not shown to take under 30 minutes on eight cores. The run on this build took 42 minutes beside its further runs, synthesis and equivalence check (load 17 to 23), and release 1.0's took 53 minutes beside its layout; neither ran alone. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, a known failure, adds a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`. That point still counts in no `make coverage` figure, because a failing run cannot be a coverage run. The gains of `test-tb-pullin-odd-3` and `-4` were taken from their failing runs, which the coverage model runs to their end with a raised error limit. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
