@@ -881,7 +881,7 @@ static void echo_check_mer(int chan, const char *when) {
 
 /* A set of cases, each channel at its case's order, or at one order for all
    when order is zero or more */
-static void test_echo(long cycles, int set, int order) {
+static void test_echo(long cycles, int set, int order, int seed) {
   plan_t plan = {DH_QAM256, 1, 6.92e6, 0, 500, 0.02, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
   int bursts = 0;
@@ -891,7 +891,7 @@ static void test_echo(long cycles, int set, int order) {
   tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < PLAN_COUNT; c++) {
     plan.order = order >= 0 ? order : echo_cases[set][c].order;
-    path_tx_config(&plan, 3500 + (uint64_t)c + 100 * (uint64_t)set, &cfg);
+    path_tx_config(&plan, 3500 + (uint64_t)c + 100 * (uint64_t)set + 10000 * (uint64_t)(seed - 1), &cfg);
     path_draw_phases(&cfg);
     echo_profile(&cfg, echo_cases[set][c].profile);
     path_seq_start(c, &plan, &cfg, echo_cases[set][c].dfe);
@@ -1402,10 +1402,10 @@ static int path_dispatch(const char *test, long cycles) {
     test_agc_step(cycles, 3600, DH_QAM16, DH_QAM256);
   else if (!strcmp(test, "agc_step_4"))
     test_agc_step(cycles, 3650, DH_QAM16, DH_QAM256);
-  else if (!strcmp(test, "echo"))
-    test_echo(cycles, 0, -1);
-  else if (!strcmp(test, "echo_orders"))
-    test_echo(cycles, 1, -1);
+  else if (!strncmp(test, "echo", 4) && (test[4] == '\0' || test[4] == '@'))
+    test_echo(cycles, 0, -1, test[4] == '@' ? atoi(test + 5) : 1);
+  else if (!strncmp(test, "echo_orders", 11) && (test[11] == '\0' || test[11] == '@'))
+    test_echo(cycles, 1, -1, test[11] == '@' ? atoi(test + 12) : 1);
   else if (!strcmp(test, "ser_closed_64"))
     test_ser_closed(cycles, DH_QAM64, 0, 1, SER_ERRORS_MIN, SER_POINT_SYMBOLS);
   else if (!strcmp(test, "ser_closed_256"))

@@ -408,9 +408,9 @@ static int probe_dispatch(const char *name, long cycles) {
   else if (!strcmp(name, "probe_mer_mode"))
     test_probe_mer_mode(cycles);
   else if (!strcmp(name, "echo_64"))
-    test_echo(cycles, 0, DH_QAM64);
+    test_echo(cycles, 0, DH_QAM64, 1);
   else if (!strcmp(name, "echo_128"))
-    test_echo(cycles, 0, DH_QAM128);
+    test_echo(cycles, 0, DH_QAM128, 1);
   else
     return 0;
   return 1;

@@ -60,7 +60,7 @@ static int qam1024_dispatch(const char *name, long cycles) {
   else if (!strcmp(test, "qam1024_agc_step"))
     test_agc_step(cycles, 3700, DH_QAM1024, DH_QAM1024);
   else if (!strcmp(test, "qam1024_echo"))
-    test_echo(cycles, 0, DH_QAM1024);
+    test_echo(cycles, 0, DH_QAM1024, 1);
   else
     SW_CHECK(0, "unknown test %s", name);
   return 1;

@@ -164,3 +164,16 @@ test-tb-restart-slot: $(TB_SRRC_SET)
 	python3 $(ROOT)/dv/scripts/restart_slot_compare.py --control restart_slot_control --run restart_slot \
 	  --subject 2 || status=1; \
 	exit $$status
+
+# Further transmitter seeds of the echo runs, since each burst return is one
+# acquisition per seed (outside CI)
+ECHO_SEEDS := 2 3 4
+ECHO_SEED_TESTS := $(ECHO_SEEDS:%=test-tb-echo-seed-%) $(ECHO_SEEDS:%=test-tb-echo-orders-seed-%)
+
+.PHONY: $(ECHO_SEED_TESTS)
+
+$(ECHO_SEEDS:%=test-tb-echo-seed-%): test-tb-echo-seed-%: $(TB_SRRC_SET)
+	@$(call tb_run,echo_seed_$*,$*13,+test=echo@$* +cycles=5300000 $(PATH_ARGS))
+
+$(ECHO_SEEDS:%=test-tb-echo-orders-seed-%): test-tb-echo-orders-seed-%: $(TB_SRRC_SET)
+	@$(call tb_run,echo_orders_seed_$*,$*14,+test=echo_orders@$* +cycles=5300000 $(PATH_ARGS))
