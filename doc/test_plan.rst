@@ -2507,8 +2507,11 @@ Runs outside CI
 ``make test`` runs every unit and top-level test of ``UNIT_TESTS`` and
 ``TOP_TESTS`` except those of ``LONG_TESTS`` in the ``Makefile``. ``make
 test-long`` runs ``LONG_TESTS`` and ``OUTSIDE_CI``, which holds the release
-SER runs, ``test-tb-mode-load-long`` and the three further cross-order
-level-step seeds (``test-tb-agc-step-odd-2`` to ``-4``). A few runs are in
+SER runs, ``test-tb-mode-load-long``, the three further cross-order
+level-step seeds (``test-tb-agc-step-odd-2`` to ``-4``) and three further
+transmitter seeds of each echo run (``test-tb-echo-seed-2`` to ``-4`` and
+``test-tb-echo-orders-seed-2`` to ``-4``, the checks of ``test-tb-echo``
+and ``-echo-orders`` on transmitter seeds 10,000 apart). A few runs are in
 neither list and run only by their own targets: the restart run within a
 slot (``test-tb-restart-slot``), the reset sweep (``test-tb-reset-sweep``),
 the whole mode sweep (``make test-tb-modes``, all 15 runs, of which CI

@@ -1613,14 +1613,15 @@ Known limitations
   from the first build of the ring-weighted detector, whose 32-QAM burst
   channel missed LOCK.TS after its burst; with the plain scaling a = 2 it
   is back after 722 symbols.
-- In ``make test-tb-echo`` the 256-QAM channel with the long profile in
-  decision-feedback mode does not regain LOCK.TS within 12,000 symbols of
-  the noise burst (on the build before the slicer amplitude restore it was
-  restarted). The fallback writes the feedback taps to zero, so the
-  -15 dB echo 6 symbols out, which LMS had moved to them, returns at once,
-  and constant modulus relearns it in the forward taps slowly at 256-QAM.
-  This cause is inferred, not traced, and the earlier restart's cause was
-  not read out.
+- The return after the noise burst of ``make test-tb-echo`` is close to
+  its 12,000-symbol limit. On the run's seed the far- and the long-profile
+  channel are back after 8,845 and 10,649 symbols, and the lock-post probe
+  puts about 400 symbols of the latter to EQ_DD, 6,000 more to frame lock
+  and 3,700 more to LOCK.TS. On the further seeds outside CI (``make
+  test-tb-echo-seed-2`` to ``-4``) the burst channels miss the limit. The
+  fallback writes the feedback taps to zero, so the -15 dB echo 6 symbols
+  out, which LMS had moved to them, returns at once, and the equalizer
+  relearns it slowly at 256-QAM. This cause is inferred, not traced.
 - The frequency term's gain is a constant of the package, not a register.
 - With the phase loop closed and LMS forced on at fixed symbols (after
   20,000 symbols of constant modulus, and again after a fallback of 2,000),
