@@ -439,6 +439,26 @@ No timing verdict and no unlock was false in either run. On the same
 merged build ``make test-tb-lockdet`` and ``make test-tb-lockdet-011`` gave
 the same events as before the merge, and ``make test-tb-closed`` passed.
 
+At 32-QAM ``make test-tb-lockdet-032`` runs the same test. It counts 16
+LOCK.CARRIER and 12 EQ_DD rises that fell before LOCK.TS in 28
+acquisitions, and 22 acquisitions of channels 0 to 2 reached LOCK.TS, all
+within 50,000 symbols. The lock-post probe on channels 0 to 2 gives:
+
+- all 11 EQ_DD falls in FRAME, 145 to 700 symbols into LMS and so before
+  the hand-over to the decision-directed detector. The decision error
+  figure rose from below ``eq_enter`` past ``eq_exit`` while the narrow
+  gear held.
+- 9 LOCK.CARRIER falls after such an EQ_DD fall, once the loop had lost
+  its narrow gear in constant modulus again.
+- 6 LOCK.CARRIER falls in PHASE and 1 in TRACK with no LMS since the narrow
+  entry.
+
+In a traced case the decision error figure swung between about 5,500 and
+17,600 with a period of about 730 symbols in constant modulus, with the
+narrow gear held and the phase loop's lock figure still rising, and LMS
+began at a low point of that swing. The cause
+of the swing is not traced.
+
 Equalizer fallback
 ------------------
 

@@ -145,6 +145,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - The mode sweep takes one channel and one seed per cross, so it shows that each cross can lock, not how often. Three first acquisitions of it needed a restart and then locked inside the target: two 128-QAM channels at the PHASE limit and a 256-QAM channel with roll-off 0.11 and decision feedback at the FRAME limit, whose MER stayed at 22 to 23 dB in LMS (not traced). The equalizer note gives no MER per order, so every cross was judged against 38 dB.
 - The CI echo runs use one transmitter seed per case, so each echo MER figure is one acquisition. The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only.
 - The return after the noise burst of the echo runs sits at the edge of its 12,000-symbol limit. On the first seed the burst channels of `test-tb-echo` are back after 8,845 and 10,649 symbols (about 400 to LOCK.EQ_DD, 6,000 more to LOCK.FRAME and 3,700 more to LOCK.TS for the latter), and those of `-echo-orders` after up to 10,825 symbols on its second seed. The further transmitter seeds outside CI (`test-tb-echo-seed-2` to `-4`, `test-tb-echo-orders-seed-2` to `-4`) fail on 3 of 3 and 1 of 3: burst channels that miss LOCK.TS, a restart and carrier lock events after the burst, and one long-profile channel without LOCK.TS within 50,000 symbols. A change at the phase loop can therefore pass or fail `test-tb-echo` and `-echo-orders` by chance, and those two runs cannot judge it alone.
+- `test-tb-lockdet-032` fails (16 LOCK.CARRIER and 12 LOCK.EQ_DD rises that fell again in 28 acquisitions). The lock-post probe puts every traced EQ_DD fall 145 to 700 symbols into LMS, before the hand-over to the decision-directed detector, with the decision error figure rising past `eq_exit` under the narrow gear, and 9 of the 16 carrier falls after such an EQ_DD fall (acquisition sequencer note). The cause of the figure's rise is not traced.
 - The timing integrator's bound catches a loop that wanders onto it, not a wrong rate inside it. The timing lock detector still reads the matched filter, so most front ends sit near 8,400 symbols. The check that a good verdict clears the count on the bound met only 4 clears of a nonzero count in `test-interp-loop`.
 - The AGC flags a step down on the 12th to 16th low sample, so up to 15 samples before the flag are not held, and at D = 1 its correction starts only at the slot's end, 16 to 31 samples after the step. Its false-detection rate (2.3e-7 per sample on 64-QAM at 4.6 samples per symbol) and the cancel rule of a step down were measured only in models outside the repository.
 - The loss-of-signal margin rule acts only once transport-stream lock has fallen. If lock falls for another reason while a level step has left the gain more than the margin above the held gain, the channel waits in AGC until software restarts it.
