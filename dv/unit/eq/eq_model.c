@@ -29,6 +29,9 @@ extern "C" {
 #define GAIN_TRACK_SYMBOLS 511
 #define LMS_AGE_MAX 1023 /* LMS symbols before the decision-directed phase detector */
 #define FIGURE_SHIFT 10
+#ifndef FREQ_AVG_SHIFT
+#define FREQ_AVG_SHIFT 0 /* narrow gear started from f averaged over 2^N wide symbols (study builds) */
+#endif
 #define NARROW_ENTER 655360
 #define WIDE_ENTER 327680
 #define FREQ_LIMIT ((int64_t)1 << 27)
@@ -116,6 +119,7 @@ typedef struct {
   /* phase loop */
   uint32_t theta;
   int64_t freq;
+  int64_t freq_avg; /* f averaged in the wide gear, loaded at a switch to narrow */
   int gear;
   int32_t figure;
   int index[INDEX_RING];
@@ -368,6 +372,7 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->lms_last = before->lms_last;
     st->theta = before->theta;
     st->freq = before->freq;
+    st->freq_avg = before->freq_avg;
     st->gear = before->gear;
     st->figure = before->figure;
     st->quad_re = before->quad_re;
@@ -614,6 +619,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   int fallback = eq_mode == EQ_CMA && (st->frozen || st->lms_last);
   int to_narrow = 0;
   if (runs) {
+    int wide_before = st->gear == GEAR_WIDE;
     gain gn;
     int j;
     if (phase_dd) {
@@ -664,6 +670,15 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
         stats[STAT_TO_WIDE]++;
       }
     }
+    /* a study build starts the narrow gear from the wide gear's average
+       of f; as built the shift is 0 and the average is f itself */
+    if (wide_before)
+      st->freq_avg += asr(st->freq - st->freq_avg, FREQ_AVG_SHIFT);
+    else
+      st->freq_avg = st->freq;
+    if (to_narrow && !phase_dd) st->freq = st->freq_avg;
+  } else {
+    st->freq_avg = st->freq;
   }
   st->quad_re = runs ? quad_re : 0;
   st->quad_im = runs ? quad_im : 0;

@@ -118,6 +118,23 @@ eq-ring-echo:
 	$(EQ_BUILD)/eq_ring_echo "ring-weighted model"
 	$(EQ_BUILD)/eq_ring_echo_base "model of $(EQ_RING_BASE)"
 
+# Clean-channel acquisitions at every order with the sequencer's LMS rule:
+# losses of the narrow gear and EQ_DD falls, as built and with the narrow
+# gear started from the wide gear's average of f over 2^6, 2^7 and 2^8
+# symbols. Not part of make test.
+EQ_LOCK_SHIFTS := 0 6 7 8
+.PHONY: eq-lock
+
+$(EQ_LOCK_SHIFTS:%=$(EQ_BUILD)/eq_lock_%): $(EQ_BUILD)/eq_lock_%: $(EQ_DIR)/eq_lock.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c $(EQ_DIR)/eq_model.h
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -I$(EQ_DIR) -DFREQ_AVG_SHIFT=$* -o $@.$$$$ $(EQ_DIR)/eq_lock.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c -lm && mv -f $@.$$$$ $@
+
+eq-lock: $(EQ_LOCK_SHIFTS:%=$(EQ_BUILD)/eq_lock_%)
+	$(EQ_BUILD)/eq_lock_0 "model as built"
+	$(EQ_BUILD)/eq_lock_6 "narrow gear from the average of f over 64 symbols"
+	$(EQ_BUILD)/eq_lock_7 "narrow gear from the average of f over 128 symbols"
+	$(EQ_BUILD)/eq_lock_8 "narrow gear from the average of f over 256 symbols"
+
 # 1024-QAM settings on the model: constant modulus, LMS steps and
 # misadjustment, phase jitter, gear figures, blind acquisition and level
 # steps, then the traces of the acquisition and the level-step remedies.

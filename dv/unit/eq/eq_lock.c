@@ -1,0 +1,150 @@
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "eq_model.h"
+
+/* Blind acquisition of the equalizer model on a clean channel at every
+   order, with the sequencer's LMS rule, counting the events that make
+   LOCK.CARRIER and LOCK.EQ_DD fall again. unit.mk links it with study builds
+   of the model. */
+
+int eqm_lock(int ch, int enter, int exit_threshold);
+void eqs_start(int ch, double offset);
+void eqs_rotate(int ch, int re, int im, int *out_re, int *out_im);
+void eqs_post(int ch, int foff);
+void eqs_slot(int ch, int apply);
+
+#define SEEDS 8
+#define SYMBOLS 30000
+#define SLOT 8 /* symbols of a slot */
+#define ENTER 12288
+#define EXIT 16384
+#define HISTORY 64
+
+static const char *names[5] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
+static const int limit[5] = {3, 5, 7, 11, 15};
+static const int corner[5] = {3, 3, 7, 7, 15};
+static const double energy[5] = {10, 20, 42, 82, 170};
+
+static uint64_t rng;
+static double uniform(void) {
+  rng ^= rng << 13;
+  rng ^= rng >> 7;
+  rng ^= rng << 17;
+  return ((rng >> 11) + 0.5) / 9007199254740992.0;
+}
+static double gaussian(void) {
+  double radius = uniform();
+  double angle = uniform();
+  return sqrt(-2 * log(radius)) * cos(2 * M_PI * angle);
+}
+
+static void draw(int order, double *re, double *im) {
+  int a, b;
+  do {
+    a = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
+    b = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
+  } while (abs(a) > corner[order] && abs(b) > corner[order]);
+  *re = a;
+  *im = b;
+}
+
+/* LMS from 8 good posts in a row, back after 4 bad ones, as the sequencer
+   runs it. After the first narrow gear each run counts the losses of the
+   narrow gear, those that last 16 posts or more (a LOCK.CARRIER fall), and
+   the returns from LMS to constant modulus (an EQ_DD fall). */
+typedef struct {
+  int first_narrow; /* post of the first narrow gear, -1 for none */
+  int long_losses;
+  int losses;
+  int fallbacks;
+  int lms_at;
+  int in_lms;
+} lock_t;
+
+static lock_t run(int order, int dfe, double residual, double es_n0, uint64_t seed) {
+  lock_t r = {-1, 0, 0, 0, -1, 0};
+  double sym_re[HISTORY] = {0}, sym_im[HISTORY] = {0};
+  double clean_re[2 * HISTORY] = {0}, clean_im[2 * HISTORY] = {0};
+  double sigma = es_n0 > 90 ? 0 : 512 * sqrt(energy[order] / 2 * pow(10, -es_n0 / 10));
+  int good_run = 0, bad_run = 0, lms = 0, gear = 0, wide_posts = 0, counted = 0;
+  rng = seed * 0x9E3779B97F4A7C15ull + 999;
+  eqm_reset(0);
+  eqs_start(0, residual / 2);
+  for (int k = 0; k < HISTORY; k++) draw(order, &sym_re[k], &sym_im[k]);
+  for (int n = 0; n < SYMBOLS; n++) {
+    if (n % SLOT == 0) {
+      if (n > 0) {
+        int post = eqm_lock(0, ENTER, EXIT);
+        if (post & 1) { good_run++; bad_run = 0; }
+        else if (post & 2) { bad_run++; good_run = 0; }
+        if (!lms && good_run >= 8) { lms = 1; if (r.lms_at < 0) r.lms_at = n; }
+        else if (lms && bad_run >= 4) { lms = 0; r.fallbacks++; }
+        int now = eqm_loop(0, 2);
+        if (now && !gear && r.first_narrow < 0) r.first_narrow = n;
+        if (!now && gear) { r.losses++; wide_posts = 0; counted = 0; }
+        if (!now && r.first_narrow >= 0) { wide_posts++; if (wide_posts >= 16 && !counted) { r.long_losses++; counted = 1; } }
+        gear = now;
+      }
+      eqs_slot(0, 1);
+      eqm_slot(0, order, dfe, lms ? EQM_LMS : EQM_CMA, 0, 0, 1, 1, EQM_GAIN(6, 7, 7, 13), EQM_GAIN(8, 10, 12, 19),
+               EQM_GAIN(13, 13, 11, 20), 10);
+    }
+    memmove(&sym_re[1], &sym_re[0], sizeof(double) * (HISTORY - 1));
+    memmove(&sym_im[1], &sym_im[0], sizeof(double) * (HISTORY - 1));
+    draw(order, &sym_re[0], &sym_im[0]);
+    for (int half = 0; half < 2; half++) {
+      const int c = 8;
+      double re, im;
+      if (half == 0) { re = sym_re[c]; im = sym_im[c]; }
+      else {
+        re = 0.6 * (sym_re[c] + sym_re[c - 1]) - 0.1 * (sym_re[c + 1] + sym_re[c - 2]);
+        im = 0.6 * (sym_im[c] + sym_im[c - 1]) - 0.1 * (sym_im[c + 1] + sym_im[c - 2]);
+      }
+      memmove(&clean_re[1], &clean_re[0], sizeof(double) * (2 * HISTORY - 1));
+      memmove(&clean_im[1], &clean_im[0], sizeof(double) * (2 * HISTORY - 1));
+      clean_re[0] = re; clean_im[0] = im;
+      int in_re = (int)lround(512 * clean_re[8] + sigma * gaussian());
+      int in_im = (int)lround(512 * clean_im[8] + sigma * gaussian());
+      in_re = in_re > 32767 ? 32767 : (in_re < -32768 ? -32768 : in_re);
+      in_im = in_im > 32767 ? 32767 : (in_im < -32768 ? -32768 : in_im);
+      int rot_re, rot_im, s_re, s_im, d_re, d_im, held, post_valid, post;
+      eqs_rotate(0, in_re, in_im, &rot_re, &rot_im);
+      eqm_sample(0, 1, rot_re, rot_im, half == 0, 0, EQM_NO_RESTART, &s_re, &s_im, &d_re, &d_im, &held, &post_valid, &post);
+      if (post_valid) eqs_post(0, post);
+    }
+  }
+  r.in_lms = lms;
+  return r;
+}
+
+int main(int argc, char **argv) {
+  const char *label = argc > 1 ? argv[1] : "model";
+  int seeds = argc > 2 ? atoi(argv[2]) : SEEDS;
+  double es_n0 = argc > 3 ? atof(argv[3]) : 100;
+  static const double residuals[] = {0.002, 0.005, 0.01, 0.02};
+  printf("%s: clean channel, %d symbols a run, %d seeds at each of the residuals 0.2, 0.5, 1 and 2%% Rs (sign by seed),\n"
+         "linear and decision feedback\n", label, SYMBOLS, seeds);
+  printf("%-8s %5s %6s %9s %8s %10s %8s %9s\n", "order", "runs", "narrow", "lost 16+", "losses", "EQ_DD fall", "to LMS", "LMS end");
+  for (int order = 0; order <= 4; order++) {
+    int runs = 0, narrow = 0, longl = 0, losses = 0, falls = 0, reached = 0, ended = 0;
+    for (int dfe = 0; dfe < 2; dfe++)
+      for (int k = 0; k < 4; k++)
+        for (int seed = 1; seed <= seeds; seed++) {
+          lock_t r = run(order, dfe, residuals[k] * (seed & 1 ? 1 : -1), es_n0, (uint64_t)seed * 53 + k * 7 + dfe);
+          runs++;
+          narrow += r.first_narrow >= 0;
+          longl += r.long_losses;
+          losses += r.losses;
+          falls += r.fallbacks;
+          reached += r.lms_at >= 0;
+          ended += r.in_lms;
+        }
+    printf("%-8s %5d %6d %9d %8d %10d %8d %9d\n", names[order], runs, narrow, longl, losses, falls, reached, ended);
+    fflush(stdout);
+  }
+  return 0;
+}
