@@ -454,10 +454,12 @@ within 50,000 symbols. The lock-post probe on channels 0 to 2 gives:
   entry.
 
 In a traced case the decision error figure swung between about 5,500 and
-17,600 with a period of about 730 symbols in constant modulus, with the
-narrow gear held and the phase loop's lock figure still rising, and LMS
-began at a low point of that swing. The cause
-of the swing is not traced.
+17,600 with a period of about 730 symbols in constant modulus in FREQ, with
+LOCK.TIMING still clear, the narrow gear held and the phase loop's lock
+figure still rising. LMS began when LOCK.TIMING rose, on a rising side of
+the swing. Of the 34 traced LMS entries, 10 of the 11 that lost EQ_DD began
+with the figure rising over the three posts before, against 4 of the 23
+that reached the hand-over. The cause of the swing is not traced.
 
 Equalizer fallback
 ------------------
