@@ -1624,31 +1624,33 @@ Known limitations
   relearns it slowly at 256-QAM. This cause is inferred, not traced.
 - The narrow gear starts from the wide gear's f of one symbol. On the
   model's clean channel (``make eq-lock``, 64 acquisitions an order from
-  16- to 256-QAM) the narrow gear is lost again for 16 posts or more 0, 4,
-  9, 253 and 12 times, with 0, 10, 0, 1 and 4 EQ_DD falls. Started from
-  the wide gear's average of f the counts are:
+  16- to 256-QAM) the narrow gear is lost again for 16 posts or more 0, 5,
+  8, 210 and 12 times, with 1, 10, 0, 3 and 1 EQ_DD falls. Started from
+  the wide gear's average of f, or with good lock posts counted only once
+  the narrow gear has held for 256 symbols, the counts are:
 
-  ================ ================== ==================
-  Average over     Losses             EQ_DD falls
-  ================ ================== ==================
-  64 symbols       0, 0, 0, 70, 1     0, 0, 0, 4, 0
-  128 symbols      0, 1, 0, 43, 1     0, 3, 0, 2, 0
-  256 symbols      0, 67, 0, 60, 1    0, 85, 0, 2, 0
-  ================ ================== ==================
+  ============================== ================== ==================
+  Study build                    Losses             EQ_DD falls
+  ============================== ================== ==================
+  average over 64 symbols        0, 0, 0, 48, 1     0, 0, 0, 3, 0
+  average over 128 symbols       0, 3, 0, 48, 0     0, 4, 0, 1, 0
+  average over 256 symbols       0, 70, 0, 64, 0    0, 89, 0, 1, 0
+  good posts after 256 symbols   1, 4, 8, 210, 12   0, 0, 0, 3, 0
+  both, average over 128         0, 1, 0, 48, 0     0, 0, 0, 1, 0
+  ============================== ================== ==================
 
-  So the result turns on the length at 32-QAM, and 128-QAM keeps losing
-  the gear. The model's channel has no timing loop, derotator or echo. A
-  build with the 128-symbol start was run at the top level and not kept:
-  it removed the restarts of ``make test-tb-pullin-odd-3`` and ``-odd-4``
-  and cut the carrier events of ``make test-tb-lockdet-128`` from 72 to
-  29, but left 15 carrier and 7 EQ_DD events in ``make
-  test-tb-lockdet-032`` (16 and 12 without it), and the burst channels of
-  ``make test-tb-echo`` and ``-echo-orders`` missed their return on the
-  runs' own seeds.
-- At 32-QAM the model loses EQ_DD in 10 of 64 clean acquisitions (``make
-  eq-lock``), as the top level does (acquisition sequencer note): the
-  decision error figure rises past ``eq_exit`` within a few hundred
-  symbols of LMS entry, before the hand-over. Cause not traced.
+  So the start turns on the length of the average at 32-QAM, and 128-QAM
+  keeps losing the gear. The model's channel has no timing loop,
+  derotator or echo. Copies of the RTL with the 128-symbol start, with the
+  delayed good posts in the sequencer, and with both were run at the top
+  level and none was kept, because each made a burst channel of ``make
+  test-tb-echo-orders`` miss its return on the run's own seed, which passes
+  on this build.
+- At 32-QAM the model loses EQ_DD in 10 of 64 clean acquisitions, as the
+  top level does (acquisition sequencer note): the decision error figure
+  rises past ``eq_exit`` within a few hundred symbols of LMS entry, before
+  the hand-over, and in a traced case it began to rise right after the
+  switch to the narrow gear, in constant modulus.
 - The frequency term's gain is a constant of the package, not a register.
 - With the phase loop closed and LMS forced on at fixed symbols (after
   20,000 symbols of constant modulus, and again after a fallback of 2,000),

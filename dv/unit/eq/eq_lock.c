@@ -9,7 +9,8 @@
 /* Blind acquisition of the equalizer model on a clean channel at every
    order, with the sequencer's LMS rule, counting the events that make
    LOCK.CARRIER and LOCK.EQ_DD fall again. unit.mk links it with study builds
-   of the model. */
+   of the model, and the third argument delays the count of good posts until
+   the narrow gear has held for that many symbols. */
 
 int eqm_lock(int ch, int enter, int exit_threshold);
 void eqs_start(int ch, double offset);
@@ -27,7 +28,6 @@ void eqs_slot(int ch, int apply);
 static const char *names[5] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
 static const int limit[5] = {3, 5, 7, 11, 15};
 static const int corner[5] = {3, 3, 7, 7, 15};
-static const double energy[5] = {10, 20, 42, 82, 170};
 
 static uint64_t rng;
 static double uniform(void) {
@@ -35,11 +35,6 @@ static double uniform(void) {
   rng ^= rng >> 7;
   rng ^= rng << 17;
   return ((rng >> 11) + 0.5) / 9007199254740992.0;
-}
-static double gaussian(void) {
-  double radius = uniform();
-  double angle = uniform();
-  return sqrt(-2 * log(radius)) * cos(2 * M_PI * angle);
 }
 
 static void draw(int order, double *re, double *im) {
@@ -65,12 +60,12 @@ typedef struct {
   int in_lms;
 } lock_t;
 
-static lock_t run(int order, int dfe, double residual, double es_n0, uint64_t seed) {
+/* dwell: symbols of narrow gear before a good post counts, 0 as built */
+static lock_t run(int order, int dfe, double residual, int dwell, uint64_t seed) {
   lock_t r = {-1, 0, 0, 0, -1, 0};
   double sym_re[HISTORY] = {0}, sym_im[HISTORY] = {0};
   double clean_re[2 * HISTORY] = {0}, clean_im[2 * HISTORY] = {0};
-  double sigma = es_n0 > 90 ? 0 : 512 * sqrt(energy[order] / 2 * pow(10, -es_n0 / 10));
-  int good_run = 0, bad_run = 0, lms = 0, gear = 0, wide_posts = 0, counted = 0;
+  int good_run = 0, bad_run = 0, lms = 0, gear = 0, wide_posts = 0, counted = 0, narrow_age = 0;
   rng = seed * 0x9E3779B97F4A7C15ull + 999;
   eqm_reset(0);
   eqs_start(0, residual / 2);
@@ -79,6 +74,8 @@ static lock_t run(int order, int dfe, double residual, double es_n0, uint64_t se
     if (n % SLOT == 0) {
       if (n > 0) {
         int post = eqm_lock(0, ENTER, EXIT);
+        narrow_age = eqm_loop(0, 2) ? narrow_age + SLOT : 0;
+        if (narrow_age < dwell) post &= ~1;
         if (post & 1) { good_run++; bad_run = 0; }
         else if (post & 2) { bad_run++; good_run = 0; }
         if (!lms && good_run >= 8) { lms = 1; if (r.lms_at < 0) r.lms_at = n; }
@@ -107,8 +104,8 @@ static lock_t run(int order, int dfe, double residual, double es_n0, uint64_t se
       memmove(&clean_re[1], &clean_re[0], sizeof(double) * (2 * HISTORY - 1));
       memmove(&clean_im[1], &clean_im[0], sizeof(double) * (2 * HISTORY - 1));
       clean_re[0] = re; clean_im[0] = im;
-      int in_re = (int)lround(512 * clean_re[8] + sigma * gaussian());
-      int in_im = (int)lround(512 * clean_im[8] + sigma * gaussian());
+      int in_re = (int)lround(512 * clean_re[8]);
+      int in_im = (int)lround(512 * clean_im[8]);
       in_re = in_re > 32767 ? 32767 : (in_re < -32768 ? -32768 : in_re);
       in_im = in_im > 32767 ? 32767 : (in_im < -32768 ? -32768 : in_im);
       int rot_re, rot_im, s_re, s_im, d_re, d_im, held, post_valid, post;
@@ -124,17 +121,17 @@ static lock_t run(int order, int dfe, double residual, double es_n0, uint64_t se
 int main(int argc, char **argv) {
   const char *label = argc > 1 ? argv[1] : "model";
   int seeds = argc > 2 ? atoi(argv[2]) : SEEDS;
-  double es_n0 = argc > 3 ? atof(argv[3]) : 100;
+  int dwell = argc > 3 ? atoi(argv[3]) : 0;
   static const double residuals[] = {0.002, 0.005, 0.01, 0.02};
   printf("%s: clean channel, %d symbols a run, %d seeds at each of the residuals 0.2, 0.5, 1 and 2%% Rs (sign by seed),\n"
-         "linear and decision feedback\n", label, SYMBOLS, seeds);
+         "linear and decision feedback, good posts counted after %d symbols of narrow gear\n", label, SYMBOLS, seeds, dwell);
   printf("%-8s %5s %6s %9s %8s %10s %8s %9s\n", "order", "runs", "narrow", "lost 16+", "losses", "EQ_DD fall", "to LMS", "LMS end");
   for (int order = 0; order <= 4; order++) {
     int runs = 0, narrow = 0, longl = 0, losses = 0, falls = 0, reached = 0, ended = 0;
     for (int dfe = 0; dfe < 2; dfe++)
       for (int k = 0; k < 4; k++)
         for (int seed = 1; seed <= seeds; seed++) {
-          lock_t r = run(order, dfe, residuals[k] * (seed & 1 ? 1 : -1), es_n0, (uint64_t)seed * 53 + k * 7 + dfe);
+          lock_t r = run(order, dfe, residuals[k] * (seed & 1 ? 1 : -1), dwell, (uint64_t)seed * 53 + k * 7 + dfe);
           runs++;
           narrow += r.first_narrow >= 0;
           longl += r.long_losses;

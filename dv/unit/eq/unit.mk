@@ -121,7 +121,8 @@ eq-ring-echo:
 # Clean-channel acquisitions at every order with the sequencer's LMS rule:
 # losses of the narrow gear and EQ_DD falls, as built and with the narrow
 # gear started from the wide gear's average of f over 2^6, 2^7 and 2^8
-# symbols. Not part of make test.
+# symbols, then with good posts counted only after 256 symbols of narrow
+# gear, alone and with the 2^7 start. Not part of make test.
 EQ_LOCK_SHIFTS := 0 6 7 8
 .PHONY: eq-lock
 
@@ -134,6 +135,8 @@ eq-lock: $(EQ_LOCK_SHIFTS:%=$(EQ_BUILD)/eq_lock_%)
 	$(EQ_BUILD)/eq_lock_6 "narrow gear from the average of f over 64 symbols"
 	$(EQ_BUILD)/eq_lock_7 "narrow gear from the average of f over 128 symbols"
 	$(EQ_BUILD)/eq_lock_8 "narrow gear from the average of f over 256 symbols"
+	$(EQ_BUILD)/eq_lock_0 "good posts after 256 symbols of narrow gear" 8 256
+	$(EQ_BUILD)/eq_lock_7 "average over 128 symbols, good posts after 256 of narrow gear" 8 256
 
 # 1024-QAM settings on the model: constant modulus, LMS steps and
 # misadjustment, phase jitter, gear figures, blind acquisition and level
