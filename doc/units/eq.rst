@@ -1613,14 +1613,44 @@ Known limitations
   from the first build of the ring-weighted detector, whose 32-QAM burst
   channel missed LOCK.TS after its burst; with the plain scaling a = 2 it
   is back after 722 symbols.
-- In ``make test-tb-echo`` the 256-QAM channel with the long profile in
-  decision-feedback mode does not regain LOCK.TS within 12,000 symbols of
-  the noise burst (on the build before the slicer amplitude restore it was
-  restarted). The fallback writes the feedback taps to zero, so the
-  -15 dB echo 6 symbols out, which LMS had moved to them, returns at once,
-  and constant modulus relearns it in the forward taps slowly at 256-QAM.
-  This cause is inferred, not traced, and the earlier restart's cause was
-  not read out.
+- The return after the noise burst of ``make test-tb-echo`` is close to
+  its 12,000-symbol limit. On the run's seed the far- and the long-profile
+  channel are back after 8,845 and 10,649 symbols, and the lock-post probe
+  puts about 400 symbols of the latter to EQ_DD, 6,000 more to frame lock
+  and 3,700 more to LOCK.TS. On the further seeds outside CI (``make
+  test-tb-echo-seed-2`` to ``-4``) the burst channels miss the limit. The
+  fallback writes the feedback taps to zero, so the -15 dB echo 6 symbols
+  out, which LMS had moved to them, returns at once, and the equalizer
+  relearns it slowly at 256-QAM. This cause is inferred, not traced.
+- The narrow gear starts from the wide gear's f of one symbol. On the
+  model's clean channel (``make eq-lock``, 64 acquisitions an order from
+  16- to 256-QAM) the narrow gear is lost again for 16 posts or more 0, 5,
+  8, 210 and 12 times, with 1, 10, 0, 3 and 1 EQ_DD falls. Started from
+  the wide gear's average of f, or with good lock posts counted only once
+  the narrow gear has held for 256 symbols, the counts are:
+
+  ============================== ================== ==================
+  Study build                    Losses             EQ_DD falls
+  ============================== ================== ==================
+  average over 64 symbols        0, 0, 0, 48, 1     0, 0, 0, 3, 0
+  average over 128 symbols       0, 3, 0, 48, 0     0, 4, 0, 1, 0
+  average over 256 symbols       0, 70, 0, 64, 0    0, 89, 0, 1, 0
+  good posts after 256 symbols   1, 4, 8, 210, 12   0, 0, 0, 3, 0
+  both, average over 128         0, 1, 0, 48, 0     0, 0, 0, 1, 0
+  ============================== ================== ==================
+
+  So the start turns on the length of the average at 32-QAM, and 128-QAM
+  keeps losing the gear. The model's channel has no timing loop,
+  derotator or echo. Copies of the RTL with the 128-symbol start, with the
+  delayed good posts in the sequencer, and with both were run at the top
+  level and none was kept, because each made a burst channel of ``make
+  test-tb-echo-orders`` miss its return on the run's own seed, which passes
+  on this build.
+- At 32-QAM the model loses EQ_DD in 10 of 64 clean acquisitions, as the
+  top level does (acquisition sequencer note): the decision error figure
+  rises past ``eq_exit`` within a few hundred symbols of LMS entry, before
+  the hand-over, and in a traced case it began to rise right after the
+  switch to the narrow gear, in constant modulus.
 - The frequency term's gain is a constant of the package, not a register.
 - With the phase loop closed and LMS forced on at fixed symbols (after
   20,000 symbols of constant modulus, and again after a fallback of 2,000),
