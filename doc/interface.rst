@@ -166,6 +166,8 @@ Reset
 
 The block has one clock domain and one reset. While ``i_rst_n`` is low, and in the cycle it rises, the block takes no transfer: ``o_s_tready`` and ``o_pready`` are low and ``o_m_tvalid`` is low. From the next cycle on every port works.
 
+An APB transfer that the reset cuts off, or whose setup phase falls in the reset, completes in the second cycle in which ``i_rst_n`` is high, with ``o_pslverr`` high, ``o_prdata`` zero and no side effect, although a cut-off table write may already have reached its table.
+
 ``i_rst_n`` must be low for at least one rising clock edge. A reset of one cycle resets every register, and ``test-tb-reset-short`` runs it in mid-traffic.
 
 A block reset in mid-traffic:

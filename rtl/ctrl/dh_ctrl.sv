@@ -93,6 +93,7 @@ module dh_ctrl
   localparam logic [31:0] CONFIG_VALUE = {
     8'd0, 8'(FIFO_WATERMARK), 8'(FIFO_DEPTH), 4'd0, 4'(NUM_CHANNELS)
   };
+  localparam int ACCESS_WAIT_MAX = SRRC_WORDS + 2;  // a coefficient access, the longest
 
   // REGISTERS
   logic      [           CH_W-1:0]                   capture_chan_r;
@@ -144,11 +145,15 @@ module dh_ctrl
 
   logic                                              setup;
   logic                                              access_phase;
+  logic                                              stray_access;
   logic                                              done;
   logic                                              write_done;
 
+  // An access phase whose setup met a block reset has no transfer behind it.
+  // It is refused in the next cycle so that the requester is never left waiting.
   assign setup        = i_psel && !i_penable;
   assign access_phase = i_psel && i_penable;
+  assign stray_access = access_phase && !pready_r && !req_r;
   assign done         = access_phase && pready_r;
   assign write_done   = done && i_pwrite && (access_r == ACC_REG);
 
@@ -413,6 +418,10 @@ module dh_ctrl
         table_index_r <= table_index;
         table_wdata_r <= i_pwdata[15:0];
         capture_index_r <= i_paddr[CAPTURE_INDEX_W+1:2];
+      end else if (stray_access) begin
+        access_r <= ACC_ERR;
+        rdata_r  <= '0;
+        pready_r <= 1'b1;
       end else if (done) begin
         pready_r <= 1'b0;
       end
@@ -436,6 +445,8 @@ module dh_ctrl
     end else if (setup && !req_r) begin
       snap_read_r  <= snap_read;
       snap_index_r <= counter_index;
+    end else if (stray_access) begin
+      snap_read_r <= 1'b0;
     end
   end
 
@@ -669,6 +680,15 @@ module dh_ctrl
   ) && $stable(
       i_pstrb
   ));
+
+  // Every access phase out of reset ends within the longest table wait
+  a_access_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access_phase |-> ##[0:ACCESS_WAIT_MAX] o_pready);
+
+  a_stray_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stray_access |=> o_pready && o_pslverr && o_prdata == '0);
 
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
