@@ -2412,7 +2412,8 @@ Three benches drive one stage on its own against a model of its rule, and
 each kills rows of the mutant table (``dv/mutants/mutants.tsv``), so CI
 keeps them. Two more, ``test-fsync`` and ``test-demap``, run the parts of
 1024-QAM that no top-level run can reach while a start refuses the order.
-No mutant row names them yet. The other targets below are described in their own sections
+No mutant row names them yet. ``test-ctrl-apb`` drives the register file
+alone through block resets that cut APB transfers. The other targets below are described in their own sections
 and are listed here with their place in CI.
 
 .. list-table::
@@ -2453,6 +2454,17 @@ and are listed here with their place in CI.
        the package, random tables over the map port, 1024-QAM beside each
        lower order against the decoding rule (``doc/units/demap.rst``).
        It is the only run of the 1024-QAM table path.
+     - ``make test``
+   * - ``test-ctrl-apb``
+     - The register file alone at eight and two channels, with table
+       owners that answer after 2 and 12 cycles. Reads of ID, a refused
+       address, a map entry, an SRRC word and the capture window, and
+       writes of AGC and of a map entry, each cut by a reset of one to three
+       cycles in its first access cycle or after a wait state, or with its
+       setup phase in the reset (29 cases per build). Each must complete
+       with PSLVERR and zero read data in the second cycle after reset,
+       with no table request and AGC unchanged, and a setup phase in the
+       first cycle after reset must be served normally.
      - ``make test``
    * - ``test-tb-agc-step-odd``, ``test-tb-agc-double``
      - Level steps at the cross orders, and two steps down on one channel
