@@ -35,6 +35,7 @@ Register              0
 Constellation map     2, at most 3
 SRRC coefficient set  2, at most 23
 Capture window read   2
+Capture window write  0
 Refused access        0
 ===================== ===================================
 
@@ -701,7 +702,8 @@ the other. Reads are served at any time. Writes are refused while the
 channel runs. A decision still in flight when the channel stops can read an
 entry in the cycle before or after a write to it, and which value it gets is
 free. Only that stale symbol is affected. The RAM content is undefined after
-power-up until software writes the entries of the order in use.
+power-up until software writes the entries of the order in use. A block reset
+leaves the map unchanged.
 
 SRRC coefficient set
 --------------------

@@ -90,8 +90,9 @@ applies decides the slot:
 
 #. Flush pending (see below): nothing is popped.
 #. Overflow flag set: the FIFO is re-centred. Its oldest samples are
-   discarded in pairs until 32 remain, or 33 when L is odd. The channel runs
-   and this slot pops 16 samples.
+   discarded in pairs until 32 remain, or 33 when L is odd. The discard is
+   made at once, in the slot-start test's cycle, so a sample pushed in that
+   cycle or later is kept. The channel runs and this slot pops 16 samples.
 #. Running and L >= 16: this slot pops 16 samples.
 #. Running and L < 16: underflow. It is reported, the channel becomes idle and
    nothing is popped. The samples stay queued.
