@@ -684,11 +684,11 @@ module dh_ctrl
   // Every access phase out of reset ends within the longest table wait
   a_access_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access_phase |-> ##[0:ACCESS_WAIT_MAX] o_pready);
+      access_phase && i_rst_n |-> ##[0:ACCESS_WAIT_MAX] o_pready);
 
   a_stray_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stray_access |=> o_pready && o_pslverr && o_prdata == '0);
+      stray_access && i_rst_n |=> o_pready && o_pslverr && o_prdata == '0);
 
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
