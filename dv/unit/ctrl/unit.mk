@@ -18,6 +18,6 @@ test-ctrl-count:
 test-ctrl-apb:
 	@mkdir -p $(CTRL_BUILD)/apb_8 $(CTRL_BUILD)/apb_2
 	@for n in 8 2; do \
-	  cd $(CTRL_BUILD)/apb_$$n && $(call sim_run,$(CTRL_DIR)/tb.f,,tb_ctrl_apb,$(CTRL_SEED),,-G NUM_CHANNELS=$$n) > run.log 2>&1; \
+	  cd $(CTRL_BUILD)/apb_$$n && $(call sim_run,$(CTRL_DIR)/apb.f,,tb_ctrl_apb,$(CTRL_SEED),,-G NUM_CHANNELS=$$n) > run.log 2>&1; \
 	  status=$$?; tail -n 5 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ] || exit 1; \
 	done

@@ -1,0 +1,2 @@
+-F ../../../rtl/dh_demod_sim.f
+tb_ctrl_apb.sv
