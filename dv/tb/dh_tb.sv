@@ -403,6 +403,7 @@ module dh_tb #(
   export "DPI-C" function tb_write_strobe;
   export "DPI-C" function tb_source_sent;
   export "DPI-C" function tb_irq;
+  export "DPI-C" function tb_cross_result;
   import "DPI-C" function int dh_sw_failures();
 
   function automatic void tb_source_start(input int chan, input int jitter);
@@ -516,6 +517,88 @@ module dh_tb #(
     u_apb.transfer_now(1'b0, 0, 0, data, err);
   endtask
 
+  // ACCESS ACROSS A RESET
+  // One APB access that a block reset of the given cycles meets. With
+  // in_setup clear the setup phase comes first, with the reset high, and the
+  // reset falls after lead access cycles. With in_setup set the reset falls
+  // first and the setup phase is its lead-th cycle (from 1), so a lead past
+  // cycles puts the setup in the cycle the reset rises. The requester holds
+  // the access phase until PREADY, and a read of ID follows at once.
+  localparam int CROSS_WATCHDOG = 64;  // cycles after the rise before the requester gives up
+
+  int cross_data;
+  int cross_err;  // PSLVERR, or -1 when PREADY never came
+  int cross_ready;  // cycle of PREADY counted from the rise (1: second cycle with the reset high)
+  int follow_data;
+  int follow_err;  // -1 when no read followed
+  int cross_loud;  // cycles in reset or the rise cycle with PSLVERR high
+
+  task automatic reset_cross(input int in_setup, input int lead, input int cycles, input int write,
+                             input int addr, input int data, input int strobe);
+    int setup, fall, rise, n;
+    bit done;
+    setup = in_setup ? lead : 1;
+    fall = in_setup ? 1 : lead + 2;
+    rise = fall + cycles;
+    done = 1'b0;
+    cross_data = 0;
+    cross_err = -1;
+    cross_ready = 0;
+    follow_data = 0;
+    follow_err = -1;
+    cross_loud = 0;
+
+    @(posedge clk);
+    n = 0;
+    forever begin
+      // drive cycle n
+      n++;
+      rst_n <= n < fall || n >= rise;
+      if (!done && n == setup) begin
+        u_apb.bus_psel = 1'b1;
+        u_apb.bus_penable = 1'b0;
+        u_apb.bus_pwrite = write != 0;
+        u_apb.bus_paddr = addr[15:0];
+        u_apb.bus_pwdata = write != 0 ? data : $urandom;
+        u_apb.bus_pstrb = write != 0 ? 4'(strobe) : 4'h0;
+        u_apb.bus_pprot = 3'($urandom);
+      end else if (!done && n > setup) begin
+        u_apb.bus_penable = 1'b1;
+      end
+      @(posedge clk);
+
+      // cycle n has ended
+      if (n >= fall && n <= rise && pslverr) cross_loud++;
+      if (!done && n > setup && (n < fall || n >= rise) && pready) begin
+        done = 1'b1;
+        cross_data = prdata;
+        cross_err = int'(pslverr);
+        cross_ready = n - rise;
+        u_apb.bus_psel = 1'b0;
+        u_apb.bus_penable = 1'b0;
+        u_apb.accesses++;
+      end
+      if (n >= rise && (done || n - rise >= CROSS_WATCHDOG)) break;
+    end
+    if (!done) begin
+      u_apb.bus_psel = 1'b0;
+      u_apb.bus_penable = 1'b0;
+      cross_ready = CROSS_WATCHDOG + 1;
+    end else if (cross_ready > 0) begin
+      u_apb.transfer_now(1'b0, 0, 0, follow_data, follow_err);
+    end
+  endtask
+
+  function automatic int tb_cross_result(output int data, output int err, output int follow,
+                                         output int follow_err_out, output int loud);
+    loud = cross_loud;
+    data = cross_data;
+    err = cross_err;
+    follow = follow_data;
+    follow_err_out = follow_err;
+    return cross_ready;
+  endfunction
+
   // An APB write while the sink holds an open packet of the channel with 150
   // or more bytes to go; returns once that packet has ended.
   task automatic write_in_packet(input int chan, input int addr, input int data, output int err);
@@ -588,6 +671,10 @@ module dh_tb #(
         5: block_reset(data, rdata, err);
         6: block_reset_in_packet(data, rdata, err);
         7: write_in_packet(addr >> 16, addr & 'hFFFF, data, err);
+        11: begin
+          void'(dh_sw_request_timing(target_edge, write, strobe, event_kind, chan, offset));
+          reset_cross(event_kind, chan, offset, write, addr, data, strobe);
+        end
         8, 9, 10: begin
           void'(dh_sw_request_timing(target_edge, write, strobe, event_kind, chan, offset));
           if (kind == 8)
@@ -611,6 +698,7 @@ module dh_tb #(
   export "DPI-C" task tb_block_reset;
   export "DPI-C" task tb_block_reset_in_packet;
   export "DPI-C" task tb_write_in_packet;
+  export "DPI-C" task tb_reset_cross;
   import "DPI-C" context task dh_sw_run(
     input string test,
     input int cycles,
@@ -643,6 +731,11 @@ module dh_tb #(
 
   task automatic tb_write_in_packet(input int chan, input int addr, input int data, output int err);
     write_in_packet(chan, addr, data, err);
+  endtask
+
+  task automatic tb_reset_cross(input int in_setup, input int lead, input int cycles,
+                                input int write, input int addr, input int data, input int strobe);
+    reset_cross(in_setup, lead, cycles, write, addr, data, strobe);
   endtask
 
   task automatic run_software(input string test, input int cycles);

@@ -41,7 +41,8 @@ enum {
   REQ_WRITE_IN_PACKET,
   REQ_ACCESS_AT,
   REQ_RESET_ACCESS,
-  REQ_ACCESS_AFTER
+  REQ_ACCESS_AFTER,
+  REQ_RESET_CROSS
 };
 
 #ifdef DH_SW_COROUTINE
@@ -1374,6 +1375,7 @@ static void test_derot_saturate(long cycles) {
 #include "dh_tb_sw_modes.c"
 #include "dh_tb_sw_seq.c"
 #include "dh_tb_sw_qam1024.c"
+#include "dh_tb_sw_bus.c"
 
 static void sw_main(const char *test, long cycles, const char *srrc, double rolloff) {
   srrc_path = srrc;
@@ -1381,11 +1383,11 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
   channels = tb_channels();
   check_identity();
   SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels") || !strcmp(test, "registers") ||
-               !strcmp(test, "regmap"), "test %s needs %d channels, the build has %d", test,
+               !strcmp(test, "regmap") || !strcmp(test, "apb_reset"), "test %s needs %d channels, the build has %d", test,
            PLAN_COUNT, channels);
   if (acq_dispatch(test, cycles) || regs_dispatch(test, cycles) || path_dispatch(test, cycles) ||
       step_dispatch(test, cycles) || probe_dispatch(test, cycles) || modes_dispatch(test, cycles) ||
-      seq_dispatch(test, cycles) || qam1024_dispatch(test, cycles))
+      seq_dispatch(test, cycles) || qam1024_dispatch(test, cycles) || bus_dispatch(test, cycles))
     return;
   if (!strcmp(test, "one_channel"))
     test_one_channel(cycles);

@@ -1,7 +1,9 @@
-# Top-level runs of dh_tb_sw_regs.c
+# Top-level runs of dh_tb_sw_regs.c and dh_tb_sw_bus.c
 TOP_TESTS += test-tb-regmap test-tb-regmap-two test-tb-counters test-tb-mer-reg test-tb-capture test-tb-irq
+TOP_TESTS += test-tb-apb-reset test-tb-apb-reset-two
 
 .PHONY: test-tb-regmap test-tb-regmap-two test-tb-counters test-tb-mer-reg test-tb-capture test-tb-irq
+.PHONY: test-tb-apb-reset test-tb-apb-reset-two
 
 # Reset value and access type of every register from the header, PSLVERR
 # cases, the first cycle after reset, and writes meeting hardware updates
@@ -13,6 +15,18 @@ test-tb-regmap:
 test-tb-regmap-two:
 	@mkdir -p $(TB_BUILD)/regmap_two && cd $(TB_BUILD)/regmap_two && \
 	$(call sim_run,$(TB_DIR)/tb_two.f,$(TB_DPI),dh_tb_two,109,dh_demod,+test=regmap +cycles=100000) > run.log 2>&1; \
+	status=$$?; tail -n 40 run.log; grep -q "TEST PASSED" run.log && exit $$status; exit 1
+
+# Register, table, capture window and refused accesses met by a block reset
+# of 1 to 3 cycles in their access or setup phase, each followed at once by a
+# read of ID (runs of dh_tb_sw_bus.c)
+test-tb-apb-reset:
+	@$(call tb_run,apb_reset,139,+test=apb_reset +cycles=150000)
+
+# The same on the two-channel build
+test-tb-apb-reset-two:
+	@mkdir -p $(TB_BUILD)/apb_reset_two && cd $(TB_BUILD)/apb_reset_two && \
+	$(call sim_run,$(TB_DIR)/tb_two.f,$(TB_DPI),dh_tb_two,149,dh_demod,+test=apb_reset +cycles=150000) > run.log 2>&1; \
 	status=$$?; tail -n 40 run.log; grep -q "TEST PASSED" run.log && exit $$status; exit 1
 
 # Packets of exactly eight and nine byte errors on channel 5 with every
