@@ -169,7 +169,7 @@ static void test_apb_reset(void) {
       {"map window read", 0, map_read, 0, 0, 2, 3, 0, AFTER_NONE, MAP_BEFORE, 0, 1, 1},
       {"MAP write", 1, map_write, MAP_WRITE, 0xF, 2, 3, 0, AFTER_TABLE, MAP_BEFORE, 0xFF, 0, 1},
       {"capture window read", 0, DH_CAPTURE_ENTRY(17), 0, 0, 2, 2, 0, AFTER_WINDOW, 0, 0, 1, 0},
-      {"capture window write", 1, DH_CAPTURE_ENTRY(17), 0x00F000F0u, 0xF, 0, 2, 0, AFTER_WINDOW, 0, 0, 0, 0},
+      {"capture window write", 1, DH_CAPTURE_ENTRY(17), 0x00F000F0u, 0xF, 0, 0, 0, AFTER_WINDOW, 0, 0, 0, 0},
       {"unmapped read", 0, DH_CH_AGC(channels), 0, 0, 0, 0, 1, AFTER_NONE, 0, 0, 0, 0},
       {"unmapped write", 1, DH_CH_AGC(channels), 0xFFFFFFFFu, 0xF, 0, 0, 1, AFTER_NONE, 0, 0, 0, 0},
       {"SRRC write without lane 1", 1, srrc, SRRC_WRITE, 0x1, 0, 0, 1, AFTER_TABLE, SRRC_BEFORE, 0xFFFF, 0, 1},
