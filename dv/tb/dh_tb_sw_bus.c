@@ -86,6 +86,7 @@ static void cross_after(const cross_case_t *k, int served, int cut_access, unsig
   if (served && !k->refused && k->after != AFTER_WINDOW) expected = k->data & k->mask;
   value = reg_read(k->addr);
   if (k->after == AFTER_TABLE && cut_access && !k->refused && value == (k->data & k->mask)) {
+    printf("across a reset: %s, reset of %d cycles %s, reached the table\n", k->name, cycles, where);
     table_landed++;
     expected = value;
   }
