@@ -2108,14 +2108,18 @@ in a SNAPSHOT ending at T + 3.
        each kind on channel NUM_CHANNELS - 1: reads of ID and AGC, writes
        of AGC, MODE and a capture START, reads and writes of an SRRC word
        and of a map entry, a read and a write of the capture window, an
-       unmapped read and write, and an SRRC write without lane 1. The
-       reset falls in the access phase, in its first cycle and, for the
-       table accesses and the capture read, after each of the two wait
-       states, or the setup phase lies in one of the reset cycles with
-       PENABLE raised in the next. The testbench drives the access and the
+       unmapped read and write, and an SRRC write without lane 1, then an
+       SRRC read and write while the channel runs on its loaded set with
+       no samples, where a read waits for 2 to 23 cycles and a write is
+       refused. The reset falls in the access phase, in its first cycle
+       and, for the table accesses and the capture read, after each of the
+       two wait states, for the read of the running channel after every
+       third cycle up to 18, or the setup phase lies in one of the reset
+       cycles with PENABLE raised in the next. The testbench drives the access and the
        reset cycle by cycle and holds the access phase until PREADY. Such
        an access must end with PREADY in the second cycle with the reset
-       high, PSLVERR high, PRDATA zero and PSLVERR low in the cycles
+       high (a read of the running channel may instead end before the
+       reset with its word), PSLVERR high, PRDATA zero and PSLVERR low in the cycles
        before, and must leave no side effect: the register reads its reset
        value, CAPTURE_STATUS stays zero, and the capture entry and the
        table word keep their values. A map or SRRC write cut in its access
@@ -2125,8 +2129,8 @@ in a SNAPSHOT ending at T + 3.
        every access at once, then an AGC and an SRRC word are written and
        read back, and every register is checked at its reset value after
        each kind. A requester that sees no PREADY 64 cycles after the
-       rise gives up and fails the run. 198 accesses per build.
-     - 19,700 cycles (10,100 at two channels)
+       rise gives up and fails the run. 240 accesses per build.
+     - 23,400 cycles (20,300 at two channels)
      - 9 s
 
 Results of the register and measurement runs
@@ -2155,13 +2159,15 @@ Results of the register and measurement runs
    * - ``test-tb-apb-reset``, ``test-tb-apb-reset-two``
      - pass with the refusal of cut-off access phases
      - On the build whose register file refuses an access phase it took
-       no setup phase for, all 198 accesses end as stated on both builds.
-       10 of the 18 map and SRRC writes cut in their access phase reached
-       the table at eight channels: every map write, even with the reset in
-       its first access cycle, and the SRRC write with a one-cycle reset
-       there. On the build before it, each of the 156 accesses set up
-       before or in the reset waited for PREADY until the requester gave
-       up, on both builds, and 16 of those 18 writes reached the table.
+       no setup phase for, all 240 accesses end as stated on both builds,
+       and 18 of the 21 reads of the running channel were cut by the reset
+       (the other 3 ended before it). 10 of the 18 map and SRRC writes of
+       an idle channel cut in their access phase reached the table at
+       eight channels: every map write, even with the reset in its first
+       access cycle, and the SRRC write with a one-cycle reset there. On
+       the build before it, each of the 174 accesses still open when the
+       reset fell waited for PREADY until the requester gave up, on both
+       builds, and 16 of those 18 writes reached the table.
    * - ``test-tb-counters``
      - pass
      - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on

@@ -40,6 +40,9 @@ typedef struct {
   unsigned mask;   /* bits a served write leaves in the word */
   int read_value;  /* a served read returns before */
   int load;        /* table word written with before first */
+  int may_land;    /* a write cut in its access phase may reach the table */
+  int running;     /* the channel runs on its loaded SRRC set until the reset */
+  int max_lead;    /* access cycles before the reset while running */
 } cross_case_t;
 
 #define SRRC_BEFORE 0x1357u
@@ -57,9 +60,20 @@ static void cross_check(int ok, const char *name, const char *where, int cycles,
   SW_CHECK(0, "%s, reset of %d cycles %s: %s %ld, expected %ld", name, cycles, where, what, value, expected);
 }
 
+/* 64-QAM at 6.92 MBaud with the loaded filter set, with no samples. Its
+   matched filter still takes the SRRC RAM in its slots, so SRRC reads wait
+   for 2 to 23 cycles. */
+#define RUN_MODE (DH_FIELD_PREP(DH_MODE_ORDER, DH_ORDER_QAM64) | DH_MODE_ROLLOFF_LOADED_MASK)
+#define RUN_RATIO 14512292u
+
 /* Loads the table word; returns the word the access must leave alone. */
-static unsigned cross_prepare(const cross_case_t *k) {
+static unsigned cross_prepare(const cross_case_t *k, int chan) {
   if (k->load) reg_write(k->addr, k->before);
+  if (k->running) {
+    reg_write(DH_CH_MODE(chan), RUN_MODE);
+    reg_write(DH_CH_RATIO(chan), RUN_RATIO);
+    reg_write(DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK);
+  }
   if (k->after == AFTER_WINDOW) return reg_read(k->addr);
   return k->before;
 }
@@ -85,7 +99,7 @@ static void cross_after(const cross_case_t *k, int served, int cut_access, unsig
   }
   if (served && !k->refused && k->after != AFTER_WINDOW) expected = k->data & k->mask;
   value = reg_read(k->addr);
-  if (k->after == AFTER_TABLE && cut_access && !k->refused && value == (k->data & k->mask)) {
+  if (k->after == AFTER_TABLE && cut_access && k->may_land && value == (k->data & k->mask)) {
     printf("across a reset: %s, reset of %d cycles %s, reached the table\n", k->name, cycles, where);
     table_landed++;
     expected = value;
@@ -109,7 +123,8 @@ static void cross_next(int chan, const char *name, const char *where, int cycles
 
 /* One access with the reset placed by in_setup and lead. A setup phase in
    the rise cycle comes after the reset and is served. */
-static void cross_run(const cross_case_t *k, int chan, int in_setup, int lead, int cycles, int *ready_seen) {
+static void cross_run(const cross_case_t *k, int chan, int in_setup, int lead, int cycles, int *ready_seen,
+                      int *served_early) {
   char where[64];
   int data, err, follow, follow_err, loud;
   int served = in_setup && lead > cycles;
@@ -119,7 +134,7 @@ static void cross_run(const cross_case_t *k, int chan, int in_setup, int lead, i
   else
     snprintf(where, sizeof where, "after %d access cycles", lead);
 
-  unsigned before = cross_prepare(k);
+  unsigned before = cross_prepare(k, chan);
   reset_cross(in_setup, lead, cycles, k->write, k->addr, k->data, k->strobe);
   int ready = tb_cross_result(&data, &err, &follow, &follow_err, &loud);
   *ready_seen = ready;
@@ -132,7 +147,11 @@ static void cross_run(const cross_case_t *k, int chan, int in_setup, int lead, i
     return;
   }
   if (ready <= 0) {
-    cross_check(0, k->name, where, cycles, "PREADY at cycle from the rise", ready, 1);
+    /* served before the reset fell */
+    cross_check(lead > k->min_waits, k->name, where, cycles, "PREADY at cycle from the rise", ready, 1);
+    cross_check(err == k->refused, k->name, where, cycles, "PSLVERR", err, k->refused);
+    if (k->read_value) cross_check((unsigned)data == before, k->name, where, cycles, "PRDATA", data, (long)before);
+    (*served_early)++;
     return;
   }
   if (served) {
@@ -158,24 +177,26 @@ static void test_apb_reset(void) {
   unsigned map_write = DH_CH_MAP(chan, 9);
   unsigned capture_start = DH_FIELD_PREP(DH_CAPTURE_CTRL_CHANNEL, chan) | DH_CAPTURE_CTRL_START_MASK;
   const cross_case_t cases[] = {
-      {"ID read", 0, DH_ID, 0, 0, 0, 0, 0, AFTER_NONE, DH_ID_VALUE, 0, 1, 0},
-      {"AGC read", 0, DH_CH_AGC(chan), 0, 0, 0, 0, 0, AFTER_NONE, DH_CH_AGC_RESET, 0, 1, 0},
+      {"ID read", 0, DH_ID, 0, 0, 0, 0, 0, AFTER_NONE, DH_ID_VALUE, 0, 1, 0, 0, 0, 0},
+      {"AGC read", 0, DH_CH_AGC(chan), 0, 0, 0, 0, 0, AFTER_NONE, DH_CH_AGC_RESET, 0, 1, 0, 0, 0, 0},
       {"AGC write", 1, DH_CH_AGC(chan), 0x000A1234u, 0xF, 0, 0, 0, AFTER_REGISTER, DH_CH_AGC_RESET, DH_CH_AGC_RW_MASK,
-       0, 0},
+       0, 0, 0, 0, 0},
       {"MODE write", 1, DH_CH_MODE(chan), 0x00000312u, 0xF, 0, 0, 0, AFTER_REGISTER, DH_CH_MODE_RESET,
-       DH_CH_MODE_RW_MASK, 0, 0},
-      {"capture START write", 1, DH_CAPTURE_CTRL, capture_start, 0xF, 0, 0, 0, AFTER_CAPTURE, 0, 0, 0, 0},
-      {"SRRC read", 0, srrc, 0, 0, 2, 23, 0, AFTER_NONE, SRRC_BEFORE, 0, 1, 1},
-      {"SRRC write", 1, srrc, SRRC_WRITE, 0xF, 2, 23, 0, AFTER_TABLE, SRRC_BEFORE, 0xFFFF, 0, 1},
-      {"map window read", 0, map_read, 0, 0, 2, 3, 0, AFTER_NONE, MAP_BEFORE, 0, 1, 1},
-      {"MAP write", 1, map_write, MAP_WRITE, 0xF, 2, 3, 0, AFTER_TABLE, MAP_BEFORE, 0xFF, 0, 1},
-      {"capture window read", 0, DH_CAPTURE_ENTRY(17), 0, 0, 2, 2, 0, AFTER_WINDOW, 0, 0, 1, 0},
-      {"capture window write", 1, DH_CAPTURE_ENTRY(17), 0x00F000F0u, 0xF, 0, 0, 0, AFTER_WINDOW, 0, 0, 0, 0},
-      {"unmapped read", 0, DH_CH_AGC(channels), 0, 0, 0, 0, 1, AFTER_NONE, 0, 0, 0, 0},
-      {"unmapped write", 1, DH_CH_AGC(channels), 0xFFFFFFFFu, 0xF, 0, 0, 1, AFTER_NONE, 0, 0, 0, 0},
-      {"SRRC write without lane 1", 1, srrc, SRRC_WRITE, 0x1, 0, 0, 1, AFTER_TABLE, SRRC_BEFORE, 0xFFFF, 0, 1},
+       DH_CH_MODE_RW_MASK, 0, 0, 0, 0, 0},
+      {"capture START write", 1, DH_CAPTURE_CTRL, capture_start, 0xF, 0, 0, 0, AFTER_CAPTURE, 0, 0, 0, 0, 0, 0, 0},
+      {"SRRC read", 0, srrc, 0, 0, 2, 23, 0, AFTER_NONE, SRRC_BEFORE, 0, 1, 1, 0, 0, 0},
+      {"SRRC write", 1, srrc, SRRC_WRITE, 0xF, 2, 23, 0, AFTER_TABLE, SRRC_BEFORE, 0xFFFF, 0, 1, 1, 0, 0},
+      {"map window read", 0, map_read, 0, 0, 2, 3, 0, AFTER_NONE, MAP_BEFORE, 0, 1, 1, 0, 0, 0},
+      {"MAP write", 1, map_write, MAP_WRITE, 0xF, 2, 3, 0, AFTER_TABLE, MAP_BEFORE, 0xFF, 0, 1, 1, 0, 0},
+      {"capture window read", 0, DH_CAPTURE_ENTRY(17), 0, 0, 2, 2, 0, AFTER_WINDOW, 0, 0, 1, 0, 0, 0, 0},
+      {"capture window write", 1, DH_CAPTURE_ENTRY(17), 0x00F000F0u, 0xF, 0, 0, 0, AFTER_WINDOW, 0, 0, 0, 0, 0, 0, 0},
+      {"unmapped read", 0, DH_CH_AGC(channels), 0, 0, 0, 0, 1, AFTER_NONE, 0, 0, 0, 0, 0, 0, 0},
+      {"unmapped write", 1, DH_CH_AGC(channels), 0xFFFFFFFFu, 0xF, 0, 0, 1, AFTER_NONE, 0, 0, 0, 0, 0, 0, 0},
+      {"SRRC read while running", 0, srrc, 0, 0, 2, 23, 0, AFTER_NONE, SRRC_BEFORE, 0, 1, 1, 0, 1, 20},
+      {"SRRC write while running", 1, srrc, SRRC_WRITE, 0xF, 2, 23, 0, AFTER_TABLE, SRRC_BEFORE, 0xFFFF, 0, 1, 0, 1, 0},
+      {"SRRC write without lane 1", 1, srrc, SRRC_WRITE, 0x1, 0, 0, 1, AFTER_TABLE, SRRC_BEFORE, 0xFFFF, 0, 1, 0, 0, 0},
   };
-  int runs = 0;
+  int runs = 0, served_early = 0;
 
   tb_sink_config(100, 0);
   for (size_t i = 0; i < sizeof cases / sizeof cases[0]; i++) {
@@ -184,9 +205,10 @@ static void test_apb_reset(void) {
     char readies[128] = "";
     for (int cycles = 1; cycles <= 3; cycles++) {
       int ready;
-      /* reset in the access phase, after each access cycle that must wait */
-      for (int lead = 0; lead <= k->min_waits; lead++) {
-        cross_run(k, chan, 0, lead, cycles, &ready);
+      /* reset in the access phase, after each access cycle that must wait,
+         or on a running channel every third cycle up to max_lead */
+      for (int lead = 0; lead <= (k->running ? k->max_lead : k->min_waits); lead += k->running ? 3 : 1) {
+        cross_run(k, chan, 0, lead, cycles, &ready, &served_early);
         runs++;
         if (lead == 0)
           snprintf(readies + strlen(readies), sizeof readies - strlen(readies), "%s%d", cycles > 1 ? " " : "",
@@ -194,7 +216,7 @@ static void test_apb_reset(void) {
       }
       /* setup phase in each reset cycle, then in the rise cycle */
       for (int lead = 1; lead <= cycles + 1; lead++) {
-        cross_run(k, chan, 1, lead, cycles, &ready);
+        cross_run(k, chan, 1, lead, cycles, &ready, &served_early);
         runs++;
       }
     }
@@ -202,8 +224,9 @@ static void test_apb_reset(void) {
            k->name, cross_failures == first ? "pass" : "FAIL", readies);
     check_reset_map(k->name);
   }
-  printf("across a reset: %d accesses, %d failed checks, %d table writes cut in their access phase reached the RAM\n",
-         runs, cross_failures, table_landed);
+  printf("across a reset: %d accesses, %d served before the reset fell, %d failed checks, %d table writes cut in "
+         "their access phase reached the RAM\n",
+         runs, served_early, cross_failures, table_landed);
 }
 
 /* Returns 1 when the test name is one of this file's. */
