@@ -523,7 +523,7 @@ module dh_tb #(
   // reset falls after lead access cycles. With in_setup set the reset falls
   // first and the setup phase is its lead-th cycle (from 1), so a lead past
   // cycles puts the setup in the cycle the reset rises. The requester holds
-  // the access phase until PREADY, and a read of ID follows at once.
+  // the access phase until PREADY, and a read of follow_addr follows at once.
   localparam int CROSS_WATCHDOG = 64;  // cycles after the rise before the requester gives up
 
   int cross_data;
@@ -534,7 +534,8 @@ module dh_tb #(
   int cross_loud;  // cycles in reset or the rise cycle with PSLVERR high
 
   task automatic reset_cross(input int in_setup, input int lead, input int cycles, input int write,
-                             input int addr, input int data, input int strobe);
+                             input int addr, input int data, input int strobe,
+                             input int follow_addr);
     int setup, fall, rise, n;
     bit done;
     setup = in_setup ? lead : 1;
@@ -585,7 +586,7 @@ module dh_tb #(
       u_apb.bus_penable = 1'b0;
       cross_ready = CROSS_WATCHDOG + 1;
     end else if (cross_ready > 0) begin
-      u_apb.transfer_now(1'b0, 0, 0, follow_data, follow_err);
+      u_apb.transfer_now(1'b0, follow_addr, 0, follow_data, follow_err);
     end
   endtask
 
@@ -673,7 +674,7 @@ module dh_tb #(
         7: write_in_packet(addr >> 16, addr & 'hFFFF, data, err);
         11: begin
           void'(dh_sw_request_timing(target_edge, write, strobe, event_kind, chan, offset));
-          reset_cross(event_kind, chan, offset, write, addr, data, strobe);
+          reset_cross(event_kind, chan, offset, write, addr, data, strobe, int'(target_edge));
         end
         8, 9, 10: begin
           void'(dh_sw_request_timing(target_edge, write, strobe, event_kind, chan, offset));
@@ -734,8 +735,9 @@ module dh_tb #(
   endtask
 
   task automatic tb_reset_cross(input int in_setup, input int lead, input int cycles,
-                                input int write, input int addr, input int data, input int strobe);
-    reset_cross(in_setup, lead, cycles, write, addr, data, strobe);
+                                input int write, input int addr, input int data, input int strobe,
+                                input int follow_addr);
+    reset_cross(in_setup, lead, cycles, write, addr, data, strobe, follow_addr);
   endtask
 
   task automatic run_software(input string test, input int cycles);

@@ -4,7 +4,9 @@
 extern int tb_cross_result(int *data, int *err, int *follow, int *follow_err, int *loud);
 
 #ifdef DH_SW_COROUTINE
-static void reset_cross(int in_setup, int lead, int cycles, int write, unsigned addr, unsigned data, int strobe) {
+static void reset_cross(int in_setup, int lead, int cycles, int write, unsigned addr, unsigned data, int strobe,
+                        unsigned follow_addr) {
+  req_edge = follow_addr;
   req_event = in_setup;
   req_chan = lead;
   req_offset = cycles;
@@ -13,10 +15,12 @@ static void reset_cross(int in_setup, int lead, int cycles, int write, unsigned 
   sw_yield(REQ_RESET_CROSS, (int)addr, (int)data);
 }
 #else
-extern void tb_reset_cross(int in_setup, int lead, int cycles, int write, int addr, int data, int strobe);
+extern void tb_reset_cross(int in_setup, int lead, int cycles, int write, int addr, int data, int strobe,
+                           int follow_addr);
 
-static void reset_cross(int in_setup, int lead, int cycles, int write, unsigned addr, unsigned data, int strobe) {
-  tb_reset_cross(in_setup, lead, cycles, write, (int)addr, (int)data, strobe);
+static void reset_cross(int in_setup, int lead, int cycles, int write, unsigned addr, unsigned data, int strobe,
+                        unsigned follow_addr) {
+  tb_reset_cross(in_setup, lead, cycles, write, (int)addr, (int)data, strobe, (int)follow_addr);
 }
 #endif
 
@@ -78,11 +82,12 @@ static unsigned cross_prepare(const cross_case_t *k, int chan) {
   return k->before;
 }
 
-/* Reads back what the access could have changed. served: it completed
-   normally. cut_access: a write whose access phase the reset cut, which the
-   contract lets reach a table RAM when its request left before the reset. */
-static void cross_after(const cross_case_t *k, int served, int cut_access, unsigned before, const char *where,
-                        int cycles) {
+/* Reads back what the access could have changed and returns the word.
+   served: it completed normally. cut_access: a write whose access phase the
+   reset cut, which the contract lets reach a table RAM when its request
+   left before the reset. */
+static unsigned cross_after(const cross_case_t *k, int served, int cut_access, unsigned before, const char *where,
+                            int cycles) {
   unsigned value, expected = before;
   switch (k->after) {
     case AFTER_CAPTURE:
@@ -93,8 +98,8 @@ static void cross_after(const cross_case_t *k, int served, int cut_access, unsig
         int err;
         block_reset(2, &err);
       }
-      return;
-    case AFTER_NONE: return;
+      return value;
+    case AFTER_NONE: return before;
     default: break;
   }
   if (served && !k->refused && k->after != AFTER_WINDOW) expected = k->data & k->mask;
@@ -106,12 +111,15 @@ static void cross_after(const cross_case_t *k, int served, int cut_access, unsig
   }
   cross_check(value == expected, k->name, where, cycles, "word reads", (long)value, (long)expected);
   if (k->after == AFTER_REGISTER) reg_write(k->addr, k->before);
+  return value;
 }
 
-/* The next transfers: ID has already followed at once, then a channel
-   register and a table word written and read back. */
+/* The next transfers: ID, then a channel register and a table word written
+   and read back. */
 static void cross_next(int chan, const char *name, const char *where, int cycles) {
   unsigned agc = 0x000B0777u;
+  unsigned id = reg_read(DH_ID);
+  cross_check(id == DH_ID_VALUE, name, where, cycles, "ID reads", (long)id, (long)DH_ID_VALUE);
   reg_write(DH_CH_AGC(chan), agc);
   unsigned value = reg_read(DH_CH_AGC(chan));
   cross_check(value == agc, name, where, cycles, "next AGC write reads back", (long)value, (long)agc);
@@ -134,9 +142,12 @@ static void cross_run(const cross_case_t *k, int chan, int in_setup, int lead, i
   else
     snprintf(where, sizeof where, "after %d access cycles", lead);
 
+  /* a table access is followed by a read of its own word, anything else by ID */
+  unsigned follow_addr = k->load ? k->addr : DH_ID;
   unsigned before = cross_prepare(k, chan);
-  reset_cross(in_setup, lead, cycles, k->write, k->addr, k->data, k->strobe);
+  reset_cross(in_setup, lead, cycles, k->write, k->addr, k->data, k->strobe, follow_addr);
   int ready = tb_cross_result(&data, &err, &follow, &follow_err, &loud);
+  int follow_waits = access_waits();
   *ready_seen = ready;
   cross_check(loud == 0, k->name, where, cycles, "cycles with PSLVERR high in reset or the rise cycle", loud, 0);
 
@@ -164,9 +175,17 @@ static void cross_run(const cross_case_t *k, int chan, int in_setup, int lead, i
     cross_check(err == 1, k->name, where, cycles, "PSLVERR", err, 1);
     cross_check(data == 0, k->name, where, cycles, "PRDATA", data, 0);
   }
-  cross_check(follow_err == 0 && (unsigned)follow == DH_ID_VALUE, k->name, where, cycles,
-              "ID read right after it returns", follow, (long)DH_ID_VALUE);
-  cross_after(k, served, !in_setup && k->write, before, where, cycles);
+  cross_check(follow_err == 0, k->name, where, cycles, "PSLVERR of the read right after it", follow_err, 0);
+  unsigned word = cross_after(k, served, !in_setup && k->write, before, where, cycles);
+  if (follow_addr == DH_ID) {
+    cross_check((unsigned)follow == DH_ID_VALUE, k->name, where, cycles, "ID read right after it returns", follow,
+                (long)DH_ID_VALUE);
+  } else {
+    cross_check((unsigned)follow == word, k->name, where, cycles, "table read right after it returns", follow,
+                (long)word);
+    cross_check(follow_waits >= 2 && follow_waits <= 23, k->name, where, cycles,
+                "wait states of the table read right after it", follow_waits, 2);
+  }
   cross_next(chan, k->name, where, cycles);
 }
 
