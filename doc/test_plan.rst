@@ -2125,12 +2125,14 @@ in a SNAPSHOT ending at T + 3.
        table word keep their values. A map or SRRC write cut in its access
        phase may leave the new word instead, as the interface allows, and
        the run names each one that does. An access set up in the rise
-       cycle must be served with its wait states. A read of ID follows
-       every access at once, then an AGC and an SRRC word are written and
-       read back, and every register is checked at its reset value after
-       each kind. A requester that sees no PREADY 64 cycles after the
+       cycle must be served with its wait states. A read follows every
+       access at once, of the same word after a table access, which must
+       return what the word holds afterwards within 2 to 23 wait states,
+       and of ID after any other. Then ID is read, an AGC and an SRRC word
+       are written and read back, and every register is checked at its
+       reset value after each kind. A requester that sees no PREADY 64 cycles after the
        rise gives up and fails the run. 240 accesses per build.
-     - 23,400 cycles (20,300 at two channels)
+     - 25,000 cycles (14,100 at two channels)
      - 9 s
 
 Results of the register and measurement runs
@@ -2160,14 +2162,14 @@ Results of the register and measurement runs
      - pass with the refusal of cut-off access phases
      - On the build whose register file refuses an access phase it took
        no setup phase for, all 240 accesses end as stated on both builds,
-       and 18 of the 21 reads of the running channel were cut by the reset
-       (the other 3 ended before it). 10 of the 18 map and SRRC writes of
-       an idle channel cut in their access phase reached the table at
-       eight channels: every map write, even with the reset in its first
-       access cycle, and the SRRC write with a one-cycle reset there. On
-       the build before it, each of the 174 accesses still open when the
-       reset fell waited for PREADY until the requester gave up, on both
-       builds, and 16 of those 18 writes reached the table.
+       and 15 of the 21 reads of the running channel were cut by the reset
+       (the other 6 ended before it). All 18 map and SRRC writes of an
+       idle channel cut in their access phase reached the table, even with
+       the reset in their first access cycle. For the SRRC writes this
+       depends on the slot phase: an earlier form of the run, with other
+       accesses between the resets, saw it in 1 of 9. On the build before
+       it, each of the 174 accesses still open when the reset fell waited
+       for PREADY until the requester gave up, on both builds.
    * - ``test-tb-counters``
      - pass
      - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on
