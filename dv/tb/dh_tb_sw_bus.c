@@ -86,8 +86,8 @@ static unsigned cross_prepare(const cross_case_t *k, int chan) {
    served: it completed normally. cut_access: a write whose access phase the
    reset cut, which the contract lets reach a table RAM when its request
    left before the reset. */
-static unsigned cross_after(const cross_case_t *k, int served, int cut_access, unsigned before, const char *where,
-                            int cycles) {
+static unsigned cross_after(const cross_case_t *k, int chan, int served, int cut_access, unsigned before,
+                            const char *where, int cycles) {
   unsigned value, expected = before;
   switch (k->after) {
     case AFTER_CAPTURE:
@@ -110,7 +110,11 @@ static unsigned cross_after(const cross_case_t *k, int served, int cut_access, u
     expected = value;
   }
   cross_check(value == expected, k->name, where, cycles, "word reads", (long)value, (long)expected);
-  if (k->after == AFTER_REGISTER) reg_write(k->addr, k->before);
+  if (k->after == AFTER_REGISTER) {
+    /* a served start without a mode leaves CONFIG_ERR */
+    reg_write(k->addr, k->before);
+    reg_write(DH_CH_STATUS(chan), 0xFFFFFFFFu);
+  }
   return value;
 }
 
@@ -154,7 +158,7 @@ static void cross_run(const cross_case_t *k, int chan, int in_setup, int lead, i
   if (ready > CROSS_WATCHDOG) {
     cross_check(0, k->name, where, cycles, "cycles after the rise without PREADY", CROSS_WATCHDOG, 1);
     block_reset(2, &err);
-    cross_after(k, 0, !in_setup && k->write, before, where, cycles);
+    cross_after(k, chan, 0, !in_setup && k->write, before, where, cycles);
     return;
   }
   if (ready <= 0) {
@@ -176,7 +180,7 @@ static void cross_run(const cross_case_t *k, int chan, int in_setup, int lead, i
     cross_check(data == 0, k->name, where, cycles, "PRDATA", data, 0);
   }
   cross_check(follow_err == 0, k->name, where, cycles, "PSLVERR of the read right after it", follow_err, 0);
-  unsigned word = cross_after(k, served, !in_setup && k->write, before, where, cycles);
+  unsigned word = cross_after(k, chan, served, !in_setup && k->write, before, where, cycles);
   if (follow_addr == DH_ID) {
     cross_check((unsigned)follow == DH_ID_VALUE, k->name, where, cycles, "ID read right after it returns", follow,
                 (long)DH_ID_VALUE);
@@ -202,6 +206,8 @@ static void test_apb_reset(void) {
        0, 0, 0, 0, 0},
       {"MODE write", 1, DH_CH_MODE(chan), 0x00000312u, 0xF, 0, 0, 0, AFTER_REGISTER, DH_CH_MODE_RESET,
        DH_CH_MODE_RW_MASK, 0, 0, 0, 0, 0},
+      {"CTRL ENABLE write", 1, DH_CH_CTRL(chan), DH_CTRL_ENABLE_MASK, 0xF, 0, 0, 0, AFTER_REGISTER, DH_CH_CTRL_RESET,
+       DH_CH_CTRL_RW_MASK, 0, 0, 0, 0, 0},
       {"capture START write", 1, DH_CAPTURE_CTRL, capture_start, 0xF, 0, 0, 0, AFTER_CAPTURE, 0, 0, 0, 0, 0, 0, 0},
       {"SRRC read", 0, srrc, 0, 0, 2, 23, 0, AFTER_NONE, SRRC_BEFORE, 0, 1, 1, 0, 0, 0},
       {"SRRC write", 1, srrc, SRRC_WRITE, 0xF, 2, 23, 0, AFTER_TABLE, SRRC_BEFORE, 0xFFFF, 0, 1, 1, 0, 0},
