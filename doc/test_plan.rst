@@ -2106,7 +2106,7 @@ in a SNAPSHOT ending at T + 3.
    * - ``test-tb-apb-reset``, ``test-tb-apb-reset-two``
      - A block reset of one, two and three cycles meets one APB access of
        each kind on channel NUM_CHANNELS - 1: reads of ID and AGC, writes
-       of AGC, MODE and a capture START, reads and writes of an SRRC word
+       of AGC, MODE, CTRL.ENABLE and a capture START, reads and writes of an SRRC word
        and of a map entry, a read and a write of the capture window, an
        unmapped read and write, and an SRRC write without lane 1, then an
        SRRC read and write while the channel runs on its loaded set with
@@ -2131,8 +2131,8 @@ in a SNAPSHOT ending at T + 3.
        and of ID after any other. Then ID is read, an AGC and an SRRC word
        are written and read back, and every register is checked at its
        reset value after each kind. A requester that sees no PREADY 64 cycles after the
-       rise gives up and fails the run. 240 accesses per build.
-     - 25,000 cycles (14,100 at two channels)
+       rise gives up and fails the run. 252 accesses per build.
+     - 26,500 cycles (14,900 at two channels)
      - 9 s
 
 Results of the register and measurement runs
@@ -2161,14 +2161,14 @@ Results of the register and measurement runs
    * - ``test-tb-apb-reset``, ``test-tb-apb-reset-two``
      - pass with the refusal of cut-off access phases
      - On the build whose register file refuses an access phase it took
-       no setup phase for, all 240 accesses end as stated on both builds,
+       no setup phase for, all 252 accesses end as stated on both builds,
        and 15 of the 21 reads of the running channel were cut by the reset
        (the other 6 ended before it). All 18 map and SRRC writes of an
        idle channel cut in their access phase reached the table, even with
        the reset in their first access cycle. For the SRRC writes this
        depends on the slot phase: an earlier form of the run, with other
        accesses between the resets, saw it in 1 of 9. On the build before
-       it, each of the 174 accesses still open when the reset fell waited
+       it, each of the 183 accesses still open when the reset fell waited
        for PREADY until the requester gave up, on both builds.
    * - ``test-tb-counters``
      - pass
