@@ -531,6 +531,7 @@ module dh_tb #(
   int cross_ready;  // cycle of PREADY counted from the rise (1: second cycle with the reset high)
   int follow_data;
   int follow_err;  // -1 when no read followed
+  int follow_waits;
   int cross_loud;  // cycles in reset or the rise cycle with PSLVERR high
 
   task automatic reset_cross(input int in_setup, input int lead, input int cycles, input int write,
@@ -547,6 +548,7 @@ module dh_tb #(
     cross_ready = 0;
     follow_data = 0;
     follow_err = -1;
+    follow_waits = 0;
     cross_loud = 0;
 
     @(posedge clk);
@@ -587,12 +589,15 @@ module dh_tb #(
       cross_ready = CROSS_WATCHDOG + 1;
     end else if (cross_ready > 0) begin
       u_apb.transfer_now(1'b0, follow_addr, 0, follow_data, follow_err);
+      follow_waits = u_apb.last_waits;
     end
   endtask
 
   function automatic int tb_cross_result(output int data, output int err, output int follow,
-                                         output int follow_err_out, output int loud);
+                                         output int follow_err_out, output int follow_waits_out,
+                                         output int loud);
     loud = cross_loud;
+    follow_waits_out = follow_waits;
     data = cross_data;
     err = cross_err;
     follow = follow_data;

@@ -17,6 +17,7 @@ module dh_tb_apb (
   localparam int MAX_WAIT = 64;  // wait states before the testbench gives up
 
   int          accesses = 0;
+  int          last_waits = 0;  // wait states of the last transfer
   logic [ 3:0] write_strobe = 4'hF;  // PSTRB of the writes that follow
 
   // Bus state for the next cycle. The tasks set it just after a rising edge
@@ -85,6 +86,7 @@ module dh_tb_apb (
     end while (!i_pready);
     rdata = i_prdata;
     err = i_pslverr;
+    last_waits = waits - 1;
     bus_psel = 1'b0;
     bus_penable = 1'b0;
     accesses++;

@@ -1,7 +1,7 @@
 /* APB ACCESSES ACROSS A BLOCK RESET */
 /* The testbench drives the access and the reset cycle by cycle and keeps
    the outcome, which tb_cross_result hands back. */
-extern int tb_cross_result(int *data, int *err, int *follow, int *follow_err, int *loud);
+extern int tb_cross_result(int *data, int *err, int *follow, int *follow_err, int *follow_waits, int *loud);
 
 #ifdef DH_SW_COROUTINE
 static void reset_cross(int in_setup, int lead, int cycles, int write, unsigned addr, unsigned data, int strobe,
@@ -138,7 +138,7 @@ static void cross_next(int chan, const char *name, const char *where, int cycles
 static void cross_run(const cross_case_t *k, int chan, int in_setup, int lead, int cycles, int *ready_seen,
                       int *served_early) {
   char where[64];
-  int data, err, follow, follow_err, loud;
+  int data, err, follow, follow_err, follow_waits, loud;
   int served = in_setup && lead > cycles;
   if (in_setup)
     snprintf(where, sizeof where, served ? "with the setup in the rise cycle" : "with the setup in reset cycle %d",
@@ -150,8 +150,7 @@ static void cross_run(const cross_case_t *k, int chan, int in_setup, int lead, i
   unsigned follow_addr = k->load ? k->addr : DH_ID;
   unsigned before = cross_prepare(k, chan);
   reset_cross(in_setup, lead, cycles, k->write, k->addr, k->data, k->strobe, follow_addr);
-  int ready = tb_cross_result(&data, &err, &follow, &follow_err, &loud);
-  int follow_waits = access_waits();
+  int ready = tb_cross_result(&data, &err, &follow, &follow_err, &follow_waits, &loud);
   *ready_seen = ready;
   cross_check(loud == 0, k->name, where, cycles, "cycles with PSLVERR high in reset or the rise cycle", loud, 0);
 
