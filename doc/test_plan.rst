@@ -2161,7 +2161,8 @@ Results of the register and measurement runs
    * - ``test-tb-apb-reset``, ``test-tb-apb-reset-two``
      - pass with the refusal of cut-off access phases
      - On the build whose register file refuses an access phase it took
-       no setup phase for, all 252 accesses end as stated on both builds,
+       no setup phase for, all 252 accesses end as stated on both builds
+       (and in the Verilator build at eight channels, run by hand),
        and 15 of the 21 reads of the running channel were cut by the reset
        (the other 6 ended before it). All 18 map and SRRC writes of an
        idle channel cut in their access phase reached the table, even with
