@@ -2123,6 +2123,37 @@ in a SNAPSHOT ending at T + 3.
        and ``o_irq`` must follow it, and a W1C must clear the bit and both.
      - 650,000 cycles
      - 23 s
+   * - ``test-tb-apb-reset``, ``test-tb-apb-reset-two``
+     - A block reset of one, two and three cycles meets one APB access of
+       each kind on channel NUM_CHANNELS - 1: reads of ID and AGC, writes
+       of AGC, MODE, CTRL.ENABLE and a capture START, reads and writes of an SRRC word
+       and of a map entry, a read and a write of the capture window, an
+       unmapped read and write, and an SRRC write without lane 1, then an
+       SRRC read and write while the channel runs on its loaded set with
+       no samples, where a read waits for 2 to 23 cycles and a write is
+       refused. The reset falls in the access phase, in its first cycle
+       and, for the table accesses and the capture read, after each of the
+       two wait states, for the read of the running channel after every
+       third cycle up to 18, or the setup phase lies in one of the reset
+       cycles with PENABLE raised in the next. The testbench drives the access and the
+       reset cycle by cycle and holds the access phase until PREADY. Such
+       an access must end with PREADY in the second cycle with the reset
+       high (a read of the running channel may instead end before the
+       reset with its word), PSLVERR high, PRDATA zero and PSLVERR low in the cycles
+       before, and must leave no side effect: the register reads its reset
+       value, CAPTURE_STATUS stays zero, and the capture entry and the
+       table word keep their values. A map or SRRC write cut in its access
+       phase may leave the new word instead, as the interface allows, and
+       the run names each one that does. An access set up in the rise
+       cycle must be served with its wait states. A read follows every
+       access at once, of the same word after a table access, which must
+       return what the word holds afterwards within 2 to 23 wait states,
+       and of ID after any other. Then ID is read, an AGC and an SRRC word
+       are written and read back, and every register is checked at its
+       reset value after each kind. A requester that sees no PREADY 64 cycles after the
+       rise gives up and fails the run. 252 accesses per build.
+     - 26,500 cycles (14,900 at two channels)
+     - 9 s
 
 Results of the register and measurement runs
 --------------------------------------------
@@ -2147,6 +2178,19 @@ Results of the register and measurement runs
        back CARRIER_FREQ sign-extended to 32 bits and held other reset
        values of CARRIER_GAIN_ACQ, CARRIER_GAIN_TRK and EQ_THRESH than the
        header.
+   * - ``test-tb-apb-reset``, ``test-tb-apb-reset-two``
+     - pass with the refusal of cut-off access phases
+     - On the build whose register file refuses an access phase it took
+       no setup phase for, all 252 accesses end as stated on both builds
+       (and in the Verilator build at eight channels, run by hand),
+       and 15 of the 21 reads of the running channel were cut by the reset
+       (the other 6 ended before it). All 18 map and SRRC writes of an
+       idle channel cut in their access phase reached the table, even with
+       the reset in their first access cycle. For the SRRC writes this
+       depends on the slot phase: an earlier form of the run, with other
+       accesses between the resets, saw it in 1 of 9. On the build before
+       it, each of the 183 accesses still open when the reset fell waited
+       for PREADY until the requester gave up, on both builds.
    * - ``test-tb-counters``
      - pass
      - 8 bytes, 34 bits and 1 uncorrectable packet on channel 5, none on
