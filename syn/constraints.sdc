@@ -9,6 +9,13 @@ set_input_delay  -min 0 -clock clk $non_clock_inputs
 set_output_delay -max 868 -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 
-# i_rst_n reaches o_s_tready and o_pready through one gate each, because neither
-# port may offer a transfer in a cycle that the synchronous reset takes. The port
-# budgets above leave that path a third of the period, so it needs no exception.
+# PORT LOAD AND DRIVE
+# The integrating top drives every input from a small buffer and loads every output
+# with a few cell inputs (about 0.5 fF each) on a short wire (about 0.17 fF per um),
+# so each port sees BUFx2 on the input and 4 fF on the output, not an ideal edge into 0 fF.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
+set_load 4 [all_outputs]
+
+# i_rst_n reaches o_s_tready, o_pready, o_pslverr and o_m_tvalid through one gate each,
+# because no port may offer a transfer in a cycle that the synchronous reset takes. The
+# port budgets above leave those paths a third of the period, so they need no exception.

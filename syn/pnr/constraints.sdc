@@ -17,6 +17,13 @@ set_input_delay  -min 0 -clock clk_io $non_clock_inputs
 set_output_delay -max 868 -clock clk_io [all_outputs]
 set_output_delay -min 0 -clock clk_io [all_outputs]
 
+# PORT LOAD AND DRIVE
+# The integrating top drives every input from a small buffer and loads every output
+# with a few cell inputs (about 0.5 fF each) on a short wire (about 0.17 fF per um),
+# so each port sees BUFx2 on the input and 4 fF on the output, not an ideal edge into 0 fF.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
+set_load 4 [all_outputs]
+
 # RESET
 # Before placement the synchronous reset is one unbuffered net to some 40,000 register
 # data pins, so only the other data paths are timed for setup then. The hook
