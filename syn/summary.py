@@ -199,9 +199,13 @@ def main():
     period = figures["clock_period_ps"]
     lines.append(f"Flip-flops:                  {flip_flops} (limit {FLIP_FLOP_LIMIT}, "
                  f"{verdict(flip_flops <= FLIP_FLOP_LIMIT, 'flip-flops')})")
-    lines.append(f"Multipliers wider than 8x8:  {len(wide)} (limit {WIDE_MULTIPLIER_LIMIT}, "
-                 f"{verdict(len(wide) <= WIDE_MULTIPLIER_LIMIT, 'multipliers')})")
-    lines.append(f"Multipliers of 8 bits or less on one side: {len(narrow)}")
+    either_wide = [entry for entry in narrow if max(entry[1]) > NARROW_BITS]
+    lines.append(f"Multipliers wider than 8x8:  {len(wide)}, both operands over {NARROW_BITS} bits "
+                 f"(limit {WIDE_MULTIPLIER_LIMIT}, {verdict(len(wide) <= WIDE_MULTIPLIER_LIMIT, 'multipliers')})")
+    lines.append(f"Multipliers over 8 bits on either side: {len(wide) + len(either_wide)}, "
+                 f"either operand over {NARROW_BITS} bits ({len(wide)} of them with both)")
+    lines.append(f"Multipliers of 8 bits or less on one side: {len(narrow)}, "
+                 f"{len(either_wide)} of them over {NARROW_BITS} bits on the other")
     lines.append(f"Constant multiplications (shifts and adds, not counted): {len(constant)}, "
                  f"and {len(scaling)} scaled part-select indexes")
     lines.append(f"Cell area:                   {figures['area_um2']:.1f} um2")
