@@ -102,6 +102,8 @@ Constraints
 
 The clock is the one of synthesis, 2,604 ps with 50 ps of uncertainty. Every input and output has a maximum delay of a third of the period and a minimum delay of zero, as in synthesis, but counted from a virtual clock ``clk_io``. The block's neighbours hang on the same clock tree, so after the floorplan a hook has ``clk_io`` follow the tree's arrival at our registers. Against the ideal edge at ``i_clk`` every input would miss hold by the whole insertion delay.
 
+The integrating top drives every input, the clock included, from a ``BUFx2_ASAP7_75t_R`` (``set_driving_cell``) and loads every output with 4 fF (``set_load``). That load stands for a few cell inputs of about 0.5 fF each on a short wire at about 0.17 fF per um. Synthesis takes the same load and drive. The figures in Results above were measured before the load and drive were added.
+
 The two corners are the platform's slow (WC, 0.63 V, 100 C) and fast (BC, 0.77 V, 25 C) RVT libraries. The fakeram macros have a single Liberty model, which serves at both corners.
 
 Timing exceptions
