@@ -95,7 +95,7 @@ Every memory over 4,096 bits is a macro of the platform behind ``dh_ram_sp`` or 
 
 The Makefile's ``MACROS`` list also names ``fakeram7_256x256`` and ``fakeram_256x128``, which no wrapper picks at eight channels. Their LEF and Liberty files are read all the same.
 
-The constellation map has since grown to 256 entries of 8 bits per channel, and at eight channels it takes four ``fakeram_512x8`` where the table above has one, so the RTL now holds 29 macros. With the settings on this page and the port load and drive of the constraints, ``make pnr`` laid out the 29-macro netlist of this build with every target met: setup +55.9 ps and +304.2 ps, hold +35.9 ps and +15.7 ps at the slow and fast corner, no DRC violation and every net routed, at 50.9% utilization with 387,386 standard cells, in 25.9 minutes. Note that its hold repair behind the clock tree stopped at the repair's buffer limit (63,221 buffers) with 35 port endpoints still short by up to 157 ps, because every port path is padded for the spread of the virtual clock over both corners, and the repair after global routing closed them with 8,042 more. The other figures on this page are those of the 26-macro netlist.
+The constellation map has since grown to 256 entries of 8 bits per channel, and at eight channels it takes four ``fakeram_512x8`` where the table above has one, so the RTL now holds 29 macros. With the settings on this page and the port load and drive of the constraints, ``make pnr`` laid out the 29-macro netlist of this build with every target met: setup +55.9 ps and +304.2 ps, hold +35.9 ps and +15.7 ps at the slow and fast corner, no DRC violation and every net routed, at 50.9% utilization with 387,386 standard cells, in 25.9 minutes. Note that its hold repair behind the clock tree stopped at the repair's buffer limit (63,221 buffers) with 35 endpoints still short of hold by up to 157 ps (the worst at ``o_pready``), and the repair after global routing closed them with 8,042 more. Before that repair 40,061 endpoints missed the margin, about as many as the register data pins that the reset reaches, so most of the padding is taken to lie on port paths, which pay the spread of the virtual clock over both corners. The other figures on this page are those of the 26-macro netlist.
 
 Constraints
 -----------
