@@ -95,12 +95,14 @@ Every memory over 4,096 bits is a macro of the platform behind ``dh_ram_sp`` or 
 
 The Makefile's ``MACROS`` list also names ``fakeram7_256x256`` and ``fakeram_256x128``, which no wrapper picks at eight channels. Their LEF and Liberty files are read all the same.
 
-The constellation map has since grown to 256 entries of 8 bits per channel, and at eight channels it takes four ``fakeram_512x8`` where the table above has one, so the RTL now holds 29 macros. The layout has not been rerun with the three added macros, and the figures on this page are those of the 26-macro netlist.
+The constellation map has since grown to 256 entries of 8 bits per channel, and at eight channels it takes four ``fakeram_512x8`` where the table above has one, so the RTL now holds 29 macros. With the settings on this page and the port load and drive of the constraints, ``make pnr`` laid out the 29-macro netlist of this build with every target met: setup +55.9 ps and +304.2 ps, hold +35.9 ps and +15.7 ps at the slow and fast corner, no DRC violation and every net routed, at 50.9% utilization with 387,386 standard cells, in 25.9 minutes. Note that its hold repair behind the clock tree stopped at the repair's buffer limit (63,221 buffers) with 35 endpoints still short of hold by up to 157 ps (the worst at ``o_pready``), and the repair after global routing closed them with 8,042 more. Before that repair 40,061 endpoints missed the margin, about as many as the register data pins that the reset reaches, so most of the padding is taken to lie on port paths, which pay the spread of the virtual clock over both corners. The other figures on this page are those of the 26-macro netlist.
 
 Constraints
 -----------
 
 The clock is the one of synthesis, 2,604 ps with 50 ps of uncertainty. Every input and output has a maximum delay of a third of the period and a minimum delay of zero, as in synthesis, but counted from a virtual clock ``clk_io``. The block's neighbours hang on the same clock tree, so after the floorplan a hook has ``clk_io`` follow the tree's arrival at our registers. Against the ideal edge at ``i_clk`` every input would miss hold by the whole insertion delay.
+
+The integrating top drives every input, the clock included, from a ``BUFx2_ASAP7_75t_R`` (``set_driving_cell``) and loads every output with 4 fF (``set_load``). That load stands for a few cell inputs of about 0.5 fF each on a short wire at about 0.17 fF per um. Synthesis takes the same load and drive. The figures in Results above were measured before the load and drive were added.
 
 The two corners are the platform's slow (WC, 0.63 V, 100 C) and fast (BC, 0.77 V, 25 C) RVT libraries. The fakeram macros have a single Liberty model, which serves at both corners.
 
