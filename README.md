@@ -131,7 +131,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - Frame sync misses the coverage goal in `make coverage` (90.8% of lines, 84.7% of branches), because its second byte per symbol is reached only by its own bench, `make test-fsync`, which `make coverage` does not build in Verilator. `make coverage` passes it down to 84.7% of branches (`COV_FLOORS` in `dv/tb/cover.mk`) and fails below that.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
 - The constellation map now takes four `fakeram_512x8` at eight channels instead of one, 29 macros in all. `make synth`, `make synth-margin` and `make equiv-synth` were rerun with them, but the layout, the routed netlist's equivalence and the gate-level runs were not, so their figures above are those of release 1.0 with 26 macros. `make coverage` does not include `make test-fsync` or `make test-demap`.
-- Three listed runs outside `make test` (`test-tb-pullin-odd-3`, `test-tb-agc-step-odd-3` and `test-tb-mode-load-long`) have no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails them. The long mode-load run prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
+- `test-tb-mode-load-long` has no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails it. It prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
 - CI is not shown to take under 30 minutes on eight cores. The run on this build took 42 minutes beside its further runs, synthesis and equivalence check (load 17 to 23), and release 1.0's took 53 minutes beside its layout; neither ran alone. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, a known failure, adds a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`. That point still counts in no `make coverage` figure, because a failing run cannot be a coverage run. The gains of `test-tb-pullin-odd-3` and `-4` were taken from their failing runs, which the coverage model runs to their end with a raised error limit. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
