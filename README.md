@@ -117,7 +117,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner | every net routed, no DRC violation, no negative setup or hold slack | met: setup +56.3 ps (slow) and +299.5 ps (fast), hold +44.0 ps and +11.2 ps, total negative slack 0, every net routed, 0 DRC violations; core 138,268 um2 at 51.0% utilization, 389,059 standard cells, 45,517 flip-flops, 26 macros; met on the second try with a 6 um macro halo (the 4 um halo left 299 violations at one column of M4 rails), 44.8 minutes on four cores beside other runs | `make pnr` |
 | Synthesized and routed netlist equal to the RTL | proved | the synthesized netlist of this build proved equivalent to its RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (1,225 s beside other runs); the routed netlist proved equivalent on release 1.0 (1,582 s), not rerun | `make equiv-synth`, `make equiv-routed` |
 | Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | on the synthesized and on the routed netlist of release 1.0 the trace run (153,302 cycles) passed with no port mismatch against the RTL, every control output known from cycle 20; the one-channel run was started on both release 1.0 netlists and stopped unfinished (the synthesized one after 70 minutes of its up to 3,000,000 cycles); neither run was repeated on this build, which has no layout | `make gate-sim`, `make gate-sim-one` |
-| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | on this build 99.4% of lines (4,175 of 4,199) and 98.5% of branches (1,692 of 1,717); every unit meets both but frame sync, at 90.8% of lines and 84.7% of branches, because its second byte per symbol is reached only by `make test-fsync`, which `make coverage` does not run, so not met; 53 arms that end in a return are not counted by Verilator; 162 of 162 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins) | `make coverage` |
+| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | on this build 99.3% of lines (4,176 of 4,205) and 98.4% of branches (1,692 of 1,719); every unit meets both but frame sync, at 90.8% of lines and 84.7% of branches, because its second byte per symbol is reached only by `make test-fsync`, which `make coverage` does not run, so not met; 53 arms that end in a return are not counted by Verilator; 162 of 162 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins) | `make coverage` |
 | Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
 | Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 101 rows over every unit: 85 killed, 14 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93 and m107 pass on this build |  `make mutants`, `make mutants-proofs` |
 
