@@ -117,7 +117,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner | every net routed, no DRC violation, no negative setup or hold slack | met: setup +56.3 ps (slow) and +299.5 ps (fast), hold +44.0 ps and +11.2 ps, total negative slack 0, every net routed, 0 DRC violations; core 138,268 um2 at 51.0% utilization, 389,059 standard cells, 45,517 flip-flops, 26 macros; met on the second try with a 6 um macro halo (the 4 um halo left 299 violations at one column of M4 rails), 44.8 minutes on four cores beside other runs | `make pnr` |
 | Synthesized and routed netlist equal to the RTL | proved | the synthesized netlist of this build proved equivalent to its RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (1,225 s beside other runs); the routed netlist proved equivalent on release 1.0 (1,582 s), not rerun | `make equiv-synth`, `make equiv-routed` |
 | Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | on the synthesized and on the routed netlist of release 1.0 the trace run (153,302 cycles) passed with no port mismatch against the RTL, every control output known from cycle 20; the one-channel run was started on both release 1.0 netlists and stopped unfinished (the synthesized one after 70 minutes of its up to 3,000,000 cycles); neither run was repeated on this build, which has no layout | `make gate-sim`, `make gate-sim-one` |
-| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | on this build 99.4% of lines (4,175 of 4,199) and 98.5% of branches (1,692 of 1,717); every unit meets both but frame sync, at 90.8% of lines and 84.7% of branches, because its second byte per symbol is reached only by `make test-fsync`, which `make coverage` does not run, so not met; 53 arms that end in a return are not counted by Verilator; 162 of 162 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins) | `make coverage` |
+| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | on this build 99.3% of lines (4,176 of 4,205) and 98.4% of branches (1,692 of 1,719); every unit meets both but frame sync, at 90.8% of lines and 84.7% of branches, because its second byte per symbol is reached only by `make test-fsync`, which `make coverage` does not run, so not met; 53 arms that end in a return are not counted by Verilator; 162 of 162 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins) | `make coverage` |
 | Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
 | Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 101 rows over every unit: 85 killed, 14 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93 and m107 pass on this build |  `make mutants`, `make mutants-proofs` |
 
@@ -131,7 +131,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - Frame sync misses the coverage goal in `make coverage` (90.8% of lines, 84.7% of branches), because its second byte per symbol is reached only by its own bench, `make test-fsync`, which `make coverage` does not build in Verilator. `make coverage` passes it down to 84.7% of branches (`COV_FLOORS` in `dv/tb/cover.mk`) and fails below that.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
 - The constellation map now takes four `fakeram_512x8` at eight channels instead of one, 29 macros in all. `make synth`, `make synth-margin` and `make equiv-synth` were rerun with them, but the layout, the routed netlist's equivalence and the gate-level runs were not, so their figures above are those of release 1.0 with 26 macros. `make coverage` does not include `make test-fsync` or `make test-demap`.
-- Three listed runs outside `make test` (`test-tb-pullin-odd-3`, `test-tb-agc-step-odd-3` and `test-tb-mode-load-long`) have no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails them. The long mode-load run prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
+- `test-tb-mode-load-long` has no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails it. It prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
 - CI is not shown to take under 30 minutes on eight cores. The run on this build took 42 minutes beside its further runs, synthesis and equivalence check (load 17 to 23), and release 1.0's took 53 minutes beside its layout; neither ran alone. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, a known failure, adds a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`. That point still counts in no `make coverage` figure, because a failing run cannot be a coverage run. The gains of `test-tb-pullin-odd-3` and `-4` were taken from their failing runs, which the coverage model runs to their end with a raised error limit. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
