@@ -34,6 +34,10 @@ The loop has three gears, chosen from the size of the error:
   sets the hold flag as a step jump does, because the stages behind the
   AGC see it as a level step of the same size.
 
+An average of the 64-sample window errors catches a level change of 1.5 dB
+or more within a few windows, and a gear jump after the cold start is held
+too. A write of the setpoint reaches the loop in held moves of about 0.5 dB.
+
 A level step that reaches an out-of-window sample or a run of 16 low
 samples bypasses the gears. Its jump starts the ramp (see Level steps).
 
@@ -65,6 +69,10 @@ updates u        unsigned 16  windows since the last jump, saturates at 65,535
 step sum Pf      unsigned 36  sum of I^2 + Q^2 of the step window's input samples
 step count Cf    unsigned 5   samples in the step window
 step state       2 bits       IDLE (0), DETECT (1), SETTLE (2) or DROP (3)
+applied Sa       unsigned 16  setpoint the loop works toward, 0 until loaded
+level average E  signed 13    average of es, L units, zero outside IDLE
+quiet count Q    unsigned 2   gear updates in IDLE since the last hold, to 3
+ramp limit R     1 bit        ramp updates limited to 0.25 dB
 ================ ============ ===============================================
 
 ``o_gain`` in decibels is 6.0206 x ``o_gain`` / 4,096. The applied gain runs
@@ -105,36 +113,81 @@ Cf as the level-step rules below say. After the last beat of each slot the
 step rules are checked first. If none of them applies, the state is not
 DETECT and Cs >= 64, the following gear rules run:
 
-    T  = L(S) + 10,240 - floor(G / 2^9)
+    Se = Sa if Sa is not zero, else S
+    T  = L(Se) + 10,240 - floor(G / 2^9)
     es = T - (L(Ps) - L(Cs))
     Pl' = Pl + Ps, Cl' = Cl + Cs
     el = T - (L(Pl') - L(Cl'))
     W  = 64 x 2^min(u, 6)
+    E' = E + floor((es - E) / 2^a) if the state is IDLE and u >= 1, else 0
 
-The first of these rules that holds is applied:
+Sa is the applied setpoint and E the level average (see Setpoint and Level
+steps). a is 2 when the channel's NCO step (RATIO) is at least 2^23, which is
+at most 4 samples per symbol at the AGC, and 3 otherwise. The first of these
+rules that holds is applied:
 
 1. Jump, if es >= 2,048 or es <= -2,048: G = G + es x 2^9, u = 0,
-   Pl = 0, Cl = 0.
+   Pl = 0, Cl = 0, E = 0. If u >= 1 or the state is SETTLE, the jump is
+   held: the state becomes SETTLE, Pf = 0, Cf = 0 and R = 1. Otherwise
+   R = 0.
 2. Reacquire, if Cl' >= W, u >= 6 and (el >= 384 or el <= -384):
-   G = G + el x 2^9, u = 0, Pl = 0, Cl = 0, Pf = 0, Cf = 0 and the state
-   becomes SETTLE.
-3. Track, if Cl' >= W: G = G + floor(el x 2^9 / 2^k), u = min(u + 1,
-   65,535), Pl = 0, Cl = 0.
-4. Otherwise Pl = Pl', Cl = Cl' and G is unchanged.
+   G = G + el x 2^9, u = 0, Pl = 0, Cl = 0, Pf = 0, Cf = 0, E = 0, R = 1
+   and the state becomes SETTLE.
+3. Level change, if the state is IDLE, u >= 1 and (E' >= 512 or
+   E' <= -512): G = G + es x 2^9, u = 0, Pl = 0, Cl = 0, Pf = 0, Cf = 0,
+   E = 0, R = 1 and the state becomes SETTLE.
+4. Track, if Cl' >= W: G = G + D, u = min(u + 1, 65,535), Pl = 0, Cl = 0,
+   E = E'.
+5. Otherwise Pl = Pl', Cl = Cl', E = E' and G is unchanged, unless a
+   setpoint move is due (see Setpoint).
 
-In every case G is then clamped to -2^23 .. 2^23 - 1, and Ps = 0, Cs = 0.
-When Cs < 64 the gear rules change nothing. The loop shift of a tracking
-update is
+The tracking step D is
+
+    D = floor(el x 2^9 / 2^k)
+    D = min(max(D, -43,541), 43,541) when R = 1 and u >= 1
+
+so after a held jump every ramp update moves the gain by at most 0.25 dB
+(43,541 in units of G). R is the ramp limit flag. It is set by every held
+jump and cleared only by a gear jump that is not held and by a channel
+start, so the cold-start ramp is not limited. The loop shift is
 
     k = 0 for u = 0
     k = min(agc_shift, max(1, floor(log2(max(u - 2, 1))))) for u >= 1
 
 so the ramp runs k = 0, then 1 for u = 1 .. 5, 2 for u = 6 .. 9, 3 for
-u = 10 .. 17 and so on, and never exceeds ``agc_shift``. L values carry 10
-fraction bits, and an update moves the output log power by the step over
-2^9. S and ``los_power`` are sampled with the slot's last beat and
-``agc_shift`` at the update. An all-zero input gives L(Ps) = 0 and drives
-the gain up to its limit in jumps.
+u = 10 .. 17 and so on, and never exceeds ``agc_shift``.
+
+In every case G is then clamped to -2^23 .. 2^23 - 1, Ps = 0, Cs = 0 and
+Sa takes the value that Se had, or the moved value. The quiet count Q
+becomes min(Q + 1, 3) when the state was IDLE at this slot end and is IDLE
+after it, and 0 otherwise. When Cs < 64 the gear rules change nothing.
+
+L values carry 10 fraction bits, and an update moves the output log power
+by the step over 2^9. S, ``los_power`` and RATIO are sampled with the slot's
+last beat and ``agc_shift`` at the update. An all-zero input gives
+L(Ps) = 0 and drives the gain up to its limit in jumps.
+
+Level change
+~~~~~~~~~~~~
+
+E averages the error of the 64-sample windows with a weight of 2^-a, so a
+level change of 1.5 dB or more that no step rule and no gear jump takes is
+caught after a few windows and taken as a held jump on the last window's
+error. A change of 3 dB is caught at the third window after the change at
+a = 2 (192 to 255 samples) and at the sixth at a = 3. The threshold is set
+against the spread of E on a steady signal: the 64-sample window power of
+256-QAM with roll-off 0.15 spreads 0.53 dB at 2.33 and 0.74 dB at 4.6
+samples per symbol, and E spreads 0.38 times that at a = 2 and 0.26 times
+at a = 3, so 1.5 dB is 7.5 and 7.8 standard deviations. On NumPy signals of
+shaped 256-QAM outside the repository, |E| reached 1.5 dB in none of 109,368
+windows at 2.33 samples per symbol with a = 2. At 4.6 samples per symbol it
+did in 5 of 431,220 windows with a = 2, which is why the weight falls to
+2^-3 above 4 samples per symbol, where it did in none of 215,610. No make
+target measures it.
+
+The average is zero outside IDLE and before the first tracking update, so
+the cold-start ramp and every span of the hold flag are left to the other
+rules.
 
 Level steps
 -----------
@@ -168,7 +221,9 @@ Order    A        B
 256-QAM  32,767   1,664
 ======== ======== =======
 
-S is the setpoint of the channel's slot, as for the gain update.
+In these formulas S stands for the effective setpoint Se of the gain
+update, taken from the channel's context at each beat: the applied setpoint
+Sa, or the slot's S while Sa is zero.
 
 Detection is armed when the state is IDLE and u >= 1, so after a channel
 start or a gear jump it waits for the first tracking update. The low run is
@@ -199,14 +254,15 @@ the first step rule that holds is applied:
 2. Further jump, if the state is SETTLE, Cf >= 16 and (ef >= 2,048 or
    ef <= -2,048), 6 dB.
 
-A step jump sets G = G + ef x 2^9, u = 0, Ps = Cs = Pl = Cl = Pf = Cf = 0 and
-the state to SETTLE. If no step rule applies:
+A step jump sets G = G + ef x 2^9, u = 0, Ps = Cs = Pl = Cl = Pf = Cf = 0,
+E = 0, Q = 0, R = 1, Sa = Se and the state to SETTLE. If no step rule applies:
 
 - In DETECT nothing changes, and the gear rules wait too.
 - Otherwise the gear rules run as above when Cs >= 64. If the state is
   SETTLE and the gear rule taken is not a jump (rule 1), the state becomes
-  IDLE. A reacquire (gear rule 2) sets the state to SETTLE. It can only be
-  taken in IDLE, since u is zero throughout SETTLE.
+  IDLE. A held gear jump, a reacquire, a level change and a setpoint move
+  set the state to SETTLE. A reacquire in SETTLE is possible only after a
+  setpoint move, the one held entry that keeps u.
 - Then, if the state was SETTLE at this slot end and Cf >= 16 or the state
   is now IDLE, Pf = 0 and Cf = 0. In IDLE the slot end leaves Pf and Cf as
   they are.
@@ -221,7 +277,8 @@ counting runs below no rail exceeded 2.27 R (256-QAM), 2.19 R (64-QAM) or
 and every sample of the new level is low. A step down of less than about
 19 dB on 256-QAM (18 dB on 16-QAM) can leave samples above B, each of which
 restarts the run or cancels a detection, and a step of less than 12 dB is
-left to the gears, as before.
+left to the gear rules: a held gear jump when a 64-sample window lies 6 dB
+or more off, and the level change below that.
 
 Hold flag
 ~~~~~~~~~
@@ -248,14 +305,14 @@ sample of the new level as 1, with the decimator delivering its regular
   with an irregular cadence), provided that update is not a gear jump. The
   first token of the channel's next slot leaves without the flag. A further
   jump (rule 2, or gear rule 1) starts those 64 samples again.
-- A reacquire jump (gear rule 2) is taken at a slot end like a step jump.
-  The flag is set from the first token of the channel's next slot, the
-  first to carry the new gain, and falls as after a step jump. No token
-  before the jump is flagged.
+- A held gear jump, a reacquire, a level change and a setpoint move are
+  taken at a slot end like a step jump. The flag is set from the first
+  token of the channel's next slot, the first to carry the new gain, and
+  falls as after a step jump. No token before the jump is flagged.
 
-In SETTLE after a reacquire the step window is checked against the 6 dB
-threshold of step rule 2 every 16 samples, as after a step jump. The
-reacquire's own error is normally below 6 dB, since gear rule 1 takes a
+In SETTLE after these jumps the step window is checked against the 6 dB
+threshold of step rule 2 every 16 samples, as after a step jump. Their
+own error is normally below 6 dB, since gear rule 1 takes a
 larger one, so a further jump there is taken on a level step that arrives within the
 span (which detection, disarmed until the next tracking update, would
 otherwise miss) or on a 16-sample window of a steady signal that lies 6 dB
@@ -272,7 +329,9 @@ left by the first step jump, for 20 dB steps between input RMS levels of
 the repository, over 256 steps per row (64 consecutive positions against
 the slots and the 64-sample window, on each of four transmitter seeds),
 with the gain settled at the old level and S at the built-in setpoint. The
-signal is shaped with roll-off 0.15 and sampled at 2.3 to 4.6 samples per
+table was made before the ramp limit (R), which slows the ramp updates after
+the flag falls, so its 3 dB and 1 dB columns are not those of the rules
+above. The signal is shaped with roll-off 0.15 and sampled at 2.3 to 4.6 samples per
 symbol (sps) at the AGC. No make target measures it.
 
 ========================= ====== ========= ========= ========= ====== ======
@@ -369,6 +428,37 @@ mean power at the AGC output: mean(I^2 + Q^2) = S x 1,024. S = 16,384 gives an R
 16-bit limit for the peak-to-average ratio of 256-QAM after the
 square-root raised-cosine shaping. The built-in values are S = 2 (M - 1) / 3 x 256.
 
+Applied setpoint
+~~~~~~~~~~~~~~~~
+
+The loop works toward the applied setpoint Sa kept in the channel's
+context, which follows S in held moves, so a live write of SETPOINT never
+reaches the equalizer as one large level step. A channel start clears Sa,
+and while Sa is zero S itself is used (Se = S), so the start loads the
+register directly: the first slot end that runs the gear rules or takes a
+step jump sets Sa = S.
+
+Gear rule 5 makes a move when the state is IDLE, the quiet count Q is 3,
+Sa is not zero and Sa differs from S:
+
+    M   = max(floor(Sa / 8), 1)
+    Sa' = min(S, Sa + M) if S > Sa, else max(S, Sa - M)
+    G   = G + (L(Sa') - L(Sa)) x 2^9
+
+and then Sa = Sa', Pf = 0, Cf = 0 and the state becomes SETTLE. u, the
+windows and E stay as rule 5 leaves them. The move changes L(Se) and G / 2^9 by the same
+amount, so T and the errors of the running windows do not change, and the
+loop goes on as if the move had not been made. A move is at most +0.51 dB
+or -0.58 dB of output power (one eighth of Sa), within what the
+equalizer's restore follows in one hold. The flag falls at the next gear
+update, and the next move waits for three further updates that end in IDLE
+(at least 192 samples), so the equalizer's hold of 136 samples after the
+flag and its restore end before the next move arrives. A write of 3 dB is
+applied in 6 moves, one of +20 dB in 40 and one of -20 dB in 35, at about
+one move every 4 gear updates (256 to 320 samples at D = 1, so about 12,000
+samples for 20 dB). A detection, a jump or a reacquire takes precedence
+and the move waits for the next quiet rule-5 update.
+
 Performance
 -----------
 
@@ -463,7 +553,7 @@ short window:
 - ``bad`` (loss of signal) when the gain G that was applied in the window
   is at its upper limit 2^23 - 1 and the output power of the window is
   below ``los_power`` x 1,024 LSBs squared. In the log domain this is
-  es > L(S) - L(``los_power``), so no further sum is formed. A
+  es > L(Se) - L(``los_power``), so no further sum is formed. A
   ``los_power`` of zero acts as one. A held channel never posts ``bad``,
   but a step jump that reaches the gain limit ends the hold.
 
@@ -496,14 +586,14 @@ Lock post                                     ``o_lock_valid`` 6 cycles after th
 Context
 -------
 
-Each channel keeps G, Ps, Cs, Pl, Cl, u, Pf, Cf and the step state in a
-185-bit context, swapped through ``dh_ctx`` as one word. The context RAM is
-one ``fakeram7_64x256`` macro, one row per channel, which keeps the 1,480
-bits of eight channels out of flip-flops. The sums and the step state are
+Each channel keeps G, Ps, Cs, Pl, Cl, u, Pf, Cf, the step state, Sa, E, Q
+and R in a 217-bit context, swapped through ``dh_ctx`` as one word. The
+context RAM is one ``fakeram7_64x256`` macro, one row per channel, which
+keeps the 1,736 bits of eight channels out of flip-flops. The sums and the step state are
 written in cycle 3 of a beat, which for the slot's last beat is the swap
 cycle and lands in the outgoing context. The out-of-window and low tests
 run in the same cycle on the shifted product that the output rounding
-uses, and A and B are formed from the setpoint in cycles 1 and 2. The gain
+uses, and A and B are formed from Se in cycles 1 and 2. The gain
 update is an eight-stage pipeline on the retired set, which it reads in
 the cycles after the swap and writes once, in the eighth, when a step jump
 is taken, when the gear rules run or when the state is SETTLE and
@@ -591,10 +681,65 @@ Changes for the reacquire hold
 - The AGC trace of the written channel ends at the write, so no run
   compares a reacquire and the SETTLE span after it with the model.
 
+Changes for level changes and setpoint writes
+---------------------------------------------
+
+- A gear jump (rule 1) taken with u >= 1 or in SETTLE is held like a
+  reacquire: the state becomes SETTLE and the step window is cleared.
+  Before, it reached the slicer unflagged.
+- The level average E and gear rule 3 are new. They take a level change of
+  1.5 dB or more within a few 64-sample windows as a held jump, also in the
+  ramp (u >= 1).
+- After every held jump the ramp updates move the gain by at most 0.25 dB
+  (R), so the ramp does not move the slicer's level by more than its
+  tracking follows once the equalizer's hold has ended.
+- The loop works toward the applied setpoint Sa, which follows SETPOINT in
+  held moves of one eighth. A, B and the loss-of-signal margin use Sa too.
+- The context grows from 185 to 217 bits and stays in one row of its
+  macro. A channel that meets no gear jump after its cold start, no
+  reacquire and no SETPOINT change, and whose E stays below 1.5 dB, gives the
+  same output as before.
+
+We chose the rules on a study program outside the repository, built from
+the equalizer's study model (``dv/unit/eq``) with a floating-point copy of
+the rules above: 256-QAM without noise at two samples per symbol, the
+equalizer model with its restore, a linear equalizer, and the sequencer's
+fallback after 4 bad posts. Each case ran 8 seeds with four steps each,
+alternately down and up by X dB, 5,000 symbols apart, or six SETPOINT writes
+3,000 or 8,000 symbols apart. Uncorrectable packets are counted after a
+deinterleaver of depth 12 at one symbol per byte. The figures are totals
+over the 32 steps or 48 writes of a case.
+
+========================= ================== ==================
+Case                      Before             With the rules
+========================= ================== ==================
+Steps of 1 dB             597 to 721, 40     612 to 721, 40
+Steps of 1.5 dB           635 to 700, 49     419 to 453, 34
+Steps of 2 dB             766 to 794, 74     482 to 553, 48
+Steps of 3 dB             779 to 847, 77     260 to 295, 33
+Steps of 6 dB             244 to 291, 33     188 to 211, 35
+Steps of 10 dB            129 to 203, 23     47 to 134, 14
+Steps of 15 and 20 dB     0, 0               0, 0
+Writes +1.5, 0, -3, 0     213 to 320, 18     7 to 45, 1
+Writes +2, 0              121 to 209, 11     0, 0
+Writes +3, 0              392 to 447, 30     3 to 13, 0
+========================= ================== ==================
+
+Each entry gives the uncorrectable packets of the two directions or the
+two write spacings, then the equalizer's fallbacks. The held moves bring
+writes of 2 and 3 dB to within the allowed transient in every write, and
+the mixed sequence to all but one run. Mid-size steps improve but still
+miss it. A study build in which the equalizer's slicer gain tracked
+continuously (its tracking step without the count) rode the 1 dB steps
+with no uncorrectable packet, which points at the equalizer for the
+smallest steps. No make target runs the study program.
+
 1024-QAM
 --------
 
-The RTL does not carry the rules of this section. At 1024-QAM a 20 dB step
+Of the rules of this section the RTL carries only the ramp limit, as R
+under Gain update, which every held jump sets and only a gear jump that is
+not held clears. At 1024-QAM a 20 dB step
 may cost at most 76 wrong symbols (equalizer note, 1024-QAM, Level steps).
 With the rules above the AGC's part of them, the symbols decided before
 its first correction and the span up to the end of the flag, is 34 on
@@ -638,11 +783,10 @@ change of 1.13 to 6 dB within the first six ramp updates after a step jump
 is followed at 0.25 dB an update until the reacquire rule can act. This
 was reasoned, not run.
 
-The RTL would need Cf widened from 5 to 7 bits and Pf from 36 to 38 bits,
-one bit that marks a ramp after a step jump, the SETTLE condition on Cs,
-the choice of ef as the update's error in SETTLE, and a saturation of the
-ramp's update term. The context grows from 185 to 190 bits and still fits
-one row of its macro. The lower orders were not studied with these rules,
+The pooled correction would need Cf widened from 5 to 7 bits and Pf from
+36 to 38 bits, the SETTLE condition on Cs and the choice of ef as the
+update's error in SETTLE. The context would grow from 217 to 221 bits and
+still fit one row of its macro. The lower orders were not studied with these rules,
 so they would be enabled for order 5 alone until the top-level step runs
 are repeated.
 
@@ -693,10 +837,25 @@ Limitations
 - After the flag falls the gain is within 1 dB of its final value at
   6.92 MBaud, but at 1.74 MBaud (D = 2, 4.6 samples per symbol) the ramp's
   64-sample windows leave up to 471 samples before it stays within 1 dB.
-- A live setpoint write of 1.13 dB or more is taken whole and held, as
-  above, but one below 1.13 dB is followed unflagged at the tracking rate.
-- A level change of less than 1.13 dB in tracking is followed only at the
+- A level change of less than 1.5 dB does not reach the level-change
+  threshold. From 1.13 dB it is taken by the reacquire at the end of a
+  4,096-sample tracking window, and below that it is followed at the
   tracking rate, with a time constant of 2^``agc_shift`` windows of 4,096
-  samples (262,144 samples at ``agc_shift`` = 6).
+  samples (262,144 samples at ``agc_shift`` = 6). Neither is flagged before
+  the jump.
+- In the study model (see Changes for level changes and setpoint writes)
+  256-QAM steps of 1 to 10 dB still cost more than 4 uncorrectable packets
+  and drop the equalizer's lock on many steps, since the slicer meets the
+  unheld error for the 64 to 300 samples before the AGC's first
+  correction. Only steps of 15 and 20 dB, which the out-of-window and
+  low-run tests find within 16 samples, passed. The power of 256-QAM
+  spreads too widely for a faster test at a false rate that a steady
+  channel can afford.
+- The level-change false rate rests on window counts of 109,368 to 431,220
+  windows and on the normal spread of E. No false level change was seen
+  on a steady signal at 2.33 samples per symbol or at 4.6 with a = 3.
+- Writes that move the setpoint 6 dB below the built-in value failed in
+  the study model at the new level, also when applied at once, so they are
+  a limit of the equalizer's range rather than of the moves.
 - The setpoint guidance assumes that the stages between the AGC and the
   slicer keep the power. The equalizer absorbs any remaining scale.
