@@ -128,8 +128,8 @@ rules that holds is applied:
 
 1. Jump, if es >= 2,048 or es <= -2,048: G = G + es x 2^9, u = 0,
    Pl = 0, Cl = 0, E = 0. If u >= 1 or the state is SETTLE, the jump is
-   held: the state becomes SETTLE, Pf = 0, Cf = 0 and R = 1. Otherwise
-   R = 0.
+   held and R = 1: a jump in SETTLE keeps the state, and one in IDLE sets
+   it to SETTLE and Pf = 0, Cf = 0. Otherwise R = 0.
 2. Reacquire, if Cl' >= W, u >= 6 and (el >= 384 or el <= -384):
    G = G + el x 2^9, u = 0, Pl = 0, Cl = 0, Pf = 0, Cf = 0, E = 0, R = 1
    and the state becomes SETTLE.
