@@ -195,10 +195,12 @@ module dh_agc
 
   always_ff @(posedge i_clk) begin
     if (stage_valid_r[1]) begin
-      work_setpoint_r <= (i_live[work_index].agc_setpoint != '0) ?
-          i_live[work_index].agc_setpoint : builtin_setpoint(
-          i_mode[work_index].order
-      );
+      if (work.applied != '0) begin
+        work_setpoint_r <= work.applied;
+      end else begin
+        work_setpoint_r <= (i_live[work_index].agc_setpoint != '0) ?
+            i_live[work_index].agc_setpoint : builtin_setpoint(i_mode[work_index].order);
+      end
       gain_at_max_work_r <= work.gain == GAIN_W'((1 << (GAIN_W - 1)) - 1);
     end
     if (stage_valid_r[2]) begin
@@ -374,6 +376,7 @@ module dh_agc
   logic   [       CH_W-1:0] last_index;
   logic   [POWER_REG_W-1:0] setpoint_r;
   logic   [POWER_REG_W-1:0] los_power_r;
+  logic                     level_far_r;
   epoch_t                   update_epoch_r;
 
   assign last_index = stage_tok_r[3].hdr.chan[CH_W-1:0];
@@ -385,6 +388,7 @@ module dh_agc
           i_mode[last_index].order
       );
       los_power_r <= i_tune[last_index].los_power;
+      level_far_r <= !i_mode[last_index].ratio[RATIO_W-1];
       update_epoch_r <= stage_tok_r[3].hdr.epoch;
     end
   end
@@ -403,15 +407,42 @@ module dh_agc
   norm_t                    fast_count_norm_r;
   logic                     fast_full_r;
   logic                     fast_min_r;
+  logic  [ POWER_REG_W-1:0] effective_r;
+  logic  [ POWER_REG_W-1:0] moved_r;
+  logic                     move_wanted_r;
+
+  // Effective setpoint Se, and the applied setpoint one move toward S
+  logic  [ POWER_REG_W-1:0] effective;
+  logic  [ POWER_REG_W-1:0] move_size;
+  logic  [   POWER_REG_W:0] move_up;
+  logic  [   POWER_REG_W:0] move_down;
+  logic  [ POWER_REG_W-1:0] moved;
+
+  assign effective = (retired.applied != '0) ? retired.applied : setpoint_r;
+  assign move_size = (retired.applied >> MOVE_SHIFT != '0) ? retired.applied >> MOVE_SHIFT :
+      POWER_REG_W'(1);
+  assign move_up = (POWER_REG_W + 1)'(retired.applied) + (POWER_REG_W + 1)'(move_size);
+  assign move_down = (POWER_REG_W + 1)'(retired.applied) - (POWER_REG_W + 1)'(move_size);
+
+  always_comb begin
+    if (setpoint_r > retired.applied) begin
+      moved = (move_up < (POWER_REG_W + 1)'(setpoint_r)) ? POWER_REG_W'(move_up) : setpoint_r;
+    end else begin
+      moved = (move_down > (POWER_REG_W + 1)'(setpoint_r)) ? POWER_REG_W'(move_down) : setpoint_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[0]) begin
+      effective_r        <= effective;
+      moved_r            <= moved;
+      move_wanted_r      <= retired.applied != '0 && retired.applied != setpoint_r;
       short_full_r       <= short_full;
       long_sum_r         <= retired.long_sum + LONG_W'(retired.short_sum);
       long_count_r       <= retired.long_count + LONG_COUNT_W'(retired.short_count);
       short_sum_norm_r   <= normalize(LONG_W'(retired.short_sum));
       short_count_norm_r <= normalize(LONG_W'(retired.short_count));
-      setpoint_norm_r    <= normalize(LONG_W'(setpoint_r));
+      setpoint_norm_r    <= normalize(LONG_W'(effective));
       los_power_norm_r   <= normalize(LONG_W'(los_power_r));
       shift_limit_r      <= i_live[retired_chan[CH_W-1:0]].agc_shift;
       gain_at_max_r      <= retired.gain == GAIN_W'((1 << (GAIN_W - 1)) - 1);
@@ -434,6 +465,7 @@ module dh_agc
   logic        [LONG_COUNT_W-1:0] window;
   logic signed [       LOG_W-1:0] log_fast_sum_r;
   logic signed [       LOG_W-1:0] log_fast_count_r;
+  norm_t                          moved_norm_r;
 
   assign window = LONG_COUNT_W'(SHORT_WINDOW) << ((retired.updates > UPDATES_W'(LONG_LEVELS))
                                                   ? LONG_LEVELS : int'(retired.updates));
@@ -450,6 +482,7 @@ module dh_agc
       track_shift_r     <= track_shift(retired.updates, shift_limit_r);
       log_fast_sum_r    <= log2_of(fast_sum_norm_r);
       log_fast_count_r  <= log2_of(fast_count_norm_r);
+      moved_norm_r      <= normalize(LONG_W'(moved_r));
     end
   end
 
@@ -460,6 +493,7 @@ module dh_agc
   logic signed [LOG_W-1:0] log_long_count_r;
   logic signed [LOG_W-1:0] los_margin_r;
   logic signed [LOG_W-1:0] fast_power_r;
+  logic signed [LOG_W-1:0] log_moved_r;
 
   // The output power of the short window is below the loss-of-signal power
   // exactly when the short error exceeds this margin.
@@ -471,6 +505,7 @@ module dh_agc
       log_long_sum_r   <= log2_of(long_sum_norm_r);
       log_long_count_r <= log2_of(long_count_norm_r);
       fast_power_r     <= log_fast_sum_r - log_fast_count_r;
+      log_moved_r      <= log2_of(moved_norm_r) + LOG_W'(SETPOINT_LOG2_UNIT <<< LOG_FRAC);
     end
   end
 
@@ -478,16 +513,36 @@ module dh_agc
   logic signed [LOG_W-1:0] short_error_r;
   logic signed [LOG_W-1:0] long_power_r;
   logic signed [LOG_W-1:0] fast_error_r;
+  logic signed [LOG_W-1:0] move_error_r;
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[3]) begin
+      move_error_r  <= log_moved_r - log_setpoint_r;
       short_error_r <= target_r - short_power_r;
       long_power_r  <= log_long_sum_r - log_long_count_r;
       fast_error_r  <= target_r - fast_power_r;
     end
   end
 
-  // Stage 4: long error, gear choice, lock figures
+  // Stage 4: long error, gear choice, lock figures, level average
+  logic signed [LOG_W-1:0] level_next_r;
+  logic signed [LOG_W-1:0] level_now;
+  logic signed [LOG_W-1:0] level_delta;
+
+  // The average runs in IDLE after the first tracking update and is zero otherwise
+  assign level_now = LOG_W'($signed(retired.level));
+  assign level_delta = (short_error_r - level_now) >>> (level_far_r ? LEVEL_SHIFT_FAR : LEVEL_SHIFT_NEAR);
+
+  always_ff @(posedge i_clk) begin
+    if (update_stage_r[4]) begin
+      if (retired.step == STEP_IDLE && retired.updates != '0) begin
+        level_next_r <= level_now + level_delta;
+      end else begin
+        level_next_r <= '0;
+      end
+    end
+  end
+
   logic signed [LOG_W-1:0] long_error_r;
   logic                    jump_r;
   logic                    settled_r;
@@ -520,20 +575,29 @@ module dh_agc
   end
 
   // Stage 5: a large error over a whole tracking window restarts the ramp
-  logic reacquire_r;
-  logic jump_held_r;
+  logic                     reacquire_r;
+  logic                     jump_held_r;
+  logic                     level_change_r;
+  logic signed [STEP_W-1:0] track_step_r;
+  logic signed [STEP_W-1:0] move_step_r;
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[5]) begin
       jump_held_r <= jump_r;
       reacquire_r <= window_full_r && retired.updates >= UPDATES_W'(LONG_LEVELS)
           && (long_error_r >= LOG_W'(REACQUIRE_ERROR) || long_error_r <= -LOG_W'(REACQUIRE_ERROR));
+      level_change_r <= level_next_r >= LOG_W'(LEVEL_ERROR) || level_next_r <= -LOG_W'(LEVEL_ERROR);
+      track_step_r <= (STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1)) >>> track_shift_r;
+      move_step_r <= STEP_W'(move_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
     end
   end
 
   // Stage 6: gain step and the next gear
-  // A reacquire is held like a step jump, since the slicer sees it as a
-  // level step. It is taken only in IDLE, as u stays zero through SETTLE.
+  // Every jump after the cold start is held like a step jump, since the
+  // slicer sees it as a level step. A setpoint move keeps u and the windows,
+  // because it shifts the target and the gain alike.
+  localparam logic signed [STEP_W-1:0] RAMP_MAX = STEP_W'(RAMP_LIMIT);
+
   logic signed [   STEP_W-1:0] step_r;
   logic        [UPDATES_W-1:0] updates_r;
   logic                        restart_window_r;
@@ -541,10 +605,28 @@ module dh_agc
   logic                        restart_fast_r;
   logic                        write_r;
   step_e                       step_next_r;
+  logic signed [  LEVEL_W-1:0] level_r;
+  logic                        limited_r;
+  logic                        move_r;
   logic                        slow_update;
+  logic                        move_due;
+  logic signed [   STEP_W-1:0] ramp_step;
 
   // The gear rules run on a full short window unless a step jump is pending
   assign slow_update = short_full_r && retired.step inside {STEP_IDLE, STEP_SETTLE};
+  assign move_due = move_wanted_r && retired.step == STEP_IDLE
+      && retired.quiet == QUIET_W'(QUIET_UPDATES);
+
+  always_comb begin
+    ramp_step = track_step_r;
+    if (retired.limited && retired.updates != '0) begin
+      if (track_step_r > RAMP_MAX) begin
+        ramp_step = RAMP_MAX;
+      end else if (track_step_r < -RAMP_MAX) begin
+        ramp_step = -RAMP_MAX;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[6]) begin
@@ -555,6 +637,9 @@ module dh_agc
       restart_fast_r   <= fast_full_r && retired.step == STEP_SETTLE;
       write_r          <= (fast_full_r && retired.step == STEP_SETTLE) || slow_update;
       step_next_r      <= retired.step;
+      level_r          <= retired.level;
+      limited_r        <= retired.limited;
+      move_r           <= 1'b0;
       if (step_jump_r) begin
         step_r           <= STEP_W'(fast_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
         updates_r        <= '0;
@@ -563,21 +648,44 @@ module dh_agc
         restart_fast_r   <= 1'b1;
         write_r          <= 1'b1;
         step_next_r      <= STEP_SETTLE;
+        level_r          <= '0;
+        limited_r        <= 1'b1;
       end else if (slow_update) begin
-        restart_window_r <= jump_held_r || window_full_r;
+        restart_window_r <= jump_held_r || window_full_r || level_change_r;
         restart_short_r  <= 1'b1;
+        level_r          <= LEVEL_W'(level_next_r);
         if (retired.step == STEP_SETTLE && !jump_held_r) step_next_r <= STEP_IDLE;
         if (jump_held_r) begin
           step_r    <= STEP_W'(short_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
           updates_r <= '0;
+          level_r   <= '0;
+          limited_r <= retired.updates != '0 || retired.step == STEP_SETTLE;
+          if (retired.step == STEP_IDLE && retired.updates != '0) begin
+            restart_fast_r <= 1'b1;
+            step_next_r    <= STEP_SETTLE;
+          end
         end else if (reacquire_r) begin
           step_r         <= STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
           updates_r      <= '0;
           restart_fast_r <= 1'b1;
           step_next_r    <= STEP_SETTLE;
+          level_r        <= '0;
+          limited_r      <= 1'b1;
+        end else if (level_change_r) begin
+          step_r         <= STEP_W'(short_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+          updates_r      <= '0;
+          restart_fast_r <= 1'b1;
+          step_next_r    <= STEP_SETTLE;
+          level_r        <= '0;
+          limited_r      <= 1'b1;
         end else if (window_full_r) begin
-          step_r <= (STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1)) >>> track_shift_r;
+          step_r <= ramp_step;
           if (retired.updates != '1) updates_r <= retired.updates + UPDATES_W'(1);
+        end else if (move_due) begin
+          step_r         <= move_step_r;
+          restart_fast_r <= 1'b1;
+          step_next_r    <= STEP_SETTLE;
+          move_r         <= 1'b1;
         end
       end
     end
@@ -595,6 +703,9 @@ module dh_agc
     updated = retired;
     updated.updates = updates_r;
     updated.step = step_next_r;
+    updated.level = level_r;
+    updated.limited = limited_r;
+    updated.applied = move_r ? moved_r : effective_r;
     if (restart_short_r) begin
       updated.short_sum   = '0;
       updated.short_count = '0;
@@ -617,6 +728,13 @@ module dh_agc
     if (restart_fast_r || (retired.step != STEP_IDLE && updated.step == STEP_IDLE)) begin
       updated.fast_sum   = '0;
       updated.fast_count = '0;
+    end
+
+    // Quiet count: gear updates that begin and end in IDLE
+    if (retired.step == STEP_IDLE && updated.step == STEP_IDLE) begin
+      if (retired.quiet != QUIET_W'(QUIET_UPDATES)) updated.quiet = retired.quiet + QUIET_W'(1);
+    end else begin
+      updated.quiet = '0;
     end
   end
 
@@ -694,10 +812,21 @@ module dh_agc
       update_stage_r[5] && short_full_r && held |=> !o_lock.good && !o_lock.bad)
   else $error("dh_agc: lock verdict posted while held");
 
-  a_reacquire_from_idle :
+  a_level_change_from_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_stage_r[6] && slow_update && !jump_held_r && reacquire_r |-> retired.step == STEP_IDLE)
-  else $error("dh_agc: reacquire taken in step state %0d", retired.step);
+      update_stage_r[6] && level_change_r |-> retired.step == STEP_IDLE && retired.updates != '0)
+  else $error("dh_agc: level change in step state %0d", retired.step);
+
+  a_level_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_stage_r[6] && slow_update && !jump_held_r |->
+      level_next_r < LOG_W'(1 << (LEVEL_W - 1)) && level_next_r >= -LOG_W'(1 << (LEVEL_W - 1)))
+  else $error("dh_agc: level average %0d out of range", level_next_r);
+
+  a_move_when_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_stage_r[7] && move_r |-> retired.step == STEP_IDLE && retired.applied != '0)
+  else $error("dh_agc: setpoint move outside a quiet IDLE");
 
   a_long_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,6 +34,14 @@ package dh_agc_pkg;
   localparam int RAIL_LOG2_BASE = 7;  // out-of-window rail level 2^(7 + n), 4^n >= S
   localparam int LOW_W = 11;  // low rail level, 8 sqrt(S) to within 3 %
   localparam int LOW_ROOT_SHIFT = 2;
+  localparam int LEVEL_W = 13;  // level average E, signed, L units
+  localparam int LEVEL_ERROR = 1 << (LOG_FRAC - 1);  // 1.5 dB of power, a level change
+  localparam int LEVEL_SHIFT_NEAR = 2;  // level average weight at 4 samples per symbol or fewer
+  localparam int LEVEL_SHIFT_FAR = 3;
+  localparam int RAMP_LIMIT = 43541;  // 0.25 dB of amplitude in units of G, ramp after a held jump
+  localparam int QUIET_W = 2;
+  localparam int QUIET_UPDATES = 3;  // gear updates in IDLE before a setpoint move
+  localparam int MOVE_SHIFT = 3;  // a setpoint move is one eighth of the applied setpoint
 
   // Level-step state; every state but IDLE holds the channel's tokens
   typedef enum logic [1:0] {
@@ -49,15 +57,19 @@ package dh_agc_pkg;
   } norm_t;
 
   typedef struct packed {
-    logic signed [GAIN_W-1:0] gain;
-    logic [SHORT_W-1:0]       short_sum;
-    logic [SHORT_COUNT_W-1:0] short_count;
-    logic [LONG_W-1:0]        long_sum;
-    logic [LONG_COUNT_W-1:0]  long_count;
-    logic [UPDATES_W-1:0]     updates;
-    logic [FAST_W-1:0]        fast_sum;
-    logic [FAST_COUNT_W-1:0]  fast_count;
-    step_e                    step;
+    logic signed [GAIN_W-1:0]  gain;
+    logic [SHORT_W-1:0]        short_sum;
+    logic [SHORT_COUNT_W-1:0]  short_count;
+    logic [LONG_W-1:0]         long_sum;
+    logic [LONG_COUNT_W-1:0]   long_count;
+    logic [UPDATES_W-1:0]      updates;
+    logic [FAST_W-1:0]         fast_sum;
+    logic [FAST_COUNT_W-1:0]   fast_count;
+    step_e                     step;
+    logic [POWER_REG_W-1:0]    applied;      // applied setpoint Sa, zero until loaded
+    logic signed [LEVEL_W-1:0] level;
+    logic [QUIET_W-1:0]        quiet;
+    logic                      limited;      // ramp updates limited after a held jump
   } agc_ctx_t;
 
   localparam int CTX_W = $bits(agc_ctx_t);
