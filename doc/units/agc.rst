@@ -194,14 +194,11 @@ Level steps
 
 Two tests on each output sample y (the value the AGC sends, after rounding
 and saturation) find a level step. A sample is out of window when either
-rail has a magnitude of at least
-
-    A = min(2^(7 + n), 32,767), n the least integer with 4^n >= S
-
-which is 4 to 8 times the RMS magnitude R = sqrt(1,024 S) that the setpoint
-asks for, 12 to 18 dB above the mean power. A saturated rail is always out
-of window, since A never exceeds 32,767. A sample is low when both rails
-have a magnitude below
+rail has a magnitude of at least A = 10 B, with B below, which is 2.5 times
+the RMS magnitude R = sqrt(1,024 S) that the setpoint asks for (to within
+3 %), 8 dB above the mean power. A saturated rail is always out of window,
+since A never exceeds 20,470. A sample is low when both rails have a
+magnitude below
 
     B = floor(LOW_ROOT[8 (p mod 2) + f] x 2^floor(p/2) / 4)
     LOW_ROOT[j] = round(32 sqrt((1 + (j mod 8 + 1/2) / 8) x 2^floor(j/8)))
@@ -214,11 +211,11 @@ too. The built-in setpoints give:
 ======== ======== =======
 Order    A        B
 ======== ======== =======
-16-QAM   8,192    416
-32-QAM   16,384   592
-64-QAM   16,384   832
-128-QAM  32,767   1,184
-256-QAM  32,767   1,664
+16-QAM   4,160    416
+32-QAM   5,920    592
+64-QAM   8,320    832
+128-QAM  11,840   1,184
+256-QAM  16,640   1,664
 ======== ======== =======
 
 In these formulas S stands for the effective setpoint Se of the gain
@@ -330,8 +327,8 @@ the repository, over 256 steps per row (64 consecutive positions against
 the slots and the 64-sample window, on each of four transmitter seeds),
 with the gain settled at the old level and S at the built-in setpoint. The
 table was made before the ramp limit (R), which slows the ramp updates after
-the flag falls, so its 3 dB and 1 dB columns are not those of the rules
-above. The signal is shaped with roll-off 0.15 and sampled at 2.3 to 4.6 samples per
+the flag falls, and with A at 4 to 8 times R, so its flag and settling
+columns are not those of the rules above. The signal is shaped with roll-off 0.15 and sampled at 2.3 to 4.6 samples per
 symbol (sps) at the AGC. No make target measures it.
 
 ========================= ====== ========= ========= ========= ====== ======
@@ -362,9 +359,16 @@ its jump, both under the flag. The 1 dB figure at 4.6 samples per symbol is
 set by the ramp's first 64- and 128-sample windows, which hold only 14 and
 28 symbols.
 
-On a steady signal only a run of 16 low samples can fire. The rails of
-shaped QAM peaked at 2.27 R in the runs below, while A is at least 4 R, so
-an out-of-window sample needs a step or a noise burst. We counted runs of
+A lies 0.8 dB above the highest rail of shaped 256-QAM that we saw, so a
+step up of about 6 dB or more is found within tens of samples. The rails of
+shaped QAM peaked at 2.27 R in the runs below. On NumPy signals at 2.33
+samples per symbol, outside the repository, no rail reached A in 9.3 x 10^6
+samples of 256-QAM, also with a post-echo of -20 dB or -15 dB 7 symbols
+behind (peaks 2.23, 2.29 and 2.37 R), nor in 4.7 x 10^6 samples each of
+16-QAM at 14 and 17 dB Es/N0, 64-QAM at 20 dB and 256-QAM at 24 and 27 dB
+(peaks 2.10 to 2.20 R). A stronger echo or a noise burst can reach A, and
+the step jump that follows is held and corrected by the first gear update.
+A run of 16 low samples can fire on a steady signal too. We counted runs of
 16 low samples on NumPy signals of shaped QAM at the setpoint's level,
 outside the repository, with B / R = 0.25 or the exact ratio of the
 built-in setpoint. No make target measures it.
@@ -684,6 +688,9 @@ Changes for the reacquire hold
 Changes for level changes and setpoint writes
 ---------------------------------------------
 
+- A is 10 B, 2.5 times R, for every setpoint (was 2^(7 + n), 4 to 8 times
+  R), so steps up of about 6 dB or more are detected per sample like a
+  20 dB step.
 - A gear jump (rule 1) taken with u >= 1 or in SETTLE is held like a
   reacquire: the state becomes SETTLE and the step window is cleared.
   Before, it reached the slicer unflagged.
