@@ -704,8 +704,8 @@ Changes for level changes and setpoint writes
   held moves of one eighth. A, B and the loss-of-signal margin use Sa too.
 - The context grows from 185 to 217 bits and stays in one row of its
   macro. A channel that meets no gear jump after its cold start, no
-  reacquire and no SETPOINT change, and whose E stays below 1.5 dB, gives the
-  same output as before.
+  reacquire, no SETPOINT change and no sample at or above the new A, and
+  whose E stays below 1.5 dB, gives the same output as before.
 
 We chose the rules on a study program outside the repository, built from
 the equalizer's study model (``dv/unit/eq``) with a floating-point copy of
@@ -722,24 +722,29 @@ Case                      Before             With the rules
 ========================= ================== ==================
 Steps of 1 dB             597 to 721, 40     612 to 721, 40
 Steps of 1.5 dB           635 to 700, 49     419 to 453, 34
-Steps of 2 dB             766 to 794, 74     482 to 553, 48
-Steps of 3 dB             779 to 847, 77     260 to 295, 33
-Steps of 6 dB             244 to 291, 33     188 to 211, 35
-Steps of 10 dB            129 to 203, 23     47 to 134, 14
+Steps of 2 dB             766 to 794, 74     491 to 553, 48
+Steps of 3 dB             779 to 847, 77     240 to 263, 31
+Steps of 6 dB             244 to 291, 33     1 to 6, 0
+Steps of 10 dB            129 to 203, 23     0, 0
 Steps of 15 and 20 dB     0, 0               0, 0
 Writes +1.5, 0, -3, 0     213 to 320, 18     7 to 45, 1
 Writes +2, 0              121 to 209, 11     0, 0
 Writes +3, 0              392 to 447, 30     3 to 13, 0
+Writes -3, 0              495 to 521, 26     3 to 11, 0
 ========================= ================== ==================
 
 Each entry gives the uncorrectable packets of the two directions or the
-two write spacings, then the equalizer's fallbacks. The held moves bring
-writes of 2 and 3 dB to within the allowed transient in every write, and
-the mixed sequence to all but one run. Mid-size steps improve but still
-miss it. A study build in which the equalizer's slicer gain tracked
-continuously (its tracking step without the count) rode the 1 dB steps
-with no uncorrectable packet, which points at the equalizer for the
-smallest steps. No make target runs the study program.
+two write spacings, then the equalizer's fallbacks. With decision feedback
+the steps of 3, 6 and 10 dB gave 231 to 279, 0 to 6 and 0 packets. Steps
+of 6 dB and more and writes of up to 3 dB now stay within the allowed
+transient in all but a few runs, and no write made the equalizer fall
+back except once in the mixed sequence at the short spacing. Steps of 1 to
+3 dB still miss it. A study build in which the equalizer's slicer gain
+tracked continuously (its tracking step without the count) rode the 1 dB
+steps with no uncorrectable packet, which points at the equalizer for the
+smallest steps. On a steady signal no level change, held gear jump or
+false step jump was taken in 8 runs of 200,000 symbols. No make target
+runs the study program.
 
 1024-QAM
 --------
@@ -851,11 +856,10 @@ Limitations
   samples (262,144 samples at ``agc_shift`` = 6). Neither is flagged before
   the jump.
 - In the study model (see Changes for level changes and setpoint writes)
-  256-QAM steps of 1 to 10 dB still cost more than 4 uncorrectable packets
+  256-QAM steps of 1 to 3 dB still cost more than 4 uncorrectable packets
   and drop the equalizer's lock on many steps, since the slicer meets the
   unheld error for the 64 to 300 samples before the AGC's first
-  correction. Only steps of 15 and 20 dB, which the out-of-window and
-  low-run tests find within 16 samples, passed. The power of 256-QAM
+  correction. The power of 256-QAM
   spreads too widely for a faster test at a false rate that a steady
   channel can afford.
 - The level-change false rate rests on window counts of 109,368 to 431,220
