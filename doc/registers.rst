@@ -286,11 +286,12 @@ Bits    Field    Reset Description
 A SETPOINT of 0 selects the built-in setpoint of the active order, and the
 reset values serve every order, so software need not program AGC.
 
-SETPOINT may be written at any time. A channel start takes it at once, and
-on a running channel the AGC moves toward a new value in held steps of one
+SETPOINT may be written at any time. A channel start takes it at once. On
+a running channel the AGC moves toward a new value in held steps of one
 eighth of the value it works to (at most +0.51 dB or -0.58 dB of power),
-one step every four or more gain updates, so a change of 20 dB takes about
-40 steps, or about 12,000 AGC samples at D = 1 (AGC note, Setpoint).
+one step every 16 or more gain updates (at least 1,024 AGC samples), so a
+change of 20 dB takes about 40 steps, or about 45,000 AGC samples at D = 1
+(AGC note, Setpoint).
 
 FSYNC
 

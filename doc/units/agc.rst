@@ -71,7 +71,7 @@ step count Cf    unsigned 5   samples in the step window
 step state       2 bits       IDLE (0), DETECT (1), SETTLE (2) or DROP (3)
 applied Sa       unsigned 16  setpoint the loop works toward, 0 until loaded
 level average E  signed 13    average of es, L units, zero outside IDLE
-quiet count Q    unsigned 2   gear updates in IDLE since the last hold, to 3
+quiet count Q    unsigned 4   gear updates in IDLE since the last hold, to 15
 ramp limit R     1 bit        ramp updates limited to 0.25 dB
 ================ ============ ===============================================
 
@@ -159,7 +159,7 @@ u = 10 .. 17 and so on, and never exceeds ``agc_shift``.
 
 In every case G is then clamped to -2^23 .. 2^23 - 1, Ps = 0, Cs = 0 and
 Sa takes the value that Se had, or the moved value. The quiet count Q
-becomes min(Q + 1, 3) when the state was IDLE at this slot end and is IDLE
+becomes min(Q + 1, 15) when the state was IDLE at this slot end and is IDLE
 after it, and 0 otherwise. When Cs < 64 the gear rules change nothing.
 
 L values carry 10 fraction bits, and an update moves the output log power
@@ -442,7 +442,7 @@ and while Sa is zero S itself is used (Se = S), so the start loads the
 register directly: the first slot end that runs the gear rules or takes a
 step jump sets Sa = S.
 
-Gear rule 5 makes a move when the state is IDLE, the quiet count Q is 3,
+Gear rule 5 makes a move when the state is IDLE, the quiet count Q is 15,
 Sa is not zero and Sa differs from S:
 
     M   = max(floor(Sa / 8), 1)
@@ -455,12 +455,13 @@ amount, so T and the errors of the running windows do not change, and the
 loop goes on as if the move had not been made. A move is at most +0.51 dB
 or -0.58 dB of output power (one eighth of Sa), within what the
 equalizer's restore follows in one hold. The flag falls at the next gear
-update, and the next move waits for three further updates that end in IDLE
-(at least 192 samples), so the equalizer's hold of 136 samples after the
-flag and its restore end before the next move arrives. A write of 3 dB is
-applied in 6 moves, one of +20 dB in 40 and one of -20 dB in 35, at about
-one move every 4 gear updates (256 to 320 samples at D = 1, so about 12,000
-samples for 20 dB). A detection, a jump or a reacquire takes precedence
+update, and the next move waits for 15 further updates that end in IDLE
+(at least 960 samples), so the equalizer's hold of 136 samples after the
+flag, its restore and most of its tracking end before the next move
+arrives. A write of 3 dB is applied in 6 moves, one of +20 dB in 40 and one
+of -20 dB in 35, at one move every 16 gear updates or more (1,024 to 1,264
+samples at D = 1, so about 45,000 samples, 20,000 symbols at 6.92 MBaud,
+for 20 dB). A detection, a jump or a reacquire takes precedence
 and the move waits for the next quiet rule-5 update.
 
 Performance
@@ -591,9 +592,9 @@ Context
 -------
 
 Each channel keeps G, Ps, Cs, Pl, Cl, u, Pf, Cf, the step state, Sa, E, Q
-and R in a 217-bit context, swapped through ``dh_ctx`` as one word. The
+and R in a 219-bit context, swapped through ``dh_ctx`` as one word. The
 context RAM is one ``fakeram7_64x256`` macro, one row per channel, which
-keeps the 1,736 bits of eight channels out of flip-flops. The sums and the step state are
+keeps the 1,752 bits of eight channels out of flip-flops. The sums and the step state are
 written in cycle 3 of a beat, which for the slot's last beat is the swap
 cycle and lands in the outgoing context. The out-of-window and low tests
 run in the same cycle on the shifted product that the output rounding
@@ -702,7 +703,7 @@ Changes for level changes and setpoint writes
   tracking follows once the equalizer's hold has ended.
 - The loop works toward the applied setpoint Sa, which follows SETPOINT in
   held moves of one eighth. A, B and the loss-of-signal margin use Sa too.
-- The context grows from 185 to 217 bits and stays in one row of its
+- The context grows from 185 to 219 bits and stays in one row of its
   macro. A channel that meets no gear jump after its cold start, no
   reacquire, no SETPOINT change and no sample at or above the new A, and
   whose E stays below 1.5 dB, gives the same output as before.
@@ -727,10 +728,10 @@ Steps of 3 dB             779 to 847, 77     240 to 263, 31
 Steps of 6 dB             244 to 291, 33     1 to 6, 0
 Steps of 10 dB            129 to 203, 23     0, 0
 Steps of 15 and 20 dB     0, 0               0, 0
-Writes +1.5, 0, -3, 0     213 to 320, 18     7 to 45, 1
+Writes +1.5, 0, -3, 0     213 to 320, 18     1 to 2, 0
 Writes +2, 0              121 to 209, 11     0, 0
-Writes +3, 0              392 to 447, 30     3 to 13, 0
-Writes -3, 0              495 to 521, 26     3 to 11, 0
+Writes +3, 0              392 to 447, 30     0, 0
+Writes -3, 0              495 to 521, 26     3 to 9, 0
 ========================= ================== ==================
 
 Each entry gives the uncorrectable packets of the two directions or the
@@ -738,13 +739,27 @@ two write spacings, then the equalizer's fallbacks. With decision feedback
 the steps of 3, 6 and 10 dB gave 231 to 279, 0 to 6 and 0 packets. Steps
 of 6 dB and more and writes of up to 3 dB now stay within the allowed
 transient in all but a few runs, and no write made the equalizer fall
-back except once in the mixed sequence at the short spacing. Steps of 1 to
-3 dB still miss it. A study build in which the equalizer's slicer gain
+back. Steps of 1 to 3 dB still miss it. With 3 quiet updates between
+moves instead of 15 the mixed writes cost 7 to 45 packets and one fallback
+in the model, and on the two-channel build the -3 dB writes dropped EQ_DD
+and frame lock 400 to 2,500 symbols after the write. A study build in which the equalizer's slicer gain
 tracked continuously (its tracking step without the count) rode the 1 dB
 steps with no uncorrectable packet, which points at the equalizer for the
 smallest steps. On a steady signal no level change, held gear jump or
 false step jump was taken in 8 runs of 200,000 symbols. No make target
 runs the study program.
+
+On the two-channel build (256-QAM at 6.92 MBaud, linear) the level-step
+and setpoint runs of the test plan gave, with the rules above: every
+window of ``test-tb-agc-step-256-6`` and ``-10`` (16 steps each) within
+the allowed transient, with at most one uncorrectable packet a step and
+no lock bit falling; ``test-tb-agc-setpoint`` (14 writes on each of two
+channels) with no uncorrectable packet and no lock bit falling; and
+``test-tb-agc-step-256-3`` still failing, with EQ_DD falling 85 to 215
+symbols into four of the eight steps up and up to 16 uncorrectable packets
+a step. Those runs compared the AGC trace with a model that did not yet
+follow every rule above, so their trace checks failed after the first step
+or write.
 
 1024-QAM
 --------
@@ -797,7 +812,7 @@ was reasoned, not run.
 
 The pooled correction would need Cf widened from 5 to 7 bits and Pf from
 36 to 38 bits, the SETTLE condition on Cs and the choice of ef as the
-update's error in SETTLE. The context would grow from 217 to 221 bits and
+update's error in SETTLE. The context would grow from 219 to 223 bits and
 still fit one row of its macro. The lower orders were not studied with these rules,
 so they would be enabled for order 5 alone until the top-level step runs
 are repeated.
