@@ -39,8 +39,8 @@ package dh_agc_pkg;
   localparam int LEVEL_SHIFT_NEAR = 2;  // level average weight at 4 samples per symbol or fewer
   localparam int LEVEL_SHIFT_FAR = 3;
   localparam int RAMP_LIMIT = 43541;  // 0.25 dB of amplitude in units of G, ramp after a held jump
-  localparam int QUIET_W = 2;
-  localparam int QUIET_UPDATES = 3;  // gear updates in IDLE before a setpoint move
+  localparam int QUIET_W = 4;
+  localparam int QUIET_UPDATES = 15;  // gear updates in IDLE before a setpoint move
   localparam int MOVE_SHIFT = 3;  // a setpoint move is one eighth of the applied setpoint
 
   // Level-step state; every state but IDLE holds the channel's tokens
