@@ -621,6 +621,12 @@ flip-flops (limit 48,000) with a worst setup slack of +9.2 ps in the
 synthesis estimate, on a path of the equalizer. The low test adds no
 multiplier.
 
+With the level average, the ramp limit and the applied setpoint,
+``make synth`` gave the AGC 1,517 flip-flops and the same two multipliers,
+and the block 45,776 flip-flops with a worst setup slack of +0.9 ps in the
+synthesis estimate, again on a path of the equalizer. No AGC path was
+among the latest.
+
 Changes from the first loop
 ---------------------------
 
