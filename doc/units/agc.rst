@@ -194,11 +194,14 @@ Level steps
 
 Two tests on each output sample y (the value the AGC sends, after rounding
 and saturation) find a level step. A sample is out of window when either
-rail has a magnitude of at least A = 10 B, with B below, which is 2.5 times
-the RMS magnitude R = sqrt(1,024 S) that the setpoint asks for (to within
-3 %), 8 dB above the mean power. A saturated rail is always out of window,
-since A never exceeds 20,470. A sample is low when both rails have a
-magnitude below
+rail has a magnitude of at least
+
+    A = min(2^(7 + n), 32,767), n the least integer with 4^n >= S
+
+which is 4 to 8 times the RMS magnitude R = sqrt(1,024 S) that the setpoint
+asks for, 12 to 18 dB above the mean power. A saturated rail is always out
+of window, since A never exceeds 32,767. A sample is low when both rails
+have a magnitude below
 
     B = floor(LOW_ROOT[8 (p mod 2) + f] x 2^floor(p/2) / 4)
     LOW_ROOT[j] = round(32 sqrt((1 + (j mod 8 + 1/2) / 8) x 2^floor(j/8)))
@@ -211,11 +214,11 @@ too. The built-in setpoints give:
 ======== ======== =======
 Order    A        B
 ======== ======== =======
-16-QAM   4,160    416
-32-QAM   5,920    592
-64-QAM   8,320    832
-128-QAM  11,840   1,184
-256-QAM  16,640   1,664
+16-QAM   8,192    416
+32-QAM   16,384   592
+64-QAM   16,384   832
+128-QAM  32,767   1,184
+256-QAM  32,767   1,664
 ======== ======== =======
 
 In these formulas S stands for the effective setpoint Se of the gain
@@ -327,8 +330,8 @@ the repository, over 256 steps per row (64 consecutive positions against
 the slots and the 64-sample window, on each of four transmitter seeds),
 with the gain settled at the old level and S at the built-in setpoint. The
 table was made before the ramp limit (R), which slows the ramp updates after
-the flag falls, and with A at 4 to 8 times R, so its flag and settling
-columns are not those of the rules above. The signal is shaped with roll-off 0.15 and sampled at 2.3 to 4.6 samples per
+the flag falls, so its 3 dB and 1 dB columns are not those of the rules
+above. The signal is shaped with roll-off 0.15 and sampled at 2.3 to 4.6 samples per
 symbol (sps) at the AGC. No make target measures it.
 
 ========================= ====== ========= ========= ========= ====== ======
@@ -359,16 +362,9 @@ its jump, both under the flag. The 1 dB figure at 4.6 samples per symbol is
 set by the ramp's first 64- and 128-sample windows, which hold only 14 and
 28 symbols.
 
-A lies 0.8 dB above the highest rail of shaped 256-QAM that we saw, so a
-step up of about 6 dB or more is found within tens of samples. The rails of
-shaped QAM peaked at 2.27 R in the runs below. On NumPy signals at 2.33
-samples per symbol, outside the repository, no rail reached A in 9.3 x 10^6
-samples of 256-QAM, also with a post-echo of -20 dB or -15 dB 7 symbols
-behind (peaks 2.23, 2.29 and 2.37 R), nor in 4.7 x 10^6 samples each of
-16-QAM at 14 and 17 dB Es/N0, 64-QAM at 20 dB and 256-QAM at 24 and 27 dB
-(peaks 2.10 to 2.20 R). A stronger echo or a noise burst can reach A, and
-the step jump that follows is held and corrected by the first gear update.
-A run of 16 low samples can fire on a steady signal too. We counted runs of
+On a steady signal only a run of 16 low samples can fire. The rails of
+shaped QAM peaked at 2.27 R in the runs below, while A is at least 4 R, so
+an out-of-window sample needs a step or a noise burst. We counted runs of
 16 low samples on NumPy signals of shaped QAM at the setpoint's level,
 outside the repository, with B / R = 0.25 or the exact ratio of the
 built-in setpoint. No make target measures it.
@@ -695,9 +691,6 @@ Changes for the reacquire hold
 Changes for level changes and setpoint writes
 ---------------------------------------------
 
-- A is 10 B, 2.5 times R, for every setpoint (was 2^(7 + n), 4 to 8 times
-  R), so steps up of about 6 dB or more are detected per sample like a
-  20 dB step.
 - A gear jump (rule 1) taken with u >= 1 or in SETTLE is held like a
   reacquire: the state becomes SETTLE and the step window is cleared.
   Before, it reached the slicer unflagged.
@@ -711,8 +704,8 @@ Changes for level changes and setpoint writes
   held moves of one eighth. A, B and the loss-of-signal margin use Sa too.
 - The context grows from 185 to 219 bits and stays in one row of its
   macro. A channel that meets no gear jump after its cold start, no
-  reacquire, no SETPOINT change and no sample at or above the new A, and
-  whose E stays below 1.5 dB, gives the same output as before.
+  reacquire and no SETPOINT change, and whose E stays below 1.5 dB, gives the
+  same output as before.
 
 We chose the rules on a study program outside the repository, built from
 the equalizer's study model (``dv/unit/eq``) with a floating-point copy of
@@ -729,10 +722,10 @@ Case                      Before             With the rules
 ========================= ================== ==================
 Steps of 1 dB             597 to 721, 40     612 to 721, 40
 Steps of 1.5 dB           635 to 700, 49     419 to 453, 34
-Steps of 2 dB             766 to 794, 74     491 to 553, 48
-Steps of 3 dB             779 to 847, 77     240 to 263, 31
-Steps of 6 dB             244 to 291, 33     1 to 6, 0
-Steps of 10 dB            129 to 203, 23     0, 0
+Steps of 2 dB             766 to 794, 74     482 to 553, 48
+Steps of 3 dB             779 to 847, 77     260 to 295, 33
+Steps of 6 dB             244 to 291, 33     188 to 211, 35
+Steps of 10 dB            129 to 203, 23     47 to 134, 14
 Steps of 15 and 20 dB     0, 0               0, 0
 Writes +1.5, 0, -3, 0     213 to 320, 18     1 to 2, 0
 Writes +2, 0              121 to 209, 11     0, 0
@@ -741,31 +734,20 @@ Writes -3, 0              495 to 521, 26     3 to 9, 0
 ========================= ================== ==================
 
 Each entry gives the uncorrectable packets of the two directions or the
-two write spacings, then the equalizer's fallbacks. With decision feedback
-the steps of 3, 6 and 10 dB gave 231 to 279, 0 to 6 and 0 packets. Steps
-of 6 dB and more and writes of up to 3 dB now stay within the allowed
-transient in all but a few runs, and no write made the equalizer fall
-back. Steps of 1 to 3 dB still miss it. With 3 quiet updates between
+two write spacings, then the equalizer's fallbacks. The write rows were
+taken on a copy of the rules with the out-of-window level at 2.5 R instead
+of A. Steps of 15 dB and more and writes of up to 3 dB stay within the
+allowed transient in all but a few runs, and no write made the equalizer
+fall back. Steps of 1 to 10 dB still miss it. With 3 quiet updates between
 moves instead of 15 the mixed writes cost 7 to 45 packets and one fallback
 in the model, and on the two-channel build the -3 dB writes dropped EQ_DD
-and frame lock 400 to 2,500 symbols after the write. A study build in which the equalizer's slicer gain
-tracked continuously (its tracking step without the count) rode the 1 dB
-steps with no uncorrectable packet, which points at the equalizer for the
-smallest steps. On a steady signal no level change, held gear jump or
-false step jump was taken in 8 runs of 200,000 symbols. No make target
-runs the study program.
-
-On the two-channel build (256-QAM at 6.92 MBaud, linear) the level-step
-and setpoint runs of the test plan gave, with the rules above: every
-window of ``test-tb-agc-step-256-6`` and ``-10`` (16 steps each) within
-the allowed transient, with at most one uncorrectable packet a step and
-no lock bit falling; ``test-tb-agc-setpoint`` (14 writes on each of two
-channels) with no uncorrectable packet and no lock bit falling; and
-``test-tb-agc-step-256-3`` still failing, with EQ_DD falling 85 to 215
-symbols into four of the eight steps up and up to 16 uncorrectable packets
-a step. Those runs compared the AGC trace with a model that did not yet
-follow every rule above, so their trace checks failed after the first step
-or write.
+and frame lock 400 to 2,500 symbols after the write. A study build in which
+the equalizer's slicer gain tracked continuously (its tracking step without
+the count) rode the 1 dB steps with no uncorrectable packet, which points
+at the equalizer for the smallest steps. On a steady signal no level
+change, held gear jump or false step jump was taken in 8 runs of 200,000
+symbols. No make target runs the study program. The two-channel runs of
+these steps and writes are in the test plan.
 
 1024-QAM
 --------
@@ -861,7 +843,8 @@ Limitations
   samples above B, and each of them restarts the run. A step of less than
   about 19 dB down on 256-QAM (18 dB on 16-QAM) can be found later than 16
   samples or only by the gears, and a step of less than 12 dB that reaches
-  no out-of-window sample is left to the gears and is not flagged.
+  no out-of-window sample is left to the gear rules, which flag it only
+  from their held jump, 64 samples or more after the step.
 - The step jump of a step up rests on 8 to 23 samples, so it can miss the
   new level by several dB (up to 7.1 dB in the runs of the table). Rule 2
   and the ramp's first update take what is left, within the hold. Waiting
@@ -877,10 +860,11 @@ Limitations
   samples (262,144 samples at ``agc_shift`` = 6). Neither is flagged before
   the jump.
 - In the study model (see Changes for level changes and setpoint writes)
-  256-QAM steps of 1 to 3 dB still cost more than 4 uncorrectable packets
+  256-QAM steps of 1 to 10 dB still cost more than 4 uncorrectable packets
   and drop the equalizer's lock on many steps, since the slicer meets the
   unheld error for the 64 to 300 samples before the AGC's first
-  correction. The power of 256-QAM
+  correction. Only steps of 15 and 20 dB, which the out-of-window and
+  low-run tests find within 16 samples, passed. The power of 256-QAM
   spreads too widely for a faster test at a false rate that a steady
   channel can afford.
 - The level-change false rate rests on window counts of 109,368 to 431,220

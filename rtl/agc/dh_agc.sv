@@ -72,6 +72,18 @@ module dh_agc
     return (shift > limit) ? limit : shift;
   endfunction
 
+  // Out-of-window rail level: 2^(7 + n) with n the least integer for which
+  // 4^n >= S, so 4 to 8 times the RMS magnitude that S asks for
+  function automatic logic [SAMPLE_W-1:0] rail_level(logic [POWER_REG_W-1:0] setpoint);
+    int n;
+    n = 8;
+    for (int k = 7; k >= 0; k--) begin
+      if ({16'd0, setpoint} <= (32'd1 << (2 * k))) n = k;
+    end
+    return (RAIL_LOG2_BASE + n >= SAMPLE_W - 1) ? SAMPLE_W'(16'h7fff) :
+        SAMPLE_W'(1 << (RAIL_LOG2_BASE + n));
+  endfunction
+
   // Low rail level: 8 sqrt(S) from the leading one p of S and the three bits
   // below it, LOW_ROOT[8 (p mod 2) + f] 2^floor(p/2) / 4
   function automatic logic [LOW_W-1:0] low_level(logic [POWER_REG_W-1:0] setpoint);
@@ -167,7 +179,7 @@ module dh_agc
   // STEP THRESHOLDS
   // A rail is out of window when |y| >= A, which on the halved product h of
   // the output rounding is h >= 2A - 1 or h <= -2A. Saturation is included,
-  // since A = 10 B never exceeds 20,470. A rail is low when |y| < B, which is
+  // since A never exceeds 32,767. A rail is low when |y| < B, which is
   // 1 - 2B <= h <= 2B - 2.
   localparam int RAIL_W = SAMPLE_W + 3;
 
@@ -192,10 +204,10 @@ module dh_agc
       gain_at_max_work_r <= work.gain == GAIN_W'((1 << (GAIN_W - 1)) - 1);
     end
     if (stage_valid_r[2]) begin
-      rail_high_r <= RAIL_W'(low_level(work_setpoint_r)) * RAIL_W'(2 * RAIL_TIMES_LOW) - RAIL_W'(1);
-      rail_low_r <= -(RAIL_W'(low_level(work_setpoint_r)) * RAIL_W'(2 * RAIL_TIMES_LOW));
+      rail_high_r  <= (RAIL_W'(rail_level(work_setpoint_r)) <<< 1) - RAIL_W'(1);
+      rail_low_r   <= -(RAIL_W'(rail_level(work_setpoint_r)) <<< 1);
       quiet_high_r <= (RAIL_W'(low_level(work_setpoint_r)) <<< 1) - RAIL_W'(2);
-      quiet_low_r <= RAIL_W'(1) - (RAIL_W'(low_level(work_setpoint_r)) <<< 1);
+      quiet_low_r  <= RAIL_W'(1) - (RAIL_W'(low_level(work_setpoint_r)) <<< 1);
     end
   end
 

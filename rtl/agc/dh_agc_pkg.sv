@@ -31,7 +31,7 @@ package dh_agc_pkg;
   localparam int FAST_MIN = 8;  // samples after a detection before the step jump
   localparam int LOW_RUN = 16;  // low samples in a row that detect a step down
   localparam int RESTEP_ERROR = 2 << LOG_FRAC;  // 6 dB of power, a further step jump
-  localparam int RAIL_TIMES_LOW = 10;  // out-of-window rail level A = 10 B, 2.5 times the RMS
+  localparam int RAIL_LOG2_BASE = 7;  // out-of-window rail level 2^(7 + n), 4^n >= S
   localparam int LOW_W = 11;  // low rail level, 8 sqrt(S) to within 3 %
   localparam int LOW_ROOT_SHIFT = 2;
   localparam int LEVEL_W = 13;  // level average E, signed, L units
