@@ -873,6 +873,29 @@ the applied gain between one half and just under two, so the scaled table
 entry fits 17 bits. A fresh context holds a = one in every entry and t = 0,
 so a channel that never meets a step in LMS rotates exactly as before.
 
+The gain does not track outside the 511 symbols after a restore, because a
+tracking step fast enough to follow a small level step costs too much on a
+steady signal. In the AGC's study model (AGC note, Changes for level
+changes and setpoint writes; 8 seeds, 32 steps a case, and for the steady
+signal 8 runs of 63,000 symbols at Es/N0 29 dB) a gain that made a track
+step on every symbol outside the hold gave:
+
+============ ================== =================== =====================
+Track step   MER at 29 dB       Symbol errors       1 dB steps up, down
+============ ================== =================== =====================
+none         28.77 dB           2,872               612, 721 packets
+2^-6         27.77 dB           8,862               1, 0 packets
+2^-7         28.35 dB           4,538               86, 0 packets
+2^-8         28.62 dB           3,340               400, 419 packets
+============ ================== =================== =====================
+
+Steps of 2 to 5 dB missed the allowed transient with every step size,
+since the AGC's level-change jump arrives after the gain has followed part
+of the step. Reading only the levels of plus and minus 1, which a step of
+up to 6 dB cannot flip, with steps of 2^-3 and 2^-4 kept the channel from
+locking on 8 and 7 of 8 seeds, and with 2^-5 and 2^-6 the 1 dB steps cost
+66 to 85 and 345 to 363 packets.
+
 The fast and slow steps restore the amplitude within the last 24 symbols of
 the hold. The tracking steps then follow the AGC's ramp updates, which still
 move its gain after the flag falls, while the leak hands the correction over
