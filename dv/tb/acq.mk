@@ -3,7 +3,7 @@ ACQ_SEEDS      := 2 3 4 5 6 7 8
 ACQ_CLOSED     := $(ACQ_SEEDS:%=test-tb-closed-%) test-tb-closed-mirror $(ACQ_SEEDS:%=test-tb-closed-mirror-%)
 ACQ_PULLIN     := test-tb-pullin test-tb-pullin-2 test-tb-pullin-3 test-tb-pullin-4 test-tb-pullin-odd test-tb-pullin-odd-2 \
                   test-tb-pullin-odd-3 test-tb-pullin-odd-4
-ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011 test-tb-lockdet-128
+ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011 test-tb-lockdet-128 test-tb-lockdet-032
 ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) $(ACQ_LOCKDET) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip \
                   test-tb-acq-limit
 
@@ -74,6 +74,10 @@ test-tb-lockdet-011: $(ACQ_SRRC_011)
 # The same at 128-QAM on the built-in set, with the ring-weighted detector
 test-tb-lockdet-128: $(TB_SRRC_SET)
 	@$(call tb_run,lockdet_128,139,+test=acq_lockdet_128 +trace_back +cycles=8000000 $(TB_TRACE_ARGS) $(ACQ_LOCKDET_ARGS))
+
+# The same at 32-QAM, where the phase loop also uses the ring-weighted detector
+test-tb-lockdet-032: $(TB_SRRC_SET)
+	@$(call tb_run,lockdet_032,143,+test=acq_lockdet_032 +trace_back +cycles=8000000 $(TB_TRACE_ARGS) $(ACQ_LOCKDET_ARGS))
 
 # A 90-degree carrier slip on two locked 256-QAM channels
 test-tb-slip: $(TB_SRRC_SET)

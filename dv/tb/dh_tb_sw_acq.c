@@ -1323,7 +1323,7 @@ static void test_acq_limit(long cycles) {
    4 are held by LOOPCTL.OVERRIDE with the timing loop enabled at zero gain,
    so their strobes slip through the symbols at the clock offset, the
    slipping case of the interpolator note. Channels 5 to 7 acquire once and
-   then stay locked. All run 256-QAM (or 128-QAM) at 6.92 MBaud with
+   then stay locked. All run 256-QAM (or 128- or 32-QAM) at 6.92 MBaud with
    +-4,000 ppm and +-10% carrier, on the built-in roll-off 0.15 set or on a
    loaded set (roll-off 0.11 from the make target). The verdicts are judged
    against the testbench's timing truth (acq_verdicts) and counted per
@@ -1383,7 +1383,8 @@ static void test_acq_lockdet(long cycles, int loaded, int order) {
   for (int c = 0; c < PLAN_COUNT; c++) {
     plan_t plan = {order, 1, 6.92e6, 0, c & 1 ? -4000.0 : 4000.0, c & 2 ? -0.10 : 0.10, 6, 0, loaded, 0};
     plans[c] = plan;
-    acq_start(c, &plans[c], 5700 + (uint64_t)c + (loaded ? 100 : 0) + (order == DH_QAM256 ? 0 : 200));
+    acq_start(c, &plans[c],
+              5700 + (uint64_t)c + (loaded ? 100 : 0) + (order == DH_QAM256 ? 0 : order == DH_QAM128 ? 200 : 300));
     restarted_at[c] = acq_chan[c].enabled;
     pulses_at[c] = 1;
     if ((ACQ_LOCKDET_REPEAT >> c) & 1) tb_allow_loss(c);
@@ -1508,6 +1509,8 @@ static int acq_dispatch(const char *name, long cycles) {
     test_acq_lockdet(cycles, 1, DH_QAM256);
   else if (!strcmp(test, "acq_lockdet_128"))
     test_acq_lockdet(cycles, 0, DH_QAM128);
+  else if (!strcmp(test, "acq_lockdet_032"))
+    test_acq_lockdet(cycles, 0, DH_QAM32);
   else
     return 0;
   return 1;
