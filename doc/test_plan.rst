@@ -1948,6 +1948,107 @@ figures of the first candidate (EQ_DD fell at 9,047 symbols and rose at
 so the two disagree. Neither run has been repeated in full on the final
 build, and no full figures of it are given here.
 
+Level steps and setpoint writes on two channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs (``dv/tb/dh_tb_sw_step.c``) use the two-channel build
+(``dh_tb_two``), where each channel takes a sample every 6 cycles, so a
+run covers four times the symbols of the eight-channel build in the same
+cycles. Both channels carry noiseless 256-QAM at 6.92 MBaud with roll-off
+0.15 and linear equalization, with a clock offset within +-300 ppm and a
+carrier offset within +-2% of the symbol rate drawn from the seed, channel
+0 from -12 dBFS and channel 1 from -15 dBFS. They are started by
+CTRL.ENABLE and left to the sequencer. Once a channel holds LOCK.TS and has
+delivered 13 packets, LOCK, STATUS and AGC_GAIN of both channels are read
+every 50 cycles, and each channel runs its own sequence of windows. A
+window starts at a level step or setpoint write and ends at the channel's
+next one (the last lasts 8,000 symbols). It meets the level-step figure of
+the AGC note (Performance), which the requirements' 20 dB figure extends to
+every step of up to 20 dB, when:
+
+- no LOCK bit (AGC, TIMING, CARRIER, EQ_DD, FRAME, TS) falls in any read,
+- STATUS shows no lock fall, AUTO_RESTART or LOS,
+- no packet is lost and every packet equals the model's,
+- at most 4 packets are uncorrectable.
+
+A lost packet is counted when the next packet of the channel arrives, so a
+loss can be counted in the window after the one that caused it. Every
+window prints its symbol errors, held decisions, uncorrectable packets and
+the AGC gain range read, and a ``TWO-WINDOW`` line for tables. The AGC
+trace follows both channels through level steps, and ends at a channel's
+first setpoint write, because the model takes a setpoint only at an epoch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Stimulus
+   * - ``test-tb-agc-step-256-3``, ``-6``, ``-10``, ``-15``
+     - The input of each channel steps down by 3, 6, 10 or 15 dB and back
+       up, eight steps a channel, each followed by a dwell of 3,000 to
+       8,000 of its own symbols drawn from the seed (16 windows a run).
+       ``STEP_SEED=N`` runs seed N (transmitter seeds 4,100 + 100 X +
+       1,000 (N - 1)); CI runs seed 1.
+   * - ``test-tb-agc-setpoint``
+     - Fourteen writes of the AGC register (SHIFT 6, SETPOINT =
+       round(43,520 x 10^(d / 10))), 3,000 symbols apart, with d = +1.5,
+       0, -3, 0 dB and so on (28 windows a run).
+   * - ``test-tb-agc-setpoint-slow``
+     - Fourteen writes 8,000 symbols apart, with d = -2, 0, -2, 0, +2, 0,
+       -3, 0, -3, 0, +1.5, 0, -1.5, 0 dB. SETPOINT has 16 bits, so +2 dB
+       (68,975) is written as 65,535 (+1.78 dB).
+
+Results on the build of main ce41861, seed 1 (simulator seeds 163, 166,
+1610, 1615, 171 and 173), about 50 s a run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Target
+     - Result
+     - Figures
+   * - ``test-tb-agc-step-256-3``
+     - fails
+     - 4 of 16 windows met the figure. The 3 dB steps are taken by the
+       reacquire rule and held, but EQ_DD, frame and transport-stream lock
+       fell after 6 steps, channel 1 was restarted by the sequencer after
+       its fourth, and 238 packets of channel 0 were lost. Up to 754
+       symbol errors and 3 uncorrectable packets a window.
+   * - ``-6``
+     - fails
+     - 5 of 16 windows met it. No step was held (the gear jump takes 6 dB
+       without a hold), EQ_DD fell after every step up, 11 to 19
+       uncorrectable packets in 11 windows and 37 packets lost.
+   * - ``-10``
+     - fails
+     - 11 of 16 met it. No step down was held (a 10 dB step down reaches
+       neither the low run nor the jump threshold at once), and 5 of 8
+       steps up were. EQ_DD or frame lock fell after four steps, with up
+       to 18 uncorrectable packets a window, and 34 packets were lost.
+   * - ``-15``
+     - passes
+     - 16 of 16 met it, every step held (96 to 114 decisions), at most
+       70 symbol errors and no uncorrectable packet.
+   * - ``test-tb-agc-setpoint``
+     - fails
+     - 12 of 28 met it. Every -3 dB write and some writes back to 0 dB
+       were held, but EQ_DD, frame and transport-stream lock fell after 5
+       of them. The +1.5 dB writes after the first came 3,000 symbols
+       after a held write, were not held, and let EQ_DD fall in 4 of 6
+       windows. 319 packets were lost, up to 725 symbol errors and 4
+       uncorrectable packets a window.
+   * - ``test-tb-agc-setpoint-slow``
+     - fails
+     - 25 of 28 met it. The write back to 0 dB after -3 dB cost 10
+       uncorrectable packets and frame and transport-stream lock on
+       channel 0, and 36 packets were lost after it. The next -3 dB write
+       cost 12 uncorrectable packets on channel 1.
+
+The AGC trace was bit-exact through every step of the four step runs and
+up to the first write of both setpoint runs.
+
 Register and measurement runs
 -----------------------------
 

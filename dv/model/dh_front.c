@@ -42,6 +42,7 @@ typedef struct {
   int step_count, step_state;
 
   /* comparison */
+  int ended; /* compared up to a point the model cannot follow */
   double design_re[QUEUE], design_im[QUEUE];
   int design_head, design_tail;
   double error_energy, signal_energy, worst;
@@ -85,6 +86,16 @@ void dh_stage_clear(int stage, int chan) {
   stage_t *s = &stages[stage][chan];
   if (s->active) cleared_failures[stage] += s->mismatches + s->missing;
   memset(s, 0, sizeof(stage_t));
+}
+
+/* Ends the comparison of a channel at a point the model does not follow,
+   such as a live setpoint write. The outputs compared so far are judged at
+   the report. */
+void dh_stage_end(int stage, int chan) {
+  stage_t *s = &stages[stage][chan];
+  if (!s->active) return;
+  s->active = 0;
+  s->ended = 1;
 }
 
 /* A channel that already runs takes the new settings at its next epoch, so
@@ -538,8 +549,9 @@ int dh_stage_report(int stage, double limit_db) {
   int failed = 0, active = 0;
   for (int c = 0; c < DH_MAX_CHANNELS; c++) {
     stage_t *s = &stages[stage][c];
-    if (!s->active) continue;
+    if (!s->active && !s->ended) continue;
     active++;
+    if (s->ended) printf("trace %s channel %d: compared up to the point the model stops following\n", stage_names[stage], c);
     double ratio = s->signal_energy > 0 ? 10 * log10(s->error_energy / s->signal_energy + 1e-30) : 0;
     int waiting = (s->design_tail - s->design_head + QUEUE) % QUEUE;
     int ok = s->compared > s->cfg.settle && s->missing == 0 && waiting < QUEUE / 2 && s->signal_energy > 0 &&

@@ -1381,7 +1381,7 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
   channels = tb_channels();
   check_identity();
   SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels") || !strcmp(test, "registers") ||
-               !strcmp(test, "regmap"), "test %s needs %d channels, the build has %d", test,
+               !strcmp(test, "regmap") || step_two_name(test), "test %s needs %d channels, the build has %d", test,
            PLAN_COUNT, channels);
   if (acq_dispatch(test, cycles) || regs_dispatch(test, cycles) || path_dispatch(test, cycles) ||
       step_dispatch(test, cycles) || probe_dispatch(test, cycles) || modes_dispatch(test, cycles) ||

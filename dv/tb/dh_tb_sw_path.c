@@ -585,11 +585,17 @@ static void path_seq_start(int chan, const plan_t *p, const dh_tx_cfg_t *cfg, in
   path_locked[chan] = -1;
 }
 
-static long path_cycles_for(const plan_t *p, double symbols) { return (long)(symbols * 384e6 / plan_exact_baud(p)); }
+/* Clock cycles per second of a channel's time: a smaller build takes each
+   channel's samples at a faster cadence, one every 3 x NUM_CHANNELS cycles. */
+static double path_cycle_rate(void) { return 384e6 * channels / PLAN_COUNT; }
+
+static long path_cycles_for(const plan_t *p, double symbols) {
+  return (long)(symbols * path_cycle_rate() / plan_exact_baud(p));
+}
 
 static double path_symbols(int chan, int cycles) {
   const plan_t *p = &path_plans[chan];
-  return cycles * plan_exact_baud(p) * (1 + p->clock_ppm * 1e-6) / 384e6;
+  return cycles * plan_exact_baud(p) * (1 + p->clock_ppm * 1e-6) / path_cycle_rate();
 }
 
 /* Polls LOCK until every channel of the mask shows TS or the limit passes;

@@ -445,6 +445,291 @@ static void test_agc_double(long cycles) {
   }
 }
 
+/* LEVEL STEPS AND SETPOINT WRITES ON TWO CHANNELS */
+/* The two-channel build carries two noiseless 256-QAM channels at
+   6.92 MBaud, roll-off 0.15 and linear equalization, with a clock offset
+   within +-300 ppm and a carrier offset within +-2% of the symbol rate,
+   both drawn from the seed per channel. Each is started by CTRL.ENABLE,
+   left to the sequencer, and disturbed only once it holds LOCK.TS and has
+   delivered its first TWO_PACKETS packets. LOCK, STATUS and AGC_GAIN of
+   both channels are read every TWO_READ_CYCLES cycles from then on.
+
+   In a step run the input of each channel steps down by X dB and back up,
+   the dwell after every step drawn between TWO_DWELL_MIN and TWO_DWELL_MAX
+   of its own symbols, TWO_STEPS steps a channel on its own clock. In a
+   setpoint run the AGC register of both channels is written with SHIFT 6
+   and SETPOINT = round(43,520 x 10^(d / 10)) at a fixed spacing, d taken
+   from the run's list.
+
+   Every step or write opens a window that lasts until the channel's next
+   one (the last lasts TWO_DWELL_MAX symbols). A window meets the AGC
+   note's level-step figure when no LOCK bit falls in any read, STATUS
+   shows no lock fall, automatic restart or loss of signal, no packet is
+   lost or differs from the model, and at most TWO_FLAGGED_MAX packets are
+   uncorrectable. Every window prints its symbol errors and uncorrectable
+   packets. The AGC model takes a new setpoint only at an epoch, so the
+   AGC trace of a channel ends at its first write. */
+#define TWO_PACKETS 13
+#define TWO_READ_CYCLES 50
+#define TWO_DWELL_MIN 3000
+#define TWO_DWELL_MAX 8000
+#define TWO_STEPS 8
+#define TWO_FLAGGED_MAX 4
+#define TWO_LOCK_SYMBOLS 60000
+#define TWO_PPM_MAX 300.0
+#define TWO_CARRIER_MAX 0.02
+#define TWO_WRITES 14
+#define TWO_LOCK_BITS                                                                                                \
+  (DH_LOCK_AGC_MASK | DH_LOCK_TIMING_MASK | DH_LOCK_CARRIER_MASK | DH_LOCK_EQ_DD_MASK | DH_LOCK_FRAME_MASK |          \
+   DH_LOCK_TS_MASK)
+#define TWO_STATUS_EVENTS (PATH_LOCK_EVENTS & ~DH_STATUS_DEINT_LOST_MASK)
+
+static const int two_start_dbfs[2] = {-12, -15};
+
+/* setpoint offsets in dB: every 3,000 symbols, and every 8,000 symbols */
+static const double two_writes_fast[TWO_WRITES] = {1.5, 0, -3, 0, 1.5, 0, -3, 0, 1.5, 0, -3, 0, 1.5, 0};
+static const double two_writes_slow[TWO_WRITES] = {-2, 0, -2, 0, 2, 0, -3, 0, -3, 0, 1.5, 0, -1.5, 0};
+
+typedef struct {
+  int count;        /* steps or writes made */
+  int open;
+  long start, end;  /* cycles at which the window opens and closes */
+  int level_db;     /* input level against the start level */
+  unsigned before;  /* uncorrectable packets at the window's start */
+  int lost_before, errors_before; /* scoreboard errors are counted over both channels */
+  unsigned last_lock, falls, status;
+  int gain_start, gain_low, gain_high, gain_last;
+  char what[64];
+} two_chan_t;
+
+static two_chan_t two_chan[2];
+static int two_windows, two_met;
+
+static int two_gain(int chan) { return (int16_t)(reg_read(DH_CH_AGC_GAIN(chan)) & DH_AGC_GAIN_MASK); }
+
+static double two_gain_db(int gain) { return 6.0206 * gain / 4096; }
+
+/* Starts both channels, waits for LOCK.TS and the first packets; returns
+   the mask of channels ready for the run. */
+static int two_start(uint64_t seed, plan_t plans[2]) {
+  uint64_t draw = seed * 0x9E3779B97F4A7C15ull;
+  dh_tx_cfg_t cfg;
+  SW_CHECK(channels == 2, "the run needs the two-channel build, this one has %d channels", channels);
+  tb_sink_config(PATH_SINK_READY, 0);
+  for (int c = 0; c < 2; c++) {
+    double ppm = TWO_PPM_MAX * (2.0 * (double)(splitmix(&draw) >> 11) / 9007199254740992.0 - 1);
+    double carrier = TWO_CARRIER_MAX * (2.0 * (double)(splitmix(&draw) >> 11) / 9007199254740992.0 - 1);
+    plan_t plan = {DH_QAM256, 1, 6.92e6, 0, ppm, carrier, 6, 0, 0, 0};
+    plans[c] = plan;
+    path_tx_config(&plans[c], seed + (uint64_t)c, &cfg);
+    path_draw_phases(&cfg);
+    cfg.level_dbfs = two_start_dbfs[c];
+    path_seq_start(c, &plans[c], &cfg, 0);
+    memset(&two_chan[c], 0, sizeof two_chan[c]);
+    printf("channel %d: 256-QAM at 6.92 MBaud, linear, %+.0f ppm, carrier %+.4f of the symbol rate, from %d dBFS\n",
+           c, ppm, carrier, two_start_dbfs[c]);
+  }
+  int locked = path_wait_lock(0x3, path_cycles_for(&plans[0], TWO_LOCK_SYMBOLS));
+  SW_CHECK(locked == 0x3, "not both channels reached LOCK.TS within %d symbols", TWO_LOCK_SYMBOLS);
+  long limit = path_cycles_for(&plans[0], TWO_PACKETS * 204.0 + 4000);
+  for (long waited = 0; waited < limit; waited += PATH_POLL) {
+    if ((!(locked & 1) || tb_packets(0) >= TWO_PACKETS) && (!(locked & 2) || tb_packets(1) >= TWO_PACKETS)) break;
+    wait_cycles(PATH_POLL);
+  }
+  for (int c = 0; c < 2; c++) {
+    if (!((locked >> c) & 1)) continue;
+    unsigned status = reg_read(DH_CH_STATUS(c));
+    printf("channel %d: %d packets at %.0f symbols, STATUS 0x%08x before the run\n", c, tb_packets(c),
+           path_symbols(c, tb_cycle() - path_enabled[c]), status);
+    SW_CHECK(tb_packets(c) >= TWO_PACKETS, "channel %d: only %d packets after LOCK.TS", c, tb_packets(c));
+    if (tb_packets(c) < TWO_PACKETS) locked &= ~(1 << c);
+    path_clear_status(c);
+    /* The scoreboard lets a lost packet pass, so that the window checks
+       below can name the step or write that lost it. */
+    tb_allow_loss(c);
+    two_chan[c].last_lock = reg_read(DH_CH_LOCK(c));
+    two_chan[c].gain_last = two_gain(c);
+  }
+  return locked;
+}
+
+static void two_open(int chan, const plan_t *p, long symbols, const char *what) {
+  two_chan_t *s = &two_chan[chan];
+  path_clear_status(chan);
+  s->before = path_uncorrectable(chan);
+  s->lost_before = tb_lost(chan);
+  s->errors_before = tb_errors();
+  s->falls = 0;
+  s->status = 0;
+  s->gain_start = s->gain_low = s->gain_high = s->gain_last;
+  snprintf(s->what, sizeof s->what, "%s", what);
+  path_meter_start(chan);
+  s->open = 1;
+  s->start = tb_cycle();
+  s->end = s->start + path_cycles_for(p, symbols * (1 + TWO_PPM_MAX * 1e-6));
+  s->count++;
+}
+
+/* One read of LOCK, STATUS and AGC_GAIN. */
+static void two_read(int chan) {
+  two_chan_t *s = &two_chan[chan];
+  unsigned lock = reg_read(DH_CH_LOCK(chan)), status = reg_read(DH_CH_STATUS(chan));
+  int gain = two_gain(chan);
+  unsigned fell = s->last_lock & ~lock & TWO_LOCK_BITS;
+  if (fell && s->open)
+    printf("channel %d: LOCK 0x%03x after 0x%03x at %.0f symbols into the %s, AGC gain %+.2f dB\n", chan, lock,
+           s->last_lock, path_symbols(chan, (int)(tb_cycle() - s->start)), s->what, two_gain_db(gain));
+  s->falls |= fell;
+  s->status |= status;
+  s->last_lock = lock;
+  s->gain_last = gain;
+  if (gain < s->gain_low) s->gain_low = gain;
+  if (gain > s->gain_high) s->gain_high = gain;
+}
+
+static void two_close(int chan) {
+  two_chan_t *s = &two_chan[chan];
+  path_meter_t *m = &path_meter[chan];
+  unsigned flagged = path_uncorrectable(chan) - s->before;
+  int lost = tb_lost(chan) - s->lost_before, wrong = tb_errors() - s->errors_before;
+  unsigned events = s->status & TWO_STATUS_EVENTS;
+  int met = !s->falls && !events && !lost && !wrong && flagged <= TWO_FLAGGED_MAX;
+  printf("channel %d: %s, %ld symbol errors in %ld matched symbols (%ld not matched), %ld held with %ld errors, "
+         "MER %.2f dB over %ld unheld, %u uncorrectable packets\n",
+         chan, s->what, m->errors, m->symbols, m->unmatched, m->held, m->held_errors, path_meter_mer(chan), m->measured,
+         flagged);
+  printf("channel %d: errors from decision %ld to %ld, last held %ld; AGC gain %+.2f dB at the start, %+.2f to %+.2f "
+         "dB, %+.2f dB at the end\n",
+         chan, m->first_error, m->last_error, m->last_held, two_gain_db(s->gain_start), two_gain_db(s->gain_low),
+         two_gain_db(s->gain_high), two_gain_db(s->gain_last));
+  printf("TWO-WINDOW chan=%d what=\"%s\" errors=%ld held=%ld uncorrectable=%u falls=0x%03x events=0x%08x lost=%d "
+         "wrong=%d met=%d\n",
+         chan, s->what, m->errors, m->held, flagged, s->falls, events, lost, wrong, met);
+  SW_CHECK(!s->falls, "channel %d: LOCK bits 0x%03x fell after the %s", chan, s->falls, s->what);
+  SW_CHECK(!events, "channel %d: STATUS 0x%08x after the %s", chan, events, s->what);
+  SW_CHECK(flagged <= TWO_FLAGGED_MAX, "channel %d: %u uncorrectable packets after the %s, more than %d", chan, flagged,
+           s->what, TWO_FLAGGED_MAX);
+  SW_CHECK(!lost, "channel %d: %d packets lost after the %s", chan, lost, s->what);
+  SW_CHECK(!wrong, "%d scoreboard errors during the %s of channel %d", wrong, s->what, chan);
+  s->open = 0;
+  two_windows++;
+  two_met += met;
+}
+
+static void two_finish(int locked, const char *what) {
+  printf("TWO-SUMMARY %s: %d windows, %d met the level-step figure\n", what, two_windows, two_met);
+  for (int c = 0; c < 2; c++)
+    if ((locked >> c) & 1) {
+      SW_CHECK(tb_lost(c) == 0, "channel %d: %d packets lost", c, tb_lost(c));
+      if (!tb_lost(c)) path_seq_counters(c);
+    }
+}
+
+/* Steps of x_db down and back up on both channels, each on its own dwell
+   times. */
+static void test_two_step(int x_db, int seed) {
+  plan_t plans[2];
+  uint64_t draw = 4100 + 100 * (uint64_t)x_db + 1000 * (uint64_t)(seed - 1);
+  int locked = two_start(draw, plans);
+  if (!locked) return;
+  draw = draw * 0xBF58476D1CE4E5B9ull + 1;
+  long dwell[2][TWO_STEPS];
+  for (int c = 0; c < 2; c++)
+    for (int k = 0; k < TWO_STEPS; k++)
+      dwell[c][k] = k == TWO_STEPS - 1 ? TWO_DWELL_MAX
+                                      : TWO_DWELL_MIN + (long)(splitmix(&draw) % (TWO_DWELL_MAX - TWO_DWELL_MIN + 1));
+
+  int next = tb_cycle();
+  for (;;) {
+    int busy = 0;
+    for (int c = 0; c < 2; c++) {
+      two_chan_t *s = &two_chan[c];
+      if (!((locked >> c) & 1)) continue;
+      two_read(c);
+      if (s->open && tb_cycle() >= s->end) two_close(c);
+      if (!s->open && s->count < TWO_STEPS) {
+        int down = s->level_db == 0;
+        char what[48];
+        snprintf(what, sizeof what, "%d dB step %s %d", x_db, down ? "down" : "up", s->count + 1);
+        two_open(c, &plans[c], dwell[c][s->count], what);
+        dh_tx_step_now(c, down ? -x_db : x_db);
+        s->level_db += down ? -x_db : x_db;
+      }
+      busy |= s->open;
+    }
+    if (!busy) break;
+    next += TWO_READ_CYCLES;
+    if (next > tb_cycle()) wait_cycles(next - tb_cycle());
+  }
+  char what[32];
+  snprintf(what, sizeof what, "%d dB steps", x_db);
+  two_finish(locked, what);
+}
+
+/* Setpoint writes on both channels every spacing symbols. */
+static void test_two_setpoint(const double *offsets, long spacing, int seed) {
+  plan_t plans[2];
+  uint64_t draw = 4700 + spacing + 1000 * (uint64_t)(seed - 1);
+  int locked = two_start(draw, plans);
+  if (!locked) return;
+  unsigned shift = DH_FIELD_GET(DH_CH_AGC_RESET, DH_AGC_SHIFT), builtin = agc_setpoint(DH_QAM256);
+  int next = tb_cycle();
+  for (;;) {
+    int busy = 0;
+    for (int c = 0; c < 2; c++) {
+      two_chan_t *s = &two_chan[c];
+      if (!((locked >> c) & 1)) continue;
+      two_read(c);
+      if (s->open && tb_cycle() >= s->end) two_close(c);
+      if (!s->open && s->count < TWO_WRITES) {
+        double d = offsets[s->count];
+        long setpoint = lround(builtin * pow(10, d / 10));
+        long limit = DH_AGC_SETPOINT_MASK >> DH_AGC_SETPOINT_SHIFT;
+        /* SETPOINT has 16 bits, so +2 dB (68,975) is written as the largest value, +1.78 dB. */
+        if (setpoint > limit) setpoint = limit;
+        char what[64];
+        snprintf(what, sizeof what, "write %d of SETPOINT %ld (%+.2f dB)", s->count + 1, setpoint,
+                 10 * log10((double)setpoint / builtin));
+        if (s->count == 0) dh_stage_end(DH_STAGE_AGC, c);
+        two_open(c, &plans[c], s->count == TWO_WRITES - 1 ? TWO_DWELL_MAX : spacing, what);
+        reg_write(DH_CH_AGC(c), DH_FIELD_PREP(DH_AGC_SETPOINT, (unsigned)setpoint) | DH_FIELD_PREP(DH_AGC_SHIFT, shift));
+      }
+      busy |= s->open;
+    }
+    if (!busy) break;
+    next += TWO_READ_CYCLES;
+    if (next > tb_cycle()) wait_cycles(next - tb_cycle());
+  }
+  two_finish(locked, spacing == 3000 ? "setpoint writes every 3,000 symbols" : "setpoint writes every 8,000 symbols");
+}
+
+/* Names of the two-channel runs: agc_step_256_X and agc_setpoint_fast or
+   _slow, each with an optional @SEED. */
+static int step_two_name(const char *test) {
+  return !strncmp(test, "agc_step_256_", 13) || !strncmp(test, "agc_setpoint_", 13);
+}
+
+static int step_two_dispatch(const char *name) {
+  char test[48];
+  const char *at = strchr(name, '@');
+  size_t length = at ? (size_t)(at - name) : strlen(name);
+  int seed = at ? atoi(at + 1) : 1;
+  if (!step_two_name(name) || length >= sizeof test) return 0;
+  memcpy(test, name, length);
+  test[length] = 0;
+  SW_CHECK(seed >= 1, "test %s: seed must be 1 or more", name);
+  if (!strcmp(test, "agc_setpoint_fast"))
+    test_two_setpoint(two_writes_fast, 3000, seed);
+  else if (!strcmp(test, "agc_setpoint_slow"))
+    test_two_setpoint(two_writes_slow, 8000, seed);
+  else if (!strcmp(test, "agc_step_256_3") || !strcmp(test, "agc_step_256_6") || !strcmp(test, "agc_step_256_10") ||
+           !strcmp(test, "agc_step_256_15"))
+    test_two_step(atoi(test + 13), seed);
+  else
+    return 0;
+  return 1;
+}
+
 /* TEST LIST */
 static int step_dispatch(const char *test, long cycles) {
   if (!strcmp(test, "agc_step_odd"))
@@ -454,6 +739,6 @@ static int step_dispatch(const char *test, long cycles) {
   else if (!strcmp(test, "agc_double"))
     test_agc_double(cycles);
   else
-    return 0;
+    return step_two_dispatch(test);
   return 1;
 }

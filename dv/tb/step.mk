@@ -2,8 +2,12 @@
 # other three seeds of the cross-order run take about four minutes of CPU
 # each, so they run outside CI.
 TOP_TESTS += test-tb-agc-step-odd test-tb-agc-double
+TOP_TESTS += test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15
+TOP_TESTS += test-tb-agc-setpoint test-tb-agc-setpoint-slow
 
 .PHONY: test-tb-agc-step-odd test-tb-agc-step-odd-2 test-tb-agc-step-odd-3 test-tb-agc-step-odd-4 test-tb-agc-double
+.PHONY: test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15
+.PHONY: test-tb-agc-setpoint test-tb-agc-setpoint-slow
 
 # 20 dB steps on locked 32- and 128-QAM channels at 6.92 and 1.74 MBaud,
 # linear and decision feedback, one step in constant modulus and one live
@@ -19,3 +23,26 @@ test-tb-agc-step-odd-2 test-tb-agc-step-odd-3 test-tb-agc-step-odd-4: test-tb-ag
 # the loss-of-signal margin
 test-tb-agc-double: $(TB_SRRC_SET)
 	@$(call tb_run,agc_double,151,+test=agc_double +cycles=10500000 $(PATH_ARGS))
+
+# TWO-CHANNEL RUNS
+# $(call tb_two_run,NAME,SEED,PLUSARGS) on the two-channel build
+tb_two_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
+	$(call sim_run,$(TB_DIR)/tb_two.f,$(TB_DPI),dh_tb_two,$(2),dh_demod,$(3)) > run.log 2>&1; \
+	status=$$?; tail -n 40 run.log; grep -q "TEST PASSED" run.log && exit $$status; exit 1
+
+# Two locked 256-QAM channels step down by 3, 6, 10 or 15 dB and back up,
+# eight steps each, 3,000 to 8,000 symbols apart. STEP_SEED selects another
+# transmitter seed and dwell draw (1 in CI).
+STEP_SEED ?= 1
+
+test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15: \
+  test-tb-agc-step-256-%: $(TB_SRRC_SET)
+	@$(call tb_two_run,agc_step_256_$*$(if $(filter-out 1,$(STEP_SEED)),_s$(STEP_SEED)),16$*,+test=agc_step_256_$*@$(STEP_SEED) +cycles=2500000 $(PATH_ARGS))
+
+# Fourteen writes of the AGC setpoint on two locked 256-QAM channels, 3,000
+# symbols apart (+1.5, 0, -3 and 0 dB over and over) and 8,000 apart
+test-tb-agc-setpoint: $(TB_SRRC_SET)
+	@$(call tb_two_run,agc_setpoint$(if $(filter-out 1,$(STEP_SEED)),_s$(STEP_SEED)),171,+test=agc_setpoint_fast@$(STEP_SEED) +cycles=2000000 $(PATH_ARGS))
+
+test-tb-agc-setpoint-slow: $(TB_SRRC_SET)
+	@$(call tb_two_run,agc_setpoint_slow$(if $(filter-out 1,$(STEP_SEED)),_s$(STEP_SEED)),173,+test=agc_setpoint_slow@$(STEP_SEED) +cycles=3000000 $(PATH_ARGS))
