@@ -741,6 +741,18 @@ symbols after the slip must be at least 38 dB.
        detector. In CI, and a known failure (``dv/known_failures.txt``).
      - 8,000,000 cycles
      - not measured
+   * - ``test-tb-lockdet-032``
+     - The same counts at 32-QAM and roll-off 0.15, where the phase loop
+       also runs the ring-weighted detector (transmitter seeds 6000 to
+       6007). In CI, and a known failure. On main ce41861 (simulator seed
+       143): 16 LOCK.CARRIER and 12 LOCK.EQ_DD rises fell again before
+       LOCK.TS in 28 acquisitions (one EQ_DD rise on channel 7, which
+       acquires once, the rest on channels 0 to 2), 22 acquisitions
+       reached LOCK.TS, all within 50,000 symbols. No false timing lock in
+       28 acquisitions or 133 slipping verdicts, and no unlock in 186
+       locked verdicts.
+     - 8,000,000 cycles
+     - 91 s
    * - ``test-tb-slip``
      - Channel 0 at +4,000 ppm and +10% and channel 5 at -4,000 ppm and
        -10%, 256-QAM at 6.92 MBaud, slip at transmitted symbol 60,000 and
