@@ -40,6 +40,8 @@ typedef struct {
   int updates;
   unsigned long long step_power; /* level-step window and its state */
   int step_count, step_state;
+  long level;     /* average of the short-window errors, E */
+  int ramp_limit; /* ramp updates limited to 0.25 dB, R */
 
   /* comparison */
   int ended; /* compared up to a point the model cannot follow */
@@ -355,6 +357,8 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     s->step_state = AGC_SETTLE;
     s->gain = (long)agc_clamp(s, s->gain + (long long)step_error * 512);
     s->updates = 0;
+    s->level = 0;
+    s->ramp_limit = 1;
     s->short_power = s->long_power = s->step_power = 0;
     s->short_count = s->long_count = s->step_count = 0;
     return;
@@ -367,35 +371,53 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     int long_count = s->long_count + s->short_count;
     long long_error = target - (agc_log(long_power) - agc_log((unsigned long long)long_count));
     int window = 64 << (s->updates < 6 ? s->updates : 6);
+    int idle = s->step_state == AGC_IDLE;
+    int average_shift = s->cfg.agc_ratio >= (1L << 23) ? 2 : 3;
+    long level = idle && s->updates >= 1 ? s->level + (long)floor_shift(short_error - s->level, average_shift) : 0;
     long long g = s->gain;
-    int jump = 0, reacquire = 0, written = 1;
+    int jump = 0, held = 0, written = 1;
 
     if (labs(short_error) >= 2048) {
       g += (long long)short_error * 512;
+      held = s->updates >= 1 || s->step_state == AGC_SETTLE;
+      s->ramp_limit = held;
       s->updates = 0;
       long_power = 0;
       long_count = 0;
+      level = 0;
       jump = 1;
     } else if (long_count >= window && s->updates >= 6 && labs(long_error) >= 384) {
       g += (long long)long_error * 512;
-      s->updates = 0;
-      long_power = 0;
-      long_count = 0;
-      reacquire = 1;
+      held = 1;
+    } else if (idle && s->updates >= 1 && labs(level) >= 512) {
+      g += (long long)short_error * 512;
+      held = 1;
     } else if (long_count >= window) {
-      g += floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
+      long long move = floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
+      if (s->ramp_limit && s->updates >= 1) move = move > 43541 ? 43541 : move < -43541 ? -43541 : move;
+      g += move;
       if (s->updates < 65535) s->updates++;
       long_power = 0;
       long_count = 0;
     } else {
       written = 0;
     }
+
+    /* reacquire and level change: held jumps that restart the ramp */
+    if (held && !jump) {
+      s->ramp_limit = 1;
+      s->updates = 0;
+      long_power = 0;
+      long_count = 0;
+      level = 0;
+    }
     if (s->step_state == AGC_SETTLE && !jump) s->step_state = AGC_IDLE;
-    if (reacquire) {
+    if (held) {
       s->step_state = AGC_SETTLE;
       s->step_power = 0;
       s->step_count = 0;
     }
+    s->level = level;
     s->gain = (long)(written ? agc_clamp(s, g) : g);
     s->long_power = long_power;
     s->long_count = long_count;

@@ -199,6 +199,7 @@ typedef struct {
   long carrier_word;  /* open-loop carrier NCO word, Q0.24 cycles per T/2 sample */
   int agc_setpoint;
   int agc_shift;
+  long agc_ratio;     /* RATIO of the channel, which sets the AGC's level-average weight */
   int mf_taps;
   double mf_coef[64];
   int exact;          /* integer stage: every output must match */

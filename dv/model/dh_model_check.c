@@ -439,6 +439,7 @@ static double chain_mer(int order, int decim, double baud, int shift, int settle
     st.gain = 1;
     st.agc_setpoint = energy[order] * 256;
     st.agc_shift = shift;
+    st.agc_ratio = lround(ldexp(step, 24));
     dh_srrc_set(0.15, st.mf_int);
     dh_stage_setup(stage, chan, &st);
   }

@@ -299,6 +299,7 @@ static void setup_stage_models(int chan, const plan_t *p, long carrier_word) {
   agc.exact = 1;
   agc.agc_setpoint = (int)agc_setpoint(p->order);
   agc.agc_shift = (int)alignment.agc_shift;
+  agc.agc_ratio = (long)plan_step(p);
   dh_stage_setup(DH_STAGE_AGC, chan, &agc);
   memset(&derot, 0, sizeof derot);
   derot.exact = 1;

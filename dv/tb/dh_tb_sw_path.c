@@ -544,6 +544,7 @@ static void path_stage_models(int chan, const plan_t *p) {
   agc.exact = 1;
   agc.agc_setpoint = (int)agc_setpoint(p->order);
   agc.agc_shift = (int)DH_FIELD_GET(DH_CH_AGC_RESET, DH_AGC_SHIFT);
+  agc.agc_ratio = (long)plan_step(p);
   dh_stage_setup(DH_STAGE_AGC, chan, &agc);
   setup_decim_mf_models(chan, p);
 }
