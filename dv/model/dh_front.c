@@ -412,7 +412,8 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
       level = 0;
     }
     if (s->step_state == AGC_SETTLE && !jump) s->step_state = AGC_IDLE;
-    if (held) {
+    if (held && s->step_state == AGC_IDLE) {
+      /* a held gear jump in SETTLE leaves the step window to the SETTLE rules */
       s->step_state = AGC_SETTLE;
       s->step_power = 0;
       s->step_count = 0;
