@@ -463,12 +463,13 @@ static void test_agc_double(long cycles) {
 
    Every step or write opens a window that lasts until the channel's next
    one (the last lasts TWO_DWELL_MAX symbols). A window meets the AGC
-   note's level-step figure when no LOCK bit falls in any read, STATUS
-   shows no lock fall, automatic restart or loss of signal, no packet is
-   lost or differs from the model, and at most TWO_FLAGGED_MAX packets are
-   uncorrectable. Every window prints its symbol errors and uncorrectable
-   packets. The AGC model takes a new setpoint only at an epoch, so the
-   AGC trace of a channel ends at its first write. */
+   note's level-step figure when every read shows LOCK.TS and no LOCK bit
+   falls, STATUS shows no lock fall, automatic restart or loss of signal,
+   no packet is lost or differs from the model, and at most
+   TWO_FLAGGED_MAX packets are uncorrectable. Every window prints its
+   symbol errors and uncorrectable packets. The AGC model takes a new
+   setpoint only at an epoch, so the AGC trace of a channel ends at its
+   first write. */
 #define TWO_PACKETS 13
 #define TWO_READ_CYCLES 50
 #define TWO_DWELL_MIN 3000
@@ -498,6 +499,7 @@ typedef struct {
   unsigned before;  /* uncorrectable packets at the window's start */
   int lost_before, errors_before; /* scoreboard errors are counted over both channels */
   unsigned last_lock, falls, status;
+  long reads, unlocked_reads; /* reads in the window, and those without LOCK.TS */
   int gain_start, gain_low, gain_high, gain_last;
   char what[64];
 } two_chan_t;
@@ -561,6 +563,7 @@ static void two_open(int chan, const plan_t *p, long symbols, const char *what) 
   s->errors_before = tb_errors();
   s->falls = 0;
   s->status = 0;
+  s->reads = s->unlocked_reads = 0;
   s->gain_start = s->gain_low = s->gain_high = s->gain_last;
   snprintf(s->what, sizeof s->what, "%s", what);
   path_meter_start(chan);
@@ -581,6 +584,8 @@ static void two_read(int chan) {
            s->last_lock, path_symbols(chan, (int)(tb_cycle() - s->start)), s->what, two_gain_db(gain));
   s->falls |= fell;
   s->status |= status;
+  s->reads += s->open;
+  s->unlocked_reads += s->open && !(lock & DH_LOCK_TS_MASK);
   s->last_lock = lock;
   s->gain_last = gain;
   if (gain < s->gain_low) s->gain_low = gain;
@@ -593,7 +598,7 @@ static void two_close(int chan) {
   unsigned flagged = path_uncorrectable(chan) - s->before;
   int lost = tb_lost(chan) - s->lost_before, wrong = tb_errors() - s->errors_before;
   unsigned events = s->status & TWO_STATUS_EVENTS;
-  int met = !s->falls && !events && !lost && !wrong && flagged <= TWO_FLAGGED_MAX;
+  int met = !s->falls && !s->unlocked_reads && !events && !lost && !wrong && flagged <= TWO_FLAGGED_MAX;
   printf("channel %d: %s, %ld symbol errors in %ld matched symbols (%ld not matched), %ld held with %ld errors, "
          "MER %.2f dB over %ld unheld, %u uncorrectable packets\n",
          chan, s->what, m->errors, m->symbols, m->unmatched, m->held, m->held_errors, path_meter_mer(chan), m->measured,
@@ -602,10 +607,12 @@ static void two_close(int chan) {
          "dB, %+.2f dB at the end\n",
          chan, m->first_error, m->last_error, m->last_held, two_gain_db(s->gain_start), two_gain_db(s->gain_low),
          two_gain_db(s->gain_high), two_gain_db(s->gain_last));
-  printf("TWO-WINDOW chan=%d what=\"%s\" errors=%ld held=%ld uncorrectable=%u falls=0x%03x events=0x%08x lost=%d "
-         "wrong=%d met=%d\n",
-         chan, s->what, m->errors, m->held, flagged, s->falls, events, lost, wrong, met);
+  printf("TWO-WINDOW chan=%d what=\"%s\" errors=%ld held=%ld uncorrectable=%u falls=0x%03x unlocked=%ld/%ld "
+         "events=0x%08x lost=%d wrong=%d met=%d\n",
+         chan, s->what, m->errors, m->held, flagged, s->falls, s->unlocked_reads, s->reads, events, lost, wrong, met);
   SW_CHECK(!s->falls, "channel %d: LOCK bits 0x%03x fell after the %s", chan, s->falls, s->what);
+  SW_CHECK(!s->unlocked_reads, "channel %d: LOCK.TS clear in %ld of %ld reads after the %s", chan, s->unlocked_reads,
+           s->reads, s->what);
   SW_CHECK(!events, "channel %d: STATUS 0x%08x after the %s", chan, events, s->what);
   SW_CHECK(flagged <= TWO_FLAGGED_MAX, "channel %d: %u uncorrectable packets after the %s, more than %d", chan, flagged,
            s->what, TWO_FLAGGED_MAX);
