@@ -2011,55 +2011,68 @@ first setpoint write, because the model takes a setpoint only at an epoch.
        -3, 0, -3, 0, +1.5, 0, -1.5, 0 dB. SETPOINT has 16 bits, so +2 dB
        (68,975) is written as 65,535 (+1.78 dB).
 
-Results on the build of main ce41861, seed 1 (simulator seeds 163, 166,
-1610, 1615, 171 and 173), about 50 s a run:
+The rules were judged on every window of seeds 1 to 4 on the RTL of main
+ce41861 and of seeds 1 to 8 on that RTL merged with the AGC's held gear
+jump, level change, ramp limit and setpoint moves (agc branch fda7d10).
+Each run takes about 30 to 50 s. A window meets the figure as above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 12 62
+   :widths: 26 18 18 38
 
    * - Target
-     - Result
-     - Figures
+     - Main, seeds 1 to 4
+     - With the rules, seeds 1 to 8
+     - With the rules, per direction or write
    * - ``test-tb-agc-step-256-3``
-     - fails
-     - 4 of 16 windows met the figure. The 3 dB steps are taken by the
-       reacquire rule and held, but EQ_DD, frame and transport-stream lock
-       fell after 6 steps, channel 1 was restarted by the sequencer after
-       its fourth, and 238 packets of channel 0 were lost. Up to 754
-       symbol errors and 3 uncorrectable packets a window.
+     - 0 of 64, fails
+     - 46 of 128, fails
+     - up 0 of 64, down 46 of 64
    * - ``-6``
-     - fails
-     - 5 of 16 windows met it. No step was held (the gear jump takes 6 dB
-       without a hold), EQ_DD fell after every step up, 11 to 19
-       uncorrectable packets in 11 windows and 37 packets lost.
+     - 21 of 64, fails
+     - 70 of 128, fails
+     - up 9 of 64, down 61 of 64
    * - ``-10``
-     - fails
-     - 11 of 16 met it. No step down was held (a 10 dB step down reaches
-       neither the low run nor the jump threshold at once), and 5 of 8
-       steps up were. EQ_DD or frame lock fell after four steps, with up
-       to 18 uncorrectable packets a window, and 34 packets were lost.
+     - 48 of 64, fails
+     - 107 of 128, fails (seed 1 passes)
+     - up 48 of 64, down 59 of 64
    * - ``-15``
-     - passes
-     - 16 of 16 met it, every step held (96 to 114 decisions), at most
-       70 symbol errors and no uncorrectable packet.
+     - 64 of 64
+     - 128 of 128, passes
+     - every window held, at most 70 symbol errors, no uncorrectable
+       packet
    * - ``test-tb-agc-setpoint``
-     - fails
-     - 12 of 28 met it. Every -3 dB write and some writes back to 0 dB
-       were held, but EQ_DD, frame and transport-stream lock fell after 5
-       of them. The +1.5 dB writes after the first came 3,000 symbols
-       after a held write, were not held, and let EQ_DD fall in 4 of 6
-       windows. 319 packets were lost, up to 725 symbol errors and 4
-       uncorrectable packets a window.
+     - 21 of 112, fails
+     - 87 of 224, fails
+     - +1.5 dB from the start 16 of 16, +1.5 to 0 dB 33 of 64, 0 to
+       -3 dB 11 of 48, -3 to 0 dB 12 of 48, 0 to +1.5 dB 15 of 48;
+       7 windows end in an automatic restart
    * - ``test-tb-agc-setpoint-slow``
-     - fails
-     - 25 of 28 met it. The write back to 0 dB after -3 dB cost 10
-       uncorrectable packets and frame and transport-stream lock on
-       channel 0, and 36 packets were lost after it. The next -3 dB write
-       cost 12 uncorrectable packets on channel 1.
+     - 84 of 112, fails
+     - 199 of 224, fails (seeds 2 and 5 pass)
+     - -2 dB and back 64 of 64, +-1.5 dB and back 64 of 64, +1.78 dB and
+       back 30 of 32, 0 to -3 dB 21 of 32, -3 to 0 dB 22 of 32
 
-The AGC trace was bit-exact through every step of the four step runs and
-up to the first write of both setpoint runs.
+On main every seed-1 run kept its AGC trace bit-exact through the steps
+and up to the first write (the model of the time). With the rules and the
+model that follows them the AGC trace was bit-exact in all 48 runs. The
+seeds 1 to 4 on main were repeated with that model, so their traces
+differ from the old RTL, and only their windows are counted here.
+
+On main a 6 dB step was a gear jump without the hold and a 3 dB step
+waited up to a 4,096-sample tracking window for the held reacquire. Both
+lost EQ_DD, frame or transport-stream lock,
+with up to 19 uncorrectable packets, restarts at 3 dB and packets lost.
+With the rules every step is held, and steps down of 6 dB and more nearly
+always pass. Steps up of 3 dB still lose EQ_DD about 90 symbols after the
+step (median of 76 falls), before the level average reaches its threshold,
+and steps up of 6 dB about 186 symbols after it, just after the hold ends.
+In the slow run the setpoint moves carry writes of up to 2 dB (158 of 160
+windows). At a setpoint 3 dB below the built-in one EQ_DD falls 2,200 to
+2,800 symbols after the write in the seed-1 run, long after the last move,
+which we read as the equalizer's range, the limit that the AGC note's
+Limitations give for 6 dB. In the fast run most windows that fail follow a -3 dB write, which
+leaves 3,000 symbols for the loss and the reacquisition.
 
 Register and measurement runs
 -----------------------------
