@@ -42,9 +42,10 @@ typedef struct {
   int step_count, step_state;
   long level;     /* average of the short-window errors, E */
   int ramp_limit; /* ramp updates limited to 0.25 dB, R */
+  long applied;   /* applied setpoint Sa, zero until loaded */
+  int quiet;      /* gear updates in IDLE since the last hold, Q */
 
   /* comparison */
-  int ended; /* compared up to a point the model cannot follow */
   double design_re[QUEUE], design_im[QUEUE];
   int design_head, design_tail;
   double error_energy, signal_energy, worst;
@@ -90,14 +91,13 @@ void dh_stage_clear(int stage, int chan) {
   memset(s, 0, sizeof(stage_t));
 }
 
-/* Ends the comparison of a channel at a point the model does not follow,
-   such as a live setpoint write. The outputs compared so far are judged at
-   the report. */
-void dh_stage_end(int stage, int chan) {
-  stage_t *s = &stages[stage][chan];
+/* A live SETPOINT write reaches the AGC at once, also in the epoch that
+   runs, and stays for the channel's next start. */
+void dh_stage_setpoint(int chan, int setpoint) {
+  stage_t *s = &stages[DH_STAGE_AGC][chan];
   if (!s->active) return;
-  s->active = 0;
-  s->ended = 1;
+  s->cfg.agc_setpoint = setpoint;
+  s->next_cfg.agc_setpoint = setpoint;
 }
 
 /* A channel that already runs takes the new settings at its next epoch, so
@@ -271,6 +271,9 @@ enum { AGC_IDLE, AGC_DETECT, AGC_SETTLE, AGC_DROP };
 
 static long agc_setpoint_of(const stage_t *s) { return s->cfg.agc_setpoint ? s->cfg.agc_setpoint : 1; }
 
+/* Effective setpoint Se: the applied setpoint, or S before it is loaded */
+static long agc_effective(const stage_t *s) { return s->applied ? s->applied : agc_setpoint_of(s); }
+
 /* Out-of-window magnitude: 2^(7 + n) with 4^n the first power of four at or
    above the setpoint, at most the rail's limit. */
 static long agc_window(long setpoint) {
@@ -301,7 +304,7 @@ static void agc_push(stage_t *s, double re, double im) {
   s->short_power += power;
   s->short_count++;
 
-  long limit = agc_window(agc_setpoint_of(s)), low_limit = agc_low(agc_setpoint_of(s));
+  long limit = agc_window(agc_effective(s)), low_limit = agc_low(agc_effective(s));
   int out = labs(yr) >= limit || labs(yi) >= limit, low = labs(yr) < low_limit && labs(yi) < low_limit;
   int armed = s->step_state == AGC_IDLE && s->updates >= 1;
   if (s->step_state == AGC_IDLE) {
@@ -346,8 +349,8 @@ static long long agc_clamp(stage_t *s, long long g) {
 void dh_stage_slot_end(int stage, int chan, int epoch) {
   stage_t *s = &stages[stage][chan];
   if (stage != DH_STAGE_AGC || !s->active || epoch != s->epoch) return;
-  long setpoint = agc_setpoint_of(s);
-  long target = agc_log((unsigned long long)setpoint) + 10240 - (long)floor_shift(s->gain, 9);
+  long setpoint = agc_setpoint_of(s), effective = agc_effective(s);
+  long target = agc_log((unsigned long long)effective) + 10240 - (long)floor_shift(s->gain, 9);
 
   long step_error = target - (agc_log(s->step_power) - agc_log((unsigned long long)s->step_count));
   int pending = (s->step_state == AGC_DETECT && s->step_count >= 8) || s->step_state == AGC_DROP;
@@ -358,7 +361,9 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     s->gain = (long)agc_clamp(s, s->gain + (long long)step_error * 512);
     s->updates = 0;
     s->level = 0;
+    s->quiet = 0;
     s->ramp_limit = 1;
+    s->applied = effective;
     s->short_power = s->long_power = s->step_power = 0;
     s->short_count = s->long_count = s->step_count = 0;
     return;
@@ -375,7 +380,8 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     int average_shift = s->cfg.agc_ratio >= (1L << 23) ? 2 : 3;
     long level = idle && s->updates >= 1 ? s->level + (long)floor_shift(short_error - s->level, average_shift) : 0;
     long long g = s->gain;
-    int jump = 0, held = 0, written = 1;
+    long applied = effective;
+    int jump = 0, held = 0, moved = 0, written = 1;
 
     if (labs(short_error) >= 2048) {
       g += (long long)short_error * 512;
@@ -399,6 +405,13 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
       if (s->updates < 65535) s->updates++;
       long_power = 0;
       long_count = 0;
+    } else if (idle && s->quiet == 15 && s->applied && s->applied != setpoint) {
+      /* setpoint move of one eighth, with the gain moved by the same log step */
+      long step = s->applied / 8 > 1 ? s->applied / 8 : 1;
+      applied = setpoint > s->applied ? (s->applied + step < setpoint ? s->applied + step : setpoint)
+                                      : (s->applied - step > setpoint ? s->applied - step : setpoint);
+      g += (long long)(agc_log((unsigned long long)applied) - agc_log((unsigned long long)s->applied)) * 512;
+      moved = 1;
     } else {
       written = 0;
     }
@@ -412,14 +425,16 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
       level = 0;
     }
     if (s->step_state == AGC_SETTLE && !jump) s->step_state = AGC_IDLE;
-    if (held && s->step_state == AGC_IDLE) {
+    if ((held || moved) && s->step_state == AGC_IDLE) {
       /* a held gear jump in SETTLE leaves the step window to the SETTLE rules */
       s->step_state = AGC_SETTLE;
       s->step_power = 0;
       s->step_count = 0;
     }
     s->level = level;
+    s->applied = applied;
     s->gain = (long)(written ? agc_clamp(s, g) : g);
+    s->quiet = idle && s->step_state == AGC_IDLE ? (s->quiet < 15 ? s->quiet + 1 : 15) : 0;
     s->long_power = long_power;
     s->long_count = long_count;
     s->short_power = 0;
@@ -572,9 +587,8 @@ int dh_stage_report(int stage, double limit_db) {
   int failed = 0, active = 0;
   for (int c = 0; c < DH_MAX_CHANNELS; c++) {
     stage_t *s = &stages[stage][c];
-    if (!s->active && !s->ended) continue;
+    if (!s->active) continue;
     active++;
-    if (s->ended) printf("trace %s channel %d: compared up to the point the model stops following\n", stage_names[stage], c);
     double ratio = s->signal_energy > 0 ? 10 * log10(s->error_energy / s->signal_energy + 1e-30) : 0;
     int waiting = (s->design_tail - s->design_head + QUEUE) % QUEUE;
     int ok = s->compared > s->cfg.settle && s->missing == 0 && waiting < QUEUE / 2 && s->signal_energy > 0 &&

@@ -210,7 +210,8 @@ typedef struct {
 
 void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg);
 void dh_stage_clear(int stage, int chan);
-void dh_stage_end(int stage, int chan);
+/* SETPOINT of the channel's AGC register as the datapath sees it from now on, the built-in value resolved. */
+void dh_stage_setpoint(int chan, int setpoint);
 void dh_stage_push(int stage, int chan, int epoch, double re, double im);
 int dh_stage_compare(int stage, int chan, int epoch, double re, double im);
 int dh_stage_next(int stage, int chan, double *re, double *im);

@@ -162,6 +162,49 @@ module dh_tb #(
       .i_restart  (u_dut.chan_restart)
   );
 
+  // LIVE AGC SETPOINT
+  // The AGC register takes a write at the end of its access cycle and the
+  // datapath sees it from the next cycle. The model takes it at the next
+  // falling edge, after the slot ends of the access cycle.
+  import "DPI-C" function void dh_dpi_agc_setpoint(
+    input int chan,
+    input int setpoint,
+    input int order
+  );
+
+  localparam int AGC_REG_OFFSET = 'h018;
+  logic [15:0] agc_setpoint[NUM_CHANNELS];  // SETPOINT as the register holds it
+  int agc_writes[NUM_CHANNELS];
+  int agc_taken[NUM_CHANNELS];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (!rst_n) begin
+        agc_setpoint[c] <= '0;
+      end else if (psel && penable && pwrite && pready && !pslverr &&
+                   int'(paddr) == 'h1000 + 'h400 * c + AGC_REG_OFFSET) begin
+        if (pstrb[0]) agc_setpoint[c][7:0] <= pwdata[7:0];
+        if (pstrb[1]) agc_setpoint[c][15:8] <= pwdata[15:8];
+        agc_writes[c] <= agc_writes[c] + 1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (agc_taken[c] != agc_writes[c]) begin
+        dh_dpi_agc_setpoint(c, int'(agc_setpoint[c]), int'(active_mode[c].order));
+        agc_taken[c] = agc_writes[c];
+      end
+    end
+  end
+
+  initial
+    foreach (agc_writes[c]) begin
+      agc_writes[c] = 0;
+      agc_taken[c]  = 0;
+    end
+
   // STAGE TRACES
   dh_tb_stage #(
       .STAGE(0)

@@ -217,11 +217,8 @@ static void odd_open(int chan, const odd_case_t *e) {
   s->end = tb_cycle() + path_cycles_for(&e->plan, ODD_STEP_SYMBOLS * (1 + 1500e-6));
   s->setpoint = chan == ODD_SETPOINT && s->done == 0;
   if (s->setpoint) {
-    /* The AGC model takes a new setpoint only at an epoch, so the channel's
-       AGC trace ends at the write. */
     unsigned builtin = agc_setpoint(e->plan.order), sign = odd_run & 1;
     unsigned setpoint = (unsigned)lround(builtin * pow(10, (sign ? ODD_SETPOINT_DB : -ODD_SETPOINT_DB) / 10));
-    dh_stage_clear(DH_STAGE_AGC, chan);
     reg_write(DH_CH_AGC(chan), DH_FIELD_PREP(DH_AGC_SETPOINT, setpoint) |
                                    DH_FIELD_PREP(DH_AGC_SHIFT, DH_FIELD_GET(DH_CH_AGC_RESET, DH_AGC_SHIFT)));
     printf("channel %d: AGC setpoint %u written over the built-in %u (%+.1f dB)\n", chan, setpoint, builtin,
@@ -697,7 +694,6 @@ static void test_two_setpoint(const double *offsets, long spacing, int seed) {
         char what[64];
         snprintf(what, sizeof what, "write %d of SETPOINT %ld (%+.2f dB)", s->count + 1, setpoint,
                  10 * log10((double)setpoint / builtin));
-        if (s->count == 0) dh_stage_end(DH_STAGE_AGC, c);
         two_open(c, &plans[c], s->count == TWO_WRITES - 1 ? TWO_DWELL_MAX : spacing, what);
         reg_write(DH_CH_AGC(c), DH_FIELD_PREP(DH_AGC_SETPOINT, (unsigned)setpoint) | DH_FIELD_PREP(DH_AGC_SHIFT, shift));
       }
