@@ -44,6 +44,7 @@ typedef struct {
   int ramp_limit; /* ramp updates limited to 0.25 dB, R */
   long applied;   /* applied setpoint Sa, zero until loaded */
   int quiet;      /* gear updates in IDLE since the last hold, Q */
+  long held_events[5]; /* step jumps, held gear jumps, reacquires, level changes, setpoint moves */
 
   /* comparison */
   double design_re[QUEUE], design_im[QUEUE];
@@ -69,7 +70,10 @@ static void stage_restart(stage_t *s) {
   int stage = s->stage, chan = s->chan;
   double error = s->error_energy, signal = s->signal_energy, worst = s->worst;
   long compared = s->compared, missing = s->missing, mismatches = s->mismatches;
+  long held_events[5];
+  memcpy(held_events, s->held_events, sizeof held_events);
   memset(s, 0, sizeof *s);
+  memcpy(s->held_events, held_events, sizeof held_events);
   s->stage = stage;
   s->chan = chan;
   s->cfg = cfg;
@@ -349,6 +353,7 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
   int further = s->step_state == AGC_SETTLE && s->step_count >= 16 && labs(step_error) >= 2048;
   int settling = s->step_state == AGC_SETTLE;
   if (pending || further) {
+    s->held_events[0]++;
     s->step_state = AGC_SETTLE;
     s->gain = (long)agc_clamp(s, s->gain + (long long)step_error * 512);
     s->updates = 0;
@@ -378,6 +383,7 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     if (labs(short_error) >= 2048) {
       g += (long long)short_error * 512;
       held = s->updates >= 1 || s->step_state == AGC_SETTLE;
+      s->held_events[1] += held;
       s->ramp_limit = held;
       s->updates = 0;
       long_power = 0;
@@ -387,9 +393,11 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     } else if (long_count >= window && s->updates >= 6 && labs(long_error) >= 384) {
       g += (long long)long_error * 512;
       held = 1;
+      s->held_events[2]++;
     } else if (idle && s->updates >= 1 && labs(level) >= 512) {
       g += (long long)short_error * 512;
       held = 1;
+      s->held_events[3]++;
     } else if (long_count >= window) {
       long long move = floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
       if (s->ramp_limit && s->updates >= 1) move = move > 43541 ? 43541 : move < -43541 ? -43541 : move;
@@ -404,6 +412,7 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
                                       : (s->applied - step > setpoint ? s->applied - step : setpoint);
       g += (long long)(agc_log((unsigned long long)applied) - agc_log((unsigned long long)s->applied)) * 512;
       moved = 1;
+      s->held_events[4]++;
     } else {
       written = 0;
     }
@@ -586,6 +595,10 @@ int dh_stage_report(int stage, double limit_db) {
     int ok = s->compared > s->cfg.settle && s->missing == 0 && waiting < QUEUE / 2 && s->signal_energy > 0 &&
              (s->cfg.exact ? s->mismatches == 0 : ratio <= limit_db);
     if (s->cfg.exact) printf("trace %s channel %d: bit-exact stage, %ld outputs differ\n", stage_names[stage], c, s->mismatches);
+    if (stage == DH_STAGE_AGC)
+      printf("trace agc channel %d: model took %ld step jumps, %ld held gear jumps, %ld reacquires, %ld level changes "
+             "and %ld setpoint moves\n",
+             c, s->held_events[0], s->held_events[1], s->held_events[2], s->held_events[3], s->held_events[4]);
     printf("trace %s channel %d: %ld outputs compared, %d waiting, %ld lost, error %.1f dB (limit %.1f dB), %s\n",
            stage_names[stage], c, s->compared, waiting, s->missing, ratio, limit_db, ok ? "pass" : "FAIL");
     failed += !ok;
