@@ -1785,9 +1785,9 @@ DEINT_LOST), LOCK.TS must hold and at most 4 packets may be uncorrectable.
        3,000 symbols, or in PHASE, with LOCK.EQ_DD clear) and must then
        reach LOCK.TS within 60,000 symbols with no lock fall and no
        restart. 7 gets a live write of AGC.SETPOINT 1.5 dB below or above
-       the built-in value once it holds LOCK.TS, judged as a step, and its
-       AGC trace ends there because the model takes a setpoint only at an
-       epoch.
+       the built-in value once it holds LOCK.TS, judged as a step. The
+       model takes the write at the cycle the register takes it, so the
+       AGC trace follows the setpoint moves.
    * - ``-odd-2`` to ``-odd-4``
      - The same on other transmitter seeds (3800 + 50 k). The order of
        channels 6 and 7, the mode of channels 4 to 7, the sign of the
@@ -1987,8 +1987,11 @@ A lost packet is counted when the next packet of the channel arrives, so a
 loss can be counted in the window after the one that caused it. Every
 window prints its symbol errors, held decisions, uncorrectable packets and
 the AGC gain range read, and a ``TWO-WINDOW`` line for tables. The AGC
-trace follows both channels through level steps, and ends at a channel's
-first setpoint write, because the model takes a setpoint only at an epoch.
+trace follows both channels through level steps and setpoint writes. The
+testbench hands every completed write of a channel's AGC register to the
+model at the next falling clock edge, since the datapath sees the register
+from the cycle after the access, and the model applies the setpoint moves
+of the AGC note (Applied setpoint).
 
 .. list-table::
    :header-rows: 1
@@ -2011,68 +2014,104 @@ first setpoint write, because the model takes a setpoint only at an epoch.
        -3, 0, -3, 0, +1.5, 0, -1.5, 0 dB. SETPOINT has 16 bits, so +2 dB
        (68,975) is written as 65,535 (+1.78 dB).
 
-The rules were judged on every window of seeds 1 to 4 on the RTL of main
-ce41861 and of seeds 1 to 8 on that RTL merged with the AGC's held gear
-jump, level change, ramp limit and setpoint moves (agc branch fda7d10).
-Each run takes about 30 to 50 s. A window meets the figure as above.
+The rules were judged on every window of seeds 1 to 4 (``STEP_SEED=1``
+to ``4``) on three RTL versions: main ce41861, that RTL merged with the
+AGC's held gear jump, level change, ramp limit, setpoint moves and
+A = 10 B (agc branch fa05fe7), and the same with the confirmed step-up
+detection (agc2 branch b60768b). Each run takes about 20 to 40 s. A window
+meets the figure as above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 18 18 38
+   :widths: 24 14 14 14 34
 
    * - Target
-     - Main, seeds 1 to 4
-     - With the rules, seeds 1 to 8
-     - With the rules, per direction or write
+     - Main
+     - fa05fe7
+     - b60768b
+     - b60768b, per direction or write
    * - ``test-tb-agc-step-256-3``
      - 0 of 64, fails
-     - 46 of 128, fails
-     - up 0 of 64, down 46 of 64
+     - 34 of 64, fails
+     - 30 of 64, fails (every seed)
+     - up 8 of 32, down 22 of 32
    * - ``-6``
      - 21 of 64, fails
-     - 70 of 128, fails
-     - up 9 of 64, down 61 of 64
+     - 64 of 64
+     - 64 of 64
+     - up 32 of 32, down 32 of 32
    * - ``-10``
      - 48 of 64, fails
-     - 107 of 128, fails (seed 1 passes)
-     - up 48 of 64, down 59 of 64
+     - 63 of 64, fails (seed 4)
+     - 64 of 64
+     - up 32 of 32, down 32 of 32
    * - ``-15``
      - 64 of 64
-     - 128 of 128, passes
-     - every window held, at most 70 symbol errors, no uncorrectable
-       packet
+     - 64 of 64
+     - 64 of 64
+     - up 32 of 32, down 32 of 32
    * - ``test-tb-agc-setpoint``
      - 21 of 112, fails
-     - 87 of 224, fails
-     - +1.5 dB from the start 16 of 16, +1.5 to 0 dB 33 of 64, 0 to
-       -3 dB 11 of 48, -3 to 0 dB 12 of 48, 0 to +1.5 dB 15 of 48;
-       7 windows end in an automatic restart
+     - 112 of 112
+     - 112 of 112
+     - +1.5 dB from the start 8 of 8, +1.5 to 0 dB 32 of 32, 0 to -3 dB
+       24 of 24, -3 to 0 dB 24 of 24, 0 to +1.5 dB 24 of 24
    * - ``test-tb-agc-setpoint-slow``
      - 84 of 112, fails
-     - 199 of 224, fails (seeds 2 and 5 pass)
-     - -2 dB and back 64 of 64, +-1.5 dB and back 64 of 64, +1.78 dB and
-       back 30 of 32, 0 to -3 dB 21 of 32, -3 to 0 dB 22 of 32
+     - 112 of 112, seed 2 fails the AGC trace
+     - 112 of 112, seed 2 fails the AGC trace
+     - -2 dB and back 32 of 32, +1.78 dB and back 16 of 16, -3 dB and
+       back 32 of 32, +-1.5 dB and back 32 of 32
 
-On main every seed-1 run kept its AGC trace bit-exact through the steps
-and up to the first write (the model of the time). With the rules and the
-model that follows them the AGC trace was bit-exact in all 48 runs. The
-seeds 1 to 4 on main were repeated with that model, so their traces
-differ from the old RTL, and only their windows are counted here.
+On both branches the AGC trace was bit-exact through every step and every
+write of the 24 runs but one, the same run on both. In ``test-tb-agc-setpoint-slow`` on seed 2
+the fifth write on channel 1 completed one cycle after the last token of
+the channel's slot entered the AGC, and the design applied the new
+setpoint at that slot's gear update, one update before the model. That
+write's moves then came one update ahead of the model's, and 128 outputs
+differ. The other writes bound the cycle at which the design samples S to
+2 to 4 cycles after the slot's last token enters the AGC, which the AGC
+note does not state (it gives "with the slot's last beat"), so the model
+keeps the register map's rule. The seeds 1 to 4 on main were repeated with
+the model of the time, so their traces differ from the old RTL, and only
+their windows are counted here.
+
+On b60768b the model's counts name the rules that carried the windows
+(seeds 1 to 4 together): every 3 dB step was taken by a level change (64),
+the 6 dB steps by 31 step jumps, 16 held gear jumps and 19 level changes,
+the 10 dB steps by 34 step jumps and 31 held gear jumps, and the 15 dB
+steps by 63 step jumps. 64 unconfirmed detections were cancelled, 27 of
+them in the 3 dB runs and 30 in the 6 dB runs. Each setpoint run made 60
+moves a channel.
+
+The same merge with b60768b ran ``test-tb-step``, ``test-tb-trace``,
+``test-tb-two``, ``test-tb-agc-step``, ``test-tb-agc-step-odd``,
+``test-tb-echo``, ``test-tb-echo-64``, ``test-tb-echo-orders``,
+``test-tb-ser-closed-64``, ``test-tb-ser-closed-256`` and
+``test-tb-closed`` once each, with the AGC trace bit-exact on every channel
+of every run that traces it (``test-tb-closed`` does not). All pass but ``test-tb-echo``, whose long-profile burst channel
+again misses LOCK.TS within 12,000 symbols of its burst with no AGC event
+on that channel. No run on a steady signal took a step jump, a held gear
+jump or a level change, but detections were cancelled: one each in
+``test-tb-echo`` (channel 3, behind the echo), ``test-tb-echo-64``,
+``test-tb-echo-orders`` and ``test-tb-ser-closed-64``, and four in
+``test-tb-ser-closed-256``, whose
+SER 1e-3 point lay +0.48 dB from theory (+0.38 to +0.57 dB) against
++0.44 dB on main. On fa05fe7, without the confirmation, the same echo run
+took a step jump on channel 3 and the 256-QAM SER run four step jumps, and
+its SER point lay +1.28 dB from theory.
 
 On main a 6 dB step was a gear jump without the hold and a 3 dB step
 waited up to a 4,096-sample tracking window for the held reacquire. Both
 lost EQ_DD, frame or transport-stream lock,
 with up to 19 uncorrectable packets, restarts at 3 dB and packets lost.
-With the rules every step is held, and steps down of 6 dB and more nearly
-always pass. Steps up of 3 dB still lose EQ_DD about 90 symbols after the
-step (median of 76 falls), before the level average reaches its threshold,
-and steps up of 6 dB about 186 symbols after it, just after the hold ends.
-In the slow run the setpoint moves carry writes of up to 2 dB (158 of 160
-windows). At a setpoint 3 dB below the built-in one EQ_DD falls 2,200 to
-2,800 symbols after the write in the seed-1 run, long after the last move,
-which we read as the equalizer's range, the limit that the AGC note's
-Limitations give for 6 dB. In the fast run most windows that fail follow a -3 dB write, which
-leaves 3,000 symbols for the loss and the reacquisition.
+With the rules every step of 6 dB or more and every write within 3 dB
+meets the figure. At 3 dB EQ_DD fell on 22 of the 32 steps up and on no
+step down (b60768b), since the slicer meets the unheld error until the
+level change is taken (AGC note, Limitations), and a window lost up to 16
+uncorrectable packets.
+Before the quiet count of 15 updates between moves, the -3 dB writes lost
+EQ_DD and frame lock 2,000 or more symbols after the write.
 
 Register and measurement runs
 -----------------------------
