@@ -40,12 +40,11 @@ typedef struct {
   int updates;
   unsigned long long step_power; /* level-step window and its state */
   int step_count, step_state;
-  int confirmed;  /* a second out-of-window sample seen in DETECT, K */
   long level;     /* average of the short-window errors, E */
   int ramp_limit; /* ramp updates limited to 0.25 dB, R */
   long applied;   /* applied setpoint Sa, zero until loaded */
   int quiet;      /* gear updates in IDLE since the last hold, Q */
-  long held_events[6]; /* step jumps, held gear jumps, reacquires, level changes, setpoint moves, cancels */
+  long held_events[5]; /* step jumps, held gear jumps, reacquires, level changes, setpoint moves */
 
   /* comparison */
   double design_re[QUEUE], design_im[QUEUE];
@@ -71,7 +70,7 @@ static void stage_restart(stage_t *s) {
   int stage = s->stage, chan = s->chan;
   double error = s->error_energy, signal = s->signal_energy, worst = s->worst;
   long compared = s->compared, missing = s->missing, mismatches = s->mismatches;
-  long held_events[6];
+  long held_events[5];
   memcpy(held_events, s->held_events, sizeof held_events);
   memset(s, 0, sizeof *s);
   memcpy(s->held_events, held_events, sizeof held_events);
@@ -309,7 +308,6 @@ static void agc_push(stage_t *s, double re, double im) {
       s->step_state = AGC_DETECT;
       s->step_power = power;
       s->step_count = 1;
-      s->confirmed = 0;
     } else if (armed && s->gain < 8388607 && low) {
       s->step_power += power;
       if (++s->step_count == 16) s->step_state = AGC_DROP;
@@ -322,8 +320,6 @@ static void agc_push(stage_t *s, double re, double im) {
     s->step_power = 0;
     s->step_count = 0;
   } else {
-    /* the two samples after the first often belong to the same peak */
-    if (s->step_state == AGC_DETECT && out && s->step_count >= 3 && s->step_count <= 7) s->confirmed = 1;
     s->step_power += power;
     s->step_count++;
   }
@@ -353,7 +349,7 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
   long target = agc_log((unsigned long long)effective) + 10240 - (long)floor_shift(s->gain, 9);
 
   long step_error = target - (agc_log(s->step_power) - agc_log((unsigned long long)s->step_count));
-  int pending = (s->step_state == AGC_DETECT && s->step_count >= 8 && s->confirmed) || s->step_state == AGC_DROP;
+  int pending = (s->step_state == AGC_DETECT && s->step_count >= 8) || s->step_state == AGC_DROP;
   int further = s->step_state == AGC_SETTLE && s->step_count >= 16 && labs(step_error) >= 2048;
   int settling = s->step_state == AGC_SETTLE;
   if (pending || further) {
@@ -369,16 +365,7 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     s->short_count = s->long_count = s->step_count = 0;
     return;
   }
-  /* an unconfirmed detection ends here, and the slot end goes on as in IDLE
-     without a setpoint move */
-  int cancelled = s->step_state == AGC_DETECT && s->step_count >= 8;
-  if (s->step_state == AGC_DETECT && !cancelled) return;
-  if (cancelled) {
-    s->held_events[5]++;
-    s->step_state = AGC_IDLE;
-    s->step_power = 0;
-    s->step_count = 0;
-  }
+  if (s->step_state == AGC_DETECT) return;
 
   if (s->short_count >= 64) {
     long short_error = target - (agc_log(s->short_power) - agc_log((unsigned long long)s->short_count));
@@ -418,7 +405,7 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
       if (s->updates < 65535) s->updates++;
       long_power = 0;
       long_count = 0;
-    } else if (idle && !cancelled && s->quiet == 15 && s->applied && s->applied != setpoint) {
+    } else if (idle && s->quiet == 15 && s->applied && s->applied != setpoint) {
       /* setpoint move of one eighth, with the gain moved by the same log step */
       long step = s->applied / 8 > 1 ? s->applied / 8 : 1;
       applied = setpoint > s->applied ? (s->applied + step < setpoint ? s->applied + step : setpoint)
@@ -454,7 +441,6 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     s->short_power = 0;
     s->short_count = 0;
   }
-  if (cancelled) s->quiet = 0;
   if (settling && (s->step_count >= 16 || s->step_state == AGC_IDLE)) {
     s->step_power = 0;
     s->step_count = 0;
@@ -611,9 +597,8 @@ int dh_stage_report(int stage, double limit_db) {
     if (s->cfg.exact) printf("trace %s channel %d: bit-exact stage, %ld outputs differ\n", stage_names[stage], c, s->mismatches);
     if (stage == DH_STAGE_AGC)
       printf("trace agc channel %d: model took %ld step jumps, %ld held gear jumps, %ld reacquires, %ld level changes "
-             "and %ld setpoint moves, and cancelled %ld unconfirmed detections\n",
-             c, s->held_events[0], s->held_events[1], s->held_events[2], s->held_events[3], s->held_events[4],
-             s->held_events[5]);
+             "and %ld setpoint moves\n",
+             c, s->held_events[0], s->held_events[1], s->held_events[2], s->held_events[3], s->held_events[4]);
     printf("trace %s channel %d: %ld outputs compared, %d waiting, %ld lost, error %.1f dB (limit %.1f dB), %s\n",
            stage_names[stage], c, s->compared, waiting, s->missing, ratio, limit_db, ok ? "pass" : "FAIL");
     failed += !ok;
