@@ -278,6 +278,14 @@ static long agc_setpoint_of(const stage_t *s) { return s->cfg.agc_setpoint ? s->
 /* Effective setpoint Se: the applied setpoint, or S before it is loaded */
 static long agc_effective(const stage_t *s) { return s->applied ? s->applied : agc_setpoint_of(s); }
 
+/* Out-of-window magnitude: 2^(7 + n) with 4^n the first power of four at or
+   above the setpoint, at most the rail's limit. */
+static long agc_window(long setpoint) {
+  int n = 0;
+  while ((1L << (2 * n)) < setpoint) n++;
+  return 7 + n >= 15 ? 32767 : 1L << (7 + n);
+}
+
 /* Low magnitude: both rails below about 8 sqrt(S), a quarter of the RMS
    magnitude that the setpoint asks for. */
 static long agc_low(long setpoint) {
@@ -300,7 +308,7 @@ static void agc_push(stage_t *s, double re, double im) {
   s->short_power += power;
   s->short_count++;
 
-  long low_limit = agc_low(agc_effective(s)), limit = 10 * low_limit;
+  long limit = agc_window(agc_effective(s)), low_limit = agc_low(agc_effective(s));
   int out = labs(yr) >= limit || labs(yi) >= limit, low = labs(yr) < low_limit && labs(yi) < low_limit;
   int armed = s->step_state == AGC_IDLE && s->updates >= 1;
   if (s->step_state == AGC_IDLE) {
