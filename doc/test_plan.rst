@@ -2015,56 +2015,48 @@ of the AGC note (Applied setpoint).
        (68,975) is written as 65,535 (+1.78 dB).
 
 The rules were judged on every window of seeds 1 to 4 (``STEP_SEED=1``
-to ``4``) on three RTL versions: main ce41861, that RTL merged with the
-AGC's held gear jump, level change, ramp limit, setpoint moves and
-A = 10 B (agc branch fa05fe7), and the same with the confirmed step-up
-detection (agc2 branch b60768b). Each run takes about 20 to 40 s. A window
-meets the figure as above.
+to ``4``) on the RTL of main ce41861 and on that RTL merged with the AGC's
+held gear jump, level change, ramp limit and setpoint moves (agcfinal
+branch 49ca243). Each run takes about 20 to 40 s. A window meets the
+figure as above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 14 14 14 34
+   :widths: 26 18 18 38
 
    * - Target
      - Main
-     - fa05fe7
-     - b60768b
-     - b60768b, per direction or write
+     - With the rules
+     - With the rules, per direction or write
    * - ``test-tb-agc-step-256-3``
      - 0 of 64, fails
-     - 34 of 64, fails
-     - 30 of 64, fails (every seed)
-     - up 8 of 32, down 22 of 32
+     - 21 of 64, fails (every seed)
+     - up 0 of 32, down 21 of 32
    * - ``-6``
      - 21 of 64, fails
-     - 64 of 64
-     - 64 of 64
-     - up 32 of 32, down 32 of 32
+     - 37 of 64, fails (every seed)
+     - up 6 of 32, down 31 of 32
    * - ``-10``
      - 48 of 64, fails
-     - 63 of 64, fails (seed 4)
-     - 64 of 64
-     - up 32 of 32, down 32 of 32
+     - 52 of 64, fails (seed 1 passes)
+     - up 24 of 32, down 28 of 32
    * - ``-15``
-     - 64 of 64
      - 64 of 64
      - 64 of 64
      - up 32 of 32, down 32 of 32
    * - ``test-tb-agc-setpoint``
      - 21 of 112, fails
      - 112 of 112
-     - 112 of 112
      - +1.5 dB from the start 8 of 8, +1.5 to 0 dB 32 of 32, 0 to -3 dB
        24 of 24, -3 to 0 dB 24 of 24, 0 to +1.5 dB 24 of 24
    * - ``test-tb-agc-setpoint-slow``
      - 84 of 112, fails
      - 112 of 112, seed 2 fails the AGC trace
-     - 112 of 112, seed 2 fails the AGC trace
      - -2 dB and back 32 of 32, +1.78 dB and back 16 of 16, -3 dB and
        back 32 of 32, +-1.5 dB and back 32 of 32
 
-On both branches the AGC trace was bit-exact through every step and every
-write of the 24 runs but one, the same run on both. In ``test-tb-agc-setpoint-slow`` on seed 2
+With the rules the AGC trace was bit-exact through every step and every
+write of the 24 runs but one. In ``test-tb-agc-setpoint-slow`` on seed 2
 the fifth write on channel 1 completed one cycle after the last token of
 the channel's slot entered the AGC, and the design applied the new
 setpoint at that slot's gear update, one update before the model. That
@@ -2076,42 +2068,35 @@ keeps the register map's rule. The seeds 1 to 4 on main were repeated with
 the model of the time, so their traces differ from the old RTL, and only
 their windows are counted here.
 
-On b60768b the model's counts name the rules that carried the windows
-(seeds 1 to 4 together): every 3 dB step was taken by a level change (64),
-the 6 dB steps by 31 step jumps, 16 held gear jumps and 19 level changes,
-the 10 dB steps by 34 step jumps and 31 held gear jumps, and the 15 dB
-steps by 63 step jumps. 64 unconfirmed detections were cancelled, 27 of
-them in the 3 dB runs and 30 in the 6 dB runs. Each setpoint run made 60
-moves a channel.
-
-The same merge with b60768b ran ``test-tb-step``, ``test-tb-trace``,
-``test-tb-two``, ``test-tb-agc-step``, ``test-tb-agc-step-odd``,
-``test-tb-echo``, ``test-tb-echo-64``, ``test-tb-echo-orders``,
-``test-tb-ser-closed-64``, ``test-tb-ser-closed-256`` and
-``test-tb-closed`` once each, with the AGC trace bit-exact on every channel
-of every run that traces it (``test-tb-closed`` does not). All pass but ``test-tb-echo``, whose long-profile burst channel
-again misses LOCK.TS within 12,000 symbols of its burst with no AGC event
-on that channel. No run on a steady signal took a step jump, a held gear
-jump or a level change, but detections were cancelled: one each in
-``test-tb-echo`` (channel 3, behind the echo), ``test-tb-echo-64``,
-``test-tb-echo-orders`` and ``test-tb-ser-closed-64``, and four in
-``test-tb-ser-closed-256``, whose
-SER 1e-3 point lay +0.48 dB from theory (+0.38 to +0.57 dB) against
-+0.44 dB on main. On fa05fe7, without the confirmation, the same echo run
-took a step jump on channel 3 and the 256-QAM SER run four step jumps, and
-its SER point lay +1.28 dB from theory.
+The model's counts name the rules that carried the windows (seeds 1 to 4
+together): every 3 dB step was taken by a level change (64), the 6 dB
+steps by 29 held gear jumps and 35 level changes, the 10 dB steps by 22
+step jumps, 42 held gear jumps and 2 level changes, and the 15 dB steps by
+63 step jumps and 2 held gear jumps. Each setpoint run made 60 moves a
+channel.
 
 On main a 6 dB step was a gear jump without the hold and a 3 dB step
 waited up to a 4,096-sample tracking window for the held reacquire. Both
 lost EQ_DD, frame or transport-stream lock,
 with up to 19 uncorrectable packets, restarts at 3 dB and packets lost.
-With the rules every step of 6 dB or more and every write within 3 dB
-meets the figure. At 3 dB EQ_DD fell on 22 of the 32 steps up and on no
-step down (b60768b), since the slicer meets the unheld error until the
-level change is taken (AGC note, Limitations), and a window lost up to 16
-uncorrectable packets.
-Before the quiet count of 15 updates between moves, the -3 dB writes lost
-EQ_DD and frame lock 2,000 or more symbols after the write.
+With the rules every write within 3 dB and every 15 dB step meets the
+figure. Steps up still lose EQ_DD: on all 32 steps up of 3 dB, 26 of 6 dB
+and 6 of 10 dB, with frame lock on 7, 3 and 2 of them and up to 19
+uncorrectable packets a window, since the slicer meets the unheld error
+until the level change or the held gear jump is taken (AGC note,
+Limitations). No step down dropped a lock bit. The steps down that miss
+either cost 5 to 12 uncorrectable packets (9 of the 16, at 3 and 10 dB) or
+carry LOCK.TS reads and packets lost from the step up before them.
+
+The same merge ran ``test-tb-step``, ``test-tb-trace``, ``test-tb-two``,
+``test-tb-agc-step``, ``test-tb-agc-step-odd``, ``test-tb-echo``,
+``test-tb-echo-64``, ``test-tb-echo-orders``, ``test-tb-ser-closed-64``,
+``test-tb-ser-closed-256`` and ``test-tb-closed`` once each. All pass,
+with the AGC trace bit-exact on every channel of every run that traces it
+(``test-tb-closed`` does not), the written channel of
+``test-tb-agc-step-odd`` included. No run on a steady signal took a held
+event. ``test-tb-ser-closed-256`` met SER 1e-3 0.44 dB from theory and
+``-64`` 0.31 dB, as on main.
 
 Register and measurement runs
 -----------------------------
