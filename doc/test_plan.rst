@@ -761,6 +761,18 @@ symbols after the slip must be at least 38 dB.
        detector. In CI, and a known failure (``dv/known_failures.txt``).
      - 8,000,000 cycles
      - not measured
+   * - ``test-tb-lockdet-032``
+     - The same counts at 32-QAM and roll-off 0.15, where the phase loop
+       also runs the ring-weighted detector (transmitter seeds 6000 to
+       6007). In CI, and a known failure. On main ce41861 (simulator seed
+       143): 16 LOCK.CARRIER and 12 LOCK.EQ_DD rises fell again before
+       LOCK.TS in 28 acquisitions (one EQ_DD rise on channel 7, which
+       acquires once, the rest on channels 0 to 2), 22 acquisitions
+       reached LOCK.TS, all within 50,000 symbols. No false timing lock in
+       28 acquisitions or 133 slipping verdicts, and no unlock in 186
+       locked verdicts.
+     - 8,000,000 cycles
+     - 91 s
    * - ``test-tb-slip``
      - Channel 0 at +4,000 ppm and +10% and channel 5 at -4,000 ppm and
        -10%, 256-QAM at 6.92 MBaud, slip at transmitted symbol 60,000 and
@@ -1793,9 +1805,9 @@ DEINT_LOST), LOCK.TS must hold and at most 4 packets may be uncorrectable.
        3,000 symbols, or in PHASE, with LOCK.EQ_DD clear) and must then
        reach LOCK.TS within 60,000 symbols with no lock fall and no
        restart. 7 gets a live write of AGC.SETPOINT 1.5 dB below or above
-       the built-in value once it holds LOCK.TS, judged as a step, and its
-       AGC trace ends there because the model takes a setpoint only at an
-       epoch.
+       the built-in value once it holds LOCK.TS, judged as a step. The
+       model takes the write at the cycle the register takes it, so the
+       AGC trace follows the setpoint moves.
    * - ``-odd-2`` to ``-odd-4``
      - The same on other transmitter seeds (3800 + 50 k). The order of
        channels 6 and 7, the mode of channels 4 to 7, the sign of the
@@ -1967,6 +1979,144 @@ figures of the first candidate (EQ_DD fell at 9,047 symbols and rose at
 10,313), while on the revised detector above that step raised no lock fall,
 so the two disagree. Neither run has been repeated in full on the final
 build, and no full figures of it are given here.
+
+Level steps and setpoint writes on two channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs (``dv/tb/dh_tb_sw_step.c``) use the two-channel build
+(``dh_tb_two``), where each channel takes a sample every 6 cycles, so a
+run covers four times the symbols of the eight-channel build in the same
+cycles. Both channels carry noiseless 256-QAM at 6.92 MBaud with roll-off
+0.15 and linear equalization, with a clock offset within +-300 ppm and a
+carrier offset within +-2% of the symbol rate drawn from the seed, channel
+0 from -12 dBFS and channel 1 from -15 dBFS. They are started by
+CTRL.ENABLE and left to the sequencer. Once a channel holds LOCK.TS and has
+delivered 13 packets, LOCK, STATUS and AGC_GAIN of both channels are read
+every 50 cycles, and each channel runs its own sequence of windows. A
+window starts at a level step or setpoint write and ends at the channel's
+next one (the last lasts 8,000 symbols). It meets the level-step figure of
+the AGC note (Performance), which the requirements' 20 dB figure extends to
+every step of up to 20 dB, when:
+
+- no LOCK bit (AGC, TIMING, CARRIER, EQ_DD, FRAME, TS) falls in any read,
+- STATUS shows no lock fall, AUTO_RESTART or LOS,
+- no packet is lost and every packet equals the model's,
+- at most 4 packets are uncorrectable.
+
+A lost packet is counted when the next packet of the channel arrives, so a
+loss can be counted in the window after the one that caused it. Every
+window prints its symbol errors, held decisions, uncorrectable packets and
+the AGC gain range read, and a ``TWO-WINDOW`` line for tables. The AGC
+trace follows both channels through level steps and setpoint writes. The
+testbench hands every completed write of a channel's AGC register to the
+model at the next falling clock edge, since the datapath sees the register
+from the cycle after the access, and the model applies the setpoint moves
+of the AGC note (Applied setpoint).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Stimulus
+   * - ``test-tb-agc-step-256-3``, ``-6``, ``-10``, ``-15``
+     - The input of each channel steps down by 3, 6, 10 or 15 dB and back
+       up, eight steps a channel, each followed by a dwell of 3,000 to
+       8,000 of its own symbols drawn from the seed (16 windows a run).
+       ``STEP_SEED=N`` runs seed N (transmitter seeds 4,100 + 100 X +
+       1,000 (N - 1)); CI runs seed 1.
+   * - ``test-tb-agc-setpoint``
+     - Fourteen writes of the AGC register (SHIFT 6, SETPOINT =
+       round(43,520 x 10^(d / 10))), 3,000 symbols apart, with d = +1.5,
+       0, -3, 0 dB and so on (28 windows a run).
+   * - ``test-tb-agc-setpoint-slow``
+     - Fourteen writes 8,000 symbols apart, with d = -2, 0, -2, 0, +2, 0,
+       -3, 0, -3, 0, +1.5, 0, -1.5, 0 dB. SETPOINT has 16 bits, so +2 dB
+       (68,975) is written as 65,535 (+1.78 dB).
+
+The rules were judged on every window of seeds 1 to 4 (``STEP_SEED=1``
+to ``4``) on the RTL of main ce41861 and on that RTL merged with the AGC's
+held gear jump, level change, ramp limit and setpoint moves (agcfinal
+branch 49ca243). Each run takes about 20 to 40 s. A window meets the
+figure as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 18 38
+
+   * - Target
+     - Main
+     - With the rules
+     - With the rules, per direction or write
+   * - ``test-tb-agc-step-256-3``
+     - 0 of 64, fails
+     - 21 of 64, fails (every seed)
+     - up 0 of 32, down 21 of 32
+   * - ``-6``
+     - 21 of 64, fails
+     - 37 of 64, fails (every seed)
+     - up 6 of 32, down 31 of 32
+   * - ``-10``
+     - 48 of 64, fails
+     - 52 of 64, fails (seed 1 passes)
+     - up 24 of 32, down 28 of 32
+   * - ``-15``
+     - 64 of 64
+     - 64 of 64
+     - up 32 of 32, down 32 of 32
+   * - ``test-tb-agc-setpoint``
+     - 21 of 112, fails
+     - 112 of 112
+     - +1.5 dB from the start 8 of 8, +1.5 to 0 dB 32 of 32, 0 to -3 dB
+       24 of 24, -3 to 0 dB 24 of 24, 0 to +1.5 dB 24 of 24
+   * - ``test-tb-agc-setpoint-slow``
+     - 84 of 112, fails
+     - 112 of 112, seed 2 fails the AGC trace
+     - -2 dB and back 32 of 32, +1.78 dB and back 16 of 16, -3 dB and
+       back 32 of 32, +-1.5 dB and back 32 of 32
+
+With the rules the AGC trace was bit-exact through every step and every
+write of the 24 runs but one. In ``test-tb-agc-setpoint-slow`` on seed 2
+the fifth write on channel 1 completed one cycle after the last token of
+the channel's slot entered the AGC, and the design applied the new
+setpoint at that slot's gear update, one update before the model. That
+write's moves then came one update ahead of the model's, and 128 outputs
+differ. The other writes bound the cycle at which the design samples S to
+2 to 4 cycles after the slot's last token enters the AGC, which the AGC
+note does not state (it gives "with the slot's last beat"), so the model
+keeps the register map's rule. The seeds 1 to 4 on main were repeated with
+the model of the time, so their traces differ from the old RTL, and only
+their windows are counted here.
+
+The model's counts name the rules that carried the windows (seeds 1 to 4
+together): every 3 dB step was taken by a level change (64), the 6 dB
+steps by 29 held gear jumps and 35 level changes, the 10 dB steps by 22
+step jumps, 42 held gear jumps and 2 level changes, and the 15 dB steps by
+63 step jumps and 2 held gear jumps. Each setpoint run made 60 moves a
+channel.
+
+On main a 6 dB step was a gear jump without the hold and a 3 dB step
+waited up to a 4,096-sample tracking window for the held reacquire. Both
+lost EQ_DD, frame or transport-stream lock,
+with up to 19 uncorrectable packets, restarts at 3 dB and packets lost.
+With the rules every write within 3 dB and every 15 dB step meets the
+figure. Steps up still lose EQ_DD: on all 32 steps up of 3 dB, 26 of 6 dB
+and 6 of 10 dB, with frame lock on 7, 3 and 2 of them and up to 19
+uncorrectable packets a window, since the slicer meets the unheld error
+until the level change or the held gear jump is taken (AGC note,
+Limitations). No step down dropped a lock bit. The steps down that miss
+either cost 5 to 12 uncorrectable packets (9 of the 16, at 3 and 10 dB) or
+carry LOCK.TS reads and packets lost from the step up before them.
+
+The same merge ran ``test-tb-step``, ``test-tb-trace``, ``test-tb-two``,
+``test-tb-agc-step``, ``test-tb-agc-step-odd``, ``test-tb-echo``,
+``test-tb-echo-64``, ``test-tb-echo-orders``, ``test-tb-ser-closed-64``,
+``test-tb-ser-closed-256`` and ``test-tb-closed`` once each. All pass,
+with the AGC trace bit-exact on every channel of every run that traces it
+(``test-tb-closed`` does not), the written channel of
+``test-tb-agc-step-odd`` included. No run on a steady signal took a held
+event. ``test-tb-ser-closed-256`` met SER 1e-3 0.44 dB from theory and
+``-64`` 0.31 dB, as on main.
 
 Register and measurement runs
 -----------------------------

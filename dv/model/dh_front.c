@@ -40,6 +40,11 @@ typedef struct {
   int updates;
   unsigned long long step_power; /* level-step window and its state */
   int step_count, step_state;
+  long level;     /* average of the short-window errors, E */
+  int ramp_limit; /* ramp updates limited to 0.25 dB, R */
+  long applied;   /* applied setpoint Sa, zero until loaded */
+  int quiet;      /* gear updates in IDLE since the last hold, Q */
+  long held_events[5]; /* step jumps, held gear jumps, reacquires, level changes, setpoint moves */
 
   /* comparison */
   double design_re[QUEUE], design_im[QUEUE];
@@ -65,7 +70,10 @@ static void stage_restart(stage_t *s) {
   int stage = s->stage, chan = s->chan;
   double error = s->error_energy, signal = s->signal_energy, worst = s->worst;
   long compared = s->compared, missing = s->missing, mismatches = s->mismatches;
+  long held_events[5];
+  memcpy(held_events, s->held_events, sizeof held_events);
   memset(s, 0, sizeof *s);
+  memcpy(s->held_events, held_events, sizeof held_events);
   s->stage = stage;
   s->chan = chan;
   s->cfg = cfg;
@@ -85,6 +93,15 @@ void dh_stage_clear(int stage, int chan) {
   stage_t *s = &stages[stage][chan];
   if (s->active) cleared_failures[stage] += s->mismatches + s->missing;
   memset(s, 0, sizeof(stage_t));
+}
+
+/* A live SETPOINT write reaches the AGC at once, also in the epoch that
+   runs, and stays for the channel's next start. */
+void dh_stage_setpoint(int chan, int setpoint) {
+  stage_t *s = &stages[DH_STAGE_AGC][chan];
+  if (!s->active) return;
+  s->cfg.agc_setpoint = setpoint;
+  s->next_cfg.agc_setpoint = setpoint;
 }
 
 /* A channel that already runs takes the new settings at its next epoch, so
@@ -258,6 +275,9 @@ enum { AGC_IDLE, AGC_DETECT, AGC_SETTLE, AGC_DROP };
 
 static long agc_setpoint_of(const stage_t *s) { return s->cfg.agc_setpoint ? s->cfg.agc_setpoint : 1; }
 
+/* Effective setpoint Se: the applied setpoint, or S before it is loaded */
+static long agc_effective(const stage_t *s) { return s->applied ? s->applied : agc_setpoint_of(s); }
+
 /* Out-of-window magnitude: 2^(7 + n) with 4^n the first power of four at or
    above the setpoint, at most the rail's limit. */
 static long agc_window(long setpoint) {
@@ -288,7 +308,7 @@ static void agc_push(stage_t *s, double re, double im) {
   s->short_power += power;
   s->short_count++;
 
-  long limit = agc_window(agc_setpoint_of(s)), low_limit = agc_low(agc_setpoint_of(s));
+  long limit = agc_window(agc_effective(s)), low_limit = agc_low(agc_effective(s));
   int out = labs(yr) >= limit || labs(yi) >= limit, low = labs(yr) < low_limit && labs(yi) < low_limit;
   int armed = s->step_state == AGC_IDLE && s->updates >= 1;
   if (s->step_state == AGC_IDLE) {
@@ -333,17 +353,22 @@ static long long agc_clamp(stage_t *s, long long g) {
 void dh_stage_slot_end(int stage, int chan, int epoch) {
   stage_t *s = &stages[stage][chan];
   if (stage != DH_STAGE_AGC || !s->active || epoch != s->epoch) return;
-  long setpoint = agc_setpoint_of(s);
-  long target = agc_log((unsigned long long)setpoint) + 10240 - (long)floor_shift(s->gain, 9);
+  long setpoint = agc_setpoint_of(s), effective = agc_effective(s);
+  long target = agc_log((unsigned long long)effective) + 10240 - (long)floor_shift(s->gain, 9);
 
   long step_error = target - (agc_log(s->step_power) - agc_log((unsigned long long)s->step_count));
   int pending = (s->step_state == AGC_DETECT && s->step_count >= 8) || s->step_state == AGC_DROP;
   int further = s->step_state == AGC_SETTLE && s->step_count >= 16 && labs(step_error) >= 2048;
   int settling = s->step_state == AGC_SETTLE;
   if (pending || further) {
+    s->held_events[0]++;
     s->step_state = AGC_SETTLE;
     s->gain = (long)agc_clamp(s, s->gain + (long long)step_error * 512);
     s->updates = 0;
+    s->level = 0;
+    s->quiet = 0;
+    s->ramp_limit = 1;
+    s->applied = effective;
     s->short_power = s->long_power = s->step_power = 0;
     s->short_count = s->long_count = s->step_count = 0;
     return;
@@ -356,36 +381,69 @@ void dh_stage_slot_end(int stage, int chan, int epoch) {
     int long_count = s->long_count + s->short_count;
     long long_error = target - (agc_log(long_power) - agc_log((unsigned long long)long_count));
     int window = 64 << (s->updates < 6 ? s->updates : 6);
+    int idle = s->step_state == AGC_IDLE;
+    int average_shift = s->cfg.agc_ratio >= (1L << 23) ? 2 : 3;
+    long level = idle && s->updates >= 1 ? s->level + (long)floor_shift(short_error - s->level, average_shift) : 0;
     long long g = s->gain;
-    int jump = 0, reacquire = 0, written = 1;
+    long applied = effective;
+    int jump = 0, held = 0, moved = 0, written = 1;
 
     if (labs(short_error) >= 2048) {
       g += (long long)short_error * 512;
+      held = s->updates >= 1 || s->step_state == AGC_SETTLE;
+      s->held_events[1] += held;
+      s->ramp_limit = held;
       s->updates = 0;
       long_power = 0;
       long_count = 0;
+      level = 0;
       jump = 1;
     } else if (long_count >= window && s->updates >= 6 && labs(long_error) >= 384) {
       g += (long long)long_error * 512;
-      s->updates = 0;
-      long_power = 0;
-      long_count = 0;
-      reacquire = 1;
+      held = 1;
+      s->held_events[2]++;
+    } else if (idle && s->updates >= 1 && labs(level) >= 512) {
+      g += (long long)short_error * 512;
+      held = 1;
+      s->held_events[3]++;
     } else if (long_count >= window) {
-      g += floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
+      long long move = floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
+      if (s->ramp_limit && s->updates >= 1) move = move > 43541 ? 43541 : move < -43541 ? -43541 : move;
+      g += move;
       if (s->updates < 65535) s->updates++;
       long_power = 0;
       long_count = 0;
+    } else if (idle && s->quiet == 15 && s->applied && s->applied != setpoint) {
+      /* setpoint move of one eighth, with the gain moved by the same log step */
+      long step = s->applied / 8 > 1 ? s->applied / 8 : 1;
+      applied = setpoint > s->applied ? (s->applied + step < setpoint ? s->applied + step : setpoint)
+                                      : (s->applied - step > setpoint ? s->applied - step : setpoint);
+      g += (long long)(agc_log((unsigned long long)applied) - agc_log((unsigned long long)s->applied)) * 512;
+      moved = 1;
+      s->held_events[4]++;
     } else {
       written = 0;
     }
+
+    /* reacquire and level change: held jumps that restart the ramp */
+    if (held && !jump) {
+      s->ramp_limit = 1;
+      s->updates = 0;
+      long_power = 0;
+      long_count = 0;
+      level = 0;
+    }
     if (s->step_state == AGC_SETTLE && !jump) s->step_state = AGC_IDLE;
-    if (reacquire) {
+    if ((held || moved) && s->step_state == AGC_IDLE) {
+      /* a held gear jump in SETTLE leaves the step window to the SETTLE rules */
       s->step_state = AGC_SETTLE;
       s->step_power = 0;
       s->step_count = 0;
     }
+    s->level = level;
+    s->applied = applied;
     s->gain = (long)(written ? agc_clamp(s, g) : g);
+    s->quiet = idle && s->step_state == AGC_IDLE ? (s->quiet < 15 ? s->quiet + 1 : 15) : 0;
     s->long_power = long_power;
     s->long_count = long_count;
     s->short_power = 0;
@@ -545,6 +603,10 @@ int dh_stage_report(int stage, double limit_db) {
     int ok = s->compared > s->cfg.settle && s->missing == 0 && waiting < QUEUE / 2 && s->signal_energy > 0 &&
              (s->cfg.exact ? s->mismatches == 0 : ratio <= limit_db);
     if (s->cfg.exact) printf("trace %s channel %d: bit-exact stage, %ld outputs differ\n", stage_names[stage], c, s->mismatches);
+    if (stage == DH_STAGE_AGC)
+      printf("trace agc channel %d: model took %ld step jumps, %ld held gear jumps, %ld reacquires, %ld level changes "
+             "and %ld setpoint moves\n",
+             c, s->held_events[0], s->held_events[1], s->held_events[2], s->held_events[3], s->held_events[4]);
     printf("trace %s channel %d: %ld outputs compared, %d waiting, %ld lost, error %.1f dB (limit %.1f dB), %s\n",
            stage_names[stage], c, s->compared, waiting, s->missing, ratio, limit_db, ok ? "pass" : "FAIL");
     failed += !ok;

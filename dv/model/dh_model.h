@@ -199,6 +199,7 @@ typedef struct {
   long carrier_word;  /* open-loop carrier NCO word, Q0.24 cycles per T/2 sample */
   int agc_setpoint;
   int agc_shift;
+  long agc_ratio;     /* RATIO of the channel, which sets the AGC's level-average weight */
   int mf_taps;
   double mf_coef[64];
   int exact;          /* integer stage: every output must match */
@@ -209,6 +210,8 @@ typedef struct {
 
 void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg);
 void dh_stage_clear(int stage, int chan);
+/* SETPOINT of the channel's AGC register as the datapath sees it from now on, the built-in value resolved. */
+void dh_stage_setpoint(int chan, int setpoint);
 void dh_stage_push(int stage, int chan, int epoch, double re, double im);
 int dh_stage_compare(int stage, int chan, int epoch, double re, double im);
 int dh_stage_next(int stage, int chan, double *re, double *im);

@@ -300,6 +300,7 @@ static void setup_stage_models(int chan, const plan_t *p, long carrier_word) {
   agc.exact = 1;
   agc.agc_setpoint = (int)agc_setpoint(p->order);
   agc.agc_shift = (int)alignment.agc_shift;
+  agc.agc_ratio = (long)plan_step(p);
   dh_stage_setup(DH_STAGE_AGC, chan, &agc);
   memset(&derot, 0, sizeof derot);
   derot.exact = 1;
@@ -1383,7 +1384,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
   channels = tb_channels();
   check_identity();
   SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels") || !strcmp(test, "registers") ||
-               !strcmp(test, "regmap") || !strcmp(test, "apb_reset"), "test %s needs %d channels, the build has %d", test,
+               !strcmp(test, "regmap") || !strcmp(test, "apb_reset") || step_two_name(test),
+               "test %s needs %d channels, the build has %d", test,
            PLAN_COUNT, channels);
   if (acq_dispatch(test, cycles) || regs_dispatch(test, cycles) || path_dispatch(test, cycles) ||
       step_dispatch(test, cycles) || probe_dispatch(test, cycles) || modes_dispatch(test, cycles) ||
