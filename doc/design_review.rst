@@ -416,12 +416,27 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - A live setpoint write of +1.5 dB on a locked 128-QAM channel in decision feedback dropped EQ_DD and cost uncorrectable packets. The AGC took it whole at a 4,096-sample window by its reacquire rule without the hold flag, so no consumer held and the equalizer's slicer amplitude restore never ran, while the tap update alone followed the 1.5 dB scale step too slowly for 128-QAM's outer level.
      - high
      - A reacquire jump puts the AGC in SETTLE and clears its step window, so the channel's tokens carry the hold flag until the next gear update, as after a step jump, and the equalizer holds and restores its slicer amplitude. A run without a reacquire is unchanged.
-     - ``test-tb-agc-step-odd-2`` (channel 7: 34 symbol errors, all among the 95 held decisions, no uncorrectable packet and no lock event, against 496 symbol errors, 6 uncorrectable packets and falls of LOCK.CARRIER, EQ_DD, frame and transport-stream lock on the build without the hold) and ``test-tb-agc-step-odd-4`` (channel 7, 128-QAM linear: 28 symbol errors, all among the 95 held decisions, and no packet, against 225 symbol errors, 14 uncorrectable packets and an EQ_DD fall without the hold). The AGC trace of the written channel ends at the write, so no run compares the reacquire's hold with the model.
+     - ``test-tb-agc-step-odd-2`` (channel 7: 34 symbol errors, all among the 95 held decisions, no uncorrectable packet and no lock event, against 496 symbol errors, 6 uncorrectable packets and falls of LOCK.CARRIER, EQ_DD, frame and transport-stream lock on the build without the hold) and ``test-tb-agc-step-odd-4`` (channel 7, 128-QAM linear: 28 symbol errors, all among the 95 held decisions, and no packet, against 225 symbol errors, 14 uncorrectable packets and an EQ_DD fall without the hold). A write is now applied in held moves (F14), which the model follows in the AGC trace.
    * - F12
      - At 128-QAM the phase loop's narrow gear was lost again after 127 of 150 entries before LMS in ``test-tb-lockdet-128`` (72 LOCK.CARRIER rises that fell again in 27 acquisitions), and two pull-in acquisitions at 1.74 MBaud, -4,000 ppm and +12% were restarted at the PHASE limit. On the equalizer model the lock figure's spread met the gear rule at every order with the release thresholds, and every loss began at the switch, where the narrow gear took the wide gear's frequency of one symbol, about 0.10% of the symbol rate off against the 0.02% that the 128-QAM narrow gear holds.
      - high
      - None in the RTL. A build that started the narrow gear from the wide gear's frequency averaged over 256 symbols, widened the cross orders' narrow gear by one shift, set the exits per order (512 at the square and 32-QAM, 480 at 128-QAM) and let LOCK.CARRIER follow a gear change before LMS only after 2,048 unheld symbols removed every LOCK.CARRIER event of ``test-tb-lockdet-128`` and the two pull-in restarts, but the burst channel of ``test-tb-echo`` was restarted after its burst. With the release exits at the square orders and an average that follows f outside the wide gear, the burst channels of ``test-tb-echo-64`` and ``-echo-orders`` also missed their return and ``test-tb-lockdet-011`` counted two EQ_DD events, so the build was taken out. The study program and its figures went with it.
      - ``test-tb-lockdet-128``, ``test-tb-pullin-odd-3`` and ``-odd-4`` stay listed as known failures.
+   * - F13
+     - Level steps of 3 to 10 dB on two locked 256-QAM channels dropped EQ_DD, frame and transport-stream lock and cost up to 22 uncorrectable packets a step. A gear jump (6 dB over 64 samples) reached the slicer without the hold flag, and a smaller change waited for a 4,096-sample tracking window with 1.13 dB of error, up to two windows after the step.
+     - high
+     - A gear jump after the cold start is held as a reacquire is. A level average of the 64-sample errors takes a change of 1.5 dB as a held jump within a few windows, and after a held jump the ramp moves the gain by at most 0.25 dB an update. Steps up of 3 to 10 dB still drop EQ_DD before the level average acts, about 90 symbols into a 3 dB step. A lower out-of-window level (2.5 times the RMS level) caught 6 and 10 dB steps per sample but fired on steady signals with echoes and noise (SER at 1e-3 1.28 dB from theory, burst returns lost), and was withdrawn.
+     - ``test-tb-agc-step-256-3``, ``-6``, ``-10``, ``-15`` (the first two listed as known failures), ``test-tb-agc-step``, ``test-tb-echo``, ``test-tb-ser-closed-256``.
+   * - F14
+     - Live SETPOINT writes of 1.5 to 3 dB on locked 256-QAM channels dropped EQ_DD and frame lock. A write made within the ramp after an earlier jump was followed by unheld ramp updates, and a write of 2 dB or more was more than the slicer's restore from the inner levels can follow in one hold.
+     - high
+     - The AGC works toward an applied setpoint that follows the register in held moves of one eighth, at most one every 17 gear updates, which the restore follows. The register map states the pace.
+     - ``test-tb-agc-setpoint``, ``-setpoint-slow``, ``test-tb-agc-step-odd``, with the AGC trace compared through every write.
+   * - F15
+     - An APB access phase whose setup phase fell before or inside a block reset was never answered, so a requester that does not share the reset hung.
+     - medium
+     - Such an access phase is refused with PSLVERR and zero read data in the second cycle out of reset. A table write cut by the reset may already have reached its table.
+     - ``test-tb-apb-reset``, ``-apb-reset-two`` (252 accesses each), ``test-ctrl-apb``.
 
 1024-QAM addition
 -----------------

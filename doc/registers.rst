@@ -292,7 +292,7 @@ reset values serve every order, so software need not program AGC.
 SETPOINT may be written at any time. A channel start takes it at once. On
 a running channel the AGC moves toward a new value in held steps of one
 eighth of the value it works to (at most +0.51 dB or -0.58 dB of power),
-one step every 16 or more gain updates (at least 1,024 AGC samples), so a
+one step every 17 or more gain updates (at least 1,088 AGC samples), so a
 change of 20 dB takes about 40 steps, or about 45,000 AGC samples at D = 1
 (AGC note, Setpoint).
 

@@ -455,7 +455,7 @@ update, and the next move waits for 15 further updates that end in IDLE
 (at least 960 samples), so the equalizer's hold of 136 samples after the
 flag, its restore and most of its tracking end before the next move
 arrives. A write of 3 dB is applied in 6 moves, one of +20 dB in 40 and one
-of -20 dB in 35, at one move every 16 gear updates or more (1,024 to 1,264
+of -20 dB in 35, at one move every 17 gear updates or more (at least 1,088
 samples at D = 1, so about 45,000 samples, 20,000 symbols at 6.92 MBaud,
 for 20 dB). A detection, a jump or a reacquire takes precedence
 and the move waits for the next quiet rule-5 update.
@@ -490,13 +490,17 @@ figures for the 0.1 dB band (8,208 to 20,512 samples, set by the ramp's
 averaging) were taken before the level-step rules and have not been
 measured again.
 
-Allowed transient at the top level. A 20 dB step up or down of the input of
-a channel that holds transport-stream lock, with every loop closed by the
-sequencer, must not drop frame lock or transport-stream lock, and it may
-cost at most 4 uncorrectable packets in the 12,000 symbols after it. The
-symbol errors of the transient are reported, not bounded, since the RS
-decoder corrects them. ``test-tb-agc-step`` checks both rules, and
-``test-tb-agc-step-2`` to ``-4`` check them on other transmitter seeds.
+Allowed transient at the top level. A step of up to 20 dB up or down of
+the input of a channel that holds transport-stream lock, with every loop
+closed by the sequencer, and a live SETPOINT write on such a channel, must
+not drop any LOCK bit, lose a packet or restart the channel, and may cost
+at most 4 uncorrectable packets in the 12,000 symbols after it. The symbol
+errors of the transient are reported, not bounded, since the RS decoder
+corrects them. ``test-tb-agc-step`` checks the rule at 20 dB on 16- and
+256-QAM, ``test-tb-agc-step-256-3``, ``-6``, ``-10`` and ``-15`` at 3 to
+15 dB on 256-QAM, and ``test-tb-agc-setpoint`` and ``-setpoint-slow`` for
+writes. The block meets it at 15 and 20 dB and for the writes, but not yet
+at 3, 6 and 10 dB on 256-QAM (test plan, and Limitations below).
 
 The AGC's first correction of a step leaves an amplitude error of up to
 about 1.5 dB when the equalizer's hold ends, which its later ramp windows
@@ -685,8 +689,8 @@ Changes for the reacquire hold
   verdict, as it is made in SETTLE.
 - The context, the pipeline and the other rules are unchanged. A run in
   which no reacquire is taken gives the same output as before.
-- The AGC trace of the written channel ends at the write, so no run
-  compares a reacquire and the SETTLE span after it with the model.
+- The AGC trace of the written channel follows the write, since the model
+  follows the applied setpoint and its moves.
 
 Changes for level changes and setpoint writes
 ---------------------------------------------
