@@ -163,8 +163,9 @@ becomes min(Q + 1, 15) when the state was IDLE at this slot end and is IDLE
 after it, and 0 otherwise. When Cs < 64 the gear rules change nothing.
 
 L values carry 10 fraction bits, and an update moves the output log power
-by the step over 2^9. S, ``los_power`` and RATIO are sampled with the slot's
-last beat and ``agc_shift`` at the update. An all-zero input gives
+by the step over 2^9. S, ``los_power`` and RATIO are read from the
+registers in the cycle before the slot's last token leaves the AGC, and
+``agc_shift`` at the update. An all-zero input gives
 L(Ps) = 0 and drives the gain up to its limit in jumps.
 
 Level change
