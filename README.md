@@ -32,17 +32,17 @@ What is built and runs at the top level:
 
 - eight channels (`NUM_CHANNELS`, a power of two from 2 to 8) in fixed 48-cycle slots through one datapath, with per-stage context stores of two register sets each, drain windows, epoch gates on every stage input and loop post, and per-channel restart that leaves the other channels untouched
 - input FIFOs of 64 samples per channel with a start watermark and a stated input cadence, drops and FIFO errors counted
-- halfband decimation by 1, 2 or 4 with spectral inversion, a log-domain digital AGC with a built-in setpoint per order that detects a 20 dB level step on sample magnitude within 16 samples and flags the step's tokens, a decimating Farrow interpolator with its modulo-1 timing NCO, a carrier NCO and derotator with a band-edge frequency loop, a 41-tap folded SRRC matched filter with a built-in 0.15 set and one loadable set per channel
+- halfband decimation by 1, 2 or 4 with spectral inversion, a log-domain digital AGC with a built-in setpoint per order that detects a 20 dB level step on sample magnitude within 16 samples and flags the step's tokens, holds its gear jumps and takes a level change of 1.5 dB over a few 64-sample windows as a held jump, and applies a live setpoint write in held moves of one eighth, a decimating Farrow interpolator with its modulo-1 timing NCO, a carrier NCO and derotator with a band-edge frequency loop, a 41-tap folded SRRC matched filter with a built-in 0.15 set and one loadable set per channel
 - a Gardner timing detector that acquires on the derotator output through a fixed 9-tap shift-and-add low-pass, so timing closes beside the frequency loop, and tracks on the matched-filter output; its integrator is bounded by a programmable range, and a loop resting on the bound reloads the programmed ratio and is counted
 - a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: before LMS a decision-free detector in a wide and then a narrow gear, the plain fourth power at 16-, 64- and 256-QAM and at 32- and 128-QAM a ring-weighted fourth power (a signed weight per ring of |y|^2 read against the channel's own measured mean power, from a generated table, used only while that mean has settled within 0.1 dB and no level-step hold is up); a decision-free frequency term from the turn of successive fourth powers after constant modulus at every order, so a carrier that the band-edge loop leaves biased under echoes is still pulled in over +-6.25% of the symbol rate; the frequency integrator held after a fallback to constant modulus until the narrow gear returns; the decision-directed detector after the first 1,023 LMS symbols, and its frequency term offloaded to the derotator only in LMS and slowly enough that converged echo taps follow
 - carrier lock after the hand-over judged from the phase loop, with the band-edge loop report-only and restarting a channel only beyond about 8% of the symbol rate
 - a 32-tap fractionally spaced equalizer whose forward taps run in both modes, with 8 feedback taps at T in decision-feedback mode, constant-modulus and decision-directed LMS adaptation with fallback, the forward taps adapting on the error rotated back, and the slicer inside the stage
 - blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then LMS, then frame sync, on lock detectors with hysteresis and time limits set from a front-end budget of 20,000 symbols; the timing lock detector judges every slot on its last four sub-windows of 2,048 symbols
-- every loop, lock detector and the MER window hold through a flagged level step, and through the AGC's reacquire jump (a setpoint write or a slow change of 1.13 dB or more), and the span of the filters behind it, and in the hold's last 24 symbols a per-channel slicer gain restores the amplitude from the inner decisions, then leaks back as the taps and the AGC take the correction over
+- every loop, lock detector and the MER window hold through a flagged level step, and through the AGC's held jumps and setpoint moves, and the span of the filters behind it, and in the hold's last 24 symbols a per-channel slicer gain restores the amplitude from the inner decisions, then leaks back as the taps and the AGC take the correction over
 - loss of signal on power at full gain or on an AGC gain risen more than a programmed margin (26 dB) above the gain held at transport-stream lock once transport-stream lock has fallen, so two level steps in quick succession on a locked channel raise none, with one restart and a wait in the AGC step until the power returns; a lasting loss of frame lock restarts a channel in its active mode
 - a table-driven demapper with differential quadrant decoding, so a 90-degree carrier slip corrupts one symbol, and a table of 256 entries per channel that already holds the first quadrant of 1024-QAM
 - frame sync at every bit alignment with hysteresis and a group-index flywheel, ready for the two bytes that a 10-bit symbol can end, a convolutional deinterleaver (I = 12, M = 17) that reports the packets a loss of lock discards, a per-channel packet ring, one shared RS(204,188) decoder, descrambling from a constant start state per group position, sync restoration, TEI and TUSER, and a round-robin output with per-channel credit
-- an APB4 register file with staged modes, live settings and tuning, lock state per loop, sticky status with one interrupt, eight saturating counters per channel with snapshot, a timing-reload count, MER over a window of 2^N symbols that restarts at every equalizer mode change and leaves held symbols out, a 4,096-symbol constellation capture, and the constellation and coefficient tables
+- an APB4 register file with staged modes, live settings and tuning, lock state per loop, sticky status with one interrupt, eight saturating counters per channel with snapshot, a timing-reload count, MER over a window of 2^N symbols that restarts at every equalizer mode change and leaves held symbols out, a 4,096-symbol constellation capture, and the constellation and coefficient tables; an APB transfer cut off by a block reset is refused with PSLVERR in the second cycle out of reset, so a requester that does not share the reset is never left waiting
 
 ## Documents
 
@@ -105,6 +105,9 @@ Every figure below was measured by the make target named, on the eight-channel b
 | The same, about 250 errors per point (in CI) | as above | 64-QAM +0.31 dB (+0.22 to +0.40), 256-QAM +0.44 dB (+0.34 to +0.53) | `make test-tb-ser-closed-64`, `-256` |
 | 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | 128 of 128 steps over four seeds, no lock event, no uncorrectable packet, at most 55 symbol errors in a step | `make test-tb-agc-step`, `-2` to `-4` |
 | The same on 32- and 128-QAM at 6.92 and 1.74 MBaud, a step in constant modulus and a live setpoint write | as above | every step window on locked channels and every setpoint write of +-1.5 dB met over four seeds (112 windows, no uncorrectable packet); a step while still in constant modulus is followed by one LOCK.CARRIER or EQ_DD fall before lock in two of four seeds, so not met | `make test-tb-agc-step-odd` (CI), `-odd-2` to `-odd-4` (outside CI) |
+| Level steps of 3, 6, 10 and 15 dB down and back up on two locked 256-QAM channels, linear, two-channel build (the rule holds for every step of up to 20 dB, up or down) | no LOCK bit falls, at most 4 uncorrectable packets a step, no packet lost, no restart | on this build over seeds 1 to 4 (eight steps a channel a run): 15 dB 64 of 64 windows; 10 dB 52 of 64 (steps up 24 of 32); 6 dB 37 of 64 (steps up 6 of 32); 3 dB 21 of 64 (steps up 0 of 32), so not met below 15 dB; EQ_DD falls only on steps up | `make test-tb-agc-step-256-3`, `-6`, `-10`, `-15` (`STEP_SEED=1` in CI) |
+| Live AGC setpoint writes on two locked 256-QAM channels: +1.5, 0, -3, 0 dB every 3,000 symbols, and -2 to +1.78 dB every 8,000 symbols | no LOCK bit falls, no packet lost, at most 4 uncorrectable packets a write | met on this build: 112 of 112 windows for each sequence over seeds 1 to 4, with the AGC trace compared through every write | `make test-tb-agc-setpoint`, `-setpoint-slow` |
+| APB transfers cut off by a block reset of 1 to 3 cycles, every kind of access, setup or access phase in the reset | completed within a bound, no side effect, the next transfer served | met on this build: 252 of 252 accesses at eight and at two channels, each refused with PSLVERR in the second cycle out of reset; table writes cut in their access phase reached their table (allowed by the interface) | `make test-tb-apb-reset`, `-apb-reset-two`, `test-ctrl-apb` |
 | Two 20 dB steps down within 13 ms on one channel | no false loss of signal | met at 2, 6, 9 and 12 ms on 16- and 32-QAM | `make test-tb-agc-double` |
 | Loss of signal, with and without a noise floor | one restart, then a wait, reacquisition within 50,000 symbols, other channels undisturbed | met: one restart each, stream back within 18,593 and 13,678 symbols of the return | `make test-tb-los`, `test-tb-los-noise` |
 | Every sequencer state change | reached and its outcome checked | 17 of 17 in one run, with the PHASE- and FRAME-limit restarts within a frame of their programmed times | `make test-tb-seq-steps` |
@@ -140,13 +143,15 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - Under the long echo profile (-15 dB post-echo 7 symbols behind) 128-QAM acquires in neither equalizer mode, on the model (0 of 16 seeds with either detector) as in `test-tb-echo-128`. The far-profile 128-QAM burst channel has EQ_DD and frame lock back but not transport-stream lock 12,000 symbols after its burst. 32-QAM passes every echo case (`test-tb-echo-orders`).
 - `test-tb-lockdet` and `-011` still fail (2 and 1 LOCK.CARRIER, 3 and 1 LOCK.EQ_DD rises that fell again, in 34 and 33 acquisitions). Each event was traced with the lock-post probe to the equalizer side: the narrow gear lost in PHASE while the phase loop's own error stayed near zero and the decision error figure rose (the equalizer output degrades under a loop that reads locked; a start of the narrow gear from an averaged frequency and a quieter wide gear were tried and did not help), the decision error figure rising after the hand-over to the decision-directed detector (fewer such events at four times the tracking gain, not adopted because its noise and damping were not checked), an EQ_DD entry just under `eq_enter`, and a frame lock taken in constant modulus that fell in LMS. The sequencer follows the posts as specified. Samples of about 33 acquisitions can show a rate of 1e-9 only not grossly exceeded.
 - After a 20 dB step on a cross-order channel still in constant modulus, one LOCK.CARRIER or EQ_DD fall comes before transport-stream lock in `test-tb-agc-step-odd-2` and `-odd-3` (outside CI). Unstepped 128-QAM channels toggle LOCK.CARRIER too, so we read this as the gear fault above, but no unstepped twin ran beside it.
-- A live setpoint write below 1.13 dB is followed unflagged at the AGC's tracking rate. The reacquire hold (1.13 dB or more) has no trace comparison with the model in any run, and step rule 2 may fire during its span on a steady signal (rate not measured).
+- Level steps of 3 to 10 dB on locked 256-QAM channels still miss the level-step figure, which holds for every step of up to 20 dB: over seeds 1 to 4 the steps up met it in 0 of 32 windows at 3 dB, 6 of 32 at 6 dB and 24 of 32 at 10 dB, with EQ_DD falling and up to 19 uncorrectable packets in a window; steps down met it in 21, 31 and 28 of 32 (`test-tb-agc-step-256-3` and `-6` are listed known failures, `-10` fails on seeds 2 to 4). On a 3 dB step up EQ_DD falls about 90 symbols after the step, before the level average takes its held jump, because the outer 256-QAM levels have only 0.56 dB of margin. A lower out-of-window level of 2.5 times the RMS level caught 6 and 10 dB steps per sample, but it also fired on steady signals with echoes and noise (256-QAM SER at 1e-3 1.28 dB from theory, burst returns lost) and was withdrawn, and a continuously tracking slicer gain cost up to 1 dB of MER on the study model. A detector of small steps from the decisions themselves, in the equalizer, is the next step; it was not built.
+- A setpoint write is applied in moves of one eighth, at most one every 17 gear updates, so a change of 20 dB takes about 45,000 AGC samples (about 20,000 symbols at 6.92 MBaud). The model reads a write one update later than the RTL when it lands within a few cycles of a slot's last token, so `test-tb-agc-setpoint-slow` with `STEP_SEED=2` fails its AGC trace with every window met; the AGC note now names the cycle, and the model does not yet follow it. Step rule 2 may fire during a held span on a steady signal (rate not measured), and a cancelled step-down detection does not clear the quiet count (not run).
+- A map or SRRC write cut off by a block reset may already have reached its table, although the transfer ends with PSLVERR (18 of 18 such writes did in `test-tb-apb-reset`), so software must write it again.
 - `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) fails in the equalizer's model runs. The test runs LMS without the phase loop, so the first decisions are wrong and the feedback taps pick up content that leaves slowly; the sequence reaches -40.2 dB after 50,000 LMS symbols.
 - `test-tb-mode-load-long` (outside CI) failed on the build before its condition that a run without a mode change moves the MER by at most 0.05 dB (windows of 200,000 symbols moved by up to 0.09 dB, because the locked channels' MER keeps rising slowly); on this build it was stopped unfinished for time. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples.
 - The mode sweep takes one channel and one seed per cross, so it shows that each cross can lock, not how often. Three first acquisitions of it needed a restart and then locked inside the target: two 128-QAM channels at the PHASE limit and a 256-QAM channel with roll-off 0.11 and decision feedback at the FRAME limit, whose MER stayed at 22 to 23 dB in LMS (not traced). The equalizer note gives no MER per order, so every cross was judged against 38 dB.
 - The CI echo runs use one transmitter seed per case, so each echo MER figure is one acquisition. The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only.
 - The return after the noise burst of the echo runs sits at the edge of its 12,000-symbol limit. On the first seed the burst channels of `test-tb-echo` are back after 8,845 and 10,649 symbols (about 400 to LOCK.EQ_DD, 6,000 more to LOCK.FRAME and 3,700 more to LOCK.TS for the latter), and those of `-echo-orders` after up to 10,825 symbols on its second seed. The further transmitter seeds outside CI (`test-tb-echo-seed-2` to `-4`, `test-tb-echo-orders-seed-2` to `-4`) fail on 3 of 3 and 1 of 3: burst channels that miss LOCK.TS, a restart and carrier lock events after the burst, and one long-profile channel without LOCK.TS within 50,000 symbols. A change at the phase loop can therefore pass or fail `test-tb-echo` and `-echo-orders` by chance, and those two runs cannot judge it alone.
-- `test-tb-lockdet-032` fails (16 LOCK.CARRIER and 12 LOCK.EQ_DD rises that fell again in 28 acquisitions). The lock-post probe puts every traced EQ_DD fall 145 to 700 symbols into LMS, before the hand-over to the decision-directed detector, with the decision error figure rising past `eq_exit` under the narrow gear, and 9 of the 16 carrier falls after such an EQ_DD fall (acquisition sequencer note). The cause of the figure's rise is not traced.
+- `test-tb-lockdet-032` fails (16 LOCK.CARRIER and 12 LOCK.EQ_DD rises that fell again in 28 acquisitions). The lock-post probe puts every traced EQ_DD fall 145 to 700 symbols into LMS, before the hand-over to the decision-directed detector, with the decision error figure rising past `eq_exit` under the narrow gear, and 9 of the 16 carrier falls after such an EQ_DD fall (acquisition sequencer note). The cause of the figure's rise is not traced. The false lock rises at every order are therefore not mended after two attempts. On this build's second, trial builds outside the repository started the narrow gear from the wide gear's frequency averaged over 128 symbols (carrier and EQ_DD events 15 and 7 in 27 acquisitions at 32-QAM, 29 and 0 at 128-QAM, 1 and 1 at 256-QAM, and `test-tb-pullin-odd-3` and `-4` passing), or counted an EQ_DD good post only after 37 in a row with the narrow gear (17 and 2 at 32-QAM), but with either `test-tb-echo-orders` lost its burst return on its CI seed, and with the first so did `test-tb-echo`, so neither was kept. On the equalizer model (`make eq-lock`, 64 acquisitions an order) the averaged start cut the losses of the narrow gear at 128-QAM from 210 to 48.
 - The timing integrator's bound catches a loop that wanders onto it, not a wrong rate inside it. The timing lock detector still reads the matched filter, so most front ends sit near 8,400 symbols. The check that a good verdict clears the count on the bound met only 4 clears of a nonzero count in `test-interp-loop`.
 - The AGC flags a step down on the 12th to 16th low sample, so up to 15 samples before the flag are not held, and at D = 1 its correction starts only at the slot's end, 16 to 31 samples after the step. Its false-detection rate (2.3e-7 per sample on 64-QAM at 4.6 samples per symbol) and the cancel rule of a step down were measured only in models outside the repository.
 - The loss-of-signal margin rule acts only once transport-stream lock has fallen. If lock falls for another reason while a level step has left the gain more than the margin above the held gain, the channel waits in AGC until software restarts it.
