@@ -6,7 +6,7 @@ The whole eight-channel block is laid out flat on ASAP7 by the stock OpenROAD fl
 Results
 -------
 
-The figures below were measured by ``make pnr`` on the netlist of ``make synth`` of this build, in 44.8 minutes on four cores with a peak of 5.0 GiB, on a machine that ran the tests and the equivalence check beside it. Slacks are those of the final report, on wires extracted from the detailed route.
+The figures below were measured by ``make pnr`` on the netlist of ``make synth`` of this build, in 26.5 minutes on six cores with a peak of 5.1 GiB, on a machine that ran CI and the equivalence check beside it. Slacks are those of the final report, on wires extracted from the detailed route.
 
 .. list-table::
    :header-rows: 1
@@ -15,11 +15,11 @@ The figures below were measured by ``make pnr`` on the netlist of ``make synth``
      - Slow corner (WC)
      - Fast corner (BC)
    * - Setup, worst and total negative slack
-     - +56.3 ps, 0
-     - +299.5 ps, 0
+     - +74.8 ps, 0
+     - +316.1 ps, 0
    * - Hold, worst and total negative slack
-     - +44.0 ps, 0
-     - +11.2 ps, 0
+     - +26.4 ps, 0
+     - +9.0 ps, 0
 
 .. list-table::
    :header-rows: 1
@@ -31,19 +31,21 @@ The figures below were measured by ``make pnr`` on the netlist of ``make synth``
    * - Routing DRC violations
      - 0
    * - Core area
-     - 138,268 um2
+     - 139,717 um2
    * - Utilization of the core by cells and macros
-     - 51.0%
+     - 50.9%
    * - Standard cells, with taps and without fill
-     - 389,059 (and 436,341 fill cells)
+     - 390,284 (and 437,982 fill cells)
    * - Flip-flops
-     - 45,517
+     - 45,770
    * - Macros
-     - 26
+     - 29
 
-Every target is met: every net routed, no setup or hold violation at either corner, and no DRC violation. Hold is repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 11.2 ps remain at the fast corner after extraction.
+Every target is met: every net routed, no setup or hold violation at either corner, and no DRC violation. Hold is repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 9.0 ps remain at the fast corner after extraction. The hold repair behind the clock tree stopped at its buffer limit (63,805 buffers) with 2,972 endpoints still short on estimated wires, and the repair after global routing closed them with 7,113 more. Most of that padding lies on port paths, which pay the spread of the virtual clock over both corners.
 
-The layout took two tries on this build, the release. With the 4 um macro halo of the build before (44,730 flip-flops) the router left 299 violations after four rounds, corner spacing between signal wires and the VDD and VSS rails on M4 along one column at x = 189 um, and stopped with unrouted nets. With a 6 um halo, the present setting, it routed clean and met every target.
+The layout took two tries on this build. With the 6 um macro halo of release 1.0 the router left 287 violations after four rounds, metal spacing, shorts and end-of-line rules on M4 and M5 along one column at x = 345 um between y = 224 and 256 um, and the extraction refused the layout. With an 8 um halo, the present setting, it routed clean and met every target.
+
+Release 1.0 (45,517 flip-flops, 26 macros) met every target with the 6 um halo, without the port load and drive: setup +56.3 ps and +299.5 ps, hold +44.0 ps and +11.2 ps, 389,059 standard cells on a core of 138,268 um2 at 51.0%, in 44.8 minutes. It too took two tries: with the 4 um halo of the build before the router left 299 violations, corner spacing between signal wires and the VDD and VSS rails on M4 along one column at x = 189 um.
 
 On the build before, with 44,730 flip-flops and a 4 um halo, the layout met every target in 9.8 minutes (setup +46.5 ps and +303.9 ps, hold +41.3 ps and +15.7 ps). It had taken three tries: a 2 um halo left 6 DRC violations at the M4 pins of one input FIFO register file (``u_sched.u_fifo_ram``), and a hold margin of 10 ps left one write data pin of a deinterleaver RAM 1.4 ps short at the fast corner, so the margin was raised to 25 ps.
 
@@ -53,14 +55,14 @@ Floorplan
 ---------
 
 - The core is square and sized for 45% of its area by the cells and macros of the netlist (``CORE_UTILIZATION``), with a 2 um margin. About 23,200 um2 of the 60,000 um2 of instances are macros, so the standard cells fill about a third of the rows, and global placement aims at a density of 0.6.
-- The macros are placed by the flow's macro placer with a 6 um halo, and rows beside them keep the platform's 2 um halo.
+- The macros are placed by the flow's macro placer with an 8 um halo, and rows beside them keep the platform's 2 um halo.
 - Signals route on M2 to M7 and the clock on M4 to M7, as the platform sets them. The power grid is the platform's M1, M2, M5 and M6 strategy.
 - The flow's pin placer places the 151 ports on M4 and M5.
 
 Macros
 ------
 
-Every memory over 4,096 bits is a macro of the platform behind ``dh_ram_sp`` or ``dh_ram_1r1w``. The netlist holds 26:
+Every memory over 4,096 bits is a macro of the platform behind ``dh_ram_sp`` or ``dh_ram_1r1w``. The netlist holds 29:
 
 .. list-table::
    :header-rows: 1
@@ -81,8 +83,8 @@ Every memory over 4,096 bits is a macro of the platform behind ``dh_ram_sp`` or 
      - 2
      - input FIFOs of the scheduler
    * - ``fakeram_512x8``
-     - 3
-     - constellation map and the matched filter's loaded coefficients (two)
+     - 6
+     - constellation map (four, 256 entries per channel) and the matched filter's loaded coefficients (two)
    * - ``fakeram7_128x64``
      - 1
      - timing detector context
@@ -95,14 +97,13 @@ Every memory over 4,096 bits is a macro of the platform behind ``dh_ram_sp`` or 
 
 The Makefile's ``MACROS`` list also names ``fakeram7_256x256`` and ``fakeram_256x128``, which no wrapper picks at eight channels. Their LEF and Liberty files are read all the same.
 
-The constellation map has since grown to 256 entries of 8 bits per channel, and at eight channels it takes four ``fakeram_512x8`` where the table above has one, so the RTL now holds 29 macros. With the settings on this page and the port load and drive of the constraints, ``make pnr`` laid out the 29-macro netlist of this build with every target met: setup +55.9 ps and +304.2 ps, hold +35.9 ps and +15.7 ps at the slow and fast corner, no DRC violation and every net routed, at 50.9% utilization with 387,386 standard cells, in 25.9 minutes. Note that its hold repair behind the clock tree stopped at the repair's buffer limit (63,221 buffers) with 35 endpoints still short of hold by up to 157 ps (the worst at ``o_pready``), and the repair after global routing closed them with 8,042 more. Before that repair 40,061 endpoints missed the margin, about as many as the register data pins that the reset reaches, so most of the padding is taken to lie on port paths, which pay the spread of the virtual clock over both corners. The other figures on this page are those of the 26-macro netlist.
 
 Constraints
 -----------
 
 The clock is the one of synthesis, 2,604 ps with 50 ps of uncertainty. Every input and output has a maximum delay of a third of the period and a minimum delay of zero, as in synthesis, but counted from a virtual clock ``clk_io``. The block's neighbours hang on the same clock tree, so after the floorplan a hook has ``clk_io`` follow the tree's arrival at our registers. Against the ideal edge at ``i_clk`` every input would miss hold by the whole insertion delay.
 
-The integrating top drives every input, the clock included, from a ``BUFx2_ASAP7_75t_R`` (``set_driving_cell``) and loads every output with 4 fF (``set_load``). That load stands for a few cell inputs of about 0.5 fF each on a short wire at about 0.17 fF per um. Synthesis takes the same load and drive. The figures in Results above were measured before the load and drive were added.
+The integrating top drives every input, the clock included, from a ``BUFx2_ASAP7_75t_R`` (``set_driving_cell``) and loads every output with 4 fF (``set_load``). That load stands for a few cell inputs of about 0.5 fF each on a short wire at about 0.17 fF per um. Synthesis takes the same load and drive.
 
 The two corners are the platform's slow (WC, 0.63 V, 100 C) and fast (BC, 0.77 V, 25 C) RVT libraries. The fakeram macros have a single Liberty model, which serves at both corners.
 
