@@ -3563,3 +3563,51 @@ its own unit benches and the closed-loop spot checks:
 These were found by running the build with each change and without it, one
 transmitter seed per echo case, so they show that the burst returns fail
 with the changes, not why.
+
+Runs on the build with the AGC holds
+------------------------------------
+
+This build adds to the build above the AGC's held gear jump, level change,
+ramp limit and setpoint moves (AGC note), the register file's refusal of an
+APB access phase that a block reset cut off, and the port load and drive of
+both constraint files. A clean-clone ``make ci`` ran beside the layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Runs
+     - Result on this build
+   * - ``make ci`` (lint, elaboration, ``make mutants``, ``make test``, ``make coverage``, ``make formal-ci``)
+     - Passed in 2,576 s at a load of 15 to 23. 85 planted faults killed,
+       16 proved equivalent or waived. ``make test``: 85 passed and the 9
+       listed known failures, each failing in its listed checks alone
+       (``test-eq-converge``, ``test-tb-pullin-odd-4``, ``test-tb-lockdet``,
+       ``-lockdet-011``, ``-lockdet-128``, ``-lockdet-032``,
+       ``test-tb-agc-step-256-3``, ``-256-6``, ``test-tb-echo-128``).
+       Coverage 99.0% of lines and 98.3% of branches, the AGC 94.3% and
+       96.1%, frame sync 90.8% and 84.7% at its floor, 162 of 162 bins.
+       Proofs 20 of 20 (1,959 s).
+   * - ``test-tb-agc-step-2`` to ``-4``
+     - Passed.
+   * - ``test-tb-agc-step-odd-2``, ``-odd-3``, ``-odd-4``
+     - ``-odd-2`` and ``-odd-3`` fail in their listed checks alone, as
+       before; ``-odd-4`` is given below.
+   * - The step and setpoint runs of the two-channel build on seeds 1 to 4
+     - As in their entries above.
+   * - ``test-tb-echo-seed-2`` to ``-4``, ``test-tb-echo-orders-seed-2`` to ``-4``
+     - Not run on this build's RTL (run on the build above).
+   * - ``test-tb-closed-3`` to ``-8``, ``test-tb-closed-mirror-3`` to ``-8``, ``test-tb-pullin-2`` to ``-4``, ``test-tb-modes``, ``test-tb-ser-release-*``, ``test-tb-mode-load-long`` and the other runs of ``make test-long``
+     - Not run on this build.
+
+``make synth`` gives 45,770 flip-flops, 80 multipliers whose operands are
+both wider than 8 bits (154 with either operand wider) and +8.2 ps of
+estimated setup slack with the port load and drive, and ``make
+synth-margin`` +1.4 ps against the 90% aim. ``make pnr`` met every target
+on its second try, with an 8 um macro halo (layout note). ``make
+equiv-synth`` proves the synthesized netlist equivalent to the RTL with the
+29 macros compared at their pins in 925 s, and ``make equiv-routed`` the
+routed netlist in 486 s. ``make gate-sim`` passes on the
+synthesized and on the routed netlist: 153,302 cycles, no port mismatch,
+every control output known from cycle 20. ``make gate-sim-one`` was not
+run.

@@ -86,7 +86,7 @@ It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutant
 
 ## Measured results
 
-Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, and the frame sync's second byte per symbol, which no order below 1024-QAM produces. On this build the runs of `make ci` and the further runs listed in the test plan (Runs on the build after release 1.0) were repeated, and so were `make synth`, `make synth-margin` and `make equiv-synth`; the layout, the routed equivalence and the gate-level runs were not. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
+Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, the frame sync's second byte per symbol, which no order below 1024-QAM produces, the AGC's held jumps, level change and setpoint moves, the register file's refusal of an APB transfer cut off by a block reset, and the port load and drive of both constraint files. On this build `make ci`, `make synth`, `make synth-margin`, `make pnr`, `make equiv-synth`, `make equiv-routed`, `make gate-sim` and the further runs listed in the test plan (Runs on the build with the AGC holds) were run; the rows that name release 1.0 were not repeated. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -103,7 +103,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3; on this build +0.30 and +0.29 dB (64) and +0.42 and +0.38 dB (256), every interval inside 0.5 dB | `make test-tb-ser-release-64`, `-256` (outside CI) |
 | The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB (+0.25 to +0.42), 256-QAM +0.39 dB (+0.28 to +0.48) | `make test-tb-ser-edge-64`, `-256` (outside CI) |
 | The same, about 250 errors per point (in CI) | as above | 64-QAM +0.31 dB (+0.22 to +0.40), 256-QAM +0.44 dB (+0.34 to +0.53) | `make test-tb-ser-closed-64`, `-256` |
-| 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | 128 of 128 steps over four seeds, no lock event, no uncorrectable packet, at most 55 symbol errors in a step | `make test-tb-agc-step`, `-2` to `-4` |
+| 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | 128 of 128 steps over four seeds, no lock event, no uncorrectable packet, at most 55 symbol errors in a step; on this build the four seeds pass again | `make test-tb-agc-step`, `-2` to `-4` |
 | The same on 32- and 128-QAM at 6.92 and 1.74 MBaud, a step in constant modulus and a live setpoint write | as above | every step window on locked channels and every setpoint write of +-1.5 dB met over four seeds (112 windows, no uncorrectable packet); a step while still in constant modulus is followed by one LOCK.CARRIER or EQ_DD fall before lock in two of four seeds, so not met | `make test-tb-agc-step-odd` (CI), `-odd-2` to `-odd-4` (outside CI) |
 | Level steps of 3, 6, 10 and 15 dB down and back up on two locked 256-QAM channels, linear, two-channel build (the rule holds for every step of up to 20 dB, up or down) | no LOCK bit falls, at most 4 uncorrectable packets a step, no packet lost, no restart | on this build over seeds 1 to 4 (eight steps a channel a run): 15 dB 64 of 64 windows; 10 dB 52 of 64 (steps up 24 of 32); 6 dB 37 of 64 (steps up 6 of 32); 3 dB 21 of 64 (steps up 0 of 32), so not met below 15 dB; EQ_DD falls only on steps up | `make test-tb-agc-step-256-3`, `-6`, `-10`, `-15` (`STEP_SEED=1` in CI) |
 | Live AGC setpoint writes on two locked 256-QAM channels: +1.5, 0, -3, 0 dB every 3,000 symbols, and -2 to +1.78 dB every 8,000 symbols | no LOCK bit falls, no packet lost, at most 4 uncorrectable packets a write | met on this build: 112 of 112 windows for each sequence over seeds 1 to 4, with the AGC trace compared through every write | `make test-tb-agc-setpoint`, `-setpoint-slow` |
@@ -113,18 +113,18 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Every sequencer state change | reached and its outcome checked | 17 of 17 in one run, with the PHASE- and FRAME-limit restarts within a frame of their programmed times | `make test-tb-seq-steps` |
 | One-cycle block reset, and restarts at every phase of a channel's slot | every assertion holds, other channels bit-exact | a one-cycle reset passes, and at 48 offsets; 77 restarts of one channel across its slot left the other seven channels equal to a control run at every probe point and packet | `make test-tb-reset-short`, `test-tb-reset-sweep`, `test-tb-restart-slot` (the last two outside CI) |
 | Interpolator in-band error and rejection, worst over roll-off 0.11 to 0.4 and 2.05 to 4.6 samples per symbol | at most -45 dB, at least 35 dB | -48.0 dB, 48.0 dB | `make interp-study` |
-| Multipliers wider than 8 by 8 | at most 96 | 80 on this build, as on release 1.0 | `make synth` |
-| Flip-flops | at most 48,000 | 45,533 on this build (45,517 on release 1.0) | `make synth` |
-| Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +48.5 ps on this build (worst path into the equalizer's feedback update), +75.8 ps on release 1.0 | `make synth` |
-| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +33.1 ps against the 90% aim on this build (+41.6 ps on release 1.0), so met in the estimate | `make synth-margin` |
-| Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner | every net routed, no DRC violation, no negative setup or hold slack | met: setup +56.3 ps (slow) and +299.5 ps (fast), hold +44.0 ps and +11.2 ps, total negative slack 0, every net routed, 0 DRC violations; core 138,268 um2 at 51.0% utilization, 389,059 standard cells, 45,517 flip-flops, 26 macros; met on the second try with a 6 um macro halo (the 4 um halo left 299 violations at one column of M4 rails), 44.8 minutes on four cores beside other runs | `make pnr` |
-| Synthesized and routed netlist equal to the RTL | proved | the synthesized netlist of this build proved equivalent to its RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (1,225 s beside other runs); the routed netlist proved equivalent on release 1.0 (1,582 s), not rerun | `make equiv-synth`, `make equiv-routed` |
-| Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | on the synthesized and on the routed netlist of release 1.0 the trace run (153,302 cycles) passed with no port mismatch against the RTL, every control output known from cycle 20; the one-channel run was started on both release 1.0 netlists and stopped unfinished (the synthesized one after 70 minutes of its up to 3,000,000 cycles); neither run was repeated on this build, which has no layout | `make gate-sim`, `make gate-sim-one` |
-| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | on this build 99.3% of lines (4,176 of 4,205) and 98.4% of branches (1,692 of 1,719); every unit meets both but frame sync, at 90.8% of lines and 84.7% of branches, because its second byte per symbol is reached only by `make test-fsync`, which `make coverage` does not run, so not met; 53 arms that end in a return are not counted by Verilator; 162 of 162 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins) | `make coverage` |
+| Multipliers wider than 8 by 8 | at most 96 | 80 on this build, as on release 1.0, counting a product when both operands are wider than 8 bits; 154 when either operand is wider than 8 bits (the same report) | `make synth` |
+| Flip-flops | at most 48,000 | 45,770 on this build (45,517 on release 1.0) | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +8.2 ps on this build with the port load and drive (worst path into the equalizer's lane update), +75.8 ps on release 1.0 without them | `make synth` |
+| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +1.4 ps against the 90% aim on this build (+41.6 ps on release 1.0), so met in the estimate | `make synth-margin` |
+| Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner, ports driven by a BUFx2 and loaded with 4 fF | every net routed, no DRC violation, no negative setup or hold slack | met on this build: setup +74.8 ps (slow) and +316.1 ps (fast), hold +26.4 ps and +9.0 ps, total negative slack 0, every net routed, 0 DRC violations; core 139,717 um2 at 50.9% utilization, 390,284 standard cells, 45,770 flip-flops, 29 macros; met on the second try with an 8 um macro halo (the 6 um halo of release 1.0 left 287 violations along one column of M4 and M5), 26.5 minutes on six cores beside other runs | `make pnr` |
+| Synthesized and routed netlist equal to the RTL | proved | both netlists of this build proved equivalent to the RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (925 s and 486 s beside other runs) | `make equiv-synth`, `make equiv-routed` |
+| Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | on the synthesized and on the routed netlist of this build the trace run (153,302 cycles) passes with no port mismatch against the RTL, every control output known from cycle 20; the one-channel run, which carries packets to the output, was not run on this build (it did not finish on release 1.0's netlists either, and last passed on an earlier build's synthesized netlist) | `make gate-sim`, `make gate-sim-one` |
+| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | on this build 99.0% of lines (4,228 of 4,270) and 98.3% of branches (1,720 of 1,750), the AGC at 94.3% and 96.1%; every unit meets both but frame sync, at 90.8% of lines and 84.7% of branches, because its second byte per symbol is reached only by `make test-fsync`, which `make coverage` does not run, so not met (the target fails on any other miss); 53 arms that end in a return are not counted by Verilator; 162 of 162 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins) | `make coverage` |
 | Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
 | Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 101 rows over every unit: 85 killed, 14 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93 and m107 pass on this build |  `make mutants`, `make mutants-proofs` |
 
-`make ci` (`.ci/run`) passed on this build in a clean clone with an empty HOME on eight cores in 42 minutes (2,514 s), beside the further runs of this build, its synthesis and its equivalence check at a load of 17 to 23: lint, elaboration, 85 planted faults killed and 16 survivors proved equivalent or waived, `make test` with 78 passing runs and the 6 failing runs of the known-issues list, `make coverage` and 20 of 20 proof tasks (1,895 s on two lanes). Release 1.0 passed it in 53 minutes, also beside other work.
+`make ci` (`.ci/run`) passed on this build in a clean clone with an empty HOME on eight cores in 43 minutes (2,576 s), beside this build's layout, synthesis, equivalence check and level-step seeds at a load of 15 to 23: lint, elaboration, 85 planted faults killed and 16 survivors proved equivalent or waived, `make test` with 85 passing runs and the 9 failing runs of the known-issues list, each failing in its listed checks alone, `make coverage` and 20 of 20 proof tasks (1,959 s on two lanes). Release 1.0 passed it in 53 minutes, also beside other work.
 
 ## Known issues
 
@@ -133,9 +133,9 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - Three front-end changes made after release 1.0 were built, passed their own unit benches and the closed-loop spot checks, and were taken out again before this build because the echo runs with a noise burst failed with them, on their one transmitter seed: per-order phase-loop gears with a narrow gear started from an averaged frequency and a 2,048-symbol carrier dwell (the 128-QAM pull-in corner and every LOCK.CARRIER event of `test-tb-lockdet-128` were gone with it, but the long-profile burst channel of `test-tb-echo` was restarted after its burst, and two changes at that cause made `test-tb-echo-64`, `-echo-orders` and `-lockdet-011` fail too), an interpolator of length 20 and degree 5 (`test-tb-echo` and `test-tb-agc-step-odd`), and a phase rotator of 4,096 steps (`test-tb-echo` and `-echo-orders`). The causes were not traced. That a rotator only four times finer loses a burst return suggests that these burst returns sit at a margin that one seed cannot judge. The design review (F12) and the notes of the equalizer, interpolator and architecture (1024-QAM noise budget) give the figures.
 - Frame sync misses the coverage goal in `make coverage` (90.8% of lines, 84.7% of branches), because its second byte per symbol is reached only by its own bench, `make test-fsync`, which `make coverage` does not build in Verilator. `make coverage` passes it down to 84.7% of branches (`COV_FLOORS` in `dv/tb/cover.mk`) and fails below that.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
-- The constellation map now takes four `fakeram_512x8` at eight channels instead of one, 29 macros in all. `make synth`, `make synth-margin` and `make equiv-synth` were rerun with them, but the layout, the routed netlist's equivalence and the gate-level runs were not, so their figures above are those of release 1.0 with 26 macros. `make coverage` does not include `make test-fsync` or `make test-demap`.
+- `make coverage` does not include `make test-fsync` or `make test-demap`.
 - `test-tb-mode-load-long` has no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails it. It prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
-- CI is not shown to take under 30 minutes on eight cores. The run on this build took 42 minutes beside its further runs, synthesis and equivalence check (load 17 to 23), and release 1.0's took 53 minutes beside its layout; neither ran alone. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
+- CI is not shown to take under 30 minutes on eight cores. The run on this build took 43 minutes beside its layout, synthesis, equivalence check and further runs (load 15 to 23), and release 1.0's took 53 minutes beside its layout; neither ran alone. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, a known failure, adds a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`. That point still counts in no `make coverage` figure, because a failing run cannot be a coverage run. The gains of `test-tb-pullin-odd-3` and `-4` were taken from their failing runs, which the coverage model runs to their end with a raised error limit. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
 - 128-QAM blind pull-in at its corner still misses: in `test-tb-pullin-odd-3` and `-odd-4` the 128-QAM channel at 1.74 MBaud, -4,000 ppm and +12% enters and leaves the phase loop's narrow gear again and again in PHASE, is restarted once at the PHASE limit and delivers its first packet after 41,995 and 43,859 symbols (front end 35,455 and 39,215 against 20,000). 30 of 32 cross-order acquisitions of the four pull-in seeds lock without a restart. On the equalizer model every loss of the narrow gear begins at the switch, where the narrow gear takes the wide gear's frequency of one symbol (design review F12); a build that started it from an averaged frequency locked both corner channels without a restart but was taken out again (above).
@@ -162,7 +162,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - The weights of the ring table and the figures of the equalizer note come from `make eq-ring`; `make eq-ring-echo` was run by its author only.
 - Planted faults m24 and m83 are waived on reasoning: m83 (every deinterleaver cell of a channel shifted up by one) is equivalent by the byte-spacing rule, but three proofs gave no answer. The equivalence proofs of m58, m93 and m107 must be rerun (`make mutants-proofs`, outside CI) whenever the equalizer changes. The three planted-fault benches (`test-tb-derot-nco`, `test-tb-eq-gear`, `test-tb-eq-ring`) run one fixed case set on one seed.
 - Proofs: the read-isolation properties name the read cycles of each stage as listed from the RTL by hand, and do not cover the matched filter's coefficient table, the timing detector's lock-sum table or the interpolator's timing mailbox. The two-copy proofs of the AGC, derotator and equalizer stay bounded (6, 10 and 31 steps, `make formal`), and the scheduler and back-end proofs run at reduced sizes, with a written argument, not a proof, that they stand for the shipped sizes (`formal/README.rst`).
-- Layout: hold at the fast corner keeps 11.2 ps. Port hold checks use one latency of the ports' virtual clock for both corners, so they are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
+- Layout: hold at the fast corner keeps 9.0 ps, and the hold repair behind the clock tree stops at its buffer limit, so the repair after global routing has to close the rest (2,972 endpoints on this build); a larger netlist could leave hold violations. The port load (4 fF) and drive (BUFx2) are our choice for an integrating top, not taken from its specification. Port hold checks use one latency of the ports' virtual clock for both corners, so they are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
 - The equivalence proofs hold from a reset of two cycles with registers matched freely, and the checker's glitch guard is best-effort. The one-channel gate-level run (`make gate-sim-one`), which carries packets to the output port, did not finish on this build's netlists; it last passed on an earlier build's synthesized netlist.
 - The zero-crossing timing detector is not offered for tracking.
 - Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
