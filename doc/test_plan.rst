@@ -3456,21 +3456,21 @@ machine that other runs loaded, so they are upper figures.
      - Wall time
    * - ``equiv-synth``
      - synthesized
-     - Equivalent after reset (exit 0), 26 macros compared at their pins
-     - 285 s
+     - Equivalent after reset (exit 0), 29 macros compared at their pins
+     - 925 s
    * - ``equiv-routed``
      - routed
-     - Equivalent after reset (exit 0), 26 macros compared at their pins
-     - 400 s
+     - Equivalent after reset (exit 0), 29 macros compared at their pins
+     - 486 s
    * - ``gate-sim``
      - synthesized
      - Passed: 153,302 cycles, no port mismatch, every control output known
        from cycle 20
-     - 111 s
+     - 180 s
    * - ``gate-sim``
      - routed
      - Passed, with the same counts
-     - 324 s
+     - 173 s
 
 On an earlier build (before the timing pre-filter, the frequency term and
 the slicer amplitude restore) the same targets passed on that build's
