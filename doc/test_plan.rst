@@ -3592,7 +3592,11 @@ both constraint files. A clean-clone ``make ci`` ran beside the layout.
      - Passed.
    * - ``test-tb-agc-step-odd-2``, ``-odd-3``, ``-odd-4``
      - ``-odd-2`` and ``-odd-3`` fail in their listed checks alone, as
-       before; ``-odd-4`` is given below.
+       before. ``-odd-4`` fails: after the step in constant modulus channel
+       6 loses LOCK.CARRIER at 7,420 symbols and regains it before
+       LOCK.TS. The same run passes on the build without the AGC rules, and
+       its AGC trace has only step jumps on that channel, so the ramp limit
+       after a step jump is the likely cause (not traced). Listed.
    * - The step and setpoint runs of the two-channel build on seeds 1 to 4
      - As in their entries above.
    * - ``test-tb-echo-seed-2`` to ``-4``, ``test-tb-echo-orders-seed-2`` to ``-4``
