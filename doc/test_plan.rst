@@ -3595,8 +3595,10 @@ both constraint files. A clean-clone ``make ci`` ran beside the layout.
        before. ``-odd-4`` fails: after the step in constant modulus channel
        6 loses LOCK.CARRIER at 7,420 symbols and regains it before
        LOCK.TS. The same run passes on the build without the AGC rules, and
-       its AGC trace has only step jumps on that channel, so the ramp limit
-       after a step jump is the likely cause (not traced). Listed.
+       its AGC trace has only step jumps on that channel. A trial build
+       without the ramp limit after a held jump passed it, and there
+       ``test-tb-agc-step-256-6`` (seed 1) lost LOCK.TS for long spans after
+       two steps and 35 packets. Listed.
    * - The step and setpoint runs of the two-channel build on seeds 1 to 4
      - As in their entries above.
    * - ``test-tb-echo-seed-2`` to ``-4``, ``test-tb-echo-orders-seed-2`` to ``-4``

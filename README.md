@@ -142,7 +142,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - The ring-weighted detector's narrow gear is lost again after most entries at 128-QAM (127 of 150 before LMS in `test-tb-lockdet-128`, against 40 of 54 with the plain fourth power), so LOCK.CARRIER toggles in PHASE: `test-tb-lockdet-128` counts 72 carrier and 2 EQ_DD rises that fell again before transport-stream lock in 27 acquisitions against the stated 1e-9. It reaches transport-stream lock more often than the plain detector (17 against 10 of the repeated acquisitions).
 - Under the long echo profile (-15 dB post-echo 7 symbols behind) 128-QAM acquires in neither equalizer mode, on the model (0 of 16 seeds with either detector) as in `test-tb-echo-128`. The far-profile 128-QAM burst channel has EQ_DD and frame lock back but not transport-stream lock 12,000 symbols after its burst. 32-QAM passes every echo case (`test-tb-echo-orders`).
 - `test-tb-lockdet` and `-011` still fail (2 and 1 LOCK.CARRIER, 3 and 1 LOCK.EQ_DD rises that fell again, in 34 and 33 acquisitions). Each event was traced with the lock-post probe to the equalizer side: the narrow gear lost in PHASE while the phase loop's own error stayed near zero and the decision error figure rose (the equalizer output degrades under a loop that reads locked; a start of the narrow gear from an averaged frequency and a quieter wide gear were tried and did not help), the decision error figure rising after the hand-over to the decision-directed detector (fewer such events at four times the tracking gain, not adopted because its noise and damping were not checked), an EQ_DD entry just under `eq_enter`, and a frame lock taken in constant modulus that fell in LMS. The sequencer follows the posts as specified. Samples of about 33 acquisitions can show a rate of 1e-9 only not grossly exceeded.
-- After a 20 dB step on a cross-order channel still in constant modulus, one LOCK.CARRIER or EQ_DD fall comes before transport-stream lock in `test-tb-agc-step-odd-2` and `-odd-3` (outside CI), and on this build in `-odd-4` too, which passes on the build without this build's AGC rules. Its AGC trace shows only step jumps on that channel, so the 0.25 dB ramp limit after the step jump, which slows the settling that follows, is the likely cause; it was not traced. Unstepped 128-QAM channels toggle LOCK.CARRIER too, so we read this as the gear fault above, but no unstepped twin ran beside it.
+- After a 20 dB step on a cross-order channel still in constant modulus, one LOCK.CARRIER or EQ_DD fall comes before transport-stream lock in `test-tb-agc-step-odd-2` and `-odd-3` (outside CI), and on this build in `-odd-4` too, which passes on the build without this build's AGC rules. Its AGC trace shows only step jumps on that channel, A trial build without the 0.25 dB ramp limit after a held jump passed it, but there `test-tb-agc-step-256-6` lost LOCK.TS for long spans after two steps and 35 packets (seed 1), so the limit stays and the step in constant modulus pays for it. Unstepped 128-QAM channels toggle LOCK.CARRIER too, so we read this as the gear fault above, but no unstepped twin ran beside it.
 - Level steps of 3 to 10 dB on locked 256-QAM channels still miss the level-step figure, which holds for every step of up to 20 dB: over seeds 1 to 4 the steps up met it in 0 of 32 windows at 3 dB, 6 of 32 at 6 dB and 24 of 32 at 10 dB, with EQ_DD falling and up to 19 uncorrectable packets in a window; steps down met it in 21, 31 and 28 of 32 (`test-tb-agc-step-256-3` and `-6` are listed known failures, `-10` fails on seeds 2 to 4). On a 3 dB step up EQ_DD falls about 90 symbols after the step, before the level average takes its held jump, because the outer 256-QAM levels have only 0.56 dB of margin. A lower out-of-window level of 2.5 times the RMS level caught 6 and 10 dB steps per sample, but it also fired on steady signals with echoes and noise (256-QAM SER at 1e-3 1.28 dB from theory, burst returns lost) and was withdrawn, and a continuously tracking slicer gain cost up to 1 dB of MER on the study model. A detector of small steps from the decisions themselves, in the equalizer, is the next step; it was not built.
 - A setpoint write is applied in moves of one eighth, at most one every 17 gear updates, so a change of 20 dB takes about 45,000 AGC samples (about 20,000 symbols at 6.92 MBaud). The model reads a write one update later than the RTL when it lands within a few cycles of a slot's last token, so `test-tb-agc-setpoint-slow` with `STEP_SEED=2` fails its AGC trace with every window met; the AGC note now names the cycle, and the model does not yet follow it. Step rule 2 may fire during a held span on a steady signal (rate not measured), and a cancelled step-down detection does not clear the quiet count (not run).
 - A map or SRRC write cut off by a block reset may already have reached its table, although the transfer ends with PSLVERR (18 of 18 such writes did in `test-tb-apb-reset`), so software must write it again.
