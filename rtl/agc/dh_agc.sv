@@ -355,6 +355,12 @@ module dh_agc
   // once the short window holds at least SHORT_WINDOW samples. The retired set
   // is written only in the last of them, so it reads the same throughout.
   localparam int STEP_W = GAIN_W + 8;
+
+  // Gain step that moves the output log power by a log error
+  function automatic logic signed [STEP_W-1:0] gain_step(logic signed [LOG_W-1:0] log_error);
+    return STEP_W'(log_error) <<< (GAIN_FRAC - LOG_FRAC - 1);
+  endfunction
+
   localparam int UPDATE_STAGES = DRAIN;
 
   logic [UPDATE_STAGES-1:0] update_stage_r;  // stage s runs in cycle 4 + s
@@ -587,8 +593,8 @@ module dh_agc
       reacquire_r <= window_full_r && retired.updates >= UPDATES_W'(LONG_LEVELS)
           && (long_error_r >= LOG_W'(REACQUIRE_ERROR) || long_error_r <= -LOG_W'(REACQUIRE_ERROR));
       level_change_r <= level_next_r >= LOG_W'(LEVEL_ERROR) || level_next_r <= -LOG_W'(LEVEL_ERROR);
-      track_step_r <= (STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1)) >>> track_shift_r;
-      move_step_r <= STEP_W'(move_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+      track_step_r <= gain_step(long_error_r) >>> track_shift_r;
+      move_step_r <= gain_step(move_error_r);
     end
   end
 
@@ -641,7 +647,7 @@ module dh_agc
       limited_r        <= retired.limited;
       move_r           <= 1'b0;
       if (step_jump_r) begin
-        step_r           <= STEP_W'(fast_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+        step_r           <= gain_step(fast_error_r);
         updates_r        <= '0;
         restart_window_r <= 1'b1;
         restart_short_r  <= 1'b1;
@@ -656,7 +662,7 @@ module dh_agc
         level_r          <= LEVEL_W'(level_next_r);
         if (retired.step == STEP_SETTLE && !jump_held_r) step_next_r <= STEP_IDLE;
         if (jump_held_r) begin
-          step_r    <= STEP_W'(short_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+          step_r    <= gain_step(short_error_r);
           updates_r <= '0;
           level_r   <= '0;
           limited_r <= retired.updates != '0 || retired.step == STEP_SETTLE;
@@ -664,15 +670,8 @@ module dh_agc
             restart_fast_r <= 1'b1;
             step_next_r    <= STEP_SETTLE;
           end
-        end else if (reacquire_r) begin
-          step_r         <= STEP_W'(long_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
-          updates_r      <= '0;
-          restart_fast_r <= 1'b1;
-          step_next_r    <= STEP_SETTLE;
-          level_r        <= '0;
-          limited_r      <= 1'b1;
-        end else if (level_change_r) begin
-          step_r         <= STEP_W'(short_error_r) <<< (GAIN_FRAC - LOG_FRAC - 1);
+        end else if (reacquire_r || level_change_r) begin
+          step_r         <= reacquire_r ? gain_step(long_error_r) : gain_step(short_error_r);
           updates_r      <= '0;
           restart_fast_r <= 1'b1;
           step_next_r    <= STEP_SETTLE;
