@@ -131,7 +131,7 @@ Both raise the ``FIFO_ERR`` status bit. Every sample that is taken enters the de
 Channel modes
 -------------
 
-Each channel has a staged mode (QAM order, decimation D, interpolator ratio, roll-off set, spectral inversion, linear or decision-feedback equalization) that takes effect only when software enables or restarts the channel. Live settings (carrier frequency, AGC setpoint, frame-sync hysteresis, credit enable, loop controls, loop gains including both phase-loop gears, the frequency offload shift, equalizer steps and thresholds, loss-of-signal threshold and margin, frame timeout and MER window) take effect at once. The tuning settings reset to the values chosen for the stages, and software is not required to write them: MODE, RATIO, CTRL.ENABLE and the constellation table are enough to run a channel.
+Each channel has a staged mode (QAM order, decimation D, interpolator ratio, roll-off set, spectral inversion, linear or decision-feedback equalization) that takes effect only when software enables or restarts the channel. Live settings (carrier frequency, frame-sync hysteresis, credit enable, loop controls, loop gains including both phase-loop gears, the frequency offload shift, equalizer steps and thresholds, loss-of-signal threshold and margin, frame timeout and MER window) take effect at once. The AGC setpoint is applied as the register map gives, at once at a channel start and in held steps on a running channel. The tuning settings reset to the values chosen for the stages, and software is not required to write them: MODE, RATIO, CTRL.ENABLE and the constellation table are enough to run a channel.
 
 - The decimation D is 1, 2 or 4. Software picks it so that the interpolator sees 2 to 4.6 samples per symbol: D = 1 above 3.48 MBaud, D = 2 from 1.74 MBaud to 3.48 MBaud, D = 4 also accepted where its ratio is in range.
 - The ratio is the interpolator's step in output intervals (T/2) per input sample, ``RATIO = round(2^24 x 2 x Rs x D / 16 MHz)``. The block never divides, so software computes it.
@@ -157,7 +157,7 @@ Output credit is kept per channel in packets. ``i_credit_valid`` with ``i_credit
 Registers and interrupt
 -----------------------
 
-The register map is in ``registers.rst`` and the C header ``sw/dh_demod_regs.h``. Unmapped addresses and refused accesses complete with ``o_pslverr`` high and no side effect. ``o_irq`` is high while any channel has a sticky status bit set whose interrupt enable is set, one cycle after the bit is set. The sticky bits include every lock gained and lost, each automatic restart and the end of a capture.
+The register map is in ``registers.rst`` and the C header ``sw/dh_demod_regs.h``. Unmapped addresses and refused accesses complete with ``o_pslverr`` high and no side effect, apart from a table write cut off by a reset (Reset). ``o_irq`` is high while any channel has a sticky status bit set whose interrupt enable is set, one cycle after the bit is set. The sticky bits include every lock gained and lost, each automatic restart and the end of a capture.
 
 Each channel's MER is measured over windows of 2^N symbols and posted to its MER register at the end of each window. The constellation capture stores 4,096 slicer inputs of one channel and is read through the window at 0x8000 once it is done. A counter snapshot includes an event when it comes at least the delay given for that counter in ``registers.rst`` after the event.
 
@@ -166,7 +166,7 @@ Reset
 
 The block has one clock domain and one reset. While ``i_rst_n`` is low, and in the cycle it rises, the block takes no transfer: ``o_s_tready`` and ``o_pready`` are low and ``o_m_tvalid`` is low. From the next cycle on every port works.
 
-An APB transfer that the reset cuts off, or whose setup phase falls in the reset, completes in the second cycle in which ``i_rst_n`` is high, with ``o_pslverr`` high, ``o_prdata`` zero and no side effect, although a cut-off table write may already have reached its table.
+An APB transfer that the reset cuts off, or whose setup phase falls in the reset, completes in the second cycle in which ``i_rst_n`` is high, with ``o_pslverr`` high and ``o_prdata`` zero. It has no side effect, except that a cut-off map or SRRC write may already have reached its table.
 
 ``i_rst_n`` must be low for at least one rising clock edge. A reset of one cycle resets every register, and ``test-tb-reset-short`` runs it in mid-traffic.
 

@@ -64,8 +64,8 @@ pulses nothing. PPROT is ignored.
 While i_rst_n is low PREADY is low, so no transfer completes during reset.
 Every register holds its reset value when reset ends, and a transfer whose
 setup phase is the first cycle after reset is served normally. A transfer that
-the reset cuts off, or whose setup phase falls in it, is refused (PSLVERR,
-PRDATA zero, no side effect) with PREADY in the second cycle after reset.
+the reset cuts off, or whose setup phase falls in it, is answered as the
+interface's Reset section gives.
 
 Global block
 ------------
