@@ -694,7 +694,7 @@ module dh_eq
   // SLICER GAIN UPDATE
   // The gain that symbol n - 1 left is read in stage GAIN_READ_STAGE, after
   // its own write in stage ERR_STAGE of its sweep.
-  localparam int GAIN_READ_STAGE = 19;
+  localparam int GAIN_READ_STAGE = 18;
 
   logic                       gain_valid;
   slicer_gain_t               gain_new;

@@ -13,7 +13,7 @@ module dh_eq_gain
     input qam_e       i_order,
     input gain_step_e i_step,
 
-    // GAIN AFTER THE SYMBOL BEFORE, STAGE 19
+    // GAIN AFTER THE SYMBOL BEFORE, STAGE 18
     input slicer_gain_t i_gain,
 
     // GAIN AFTER THIS SYMBOL, STAGE 21
@@ -23,7 +23,7 @@ module dh_eq_gain
 
   // Stages counted from the first read of the sweep
   localparam int FIRST = 15;
-  localparam int READ = 19;
+  localparam int READ = 18;
   localparam int LAST = 21;
   localparam int AXIS_W = SAMPLE_W + 2;
   localparam int SUM_W = AXIS_W + 1;
@@ -101,20 +101,40 @@ module dh_eq_gain
     delta_hold_r <= delta_r;
   end
 
-  // UPDATE
+  // LEAK
   // The tracking and the leak let the tap update and the AGC take the
-  // correction over. A gain left within 2^-8 above one stays there.
-  logic signed [NEXT_W-1:0] gain;
-  logic signed [NEXT_W-1:0] leak;
-  logic signed [NEXT_W-1:0] next_r;
+  // correction over, at no more than LEAK_MAX LSBs a symbol so the taps
+  // keep up. A gain left within 2^-8 above one stays there.
+  localparam int LEAK_W = $clog2(LEAK_MAX + 1) + 1;
+
+  logic signed [NEXT_W-1:0] excess;
+  logic signed [NEXT_W-1:0] leak_full;
+  logic signed [LEAK_W-1:0] leak_r;
+  logic        [GAIN_W-1:0] gain_r;
   logic                     leaking;
 
-  assign gain = $signed(NEXT_W'(i_gain));
+  assign excess = $signed(NEXT_W'(i_gain)) - NEXT_W'(GAIN_ONE);
+  assign leak_full = excess >>> GAIN_LEAK_SHIFT;
   assign leaking = step_r[READ] inside {GAIN_TRACK, GAIN_LEAK};
-  assign leak = leaking ? (gain - NEXT_W'(GAIN_ONE)) >>> GAIN_LEAK_SHIFT : NEXT_W'(0);
 
   always_ff @(posedge i_clk) begin
-    next_r <= gain + NEXT_W'(delta_hold_r) - leak;
+    gain_r <= i_gain;
+    if (!leaking) begin
+      leak_r <= '0;
+    end else if (leak_full > NEXT_W'(LEAK_MAX)) begin
+      leak_r <= LEAK_W'(LEAK_MAX);
+    end else if (leak_full < -NEXT_W'(LEAK_MAX)) begin
+      leak_r <= -LEAK_W'(LEAK_MAX);
+    end else begin
+      leak_r <= leak_full[LEAK_W-1:0];
+    end
+  end
+
+  // UPDATE
+  logic signed [NEXT_W-1:0] next_r;
+
+  always_ff @(posedge i_clk) begin
+    next_r <= $signed(NEXT_W'(gain_r)) + NEXT_W'(delta_hold_r) - NEXT_W'(leak_r);
   end
 
   // CLAMP

@@ -99,6 +99,7 @@ package dh_eq_pkg;
   localparam int GAIN_LEAK_SHIFT = 10;
   localparam int GAIN_INNER = 3;  // levels the restore reads
   localparam int TRACK_W = 9;  // symbols of gain tracking after a restore
+  localparam int LEAK_MAX = 4;  // largest leak step, in gain LSBs per symbol
 
   // LMS symbols before the phase loop takes the decision-directed detector
   localparam int LMS_AGE_W = 10;
