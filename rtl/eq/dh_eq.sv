@@ -60,6 +60,9 @@ module dh_eq
   localparam int HALF_TAPS = NUM_TAPS / 2;
   localparam int RING_W = $clog2(PHASE_RING);
   localparam int ERR_RING_W = $clog2(LMS_DELAY);
+  localparam int LEVEL_RING_W = $clog2(LEVEL_DELAY);
+  localparam int FIGURE_STAGE = 16;  // level detector reads F
+  localparam int LEVEL_STAGE = 17;  // and V
 
   function automatic logic signed [TAP_W-1:0] sat_tap(logic signed [DELTA_W:0] value);
     if (value > (DELTA_W + 1)'((1 << (TAP_W - 1)) - 1)) return TAP_W'((1 << (TAP_W - 1)) - 1);
@@ -218,6 +221,8 @@ module dh_eq
   gain_step_e                 go_gain_step;
   logic       [  TRACK_W-1:0] go_track;
   logic       [LMS_AGE_W-1:0] go_lms_age;
+  logic                       go_trigger;
+  logic       [   HOLD_W-1:0] hold_trigger;
 
   assign line_we = beat_valid_r[2] && started_r && beat_tok_r[2].data_valid;
   assign go = beat_valid_r[2] && started_r && beat_tok_r[2].hdr.beat[0]
@@ -240,8 +245,22 @@ module dh_eq
     end
   end
 
-  assign go_held = pend_r ? pend_held_r : (hold_nxt != '0);
   assign go_hold = pend_r ? pend_hold_r : hold_nxt;
+
+  // LEVEL DETECTOR HOLD
+  // A trigger of the level detector by symbol n holds symbol n + 4 as if its
+  // hold count were at least RESTORE_SAMPLES after its on-time sample. When
+  // the sweep starts on the sample after, the count has moved one further.
+  assign go_trigger = work.level_trigger[work.count[LEVEL_RING_W-1:0]];
+  assign go_held = go_trigger || (pend_r ? pend_held_r : (hold_nxt != '0));
+
+  always_comb begin
+    if (pend_r && line_we) begin
+      hold_trigger = (hold_nxt < HOLD_W'(RESTORE_SAMPLES - 1)) ? HOLD_W'(RESTORE_SAMPLES - 1) : hold_nxt;
+    end else begin
+      hold_trigger = (hold_nxt < HOLD_W'(RESTORE_SAMPLES)) ? HOLD_W'(RESTORE_SAMPLES) : hold_nxt;
+    end
+  end
 
   // PHASE DETECTOR HAND-OVER
   // After constant modulus the phase loop keeps its pre-LMS detector and
@@ -274,6 +293,10 @@ module dh_eq
         end
       end else if (go_hold <= HOLD_W'(RESTORE_SAMPLES)) begin
         go_gain_step = (go_hold > HOLD_W'(RESTORE_SAMPLES / 2)) ? GAIN_FAST : GAIN_SLOW;
+        go_track = '1;
+      end
+      if (go_trigger && go_hold <= HOLD_W'(RESTORE_SAMPLES)) begin
+        go_gain_step = GAIN_FAST;
         go_track = '1;
       end
     end
@@ -696,10 +719,11 @@ module dh_eq
   // its own write in stage ERR_STAGE of its sweep.
   localparam int GAIN_READ_STAGE = 18;
 
-  logic                       gain_valid;
-  slicer_gain_t               gain_new;
-  slicer_gain_t               gain_before;
-  logic         [COUNT_W-1:0] gain_count;
+  logic                           gain_valid;
+  slicer_gain_t                   gain_new;
+  logic signed  [INNER_SUM_W-1:0] inner_sum;
+  slicer_gain_t                   gain_before;
+  logic         [    COUNT_W-1:0] gain_count;
 
   assign gain_count = stage_desc_r[GAIN_READ_STAGE].count;
   assign gain_before = stage_retired_r[GAIN_READ_STAGE] ? retired.gain[RING_W'(gain_count - 1'b1)] :
@@ -714,8 +738,48 @@ module dh_eq
       .i_order    (stage_desc_r[DEC_STAGE].order),
       .i_step     (stage_desc_r[DEC_STAGE].gain_step),
       .i_gain     (gain_before),
+      .o_sum      (inner_sum),
       .o_valid    (gain_valid),
       .o_gain     (gain_new)
+  );
+
+  // LEVEL DETECTOR
+  logic                            level_valid;
+  logic signed [  LEVEL_SUM_W-1:0] level_sum;
+  logic                            level_fire;
+  logic        [      POWER_W-1:0] figure_read;
+  logic signed [  LEVEL_SUM_W-1:0] level_before;
+  logic        [  LEVEL_DELAY-1:0] level_triggers;
+  logic        [  LEVEL_DELAY-1:0] level_slot;
+  logic                            level_run;
+  logic        [LEVEL_SCALE_W-1:0] level_scale_before;
+  logic        [LEVEL_SCALE_W-1:0] level_scale;
+
+  assign figure_read = stage_retired_r[FIGURE_STAGE] ? retired.avg[AVG_W-1:AVG_SHIFT] :
+      work.avg[AVG_W-1:AVG_SHIFT];
+  assign level_before = stage_retired_r[LEVEL_STAGE] ? retired.level_sum : work.level_sum;
+  assign level_triggers = stage_retired_r[LEVEL_STAGE] ? retired.level_trigger : work.level_trigger;
+  assign level_slot = LEVEL_DELAY'(1) << stage_desc_r[LEVEL_STAGE].count[LEVEL_RING_W-1:0];
+  assign level_run = stage_desc_r[LEVEL_STAGE].phase_dd && !stage_desc_r[LEVEL_STAGE].held;
+  assign level_scale_before = stage_retired_r[LEVEL_STAGE] ? retired.level_scale : work.level_scale;
+
+  dh_eq_level u_level (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (stage_valid_r[FIGURE_STAGE]),
+      .i_order    (stage_desc_r[FIGURE_STAGE].order),
+      .i_figure   (figure_read),
+      .i_run      (level_run),
+      .i_sum      (inner_sum),
+      .i_level_sum(level_before),
+      .i_triggers (level_triggers),
+      .i_slot     (level_slot),
+      .i_scale    (level_scale_before),
+      .i_rise     (stage_desc_r[LEVEL_STAGE].count == '0),
+      .o_valid    (level_valid),
+      .o_level_sum(level_sum),
+      .o_scale    (level_scale),
+      .o_trigger  (level_fire)
   );
 
   // PHASE LOOP
@@ -780,17 +844,18 @@ module dh_eq
   end
 
   // CONTEXT WRITES
-  logic                      tap_in_work;
-  logic                      fb_in_work;
-  logic                      dec_in_work;
-  logic                      err_in_work;
-  logic                      phase_in_work;
-  logic     [ERR_RING_W-1:0] err_index;
-  err_t     [ LMS_DELAY-1:0] err_rot_next;
-  err_t     [ LMS_DELAY-1:0] err_ff_next;
-  eq_mode_e [ LMS_DELAY-1:0] err_mode_next;
-  logic                      held_next;
-  logic     [     AVG_W-1:0] avg_next;
+  logic                       tap_in_work;
+  logic                       fb_in_work;
+  logic                       dec_in_work;
+  logic                       err_in_work;
+  logic                       phase_in_work;
+  logic     [ ERR_RING_W-1:0] err_index;
+  err_t     [  LMS_DELAY-1:0] err_rot_next;
+  err_t     [  LMS_DELAY-1:0] err_ff_next;
+  eq_mode_e [  LMS_DELAY-1:0] err_mode_next;
+  logic                       held_next;
+  logic     [      AVG_W-1:0] avg_next;
+  logic     [LEVEL_DELAY-1:0] trigger_next;
 
   assign err_desc = stage_desc_r[ERR_STAGE];
   assign phase_desc = stage_desc_r[PHASE_STAGE];
@@ -815,6 +880,8 @@ module dh_eq
     err_rot_next[err_index] = err;
     err_ff_next[err_index] = ff_err;
     err_mode_next[err_index] = err_desc.eq_mode;
+    trigger_next = err_in_work ? work.level_trigger : retired.level_trigger;
+    trigger_next[err_desc.count[LEVEL_RING_W-1:0]] = level_fire;
     if (!err_desc.held) begin
       avg_next = average_step(avg_next, err_power);
     end
@@ -837,11 +904,14 @@ module dh_eq
       work_we = 1'b1;
     end
 
-    // symbol count and gain tracking
+    // symbol count, gain tracking and a hold of the level detector
     if (go) begin
-      work_d.count = go_count + 1'b1;
-      work_d.track = go_track;
+      work_d.count   = go_count + 1'b1;
+      work_d.track   = go_track;
       work_d.lms_age = go_lms_age;
+      if (go_trigger) begin
+        work_d.hold_count = hold_trigger;
+      end
       work_we = 1'b1;
     end
 
@@ -890,6 +960,9 @@ module dh_eq
         work_d.held = held_next;
         work_d.avg = avg_next;
         work_d.gain = gain_next;
+        work_d.level_sum = level_sum;
+        work_d.level_trigger = trigger_next;
+        work_d.level_scale = level_scale;
         work_we = 1'b1;
       end else begin
         retired_d.err_rot = err_rot_next;
@@ -898,6 +971,9 @@ module dh_eq
         retired_d.held = held_next;
         retired_d.avg = avg_next;
         retired_d.gain = gain_next;
+        retired_d.level_sum = level_sum;
+        retired_d.level_trigger = trigger_next;
+        retired_d.level_scale = level_scale;
         retired_we = 1'b1;
       end
     end
@@ -1040,6 +1116,15 @@ module dh_eq
 
   gain_alignment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gain_valid == err_valid);
+
+  level_alignment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_valid == err_valid);
+
+  // A trigger lands before the sweep of the symbol LEVEL_DELAY later starts.
+  level_trigger_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_valid && stage_live[ERR_STAGE] && err_in_work
+      |-> COUNT_W'(work_d.count - err_desc.count) <= COUNT_W'(LEVEL_DELAY));
 
   stage_alignment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -16,6 +16,9 @@ module dh_eq_gain
     // GAIN AFTER THE SYMBOL BEFORE, STAGE 18
     input slicer_gain_t i_gain,
 
+    // INNER ERROR SUM, STAGE 17
+    output logic signed [INNER_SUM_W-1:0] o_sum,
+
     // GAIN AFTER THIS SYMBOL, STAGE 21
     output logic         o_valid,
     output slicer_gain_t o_gain
@@ -26,7 +29,7 @@ module dh_eq_gain
   localparam int READ = 18;
   localparam int LAST = 21;
   localparam int AXIS_W = SAMPLE_W + 2;
-  localparam int SUM_W = AXIS_W + 1;
+  localparam int SUM_W = INNER_SUM_W;
   localparam int CHANGE_W = SUM_W + LEVEL_SHIFT;
   localparam int NEXT_W = CHANGE_W + 2;
 
@@ -149,6 +152,7 @@ module dh_eq_gain
   end
 
   assign o_valid = valid_r[LAST];
+  assign o_sum   = sum_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -101,6 +101,50 @@ package dh_eq_pkg;
   localparam int TRACK_W = 9;  // symbols of gain tracking after a restore
   localparam int LEAK_MAX = 4;  // largest leak step, in gain LSBs per symbol
 
+  // LEVEL DETECTOR
+  // A leaky average V of the inner error sum q, which holds the channel for a
+  // restore when |V| passes the larger of a floor of the order and a noise
+  // term from the decision error figure F.
+  localparam int LEVEL_AVG_SHIFT = 5;  // leak of V, 2^-5 per symbol
+  localparam int LEVEL_Q_MAX = 2047;  // q saturated to +-LEVEL_Q_MAX
+  localparam int LEVEL_SUM_W = 17;  // V, signed
+  localparam int LEVEL_THRESH_W = 17;
+  localparam int LEVEL_MANTISSA_W = 8;
+  localparam int LEVEL_SCALE_W = 6;  // half octave of F, 2 j + h
+  localparam int LEVEL_DELAY = 4;  // symbols from the trigger to the first held symbol
+  localparam int LEVEL_SCALE_FRESH = 39;  // F at its largest
+  localparam int LEVEL_ORDERS = 8;  // by order code, 1024-QAM and the reserved codes as 256-QAM
+  localparam int INNER_SUM_W = SAMPLE_W + 3;  // q of one symbol, both axes
+
+  // Floor of the threshold by order: the steady V of an amplitude error of
+  // 0.35 dB, 2^5 x 2,048 p x 0.0411 with p the share of inner levels on an
+  // axis.
+  localparam logic [LEVEL_THRESH_W-1:0] LEVEL_FLOOR[LEVEL_ORDERS] = '{
+      17'd2696,
+      17'd2022,
+      17'd1348,
+      17'd1011,
+      17'd674,
+      17'd674,
+      17'd674,
+      17'd674
+  };
+
+  // Noise term: six standard deviations of V, 6 x sqrt(260 p F), taken at
+  // the top of F's half octave. For a scale s = 2 j + h (the leading one of F
+  // at bit j, and h the bit below it) the term is the mantissa at index
+  // s mod 4, shifted left by floor(s / 4).
+  localparam logic [LEVEL_MANTISSA_W-1:0] LEVEL_MANTISSA[LEVEL_ORDERS][4] = '{
+      '{8'd119, 8'd137, 8'd168, 8'd194},
+      '{8'd103, 8'd119, 8'd146, 8'd168},
+      '{8'd84, 8'd97, 8'd119, 8'd137},
+      '{8'd73, 8'd84, 8'd103, 8'd119},
+      '{8'd60, 8'd69, 8'd84, 8'd97},
+      '{8'd60, 8'd69, 8'd84, 8'd97},
+      '{8'd60, 8'd69, 8'd84, 8'd97},
+      '{8'd60, 8'd69, 8'd84, 8'd97}
+  };
+
   // LMS symbols before the phase loop takes the decision-directed detector
   localparam int LMS_AGE_W = 10;
 
@@ -185,22 +229,25 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
-    logic [LMS_AGE_W-1:0]          lms_age;      // LMS symbols since the switch, saturating
-    logic [TRACK_W-1:0]            track;        // symbols of gain tracking left
-    slicer_gain_t [PHASE_RING-1:0] gain;         // slicer gain after symbol n at n mod 4
-    logic [AVG_W-1:0]              avg;          // decision error power average
-    logic                          held;         // a held symbol in the slot
-    logic [HOLD_W-1:0]             hold_count;   // samples left of a level step's span
-    phase_state_t                  phase;        // phase loop
-    index_t [PHASE_RING-1:0]       phase_index;  // rotator index for symbol n + 3 at n mod 4
-    eq_mode_e [LMS_DELAY-1:0]      err_mode;     // mode in which each stored error was made
-    logic [COUNT_W-1:0]            count;        // symbols since the channel started, modulo 16
-    err_t [LMS_DELAY-1:0]          err_rot;      // error of symbol n at n mod 4, slicer side
-    err_t [LMS_DELAY-1:0]          err_ff;       // the same, rotated back
-    level_t [DEC_RING-1:0]         dec;          // decision of symbol n at n mod 16
-    tap_t [FB_TAPS-1:0]            fb_taps;      // fb_taps[k-1] weighs the decision of n-k
+    logic [LMS_AGE_W-1:0]          lms_age;        // LMS symbols since the switch, saturating
+    logic [TRACK_W-1:0]            track;          // symbols of gain tracking left
+    logic signed [LEVEL_SUM_W-1:0] level_sum;      // level detector average V
+    logic [LEVEL_DELAY-1:0]        level_trigger;  // trigger of symbol n at n mod 4
+    logic [LEVEL_SCALE_W-1:0]      level_scale;    // half octave of F for the threshold
+    slicer_gain_t [PHASE_RING-1:0] gain;           // slicer gain after symbol n at n mod 4
+    logic [AVG_W-1:0]              avg;            // decision error power average
+    logic                          held;           // a held symbol in the slot
+    logic [HOLD_W-1:0]             hold_count;     // samples left of a level step's span
+    phase_state_t                  phase;          // phase loop
+    index_t [PHASE_RING-1:0]       phase_index;    // rotator index for symbol n + 3 at n mod 4
+    eq_mode_e [LMS_DELAY-1:0]      err_mode;       // mode in which each stored error was made
+    logic [COUNT_W-1:0]            count;          // symbols since the channel started, modulo 16
+    err_t [LMS_DELAY-1:0]          err_rot;        // error of symbol n at n mod 4, slicer side
+    err_t [LMS_DELAY-1:0]          err_ff;         // the same, rotated back
+    level_t [DEC_RING-1:0]         dec;            // decision of symbol n at n mod 16
+    tap_t [FB_TAPS-1:0]            fb_taps;        // fb_taps[k-1] weighs the decision of n-k
     tap_t [NUM_TAPS-1:0]           taps;
-    cplx_t [LINE_LEN-1:0]          line;         // line[0] is the newest sample
+    cplx_t [LINE_LEN-1:0]          line;           // line[0] is the newest sample
   } eq_ctx_t;
 
   localparam int CTX_W = $bits(eq_ctx_t);
@@ -227,6 +274,7 @@ package dh_eq_pkg;
     ctx = '0;
     ctx.avg = AVG_FRESH;
     ctx.lms_age = '1;
+    ctx.level_scale = LEVEL_SCALE_W'(LEVEL_SCALE_FRESH);
     for (int i = 0; i < PHASE_RING; i++) begin
       ctx.gain[i] = GAIN_W'(GAIN_ONE);
     end

@@ -7,4 +7,5 @@ dh_eq_slicer.sv
 dh_eq_phase.sv
 dh_eq_lock.sv
 dh_eq_gain.sv
+dh_eq_level.sv
 dh_eq.sv
