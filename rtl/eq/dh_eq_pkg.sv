@@ -229,11 +229,11 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
-    logic [LMS_AGE_W-1:0]          lms_age;        // LMS symbols since the switch, saturating
-    logic [TRACK_W-1:0]            track;          // symbols of gain tracking left
     logic signed [LEVEL_SUM_W-1:0] level_sum;      // level detector average V
     logic [LEVEL_DELAY-1:0]        level_trigger;  // trigger of symbol n at n mod 4
     logic [LEVEL_SCALE_W-1:0]      level_scale;    // half octave of F for the threshold
+    logic [LMS_AGE_W-1:0]          lms_age;        // LMS symbols since the switch, saturating
+    logic [TRACK_W-1:0]            track;          // symbols of gain tracking left
     slicer_gain_t [PHASE_RING-1:0] gain;           // slicer gain after symbol n at n mod 4
     logic [AVG_W-1:0]              avg;            // decision error power average
     logic                          held;           // a held symbol in the slot
