@@ -282,18 +282,27 @@ module dh_eq_harness
   // The proof cuts the phase detector's outputs (error and lock input) free
   // in both copies and takes them equal for the tracked channel's symbols,
   // which stands for the isolation of the filter, rotator and slicer ahead
-  // of it. The simulation runs the whole stage.
+  // of it. The level detector's trigger, which sets the hold count four
+  // symbols later, is taken equal in the same way. The simulation runs the
+  // whole stage.
 `ifdef FORMAL
   logic a_loop_own;
   logic b_loop_own;
+  logic a_level_own;
+  logic b_level_own;
 
-  assign a_loop_own = u_eq_a.loop_valid && (u_eq_a.u_phase.i_desc.chan == chan_t'(i_chan));
-  assign b_loop_own = u_eq_b.loop_valid && (u_eq_b.u_phase.i_desc.chan == chan_t'(i_chan));
+  assign a_loop_own  = u_eq_a.loop_valid && (u_eq_a.u_phase.i_desc.chan == chan_t'(i_chan));
+  assign b_loop_own  = u_eq_b.loop_valid && (u_eq_b.u_phase.i_desc.chan == chan_t'(i_chan));
+  assign a_level_own = u_eq_a.level_valid && (u_eq_a.err_desc.chan == chan_t'(i_chan));
+  assign b_level_own = u_eq_b.level_valid && (u_eq_b.err_desc.chan == chan_t'(i_chan));
 
   always_comb begin
     if (a_loop_own && b_loop_own) begin
       assume (u_eq_a.loop_err == u_eq_b.loop_err);
       assume (u_eq_a.loop_lock == u_eq_b.loop_lock);
+    end
+    if (a_level_own && b_level_own) begin
+      assume (u_eq_a.level_fire == u_eq_b.level_fire);
     end
   end
 `endif
