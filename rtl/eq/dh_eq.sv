@@ -769,6 +769,7 @@ module dh_eq
       .i_valid    (stage_valid_r[FIGURE_STAGE]),
       .i_order    (stage_desc_r[FIGURE_STAGE].order),
       .i_figure   (figure_read),
+      .i_enter    (i_tune[stage_desc_r[FIGURE_STAGE].chan[CH_W-1:0]].eq_enter),
       .i_run      (level_run),
       .i_sum      (inner_sum),
       .i_level_sum(level_before),

@@ -9,7 +9,8 @@ module dh_eq_level
     // SYMBOL, STAGE 16
     input logic               i_valid,
     input qam_e               i_order,
-    input logic [POWER_W-1:0] i_figure, // decision error figure F before the symbol
+    input logic [POWER_W-1:0] i_figure,  // decision error figure F before the symbol
+    input logic [       15:0] i_enter,   // the channel's eq_enter
 
     // SYMBOL, STAGE 17
     input logic                            i_run,        // LMS after the hand-over, not held
@@ -45,10 +46,21 @@ module dh_eq_level
   // FIGURE
   logic [POWER_W-1:0] figure_r;
   qam_e               order_r;
+  logic [       15:0] enter_r;
 
   always_ff @(posedge i_clk) begin
     figure_r <= i_figure;
     order_r  <= i_order;
+    enter_r  <= i_enter;
+  end
+
+  // SETTLED CHANNEL
+  // The detector runs only while the weighted figure would post good, since
+  // the restore it starts reads the decisions.
+  logic settled_r;
+
+  always_ff @(posedge i_clk) begin
+    settled_r <= weigh_figure(figure_r, order_r) < WEIGHTED_W'(enter_r);
   end
 
   // HALF OCTAVE OF THE FIGURE
@@ -139,7 +151,7 @@ module dh_eq_level
     next_r      <= before_r - (before_r >>> LEVEL_AVG_SHIFT) + q_r;
     next_hold_r <= next_r;
     magnitude_r <= next_r[LEVEL_SUM_W-1] ? LEVEL_SUM_W'(-next_r) : LEVEL_SUM_W'(next_r);
-    run_r       <= {run_r[2:1], valid_r[FIRST+1] && i_run && !pending};
+    run_r       <= {run_r[2], run_r[1] && settled_r, valid_r[FIRST+1] && i_run && !pending};
   end
 
   // TRIGGER
