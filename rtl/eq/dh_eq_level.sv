@@ -151,7 +151,14 @@ module dh_eq_level
     next_r      <= before_r - (before_r >>> LEVEL_AVG_SHIFT) + q_r;
     next_hold_r <= next_r;
     magnitude_r <= next_r[LEVEL_SUM_W-1] ? LEVEL_SUM_W'(-next_r) : LEVEL_SUM_W'(next_r);
-    run_r       <= {run_r[2], run_r[1] && settled_r, valid_r[FIRST+1] && i_run && !pending};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= '0;
+    end else begin
+      run_r <= {run_r[2], run_r[1] && settled_r, valid_r[FIRST+1] && i_run && !pending};
+    end
   end
 
   // TRIGGER
