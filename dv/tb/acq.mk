@@ -3,7 +3,8 @@ ACQ_SEEDS      := 2 3 4 5 6 7 8
 ACQ_CLOSED     := $(ACQ_SEEDS:%=test-tb-closed-%) test-tb-closed-mirror $(ACQ_SEEDS:%=test-tb-closed-mirror-%)
 ACQ_PULLIN     := test-tb-pullin test-tb-pullin-2 test-tb-pullin-3 test-tb-pullin-4 test-tb-pullin-odd test-tb-pullin-odd-2 \
                   test-tb-pullin-odd-3 test-tb-pullin-odd-4
-ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011 test-tb-lockdet-128 test-tb-lockdet-032
+ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011 test-tb-lockdet-128 test-tb-lockdet-032 test-tb-lockdet-mixed \
+                  test-tb-lockdet-mixed-two
 ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) $(ACQ_LOCKDET) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip \
                   test-tb-acq-limit
 
@@ -78,6 +79,26 @@ test-tb-lockdet-128: $(TB_SRRC_SET)
 # The same at 32-QAM, where the phase loop also uses the ring-weighted detector
 test-tb-lockdet-032: $(TB_SRRC_SET)
 	@$(call tb_run,lockdet_032,143,+test=acq_lockdet_032 +trace_back +cycles=8000000 $(TB_TRACE_ARGS) $(ACQ_LOCKDET_ARGS))
+
+# False locks of LOCK.CARRIER and LOCK.EQ_DD over acquisitions that each
+# draw their order (32- to 256-QAM) and small or corner offsets, eight on the
+# eight-channel build and six on the two-channel one. MIXED_SEED selects
+# other draws, data and start times (1 in CI).
+MIXED_SEED ?= 1
+MIXED_NAME  = lockdet_mixed$(if $(filter-out 1,$(MIXED_SEED)),_s$(MIXED_SEED))
+
+# $(call acq_two_run,NAME,SEED,PLUSARGS) on the two-channel build, with the
+# failure lines above the last 40 printed as tb_run does
+acq_two_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
+	$(call sim_run,$(TB_DIR)/tb_two.f,$(TB_DPI),dh_tb_two,$(2),dh_demod,$(3)) > run.log 2>&1; \
+	status=$$?; head -n -40 run.log | grep -E $(TB_FAILURE_LINE); tail -n 40 run.log; \
+	grep -q "TEST PASSED" run.log && exit $$status; exit 1
+
+test-tb-lockdet-mixed: $(TB_SRRC_SET)
+	@$(call tb_run,$(MIXED_NAME),147,+test=lockdet_mixed@$(MIXED_SEED) +trace_back +cycles=3300000 $(TB_TRACE_ARGS))
+
+test-tb-lockdet-mixed-two: $(TB_SRRC_SET)
+	@$(call acq_two_run,$(MIXED_NAME)_two,149,+test=lockdet_mixed@$(MIXED_SEED) +trace_back +cycles=2600000 $(TB_TRACE_ARGS))
 
 # A 90-degree carrier slip on two locked 256-QAM channels
 test-tb-slip: $(TB_SRRC_SET)

@@ -1384,7 +1384,8 @@ static void sw_main(const char *test, long cycles, const char *srrc, double roll
   channels = tb_channels();
   check_identity();
   SW_CHECK(channels == PLAN_COUNT || !strcmp(test, "all_channels") || !strcmp(test, "registers") ||
-               !strcmp(test, "regmap") || !strcmp(test, "apb_reset") || step_two_name(test),
+               !strcmp(test, "regmap") || !strcmp(test, "apb_reset") || step_two_name(test) ||
+               !strncmp(test, "lockdet_mixed", 13),
                "test %s needs %d channels, the build has %d", test,
            PLAN_COUNT, channels);
   if (acq_dispatch(test, cycles) || regs_dispatch(test, cycles) || path_dispatch(test, cycles) ||

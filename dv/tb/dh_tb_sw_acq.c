@@ -1473,6 +1473,8 @@ static void test_acq_lockdet(long cycles, int loaded, int order) {
   acq_judge_rate(what, falls[2], locked / ACQ_VERDICT_SYMBOLS, "verdicts", ACQ_EQ_FALSE_UNLOCK);
 }
 
+#include "dh_tb_sw_lockmix.c"
+
 /* Returns 1 when the test name is one of this file's. A name may end in
    @SEED, which selects the seed of the run (1 when left out). */
 static int acq_dispatch(const char *name, long cycles) {
@@ -1511,6 +1513,8 @@ static int acq_dispatch(const char *name, long cycles) {
     test_acq_lockdet(cycles, 0, DH_QAM128);
   else if (!strcmp(test, "acq_lockdet_032"))
     test_acq_lockdet(cycles, 0, DH_QAM32);
+  else if (!strcmp(test, "lockdet_mixed"))
+    test_lockdet_mixed(cycles);
   else
     return 0;
   return 1;
