@@ -773,6 +773,29 @@ symbols after the slip must be at least 38 dB.
        locked verdicts.
      - 8,000,000 cycles
      - 91 s
+   * - ``test-tb-lockdet-mixed``, ``test-tb-lockdet-mixed-two``
+     - False locks over mixed orders on clean noiseless channels at 6.92
+       MBaud and roll-off 0.15, eight acquisitions on the eight-channel
+       build and six on the two-channel build. Each acquisition draws its
+       order from 32- to 256-QAM and, with equal chance, small offsets
+       (within 300 ppm and 2% of the symbol rate) or a corner of +-4,000
+       ppm and +-10%. It starts with CTRL.ENABLE and ends four packets
+       after LOCK.TS or at 50,000 symbols. The channel is then stopped and
+       started with the next draw while acquisitions remain, so on the
+       eight-channel build each channel acquires once. STATUS and LOCK are
+       read every 100 to 300 cycles (longer around a start, whose table
+       writes take up to about 650 cycles). Every LOCK.CARRIER or LOCK.EQ_DD
+       rise that falls again before LOCK.TS fails the run (below 10^-9 per
+       acquisition, sequencer, equalizer and derotator notes), with a line
+       that names the channel, order, offsets, bit, LOCK before and after
+       and the symbol count. Every lock fall while LOCK.TS holds and every
+       acquisition without LOCK.TS within 50,000 symbols fails as well.
+       Rises that an automatic restart ends are counted with the restarts
+       and not judged. Counts per order and in total. Seed 1 in CI, and a
+       known failure. ``MIXED_SEED=N`` selects other draws, data and start
+       times.
+     - at most 3,300,000 cycles (eight-channel) and 2,600,000 (two-channel)
+     - 15 to 25 s and 11 to 14 s
    * - ``test-tb-slip``
      - Channel 0 at +4,000 ppm and +10% and channel 5 at -4,000 ppm and
        -10%, 256-QAM at 6.92 MBaud, slip at transmitted symbol 60,000 and
