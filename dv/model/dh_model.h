@@ -18,7 +18,7 @@ extern "C" {
 #define DH_IL_DEPTH 17
 #define DH_SAMPLE_RATE 16.0e6
 #define DH_MAX_ECHOES 4
-#define DH_MAX_STEPS 8
+#define DH_MAX_STEPS 16
 #define DH_MAX_NEIGHBOURS 2
 #define DH_MAP_SIZE 256 /* 1024-QAM; the lower orders use the first 64 */
 
