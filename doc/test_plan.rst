@@ -1986,17 +1986,22 @@ Level steps and setpoint writes on two channels
 These runs (``dv/tb/dh_tb_sw_step.c``) use the two-channel build
 (``dh_tb_two``), where each channel takes a sample every 6 cycles, so a
 run covers four times the symbols of the eight-channel build in the same
-cycles. Both channels carry noiseless 256-QAM at 6.92 MBaud with roll-off
-0.15 and linear equalization, with a clock offset within +-300 ppm and a
+cycles. Both channels carry noiseless 256-QAM (channel 0 at 32-, 64- or
+128-QAM in the order runs) at 6.92 MBaud with roll-off 0.15 and linear
+equalization, with a clock offset within +-300 ppm and a
 carrier offset within +-2% of the symbol rate drawn from the seed, channel
 0 from -12 dBFS and channel 1 from -15 dBFS. They are started by
 CTRL.ENABLE and left to the sequencer. Once a channel holds LOCK.TS and has
 delivered 13 packets, LOCK, STATUS and AGC_GAIN of both channels are read
-every 50 cycles, and each channel runs its own sequence of windows. A
-window starts at a level step or setpoint write and ends at the channel's
-next one (the last lasts 8,000 symbols). It meets the level-step figure of
-the AGC note (Performance), which the requirements' 20 dB figure extends to
-every step of up to 20 dB, when:
+every 50 cycles (at drawn spacings of 100 to 300 cycles in the ladder and
+order runs). A window starts at a level step or setpoint write and is
+judged by the AGC note's rule (Performance, "Allowed transient at the top
+level"), which the requirements' 20 dB figure extends to every step of up
+to 20 dB. The note judges a step over the 12,000 symbols after it. Only
+the ladder's windows are that long. The other runs close a window at the
+channel's next step or write, 3,000 to 9,000 symbols later (the last lasts
+8,000 symbols, or 12,000 in the order runs), so a loss that comes late is
+counted against the next window. A window meets the rule when:
 
 - no LOCK bit (AGC, TIMING, CARRIER, EQ_DD, FRAME, TS) falls in any read,
 - STATUS shows no lock fall, AUTO_RESTART or LOS,
@@ -2005,8 +2010,22 @@ every step of up to 20 dB, when:
 
 A lost packet is counted when the next packet of the channel arrives, so a
 loss can be counted in the window after the one that caused it. Every
-window prints its symbol errors, held decisions, uncorrectable packets and
-the AGC gain range read, and a ``TWO-WINDOW`` line for tables. The AGC
+window prints its symbol errors, held decisions, uncorrectable packets
+(also those of its first 4,000 symbols), the symbol of its first lock fall
+and the AGC gain range read, and a ``TWO-WINDOW`` line for tables. Every
+run prints a ``TWO-TALLY`` line per step size and direction or per write,
+and the ladder a ``TWO-STEP`` line per step of both channels.
+
+In the setpoint runs the AGC_GAIN reads are checked against the register
+map (AGC, SETPOINT). A change of 0.1 dB or more between two reads that
+lies within 16 LSBs of 2 (L(Sa') - L(Sa)) is taken as the next move of the
+applied setpoint Sa toward SETPOINT (AGC note, Applied setpoint), and it
+must come at least 1,088 AGC samples after the last move, less one read
+spacing. A move below 0.1 dB at the end of a write counts as made when the
+gain change left over in the window lies nearer to it than to zero. Other
+changes come from other AGC rules, such as a further jump in SETTLE, and
+are printed and counted, not judged here, since the AGC trace checks them.
+In the order runs every move of a write must be made within its window. The AGC
 trace follows both channels through level steps and setpoint writes. The
 testbench hands every completed write of a channel's AGC register to the
 model at the next falling clock edge, since the datapath sees the register
@@ -2019,12 +2038,20 @@ of the AGC note (Applied setpoint).
 
    * - Target
      - Stimulus
-   * - ``test-tb-agc-step-256-3``, ``-6``, ``-10``, ``-15``
-     - The input of each channel steps down by 3, 6, 10 or 15 dB and back
-       up, eight steps a channel, each followed by a dwell of 3,000 to
+   * - ``test-tb-agc-step-256-1``, ``-1p5``, ``-3``, ``-6``, ``-10``, ``-15``
+     - The input of each channel steps down by 1, 1.5, 3, 6, 10 or 15 dB
+       and back up, eight steps a channel, each followed by a dwell of 3,000 to
        8,000 of its own symbols drawn from the seed (16 windows a run).
        ``STEP_SEED=N`` runs seed N (transmitter seeds 4,100 + 100 X +
-       1,000 (N - 1)); CI runs seed 1.
+       1,000 (N - 1)); CI runs seed 1, as for every run below.
+   * - ``test-tb-agc-step-256-ladder``
+     - Both channels step down together by X dB and, once both hold
+       LOCK.TS again and have sent 13 more packets, back up, for X = 1,
+       1.5, 3, 6, 10, 15 and 20 dB (14 steps, 28 windows a run). STATUS
+       is cleared before every step, and each step is judged over the
+       12,000 symbols after it. A step that does not find both channels
+       in LOCK.TS with 13 packets since within 52,000 symbols ends the
+       run. Transmitter seeds 5,900 + 1,000 (N - 1).
    * - ``test-tb-agc-setpoint``
      - Fourteen writes of the AGC register (SHIFT 6, SETPOINT =
        round(43,520 x 10^(d / 10))), 3,000 symbols apart, with d = +1.5,
@@ -2033,6 +2060,52 @@ of the AGC note (Applied setpoint).
      - Fourteen writes 8,000 symbols apart, with d = -2, 0, -2, 0, +2, 0,
        -3, 0, -3, 0, +1.5, 0, -1.5, 0 dB. SETPOINT has 16 bits, so +2 dB
        (68,975) is written as 65,535 (+1.78 dB).
+   * - ``test-tb-agc-setpoint-32``, ``-64``, ``-128``
+     - Channel 0 at 32-, 64- or 128-QAM and channel 1 at 256-QAM. Ten
+       writes of both channels' AGC register (SHIFT 6, SETPOINT =
+       round(S0 x 10^(d / 10)), S0 the built-in setpoint of the channel's
+       order), 9,000 symbols apart, with d = half the way up (at most
+       +3 dB), 0, all the way up (+6 dB or the field's limit), 0, -3, 0,
+       -4.5, 0, -6 and 0 dB. The field's limit is +1.78 dB at 256-QAM and
+       +4.94 dB at 128-QAM, so half the way up is +0.89 and +2.47 dB
+       there. The last window lasts 12,000 symbols (20 windows a run).
+
+The new runs and the ladder were judged on seeds 1 to 4 of the present
+build. The table gives the windows that break the rule, those with a LOCK
+bit fall, and the largest count of uncorrectable packets in a window.
+Every run of the table fails on every seed and is listed in
+``dv/known_failures.txt``. The ladder takes 3.2 million cycles (about
+20 s), the order runs 1.7 million (11 to 19 s) and the 1 and 1.5 dB runs
+1.0 million (about 10 s).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Windows that break the rule (lock falls, largest uncorrectable count)
+   * - ``test-tb-agc-step-256-1``
+     - down 32 of 32 (31, 3), up 32 of 32 (10, 0), with LOCK.TS clear in
+       reads of every window and packets lost in 16
+   * - ``test-tb-agc-step-256-1p5``
+     - down 32 of 32 (5, 13), up 32 of 32 (31, 19), packets lost in 14
+   * - ``test-tb-agc-step-256-ladder``
+     - 1 dB down 8 of 8 (8, 3), up 8 of 8 (7, 17); 1.5 dB down 8 of 8
+       (5, 14), up 8 of 8 (8, 15); 3 dB down 2 of 8 (0, 12), up 8 of 8
+       (8, 15); 6 dB down 0 of 8, up 7 of 8 (7, 14); 10 dB down 0 of 8, up
+       4 of 8 (3, 13); 15 and 20 dB 0 of 32
+   * - ``test-tb-agc-setpoint-32``
+     - 32-QAM 0 of 40. 256-QAM: -4.5 dB 4 of 4 (4, 6), and every later
+       window 4 of 4, with LOCK.TS clear and packets lost
+   * - ``test-tb-agc-setpoint-64``
+     - 64-QAM: -6 dB 4 of 4 (4, 1, EQ_DD alone, LOCK.TS kept), the rest 0
+       of 36. 256-QAM: -4.5 dB 4 of 4 (4, 11), and every later window
+       4 of 4
+   * - ``test-tb-agc-setpoint-128``
+     - 128-QAM: -4.5 dB 4 of 4 (4, 17), the 0 dB after it 0 of 4 (6
+       uncorrectable packets in all), -6 dB 4 of 4 (4, 4), the last 0 dB
+       4 of 4. 256-QAM: -4.5 dB 4 of 4 (4, 6), and every later window 4 of
+       4
 
 The rules were judged on every window of seeds 1 to 4 (``STEP_SEED=1``
 to ``4``) on the RTL of main ce41861 and on that RTL merged with the AGC's

@@ -443,40 +443,55 @@ static void test_agc_double(long cycles) {
 }
 
 /* LEVEL STEPS AND SETPOINT WRITES ON TWO CHANNELS */
-/* The two-channel build carries two noiseless 256-QAM channels at
+/* The two-channel build carries two clean, noiseless channels at
    6.92 MBaud, roll-off 0.15 and linear equalization, with a clock offset
    within +-300 ppm and a carrier offset within +-2% of the symbol rate,
    both drawn from the seed per channel. Each is started by CTRL.ENABLE,
    left to the sequencer, and disturbed only once it holds LOCK.TS and has
    delivered its first TWO_PACKETS packets. LOCK, STATUS and AGC_GAIN of
-   both channels are read every TWO_READ_CYCLES cycles from then on.
+   both channels are read from then on, every TWO_READ_CYCLES cycles in the
+   runs with drawn dwells and every TWO_READ_MIN to TWO_READ_MAX cycles,
+   drawn, in the ladder and order runs.
 
-   In a step run the input of each channel steps down by X dB and back up,
-   the dwell after every step drawn between TWO_DWELL_MIN and TWO_DWELL_MAX
-   of its own symbols, TWO_STEPS steps a channel on its own clock. In a
-   setpoint run the AGC register of both channels is written with SHIFT 6
-   and SETPOINT = round(43,520 x 10^(d / 10)) at a fixed spacing, d taken
-   from the run's list.
+   Every step or write opens a window on its channel. A window meets the
+   AGC note's rule when every read shows LOCK.TS and no LOCK bit falls,
+   STATUS shows no lock fall, automatic restart or loss of signal, no
+   packet is lost or differs from the model, and at most TWO_FLAGGED_MAX
+   packets are uncorrectable. The note's window is TWO_NOTE_SYMBOLS. The
+   runs with drawn dwells close a window at the channel's next step or
+   write, 3,000 to 9,000 symbols after it, so a late loss is counted
+   against the next window. The ladder judges every step over the full
+   TWO_NOTE_SYMBOLS before the next. Every window prints a TWO-WINDOW line
+   and every run a TWO-TALLY line per step size and direction or per
+   write.
 
-   Every step or write opens a window that lasts until the channel's next
-   one (the last lasts TWO_DWELL_MAX symbols). A window meets the AGC
-   note's level-step figure when every read shows LOCK.TS and no LOCK bit
-   falls, STATUS shows no lock fall, automatic restart or loss of signal,
-   no packet is lost or differs from the model, and at most
-   TWO_FLAGGED_MAX packets are uncorrectable. Every window prints its
-   symbol errors and uncorrectable packets. The AGC model takes a new
-   setpoint only at an epoch, so the AGC trace of a channel ends at its
-   first write. */
+   In the setpoint runs the AGC_GAIN reads follow the applied setpoint Sa
+   of the AGC note: a change of TWO_MOVE_MIN or more between two reads
+   within TWO_MOVE_SLACK of 2 (L(Sa') - L(Sa)) is the next move of Sa
+   toward SETPOINT, one eighth of Sa, and must come at least 17 gear
+   updates after the last one. In the order runs every move of a write
+   must be made within its window. The AGC trace follows the writes. */
 #define TWO_PACKETS 13
 #define TWO_READ_CYCLES 50
+#define TWO_READ_MIN 100
+#define TWO_READ_MAX 300
 #define TWO_DWELL_MIN 3000
 #define TWO_DWELL_MAX 8000
 #define TWO_STEPS 8
 #define TWO_FLAGGED_MAX 4
 #define TWO_LOCK_SYMBOLS 60000
+#define TWO_RELOCK_SYMBOLS 40000
 #define TWO_PPM_MAX 300.0
 #define TWO_CARRIER_MAX 0.02
 #define TWO_WRITES 14
+#define TWO_NOTE_SYMBOLS 12000
+#define TWO_EARLY_SYMBOLS 4000 /* uncorrectable packets are printed at this point of a window too */
+#define TWO_ORDER_WRITES 10
+#define TWO_ORDER_SPACING 9000
+#define TWO_MOVE_MIN 68   /* 0.1 dB of AGC_GAIN */
+#define TWO_MOVE_SLACK 16 /* a tracking update at SHIFT 6 and the rounding of G */
+#define TWO_MOVE_SAMPLES (17 * 64)
+#define TWO_TALLIES 32
 #define TWO_LOCK_BITS                                                                                                \
   (DH_LOCK_AGC_MASK | DH_LOCK_TIMING_MASK | DH_LOCK_CARRIER_MASK | DH_LOCK_EQ_DD_MASK | DH_LOCK_FRAME_MASK |          \
    DH_LOCK_TS_MASK)
@@ -488,45 +503,108 @@ static const int two_start_dbfs[2] = {-12, -15};
 static const double two_writes_fast[TWO_WRITES] = {1.5, 0, -3, 0, 1.5, 0, -3, 0, 1.5, 0, -3, 0, 1.5, 0};
 static const double two_writes_slow[TWO_WRITES] = {-2, 0, -2, 0, 2, 0, -3, 0, -3, 0, 1.5, 0, -1.5, 0};
 
+/* ladder step sizes in dB, each down and back up */
+static const double two_ladder_db[] = {1, 1.5, 3, 6, 10, 15, 20};
+#define TWO_LADDER_SIZES ((int)(sizeof two_ladder_db / sizeof two_ladder_db[0]))
+
 typedef struct {
   int count;        /* steps or writes made */
   int open;
   long start, end;  /* cycles at which the window opens and closes */
-  int level_db;     /* input level against the start level */
+  double level_db;  /* input level against the start level */
   unsigned before;  /* uncorrectable packets at the window's start */
   int lost_before, errors_before; /* scoreboard errors are counted over both channels */
   unsigned last_lock, falls, status;
   long reads, unlocked_reads; /* reads in the window, and those without LOCK.TS */
+  long early_end;   /* cycle TWO_EARLY_SYMBOLS into the window */
+  int early_read;
+  unsigned flagged_early;
+  double first_fall; /* symbols into the window of the first LOCK fall, -1 none */
   int gain_start, gain_low, gain_high, gain_last;
   char what[64];
+  char key[32];     /* tally: step size and direction, or write */
+  int last_met;     /* verdict of the last closed window */
+
+  /* setpoint moves */
+  int follow;       /* AGC_GAIN is checked against the applied setpoint */
+  unsigned applied, target;
+  int moves, moves_due, move_errors, other;
+  int moved_gain, other_gain; /* AGC_GAIN change by moves and by other rules in the window */
+  long last_move;   /* cycle of the read that saw the last move, -1 none */
+  int must_finish;  /* the window is long enough for every move */
 } two_chan_t;
 
+typedef struct {
+  char key[32];
+  int windows, met, fell, flagged_max;
+  long flagged;
+} two_tally_t;
+
 static two_chan_t two_chan[2];
-static int two_windows, two_met;
+static two_tally_t two_tally[TWO_TALLIES];
+static int two_tallies, two_windows, two_met;
+static int two_orders[2];
 
 static int two_gain(int chan) { return (int16_t)(reg_read(DH_CH_AGC_GAIN(chan)) & DH_AGC_GAIN_MASK); }
 
 static double two_gain_db(int gain) { return 6.0206 * gain / 4096; }
 
+static const char *two_order_name(int order) {
+  static const char *names[] = {"16", "32", "64", "128", "256", "1024"};
+  return order >= 0 && order <= DH_QAM1024 ? names[order] : "?";
+}
+
+static double two_uniform(uint64_t *draw) { return (double)(splitmix(draw) >> 11) / 9007199254740992.0; }
+
+/* AGC log power of the AGC note (Logarithm), 10 fraction bits. */
+static long two_log(unsigned long v) {
+  if (!v) return 0;
+  int p = 63 - __builtin_clzl(v);
+  unsigned long t = p >= 9 ? (v >> (p - 9)) & 0x1FF : (v << (9 - p)) & 0x1FF;
+  long r = (long)((t + 1) / 2);
+  return 1024L * p + lround(1024 * log2(1 + r / 256.0));
+}
+
+/* The applied setpoint after one move toward s. */
+static unsigned two_next_applied(unsigned applied, unsigned s) {
+  unsigned move = applied / 8 > 1 ? applied / 8 : 1;
+  if (s > applied) return applied + move < s ? applied + move : s;
+  return applied - move > s ? applied - move : s;
+}
+
+static int two_moves_between(unsigned applied, unsigned s) {
+  int moves = 0;
+  while (applied != s) {
+    applied = two_next_applied(applied, s);
+    moves++;
+  }
+  return moves;
+}
+
 /* Starts both channels, waits for LOCK.TS and the first packets; returns
    the mask of channels ready for the run. */
-static int two_start(uint64_t seed, plan_t plans[2]) {
+static int two_start(uint64_t seed, plan_t plans[2], const int orders[2]) {
   uint64_t draw = seed * 0x9E3779B97F4A7C15ull;
   dh_tx_cfg_t cfg;
   SW_CHECK(channels == 2, "the run needs the two-channel build, this one has %d channels", channels);
   tb_sink_config(PATH_SINK_READY, 0);
+  memset(two_tally, 0, sizeof two_tally);
+  two_tallies = two_windows = two_met = 0;
   for (int c = 0; c < 2; c++) {
-    double ppm = TWO_PPM_MAX * (2.0 * (double)(splitmix(&draw) >> 11) / 9007199254740992.0 - 1);
-    double carrier = TWO_CARRIER_MAX * (2.0 * (double)(splitmix(&draw) >> 11) / 9007199254740992.0 - 1);
-    plan_t plan = {DH_QAM256, 1, 6.92e6, 0, ppm, carrier, 6, 0, 0, 0};
+    double ppm = TWO_PPM_MAX * (2.0 * two_uniform(&draw) - 1);
+    double carrier = TWO_CARRIER_MAX * (2.0 * two_uniform(&draw) - 1);
+    plan_t plan = {orders[c], 1, 6.92e6, 0, ppm, carrier, 6, 0, 0, 0};
     plans[c] = plan;
+    two_orders[c] = orders[c];
     path_tx_config(&plans[c], seed + (uint64_t)c, &cfg);
     path_draw_phases(&cfg);
     cfg.level_dbfs = two_start_dbfs[c];
     path_seq_start(c, &plans[c], &cfg, 0);
     memset(&two_chan[c], 0, sizeof two_chan[c]);
-    printf("channel %d: 256-QAM at 6.92 MBaud, linear, %+.0f ppm, carrier %+.4f of the symbol rate, from %d dBFS\n",
-           c, ppm, carrier, two_start_dbfs[c]);
+    two_chan[c].applied = two_chan[c].target = agc_setpoint(orders[c]);
+    two_chan[c].last_move = -1;
+    printf("channel %d: %s-QAM at 6.92 MBaud, linear, %+.0f ppm, carrier %+.4f of the symbol rate, from %d dBFS\n", c,
+           two_order_name(orders[c]), ppm, carrier, two_start_dbfs[c]);
   }
   int locked = path_wait_lock(0x3, path_cycles_for(&plans[0], TWO_LOCK_SYMBOLS));
   SW_CHECK(locked == 0x3, "not both channels reached LOCK.TS within %d symbols", TWO_LOCK_SYMBOLS);
@@ -552,7 +630,7 @@ static int two_start(uint64_t seed, plan_t plans[2]) {
   return locked;
 }
 
-static void two_open(int chan, const plan_t *p, long symbols, const char *what) {
+static void two_open(int chan, const plan_t *p, long symbols, const char *what, const char *key) {
   two_chan_t *s = &two_chan[chan];
   path_clear_status(chan);
   s->before = path_uncorrectable(chan);
@@ -561,13 +639,72 @@ static void two_open(int chan, const plan_t *p, long symbols, const char *what) 
   s->falls = 0;
   s->status = 0;
   s->reads = s->unlocked_reads = 0;
+  s->first_fall = -1;
+  s->early_read = 0;
+  s->flagged_early = 0;
   s->gain_start = s->gain_low = s->gain_high = s->gain_last;
+  s->moves = s->move_errors = s->other = 0;
+  s->moved_gain = s->other_gain = 0;
+  s->must_finish = 0;
   snprintf(s->what, sizeof s->what, "%s", what);
+  snprintf(s->key, sizeof s->key, "%s", key);
   path_meter_start(chan);
   s->open = 1;
   s->start = tb_cycle();
   s->end = s->start + path_cycles_for(p, symbols * (1 + TWO_PPM_MAX * 1e-6));
+  s->early_end = s->start + path_cycles_for(p, TWO_EARLY_SYMBOLS * (1 + TWO_PPM_MAX * 1e-6));
   s->count++;
+}
+
+/* A gain change between two reads in a setpoint run. One that is not the
+   next move comes from another AGC rule (a further jump in SETTLE, and the
+   ramp after it), which the AGC trace checks, so it is counted and printed
+   only. */
+static void two_follow(int chan, int delta) {
+  two_chan_t *s = &two_chan[chan];
+  long now = tb_cycle(), spacing = (long)TWO_MOVE_SAMPLES * 3 * channels - TWO_READ_MAX;
+  unsigned next = two_next_applied(s->applied, s->target);
+  int want = (int)(2 * (two_log(next) - two_log(s->applied)));
+  if (s->applied == s->target || abs(delta - want) > TWO_MOVE_SLACK) {
+    s->other++;
+    s->other_gain += delta;
+    printf("channel %d: AGC gain moved %+.3f dB, not the next setpoint move (%+.3f dB, Sa %u, SETPOINT %u), %s\n",
+           chan, two_gain_db(delta), s->applied == s->target ? 0.0 : two_gain_db(want), s->applied, s->target,
+           s->what);
+    return;
+  }
+  int late = s->last_move < 0 || now - s->last_move >= spacing;
+  printf("channel %d: setpoint move %u to %u, AGC gain %+.3f dB (%+.3f due), %ld cycles after the last\n", chan,
+         s->applied, next, two_gain_db(delta), two_gain_db(want), s->last_move < 0 ? -1 : now - s->last_move);
+  s->move_errors += !late;
+  s->applied = next;
+  s->moves++;
+  s->moved_gain += want;
+  s->last_move = now;
+}
+
+/* At a window's end the last moves may be below TWO_MOVE_MIN; they count
+   as made when the gain change left over is nearer to them than to
+   nothing. */
+static void two_follow_rest(int chan) {
+  two_chan_t *s = &two_chan[chan];
+  int due = 0, moves = 0;
+  unsigned applied = s->applied;
+  while (applied != s->target) {
+    unsigned next = two_next_applied(applied, s->target);
+    int want = (int)(2 * (two_log(next) - two_log(applied)));
+    if (abs(want) >= TWO_MOVE_MIN) return;
+    due += want;
+    moves++;
+    applied = next;
+  }
+  int left = s->gain_last - s->gain_start - s->moved_gain - s->other_gain;
+  if (moves && abs(left - due) < abs(left)) {
+    printf("channel %d: %d setpoint moves below %.2f dB taken as made, %+.3f dB left over against %+.3f dB due\n",
+           chan, moves, two_gain_db(TWO_MOVE_MIN), two_gain_db(left), two_gain_db(due));
+    s->moves += moves;
+    s->applied = applied;
+  }
 }
 
 /* One read of LOCK, STATUS and AGC_GAIN. */
@@ -576,9 +713,12 @@ static void two_read(int chan) {
   unsigned lock = reg_read(DH_CH_LOCK(chan)), status = reg_read(DH_CH_STATUS(chan));
   int gain = two_gain(chan);
   unsigned fell = s->last_lock & ~lock & TWO_LOCK_BITS;
+  double into = path_symbols(chan, (int)(tb_cycle() - s->start));
   if (fell && s->open)
     printf("channel %d: LOCK 0x%03x after 0x%03x at %.0f symbols into the %s, AGC gain %+.2f dB\n", chan, lock,
-           s->last_lock, path_symbols(chan, (int)(tb_cycle() - s->start)), s->what, two_gain_db(gain));
+           s->last_lock, into, s->what, two_gain_db(gain));
+  if (fell && s->open && s->first_fall < 0) s->first_fall = into;
+  if (s->follow && abs(gain - s->gain_last) >= TWO_MOVE_MIN) two_follow(chan, gain - s->gain_last);
   s->falls |= fell;
   s->status |= status;
   s->reads += s->open;
@@ -587,6 +727,26 @@ static void two_read(int chan) {
   s->gain_last = gain;
   if (gain < s->gain_low) s->gain_low = gain;
   if (gain > s->gain_high) s->gain_high = gain;
+  if (s->open && !s->early_read && tb_cycle() >= s->early_end) {
+    s->flagged_early = path_uncorrectable(chan) - s->before;
+    s->early_read = 1;
+  }
+}
+
+static void two_count(const char *key, int met, int fell, unsigned flagged) {
+  two_tally_t *t = NULL;
+  for (int k = 0; k < two_tallies && !t; k++)
+    if (!strcmp(two_tally[k].key, key)) t = &two_tally[k];
+  if (!t && two_tallies < TWO_TALLIES) {
+    t = &two_tally[two_tallies++];
+    snprintf(t->key, sizeof t->key, "%s", key);
+  }
+  if (!t) return;
+  t->windows++;
+  t->met += met;
+  t->fell += fell;
+  t->flagged += flagged;
+  if ((int)flagged > t->flagged_max) t->flagged_max = (int)flagged;
 }
 
 static void two_close(int chan) {
@@ -596,6 +756,9 @@ static void two_close(int chan) {
   int lost = tb_lost(chan) - s->lost_before, wrong = tb_errors() - s->errors_before;
   unsigned events = s->status & TWO_STATUS_EVENTS;
   int met = !s->falls && !s->unlocked_reads && !events && !lost && !wrong && flagged <= TWO_FLAGGED_MAX;
+  if (s->follow) two_follow_rest(chan);
+  int unfinished = s->follow && s->must_finish && s->applied != s->target;
+  if (!s->early_read) s->flagged_early = flagged;
   printf("channel %d: %s, %ld symbol errors in %ld matched symbols (%ld not matched), %ld held with %ld errors, "
          "MER %.2f dB over %ld unheld, %u uncorrectable packets\n",
          chan, s->what, m->errors, m->symbols, m->unmatched, m->held, m->held_errors, path_meter_mer(chan), m->measured,
@@ -604,9 +767,14 @@ static void two_close(int chan) {
          "dB, %+.2f dB at the end\n",
          chan, m->first_error, m->last_error, m->last_held, two_gain_db(s->gain_start), two_gain_db(s->gain_low),
          two_gain_db(s->gain_high), two_gain_db(s->gain_last));
-  printf("TWO-WINDOW chan=%d what=\"%s\" errors=%ld held=%ld uncorrectable=%u falls=0x%03x unlocked=%ld/%ld "
-         "events=0x%08x lost=%d wrong=%d met=%d\n",
-         chan, s->what, m->errors, m->held, flagged, s->falls, s->unlocked_reads, s->reads, events, lost, wrong, met);
+  printf("TWO-WINDOW chan=%d order=%s what=\"%s\" symbols=%.0f errors=%ld held=%ld uncorrectable=%u "
+         "uncorrectable_%d=%u falls=0x%03x first_fall=%.0f unlocked=%ld/%ld events=0x%08x lost=%d wrong=%d",
+         chan, two_order_name(two_orders[chan]), s->what, path_symbols(chan, (int)(tb_cycle() - s->start)), m->errors,
+         m->held, flagged, TWO_EARLY_SYMBOLS, s->flagged_early, s->falls, s->first_fall, s->unlocked_reads, s->reads,
+         events, lost, wrong);
+  if (s->follow)
+    printf(" moves=%d/%d move_errors=%d other_changes=%d", s->moves, s->moves_due, s->move_errors, s->other);
+  printf(" met=%d\n", met);
   SW_CHECK(!s->falls, "channel %d: LOCK bits 0x%03x fell after the %s", chan, s->falls, s->what);
   SW_CHECK(!s->unlocked_reads, "channel %d: LOCK.TS clear in %ld of %ld reads after the %s", chan, s->unlocked_reads,
            s->reads, s->what);
@@ -615,12 +783,25 @@ static void two_close(int chan) {
            s->what, TWO_FLAGGED_MAX);
   SW_CHECK(!lost, "channel %d: %d packets lost after the %s", chan, lost, s->what);
   SW_CHECK(!wrong, "%d scoreboard errors during the %s of channel %d", wrong, s->what, chan);
+  if (s->follow) {
+    SW_CHECK(!s->move_errors, "channel %d: %d setpoint moves sooner than 17 gain updates after the last after the %s",
+             chan, s->move_errors, s->what);
+    SW_CHECK(!unfinished, "channel %d: AGC gain made %d of %d setpoint moves after the %s", chan, s->moves,
+             s->moves_due, s->what);
+  }
+  two_count(s->key, met, s->falls != 0, flagged);
+  s->last_met = met;
   s->open = 0;
   two_windows++;
   two_met += met;
 }
 
 static void two_finish(int locked, const char *what) {
+  for (int k = 0; k < two_tallies; k++) {
+    two_tally_t *t = &two_tally[k];
+    printf("TWO-TALLY \"%s\": windows=%d met=%d lock_falls=%d uncorrectable=%ld uncorrectable_max=%d\n", t->key,
+           t->windows, t->met, t->fell, t->flagged, t->flagged_max);
+  }
   printf("TWO-SUMMARY %s: %d windows, %d met the level-step figure\n", what, two_windows, two_met);
   for (int c = 0; c < 2; c++)
     if ((locked >> c) & 1) {
@@ -631,10 +812,11 @@ static void two_finish(int locked, const char *what) {
 
 /* Steps of x_db down and back up on both channels, each on its own dwell
    times. */
-static void test_two_step(int x_db, int seed) {
+static void test_two_step(double x_db, int seed) {
+  static const int orders[2] = {DH_QAM256, DH_QAM256};
   plan_t plans[2];
-  uint64_t draw = 4100 + 100 * (uint64_t)x_db + 1000 * (uint64_t)(seed - 1);
-  int locked = two_start(draw, plans);
+  uint64_t draw = 4100 + (uint64_t)lround(100 * x_db) + 1000 * (uint64_t)(seed - 1);
+  int locked = two_start(draw, plans, orders);
   if (!locked) return;
   draw = draw * 0xBF58476D1CE4E5B9ull + 1;
   long dwell[2][TWO_STEPS];
@@ -653,11 +835,12 @@ static void test_two_step(int x_db, int seed) {
       if (s->open && tb_cycle() >= s->end) two_close(c);
       if (!s->open && s->count < TWO_STEPS) {
         int down = s->level_db == 0;
-        char what[48];
-        snprintf(what, sizeof what, "%d dB step %s %d", x_db, down ? "down" : "up", s->count + 1);
-        two_open(c, &plans[c], dwell[c][s->count], what);
+        char what[48], key[32];
+        snprintf(what, sizeof what, "%g dB step %s %d", x_db, down ? "down" : "up", s->count + 1);
+        snprintf(key, sizeof key, "%g dB %s", x_db, down ? "down" : "up");
+        two_open(c, &plans[c], dwell[c][s->count], what, key);
         dh_tx_step_now(c, down ? -x_db : x_db);
-        s->level_db += down ? -x_db : x_db;
+        s->level_db = down ? -x_db : 0;
       }
       busy |= s->open;
     }
@@ -666,18 +849,83 @@ static void test_two_step(int x_db, int seed) {
     if (next > tb_cycle()) wait_cycles(next - tb_cycle());
   }
   char what[32];
-  snprintf(what, sizeof what, "%d dB steps", x_db);
+  snprintf(what, sizeof what, "%g dB steps", x_db);
   two_finish(locked, what);
 }
 
-/* Setpoint writes on both channels every spacing symbols. */
-static void test_two_setpoint(const double *offsets, long spacing, int seed) {
+/* Reads both channels every TWO_READ_MIN to TWO_READ_MAX cycles until the
+   time given; returns early once both windows are closed and both channels
+   hold LOCK.TS with TWO_PACKETS packets since their last rise or step. */
+static int two_ladder_wait(int locked, long until, uint64_t *draw, int base[2], unsigned ts[2]) {
+  for (;;) {
+    int ready = 1;
+    for (int c = 0; c < 2; c++) {
+      two_chan_t *s = &two_chan[c];
+      if (!((locked >> c) & 1)) continue;
+      two_read(c);
+      if (s->open && tb_cycle() >= s->end) two_close(c);
+      unsigned held = s->last_lock & DH_LOCK_TS_MASK;
+      if (held && !ts[c]) base[c] = tb_packets(c);
+      ts[c] = held;
+      ready &= !s->open && held && tb_packets(c) - base[c] >= TWO_PACKETS;
+    }
+    if (ready) return 1;
+    if (tb_cycle() >= until) return 0;
+    wait_cycles(TWO_READ_MIN + (int)(splitmix(draw) % (TWO_READ_MAX - TWO_READ_MIN + 1)));
+  }
+}
+
+/* Both channels step down by X dB together, and back up once both hold
+   LOCK.TS again and have sent TWO_PACKETS more packets, for every X of the
+   ladder. Each step is judged over the TWO_NOTE_SYMBOLS after it. */
+static void test_two_ladder(int seed) {
+  static const int orders[2] = {DH_QAM256, DH_QAM256};
   plan_t plans[2];
-  uint64_t draw = 4700 + spacing + 1000 * (uint64_t)(seed - 1);
-  int locked = two_start(draw, plans);
+  uint64_t draw = 5900 + 1000 * (uint64_t)(seed - 1);
+  int base[2], locked = two_start(draw, plans, orders);
+  unsigned ts[2] = {DH_LOCK_TS_MASK, DH_LOCK_TS_MASK};
   if (!locked) return;
-  unsigned shift = DH_FIELD_GET(DH_CH_AGC_RESET, DH_AGC_SHIFT), builtin = agc_setpoint(DH_QAM256);
+  SW_CHECK(2 * TWO_LADDER_SIZES <= DH_MAX_STEPS, "the transmitter takes %d level steps, the ladder needs %d",
+           DH_MAX_STEPS, 2 * TWO_LADDER_SIZES);
+  draw = draw * 0xBF58476D1CE4E5B9ull + 1;
+  for (int c = 0; c < 2; c++) base[c] = tb_packets(c);
+  for (int k = 0; k < 2 * TWO_LADDER_SIZES; k++) {
+    double x_db = two_ladder_db[k / 2];
+    int down = !(k & 1);
+    char what[48], key[32];
+    snprintf(what, sizeof what, "%g dB step %s", x_db, down ? "down" : "up");
+    snprintf(key, sizeof key, "%g dB %s", x_db, down ? "down" : "up");
+    for (int c = 0; c < 2; c++)
+      if ((locked >> c) & 1) {
+        two_open(c, &plans[c], TWO_NOTE_SYMBOLS, what, key);
+        dh_tx_step_now(c, down ? -x_db : x_db);
+        two_chan[c].level_db = down ? -x_db : 0;
+        base[c] = tb_packets(c);
+      }
+    long until = tb_cycle() + path_cycles_for(&plans[0], TWO_NOTE_SYMBOLS + TWO_RELOCK_SYMBOLS);
+    int ready = two_ladder_wait(locked, until, &draw, base, ts);
+    int met0 = ready && two_chan[0].last_met, met1 = ready && two_chan[1].last_met;
+    printf("TWO-STEP what=\"%s\" chan0_met=%d chan1_met=%d met=%d\n", what, met0, met1, met0 && met1);
+    SW_CHECK(ready, "not both channels hold LOCK.TS with %d packets since within %d symbols of the %s", TWO_PACKETS,
+             TWO_NOTE_SYMBOLS + TWO_RELOCK_SYMBOLS, what);
+    if (!ready) break;
+  }
+  for (int c = 0; c < 2; c++)
+    if (two_chan[c].open) two_close(c);
+  two_finish(locked, "ladder of steps");
+}
+
+/* Setpoint writes on both channels every spacing symbols, with offsets in
+   dB for each channel. The last window lasts last symbols. */
+static void test_two_setpoint(const int orders[2], const double *offsets[2], int writes, long spacing, long last,
+                              uint64_t draw, int must_finish, const char *summary) {
+  plan_t plans[2];
+  int locked = two_start(draw, plans, orders);
+  if (!locked) return;
+  unsigned shift = DH_FIELD_GET(DH_CH_AGC_RESET, DH_AGC_SHIFT);
+  for (int c = 0; c < 2; c++) two_chan[c].follow = 1;
   int next = tb_cycle();
+  uint64_t reads = draw * 0xBF58476D1CE4E5B9ull + 1;
   for (;;) {
     int busy = 0;
     for (int c = 0; c < 2; c++) {
@@ -685,34 +933,66 @@ static void test_two_setpoint(const double *offsets, long spacing, int seed) {
       if (!((locked >> c) & 1)) continue;
       two_read(c);
       if (s->open && tb_cycle() >= s->end) two_close(c);
-      if (!s->open && s->count < TWO_WRITES) {
-        double d = offsets[s->count];
+      if (!s->open && s->count < writes) {
+        unsigned builtin = agc_setpoint(orders[c]);
+        double d = offsets[c][s->count];
         long setpoint = lround(builtin * pow(10, d / 10));
         long limit = DH_AGC_SETPOINT_MASK >> DH_AGC_SETPOINT_SHIFT;
-        /* SETPOINT has 16 bits, so +2 dB (68,975) is written as the largest value, +1.78 dB. */
+        /* SETPOINT has 16 bits, so a larger value is written as the largest. */
         if (setpoint > limit) setpoint = limit;
-        char what[64];
+        char what[64], key[32];
         snprintf(what, sizeof what, "write %d of SETPOINT %ld (%+.2f dB)", s->count + 1, setpoint,
                  10 * log10((double)setpoint / builtin));
-        two_open(c, &plans[c], s->count == TWO_WRITES - 1 ? TWO_DWELL_MAX : spacing, what);
+        snprintf(key, sizeof key, "%s-QAM write %d %+.2f dB", two_order_name(orders[c]), s->count + 1,
+                 10 * log10((double)setpoint / builtin));
+        two_open(c, &plans[c], s->count == writes - 1 ? last : spacing, what, key);
+        s->target = (unsigned)setpoint;
+        s->moves_due = two_moves_between(s->applied, s->target);
+        s->must_finish = must_finish;
         reg_write(DH_CH_AGC(c), DH_FIELD_PREP(DH_AGC_SETPOINT, (unsigned)setpoint) | DH_FIELD_PREP(DH_AGC_SHIFT, shift));
       }
       busy |= s->open;
     }
     if (!busy) break;
+    if (must_finish) {
+      wait_cycles(TWO_READ_MIN + (int)(splitmix(&reads) % (TWO_READ_MAX - TWO_READ_MIN + 1)));
+      continue;
+    }
     next += TWO_READ_CYCLES;
     if (next > tb_cycle()) wait_cycles(next - tb_cycle());
   }
-  two_finish(locked, spacing == 3000 ? "setpoint writes every 3,000 symbols" : "setpoint writes every 8,000 symbols");
+  two_finish(locked, summary);
 }
 
-/* Names of the two-channel runs: agc_step_256_X and agc_setpoint_fast or
-   _slow, each with an optional @SEED. */
+/* Channel 0 at a lower order, channel 1 at 256-QAM: half the way up (at
+   most 3 dB), 0, all the way up (6 dB or the field's limit), 0, -3, 0,
+   -4.5, 0, -6 and 0 dB against each channel's built-in setpoint. */
+static void test_two_setpoint_order(int order, int seed) {
+  const int orders[2] = {order, DH_QAM256};
+  double offsets[2][TWO_ORDER_WRITES];
+  const double *lists[2] = {offsets[0], offsets[1]};
+  for (int c = 0; c < 2; c++) {
+    double limit = 10 * log10((double)(DH_AGC_SETPOINT_MASK >> DH_AGC_SETPOINT_SHIFT) / agc_setpoint(orders[c]));
+    double top = limit < 6 ? limit : 6, half = top / 2 < 3 ? top / 2 : 3;
+    const double list[TWO_ORDER_WRITES] = {half, 0, top, 0, -3, 0, -4.5, 0, -6, 0};
+    memcpy(offsets[c], list, sizeof list);
+  }
+  uint64_t draw = 6300 + 10 * (uint64_t)order + 1000 * (uint64_t)(seed - 1);
+  char summary[64];
+  snprintf(summary, sizeof summary, "setpoint writes on %s- and 256-QAM every %d symbols", two_order_name(order),
+           TWO_ORDER_SPACING);
+  test_two_setpoint(orders, lists, TWO_ORDER_WRITES, TWO_ORDER_SPACING, TWO_NOTE_SYMBOLS, draw, 1, summary);
+}
+
+/* Names of the two-channel runs: agc_step_256_X (X in dB, 1p5 for 1.5),
+   agc_step_256_ladder, agc_setpoint_fast or _slow and agc_setpoint_32,
+   _64 or _128, each with an optional @SEED. */
 static int step_two_name(const char *test) {
   return !strncmp(test, "agc_step_256_", 13) || !strncmp(test, "agc_setpoint_", 13);
 }
 
 static int step_two_dispatch(const char *name) {
+  static const int orders[2] = {DH_QAM256, DH_QAM256};
   char test[48];
   const char *at = strchr(name, '@');
   size_t length = at ? (size_t)(at - name) : strlen(name);
@@ -721,12 +1001,26 @@ static int step_two_dispatch(const char *name) {
   memcpy(test, name, length);
   test[length] = 0;
   SW_CHECK(seed >= 1, "test %s: seed must be 1 or more", name);
-  if (!strcmp(test, "agc_setpoint_fast"))
-    test_two_setpoint(two_writes_fast, 3000, seed);
-  else if (!strcmp(test, "agc_setpoint_slow"))
-    test_two_setpoint(two_writes_slow, 8000, seed);
-  else if (!strcmp(test, "agc_step_256_3") || !strcmp(test, "agc_step_256_6") || !strcmp(test, "agc_step_256_10") ||
-           !strcmp(test, "agc_step_256_15"))
+  if (!strcmp(test, "agc_setpoint_fast")) {
+    const double *lists[2] = {two_writes_fast, two_writes_fast};
+    test_two_setpoint(orders, lists, TWO_WRITES, 3000, TWO_DWELL_MAX, 4700 + 3000 + 1000 * (uint64_t)(seed - 1), 0,
+                      "setpoint writes every 3,000 symbols");
+  } else if (!strcmp(test, "agc_setpoint_slow")) {
+    const double *lists[2] = {two_writes_slow, two_writes_slow};
+    test_two_setpoint(orders, lists, TWO_WRITES, 8000, TWO_DWELL_MAX, 4700 + 8000 + 1000 * (uint64_t)(seed - 1), 0,
+                      "setpoint writes every 8,000 symbols");
+  } else if (!strcmp(test, "agc_setpoint_32"))
+    test_two_setpoint_order(DH_QAM32, seed);
+  else if (!strcmp(test, "agc_setpoint_64"))
+    test_two_setpoint_order(DH_QAM64, seed);
+  else if (!strcmp(test, "agc_setpoint_128"))
+    test_two_setpoint_order(DH_QAM128, seed);
+  else if (!strcmp(test, "agc_step_256_ladder"))
+    test_two_ladder(seed);
+  else if (!strcmp(test, "agc_step_256_1p5"))
+    test_two_step(1.5, seed);
+  else if (!strcmp(test, "agc_step_256_1") || !strcmp(test, "agc_step_256_3") || !strcmp(test, "agc_step_256_6") ||
+           !strcmp(test, "agc_step_256_10") || !strcmp(test, "agc_step_256_15"))
     test_two_step(atoi(test + 13), seed);
   else
     return 0;

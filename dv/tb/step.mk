@@ -4,10 +4,14 @@
 TOP_TESTS += test-tb-agc-step-odd test-tb-agc-double
 TOP_TESTS += test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15
 TOP_TESTS += test-tb-agc-setpoint test-tb-agc-setpoint-slow
+TOP_TESTS += test-tb-agc-step-256-1 test-tb-agc-step-256-1p5 test-tb-agc-step-256-ladder
+TOP_TESTS += test-tb-agc-setpoint-32 test-tb-agc-setpoint-64 test-tb-agc-setpoint-128
 
 .PHONY: test-tb-agc-step-odd test-tb-agc-step-odd-2 test-tb-agc-step-odd-3 test-tb-agc-step-odd-4 test-tb-agc-double
 .PHONY: test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15
 .PHONY: test-tb-agc-setpoint test-tb-agc-setpoint-slow
+.PHONY: test-tb-agc-step-256-1 test-tb-agc-step-256-1p5 test-tb-agc-step-256-ladder
+.PHONY: test-tb-agc-setpoint-32 test-tb-agc-setpoint-64 test-tb-agc-setpoint-128
 
 # 20 dB steps on locked 32- and 128-QAM channels at 6.92 and 1.74 MBaud,
 # linear and decision feedback, one step in constant modulus and one live
@@ -30,10 +34,11 @@ tb_two_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
 	$(call sim_run,$(TB_DIR)/tb_two.f,$(TB_DPI),dh_tb_two,$(2),dh_demod,$(3)) > run.log 2>&1; \
 	status=$$?; tail -n 40 run.log; grep -q "TEST PASSED" run.log && exit $$status; exit 1
 
-# Two locked 256-QAM channels step down by 3, 6, 10 or 15 dB and back up,
-# eight steps each, 3,000 to 8,000 symbols apart. STEP_SEED selects another
-# transmitter seed and dwell draw (1 in CI).
+# Two locked 256-QAM channels step down by 1, 1.5, 3, 6, 10 or 15 dB and
+# back up, eight steps each, 3,000 to 8,000 symbols apart. STEP_SEED selects
+# another transmitter seed and dwell draw (1 in CI).
 STEP_SEED ?= 1
+step_suffix = $(if $(filter-out 1,$(STEP_SEED)),_s$(STEP_SEED))
 
 test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15: \
   test-tb-agc-step-256-%: $(TB_SRRC_SET)
@@ -46,3 +51,20 @@ test-tb-agc-setpoint: $(TB_SRRC_SET)
 
 test-tb-agc-setpoint-slow: $(TB_SRRC_SET)
 	@$(call tb_two_run,agc_setpoint_slow$(if $(filter-out 1,$(STEP_SEED)),_s$(STEP_SEED)),173,+test=agc_setpoint_slow@$(STEP_SEED) +cycles=3000000 $(PATH_ARGS))
+
+test-tb-agc-step-256-1: $(TB_SRRC_SET)
+	@$(call tb_two_run,agc_step_256_1$(step_suffix),1601,+test=agc_step_256_1@$(STEP_SEED) +cycles=2500000 $(PATH_ARGS))
+
+test-tb-agc-step-256-1p5: $(TB_SRRC_SET)
+	@$(call tb_two_run,agc_step_256_1p5$(step_suffix),1602,+test=agc_step_256_1p5@$(STEP_SEED) +cycles=2500000 $(PATH_ARGS))
+
+# Both channels step together by 1, 1.5, 3, 6, 10, 15 and 20 dB down and
+# back up, each step once both hold LOCK.TS with 13 packets since the last,
+# and each judged over the 12,000 symbols after it
+test-tb-agc-step-256-ladder: $(TB_SRRC_SET)
+	@$(call tb_two_run,agc_step_256_ladder$(step_suffix),181,+test=agc_step_256_ladder@$(STEP_SEED) +cycles=3400000 $(PATH_ARGS))
+
+# Ten writes of both channels' setpoint 9,000 symbols apart, channel 0 at
+# 32-, 64- or 128-QAM and channel 1 at 256-QAM
+test-tb-agc-setpoint-32 test-tb-agc-setpoint-64 test-tb-agc-setpoint-128: test-tb-agc-setpoint-%: $(TB_SRRC_SET)
+	@$(call tb_two_run,agc_setpoint_$*$(step_suffix),17$*,+test=agc_setpoint_$*@$(STEP_SEED) +cycles=2000000 $(PATH_ARGS))
