@@ -87,18 +87,11 @@ test-tb-lockdet-032: $(TB_SRRC_SET)
 MIXED_SEED ?= 1
 MIXED_NAME  = lockdet_mixed$(if $(filter-out 1,$(MIXED_SEED)),_s$(MIXED_SEED))
 
-# $(call acq_two_run,NAME,SEED,PLUSARGS) on the two-channel build, with the
-# failure lines above the last 40 printed as tb_run does
-acq_two_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
-	$(call sim_run,$(TB_DIR)/tb_two.f,$(TB_DPI),dh_tb_two,$(2),dh_demod,$(3)) > run.log 2>&1; \
-	status=$$?; head -n -40 run.log | grep -E $(TB_FAILURE_LINE); tail -n 40 run.log; \
-	grep -q "TEST PASSED" run.log && exit $$status; exit 1
-
 test-tb-lockdet-mixed: $(TB_SRRC_SET)
 	@$(call tb_run,$(MIXED_NAME),147,+test=lockdet_mixed@$(MIXED_SEED) +trace_back +cycles=3300000 $(TB_TRACE_ARGS))
 
 test-tb-lockdet-mixed-two: $(TB_SRRC_SET)
-	@$(call acq_two_run,$(MIXED_NAME)_two,149,+test=lockdet_mixed@$(MIXED_SEED) +trace_back +cycles=2600000 $(TB_TRACE_ARGS))
+	@$(call tb_two_run,$(MIXED_NAME)_two,149,+test=lockdet_mixed@$(MIXED_SEED) +trace_back +cycles=2600000 $(TB_TRACE_ARGS))
 
 # A 90-degree carrier slip on two locked 256-QAM channels
 test-tb-slip: $(TB_SRRC_SET)

@@ -30,9 +30,7 @@ test-tb-agc-double: $(TB_SRRC_SET)
 
 # TWO-CHANNEL RUNS
 # $(call tb_two_run,NAME,SEED,PLUSARGS) on the two-channel build
-tb_two_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
-	$(call sim_run,$(TB_DIR)/tb_two.f,$(TB_DPI),dh_tb_two,$(2),dh_demod,$(3)) > run.log 2>&1; \
-	status=$$?; tail -n 40 run.log; grep -q "TEST PASSED" run.log && exit $$status; exit 1
+tb_two_run = $(call tb_run_top,$(TB_DIR)/tb_two.f,dh_tb_two,$(1),$(2),$(3))
 
 # Two locked 256-QAM channels step down by 1, 1.5, 3, 6, 10 or 15 dB and
 # back up, eight steps each, 3,000 to 8,000 symbols apart. STEP_SEED selects

@@ -39,10 +39,16 @@ test-tb-model-1024:
 # The failure lines above the last 40 lines are printed too, so that the test
 # runner can compare a listed known failure with its listed checks.
 TB_FAILURE_LINE := '^(SW ERROR|ERROR|FATAL):|\bFAIL(ED)?\b'
-tb_run = mkdir -p $(TB_BUILD)/$(1) && cd $(TB_BUILD)/$(1) && \
-	$(call sim_run,$(TB_LIST),$(TB_DPI),dh_tb,$(2),dh_demod,$(3)) > run.log 2>&1; \
+# $(call tb_run_top,FILELIST,TOP,NAME,SEED,PLUSARGS) prints every failure line
+# of the log and its last 40 lines, so a listed known failure is judged on all
+# its failure lines
+tb_run_top = mkdir -p $(TB_BUILD)/$(3) && cd $(TB_BUILD)/$(3) && \
+	$(call sim_run,$(1),$(TB_DPI),$(2),$(4),dh_demod,$(5)) > run.log 2>&1; \
 	status=$$?; head -n -40 run.log | grep -E $(TB_FAILURE_LINE); tail -n 40 run.log; \
 	grep -q "TEST PASSED" run.log && exit $$status; exit 1
+
+# $(call tb_run,NAME,SEED,PLUSARGS) on the eight-channel build
+tb_run = $(call tb_run_top,$(TB_LIST),dh_tb,$(1),$(2),$(3))
 
 TB_SRRC_ROLLOFF := 0.25
 TB_SRRC_SET     := $(TB_BUILD)/srrc_025.txt
