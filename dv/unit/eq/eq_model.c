@@ -94,6 +94,50 @@ extern "C" {
 #define STOP_GO_1024 0
 #endif
 
+/* Level detector and rate-limited leak (study switches) */
+#ifndef LEAK_MAX
+#define LEAK_MAX 0 /* largest leak step of the slicer gain, 0 for none */
+#endif
+#ifndef LEVEL_DETECT
+#define LEVEL_DETECT 0
+#endif
+#ifndef LEVEL_SHIFT
+#define LEVEL_SHIFT 5 /* time constant of V, 2^k symbols */
+#endif
+#ifndef NOISE_SHIFT
+#define NOISE_SHIFT 10 /* time constant of the mean |q|, 2^k symbols */
+#endif
+#ifndef LEVEL_DELAY
+#define LEVEL_DELAY 4 /* symbols from a trigger to its hold */
+#endif
+#ifndef SELF_HOLD
+#define SELF_HOLD 24 /* symbols of a self-hold */
+#endif
+#ifndef LEVEL_FLOOR
+#define LEVEL_FLOOR 672 /* floor of the threshold at 256-QAM, V units */
+#endif
+#ifndef NOISE_NUM
+#define NOISE_NUM 28 /* threshold over the mean |q|, x 2^-NOISE_DEN, at 256-QAM */
+#endif
+#ifndef NOISE_DEN
+#define NOISE_DEN 0
+#endif
+#ifndef LEVEL_REF
+#define LEVEL_REF 0 /* 0: mean |q|, 1: decision error figure F, 2: floor only */
+#endif
+#ifndef FIGURE_RESET
+#define FIGURE_RESET 0 /* first self-held symbol caps A_p at this figure, 0 for none */
+#endif
+#ifndef REVERT_AT
+#define REVERT_AT 0 /* an AGC hold reverts a self-restore at this hold count, 0 for never */
+#endif
+#ifndef FIGURE_CAP_AGC
+#define FIGURE_CAP_AGC 0
+#endif
+#ifndef F_NUM
+#define F_NUM 40
+#endif
+
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
 enum { GAIN_NONE, GAIN_FAST, GAIN_SLOW, GAIN_TRACK, GAIN_LEAK };
@@ -140,6 +184,11 @@ typedef struct {
   int64_t slicer_gain[INDEX_RING];
   int gain_track;
   int lms_age; /* LMS symbols since the switch, saturating */
+  int64_t level_avg, noise_avg; /* V and the mean |q| */
+  int self_hold, trigger[INDEX_RING];
+  int64_t gain_before; /* slicer gain before the first self-hold of a tracking period */
+  int revert;          /* gain_before is valid */
+  long triggers;
   /* settings of the current slot */
   int order, dfe, eq_mode, cma_step, lms_step, carrier_enable, carrier_track, offload_shift;
   gain wide, narrow, track;
@@ -240,6 +289,14 @@ static int64_t inner_error(int level, int64_t sample, int o, int inner) {
   if (o == 1 && (e > 512 || e < -512)) return 0;
   return level < 0 ? -e : e;
 }
+
+#ifndef INNER_CLIP
+#define INNER_CLIP 0 /* bound of an axis's inner error in the gain step and the detector, 0 for none */
+#endif
+#ifndef CLIP_AGC
+#define CLIP_AGC 1 /* the bound applies to the restore of an AGC hold too */
+#endif
+static int64_t clip_inner(int64_t e) { return INNER_CLIP ? clamp(e, -INNER_CLIP, INNER_CLIP) : e; }
 
 /* Settings sampled at the swap that starts the channel's slot. */
 void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_step, int carrier_enable,
@@ -402,7 +459,14 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
 
   chan_state before = *st;
   unsigned n = st->count;
-  int held = st->hold_count != 0;
+  int self = 0, self_count = 0;
+  if (LEVEL_DETECT) {
+    if (st->trigger[n & (INDEX_RING - 1)]) st->self_hold = SELF_HOLD;
+    self_count = st->self_hold;
+    self = self_count != 0;
+    if (self) st->self_hold--;
+  }
+  int held = st->hold_count != 0 || self;
 
   /* the phase loop takes the decision-directed detector and the tracking
      gains only after LMS_AGE_MAX symbols of LMS */
@@ -417,8 +481,21 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   /* slicer gain step: restore in the last RESTORE_SAMPLES of a hold, then
      tracking, then the leak alone, all in LMS */
   int gain_step = GAIN_NONE;
+  int revert = 0;
+  if (REVERT_AT && st->revert && st->hold_count != 0 && st->hold_count <= REVERT_AT) {
+    revert = 1;
+    st->revert = 0;
+  }
+  if (REVERT_AT && st->gain_track == 0 && !(st->hold_count == 0 && self)) st->revert = 0;
+  if (REVERT_AT && self_count == SELF_HOLD && st->hold_count == 0 && st->gain_track == 0 && eq_mode == EQ_LMS) {
+    st->gain_before = st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
+    st->revert = 1;
+  }
   if (eq_mode == EQ_LMS) {
-    if (st->hold_count == 0) {
+    if (st->hold_count == 0 && self) {
+      gain_step = self_count > SELF_HOLD / 2 ? GAIN_FAST : GAIN_SLOW;
+      st->gain_track = GAIN_TRACK_SYMBOLS;
+    } else if (st->hold_count == 0) {
       gain_step = st->gain_track ? GAIN_TRACK : GAIN_LEAK;
       if (st->gain_track) st->gain_track--;
     } else if (st->hold_count <= restore) {
@@ -533,6 +610,9 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     int64_t power = (dd_re * dd_re + dd_im * dd_im) >> 4;
     st->avg = st->avg - (st->avg >> AVG_SHIFT) + (power > POWER_MAX ? POWER_MAX : power);
   }
+  int hold_start = self_count == SELF_HOLD || (FIGURE_CAP_AGC && eq_mode == EQ_LMS && st->hold_count == HOLD_SPAN);
+  if (FIGURE_RESET && hold_start && st->avg > ((int64_t)FIGURE_RESET << AVG_SHIFT))
+    st->avg = (int64_t)FIGURE_RESET << AVG_SHIFT;
   st->dec_re[n & (DEC_RING - 1)] = dre;
   st->dec_im[n & (DEC_RING - 1)] = dim;
   st->count = (n + 1) & (DEC_RING - 1);
@@ -540,12 +620,14 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   /* slicer gain update on the inner decisions */
   {
     static const int gain_shift[5] = {0, 6, 4, 3, 0};
-    int64_t prev = st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
+    int64_t prev = revert ? st->gain_before : st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
     int inner = o != QAM1024             ? 3
                 : gain_step == GAIN_SLOW  ? GAIN_SLOW_INNER_1024
                 : gain_step == GAIN_TRACK ? GAIN_TRACK_INNER_1024
                                           : GAIN_INNER_1024;
     int64_t sum = inner_error(dre, zre, o, inner) + inner_error(dim, zim, o, inner);
+    if (o != QAM1024 && (CLIP_AGC || st->hold_count == 0))
+      sum = clip_inner(inner_error(dre, zre, o, inner)) + clip_inner(inner_error(dim, zim, o, inner));
     int up = gain_shift[gain_step];
     if (o == QAM1024 && gain_step == GAIN_TRACK) up = 9 - GAIN_TRACK_1024;
     if (o == QAM1024 && gain_step == GAIN_SLOW) up = 9 - GAIN_SLOW_1024;
@@ -553,9 +635,40 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
                         ? sum * ((int64_t)1 << up)
                         : 0;
     int64_t leak = (gain_step == GAIN_TRACK || gain_step == GAIN_LEAK) ? asr(prev - GAIN_ONE, GAIN_LEAK_SHIFT) : 0;
+    if (LEAK_MAX) leak = clamp(leak, -LEAK_MAX, LEAK_MAX);
     st->slicer_gain[n & (INDEX_RING - 1)] = o == QAM1024 ? clamp(prev + delta - leak, GAIN_MIN_1024, GAIN_MAX_1024)
                                                         : clamp(prev + delta - leak, GAIN_MIN, GAIN_MAX);
     stats[STAT_RESTORE] += gain_step == GAIN_FAST || gain_step == GAIN_SLOW;
+    /* level detector on the inner errors */
+    int trigger = 0;
+    if (LEVEL_DETECT && o != QAM1024) {
+      static const int order_shift[5] = {2, 1, 1, 0, 0};
+      static const int noise_scale[5] = {16, 20, 20, 24, 28};
+      int64_t q = clip_inner(inner_error(dre, zre, o, 3)) + clip_inner(inner_error(dim, zim, o, 3));
+      if (!held) st->noise_avg += (q < 0 ? -q : q) - asr(st->noise_avg, NOISE_SHIFT);
+      if (phase_dd && !held) {
+        st->level_avg += q - asr(st->level_avg, LEVEL_SHIFT);
+        int64_t threshold = (int64_t)LEVEL_FLOOR << order_shift[o];
+        int64_t noise = 0;
+        if (LEVEL_REF == 0)
+          noise = asr((st->noise_avg >> NOISE_SHIFT) * NOISE_NUM * noise_scale[o] / 28, NOISE_DEN);
+        else if (LEVEL_REF == 1) {
+          int64_t f = st->avg >> AVG_SHIFT;
+          int p = 0;
+          while (f >> (p + 1)) p++;
+          noise = (int64_t)(F_NUM * pow(2.0, p / 2.0)) << order_shift[o] >> 1;
+        }
+        if (noise > threshold) threshold = noise;
+        int64_t v = st->level_avg < 0 ? -st->level_avg : st->level_avg;
+        if (v > threshold) {
+          trigger = 1;
+          st->level_avg = 0;
+          st->triggers++;
+        }
+      } else
+        st->level_avg = 0;
+    }
+    st->trigger[n & (INDEX_RING - 1)] = trigger;
     stats[STAT_GAIN_OFF] += st->slicer_gain[n & (INDEX_RING - 1)] != GAIN_ONE;
   }
 
@@ -733,6 +846,9 @@ int eqm_avg(int ch) { return (int)chans[ch].avg; }
 int eqm_gain(int ch, int i) { return (int)chans[ch].slicer_gain[i]; }
 int eqm_gain_track(int ch) { return chans[ch].gain_track; }
 int eqm_lms_age(int ch) { return chans[ch].lms_age; }
+long eqm_triggers(int ch) { return chans[ch].triggers; }
+int eqm_level_avg(int ch) { return (int)chans[ch].level_avg; }
+int eqm_noise_avg(int ch) { return (int)chans[ch].noise_avg; }
 int eqm_stat(int which) { return (int)stats[which]; }
 
 /* Phase-loop and hold state, by the field numbers of the testbench */

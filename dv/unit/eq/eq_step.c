@@ -1,0 +1,735 @@
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "eq_model.h"
+
+int eqm_lock(int ch, int enter, int exit_threshold);
+long eqm_triggers(int ch);
+int eqm_level_avg(int ch);
+
+#define SLOT 8 /* symbols of a channel's slot, 16 samples at the AGC */
+#define ENTER 12288
+#define EXIT 16384
+#define NOISELESS 200.0
+#define TX_TAPS 81
+#define MF_TAPS 41
+#define AGC_SLOT 16
+#define AGC_SHIFT 6
+#define AGC_AVG_WEIGHT 2 /* a of the level average, at most 4 samples per symbol */
+#define AGC_RAMP_LIMIT (43541.0 / 1048576.0)
+#define GAIN_LIMIT 8.0
+#define WARMUP 24000     /* symbols before the first event */
+#define EVENT_SPAN 12000 /* symbols from one event to the next, all counted to the event */
+#define CODEWORD 204
+#define RS_T 8
+#define DEPTH 12
+#define BRANCH 17
+
+static uint64_t rng;
+static double uniform(void) {
+  rng ^= rng << 13;
+  rng ^= rng >> 7;
+  rng ^= rng << 17;
+  return ((rng >> 11) + 0.5) / 9007199254740992.0;
+}
+static double gaussian(void) {
+  double radius = uniform();
+  double angle = uniform();
+  return sqrt(-2 * log(radius)) * cos(2 * M_PI * angle);
+}
+static void seed_rng(uint64_t seed) {
+  rng = seed * 0x9E3779B97F4A7C15ull + 12345;
+  for (int i = 0; i < 8; i++) uniform();
+}
+static int clamp16(long v) { return v > 32767 ? 32767 : (v < -32768 ? -32768 : (int)v); }
+
+/* ORDERS */
+
+typedef struct {
+  int code, levels;
+  double energy, setpoint, ser_es_n0;
+  const char *name;
+} order_t;
+
+static const order_t orders[] = {
+    {0, 3, 10, 2560, 17.6, "16-QAM"},
+    {2, 7, 42, 10752, 24.0, "64-QAM"},
+    {4, 15, 170, 43520, 30.1, "256-QAM"},
+};
+
+static const order_t *order_by_name(int m) {
+  for (size_t i = 0; i < sizeof(orders) / sizeof(orders[0]); i++)
+    if ((m == 16 && orders[i].code == 0) || (m == 64 && orders[i].code == 2) || (m == 256 && orders[i].code == 4))
+      return &orders[i];
+  return &orders[2];
+}
+
+/* AGC */
+
+/* The gear, level-step and setpoint rules of the AGC note in floating
+   point: log2 gains of amplitude, log2 powers for the errors (one unit is
+   1,024 of L), slot ends every 16 samples (D = 1). */
+
+enum { AGC_IDLE, AGC_DETECT, AGC_SETTLE, AGC_DROP };
+
+typedef struct {
+  double gain, ps, pl, pf, level_avg;
+  int cs, cl, cf, u, state, count, limited, quiet;
+  double setpoint, applied; /* S and Sa */
+  int jumps, moves;         /* held gear jumps and level changes, setpoint moves */
+  /* study options */
+  int change_on_average; /* level change takes E' instead of es */
+  int no_ramp_limit;
+} agc_t;
+
+static double agc_effective(const agc_t *a) { return a->applied > 0 ? a->applied : a->setpoint; }
+
+static double agc_out_limit(double s) {
+  int n = 0;
+  while (pow(4, n) < s) n++;
+  double v = pow(2, 7 + n);
+  return v > 32767 ? 32767 : v;
+}
+
+static double agc_low_limit(double s) {
+  int p = 0, v = (int)s;
+  while (v >> (p + 1)) p++;
+  int f = (int)floor(8 * s / pow(2, p)) - 8;
+  int j = 8 * (p % 2) + f;
+  double root = floor(32 * sqrt((1 + (j % 8 + 0.5) / 8) * pow(2, j / 8)) + 0.5);
+  return floor(root * pow(2, p / 2) / 4);
+}
+
+static void agc_start(agc_t *a, double input_rms, double setpoint) {
+  memset(a, 0, sizeof(*a));
+  a->setpoint = setpoint;
+  a->applied = setpoint;
+  a->gain = log2(sqrt(setpoint * 1024) / input_rms);
+  a->u = 100;
+  a->quiet = 15;
+}
+
+static double agc_target(const agc_t *a) { return log2(agc_effective(a) * 1024) - 2 * a->gain; }
+
+static void agc_set(agc_t *a, double gain) {
+  a->gain = gain;
+  if (a->gain >= GAIN_LIMIT || a->gain <= -GAIN_LIMIT) {
+    a->gain = a->gain > 0 ? GAIN_LIMIT : -GAIN_LIMIT;
+    a->state = AGC_IDLE;
+  }
+}
+
+static void agc_slot_end(agc_t *a) {
+  double se = agc_effective(a);
+  double ef = a->cf ? agc_target(a) - log2(a->pf / a->cf) : 0;
+  if ((a->state == AGC_DETECT && a->cf >= 8) || a->state == AGC_DROP ||
+      (a->state == AGC_SETTLE && a->cf >= 16 && fabs(ef) >= 2)) {
+    a->u = 0;
+    a->ps = a->pl = a->pf = 0;
+    a->cs = a->cl = a->cf = 0;
+    a->level_avg = 0;
+    a->quiet = 0;
+    a->limited = 1;
+    a->applied = se;
+    a->state = AGC_SETTLE;
+    agc_set(a, a->gain + ef / 2);
+    return;
+  }
+  if (a->state == AGC_DETECT) return;
+  int was_settle = a->state == AGC_SETTLE, was_idle = a->state == AGC_IDLE;
+  if (a->cs >= 64) {
+    double es = agc_target(a) - log2(a->ps / a->cs);
+    double pl = a->pl + a->ps;
+    int cl = a->cl + a->cs;
+    double el = agc_target(a) - log2(pl / cl);
+    int window = 64 << (a->u < 6 ? a->u : 6);
+    double average = a->state == AGC_IDLE && a->u >= 1 ? a->level_avg + (es - a->level_avg) / (1 << AGC_AVG_WEIGHT) : 0;
+    int settle = 0;
+    double applied = se;
+    if (fabs(es) >= 2) {
+      int held = a->u >= 1 || a->state == AGC_SETTLE;
+      agc_set(a, a->gain + es / 2);
+      a->u = 0;
+      a->pl = 0;
+      a->cl = 0;
+      a->level_avg = 0;
+      a->limited = held;
+      if (held) {
+        a->jumps++;
+        if (a->state == AGC_IDLE) {
+          a->pf = 0;
+          a->cf = 0;
+        }
+        settle = 1;
+      }
+    } else if (cl >= window && a->u >= 6 && fabs(el) >= 0.375) {
+      agc_set(a, a->gain + el / 2);
+      a->u = 0;
+      a->pl = a->pf = 0;
+      a->cl = a->cf = 0;
+      a->level_avg = 0;
+      a->limited = 1;
+      a->jumps++;
+      settle = 1;
+    } else if (a->state == AGC_IDLE && a->u >= 1 && fabs(average) >= 0.5) {
+      agc_set(a, a->gain + (a->change_on_average ? average : es) / 2);
+      a->u = 0;
+      a->pl = a->pf = 0;
+      a->cl = a->cf = 0;
+      a->level_avg = 0;
+      a->limited = 1;
+      a->jumps++;
+      settle = 1;
+    } else if (cl >= window) {
+      int k = 0;
+      if (a->u >= 1) {
+        int v = a->u - 2 > 1 ? a->u - 2 : 1;
+        k = (int)floor(log2(v));
+        k = k < 1 ? 1 : (k > AGC_SHIFT ? AGC_SHIFT : k);
+      }
+      double move = el / 2 / (1 << k);
+      if (a->limited && a->u >= 1 && !a->no_ramp_limit) move = fmax(-AGC_RAMP_LIMIT, fmin(AGC_RAMP_LIMIT, move));
+      agc_set(a, a->gain + move);
+      a->u = a->u < 65535 ? a->u + 1 : 65535;
+      a->pl = 0;
+      a->cl = 0;
+      a->level_avg = average;
+    } else {
+      a->pl = pl;
+      a->cl = cl;
+      a->level_avg = average;
+      if (a->state == AGC_IDLE && a->quiet == 15 && se != a->setpoint) {
+        double step = floor(se / 8) > 1 ? floor(se / 8) : 1;
+        applied = a->setpoint > se ? fmin(a->setpoint, se + step) : fmax(a->setpoint, se - step);
+        agc_set(a, a->gain + (log2(applied) - log2(se)) / 2);
+        a->pf = 0;
+        a->cf = 0;
+        a->moves++;
+        settle = 1;
+      }
+    }
+    a->ps = 0;
+    a->cs = 0;
+    a->applied = applied;
+    if (settle)
+      a->state = AGC_SETTLE;
+    else if (was_settle)
+      a->state = AGC_IDLE;
+    a->quiet = was_idle && a->state == AGC_IDLE ? (a->quiet < 15 ? a->quiet + 1 : 15) : 0;
+  }
+  if (was_settle && (a->cf >= 16 || a->state == AGC_IDLE)) {
+    a->pf = 0;
+    a->cf = 0;
+  }
+}
+
+/* One input sample: the output rails and the token's hold flag */
+static int agc_sample(agc_t *a, double in_re, double in_im, double *out_re, double *out_im) {
+  double g = pow(2, a->gain), power = in_re * in_re + in_im * in_im;
+  double y_re = fmax(-32768, fmin(32767, round(in_re * g)));
+  double y_im = fmax(-32768, fmin(32767, round(in_im * g)));
+  double se = agc_effective(a), out_limit = agc_out_limit(se), low_limit = agc_low_limit(se);
+  int outside = fabs(y_re) >= out_limit || fabs(y_im) >= out_limit;
+  int low = fabs(y_re) < low_limit && fabs(y_im) < low_limit;
+  int before = a->state;
+  int armed = a->state == AGC_IDLE && a->u >= 1;
+  if (a->state == AGC_IDLE) {
+    if (armed && outside) {
+      a->state = AGC_DETECT;
+      a->pf = power;
+      a->cf = 1;
+    } else if (armed && a->gain < GAIN_LIMIT && low) {
+      a->pf += power;
+      a->cf++;
+      if (a->cf == 16) a->state = AGC_DROP;
+    } else {
+      a->pf = 0;
+      a->cf = 0;
+    }
+  } else if (a->state == AGC_DROP && !low) {
+    a->pf = 0;
+    a->cf = 0;
+    a->state = AGC_IDLE;
+  } else {
+    a->pf += power;
+    a->cf++;
+  }
+  a->ps += power;
+  a->cs++;
+  int flag = before != AGC_IDLE || a->state == AGC_DETECT || a->state == AGC_DROP;
+  if (++a->count == AGC_SLOT) {
+    a->count = 0;
+    agc_slot_end(a);
+  }
+  *out_re = y_re;
+  *out_im = y_im;
+  return flag;
+}
+
+static void srrc(double *h, int taps, double rolloff) {
+  double energy = 0;
+  for (int k = 0; k < taps; k++) {
+    double t = (k - (taps - 1) / 2) / 2.0, v;
+    if (t == 0)
+      v = 1 - rolloff + 4 * rolloff / M_PI;
+    else if (fabs(fabs(t) - 1 / (4 * rolloff)) < 1e-9)
+      v = rolloff / sqrt(2) *
+          ((1 + 2 / M_PI) * sin(M_PI / (4 * rolloff)) + (1 - 2 / M_PI) * cos(M_PI / (4 * rolloff)));
+    else
+      v = (sin(M_PI * t * (1 - rolloff)) + 4 * rolloff * t * cos(M_PI * t * (1 + rolloff))) /
+          (M_PI * t * (1 - 16 * rolloff * rolloff * t * t));
+    h[k] = v;
+    energy += v * v;
+  }
+  for (int k = 0; k < taps; k++) h[k] /= sqrt(energy);
+}
+
+/* ONE CHANNEL */
+
+enum { RING = 4096 };
+
+typedef struct {
+  const order_t *order;
+  agc_t agc;
+  double tx[TX_TAPS], mf[MF_TAPS];
+  double tx_re[TX_TAPS], tx_im[TX_TAPS], mf_re[MF_TAPS], mf_im[MF_TAPS];
+  double level, amplitude, noise;
+  int sent_re[RING], sent_im[RING];
+  int dec_re[RING], dec_im[RING], z_re[RING], z_im[RING];
+  int lms, good_run, bad_run, falls, m;
+  int lag, rotation, last_match;
+  long slips;
+} channel_t;
+
+static int draw_level(int levels) { return 2 * (int)(uniform() * (levels + 1)) - levels; }
+
+static void channel_start(channel_t *c, const order_t *o, double es_n0, uint64_t seed) {
+  memset(c, 0, sizeof(*c));
+  c->order = o;
+  srrc(c->tx, TX_TAPS, 0.15);
+  srrc(c->mf, MF_TAPS, 0.15);
+  double peak = 0;
+  for (int k = 0; k < MF_TAPS; k++) peak += c->tx[k + (TX_TAPS - MF_TAPS) / 2] * c->mf[MF_TAPS - 1 - k];
+  for (int k = 0; k < MF_TAPS; k++) c->mf[k] /= peak * sqrt(2);
+  c->level = 1500;
+  c->amplitude = sqrt(2 / o->energy);
+  c->noise = es_n0 >= NOISELESS ? 0 : sqrt(o->energy * c->amplitude * c->amplitude / (2 * pow(10, es_n0 / 10)));
+  agc_start(&c->agc, c->level, o->setpoint);
+  seed_rng(seed);
+  eqm_reset(0);
+  c->lag = -1;
+}
+
+/* One symbol: two samples through the AGC, the matched filter and the
+   model. Returns the symbol's index. */
+static int channel_symbol(channel_t *c, int *held) {
+  int m = c->m++;
+  c->sent_re[m % RING] = draw_level(c->order->levels);
+  c->sent_im[m % RING] = draw_level(c->order->levels);
+  if (m % SLOT == 0) {
+    if (m > 0) {
+      int post = eqm_lock(0, ENTER, EXIT);
+      c->good_run = post & 1 ? c->good_run + 1 : (post & 2 ? 0 : c->good_run);
+      c->bad_run = post & 2 ? c->bad_run + 1 : (post & 1 ? 0 : c->bad_run);
+      if (!c->lms && c->good_run >= 8) c->lms = 1;
+      if (c->lms && c->bad_run >= 4) {
+        c->lms = 0;
+        c->falls++;
+      }
+    }
+    eqm_slot(0, c->order->code, 0, c->lms ? EQM_LMS : EQM_CMA, 0, 0, 1, 0, EQM_GAIN(6, 7, 7, 13),
+             EQM_GAIN(8, 10, 12, 19), EQM_GAIN(13, 13, 11, 20), 10);
+  }
+  *held = 0;
+  for (int half = 0; half < 2; half++) {
+    memmove(&c->tx_re[1], &c->tx_re[0], sizeof(double) * (TX_TAPS - 1));
+    memmove(&c->tx_im[1], &c->tx_im[0], sizeof(double) * (TX_TAPS - 1));
+    c->tx_re[0] = half == 0 ? c->sent_re[m % RING] : 0;
+    c->tx_im[0] = half == 0 ? c->sent_im[m % RING] : 0;
+    double s_re = 0, s_im = 0;
+    for (int k = 0; k < TX_TAPS; k++) {
+      s_re += c->tx[k] * c->tx_re[k];
+      s_im += c->tx[k] * c->tx_im[k];
+    }
+    s_re = (s_re * c->amplitude + c->noise * gaussian()) * c->level;
+    s_im = (s_im * c->amplitude + c->noise * gaussian()) * c->level;
+    double a_re, a_im;
+    int flag = agc_sample(&c->agc, s_re, s_im, &a_re, &a_im);
+    memmove(&c->mf_re[1], &c->mf_re[0], sizeof(double) * (MF_TAPS - 1));
+    memmove(&c->mf_im[1], &c->mf_im[0], sizeof(double) * (MF_TAPS - 1));
+    c->mf_re[0] = a_re;
+    c->mf_im[0] = a_im;
+    double m_re = 0, m_im = 0;
+    for (int k = 0; k < MF_TAPS; k++) {
+      m_re += c->mf[k] * c->mf_re[k];
+      m_im += c->mf[k] * c->mf_im[k];
+    }
+    int z_re, z_im, d_re, d_im, hold, post_valid, post;
+    if (eqm_sample(0, 1, clamp16(lround(m_re)), clamp16(lround(m_im)), half == 0, flag, EQM_NO_RESTART, &z_re, &z_im,
+                   &d_re, &d_im, &hold, &post_valid, &post)) {
+      c->dec_re[m % RING] = d_re;
+      c->dec_im[m % RING] = d_im;
+      c->z_re[m % RING] = z_re;
+      c->z_im[m % RING] = z_im;
+      *held = hold;
+    }
+  }
+  return m;
+}
+
+static void turn(int *x, int *y, int q) {
+  for (int i = 0; i < q; i++) {
+    int w = *x;
+    *x = -*y;
+    *y = w;
+  }
+}
+
+/* Delay and quarter turn of the decisions against the sent symbols */
+static void find_lag(channel_t *c) {
+  int best = 1 << 30, m = c->m - 1;
+  for (int l = 0; l < 200; l++)
+    for (int q = 0; q < 4; q++) {
+      int errors = 0;
+      for (int j = 0; j < 256; j++) {
+        int x = c->sent_re[(m - l - j) % RING], y = c->sent_im[(m - l - j) % RING];
+        turn(&x, &y, q);
+        errors += x != c->dec_re[(m - j) % RING] || y != c->dec_im[(m - j) % RING];
+      }
+      if (errors < best) {
+        best = errors;
+        c->lag = l;
+        c->rotation = q;
+      }
+    }
+}
+
+/* Whether the decision of symbol m is wrong, once the lag is known. A
+   quarter-turn slip costs one symbol after the differential decoding. The
+   error vector against the sent point goes to err, in level units
+   squared. */
+static int judge(channel_t *c, int m, double *err, double *power) {
+  int k = (m - c->lag) % RING, match = -1;
+  int x = c->sent_re[k], y = c->sent_im[k];
+  for (int q = 0; q < 4; q++) {
+    if (x == c->dec_re[m % RING] && y == c->dec_im[m % RING]) match = (q + 4 - c->rotation) % 4;
+    turn(&x, &y, 1);
+  }
+  if (match > 0 && match == c->last_match) {
+    c->slips++;
+    c->rotation = (c->rotation + match) % 4;
+  }
+  c->last_match = match;
+  x = c->sent_re[k];
+  y = c->sent_im[k];
+  turn(&x, &y, c->rotation);
+  double er = c->z_re[m % RING] / 512.0 - x, ei = c->z_im[m % RING] / 512.0 - y;
+  *err = er * er + ei * ei;
+  *power = x * x + y * y;
+  return match != 0;
+}
+
+/* Uncorrectable codewords after the convolutional deinterleaver, one byte
+   a symbol: byte m of branch m mod 12 leaves the deinterleaver after
+   (11 - branch) x 17 x 12 bytes more than branch 11. */
+typedef struct {
+  int *errors;
+  int words;
+} rs_t;
+
+static void rs_start(rs_t *r, int symbols) {
+  r->words = symbols / CODEWORD + DEPTH + 2;
+  r->errors = calloc(r->words, sizeof(int));
+}
+static void rs_error(rs_t *r, long m) {
+  long out = m + (long)(DEPTH - 1 - m % DEPTH) * BRANCH * DEPTH;
+  r->errors[out / CODEWORD]++;
+}
+/* uncorrectable words whose bytes left the channel in [from, to) */
+static int rs_count(const rs_t *r, long from, long to) {
+  int lost = 0;
+  for (int w = 0; w < r->words; w++) {
+    long centre = (long)w * CODEWORD - (DEPTH - 1) * BRANCH * DEPTH / 2;
+    if (centre >= from && centre < to) lost += r->errors[w] > RS_T;
+  }
+  return lost;
+}
+
+/* EVENTS */
+
+typedef struct {
+  int events, packets, worst_packets, over, falls, errors, triggers, agc_jumps, agc_moves;
+  int fall_count, fall_min, fall_max; /* symbols from the event to its first EQ_DD fall */
+} tally_t;
+
+static void tally_add(tally_t *t, const tally_t *e) {
+  t->events += e->events;
+  t->packets += e->packets;
+  t->worst_packets = e->worst_packets > t->worst_packets ? e->worst_packets : t->worst_packets;
+  t->over += e->over;
+  t->falls += e->falls;
+  t->errors += e->errors;
+  t->triggers += e->triggers;
+  t->agc_jumps += e->agc_jumps;
+  t->agc_moves += e->agc_moves;
+  if (e->fall_count) {
+    t->fall_min = t->fall_count == 0 || e->fall_min < t->fall_min ? e->fall_min : t->fall_min;
+    t->fall_max = e->fall_max > t->fall_max ? e->fall_max : t->fall_max;
+    t->fall_count += e->fall_count;
+  }
+}
+
+typedef struct {
+  int change_on_average, no_ramp_limit;
+} options_t;
+
+static options_t options;
+
+/* Events on one seed, EVENT_SPAN symbols apart, each tallied on its own:
+   level steps of the given dB (alternately down and up) or setpoint
+   writes (dB from the built-in value). Returns 0 if the channel was not
+   in LMS before the first event. */
+static int event_run(const order_t *o, double es_n0, const double *events, int count, int writes, uint64_t seed,
+                     tally_t *per) {
+  static channel_t c;
+  channel_start(&c, o, es_n0, seed);
+  c.agc.change_on_average = options.change_on_average;
+  c.agc.no_ramp_limit = options.no_ramp_limit;
+  int total = WARMUP + count * EVENT_SPAN;
+  rs_t rs;
+  rs_start(&rs, total + 8 * CODEWORD * DEPTH);
+  memset(per, 0, sizeof(tally_t) * count);
+  int event = -1, falls_before = 0, jumps_before = 0, moves_before = 0;
+  long triggers_before = 0;
+  int offset = (int)(uniform() * 2 * SLOT);
+  for (int n = 0; n < total + 4000; n++) {
+    int at = n - WARMUP - offset;
+    if (at >= 0 && at % EVENT_SPAN == 0 && at / EVENT_SPAN < count) {
+      if (event >= 0) {
+        per[event].falls = c.falls - falls_before;
+        per[event].triggers = (int)(eqm_triggers(0) - triggers_before);
+        per[event].agc_jumps = c.agc.jumps - jumps_before;
+        per[event].agc_moves = c.agc.moves - moves_before;
+      }
+      event = at / EVENT_SPAN;
+      double db = events[event];
+      if (writes)
+        c.agc.setpoint = floor(o->setpoint * pow(10, db / 10) + 0.5);
+      else
+        c.level *= pow(10, (event % 2 ? db : -db) / 20);
+      falls_before = c.falls;
+      triggers_before = eqm_triggers(0);
+      jumps_before = c.agc.jumps;
+      moves_before = c.agc.moves;
+      per[event].events = 1;
+    }
+    if (event >= 0 && at == (event + 1) * EVENT_SPAN) {
+      per[event].falls = c.falls - falls_before;
+      per[event].triggers = (int)(eqm_triggers(0) - triggers_before);
+      per[event].agc_jumps = c.agc.jumps - jumps_before;
+      per[event].agc_moves = c.agc.moves - moves_before;
+      event = -2;
+    }
+    int held;
+    int m = channel_symbol(&c, &held);
+    if (c.lag < 0 && m == WARMUP - 2000) {
+      if (!c.lms) {
+        free(rs.errors);
+        return 0;
+      }
+      find_lag(&c);
+    }
+    if (c.lag < 0 || m < c.lag + 16) continue;
+    double err, power;
+    int wrong = judge(&c, m, &err, &power);
+    if (wrong) rs_error(&rs, m);
+    if (event >= 0) {
+      per[event].errors += wrong;
+      if (c.falls > falls_before && per[event].fall_count == 0) {
+        per[event].fall_count = 1;
+        per[event].fall_min = per[event].fall_max = at - event * EVENT_SPAN;
+      }
+    }
+  }
+  for (int e = 0; e < count; e++) {
+    long from = WARMUP + offset + (long)e * EVENT_SPAN;
+    int lost = rs_count(&rs, from, from + EVENT_SPAN);
+    per[e].packets = lost;
+    per[e].worst_packets = lost;
+    per[e].over = lost > 4;
+  }
+  free(rs.errors);
+  return 1;
+}
+
+static void print_header(void) {
+  printf("  %-16s %4s %8s %6s %6s %6s %9s %9s %9s %6s  %s\n", "case", "n", "packets", "worst", "over 4", "falls",
+         "errors", "triggers", "AGC jumps", "moves", "first fall after");
+}
+
+static void print_tally(const char *label, const tally_t *t) {
+  printf("  %-16s %4d %8d %6d %6d %6d %9d %9d %9d %6d", label, t->events, t->packets, t->worst_packets, t->over,
+         t->falls, t->errors, t->triggers, t->agc_jumps, t->agc_moves);
+  if (t->fall_count) printf("  %d to %d (%d)", t->fall_min, t->fall_max, t->fall_count);
+  printf("\n");
+}
+
+static void study_steps(int seeds, const order_t *o, double es_n0, const double *sizes, int count) {
+  printf("level steps on %s, %s, %d seeds, 4 steps a run (down, up, down, up) %d symbols apart\n", o->name,
+         es_n0 >= NOISELESS ? "noiseless" : "noisy", seeds, EVENT_SPAN);
+  print_header();
+  for (int s = 0; s < count; s++) {
+    double events[4] = {sizes[s], sizes[s], sizes[s], sizes[s]};
+    tally_t down = {0}, up = {0}, per[4];
+    int skipped = 0;
+    for (int seed = 1; seed <= seeds; seed++) {
+      if (!event_run(o, es_n0, events, 4, 0, (uint64_t)seed * 7919 + s, per)) {
+        skipped++;
+        continue;
+      }
+      for (int e = 0; e < 4; e++) tally_add(e % 2 ? &up : &down, &per[e]);
+    }
+    char label[40];
+    snprintf(label, sizeof(label), "%.1f dB down", sizes[s]);
+    print_tally(label, &down);
+    snprintf(label, sizeof(label), "%.1f dB up", sizes[s]);
+    print_tally(label, &up);
+    if (skipped) printf("  %d runs not in LMS before the first step\n", skipped);
+    fflush(stdout);
+  }
+}
+
+static void study_writes(int seeds, const order_t *o) {
+  static const double writes[] = {0, 1.77, 0, -3, 0, -4.5, 0, -6, 0};
+  enum { WRITES = sizeof(writes) / sizeof(writes[0]) };
+  printf("setpoint writes on %s, noiseless, %d seeds, one run a seed, writes to 0, +1.77, 0, -3, 0, -4.5, 0, -6\n"
+         "and 0 dB of the built-in setpoint, %d symbols apart\n", o->name, seeds, EVENT_SPAN);
+  print_header();
+  tally_t t[WRITES], per[WRITES];
+  memset(t, 0, sizeof(t));
+  int skipped = 0;
+  for (int seed = 1; seed <= seeds; seed++) {
+    if (!event_run(o, NOISELESS, writes, WRITES, 1, (uint64_t)seed * 104729, per)) {
+      skipped++;
+      continue;
+    }
+    for (int w = 0; w < WRITES; w++) tally_add(&t[w], &per[w]);
+  }
+  for (int w = 0; w < WRITES; w++) {
+    char label[40];
+    snprintf(label, sizeof(label), "%d: to %+.2f dB", w, writes[w]);
+    print_tally(label, &t[w]);
+  }
+  if (skipped) printf("  %d runs not in LMS before the first write\n", skipped);
+  fflush(stdout);
+}
+
+/* STEADY CHANNEL */
+
+static void study_steady(int seeds, long symbols) {
+  printf("steady channel, %d seeds of %ld symbols a case after %d symbols of acquisition\n", seeds, symbols, WARMUP);
+  printf("  %-8s %-9s %10s %9s %9s %9s %8s %10s\n", "order", "Es/N0", "symbols", "triggers", "per 1e6", "SER",
+         "MER dB", "EQ_DD falls");
+  for (size_t i = 0; i < sizeof(orders) / sizeof(orders[0]); i++)
+    for (int noisy = 0; noisy < 2; noisy++) {
+      const order_t *o = &orders[i];
+      double es_n0 = noisy ? o->ser_es_n0 : NOISELESS;
+      long count = 0, wrong = 0, triggers = 0, falls = 0, skipped = 0;
+      double err_sum = 0, power_sum = 0;
+      for (int seed = 1; seed <= seeds; seed++) {
+        static channel_t c;
+        channel_start(&c, o, es_n0, (uint64_t)seed * 15485863 + i * 2 + noisy);
+        long triggers_before = 0;
+        int falls_before = 0;
+        for (long n = 0; n < WARMUP + symbols; n++) {
+          int held;
+          int m = channel_symbol(&c, &held);
+          if (m == WARMUP - 2000) {
+            if (!c.lms) break;
+            find_lag(&c);
+          }
+          if (m == WARMUP) {
+            triggers_before = eqm_triggers(0);
+            falls_before = c.falls;
+          }
+          if (m < WARMUP) continue;
+          double err, power;
+          wrong += judge(&c, m, &err, &power);
+          err_sum += err;
+          power_sum += power;
+          count++;
+        }
+        if (c.lag < 0) {
+          skipped++;
+          continue;
+        }
+        triggers += eqm_triggers(0) - triggers_before;
+        falls += c.falls - falls_before;
+      }
+      char level[16];
+      snprintf(level, sizeof(level), noisy ? "%.1f dB" : "clean", es_n0);
+      printf("  %-8s %-9s %10ld %9ld %9.2f %9.2e %8.2f %10ld\n", o->name, level, count, triggers,
+             count ? triggers * 1e6 / count : 0, count ? (double)wrong / count : 0,
+             10 * log10(power_sum / err_sum), falls);
+      if (skipped) printf("  %ld runs not in LMS\n", skipped);
+      fflush(stdout);
+    }
+}
+
+/* One step on one seed, symbol by symbol */
+static void study_trace(double db, int seed, int span) {
+  static channel_t c;
+  const order_t *o = order_by_name(256);
+  channel_start(&c, o, NOISELESS, (uint64_t)seed * 7919);
+  c.agc.change_on_average = options.change_on_average;
+  c.agc.no_ramp_limit = options.no_ramp_limit;
+  double agc_before = 0;
+  for (int n = 0; n < WARMUP + span; n++) {
+    if (n == WARMUP) {
+      c.level *= pow(10, db / 20);
+      agc_before = c.agc.gain;
+    }
+    int held;
+    int m = channel_symbol(&c, &held);
+    if (m == WARMUP - 2000) find_lag(&c);
+    if (m < WARMUP - 4) continue;
+    double err, power;
+    int wrong = judge(&c, m, &err, &power);
+    printf("%5d %s h%3d a %+6.3f dB agc %+6.3f dB V %6d %s %s %c\n", m - WARMUP, held ? "H" : ".", eqm_loop(0, 4),
+           20 * log10(eqm_gain(0, m & 3) / 262144.0), 6.0206 * (c.agc.gain - agc_before), eqm_level_avg(0),
+           c.agc.state == AGC_SETTLE ? "S" : c.agc.state == AGC_IDLE ? "i" : "d", c.lms ? "L" : "C",
+           wrong ? 'X' : ' ');
+  }
+}
+
+int main(int argc, char **argv) {
+  const char *what = argc > 1 ? argv[1] : "";
+  int seeds = argc > 2 ? atoi(argv[2]) : 8;
+  for (int i = 3; i < argc; i++) {
+    if (!strcmp(argv[i], "average")) options.change_on_average = 1;
+    if (!strcmp(argv[i], "no-ramp-limit")) options.no_ramp_limit = 1;
+  }
+  static const double all_sizes[] = {1, 1.5, 2, 3, 6, 10, 15, 20};
+  if (!strcmp(what, "steps")) {
+    study_steps(seeds, order_by_name(256), NOISELESS, all_sizes, 8);
+  } else if (!strcmp(what, "small")) {
+    study_steps(seeds, order_by_name(256), NOISELESS, all_sizes, 4);
+  } else if (!strcmp(what, "steps-64")) {
+    study_steps(seeds, order_by_name(64), NOISELESS, all_sizes, 8);
+  } else if (!strcmp(what, "steps-16")) {
+    study_steps(seeds, order_by_name(16), NOISELESS, all_sizes, 8);
+  } else if (!strcmp(what, "writes")) {
+    study_writes(seeds, order_by_name(256));
+  } else if (!strcmp(what, "trace")) {
+    study_trace(atof(argv[2]), argc > 3 ? atoi(argv[3]) : 1, argc > 4 ? atoi(argv[4]) : 400);
+  } else if (!strcmp(what, "steady")) {
+    study_steady(seeds, argc > 3 ? atol(argv[3]) : 250000);
+  } else {
+    fprintf(stderr, "usage: %s steps|small|steps-64|steps-16|writes|steady [seeds] [options]\n", argv[0]);
+    return 2;
+  }
+  return 0;
+}
