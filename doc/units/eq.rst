@@ -793,7 +793,8 @@ The AGC flags the tokens of a level step (``tok.hold``). Each channel keeps
 a hold count h of 8 bits. Every token with ``data_valid`` that enters the
 delay line sets h = 136 if it carries ``tok.hold``, and otherwise h = h - 1
 if h is not zero. A symbol is held when h is not zero right after its
-on-time sample has entered the line.
+on-time sample has entered the line, or when the channel's own level
+detector holds it (self-hold, below).
 
 Of the count, 88 samples cover the 32 samples of the symbol's own span, the
 41 taps of the matched filter (40 samples) and the 16 output intervals of
@@ -845,14 +846,17 @@ chosen when its sweep starts:
 ============ ======================================= ===== ====
 Kind         Symbols                                 k     Leak
 ============ ======================================= ===== ====
-fast         held, 25 <= h <= 48                     3     no
-slow         held, 1 <= h <= 24                      5     no
+fast         held, 25 <= h <= 48, or h = 0 and       3     no
+             self-held with 13 <= s <= 24
+slow         held, 1 <= h <= 24, or h = 0 and        5     no
+             self-held with 1 <= s <= 12
 track        not held, tracking count t above zero   6     yes
 leak         not held, t = 0                         none  yes
 ============ ======================================= ===== ====
 
-A held symbol with h above 48 and every symbol outside ``EQ_LMS`` make no
-step. A fast or slow symbol sets t = 511, and a track symbol lowers it by
+Here s is the self-hold count as the symbol's sweep starts, before its own
+decrement (Level detector). A held symbol with h above 48 and every symbol
+outside ``EQ_LMS`` make no step. A fast or slow symbol sets t = 511, and a track symbol lowers it by
 one. The step reads only the inner levels, plus or minus 1 and 3 on each
 axis, which an amplitude error of up to about 2 dB cannot flip. With d the
 decision and z the slicer input of the symbol, per axis
@@ -866,7 +870,7 @@ measures the clamp, not the gain.
 and with q the sum of both axes and a the gain before the symbol,
 
     a' = clamp( a + q 2^(9 - k) - L, 2^17, 2^19 - 16 )
-    L  = floor( (a - 2^18) / 2^10 ) for track and leak, else 0
+    L  = clamp( floor( (a - 2^18) / 2^10 ), -4, 4 ) for track and leak, else 0
 
 which moves a by 2^-k of the inner error in level units. The clamp keeps
 the applied gain between one half and just under two, so the scaled table
@@ -899,8 +903,13 @@ locking on 8 and 7 of 8 seeds, and with 2^-5 and 2^-6 the 1 dB steps cost
 The fast and slow steps restore the amplitude within the last 24 symbols of
 the hold. The tracking steps then follow the AGC's ramp updates, which still
 move its gain after the flag falls, while the leak hands the correction over
-to the tap update and the AGC with a time constant of 1,024 symbols. A gain
-left less than 2^-8 above one stays there, which the taps absorb.
+to the tap update and the AGC. The leak moves a by at most 4 LSBs (2^-16) a
+symbol, so the tap update, with its time constant of 385 symbols at
+256-QAM, lags the hand-over by about 385 x 2^-16 of amplitude (0.05 dB)
+however large the correction is. Without the limit a gain of 1.43 left by a
+setpoint write of -4.5 dB was handed over with a time constant of 1,024
+symbols and a lag of 1.4 dB, past the outer level's margin. A gain left
+less than 2^-8 above one stays there, which the taps absorb.
 
 The settings come from the model above. With them it left no symbol error
 after the hold in the 32 steps, with at most 0.26 dB of amplitude error when
@@ -916,6 +925,129 @@ the hold ended. Three results set the design:
   32 steps, because the AGC's ramp there still moves the gain by up to 1 dB
   after the hold.
 
+Level detector
+~~~~~~~~~~~~~~
+
+The AGC flags a step only when a sample leaves its window or its level
+average fires. A step below about 1.5 dB is never flagged, and a larger one
+reaches the slicer unflagged for the 64 to 300 samples before the AGC's
+first held correction. A gain error near 1 dB alone lifts the decision error
+figure past ``eq_exit`` within a few hundred symbols. Each channel at 16- to
+256-QAM therefore watches the mean of its own inner error and holds itself
+when the mean drifts. 1024-QAM has no detector (1024-QAM, Level steps).
+
+The detector reads q, the inner error sum of the gain step (levels plus or
+minus 1 and 3, with the 32-QAM rule), bounded to plus or minus 2,047. It
+keeps two averages:
+
+- the noise mean N, 21 bits. Every symbol that is not held, in every mode,
+  sets N = N - floor(N / 2^10) + |q|.
+- the level average V, 16 bits signed. A symbol in ``EQ_LMS`` after the
+  phase detector's hand-over (LMS count at 1,023) that is not held sets
+  V = V - floor(V / 16) + q, with the floor toward minus infinity. Every
+  other symbol sets V = 0.
+
+A symbol that updates V triggers when |V| > T after its update, and then
+sets V = 0. With m = floor(N / 2^10), the threshold is the larger of a
+floor and a noise term, both sums of shifted terms:
+
+======== ====== ================
+Order    Floor  Noise term
+======== ====== ================
+16-QAM   1,344  16 m + 8 m
+32-QAM   672    32 m - 4 m
+64-QAM   672    32 m - 4 m
+128-QAM  336    32 m + 2 m
+256-QAM  336    32 m + 8 m
+======== ====== ================
+
+V settles at 16 times the mean of q, which for a relative amplitude error e
+is about 8,192 e at 256-QAM, 16,384 e at 64-QAM and 32,768 e at 16-QAM, so
+on a clean channel the floor is an error of 0.35 dB at the square orders.
+The noise term keeps a channel near the symbol error rate of 10^-3 from
+triggering on its own noise.
+
+A trigger takes effect four symbols later. Symbol n writes its trigger bit
+into a ring of four at n mod 4, and the sweep of symbol n + 4 reads it when
+it starts and then sets the self-hold count s = 24 if the bit is set. A
+symbol is self-held when s is not zero at its sweep start, and then lowers s
+by one, so a trigger holds symbols n + 4 to n + 27. The three symbols
+already started when the trigger forms are not held. A new trigger during a
+self-hold restarts the count at 24.
+
+A self-held symbol is held as in Level steps (``o_dec.hold``, zero errors,
+phase loop error zero, no figure update, neutral lock post). With h = 0 in
+``EQ_LMS`` it makes the fast step while s is 13 to 24 and the slow step
+while s is 1 to 12, and sets t = 511, so the tracking period follows as
+after an AGC hold.
+
+The inner error misleads the restore beyond about -1.9 dB, where a sent 5
+is decided as 3, so a self-restore can move a the wrong way until the AGC's
+held correction arrives. The first flagged symbol therefore undoes it. Each
+channel keeps the gain before its self-restore, b = floor(a / 16) in 15
+bits, and a flag r. At its sweep start each symbol in turn
+
+1. marks itself as the revert symbol and clears r, if r is set and h is not
+   zero,
+2. clears r, if t = 0 and the symbol is not self-held with h = 0,
+3. sets r, if s = 24 before its decrement, h = 0, t = 0 and the mode is
+   ``EQ_LMS``, and its gain update stores b from the entry it reads, the
+   gain a before the symbol.
+
+The revert symbol's gain update starts from 16 b instead of the entry at
+(n - 1) mod 4, and then makes the step of its own kind. So one restore
+period, from a trigger with t = 0 to the end of its tracking, keeps the
+gain from before its first self-hold, and a flagged hold in that period
+starts from it.
+
+A figure that climbed during the unflagged part of a step would keep the
+lock posts bad after the hold. The first self-held symbol (s = 24 before its
+decrement), and at 16- to 256-QAM every symbol in ``EQ_LMS`` with h = 136,
+therefore sets A_p = min(A_p, 4,096 x 256) after its own update. The
+weighted figure is then at most 8,192, below the reset ``eq_enter`` of
+12,288 at every order.
+
+Level-step figures
+~~~~~~~~~~~~~~~~~~
+
+``make eq-step`` runs the model with a floating-point copy of the AGC's
+gear, level-step and setpoint rules (D = 1), 256-QAM at roll-off 0.15 and
+two samples per symbol, noiseless, locked in LMS after 24,000 symbols, with
+events 12,000 symbols apart, each judged on the uncorrectable packets whose
+bytes fall in its span (Reed-Solomon t = 8 after the depth-12
+deinterleaver). Sixteen seeds give 32 steps down and 32 up per size:
+
+======== ========== ============= =============== ============
+Step     Direction  Packets, all  Steps over 4    EQ_DD falls
+======== ========== ============= =============== ============
+1 dB     down       0             0               0
+1 dB     up         0             0               0
+1.5 dB   down       0             0               0
+1.5 dB   up         0             0               0
+2 dB     down       41            7               0
+2 dB     up         25            4               0
+3 dB     down       27            2               0
+3 dB     up         57            3               2
+6 dB     down       3             0               0
+6 dB     up         4             0               0
+10 dB    down       0             0               0
+10 dB    up         2             0               0
+15 dB    down       0             0               0
+15 dB    up         0             0               0
+20 dB    down       0             0               0
+20 dB    up         0             0               0
+======== ========== ============= =============== ============
+
+Setpoint writes (8 seeds, writes to +1.77, -3, -4.5 and -6 dB, each followed
+by a return to the built-in setpoint) lose no packet and cause no fall.
+On a steady channel (4 seeds of 250,000 symbols a case) the detector did
+not trigger in 10^6 symbols at 16-, 64- and 256-QAM, clean or at the Es/N0
+of a symbol error rate of 10^-3 (17.6, 24.0 and 30.1 dB), and EQ_DD did
+not fall.
+
+Steps of 2 and 3 dB miss the allowed transient (at most 4 uncorrectable
+packets a step) on 11 and 5 of 64 steps (Known limitations).
+
 Restart
 -------
 
@@ -926,8 +1058,10 @@ symbol count is read.
 
 - A symbol whose sweep started before cycle t makes no context write
   (taps, feedback taps, decision ring, errors, averages, held flag, phase
-  loop) and no offload post in cycle t or later, and its decision still
-  leaves on ``o_dec``.
+  loop, slicer gain, and the level detector's V, N, trigger bit and b) and
+  no offload post in cycle t or later, and its decision still leaves on
+  ``o_dec``. The symbol count, t, s and r are written when the sweep
+  starts, so a symbol that has started always counts in them.
 - A symbol whose on-time sample entered the line in cycle t or before and
   whose sweep would start in cycle t or later never starts, so it gives no
   decision and leaves the symbol count unchanged.
@@ -1339,6 +1473,18 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 9
    * - slicer gain ring a, 4 entries of 20 bits
      - 80
+   * - gain before the self-restore b
+     - 15
+   * - revert flag r
+     - 1
+   * - self-hold count s
+     - 5
+   * - trigger ring, 4 entries at n mod 4
+     - 4
+   * - level average V (signed)
+     - 16
+   * - noise mean N
+     - 21
    * - decision error power average A_p
      - 28
    * - held flag of the slot
@@ -1386,17 +1532,17 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,736
+     - 3,798
 
-A fresh context holds zeros, tap 16 at one, every slicer gain at one, the
-LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
+A fresh context holds zeros (the level detector's fields included), tap 16
+at one, every slicer gain at one, the LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
 R = 5,184. The context RAM has words of 512 bits, eight per
 channel, in two fakeram7_64x256 tiles (64 words at eight channels, every
 row). The restore added 90 bits (the gain ring, the tracking count and one
 bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
 from seven words to eight. The ring detector and the fallback hold added
-78 bits, which still fit in eight words.
+78 bits and the level detector 62, which still fit in eight words.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -1619,6 +1765,19 @@ symbols and 4 of 8 beyond 20,000.
 Known limitations
 -----------------
 
+- Level steps of 2 and 3 dB at 256-QAM miss the allowed transient on the
+  model (``make eq-step``, 32 steps each way per size): 7 steps down and 4
+  up at 2 dB, and 2 down and 3 up at 3 dB, cost more than 4 uncorrectable
+  packets, the worst 35, and two 3 dB steps up cleared EQ_DD. Beyond
+  about -1.9 dB a sent 5 is decided as 3, so the inner error's mean is near
+  zero at -2 dB and has the wrong sign from about -3.7 to -6 dB, and a
+  self-restore moves a the wrong way until the AGC's held correction
+  arrives. After a 3 dB step up a sent 3 is decided as 5, so only the
+  levels of plus and minus 1 feed V, and the trigger came 53 symbols after
+  the step, after the figure had passed ``eq_exit`` and the fourth bad post
+  had cleared EQ_DD. A restore on the levels of plus and minus 1 alone,
+  bounded to 2^16 from b, passed 2 dB but cost 1 dB steps and left a 3 dB
+  step down with a fall, so it is not built.
 - Tokens of an old epoch are not dropped in the stage. A symbol cancelled
   by a restart (see Restart) still leaves its decision with the old epoch
   for the demapper to discard, and its slicer input and decision are not
@@ -1695,9 +1854,10 @@ Known limitations
   or more before), where the fourth-power detector is weakest.
 - EQ_DD falls once shortly after its first rise in about a third of the
   acquisitions (Lock detector).
-- The context (3,736 bits since the ring detector, 3,658 before) is held in
-  two register sets of the context store. ``make synth`` was not rerun after
-  the ring detector, which adds 156 context flip-flops and about 520 in its
+- The context (3,798 bits with the level detector, 3,736 with the ring
+  detector, 3,658 before) is held in two register sets of the context
+  store. ``make synth`` was not rerun after the level detector, whose 62
+  context bits add 992 flip-flops, nor after the ring detector, which adds 156 context flip-flops and about 520 in its
   pipeline (15 threshold products of 24 bits and the detector outputs); the
   figures below are those of the build before. ``make synth`` with the amplitude restore, the phase loop's
   LMS count and the frequency term gives 13,663 flip-flops in the stage and
@@ -2625,11 +2785,11 @@ where update rounding starts to show).
      - Release 1.0
      - With 1024-QAM
    * - ``eq_ctx_t``
-     - 3,736 bits
-     - 3,768 bits
+     - 3,798 bits
+     - 3,830 bits
    * - Words of 512 bits per channel
      - 8
-     - 8 (328 bits spare)
+     - 8 (266 bits spare)
    * - Drain, write-back, prefetch
      - 22 + 8 + 9 = 39 of 48 cycles
      - 39 of 48 cycles

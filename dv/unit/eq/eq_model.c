@@ -94,49 +94,15 @@ extern "C" {
 #define STOP_GO_1024 0
 #endif
 
-/* Level detector and rate-limited leak (study switches) */
-#ifndef LEAK_MAX
-#define LEAK_MAX 0 /* largest leak step of the slicer gain, 0 for none */
-#endif
-#ifndef LEVEL_DETECT
-#define LEVEL_DETECT 0
-#endif
-#ifndef LEVEL_SHIFT
-#define LEVEL_SHIFT 5 /* time constant of V, 2^k symbols */
-#endif
-#ifndef NOISE_SHIFT
-#define NOISE_SHIFT 10 /* time constant of the mean |q|, 2^k symbols */
-#endif
-#ifndef LEVEL_DELAY
-#define LEVEL_DELAY 4 /* symbols from a trigger to its hold */
-#endif
-#ifndef SELF_HOLD
-#define SELF_HOLD 24 /* symbols of a self-hold */
-#endif
-#ifndef LEVEL_FLOOR
-#define LEVEL_FLOOR 672 /* floor of the threshold at 256-QAM, V units */
-#endif
-#ifndef NOISE_NUM
-#define NOISE_NUM 28 /* threshold over the mean |q|, x 2^-NOISE_DEN, at 256-QAM */
-#endif
-#ifndef NOISE_DEN
-#define NOISE_DEN 0
-#endif
-#ifndef LEVEL_REF
-#define LEVEL_REF 0 /* 0: mean |q|, 1: decision error figure F, 2: floor only */
-#endif
-#ifndef FIGURE_RESET
-#define FIGURE_RESET 0 /* first self-held symbol caps A_p at this figure, 0 for none */
-#endif
-#ifndef REVERT_AT
-#define REVERT_AT 0 /* an AGC hold reverts a self-restore at this hold count, 0 for never */
-#endif
-#ifndef FIGURE_CAP_AGC
-#define FIGURE_CAP_AGC 0
-#endif
-#ifndef F_NUM
-#define F_NUM 40
-#endif
+/* Level detector and rate-limited leak, at every order but 1024-QAM */
+#define LEAK_MAX 4       /* largest leak step of the slicer gain */
+#define LEVEL_SHIFT 4    /* time constant of V, 2^k symbols */
+#define NOISE_SHIFT 10   /* time constant of the mean |q|, 2^k symbols */
+#define LEVEL_LIMIT 2047 /* bound of q in V and in the mean |q| */
+#define LEVEL_FLOOR 336  /* floor of the threshold at 128- and 256-QAM */
+#define SELF_HOLD 24     /* symbols of a self-hold */
+#define FIGURE_CAP 4096  /* A_p / 2^8 at the start of a hold */
+#define GAIN_BEFORE_SHIFT 4
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -290,13 +256,6 @@ static int64_t inner_error(int level, int64_t sample, int o, int inner) {
   return level < 0 ? -e : e;
 }
 
-#ifndef INNER_CLIP
-#define INNER_CLIP 0 /* bound of an axis's inner error in the gain step and the detector, 0 for none */
-#endif
-#ifndef CLIP_AGC
-#define CLIP_AGC 1 /* the bound applies to the restore of an AGC hold too */
-#endif
-static int64_t clip_inner(int64_t e) { return INNER_CLIP ? clamp(e, -INNER_CLIP, INNER_CLIP) : e; }
 
 /* Settings sampled at the swap that starts the channel's slot. */
 void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_step, int carrier_enable,
@@ -419,6 +378,10 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->held_flag = before->held_flag;
     st->first_of_slot = before->first_of_slot;
     st->slicer_gain[n & (INDEX_RING - 1)] = before->slicer_gain[n & (INDEX_RING - 1)];
+    st->level_avg = before->level_avg;
+    st->noise_avg = before->noise_avg;
+    st->trigger[n & (INDEX_RING - 1)] = before->trigger[n & (INDEX_RING - 1)];
+    st->gain_before = before->gain_before;
   }
   if (cut <= WRITE_LOOP) {
     memcpy(st->ring_mean, before->ring_mean, sizeof(st->ring_mean));
@@ -460,7 +423,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   chan_state before = *st;
   unsigned n = st->count;
   int self = 0, self_count = 0;
-  if (LEVEL_DETECT) {
+  if (o != QAM1024) {
     if (st->trigger[n & (INDEX_RING - 1)]) st->self_hold = SELF_HOLD;
     self_count = st->self_hold;
     self = self_count != 0;
@@ -482,13 +445,13 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
      tracking, then the leak alone, all in LMS */
   int gain_step = GAIN_NONE;
   int revert = 0;
-  if (REVERT_AT && st->revert && st->hold_count != 0 && st->hold_count <= REVERT_AT) {
+  if (st->revert && st->hold_count != 0) {
     revert = 1;
     st->revert = 0;
   }
-  if (REVERT_AT && st->gain_track == 0 && !(st->hold_count == 0 && self)) st->revert = 0;
-  if (REVERT_AT && self_count == SELF_HOLD && st->hold_count == 0 && st->gain_track == 0 && eq_mode == EQ_LMS) {
-    st->gain_before = st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
+  if (st->gain_track == 0 && !(st->hold_count == 0 && self)) st->revert = 0;
+  if (self_count == SELF_HOLD && st->hold_count == 0 && st->gain_track == 0 && eq_mode == EQ_LMS) {
+    st->gain_before = st->slicer_gain[(n - 1) & (INDEX_RING - 1)] >> GAIN_BEFORE_SHIFT;
     st->revert = 1;
   }
   if (eq_mode == EQ_LMS) {
@@ -610,9 +573,9 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     int64_t power = (dd_re * dd_re + dd_im * dd_im) >> 4;
     st->avg = st->avg - (st->avg >> AVG_SHIFT) + (power > POWER_MAX ? POWER_MAX : power);
   }
-  int hold_start = self_count == SELF_HOLD || (FIGURE_CAP_AGC && eq_mode == EQ_LMS && st->hold_count == HOLD_SPAN);
-  if (FIGURE_RESET && hold_start && st->avg > ((int64_t)FIGURE_RESET << AVG_SHIFT))
-    st->avg = (int64_t)FIGURE_RESET << AVG_SHIFT;
+  /* figure capped at the start of a hold */
+  int hold_start = self_count == SELF_HOLD || (o != QAM1024 && eq_mode == EQ_LMS && st->hold_count == HOLD_SPAN);
+  if (hold_start && st->avg > ((int64_t)FIGURE_CAP << AVG_SHIFT)) st->avg = (int64_t)FIGURE_CAP << AVG_SHIFT;
   st->dec_re[n & (DEC_RING - 1)] = dre;
   st->dec_im[n & (DEC_RING - 1)] = dim;
   st->count = (n + 1) & (DEC_RING - 1);
@@ -620,14 +583,12 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   /* slicer gain update on the inner decisions */
   {
     static const int gain_shift[5] = {0, 6, 4, 3, 0};
-    int64_t prev = revert ? st->gain_before : st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
+    int64_t prev = revert ? st->gain_before << GAIN_BEFORE_SHIFT : st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
     int inner = o != QAM1024             ? 3
                 : gain_step == GAIN_SLOW  ? GAIN_SLOW_INNER_1024
                 : gain_step == GAIN_TRACK ? GAIN_TRACK_INNER_1024
                                           : GAIN_INNER_1024;
     int64_t sum = inner_error(dre, zre, o, inner) + inner_error(dim, zim, o, inner);
-    if (o != QAM1024 && (CLIP_AGC || st->hold_count == 0))
-      sum = clip_inner(inner_error(dre, zre, o, inner)) + clip_inner(inner_error(dim, zim, o, inner));
     int up = gain_shift[gain_step];
     if (o == QAM1024 && gain_step == GAIN_TRACK) up = 9 - GAIN_TRACK_1024;
     if (o == QAM1024 && gain_step == GAIN_SLOW) up = 9 - GAIN_SLOW_1024;
@@ -635,29 +596,25 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
                         ? sum * ((int64_t)1 << up)
                         : 0;
     int64_t leak = (gain_step == GAIN_TRACK || gain_step == GAIN_LEAK) ? asr(prev - GAIN_ONE, GAIN_LEAK_SHIFT) : 0;
-    if (LEAK_MAX) leak = clamp(leak, -LEAK_MAX, LEAK_MAX);
+    if (o != QAM1024) leak = clamp(leak, -LEAK_MAX, LEAK_MAX);
     st->slicer_gain[n & (INDEX_RING - 1)] = o == QAM1024 ? clamp(prev + delta - leak, GAIN_MIN_1024, GAIN_MAX_1024)
                                                         : clamp(prev + delta - leak, GAIN_MIN, GAIN_MAX);
     stats[STAT_RESTORE] += gain_step == GAIN_FAST || gain_step == GAIN_SLOW;
     /* level detector on the inner errors */
     int trigger = 0;
-    if (LEVEL_DETECT && o != QAM1024) {
-      static const int order_shift[5] = {2, 1, 1, 0, 0};
-      static const int noise_scale[5] = {16, 20, 20, 24, 28};
-      int64_t q = clip_inner(inner_error(dre, zre, o, 3)) + clip_inner(inner_error(dim, zim, o, 3));
-      if (!held) st->noise_avg += (q < 0 ? -q : q) - asr(st->noise_avg, NOISE_SHIFT);
+    if (o != QAM1024) {
+      static const int floor_shift[5] = {2, 1, 1, 0, 0};
+      /* threshold over the mean |q|: 24, 28, 28, 34 and 40 times, as two shifted terms */
+      static const int noise_first[5] = {4, 5, 5, 5, 5};
+      static const int noise_second[5] = {3, 2, 2, 1, 3};
+      static const int noise_sign[5] = {1, -1, -1, 1, 1};
+      int64_t q = clamp(inner_error(dre, zre, o, 3) + inner_error(dim, zim, o, 3), -LEVEL_LIMIT, LEVEL_LIMIT);
+      if (!held) st->noise_avg += (q < 0 ? -q : q) - (st->noise_avg >> NOISE_SHIFT);
       if (phase_dd && !held) {
         st->level_avg += q - asr(st->level_avg, LEVEL_SHIFT);
-        int64_t threshold = (int64_t)LEVEL_FLOOR << order_shift[o];
-        int64_t noise = 0;
-        if (LEVEL_REF == 0)
-          noise = asr((st->noise_avg >> NOISE_SHIFT) * NOISE_NUM * noise_scale[o] / 28, NOISE_DEN);
-        else if (LEVEL_REF == 1) {
-          int64_t f = st->avg >> AVG_SHIFT;
-          int p = 0;
-          while (f >> (p + 1)) p++;
-          noise = (int64_t)(F_NUM * pow(2.0, p / 2.0)) << order_shift[o] >> 1;
-        }
+        int64_t mean = st->noise_avg >> NOISE_SHIFT;
+        int64_t noise = (mean << noise_first[o]) + noise_sign[o] * (mean << noise_second[o]);
+        int64_t threshold = (int64_t)LEVEL_FLOOR << floor_shift[o];
         if (noise > threshold) threshold = noise;
         int64_t v = st->level_avg < 0 ? -st->level_avg : st->level_avg;
         if (v > threshold) {

@@ -9,6 +9,19 @@
 int eqm_lock(int ch, int enter, int exit_threshold);
 long eqm_triggers(int ch);
 int eqm_level_avg(int ch);
+int eqm_tap(int ch, int k, int part);
+
+/* power of the feed-forward taps, and of all but the largest, in dB of one */
+static void tap_power(double *total, double *rest) {
+  double sum = 0, peak = 0;
+  for (int k = 0; k < 32; k++) {
+    double re = eqm_tap(0, k, 0) / 262144.0, im = eqm_tap(0, k, 1) / 262144.0, p = re * re + im * im;
+    sum += p;
+    if (p > peak) peak = p;
+  }
+  *total = 10 * log10(sum);
+  *rest = 10 * log10(sum - peak + 1e-12);
+}
 
 #define SLOT 8 /* symbols of a channel's slot, 16 samples at the AGC */
 #define ENTER 12288
@@ -488,6 +501,9 @@ typedef struct {
 
 static options_t options;
 
+/* A study trace: the symbols of one event on one seed, and a line per event */
+static int trace_seed = -1, trace_event = -1, trace_span = 400, trace_events, current_seed;
+
 /* Events on one seed, EVENT_SPAN symbols apart, each tallied on its own:
    level steps of the given dB (alternately down and up) or setpoint
    writes (dB from the built-in value). Returns 0 if the channel was not
@@ -546,6 +562,17 @@ static int event_run(const order_t *o, double es_n0, const double *events, int c
     double err, power;
     int wrong = judge(&c, m, &err, &power);
     if (wrong) rs_error(&rs, m);
+    int since = n - WARMUP - offset - trace_event * EVENT_SPAN;
+    if (current_seed == trace_seed && trace_event >= 0 && since >= -4 && since < trace_span) {
+      double taps_total, taps_rest;
+      tap_power(&taps_total, &taps_rest);
+      printf("%5d taps %+6.2f %6.1f f %8d g%d z %6.2f %6.2f d %3d %3d %s h%3d a %+6.3f dB agc %6.3f V %6d F %6d %s %s %c\n",
+             since, taps_total, taps_rest, eqm_loop(0, 1), eqm_loop(0, 2), c.z_re[m % RING] / 512.0,
+             c.z_im[m % RING] / 512.0, c.dec_re[m % RING], c.dec_im[m % RING], held ? "H" : ".", eqm_loop(0, 4),
+             20 * log10(eqm_gain(0, m & 3) / 262144.0), 6.0206 * c.agc.gain, eqm_level_avg(0), eqm_avg(0) >> 8,
+             c.agc.state == AGC_SETTLE ? "S" : c.agc.state == AGC_IDLE ? "i" : "d", c.lms ? "L" : "C",
+             wrong ? 'X' : ' ');
+    }
     if (event >= 0) {
       per[event].errors += wrong;
       if (c.falls > falls_before && per[event].fall_count == 0) {
@@ -560,6 +587,9 @@ static int event_run(const order_t *o, double es_n0, const double *events, int c
     per[e].packets = lost;
     per[e].worst_packets = lost;
     per[e].over = lost > 4;
+    if (trace_events && (lost || per[e].falls))
+      printf("    seed %d event %d: %d packets, %d errors, %d falls, %d triggers\n", current_seed, e, lost, per[e].errors,
+             per[e].falls, per[e].triggers);
   }
   free(rs.errors);
   return 1;
@@ -577,6 +607,15 @@ static void print_tally(const char *label, const tally_t *t) {
   printf("\n");
 }
 
+static const double all_sizes[] = {1, 1.5, 2, 3, 6, 10, 15, 20};
+
+/* seed offset of a step size, its place in the full list */
+static int size_index(double db) {
+  for (int i = 0; i < 8; i++)
+    if (fabs(all_sizes[i] - db) < 1e-9) return i;
+  return 8 + (int)(db * 10);
+}
+
 static void study_steps(int seeds, const order_t *o, double es_n0, const double *sizes, int count) {
   printf("level steps on %s, %s, %d seeds, 4 steps a run (down, up, down, up) %d symbols apart\n", o->name,
          es_n0 >= NOISELESS ? "noiseless" : "noisy", seeds, EVENT_SPAN);
@@ -586,7 +625,8 @@ static void study_steps(int seeds, const order_t *o, double es_n0, const double 
     tally_t down = {0}, up = {0}, per[4];
     int skipped = 0;
     for (int seed = 1; seed <= seeds; seed++) {
-      if (!event_run(o, es_n0, events, 4, 0, (uint64_t)seed * 7919 + s, per)) {
+      current_seed = seed;
+      if (!event_run(o, es_n0, events, 4, 0, (uint64_t)seed * 7919 + size_index(sizes[s]), per)) {
         skipped++;
         continue;
       }
@@ -708,13 +748,21 @@ static void study_trace(double db, int seed, int span) {
 int main(int argc, char **argv) {
   const char *what = argc > 1 ? argv[1] : "";
   int seeds = argc > 2 ? atoi(argv[2]) : 8;
+  if (getenv("TRACE_SEED")) trace_seed = atoi(getenv("TRACE_SEED"));
+  if (getenv("TRACE_EVENT")) trace_event = atoi(getenv("TRACE_EVENT"));
+  if (getenv("TRACE_SPAN")) trace_span = atoi(getenv("TRACE_SPAN"));
+  trace_events = getenv("TRACE_EVENTS") != NULL;
   for (int i = 3; i < argc; i++) {
     if (!strcmp(argv[i], "average")) options.change_on_average = 1;
     if (!strcmp(argv[i], "no-ramp-limit")) options.no_ramp_limit = 1;
   }
-  static const double all_sizes[] = {1, 1.5, 2, 3, 6, 10, 15, 20};
   if (!strcmp(what, "steps")) {
     study_steps(seeds, order_by_name(256), NOISELESS, all_sizes, 8);
+  } else if (!strcmp(what, "sizes") && argc > 3) {
+    double list[8];
+    int count = 0;
+    for (char *t = strtok(argv[3], ","); t && count < 8; t = strtok(NULL, ",")) list[count++] = atof(t);
+    study_steps(seeds, order_by_name(argc > 4 ? atoi(argv[4]) : 256), NOISELESS, list, count);
   } else if (!strcmp(what, "small")) {
     study_steps(seeds, order_by_name(256), NOISELESS, all_sizes, 4);
   } else if (!strcmp(what, "steps-64")) {
@@ -728,7 +776,7 @@ int main(int argc, char **argv) {
   } else if (!strcmp(what, "steady")) {
     study_steady(seeds, argc > 3 ? atol(argv[3]) : 250000);
   } else {
-    fprintf(stderr, "usage: %s steps|small|steps-64|steps-16|writes|steady [seeds] [options]\n", argv[0]);
+    fprintf(stderr, "usage: %s steps|small|sizes|steps-64|steps-16|writes|steady [seeds] [options]\n", argv[0]);
     return 2;
   }
   return 0;

@@ -241,26 +241,15 @@ eq-1024-step-agc: $(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_STEP_AGC))
 
 # Level steps and setpoint writes of 256-QAM on the model with a
 # floating-point copy of the AGC's rules, and the false-trigger rate of the
-# level detector on a steady channel at 16-, 64- and 256-QAM. Each variant
-# is the model built with the level-step constants given. Not part of make
-# test.
-EQ_STEP_SRC := $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c
-EQ_STEP_VARIANTS := candidate mend
-EQ_STEP_FLAGS_candidate := -DLEVEL_DETECT=1 -DLEAK_MAX=4
-EQ_STEP_FLAGS_mend := -DLEVEL_DETECT=1 -DLEAK_MAX=4 -DLEVEL_SHIFT=4 -DLEVEL_FLOOR=336 -DNOISE_NUM=40 \
-  -DFIGURE_RESET=4096 -DFIGURE_CAP_AGC=1 -DREVERT_AT=136
+# level detector on a steady channel at 16-, 64- and 256-QAM. Not part of
+# make test.
 .PHONY: eq-step
 
-$(EQ_BUILD)/eq_step: $(EQ_STEP_SRC) $(EQ_DIR)/eq_model.h
+$(EQ_BUILD)/eq_step: $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
-	cc -O2 -I$(EQ_DIR) -o $@.$$$$ $(EQ_STEP_SRC) -lm && mv -f $@.$$$$ $@
+	cc -O2 -I$(EQ_DIR) -o $@.$$$$ $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c -lm && mv -f $@.$$$$ $@
 
-$(addprefix $(EQ_BUILD)/eq_step_,$(EQ_STEP_VARIANTS)): $(EQ_BUILD)/eq_step_%: $(EQ_STEP_SRC) $(EQ_DIR)/eq_model.h
-	@mkdir -p $(EQ_BUILD)
-	cc -O2 -I$(EQ_DIR) $(EQ_STEP_FLAGS_$*) -o $@.$$$$ $(EQ_STEP_SRC) -lm && mv -f $@.$$$$ $@
-
-eq-step: $(EQ_BUILD)/eq_step $(addprefix $(EQ_BUILD)/eq_step_,$(EQ_STEP_VARIANTS))
-	for variant in eq_step $(addprefix eq_step_,$(EQ_STEP_VARIANTS)); do \
-	  echo "== $$variant"; \
-	  $(EQ_BUILD)/$$variant steps 16 && $(EQ_BUILD)/$$variant writes 8 && $(EQ_BUILD)/$$variant steady 4 250000 || exit 1; \
-	done
+eq-step: $(EQ_BUILD)/eq_step
+	$(EQ_BUILD)/eq_step steps 16
+	$(EQ_BUILD)/eq_step writes 8
+	$(EQ_BUILD)/eq_step steady 4 250000
