@@ -94,6 +94,16 @@ extern "C" {
 #define STOP_GO_1024 0
 #endif
 
+/* Level detector and rate-limited leak, at every order but 1024-QAM */
+#define LEAK_MAX 4       /* largest leak step of the slicer gain */
+#define LEVEL_SHIFT 4    /* time constant of V, 2^k symbols */
+#define NOISE_SHIFT 10   /* time constant of the mean |q|, 2^k symbols */
+#define LEVEL_LIMIT 2047 /* bound of q in V and in the mean |q| */
+#define LEVEL_FLOOR 336  /* floor of the threshold at 128- and 256-QAM */
+#define SELF_HOLD 24     /* symbols of a self-hold */
+#define FIGURE_CAP 4096  /* A_p / 2^8 at the start of a hold */
+#define GAIN_BEFORE_SHIFT 4
+
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
 enum { GAIN_NONE, GAIN_FAST, GAIN_SLOW, GAIN_TRACK, GAIN_LEAK };
@@ -140,6 +150,11 @@ typedef struct {
   int64_t slicer_gain[INDEX_RING];
   int gain_track;
   int lms_age; /* LMS symbols since the switch, saturating */
+  int64_t level_avg, noise_avg; /* V and the mean |q| */
+  int self_hold, trigger[INDEX_RING];
+  int64_t gain_before; /* slicer gain before the first self-hold of a tracking period */
+  int revert;          /* gain_before is valid */
+  long triggers;
   /* settings of the current slot */
   int order, dfe, eq_mode, cma_step, lms_step, carrier_enable, carrier_track, offload_shift;
   gain wide, narrow, track;
@@ -240,6 +255,7 @@ static int64_t inner_error(int level, int64_t sample, int o, int inner) {
   if (o == 1 && (e > 512 || e < -512)) return 0;
   return level < 0 ? -e : e;
 }
+
 
 /* Settings sampled at the swap that starts the channel's slot. */
 void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_step, int carrier_enable,
@@ -362,6 +378,10 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->held_flag = before->held_flag;
     st->first_of_slot = before->first_of_slot;
     st->slicer_gain[n & (INDEX_RING - 1)] = before->slicer_gain[n & (INDEX_RING - 1)];
+    st->level_avg = before->level_avg;
+    st->noise_avg = before->noise_avg;
+    st->trigger[n & (INDEX_RING - 1)] = before->trigger[n & (INDEX_RING - 1)];
+    st->gain_before = before->gain_before;
   }
   if (cut <= WRITE_LOOP) {
     memcpy(st->ring_mean, before->ring_mean, sizeof(st->ring_mean));
@@ -402,7 +422,14 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
 
   chan_state before = *st;
   unsigned n = st->count;
-  int held = st->hold_count != 0;
+  int self = 0, self_count = 0;
+  if (o != QAM1024) {
+    if (st->trigger[n & (INDEX_RING - 1)]) st->self_hold = SELF_HOLD;
+    self_count = st->self_hold;
+    self = self_count != 0;
+    if (self) st->self_hold--;
+  }
+  int held = st->hold_count != 0 || self;
 
   /* the phase loop takes the decision-directed detector and the tracking
      gains only after LMS_AGE_MAX symbols of LMS */
@@ -417,8 +444,21 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   /* slicer gain step: restore in the last RESTORE_SAMPLES of a hold, then
      tracking, then the leak alone, all in LMS */
   int gain_step = GAIN_NONE;
+  int revert = 0;
+  if (st->revert && st->hold_count != 0) {
+    revert = 1;
+    st->revert = 0;
+  }
+  if (st->gain_track == 0 && !(st->hold_count == 0 && self)) st->revert = 0;
+  if (self_count == SELF_HOLD && st->hold_count == 0 && st->gain_track == 0 && eq_mode == EQ_LMS) {
+    st->gain_before = st->slicer_gain[(n - 1) & (INDEX_RING - 1)] >> GAIN_BEFORE_SHIFT;
+    st->revert = 1;
+  }
   if (eq_mode == EQ_LMS) {
-    if (st->hold_count == 0) {
+    if (st->hold_count == 0 && self) {
+      gain_step = self_count > SELF_HOLD / 2 ? GAIN_FAST : GAIN_SLOW;
+      st->gain_track = GAIN_TRACK_SYMBOLS;
+    } else if (st->hold_count == 0) {
       gain_step = st->gain_track ? GAIN_TRACK : GAIN_LEAK;
       if (st->gain_track) st->gain_track--;
     } else if (st->hold_count <= restore) {
@@ -533,6 +573,9 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     int64_t power = (dd_re * dd_re + dd_im * dd_im) >> 4;
     st->avg = st->avg - (st->avg >> AVG_SHIFT) + (power > POWER_MAX ? POWER_MAX : power);
   }
+  /* figure capped at the start of a hold */
+  int hold_start = self_count == SELF_HOLD || (o != QAM1024 && eq_mode == EQ_LMS && st->hold_count == HOLD_SPAN);
+  if (hold_start && st->avg > ((int64_t)FIGURE_CAP << AVG_SHIFT)) st->avg = (int64_t)FIGURE_CAP << AVG_SHIFT;
   st->dec_re[n & (DEC_RING - 1)] = dre;
   st->dec_im[n & (DEC_RING - 1)] = dim;
   st->count = (n + 1) & (DEC_RING - 1);
@@ -540,7 +583,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   /* slicer gain update on the inner decisions */
   {
     static const int gain_shift[5] = {0, 6, 4, 3, 0};
-    int64_t prev = st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
+    int64_t prev = revert ? st->gain_before << GAIN_BEFORE_SHIFT : st->slicer_gain[(n - 1) & (INDEX_RING - 1)];
     int inner = o != QAM1024             ? 3
                 : gain_step == GAIN_SLOW  ? GAIN_SLOW_INNER_1024
                 : gain_step == GAIN_TRACK ? GAIN_TRACK_INNER_1024
@@ -553,9 +596,36 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
                         ? sum * ((int64_t)1 << up)
                         : 0;
     int64_t leak = (gain_step == GAIN_TRACK || gain_step == GAIN_LEAK) ? asr(prev - GAIN_ONE, GAIN_LEAK_SHIFT) : 0;
+    if (o != QAM1024) leak = clamp(leak, -LEAK_MAX, LEAK_MAX);
     st->slicer_gain[n & (INDEX_RING - 1)] = o == QAM1024 ? clamp(prev + delta - leak, GAIN_MIN_1024, GAIN_MAX_1024)
                                                         : clamp(prev + delta - leak, GAIN_MIN, GAIN_MAX);
     stats[STAT_RESTORE] += gain_step == GAIN_FAST || gain_step == GAIN_SLOW;
+    /* level detector on the inner errors */
+    int trigger = 0;
+    if (o != QAM1024) {
+      static const int floor_shift[5] = {2, 1, 1, 0, 0};
+      /* threshold over the mean |q|: 24, 28, 28, 34 and 40 times, as two shifted terms */
+      static const int noise_first[5] = {4, 5, 5, 5, 5};
+      static const int noise_second[5] = {3, 2, 2, 1, 3};
+      static const int noise_sign[5] = {1, -1, -1, 1, 1};
+      int64_t q = clamp(inner_error(dre, zre, o, 3) + inner_error(dim, zim, o, 3), -LEVEL_LIMIT, LEVEL_LIMIT);
+      if (!held) st->noise_avg += (q < 0 ? -q : q) - (st->noise_avg >> NOISE_SHIFT);
+      if (phase_dd && !held) {
+        st->level_avg += q - asr(st->level_avg, LEVEL_SHIFT);
+        int64_t mean = st->noise_avg >> NOISE_SHIFT;
+        int64_t noise = (mean << noise_first[o]) + noise_sign[o] * (mean << noise_second[o]);
+        int64_t threshold = (int64_t)LEVEL_FLOOR << floor_shift[o];
+        if (noise > threshold) threshold = noise;
+        int64_t v = st->level_avg < 0 ? -st->level_avg : st->level_avg;
+        if (v > threshold) {
+          trigger = 1;
+          st->level_avg = 0;
+          st->triggers++;
+        }
+      } else
+        st->level_avg = 0;
+    }
+    st->trigger[n & (INDEX_RING - 1)] = trigger;
     stats[STAT_GAIN_OFF] += st->slicer_gain[n & (INDEX_RING - 1)] != GAIN_ONE;
   }
 
@@ -733,6 +803,9 @@ int eqm_avg(int ch) { return (int)chans[ch].avg; }
 int eqm_gain(int ch, int i) { return (int)chans[ch].slicer_gain[i]; }
 int eqm_gain_track(int ch) { return chans[ch].gain_track; }
 int eqm_lms_age(int ch) { return chans[ch].lms_age; }
+long eqm_triggers(int ch) { return chans[ch].triggers; }
+int eqm_level_avg(int ch) { return (int)chans[ch].level_avg; }
+int eqm_noise_avg(int ch) { return (int)chans[ch].noise_avg; }
 int eqm_stat(int which) { return (int)stats[which]; }
 
 /* Phase-loop and hold state, by the field numbers of the testbench */
