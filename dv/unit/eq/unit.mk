@@ -238,3 +238,18 @@ eq-1024-step-agc: $(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_STEP_AGC))
 	$(EQ_BUILD)/eq_1024_fresh_33 step "restore of 1024-QAM, seeds 33 to 48"
 	$(EQ_BUILD)/eq_1024_agc_pool_bounded_fresh step "pooled second correction, limited ramp, bounded restore, seeds 17 to 32"
 	$(EQ_BUILD)/eq_1024_agc_pool_bounded_fresh_33 step "pooled second correction, limited ramp, bounded restore, seeds 33 to 48"
+
+# Level steps and setpoint writes of 256-QAM on the model with a
+# floating-point copy of the AGC's rules, and the false-trigger rate of the
+# level detector on a steady channel at 16-, 64- and 256-QAM. Not part of
+# make test.
+.PHONY: eq-step
+
+$(EQ_BUILD)/eq_step: $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -I$(EQ_DIR) -o $@.$$$$ $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c -lm && mv -f $@.$$$$ $@
+
+eq-step: $(EQ_BUILD)/eq_step
+	$(EQ_BUILD)/eq_step steps 16
+	$(EQ_BUILD)/eq_step writes 8
+	$(EQ_BUILD)/eq_step steady 4 250000
