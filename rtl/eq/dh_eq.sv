@@ -61,8 +61,7 @@ module dh_eq
   localparam int RING_W = $clog2(PHASE_RING);
   localparam int ERR_RING_W = $clog2(LMS_DELAY);
   localparam int LEVEL_RING_W = $clog2(LEVEL_DELAY);
-  localparam int FIGURE_STAGE = 16;  // level detector reads F
-  localparam int LEVEL_STAGE = 17;  // and V
+  localparam int LEVEL_STAGE = 17;  // V and N read
 
   function automatic logic signed [TAP_W-1:0] sat_tap(logic signed [DELTA_W:0] value);
     if (value > (DELTA_W + 1)'((1 << (TAP_W - 1)) - 1)) return TAP_W'((1 << (TAP_W - 1)) - 1);
@@ -204,25 +203,31 @@ module dh_eq
   // A symbol completes with its on-time sample. Its sweep starts on the grid
   // after the odd beat of the pair, and since_on counts the samples written
   // after the on-time one so the sweep can still find it in the line.
-  logic                       line_we;
-  logic                       go;
-  logic                       pend_r;
-  epoch_t                     pend_epoch_r;
-  chan_t                      pend_chan_r;
-  logic                       pend_held_r;
-  logic       [          1:0] since_on_r;
-  logic       [          1:0] since_on_nxt;
-  epoch_t                     go_epoch;
-  logic       [   HOLD_W-1:0] hold_nxt;
-  logic                       go_held;
-  logic                       slot_first_r;  // no symbol of the slot has started yet
-  logic       [   HOLD_W-1:0] pend_hold_r;
-  logic       [   HOLD_W-1:0] go_hold;
-  gain_step_e                 go_gain_step;
-  logic       [  TRACK_W-1:0] go_track;
-  logic       [LMS_AGE_W-1:0] go_lms_age;
-  logic                       go_trigger;
-  logic       [   HOLD_W-1:0] hold_trigger;
+  logic                         line_we;
+  logic                         go;
+  logic                         pend_r;
+  epoch_t                       pend_epoch_r;
+  chan_t                        pend_chan_r;
+  logic                         pend_held_r;
+  logic       [            1:0] since_on_r;
+  logic       [            1:0] since_on_nxt;
+  epoch_t                       go_epoch;
+  logic       [     HOLD_W-1:0] hold_nxt;
+  logic                         go_held;
+  logic                         slot_first_r;  // no symbol of the slot has started yet
+  logic       [     HOLD_W-1:0] pend_hold_r;
+  logic       [     HOLD_W-1:0] go_hold;
+  gain_step_e                   go_gain_step;
+  logic       [    TRACK_W-1:0] go_track;
+  logic       [  LMS_AGE_W-1:0] go_lms_age;
+  logic                         go_trigger;
+  logic       [SELF_HOLD_W-1:0] go_self_count;
+  logic       [SELF_HOLD_W-1:0] go_self_hold;
+  logic                         go_self;
+  logic                         go_revert;
+  logic                         go_revert_flag;
+  logic                         go_keep_gain;
+  logic                         go_cap;
 
   assign line_we = beat_valid_r[2] && started_r && beat_tok_r[2].data_valid;
   assign go = beat_valid_r[2] && started_r && beat_tok_r[2].hdr.beat[0]
@@ -247,20 +252,35 @@ module dh_eq
 
   assign go_hold = pend_r ? pend_hold_r : hold_nxt;
 
-  // LEVEL DETECTOR HOLD
-  // A trigger of the level detector by symbol n holds symbol n + 4 as if its
-  // hold count were at least RESTORE_SAMPLES after its on-time sample. When
-  // the sweep starts on the sample after, the count has moved one further.
+  // SELF-HOLD
+  // The trigger of symbol n - 4 sits at n mod 4 and restarts the count.
   assign go_trigger = work.level_trigger[work.count[LEVEL_RING_W-1:0]];
-  assign go_held = go_trigger || (pend_r ? pend_held_r : (hold_nxt != '0));
+  assign go_self_count = go_trigger ? SELF_HOLD_W'(SELF_HOLD) : work.self_hold;
+  assign go_self = go_self_count != '0;
+  assign go_self_hold = go_self ? go_self_count - 1'b1 : '0;
+  assign go_held = go_self || (pend_r ? pend_held_r : (hold_nxt != '0));
 
+  // REVERT OF A SELF-RESTORE
+  // The gain before the first self-hold of a restore period is kept, and the
+  // first flagged symbol in that period starts from it again, since the
+  // inner error misleads the self-restore beyond about -1.9 dB.
   always_comb begin
-    if (pend_r && line_we) begin
-      hold_trigger = (hold_nxt < HOLD_W'(RESTORE_SAMPLES - 1)) ? HOLD_W'(RESTORE_SAMPLES - 1) : hold_nxt;
-    end else begin
-      hold_trigger = (hold_nxt < HOLD_W'(RESTORE_SAMPLES)) ? HOLD_W'(RESTORE_SAMPLES) : hold_nxt;
+    go_revert = work.revert && (go_hold != '0);
+    go_revert_flag = work.revert && !go_revert;
+    if (work.track == '0 && !(go_hold == '0 && go_self)) begin
+      go_revert_flag = 1'b0;
+    end
+    go_keep_gain = go_self_count == SELF_HOLD_W'(SELF_HOLD) && go_hold == '0 && work.track == '0
+        && slot_eq_mode_r == EQ_LMS;
+    if (go_keep_gain) begin
+      go_revert_flag = 1'b1;
     end
   end
+
+  // The figure is capped at the first self-held symbol and, in LMS, at the
+  // first symbol of a flagged hold.
+  assign go_cap = go_self_count == SELF_HOLD_W'(SELF_HOLD)
+      || (slot_eq_mode_r == EQ_LMS && go_hold == HOLD_W'(HOLD_SPAN));
 
   // PHASE DETECTOR HAND-OVER
   // After constant modulus the phase loop keeps its pre-LMS detector and
@@ -279,24 +299,23 @@ module dh_eq
   end
 
   // SLICER GAIN STEP
-  // In LMS the last RESTORE_SAMPLES of a hold restore the amplitude from the
-  // inner decisions, and the symbols after them track it for 2^TRACK_W - 1
-  // symbols before the leak alone runs.
+  // In LMS the last RESTORE_SAMPLES of a hold, or a self-hold, restore the
+  // amplitude from the inner decisions, and the symbols after them track it
+  // for 2^TRACK_W - 1 symbols before the leak alone runs.
   always_comb begin
     go_gain_step = GAIN_NONE;
     go_track = work.track;
     if (slot_eq_mode_r == EQ_LMS) begin
-      if (go_hold == '0) begin
+      if (go_hold == '0 && go_self) begin
+        go_gain_step = (go_self_count > SELF_HOLD_W'(SELF_HOLD / 2)) ? GAIN_FAST : GAIN_SLOW;
+        go_track = '1;
+      end else if (go_hold == '0) begin
         go_gain_step = (work.track != '0) ? GAIN_TRACK : GAIN_LEAK;
         if (work.track != '0) begin
           go_track = work.track - 1'b1;
         end
       end else if (go_hold <= HOLD_W'(RESTORE_SAMPLES)) begin
         go_gain_step = (go_hold > HOLD_W'(RESTORE_SAMPLES / 2)) ? GAIN_FAST : GAIN_SLOW;
-        go_track = '1;
-      end
-      if (go_trigger && go_hold <= HOLD_W'(RESTORE_SAMPLES)) begin
-        go_gain_step = GAIN_FAST;
         go_track = '1;
       end
     end
@@ -402,6 +421,9 @@ module dh_eq
       sweep_desc_r.count     <= go_count;
       sweep_desc_r.held      <= go_held;
       sweep_desc_r.gain_step <= go_gain_step;
+      sweep_desc_r.revert    <= go_revert;
+      sweep_desc_r.keep_gain <= go_keep_gain;
+      sweep_desc_r.cap       <= go_cap;
       sweep_desc_r.phase_dd  <= slot_eq_mode_r == EQ_LMS && work.lms_age == '1;
       sweep_desc_r.first     <= slot_first_r;
       sweep_err_r            <= go_err_current ? work.err_ff[go_count[ERR_RING_W-1:0]] : '0;
@@ -719,15 +741,26 @@ module dh_eq
   // its own write in stage ERR_STAGE of its sweep.
   localparam int GAIN_READ_STAGE = 18;
 
-  logic                           gain_valid;
-  slicer_gain_t                   gain_new;
-  logic signed  [INNER_SUM_W-1:0] inner_sum;
-  slicer_gain_t                   gain_before;
-  logic         [    COUNT_W-1:0] gain_count;
+  logic                             gain_valid;
+  slicer_gain_t                     gain_new;
+  logic signed  [  INNER_SUM_W-1:0] inner_sum;
+  slicer_gain_t                     gain_before;
+  logic         [      COUNT_W-1:0] gain_count;
+
+  // The revert symbol starts from the gain kept before the self-restore.
+  logic         [GAIN_BEFORE_W-1:0] gain_kept;
 
   assign gain_count = stage_desc_r[GAIN_READ_STAGE].count;
-  assign gain_before = stage_retired_r[GAIN_READ_STAGE] ? retired.gain[RING_W'(gain_count - 1'b1)] :
-      work.gain[RING_W'(gain_count - 1'b1)];
+  assign gain_kept  = stage_retired_r[GAIN_READ_STAGE] ? retired.gain_before : work.gain_before;
+  always_comb begin
+    if (stage_desc_r[GAIN_READ_STAGE].revert) begin
+      gain_before = {1'b0, gain_kept, GAIN_BEFORE_SHIFT'(0)};
+    end else if (stage_retired_r[GAIN_READ_STAGE]) begin
+      gain_before = retired.gain[RING_W'(gain_count-1'b1)];
+    end else begin
+      gain_before = work.gain[RING_W'(gain_count-1'b1)];
+    end
+  end
 
   dh_eq_gain u_gain (
       .i_clk      (i_clk),
@@ -744,42 +777,34 @@ module dh_eq
   );
 
   // LEVEL DETECTOR
-  logic                            level_valid;
-  logic signed [  LEVEL_SUM_W-1:0] level_sum;
-  logic                            level_fire;
-  logic        [      POWER_W-1:0] figure_read;
-  logic signed [  LEVEL_SUM_W-1:0] level_before;
-  logic        [  LEVEL_DELAY-1:0] level_triggers;
-  logic        [  LEVEL_DELAY-1:0] level_slot;
-  logic                            level_run;
-  logic        [LEVEL_SCALE_W-1:0] level_scale_before;
-  logic        [LEVEL_SCALE_W-1:0] level_scale;
+  logic                          level_valid;
+  logic signed [LEVEL_SUM_W-1:0] level_sum;
+  logic        [NOISE_SUM_W-1:0] noise_sum;
+  logic                          level_fire;
+  logic signed [LEVEL_SUM_W-1:0] level_before;
+  logic        [NOISE_SUM_W-1:0] noise_before;
+  // The detector needs the order, the hand-over and the hold of a symbol.
+  /* verilator lint_off UNUSEDSIGNAL */
+  sym_desc_t                     level_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign figure_read = stage_retired_r[FIGURE_STAGE] ? retired.avg[AVG_W-1:AVG_SHIFT] :
-      work.avg[AVG_W-1:AVG_SHIFT];
+  assign level_desc   = stage_desc_r[LEVEL_STAGE];
   assign level_before = stage_retired_r[LEVEL_STAGE] ? retired.level_sum : work.level_sum;
-  assign level_triggers = stage_retired_r[LEVEL_STAGE] ? retired.level_trigger : work.level_trigger;
-  assign level_slot = LEVEL_DELAY'(1) << stage_desc_r[LEVEL_STAGE].count[LEVEL_RING_W-1:0];
-  assign level_run = stage_desc_r[LEVEL_STAGE].phase_dd && !stage_desc_r[LEVEL_STAGE].held;
-  assign level_scale_before = stage_retired_r[LEVEL_STAGE] ? retired.level_scale : work.level_scale;
+  assign noise_before = stage_retired_r[LEVEL_STAGE] ? retired.noise_sum : work.noise_sum;
 
   dh_eq_level u_level (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_valid    (stage_valid_r[FIGURE_STAGE]),
-      .i_order    (stage_desc_r[FIGURE_STAGE].order),
-      .i_figure   (figure_read),
-      .i_enter    (i_tune[stage_desc_r[FIGURE_STAGE].chan[CH_W-1:0]].eq_enter),
-      .i_run      (level_run),
+      .i_valid    (stage_valid_r[LEVEL_STAGE]),
+      .i_order    (level_desc.order),
+      .i_run      (level_desc.phase_dd && !level_desc.held),
+      .i_held     (level_desc.held),
       .i_sum      (inner_sum),
       .i_level_sum(level_before),
-      .i_triggers (level_triggers),
-      .i_slot     (level_slot),
-      .i_scale    (level_scale_before),
-      .i_rise     (stage_desc_r[LEVEL_STAGE].count == '0),
+      .i_noise_sum(noise_before),
       .o_valid    (level_valid),
       .o_level_sum(level_sum),
-      .o_scale    (level_scale),
+      .o_noise_sum(noise_sum),
       .o_trigger  (level_fire)
   );
 
@@ -845,18 +870,19 @@ module dh_eq
   end
 
   // CONTEXT WRITES
-  logic                       tap_in_work;
-  logic                       fb_in_work;
-  logic                       dec_in_work;
-  logic                       err_in_work;
-  logic                       phase_in_work;
-  logic     [ ERR_RING_W-1:0] err_index;
-  err_t     [  LMS_DELAY-1:0] err_rot_next;
-  err_t     [  LMS_DELAY-1:0] err_ff_next;
-  eq_mode_e [  LMS_DELAY-1:0] err_mode_next;
-  logic                       held_next;
-  logic     [      AVG_W-1:0] avg_next;
-  logic     [LEVEL_DELAY-1:0] trigger_next;
+  logic                         tap_in_work;
+  logic                         fb_in_work;
+  logic                         dec_in_work;
+  logic                         err_in_work;
+  logic                         phase_in_work;
+  logic     [   ERR_RING_W-1:0] err_index;
+  err_t     [    LMS_DELAY-1:0] err_rot_next;
+  err_t     [    LMS_DELAY-1:0] err_ff_next;
+  eq_mode_e [    LMS_DELAY-1:0] err_mode_next;
+  logic                         held_next;
+  logic     [        AVG_W-1:0] avg_next;
+  logic     [  LEVEL_DELAY-1:0] trigger_next;
+  logic     [GAIN_BEFORE_W-1:0] kept_next;
 
   assign err_desc = stage_desc_r[ERR_STAGE];
   assign phase_desc = stage_desc_r[PHASE_STAGE];
@@ -883,8 +909,14 @@ module dh_eq
     err_mode_next[err_index] = err_desc.eq_mode;
     trigger_next = err_in_work ? work.level_trigger : retired.level_trigger;
     trigger_next[err_desc.count[LEVEL_RING_W-1:0]] = level_fire;
+    kept_next = err_in_work ? work.gain_before : retired.gain_before;
+    if (err_desc.keep_gain) begin
+      kept_next = GAIN_BEFORE_W'(gain_next[RING_W'(err_desc.count-1'b1)] >> GAIN_BEFORE_SHIFT);
+    end
     if (!err_desc.held) begin
       avg_next = average_step(avg_next, err_power);
+    end else if (err_desc.cap && avg_next > AVG_W'(FIGURE_CAP)) begin
+      avg_next = AVG_W'(FIGURE_CAP);
     end
   end
 
@@ -905,15 +937,14 @@ module dh_eq
       work_we = 1'b1;
     end
 
-    // symbol count, gain tracking and a hold of the level detector
+    // symbol count, gain tracking, self-hold and revert flag
     if (go) begin
-      work_d.count   = go_count + 1'b1;
-      work_d.track   = go_track;
-      work_d.lms_age = go_lms_age;
-      if (go_trigger) begin
-        work_d.hold_count = hold_trigger;
-      end
-      work_we = 1'b1;
+      work_d.count     = go_count + 1'b1;
+      work_d.track     = go_track;
+      work_d.lms_age   = go_lms_age;
+      work_d.self_hold = go_self_hold;
+      work_d.revert    = go_revert_flag;
+      work_we          = 1'b1;
     end
 
     // forward taps
@@ -962,8 +993,9 @@ module dh_eq
         work_d.avg = avg_next;
         work_d.gain = gain_next;
         work_d.level_sum = level_sum;
+        work_d.noise_sum = noise_sum;
         work_d.level_trigger = trigger_next;
-        work_d.level_scale = level_scale;
+        work_d.gain_before = kept_next;
         work_we = 1'b1;
       end else begin
         retired_d.err_rot = err_rot_next;
@@ -973,8 +1005,9 @@ module dh_eq
         retired_d.avg = avg_next;
         retired_d.gain = gain_next;
         retired_d.level_sum = level_sum;
+        retired_d.noise_sum = noise_sum;
         retired_d.level_trigger = trigger_next;
-        retired_d.level_scale = level_scale;
+        retired_d.gain_before = kept_next;
         retired_we = 1'b1;
       end
     end

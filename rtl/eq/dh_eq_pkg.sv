@@ -102,48 +102,47 @@ package dh_eq_pkg;
   localparam int LEAK_MAX = 4;  // largest leak step, in gain LSBs per symbol
 
   // LEVEL DETECTOR
-  // A leaky average V of the inner error sum q, which holds the channel for a
-  // restore when |V| passes the larger of a floor of the order and a noise
-  // term from the decision error figure F.
-  localparam int LEVEL_AVG_SHIFT = 5;  // leak of V, 2^-5 per symbol
+  // A leaky average V of the inner error sum q against the larger of a floor
+  // of the order and a multiple of the noise mean N of |q|. A trigger holds
+  // the channel itself for SELF_HOLD symbols, from LEVEL_DELAY symbols on.
+  localparam int LEVEL_AVG_SHIFT = 4;  // leak of V, 2^-4 per symbol
+  localparam int NOISE_SHIFT = 10;  // leak of N, 2^-10 per symbol
   localparam int LEVEL_Q_MAX = 2047;  // q saturated to +-LEVEL_Q_MAX
-  localparam int LEVEL_SUM_W = 17;  // V, signed
-  localparam int LEVEL_THRESH_W = 17;
-  localparam int LEVEL_MANTISSA_W = 8;
-  localparam int LEVEL_SCALE_W = 6;  // half octave of F, 2 j + h
-  localparam int LEVEL_DELAY = 4;  // symbols from the trigger to the first held symbol
-  localparam int LEVEL_SCALE_FRESH = 39;  // F at its largest
-  localparam int LEVEL_ORDERS = 8;  // by order code, 1024-QAM and the reserved codes as 256-QAM
+  localparam int LEVEL_Q_W = 12;  // q, signed
+  localparam int LEVEL_SUM_W = 16;  // V, signed
+  localparam int NOISE_SUM_W = 21;  // N
+  localparam int NOISE_MEAN_W = NOISE_SUM_W - NOISE_SHIFT;
+  localparam int LEVEL_THRESH_W = NOISE_MEAN_W + 6;  // up to 40 times the mean
+  localparam int LEVEL_DELAY = 4;  // symbols from a trigger to the first self-held symbol
+  localparam int SELF_HOLD = 24;  // symbols of a self-hold
+  localparam int SELF_HOLD_W = 5;
+  localparam int GAIN_BEFORE_SHIFT = 4;  // gain before a self-restore, a / 16
+  localparam int GAIN_BEFORE_W = GAIN_W - GAIN_BEFORE_SHIFT - 1;
+  localparam int FIGURE_CAP = 4096 << AVG_SHIFT;  // A_p at the start of a hold
   localparam int INNER_SUM_W = SAMPLE_W + 3;  // q of one symbol, both axes
 
-  // Floor of the threshold by order: the steady V of an amplitude error of
-  // 0.35 dB, 2^5 x 2,048 p x 0.0411 with p the share of inner levels on an
-  // axis.
-  localparam logic [LEVEL_THRESH_W-1:0] LEVEL_FLOOR[LEVEL_ORDERS] = '{
-      17'd2696,
-      17'd2022,
-      17'd1348,
-      17'd1011,
-      17'd674,
-      17'd674,
-      17'd674,
-      17'd674
-  };
+  // Floor of the threshold, an amplitude error of 0.35 dB on a clean channel
+  function automatic logic [LEVEL_THRESH_W-1:0] level_floor(qam_e order);
+    case (order)
+      QAM16:        return LEVEL_THRESH_W'(1344);
+      QAM32, QAM64: return LEVEL_THRESH_W'(672);
+      default:      return LEVEL_THRESH_W'(336);
+    endcase
+  endfunction
 
-  // Noise term: six standard deviations of V, 6 x sqrt(260 p F), taken at
-  // the top of F's half octave. For a scale s = 2 j + h (the leading one of F
-  // at bit j, and h the bit below it) the term is the mantissa at index
-  // s mod 4, shifted left by floor(s / 4).
-  localparam logic [LEVEL_MANTISSA_W-1:0] LEVEL_MANTISSA[LEVEL_ORDERS][4] = '{
-      '{8'd119, 8'd137, 8'd168, 8'd194},
-      '{8'd103, 8'd119, 8'd146, 8'd168},
-      '{8'd84, 8'd97, 8'd119, 8'd137},
-      '{8'd73, 8'd84, 8'd103, 8'd119},
-      '{8'd60, 8'd69, 8'd84, 8'd97},
-      '{8'd60, 8'd69, 8'd84, 8'd97},
-      '{8'd60, 8'd69, 8'd84, 8'd97},
-      '{8'd60, 8'd69, 8'd84, 8'd97}
-  };
+  // Noise term of the threshold, 24, 28, 28, 34 and 40 times the mean |q|,
+  // as the sum of two shifted terms
+  function automatic logic [LEVEL_THRESH_W-1:0] level_noise(qam_e order,
+                                                            logic [NOISE_MEAN_W-1:0] mean);
+    logic [LEVEL_THRESH_W-1:0] wide;
+    wide = LEVEL_THRESH_W'(mean);
+    case (order)
+      QAM16:        return (wide << 4) + (wide << 3);
+      QAM32, QAM64: return (wide << 5) - (wide << 2);
+      QAM128:       return (wide << 5) + (wide << 1);
+      default:      return (wide << 5) + (wide << 3);
+    endcase
+  endfunction
 
   // LMS symbols before the phase loop takes the decision-directed detector
   localparam int LMS_AGE_W = 10;
@@ -229,12 +228,15 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
-    logic signed [LEVEL_SUM_W-1:0] level_sum;      // level detector average V
-    logic [LEVEL_DELAY-1:0]        level_trigger;  // trigger of symbol n at n mod 4
-    logic [LEVEL_SCALE_W-1:0]      level_scale;    // half octave of F for the threshold
     logic [LMS_AGE_W-1:0]          lms_age;        // LMS symbols since the switch, saturating
     logic [TRACK_W-1:0]            track;          // symbols of gain tracking left
     slicer_gain_t [PHASE_RING-1:0] gain;           // slicer gain after symbol n at n mod 4
+    logic [GAIN_BEFORE_W-1:0]      gain_before;    // gain before the self-restore, b
+    logic                          revert;         // b is valid, r
+    logic [SELF_HOLD_W-1:0]        self_hold;      // self-held symbols left, s
+    logic [LEVEL_DELAY-1:0]        level_trigger;  // trigger of symbol n at n mod 4
+    logic signed [LEVEL_SUM_W-1:0] level_sum;      // level average V
+    logic [NOISE_SUM_W-1:0]        noise_sum;      // noise mean N
     logic [AVG_W-1:0]              avg;            // decision error power average
     logic                          held;           // a held symbol in the slot
     logic [HOLD_W-1:0]             hold_count;     // samples left of a level step's span
@@ -261,8 +263,11 @@ package dh_eq_pkg;
     eq_mode_e           eq_mode;
     logic [STEP_W-1:0]  step;       // tap update step 2^-step in level units
     logic [COUNT_W-1:0] count;
-    logic               held;       // level-step hold
+    logic               held;       // level-step hold or self-hold
     gain_step_e         gain_step;
+    logic               revert;     // the gain update starts from b
+    logic               keep_gain;  // the gain update stores b
+    logic               cap;        // A_p capped, the start of a hold
     logic               phase_dd;   // decision-directed phase detector and gains
     logic               first;      // first symbol of its slot
   } sym_desc_t;
@@ -274,7 +279,6 @@ package dh_eq_pkg;
     ctx = '0;
     ctx.avg = AVG_FRESH;
     ctx.lms_age = '1;
-    ctx.level_scale = LEVEL_SCALE_W'(LEVEL_SCALE_FRESH);
     for (int i = 0; i < PHASE_RING; i++) begin
       ctx.gain[i] = GAIN_W'(GAIN_ONE);
     end
