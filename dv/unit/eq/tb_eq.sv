@@ -133,6 +133,9 @@ module tb_eq
   );
   import "DPI-C" function int eqm_gain_track(input int ch);
   import "DPI-C" function int eqm_lms_age(input int ch);
+  import "DPI-C" function int eqm_level_avg(input int ch);
+  import "DPI-C" function int eqm_noise_avg(input int ch);
+  import "DPI-C" function longint eqm_triggers(input int ch);
   import "DPI-C" function int eqm_lock(
     input int ch,
     input int enter,
@@ -275,6 +278,11 @@ module tb_eq
   // samples by LEVEL_STEP, as a step that the AGC has not yet followed.
   localparam int HOLD_BEATS = 40;
   localparam int LEVEL_STEP = 10;
+  // From UNFLAGGED_FRAME on, the samples of its channels are 9/8 (1 dB)
+  // larger without a flag, so the level detector holds them itself, and the
+  // flagged span of the third hold frame falls in the tracking period after
+  // that self-restore.
+  localparam int UNFLAGGED_FRAME = 1180;
   int hold_frame              [           3];
   int hold_left               [NUM_CHANNELS];
   int held_tokens = 0;
@@ -369,7 +377,13 @@ module tb_eq
   localparam int HOLD_AT = RING_MEAN_AT + 2 * 25;
   localparam int HELD_AT = HOLD_AT + 8;
   localparam int AVG_AT = HELD_AT + 1;
-  localparam int GAIN_AT = AVG_AT + 28;
+  localparam int NOISE_AT = AVG_AT + 28;
+  localparam int LEVEL_AT = NOISE_AT + 21;
+  localparam int TRIGGER_AT = LEVEL_AT + 16;
+  localparam int SELF_AT = TRIGGER_AT + 4;
+  localparam int REVERT_AT = SELF_AT + 5;
+  localparam int KEPT_AT = REVERT_AT + 1;
+  localparam int GAIN_AT = KEPT_AT + 15;
   localparam int TRACK_AT = GAIN_AT + 4 * 20;
   localparam int LMS_AGE_AT = TRACK_AT + 9;
   localparam int NOTE_CTX_W = LMS_AGE_AT + 10;
@@ -384,15 +398,16 @@ module tb_eq
     int   flags;
     int   carrier;  // 1 good, 2 bad, 0 neither
   } post_t;
-  post_t     post_expect          [NUM_CHANNELS];
+  post_t post_expect[NUM_CHANNELS];
 
   // Retired context of the channel's previous slot, for the hold checks
-  ctx_bits_t last_ctx             [NUM_CHANNELS];
-  logic      last_valid           [NUM_CHANNELS];
-  int        post_sum             [NUM_CHANNELS];  // offload posts seen since
-  logic      slot_held_seen       [NUM_CHANNELS];  // a held decision since the last post
-  int        held_slot_checks = 0;
-  int        neutral_checks = 0;
+  ctx_bits_t last_ctx[NUM_CHANNELS];
+  logic last_valid[NUM_CHANNELS];
+  int post_sum[NUM_CHANNELS];  // offload posts seen since
+  logic slot_held_seen[NUM_CHANNELS];  // a held decision since the last post
+  int held_slot_checks = 0;
+  longint level_triggers = 0;  // of the model, over every epoch
+  int neutral_checks = 0;
 
   function automatic logic loop_setting();
     return cfg >= 5;
@@ -512,6 +527,10 @@ module tb_eq
       im = 300 * (sym_cur_im[ch] + sym_next_im[ch]) - 40 * sym_prev_im[ch] + noise();
     end
     eqs_rotate(ch, re, im, out_re, out_im);
+    if (cfg == 7 && ch < 2 && frame >= UNFLAGGED_FRAME) begin
+      out_re = clamp16(out_re * 9 / 8);
+      out_im = clamp16(out_im * 9 / 8);
+    end
     if (step) begin
       out_re = clamp16(out_re * LEVEL_STEP);
       out_im = clamp16(out_im * LEVEL_STEP);
@@ -688,6 +707,7 @@ module tb_eq
     hold_frame = '{300, 900, 1200};
 
     for (int c = 0; c < NUM_CHANNELS; c++) begin
+      level_triggers += eqm_triggers(c);
       eqm_reset(c);
       eqs_start(c, offset[c]);
       epoch[c] = c;
@@ -1110,6 +1130,7 @@ module tb_eq
             eqm_loop(ch, LOOP_GEAR) != 0 ? 1 : 2;
         sequence_post(ch, post_expect[ch].flags);
         if (reset_due[ch]) begin
+          level_triggers += eqm_triggers(ch);
           eqm_reset(ch);
           eqs_restart(ch);
           reset_due[ch]  = 1'b0;
@@ -1329,6 +1350,16 @@ module tb_eq
       $display("  LMS age: %0d expected %0d", field_of(ctx, LMS_AGE_AT, 10, 0), eqm_lms_age(ch));
       bad++;
     end
+    if (field_of(ctx, LEVEL_AT, 16, 1) != eqm_level_avg(ch)) begin
+      $display("  level average V: %0d expected %0d", field_of(ctx, LEVEL_AT, 16, 1),
+               eqm_level_avg(ch));
+      bad++;
+    end
+    if (field_of(ctx, NOISE_AT, 21, 0) != eqm_noise_avg(ch)) begin
+      $display("  noise mean N: %0d expected %0d", field_of(ctx, NOISE_AT, 21, 0), eqm_noise_avg(ch
+               ));
+      bad++;
+    end
     if (field_of(ctx, TRACK_AT, 9, 0) != eqm_gain_track(ch)) begin
       $display("  gain tracking count: %0d expected %0d", field_of(ctx, TRACK_AT, 9, 0),
                eqm_gain_track(ch));
@@ -1372,6 +1403,7 @@ module tb_eq
       strobe_cycle[c].delete();
       strobe_starts[c].delete();
       post_cycle[c].delete();
+      level_triggers += eqm_triggers(c);
       eqm_reset(c);
       eqs_restart(c);
       seen[c] = 1'b0;
@@ -1396,6 +1428,20 @@ module tb_eq
     errors++;
     if (errors <= MAX_ERRORS) $error("%0d: %s", cycle, text);
   endtask
+
+  // SELF-RESTORE CASES
+  // Counted at the sweep starts of the stage, as the model keeps no count.
+  int self_restores = 0;
+  int reverts = 0;
+  int figure_caps = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.go) begin
+      self_restores += int'(dut.go_keep_gain);
+      reverts += int'(dut.go_revert);
+      figure_caps += int'(dut.go_cap);
+    end
+  end
 
   // WATCHDOG
   always @(posedge clk) begin
@@ -1448,6 +1494,9 @@ module tb_eq
         held_tokens, eqm_stat(STAT_HELD), held_decisions, held_slot_checks, neutral_checks);
     $display("slicer gain: %0d restore symbols, %0d symbols left a gain other than one", eqm_stat(
              STAT_RESTORE), eqm_stat(STAT_GAIN_OFF));
+    for (int c = 0; c < NUM_CHANNELS; c++) level_triggers += eqm_triggers(c);
+    $display("level detector: %0d triggers, %0d gains kept, %0d reverts, %0d figure caps",
+             level_triggers, self_restores, reverts, figure_caps);
     for (int c = 0; c < NUM_CHANNELS && c < 2; c++)
       $display(
           "ch %0d: frequency left at the equalizer input %0.6f cycles per symbol",
