@@ -99,6 +99,50 @@ package dh_eq_pkg;
   localparam int GAIN_LEAK_SHIFT = 10;
   localparam int GAIN_INNER = 3;  // levels the restore reads
   localparam int TRACK_W = 9;  // symbols of gain tracking after a restore
+  localparam int LEAK_MAX = 4;  // largest leak step, in gain LSBs per symbol
+
+  // LEVEL DETECTOR
+  // A leaky average V of the inner error sum q against the larger of a floor
+  // of the order and a multiple of the noise mean N of |q|. A trigger holds
+  // the channel itself for SELF_HOLD symbols, from LEVEL_DELAY symbols on.
+  localparam int LEVEL_AVG_SHIFT = 4;  // leak of V, 2^-4 per symbol
+  localparam int NOISE_SHIFT = 10;  // leak of N, 2^-10 per symbol
+  localparam int LEVEL_Q_MAX = 2047;  // q saturated to +-LEVEL_Q_MAX
+  localparam int LEVEL_Q_W = 12;  // q, signed
+  localparam int LEVEL_SUM_W = 16;  // V, signed
+  localparam int NOISE_SUM_W = 21;  // N
+  localparam int NOISE_MEAN_W = NOISE_SUM_W - NOISE_SHIFT;
+  localparam int LEVEL_THRESH_W = NOISE_MEAN_W + 6;  // up to 40 times the mean
+  localparam int LEVEL_DELAY = 4;  // symbols from a trigger to the first self-held symbol
+  localparam int SELF_HOLD = 24;  // symbols of a self-hold
+  localparam int SELF_HOLD_W = 5;
+  localparam int GAIN_BEFORE_SHIFT = 4;  // gain before a self-restore, a / 16
+  localparam int GAIN_BEFORE_W = GAIN_W - GAIN_BEFORE_SHIFT - 1;
+  localparam int FIGURE_CAP = 4096 << AVG_SHIFT;  // A_p at the start of a hold
+  localparam int INNER_SUM_W = SAMPLE_W + 3;  // q of one symbol, both axes
+
+  // Floor of the threshold, an amplitude error of 0.35 dB on a clean channel
+  function automatic logic [LEVEL_THRESH_W-1:0] level_floor(qam_e order);
+    case (order)
+      QAM16:        return LEVEL_THRESH_W'(1344);
+      QAM32, QAM64: return LEVEL_THRESH_W'(672);
+      default:      return LEVEL_THRESH_W'(336);
+    endcase
+  endfunction
+
+  // Noise term of the threshold, 24, 28, 28, 34 and 40 times the mean |q|,
+  // as the sum of two shifted terms
+  function automatic logic [LEVEL_THRESH_W-1:0] level_noise(qam_e order,
+                                                            logic [NOISE_MEAN_W-1:0] mean);
+    logic [LEVEL_THRESH_W-1:0] wide;
+    wide = LEVEL_THRESH_W'(mean);
+    case (order)
+      QAM16:        return (wide << 4) + (wide << 3);
+      QAM32, QAM64: return (wide << 5) - (wide << 2);
+      QAM128:       return (wide << 5) + (wide << 1);
+      default:      return (wide << 5) + (wide << 3);
+    endcase
+  endfunction
 
   // LMS symbols before the phase loop takes the decision-directed detector
   localparam int LMS_AGE_W = 10;
@@ -184,22 +228,28 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
-    logic [LMS_AGE_W-1:0]          lms_age;      // LMS symbols since the switch, saturating
-    logic [TRACK_W-1:0]            track;        // symbols of gain tracking left
-    slicer_gain_t [PHASE_RING-1:0] gain;         // slicer gain after symbol n at n mod 4
-    logic [AVG_W-1:0]              avg;          // decision error power average
-    logic                          held;         // a held symbol in the slot
-    logic [HOLD_W-1:0]             hold_count;   // samples left of a level step's span
-    phase_state_t                  phase;        // phase loop
-    index_t [PHASE_RING-1:0]       phase_index;  // rotator index for symbol n + 3 at n mod 4
-    eq_mode_e [LMS_DELAY-1:0]      err_mode;     // mode in which each stored error was made
-    logic [COUNT_W-1:0]            count;        // symbols since the channel started, modulo 16
-    err_t [LMS_DELAY-1:0]          err_rot;      // error of symbol n at n mod 4, slicer side
-    err_t [LMS_DELAY-1:0]          err_ff;       // the same, rotated back
-    level_t [DEC_RING-1:0]         dec;          // decision of symbol n at n mod 16
-    tap_t [FB_TAPS-1:0]            fb_taps;      // fb_taps[k-1] weighs the decision of n-k
+    logic [LMS_AGE_W-1:0]          lms_age;        // LMS symbols since the switch, saturating
+    logic [TRACK_W-1:0]            track;          // symbols of gain tracking left
+    slicer_gain_t [PHASE_RING-1:0] gain;           // slicer gain after symbol n at n mod 4
+    logic [GAIN_BEFORE_W-1:0]      gain_before;    // gain before the self-restore, b
+    logic                          revert;         // b is valid, r
+    logic [SELF_HOLD_W-1:0]        self_hold;      // self-held symbols left, s
+    logic [LEVEL_DELAY-1:0]        level_trigger;  // trigger of symbol n at n mod 4
+    logic signed [LEVEL_SUM_W-1:0] level_sum;      // level average V
+    logic [NOISE_SUM_W-1:0]        noise_sum;      // noise mean N
+    logic [AVG_W-1:0]              avg;            // decision error power average
+    logic                          held;           // a held symbol in the slot
+    logic [HOLD_W-1:0]             hold_count;     // samples left of a level step's span
+    phase_state_t                  phase;          // phase loop
+    index_t [PHASE_RING-1:0]       phase_index;    // rotator index for symbol n + 3 at n mod 4
+    eq_mode_e [LMS_DELAY-1:0]      err_mode;       // mode in which each stored error was made
+    logic [COUNT_W-1:0]            count;          // symbols since the channel started, modulo 16
+    err_t [LMS_DELAY-1:0]          err_rot;        // error of symbol n at n mod 4, slicer side
+    err_t [LMS_DELAY-1:0]          err_ff;         // the same, rotated back
+    level_t [DEC_RING-1:0]         dec;            // decision of symbol n at n mod 16
+    tap_t [FB_TAPS-1:0]            fb_taps;        // fb_taps[k-1] weighs the decision of n-k
     tap_t [NUM_TAPS-1:0]           taps;
-    cplx_t [LINE_LEN-1:0]          line;         // line[0] is the newest sample
+    cplx_t [LINE_LEN-1:0]          line;           // line[0] is the newest sample
   } eq_ctx_t;
 
   localparam int CTX_W = $bits(eq_ctx_t);
@@ -213,8 +263,11 @@ package dh_eq_pkg;
     eq_mode_e           eq_mode;
     logic [STEP_W-1:0]  step;       // tap update step 2^-step in level units
     logic [COUNT_W-1:0] count;
-    logic               held;       // level-step hold
+    logic               held;       // level-step hold or self-hold
     gain_step_e         gain_step;
+    logic               revert;     // the gain update starts from b
+    logic               keep_gain;  // the gain update stores b
+    logic               cap;        // A_p capped, the start of a hold
     logic               phase_dd;   // decision-directed phase detector and gains
     logic               first;      // first symbol of its slot
   } sym_desc_t;
