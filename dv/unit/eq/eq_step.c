@@ -450,24 +450,30 @@ static int judge(channel_t *c, int m, double *err, double *power) {
    (11 - branch) x 17 x 12 bytes more than branch 11. */
 typedef struct {
   int *errors;
+  long *first; /* symbol of the word's first error */
   int words;
 } rs_t;
 
 static void rs_start(rs_t *r, int symbols) {
   r->words = symbols / CODEWORD + DEPTH + 2;
   r->errors = calloc(r->words, sizeof(int));
+  r->first = calloc(r->words, sizeof(long));
+}
+static void rs_free(rs_t *r) {
+  free(r->errors);
+  free(r->first);
 }
 static void rs_error(rs_t *r, long m) {
   long out = m + (long)(DEPTH - 1 - m % DEPTH) * BRANCH * DEPTH;
-  r->errors[out / CODEWORD]++;
+  if (r->errors[out / CODEWORD]++ == 0) r->first[out / CODEWORD] = m;
 }
-/* uncorrectable words whose bytes left the channel in [from, to) */
+/* Uncorrectable words whose first wrong symbol left the channel in
+   [from, to). A word spans 12 x 204 symbols, so counting it by its centre
+   would give the next event's burst to this one. */
 static int rs_count(const rs_t *r, long from, long to) {
   int lost = 0;
-  for (int w = 0; w < r->words; w++) {
-    long centre = (long)w * CODEWORD - (DEPTH - 1) * BRANCH * DEPTH / 2;
-    if (centre >= from && centre < to) lost += r->errors[w] > RS_T;
-  }
+  for (int w = 0; w < r->words; w++)
+    if (r->errors[w] > RS_T && r->first[w] >= from && r->first[w] < to) lost++;
   return lost;
 }
 
@@ -553,7 +559,7 @@ static int event_run(const order_t *o, double es_n0, const double *events, int c
     int m = channel_symbol(&c, &held);
     if (c.lag < 0 && m == WARMUP - 2000) {
       if (!c.lms) {
-        free(rs.errors);
+        rs_free(&rs);
         return 0;
       }
       find_lag(&c);
@@ -591,7 +597,7 @@ static int event_run(const order_t *o, double es_n0, const double *events, int c
       printf("    seed %d event %d: %d packets, %d errors, %d falls, %d triggers\n", current_seed, e, lost, per[e].errors,
              per[e].falls, per[e].triggers);
   }
-  free(rs.errors);
+  rs_free(&rs);
   return 1;
 }
 
