@@ -937,19 +937,34 @@ figure past ``eq_exit`` within a few hundred symbols. Each channel at 16- to
 when the mean drifts. 1024-QAM has no detector (1024-QAM, Level steps).
 
 The detector reads q, the inner error sum of the gain step (levels plus or
-minus 1 and 3, with the 32-QAM rule), bounded to plus or minus 2,047. It
-keeps two averages:
+minus 1 and 3, with the 32-QAM rule), bounded to plus or minus 2,047, and
+w, the outer error. With L the largest level of the order (3, 5, 7, 11 and
+15 from 16- to 256-QAM), each axis decided as plus or minus L adds
+``|z| - 512 L`` to w, and the sum is bounded to plus or minus 2,047. So w is
+positive when the slicer input lies beyond the outer level. The detector
+keeps three averages:
 
 - the noise mean N, 21 bits. Every symbol that is not held, in every mode,
   sets N = N - floor(N / 2^10) + |q|.
-- the level average V, 16 bits signed. A symbol in ``EQ_LMS`` after the
-  phase detector's hand-over (LMS count at 1,023) that is not held sets
-  V = V - floor(V / 16) + q, with the floor toward minus infinity. Every
-  other symbol sets V = 0.
+- the level average V and the outer average W, 16 bits signed each. A
+  symbol in ``EQ_LMS`` after the phase detector's hand-over (LMS count at
+  1,023) that is not held updates them as below, with the floor toward
+  minus infinity. Every other symbol sets V = W = 0.
 
-A symbol that updates V triggers when |V| > T after its update, and then
-sets V = 0. With m = floor(N / 2^10), the threshold is the larger of a
-floor and a noise term, both sums of shifted terms:
+An updating symbol first sets W = W - floor(W / 16) + w. If then W > T_W,
+it triggers toward a lower gain and sets W = V = 0. It then sets
+V = V - floor(V / 16) + q. If it has not triggered yet and |V| > T, then
+
+- with V > 0 it triggers toward a higher gain,
+- with V < 0 and W > 1,024 it triggers toward a lower gain,
+- with V < 0 and W at most 1,024 it sets V = 0 and does not trigger,
+
+and a trigger sets V = W = 0. A step up fills the outer level with large
+outward errors within about 20 symbols, while a step down empties it. The
+third case keeps a step down from triggering toward a lower gain, which the
+inner error can ask for from about -1.9 dB on because a sent 5 is decided
+as 3. With m = floor(N / 2^10), the threshold T is the larger of a floor
+and a noise term, both sums of shifted terms:
 
 ======== ====== ================
 Order    Floor  Noise term
@@ -967,19 +982,35 @@ on a clean channel the floor is an error of 0.35 dB at the square orders.
 The noise term keeps a channel near the symbol error rate of 10^-3 from
 triggering on its own noise.
 
-A trigger takes effect four symbols later. Symbol n writes its trigger bit
-into a ring of four at n mod 4, and the sweep of symbol n + 4 reads it when
-it starts and then sets the self-hold count s = 24 if the bit is set. A
+T_W is the larger of 4,096 (16- and 32-QAM), 3,072 (64- and 128-QAM) or
+2,048 (256-QAM) and four times the noise term of T. Noise biases W upward,
+because an outer decision only takes inputs beyond the next boundary in, so
+the noise term keeps a channel that has just handed over with a high
+figure from triggering. On the steady channels of the figures below W
+stayed at or under 2,580 (16-QAM at 17.6 dB), 1,792 (64-QAM at 24.0 dB)
+and 1,304 (256-QAM at 30.1 dB).
+
+A trigger takes effect four symbols later. Symbol n writes its trigger
+(none, lower or higher, 2 bits) into a ring of four at n mod 4, and the
+sweep of symbol n + 4 reads it when it starts. For a trigger it sets the
+self-hold count s = 24 and the direction bit u (1 for a higher gain). A
 symbol is self-held when s is not zero at its sweep start, and then lowers s
 by one, so a trigger holds symbols n + 4 to n + 27. The three symbols
 already started when the trigger forms are not held. A new trigger during a
-self-hold restarts the count at 24.
+self-hold restarts the count at 24 and sets u again.
 
 A self-held symbol is held as in Level steps (``o_dec.hold``, zero errors,
 phase loop error zero, no figure update, neutral lock post). With h = 0 in
 ``EQ_LMS`` it makes the fast step while s is 13 to 24 and the slow step
 while s is 1 to 12, and sets t = 511, so the tracking period follows as
-after an AGC hold.
+after an AGC hold. Its step reads a changed error sum: with u = 1 an axis
+decided as plus or minus 3 whose q is negative adds nothing, and the sum of
+the two axes is bounded to plus or minus 512. The first rule keeps the
+sent 5 decided as 3 out of a restore toward a higher gain. The bound keeps
+one symbol from moving a by more than one eighth. The first 20 to 30
+symbols after a step still carry the matched filter's transient, and
+without the bound a few large errors there can push a past -3.5 dB, where
+the inner errors of sent 3s decided as 1 drive it on to the rail.
 
 The inner error misleads the restore beyond about -1.9 dB, where a sent 5
 is decided as 3, so a self-restore can move a the wrong way until the AGC's
@@ -1014,7 +1045,7 @@ Level-step figures
 gear, level-step and setpoint rules (D = 1), 256-QAM at roll-off 0.15 and
 two samples per symbol, noiseless, locked in LMS after 24,000 symbols, with
 events 12,000 symbols apart, each judged on the uncorrectable packets whose
-bytes fall in its span (Reed-Solomon t = 8 after the depth-12
+first wrong symbol falls in its span (Reed-Solomon t = 8 after the depth-12
 deinterleaver). Sixteen seeds give 32 steps down and 32 up per size:
 
 ======== ========== ============= =============== ============
@@ -1022,16 +1053,16 @@ Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 ======== ========== ============= =============== ============
 1 dB     down       0             0               0
 1 dB     up         0             0               0
-1.5 dB   down       0             0               0
+1.5 dB   down       1             0               0
 1.5 dB   up         0             0               0
-2 dB     down       41            7               0
-2 dB     up         25            4               0
-3 dB     down       27            2               0
-3 dB     up         57            3               2
-6 dB     down       3             0               0
-6 dB     up         4             0               0
+2 dB     down       0             0               0
+2 dB     up         0             0               0
+3 dB     down       1             0               0
+3 dB     up         14            2               0
+6 dB     down       10            1               0
+6 dB     up         0             0               0
 10 dB    down       0             0               0
-10 dB    up         2             0               0
+10 dB    up         3             0               0
 15 dB    down       0             0               0
 15 dB    up         0             0               0
 20 dB    down       0             0               0
@@ -1045,8 +1076,8 @@ not trigger in 10^6 symbols at 16-, 64- and 256-QAM, clean or at the Es/N0
 of a symbol error rate of 10^-3 (17.6, 24.0 and 30.1 dB), and EQ_DD did
 not fall.
 
-Steps of 2 and 3 dB miss the allowed transient (at most 4 uncorrectable
-packets a step) on 11 and 5 of 64 steps (Known limitations).
+Steps of 3 dB up and 6 dB down miss the allowed transient (at most 4
+uncorrectable packets a step) on 2 and 1 of 32 steps (Known limitations).
 
 Restart
 -------
@@ -1058,9 +1089,9 @@ symbol count is read.
 
 - A symbol whose sweep started before cycle t makes no context write
   (taps, feedback taps, decision ring, errors, averages, held flag, phase
-  loop, slicer gain, and the level detector's V, N, trigger bit and b) and
+  loop, slicer gain, and the level detector's V, N, W, trigger and b) and
   no offload post in cycle t or later, and its decision still leaves on
-  ``o_dec``. The symbol count, t, s and r are written when the sweep
+  ``o_dec``. The symbol count, t, s, u and r are written when the sweep
   starts, so a symbol that has started always counts in them.
 - A symbol whose on-time sample entered the line in cycle t or before and
   whose sweep would start in cycle t or later never starts, so it gives no
@@ -1479,9 +1510,13 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 1
    * - self-hold count s
      - 5
-   * - trigger ring, 4 entries at n mod 4
-     - 4
+   * - self-hold direction u
+     - 1
+   * - trigger ring, 4 entries of 2 bits at n mod 4
+     - 8
    * - level average V (signed)
+     - 16
+   * - outer average W (signed)
      - 16
    * - noise mean N
      - 21
@@ -1532,7 +1567,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,798
+     - 3,819
 
 A fresh context holds zeros (the level detector's fields included), tap 16
 at one, every slicer gain at one, the LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
@@ -1542,7 +1577,7 @@ row). The restore added 90 bits (the gain ring, the tracking count and one
 bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
 from seven words to eight. The ring detector and the fallback hold added
-78 bits and the level detector 62, which still fit in eight words.
+78 bits and the level detector 83, which still fit in eight words.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -1765,19 +1800,18 @@ symbols and 4 of 8 beyond 20,000.
 Known limitations
 -----------------
 
-- Level steps of 2 and 3 dB at 256-QAM miss the allowed transient on the
-  model (``make eq-step``, 32 steps each way per size): 7 steps down and 4
-  up at 2 dB, and 2 down and 3 up at 3 dB, cost more than 4 uncorrectable
-  packets, the worst 35, and two 3 dB steps up cleared EQ_DD. Beyond
-  about -1.9 dB a sent 5 is decided as 3, so the inner error's mean is near
-  zero at -2 dB and has the wrong sign from about -3.7 to -6 dB, and a
-  self-restore moves a the wrong way until the AGC's held correction
-  arrives. After a 3 dB step up a sent 3 is decided as 5, so only the
-  levels of plus and minus 1 feed V, and the trigger came 53 symbols after
-  the step, after the figure had passed ``eq_exit`` and the fourth bad post
-  had cleared EQ_DD. A restore on the levels of plus and minus 1 alone,
-  bounded to 2^16 from b, passed 2 dB but cost 1 dB steps and left a 3 dB
-  step down with a fall, so it is not built.
+- Level steps of 3 dB up and 6 dB down at 256-QAM miss the allowed
+  transient on the model (``make eq-step``, 32 steps each way per size) on
+  2 and 1 steps, at 9, 5 and 6 uncorrectable packets, without an EQ_DD
+  fall. After a 3 dB step up the self-restore reaches about -2 dB of the
+  -3 dB it needs within its 24 symbols, the decision-directed errors of the
+  unheld symbols that follow kick the frequency term (f from about -11,000
+  to -86,000 in 30 symbols), the AGC's held jump of -3.4 dB then reverts a,
+  and the symbols stay wrong until the restore in the last 48 samples of
+  the AGC's hold and while f returns over about 200 symbols. At -6 dB the
+  inner error has no sign (a sent 1 and a sent 3 both decided as 1 err by
+  half a level each way), so the self-restore cannot help, and the AGC's
+  first jump of 5.2 dB leaves 0.8 dB that its hold keeps until the restore.
 - Tokens of an old epoch are not dropped in the stage. A symbol cancelled
   by a restart (see Restart) still leaves its decision with the old epoch
   for the demapper to discard, and its slicer input and decision are not

@@ -103,6 +103,10 @@ extern "C" {
 #define SELF_HOLD 24     /* symbols of a self-hold */
 #define FIGURE_CAP 4096  /* A_p / 2^8 at the start of a hold */
 #define GAIN_BEFORE_SHIFT 4
+#define OUTER_FLOOR 2048      /* floor of the outer threshold at 256-QAM */
+#define OUTER_NOISE_SHIFT 2   /* outer threshold over the noise term of V */
+#define OUTER_VETO 1024       /* W that a trigger of V toward a lower gain needs */
+#define SELF_ERROR_LIMIT 512  /* bound of the inner error sum in a self-restore */
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -151,7 +155,9 @@ typedef struct {
   int gain_track;
   int lms_age; /* LMS symbols since the switch, saturating */
   int64_t level_avg, noise_avg; /* V and the mean |q| */
-  int self_hold, trigger[INDEX_RING];
+  int64_t outer_avg;            /* W */
+  int self_hold, trigger[INDEX_RING]; /* trigger: -1 lower the gain, +1 raise it */
+  int self_up;                  /* the self-hold raises the gain */
   int64_t gain_before; /* slicer gain before the first self-hold of a tracking period */
   int revert;          /* gain_before is valid */
   long triggers;
@@ -380,6 +386,7 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->slicer_gain[n & (INDEX_RING - 1)] = before->slicer_gain[n & (INDEX_RING - 1)];
     st->level_avg = before->level_avg;
     st->noise_avg = before->noise_avg;
+    st->outer_avg = before->outer_avg;
     st->trigger[n & (INDEX_RING - 1)] = before->trigger[n & (INDEX_RING - 1)];
     st->gain_before = before->gain_before;
   }
@@ -424,7 +431,10 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   unsigned n = st->count;
   int self = 0, self_count = 0;
   if (o != QAM1024) {
-    if (st->trigger[n & (INDEX_RING - 1)]) st->self_hold = SELF_HOLD;
+    if (st->trigger[n & (INDEX_RING - 1)]) {
+      st->self_hold = SELF_HOLD;
+      st->self_up = st->trigger[n & (INDEX_RING - 1)] > 0;
+    }
     self_count = st->self_hold;
     self = self_count != 0;
     if (self) st->self_hold--;
@@ -589,6 +599,14 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
                 : gain_step == GAIN_TRACK ? GAIN_TRACK_INNER_1024
                                           : GAIN_INNER_1024;
     int64_t sum = inner_error(dre, zre, o, inner) + inner_error(dim, zim, o, inner);
+    /* a self-restore that raises the gain skips a level-3 axis that asks
+       for less, since a 5 sent below -1.9 dB is decided 3 */
+    if (o != QAM1024 && self && st->hold_count == 0) {
+      int64_t er = inner_error(dre, zre, o, 3), ei = inner_error(dim, zim, o, 3);
+      if (st->self_up && (dre == 3 || dre == -3) && er < 0) er = 0;
+      if (st->self_up && (dim == 3 || dim == -3) && ei < 0) ei = 0;
+      sum = clamp(er + ei, -SELF_ERROR_LIMIT, SELF_ERROR_LIMIT);
+    }
     int up = gain_shift[gain_step];
     if (o == QAM1024 && gain_step == GAIN_TRACK) up = 9 - GAIN_TRACK_1024;
     if (o == QAM1024 && gain_step == GAIN_SLOW) up = 9 - GAIN_SLOW_1024;
@@ -611,19 +629,42 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
       int64_t q = clamp(inner_error(dre, zre, o, 3) + inner_error(dim, zim, o, 3), -LEVEL_LIMIT, LEVEL_LIMIT);
       if (!held) st->noise_avg += (q < 0 ? -q : q) - (st->noise_avg >> NOISE_SHIFT);
       if (phase_dd && !held) {
-        st->level_avg += q - asr(st->level_avg, LEVEL_SHIFT);
         int64_t mean = st->noise_avg >> NOISE_SHIFT;
         int64_t noise = (mean << noise_first[o]) + noise_sign[o] * (mean << noise_second[o]);
-        int64_t threshold = (int64_t)LEVEL_FLOOR << floor_shift[o];
-        if (noise > threshold) threshold = noise;
-        int64_t v = st->level_avg < 0 ? -st->level_avg : st->level_avg;
-        if (v > threshold) {
-          trigger = 1;
+        /* outer error, outward positive, on the axes decided at the largest level */
+        int top = level_limit[o];
+        int64_t w = 0;
+        if (dre == top || dre == -top) w += (zre < 0 ? -zre : zre) - 512 * (int64_t)top;
+        if (dim == top || dim == -top) w += (zim < 0 ? -zim : zim) - 512 * (int64_t)top;
+        w = clamp(w, -LEVEL_LIMIT, LEVEL_LIMIT);
+        st->outer_avg += w - asr(st->outer_avg, LEVEL_SHIFT);
+        static const int outer_half[5] = {2, 2, 1, 1, 0}; /* floor 2, 2, 1.5, 1.5 and 1 times */
+        int64_t outer_threshold = OUTER_FLOOR + (OUTER_FLOOR >> 1) * outer_half[o];
+        if ((noise << OUTER_NOISE_SHIFT) > outer_threshold) outer_threshold = noise << OUTER_NOISE_SHIFT;
+        if (st->outer_avg > outer_threshold) {
+          trigger = -1;
+          st->outer_avg = 0;
           st->level_avg = 0;
           st->triggers++;
         }
-      } else
+        st->level_avg += q - asr(st->level_avg, LEVEL_SHIFT);
+        int64_t threshold = (int64_t)LEVEL_FLOOR << floor_shift[o];
+        if (noise > threshold) threshold = noise;
+        int64_t v = st->level_avg < 0 ? -st->level_avg : st->level_avg;
+        if (v > threshold && trigger == 0) {
+          if (st->level_avg < 0 && st->outer_avg <= OUTER_VETO) {
+            st->level_avg = 0;
+          } else {
+            trigger = st->level_avg < 0 ? -1 : 1;
+            st->level_avg = 0;
+            st->outer_avg = 0;
+            st->triggers++;
+          }
+        }
+      } else {
         st->level_avg = 0;
+        st->outer_avg = 0;
+      }
     }
     st->trigger[n & (INDEX_RING - 1)] = trigger;
     stats[STAT_GAIN_OFF] += st->slicer_gain[n & (INDEX_RING - 1)] != GAIN_ONE;
