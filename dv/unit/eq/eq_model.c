@@ -847,6 +847,7 @@ int eqm_lms_age(int ch) { return chans[ch].lms_age; }
 long eqm_triggers(int ch) { return chans[ch].triggers; }
 int eqm_level_avg(int ch) { return (int)chans[ch].level_avg; }
 int eqm_noise_avg(int ch) { return (int)chans[ch].noise_avg; }
+int eqm_outer_avg(int ch) { return (int)chans[ch].outer_avg; }
 int eqm_stat(int which) { return (int)stats[which]; }
 
 /* Phase-loop and hold state, by the field numbers of the testbench */

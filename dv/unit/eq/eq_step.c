@@ -9,6 +9,7 @@
 int eqm_lock(int ch, int enter, int exit_threshold);
 long eqm_triggers(int ch);
 int eqm_level_avg(int ch);
+int eqm_outer_avg(int ch);
 int eqm_tap(int ch, int k, int part);
 
 /* power of the feed-forward taps, and of all but the largest, in dB of one */
@@ -677,13 +678,13 @@ static void study_writes(int seeds, const order_t *o) {
 
 static void study_steady(int seeds, long symbols) {
   printf("steady channel, %d seeds of %ld symbols a case after %d symbols of acquisition\n", seeds, symbols, WARMUP);
-  printf("  %-8s %-9s %10s %9s %9s %9s %8s %10s\n", "order", "Es/N0", "symbols", "triggers", "per 1e6", "SER",
-         "MER dB", "EQ_DD falls");
+  printf("  %-8s %-9s %10s %9s %9s %9s %8s %10s %7s\n", "order", "Es/N0", "symbols", "triggers", "per 1e6", "SER",
+         "MER dB", "EQ_DD falls", "max W");
   for (size_t i = 0; i < sizeof(orders) / sizeof(orders[0]); i++)
     for (int noisy = 0; noisy < 2; noisy++) {
       const order_t *o = &orders[i];
       double es_n0 = noisy ? o->ser_es_n0 : NOISELESS;
-      long count = 0, wrong = 0, triggers = 0, falls = 0, skipped = 0;
+      long count = 0, wrong = 0, triggers = 0, falls = 0, skipped = 0, outer_max = 0;
       double err_sum = 0, power_sum = 0;
       for (int seed = 1; seed <= seeds; seed++) {
         static channel_t c;
@@ -702,6 +703,7 @@ static void study_steady(int seeds, long symbols) {
             falls_before = c.falls;
           }
           if (m < WARMUP) continue;
+          if (eqm_outer_avg(0) > outer_max) outer_max = eqm_outer_avg(0);
           double err, power;
           wrong += judge(&c, m, &err, &power);
           err_sum += err;
@@ -717,9 +719,9 @@ static void study_steady(int seeds, long symbols) {
       }
       char level[16];
       snprintf(level, sizeof(level), noisy ? "%.1f dB" : "clean", es_n0);
-      printf("  %-8s %-9s %10ld %9ld %9.2f %9.2e %8.2f %10ld\n", o->name, level, count, triggers,
+      printf("  %-8s %-9s %10ld %9ld %9.2f %9.2e %8.2f %10ld %7ld\n", o->name, level, count, triggers,
              count ? triggers * 1e6 / count : 0, count ? (double)wrong / count : 0,
-             10 * log10(power_sum / err_sum), falls);
+             10 * log10(power_sum / err_sum), falls, outer_max);
       if (skipped) printf("  %ld runs not in LMS\n", skipped);
       fflush(stdout);
     }
