@@ -9,6 +9,7 @@
 int eqm_lock(int ch, int enter, int exit_threshold);
 long eqm_triggers(int ch);
 int eqm_level_avg(int ch);
+int eqm_outer_avg(int ch);
 int eqm_tap(int ch, int k, int part);
 
 /* power of the feed-forward taps, and of all but the largest, in dB of one */
@@ -450,24 +451,30 @@ static int judge(channel_t *c, int m, double *err, double *power) {
    (11 - branch) x 17 x 12 bytes more than branch 11. */
 typedef struct {
   int *errors;
+  long *first; /* symbol of the word's first error */
   int words;
 } rs_t;
 
 static void rs_start(rs_t *r, int symbols) {
   r->words = symbols / CODEWORD + DEPTH + 2;
   r->errors = calloc(r->words, sizeof(int));
+  r->first = calloc(r->words, sizeof(long));
+}
+static void rs_free(rs_t *r) {
+  free(r->errors);
+  free(r->first);
 }
 static void rs_error(rs_t *r, long m) {
   long out = m + (long)(DEPTH - 1 - m % DEPTH) * BRANCH * DEPTH;
-  r->errors[out / CODEWORD]++;
+  if (r->errors[out / CODEWORD]++ == 0) r->first[out / CODEWORD] = m;
 }
-/* uncorrectable words whose bytes left the channel in [from, to) */
+/* Uncorrectable words whose first wrong symbol left the channel in
+   [from, to). A word spans 12 x 204 symbols, so counting it by its centre
+   would give the next event's burst to this one. */
 static int rs_count(const rs_t *r, long from, long to) {
   int lost = 0;
-  for (int w = 0; w < r->words; w++) {
-    long centre = (long)w * CODEWORD - (DEPTH - 1) * BRANCH * DEPTH / 2;
-    if (centre >= from && centre < to) lost += r->errors[w] > RS_T;
-  }
+  for (int w = 0; w < r->words; w++)
+    if (r->errors[w] > RS_T && r->first[w] >= from && r->first[w] < to) lost++;
   return lost;
 }
 
@@ -553,7 +560,7 @@ static int event_run(const order_t *o, double es_n0, const double *events, int c
     int m = channel_symbol(&c, &held);
     if (c.lag < 0 && m == WARMUP - 2000) {
       if (!c.lms) {
-        free(rs.errors);
+        rs_free(&rs);
         return 0;
       }
       find_lag(&c);
@@ -591,7 +598,7 @@ static int event_run(const order_t *o, double es_n0, const double *events, int c
       printf("    seed %d event %d: %d packets, %d errors, %d falls, %d triggers\n", current_seed, e, lost, per[e].errors,
              per[e].falls, per[e].triggers);
   }
-  free(rs.errors);
+  rs_free(&rs);
   return 1;
 }
 
@@ -671,13 +678,13 @@ static void study_writes(int seeds, const order_t *o) {
 
 static void study_steady(int seeds, long symbols) {
   printf("steady channel, %d seeds of %ld symbols a case after %d symbols of acquisition\n", seeds, symbols, WARMUP);
-  printf("  %-8s %-9s %10s %9s %9s %9s %8s %10s\n", "order", "Es/N0", "symbols", "triggers", "per 1e6", "SER",
-         "MER dB", "EQ_DD falls");
+  printf("  %-8s %-9s %10s %9s %9s %9s %8s %10s %7s\n", "order", "Es/N0", "symbols", "triggers", "per 1e6", "SER",
+         "MER dB", "EQ_DD falls", "max W");
   for (size_t i = 0; i < sizeof(orders) / sizeof(orders[0]); i++)
     for (int noisy = 0; noisy < 2; noisy++) {
       const order_t *o = &orders[i];
       double es_n0 = noisy ? o->ser_es_n0 : NOISELESS;
-      long count = 0, wrong = 0, triggers = 0, falls = 0, skipped = 0;
+      long count = 0, wrong = 0, triggers = 0, falls = 0, skipped = 0, outer_max = 0;
       double err_sum = 0, power_sum = 0;
       for (int seed = 1; seed <= seeds; seed++) {
         static channel_t c;
@@ -696,6 +703,7 @@ static void study_steady(int seeds, long symbols) {
             falls_before = c.falls;
           }
           if (m < WARMUP) continue;
+          if (eqm_outer_avg(0) > outer_max) outer_max = eqm_outer_avg(0);
           double err, power;
           wrong += judge(&c, m, &err, &power);
           err_sum += err;
@@ -711,9 +719,9 @@ static void study_steady(int seeds, long symbols) {
       }
       char level[16];
       snprintf(level, sizeof(level), noisy ? "%.1f dB" : "clean", es_n0);
-      printf("  %-8s %-9s %10ld %9ld %9.2f %9.2e %8.2f %10ld\n", o->name, level, count, triggers,
+      printf("  %-8s %-9s %10ld %9ld %9.2f %9.2e %8.2f %10ld %7ld\n", o->name, level, count, triggers,
              count ? triggers * 1e6 / count : 0, count ? (double)wrong / count : 0,
-             10 * log10(power_sum / err_sum), falls);
+             10 * log10(power_sum / err_sum), falls, outer_max);
       if (skipped) printf("  %ld runs not in LMS\n", skipped);
       fflush(stdout);
     }
