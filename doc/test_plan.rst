@@ -1994,9 +1994,11 @@ at 2, 6 and 9 ms and passes at 12 ms. The runs took 2 to 3 minutes each
 on a lightly loaded machine.
 
 The AGC's reacquire hold (AGC note) makes the setpoint writes of ``-odd-2``
-and ``-odd-4`` pass, with 34 and 28 symbol errors, all among the held
-decisions, no uncorrectable packet and no lock event. Both runs still fail
-on channel 6's lock event after its step in constant modulus
+and ``-odd-4`` pass, with 34 and 28 symbol errors, all among the 95 held
+decisions, no uncorrectable packet and no lock event. These are two
+writes, one on each transmitter seed, and the other seven channels of both
+runs gave the same figures as on the build without the hold. Both runs
+still fail on channel 6's lock event after its step in constant modulus
 (``dv/known_failures.txt``). The entry of ``-odd-4`` there gives the
 figures of the first candidate (EQ_DD fell at 9,047 symbols and rose at
 10,313), while on the revised detector above that step raised no lock fall,

@@ -9,14 +9,6 @@ multipliers are shared by every channel: in cycle 1 of a beat they square
 the sample (I and Q) for the power sum, and in cycle 2 they apply the gain
 mantissa.
 
-Beside the gears, a level-step detector watches every output sample. A
-step up is caught at its first out-of-window sample and a step down by a
-run of 16 low samples, so a 20 dB step is found within 16 samples at any
-position. The AGC then jumps to the new level at the slot end and sets the
-hold flag (``tok.hold``) on the channel's tokens until the ramp's first
-update after that jump. The stages behind the AGC freeze their loops and
-lock detectors while the flag is set.
-
 The loop has three gears, chosen from the size of the error:
 
 - Jump. The power of every 64-sample window is checked against the
@@ -30,22 +22,30 @@ The loop has three gears, chosen from the size of the error:
   until the share reaches 2^-``agc_shift``.
 - Track. From then on every 4,096-sample window moves the gain by
   2^-``agc_shift`` of its error. A window whose error is 1.13 dB or more
-  takes its whole error and starts the ramp again. This reacquire jump
-  sets the hold flag as a step jump does, because the stages behind the
-  AGC see it as a level step of the same size.
+  takes its whole error and starts the ramp again.
 
 An average of the 64-sample window errors catches a level change of 1.5 dB
-or more within a few windows, and a gear jump after the cold start is held
-too. A write of the setpoint reaches the loop in held moves of about 0.5 dB.
+or more within a few windows and takes it as a jump. Every jump after the
+cold start is held. It sets the hold flag (``tok.hold``) on the channel's
+tokens until the ramp's first update after it, because the stages behind
+the AGC see it as a level step of the same size. Those stages freeze their
+loops and lock detectors while the flag is set.
 
-A level step that reaches an out-of-window sample or a run of 16 low
-samples bypasses the gears. Its jump starts the ramp (see Level steps).
+Beside the gears, a level-step detector watches every output sample. A
+step up is caught at its first out-of-window sample and a step down by a
+run of 16 low samples, so a 20 dB step is found within 16 samples at any
+position. Such a step bypasses the gears. The detecting sample sets the
+hold flag, and the AGC jumps to the new level at the slot end and starts
+the ramp (see Level steps).
+
+A write of the setpoint reaches the loop in held moves of about 0.5 dB
+(see Applied setpoint).
 
 The log of a short-window power is biased low, by about half its relative
-variance, which made the gain of a loop on 16-sample windows settle 1 to
-3 % high. Over 4,096 samples that bias is below 0.05 % of amplitude. The
-log keeps 8 rounded mantissa bits, and the applied gain has 8 fraction
-bits with the table centred on each step, so neither adds a bias.
+variance. Over the 4,096 samples of the tracking window that bias is below
+0.05 % of amplitude. The log keeps 8 rounded mantissa bits, and the applied
+gain has 8 fraction bits with the table centred on each step, so neither
+adds a bias.
 
 The gain is constant within a slot and changes only at an update, after
 the last beat of a slot. Every input token leaves at a fixed latency with
@@ -122,9 +122,9 @@ DETECT and Cs >= 64, the following gear rules run:
     E' = E + floor((es - E) / 2^a) if the state is IDLE and u >= 1, else 0
 
 Sa is the applied setpoint and E the level average (see Setpoint and Level
-steps). a is 2 when the channel's NCO step (RATIO) is at least 2^23, which is
-at most 4 samples per symbol at the AGC, and 3 otherwise. The first of these
-rules that holds is applied:
+change). a is 2 when the channel's NCO step (RATIO) is at least 2^23, which
+is at most 4 samples per symbol at the AGC, and 3 otherwise. The first of
+these rules that holds is applied:
 
 1. Jump, if es >= 2,048 or es <= -2,048: G = G + es x 2^9, u = 0,
    Pl = 0, Cl = 0, E = 0. If u >= 1 or the state is SETTLE, the jump is
@@ -139,7 +139,7 @@ rules that holds is applied:
 4. Track, if Cl' >= W: G = G + D, u = min(u + 1, 65,535), Pl = 0, Cl = 0,
    E = E'.
 5. Otherwise Pl = Pl', Cl = Cl', E = E' and G is unchanged, unless a
-   setpoint move is due (see Setpoint).
+   setpoint move is due (see Applied setpoint).
 
 The tracking step D is
 
@@ -149,7 +149,10 @@ The tracking step D is
 so after a held jump every ramp update moves the gain by at most 0.25 dB
 (43,541 in units of G). R is the ramp limit flag. It is set by every held
 jump and cleared only by a gear jump that is not held and by a channel
-start, so the cold-start ramp is not limited. The loop shift is
+start, so the cold-start ramp is not limited. The limit keeps the ramp
+from moving the slicer's level by more than the equalizer's tracking
+follows once its hold has ended. A gear jump that is not held ends it so
+that a start from a wrong gain is not slowed. The loop shift is
 
     k = 0 for u = 0
     k = min(agc_shift, max(1, floor(log2(max(u - 2, 1))))) for u >= 1
@@ -168,6 +171,14 @@ registers in the cycle before the slot's last token leaves the AGC, and
 ``agc_shift`` at the update. An all-zero input gives
 L(Ps) = 0 and drives the gain up to its limit in jumps.
 
+We recommend ``agc_shift`` = 6. The tracking time constant is then 2^6
+windows of 4,096 samples. With ``agc_shift`` = 0 every update takes the
+whole error, and the gain follows each window.
+
+The jump threshold of 6 dB and the reacquire threshold of 1.13 dB lie above
+the largest deviation of the 64- and 4,096-sample window power of a steady
+256-QAM signal (see Performance).
+
 Level change
 ~~~~~~~~~~~~
 
@@ -179,12 +190,9 @@ a = 2 (192 to 255 samples) and at the sixth at a = 3. The threshold is set
 against the spread of E on a steady signal: the 64-sample window power of
 256-QAM with roll-off 0.15 spreads 0.53 dB at 2.33 and 0.74 dB at 4.6
 samples per symbol, and E spreads 0.38 times that at a = 2 and 0.26 times
-at a = 3, so 1.5 dB is 7.5 and 7.8 standard deviations. On NumPy signals of
-shaped 256-QAM outside the repository, |E| reached 1.5 dB in none of 109,368
-windows at 2.33 samples per symbol with a = 2. At 4.6 samples per symbol it
-did in 5 of 431,220 windows with a = 2, which is why the weight falls to
-2^-3 above 4 samples per symbol, where it did in none of 215,610. No make
-target measures it.
+at a = 3, so 1.5 dB is 7.5 and 7.8 standard deviations. The weight falls to
+2^-3 above 4 samples per symbol because a = 2 fired there on a steady
+signal (see Performance).
 
 The average is zero outside IDLE and before the first tracking update, so
 the cold-start ramp and every span of the hold flag are left to the other
@@ -273,13 +281,22 @@ IDLE, so a step that the gain cannot follow is left to the loss-of-signal
 rule. A channel start resets the state to IDLE and Pf, Cf to zero.
 
 The run suits a step down because shaped QAM has bounded peaks. In the
-counting runs below no rail exceeded 2.27 R (256-QAM), 2.19 R (64-QAM) or
-1.96 R (16-QAM), so 20 dB below the setpoint every rail stays under 0.23 R
-and every sample of the new level is low. A step down of less than about
-19 dB on 256-QAM (18 dB on 16-QAM) can leave samples above B, each of which
-restarts the run or cancels a detection, and a step of less than 12 dB is
-left to the gear rules: a held gear jump when a 64-sample window lies 6 dB
-or more off, and the level change below that.
+counting runs under Performance no rail exceeded 2.27 R (256-QAM), 2.19 R
+(64-QAM) or 1.96 R (16-QAM), so 20 dB below the setpoint every rail stays
+under 0.23 R and every sample of the new level is low. A step down of less
+than about 19 dB on 256-QAM (18 dB on 16-QAM) can leave samples above B,
+each of which restarts the run or cancels a detection, and a step of less
+than 12 dB is left to the gear rules: a held gear jump when a 64-sample
+window lies 6 dB or more off, and the level change below that.
+
+On a steady signal only a run of 16 low samples can fire, since A is at
+least 4 R and an out-of-window sample needs a step or a noise burst. A
+detection whose run ends before the slot end is cancelled and costs only
+the flag on those few tokens. A run of L samples reaches the slot end with
+a chance of (L - 15) / n at n samples per slot. Such a jump is taken on the
+run's own power, at least 9 dB below the setpoint since a low sample
+carries at most 2 B^2 = R^2 / 8, so it lifts the gain by 9 dB or more, and
+the further jump takes it back 16 samples later.
 
 Hold flag
 ~~~~~~~~~
@@ -287,9 +304,10 @@ Hold flag
 Every token of the channel leaves with ``hold`` set when the state it
 meets is DETECT, DROP or SETTLE, with or without a sample, and so does the
 token whose sample moves the state from IDLE to DETECT or DROP. The flag
-passes on any hold that arrives with the token. In samples of the channel at the AGC, counting the first
-sample of the new level as 1, with the decimator delivering its regular
-16, 8 or 4 samples per slot at D = 1, 2 and 4:
+passes on any hold that arrives with the token. In samples of the channel
+at the AGC, counting the first sample of the new level as 1, with the
+decimator delivering its regular 16, 8 or 4 samples per slot at D = 1, 2
+and 4:
 
 - A step up whose samples reach A sets the flag on its first out-of-window
   sample. The jump follows at the first slot end with at least 8 samples in
@@ -312,99 +330,16 @@ sample of the new level as 1, with the decimator delivering its regular
   falls as after a step jump. No token before the jump is flagged.
 
 In SETTLE after these jumps the step window is checked against the 6 dB
-threshold of step rule 2 every 16 samples, as after a step jump. Their
-own error is normally below 6 dB, since gear rule 1 takes a
-larger one, so a further jump there is taken on a level step that arrives within the
-span (which detection, disarmed until the next tracking update, would
-otherwise miss) or on a 16-sample window of a steady signal that lies 6 dB
-off its mean. The rate of the latter has not been measured.
+threshold of step rule 2 every 16 samples, as after a step jump. Their own
+error is normally below 6 dB, since gear rule 1 takes a larger one, so a
+further jump there is taken on a level step that arrives within the span
+(which detection, disarmed until the next tracking update, would otherwise
+miss) or on a 16-sample window of a steady signal that lies 6 dB off its
+mean. The rate of the latter has not been measured.
 
 The samples of a step down before its 16th are not flagged, since the run
 that finds the step is known only at its end. They are at most 15, and the
 consumers' hold spans must cover them.
-
-The table gives the detection latency (the sample of the new level that
-sets the flag), the sample after which the flag falls, and the gain error
-left by the first step jump, for 20 dB steps between input RMS levels of
-600 and 6,000. It comes from a Python model of the rules above, run outside
-the repository, over 256 steps per row (64 consecutive positions against
-the slots and the 64-sample window, on each of four transmitter seeds),
-with the gain settled at the old level and S at the built-in setpoint. The
-table was made before the ramp limit (R), which slows the ramp updates after
-the flag falls, so its 3 dB and 1 dB columns are not those of the rules
-above. The signal is shaped with roll-off 0.15 and sampled at 2.3 to 4.6 samples per
-symbol (sps) at the AGC. No make target measures it.
-
-========================= ====== ========= ========= ========= ====== ======
-Case                      Step   Flag on   Flag off  Miss      3 dB   1 dB
-========================= ====== ========= ========= ========= ====== ======
-256-QAM, D = 1, 2.31 sps  up     1 to 6    73 to 90  5.2 dB    75     87
-256-QAM, D = 1, 2.31 sps  down   14 to 16  81 to 96  2.3 dB    31     95
-16-QAM, D = 1, 2.31 sps   up     1 to 6    73 to 90  4.3 dB    75     88
-16-QAM, D = 1, 2.31 sps   down   15 to 16  81 to 96  1.9 dB    31     95
-256-QAM, D = 2, 4.6 sps   up     1 to 7    73 to 89  7.1 dB    79     463
-256-QAM, D = 2, 4.6 sps   down   12 to 16  78 to 88  2.6 dB    23     471
-16-QAM, D = 2, 4.6 sps    up     1 to 7    73 to 84  4.0 dB    72     208
-16-QAM, D = 2, 4.6 sps    down   15 to 16  80 to 88  2.4 dB    23     215
-256-QAM, D = 4, 2.3 sps   up     1 to 7    73 to 137 4.6 dB    120    203
-256-QAM, D = 4, 2.3 sps   down   14 to 16  80 to 84  4.3 dB    81     211
-16-QAM, D = 4, 2.3 sps    up     1 to 7    73 to 81  3.8 dB    73     203
-16-QAM, D = 4, 2.3 sps    down   15 to 16  80 to 84  3.3 dB    81     211
-========================= ====== ========= ========= ========= ====== ======
-
-"Flag on" is the sample of the new level that sets the flag, "Flag off"
-the first sample that leaves without it, and "Miss" the largest error of the
-gain after the first step jump. The 3 dB and 1 dB columns give the sample
-after which the gain stays within 3 dB and 1 dB of the new level, read at
-slot ends over the 6,000 samples after the step. Every step of every row
-was detected, none later than the 16th sample of the new level. A step up
-clips the output until its jump and a step down leaves it 20 dB low until
-its jump, both under the flag. The 1 dB figure at 4.6 samples per symbol is
-set by the ramp's first 64- and 128-sample windows, which hold only 14 and
-28 symbols.
-
-On a steady signal only a run of 16 low samples can fire. The rails of
-shaped QAM peaked at 2.27 R in the runs below, while A is at least 4 R, so
-an out-of-window sample needs a step or a noise burst. We counted runs of
-16 low samples on NumPy signals of shaped QAM at the setpoint's level,
-outside the repository, with B / R = 0.25 or the exact ratio of the
-built-in setpoint. No make target measures it.
-
-==================== ============= ========== ==========================
-Signal               Samples       Runs       Rate per sample
-==================== ============= ========== ==========================
-16-QAM, 4.6 sps      4.4 x 10^7    0          below 7 x 10^-8 (95 %)
-64-QAM, 2.31 sps     2.4 x 10^7    0          below 1.3 x 10^-7 (95 %)
-64-QAM, 4.6 sps      6.4 x 10^7    15         2.3 x 10^-7
-256-QAM, 2.0 sps     1.0 x 10^7    0          below 3 x 10^-7 (95 %)
-256-QAM, 2.31 sps    6.0 x 10^7    0          below 5 x 10^-8 (95 %)
-256-QAM, 4.6 sps     1.24 x 10^8   4          3.2 x 10^-8
-==================== ============= ========== ==========================
-
-The rate grows with the samples per symbol, since 16 samples then span
-fewer symbols. At 1.74 MBaud and D = 2 (8 Msps at the AGC) the 64-QAM rate
-is about 1.8 detections per second per channel. A detection whose run
-ends before the slot end is cancelled and costs only the flag on those few
-tokens. A run of L samples reaches the slot end with a chance of
-(L - 15) / n at n samples per slot, and the seven runs that were checked
-for it (16 to 18 samples long, at D = 2) took no step jump. Such a jump is
-taken on the run's own power, at least 9 dB below the setpoint since a low
-sample carries at most 2 B^2 = R^2 / 8, so it lifts the gain by 9 dB or
-more, and the further jump takes it back 16 samples later. In the model a
-16-sample dip of 20 dB at D = 1 was cancelled at 15 of 16 positions, with
-two samples flagged. At the one where the run's 16th sample ended a slot
-the gain jumped 19.5 dB, came back 16 samples later, and the flag stayed
-up for 81 samples.
-
-We recommend ``agc_shift`` = 6. The tracking time constant is then 2^6
-windows of 4,096 samples. With ``agc_shift`` = 0 every update takes the
-whole error, and the gain follows each window.
-
-The thresholds were set against the spread of the window power on 256-QAM
-with roll-off 0.15. Over 31,250 windows of 64 samples the standard
-deviation was 0.52 dB at 6.92 MBaud (D = 1) and 0.75 dB at 1.74 MBaud
-(D = 2), and the largest deviation 3.8 dB. Over 4,096 samples it was
-0.07 and 0.09 dB, with the largest 0.29 dB.
 
 Setpoint
 --------
@@ -425,9 +360,10 @@ Order    E|a|^2    Built-in S
 ======== ========= ==================
 
 The reserved order codes take the 256-QAM value. The setpoint fixes the
-mean power at the AGC output: mean(I^2 + Q^2) = S x 1,024. S = 16,384 gives an RMS magnitude of 4,096, which leaves 18 dB to the
-16-bit limit for the peak-to-average ratio of 256-QAM after the
-square-root raised-cosine shaping. The built-in values are S = 2 (M - 1) / 3 x 256.
+mean power at the AGC output: mean(I^2 + Q^2) = S x 1,024. S = 16,384
+gives an RMS magnitude of 4,096, which leaves 18 dB to the 16-bit limit for
+the peak-to-average ratio of 256-QAM after the square-root raised-cosine
+shaping. The built-in values are S = 2 (M - 1) / 3 x 256.
 
 Applied setpoint
 ~~~~~~~~~~~~~~~~
@@ -447,100 +383,19 @@ Sa is not zero and Sa differs from S:
     G   = G + (L(Sa') - L(Sa)) x 2^9
 
 and then Sa = Sa', Pf = 0, Cf = 0 and the state becomes SETTLE. u, the
-windows and E stay as rule 5 leaves them. The move changes L(Se) and G / 2^9 by the same
-amount, so T and the errors of the running windows do not change, and the
-loop goes on as if the move had not been made. A move is at most +0.51 dB
-or -0.58 dB of output power (one eighth of Sa), within what the
-equalizer's restore follows in one hold. The flag falls at the next gear
-update, and the next move waits for 15 further updates that end in IDLE
-(at least 960 samples), so the equalizer's hold of 136 samples after the
-flag, its restore and most of its tracking end before the next move
-arrives. A write of 3 dB is applied in 6 moves, one of +20 dB in 40 and one
-of -20 dB in 35, at one move every 17 gear updates or more (at least 1,088
-samples at D = 1, so about 45,000 samples, 20,000 symbols at 6.92 MBaud,
-for 20 dB). A detection, a jump or a reacquire takes precedence
-and the move waits for the next quiet rule-5 update.
-
-Performance
------------
-
-The figures below come from a NumPy model of the rules above, bit-exact
-against the RTL, driven with 256-QAM shaped with roll-off 0.15 at
-S = 43,520 and ``agc_shift`` = 6. No make target measures them.
-
-The steady-state gain error is the applied gain over the ideal gain, minus
-one, taken over samples 750,000 to 3,000,000 after a cold start.
-
-=================== =========== ========== ==========
-Case                Input RMS   Mean       RMS
-=================== =========== ========== ==========
-6.92 MBaud, D = 1   300         +0.020 %   0.135 %
-6.92 MBaud, D = 1   1,500       +0.018 %   0.035 %
-6.92 MBaud, D = 1   9,000       -0.003 %   0.096 %
-1.74 MBaud, D = 2   300         +0.060 %   0.148 %
-1.74 MBaud, D = 2   1,500       +0.005 %   0.066 %
-1.74 MBaud, D = 2   9,000       +0.030 %   0.124 %
-=================== =========== ========== ==========
-
-The RMS error has a floor set by the gain step. Where the loop sits at the
-boundary between two mantissas it toggles between them, which gives
-0.135 %.
-
-The settling of a 20 dB step is given under Level steps. The earlier
-figures for the 0.1 dB band (8,208 to 20,512 samples, set by the ramp's
-averaging) were taken before the level-step rules and have not been
-measured again.
-
-Allowed transient at the top level. A step of up to 20 dB up or down of
-the input of a channel that holds transport-stream lock, with every loop
-closed by the sequencer, and a live SETPOINT write on such a channel, must
-not drop any LOCK bit, lose a packet or restart the channel, and may cost
-at most 4 uncorrectable packets in the 12,000 symbols after it. The symbol
-errors of the transient are reported, not bounded, since the RS decoder
-corrects them. ``test-tb-agc-step`` checks the rule at 20 dB on 16- and
-256-QAM, ``test-tb-agc-step-256-3``, ``-6``, ``-10`` and ``-15`` at 3 to
-15 dB on 256-QAM, and ``test-tb-agc-setpoint`` and ``-setpoint-slow`` for
-writes. The block meets it at 15 and 20 dB and for the writes, but not yet
-at 3, 6 and 10 dB on 256-QAM (test plan, and Limitations below).
-
-The AGC's first correction of a step leaves an amplitude error of up to
-about 1.5 dB when the equalizer's hold ends, which its later ramp windows
-remove only over hundreds of symbols. The equalizer restores the amplitude
-at its slicer in the last 24 symbols of its hold and hands the correction
-back to its taps and to this loop (equalizer note, Level steps). With that
-restore all four runs pass: 128 steps, every lock kept, no uncorrectable
-packet, and at most 69 symbol errors in a step, nearly all among the held
-decisions. The AGC trace was bit-exact on every channel in every run.
-
-The results below were taken before the restore.
-
-``test-tb-agc-step`` and ``test-tb-agc-step-2`` (32 steps each) were run
-with the low-run rule on a build merged with the equalizer, derotator,
-control and signal-path work of the same day and a copy of the C model
-that follows the rules above. The AGC trace was bit-exact on all eight
-channels through all 64 steps, and no step raised a lock event.
-``test-tb-agc-step-2`` passed, with no uncorrectable packet.
-``test-tb-agc-step`` failed on one step, the second step up of channel 7
-(256-QAM, decision feedback), with 14 uncorrectable packets and symbol
-errors from decision 25 to 424 after the step, against a last held
-decision of 84. No step down cost an uncorrectable packet, and on the
-linear channels their symbol errors all fell among the held decisions. The
-same build with the earlier step rules failed on the same step of channel
-7, there with EQ_DD, frame and transport-stream lock falling, and passed
-``test-tb-agc-step-2``.
-
-The chain study of the test plan (``DH_CHAIN_STUDY=1``), run on a copy of
-the C model with this update, gave 44.1 dB MER before the equalizer for
-256-QAM at 6.92 MBaud (D = 1), 43.9 dB at 3.2 MBaud (D = 2) and 43.6 dB at
-1.9 MBaud (D = 4), for ``agc_shift`` of 4, 6 and 8. The first loop gave
-35.4, 34.1 and 35.2 dB at ``agc_shift`` = 6 in the same build. The study
-starts the AGC cold and measures from symbol 2,000, so part of the
-remaining loss is the ramp.
-
-Built against the same copy of the C model, the top-level runs passed with
-the AGC trace exact on every channel. ``test-tb-mer`` gave 38.9 to 43.5 dB
-MER, ``test-tb-ser`` a pre-RS SER of 3.3e-4 to 7.5e-4 on 64-QAM and 5.4e-4
-to 9.6e-4 on 256-QAM, and ``test-tb-step`` passed.
+windows and E stay as rule 5 leaves them. The move changes L(Se) and
+G / 2^9 by the same amount, so T and the errors of the running windows do
+not change, and the loop goes on as if the move had not been made. A move
+is at most +0.51 dB or -0.58 dB of output power (one eighth of Sa), within
+what the equalizer's restore follows in one hold. The flag falls at the
+next gear update, and the next move waits for 15 further updates that end
+in IDLE (at least 960 samples), so the equalizer's hold of 136 samples
+after the flag, its restore and most of its tracking end before the next
+move arrives. A write of 3 dB is applied in 6 moves, one of +20 dB in 40
+and one of -20 dB in 35, at one move every 17 gear updates or more (at
+least 1,088 samples at D = 1, so about 45,000 samples, 20,000 symbols at
+6.92 MBaud, for 20 dB). A detection, a jump or a reacquire takes
+precedence and the move waits for the next quiet rule-5 update.
 
 Lock detector
 -------------
@@ -595,11 +450,11 @@ Context
 Each channel keeps G, Ps, Cs, Pl, Cl, u, Pf, Cf, the step state, Sa, E, Q
 and R in a 219-bit context, swapped through ``dh_ctx`` as one word. The
 context RAM is one ``fakeram7_64x256`` macro, one row per channel, which
-keeps the 1,752 bits of eight channels out of flip-flops. The sums and the step state are
-written in cycle 3 of a beat, which for the slot's last beat is the swap
-cycle and lands in the outgoing context. The out-of-window and low tests
-run in the same cycle on the shifted product that the output rounding
-uses, and A and B are formed from Se in cycles 1 and 2. The gain
+keeps the 1,752 bits of eight channels out of flip-flops. The sums and the
+step state are written in cycle 3 of a beat, which for the slot's last beat
+is the swap cycle and lands in the outgoing context. The out-of-window and
+low tests run in the same cycle on the shifted product that the output
+rounding uses, and A and B are formed from Se in cycles 1 and 2. The gain
 update is an eight-stage pipeline on the retired set, which it reads in
 the cycles after the swap and writes once, in the eighth, when a step jump
 is taken, when the gear rules run or when the state is SETTLE and
@@ -614,161 +469,174 @@ Multipliers
 -----------
 
 Two signed 16 x 16 multipliers, each used twice per beat (square, then
-gain). Their operands are registered a cycle ahead.
+gain). Their operands are registered a cycle ahead. The out-of-window and
+low tests are comparisons on the shifted product and add no multiplier.
 
-``make synth`` on the eight-channel build with the low-run rule gave the
-AGC 1,471 flip-flops and its two 16 x 16 multipliers, and the block 46,176
-flip-flops (limit 48,000) with a worst setup slack of +9.2 ps in the
-synthesis estimate, on a path of the equalizer. The low test adds no
-multiplier.
+Performance
+-----------
 
-With the level average, the ramp limit and the applied setpoint,
-``make synth`` gave the AGC 1,517 flip-flops and the same two multipliers,
-and the block 45,776 flip-flops with a worst setup slack of +0.9 ps in the
-synthesis estimate, again on a path of the equalizer. No AGC path was
-among the latest.
+The figures below hold for the rules above. Most come from models outside
+the repository, and each says whether a make target measures it.
 
-Changes from the first loop
----------------------------
+Steady state
+~~~~~~~~~~~~
 
-- The jump test uses 64-sample windows (was 16), with the same 6 dB
-  threshold, and a jump takes the short-window error.
-- Every other update runs on the tracking window, with the ramp, the
-  reacquire rule and the loop shift schedule above (was a first-order loop
-  with gain 2^-``agc_shift`` on each 16-sample window).
-- The log rounds 9 bits below the leading one to 8 (was 6 bits,
-  truncated), with a 257-value LOG2_FRAC.
-- The gain mantissa uses G[19:12] and a 256-entry table centred on each
-  step (was G[19:14], 64 entries, 2^(m/64)). G = 0 no longer gives y = x
-  exactly.
-- The context grows from 65 to 142 bits and ``DRAIN_CYCLES`` from 3 to 8.
-- The formats of ``o_gain`` and the latency are unchanged.
+The steady-state gain error is the applied gain over the ideal gain, minus
+one, taken over samples 750,000 to 3,000,000 after a cold start. It comes
+from a NumPy model of the gear rules, bit-exact against the RTL's gear
+rules, driven with 256-QAM shaped with roll-off 0.15 at S = 43,520 and
+``agc_shift`` = 6. The model leaves out the level-step, level-change and
+setpoint rules, which take no action on a steady signal without a write
+unless a detection is false (see False detections). No make target
+measures it.
 
-Changes for level steps
------------------------
+=================== =========== ========== ==========
+Case                Input RMS   Mean       RMS
+=================== =========== ========== ==========
+6.92 MBaud, D = 1   300         +0.020 %   0.135 %
+6.92 MBaud, D = 1   1,500       +0.018 %   0.035 %
+6.92 MBaud, D = 1   9,000       -0.003 %   0.096 %
+1.74 MBaud, D = 2   300         +0.060 %   0.148 %
+1.74 MBaud, D = 2   1,500       +0.005 %   0.066 %
+1.74 MBaud, D = 2   9,000       +0.030 %   0.124 %
+=================== =========== ========== ==========
 
-- The out-of-window sample test, the 16-sample step window, the step rules
-  and the hold flag are new. The context grows from 142 to 185 bits and
-  moves from flip-flops to a macro.
-- Held posts of the lock detector carry neither verdict.
-- The gear rules and their figures are unchanged, and a run without a
-  level step gives the same output as before. The testbench's model must
-  follow the step rules for the AGC trace of a run with a step to match.
+The RMS error has a floor set by the gain step. Where the loop sits at the
+boundary between two mantissas it toggles between them, which gives
+0.135 %. No figure is given for the time to settle within 0.1 dB after a
+jump, since it has not been measured.
 
-Changes for the low run
------------------------
+The model's chain study (``DH_CHAIN_STUDY=1 make test-tb-model``) runs the
+bit-exact decimator, AGC, derotator and matched-filter models with the
+reference interpolator on noiseless 256-QAM over 120,000 input samples,
+starts the AGC cold and measures the MER at the matched filter's on-time
+outputs from symbol 2,000, before any equalizer. It gives 44.1 dB at
+6.92 MBaud (D = 1), 43.9 dB at 3.2 MBaud (D = 2) and 43.6 dB at 1.9 MBaud
+(D = 4), the same for ``agc_shift`` of 4, 6 and 8. Part of the loss that
+remains is the cold-start ramp.
 
-- A step down is found by a run of 16 low samples (both rails below B),
-  counted in the step window while the state is IDLE. It replaces the
-  step rule on a 16-sample window 12 dB off the target, which found a step
-  down only 16 to 31 samples after it and flagged it from the next slot.
-- The new state DROP holds a detected run until the slot end, where the
-  step jump is taken. A sample that is not low cancels it.
-- B and the LOW_ROOT table are new. The run is not counted at the gain's
-  upper limit.
-- In IDLE a slot end no longer clears the step window. It is cleared when
-  the state returns to IDLE, and in SETTLE after each 16 samples as before.
-- The context and the out-of-window test are unchanged. A run without a
-  level step gives the same output as before, unless a run of 16 low
-  samples occurs (see Limitations).
+Level-step figures
+~~~~~~~~~~~~~~~~~~
 
-Changes for the reacquire hold
-------------------------------
+The table gives the detection latency (the sample of the new level that
+sets the flag), the sample after which the flag falls, and the gain error
+left by the first step jump, for 20 dB steps between input RMS levels of
+600 and 6,000. It comes from a Python model of the step and gear rules,
+run outside the repository, over 256 steps per row (64 consecutive
+positions against the slots and the 64-sample window, on each of four
+transmitter seeds), with the gain settled at the old level and S at the
+built-in setpoint. The signal is shaped with roll-off 0.15 and sampled at
+2.3 to 4.6 samples per symbol (sps) at the AGC. No make target measures it.
 
-- A reacquire (gear rule 2) now sets the state to SETTLE and clears the
-  step window, so the channel's tokens carry the hold flag until the next
-  gear update and the consumers hold and restore their amplitude as after a
-  level step. Before, the jump reached the slicer unflagged.
-- At the live setpoint write of +1.5 dB on 128-QAM channel 7,
-  ``test-tb-agc-step-odd-2`` (decision feedback) and ``-odd-4`` (linear)
-  lost 6 and 14 uncorrectable packets and EQ_DD fell on the build before
-  this change. With the hold they lost no packet and raised no lock event,
-  with 34 and 28 symbol errors, all among the 95 held decisions. These are
-  two writes, one on each transmitter seed. The other seven channels of
-  both runs reported the same figures as before the change.
-- The lock post of the gear update after a reacquire carries neither
-  verdict, as it is made in SETTLE.
-- The context, the pipeline and the other rules are unchanged. A run in
-  which no reacquire is taken gives the same output as before.
-- The AGC trace of the written channel follows the write, since the model
-  follows the applied setpoint and its moves.
+========================= ====== ========= ========= =========
+Case                      Step   Flag on   Flag off  Miss
+========================= ====== ========= ========= =========
+256-QAM, D = 1, 2.31 sps  up     1 to 6    73 to 90  5.2 dB
+256-QAM, D = 1, 2.31 sps  down   14 to 16  81 to 96  2.3 dB
+16-QAM, D = 1, 2.31 sps   up     1 to 6    73 to 90  4.3 dB
+16-QAM, D = 1, 2.31 sps   down   15 to 16  81 to 96  1.9 dB
+256-QAM, D = 2, 4.6 sps   up     1 to 7    73 to 89  7.1 dB
+256-QAM, D = 2, 4.6 sps   down   12 to 16  78 to 88  2.6 dB
+16-QAM, D = 2, 4.6 sps    up     1 to 7    73 to 84  4.0 dB
+16-QAM, D = 2, 4.6 sps    down   15 to 16  80 to 88  2.4 dB
+256-QAM, D = 4, 2.3 sps   up     1 to 7    73 to 137 4.6 dB
+256-QAM, D = 4, 2.3 sps   down   14 to 16  80 to 84  4.3 dB
+16-QAM, D = 4, 2.3 sps    up     1 to 7    73 to 81  3.8 dB
+16-QAM, D = 4, 2.3 sps    down   15 to 16  80 to 84  3.3 dB
+========================= ====== ========= ========= =========
 
-Changes for level changes and setpoint writes
----------------------------------------------
+"Flag on" is the sample of the new level that sets the flag, "Flag off"
+the first sample that leaves without it, and "Miss" the largest error of
+the gain after the first step jump. Every step of every row was detected,
+none later than the 16th sample of the new level. A step up clips the
+output until its jump and a step down leaves it 20 dB low until its jump,
+both under the flag.
 
-- A gear jump (rule 1) taken with u >= 1 or in SETTLE is held like a
-  reacquire: the state becomes SETTLE and the step window is cleared.
-  Before, it reached the slicer unflagged.
-- The level average E and gear rule 3 are new. They take a level change of
-  1.5 dB or more within a few 64-sample windows as a held jump, also in the
-  ramp (u >= 1).
-- After every held jump the ramp updates move the gain by at most 0.25 dB
-  (R), so the ramp does not move the slicer's level by more than its
-  tracking follows once the equalizer's hold has ended.
-- The loop works toward the applied setpoint Sa, which follows SETPOINT in
-  held moves of one eighth. A, B and the loss-of-signal margin use Sa too.
-- The context grows from 185 to 219 bits and stays in one row of its
-  macro. A channel that meets no gear jump after its cold start, no
-  reacquire and no SETPOINT change, and whose E stays below 1.5 dB, gives the
-  same output as before.
+The first correction of a step rests on 8 to 31 samples, so it leaves an
+amplitude error at the slicer when the equalizer's hold ends, which the
+ramp would remove only over hundreds of symbols. The equalizer restores
+the amplitude at its slicer in the last 24 symbols of its hold and hands
+the correction back to its taps and to this loop, and its own level
+detector holds and restores the slicer on level errors that the AGC does
+not flag (equalizer note, Level steps and Level detector).
 
-We chose the rules on a study program outside the repository, built from
-the equalizer's study model (``dv/unit/eq``) with a floating-point copy of
-the rules above: 256-QAM without noise at two samples per symbol, the
-equalizer model with its restore, a linear equalizer, and the sequencer's
-fallback after 4 bad posts. Each case ran 8 seeds with four steps each,
-alternately down and up by X dB, 5,000 symbols apart, or six SETPOINT writes
-3,000 or 8,000 symbols apart. Uncorrectable packets are counted after a
-deinterleaver of depth 12 at one symbol per byte. The figures are totals
-over the 32 steps or 48 writes of a case.
+False detections
+~~~~~~~~~~~~~~~~
 
-========================= ================== ==================
-Case                      Before             With the rules
-========================= ================== ==================
-Steps of 1 dB             597 to 721, 40     612 to 721, 40
-Steps of 1.5 dB           635 to 700, 49     419 to 453, 34
-Steps of 2 dB             766 to 794, 74     482 to 553, 48
-Steps of 3 dB             779 to 847, 77     260 to 295, 33
-Steps of 6 dB             244 to 291, 33     188 to 211, 35
-Steps of 10 dB            129 to 203, 23     47 to 134, 14
-Steps of 15 and 20 dB     0, 0               0, 0
-Writes +1.5, 0, -3, 0     213 to 320, 18     1 to 2, 0
-Writes +2, 0              121 to 209, 11     0, 0
-Writes +3, 0              392 to 447, 30     0, 0
-Writes -3, 0              495 to 521, 26     3 to 9, 0
-========================= ================== ==================
+The gear thresholds were set against the spread of the window power on
+256-QAM with roll-off 0.15. Over 31,250 windows of 64 samples the standard
+deviation was 0.52 dB at 6.92 MBaud (D = 1) and 0.75 dB at 1.74 MBaud
+(D = 2), and the largest deviation 3.8 dB. Over 4,096 samples it was
+0.07 and 0.09 dB, with the largest 0.29 dB. No make target measures it.
 
-Each entry gives the uncorrectable packets of the two directions or the
-two write spacings, then the equalizer's fallbacks. The write rows were
-taken on a copy of the rules with the out-of-window level at 2.5 R instead
-of A. Steps of 15 dB and more and writes of up to 3 dB stay within the
-allowed transient in all but a few runs, and no write made the equalizer
-fall back. Steps of 1 to 10 dB still miss it. With 3 quiet updates between
-moves instead of 15 the mixed writes cost 7 to 45 packets and one fallback
-in the model, and on the two-channel build the -3 dB writes dropped EQ_DD
-and frame lock 400 to 2,500 symbols after the write. A study build in which
-the equalizer's slicer gain tracked continuously (its tracking step without
-the count) rode the 1 dB steps with no uncorrectable packet, which points
-at the equalizer for the smallest steps. On a steady signal no level
-change, held gear jump or false step jump was taken in 8 runs of 200,000
-symbols. No make target runs the study program. The two-channel runs of
-these steps and writes are in the test plan.
+On NumPy signals of shaped 256-QAM outside the repository, the magnitude
+of E reached 1.5 dB in none of 109,368 windows at 2.33 samples per symbol
+with a = 2. At 4.6 samples per symbol it did in 5 of 431,220 windows with
+a = 2, and in none of 215,610 with a = 3, the weight the rule uses there.
+No make target measures it.
+
+We counted runs of 16 low samples on NumPy signals of shaped QAM at the
+setpoint's level, outside the repository, with B / R = 0.25 or the exact
+ratio of the built-in setpoint. No make target measures it.
+
+==================== ============= ========== ==========================
+Signal               Samples       Runs       Rate per sample
+==================== ============= ========== ==========================
+16-QAM, 4.6 sps      4.4 x 10^7    0          below 7 x 10^-8 (95 %)
+64-QAM, 2.31 sps     2.4 x 10^7    0          below 1.3 x 10^-7 (95 %)
+64-QAM, 4.6 sps      6.4 x 10^7    15         2.3 x 10^-7
+256-QAM, 2.0 sps     1.0 x 10^7    0          below 3 x 10^-7 (95 %)
+256-QAM, 2.31 sps    6.0 x 10^7    0          below 5 x 10^-8 (95 %)
+256-QAM, 4.6 sps     1.24 x 10^8   4          3.2 x 10^-8
+==================== ============= ========== ==========================
+
+The rate grows with the samples per symbol, since 16 samples then span
+fewer symbols. At 1.74 MBaud and D = 2 (8 Msps at the AGC) the 64-QAM rate
+is about 1.8 detections per second per channel. The seven runs that were
+checked for a step jump (16 to 18 samples long, at D = 2) took none. In
+the Python model a 16-sample dip of 20 dB at D = 1 was cancelled at 15 of
+16 positions, with two samples flagged. At the one where the run's 16th
+sample ended a slot the gain jumped 19.5 dB, came back 16 samples later,
+and the flag stayed up for 81 samples.
+
+A floating-point copy of the rules, run outside the repository, took no
+level change, held gear jump or step jump in 8 runs of 200,000 symbols of
+noiseless 256-QAM at two samples per symbol. No make target measures it.
+
+Allowed transient at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A step of up to 20 dB up or down of the input of a channel that holds
+transport-stream lock, with every loop closed by the sequencer, and a live
+SETPOINT write on such a channel, must not drop any LOCK bit, lose a packet
+or restart the channel, and may cost at most 4 uncorrectable packets in the
+12,000 symbols after it. The symbol errors of the transient are reported,
+not bounded, since the RS decoder corrects them. The following runs check
+the rule:
+
+- ``test-tb-agc-step`` at 20 dB on 16- and 256-QAM, and
+  ``test-tb-agc-step-odd`` at 20 dB on 32- and 128-QAM with one write,
+- ``test-tb-agc-step-256-1``, ``-1p5``, ``-3``, ``-6``, ``-10`` and ``-15``
+  at 1 to 15 dB on 256-QAM, and ``test-tb-agc-step-256-ladder`` at 1 to
+  20 dB,
+- ``test-tb-agc-setpoint`` and ``-setpoint-slow`` for writes on 256-QAM,
+  and ``test-tb-agc-setpoint-32``, ``-64`` and ``-128`` for writes at 32-,
+  64- and 128-QAM beside 256-QAM.
+
+Their results are in the test plan.
 
 1024-QAM
 --------
 
-Of the rules of this section the RTL carries only the ramp limit, as R
-under Gain update, which every held jump sets and only a gear jump that is
-not held clears. At 1024-QAM a 20 dB step
-may cost at most 76 wrong symbols (equalizer note, 1024-QAM, Level steps).
-With the rules above the AGC's part of them, the symbols decided before
-its first correction and the span up to the end of the flag, is 34 on
-average and up to 48 (``make eq-1024-step``), and the 64-sample window of
-the second correction is most of the flag. We studied the step rules on
-the floating-point copy of them in the equalizer's study program, at two
-samples per symbol and D = 1 without the interpolator, with ``make
-eq-1024-step-agc`` (16 seeds, 4 steps a run, 32 to 60 steps a case). The
-rules that we propose for the order are:
+At 1024-QAM a 20 dB step may cost at most 76 wrong symbols (equalizer note,
+1024-QAM, Level steps). With the rules above the AGC's part of them, the
+symbols decided before its first correction and the span up to the end of
+the flag, is 34 on average and up to 48 (``make eq-1024-step``), and the
+64-sample window of the second correction is most of the flag. We studied
+the step rules on the floating-point copy of them in the equalizer's study
+program, at two samples per symbol and D = 1 without the interpolator, with
+``make eq-1024-step-agc`` (16 seeds, 4 steps a run, 32 to 60 steps a case).
+The rules that we propose for the order are:
 
 - Pooled second correction. Pf and Cf keep summing from the detection
   through SETTLE and are not cleared every 16 samples, so step rule 2 reads
@@ -779,51 +647,45 @@ rules that we propose for the order are:
   (43,541 in units of G, 2^-20 octave), until the next gear jump or
   reacquire.
 
-Together with the equalizer's bounded restore they gave no step over the
-budget in the 196 steps of the seeds on which they were chosen, and 3 of
-416 steps over on 32 further seeds, all at 37 dB and set by the
-equalizer's restore. The flag falls 44 samples after the step on average
-instead of 76. The span falls from 20.4 to 11.6 wrong symbols on average
-(34 to 18 at most), while the error left by the second correction rises
-from 0.29 to 0.42 dB (median). The limit keeps the ramp's moves after the
-equalizer's hold within 0.25 dB. Unlimited, they reached 0.49 dB after the
-hold, and in a traced step a move of 1.0 dB landed as the hold ended,
-which the equalizer's tracking could not follow.
+The RTL already carries a ramp limit for every order, as R under Gain
+update. It differs from the studied one at a reacquire and a held gear
+jump, which set it in the RTL and clear it in the study.
 
-The first correction was not improved. Taking the step jump at the sample
-that completes its rule (12.1 instead of 19.7 samples after the step on
-average) or waiting for 16 samples of a step up only moved wrong symbols
-between detection and the span. The jump at the sample would also need a
-gain write inside the beat, outside the gain-update pipeline.
+Together with the equalizer's bounded restore the two rules gave no step
+over the budget in the 196 steps of the seeds on which they were chosen,
+and 3 of 416 steps over on 32 further seeds, all at 37 dB and set by the
+equalizer's restore. Against the rules above, the flag falls 44 samples
+after the step on average instead of 76, and the span falls from 20.4 to
+11.6 wrong symbols on average (34 to 18 at most), while the error left by
+the second correction rises from 0.29 to 0.42 dB (median). The limit keeps
+the ramp's moves after the equalizer's hold within 0.25 dB. Unlimited, they
+reached 0.49 dB after the hold.
 
-A gear jump ends the limit because the study's runs start from a wrong
-step jump (the shaping filter's first samples form a low run), and with the
-limit kept there the slower ramp changed which runs acquired. A level
-change of 1.13 to 6 dB within the first six ramp updates after a step jump
-is followed at 0.25 dB an update until the reacquire rule can act. This
-was reasoned, not run.
+We leave the first correction as it is. Taking the step jump at the sample
+that completes its rule, or waiting for 16 samples of a step up, only moves
+wrong symbols between detection and the span, and the jump at the sample
+would need a gain write inside the beat, outside the gain-update pipeline.
 
 The pooled correction would need Cf widened from 5 to 7 bits and Pf from
 36 to 38 bits, the SETTLE condition on Cs and the choice of ef as the
 update's error in SETTLE. The context would grow from 219 to 223 bits and
-still fit one row of its macro. The lower orders were not studied with these rules,
-so they would be enabled for order 5 alone until the top-level step runs
-are repeated.
+still fit one row of its macro. The lower orders were not studied with
+these rules, so they would be enabled for order 5 alone until the
+top-level step runs are repeated.
 
 Limitations
 -----------
 
-- The figures above are from the model, not from a make target, and the
-  unit has no committed testbench. The level-step rules are checked only
-  by the AGC trace of ``test-tb-step`` and ``test-tb-agc-step`` against a
-  model that follows them. The lock detector and the built-in
-  setpoints are not checked by a committed test, because every top-level
-  run programs the setpoint and no run reads the post. Runs outside the
-  repository checked them once: ``test-tb-trace`` with SETPOINT written as
-  zero matched the model, given the built-in values, bit for bit on every
-  order (and failed with a wrong 16-QAM value), and ``test-tb-loss`` showed
-  bad posts at full gain while the signal was removed and good posts again
-  after it returned.
+- The unit has no testbench of its own, and most figures under Performance
+  come from models outside the repository. The gain path, the level-step
+  rules and the setpoint moves are checked by the AGC trace of the
+  top-level runs, bit-exact against the model (``dv/model/dh_front.c``),
+  among them the runs with level steps and setpoint writes. The sequencer
+  runs leave SETPOINT at zero, so where they trace the AGC
+  (``test-tb-agc-step`` at 16- and 256-QAM, ``test-tb-agc-step-odd`` at 32-
+  and 128-QAM) the trace checks the built-in setpoints too. The lock posts
+  are not compared with a model, and the top-level runs see them only
+  through the sequencer's LOCK.AGC and loss-of-signal rules.
 - A noise floor that stays above the loss-of-signal power after the carrier
   is removed keeps the gain below its limit, so no loss of signal is
   flagged. The frame timeout of the sequencer then restarts the channel.
@@ -837,11 +699,14 @@ Limitations
   out-of-window sample at D = 1.
 - A run of 16 low samples on a steady signal is taken for a step down
   about 2.3 x 10^-7 times per sample on 64-QAM at 4.6 samples per symbol
-  (see Level steps). Most such detections are cancelled at once, but a run
-  that lasts to the slot end takes a wrong step jump of 9 dB or more, for
-  which we estimate about one in five of the detections at D = 2, more at
-  D = 4 (4 samples per slot) and fewer at D = 1. 32- and 128-QAM were not
-  counted.
+  (see False detections). Most such detections are cancelled at once, but
+  a run that lasts to the slot end takes a wrong step jump of 9 dB or more,
+  for which we estimate about one in five of the detections at D = 2, more
+  at D = 4 (4 samples per slot) and fewer at D = 1. 32- and 128-QAM were
+  not counted.
+- A cancelled detection does not reset the quiet count Q, so a setpoint
+  move can follow the few flagged tokens of a cancelled run at the next
+  gear update. Its effect has not been run.
 - The margin of a 20 dB step down is thin on 256-QAM. Its rails peaked at
   2.27 R, so 20 dB down they stay 0.8 dB below B. A signal with a higher
   peak-to-average ratio (an echo, or noise added after the step) can leave
@@ -849,34 +714,34 @@ Limitations
   about 19 dB down on 256-QAM (18 dB on 16-QAM) can be found later than 16
   samples or only by the gears, and a step of less than 12 dB that reaches
   no out-of-window sample is left to the gear rules, which flag it only
-  from their held jump, 64 samples or more after the step.
+  from their held jump, 64 samples or more after the step. The equalizer's
+  level detector covers the samples before that jump.
 - The step jump of a step up rests on 8 to 23 samples, so it can miss the
   new level by several dB (up to 7.1 dB in the runs of the table). Rule 2
   and the ramp's first update take what is left, within the hold. Waiting
   for 16 samples would bring the worst miss to about 2 dB, at the cost of a
   later correction.
-- After the flag falls the gain is within 1 dB of its final value at
-  6.92 MBaud, but at 1.74 MBaud (D = 2, 4.6 samples per symbol) the ramp's
-  64-sample windows leave up to 471 samples before it stays within 1 dB.
+- How long the gain takes after the flag to stay within 1 dB of the new
+  level has not been measured. The ramp limit lets each ramp update after
+  a held jump move it by at most 0.25 dB.
 - A level change of less than 1.5 dB does not reach the level-change
-  threshold. From 1.13 dB it is taken by the reacquire at the end of a
-  4,096-sample tracking window, and below that it is followed at the
-  tracking rate, with a time constant of 2^``agc_shift`` windows of 4,096
-  samples (262,144 samples at ``agc_shift`` = 6). Neither is flagged before
-  the jump.
-- In the study model (see Changes for level changes and setpoint writes)
-  256-QAM steps of 1 to 10 dB still cost more than 4 uncorrectable packets
-  and drop the equalizer's lock on many steps, since the slicer meets the
-  unheld error for the 64 to 300 samples before the AGC's first
-  correction. Only steps of 15 and 20 dB, which the out-of-window and
-  low-run tests find within 16 samples, passed. The power of 256-QAM
-  spreads too widely for a faster test at a false rate that a steady
-  channel can afford.
+  threshold, and the AGC flags nothing of it before a jump. From 1.13 dB
+  the reacquire takes it at the end of a 4,096-sample tracking window, and
+  below that it is followed at the tracking rate, unflagged, with a time
+  constant of 2^``agc_shift`` windows of 4,096 samples (262,144 samples at
+  ``agc_shift`` = 6). Such a change is left to the equalizer's level
+  detector (equalizer note, Level detector).
+- A level change of 1.13 to 1.5 dB within the first six ramp updates after
+  a held jump is followed by at most 0.25 dB an update until u reaches 6
+  and the reacquire can take it. This was reasoned, not run.
+- The ramp limit is the cause given for the listed known failure of
+  ``test-tb-agc-step-odd-4``, where EQ_DD and LOCK.CARRIER fall and rise
+  again before LOCK.TS after a 20 dB step taken in constant modulus.
 - The level-change false rate rests on window counts of 109,368 to 431,220
   windows and on the normal spread of E. No false level change was seen
   on a steady signal at 2.33 samples per symbol or at 4.6 with a = 3.
-- Writes that move the setpoint 6 dB below the built-in value failed in
-  the study model at the new level, also when applied at once, so they are
-  a limit of the equalizer's range rather than of the moves.
+- A setpoint write moves the level at the slicer by the whole write. The
+  AGC only flags each move, and the new scale is left to the equalizer's
+  restore, leak and taps (equalizer note, Amplitude after a step).
 - The setpoint guidance assumes that the stages between the AGC and the
   slicer keep the power. The equalizer absorbs any remaining scale.
