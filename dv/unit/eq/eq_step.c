@@ -10,6 +10,7 @@ int eqm_lock(int ch, int enter, int exit_threshold);
 long eqm_triggers(int ch);
 int eqm_level_avg(int ch);
 int eqm_outer_avg(int ch);
+int eqm_noise_avg(int ch);
 int eqm_tap(int ch, int k, int part);
 
 /* power of the feed-forward taps, and of all but the largest, in dB of one */
@@ -305,6 +306,26 @@ static void srrc(double *h, int taps, double rolloff) {
 
 enum { RING = 4096 };
 
+/* Echoes of the top-level profiles in T/2 samples from the main path,
+   which runs ECHO_LEAD samples late so that a pre-echo sees the future */
+#define PROFILES 4
+#define ECHO_LEAD 4
+#define ECHO_LINE 24
+
+typedef struct {
+  const char *name;
+  int count;
+  int delay[4];
+  double re[4], im[4];
+} profile_t;
+
+static const profile_t profiles[PROFILES] = {
+    {"none", 0, {0}, {0}, {0}},
+    {"in-span", 3, {-4, 4, 9}, {0.07, -0.12, 0.04}, {-0.07, 0.12, 0.04}},
+    {"long", 4, {-4, 4, 9, 14}, {0.07, -0.12, 0.04, 0.0}, {-0.07, 0.12, 0.04, -0.178}},
+    {"far", 4, {-4, 4, 9, 19}, {0.07, -0.12, 0.04, -0.0398}, {-0.07, 0.12, 0.04, 0.0398}},
+};
+
 typedef struct {
   const order_t *order;
   agc_t agc;
@@ -316,6 +337,8 @@ typedef struct {
   int lms, good_run, bad_run, falls, m;
   int lag, rotation, last_match;
   long slips;
+  int profile, dfe;
+  double shaped_re[ECHO_LINE], shaped_im[ECHO_LINE];
 } channel_t;
 
 static int draw_level(int levels) { return 2 * (int)(uniform() * (levels + 1)) - levels; }
@@ -354,7 +377,7 @@ static int channel_symbol(channel_t *c, int *held) {
         c->falls++;
       }
     }
-    eqm_slot(0, c->order->code, 0, c->lms ? EQM_LMS : EQM_CMA, 0, 0, 1, 0, EQM_GAIN(6, 7, 7, 13),
+    eqm_slot(0, c->order->code, c->dfe, c->lms ? EQM_LMS : EQM_CMA, 0, 0, 1, 0, EQM_GAIN(6, 7, 7, 13),
              EQM_GAIN(8, 10, 12, 19), EQM_GAIN(13, 13, 11, 20), 10);
   }
   *held = 0;
@@ -367,6 +390,20 @@ static int channel_symbol(channel_t *c, int *held) {
     for (int k = 0; k < TX_TAPS; k++) {
       s_re += c->tx[k] * c->tx_re[k];
       s_im += c->tx[k] * c->tx_im[k];
+    }
+    if (c->profile) {
+      const profile_t *p = &profiles[c->profile];
+      memmove(&c->shaped_re[1], &c->shaped_re[0], sizeof(double) * (ECHO_LINE - 1));
+      memmove(&c->shaped_im[1], &c->shaped_im[0], sizeof(double) * (ECHO_LINE - 1));
+      c->shaped_re[0] = s_re;
+      c->shaped_im[0] = s_im;
+      s_re = c->shaped_re[ECHO_LEAD];
+      s_im = c->shaped_im[ECHO_LEAD];
+      for (int e = 0; e < p->count; e++) {
+        int k = ECHO_LEAD + p->delay[e];
+        s_re += p->re[e] * c->shaped_re[k] - p->im[e] * c->shaped_im[k];
+        s_im += p->re[e] * c->shaped_im[k] + p->im[e] * c->shaped_re[k];
+      }
     }
     s_re = (s_re * c->amplitude + c->noise * gaussian()) * c->level;
     s_im = (s_im * c->amplitude + c->noise * gaussian()) * c->level;
@@ -727,6 +764,130 @@ static void study_steady(int seeds, long symbols) {
     }
 }
 
+/* NOISE BURSTS */
+
+#define BURST_SYMBOLS 1000
+#define BURST_RETURN 12000 /* symbols after the burst within which EQ_DD must be back */
+#define BURST_PERIOD 16000
+#define BURSTS 2           /* a run */
+
+typedef struct {
+  int bursts, runs_skipped;
+  int onset, during, after;     /* triggers: first 64 symbols, the rest of the burst, after it */
+  int with_trigger;             /* bursts with any trigger during the burst */
+  int fell, returned, late;     /* EQ_DD fell, back at the end of the return span, not back */
+  long return_sum;              /* symbols from the end of the burst to the last rise */
+  int return_max;
+  double gain_db_max;           /* largest |slicer gain| at the end of the burst */
+} burst_tally_t;
+
+/* One run: the channel locks, then BURSTS bursts of the given Es/N0 on a
+   noiseless channel, BURST_PERIOD symbols apart */
+static void burst_run(const order_t *o, int profile, int dfe, double burst_es_n0, uint64_t seed, burst_tally_t *t) {
+  static channel_t c;
+  channel_start(&c, o, NOISELESS, seed);
+  c.profile = profile;
+  c.dfe = dfe;
+  double burst_noise = sqrt(o->energy * c.amplitude * c.amplitude / (2 * pow(10, burst_es_n0 / 10)));
+  int offset = (int)(uniform() * 2 * SLOT);
+  long triggers_before = 0, burst_triggers = 0;
+  int falls_before = 0, last_rise = -1, was_lms = 0;
+  for (long n = 0; n < WARMUP + (long)BURSTS * BURST_PERIOD; n++) {
+    long at = n - WARMUP - offset;
+    long phase = at >= 0 ? at % BURST_PERIOD : -1;
+    if (n == WARMUP - 2000 && !c.lms) {
+      t->runs_skipped++;
+      return;
+    }
+    if (phase == 0) {
+      triggers_before = eqm_triggers(0);
+      burst_triggers = triggers_before;
+      falls_before = c.falls;
+      last_rise = -1;
+      t->bursts++;
+      c.noise = burst_noise;
+    }
+    if (phase == 64) {
+      t->onset += (int)(eqm_triggers(0) - triggers_before);
+      triggers_before = eqm_triggers(0);
+    }
+    if (phase == BURST_SYMBOLS) {
+      c.noise = 0;
+      int during = (int)(eqm_triggers(0) - triggers_before);
+      t->during += during;
+      t->with_trigger += eqm_triggers(0) != burst_triggers;
+      triggers_before = eqm_triggers(0);
+      double a = fabs(20 * log10(eqm_gain(0, 0) / 262144.0));
+      if (a > t->gain_db_max) t->gain_db_max = a;
+    }
+    if (phase == BURST_SYMBOLS + BURST_RETURN) {
+      t->after += (int)(eqm_triggers(0) - triggers_before);
+      if (c.falls > falls_before) t->fell++;
+      if (c.lms) {
+        t->returned++;
+        int back = last_rise > BURST_SYMBOLS ? last_rise - BURST_SYMBOLS : 0;
+        t->return_sum += back;
+        if (back > t->return_max) t->return_max = back;
+      } else {
+        t->late++;
+      }
+    }
+    int held;
+    channel_symbol(&c, &held);
+    if (current_seed == trace_seed && phase >= 0 && phase < trace_span && at < BURST_PERIOD)
+      printf("%5ld %s V %6d W %6d N %6d F %6d triggers %ld a %+6.3f dB %s\n", phase, held ? "H" : ".", eqm_level_avg(0),
+             eqm_outer_avg(0), eqm_noise_avg(0) >> 10, eqm_avg(0) >> 8, eqm_triggers(0),
+             20 * log10(eqm_gain(0, (c.m - 1) & 3) / 262144.0), c.lms ? "L" : "C");
+    if (c.lms && !was_lms && phase >= 0) last_rise = (int)phase;
+    was_lms = c.lms;
+  }
+}
+
+static void study_bursts(int seeds, int order_m, const char *profile_list) {
+  const order_t *o = order_by_name(order_m);
+  static const double levels[] = {12, 18, 24};
+  printf("noise bursts on %s, noiseless between, %d seeds, %d bursts a run of %d symbols, %d symbols apart;\n"
+         "EQ_DD must be back %d symbols after the burst\n", o->name, seeds, BURSTS, BURST_SYMBOLS, BURST_PERIOD,
+         BURST_RETURN);
+  printf("  %-18s %6s %4s %7s %7s %7s %7s %5s %8s %5s %10s %10s %7s\n", "profile", "Es/N0", "n", "onset", "during",
+         "with", "after", "falls", "returned", "late", "mean back", "worst back", "|a| dB");
+  char list[64];
+  snprintf(list, sizeof(list), "%s", profile_list);
+  for (char *name = strtok(list, ","); name; name = strtok(NULL, ",")) {
+    int profile = 0;
+    for (int p = 0; p < PROFILES; p++)
+      if (!strcmp(name, profiles[p].name)) profile = p;
+    int dfe = profile != 0;
+    for (int l = 0; l < 3; l++) {
+      burst_tally_t t = {0};
+      for (int seed = 1; seed <= seeds; seed++) {
+        burst_tally_t one = {0};
+        current_seed = seed;
+        burst_run(o, profile, dfe, levels[l], (uint64_t)seed * 31337 + profile * 16 + l, &one);
+        t.bursts += one.bursts;
+        t.runs_skipped += one.runs_skipped;
+        t.onset += one.onset;
+        t.during += one.during;
+        t.with_trigger += one.with_trigger;
+        t.after += one.after;
+        t.fell += one.fell;
+        t.returned += one.returned;
+        t.late += one.late;
+        t.return_sum += one.return_sum;
+        if (one.return_max > t.return_max) t.return_max = one.return_max;
+        if (one.gain_db_max > t.gain_db_max) t.gain_db_max = one.gain_db_max;
+      }
+      char label[40];
+      snprintf(label, sizeof(label), "%s%s", profiles[profile].name, dfe ? ", feedback" : "");
+      printf("  %-18s %4.0f dB %4d %7d %7d %7d %7d %5d %8d %5d %10.0f %10d %7.2f\n", label, levels[l], t.bursts,
+             t.onset, t.during, t.with_trigger, t.after, t.fell, t.returned, t.late,
+             t.returned ? (double)t.return_sum / t.returned : 0, t.return_max, t.gain_db_max);
+      if (t.runs_skipped) printf("  %d runs not in LMS before the first burst\n", t.runs_skipped);
+      fflush(stdout);
+    }
+  }
+}
+
 /* One step on one seed, symbol by symbol */
 static void study_trace(double db, int seed, int span) {
   static channel_t c;
@@ -781,10 +942,12 @@ int main(int argc, char **argv) {
     study_writes(seeds, order_by_name(256));
   } else if (!strcmp(what, "trace")) {
     study_trace(atof(argv[2]), argc > 3 ? atoi(argv[3]) : 1, argc > 4 ? atoi(argv[4]) : 400);
+  } else if (!strcmp(what, "bursts")) {
+    study_bursts(seeds, argc > 3 ? atoi(argv[3]) : 256, argc > 4 ? argv[4] : "none,in-span,long,far");
   } else if (!strcmp(what, "steady")) {
     study_steady(seeds, argc > 3 ? atol(argv[3]) : 250000);
   } else {
-    fprintf(stderr, "usage: %s steps|small|sizes|steps-64|steps-16|writes|steady [seeds] [options]\n", argv[0]);
+    fprintf(stderr, "usage: %s steps|small|sizes|steps-64|steps-16|writes|steady|bursts [seeds] [options]\n", argv[0]);
     return 2;
   }
   return 0;
