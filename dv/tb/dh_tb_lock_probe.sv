@@ -81,6 +81,42 @@ module dh_tb_lock_probe
     end
   end
 
+  // TIMING LOOP PER SLOT
+  // Last integrator and mean proportional step of each channel since its last post
+  longint tim_integ[NUM_CHANNELS];
+  real tim_sum[NUM_CHANNELS];
+  int tim_count[NUM_CHANNELS];
+  initial
+    foreach (tim_count[c]) begin
+      tim_integ[c] = 0;
+      tim_sum[c]   = 0;
+      tim_count[c] = 0;
+    end
+
+  always @(posedge i_clk) begin
+    if (enable && i_rst_n && u_dut.u_ted.o_tim_valid) begin
+      int c;
+      c = int'(u_dut.u_ted.o_tim_chan);
+      if (c < NUM_CHANNELS) begin
+        tim_integ[c] = longint'(u_dut.u_ted.o_tim_integ);
+        tim_sum[c] += real'(u_dut.u_ted.o_tim_prop);
+        tim_count[c]++;
+      end
+    end
+  end
+
+  // DEROTATOR LOOP FREQUENCY
+  longint derot_freq[NUM_CHANNELS];
+  initial foreach (derot_freq[c]) derot_freq[c] = 0;
+
+  always @(posedge i_clk) begin
+    if (enable && i_rst_n && u_dut.u_derot.retired_we) begin
+      int c;
+      c = int'(u_dut.u_derot.stage_tok_r[u_dut.u_derot.END_STAGE].hdr.chan);
+      if (c < NUM_CHANNELS) derot_freq[c] = longint'(u_dut.u_derot.retired_d.freq);
+    end
+  end
+
   // PRINT AT THE VERDICT
   always @(posedge i_clk) begin
     if (enable && i_rst_n && u_dut.u_eq.o_lock_valid) begin
@@ -89,18 +125,21 @@ module dh_tb_lock_probe
       if (c < NUM_CHANNELS && ((channels >> c) & 1)) begin
         $fdisplay(
             file,
-            "LOCKPOST %0d ch=%0d st=%0d lock=%03x W=%0d F=%0d lms=%0d run=%0d narrow=%0d held=%0d A=%0d f=%0d good=%0d bad=%0d cgood=%0d cbad=%0d restart=%0d emean=%0.1f erms=%0.1f n=%0d dd=%0d",
+            "LOCKPOST %0d ch=%0d st=%0d lock=%03x W=%0d F=%0d lms=%0d run=%0d narrow=%0d held=%0d A=%0d f=%0d good=%0d bad=%0d cgood=%0d cbad=%0d restart=%0d emean=%0.1f erms=%0.1f n=%0d dd=%0d ti=%0d tp=%0.1f D=%0d",
             cycle, c, int'(u_dut.seq_state[c]), u_dut.chan_lock[c],
             int'(u_dut.u_eq.u_lock.weighted_r), captured[1].power, captured[1].lms,
             captured[1].run, captured[1].narrow, captured[1].held, captured[1].avg,
             captured[1].freq, u_dut.u_eq.o_lock.good, u_dut.u_eq.o_lock.bad,
             u_dut.u_eq.o_lock_carrier.good, u_dut.u_eq.o_lock_carrier.bad, u_dut.chan_restart[c],
             err_count[c] > 0 ? err_sum[c] / err_count[c] : 0.0, err_count[c] > 0 ? $sqrt
-            (err_square[c] / err_count[c]) : 0.0, err_count[c], dd_count[c]);
+            (err_square[c] / err_count[c]) : 0.0, err_count[c], dd_count[c], tim_integ[c],
+            tim_count[c] > 0 ? tim_sum[c] / tim_count[c] : 0.0, derot_freq[c]);
         err_sum[c] = 0;
         err_square[c] = 0;
         err_count[c] = 0;
         dd_count[c] = 0;
+        tim_sum[c] = 0;
+        tim_count[c] = 0;
       end
     end
   end
