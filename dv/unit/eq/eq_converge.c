@@ -31,8 +31,10 @@ static void draw(int order, int *re, int *im) {
 /* Decision error power in dB of a level squared over the last symbols. The
    short profile is a 15% echo one symbol behind; the long one adds a -15 dB
    echo (phase 40 degrees) 6 symbols behind the main path. With loop set the
-   phase loop runs at the reset gains, without offload, on a carrier with no
-   offset. */
+   phase loop runs at the reset gains with carrier_track set, as from PHASE
+   on, so that it reaches its narrow gear, on a carrier with no offset. Its
+   offload posts are not applied, since there is no derotator; with no
+   offset they carry almost nothing. */
 static double run(int order, int dfe, int long_echo, int loop, int seed, double *mer) {
   int re[HISTORY] = {0}, im[HISTORY] = {0}, next_re, next_im;
   double gain = long_echo ? pow(10.0, -15.0 / 20.0) : 0.0;
@@ -59,7 +61,7 @@ static double run(int order, int dfe, int long_echo, int loop, int seed, double 
     double pair_re = re[LONG_DELAY] + re[LONG_DELAY - 1], pair_im = im[LONG_DELAY] + im[LONG_DELAY - 1];
     double mid_re = 300 * (echo_re * pair_re - echo_im * pair_im);
     double mid_im = 300 * (echo_re * pair_im + echo_im * pair_re);
-    eqm_slot(0, order, dfe, mode, 0, 0, loop, 0, EQM_GAIN(6, 7, 7, 13), EQM_GAIN(8, 10, 12, 19),
+    eqm_slot(0, order, dfe, mode, 0, 0, loop, loop, EQM_GAIN(6, 7, 7, 13), EQM_GAIN(8, 10, 12, 19),
              EQM_GAIN(13, 13, 11, 20), 10);
     eqm_sample(0, 1, (int)lround(512 * re[0] + 77 * re[1] - 30 * im[1] + long_re),
                (int)lround(512 * im[0] + 77 * im[1] + 30 * re[1] + long_im), 1, 0, EQM_NO_RESTART,

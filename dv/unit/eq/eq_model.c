@@ -29,8 +29,18 @@ extern "C" {
 #define GAIN_TRACK_SYMBOLS 511
 #define LMS_AGE_MAX 1023 /* LMS symbols before the decision-directed phase detector */
 #define FIGURE_SHIFT 10
+/* The narrow gear starts from the wide gear's mean phase advance per T/2
+   sample, f + dP / 2 averaged over 2^FREQ_AVG_SHIFT symbols. Study builds
+   set FREQ_START_PLAIN to average f alone, and a shift of 0 with it starts
+   from the f of one symbol. */
 #ifndef FREQ_AVG_SHIFT
-#define FREQ_AVG_SHIFT 0 /* narrow gear started from f averaged over 2^N wide symbols (study builds) */
+#define FREQ_AVG_SHIFT 7
+#endif
+#ifndef FREQ_START_PLAIN
+#define FREQ_START_PLAIN 0
+#endif
+#ifndef SETTLE_SYMBOLS
+#define SETTLE_SYMBOLS 511 /* loop symbols with carrier_track before the narrow gear, and in it before its last step */
 #endif
 #define NARROW_ENTER 655360
 #define WIDE_ENTER 327680
@@ -119,7 +129,8 @@ typedef struct {
   /* phase loop */
   uint32_t theta;
   int64_t freq;
-  int64_t freq_avg; /* f averaged in the wide gear, loaded at a switch to narrow */
+  int64_t freq_avg; /* phase advance averaged in the wide gear, loaded at a switch to narrow */
+  int settle;       /* loop symbols with carrier_track, saturating, from the last switch to narrow */
   int gear;
   int32_t figure;
   int index[INDEX_RING];
@@ -373,6 +384,7 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->theta = before->theta;
     st->freq = before->freq;
     st->freq_avg = before->freq_avg;
+    st->settle = before->settle;
     st->gear = before->gear;
     st->figure = before->figure;
     st->quad_re = before->quad_re;
@@ -629,6 +641,9 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     } else if (st->gear == GEAR_NARROW) {
       gn = st->narrow;
       j = narrow_slow[o];
+      /* one shift wider at the cross orders until the narrow gear has run
+         SETTLE_SYMBOLS symbols, while it pulls in its start */
+      if (st->settle < SETTLE_SYMBOLS && j > 0) j--;
       stats[STAT_NARROW]++;
     } else {
       gn = st->wide;
@@ -652,6 +667,12 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
       stats[STAT_FROZEN]++;
     }
     stats[STAT_RING] += ring;
+    int64_t advance = FREQ_START_PLAIN ? 0 : st->freq + clamp(asr(dp, 1), -FREQ_LIMIT, FREQ_LIMIT);
+    int settle_before = st->settle;
+    if (st->carrier_track)
+      st->settle += st->settle < SETTLE_SYMBOLS;
+    else
+      st->settle = 0;
     st->freq = clamp(st->freq + di + df - post, -FREQ_LIMIT, FREQ_LIMIT);
     st->theta = (uint32_t)((uint64_t)st->theta + (uint64_t)dp + (uint64_t)(2 * st->freq));
     if (offloading) {
@@ -661,22 +682,25 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     }
     if (!held) {
       st->figure = (int32_t)((int64_t)st->figure - asr(st->figure, FIGURE_SHIFT) + lock_input);
-      if (st->figure >= NARROW_ENTER && st->gear == GEAR_WIDE) {
+      /* the narrow gear waits for the band-edge loop to have been open a while */
+      if (st->figure >= NARROW_ENTER && st->gear == GEAR_WIDE && st->carrier_track &&
+          settle_before == SETTLE_SYMBOLS) {
         st->gear = GEAR_NARROW;
         to_narrow = 1;
+        st->settle = 0;
         stats[STAT_TO_NARROW]++;
       } else if (st->figure < WIDE_ENTER && st->gear == GEAR_NARROW) {
         st->gear = GEAR_WIDE;
         stats[STAT_TO_WIDE]++;
       }
     }
-    /* a study build starts the narrow gear from the wide gear's average
-       of f; as built the shift is 0 and the average is f itself */
+    /* the narrow gear starts from the average phase advance of the wide gear */
     if (wide_before)
-      st->freq_avg += asr(st->freq - st->freq_avg, FREQ_AVG_SHIFT);
+      st->freq_avg += asr((FREQ_START_PLAIN ? st->freq : advance) - st->freq_avg, FREQ_AVG_SHIFT);
     else
       st->freq_avg = st->freq;
-    if (to_narrow && !phase_dd) st->freq = st->freq_avg;
+    /* except where f was held after a fallback */
+    if (to_narrow && !phase_dd && !fallback) st->freq = clamp(st->freq_avg, -FREQ_LIMIT, FREQ_LIMIT);
   } else {
     st->freq_avg = st->freq;
   }
@@ -754,6 +778,8 @@ int eqm_loop(int ch, int field) {
     case 13: return st->ring_settled;
     case 14: return st->frozen;
     case 15: return st->lms_last;
+    case 16: return (int)st->freq_avg;
+    case 17: return st->settle;
     /* every symbol of the slot was held, and so were the four before it,
        whose errors the slot's updates apply */
     default: return st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY;

@@ -119,24 +119,29 @@ eq-ring-echo:
 	$(EQ_BUILD)/eq_ring_echo_base "model of $(EQ_RING_BASE)"
 
 # Clean-channel acquisitions at every order with the sequencer's LMS rule:
-# losses of the narrow gear and EQ_DD falls, as built and with the narrow
-# gear started from the wide gear's average of f over 2^6, 2^7 and 2^8
-# symbols, then with good posts counted only after 256 symbols of narrow
-# gear, alone and with the 2^7 start. Not part of make test.
-EQ_LOCK_SHIFTS := 0 6 7 8
+# losses of the narrow gear and EQ_DD falls, as built (the narrow gear
+# starts from the wide gear's phase advance averaged over 2^7 symbols), with
+# that average over 2^6 and 2^8 symbols, with f alone averaged over 2^7, and
+# started from the f of one symbol. Not part of make test.
+EQ_LOCK_VARIANTS := built advance_6 advance_8 plain_7 plain_0
+EQ_LOCK_FLAGS_built :=
+EQ_LOCK_FLAGS_advance_6 := -DFREQ_AVG_SHIFT=6
+EQ_LOCK_FLAGS_advance_8 := -DFREQ_AVG_SHIFT=8
+EQ_LOCK_FLAGS_plain_7 := -DFREQ_START_PLAIN=1 -DFREQ_AVG_SHIFT=7
+EQ_LOCK_FLAGS_plain_0 := -DFREQ_START_PLAIN=1 -DFREQ_AVG_SHIFT=0
 .PHONY: eq-lock
 
-$(EQ_LOCK_SHIFTS:%=$(EQ_BUILD)/eq_lock_%): $(EQ_BUILD)/eq_lock_%: $(EQ_DIR)/eq_lock.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c $(EQ_DIR)/eq_model.h
+$(EQ_LOCK_VARIANTS:%=$(EQ_BUILD)/eq_lock_%): $(EQ_BUILD)/eq_lock_%: $(EQ_DIR)/eq_lock.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
-	cc -O2 -I$(EQ_DIR) -DFREQ_AVG_SHIFT=$* -o $@.$$$$ $(EQ_DIR)/eq_lock.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c -lm && mv -f $@.$$$$ $@
+	cc -O2 -I$(EQ_DIR) $(EQ_LOCK_FLAGS_$*) -o $@.$$$$ $(EQ_DIR)/eq_lock.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c -lm && mv -f $@.$$$$ $@
 
-eq-lock: $(EQ_LOCK_SHIFTS:%=$(EQ_BUILD)/eq_lock_%)
-	$(EQ_BUILD)/eq_lock_0 "model as built"
-	$(EQ_BUILD)/eq_lock_6 "narrow gear from the average of f over 64 symbols"
-	$(EQ_BUILD)/eq_lock_7 "narrow gear from the average of f over 128 symbols"
-	$(EQ_BUILD)/eq_lock_8 "narrow gear from the average of f over 256 symbols"
-	$(EQ_BUILD)/eq_lock_0 "good posts after 256 symbols of narrow gear" 8 256
-	$(EQ_BUILD)/eq_lock_7 "average over 128 symbols, good posts after 256 of narrow gear" 8 256
+eq-lock: $(EQ_LOCK_VARIANTS:%=$(EQ_BUILD)/eq_lock_%)
+	$(EQ_BUILD)/eq_lock_built "model as built"
+	$(EQ_BUILD)/eq_lock_advance_6 "narrow gear from the phase advance averaged over 64 symbols"
+	$(EQ_BUILD)/eq_lock_advance_8 "narrow gear from the phase advance averaged over 256 symbols"
+	$(EQ_BUILD)/eq_lock_plain_7 "narrow gear from f averaged over 128 symbols"
+	$(EQ_BUILD)/eq_lock_plain_0 "narrow gear from the f of one symbol"
+	$(EQ_BUILD)/eq_lock_built "model as built, good posts after 256 symbols of narrow gear" 8 256
 
 # 1024-QAM settings on the model: constant modulus, LMS steps and
 # misadjustment, phase jitter, gear figures, blind acquisition and level
