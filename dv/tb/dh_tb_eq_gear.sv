@@ -52,26 +52,34 @@ module dh_tb_eq_gear;
   // CASES
   // The lock figure after the update is A - floor(A / 2^10) + L. With
   // L = floor(A / 2^10) it is exactly A, so each case puts the figure on
-  // a threshold or one below it.
+  // a threshold or one below it. The narrow gear needs carrier_track for
+  // 2^SETTLE_W - 1 symbols before, so cases 8 and 9 hold the entry figure
+  // with the band-edge loop closed and case 10 one symbol short of that wait.
   typedef struct {
     int   figure;
     logic narrow;
+    logic track;
+    int   settle;
     logic expected;
   } gear_case_t;
 
-  localparam int CASES = 8;
+  localparam int CASES = 11;
+  localparam int SETTLED = (1 << SETTLE_W) - 1;
   gear_case_t cases[CASES];
   int errors = 0;
 
   initial begin
-    cases[0] = '{GEAR_EXIT - 1, 1'b1, 1'b0};
-    cases[1] = '{GEAR_EXIT, 1'b1, 1'b1};
-    cases[2] = '{GEAR_EXIT, 1'b0, 1'b0};
-    cases[3] = '{GEAR_EXIT + 1, 1'b1, 1'b1};
-    cases[4] = '{GEAR_ENTER - 1, 1'b0, 1'b0};
-    cases[5] = '{GEAR_ENTER, 1'b0, 1'b1};
-    cases[6] = '{GEAR_ENTER - 1, 1'b1, 1'b1};
-    cases[7] = '{GEAR_ENTER + 1, 1'b0, 1'b1};
+    cases[0] = '{GEAR_EXIT - 1, 1'b1, 1'b1, SETTLED, 1'b0};
+    cases[1] = '{GEAR_EXIT, 1'b1, 1'b1, SETTLED, 1'b1};
+    cases[2] = '{GEAR_EXIT, 1'b0, 1'b1, SETTLED, 1'b0};
+    cases[3] = '{GEAR_EXIT + 1, 1'b1, 1'b1, SETTLED, 1'b1};
+    cases[4] = '{GEAR_ENTER - 1, 1'b0, 1'b1, SETTLED, 1'b0};
+    cases[5] = '{GEAR_ENTER, 1'b0, 1'b1, SETTLED, 1'b1};
+    cases[6] = '{GEAR_ENTER - 1, 1'b1, 1'b1, SETTLED, 1'b1};
+    cases[7] = '{GEAR_ENTER + 1, 1'b0, 1'b1, SETTLED, 1'b1};
+    cases[8] = '{GEAR_ENTER, 1'b0, 1'b0, SETTLED, 1'b0};
+    cases[9] = '{GEAR_ENTER, 1'b1, 1'b0, SETTLED, 1'b1};
+    cases[10] = '{GEAR_ENTER, 1'b0, 1'b1, SETTLED - 1, 1'b0};
 
     valid = 1'b0;
     err = '0;
@@ -91,8 +99,10 @@ module dh_tb_eq_gear;
       for (int cycle = 0; cycle < 4; cycle++) begin
         state[cycle].phase_avg = PHASE_AVG_W'(cases[k].figure);
         state[cycle].narrow = cases[k].narrow;
+        state[cycle].settle = SETTLE_W'(cases[k].settle);
       end
-      lock  = (LOOP_ERR_W + 1)'(cases[k].figure >>> PHASE_AVG_SHIFT);
+      set.offload = cases[k].track;
+      lock = (LOOP_ERR_W + 1)'(cases[k].figure >>> PHASE_AVG_SHIFT);
       valid = 1'b1;
       @(posedge clk);
       #0.5 valid = 1'b0;
@@ -102,9 +112,10 @@ module dh_tb_eq_gear;
       end
       if (new_state.phase_avg != PHASE_AVG_W'(cases[k].figure) ||
           new_state.narrow != cases[k].expected) begin
-        $error("case %0d: figure %0d, gear %0b from %0b, expected figure %0d and gear %0b", k,
-               new_state.phase_avg, new_state.narrow, cases[k].narrow, cases[k].figure,
-               cases[k].expected);
+        $error(
+            "case %0d: figure %0d, gear %0b from %0b with track %0b, expected figure %0d and gear %0b",
+            k, new_state.phase_avg, new_state.narrow, cases[k].narrow, cases[k].track,
+            cases[k].figure, cases[k].expected);
         errors++;
       end
       repeat (8) @(posedge clk);

@@ -40,12 +40,14 @@ module dh_eq_phase
   localparam int SCALED_W = PRODUCT_W + GAIN_POINT;
   localparam int SHIFT_W = 6;
   localparam int FSUM_W = FREQ_W + 3;
+  localparam int ADVANCE_W = FREQ_W + 1;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [FSUM_W-1:0] fsum_t;
   typedef logic signed [PHASE_AVG_W-1:0] phase_avg_t;
   typedef logic signed [QUAD_ERR_W+4:0] quad_product_t;
+  typedef logic signed [ADVANCE_W-1:0] advance_t;
 
   function automatic product_t gain_product(logic signed [LOOP_ERR_W-1:0] err,
                                             logic [3:0] mantissa);
@@ -68,6 +70,12 @@ module dh_eq_phase
     if (value > fsum_t'(FREQ_MAX)) return FREQ_W'(FREQ_MAX);
     if (value < -fsum_t'(FREQ_MAX)) return FREQ_W'(-FREQ_MAX);
     return value[FREQ_W-1:0];
+  endfunction
+
+  function automatic logic signed [FREQ_W-1:0] clamp_half_step(scaled_t value);
+    if (value > (scaled_t'(FREQ_MAX) <<< 1)) return FREQ_W'(FREQ_MAX);
+    if (value < -(scaled_t'(FREQ_MAX) <<< 1)) return FREQ_W'(-FREQ_MAX);
+    return FREQ_W'(value >>> 1);
   endfunction
 
   // STAGE CONTROL
@@ -133,7 +141,9 @@ module dh_eq_phase
 
   // GAIN PRODUCTS
   // The gain is the tracking gain once LMS has handed the loop to the
-  // decision-directed detector, and the gear's own gain before that.
+  // decision-directed detector, and the gear's own gain before that. At the
+  // cross orders the narrow gear runs one shift wider for its first
+  // 2^SETTLE_W - 1 symbols, while it pulls in the frequency it started from.
   gain_t                      gain;
   logic        [         1:0] gear;
   product_t                   kp_product_r;
@@ -149,6 +159,9 @@ module dh_eq_phase
     end else begin
       gain = i_state[0].narrow ? set_r[1].narrow : set_r[1].wide;
       gear = gear_shift(desc_r[1].order, i_state[0].narrow);
+      if (i_state[0].narrow && i_state[0].settle != '1 && gear != 2'd0) begin
+        gear = gear - 2'd1;
+      end
     end
   end
 
@@ -181,6 +194,7 @@ module dh_eq_phase
 
   // STEPS, POST AND LOCK FIGURE
   logic        [THETA_W-1:0] phase_step_r;
+  logic signed [ FREQ_W-1:0] half_step_r;  // dP / 2, signed
   fsum_t                     freq_step_r;
   fsum_t                     fll_step_r;
   scaled_t                   fll_scaled;
@@ -275,6 +289,7 @@ module dh_eq_phase
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
       phase_step_r <= kp_scaled[THETA_W-1:0];
+      half_step_r <= clamp_half_step(kp_scaled);
       freq_step_r <= clamp_step(ki_scaled);
       fll_step_r <= fll_on ? clamp_step(fll_scaled) : '0;
       post_r <= offload ? clamp_post(i_state[1].freq >>> offload_shift) : '0;
@@ -302,13 +317,30 @@ module dh_eq_phase
   assign o_foff = post_r;
 
   // FREQUENCY AND GEAR
-  logic signed [ FREQ_W-1:0] freq_4r;
-  phase_avg_t                avg_4r;
-  logic                      narrow_4r;
-  logic        [THETA_W-1:0] phase_step_4r;
-  logic                      run_4r;
-  logic                      lms_4r;
-  logic                      to_narrow_4r;
+  // The narrow gear waits until the band-edge loop has been open
+  // (carrier_track) for 2^SETTLE_W - 1 symbols of the loop, since its
+  // integral cannot follow a derotator frequency that still moves. It starts
+  // from the wide gear's mean phase advance per T/2 sample, f + dP / 2 with f
+  // as the symbol found it, averaged over 2^ADVANCE_SHIFT symbols, unless f
+  // was held after a fallback. The wide gear's f of one symbol can lie
+  // further off than the narrow gear holds.
+  logic signed [  FREQ_W-1:0] freq_4r;
+  phase_avg_t                 avg_4r;
+  logic                       narrow_4r;
+  logic        [ THETA_W-1:0] phase_step_4r;
+  logic                       run_4r;
+  logic                       lms_4r;
+  logic                       dd_4r;
+  logic                       to_narrow_4r;
+  logic                       narrow_enter;
+  advance_t                   advance_now;
+  logic signed [ ADVANCE_W:0] advance_diff_4r;
+  logic                       averaging_4r;
+  logic        [SETTLE_W-1:0] settle_4r;
+
+  assign narrow_enter = avg_r >= phase_avg_t'(GEAR_ENTER) && set_r[3].offload &&
+      i_state[2].settle == '1;
+  assign advance_now = advance_t'(i_state[2].freq) + advance_t'(half_step_r);
 
   always_ff @(posedge i_clk) begin
     if (valid_r[3]) begin
@@ -319,9 +351,8 @@ module dh_eq_phase
       fallback_4r <= fallback_r;
       avg_4r <= avg_r;
       if (set_r[3].run && !desc_r[3].held) begin
-        narrow_4r <= (avg_r >= phase_avg_t'(GEAR_ENTER)) ? 1'b1 :
-            (avg_r < phase_avg_t'(GEAR_EXIT)) ? 1'b0 : i_state[2].narrow;
-        to_narrow_4r <= avg_r >= phase_avg_t'(GEAR_ENTER) && !i_state[2].narrow;
+        narrow_4r <= narrow_enter ? 1'b1 : (avg_r < phase_avg_t'(GEAR_EXIT)) ? 1'b0 : i_state[2].narrow;
+        to_narrow_4r <= narrow_enter && !i_state[2].narrow;
       end else begin
         narrow_4r <= i_state[2].narrow;
         to_narrow_4r <= 1'b0;
@@ -329,8 +360,27 @@ module dh_eq_phase
       phase_step_4r <= phase_step_r;
       run_4r        <= set_r[3].run;
       lms_4r        <= desc_r[3].eq_mode == EQ_LMS;
+      dd_4r         <= desc_r[3].phase_dd;
+      averaging_4r  <= set_r[3].run && !i_state[2].narrow;
+      if (set_r[3].run && !desc_r[3].held && narrow_enter && !i_state[2].narrow) begin
+        settle_4r <= '0;
+      end else if (set_r[3].offload) begin
+        settle_4r <= (i_state[2].settle == '1) ? i_state[2].settle : i_state[2].settle + 1'b1;
+      end else if (set_r[3].run) begin
+        settle_4r <= '0;
+      end else begin
+        settle_4r <= i_state[2].settle;
+      end
+      advance_diff_4r <= (ADVANCE_W + 1)'(advance_now) - (ADVANCE_W + 1)'(i_state[2].advance);
     end
   end
+
+  advance_t advance_new;
+  fsum_t    advance_load;
+
+  assign advance_new = averaging_4r ? i_state[3].advance + advance_t'(advance_diff_4r >>> ADVANCE_SHIFT) :
+      advance_t'(freq_4r);
+  assign advance_load = fsum_t'(advance_new);
 
   // PHASE
   // The phase turns by two steps of the new frequency, one per T/2 sample.
@@ -346,7 +396,9 @@ module dh_eq_phase
     if (valid_r[4]) begin
       o_state.theta <= run_4r ? i_state[3].theta + phase_step_4r + (THETA_W'(freq_4r) <<< 1) :
           i_state[3].theta;
-      o_state.freq <= freq_4r;
+      o_state.freq <= (to_narrow_4r && !dd_4r && !fallback_4r) ? clamp_freq(advance_load) : freq_4r;
+      o_state.advance <= advance_new;
+      o_state.settle <= settle_4r;
       o_state.phase_avg <= avg_4r;
       o_state.narrow <= narrow_4r;
       o_state.quad <= run_4r ? quad_pick_r : '0;

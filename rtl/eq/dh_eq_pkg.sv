@@ -60,6 +60,8 @@ package dh_eq_pkg;
   localparam int FOFF_W = 24;  // offload post, the derotator's F units
   localparam int PHASE_AVG_W = 32;  // lock figure of the loop, signed
   localparam int PHASE_AVG_SHIFT = 10;
+  localparam int ADVANCE_SHIFT = 7;  // average of the phase advance that starts the narrow gear
+  localparam int SETTLE_W = 9;  // the narrow gear waits 2^SETTLE_W - 1 symbols of carrier_track
   localparam int GEAR_ENTER = 640 << PHASE_AVG_SHIFT;  // narrow gear at or above
   localparam int GEAR_EXIT = 320 << PHASE_AVG_SHIFT;  // wide gear below
   localparam int QUAD_SHIFT = 8;  // fourth power to NDA_W bits for the frequency term
@@ -169,6 +171,8 @@ package dh_eq_pkg;
     quad_t                         quad;          // fourth power of the symbol before
     logic signed [PHASE_AVG_W-1:0] phase_avg;     // lock figure
     logic                          narrow;        // gear
+    logic [SETTLE_W-1:0]           settle;        // symbols with the band-edge loop open
+    logic signed [FREQ_W:0]        advance;       // f + dP / 2 averaged in the wide gear
     logic signed [FREQ_W-1:0]      freq;
     logic [THETA_W-1:0]            theta;
   } phase_state_t;

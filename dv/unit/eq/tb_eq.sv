@@ -342,6 +342,8 @@ module tb_eq
   localparam int LOOP_SETTLED = 13;
   localparam int LOOP_FROZEN = 14;
   localparam int LOOP_LMS_LAST = 15;
+  localparam int LOOP_ADVANCE = 16;  // phase advance averaged in the wide gear
+  localparam int LOOP_SETTLE = 17;  // loop symbols with carrier_track
 
   // CONTEXT LAYOUT
   // Field offsets of the retired context from the least significant bit up,
@@ -357,7 +359,9 @@ module tb_eq
   localparam int INDEX_AT = TAG_AT + LMS_DELAY * 2;
   localparam int THETA_AT = INDEX_AT + 4 * 10;
   localparam int FREQ_AT = THETA_AT + 32;
-  localparam int GEAR_AT = FREQ_AT + 29;
+  localparam int ADVANCE_AT = FREQ_AT + 29;
+  localparam int SETTLE_AT = ADVANCE_AT + 30;
+  localparam int GEAR_AT = SETTLE_AT + 9;
   localparam int FIGURE_AT = GEAR_AT + 1;
   localparam int QUAD_AT = FIGURE_AT + 32;
   localparam int LMS_LAST_AT = QUAD_AT + 16;
@@ -1293,7 +1297,7 @@ module tb_eq
   // Phase loop and hold fields of the context against the model
   function automatic int check_loop(input int ch, input ctx_bits_t ctx);
     int bad;
-    int got [16];
+    int got [18];
     got[LOOP_PHASE] = field_of(ctx, THETA_AT, 32, 0);
     got[LOOP_FREQ] = field_of(ctx, FREQ_AT, 29, 1);
     got[LOOP_GEAR] = field_of(ctx, GEAR_AT, 1, 0);
@@ -1309,9 +1313,11 @@ module tb_eq
     got[LOOP_SETTLED] = field_of(ctx, SETTLED_AT, 1, 0);
     got[LOOP_FROZEN] = field_of(ctx, FROZEN_AT, 1, 0);
     got[LOOP_LMS_LAST] = field_of(ctx, LMS_LAST_AT, 1, 0);
+    got[LOOP_ADVANCE] = field_of(ctx, ADVANCE_AT, 30, 1);
+    got[LOOP_SETTLE] = field_of(ctx, SETTLE_AT, 9, 0);
     if (got[LOOP_FREQ] inside {1 << 27, -(1 << 27)}) saturated_freqs++;
     bad = 0;
-    for (int f = LOOP_PHASE; f <= LOOP_LMS_LAST; f++) begin
+    for (int f = LOOP_PHASE; f <= LOOP_SETTLE; f++) begin
       if (f == LOOP_SLOT_HELD) continue;
       if (got[f] != eqm_loop(ch, f)) begin
         $display("  loop field %0d: %0d expected %0d", f, got[f], eqm_loop(ch, f));
