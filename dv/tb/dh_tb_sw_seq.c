@@ -74,7 +74,7 @@ void dh_seq_step(int chan, int from, int to, int cycle, int lock, int lock_befor
 enum {
   SCRIPT_NORMAL,      /* full acquisition, then a stop in TRACK */
   SCRIPT_STOPS,       /* a stop in AGC, FREQ, PHASE and FRAME */
-  SCRIPT_RESTARTS,    /* software restarts in FREQ, FRAME and TRACK, then lock */
+  SCRIPT_RESTARTS,    /* software restarts in FREQ, FRAME (unless skipped) and TRACK, then lock */
   SCRIPT_PHASE_LIMIT, /* no EQ_DD and no frame lock: restart at the PHASE limit */
   SCRIPT_FRAME_LIMIT, /* no frame lock: restart at the FRAME limit */
   SCRIPT_AGC_TRACK,   /* frame lock under OVERRIDE from AGC, then OVERRIDE cleared */
@@ -394,6 +394,14 @@ static void seq_script(int chan, unsigned lock) {
 
     case SCRIPT_RESTARTS: {
       static const unsigned restart_in[3] = {SEQ_FREQ, SEQ_FRAME, SEQ_TRACK};
+      /* an acquisition whose frame lock comes in FREQ or PHASE skips FRAME,
+         so its FRAME restart gives way to the TRACK one (channel 4 judges
+         FRAME to AGC) */
+      if (s->step == 1 && state == SEQ_TRACK) {
+        printf("channel %d (%s): FRAME skipped by frame lock before EQ_DD, LOCK 0x%03x\n", chan, seq_script_name[chan],
+               lock);
+        s->step = 2;
+      }
       if (s->step < 3 && state == restart_in[s->step] && (s->step < 2 || (lock & DH_LOCK_TS_MASK))) {
         seq_restart(chan);
         seq_judge_action(chan, (int)state, SEQ_AGC, 0);
