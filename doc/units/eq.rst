@@ -424,7 +424,8 @@ Loop filter
 The gain is a ``gain_t`` (KP_MANTISSA, KP_SHIFT, KI_MANTISSA, KI_SHIFT):
 ``tune.phase_wide`` in the wide gear, ``tune.phase_narrow`` in the narrow
 gear, and ``tune.carrier_trk`` in ``EQ_LMS`` once handed over, with j = j_w,
-j_n and 0 respectively.
+j_n and 0 respectively, except that j = j_n - 1 at 32- and 128-QAM for the
+first 511 symbols of the narrow gear (Narrow gear entry).
 
 Each channel counts its symbols in ``EQ_LMS`` in a 10-bit count that
 saturates at 1,023, returns to zero in ``EQ_CMA`` and holds in ``EQ_HOLD``.
@@ -509,16 +510,93 @@ For a symbol on which the loop runs and that is not held,
 
 a leaky average with a time constant of 1,024 symbols, kept as a signed
 32-bit value (1,024 times the mean of K). Then the gear becomes narrow if
-A >= 655,360 (640 x 2^10), wide if A < 327,680 (320 x 2^10), and stays
-otherwise. A locked constellation gives a mean K of about 1,100 at every
-order (at 32- and 128-QAM with the ring on, at -20 dB of interference,
-rising to 1,450 and 2,180 on clean rings) and a turning one about zero, so
-the narrow gear starts about 900 symbols after the loop locks. The figure
-is signed: a loop resting at the inverted 45-degree point has a mean K of
-minus that value, so its figure is negative and reads bad. The thresholds
-are the same at every order because the ring table is scaled to the same
-mean K at its stated worst case. The gear changes in ``EQ_LMS`` too, but is
-used there only by the lock post and by a later return to ``EQ_CMA``.
+A >= 655,360 (640 x 2^10), the symbol runs with ``loopctl.carrier_track``
+set and the settle count S that it reads is 511 (Narrow gear entry,
+below), wide if A < 327,680 (320 x 2^10), and stays otherwise. A locked
+constellation gives a mean K of about 1,100 at every order (at 32- and
+128-QAM with the ring on, at -20 dB of interference, rising to 1,450 and
+2,180 on clean rings) and a turning one about zero, so A reaches the entry
+threshold about 900 symbols after the loop locks. The figure is signed: a
+loop resting at the inverted 45-degree point has a mean K of minus that
+value, so its figure is negative and reads bad. The thresholds are the
+same at every order because the ring table is scaled to the same mean K at
+its stated worst case. The gear changes in ``EQ_LMS`` too, but is used
+there only by the lock post and by a later return to ``EQ_CMA``.
+
+Narrow gear entry
+~~~~~~~~~~~~~~~~~
+
+The narrow gear holds only a small frequency error. Its integral takes
+about a thousand symbols to pull one in, and beyond what its proportional
+path holds (a few hundred units of f at 32- and 128-QAM) the phase slips
+and the gear is lost again. Three rules keep its start within that.
+
+- The band-edge loop must be open. While ``carrier_track`` is clear the
+  band-edge loop still moves the derotator's frequency, in a traced 32-QAM
+  acquisition of ``make test-tb-lockdet-032`` by about 5,000 units of f
+  over the last 3,500 symbols of FREQ, which the narrow gear cannot follow.
+  Each channel keeps a settle count S of 9 bits. A symbol on which the loop
+  runs with ``carrier_track`` set adds one to S, saturating at 511, one on
+  which it runs without ``carrier_track`` clears it, the switch to the
+  narrow gear clears it, and a symbol on which the loop does not run leaves
+  it. So the narrow gear starts no sooner than 511 loop symbols after the
+  band-edge loop opened, which also covers the timing loop's change of
+  gains at PHASE.
+- The gear starts from the wide gear's mean phase advance. Every symbol on
+  which the loop runs in the wide gear updates
+
+      v = f + clamp( floor(dP / 2), -2^27, 2^27 )
+      V = V + floor( (v - V) / 2^7 )
+
+  with f as the symbol found it (before its own update) and dP its own
+  proportional step. V is signed, 30 bits. Every other symbol sets V to the
+  new f. The symbol that switches to the narrow gear stores
+  f = clamp(V, -2^27, 2^27) after its Theta update, unless it is handed
+  over to the decision-directed detector or its f is held after a fallback
+  (Fallback hold). The rotator turns by dP + 2f per symbol, so V holds the
+  frequency that the wide gear's proportional path carries, which the f of
+  one symbol misses, and the average takes out the wide gear's jitter of f.
+- At 32- and 128-QAM the narrow gear runs one shift wider, j = j_n - 1,
+  while the S it reads is below 511, so for its first 511 symbols it holds
+  and pulls in a start error twice as large.
+
+``make eq-lock`` runs the model's clean channel, which has no band-edge
+loop, with 24 seeds (192 acquisitions an order). Narrow gears lost again
+for 16 posts or more, and EQ_DD falls, 16- to 256-QAM:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start of the narrow gear
+     - Losses
+     - EQ_DD falls
+   * - mean advance over 2^7 symbols, settling step (as built)
+     - 0, 1, 0, 6, 0
+     - 0, 0, 0, 0, 3
+   * - mean advance over 2^6 symbols, settling step
+     - 0, 1, 0, 45, 2
+     - 0, 0, 0, 1, 3
+   * - mean advance over 2^8 symbols, settling step
+     - 0, 7, 0, 30, 0
+     - 0, 19, 0, 6, 1
+   * - mean f over 2^7 symbols, settling step
+     - 0, 1, 0, 35, 1
+     - 0, 1, 0, 7, 2
+   * - f of one symbol, settling step
+     - 0, 0, 27, 208, 35
+     - 3, 2, 1, 7, 4
+   * - f of one symbol, no settling step
+     - 0, 23, 27, 676, 35
+     - 3, 33, 1, 8, 4
+
+The three falls at 256-QAM as built come at 2% Rs during the offload in
+LMS, with the narrow gear held. A study build of the model without the
+settling step that loaded the exact frequency at the switch lost no narrow
+gear at 128-QAM, and one that loaded it 600 units off lost 11 at 128-QAM
+and 195 at 32-QAM, so the start error is the cause of these losses. A
+longer average does worse at 32-QAM because it still holds the pull-in
+before lock, and at 128-QAM a phase slip of the wide gear inside the
+window biases the mean advance.
 
 Offload
 ~~~~~~~
@@ -1085,44 +1163,49 @@ or above the Es/N0 of a symbol error rate of 10^-3:
 ``make test-tb-lockdet`` (roll-off 0.15) and ``make test-tb-lockdet-011``
 (roll-off 0.11) count both on noiseless 256-QAM at the target conditions,
 where every rise that falls again and every fall while locked is false, and
-judge the counts against these rates:
+judge the counts against these rates. ``make test-tb-lockdet-128`` and
+``make test-tb-lockdet-032`` run the same at the cross orders. They also
+count the LOCK.CARRIER rises that fall again before LOCK.TS, whose rate the
+acquisition sequencer note states. On this build:
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - EQ_DD rises that fell before LOCK.TS
+     - LOCK.CARRIER rises that fell before LOCK.TS
      - EQ_DD falls while locked
-   * - roll-off 0.15, LMS hand-over at once
-     - 13 in 31 acquisitions
-     - 0 in 187 verdicts
-   * - roll-off 0.11, LMS hand-over at once
-     - 9 in 28 acquisitions
-     - 0 in 177 verdicts
-   * - roll-off 0.15, hand-over after 1,023 symbols
+   * - 256-QAM, roll-off 0.15
      - 0 in 33 acquisitions (below 0.09 each at 95%)
-     - 0 in 187 verdicts (below 0.016 each at 95%)
-   * - roll-off 0.11, hand-over after 1,023 symbols
-     - 1 in 29 acquisitions
-     - 0 in 177 verdicts (below 0.017 each at 95%)
+     - 0 in 33
+     - 0 in 187.5 verdicts (below 0.016 each at 95%)
+   * - 256-QAM, roll-off 0.11
+     - 0 in 32
+     - 1 in 32
+     - 0 in 186.7 verdicts
+   * - 128-QAM, roll-off 0.15
+     - 0 in 30
+     - 4 in 30
+     - 0 in 186.9 verdicts
+   * - 32-QAM, roll-off 0.15
+     - 0 in 36 (below 0.083 each at 95%)
+     - 0 in 36
+     - 0 in 191.4 verdicts
 
-Before the phase loop's hand-over was delayed (see Loop filter), each false
-lock was the same event: EQ_DD rose on a constant-modulus figure of 10,700
-to 12,100, the decision-directed phase detector took over at once, the
-figure rose past ``eq_exit`` within 25 to 170 posts, and EQ_DD fell and rose
-again about 500 symbols later. The figure at entry did not separate these
-from the entries that held (10,300 to 12,200), so a lower ``eq_enter`` would
-not have removed them.
-
-The one fall left at roll-off 0.11 is no false verdict of this detector.
-Every post of that stretch was good: the figure fell to about 5,000 and
-rose again to 11,800, below ``eq_exit``, about 700 symbols into LMS, and
-EQ_DD fell with frame lock, which the sequencer's rule clears it on. The
-cause of the frame-lock fall was not found. The timing loop of the same run
-restarted channels on slips at roll-off 0.11, which makes it the first
-suspect. The false-lock rate is therefore met at roll-off 0.15 and missed at
-0.11 by this one event, and ``make test-tb-lockdet-011`` stays a known
-failure.
+The EQ_DD false locks of the build before came from the narrow gear's
+start (Narrow gear entry): a start off by more than the gear holds turned
+the constellation by up to about 20 degrees, or made it slip by a quarter
+turn every 700 or so symbols, so the figure rose past ``eq_exit`` after LMS
+began on it. The false-lock rate is met on these samples at 256-QAM and
+roll-off 0.15 and at 32-QAM, and missed at roll-off 0.11 and at 128-QAM by
+LOCK.CARRIER. In the event at roll-off 0.11 the wide gear's frequency
+swung by up to 15,000 units of f after PHASE began, the figure rose from
+15,000 to 25,000, and the narrow gear started on that and was lost. At
+128-QAM each of the 4 events started the narrow gear while the figure W
+was still 17,000 to 20,000 (a MER of about 20 dB) and rising after PHASE
+began. At that level the narrow gear does not hold at 128-QAM (the loop
+alone at -20 dB of residual interference, Model decision). Neither cause
+was traced further.
 
 The false-unlock rate is estimated from the figure's spread. A locked
 channel at a symbol error rate of 10^-3 has a figure W of at most about
@@ -1299,7 +1382,7 @@ after ``i_tok_valid`` of beat 2k + 1.
      - errors, mode tag, held flag, error power average and slicer gain
        a[n mod 4] written to the context
    * - S + 22
-     - Theta, f, A, the gear and P[n mod 4] written to the context
+     - Theta, f, V, S, A, the gear and P[n mod 4] written to the context
 
 The latency from the ``i_tok_valid`` of the token that completes the symbol
 to ``o_dec_valid`` is 18 cycles when that token is beat 2k + 1 and 21 cycles
@@ -1363,6 +1446,10 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 32
    * - gear (1 = narrow)
      - 1
+   * - settle count S
+     - 9
+   * - mean phase advance V (signed)
+     - 30
    * - phase loop frequency f (signed)
      - 29
    * - phase accumulator Theta
@@ -1386,7 +1473,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,736
+     - 3,775
 
 A fresh context holds zeros, tap 16 at one, every slicer gain at one, the
 LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
@@ -1396,7 +1483,7 @@ row). The restore added 90 bits (the gain ring, the tracking count and one
 bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
 from seven words to eight. The ring detector and the fallback hold added
-78 bits, which still fit in eight words.
+78 bits and the narrow gear's entry 39, which still fit in eight words.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -1625,13 +1712,13 @@ Known limitations
   specified.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
-- The plain fourth-power detector is weak at 128-QAM, and the ring-weighted
-  one loses its narrow gear again after most entries before LMS (127 of 150
-  in ``make test-tb-lockdet-128``), so LOCK.CARRIER toggles in PHASE and a
-  128-QAM channel at 1.74 MBaud at the pull-in corner can reach the PHASE
-  limit and be restarted (one channel each in ``make test-tb-pullin-odd-3``
-  and ``-odd-4``). A wider narrow gear and higher gear thresholds did not
-  help on the model, so the cause is not found.
+- At 128-QAM the narrow gear is still lost in PHASE in 4 of 30
+  acquisitions of ``make test-tb-lockdet-128``, each time started while the
+  figure W was 17,000 to 20,000 and rising, where the gear does not hold at
+  128-QAM (Lock detector). At roll-off 0.11 it was lost once in 32
+  acquisitions of ``make test-tb-lockdet-011``, after the wide gear's
+  frequency swung by up to 15,000 units after PHASE began. Neither cause was
+  traced further, so LOCK.CARRIER misses its false-lock rate in both runs.
 - The 32-QAM figures of ``make test-tb-echo-orders`` in the table above are
   from the first build of the ring-weighted detector, whose 32-QAM burst
   channel missed LOCK.TS after its burst; with the plain scaling a = 2 it
@@ -1644,36 +1731,18 @@ Known limitations
   test-tb-echo-seed-2`` to ``-4``) the burst channels miss the limit. The
   fallback writes the feedback taps to zero, so the -15 dB echo 6 symbols
   out, which LMS had moved to them, returns at once, and the equalizer
-  relearns it slowly at 256-QAM. This cause is inferred, not traced.
-- The narrow gear starts from the wide gear's f of one symbol. On the
-  model's clean channel (``make eq-lock``, 64 acquisitions an order from
-  16- to 256-QAM) the narrow gear is lost again for 16 posts or more 0, 5,
-  8, 210 and 12 times, with 1, 10, 0, 3 and 1 EQ_DD falls. Started from
-  the wide gear's average of f, or with good lock posts counted only once
-  the narrow gear has held for 256 symbols, the counts are:
-
-  ============================== ================== ==================
-  Study build                    Losses             EQ_DD falls
-  ============================== ================== ==================
-  average over 64 symbols        0, 0, 0, 48, 1     0, 0, 0, 3, 0
-  average over 128 symbols       0, 3, 0, 48, 0     0, 4, 0, 1, 0
-  average over 256 symbols       0, 70, 0, 64, 0    0, 89, 0, 1, 0
-  good posts after 256 symbols   1, 4, 8, 210, 12   0, 0, 0, 3, 0
-  both, average over 128         0, 1, 0, 48, 0     0, 0, 0, 1, 0
-  ============================== ================== ==================
-
-  So the start turns on the length of the average at 32-QAM, and 128-QAM
-  keeps losing the gear. The model's channel has no timing loop,
-  derotator or echo. Copies of the RTL with the 128-symbol start, with the
-  delayed good posts in the sequencer, and with both were run at the top
-  level and none was kept, because each made a burst channel of ``make
-  test-tb-echo-orders`` miss its return on the run's own seed, which passes
-  on this build.
-- At 32-QAM the model loses EQ_DD in 10 of 64 clean acquisitions, as the
-  top level does (acquisition sequencer note): the decision error figure
-  rises past ``eq_exit`` within a few hundred symbols of LMS entry, before
-  the hand-over, and in a traced case it began to rise right after the
-  switch to the narrow gear, in constant modulus.
+  relearns it slowly at 256-QAM. This cause is inferred, not traced. On
+  this build, over the transmitter seeds 1 to 8 of ``make test-tb-echo``
+  and ``make test-tb-echo-orders`` (targets ``-seed-N``, seeds 5 to 8 with
+  ``ECHO_SEEDS="5 6 7 8"``), 11 of the 31 burst channels that locked
+  missed the limit (13 of 32 on the build before), and 4 of the 24 initial
+  acquisitions of
+  long-profile channels of ``make test-tb-echo`` missed LOCK.TS within
+  50,000 symbols (2 before), 3 of them on the linear channel. In the traced
+  one LMS began at a figure of 12,208, just under ``eq_enter``, and did not
+  converge, where the build before began at 11,586 and converged. Both
+  counts are too small to tell the builds apart. Seed 1 of both runs,
+  which CI runs, misses one burst return on this build.
 - The frequency term's gain is a constant of the package, not a register.
 - With the phase loop closed and LMS forced on at fixed symbols (after
   20,000 symbols of constant modulus, and again after a fallback of 2,000),
@@ -1684,20 +1753,15 @@ Known limitations
   decision-directed loop fell back to the wide gear. Dropping the phase
   error of symbols with a decision error above 3/4 or 1/2 of a level made
   it worse (4 and 6 of 8), and halving or doubling the decision-directed
-  loop's bandwidth gave 3 of 8. With the delayed hand-over every 256-QAM sequence
-  with feedback ends at 36.78 to 37.69 dB, and the run passes.
-- At roll-off 0.11 one acquisition in 29 lost EQ_DD with a frame-lock fall
-  about 700 symbols into LMS, of unknown cause (Lock detector).
-- The phase loop's hand-over after 1,023 symbols of LMS was counted at
-  256-QAM only. In ``make test-eq-echo-loop`` it brought every 256-QAM
-  sequence above 36.6 dB (one ended at 23.8 dB before), but one 128-QAM
-  sequence with feedback, not judged there, now ends at 20.75 dB (36.91 dB
-  or more before), where the fourth-power detector is weakest.
-- EQ_DD falls once shortly after its first rise in about a third of the
-  acquisitions (Lock detector).
-- The context (3,736 bits since the ring detector, 3,658 before) is held in
+  loop's bandwidth gave 3 of 8. The run sets ``carrier_track`` as from
+  PHASE on, so that the loop reaches its narrow gear. With the delayed
+  hand-over and the narrow gear's entry rules every sequence with feedback
+  ends at 36.6 dB or more at every order (36.63 to 37.68 dB at 256-QAM,
+  37.30 to 37.62 dB at 128-QAM), and the run passes.
+- The context (3,775 bits, 3,658 before the ring detector) is held in
   two register sets of the context store. ``make synth`` was not rerun after
-  the ring detector, which adds 156 context flip-flops and about 520 in its
+  the narrow gear's settle count and mean advance (39 context bits, three
+  adders of 30 bits and a 9-bit count) or after the ring detector, which adds 156 context flip-flops and about 520 in its
   pipeline (15 threshold products of 24 bits and the detector outputs); the
   figures below are those of the build before. ``make synth`` with the amplitude restore, the phase loop's
   LMS count and the frequency term gives 13,663 flip-flops in the stage and
@@ -1716,19 +1780,10 @@ Known limitations
   and 32- and 128-QAM level steps were not run by the designer on this build.
 - 128-QAM does not acquire on the long echo profile in the model (0 of 16
   with either detector), and in the loop alone it does not lock at -20 dB of
-  residual interference (Model decision). At the top level the three
-  long-profile channels of ``make test-tb-echo-128`` stay in PHASE at about
-  20 dB.
-- At the 128-QAM pull-in corner (1.74 MBaud, -4,000 ppm, +12%) one channel
-  in each of ``make test-tb-pullin-odd-3`` and ``-odd-4`` enters and leaves
-  the narrow gear many times without EQ_DD and locks only after a restart
-  (first packet at 41,995 and 43,859 symbols). The other 30 cross-order
-  acquisitions of the four pull-in runs lock without a restart. Widening
-  the 128-QAM narrow gear (j_n = 1) made the loop alone worse (1 to 4 of 16
-  at -30 dB against 13 to 15), and raising the cross orders' gear
-  thresholds to 800 and 400 or 960 and 480 (x 2^10) did not improve it
-  (``make eq-ring`` with the changed constants), so neither was built.
-  Cause not traced.
+  residual interference (Model decision). At the top level the linear
+  long-profile channel of ``make test-tb-echo-128`` stays in PHASE at about
+  20 dB, while the two decision-feedback ones reach LOCK.TS after 25,138
+  and 25,120 symbols (MER 37.8 and 36.3 dB).
 - The 128-QAM decision-feedback channel on the far profile with a noise
   burst (``make test-tb-echo-128``) is back in EQ_DD and frame lock but not
   in LOCK.TS at the 12,000 symbols that the run allows (LOCK 0x51f), without
@@ -2625,11 +2680,11 @@ where update rounding starts to show).
      - Release 1.0
      - With 1024-QAM
    * - ``eq_ctx_t``
-     - 3,736 bits
-     - 3,768 bits
+     - 3,775 bits
+     - 3,807 bits
    * - Words of 512 bits per channel
      - 8
-     - 8 (328 bits spare)
+     - 8 (289 bits spare)
    * - Drain, write-back, prefetch
      - 22 + 8 + 9 = 39 of 48 cycles
      - 39 of 48 cycles

@@ -73,8 +73,8 @@ Code    State    timing  timing  carrier carrier eq_mode
 
 Codes 6 and 7 are never used. In FREQ the timing loop uses its acquisition
 gains on the pre-filtered derotator output (interpolator note), the derotator's band-edge frequency loop drives the carrier NCO, and
-the equalizer's phase loop runs its fourth-power detector in the wide and
-then the narrow gear. From PHASE on, the timing loop uses its tracking
+the equalizer's phase loop runs its fourth-power detector in the wide
+gear. From PHASE on, the timing loop uses its tracking
 gains on the matched-filter output, the frequency loop is frozen and the phase loop's frequency term is
 offloaded to the derotator. The phase loop keeps its fourth-power gears
 until EQ_DD and the equalizer's LMS, and then runs decision-directed
@@ -143,11 +143,10 @@ OVERRIDE set every bit follows its detector in any state.
 
 EQ_DD is judged only in the phase loop's narrow gear. The equalizer posts
 good only there or in LMS, so the sequencer needs no gear input of its own.
-The equalizer's run of good posts counts from FREQ on, so the steps overlap
-where they do not conflict: a channel whose narrow gear already meets
-ENTER_LMS when timing and carrier lock rise goes from FREQ to PHASE and to
-FRAME in consecutive cycles. The equalizer does not enter LMS in FREQ,
-while the timing loop is still in its acquisition gear.
+The narrow gear needs ``carrier_track``, so it is never reached in FREQ
+(equalizer note, Narrow gear entry), and the equalizer's run of good posts
+starts in PHASE or TRACK. The equalizer does not enter LMS in FREQ, while
+the timing loop is still in its acquisition gear.
 
 LOCK.FRAME is the frame sync's lock level. LOCK.TS is set when a packet of
 the channel leaves the deinterleaver while the frame sync holds lock, and it
@@ -223,11 +222,11 @@ then has missed its budget and starts again. Within it:
   carrier frequency loop locks within 5,200 to 7,000 symbols. At roll-off
   0.11 a locked loop misses the good threshold on about one verdict in
   20 (estimate), and a first verdict still holds part of the pull-in.
-- PHASE has what FREQ leaves, at least 3,250 symbols. With the equalizer's
-  phase loop, EQ_DD rose within 600 symbols of PHASE in the runs below,
-  because the wide and narrow gears and the equalizer's lock posts are
-  counted from the start of constant modulus in FREQ (equalizer note), so
-  EQ_DD can rise in the cycle after the channel enters PHASE.
+- PHASE has what FREQ leaves, at least 3,250 symbols. The equalizer posts
+  good only in its phase loop's narrow gear, which waits until the
+  band-edge loop has been open for 511 symbols of the loop (equalizer note,
+  Narrow gear entry), so EQ_DD rises no sooner than about 570 symbols after
+  the channel enters PHASE, or TRACK when frame lock came first.
 
 FRAME covers frame lock. The back-end note gives the packets from clean
 decisions to the first packet out of the frame sync over 20,000 Monte Carlo
@@ -377,89 +376,28 @@ therefore targets that the lock-detector runs check, not estimates.
 The lock-post probe of the testbench (plusarg ``+trace_lock``, passed with
 ``make test-tb-lockdet ACQ_LOCKDET_ARGS=+trace_lock``) writes every
 equalizer lock post with the state, LOCK, the decision error figure, the
-phase loop's figure, frequency term and gear, and the loop error of the
-slot's symbols. With it every false rise of ``make test-tb-lockdet`` and
-``make test-tb-lockdet-011`` on this build was traced to the equalizer or
-its phase loop, none to the sequencer:
+phase loop's figure, frequency term and gear, the loop error of the slot's
+symbols, the timing loop's integrator and mean proportional step, and the
+derotator's loop frequency F. The sequencer was left as it is. Holding
+LOCK.CARRIER or EQ_DD through a loss would hide a phase loop or an
+equalizer that has lost lock, so the false locks are mended in the
+equalizer's phase loop (equalizer note, Narrow gear entry). On this build:
 
-============ ========= ======================================================
-Run          Bit       Cause
-============ ========= ======================================================
-0.15, ch 2   CARRIER   the phase loop lost its narrow gear in PHASE 70 posts
-                       after reaching it
-0.11, ch 7   CARRIER   the same, 76 posts after reaching it
-0.15, ch 5   EQ_DD,    the decision error figure rose from 3,400 to past
-             CARRIER   ``eq_exit`` after the phase loop's hand-over to the
-                       decision-directed detector, and the loop then lost
-                       its narrow gear
-0.15, ch 2   EQ_DD     the same rise after the hand-over, to about 10,600,
-                       and frame lock fell in TRACK, taking EQ_DD with it
-0.15, ch 1   EQ_DD     LMS was lost within 12 posts of an entry at a figure
-                       of 12,081, just below ``eq_enter``
-0.11, ch 5   EQ_DD     frame lock taken in constant modulus at a figure of
-                       12,127 fell while LMS held the figure near 11,500
-============ ========= ======================================================
+=========================== ============ ==================== ==================
+Run                         Acquisitions LOCK.CARRIER rises   EQ_DD rises that
+                                         that fell before TS  fell before TS
+=========================== ============ ==================== ==================
+``test-tb-lockdet``         33           0                    0
+``test-tb-lockdet-011``     32           1                    0
+``test-tb-lockdet-128``     30           4                    0
+``test-tb-lockdet-032``     36           0                    0
+=========================== ============ ==================== ==================
 
-Before LMS the narrow gear was lost again after 57 of 123 entries in those
-runs (channels 0 to 2 and 5 to 7, the latter over the first 1.7 million
-cycles at roll-off 0.11). Before PHASE this changes no LOCK bit.
-Two trials on a copy of the tree did not lower that share: a wide gear with
-a quarter of the integral gain (26 of 58 entries lost at roll-off 0.15) and
-a narrow gear that starts from a 64-symbol average of the wide gear's
-frequency term (26 of 59 at each roll-off). In a traced loss of the second
-trial the frequency term held still and the fourth-power error's mean
-stayed at zero within its standard error, while the decision error figure
-rose from 13,600 to 30,000, so the equalizer's output degraded under a loop
-that read locked.
-
-The rise of the decision error figure after the hand-over follows the
-decision-directed loop's gain. With CARRIER_GAIN_TRK written to a quarter
-of its reset gains, 8 of the 0.15 run's EQ_DD rises still had a figure
-above 5,000 220 posts later, against 3 at the reset gains and 1 at four
-times them (5 and 2 on channels 0 to 2 at roll-off 0.11).
-``make test-tb-closed`` passed at four times the gains, with MER registers
-of 43.6 to 44.8 dB. A gain change needs the noise and damping checks of the
-equalizer note first, so the reset value is unchanged.
-
-The sequencer was left as it is. Holding LOCK.CARRIER or EQ_DD through
-these losses would hide a phase loop or an equalizer that has lost lock.
-The runs stay known failures (``dv/known_failures.txt``) until the
-equalizer keeps its gear and its figure.
-
-At 128-QAM ``make test-tb-lockdet-128`` runs the same test. With the
-plain fourth power it found 41 LOCK.CARRIER rises that fell before LOCK.TS
-in 31 acquisitions and 1 such EQ_DD rise, and only 10 acquisitions of
-channels 0 to 2 reached LOCK.TS, 8 of them within 50,000 symbols. With the
-ring-weighted detector (equalizer note) 17 reached LOCK.TS, all within
-50,000 symbols, but the carrier count rose to 72 in 27 acquisitions, with 2
-EQ_DD rises that fell. Every traced carrier fall came from the wide gear in
-PHASE (one in TRACK), and on channels 0 to 2 and 5 127 of 150 narrow
-entries before LMS were lost again (40 of 54 with the plain fourth power).
-No timing verdict and no unlock was false in either run. On the same
-merged build ``make test-tb-lockdet`` and ``make test-tb-lockdet-011`` gave
-the same events as before the merge, and ``make test-tb-closed`` passed.
-
-At 32-QAM ``make test-tb-lockdet-032`` runs the same test. It counts 16
-LOCK.CARRIER and 12 EQ_DD rises that fell before LOCK.TS in 28
-acquisitions, and 22 acquisitions of channels 0 to 2 reached LOCK.TS, all
-within 50,000 symbols. The lock-post probe on channels 0 to 2 gives:
-
-- all 11 EQ_DD falls in FRAME, 145 to 700 symbols into LMS and so before
-  the hand-over to the decision-directed detector. The decision error
-  figure rose from below ``eq_enter`` past ``eq_exit`` while the narrow
-  gear held.
-- 9 LOCK.CARRIER falls after such an EQ_DD fall, once the loop had lost
-  its narrow gear in constant modulus again.
-- 6 LOCK.CARRIER falls in PHASE and 1 in TRACK with no LMS since the narrow
-  entry.
-
-In a traced case the decision error figure swung between about 5,500 and
-17,600 with a period of about 730 symbols in constant modulus in FREQ, with
-LOCK.TIMING still clear, the narrow gear held and the phase loop's lock
-figure still rising. LMS began when LOCK.TIMING rose, on a rising side of
-the swing. Of the 34 traced LMS entries, 10 of the 11 that lost EQ_DD began
-with the figure rising over the three posts before, against 4 of the 23
-that reached the hand-over. The cause of the swing is not traced.
+No timing verdict and no unlock was false. Every remaining event is a
+narrow gear lost in PHASE before LMS (equalizer note, Lock detector). Of
+channels 0 to 2, 27, 26, 24 and 30 acquisitions reached LOCK.TS, all within
+50,000 symbols, with medians of 14,705, 16,305, 16,787 and 13,582 symbols
+and at most 17,973, 17,973, 20,493 and 20,900.
 
 Equalizer fallback
 ------------------
