@@ -220,7 +220,9 @@ module dh_eq
   gain_step_e                   go_gain_step;
   logic       [    TRACK_W-1:0] go_track;
   logic       [  LMS_AGE_W-1:0] go_lms_age;
+  trigger_e                     go_entry;
   logic                         go_trigger;
+  logic                         go_up;
   logic       [SELF_HOLD_W-1:0] go_self_count;
   logic       [SELF_HOLD_W-1:0] go_self_hold;
   logic                         go_self;
@@ -253,8 +255,11 @@ module dh_eq
   assign go_hold = pend_r ? pend_hold_r : hold_nxt;
 
   // SELF-HOLD
-  // The trigger of symbol n - 4 sits at n mod 4 and restarts the count.
-  assign go_trigger = work.level_trigger[work.count[LEVEL_RING_W-1:0]];
+  // The trigger of symbol n - 4 sits at n mod 4, restarts the count and
+  // sets the direction.
+  assign go_entry = work.level_trigger[work.count[LEVEL_RING_W-1:0]];
+  assign go_trigger = go_entry != TRIGGER_NONE;
+  assign go_up = go_trigger ? go_entry == TRIGGER_HIGHER : work.self_up;
   assign go_self_count = go_trigger ? SELF_HOLD_W'(SELF_HOLD) : work.self_hold;
   assign go_self = go_self_count != '0;
   assign go_self_hold = go_self ? go_self_count - 1'b1 : '0;
@@ -423,6 +428,8 @@ module dh_eq
       sweep_desc_r.gain_step <= go_gain_step;
       sweep_desc_r.revert    <= go_revert;
       sweep_desc_r.keep_gain <= go_keep_gain;
+      sweep_desc_r.bound     <= go_hold == '0 && go_self;
+      sweep_desc_r.raise     <= go_hold == '0 && go_self && go_up;
       sweep_desc_r.cap       <= go_cap;
       sweep_desc_r.phase_dd  <= slot_eq_mode_r == EQ_LMS && work.lms_age == '1;
       sweep_desc_r.first     <= slot_first_r;
@@ -770,6 +777,8 @@ module dh_eq
       .i_slicer_in(dec.slicer_in),
       .i_order    (stage_desc_r[DEC_STAGE].order),
       .i_step     (stage_desc_r[DEC_STAGE].gain_step),
+      .i_bound    (stage_desc_r[DEC_STAGE].bound),
+      .i_raise    (stage_desc_r[DEC_STAGE].raise),
       .i_gain     (gain_before),
       .o_sum      (inner_sum),
       .o_valid    (gain_valid),
@@ -779,9 +788,11 @@ module dh_eq
   // LEVEL DETECTOR
   logic                          level_valid;
   logic signed [LEVEL_SUM_W-1:0] level_sum;
+  logic signed [LEVEL_SUM_W-1:0] outer_sum;
   logic        [NOISE_SUM_W-1:0] noise_sum;
-  logic                          level_fire;
+  trigger_e                      level_fire;
   logic signed [LEVEL_SUM_W-1:0] level_before;
+  logic signed [LEVEL_SUM_W-1:0] outer_before;
   logic        [NOISE_SUM_W-1:0] noise_before;
   // The detector needs the order, the hand-over and the hold of a symbol.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -790,20 +801,26 @@ module dh_eq
 
   assign level_desc   = stage_desc_r[LEVEL_STAGE];
   assign level_before = stage_retired_r[LEVEL_STAGE] ? retired.level_sum : work.level_sum;
+  assign outer_before = stage_retired_r[LEVEL_STAGE] ? retired.outer_sum : work.outer_sum;
   assign noise_before = stage_retired_r[LEVEL_STAGE] ? retired.noise_sum : work.noise_sum;
 
   dh_eq_level u_level (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_dec_level('{re: dec.re, im: dec.im}),
+      .i_slicer_in(dec.slicer_in),
+      .i_dec_order(stage_desc_r[DEC_STAGE].order),
       .i_valid    (stage_valid_r[LEVEL_STAGE]),
       .i_order    (level_desc.order),
       .i_run      (level_desc.phase_dd && !level_desc.held),
       .i_held     (level_desc.held),
       .i_sum      (inner_sum),
       .i_level_sum(level_before),
+      .i_outer_sum(outer_before),
       .i_noise_sum(noise_before),
       .o_valid    (level_valid),
       .o_level_sum(level_sum),
+      .o_outer_sum(outer_sum),
       .o_noise_sum(noise_sum),
       .o_trigger  (level_fire)
   );
@@ -881,7 +898,7 @@ module dh_eq
   eq_mode_e [    LMS_DELAY-1:0] err_mode_next;
   logic                         held_next;
   logic     [        AVG_W-1:0] avg_next;
-  logic     [  LEVEL_DELAY-1:0] trigger_next;
+  trigger_e [  LEVEL_DELAY-1:0] trigger_next;
   logic     [GAIN_BEFORE_W-1:0] kept_next;
 
   assign err_desc = stage_desc_r[ERR_STAGE];
@@ -937,12 +954,13 @@ module dh_eq
       work_we = 1'b1;
     end
 
-    // symbol count, gain tracking, self-hold and revert flag
+    // symbol count, gain tracking, self-hold, its direction and revert flag
     if (go) begin
       work_d.count     = go_count + 1'b1;
       work_d.track     = go_track;
       work_d.lms_age   = go_lms_age;
       work_d.self_hold = go_self_hold;
+      work_d.self_up   = go_up;
       work_d.revert    = go_revert_flag;
       work_we          = 1'b1;
     end
@@ -993,6 +1011,7 @@ module dh_eq
         work_d.avg = avg_next;
         work_d.gain = gain_next;
         work_d.level_sum = level_sum;
+        work_d.outer_sum = outer_sum;
         work_d.noise_sum = noise_sum;
         work_d.level_trigger = trigger_next;
         work_d.gain_before = kept_next;
@@ -1005,6 +1024,7 @@ module dh_eq
         retired_d.avg = avg_next;
         retired_d.gain = gain_next;
         retired_d.level_sum = level_sum;
+        retired_d.outer_sum = outer_sum;
         retired_d.noise_sum = noise_sum;
         retired_d.level_trigger = trigger_next;
         retired_d.gain_before = kept_next;

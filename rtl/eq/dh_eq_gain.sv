@@ -12,6 +12,8 @@ module dh_eq_gain
     input cplx_t      i_slicer_in,
     input qam_e       i_order,
     input gain_step_e i_step,
+    input logic       i_bound,      // self-restore, sum bounded
+    input logic       i_raise,      // self-restore toward a higher gain
 
     // GAIN AFTER THE SYMBOL BEFORE, STAGE 18
     input slicer_gain_t i_gain,
@@ -77,31 +79,55 @@ module dh_eq_gain
   end
 
   // INNER ERRORS
-  logic signed [AXIS_W-1:0] error_re_r;
-  logic signed [AXIS_W-1:0] error_im_r;
+  // A self-restore toward a higher gain skips a level-3 axis that asks for
+  // less, since a 5 sent below about -1.9 dB is decided as 3.
+  logic signed [     AXIS_W-1:0] error_re_r;
+  logic signed [     AXIS_W-1:0] error_im_r;
+  logic                          skip_re_r;
+  logic                          skip_im_r;
+  logic        [FIRST+2:FIRST+1] bound_r;
 
   always_ff @(posedge i_clk) begin
     error_re_r <= inner_error(i_level.re, i_slicer_in.re, i_order);
     error_im_r <= inner_error(i_level.im, i_slicer_in.im, i_order);
+    skip_re_r  <= i_raise && (i_level.re == LEVEL_W'(GAIN_INNER) || i_level.re == -LEVEL_W'(GAIN_INNER));
+    skip_im_r  <= i_raise && (i_level.im == LEVEL_W'(GAIN_INNER) || i_level.im == -LEVEL_W'(GAIN_INNER));
+    bound_r <= {bound_r[FIRST+1], i_bound};
   end
 
   // SUM OF THE TWO AXES
   logic signed [SUM_W-1:0] sum_r;
+  logic signed [SUM_W-1:0] self_sum_r;
 
   always_ff @(posedge i_clk) begin
     sum_r <= SUM_W'(error_re_r) + SUM_W'(error_im_r);
+    self_sum_r <= ((skip_re_r && error_re_r < 0) ? SUM_W'(0) : SUM_W'(error_re_r))
+        + ((skip_im_r && error_im_r < 0) ? SUM_W'(0) : SUM_W'(error_im_r));
+  end
+
+  // BOUND OF A SELF-RESTORE
+  logic signed [SUM_W-1:0] step_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!bound_r[FIRST+2]) begin
+      step_sum_r <= sum_r;
+    end else if (self_sum_r > SUM_W'(SELF_ERROR_LIMIT)) begin
+      step_sum_r <= SUM_W'(SELF_ERROR_LIMIT);
+    end else if (self_sum_r < -SUM_W'(SELF_ERROR_LIMIT)) begin
+      step_sum_r <= -SUM_W'(SELF_ERROR_LIMIT);
+    end else begin
+      step_sum_r <= self_sum_r;
+    end
   end
 
   // STEP
   logic signed [CHANGE_W-1:0] delta_r;
-  logic signed [CHANGE_W-1:0] delta_hold_r;
   logic                       change;
 
-  assign change = step_r[FIRST+2] inside {GAIN_FAST, GAIN_SLOW, GAIN_TRACK};
+  assign change = step_r[FIRST+3] inside {GAIN_FAST, GAIN_SLOW, GAIN_TRACK};
 
   always_ff @(posedge i_clk) begin
-    delta_r      <= change ? CHANGE_W'(sum_r) <<< step_shift(step_r[FIRST+2]) : CHANGE_W'(0);
-    delta_hold_r <= delta_r;
+    delta_r <= change ? CHANGE_W'(step_sum_r) <<< step_shift(step_r[FIRST+3]) : CHANGE_W'(0);
   end
 
   // LEAK
@@ -137,7 +163,7 @@ module dh_eq_gain
   logic signed [NEXT_W-1:0] next_r;
 
   always_ff @(posedge i_clk) begin
-    next_r <= $signed(NEXT_W'(gain_r)) + NEXT_W'(delta_hold_r) - NEXT_W'(leak_r);
+    next_r <= $signed(NEXT_W'(gain_r)) + NEXT_W'(delta_r) - NEXT_W'(leak_r);
   end
 
   // CLAMP

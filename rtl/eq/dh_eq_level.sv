@@ -1,10 +1,15 @@
-// Level detector: the drift of the inner decision error that triggers a self-hold.
+// Level detector: the drift of the inner and outer decision errors that triggers a self-hold.
 module dh_eq_level
   import dh_pkg::*;
   import dh_eq_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
+
+    // DECISION, STAGE 15
+    input level_t i_dec_level,
+    input cplx_t  i_slicer_in,
+    input qam_e   i_dec_order,
 
     // SYMBOL, STAGE 17
     input logic                          i_valid,
@@ -13,17 +18,21 @@ module dh_eq_level
     input logic                          i_held,
     input logic signed [INNER_SUM_W-1:0] i_sum,        // inner error sum q
     input logic signed [LEVEL_SUM_W-1:0] i_level_sum,  // V after the symbol before
+    input logic signed [LEVEL_SUM_W-1:0] i_outer_sum,  // W after the symbol before
     input logic        [NOISE_SUM_W-1:0] i_noise_sum,  // N after the symbol before
 
     // RESULT, STAGE 21
     output logic                          o_valid,
     output logic signed [LEVEL_SUM_W-1:0] o_level_sum,
+    output logic signed [LEVEL_SUM_W-1:0] o_outer_sum,
     output logic        [NOISE_SUM_W-1:0] o_noise_sum,
-    output logic                          o_trigger
+    output trigger_e                      o_trigger
 );
 
   localparam int FIRST = 17;
   localparam int LAST = 21;
+  localparam int AXIS_W = SAMPLE_W + 2;
+  localparam int OUTER_W = AXIS_W + 1;
 
   // STAGE CONTROL
   logic [  LAST:FIRST+1] valid_r;
@@ -49,10 +58,33 @@ module dh_eq_level
     end
   end
 
-  // INNER ERROR, BOUNDED
+  // OUTER ERROR
+  // Outward distance of an axis decided at the largest level, from stage 15
+  function automatic logic signed [AXIS_W-1:0] outer_error(
+      logic signed [LEVEL_W-1:0] level, logic signed [SAMPLE_W-1:0] sample, qam_e order);
+    logic signed [AXIS_W-1:0] top;
+    top = AXIS_W'(level_limit(order));
+    if (level != LEVEL_W'(top) && level != -LEVEL_W'(top)) return '0;
+    return (sample[SAMPLE_W-1] ? -AXIS_W'(sample) : AXIS_W'(sample)) - (top <<< LEVEL_SHIFT);
+  endfunction
+
+  logic signed [ AXIS_W-1:0] outer_re_r;
+  logic signed [ AXIS_W-1:0] outer_im_r;
+  logic signed [OUTER_W-1:0] outer_r;
+
+  always_ff @(posedge i_clk) begin
+    outer_re_r <= outer_error(i_dec_level.re, i_slicer_in.re, i_dec_order);
+    outer_im_r <= outer_error(i_dec_level.im, i_slicer_in.im, i_dec_order);
+    outer_r    <= OUTER_W'(outer_re_r) + OUTER_W'(outer_im_r);
+  end
+
+  // ERRORS, BOUNDED
   logic signed [LEVEL_Q_W-1:0] q_sat;
+  logic signed [LEVEL_Q_W-1:0] w_sat;
   logic signed [LEVEL_Q_W-1:0] q_r;
+  logic signed [LEVEL_Q_W-1:0] w_r;
   logic        [LEVEL_Q_W-2:0] q_abs_r;
+  logic signed [LEVEL_Q_W-1:0] q_late_r[FIRST+2:LAST-1];
 
   always_comb begin
     if (i_sum > INNER_SUM_W'(LEVEL_Q_MAX)) begin
@@ -62,15 +94,28 @@ module dh_eq_level
     end else begin
       q_sat = i_sum[LEVEL_Q_W-1:0];
     end
+    if (outer_r > OUTER_W'(LEVEL_Q_MAX)) begin
+      w_sat = LEVEL_Q_W'(LEVEL_Q_MAX);
+    end else if (outer_r < -OUTER_W'(LEVEL_Q_MAX)) begin
+      w_sat = -LEVEL_Q_W'(LEVEL_Q_MAX);
+    end else begin
+      w_sat = outer_r[LEVEL_Q_W-1:0];
+    end
   end
 
   // AVERAGES
-  // V settles within +-16 LEVEL_Q_MAX, so its sum needs no saturation.
+  // V and W settle within +-16 LEVEL_Q_MAX, so their sums need no saturation.
   logic signed [LEVEL_SUM_W-1:0] level_read_r;
   logic signed [LEVEL_SUM_W-1:0] level_next_r;
   logic signed [LEVEL_SUM_W-1:0] level_hold_r;
-  logic signed [LEVEL_SUM_W-1:0] level_out_r;
   logic        [LEVEL_SUM_W-1:0] level_magnitude_r;
+  logic signed [LEVEL_SUM_W-1:0] level_out_r;
+  logic signed [LEVEL_SUM_W-1:0] outer_read_r;
+  logic signed [LEVEL_SUM_W-1:0] outer_next_r;
+  logic signed [LEVEL_SUM_W-1:0] outer_hold_r;
+  logic signed [LEVEL_SUM_W-1:0] outer_out_r;
+  logic                          outer_floor_r;  // W above the floor of T_W
+  logic                          outer_veto_r;  // W above OUTER_VETO
   logic        [NOISE_SUM_W-1:0] noise_read_r;
   logic        [NOISE_SUM_W-1:0] noise_hold_r;
   logic        [NOISE_SUM_W-1:0] noise_next_r;
@@ -79,21 +124,29 @@ module dh_eq_level
 
   always_ff @(posedge i_clk) begin
     q_r          <= q_sat;
+    w_r          <= w_sat;
     level_read_r <= i_level_sum;
+    outer_read_r <= i_outer_sum;
     noise_read_r <= i_noise_sum;
   end
 
   always_ff @(posedge i_clk) begin
-    level_next_r <= level_read_r - (level_read_r >>> LEVEL_AVG_SHIFT) + LEVEL_SUM_W'(q_r);
-    q_abs_r      <= q_r[LEVEL_Q_W-1] ? (LEVEL_Q_W - 1)'(-q_r) : q_r[LEVEL_Q_W-2:0];
-    noise_hold_r <= noise_read_r;
-    noise_keep_r <= held_r;
+    level_next_r      <= level_read_r - (level_read_r >>> LEVEL_AVG_SHIFT) + LEVEL_SUM_W'(q_r);
+    outer_next_r      <= outer_read_r - (outer_read_r >>> LEVEL_AVG_SHIFT) + LEVEL_SUM_W'(w_r);
+    q_abs_r           <= q_r[LEVEL_Q_W-1] ? (LEVEL_Q_W - 1)'(-q_r) : q_r[LEVEL_Q_W-2:0];
+    noise_hold_r      <= noise_read_r;
+    noise_keep_r      <= held_r;
+    q_late_r[FIRST+2] <= q_r;
   end
 
   always_ff @(posedge i_clk) begin
     level_hold_r <= level_next_r;
     level_magnitude_r <= level_next_r[LEVEL_SUM_W-1] ? LEVEL_SUM_W'(-level_next_r) :
         LEVEL_SUM_W'(level_next_r);
+    outer_hold_r <= outer_next_r;
+    outer_floor_r <= outer_next_r > $signed(outer_floor(order_r[LAST-2]));
+    outer_veto_r <= outer_next_r > LEVEL_SUM_W'(OUTER_VETO);
+    q_late_r[LAST-1] <= q_late_r[FIRST+2];
     if (noise_keep_r) begin
       noise_next_r <= noise_hold_r;
     end else begin
@@ -101,35 +154,71 @@ module dh_eq_level
     end
   end
 
-  // TRIGGER
-  // The threshold reads the noise mean after this symbol's own update. A
-  // symbol that does not run, and one that triggers, leave V at zero.
-  logic [LEVEL_THRESH_W-1:0] noise_term;
-  logic                      fire;
+  // TRIGGERS
+  // Both thresholds read the noise mean after this symbol's own update. W
+  // fires first, toward a lower gain, and V then restarts from this
+  // symbol's q. V fires toward a higher gain, or toward a lower one only
+  // with W above OUTER_VETO, and otherwise restarts from zero.
+  logic     [LEVEL_THRESH_W-1:0] noise_term;
+  logic     [OUTER_THRESH_W-1:0] outer_noise;
+  logic                          outer_fire;
+  logic                          level_over;
+  logic                          level_down;
+  trigger_e                      trigger;
 
   assign noise_term = level_noise(order_r[LAST-1], noise_next_r[NOISE_SUM_W-1:NOISE_SHIFT]);
-  assign fire = run_r[LAST-1] && LEVEL_THRESH_W'(level_magnitude_r) > noise_term
+  assign outer_noise = OUTER_THRESH_W'(noise_term) << OUTER_NOISE_SHIFT;
+  assign outer_fire = run_r[LAST-1] && outer_floor_r && !outer_hold_r[LEVEL_SUM_W-1]
+      && OUTER_THRESH_W'(outer_hold_r) > outer_noise;
+  assign level_over = run_r[LAST-1] && LEVEL_THRESH_W'(level_magnitude_r) > noise_term
       && LEVEL_THRESH_W'(level_magnitude_r) > level_floor(
       order_r[LAST-1]
   );
+  assign level_down = level_hold_r[LEVEL_SUM_W-1];
+
+  always_comb begin
+    trigger = TRIGGER_NONE;
+    if (outer_fire) begin
+      trigger = TRIGGER_LOWER;
+    end else if (level_over && !level_down) begin
+      trigger = TRIGGER_HIGHER;
+    end else if (level_over && outer_veto_r) begin
+      trigger = TRIGGER_LOWER;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    o_trigger   <= fire;
-    level_out_r <= (run_r[LAST-1] && !fire) ? level_hold_r : '0;
+    o_trigger <= trigger;
+    if (!run_r[LAST-1] || (level_over && !outer_fire)) begin
+      level_out_r <= '0;
+    end else if (outer_fire) begin
+      level_out_r <= LEVEL_SUM_W'(q_late_r[LAST-1]);
+    end else begin
+      level_out_r <= level_hold_r;
+    end
+    if (!run_r[LAST-1] || trigger != TRIGGER_NONE) begin
+      outer_out_r <= '0;
+    end else begin
+      outer_out_r <= outer_hold_r;
+    end
     noise_out_r <= noise_next_r;
   end
 
   assign o_valid     = valid_r[LAST];
   assign o_level_sum = level_out_r;
+  assign o_outer_sum = outer_out_r;
   assign o_noise_sum = noise_out_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic signed [LEVEL_SUM_W:0] level_wide;
+  logic signed [LEVEL_SUM_W:0] outer_wide;
   logic        [NOISE_SUM_W:0] noise_wide;
 
   assign level_wide = (LEVEL_SUM_W + 1)'(level_read_r) - (LEVEL_SUM_W + 1)'(level_read_r >>> LEVEL_AVG_SHIFT)
       + (LEVEL_SUM_W + 1)'(q_r);
+  assign outer_wide = (LEVEL_SUM_W + 1)'(outer_read_r) - (LEVEL_SUM_W + 1)'(outer_read_r >>> LEVEL_AVG_SHIFT)
+      + (LEVEL_SUM_W + 1)'(w_r);
   assign noise_wide = (NOISE_SUM_W + 1)'(noise_hold_r) - (NOISE_SUM_W + 1)'(noise_hold_r >> NOISE_SHIFT)
       + (NOISE_SUM_W + 1)'(q_abs_r);
 
@@ -138,13 +227,19 @@ module dh_eq_level
       valid_r[FIRST+1] |-> level_wide[LEVEL_SUM_W] == level_wide[LEVEL_SUM_W-1])
   else $error("dh_eq_level: V out of its range");
 
+  a_outer_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[FIRST+1] |-> outer_wide[LEVEL_SUM_W] == outer_wide[LEVEL_SUM_W-1])
+  else $error("dh_eq_level: W out of its range");
+
   a_noise_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[FIRST+2] |-> !noise_wide[NOISE_SUM_W])
   else $error("dh_eq_level: N out of its range");
 
   a_trigger_runs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trigger |-> o_valid && o_level_sum == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_trigger != TRIGGER_NONE |-> o_valid && o_outer_sum == '0)
   else $error("dh_eq_level: trigger without a running symbol");
 `endif
 

@@ -103,8 +103,9 @@ package dh_eq_pkg;
 
   // LEVEL DETECTOR
   // A leaky average V of the inner error sum q against the larger of a floor
-  // of the order and a multiple of the noise mean N of |q|. A trigger holds
-  // the channel itself for SELF_HOLD symbols, from LEVEL_DELAY symbols on.
+  // of the order and a multiple of the noise mean N of |q|, and a leaky
+  // average W of the outer error w. A trigger holds the channel itself for
+  // SELF_HOLD symbols, from LEVEL_DELAY symbols on.
   localparam int LEVEL_AVG_SHIFT = 4;  // leak of V, 2^-4 per symbol
   localparam int NOISE_SHIFT = 10;  // leak of N, 2^-10 per symbol
   localparam int LEVEL_Q_MAX = 2047;  // q saturated to +-LEVEL_Q_MAX
@@ -113,6 +114,10 @@ package dh_eq_pkg;
   localparam int NOISE_SUM_W = 21;  // N
   localparam int NOISE_MEAN_W = NOISE_SUM_W - NOISE_SHIFT;
   localparam int LEVEL_THRESH_W = NOISE_MEAN_W + 6;  // up to 40 times the mean
+  localparam int OUTER_NOISE_SHIFT = 2;  // outer threshold over the noise term of V
+  localparam int OUTER_THRESH_W = LEVEL_THRESH_W + OUTER_NOISE_SHIFT;
+  localparam int OUTER_VETO = 1024;  // W that a trigger of V toward a lower gain needs
+  localparam int SELF_ERROR_LIMIT = 512;  // error sum of a self-restore bounded to +-this
   localparam int LEVEL_DELAY = 4;  // symbols from a trigger to the first self-held symbol
   localparam int SELF_HOLD = 24;  // symbols of a self-hold
   localparam int SELF_HOLD_W = 5;
@@ -143,6 +148,22 @@ package dh_eq_pkg;
       default:      return (wide << 5) + (wide << 3);
     endcase
   endfunction
+
+  // Floor of the outer threshold
+  function automatic logic [LEVEL_SUM_W-1:0] outer_floor(qam_e order);
+    case (order)
+      QAM16, QAM32:  return LEVEL_SUM_W'(4096);
+      QAM64, QAM128: return LEVEL_SUM_W'(3072);
+      default:       return LEVEL_SUM_W'(2048);
+    endcase
+  endfunction
+
+  // Trigger of one symbol, its direction in the low bit
+  typedef enum logic [1:0] {
+    TRIGGER_NONE   = 2'b00,
+    TRIGGER_LOWER  = 2'b10,  // toward a lower slicer gain
+    TRIGGER_HIGHER = 2'b11
+  } trigger_e;
 
   // LMS symbols before the phase loop takes the decision-directed detector
   localparam int LMS_AGE_W = 10;
@@ -234,8 +255,10 @@ package dh_eq_pkg;
     logic [GAIN_BEFORE_W-1:0]      gain_before;    // gain before the self-restore, b
     logic                          revert;         // b is valid, r
     logic [SELF_HOLD_W-1:0]        self_hold;      // self-held symbols left, s
-    logic [LEVEL_DELAY-1:0]        level_trigger;  // trigger of symbol n at n mod 4
+    logic                          self_up;        // the self-hold raises the gain, u
+    trigger_e [LEVEL_DELAY-1:0]    level_trigger;  // trigger of symbol n at n mod 4
     logic signed [LEVEL_SUM_W-1:0] level_sum;      // level average V
+    logic signed [LEVEL_SUM_W-1:0] outer_sum;      // outer average W
     logic [NOISE_SUM_W-1:0]        noise_sum;      // noise mean N
     logic [AVG_W-1:0]              avg;            // decision error power average
     logic                          held;           // a held symbol in the slot
@@ -267,6 +290,8 @@ package dh_eq_pkg;
     gain_step_e         gain_step;
     logic               revert;     // the gain update starts from b
     logic               keep_gain;  // the gain update stores b
+    logic               bound;      // self-restore, error sum bounded
+    logic               raise;      // self-restore toward a higher gain
     logic               cap;        // A_p capped, the start of a hold
     logic               phase_dd;   // decision-directed phase detector and gains
     logic               first;      // first symbol of its slot
