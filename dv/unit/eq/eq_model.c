@@ -848,6 +848,7 @@ long eqm_triggers(int ch) { return chans[ch].triggers; }
 int eqm_level_avg(int ch) { return (int)chans[ch].level_avg; }
 int eqm_noise_avg(int ch) { return (int)chans[ch].noise_avg; }
 int eqm_outer_avg(int ch) { return (int)chans[ch].outer_avg; }
+int eqm_self_up(int ch) { return chans[ch].self_up; }
 int eqm_stat(int which) { return (int)stats[which]; }
 
 /* Phase-loop and hold state, by the field numbers of the testbench */

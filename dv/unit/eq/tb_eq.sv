@@ -15,6 +15,7 @@ module tb_eq
   localparam int RESTART0_FRAME = 180;
   localparam int RESTART1_FRAME = 230;  // with a change of mode
   localparam int RESET_FRAME = 60;  // block reset inside the slot of channel 1
+  localparam int QUIET_FRAMES = 5;  // setting 4, small noise from LMS_FRAME on
 
   // SCHEDULE OF THE CARRIER SETTINGS
   // The testbench sequences these channels as the acquisition sequencer does,
@@ -135,6 +136,8 @@ module tb_eq
   import "DPI-C" function int eqm_lms_age(input int ch);
   import "DPI-C" function int eqm_level_avg(input int ch);
   import "DPI-C" function int eqm_noise_avg(input int ch);
+  import "DPI-C" function int eqm_outer_avg(input int ch);
+  import "DPI-C" function int eqm_self_up(input int ch);
   import "DPI-C" function longint eqm_triggers(input int ch);
   import "DPI-C" function int eqm_lock(
     input int ch,
@@ -378,9 +381,11 @@ module tb_eq
   localparam int HELD_AT = HOLD_AT + 8;
   localparam int AVG_AT = HELD_AT + 1;
   localparam int NOISE_AT = AVG_AT + 28;
-  localparam int LEVEL_AT = NOISE_AT + 21;
+  localparam int OUTER_AT = NOISE_AT + 21;
+  localparam int LEVEL_AT = OUTER_AT + 16;
   localparam int TRIGGER_AT = LEVEL_AT + 16;
-  localparam int SELF_AT = TRIGGER_AT + 4;
+  localparam int UP_AT = TRIGGER_AT + 8;
+  localparam int SELF_AT = UP_AT + 1;
   localparam int REVERT_AT = SELF_AT + 5;
   localparam int KEPT_AT = REVERT_AT + 1;
   localparam int GAIN_AT = KEPT_AT + 15;
@@ -505,9 +510,20 @@ module tb_eq
     int out_im;
     // Setting 4 drives every saturation with full-scale noise, after the
     // edges of the exact rotation on the fresh path of its first frames.
+    // Its first LMS frames take noise of 10 bits instead, which keeps most
+    // slicer inputs inside the overload radius, so the phase loop's full
+    // gains throw f onto its clamp and the offload post saturates. Those
+    // symbols come before the phase detector's hand-over, where the level
+    // detector does not run, so no self-hold can stop them. At full scale
+    // almost every symbol is an overload, and a fresh channel that goes
+    // straight to LMS after its restart self-holds nearly all of them.
     if (cfg == 4) begin
       sample.re = 16'($urandom);
       sample.im = 16'($urandom);
+      if (frame >= LMS_FRAME && frame < LMS_FRAME + QUIET_FRAMES) begin
+        sample.re = 16'($signed(sample.re[9:0]));
+        sample.im = 16'($signed(sample.im[9:0]));
+      end
       if (on_time && frame < CMA_FRAME) begin
         sample.re = 16'(EDGES[$urandom_range(7)]);
         sample.im = 16'(EDGES[$urandom_range(7)]);
@@ -1355,6 +1371,16 @@ module tb_eq
                eqm_level_avg(ch));
       bad++;
     end
+    if (field_of(ctx, OUTER_AT, 16, 1) != eqm_outer_avg(ch)) begin
+      $display("  outer average W: %0d expected %0d", field_of(ctx, OUTER_AT, 16, 1),
+               eqm_outer_avg(ch));
+      bad++;
+    end
+    if (field_of(ctx, UP_AT, 1, 0) != eqm_self_up(ch)) begin
+      $display("  self-hold direction u: %0d expected %0d", field_of(ctx, UP_AT, 1, 0),
+               eqm_self_up(ch));
+      bad++;
+    end
     if (field_of(ctx, NOISE_AT, 21, 0) != eqm_noise_avg(ch)) begin
       $display("  noise mean N: %0d expected %0d", field_of(ctx, NOISE_AT, 21, 0), eqm_noise_avg(ch
                ));
@@ -1434,12 +1460,26 @@ module tb_eq
   int self_restores = 0;
   int reverts = 0;
   int figure_caps = 0;
+  int raising_holds = 0;
+  int outer_triggers = 0;
+  int bounded_sums = 0;
+  int skipped_axes = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.go) begin
       self_restores += int'(dut.go_keep_gain);
       reverts += int'(dut.go_revert);
       figure_caps += int'(dut.go_cap);
+      raising_holds += int'(dut.go_trigger && dut.go_up);
+    end
+    if (rst_n) begin
+      outer_triggers += int'(dut.u_level.outer_fire);
+      bounded_sums += int'(dut.u_gain.valid_r[17] && dut.u_gain.bound_r[17] && (dut.u_gain.self_sum_r > 512
+                           || dut.u_gain.self_sum_r < -512));
+      if (dut.u_gain.valid_r[16]) begin
+        skipped_axes += int'(dut.u_gain.skip_re_r && dut.u_gain.error_re_r < 0)
+            + int'(dut.u_gain.skip_im_r && dut.u_gain.error_im_r < 0);
+      end
     end
   end
 
@@ -1497,6 +1537,9 @@ module tb_eq
     for (int c = 0; c < NUM_CHANNELS; c++) level_triggers += eqm_triggers(c);
     $display("level detector: %0d triggers, %0d gains kept, %0d reverts, %0d figure caps",
              level_triggers, self_restores, reverts, figure_caps);
+    $display(
+        "self-holds: %0d toward a higher gain, %0d triggers on W, %0d error sums bounded, %0d level-3 axes skipped",
+        raising_holds, outer_triggers, bounded_sums, skipped_axes);
     for (int c = 0; c < NUM_CHANNELS && c < 2; c++)
       $display(
           "ch %0d: frequency left at the equalizer input %0.6f cycles per symbol",
