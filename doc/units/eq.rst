@@ -1436,8 +1436,9 @@ after ``i_tok_valid`` of beat 2k + 1.
      - Event
    * - S - 1
      - symbol count read and incremented, errors of symbol n - 4 and their
-       tag read, hold of the symbol, its gain step and its phase detector
-       fixed, tracking and LMS counts written
+       tag read, trigger of symbol n - 4 read at n mod 4, hold of the
+       symbol, its gain step and its phase detector fixed, tracking and LMS
+       counts, s, u and r written
    * - S to S + 5
      - lane reads, taps 0-15 then 16-31
    * - S + 5, S + 8
@@ -1453,16 +1454,21 @@ after ``i_tok_valid`` of beat 2k + 1.
      - feedback taps written back, rotation products formed
    * - S + 15
      - ``o_dec_valid``, decision written to the ring
+   * - S + 17
+     - level detector's V, W and N read
+   * - S + 18
+     - slicer gain a[(n-1) mod 4] and the kept gain b read
    * - S + 18 to S + 21
      - phase loop state read (the gear at S + 18, A and f at S + 19, f and
        the gear at S + 20, Theta at S + 21)
    * - S + 19
-     - back-rotation products formed, slicer gain a[(n-1) mod 4] read
+     - back-rotation products formed
    * - S + 20
      - ``o_foff_valid``
    * - S + 21
-     - errors, mode tag, held flag, error power average and slicer gain
-       a[n mod 4] written to the context
+     - errors, mode tag, held flag, error power average, slicer gain
+       a[n mod 4], V, N, W, the trigger at n mod 4 and b written to the
+       context
    * - S + 22
      - Theta, f, A, the gear and P[n mod 4] written to the context
 
@@ -1942,8 +1948,8 @@ Known limitations
 1024-QAM
 --------
 
-The RTL does not carry 1024-QAM yet, and this stage still treats order code
-5 as a reserved code. The settings below were chosen on the C model
+The RTL does not carry 1024-QAM yet and treats order code 5 as 256-QAM.
+The settings below were chosen on the C model
 (``dv/unit/eq/eq_model.c``), which carries the order, with the study
 program ``dv/unit/eq/eq_1024.c``, and they are what the RTL will take when
 the order is built. A rail has 32 levels (plus or minus 1 to 31), so a
