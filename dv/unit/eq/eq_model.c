@@ -107,6 +107,10 @@ extern "C" {
 #define OUTER_NOISE_SHIFT 2   /* outer threshold over the noise term of V */
 #define OUTER_VETO 1024       /* W that a trigger of V toward a lower gain needs */
 #define SELF_ERROR_LIMIT 512  /* bound of the inner error sum in a self-restore */
+/* A study build can leave the detector's triggers out, as a reference */
+#ifndef LEVEL_DETECTOR
+#define LEVEL_DETECTOR 1
+#endif
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -455,9 +459,13 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
      tracking, then the leak alone, all in LMS */
   int gain_step = GAIN_NONE;
   int revert = 0;
-  if (st->revert && st->hold_count != 0) {
+  /* outside LMS a symbol that is not self-held also reverts and ends the
+     restore period, since no track or leak step follows there to hand the
+     self-restore over */
+  if (st->revert && (st->hold_count != 0 || (eq_mode != EQ_LMS && !self))) {
     revert = 1;
     st->revert = 0;
+    if (eq_mode != EQ_LMS) st->gain_track = 0;
   }
   if (st->gain_track == 0 && !(st->hold_count == 0 && self)) st->revert = 0;
   if (self_count == SELF_HOLD && st->hold_count == 0 && st->gain_track == 0 && eq_mode == EQ_LMS) {
@@ -627,8 +635,8 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
       static const int noise_second[5] = {3, 2, 2, 1, 3};
       static const int noise_sign[5] = {1, -1, -1, 1, 1};
       int64_t q = clamp(inner_error(dre, zre, o, 3) + inner_error(dim, zim, o, 3), -LEVEL_LIMIT, LEVEL_LIMIT);
-      if (!held) st->noise_avg += (q < 0 ? -q : q) - (st->noise_avg >> NOISE_SHIFT);
-      if (phase_dd && !held) {
+      if (st->hold_count == 0) st->noise_avg += (q < 0 ? -q : q) - (st->noise_avg >> NOISE_SHIFT);
+      if (LEVEL_DETECTOR && phase_dd && !held) {
         int64_t mean = st->noise_avg >> NOISE_SHIFT;
         int64_t noise = (mean << noise_first[o]) + noise_sign[o] * (mean << noise_second[o]);
         /* outer error, outward positive, on the axes decided at the largest level */

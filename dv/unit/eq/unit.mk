@@ -241,9 +241,10 @@ eq-1024-step-agc: $(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_STEP_AGC))
 
 # Level steps and setpoint writes of 256-QAM on the model with a
 # floating-point copy of the AGC's rules, and the false-trigger rate of the
-# level detector on a steady channel at 16-, 64- and 256-QAM. Not part of
-# make test.
-.PHONY: eq-step
+# level detector on a steady channel at 16-, 64- and 256-QAM. Then noise
+# bursts on a locked channel, as built and with the detector's triggers
+# left out for reference. Not part of make test.
+.PHONY: eq-step eq-step-burst
 
 $(EQ_BUILD)/eq_step: $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
@@ -253,3 +254,15 @@ eq-step: $(EQ_BUILD)/eq_step
 	$(EQ_BUILD)/eq_step steps 16
 	$(EQ_BUILD)/eq_step writes 8
 	$(EQ_BUILD)/eq_step steady 4 250000
+
+$(EQ_BUILD)/eq_step_detector_off: $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -I$(EQ_DIR) -DLEVEL_DETECTOR=0 -o $@.$$$$ $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c -lm && mv -f $@.$$$$ $@
+
+eq-step-burst: $(EQ_BUILD)/eq_step $(EQ_BUILD)/eq_step_detector_off
+	for build in eq_step eq_step_detector_off; do \
+	  echo "== $$build"; \
+	  $(EQ_BUILD)/$$build bursts 16 256 none,in-span,long,far && \
+	  $(EQ_BUILD)/$$build bursts 16 64 none,long && \
+	  $(EQ_BUILD)/$$build bursts 16 16 none || exit 1; \
+	done
