@@ -944,8 +944,10 @@ w, the outer error. With L the largest level of the order (3, 5, 7, 11 and
 positive when the slicer input lies beyond the outer level. The detector
 keeps three averages:
 
-- the noise mean N, 21 bits. Every symbol that is not held, in every mode,
-  sets N = N - floor(N / 2^10) + |q|.
+- the noise mean N, 21 bits. Every symbol with h = 0, in every mode, sets
+  N = N - floor(N / 2^10) + |q|. A self-held symbol therefore updates N,
+  so the threshold follows a noise burst that the detector took for a
+  level error, while a symbol held by the AGC does not.
 - the level average V and the outer average W, 16 bits signed each. A
   symbol in ``EQ_LMS`` after the phase detector's hand-over (LMS count at
   1,023) that is not held updates them as below, with the floor toward
@@ -1014,22 +1016,32 @@ the inner errors of sent 3s decided as 1 drive it on to the rail.
 
 The inner error misleads the restore beyond about -1.9 dB, where a sent 5
 is decided as 3, so a self-restore can move a the wrong way until the AGC's
-held correction arrives. The first flagged symbol therefore undoes it. Each
-channel keeps the gain before its self-restore, b = floor(a / 16) in 15
-bits, and a flag r. At its sweep start each symbol in turn
+held correction arrives. The first flagged symbol therefore undoes it. A
+noise burst can also trigger the detector and end in a fallback to
+constant modulus, where no track or leak step hands the self-restore over,
+so the first symbol outside ``EQ_LMS`` undoes it too. Each channel keeps the
+gain before its self-restore, b = floor(a / 16) in 15 bits, and a flag r.
+At its sweep start each symbol in turn
 
-1. marks itself as the revert symbol and clears r, if r is set and h is not
-   zero,
+1. marks itself as the revert symbol and clears r, if r is set and either
+   h is not zero, or the mode is not ``EQ_LMS`` and the symbol is not
+   self-held (s = 0). A revert symbol outside ``EQ_LMS`` also sets t = 0,
 2. clears r, if t = 0 and the symbol is not self-held with h = 0,
 3. sets r, if s = 24 before its decrement, h = 0, t = 0 and the mode is
    ``EQ_LMS``, and its gain update stores b from the entry it reads, the
    gain a before the symbol.
 
 The revert symbol's gain update starts from 16 b instead of the entry at
-(n - 1) mod 4, and then makes the step of its own kind. So one restore
-period, from a trigger with t = 0 to the end of its tracking, keeps the
-gain from before its first self-hold, and a flagged hold in that period
-starts from it.
+(n - 1) mod 4, and then makes the step of its own kind. Outside ``EQ_LMS``
+it makes none, so it writes 16 b into a[n mod 4]. A self-held symbol
+outside ``EQ_LMS`` with h = 0 keeps r, and the first symbol outside
+``EQ_LMS`` after its self-hold, or the first with h above zero, reverts.
+So one restore period, from a trigger with t = 0 to the end of its
+tracking, keeps the gain from before its first self-hold, and a flagged
+hold or a fallback in that period starts from it. The cleared r and t are
+written at the sweep start with the counts, and the gain at S + 21 with
+the other gain writes, so a restart cancels the gain write of a revert
+symbol but not its r and t (Restart).
 
 A figure that climbed during the unflagged part of a step would keep the
 lock posts bad after the hold. The first self-held symbol (s = 24 before its
@@ -1058,7 +1070,7 @@ Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 2 dB     down       0             0               0
 2 dB     up         0             0               0
 3 dB     down       1             0               0
-3 dB     up         14            2               0
+3 dB     up         14            1               0
 6 dB     down       10            1               0
 6 dB     up         0             0               0
 10 dB    down       0             0               0
@@ -1077,7 +1089,48 @@ of a symbol error rate of 10^-3 (17.6, 24.0 and 30.1 dB), and EQ_DD did
 not fall.
 
 Steps of 3 dB up and 6 dB down miss the allowed transient (at most 4
-uncorrectable packets a step) on 2 and 1 of 32 steps (Known limitations).
+uncorrectable packets a step) on 1 of 32 steps each (Known limitations).
+
+``make eq-step-burst`` locks the same noiseless channel, optionally with an
+echo profile of the top-level bench and decision feedback, and then adds
+two noise bursts of 1,000 symbols, 16,000 symbols apart, at Es/N0 12, 18
+and 24 dB. Sixteen seeds give 32 bursts a row (28 for 256-QAM on the long
+profile at 18 dB, where two runs were not in LMS before the first burst).
+A burst falls if EQ_DD falls during it or in the 12,000 symbols after it,
+is late if EQ_DD is not back at the end of those symbols, and its return is
+the number of symbols from its end to the last rise of EQ_DD. The same
+target builds the model with the detector's triggers left out
+(``LEVEL_DETECTOR=0``) for reference:
+
+======== ======== ====== ======= ===== ============ ======= ===== ============
+\        \        \      Detector                   Detector off
+-------- -------- ------ -------------------------- --------------------------
+Order    Profile  Es/N0  Falls   Late  Worst return Falls   Late  Worst return
+======== ======== ====== ======= ===== ============ ======= ===== ============
+256-QAM  none     12 dB  30      0     6,030        32      0     643
+256-QAM  none     18 dB  29      0     4,897        5       0     5,201
+256-QAM  none     24 dB  19      0     7,429        0       0     none
+256-QAM  in-span  12 dB  30      0     8,612        32      0     2,523
+256-QAM  in-span  18 dB  28      0     7,438        11      0     5,113
+256-QAM  in-span  24 dB  12      0     5,384        0       0     none
+64-QAM   none     12 dB  32      0     604          32      0     666
+64-QAM   none     18 dB  32      0     426          31      0     304
+64-QAM   none     24 dB  0       0     none         0       0     none
+64-QAM   long     12 dB  32      0     6,851        32      0     6,851
+64-QAM   long     18 dB  32      0     6,351        32      0     5,833
+64-QAM   long     24 dB  0       0     none         0       0     none
+16-QAM   none     12 dB  31      0     424          21      0     252
+16-QAM   none     18 dB  0       0     none         0       0     none
+16-QAM   none     24 dB  0       0     none         0       0     none
+======== ======== ====== ======= ===== ============ ======= ===== ============
+
+The detector triggers during 29 to 32 of the 32 bursts of every 256- and
+64-QAM row above and during every 12 and 18 dB burst at 16-QAM, since the
+first symbols of a burst move the inner error as a gain error would. On
+the 256-QAM long and far profiles, where the channel falls after most
+bursts with or without the detector, the detector triggers on at most one
+burst a row, and late returns remain with and without it (Known
+limitations).
 
 Restart
 -------
@@ -1436,8 +1489,8 @@ after ``i_tok_valid`` of beat 2k + 1.
      - Event
    * - S - 1
      - symbol count read and incremented, errors of symbol n - 4 and their
-       tag read, hold of the symbol, its gain step and its phase detector
-       fixed, tracking and LMS counts written
+       tag read, hold of the symbol, its gain step, revert and phase
+       detector fixed, tracking, self-hold and LMS counts and r written
    * - S to S + 5
      - lane reads, taps 0-15 then 16-31
    * - S + 5, S + 8
@@ -1802,7 +1855,7 @@ Known limitations
 
 - Level steps of 3 dB up and 6 dB down at 256-QAM miss the allowed
   transient on the model (``make eq-step``, 32 steps each way per size) on
-  2 and 1 steps, at 9, 5 and 6 uncorrectable packets, without an EQ_DD
+  one step each, at 9 and 6 uncorrectable packets, without an EQ_DD
   fall. After a 3 dB step up the self-restore reaches about -2 dB of the
   -3 dB it needs within its 24 symbols, the decision-directed errors of the
   unheld symbols that follow kick the frequency term (f from about -11,000
@@ -1812,6 +1865,21 @@ Known limitations
   inner error has no sign (a sent 1 and a sent 3 both decided as 1 err by
   half a level each way), so the self-restore cannot help, and the AGC's
   first jump of 5.2 dB leaves 0.8 dB that its hold keeps until the restore.
+- The level detector cannot tell a gain error from the first symbols of a
+  noise burst, since both move the inner error sum in the same way, so it
+  triggers on almost every burst (``make eq-step-burst``, 32 bursts a row,
+  Level-step figures). No burst of those rows is late, but bursts fall more
+  often than with the detector's triggers left out: at 256-QAM at 18 and
+  24 dB 29 and 19 bursts without echoes (5 and 0 without triggers) and 28
+  and 12 on the in-span profile (11 and 0), and at 16-QAM at 12 dB 31
+  bursts (21). The worst return at 256-QAM is also longer, up to 8,612
+  symbols against 5,201 without triggers.
+- On the model's 256-QAM long and far echo profiles the channel falls after
+  most noise bursts and is often late, with the detector and without its
+  triggers alike (``make eq-step-burst``, 28 to 32 bursts a row): EQ_DD is
+  not back 12,000 symbols after the burst on 3, 6 and 7 bursts of the long
+  profile at 12, 18 and 24 dB (2, 6 and 7 without triggers) and on 3, 1 and
+  0 of the far profile (the same without triggers).
 - Tokens of an old epoch are not dropped in the stage. A symbol cancelled
   by a restart (see Restart) still leaves its decision with the old epoch
   for the demapper to discard, and its slicer input and decision are not
