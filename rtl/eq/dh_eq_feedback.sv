@@ -37,7 +37,8 @@ module dh_eq_feedback
   typedef logic signed [FB_SUM_W-1:0] fb_acc_t;
   typedef logic signed [DOT_W-1:0] dot_t;
   typedef logic signed [UPDATE_W-1:0] update_t;
-  typedef logic signed [UPDATE_W+1:0] wide_t;
+  typedef logic signed [TAP_W:0] step_t;
+  typedef logic signed [TAP_W+1:0] wide_t;
 
   function automatic coef_t coef(logic signed [TAP_W-1:0] tap);
     return coef_t'(tap >>> COEF_SHIFT);
@@ -77,6 +78,14 @@ module dh_eq_feedback
     return value[TAP_W-1:0];
   endfunction
 
+  // A step beyond the tap range saturates the sum as the unbounded step
+  // would, so the adder need only be as wide as a tap.
+  function automatic step_t bound_step(update_t value);
+    if (value > update_t'((1 << TAP_W) - 1)) return step_t'((1 << TAP_W) - 1);
+    if (value < -update_t'(1 << TAP_W)) return step_t'(-(1 << TAP_W));
+    return value[TAP_W:0];
+  endfunction
+
   // OLDER TERMS
   // The products are 16 by 5 bits, so the seven terms and their sum fit one
   // stage.
@@ -112,7 +121,7 @@ module dh_eq_feedback
   dot_t [FB_TAPS-1:0] update_re_r;
   dot_t [FB_TAPS-1:0] update_im_r;
   logic               update_clear_r;
-  logic [ STEP_W-1:0] update_step_r;
+  logic [ STEP_W-1:0] update_shift_r;  // step shift less one, taken ahead of the barrel shift
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,7 +134,7 @@ module dh_eq_feedback
   always_ff @(posedge i_clk) begin
     if (i_update_valid) begin
       update_clear_r <= i_update_clear;
-      update_step_r  <= i_update_step;
+      update_shift_r <= i_update_step - 1'b1;
       for (int k = 0; k < FB_TAPS; k++) begin
         update_re_r[k] <= (error_product(
             i_update_err.re, i_update_dec[k].re
@@ -147,14 +156,14 @@ module dh_eq_feedback
     update_t step_re;
     update_t step_im;
     for (int k = 0; k < FB_TAPS; k++) begin
-      half_re = (update_t'(update_re_r[k]) <<< LEVEL_SHIFT) >>> (update_step_r - 5'd1);
-      half_im = (update_t'(update_im_r[k]) <<< LEVEL_SHIFT) >>> (update_step_r - 5'd1);
+      half_re = (update_t'(update_re_r[k]) <<< LEVEL_SHIFT) >>> update_shift_r;
+      half_im = (update_t'(update_im_r[k]) <<< LEVEL_SHIFT) >>> update_shift_r;
       step_re = half_re >>> 1;
       step_im = half_im >>> 1;
-      o_update_taps[k].re = update_clear_r ? '0 :
-          sat_tap(wide_t'(i_update_taps[k].re) + wide_t'(step_re) + wide_t'(half_re[0]));
-      o_update_taps[k].im = update_clear_r ? '0 :
-          sat_tap(wide_t'(i_update_taps[k].im) + wide_t'(step_im) + wide_t'(half_im[0]));
+      o_update_taps[k].re = update_clear_r ? '0 : sat_tap(
+          wide_t'(i_update_taps[k].re) + wide_t'(bound_step(step_re)) + wide_t'(half_re[0]));
+      o_update_taps[k].im = update_clear_r ? '0 : sat_tap(
+          wide_t'(i_update_taps[k].im) + wide_t'(bound_step(step_im)) + wide_t'(half_im[0]));
     end
   end
 
