@@ -154,6 +154,7 @@ module dh_eq
   logic                    slot_dfe_r;
   eq_mode_e                slot_eq_mode_r;
   eq_mode_e                last_eq_mode_r;  // of the slot before
+  logic                    slot_lms;
   logic       [STEP_W-1:0] slot_step_r;
   phase_set_t              slot_set_r;
   phase_set_t              last_set_r;
@@ -161,6 +162,7 @@ module dh_eq
   logic       [  CH_W-1:0] swap_index;
   eq_mode_e                swap_eq_mode;
 
+  assign slot_lms     = slot_eq_mode_r == EQ_LMS;
   assign swap_index   = beat_tok_r[1].hdr.chan[CH_W-1:0];
   assign swap_eq_mode = i_loopctl[swap_index].eq_mode;
 
@@ -268,15 +270,17 @@ module dh_eq
   // REVERT OF A SELF-RESTORE
   // The gain before the first self-hold of a restore period is kept, and the
   // first flagged symbol in that period starts from it again, since the
-  // inner error misleads the self-restore beyond about -1.9 dB.
+  // inner error misleads the self-restore beyond about -1.9 dB. Outside LMS
+  // no track or leak step hands the self-restore over, so there the first
+  // symbol that is not self-held also reverts and ends the tracking.
   always_comb begin
-    go_revert = work.revert && (go_hold != '0);
+    go_revert = work.revert && (go_hold != '0 || (!slot_lms && !go_self));
     go_revert_flag = work.revert && !go_revert;
     if (work.track == '0 && !(go_hold == '0 && go_self)) begin
       go_revert_flag = 1'b0;
     end
     go_keep_gain = go_self_count == SELF_HOLD_W'(SELF_HOLD) && go_hold == '0 && work.track == '0
-        && slot_eq_mode_r == EQ_LMS;
+        && slot_lms;
     if (go_keep_gain) begin
       go_revert_flag = 1'b1;
     end
@@ -285,7 +289,7 @@ module dh_eq
   // The figure is capped at the first self-held symbol and, in LMS, at the
   // first symbol of a flagged hold.
   assign go_cap = go_self_count == SELF_HOLD_W'(SELF_HOLD)
-      || (slot_eq_mode_r == EQ_LMS && go_hold == HOLD_W'(HOLD_SPAN));
+      || (slot_lms && go_hold == HOLD_W'(HOLD_SPAN));
 
   // PHASE DETECTOR HAND-OVER
   // After constant modulus the phase loop keeps its pre-LMS detector and
@@ -298,7 +302,7 @@ module dh_eq
     go_lms_age = work.lms_age;
     if (slot_eq_mode_r == EQ_CMA) begin
       go_lms_age = '0;
-    end else if (slot_eq_mode_r == EQ_LMS && work.lms_age != '1) begin
+    end else if (slot_lms && work.lms_age != '1) begin
       go_lms_age = work.lms_age + 1'b1;
     end
   end
@@ -310,7 +314,10 @@ module dh_eq
   always_comb begin
     go_gain_step = GAIN_NONE;
     go_track = work.track;
-    if (slot_eq_mode_r == EQ_LMS) begin
+    if (go_revert && !slot_lms) begin
+      go_track = '0;
+    end
+    if (slot_lms) begin
       if (go_hold == '0 && go_self) begin
         go_gain_step = (go_self_count > SELF_HOLD_W'(SELF_HOLD / 2)) ? GAIN_FAST : GAIN_SLOW;
         go_track = '1;
@@ -431,7 +438,7 @@ module dh_eq
       sweep_desc_r.bound     <= go_hold == '0 && go_self;
       sweep_desc_r.raise     <= go_hold == '0 && go_self && go_up;
       sweep_desc_r.cap       <= go_cap;
-      sweep_desc_r.phase_dd  <= slot_eq_mode_r == EQ_LMS && work.lms_age == '1;
+      sweep_desc_r.phase_dd  <= slot_lms && work.lms_age == '1;
       sweep_desc_r.first     <= slot_first_r;
       sweep_err_r            <= go_err_current ? work.err_ff[go_count[ERR_RING_W-1:0]] : '0;
     end
@@ -813,7 +820,7 @@ module dh_eq
       .i_valid    (stage_valid_r[LEVEL_STAGE]),
       .i_order    (level_desc.order),
       .i_run      (level_desc.phase_dd && !level_desc.held),
-      .i_held     (level_desc.held),
+      .i_hold     (level_desc.held && !level_desc.bound),
       .i_sum      (inner_sum),
       .i_level_sum(level_before),
       .i_outer_sum(outer_before),

@@ -15,7 +15,7 @@ module dh_eq_level
     input logic                          i_valid,
     input qam_e                          i_order,
     input logic                          i_run,        // LMS after the hand-over, not held
-    input logic                          i_held,
+    input logic                          i_hold,       // h above zero, N kept
     input logic signed [INNER_SUM_W-1:0] i_sum,        // inner error sum q
     input logic signed [LEVEL_SUM_W-1:0] i_level_sum,  // V after the symbol before
     input logic signed [LEVEL_SUM_W-1:0] i_outer_sum,  // W after the symbol before
@@ -37,7 +37,7 @@ module dh_eq_level
   // STAGE CONTROL
   logic [  LAST:FIRST+1] valid_r;
   logic [LAST-1:FIRST+1] run_r;
-  logic                  held_r;
+  logic                  hold_r;
   qam_e                  order_r [FIRST+1:LAST-1];
 
   always_ff @(posedge i_clk) begin
@@ -51,7 +51,7 @@ module dh_eq_level
   end
 
   always_ff @(posedge i_clk) begin
-    held_r <= i_held;
+    hold_r <= i_hold;
     order_r[FIRST+1] <= i_order;
     for (int stage = FIRST + 2; stage < LAST; stage++) begin
       order_r[stage] <= order_r[stage-1];
@@ -135,7 +135,7 @@ module dh_eq_level
     outer_next_r      <= outer_read_r - (outer_read_r >>> LEVEL_AVG_SHIFT) + LEVEL_SUM_W'(w_r);
     q_abs_r           <= q_r[LEVEL_Q_W-1] ? (LEVEL_Q_W - 1)'(-q_r) : q_r[LEVEL_Q_W-2:0];
     noise_hold_r      <= noise_read_r;
-    noise_keep_r      <= held_r;
+    noise_keep_r      <= hold_r;
     q_late_r[FIRST+2] <= q_r;
   end
 
