@@ -770,7 +770,7 @@ module tb_eq
         tune[0].lms_step = 5'd17;
         // +swap_thresh puts eq_enter above eq_exit
         tune[1].eq_enter = $test$plusargs("swap_thresh") ? 16'd50000 : 16'd30000;
-        tune[1].eq_exit  = $test$plusargs("swap_thresh") ? 16'd30000 : 16'd50000;
+        tune[1].eq_exit  = $test$plusargs("swap_thresh") ? 16'd25000 : 16'd50000;
       end
       3: begin
         tune[0].cma_step = 5'd16;
@@ -1465,6 +1465,7 @@ module tb_eq
   // Counted at the sweep starts of the stage, as the model keeps no count.
   int self_restores = 0;
   int reverts = 0;
+  int reverts_outside = 0;
   int figure_caps = 0;
   int raising_holds = 0;
   int outer_triggers = 0;
@@ -1475,6 +1476,7 @@ module tb_eq
     if (rst_n && dut.go) begin
       self_restores += int'(dut.go_keep_gain);
       reverts += int'(dut.go_revert);
+      reverts_outside += int'(dut.go_revert && !dut.slot_lms);
       figure_caps += int'(dut.go_cap);
       raising_holds += int'(dut.go_trigger && dut.go_up);
     end
@@ -1541,8 +1543,9 @@ module tb_eq
     $display("slicer gain: %0d restore symbols, %0d symbols left a gain other than one", eqm_stat(
              STAT_RESTORE), eqm_stat(STAT_GAIN_OFF));
     for (int c = 0; c < NUM_CHANNELS; c++) level_triggers += eqm_triggers(c);
-    $display("level detector: %0d triggers, %0d gains kept, %0d reverts, %0d figure caps",
-             level_triggers, self_restores, reverts, figure_caps);
+    $display(
+        "level detector: %0d triggers, %0d gains kept, %0d reverts (%0d outside LMS), %0d figure caps",
+        level_triggers, self_restores, reverts, reverts_outside, figure_caps);
     $display(
         "self-holds: %0d toward a higher gain, %0d triggers on W, %0d error sums bounded, %0d level-3 axes skipped",
         raising_holds, outer_triggers, bounded_sums, skipped_axes);
