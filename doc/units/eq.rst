@@ -1617,7 +1617,7 @@ token, so the top level can drop posts of an old epoch.
 
 The rotator index and the gain that symbol n reads at S + 9 were written by
 symbol n - 3 at its S + 22 and S + 21, at or before S + 4 of symbol n. The
-gain that its update reads at S + 19 was written by symbol n - 1 at or
+gain that its update reads at S + 18 was written by symbol n - 1 at or
 before S + 15.
 
 The decision of one symbol reaches the slicer input of the next symbol of
@@ -1860,7 +1860,7 @@ restarts one and two cycles after an on-time token. ``make
 test-eq-restart`` moves the restarts to 3 to 9 cycles after the token.
 ``make test-eq-thresh`` programs ``eq_enter`` above ``eq_exit`` on one
 channel and checks that a figure between the two posts bad and never good
-(33 such posts in the run). The settings and the counts that each run must reach are in the
+(18 such posts in the run). The settings and the counts that each run must reach are in the
 testbench's notes.
 ``make mutant-eq`` sends every error write to the working set in a copy of
 the stage and passes only if the bench then fails.
