@@ -900,9 +900,8 @@ and the first ramp update that ends its flag on 64, so the slicer still sees
 an amplitude error when the span has passed. The tap update alone removes it
 at the LMS rate, with a time constant of about 1 / (2^-16 x 170), or 385
 symbols, on 256-QAM, whose outer level has a margin of one level in 15
-(0.56 dB). Before the restore, an error near 1 dB flipped outer decisions
-for a few hundred symbols after the hold (``make test-tb-agc-step``, errors
-up to decision 424 after a step against a last held decision of 84).
+(0.56 dB), so an error near 1 dB would flip outer decisions for a few
+hundred symbols after the hold.
 
 We confirmed this on a model outside the repository before building the
 restore: the AGC's step rules copied from the testbench's bit-exact model,
@@ -957,10 +956,10 @@ so a channel that never meets a step in LMS rotates exactly as before.
 
 The gain does not track outside the 511 symbols after a restore, because a
 tracking step fast enough to follow a small level step costs too much on a
-steady signal. In the AGC's study model (AGC note, Changes for level
-changes and setpoint writes; 8 seeds, 32 steps a case, and for the steady
-signal 8 runs of 63,000 symbols at Es/N0 29 dB) a gain that made a track
-step on every symbol outside the hold gave:
+steady signal. In a study model outside the repository (the AGC's rules in
+floating point, 8 seeds, 32 steps a case, and for the steady signal 8 runs
+of 63,000 symbols at Es/N0 29 dB) a gain that made a track step on every
+symbol outside the hold gave:
 
 ============ ================== =================== =====================
 Track step   MER at 29 dB       Symbol errors       1 dB steps up, down
@@ -984,9 +983,9 @@ move its gain after the flag falls, while the leak hands the correction over
 to the tap update and the AGC. The leak moves a by at most 4 LSBs (2^-16) a
 symbol, so the tap update, with its time constant of 385 symbols at
 256-QAM, lags the hand-over by about 385 x 2^-16 of amplitude (0.05 dB)
-however large the correction is. Without the limit a gain of 1.43 left by a
-setpoint write of -4.5 dB was handed over with a time constant of 1,024
-symbols and a lag of 1.4 dB, past the outer level's margin. A gain left
+however large the correction is. A leak of (a - 1) / 2^10 without the
+bound would hand a gain of 1.43, which a setpoint write of -4.5 dB leaves,
+over with a lag of 1.4 dB, past the outer level's margin. A gain left
 less than 2^-8 above one stays there, which the taps absorb.
 
 The settings come from the model above. With them it left no symbol error
