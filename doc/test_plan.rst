@@ -1524,46 +1524,29 @@ Results of the signal-path runs
        64- or 256-QAM, at 4 MBaud or inverted.
    * - ``test-tb-agc-step``
      - pass
-     - With the slicer amplitude restore and the phase loop's delayed LMS
-       hand-over of the equalizer note. All eight channels held LOCK.TS
-       after 11,072 to 17,010 symbols. All 32 steps kept every lock with no
-       uncorrectable packet, at most 51 symbol errors after a step up and
-       55 after a step down, and 96 to 105 held decisions per step. One
-       step (channel 6, 256-QAM with decision feedback, a step down) left
-       12 errors after its hold, up to decision 168 against a last held
-       122; every other error fell among the held decisions. The second
-       step up of channel 7, which before the restore raised EQ_DD_FALL,
-       FRAME_LOCK_FALL, TS_LOCK_FALL and DEINT_LOST with errors up to
-       decision 424 against a last held 84 and 3 uncorrectable packets, now
-       has 15 errors from decision 27 to 86 against a last held 108. The
-       AGC trace was bit-exact on every channel.
+     - All eight channels held LOCK.TS after 11,072 to 17,011 symbols. All
+       32 steps kept every lock with no uncorrectable packet, at most 41
+       symbol errors after a step up and 47 after a step down, all among
+       the 95 to 121 held decisions of each step. The AGC trace was
+       bit-exact on every channel.
    * - ``test-tb-agc-step-2``
      - pass
-     - Same build. All eight channels held LOCK.TS after 10,488 to 16,997
-       symbols. All 32 steps kept every lock with no uncorrectable packet,
-       at most 69 symbol errors after a step up and 43 after a step down,
-       and 96 to 104 held decisions per step. One step up (channel 7,
-       256-QAM with decision feedback) left 28 errors after its hold, up to
-       decision 249 against a last held 115. Before the restore a step
-       down on channel 4 (256-QAM, linear) cost 8 uncorrectable packets,
-       with errors up to decision 321 against a last held 91. The AGC
-       trace was bit-exact on every channel.
+     - LOCK.TS after 14,321 to 16,999 symbols. All 32 steps kept every
+       lock with no uncorrectable packet, at most 38 symbol errors after a
+       step up and 44 after a step down, all among the 96 to 121 held
+       decisions of each step. The AGC trace was bit-exact.
    * - ``test-tb-agc-step-3``
      - pass
-     - Same build. All eight channels held LOCK.TS after 12,115 to 17,751
-       symbols. All 32 steps kept every lock with no uncorrectable packet,
-       at most 38 symbol errors after a step up and 33 after a step down,
-       all among the 95 to 106 held decisions of each step. Before the
-       restore the run also passed, with at most 43 and 39 errors and 71
-       to 81 held decisions.
+     - LOCK.TS after 13,755 to 17,754 symbols. All 32 steps kept every
+       lock with no uncorrectable packet, at most 32 symbol errors after a
+       step up and 34 after a step down, all among the 96 to 105 held
+       decisions of each step. The AGC trace was bit-exact.
    * - ``test-tb-agc-step-4``
      - pass
-     - Same build. All eight channels held LOCK.TS after 13,742 to 17,751
-       symbols. All 32 steps kept every lock with no uncorrectable packet,
-       at most 36 symbol errors after a step up and 32 after a step down,
-       and 96 to 105 held decisions per step. One step down (channel 5,
-       256-QAM linear) left 1 error after its hold. Before the restore the
-       run also passed, with at most 38 and 40 errors.
+     - LOCK.TS after 14,327 to 18,638 symbols. All 32 steps kept every
+       lock with no uncorrectable packet, at most 35 symbol errors after a
+       step up and 25 after a step down, all among the 97 to 105 held
+       decisions of each step. The AGC trace was bit-exact.
    * - ``test-tb-ser-closed-64``
      - pass
      - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
@@ -1856,68 +1839,11 @@ The double step is aimed at the loss-of-signal margin. The held gain follows
 the posted gain by 0.094 dB every 64 frames (1.47 dB per ms) while LOCK.TS
 is set, so a second step down t ms after the first leaves the gain about
 40 - 1.47 t dB above the held gain, more than the 26 dB of LOS_MARGIN at
-reset for t below about 9.5 ms.
+reset for t below about 9.5 ms. The margin rule asks for a restart only once
+LOCK.TS has fallen (sequencer note), so a second step that keeps the
+locks raises no LOS.
 
-Results on the build before the ring-weighted detector (main 93272e3),
-simulator seeds 141 to 144 and 151:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 12 66
-
-   * - Target
-     - Result
-     - Figures
-   * - ``test-tb-agc-step-odd``
-     - fails
-     - 24 step windows and the setpoint write (-1.5 dB, 32-QAM) passed
-       with no uncorrectable packet. Channel 6 (128-QAM, linear, step down
-       at 3,080 symbols in FREQ) was restarted twice at the PHASE limit
-       without EQ_DD and reached no LOCK.TS within 60,000 symbols. Channel
-       2, the same order and mode without a step, was restarted once too
-       and locked after 45,561 symbols.
-   * - ``-odd-2``
-     - fails
-     - The setpoint write of +1.5 dB on channel 7 (128-QAM, decision
-       feedback) cost 19 uncorrectable packets and a fall of EQ_DD, with
-       526 symbol errors from decision 70 to 3,705 after the write. The
-       32-QAM step in constant modulus (up, 3,080 symbols) locked after
-       11,579 symbols without a lock event. Channels 3 and 5 (128-QAM) were
-       restarted at the PHASE limit and reached no LOCK.TS. 22 step windows
-       passed with no uncorrectable packet.
-   * - ``-odd-3``
-     - pass
-     - 28 step windows and the setpoint write (-1.5 dB, 32-QAM) with no
-       uncorrectable packet and no lock event. The 128-QAM step in constant
-       modulus (down, 3,080 symbols) locked after 21,337 symbols.
-   * - ``-odd-4``
-     - fails
-     - Channels 2 and 3 (128-QAM at 6.92 MBaud) reached no LOCK.TS
-       within 60,000 symbols. The setpoint write of +1.5 dB on channel 7
-       (128-QAM, linear) cost 11 symbol errors and no packet. The 32-QAM
-       step in constant modulus (up, 3,080 symbols) locked after 16,821
-       symbols without a lock event. 20 step windows passed.
-   * - ``test-tb-agc-double``
-     - fails
-     - At 2, 6 and 9 ms, on 16- and 32-QAM alike, the second step raised
-       LOS and an automatic restart, every lock bit fell, and the channel
-       still waited in AGC with LOCK.LOS 12,000 symbols later. At 12 ms
-       both channels kept every lock with no uncorrectable packet, at
-       25.3 dB MER at -52 dBFS. The AGC trace was exact on every channel.
-
-Over the four seeds 94 step windows (56 at 32-QAM, 38 at 128-QAM, 14 of
-them at 1.74 MBaud) cost no uncorrectable packet and raised no lock event,
-with at most 34 symbol errors in a step. The restore window met a corner
-input once, on a noisy 32-QAM step down in ``-odd-4``, whose next 1,000
-decisions had no symbol error and 21.9 dB MER, the channel's MER at that
-level. Every other corner input (225 at 32-QAM) fell in the held decisions
-before the restore starts. So the runs show the misread as rare and, in the one case
-met, without effect, but they do not load it enough to show it harmless in
-general. Wall times were 9 to 16 minutes a run, two at a time on a machine
-at a load average of about 25.
-
-Results on the first candidate of the ring-weighted detector (cc89556 and
-its note, merged onto the build above), the same seeds:
+Results on this build, one run each on simulator seeds 141 to 144 and 151:
 
 .. list-table::
    :header-rows: 1
@@ -1928,82 +1854,53 @@ its note, merged onto the build above), the same seeds:
      - Figures
    * - ``test-tb-agc-step-odd``
      - pass
-     - Every channel reached LOCK.TS, after 13,930 to 23,161 symbols. 28
-       step windows and the setpoint write (-1.5 dB, 32-QAM) with no
-       uncorrectable packet and no lock event, at most 31 symbol errors in
-       a step. The 128-QAM step in constant modulus (down, 3,080 symbols)
-       locked after 13,930 symbols without a lock fall.
+     - Every channel reached LOCK.TS, after 14,081 to 17,566 symbols. The
+       128-QAM step in constant modulus (channel 6, linear, down at 3,080
+       symbols) raised no lock fall, and the channel reached LOCK.TS at
+       15,736 symbols. 28 step windows with no uncorrectable packet and no
+       lock event, at most 27 symbol errors in a step. The setpoint write
+       (-1.5 dB, 32-QAM, decision feedback) left no symbol error.
    * - ``-odd-2``
-     - fails
-     - Every channel reached LOCK.TS. The setpoint write of +1.5 dB on
-       channel 7 (128-QAM, decision feedback) cost 6 uncorrectable packets,
-       496 symbol errors from decision 1,422 to 6,407, and falls of EQ_DD,
-       LOCK.CARRIER, frame lock and LOCK.TS, which had not returned 12,000
-       symbols later. After the 32-QAM step in constant modulus LOCK.CARRIER
-       fell once in PHASE (8,867 symbols) before LOCK.TS at 19,352. 28 step
-       windows passed.
+     - pass
+     - LOCK.TS after 8,896 to 17,558 symbols. The 32-QAM step in constant
+       modulus (linear, up) raised no lock fall, LOCK.TS at 16,818
+       symbols. 28 step windows passed, with at most 32 symbol errors in a
+       step, and the +1.5 dB write on 128-QAM with decision feedback left
+       no symbol error among 288 held decisions and none after them.
    * - ``-odd-3``
-     - fails
-     - Every channel reached LOCK.TS. After the 128-QAM step in constant
-       modulus LOCK.CARRIER fell once in PHASE (9,590 symbols) and rose
-       again, LOCK.TS at 17,545. 28 step windows and the setpoint write
-       (-1.5 dB, 32-QAM) passed.
+     - pass
+     - LOCK.TS after 11,609 to 19,553 symbols. The 128-QAM step in constant
+       modulus (decision feedback, down) raised no lock fall, LOCK.TS at
+       17,542 symbols. 28 step windows passed, with at most 37 symbol
+       errors in a step, and the -1.5 dB write on 32-QAM (linear) left no
+       symbol error.
    * - ``-odd-4``
-     - fails
-     - Every channel reached LOCK.TS. The setpoint write of +1.5 dB on
-       channel 7 (128-QAM, linear) cost 14 uncorrectable packets, 225 symbol
-       errors from decision 1,124 to 2,395, and a fall of EQ_DD (11 symbol
-       errors and no packet before). After the 32-QAM step in constant
-       modulus LOCK.EQ_DD rose at 8,505 symbols, fell at 9,047 and rose
-       again at 10,313, LOCK.TS at 19,352. 28 step windows passed.
+     - pass
+     - LOCK.TS after 11,494 to 19,379 symbols. The 32-QAM step in constant
+       modulus (decision feedback, up) raised no lock fall, LOCK.TS at
+       14,110 symbols. 28 step windows passed, with at most 36 symbol
+       errors in a step, and the +1.5 dB write on 128-QAM (linear) left no
+       symbol error.
    * - ``test-tb-agc-double``
-     - fails
-     - As before. At 2, 6 and 9 ms both orders raised LOS and a restart,
-       every lock fell, and the channel still waited with LOCK.LOS 12,000
-       symbols later. At 12 ms there was no lock event and no uncorrectable
-       packet.
+     - pass
+     - Every channel kept every lock through both steps at 2, 6, 9 and
+       12 ms apart, on 16- and 32-QAM, with no uncorrectable packet, no
+       LOS and no restart. MER 25.3 to 25.4 dB at -52 dBFS over the
+       12,000 symbols after the second step.
 
-On the first candidate every channel of the four seeds reaches LOCK.TS,
-and none of the 112 step windows (56 at each order, 16 at 1.74 MBaud) costs an
-uncorrectable packet or raises a lock event, with at most 32 symbol errors
-in a step. The lock falls after the steps in
-constant modulus may not be the steps' own. In ``test-tb-agc-step-odd`` the
-two 128-QAM channels without such a step let LOCK.CARRIER fall and rise 4
-and 8 times in PHASE, which is the lock detector's false carrier verdict at
-the cross orders, and the pull-in runs show EQ_DD rises that fall again
-before LOCK.TS without any step. No channel of the same order and mode
-without a step runs beside the stepped one, so the cause is not settled.
-The restore window met no 32-QAM corner input on this build, where the
-restore skips an axis that the corner clamp moved (it met two 128-QAM
-corner inputs, whose clamped level 7 the restore never reads). The live
-setpoint write of +1.5 dB on 128-QAM failed there in both modes. Wall times
-were 6 to 9 minutes a run.
-
-With the revised detector (11e5b73, which scales the plain fourth power
-at 32-QAM by 2^2 while the ring is off), and still before the AGC's
-reacquire hold, the four level-step runs were run once more.
-``test-tb-agc-step-odd`` passes, and every channel of the four seeds
-reaches LOCK.TS, with 112 step windows again free of uncorrectable
-packets and lock events. ``-odd-2`` and ``-odd-4`` fail on the setpoint
-write exactly as above. After the 32-QAM step in constant modulus of
-``-odd-2`` LOCK.CARRIER fell at 8,686 symbols and EQ_DD rose, fell at
-9,409 and rose again at 10,675, with LOCK.TS at 24,589. The one of
-``-odd-4`` now raises no lock fall. ``-odd-3`` fails as above on the
-128-QAM step in constant modulus. ``test-tb-agc-double`` fails as before
-at 2, 6 and 9 ms and passes at 12 ms. The runs took 2 to 3 minutes each
-on a lightly loaded machine.
-
-The AGC's reacquire hold (AGC note) makes the setpoint writes of ``-odd-2``
-and ``-odd-4`` pass, with 34 and 28 symbol errors, all among the 95 held
-decisions, no uncorrectable packet and no lock event. These are two
-writes, one on each transmitter seed, and the other seven channels of both
-runs gave the same figures as on the build without the hold. Both runs
-still fail on channel 6's lock event after its step in constant modulus
-(``dv/known_failures.txt``). The entry of ``-odd-4`` there gives the
-figures of the first candidate (EQ_DD fell at 9,047 symbols and rose at
-10,313), while on the revised detector above that step raised no lock fall,
-so the two disagree. Neither run has been repeated in full on the final
-build, and no full figures of it are given here.
+The AGC trace was bit-exact on every channel of the five runs. Over the
+four seeds 112 step windows (56 at each order, 16 at 1.74 MBaud) cost no
+uncorrectable packet and raised no lock event. On the 32-QAM channels with
+the noise floor of ``-odd-3`` and ``-odd-4``, 13 steps down to -32 dBFS
+left symbol errors after the hold, at the MER of that level (about
+21.7 dB). The restore window met 3 corner inputs on one noisy 32-QAM step
+down of ``-odd-3`` (channel 4), whose next 1,000 decisions had no symbol
+error and 21.6 dB MER, and 3 corner inputs on 128-QAM steps. The other 429
+corner inputs fell among the held decisions before the restore starts, and
+one in the 1,000 decisions after a hold, with no symbol error there. The
+runs therefore show the misread as rare and, where met, without effect,
+but they do not load it enough to show it harmless in general. The runs
+took 2 to 3 minutes each, two at a time.
 
 Level steps and setpoint writes on two channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2095,126 +1992,94 @@ of the AGC note (Applied setpoint).
        +4.94 dB at 128-QAM, so half the way up is +0.89 and +2.47 dB
        there. The last window lasts 12,000 symbols (20 windows a run).
 
-The new runs and the ladder were judged on seeds 1 to 4 of the present
-build. The table gives the windows that break the rule, those with a LOCK
-bit fall, and the largest count of uncorrectable packets in a window.
-Every run of the table fails on every seed and is listed in
-``dv/known_failures.txt``. The ladder takes 3.2 million cycles (about
-20 s), the order runs 1.7 million (11 to 19 s) and the 1 and 1.5 dB runs
-1.0 million (about 10 s).
+Every run was judged on seeds 1 to 4 (``STEP_SEED=1`` to ``4``) of this
+build: 64 windows a step size, 112 for the ladder and the two 256-QAM
+setpoint runs and 80 for each order run. A run passes when every window
+meets the rule and the AGC trace is exact. The runs that fail on seed 1
+are listed in ``dv/known_failures.txt``. Each run took 13 to 51 s, two at
+a time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 26 16 58
 
    * - Target
-     - Windows that break the rule (lock falls, largest uncorrectable count)
+     - Windows met on seeds 1, 2, 3, 4
+     - Result and the windows that break the rule (lock falls, largest
+       uncorrectable count)
    * - ``test-tb-agc-step-256-1``
-     - down 32 of 32 (31, 3), up 32 of 32 (10, 0), with LOCK.TS clear in
-       reads of every window and packets lost in 16
+     - 16, 16, 16, 16
+     - pass on every seed
    * - ``test-tb-agc-step-256-1p5``
-     - down 32 of 32 (5, 13), up 32 of 32 (31, 19), packets lost in 14
-   * - ``test-tb-agc-step-256-ladder``
-     - 1 dB down 8 of 8 (8, 3), up 8 of 8 (7, 17); 1.5 dB down 8 of 8
-       (5, 14), up 8 of 8 (8, 15); 3 dB down 2 of 8 (0, 12), up 8 of 8
-       (8, 15); 6 dB down 0 of 8, up 7 of 8 (7, 14); 10 dB down 0 of 8, up
-       4 of 8 (3, 13); 15 and 20 dB 0 of 32
-   * - ``test-tb-agc-setpoint-32``
-     - 32-QAM 0 of 40. 256-QAM: -4.5 dB 4 of 4 (4, 6), and every later
-       window 4 of 4, with LOCK.TS clear and packets lost
-   * - ``test-tb-agc-setpoint-64``
-     - 64-QAM: -6 dB 4 of 4 (4, 1, EQ_DD alone, LOCK.TS kept), the rest 0
-       of 36. 256-QAM: -4.5 dB 4 of 4 (4, 11), and every later window
-       4 of 4
-   * - ``test-tb-agc-setpoint-128``
-     - 128-QAM: -4.5 dB 4 of 4 (4, 17), the 0 dB after it 0 of 4 (6
-       uncorrectable packets in all), -6 dB 4 of 4 (4, 4), the last 0 dB
-       4 of 4. 256-QAM: -4.5 dB 4 of 4 (4, 6), and every later window 4 of
-       4
-
-The rules were judged on every window of seeds 1 to 4 (``STEP_SEED=1``
-to ``4``) on the RTL of main ce41861 and on that RTL merged with the AGC's
-held gear jump, level change, ramp limit and setpoint moves (agcfinal
-branch 49ca243). Each run takes about 20 to 40 s. A window meets the
-figure as above.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 18 18 38
-
-   * - Target
-     - Main
-     - With the rules
-     - With the rules, per direction or write
+     - 16, 16, 16, 16
+     - pass on every seed
    * - ``test-tb-agc-step-256-3``
-     - 0 of 64, fails
-     - 21 of 64, fails (every seed)
-     - up 0 of 32, down 21 of 32
-   * - ``-6``
-     - 21 of 64, fails
-     - 37 of 64, fails (every seed)
-     - up 6 of 32, down 31 of 32
-   * - ``-10``
-     - 48 of 64, fails
-     - 52 of 64, fails (seed 1 passes)
-     - up 24 of 32, down 28 of 32
-   * - ``-15``
-     - 64 of 64
-     - 64 of 64
-     - up 32 of 32, down 32 of 32
+     - 16, 16, 15, 16
+     - fails on seed 3: down 1 of 32 (0, 5), up 0 of 32
+   * - ``test-tb-agc-step-256-6``
+     - 15, 14, 16, 14
+     - fails on seeds 1, 2 and 4: up 3 of 32 (2, 14), down 2 of 32 (0, 0)
+   * - ``test-tb-agc-step-256-10``
+     - 16, 13, 11, 13
+     - fails on seeds 2 to 4: up 8 of 32 (4, 14), down 3 of 32 (0, 0)
+   * - ``test-tb-agc-step-256-15``
+     - 16, 16, 16, 16
+     - pass on every seed
+   * - ``test-tb-agc-step-256-ladder``
+     - 26, 28, 27, 26
+     - fails on seeds 1, 3 and 4: 10 dB up 3 of 8 (2, 14), 1.5 dB down
+       1 of 8 (0, 13), 3 dB down 1 of 8 (0, 5), every other size and
+       direction 0 of 8
    * - ``test-tb-agc-setpoint``
-     - 21 of 112, fails
-     - 112 of 112
-     - +1.5 dB from the start 8 of 8, +1.5 to 0 dB 32 of 32, 0 to -3 dB
-       24 of 24, -3 to 0 dB 24 of 24, 0 to +1.5 dB 24 of 24
+     - 28, 28, 28, 28
+     - fails on seeds 1 and 4 in the AGC trace alone
    * - ``test-tb-agc-setpoint-slow``
-     - 84 of 112, fails
-     - 112 of 112, seed 2 fails the AGC trace
-     - -2 dB and back 32 of 32, +1.78 dB and back 16 of 16, -3 dB and
-       back 32 of 32, +-1.5 dB and back 32 of 32
+     - 28, 28, 28, 28
+     - fails on seed 4 in the AGC trace alone
+   * - ``test-tb-agc-setpoint-32``
+     - 20, 20, 20, 20
+     - pass on every seed
+   * - ``test-tb-agc-setpoint-64``
+     - 20, 20, 20, 20
+     - fails on seed 3 in the AGC trace alone
+   * - ``test-tb-agc-setpoint-128``
+     - 20, 20, 20, 20
+     - fails on seed 4 in the AGC trace alone
 
-With the rules the AGC trace was bit-exact through every step and every
-write of the 24 runs but one. In ``test-tb-agc-setpoint-slow`` on seed 2
-the fifth write on channel 1 completed one cycle after the last token of
-the channel's slot entered the AGC, and the design applied the new
-setpoint at that slot's gear update, one update before the model. That
-write's moves then came one update ahead of the model's, and 128 outputs
-differ. The other writes bound the cycle at which the design samples S to
-2 to 4 cycles after the slot's last token enters the AGC, which the AGC
-note does not state (it gives "with the slot's last beat"), so the model
-keeps the register map's rule. The seeds 1 to 4 on main were repeated with
-the model of the time, so their traces differ from the old RTL, and only
-their windows are counted here.
+No window raised AUTO_RESTART or LOS. Every lock fall came after a step
+up of 6 or 10 dB, with EQ_DD falling first, 456 to 936 symbols after the
+step, and frame and transport-stream lock with it or within 200 symbols.
+In two ladder windows the carrier fell as well, 1,835 and 2,095 symbols
+after the step. Six steps up of 6 and 10 dB cost 10 to 14 uncorrectable
+packets with no lock fall, all within the first 4,000 symbols. Their holds
+ran to 127 to 391 decisions, where a step that meets the rule holds about
+100, and their symbol errors went on to decision 309 to 1,998. The five
+steps down of 6 and 10 dB that break the rule raised no lock fall of their
+own. They carry 34 to 38 packets lost and LOCK.TS clear reads from the
+step up before them, since a loss is counted at the channel's next
+packet. The three steps down of 1.5 and 3 dB that break it cost 5, 5 and
+13 uncorrectable packets without a lock fall.
 
-The model's counts name the rules that carried the windows (seeds 1 to 4
-together): every 3 dB step was taken by a level change (64), the 6 dB
-steps by 29 held gear jumps and 35 level changes, the 10 dB steps by 22
-step jumps, 42 held gear jumps and 2 level changes, and the 15 dB steps by
-63 step jumps and 2 held gear jumps. Each setpoint run made 60 moves a
-channel.
+Over the 64 steps of each step run on seeds 1 to 4 the model took 64 level
+changes at 1.5 dB and at 3 dB, 36 held gear jumps, 27 level changes and 1
+step jump at 6 dB, 46 held gear jumps, 17 step jumps and 2 level changes
+at 10 dB, and 63 step jumps and 2 held gear jumps at 15 dB. At 1 dB it
+took 2 level changes, and the loop's tracking followed the other steps.
 
-On main a 6 dB step was a gear jump without the hold and a 3 dB step
-waited up to a 4,096-sample tracking window for the held reacquire. Both
-lost EQ_DD, frame or transport-stream lock,
-with up to 19 uncorrectable packets, restarts at 3 dB and packets lost.
-With the rules every write within 3 dB and every 15 dB step meets the
-figure. Steps up still lose EQ_DD: on all 32 steps up of 3 dB, 26 of 6 dB
-and 6 of 10 dB, with frame lock on 7, 3 and 2 of them and up to 19
-uncorrectable packets a window, since the slicer meets the unheld error
-until the level change or the held gear jump is taken (AGC note,
-Limitations). No step down dropped a lock bit. The steps down that miss
-either cost 5 to 12 uncorrectable packets (9 of the 16, at 3 and 10 dB) or
-carry LOCK.TS reads and packets lost from the step up before them.
-
-The same merge ran ``test-tb-step``, ``test-tb-trace``, ``test-tb-two``,
-``test-tb-agc-step``, ``test-tb-agc-step-odd``, ``test-tb-echo``,
-``test-tb-echo-64``, ``test-tb-echo-orders``, ``test-tb-ser-closed-64``,
-``test-tb-ser-closed-256`` and ``test-tb-closed`` once each. All pass,
-with the AGC trace bit-exact on every channel of every run that traces it
-(``test-tb-closed`` does not), the written channel of
-``test-tb-agc-step-odd`` included. No run on a steady signal took a held
-event. ``test-tb-ser-closed-256`` met SER 1e-3 0.44 dB from theory and
-``-64`` 0.31 dB, as on main.
+The AGC trace was bit-exact through every step of the step runs and the
+ladder and through every setpoint write but six, each in one of the
+setpoint runs above: write 5 of channel 1 on seed 1 and writes 1 of
+channel 0 and 7 of channel 1 on seed 4 of ``test-tb-agc-setpoint``, write
+1 of channel 0 on seed 4 of ``-slow``, write 1 of channel 0 on seed 3 of
+``-64`` and write 9 of channel 1 on seed 4 of ``-128``. In each, 192 to
+704 outputs differ from the model by the size of the write's first
+setpoint move (0.5 to 0.6 dB), in the direction of that move, so the
+design takes the first move ahead of the model. The rest of each trace
+matches, and every window around these writes meets the rule. The cycle
+at which the design takes a write against the slot's gear update was not
+probed, and the AGC note does not state it to the cycle, so whether the
+design or the model's rule (the register from the cycle after the access)
+is at fault is open.
 
 Register and measurement runs
 -----------------------------
