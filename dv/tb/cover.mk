@@ -67,7 +67,7 @@ COV_UNITS := eq interp timing rs sched_n2 sched_n8 ctx_n2 ctx_n8 ctrl_count
 COV_UNIT_DATA := $(COV_UNITS:%=$(COV_BUILD)/unit/%/done)
 
 $(COV_BUILD)/unit/eq/done: $(COV_TB_SOURCES) $(wildcard $(EQ_DIR)/*)
-	@$(call cov_unit_build,eq,$(EQ_DIR)/tb_eq.f,tb_eq,$(EQ_C))
+	@$(call cov_unit_build,eq,$(EQ_DIR)/tb_eq.f,tb_eq,--coverage-user $(EQ_DIR)/tb_eq_cover.sv $(EQ_C))
 	@for run in $(EQ_RUNS); do \
 	  $(call cov_unit_run,eq,tb_eq,cfg$$run,+verilator+seed+$$run +cfg=$$run) || exit 1; \
 	done
