@@ -554,6 +554,10 @@ The runs above reach these cases. The cover groups of ``make coverage``
 - TREADY high in 15% of cycles with credit on every channel, and at 5%
   with ring drops on several channels at once
 - the two-channel build
+- in the equalizer bench, self-holds of the level detector toward a higher
+  and a lower gain, reverts of a self-restore by a flagged hold and outside
+  LMS, figure caps, leak steps at their bound and the narrow gear's entry
+  from the averaged phase advance
 
 With the loops closed the equalizer takes up the AGC's scale error. A
 single-channel study of the closed-loop run (not committed as a target)
@@ -3333,8 +3337,8 @@ time, longest first, and merging the rest with the unit benches. A run can
 be put back by adding its name and plusargs in ``dv/tb/cover.mk``.
 
 The unit benches run as in their own Verilator targets: ``tb_eq`` with
-settings 1 to 7 at two channels, ``tb_interp`` and ``tb_timing``,
-``tb_rs``, the four scheduler and context-store tops at two and eight
+settings 1 to 8 at two channels and its cover group bound in,
+``tb_interp`` and ``tb_timing``, ``tb_rs``, the four scheduler and context-store tops at two and eight
 channels, and ``tb_ctrl_count``. Together they add little to the top-level
 runs (the RAM wrappers at two channels, a few interpolator and counter
 branches).
@@ -3364,9 +3368,13 @@ so the simulator's build is unchanged. It samples the top-level nets that
 the testbench already probes (``chan_enable``, ``chan_mode``,
 ``chan_lock``, ``seq_state``, the sequencer's restart and loss-of-signal
 outputs, the RS decoder's result and the interpolator's tokens) and asks
-the transmitter model whether its carrier slip has begun. Verilator's
-``get_coverage()`` returns 0, so the script reads the bins from the
-coverage file.
+the transmitter model whether its carrier slip has begun. In the same way
+``dv/unit/eq/tb_eq_cover.sv`` is bound into ``tb_eq``, whose coverage
+build alone adds ``--coverage-user``. It samples the equalizer's sweep
+start (``go`` and the self-hold, revert and cap terms beside it), the leak
+of ``dh_eq_gain`` at its read stage and the gear step of ``dh_eq_phase``.
+Verilator's ``get_coverage()`` returns 0, so the script reads the bins
+from the coverage file.
 
 - ``cg_mode``: order (5) x D (3, the rate band) x filter set (built-in 0.15
   or loaded) x spectral inversion x equalizer (linear or decision feedback),
@@ -3381,6 +3389,12 @@ coverage file.
   eight bytes corrected and an uncorrectable packet; a sequencer restart
   for loss of signal, the wait for the power, and transport-stream lock
   after it.
+- ``cg_eq`` (unit bench): a self-hold triggered toward a higher gain and
+  toward a lower gain, a self-restore reverted by a flagged hold, one
+  reverted outside LMS without a flagged hold, a capped lock figure, a
+  leak step clamped to ``LEAK_MAX`` from a gain above one and from a gain
+  below one, and a switch to the narrow gear that loads the averaged phase
+  advance (neither decision directed nor after a fallback).
 
 .. list-table::
    :header-rows: 1
@@ -3422,6 +3436,30 @@ coverage file.
    * - transport-stream lock after that restart
      - 1
      - los
+   * - self-hold toward a higher gain
+     - 56
+     - ``tb_eq`` settings 1 to 7
+   * - self-hold toward a lower gain
+     - 138
+     - ``tb_eq`` settings 1 to 7
+   * - revert by a flagged hold
+     - 2
+     - ``tb_eq`` setting 7
+   * - revert outside LMS
+     - 5
+     - ``tb_eq`` settings 5, 6 and 7
+   * - figure cap
+     - 285
+     - ``tb_eq`` settings 1 to 7
+   * - leak step at ``LEAK_MAX``, gain above one
+     - 2,485
+     - ``tb_eq`` settings 1 to 7
+   * - leak step at ``-LEAK_MAX``, gain below one
+     - 7,076
+     - ``tb_eq`` settings 1, 3, 4, 6 and 7
+   * - narrow gear from the averaged phase advance
+     - 10
+     - ``tb_eq`` settings 5 to 8
 
 The seq run reaches all 17 sequencer changes and the modes run all 120
 mode bins. The hit counts above of the two corner bins that the seven run
@@ -3471,9 +3509,11 @@ reach it. None of them is left out of the figures.
    * - ``derot/dh_derot.sv``: the offload count at its limit and the
        offload frequency limits
      - not reached yet
-   * - ``eq/dh_eq.sv``: the count of lines since the on-time sample at its
-       limit
-     - not reached yet
+   * - ``fsync/dh_fsync.sv``: a group start without its inverted sync byte
+       before the group is confirmed
+     - not reached on this build, which puts frame sync below its listed
+       floor: ``test-tb-sync`` corrupts sync bytes only after the group is
+       confirmed, and no coverage run corrupts one before
    * - ``fsync/dh_fsync.sv``: a sync byte found with FSYNC.HITS of 0, which
        goes straight to LOCKED
      - not reached yet: ``regmap`` writes HITS of 0 on an idle channel only,
@@ -3488,7 +3528,7 @@ reach it. None of them is left out of the figures.
      - not reached yet
    * - ``pktbuf/dh_pktbuf.sv``: ``default`` of the fix state machine
      - unreachable by design: the four states fill the two-bit state
-   * - 49 arms ending in a return (saturation clamps in agc, derot, eq,
+   * - 58 arms ending in a return (saturation clamps in agc, derot, eq,
        interp, meas and mf, and the order tables of ``dh_derot_pkg``)
      - not measured by Verilator, listed in ``uncovered.txt``
 
