@@ -484,16 +484,19 @@ Limits
   on at most every other beat. It runs 10-bit symbols at start offsets 0
   to 9 and three random offsets of each width from 4 to 8 bits, with random
   hit and miss settings, and a run of corrupted sync bytes in every trial
-  that drops lock and is followed by a new acquisition. Every byte is
-  compared with the stream (data, sop, group and channel), and bytes must be
-  3 cycles apart or more. A last trial restarts a channel while its second
-  byte is held, and that byte must not leave. On seed 7 it met 31 second
-  bytes that open a packet and 4 failed checks on a second byte. That the deinterleaver takes
-  two bytes of one channel 3 cycles apart follows from its pipeline (the
-  channel's branch and pointers are written in the cycle of the byte, and
-  its cell write lands the cycle before the next byte's read), not from a
-  run. The packet store proof (``formal/back``) drives bytes of either
-  channel 3 cycles apart.
+  that drops lock and is followed by a new acquisition. Two trials (10 and
+  6 bits) send 0x47 at the second group start, where the tentative group
+  expects 0xB8, so output must open at the fourth group start. Every byte
+  is compared with the stream (data, sop, group and channel), and bytes
+  must be 3 cycles apart or more. A last trial restarts a channel while its
+  second byte is held, and that byte must not leave. On seed 7 in the
+  simulator it met 33 second bytes that open a packet and 5 failed checks
+  on a second byte. ``make coverage`` runs the bench again in Verilator.
+  That the deinterleaver takes two bytes of one channel 3 cycles apart
+  follows from its pipeline (the channel's branch and pointers are written
+  in the cycle of the byte, and its cell write lands the cycle before the
+  next byte's read), not from a run. The packet store proof
+  (``formal/back``) drives bytes of either channel 3 cycles apart.
 - The frame sync and deinterleaver have no epoch input. They start a channel
   afresh on its restart pulse and again when its symbols change epoch, so a
   few symbols of the old epoch that arrive after the pulse only restart the

@@ -87,9 +87,10 @@ module tb_fsync;
 
   // One channel's stream: offset junk bits, then packets 0 to count - 1 with
   // group starts from packet first_inv and corrupted sync bytes at
-  // packets corrupt_at to corrupt_at + corrupt_count - 1.
+  // packets corrupt_at to corrupt_at + corrupt_count - 1. The group start at
+  // packet plain_at, if any, carries 0x47.
   task automatic build_stream(int c, int offset, int first_inv, int count, int corrupt_at,
-                              int corrupt_count);
+                              int corrupt_count, int plain_at);
     logic [14:0] tail;
     logic [ 7:0] value;
     logic [ 7:0] sync_value[$];
@@ -97,8 +98,8 @@ module tb_fsync;
     stream_bits[c].delete();
     stream_bytes[c].delete();
     for (int p = 0; p <= count; p++) begin
-      sync_value.push_back(
-          ((p - first_inv) % 8 == 0 && p >= first_inv) ? SYNC_BYTE_INV : SYNC_BYTE);
+      bit group_start = (p - first_inv) % 8 == 0 && p >= first_inv;
+      sync_value.push_back((group_start && p != plain_at) ? SYNC_BYTE_INV : SYNC_BYTE);
       sync_true.push_back(!(p >= corrupt_at && p < corrupt_at + corrupt_count));
     end
 
@@ -159,24 +160,31 @@ module tb_fsync;
   // One trial: both channels restarted, then fed to the end of their streams.
   // The sync search finds packet 0 at once. Output opens at the second group
   // start, stops at the last of the corrupted sync bytes, and opens again
-  // eight packets after the first group start behind them.
-  task automatic run_trial(int width, int offset[NUM_CHANNELS], bit restart_held);
+  // eight packets after the first group start behind them. With plain_start
+  // the second group start carries 0x47, which clears the tentative group,
+  // so output opens at the fourth group start instead.
+  task automatic run_trial(int width, int offset[NUM_CHANNELS], bit restart_held, bit plain_start);
     int first_inv[NUM_CHANNELS];
+    int plain_at[NUM_CHANNELS];
+    int open_at[NUM_CHANNELS];
     int corrupt_at[NUM_CHANNELS];
     int misses[NUM_CHANNELS];
     int count[NUM_CHANNELS];
     int symbols;
     int complete;
     int reopen;
+    string note = plain_start ? ", 0x47 at the second group start" : "";
     nbits = width;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       live[c].fsync_hits = 4'($urandom_range(0, 3));
       live[c].fsync_misses = 4'($urandom_range(0, 3));
       misses[c] = (live[c].fsync_misses == 0) ? 1 : int'(live[c].fsync_misses);
       first_inv[c] = $urandom_range(0, 7);
-      corrupt_at[c] = first_inv[c] + 8 + $urandom_range(1, 3);
+      plain_at[c] = plain_start ? first_inv[c] + 8 : -1;
+      open_at[c] = first_inv[c] + (plain_start ? 24 : 8);
+      corrupt_at[c] = open_at[c] + $urandom_range(1, 3);
       count[c] = corrupt_at[c] + misses[c] + 18;
-      build_stream(c, offset[c], first_inv[c], count[c], corrupt_at[c], misses[c]);
+      build_stream(c, offset[c], first_inv[c], count[c], corrupt_at[c], misses[c], plain_at[c]);
       symbols  = (offset[c] + PKT_BITS * count[c] + width - 1) / width;
       complete = (symbols * width - offset[c]) / 8;
       reopen   = corrupt_at[c] + misses[c];
@@ -184,8 +192,8 @@ module tb_fsync;
       reopen += 8;
       expected[c].delete();
       received[c].delete();
-      expect_bytes(c, (first_inv[c] + 8) * PKT_BYTES,
-                   (corrupt_at[c] + misses[c] - 1) * PKT_BYTES - 1, first_inv[c]);
+      expect_bytes(c, open_at[c] * PKT_BYTES, (corrupt_at[c] + misses[c] - 1) * PKT_BYTES - 1,
+                   first_inv[c]);
       expect_bytes(c, reopen * PKT_BYTES, complete - 1, first_inv[c]);
       feed_pos[c] = 0;
       feed_end[c] = symbols * width;
@@ -233,8 +241,8 @@ module tb_fsync;
         errors++;
       end
     end
-    $display("trial %0d bits, offsets %0d and %0d: %0d and %0d bytes", width, offset[0], offset[1],
-             received[0].size(), received[1].size());
+    $display("trial %0d bits%s, offsets %0d and %0d: %0d and %0d bytes", width, note, offset[0],
+             offset[1], received[0].size(), received[1].size());
   endtask
 
   // SYMBOL SOURCE
@@ -317,18 +325,27 @@ module tb_fsync;
     for (int t = 0; t < WIDE_TRIALS; t++) begin
       offset[0] = t;
       offset[1] = (t + 5) % 10;
-      run_trial(10, offset, 1'b0);
+      run_trial(10, offset, 1'b0, 1'b0);
     end
     for (int width = 4; width <= 8; width++) begin
       for (int t = 0; t < NARROW_TRIALS; t++) begin
         offset[0] = $urandom_range(0, width - 1);
         offset[1] = $urandom_range(0, width - 1);
-        run_trial(width, offset, 1'b0);
+        run_trial(width, offset, 1'b0, 1'b0);
       end
     end
+
+    // Group start without its inverted sync byte while the group is tentative
+    offset[0] = 2;
+    offset[1] = 7;
+    run_trial(10, offset, 1'b0, 1'b1);
+    offset[0] = $urandom_range(0, 5);
+    offset[1] = $urandom_range(0, 5);
+    run_trial(6, offset, 1'b0, 1'b1);
+
     offset[0] = 3;
     offset[1] = 6;
-    run_trial(10, offset, 1'b1);
+    run_trial(10, offset, 1'b1, 1'b0);
 
     $display("10-bit symbols: %0d with two bytes, %0d second bytes opening a packet",
              two_byte_symbols, second_checks_open);
