@@ -2760,16 +2760,19 @@ and are listed here with their place in CI.
    * - ``test-fsync``
      - The frame sync alone on two channels fed in slots, 10-bit symbols at
        every start offset and 4- to 8-bit symbols at random ones, each
-       trial with a lock loss and a new acquisition, and a restart while a
-       second byte is held. Every byte against the stream, and the byte
-       spacing (``doc/units/backend.rst``, Limits). It is the only run of
-       the frame sync's two bytes per symbol.
+       trial with a lock loss and a new acquisition, two trials in which
+       the second group start carries 0x47 while the group is tentative,
+       and a restart while a second byte is held. Every byte against the
+       stream, and the byte spacing (``doc/units/backend.rst``, Limits).
+       It is the only run of the frame sync's two bytes per symbol, and
+       ``make coverage`` runs it again in Verilator.
      - ``make test``
    * - ``test-demap``
      - The demapper read unchanged with 6-bit decision rails in a copy of
        the package, random tables over the map port, 1024-QAM beside each
        lower order against the decoding rule (``doc/units/demap.rst``).
-       It is the only run of the 1024-QAM table path.
+       It is the only run of the 1024-QAM table path, and ``make
+       coverage`` runs it again in Verilator.
      - ``make test``
    * - ``test-ctrl-apb``
      - The register file alone at eight and two channels, with table
@@ -3193,9 +3196,7 @@ never hit, and the report then ends with one ``MISS`` line per miss.
 A listed miss is written once, in ``COV_FLOORS`` of ``dv/tb/cover.mk``,
 with its reason and its current figure as the floor. The unit then fails
 only below that floor, and a floor that the unit has outgrown is reported
-as a note. One miss is listed, frame sync's branches at 84.7%, because
-its second byte per symbol is reached only by ``make test-fsync``, which
-``make coverage`` does not run.
+as a note. No miss is listed on this build.
 
 What Verilator counts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -3244,8 +3245,8 @@ the RTL do not move them:
 - code in a generate branch that no build elaborates, which has no points.
   The top level runs at ``NUM_CHANNELS`` = 8. The unit benches add other
   sizes of their own units (the scheduler and context store at 2 and 8, the
-  interpolator and equalizer at 2). A tile choice of the RAM wrappers that
-  no build makes is not counted.
+  interpolator, equalizer, frame sync and demapper at 2). A tile choice of
+  the RAM wrappers that no build makes is not counted.
 
 Runs
 ~~~~
@@ -3339,9 +3340,14 @@ be put back by adding its name and plusargs in ``dv/tb/cover.mk``.
 The unit benches run as in their own Verilator targets: ``tb_eq`` with
 settings 1 to 8 at two channels and its cover group bound in,
 ``tb_interp`` and ``tb_timing``, ``tb_rs``, the four scheduler and context-store tops at two and eight
-channels, and ``tb_ctrl_count``. Together they add little to the top-level
-runs (the RAM wrappers at two channels, a few interpolator and counter
-branches).
+channels, ``tb_ctrl_count``, ``tb_fsync`` and ``tb_demap`` (with the
+package copy of ``make test-demap``). Most of them add little to the
+top-level runs (the RAM wrappers at two channels, a few interpolator and
+counter branches). ``tb_fsync`` alone reaches the frame sync's second byte
+per symbol, its hold register, a candidate that locks at once at
+FSYNC.HITS of 0 and a group start without its inverted sync byte while the
+group is tentative. Without it frame sync stands at 90.0% of lines and
+83.3% of branches.
 
 The whole target with the twelve runs took 9 min 11 s of wall time from a
 clean build folder with ``make -j2 coverage`` (``COV_BUILD_JOBS`` = 2), on
@@ -3509,15 +3515,6 @@ reach it. None of them is left out of the figures.
    * - ``derot/dh_derot.sv``: the offload count at its limit and the
        offload frequency limits
      - not reached yet
-   * - ``fsync/dh_fsync.sv``: a group start without its inverted sync byte
-       before the group is confirmed
-     - not reached on this build, which puts frame sync below its listed
-       floor: ``test-tb-sync`` corrupts sync bytes only after the group is
-       confirmed, and no coverage run corrupts one before
-   * - ``fsync/dh_fsync.sv``: a sync byte found with FSYNC.HITS of 0, which
-       goes straight to LOCKED
-     - not reached yet: ``regmap`` writes HITS of 0 on an idle channel only,
-       and no run starts a channel with it
    * - ``interp/dh_ted.sv``: the loop step at its positive limit
      - not reached yet
    * - ``meas/dh_meas_mer.sv``: the accumulator at its limit

@@ -63,7 +63,7 @@ cov_unit_run = cd $(COV_BUILD)/unit/$(1) && rm -f $(3).dat && \
 	status=$$?; if [ $$status -ne 0 ] || ! grep -q -E "PASSED|no errors" $(3).log || [ ! -s $(3).dat ]; then \
 	  tail -n 20 $(3).log; echo "coverage run $(1) $(3) failed"; exit 1; fi
 
-COV_UNITS := eq interp timing rs sched_n2 sched_n8 ctx_n2 ctx_n8 ctrl_count
+COV_UNITS := eq interp timing rs sched_n2 sched_n8 ctx_n2 ctx_n8 ctrl_count fsync demap
 COV_UNIT_DATA := $(COV_UNITS:%=$(COV_BUILD)/unit/%/done)
 
 $(COV_BUILD)/unit/eq/done: $(COV_TB_SOURCES) $(wildcard $(EQ_DIR)/*)
@@ -105,14 +105,25 @@ $(COV_BUILD)/unit/ctrl_count/done: $(COV_TB_SOURCES) $(wildcard $(CTRL_DIR)/*)
 	@$(call cov_unit_run,ctrl_count,tb_ctrl_count,run,+verilator+seed+$(CTRL_SEED) +seed=$(CTRL_SEED))
 	@touch $@
 
+$(COV_BUILD)/unit/fsync/done: $(COV_TB_SOURCES) $(wildcard $(FSYNC_DIR)/*)
+	@$(call cov_unit_build,fsync,$(FSYNC_DIR)/tb.f,tb_fsync,)
+	@$(call cov_unit_run,fsync,tb_fsync,run,+verilator+seed+$(FSYNC_SEED) +seed=$(FSYNC_SEED))
+	@touch $@
+
+# The demapper bench reads the package copy with widened rails, as make test-demap does
+$(COV_BUILD)/unit/demap/done: $(COV_TB_SOURCES) $(wildcard $(DEMAP_DIR)/*) $(DEMAP_PKG)
+	@mkdir -p $(@D) && { echo $(DEMAP_PKG); sed 's|^|$(DEMAP_DIR)/|' $(DEMAP_DIR)/tb.f; } > $(@D)/tb.f
+	@$(call cov_unit_build,demap,$(@D)/tb.f,tb_demap,)
+	@$(call cov_unit_run,demap,tb_demap,run,+verilator+seed+$(DEMAP_SEED) +seed=$(DEMAP_SEED))
+	@touch $@
+
 # MERGE AND REPORT
 # Percent of lines and of branches that every unit must reach
 COV_GOAL := 90
 
 # Listed misses, each as UNIT:lines|branches:FLOOR, and the unit then fails
-# below its floor. Frame sync stands at 84.7% of branches because its second
-# byte per symbol is reached only by make test-fsync, which is not run here.
-COV_FLOORS := fsync:branches:84.7
+# below its floor instead of the goal. None is listed.
+COV_FLOORS :=
 
 coverage: $(COV_TOP_DATA) $(COV_UNIT_DATA)
 	@verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_TOP_DATA) \

@@ -120,7 +120,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner, ports driven by a BUFx2 and loaded with 4 fF | every net routed, no DRC violation, no negative setup or hold slack | met on this build: setup +74.8 ps (slow) and +316.1 ps (fast), hold +26.4 ps and +9.0 ps, total negative slack 0, every net routed, 0 DRC violations; core 139,717 um2 at 50.9% utilization, 390,284 standard cells, 45,770 flip-flops, 29 macros; met on the second try with an 8 um macro halo (the 6 um halo of release 1.0 left 287 violations along one column of M4 and M5), 26.5 minutes on six cores beside other runs | `make pnr` |
 | Synthesized and routed netlist equal to the RTL | proved | both netlists of this build proved equivalent to the RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (925 s and 486 s beside other runs) | `make equiv-synth`, `make equiv-routed` |
 | Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | on the synthesized and on the routed netlist of this build the trace run (153,302 cycles) passes with no port mismatch against the RTL, every control output known from cycle 20; the one-channel run, which carries packets to the output, was not run on this build (it did not finish on release 1.0's netlists either, and last passed on an earlier build's synthesized netlist) | `make gate-sim`, `make gate-sim-one` |
-| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | on this build 99.2% of lines (4,406 of 4,442) and 98.2% of branches (1,794 of 1,826), the AGC at 96.5% and 95.4%, the equalizer at 100% and 100%; every unit meets both but frame sync, at 90.0% of lines and 83.3% of branches, so not met, and the target fails on this build because that is below frame sync's listed floor of 84.7% (see the known issues); 58 arms that end in a return are not counted by Verilator; 170 of 170 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins, 8 equalizer events of the equalizer bench) | `make coverage` |
+| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | met on this build: 99.5% of lines (4,419 of 4,442) and 98.9% of branches (1,806 of 1,826), every unit at both, the AGC lowest at 96.5% and 95.4%, the equalizer and frame sync at 100% and 100%; 58 arms that end in a return are not counted by Verilator; 170 of 170 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins, 8 equalizer events of the equalizer bench) | `make coverage` |
 | Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
 | Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 101 rows over every unit: 85 killed, 14 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93 and m107 pass on this build |  `make mutants`, `make mutants-proofs` |
 
@@ -131,9 +131,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` with the failure lines it is known to print, and does not fail CI while it fails in those checks alone.
 
 - Three front-end changes made after release 1.0 were built, passed their own unit benches and the closed-loop spot checks, and were taken out again before this build because the echo runs with a noise burst failed with them, on their one transmitter seed: per-order phase-loop gears with a narrow gear started from an averaged frequency and a 2,048-symbol carrier dwell (the 128-QAM pull-in corner and every LOCK.CARRIER event of `test-tb-lockdet-128` were gone with it, but the long-profile burst channel of `test-tb-echo` was restarted after its burst, and two changes at that cause made `test-tb-echo-64`, `-echo-orders` and `-lockdet-011` fail too), an interpolator of length 20 and degree 5 (`test-tb-echo` and `test-tb-agc-step-odd`), and a phase rotator of 4,096 steps (`test-tb-echo` and `-echo-orders`). The causes were not traced. That a rotator only four times finer loses a burst return suggests that these burst returns sit at a margin that one seed cannot judge. The design review (F12) and the notes of the equalizer, interpolator and architecture (1024-QAM noise budget) give the figures.
-- Frame sync misses the coverage goal in `make coverage` (90.0% of lines, 83.3% of branches), because its second byte per symbol is reached only by its own bench, `make test-fsync`, which `make coverage` does not build in Verilator. `make coverage` passes it down to 84.7% of branches (`COV_FLOORS` in `dv/tb/cover.mk`) and fails below that, and on this build it fails: no coverage run now reaches a group start without its inverted sync byte before the group is confirmed (one line and one branch). `test-tb-sync` corrupts sync bytes only after the group is confirmed, so it does not reach that arm either.
-- 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
-- `make coverage` does not include `make test-fsync` or `make test-demap`.
+- 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`, and its coverage build in `make coverage`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
 - `test-tb-mode-load-long` has no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails it. It prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
 - CI is not shown to take under 30 minutes on eight cores. The run on this build took 43 minutes beside its layout, synthesis, equivalence check and further runs (load 15 to 23), and release 1.0's took 53 minutes beside its layout; neither ran alone. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, a known failure, adds a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`. That point still counts in no `make coverage` figure, because a failing run cannot be a coverage run. The gains of `test-tb-pullin-odd-3` and `-4` were taken from their failing runs, which the coverage model runs to their end with a raised error limit. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
