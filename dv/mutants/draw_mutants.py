@@ -512,7 +512,11 @@ def main():
         per_class = {"control": args.add if args.add_control is None else args.add_control,
                      "datapath": args.add if args.add_datapath is None else args.add_datapath}
     taken = {(row["file"], row["old"]) for row in rows}
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    # Numbers of rows that left the table, as its comments record them, are
+    # not drawn again
+    gone = [int(number) for c in notes if re.match(r"# (left|removed)\b", c)
+            for number in re.findall(r"\bm(\d+)\b", c)]
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] + gone, default=0)
 
     scratch = pathlib.Path(args.scratch)
     scratch.mkdir(parents=True, exist_ok=True)
