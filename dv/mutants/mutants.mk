@@ -50,7 +50,7 @@ mutants-draw:
 # using cycle with a nonzero value never comes, and passes only when that
 # assertion fails.
 MUTANT_PROOFS := eq_phase:epoch eq_phase:epoch_reach eq_phase:run eq_phase:run_reach eq_phase:mean \
-                 eq_phase:mean_reach
+                 eq_phase:mean_reach eq_phase:settle eq_phase:settle_reach
 
 mutants-proofs:
 	@mkdir -p $(MUTANT_BUILD)/proofs; status=0; \

@@ -88,8 +88,10 @@ module dh_eq_phase_proof
   // loop's stages 1 and 2 hold the same epoch. RUN: in every cycle of the
   // frequency update, stages 2 and 3 hold the same run flag. MEAN: in every
   // cycle that reads the means of |q|^2, the state views of cycles 0 and 1
-  // hold the same means. A REACH build asserts instead that such a cycle
-  // with a nonzero value never comes, which must fail.
+  // hold the same means. SETTLE: in every cycle of the frequency update, the
+  // state views of cycles 1 and 2 hold the same settle count. A REACH build
+  // asserts instead that such a cycle with a nonzero value never comes, which
+  // must fail.
 `ifdef FORMAL
   logic past_valid_r = 1'b0;
   logic check;
@@ -106,6 +108,13 @@ module dh_eq_phase_proof
 `else
   assign check = !u_eq.u_phase.valid_r[2] ||
       u_eq.u_phase.i_state[0].ring_mean == u_eq.u_phase.i_state[1].ring_mean;
+`endif
+`elsif SETTLE
+`ifdef REACH
+  assign check = !(u_eq.u_phase.valid_r[3] && u_eq.u_phase.i_state[2].settle != '0);
+`else
+  assign check = !u_eq.u_phase.valid_r[3] ||
+      u_eq.u_phase.i_state[1].settle == u_eq.u_phase.i_state[2].settle;
 `endif
 `elsif EPOCH
 `ifdef REACH

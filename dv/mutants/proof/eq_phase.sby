@@ -5,6 +5,8 @@ run prove
 run_reach reach
 mean prove
 mean_reach reach
+settle prove
+settle_reach reach
 
 [options]
 prove: mode prove
@@ -21,6 +23,8 @@ epoch_reach: read_slang -DFORMAL -DEPOCH -DREACH -DSYNTHESIS --top dh_eq_phase_p
 run: read_slang -DFORMAL -DSYNTHESIS --top dh_eq_phase_proof dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_eq_pkg.sv dh_eq_ring_pkg.sv dh_eq_lanes.sv dh_eq_feedback.sv dh_eq_rotator.sv dh_eq_slicer.sv dh_eq_gain.sv dh_eq_level.sv dh_eq_phase.sv dh_eq_lock.sv dh_eq.sv dh_slot_tokens.sv dh_eq_phase_proof.sv
 mean: read_slang -DFORMAL -DMEAN -DSYNTHESIS --top dh_eq_phase_proof dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_eq_pkg.sv dh_eq_ring_pkg.sv dh_eq_lanes.sv dh_eq_feedback.sv dh_eq_rotator.sv dh_eq_slicer.sv dh_eq_gain.sv dh_eq_level.sv dh_eq_phase.sv dh_eq_lock.sv dh_eq.sv dh_slot_tokens.sv dh_eq_phase_proof.sv
 mean_reach: read_slang -DFORMAL -DMEAN -DREACH -DSYNTHESIS --top dh_eq_phase_proof dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_eq_pkg.sv dh_eq_ring_pkg.sv dh_eq_lanes.sv dh_eq_feedback.sv dh_eq_rotator.sv dh_eq_slicer.sv dh_eq_gain.sv dh_eq_level.sv dh_eq_phase.sv dh_eq_lock.sv dh_eq.sv dh_slot_tokens.sv dh_eq_phase_proof.sv
+settle: read_slang -DFORMAL -DSETTLE -DSYNTHESIS --top dh_eq_phase_proof dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_eq_pkg.sv dh_eq_ring_pkg.sv dh_eq_lanes.sv dh_eq_feedback.sv dh_eq_rotator.sv dh_eq_slicer.sv dh_eq_gain.sv dh_eq_level.sv dh_eq_phase.sv dh_eq_lock.sv dh_eq.sv dh_slot_tokens.sv dh_eq_phase_proof.sv
+settle_reach: read_slang -DFORMAL -DSETTLE -DREACH -DSYNTHESIS --top dh_eq_phase_proof dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_eq_pkg.sv dh_eq_ring_pkg.sv dh_eq_lanes.sv dh_eq_feedback.sv dh_eq_rotator.sv dh_eq_slicer.sv dh_eq_gain.sv dh_eq_level.sv dh_eq_phase.sv dh_eq_lock.sv dh_eq.sv dh_slot_tokens.sv dh_eq_phase_proof.sv
 run_reach: read_slang -DFORMAL -DREACH -DSYNTHESIS --top dh_eq_phase_proof dh_pkg.sv dh_ram_macro_pkg.sv dh_ram_sp_tile.sv dh_ram_sp.sv fakeram7_64x256.sv dh_macro_sp_model.sv dh_ctx.sv dh_beat_pipe.sv dh_derot_table_pkg.sv dh_eq_pkg.sv dh_eq_ring_pkg.sv dh_eq_lanes.sv dh_eq_feedback.sv dh_eq_rotator.sv dh_eq_slicer.sv dh_eq_gain.sv dh_eq_level.sv dh_eq_phase.sv dh_eq_lock.sv dh_eq.sv dh_slot_tokens.sv dh_eq_phase_proof.sv
 prep -top dh_eq_phase_proof
 cutpoint dh_eq_phase_proof/w:u_eq.loop_err dh_eq_phase_proof/w:u_eq.loop_lock
