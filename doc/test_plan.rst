@@ -764,13 +764,7 @@ symbols after the slip must be at least 38 dB.
    * - ``test-tb-lockdet-032``
      - The same counts at 32-QAM and roll-off 0.15, where the phase loop
        also runs the ring-weighted detector (transmitter seeds 6000 to
-       6007). In CI, and a known failure. On main ce41861 (simulator seed
-       143): 16 LOCK.CARRIER and 12 LOCK.EQ_DD rises fell again before
-       LOCK.TS in 28 acquisitions (one EQ_DD rise on channel 7, which
-       acquires once, the rest on channels 0 to 2), 22 acquisitions
-       reached LOCK.TS, all within 50,000 symbols. No false timing lock in
-       28 acquisitions or 133 slipping verdicts, and no unlock in 186
-       locked verdicts.
+       6007). In CI.
      - 8,000,000 cycles
      - 91 s
    * - ``test-tb-lockdet-mixed``, ``test-tb-lockdet-mixed-two``
@@ -791,9 +785,9 @@ symbols after the slip must be at least 38 dB.
        and the symbol count. Every lock fall while LOCK.TS holds and every
        acquisition without LOCK.TS within 50,000 symbols fails as well.
        Rises that an automatic restart ends are counted with the restarts
-       and not judged. Counts per order and in total. Seed 1 in CI, and a
-       known failure. ``MIXED_SEED=N`` selects other draws, data and start
-       times.
+       and not judged. Counts per order and in total. Seed 1 in CI, where
+       the eight-channel run is a known failure. ``MIXED_SEED=N`` selects
+       other draws, data and start times.
      - at most 3,300,000 cycles (eight-channel) and 2,600,000 (two-channel)
      - 15 to 25 s and 11 to 14 s
    * - ``test-tb-slip``
@@ -868,11 +862,11 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-The results below are from the build that closes the carrier phase loop at
-the equalizer, offloads its frequency to the derotator, judges timing lock
-on four sliding sub-windows and waits out a loss of signal in AGC. Every
-target was run once, two at a time on a shared machine, and ``make
-acq-table`` collected the rows.
+Every target below was run once on this build, two at a time on a shared
+machine, through ``dv/scripts/run_tests.py`` as ``make test`` runs it.
+``make acq-table`` collected the acquisition rows. Seeds 3 to 8 of the
+closed-loop runs and seeds 2 to 4 of the pull-in runs are in ``make
+test-long``, and ``MIXED_SEED`` 2 to 4 run only by their own targets.
 
 .. list-table::
    :header-rows: 1
@@ -881,125 +875,120 @@ acq-table`` collected the rows.
    * - Target
      - Result
      - Figures
-   * - ``test-tb-closed``, ``-2`` to ``-8``, with the timing pre-filter
+   * - ``test-tb-closed``, ``-2`` to ``-8``
      - pass
-     - 64 of 64 locked without a restart, front end at most 9,905 symbols,
-       first packet at most 20,452, MER at least 43.0 dB (``make
-       acq-table``).
-   * - ``test-tb-closed``, ``-2`` to ``-4``, before the pre-filter
+     - 64 of 64 acquisitions locked without a restart, front end at most
+       10,913 symbols, first packet at most 18,821 symbols, MER at least
+       43.7 dB.
+   * - ``test-tb-closed-mirror``, ``-2`` to ``-8``
      - pass
-     - 32 of 32 acquisitions locked. First packet after 10,653 to 33,499
-       symbols, front end 5,758 to 25,275, MER 43.5 to 44.1 dB. Two
-       channels were restarted once at the FREQ limit: seed 1 channel 7
-       with its timing loop holding a rate about 20 symbols per 2,048 off,
-       and seed 3 channel 4, whose loop pulled in only at about 15,000
-       symbols.
-   * - ``test-tb-closed-mirror``, ``-2`` to ``-8``, with the pre-filter
+     - 64 of 64 locked without a restart, front end at most 11,729
+       symbols, first packet at most 18,820 symbols, MER at least 43.7 dB.
+   * - ``test-tb-pullin``, ``-2`` to ``-4``
      - pass
-     - 64 of 64 locked without a restart, front end at most 10,104
-       symbols, first packet at most 20,450, MER at least 43.5 dB.
-   * - ``test-tb-closed-mirror``, ``-2`` to ``-4``, before the pre-filter
+     - 32 of 32 locked without a restart, front end at most 10,253
+       symbols, first packet at most 18,543 symbols, MER at least 42.5 dB.
+   * - ``test-tb-pullin-odd``, ``-2`` to ``-4``
      - pass
-     - 32 of 32 locked. First packet after 10,658 to 33,508 symbols, front
-       end 5,755 to 25,136, MER 42.5 to 44.3 dB, one restart at the FREQ
-       limit (seed 2 channel 2, a late pull-in).
-   * - ``test-tb-pullin``, ``-2`` to ``-4``, with the pre-filter
-     - pass
-     - 32 of 32 locked without a restart, front end at most 8,854 symbols,
-       first packet at most 21,244, MER at least 42.6 dB.
-   * - ``test-tb-pullin``, ``-2``, before the pre-filter
-     - pass
-     - 16 of 16 locked without a restart. First packet after 9,820 to
-       24,509 symbols, front end 4,994 to 14,420, MER 43.3 to 44.2 dB.
-   * - ``test-tb-pullin-odd``, ``-2`` to ``-4``, with the equalizer's
-       frequency term (carrier branch)
-     - fails
-     - 27 of 32 delivered a packet within 50,000 symbols, 19 of them
-       without a restart. All 16 32-QAM acquisitions did, three after one
-       restart. Of the 16 128-QAM ones, 11 did, 5 of them after a restart:
-       at 6.92 MBaud 7 of 8, at 1.74 MBaud 4 of 8. The five others were
-       restarted in PHASE without EQ_DD at the slicer's constant-modulus
-       figure of 20 dB. With the square orders' offload rule also at the
-       cross orders (nothing before LMS, eight times slower), the 1.74 MBaud
-       128-QAM channels delivered a packet in 1 of 8.
-   * - ``test-tb-pullin-odd``, ``-2`` on the build before
-     - fails
-     - 14 of 16 locked. All eight 32-QAM acquisitions locked, one after a
-       restart at the FREQ limit (timing loop at a wrong rate). Of the
-       128-QAM ones, seed 1 channel 5 (1.74 MBaud, -4,000 ppm, +12%) and
-       seed 2 channel 1 (6.92 MBaud, -4,000 ppm, -12%) had no packet within
-       50,000 symbols, and five of the eight were restarted in PHASE
-       without EQ_DD while their timing was locked.
+     - 32 of 32 locked without a restart (16 of 32-QAM and 16 of 128-QAM),
+       front end at most 12,022 symbols, first packet at most 21,500
+       symbols, MER at least 42.9 dB.
    * - ``test-tb-lockdet``
      - pass
-     - With the phase loop's LMS hand-over after 1,023 symbols and the
-       EQ_DD rates of the equalizer note typed in. Timing: no false good in
-       133 slipping verdicts, no false timing lock in 33 acquisitions, no
-       unlock in 188 locked verdicts. Carrier: no false lock in 33
-       acquisitions and no unlock in 188 verdicts. EQ_DD: no rise that fell
-       again before LOCK.TS in 33 acquisitions and no fall in 188 locked
-       verdicts. 27 acquisitions reached LOCK.TS, all within 50,000
-       symbols. With the hand-over at once the same run had 13 such rises
-       in 31 acquisitions.
+     - 33 acquisitions. No carrier or EQ_DD rise fell again before LOCK.TS.
+       Timing: no false good in 132.7 slipping verdicts, no false timing
+       lock in 33 acquisitions. No timing, carrier or EQ_DD fall in 187.5
+       locked verdicts. 27 acquisitions of channels 0 to 2 reached LOCK.TS,
+       all within 50,000 symbols (9,783 to 17,973, median 14,705) and
+       without an automatic restart.
    * - ``test-tb-lockdet-011``
-     - fails
-     - With the same build. Timing: no false good in 145 slipping verdicts,
-       none in 29 acquisitions, no unlock in 177 locked verdicts (9.1e-4
-       stated, 0.16 expected). Carrier: none. EQ_DD: 1 of 29 acquisitions
-       had a rise that fell again before LOCK.TS (stated rate below 1e-9),
-       a frame-lock fall about 700 symbols into LMS while every post of the
-       equalizer's detector was good (equalizer note, Lock detector), and
-       none fell while locked. 20 acquisitions reached LOCK.TS, all within
-       50,000 symbols. With the hand-over at once: 9 of 28.
-   * - ``test-tb-los``
+     - fails (listed)
+     - 32 acquisitions, 1 LOCK.CARRIER rise that fell again before LOCK.TS
+       (channel 0, +4,000 ppm and +10%), no such EQ_DD rise. Timing: no
+       false good in 132.6 slipping verdicts, none in 32 acquisitions, no
+       fall in 186.7 locked verdicts. 26 acquisitions reached LOCK.TS, all
+       within 50,000 symbols (13,044 to 17,973) and without a restart.
+   * - ``test-tb-lockdet-128``
+     - fails (listed)
+     - 30 acquisitions, 4 LOCK.CARRIER rises that fell again before
+       LOCK.TS (one on channel 0, two on channel 1, one on channel 2), no
+       such EQ_DD rise. Timing: no false good in 132.7 slipping verdicts,
+       none in 30 acquisitions, no fall in 186.9 locked verdicts. 24
+       acquisitions reached LOCK.TS, all within 50,000 symbols (14,897 to
+       20,493) and without a restart.
+   * - ``test-tb-lockdet-032``
      - pass
-     - One restart 25 symbols after the loss, LOCK read 0x140 at all 468
-       reads until the signal returned, stream back 13,700 symbols after
-       the return, the other seven undisturbed.
-   * - ``test-tb-los-noise``
+     - 36 acquisitions, no carrier or EQ_DD rise that fell again before
+       LOCK.TS. Timing: no false good in 132.7 slipping verdicts, none in
+       36 acquisitions, no fall in 191.4 locked verdicts. 30 acquisitions
+       reached LOCK.TS, all within 50,000 symbols (10,441 to 20,900) and
+       without a restart.
+   * - ``test-tb-lockdet-mixed``
+     - fails (listed)
+     - Seed 1: 8 acquisitions, one LOCK.CARRIER rise that fell again before
+       LOCK.TS (128-QAM at -150 ppm and -1.32%, in PHASE at 9,604
+       symbols), no such EQ_DD rise, every acquisition at LOCK.TS within
+       50,000 symbols (11,459 to 16,973) without a restart. ``MIXED_SEED``
+       2 to 4: 24 acquisitions, two such carrier rises (seeds 3 and 4).
+   * - ``test-tb-lockdet-mixed-two``
      - pass
-     - The same with the noise floor: one restart 25 symbols after the
-       loss, LOCK 0x141 or 0x140 at every read while waiting, stream back
-       15,307 symbols after the return, MER 33.2 dB against 30.6 dB. One
-       other channel was restarted at the FREQ limit before the loss and
-       still locked in time.
+     - Seed 1: 6 acquisitions, no carrier or EQ_DD rise that fell again
+       before LOCK.TS, all at LOCK.TS within 50,000 symbols (9,572 to
+       19,309) without a restart. ``MIXED_SEED`` 2 to 4: 18 acquisitions,
+       two such carrier rises (seeds 2 and 3).
    * - ``test-tb-slip``
      - pass
-     - 5 and 2 wrong symbols, 5 and 2 corrected bytes, one quadrant on
+     - 4 and 2 wrong symbols, 4 and 2 corrected bytes, no uncorrectable
+       packet, one quadrant on, both channels locked after 18,816 and
+       18,823 symbols without a restart.
+   * - ``test-tb-los``
+     - pass
+     - Channel 3 got one restart pulse, 459 symbols after the loss began,
+       read LOCK 0x140 at all 455 reads while it waited, and its stream was
+       back 16,955 symbols after the signal returned at 48.2 dB. The other
+       seven were undisturbed.
+   * - ``test-tb-los-noise``
+     - pass
+     - One restart pulse 494 symbols after the loss began, every one of
+       455 reads while waiting in AGC, stream back 13,709 symbols after the
+       return, MER 33.2 dB against 30.6 dB.
    * - ``test-tb-skip``
      - pass
-     - Every decision after lock on its transmitted symbol (79,419, 76,967,
-       5,191 and 19,204 compared), with 24,053, 23,311, 503 and 12,597
+     - Every decision after lock on its transmitted symbol (73,701, 79,412,
+       5,705 and 23,973 compared), with 22,322, 24,052, 553 and 15,729
        interpolator skips.
    * - ``test-tb-acq-limit``
      - pass
      - Channel 2 was restarted 931,344 and 931,584 cycles after the start
-       of each acquisition (16,784 and 16,788 symbols at 6.92 MBaud, the
-       window being 931,200 to 931,592), each time from FREQ with LOCK
-       0x205 (AGC and CARRIER) and AUTO_RESTART without LOS, and each
-       restart was followed by a fresh AGC step. The other seven locked
-       without a restart, first packet after 10,653 to 18,821 symbols, MER
-       43.0 to 44.1 dB.
+       of each acquisition (the window being 931,200 to 931,592), each time
+       from FREQ with LOCK 0x205. The other seven locked without a restart,
+       first packet after 13,918 to 15,556 symbols, MER 43.8 to 44.4 dB.
 
-The MER register equalled the testbench's figure over the same window on
-every channel. Run two at a time, the 18 targets took 932 s of wall time
-together, the longest 105 s (``test-tb-pullin-odd-2``). Spread over eight
-cores this is about 2 to 3 minutes, an estimate that was not measured as
-one parallel run.
+Over ``MIXED_SEED`` 1 to 4 of both mixed runs, 5 of 56 acquisitions had a
+LOCK.CARRIER rise that fell again before LOCK.TS, and every one was a
+128-QAM acquisition (5 of the 13 at 128-QAM, at both small and corner
+offsets), with LOCK going from 0x307 to 0x303 in PHASE between 9,364 and
+11,463 symbols. No EQ_DD rise fell again, no lock fell while LOCK.TS held,
+and all 56 acquisitions reached LOCK.TS within 50,000 symbols (9,556 to
+19,394) without a restart. Over the four lock-detector runs, no EQ_DD rise
+fell again before LOCK.TS in 131 acquisitions, and the carrier rises that
+did were 4 of 30 acquisitions at 128-QAM and 1 of 32 at roll-off 0.11.
+The MER register equalled the testbench's figure within 0.1 dB on every
+channel of the closed-loop, pull-in, slip, loss-of-signal, skip and
+time-limit runs.
 
-The LOCK.TS priming check came after these runs. We ran the 18 targets
-again with it, two at a time, and ``test-tb-acq-limit`` with them. The same targets passed and failed as in the table, none of
-them on the new check. Over the 177 TS rises read, the smallest lead over
-the bound (2,228 symbols at 256-QAM) was 1,044 symbols, about the five
-packets of group confirmation that the frame sync needs after lock at
-FSYNC.HITS of 3.
-
-On the build before it (carrier phase loop at the derotator) the same
-targets gave: ``test-tb-closed`` 30 of 32 and its mirror 29 of 32 within
-50,000 symbols, ``test-tb-pullin`` 15 of 16, ``test-tb-pullin-odd`` 5 of
-16 (no 128-QAM channel locked), 35 restarts in ``test-tb-los``, and
-``test-tb-lockdet`` with no false timing lock on the old 8,192-sample
-window.
+The lock-post probe shows the same course for each of those five carrier
+falls (``make ACQ_LOCKDET_ARGS=+trace_lock``) and for the one of
+``test-tb-lockdet-mixed`` at seed 1 (``+trace_lock
++trace_lock_channels=08`` added to ``TB_TRACE_ARGS``). The phase loop's
+narrow gear started in PHASE while the decision error figure stood at
+16,600 to 19,600, the figure then rose to 19,600 to 35,100 in the narrow
+gear, and the gear was dropped after 450 to 1,135 symbols. The carrier
+verdicts turned bad with it, and LOCK.CARRIER fell 1,079 to 1,771 symbols
+after PHASE began. The equalizer stayed in constant modulus throughout.
+Five of the six acquisitions reached LOCK.TS later without a restart, and
+the run ended during the sixth. Why the figure rises after the narrow gear
+starts was not traced.
 
 Limits of these runs:
 
@@ -1601,53 +1590,68 @@ Results of the signal-path runs
      - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
        and 18,658 symbols at 6.92 MBaud, MER 44.17 to 44.35 dB after it.
    * - ``test-tb-echo``
-     - fails
-     - With the equalizer's frequency term (carrier branch, merged with
-       the slicer amplitude restore) every channel reached LOCK.TS after
-       12,145 to 21,885 symbols and met the MER of the equalizer note
-       (Echoes gives the figures). The far-profile burst channel regained
-       LOCK.EQ_DD and LOCK.TS 7,401 symbols after the burst without a
-       restart or a carrier lock event, at 39.9 dB. The long-profile burst
-       channel did not regain LOCK.TS within 12,000 symbols, which fails
-       the run (before the merge it was restarted). With the frequency term set to zero in a scratch
-       copy, the carrier left at the slicer from 2,200 to 8,500 symbols
-       (6,300 decisions) was +0.001 of the symbol rate on an in-span
-       channel, +0.020 to +0.039 on the long ones and +0.053 and +0.057 on
-       the far ones (six channels). The figure mixes the band-edge bias with
-       what the unlocked wide gear held, so it is no clean measure of the
-       bias, which no run reads from the derotator directly.
+     - fails (listed)
+     - Seven channels reached LOCK.TS after 13,772 to 17,010 symbols, at
+       43.3 and 44.2 dB MER on the in-span profile, 37.8 and 37.4 dB on the
+       long profile with decision feedback, 29.2 dB on the far profile
+       linear (printed only) and 40.5 and 40.4 dB on the far profile with
+       decision feedback. The linear long-profile channel was restarted
+       twice and reached no LOCK.TS within 50,000 symbols. After the burst
+       the far-profile channel regained LOCK.EQ_DD and LOCK.TS after 8,304
+       symbols at 40.3 dB without a restart or a carrier lock event, and
+       the long-profile channel was restarted with a carrier lock event.
    * - ``test-tb-echo-orders``
      - pass
-     - With the ring-weighted detector and the plain scale of a = 2 at
-       32-QAM, the 32-QAM decision-feedback channel on the far profile
-       regained LOCK.TS 722 symbols after its burst (equalizer note, Plain
-       scale at 32-QAM), and the run is no longer a known failure. The
-       other figures of that build are not given here. On the build before
-       the frequency term reached the cross orders, the four 64-QAM
-       channels reached LOCK.TS after 9,603 to 11,789 symbols at 43.3 and
-       43.8 dB (in-span), 29.2 dB (far, linear, printed only) and 40.8 dB
-       (far with feedback), the burst channel returned after 10,644 symbols
-       at 40.4 dB without a restart or a carrier lock event, and the four
-       32-QAM channels stayed in PHASE at 15 dB.
-   * - ``test-tb-echo`` before the frequency term
-     - fails
-     - Every channel, on every profile and in both modes, raised
-       LOCK.TIMING and LOCK.CARRIER at about 8,500 symbols and then stayed
-       in PHASE without LOCK.EQ_DD at 19.6 to 19.7 dB MER until the PHASE
-       limit restarted it (three tries in 60,000 symbols), so the MER
-       checks and the fallback have not run on the echoes (control
-       3922291 and later). The carrier left at the slicer input, estimated from the
-       turn of its fourth power between decisions, was +0.020 to +0.048 of
-       the symbol rate through FREQ and PHASE on every channel, against
-       +0.002 without the echoes, so the frequency loop's residual under
-       echoes lies beyond the phase loop's pull-in. On earlier control
-       builds LOCK.TIMING never rose. In a run outside the repository with
-       the echoes left out and the main path still delayed, all eight
-       channels reached LOCK.TS at 12,121 to 21,890 symbols with 44.2 to
-       44.9 dB MER, and the noise burst made
-       EQ_DD fall on both burst channels, which regained LOCK.EQ_DD and
-       LOCK.TS after 541 and 9,021 symbols without a restart, at 43.8 and
-       45.0 dB.
+     - All eight channels reached LOCK.TS after 11,778 to 19,343 symbols:
+       64-QAM at 42.8 and 43.8 dB (in-span), 28.9 dB (far, linear, printed
+       only) and 40.3 dB (far with feedback), 32-QAM at 43.3, 43.8, 29.0
+       and 40.2 dB. Both burst channels regained LOCK.EQ_DD and LOCK.TS
+       without a restart or a carrier lock event, the 64-QAM one after
+       11,186 symbols at 40.2 dB and the 32-QAM one after 542 symbols at
+       32.2 dB.
+   * - ``test-tb-echo-64``
+     - fails (listed)
+     - All eight channels reached LOCK.TS after 11,772 to 18,440 symbols, at
+       42.9 and 43.5 dB (in-span), 26.1 dB (long, linear, printed only),
+       32.4 and 35.0 dB (long with feedback), 28.9 dB (far, linear) and
+       40.2 and 39.9 dB (far with feedback). The long-profile burst channel
+       was back after 8,304 symbols at 33.9 dB. The far-profile burst
+       channel held LOCK.EQ_DD and LOCK.FRAME but not LOCK.TS 12,000
+       symbols after its burst (LOCK 0x51f), without a restart or a carrier
+       lock event.
+   * - ``test-tb-echo-128``
+     - fails (listed)
+     - The linear long-profile channel stayed in PHASE at about 20 dB and
+       reached no LOCK.TS within 50,000 symbols. The others reached it
+       after 17,549 to 25,138 symbols, at 43.0 and 43.8 dB (in-span), 37.8
+       and 36.3 dB (long with feedback), 29.2 dB (far, linear) and 40.3 and
+       40.2 dB (far with feedback). The far-profile burst channel was back
+       after 9,387 symbols at 39.4 dB. The long-profile burst channel held
+       LOCK.EQ_DD and LOCK.FRAME but not LOCK.TS 12,000 symbols after its
+       burst (LOCK 0x51f), without a restart or a carrier lock event.
+   * - ``test-tb-echo``, ``test-tb-echo-seed-2`` to ``-8`` (seeds 5 to 8
+       with ``ECHO_SEEDS``, Runs outside CI)
+     - 8 of 8 fail
+     - 60 of 64 first acquisitions reached LOCK.TS within 50,000 symbols
+       (13,760 to 21,888). The four others are long-profile channels (4 of
+       24: the linear one on seeds 1, 4 and 7, the burst one on seed 2),
+       each restarted once or twice first. Of 15 bursts (none on seed 2),
+       10 were back within 12,000 symbols and 9 of those without a carrier
+       lock event. The far-profile channel was back on 8 of 8 (7,221 to
+       10,470 symbols). The long-profile channel was back on 2 of 7 (one
+       with a carrier lock event), was restarted with a carrier lock event
+       on 4 and stayed at LOCK 0x50f on 1. On seed 3 the linear
+       long-profile channel held LOCK.TS from 15,392 symbols at 26.3 dB
+       with 612 symbol errors in 11,362 decisions, 77 of its 95 packets
+       uncorrectable and a gap of 52 packets, so LOCK.TS held on a stream
+       that the decoder could not correct. The run reports only the gap.
+   * - ``test-tb-echo-orders``, ``test-tb-echo-orders-seed-2`` to ``-8``
+       (seeds 5 to 8 with ``ECHO_SEEDS``)
+     - 8 of 8 pass
+     - 64 of 64 first acquisitions reached LOCK.TS within 50,000 symbols
+       (9,603 to 22,042). All 16 burst channels were back without a restart
+       or a carrier lock event, the 64-QAM ones after 1,625 to 11,186
+       symbols and the 32-QAM ones after 542 to 11,727.
    * - ``test-tb-mode-load``
      - pass
      - All seven held LOCK.TS, after 13,810 to 70,994 symbols (channel 7
@@ -1691,16 +1695,17 @@ and ``test-tb-stale-lms`` pass all 128 restarts on the merged build.
 These results come from the signal-path runs merged with the equalizer
 (39eeea6), derotator (42ddd4d), control (276b938) and AGC (41f5e16)
 branches, each run once on its fixed seeds, two at a time. The two AGC
-step runs, the closed-loop and edge SER runs, ``test-tb-drift``,
-``test-tb-ratio-ends`` and ``test-tb-echo`` were run again on main
+step runs, the closed-loop and edge SER runs, ``test-tb-drift`` and
+``test-tb-ratio-ends`` were run again on main
 1ac7ef4 (with the AGC's low-run rule) and the equalizer 55d3788,
-derotator 0c8395b and control 276b938, and the SER, drift, ratio and echo
-figures were the same. The four AGC step runs were run once more with the
-slicer amplitude restore and the phase loop's delayed LMS hand-over, and
-their rows give that build. The runs took
+derotator 0c8395b and control 276b938, and the SER, drift and ratio
+figures were the same. The echo rows give this build, each run once on
+its fixed seeds, two at a time. The four AGC step runs were run once more
+with the slicer amplitude restore and the phase loop's delayed LMS
+hand-over, and their rows give that build. The runs took
 57 and 61 seconds (``test-tb-ser-closed-64`` and ``-256``), 169 and 185
 seconds (``test-tb-ser-edge-64`` and ``-256``), 52 to 55 seconds
-(``test-tb-agc-step``, ``test-tb-agc-step-2``, ``test-tb-echo``,
+(``test-tb-agc-step``, ``test-tb-agc-step-2``,
 ``test-tb-drift`` and ``test-tb-ratio-ends``), and
 4 to 29 seconds (the stale-data runs and ``test-tb-neighbour``, which all
 pass). On a machine loaded to a load average of about 20 on eight cores
@@ -1713,9 +1718,11 @@ Not covered by these runs:
   be missed.
 - The measurements of the sequencer runs have run only on the channels that
   locked.
-- Each AGC-step and echo figure comes from one run on fixed seeds. The
-  AGC run counts 32 steps. The SER points of ``test-tb-ser-closed-*`` pool
-  eight channels and 250 errors on one seed, and the release SER runs below
+- Each AGC-step figure comes from one run on fixed seeds, and the AGC
+  run counts 32 steps. The echo runs take one burst per burst channel and
+  seed, so the 8 seeds of ``test-tb-echo`` and ``-echo-orders`` gave 15
+  and 16 bursts. The SER points of ``test-tb-ser-closed-*`` pool eight
+  channels and 250 errors on one seed, and the release SER runs below
   count 1,000 or 2,000 errors on two seeds.
 - The lock lost in the restart cycle, the sequencer's own restart and a
   restart in the equalizer's drain window are not aimed at.
@@ -2571,11 +2578,10 @@ it dropped the third dip of the dip run without notice (that dip showed
 no held decision and no symbol error), and the dip run now fails when it
 needs more steps than the transmitter takes.
 
-The lock-detector runs now judge EQ_DD falls while locked against the
+The lock-detector runs judge EQ_DD falls while locked against the
 equalizer note's false-unlock rate (below 10^-9 per verdict) and fail a
 LOCK.TIMING rise that came before the timing truth spanned one verdict
-interval. The EQ_DD false-lock count still fails, because the note states
-no rate for it.
+interval.
 
 Results of the probe and audit runs
 -----------------------------------
@@ -2632,37 +2638,17 @@ level-step branch, with the file list pointed at its RTL.
      - pass
      - Every one of the six changes posts after 1,036 to 1,038 decisions,
        and the two channels without a change after 512.
-   * - ``test-tb-pullin-odd`` to ``-4``
-     - fail
-     - 32 acquisitions over four seeds. 32-QAM: 16 of 16 locked within
-       50,000 symbols, 13 without a restart. 128-QAM: 11 of 16 locked
-       within 50,000 symbols, 6 without a restart, and 5 delivered no
-       packet in time. So 19 of 32 meet the cross-order condition. Every
-       MER register window equalled the testbench's figure within 0.1 dB.
    * - ``test-tb-agc-step-3``, ``-4``
      - pass
      - 64 steps (32 up, 32 down), no lock event and no uncorrectable
        packet, at most 45 symbol errors after a step up and 38 after a step
        down. With ``test-tb-agc-step`` and ``-2`` the four seeds give 126
        of 128 steps within the rule.
-   * - ``test-tb-echo-64``, ``test-tb-echo-128``
-     - fail
-     - As at 256-QAM, no channel reaches EQ_DD: each is restarted from
-       PHASE about every 20,000 symbols, at 15.7 to 16.1 dB (64-QAM, 2 to
-       5% of the symbol rate left at the slicer) and 19.9 to 20.2 dB
-       (128-QAM, 0 to 11%). No lock time, MER or fallback is judged.
-   * - ``test-tb-lockdet``
-     - fails
-     - Only on the EQ_DD false-lock count, which has no stated rate (13
-       rises that fell before LOCK.TS in 31 acquisitions). EQ_DD falls
-       while locked: 0 in 187.5 verdicts against 10^-9, which bounds the
-       rate only at 1.6 x 10^-2 (95%). No timing rise came too early to
-       judge. The timing and carrier counts are as before.
-   * - ``test-tb-lockdet-011``
-     - fails
-     - Only on the EQ_DD false-lock count (9 in 28 acquisitions, no stated
-       rate). EQ_DD falls while locked: 0 in 177.1 verdicts. No timing
-       rise came too early to judge.
+
+The results of ``test-tb-pullin-odd`` to ``-4``, ``test-tb-lockdet``
+and ``-lockdet-011`` on this build are under Blind acquisition, and those
+of ``test-tb-echo-64`` and ``-echo-128`` under Results of the signal-path
+runs.
 
 The two probes, analysed:
 
@@ -2835,7 +2821,8 @@ SER runs, ``test-tb-mode-load-long``, the three further cross-order
 level-step seeds (``test-tb-agc-step-odd-2`` to ``-4``) and three further
 transmitter seeds of each echo run (``test-tb-echo-seed-2`` to ``-4`` and
 ``test-tb-echo-orders-seed-2`` to ``-4``, the checks of ``test-tb-echo``
-and ``-echo-orders`` on transmitter seeds 10,000 apart). A few runs are in
+and ``-echo-orders`` on transmitter seeds 10,000 apart, to which ``make
+ECHO_SEEDS="2 3 4 5 6 7 8"`` adds seeds 5 to 8). A few runs are in
 neither list and run only by their own targets: the restart run within a
 slot (``test-tb-restart-slot``), the reset sweep (``test-tb-reset-sweep``),
 the whole mode sweep (``make test-tb-modes``, all 15 runs, of which CI
