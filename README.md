@@ -34,11 +34,12 @@ What is built and runs at the top level:
 - input FIFOs of 64 samples per channel with a start watermark and a stated input cadence, drops and FIFO errors counted
 - halfband decimation by 1, 2 or 4 with spectral inversion, a log-domain digital AGC with a built-in setpoint per order that detects a 20 dB level step on sample magnitude within 16 samples and flags the step's tokens, holds its gear jumps and takes a level change of 1.5 dB over a few 64-sample windows as a held jump, and applies a live setpoint write in held moves of one eighth, a decimating Farrow interpolator with its modulo-1 timing NCO, a carrier NCO and derotator with a band-edge frequency loop, a 41-tap folded SRRC matched filter with a built-in 0.15 set and one loadable set per channel
 - a Gardner timing detector that acquires on the derotator output through a fixed 9-tap shift-and-add low-pass, so timing closes beside the frequency loop, and tracks on the matched-filter output; its integrator is bounded by a programmable range, and a loop resting on the bound reloads the programmed ratio and is counted
-- a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: before LMS a decision-free detector in a wide and then a narrow gear, the plain fourth power at 16-, 64- and 256-QAM and at 32- and 128-QAM a ring-weighted fourth power (a signed weight per ring of |y|^2 read against the channel's own measured mean power, from a generated table, used only while that mean has settled within 0.1 dB and no level-step hold is up); a decision-free frequency term from the turn of successive fourth powers after constant modulus at every order, so a carrier that the band-edge loop leaves biased under echoes is still pulled in over +-6.25% of the symbol rate; the frequency integrator held after a fallback to constant modulus until the narrow gear returns; the decision-directed detector after the first 1,023 LMS symbols, and its frequency term offloaded to the derotator only in LMS and slowly enough that converged echo taps follow
+- a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: before LMS a decision-free detector in a wide and then a narrow gear, the plain fourth power at 16-, 64- and 256-QAM and at 32- and 128-QAM a ring-weighted fourth power (a signed weight per ring of |y|^2 read against the channel's own measured mean power, from a generated table, used only while that mean has settled within 0.1 dB and no level-step hold is up); a decision-free frequency term from the turn of successive fourth powers after constant modulus at every order, so a carrier that the band-edge loop leaves biased under echoes is still pulled in over +-6.25% of the symbol rate; the narrow gear entered only once the band-edge loop has been open for 511 loop symbols, from the wide gear's phase advance averaged over 128 symbols, with a settling step one shift wider at 32- and 128-QAM; the frequency integrator held after a fallback to constant modulus until the narrow gear returns; the decision-directed detector after the first 1,023 LMS symbols, and its frequency term offloaded to the derotator only in LMS and slowly enough that converged echo taps follow
 - carrier lock after the hand-over judged from the phase loop, with the band-edge loop report-only and restarting a channel only beyond about 8% of the symbol rate
 - a 32-tap fractionally spaced equalizer whose forward taps run in both modes, with 8 feedback taps at T in decision-feedback mode, constant-modulus and decision-directed LMS adaptation with fallback, the forward taps adapting on the error rotated back, and the slicer inside the stage
 - blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then LMS, then frame sync, on lock detectors with hysteresis and time limits set from a front-end budget of 20,000 symbols; the timing lock detector judges every slot on its last four sub-windows of 2,048 symbols
-- every loop, lock detector and the MER window hold through a flagged level step, and through the AGC's held jumps and setpoint moves, and the span of the filters behind it, and in the hold's last 24 symbols a per-channel slicer gain restores the amplitude from the inner decisions, then leaks back as the taps and the AGC take the correction over
+- every loop, lock detector and the MER window hold through a flagged level step, and through the AGC's held jumps and setpoint moves, and the span of the filters behind it, and in the hold's last 24 symbols a per-channel slicer gain restores the amplitude from the inner decisions, then leaks back at most 2^-16 a symbol as the taps take the correction over
+- a level detector in the equalizer for the level errors that the AGC does not flag: after the phase loop's hand-over it averages the inner decisions' amplitude error and the outer decisions' overshoot against a threshold scaled by the channel's own noise, and on a drift holds the channel for 24 symbols and restores the slicer gain in the direction it found, bounded per symbol; a later flagged hold or a fallback to constant modulus returns the gain to its value before the self-restore
 - loss of signal on power at full gain or on an AGC gain risen more than a programmed margin (26 dB) above the gain held at transport-stream lock once transport-stream lock has fallen, so two level steps in quick succession on a locked channel raise none, with one restart and a wait in the AGC step until the power returns; a lasting loss of frame lock restarts a channel in its active mode
 - a table-driven demapper with differential quadrant decoding, so a 90-degree carrier slip corrupts one symbol, and a table of 256 entries per channel that already holds the first quadrant of 1024-QAM
 - frame sync at every bit alignment with hysteresis and a group-index flywheel, ready for the two bytes that a 10-bit symbol can end, a convolutional deinterleaver (I = 12, M = 17) that reports the packets a loss of lock discards, a per-channel packet ring, one shared RS(204,188) decoder, descrambling from a constant start state per group position, sync restoration, TEI and TUSER, and a round-robin output with per-channel credit
@@ -86,27 +87,28 @@ It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutant
 
 ## Measured results
 
-Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, the frame sync's second byte per symbol, which no order below 1024-QAM produces, the AGC's held jumps, level change and setpoint moves, the register file's refusal of an APB transfer cut off by a block reset, and the port load and drive of both constraint files. On this build `make ci`, `make synth`, `make synth-margin`, `make pnr`, `make equiv-synth`, `make equiv-routed`, `make gate-sim` and the further runs listed in the test plan (Runs on the build with the AGC holds) were run; the rows that name release 1.0 were not repeated. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
+Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, the frame sync's second byte per symbol, which no order below 1024-QAM produces, the AGC's held jumps, level change and setpoint moves, the equalizer's level detector and bounded slicer-gain leak, the phase loop's narrow-gear entry, the register file's refusal of an APB transfer cut off by a block reset, and the port load and drive of both constraint files. On this build `make ci`, `make synth`, `make synth-margin`, `make pnr`, `make equiv-synth`, `make equiv-routed`, `make gate-sim` and the runs whose rows name this build were run (the test plan gives each run's result); the rows that name release 1.0 were not repeated. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| MER at the target conditions | at least 38 dB | 43.3 to 44.6 dB on all 64 acquisitions of eight seeds, at the slicer over 4,096 decisions after each channel's lock, equal to the MER register over the same window | `make test-tb-closed`, `test-tb-closed-2` to `-8` |
-| Transport-stream lock at the target conditions | within 50,000 symbols | 64 of 64 acquisitions, none restarted; first packet after at most 18,823 symbols | the same |
-| The same at -4,000 ppm and -10% | as above | 64 of 64, none restarted, first packet after at most 18,817 symbols, MER 43.5 to 44.6 dB | `make test-tb-closed-mirror`, `-2` to `-8` |
-| Front end, channel start to LOCK.EQ_DD, at the target conditions and mirrored (the plan's budget) | at most 20,000 symbols | 128 of 128 acquisitions, at most 10,680 symbols, no timing reload | the sixteen runs above, collected by `make acq-table` |
-| Blind pull-in over +-12% and +-4,000 ppm, 16-, 64- and 256-QAM, 1.74 and 6.92 MBaud | every channel within 50,000 symbols | 32 of 32 over four seeds, none restarted, front end at most 9,747 symbols, first packet after at most 21,267 symbols, MER 42.7 to 44.7 dB | `make test-tb-pullin`, `-2` to `-4` |
-| The same with 32- and 128-QAM | every channel within 50,000 symbols, none restarted, front end within 20,000 symbols | 32 of 32 within 50,000 symbols (first packet at most 43,859), but 2 of the 16 128-QAM acquisitions (1.74 MBaud, -4,000 ppm, +12%) were restarted once at the PHASE limit (front end 35,455 and 39,215), so not met; the other 30 at most 17,107 symbols of front end, MER 42.5 to 44.8 dB | `make test-tb-pullin-odd`, `-odd-2` to `-odd-4` |
+| MER at the target conditions | at least 38 dB | on this build 43.7 dB or more on all 64 acquisitions of eight seeds, at the slicer over 4,096 decisions after each channel's lock (release 1.0: 43.3 to 44.6 dB) | `make test-tb-closed`, `test-tb-closed-2` to `-8` |
+| Transport-stream lock at the target conditions | within 50,000 symbols | on this build 64 of 64 acquisitions, none restarted, first packet after at most 18,821 symbols | the same |
+| The same at -4,000 ppm and -10% | as above | on this build 64 of 64, none restarted, first packet after at most 18,820 symbols, MER 43.7 dB or more | `make test-tb-closed-mirror`, `-2` to `-8` |
+| Front end, channel start to LOCK.EQ_DD, at the target conditions and mirrored (the plan's budget) | at most 20,000 symbols | on this build 128 of 128 acquisitions, at most 11,729 symbols | the sixteen runs above |
+| Blind pull-in over +-12% and +-4,000 ppm, 16-, 64- and 256-QAM, 1.74 and 6.92 MBaud | every channel within 50,000 symbols | on this build 32 of 32 over four seeds, none restarted, front end at most 10,253 symbols, first packet after at most 18,543 symbols, MER 42.5 dB or more | `make test-tb-pullin`, `-2` to `-4` |
+| The same with 32- and 128-QAM | every channel within 50,000 symbols, none restarted, front end within 20,000 symbols | met on this build: 32 of 32 over four seeds, none restarted, front end at most 12,022 symbols, first packet after at most 21,500 symbols, MER 42.9 dB or more (release 1.0 restarted 2 of the 16 128-QAM acquisitions at the PHASE limit) | `make test-tb-pullin-odd`, `-odd-2` to `-odd-4` |
+| False lock, a LOCK.CARRIER or LOCK.EQ_DD rise that falls again before LOCK.TS, noiseless, 32- to 256-QAM, small and corner offsets | below 1e-9 per acquisition | not met at 128-QAM and roll-off 0.11: on this build 0 EQ_DD and 5 LOCK.CARRIER events in 131 acquisitions of the four fixed-order runs (none at 32- and 256-QAM with roll-off 0.15, 4 in 30 at 128-QAM, 1 in 32 at roll-off 0.11), and 5 LOCK.CARRIER events in 56 acquisitions of the mixed-order runs over four seeds, all at 128-QAM (5 of its 13); release 1.0's build counted 91 and 18 in 121 | `make test-tb-lockdet`, `-011`, `-128`, `-032`, `-lockdet-mixed`, `-mixed-two` (`MIXED_SEED` 1 to 4) |
 | Every cross of order, rate band (decimation 1, 2, 4), filter set (built-in 0.15 or loaded), spectral inversion and equalizer mode acquires blind | 120 crosses to transport-stream lock within 50,000 symbols, MER at least 38 dB, every packet equal to the model | 120 of 120, one channel each, offsets differing per channel; first packet 8,426 to 42,004 symbols, MER 42.6 to 50.2 dB; three first acquisitions were restarted once (two 128-QAM at the PHASE limit, one 256-QAM at the FRAME limit) | `make test-tb-modes` (15 runs, outside CI); CI runs `test-tb-modes-ci` |
-| Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | met at 256-QAM (lock after 13,748 to 20,263 symbols, bursts back after 8,845 and 10,649 symbols at 40.3 and 35.2 dB) and at 64-QAM (11,760 to 16,266 symbols, back after 8,123 and 10,468 symbols); one transmitter seed each | `make test-tb-echo`, `test-tb-echo-64` |
-| The same at 32-QAM | as above | met: every channel within 22,054 symbols, MER 42.6 to 43.1 dB in-span and 40.2 dB far with decision feedback, the burst channel back after 722 symbols | `make test-tb-echo-orders` |
+| Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | not met on this build: at 256-QAM every one of transmitter seeds 1 to 8 fails (release 1.0's build failed 7 of 8), the long-profile channels in 4 of 24 first acquisitions without transport-stream lock within 50,000 symbols and the long-profile burst channel back on 2 of 7 seeds (restarted on 4), while the far-profile burst channel came back on 8 of 8; at 64-QAM the far-profile burst channel is back in EQ_DD and frame lock but not transport-stream lock 12,000 symbols after its burst | `make test-tb-echo`, `-echo-seed-2` to `-8`, `test-tb-echo-64` |
+| The same at 32-QAM | as above | met on this build on every one of transmitter seeds 1 to 8, every burst channel back within 12,000 symbols without a carrier event | `make test-tb-echo-orders`, `-seed-2` to `-8` |
 | The same at 128-QAM | as above | not met: in-span and far channels lock after 17,549 to 23,174 symbols at 40.0 to 44.0 dB, but the three long-profile channels never reach LMS, and the far burst channel has EQ_DD and frame lock but not transport-stream lock 12,000 symbols after its burst | `make test-tb-echo-128` |
 | Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3; on this build +0.30 and +0.29 dB (64) and +0.42 and +0.38 dB (256), every interval inside 0.5 dB | `make test-tb-ser-release-64`, `-256` (outside CI) |
 | The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB (+0.25 to +0.42), 256-QAM +0.39 dB (+0.28 to +0.48) | `make test-tb-ser-edge-64`, `-256` (outside CI) |
 | The same, about 250 errors per point (in CI) | as above | 64-QAM +0.31 dB (+0.22 to +0.40), 256-QAM +0.44 dB (+0.34 to +0.53) | `make test-tb-ser-closed-64`, `-256` |
-| 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | 128 of 128 steps over four seeds, no lock event, no uncorrectable packet, at most 55 symbol errors in a step; on this build the four seeds pass again | `make test-tb-agc-step`, `-2` to `-4` |
-| The same on 32- and 128-QAM at 6.92 and 1.74 MBaud, a step in constant modulus and a live setpoint write | as above | every step window on locked channels and every setpoint write of +-1.5 dB met over four seeds (112 windows, no uncorrectable packet); a step while still in constant modulus is followed by one LOCK.CARRIER or EQ_DD fall before lock in two of four seeds on release 1.0 and in three of four on this build (`-odd-4` too), so not met | `make test-tb-agc-step-odd` (CI), `-odd-2` to `-odd-4` (outside CI) |
-| Level steps of 3, 6, 10 and 15 dB down and back up on two locked 256-QAM channels, linear, two-channel build (the rule holds for every step of up to 20 dB, up or down) | no LOCK bit falls, at most 4 uncorrectable packets a step, no packet lost, no restart | on this build over seeds 1 to 4 (eight steps a channel a run): 15 dB 64 of 64 windows; 10 dB 52 of 64 (steps up 24 of 32); 6 dB 37 of 64 (steps up 6 of 32); 3 dB 21 of 64 (steps up 0 of 32), so not met below 15 dB; EQ_DD falls only on steps up | `make test-tb-agc-step-256-3`, `-6`, `-10`, `-15` (`STEP_SEED=1` in CI) |
-| Live AGC setpoint writes on two locked 256-QAM channels: +1.5, 0, -3, 0 dB every 3,000 symbols, and -2 to +1.78 dB every 8,000 symbols | no LOCK bit falls, no packet lost, at most 4 uncorrectable packets a write | met on this build: 112 of 112 windows for each sequence over seeds 1 to 4, with the AGC trace compared through every write and exact but on seed 2 of the slower sequence (known issues) | `make test-tb-agc-setpoint`, `-setpoint-slow` |
+| 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | met on this build: the four seeds pass, no lock event and no uncorrectable packet in a step window | `make test-tb-agc-step`, `-2` to `-4` |
+| The same on 32- and 128-QAM at 6.92 and 1.74 MBaud, a step in constant modulus and a live setpoint write | as above, and no LOCK bit falls before lock after the step in constant modulus | met on this build on all four seeds (release 1.0 missed it on two), no uncorrectable packet in a step window and no symbol error on the setpoint writes | `make test-tb-agc-step-odd` (CI), `-odd-2` to `-odd-4` (outside CI) |
+| Level steps of 1 to 15 dB down and back up on two locked 256-QAM channels, linear, two-channel build (the rule holds for every step of up to 20 dB, up or down) | no LOCK bit falls, at most 4 uncorrectable packets a step, no packet lost, no restart | not met on this build at 3, 6 and 10 dB: over seeds 1 to 4 (eight steps a channel a run) 1 dB 64 of 64 windows, 1.5 dB 64 of 64, 3 dB 63 of 64, 6 dB 59 of 64, 10 dB 53 of 64 (steps up 24 of 32, lock falls on 4), 15 dB 64 of 64; the ladder of 1 to 20 dB on both channels at once, each step judged over 12,000 symbols, 107 of 112 (10 dB up 5 of 8, 1.5 dB down 7 of 8, 3 dB down 7 of 8); release 1.0's build met 0 of 64 at 1 and at 1.5 dB, 21 at 3 dB, 37 at 6 dB and 52 at 10 dB | `make test-tb-agc-step-256-1`, `-1p5`, `-3`, `-6`, `-10`, `-15`, `-ladder` (`STEP_SEED=1` in CI) |
+| Live AGC setpoint writes on two locked channels, 256-QAM beside 32-, 64- or 128-QAM, down to -6 dB and up to the field's limit | no LOCK bit falls, no packet lost, at most 4 uncorrectable packets a write | met on this build: every window of every setpoint run over seeds 1 to 4 (112 windows in each 256-QAM pair run and 80 in each mixed-order run, writes of -4.5 and -6 dB included, which release 1.0's build failed on every seed); the AGC trace differs from the model on some seeds (known issues) | `make test-tb-agc-setpoint`, `-setpoint-slow`, `-setpoint-32`, `-64`, `-128` |
 | APB transfers cut off by a block reset of 1 to 3 cycles, every kind of access, setup or access phase in the reset | completed within a bound and answered as the interface's Reset section gives, the next transfer served | met on this build: 252 of 252 accesses at eight and at two channels, each refused with PSLVERR in the second cycle out of reset; table writes cut in their access phase reached their table (allowed by the interface) | `make test-tb-apb-reset`, `-apb-reset-two`, `test-ctrl-apb` |
 | Two 20 dB steps down within 13 ms on one channel | no false loss of signal | met at 2, 6, 9 and 12 ms on 16- and 32-QAM | `make test-tb-agc-double` |
 | Loss of signal, with and without a noise floor | one restart, then a wait, reacquisition within 50,000 symbols, other channels undisturbed | met: one restart each, stream back within 18,593 and 13,678 symbols of the return | `make test-tb-los`, `test-tb-los-noise` |
