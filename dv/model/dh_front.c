@@ -89,19 +89,27 @@ static void stage_restart(stage_t *s) {
 /* Failures of channels cleared by a block reset, kept for the final report. */
 static long cleared_failures[DH_STAGE_COUNT];
 
+/* AGC inputs behind a slot end whose last token has not left the AGC. The
+   gain update reads SETPOINT only then, so the samples of the next slot wait
+   for it. The waits sit outside the stage state, which a restart clears. */
+typedef struct {
+  int slot_end; /* else a sample */
+  int epoch;
+  double re, im;
+} agc_input_t;
+
+typedef struct {
+  agc_input_t input[QUEUE];
+  int head, tail;
+} agc_wait_t;
+
+static agc_wait_t agc_waits[DH_MAX_CHANNELS];
+
 void dh_stage_clear(int stage, int chan) {
   stage_t *s = &stages[stage][chan];
   if (s->active) cleared_failures[stage] += s->mismatches + s->missing;
   memset(s, 0, sizeof(stage_t));
-}
-
-/* A live SETPOINT write reaches the AGC at once, also in the epoch that
-   runs, and stays for the channel's next start. */
-void dh_stage_setpoint(int chan, int setpoint) {
-  stage_t *s = &stages[DH_STAGE_AGC][chan];
-  if (!s->active) return;
-  s->cfg.agc_setpoint = setpoint;
-  s->next_cfg.agc_setpoint = setpoint;
+  if (stage == DH_STAGE_AGC) agc_waits[chan].head = agc_waits[chan].tail = 0;
 }
 
 /* A channel that already runs takes the new settings at its next epoch, so
@@ -118,6 +126,7 @@ void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg) {
   s->chan = chan;
   s->cfg = *cfg;
   stage_restart(s);
+  if (stage == DH_STAGE_AGC) agc_waits[chan].head = agc_waits[chan].tail = 0;
 }
 
 /* DECIMATOR, BIT-EXACT */
@@ -350,9 +359,8 @@ static long long agc_clamp(stage_t *s, long long g) {
 }
 
 /* Level-step rules first, then the gears. */
-void dh_stage_slot_end(int stage, int chan, int epoch) {
-  stage_t *s = &stages[stage][chan];
-  if (stage != DH_STAGE_AGC || !s->active || epoch != s->epoch) return;
+static void agc_update(stage_t *s, int epoch) {
+  if (epoch != s->epoch) return;
   long setpoint = agc_setpoint_of(s), effective = agc_effective(s);
   long target = agc_log((unsigned long long)effective) + 10240 - (long)floor_shift(s->gain, 9);
 
@@ -515,9 +523,62 @@ static void mf_push(stage_t *s, double re, double im) {
 }
 
 /* STREAM INTERFACE */
+static void stage_take(stage_t *s, int stage, int epoch, double re, double im);
+
+static void agc_wait(stage_t *s, int slot_end, int epoch, double re, double im) {
+  agc_wait_t *w = &agc_waits[s->chan];
+  int next = (w->tail + 1) % QUEUE;
+  if (next == w->head) {
+    if (s->missing++ == 0)
+      printf("trace agc channel %d: more than %d inputs wait for a slot's last token to leave\n", s->chan, QUEUE - 1);
+    return;
+  }
+  agc_input_t *in = &w->input[w->tail];
+  in->slot_end = slot_end;
+  in->epoch = epoch;
+  in->re = re;
+  in->im = im;
+  w->tail = next;
+}
+
 void dh_stage_push(int stage, int chan, int epoch, double re, double im) {
   stage_t *s = &stages[stage][chan];
   if (!s->active) return;
+  if (stage == DH_STAGE_AGC && agc_waits[chan].head != agc_waits[chan].tail) {
+    agc_wait(s, 0, epoch, re, im);
+    return;
+  }
+  stage_take(s, stage, epoch, re, im);
+}
+
+/* The AGC's slot end waits for the slot's last token to leave. */
+void dh_stage_slot_end(int stage, int chan, int epoch) {
+  stage_t *s = &stages[stage][chan];
+  if (stage != DH_STAGE_AGC || !s->active) return;
+  agc_wait(s, 1, epoch, 0, 0);
+}
+
+/* The gain update of the oldest waiting slot end with the SETPOINT of the
+   cycle before its last token left, then the samples behind it. A slot
+   whose end came before the model was set up has nothing waiting. */
+void dh_stage_slot_exit(int stage, int chan, int epoch, int setpoint) {
+  stage_t *s = &stages[stage][chan];
+  agc_wait_t *w = &agc_waits[chan];
+  if (stage != DH_STAGE_AGC || !s->active || w->head == w->tail) return;
+  agc_input_t end = w->input[w->head];
+  w->head = (w->head + 1) % QUEUE;
+  if (end.epoch != epoch && s->missing++ == 0)
+    printf("trace agc channel %d: slot end of epoch %d left the AGC as epoch %d\n", chan, end.epoch, epoch);
+  s->cfg.agc_setpoint = setpoint;
+  agc_update(s, end.epoch);
+  while (w->head != w->tail && !w->input[w->head].slot_end) {
+    agc_input_t *in = &w->input[w->head];
+    w->head = (w->head + 1) % QUEUE;
+    stage_take(s, stage, in->epoch, in->re, in->im);
+  }
+}
+
+static void stage_take(stage_t *s, int stage, int epoch, double re, double im) {
   if (epoch != s->epoch) {
     stage_restart(s);
     s->epoch = epoch;

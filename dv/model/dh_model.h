@@ -210,13 +210,14 @@ typedef struct {
 
 void dh_stage_setup(int stage, int chan, const dh_stage_cfg_t *cfg);
 void dh_stage_clear(int stage, int chan);
-/* SETPOINT of the channel's AGC register as the datapath sees it from now on, the built-in value resolved. */
-void dh_stage_setpoint(int chan, int setpoint);
 void dh_stage_push(int stage, int chan, int epoch, double re, double im);
 int dh_stage_compare(int stage, int chan, int epoch, double re, double im);
 int dh_stage_next(int stage, int chan, double *re, double *im);
-/* End of one of the channel's slots at the stage input (the AGC updates its gain there). */
+/* End of one of the channel's slots at the stage input. The AGC's gain update waits for the slot's exit. */
 void dh_stage_slot_end(int stage, int chan, int epoch);
+/* The slot's last token leaves the AGC, with SETPOINT as the register held it the cycle before (built-in value
+   resolved). The AGC updates its gain here. */
+void dh_stage_slot_exit(int stage, int chan, int epoch, int setpoint);
 int dh_stage_report(int stage, double limit_db);
 
 void dh_srrc_taps(double rolloff, int taps, int per_symbol, double *out);

@@ -453,7 +453,10 @@ static double chain_mer(int order, int decim, double baud, int shift, int settle
     dh_stage_push(DH_STAGE_DECIM, chan, 0, xr, xi);
     while (dh_stage_next(DH_STAGE_DECIM, chan, &r, &i)) {
       dh_stage_push(DH_STAGE_AGC, chan, 0, r, i);
-      if (++inputs % 16 == 0) dh_stage_slot_end(DH_STAGE_AGC, chan, 0);
+      if (++inputs % 16 == 0) {
+        dh_stage_slot_end(DH_STAGE_AGC, chan, 0);
+        dh_stage_slot_exit(DH_STAGE_AGC, chan, 0, energy[order] * 256);
+      }
       while (dh_stage_next(DH_STAGE_AGC, chan, &a, &b)) {
         dh_stage_push(DH_STAGE_INTERP, chan, 0, a, b);
         double p, q;

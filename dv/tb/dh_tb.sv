@@ -163,47 +163,42 @@ module dh_tb #(
   );
 
   // LIVE AGC SETPOINT
-  // The AGC register takes a write at the end of its access cycle and the
-  // datapath sees it from the next cycle. The model takes it at the next
-  // falling edge, after the slot ends of the access cycle.
-  import "DPI-C" function void dh_dpi_agc_setpoint(
+  // A write takes effect at the end of its access cycle, so agc_setpoint
+  // holds the register as the datapath sees it in each cycle. The AGC reads
+  // it in the cycle before a slot's last token leaves, so the model's gain
+  // update takes the value of that cycle, kept in agc_setpoint_last.
+  import "DPI-C" function void dh_dpi_agc_slot_exit(
     input int chan,
+    input int epoch,
     input int setpoint,
     input int order
   );
 
   localparam int AGC_REG_OFFSET = 'h018;
   logic [15:0] agc_setpoint[NUM_CHANNELS];  // SETPOINT as the register holds it
-  int agc_writes[NUM_CHANNELS];
-  int agc_taken[NUM_CHANNELS];
+  logic [15:0] agc_setpoint_last[NUM_CHANNELS];  // the same one cycle earlier
+  int agc_order_last[NUM_CHANNELS];
 
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
+      agc_setpoint_last[c] <= agc_setpoint[c];
+      agc_order_last[c] <= int'(active_mode[c].order);
       if (!rst_n) begin
         agc_setpoint[c] <= '0;
       end else if (psel && penable && pwrite && pready && !pslverr &&
                    int'(paddr) == 'h1000 + 'h400 * c + AGC_REG_OFFSET) begin
         if (pstrb[0]) agc_setpoint[c][7:0] <= pwdata[7:0];
         if (pstrb[1]) agc_setpoint[c][15:8] <= pwdata[15:8];
-        agc_writes[c] <= agc_writes[c] + 1;
       end
     end
   end
 
-  always @(negedge clk) begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (agc_taken[c] != agc_writes[c]) begin
-        dh_dpi_agc_setpoint(c, int'(agc_setpoint[c]), int'(active_mode[c].order));
-        agc_taken[c] = agc_writes[c];
-      end
-    end
+  always @(posedge clk) begin
+    if (rst_n && u_trace_agc.enable && u_dut.agc_tok_valid && u_dut.agc_tok.hdr.last)
+      dh_dpi_agc_slot_exit(int'(u_dut.agc_tok.hdr.chan), int'(u_dut.agc_tok.hdr.epoch),
+                           int'(agc_setpoint_last[u_dut.agc_tok.hdr.chan]),
+                           agc_order_last[u_dut.agc_tok.hdr.chan]);
   end
-
-  initial
-    foreach (agc_writes[c]) begin
-      agc_writes[c] = 0;
-      agc_taken[c]  = 0;
-    end
 
   // STAGE TRACES
   dh_tb_stage #(

@@ -63,9 +63,9 @@ void dh_dpi_stage_slot_end(int stage, int chan, int epoch) { dh_stage_slot_end(s
 
 /* A SETPOINT of zero selects the built-in value of the active order, and
    the order codes above 256-QAM take the 256-QAM value. */
-void dh_dpi_agc_setpoint(int chan, int setpoint, int order) {
+void dh_dpi_agc_slot_exit(int chan, int epoch, int setpoint, int order) {
   static const int builtin[] = {2560, 5120, 10752, 20992, 43520};
-  dh_stage_setpoint(chan, setpoint ? setpoint : builtin[order >= 0 && order < 5 ? order : 4]);
+  dh_stage_slot_exit(DH_STAGE_AGC, chan, epoch, setpoint ? setpoint : builtin[order >= 0 && order < 5 ? order : 4]);
 }
 
 #include "dh_tb_sw.c"
