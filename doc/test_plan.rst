@@ -1949,10 +1949,12 @@ changes come from other AGC rules, such as a further jump in SETTLE, and
 are printed and counted, not judged here, since the AGC trace checks them.
 In the order runs every move of a write must be made within its window. The AGC
 trace follows both channels through level steps and setpoint writes. The
-testbench hands every completed write of a channel's AGC register to the
-model at the next falling clock edge, since the datapath sees the register
-from the cycle after the access, and the model applies the setpoint moves
-of the AGC note (Applied setpoint).
+testbench keeps a copy of each channel's AGC register, which takes a write
+from the cycle after the access, and hands the model its value in the
+cycle before a slot's last token leaves the AGC, where the AGC note (Gain
+update) has the design read S. The model's gain update for the slot waits
+for that token, and the model applies the setpoint moves of the AGC note
+(Applied setpoint).
 
 .. list-table::
    :header-rows: 1
@@ -2032,19 +2034,19 @@ a time.
        direction 0 of 8
    * - ``test-tb-agc-setpoint``
      - 28, 28, 28, 28
-     - fails on seeds 1 and 4 in the AGC trace alone
+     - pass on every seed
    * - ``test-tb-agc-setpoint-slow``
      - 28, 28, 28, 28
-     - fails on seed 4 in the AGC trace alone
+     - pass on every seed
    * - ``test-tb-agc-setpoint-32``
      - 20, 20, 20, 20
      - pass on every seed
    * - ``test-tb-agc-setpoint-64``
      - 20, 20, 20, 20
-     - fails on seed 3 in the AGC trace alone
+     - pass on every seed
    * - ``test-tb-agc-setpoint-128``
      - 20, 20, 20, 20
-     - fails on seed 4 in the AGC trace alone
+     - pass on every seed
 
 No window raised AUTO_RESTART or LOS. Every lock fall came after a step
 up of 6 or 10 dB, with EQ_DD falling first, 456 to 936 symbols after the
@@ -2067,19 +2069,7 @@ at 10 dB, and 63 step jumps and 2 held gear jumps at 15 dB. At 1 dB it
 took 2 level changes, and the loop's tracking followed the other steps.
 
 The AGC trace was bit-exact through every step of the step runs and the
-ladder and through every setpoint write but six, each in one of the
-setpoint runs above: write 5 of channel 1 on seed 1 and writes 1 of
-channel 0 and 7 of channel 1 on seed 4 of ``test-tb-agc-setpoint``, write
-1 of channel 0 on seed 4 of ``-slow``, write 1 of channel 0 on seed 3 of
-``-64`` and write 9 of channel 1 on seed 4 of ``-128``. In each, 192 to
-704 outputs differ from the model by the size of the write's first
-setpoint move (0.5 to 0.6 dB), in the direction of that move, so the
-design takes the first move ahead of the model. The rest of each trace
-matches, and every window around these writes meets the rule. The cycle
-at which the design takes a write against the slot's gear update was not
-probed, and the AGC note does not state it to the cycle, so whether the
-design or the model's rule (the register from the cycle after the access)
-is at fault is open.
+ladder and through every setpoint write of the setpoint runs.
 
 Register and measurement runs
 -----------------------------
