@@ -132,26 +132,21 @@ Every figure below was measured by the make target named, on the eight-channel b
 
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` with the failure lines it is known to print, and does not fail CI while it fails in those checks alone.
 
-- Three front-end changes made after release 1.0 were built, passed their own unit benches and the closed-loop spot checks, and were taken out again before this build because the echo runs with a noise burst failed with them, on their one transmitter seed: per-order phase-loop gears with a narrow gear started from an averaged frequency and a 2,048-symbol carrier dwell (the 128-QAM pull-in corner and every LOCK.CARRIER event of `test-tb-lockdet-128` were gone with it, but the long-profile burst channel of `test-tb-echo` was restarted after its burst, and two changes at that cause made `test-tb-echo-64`, `-echo-orders` and `-lockdet-011` fail too), an interpolator of length 20 and degree 5 (`test-tb-echo` and `test-tb-agc-step-odd`), and a phase rotator of 4,096 steps (`test-tb-echo` and `-echo-orders`). The causes were not traced. That a rotator only four times finer loses a burst return suggests that these burst returns sit at a margin that one seed cannot judge. The design review (F12) and the notes of the equalizer, interpolator and architecture (1024-QAM noise budget) give the figures.
+- Level steps of 3, 6 and 10 dB on locked 256-QAM channels still miss the level-step rule on some steps: over seeds 1 to 4 1 of 64 windows at 3 dB, 5 of 64 at 6 dB and 11 of 64 at 10 dB break it, and 5 of 112 of the ladder (`test-tb-agc-step-256-6` and `-ladder` are listed known failures; `-10` passes its CI seed but not seeds 2 to 4, and `-3` fails seed 3, so CI does not see those misses). Every lock fall came after a step up of 6 or 10 dB, with EQ_DD falling 456 to 936 symbols after the step. A symbol probe traced the steps up: the AGC flags such a step only at its first out-of-window sample, 20 to 32 channel samples after the step, and before that the timing detector takes 2 to 9 unflagged errors up to ten times their normal size, which move the interpolator by about a tenth of an interval; after the equalizer's hold the signal is out of time, and the level detector reads the distortion as a level error. A clamp of the timing error cannot part the two, because a locked channel's own errors reach the size of the errors after a 6 dB step (tried: 10 dB steps up met 31 instead of 23 of 32, 6 dB unchanged, MER up to 0.5 dB lower after lock), so it was not built. Steps down of 2 dB and more also mislead the inner decisions (a sent 5 is decided as 3), which the level detector's revert and the AGC's held correction take back, at the cost of a few uncorrectable packets on some steps.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`, and its coverage build in `make coverage`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
 - `test-tb-mode-load-long` has no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails it. It prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
 - CI is not shown to take under 30 minutes on eight cores. The run on this build took 43 minutes beside its layout, synthesis, equivalence check and further runs (load 15 to 23), and release 1.0's took 53 minutes beside its layout; neither ran alone. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
-- `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, a known failure, adds a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`. That point still counts in no `make coverage` figure, because a failing run cannot be a coverage run. The gains of `test-tb-pullin-odd-3` and `-4` were taken from their failing runs, which the coverage model runs to their end with a raised error limit. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
+- `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, then a known failure, added a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`; its gain was taken from its failing run, which the coverage model ran to its end with a raised error limit. It passes on this build, and `make coverage-gain` was not run again. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
-- 128-QAM blind pull-in at its corner still misses: in `test-tb-pullin-odd-3` and `-odd-4` the 128-QAM channel at 1.74 MBaud, -4,000 ppm and +12% enters and leaves the phase loop's narrow gear again and again in PHASE, is restarted once at the PHASE limit and delivers its first packet after 41,995 and 43,859 symbols (front end 35,455 and 39,215 against 20,000). 30 of 32 cross-order acquisitions of the four pull-in seeds lock without a restart. On the equalizer model every loss of the narrow gear begins at the switch, where the narrow gear takes the wide gear's frequency of one symbol (design review F12); a build that started it from an averaged frequency locked both corner channels without a restart but was taken out again (above).
-- The ring-weighted detector's narrow gear is lost again after most entries at 128-QAM (127 of 150 before LMS in `test-tb-lockdet-128`, against 40 of 54 with the plain fourth power), so LOCK.CARRIER toggles in PHASE: `test-tb-lockdet-128` counts 72 carrier and 2 EQ_DD rises that fell again before transport-stream lock in 27 acquisitions against the stated 1e-9. It reaches transport-stream lock more often than the plain detector (17 against 10 of the repeated acquisitions).
+- LOCK.CARRIER still rises and falls again before transport-stream lock at 128-QAM (4 in 30 acquisitions of `test-tb-lockdet-128`, 5 of the 13 128-QAM acquisitions of the mixed-order runs over four seeds) and once in 32 at roll-off 0.11 (`test-tb-lockdet-011`), against the stated 1e-9 per acquisition. In each traced event the narrow gear started in PHASE at a decision error figure of 16,600 to 20,000, the figure rose, and the gear was lost 450 to 1,135 symbols later with its frequency term nearly still, which reads as a phase that slips steadily. The cause is not found. The equalizer model, which has no band-edge loop or PHASE state, does not reproduce these losses, so no change could be tried on it first. No EQ_DD rise fell again in 187 acquisitions of these runs.
 - Under the long echo profile (-15 dB post-echo 7 symbols behind) 128-QAM acquires in neither equalizer mode, on the model (0 of 16 seeds with either detector) as in `test-tb-echo-128`. The far-profile 128-QAM burst channel has EQ_DD and frame lock back but not transport-stream lock 12,000 symbols after its burst. 32-QAM passes every echo case (`test-tb-echo-orders`).
-- `test-tb-lockdet` and `-011` still fail (2 and 1 LOCK.CARRIER, 3 and 1 LOCK.EQ_DD rises that fell again, in 34 and 33 acquisitions). Each event was traced with the lock-post probe to the equalizer side: the narrow gear lost in PHASE while the phase loop's own error stayed near zero and the decision error figure rose (the equalizer output degrades under a loop that reads locked; a start of the narrow gear from an averaged frequency and a quieter wide gear were tried and did not help), the decision error figure rising after the hand-over to the decision-directed detector (fewer such events at four times the tracking gain, not adopted because its noise and damping were not checked), an EQ_DD entry just under `eq_enter`, and a frame lock taken in constant modulus that fell in LMS. The sequencer follows the posts as specified. Samples of about 33 acquisitions can show a rate of 1e-9 only not grossly exceeded.
-- After a 20 dB step on a cross-order channel still in constant modulus, one LOCK.CARRIER or EQ_DD fall comes before transport-stream lock in `test-tb-agc-step-odd-2` and `-odd-3` (outside CI), and on this build in `-odd-4` too, which passes on the build without this build's AGC rules. Its AGC trace shows only step jumps on that channel, A trial build without the 0.25 dB ramp limit after a held jump passed it, but there `test-tb-agc-step-256-6` lost LOCK.TS for long spans after two steps and 35 packets (seed 1), so the limit stays and the step in constant modulus pays for it. Unstepped 128-QAM channels toggle LOCK.CARRIER too, so we read this as the gear fault above, but no unstepped twin ran beside it.
-- Level steps of 3 to 10 dB on locked 256-QAM channels still miss the level-step figure, which holds for every step of up to 20 dB: over seeds 1 to 4 the steps up met it in 0 of 32 windows at 3 dB, 6 of 32 at 6 dB and 24 of 32 at 10 dB, with EQ_DD falling and up to 19 uncorrectable packets in a window; steps down met it in 21, 31 and 28 of 32 (`test-tb-agc-step-256-3` and `-6` are listed known failures, `-10` fails on seeds 2 to 4). On a 3 dB step up EQ_DD falls about 90 symbols after the step, before the level average takes its held jump, because the outer 256-QAM levels have only 0.56 dB of margin. A lower out-of-window level of 2.5 times the RMS level caught 6 and 10 dB steps per sample, but it also fired on steady signals with echoes and noise (256-QAM SER at 1e-3 1.28 dB from theory, burst returns lost) and was withdrawn, and a continuously tracking slicer gain cost up to 1 dB of MER on the study model. A detector of small steps from the decisions themselves, in the equalizer, is the next step; it was not built.
-- A setpoint write is applied in moves of one eighth, at most one every 17 gear updates, so a change of 20 dB takes about 45,000 AGC samples (about 20,000 symbols at 6.92 MBaud). The model reads a write one update later than the RTL when it lands within a few cycles of a slot's last token, so `test-tb-agc-setpoint-slow` with `STEP_SEED=2` fails its AGC trace with every window met; the AGC note now names the cycle, and the model does not yet follow it. Step rule 2 may fire during a held span on a steady signal (rate not measured), and a cancelled step-down detection does not clear the quiet count (not run).
+- The equalizer's level detector cannot tell a level error from the first symbols of a noise burst. On the equalizer model (`make eq-step-burst`, 32 bursts of 1,000 symbols a row) it triggers in nearly every burst at 12 to 24 dB Es/N0 at 16-, 64- and 256-QAM, and 256-QAM bursts of 18 and 24 dB make EQ_DD fall 29 and 19 times against 5 and 0 with the detector off, with returns of up to 8,612 symbols against 5,201 (none late). Guards on the trigger that stopped this also broke the 2 dB step down on the model.
+- A setpoint write is applied in moves of one eighth, at most one every 17 gear updates, so a change of 20 dB takes about 45,000 AGC samples (about 20,000 symbols at 6.92 MBaud). Step rule 2 may fire during a held span on a steady signal (two such jumps were seen during a -3 dB write on 256-QAM, costing 2 uncorrectable packets, within the rule), and a cancelled step-down detection does not clear the quiet count (not run).
 - A map or SRRC write cut off by a block reset may already have reached its table, although the transfer ends with PSLVERR (18 of 18 such writes did in `test-tb-apb-reset`), so software must write it again.
 - `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) fails in the equalizer's model runs. The test runs LMS without the phase loop, so the first decisions are wrong and the feedback taps pick up content that leaves slowly; the sequence reaches -40.2 dB after 50,000 LMS symbols.
 - `test-tb-mode-load-long` (outside CI) failed on the build before its condition that a run without a mode change moves the MER by at most 0.05 dB (windows of 200,000 symbols moved by up to 0.09 dB, because the locked channels' MER keeps rising slowly); on this build it was stopped unfinished for time. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples.
 - The mode sweep takes one channel and one seed per cross, so it shows that each cross can lock, not how often. Three first acquisitions of it needed a restart and then locked inside the target: two 128-QAM channels at the PHASE limit and a 256-QAM channel with roll-off 0.11 and decision feedback at the FRAME limit, whose MER stayed at 22 to 23 dB in LMS (not traced). The equalizer note gives no MER per order, so every cross was judged against 38 dB.
-- The CI echo runs use one transmitter seed per case, so each echo MER figure is one acquisition. The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only.
-- The return after the noise burst of the echo runs sits at the edge of its 12,000-symbol limit. On the first seed the burst channels of `test-tb-echo` are back after 8,845 and 10,649 symbols (about 400 to LOCK.EQ_DD, 6,000 more to LOCK.FRAME and 3,700 more to LOCK.TS for the latter), and those of `-echo-orders` after up to 10,825 symbols on its second seed. The further transmitter seeds outside CI (`test-tb-echo-seed-2` to `-4`, `test-tb-echo-orders-seed-2` to `-4`) fail on 3 of 3 and 1 of 3: burst channels that miss LOCK.TS, a restart and carrier lock events after the burst, and one long-profile channel without LOCK.TS within 50,000 symbols. A change at the phase loop can therefore pass or fail `test-tb-echo` and `-echo-orders` by chance, and those two runs cannot judge it alone.
-- `test-tb-lockdet-032` fails (16 LOCK.CARRIER and 12 LOCK.EQ_DD rises that fell again in 28 acquisitions). The lock-post probe puts every traced EQ_DD fall 145 to 700 symbols into LMS, before the hand-over to the decision-directed detector, with the decision error figure rising past `eq_exit` under the narrow gear, and 9 of the 16 carrier falls after such an EQ_DD fall (acquisition sequencer note). The cause of the figure's rise is not traced. The false lock rises at every order are therefore not mended after two attempts. On this build's second, trial builds outside the repository started the narrow gear from the wide gear's frequency averaged over 128 symbols (carrier and EQ_DD events 15 and 7 in 27 acquisitions at 32-QAM, 29 and 0 at 128-QAM, 1 and 1 at 256-QAM, and `test-tb-pullin-odd-3` and `-4` passing), or counted an EQ_DD good post only after 37 in a row with the narrow gear (17 and 2 at 32-QAM), but with either `test-tb-echo-orders` lost its burst return on its CI seed, and with the first so did `test-tb-echo`, so neither was kept. On the equalizer model (`make eq-lock`, 64 acquisitions an order) the averaged start cut the losses of the narrow gear at 128-QAM from 210 to 48.
+- The echo runs with a noise burst miss at 256-QAM: on this build every one of transmitter seeds 1 to 8 of `test-tb-echo` fails (release 1.0's build failed 7 of 8). The long-profile channels reach no transport-stream lock within 50,000 symbols in 4 of 24 first acquisitions (2 of 24 before), where LMS began just under `eq_enter` and converged only some of the time during the frequency offload, and the long-profile burst channel came back within 12,000 symbols on 2 of 7 seeds (restarted on 4), while the far-profile burst channel came back on 8 of 8 (burst returns over both channels 10 of 15, against 5 of 16 before). `test-tb-echo-64`'s far-profile burst channel has EQ_DD and frame lock but not transport-stream lock 12,000 symbols after its burst. `test-tb-echo-orders` passes on all eight seeds. The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only. On `test-tb-echo-seed-3` the linear long-profile channel holds LOCK.TS at 26.3 dB with 77 of 95 packets uncorrectable, and no check fails a LOCK.TS held on a stream the decoder cannot correct.
 - The timing integrator's bound catches a loop that wanders onto it, not a wrong rate inside it. The timing lock detector still reads the matched filter, so most front ends sit near 8,400 symbols. The check that a good verdict clears the count on the bound met only 4 clears of a nonzero count in `test-interp-loop`.
 - The AGC flags a step down on the 12th to 16th low sample, so up to 15 samples before the flag are not held, and at D = 1 its correction starts only at the slot's end, 16 to 31 samples after the step. Its false-detection rate (2.3e-7 per sample on 64-QAM at 4.6 samples per symbol) and the cancel rule of a step down were measured only in models outside the repository.
 - The loss-of-signal margin rule acts only once transport-stream lock has fallen. If lock falls for another reason while a level step has left the gain more than the margin above the held gain, the channel waits in AGC until software restarts it.
