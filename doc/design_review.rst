@@ -418,10 +418,10 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - A reacquire jump puts the AGC in SETTLE and clears its step window, so the channel's tokens carry the hold flag until the next gear update, as after a step jump, and the equalizer holds and restores its slicer amplitude. A run without a reacquire is unchanged.
      - ``test-tb-agc-step-odd-2`` (channel 7: 34 symbol errors, all among the 95 held decisions, no uncorrectable packet and no lock event, against 496 symbol errors, 6 uncorrectable packets and falls of LOCK.CARRIER, EQ_DD, frame and transport-stream lock on the build without the hold) and ``test-tb-agc-step-odd-4`` (channel 7, 128-QAM linear: 28 symbol errors, all among the 95 held decisions, and no packet, against 225 symbol errors, 14 uncorrectable packets and an EQ_DD fall without the hold). A write is now applied in held moves (F14), which the model follows in the AGC trace.
    * - F12
-     - At 128-QAM the phase loop's narrow gear was lost again after 127 of 150 entries before LMS in ``test-tb-lockdet-128`` (72 LOCK.CARRIER rises that fell again in 27 acquisitions), and two pull-in acquisitions at 1.74 MBaud, -4,000 ppm and +12% were restarted at the PHASE limit. On the equalizer model the lock figure's spread met the gear rule at every order with the release thresholds, and every loss began at the switch, where the narrow gear took the wide gear's frequency of one symbol, about 0.10% of the symbol rate off against the 0.02% that the 128-QAM narrow gear holds.
+     - At 128-QAM the phase loop's narrow gear was lost again after 127 of 150 entries before LMS in ``test-tb-lockdet-128`` (72 LOCK.CARRIER rises that fell again in 27 acquisitions), and two pull-in acquisitions at 1.74 MBaud, -4,000 ppm and +12% were restarted at the PHASE limit. At 32-QAM EQ_DD fell 145 to 700 symbols into LMS with the decision error figure swinging with a period of about 730 symbols. The narrow gear started from the wide gear's frequency of one symbol, off by more than it holds, and already in FREQ, while the band-edge loop still moved the derotator, so it sat about 20 degrees off or slipped a quarter turn every 700 symbols.
      - high
-     - None in the RTL. A build that started the narrow gear from the wide gear's frequency averaged over 256 symbols, widened the cross orders' narrow gear by one shift, set the exits per order (512 at the square and 32-QAM, 480 at 128-QAM) and let LOCK.CARRIER follow a gear change before LMS only after 2,048 unheld symbols removed every LOCK.CARRIER event of ``test-tb-lockdet-128`` and the two pull-in restarts, but the burst channel of ``test-tb-echo`` was restarted after its burst. With the release exits at the square orders and an average that follows f outside the wide gear, the burst channels of ``test-tb-echo-64`` and ``-echo-orders`` also missed their return and ``test-tb-lockdet-011`` counted two EQ_DD events, so the build was taken out. The study program and its figures went with it.
-     - ``test-tb-lockdet-128``, ``test-tb-pullin-odd-3`` and ``-odd-4`` stay listed as known failures.
+     - The narrow gear is entered only once the band-edge loop has been open for 511 loop symbols, from the wide gear's phase advance averaged over 128 symbols, and at 32- and 128-QAM it runs one shift wider for its first 511 symbols (equalizer note, Narrow gear entry). On this build 0 EQ_DD and 5 LOCK.CARRIER events remain in 131 acquisitions of the four lock-detector runs, all at 128-QAM and roll-off 0.11, where the narrow gear still slips after some entries (known issue).
+     - ``test-tb-lockdet``, ``-032`` (pass), ``-128``, ``-011``, ``-lockdet-mixed`` (listed), ``-mixed-two``, ``test-tb-pullin-odd`` to ``-odd-4`` (pass), ``make eq-lock``.
    * - F13
      - Level steps of 3 to 10 dB on two locked 256-QAM channels dropped EQ_DD, frame and transport-stream lock and cost up to 22 uncorrectable packets a step. A gear jump (6 dB over 64 samples) reached the slicer without the hold flag, and a smaller change waited for a 4,096-sample tracking window with 1.13 dB of error, up to two windows after the step.
      - high
@@ -437,6 +437,26 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
      - medium
      - Such an access phase is refused with PSLVERR and zero read data in the second cycle out of reset. A table write cut by the reset may already have reached its table.
      - ``test-tb-apb-reset``, ``-apb-reset-two`` (252 accesses each), ``test-ctrl-apb``.
+   * - F16
+     - Level steps of 1 and 1.5 dB on locked 256-QAM channels dropped EQ_DD, frame and transport-stream lock on every step, and steps of 3 to 10 dB dropped them on most steps up. The AGC flags no change below 1.5 dB and a larger one only after 64 to 300 samples, the 256-QAM outer level has 0.56 dB of margin, and the slicer gain restored the amplitude only inside an AGC hold, so a gain error near 1 dB lifted the decision error figure past ``eq_exit``.
+     - high
+     - A level detector in the equalizer (equalizer note, Level detector) averages the inner decisions' amplitude error and the outer decisions' overshoot after the phase loop's hand-over, against a threshold scaled by the channel's own noise, holds the channel for 24 symbols on a drift and restores the slicer gain in the direction found, bounded per symbol; a flagged hold or a fallback returns the gain to its value before the self-restore, and the figure is capped at the first self-held symbol. Steps up of 6 and 10 dB still miss on some steps (F19).
+     - ``test-tb-agc-step-256-1``, ``-1p5``, ``-3``, ``-6``, ``-10``, ``-15``, ``-ladder`` (seeds 1 to 4), ``make eq-step``, the equalizer bench's cover group.
+   * - F17
+     - Live SETPOINT writes of -4 to -6 dB on locked 256-QAM (and -4.5 and -6 dB at 64- and 128-QAM) dropped EQ_DD, carrier, frame and transport-stream lock 1,500 to 5,000 symbols after the write. Each held move raised the slicer gain before the leak had handed the last one over, and after the last move the leak handed the accumulated gain of about 1.43 to the taps with a time constant of 1,024 symbols, faster than 256-QAM LMS follows (a lag of about 1.4 dB).
+     - high
+     - The leak moves the slicer gain by at most 2^-16 a symbol, so the taps lag the hand-over by about 0.05 dB whatever the gain has accumulated.
+     - ``test-tb-agc-setpoint``, ``-setpoint-slow``, ``-setpoint-32``, ``-64``, ``-128`` (every window of seeds 1 to 4), ``make eq-step``.
+   * - F18
+     - The level detector also triggers on the first symbols of a noise burst, before its noise mean has risen, and its self-restore on noisy decisions moved the slicer gain by up to 6 dB on the equalizer model, so bursts came back late.
+     - medium
+     - The noise mean also runs on self-held symbols, and a fallback to constant modulus returns the gain to its value before the self-restore. No burst returns late on the model any more, but 256-QAM bursts of 18 and 24 dB still make EQ_DD fall more often than without the detector (known issue). Guards on the trigger that stopped it also broke the 2 dB step down.
+     - ``make eq-step-burst``, ``test-tb-echo`` seeds 1 to 8.
+   * - F19
+     - Steps up of 6 and 10 dB reach no out-of-window sample for 20 to 32 channel samples, and in that time the timing detector takes errors up to ten times their normal size, which move the interpolator by about a tenth of an interval before the AGC's hold flag arrives.
+     - medium
+     - None. A clamp of the timing error was tried, but a locked channel's own errors reach the size of those after a 6 dB step, and the clamp cost up to 0.5 dB of MER. Listed as a known issue.
+     - ``test-tb-agc-step-256-6``, ``-10``, ``-ladder`` (listed where they fail on their CI seed).
 
 1024-QAM addition
 -----------------
