@@ -425,7 +425,7 @@ The second revision left 32- and 128-QAM without blind acquisition under echoes 
    * - F13
      - Level steps of 3 to 10 dB on two locked 256-QAM channels dropped EQ_DD, frame and transport-stream lock and cost up to 22 uncorrectable packets a step. A gear jump (6 dB over 64 samples) reached the slicer without the hold flag, and a smaller change waited for a 4,096-sample tracking window with 1.13 dB of error, up to two windows after the step.
      - high
-     - A gear jump after the cold start is held as a reacquire is. A level average of the 64-sample errors takes a change of 1.5 dB as a held jump within a few windows, and after a held jump the ramp moves the gain by at most 0.25 dB an update. Steps up of 3 to 10 dB still drop EQ_DD before the level average acts, about 90 symbols into a 3 dB step. A lower out-of-window level (2.5 times the RMS level) caught 6 and 10 dB steps per sample but fired on steady signals with echoes and noise (SER at 1e-3 1.28 dB from theory, burst returns lost), and was withdrawn.
+     - A gear jump after the cold start is held as a reacquire is. A level average of the 64-sample errors takes a change of 1.5 dB as a held jump within a few windows, and after a held jump the ramp moves the gain by at most 0.25 dB an update. The error that reaches the slicer before the level average acts is met by the equalizer's level detector (F16). A lower out-of-window level (2.5 times the RMS level) caught 6 and 10 dB steps per sample but fired on steady signals with echoes and noise (SER at 1e-3 1.28 dB from theory, burst returns lost), and was withdrawn.
      - ``test-tb-agc-step-256-3``, ``-6``, ``-10``, ``-15`` (the first two listed as known failures), ``test-tb-agc-step``, ``test-tb-echo``, ``test-tb-ser-closed-256``.
    * - F14
      - Live SETPOINT writes of 1.5 to 3 dB on locked 256-QAM channels dropped EQ_DD and frame lock. A write made within the ramp after an earlier jump was followed by unheld ramp updates, and a write of 2 dB or more was more than the slicer's restore from the inner levels can follow in one hold.
