@@ -116,15 +116,15 @@ Every figure below was measured by the make target named, on the eight-channel b
 | One-cycle block reset, and restarts at every phase of a channel's slot | every assertion holds, other channels bit-exact | a one-cycle reset passes, and at 48 offsets; 77 restarts of one channel across its slot left the other seven channels equal to a control run at every probe point and packet | `make test-tb-reset-short`, `test-tb-reset-sweep`, `test-tb-restart-slot` (the last two outside CI) |
 | Interpolator in-band error and rejection, worst over roll-off 0.11 to 0.4 and 2.05 to 4.6 samples per symbol | at most -45 dB, at least 35 dB | -48.0 dB, 48.0 dB | `make interp-study` |
 | Multipliers wider than 8 by 8 | at most 96 | 80 on this build, as on release 1.0, counting a product when both operands are wider than 8 bits; 154 when either operand is wider than 8 bits (the same report) | `make synth` |
-| Flip-flops | at most 48,000 | 45,770 on this build (45,517 on release 1.0) | `make synth` |
-| Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +8.2 ps on this build with the port load and drive (worst path into the equalizer's lane update), +75.8 ps on release 1.0 without them | `make synth` |
-| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +1.4 ps against the 90% aim on this build (+41.6 ps on release 1.0), so met in the estimate | `make synth-margin` |
-| Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner, ports driven by a BUFx2 and loaded with 4 fF | every net routed, no DRC violation, no negative setup or hold slack | met on this build: setup +74.8 ps (slow) and +316.1 ps (fast), hold +26.4 ps and +9.0 ps, total negative slack 0, every net routed, 0 DRC violations; core 139,717 um2 at 50.9% utilization, 390,284 standard cells, 45,770 flip-flops, 29 macros; met on the second try with an 8 um macro halo (the 6 um halo of release 1.0 left 287 violations along one column of M4 and M5), 26.5 minutes on six cores beside other runs | `make pnr` |
-| Synthesized and routed netlist equal to the RTL | proved | both netlists of this build proved equivalent to the RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (925 s and 486 s beside other runs) | `make equiv-synth`, `make equiv-routed` |
-| Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | on the synthesized and on the routed netlist of this build the trace run (153,302 cycles) passes with no port mismatch against the RTL, every control output known from cycle 20; the one-channel run, which carries packets to the output, was not run on this build (it did not finish on release 1.0's netlists either, and last passed on an earlier build's synthesized netlist) | `make gate-sim`, `make gate-sim-one` |
+| Flip-flops | at most 48,000 | 46,612 on this build (45,517 on release 1.0) | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +35.3 ps on this build with the port load and drive (worst path from the equalizer's retired-set flag into its feedback sum), +75.8 ps on release 1.0 without them | `make synth` |
+| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +54.9 ps against the 90% aim on this build (+41.6 ps on release 1.0), so met in the estimate | `make synth-margin` |
+| Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner, ports driven by a BUFx2 and loaded with 4 fF | every net routed, no DRC violation, no negative setup or hold slack | not met on this build: with release 1.0's settings (8 um macro halo, 45% utilization) the detailed route left 149 violations on M4 and M5 in two clusters beside macros, and three further tries did not close (432 with a 10 um halo at 43%, 218 with each macro keeping its whole 8 um halo, 218 with cells also kept out of the halos); with the faults left no parasitics were extracted, so no sign-off slack was taken; release 1.0 met it (setup +74.8 ps and +316.1 ps, hold +26.4 ps and +9.0 ps, 0 violations, 26.5 minutes) | `make pnr` |
+| Synthesized and routed netlist equal to the RTL | proved | on this build the synthesized netlist and the routed netlist of the first layout try (the one with 149 router violations) proved equivalent to the RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (919 s and 307 s beside other runs) | `make equiv-synth`, `make equiv-routed` |
+| Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | on the synthesized netlist of this build and on the routed netlist of its first layout try the trace run (153,302 cycles) passes with no port mismatch against the RTL, every control output known from cycle 20; the one-channel run, which carries packets to the output, was not run on this build (it did not finish on release 1.0's netlists either, and last passed on an earlier build's synthesized netlist) | `make gate-sim`, `make gate-sim-one` |
 | Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | met on this build: 99.5% of lines (4,419 of 4,442) and 98.9% of branches (1,806 of 1,826), every unit at both, the AGC lowest at 96.5% and 95.4%, the equalizer and frame sync at 100% and 100%; 58 arms that end in a return are not counted by Verilator; 170 of 170 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins, 8 equalizer events of the equalizer bench) | `make coverage` |
 | Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
-| Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 101 rows over every unit: 85 killed, 14 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93 and m107 pass on this build |  `make mutants`, `make mutants-proofs` |
+| Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 109 rows over every unit: 91 killed, 16 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93, m107, m120 and m121 pass on this build |  `make mutants`, `make mutants-proofs` |
 
 `make ci` (`.ci/run`) passed on this build in a clean clone with an empty HOME on eight cores in 43 minutes (2,576 s), beside this build's layout, synthesis, equivalence check and level-step seeds at a load of 15 to 23: lint, elaboration, 85 planted faults killed and 16 survivors proved equivalent or waived, `make test` with 85 passing runs and the 9 failing runs of the known-issues list, each failing in its listed checks alone, `make coverage` and 20 of 20 proof tasks (1,959 s on two lanes). Release 1.0 passed it in 53 minutes, also beside other work.
 
@@ -157,7 +157,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - The weights of the ring table and the figures of the equalizer note come from `make eq-ring`; `make eq-ring-echo` was run by its author only.
 - Planted faults m24 and m83 are waived on reasoning: m83 (every deinterleaver cell of a channel shifted up by one) is equivalent by the byte-spacing rule, but three proofs gave no answer. The equivalence proofs of m58, m93 and m107 must be rerun (`make mutants-proofs`, outside CI) whenever the equalizer changes. The three planted-fault benches (`test-tb-derot-nco`, `test-tb-eq-gear`, `test-tb-eq-ring`) run one fixed case set on one seed.
 - Proofs: the read-isolation properties name the read cycles of each stage as listed from the RTL by hand, and do not cover the matched filter's coefficient table, the timing detector's lock-sum table or the interpolator's timing mailbox. The two-copy proofs of the AGC, derotator and equalizer stay bounded (6, 10 and 31 steps, `make formal`), and the scheduler and back-end proofs run at reduced sizes, with a written argument, not a proof, that they stand for the shipped sizes (`formal/README.rst`).
-- Layout: hold at the fast corner keeps 9.0 ps, and the hold repair behind the clock tree stops at its buffer limit, so the repair after global routing has to close the rest (2,972 endpoints on this build); a larger netlist could leave hold violations. The port load (4 fF) and drive (BUFx2) are our choice for an integrating top, not taken from its specification. Port hold checks use one latency of the ports' virtual clock for both corners, so they are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
+- Layout does not close on this build: the detailed route leaves 149 violations (spacing, end-of-line and shorts on M4 and M5) in two clusters beside macros with release 1.0's settings, and the three further tries listed in the results did not close either, so `make pnr` fails at its report and no sign-off timing was taken. The clusters sat at macro edges where the macro placer had packed macros a micron or less apart, or beside the dense pin edge of the 128 x 64 register files; giving each macro its whole halo kept them apart but left 218 violations at a register file's pin edge. The cause was not traced further, and the release 1.0 figures of the layout do not hold for this build. On release 1.0, hold at the fast corner kept 9.0 ps, and the hold repair behind the clock tree stops at its buffer limit, so the repair after global routing has to close the rest (2,972 endpoints on the build before this one); a larger netlist could leave hold violations. The port load (4 fF) and drive (BUFx2) are our choice for an integrating top, not taken from its specification. Port hold checks use one latency of the ports' virtual clock for both corners, so they are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
 - The equivalence proofs hold from a reset of two cycles with registers matched freely, and the checker's glitch guard is best-effort. The one-channel gate-level run (`make gate-sim-one`), which carries packets to the output port, did not finish on this build's netlists; it last passed on an earlier build's synthesized netlist.
 - The zero-crossing timing detector is not offered for tracking.
 - Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
