@@ -6,7 +6,9 @@ The whole eight-channel block is laid out flat on ASAP7 by the stock OpenROAD fl
 Results
 -------
 
-The figures below were measured by ``make pnr`` on the netlist of ``make synth`` of this build, in 26.5 minutes on six cores with a peak of 5.1 GiB, on a machine that ran CI and the equivalence check beside it. Slacks are those of the final report, on wires extracted from the detailed route.
+The layout of this build does not close. With the settings below (an 8 um macro halo, 45% utilization) the detailed route leaves 149 violations, metal spacing, end-of-line rules and shorts on M4 and M5, in two clusters beside macros (around x = 240 to 260 um, y = 320 to 340 um, and x = 260 um, y = 100 um), and the extraction refuses the layout, so ``make pnr`` stops at its report and no slack is taken on extracted wires. Three further tries did not close either: a 10 um halo at 43% left 432 violations at the pin edge of two 128 x 64 register files that the macro placer had set a micron apart, and giving each macro its whole 8 um halo, with and without cells kept out of the halos, left 218 at the pin edge of one such register file. The macro placer packs the macros of one arrangement edge to edge unless each keeps its whole halo, and the clusters sat at such narrow gaps or at the register files' dense pin edges, but the cause was not traced further. The settings stay those below.
+
+The figures below were measured by ``make pnr`` on the netlist of ``make synth`` of the build before the equalizer's level detector, in 26.5 minutes on six cores with a peak of 5.1 GiB, on a machine that ran CI and the equivalence check beside it. Slacks are those of the final report, on wires extracted from the detailed route.
 
 .. list-table::
    :header-rows: 1
@@ -41,9 +43,9 @@ The figures below were measured by ``make pnr`` on the netlist of ``make synth``
    * - Macros
      - 29
 
-Every target is met: every net routed, no setup or hold violation at either corner, and no DRC violation. Hold is repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 9.0 ps remain at the fast corner after extraction. The hold repair behind the clock tree stopped at its buffer limit (63,805 buffers) with 2,972 endpoints still short on estimated wires, and the repair after global routing closed them with 7,113 more. Most of that padding lies on port paths, which pay the spread of the virtual clock over both corners.
+On that build every target was met: every net routed, no setup or hold violation at either corner, and no DRC violation. Hold is repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 9.0 ps remain at the fast corner after extraction. The hold repair behind the clock tree stopped at its buffer limit (63,805 buffers) with 2,972 endpoints still short on estimated wires, and the repair after global routing closed them with 7,113 more. Most of that padding lies on port paths, which pay the spread of the virtual clock over both corners.
 
-The layout took two tries on this build. With the 6 um macro halo of release 1.0 the router left 287 violations after four rounds, metal spacing, shorts and end-of-line rules on M4 and M5 along one column at x = 345 um between y = 224 and 256 um, and the extraction refused the layout. With an 8 um halo, the present setting, it routed clean and met every target.
+The layout took two tries on that build. With the 6 um macro halo of release 1.0 the router left 287 violations after four rounds, metal spacing, shorts and end-of-line rules on M4 and M5 along one column at x = 345 um between y = 224 and 256 um, and the extraction refused the layout. With an 8 um halo, the present setting, it routed clean and met every target.
 
 Release 1.0 (45,517 flip-flops, 26 macros) met every target with the 6 um halo, without the port load and drive: setup +56.3 ps and +299.5 ps, hold +44.0 ps and +11.2 ps, 389,059 standard cells on a core of 138,268 um2 at 51.0%, in 44.8 minutes. It too took two tries: with the 4 um halo of the build before the router left 299 violations, corner spacing between signal wires and the VDD and VSS rails on M4 along one column at x = 189 um.
 
