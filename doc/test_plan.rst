@@ -1428,7 +1428,8 @@ that start at the sample being drawn.
        carrier to -5% over 4,000,000 cycles. No lock event, LOCK.TS held,
        no uncorrectable packet. The MER from lock to the ramp, which
        starts 4,000 symbols after the last channel locks, and during the
-       ramp is printed.
+       ramp is printed. ``DRIFT_SEED`` selects other transmitter seeds
+       (1 in CI).
      - at most 7,800,000 cycles
    * - ``test-tb-mode-load``
      - 256-QAM at 6.92 MBaud, +4,000 ppm and 10% carrier offset on seven

@@ -1116,14 +1116,14 @@ static void test_ser_closed(long cycles, int order, int edge, int seed, long err
 #define DRIFT_CYCLES 4000000
 #define DRIFT_BEFORE 4000 /* symbols after the last lock, for the MER before the ramp */
 
-static void test_drift(long cycles) {
+static void test_drift(long cycles, int seed) {
   plan_t plan = {DH_QAM256, 1, 6.92e6, 0, -4000, 0.05, 6, 0, 0, 0};
   dh_tx_cfg_t cfg;
   int mask = 0xF;
   double seconds = DRIFT_CYCLES / 384e6;
   tb_sink_config(PATH_SINK_READY, 0);
   for (int c = 0; c < 4; c++) {
-    path_tx_config(&plan, 3800 + (uint64_t)c, &cfg);
+    path_tx_config(&plan, 3800 + (uint64_t)c + 100 * (uint64_t)(seed - 1), &cfg);
     path_draw_phases(&cfg);
     cfg.clock_limit = 4000;
     path_seq_start(c, &plan, &cfg, 0);
@@ -1430,8 +1430,11 @@ static int path_dispatch(const char *test, long cycles) {
       test_ser_closed(cycles, order == 64 ? DH_QAM64 : DH_QAM256, 0, seed,
                       order == 64 ? SER_RELEASE_ERRORS_64 : SER_RELEASE_ERRORS_256, SER_RELEASE_SYMBOLS);
   }
-  else if (!strcmp(test, "drift"))
-    test_drift(cycles);
+  else if (!strncmp(test, "drift", 5) && (test[5] == 0 || test[5] == '@')) {
+    int seed = test[5] == '@' ? atoi(test + 6) : 1;
+    SW_CHECK(seed >= 1, "test %s: no such seed", test);
+    if (seed >= 1) test_drift(cycles, seed);
+  }
   else if (!strncmp(test, "mode_load", 9))
     test_mode_load(cycles, strstr(test, "control") != NULL, strstr(test, "long") != NULL);
   else if (!strcmp(test, "ratio_ends"))

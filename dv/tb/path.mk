@@ -107,9 +107,11 @@ $(SER_RELEASE_RUNS:%=test-tb-ser-release-%): test-tb-ser-release-%: $(TB_SRRC_SE
 	python3 $(ROOT)/dv/scripts/ser_judge.py --log run.log --points $$order:$$theory --min-errors $$( [ $$order = 64 ] && echo 1000 || echo 2000 ) && \
 	grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]
 
-# Clock ramp from -4,000 to +4,000 ppm and carrier from +5% to -5% while locked
+# Clock ramp from -4,000 to +4,000 ppm and carrier from +5% to -5% while locked.
+# DRIFT_SEED selects other transmitter seeds (1 in CI).
+DRIFT_SEED ?= 1
 test-tb-drift: $(TB_SRRC_SET)
-	@$(call tb_run,drift,119,+test=drift +cycles=7800000 $(PATH_ARGS))
+	@$(call tb_run,drift$(if $(filter-out 1,$(DRIFT_SEED)),_s$(DRIFT_SEED)),119,+test=drift@$(DRIFT_SEED) +cycles=7800000 $(PATH_ARGS))
 
 # Six mode changes on channel 3 while seven channels carry 256-QAM at the
 # target conditions, beside a control run without them. The seven must decide
