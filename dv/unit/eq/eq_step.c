@@ -339,6 +339,9 @@ typedef struct {
   long slips;
   int profile, dfe;
   double shaped_re[ECHO_LINE], shaped_im[ECHO_LINE];
+  int track;                                     /* carrier_track, with the offload to a derotator */
+  double carrier_phase, carrier_freq, derotator; /* cycles, and cycles a T/2 sample */
+  double carrier_rate;                           /* change of carrier_freq a symbol */
 } channel_t;
 
 static int draw_level(int levels) { return 2 * (int)(uniform() * (levels + 1)) - levels; }
@@ -377,10 +380,11 @@ static int channel_symbol(channel_t *c, int *held) {
         c->falls++;
       }
     }
-    eqm_slot(0, c->order->code, c->dfe, c->lms ? EQM_LMS : EQM_CMA, 0, 0, 1, 0, EQM_GAIN(6, 7, 7, 13),
+    eqm_slot(0, c->order->code, c->dfe, c->lms ? EQM_LMS : EQM_CMA, 0, 0, 1, c->track, EQM_GAIN(6, 7, 7, 13),
              EQM_GAIN(8, 10, 12, 19), EQM_GAIN(13, 13, 11, 20), 10);
   }
   *held = 0;
+  c->carrier_freq += c->carrier_rate;
   for (int half = 0; half < 2; half++) {
     memmove(&c->tx_re[1], &c->tx_re[0], sizeof(double) * (TX_TAPS - 1));
     memmove(&c->tx_im[1], &c->tx_im[0], sizeof(double) * (TX_TAPS - 1));
@@ -405,6 +409,14 @@ static int channel_symbol(channel_t *c, int *held) {
         s_im += p->re[e] * c->shaped_im[k] + p->im[e] * c->shaped_re[k];
       }
     }
+    if (c->track) {
+      double turn_re = cos(2 * M_PI * c->carrier_phase), turn_im = sin(2 * M_PI * c->carrier_phase);
+      double r = s_re * turn_re - s_im * turn_im;
+      s_im = s_re * turn_im + s_im * turn_re;
+      s_re = r;
+      c->carrier_phase += c->carrier_freq - c->derotator;
+      c->carrier_phase -= floor(c->carrier_phase);
+    }
     s_re = (s_re * c->amplitude + c->noise * gaussian()) * c->level;
     s_im = (s_im * c->amplitude + c->noise * gaussian()) * c->level;
     double a_re, a_im;
@@ -427,6 +439,8 @@ static int channel_symbol(channel_t *c, int *held) {
       c->z_im[m % RING] = z_im;
       *held = hold;
     }
+    /* the offload moves the derotator at once */
+    if (post_valid) c->derotator += post / 4294967296.0;
   }
   return m;
 }
@@ -914,6 +928,63 @@ static void study_trace(double db, int seed, int span) {
   }
 }
 
+/* Carrier ramps on a locked channel with the band-edge loop open
+   (carrier_track), the offload moving a derotator ahead of the AGC. After
+   WARMUP the carrier frequency ramps by rate cycles a T/2 sample per symbol
+   for span symbols, down on odd seeds and up on even ones. */
+static void study_ramp(int seeds, const order_t *o, double rate, int span) {
+  printf("carrier ramp on %s, noiseless, %d seeds, %.3g cycles a T/2 sample per symbol over %d symbols\n", o->name,
+         seeds, rate, span);
+  int runs_triggered = 0, runs_fell = 0;
+  long all_triggers = 0, all_errors = 0, all_packets = 0;
+  for (int seed = 1; seed <= seeds; seed++) {
+    static channel_t c;
+    channel_start(&c, o, NOISELESS, (uint64_t)seed * 4099 + 17);
+    c.track = 1;
+    int total = WARMUP + span + 2000;
+    rs_t rs;
+    rs_start(&rs, total + 8 * CODEWORD * DEPTH);
+    long triggers_before = 0, errors = 0;
+    int falls_before = 0, first_trigger = -1;
+    double error_power = 0, power_sum = 0;
+    for (int n = 0; n < total; n++) {
+      if (n == WARMUP) {
+        triggers_before = eqm_triggers(0);
+        falls_before = c.falls;
+        c.carrier_rate = seed % 2 ? -rate : rate;
+      }
+      if (n == WARMUP + span) c.carrier_rate = 0;
+      int held;
+      int m = channel_symbol(&c, &held);
+      if (c.lag < 0 && m == WARMUP - 2000) find_lag(&c);
+      if (c.lag < 0 || m < c.lag + 16 || n < WARMUP) continue;
+      double err, power;
+      int wrong = judge(&c, m, &err, &power);
+      if (wrong) rs_error(&rs, m);
+      errors += wrong;
+      if (first_trigger < 0 && eqm_triggers(0) != triggers_before) first_trigger = n - WARMUP;
+      if (n >= WARMUP + 2000 && n < WARMUP + span) {
+        error_power += err;
+        power_sum += power;
+      }
+    }
+    long triggers = eqm_triggers(0) - triggers_before;
+    int falls = c.falls - falls_before, lost = rs_count(&rs, WARMUP, total);
+    printf("  seed %2d %s: %3ld triggers, first %5d symbols into the ramp, %d EQ_DD falls, %6ld symbol errors, "
+           "%3d packets, MER %.1f dB\n", seed, seed % 2 ? "down" : "up  ", triggers, first_trigger, falls, errors, lost,
+           10 * log10(power_sum / error_power));
+    runs_triggered += triggers > 0;
+    runs_fell += falls > 0;
+    all_triggers += triggers;
+    all_errors += errors;
+    all_packets += lost;
+    rs_free(&rs);
+    fflush(stdout);
+  }
+  printf("  %ld triggers in %d of %d runs, EQ_DD fell in %d, %ld symbol errors, %ld packets\n", all_triggers,
+         runs_triggered, seeds, runs_fell, all_errors, all_packets);
+}
+
 int main(int argc, char **argv) {
   const char *what = argc > 1 ? argv[1] : "";
   int seeds = argc > 2 ? atoi(argv[2]) : 8;
@@ -944,10 +1015,13 @@ int main(int argc, char **argv) {
     study_trace(atof(argv[2]), argc > 3 ? atoi(argv[3]) : 1, argc > 4 ? atoi(argv[4]) : 400);
   } else if (!strcmp(what, "bursts")) {
     study_bursts(seeds, argc > 3 ? atoi(argv[3]) : 256, argc > 4 ? argv[4] : "none,in-span,long,far");
+  } else if (!strcmp(what, "ramp")) {
+    study_ramp(seeds, order_by_name(argc > 3 ? atoi(argv[3]) : 256), argc > 4 ? atof(argv[4]) : 6.94e-7,
+               argc > 5 ? atoi(argv[5]) : 30000);
   } else if (!strcmp(what, "steady")) {
     study_steady(seeds, argc > 3 ? atol(argv[3]) : 250000);
   } else {
-    fprintf(stderr, "usage: %s steps|small|sizes|steps-64|steps-16|writes|steady|bursts [seeds] [options]\n", argv[0]);
+    fprintf(stderr, "usage: %s steps|small|sizes|steps-64|steps-16|writes|steady|bursts|ramp [seeds] [options]\n", argv[0]);
     return 2;
   }
   return 0;

@@ -249,7 +249,7 @@ eq-1024-step-agc: $(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_STEP_AGC))
 # level detector on a steady channel at 16-, 64- and 256-QAM. Then noise
 # bursts on a locked channel, as built and with the detector's triggers
 # left out for reference. Not part of make test.
-.PHONY: eq-step eq-step-burst
+.PHONY: eq-step eq-step-burst eq-step-ramp
 
 $(EQ_BUILD)/eq_step: $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h
 	@mkdir -p $(EQ_BUILD)
@@ -270,4 +270,12 @@ eq-step-burst: $(EQ_BUILD)/eq_step $(EQ_BUILD)/eq_step_detector_off
 	  $(EQ_BUILD)/$$build bursts 16 256 none,in-span,long,far && \
 	  $(EQ_BUILD)/$$build bursts 16 64 none,long && \
 	  $(EQ_BUILD)/$$build bursts 16 16 none || exit 1; \
+	done
+
+# The carrier ramp of test-tb-drift on a locked channel, as built and with
+# the detector's triggers left out. Not part of make test.
+eq-step-ramp: $(EQ_BUILD)/eq_step $(EQ_BUILD)/eq_step_detector_off
+	for build in eq_step eq_step_detector_off; do \
+	  echo "== $$build"; \
+	  $(EQ_BUILD)/$$build ramp 16 256 && $(EQ_BUILD)/$$build ramp 16 64 && $(EQ_BUILD)/$$build ramp 16 16 || exit 1; \
 	done
