@@ -1946,6 +1946,29 @@ symbols and 4 of 8 beyond 20,000.
 Known limitations
 -----------------
 
+- The level detector can trigger falsely in the first 100 to 400 symbols of
+  a carrier ramp, and on 256-QAM the self-restores that follow can lose the
+  channel. The phase loop's lag builds within about 100 symbols and spreads
+  the inner error q (an inner axis moves by the lag times the other axis's
+  level), while the noise mean N follows with its time constant of 1,024
+  symbols, so the threshold is still that of the clean channel. At the ramp
+  of ``make test-tb-drift`` the loop carries a lag of about 1.4 degrees
+  (E about -275, MER 30.9 dB), which leaves the corner points about half a
+  level from their boundary. The first trigger was toward a higher gain
+  (V of 708 over a threshold of 640), the restore moved a by +0.6 dB on the
+  rotated decisions, and W and V then triggered again and again while a
+  wandered by up to +3.4 dB, until EQ_DD fell. ``make eq-step-ramp`` (16 seeds,
+  no noise) triggered in 12 of 16 runs at 256-QAM and lost EQ_DD in 8, and
+  never triggered at 64- and 16-QAM. With the triggers left out no run lost
+  EQ_DD. In ``make test-tb-drift`` with ``DRIFT_SEED`` 1 to 4 (16 ramps),
+  4 channels lost their locks with 2 or 3 uncorrectable packets each.
+- The studies of ``make eq-step`` and ``make eq-step-burst`` keep
+  ``carrier_track`` clear, so on the present model the narrow gear never
+  starts, no lock post is good and the channel never reaches ``EQ_LMS``
+  (every run is skipped as not in LMS). Their figures in Level-step
+  figures come from an earlier model. ``make eq-step-ramp`` sets
+  ``carrier_track`` and moves a derotator with the offload posts.
+
 - Level steps of 3 dB up and 6 dB down at 256-QAM miss the allowed
   transient on the model (``make eq-step``, 32 steps each way per size) on
   one step each, at 9 and 6 uncorrectable packets, without an EQ_DD
