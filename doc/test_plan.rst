@@ -1566,13 +1566,16 @@ Results of the signal-path runs
        306,377, 154,878 and 90,753 symbols). SER 1e-3 at 30.43 dB,
        +0.35 dB from theory (+0.25 to +0.44 dB).
    * - ``test-tb-drift``
-     - pass
-     - All four channels held LOCK.TS after 13,837 to 17,088 symbols, at
-       43.4 to 44.1 dB MER before the ramp. Through the ramp of 72,086
-       symbols no lock event, no symbol error and no uncorrectable
-       packet, at 30.9 dB MER, which the phase loop's lag on the carrier
-       ramp (10% of the symbol rate in 10.4 ms) can explain. The run
-       states no MER limit during the ramp.
+     - fails (listed)
+     - Seed 1: channel 2 loses EQ_DD, frame and transport-stream lock
+       during the ramp of 72,086 symbols, with 2 uncorrectable packets;
+       the other three channels hold LOCK.TS through it. Over
+       ``DRIFT_SEED`` 1 to 4, 4 of 16 channel ramps lose their locks
+       (seeds 1, 3 and 4). The ramp's phase lag (about 1.4 degrees, MER
+       30.9 dB) spreads the equalizer's inner errors faster than the
+       level detector's noise mean follows, so the detector triggers a
+       self-hold and restores the slicer gain on rotated decisions
+       (equalizer note, Known limitations).
    * - ``test-tb-ratio-ends``
      - pass
      - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
