@@ -335,14 +335,22 @@ typedef struct {
   int sent_re[RING], sent_im[RING];
   int dec_re[RING], dec_im[RING], z_re[RING], z_im[RING];
   int lms, good_run, bad_run, falls, m;
+  int entry; /* symbol of the first entry to EQ_LMS */
   int lag, rotation, last_match;
   long slips;
   int profile, dfe;
   double shaped_re[ECHO_LINE], shaped_im[ECHO_LINE];
-  int track;                                     /* carrier_track, with the offload to a derotator */
   double carrier_phase, carrier_freq, derotator; /* cycles, and cycles a T/2 sample */
   double carrier_rate;                           /* change of carrier_freq a symbol */
 } channel_t;
+
+/* latest first entry to EQ_LMS over the runs of a study line */
+static int latest_entry;
+
+static void print_entry(void) {
+  printf("  first entry to EQ_LMS at most %d symbols after the start\n", latest_entry);
+  latest_entry = 0;
+}
 
 static int draw_level(int levels) { return 2 * (int)(uniform() * (levels + 1)) - levels; }
 
@@ -374,13 +382,22 @@ static int channel_symbol(channel_t *c, int *held) {
       int post = eqm_lock(0, ENTER, EXIT);
       c->good_run = post & 1 ? c->good_run + 1 : (post & 2 ? 0 : c->good_run);
       c->bad_run = post & 2 ? c->bad_run + 1 : (post & 1 ? 0 : c->bad_run);
-      if (!c->lms && c->good_run >= 8) c->lms = 1;
+      if (!c->lms && c->good_run >= 8) {
+        c->lms = 1;
+        if (!c->entry) {
+          c->entry = m;
+          if (m > latest_entry) latest_entry = m;
+        }
+      }
       if (c->lms && c->bad_run >= 4) {
         c->lms = 0;
         c->falls++;
       }
     }
-    eqm_slot(0, c->order->code, c->dfe, c->lms ? EQM_LMS : EQM_CMA, 0, 0, 1, c->track, EQM_GAIN(6, 7, 7, 13),
+    /* carrier_track is set throughout, as from PHASE on, since the narrow
+       gear waits for the band-edge loop to open. The offload posts alone
+       then move the derotator. */
+    eqm_slot(0, c->order->code, c->dfe, c->lms ? EQM_LMS : EQM_CMA, 0, 0, 1, 1, EQM_GAIN(6, 7, 7, 13),
              EQM_GAIN(8, 10, 12, 19), EQM_GAIN(13, 13, 11, 20), 10);
   }
   *held = 0;
@@ -409,14 +426,13 @@ static int channel_symbol(channel_t *c, int *held) {
         s_im += p->re[e] * c->shaped_im[k] + p->im[e] * c->shaped_re[k];
       }
     }
-    if (c->track) {
-      double turn_re = cos(2 * M_PI * c->carrier_phase), turn_im = sin(2 * M_PI * c->carrier_phase);
-      double r = s_re * turn_re - s_im * turn_im;
-      s_im = s_re * turn_im + s_im * turn_re;
-      s_re = r;
-      c->carrier_phase += c->carrier_freq - c->derotator;
-      c->carrier_phase -= floor(c->carrier_phase);
-    }
+    /* carrier less the derotator */
+    double turn_re = cos(2 * M_PI * c->carrier_phase), turn_im = sin(2 * M_PI * c->carrier_phase);
+    double turned = s_re * turn_re - s_im * turn_im;
+    s_im = s_re * turn_im + s_im * turn_re;
+    s_re = turned;
+    c->carrier_phase += c->carrier_freq - c->derotator;
+    c->carrier_phase -= floor(c->carrier_phase);
     s_re = (s_re * c->amplitude + c->noise * gaussian()) * c->level;
     s_im = (s_im * c->amplitude + c->noise * gaussian()) * c->level;
     double a_re, a_im;
@@ -696,6 +712,7 @@ static void study_steps(int seeds, const order_t *o, double es_n0, const double 
     snprintf(label, sizeof(label), "%.1f dB up", sizes[s]);
     print_tally(label, &up);
     if (skipped) printf("  %d runs not in LMS before the first step\n", skipped);
+    print_entry();
     fflush(stdout);
   }
 }
@@ -722,6 +739,7 @@ static void study_writes(int seeds, const order_t *o) {
     print_tally(label, &t[w]);
   }
   if (skipped) printf("  %d runs not in LMS before the first write\n", skipped);
+  print_entry();
   fflush(stdout);
 }
 
@@ -774,6 +792,7 @@ static void study_steady(int seeds, long symbols) {
              count ? triggers * 1e6 / count : 0, count ? (double)wrong / count : 0,
              10 * log10(power_sum / err_sum), falls, outer_max);
       if (skipped) printf("  %ld runs not in LMS\n", skipped);
+      print_entry();
       fflush(stdout);
     }
 }
@@ -897,6 +916,7 @@ static void study_bursts(int seeds, int order_m, const char *profile_list) {
              t.onset, t.during, t.with_trigger, t.after, t.fell, t.returned, t.late,
              t.returned ? (double)t.return_sum / t.returned : 0, t.return_max, t.gain_db_max);
       if (t.runs_skipped) printf("  %d runs not in LMS before the first burst\n", t.runs_skipped);
+      print_entry();
       fflush(stdout);
     }
   }
@@ -928,10 +948,9 @@ static void study_trace(double db, int seed, int span) {
   }
 }
 
-/* Carrier ramps on a locked channel with the band-edge loop open
-   (carrier_track), the offload moving a derotator ahead of the AGC. After
-   WARMUP the carrier frequency ramps by rate cycles a T/2 sample per symbol
-   for span symbols, down on odd seeds and up on even ones. */
+/* Carrier ramps on a locked channel. After WARMUP the carrier frequency
+   ramps by rate cycles a T/2 sample per symbol for span symbols, down on odd
+   seeds and up on even ones. */
 static void study_ramp(int seeds, const order_t *o, double rate, int span) {
   printf("carrier ramp on %s, noiseless, %d seeds, %.3g cycles a T/2 sample per symbol over %d symbols\n", o->name,
          seeds, rate, span);
@@ -940,7 +959,6 @@ static void study_ramp(int seeds, const order_t *o, double rate, int span) {
   for (int seed = 1; seed <= seeds; seed++) {
     static channel_t c;
     channel_start(&c, o, NOISELESS, (uint64_t)seed * 4099 + 17);
-    c.track = 1;
     int total = WARMUP + span + 2000;
     rs_t rs;
     rs_start(&rs, total + 8 * CODEWORD * DEPTH);
@@ -983,6 +1001,7 @@ static void study_ramp(int seeds, const order_t *o, double rate, int span) {
   }
   printf("  %ld triggers in %d of %d runs, EQ_DD fell in %d, %ld symbol errors, %ld packets\n", all_triggers,
          runs_triggered, seeds, runs_fell, all_errors, all_packets);
+  print_entry();
 }
 
 int main(int argc, char **argv) {
