@@ -1066,8 +1066,8 @@ T_W is the larger of 4,096 (16- and 32-QAM), 3,072 (64- and 128-QAM) or
 because an outer decision only takes inputs beyond the next boundary in, so
 the noise term keeps a channel that has just handed over with a high
 figure from triggering. On the steady channels of ``make eq-step``
-(Level-step figures) W reached at most 1,931 (16-QAM at 17.6 dB), 1,792
-(64-QAM at 24.0 dB) and 1,304 (256-QAM at 30.1 dB).
+(Level-step figures) W reached at most 1,544 (16-QAM at 17.6 dB), 1,560
+(64-QAM at 24.0 dB) and 1,170 (256-QAM at 30.1 dB).
 
 A trigger takes effect four symbols later. Symbol n writes its trigger
 (none, lower or higher, 2 bits) into a ring of four at n mod 4, and the
@@ -1132,26 +1132,29 @@ Level-step figures
 
 ``make eq-step`` runs the model with a floating-point copy of the AGC's
 gear, level-step and setpoint rules (D = 1), 256-QAM at roll-off 0.15 and
-two samples per symbol, noiseless, locked in LMS after 24,000 symbols, with
-events 12,000 symbols apart, each judged on the uncorrectable packets whose
-first wrong symbol falls in its span (Reed-Solomon t = 8 after the depth-12
-deinterleaver). Sixteen seeds give 32 steps down and 32 up per size:
+two samples per symbol, noiseless. ``carrier_track`` is set throughout, as
+from PHASE on, and the offload posts move a derotator ahead of the AGC.
+Every run was in ``EQ_LMS`` within 3,600 symbols of its start. Events
+begin after 24,000 symbols and come 12,000 symbols apart, and each is
+judged on the uncorrectable packets whose first wrong symbol falls in its
+span (Reed-Solomon t = 8 after the depth-12 deinterleaver). Sixteen seeds
+give 32 steps down and 32 up per size:
 
 ======== ========== ============= =============== ============
 Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 ======== ========== ============= =============== ============
 1 dB     down       0             0               0
-1 dB     up         0             0               0
+1 dB     up         33            1               1
 1.5 dB   down       1             0               0
 1.5 dB   up         0             0               0
 2 dB     down       0             0               0
 2 dB     up         0             0               0
 3 dB     down       1             0               0
 3 dB     up         14            1               0
-6 dB     down       10            1               0
-6 dB     up         0             0               0
+6 dB     down       8             1               0
+6 dB     up         3             0               0
 10 dB    down       0             0               0
-10 dB    up         3             0               0
+10 dB    up         0             0               0
 15 dB    down       0             0               0
 15 dB    up         0             0               0
 20 dB    down       0             0               0
@@ -1165,48 +1168,51 @@ not trigger in 10^6 symbols at 16-, 64- and 256-QAM, clean or at the Es/N0
 of a symbol error rate of 10^-3 (17.6, 24.0 and 30.1 dB), and EQ_DD did
 not fall.
 
-Steps of 3 dB up and 6 dB down miss the allowed transient (at most 4
-uncorrectable packets a step) on 1 of 32 steps each (Known limitations).
+Steps of 1 and 3 dB up and of 6 dB down miss the allowed transient (at
+most 4 uncorrectable packets a step) on 1 of 32 steps each (Known
+limitations).
 
 ``make eq-step-burst`` locks the same noiseless channel, optionally with an
 echo profile of the top-level bench and decision feedback, and then adds
 two noise bursts of 1,000 symbols, 16,000 symbols apart, at Es/N0 12, 18
-and 24 dB. Sixteen seeds give 32 bursts a row (28 for 256-QAM on the long
-profile at 18 dB, where two runs were not in LMS before the first burst).
-A burst falls if EQ_DD falls during it or in the 12,000 symbols after it,
-is late if EQ_DD is not back at the end of those symbols, and its return is
-the number of symbols from its end to the last rise of EQ_DD. The same
-target builds the model with the detector's triggers left out
-(``LEVEL_DETECTOR=0``) for reference:
+and 24 dB. Sixteen seeds give 32 bursts a row. A run that is not in
+``EQ_LMS`` 2,000 symbols before the first burst is left out, which happens
+only on the 256-QAM long profile (Known limitations). A burst falls if
+EQ_DD falls during it or in the 12,000 symbols after it, is late if EQ_DD
+is not back at the end of those symbols, and its return is the number of
+symbols from its end to the last rise of EQ_DD. The same target builds the
+model with the detector's triggers left out (``LEVEL_DETECTOR=0``) for
+reference:
 
 ======== ======== ====== ======= ===== ============ ======= ===== ============
 \        \        \      Detector                   Detector off
 -------- -------- ------ -------------------------- --------------------------
 Order    Profile  Es/N0  Falls   Late  Worst return Falls   Late  Worst return
 ======== ======== ====== ======= ===== ============ ======= ===== ============
-256-QAM  none     12 dB  30      0     6,030        32      0     643
-256-QAM  none     18 dB  29      0     4,897        5       0     5,201
-256-QAM  none     24 dB  19      0     7,429        0       0     none
-256-QAM  in-span  12 dB  30      0     8,612        32      0     2,523
-256-QAM  in-span  18 dB  28      0     7,438        11      0     5,113
-256-QAM  in-span  24 dB  12      0     5,384        0       0     none
-64-QAM   none     12 dB  32      0     604          32      0     666
-64-QAM   none     18 dB  32      0     426          31      0     304
+256-QAM  none     12 dB  30      0     10,185       32      0     602
+256-QAM  none     18 dB  24      0     10,280       5       1     1,226
+256-QAM  none     24 dB  17      0     6,350        0       0     none
+256-QAM  in-span  12 dB  32      0     7,908        32      0     677
+256-QAM  in-span  18 dB  21      0     5,411        10      0     7,329
+256-QAM  in-span  24 dB  20      0     8,159        0       0     none
+64-QAM   none     12 dB  32      0     803          32      0     689
+64-QAM   none     18 dB  32      0     520          32      0     408
 64-QAM   none     24 dB  0       0     none         0       0     none
-64-QAM   long     12 dB  32      0     6,851        32      0     6,851
-64-QAM   long     18 dB  32      0     6,351        32      0     5,833
+64-QAM   long     12 dB  32      0     6,819        32      0     6,883
+64-QAM   long     18 dB  32      0     5,755        32      0     5,809
 64-QAM   long     24 dB  0       0     none         0       0     none
-16-QAM   none     12 dB  31      0     424          21      0     252
+16-QAM   none     12 dB  29      0     288          23      0     268
 16-QAM   none     18 dB  0       0     none         0       0     none
 16-QAM   none     24 dB  0       0     none         0       0     none
 ======== ======== ====== ======= ===== ============ ======= ===== ============
 
-The detector triggers during 29 to 32 of the 32 bursts of every 256- and
-64-QAM row above and during every 12 and 18 dB burst at 16-QAM, since the
-first symbols of a burst move the inner error as a gain error would. On
-the 256-QAM long and far profiles, where the channel falls after most
-bursts with or without the detector, the detector triggers on at most one
-burst a row, and late returns remain with and without it (Known
+The worst return counts the bursts that were back in time. The detector
+triggers during 30 to 32 of the 32 bursts of every 256- and 64-QAM row
+above and during every 12 and 18 dB burst at 16-QAM, since the first
+symbols of a burst move the inner error as a gain error would. On the
+256-QAM long and far profiles, where the channel falls after most bursts
+of 12 and 18 dB with or without the detector, the detector triggers on at
+most one burst a row, and late returns remain with and without it (Known
 limitations).
 
 Restart
@@ -1962,40 +1968,49 @@ Known limitations
   never triggered at 64- and 16-QAM. With the triggers left out no run lost
   EQ_DD. In ``make test-tb-drift`` with ``DRIFT_SEED`` 1 to 4 (16 ramps),
   4 channels lost their locks with 2 or 3 uncorrectable packets each.
-- The studies of ``make eq-step`` and ``make eq-step-burst`` keep
-  ``carrier_track`` clear, so on the present model the narrow gear never
-  starts, no lock post is good and the channel never reaches ``EQ_LMS``
-  (every run is skipped as not in LMS). Their figures in Level-step
-  figures come from an earlier model. ``make eq-step-ramp`` sets
-  ``carrier_track`` and moves a derotator with the offload posts.
-
 - Level steps of 3 dB up and 6 dB down at 256-QAM miss the allowed
   transient on the model (``make eq-step``, 32 steps each way per size) on
-  one step each, at 9 and 6 uncorrectable packets, without an EQ_DD
-  fall. After a 3 dB step up the self-restore reaches about -2 dB of the
-  -3 dB it needs within its 24 symbols, the decision-directed errors of the
-  unheld symbols that follow kick the frequency term (f from about -11,000
-  to -86,000 in 30 symbols), the AGC's held jump of -3.4 dB then reverts a,
-  and the symbols stay wrong until the restore in the last 48 samples of
-  the AGC's hold and while f returns over about 200 symbols. At -6 dB the
-  inner error has no sign (a sent 1 and a sent 3 both decided as 1 err by
-  half a level each way), so the self-restore cannot help, and the AGC's
-  first jump of 5.2 dB leaves 0.8 dB that its hold keeps until the restore.
+  one step each, at 10 and 6 uncorrectable packets, without an EQ_DD
+  fall. After the 3 dB step up (seed 6) the self-restore reaches about
+  -2 dB of the -3 dB it needs within its 24 symbols, the decision-directed
+  errors of the unheld symbols that follow kick the frequency term (f from
+  about -4,300 to -86,500 in 30 symbols), the AGC's held jump of -3.4 dB
+  then reverts a, and the symbols stay wrong until the restore in the last
+  48 samples of the AGC's hold and while f settles, up to about 260
+  symbols after the step. At -6 dB (seed 12) the inner error has no sign
+  (a sent 1 and a sent 3 both decided as 1 err by half a level each way),
+  so the self-restore cannot help, and the AGC's first jump of 5.2 dB
+  leaves 0.8 dB that its hold keeps until the restore.
+- One 1 dB step up at 256-QAM (seed 7, the second step up) costs 33
+  uncorrectable packets and an EQ_DD fall 1,597 symbols after the step
+  (``make eq-step``). The AGC does not flag a step of 1 dB. Before the
+  first self-hold, 44 symbols after the step, the decision-directed errors
+  kick f from about 4,900 to -67,000. The self-restores then move a to
+  -1.5 dB, back to +0.7 dB, and in the second self-hold down to -4.6 dB,
+  past the -3.5 dB beyond which the inner errors of sent 3s decided as 1
+  drive it further (Level detector). With no AGC flag nothing reverts a,
+  which stays near -5.3 dB until the fall. Why the second self-hold
+  drives a down was not traced.
 - The level detector cannot tell a gain error from the first symbols of a
   noise burst, since both move the inner error sum in the same way, so it
   triggers on almost every burst (``make eq-step-burst``, 32 bursts a row,
-  Level-step figures). No burst of those rows is late, but bursts fall more
-  often than with the detector's triggers left out: at 256-QAM at 18 and
-  24 dB 29 and 19 bursts without echoes (5 and 0 without triggers) and 28
-  and 12 on the in-span profile (11 and 0), and at 16-QAM at 12 dB 31
-  bursts (21). The worst return at 256-QAM is also longer, up to 8,612
-  symbols against 5,201 without triggers.
+  Level-step figures). No burst of those rows is late with the detector,
+  but bursts fall more often than with its triggers left out: at 256-QAM
+  at 18 and 24 dB 24 and 17 bursts without echoes (5 and 0 without
+  triggers) and 21 and 20 on the in-span profile (10 and 0), and at 16-QAM
+  at 12 dB 29 bursts (23). The worst return at 256-QAM is also longer, up
+  to 10,280 symbols against 7,329 without triggers.
 - On the model's 256-QAM long and far echo profiles the channel falls after
   most noise bursts and is often late, with the detector and without its
-  triggers alike (``make eq-step-burst``, 28 to 32 bursts a row): EQ_DD is
-  not back 12,000 symbols after the burst on 3, 6 and 7 bursts of the long
-  profile at 12, 18 and 24 dB (2, 6 and 7 without triggers) and on 3, 1 and
-  0 of the far profile (the same without triggers).
+  triggers alike (``make eq-step-burst``, 24 to 32 bursts a row). EQ_DD
+  falls on 27 of 28, 28 of 30 and 23 of 24 bursts of the long profile at
+  12, 18 and 24 dB and on 32, 19 and 3 of 32 of the far profile, and is
+  not back 12,000 symbols after the burst on 6, 7 and 1 bursts of the long
+  profile (5, 7 and 1 without triggers) and on 1, 2 and 0 of the far
+  profile (the same without triggers). On the long profile 7 of the 48
+  runs fell from ``EQ_LMS`` one to five times on the clean channel before
+  their first burst, with and without triggers, and are left out. That
+  cause was not traced.
 - Tokens of an old epoch are not dropped in the stage. A symbol cancelled
   by a restart (see Restart) still leaves its decision with the old epoch
   for the demapper to discard, and its slicer input and decision are not
