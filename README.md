@@ -126,7 +126,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
 | Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 109 rows over every unit: 91 killed, 16 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93, m107, m120 and m121 pass on this build |  `make mutants`, `make mutants-proofs` |
 
-`make ci` (`.ci/run`) passed on this build in a clean clone with an empty HOME on eight cores in 43 minutes (2,576 s), beside this build's layout, synthesis, equivalence check and level-step seeds at a load of 15 to 23: lint, elaboration, 85 planted faults killed and 16 survivors proved equivalent or waived, `make test` with 85 passing runs and the 9 failing runs of the known-issues list, each failing in its listed checks alone, `make coverage` and 20 of 20 proof tasks (1,959 s on two lanes). Release 1.0 passed it in 53 minutes, also beside other work.
+`make ci` (`.ci/run`) passed on this build in a clean clone with an empty HOME on eight cores in 21 minutes (1,252 s), with no other run beside it: lint, elaboration, 91 planted faults killed and 18 survivors proved equivalent or waived, `make test` with 92 passing runs and the 10 failing runs of the known-issues list, each failing in its listed checks alone, `make coverage` and 20 of 20 proof tasks (769 s on two lanes). After that run only documents and the study program of `make eq-step` changed. Release 1.0 passed it in 53 minutes, beside its layout.
 
 ## Known issues
 
@@ -135,7 +135,6 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - Level steps of 3, 6 and 10 dB on locked 256-QAM channels still miss the level-step rule on some steps: over seeds 1 to 4 1 of 64 windows at 3 dB, 5 of 64 at 6 dB and 11 of 64 at 10 dB break it, and 5 of 112 of the ladder (`test-tb-agc-step-256-6` and `-ladder` are listed known failures; `-10` passes its CI seed but not seeds 2 to 4, and `-3` fails seed 3, so CI does not see those misses). Every lock fall came after a step up of 6 or 10 dB, with EQ_DD falling 456 to 936 symbols after the step. A symbol probe traced the steps up: the AGC flags such a step only at its first out-of-window sample, 20 to 32 channel samples after the step, and before that the timing detector takes 2 to 9 unflagged errors up to ten times their normal size, which move the interpolator by about a tenth of an interval; after the equalizer's hold the signal is out of time, and the level detector reads the distortion as a level error. A clamp of the timing error cannot part the two, because a locked channel's own errors reach the size of the errors after a 6 dB step (tried: 10 dB steps up met 31 instead of 23 of 32, 6 dB unchanged, MER up to 0.5 dB lower after lock), so it was not built. Steps down of 2 dB and more also mislead the inner decisions (a sent 5 is decided as 3), which the level detector's revert and the AGC's held correction take back, at the cost of a few uncorrectable packets on some steps.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`, and its coverage build in `make coverage`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
 - `test-tb-mode-load-long` has no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails it. It prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
-- CI is not shown to take under 30 minutes on eight cores. The run on this build took 43 minutes beside its layout, synthesis, equivalence check and further runs (load 15 to 23), and release 1.0's took 53 minutes beside its layout; neither ran alone. The proofs, which take about 2,000 s of CPU time on two lanes, now lead the run's length.
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, then a known failure, added a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`; its gain was taken from its failing run, which the coverage model ran to its end with a raised error limit. It passes on this build, and `make coverage-gain` was not run again. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
 - LOCK.CARRIER still rises and falls again before transport-stream lock at 128-QAM (4 in 30 acquisitions of `test-tb-lockdet-128`, 5 of the 13 128-QAM acquisitions of the mixed-order runs over four seeds) and once in 32 at roll-off 0.11 (`test-tb-lockdet-011`), against the stated 1e-9 per acquisition. In each traced event the narrow gear started in PHASE at a decision error figure of 16,600 to 20,000, the figure rose, and the gear was lost 450 to 1,135 symbols later with its frequency term nearly still, which reads as a phase that slips steadily. The cause is not found. The equalizer model, which has no band-edge loop or PHASE state, does not reproduce these losses, so no change could be tried on it first. No EQ_DD rise fell again in 187 acquisitions of these runs.
