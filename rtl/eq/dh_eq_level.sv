@@ -32,7 +32,7 @@ module dh_eq_level
   localparam int FIRST = 17;
   localparam int LAST = 21;
   localparam int AXIS_W = SAMPLE_W + 2;
-  localparam int OUTER_W = AXIS_W + 1;
+  localparam int OUTER_W = INNER_SUM_W;  // both axes, as wide as q
 
   // STAGE CONTROL
   logic [  LAST:FIRST+1] valid_r;
@@ -79,6 +79,12 @@ module dh_eq_level
   end
 
   // ERRORS, BOUNDED
+  function automatic logic signed [LEVEL_Q_W-1:0] bound_error(logic signed [INNER_SUM_W-1:0] error);
+    if (error > INNER_SUM_W'(LEVEL_Q_MAX)) return LEVEL_Q_W'(LEVEL_Q_MAX);
+    if (error < -INNER_SUM_W'(LEVEL_Q_MAX)) return -LEVEL_Q_W'(LEVEL_Q_MAX);
+    return error[LEVEL_Q_W-1:0];
+  endfunction
+
   logic signed [LEVEL_Q_W-1:0] q_sat;
   logic signed [LEVEL_Q_W-1:0] w_sat;
   logic signed [LEVEL_Q_W-1:0] q_r;
@@ -86,22 +92,8 @@ module dh_eq_level
   logic        [LEVEL_Q_W-2:0] q_abs_r;
   logic signed [LEVEL_Q_W-1:0] q_late_r[FIRST+2:LAST-1];
 
-  always_comb begin
-    if (i_sum > INNER_SUM_W'(LEVEL_Q_MAX)) begin
-      q_sat = LEVEL_Q_W'(LEVEL_Q_MAX);
-    end else if (i_sum < -INNER_SUM_W'(LEVEL_Q_MAX)) begin
-      q_sat = -LEVEL_Q_W'(LEVEL_Q_MAX);
-    end else begin
-      q_sat = i_sum[LEVEL_Q_W-1:0];
-    end
-    if (outer_r > OUTER_W'(LEVEL_Q_MAX)) begin
-      w_sat = LEVEL_Q_W'(LEVEL_Q_MAX);
-    end else if (outer_r < -OUTER_W'(LEVEL_Q_MAX)) begin
-      w_sat = -LEVEL_Q_W'(LEVEL_Q_MAX);
-    end else begin
-      w_sat = outer_r[LEVEL_Q_W-1:0];
-    end
-  end
+  assign q_sat = bound_error(i_sum);
+  assign w_sat = bound_error(outer_r);
 
   // AVERAGES
   // V and W settle within +-16 LEVEL_Q_MAX, so their sums need no saturation.
