@@ -308,12 +308,30 @@ module dh_eq
   // figure are still often wrong, lost the equalizer again in about a third
   // of the acquisitions. The count starts full, so a channel that software
   // starts in LMS hands over at once.
+  // A channel that has handed over keeps the decision-directed detector
+  // through a short constant-modulus spell, such as the fallback after a
+  // frame-lock fall, while the count stepped down by SPELL_STEP a symbol
+  // lasts and each slot starts from a figure below HANDOVER_KEEP. At
+  // 256-QAM the fourth power jitters by several degrees, and LMS on its
+  // decisions can settle on a turned constellation.
+  logic go_phase_dd;
+  logic go_handed;
+  logic keep_figure;
+
+  assign keep_figure = !slot_first_r || work.avg[AVG_W-1:AVG_SHIFT] < POWER_W'(HANDOVER_KEEP);
+
   always_comb begin
-    go_lms_age = work.lms_age;
-    if (slot_eq_mode_r == EQ_CMA) begin
-      go_lms_age = '0;
-    end else if (slot_lms && work.lms_age != '1) begin
-      go_lms_age = work.lms_age + 1'b1;
+    go_phase_dd = 1'b0;
+    go_handed   = work.handed;
+    go_lms_age  = work.lms_age;
+    if (slot_lms) begin
+      go_phase_dd = work.handed || work.lms_age == '1;
+      go_handed   = go_phase_dd;
+      go_lms_age  = go_phase_dd ? '1 : work.lms_age + 1'b1;
+    end else if (slot_eq_mode_r == EQ_CMA) begin
+      go_phase_dd = work.handed && work.lms_age >= LMS_AGE_W'(SPELL_STEP) && keep_figure;
+      go_handed   = go_phase_dd;
+      go_lms_age  = go_phase_dd ? work.lms_age - LMS_AGE_W'(SPELL_STEP) : '0;
     end
   end
 
@@ -448,7 +466,7 @@ module dh_eq
       sweep_desc_r.bound     <= go_hold == '0 && go_self;
       sweep_desc_r.raise     <= go_hold == '0 && go_self && go_up;
       sweep_desc_r.cap       <= go_cap;
-      sweep_desc_r.phase_dd  <= slot_lms && work.lms_age == '1;
+      sweep_desc_r.phase_dd  <= go_phase_dd;
       sweep_desc_r.first     <= slot_first_r;
       sweep_err_r            <= go_err_current ? work.err_ff[go_count[ERR_RING_W-1:0]] : '0;
     end
@@ -835,7 +853,7 @@ module dh_eq
       .i_dec_order  (stage_desc_r[DEC_STAGE].order),
       .i_valid      (stage_valid_r[LEVEL_STAGE]),
       .i_order      (level_desc.order),
-      .i_run        (level_desc.phase_dd && !level_desc.held),
+      .i_run        (level_desc.phase_dd && level_desc.eq_mode == EQ_LMS && !level_desc.held),
       .i_hold       (level_desc.held && !level_desc.bound),
       .i_sum        (inner_sum),
       .i_level_sum  (level_before),
@@ -981,11 +999,12 @@ module dh_eq
       work_we = 1'b1;
     end
 
-    // symbol count, gain tracking, self-hold, its direction and revert flag
+    // symbol count, gain tracking, hand-over, self-hold, its direction and revert flag
     if (go) begin
       work_d.count      = go_count + 1'b1;
       work_d.track      = go_track;
       work_d.lms_age    = go_lms_age;
+      work_d.handed     = go_handed;
       work_d.self_hold  = go_self_hold;
       work_d.self_up    = go_up;
       work_d.revert     = go_revert_flag;

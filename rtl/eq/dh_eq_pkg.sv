@@ -179,6 +179,11 @@ package dh_eq_pkg;
 
   // LMS symbols before the phase loop takes the decision-directed detector
   localparam int LMS_AGE_W = 10;
+  // A constant-modulus spell keeps the hand-over while the LMS count, stepped
+  // down by SPELL_STEP a symbol, lasts and each slot starts from a figure
+  // below HANDOVER_KEEP (half a level squared).
+  localparam int SPELL_STEP = 8;
+  localparam int HANDOVER_KEEP = 8192;
 
   typedef enum logic [2:0] {
     GAIN_NONE,
@@ -265,6 +270,7 @@ package dh_eq_pkg;
   typedef struct packed {
     logic [SPREAD_SUM_W-1:0]       spread_sum;     // spread average D
     logic signed [LEVEL_Q_W-1:0]   spread_last;    // last level-normalized inner error
+    logic                          handed;         // decision-directed phase detector
     logic [LMS_AGE_W-1:0]          lms_age;        // LMS symbols since the switch, saturating
     logic [TRACK_W-1:0]            track;          // symbols of gain tracking left
     slicer_gain_t [PHASE_RING-1:0] gain;           // slicer gain after symbol n at n mod 4

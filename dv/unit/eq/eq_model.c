@@ -28,6 +28,14 @@ extern "C" {
 #define GAIN_LEAK_SHIFT 10
 #define GAIN_TRACK_SYMBOLS 511
 #define LMS_AGE_MAX 1023 /* LMS symbols before the decision-directed phase detector */
+/* Step of the LMS count per constant-modulus symbol that keeps the
+   hand-over, and the figure that a slot must start from to keep it. A study
+   build sets a step above LMS_AGE_MAX to return to the fourth power at
+   every fallback. */
+#ifndef SPELL_STEP
+#define SPELL_STEP 8
+#endif
+#define HANDOVER_KEEP 8192
 #define FIGURE_SHIFT 10
 /* The narrow gear starts from the wide gear's mean phase advance per T/2
    sample, f + dP / 2 averaged over 2^FREQ_AVG_SHIFT symbols. Study builds
@@ -173,6 +181,7 @@ typedef struct {
   int64_t slicer_gain[INDEX_RING];
   int gain_track;
   int lms_age; /* LMS symbols since the switch, saturating */
+  int handed;  /* the phase loop runs the decision-directed detector */
   int64_t level_avg, noise_avg; /* V and the mean |q| */
   int64_t outer_avg;            /* W */
   int64_t spread_avg, spread_last; /* D and the last level-normalized inner error */
@@ -209,6 +218,9 @@ enum {
   STAT_GAIN_OFF,  /* symbols that left a slicer gain other than one */
   STAT_RING,      /* phase-loop updates with the ring-weighted detector */
   STAT_FROZEN,    /* phase-loop updates with f held after a fallback */
+  STAT_SPELL,     /* constant-modulus symbols that keep the hand-over */
+  STAT_SPELL_FIGURE, /* hand-overs given up in constant modulus on the figure */
+  STAT_SPELL_END, /* hand-overs given up in constant modulus at the end of the count */
   STAT_COUNT
 };
 static long stats[STAT_COUNT];
@@ -466,14 +478,28 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   int held = st->hold_count != 0 || self;
 
   /* the phase loop takes the decision-directed detector and the tracking
-     gains only after LMS_AGE_MAX symbols of LMS */
-  int phase_dd = eq_mode == EQ_LMS && st->lms_age == LMS_AGE_MAX;
-  /* at 1024-QAM also only once the decision error figure has settled */
-  if (o == QAM1024 && (st->avg >> AVG_SHIFT) >= HANDOVER_1024) phase_dd = 0;
-  if (eq_mode == EQ_CMA)
-    st->lms_age = 0;
-  else if (eq_mode == EQ_LMS && st->lms_age != LMS_AGE_MAX)
-    st->lms_age++;
+     gains only after LMS_AGE_MAX symbols of LMS, and a channel that has
+     handed over keeps them through a constant-modulus spell while the count
+     steps down by SPELL_STEP and the figure that each slot starts from stays
+     below HANDOVER_KEEP */
+  int phase_dd = 0;
+  if (eq_mode == EQ_LMS) {
+    int handed = st->lms_age == LMS_AGE_MAX || st->handed;
+    phase_dd = handed;
+    /* at 1024-QAM also only once the decision error figure has settled */
+    if (o == QAM1024 && (st->avg >> AVG_SHIFT) >= HANDOVER_1024) phase_dd = 0;
+    st->lms_age = handed ? LMS_AGE_MAX : st->lms_age + 1;
+    st->handed = phase_dd;
+  } else if (eq_mode == EQ_CMA) {
+    int count_left = st->lms_age >= SPELL_STEP;
+    int figure_low = !st->first_of_slot || (st->avg >> AVG_SHIFT) < HANDOVER_KEEP;
+    phase_dd = st->handed && count_left && figure_low;
+    stats[STAT_SPELL] += phase_dd;
+    stats[STAT_SPELL_FIGURE] += st->handed && count_left && !figure_low;
+    stats[STAT_SPELL_END] += st->handed && !count_left;
+    st->lms_age = phase_dd ? st->lms_age - SPELL_STEP : 0;
+    st->handed = phase_dd;
+  }
 
   /* slicer gain step: restore in the last RESTORE_SAMPLES of a hold, then
      tracking, then the leak alone, all in LMS */
@@ -683,7 +709,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
         if (dev > SPREAD_LIMIT) dev = SPREAD_LIMIT;
         st->spread_avg += dev - (st->spread_avg >> SPREAD_SHIFT);
       }
-      if (LEVEL_DETECTOR && phase_dd && !held) {
+      if (LEVEL_DETECTOR && phase_dd && eq_mode == EQ_LMS && !held) {
         int64_t mean = st->noise_avg >> NOISE_SHIFT;
         int64_t noise = (mean << noise_first[o]) + noise_sign[o] * (mean << noise_second[o]);
         /* outer error, outward positive, on the axes decided at the largest level */
@@ -912,6 +938,7 @@ int eqm_avg(int ch) { return (int)chans[ch].avg; }
 int eqm_gain(int ch, int i) { return (int)chans[ch].slicer_gain[i]; }
 int eqm_gain_track(int ch) { return chans[ch].gain_track; }
 int eqm_lms_age(int ch) { return chans[ch].lms_age; }
+int eqm_handed(int ch) { return chans[ch].handed; }
 long eqm_triggers(int ch) { return chans[ch].triggers; }
 int eqm_level_avg(int ch) { return (int)chans[ch].level_avg; }
 int eqm_noise_avg(int ch) { return (int)chans[ch].noise_avg; }

@@ -15,6 +15,7 @@ int eqm_avg(int ch);
 int eqm_gain(int ch, int i);
 int eqm_gain_track(int ch);
 int eqm_lms_age(int ch);
+int eqm_handed(int ch);
 int eqm_loop(int ch, int field);
 
 /* gain_t as packed in the tuning registers */

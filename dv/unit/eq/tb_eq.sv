@@ -134,6 +134,7 @@ module tb_eq
   );
   import "DPI-C" function int eqm_gain_track(input int ch);
   import "DPI-C" function int eqm_lms_age(input int ch);
+  import "DPI-C" function int eqm_handed(input int ch);
   import "DPI-C" function int eqm_level_avg(input int ch);
   import "DPI-C" function int eqm_noise_avg(input int ch);
   import "DPI-C" function int eqm_spread_avg(input int ch);
@@ -339,6 +340,9 @@ module tb_eq
   localparam int STAT_GAIN_OFF = 15;  // symbols that left a slicer gain other than one
   localparam int STAT_RING = 16;  // loop updates with the ring-weighted detector
   localparam int STAT_FROZEN = 17;  // loop updates with f held after a fallback
+  localparam int STAT_SPELL = 18;  // constant-modulus symbols that keep the hand-over
+  localparam int STAT_SPELL_FIGURE = 19;  // hand-overs given up there on the figure
+  localparam int STAT_SPELL_END = 20;  // and at the end of the count
 
   // Phase-loop state of the model, for eqm_loop
   localparam int LOOP_PHASE = 0;
@@ -400,7 +404,8 @@ module tb_eq
   localparam int GAIN_AT = KEPT_AT + 15;
   localparam int TRACK_AT = GAIN_AT + 4 * 20;
   localparam int LMS_AGE_AT = TRACK_AT + 9;
-  localparam int SPREAD_LAST_AT = LMS_AGE_AT + 10;
+  localparam int HANDED_AT = LMS_AGE_AT + 10;
+  localparam int SPREAD_LAST_AT = HANDED_AT + 1;
   localparam int SPREAD_AT = SPREAD_LAST_AT + 12;
   localparam int NOTE_CTX_W = SPREAD_AT + 19;
 
@@ -1379,6 +1384,10 @@ module tb_eq
       $display("  LMS age: %0d expected %0d", field_of(ctx, LMS_AGE_AT, 10, 0), eqm_lms_age(ch));
       bad++;
     end
+    if (field_of(ctx, HANDED_AT, 1, 0) != eqm_handed(ch)) begin
+      $display("  hand-over: %0d expected %0d", field_of(ctx, HANDED_AT, 1, 0), eqm_handed(ch));
+      bad++;
+    end
     if (field_of(ctx, LEVEL_AT, 16, 1) != eqm_level_avg(ch)) begin
       $display("  level average V: %0d expected %0d", field_of(ctx, LEVEL_AT, 16, 1),
                eqm_level_avg(ch));
@@ -1565,6 +1574,9 @@ module tb_eq
     $display("ring-weighted detector: %0d updates, f held after a fallback in %0d", eqm_stat(
              STAT_RING), eqm_stat(STAT_FROZEN));
     $display(
+        "hand-over kept in constant modulus for %0d symbols, given up on the figure %0d times, at the end of the count %0d times",
+        eqm_stat(STAT_SPELL), eqm_stat(STAT_SPELL_FIGURE), eqm_stat(STAT_SPELL_END));
+    $display(
         "hold: %0d tokens flagged, %0d symbols held, %0d decisions flagged, %0d held slots checked, %0d neutral posts checked",
         held_tokens, eqm_stat(STAT_HELD), held_decisions, held_slot_checks, neutral_checks);
     $display("slicer gain: %0d restore symbols, %0d symbols left a gain other than one", eqm_stat(
@@ -1641,6 +1653,16 @@ module tb_eq
                    ),
                    eqm_stat(
                        STAT_FROZEN
+                   )
+                   ));
+    if (cfg >= 5 && cfg <= 7 && (eqm_stat(STAT_SPELL) == 0 || eqm_stat(STAT_SPELL_FIGURE) == 0))
+      report_error($sformatf(
+                   "constant modulus kept the hand-over for %0d symbols and gave it up on the figure %0d times",
+                   eqm_stat(
+                       STAT_SPELL
+                   ),
+                   eqm_stat(
+                       STAT_SPELL_FIGURE
                    )
                    ));
     if (cfg == 5 && eqm_stat(STAT_TO_WIDE) == 0)

@@ -143,6 +143,26 @@ eq-lock: $(EQ_LOCK_VARIANTS:%=$(EQ_BUILD)/eq_lock_%)
 	$(EQ_BUILD)/eq_lock_plain_0 "narrow gear from the f of one symbol"
 	$(EQ_BUILD)/eq_lock_built "model as built, good posts after 256 symbols of narrow gear" 8 256
 
+# Frame-lock falls on a locked channel of the model at every order, clean
+# and with white noise at 38 dB MER: as built, and returning to the fourth
+# power at every fallback. Not part of make test.
+EQ_FALL_SRC := $(EQ_DIR)/eq_fall.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
+.PHONY: eq-fall
+
+$(EQ_BUILD)/eq_fall: $(EQ_FALL_SRC) $(EQ_DIR)/eq_model.h
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -I$(EQ_DIR) -o $@.$$$$ $(EQ_FALL_SRC) -lm && mv -f $@.$$$$ $@
+
+$(EQ_BUILD)/eq_fall_fourth: $(EQ_FALL_SRC) $(EQ_DIR)/eq_model.h
+	@mkdir -p $(EQ_BUILD)
+	cc -O2 -I$(EQ_DIR) -DSPELL_STEP=1024 -o $@.$$$$ $(EQ_FALL_SRC) -lm && mv -f $@.$$$$ $@
+
+eq-fall: $(EQ_BUILD)/eq_fall $(EQ_BUILD)/eq_fall_fourth
+	$(EQ_BUILD)/eq_fall "model as built" 8
+	$(EQ_BUILD)/eq_fall_fourth "fourth power at every fallback" 8
+	$(EQ_BUILD)/eq_fall "model as built" 8 38
+	$(EQ_BUILD)/eq_fall_fourth "fourth power at every fallback" 8 38
+
 # 1024-QAM settings on the model: constant modulus, LMS steps and
 # misadjustment, phase jitter, gear figures, blind acquisition and level
 # steps, then the traces of the acquisition and the level-step remedies.
