@@ -250,7 +250,7 @@ of e4 is about ``|E s^4|`` sin(4 theta) / 4 and that of k4 is ``|E s^4|`` cos(4
 theta). The error has four stable points 90 degrees apart, which the
 differential decoding of the quadrant takes up.
 
-Once the loop has been handed over in ``EQ_LMS`` (below) the detector is
+Once the loop has been handed over (Loop filter) the detector is
 decision-directed:
 
     pd = sat16( (zi * dr - zr * di) >> 3 )
@@ -265,8 +265,9 @@ error E (signed, 20 bits) and the lock input K:
   at 32- and 128-QAM while the ring is on E = Ew and K = Kw (the
   ring-weighted fourth power, below). Both are taken as zero for a symbol
   that the modulus test drops (see Adaptation).
-- ``EQ_LMS``, handed over: E = pd x 2^r, taken as zero for an overloaded
-  symbol. K is formed as in ``EQ_CMA``, so the lock figure keeps running.
+- Handed over, in ``EQ_LMS`` or in a constant-modulus spell: E = pd x
+  2^r, taken as zero for an overloaded symbol. K is formed as in
+  ``EQ_CMA``, so the lock figure keeps running.
 - ``EQ_LMS`` before the hand-over: E and K as in ``EQ_CMA``.
 - A held symbol gives E = 0, and its K is not used.
 
@@ -423,28 +424,48 @@ Loop filter
 
 The gain is a ``gain_t`` (KP_MANTISSA, KP_SHIFT, KI_MANTISSA, KI_SHIFT):
 ``tune.phase_wide`` in the wide gear, ``tune.phase_narrow`` in the narrow
-gear, and ``tune.carrier_trk`` in ``EQ_LMS`` once handed over, with j = j_w,
+gear, and ``tune.carrier_trk`` once handed over, with j = j_w,
 j_n and 0 respectively, except that j = j_n - 1 at 32- and 128-QAM for the
 first 511 symbols of the narrow gear (Narrow gear entry).
 
-Each channel counts its symbols in ``EQ_LMS`` in a 10-bit count that
-saturates at 1,023, returns to zero in ``EQ_CMA`` and holds in ``EQ_HOLD``.
-A fresh context holds 1,023. The count is read and written when a symbol's
-sweep starts, and a symbol is handed over when its slot runs ``EQ_LMS`` and
-the count it reads is 1,023. So the first 1,023 symbols of LMS after
-constant modulus keep the fourth-power detector and the gear's gains, while
-a channel that software starts in LMS (``make test-tb-stale-lms``) hands
-over at once, as before; with the count starting at zero there, the twin
-channel of that run, decision feedback from a cold start, never delivered a
-packet. Taking the decision-directed detector at the first LMS symbol
-lost the equalizer again in 13 of 31 acquisitions of ``make
-test-tb-lockdet``: at the entry figure (23.6 dB at 256-QAM) many decisions
-are wrong, the decision error figure rose from about 11,000 to past
-``eq_exit`` within 25 to 170 posts, and EQ_DD fell. A scratch copy that kept
-the fourth-power detector in LMS for good had no such fall in 32
-acquisitions, but its locked MER stayed near 27.5 dB, so the hand-over is
-delayed, not dropped. The gear is the one that the update of the
-channel's previous symbol left. Offloading is on when the loop runs,
+Each channel keeps a 10-bit LMS count and a hand-over flag, both read and
+written when a symbol's sweep starts and both held in ``EQ_HOLD``. A fresh
+context holds the count at 1,023 and the flag clear. A symbol in ``EQ_LMS``
+is handed over when the flag is set or the count it reads is 1,023. It then
+sets the flag and the count to 1,023, and otherwise adds one to the count.
+So the first 1,023 symbols of LMS after constant modulus keep the
+fourth-power detector and the gear's gains, while a channel that software
+starts in LMS (``make test-tb-stale-lms``) hands over at once, as before;
+with the count starting at zero there, the twin channel of that run,
+decision feedback from a cold start, never delivered a packet. Taking the
+decision-directed detector at the first LMS symbol lost the equalizer
+again in 13 of 31 acquisitions of ``make test-tb-lockdet``: at the entry
+figure (23.6 dB at 256-QAM) many decisions are wrong, the decision error
+figure rose from about 11,000 to past ``eq_exit`` within 25 to 170 posts,
+and EQ_DD fell. A scratch copy that kept the fourth-power detector in LMS
+for good had no such fall in 32 acquisitions, but its locked MER stayed
+near 27.5 dB, so the hand-over is delayed, not dropped.
+
+A symbol in ``EQ_CMA`` stays handed over when the flag is set, the count
+it reads is at least 8 and, at the first symbol of a slot, the figure
+F = A_p / 2^8 is below 8,192 (half a level squared). It then takes 8 off
+the count and keeps the flag. Any other symbol in ``EQ_CMA`` clears both.
+So a fallback of a handed-over channel keeps the decision-directed
+detector and the tracking gains for up to 128 symbols of constant modulus,
+such as the fallback after a frame-lock fall, and LMS resumes handed over
+if it returns within them. With the reset thresholds a fallback on bad
+posts starts from F above 8,192 at every order, so it gives the hand-over
+up at its first symbol. At 256-QAM the fourth
+power's phase jitter makes LMS on its decisions raise F from about 100 to
+several thousand before the hand-over, and a hand-over made while the
+loop is several degrees off can settle on a turned constellation with F
+just under ``eq_exit``, which frame sync cannot use. The model's frame-lock
+falls (``make eq-fall``) left 3 of 384 at 256-QAM with F above 2,048 four
+thousand symbols after the fall when every fallback returned to the fourth
+power, and none at any order with the spell.
+
+The gear is the one that the update of the channel's previous symbol
+left. Offloading is on when the loop runs,
 ``loopctl.carrier_track`` is set and the loop is in ``EQ_LMS``, at every
 order. The offload shift s is ``offload_shift`` + 3. The frequency term
 runs in ``EQ_CMA`` in the wide gear. For a symbol on which the loop runs:
@@ -1026,9 +1047,9 @@ keeps three averages:
   so the threshold follows a noise burst that the detector took for a
   level error, while a symbol held by the AGC does not.
 - the level average V and the outer average W, 16 bits signed each. A
-  symbol in ``EQ_LMS`` after the phase detector's hand-over (LMS count at
-  1,023) that is not held updates them as below, with the floor toward
-  minus infinity. Every other symbol sets V = W = 0.
+  symbol in ``EQ_LMS`` after the phase detector's hand-over (Loop filter)
+  that is not held updates them as below, with the floor toward minus
+  infinity. Every other symbol sets V = W = 0.
 - the spread average D, 19 bits, and the last normalized inner error g,
   12 bits signed. Every symbol with h = 0, in every mode, updates them as
   N is updated.
@@ -1679,6 +1700,12 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
 
    * - Field
      - Bits
+   * - spread average D
+     - 19
+   * - last normalized inner error g (signed)
+     - 12
+   * - hand-over flag
+     - 1
    * - LMS symbol count of the phase detector hand-over
      - 10
    * - gain tracking count t
@@ -1688,6 +1715,8 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - gain before the self-restore b
      - 15
    * - revert flag r
+     - 1
+   * - self-restore flag x
      - 1
    * - self-hold count s
      - 5
@@ -1701,12 +1730,6 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 16
    * - noise mean N
      - 21
-   * - spread average D
-     - 19
-   * - last normalized inner error g (signed)
-     - 12
-   * - self-restore flag x
-     - 1
    * - decision error power average A_p
      - 28
    * - held flag of the slot
@@ -1758,7 +1781,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,890
+     - 3,891
 
 A fresh context holds zeros (the level detector's fields included), tap 16
 at one, every slicer gain at one, the LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
@@ -1769,8 +1792,8 @@ bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
 from seven words to eight. The ring detector and the fallback hold added
 78 bits, the level detector 83, the narrow gear's entry 39 and the level
-detector's spread and restore flag 32, which still fit in eight words
-(206 bits spare).
+detector's spread and restore flag 32 and the hand-over flag 1, which
+still fit in eight words (205 bits spare).
 
 Drain budget
 ~~~~~~~~~~~~
@@ -2106,7 +2129,7 @@ Known limitations
   hand-over and the narrow gear's entry rules every sequence with feedback
   ends at 36.6 dB or more at every order (36.63 to 37.68 dB at 256-QAM,
   37.30 to 37.62 dB at 128-QAM), and the run passes.
-- The context (3,890 bits) is held in two register sets of the context
+- The context (3,891 bits) is held in two register sets of the context
   store. The stage's flip-flops were last counted by ``make synth`` on the
   build before the ring detector, which adds 156 context flip-flops and about 520 in its
   pipeline (15 threshold products of 24 bits and the detector outputs); the
