@@ -106,9 +106,10 @@ table's 32,767 on the axes is taken as 32,768 (17 bits), so that a phase of
 Feedback sum
 ~~~~~~~~~~~~
 
-In decision-feedback mode (``mode.dfe`` set) and only in ``EQ_LMS``, the
-eight feedback taps b_1 to b_8 weigh the decisions d_{n-1} to d_{n-8} of the
-same channel. With v_k = b_k >> 4 (Q2.14),
+In decision-feedback mode (``mode.dfe`` set), in ``EQ_LMS`` and in
+``EQ_CMA`` while the feedback is kept (Mode changes), the eight feedback
+taps b_1 to b_8 weigh the decisions d_{n-1} to d_{n-8} of the same
+channel. With v_k = b_k >> 4 (Q2.14),
 
     B_re = sum over k of (v_k,re * d_{n-k},re - v_k,im * d_{n-k},im)
     B_im = sum over k of (v_k,re * d_{n-k},im + v_k,im * d_{n-k},re)
@@ -815,7 +816,8 @@ slot, including a last symbol whose sweep runs after the swap.
      - zero
    * - ``EQ_CMA``
      - updated
-     - written to zero
+     - kept unchanged while the feedback is kept (Mode changes), written
+       to zero otherwise
      - constant-modulus error
    * - ``EQ_LMS``, linear
      - updated
@@ -858,9 +860,16 @@ are.
   if their tag equals the mode of symbol n, and otherwise adds zero. The
   first four symbols after a switch therefore leave the taps unchanged, and
   no constant-modulus error ever drives a feedback tap.
-- The feedback taps are written to zero by every update in ``EQ_CMA`` and in
-  linear ``EQ_LMS``, so each period of decision feedback starts from zero,
-  and taps kept from an earlier period cannot cancel an echo a second time.
+- Every update in linear ``EQ_LMS`` writes the feedback taps to zero. In
+  decision-feedback mode ``EQ_CMA`` keeps the feedback while the phase
+  loop's gear that the channel's previous slot left is narrow, as read when
+  the slot's first sweep starts. The feedback sum is then formed as in
+  ``EQ_LMS`` and the update leaves the taps unchanged. While that gear is
+  wide every update in ``EQ_CMA`` writes them to zero.
+- Since kept taps stay applied, the forward taps do not learn an echo that
+  the feedback cancels, and a return to LMS continues from the taps that
+  LMS left. A fresh context holds zero feedback taps, so a blind start runs
+  constant modulus without feedback as before.
 - The phase loop keeps Theta, f, A and the gear across a switch and changes
   only its detector and gain.
 
@@ -1226,14 +1235,14 @@ Order    Profile  Es/N0  Falls   Late  Worst return Falls   Late  Worst return
 256-QAM  none     12 dB  26      0     6,801        32      0     602
 256-QAM  none     18 dB  19      0     9,764        5       1     1,226
 256-QAM  none     24 dB  7       1     6,525        0       0     none
-256-QAM  in-span  12 dB  29      0     3,743        32      0     677
-256-QAM  in-span  18 dB  19      0     8,622        10      0     7,329
-256-QAM  in-span  24 dB  4       0     3,831        0       0     none
+256-QAM  in-span  12 dB  29      0     4,920        32      0     685
+256-QAM  in-span  18 dB  16      0     8,622        9       0     7,329
+256-QAM  in-span  24 dB  7       0     3,831        0       0     none
 64-QAM   none     12 dB  32      0     764          32      0     689
 64-QAM   none     18 dB  32      0     408          32      0     408
 64-QAM   none     24 dB  0       0     none         0       0     none
-64-QAM   long     12 dB  32      0     6,883        32      0     6,883
-64-QAM   long     18 dB  32      0     5,809        32      0     5,809
+64-QAM   long     12 dB  32      0     819          32      0     830
+64-QAM   long     18 dB  32      0     476          32      0     442
 64-QAM   long     24 dB  0       0     none         0       0     none
 16-QAM   none     12 dB  26      0     252          23      0     268
 16-QAM   none     18 dB  0       0     none         0       0     none
@@ -1245,9 +1254,11 @@ triggers during 17 to 31 of the 32 bursts of every 256-QAM row above, during
 7 to 23 at 64-QAM and during 10, 1 and 0 at 16-QAM, since the spread gate
 holds back most but not all of the triggers that the first symbols of a
 burst give. On the 256-QAM long and far profiles, where the channel falls
-after most bursts of 12 and 18 dB with or without the detector, it did not
-trigger, and late returns remain alike with and without it (Known
-limitations).
+after most bursts of 12 and 18 dB with or without the detector, it
+triggered during one burst, and late returns remain alike with and without
+it (Known limitations). Keeping the feedback through a fallback (Mode
+changes) took the worst return of the 64-QAM long profile from 6,883 and
+5,809 symbols to 819 and 476.
 
 Restart
 -------
@@ -1579,11 +1590,23 @@ offset of +2% Rs; MER over 8,000 symbols or more after LOCK.TS):
      - 42.6 dB in-span, 29.0 dB far (no figure)
      - 43.1 dB in-span, 40.2 dB far
 
-After the noise burst the far-profile channels (256- and 64-QAM) regained
-LOCK.EQ_DD and LOCK.TS after 7,401 and 10,644 symbols without a restart
-and without a carrier lock event, at 39.9 and 40.4 dB. The long-profile
-burst channel at 256-QAM did not regain LOCK.TS within the run's 12,000
-symbols (see Known limitations).
+After the noise burst of ``test-tb-echo`` both burst channels regained
+LOCK.EQ_DD and LOCK.TS after 6,679 symbols without a restart and without
+a carrier lock event, at 45.3 dB (long profile) and 41.9 dB (far
+profile). In ``test-tb-echo-orders`` the 64- and 32-QAM burst channels
+kept frame lock through the burst and were back after 722 symbols, at
+35.8 and 30.2 dB over the 8,000 symbols after the return.
+
+A fallback keeps the feedback in use (Mode changes). With the feedback
+taps written to zero, the -15 dB echo of the long profile, which LMS had
+moved to them, went back to constant modulus, whose output at 256-QAM
+then carried no decision structure. In a traced return of
+``test-tb-echo`` the per-axis decision error was spread evenly over the
+decision cell for 6,000 symbols after the burst, at a figure of about
+11,000, which is the figure of random decisions (2 x 512^2 / 3 / 16 =
+10,923) and lies below ``eq_enter``. EQ_DD rose on it, LMS did not
+converge, the narrow gear was lost, and the frame timeout restarted the
+channel.
 
 Sweep grid and latency
 ----------------------
@@ -2029,31 +2052,24 @@ Known limitations
   31 of 32 bursts a row without echoes and on the in-span profile (32 of
   32 on the build before the spread gate), at 64-QAM during 7 to 23 and at
   16-QAM during 0 to 10. At 18 and 24 dB EQ_DD falls after 19 and 7
-  bursts without echoes (5 and 0 without triggers) and after 19 and 4 on
-  the in-span profile (10 and 0). One 24 dB burst without echoes is not
+  bursts without echoes (5 and 0 without triggers) and after 16 and 7 on
+  the in-span profile (9 and 0). One 24 dB burst without echoes is not
   back 12,000 symbols after the burst (none with the triggers left out).
   The self-restores in a burst still move a, by up to 6 dB at 12 dB.
 - On the model's 256-QAM long and far echo profiles the channel falls after
   most noise bursts and is often late, with the detector and without its
-  triggers alike (``make eq-step-burst``, 24 to 32 bursts a row), and the
-  detector did not trigger on any of these bursts. EQ_DD falls on 27 of
-  28, 28 of 30 and 23 of 24 bursts of the long profile at 12, 18 and 24 dB
-  and on 32, 19 and 3 of 32 of the far profile, and is not back 12,000
-  symbols after the burst on 5, 7 and 1 bursts of the long profile and on
-  1, 2 and 0 of the far profile, the same without triggers. On the long
-  profile 7 of the 48 runs fell from ``EQ_LMS`` one to five times on the
-  clean channel before their first burst, with and without triggers, and
-  are left out. That cause was not traced.
-- The top-level burst returns remain short of their rule. ``make
-  test-tb-echo`` (seed 1) still restarts its long-profile burst channel
-  after the burst with a carrier lock event, and ``make test-tb-echo-64``
-  still leaves its far-profile burst channel without LOCK.TS 12,000
-  symbols after its burst. On seed 4 the long-profile burst channel is now
-  also restarted. In the burst of ``make test-tb-echo`` the long-profile
-  channel's detector triggered 9 times, and the fallback returned a to the
-  gain before the first self-hold. With the triggers forced off by a probe
-  outside the repository both runs end as they do with them, so the
-  detector is not the cause of either. Neither was traced further.
+  triggers alike (``make eq-step-burst``, 28 to 32 bursts a row). EQ_DD
+  falls on 28 of 28, 32 of 32 and 24 of 28 bursts of the long profile at
+  12, 18 and 24 dB and on 32, 15 and 3 of 32 of the far profile, and is
+  not back 12,000 symbols after the burst on 1, 8 and 5 bursts of the long
+  profile and on 0, 1 and 0 of the far profile (5, 7 and 1 and 1, 2 and 0
+  with the feedback written to zero at a fallback). The model's long
+  profile does not show the top-level gain of the kept feedback because
+  its LMS stays near the figure of random decisions (Echoes) on the clean
+  channel too, so its feedback taps hold little of the echo before a
+  burst. Five runs (four of the long profile, one of the far) were not in
+  ``EQ_LMS`` 2,000 symbols before their first burst and are left out. That
+  cause was not traced.
 - Tokens of an old epoch are not dropped in the stage. A symbol cancelled
   by a restart (see Restart) still leaves its decision with the old epoch
   for the demapper to discard, and its slicer input and decision are not
@@ -2071,26 +2087,28 @@ Known limitations
   from the first build of the ring-weighted detector, whose 32-QAM burst
   channel missed LOCK.TS after its burst; with the plain scaling a = 2 it
   is back after 722 symbols.
-- The return after the noise burst of ``make test-tb-echo`` is close to
-  its 12,000-symbol limit. On the run's seed the far- and the long-profile
-  channel are back after 8,845 and 10,649 symbols, and the lock-post probe
-  puts about 400 symbols of the latter to EQ_DD, 6,000 more to frame lock
-  and 3,700 more to LOCK.TS. On the further seeds outside CI (``make
-  test-tb-echo-seed-2`` to ``-4``) the burst channels miss the limit. The
-  fallback writes the feedback taps to zero, so the -15 dB echo 6 symbols
-  out, which LMS had moved to them, returns at once, and the equalizer
-  relearns it slowly at 256-QAM. This cause is inferred, not traced. On
-  this build, over the transmitter seeds 1 to 8 of ``make test-tb-echo``
-  and ``make test-tb-echo-orders`` (targets ``-seed-N``, seeds 5 to 8 with
-  ``ECHO_SEEDS="5 6 7 8"``), 11 of the 31 burst channels that locked
-  missed the limit (13 of 32 on the build before), and 4 of the 24 initial
-  acquisitions of
-  long-profile channels of ``make test-tb-echo`` missed LOCK.TS within
-  50,000 symbols (2 before), 3 of them on the linear channel. In the traced
-  one LMS began at a figure of 12,208, just under ``eq_enter``, and did not
-  converge, where the build before began at 11,586 and converged. Both
-  counts are too small to tell the builds apart. Seed 1 of both runs,
-  which CI runs, misses one burst return on this build.
+- A noise burst that sends the phase loop to its wide gear also clears the
+  feedback taps (Mode changes), and the channel then returns as from a
+  blind start. None of the burst channels of the echo runs on transmitter
+  seeds 1 to 4 did so. On the long profile at 256-QAM such a return, like
+  every first acquisition there, depends on LMS converging from a
+  constant-modulus output without decision structure, whose figure lies
+  below ``eq_enter`` (Echoes).
+- At 64- and 32-QAM a far-profile burst channel whose frame lock falls in
+  the burst has clean decisions again about 1,400 symbols after it, but
+  frame sync and the deinterleaver then take up to the 52 packets of the
+  back-end note, 14,144 symbols at 64-QAM and 16,973 at 32-QAM, which
+  exceeds the 12,000 symbols that the echo runs allow. ``make
+  test-tb-echo-64`` (64-QAM, frame lock 6,500 and LOCK.TS about 12,200
+  symbols after the burst) and ``make test-tb-echo-orders-seed-3`` (32-QAM)
+  miss the limit this way, without a restart or a carrier lock event.
+- Over transmitter seeds 1 to 4 of ``make test-tb-echo`` and ``make
+  test-tb-echo-orders`` and the CI seed of ``make test-tb-echo-64``, 16 of
+  the 18 burst channels were back within 12,000 symbols (541 to 11,733),
+  and none was restarted or made a carrier lock event. The burst channels
+  of ``make test-tb-echo`` were back after 5,596 to 9,927 symbols. The two
+  misses are the frame-sync returns above. Seeds 5 to 8 were not run on
+  this build.
 - The frequency term's gain is a constant of the package, not a register.
 - With the phase loop closed and LMS forced on at fixed symbols (after
   20,000 symbols of constant modulus, and again after a fallback of 2,000),

@@ -232,6 +232,8 @@ module dh_eq
   logic                         go_revert_flag;
   logic                         go_keep_gain;
   logic                         go_cap;
+  logic                         go_fb_keep;
+  logic                         slot_fb_keep_r;
 
   assign line_we = beat_valid_r[2] && started_r && beat_tok_r[2].data_valid;
   assign go = beat_valid_r[2] && started_r && beat_tok_r[2].hdr.beat[0]
@@ -314,6 +316,22 @@ module dh_eq
       go_lms_age = '0;
     end else if (slot_lms && work.lms_age != '1) begin
       go_lms_age = work.lms_age + 1'b1;
+    end
+  end
+
+  // FEEDBACK THROUGH A FALLBACK
+  // In constant modulus the feedback taps stay in use, frozen, while the
+  // gear that the channel's previous slot left is narrow. Cleared taps hand
+  // a strong post-echo back to constant modulus, which at 256-QAM leaves no
+  // decision structure for LMS to start from after a noise burst.
+  assign go_fb_keep = slot_eq_mode_r == EQ_CMA
+      && (slot_first_r ? work.phase.narrow : slot_fb_keep_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_fb_keep_r <= 1'b0;
+    end else if (go && slot_first_r) begin
+      slot_fb_keep_r <= work.phase.narrow;
     end
   end
 
@@ -449,6 +467,7 @@ module dh_eq
       sweep_desc_r.raise     <= go_hold == '0 && go_self && go_up;
       sweep_desc_r.cap       <= go_cap;
       sweep_desc_r.phase_dd  <= slot_lms && work.lms_age == '1;
+      sweep_desc_r.fb_keep   <= go_fb_keep;
       sweep_desc_r.first     <= slot_first_r;
       sweep_err_r            <= go_err_current ? work.err_ff[go_count[ERR_RING_W-1:0]] : '0;
     end
@@ -597,8 +616,9 @@ module dh_eq
   end
 
   // FEEDBACK SECTION
-  // Feedback is active in LMS only. The newest decision's term is added last
-  // so the decision of one symbol reaches the next one in six cycles.
+  // Feedback is active in LMS, and in constant modulus while it is kept, when
+  // only LMS errors update it. The newest decision's term is added last so
+  // the decision of one symbol reaches the next one in six cycles.
   logic                     old_fb_on;
   level_t  [   FB_TAPS-1:1] old_dec;
   logic                     new_fb_on;
@@ -613,9 +633,9 @@ module dh_eq
   tap_t    [   FB_TAPS-1:0] fb_write_taps;
   logic    [ERR_RING_W-1:0] new_err_index;
 
-  assign old_fb_on = late_desc.dfe && late_desc.eq_mode == EQ_LMS;
+  assign old_fb_on = late_desc.dfe && (late_desc.eq_mode == EQ_LMS || late_desc.fb_keep);
   assign new_desc = stage_desc_r[FB_NEW_STAGE];
-  assign new_fb_on = new_desc.dfe && new_desc.eq_mode == EQ_LMS;
+  assign new_fb_on = new_desc.dfe && (new_desc.eq_mode == EQ_LMS || new_desc.fb_keep);
   assign new_err_index = new_desc.count[ERR_RING_W-1:0];
 
   always_comb begin
@@ -630,7 +650,7 @@ module dh_eq
 
   // The error of symbol n - 4 is overwritten by that of symbol n only at
   // ERR_STAGE, so it is still in the ring here.
-  assign fb_update_current = new_err_mode[new_err_index] == new_desc.eq_mode;
+  assign fb_update_current = new_err_mode[new_err_index] == new_desc.eq_mode && new_desc.eq_mode == EQ_LMS;
   assign fb_update_err = fb_update_current ? new_err_rot[new_err_index] : '0;
   assign fb_update_valid = stage_valid_r[FB_NEW_STAGE]
       && (new_desc.eq_mode == EQ_CMA || new_desc.eq_mode == EQ_LMS);

@@ -311,6 +311,7 @@ package dh_eq_pkg;
     logic               raise;      // self-restore toward a higher gain
     logic               cap;        // A_p capped, the start of a hold
     logic               phase_dd;   // decision-directed phase detector and gains
+    logic               fb_keep;    // feedback kept in constant modulus
     logic               first;      // first symbol of its slot
   } sym_desc_t;
   localparam int CTX_WORD_W = 512;

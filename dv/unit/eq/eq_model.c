@@ -167,6 +167,7 @@ typedef struct {
   int hold_count;
   int held_flag;
   int first_of_slot;
+  int fb_keep_taken, fb_keep_slot; /* gear at the slot's first sweep, taken once a slot */
   int slot_symbols, slot_held;
   int held_run; /* symbols held in a row */
   /* slicer gain after symbol n at n mod 4, Q2.18, and symbols of tracking left */
@@ -209,6 +210,7 @@ enum {
   STAT_GAIN_OFF,  /* symbols that left a slicer gain other than one */
   STAT_RING,      /* phase-loop updates with the ring-weighted detector */
   STAT_FROZEN,    /* phase-loop updates with f held after a fallback */
+  STAT_FB_KEPT,   /* constant-modulus symbols that apply kept feedback taps other than zero */
   STAT_COUNT
 };
 static long stats[STAT_COUNT];
@@ -300,6 +302,7 @@ void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_ste
   st->track = unpack_gain(carrier_trk);
   st->offload_shift = offload_shift;
   st->first_of_slot = 1;
+  st->fb_keep_taken = 0;
   st->slot_symbols = 0;
   st->slot_held = 0;
 }
@@ -436,7 +439,6 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
                int *d_re, int *d_im, int *d_hold, int *foff_valid, int *foff) {
   chan_state *st = &chans[ch];
   int o = order_index(st->order), eq_mode = st->eq_mode, dfe = st->dfe;
-  int feedback = dfe && eq_mode == EQ_LMS;
   *foff_valid = 0;
   *foff = 0;
   if (!data_valid) return 0;
@@ -453,6 +455,22 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
 
   chan_state before = *st;
   unsigned n = st->count;
+
+  /* in constant modulus the feedback taps stay in use, frozen, while the gear
+     that the channel's previous slot left is narrow; the gear is read at the
+     slot's first sweep start */
+  if (!st->fb_keep_taken) {
+    st->fb_keep_slot = st->gear == GEAR_NARROW;
+    st->fb_keep_taken = 1;
+  }
+  int fb_keep = eq_mode == EQ_CMA && st->fb_keep_slot;
+  int feedback = dfe && (eq_mode == EQ_LMS || fb_keep);
+  if (dfe && fb_keep)
+    for (int k = 0; k < NUM_FEEDBACK; k++)
+      if (st->fb_re[k] || st->fb_im[k]) {
+        stats[STAT_FB_KEPT]++;
+        break;
+      }
   int self = 0, self_count = 0;
   if (o != QAM1024) {
     if (st->trigger[n & (INDEX_RING - 1)]) {
@@ -561,7 +579,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
       st->tap_re[k] = tap_step(st->tap_re[k], m1 - m3, step);
       st->tap_im[k] = tap_step(st->tap_im[k], m1 - m2, step);
     }
-    if (feedback) {
+    if (feedback && eq_mode == EQ_LMS) {
       int64_t rr = current ? st->rot_re[slot] : 0, ri = current ? st->rot_im[slot] : 0;
       for (int k = 1; k <= NUM_FEEDBACK; k++) {
         unsigned idx = (n - LMS_DELAY - (unsigned)k) & (DEC_RING - 1);
@@ -569,7 +587,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
         st->fb_re[k - 1] = tap_step(st->fb_re[k - 1], 512 * (rr * dr + ri * di), step);
         st->fb_im[k - 1] = tap_step(st->fb_im[k - 1], 512 * (ri * dr - rr * di), step);
       }
-    } else {
+    } else if (!feedback) {
       stats[STAT_FB_CLEARS] += dfe;
       memset(st->fb_re, 0, sizeof(st->fb_re));
       memset(st->fb_im, 0, sizeof(st->fb_im));

@@ -339,6 +339,7 @@ module tb_eq
   localparam int STAT_GAIN_OFF = 15;  // symbols that left a slicer gain other than one
   localparam int STAT_RING = 16;  // loop updates with the ring-weighted detector
   localparam int STAT_FROZEN = 17;  // loop updates with f held after a fallback
+  localparam int STAT_FB_KEPT = 18;  // constant-modulus symbols with kept feedback taps
 
   // Phase-loop state of the model, for eqm_loop
   localparam int LOOP_PHASE = 0;
@@ -1556,8 +1557,9 @@ module tb_eq
         posts_good, posts_bad, eqm_stat(STAT_WIDE_BAD), posts_between, latency_checks);
     $display("bad posts between eq_exit and a higher eq_enter %0d", eqm_stat(STAT_SWAPPED_BAD));
     $display("rotations by 90, 180 or 270 degrees %0d", eqm_stat(STAT_AXIS_TURNS));
-    $display("updates skipped after a mode switch %0d, feedback clears %0d, overloads %0d",
-             skipped_updates, feedback_clears, overload_drops);
+    $display(
+        "updates skipped after a mode switch %0d, feedback clears %0d, kept in constant modulus %0d, overloads %0d",
+        skipped_updates, feedback_clears, eqm_stat(STAT_FB_KEPT), overload_drops);
     $display(
         "phase loop: wide %0d, narrow %0d, decision directed %0d, to narrow %0d, to wide %0d; EQ_DD rises %0d, falls %0d",
         eqm_stat(STAT_WIDE), eqm_stat(STAT_NARROW), eqm_stat(STAT_DD), eqm_stat(STAT_TO_NARROW),
@@ -1633,6 +1635,8 @@ module tb_eq
             STAT_POSTS
         ) == 0 || dd_rises == 0))
       report_error("phase loop missed a gear, the switch to narrow, EQ_DD or an offload post");
+    if (cfg == 8 && eqm_stat(STAT_FB_KEPT) == 0)
+      report_error("no constant-modulus symbol applied kept feedback taps after the fallback");
     if (cfg == 8 && (eqm_stat(STAT_RING) == 0 || eqm_stat(STAT_FROZEN) == 0))
       report_error($sformatf(
                    "cross orders: %0d ring-weighted updates, %0d updates with f held after a fallback",
