@@ -1611,38 +1611,39 @@ Results of the signal-path runs
        linear (printed only) and 40.5 and 40.4 dB on the far profile with
        decision feedback. The linear long-profile channel was restarted
        twice and reached no LOCK.TS within 50,000 symbols. After the burst
-       the far-profile channel regained LOCK.EQ_DD and LOCK.TS after 8,304
-       symbols at 40.3 dB without a restart or a carrier lock event, and
-       the long-profile channel was restarted with a carrier lock event.
+       both burst channels regained LOCK.EQ_DD and LOCK.TS after 6,679
+       symbols without a restart or a carrier lock event, at 45.3 dB (long)
+       and 41.9 dB (far).
    * - ``test-tb-echo-orders``
      - pass
      - All eight channels reached LOCK.TS after 11,778 to 19,343 symbols:
        64-QAM at 42.8 and 43.8 dB (in-span), 28.9 dB (far, linear, printed
        only) and 40.3 dB (far with feedback), 32-QAM at 43.3, 43.8, 29.0
-       and 40.2 dB. Both burst channels regained LOCK.EQ_DD and LOCK.TS
-       without a restart or a carrier lock event, the 64-QAM one after
-       11,186 symbols at 40.2 dB and the 32-QAM one after 542 symbols at
-       32.2 dB.
+       and 40.2 dB. Both burst channels kept frame lock through the burst
+       and regained LOCK.EQ_DD and LOCK.TS after 722 symbols without a
+       restart or a carrier lock event, at 35.8 dB (64-QAM) and 30.2 dB
+       (32-QAM).
    * - ``test-tb-echo-64``
      - fails (listed)
      - All eight channels reached LOCK.TS after 11,772 to 18,440 symbols, at
        42.9 and 43.5 dB (in-span), 26.1 dB (long, linear, printed only),
        32.4 and 35.0 dB (long with feedback), 28.9 dB (far, linear) and
        40.2 and 39.9 dB (far with feedback). The long-profile burst channel
-       was back after 8,304 symbols at 33.9 dB. The far-profile burst
-       channel held LOCK.EQ_DD and LOCK.FRAME but not LOCK.TS 12,000
-       symbols after its burst (LOCK 0x51f), without a restart or a carrier
-       lock event.
+       kept frame lock and was back after 541 symbols at 34.5 dB. The
+       far-profile burst channel held LOCK.EQ_DD and LOCK.FRAME but not
+       LOCK.TS 12,000 symbols after its burst (LOCK 0x51f), without a
+       restart or a carrier lock event: its decisions were clean about
+       1,400 symbols after the burst, and frame sync and deinterleaver
+       priming took the rest (equalizer note, Known limitations).
    * - ``test-tb-echo-128``
      - fails (listed)
      - The linear long-profile channel stayed in PHASE at about 20 dB and
        reached no LOCK.TS within 50,000 symbols. The others reached it
        after 17,549 to 25,138 symbols, at 43.0 and 43.8 dB (in-span), 37.8
        and 36.3 dB (long with feedback), 29.2 dB (far, linear) and 40.3 and
-       40.2 dB (far with feedback). The far-profile burst channel was back
-       after 9,387 symbols at 39.4 dB. The long-profile burst channel held
-       LOCK.EQ_DD and LOCK.FRAME but not LOCK.TS 12,000 symbols after its
-       burst (LOCK 0x51f), without a restart or a carrier lock event.
+       40.2 dB (far with feedback). Both burst channels were back without
+       a restart or a carrier lock event, the long-profile one after 7,401
+       symbols at 44.2 dB and the far-profile one after 9,386 at 41.2 dB.
    * - ``test-tb-echo``, ``test-tb-echo-seed-2`` to ``-8`` (seeds 5 to 8
        with ``ECHO_SEEDS``, Runs outside CI)
      - 8 of 8 fail
@@ -1659,13 +1660,24 @@ Results of the signal-path runs
        with 612 symbol errors in 11,362 decisions, 77 of its 95 packets
        uncorrectable and a gap of 52 packets, so LOCK.TS held on a stream
        that the decoder could not correct. The run reports only the gap.
+       These figures are from a build before the feedback was kept
+       through a fallback. With it, seeds 1 to 4 were run again: seed 2
+       passes, seeds 1, 3 and 4 fail only in the linear long-profile
+       channel, and all 8 burst channels were back after 5,596 to 9,927
+       symbols without a restart or a carrier lock event.
    * - ``test-tb-echo-orders``, ``test-tb-echo-orders-seed-2`` to ``-8``
        (seeds 5 to 8 with ``ECHO_SEEDS``)
      - 8 of 8 pass
      - 64 of 64 first acquisitions reached LOCK.TS within 50,000 symbols
        (9,603 to 22,042). All 16 burst channels were back without a restart
        or a carrier lock event, the 64-QAM ones after 1,625 to 11,186
-       symbols and the 32-QAM ones after 542 to 11,727.
+       symbols and the 32-QAM ones after 542 to 11,727. With the feedback
+       kept through a fallback, seeds 1 to 4 were run: seeds 1, 2 and 4
+       pass, with burst returns of 541 to 11,733 symbols, and seed 3 fails
+       because its 32-QAM far-profile burst channel has clean decisions
+       about 1,400 symbols after the burst but no LOCK.TS within 12,000,
+       without a restart or a carrier lock event (equalizer note, Known
+       limitations).
    * - ``test-tb-mode-load``
      - pass
      - All seven held LOCK.TS, after 13,810 to 70,994 symbols (channel 7
@@ -2227,10 +2239,12 @@ Results on this build, every run once, two at a time, 8 to 20 s each:
        with EQ_DD falling 765 to 779 symbols into the ramp
    * - ``test-tb-burst-two``
      - 1 to 12
-     - fails on 6: LOCK.CARRIER events on seeds 2, 6, 7 and 11 (channel 1
-       on 2 and 11), no return within 12,000 symbols on seeds 1, 5, 7
-       (channel 0) and 11 (channel 1), no restart; every return met its
-       MER figure (channel 0 30.5 to 43.1 dB, channel 1 43.6 to 44.7 dB)
+     - fails on 2 (seeds 2 and 7), no restart and no LOCK.CARRIER event
+       on any seed; on seed 2 channel 1 rode through the burst without a
+       fall but its MER over the 12,000 symbols after it is 33.6 dB; on
+       seed 7 channel 0 has EQ_DD and frame lock but no LOCK.TS 12,000
+       symbols after the burst (LOCK 0x51f); every other return met its
+       MER figure (channel 0 36.0 to 43.4 dB, channel 1 43.6 to 44.7 dB)
    * - ``test-tb-fsync-fall``
      - 1 to 42
      - fails on 2: 250 of 252 falls met the checks, each pair 15 to 18
@@ -2239,15 +2253,18 @@ Results on this build, every run once, two at a time, 8 to 20 s each:
        restarts it, and on seed 5 one at HITS 1, MISSES 3 has LOCK.TS back
        after 56 packets
 
-The 64-QAM channel of ``test-tb-burst-two`` rode through the burst without
-a fall on seeds 4, 8 and 12, with RS_FAIL in STATUS and an MER of 30.5 to
-34.9 dB over the 15,000 symbols after it against 43 to 44 dB before. Where
-only its EQ_DD fell (seeds 3, 10, 11) it was back after 485 to 1,399
-symbols at 36.8 to 37.5 dB. The three 64-QAM channels without a return had
-frame lock back 5,170 to 7,840 symbols after the burst. The back-end
-note's worst case from clean symbols to the first packet, 52 packets, is
-14,144 symbols at 64-QAM, more than the 12,000 that the test plan allows a
-burst return.
+The burst-two row gives the build with the feedback kept through a
+fallback, and the build before it failed on the same two seeds in the same
+checks. Channel 0 lost only EQ_DD on 10 seeds and was back after 607 to
+1,927 symbols, and lost frame lock too on seeds 1 and 7. Channel 1 lost
+frame lock on 11 seeds and was back after 6,577 to 9,885 symbols. On seed
+2 the lock-post probe shows channel 1's self-restores in the burst driving
+its slicer gain to the rail (2.0), the AGC's flagged hold at the burst's
+end reverting it to one and then restoring it to 0.82, and the tracking
+and the leak handing that back over thousands of symbols (not mended). The
+back-end note's worst case from clean symbols to the first packet, 52
+packets, is 14,144 symbols at 64-QAM, more than the 12,000 that the test
+plan allows a burst return.
 
 Register and measurement runs
 -----------------------------

@@ -1595,7 +1595,9 @@ LOCK.EQ_DD and LOCK.TS after 6,679 symbols without a restart and without
 a carrier lock event, at 45.3 dB (long profile) and 41.9 dB (far
 profile). In ``test-tb-echo-orders`` the 64- and 32-QAM burst channels
 kept frame lock through the burst and were back after 722 symbols, at
-35.8 and 30.2 dB over the 8,000 symbols after the return.
+35.8 and 30.2 dB over the 8,000 symbols after the return, and in
+``test-tb-echo-128`` the 128-QAM burst channels were back after 7,401
+(long profile) and 9,386 symbols (far profile).
 
 A fallback keeps the feedback in use (Mode changes). With the feedback
 taps written to zero, the -15 dB echo of the long profile, which LMS had
@@ -2149,14 +2151,6 @@ Known limitations
   long-profile channel of ``make test-tb-echo-128`` stays in PHASE at about
   20 dB, while the two decision-feedback ones reach LOCK.TS after 25,138
   and 25,120 symbols (MER 37.8 and 36.3 dB).
-- The 128-QAM decision-feedback channel on the far profile with a noise
-  burst (``make test-tb-echo-128``) is back in EQ_DD and frame lock but not
-  in LOCK.TS at the 12,000 symbols that the run allows (LOCK 0x51f), without
-  a restart or a carrier lock event. The run does not show when EQ_DD
-  returned, so a late return and the deinterleaver's priming cannot be told
-  apart. Cause not traced. The 32-QAM channel of the same case in ``make
-  test-tb-echo-orders`` missed the same way while its plain fourth power
-  was scaled by a = 3 (Plain scale at 32-QAM, below).
 - The ring's settled check bounds the rate of change of the mean, not its
   error: after a 1 dB step the flag returns with the mean about 0.25 dB off.
 - After a fallback f holds in the wide gear. If the carrier moved during the

@@ -36,7 +36,7 @@ What is built and runs at the top level:
 - a Gardner timing detector that acquires on the derotator output through a fixed 9-tap shift-and-add low-pass, so timing closes beside the frequency loop, and tracks on the matched-filter output; its integrator is bounded by a programmable range, and a loop resting on the bound reloads the programmed ratio and is counted
 - a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: before LMS a decision-free detector in a wide and then a narrow gear, the plain fourth power at 16-, 64- and 256-QAM and at 32- and 128-QAM a ring-weighted fourth power (a signed weight per ring of |y|^2 read against the channel's own measured mean power, from a generated table, used only while that mean has settled within 0.1 dB and no level-step hold is up); a decision-free frequency term from the turn of successive fourth powers after constant modulus at every order, so a carrier that the band-edge loop leaves biased under echoes is still pulled in over +-6.25% of the symbol rate; the narrow gear entered only once the band-edge loop has been open for 511 loop symbols, from the wide gear's phase advance averaged over 128 symbols, with a settling step one shift wider at 32- and 128-QAM; the frequency integrator held after a fallback to constant modulus until the narrow gear returns; the decision-directed detector after the first 1,023 LMS symbols, and its frequency term offloaded to the derotator only in LMS and slowly enough that converged echo taps follow
 - carrier lock after the hand-over judged from the phase loop, with the band-edge loop report-only and restarting a channel only beyond about 8% of the symbol rate
-- a 32-tap fractionally spaced equalizer whose forward taps run in both modes, with 8 feedback taps at T in decision-feedback mode, constant-modulus and decision-directed LMS adaptation with fallback, the forward taps adapting on the error rotated back, and the slicer inside the stage
+- a 32-tap fractionally spaced equalizer whose forward taps run in both modes, with 8 feedback taps at T in decision-feedback mode, constant-modulus and decision-directed LMS adaptation with fallback, the feedback taps kept in use and frozen through a fallback while the phase loop holds its narrow gear, the forward taps adapting on the error rotated back, and the slicer inside the stage
 - blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then LMS, then frame sync, on lock detectors with hysteresis and time limits set from a front-end budget of 20,000 symbols; the timing lock detector judges every slot on its last four sub-windows of 2,048 symbols
 - every loop, lock detector and the MER window hold through a flagged level step, and through the AGC's held jumps and setpoint moves, and the span of the filters behind it, and in the hold's last 24 symbols a per-channel slicer gain restores the amplitude from the inner decisions, then leaks back at most 2^-16 a symbol as the taps take the correction over
 - a level detector in the equalizer for the level errors that the AGC does not flag: after the phase loop's hand-over it averages the inner decisions' amplitude error and the outer decisions' overshoot against a threshold scaled by the channel's own noise and by a fast measure of the errors' spread, which a gain error does not raise, and on a drift holds the channel for 24 symbols and restores the slicer gain in the direction it found, bounded per symbol; a later flagged hold or a fallback to constant modulus returns the gain to its value before the first self-restore of a chain
@@ -87,7 +87,7 @@ It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutant
 
 ## Measured results
 
-Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, the frame sync's second byte per symbol, which no order below 1024-QAM produces, the AGC's held jumps, level change and setpoint moves, the equalizer's level detector and bounded slicer-gain leak, the phase loop's narrow-gear entry, the register file's refusal of an APB transfer cut off by a block reset, the port load and drive of both constraint files, the AGC's step sums, the equalizer level detector's spread gate and its one restore period per chain of self-restores, and the layout's fixed floorplan. The AGC's step sums and the spread gate were built and measured apart, each on a build that held only one of them, and then merged. A row that names this build gives the figures of the build that held the change it measures (the AGC's runs on the step sums alone, the drift, echo and setpoint runs on the spread gate alone), and on the merged build only `make ci` and `make synth` were run. The layout, equivalence and gate-level rows give the build before both changes, and those runs were not repeated on this build. The rows that name release 1.0 were not repeated. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
+Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, the frame sync's second byte per symbol, which no order below 1024-QAM produces, the AGC's held jumps, level change and setpoint moves, the equalizer's level detector and bounded slicer-gain leak, the phase loop's narrow-gear entry, the register file's refusal of an APB transfer cut off by a block reset, the port load and drive of both constraint files, the AGC's step sums, the equalizer level detector's spread gate and its one restore period per chain of self-restores, the equalizer's feedback kept through a fallback, and the layout's fixed floorplan. The AGC's step sums and the spread gate were built and measured apart, each on a build that held only one of them, and then merged. A row that names this build gives the figures of the build that held the change it measures (the AGC's runs on the step sums alone, the drift, echo and setpoint runs on the spread gate alone), and on the merged build only `make ci` and `make synth` were run. The layout, equivalence and gate-level rows give the build before both changes, and those runs were not repeated on this build. The rows that name release 1.0 were not repeated. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -99,9 +99,9 @@ Every figure below was measured by the make target named, on the eight-channel b
 | The same with 32- and 128-QAM | every channel within 50,000 symbols, none restarted, front end within 20,000 symbols | met on this build: 32 of 32 over four seeds, none restarted, front end at most 12,022 symbols, first packet after at most 21,500 symbols, MER 42.9 dB or more (release 1.0 restarted 2 of the 16 128-QAM acquisitions at the PHASE limit) | `make test-tb-pullin-odd`, `-odd-2` to `-odd-4` |
 | False lock, a LOCK.CARRIER or LOCK.EQ_DD rise that falls again before LOCK.TS, noiseless, 32- to 256-QAM, small and corner offsets | below 1e-9 per acquisition | not met at 32-, 128- and 256-QAM and at roll-off 0.11: on this build 0 EQ_DD and 5 LOCK.CARRIER events in 131 acquisitions of the four fixed-order runs (none in 33 at 256-QAM and none in 36 at 32-QAM with roll-off 0.15, 4 in 30 at 128-QAM, 1 in 32 at roll-off 0.11); in 84 acquisitions of the mixed-order runs over `MIXED_SEED` 1 to 6, 8 acquisitions had an event (6 of the 17 at 128-QAM, a carrier fall in PHASE each, 1 of 23 at 32-QAM, a carrier fall in TRACK after a frame lock lost, 1 of 18 at 256-QAM, an EQ_DD fall in FRAME); in 72 acquisitions of the 256-QAM run over `MIXED_SEED` 1 to 6, 6 had an event (3 carrier falls in PHASE, 2 EQ_DD falls in FRAME each followed by a carrier fall, one of them restarted in FRAME, and 1 carrier fall in TRACK after a frame lock lost); every acquisition of the mixed runs reached LOCK.TS within 50,000 symbols; release 1.0's build counted 91 and 18 in 121 | `make test-tb-lockdet`, `-011`, `-128`, `-032`, `-lockdet-mixed`, `-mixed-two`, `-mixed-256` (`MIXED_SEED` 1 to 6) |
 | Every cross of order, rate band (decimation 1, 2, 4), filter set (built-in 0.15 or loaded), spectral inversion and equalizer mode acquires blind | 120 crosses to transport-stream lock within 50,000 symbols, MER at least 38 dB, every packet equal to the model | 120 of 120, one channel each, offsets differing per channel; first packet 8,426 to 42,004 symbols, MER 42.6 to 50.2 dB; three first acquisitions were restarted once (two 128-QAM at the PHASE limit, one 256-QAM at the FRAME limit) | `make test-tb-modes` (15 runs, outside CI); CI runs `test-tb-modes-ci` |
-| Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | not met on this build: at 256-QAM every one of transmitter seeds 1 to 8 fails (release 1.0's build failed 7 of 8), the long-profile channels in 4 of 24 first acquisitions without transport-stream lock within 50,000 symbols and the long-profile burst channel back on 2 of 7 seeds (restarted on 4), while the far-profile burst channel came back on 8 of 8; at 64-QAM the far-profile burst channel is back in EQ_DD and frame lock but not transport-stream lock 12,000 symbols after its burst | `make test-tb-echo`, `-echo-seed-2` to `-8`, `test-tb-echo-64` |
-| The same at 32-QAM | as above | not met on this build on transmitter seed 3, where the 32-QAM far-profile burst channel makes a carrier lock event after its burst and has no transport-stream lock 12,000 symbols after it; seeds 1, 2 and 4 met, every burst channel back within 12,000 symbols without a carrier event; seeds 5 to 8 were not run on this build | `make test-tb-echo-orders`, `-seed-2` to `-8` |
-| The same at 128-QAM | as above | not met: in-span and far channels lock after 17,549 to 23,174 symbols at 40.0 to 44.0 dB, but the three long-profile channels never reach LMS, and the far burst channel has EQ_DD and frame lock but not transport-stream lock 12,000 symbols after its burst | `make test-tb-echo-128` |
+| Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | not met on this build with the feedback kept through a fallback: at 256-QAM every burst channel of transmitter seeds 1 to 4 is back within 12,000 symbols (5,596 to 9,927) without a restart or a carrier lock event, but the linear long-profile channel reaches no transport-stream lock within 50,000 symbols on seeds 1 and 4 and holds it on an uncorrectable stream on seed 3; at 64-QAM the far-profile burst channel has clean decisions about 1,400 symbols after its burst but transport-stream lock only after about 12,200, beyond the run's 12,000, by frame sync and deinterleaver priming; seeds 5 to 8 were not run on this build | `make test-tb-echo`, `-echo-seed-2` to `-8`, `test-tb-echo-64` |
+| The same at 32-QAM | as above | not met on this build on transmitter seed 3, where the 32-QAM far-profile burst channel has no transport-stream lock 12,000 symbols after its burst, without a restart or a carrier lock event, by frame sync and deinterleaver priming; seeds 1, 2 and 4 met, every burst channel back within 12,000 symbols (541 to 11,733) without a carrier event; seeds 5 to 8 were not run on this build | `make test-tb-echo-orders`, `-seed-2` to `-8` |
+| The same at 128-QAM | as above | not met: in-span and far channels lock after 17,549 to 23,174 symbols at 40.0 to 44.0 dB, but the linear long-profile channel stays in PHASE; on this build with the feedback kept through a fallback both burst channels are back after 7,401 and 9,386 symbols | `make test-tb-echo-128` |
 | Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3; on this build +0.30 and +0.29 dB (64) and +0.42 and +0.38 dB (256), every interval inside 0.5 dB | `make test-tb-ser-release-64`, `-256` (outside CI) |
 | The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB (+0.25 to +0.42), 256-QAM +0.39 dB (+0.28 to +0.48) | `make test-tb-ser-edge-64`, `-256` (outside CI) |
 | The same, about 250 errors per point (in CI) | as above | 64-QAM +0.31 dB (+0.22 to +0.40), 256-QAM +0.44 dB (+0.34 to +0.53) | `make test-tb-ser-closed-64`, `-256` |
@@ -142,14 +142,14 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, then a known failure, added a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`; its gain was taken from its failing run, which the coverage model ran to its end with a raised error limit. It passes on this build, and `make coverage-gain` was not run again. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
 - LOCK.CARRIER still rises and falls again before transport-stream lock at 128-QAM (4 in 30 acquisitions of `test-tb-lockdet-128`, 6 of the 17 128-QAM acquisitions of the mixed-order runs over six seeds) and once in 32 at roll-off 0.11 (`test-tb-lockdet-011`), against the stated 1e-9 per acquisition. In each traced event the narrow gear started in PHASE at a decision error figure of 16,600 to 20,000, the figure rose, and the gear was lost 450 to 1,135 symbols later with its frequency term nearly still, which reads as a phase that slips steadily. The cause is not found. The equalizer model, which has no band-edge loop or PHASE state, does not reproduce these losses, so no change could be tried on it first. No EQ_DD rise fell again in the 131 acquisitions of the fixed-order runs, and one did in the 84 of the mixed-order runs, at 256-QAM (`MIXED_SEED=6` of `test-tb-lockdet-mixed-two`, in FRAME), with one carrier fall at 32-QAM in TRACK after a lost frame lock on the same seed.
-- Under the long echo profile (-15 dB post-echo 6 symbols behind) 128-QAM acquires in neither equalizer mode, on the model (0 of 16 seeds with either detector) as in `test-tb-echo-128`. The far-profile 128-QAM burst channel has EQ_DD and frame lock back but not transport-stream lock 12,000 symbols after its burst. 32-QAM passes every echo case (`test-tb-echo-orders`).
+- Under the long echo profile (-15 dB post-echo 6 symbols behind) 128-QAM acquires in neither equalizer mode, on the model (0 of 16 seeds with either detector) as in `test-tb-echo-128`. 32-QAM passes every echo case on transmitter seeds 1, 2 and 4 (`test-tb-echo-orders`).
 - The equalizer's level detector cannot tell a level error from the first symbols of a noise burst. On the equalizer model (`make eq-step-burst`, 32 bursts of 1,000 symbols a row) it triggers in 30 to 32 bursts of every 64- and 256-QAM row at 12 to 24 dB Es/N0 and in every 12 and 18 dB burst at 16-QAM, and 256-QAM bursts of 18 and 24 dB without echoes make EQ_DD fall 24 and 17 times against 5 and 0 with the triggers left out, with returns of up to 10,280 symbols against 7,329 (none late with the detector, one late without). Guards on the trigger that stopped this also broke the 2 dB step down on the model. On the same model one 1 dB step up in 32 costs 33 uncorrectable packets and an EQ_DD fall (`make eq-step`), where two self-holds drive the slicer gain to -5 dB and nothing reverts it; the top-level 1 dB runs met every window.
 - A setpoint write is applied in moves of one eighth, at most one every 17 gear updates, so a change of 20 dB takes about 45,000 AGC samples (about 20,000 symbols at 6.92 MBaud). Step rule 2 may fire during a held span on a steady signal (two such jumps were seen during a -3 dB write on 256-QAM, costing 2 uncorrectable packets, within the rule), and a cancelled step-down detection does not clear the quiet count (not run).
 - A map or SRRC write cut off by a block reset may already have reached its table, although the transfer ends with PSLVERR (18 of 18 such writes did in `test-tb-apb-reset`), so software must write it again.
 - `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) fails in the equalizer's model runs. The test runs LMS without the phase loop, so the first decisions are wrong and the feedback taps pick up content that leaves slowly; the sequence reaches -40.2 dB after 50,000 LMS symbols.
 - `test-tb-mode-load-long` (outside CI) failed on the build before its condition that a run without a mode change moves the MER by at most 0.05 dB (windows of 200,000 symbols moved by up to 0.09 dB, because the locked channels' MER keeps rising slowly); on this build it was stopped unfinished for time. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples.
 - The mode sweep takes one channel and one seed per cross, so it shows that each cross can lock, not how often. Three first acquisitions of it needed a restart and then locked inside the target: two 128-QAM channels at the PHASE limit and a 256-QAM channel with roll-off 0.11 and decision feedback at the FRAME limit, whose MER stayed at 22 to 23 dB in LMS (not traced). The equalizer note gives no MER per order, so every cross was judged against 38 dB.
-- The echo runs with a noise burst miss at 256-QAM: every one of transmitter seeds 1 to 4 of `test-tb-echo` fails on this build, and every one of seeds 1 to 8 failed on the build before the level detector's spread gate (release 1.0's build failed 7 of 8). The figures below are from that build. On this build the level detector's triggers are not the cause of the seed 1 miss or of the `test-tb-echo-64` miss: with them forced off by a probe outside the repository both runs end the same way. The long-profile channels reach no transport-stream lock within 50,000 symbols in 4 of 24 first acquisitions (2 of 24 before), where LMS began just under `eq_enter` and converged only some of the time during the frequency offload, and the long-profile burst channel came back within 12,000 symbols on 2 of 7 seeds (restarted on 4), while the far-profile burst channel came back on 8 of 8 (burst returns over both channels 10 of 15, against 5 of 16 before). `test-tb-echo-64`'s far-profile burst channel has EQ_DD and frame lock but not transport-stream lock 12,000 symbols after its burst. `test-tb-echo-orders` passes on seeds 1, 2 and 4 and fails on seed 3 (32-QAM far-profile burst channel, no trigger of the level detector in the run). The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only. On `test-tb-echo-seed-3` the linear long-profile channel holds LOCK.TS at 26.3 dB with 77 of 95 packets uncorrectable, and no check fails a LOCK.TS held on a stream the decoder cannot correct.
+- The echo runs with a noise burst on this build, with the feedback taps kept in use through a fallback while the phase loop holds its narrow gear: over transmitter seeds 1 to 4 of `test-tb-echo` and `test-tb-echo-orders` and `test-tb-echo-64`, 16 of 18 burst channels are back within 12,000 symbols, and none is restarted or makes a carrier lock event. The two misses (`test-tb-echo-64` at 64-QAM and `test-tb-echo-orders-seed-3` at 32-QAM, both far profile) have clean decisions within about 1,400 symbols of the burst end, and then frame sync and deinterleaver priming outlast the 12,000 symbols that the runs allow, which is less than the back-end note's 52 packets from clean decisions at these orders (14,144 and 16,973 symbols). A burst that sends the phase loop to its wide gear clears the feedback taps, and the channel then returns as from a blind start; none did so in these runs. On the 256-QAM long profile a blind start, and such a return, depend on LMS converging from a constant-modulus output without decision structure, whose decision-error figure (about 10,900, that of random decisions) lies below `eq_enter`, and the long-profile channels reach no transport-stream lock within 50,000 symbols in 2 of 12 first acquisitions of seeds 1 to 4 (the linear one on seeds 1 and 4). The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only. On `test-tb-echo-seed-3` the linear long-profile channel holds LOCK.TS at 26.3 dB with 77 of 95 packets uncorrectable, and no check fails a LOCK.TS held on a stream the decoder cannot correct.
 - The timing integrator's bound catches a loop that wanders onto it, not a wrong rate inside it. The timing lock detector still reads the matched filter, so most front ends sit near 8,400 symbols. The check that a good verdict clears the count on the bound met only 4 clears of a nonzero count in `test-interp-loop`.
 - The AGC's step tests leave the first samples of a step unflagged: in `make agc-step-study` a 20 dB step down is flagged on its 14th sample at 2.31 samples per symbol (16th above 2.67), a 10 dB step down up to its 26th and a 6 dB step up up to its 30th, and at D = 1 the correction starts 8 to 23 samples after the detecting one. On steady noiseless shaped QAM the tests fired up to 2.5e-7 times per sample (256-QAM at 4.0 samples per symbol, 4 in 1.6e7 samples), and each detection is a step jump on its own window (up to 5.8 dB in the study) that the next gear update takes back under a flag of 72 to about 100 samples; noise, echoes and an adjacent channel were not counted.
 - The loss-of-signal margin rule acts only once transport-stream lock has fallen. If lock falls for another reason while a level step has left the gain more than the margin above the held gain, the channel waits in AGC until software restarts it.
