@@ -1206,6 +1206,13 @@ module dh_eq
       stage_desc_r[FB_WRITE_STAGE].chan, work_chan
   ));
 
+  // No constant-modulus error moves a kept feedback tap.
+  fb_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fb_write_valid && stage_desc_r[FB_WRITE_STAGE].eq_mode == EQ_CMA
+      && stage_desc_r[FB_WRITE_STAGE].fb_keep |-> fb_write_taps == write_fb_taps)
+  else $error("dh_eq: constant-modulus update changed a kept feedback tap");
+
   dec_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_valid && !dec_in_work |-> dec.chan == retired_chan);
