@@ -1661,10 +1661,12 @@ Results of the signal-path runs
        uncorrectable and a gap of 52 packets, so LOCK.TS held on a stream
        that the decoder could not correct. The run reports only the gap.
        These figures are from a build before the feedback was kept
-       through a fallback. With it, seeds 1 to 4 were run again: seed 2
-       passes, seeds 1, 3 and 4 fail only in the linear long-profile
-       channel, and all 8 burst channels were back after 5,596 to 9,927
-       symbols without a restart or a carrier lock event.
+       through a fallback. With it, seeds 1 to 8 were run again: seeds 2,
+       5 and 6 pass, seeds 1, 3, 4 and 7 fail only in the linear
+       long-profile channel, and all 16 burst channels were back after 361
+       to 10,468 symbols without a restart, 15 without a carrier lock
+       event. On seed 8 the long-profile burst channel made one (equalizer
+       note, Known limitations).
    * - ``test-tb-echo-orders``, ``test-tb-echo-orders-seed-2`` to ``-8``
        (seeds 5 to 8 with ``ECHO_SEEDS``)
      - 8 of 8 pass
@@ -1672,8 +1674,8 @@ Results of the signal-path runs
        (9,603 to 22,042). All 16 burst channels were back without a restart
        or a carrier lock event, the 64-QAM ones after 1,625 to 11,186
        symbols and the 32-QAM ones after 542 to 11,727. With the feedback
-       kept through a fallback, seeds 1 to 4 were run: seeds 1, 2 and 4
-       pass, with burst returns of 541 to 11,733 symbols, and seed 3 fails
+       kept through a fallback, seeds 1 to 8 were run: all but seed 3
+       pass, with burst returns of 361 to 11,733 symbols, and seed 3 fails
        because its 32-QAM far-profile burst channel has clean decisions
        about 1,400 symbols after the burst but no LOCK.TS within 12,000,
        without a restart or a carrier lock event (equalizer note, Known

@@ -2091,8 +2091,8 @@ Known limitations
   is back after 722 symbols.
 - A noise burst that sends the phase loop to its wide gear also clears the
   feedback taps (Mode changes), and the channel then returns as from a
-  blind start. None of the burst channels of the echo runs on transmitter
-  seeds 1 to 4 did so. On the long profile at 256-QAM such a return, like
+  blind start. Of the burst channels of the echo runs on transmitter seeds
+  1 to 8 one did so (below). On the long profile at 256-QAM such a return, like
   every first acquisition there, depends on LMS converging from a
   constant-modulus output without decision structure, whose figure lies
   below ``eq_enter`` (Echoes).
@@ -2104,13 +2104,20 @@ Known limitations
   test-tb-echo-64`` (64-QAM, frame lock 6,500 and LOCK.TS about 12,200
   symbols after the burst) and ``make test-tb-echo-orders-seed-3`` (32-QAM)
   miss the limit this way, without a restart or a carrier lock event.
-- Over transmitter seeds 1 to 4 of ``make test-tb-echo`` and ``make
-  test-tb-echo-orders`` and the CI seed of ``make test-tb-echo-64``, 16 of
-  the 18 burst channels were back within 12,000 symbols (541 to 11,733),
-  and none was restarted or made a carrier lock event. The burst channels
-  of ``make test-tb-echo`` were back after 5,596 to 9,927 symbols. The two
-  misses are the frame-sync returns above. Seeds 5 to 8 were not run on
-  this build.
+- Over transmitter seeds 1 to 8 of ``make test-tb-echo`` and ``make
+  test-tb-echo-orders`` (seeds 5 to 8 with ``ECHO_SEEDS="5 6 7 8"``) and
+  the CI seed of ``make test-tb-echo-64``, 31 of the 34 burst channels
+  were back within 12,000 symbols (361 to 11,733) without a restart or a
+  carrier lock event, and none was restarted. Two misses are the
+  frame-sync returns above. On seed 8 of ``make test-tb-echo`` the
+  long-profile burst channel was back after 10,468 symbols but with a
+  carrier lock event. Its figure stayed near that of random decisions
+  during the burst, so EQ_DD rose again inside the burst and LMS ran on
+  the noise, the figure stayed there after it, the narrow gear was lost
+  about 2,000 symbols after the burst, and the channel then acquired as
+  from a blind start. A first acquisition on the long profile meets the
+  same figure. A mend needs a lock rule at 256-QAM that a signal without
+  decision structure cannot pass (Lock detector), which is not built.
 - The frequency term's gain is a constant of the package, not a register.
 - With the phase loop closed and LMS forced on at fixed symbols (after
   20,000 symbols of constant modulus, and again after a fallback of 2,000),

@@ -99,8 +99,8 @@ Every figure below was measured by the make target named, on the eight-channel b
 | The same with 32- and 128-QAM | every channel within 50,000 symbols, none restarted, front end within 20,000 symbols | met on this build: 32 of 32 over four seeds, none restarted, front end at most 12,022 symbols, first packet after at most 21,500 symbols, MER 42.9 dB or more (release 1.0 restarted 2 of the 16 128-QAM acquisitions at the PHASE limit) | `make test-tb-pullin-odd`, `-odd-2` to `-odd-4` |
 | False lock, a LOCK.CARRIER or LOCK.EQ_DD rise that falls again before LOCK.TS, noiseless, 32- to 256-QAM, small and corner offsets | below 1e-9 per acquisition | not met at 32-, 128- and 256-QAM and at roll-off 0.11: on this build 0 EQ_DD and 5 LOCK.CARRIER events in 131 acquisitions of the four fixed-order runs (none in 33 at 256-QAM and none in 36 at 32-QAM with roll-off 0.15, 4 in 30 at 128-QAM, 1 in 32 at roll-off 0.11); in 84 acquisitions of the mixed-order runs over `MIXED_SEED` 1 to 6, 8 acquisitions had an event (6 of the 17 at 128-QAM, a carrier fall in PHASE each, 1 of 23 at 32-QAM, a carrier fall in TRACK after a frame lock lost, 1 of 18 at 256-QAM, an EQ_DD fall in FRAME); in 72 acquisitions of the 256-QAM run over `MIXED_SEED` 1 to 6, 6 had an event (3 carrier falls in PHASE, 2 EQ_DD falls in FRAME each followed by a carrier fall, one of them restarted in FRAME, and 1 carrier fall in TRACK after a frame lock lost); every acquisition of the mixed runs reached LOCK.TS within 50,000 symbols; release 1.0's build counted 91 and 18 in 121 | `make test-tb-lockdet`, `-011`, `-128`, `-032`, `-lockdet-mixed`, `-mixed-two`, `-mixed-256` (`MIXED_SEED` 1 to 6) |
 | Every cross of order, rate band (decimation 1, 2, 4), filter set (built-in 0.15 or loaded), spectral inversion and equalizer mode acquires blind | 120 crosses to transport-stream lock within 50,000 symbols, MER at least 38 dB, every packet equal to the model | 120 of 120, one channel each, offsets differing per channel; first packet 8,426 to 42,004 symbols, MER 42.6 to 50.2 dB; three first acquisitions were restarted once (two 128-QAM at the PHASE limit, one 256-QAM at the FRAME limit) | `make test-tb-modes` (15 runs, outside CI); CI runs `test-tb-modes-ci` |
-| Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | not met on this build with the feedback kept through a fallback: at 256-QAM every burst channel of transmitter seeds 1 to 4 is back within 12,000 symbols (5,596 to 9,927) without a restart or a carrier lock event, but the linear long-profile channel reaches no transport-stream lock within 50,000 symbols on seeds 1 and 4 and holds it on an uncorrectable stream on seed 3; at 64-QAM the far-profile burst channel has clean decisions about 1,400 symbols after its burst but transport-stream lock only after about 12,200, beyond the run's 12,000, by frame sync and deinterleaver priming; seeds 5 to 8 were not run on this build | `make test-tb-echo`, `-echo-seed-2` to `-8`, `test-tb-echo-64` |
-| The same at 32-QAM | as above | not met on this build on transmitter seed 3, where the 32-QAM far-profile burst channel has no transport-stream lock 12,000 symbols after its burst, without a restart or a carrier lock event, by frame sync and deinterleaver priming; seeds 1, 2 and 4 met, every burst channel back within 12,000 symbols (541 to 11,733) without a carrier event; seeds 5 to 8 were not run on this build | `make test-tb-echo-orders`, `-seed-2` to `-8` |
+| Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | not met on this build with the feedback kept through a fallback: at 256-QAM every burst channel of transmitter seeds 1 to 8 is back within 12,000 symbols (361 to 10,468) without a restart, one of 16 with a carrier lock event (seed 8), and the linear long-profile channel reaches no transport-stream lock within 50,000 symbols on seeds 1 and 4 and holds it on an uncorrectable stream on seed 3; at 64-QAM the far-profile burst channel has clean decisions about 1,400 symbols after its burst but transport-stream lock only after about 12,200, beyond the run's 12,000, by frame sync and deinterleaver priming | `make test-tb-echo`, `-echo-seed-2` to `-8`, `test-tb-echo-64` |
+| The same at 32-QAM | as above | not met on this build on transmitter seed 3, where the 32-QAM far-profile burst channel has no transport-stream lock 12,000 symbols after its burst, without a restart or a carrier lock event, by frame sync and deinterleaver priming; seeds 1, 2 and 4 met, every burst channel back within 12,000 symbols (541 to 11,733) without a carrier event; seeds 5 to 8 met (361 to 11,185) | `make test-tb-echo-orders`, `-seed-2` to `-8` |
 | The same at 128-QAM | as above | not met: in-span and far channels lock after 17,549 to 23,174 symbols at 40.0 to 44.0 dB, but the linear long-profile channel stays in PHASE; on this build with the feedback kept through a fallback both burst channels are back after 7,401 and 9,386 symbols | `make test-tb-echo-128` |
 | Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3; on this build +0.30 and +0.29 dB (64) and +0.42 and +0.38 dB (256), every interval inside 0.5 dB | `make test-tb-ser-release-64`, `-256` (outside CI) |
 | The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB (+0.25 to +0.42), 256-QAM +0.39 dB (+0.28 to +0.48) | `make test-tb-ser-edge-64`, `-256` (outside CI) |
@@ -149,7 +149,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) fails in the equalizer's model runs. The test runs LMS without the phase loop, so the first decisions are wrong and the feedback taps pick up content that leaves slowly; the sequence reaches -40.2 dB after 50,000 LMS symbols.
 - `test-tb-mode-load-long` (outside CI) failed on the build before its condition that a run without a mode change moves the MER by at most 0.05 dB (windows of 200,000 symbols moved by up to 0.09 dB, because the locked channels' MER keeps rising slowly); on this build it was stopped unfinished for time. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples.
 - The mode sweep takes one channel and one seed per cross, so it shows that each cross can lock, not how often. Three first acquisitions of it needed a restart and then locked inside the target: two 128-QAM channels at the PHASE limit and a 256-QAM channel with roll-off 0.11 and decision feedback at the FRAME limit, whose MER stayed at 22 to 23 dB in LMS (not traced). The equalizer note gives no MER per order, so every cross was judged against 38 dB.
-- The echo runs with a noise burst on this build, with the feedback taps kept in use through a fallback while the phase loop holds its narrow gear: over transmitter seeds 1 to 4 of `test-tb-echo` and `test-tb-echo-orders` and `test-tb-echo-64`, 16 of 18 burst channels are back within 12,000 symbols, and none is restarted or makes a carrier lock event. The two misses (`test-tb-echo-64` at 64-QAM and `test-tb-echo-orders-seed-3` at 32-QAM, both far profile) have clean decisions within about 1,400 symbols of the burst end, and then frame sync and deinterleaver priming outlast the 12,000 symbols that the runs allow, which is less than the back-end note's 52 packets from clean decisions at these orders (14,144 and 16,973 symbols). A burst that sends the phase loop to its wide gear clears the feedback taps, and the channel then returns as from a blind start; none did so in these runs. On the 256-QAM long profile a blind start, and such a return, depend on LMS converging from a constant-modulus output without decision structure, whose decision-error figure (about 10,900, that of random decisions) lies below `eq_enter`, and the long-profile channels reach no transport-stream lock within 50,000 symbols in 2 of 12 first acquisitions of seeds 1 to 4 (the linear one on seeds 1 and 4). The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only. On `test-tb-echo-seed-3` the linear long-profile channel holds LOCK.TS at 26.3 dB with 77 of 95 packets uncorrectable, and no check fails a LOCK.TS held on a stream the decoder cannot correct.
+- The echo runs with a noise burst on this build, with the feedback taps kept in use through a fallback while the phase loop holds its narrow gear: over transmitter seeds 1 to 8 of `test-tb-echo` and `test-tb-echo-orders` and `test-tb-echo-64`, 31 of 34 burst channels are back within 12,000 symbols without a restart or a carrier lock event, and none is restarted. On seed 8 of `test-tb-echo` the long-profile burst channel is back in time but with a carrier lock event, because at 256-QAM its figure during the noise sits at that of random decisions (about 10,900), below `eq_enter`, so EQ_DD rises again inside the burst and LMS adapts on the noise (equalizer note, Known limitations). The two other misses (`test-tb-echo-64` at 64-QAM and `test-tb-echo-orders-seed-3` at 32-QAM, both far profile) have clean decisions within about 1,400 symbols of the burst end, and then frame sync and deinterleaver priming outlast the 12,000 symbols that the runs allow, which is less than the back-end note's 52 packets from clean decisions at these orders (14,144 and 16,973 symbols). A burst that sends the phase loop to its wide gear clears the feedback taps, and the channel then returns as from a blind start, as on seed 8. On the 256-QAM long profile a blind start, and such a return, depend on LMS converging from a constant-modulus output without decision structure, whose decision-error figure (about 10,900, that of random decisions) lies below `eq_enter`, and the long-profile channels reach no transport-stream lock within 50,000 symbols in 3 of 24 first acquisitions of seeds 1 to 8 (the linear one on seeds 1, 4 and 7). The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only. On `test-tb-echo-seed-3` the linear long-profile channel holds LOCK.TS at 26.3 dB with 77 of 95 packets uncorrectable, and no check fails a LOCK.TS held on a stream the decoder cannot correct.
 - The timing integrator's bound catches a loop that wanders onto it, not a wrong rate inside it. The timing lock detector still reads the matched filter, so most front ends sit near 8,400 symbols. The check that a good verdict clears the count on the bound met only 4 clears of a nonzero count in `test-interp-loop`.
 - The AGC's step tests leave the first samples of a step unflagged: in `make agc-step-study` a 20 dB step down is flagged on its 14th sample at 2.31 samples per symbol (16th above 2.67), a 10 dB step down up to its 26th and a 6 dB step up up to its 30th, and at D = 1 the correction starts 8 to 23 samples after the detecting one. On steady noiseless shaped QAM the tests fired up to 2.5e-7 times per sample (256-QAM at 4.0 samples per symbol, 4 in 1.6e7 samples), and each detection is a step jump on its own window (up to 5.8 dB in the study) that the next gear update takes back under a flag of 72 to about 100 samples; noise, echoes and an adjacent channel were not counted.
 - The loss-of-signal margin rule acts only once transport-stream lock has fallen. If lock falls for another reason while a level step has left the gain more than the margin above the held gain, the channel waits in AGC until software restarts it.
