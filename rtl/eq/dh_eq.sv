@@ -232,6 +232,8 @@ module dh_eq
   logic                         go_revert_flag;
   logic                         go_keep_gain;
   logic                         go_cap;
+  logic                         go_fb_keep;
+  logic                         slot_fb_keep_r;
 
   assign line_we = beat_valid_r[2] && started_r && beat_tok_r[2].data_valid;
   assign go = beat_valid_r[2] && started_r && beat_tok_r[2].hdr.beat[0]
@@ -332,6 +334,22 @@ module dh_eq
       go_phase_dd = work.handed && work.lms_age >= LMS_AGE_W'(SPELL_STEP) && keep_figure;
       go_handed   = go_phase_dd;
       go_lms_age  = go_phase_dd ? work.lms_age - LMS_AGE_W'(SPELL_STEP) : '0;
+    end
+  end
+
+  // FEEDBACK THROUGH A FALLBACK
+  // In constant modulus the feedback taps stay in use, frozen, while the
+  // gear that the channel's previous slot left is narrow. Cleared taps hand
+  // a strong post-echo back to constant modulus, which at 256-QAM leaves no
+  // decision structure for LMS to start from after a noise burst.
+  assign go_fb_keep = slot_eq_mode_r == EQ_CMA
+      && (slot_first_r ? work.phase.narrow : slot_fb_keep_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_fb_keep_r <= 1'b0;
+    end else if (go && slot_first_r) begin
+      slot_fb_keep_r <= work.phase.narrow;
     end
   end
 
@@ -467,6 +485,7 @@ module dh_eq
       sweep_desc_r.raise     <= go_hold == '0 && go_self && go_up;
       sweep_desc_r.cap       <= go_cap;
       sweep_desc_r.phase_dd  <= go_phase_dd;
+      sweep_desc_r.fb_keep   <= go_fb_keep;
       sweep_desc_r.first     <= slot_first_r;
       sweep_err_r            <= go_err_current ? work.err_ff[go_count[ERR_RING_W-1:0]] : '0;
     end
@@ -615,8 +634,9 @@ module dh_eq
   end
 
   // FEEDBACK SECTION
-  // Feedback is active in LMS only. The newest decision's term is added last
-  // so the decision of one symbol reaches the next one in six cycles.
+  // Feedback is active in LMS, and in constant modulus while it is kept, when
+  // only LMS errors update it. The newest decision's term is added last so
+  // the decision of one symbol reaches the next one in six cycles.
   logic                     old_fb_on;
   level_t  [   FB_TAPS-1:1] old_dec;
   logic                     new_fb_on;
@@ -631,9 +651,9 @@ module dh_eq
   tap_t    [   FB_TAPS-1:0] fb_write_taps;
   logic    [ERR_RING_W-1:0] new_err_index;
 
-  assign old_fb_on = late_desc.dfe && late_desc.eq_mode == EQ_LMS;
+  assign old_fb_on = late_desc.dfe && (late_desc.eq_mode == EQ_LMS || late_desc.fb_keep);
   assign new_desc = stage_desc_r[FB_NEW_STAGE];
-  assign new_fb_on = new_desc.dfe && new_desc.eq_mode == EQ_LMS;
+  assign new_fb_on = new_desc.dfe && (new_desc.eq_mode == EQ_LMS || new_desc.fb_keep);
   assign new_err_index = new_desc.count[ERR_RING_W-1:0];
 
   always_comb begin
@@ -648,7 +668,7 @@ module dh_eq
 
   // The error of symbol n - 4 is overwritten by that of symbol n only at
   // ERR_STAGE, so it is still in the ring here.
-  assign fb_update_current = new_err_mode[new_err_index] == new_desc.eq_mode;
+  assign fb_update_current = new_err_mode[new_err_index] == new_desc.eq_mode && new_desc.eq_mode == EQ_LMS;
   assign fb_update_err = fb_update_current ? new_err_rot[new_err_index] : '0;
   assign fb_update_valid = stage_valid_r[FB_NEW_STAGE]
       && (new_desc.eq_mode == EQ_CMA || new_desc.eq_mode == EQ_LMS);
@@ -1204,6 +1224,13 @@ module dh_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fb_write_valid |-> fb_in_work == in_work(
       stage_desc_r[FB_WRITE_STAGE].chan, work_chan
   ));
+
+  // No constant-modulus error moves a kept feedback tap.
+  fb_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fb_write_valid && stage_desc_r[FB_WRITE_STAGE].eq_mode == EQ_CMA
+      && stage_desc_r[FB_WRITE_STAGE].fb_keep |-> fb_write_taps == write_fb_taps)
+  else $error("dh_eq: constant-modulus update changed a kept feedback tap");
 
   dec_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
