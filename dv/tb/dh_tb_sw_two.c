@@ -91,7 +91,9 @@ static int return_acquire(const plan_t plans[2]) {
    on each channel as soon as its first packet has arrived. Over the ramp and
    the DRIFT_TWO_TAIL symbols after it, in which the packets sent during the
    ramp arrive, every read must show LOCK.TS and no LOCK bit may fall, STATUS
-   must show no lock event, and no packet may leave with TUSER set. */
+   must show no lock event, and no packet may leave with TUSER set. The
+   channel's count of uncorrectable packets must grow by as many as left
+   with TUSER set. */
 #define DRIFT_TWO_SYMBOLS 30000
 #define DRIFT_TWO_DELAY 4000
 #define DRIFT_TWO_TAIL 3000
@@ -167,6 +169,9 @@ static void test_drift_two(int seed, int early) {
     SW_CHECK(!(w->status & PATH_LOCK_EVENTS), "channel %d: lock events in STATUS 0x%08x during the ramp", c,
              w->status & PATH_LOCK_EVENTS);
     SW_CHECK(flagged == 0, "channel %d: %d uncorrectable packets during the ramp", c, flagged);
+    SW_CHECK(counted == (unsigned)flagged,
+             "channel %d: %u uncorrectable packets counted in the register during the ramp, %d with TUSER set", c,
+             counted, flagged);
   }
   SW_CHECK(tb_errors() == errors, "%d scoreboard and trace errors during the ramps", tb_errors() - errors);
   for (int c = 0; c < 2; c++)
@@ -294,8 +299,9 @@ static void test_burst_two(int seed) {
    restart (sequencer note, Equalizer fallback), and frame sync relocks from
    the first clean symbol within the note's 52 packets at HITS 3, one more
    for each further hit. So within that many packets of the fall LOCK.FRAME,
-   LOCK.TS and LOCK.EQ_DD must be set again, and none of them may fall again
-   before the next run of breaks. From one run of breaks to the next STATUS
+   LOCK.TS and LOCK.EQ_DD must be set again, all three at one read, and none
+   of them may fall again after a read has shown it set, up to the next run
+   of breaks. From one run of breaks to the next STATUS
    may show no event but the falls of FRAME, TS and EQ_DD and the packets
    lost in the deinterleaver, and LOCK.AGC, TIMING and CARRIER must hold. */
 #define FALL_RUNS 3
@@ -314,9 +320,10 @@ typedef struct {
   int hits, misses;
   int state, runs;
   long first_break, last_break; /* the m - 1 run and the last packet of the m run */
-  int armed_at, sent_at, fell_at, back_at, eq_at, deadline, settle_limit;
+  int armed_at, sent_at, fell_at, back_at, eq_at, returned_at, deadline, settle_limit;
   int early, fell_again_at;
-  unsigned fell_again;
+  unsigned risen;      /* FRAME, TS and EQ_DD seen set since the fall */
+  unsigned fell_again; /* and seen to fall after that */
   int lost_before;
   unsigned uncorrectable_before;
 } fall_chan_t;
@@ -342,17 +349,18 @@ static void fall_close(int chan, const plan_t *p) {
   return_watch_t *w = &return_watch[chan];
   double packet = 204.0 * 8 / dh_qam_bits(p->order);
   unsigned restarted = w->status & DH_STATUS_AUTO_RESTART_MASK, held = w->falls & FALL_HELD;
-  unsigned beyond = w->status & RETURN_FORBIDDEN & ~(FALL_ALLOWED | DH_STATUS_AUTO_RESTART_MASK | DH_STATUS_LOS_MASK);
-  int fell = f->fell_at >= 0, back = f->back_at >= 0, eq = f->eq_at >= 0;
-  int met = fell && !f->early && back && eq && !f->fell_again && !restarted && !beyond && !held;
+  unsigned beyond = w->status & RETURN_FORBIDDEN & ~(FALL_ALLOWED | DH_STATUS_AUTO_RESTART_MASK);
+  int fell = f->fell_at >= 0, back = f->back_at >= 0, eq = f->eq_at >= 0, returned = f->returned_at >= 0;
+  int met = fell && !f->early && returned && !f->fell_again && !restarted && !beyond && !held;
   int pair = 4 * (f->misses - 1) + f->hits - 1;
   char what[64];
   snprintf(what, sizeof what, "fall %d (HITS %d, MISSES %d)", f->runs, f->hits, f->misses);
-  printf("FALL chan=%d hits=%d misses=%d run=%d fell=%.0f back=%.0f eq_dd=%.0f limit=%ld packets=%.0f "
+  printf("FALL chan=%d hits=%d misses=%d run=%d fell=%.0f back=%.0f eq_dd=%.0f returned=%.0f limit=%ld packets=%.0f "
          "fell_again=0x%03x status=0x%08x falls=0x%03x lost=%d uncorrectable=%u met=%d\n",
          chan, f->hits, f->misses, f->runs, fell ? path_symbols(chan, f->fell_at - f->sent_at) : -1,
          back ? path_symbols(chan, f->back_at - f->fell_at) / packet : -1,
-         eq ? path_symbols(chan, f->eq_at - f->fell_at) / packet : -1, fall_packets(f),
+         eq ? path_symbols(chan, f->eq_at - f->fell_at) / packet : -1,
+         returned ? path_symbols(chan, f->returned_at - f->fell_at) / packet : -1, fall_packets(f),
          path_symbols(chan, tb_cycle() - f->armed_at) / packet, f->fell_again, w->status, w->falls,
          tb_lost(chan) - f->lost_before, path_uncorrectable(chan) - f->uncorrectable_before, met);
   SW_CHECK(!f->early, "channel %d: %s: LOCK.FRAME fell before the last of %d broken sync bytes in a row was sent", chan,
@@ -362,11 +370,13 @@ static void fall_close(int chan, const plan_t *p) {
   if (fell) {
     SW_CHECK(back, "channel %d: %s: no LOCK.FRAME and LOCK.TS within %ld packets of the frame lock fall", chan, what,
              fall_packets(f));
-    SW_CHECK(eq, "channel %d: %s: no LOCK.EQ_DD within %ld packets of the frame lock fall", chan, what,
-             fall_packets(f));
+    SW_CHECK(!back || returned,
+             "channel %d: %s: no LOCK.EQ_DD together with LOCK.FRAME and LOCK.TS within %ld packets of the frame lock "
+             "fall",
+             chan, what, fall_packets(f));
   }
-  SW_CHECK(!f->fell_again, "channel %d: %s: LOCK bits 0x%03x fell again %.0f symbols after the return", chan, what,
-           f->fell_again, path_symbols(chan, f->fell_again_at - f->back_at));
+  SW_CHECK(!f->fell_again, "channel %d: %s: LOCK bits 0x%03x fell again, the first %.0f symbols after the frame lock fall",
+           chan, what, f->fell_again, path_symbols(chan, f->fell_again_at - f->fell_at));
   SW_CHECK(!restarted, "channel %d: %s: restarted, STATUS 0x%08x", chan, what, w->status);
   SW_CHECK(!beyond, "channel %d: %s: STATUS 0x%08x beyond the fallback", chan, what, beyond);
   SW_CHECK(!held, "channel %d: %s: LOCK bits 0x%03x fell", chan, what, held);
@@ -385,9 +395,9 @@ static void fall_arm(int chan) {
            chan);
   f->last_break = second + f->misses - 1;
   f->armed_at = tb_cycle();
-  f->sent_at = f->fell_at = f->back_at = f->eq_at = -1;
+  f->sent_at = f->fell_at = f->back_at = f->eq_at = f->returned_at = -1;
   f->early = 0;
-  f->fell_again = 0;
+  f->risen = f->fell_again = 0;
   f->runs++;
   f->state = FALL_ARMED;
   printf("channel %d: fall %d, %d sync bytes broken from packet %ld, %d from packet %ld, at %.0f symbols\n", chan,
@@ -401,6 +411,18 @@ static void fall_step(int chan, const plan_t *p) {
   double packet = 204.0 * 8 / dh_qam_bits(p->order);
   int now = tb_cycle();
   unsigned lock = return_read(chan);
+
+  /* falls again, from the frame lock fall to the verdict */
+  if (f->runs && f->fell_at >= 0 && f->state != FALL_ARMED) {
+    unsigned again = w->fell & f->risen;
+    if (again && !f->fell_again) {
+      f->fell_again_at = now;
+      printf("channel %d: LOCK 0x%03x %.0f symbols after the frame lock fall of fall %d\n", chan, lock,
+             path_symbols(chan, now - f->fell_at), f->runs);
+    }
+    f->fell_again |= again;
+    f->risen |= lock & FALL_RETURNED;
+  }
 
   switch (f->state) {
     case FALL_SETTLE:
@@ -431,13 +453,10 @@ static void fall_step(int chan, const plan_t *p) {
       }
       break;
     case FALL_DOWN:
-      if (f->back_at >= 0 && (w->fell & (DH_LOCK_FRAME_MASK | DH_LOCK_TS_MASK)) && !f->fell_again) {
-        f->fell_again = w->fell & FALL_RETURNED;
-        f->fell_again_at = now;
-      }
       if (f->eq_at < 0 && (lock & DH_LOCK_EQ_DD_MASK)) f->eq_at = now;
       if (f->back_at < 0 && (lock & DH_LOCK_FRAME_MASK) && (lock & DH_LOCK_TS_MASK)) f->back_at = now;
-      if (f->back_at >= 0 && f->eq_at >= 0 && (lock & FALL_RETURNED) == FALL_RETURNED) {
+      if ((lock & FALL_RETURNED) == FALL_RETURNED) {
+        f->returned_at = now;
         f->state = FALL_UP;
         break;
       }
@@ -449,12 +468,6 @@ static void fall_step(int chan, const plan_t *p) {
       }
       break;
     case FALL_UP:
-      if ((w->fell & FALL_RETURNED) && !f->fell_again) {
-        f->fell_again = w->fell & FALL_RETURNED;
-        f->fell_again_at = now;
-        printf("channel %d: LOCK 0x%03x %.0f symbols after the return from fall %d\n", chan, lock,
-               path_symbols(chan, now - f->back_at), f->runs);
-      }
       if (return_settled(chan) || f->fell_again) {
         f->settle_limit = now + (int)path_cycles_for(p, RETURN_LOCK_SYMBOLS);
         f->state = FALL_SETTLE;
