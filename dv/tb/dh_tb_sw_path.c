@@ -921,7 +921,11 @@ static void test_echo(long cycles, int set, int order, int seed) {
   /* Fallback. A burst of noise drives the decision error past EXIT_LMS and
      frame sync out of lock, so the channel must fall back to constant
      modulus and then find LMS, its feedback taps and LOCK.TS again on the
-     same echoes, without a restart. */
+     same echoes, without a restart. Every burst channel is read to the end
+     of the window, and the STATUS bits of each read are cleared and kept.
+     The return is the first read of the last span of reads that show
+     LOCK.EQ_DD and LOCK.TS, with EQ_DD_FALL seen and no fall of either
+     since the span began, and that span must reach the window's end. */
   bursts &= locked;
   for (int c = 0; c < PLAN_COUNT; c++)
     if ((bursts >> c) & 1) {
@@ -930,26 +934,49 @@ static void test_echo(long cycles, int set, int order, int seed) {
       dh_tx_noise_now(c, ECHO_BURST_ES_N0);
     }
   wait_cycles((int)path_cycles_for(&plan, ECHO_BURST_SYMBOLS));
-  int burst_end = tb_cycle(), back = 0;
-  for (int c = 0; c < PLAN_COUNT; c++)
+  int burst_end = tb_cycle(), back = 0, back_at[PLAN_COUNT], returns[PLAN_COUNT];
+  unsigned both = DH_LOCK_EQ_DD_MASK | DH_LOCK_TS_MASK;
+  unsigned both_falls = DH_STATUS_EQ_DD_FALL_MASK | DH_STATUS_TS_LOCK_FALL_MASK;
+  unsigned last[PLAN_COUNT], seen[PLAN_COUNT];
+  for (int c = 0; c < PLAN_COUNT; c++) {
+    back_at[c] = -1;
+    returns[c] = 0;
+    last[c] = ~0u;
+    seen[c] = 0;
     if ((bursts >> c) & 1) dh_tx_noise_now(c, 0);
-  for (long waited = 0; back != bursts && waited < path_cycles_for(&plan, ECHO_RETURN_SYMBOLS); waited += PATH_POLL) {
+  }
+  for (long waited = 0; waited < path_cycles_for(&plan, ECHO_RETURN_SYMBOLS); waited += PATH_POLL) {
     wait_cycles(PATH_POLL);
     for (int c = 0; c < PLAN_COUNT; c++) {
-      if (!((bursts >> c) & 1) || ((back >> c) & 1)) continue;
-      unsigned lock = reg_read(DH_CH_LOCK(c)), status = reg_read(DH_CH_STATUS(c));
-      if ((status & DH_STATUS_EQ_DD_FALL_MASK) && (lock & DH_LOCK_EQ_DD_MASK) && (lock & DH_LOCK_TS_MASK)) {
-        back |= 1 << c;
-        path_meter_start(c);
-        printf("channel %d: LOCK.EQ_DD and LOCK.TS again %.0f symbols after the burst\n", c,
+      if (!((bursts >> c) & 1)) continue;
+      unsigned status = reg_read(DH_CH_STATUS(c)), lock = reg_read(DH_CH_LOCK(c));
+      if (status) reg_write(DH_CH_STATUS(c), status);
+      path_status_seen[c] |= status;
+      seen[c] |= status;
+      if (lock != last[c])
+        printf("channel %d: LOCK 0x%03x %.0f symbols after the burst\n", c, lock,
                path_symbols(c, tb_cycle() - burst_end));
+      last[c] = lock;
+      if (status & both_falls) back_at[c] = -1;
+      if ((lock & both) != both || !(seen[c] & DH_STATUS_EQ_DD_FALL_MASK)) {
+        back_at[c] = -1;
+      } else if (back_at[c] < 0) {
+        back_at[c] = tb_cycle();
+        returns[c]++;
+        path_meter_start(c);
       }
     }
   }
   for (int c = 0; c < PLAN_COUNT; c++) {
     if (!((bursts >> c) & 1)) continue;
-    unsigned lock = reg_read(DH_CH_LOCK(c)), status = reg_read(DH_CH_STATUS(c));
-    printf("channel %d after the burst: STATUS 0x%08x, LOCK 0x%03x\n", c, status, lock);
+    unsigned lock = last[c], status = seen[c];
+    if (back_at[c] >= 0) back |= 1 << c;
+    printf("channel %d after the burst: STATUS 0x%08x, LOCK 0x%03x, ", c, status, lock);
+    if (back_at[c] >= 0)
+      printf("LOCK.EQ_DD and LOCK.TS again %.0f symbols after the burst, in span %d of both\n",
+             path_symbols(c, back_at[c] - burst_end), returns[c]);
+    else
+      printf("not back\n");
     SW_CHECK(status & DH_STATUS_EQ_DD_FALL_MASK, "channel %d: the burst did not make EQ_DD fall", c);
     SW_CHECK(!(status & DH_STATUS_AUTO_RESTART_MASK), "channel %d: restarted after the burst", c);
     SW_CHECK(!(status & (DH_STATUS_CARRIER_LOCK_FALL_MASK | DH_STATUS_CARRIER_LOCK_RISE_MASK)),
