@@ -8,10 +8,10 @@
    and LOCK every 100 to 300 cycles. The sequencer, equalizer and derotator
    notes hold LOCK.CARRIER and LOCK.EQ_DD to below 10^-9 false locks per
    acquisition, so every rise that falls again before LOCK.TS fails the run,
-   and so does every fall while LOCK.TS holds. Falls that an automatic
-   restart gives are counted with the restarts instead. A LOCK.FRAME rise
-   that falls again before LOCK.TS is printed and counted too, but not
-   judged, because no note states a rate for it. Every such event prints a
+   also where an automatic restart clears it, and so does every fall while
+   LOCK.TS holds. A LOCK.FRAME rise that falls again before LOCK.TS, and a
+   restart that ends no such rise, are printed and counted but not judged,
+   because no note states a rate for them. Every such event prints a
    LOCKMIX-EVENT line with the state before and after. The 256-QAM run
    draws its offsets in the same way at 256-QAM alone, with MIX_ACQ_256
    acquisitions on the two-channel build. */
@@ -208,11 +208,22 @@ static void mix_poll(int chan) {
   }
   m->last_read = tb_cycle();
 
+  /* A rise read with the restart came before it, since a restarted channel
+     starts from AGC. */
   if (status & DH_STATUS_AUTO_RESTART_MASK) {
     m->restarts++;
-    for (int i = 0; i < 2; i++) m->restart_falls[i] += (m->pending & mix_bit[i]) != 0;
     printf("channel %d: automatic restart at %.0f symbols, LOCK 0x%03x before, STATUS 0x%08x\n", chan,
            mix_symbols(chan), m->lock, status);
+    for (int i = 0; i < 2 && !locked; i++) {
+      if (!((m->pending & mix_bit[i]) || (status & mix_rise[i]))) continue;
+      m->restart_falls[i]++;
+      mix_event(chan, mix_name[i], m->lock, lock, 1);
+      SW_CHECK(0,
+               "channel %d: acquisition %d, %d-QAM at %+.0f ppm and %+.2f%%: LOCK.%s rose and fell again before "
+               "LOCK.TS at an automatic restart, LOCK 0x%03x before and 0x%03x after, at %.0f symbols",
+               chan, m->acquisition, 1 << dh_qam_bits(p->order), p->clock_ppm, 100 * p->carrier_fraction, mix_name[i],
+               m->lock, lock, mix_symbols(chan));
+    }
     m->pending = 0;
   }
 
@@ -303,9 +314,10 @@ static void mix_table(void) {
   mix_count_t *all = &mix_count[MIX_ORDERS];
   printf("LOCKMIX reads of STATUS and LOCK: %ld intervals, mean %.0f cycles, largest %d\n", mix_gaps,
          mix_gaps ? mix_gap_sum / mix_gaps : 0, mix_gap_max);
-  printf("LOCKMIX false locks: CARRIER %d and EQ_DD %d in %d acquisitions, stated rate below %.0e per acquisition "
-         "each; none would bound the rate at %.2e (95%%)\n",
-         all->false_locks[0], all->false_locks[1], all->acquisitions, ACQ_CARRIER_FALSE_LOCK,
+  printf("LOCKMIX false locks: CARRIER %d and EQ_DD %d in %d acquisitions (%d and %d of them ended by an automatic "
+         "restart), stated rate below %.0e per acquisition each; none would bound the rate at %.2e (95%%)\n",
+         all->false_locks[0] + all->restart_falls[0], all->false_locks[1] + all->restart_falls[1], all->acquisitions,
+         all->restart_falls[0], all->restart_falls[1], ACQ_CARRIER_FALSE_LOCK,
          all->acquisitions ? 3.0 / all->acquisitions : 0);
 }
 
