@@ -784,18 +784,20 @@ symbols after the slip must be at least 38 dB.
        read every 100 to 300 cycles (longer around a start, whose table
        writes take up to about 650 cycles). Every LOCK.CARRIER or LOCK.EQ_DD
        rise that falls again before LOCK.TS fails the run (below 10^-9 per
-       acquisition, sequencer, equalizer and derotator notes), with a line
-       that names the channel, order, offsets, bit, LOCK before and after
-       and the symbol count. Every lock fall while LOCK.TS holds and every
-       acquisition without LOCK.TS within 50,000 symbols fails as well. A
+       acquisition, sequencer, equalizer and derotator notes), also where
+       an automatic restart clears it, with a line that names the channel,
+       order, offsets, bit, LOCK before and after and the symbol count.
+       Every lock fall while LOCK.TS holds and every acquisition without
+       LOCK.TS within 50,000 symbols fails as well. A
        LOCK.FRAME rise that falls again before LOCK.TS is printed and
        counted but not judged, because no note states a rate for it. Each
        such event prints a LOCKMIX-EVENT line with the state before and
        after. ``test-tb-lockdet-mixed-256`` draws 12 acquisitions at
        256-QAM alone on the two-channel build, with the same offsets.
-       Rises that an automatic restart ends are counted with the restarts
-       and not judged. Counts per order and in total. Seed 1 in CI, where
-       the eight-channel run is a known failure. ``MIXED_SEED=N`` selects
+       Automatic restarts are counted, and one that clears no CARRIER or
+       EQ_DD rise is not judged, because no note states a rate for a
+       restart on a clean channel. Counts per order and in total. Seed 1
+       in CI, where the eight-channel run is a known failure. ``MIXED_SEED=N`` selects
        other draws, data and start times.
      - at most 3,300,000 cycles (eight-channel) and 2,600,000 (two-channel)
      - 15 to 25 s and 11 to 14 s
@@ -1418,7 +1420,13 @@ that start at the sample being drawn.
        decision-feedback channels (long and far) must make EQ_DD fall, and
        the channel must regain LOCK.EQ_DD and LOCK.TS within 12,000 symbols
        without a restart and without a carrier lock event (a rise or fall
-       of LOCK.CARRIER in STATUS) and meet the MER again.
+       of LOCK.CARRIER in STATUS) and meet the MER again. Each burst
+       channel is read every 10,000 cycles to the end of the 12,000
+       symbols, and STATUS covers the burst and the whole window. The
+       return is the first read of the last span of reads with LOCK.EQ_DD
+       and LOCK.TS set and no EQ_DD or TS fall in STATUS, and that span must
+       reach the end of the window. The MER is taken from the return to the
+       later of the window's end and 8,000 matched decisions.
      - at most 5,300,000 cycles
    * - ``test-tb-echo-orders``
      - The same checks on 64- and 32-QAM, four channels each: the in-span
@@ -2168,7 +2176,9 @@ the seed given in the table.
        the symbol rate over 72,072 symbols) for 30,000 symbols and then
        hold. Over the ramp and the 3,000 symbols after it every read must
        show LOCK.TS, no LOCK bit may fall, STATUS must show no lock event
-       and no packet may leave with TUSER set. CI seed 1.
+       and no packet may leave with TUSER set. The channel's count of
+       uncorrectable packets must grow by as many as left with TUSER set.
+       CI seed 1.
    * - ``test-tb-drift-two-first``
      - The same with each channel's ramp started at the first read after
        its first packet. CI seed 4.
@@ -2197,12 +2207,17 @@ the seed given in the table.
        must not fall before the m-th broken byte is sent and must fall
        within 2 packets after it. Within 52 packets of the fall, one more
        for each hit above 3 (back-end note, Time to lock), LOCK.FRAME,
-       LOCK.TS and LOCK.EQ_DD must be set again, and none of them may fall
-       again before the next run of breaks. From one run of breaks to the
+       LOCK.TS and LOCK.EQ_DD must be set again, all three at one read.
+       Up to the next run of breaks FRAME and TS may not fall again once a
+       read has shown both, and EQ_DD may not fall again once a read after
+       the fall has shown it. Before FRAME and TS are back, an EQ_DD fall
+       read with a FRAME fall is not judged, since a frame lock taken on a
+       false candidate at low HITS can fall and take EQ_DD with it
+       (sequencer note, Equalizer fallback). From one run of breaks to the
        next STATUS may show no AUTO_RESTART and no event beyond the falls
-       of FRAME, TS and EQ_DD and DEINT_LOST, and LOCK.AGC, TIMING and
-       CARRIER must not fall (sequencer note, Equalizer fallback). Each
-       fall prints a ``FALL`` line and each run ``FALL-TALLY`` lines. CI
+       of FRAME, TS and EQ_DD and DEINT_LOST (so no LOS), and LOCK.AGC,
+       TIMING and CARRIER must not fall. Each fall prints a ``FALL`` line
+       and each run ``FALL-TALLY`` lines. CI
        seed 1.
 
 Results on this build, every run once, two at a time, 8 to 20 s each:

@@ -299,9 +299,12 @@ static void test_burst_two(int seed) {
    restart (sequencer note, Equalizer fallback), and frame sync relocks from
    the first clean symbol within the note's 52 packets at HITS 3, one more
    for each further hit. So within that many packets of the fall LOCK.FRAME,
-   LOCK.TS and LOCK.EQ_DD must be set again, all three at one read, and none
-   of them may fall again after a read has shown it set, up to the next run
-   of breaks. From one run of breaks to the next STATUS
+   LOCK.TS and LOCK.EQ_DD must be set again, all three at one read. Up to
+   the next run of breaks FRAME and TS may not fall again once a read has
+   shown both, and EQ_DD may not fall again once a read has shown it. Before
+   FRAME and TS are back, a frame lock taken on a false candidate at low
+   HITS can fall and take EQ_DD with it (Equalizer fallback), so an EQ_DD
+   fall read together with a FRAME fall is not judged there. From one run of breaks to the next STATUS
    may show no event but the falls of FRAME, TS and EQ_DD and the packets
    lost in the deinterleaver, and LOCK.AGC, TIMING and CARRIER must hold. */
 #define FALL_RUNS 3
@@ -322,8 +325,8 @@ typedef struct {
   long first_break, last_break; /* the m - 1 run and the last packet of the m run */
   int armed_at, sent_at, fell_at, back_at, eq_at, returned_at, deadline, settle_limit;
   int early, fell_again_at;
-  unsigned risen;      /* FRAME, TS and EQ_DD seen set since the fall */
-  unsigned fell_again; /* and seen to fall after that */
+  unsigned risen;      /* EQ_DD seen set since the fall */
+  unsigned fell_again; /* FALL_RETURNED bits that fell again */
   int lost_before;
   unsigned uncorrectable_before;
 } fall_chan_t;
@@ -414,14 +417,17 @@ static void fall_step(int chan, const plan_t *p) {
 
   /* falls again, from the frame lock fall to the verdict */
   if (f->runs && f->fell_at >= 0 && f->state != FALL_ARMED) {
-    unsigned again = w->fell & f->risen;
+    unsigned watched = f->back_at >= 0 ? DH_LOCK_FRAME_MASK | DH_LOCK_TS_MASK : 0;
+    if ((f->risen & DH_LOCK_EQ_DD_MASK) && (f->back_at >= 0 || !(w->fell & DH_LOCK_FRAME_MASK)))
+      watched |= DH_LOCK_EQ_DD_MASK;
+    unsigned again = w->fell & watched;
     if (again && !f->fell_again) {
       f->fell_again_at = now;
       printf("channel %d: LOCK 0x%03x %.0f symbols after the frame lock fall of fall %d\n", chan, lock,
              path_symbols(chan, now - f->fell_at), f->runs);
     }
     f->fell_again |= again;
-    f->risen |= lock & FALL_RETURNED;
+    f->risen |= lock & DH_LOCK_EQ_DD_MASK;
   }
 
   switch (f->state) {
