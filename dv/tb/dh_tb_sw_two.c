@@ -304,9 +304,10 @@ static void test_burst_two(int seed) {
    shown both, and EQ_DD may not fall again once a read has shown it. Before
    FRAME and TS are back, a frame lock taken on a false candidate at low
    HITS can fall and take EQ_DD with it (Equalizer fallback), so an EQ_DD
-   fall read together with a FRAME fall is not judged there. From one run of breaks to the next STATUS
-   may show no event but the falls of FRAME, TS and EQ_DD and the packets
-   lost in the deinterleaver, and LOCK.AGC, TIMING and CARRIER must hold. */
+   fall read together with a FRAME fall is not judged there. From one run
+   of breaks to the next STATUS may show no event but the falls of FRAME,
+   TS and EQ_DD and the packets lost in the deinterleaver, and LOCK.AGC,
+   TIMING and CARRIER must hold. */
 #define FALL_RUNS 3
 #define FALL_GOOD 6
 #define FALL_RELOCK_PACKETS 52
@@ -378,8 +379,9 @@ static void fall_close(int chan, const plan_t *p) {
              "fall",
              chan, what, fall_packets(f));
   }
-  SW_CHECK(!f->fell_again, "channel %d: %s: LOCK bits 0x%03x fell again, the first %.0f symbols after the frame lock fall",
-           chan, what, f->fell_again, path_symbols(chan, f->fell_again_at - f->fell_at));
+  SW_CHECK(!f->fell_again,
+           "channel %d: %s: LOCK bits 0x%03x fell again, the first %.0f symbols after the frame lock fall", chan, what,
+           f->fell_again, path_symbols(chan, f->fell_again_at - f->fell_at));
   SW_CHECK(!restarted, "channel %d: %s: restarted, STATUS 0x%08x", chan, what, w->status);
   SW_CHECK(!beyond, "channel %d: %s: STATUS 0x%08x beyond the fallback", chan, what, beyond);
   SW_CHECK(!held, "channel %d: %s: LOCK bits 0x%03x fell", chan, what, held);
