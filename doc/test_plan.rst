@@ -963,7 +963,10 @@ test-long``, and ``MIXED_SEED`` 2 to 4 run only by their own targets.
        modulus were lost in TRACK (0x515 to 0x505) at +4,000 ppm and +10%.
        Every acquisition reached LOCK.TS within 50,000 symbols, one after
        an automatic restart in FRAME, whose cause the run does not read
-       (at 38,206 symbols).
+       (at 38,206 symbols). That restart cleared a CARRIER and an EQ_DD
+       rise before LOCK.TS, which fail seed 6 too. On main at 9a5721d
+       seeds 7 to 18 gave 144 acquisitions, 7 runs failing on their
+       CARRIER and EQ_DD rises that fell before LOCK.TS, and no restart.
    * - ``test-tb-slip``
      - pass
      - 4 and 2 wrong symbols, 4 and 2 corrected bytes, no uncorrectable
@@ -1654,26 +1657,28 @@ Results of the signal-path runs
    * - ``test-tb-echo``, ``test-tb-echo-seed-2`` to ``-8`` (seeds 5 to 8
        with ``ECHO_SEEDS``, Runs outside CI)
      - 8 of 8 fail
-     - 60 of 64 first acquisitions reached LOCK.TS within 50,000 symbols
-       (13,760 to 21,888). The four others are long-profile channels (4 of
-       24: the linear one on seeds 1, 4 and 7, the burst one on seed 2),
-       each restarted once or twice first. Of 15 bursts (none on seed 2),
-       10 were back within 12,000 symbols and 9 of those without a carrier
-       lock event. The far-profile channel was back on 8 of 8 (7,221 to
-       10,470 symbols). The long-profile channel was back on 2 of 7 (one
-       with a carrier lock event), was restarted with a carrier lock event
-       on 4 and stayed at LOCK 0x50f on 1. On seed 3 the linear
-       long-profile channel held LOCK.TS from 15,392 symbols at 26.3 dB
-       with 612 symbol errors in 11,362 decisions, 77 of its 95 packets
-       uncorrectable and a gap of 52 packets, so LOCK.TS held on a stream
-       that the decoder could not correct. The run reports only the gap.
+     - Main at 9a5721d with the window checks above. 61 of 64 first
+       acquisitions reached LOCK.TS within 50,000 symbols (13,760 to
+       39,899, the last after a restart). The linear long-profile channel
+       did not on seeds 1, 4 and 7. The far-profile burst channel was back
+       on 8 of 8 (5,596 to 9,929 symbols). The long-profile burst channel
+       was back without an event on seed 7 (8,304 symbols), back with a
+       carrier lock event on seed 8, held LOCK 0x51f at the window's end
+       on seed 5 and was restarted with a carrier lock event on the other
+       five. Every return held both bits to the end of the window. On
+       seed 3 the linear long-profile channel holds LOCK.TS on a stream
+       with a gap of 52 packets (scoreboard), as listed.
    * - ``test-tb-echo-orders``, ``test-tb-echo-orders-seed-2`` to ``-8``
        (seeds 5 to 8 with ``ECHO_SEEDS``)
-     - 8 of 8 pass
-     - 64 of 64 first acquisitions reached LOCK.TS within 50,000 symbols
-       (9,603 to 22,042). All 16 burst channels were back without a restart
-       or a carrier lock event, the 64-QAM ones after 1,625 to 11,186
-       symbols and the 32-QAM ones after 542 to 11,727.
+     - 7 of 8 pass
+     - Main at 9a5721d with the window checks above. 64 of 64 first
+       acquisitions reached LOCK.TS within 50,000 symbols (9,603 to
+       22,042). 15 of the 16 burst channels were back without a restart or
+       a carrier lock event and held both bits to the end of the window,
+       the 64-QAM ones after 1,444 to 11,193 symbols and the 32-QAM ones
+       after 722 to 11,734 (six of them with an EQ_DD fall alone). On
+       seed 3 the 32-QAM far-profile channel made a carrier lock event and
+       held LOCK 0x51f at the window's end.
    * - ``test-tb-mode-load``
      - pass
      - All seven held LOCK.TS, after 13,810 to 70,994 symbols (channel 7
@@ -2217,10 +2222,11 @@ the seed given in the table.
        next STATUS may show no AUTO_RESTART and no event beyond the falls
        of FRAME, TS and EQ_DD and DEINT_LOST (so no LOS), and LOCK.AGC,
        TIMING and CARRIER must not fall. Each fall prints a ``FALL`` line
-       and each run ``FALL-TALLY`` lines. CI
-       seed 1.
+       and each run ``FALL-TALLY`` lines. CI seed 1.
 
-Results on this build, every run once, two at a time, 8 to 20 s each:
+Results, every run once, two at a time, 8 to 20 s each. The drift-two and
+frame-lock-fall rows give main at 9a5721d with the checks above, the
+other two rows an earlier build:
 
 .. list-table::
    :header-rows: 1
@@ -2230,12 +2236,13 @@ Results on this build, every run once, two at a time, 8 to 20 s each:
      - Seeds
      - Result
    * - ``test-tb-drift-two``
-     - 1 to 8
-     - fails on 5 (seeds 1, 2, 5, 6, 7), one channel each: EQ_DD, frame
-       and transport-stream lock fall 650 to 841 symbols into the ramp
-       with 2 or 3 uncorrectable packets, LOCK.CARRIER falls 530 to 3,490
-       symbols later, and the frame timeout restarts the channel 12,920 to
-       13,120 symbols into the ramp (both variants)
+     - 1 to 24
+     - main at 9a5721d: fails on 1 (seed 6): on channel 1 EQ_DD, frame
+       and transport-stream lock fall 706 symbols into the ramp,
+       LOCK.CARRIER 761 symbols later, and the frame timeout restarts the
+       channel 12,978 symbols into the ramp, with 2 uncorrectable packets,
+       which the register counts too. The other 47 channel ramps held
+       their locks, and their register and TUSER counts were both zero.
    * - ``test-tb-drift-two-first``
      - 1 to 8
      - fails on 3 (seeds 4, 5, 7; 4 of 16 channel ramps), the same way,
@@ -2247,12 +2254,17 @@ Results on this build, every run once, two at a time, 8 to 20 s each:
        (channel 0) and 11 (channel 1), no restart; every return met its
        MER figure (channel 0 30.5 to 43.1 dB, channel 1 43.6 to 44.7 dB)
    * - ``test-tb-fsync-fall``
-     - 1 to 42
-     - fails on 2: 250 of 252 falls met the checks, each pair 15 to 18
-       times, back after 26 to 52 packets (median 38); on seed 1 a channel
-       at HITS 2, MISSES 1 stays without frame lock until the frame timeout
-       restarts it, and on seed 5 one at HITS 1, MISSES 3 has LOCK.TS back
-       after 56 packets
+     - 1 to 60
+     - main at 9a5721d: fails on 4 (seeds 1, 5, 54, 57). 356 of 360 falls
+       met the checks, each pair 21 to 24 times, back after 26 to 52
+       packets (median 36). On seed 1 a channel at HITS 2, MISSES 1 has
+       EQ_DD back after 55 symbols, loses it again after 10,860 without
+       frame lock and is restarted by the frame timeout. On seeds 5 and 54
+       a channel at MISSES 3 has LOCK.TS back after 56 packets. On seed 57
+       one at HITS 1, MISSES 1 loses EQ_DD again 4,731 symbols after the
+       fall, then LOCK.CARRIER, and has LOCK.TS back after 60 packets. Eight
+       EQ_DD falls came with the fall of a frame lock taken before LOCK.TS,
+       all at HITS 1, and were not judged. No run showed LOS.
 
 The 64-QAM channel of ``test-tb-burst-two`` rode through the burst without
 a fall on seeds 4, 8 and 12, with RS_FAIL in STATUS and an MER of 30.5 to
