@@ -784,18 +784,20 @@ symbols after the slip must be at least 38 dB.
        read every 100 to 300 cycles (longer around a start, whose table
        writes take up to about 650 cycles). Every LOCK.CARRIER or LOCK.EQ_DD
        rise that falls again before LOCK.TS fails the run (below 10^-9 per
-       acquisition, sequencer, equalizer and derotator notes), with a line
-       that names the channel, order, offsets, bit, LOCK before and after
-       and the symbol count. Every lock fall while LOCK.TS holds and every
-       acquisition without LOCK.TS within 50,000 symbols fails as well. A
+       acquisition, sequencer, equalizer and derotator notes), also where
+       an automatic restart clears it, with a line that names the channel,
+       order, offsets, bit, LOCK before and after and the symbol count.
+       Every lock fall while LOCK.TS holds and every acquisition without
+       LOCK.TS within 50,000 symbols fails as well. A
        LOCK.FRAME rise that falls again before LOCK.TS is printed and
        counted but not judged, because no note states a rate for it. Each
        such event prints a LOCKMIX-EVENT line with the state before and
        after. ``test-tb-lockdet-mixed-256`` draws 12 acquisitions at
        256-QAM alone on the two-channel build, with the same offsets.
-       Rises that an automatic restart ends are counted with the restarts
-       and not judged. Counts per order and in total. Seed 1 in CI, where
-       the eight-channel run is a known failure. ``MIXED_SEED=N`` selects
+       Automatic restarts are counted, and one that clears no CARRIER or
+       EQ_DD rise is not judged, because no note states a rate for a
+       restart on a clean channel. Counts per order and in total. Seed 1
+       in CI, where the eight-channel run is a known failure. ``MIXED_SEED=N`` selects
        other draws, data and start times.
      - at most 3,300,000 cycles (eight-channel) and 2,600,000 (two-channel)
      - 15 to 25 s and 11 to 14 s
@@ -961,7 +963,10 @@ test-long``, and ``MIXED_SEED`` 2 to 4 run only by their own targets.
        modulus were lost in TRACK (0x515 to 0x505) at +4,000 ppm and +10%.
        Every acquisition reached LOCK.TS within 50,000 symbols, one after
        an automatic restart in FRAME, whose cause the run does not read
-       (at 38,206 symbols).
+       (at 38,206 symbols). That restart cleared a CARRIER and an EQ_DD
+       rise before LOCK.TS, which fail seed 6 too. On main at 9a5721d
+       seeds 7 to 18 gave 144 acquisitions, 7 runs failing on their
+       CARRIER and EQ_DD rises that fell before LOCK.TS, and no restart.
    * - ``test-tb-slip``
      - pass
      - 4 and 2 wrong symbols, 4 and 2 corrected bytes, no uncorrectable
@@ -1418,7 +1423,13 @@ that start at the sample being drawn.
        decision-feedback channels (long and far) must make EQ_DD fall, and
        the channel must regain LOCK.EQ_DD and LOCK.TS within 12,000 symbols
        without a restart and without a carrier lock event (a rise or fall
-       of LOCK.CARRIER in STATUS) and meet the MER again.
+       of LOCK.CARRIER in STATUS) and meet the MER again. Each burst
+       channel is read every 10,000 cycles to the end of the 12,000
+       symbols, and STATUS covers the burst and the whole window. The
+       return is the first read of the last span of reads with LOCK.EQ_DD
+       and LOCK.TS set and no EQ_DD or TS fall in STATUS, and that span must
+       reach the end of the window. The MER is taken from the return to the
+       later of the window's end and 8,000 matched decisions.
      - at most 5,300,000 cycles
    * - ``test-tb-echo-orders``
      - The same checks on 64- and 32-QAM, four channels each: the in-span
@@ -2182,7 +2193,9 @@ the seed given in the table.
        the symbol rate over 72,072 symbols) for 30,000 symbols and then
        hold. Over the ramp and the 3,000 symbols after it every read must
        show LOCK.TS, no LOCK bit may fall, STATUS must show no lock event
-       and no packet may leave with TUSER set. CI seed 1.
+       and no packet may leave with TUSER set. The channel's count of
+       uncorrectable packets must grow by as many as left with TUSER set.
+       CI seed 1.
    * - ``test-tb-drift-two-first``
      - The same with each channel's ramp started at the first read after
        its first packet. CI seed 4.
@@ -2211,15 +2224,21 @@ the seed given in the table.
        must not fall before the m-th broken byte is sent and must fall
        within 2 packets after it. Within 52 packets of the fall, one more
        for each hit above 3 (back-end note, Time to lock), LOCK.FRAME,
-       LOCK.TS and LOCK.EQ_DD must be set again, and none of them may fall
-       again before the next run of breaks. From one run of breaks to the
+       LOCK.TS and LOCK.EQ_DD must be set again, all three at one read.
+       Up to the next run of breaks FRAME and TS may not fall again once a
+       read has shown both, and EQ_DD may not fall again once a read after
+       the fall has shown it. Before FRAME and TS are back, an EQ_DD fall
+       read with a FRAME fall is not judged, since a frame lock taken on a
+       false candidate at low HITS can fall and take EQ_DD with it
+       (sequencer note, Equalizer fallback). From one run of breaks to the
        next STATUS may show no AUTO_RESTART and no event beyond the falls
-       of FRAME, TS and EQ_DD and DEINT_LOST, and LOCK.AGC, TIMING and
-       CARRIER must not fall (sequencer note, Equalizer fallback). Each
-       fall prints a ``FALL`` line and each run ``FALL-TALLY`` lines. CI
-       seed 1.
+       of FRAME, TS and EQ_DD and DEINT_LOST (so no LOS), and LOCK.AGC,
+       TIMING and CARRIER must not fall. Each fall prints a ``FALL`` line
+       and each run ``FALL-TALLY`` lines. CI seed 1.
 
-Results on this build, every run once, two at a time, 8 to 20 s each:
+Results, every run once, two at a time, 8 to 20 s each. The drift-two and
+frame-lock-fall rows give main at 9a5721d with the checks above, the
+other two rows an earlier build:
 
 .. list-table::
    :header-rows: 1
@@ -2229,12 +2248,13 @@ Results on this build, every run once, two at a time, 8 to 20 s each:
      - Seeds
      - Result
    * - ``test-tb-drift-two``
-     - 1 to 8
-     - fails on 5 (seeds 1, 2, 5, 6, 7), one channel each: EQ_DD, frame
-       and transport-stream lock fall 650 to 841 symbols into the ramp
-       with 2 or 3 uncorrectable packets, LOCK.CARRIER falls 530 to 3,490
-       symbols later, and the frame timeout restarts the channel 12,920 to
-       13,120 symbols into the ramp (both variants)
+     - 1 to 24
+     - main at 9a5721d: fails on 1 (seed 6): on channel 1 EQ_DD, frame
+       and transport-stream lock fall 706 symbols into the ramp,
+       LOCK.CARRIER 761 symbols later, and the frame timeout restarts the
+       channel 12,978 symbols into the ramp, with 2 uncorrectable packets,
+       which the register counts too. The other 47 channel ramps held
+       their locks, and their register and TUSER counts were both zero.
    * - ``test-tb-drift-two-first``
      - 1 to 8
      - fails on 3 (seeds 4, 5, 7; 4 of 16 channel ramps), the same way,
@@ -2248,12 +2268,17 @@ Results on this build, every run once, two at a time, 8 to 20 s each:
        symbols after the burst (LOCK 0x51f); every other return met its
        MER figure (channel 0 36.0 to 43.4 dB, channel 1 43.6 to 44.7 dB)
    * - ``test-tb-fsync-fall``
-     - 1 to 42
-     - fails on 2: 250 of 252 falls met the checks, each pair 15 to 18
-       times, back after 26 to 52 packets (median 38); on seed 1 a channel
-       at HITS 2, MISSES 1 stays without frame lock until the frame timeout
-       restarts it, and on seed 5 one at HITS 1, MISSES 3 has LOCK.TS back
-       after 56 packets
+     - 1 to 60
+     - main at 9a5721d: fails on 4 (seeds 1, 5, 54, 57). 356 of 360 falls
+       met the checks, each pair 21 to 24 times, back after 26 to 52
+       packets (median 36). On seed 1 a channel at HITS 2, MISSES 1 has
+       EQ_DD back after 55 symbols, loses it again after 10,860 without
+       frame lock and is restarted by the frame timeout. On seeds 5 and 54
+       a channel at MISSES 3 has LOCK.TS back after 56 packets. On seed 57
+       one at HITS 1, MISSES 1 loses EQ_DD again 4,731 symbols after the
+       fall, then LOCK.CARRIER, and has LOCK.TS back after 60 packets. Eight
+       EQ_DD falls came with the fall of a frame lock taken before LOCK.TS,
+       all at HITS 1, and were not judged. No run showed LOS.
 
 The burst-two row gives the build with the feedback kept through a
 fallback, and the build before it failed on the same two seeds in the same
