@@ -62,6 +62,7 @@ module dh_eq
   localparam int ERR_RING_W = $clog2(LMS_DELAY);
   localparam int LEVEL_RING_W = $clog2(LEVEL_DELAY);
   localparam int LEVEL_STAGE = 17;  // V and N read
+  localparam int TURN_STAGE = 16;  // R read
 
   function automatic logic signed [TAP_W-1:0] sat_tap(logic signed [DELTA_W:0] value);
     if (value > (DELTA_W + 1)'((1 << (TAP_W - 1)) - 1)) return TAP_W'((1 << (TAP_W - 1)) - 1);
@@ -732,6 +733,8 @@ module dh_eq
       work.phase.ring_mean[stage_desc_r[DEC_STAGE].count[0]];
   assign ring_mean = ring_mean_read[RING_MEAN_W-1:RING_MEAN_SHIFT];
 
+  logic signed [TURN_IN_W-1:0] dec_turn;
+
   dh_eq_slicer u_slicer (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -750,6 +753,7 @@ module dh_eq
       .o_ring_lock (ring_lock),
       .o_ring_quad (ring_quad),
       .o_loop_q2   (loop_q2),
+      .o_turn      (dec_turn),
       .o_rot_valid (rot_valid),
       .o_rot_err   (rot_err),
       .o_err_valid (err_valid),
@@ -815,6 +819,8 @@ module dh_eq
   logic signed [   LEVEL_Q_W-1:0] spread_last;
   logic        [SPREAD_SUM_W-1:0] spread_before;
   logic signed [   LEVEL_Q_W-1:0] spread_last_before;
+  logic signed [  TURN_SUM_W-1:0] turn_sum;
+  logic signed [  TURN_SUM_W-1:0] turn_before;
   // The detector needs the order, the hand-over and the hold of a symbol.
   /* verilator lint_off UNUSEDSIGNAL */
   sym_desc_t                      level_desc;
@@ -826,6 +832,7 @@ module dh_eq
   assign noise_before = stage_retired_r[LEVEL_STAGE] ? retired.noise_sum : work.noise_sum;
   assign spread_before = stage_retired_r[LEVEL_STAGE] ? retired.spread_sum : work.spread_sum;
   assign spread_last_before = stage_retired_r[LEVEL_STAGE] ? retired.spread_last : work.spread_last;
+  assign turn_before = stage_retired_r[TURN_STAGE] ? retired.turn_sum : work.turn_sum;
 
   dh_eq_level u_level (
       .i_clk        (i_clk),
@@ -833,6 +840,8 @@ module dh_eq
       .i_dec_level  ('{re: dec.re, im: dec.im}),
       .i_slicer_in  (dec.slicer_in),
       .i_dec_order  (stage_desc_r[DEC_STAGE].order),
+      .i_turn       (dec_turn),
+      .i_turn_sum   (turn_before),
       .i_valid      (stage_valid_r[LEVEL_STAGE]),
       .i_order      (level_desc.order),
       .i_run        (level_desc.phase_dd && !level_desc.held),
@@ -849,6 +858,7 @@ module dh_eq
       .o_noise_sum  (noise_sum),
       .o_spread_sum (spread_sum),
       .o_spread_last(spread_last),
+      .o_turn_sum   (turn_sum),
       .o_trigger    (level_fire)
   );
 
@@ -1043,6 +1053,7 @@ module dh_eq
         work_d.noise_sum = noise_sum;
         work_d.spread_sum = spread_sum;
         work_d.spread_last = spread_last;
+        work_d.turn_sum = turn_sum;
         work_d.level_trigger = trigger_next;
         work_d.gain_before = kept_next;
         work_we = 1'b1;
@@ -1058,6 +1069,7 @@ module dh_eq
         retired_d.noise_sum = noise_sum;
         retired_d.spread_sum = spread_sum;
         retired_d.spread_last = spread_last;
+        retired_d.turn_sum = turn_sum;
         retired_d.level_trigger = trigger_next;
         retired_d.gain_before = kept_next;
         retired_we = 1'b1;

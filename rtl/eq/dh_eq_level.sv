@@ -11,6 +11,10 @@ module dh_eq_level
     input cplx_t  i_slicer_in,
     input qam_e   i_dec_order,
 
+    // TURN OF THE DECISION AND R AFTER THE SYMBOL BEFORE, STAGE 16
+    input logic signed [ TURN_IN_W-1:0] i_turn,
+    input logic signed [TURN_SUM_W-1:0] i_turn_sum,
+
     // SYMBOL, STAGE 17
     input logic                           i_valid,
     input qam_e                           i_order,
@@ -30,6 +34,7 @@ module dh_eq_level
     output logic        [ NOISE_SUM_W-1:0] o_noise_sum,
     output logic        [SPREAD_SUM_W-1:0] o_spread_sum,
     output logic signed [   LEVEL_Q_W-1:0] o_spread_last,
+    output logic signed [  TURN_SUM_W-1:0] o_turn_sum,
     output trigger_e                       o_trigger
 );
 
@@ -215,6 +220,110 @@ module dh_eq_level
     end
   end
 
+  // TURN
+  // k is the level of the other axis of each inner axis, signed by the
+  // axis' own level, real less imaginary, so the rotation's part of q is
+  // 512 phi k. R is read in stage 16, after the write of the symbol before.
+  localparam int TURN_K_W = LEVEL_W + 1;
+  localparam int TURN_SCALED_W = TURN_IN_W + 4;
+
+  function automatic logic signed [TURN_K_W-1:0] turn_level(logic signed [LEVEL_W-1:0] own,
+                                                            logic signed [LEVEL_W-1:0] other);
+    return own[LEVEL_W-1] ? -TURN_K_W'(other) : TURN_K_W'(other);
+  endfunction
+
+  // The turn over E|d|^2 of the order (10, 20, 42, 82 and 170), as 13 / 128,
+  // 13 / 256, 3 / 128, 3 / 256 and 3 / 512, with two fraction bits
+  function automatic logic signed [TURN_STEP_W-1:0] turn_step(logic signed [TURN_IN_W-1:0] turn,
+                                                              qam_e order);
+    logic signed [TURN_SCALED_W-1:0] wide;
+    logic signed [TURN_SCALED_W-1:0] thirteen;
+    logic signed [TURN_SCALED_W-1:0] three;
+    wide = TURN_SCALED_W'(turn);
+    thirteen = (wide <<< 3) + (wide <<< 2) + wide;
+    three = (wide <<< 1) + wide;
+    case (order)
+      QAM16:   wide = thirteen >>> 5;
+      QAM32:   wide = thirteen >>> 6;
+      QAM64:   wide = three >>> 5;
+      QAM128:  wide = three >>> 6;
+      default: wide = three >>> 7;
+    endcase
+    if (wide > TURN_SCALED_W'(TURN_LIMIT)) return TURN_STEP_W'(TURN_LIMIT);
+    if (wide < -TURN_SCALED_W'(TURN_LIMIT)) return -TURN_STEP_W'(TURN_LIMIT);
+    return wide[TURN_STEP_W-1:0];
+  endfunction
+
+  logic signed [                 TURN_K_W-1:0] turn_k_r;  // stage 16
+  logic signed [                 TURN_K_W-1:0] turn_k;
+  logic signed [               TURN_SUM_W-1:0] turn_phi_full;
+  logic signed [               TURN_PHI_W-1:0] turn_phi;
+  // The fraction bits of the product are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [              TURN_CORR_W-1:0] turn_corr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [TURN_CORR_W-TURN_FRACTION-1:0] turn_corr_r;  // stage 17
+  logic signed [                TURN_IN_W-1:0] turn_in_r;
+  logic signed [               TURN_SUM_W-1:0] turn_read_r;
+  logic signed [              TURN_STEP_W-1:0] turn_step_r;  // stage 18
+  logic signed [               TURN_SUM_W-1:0] turn_hold_r;
+  logic                                        turn_keep_r;
+  logic signed [               TURN_SUM_W-1:0] turn_next_r;  // stage 19
+  logic signed [               TURN_SUM_W-1:0] turn_late_r;  // stage 20
+  logic signed [               TURN_SUM_W-1:0] turn_out_r;  // stage 21
+
+  always_comb begin
+    turn_k = '0;
+    if (inner_axis(i_dec_level.re, i_slicer_in.re, i_dec_order)) begin
+      turn_k = turn_level(i_dec_level.re, i_dec_level.im);
+    end
+    if (inner_axis(i_dec_level.im, i_slicer_in.im, i_dec_order)) begin
+      turn_k = turn_k - turn_level(i_dec_level.im, i_dec_level.re);
+    end
+  end
+
+  // stage 16
+  always_ff @(posedge i_clk) begin
+    turn_k_r <= turn_k;
+  end
+
+  assign turn_phi_full = i_turn_sum >>> TURN_SHIFT;
+  always_comb begin
+    if (turn_phi_full > TURN_SUM_W'(TURN_PHI_MAX)) begin
+      turn_phi = TURN_PHI_W'(TURN_PHI_MAX);
+    end else if (turn_phi_full < -TURN_SUM_W'(TURN_PHI_MAX)) begin
+      turn_phi = -TURN_PHI_W'(TURN_PHI_MAX);
+    end else begin
+      turn_phi = turn_phi_full[TURN_PHI_W-1:0];
+    end
+  end
+  assign turn_corr = TURN_CORR_W'(turn_phi) * TURN_CORR_W'(turn_k_r);
+
+  // stage 17
+  always_ff @(posedge i_clk) begin
+    turn_corr_r <= turn_corr[TURN_CORR_W-1:TURN_FRACTION];
+    turn_in_r   <= i_turn;
+    turn_read_r <= i_turn_sum;
+  end
+
+  // stage 18
+  always_ff @(posedge i_clk) begin
+    turn_step_r <= turn_step(turn_in_r, i_order);
+    turn_hold_r <= turn_read_r;
+    turn_keep_r <= i_hold;
+  end
+
+  // stages 19 to 21
+  always_ff @(posedge i_clk) begin
+    if (turn_keep_r) begin
+      turn_next_r <= turn_hold_r;
+    end else begin
+      turn_next_r <= turn_hold_r - (turn_hold_r >>> TURN_SHIFT) + TURN_SUM_W'(turn_step_r);
+    end
+    turn_late_r <= turn_next_r;
+    turn_out_r  <= turn_late_r;
+  end
+
   // ERRORS, BOUNDED
   function automatic logic signed [LEVEL_Q_W-1:0] bound_error(logic signed [INNER_SUM_W-1:0] error);
     if (error > INNER_SUM_W'(LEVEL_Q_MAX)) return LEVEL_Q_W'(LEVEL_Q_MAX);
@@ -229,7 +338,7 @@ module dh_eq_level
   logic        [LEVEL_Q_W-2:0] q_abs_r;
   logic signed [LEVEL_Q_W-1:0] q_late_r[FIRST+2:LAST-1];
 
-  assign q_sat = bound_error(i_sum);
+  assign q_sat = bound_error(i_sum - INNER_SUM_W'(turn_corr_r));
   assign w_sat = bound_error(outer_r);
 
   // AVERAGES
@@ -356,6 +465,7 @@ module dh_eq_level
   assign o_noise_sum   = noise_out_r;
   assign o_spread_sum  = spread_out_r;
   assign o_spread_last = last_out_r;
+  assign o_turn_sum    = turn_out_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -384,6 +494,16 @@ module dh_eq_level
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[FIRST+2] |-> !noise_wide[NOISE_SUM_W])
   else $error("dh_eq_level: N out of its range");
+
+  logic signed [TURN_SUM_W:0] turn_wide;
+
+  assign turn_wide = (TURN_SUM_W + 1)'(turn_hold_r) - (TURN_SUM_W + 1)'(turn_hold_r >>> TURN_SHIFT)
+      + (TURN_SUM_W + 1)'(turn_step_r);
+
+  a_turn_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[FIRST+1] |-> turn_wide[TURN_SUM_W] == turn_wide[TURN_SUM_W-1])
+  else $error("dh_eq_level: R out of its range");
 
   a_trigger_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

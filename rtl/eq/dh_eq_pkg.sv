@@ -130,6 +130,20 @@ package dh_eq_pkg;
   localparam int SPREAD_LEVEL_W = SPREAD_MEAN_W + 4;  // ten times the mean, for V
   localparam int SPREAD_OUTER_W = SPREAD_MEAN_W + 5;  // twenty times the mean, for W
   localparam int SELF_ERROR_LIMIT = 512;  // error sum of a self-restore bounded to +-this
+
+  // TURN OF THE DECISIONS
+  // R averages the turn zim dre - zre dim of the decisions over E|d|^2, which
+  // a rotation by phi makes 512 phi with two fraction bits. Each inner axis
+  // of q then loses the part that the rotation gives it from the level of the
+  // other axis, so the phase loop's lag on a carrier ramp does not reach V.
+  localparam int TURN_SHIFT = 4;  // leak of R, 2^-4 per symbol
+  localparam int TURN_LIMIT = 4095;  // turn of one symbol over E|d|^2
+  localparam int TURN_STEP_W = 13;  // the same, signed
+  localparam int TURN_SUM_W = TURN_STEP_W + TURN_SHIFT + 1;  // R, signed
+  localparam int TURN_PHI_MAX = 127;  // 512 phi bounded, quarter LSBs
+  localparam int TURN_PHI_W = 8;
+  localparam int TURN_FRACTION = 2;  // fraction bits of 512 phi
+  localparam int TURN_CORR_W = TURN_PHI_W + LEVEL_W + 1;  // both axes' parts, quarter LSBs
   localparam int LEVEL_DELAY = 4;  // symbols from a trigger to the first self-held symbol
   localparam int SELF_HOLD = 24;  // symbols of a self-hold
   localparam int SELF_HOLD_W = 5;
@@ -216,6 +230,7 @@ package dh_eq_pkg;
   // Feedback sum in units of 2^-14 x level, 1,024 x this at the slicer sum
   localparam int FB_PROD_W = COEF_W + LEVEL_W;
   localparam int FB_SUM_W = FB_PROD_W + 4;
+  localparam int TURN_IN_W = FB_PROD_W + 2;  // zim dre - zre dim of a decision
   localparam int FB_SCALE = 10;
 
   typedef struct packed {
@@ -263,6 +278,7 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
+    logic signed [TURN_SUM_W-1:0]  turn_sum;       // turn average R
     logic [SPREAD_SUM_W-1:0]       spread_sum;     // spread average D
     logic signed [LEVEL_Q_W-1:0]   spread_last;    // last level-normalized inner error
     logic [LMS_AGE_W-1:0]          lms_age;        // LMS symbols since the switch, saturating

@@ -30,6 +30,9 @@ module dh_eq_slicer
     output quad_t                        o_ring_quad,
     output logic        [ RING_Q2_W-1:0] o_loop_q2,
 
+    // TURN OF THE DECISION, zim dre - zre dim, IN STAGE 16
+    output logic signed [TURN_IN_W-1:0] o_turn,
+
     // ERROR TO THE BACK-ROTATION
     output logic o_rot_valid,
     output err_t o_rot_err,
@@ -388,6 +391,7 @@ module dh_eq_slicer
   logic signed [ERR_W-1:0] dd_phase;
 
   assign dd_phase = sat_err((SQ_W + 1)'(dd_a_r - dd_b_r) >>> PERR_SHIFT);
+  assign o_turn   = TURN_IN_W'(dd_a_r) - TURN_IN_W'(dd_b_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

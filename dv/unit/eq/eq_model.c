@@ -125,6 +125,9 @@ extern "C" {
 #define SPREAD_LIMIT 4095     /* bound of the spread of one symbol */
 #define SPREAD_LEVEL 10       /* V must exceed this many times the mean spread */
 #define SPREAD_OUTER 20       /* and W this many */
+#define TURN_SHIFT 4          /* time constant of R, 2^k symbols */
+#define TURN_LIMIT 4095       /* bound of the turn of one symbol over E|d|^2 */
+#define TURN_PHI_MAX 127      /* bound of 512 phi, in quarter LSBs */
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -176,6 +179,7 @@ typedef struct {
   int64_t level_avg, noise_avg; /* V and the mean |q| */
   int64_t outer_avg;            /* W */
   int64_t spread_avg, spread_last; /* D and the last level-normalized inner error */
+  int64_t turn_avg;                /* R, the mean turn of the decisions over E|d|^2 */
   int self_hold, trigger[INDEX_RING]; /* trigger: -1 lower the gain, +1 raise it */
   int self_up;                  /* the self-hold raises the gain */
   int64_t gain_before; /* slicer gain before the first self-hold of a tracking period */
@@ -410,6 +414,7 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->outer_avg = before->outer_avg;
     st->spread_avg = before->spread_avg;
     st->spread_last = before->spread_last;
+    st->turn_avg = before->turn_avg;
     st->trigger[n & (INDEX_RING - 1)] = before->trigger[n & (INDEX_RING - 1)];
     st->gain_before = before->gain_before;
   }
@@ -625,6 +630,25 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   st->dec_im[n & (DEC_RING - 1)] = dim;
   st->count = (n + 1) & (DEC_RING - 1);
 
+  /* turn of the decisions: R averages (zim dre - zre dim) / E|d|^2, which a
+     rotation by phi makes 512 phi, and each inner axis loses the part
+     phi 512 l that the rotation gives it from the other axis' level l */
+  int64_t turn_sum = 0;
+  if (o != QAM1024) {
+    static const int turn_mult[5] = {13, 13, 3, 3, 3}; /* 1 / E|d|^2 as m / 2^s */
+    static const int turn_shift[5] = {5, 6, 5, 6, 7};  /* s less the two fraction bits */
+    int64_t phi = clamp(asr(st->turn_avg, TURN_SHIFT), -TURN_PHI_MAX, TURN_PHI_MAX);
+    if (dre >= -3 && dre <= 3 && !(o == 1 && llabs(512 * (int64_t)dre - zre) > 512))
+      turn_sum += (dre < 0 ? -phi : phi) * dim;
+    if (dim >= -3 && dim <= 3 && !(o == 1 && llabs(512 * (int64_t)dim - zim) > 512))
+      turn_sum -= (dim < 0 ? -phi : phi) * dre;
+    turn_sum = asr(turn_sum, 2);
+    if (st->hold_count == 0) {
+      int64_t turn = clamp(asr((zim * dre - zre * dim) * turn_mult[o], turn_shift[o]), -TURN_LIMIT, TURN_LIMIT);
+      st->turn_avg += turn - asr(st->turn_avg, TURN_SHIFT);
+    }
+  }
+
   /* slicer gain update on the inner decisions */
   {
     static const int gain_shift[5] = {0, 6, 4, 3, 0};
@@ -661,7 +685,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
       static const int noise_first[5] = {4, 5, 5, 5, 5};
       static const int noise_second[5] = {3, 2, 2, 1, 3};
       static const int noise_sign[5] = {1, -1, -1, 1, 1};
-      int64_t q = clamp(inner_error(dre, zre, o, 3) + inner_error(dim, zim, o, 3), -LEVEL_LIMIT, LEVEL_LIMIT);
+      int64_t q = clamp(inner_error(dre, zre, o, 3) + inner_error(dim, zim, o, 3) - turn_sum, -LEVEL_LIMIT, LEVEL_LIMIT);
       if (st->hold_count == 0) st->noise_avg += (q < 0 ? -q : q) - (st->noise_avg >> NOISE_SHIFT);
       /* spread of the inner errors: the change of the level-normalized error
          from one inner axis to the next, which a gain error does not raise */
@@ -917,6 +941,7 @@ int eqm_level_avg(int ch) { return (int)chans[ch].level_avg; }
 int eqm_noise_avg(int ch) { return (int)chans[ch].noise_avg; }
 int eqm_spread_avg(int ch) { return (int)chans[ch].spread_avg; }
 int eqm_spread_last(int ch) { return (int)chans[ch].spread_last; }
+int eqm_turn_avg(int ch) { return (int)chans[ch].turn_avg; }
 int eqm_revert(int ch) { return chans[ch].revert; }
 int eqm_self_moved(int ch) { return chans[ch].self_moved; }
 int eqm_outer_avg(int ch) { return (int)chans[ch].outer_avg; }

@@ -11,6 +11,8 @@ long eqm_triggers(int ch);
 int eqm_level_avg(int ch);
 int eqm_outer_avg(int ch);
 int eqm_noise_avg(int ch);
+int eqm_spread_avg(int ch);
+int eqm_turn_avg(int ch);
 int eqm_tap(int ch, int k, int part);
 
 /* power of the feed-forward taps, and of all but the largest, in dB of one */
@@ -656,8 +658,10 @@ static int event_run(const order_t *o, double es_n0, const double *events, int c
     if (current_seed == trace_seed && trace_event >= 0 && since >= -4 && since < trace_span) {
       double taps_total, taps_rest;
       tap_power(&taps_total, &taps_rest);
-      printf("%5d taps %+6.2f %6.1f f %8d g%d z %6.2f %6.2f d %3d %3d %s h%3d a %+6.3f dB agc %6.3f V %6d F %6d %s %s %c\n",
-             since, taps_total, taps_rest, eqm_loop(0, 1), eqm_loop(0, 2), c.z_re[m % RING] / 512.0,
+      printf("%5d R %6d D %5d N %5d W %6d taps %+6.2f %6.1f f %8d g%d z %6.2f %6.2f d %3d %3d %s h%3d a %+6.3f dB "
+             "agc %6.3f V %6d F %6d %s %s %c\n",
+             since, eqm_turn_avg(0), eqm_spread_avg(0) >> 7, eqm_noise_avg(0) >> 10, eqm_outer_avg(0),
+             taps_total, taps_rest, eqm_loop(0, 1), eqm_loop(0, 2), c.z_re[m % RING] / 512.0,
              c.z_im[m % RING] / 512.0, c.dec_re[m % RING], c.dec_im[m % RING], held ? "H" : ".", eqm_loop(0, 4),
              20 * log10(eqm_gain(0, m & 3) / 262144.0), 6.0206 * c.agc.gain, eqm_level_avg(0), eqm_avg(0) >> 8,
              c.agc.state == AGC_SETTLE ? "S" : c.agc.state == AGC_IDLE ? "i" : "d", c.lms ? "L" : "C",
@@ -743,6 +747,7 @@ static void study_writes(int seeds, const order_t *o) {
   memset(t, 0, sizeof(t));
   int skipped = 0;
   for (int seed = 1; seed <= seeds; seed++) {
+    current_seed = seed;
     if (!event_run(o, NOISELESS, writes, WRITES, 1, (uint64_t)seed * 104729, per)) {
       skipped++;
       continue;
@@ -997,6 +1002,17 @@ static void study_ramp(int seeds, const order_t *o, double rate, int span) {
       if (wrong) rs_error(&rs, m);
       errors += wrong;
       if (first_trigger < 0 && eqm_triggers(0) != triggers_before) first_trigger = n - WARMUP;
+      /* the decision's turn and amplitude against the slicer input */
+      if (seed == trace_seed && n >= WARMUP - 50 && n < WARMUP + trace_span) {
+        double zr = c.z_re[m % RING], zi = c.z_im[m % RING];
+        double dr = 512.0 * c.dec_re[m % RING], di = 512.0 * c.dec_im[m % RING];
+        double pr = zr * dr + zi * di, pi = zi * dr - zr * di;
+        printf("%5d d %3d %3d turn %+7.4f amp %+7.4f R %6d V %6d D %6d N %6d F %6d triggers %ld a %+6.3f dB\n",
+               n - WARMUP, c.dec_re[m % RING], c.dec_im[m % RING], atan2(pi, pr),
+               sqrt((zr * zr + zi * zi) / (dr * dr + di * di)) - 1, eqm_turn_avg(0), eqm_level_avg(0),
+               eqm_spread_avg(0) >> 7, eqm_noise_avg(0) >> 10, eqm_avg(0) >> 8, eqm_triggers(0) - triggers_before,
+               20 * log10(eqm_gain(0, m & 3) / 262144.0));
+      }
       if (n >= WARMUP + 2000 && n < WARMUP + span) {
         error_power += err;
         power_sum += power;

@@ -138,6 +138,7 @@ module tb_eq
   import "DPI-C" function int eqm_noise_avg(input int ch);
   import "DPI-C" function int eqm_spread_avg(input int ch);
   import "DPI-C" function int eqm_spread_last(input int ch);
+  import "DPI-C" function int eqm_turn_avg(input int ch);
   import "DPI-C" function int eqm_revert(input int ch);
   import "DPI-C" function int eqm_self_moved(input int ch);
   import "DPI-C" function int eqm_outer_avg(input int ch);
@@ -402,7 +403,8 @@ module tb_eq
   localparam int LMS_AGE_AT = TRACK_AT + 9;
   localparam int SPREAD_LAST_AT = LMS_AGE_AT + 10;
   localparam int SPREAD_AT = SPREAD_LAST_AT + 12;
-  localparam int NOTE_CTX_W = SPREAD_AT + 19;
+  localparam int TURN_AT = SPREAD_AT + 19;
+  localparam int NOTE_CTX_W = TURN_AT + 18;
 
   typedef logic [NOTE_CTX_W-1:0] ctx_bits_t;
 
@@ -1412,6 +1414,11 @@ module tb_eq
     if (field_of(ctx, SPREAD_AT, 19, 0) != eqm_spread_avg(ch)) begin
       $display("  spread average D: %0d expected %0d", field_of(ctx, SPREAD_AT, 19, 0),
                eqm_spread_avg(ch));
+      bad++;
+    end
+    if (field_of(ctx, TURN_AT, 18, 1) != eqm_turn_avg(ch)) begin
+      $display("  turn average R: %0d expected %0d", field_of(ctx, TURN_AT, 18, 1), eqm_turn_avg(ch
+               ));
       bad++;
     end
     if (field_of(ctx, SPREAD_LAST_AT, 12, 1) != eqm_spread_last(ch)) begin
