@@ -1590,15 +1590,17 @@ Results of the signal-path runs
        +0.35 dB from theory (+0.25 to +0.44 dB).
    * - ``test-tb-drift``
      - fails (listed)
-     - Seed 1: channel 2 loses EQ_DD, frame and transport-stream lock
-       during the ramp of 72,086 symbols, with 2 uncorrectable packets;
-       the other three channels hold LOCK.TS through it. Over
-       ``DRIFT_SEED`` 1 to 4, 4 of 16 channel ramps lose their locks
-       (seeds 1, 3 and 4). The ramp's phase lag (about 1.4 degrees, MER
-       30.9 dB) spreads the equalizer's inner errors faster than the
-       level detector's noise mean follows, so the detector triggers a
-       self-hold and restores the slicer gain on rotated decisions
-       (equalizer note, Known limitations).
+     - ``DRIFT_SEED`` 2 to 8 pass, every channel holding LOCK.TS through
+       the ramp (MER about 30.9 dB during it, mostly from the phase loop's
+       lag). On seed 1 channel 1 loses EQ_DD, frame and
+       transport-stream lock with 2 uncorrectable packets, and the
+       sequencer restarts it. About 7,000 symbols into the ramp the AGC
+       detects a step on its D sum, jumps by +1.06 dB and returns by
+       -1.15 dB, flagged for about 80 samples. The slicer gain restore at
+       the end of the hold leaves the gain at -1.7 dB on the rotated
+       decisions, the figure rises and EQ_DD falls about 1,700 symbols
+       later. The level detector does not trigger on channel 1 during the
+       ramp (equalizer note, Known limitations).
    * - ``test-tb-ratio-ends``
      - pass
      - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
@@ -2216,21 +2218,16 @@ Results on this build, every run once, two at a time, 8 to 20 s each:
      - Result
    * - ``test-tb-drift-two``
      - 1 to 8
-     - fails on 5 (seeds 1, 2, 5, 6, 7), one channel each: EQ_DD, frame
-       and transport-stream lock fall 650 to 841 symbols into the ramp
-       with 2 or 3 uncorrectable packets, LOCK.CARRIER falls 530 to 3,490
-       symbols later, and the frame timeout restarts the channel 12,920 to
-       13,120 symbols into the ramp (both variants)
+     - pass, no lock event and no uncorrectable packet on either channel
    * - ``test-tb-drift-two-first``
      - 1 to 8
-     - fails on 3 (seeds 4, 5, 7; 4 of 16 channel ramps), the same way,
-       with EQ_DD falling 765 to 779 symbols into the ramp
+     - pass
    * - ``test-tb-burst-two``
      - 1 to 12
-     - fails on 6: LOCK.CARRIER events on seeds 2, 6, 7 and 11 (channel 1
-       on 2 and 11), no return within 12,000 symbols on seeds 1, 5, 7
-       (channel 0) and 11 (channel 1), no restart; every return met its
-       MER figure (channel 0 30.5 to 43.1 dB, channel 1 43.6 to 44.7 dB)
+     - fails on 1: on seed 7 channel 0 is back in LOCK.EQ_DD and LOCK.FRAME
+       but not LOCK.TS 12,000 symbols after the burst (LOCK 0x51f), as on
+       the build before the turn of the decisions, and channel 1 returns
+       after 9,864 symbols (6,588 there)
    * - ``test-tb-fsync-fall``
      - 1 to 42
      - fails on 2: 250 of 252 falls met the checks, each pair 15 to 18

@@ -1014,12 +1014,13 @@ figure past ``eq_exit`` within a few hundred symbols. Each channel at 16- to
 when the mean drifts. 1024-QAM has no detector (1024-QAM, Level steps).
 
 The detector reads q, the inner error sum of the gain step (levels plus or
-minus 1 and 3, with the 32-QAM rule), bounded to plus or minus 2,047, and
-w, the outer error. With L the largest level of the order (3, 5, 7, 11 and
+minus 1 and 3, with the 32-QAM rule) less the part that a rotation of the
+decisions gives it (below), bounded to plus or minus 2,047, and w, the
+outer error. With L the largest level of the order (3, 5, 7, 11 and
 15 from 16- to 256-QAM), each axis decided as plus or minus L adds
 ``|z| - 512 L`` to w, and the sum is bounded to plus or minus 2,047. So w is
 positive when the slicer input lies beyond the outer level. The detector
-keeps three averages:
+keeps four averages:
 
 - the noise mean N, 21 bits. Every symbol with h = 0, in every mode, sets
   N = N - floor(N / 2^10) + |q|. A self-held symbol therefore updates N,
@@ -1032,6 +1033,8 @@ keeps three averages:
 - the spread average D, 19 bits, and the last normalized inner error g,
   12 bits signed. Every symbol with h = 0, in every mode, updates them as
   N is updated.
+- the turn average R, 18 bits signed. Every symbol with h = 0, in every
+  mode, updates it as N is updated.
 
 The spread measures how much the inner error changes from one inner axis
 to the next once it is scaled to one level. For an axis decided as plus or
@@ -1044,14 +1047,51 @@ inner axis it adds the magnitude of the normalized error less g to a sum s
 and then sets g to the normalized error. With s bounded to 4,095 it sets
 D = D - floor(D / 2^7) + s. We call m_D = floor(D / 2^7) the mean spread.
 
-The phase loop's lag on a carrier ramp moves an inner axis by the lag times
-the level of the other axis, which is a spread with no bias, and the first
-symbols of a noise burst give another. Both raise D with its time constant
-of 128 symbols, eight times faster than N, and the gate needs only part of
-the rise. A level step leaves D alone up to about 2 dB down, beyond which a
-sent 5 decided as 3 raises it too. A faster D (16 symbols) or one from the
-plus-or-minus-1 axes alone either kept triggering on the carrier ramp of
-``make eq-step-ramp`` or missed steps of 1 to 2 dB down on the model.
+The first symbols of a noise burst spread the inner errors with no bias,
+and D rises with its time constant of 128 symbols, eight times faster than
+N, so the gate needs only part of the rise. A level step leaves D alone up
+to about 2 dB down, beyond which a sent 5 decided as 3 raises it too. A
+faster D (16 symbols) or one from the plus-or-minus-1 axes alone either
+kept triggering on the carrier ramp of ``make eq-step-ramp`` or missed
+steps of 1 to 2 dB down on the model, and a D that rises with a time
+constant of 16 to 64 symbols and falls with 128 cost 131 to 459
+uncorrectable packets on 32 steps of 2 dB down.
+
+The phase loop's lag phi on a carrier ramp moves the real axis of a symbol
+by 512 phi times the imaginary level and the imaginary axis by 512 phi
+times the real level, with the sign of the axis' own level in q. This part
+has no mean, but V follows it within its 16 symbols, while D and N follow
+the growing lag only later, so on the model V passed both gates within 100
+to 250 symbols of the start of a ramp. The detector therefore takes the
+rotation out of q, using the turn of the same decisions.
+
+The turn of a symbol is ``zim dre - zre dim``, the phase detector's own
+product pair, which a rotation by phi makes 512 phi ``|d|^2``. Scaled by
+one over E|d|^2 of the order with two fraction bits, floored and bounded
+to plus or minus 4,095, it is
+
+============ ========= ======================
+Order        E|d|^2    Scale
+============ ========= ======================
+16-QAM       10        13 / 2^5
+32-QAM       20        13 / 2^6
+64-QAM       42        3 / 2^5
+128-QAM      82        3 / 2^6
+256-QAM      170       3 / 2^7
+============ ========= ======================
+
+and R = R - floor(R / 16) + u for the scaled turn u. A symbol reads R as
+the symbol before left it and takes p = floor(R / 16), bounded to plus or
+minus 127, which is 512 phi in quarter LSBs (a lag of up to 3.6 degrees).
+With k the imaginary level signed by the real one if the real axis is an
+inner axis, less the real level signed by the imaginary one if the
+imaginary axis is, the rotation's part of the symbol's inner error sum is
+floor(p k / 4), and
+
+    q = clamp( q_0 - floor(p k / 4), -2,047, 2,047 )
+
+where q_0 is the inner error sum of the gain step. The gain step itself
+reads q_0. A level error gives the decisions no turn, so R and q keep it.
 
 An updating symbol first sets W = W - floor(W / 16) + w. If then W > T_W
 and W > 20 m_D, it triggers toward a lower gain and sets W = V = 0. It then
@@ -1178,14 +1218,14 @@ give 32 steps down and 32 up per size:
 Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 ======== ========== ============= =============== ============
 1 dB     down       0             0               0
-1 dB     up         46            1               1
+1 dB     up         0             0               0
 1.5 dB   down       1             0               0
 1.5 dB   up         0             0               0
 2 dB     down       0             0               0
 2 dB     up         0             0               0
-3 dB     down       6             1               0
-3 dB     up         11            1               0
-6 dB     down       9             1               0
+3 dB     down       11            1               0
+3 dB     up         0             0               0
+6 dB     down       8             1               0
 6 dB     up         0             0               0
 10 dB    down       0             0               0
 10 dB    up         0             0               0
@@ -1195,16 +1235,17 @@ Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 20 dB    up         0             0               0
 ======== ========== ============= =============== ============
 
-Setpoint writes (8 seeds, writes to +1.77, -3, -4.5 and -6 dB, each followed
-by a return to the built-in setpoint) lose no packet and cause no fall.
+Of the setpoint writes (32 seeds, writes to +1.77, -3, -4.5 and -6 dB,
+each followed by a return to the built-in setpoint) one write to -3 dB
+costs 1 uncorrectable packet and one to -4.5 dB (seed 7) 11, and none
+causes a fall (Known limitations).
 On a steady channel (4 seeds of 250,000 symbols a case) the detector did
 not trigger in 10^6 symbols at 16-, 64- and 256-QAM, clean or at the Es/N0
 of a symbol error rate of 10^-3 (17.6, 24.0 and 30.1 dB), and EQ_DD did
 not fall.
 
-Steps of 1 and 3 dB up and of 3 and 6 dB down miss the allowed transient
-(at most 4 uncorrectable packets a step) on 1 of 32 steps each (Known
-limitations).
+Steps of 3 and 6 dB down miss the allowed transient (at most 4
+uncorrectable packets a step) on 1 of 32 steps each (Known limitations).
 
 ``make eq-step-burst`` locks the same noiseless channel, optionally with an
 echo profile of the top-level bench and decision feedback, and then adds
@@ -1223,12 +1264,12 @@ reference:
 -------- -------- ------ -------------------------- --------------------------
 Order    Profile  Es/N0  Falls   Late  Worst return Falls   Late  Worst return
 ======== ======== ====== ======= ===== ============ ======= ===== ============
-256-QAM  none     12 dB  26      0     6,801        32      0     602
-256-QAM  none     18 dB  19      0     9,764        5       1     1,226
-256-QAM  none     24 dB  7       1     6,525        0       0     none
-256-QAM  in-span  12 dB  29      0     3,743        32      0     677
-256-QAM  in-span  18 dB  19      0     8,622        10      0     7,329
-256-QAM  in-span  24 dB  4       0     3,831        0       0     none
+256-QAM  none     12 dB  31      0     6,801        32      0     602
+256-QAM  none     18 dB  23      1     10,192       5       1     1,226
+256-QAM  none     24 dB  6       0     2,285        0       0     none
+256-QAM  in-span  12 dB  30      0     7,824        32      0     677
+256-QAM  in-span  18 dB  21      0     8,622        10      0     7,329
+256-QAM  in-span  24 dB  4       0     4,376        0       0     none
 64-QAM   none     12 dB  32      0     764          32      0     689
 64-QAM   none     18 dB  32      0     408          32      0     408
 64-QAM   none     24 dB  0       0     none         0       0     none
@@ -1241,8 +1282,8 @@ Order    Profile  Es/N0  Falls   Late  Worst return Falls   Late  Worst return
 ======== ======== ====== ======= ===== ============ ======= ===== ============
 
 The worst return counts the bursts that were back in time. The detector
-triggers during 17 to 31 of the 32 bursts of every 256-QAM row above, during
-7 to 23 at 64-QAM and during 10, 1 and 0 at 16-QAM, since the spread gate
+triggers during 18 to 32 of the 32 bursts of every 256-QAM row above, during
+5 to 22 at 64-QAM and during 10, 1 and 0 at 16-QAM, since the spread gate
 holds back most but not all of the triggers that the first symbols of a
 burst give. On the 256-QAM long and far profiles, where the channel falls
 after most bursts of 12 and 18 dB with or without the detector, it did not
@@ -1629,8 +1670,10 @@ after ``i_tok_valid`` of beat 2k + 1.
      - feedback taps written back, rotation products formed
    * - S + 15
      - ``o_dec_valid``, decision written to the ring
+   * - S + 16
+     - level detector's R read
    * - S + 17
-     - level detector's V, W and N read
+     - level detector's V, W, N, D and g read
    * - S + 18
      - slicer gain a[(n-1) mod 4] and the kept gain b read
    * - S + 18 to S + 21
@@ -1642,8 +1685,8 @@ after ``i_tok_valid`` of beat 2k + 1.
      - ``o_foff_valid``
    * - S + 21
      - errors, mode tag, held flag, error power average, slicer gain
-       a[n mod 4], V, N, W, the trigger at n mod 4 and b written to the
-       context
+       a[n mod 4], V, N, W, D, g, R, the trigger at n mod 4 and b written
+       to the context
    * - S + 22
      - Theta, f, V, S, A, the gear and P[n mod 4] written to the context
 
@@ -1679,6 +1722,12 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
 
    * - Field
      - Bits
+   * - turn average R (signed)
+     - 18
+   * - spread average D
+     - 19
+   * - last normalized inner error g (signed)
+     - 12
    * - LMS symbol count of the phase detector hand-over
      - 10
    * - gain tracking count t
@@ -1688,6 +1737,8 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - gain before the self-restore b
      - 15
    * - revert flag r
+     - 1
+   * - self-restore flag x
      - 1
    * - self-hold count s
      - 5
@@ -1701,12 +1752,6 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 16
    * - noise mean N
      - 21
-   * - spread average D
-     - 19
-   * - last normalized inner error g (signed)
-     - 12
-   * - self-restore flag x
-     - 1
    * - decision error power average A_p
      - 28
    * - held flag of the slot
@@ -1758,7 +1803,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,890
+     - 3,908
 
 A fresh context holds zeros (the level detector's fields included), tap 16
 at one, every slicer gain at one, the LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
@@ -1768,9 +1813,9 @@ row). The restore added 90 bits (the gain ring, the tracking count and one
 bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
 from seven words to eight. The ring detector and the fallback hold added
-78 bits, the level detector 83, the narrow gear's entry 39 and the level
-detector's spread and restore flag 32, which still fit in eight words
-(206 bits spare).
+78 bits, the level detector 83, the narrow gear's entry 39, the level
+detector's spread and restore flag 32 and its turn average 18, which still
+fit in eight words (188 bits spare).
 
 Drain budget
 ~~~~~~~~~~~~
@@ -1997,42 +2042,44 @@ Known limitations
   errors spread, so a level error that comes with a spread is held back.
   On a carrier ramp, in noise and past about 2 dB down, where a sent 5
   decided as 3 raises D, a step triggers later or not at all, and the AGC's
-  flag or the tap update must then take it. On the carrier ramp of ``make
-  eq-step-ramp`` (16 seeds a row, no noise) the detector still triggered
-  once in 2 of 16 runs at 256-QAM, without an EQ_DD fall or an
-  uncorrectable packet (12 of 16 runs, 131 triggers and 8 falls on the
-  build before the gate), and never at 64- and 16-QAM.
-- Level steps of 3 dB up, 3 dB down and 6 dB down at 256-QAM miss the
-  allowed transient on the model (``make eq-step``, 32 steps each way per
-  size) on one step each, at 10, 6 and 7 uncorrectable packets, without an
-  EQ_DD fall. The 3 dB step down met the rule on the build before the
-  spread gate (one packet over 32 steps). Its miss and the causes of the
-  others on this build were not traced. On the build before, after the
-  3 dB step up the self-restore reached about -2 dB of the -3 dB it needed
-  within its 24 symbols, the decision-directed errors of the unheld symbols
-  that followed kicked the frequency term, and the AGC's held jump reverted
-  a. At -6 dB the inner error has no sign (a sent 1 and a sent 3 both
-  decided as 1 err by half a level each way), so the self-restore cannot
-  help.
-- One 1 dB step up at 256-QAM (seed 7, the second step up) costs 46
-  uncorrectable packets and an EQ_DD fall 1,429 symbols after the step
-  (``make eq-step``), against 33 packets and a fall at 1,597 symbols on the
-  build before the spread gate. The AGC does not flag a step of 1 dB. On
-  the build before, the decision-directed errors kicked f before the first
-  self-hold, and the self-restores then drove a past -3.5 dB, beyond which
-  the inner errors of sent 3s decided as 1 drive it further (Level
-  detector). With no AGC flag nothing reverts a. The case was not traced
-  on this build.
+  flag or the tap update must then take it. The turn of the decisions keeps
+  the ramp's lag out of V but not out of D. On the carrier ramp of ``make
+  eq-step-ramp`` (64 seeds a row, no noise) the detector did not trigger
+  at 256-, 64- or 16-QAM, nor at 256-QAM on a ramp 1.2 times as steep.
+- A level step or a flagged hold during a carrier ramp of the rate of
+  ``test-tb-drift`` is not ridden. In study builds of the model outside the
+  repository, with the ramp of ``make eq-step-ramp`` at 256-QAM, an AGC
+  flag of 40 symbols with a jump of +1.06 dB and a return to -0.09 dB 33
+  symbols later, 7,000 symbols into the ramp, lost EQ_DD in 16 of 16 runs
+  with the turn of the decisions and without it, also with the turn taken
+  out of the gain step's error sum, and in 14 of 16 with the phase loop
+  kept running through the hold. Without the ramp the same flag cost no
+  packet. Level steps of 1 to 10 dB 5,000 symbols into the ramp lost
+  EQ_DD on 30 to 32 of 32 runs each, and at 1 dB on 8 of 8 with the
+  detector's triggers left out. The cause was not traced.
+- Level steps of 3 dB down and 6 dB down at 256-QAM miss the allowed
+  transient on the model (``make eq-step``, 32 steps each way per size) on
+  one step each, at 11 and 7 uncorrectable packets, without an EQ_DD fall.
+  Their causes on this build were not traced. At -6 dB the inner error has
+  no sign (a sent 1 and a sent 3 both decided as 1 err by half a level
+  each way), so the self-restore cannot help.
+- One setpoint write to -4.5 dB of 32 on the model (``make eq-step``, seed
+  7) costs 11 uncorrectable packets without an EQ_DD fall, where the same
+  model without the turn of the decisions lost one packet on another seed.
+  About 1,800 symbols into the write V passes T on a true level error
+  (the slicer input about 0.3 dB low) that it just missed before, the
+  self-restore raises a by 0.16 dB, and the AGC's next held move reverts
+  it. Why this costs packets was not traced.
 - The detector still triggers on some noise bursts, and bursts still fall
   more often than with its triggers left out (``make eq-step-burst``, 32
-  bursts a row, Level-step figures). At 256-QAM it triggers during 17 to
-  31 of 32 bursts a row without echoes and on the in-span profile (32 of
-  32 on the build before the spread gate), at 64-QAM during 7 to 23 and at
-  16-QAM during 0 to 10. At 18 and 24 dB EQ_DD falls after 19 and 7
-  bursts without echoes (5 and 0 without triggers) and after 19 and 4 on
-  the in-span profile (10 and 0). One 24 dB burst without echoes is not
-  back 12,000 symbols after the burst (none with the triggers left out).
-  The self-restores in a burst still move a, by up to 6 dB at 12 dB.
+  bursts a row, Level-step figures). At 256-QAM it triggers during 18 to
+  32 of 32 bursts a row without echoes and on the in-span profile, at
+  64-QAM during 5 to 22 and at 16-QAM during 0 to 10. At 18 and 24 dB
+  EQ_DD falls after 23 and 6 bursts without echoes (5 and 0 without
+  triggers) and after 21 and 4 on the in-span profile (10 and 0). One
+  18 dB burst without echoes is not back 12,000 symbols after the burst
+  (one with the triggers left out). The self-restores in a burst still
+  move a, by up to 6 dB at 12 dB.
 - On the model's 256-QAM long and far echo profiles the channel falls after
   most noise bursts and is often late, with the detector and without its
   triggers alike (``make eq-step-burst``, 24 to 32 bursts a row), and the

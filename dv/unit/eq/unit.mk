@@ -272,10 +272,12 @@ eq-step-burst: $(EQ_BUILD)/eq_step $(EQ_BUILD)/eq_step_detector_off
 	  $(EQ_BUILD)/$$build bursts 16 16 none || exit 1; \
 	done
 
-# The carrier ramp of test-tb-drift on a locked channel, as built and with
-# the detector's triggers left out. Not part of make test.
+# The carrier ramp of test-tb-drift on a locked channel, and at 256-QAM also
+# 1.2 times as steep, as built and with the detector's triggers left out.
+# Not part of make test.
 eq-step-ramp: $(EQ_BUILD)/eq_step $(EQ_BUILD)/eq_step_detector_off
 	for build in eq_step eq_step_detector_off; do \
 	  echo "== $$build"; \
-	  $(EQ_BUILD)/$$build ramp 16 256 && $(EQ_BUILD)/$$build ramp 16 64 && $(EQ_BUILD)/$$build ramp 16 16 || exit 1; \
+	  $(EQ_BUILD)/$$build ramp 64 256 && $(EQ_BUILD)/$$build ramp 64 256 8.3e-7 && \
+	  $(EQ_BUILD)/$$build ramp 64 64 && $(EQ_BUILD)/$$build ramp 64 16 || exit 1; \
 	done
