@@ -39,7 +39,7 @@ What is built and runs at the top level:
 - a 32-tap fractionally spaced equalizer whose forward taps run in both modes, with 8 feedback taps at T in decision-feedback mode, constant-modulus and decision-directed LMS adaptation with fallback, the forward taps adapting on the error rotated back, and the slicer inside the stage
 - blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then LMS, then frame sync, on lock detectors with hysteresis and time limits set from a front-end budget of 20,000 symbols; the timing lock detector judges every slot on its last four sub-windows of 2,048 symbols
 - every loop, lock detector and the MER window hold through a flagged level step, and through the AGC's held jumps and setpoint moves, and the span of the filters behind it, and in the hold's last 24 symbols a per-channel slicer gain restores the amplitude from the inner decisions, then leaks back at most 2^-16 a symbol as the taps take the correction over
-- a level detector in the equalizer for the level errors that the AGC does not flag: after the phase loop's hand-over it averages the inner decisions' amplitude error and the outer decisions' overshoot against a threshold scaled by the channel's own noise and by a fast measure of the errors' spread, which a gain error does not raise, and on a drift holds the channel for 24 symbols and restores the slicer gain in the direction it found, bounded per symbol; a later flagged hold or a fallback to constant modulus returns the gain to its value before the first self-restore of a chain
+- a level detector in the equalizer for the level errors that the AGC does not flag: after the phase loop's hand-over it averages the inner decisions' amplitude error and the outer decisions' overshoot against a threshold scaled by the channel's own noise and by a fast measure of the errors' spread, which a gain error does not raise, with the part that the phase loop's lag gives the inner errors taken out by the decisions' own turn, and on a drift holds the channel for 24 symbols and restores the slicer gain in the direction it found, bounded per symbol; a later flagged hold or a fallback to constant modulus returns the gain to its value before the first self-restore of a chain
 - loss of signal on power at full gain or on an AGC gain risen more than a programmed margin (26 dB) above the gain held at transport-stream lock once transport-stream lock has fallen, so two level steps in quick succession on a locked channel raise none, with one restart and a wait in the AGC step until the power returns; a lasting loss of frame lock restarts a channel in its active mode
 - a table-driven demapper with differential quadrant decoding, so a 90-degree carrier slip corrupts one symbol, and a table of 256 entries per channel that already holds the first quadrant of 1024-QAM
 - frame sync at every bit alignment with hysteresis and a group-index flywheel, ready for the two bytes that a 10-bit symbol can end, a convolutional deinterleaver (I = 12, M = 17) that reports the packets a loss of lock discards, a per-channel packet ring, one shared RS(204,188) decoder, descrambling from a constant start state per group position, sync restoration, TEI and TUSER, and a round-robin output with per-channel credit
@@ -154,7 +154,7 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - The AGC's step tests leave the first samples of a step unflagged: in `make agc-step-study` a 20 dB step down is flagged on its 14th sample at 2.31 samples per symbol (16th above 2.67), a 10 dB step down up to its 26th and a 6 dB step up up to its 30th, and at D = 1 the correction starts 8 to 23 samples after the detecting one. On steady noiseless shaped QAM the tests fired up to 2.5e-7 times per sample (256-QAM at 4.0 samples per symbol, 4 in 1.6e7 samples), and each detection is a step jump on its own window (up to 5.8 dB in the study) that the next gear update takes back under a flag of 72 to about 100 samples; noise, echoes and an adjacent channel were not counted.
 - The loss-of-signal margin rule acts only once transport-stream lock has fallen. If lock falls for another reason while a level step has left the gain more than the margin above the held gain, the channel waits in AGC until software restarts it.
 - Once in TRACK, a loss of timing or carrier lock alone changes nothing until frame lock falls.
-- `test-tb-drift` fails on seed 1 on this build, the merge of the AGC's step sums and the spread gate (channel 1 loses its locks during the ramp with 2 uncorrectable packets), although the build with the spread gate alone passed seeds 1 to 8; not traced. `test-tb-drift-two`, `-drift-two-first` and `test-tb-burst-two` pass on their CI seeds on this build; their other seeds were not run on it.
+- `test-tb-drift` fails on seed 1 on this build: about 7,000 symbols into the ramp the AGC's D sum detects a step on channel 1 at a steady level (+1.06 dB and back), and the slicer gain restore at the end of the flagged hold leaves the gain at -1.7 dB on the decisions that the phase loop's lag rotates, so the channel loses its locks with 2 uncorrectable packets. On the equalizer model such a flag, or a level step of 1 to 10 dB, during a ramp of this rate loses EQ_DD on nearly every run, with or without the level detector's triggers, and the same flag costs nothing without the ramp. Seeds 2 to 8 pass, and `test-tb-drift-two` and `-drift-two-first` pass seeds 1 to 8. `test-tb-burst-two` passes 11 of seeds 1 to 12; seed 7 leaves channel 0 without LOCK.TS 12,000 symbols after the burst, as it did before that change.
 - `test-tb-fsync-fall` fails on this build: 2 of 252 frame-lock falls on clean 256-QAM (seeds 1 to 42, every FSYNC pair) are not back within the back-end note's 52 packets. On seed 1, the CI seed, frame sync never relocks while EQ_DD holds, and the frame timeout restarts the channel; on seed 5 LOCK.TS returns after 56 packets without a restart.
 - The frequency-term gains after constant modulus are package constants, not registers. A fallback holds the phase loop's frequency until the narrow gear returns, so a carrier that moves during a fallback is not followed (the band-edge residual check restarts a channel past its limit); the re-entry time was not measured, because the model's forced fallbacks never left the narrow gear.
 - The 32-QAM slicer amplitude restore's skip of a corner-clamped axis is not reached by the unit bench, and the top-level step runs met a corner input in the restore window once (before the skip was built).
