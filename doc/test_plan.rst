@@ -1601,15 +1601,17 @@ Results of the signal-path runs
        +0.35 dB from theory (+0.25 to +0.44 dB).
    * - ``test-tb-drift``
      - fails (listed)
-     - Seed 1: channel 2 loses EQ_DD, frame and transport-stream lock
-       during the ramp of 72,086 symbols, with 2 uncorrectable packets;
-       the other three channels hold LOCK.TS through it. Over
-       ``DRIFT_SEED`` 1 to 4, 4 of 16 channel ramps lose their locks
-       (seeds 1, 3 and 4). The ramp's phase lag (about 1.4 degrees, MER
-       30.9 dB) spreads the equalizer's inner errors faster than the
-       level detector's noise mean follows, so the detector triggers a
-       self-hold and restores the slicer gain on rotated decisions
-       (equalizer note, Known limitations).
+     - ``DRIFT_SEED`` 2 to 8 pass, every channel holding LOCK.TS through
+       the ramp (MER about 30.9 dB during it, mostly from the phase loop's
+       lag). On seed 1 channel 1 loses EQ_DD, frame and
+       transport-stream lock with 2 uncorrectable packets, and the
+       sequencer restarts it. About 7,000 symbols into the ramp the AGC
+       detects a step on its D sum, jumps by +1.06 dB and returns by
+       -1.15 dB, flagged for about 80 samples. The slicer gain restore at
+       the end of the hold leaves the gain at -1.7 dB on the rotated
+       decisions, the figure rises and EQ_DD falls about 1,700 symbols
+       later. The level detector does not trigger on channel 1 during the
+       ramp (equalizer note, Known limitations).
    * - ``test-tb-ratio-ends``
      - pass
      - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
@@ -2248,25 +2250,17 @@ other two rows an earlier build:
      - Seeds
      - Result
    * - ``test-tb-drift-two``
-     - 1 to 24
-     - main at 9a5721d: fails on 1 (seed 6): on channel 1 EQ_DD, frame
-       and transport-stream lock fall 706 symbols into the ramp,
-       LOCK.CARRIER 761 symbols later, and the frame timeout restarts the
-       channel 12,978 symbols into the ramp, with 2 uncorrectable packets,
-       which the register counts too. The other 47 channel ramps held
-       their locks, and their register and TUSER counts were both zero.
+     - 1 to 8
+     - pass, no lock event and no uncorrectable packet on either channel
    * - ``test-tb-drift-two-first``
      - 1 to 8
-     - fails on 3 (seeds 4, 5, 7; 4 of 16 channel ramps), the same way,
-       with EQ_DD falling 765 to 779 symbols into the ramp
+     - pass
    * - ``test-tb-burst-two``
      - 1 to 12
-     - fails on 2 (seeds 2 and 7), no restart and no LOCK.CARRIER event
-       on any seed; on seed 2 channel 1 rode through the burst without a
-       fall but its MER over the 12,000 symbols after it is 33.6 dB; on
-       seed 7 channel 0 has EQ_DD and frame lock but no LOCK.TS 12,000
-       symbols after the burst (LOCK 0x51f); every other return met its
-       MER figure (channel 0 36.0 to 43.4 dB, channel 1 43.6 to 44.7 dB)
+     - fails on 1: on seed 7 channel 0 is back in LOCK.EQ_DD and LOCK.FRAME
+       but not LOCK.TS 12,000 symbols after the burst (LOCK 0x51f), as on
+       the build before the turn of the decisions, and channel 1 returns
+       after 9,864 symbols (6,588 there)
    * - ``test-tb-fsync-fall``
      - 1 to 60
      - main at 9a5721d: fails on 4 (seeds 1, 5, 54, 57). 356 of 360 falls
