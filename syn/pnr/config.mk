@@ -35,7 +35,7 @@ export MACRO_PLACE_HALO    = 8 8
 export PLACE_DENSITY       = 0.60
 
 # TIMING REPAIR
-export HOLD_SLACK_MARGIN = 25
+export HOLD_SLACK_MARGIN = 40
 export TNS_END_PERCENT   = 100
 
 # Put the reset's paths back under timing once placement has buffered the reset
