@@ -45,7 +45,8 @@ typedef struct {
   long applied;   /* applied setpoint Sa, zero until loaded */
   int quiet;      /* gear updates in IDLE since the last hold, Q */
   long rise_sum, fall_sum; /* step sums U and D, zero outside IDLE */
-  long held_events[5]; /* step jumps, held gear jumps, reacquires, level changes, setpoint moves */
+  int age;        /* gear updates with |E| at 0.75 dB or more, to 15, A */
+  long held_events[6]; /* step jumps, held gear jumps, reacquires, level changes, setpoint moves, late moves */
 
   /* comparison */
   double design_re[QUEUE], design_im[QUEUE];
@@ -71,7 +72,7 @@ static void stage_restart(stage_t *s) {
   int stage = s->stage, chan = s->chan;
   double error = s->error_energy, signal = s->signal_energy, worst = s->worst;
   long compared = s->compared, missing = s->missing, mismatches = s->mismatches;
-  long held_events[5];
+  long held_events[6];
   memcpy(held_events, s->held_events, sizeof held_events);
   memset(s, 0, sizeof *s);
   memcpy(s->held_events, held_events, sizeof held_events);
@@ -412,6 +413,7 @@ static void agc_update(stage_t *s, int epoch) {
     s->gain = (long)agc_clamp(s, s->gain + (long long)step_error * 512);
     s->updates = 0;
     s->level = 0;
+    s->age = 0;
     s->quiet = 0;
     s->ramp_limit = 1;
     s->applied = effective;
@@ -433,6 +435,10 @@ static void agc_update(stage_t *s, int epoch) {
     long long g = s->gain;
     long applied = effective;
     int jump = 0, held = 0, moved = 0, written = 1;
+    /* a level change or reacquire whose average has stood at 0.75 dB or more
+       for more than 12 updates is late and moves the gain by 0.5 dB at most */
+    int age = idle && s->updates >= 1 && labs(level) >= 256 ? (s->age < 15 ? s->age + 1 : 15) : 0;
+    int reacquire = long_count >= window && s->updates >= 6 && labs(long_error) >= 384;
 
     if (labs(short_error) >= 2048) {
       g += (long long)short_error * 512;
@@ -444,7 +450,17 @@ static void agc_update(stage_t *s, int epoch) {
       long_count = 0;
       level = 0;
       jump = 1;
-    } else if (long_count >= window && s->updates >= 6 && labs(long_error) >= 384) {
+    } else if (age > 12 && (reacquire || labs(level) >= 512)) {
+      long long move = (long long)(reacquire ? long_error : short_error) * 512;
+      g += move > 87082 ? 87082 : move < -87082 ? -87082 : move;
+      if (long_count >= window) {
+        long_power = 0;
+        long_count = 0;
+      }
+      level = 0;
+      moved = 1;
+      s->held_events[5]++;
+    } else if (reacquire) {
       g += (long long)long_error * 512;
       held = 1;
       s->held_events[2]++;
@@ -487,6 +503,7 @@ static void agc_update(stage_t *s, int epoch) {
       s->step_count = 0;
     }
     s->level = level;
+    s->age = held || moved || jump ? 0 : age;
     s->applied = applied;
     s->gain = (long)(written ? agc_clamp(s, g) : g);
     s->quiet = idle && s->step_state == AGC_IDLE ? (s->quiet < 15 ? s->quiet + 1 : 15) : 0;
@@ -704,9 +721,10 @@ int dh_stage_report(int stage, double limit_db) {
              (s->cfg.exact ? s->mismatches == 0 : ratio <= limit_db);
     if (s->cfg.exact) printf("trace %s channel %d: bit-exact stage, %ld outputs differ\n", stage_names[stage], c, s->mismatches);
     if (stage == DH_STAGE_AGC)
-      printf("trace agc channel %d: model took %ld step jumps, %ld held gear jumps, %ld reacquires, %ld level changes "
-             "and %ld setpoint moves\n",
-             c, s->held_events[0], s->held_events[1], s->held_events[2], s->held_events[3], s->held_events[4]);
+      printf("trace agc channel %d: model took %ld step jumps, %ld held gear jumps, %ld reacquires, %ld level changes, "
+             "%ld setpoint moves and %ld late moves\n",
+             c, s->held_events[0], s->held_events[1], s->held_events[2], s->held_events[3], s->held_events[4],
+             s->held_events[5]);
     printf("trace %s channel %d: %ld outputs compared, %d waiting, %ld lost, error %.1f dB (limit %.1f dB), %s\n",
            stage_names[stage], c, s->compared, waiting, s->missing, ratio, limit_db, ok ? "pass" : "FAIL");
     failed += !ok;

@@ -683,20 +683,45 @@ module dh_agc
   end
 
   // Stage 5: a large error over a whole tracking window restarts the ramp
+  localparam logic signed [STEP_W-1:0] LATE_MAX = STEP_W'(LATE_LIMIT);
+
+  // Move of a late correction, bounded to LATE_LIMIT
+  function automatic logic signed [STEP_W-1:0] late_step(logic signed [LOG_W-1:0] log_error);
+    logic signed [STEP_W-1:0] full;
+    full = gain_step(log_error);
+    if (full > LATE_MAX) return LATE_MAX;
+    if (full < -LATE_MAX) return -LATE_MAX;
+    return full;
+  endfunction
+
   logic                     reacquire_r;
   logic                     jump_held_r;
   logic                     level_change_r;
   logic signed [STEP_W-1:0] track_step_r;
   logic signed [STEP_W-1:0] move_step_r;
+  logic        [ AGE_W-1:0] age_next_r;
+  logic                     late_r;
+  logic signed [STEP_W-1:0] late_step_r;
+  logic                     reacquire;
+  logic                     aged;
+  logic        [ AGE_W-1:0] age_next;
+
+  assign reacquire = window_full_r && retired.updates >= UPDATES_W'(LONG_LEVELS)
+      && (long_error_r >= LOG_W'(REACQUIRE_ERROR) || long_error_r <= -LOG_W'(REACQUIRE_ERROR));
+  assign aged = retired.step == STEP_IDLE && retired.updates != '0
+      && (level_next_r >= LOG_W'(LEVEL_AGE_ERROR) || level_next_r <= -LOG_W'(LEVEL_AGE_ERROR));
+  assign age_next = !aged ? '0 : (retired.age == '1) ? retired.age : retired.age + AGE_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (update_stage_r[5]) begin
       jump_held_r <= jump_r;
-      reacquire_r <= window_full_r && retired.updates >= UPDATES_W'(LONG_LEVELS)
-          && (long_error_r >= LOG_W'(REACQUIRE_ERROR) || long_error_r <= -LOG_W'(REACQUIRE_ERROR));
+      reacquire_r <= reacquire;
       level_change_r <= level_next_r >= LOG_W'(LEVEL_ERROR) || level_next_r <= -LOG_W'(LEVEL_ERROR);
       track_step_r <= gain_step(long_error_r) >>> track_shift_r;
       move_step_r <= gain_step(move_error_r);
+      age_next_r <= age_next;
+      late_r <= age_next > AGE_W'(AGE_LIMIT);
+      late_step_r <= reacquire ? late_step(long_error_r) : late_step(short_error_r);
     end
   end
 
@@ -714,6 +739,7 @@ module dh_agc
   logic                        write_r;
   step_e                       step_next_r;
   logic signed [  LEVEL_W-1:0] level_r;
+  logic        [    AGE_W-1:0] age_r;
   logic                        limited_r;
   logic                        move_r;
   logic                        slow_update;
@@ -746,6 +772,7 @@ module dh_agc
       write_r          <= (fast_full_r && retired.step == STEP_SETTLE) || slow_update;
       step_next_r      <= retired.step;
       level_r          <= retired.level;
+      age_r            <= retired.age;
       limited_r        <= retired.limited;
       move_r           <= 1'b0;
       if (step_jump_r) begin
@@ -757,27 +784,40 @@ module dh_agc
         write_r          <= 1'b1;
         step_next_r      <= STEP_SETTLE;
         level_r          <= '0;
+        age_r            <= '0;
         limited_r        <= 1'b1;
       end else if (slow_update) begin
-        restart_window_r <= jump_held_r || window_full_r || level_change_r;
+        restart_window_r <= jump_held_r || window_full_r || (level_change_r && !late_r);
         restart_short_r  <= 1'b1;
         level_r          <= LEVEL_W'(level_next_r);
+        age_r            <= age_next_r;
         if (retired.step == STEP_SETTLE && !jump_held_r) step_next_r <= STEP_IDLE;
         if (jump_held_r) begin
           step_r    <= gain_step(short_error_r);
           updates_r <= '0;
           level_r   <= '0;
+          age_r     <= '0;
           limited_r <= retired.updates != '0 || retired.step == STEP_SETTLE;
           if (retired.step == STEP_IDLE && retired.updates != '0) begin
             restart_fast_r <= 1'b1;
             step_next_r    <= STEP_SETTLE;
           end
+        end else if (late_r && (reacquire_r || level_change_r)) begin
+          // The equalizer has most likely restored such a step on its own
+          // and closed its restore period, so a whole jump would add to its
+          // gain. The move keeps u and leaves the rest to the tracking.
+          step_r         <= late_step_r;
+          restart_fast_r <= 1'b1;
+          step_next_r    <= STEP_SETTLE;
+          level_r        <= '0;
+          age_r          <= '0;
         end else if (reacquire_r || level_change_r) begin
           step_r         <= reacquire_r ? gain_step(long_error_r) : gain_step(short_error_r);
           updates_r      <= '0;
           restart_fast_r <= 1'b1;
           step_next_r    <= STEP_SETTLE;
           level_r        <= '0;
+          age_r          <= '0;
           limited_r      <= 1'b1;
         end else if (window_full_r) begin
           step_r <= ramp_step;
@@ -786,6 +826,7 @@ module dh_agc
           step_r         <= move_step_r;
           restart_fast_r <= 1'b1;
           step_next_r    <= STEP_SETTLE;
+          age_r          <= '0;
           move_r         <= 1'b1;
         end
       end
@@ -805,6 +846,7 @@ module dh_agc
     updated.updates = updates_r;
     updated.step = step_next_r;
     updated.level = level_r;
+    updated.age = age_r;
     updated.limited = limited_r;
     updated.applied = move_r ? moved_r : effective_r;
     if (restart_short_r) begin

@@ -39,6 +39,10 @@ package dh_agc_pkg;
   localparam int LEVEL_SHIFT_NEAR = 2;  // level average weight at 4 samples per symbol or fewer
   localparam int LEVEL_SHIFT_FAR = 3;
   localparam int RAMP_LIMIT = 43541;  // 0.25 dB of amplitude in units of G, ramp after a held jump
+  localparam int AGE_W = 4;  // gear updates with |E| at LEVEL_AGE_ERROR or more, saturating
+  localparam int LEVEL_AGE_ERROR = 1 << (LOG_FRAC - 2);  // 0.75 dB of power
+  localparam int AGE_LIMIT = 12;  // a level change or reacquire past this age is late
+  localparam int LATE_LIMIT = 87082;  // 0.5 dB of amplitude in units of G, a late move
   localparam int QUIET_W = 4;
   localparam int QUIET_UPDATES = 15;  // gear updates in IDLE before a setpoint move
   localparam int MOVE_SHIFT = 3;  // a setpoint move is one eighth of the applied setpoint
@@ -86,6 +90,7 @@ package dh_agc_pkg;
     logic                      limited;      // ramp updates limited after a held jump
     logic [RISE_W-1:0]         rise_sum;     // step-up sum U, zero outside IDLE
     logic [FALL_W-1:0]         fall_sum;     // step-down sum D, zero outside IDLE
+    logic [AGE_W-1:0]          age;          // level age A
   } agc_ctx_t;
 
   localparam int CTX_W = $bits(agc_ctx_t);

@@ -35,6 +35,8 @@ static void tap_power(double *total, double *rest) {
 #define AGC_SHIFT 6
 #define AGC_AVG_WEIGHT 2 /* a of the level average, at most 4 samples per symbol */
 #define AGC_RAMP_LIMIT (43541.0 / 1048576.0)
+#define AGC_MOVE_LIMIT (87082.0 / 1048576.0) /* 0.5 dB, a late level move */
+#define AGC_AGE_LIMIT 12                     /* windows of a level change that still jumps */
 #define GAIN_LIMIT 8.0
 #define WARMUP 24000     /* symbols before the first event */
 #define EVENT_SPAN 12000 /* symbols from one event to the next, all counted to the event */
@@ -94,11 +96,13 @@ typedef struct {
   double gain, ps, pl, pf, level_avg;
   double rise, fall; /* step sums U and D in setpoint powers */
   int cs, cl, cf, u, state, count, limited, quiet;
+  int age; /* windows since the level average reached 0.75 dB */
   double setpoint, applied; /* S and Sa */
-  int jumps, moves;         /* held gear jumps and level changes, setpoint moves */
+  int jumps, moves;         /* held gear jumps, level changes and late moves, setpoint moves */
   /* study options */
   int change_on_average; /* level change takes E' instead of es */
   int no_ramp_limit;
+  int no_late_move; /* a late level change or reacquire jumps as an early one */
 } agc_t;
 
 static double agc_effective(const agc_t *a) { return a->applied > 0 ? a->applied : a->setpoint; }
@@ -165,6 +169,11 @@ static void agc_slot_end(agc_t *a) {
     double average = a->state == AGC_IDLE && a->u >= 1 ? a->level_avg + (es - a->level_avg) / (1 << AGC_AVG_WEIGHT) : 0;
     int settle = 0;
     double applied = se;
+    /* a level change or reacquire whose average has stood at 0.75 dB or more
+       for more than AGC_AGE_LIMIT windows is late, and moves by 0.5 dB at most */
+    int age = a->state == AGC_IDLE && a->u >= 1 && fabs(average) >= 0.25 ? (a->age < 15 ? a->age + 1 : 15) : 0;
+    int late = !a->no_late_move && age > AGC_AGE_LIMIT;
+    a->age = age;
     if (fabs(es) >= 2) {
       int held = a->u >= 1 || a->state == AGC_SETTLE;
       agc_set(a, a->gain + es / 2);
@@ -172,6 +181,7 @@ static void agc_slot_end(agc_t *a) {
       a->pl = 0;
       a->cl = 0;
       a->level_avg = 0;
+      a->age = 0;
       a->limited = held;
       if (held) {
         a->jumps++;
@@ -181,6 +191,17 @@ static void agc_slot_end(agc_t *a) {
         }
         settle = 1;
       }
+    } else if (late && ((cl >= window && a->u >= 6 && fabs(el) >= 0.375) || fabs(average) >= 0.5)) {
+      double error = cl >= window && a->u >= 6 && fabs(el) >= 0.375 ? el : es;
+      agc_set(a, a->gain + fmax(-AGC_MOVE_LIMIT, fmin(AGC_MOVE_LIMIT, error / 2)));
+      a->pl = cl >= window ? 0 : pl;
+      a->cl = cl >= window ? 0 : cl;
+      a->pf = 0;
+      a->cf = 0;
+      a->level_avg = 0;
+      a->age = 0;
+      a->jumps++;
+      settle = 1;
     } else if (cl >= window && a->u >= 6 && fabs(el) >= 0.375) {
       agc_set(a, a->gain + el / 2);
       a->u = 0;
@@ -230,8 +251,10 @@ static void agc_slot_end(agc_t *a) {
     a->ps = 0;
     a->cs = 0;
     a->applied = applied;
-    if (settle)
+    if (settle) {
       a->state = AGC_SETTLE;
+      a->age = 0;
+    }
     else if (was_settle)
       a->state = AGC_IDLE;
     a->quiet = was_idle && a->state == AGC_IDLE ? (a->quiet < 15 ? a->quiet + 1 : 15) : 0;
@@ -586,7 +609,7 @@ static void tally_add(tally_t *t, const tally_t *e) {
 }
 
 typedef struct {
-  int change_on_average, no_ramp_limit;
+  int change_on_average, no_ramp_limit, no_late_move;
 } options_t;
 
 static options_t options;
@@ -604,6 +627,7 @@ static int event_run(const order_t *o, double es_n0, const double *events, int c
   channel_start(&c, o, es_n0, seed);
   c.agc.change_on_average = options.change_on_average;
   c.agc.no_ramp_limit = options.no_ramp_limit;
+  c.agc.no_late_move = options.no_late_move;
   int total = WARMUP + count * EVENT_SPAN;
   rs_t rs;
   rs_start(&rs, total + 8 * CODEWORD * DEPTH);
@@ -945,6 +969,7 @@ static void study_trace(double db, int seed, int span) {
   channel_start(&c, o, NOISELESS, (uint64_t)seed * 7919);
   c.agc.change_on_average = options.change_on_average;
   c.agc.no_ramp_limit = options.no_ramp_limit;
+  c.agc.no_late_move = options.no_late_move;
   double agc_before = 0;
   for (int n = 0; n < WARMUP + span; n++) {
     if (n == WARMUP) {
@@ -1030,6 +1055,7 @@ int main(int argc, char **argv) {
   for (int i = 3; i < argc; i++) {
     if (!strcmp(argv[i], "average")) options.change_on_average = 1;
     if (!strcmp(argv[i], "no-ramp-limit")) options.no_ramp_limit = 1;
+    if (!strcmp(argv[i], "no-late-move")) options.no_late_move = 1;
   }
   if (!strcmp(what, "steps")) {
     study_steps(seeds, order_by_name(256), NOISELESS, all_sizes, 8);
