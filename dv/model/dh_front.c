@@ -46,6 +46,7 @@ typedef struct {
   int quiet;      /* gear updates in IDLE since the last hold, Q */
   long rise_sum, fall_sum; /* step sums U and D, zero outside IDLE */
   int age;        /* gear updates with |E| at 0.75 dB or more, to 15, A */
+  int pooled;     /* the last held jump rested on a whole short window, P */
   long held_events[6]; /* step jumps, held gear jumps, reacquires, level changes, setpoint moves, late moves */
 
   /* comparison */
@@ -414,6 +415,7 @@ static void agc_update(stage_t *s, int epoch) {
     s->updates = 0;
     s->level = 0;
     s->age = 0;
+    s->pooled = 0;
     s->quiet = 0;
     s->ramp_limit = 1;
     s->applied = effective;
@@ -445,6 +447,7 @@ static void agc_update(stage_t *s, int epoch) {
       held = s->updates >= 1 || s->step_state == AGC_SETTLE;
       s->held_events[1] += held;
       s->ramp_limit = held;
+      s->pooled = 1;
       s->updates = 0;
       long_power = 0;
       long_count = 0;
@@ -470,7 +473,7 @@ static void agc_update(stage_t *s, int epoch) {
       s->held_events[3]++;
     } else if (long_count >= window) {
       long long move = floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
-      if (s->ramp_limit && s->updates >= 1) move = move > 43541 ? 43541 : move < -43541 ? -43541 : move;
+      if (s->ramp_limit && (s->updates >= 1 || s->pooled)) move = move > 43541 ? 43541 : move < -43541 ? -43541 : move;
       g += move;
       if (s->updates < 65535) s->updates++;
       long_power = 0;
@@ -490,6 +493,7 @@ static void agc_update(stage_t *s, int epoch) {
     /* reacquire and level change: held jumps that restart the ramp */
     if (held && !jump) {
       s->ramp_limit = 1;
+      s->pooled = 1;
       s->updates = 0;
       long_power = 0;
       long_count = 0;

@@ -740,6 +740,7 @@ module dh_agc
   step_e                       step_next_r;
   logic signed [  LEVEL_W-1:0] level_r;
   logic        [    AGE_W-1:0] age_r;
+  logic                        pooled_r;
   logic                        limited_r;
   logic                        move_r;
   logic                        slow_update;
@@ -753,7 +754,7 @@ module dh_agc
 
   always_comb begin
     ramp_step = track_step_r;
-    if (retired.limited && retired.updates != '0) begin
+    if (retired.limited && (retired.updates != '0 || retired.pooled)) begin
       if (track_step_r > RAMP_MAX) begin
         ramp_step = RAMP_MAX;
       end else if (track_step_r < -RAMP_MAX) begin
@@ -773,6 +774,7 @@ module dh_agc
       step_next_r      <= retired.step;
       level_r          <= retired.level;
       age_r            <= retired.age;
+      pooled_r         <= retired.pooled;
       limited_r        <= retired.limited;
       move_r           <= 1'b0;
       if (step_jump_r) begin
@@ -785,6 +787,7 @@ module dh_agc
         step_next_r      <= STEP_SETTLE;
         level_r          <= '0;
         age_r            <= '0;
+        pooled_r         <= 1'b0;
         limited_r        <= 1'b1;
       end else if (slow_update) begin
         restart_window_r <= jump_held_r || window_full_r || (level_change_r && !late_r);
@@ -797,6 +800,7 @@ module dh_agc
           updates_r <= '0;
           level_r   <= '0;
           age_r     <= '0;
+          pooled_r  <= 1'b1;
           limited_r <= retired.updates != '0 || retired.step == STEP_SETTLE;
           if (retired.step == STEP_IDLE && retired.updates != '0) begin
             restart_fast_r <= 1'b1;
@@ -818,6 +822,7 @@ module dh_agc
           step_next_r    <= STEP_SETTLE;
           level_r        <= '0;
           age_r          <= '0;
+          pooled_r       <= 1'b1;
           limited_r      <= 1'b1;
         end else if (window_full_r) begin
           step_r <= ramp_step;
@@ -847,6 +852,7 @@ module dh_agc
     updated.step = step_next_r;
     updated.level = level_r;
     updated.age = age_r;
+    updated.pooled = pooled_r;
     updated.limited = limited_r;
     updated.applied = move_r ? moved_r : effective_r;
     if (restart_short_r) begin

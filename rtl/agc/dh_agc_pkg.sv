@@ -91,6 +91,7 @@ package dh_agc_pkg;
     logic [RISE_W-1:0]         rise_sum;     // step-up sum U, zero outside IDLE
     logic [FALL_W-1:0]         fall_sum;     // step-down sum D, zero outside IDLE
     logic [AGE_W-1:0]          age;          // level age A
+    logic                      pooled;       // the last held jump rested on a whole short window
   } agc_ctx_t;
 
   localparam int CTX_W = $bits(agc_ctx_t);

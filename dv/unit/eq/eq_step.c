@@ -96,7 +96,8 @@ typedef struct {
   double gain, ps, pl, pf, level_avg;
   double rise, fall; /* step sums U and D in setpoint powers */
   int cs, cl, cf, u, state, count, limited, quiet;
-  int age; /* windows since the level average reached 0.75 dB */
+  int age;    /* windows since the level average reached 0.75 dB */
+  int pooled; /* the last held jump rested on a whole short window */
   double setpoint, applied; /* S and Sa */
   int jumps, moves;         /* held gear jumps, level changes and late moves, setpoint moves */
   /* study options */
@@ -153,6 +154,7 @@ static void agc_slot_end(agc_t *a) {
     a->level_avg = 0;
     a->quiet = 0;
     a->limited = 1;
+    a->pooled = 0;
     a->applied = se;
     a->state = AGC_SETTLE;
     agc_set(a, a->gain + ef / 2);
@@ -183,6 +185,7 @@ static void agc_slot_end(agc_t *a) {
       a->level_avg = 0;
       a->age = 0;
       a->limited = held;
+      a->pooled = 1;
       if (held) {
         a->jumps++;
         if (a->state == AGC_IDLE) {
@@ -209,6 +212,7 @@ static void agc_slot_end(agc_t *a) {
       a->cl = a->cf = 0;
       a->level_avg = 0;
       a->limited = 1;
+      a->pooled = 1;
       a->jumps++;
       settle = 1;
     } else if (a->state == AGC_IDLE && a->u >= 1 && fabs(average) >= 0.5) {
@@ -218,6 +222,7 @@ static void agc_slot_end(agc_t *a) {
       a->cl = a->cf = 0;
       a->level_avg = 0;
       a->limited = 1;
+      a->pooled = 1;
       a->jumps++;
       settle = 1;
     } else if (cl >= window) {
@@ -228,7 +233,7 @@ static void agc_slot_end(agc_t *a) {
         k = k < 1 ? 1 : (k > AGC_SHIFT ? AGC_SHIFT : k);
       }
       double move = el / 2 / (1 << k);
-      if (a->limited && a->u >= 1 && !a->no_ramp_limit) move = fmax(-AGC_RAMP_LIMIT, fmin(AGC_RAMP_LIMIT, move));
+      if (a->limited && (a->u >= 1 || (a->pooled && !a->no_late_move)) && !a->no_ramp_limit) move = fmax(-AGC_RAMP_LIMIT, fmin(AGC_RAMP_LIMIT, move));
       agc_set(a, a->gain + move);
       a->u = a->u < 65535 ? a->u + 1 : 65535;
       a->pl = 0;
