@@ -473,7 +473,8 @@ static void agc_update(stage_t *s, int epoch) {
       s->held_events[3]++;
     } else if (long_count >= window) {
       long long move = floor_shift((long long)long_error * 512, agc_loop_shift(s->updates, s->cfg.agc_shift));
-      if (s->ramp_limit && (s->updates >= 1 || s->pooled)) move = move > 43541 ? 43541 : move < -43541 ? -43541 : move;
+      if (s->ramp_limit && s->updates >= 1) move = move > 43541 ? 43541 : move < -43541 ? -43541 : move;
+      else if (s->ramp_limit && s->pooled) move = move > 87082 ? 87082 : move < -87082 ? -87082 : move;
       g += move;
       if (s->updates < 65535) s->updates++;
       long_power = 0;

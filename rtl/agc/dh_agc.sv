@@ -730,6 +730,7 @@ module dh_agc
   // slicer sees it as a level step. A setpoint move keeps u and the windows,
   // because it shifts the target and the gain alike.
   localparam logic signed [STEP_W-1:0] RAMP_MAX = STEP_W'(RAMP_LIMIT);
+  localparam logic signed [STEP_W-1:0] FIRST_MAX = STEP_W'(FIRST_LIMIT);
 
   logic signed [   STEP_W-1:0] step_r;
   logic        [UPDATES_W-1:0] updates_r;
@@ -754,11 +755,17 @@ module dh_agc
 
   always_comb begin
     ramp_step = track_step_r;
-    if (retired.limited && (retired.updates != '0 || retired.pooled)) begin
+    if (retired.limited && retired.updates != '0) begin
       if (track_step_r > RAMP_MAX) begin
         ramp_step = RAMP_MAX;
       end else if (track_step_r < -RAMP_MAX) begin
         ramp_step = -RAMP_MAX;
+      end
+    end else if (retired.limited && retired.pooled) begin
+      if (track_step_r > FIRST_MAX) begin
+        ramp_step = FIRST_MAX;
+      end else if (track_step_r < -FIRST_MAX) begin
+        ramp_step = -FIRST_MAX;
       end
     end
   end

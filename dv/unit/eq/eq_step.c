@@ -35,7 +35,8 @@ static void tap_power(double *total, double *rest) {
 #define AGC_SHIFT 6
 #define AGC_AVG_WEIGHT 2 /* a of the level average, at most 4 samples per symbol */
 #define AGC_RAMP_LIMIT (43541.0 / 1048576.0)
-#define AGC_MOVE_LIMIT (87082.0 / 1048576.0) /* 0.5 dB, a late level move */
+#define AGC_MOVE_LIMIT (87082.0 / 1048576.0)  /* 0.5 dB, a late level move */
+#define AGC_FIRST_LIMIT (87082.0 / 1048576.0) /* 0.5 dB, first update after a pooled held jump */
 #define AGC_AGE_LIMIT 12                     /* windows of a level change that still jumps */
 #define GAIN_LIMIT 8.0
 #define WARMUP 24000     /* symbols before the first event */
@@ -233,7 +234,9 @@ static void agc_slot_end(agc_t *a) {
         k = k < 1 ? 1 : (k > AGC_SHIFT ? AGC_SHIFT : k);
       }
       double move = el / 2 / (1 << k);
-      if (a->limited && (a->u >= 1 || (a->pooled && !a->no_late_move)) && !a->no_ramp_limit) move = fmax(-AGC_RAMP_LIMIT, fmin(AGC_RAMP_LIMIT, move));
+      if (a->limited && a->u >= 1 && !a->no_ramp_limit) move = fmax(-AGC_RAMP_LIMIT, fmin(AGC_RAMP_LIMIT, move));
+      else if (a->limited && a->pooled && !a->no_late_move && !a->no_ramp_limit)
+        move = fmax(-AGC_FIRST_LIMIT, fmin(AGC_FIRST_LIMIT, move));
       agc_set(a, a->gain + move);
       a->u = a->u < 65535 ? a->u + 1 : 65535;
       a->pl = 0;
