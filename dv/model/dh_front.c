@@ -45,7 +45,7 @@ typedef struct {
   long applied;   /* applied setpoint Sa, zero until loaded */
   int quiet;      /* gear updates in IDLE since the last hold, Q */
   long rise_sum, fall_sum; /* step sums U and D, zero outside IDLE */
-  int age;        /* gear updates with |E| at 0.75 dB or more, to 15, A */
+  int age;        /* gear updates with |E| at 0.28 dB or more on one side, to 15, A */
   int pooled;     /* the last held jump rested on a whole short window, P */
   long held_events[6]; /* step jumps, held gear jumps, reacquires, level changes, setpoint moves, late moves */
 
@@ -437,9 +437,12 @@ static void agc_update(stage_t *s, int epoch) {
     long long g = s->gain;
     long applied = effective;
     int jump = 0, held = 0, moved = 0, written = 1;
-    /* a level change or reacquire whose average has stood at 0.75 dB or more
-       for more than 12 updates is late and moves the gain by 0.5 dB at most */
-    int age = idle && s->updates >= 1 && labs(level) >= 256 ? (s->age < 15 ? s->age + 1 : 15) : 0;
+    /* a level change or reacquire whose average has stood at 0.28 dB or more,
+       on one side, for more than 12 updates is late and moves the gain by
+       0.5 dB at most */
+    int age = idle && s->updates >= 1 && labs(level) >= 96 && (level < 0) == (s->level < 0)
+                  ? (s->age < 15 ? s->age + 1 : 15)
+                  : 0;
     int reacquire = long_count >= window && s->updates >= 6 && labs(long_error) >= 384;
 
     if (labs(short_error) >= 2048) {

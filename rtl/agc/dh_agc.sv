@@ -709,7 +709,8 @@ module dh_agc
   assign reacquire = window_full_r && retired.updates >= UPDATES_W'(LONG_LEVELS)
       && (long_error_r >= LOG_W'(REACQUIRE_ERROR) || long_error_r <= -LOG_W'(REACQUIRE_ERROR));
   assign aged = retired.step == STEP_IDLE && retired.updates != '0
-      && (level_next_r >= LOG_W'(LEVEL_AGE_ERROR) || level_next_r <= -LOG_W'(LEVEL_AGE_ERROR));
+      && (level_next_r >= LOG_W'(LEVEL_AGE_ERROR) || level_next_r <= -LOG_W'(LEVEL_AGE_ERROR))
+      && level_next_r[LOG_W-1] == retired.level[LEVEL_W-1];
   assign age_next = !aged ? '0 : (retired.age == '1) ? retired.age : retired.age + AGE_W'(1);
 
   always_ff @(posedge i_clk) begin

@@ -41,7 +41,7 @@ package dh_agc_pkg;
   localparam int RAMP_LIMIT = 43541;  // 0.25 dB of amplitude in units of G, ramp after a held jump
   localparam int FIRST_LIMIT = 87082;  // 0.5 dB, the ramp's first update after a pooled held jump
   localparam int AGE_W = 4;  // gear updates with |E| at LEVEL_AGE_ERROR or more, saturating
-  localparam int LEVEL_AGE_ERROR = 1 << (LOG_FRAC - 2);  // 0.75 dB of power
+  localparam int LEVEL_AGE_ERROR = 3 << (LOG_FRAC - 5);  // 0.28 dB of power
   localparam int AGE_LIMIT = 12;  // a level change or reacquire past this age is late
   localparam int LATE_LIMIT = 87082;  // 0.5 dB of amplitude in units of G, a late move
   localparam int QUIET_W = 4;

@@ -97,7 +97,7 @@ typedef struct {
   double gain, ps, pl, pf, level_avg;
   double rise, fall; /* step sums U and D in setpoint powers */
   int cs, cl, cf, u, state, count, limited, quiet;
-  int age;    /* windows since the level average reached 0.75 dB */
+  int age;    /* windows with the level average at 0.28 dB or more on one side */
   int pooled; /* the last held jump rested on a whole short window */
   double setpoint, applied; /* S and Sa */
   int jumps, moves;         /* held gear jumps, level changes and late moves, setpoint moves */
@@ -172,9 +172,12 @@ static void agc_slot_end(agc_t *a) {
     double average = a->state == AGC_IDLE && a->u >= 1 ? a->level_avg + (es - a->level_avg) / (1 << AGC_AVG_WEIGHT) : 0;
     int settle = 0;
     double applied = se;
-    /* a level change or reacquire whose average has stood at 0.75 dB or more
-       for more than AGC_AGE_LIMIT windows is late, and moves by 0.5 dB at most */
-    int age = a->state == AGC_IDLE && a->u >= 1 && fabs(average) >= 0.25 ? (a->age < 15 ? a->age + 1 : 15) : 0;
+    /* a level change or reacquire whose average has stood at 0.28 dB or more,
+       on one side, for more than AGC_AGE_LIMIT windows is late, and moves by
+       0.5 dB at most */
+    int age = a->state == AGC_IDLE && a->u >= 1 && fabs(average) >= 0.09375 && (average < 0) == (a->level_avg < 0)
+                  ? (a->age < 15 ? a->age + 1 : 15)
+                  : 0;
     int late = !a->no_late_move && age > AGC_AGE_LIMIT;
     a->age = age;
     if (fabs(es) >= 2) {
