@@ -25,7 +25,9 @@ The loop has three gears, chosen from the size of the error:
   takes its whole error and starts the ramp again.
 
 An average of the 64-sample window errors catches a level change of 1.5 dB
-or more within a few windows and takes it as a jump. Every jump after the
+or more within a few windows and takes it as a jump. A level change that
+the average finds only after it has stood for a long time is taken as a
+held move of at most 0.5 dB instead (see Level change). Every jump after the
 cold start is held. It sets the hold flag (``tok.hold``) on the channel's
 tokens until the ramp's first update after it, because the stages behind
 the AGC see it as a level step of the same size. Those stages freeze their
@@ -77,6 +79,8 @@ applied Sa       unsigned 16  setpoint the loop works toward, 0 until loaded
 level average E  signed 13    average of es, L units, zero outside IDLE
 quiet count Q    unsigned 4   gear updates in IDLE since the last hold, to 15
 ramp limit R     1 bit        ramp updates limited to 0.25 dB
+pooled P         1 bit        the last held jump rested on a whole short window
+level age A      unsigned 4   gear updates with E' off zero on one side, to 15
 ================ ============ ===============================================
 
 ``o_gain`` in decibels is 6.0206 x ``o_gain`` / 4,096. The applied gain runs
@@ -124,6 +128,9 @@ DETECT and Cs >= 64, the following gear rules run:
     el = T - (L(Pl') - L(Cl'))
     W  = 64 x 2^min(u, 6)
     E' = E + floor((es - E) / 2^a) if the state is IDLE and u >= 1, else 0
+    A' = min(A + 1, 15) if the state is IDLE, u >= 1, |E'| >= 96 and E'
+         lies on the same side of zero as E (E' < 0 exactly when E < 0),
+         else 0
 
 Sa is the applied setpoint and E the level average (see Setpoint and Level
 change). a is 2 when the channel's NCO step (RATIO) is at least 2^23, which
@@ -131,27 +138,46 @@ is at most 4 samples per symbol at the AGC, and 3 otherwise. The first of
 these rules that holds is applied:
 
 1. Jump, if es >= 2,048 or es <= -2,048: G = G + es x 2^9, u = 0,
-   Pl = 0, Cl = 0, E = 0. If u >= 1 or the state is SETTLE, the jump is
-   held and R = 1: a jump in SETTLE keeps the state, and one in IDLE sets
-   it to SETTLE and Pf = 0, Cf = 0. Otherwise R = 0.
-2. Reacquire, if Cl' >= W, u >= 6 and (el >= 384 or el <= -384):
-   G = G + el x 2^9, u = 0, Pl = 0, Cl = 0, Pf = 0, Cf = 0, E = 0, R = 1
-   and the state becomes SETTLE.
+   Pl = 0, Cl = 0, E = 0, P = 1. If u >= 1 or the state is SETTLE, the
+   jump is held and R = 1: a jump in SETTLE keeps the state, and one in
+   IDLE sets it to SETTLE and Pf = 0, Cf = 0. Otherwise R = 0.
+2. Reacquire, if Cl' >= W, u >= 6 and (el >= 384 or el <= -384): a late
+   move on el if A' > 12, and otherwise G = G + el x 2^9, u = 0, Pl = 0,
+   Cl = 0, Pf = 0, Cf = 0, E = 0, R = 1, P = 1 and the state becomes
+   SETTLE.
 3. Level change, if the state is IDLE, u >= 1 and (E' >= 512 or
-   E' <= -512): G = G + es x 2^9, u = 0, Pl = 0, Cl = 0, Pf = 0, Cf = 0,
-   E = 0, R = 1 and the state becomes SETTLE.
+   E' <= -512): a late move on es if A' > 12, and otherwise
+   G = G + es x 2^9, u = 0, Pl = 0, Cl = 0, Pf = 0, Cf = 0, E = 0, R = 1,
+   P = 1 and the state becomes SETTLE.
 4. Track, if Cl' >= W: G = G + D, u = min(u + 1, 65,535), Pl = 0, Cl = 0,
    E = E'.
 5. Otherwise Pl = Pl', Cl = Cl', E = E' and G is unchanged, unless a
    setpoint move is due (see Applied setpoint).
 
+A late move on the error e moves G by at most 0.5 dB (87,082 in units of
+G) and keeps u, R and P:
+
+    G = G + min(max(e x 2^9, -87,082), 87,082)
+
+It sets E = 0, Pf = 0, Cf = 0 and the state to SETTLE, and it clears Pl and
+Cl when Cl' >= W, and otherwise sets Pl = Pl', Cl = Cl'. A is set to A'
+by rules 4 and 5 without a setpoint move, and to zero by every other rule
+and by a step jump.
+
 The tracking step D is
 
     D = floor(el x 2^9 / 2^k)
     D = min(max(D, -43,541), 43,541) when R = 1 and u >= 1
+    D = min(max(D, -87,082), 87,082) when R = 1, u = 0 and P = 1
 
 so after a held jump every ramp update moves the gain by at most 0.25 dB
-(43,541 in units of G). R is the ramp limit flag. It is set by every held
+(43,541 in units of G), and the first, at u = 0, by at most 0.5 dB when the
+jump rested on a whole short window or more. P marks such a jump: gear
+rules 1 to 3 set it and a step jump clears it, so the first update after a
+step jump, which rests on 8 to 31 samples, still takes its whole error.
+Without the bound the first update adds the spread of a second 64-sample
+window to that of the first, and one window 1.8 dB off the mean doubled a
+1.5 dB level change on the top-level runs. R is the ramp limit flag. It is set by every held
 jump and cleared only by a gear jump that is not held and by a channel
 start, so the cold-start ramp is not limited. The limit keeps the ramp
 from moving the slicer's level by more than the equalizer's tracking
@@ -201,6 +227,30 @@ signal (see Performance).
 The average is zero outside IDLE and before the first tracking update, so
 the cold-start ramp and every span of the hold flag are left to the other
 rules.
+
+A step of about 1.5 dB leaves E near its threshold, so the level change
+can fire thousands of samples after the step. By then the equalizer's
+level detector has restored the step at its slicer on its own, within a
+few tens of symbols, and its restore period of 511 symbols has closed
+(equalizer note, Level detector). A whole jump would then be added to the
+restore still held in the slicer gain, and the equalizer's restore in the
+hold misreads the inner levels beyond about 1.9 dB. The level age A
+therefore counts the gear updates for which E' has stood 0.28 dB or more
+(96) from zero on one side. When A' exceeds 12, so E' has been off zero
+for 13 windows or more (832 samples, 360 symbols at 6.92 MBaud and
+D = 1), a level change or reacquire is late and is taken as a held move
+of at most 0.5 dB that keeps u, and the rest is left to the tracking
+updates, which the equalizer's leak and taps follow. A fresh step finds
+E' at most a few windows from zero, or moves E' across zero, which
+restarts A, so it is taken whole. A change of 2 dB is caught by about the
+fifth window at a = 2.
+
+With 0.75 dB instead of 0.28 dB the average of a 1 dB step, which spreads
+about 0.2 dB, fell under the limit now and then, and a level change on
+one window 3.2 dB off was taken whole 8,300 samples after the step. The
+side condition keeps the rest of an earlier step on the other side from
+ageing a fresh one: on the top-level runs E went from -1.0 to +1.6 dB at
+a 3 dB step down without coming within 0.28 dB of zero.
 
 Level steps
 -----------
@@ -505,9 +555,9 @@ Context
 -------
 
 Each channel keeps G, Ps, Cs, Pl, Cl, u, Pf, Cf, the step state, Sa, E, Q,
-R, U and D in a 246-bit context, swapped through ``dh_ctx`` as one word.
+R, U, D, A and P in a 251-bit context, swapped through ``dh_ctx`` as one word.
 The context RAM is one ``fakeram7_64x256`` macro, one row per channel,
-which keeps the 1,968 bits of eight channels out of flip-flops. The sums
+which keeps the 2,008 bits of eight channels out of flip-flops. The sums
 and the step state are written in cycle 3 of a beat, which for the slot's
 last beat is the swap cycle and lands in the outgoing context. The
 out-of-window and low tests run in the same cycle on the shifted product
@@ -694,6 +744,36 @@ stages behind the AGC for their hold spans. Its jump (up to 5.8 dB here)
 is taken back by that update, within the flag. The signals have no noise,
 echo or other channel.
 
+``make agc-step-study AGC_STEP_STUDY_ARGS='--study tails'`` counts, on the
+same steady signals, the excursions of U and D away from zero that reach
+each of a range of thresholds, which shows how the rate falls with the
+threshold. With 8 x 10^6 samples a case (seed 2):
+
+======= ===== ======== ================================ ======================
+Order   sps   Hu, Hd   U excursions reaching 10, 12,    D excursions reaching
+                       14, 16 base powers               4, 5, 6, 7
+======= ===== ======== ================================ ======================
+16-QAM  4.6   16, 7    27, 0, 0, 0                      13, 1, 0, 0
+64-QAM  4.0   14, 6    63, 5, 0, 0                      20, 0, 0, 0
+64-QAM  4.6   16, 7    196, 31, 3, 1                    67, 7, 0, 0
+256-QAM 2.31  10, 4    0, 0, 0, 0                       0, 0, 0, 0
+256-QAM 2.67  14, 6    1, 0, 0, 0                       0, 0, 0, 0
+256-QAM 3.46  14, 6    23, 0, 0, 0                      9, 0, 0, 0
+256-QAM 4.0   14, 6    107, 6, 1, 0                     22, 5, 1, 0
+256-QAM 4.6   16, 7    317, 68, 14, 0                   74, 6, 1, 0
+======= ===== ======== ================================ ======================
+
+At their own thresholds the sums crossed 3 times in the 1.2 x 10^8
+samples of the 15 cases (16-, 64- and 256-QAM at 2.31, 2.67, 3.46, 4.0 and
+4.6 samples per symbol): U and D once each on 256-QAM at 4.0 and U once on
+64-QAM at 4.6. The count falls by about 4 to 15 times for every 2 base
+powers of U and for every base power of D, so thresholds raised by 4 and 2
+would cut the rate by one to two orders. In the steps study raising Hu to
+14, 20 and 24 and Hd to 5, 8 and 10 in the three bands delayed the
+detection of a +6 dB step at 4.6 samples per symbol from a median of 8 to
+12 samples, of a -6 dB step from 96 to 137 and of a -10 dB step from 33 to
+47 (256-QAM, 200 steps a row), so it was not made.
+
 Allowed transient at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -763,7 +843,7 @@ would need a gain write inside the beat, outside the gain-update pipeline.
 
 The pooled correction would need Cf widened from 5 to 7 bits and Pf from
 36 to 38 bits, the SETTLE condition on Cs and the choice of ef as the
-update's error in SETTLE. The context would grow from 246 to 250 bits and
+update's error in SETTLE. The context would grow from 251 to 255 bits and
 still fit one row of its macro. The lower orders were not studied with
 these rules, so they would be enabled for order 5 alone until the
 top-level step runs are repeated.
@@ -807,9 +887,13 @@ Limitations
 - The step sums detect a steady signal's peaks or dips up to about
   2.5 x 10^-7 times per sample (256-QAM at 4.0 samples per symbol), and
   each such detection jumps by the error of its own window, up to 5.8 dB
-  in the study, and flags 72 to about 100 samples (see False detections). The rate was counted on noiseless signals alone. Noise,
-  echoes or an adjacent channel raise the peak-to-average ratio and were
-  not counted.
+  in the study, and flags 72 to about 100 samples (see False detections).
+  Raised thresholds would cut the rate, but the count of the sums'
+  excursions and the steps study show that they would also delay the
+  detection of real steps by several samples up and by 14 to 41 samples
+  down. The rate was counted on
+  noiseless signals alone. Noise, echoes or an adjacent channel raise the
+  peak-to-average ratio and were not counted.
 - A step up of 1.5 dB is found by U in up to 10 % of the steps of the
   study and then taken as a step jump on the 8 to 23 samples of the step
   window, whose error spreads more than that of a 64-sample window. A step
@@ -819,11 +903,14 @@ Limitations
   neither step sum, so they are left to the gear rules, which flag them
   only from their held jump or level change, 64 to 255 samples after the
   step, and the level change jumps on the error of one 64-sample window,
-  which spreads by about 0.5 dB. The equalizer's level detector covers the
-  samples before that jump. On the top-level runs this is the cause of the
-  windows that still break the rule (test plan, Level steps): 2 of 160
-  steps of 3 dB and 2 of 280 ladder steps, all of them steps down of 1.5
-  or 3 dB.
+  which spreads by about 0.5 dB and is the window that carried E over its
+  threshold, so it errs more often outward (one window 3.3 dB off was seen
+  on a 1.5 dB step). The equalizer's level detector acts on those samples
+  first, and its restore cannot follow a step down beyond about 1.9 dB. On
+  the top-level runs this is the cause of the windows that still break the
+  rule (test plan, Level steps): over seeds 1 to 10, 2 of 160 steps of
+  3 dB and 2 of 280 ladder steps, all of them 3 dB steps down with 5 to 11
+  uncorrectable packets and no lock fall.
 - The step jump rests on 8 to 23 samples, so it can miss the new level by
   several dB. Rule 2 and the ramp's first update take what is left, within
   the hold. The miss was not measured for the present rules.
@@ -837,6 +924,15 @@ Limitations
   constant of 2^``agc_shift`` windows of 4,096 samples (262,144 samples at
   ``agc_shift`` = 6). Such a change is left to the equalizer's level
   detector (equalizer note, Level detector).
+- A late move takes 0.5 dB of a step of about 1.5 dB, and the rest, about
+  1 dB, is left to the tracking updates with the same time constant, held
+  meanwhile by the equalizer's slicer gain and taps. E then stands off
+  zero, so a later step to the other side reaches the level-change
+  threshold one or two windows later than from zero. On the top-level
+  ladder (seed 8) a 3 dB step down after such a remainder of -0.6 dB fired
+  at the fourth full window and cost 9 uncorrectable packets. A fresh step to the
+  same side as a remainder of 0.28 dB or more that has stood for 13
+  windows is itself taken as a late move. This was reasoned, not run.
 - A level change of 1.13 to 1.5 dB within the first six ramp updates after
   a held jump is followed by at most 0.25 dB an update until u reaches 6
   and the reacquire can take it. This was reasoned, not run.

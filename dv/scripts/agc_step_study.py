@@ -217,6 +217,38 @@ def steps(args, rng):
                       flush=True)
 
 
+def excursions(increment):
+    """Largest value of each excursion of max(0, U + increment) away from zero."""
+    total = np.cumsum(increment)
+    sums = total - np.minimum.accumulate(np.minimum(total, 0))
+    starts = np.flatnonzero(np.r_[True, sums[:-1] == 0])
+    return np.maximum.reduceat(sums, starts)
+
+
+def tails(args, rng):
+    print("Steady signal at the setpoint: excursions of the step sums that reach each threshold, in base powers")
+    rise_levels = (8, 10, 12, 14, 16, 18, 20)
+    fall_levels = (3, 4, 5, 6, 7, 8)
+    print(f"{'order':>5} {'sps':>5} {'samples':>10} {'Hu':>3} {'Hd':>3}  U: "
+          + " ".join(f"{h:>5}" for h in rise_levels) + "  D: " + " ".join(f"{h:>5}" for h in fall_levels))
+    chunk = 2_000_000
+    for order in args.orders:
+        for sps in args.sps:
+            rules = Rules(BUILTIN[order], sps)
+            rise, fall = [], []
+            done = 0
+            while done < args.samples:
+                level, _, _, _ = rules.tests(shaped(order, sps, chunk, rng))
+                rise.append(excursions(level - rules.rise_drift) / rules.base)
+                fall.append(excursions(rules.fall_drift - level) / rules.base)
+                done += chunk
+            rise, fall = np.concatenate(rise), np.concatenate(fall)
+            print(f"{order:>5} {sps:>5} {done:>10} {rules.rise_limit // rules.base:>3} "
+                  f"{rules.fall_limit // rules.base:>3}  U: "
+                  + " ".join(f"{int(np.sum(rise >= h)):>5}" for h in rise_levels) + "  D: "
+                  + " ".join(f"{int(np.sum(fall >= h)):>5}" for h in fall_levels), flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--orders", type=int, nargs="+", default=[16, 64, 256])
@@ -225,7 +257,7 @@ def main():
     parser.add_argument("--steps", type=int, default=400, help="steps per case")
     parser.add_argument("--step-db", type=float, nargs="+", default=[-20, -10, -6, -3, -1.5, 1.5, 3, 5, 6, 10, 20])
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--study", choices=["steady", "steps", "both"], default="both")
+    parser.add_argument("--study", choices=["steady", "steps", "both", "tails"], default="both")
     args = parser.parse_args()
     args.samples = int(args.samples)
     rng = np.random.default_rng(args.seed)
@@ -233,6 +265,8 @@ def main():
         steps(args, rng)
     if args.study in ("steady", "both"):
         steady(args, rng)
+    if args.study == "tails":
+        tails(args, rng)
     return 0
 
 

@@ -104,7 +104,8 @@ typedef struct {
   /* study options */
   int change_on_average; /* level change takes E' instead of es */
   int no_ramp_limit;
-  int no_late_move; /* a late level change or reacquire jumps as an early one */
+  int no_late_move; /* the rules before the late move and the pooled first update */
+  int no_pooled;    /* the first update after a pooled held jump is not limited */
 } agc_t;
 
 static double agc_effective(const agc_t *a) { return a->applied > 0 ? a->applied : a->setpoint; }
@@ -238,7 +239,7 @@ static void agc_slot_end(agc_t *a) {
       }
       double move = el / 2 / (1 << k);
       if (a->limited && a->u >= 1 && !a->no_ramp_limit) move = fmax(-AGC_RAMP_LIMIT, fmin(AGC_RAMP_LIMIT, move));
-      else if (a->limited && a->pooled && !a->no_late_move && !a->no_ramp_limit)
+      else if (a->limited && a->pooled && !a->no_late_move && !a->no_pooled && !a->no_ramp_limit)
         move = fmax(-AGC_FIRST_LIMIT, fmin(AGC_FIRST_LIMIT, move));
       agc_set(a, a->gain + move);
       a->u = a->u < 65535 ? a->u + 1 : 65535;
@@ -620,7 +621,7 @@ static void tally_add(tally_t *t, const tally_t *e) {
 }
 
 typedef struct {
-  int change_on_average, no_ramp_limit, no_late_move;
+  int change_on_average, no_ramp_limit, no_late_move, no_pooled;
 } options_t;
 
 static options_t options;
@@ -639,6 +640,7 @@ static int event_run(const order_t *o, double es_n0, const double *events, int c
   c.agc.change_on_average = options.change_on_average;
   c.agc.no_ramp_limit = options.no_ramp_limit;
   c.agc.no_late_move = options.no_late_move;
+  c.agc.no_pooled = options.no_pooled;
   int total = WARMUP + count * EVENT_SPAN;
   rs_t rs;
   rs_start(&rs, total + 8 * CODEWORD * DEPTH);
@@ -981,6 +983,7 @@ static void study_trace(double db, int seed, int span) {
   c.agc.change_on_average = options.change_on_average;
   c.agc.no_ramp_limit = options.no_ramp_limit;
   c.agc.no_late_move = options.no_late_move;
+  c.agc.no_pooled = options.no_pooled;
   double agc_before = 0;
   for (int n = 0; n < WARMUP + span; n++) {
     if (n == WARMUP) {
@@ -1067,6 +1070,7 @@ int main(int argc, char **argv) {
     if (!strcmp(argv[i], "average")) options.change_on_average = 1;
     if (!strcmp(argv[i], "no-ramp-limit")) options.no_ramp_limit = 1;
     if (!strcmp(argv[i], "no-late-move")) options.no_late_move = 1;
+    if (!strcmp(argv[i], "no-pooled")) options.no_pooled = 1;
   }
   if (!strcmp(what, "steps")) {
     study_steps(seeds, order_by_name(256), NOISELESS, all_sizes, 8);
