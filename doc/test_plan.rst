@@ -2044,12 +2044,12 @@ for that token, and the model applies the setpoint moves of the AGC note
        +4.94 dB at 128-QAM, so half the way up is +0.89 and +2.47 dB
        there. The last window lasts 12,000 symbols (20 windows a run).
 
-Every run was judged on seeds 1 to 4 (``STEP_SEED=1`` to ``4``) of this
-build: 64 windows a step size, 112 for the ladder and the two 256-QAM
-setpoint runs and 80 for each order run. A run passes when every window
-meets the rule and the AGC trace is exact. The runs that fail on seed 1
-are listed in ``dv/known_failures.txt``. Each run took 13 to 51 s, two at
-a time.
+``-3``, ``-6``, ``-10`` and the ladder were judged on seeds 1 to 4
+(``STEP_SEED=1`` to ``4``) of this build, 64 windows a step size and 112
+for the ladder, and the other runs below on seed 1. A run passes when
+every window meets the rule and the AGC trace is exact. The runs that fail
+on seed 1 are listed in ``dv/known_failures.txt``. Each run took 10 to
+60 s, two at a time.
 
 .. list-table::
    :header-rows: 1
@@ -2060,14 +2060,14 @@ a time.
      - Result and the windows that break the rule (lock falls, largest
        uncorrectable count)
    * - ``test-tb-agc-step-256-1``
-     - 16, 16, 16, 16
-     - pass on every seed
+     - 16, not run
+     - pass on seed 1, seeds 2 to 4 not run on this build
    * - ``test-tb-agc-step-256-1p5``
-     - 16, 16, 16, 16
-     - pass on every seed
+     - 16, not run
+     - pass on seed 1, seeds 2 to 4 not run on this build
    * - ``test-tb-agc-step-256-3``
-     - 16, 16, 15, 16
-     - fails on seed 3: down 1 of 32 (0, 5), up 0 of 32
+     - 16, 15, 16, 16
+     - fails on seed 2: down 1 of 32 (0, 8), up 0 of 32
    * - ``test-tb-agc-step-256-6``
      - 16, 16, 16, 16
      - pass on every seed
@@ -2075,32 +2075,31 @@ a time.
      - 16, 16, 16, 16
      - pass on every seed
    * - ``test-tb-agc-step-256-15``
-     - 16, 16, 16, 16
-     - pass on every seed
+     - 16, not run
+     - pass on seed 1, seeds 2 to 4 not run on this build
    * - ``test-tb-agc-step-256-ladder``
-     - 28, 28, 27, 27
-     - fails on seeds 3 and 4: 1.5 dB down 1 of 8 (0, 13), 3 dB down
-       1 of 8 (0, 5), every other size and direction 0 of 8
+     - 28, 28, 28, 27
+     - fails on seed 4: 3 dB down 1 of 8 (0, 11), every other size and
+       direction 0 of 8
    * - ``test-tb-agc-setpoint``
-     - 28, 28, 28, 28
-     - pass on every seed
+     - 28, not run
+     - pass on seed 1, seeds 2 to 4 not run on this build
    * - ``test-tb-agc-setpoint-slow``
-     - 28, 28, 28, 28
-     - pass on every seed
+     - 28, not run
+     - pass on seed 1, seeds 2 to 4 not run on this build
    * - ``test-tb-agc-setpoint-32``
-     - 20, 20, 20, 20
-     - pass on every seed
+     - 20, not run
+     - pass on seed 1, seeds 2 to 4 not run on this build
    * - ``test-tb-agc-setpoint-64``
-     - 20, 20, 20, 20
-     - pass on every seed
+     - 20, not run
+     - pass on seed 1, seeds 2 to 4 not run on this build
    * - ``test-tb-agc-setpoint-128``
-     - 20, 20, 20, 20
-     - pass on every seed
+     - 20, not run
+     - pass on seed 1, seeds 2 to 4 not run on this build
 
-On the build before the AGC's step sums, the two runs below were judged on more seeds, each run taking 9 to 25 s.
-The failing seeds are in ``make test`` and listed in
-``dv/known_failures.txt``, and the passing seeds other than 1 run outside
-CI.
+The two runs below were judged on more seeds. The failing seeds of the
+build before are in ``make test``, and the passing seeds other than 1 run
+outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -2110,36 +2109,28 @@ CI.
      - Windows met
      - Result and the windows that break the rule
    * - ``test-tb-agc-step-256-sizes``
-     - 197 of 200 on seeds 1 to 10 (19 on seed 4, 18 on seed 9, 20 on
-       the others)
-     - fails on seeds 4 and 9: 10 dB up 2 of 20 (13 uncorrectable
-       packets on seed 4; on seed 9 EQ_DD, frame and transport-stream
-       lock fall 459 symbols after the step, the carrier 3,577 symbols
-       after it, and 45 packets are lost), 1.5 dB up 1 of 20 (8
-       uncorrectable packets, seed 9), every other size and direction 0
-       of 20
+     - 200 of 200 on seeds 1 to 10
+     - pass on every seed
    * - ``test-tb-agc-step-orders``
-     - 95 of 96 on seeds 1 to 4 (23 on seed 4, 24 on the others)
-     - fails on seed 4: the 128-QAM 10 dB step up costs 12 uncorrectable
-       packets without a lock fall; every step at 16-, 32- and 64-QAM
-       meets the rule
+     - 96 of 96 on seeds 1 to 4
+     - pass on every seed
 
 No window raised AUTO_RESTART or LOS, and no LOCK bit fell in any window.
-The three windows that break the rule are steps down of 1.5 and 3 dB,
-which cost 5, 5 and 13 uncorrectable packets. Such a step drifts neither
-step sum of the AGC, so it is taken by the level change after three
-64-sample windows, unflagged until then (AGC note, Limitations).
+The window that breaks the rule on seeds 1 to 4 is a step down of 3 dB.
+Such a step drifts neither step sum of the AGC, so it is taken by the
+level change after three or more 64-sample windows, unflagged until then
+(AGC note, Limitations).
 
-``test-tb-agc-step-256-3``, ``-6``, ``-10`` and ``-ladder`` were also run
-on seeds 5 to 10. ``-6`` and ``-10`` met 96 of 96 windows and the ladder
-168 of 168. ``-3`` met 95 of 96, and fails on seed 8 with one step down
-of 3 dB (0, 5).
+``test-tb-agc-step-256-3`` and ``-ladder`` were also run on seeds 5 to 10.
+``-3`` met 95 of 96 windows, and fails on seed 8 with one 3 dB step down
+(0, 5). The ladder met 167 of 168, and fails on seed 8 with one 3 dB step
+down (0, 9), which came while the AGC held the remainder of a late move.
+On the build before the AGC's late moves, ``-3`` failed on seeds 2, 3
+and 8 and the ladder on seeds 3 (a 1.5 dB step down that lost EQ_DD, frame
+and transport-stream lock and 37 packets) and 4, and ``-sizes`` on seed 9.
 
-Over the 64 steps of each step run on seeds 1 to 4 the model took 2 level
-changes at 1 dB, 58 level changes and 6 step jumps at 1.5 dB, 33 level
-changes and 31 step jumps at 3 dB, 62 step jumps and 2 level changes at
-6 dB, and 64 step jumps at 10 and at 15 dB. At 1 dB the loop's tracking
-followed the other steps.
+Over the 400 channel steps of ``-sizes`` on seeds 1 to 10 the model took
+20 late moves.
 
 The AGC trace was bit-exact through every step of the step runs and the
 ladder and through every setpoint write of the setpoint runs.

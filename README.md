@@ -87,7 +87,7 @@ It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutant
 
 ## Measured results
 
-Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, the frame sync's second byte per symbol, which no order below 1024-QAM produces, the AGC's held jumps, level change and setpoint moves, the equalizer's level detector and bounded slicer-gain leak, the phase loop's narrow-gear entry, the register file's refusal of an APB transfer cut off by a block reset, the port load and drive of both constraint files, the AGC's step sums, the equalizer level detector's spread gate and its one restore period per chain of self-restores, and the layout's fixed floorplan. The AGC's step sums and the spread gate were built and measured apart, each on a build that held only one of them, and then merged. A row that names this build gives the figures of the build that held the change it measures (the AGC's runs on the step sums alone, the drift, echo and setpoint runs on the spread gate alone), and on the merged build only `make ci` and `make synth` were run. The layout, equivalence and gate-level rows give the build before both changes, and those runs were not repeated on this build. The rows that name release 1.0 were not repeated. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
+Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, the frame sync's second byte per symbol, which no order below 1024-QAM produces, the AGC's held jumps, level change and setpoint moves, the equalizer's level detector and bounded slicer-gain leak, the phase loop's narrow-gear entry, the register file's refusal of an APB transfer cut off by a block reset, the port load and drive of both constraint files, the AGC's step sums, late moves and bounded first ramp update, the equalizer level detector's spread gate and its one restore period per chain of self-restores, and the layout's fixed floorplan. The level-step rows that name this build were measured on the build with the late moves; CI, synthesis and layout were not run on it. The AGC's step sums and the spread gate were built and measured apart, each on a build that held only one of them, and then merged. A row that names this build gives the figures of the build that held the change it measures (the AGC's runs on the step sums alone, the drift, echo and setpoint runs on the spread gate alone), and on the merged build only `make ci` and `make synth` were run. The layout, equivalence and gate-level rows give the build before both changes, and those runs were not repeated on this build. The rows that name release 1.0 were not repeated. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -107,9 +107,9 @@ Every figure below was measured by the make target named, on the eight-channel b
 | The same, about 250 errors per point (in CI) | as above | 64-QAM +0.31 dB (+0.22 to +0.40), 256-QAM +0.44 dB (+0.34 to +0.53) | `make test-tb-ser-closed-64`, `-256` |
 | 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | met on this build: the four seeds pass, no lock event and no uncorrectable packet in a step window | `make test-tb-agc-step`, `-2` to `-4` |
 | The same on 32- and 128-QAM at 6.92 and 1.74 MBaud, a step in constant modulus and a live setpoint write | as above, and no LOCK bit falls before lock after the step in constant modulus | met on this build on all four seeds (release 1.0 missed it on two), no uncorrectable packet in a step window and no symbol error on the setpoint writes | `make test-tb-agc-step-odd` (CI), `-odd-2` to `-odd-4` (outside CI) |
-| Level steps of 1 to 15 dB down and back up on two locked 256-QAM channels, linear, two-channel build (the rule holds for every step of up to 20 dB, up or down) | no LOCK bit falls, at most 4 uncorrectable packets a step, no packet lost, no restart | not met at 3 dB down and 1.5 dB down on the build with the AGC's step sums alone: over seeds 1 to 4 (eight steps a channel a run) 1 dB 64 of 64 windows, 1.5 dB 64 of 64, 3 dB 63 of 64, 6 dB 64 of 64, 10 dB 64 of 64, 15 dB 64 of 64, and the ladder of 1 to 20 dB on both channels at once, each step judged over 12,000 symbols, 110 of 112 (1.5 dB down 7 of 8, 3 dB down 7 of 8); over seeds 5 to 10 3 dB 95 of 96, 6 and 10 dB 96 of 96 and the ladder 168 of 168; every miss is a step down, with no lock fall; release 1.0's build met 0 of 64 at 1 and at 1.5 dB, 21 at 3 dB, 37 at 6 dB and 52 at 10 dB | `make test-tb-agc-step-256-1`, `-1p5`, `-3`, `-6`, `-10`, `-15`, `-ladder` (`STEP_SEED=1` in CI) |
-| Steps of 1, 1.5, 3, 6 and 10 dB down and back up on both 256-QAM channels together, each judged over the 4,000 symbols after it, two-channel build | as above | not met on the build before the AGC's step sums and the spread gate: over seeds 1 to 10, 197 of 200 channel steps; 10 dB up 18 of 20 (13 uncorrectable packets on one, lock falls and 45 packets lost on the other), 1.5 dB up 19 of 20 (8 uncorrectable packets), every other size and direction 20 of 20 | `make test-tb-agc-step-256-sizes` (seed 1), `-sizes-2` to `-10` (4 and 9 in CI, the others outside CI) |
-| Steps of 3, 6 and 10 dB down and back up at 16- and 32-QAM, then 64- and 128-QAM, each judged over 12,000 symbols, two-channel build | as above | not met on the build before the AGC's step sums and the spread gate: over seeds 1 to 4, 95 of 96 channel steps, every step at 16-, 32- and 64-QAM, 23 of 24 at 128-QAM (a 10 dB step up with 12 uncorrectable packets) | `make test-tb-agc-step-orders` (seed 1), `-orders-2` to `-4` (4 in CI, the others outside CI) |
+| Level steps of 1 to 15 dB down and back up on two locked 256-QAM channels, linear, two-channel build (the rule holds for every step of up to 20 dB, up or down) | no LOCK bit falls, at most 4 uncorrectable packets a step, no packet lost, no restart | not met at 3 dB down on this build: `-3` 158 of 160 windows on seeds 1 to 10 (a 3 dB step down with 8 and with 5 uncorrectable packets on seeds 2 and 8), the ladder of 1 to 20 dB on both channels at once, each step judged over 12,000 symbols, 278 of 280 on seeds 1 to 10 (3 dB down with 11 and 9 on seeds 4 and 8), `-6` and `-10` 64 of 64 each on seeds 1 to 4, `-1`, `-1p5` and `-15` 16 of 16 each on seed 1; no lock fall and no packet lost; the build before the AGC's late moves met 157 of 160 and 278 of 280 on the same seeds, with a lock fall and 37 packets lost on ladder seed 3; release 1.0's build met 0 of 64 at 1 and at 1.5 dB, 21 at 3 dB, 37 at 6 dB and 52 at 10 dB | `make test-tb-agc-step-256-1`, `-1p5`, `-3`, `-6`, `-10`, `-15`, `-ladder` (`STEP_SEED=1` in CI) |
+| Steps of 1, 1.5, 3, 6 and 10 dB down and back up on both 256-QAM channels together, each judged over the 4,000 symbols after it, two-channel build | as above | met on this build: over seeds 1 to 10, 200 of 200 channel steps; the build before the AGC's late moves met 198 (seed 9: the 1.5 dB step up of channel 0 lost EQ_DD, frame and transport-stream lock and 39 packets, the 3 dB step up of channel 1 cost 5 uncorrectable packets) | `make test-tb-agc-step-256-sizes` (seed 1), `-sizes-2` to `-10` (4 and 9 in CI, the others outside CI) |
+| Steps of 3, 6 and 10 dB down and back up at 16- and 32-QAM, then 64- and 128-QAM, each judged over 12,000 symbols, two-channel build | as above | met on this build: over seeds 1 to 4, 96 of 96 channel steps | `make test-tb-agc-step-orders` (seed 1), `-orders-2` to `-4` (4 in CI, the others outside CI) |
 | Live AGC setpoint writes on two locked channels, 256-QAM beside 32-, 64- or 128-QAM, down to -6 dB and up to the field's limit | no LOCK bit falls, no packet lost, at most 4 uncorrectable packets a write | met on this build: every window of every setpoint run over seeds 1 to 4 (112 windows in each 256-QAM pair run and 80 in each mixed-order run, writes of -4.5 and -6 dB included, which release 1.0's build failed on every seed), with the AGC trace compared through every write and exact | `make test-tb-agc-setpoint`, `-setpoint-slow`, `-setpoint-32`, `-64`, `-128` |
 | APB transfers cut off by a block reset of 1 to 3 cycles, every kind of access, setup or access phase in the reset | completed within a bound and answered as the interface's Reset section gives, the next transfer served | met on this build: 252 of 252 accesses at eight and at two channels, each refused with PSLVERR in the second cycle out of reset; table writes cut in their access phase reached their table (allowed by the interface) | `make test-tb-apb-reset`, `-apb-reset-two`, `test-ctrl-apb` |
 | Two 20 dB steps down within 13 ms on one channel | no false loss of signal | met at 2, 6, 9 and 12 ms on 16- and 32-QAM | `make test-tb-agc-double` |
@@ -134,8 +134,8 @@ Every figure below was measured by the make target named, on the eight-channel b
 
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` with the failure lines it is known to print, and does not fail CI while it fails in those checks alone.
 
-- Steps down of 1.5 and 3 dB on locked 256-QAM channels still miss the level-step rule on a few steps: over seeds 1 to 10 two of 160 windows of `test-tb-agc-step-256-3` (5 uncorrectable packets each, seeds 3 and 8) and two of 280 of `-ladder` (1.5 dB down with 13 on seed 3, 3 dB down with 5 on seed 4) break it, with no lock fall and no packet lost. Such a step is within the reach of neither step sum of the AGC (D drifts up only below -5 dB), so the AGC takes it by its level change after three 64-sample windows (192 to 255 samples), unflagged until then, and that jump rests on the error of the last window alone, which spreads by about 0.5 dB. In the traced window (seed 8) the gain overshot the new level by 0.47 dB and the decision errors lasted from decision 41 to 242. CI runs seed 1, on which both runs pass, so these misses are not in `dv/known_failures.txt`. Steps of 6 and 10 dB met every window on seeds 1 to 10 and 15 dB on seeds 1 to 4.
-- Level steps also miss the rule in the runs with 4,000-symbol windows on 256-QAM and at the lower orders (`test-tb-agc-step-256-sizes-4` and `-9`, `test-tb-agc-step-orders-4`, all listed known failures; seed 1 of both runs passes). Over seeds 1 to 10 of the 256-QAM run, 3 of 200 channel steps break it, two of them 10 dB steps up. At 16- to 128-QAM one of 96 steps breaks it, a 10 dB step up at 128-QAM. None was traced.
+- Steps down of 3 dB on locked 256-QAM channels still miss the level-step rule on a few steps: over seeds 1 to 10 two of 160 windows of `test-tb-agc-step-256-3` (8 and 5 uncorrectable packets, seeds 2 and 8) and two of 280 of `-ladder` (11 and 9, seeds 4 and 8) break it, with no lock fall and no packet lost. Such a step is within the reach of neither step sum of the AGC (D drifts up only below -5 dB), so the equalizer's level detector acts on it first and the AGC takes it by its level change after three or more 64-sample windows, unflagged until then, on the error of the window that carried its average over the threshold. On ladder seed 8 the step came while the AGC still held a remainder of -0.6 dB of an earlier 1.5 dB step that it had taken as a late move, so the level change came at the fourth window (AGC note, Limitations). CI runs seed 1, on which both runs pass, so these misses are not in `dv/known_failures.txt`. Steps of 6 and 10 dB met every window on seeds 1 to 4 and 15 dB on seed 1.
+- At 1.5 dB the AGC and the equalizer's level detector both act on a step: the detector restores the step at its slicer within a few tens of symbols, and the AGC's level change can come thousands of samples later. The AGC takes such a late change as a held move of at most 0.5 dB and leaves the rest to its slow tracking, so for about 262,144 samples its gain stays about 1 dB off while the equalizer's slicer gain and taps hold the difference. On the equalizer model (`make eq-step`'s program, 48 steps a size and direction) the AGC rules of this build gave more uncorrectable packets than the rules before at 2 and 3 dB down (134 and 11 against 79 and 5, 4 and 1 steps over 4 against 2 and 1, two EQ_DD falls at 2 dB down against none) and fewer at 2 dB up (11 against 44); the model has no timing loop.
 - LOCK.CARRIER and LOCK.EQ_DD rise and fall again before LOCK.TS at 256-QAM with roll-off 0.15 in the mixed 256-QAM run (6 of 72 acquisitions over `MIXED_SEED` 1 to 6, `test-tb-lockdet-mixed-256-2`, `-3`, `-5` and `-6` listed as known failures), although the fixed-order run `test-tb-lockdet` counts none in 33. EQ_DD fell in FRAME in 2 of them, and one of those channels was restarted in FRAME and reached LOCK.TS only at 38,206 symbols. A frame lock taken in constant modulus was lost in TRACK before LOCK.TS in 2 acquisitions of that run and in 1 of the mixed-order runs. The runs count these frame-lock losses but do not fail on them, because no note states a rate for them. None was traced.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`, and its coverage build in `make coverage`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
 - `test-tb-mode-load-long` has no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails it. It prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
