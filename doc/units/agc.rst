@@ -910,7 +910,8 @@ Limitations
   the top-level runs this is the cause of the windows that still break the
   rule (test plan, Level steps): over seeds 1 to 10, 2 of 160 steps of
   3 dB and 2 of 280 ladder steps, all of them 3 dB steps down with 5 to 11
-  uncorrectable packets and no lock fall.
+  uncorrectable packets and no lock fall. Steps of 2 dB down fare worse
+  (README, Known issues) and have no run of their own.
 - The step jump rests on 8 to 23 samples, so it can miss the new level by
   several dB. Rule 2 and the ramp's first update take what is left, within
   the hold. The miss was not measured for the present rules.

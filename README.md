@@ -135,6 +135,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` with the failure lines it is known to print, and does not fail CI while it fails in those checks alone.
 
 - Steps down of 3 dB on locked 256-QAM channels still miss the level-step rule on a few steps: over seeds 1 to 10 two of 160 windows of `test-tb-agc-step-256-3` (8 and 5 uncorrectable packets, seeds 2 and 8) and two of 280 of `-ladder` (11 and 9, seeds 4 and 8) break it, with no lock fall and no packet lost. Such a step is within the reach of neither step sum of the AGC (D drifts up only below -5 dB), so the equalizer's level detector acts on it first and the AGC takes it by its level change after three or more 64-sample windows, unflagged until then, on the error of the window that carried its average over the threshold. On ladder seed 8 the step came while the AGC still held a remainder of -0.6 dB of an earlier 1.5 dB step that it had taken as a late move, so the level change came at the fourth window (AGC note, Limitations). CI runs seed 1, on which both runs pass, so these misses are not in `dv/known_failures.txt`. Steps of 6 and 10 dB met every window on seeds 1 to 4 and 15 dB on seed 1.
+- Steps of 2 dB have no run in the project. With a copy of the testbench, outside the repository, that takes 2 dB steps in the course of `test-tb-agc-step-256-3`, seeds 1 to 4 met 59 of 64 windows on this build and 61 of 64 on the build before the AGC's late moves. Every miss follows a 2 dB step down: 11 uncorrectable packets on seed 1, and on seeds 2 and 4 EQ_DD, frame and transport-stream lock fall and 35 and 38 packets are lost (counted in the window of the next step); the build before misses seeds 1 (10) and 4 (the same lock fall). In the traced step (seed 2, channel 1) the equalizer's level detector triggered about 60 samples after the step, and the AGC's level change came 640 samples after it, because its 64-sample window errors averaged about 1.3 dB, under the 1.5 dB threshold, for nine windows. A step down of about 2 dB lies beyond the equalizer's restore (about 1.9 dB) and within the reach of neither step sum. Not traced further.
 - At 1.5 dB the AGC and the equalizer's level detector both act on a step: the detector restores the step at its slicer within a few tens of symbols, and the AGC's level change can come thousands of samples later. The AGC takes such a late change as a held move of at most 0.5 dB and leaves the rest to its slow tracking, so for about 262,144 samples its gain stays about 1 dB off while the equalizer's slicer gain and taps hold the difference. On the equalizer model (`make eq-step`'s program, 48 steps a size and direction) the AGC rules of this build gave more uncorrectable packets than the rules before at 2 and 3 dB down (134 and 11 against 79 and 5, 4 and 1 steps over 4 against 2 and 1, two EQ_DD falls at 2 dB down against none) and fewer at 2 dB up (11 against 44); the model has no timing loop.
 - LOCK.CARRIER and LOCK.EQ_DD rise and fall again before LOCK.TS at 256-QAM with roll-off 0.15 in the mixed 256-QAM run (6 of 72 acquisitions over `MIXED_SEED` 1 to 6, `test-tb-lockdet-mixed-256-2`, `-3`, `-5` and `-6` listed as known failures), although the fixed-order run `test-tb-lockdet` counts none in 33. EQ_DD fell in FRAME in 2 of them, and one of those channels was restarted in FRAME and reached LOCK.TS only at 38,206 symbols. A frame lock taken in constant modulus was lost in TRACK before LOCK.TS in 2 acquisitions of that run and in 1 of the mixed-order runs. The runs count these frame-lock losses but do not fail on them, because no note states a rate for them. None was traced.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`, and its coverage build in `make coverage`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
