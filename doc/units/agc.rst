@@ -128,9 +128,7 @@ DETECT and Cs >= 64, the following gear rules run:
     el = T - (L(Pl') - L(Cl'))
     W  = 64 x 2^min(u, 6)
     E' = E + floor((es - E) / 2^a) if the state is IDLE and u >= 1, else 0
-    A' = min(A + 1, 15) if the state is IDLE, u >= 1, |E'| >= 96 and E'
-         lies on the same side of zero as E (E' < 0 exactly when E < 0),
-         else 0
+    A' = min(A + 1, 15) if the state is IDLE, u >= 1, (E' >= 96 or E' <= -96) and (E' < 0 exactly when E < 0), else 0
 
 Sa is the applied setpoint and E the level average (see Setpoint and Level
 change). a is 2 when the channel's NCO step (RATIO) is at least 2^23, which
