@@ -1108,8 +1108,8 @@ static int step_two_dispatch(const char *name) {
     test_two_orders(seed);
   else if (!strcmp(test, "agc_step_256_1p5"))
     test_two_step(1.5, seed);
-  else if (!strcmp(test, "agc_step_256_1") || !strcmp(test, "agc_step_256_3") || !strcmp(test, "agc_step_256_6") ||
-           !strcmp(test, "agc_step_256_10") || !strcmp(test, "agc_step_256_15"))
+  else if (!strcmp(test, "agc_step_256_1") || !strcmp(test, "agc_step_256_2") || !strcmp(test, "agc_step_256_3") ||
+           !strcmp(test, "agc_step_256_6") || !strcmp(test, "agc_step_256_10") || !strcmp(test, "agc_step_256_15"))
     test_two_step(atoi(test + 13), seed);
   else
     return 0;

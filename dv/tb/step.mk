@@ -2,7 +2,7 @@
 # other three seeds of the cross-order run take about four minutes of CPU
 # each, so they run outside CI.
 TOP_TESTS += test-tb-agc-step-odd test-tb-agc-double
-TOP_TESTS += test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15
+TOP_TESTS += test-tb-agc-step-256-2 test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15
 TOP_TESTS += test-tb-agc-setpoint test-tb-agc-setpoint-slow
 TOP_TESTS += test-tb-agc-step-256-1 test-tb-agc-step-256-1p5 test-tb-agc-step-256-ladder
 TOP_TESTS += test-tb-agc-setpoint-32 test-tb-agc-setpoint-64 test-tb-agc-setpoint-128
@@ -16,7 +16,7 @@ STEP_SEED_CI      := test-tb-agc-step-256-sizes-4 test-tb-agc-step-256-sizes-9 t
 TOP_TESTS += $(STEP_SEED_CI)
 
 .PHONY: test-tb-agc-step-odd test-tb-agc-step-odd-2 test-tb-agc-step-odd-3 test-tb-agc-step-odd-4 test-tb-agc-double
-.PHONY: test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15
+.PHONY: test-tb-agc-step-256-2 test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15
 .PHONY: test-tb-agc-setpoint test-tb-agc-setpoint-slow
 .PHONY: test-tb-agc-step-256-1 test-tb-agc-step-256-1p5 test-tb-agc-step-256-ladder
 .PHONY: test-tb-agc-setpoint-32 test-tb-agc-setpoint-64 test-tb-agc-setpoint-128
@@ -41,15 +41,22 @@ test-tb-agc-double: $(TB_SRRC_SET)
 # $(call tb_two_run,NAME,SEED,PLUSARGS) on the two-channel build
 tb_two_run = $(call tb_run_top,$(TB_DIR)/tb_two.f,dh_tb_two,$(1),$(2),$(3))
 
-# Two locked 256-QAM channels step down by 1, 1.5, 3, 6, 10 or 15 dB and
+# Two locked 256-QAM channels step down by 1, 1.5, 2, 3, 6, 10 or 15 dB and
 # back up, eight steps each, 3,000 to 8,000 symbols apart. STEP_SEED selects
 # another transmitter seed and dwell draw (1 in CI).
 STEP_SEED ?= 1
 step_suffix = $(if $(filter-out 1,$(STEP_SEED)),_s$(STEP_SEED))
 
-test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 test-tb-agc-step-256-15: \
+test-tb-agc-step-256-2 test-tb-agc-step-256-3 test-tb-agc-step-256-6 test-tb-agc-step-256-10 \
+  test-tb-agc-step-256-15: \
   test-tb-agc-step-256-%: $(TB_SRRC_SET)
 	@$(call tb_two_run,agc_step_256_$*$(if $(filter-out 1,$(STEP_SEED)),_s$(STEP_SEED)),16$*,+test=agc_step_256_$*@$(STEP_SEED) +cycles=2500000 $(PATH_ARGS))
+
+# The 2 dB steps on transmitter seed 4, a listed known failure
+TOP_TESTS += test-tb-agc-step-256-2-4
+.PHONY: test-tb-agc-step-256-2-4
+test-tb-agc-step-256-2-4: $(TB_SRRC_SET)
+	@$(call tb_two_run,agc_step_256_2_s4,162,+test=agc_step_256_2@4 +cycles=2500000 $(PATH_ARGS))
 
 # Fourteen writes of the AGC setpoint on two locked 256-QAM channels, 3,000
 # symbols apart (+1.5, 0, -3 and 0 dB over and over) and 8,000 apart
