@@ -12,6 +12,8 @@ SPAN = 10  # symbols each side of the pulse
 SLOT = 16  # samples of a channel's slot at the AGC, D = 1
 FAST_MIN = 8
 LOW_RUN = 16
+RISE_LIMITS = (18, 24, 28)  # Hu in base powers at or below 2.67, to 4 and above 4 samples per symbol
+FALL_LIMITS = (9, 12, 15)  # Hd
 BUILTIN = {16: 2560, 32: 5120, 64: 10752, 128: 20992, 256: 43520}
 
 
@@ -61,7 +63,7 @@ def shaped(order, sps, samples, rng):
 class Rules:
     """Sample tests of the AGC at setpoint S and a samples-per-symbol band."""
 
-    def __init__(self, setpoint, sps):
+    def __init__(self, setpoint, sps, rise_limits=RISE_LIMITS, fall_limits=FALL_LIMITS):
         self.setpoint = setpoint
         n = next(k for k in range(9) if 4**k >= setpoint or k == 8)
         self.n = n
@@ -74,8 +76,10 @@ class Rules:
         self.base = (setpoint << 10) >> (2 * n)
         ratio = int(2 / sps * (1 << 24))
         band = (ratio >> 22) & 3
-        self.rise_limit = self.base * {3: 10, 2: 14}.get(band, 16)
-        self.fall_limit = self.base * {3: 4, 2: 6}.get(band, 7)
+        near, mid, far = rise_limits
+        self.rise_limit = self.base * {3: near, 2: mid}.get(band, far)
+        near, mid, far = fall_limits
+        self.fall_limit = self.base * {3: near, 2: mid}.get(band, far)
         self.rise_drift = 2 * self.base
         self.fall_drift = (5 * self.base) >> 4
         self.rms = math.sqrt(1024 * setpoint)
@@ -168,7 +172,7 @@ def steady(args, rng):
     chunk = 2_000_000
     for order in args.orders:
         for sps in args.sps:
-            rules = Rules(BUILTIN[order], sps)
+            rules = Rules(BUILTIN[order], sps, args.rise_limits, args.fall_limits)
             counts = {"rise": 0, "fall": 0, "out": 0, "run": 0}
             jumps = 0
             largest = 0.0
@@ -195,7 +199,7 @@ def steps(args, rng):
     before, after = 200, 256
     for order in args.orders:
         for sps in args.sps:
-            rules = Rules(BUILTIN[order], sps)
+            rules = Rules(BUILTIN[order], sps, args.rise_limits, args.fall_limits)
             y_all = shaped(order, sps, args.steps * (before + after), rng)
             for db in args.step_db:
                 gain = 10 ** (db / 20)
@@ -227,14 +231,14 @@ def excursions(increment):
 
 def tails(args, rng):
     print("Steady signal at the setpoint: excursions of the step sums that reach each threshold, in base powers")
-    rise_levels = (8, 10, 12, 14, 16, 18, 20)
-    fall_levels = (3, 4, 5, 6, 7, 8)
+    rise_levels = args.rise_levels
+    fall_levels = args.fall_levels
     print(f"{'order':>5} {'sps':>5} {'samples':>10} {'Hu':>3} {'Hd':>3}  U: "
           + " ".join(f"{h:>5}" for h in rise_levels) + "  D: " + " ".join(f"{h:>5}" for h in fall_levels))
     chunk = 2_000_000
     for order in args.orders:
         for sps in args.sps:
-            rules = Rules(BUILTIN[order], sps)
+            rules = Rules(BUILTIN[order], sps, args.rise_limits, args.fall_limits)
             rise, fall = [], []
             done = 0
             while done < args.samples:
@@ -257,6 +261,14 @@ def main():
     parser.add_argument("--steps", type=int, default=400, help="steps per case")
     parser.add_argument("--step-db", type=float, nargs="+", default=[-20, -10, -6, -3, -1.5, 1.5, 3, 5, 6, 10, 20])
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rise-limits", type=int, nargs=3, default=list(RISE_LIMITS),
+                        help="Hu of the three bands, in base powers")
+    parser.add_argument("--fall-limits", type=int, nargs=3, default=list(FALL_LIMITS),
+                        help="Hd of the three bands, in base powers")
+    parser.add_argument("--rise-levels", type=int, nargs="+", default=[8, 10, 12, 14, 16, 18, 20],
+                        help="levels of U counted by --study tails, in base powers")
+    parser.add_argument("--fall-levels", type=int, nargs="+", default=[3, 4, 5, 6, 7, 8],
+                        help="levels of D counted by --study tails, in base powers")
     parser.add_argument("--study", choices=["steady", "steps", "both", "tails"], default="both")
     args = parser.parse_args()
     args.samples = int(args.samples)

@@ -50,15 +50,15 @@ package dh_agc_pkg;
   localparam int COARSE_W = 7;  // output rail magnitude in units of 2^n, A = 2^(7 + n)
   localparam int COARSE_POWER_W = 2 * COARSE_W + 1;
   localparam int BASE_W = 11;  // setpoint power in coarse units, 257 .. 1,024
-  localparam int RISE_W = 14;  // step-up sum U, below RISE_LIMIT_FAR x the base
-  localparam int FALL_W = 13;  // step-down sum D, below FALL_LIMIT_FAR x the base
+  localparam int RISE_W = 15;  // step-up sum U, below RISE_LIMIT_FAR x the base
+  localparam int FALL_W = 14;  // step-down sum D, below FALL_LIMIT_FAR x the base
   localparam int RISE_DRIFT = 2;  // step-up drift in base powers, 3 dB above the setpoint
-  localparam int RISE_LIMIT_NEAR = 10;  // step-up threshold in base powers, 2.67 samples per symbol or fewer
-  localparam int RISE_LIMIT_MID = 14;
-  localparam int RISE_LIMIT_FAR = 16;  // above 4 samples per symbol
-  localparam int FALL_LIMIT_NEAR = 4;  // step-down threshold in base powers
-  localparam int FALL_LIMIT_MID = 6;
-  localparam int FALL_LIMIT_FAR = 7;
+  localparam int RISE_LIMIT_NEAR = 18;  // step-up threshold in base powers, 2.67 samples per symbol or fewer
+  localparam int RISE_LIMIT_MID = 24;
+  localparam int RISE_LIMIT_FAR = 28;  // above 4 samples per symbol
+  localparam int FALL_LIMIT_NEAR = 9;  // step-down threshold in base powers
+  localparam int FALL_LIMIT_MID = 12;
+  localparam int FALL_LIMIT_FAR = 15;
   localparam int FALL_SHIFT = 4;  // step-down drift is FALL_FRACTION / 2^FALL_SHIFT of the base
   localparam int FALL_FRACTION = 5;
 
