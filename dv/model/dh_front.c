@@ -341,7 +341,7 @@ static void agc_push(stage_t *s, double re, double im) {
   long cr = agc_coarse(yr, n), ci = agc_coarse(yi, n), level = cr * cr + ci * ci;
   int band = (int)((s->cfg.agc_ratio >> 22) & 3);
   long rise_limit = base * (band == 3 ? 18 : band == 2 ? 24 : 28);
-  long fall_limit = base * (band == 3 ? 9 : band == 2 ? 12 : 15);
+  long fall_limit = base * (band == 3 ? 10 : band == 2 ? 12 : 16);
   long rise = s->rise_sum + level - 2 * base, fall = s->fall_sum + ((5 * base) >> 4) - level;
   int rise_detect = armed && rise >= rise_limit, fall_detect = run_armed && fall >= fall_limit;
   long rise_kept = armed && rise > 0 ? rise : 0, fall_kept = run_armed && fall > 0 ? fall : 0;

@@ -56,9 +56,9 @@ package dh_agc_pkg;
   localparam int RISE_LIMIT_NEAR = 18;  // step-up threshold in base powers, 2.67 samples per symbol or fewer
   localparam int RISE_LIMIT_MID = 24;
   localparam int RISE_LIMIT_FAR = 28;  // above 4 samples per symbol
-  localparam int FALL_LIMIT_NEAR = 9;  // step-down threshold in base powers
+  localparam int FALL_LIMIT_NEAR = 10;  // step-down threshold in base powers
   localparam int FALL_LIMIT_MID = 12;
-  localparam int FALL_LIMIT_FAR = 15;
+  localparam int FALL_LIMIT_FAR = 16;
   localparam int FALL_SHIFT = 4;  // step-down drift is FALL_FRACTION / 2^FALL_SHIFT of the base
   localparam int FALL_FRACTION = 5;
 
