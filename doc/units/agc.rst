@@ -35,8 +35,8 @@ loops and lock detectors while the flag is set.
 
 Beside the gears, a level-step detector watches every output sample. Two
 cumulative sums of the output power against the setpoint find a step up of
-5 dB or more and a step down of 6 dB or more (a 10 dB step within 10
-samples up and 26 down at 2.31 samples per symbol). A sample out of a
+5 dB or more and a step down of 6 dB or more (a 10 dB step within 13
+samples up and 58 down at 2.31 samples per symbol). A sample out of a
 wide window and a run of 16 low samples find the largest steps at once.
 Such a step bypasses the gears. The detecting sample sets the hold flag,
 and at the slot end the AGC jumps to the new level and starts the ramp
@@ -73,8 +73,8 @@ updates u        unsigned 16  windows since the last jump, saturates at 65,535
 step sum Pf      unsigned 36  sum of I^2 + Q^2 of the step window's input samples
 step count Cf    unsigned 5   samples in the step window
 step state       2 bits       IDLE (0), DETECT (1), SETTLE (2) or DROP (3)
-step-up sum U    unsigned 14  coarse output power above 2 Pb, zero outside IDLE
-step-down sum D  unsigned 13  coarse output power below 0.31 Pb, zero outside IDLE
+step-up sum U    unsigned 15  coarse output power above 2 Pb, zero outside IDLE
+step-down sum D  unsigned 14  coarse output power below 0.31 Pb, zero outside IDLE
 applied Sa       unsigned 16  setpoint the loop works toward, 0 until loaded
 level average E  signed 13    average of es, L units, zero outside IDLE
 quiet count Q    unsigned 4   gear updates in IDLE since the last hold, to 15
@@ -305,10 +305,17 @@ top bits of the channel's RATIO at each beat:
 ================================ ==================== ==== ====
 Band                             RATIO[23:22]          Hu   Hd
 ================================ ==================== ==== ====
-2.67 samples per symbol or fewer 3                    10   4
-2.67 to 4                        2                    14   6
-above 4                          0 or 1               16   7
+2.67 samples per symbol or fewer 3                    18   10
+2.67 to 4                        2                    24   12
+above 4                          0 or 1               28   16
 ================================ ==================== ==== ====
+
+The thresholds are set against the tails of the sums on a steady signal
+(see False detections), so that a steady channel sees a false detection
+about once in 10^12 samples, which is one in 17 hours at 16 Msps. A step
+of 5 or 6 dB is found later than with lower thresholds, and a step down of
+6 dB above 4 samples per symbol is often left to the gear rules (see
+Level-step figures).
 
 In these formulas S stands for the effective setpoint Se of the gain
 update, taken from the channel's context at each beat: the applied setpoint
@@ -553,9 +560,9 @@ Context
 -------
 
 Each channel keeps G, Ps, Cs, Pl, Cl, u, Pf, Cf, the step state, Sa, E, Q,
-R, U, D, A and P in a 251-bit context, swapped through ``dh_ctx`` as one word.
+R, U, D, A and P in a 253-bit context, swapped through ``dh_ctx`` as one word.
 The context RAM is one ``fakeram7_64x256`` macro, one row per channel,
-which keeps the 2,008 bits of eight channels out of flip-flops. The sums
+which keeps the 2,024 bits of eight channels out of flip-flops. The sums
 and the step state are written in cycle 3 of a beat, which for the slot's
 last beat is the swap cycle and lands in the outgoing context. The
 out-of-window and low tests run in the same cycle on the shifted product
@@ -639,24 +646,24 @@ for 256-QAM, and "found" counts the steps detected within 256 samples at
 ======= ===== ================ ================
 Step    Found Delay, 2.31 sps  Delay, 4.6 sps
 ======= ===== ================ ================
-+20 dB  400   1, 2, 5          1, 3, 6
-+10 dB  400   2, 5, 10         3, 10, 17
-+6 dB   400   5, 16, 30        9, 24, 47
-+5 dB   400   8, 22, 46        13, 36, 61
-+3 dB   397   36, 116, 194     50, 168, 235
--6 dB   400   56, 116, 188     93, 187, 241
--10 dB  400   19, 23, 26       33, 40, 45
--20 dB  400   14, 14, 14       16, 16, 16
++20 dB  400   1, 2, 4          1, 3, 7
++10 dB  400   3, 7, 13         4, 12, 23
++6 dB   400   10, 21, 38       14, 35, 87
++5 dB   400   15, 35, 61       22, 56, 95
++3 dB   344   79, 206, 246     92, 222, 244
+-6 dB   378   150, 221, 239    199, 240, 254
+-10 dB  400   47, 53, 58       75, 86, 92
+-20 dB  400   16, 16, 16       16, 16, 16
 ======= ===== ================ ================
 
-At 4.6 samples per symbol 390 of 400 steps of -6 dB and at least 392 of
-every other row were found. At 3.46 samples per symbol the delays lie
-between the two columns, and 16- and 64-QAM give medians within 11
-samples of these in the same study. Steps of -1.5 and -3 dB were found in
-at most 2 of 400 (the gear rules take them), and +1.5 dB steps in 25 to
-37 of 400 for 256-QAM and up to 40 for 64-QAM. The delay of the flag's
-fall and the gain error left by the first jump were not measured for
-these rules.
+At 4.6 samples per symbol 196 of 400 steps of -6 dB and 318 of +3 dB
+were found, and every step of the other rows. The steps the sums miss
+within 256 samples are left to the gear rules, which take a -6 dB step as
+a held jump or a level change within a few 64-sample windows. This is
+reasoned from their thresholds and was not run in the study. Steps of -1.5 and -3 dB were found in at most 1 of 400 and
++1.5 dB steps in none. Other orders and samples per symbol were not run
+in this study at these thresholds. The delay of the flag's fall and the
+gain error left by the first jump were not measured.
 
 The first correction of a step rests on 8 to 31 samples, so it leaves an
 amplitude error at the slicer when the equalizer's hold ends, which the
@@ -713,64 +720,58 @@ symbol. No make target measures it.
 ``make agc-step-study`` counts the detections of all four sample tests on
 steady shaped QAM at the setpoint, each followed by its jump at the slot
 end (D = 1) or, for a run, by its cancel, and restarts the tests after it.
-"Largest jump" is the largest error of the step window that a detection
-jumped by. A zero count means a rate below 3 / samples (95 %).
+A zero count means a rate below 3 / samples (95 %).
 
-======= =============================== ========== ========== ===== ============
-Order   Samples per symbol              Samples    Detections Jumps Largest jump
-======= =============================== ========== ========== ===== ============
-16-QAM  2.0, 2.31, 2.67, 3.46, 4.0, 4.6 1.6 x 10^7 0 in each  0     -
-64-QAM  2.0, 2.31, 2.67, 4.0            1.6 x 10^7 0 in each  0     -
-64-QAM  3.46                            1.6 x 10^7 1 (run)    0     -
-64-QAM  4.6                             1.6 x 10^7 1 (D)      1     5.8 dB
-256-QAM 2.0, 2.31, 2.67                 1.6 x 10^7 0 in each  0     -
-256-QAM 3.46                            1.6 x 10^7 1 (U)      1     0.0 dB
-256-QAM 4.0                             1.6 x 10^7 4 (U)      4     2.3 dB
-256-QAM 4.6                             1.6 x 10^7 2 (U, run) 1     1.1 dB
-32-QAM  2.31, 4.6                       8 x 10^6   0 in each  0     -
-32-QAM  4.0                             8 x 10^6   1 (D)      1     1.1 dB
-128-QAM 2.31, 4.0, 4.6                  8 x 10^6   0 in each  0     -
-======= =============================== ========== ========== ===== ============
+======= =============================== ========== =============== =====
+Order   Samples per symbol              Samples    Detections      Jumps
+======= =============================== ========== =============== =====
+16-QAM  2.0, 2.31, 2.67, 3.46, 4.0, 4.6 1.6 x 10^7 0 in each       0
+64-QAM  2.0, 2.31, 2.67, 3.46, 4.0      1.6 x 10^7 0 in each       0
+64-QAM  4.6                             1.6 x 10^7 1 (run)         0
+256-QAM 2.0, 2.31, 2.67, 3.46, 4.0, 4.6 1.6 x 10^7 0 in each       0
+32-QAM  2.31, 4.0                       8 x 10^6   0 in each       0
+32-QAM  4.6                             8 x 10^6   1 (run)         0
+128-QAM 2.31, 4.0, 4.6                  8 x 10^6   0 in each       0
+======= =============================== ========== =============== =====
 
-So the rate is below 2 x 10^-7 per sample (95 %) at 2.67 samples per
-symbol or fewer for 16-, 64- and 256-QAM, and the highest count, 4 in
-1.6 x 10^7 (2.5 x 10^-7) on 256-QAM at 4.0 samples per symbol, is at the
-top of the middle band. At 16 Msps (D = 1) 2.5 x 10^-7 is four detections
-a second on a channel. Each flags the channel's tokens from the detection
-to the end of the ramp's first update, 72 to about 100 samples, and holds the
-stages behind the AGC for their hold spans. Its jump (up to 5.8 dB here)
-is taken back by that update, within the flag. The signals have no noise,
-echo or other channel.
+The step sums did not cross in any of the 3.4 x 10^8 samples, and the
+two runs were cancelled without a jump. The signals have no noise, echo
+or other channel.
 
+A count of 3 x 10^8 samples cannot show a rate near 10^-12, so the
+thresholds rest on the tails of the sums.
 ``make agc-step-study AGC_STEP_STUDY_ARGS='--study tails'`` counts, on the
 same steady signals, the excursions of U and D away from zero that reach
-each of a range of thresholds, which shows how the rate falls with the
-threshold. With 8 x 10^6 samples a case (seed 2):
+each of a range of levels. With 4 x 10^7 samples a case (seed 11 for
+256-QAM, 12 for 64-QAM):
 
-======= ===== ======== ================================ ======================
-Order   sps   Hu, Hd   U excursions reaching 10, 12,    D excursions reaching
-                       14, 16 base powers               4, 5, 6, 7
-======= ===== ======== ================================ ======================
-16-QAM  4.6   16, 7    27, 0, 0, 0                      13, 1, 0, 0
-64-QAM  4.0   14, 6    63, 5, 0, 0                      20, 0, 0, 0
-64-QAM  4.6   16, 7    196, 31, 3, 1                    67, 7, 0, 0
-256-QAM 2.31  10, 4    0, 0, 0, 0                       0, 0, 0, 0
-256-QAM 2.67  14, 6    1, 0, 0, 0                       0, 0, 0, 0
-256-QAM 3.46  14, 6    23, 0, 0, 0                      9, 0, 0, 0
-256-QAM 4.0   14, 6    107, 6, 1, 0                     22, 5, 1, 0
-256-QAM 4.6   16, 7    317, 68, 14, 0                   74, 6, 1, 0
-======= ===== ======== ================================ ======================
+======= ===== ======== ============================ ===========================
+Order   sps   Hu, Hd   U excursions reaching 10,    D excursions reaching 3,
+                       12, 14, 16 base powers       4, 5, 6, 7, 8
+======= ===== ======== ============================ ===========================
+64-QAM  2.31  18, 10   0, 0, 0, 0                   11, 0, 0, 0, 0, 0
+64-QAM  4.0   24, 12   308, 36, 2, 0                1,347, 135, 15, 2, 0, 0
+64-QAM  4.6   28, 16   1,007, 125, 11, 0            2,836, 374, 50, 4, 1, 1
+256-QAM 2.31  18, 10   0, 0, 0, 0                   15, 2, 0, 0, 0, 0
+256-QAM 2.67  18, 10   3, 0, 0, 0                   61, 1, 0, 0, 0, 0
+256-QAM 3.46  24, 12   105, 4, 0, 0                 483, 27, 4, 2, 0, 0
+256-QAM 4.0   24, 12   526, 58, 5, 0                1,282, 124, 13, 1, 0, 0
+256-QAM 4.6   28, 16   1,574, 267, 42, 4            2,816, 351, 37, 8, 2, 1
+======= ===== ======== ============================ ===========================
 
-At their own thresholds the sums crossed 3 times in the 1.2 x 10^8
-samples of the 15 cases (16-, 64- and 256-QAM at 2.31, 2.67, 3.46, 4.0 and
-4.6 samples per symbol): U and D once each on 256-QAM at 4.0 and U once on
-64-QAM at 4.6. The count falls by about 4 to 15 times for every 2 base
-powers of U and for every base power of D, so thresholds raised by 4 and 2
-would cut the rate by one to two orders. In the steps study raising Hu to
-14, 20 and 24 and Hd to 5, 8 and 10 in the three bands delayed the
-detection of a +6 dB step at 4.6 samples per symbol from a median of 8 to
-12 samples, of a -6 dB step from 96 to 137 and of a -10 dB step from 33 to
-47 (256-QAM, 200 steps a row), so it was not made.
+No excursion came near a threshold. Over the levels counted the count falls
+by about 3 times a base power of U above 4 samples per symbol and 5 times
+or more below, and by 4 to 10 times a base power of D above 2.67 samples
+per symbol and 7 to 30 times below. Carried on at those factors from the
+highest level counted, the thresholds give between about 10^-13 and
+10^-11 false detections a sample, the highest for D above 4 samples per
+symbol, where the tail thins slowest. This
+is an extrapolation: the last counts are 1 to 5 excursions, and the rate
+at the thresholds was not measured. The earlier thresholds (10, 14 and 16
+for Hu, 4, 6 and 7 for Hd) crossed 3 times in 1.2 x 10^8 samples of the
+same signals, about four detections a second at 16 Msps on 256-QAM at 4.0
+samples per symbol, each flagging 72 to about 100 samples with a jump of
+up to 5.8 dB.
 
 Allowed transient at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -863,8 +864,8 @@ Limitations
   is removed keeps the gain below its limit, so no loss of signal is
   flagged. The frame timeout of the sequencer then restarts the channel.
 - The samples of a step before its detecting one are not held at the AGC:
-  up to 13 of a 20 dB step down, up to 25 of a 10 dB step down and up to
-  29 of a 6 dB step up at 2.31 samples per symbol in the study, and more at
+  up to 15 of a 20 dB step down, up to 57 of a 10 dB step down and up to
+  37 of a 6 dB step up at 2.31 samples per symbol in the study, and more at
   4.6 (see Level-step figures). They reach the equalizer's decisions after
   the matched filter's and the equalizer's delays, and the consumers' hold
   spans must cover them.
@@ -879,24 +880,35 @@ Limitations
   for which we estimate about one in five of the detections at D = 2, more
   at D = 4 (4 samples per slot) and fewer at D = 1. 32- and 128-QAM were
   not counted.
+- The low run is the only test that the study saw detect on a steady
+  signal at these thresholds: runs of 16 low samples came 5 times in
+  4 x 10^7 samples of 64-QAM at 4.6 samples per symbol and once at 4.0,
+  and never at 3.46 or fewer or on 16-QAM. Each flags a few tokens, and
+  the equalizer holds and restores its slicer after any flag as after a
+  step. No run of 20 came in the same samples. A longer run above 4
+  samples per symbol would need a step count of 6 bits and was not built.
 - A cancelled detection does not reset the quiet count Q, so a setpoint
   move can follow the few flagged tokens of a cancelled run at the next
   gear update. Its effect has not been run.
-- The step sums detect a steady signal's peaks or dips up to about
-  2.5 x 10^-7 times per sample (256-QAM at 4.0 samples per symbol), and
-  each such detection jumps by the error of its own window, up to 5.8 dB
-  in the study, and flags 72 to about 100 samples (see False detections).
-  Raised thresholds would cut the rate, but the count of the sums'
-  excursions and the steps study show that they would also delay the
-  detection of real steps by several samples up and by 14 to 41 samples
-  down. The rate was counted on
-  noiseless signals alone. Noise, echoes or an adjacent channel raise the
-  peak-to-average ratio and were not counted.
-- A step up of 1.5 dB is found by U in up to 10 % of the steps of the
-  study and then taken as a step jump on the 8 to 23 samples of the step
-  window, whose error spreads more than that of a 64-sample window. A step
-  up of 3 dB is found in almost every case, but late (median 36 samples at
-  2.31 samples per symbol).
+- The false detection rate of the step sums near 10^-12 a sample is
+  extrapolated from the tails of the sums on noiseless signals, not
+  measured (see False detections). Noise, echoes or an adjacent channel
+  change the power's distribution and were not counted. On one top-level
+  run (``test-tb-drift`` at seed 1) a dip of 16 samples below -8 dB at 2.31 samples per symbol carried D to 4.1
+  base powers within 8 x 10^5 samples of four channels, which the study
+  puts at about one in 2 x 10^7 samples, so the top-level signal's tail
+  may be heavier than the study's. A false detection flags 72 to about
+  100 samples and jumps by the error of its own window.
+- The thresholds delay the sums' detection of a 5 or 6 dB step (median 15
+  and 10 samples at 2.31 samples per symbol, 22 and 14 at 4.6) and of a
+  10 dB step down (47 and 75), and leave half of the -6 dB steps above 4
+  samples per symbol to the gear rules, which flag them only from their
+  jump (see Level-step figures).
+- A step up of 3 dB is found by U in 86 % of the steps of the study at
+  2.31 samples per symbol, late (median 79 samples), and then taken as a
+  step jump on the 8 to 23 samples of the step window, whose error spreads
+  more than that of a 64-sample window. The rest are left to the gear
+  rules.
 - A step down of 5 dB or less and a step up of less than 3 dB drive
   neither step sum, so they are left to the gear rules, which flag them
   only from their held jump or level change, 64 to 255 samples after the
