@@ -909,6 +909,11 @@ Limitations
   step jump on the 8 to 23 samples of the step window, whose error spreads
   more than that of a 64-sample window. The rest are left to the gear
   rules.
+  On the equalizer's model (``eq_step steps 64``, 128 steps a case) the
+  late jump of a 3 dB step up cost 42 uncorrectable packets and one
+  EQ_DD fall, against 3 packets and none when U found the step at a
+  median of 36 samples with Hu = 10, and 6 dB steps down cost 25 packets
+  against 22.
 - A step down of 5 dB or less and a step up of less than 3 dB drive
   neither step sum, so they are left to the gear rules, which flag them
   only from their held jump or level change, 64 to 255 samples after the
