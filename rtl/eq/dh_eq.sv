@@ -1092,6 +1092,7 @@ module dh_eq
       .i_retired_lms   (last_eq_mode_r == EQ_LMS),
       .i_retired_run   (last_set_r.run),
       .i_retired_narrow(retired.phase.narrow),
+      .i_retired_trial (retired.phase.settle != '1),
       .i_retired_held  (retired.held),
       .i_mode          (i_mode),
       .i_tune          (i_tune),
@@ -1101,19 +1102,22 @@ module dh_eq
 
   // CARRIER VERDICT
   // The lock post reads the retired set two cycles before it leaves, so the
-  // gear and the held flag are delayed to match: narrow is good, wide is bad,
-  // and a slot with held symbols posts neither.
+  // gear and the held flag are delayed to match: narrow past its trial is
+  // good, wide is bad, and the trial or a slot with held symbols posts
+  // neither.
   logic [1:0] verdict_narrow_r;
+  logic [1:0] verdict_trial_r;
   logic [1:0] verdict_held_r;
 
   always_ff @(posedge i_clk) begin
     verdict_narrow_r <= {verdict_narrow_r[0], retired.phase.narrow};
+    verdict_trial_r  <= {verdict_trial_r[0], retired.phase.settle != '1};
     verdict_held_r   <= {verdict_held_r[0], retired.held};
   end
 
   assign o_lock_carrier.chan  = o_lock.chan;
   assign o_lock_carrier.epoch = o_lock.epoch;
-  assign o_lock_carrier.good  = verdict_narrow_r[1] && !verdict_held_r[1];
+  assign o_lock_carrier.good  = verdict_narrow_r[1] && !verdict_trial_r[1] && !verdict_held_r[1];
   assign o_lock_carrier.bad   = !verdict_narrow_r[1] && !verdict_held_r[1];
 
   // ASSERTIONS

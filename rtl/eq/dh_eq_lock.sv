@@ -18,6 +18,7 @@ module dh_eq_lock
     input logic                 i_retired_lms,     // the retired slot ran in LMS
     input logic                 i_retired_run,     // and its phase loop ran
     input logic                 i_retired_narrow,  // phase loop gear of the retired set
+    input logic                 i_retired_trial,   // and the narrow gear in its trial
     input logic                 i_retired_held,    // the retired slot held a level-step symbol
 
     // ORDERS AND THRESHOLDS
@@ -64,7 +65,8 @@ module dh_eq_lock
   // read in the next cycle, before the prefetch replaces it. The figure is
   // weighted by order before the compare, so that one pair of thresholds
   // parts a locked constellation from a rotating one at every order. Before
-  // LMS a good verdict also needs the phase loop's narrow gear, and a slot
+  // LMS a good verdict also needs the phase loop's narrow gear past its
+  // trial, and a slot
   // with held symbols posts neither. In LMS a phase loop that has fallen back
   // to the wide gear posts bad, so the equalizer returns to constant modulus
   // instead of waiting on a figure that stays just under the exit threshold.
@@ -73,7 +75,7 @@ module dh_eq_lock
   logic                   weigh_r;
   chan_t                  weigh_chan_r;
   logic  [WEIGHTED_W-1:0] weighted_r;
-  logic                   judged_r;  // narrow gear, or LMS without the phase loop
+  logic                   judged_r;  // narrow gear past its trial, or LMS without the phase loop
   logic                   held_r;
   logic                   lost_r;  // phase loop back in the wide gear during LMS
 
@@ -92,7 +94,7 @@ module dh_eq_lock
     if (post) begin
       weigh_chan_r <= i_retired_chan;
       weighted_r   <= weigh_figure(i_retired_power, i_mode[index].order);
-      judged_r     <= i_retired_narrow || (i_retired_lms && !i_retired_run);
+      judged_r     <= (i_retired_narrow && !i_retired_trial) || (i_retired_lms && !i_retired_run);
       lost_r       <= i_retired_lms && i_retired_run && !i_retired_narrow;
       held_r       <= i_retired_held;
     end

@@ -142,8 +142,9 @@ module dh_eq_phase
   // GAIN PRODUCTS
   // The gain is the tracking gain once LMS has handed the loop to the
   // decision-directed detector, and the gear's own gain before that. At the
-  // cross orders the narrow gear runs one shift wider for its first
-  // 2^SETTLE_W - 1 symbols, while it pulls in the frequency it started from.
+  // cross orders the narrow gear runs one shift wider in its trial, and two
+  // shifts wider in the first half of it, while it pulls in the frequency it
+  // started from.
   gain_t                      gain;
   logic        [         1:0] gear;
   product_t                   kp_product_r;
@@ -160,6 +161,9 @@ module dh_eq_phase
       gain = i_state[0].narrow ? set_r[1].narrow : set_r[1].wide;
       gear = gear_shift(desc_r[1].order, i_state[0].narrow);
       if (i_state[0].narrow && i_state[0].settle != '1 && gear != 2'd0) begin
+        gear = gear - 2'd1;
+      end
+      if (i_state[0].narrow && !i_state[0].settle[SETTLE_W-1] && gear != 2'd0) begin
         gear = gear - 2'd1;
       end
     end
@@ -324,6 +328,13 @@ module dh_eq_phase
   // as the symbol found it, averaged over 2^ADVANCE_SHIFT symbols, unless f
   // was held after a fallback. The wide gear's f of one symbol can lie
   // further off than the narrow gear holds.
+  //
+  // A wide-gear phase slip inside that average can still start the narrow
+  // gear too far off, and it then turns slowly until its figure falls to
+  // GEAR_EXIT. So the narrow gear first runs a trial of 2^SETTLE_W - 1
+  // symbols not held, in which the settle count runs again, and it returns
+  // to the wide gear with the count cleared if its figure is below GEAR_ENTER
+  // at the end.
   logic signed [  FREQ_W-1:0] freq_4r;
   phase_avg_t                 avg_4r;
   logic                       narrow_4r;
@@ -338,8 +349,14 @@ module dh_eq_phase
   logic                       averaging_4r;
   logic        [SETTLE_W-1:0] settle_4r;
 
+  logic trial;
+  logic trial_fail;
+
   assign narrow_enter = avg_r >= phase_avg_t'(GEAR_ENTER) && set_r[3].offload &&
       i_state[2].settle == '1;
+  assign trial = i_state[2].narrow && i_state[2].settle != '1;
+  assign trial_fail = set_r[3].run && set_r[3].offload && !desc_r[3].held && trial
+      && i_state[2].settle == SETTLE_LAST && avg_r < phase_avg_t'(GEAR_ENTER);
   assign advance_now = advance_t'(i_state[2].freq) + advance_t'(half_step_r);
 
   always_ff @(posedge i_clk) begin
@@ -351,7 +368,8 @@ module dh_eq_phase
       fallback_4r <= fallback_r;
       avg_4r <= avg_r;
       if (set_r[3].run && !desc_r[3].held) begin
-        narrow_4r <= narrow_enter ? 1'b1 : (avg_r < phase_avg_t'(GEAR_EXIT)) ? 1'b0 : i_state[2].narrow;
+        narrow_4r <= narrow_enter ? 1'b1 : (avg_r < phase_avg_t'(GEAR_EXIT) || trial_fail) ? 1'b0 :
+            i_state[2].narrow;
         to_narrow_4r <= narrow_enter && !i_state[2].narrow;
       end else begin
         narrow_4r <= i_state[2].narrow;
@@ -364,8 +382,11 @@ module dh_eq_phase
       averaging_4r  <= set_r[3].run && !i_state[2].narrow;
       if (set_r[3].run && !desc_r[3].held && narrow_enter && !i_state[2].narrow) begin
         settle_4r <= '0;
+      end else if (trial_fail) begin
+        settle_4r <= '0;
       end else if (set_r[3].offload) begin
-        settle_4r <= (i_state[2].settle == '1) ? i_state[2].settle : i_state[2].settle + 1'b1;
+        settle_4r <= (i_state[2].settle == '1 || (trial && desc_r[3].held)) ? i_state[2].settle :
+            i_state[2].settle + 1'b1;
       end else if (set_r[3].run) begin
         settle_4r <= '0;
       end else begin

@@ -62,6 +62,7 @@ package dh_eq_pkg;
   localparam int PHASE_AVG_SHIFT = 10;
   localparam int ADVANCE_SHIFT = 7;  // average of the phase advance that starts the narrow gear
   localparam int SETTLE_W = 9;  // the narrow gear waits 2^SETTLE_W - 1 symbols of carrier_track
+  localparam logic [SETTLE_W-1:0] SETTLE_LAST = SETTLE_W'((1 << SETTLE_W) - 2);  // the trial's last symbol
   localparam int GEAR_ENTER = 640 << PHASE_AVG_SHIFT;  // narrow gear at or above
   localparam int GEAR_EXIT = 320 << PHASE_AVG_SHIFT;  // wide gear below
   localparam int QUAD_SHIFT = 8;  // fourth power to NDA_W bits for the frequency term

@@ -40,7 +40,11 @@ extern "C" {
 #define FREQ_START_PLAIN 0
 #endif
 #ifndef SETTLE_SYMBOLS
-#define SETTLE_SYMBOLS 511 /* loop symbols with carrier_track before the narrow gear, and in it before its last step */
+#define SETTLE_SYMBOLS 511 /* loop symbols with carrier_track before the narrow gear, and its trial */
+#endif
+/* symbols of the trial that run two shifts wider at the cross orders */
+#ifndef TRIAL_WIDE_SYMBOLS
+#define TRIAL_WIDE_SYMBOLS 256
 #endif
 #define NARROW_ENTER 655360
 #define WIDE_ENTER 327680
@@ -799,6 +803,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
       /* one shift wider at the cross orders until the narrow gear has run
          SETTLE_SYMBOLS symbols, while it pulls in its start */
       if (st->settle < SETTLE_SYMBOLS && j > 0) j--;
+      if (st->settle < TRIAL_WIDE_SYMBOLS && j > 0) j--;
       stats[STAT_NARROW]++;
     } else {
       gn = st->wide;
@@ -824,8 +829,10 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     stats[STAT_RING] += ring;
     int64_t advance = FREQ_START_PLAIN ? 0 : st->freq + clamp(asr(dp, 1), -FREQ_LIMIT, FREQ_LIMIT);
     int settle_before = st->settle;
+    /* the trial of the narrow gear counts symbols that are not held */
+    int in_trial = st->gear == GEAR_NARROW && settle_before < SETTLE_SYMBOLS;
     if (st->carrier_track)
-      st->settle += st->settle < SETTLE_SYMBOLS;
+      st->settle += st->settle < SETTLE_SYMBOLS && !(in_trial && held);
     else
       st->settle = 0;
     st->freq = clamp(st->freq + di + df - post, -FREQ_LIMIT, FREQ_LIMIT);
@@ -837,6 +844,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     }
     if (!held) {
       st->figure = (int32_t)((int64_t)st->figure - asr(st->figure, FIGURE_SHIFT) + lock_input);
+      int trial_fail = in_trial && st->settle == SETTLE_SYMBOLS && st->figure < NARROW_ENTER;
       /* the narrow gear waits for the band-edge loop to have been open a while */
       if (st->figure >= NARROW_ENTER && st->gear == GEAR_WIDE && st->carrier_track &&
           settle_before == SETTLE_SYMBOLS) {
@@ -844,7 +852,9 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
         to_narrow = 1;
         st->settle = 0;
         stats[STAT_TO_NARROW]++;
-      } else if (st->figure < WIDE_ENTER && st->gear == GEAR_NARROW) {
+      } else if (st->gear == GEAR_NARROW && (st->figure < WIDE_ENTER || trial_fail)) {
+        /* a trial that ends below the entry figure starts the wait again */
+        if (trial_fail) st->settle = 0;
         st->gear = GEAR_WIDE;
         stats[STAT_TO_WIDE]++;
       }
@@ -963,7 +973,7 @@ int eqm_lock(int ch, int enter, int exit_threshold) {
   if (st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY) stats[STAT_HELD_SLOTS]++;
   if (st->held_flag) return 0;
   int lms = st->eq_mode == EQ_LMS;
-  int good = figure < enter && (st->gear == GEAR_NARROW || (lms && !st->carrier_enable));
+  int good = figure < enter && ((st->gear == GEAR_NARROW && st->settle == SETTLE_SYMBOLS) || (lms && !st->carrier_enable));
   int wide_bad = lms && st->carrier_enable && st->gear == GEAR_WIDE;
   int bad = figure > exit_threshold || wide_bad;
   stats[STAT_WIDE_BAD] += wide_bad && figure <= exit_threshold;

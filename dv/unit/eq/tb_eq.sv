@@ -359,6 +359,7 @@ module tb_eq
   localparam int LOOP_LMS_LAST = 15;
   localparam int LOOP_ADVANCE = 16;  // phase advance averaged in the wide gear
   localparam int LOOP_SETTLE = 17;  // loop symbols with carrier_track
+  localparam int SETTLE_FULL = 511;  // the count at its end, past the narrow gear's trial
 
   // CONTEXT LAYOUT
   // Field offsets of the retired context from the least significant bit up,
@@ -1152,9 +1153,10 @@ module tb_eq
         post_expect[ch].check = 1'b1;
         post_expect[ch].epoch = epoch[ch];
         post_expect[ch].flags = eqm_lock(ch, int'(tune[ch].eq_enter), int'(tune[ch].eq_exit));
-        // the phase loop's carrier verdict: narrow good, wide bad, a held slot neither
+        // the phase loop's carrier verdict: narrow past its trial good, wide
+        // bad, the trial or a held slot neither
         post_expect[ch].carrier = eqm_loop(ch, LOOP_HELD) != 0 ? 0 :
-            eqm_loop(ch, LOOP_GEAR) != 0 ? 1 : 2;
+            eqm_loop(ch, LOOP_GEAR) == 0 ? 2 : eqm_loop(ch, LOOP_SETTLE) == SETTLE_FULL ? 1 : 0;
         sequence_post(ch, post_expect[ch].flags);
         if (reset_due[ch]) begin
           level_triggers += eqm_triggers(ch);
