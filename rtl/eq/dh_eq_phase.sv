@@ -333,7 +333,7 @@ module dh_eq_phase
   // gear too far off, and it then turns slowly until its figure falls to
   // GEAR_EXIT. So the narrow gear first runs a trial of 2^SETTLE_W - 1
   // symbols not held, in which the settle count runs again, and it returns
-  // to the wide gear with the count cleared if its figure is below GEAR_ENTER
+  // to the wide gear with the count cleared if its figure is below TRIAL_PASS
   // at the end.
   logic signed [  FREQ_W-1:0] freq_4r;
   phase_avg_t                 avg_4r;
@@ -356,7 +356,7 @@ module dh_eq_phase
       i_state[2].settle == '1;
   assign trial = i_state[2].narrow && i_state[2].settle != '1;
   assign trial_fail = set_r[3].run && set_r[3].offload && !desc_r[3].held && trial
-      && i_state[2].settle == SETTLE_LAST && avg_r < phase_avg_t'(GEAR_ENTER);
+      && i_state[2].settle == SETTLE_LAST && avg_r < phase_avg_t'(TRIAL_PASS);
   assign advance_now = advance_t'(i_state[2].freq) + advance_t'(half_step_r);
 
   always_ff @(posedge i_clk) begin

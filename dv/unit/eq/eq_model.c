@@ -48,6 +48,7 @@ extern "C" {
 #endif
 #define NARROW_ENTER 655360
 #define WIDE_ENTER 327680
+#define TRIAL_PASS 786432 /* A at the end of the narrow gear's trial, 768 x 2^10 */
 #define FREQ_LIMIT ((int64_t)1 << 27)
 #define OFFLOAD_SLOW 3 /* added to the offload shift at the square orders */
 #define STEP_LIMIT ((int64_t)1 << 28)
@@ -844,7 +845,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     }
     if (!held) {
       st->figure = (int32_t)((int64_t)st->figure - asr(st->figure, FIGURE_SHIFT) + lock_input);
-      int trial_fail = in_trial && st->settle == SETTLE_SYMBOLS && st->figure < NARROW_ENTER;
+      int trial_fail = in_trial && st->settle == SETTLE_SYMBOLS && st->figure < TRIAL_PASS;
       /* the narrow gear waits for the band-edge loop to have been open a while */
       if (st->figure >= NARROW_ENTER && st->gear == GEAR_WIDE && st->carrier_track &&
           settle_before == SETTLE_SYMBOLS) {
