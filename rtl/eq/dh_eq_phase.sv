@@ -41,6 +41,7 @@ module dh_eq_phase
   localparam int SHIFT_W = 6;
   localparam int FSUM_W = FREQ_W + 3;
   localparam int ADVANCE_W = FREQ_W + 1;
+  localparam int ADVANCE_MAX = (1 << (ADVANCE_W - 1)) - 1;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
@@ -332,9 +333,11 @@ module dh_eq_phase
   // A wide-gear phase slip inside that average can still start the narrow
   // gear too far off, and it then turns slowly until its figure falls to
   // GEAR_EXIT. So the narrow gear first runs a trial of 2^SETTLE_W - 1
-  // symbols not held, in which the settle count runs again, and it returns
-  // to the wide gear with the count cleared if its figure is below TRIAL_PASS
-  // at the end.
+  // symbols not held, in which the settle count runs again and V keeps the
+  // lock figure of the switch. It returns to the wide gear with the count
+  // cleared if its figure at the end is below GEAR_ENTER or below three
+  // quarters of the one it started with, since a gear that turns keeps
+  // about 0.61 of it.
   logic signed [  FREQ_W-1:0] freq_4r;
   phase_avg_t                 avg_4r;
   logic                       narrow_4r;
@@ -349,14 +352,17 @@ module dh_eq_phase
   logic                       averaging_4r;
   logic        [SETTLE_W-1:0] settle_4r;
 
-  logic trial;
-  logic trial_fail;
+  logic                        trial;
+  logic                        trial_fail;
+  logic signed [ADVANCE_W-1:0] trial_floor;
 
   assign narrow_enter = avg_r >= phase_avg_t'(GEAR_ENTER) && set_r[3].offload &&
       i_state[2].settle == '1;
   assign trial = i_state[2].narrow && i_state[2].settle != '1;
+  assign trial_floor = i_state[2].advance - (i_state[2].advance >>> 2);
   assign trial_fail = set_r[3].run && set_r[3].offload && !desc_r[3].held && trial
-      && i_state[2].settle == SETTLE_LAST && avg_r < phase_avg_t'(TRIAL_PASS);
+      && i_state[2].settle == SETTLE_LAST
+      && (avg_r < phase_avg_t'(GEAR_ENTER) || avg_r < phase_avg_t'(trial_floor));
   assign advance_now = advance_t'(i_state[2].freq) + advance_t'(half_step_r);
 
   always_ff @(posedge i_clk) begin
@@ -398,10 +404,13 @@ module dh_eq_phase
 
   advance_t advance_new;
   fsum_t    advance_load;
+  advance_t switch_figure;
 
   assign advance_new = averaging_4r ? i_state[3].advance + advance_t'(advance_diff_4r >>> ADVANCE_SHIFT) :
       advance_t'(freq_4r);
   assign advance_load = fsum_t'(advance_new);
+  assign switch_figure = (avg_4r > phase_avg_t'(ADVANCE_MAX)) ? ADVANCE_W'(ADVANCE_MAX) :
+      (avg_4r < -phase_avg_t'(ADVANCE_MAX) - 1) ? ADVANCE_W'(-ADVANCE_MAX - 1) : avg_4r[ADVANCE_W-1:0];
 
   // PHASE
   // The phase turns by two steps of the new frequency, one per T/2 sample.
@@ -418,7 +427,8 @@ module dh_eq_phase
       o_state.theta <= run_4r ? i_state[3].theta + phase_step_4r + (THETA_W'(freq_4r) <<< 1) :
           i_state[3].theta;
       o_state.freq <= (to_narrow_4r && !dd_4r && !fallback_4r) ? clamp_freq(advance_load) : freq_4r;
-      o_state.advance <= advance_new;
+      o_state.advance <= to_narrow_4r ? switch_figure :
+          (narrow_4r && settle_4r != '1) ? i_state[3].advance : advance_new;
       o_state.settle <= settle_4r;
       o_state.phase_avg <= avg_4r;
       o_state.narrow <= narrow_4r;

@@ -65,7 +65,6 @@ package dh_eq_pkg;
   localparam logic [SETTLE_W-1:0] SETTLE_LAST = SETTLE_W'((1 << SETTLE_W) - 2);  // the trial's last symbol
   localparam int GEAR_ENTER = 640 << PHASE_AVG_SHIFT;  // narrow gear at or above
   localparam int GEAR_EXIT = 320 << PHASE_AVG_SHIFT;  // wide gear below
-  localparam int TRIAL_PASS = 768 << PHASE_AVG_SHIFT;  // the narrow gear's trial ends in it at or above
   localparam int QUAD_SHIFT = 8;  // fourth power to NDA_W bits for the frequency term
   localparam int QUAD_ERR_W = 2 * NDA_W + 1;
   localparam logic [3:0] FLL_MANTISSA = 4'd8;  // frequency term gain, mantissa and shift

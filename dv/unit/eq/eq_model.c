@@ -48,7 +48,7 @@ extern "C" {
 #endif
 #define NARROW_ENTER 655360
 #define WIDE_ENTER 327680
-#define TRIAL_PASS 786432 /* A at the end of the narrow gear's trial, 768 x 2^10 */
+#define ADVANCE_LIMIT ((int64_t)1 << 29) /* V is 30 bits signed */
 #define FREQ_LIMIT ((int64_t)1 << 27)
 #define OFFLOAD_SLOW 3 /* added to the offload shift at the square orders */
 #define STEP_LIMIT ((int64_t)1 << 28)
@@ -156,7 +156,8 @@ typedef struct {
   /* phase loop */
   uint32_t theta;
   int64_t freq;
-  int64_t freq_avg; /* phase advance averaged in the wide gear, loaded at a switch to narrow */
+  int64_t freq_avg; /* phase advance averaged in the wide gear, loaded at a switch to narrow, and
+                       in the narrow gear's trial the lock figure at the switch */
   int settle;       /* loop symbols with carrier_track, saturating, from the last switch to narrow */
   int gear;
   int32_t figure;
@@ -788,6 +789,7 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
 
   /* loop filter, with the gain of the gear that the previous symbol left */
   int runs = st->carrier_enable && (eq_mode == EQ_CMA || eq_mode == EQ_LMS);
+  int64_t advance_before = st->freq_avg;
   int fallback = eq_mode == EQ_CMA && (st->frozen || st->lms_last);
   int to_narrow = 0;
   if (runs) {
@@ -845,7 +847,8 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     }
     if (!held) {
       st->figure = (int32_t)((int64_t)st->figure - asr(st->figure, FIGURE_SHIFT) + lock_input);
-      int trial_fail = in_trial && st->settle == SETTLE_SYMBOLS && st->figure < TRIAL_PASS;
+      int trial_fail = in_trial && st->settle == SETTLE_SYMBOLS &&
+                       (st->figure < NARROW_ENTER || st->figure < advance_before - asr(advance_before, 2));
       /* the narrow gear waits for the band-edge loop to have been open a while */
       if (st->figure >= NARROW_ENTER && st->gear == GEAR_WIDE && st->carrier_track &&
           settle_before == SETTLE_SYMBOLS) {
@@ -870,6 +873,11 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
   } else {
     st->freq_avg = st->freq;
   }
+  /* the trial keeps the lock figure of the switch in V */
+  if (to_narrow)
+    st->freq_avg = clamp(st->figure, -ADVANCE_LIMIT, ADVANCE_LIMIT - 1);
+  else if (st->gear == GEAR_NARROW && st->settle < SETTLE_SYMBOLS)
+    st->freq_avg = advance_before;
   st->quad_re = runs ? quad_re : 0;
   st->quad_im = runs ? quad_im : 0;
   st->frozen = fallback && !to_narrow;

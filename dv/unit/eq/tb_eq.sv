@@ -357,7 +357,7 @@ module tb_eq
   localparam int LOOP_SETTLED = 13;
   localparam int LOOP_FROZEN = 14;
   localparam int LOOP_LMS_LAST = 15;
-  localparam int LOOP_ADVANCE = 16;  // phase advance averaged in the wide gear
+  localparam int LOOP_ADVANCE = 16;  // phase advance averaged in the wide gear, A of the switch in the trial
   localparam int LOOP_SETTLE = 17;  // loop symbols with carrier_track
   localparam int SETTLE_FULL = 511;  // the count at its end, past the narrow gear's trial
 
