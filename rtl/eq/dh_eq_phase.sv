@@ -338,19 +338,19 @@ module dh_eq_phase
   // cleared if its figure at the end is below GEAR_ENTER or below three
   // quarters of the one it started with, since a gear that turns keeps
   // about 0.61 of it.
-  logic signed [  FREQ_W-1:0] freq_4r;
-  phase_avg_t                 avg_4r;
-  logic                       narrow_4r;
-  logic        [ THETA_W-1:0] phase_step_4r;
-  logic                       run_4r;
-  logic                       lms_4r;
-  logic                       dd_4r;
-  logic                       to_narrow_4r;
-  logic                       narrow_enter;
-  advance_t                   advance_now;
-  logic signed [ ADVANCE_W:0] advance_diff_4r;
-  logic                       averaging_4r;
-  logic        [SETTLE_W-1:0] settle_4r;
+  logic signed [   FREQ_W-1:0] freq_4r;
+  phase_avg_t                  avg_4r;
+  logic                        narrow_4r;
+  logic        [  THETA_W-1:0] phase_step_4r;
+  logic                        run_4r;
+  logic                        lms_4r;
+  logic                        dd_4r;
+  logic                        to_narrow_4r;
+  logic                        narrow_enter;
+  advance_t                    advance_now;
+  logic signed [  ADVANCE_W:0] advance_diff_4r;
+  logic                        averaging_4r;
+  logic        [ SETTLE_W-1:0] settle_4r;
 
   logic                        trial;
   logic                        trial_fail;
