@@ -911,20 +911,18 @@ test-long``, and ``MIXED_SEED`` 2 to 4 run only by their own targets.
        all within 50,000 symbols (9,783 to 17,973, median 14,705) and
        without an automatic restart.
    * - ``test-tb-lockdet-011``
-     - fails (listed)
-     - 32 acquisitions, 1 LOCK.CARRIER rise that fell again before LOCK.TS
-       (channel 0, +4,000 ppm and +10%), no such EQ_DD rise. Timing: no
-       false good in 132.6 slipping verdicts, none in 32 acquisitions, no
-       fall in 186.7 locked verdicts. 26 acquisitions reached LOCK.TS, all
-       within 50,000 symbols (13,044 to 17,973) and without a restart.
+     - pass
+     - 32 acquisitions, no carrier or EQ_DD rise that fell again before
+       LOCK.TS. 26 acquisitions of channels 0 to 2 reached LOCK.TS, all
+       within 50,000 symbols (median 16,305, at most 18,622) and without a
+       restart.
    * - ``test-tb-lockdet-128``
      - fails (listed)
-     - 30 acquisitions, 4 LOCK.CARRIER rises that fell again before
-       LOCK.TS (one on channel 0, two on channel 1, one on channel 2), no
-       such EQ_DD rise. Timing: no false good in 132.7 slipping verdicts,
-       none in 30 acquisitions, no fall in 186.9 locked verdicts. 24
-       acquisitions reached LOCK.TS, all within 50,000 symbols (14,897 to
-       20,493) and without a restart.
+     - 30 acquisitions, no carrier rise and one EQ_DD rise (channel 2, in
+       FRAME, 0x40f to 0x407) that fell again before LOCK.TS, with the
+       phase loop in its narrow gear. 24 acquisitions reached LOCK.TS, all
+       within 50,000 symbols (median 16,787, at most 18,677) and without a
+       restart.
    * - ``test-tb-lockdet-032``
      - pass
      - 36 acquisitions, no carrier or EQ_DD rise that fell again before
@@ -933,35 +931,22 @@ test-long``, and ``MIXED_SEED`` 2 to 4 run only by their own targets.
        reached LOCK.TS, all within 50,000 symbols (10,441 to 20,900) and
        without a restart.
    * - ``test-tb-lockdet-mixed``
-     - fails (listed)
-     - Seed 1: 8 acquisitions, one LOCK.CARRIER rise that fell again before
-       LOCK.TS (128-QAM at -150 ppm and -1.32%, in PHASE at 9,604
-       symbols), no such EQ_DD rise, every acquisition at LOCK.TS within
-       50,000 symbols (11,459 to 16,973) without a restart. ``MIXED_SEED``
-       2 to 6: 40 acquisitions, three such carrier rises (seeds 3, 4 and
-       5), each at 128-QAM in PHASE.
+     - pass
+     - ``MIXED_SEED`` 1 to 8: 64 acquisitions, no carrier or EQ_DD rise that
+       fell again before LOCK.TS, none restarted.
    * - ``test-tb-lockdet-mixed-two``
      - pass
-     - Seed 1: 6 acquisitions, no carrier or EQ_DD rise that fell again
-       before LOCK.TS, all at LOCK.TS within 50,000 symbols (9,572 to
-       19,309) without a restart. ``MIXED_SEED`` 2 to 6: 30 acquisitions,
-       two such carrier rises at 128-QAM in PHASE (seeds 2 and 3), and on
-       seed 6 an EQ_DD rise at 256-QAM that fell in FRAME (0x40f to 0x407
-       at -4,000 ppm and +10%) and a 32-QAM frame lock taken in constant
-       modulus and lost in TRACK (0x515 to 0x505), after which
-       LOCK.CARRIER fell (0x507 to 0x503).
+     - ``MIXED_SEED`` 1 to 6: 36 acquisitions, no carrier rise and one
+       EQ_DD rise (seed 2, 256-QAM, in FRAME with the phase loop narrow)
+       that fell again before LOCK.TS.
    * - ``test-tb-lockdet-mixed-256``
-     - pass (seeds 2, 3, 5 and 6 fail, listed)
-     - Seed 1: 12 acquisitions without an event. ``MIXED_SEED`` 1 to 6: 72
-       acquisitions, 6 with a carrier or EQ_DD rise that fell again
-       before LOCK.TS: three carrier falls in PHASE (0x307 to 0x303), two
-       EQ_DD falls in FRAME (0x40f to 0x407) each followed by a carrier
-       fall within 90 symbols, and one carrier fall in TRACK after a frame
-       lock lost (0x505 to 0x501). Two frame locks taken in constant
-       modulus were lost in TRACK (0x515 to 0x505) at +4,000 ppm and +10%.
-       Every acquisition reached LOCK.TS within 50,000 symbols, one after
-       an automatic restart in FRAME, whose cause the run does not read
-       (at 38,206 symbols).
+     - pass
+     - ``MIXED_SEED`` 1 to 12: 144 acquisitions, no carrier rise and one
+       EQ_DD rise (seed 7, in TRACK with frame lock, 0x51d to 0x505, the
+       phase loop narrow) that fell again before LOCK.TS. Four frame locks
+       taken in constant modulus were lost in TRACK (seeds with one or two
+       each, counted, not judged). Every acquisition reached LOCK.TS within
+       50,000 symbols (at most 18,625) without an automatic restart.
    * - ``test-tb-slip``
      - pass
      - 4 and 2 wrong symbols, 4 and 2 corrected bytes, no uncorrectable
@@ -1004,18 +989,19 @@ The MER register equalled the testbench's figure within 0.1 dB on every
 channel of the closed-loop, pull-in, slip, loss-of-signal, skip and
 time-limit runs.
 
-The lock-post probe shows the same course for each of those five carrier
-falls (``make ACQ_LOCKDET_ARGS=+trace_lock``) and for the one of
-``test-tb-lockdet-mixed`` at seed 1 (``+trace_lock
-+trace_lock_channels=08`` added to ``TB_TRACE_ARGS``). The phase loop's
-narrow gear started in PHASE while the decision error figure stood at
-16,600 to 19,600, the figure then rose to 19,600 to 35,100 in the narrow
-gear, and the gear was dropped after 450 to 1,135 symbols. The carrier
-verdicts turned bad with it, and LOCK.CARRIER fell 1,079 to 1,771 symbols
-after PHASE began. The equalizer stayed in constant modulus throughout.
-Five of the six acquisitions reached LOCK.TS later without a restart, and
-the run ended during the sixth. Why the figure rises after the narrow gear
-starts was not traced.
+The lock-post probe (``make ACQ_LOCKDET_ARGS=+trace_lock``, or
+``+trace_lock`` added to ``TB_TRACE_ARGS``) showed the same course for each
+carrier fall of the build before the narrow gear's trial. The narrow gear
+started in PHASE while the decision error figure stood near its ceiling,
+from a mean phase advance that a wide-gear slip or wander had moved by 1.2
+to 5 M units of f. The gear could not pull that in, its constellation
+turned, the figure rose, A decayed to the exit threshold in 500 to 1,300
+symbols, and LOCK.CARRIER fell 16 posts later. With the trial (equalizer
+note, Narrow gear entry) no LOCK.CARRIER rise fell again before LOCK.TS in
+the lock-detector runs and ``MIXED_SEED`` 1 to 8 or 1 to 12 of the mixed
+runs (374 acquisitions, sequencer note, Carrier lock after the hand-over).
+Three EQ_DD rises did, each in LMS with the phase loop in its narrow gear
+(``test-tb-lockdet-128`` is listed).
 
 Limits of these runs:
 

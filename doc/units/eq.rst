@@ -424,8 +424,9 @@ Loop filter
 The gain is a ``gain_t`` (KP_MANTISSA, KP_SHIFT, KI_MANTISSA, KI_SHIFT):
 ``tune.phase_wide`` in the wide gear, ``tune.phase_narrow`` in the narrow
 gear, and ``tune.carrier_trk`` in ``EQ_LMS`` once handed over, with j = j_w,
-j_n and 0 respectively, except that j = j_n - 1 at 32- and 128-QAM for the
-first 511 symbols of the narrow gear (Narrow gear entry).
+j_n and 0 respectively, except that at 32- and 128-QAM the narrow gear's
+trial runs with j = j_n - 2 while S is below 256 and j = j_n - 1 from there
+(Narrow gear entry).
 
 Each channel counts its symbols in ``EQ_LMS`` in a 10-bit count that
 saturates at 1,023, returns to zero in ``EQ_CMA`` and holds in ``EQ_HOLD``.
@@ -539,7 +540,7 @@ and the gear is lost again. Three rules keep its start within that.
   runs with ``carrier_track`` set adds one to S, saturating at 511, one on
   which it runs without ``carrier_track`` clears it, the switch to the
   narrow gear clears it, and a symbol on which the loop does not run leaves
-  it. So the narrow gear starts no sooner than 511 loop symbols after the
+  it (the trial below also holds it on held symbols). So the narrow gear starts no sooner than 511 loop symbols after the
   band-edge loop opened, which also covers the timing loop's change of
   gains at PHASE.
 - The gear starts from the wide gear's mean phase advance. Every symbol on
@@ -556,9 +557,59 @@ and the gear is lost again. Three rules keep its start within that.
   (Fallback hold). The rotator turns by dP + 2f per symbol, so V holds the
   frequency that the wide gear's proportional path carries, which the f of
   one symbol misses, and the average takes out the wide gear's jitter of f.
-- At 32- and 128-QAM the narrow gear runs one shift wider, j = j_n - 1,
-  while the S it reads is below 511, so for its first 511 symbols it holds
-  and pulls in a start error twice as large.
+- The narrow gear starts with a trial. While the gear is narrow and the S
+  it reads is below 511, S counts only the symbols that are not held, and
+  a symbol that is not held and raises S to 511 ends the trial. During
+  the trial V holds A as the switch left it, saturated to 30 bits, and at
+  every other symbol of the narrow gear it is f as before. If A at the end
+  of the trial is below the entry threshold (655,360) or below
+  V - floor(V / 4), the gear returns to wide and S is cleared, so the wide
+  gear runs another 511 symbols before the next try. During the trial the lock post and the carrier verdict are never
+  good (Lock detector). At 32- and 128-QAM the trial runs two shifts wider
+  (j = j_n - 2) while S is below 256 and one shift wider from there, so it
+  holds and pulls in a larger start error.
+
+The mean phase advance can still start the narrow gear too far off. At
+128-QAM the wide gear runs on a ring detector whose mean-to-spread ratio is
+about 0.2 per symbol at the interference that constant modulus leaves, so it
+wanders by tenths of a radian and slips by a quarter turn now and then. A
+slip inside the average moves V by about 4 M units of f, and a wander of
+0.5 radian over it by about 1.3 M. A narrow gear that starts more than about
+1.2 M off at the cross orders, or about 2 M at the square orders, cannot
+pull in. Its constellation then turns slowly, the decision error figure
+rises, the mean of K is near zero and A decays from its entry value to the
+exit threshold in 500 to 1,300 symbols. Without the trial the gear posted
+good in that time, so LOCK.CARRIER and EQ_DD took posts from a gear that was
+lost later. A gear that turns keeps about 0.61 of its entry figure at the
+end of the trial (e^-0.5 with a mean K near zero), while a locked gear's
+figure moves toward the mean K of a locked constellation, which is at least
+its wide-gear value. A fixed pass mark is not enough: with the entry
+threshold alone a 128-QAM gear that entered at 1,061 passed at 664 in
+``test-tb-lockdet-mixed`` at seed 3 and was lost 520 symbols later, and
+with 768 a 32-QAM gear in ``test-tb-lockdet-mixed-two`` at seed 6 that
+entered at 1,228 after a slip passed at 949. On the model with a FREQ period (``carrier_track`` set from
+symbol 6,000, 64 seeds, 512 acquisitions an order), start errors under
+1 M were never lost and those above 1.5 M always were, and a start at the
+exact frequency lost 1 of 257 at 128-QAM:
+
+.. list-table:: Narrow gears lost after their trial before LMS, and trials that returned to wide, 16- to 256-QAM
+   :header-rows: 1
+
+   * - Start of the narrow gear
+     - Lost
+     - Trials failed
+   * - no trial, j = j_n - 1 for 511 symbols (build before)
+     - 0, 6, 10, 58, 17
+     - none
+   * - trial to 655,360, j = j_n - 2 then j_n - 1
+     - 0, 3, 0, 5, 1
+     - 1, 3, 17, 28, 34
+   * - trial to 786,432, j = j_n - 2 then j_n - 1
+     - 0, 1, 0, 0, 1
+     - 1, 6, 32, 34, 62
+   * - trial to the entry threshold and 3/4 of the entry figure (as built)
+     - 0, 0, 0, 1, 1
+     - 1, 7, 17, 32, 35
 
 ``make eq-lock`` runs the model's clean channel, which has no band-edge
 loop, with 24 seeds (192 acquisitions an order). Narrow gears lost again
@@ -1330,8 +1381,9 @@ cycles after the drain window closes, so it includes every symbol of the
 slot, and there is one post per slot. It carries the channel and the epoch
 that the slot's first beat carried, and
 
-- ``good`` when W < ``eq_enter``, the channel's gear is narrow or the
-  slot ran in ``EQ_LMS`` without the phase loop (``carrier_enable`` clear),
+- ``good`` when W < ``eq_enter``, the channel's gear is narrow and past
+  its trial (S = 511) or the slot ran in ``EQ_LMS`` without the phase loop
+  (``carrier_enable`` clear),
   the slot held no held symbol, and the post is not bad,
 - ``bad`` when W > ``eq_exit``, or when the slot ran in ``EQ_LMS`` with the
   phase loop and the channel's gear is wide, and in either case the slot
@@ -1342,8 +1394,8 @@ above ``eq_exit``, a figure between the two is bad.
 
 With every post the stage gives the phase loop's carrier verdict on
 ``o_lock_carrier``, with the post's channel and epoch: good when the gear
-left by the slot's last symbol is narrow, bad when it is wide, and neither
-when the slot held a held symbol. The sequencer judges LOCK.CARRIER from it
+left by the slot's last symbol is narrow and past its trial, bad when it is
+wide, and neither in the trial or when the slot held a held symbol. The sequencer judges LOCK.CARRIER from it
 once the channel tracks (sequencer note).
 
 The second ``bad`` rule returns a channel to constant modulus when its
@@ -1733,7 +1785,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
      - 1
    * - settle count S
      - 9
-   * - mean phase advance V (signed)
+   * - mean phase advance V (signed), in the narrow gear's trial the lock figure at the switch
      - 30
    * - phase loop frequency f (signed)
      - 29

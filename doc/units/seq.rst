@@ -34,8 +34,9 @@ Port                    Dir   Description
                               ``i_carrier_valid``
 ``i_eq``                in    equalizer lock post, with ``i_eq_valid``
 ``i_eq_carrier``        in    the phase loop's carrier verdict, valid with
-                              ``i_eq_valid`` (good in the narrow gear, bad
-                              in the wide gear, neither in a held slot)
+                              ``i_eq_valid`` (good in the narrow gear past
+                              its trial, bad in the wide gear, neither in
+                              the trial or a held slot)
 ``i_frame_lock``        in    frame sync lock level per channel
 ``i_pkt_valid``         in    first byte of a packet leaving the
                               deinterleaver, channel in ``i_pkt_chan``
@@ -141,8 +142,8 @@ EQ_DD rises only in PHASE, FRAME and TRACK. A run that reached the lock
 count earlier raises EQ_DD in the cycle after the channel enters PHASE. With
 OVERRIDE set every bit follows its detector in any state.
 
-EQ_DD is judged only in the phase loop's narrow gear. The equalizer posts
-good only there or in LMS, so the sequencer needs no gear input of its own.
+EQ_DD is judged only in the phase loop's narrow gear, once it has passed
+its trial. The equalizer posts good only there or in LMS, so the sequencer needs no gear input of its own.
 The narrow gear needs ``carrier_track``, so it is never reached in FREQ
 (equalizer note, Narrow gear entry), and the equalizer's run of good posts
 starts in PHASE or TRACK. The equalizer does not enter LMS in FREQ, while
@@ -223,10 +224,12 @@ then has missed its budget and starts again. Within it:
   0.11 a locked loop misses the good threshold on about one verdict in
   20 (estimate), and a first verdict still holds part of the pull-in.
 - PHASE has what FREQ leaves, at least 3,250 symbols. The equalizer posts
-  good only in its phase loop's narrow gear, which waits until the
-  band-edge loop has been open for 511 symbols of the loop (equalizer note,
-  Narrow gear entry), so EQ_DD rises no sooner than about 570 symbols after
-  the channel enters PHASE, or TRACK when frame lock came first.
+  good only in its phase loop's narrow gear after a trial of 511 symbols,
+  and the gear waits until the band-edge loop has been open for 511
+  symbols of the loop (equalizer note, Narrow gear entry), so EQ_DD rises
+  no sooner than about 1,080 symbols after the channel enters PHASE, or
+  TRACK when frame lock came first. A trial that fails costs about 1,022
+  symbols more.
 
 FRAME covers frame lock. The back-end note gives the packets from clean
 decisions to the first packet out of the frame sync over 20,000 Monte Carlo
@@ -346,8 +349,10 @@ judges the carrier. In PHASE, FRAME and TRACK with OVERRIDE clear:
 
 - LOCK.CARRIER takes its posts from ``i_eq_carrier``, one with every
   equalizer lock post. The phase loop reaches its narrow gear only once its
-  frequency term and its phase have pulled in (equalizer note), so a good
-  post stands for a carrier locked at the slicer.
+  frequency term and its phase have pulled in, and it posts good only after
+  the gear has held its figure through a trial of 511 symbols (equalizer
+  note, Narrow gear entry), so a good post stands for a carrier locked at
+  the slicer.
 - A bad post (wide gear) counts only after the channel has seen a good one
   since it entered PHASE. Before that it ends a run as a neutral post does.
   So the pull-in after the hand-over, during which the bit keeps the value
@@ -383,21 +388,31 @@ LOCK.CARRIER or EQ_DD through a loss would hide a phase loop or an
 equalizer that has lost lock, so the false locks are mended in the
 equalizer's phase loop (equalizer note, Narrow gear entry). On this build:
 
-=========================== ============ ==================== ==================
-Run                         Acquisitions LOCK.CARRIER rises   EQ_DD rises that
-                                         that fell before TS  fell before TS
-=========================== ============ ==================== ==================
-``test-tb-lockdet``         33           0                    0
-``test-tb-lockdet-011``     32           1                    0
-``test-tb-lockdet-128``     30           4                    0
-``test-tb-lockdet-032``     36           0                    0
-=========================== ============ ==================== ==================
+=================================== ============ =================== ================
+Run                                 Acquisitions LOCK.CARRIER rises  EQ_DD rises that
+                                                 that fell before TS fell before TS
+=================================== ============ =================== ================
+``test-tb-lockdet``                 32           0                   0
+``test-tb-lockdet-011``             32           0                   0
+``test-tb-lockdet-128``             30           0                   1
+``test-tb-lockdet-032``             36           0                   0
+``test-tb-lockdet-mixed``, seeds    64           0                   0
+1 to 8
+``test-tb-lockdet-mixed-two``,      36           0                   1
+seeds 1 to 6
+``test-tb-lockdet-mixed-256``,      144          0                   1
+seeds 1 to 12
+=================================== ============ =================== ================
 
-No timing verdict and no unlock was false. Every remaining event is a
-narrow gear lost in PHASE before LMS (equalizer note, Lock detector). Of
-channels 0 to 2, 27, 26, 24 and 30 acquisitions reached LOCK.TS, all within
-50,000 symbols, with medians of 14,705, 16,305, 16,787 and 13,582 symbols
-and at most 17,973, 17,973, 20,493 and 20,900.
+No timing verdict and no unlock was false. Each of the three EQ_DD events
+falls in LMS with the phase loop in its narrow gear and its figure above
+600 x 2^10: the decision error figure rises in LMS around the phase
+detector's hand-over until EXIT_LMS is passed or frame lock falls, so
+their cause lies in the equalizer's start of LMS and not in the phase loop.
+Of channels 0 to 2 in the first four runs, 26, 24
+and 30 acquisitions of ``-011``, ``-128`` and ``-032`` reached LOCK.TS, all
+within 50,000 symbols, with medians of 16,305, 16,787 and 14,077 symbols and
+at most 18,622, 18,677 and 20,900.
 
 Equalizer fallback
 ------------------
