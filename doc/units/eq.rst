@@ -612,42 +612,36 @@ exact frequency lost 1 of 257 at 128-QAM:
      - 1, 7, 17, 32, 35
 
 ``make eq-lock`` runs the model's clean channel, which has no band-edge
-loop, with 24 seeds (192 acquisitions an order). Narrow gears lost again
-for 16 posts or more, and EQ_DD falls, 16- to 256-QAM:
+loop and no FREQ period, with 24 seeds (192 acquisitions an order). Narrow
+gears that returned to wide for 16 posts or more (a trial that failed
+included), and EQ_DD falls, 16- to 256-QAM, all with the trial as built:
 
 .. list-table::
    :header-rows: 1
 
    * - Start of the narrow gear
-     - Losses
+     - Returns to wide
      - EQ_DD falls
-   * - mean advance over 2^7 symbols, settling step (as built)
-     - 0, 1, 0, 6, 0
-     - 0, 0, 0, 0, 3
-   * - mean advance over 2^6 symbols, settling step
-     - 0, 1, 0, 45, 2
-     - 0, 0, 0, 1, 3
-   * - mean advance over 2^8 symbols, settling step
-     - 0, 7, 0, 30, 0
-     - 0, 19, 0, 6, 1
-   * - mean f over 2^7 symbols, settling step
-     - 0, 1, 0, 35, 1
-     - 0, 1, 0, 7, 2
-   * - f of one symbol, settling step
-     - 0, 0, 27, 208, 35
-     - 3, 2, 1, 7, 4
-   * - f of one symbol, no settling step
-     - 0, 23, 27, 676, 35
-     - 3, 33, 1, 8, 4
+   * - mean advance over 2^7 symbols (as built)
+     - 0, 1, 0, 2, 0
+     - 0, 0, 0, 0, 0
+   * - mean advance over 2^6 symbols
+     - 0, 0, 1, 3, 4
+     - 0, 0, 0, 2, 2
+   * - mean advance over 2^8 symbols
+     - 0, 1, 0, 5, 0
+     - 0, 0, 0, 4, 0
+   * - mean f over 2^7 symbols
+     - 0, 1, 0, 3, 0
+     - 0, 0, 0, 4, 0
+   * - f of one symbol
+     - 1, 0, 62, 47, 71
+     - 0, 0, 0, 3, 0
 
-The three falls at 256-QAM as built come at 2% Rs during the offload in
-LMS, with the narrow gear held. A study build of the model without the
-settling step that loaded the exact frequency at the switch lost no narrow
-gear at 128-QAM, and one that loaded it 600 units off lost 11 at 128-QAM
-and 195 at 32-QAM, so the start error is the cause of these losses. A
-longer average does worse at 32-QAM because it still holds the pull-in
-before lock, and at 128-QAM a phase slip of the wide gear inside the
-window biases the mean advance.
+Without the trial the model as built lost 0, 1, 0, 6, 0 narrow gears here
+and EQ_DD fell 0, 0, 0, 0, 3 times, at 256-QAM at 2% Rs during the offload
+in LMS. A longer average does worse because it still holds the pull-in
+before lock, and a phase slip of the wide gear inside the window biases it.
 
 Offload
 ~~~~~~~
