@@ -66,10 +66,10 @@ module dh_eq_lock
   // weighted by order before the compare, so that one pair of thresholds
   // parts a locked constellation from a rotating one at every order. Before
   // LMS a good verdict also needs the phase loop's narrow gear past its
-  // trial, and a slot
-  // with held symbols posts neither. In LMS a phase loop that has fallen back
-  // to the wide gear posts bad, so the equalizer returns to constant modulus
-  // instead of waiting on a figure that stays just under the exit threshold.
+  // trial, and a slot with held symbols posts neither. In LMS a phase loop
+  // that has fallen back to the wide gear posts bad, so the equalizer returns
+  // to constant modulus instead of waiting on a figure that stays just under
+  // the exit threshold.
   logic                   post;
   logic  [      CH_W-1:0] index;
   logic                   weigh_r;
