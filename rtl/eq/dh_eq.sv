@@ -810,6 +810,7 @@ module dh_eq
   logic                             gain_valid;
   slicer_gain_t                     gain_new;
   logic signed  [  INNER_SUM_W-1:0] inner_sum;
+  logic signed  [  TURN_PART_W-1:0] turn_corr;
   slicer_gain_t                     gain_before;
   logic         [      COUNT_W-1:0] gain_count;
 
@@ -838,6 +839,7 @@ module dh_eq
       .i_step     (stage_desc_r[DEC_STAGE].gain_step),
       .i_bound    (stage_desc_r[DEC_STAGE].bound),
       .i_raise    (stage_desc_r[DEC_STAGE].raise),
+      .i_turn_corr(turn_corr),
       .i_gain     (gain_before),
       .o_sum      (inner_sum),
       .o_valid    (gain_valid),
@@ -897,8 +899,39 @@ module dh_eq
       .o_spread_sum (spread_sum),
       .o_spread_last(spread_last),
       .o_turn_sum   (turn_sum),
-      .o_trigger    (level_fire)
+      .o_trigger    (level_fire),
+      .o_turn_corr  (turn_corr)
   );
+
+  // LOOP ERROR MEAN
+  // A held symbol with the decision-directed detector feeds the loop M / 2^8,
+  // the mean error of the symbols before it, instead of zero. On a carrier
+  // ramp the tracking rests on a steady error, and a loop left without it for
+  // the length of a hold falls behind by more than the outer levels allow.
+  // M is read in stage LOOP_STAGE, after the write of the symbol before.
+  logic signed [LOOP_MEAN_W-1:0] loop_mean_before;
+  logic signed [LOOP_MEAN_W-1:0] loop_mean_r      [LOOP_STAGE+1:ERR_STAGE];
+  logic signed [ LOOP_ERR_W-1:0] loop_err_taken;
+  logic                          loop_held;
+  logic                          loop_dd;
+
+  assign loop_mean_before = stage_retired_r[LOOP_STAGE] ? retired.loop_mean : work.loop_mean;
+  assign loop_held = stage_desc_r[LOOP_STAGE].held;
+  assign loop_dd = stage_desc_r[LOOP_STAGE].phase_dd;
+  assign loop_err_taken = (loop_held && loop_dd) ?
+      LOOP_ERR_W'(loop_mean_before >>> LOOP_MEAN_SHIFT) : loop_err;
+
+  always_ff @(posedge i_clk) begin
+    if (loop_dd && !loop_held) begin
+      loop_mean_r[LOOP_STAGE+1] <= loop_mean_before + LOOP_MEAN_W'(loop_err)
+          - (loop_mean_before >>> LOOP_MEAN_SHIFT);
+    end else begin
+      loop_mean_r[LOOP_STAGE+1] <= loop_mean_before;
+    end
+    for (int stage = LOOP_STAGE + 2; stage <= ERR_STAGE; stage++) begin
+      loop_mean_r[stage] <= loop_mean_r[stage-1];
+    end
+  end
 
   // PHASE LOOP
   phase_set_t   loop_set;
@@ -914,7 +947,7 @@ module dh_eq
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (loop_valid),
-      .i_err        (loop_err),
+      .i_err        (loop_err_taken),
       .i_lock       (loop_lock),
       .i_quad       (loop_quad),
       .i_ring_err   (ring_err),
@@ -1093,6 +1126,7 @@ module dh_eq
         work_d.spread_sum = spread_sum;
         work_d.spread_last = spread_last;
         work_d.turn_sum = turn_sum;
+        work_d.loop_mean = loop_mean_r[ERR_STAGE];
         work_d.level_trigger = trigger_next;
         work_d.gain_before = kept_next;
         work_we = 1'b1;
@@ -1109,6 +1143,7 @@ module dh_eq
         retired_d.spread_sum = spread_sum;
         retired_d.spread_last = spread_last;
         retired_d.turn_sum = turn_sum;
+        retired_d.loop_mean = loop_mean_r[ERR_STAGE];
         retired_d.level_trigger = trigger_next;
         retired_d.gain_before = kept_next;
         retired_we = 1'b1;

@@ -15,6 +15,9 @@ module dh_eq_gain
     input logic       i_bound,      // self-restore, sum bounded
     input logic       i_raise,      // self-restore toward a higher gain
 
+    // TURN PART OF THE SUM, STAGE 17
+    input logic signed [TURN_PART_W-1:0] i_turn_corr,
+
     // GAIN AFTER THE SYMBOL BEFORE, STAGE 18
     input slicer_gain_t i_gain,
 
@@ -106,11 +109,14 @@ module dh_eq_gain
   end
 
   // BOUND OF A SELF-RESTORE
+  // Other steps take the sum less the part that the turn of the decisions
+  // gives it, as the level detector does. Without it a phase lag on a carrier
+  // ramp moves the gain.
   logic signed [SUM_W-1:0] step_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (!bound_r[FIRST+2]) begin
-      step_sum_r <= sum_r;
+      step_sum_r <= sum_r - SUM_W'(i_turn_corr);
     end else if (self_sum_r > SUM_W'(SELF_ERROR_LIMIT)) begin
       step_sum_r <= SUM_W'(SELF_ERROR_LIMIT);
     end else if (self_sum_r < -SUM_W'(SELF_ERROR_LIMIT)) begin

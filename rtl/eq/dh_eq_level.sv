@@ -35,7 +35,10 @@ module dh_eq_level
     output logic        [SPREAD_SUM_W-1:0] o_spread_sum,
     output logic signed [   LEVEL_Q_W-1:0] o_spread_last,
     output logic signed [  TURN_SUM_W-1:0] o_turn_sum,
-    output trigger_e                       o_trigger
+    output trigger_e                       o_trigger,
+
+    // TURN PART OF THE INNER ERROR SUM, STAGE 17
+    output logic signed [TURN_PART_W-1:0] o_turn_corr
 );
 
   localparam int FIRST = 17;
@@ -466,6 +469,7 @@ module dh_eq_level
   assign o_spread_sum  = spread_out_r;
   assign o_spread_last = last_out_r;
   assign o_turn_sum    = turn_out_r;
+  assign o_turn_corr   = turn_corr_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -144,6 +144,13 @@ package dh_eq_pkg;
   localparam int TURN_PHI_W = 8;
   localparam int TURN_FRACTION = 2;  // fraction bits of 512 phi
   localparam int TURN_CORR_W = TURN_PHI_W + LEVEL_W + 1;  // both axes' parts, quarter LSBs
+  localparam int TURN_PART_W = TURN_CORR_W - TURN_FRACTION;  // the same, whole LSBs
+
+  // LOOP ERROR MEAN
+  // M averages the decision-directed loop error of the symbols not held, and
+  // a held symbol feeds the loop M / 2^LOOP_MEAN_SHIFT.
+  localparam int LOOP_MEAN_SHIFT = 8;  // leak of M, 2^-8 per symbol
+  localparam int LOOP_MEAN_W = LOOP_ERR_W + LOOP_MEAN_SHIFT;  // M, signed
   localparam int LEVEL_DELAY = 4;  // symbols from a trigger to the first self-held symbol
   localparam int SELF_HOLD = 24;  // symbols of a self-hold
   localparam int SELF_HOLD_W = 5;
@@ -283,6 +290,7 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
+    logic signed [LOOP_MEAN_W-1:0] loop_mean;      // loop error mean M
     logic signed [TURN_SUM_W-1:0]  turn_sum;       // turn average R
     logic [SPREAD_SUM_W-1:0]       spread_sum;     // spread average D
     logic signed [LEVEL_Q_W-1:0]   spread_last;    // last level-normalized inner error

@@ -136,6 +136,7 @@ extern "C" {
 #define TURN_SHIFT 4          /* time constant of R, 2^k symbols */
 #define TURN_LIMIT 4095       /* bound of the turn of one symbol over E|d|^2 */
 #define TURN_PHI_MAX 127      /* bound of 512 phi, in quarter LSBs */
+#define LOOP_MEAN_SHIFT 8     /* time constant of M, 2^k symbols */
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -180,6 +181,7 @@ typedef struct {
   int first_of_slot;
   int fb_keep_taken, fb_keep_slot; /* gear at the slot's first sweep, taken once a slot */
   int slot_symbols, slot_held;
+  int64_t slot_fed; /* moves of f other than the offload on the held symbols of the slot */
   int held_run; /* symbols held in a row */
   /* slicer gain after symbol n at n mod 4, Q2.18, and symbols of tracking left */
   int64_t slicer_gain[INDEX_RING];
@@ -190,6 +192,7 @@ typedef struct {
   int64_t outer_avg;            /* W */
   int64_t spread_avg, spread_last; /* D and the last level-normalized inner error */
   int64_t turn_avg;                /* R, the mean turn of the decisions over E|d|^2 */
+  int64_t loop_mean;               /* M, the mean decision-directed loop error, times 2^LOOP_MEAN_SHIFT */
   int self_hold, trigger[INDEX_RING]; /* trigger: -1 lower the gain, +1 raise it */
   int self_up;                  /* the self-hold raises the gain */
   int64_t gain_before; /* slicer gain before the first self-hold of a tracking period */
@@ -320,6 +323,7 @@ void eqm_slot(int ch, int order, int dfe, int eq_mode, int cma_step, int lms_ste
   st->first_of_slot = 1;
   st->fb_keep_taken = 0;
   st->slot_symbols = 0;
+  st->slot_fed = 0;
   st->slot_held = 0;
 }
 
@@ -430,6 +434,7 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->spread_avg = before->spread_avg;
     st->spread_last = before->spread_last;
     st->turn_avg = before->turn_avg;
+    st->loop_mean = before->loop_mean;
     st->trigger[n & (INDEX_RING - 1)] = before->trigger[n & (INDEX_RING - 1)];
     st->gain_before = before->gain_before;
   }
@@ -442,6 +447,7 @@ static void cancel_writes(chan_state *st, const chan_state *before, unsigned n, 
     st->lms_last = before->lms_last;
     st->theta = before->theta;
     st->freq = before->freq;
+    st->slot_fed = before->slot_fed;
     st->freq_avg = before->freq_avg;
     st->settle = before->settle;
     st->gear = before->gear;
@@ -702,6 +708,8 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
                 : gain_step == GAIN_TRACK ? GAIN_TRACK_INNER_1024
                                           : GAIN_INNER_1024;
     int64_t sum = inner_error(dre, zre, o, inner) + inner_error(dim, zim, o, inner);
+    /* less the part that the turn of the decisions gives it, as in q */
+    if (o != QAM1024) sum -= turn_sum;
     /* a self-restore that raises the gain skips a level-3 axis that asks
        for less, since a 5 sent below -1.9 dB is decided 3 */
     if (o != QAM1024 && self && st->hold_count == 0) {
@@ -834,7 +842,11 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     loop_error = ring_err;
   else
     loop_error = -(u * v) * ((int64_t)1 << nda_scale[o]);
-  if (held) loop_error = 0;
+  /* a held symbol with the decision-directed detector feeds the loop the
+     mean error M of the symbols before it, which the tracking needs on a
+     carrier ramp */
+  if (phase_dd && !held) st->loop_mean += loop_error - asr(st->loop_mean, LOOP_MEAN_SHIFT);
+  if (held) loop_error = phase_dd ? asr(before.loop_mean, LOOP_MEAN_SHIFT) : 0;
 
   /* frequency term: turn of the fourth power from the symbol before, at the
      cross orders of the ring-weighted one and only while the ring is on */
@@ -896,7 +908,9 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
       st->settle += st->settle < SETTLE_SYMBOLS;
     else
       st->settle = 0;
+    int64_t freq_before = st->freq;
     st->freq = clamp(st->freq + di + df - post, -FREQ_LIMIT, FREQ_LIMIT);
+    if (held) st->slot_fed += st->freq - freq_before + post;
     st->theta = (uint32_t)((uint64_t)st->theta + (uint64_t)dp + (uint64_t)(2 * st->freq));
     if (offloading) {
       *foff_valid = 1;
@@ -987,6 +1001,7 @@ int eqm_noise_avg(int ch) { return (int)chans[ch].noise_avg; }
 int eqm_spread_avg(int ch) { return (int)chans[ch].spread_avg; }
 int eqm_spread_last(int ch) { return (int)chans[ch].spread_last; }
 int eqm_turn_avg(int ch) { return (int)chans[ch].turn_avg; }
+int eqm_loop_mean(int ch) { return (int)chans[ch].loop_mean; }
 int eqm_revert(int ch) { return chans[ch].revert; }
 int eqm_self_moved(int ch) { return chans[ch].self_moved; }
 int eqm_outer_avg(int ch) { return (int)chans[ch].outer_avg; }
@@ -1014,6 +1029,7 @@ int eqm_loop(int ch, int field) {
     case 15: return st->lms_last;
     case 16: return (int)st->freq_avg;
     case 17: return st->settle;
+    case 18: return (int)st->slot_fed;
     /* every symbol of the slot was held, and so were the four before it,
        whose errors the slot's updates apply */
     default: return st->slot_symbols != 0 && st->held_run >= st->slot_symbols + LMS_DELAY;

@@ -395,6 +395,7 @@ typedef struct {
   double shaped_re[ECHO_LINE], shaped_im[ECHO_LINE];
   double carrier_phase, carrier_freq, derotator; /* cycles, and cycles a T/2 sample */
   double carrier_rate;                           /* change of carrier_freq a symbol */
+  int forced_flag;                               /* samples left of a flag set by the study */
 } channel_t;
 
 /* latest first entry to EQ_LMS over the runs of a study line */
@@ -490,6 +491,10 @@ static int channel_symbol(channel_t *c, int *held) {
     s_im = (s_im * c->amplitude + c->noise * gaussian()) * c->level;
     double a_re, a_im;
     int flag = agc_sample(&c->agc, s_re, s_im, &a_re, &a_im);
+    if (c->forced_flag > 0) {
+      flag = 1;
+      c->forced_flag--;
+    }
     memmove(&c->mf_re[1], &c->mf_re[0], sizeof(double) * (MF_TAPS - 1));
     memmove(&c->mf_im[1], &c->mf_im[0], sizeof(double) * (MF_TAPS - 1));
     c->mf_re[0] = a_re;
@@ -1075,6 +1080,78 @@ static void study_ramp(int seeds, const order_t *o, double rate, int span) {
   print_entry();
 }
 
+/* A flagged AGC hold during a carrier ramp: AT symbols into the ramp the
+   AGC's gain jumps by +1.06 dB with the flag set for FLAG_SYMBOLS, and 33
+   symbols later returns by -1.15 dB, as a false step detection does on the
+   ramp of test-tb-drift. A rate of zero gives the same flag without the
+   ramp. With a step size, a level step of that size (down on odd seeds,
+   up on even ones) takes the flag's place. */
+#define FLAG_SYMBOLS 40
+#define FLAG_RETURN 33
+static void study_ramp_flag(int seeds, const order_t *o, double rate, int at, double step_db) {
+  if (step_db > 0)
+    printf("level step of %.1f dB %d symbols into a carrier ramp on %s, noiseless, %d seeds, %.3g cycles a T/2 sample per "
+           "symbol\n", step_db, at, o->name, seeds, rate);
+  else
+    printf("flagged hold %d symbols into a carrier ramp on %s, noiseless, %d seeds, %.3g cycles a T/2 sample per symbol\n",
+           at, o->name, seeds, rate);
+  int runs_fell = 0, runs_lost = 0;
+  long all_errors = 0, all_packets = 0;
+  for (int seed = 1; seed <= seeds; seed++) {
+    static channel_t c;
+    channel_start(&c, o, NOISELESS, (uint64_t)seed * 4099 + 17);
+    int total = WARMUP + at + 6000;
+    rs_t rs;
+    rs_start(&rs, total + 8 * CODEWORD * DEPTH);
+    long errors = 0;
+    int falls_before = 0, first_fall = -1;
+    for (int n = 0; n < total; n++) {
+      if (n == WARMUP) c.carrier_rate = seed % 2 ? -rate : rate;
+      if (n == WARMUP + at) {
+        falls_before = c.falls;
+        if (step_db > 0) {
+          c.level *= pow(10, (seed % 2 ? -step_db : step_db) / 20);
+        } else {
+          c.agc.gain += 1.06 / 6.0206;
+          c.forced_flag = 2 * FLAG_SYMBOLS;
+        }
+      }
+      if (step_db <= 0 && n == WARMUP + at + FLAG_RETURN) c.agc.gain -= 1.15 / 6.0206;
+      int held;
+      int m = channel_symbol(&c, &held);
+      if (c.lag < 0 && m == WARMUP - 2000) find_lag(&c);
+      if (c.lag < 0 || m < c.lag + 16 || n < WARMUP + at - 200) continue;
+      double err, power;
+      int wrong = judge(&c, m, &err, &power);
+      if (wrong) rs_error(&rs, m);
+      errors += wrong;
+      if (first_fall < 0 && c.falls > falls_before) first_fall = n - WARMUP - at;
+      if (seed == trace_seed && n >= WARMUP + at - 20 && n < WARMUP + at + trace_span) {
+        double zr = c.z_re[m % RING], zi = c.z_im[m % RING];
+        double dr = 512.0 * c.dec_re[m % RING], di = 512.0 * c.dec_im[m % RING];
+        double pr = zr * dr + zi * di, pi = zi * dr - zr * di;
+        printf("%5d %s h%3d d %3d %3d turn %+7.4f amp %+7.4f R %6d f %9d g%d F %6d a %+6.3f dB agc %+6.3f %s %c\n",
+               n - WARMUP - at, held ? "H" : ".", eqm_loop(0, 4), c.dec_re[m % RING], c.dec_im[m % RING],
+               atan2(pi, pr), sqrt((zr * zr + zi * zi) / (dr * dr + di * di)) - 1, eqm_turn_avg(0), eqm_loop(0, 1),
+               eqm_loop(0, 2), eqm_avg(0) >> 8, 20 * log10(eqm_gain(0, m & 3) / 262144.0), 6.0206 * c.agc.gain,
+               c.lms ? "L" : "C", wrong ? 'X' : ' ');
+      }
+    }
+    int falls = c.falls - falls_before, lost = rs_count(&rs, WARMUP + at - 200, total);
+    printf("  seed %2d %s: %d EQ_DD falls, first %5d symbols after the flag, %6ld symbol errors, %3d packets\n", seed,
+           seed % 2 ? "down" : "up  ", falls, first_fall, errors, lost);
+    runs_fell += falls > 0;
+    runs_lost += lost > 0;
+    all_errors += errors;
+    all_packets += lost;
+    rs_free(&rs);
+    fflush(stdout);
+  }
+  printf("  EQ_DD fell in %d of %d runs, packets lost in %d, %ld symbol errors, %ld packets\n", runs_fell, seeds,
+         runs_lost, all_errors, all_packets);
+  print_entry();
+}
+
 int main(int argc, char **argv) {
   const char *what = argc > 1 ? argv[1] : "";
   int seeds = argc > 2 ? atoi(argv[2]) : 8;
@@ -1110,6 +1187,9 @@ int main(int argc, char **argv) {
   } else if (!strcmp(what, "ramp")) {
     study_ramp(seeds, order_by_name(argc > 3 ? atoi(argv[3]) : 256), argc > 4 ? atof(argv[4]) : 6.94e-7,
                argc > 5 ? atoi(argv[5]) : 30000);
+  } else if (!strcmp(what, "ramp-flag")) {
+    study_ramp_flag(seeds, order_by_name(argc > 3 ? atoi(argv[3]) : 256), argc > 4 ? atof(argv[4]) : 6.94e-7,
+                    argc > 5 ? atoi(argv[5]) : 7000, argc > 6 ? atof(argv[6]) : 0);
   } else if (!strcmp(what, "steady")) {
     study_steady(seeds, argc > 3 ? atol(argv[3]) : 250000);
   } else {

@@ -140,6 +140,7 @@ module tb_eq
   import "DPI-C" function int eqm_spread_avg(input int ch);
   import "DPI-C" function int eqm_spread_last(input int ch);
   import "DPI-C" function int eqm_turn_avg(input int ch);
+  import "DPI-C" function int eqm_loop_mean(input int ch);
   import "DPI-C" function int eqm_revert(input int ch);
   import "DPI-C" function int eqm_self_moved(input int ch);
   import "DPI-C" function int eqm_outer_avg(input int ch);
@@ -365,6 +366,7 @@ module tb_eq
   localparam int LOOP_LMS_LAST = 15;
   localparam int LOOP_ADVANCE = 16;  // phase advance averaged in the wide gear
   localparam int LOOP_SETTLE = 17;  // loop symbols with carrier_track
+  localparam int LOOP_FED = 18;  // moves of f other than the offload in held symbols, not compared
 
   // CONTEXT LAYOUT
   // Field offsets of the retired context from the least significant bit up,
@@ -410,7 +412,8 @@ module tb_eq
   localparam int SPREAD_LAST_AT = HANDED_AT + 1;
   localparam int SPREAD_AT = SPREAD_LAST_AT + 12;
   localparam int TURN_AT = SPREAD_AT + 19;
-  localparam int NOTE_CTX_W = TURN_AT + 18;
+  localparam int LOOP_MEAN_AT = TURN_AT + 18;
+  localparam int NOTE_CTX_W = LOOP_MEAN_AT + 28;
 
   typedef logic [NOTE_CTX_W-1:0] ctx_bits_t;
 
@@ -1431,6 +1434,11 @@ module tb_eq
                ));
       bad++;
     end
+    if (field_of(ctx, LOOP_MEAN_AT, 28, 1) != eqm_loop_mean(ch)) begin
+      $display("  loop error mean M: %0d expected %0d", field_of(ctx, LOOP_MEAN_AT, 28, 1),
+               eqm_loop_mean(ch));
+      bad++;
+    end
     if (field_of(ctx, SPREAD_LAST_AT, 12, 1) != eqm_spread_last(ch)) begin
       $display("  last normalized inner error: %0d expected %0d", field_of(
                ctx, SPREAD_LAST_AT, 12, 1), eqm_spread_last(ch));
@@ -1452,18 +1460,25 @@ module tb_eq
   endfunction
 
   // A slot whose symbols, and the four before them, all fell in a hold span
-  // leaves the taps, the averages and the gear as the slot before left them,
-  // and its frequency term moves by the offload posts alone.
+  // leaves the taps, the averages, the gear and M as the slot before left
+  // them, and its frequency term moves by the offload posts and, with the
+  // decision-directed detector, by the integral steps of the fed M / 2^8,
+  // which the model reports.
   task automatic check_hold(input int ch, input ctx_bits_t ctx);
+    int expected_freq;
     if (!last_valid[ch] || eqm_loop(ch, LOOP_SLOT_HELD) == 0) return;
     held_slot_checks++;
     if (ctx[FF_AT+:(NUM_TAPS+8)*40] != last_ctx[ch][FF_AT+:(NUM_TAPS+8)*40])
       report_error($sformatf("ch %0d: taps moved in a held slot", ch));
     if (ctx[GEAR_AT+:33] != last_ctx[ch][GEAR_AT+:33] || ctx[AVG_AT+:28] != last_ctx[ch][AVG_AT+:28])
       report_error($sformatf("ch %0d: an average or the gear moved in a held slot", ch));
-    if (field_of(ctx, FREQ_AT, 29, 1) != field_of(last_ctx[ch], FREQ_AT, 29, 1) - post_sum[ch])
+    if (ctx[LOOP_MEAN_AT+:28] != last_ctx[ch][LOOP_MEAN_AT+:28])
+      report_error($sformatf("ch %0d: loop error mean moved in a held slot", ch));
+    expected_freq = field_of(last_ctx[ch], FREQ_AT, 29, 1) - post_sum[ch] + eqm_loop(ch, LOOP_FED);
+    if (field_of(ctx, FREQ_AT, 29, 1) != expected_freq)
       report_error($sformatf(
-                   "ch %0d: phase-loop frequency moved by other than its offload in a held slot", ch
+                   "ch %0d: phase-loop frequency moved by other than its offload and fed steps in a held slot",
+                   ch
                    ));
   endtask
 
