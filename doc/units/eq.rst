@@ -270,7 +270,9 @@ error E (signed, 20 bits) and the lock input K:
   2^r, taken as zero for an overloaded symbol. K is formed as in
   ``EQ_CMA``, so the lock figure keeps running.
 - ``EQ_LMS`` before the hand-over: E and K as in ``EQ_CMA``.
-- A held symbol gives E = 0, and its K is not used.
+- A held symbol gives E = 0, or in a level step's hold span with the
+  decision-directed detector E = floor(E_m / 2^8) (Loop error mean,
+  below), and its K is not used.
 
 ====== ==== ==== ==== ==== ====
 Order  16   32   64   128  256
@@ -483,13 +485,42 @@ fallback (below). Theta advances by 2 f because one symbol
 is two T/2 samples. The post leaves on ``o_foff`` (below) and is taken off f
 in the same update, so the phase that the rotator and the derotator remove
 together is not stepped by the hand-over. A held symbol runs the update
-with E = 0, so Theta keeps turning at f and the offload goes on. When the
-loop does not run, Theta, f, A and the gear are unchanged and nothing is
-posted.
+with its E of zero or the mean below, so Theta keeps turning and the
+offload goes on. When the loop does not run, Theta, f, A and the gear are
+unchanged and nothing is posted.
 
 The four gains in radians per radian, g1 (proportional) and g2 (integral,
 per symbol), follow from the slopes: g1 = KP x 2pi x slope / 2^32 and
 g2 = KI x 4pi x slope / 2^32, with KP and KI the step per unit of E.
+
+Loop error mean
+~~~~~~~~~~~~~~~
+
+On a carrier ramp the loop tracks with a steady error, whose proportional
+part adds to the phase advance of every symbol and whose integral part
+grows f. A hold that fed E = 0 stopped both for its 108 symbols. On the
+model, with the ramp of ``test-tb-drift`` at 256-QAM, the decisions had
+turned by 0.09 to 0.10 rad when such a hold ended, against 0.027 rad of
+steady lag before it. Each
+channel therefore keeps E_m, 28 bits signed, the mean decision-directed
+error of the symbols not held:
+
+- a symbol with the decision-directed detector that is not held sets
+  E_m = E_m - floor(E_m / 2^8) + E,
+- a symbol with that detector and h above zero reads E_m as the symbol
+  before left it, feeds the loop E = floor(E_m / 2^8) and leaves E_m
+  unchanged,
+- every other symbol leaves E_m unchanged, and a self-held symbol feeds
+  E = 0.
+
+A fresh context holds E_m = 0. E_m is read in stage 17 and written with the
+level detector's averages in stage 21, under the same restart rule. An
+average over 16 symbols taken from R instead would follow the wrong
+decisions of an unflagged level step, and on the model 9 of 32 steps of
+3 dB up then lost more than 4 packets. A noise burst self-holds the
+channel while E_m averages wrong decisions, so a self-held symbol feeds
+zero. With E_m fed in self-holds as well, ``test-tb-burst-two`` seeds 1
+and 4 lost LOCK.CARRIER on a channel after the burst.
 
 Fallback hold
 ~~~~~~~~~~~~~
@@ -916,8 +947,9 @@ For a held symbol:
 - ``o_dec.hold`` is set, and the decision is otherwise normal,
 - e_rot and e_ff are stored as zero, so the update four symbols later makes
   no change, also of the feedback taps,
-- the phase loop runs with E = 0 (Theta turns at f, the offload goes on)
-  and A and the gear are unchanged,
+- the phase loop runs with E = 0, or in a level step's hold span with the
+  decision-directed detector with the loop error mean (Loop error mean),
+  the offload goes on, and A and the gear are unchanged,
 - the decision error power average is not updated,
 - the slot's lock post is neither good nor bad (below).
 
@@ -974,7 +1006,9 @@ except that at 32-QAM an axis with ``|512 d - z|`` above 512 gives q = 0. Only
 the corner clamp produces such an axis there (Decision), and its error
 measures the clamp, not the gain.
 
-and with q the sum of both axes and a the gain before the symbol,
+and with q the sum of both axes less the part floor(p k / 4) that the turn
+of the decisions gives it (Level detector), and a the gain before the
+symbol,
 
     a' = clamp( a + q 2^(9 - k) - L, 2^17, 2^19 - 16 )
     L  = clamp( floor( (a - 2^18) / 2^10 ), -4, 4 ) for track and leak, else 0
@@ -1120,8 +1154,10 @@ floor(p k / 4), and
 
     q = clamp( q_0 - floor(p k / 4), -2,047, 2,047 )
 
-where q_0 is the inner error sum of the gain step. The gain step itself
-reads q_0. A level error gives the decisions no turn, so R and q keep it.
+where q_0 is the inner error sum of the gain step. The gain step reads
+q_0 - floor(p k / 4) as well, without the bound, except in a self-restore, which reads its
+own bounded sum (Level detector). A level error gives the decisions no
+turn, so R and q keep it.
 
 An updating symbol first sets W = W - floor(W / 16) + w. If then W > T_W
 and W > 20 m_D, it triggers toward a lower gain and sets W = V = 0. It then
@@ -1332,7 +1368,8 @@ symbol count is read.
 
 - A symbol whose sweep started before cycle t makes no context write
   (taps, feedback taps, decision ring, errors, averages, held flag, phase
-  loop, slicer gain, and the level detector's V, N, W, trigger and b) and
+  loop, loop error mean, slicer gain, and the level detector's V, N, W,
+  trigger and b) and
   no offload post in cycle t or later, and its decision still leaves on
   ``o_dec``. The symbol count, t, s, u and r are written when the sweep
   starts, so a symbol that has started always counts in them.
@@ -1768,6 +1805,8 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
 
    * - Field
      - Bits
+   * - loop error mean E_m (signed)
+     - 28
    * - turn average R (signed)
      - 18
    * - spread average D
@@ -1851,7 +1890,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,909
+     - 3,937
 
 A fresh context holds zeros (the level detector's fields included), tap 16
 at one, every slicer gain at one, the LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
@@ -1862,8 +1901,9 @@ bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
 from seven words to eight. The ring detector and the fallback hold added
 78 bits, the level detector 83, the narrow gear's entry 39, the level
-detector's spread and restore flag 32, its turn average 18 and the
-hand-over flag 1, which still fit in eight words (187 bits spare).
+detector's spread and restore flag 32, its turn average 18, the
+hand-over flag 1 and the loop error mean 28, which still fit in eight
+words (159 bits spare).
 
 Drain budget
 ~~~~~~~~~~~~

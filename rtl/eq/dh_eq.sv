@@ -904,22 +904,25 @@ module dh_eq
   );
 
   // LOOP ERROR MEAN
-  // A held symbol with the decision-directed detector feeds the loop M / 2^8,
-  // the mean error of the symbols before it, instead of zero. On a carrier
-  // ramp the tracking rests on a steady error, and a loop left without it for
-  // the length of a hold falls behind by more than the outer levels allow.
-  // M is read in stage LOOP_STAGE, after the write of the symbol before.
+  // A symbol in a level step's hold span with the decision-directed detector
+  // feeds the loop E_m / 2^8, the mean error of the symbols before it,
+  // instead of zero. On a carrier ramp the tracking rests on a steady error,
+  // and a loop left without it for the length of a hold falls behind by more
+  // than the outer levels allow. A self-held symbol feeds zero, because a
+  // noise burst self-holds too and E_m is then noise.
+  // E_m is read in stage LOOP_STAGE, after the write of the symbol before.
   logic signed [LOOP_MEAN_W-1:0] loop_mean_before;
   logic signed [LOOP_MEAN_W-1:0] loop_mean_r      [LOOP_STAGE+1:ERR_STAGE];
   logic signed [ LOOP_ERR_W-1:0] loop_err_taken;
   logic                          loop_held;
   logic                          loop_dd;
+  logic                          loop_fed;
 
   assign loop_mean_before = stage_retired_r[LOOP_STAGE] ? retired.loop_mean : work.loop_mean;
   assign loop_held = stage_desc_r[LOOP_STAGE].held;
   assign loop_dd = stage_desc_r[LOOP_STAGE].phase_dd;
-  assign loop_err_taken = (loop_held && loop_dd) ?
-      LOOP_ERR_W'(loop_mean_before >>> LOOP_MEAN_SHIFT) : loop_err;
+  assign loop_fed = loop_held && loop_dd && !stage_desc_r[LOOP_STAGE].bound;
+  assign loop_err_taken = loop_fed ? LOOP_ERR_W'(loop_mean_before >>> LOOP_MEAN_SHIFT) : loop_err;
 
   always_ff @(posedge i_clk) begin
     if (loop_dd && !loop_held) begin

@@ -147,10 +147,10 @@ package dh_eq_pkg;
   localparam int TURN_PART_W = TURN_CORR_W - TURN_FRACTION;  // the same, whole LSBs
 
   // LOOP ERROR MEAN
-  // M averages the decision-directed loop error of the symbols not held, and
-  // a held symbol feeds the loop M / 2^LOOP_MEAN_SHIFT.
-  localparam int LOOP_MEAN_SHIFT = 8;  // leak of M, 2^-8 per symbol
-  localparam int LOOP_MEAN_W = LOOP_ERR_W + LOOP_MEAN_SHIFT;  // M, signed
+  // E_m averages the decision-directed loop error of the symbols not held, and
+  // a symbol in a level step's hold span feeds the loop E_m / 2^LOOP_MEAN_SHIFT.
+  localparam int LOOP_MEAN_SHIFT = 8;  // leak of E_m, 2^-8 per symbol
+  localparam int LOOP_MEAN_W = LOOP_ERR_W + LOOP_MEAN_SHIFT;  // E_m, signed
   localparam int LEVEL_DELAY = 4;  // symbols from a trigger to the first self-held symbol
   localparam int SELF_HOLD = 24;  // symbols of a self-hold
   localparam int SELF_HOLD_W = 5;
@@ -290,7 +290,7 @@ package dh_eq_pkg;
 
   // CONTEXT OF ONE CHANNEL
   typedef struct packed {
-    logic signed [LOOP_MEAN_W-1:0] loop_mean;      // loop error mean M
+    logic signed [LOOP_MEAN_W-1:0] loop_mean;      // loop error mean E_m
     logic signed [TURN_SUM_W-1:0]  turn_sum;       // turn average R
     logic [SPREAD_SUM_W-1:0]       spread_sum;     // spread average D
     logic signed [LEVEL_Q_W-1:0]   spread_last;    // last level-normalized inner error

@@ -136,7 +136,7 @@ extern "C" {
 #define TURN_SHIFT 4          /* time constant of R, 2^k symbols */
 #define TURN_LIMIT 4095       /* bound of the turn of one symbol over E|d|^2 */
 #define TURN_PHI_MAX 127      /* bound of 512 phi, in quarter LSBs */
-#define LOOP_MEAN_SHIFT 8     /* time constant of M, 2^k symbols */
+#define LOOP_MEAN_SHIFT 8     /* time constant of E_m, 2^k symbols */
 
 enum { EQ_HOLD = 0, EQ_CMA = 1, EQ_LMS = 2 };
 enum { GEAR_WIDE = 0, GEAR_NARROW = 1 };
@@ -192,7 +192,7 @@ typedef struct {
   int64_t outer_avg;            /* W */
   int64_t spread_avg, spread_last; /* D and the last level-normalized inner error */
   int64_t turn_avg;                /* R, the mean turn of the decisions over E|d|^2 */
-  int64_t loop_mean;               /* M, the mean decision-directed loop error, times 2^LOOP_MEAN_SHIFT */
+  int64_t loop_mean;               /* E_m, the mean decision-directed loop error, times 2^LOOP_MEAN_SHIFT */
   int self_hold, trigger[INDEX_RING]; /* trigger: -1 lower the gain, +1 raise it */
   int self_up;                  /* the self-hold raises the gain */
   int64_t gain_before; /* slicer gain before the first self-hold of a tracking period */
@@ -842,11 +842,12 @@ int eqm_sample(int ch, int data_valid, int re, int im, int strobe, int hold, int
     loop_error = ring_err;
   else
     loop_error = -(u * v) * ((int64_t)1 << nda_scale[o]);
-  /* a held symbol with the decision-directed detector feeds the loop the
-     mean error M of the symbols before it, which the tracking needs on a
-     carrier ramp */
+  /* a symbol in a level step's hold span with the decision-directed
+     detector feeds the loop the mean error E_m of the symbols before it,
+     which the tracking needs on a carrier ramp; a self-held symbol feeds
+     zero, since a noise burst also self-holds */
   if (phase_dd && !held) st->loop_mean += loop_error - asr(st->loop_mean, LOOP_MEAN_SHIFT);
-  if (held) loop_error = phase_dd ? asr(before.loop_mean, LOOP_MEAN_SHIFT) : 0;
+  if (held) loop_error = phase_dd && st->hold_count != 0 ? asr(before.loop_mean, LOOP_MEAN_SHIFT) : 0;
 
   /* frequency term: turn of the fourth power from the symbol before, at the
      cross orders of the ring-weighted one and only while the ring is on */

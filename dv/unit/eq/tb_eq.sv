@@ -1435,7 +1435,7 @@ module tb_eq
       bad++;
     end
     if (field_of(ctx, LOOP_MEAN_AT, 28, 1) != eqm_loop_mean(ch)) begin
-      $display("  loop error mean M: %0d expected %0d", field_of(ctx, LOOP_MEAN_AT, 28, 1),
+      $display("  loop error mean E_m: %0d expected %0d", field_of(ctx, LOOP_MEAN_AT, 28, 1),
                eqm_loop_mean(ch));
       bad++;
     end
@@ -1460,9 +1460,9 @@ module tb_eq
   endfunction
 
   // A slot whose symbols, and the four before them, all fell in a hold span
-  // leaves the taps, the averages, the gear and M as the slot before left
+  // leaves the taps, the averages, the gear and E_m as the slot before left
   // them, and its frequency term moves by the offload posts and, with the
-  // decision-directed detector, by the integral steps of the fed M / 2^8,
+  // decision-directed detector, by the integral steps of the fed E_m / 2^8,
   // which the model reports.
   task automatic check_hold(input int ch, input ctx_bits_t ctx);
     int expected_freq;
