@@ -1285,9 +1285,9 @@ Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 ======== ========== ============= =============== ============
 1 dB     down       0             0               0
 1 dB     up         0             0               0
-1.5 dB   down       1             0               0
+1.5 dB   down       13            1               0
 1.5 dB   up         0             0               0
-2 dB     down       0             0               0
+2 dB     down       1             0               0
 2 dB     up         0             0               0
 3 dB     down       11            1               0
 3 dB     up         0             0               0
@@ -1301,16 +1301,15 @@ Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 20 dB    up         0             0               0
 ======== ========== ============= =============== ============
 
-Of the setpoint writes (32 seeds, writes to +1.77, -3, -4.5 and -6 dB,
-each followed by a return to the built-in setpoint) one write to -3 dB
-costs 1 uncorrectable packet and one to -4.5 dB (seed 7) 11, and none
-causes a fall (Known limitations).
+Of the setpoint writes (8 seeds, writes to +1.77, -3, -4.5 and -6 dB,
+each followed by a return to the built-in setpoint) none costs an
+uncorrectable packet or causes a fall.
 On a steady channel (4 seeds of 250,000 symbols a case) the detector did
 not trigger in 10^6 symbols at 16-, 64- and 256-QAM, clean or at the Es/N0
 of a symbol error rate of 10^-3 (17.6, 24.0 and 30.1 dB), and EQ_DD did
 not fall.
 
-Steps of 3 and 6 dB down miss the allowed transient (at most 4
+Steps of 1.5, 3 and 6 dB down miss the allowed transient (at most 4
 uncorrectable packets a step) on 1 of 32 steps each (Known limitations).
 
 ``make eq-step-burst`` locks the same noiseless channel, optionally with an
@@ -2134,30 +2133,22 @@ Known limitations
   the ramp's lag out of V but not out of D. On the carrier ramp of ``make
   eq-step-ramp`` (64 seeds a row, no noise) the detector did not trigger
   at 256-, 64- or 16-QAM, nor at 256-QAM on a ramp 1.2 times as steep.
-- A level step or a flagged hold during a carrier ramp of the rate of
-  ``test-tb-drift`` is not ridden. In study builds of the model outside the
-  repository, with the ramp of ``make eq-step-ramp`` at 256-QAM, an AGC
-  flag of 40 symbols with a jump of +1.06 dB and a return to -0.09 dB 33
-  symbols later, 7,000 symbols into the ramp, lost EQ_DD in 16 of 16 runs
-  with the turn of the decisions and without it, also with the turn taken
-  out of the gain step's error sum, and in 14 of 16 with the phase loop
-  kept running through the hold. Without the ramp the same flag cost no
-  packet. Level steps of 1 to 10 dB 5,000 symbols into the ramp lost
-  EQ_DD on 30 to 32 of 32 runs each, and at 1 dB on 8 of 8 with the
-  detector's triggers left out. The cause was not traced.
-- Level steps of 3 dB down and 6 dB down at 256-QAM miss the allowed
+- A level step during a carrier ramp of the rate of ``test-tb-drift`` is
+  often not ridden. On the model (``make eq-step-ramp``, 256-QAM, no
+  noise, 32 runs a size, the step 5,000 symbols into the ramp) EQ_DD fell
+  in 32 runs at 1 dB, 24 at 3 dB, 13 at 6 dB and 4 at 10 dB. A step below
+  the AGC's flag is held only by the level detector, whose self-hold feeds
+  the phase loop zero (Loop error mean). A flagged hold of 40 symbols with
+  a jump of +1.06 dB and a return to -0.09 dB 33 symbols later, 7,000
+  symbols into the ramp, lost EQ_DD in none of 16 runs at 256-, 64- and
+  16-QAM.
+- Level steps of 1.5, 3 and 6 dB down at 256-QAM miss the allowed
   transient on the model (``make eq-step``, 32 steps each way per size) on
-  one step each, at 11 and 7 uncorrectable packets, without an EQ_DD fall.
+  one step each, at 10, 11 and 7 uncorrectable packets, without an EQ_DD
+  fall.
   Their causes on this build were not traced. At -6 dB the inner error has
   no sign (a sent 1 and a sent 3 both decided as 1 err by half a level
   each way), so the self-restore cannot help.
-- One setpoint write to -4.5 dB of 32 on the model (``make eq-step``, seed
-  7) costs 11 uncorrectable packets without an EQ_DD fall, where the same
-  model without the turn of the decisions lost one packet on another seed.
-  About 1,800 symbols into the write V passes T on a true level error
-  (the slicer input about 0.3 dB low) that it just missed before, the
-  self-restore raises a by 0.16 dB, and the AGC's next held move reverts
-  it. Why this costs packets was not traced.
 - The detector still triggers on some noise bursts, and bursts still fall
   more often than with its triggers left out (``make eq-step-burst``, 32
   bursts a row, Level-step figures). At 256-QAM it triggers during 18 to

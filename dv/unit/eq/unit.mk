@@ -294,6 +294,7 @@ eq-step-burst: $(EQ_BUILD)/eq_step $(EQ_BUILD)/eq_step_detector_off
 
 # The carrier ramp of test-tb-drift on a locked channel, and at 256-QAM also
 # 1.2 times as steep, as built and with the detector's triggers left out.
+# Then a flagged hold and level steps of 1 to 10 dB on that ramp.
 # Not part of make test.
 eq-step-ramp: $(EQ_BUILD)/eq_step $(EQ_BUILD)/eq_step_detector_off
 	for build in eq_step eq_step_detector_off; do \
@@ -301,3 +302,6 @@ eq-step-ramp: $(EQ_BUILD)/eq_step $(EQ_BUILD)/eq_step_detector_off
 	  $(EQ_BUILD)/$$build ramp 64 256 && $(EQ_BUILD)/$$build ramp 64 256 8.3e-7 && \
 	  $(EQ_BUILD)/$$build ramp 64 64 && $(EQ_BUILD)/$$build ramp 64 16 || exit 1; \
 	done
+	for order in 256 64 16; do $(EQ_BUILD)/eq_step ramp-flag 16 $$order || exit 1; done
+	$(EQ_BUILD)/eq_step ramp-flag 16 256 0
+	for size in 1 3 6 10; do $(EQ_BUILD)/eq_step ramp-flag 32 256 6.94e-7 5000 $$size || exit 1; done
