@@ -270,7 +270,9 @@ error E (signed, 20 bits) and the lock input K:
   2^r, taken as zero for an overloaded symbol. K is formed as in
   ``EQ_CMA``, so the lock figure keeps running.
 - ``EQ_LMS`` before the hand-over: E and K as in ``EQ_CMA``.
-- A held symbol gives E = 0, and its K is not used.
+- A held symbol gives E = 0, or in a level step's hold span with the
+  decision-directed detector E = floor(E_m / 2^8) (Loop error mean,
+  below), and its K is not used.
 
 ====== ==== ==== ==== ==== ====
 Order  16   32   64   128  256
@@ -484,13 +486,42 @@ fallback (below). Theta advances by 2 f because one symbol
 is two T/2 samples. The post leaves on ``o_foff`` (below) and is taken off f
 in the same update, so the phase that the rotator and the derotator remove
 together is not stepped by the hand-over. A held symbol runs the update
-with E = 0, so Theta keeps turning at f and the offload goes on. When the
-loop does not run, Theta, f, A and the gear are unchanged and nothing is
-posted.
+with its E of zero or the mean below, so Theta keeps turning and the
+offload goes on. When the loop does not run, Theta, f, A and the gear are
+unchanged and nothing is posted.
 
 The four gains in radians per radian, g1 (proportional) and g2 (integral,
 per symbol), follow from the slopes: g1 = KP x 2pi x slope / 2^32 and
 g2 = KI x 4pi x slope / 2^32, with KP and KI the step per unit of E.
+
+Loop error mean
+~~~~~~~~~~~~~~~
+
+On a carrier ramp the loop tracks with a steady error, whose proportional
+part adds to the phase advance of every symbol and whose integral part
+grows f. A hold that fed E = 0 stopped both for its 108 symbols. On the
+model, with the ramp of ``test-tb-drift`` at 256-QAM, the decisions had
+turned by 0.09 to 0.10 rad when such a hold ended, against 0.027 rad of
+steady lag before it. Each
+channel therefore keeps E_m, 28 bits signed, the mean decision-directed
+error of the symbols not held:
+
+- a symbol with the decision-directed detector that is not held sets
+  E_m = E_m - floor(E_m / 2^8) + E,
+- a symbol with that detector and h above zero reads E_m as the symbol
+  before left it, feeds the loop E = floor(E_m / 2^8) and leaves E_m
+  unchanged,
+- every other symbol leaves E_m unchanged, and a self-held symbol feeds
+  E = 0.
+
+A fresh context holds E_m = 0. E_m is read in stage 17 and written with the
+level detector's averages in stage 21, under the same restart rule. An
+average over 16 symbols taken from R instead would follow the wrong
+decisions of an unflagged level step, and on the model 9 of 32 steps of
+3 dB up then lost more than 4 packets. A noise burst self-holds the
+channel while E_m averages wrong decisions, so a self-held symbol feeds
+zero. With E_m fed in self-holds as well, ``test-tb-burst-two`` seeds 1
+and 4 lost LOCK.CARRIER on a channel after the burst.
 
 Fallback hold
 ~~~~~~~~~~~~~
@@ -961,8 +992,9 @@ For a held symbol:
 - ``o_dec.hold`` is set, and the decision is otherwise normal,
 - e_rot and e_ff are stored as zero, so the update four symbols later makes
   no change, also of the feedback taps,
-- the phase loop runs with E = 0 (Theta turns at f, the offload goes on)
-  and A and the gear are unchanged,
+- the phase loop runs with E = 0, or in a level step's hold span with the
+  decision-directed detector with the loop error mean (Loop error mean),
+  the offload goes on, and A and the gear are unchanged,
 - the decision error power average is not updated,
 - the slot's lock post is neither good nor bad (below).
 
@@ -1019,7 +1051,9 @@ except that at 32-QAM an axis with ``|512 d - z|`` above 512 gives q = 0. Only
 the corner clamp produces such an axis there (Decision), and its error
 measures the clamp, not the gain.
 
-and with q the sum of both axes and a the gain before the symbol,
+and with q the sum of both axes less the part floor(p k / 4) that the turn
+of the decisions gives it (Level detector), and a the gain before the
+symbol,
 
     a' = clamp( a + q 2^(9 - k) - L, 2^17, 2^19 - 16 )
     L  = clamp( floor( (a - 2^18) / 2^10 ), -4, 4 ) for track and leak, else 0
@@ -1165,8 +1199,10 @@ floor(p k / 4), and
 
     q = clamp( q_0 - floor(p k / 4), -2,047, 2,047 )
 
-where q_0 is the inner error sum of the gain step. The gain step itself
-reads q_0. A level error gives the decisions no turn, so R and q keep it.
+where q_0 is the inner error sum of the gain step. The gain step reads
+q_0 - floor(p k / 4) as well, without the bound, except in a self-restore, which reads its
+own bounded sum (Level detector). A level error gives the decisions no
+turn, so R and q keep it.
 
 An updating symbol first sets W = W - floor(W / 16) + w. If then W > T_W
 and W > 20 m_D, it triggers toward a lower gain and sets W = V = 0. It then
@@ -1294,9 +1330,9 @@ Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 ======== ========== ============= =============== ============
 1 dB     down       0             0               0
 1 dB     up         0             0               0
-1.5 dB   down       1             0               0
+1.5 dB   down       13            1               0
 1.5 dB   up         0             0               0
-2 dB     down       0             0               0
+2 dB     down       1             0               0
 2 dB     up         0             0               0
 3 dB     down       11            1               0
 3 dB     up         0             0               0
@@ -1310,16 +1346,15 @@ Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 20 dB    up         0             0               0
 ======== ========== ============= =============== ============
 
-Of the setpoint writes (32 seeds, writes to +1.77, -3, -4.5 and -6 dB,
-each followed by a return to the built-in setpoint) one write to -3 dB
-costs 1 uncorrectable packet and one to -4.5 dB (seed 7) 11, and none
-causes a fall (Known limitations).
+Of the setpoint writes (8 seeds, writes to +1.77, -3, -4.5 and -6 dB,
+each followed by a return to the built-in setpoint) none costs an
+uncorrectable packet or causes a fall.
 On a steady channel (4 seeds of 250,000 symbols a case) the detector did
 not trigger in 10^6 symbols at 16-, 64- and 256-QAM, clean or at the Es/N0
 of a symbol error rate of 10^-3 (17.6, 24.0 and 30.1 dB), and EQ_DD did
 not fall.
 
-Steps of 3 and 6 dB down miss the allowed transient (at most 4
+Steps of 1.5, 3 and 6 dB down miss the allowed transient (at most 4
 uncorrectable packets a step) on 1 of 32 steps each (Known limitations).
 
 ``make eq-step-burst`` locks the same noiseless channel, optionally with an
@@ -1377,7 +1412,8 @@ symbol count is read.
 
 - A symbol whose sweep started before cycle t makes no context write
   (taps, feedback taps, decision ring, errors, averages, held flag, phase
-  loop, slicer gain, and the level detector's V, N, W, trigger and b) and
+  loop, loop error mean, slicer gain, and the level detector's V, N, W,
+  trigger and b) and
   no offload post in cycle t or later, and its decision still leaves on
   ``o_dec``. The symbol count, t, s, u and r are written when the sweep
   starts, so a symbol that has started always counts in them.
@@ -1814,6 +1850,8 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
 
    * - Field
      - Bits
+   * - loop error mean E_m (signed)
+     - 28
    * - turn average R (signed)
      - 18
    * - spread average D
@@ -1897,7 +1935,7 @@ The fields of ``eq_ctx_t`` from the most significant bit down:
    * - delay line, 42 complex samples
      - 1,344
    * - total
-     - 3,909
+     - 3,937
 
 A fresh context holds zeros (the level detector's fields included), tap 16
 at one, every slicer gain at one, the LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
@@ -1908,8 +1946,9 @@ bit of the hold count), the phase detector's hand-over 10 and the
 frequency term 18 to the 3,540 of the build before, which took the context
 from seven words to eight. The ring detector and the fallback hold added
 78 bits, the level detector 83, the narrow gear's entry 39, the level
-detector's spread and restore flag 32, its turn average 18 and the
-hand-over flag 1, which still fit in eight words (187 bits spare).
+detector's spread and restore flag 32, its turn average 18, the
+hand-over flag 1 and the loop error mean 28, which still fit in eight
+words (159 bits spare).
 
 Drain budget
 ~~~~~~~~~~~~
@@ -2140,30 +2179,22 @@ Known limitations
   the ramp's lag out of V but not out of D. On the carrier ramp of ``make
   eq-step-ramp`` (64 seeds a row, no noise) the detector did not trigger
   at 256-, 64- or 16-QAM, nor at 256-QAM on a ramp 1.2 times as steep.
-- A level step or a flagged hold during a carrier ramp of the rate of
-  ``test-tb-drift`` is not ridden. In study builds of the model outside the
-  repository, with the ramp of ``make eq-step-ramp`` at 256-QAM, an AGC
-  flag of 40 symbols with a jump of +1.06 dB and a return to -0.09 dB 33
-  symbols later, 7,000 symbols into the ramp, lost EQ_DD in 16 of 16 runs
-  with the turn of the decisions and without it, also with the turn taken
-  out of the gain step's error sum, and in 14 of 16 with the phase loop
-  kept running through the hold. Without the ramp the same flag cost no
-  packet. Level steps of 1 to 10 dB 5,000 symbols into the ramp lost
-  EQ_DD on 30 to 32 of 32 runs each, and at 1 dB on 8 of 8 with the
-  detector's triggers left out. The cause was not traced.
-- Level steps of 3 dB down and 6 dB down at 256-QAM miss the allowed
+- A level step during a carrier ramp of the rate of ``test-tb-drift`` is
+  often not ridden. On the model (``make eq-step-ramp``, 256-QAM, no
+  noise, 32 runs a size, the step 5,000 symbols into the ramp) EQ_DD fell
+  in 32 runs at 1 dB, 24 at 3 dB, 13 at 6 dB and 4 at 10 dB. A step below
+  the AGC's flag is held only by the level detector, whose self-hold feeds
+  the phase loop zero (Loop error mean). A flagged hold of 40 symbols with
+  a jump of +1.06 dB and a return to -0.09 dB 33 symbols later, 7,000
+  symbols into the ramp, lost EQ_DD in none of 16 runs at 256-, 64- and
+  16-QAM.
+- Level steps of 1.5, 3 and 6 dB down at 256-QAM miss the allowed
   transient on the model (``make eq-step``, 32 steps each way per size) on
-  one step each, at 11 and 7 uncorrectable packets, without an EQ_DD fall.
+  one step each, at 10, 11 and 7 uncorrectable packets, without an EQ_DD
+  fall.
   Their causes on this build were not traced. At -6 dB the inner error has
   no sign (a sent 1 and a sent 3 both decided as 1 err by half a level
   each way), so the self-restore cannot help.
-- One setpoint write to -4.5 dB of 32 on the model (``make eq-step``, seed
-  7) costs 11 uncorrectable packets without an EQ_DD fall, where the same
-  model without the turn of the decisions lost one packet on another seed.
-  About 1,800 symbols into the write V passes T on a true level error
-  (the slicer input about 0.3 dB low) that it just missed before, the
-  self-restore raises a by 0.16 dB, and the AGC's next held move reverts
-  it. Why this costs packets was not traced.
 - The detector still triggers on some noise bursts, and bursts still fall
   more often than with its triggers left out (``make eq-step-burst``, 32
   bursts a row, Level-step figures). At 256-QAM it triggers during 18 to
