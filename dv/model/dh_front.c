@@ -340,7 +340,7 @@ static void agc_push(stage_t *s, double re, double im) {
   long base = (agc_effective(s) << 10) >> (2 * n);
   long cr = agc_coarse(yr, n), ci = agc_coarse(yi, n), level = cr * cr + ci * ci;
   int band = (int)((s->cfg.agc_ratio >> 22) & 3);
-  long rise_limit = base * (band == 3 ? 18 : band == 2 ? 24 : 28);
+  long rise_limit = base * (band == 3 ? 12 : band == 2 ? 24 : 28);
   long fall_limit = base * (band == 3 ? 10 : band == 2 ? 12 : 16);
   long rise = s->rise_sum + level - 2 * base, fall = s->fall_sum + ((5 * base) >> 4) - level;
   int rise_detect = armed && rise >= rise_limit, fall_detect = run_armed && fall >= fall_limit;

@@ -12,7 +12,7 @@ SPAN = 10  # symbols each side of the pulse
 SLOT = 16  # samples of a channel's slot at the AGC, D = 1
 FAST_MIN = 8
 LOW_RUN = 16
-RISE_LIMITS = (18, 24, 28)  # Hu in base powers at or below 2.67, to 4 and above 4 samples per symbol
+RISE_LIMITS = (12, 24, 28)  # Hu in base powers at or below 2.67, to 4 and above 4 samples per symbol
 FALL_LIMITS = (10, 12, 16)  # Hd
 BUILTIN = {16: 2560, 32: 5120, 64: 10752, 128: 20992, 256: 43520}
 

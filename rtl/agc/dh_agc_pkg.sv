@@ -53,7 +53,7 @@ package dh_agc_pkg;
   localparam int RISE_W = 15;  // step-up sum U, below RISE_LIMIT_FAR x the base
   localparam int FALL_W = 14;  // step-down sum D, below FALL_LIMIT_FAR x the base
   localparam int RISE_DRIFT = 2;  // step-up drift in base powers, 3 dB above the setpoint
-  localparam int RISE_LIMIT_NEAR = 18;  // step-up threshold in base powers, 2.67 samples per symbol or fewer
+  localparam int RISE_LIMIT_NEAR = 12;  // step-up threshold in base powers, 2.67 samples per symbol or fewer
   localparam int RISE_LIMIT_MID = 24;
   localparam int RISE_LIMIT_FAR = 28;  // above 4 samples per symbol
   localparam int FALL_LIMIT_NEAR = 10;  // step-down threshold in base powers

@@ -289,10 +289,10 @@ static int agc_sample(agc_t *a, double in_re, double in_im, double *out_re, doub
   int low = fabs(y_re) < low_limit && fabs(y_im) < low_limit;
   int before = a->state;
   int armed = a->state == AGC_IDLE && a->u >= 1, run_armed = armed && a->gain < GAIN_LIMIT;
-  /* step sums at two samples per symbol: drifts 2 and 5/16, limits 18 and 10 */
+  /* step sums at two samples per symbol: drifts 2 and 5/16, limits 12 and 10 */
   double level = (y_re * y_re + y_im * y_im) / (se * 1024);
   double rise = a->rise + level - 2, fall = a->fall + 5.0 / 16 - level;
-  int rise_detect = armed && rise >= 18, fall_detect = run_armed && fall >= 10;
+  int rise_detect = armed && rise >= 12, fall_detect = run_armed && fall >= 10;
   a->rise = 0;
   a->fall = 0;
   if (a->state == AGC_IDLE) {
