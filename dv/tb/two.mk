@@ -29,3 +29,9 @@ test-tb-burst-two: $(TB_SRRC_SET)
 # coding, each channel on its own FSYNC pair; seeds 1 to 8 take all 16 pairs
 test-tb-fsync-fall: $(TB_SRRC_SET)
 	@$(call tb_two_run,fsync_fall$(call two_suffix,$(FALL_SEED)),197,+test=fsync_fall@$(FALL_SEED) +cycles=2500000 $(PATH_ARGS))
+
+# The noise burst on transmitter seed 7, a listed known failure
+TOP_TESTS += test-tb-burst-two-7
+.PHONY: test-tb-burst-two-7
+test-tb-burst-two-7: $(TB_SRRC_SET)
+	@$(call tb_two_run,burst_two_s7,195,+test=burst_two@7 +cycles=1300000 $(PATH_ARGS))
