@@ -1330,13 +1330,13 @@ Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 ======== ========== ============= =============== ============
 1 dB     down       0             0               0
 1 dB     up         0             0               0
-1.5 dB   down       13            1               0
+1.5 dB   down       12            1               0
 1.5 dB   up         0             0               0
-2 dB     down       1             0               0
+2 dB     down       0             0               0
 2 dB     up         0             0               0
-3 dB     down       11            1               0
-3 dB     up         0             0               0
-6 dB     down       8             1               0
+3 dB     down       0             0               0
+3 dB     up         4             0               0
+6 dB     down       18            2               0
 6 dB     up         0             0               0
 10 dB    down       0             0               0
 10 dB    up         0             0               0
@@ -1354,15 +1354,16 @@ not trigger in 10^6 symbols at 16-, 64- and 256-QAM, clean or at the Es/N0
 of a symbol error rate of 10^-3 (17.6, 24.0 and 30.1 dB), and EQ_DD did
 not fall.
 
-Steps of 1.5, 3 and 6 dB down miss the allowed transient (at most 4
-uncorrectable packets a step) on 1 of 32 steps each (Known limitations).
+Steps of 1.5 dB down miss the allowed transient (at most 4 uncorrectable
+packets a step) on 1 of 32 steps and steps of 6 dB down on 2 of 32 (Known
+limitations).
 
 ``make eq-step-burst`` locks the same noiseless channel, optionally with an
 echo profile of the top-level bench and decision feedback, and then adds
 two noise bursts of 1,000 symbols, 16,000 symbols apart, at Es/N0 12, 18
 and 24 dB. Sixteen seeds give 32 bursts a row. A run that is not in
 ``EQ_LMS`` 2,000 symbols before the first burst is left out, which happens
-only on the 256-QAM long profile (Known limitations). A burst falls if
+only on the 256-QAM long and far profiles (Known limitations). A burst falls if
 EQ_DD falls during it or in the 12,000 symbols after it, is late if EQ_DD
 is not back at the end of those symbols, and its return is the number of
 symbols from its end to the last rise of EQ_DD. The same target builds the
@@ -1374,33 +1375,31 @@ reference:
 -------- -------- ------ -------------------------- --------------------------
 Order    Profile  Es/N0  Falls   Late  Worst return Falls   Late  Worst return
 ======== ======== ====== ======= ===== ============ ======= ===== ============
-256-QAM  none     12 dB  31      0     6,801        32      0     602
-256-QAM  none     18 dB  23      1     10,192       5       1     1,226
-256-QAM  none     24 dB  6       0     2,285        0       0     none
-256-QAM  in-span  12 dB  30      0     7,824        32      0     677
-256-QAM  in-span  18 dB  21      0     8,622        10      0     7,329
-256-QAM  in-span  24 dB  4       0     4,376        0       0     none
-64-QAM   none     12 dB  32      0     764          32      0     689
-64-QAM   none     18 dB  32      0     408          32      0     408
+256-QAM  none     12 dB  32      0     11,282       32      0     611
+256-QAM  none     18 dB  26      1     5,428        10      0     10,249
+256-QAM  none     24 dB  7       0     7,640        0       0     none
+256-QAM  in-span  12 dB  30      0     8,456        32      0     2,200
+256-QAM  in-span  18 dB  25      0     9,257        10      0     9,545
+256-QAM  in-span  24 dB  11      0     4,033        0       0     none
+64-QAM   none     12 dB  32      0     642          32      0     689
+64-QAM   none     18 dB  32      0     337          32      0     320
 64-QAM   none     24 dB  0       0     none         0       0     none
 64-QAM   long     12 dB  32      0     819          32      0     830
 64-QAM   long     18 dB  32      0     476          32      0     442
 64-QAM   long     24 dB  0       0     none         0       0     none
-16-QAM   none     12 dB  26      0     252          23      0     268
+16-QAM   none     12 dB  23      0     252          22      0     268
 16-QAM   none     18 dB  0       0     none         0       0     none
 16-QAM   none     24 dB  0       0     none         0       0     none
 ======== ======== ====== ======= ===== ============ ======= ===== ============
 
 The worst return counts the bursts that were back in time. The detector
-triggers during 18 to 32 of the 32 bursts of every 256-QAM row above, during
-5 to 22 at 64-QAM and during 10, 1 and 0 at 16-QAM, since the spread gate
+triggers during 22 to 32 of the 32 bursts of every 256-QAM row above, during
+5 to 24 at 64-QAM and during 10, 1 and 0 at 16-QAM, since the spread gate
 holds back most but not all of the triggers that the first symbols of a
 burst give. On the 256-QAM long and far profiles, where the channel falls
 after most bursts of 12 and 18 dB with or without the detector, it
-triggered during one burst, and late returns remain alike with and without
-it (Known limitations). Keeping the feedback through a fallback (Mode
-changes) took the worst return of the 64-QAM long profile from 6,883 and
-5,809 symbols to 819 and 476.
+triggered during four bursts, and falls and late returns are the same with
+and without it (Known limitations).
 
 Restart
 -------
@@ -2188,35 +2187,35 @@ Known limitations
   a jump of +1.06 dB and a return to -0.09 dB 33 symbols later, 7,000
   symbols into the ramp, lost EQ_DD in none of 16 runs at 256-, 64- and
   16-QAM.
-- Level steps of 1.5, 3 and 6 dB down at 256-QAM miss the allowed
-  transient on the model (``make eq-step``, 32 steps each way per size) on
-  one step each, at 10, 11 and 7 uncorrectable packets, without an EQ_DD
-  fall.
-  Their causes on this build were not traced. At -6 dB the inner error has
+- Level steps of 1.5 and 6 dB down at 256-QAM miss the allowed transient
+  on the model (``make eq-step``, 32 steps each way per size) on one and
+  two steps, at 9 uncorrectable packets at most, without an EQ_DD fall.
+  Their causes were not traced. At -6 dB the inner error has
   no sign (a sent 1 and a sent 3 both decided as 1 err by half a level
   each way), so the self-restore cannot help.
 - The detector still triggers on some noise bursts, and bursts still fall
   more often than with its triggers left out (``make eq-step-burst``, 32
-  bursts a row, Level-step figures). At 256-QAM it triggers during 18 to
+  bursts a row, Level-step figures). At 256-QAM it triggers during 22 to
   32 of 32 bursts a row without echoes and on the in-span profile, at
-  64-QAM during 5 to 22 and at 16-QAM during 0 to 10. At 18 and 24 dB
-  EQ_DD falls after 23 and 6 bursts without echoes (5 and 0 without
-  triggers) and after 21 and 4 on the in-span profile (10 and 0). One
+  64-QAM during 5 to 24 and at 16-QAM during 0 to 10. At 18 and 24 dB
+  EQ_DD falls after 26 and 7 bursts without echoes (10 and 0 without
+  triggers) and after 25 and 11 on the in-span profile (10 and 0). One
   18 dB burst without echoes is not back 12,000 symbols after the burst
-  (one with the triggers left out). The self-restores in a burst still
-  move a, by up to 6 dB at 12 dB.
+  (none with the triggers left out). At 12 dB every burst falls either
+  way, but the return takes longer with the detector (worst 11,282 symbols
+  without echoes against 611). The self-restores in a burst still move a,
+  by up to 5.8 dB at 12 dB.
 - On the model's 256-QAM long and far echo profiles the channel falls after
   most noise bursts and is often late, with the detector and without its
-  triggers alike (``make eq-step-burst``, 28 to 32 bursts a row). EQ_DD
-  falls on 28 of 28, 32 of 32 and 24 of 28 bursts of the long profile at
-  12, 18 and 24 dB and on 32, 15 and 3 of 32 of the far profile, and is
-  not back 12,000 symbols after the burst on 1, 8 and 5 bursts of the long
-  profile and on 0, 1 and 0 of the far profile (5, 7 and 1 and 1, 2 and 0
-  with the feedback written to zero at a fallback). The model's long
+  triggers alike (``make eq-step-burst``, 26 to 32 bursts a row). EQ_DD
+  falls on 26 of 28, 24 of 26 and 22 of 28 bursts of the long profile at
+  12, 18 and 24 dB and on 30 of 30, 19 of 32 and 4 of 32 of the far
+  profile, and is not back 12,000 symbols after the burst on 2, 6 and 3
+  bursts of the long profile and on 0, 1 and 0 of the far profile. The model's long
   profile does not show the top-level gain of the kept feedback because
   its LMS stays near the figure of random decisions (Echoes) on the clean
   channel too, so its feedback taps hold little of the echo before a
-  burst. Five runs (four of the long profile, one of the far) were not in
+  burst. Eight runs (seven of the long profile, one of the far) were not in
   ``EQ_LMS`` 2,000 symbols before their first burst and are left out. That
   cause was not traced.
 - Tokens of an old epoch are not dropped in the stage. A symbol cancelled
