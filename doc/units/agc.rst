@@ -305,7 +305,7 @@ top bits of the channel's RATIO at each beat:
 ================================ ==================== ==== ====
 Band                             RATIO[23:22]          Hu   Hd
 ================================ ==================== ==== ====
-2.67 samples per symbol or fewer 3                    18   10
+2.67 samples per symbol or fewer 3                    12   10
 2.67 to 4                        2                    24   12
 above 4                          0 or 1               28   16
 ================================ ==================== ==== ====
@@ -646,11 +646,11 @@ for 256-QAM, and "found" counts the steps detected within 256 samples at
 ======= ===== ================ ================
 Step    Found Delay, 2.31 sps  Delay, 4.6 sps
 ======= ===== ================ ================
-+20 dB  400   1, 2, 4          1, 3, 7
-+10 dB  400   3, 7, 13         4, 12, 23
-+6 dB   400   10, 21, 38       14, 35, 87
-+5 dB   400   15, 35, 61       22, 56, 95
-+3 dB   344   79, 206, 246     92, 222, 244
++20 dB  400   1, 2, 3          1, 3, 7
++10 dB  400   2, 6, 10         4, 12, 23
++6 dB   400   6, 16, 29        14, 35, 87
++5 dB   400   10, 28, 50       22, 56, 95
++3 dB   393   46, 149, 243     92, 222, 244
 -6 dB   378   150, 221, 239    199, 240, 254
 -10 dB  400   47, 53, 58       75, 86, 92
 -20 dB  400   16, 16, 16       16, 16, 16
@@ -660,8 +660,9 @@ At 4.6 samples per symbol 196 of 400 steps of -6 dB and 318 of +3 dB
 were found, and every step of the other rows. The steps the sums miss
 within 256 samples are left to the gear rules, which take a -6 dB step as
 a held jump or a level change within a few 64-sample windows. This is
-reasoned from their thresholds and was not run in the study. Steps of -1.5 and -3 dB were found in at most 1 of 400 and
-+1.5 dB steps in none. Other orders and samples per symbol were not run
+reasoned from their thresholds and was not run in the study. Steps of
+-1.5 and -3 dB were found in at most 1 of 400, and +1.5 dB steps in 9 of
+400 at 2.31 samples per symbol (median 85 samples) and none at 4.6. Other orders and samples per symbol were not run
 in this study at these thresholds. The delay of the flag's fall and the
 gain error left by the first jump were not measured.
 
@@ -899,8 +900,8 @@ Limitations
   puts at about one in 2 x 10^7 samples, so the top-level signal's tail
   may be heavier than the study's. A false detection flags 72 to about
   100 samples and jumps by the error of its own window.
-- The thresholds delay the sums' detection of a 5 or 6 dB step (median 15
-  and 10 samples at 2.31 samples per symbol, 22 and 14 at 4.6) and of a
+- The thresholds delay the sums' detection of a 5 or 6 dB step (median 10
+  and 6 samples at 2.31 samples per symbol, 22 and 14 at 4.6) and of a
   10 dB step down (47 and 75), and leave half of the -6 dB steps above 4
   samples per symbol to the gear rules, which flag them only from their
   jump (see Level-step figures).

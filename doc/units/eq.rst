@@ -515,13 +515,9 @@ error of the symbols not held:
   E = 0.
 
 A fresh context holds E_m = 0. E_m is read in stage 17 and written with the
-level detector's averages in stage 21, under the same restart rule. An
-average over 16 symbols taken from R instead would follow the wrong
-decisions of an unflagged level step, and on the model 9 of 32 steps of
-3 dB up then lost more than 4 packets. A noise burst self-holds the
-channel while E_m averages wrong decisions, so a self-held symbol feeds
-zero. With E_m fed in self-holds as well, ``test-tb-burst-two`` seeds 1
-and 4 lost LOCK.CARRIER on a channel after the burst.
+level detector's averages in stage 21, under the same restart rule. A
+self-held symbol outside a flagged hold feeds zero, because a noise burst
+self-holds the channel while E_m averages wrong decisions.
 
 Fallback hold
 ~~~~~~~~~~~~~
@@ -546,14 +542,9 @@ fallbacks of ``make eq-ring-echo`` (3,000 symbols of constant modulus 5,000
 symbols into LMS, 16 seeds a case) the gear never left narrow, so this time
 is not measured there.
 
-Holding f through the whole fallback, in the narrow gear too, was tried.
-On the model six 32-QAM cases of ``make eq-ring-echo`` then ended one
-acquisition of 16 outside LMS, and in one run of ``make
-test-tb-echo-orders`` the linear 32-QAM channel on the in-span profile took
-45,500 symbols to transport-stream lock against 22,054, so it was not kept. If the carrier frequency itself moved during
-the fallback, the held f cannot follow it and the channel stays in the
-wide gear until the sequencer restarts it; the band-edge residual check
-bounds that case.
+If the carrier frequency itself moved during the fallback, the held f
+cannot follow it and the channel stays in the wide gear until the
+sequencer restarts it. The band-edge residual check bounds that case.
 
 Lock figure and gears
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1940,14 +1931,7 @@ A fresh context holds zeros (the level detector's fields included), tap 16
 at one, every slicer gain at one, the LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
 R = 5,184. The context RAM has words of 512 bits, eight per
 channel, in two fakeram7_64x256 tiles (64 words at eight channels, every
-row). The restore added 90 bits (the gain ring, the tracking count and one
-bit of the hold count), the phase detector's hand-over 10 and the
-frequency term 18 to the 3,540 of the build before, which took the context
-from seven words to eight. The ring detector and the fallback hold added
-78 bits, the level detector 83, the narrow gear's entry 39, the level
-detector's spread and restore flag 32, its turn average 18, the
-hand-over flag 1 and the loop error mean 28, which still fit in eight
-words (159 bits spare).
+row). The 3,937 bits fill eight words with 159 bits spare.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -2279,17 +2263,14 @@ Known limitations
   hand-over and the narrow gear's entry rules every sequence with feedback
   ends at 36.6 dB or more at every order (36.63 to 37.68 dB at 256-QAM,
   37.30 to 37.62 dB at 128-QAM), and the run passes.
-- The context (3,891 bits) is held in two register sets of the context
-  store. The stage's flip-flops were last counted by ``make synth`` on the
-  build before the ring detector, which adds 156 context flip-flops and about 520 in its
-  pipeline (15 threshold products of 24 bits and the detector outputs); the
-  figures below are those of the build before. ``make synth`` with the amplitude restore, the phase loop's
-  LMS count and the frequency term gives 13,663 flip-flops in the stage and
-  43,244 in the block against the 48,000 allowed, and the stage's 40
-  multipliers wider than 8 by 8 match the count above, 80 in the block
-  against 96. The worst estimated setup slack is +63.1 ps. The build before
-  the restore and the frequency term counted 13,056 and 42,582 flip-flops
-  and 38 and 78 multipliers.
+- The context (3,937 bits) is held in two register sets of the context
+  store. The stage's flip-flops were last counted by ``make synth`` on a
+  build before the ring detector, the level detector, the narrow gear's
+  entry and the loop error mean, which all add context and pipeline
+  flip-flops: 13,663 flip-flops in the stage and 43,244 in the block
+  against the 48,000 allowed, 40 multipliers wider than 8 by 8 in the
+  stage and 80 in the block against 96, and a worst estimated setup slack
+  of +63.1 ps. These figures do not describe this build.
 - The gear thresholds come from floating-point models of the detector.
 - The amplitude restore was measured at 6.92 MBaud only. At 1.74 MBaud
   (4.6 samples per symbol) the model left a few errors after the hold,
@@ -3192,11 +3173,11 @@ where update rounding starts to show).
      - Release 1.0
      - With 1024-QAM
    * - ``eq_ctx_t``
-     - 3,858 bits
-     - 3,890 bits
+     - 3,937 bits
+     - 3,969 bits
    * - Words of 512 bits per channel
      - 8
-     - 8 (206 bits spare)
+     - 8 (127 bits spare)
    * - Drain, write-back, prefetch
      - 22 + 8 + 9 = 39 of 48 cycles
      - 39 of 48 cycles
