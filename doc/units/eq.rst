@@ -631,10 +631,12 @@ its wide-gear value. A fixed pass mark is not enough: with the entry
 threshold alone a 128-QAM gear that entered at 1,061 passed at 664 in
 ``test-tb-lockdet-mixed`` at seed 3 and was lost 520 symbols later, and
 with 768 a 32-QAM gear in ``test-tb-lockdet-mixed-two`` at seed 6 that
-entered at 1,228 after a slip passed at 949. On the model with a FREQ period (``carrier_track`` set from
-symbol 6,000, 64 seeds, 512 acquisitions an order), start errors under
-1 M were never lost and those above 1.5 M always were, and a start at the
-exact frequency lost 1 of 257 at 128-QAM:
+entered at 1,228 after a slip passed at 949. On the model with a FREQ
+period (``carrier_track`` set from symbol 6,000, 64 seeds, 512
+acquisitions an order), start errors under 1 M were never lost and those
+above 1.5 M always were, and a start at the exact frequency lost 1 of 257
+at 128-QAM. No make target runs this study, and its figures were measured
+before the loop error mean and the AGC's step-sum thresholds were merged:
 
 .. list-table:: Narrow gears lost after their trial before LMS, and trials that returned to wide, 16- to 256-QAM
    :header-rows: 1
@@ -655,10 +657,12 @@ exact frequency lost 1 of 257 at 128-QAM:
      - 0, 0, 0, 1, 1
      - 1, 7, 17, 32, 35
 
-``make eq-lock`` runs the model's clean channel, which has no band-edge
-loop and no FREQ period, with 24 seeds (192 acquisitions an order). Narrow
-gears that returned to wide for 16 posts or more (a trial that failed
-included), and EQ_DD falls, 16- to 256-QAM, all with the trial as built:
+The model's clean channel of ``make eq-lock`` has no band-edge loop and
+no FREQ period. The table gives the narrow gears that returned to wide for
+16 posts or more (a trial that failed included) and the EQ_DD falls,
+16- to 256-QAM, with the trial as built, over 24 seeds (192 acquisitions
+an order, with the study's programs run at 24 seeds where the target
+runs 8):
 
 .. list-table::
    :header-rows: 1
@@ -682,9 +686,7 @@ included), and EQ_DD falls, 16- to 256-QAM, all with the trial as built:
      - 1, 0, 62, 47, 71
      - 0, 0, 0, 3, 0
 
-Without the trial the model as built lost 0, 1, 0, 6, 0 narrow gears here
-and EQ_DD fell 0, 0, 0, 0, 3 times, at 256-QAM at 2% Rs during the offload
-in LMS. A longer average does worse because it still holds the pull-in
+A longer average does worse because it still holds the pull-in
 before lock, and a phase slip of the wide gear inside the window biases it.
 
 Offload
