@@ -383,10 +383,13 @@ The lock-post probe of the testbench (plusarg ``+trace_lock``, passed with
 equalizer lock post with the state, LOCK, the decision error figure, the
 phase loop's figure, frequency term and gear, the loop error of the slot's
 symbols, the timing loop's integrator and mean proportional step, and the
-derotator's loop frequency F. The sequencer was left as it is. Holding
-LOCK.CARRIER or EQ_DD through a loss would hide a phase loop or an
-equalizer that has lost lock, so the false locks are mended in the
-equalizer's phase loop (equalizer note, Narrow gear entry). On this build:
+derotator's loop frequency F. The sequencer does not hold LOCK.CARRIER or
+EQ_DD through a loss, since that would hide a phase loop or an equalizer
+that has lost lock. False locks are dealt with in the equalizer's phase
+loop (equalizer note, Narrow gear entry). The runs below were made on the
+build with the narrow gear's trial, before the loop error mean and the
+step-up threshold of 12 at 2.67 samples per symbol or fewer were merged,
+and were not repeated on this build:
 
 =================================== ============ =================== ================
 Run                                 Acquisitions LOCK.CARRIER rises  EQ_DD rises that
@@ -509,66 +512,14 @@ the wait for the signal and the shared front-end timer have not run in a
 unit testbench. They are checked by the assertions above and by the
 top-level runs below.
 
-The runs below were made on this build merged with the equalizer's phase
-loop, the derotator's offload and the AGC's level-step detector, which
-land beside it. Unless stated otherwise they ran with the earlier FREQ
-limit of 12,500 symbols. Every channel of ``test-tb-closed`` and its
-mirror runs 256-QAM at 6.92 MBaud with a clock offset of 4,000 ppm and a
-carrier offset of 10% of either sign, so a run is one sample of eight
-acquisitions, not a worst case.
-
-=========================== ========================= =========================
-Figure                      ``test-tb-closed``        ``test-tb-closed-mirror``
-=========================== ========================= =========================
-Result                      passed                    passed
-Front end, start to EQ_DD   5,758 to 12,558 symbols   5,755 to 10,449 symbols
-First packet                10,654 to 28,609 symbols  12,285 to 17,191 symbols
-Restarts at a limit         1 (FREQ, no timing lock   none
-                            by 12,500 symbols)
-=========================== ========================= =========================
-
-Timing lock came at the first, second or third verdict of the lock
-detector, 8,192, 10,240 and 12,288 on-time samples after FREQ began, and
-EQ_DD rose within 600 symbols of PHASE, mostly in the same cycle. A
-channel that reaches frame lock in constant modulus reaches EQ_DD in TRACK,
-which gives the front ends below 8,192 symbols. ``test-tb-pullin`` (16-,
-64- and 256-QAM at 6.92 and 1.74 MBaud, up to 4,000 ppm and 12% carrier
-offset) passed on the merged build with every channel on its first
-acquisition: front ends of 4,994 to 10,767 symbols and first packets after
-9,820 to 21,245 symbols, the latest at 16-QAM and 1.74 MBaud. In
-``test-tb-los-noise``
-two further channels restarted at the FREQ limit in their first
-acquisition and still delivered their first packet within 30,300 symbols.
-
-With the FREQ limit of 16,750 symbols, ``test-tb-closed`` passed again
-with the same front ends, channel 7 being restarted once at the FREQ limit
-with its timing loop held at a wrong rate (first packet after 31,875
-symbols). In ``test-tb-lockdet-011`` (roll-off 0.11, three channels
-restarted by software after every transport-stream lock, 8,000,000
-cycles) 19 acquisitions reached the transport stream, all within 50,000
-symbols, with 2 restarts at a limit. With the limit of 12,500 the same run
-gave 11, of which 9 within 50,000, with 22 restarts, most of them with the
-timing loop locked but no good verdict yet.
-
-We also tried closing the timing loop in FREQ only once LOCK.CARRIER is
-set, in a copy of the tree with the limit of 16,750 symbols. The channels
-restarted above had their timing integrator at a rate of the wrong sign
-(about -4,300 ppm against +4,000) when the carrier locked, which suggests
-that the uncorrected carrier offset biases the timing error. With the loop
-closed at carrier lock, ``test-tb-closed``, its mirror and the first
-acquisitions of ``test-tb-los-noise`` had no restart, with front ends of
-8,077 to 13,967 symbols. But in ``test-tb-pullin`` channel 5 (64-QAM, 1.74
-MBaud, -4,000 ppm, +12%) then had no timing lock within the FREQ limit
-twice and missed the target, where it had passed with the loop closed
-from the start. With one run of each, we kept the loop closed from the
-start of FREQ.
-
-The timing detector now takes the pre-filtered derotator output in FREQ
-(interpolator note), so the timing loop closes from the start of FREQ
-beside the frequency loop at any carrier offset. The acquisition runs of
-``dv/tb/acq.mk`` were run on that build, merged with the phase loop and
-offload as above, with the FREQ limit of 16,750 symbols. ``make
-acq-table`` collects their front ends:
+The acquisition runs of ``dv/tb/acq.mk`` were run with the FREQ limit of
+16,750 symbols, on a build before the narrow gear's trial, the loop error
+mean and the AGC's present step-sum thresholds, and were not repeated on
+this build. Every channel of ``test-tb-closed`` and its mirror runs
+256-QAM at 6.92 MBaud with a clock offset of 4,000 ppm and a carrier
+offset of 10% of either sign, so a run is one sample of eight
+acquisitions, not a worst case. ``make acq-table`` collects their front
+ends:
 
 =============================== ============= ============== ============
 Run, seeds                      Acquisitions  Worst front    Restarts
@@ -593,13 +544,6 @@ four sub-windows of 2,048 on-time samples that the timing lock detector
 needs for its first verdict. The 128-QAM channels of
 ``test-tb-pullin-odd`` and ``-odd-2`` still miss EQ_DD within the PHASE
 limit after timing lock (known issues).
-
-On this build alone, with the phase loop still closed at the derotator,
-both runs fail: the carrier loop needed more than the 7,500 to 11,600
-symbols that the front-end budget left it in PHASE on 8 of 25
-acquisitions, and one channel of each run missed the 50,000-symbol target
-after two restarts at the PHASE limit. Before this build, with 20,000
-symbols for PHASE alone (62,000 for all steps), both runs passed there.
 
 In ``test-tb-los`` channel 3 loses its signal for 40,000 input samples
 while the other seven run on. The run passes. The sequencer restarted the
