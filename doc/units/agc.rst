@@ -737,7 +737,10 @@ Order   Samples per symbol              Samples    Detections      Jumps
 
 The step sums did not cross in any of the 3.4 x 10^8 samples, and the
 two runs were cancelled without a jump. The signals have no noise, echo
-or other channel.
+or other channel. The cases at 2.67 samples per symbol or fewer (the
+band with Hu = 12) and 32- and 128-QAM at 2.31 were run on this build
+(seed 1). The other cases were measured with the same Hd and Hu of the
+upper bands, which are all that decides them.
 
 A count of 3 x 10^8 samples cannot show a rate near 10^-12, so the
 thresholds rest on the tails of the sums.

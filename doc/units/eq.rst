@@ -463,10 +463,12 @@ up at its first symbol. At 256-QAM the fourth
 power's phase jitter makes LMS on its decisions raise F from about 100 to
 several thousand before the hand-over, and a hand-over made while the
 loop is several degrees off can settle on a turned constellation with F
-just under ``eq_exit``, which frame sync cannot use. The model's frame-lock
-falls (``make eq-fall``) left 3 of 384 at 256-QAM with F above 2,048 four
-thousand symbols after the fall when every fallback returned to the fourth
-power, and none at any order with the spell.
+just under ``eq_exit``, which frame sync cannot use. Of the model's
+frame-lock falls (``make eq-fall``, 8 seeds, 384 falls an order, judged
+3,000 to 4,000 symbols after each fall), 3 at 256-QAM on the clean channel
+left F above 2,048 when every fallback returned to the fourth power, and 1
+with the spell (Known limitations). Every other order had none either way.
+With noise at a MER of 38 dB the counts at 256-QAM are 7 and none.
 
 The gear is the one that the update of the channel's previous symbol
 left. Offloading is on when the loop runs,
@@ -2204,6 +2206,9 @@ Known limitations
   burst. Eight runs (seven of the long profile, one of the far) were not in
   ``EQ_LMS`` 2,000 symbols before their first burst and are left out. That
   cause was not traced.
+- One frame-lock fall of 384 at 256-QAM on the model's clean channel
+  (``make eq-fall``) left F at up to 12,338 between 3,000 and 4,000
+  symbols after the fall, and EQ_DD fell again. Its cause was not traced.
 - Tokens of an old epoch are not dropped in the stage. A symbol cancelled
   by a restart (see Restart) still leaves its decision with the old epoch
   for the demapper to discard, and its slicer input and decision are not
