@@ -1154,12 +1154,7 @@ D = D - floor(D / 2^7) + s. We call m_D = floor(D / 2^7) the mean spread.
 The first symbols of a noise burst spread the inner errors with no bias,
 and D rises with its time constant of 128 symbols, eight times faster than
 N, so the gate needs only part of the rise. A level step leaves D alone up
-to about 2 dB down, beyond which a sent 5 decided as 3 raises it too. A
-faster D (16 symbols) or one from the plus-or-minus-1 axes alone either
-kept triggering on the carrier ramp of ``make eq-step-ramp`` or missed
-steps of 1 to 2 dB down on the model, and a D that rises with a time
-constant of 16 to 64 symbols and falls with 128 cost 131 to 459
-uncorrectable packets on 32 steps of 2 dB down.
+to about 2 dB down, beyond which a sent 5 decided as 3 raises it too.
 
 The phase loop's lag phi on a carrier ramp moves the real axis of a symbol
 by 512 phi times the imaginary level and the imaginary axis by 512 phi
@@ -1572,7 +1567,11 @@ where every rise that falls again and every fall while locked is false, and
 judge the counts against these rates. ``make test-tb-lockdet-128`` and
 ``make test-tb-lockdet-032`` run the same at the cross orders. They also
 count the LOCK.CARRIER rises that fall again before LOCK.TS, whose rate the
-acquisition sequencer note states. On this build:
+acquisition sequencer note states. The runs were made on the build with
+the narrow gear's trial, before the loop error mean and the AGC's final
+step-sum thresholds were merged, and the locked verdicts at roll-off 0.11
+and at 128-QAM were counted on the build before the trial. None was
+repeated on this build:
 
 .. list-table::
    :header-rows: 1
@@ -1587,31 +1586,25 @@ acquisition sequencer note states. On this build:
      - 0 in 187.5 verdicts (below 0.016 each at 95%)
    * - 256-QAM, roll-off 0.11
      - 0 in 32
-     - 1 in 32
+     - 0 in 32
      - 0 in 186.7 verdicts
    * - 128-QAM, roll-off 0.15
+     - 1 in 30
      - 0 in 30
-     - 4 in 30
      - 0 in 186.9 verdicts
    * - 32-QAM, roll-off 0.15
      - 0 in 36 (below 0.083 each at 95%)
      - 0 in 36
      - 0 in 191.4 verdicts
 
-The EQ_DD false locks of the build before came from the narrow gear's
-start (Narrow gear entry): a start off by more than the gear holds turned
-the constellation by up to about 20 degrees, or made it slip by a quarter
-turn every 700 or so symbols, so the figure rose past ``eq_exit`` after LMS
-began on it. The false-lock rate is met on these samples at 256-QAM and
-roll-off 0.15 and at 32-QAM, and missed at roll-off 0.11 and at 128-QAM by
-LOCK.CARRIER. In the event at roll-off 0.11 the wide gear's frequency
-swung by up to 15,000 units of f after PHASE began, the figure rose from
-15,000 to 25,000, and the narrow gear started on that and was lost. At
-128-QAM each of the 4 events started the narrow gear while the figure W
-was still 17,000 to 20,000 (a MER of about 20 dB) and rising after PHASE
-began. At that level the narrow gear does not hold at 128-QAM (the loop
-alone at -20 dB of residual interference, Model decision). Neither cause
-was traced further.
+A narrow gear that starts off by more than it holds turns the
+constellation by up to about 20 degrees, or makes it slip by a quarter
+turn every 700 or so symbols, so the figure rises past ``eq_exit`` after
+LMS begins on it. The trial (Narrow gear entry) keeps such a gear from
+posting good. The false-lock rate is met on these samples at 256-QAM and
+at 32-QAM, and missed at 128-QAM by one EQ_DD rise. It fell in FRAME with
+the phase loop in its narrow gear, while the decision error figure rose in
+LMS around the phase detector's hand-over. Its cause was not traced.
 
 The false-unlock rate is estimated from the figure's spread. A locked
 channel at a symbol error rate of 10^-3 has a figure W of at most about
@@ -2215,13 +2208,10 @@ Known limitations
   specified.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
-- At 128-QAM the narrow gear is still lost in PHASE in 4 of 30
-  acquisitions of ``make test-tb-lockdet-128``, each time started while the
-  figure W was 17,000 to 20,000 and rising, where the gear does not hold at
-  128-QAM (Lock detector). At roll-off 0.11 it was lost once in 32
-  acquisitions of ``make test-tb-lockdet-011``, after the wide gear's
-  frequency swung by up to 15,000 units after PHASE began. Neither cause was
-  traced further, so LOCK.CARRIER misses its false-lock rate in both runs.
+- At 128-QAM one EQ_DD rise of 30 acquisitions of ``make
+  test-tb-lockdet-128`` fell again before LOCK.TS, in LMS around the phase
+  detector's hand-over (Lock detector), so EQ_DD misses its false-lock
+  rate there. Its cause was not traced.
 - The 32-QAM figures of ``make test-tb-echo-orders`` in the table above are
   from the first build of the ring-weighted detector, whose 32-QAM burst
   channel missed LOCK.TS after its burst; with the plain scaling a = 2 it
