@@ -2162,7 +2162,7 @@ Known limitations
 - A level step during a carrier ramp of the rate of ``test-tb-drift`` is
   often not ridden. On the model (``make eq-step-ramp``, 256-QAM, no
   noise, 32 runs a size, the step 5,000 symbols into the ramp) EQ_DD fell
-  in 32 runs at 1 dB, 24 at 3 dB, 13 at 6 dB and 4 at 10 dB. A step below
+  in 32 runs at 1 dB, 24 at 3 dB, 17 at 6 dB and 12 at 10 dB. A step below
   the AGC's flag is held only by the level detector, whose self-hold feeds
   the phase loop zero (Loop error mean). A flagged hold of 40 symbols with
   a jump of +1.06 dB and a return to -0.09 dB 33 symbols later, 7,000
