@@ -243,10 +243,7 @@ E' at most a few windows from zero, or moves E' across zero, which
 restarts A, so it is taken whole. A change of 2 dB is caught by about the
 fifth window at a = 2.
 
-With 0.75 dB instead of 0.28 dB the average of a 1 dB step, which spreads
-about 0.2 dB, fell under the limit now and then, and a level change on
-one window 3.2 dB off was taken whole 8,300 samples after the step. The
-side condition keeps the rest of an earlier step on the other side from
+The side condition keeps the rest of an earlier step on the other side from
 ageing a fresh one: on the top-level runs E went from -1.0 to +1.6 dB at
 a 3 dB step down without coming within 0.28 dB of zero.
 
@@ -310,9 +307,12 @@ Band                             RATIO[23:22]          Hu   Hd
 above 4                          0 or 1               28   16
 ================================ ==================== ==== ====
 
-The thresholds are set against the tails of the sums on a steady signal
-(see False detections), so that a steady channel sees a false detection
-about once in 10^12 samples, which is one in 17 hours at 16 Msps. A step
+Hd and the Hu of the upper two bands are set against the tails of the
+sums on a steady signal (see False detections), so that a steady channel
+sees a false detection about once in 10^12 samples, one in 17 hours at
+16 Msps. Hu of the lowest band is 12 instead, so that a noise burst of the
+signal's own power (a rise of 3 dB) is flagged at its start, and its false
+rate on a steady signal is higher (see False detections). A step
 of 5 or 6 dB is found later than with lower thresholds, and a step down of
 6 dB above 4 samples per symbol is often left to the gear rules (see
 Level-step figures).
@@ -737,10 +737,10 @@ Order   Samples per symbol              Samples    Detections      Jumps
 
 The step sums did not cross in any of the 3.4 x 10^8 samples, and the
 two runs were cancelled without a jump. The signals have no noise, echo
-or other channel. The cases at 2.67 samples per symbol or fewer (the
-band with Hu = 12) and 32- and 128-QAM at 2.31 were run on this build
-(seed 1). The other cases were measured with the same Hd and Hu of the
-upper bands, which are all that decides them.
+or other channel. The cases at 2.0, 2.31 and 2.67 samples per symbol and
+32- and 128-QAM at 2.31 were run on this build (seed 1). The other cases
+were measured with the present Hd and the present Hu of the upper bands,
+which are all that decides them.
 
 A count of 3 x 10^8 samples cannot show a rate near 10^-12, so the
 thresholds rest on the tails of the sums.
@@ -753,29 +753,35 @@ each of a range of levels. With 4 x 10^7 samples a case (seed 11 for
 Order   sps   Hu, Hd   U excursions reaching 10,    D excursions reaching 3,
                        12, 14, 16 base powers       4, 5, 6, 7, 8
 ======= ===== ======== ============================ ===========================
-64-QAM  2.31  18, 10   0, 0, 0, 0                   11, 0, 0, 0, 0, 0
+64-QAM  2.31  12, 10   0, 0, 0, 0                   11, 0, 0, 0, 0, 0
 64-QAM  4.0   24, 12   308, 36, 2, 0                1,347, 135, 15, 2, 0, 0
 64-QAM  4.6   28, 16   1,007, 125, 11, 0            2,836, 374, 50, 4, 1, 1
-256-QAM 2.31  18, 10   0, 0, 0, 0                   15, 2, 0, 0, 0, 0
-256-QAM 2.67  18, 10   3, 0, 0, 0                   61, 1, 0, 0, 0, 0
+256-QAM 2.31  12, 10   0, 0, 0, 0                   15, 2, 0, 0, 0, 0
+256-QAM 2.67  24, 12   3, 0, 0, 0                   61, 1, 0, 0, 0, 0
 256-QAM 3.46  24, 12   105, 4, 0, 0                 483, 27, 4, 2, 0, 0
 256-QAM 4.0   24, 12   526, 58, 5, 0                1,282, 124, 13, 1, 0, 0
 256-QAM 4.6   28, 16   1,574, 267, 42, 4            2,816, 351, 37, 8, 2, 1
 ======= ===== ======== ============================ ===========================
 
+The study places 2.67 samples per symbol in the middle band, since its
+RATIO[23:22] is 2. The counts do not depend on the thresholds. The rows at
+2.31 and 2.67 were run again on this build with the same seeds and gave
+the same counts, and U there reached 8 base powers 9 times (256-QAM) and
+twice (64-QAM) at 2.31 and never 9.
+
 No excursion came near a threshold. Over the levels counted the count falls
 by about 3 times a base power of U above 4 samples per symbol and 5 times
 or more below, and by 4 to 10 times a base power of D above 2.67 samples
 per symbol and 7 to 30 times below. Carried on at those factors from the
-highest level counted, the thresholds give between about 10^-13 and
-10^-11 false detections a sample, the highest for D above 4 samples per
-symbol, where the tail thins slowest. This
-is an extrapolation: the last counts are 1 to 5 excursions, and the rate
-at the thresholds was not measured. The earlier thresholds (10, 14 and 16
-for Hu, 4, 6 and 7 for Hd) crossed 3 times in 1.2 x 10^8 samples of the
-same signals, about four detections a second at 16 Msps on 256-QAM at 4.0
-samples per symbol, each flagging 72 to about 100 samples with a jump of
-up to 5.8 dB.
+highest level counted, Hd and the Hu of the upper bands give between about
+10^-13 and 10^-11 false detections a sample, the highest for D above 4
+samples per symbol, where the tail thins slowest. Hu = 12 in the lowest
+band gives, from the 9 excursions that reached 8 base powers in
+4 x 10^7 samples of 256-QAM at 2.31 samples per symbol, between about
+3 x 10^-11 (a factor of 9 a base power) and 4 x 10^-10 (a factor of 5),
+one false detection in about 3 to 30 minutes at 16 Msps. This is an
+extrapolation: the last counts are 1 to 9 excursions, and the rate at the
+thresholds was not measured.
 
 Allowed transient at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -846,8 +852,9 @@ would need a gain write inside the beat, outside the gain-update pipeline.
 
 The pooled correction would need Cf widened from 5 to 7 bits and Pf from
 36 to 38 bits, the SETTLE condition on Cs and the choice of ef as the
-update's error in SETTLE. The context would grow from 251 to 255 bits and
-still fit one row of its macro. The lower orders were not studied with
+update's error in SETTLE. The context would grow from 253 to 257 bits,
+one more than a row of its macro holds, so a field would have to be
+narrowed or the row widened. The lower orders were not studied with
 these rules, so they would be enabled for order 5 alone until the
 top-level step runs are repeated.
 
@@ -894,9 +901,10 @@ Limitations
 - A cancelled detection does not reset the quiet count Q, so a setpoint
   move can follow the few flagged tokens of a cancelled run at the next
   gear update. Its effect has not been run.
-- The false detection rate of the step sums near 10^-12 a sample is
-  extrapolated from the tails of the sums on noiseless signals, not
-  measured (see False detections). Noise, echoes or an adjacent channel
+- The false detection rate of the step sums, near 10^-12 a sample above
+  2.67 samples per symbol and 3 x 10^-11 to 4 x 10^-10 at or below it,
+  where Hu is 12, is extrapolated from the tails of the sums on noiseless
+  signals, not measured (see False detections). Noise, echoes or an adjacent channel
   change the power's distribution and were not counted. On one top-level
   run (``test-tb-drift`` at seed 1) a dip of 16 samples below -8 dB at 2.31 samples per symbol carried D to 4.1
   base powers within 8 x 10^5 samples of four channels, which the study
@@ -908,16 +916,13 @@ Limitations
   10 dB step down (47 and 75), and leave half of the -6 dB steps above 4
   samples per symbol to the gear rules, which flag them only from their
   jump (see Level-step figures).
-- A step up of 3 dB is found by U in 86 % of the steps of the study at
-  2.31 samples per symbol, late (median 79 samples), and then taken as a
+- A step up of 3 dB is found by U in 393 of 400 steps of the study at
+  2.31 samples per symbol, late (median 46 samples), and then taken as a
   step jump on the 8 to 23 samples of the step window, whose error spreads
   more than that of a 64-sample window. The rest are left to the gear
-  rules.
-  On the equalizer's model (``eq_step steps 64``, 128 steps a case) the
-  late jump of a 3 dB step up cost 42 uncorrectable packets and one
-  EQ_DD fall, against 3 packets and none when U found the step at a
-  median of 36 samples with Hu = 10, and 6 dB steps down cost 25 packets
-  against 22.
+  rules. On the equalizer's model (``make eq-step``, 32 steps a case)
+  3 dB steps up cost 4 uncorrectable packets in all, none more than 4,
+  and no EQ_DD fall.
 - A step down of 5 dB or less and a step up of less than 3 dB drive
   neither step sum, so they are left to the gear rules, which flag them
   only from their held jump or level change, 64 to 255 samples after the
