@@ -931,11 +931,14 @@ Limitations
   threshold, so it errs more often outward (one window 3.3 dB off was seen
   on a 1.5 dB step). The equalizer's level detector acts on those samples
   first, and its restore cannot follow a step down beyond about 1.9 dB. On
-  the top-level runs this is the cause of the windows that still break the
-  rule (test plan, Level steps): over seeds 1 to 10, 2 of 160 steps of
-  3 dB and 2 of 280 ladder steps, all of them 3 dB steps down with 5 to 11
-  uncorrectable packets and no lock fall. Steps of 2 dB down fare worse
-  (README, Known issues) and have no run of their own.
+  the top-level runs made with the late moves, before the step-sum
+  thresholds were raised and not repeated since, this is the cause of the
+  windows that still break the rule (test plan, Level steps): over seeds 1
+  to 10, 2 of 160 steps of 3 dB and 2 of 280 ladder steps, all of them
+  3 dB steps down with 5 to 11 uncorrectable packets and no lock fall.
+  Steps of 2 dB down fare worse: ``test-tb-agc-step-256-2-4`` (seed 4)
+  drops the locks at its seventh step down and loses 38 packets, while
+  seeds 1 to 3 pass.
 - The step jump rests on 8 to 23 samples, so it can miss the new level by
   several dB. Rule 2 and the ramp's first update take what is left, within
   the hold. The miss was not measured for the present rules.
