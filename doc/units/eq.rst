@@ -439,16 +439,10 @@ is handed over when the flag is set or the count it reads is 1,023. It then
 sets the flag and the count to 1,023, and otherwise adds one to the count.
 So the first 1,023 symbols of LMS after constant modulus keep the
 fourth-power detector and the gear's gains, while a channel that software
-starts in LMS (``make test-tb-stale-lms``) hands over at once, as before;
-with the count starting at zero there, the twin channel of that run,
-decision feedback from a cold start, never delivered a packet. Taking the
-decision-directed detector at the first LMS symbol lost the equalizer
-again in 13 of 31 acquisitions of ``make test-tb-lockdet``: at the entry
-figure (23.6 dB at 256-QAM) many decisions are wrong, the decision error
-figure rose from about 11,000 to past ``eq_exit`` within 25 to 170 posts,
-and EQ_DD fell. A scratch copy that kept the fourth-power detector in LMS
-for good had no such fall in 32 acquisitions, but its locked MER stayed
-near 27.5 dB, so the hand-over is delayed, not dropped.
+starts in LMS (``make test-tb-stale-lms``) hands over at once. The delay is
+needed because many decisions are still wrong at the entry figure (23.6 dB
+at 256-QAM), and a decision-directed detector taken at once can lose the
+equalizer again.
 
 A symbol in ``EQ_CMA`` stays handed over when the flag is set, the count
 it reads is at least 8 and, at the first symbol of a slot, the figure
@@ -961,7 +955,7 @@ are.
 - Since kept taps stay applied, the forward taps do not learn an echo that
   the feedback cancels, and a return to LMS continues from the taps that
   LMS left. A fresh context holds zero feedback taps, so a blind start runs
-  constant modulus without feedback as before.
+  constant modulus without feedback.
 - The phase loop keeps Theta, f, A and the gear across a switch and changes
   only its detector and gain.
 
@@ -1056,7 +1050,7 @@ symbol,
 which moves a by 2^-k of the inner error in level units. The clamp keeps
 the applied gain between one half and just under two, so the scaled table
 entry fits 17 bits. A fresh context holds a = one in every entry and t = 0,
-so a channel that never meets a step in LMS rotates exactly as before.
+so a channel that never meets a step in LMS rotates with the gain of one.
 
 The gain does not track outside the 511 symbols after a restore, because a
 tracking step fast enough to follow a small level step costs too much on a
@@ -1679,8 +1673,11 @@ in (Frequency term). Every channel must reach transport-stream lock within
 decision-feedback mode must return to LMS and transport-stream lock without
 a restart and without a carrier lock event.
 
-Results on this build (one run each, fixed seeds, +500 ppm and a carrier
-offset of +2% Rs; MER over 8,000 symbols or more after LOCK.TS):
+The results below were measured on the build that introduced the
+ring-weighted detector and its frequency term, before the phase detector's
+hand-over and every later change, and were not repeated on this build (one
+run each, fixed seeds, +500 ppm and a carrier offset of +2% Rs, MER over
+8,000 symbols or more after LOCK.TS):
 
 .. list-table::
    :header-rows: 1
@@ -2275,7 +2272,7 @@ Known limitations
 - On the cross constellations a decision in a missing corner moves one
   axis to plus or minus C. At 32-QAM (C = 3) the restore skips such an axis
   (its error exceeds one level). The unit bench does not reach this case,
-  and 32- and 128-QAM level steps were not run by the designer on this build.
+  and 32- and 128-QAM level steps were not run on the unit's model.
 - 128-QAM does not acquire on the long echo profile in the model (0 of 16
   with either detector), and in the loop alone it does not lock at -20 dB of
   residual interference (Model decision). At the top level the linear
