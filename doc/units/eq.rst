@@ -1225,8 +1225,8 @@ T_W is the larger of 4,096 (16- and 32-QAM), 3,072 (64- and 128-QAM) or
 because an outer decision only takes inputs beyond the next boundary in, so
 the noise term keeps a channel that has just handed over with a high
 figure from triggering. On the steady channels of ``make eq-step``
-(Level-step figures) W reached at most 1,544 (16-QAM at 17.6 dB), 1,560
-(64-QAM at 24.0 dB) and 1,170 (256-QAM at 30.1 dB).
+(Level-step figures) W reached at most 1,542 (16-QAM at 17.6 dB), 1,560
+(64-QAM at 24.0 dB) and 1,159 (256-QAM at 30.1 dB).
 
 A trigger takes effect four symbols later. Symbol n writes its trigger
 (none, lower or higher, 2 bits) into a ring of four at n mod 4, and the
