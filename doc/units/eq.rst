@@ -449,7 +449,7 @@ it reads is at least 8 and, at the first symbol of a slot, the figure
 F = A_p / 2^8 is below 8,192 (half a level squared). It then takes 8 off
 the count and keeps the flag. Any other symbol in ``EQ_CMA`` clears both.
 So a fallback of a handed-over channel keeps the decision-directed
-detector and the tracking gains for up to 128 symbols of constant modulus,
+detector and the tracking gains for up to 127 symbols of constant modulus,
 such as the fallback after a frame-lock fall, and LMS resumes handed over
 if it returns within them. With the reset thresholds a fallback on bad
 posts starts from F above 8,192 at every order, so it gives the hand-over
