@@ -1785,7 +1785,7 @@ after ``i_tok_valid`` of beat 2k + 1.
    * - S + 16
      - level detector's R read
    * - S + 17
-     - level detector's V, W, N, D and g read
+     - level detector's V, W, N, D and g and the loop error mean E_m read
    * - S + 18
      - slicer gain a[(n-1) mod 4] and the kept gain b read
    * - S + 18 to S + 21
@@ -1797,8 +1797,8 @@ after ``i_tok_valid`` of beat 2k + 1.
      - ``o_foff_valid``
    * - S + 21
      - errors, mode tag, held flag, error power average, slicer gain
-       a[n mod 4], V, N, W, D, g, R, the trigger at n mod 4 and b written
-       to the context
+       a[n mod 4], V, N, W, D, g, R, E_m, the trigger at n mod 4 and b
+       written to the context
    * - S + 22
      - Theta, f, V, S, A, the gear and P[n mod 4] written to the context
 
