@@ -1565,9 +1565,8 @@ judge the counts against these rates. ``make test-tb-lockdet-128`` and
 count the LOCK.CARRIER rises that fall again before LOCK.TS, whose rate the
 acquisition sequencer note states. The runs were made on the build with
 the narrow gear's trial, before the loop error mean and the AGC's final
-step-sum thresholds were merged, and the locked verdicts at roll-off 0.11
-and at 128-QAM were counted on the build before the trial. None was
-repeated on this build:
+step-sum thresholds were merged, and the locked verdicts were counted on
+builds before the trial. None was repeated on this build:
 
 .. list-table::
    :header-rows: 1
@@ -1577,8 +1576,8 @@ repeated on this build:
      - LOCK.CARRIER rises that fell before LOCK.TS
      - EQ_DD falls while locked
    * - 256-QAM, roll-off 0.15
-     - 0 in 33 acquisitions (below 0.09 each at 95%)
-     - 0 in 33
+     - 0 in 32 acquisitions (below 0.094 each at 95%)
+     - 0 in 32
      - 0 in 187.5 verdicts (below 0.016 each at 95%)
    * - 256-QAM, roll-off 0.11
      - 0 in 32
