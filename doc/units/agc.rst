@@ -311,8 +311,9 @@ Hd and the Hu of the upper two bands are set against the tails of the
 sums on a steady signal (see False detections), so that a steady channel
 sees a false detection about once in 10^12 samples, one in 17 hours at
 16 Msps. Hu of the lowest band is 12 instead, so that a noise burst of the
-signal's own power (a rise of 3 dB) is flagged at its start, and its false
-rate on a steady signal is higher (see False detections). A step
+signal's own power (a rise of 3 dB) is flagged early, after a median of
+46 samples at 2.31 samples per symbol, and its false rate on a steady
+signal is higher (see False detections). A step
 of 5 or 6 dB is found later than with lower thresholds, and a step down of
 6 dB above 4 samples per symbol is often left to the gear rules (see
 Level-step figures).
@@ -662,8 +663,9 @@ within 256 samples are left to the gear rules, which take a -6 dB step as
 a held jump or a level change within a few 64-sample windows. This is
 reasoned from their thresholds and was not run in the study. Steps of
 -1.5 and -3 dB were found in at most 1 of 400, and +1.5 dB steps in 9 of
-400 at 2.31 samples per symbol (median 85 samples) and none at 4.6. Other orders and samples per symbol were not run
-in this study at these thresholds. The delay of the flag's fall and the
+400 at 2.31 samples per symbol (median 85 samples) and none at 4.6. Other
+orders and samples per symbol were not run in this study at these
+thresholds. The delay of the flag's fall and the
 gain error left by the first jump were not measured.
 
 The first correction of a step rests on 8 to 31 samples, so it leaves an
@@ -904,8 +906,8 @@ Limitations
 - The false detection rate of the step sums, near 10^-12 a sample above
   2.67 samples per symbol and 3 x 10^-11 to 4 x 10^-10 at or below it,
   where Hu is 12, is extrapolated from the tails of the sums on noiseless
-  signals, not measured (see False detections). Noise, echoes or an adjacent channel
-  change the power's distribution and were not counted. On one top-level
+  signals, not measured (see False detections). Noise, echoes or an
+  adjacent channel change the power's distribution and were not counted. On one top-level
   run (``test-tb-drift`` at seed 1) a dip of 16 samples below -8 dB at 2.31 samples per symbol carried D to 4.1
   base powers within 8 x 10^5 samples of four channels, which the study
   puts at about one in 2 x 10^7 samples, so the top-level signal's tail
