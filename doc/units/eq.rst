@@ -2244,20 +2244,6 @@ Known limitations
   same figure. A mend needs a lock rule at 256-QAM that a signal without
   decision structure cannot pass (Lock detector), which is not built.
 - The frequency term's gain is a constant of the package, not a register.
-- With the phase loop closed and LMS forced on at fixed symbols (after
-  20,000 symbols of constant modulus, and again after a fallback of 2,000),
-  ``make test-eq-echo-loop`` ended below 30 dB in 2 of 8 sequences at
-  256-QAM with feedback (23.9 dB) on the frequency term's build without the
-  delayed hand-over of the phase loop. In both, LMS started from a
-  constant-modulus figure of about 24 dB, did not converge, and the
-  decision-directed loop fell back to the wide gear. Dropping the phase
-  error of symbols with a decision error above 3/4 or 1/2 of a level made
-  it worse (4 and 6 of 8), and halving or doubling the decision-directed
-  loop's bandwidth gave 3 of 8. The run sets ``carrier_track`` as from
-  PHASE on, so that the loop reaches its narrow gear. With the delayed
-  hand-over and the narrow gear's entry rules every sequence with feedback
-  ends at 36.6 dB or more at every order (36.63 to 37.68 dB at 256-QAM,
-  37.30 to 37.62 dB at 128-QAM), and the run passes.
 - The context (3,937 bits) is held in two register sets of the context
   store. The stage's flip-flops were last counted by ``make synth`` on a
   build before the ring detector, the level detector, the narrow gear's
