@@ -545,7 +545,9 @@ needs for its first verdict. The 128-QAM channels of
 ``test-tb-pullin-odd`` and ``-odd-2`` still miss EQ_DD within the PHASE
 limit after timing lock (known issues).
 
-In ``test-tb-los`` channel 3 loses its signal for 40,000 input samples
+The loss-of-signal runs below were made on the build that set the margin
+rule and were not repeated since. In ``test-tb-los`` channel 3 loses its
+signal for 40,000 input samples
 while the other seven run on. The run passes. The sequencer restarted the
 channel once, 459 symbols after the loss began (25 while the margin rule
 was armed under LOCK.TS), with AUTO_RESTART and LOS set. The channel then
@@ -565,6 +567,5 @@ LOCK.TS through both steps at spacings of 2, 6, 9 and 12 ms, where the
 rule armed under LOCK.TS had restarted the channels of the three shorter
 spacings with LOS for good.
 
-``test-tb-regs`` passes. ``test-tb-regmap`` fails on the four new
-registers, which its list of the register map does not hold yet, so it
-expects PSLVERR at 0x048 to 0x054 of every channel block.
+``test-tb-regs`` and ``test-tb-regmap`` pass with the four registers of
+the phase loop, offload and margin rule (test plan).
