@@ -1342,7 +1342,10 @@ not fall.
 
 Steps of 1.5 dB down miss the allowed transient (at most 4 uncorrectable
 packets a step) on 1 of 32 steps and steps of 6 dB down on 2 of 32 (Known
-limitations).
+limitations). Over 64 seeds (``eq_step steps 64``, 128 steps each way per
+size) the misses are 1 of 128 at 1.5 dB down, 3 at 2 dB down, 1 at 2 dB
+up (69 packets), 2 at 3 dB down and 3 at 6 dB down, and none elsewhere,
+and EQ_DD does not fall.
 
 ``make eq-step-burst`` locks the same noiseless channel, optionally with an
 echo profile of the top-level bench and decision feedback, and then adds
@@ -2166,10 +2169,11 @@ Known limitations
   a jump of +1.06 dB and a return to -0.09 dB 33 symbols later, 7,000
   symbols into the ramp, lost EQ_DD in none of 16 runs at 256-, 64- and
   16-QAM.
-- Level steps of 1.5 and 6 dB down at 256-QAM miss the allowed transient
-  on the model (``make eq-step``, 32 steps each way per size) on one and
-  two steps, at 9 uncorrectable packets at most, without an EQ_DD fall.
-  Their causes were not traced. At -6 dB the inner error has
+- Level steps of 1.5 to 6 dB at 256-QAM miss the allowed transient on the
+  model now and then, without an EQ_DD fall: over 128 steps each way per
+  size (``eq_step steps 64``) 1 step of 1.5 dB down, 3 of 2 dB down, 1 of
+  2 dB up (69 packets), 2 of 3 dB down and 3 of 6 dB down cost more than 4
+  uncorrectable packets. Their causes were not traced. At -6 dB the inner error has
   no sign (a sent 1 and a sent 3 both decided as 1 err by half a level
   each way), so the self-restore cannot help.
 - The detector still triggers on some noise bursts, and bursts still fall
