@@ -922,9 +922,9 @@ Limitations
   2.31 samples per symbol, late (median 46 samples), and then taken as a
   step jump on the 8 to 23 samples of the step window, whose error spreads
   more than that of a 64-sample window. The rest are left to the gear
-  rules. On the equalizer's model (``make eq-step``, 32 steps a case)
-  3 dB steps up cost 4 uncorrectable packets in all, none more than 4,
-  and no EQ_DD fall.
+  rules. On the equalizer's model (``eq_step steps 64``, 128 steps) 3 dB
+  steps up cost 8 uncorrectable packets in all, none more than 4, and no
+  EQ_DD fall.
 - A step down of 5 dB or less and a step up of less than 3 dB drive
   neither step sum, so they are left to the gear rules, which flag them
   only from their held jump or level change, 64 to 255 samples after the
