@@ -1103,13 +1103,13 @@ the hold ended. Three results set the design:
 Level detector
 ~~~~~~~~~~~~~~
 
-The AGC's sample tests (step sums, window and low run) find a step up of
-3 dB or more and a step down of 6 dB or more. A smaller step is flagged
-only by a gear rule (held jump, level change or reacquire), so a step
-below about 1.5 dB is flagged late or never, and a larger one reaches the
-slicer unflagged for the 64 to 300 samples before the AGC's first held
-correction (AGC note, Level steps). A gain error near 1 dB alone lifts the decision error
-figure past ``eq_exit`` within a few hundred symbols. Each channel at 16- to
+The AGC's sample tests (step sums, window and low run) find most steps up
+of 3 dB or more and down of 6 dB or more (AGC note, Level-step figures).
+Another step is flagged only by a gear rule (held jump, level change or
+reacquire), so a step below about 1.5 dB is flagged late or never, and a
+larger one reaches the slicer unflagged for the 64 to 300 samples before
+the AGC's first held correction. A gain error near 1 dB alone lifts the
+decision error figure past ``eq_exit`` within a few hundred symbols. Each channel at 16- to
 256-QAM therefore watches the mean of its own inner error and holds itself
 when the mean drifts. 1024-QAM has no detector (1024-QAM, Level steps).
 
