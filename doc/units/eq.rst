@@ -439,23 +439,17 @@ is handed over when the flag is set or the count it reads is 1,023. It then
 sets the flag and the count to 1,023, and otherwise adds one to the count.
 So the first 1,023 symbols of LMS after constant modulus keep the
 fourth-power detector and the gear's gains, while a channel that software
-starts in LMS (``make test-tb-stale-lms``) hands over at once, as before;
-with the count starting at zero there, the twin channel of that run,
-decision feedback from a cold start, never delivered a packet. Taking the
-decision-directed detector at the first LMS symbol lost the equalizer
-again in 13 of 31 acquisitions of ``make test-tb-lockdet``: at the entry
-figure (23.6 dB at 256-QAM) many decisions are wrong, the decision error
-figure rose from about 11,000 to past ``eq_exit`` within 25 to 170 posts,
-and EQ_DD fell. A scratch copy that kept the fourth-power detector in LMS
-for good had no such fall in 32 acquisitions, but its locked MER stayed
-near 27.5 dB, so the hand-over is delayed, not dropped.
+starts in LMS (``make test-tb-stale-lms``) hands over at once. The delay is
+needed because many decisions are still wrong at the entry figure (23.6 dB
+at 256-QAM), and a decision-directed detector taken at once can lose the
+equalizer again.
 
 A symbol in ``EQ_CMA`` stays handed over when the flag is set, the count
 it reads is at least 8 and, at the first symbol of a slot, the figure
 F = A_p / 2^8 is below 8,192 (half a level squared). It then takes 8 off
 the count and keeps the flag. Any other symbol in ``EQ_CMA`` clears both.
 So a fallback of a handed-over channel keeps the decision-directed
-detector and the tracking gains for up to 128 symbols of constant modulus,
+detector and the tracking gains for up to 127 symbols of constant modulus,
 such as the fallback after a frame-lock fall, and LMS resumes handed over
 if it returns within them. With the reset thresholds a fallback on bad
 posts starts from F above 8,192 at every order, so it gives the hand-over
@@ -463,10 +457,12 @@ up at its first symbol. At 256-QAM the fourth
 power's phase jitter makes LMS on its decisions raise F from about 100 to
 several thousand before the hand-over, and a hand-over made while the
 loop is several degrees off can settle on a turned constellation with F
-just under ``eq_exit``, which frame sync cannot use. The model's frame-lock
-falls (``make eq-fall``) left 3 of 384 at 256-QAM with F above 2,048 four
-thousand symbols after the fall when every fallback returned to the fourth
-power, and none at any order with the spell.
+just under ``eq_exit``, which frame sync cannot use. Of the model's
+frame-lock falls (``make eq-fall``, 8 seeds, 384 falls an order, judged
+3,000 to 4,000 symbols after each fall), 3 at 256-QAM on the clean channel
+left F above 2,048 when every fallback returned to the fourth power, and 1
+with the spell (Known limitations). Every other order had none either way.
+With noise at a MER of 38 dB the counts at 256-QAM are 7 and none.
 
 The gear is the one that the update of the channel's previous symbol
 left. Offloading is on when the loop runs,
@@ -515,13 +511,9 @@ error of the symbols not held:
   E = 0.
 
 A fresh context holds E_m = 0. E_m is read in stage 17 and written with the
-level detector's averages in stage 21, under the same restart rule. An
-average over 16 symbols taken from R instead would follow the wrong
-decisions of an unflagged level step, and on the model 9 of 32 steps of
-3 dB up then lost more than 4 packets. A noise burst self-holds the
-channel while E_m averages wrong decisions, so a self-held symbol feeds
-zero. With E_m fed in self-holds as well, ``test-tb-burst-two`` seeds 1
-and 4 lost LOCK.CARRIER on a channel after the burst.
+level detector's averages in stage 21, under the same restart rule. A
+self-held symbol outside a flagged hold feeds zero, because a noise burst
+self-holds the channel while E_m averages wrong decisions.
 
 Fallback hold
 ~~~~~~~~~~~~~
@@ -546,14 +538,9 @@ fallbacks of ``make eq-ring-echo`` (3,000 symbols of constant modulus 5,000
 symbols into LMS, 16 seeds a case) the gear never left narrow, so this time
 is not measured there.
 
-Holding f through the whole fallback, in the narrow gear too, was tried.
-On the model six 32-QAM cases of ``make eq-ring-echo`` then ended one
-acquisition of 16 outside LMS, and in one run of ``make
-test-tb-echo-orders`` the linear 32-QAM channel on the in-span profile took
-45,500 symbols to transport-stream lock against 22,054, so it was not kept. If the carrier frequency itself moved during
-the fallback, the held f cannot follow it and the channel stays in the
-wide gear until the sequencer restarts it; the band-edge residual check
-bounds that case.
+If the carrier frequency itself moved during the fallback, the held f
+cannot follow it and the channel stays in the wide gear until the
+sequencer restarts it. The band-edge residual check bounds that case.
 
 Lock figure and gears
 ~~~~~~~~~~~~~~~~~~~~~
@@ -640,10 +627,12 @@ its wide-gear value. A fixed pass mark is not enough: with the entry
 threshold alone a 128-QAM gear that entered at 1,061 passed at 664 in
 ``test-tb-lockdet-mixed`` at seed 3 and was lost 520 symbols later, and
 with 768 a 32-QAM gear in ``test-tb-lockdet-mixed-two`` at seed 6 that
-entered at 1,228 after a slip passed at 949. On the model with a FREQ period (``carrier_track`` set from
-symbol 6,000, 64 seeds, 512 acquisitions an order), start errors under
-1 M were never lost and those above 1.5 M always were, and a start at the
-exact frequency lost 1 of 257 at 128-QAM:
+entered at 1,228 after a slip passed at 949. On the model with a FREQ
+period (``carrier_track`` set from symbol 6,000, 64 seeds, 512
+acquisitions an order), start errors under 1 M were never lost and those
+above 1.5 M always were, and a start at the exact frequency lost 1 of 257
+at 128-QAM. No make target runs this study, and its figures were measured
+before the loop error mean and the AGC's step-sum thresholds were merged:
 
 .. list-table:: Narrow gears lost after their trial before LMS, and trials that returned to wide, 16- to 256-QAM
    :header-rows: 1
@@ -664,10 +653,12 @@ exact frequency lost 1 of 257 at 128-QAM:
      - 0, 0, 0, 1, 1
      - 1, 7, 17, 32, 35
 
-``make eq-lock`` runs the model's clean channel, which has no band-edge
-loop and no FREQ period, with 24 seeds (192 acquisitions an order). Narrow
-gears that returned to wide for 16 posts or more (a trial that failed
-included), and EQ_DD falls, 16- to 256-QAM, all with the trial as built:
+The model's clean channel of ``make eq-lock`` has no band-edge loop and
+no FREQ period. The table gives the narrow gears that returned to wide for
+16 posts or more (a trial that failed included) and the EQ_DD falls,
+16- to 256-QAM, with the trial as built, over 24 seeds (192 acquisitions
+an order, with the study's programs run at 24 seeds where the target
+runs 8):
 
 .. list-table::
    :header-rows: 1
@@ -691,9 +682,7 @@ included), and EQ_DD falls, 16- to 256-QAM, all with the trial as built:
      - 1, 0, 62, 47, 71
      - 0, 0, 0, 3, 0
 
-Without the trial the model as built lost 0, 1, 0, 6, 0 narrow gears here
-and EQ_DD fell 0, 0, 0, 0, 3 times, at 256-QAM at 2% Rs during the offload
-in LMS. A longer average does worse because it still holds the pull-in
+A longer average does worse because it still holds the pull-in
 before lock, and a phase slip of the wide gear inside the window biases it.
 
 Offload
@@ -966,7 +955,7 @@ are.
 - Since kept taps stay applied, the forward taps do not learn an echo that
   the feedback cancels, and a return to LMS continues from the taps that
   LMS left. A fresh context holds zero feedback taps, so a blind start runs
-  constant modulus without feedback as before.
+  constant modulus without feedback.
 - The phase loop keeps Theta, f, A and the gear across a switch and changes
   only its detector and gain.
 
@@ -1061,7 +1050,7 @@ symbol,
 which moves a by 2^-k of the inner error in level units. The clamp keeps
 the applied gain between one half and just under two, so the scaled table
 entry fits 17 bits. A fresh context holds a = one in every entry and t = 0,
-so a channel that never meets a step in LMS rotates exactly as before.
+so a channel that never meets a step in LMS rotates with the gain of one.
 
 The gain does not track outside the 511 symbols after a restore, because a
 tracking step fast enough to follow a small level step costs too much on a
@@ -1114,11 +1103,13 @@ the hold ended. Three results set the design:
 Level detector
 ~~~~~~~~~~~~~~
 
-The AGC flags a step only when a sample leaves its window or its level
-average fires. A step below about 1.5 dB is never flagged, and a larger one
-reaches the slicer unflagged for the 64 to 300 samples before the AGC's
-first held correction. A gain error near 1 dB alone lifts the decision error
-figure past ``eq_exit`` within a few hundred symbols. Each channel at 16- to
+The AGC's sample tests (step sums, window and low run) find most steps up
+of 3 dB or more and down of 6 dB or more (AGC note, Level-step figures).
+Another step is flagged only by a gear rule (held jump, level change or
+reacquire), so a step below about 1.5 dB is flagged late or never, and a
+larger one reaches the slicer unflagged for the 64 to 300 samples before
+the AGC's first held correction. A gain error near 1 dB alone lifts the
+decision error figure past ``eq_exit`` within a few hundred symbols. Each channel at 16- to
 256-QAM therefore watches the mean of its own inner error and holds itself
 when the mean drifts. 1024-QAM has no detector (1024-QAM, Level steps).
 
@@ -1159,12 +1150,7 @@ D = D - floor(D / 2^7) + s. We call m_D = floor(D / 2^7) the mean spread.
 The first symbols of a noise burst spread the inner errors with no bias,
 and D rises with its time constant of 128 symbols, eight times faster than
 N, so the gate needs only part of the rise. A level step leaves D alone up
-to about 2 dB down, beyond which a sent 5 decided as 3 raises it too. A
-faster D (16 symbols) or one from the plus-or-minus-1 axes alone either
-kept triggering on the carrier ramp of ``make eq-step-ramp`` or missed
-steps of 1 to 2 dB down on the model, and a D that rises with a time
-constant of 16 to 64 symbols and falls with 128 cost 131 to 459
-uncorrectable packets on 32 steps of 2 dB down.
+to about 2 dB down, beyond which a sent 5 decided as 3 raises it too.
 
 The phase loop's lag phi on a carrier ramp moves the real axis of a symbol
 by 512 phi times the imaginary level and the imaginary axis by 512 phi
@@ -1241,8 +1227,8 @@ T_W is the larger of 4,096 (16- and 32-QAM), 3,072 (64- and 128-QAM) or
 because an outer decision only takes inputs beyond the next boundary in, so
 the noise term keeps a channel that has just handed over with a high
 figure from triggering. On the steady channels of ``make eq-step``
-(Level-step figures) W reached at most 1,544 (16-QAM at 17.6 dB), 1,560
-(64-QAM at 24.0 dB) and 1,170 (256-QAM at 30.1 dB).
+(Level-step figures) W reached at most 1,542 (16-QAM at 17.6 dB), 1,560
+(64-QAM at 24.0 dB) and 1,159 (256-QAM at 30.1 dB).
 
 A trigger takes effect four symbols later. Symbol n writes its trigger
 (none, lower or higher, 2 bits) into a ring of four at n mod 4, and the
@@ -1330,13 +1316,13 @@ Step     Direction  Packets, all  Steps over 4    EQ_DD falls
 ======== ========== ============= =============== ============
 1 dB     down       0             0               0
 1 dB     up         0             0               0
-1.5 dB   down       13            1               0
+1.5 dB   down       12            1               0
 1.5 dB   up         0             0               0
-2 dB     down       1             0               0
+2 dB     down       0             0               0
 2 dB     up         0             0               0
-3 dB     down       11            1               0
-3 dB     up         0             0               0
-6 dB     down       8             1               0
+3 dB     down       0             0               0
+3 dB     up         4             0               0
+6 dB     down       18            2               0
 6 dB     up         0             0               0
 10 dB    down       0             0               0
 10 dB    up         0             0               0
@@ -1354,15 +1340,19 @@ not trigger in 10^6 symbols at 16-, 64- and 256-QAM, clean or at the Es/N0
 of a symbol error rate of 10^-3 (17.6, 24.0 and 30.1 dB), and EQ_DD did
 not fall.
 
-Steps of 1.5, 3 and 6 dB down miss the allowed transient (at most 4
-uncorrectable packets a step) on 1 of 32 steps each (Known limitations).
+Steps of 1.5 dB down miss the allowed transient (at most 4 uncorrectable
+packets a step) on 1 of 32 steps and steps of 6 dB down on 2 of 32 (Known
+limitations). Over 64 seeds (``eq_step steps 64``, 128 steps each way per
+size) the misses are 1 of 128 at 1.5 dB down, 3 at 2 dB down, 1 at 2 dB
+up (69 packets), 2 at 3 dB down and 3 at 6 dB down, and none elsewhere,
+and EQ_DD does not fall.
 
 ``make eq-step-burst`` locks the same noiseless channel, optionally with an
 echo profile of the top-level bench and decision feedback, and then adds
 two noise bursts of 1,000 symbols, 16,000 symbols apart, at Es/N0 12, 18
 and 24 dB. Sixteen seeds give 32 bursts a row. A run that is not in
 ``EQ_LMS`` 2,000 symbols before the first burst is left out, which happens
-only on the 256-QAM long profile (Known limitations). A burst falls if
+only on the 256-QAM long and far profiles (Known limitations). A burst falls if
 EQ_DD falls during it or in the 12,000 symbols after it, is late if EQ_DD
 is not back at the end of those symbols, and its return is the number of
 symbols from its end to the last rise of EQ_DD. The same target builds the
@@ -1374,33 +1364,31 @@ reference:
 -------- -------- ------ -------------------------- --------------------------
 Order    Profile  Es/N0  Falls   Late  Worst return Falls   Late  Worst return
 ======== ======== ====== ======= ===== ============ ======= ===== ============
-256-QAM  none     12 dB  31      0     6,801        32      0     602
-256-QAM  none     18 dB  23      1     10,192       5       1     1,226
-256-QAM  none     24 dB  6       0     2,285        0       0     none
-256-QAM  in-span  12 dB  30      0     7,824        32      0     677
-256-QAM  in-span  18 dB  21      0     8,622        10      0     7,329
-256-QAM  in-span  24 dB  4       0     4,376        0       0     none
-64-QAM   none     12 dB  32      0     764          32      0     689
-64-QAM   none     18 dB  32      0     408          32      0     408
+256-QAM  none     12 dB  32      0     11,282       32      0     611
+256-QAM  none     18 dB  26      1     5,428        10      0     10,249
+256-QAM  none     24 dB  7       0     7,640        0       0     none
+256-QAM  in-span  12 dB  30      0     8,456        32      0     2,200
+256-QAM  in-span  18 dB  25      0     9,257        10      0     9,545
+256-QAM  in-span  24 dB  11      0     4,033        0       0     none
+64-QAM   none     12 dB  32      0     642          32      0     689
+64-QAM   none     18 dB  32      0     337          32      0     320
 64-QAM   none     24 dB  0       0     none         0       0     none
 64-QAM   long     12 dB  32      0     819          32      0     830
 64-QAM   long     18 dB  32      0     476          32      0     442
 64-QAM   long     24 dB  0       0     none         0       0     none
-16-QAM   none     12 dB  26      0     252          23      0     268
+16-QAM   none     12 dB  23      0     252          22      0     268
 16-QAM   none     18 dB  0       0     none         0       0     none
 16-QAM   none     24 dB  0       0     none         0       0     none
 ======== ======== ====== ======= ===== ============ ======= ===== ============
 
 The worst return counts the bursts that were back in time. The detector
-triggers during 18 to 32 of the 32 bursts of every 256-QAM row above, during
-5 to 22 at 64-QAM and during 10, 1 and 0 at 16-QAM, since the spread gate
+triggers during 22 to 32 of the 32 bursts of every 256-QAM row above, during
+5 to 24 at 64-QAM and during 10, 1 and 0 at 16-QAM, since the spread gate
 holds back most but not all of the triggers that the first symbols of a
 burst give. On the 256-QAM long and far profiles, where the channel falls
 after most bursts of 12 and 18 dB with or without the detector, it
-triggered during one burst, and late returns remain alike with and without
-it (Known limitations). Keeping the feedback through a fallback (Mode
-changes) took the worst return of the 64-QAM long profile from 6,883 and
-5,809 symbols to 819 and 476.
+triggered during four bursts, and falls and late returns are the same with
+and without it (Known limitations).
 
 Restart
 -------
@@ -1578,7 +1566,10 @@ where every rise that falls again and every fall while locked is false, and
 judge the counts against these rates. ``make test-tb-lockdet-128`` and
 ``make test-tb-lockdet-032`` run the same at the cross orders. They also
 count the LOCK.CARRIER rises that fall again before LOCK.TS, whose rate the
-acquisition sequencer note states. On this build:
+acquisition sequencer note states. The runs were made on the build with
+the narrow gear's trial, before the loop error mean and the AGC's final
+step-sum thresholds were merged, and the locked verdicts were counted on
+builds before the trial. None was repeated on this build:
 
 .. list-table::
    :header-rows: 1
@@ -1588,36 +1579,30 @@ acquisition sequencer note states. On this build:
      - LOCK.CARRIER rises that fell before LOCK.TS
      - EQ_DD falls while locked
    * - 256-QAM, roll-off 0.15
-     - 0 in 33 acquisitions (below 0.09 each at 95%)
-     - 0 in 33
+     - 0 in 32 acquisitions (below 0.094 each at 95%)
+     - 0 in 32
      - 0 in 187.5 verdicts (below 0.016 each at 95%)
    * - 256-QAM, roll-off 0.11
      - 0 in 32
-     - 1 in 32
+     - 0 in 32
      - 0 in 186.7 verdicts
    * - 128-QAM, roll-off 0.15
+     - 1 in 30
      - 0 in 30
-     - 4 in 30
      - 0 in 186.9 verdicts
    * - 32-QAM, roll-off 0.15
      - 0 in 36 (below 0.083 each at 95%)
      - 0 in 36
      - 0 in 191.4 verdicts
 
-The EQ_DD false locks of the build before came from the narrow gear's
-start (Narrow gear entry): a start off by more than the gear holds turned
-the constellation by up to about 20 degrees, or made it slip by a quarter
-turn every 700 or so symbols, so the figure rose past ``eq_exit`` after LMS
-began on it. The false-lock rate is met on these samples at 256-QAM and
-roll-off 0.15 and at 32-QAM, and missed at roll-off 0.11 and at 128-QAM by
-LOCK.CARRIER. In the event at roll-off 0.11 the wide gear's frequency
-swung by up to 15,000 units of f after PHASE began, the figure rose from
-15,000 to 25,000, and the narrow gear started on that and was lost. At
-128-QAM each of the 4 events started the narrow gear while the figure W
-was still 17,000 to 20,000 (a MER of about 20 dB) and rising after PHASE
-began. At that level the narrow gear does not hold at 128-QAM (the loop
-alone at -20 dB of residual interference, Model decision). Neither cause
-was traced further.
+A narrow gear that starts off by more than it holds turns the
+constellation by up to about 20 degrees, or makes it slip by a quarter
+turn every 700 or so symbols, so the figure rises past ``eq_exit`` after
+LMS begins on it. The trial (Narrow gear entry) keeps such a gear from
+posting good. The false-lock rate is met on these samples at 256-QAM and
+at 32-QAM, and missed at 128-QAM by one EQ_DD rise. It fell in FRAME with
+the phase loop in its narrow gear, while the decision error figure rose in
+LMS around the phase detector's hand-over. Its cause was not traced.
 
 The false-unlock rate is estimated from the figure's spread. A locked
 channel at a symbol error rate of 10^-3 has a figure W of at most about
@@ -1692,8 +1677,11 @@ in (Frequency term). Every channel must reach transport-stream lock within
 decision-feedback mode must return to LMS and transport-stream lock without
 a restart and without a carrier lock event.
 
-Results on this build (one run each, fixed seeds, +500 ppm and a carrier
-offset of +2% Rs; MER over 8,000 symbols or more after LOCK.TS):
+The results below were measured on the build that introduced the
+ring-weighted detector and its frequency term, before the phase detector's
+hand-over and every later change, and were not repeated on this build (one
+run each, fixed seeds, +500 ppm and a carrier offset of +2% Rs, MER over
+8,000 symbols or more after LOCK.TS):
 
 .. list-table::
    :header-rows: 1
@@ -1801,7 +1789,7 @@ after ``i_tok_valid`` of beat 2k + 1.
    * - S + 16
      - level detector's R read
    * - S + 17
-     - level detector's V, W, N, D and g read
+     - level detector's V, W, N, D and g and the loop error mean E_m read
    * - S + 18
      - slicer gain a[(n-1) mod 4] and the kept gain b read
    * - S + 18 to S + 21
@@ -1813,8 +1801,8 @@ after ``i_tok_valid`` of beat 2k + 1.
      - ``o_foff_valid``
    * - S + 21
      - errors, mode tag, held flag, error power average, slicer gain
-       a[n mod 4], V, N, W, D, g, R, the trigger at n mod 4 and b written
-       to the context
+       a[n mod 4], V, N, W, D, g, R, E_m, the trigger at n mod 4 and b
+       written to the context
    * - S + 22
      - Theta, f, V, S, A, the gear and P[n mod 4] written to the context
 
@@ -1941,14 +1929,7 @@ A fresh context holds zeros (the level detector's fields included), tap 16
 at one, every slicer gain at one, the LMS count at 1,023, A_p = 65,535 x 256, M_0 = M_1 = 5,184 x 2^10 and
 R = 5,184. The context RAM has words of 512 bits, eight per
 channel, in two fakeram7_64x256 tiles (64 words at eight channels, every
-row). The restore added 90 bits (the gain ring, the tracking count and one
-bit of the hold count), the phase detector's hand-over 10 and the
-frequency term 18 to the 3,540 of the build before, which took the context
-from seven words to eight. The ring detector and the fallback hold added
-78 bits, the level detector 83, the narrow gear's entry 39, the level
-detector's spread and restore flag 32, its turn average 18, the
-hand-over flag 1 and the loop error mean 28, which still fit in eight
-words (159 bits spare).
+row). The 3,937 bits fill eight words with 159 bits spare.
 
 Drain budget
 ~~~~~~~~~~~~
@@ -2182,56 +2163,57 @@ Known limitations
 - A level step during a carrier ramp of the rate of ``test-tb-drift`` is
   often not ridden. On the model (``make eq-step-ramp``, 256-QAM, no
   noise, 32 runs a size, the step 5,000 symbols into the ramp) EQ_DD fell
-  in 32 runs at 1 dB, 24 at 3 dB, 13 at 6 dB and 4 at 10 dB. A step below
+  in 32 runs at 1 dB, 24 at 3 dB, 17 at 6 dB and 12 at 10 dB. A step below
   the AGC's flag is held only by the level detector, whose self-hold feeds
   the phase loop zero (Loop error mean). A flagged hold of 40 symbols with
   a jump of +1.06 dB and a return to -0.09 dB 33 symbols later, 7,000
   symbols into the ramp, lost EQ_DD in none of 16 runs at 256-, 64- and
   16-QAM.
-- Level steps of 1.5, 3 and 6 dB down at 256-QAM miss the allowed
-  transient on the model (``make eq-step``, 32 steps each way per size) on
-  one step each, at 10, 11 and 7 uncorrectable packets, without an EQ_DD
-  fall.
-  Their causes on this build were not traced. At -6 dB the inner error has
+- Level steps of 1.5 to 6 dB at 256-QAM miss the allowed transient on the
+  model now and then, without an EQ_DD fall: over 128 steps each way per
+  size (``eq_step steps 64``) 1 step of 1.5 dB down, 3 of 2 dB down, 1 of
+  2 dB up (69 packets), 2 of 3 dB down and 3 of 6 dB down cost more than 4
+  uncorrectable packets. Their causes were not traced. At -6 dB the inner error has
   no sign (a sent 1 and a sent 3 both decided as 1 err by half a level
   each way), so the self-restore cannot help.
 - The detector still triggers on some noise bursts, and bursts still fall
   more often than with its triggers left out (``make eq-step-burst``, 32
-  bursts a row, Level-step figures). At 256-QAM it triggers during 18 to
+  bursts a row, Level-step figures). At 256-QAM it triggers during 22 to
   32 of 32 bursts a row without echoes and on the in-span profile, at
-  64-QAM during 5 to 22 and at 16-QAM during 0 to 10. At 18 and 24 dB
-  EQ_DD falls after 23 and 6 bursts without echoes (5 and 0 without
-  triggers) and after 21 and 4 on the in-span profile (10 and 0). One
+  64-QAM during 5 to 24 and at 16-QAM during 0 to 10. At 18 and 24 dB
+  EQ_DD falls after 26 and 7 bursts without echoes (10 and 0 without
+  triggers) and after 25 and 11 on the in-span profile (10 and 0). One
   18 dB burst without echoes is not back 12,000 symbols after the burst
-  (one with the triggers left out). The self-restores in a burst still
-  move a, by up to 6 dB at 12 dB.
+  (none with the triggers left out). At 12 dB every burst falls either
+  way, but the return takes longer with the detector (worst 11,282 symbols
+  without echoes against 611). The self-restores in a burst still move a,
+  by up to 5.8 dB at 12 dB.
 - On the model's 256-QAM long and far echo profiles the channel falls after
   most noise bursts and is often late, with the detector and without its
-  triggers alike (``make eq-step-burst``, 28 to 32 bursts a row). EQ_DD
-  falls on 28 of 28, 32 of 32 and 24 of 28 bursts of the long profile at
-  12, 18 and 24 dB and on 32, 15 and 3 of 32 of the far profile, and is
-  not back 12,000 symbols after the burst on 1, 8 and 5 bursts of the long
-  profile and on 0, 1 and 0 of the far profile (5, 7 and 1 and 1, 2 and 0
-  with the feedback written to zero at a fallback). The model's long
+  triggers alike (``make eq-step-burst``, 26 to 32 bursts a row). EQ_DD
+  falls on 26 of 28, 24 of 26 and 22 of 28 bursts of the long profile at
+  12, 18 and 24 dB and on 30 of 30, 19 of 32 and 4 of 32 of the far
+  profile, and is not back 12,000 symbols after the burst on 2, 6 and 3
+  bursts of the long profile and on 0, 1 and 0 of the far profile. The model's long
   profile does not show the top-level gain of the kept feedback because
   its LMS stays near the figure of random decisions (Echoes) on the clean
   channel too, so its feedback taps hold little of the echo before a
-  burst. Five runs (four of the long profile, one of the far) were not in
+  burst. Eight runs (seven of the long profile, one of the far) were not in
   ``EQ_LMS`` 2,000 symbols before their first burst and are left out. That
   cause was not traced.
+- One frame-lock fall of 384 at 256-QAM on the model's clean channel
+  (``make eq-fall``) left F at up to 12,338 between 3,000 and 4,000
+  symbols after the fall, and EQ_DD fell again. Its cause was not traced.
 - Tokens of an old epoch are not dropped in the stage. A symbol cancelled
   by a restart (see Restart) still leaves its decision with the old epoch
   for the demapper to discard, and its slicer input and decision are not
   specified.
 - The stage relies on the samples of a channel alternating between on-time
   and midpoint. An assertion checks this within a slot, not across slots.
-- At 128-QAM the narrow gear is still lost in PHASE in 4 of 30
-  acquisitions of ``make test-tb-lockdet-128``, each time started while the
-  figure W was 17,000 to 20,000 and rising, where the gear does not hold at
-  128-QAM (Lock detector). At roll-off 0.11 it was lost once in 32
-  acquisitions of ``make test-tb-lockdet-011``, after the wide gear's
-  frequency swung by up to 15,000 units after PHASE began. Neither cause was
-  traced further, so LOCK.CARRIER misses its false-lock rate in both runs.
+- At 128-QAM one EQ_DD rise of 30 acquisitions of ``make
+  test-tb-lockdet-128`` fell again before LOCK.TS, in LMS around the phase
+  detector's hand-over (Lock detector), so EQ_DD misses its false-lock
+  rate there. Its cause was not traced.
 - The 32-QAM figures of ``make test-tb-echo-orders`` in the table above are
   from the first build of the ring-weighted detector, whose 32-QAM burst
   channel missed LOCK.TS after its burst; with the plain scaling a = 2 it
@@ -2266,31 +2248,14 @@ Known limitations
   same figure. A mend needs a lock rule at 256-QAM that a signal without
   decision structure cannot pass (Lock detector), which is not built.
 - The frequency term's gain is a constant of the package, not a register.
-- With the phase loop closed and LMS forced on at fixed symbols (after
-  20,000 symbols of constant modulus, and again after a fallback of 2,000),
-  ``make test-eq-echo-loop`` ended below 30 dB in 2 of 8 sequences at
-  256-QAM with feedback (23.9 dB) on the frequency term's build without the
-  delayed hand-over of the phase loop. In both, LMS started from a
-  constant-modulus figure of about 24 dB, did not converge, and the
-  decision-directed loop fell back to the wide gear. Dropping the phase
-  error of symbols with a decision error above 3/4 or 1/2 of a level made
-  it worse (4 and 6 of 8), and halving or doubling the decision-directed
-  loop's bandwidth gave 3 of 8. The run sets ``carrier_track`` as from
-  PHASE on, so that the loop reaches its narrow gear. With the delayed
-  hand-over and the narrow gear's entry rules every sequence with feedback
-  ends at 36.6 dB or more at every order (36.63 to 37.68 dB at 256-QAM,
-  37.30 to 37.62 dB at 128-QAM), and the run passes.
-- The context (3,891 bits) is held in two register sets of the context
-  store. The stage's flip-flops were last counted by ``make synth`` on the
-  build before the ring detector, which adds 156 context flip-flops and about 520 in its
-  pipeline (15 threshold products of 24 bits and the detector outputs); the
-  figures below are those of the build before. ``make synth`` with the amplitude restore, the phase loop's
-  LMS count and the frequency term gives 13,663 flip-flops in the stage and
-  43,244 in the block against the 48,000 allowed, and the stage's 40
-  multipliers wider than 8 by 8 match the count above, 80 in the block
-  against 96. The worst estimated setup slack is +63.1 ps. The build before
-  the restore and the frequency term counted 13,056 and 42,582 flip-flops
-  and 38 and 78 multipliers.
+- The context (3,937 bits) is held in two register sets of the context
+  store. The stage's flip-flops were last counted by ``make synth`` on a
+  build before the ring detector, the level detector, the narrow gear's
+  entry and the loop error mean, which all add context and pipeline
+  flip-flops: 13,663 flip-flops in the stage and 43,244 in the block
+  against the 48,000 allowed, 40 multipliers wider than 8 by 8 in the
+  stage and 80 in the block against 96, and a worst estimated setup slack
+  of +63.1 ps. These figures do not describe this build.
 - The gear thresholds come from floating-point models of the detector.
 - The amplitude restore was measured at 6.92 MBaud only. At 1.74 MBaud
   (4.6 samples per symbol) the model left a few errors after the hold,
@@ -2298,7 +2263,7 @@ Known limitations
 - On the cross constellations a decision in a missing corner moves one
   axis to plus or minus C. At 32-QAM (C = 3) the restore skips such an axis
   (its error exceeds one level). The unit bench does not reach this case,
-  and 32- and 128-QAM level steps were not run by the designer on this build.
+  and 32- and 128-QAM level steps were not run on the unit's model.
 - 128-QAM does not acquire on the long echo profile in the model (0 of 16
   with either detector), and in the loop alone it does not lock at -20 dB of
   residual interference (Model decision). At the top level the linear
@@ -3193,11 +3158,11 @@ where update rounding starts to show).
      - Release 1.0
      - With 1024-QAM
    * - ``eq_ctx_t``
-     - 3,858 bits
-     - 3,890 bits
+     - 3,937 bits
+     - 3,969 bits
    * - Words of 512 bits per channel
      - 8
-     - 8 (206 bits spare)
+     - 8 (127 bits spare)
    * - Drain, write-back, prefetch
      - 22 + 8 + 9 = 39 of 48 cycles
      - 39 of 48 cycles
