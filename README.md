@@ -34,7 +34,7 @@ What is built and runs at the top level:
 - input FIFOs of 64 samples per channel with a start watermark and a stated input cadence, drops and FIFO errors counted
 - halfband decimation by 1, 2 or 4 with spectral inversion, a log-domain digital AGC with a built-in setpoint per order that detects a level step of 5 dB or more up or 6 dB or more down by cumulative sums of the output power (a 20 dB step within 16 samples) and flags the step's tokens, holds its gear jumps and takes a level change of 1.5 dB over a few 64-sample windows as a held jump, and applies a live setpoint write in held moves of one eighth, a decimating Farrow interpolator with its modulo-1 timing NCO, a carrier NCO and derotator with a band-edge frequency loop, a 41-tap folded SRRC matched filter with a built-in 0.15 set and one loadable set per channel
 - a Gardner timing detector that acquires on the derotator output through a fixed 9-tap shift-and-add low-pass, so timing closes beside the frequency loop, and tracks on the matched-filter output; its integrator is bounded by a programmable range, and a loop resting on the bound reloads the programmed ratio and is counted
-- a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: before LMS a decision-free detector in a wide and then a narrow gear, the plain fourth power at 16-, 64- and 256-QAM and at 32- and 128-QAM a ring-weighted fourth power (a signed weight per ring of |y|^2 read against the channel's own measured mean power, from a generated table, used only while that mean has settled within 0.1 dB and no level-step hold is up); a decision-free frequency term from the turn of successive fourth powers after constant modulus at every order, so a carrier that the band-edge loop leaves biased under echoes is still pulled in over +-6.25% of the symbol rate; the narrow gear entered only once the band-edge loop has been open for 511 loop symbols, from the wide gear's phase advance averaged over 128 symbols, with a settling step one shift wider at 32- and 128-QAM; the frequency integrator held after a fallback to constant modulus until the narrow gear returns; the decision-directed detector after the first 1,023 LMS symbols, and its frequency term offloaded to the derotator only in LMS and slowly enough that converged echo taps follow
+- a carrier phase loop closed at a phase rotator in the equalizer, symbol by symbol: before LMS a decision-free detector in a wide and then a narrow gear, the plain fourth power at 16-, 64- and 256-QAM and at 32- and 128-QAM a ring-weighted fourth power (a signed weight per ring of |y|^2 read against the channel's own measured mean power, from a generated table, used only while that mean has settled within 0.1 dB and no level-step hold is up); a decision-free frequency term from the turn of successive fourth powers after constant modulus at every order, so a carrier that the band-edge loop leaves biased under echoes is still pulled in over +-6.25% of the symbol rate; the narrow gear entered only once the band-edge loop has been open for 511 loop symbols, from the wide gear's phase advance averaged over 128 symbols, with a settling step one shift wider at 32- and 128-QAM, and a good carrier verdict only after a trial of 511 symbols in which the narrow gear's figure holds (two shifts wider at 32- and 128-QAM for its first 256 symbols); the frequency integrator held after a fallback to constant modulus until the narrow gear returns; the decision-directed detector after the first 1,023 LMS symbols and kept through a constant-modulus spell of up to 127 symbols, such as the fallback after a frame-lock fall; during an AGC hold the loop is fed the mean of its recent errors, so it keeps following a carrier ramp; and its frequency term offloaded to the derotator only in LMS and slowly enough that converged echo taps follow
 - carrier lock after the hand-over judged from the phase loop, with the band-edge loop report-only and restarting a channel only beyond about 8% of the symbol rate
 - a 32-tap fractionally spaced equalizer whose forward taps run in both modes, with 8 feedback taps at T in decision-feedback mode, constant-modulus and decision-directed LMS adaptation with fallback, the feedback taps kept in use and frozen through a fallback while the phase loop holds its narrow gear, the forward taps adapting on the error rotated back, and the slicer inside the stage
 - blind acquisition in hardware: a per-channel sequencer steps AGC, timing and carrier frequency with the constant-modulus equalizer, then LMS, then frame sync, on lock detectors with hysteresis and time limits set from a front-end budget of 20,000 symbols; the timing lock detector judges every slot on its last four sub-windows of 2,048 symbols
@@ -87,34 +87,34 @@ It runs `make lint elab`, then the proofs (`make formal-ci`) beside `make mutant
 
 ## Measured results
 
-Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, the frame sync's second byte per symbol, which no order below 1024-QAM produces, the AGC's held jumps, level change and setpoint moves, the equalizer's level detector and bounded slicer-gain leak, the phase loop's narrow-gear entry, the register file's refusal of an APB transfer cut off by a block reset, the port load and drive of both constraint files, the AGC's step sums, the equalizer level detector's spread gate and its one restore period per chain of self-restores, the equalizer's feedback kept through a fallback, and the layout's fixed floorplan. The AGC's step sums and the spread gate were built and measured apart, each on a build that held only one of them, and then merged. A row that names this build gives the figures of the build that held the change it measures (the AGC's runs on the step sums alone, the drift, echo and setpoint runs on the spread gate alone), and on the merged build only `make ci` and `make synth` were run. The layout, equivalence and gate-level rows give the build before both changes, and those runs were not repeated on this build. The rows that name release 1.0 were not repeated. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
+Every figure below was measured by the make target named, on the eight-channel build, on the RTL of release 1.0 unless its row names this build. This build differs from release 1.0 in the slicer's rounding helpers (proved equivalent to the release's module), the demapper's table of 256 entries per channel with its register window, the frame sync's second byte per symbol, which no order below 1024-QAM produces, the AGC's held jumps, level change, late moves and setpoint moves and its step sums, the equalizer's level detector with its spread gate, its turn correction and one restore period per chain of self-restores, the bounded slicer-gain leak, the phase loop's narrow-gear entry and trial, the hand-over kept through a short constant-modulus spell, the loop error mean fed through an AGC hold, the feedback kept through a fallback, the register file's refusal of an APB transfer cut off by a block reset, the port load and drive of both constraint files, and the layout's fixed floorplan. A row that names this build was measured on its final RTL, the layout, equivalence and gate-level rows included; a row that names an earlier build or release 1.0 was not repeated. The MER and lock-time targets are set for noiseless 256-QAM at 6.92 MBaud with +4,000 ppm clock offset and a carrier offset of 10% of the symbol rate on all eight channels at once, with software writing only the mode, the ratio and the enable. Each seed of the acquisition runs changes the data, the start phases and the channel start times.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| MER at the target conditions | at least 38 dB | on this build 43.7 dB or more on all 64 acquisitions of eight seeds, at the slicer over 4,096 decisions after each channel's lock (release 1.0: 43.3 to 44.6 dB) | `make test-tb-closed`, `test-tb-closed-2` to `-8` |
-| Transport-stream lock at the target conditions | within 50,000 symbols | on this build 64 of 64 acquisitions, none restarted, first packet after at most 18,821 symbols | the same |
-| The same at -4,000 ppm and -10% | as above | on this build 64 of 64, none restarted, first packet after at most 18,820 symbols, MER 43.7 dB or more | `make test-tb-closed-mirror`, `-2` to `-8` |
-| Front end, channel start to LOCK.EQ_DD, at the target conditions and mirrored (the plan's budget) | at most 20,000 symbols | on this build 128 of 128 acquisitions, at most 11,729 symbols | the sixteen runs above |
-| Blind pull-in over +-12% and +-4,000 ppm, 16-, 64- and 256-QAM, 1.74 and 6.92 MBaud | every channel within 50,000 symbols | on this build 32 of 32 over four seeds, none restarted, front end at most 10,253 symbols, first packet after at most 18,543 symbols, MER 42.5 dB or more | `make test-tb-pullin`, `-2` to `-4` |
-| The same with 32- and 128-QAM | every channel within 50,000 symbols, none restarted, front end within 20,000 symbols | met on this build: 32 of 32 over four seeds, none restarted, front end at most 12,022 symbols, first packet after at most 21,500 symbols, MER 42.9 dB or more (release 1.0 restarted 2 of the 16 128-QAM acquisitions at the PHASE limit) | `make test-tb-pullin-odd`, `-odd-2` to `-odd-4` |
-| False lock, a LOCK.CARRIER or LOCK.EQ_DD rise that falls again before LOCK.TS, noiseless, 32- to 256-QAM, small and corner offsets | below 1e-9 per acquisition | not met at 32-, 128- and 256-QAM and at roll-off 0.11: on this build 0 EQ_DD and 5 LOCK.CARRIER events in 131 acquisitions of the four fixed-order runs (none in 33 at 256-QAM and none in 36 at 32-QAM with roll-off 0.15, 4 in 30 at 128-QAM, 1 in 32 at roll-off 0.11); in 84 acquisitions of the mixed-order runs over `MIXED_SEED` 1 to 6, 8 acquisitions had an event (6 of the 17 at 128-QAM, a carrier fall in PHASE each, 1 of 23 at 32-QAM, a carrier fall in TRACK after a frame lock lost, 1 of 18 at 256-QAM, an EQ_DD fall in FRAME); in 72 acquisitions of the 256-QAM run over `MIXED_SEED` 1 to 6, 6 had an event (3 carrier falls in PHASE, 2 EQ_DD falls in FRAME each followed by a carrier fall, one of them restarted in FRAME, and 1 carrier fall in TRACK after a frame lock lost); every acquisition of the mixed runs reached LOCK.TS within 50,000 symbols; release 1.0's build counted 91 and 18 in 121 | `make test-tb-lockdet`, `-011`, `-128`, `-032`, `-lockdet-mixed`, `-mixed-two`, `-mixed-256` (`MIXED_SEED` 1 to 6) |
-| Every cross of order, rate band (decimation 1, 2, 4), filter set (built-in 0.15 or loaded), spectral inversion and equalizer mode acquires blind | 120 crosses to transport-stream lock within 50,000 symbols, MER at least 38 dB, every packet equal to the model | 120 of 120, one channel each, offsets differing per channel; first packet 8,426 to 42,004 symbols, MER 42.6 to 50.2 dB; three first acquisitions were restarted once (two 128-QAM at the PHASE limit, one 256-QAM at the FRAME limit) | `make test-tb-modes` (15 runs, outside CI); CI runs `test-tb-modes-ci` |
-| Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | not met on this build with the feedback kept through a fallback: at 256-QAM every burst channel of transmitter seeds 1 to 8 is back within 12,000 symbols (361 to 10,468) without a restart, one of 16 with a carrier lock event (seed 8), and the linear long-profile channel reaches no transport-stream lock within 50,000 symbols on seeds 1 and 4 and holds it on an uncorrectable stream on seed 3; at 64-QAM the far-profile burst channel has clean decisions about 1,400 symbols after its burst but transport-stream lock only after about 12,200, beyond the run's 12,000, by frame sync and deinterleaver priming | `make test-tb-echo`, `-echo-seed-2` to `-8`, `test-tb-echo-64` |
-| The same at 32-QAM | as above | not met on this build on transmitter seed 3, where the 32-QAM far-profile burst channel has no transport-stream lock 12,000 symbols after its burst, without a restart or a carrier lock event, by frame sync and deinterleaver priming; seeds 1, 2 and 4 met, every burst channel back within 12,000 symbols (541 to 11,733) without a carrier event; seeds 5 to 8 met (361 to 11,185) | `make test-tb-echo-orders`, `-seed-2` to `-8` |
-| The same at 128-QAM | as above | not met: in-span and far channels lock after 17,549 to 23,174 symbols at 40.0 to 44.0 dB, but the linear long-profile channel stays in PHASE; on this build with the feedback kept through a fallback both burst channels are back after 7,401 and 9,386 symbols | `make test-tb-echo-128` |
+| MER at the target conditions | at least 38 dB | on this build 43.5 dB or more on all 64 acquisitions of eight seeds, at the slicer over 4,096 decisions after each channel's lock (release 1.0: 43.3 to 44.6 dB) | `make test-tb-closed`, `test-tb-closed-2` to `-8` |
+| Transport-stream lock at the target conditions | within 50,000 symbols | on this build 64 of 64 acquisitions, none restarted, first packet after at most 20,451 symbols | the same |
+| The same at -4,000 ppm and -10% | as above | on this build 64 of 64, none restarted, first packet after at most 20,448 symbols, MER 43.6 dB or more | `make test-tb-closed-mirror`, `-2` to `-8` |
+| Front end, channel start to LOCK.EQ_DD, at the target conditions and mirrored (the plan's budget) | at most 20,000 symbols | on this build 128 of 128 acquisitions, at most 11,325 symbols | the sixteen runs above |
+| Blind pull-in over +-12% and +-4,000 ppm, 16-, 64- and 256-QAM, 1.74 and 6.92 MBaud | every channel within 50,000 symbols | on this build 32 of 32 over four seeds, none restarted, front end at most 10,475 symbols, first packet after at most 18,819 symbols, MER 42.8 dB or more | `make test-tb-pullin`, `-2` to `-4` |
+| The same with 32- and 128-QAM | every channel within 50,000 symbols, none restarted, front end within 20,000 symbols | met on this build: 32 of 32 over four seeds, none restarted, front end at most 11,471 symbols, first packet after at most 24,836 symbols, MER 43.2 dB or more (release 1.0 restarted 2 of the 16 128-QAM acquisitions at the PHASE limit) | `make test-tb-pullin-odd`, `-odd-2` to `-odd-4` |
+| False lock, a LOCK.CARRIER or LOCK.EQ_DD rise that falls again before LOCK.TS, noiseless, 32- to 256-QAM, small and corner offsets | below 1e-9 per acquisition | not met, for LOCK.EQ_DD: on this build no LOCK.CARRIER event and 1 EQ_DD event (128-QAM, in FRAME) in 130 acquisitions of the four fixed-order runs (32 at 256-QAM, 32 at roll-off 0.11, 30 at 128-QAM, 36 at 32-QAM); in 384 acquisitions of the mixed-order runs (`-mixed-256` over `MIXED_SEED` 1 to 18, `-mixed-two` and `-lockdet-mixed` over 1 to 12) no LOCK.CARRIER event and 4 EQ_DD events, all at 256-QAM, against 22 and 11 on the build before the narrow gear's trial; the closed-loop and pull-in runs, which count such events but do not judge them, had 2 EQ_DD events in 128 256-QAM acquisitions and 1 LOCK.CARRIER event in 16 128-QAM acquisitions; every acquisition reached LOCK.TS within 50,000 symbols | `make test-tb-lockdet`, `-011`, `-128`, `-032`, `-lockdet-mixed`, `-mixed-two`, `-mixed-256` (`MIXED_SEED` as named) |
+| Every cross of order, rate band (decimation 1, 2, 4), filter set (built-in 0.15 or loaded), spectral inversion and equalizer mode acquires blind | 120 crosses to transport-stream lock within 50,000 symbols, MER at least 38 dB, every packet equal to the model | on this build 120 of 120, one channel each, offsets differing per channel; first packet 9,173 to 23,363 symbols, MER 44.0 to 50.4 dB, none restarted (release 1.0: three first acquisitions restarted once) | `make test-tb-modes` (15 runs, outside CI); CI runs `test-tb-modes-ci` |
+| Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | not met on this build, by the long-profile acquisitions alone: every burst channel that locked is back within 12,000 symbols without a restart or a carrier lock event on transmitter seeds 1 to 8 of `test-tb-echo` (15 of 15) and in `test-tb-echo-64` (2 of 2); the long-profile channels reach no transport-stream lock within 50,000 symbols on seeds 2 (the decision-feedback burst channel), 4 and 6 (the linear one), and on seed 3 the linear long-profile channel holds LOCK.TS on a stream with uncorrectable packets and a gap of 52 packets; seeds 1, 5, 7 and 8 and `test-tb-echo-64` met | `make test-tb-echo`, `-echo-seed-2` to `-8`, `test-tb-echo-64` |
+| The same at 32-QAM | as above | not met on this build on transmitter seeds 2 and 3, where the 32-QAM far-profile burst channel has clean decisions about 900 symbols after its burst and frame lock after about 6,500 but no transport-stream lock 12,000 symbols after it, without a restart or a carrier lock event; seeds 1 and 4 to 8 met, returns of 361 to 11,193 symbols | `make test-tb-echo-orders`, `-seed-2` to `-8` |
+| The same at 128-QAM | as above | met on this build on its one seed: every channel reaches transport-stream lock, and both burst channels are back after 9,568 symbols without a restart or a carrier lock event (release 1.0: the linear long-profile channel stayed in PHASE) | `make test-tb-echo-128` |
 | Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3; on this build +0.30 and +0.29 dB (64) and +0.42 and +0.38 dB (256), every interval inside 0.5 dB | `make test-tb-ser-release-64`, `-256` (outside CI) |
 | The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB (+0.25 to +0.42), 256-QAM +0.39 dB (+0.28 to +0.48) | `make test-tb-ser-edge-64`, `-256` (outside CI) |
-| The same, about 250 errors per point (in CI) | as above | 64-QAM +0.31 dB (+0.22 to +0.40), 256-QAM +0.44 dB (+0.34 to +0.53) | `make test-tb-ser-closed-64`, `-256` |
-| 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | met on this build: the four seeds pass, no lock event and no uncorrectable packet in a step window | `make test-tb-agc-step`, `-2` to `-4` |
-| The same on 32- and 128-QAM at 6.92 and 1.74 MBaud, a step in constant modulus and a live setpoint write | as above, and no LOCK bit falls before lock after the step in constant modulus | met on this build on all four seeds (release 1.0 missed it on two), no uncorrectable packet in a step window and no symbol error on the setpoint writes | `make test-tb-agc-step-odd` (CI), `-odd-2` to `-odd-4` (outside CI) |
-| Level steps of 1 to 15 dB down and back up on two locked 256-QAM channels, linear, two-channel build (the rule holds for every step of up to 20 dB, up or down) | no LOCK bit falls, at most 4 uncorrectable packets a step, no packet lost, no restart | not met at 3 dB down and 1.5 dB down on the build with the AGC's step sums alone: over seeds 1 to 4 (eight steps a channel a run) 1 dB 64 of 64 windows, 1.5 dB 64 of 64, 3 dB 63 of 64, 6 dB 64 of 64, 10 dB 64 of 64, 15 dB 64 of 64, and the ladder of 1 to 20 dB on both channels at once, each step judged over 12,000 symbols, 110 of 112 (1.5 dB down 7 of 8, 3 dB down 7 of 8); over seeds 5 to 10 3 dB 95 of 96, 6 and 10 dB 96 of 96 and the ladder 168 of 168; every miss is a step down, with no lock fall; release 1.0's build met 0 of 64 at 1 and at 1.5 dB, 21 at 3 dB, 37 at 6 dB and 52 at 10 dB | `make test-tb-agc-step-256-1`, `-1p5`, `-3`, `-6`, `-10`, `-15`, `-ladder` (`STEP_SEED=1` in CI) |
-| Steps of 1, 1.5, 3, 6 and 10 dB down and back up on both 256-QAM channels together, each judged over the 4,000 symbols after it, two-channel build | as above | not met on the build before the AGC's step sums and the spread gate: over seeds 1 to 10, 197 of 200 channel steps; 10 dB up 18 of 20 (13 uncorrectable packets on one, lock falls and 45 packets lost on the other), 1.5 dB up 19 of 20 (8 uncorrectable packets), every other size and direction 20 of 20 | `make test-tb-agc-step-256-sizes` (seed 1), `-sizes-2` to `-10` (4 and 9 in CI, the others outside CI) |
-| Steps of 3, 6 and 10 dB down and back up at 16- and 32-QAM, then 64- and 128-QAM, each judged over 12,000 symbols, two-channel build | as above | not met on the build before the AGC's step sums and the spread gate: over seeds 1 to 4, 95 of 96 channel steps, every step at 16-, 32- and 64-QAM, 23 of 24 at 128-QAM (a 10 dB step up with 12 uncorrectable packets) | `make test-tb-agc-step-orders` (seed 1), `-orders-2` to `-4` (4 in CI, the others outside CI) |
+| The same, about 250 errors per point (in CI) | as above | on this build 64-QAM +0.31 dB (+0.21 to +0.40), 256-QAM +0.40 dB (+0.30 to +0.49) | `make test-tb-ser-closed-64`, `-256` |
+| 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | met on this build: the four seeds pass, 128 channel steps, no lock event and no uncorrectable packet in a step window | `make test-tb-agc-step`, `-2` to `-4` |
+| The same on 32- and 128-QAM at 6.92 and 1.74 MBaud, a step in constant modulus and a live setpoint write | as above, and no LOCK bit falls before lock after the step in constant modulus | met on this build on all four seeds (release 1.0 missed it on two), no uncorrectable packet in a step window and no symbol error after the setpoint writes | `make test-tb-agc-step-odd` (CI), `-odd-2` to `-odd-4` (outside CI) |
+| Level steps of 1 to 15 dB down and back up on two locked 256-QAM channels, linear, two-channel build (the rule holds for every step of up to 20 dB, up or down) | no LOCK bit falls, at most 4 uncorrectable packets a step, no packet lost, no restart | not met on this build at 2 and 3 dB: over `STEP_SEED` 1 to 6 (eight steps a channel a run) 2 dB 90 of 96 windows (EQ_DD, frame and transport-stream lock fall on a step down on seeds 4 and 6, with 38 and 36 packets lost, and 8 uncorrectable packets on seed 3), 3 dB 95 of 96 (10 uncorrectable packets on a step down, seed 2), and the ladder of 1 to 20 dB on both channels at once, each step judged over 12,000 symbols, 166 of 168 (two 3 dB steps up with 10 and 7 uncorrectable packets, seeds 2 and 3), every step of 10, 15 and 20 dB met; 1, 1.5, 6, 10 and 15 dB pass on seed 1, and their other seeds were not run on this build; release 1.0's build met 0 of 64 at 1 and at 1.5 dB, 21 at 3 dB, 37 at 6 dB and 52 at 10 dB | `make test-tb-agc-step-256-1`, `-1p5`, `-2`, `-3`, `-6`, `-10`, `-15`, `-ladder` (`STEP_SEED=1` in CI), `-2-4` (seed 4, in CI, a listed known failure) |
+| Steps of 1, 1.5, 3, 6 and 10 dB down and back up on both 256-QAM channels together, each judged over the 4,000 symbols after it, two-channel build | as above | not met on this build at 3 dB up: over seeds 1 to 10, 198 of 200 channel steps, both misses 3 dB steps up (14 uncorrectable packets with an EQ_DD fall on seed 8, 11 on seed 10), every other size and direction 20 of 20; over seeds 1 to 30, 596 of 600 | `make test-tb-agc-step-256-sizes` (seed 1), `-sizes-2` to `-10` (4 and 9 in CI, the others outside CI) |
+| Steps of 3, 6 and 10 dB down and back up at 16- and 32-QAM, then 64- and 128-QAM, each judged over 12,000 symbols, two-channel build | as above | met on this build: over seeds 1 to 4, 96 of 96 channel steps | `make test-tb-agc-step-orders` (seed 1), `-orders-2` to `-4` (4 in CI, the others outside CI) |
 | Live AGC setpoint writes on two locked channels, 256-QAM beside 32-, 64- or 128-QAM, down to -6 dB and up to the field's limit | no LOCK bit falls, no packet lost, at most 4 uncorrectable packets a write | met on this build: every window of every setpoint run over seeds 1 to 4 (112 windows in each 256-QAM pair run and 80 in each mixed-order run, writes of -4.5 and -6 dB included, which release 1.0's build failed on every seed), with the AGC trace compared through every write and exact | `make test-tb-agc-setpoint`, `-setpoint-slow`, `-setpoint-32`, `-64`, `-128` |
 | APB transfers cut off by a block reset of 1 to 3 cycles, every kind of access, setup or access phase in the reset | completed within a bound and answered as the interface's Reset section gives, the next transfer served | met on this build: 252 of 252 accesses at eight and at two channels, each refused with PSLVERR in the second cycle out of reset; table writes cut in their access phase reached their table (allowed by the interface) | `make test-tb-apb-reset`, `-apb-reset-two`, `test-ctrl-apb` |
-| Two 20 dB steps down within 13 ms on one channel | no false loss of signal | met at 2, 6, 9 and 12 ms on 16- and 32-QAM | `make test-tb-agc-double` |
-| Loss of signal, with and without a noise floor | one restart, then a wait, reacquisition within 50,000 symbols, other channels undisturbed | met: one restart each, stream back within 18,593 and 13,678 symbols of the return | `make test-tb-los`, `test-tb-los-noise` |
-| Every sequencer state change | reached and its outcome checked | 17 of 17 in one run, with the PHASE- and FRAME-limit restarts within a frame of their programmed times | `make test-tb-seq-steps` |
+| Two 20 dB steps down within 13 ms on one channel | no false loss of signal | met on this build at 2, 6, 9 and 12 ms on 16- and 32-QAM | `make test-tb-agc-double` |
+| Loss of signal, with and without a noise floor | one restart, then a wait, reacquisition within 50,000 symbols, other channels undisturbed | met on this build: one restart each, stream back within 16,955 and 16,955 symbols of the return | `make test-tb-los`, `test-tb-los-noise` |
+| Every sequencer state change | reached and its outcome checked | on this build 17 of 17 in one run, with the PHASE- and FRAME-limit restarts within a frame of their programmed times | `make test-tb-seq-steps` |
 | One-cycle block reset, and restarts at every phase of a channel's slot | every assertion holds, other channels bit-exact | a one-cycle reset passes, and at 48 offsets; 77 restarts of one channel across its slot left the other seven channels equal to a control run at every probe point and packet | `make test-tb-reset-short`, `test-tb-reset-sweep`, `test-tb-restart-slot` (the last two outside CI) |
 | Interpolator in-band error and rejection, worst over roll-off 0.11 to 0.4 and 2.05 to 4.6 samples per symbol | at most -45 dB, at least 35 dB | -48.0 dB, 48.0 dB | `make interp-study` |
 | Multipliers wider than 8 by 8 | at most 96 | 80 on this build, as on release 1.0, counting a product when both operands are wider than 8 bits; 154 when either operand is wider than 8 bits (the same report) | `make synth` |
@@ -134,32 +134,30 @@ Every figure below was measured by the make target named, on the eight-channel b
 
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` with the failure lines it is known to print, and does not fail CI while it fails in those checks alone.
 
-- Steps down of 1.5 and 3 dB on locked 256-QAM channels still miss the level-step rule on a few steps: over seeds 1 to 10 two of 160 windows of `test-tb-agc-step-256-3` (5 uncorrectable packets each, seeds 3 and 8) and two of 280 of `-ladder` (1.5 dB down with 13 on seed 3, 3 dB down with 5 on seed 4) break it, with no lock fall and no packet lost. Such a step is within the reach of neither step sum of the AGC (D drifts up only below -5 dB), so the AGC takes it by its level change after three 64-sample windows (192 to 255 samples), unflagged until then, and that jump rests on the error of the last window alone, which spreads by about 0.5 dB. In the traced window (seed 8) the gain overshot the new level by 0.47 dB and the decision errors lasted from decision 41 to 242. CI runs seed 1, on which both runs pass, so these misses are not in `dv/known_failures.txt`. Steps of 6 and 10 dB met every window on seeds 1 to 10 and 15 dB on seeds 1 to 4.
-- Level steps also miss the rule in the runs with 4,000-symbol windows on 256-QAM and at the lower orders (`test-tb-agc-step-256-sizes-4` and `-9`, `test-tb-agc-step-orders-4`, all listed known failures; seed 1 of both runs passes). Over seeds 1 to 10 of the 256-QAM run, 3 of 200 channel steps break it, two of them 10 dB steps up. At 16- to 128-QAM one of 96 steps breaks it, a 10 dB step up at 128-QAM. None was traced.
-- LOCK.CARRIER and LOCK.EQ_DD rise and fall again before LOCK.TS at 256-QAM with roll-off 0.15 in the mixed 256-QAM run (6 of 72 acquisitions over `MIXED_SEED` 1 to 6, `test-tb-lockdet-mixed-256-2`, `-3`, `-5` and `-6` listed as known failures), although the fixed-order run `test-tb-lockdet` counts none in 33. EQ_DD fell in FRAME in 2 of them, and one of those channels was restarted in FRAME and reached LOCK.TS only at 38,206 symbols. A frame lock taken in constant modulus was lost in TRACK before LOCK.TS in 2 acquisitions of that run and in 1 of the mixed-order runs. The runs count these frame-lock losses but do not fail on them, because no note states a rate for them. None was traced.
+- Level steps of 2 and 3 dB on locked 256-QAM channels still miss the level-step rule on a few steps (Measured results). A 2 dB step down lies beyond the slicer-gain restore's reach (about 1.9 dB) and within the reach of neither step sum of the AGC, so the AGC takes it by its level change several 64-sample windows later, unflagged until then; on seeds 4 and 6 of `test-tb-agc-step-256-2` such a step drops EQ_DD, frame and transport-stream lock and loses 38 and 36 packets (seed 4 is the listed known failure `test-tb-agc-step-256-2-4`, seed 6 has no target of its own). Four of the five 3 dB misses over the seeds run are steps up, with 7 to 14 uncorrectable packets and one EQ_DD fall (`test-tb-agc-step-256-sizes-8` and `-10` are listed known failures outside CI); the AGC's rise sum finds a 3 dB step up after a median of 46 samples at 2.31 samples per symbol in `make agc-step-study`, and these misses were not traced. On the equalizer model (`eq_step steps 64`, 128 steps each way a size) steps of 1.5, 2, 3 and 6 dB down and 2 dB up miss the rule on one to three steps each, without an EQ_DD fall.
+- LOCK.EQ_DD still rises and falls again before LOCK.TS at 128- and 256-QAM against the stated 1e-9 per acquisition: 1 in 30 acquisitions of `test-tb-lockdet-128` (a listed known failure), 4 in 384 of the mixed-order runs and 2 in 128 of the closed-loop runs, which count such events without judging them. In the closed-loop runs they fell in FRAME 1,544 and 1,779 symbols after the rise; the traced ones came with the decision error figure rising in LMS around the phase detector's hand-over, with the phase loop in its narrow gear. Not mended. LOCK.CARRIER fell again once, in 16 128-QAM acquisitions of the cross-order pull-in runs (`test-tb-pullin-odd-4`, 1.74 MBaud, -4,000 ppm and +12%), which do not judge it. A frame lock taken in constant modulus was lost again before LOCK.TS in 5 of the 384 mixed-order acquisitions; the runs count these frame-lock losses but do not fail on them, because no note states a rate for them.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`, and its coverage build in `make coverage`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
 - `test-tb-mode-load-long` has no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails it. It prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, then a known failure, added a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`; its gain was taken from its failing run, which the coverage model ran to its end with a raised error limit. It passes on this build, and `make coverage-gain` was not run again. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
 
-- LOCK.CARRIER still rises and falls again before transport-stream lock at 128-QAM (4 in 30 acquisitions of `test-tb-lockdet-128`, 6 of the 17 128-QAM acquisitions of the mixed-order runs over six seeds) and once in 32 at roll-off 0.11 (`test-tb-lockdet-011`), against the stated 1e-9 per acquisition. In each traced event the narrow gear started in PHASE at a decision error figure of 16,600 to 20,000, the figure rose, and the gear was lost 450 to 1,135 symbols later with its frequency term nearly still, which reads as a phase that slips steadily. The cause is not found. The equalizer model, which has no band-edge loop or PHASE state, does not reproduce these losses, so no change could be tried on it first. No EQ_DD rise fell again in the 131 acquisitions of the fixed-order runs, and one did in the 84 of the mixed-order runs, at 256-QAM (`MIXED_SEED=6` of `test-tb-lockdet-mixed-two`, in FRAME), with one carrier fall at 32-QAM in TRACK after a lost frame lock on the same seed.
+- A new narrow gear of the phase loop runs a trial of 511 symbols before it posts a good carrier verdict, and returns to the wide gear if its figure has decayed; a failed trial costs about 1,022 symbols, and first packets now come up to about 1,600 symbols later than before the trial (within the target). The pass rule rests on the decay of the gear's figure and has no proven margin: the equalizer model still loses 1 narrow gear in about 550 runs at 128- and 256-QAM after a passed trial. Echo profiles heavier than those of the runs might fail trials repeatedly (not run).
 - Under the long echo profile (-15 dB post-echo 6 symbols behind) 128-QAM acquires in neither equalizer mode, on the model (0 of 16 seeds with either detector) as in `test-tb-echo-128`. 32-QAM passes every echo case on transmitter seeds 1, 2 and 4 (`test-tb-echo-orders`).
-- The equalizer's level detector cannot tell a level error from the first symbols of a noise burst. On the equalizer model (`make eq-step-burst`, 32 bursts of 1,000 symbols a row) it triggers in 30 to 32 bursts of every 64- and 256-QAM row at 12 to 24 dB Es/N0 and in every 12 and 18 dB burst at 16-QAM, and 256-QAM bursts of 18 and 24 dB without echoes make EQ_DD fall 24 and 17 times against 5 and 0 with the triggers left out, with returns of up to 10,280 symbols against 7,329 (none late with the detector, one late without). Guards on the trigger that stopped this also broke the 2 dB step down on the model. On the same model one 1 dB step up in 32 costs 33 uncorrectable packets and an EQ_DD fall (`make eq-step`), where two self-holds drive the slicer gain to -5 dB and nothing reverts it; the top-level 1 dB runs met every window.
+- The equalizer's level detector cannot tell a level error from the first symbols of a noise burst. On the equalizer model (`make eq-step-burst`) it triggers during 22 to 32 of 32 bursts of every 256-QAM row without echoes and on the in-span profile, and bursts of 18 and 24 dB make EQ_DD fall more often than with its triggers left out (equalizer note, Known limitations). On a clean channel during a carrier ramp of the rate of `test-tb-drift` the equalizer rides a flagged hold, but not a level step: on the model a step 5,000 symbols into the ramp loses EQ_DD in 32, 24, 17 and 12 of 32 runs at 1, 3, 6 and 10 dB (`make eq-step-ramp`), and no top-level run steps the level during a ramp.
 - A setpoint write is applied in moves of one eighth, at most one every 17 gear updates, so a change of 20 dB takes about 45,000 AGC samples (about 20,000 symbols at 6.92 MBaud). Step rule 2 may fire during a held span on a steady signal (two such jumps were seen during a -3 dB write on 256-QAM, costing 2 uncorrectable packets, within the rule), and a cancelled step-down detection does not clear the quiet count (not run).
 - A map or SRRC write cut off by a block reset may already have reached its table, although the transfer ends with PSLVERR (18 of 18 such writes did in `test-tb-apb-reset`), so software must write it again.
 - `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) fails in the equalizer's model runs. The test runs LMS without the phase loop, so the first decisions are wrong and the feedback taps pick up content that leaves slowly; the sequence reaches -40.2 dB after 50,000 LMS symbols.
 - `test-tb-mode-load-long` (outside CI) failed on the build before its condition that a run without a mode change moves the MER by at most 0.05 dB (windows of 200,000 symbols moved by up to 0.09 dB, because the locked channels' MER keeps rising slowly); on this build it was stopped unfinished for time. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples.
 - The mode sweep takes one channel and one seed per cross, so it shows that each cross can lock, not how often. Three first acquisitions of it needed a restart and then locked inside the target: two 128-QAM channels at the PHASE limit and a 256-QAM channel with roll-off 0.11 and decision feedback at the FRAME limit, whose MER stayed at 22 to 23 dB in LMS (not traced). The equalizer note gives no MER per order, so every cross was judged against 38 dB.
-- The echo runs with a noise burst on this build, with the feedback taps kept in use through a fallback while the phase loop holds its narrow gear: over transmitter seeds 1 to 8 of `test-tb-echo` and `test-tb-echo-orders` and `test-tb-echo-64`, 31 of 34 burst channels are back within 12,000 symbols without a restart or a carrier lock event, and none is restarted. On seed 8 of `test-tb-echo` the long-profile burst channel is back in time but with a carrier lock event, because at 256-QAM its figure during the noise sits at that of random decisions (about 10,900), below `eq_enter`, so EQ_DD rises again inside the burst and LMS adapts on the noise (equalizer note, Known limitations). The two other misses (`test-tb-echo-64` at 64-QAM and `test-tb-echo-orders-seed-3` at 32-QAM, both far profile) have clean decisions within about 1,400 symbols of the burst end, and then frame sync and deinterleaver priming outlast the 12,000 symbols that the runs allow, which is less than the back-end note's 52 packets from clean decisions at these orders (14,144 and 16,973 symbols). A burst that sends the phase loop to its wide gear clears the feedback taps, and the channel then returns as from a blind start, as on seed 8. On the 256-QAM long profile a blind start, and such a return, depend on LMS converging from a constant-modulus output without decision structure, whose decision-error figure (about 10,900, that of random decisions) lies below `eq_enter`, and the long-profile channels reach no transport-stream lock within 50,000 symbols in 3 of 24 first acquisitions of seeds 1 to 8 (the linear one on seeds 1, 4 and 7). The linear mode on the long and far profiles (26 to 29 dB) has no figure in the equalizer note and is printed only. On `test-tb-echo-seed-3` the linear long-profile channel holds LOCK.TS at 26.3 dB with 77 of 95 packets uncorrectable, and no check fails a LOCK.TS held on a stream the decoder cannot correct.
+- The echo and noise-burst runs on this build (Measured results): every burst channel of `test-tb-echo` seeds 1 to 8 and `test-tb-echo-64` that locked is back within 12,000 symbols without a restart or a carrier lock event. The misses are long-profile acquisitions (no transport-stream lock within 50,000 symbols on seeds 2, 4 and 6; `test-tb-echo-seed-2` and `-4` are listed known failures outside CI, seed 6 has no target of its own), the linear long-profile channel of seed 3, which holds LOCK.TS on a stream with uncorrectable packets and a gap of 52 packets (no check fails a LOCK.TS held on a stream the decoder cannot correct), and the 32-QAM far-profile burst channel of `test-tb-echo-orders` seeds 2 and 3, whose decisions are clean within about 900 to 1,400 symbols of the burst but whose frame sync and deinterleaver priming outlast the 12,000 symbols that the runs allow, less than the back-end note's 52 packets from clean decisions at 32-QAM (16,973 symbols). In `test-tb-burst-two` 6 of 36 seeds fail (8 on the build before these mends): on seeds 1 and 7 the 256-QAM channel has EQ_DD back after the burst but no frame lock, holds EQ_DD for about 9,400 symbols and then loses it and the carrier (`test-tb-burst-two-7`, a listed known failure in CI), on seed 19 the 64-QAM channel has no transport-stream lock 12,000 symbols after the burst, and on seeds 17, 28 and 31 the 256-QAM channel is back in time but with a carrier lock event; not traced. A fallback keeps the feedback taps, frozen, while the phase loop holds its narrow gear, so after a real change of the channel with the gear still narrow stale feedback stays applied until the gear goes wide or the frame timeout restarts the channel (no test). A burst that sends the gear wide clears the taps, and the channel returns as from a blind start.
 - The timing integrator's bound catches a loop that wanders onto it, not a wrong rate inside it. The timing lock detector still reads the matched filter, so most front ends sit near 8,400 symbols. The check that a good verdict clears the count on the bound met only 4 clears of a nonzero count in `test-interp-loop`.
-- The AGC's step tests leave the first samples of a step unflagged: in `make agc-step-study` a 20 dB step down is flagged on its 14th sample at 2.31 samples per symbol (16th above 2.67), a 10 dB step down up to its 26th and a 6 dB step up up to its 30th, and at D = 1 the correction starts 8 to 23 samples after the detecting one. On steady noiseless shaped QAM the tests fired up to 2.5e-7 times per sample (256-QAM at 4.0 samples per symbol, 4 in 1.6e7 samples), and each detection is a step jump on its own window (up to 5.8 dB in the study) that the next gear update takes back under a flag of 72 to about 100 samples; noise, echoes and an adjacent channel were not counted.
+- The AGC's step sums leave the first samples of a step unflagged, more so since their thresholds were raised above the tails of the sums on a steady signal. In `make agc-step-study` (256-QAM, 400 steps a row) the median detection comes after 10 and 14 samples for +6 dB at 2.31 and 4.6 samples per symbol, 47 and 75 for -10 dB, 150 and 199 for -6 dB (at 4.6 samples per symbol only 196 of 400 within 256 samples, the rest left to the gear rules) and 16 for -20 dB. The false-detection rate on a steady signal is extrapolated from the tails of the sums, not measured: about 1e-13 to 1e-11 a sample, and for the step-up sum at 2.67 samples per symbol or fewer, whose threshold stays at 12 base powers so that a noise burst of the signal's power is flagged, about 3e-11 to 4e-10 a sample, one false detection every 3 to 30 minutes a channel at 16 Msps. A false detection is a flagged jump on its own window (up to 5.8 dB in the study) that the next gear update takes back. Noise, echoes and an adjacent channel were not counted.
 - The loss-of-signal margin rule acts only once transport-stream lock has fallen. If lock falls for another reason while a level step has left the gain more than the margin above the held gain, the channel waits in AGC until software restarts it.
 - Once in TRACK, a loss of timing or carrier lock alone changes nothing until frame lock falls.
-- `test-tb-drift` fails on seed 1 on this build: about 7,000 symbols into the ramp the AGC's D sum detects a step on channel 1 at a steady level (+1.06 dB and back), and the slicer gain restore at the end of the flagged hold leaves the gain at -1.7 dB on the decisions that the phase loop's lag rotates, so the channel loses its locks with 2 uncorrectable packets. On the equalizer model such a flag, or a level step of 1 to 10 dB, during a ramp of this rate loses EQ_DD on nearly every run, with or without the level detector's triggers, and the same flag costs nothing without the ramp. Seeds 2 to 8 pass, and `test-tb-drift-two` and `-drift-two-first` pass seeds 1 to 8. `test-tb-burst-two` passes 11 of seeds 1 to 12; seed 7 leaves channel 0 without LOCK.TS 12,000 symbols after the burst, as it did before that change.
-- `test-tb-fsync-fall` fails on this build: 2 of 252 frame-lock falls on clean 256-QAM (seeds 1 to 42, every FSYNC pair) are not back within the back-end note's 52 packets. On seed 1, the CI seed, frame sync never relocks while EQ_DD holds, and the frame timeout restarts the channel; on seed 5 LOCK.TS returns after 56 packets without a restart.
+- On the equalizer model one of 384 frame-lock falls on a clean 256-QAM channel leaves the decision error figure at 12,338 and loses EQ_DD (`make eq-fall`); the top-level runs (`test-tb-fsync-fall`, `FALL_SEED` 1 to 60) saw none in 360 falls. Not traced. In `test-tb-drift-two-first` seed 6 a channel took LOCK.TS before LOCK.TIMING, and LOCK.TIMING rose 975 symbols into the ramp; the run judges falls, not a first rise.
 - The frequency-term gains after constant modulus are package constants, not registers. A fallback holds the phase loop's frequency until the narrow gear returns, so a carrier that moves during a fallback is not followed (the band-edge residual check restarts a channel past its limit); the re-entry time was not measured, because the model's forced fallbacks never left the narrow gear.
 - The 32-QAM slicer amplitude restore's skip of a corner-clamped axis is not reached by the unit bench, and the top-level step runs met a corner input in the restore window once (before the skip was built).
 - The weights of the ring table and the figures of the equalizer note come from `make eq-ring`; `make eq-ring-echo` was run by its author only.
-- Planted faults m24 and m83 are waived on reasoning: m83 (every deinterleaver cell of a channel shifted up by one) is equivalent by the byte-spacing rule, but three proofs gave no answer. The equivalence proofs of m58, m93 and m107 must be rerun (`make mutants-proofs`, outside CI) whenever the equalizer changes. The three planted-fault benches (`test-tb-derot-nco`, `test-tb-eq-gear`, `test-tb-eq-ring`) run one fixed case set on one seed.
+- Planted faults m24 and m83 are waived on reasoning: m83 (every deinterleaver cell of a channel shifted up by one) is equivalent by the byte-spacing rule, but three proofs gave no answer. The equivalence proofs of m58, m93 and m107 must be rerun (`make mutants-proofs`, outside CI) whenever the equalizer changes; they pass on this build. The three planted-fault benches (`test-tb-derot-nco`, `test-tb-eq-gear`, `test-tb-eq-ring`) run one fixed case set on one seed.
 - Proofs: the read-isolation properties name the read cycles of each stage as listed from the RTL by hand, and do not cover the matched filter's coefficient table, the timing detector's lock-sum table or the interpolator's timing mailbox. The two-copy proofs of the AGC, derotator and equalizer stay bounded (6, 10 and 31 steps, `make formal`), and the scheduler and back-end proofs run at reduced sizes, with a written argument, not a proof, that they stand for the shipped sizes (`formal/README.rst`).
 - Layout hold margin is thin: on the netlist of `make synth-margin` hold at the fast corner kept 2.2 ps, at a deinterleaver RAM write data pin (a 40 ps repair margin kept 15.6 ps there, not run on the netlist of `make synth`). A routing hot spot of the equalizer's context multiplexers (global route up to 108% of capacity there) left violations on one try and cleared on the others. The port load (4 fF) and drive (BUFx2) are our choice for an integrating top, not taken from its specification. Port hold checks use one latency of the ports' virtual clock for both corners, so they are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
 - The equivalence proofs hold from a reset of two cycles with registers matched freely, and the checker's glitch guard is best-effort. The one-channel gate-level run (`make gate-sim-one`), which carries packets to the output port, did not finish on this build's netlists; it last passed on an earlier build's synthesized netlist.
