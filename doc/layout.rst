@@ -6,7 +6,7 @@ The whole eight-channel block is laid out flat on ASAP7 by the stock OpenROAD fl
 Results
 -------
 
-The layout closes on this build. The figures below were measured by ``make pnr`` on the netlist of ``make synth`` of this build, in 7.7 minutes on three cores with a peak of 5.1 GiB, on a machine shared with other runs. Slacks are those of the final report, on wires extracted from the detailed route.
+The layout closes on commit 6061094. The figures below were measured by ``make pnr NUM_CORES=3`` on the netlist of ``make synth`` of that commit, with ``HOLD_SLACK_MARGIN = 40``. The run took 29.7 minutes with a peak of 5.3 GiB, on a machine that other runs loaded to a load average of 15 to 37, so the wall time is an upper figure. Slacks are those of the final report, on wires extracted from the detailed route.
 
 .. list-table::
    :header-rows: 1
@@ -15,11 +15,11 @@ The layout closes on this build. The figures below were measured by ``make pnr``
      - Slow corner (WC)
      - Fast corner (BC)
    * - Setup, worst and total negative slack
-     - +50.1 ps, 0
-     - +318.5 ps, 0
+     - +84.2 ps, 0
+     - +303.7 ps, 0
    * - Hold, worst and total negative slack
-     - +23.4 ps, 0
-     - +10.8 ps, 0
+     - +44.4 ps, 0
+     - +24.7 ps, 0
 
 .. list-table::
    :header-rows: 1
@@ -30,18 +30,24 @@ The layout closes on this build. The figures below were measured by ``make pnr``
      - all, no open wire
    * - Routing DRC violations
      - 0
+   * - Max slew, max capacitance and max fanout violations
+     - 0, 0 and 0 at both corners (worst slew slack +46.1 ps against the 320 ps limit)
    * - Core area
      - 141,134 um2
    * - Utilization of the core by cells and macros
-     - 50.8%
+     - 53.8%
    * - Standard cells, with taps and without fill
-     - 393,140 (and 439,256 fill cells)
+     - 440,245 (and 420,207 fill cells)
    * - Flip-flops
-     - 46,612
+     - 47,449
    * - Macros
      - 29
 
-We judged the floorplan on two netlists of the same RTL, the one of ``make synth`` and the one of ``make synth-margin``, which maps the design again with a 10% aim on the period (cell area 63,292 um2 against 63,108 um2). Each row is one run of ``make pnr``, the second with ``SYN_DIR`` pointing at the netlist of ``make synth-margin``.
+The worst setup path is the reset's feedthrough from ``i_rst_n`` to ``o_m_tvalid`` at the slow corner (+84.2 ps). The worst path between registers runs from ``u_agc.shift_r[1]`` to the AGC's context word ``u_agc.u_ctx.work_r[84]`` (+104.2 ps). The worst hold path runs at the fast corner from ``u_deint.s3_addr_r[3]`` to the address pin ``addr_in[3]`` of a deinterleaver cell RAM (+24.7 ps), and at the slow corner it ends at a counter bit of the register file (``u_ctrl.u_count.count_r[457]``, +44.4 ps). The fast corner's setup is set by the same feedthrough to ``o_m_tvalid`` (+303.7 ps).
+
+Hold is repaired twice to a margin of 40 ps on estimated wires. After clock tree synthesis the repair found 44,719 endpoints short of the margin and stopped at its buffer limit after 65,587 buffers, with the worst at -73.3 ps (``o_m_tvalid``). The repair after global routing found 28,385 endpoints short, inserted 46,698 more buffers and reached the margin.
+
+The netlist of ``make synth-margin``, which maps the design again with a 10% aim on the period (cell area 64,165 um2 against 63,781 um2), is laid out by ``make pnr`` with ``SYN_DIR`` pointing at it and its own ``PNR_DIR``. That layout has not finished on this commit.
 
 .. list-table::
    :header-rows: 1
@@ -53,21 +59,21 @@ We judged the floorplan on two netlists of the same RTL, the one of ``make synth
      - Wall time
    * - ``make synth``
      - 0
-     - +50.1 ps, +318.5 ps
-     - +23.4 ps, +10.8 ps
-     - 7.7 min
-   * - ``make synth-margin``
-     - 0
-     - +76.7 ps, +289.6 ps
-     - +26.4 ps, +2.2 ps
-     - 7.8 min
+     - +84.2 ps, +303.7 ps
+     - +44.4 ps, +24.7 ps
+     - 29.7 min
 
-Hold is repaired to a margin of 25 ps (``HOLD_SLACK_MARGIN``) on estimated wires, of which 10.8 ps and 2.2 ps remain at the fast corner after extraction on the two netlists. The worst hold paths end at the write data pins of the deinterleaver RAMs. With a margin of 40 ps the netlist of ``make synth-margin`` kept 15.6 ps (setup +70.9 ps and +282.7 ps, hold +33.0 ps at the slow corner, 0 violations, 53.8% utilization), but that margin was not run on the netlist of ``make synth``, so the setting stays 25 ps. Most of the hold padding lies on port paths, which pay the spread of the virtual clock over both corners.
+Weaknesses
+~~~~~~~~~~
+
+- ``build/pnr/summary.txt`` judges slack, routing DRC and opens only. Max slew, max capacitance and max fanout are read by hand from the final report (``6_finish.rpt``), and the counts above were also taken at each corner from the final database with its extracted wires.
+- The hold repair after clock tree synthesis ends at its buffer limit, so the repair after global routing carries the rest. A larger netlist or a tighter margin can leave hold short there.
+- Setup at the slow corner is met by 84 ps, about 3% of the period.
 
 Floorplan
 ---------
 
-- The die is fixed at 379.878 um square (``DIE_AREA``), with a core of 6,959 sites by 1,391 rows (``CORE_AREA``). That is the die that 45% utilization gave the netlist of this build. The standard cells fill about 40% of the rows left beside the macros, and global placement aims at a density of 0.6.
+- The die is fixed at 379.878 um square (``DIE_AREA``), with a core of 6,959 sites by 1,391 rows (``CORE_AREA``). That is the die that 45% utilization gave the netlist of an earlier build, before hold repair. Global placement aims at a density of 0.6.
 - The 29 macros stand at fixed places (``syn/pnr/macro_placement.tcl``, read as ``MACRO_PLACEMENT_TCL``). Every signal pin of these macros lies on one edge, and each pin edge faces open core or the back of another macro. The two input FIFO register files stand one above the other with their pins to the left. A macro that the file names but the netlist lacks is reported, and the flow's macro placer places it.
 - Cells keep an 8 um halo on the pin side of each macro, and rows beside the macros keep the platform's 2 um halo.
 - Signal wires are kept off M5 over the open M4 gap at the pin edge of the register files (``syn/pnr/macro_pin_edges.tcl``, after macro placement). See below.
@@ -82,8 +88,9 @@ The ``fakeregfile_128x64`` macro has its 210 signal pins on M4 at its left edge,
 History
 -------
 
-- The earlier builds closed only once the macro halo was widened (2, 4, 6 and then 8 um), and every failure sat at a macro pin edge. On this build the release settings left 149 violations, 124 of them at the pin edge of one input FIFO register file. The rest (25) lay in a routing hot spot of the equalizer's context multiplexers near x = 270 um, y = 104 um.
+- The earlier builds closed only once the macro halo was widened (2, 4, 6 and then 8 um), and every failure sat at a macro pin edge. On a later build the release settings left 149 violations, 124 of them at the pin edge of one input FIFO register file. The rest (25) lay in a routing hot spot of the equalizer's context multiplexers near x = 270 um, y = 104 um.
 - An M4 obstruction over the register files' gap made it worse (679 violations and unrouted nets), since every pin end then faced the obstruction. The M5 obstruction above closed the release settings on this netlist (setup +56.5 ps and +277.1 ps, hold +53.3 ps and +13.0 ps, measured by ``make pnr`` with the flow's macro placer).
+- With a hold margin of 25 ps the build before this one kept only +7.4 ps and +11.6 ps of hold at the fast corner on its two netlists. A margin of 40 ps gave +24.0 ps and +22.0 ps, so the setting is now 40 ps. On that build two to four hold buffer outputs exceeded the 320 ps slew limit, which this build's layout does not.
 
 Macros
 ------
@@ -154,4 +161,4 @@ There is no other exception.
 Worst path of the unrepaired netlist
 ------------------------------------
 
-``make synth`` reports -3.8 ns on the netlist as mapped, with an ideal clock and no buffering of wide nets. The ten worst endpoints are the write pointers of the scheduler's input FIFOs (``u_sched.wptr_r``). The path runs from the registered input channel through the fill level to the push decision, and then through a 5-input AND and an inverter of the smallest size. These two gates form the write mask of the two FIFO register files and drive 49 and 50 loads (about 260 fF on each net, mostly the macros' mask pins), which cost 1.7 ns and 3.1 ns. It is a fanout that synthesis leaves to the layout, not a logic depth. On this build the figure is -3.7 ns, with the FIFO write pointers as its worst endpoints. The layout buffers these nets. After routing, the worst setup path at the slow corner is the reset's feedthrough to ``o_pready`` (+50.1 ps), and the worst path between registers ends in the equalizer's slicer (+150.9 ps), so no RTL change was needed for it. No other path was left short by the layout's repair either.
+``make synth`` reports -2.8 ns on the netlist as mapped, with an ideal clock and no buffering of wide nets (594 endpoints short). The ten worst endpoints are the write mask pins (``wmask_in``) of one of the scheduler's input FIFO register files. The path runs from the registered input channel (``u_sched.in_chan_r``) to the push decision, and then through a 5-input AND and an inverter of the smallest size. These two gates form the write mask of the two FIFO register files and drive 50 and 48 loads (about 260 fF on each net, mostly the macros' mask pins), which cost 1.7 ns and 3.1 ns. It is a fanout that synthesis leaves to the layout, not a logic depth, and the layout buffers these nets. After routing, the worst setup path at the slow corner is the reset's feedthrough to ``o_m_tvalid`` (+84.2 ps) and the worst path between registers ends in the AGC's context word (+104.2 ps), so no RTL change is needed for it. No other path is left short by the layout's repair either.
