@@ -43,17 +43,17 @@ The layout closes on commit 6061094. The figures below were measured by ``make p
    * - Macros
      - 29
 
-The worst setup path is the reset's feedthrough from ``i_rst_n`` to ``o_m_tvalid`` at the slow corner (+84.2 ps). The worst path between registers runs from ``u_agc.shift_r[1]`` to the AGC's context word ``u_agc.u_ctx.work_r[84]`` (+104.2 ps). The worst hold path runs at the fast corner from ``u_deint.s3_addr_r[3]`` to the address pin ``addr_in[3]`` of a deinterleaver cell RAM (+24.7 ps), and at the slow corner it ends at a counter bit of the register file (``u_ctrl.u_count.count_r[457]``, +44.4 ps). The fast corner's setup is set by the same feedthrough to ``o_m_tvalid`` (+303.7 ps).
+The worst setup path is the reset's feedthrough from ``i_rst_n`` to ``o_m_tvalid`` at the slow corner (+84.2 ps). The worst path between registers runs from ``u_agc.shift_r[1]`` to the AGC's context word ``u_agc.u_ctx.work_r[84]`` (+104.2 ps). The worst hold path runs at the fast corner from ``u_deint.s3_addr_r[3]`` to the address pin ``addr_in[3]`` of a deinterleaver cell RAM (+24.7 ps), and at the slow corner it ends at a counter bit in the control block (``u_ctrl.u_count.count_r[457]``, +44.4 ps). The fast corner's setup is set by the same feedthrough to ``o_m_tvalid`` (+303.7 ps).
 
 Hold is repaired twice to a margin of 40 ps on estimated wires. After clock tree synthesis the repair found 44,719 endpoints short of the margin and stopped at its buffer limit after 65,587 buffers, with the worst at -73.3 ps (``o_m_tvalid``). The repair after global routing found 28,385 endpoints short, inserted 46,698 more buffers and reached the margin.
 
-The netlist of ``make synth-margin``, which maps the design again with a 10% aim on the period (cell area 64,165 um2 against 63,781 um2), is laid out by ``make pnr`` with ``SYN_DIR`` pointing at it and its own ``PNR_DIR``. That layout has not finished on this commit.
+The netlist of ``make synth-margin``, which maps the design again with a 10% aim on the period (cell area 64,165 um2 against 63,781 um2), is laid out by ``make pnr`` with ``SYN_DIR`` pointing at it and its own ``PNR_DIR``. Both closed on this commit, each in one run beside other runs. The slew violations of the second are listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Netlist
-     - Violations
+     - Routing DRC violations
      - Setup WC, BC
      - Hold WC, BC
      - Wall time
@@ -62,12 +62,18 @@ The netlist of ``make synth-margin``, which maps the design again with a 10% aim
      - +84.2 ps, +303.7 ps
      - +44.4 ps, +24.7 ps
      - 29.7 min
+   * - ``make synth-margin``
+     - 0
+     - +66.6 ps, +289.7 ps
+     - +39.5 ps, +14.7 ps
+     - 12.6 min
 
 Weaknesses
 ~~~~~~~~~~
 
 - ``build/pnr/summary.txt`` judges slack, routing DRC and opens only. Max slew, max capacitance and max fanout are read by hand from the final report (``6_finish.rpt``), and the counts above were also taken at each corner from the final database with its extracted wires.
-- The hold repair after clock tree synthesis ends at its buffer limit, so the repair after global routing carries the rest. A larger netlist or a tighter margin can leave hold short there.
+- On the netlist of ``make synth-margin`` four hold buffers (``BUFx2_ASAP7_75t_R``) drive a slew of 453 ps to 472 ps against the 320 ps limit, which ``build/pnr/summary.txt`` passes. Its worst setup path is the reset's feedthrough to ``o_pready`` (+66.6 ps at the slow corner), and its worst hold path ends at a coefficient RAM of the matched filter (+14.7 ps at the fast corner).
+- The hold repair after clock tree synthesis ends at its buffer limit on both netlists (65,587 and 65,909 buffers), so the repair after global routing carries the rest (46,698 and 51,265 more). A larger netlist or margin can leave hold short there.
 - Setup at the slow corner is met by 84 ps, about 3% of the period.
 
 Floorplan
@@ -90,7 +96,7 @@ History
 
 - The earlier builds closed only once the macro halo was widened (2, 4, 6 and then 8 um), and every failure sat at a macro pin edge. On a later build the release settings left 149 violations, 124 of them at the pin edge of one input FIFO register file. The rest (25) lay in a routing hot spot of the equalizer's context multiplexers near x = 270 um, y = 104 um.
 - An M4 obstruction over the register files' gap made it worse (679 violations and unrouted nets), since every pin end then faced the obstruction. The M5 obstruction above closed the release settings on this netlist (setup +56.5 ps and +277.1 ps, hold +53.3 ps and +13.0 ps, measured by ``make pnr`` with the flow's macro placer).
-- With a hold margin of 25 ps the build before this one kept only +7.4 ps and +11.6 ps of hold at the fast corner on its two netlists. A margin of 40 ps gave +24.0 ps and +22.0 ps, so the setting is now 40 ps. On that build two to four hold buffer outputs exceeded the 320 ps slew limit, which this build's layout does not.
+- With a hold margin of 25 ps the build before this one kept only +7.4 ps and +11.6 ps of hold at the fast corner on its two netlists. A margin of 40 ps gave +24.0 ps and +22.0 ps, so the setting is now 40 ps. On that build two to four hold buffer outputs exceeded the 320 ps slew limit.
 
 Macros
 ------
