@@ -118,12 +118,12 @@ Every figure below was measured by the make target named, on the eight-channel b
 | One-cycle block reset, and restarts at every phase of a channel's slot | every assertion holds, other channels bit-exact | a one-cycle reset passes, and at 48 offsets; 77 restarts of one channel across its slot left the other seven channels equal to a control run at every probe point and packet | `make test-tb-reset-short`, `test-tb-reset-sweep`, `test-tb-restart-slot` (the last two outside CI) |
 | Interpolator in-band error and rejection, worst over roll-off 0.11 to 0.4 and 2.05 to 4.6 samples per symbol | at most -45 dB, at least 35 dB | -48.0 dB, 48.0 dB | `make interp-study` |
 | Multipliers wider than 8 by 8 | at most 96 | 80 on this build, as on release 1.0, counting a product when both operands are wider than 8 bits; 154 when either operand is wider than 8 bits (the same report) | `make synth` |
-| Flip-flops | at most 48,000 | 46,708 on this build (45,517 on release 1.0) | `make synth` |
-| Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +91.6 ps on this build with the port load and drive (worst path from the equalizer's retired-set flag into its feedback sum), +75.8 ps on release 1.0 without them | `make synth` |
-| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +54.9 ps against the 90% aim on this build (+41.6 ps on release 1.0), so met in the estimate | `make synth-margin` |
-| Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner, ports driven by a BUFx2 and loaded with 4 fF | every net routed, no DRC violation, no negative setup or hold slack | not run on this build; on the build before the AGC's step sums and the spread gate met with a fixed die and fixed macro places: 0 violations, setup +50.1 ps and +318.5 ps, hold +23.4 ps and +10.8 ps at the slow and fast corner, 7.7 minutes; on the netlist of `make synth-margin` also 0 violations, setup +76.7 ps and +289.6 ps, hold +26.4 ps and +2.2 ps | `make pnr` |
-| Synthesized and routed netlist equal to the RTL | proved | not run on this build; on the build before the AGC's step sums and the spread gate the synthesized netlist and the routed netlist of a layout try with 149 router violations (before the fixed floorplan) proved equivalent to the RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (919 s and 307 s beside other runs) | `make equiv-synth`, `make equiv-routed` |
-| Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | not run on this build; on the synthesized netlist of the build before the AGC's step sums and the spread gate and on the routed netlist of its layout try with 149 router violations the trace run (153,302 cycles) passes with no port mismatch against the RTL, every control output known from cycle 20; the one-channel run, which carries packets to the output, was not run on this build (it did not finish on release 1.0's netlists either, and last passed on an earlier build's synthesized netlist) | `make gate-sim`, `make gate-sim-one` |
+| Flip-flops | at most 48,000 | 47,449 on this build (45,517 on release 1.0) | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner, synthesis estimate | at least 0 | +75.7 ps on this build with the port load and drive (worst path from the equalizer's retired-set flag into its feedback sum), +75.8 ps on release 1.0 without them | `make synth` |
+| Setup slack with synthesis aimed at 90% of the period | every path within 10% of the period | +4.5 ps against the 90% aim on this build (+41.6 ps on release 1.0), so met in the estimate | `make synth-margin` |
+| Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner, ports driven by a BUFx2 and loaded with 4 fF | every net routed, no DRC violation, no negative setup or hold slack | met on this build with a fixed die and fixed macro places and hold repaired to a 40 ps margin: 0 violations, every net routed, setup +84.2 ps and +303.7 ps, hold +44.4 ps and +24.7 ps at the slow and fast corner, 47,449 flip-flops, 53.8% utilization, 29.7 minutes on three cores; on the netlist of `make synth-margin` also 0 violations, setup +66.6 ps and +289.7 ps, hold +39.5 ps and +14.7 ps, but 4 max-slew violations (Known issues) | `make pnr` |
+| Synthesized and routed netlist equal to the RTL | proved | proved on this build: the synthesized netlist and the routed netlist of the layout above equivalent to the RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (1,650 s and 416 s beside other runs) | `make equiv-synth`, `make equiv-routed` |
+| Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | met on this build's routed netlist: the trace run (153,302 cycles) passes with no port mismatch against the RTL, every control output known from cycle 20, and the one-channel run (1,160,546 cycles) carries 41 packets to the output with no mismatch (one with the transport error flag, the packet the test plants with nine byte errors) | `make gate-sim`, `make gate-sim-one` |
 | Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | met on this build: 99.5% of lines (4,419 of 4,442) and 98.9% of branches (1,806 of 1,826), every unit at both, the AGC lowest at 96.5% and 95.4%, the equalizer and frame sync at 100% and 100%; 58 arms that end in a return are not counted by Verilator; 170 of 170 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins, 8 equalizer events of the equalizer bench) | `make coverage` |
 | Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
 | Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 109 rows over every unit: 91 killed, 16 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93, m107, m120 and m121 pass on this build |  `make mutants`, `make mutants-proofs` |
@@ -159,8 +159,8 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - The weights of the ring table and the figures of the equalizer note come from `make eq-ring`; `make eq-ring-echo` was run by its author only.
 - Planted faults m24 and m83 are waived on reasoning: m83 (every deinterleaver cell of a channel shifted up by one) is equivalent by the byte-spacing rule, but three proofs gave no answer. The equivalence proofs of m58, m93 and m107 must be rerun (`make mutants-proofs`, outside CI) whenever the equalizer changes; they pass on this build. The three planted-fault benches (`test-tb-derot-nco`, `test-tb-eq-gear`, `test-tb-eq-ring`) run one fixed case set on one seed.
 - Proofs: the read-isolation properties name the read cycles of each stage as listed from the RTL by hand, and do not cover the matched filter's coefficient table, the timing detector's lock-sum table or the interpolator's timing mailbox. The two-copy proofs of the AGC, derotator and equalizer stay bounded (6, 10 and 31 steps, `make formal`), and the scheduler and back-end proofs run at reduced sizes, with a written argument, not a proof, that they stand for the shipped sizes (`formal/README.rst`).
-- Layout hold margin is thin: on the netlist of `make synth-margin` hold at the fast corner kept 2.2 ps, at a deinterleaver RAM write data pin (a 40 ps repair margin kept 15.6 ps there, not run on the netlist of `make synth`). A routing hot spot of the equalizer's context multiplexers (global route up to 108% of capacity there) left violations on one try and cleared on the others. The port load (4 fF) and drive (BUFx2) are our choice for an integrating top, not taken from its specification. Port hold checks use one latency of the ports' virtual clock for both corners, so they are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
-- The equivalence proofs hold from a reset of two cycles with registers matched freely, and the checker's glitch guard is best-effort. The one-channel gate-level run (`make gate-sim-one`), which carries packets to the output port, did not finish on this build's netlists; it last passed on an earlier build's synthesized netlist.
+- Layout margins: hold repair after clock tree synthesis stops at its buffer limit (65,587 buffers, -73.3 ps left on estimated wires) and the repair after global routing closes the rest, so a larger netlist or margin could leave hold short. On the netlist of `make synth-margin` four BUFx2 hold buffers drive slews of 453 to 472 ps against the 320 ps limit, and its fast-corner hold keeps 14.7 ps; the layout of `make synth` has no slew or capacitance violation (worst slew slack +46.1 ps, read by a one-off check of the final database at both corners), but `build/pnr/summary.txt` does not count slew, so it is read from the final report by hand. The synthesis estimate aimed at 90% of the period keeps only +4.5 ps. The port load (4 fF) and drive (BUFx2) are our choice for an integrating top, not taken from its specification. Port hold checks use one latency of the ports' virtual clock for both corners, so they are pessimistic. The platform's XOR and XNOR cells have conditional arcs that timing ignores at the fast corner (a warning of the timer), not analysed. The macros have one Liberty model for both corners, and the DRC count is the router's, without a separate DRC or LVS deck.
+- The equivalence proofs hold from a reset of two cycles with registers matched freely, and the checker's glitch guard is best-effort. The gate-level runs were made on the routed netlist at one seed each.
 - The zero-crossing timing detector is not offered for tracking.
 - Frame sync follows one candidate at a time; the back-end note gives the time to lock from a Monte Carlo of its rules (52 packets worst case in 20,000 starts), not from a run.
 - The tuning reset values in `sw/dh_demod_regs.h` and `doc/registers.rst` are copied by hand from the stage packages; `test-tb-regmap` checks them against the RTL.
