@@ -102,7 +102,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | not met on this build, by the long-profile acquisitions alone: every burst channel that locked is back within 12,000 symbols without a restart or a carrier lock event on transmitter seeds 1 to 8 of `test-tb-echo` (15 of 15) and in `test-tb-echo-64` (2 of 2); the long-profile channels reach no transport-stream lock within 50,000 symbols on seeds 2 (the decision-feedback burst channel), 4 and 6 (the linear one), and on seed 3 the linear long-profile channel holds LOCK.TS on a stream with uncorrectable packets and a gap of 52 packets; seeds 1, 5, 7 and 8 and `test-tb-echo-64` met | `make test-tb-echo`, `-echo-seed-2` to `-8`, `test-tb-echo-64` |
 | The same at 32-QAM | as above | not met on this build on transmitter seeds 2 and 3, where the 32-QAM far-profile burst channel has clean decisions about 900 symbols after its burst and frame lock after about 6,500 but no transport-stream lock 12,000 symbols after it, without a restart or a carrier lock event; seeds 1 and 4 to 8 met, returns of 361 to 11,193 symbols | `make test-tb-echo-orders`, `-seed-2` to `-8` |
 | The same at 128-QAM | as above | met on this build on its one seed: every channel reaches transport-stream lock, and both burst channels are back after 9,568 symbols without a restart or a carrier lock event (release 1.0: the linear long-profile channel stayed in PHASE) | `make test-tb-echo-128` |
-| Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3; on this build +0.30 and +0.29 dB (64) and +0.42 and +0.38 dB (256), every interval inside 0.5 dB | `make test-tb-ser-release-64`, `-256` (outside CI) |
+| Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3; on this build +0.31 and +0.28 dB (64-QAM, +0.26 to +0.35 and +0.22 to +0.33) and +0.41 and +0.39 dB (256-QAM, +0.38 to +0.45 and +0.35 to +0.42), every interval inside 0.5 dB | `make test-tb-ser-release-64`, `-256` (outside CI) |
 | The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB (+0.25 to +0.42), 256-QAM +0.39 dB (+0.28 to +0.48) | `make test-tb-ser-edge-64`, `-256` (outside CI) |
 | The same, about 250 errors per point (in CI) | as above | on this build 64-QAM +0.31 dB (+0.21 to +0.40), 256-QAM +0.40 dB (+0.30 to +0.49) | `make test-tb-ser-closed-64`, `-256` |
 | 20 dB AGC level steps on locked 16- and 256-QAM channels, linear and decision feedback | no LOCK bit falls, at most 4 uncorrectable packets a step | met on this build: the four seeds pass, 128 channel steps, no lock event and no uncorrectable packet in a step window | `make test-tb-agc-step`, `-2` to `-4` |
