@@ -797,8 +797,8 @@ symbols after the slip must be at least 38 dB.
        Automatic restarts are counted, and one that clears no CARRIER or
        EQ_DD rise is not judged, because no note states a rate for a
        restart on a clean channel. Counts per order and in total. Seed 1
-       in CI, where the eight-channel run is a known failure. ``MIXED_SEED=N`` selects
-       other draws, data and start times.
+       of each run is in CI. ``MIXED_SEED=N`` selects other draws, data
+       and start times.
      - at most 3,300,000 cycles (eight-channel) and 2,600,000 (two-channel)
      - 15 to 25 s and 11 to 14 s
    * - ``test-tb-slip``
@@ -873,11 +873,13 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-Every target below was run once on this build, two at a time on a shared
-machine, through ``dv/scripts/run_tests.py`` as ``make test`` runs it.
-``make acq-table`` collected the acquisition rows. Seeds 3 to 8 of the
-closed-loop runs and seeds 2 to 4 of the pull-in runs are in ``make
-test-long``, and ``MIXED_SEED`` 2 to 4 run only by their own targets.
+Every target below was run once on this build, at most three at a time on
+a shared machine, and ``make acq-table`` collected the acquisition rows.
+Seeds 3 to 8 of the closed-loop runs and seeds 2 to 4 of the pull-in runs
+are in ``make test-long``. ``MIXED_SEED`` selects further draws of the
+mixed runs, and seeds 2 to 6 of ``test-tb-lockdet-mixed-256`` have targets
+of their own (2, 3, 5 and 6 in CI, 4 outside it). Rows that give an
+earlier build say so.
 
 .. list-table::
    :header-rows: 1
@@ -889,121 +891,118 @@ test-long``, and ``MIXED_SEED`` 2 to 4 run only by their own targets.
    * - ``test-tb-closed``, ``-2`` to ``-8``
      - pass
      - 64 of 64 acquisitions locked without a restart, front end at most
-       10,913 symbols, first packet at most 18,821 symbols, MER at least
-       43.7 dB.
+       10,987 symbols, first packet at most 20,451 symbols, MER at least
+       43.5 dB. One LOCK.EQ_DD rise fell again before LOCK.TS (seed 6,
+       channel 3, 0x40f to 0x407), which these runs do not judge.
    * - ``test-tb-closed-mirror``, ``-2`` to ``-8``
      - pass
-     - 64 of 64 locked without a restart, front end at most 11,729
-       symbols, first packet at most 18,820 symbols, MER at least 43.7 dB.
+     - 64 of 64 locked without a restart, front end at most 11,325
+       symbols, first packet at most 20,448 symbols, MER at least 43.6 dB.
+       One LOCK.EQ_DD rise fell again before LOCK.TS (seed 2, channel 6,
+       0x40f to 0x407), not judged.
    * - ``test-tb-pullin``, ``-2`` to ``-4``
      - pass
-     - 32 of 32 locked without a restart, front end at most 10,253
-       symbols, first packet at most 18,543 symbols, MER at least 42.5 dB.
+     - 32 of 32 locked without a restart, front end at most 10,475
+       symbols, first packet at most 18,819 symbols, MER at least 42.8 dB.
+       No carrier or EQ_DD rise fell again.
    * - ``test-tb-pullin-odd``, ``-2`` to ``-4``
      - pass
      - 32 of 32 locked without a restart (16 of 32-QAM and 16 of 128-QAM),
-       front end at most 12,022 symbols, first packet at most 21,500
-       symbols, MER at least 42.9 dB.
+       front end at most 11,471 symbols, first packet at most 24,836
+       symbols (seed 2, channel 6, 32-QAM at 1.74 MBaud), MER at least
+       43.2 dB. One LOCK.CARRIER rise fell again before LOCK.TS (seed 4,
+       channel 5, 128-QAM at 1.74 MBaud, in PHASE), not judged.
    * - ``test-tb-lockdet``
      - pass
-     - 33 acquisitions. No carrier or EQ_DD rise fell again before LOCK.TS.
-       Timing: no false good in 132.7 slipping verdicts, no false timing
-       lock in 33 acquisitions. No timing, carrier or EQ_DD fall in 187.5
-       locked verdicts. 27 acquisitions of channels 0 to 2 reached LOCK.TS,
-       all within 50,000 symbols (9,783 to 17,973, median 14,705) and
-       without an automatic restart.
+     - 32 acquisitions, no carrier or EQ_DD rise that fell again before
+       LOCK.TS. 31 timing rises, none in the slipping case. 26
+       acquisitions of channels 0 to 2 reached LOCK.TS, all within 50,000
+       symbols and without an automatic restart.
    * - ``test-tb-lockdet-011``
      - pass
      - 32 acquisitions, no carrier or EQ_DD rise that fell again before
-       LOCK.TS. 26 acquisitions of channels 0 to 2 reached LOCK.TS, all
-       within 50,000 symbols (median 16,305, at most 18,622) and without a
-       restart.
+       LOCK.TS. 26 reached LOCK.TS, all within 50,000 symbols and without
+       a restart.
    * - ``test-tb-lockdet-128``
      - fails (listed)
      - 30 acquisitions, no carrier rise and one EQ_DD rise (channel 2, in
-       FRAME, 0x40f to 0x407) that fell again before LOCK.TS, with the
-       phase loop in its narrow gear. 24 acquisitions reached LOCK.TS, all
-       within 50,000 symbols (median 16,787, at most 18,677) and without a
-       restart.
+       FRAME, 0x40f to 0x407) that fell again before LOCK.TS. 24 reached
+       LOCK.TS, all within 50,000 symbols and without a restart.
    * - ``test-tb-lockdet-032``
      - pass
      - 36 acquisitions, no carrier or EQ_DD rise that fell again before
-       LOCK.TS. Timing: no false good in 132.7 slipping verdicts, none in
-       36 acquisitions, no fall in 191.4 locked verdicts. 30 acquisitions
-       reached LOCK.TS, all within 50,000 symbols (10,441 to 20,900) and
-       without a restart.
+       LOCK.TS. 30 reached LOCK.TS, all within 50,000 symbols and without
+       a restart.
    * - ``test-tb-lockdet-mixed``
      - pass
-     - ``MIXED_SEED`` 1 to 8: 64 acquisitions, no carrier or EQ_DD rise that
-       fell again before LOCK.TS, none restarted.
+     - ``MIXED_SEED`` 1 to 12, 12 of 12 runs pass: 96 acquisitions, no
+       carrier or EQ_DD rise that fell again before LOCK.TS, no frame lock
+       lost before it, none restarted.
    * - ``test-tb-lockdet-mixed-two``
      - pass
-     - ``MIXED_SEED`` 1 to 6: 36 acquisitions, no carrier rise and one
-       EQ_DD rise (seed 2, 256-QAM, in FRAME with the phase loop narrow)
-       that fell again before LOCK.TS.
+     - ``MIXED_SEED`` 1 to 12, 11 of 12 runs pass: 72 acquisitions, no
+       carrier rise and one EQ_DD rise that fell again before LOCK.TS
+       (seed 2, channel 0, 256-QAM at -120 ppm and +0.62%, in FRAME,
+       0x40f to 0x407), none restarted.
    * - ``test-tb-lockdet-mixed-256``
      - pass
-     - ``MIXED_SEED`` 1 to 12: 144 acquisitions, no carrier rise and one
-       EQ_DD rise (seed 7, in TRACK with frame lock, 0x51d to 0x505, the
-       phase loop narrow) that fell again before LOCK.TS. Four frame locks
-       taken in constant modulus were lost in TRACK (seeds with one or two
-       each, counted, not judged). Every acquisition reached LOCK.TS within
-       50,000 symbols (at most 18,625) without an automatic restart.
+     - ``MIXED_SEED`` 1 to 18, 15 of 18 runs pass (1 to 6 all pass): 216
+       acquisitions, no carrier rise and three EQ_DD rises that fell again
+       before LOCK.TS, each in TRACK with the fall of a frame lock (seed 7,
+       channel 0 at +157 ppm and +0.31%; seed 14, channel 1 at -4,000 ppm
+       and +10%; seed 15, channel 0 at -102 ppm and +0.23%). Frame locks
+       lost before LOCK.TS without an EQ_DD fall, counted and not judged:
+       5, all 0x515 or 0x511 in TRACK. None restarted.
    * - ``test-tb-slip``
      - pass
-     - 4 and 2 wrong symbols, 4 and 2 corrected bytes, no uncorrectable
-       packet, one quadrant on, both channels locked after 18,816 and
-       18,823 symbols without a restart.
+     - An earlier build, not run again after the mends of the equalizer
+       hand-over, the feedback, the level detector and the AGC. 4 and 2
+       wrong symbols, 4 and 2 corrected bytes, no uncorrectable packet,
+       one quadrant on, both channels locked after 18,816 and 18,823
+       symbols without a restart.
    * - ``test-tb-los``
      - pass
      - Channel 3 got one restart pulse, 459 symbols after the loss began,
-       read LOCK 0x140 at all 455 reads while it waited, and its stream was
-       back 16,955 symbols after the signal returned at 48.2 dB. The other
-       seven were undisturbed.
+       read the state AGC at all 455 reads while it waited, and its stream
+       was back 16,955 symbols after the signal returned, with no restart
+       after it. The other seven got no restart pulse.
    * - ``test-tb-los-noise``
      - pass
-     - One restart pulse 494 symbols after the loss began, every one of
-       455 reads while waiting in AGC, stream back 13,709 symbols after the
-       return, MER 33.2 dB against 30.6 dB.
+     - One restart pulse 494 symbols after the loss began, the state AGC at
+       all 454 reads while waiting, stream back 16,955 symbols after the
+       return, no restart after it. The MER bound of 30.6 dB held (the
+       figure was not recorded on this build).
    * - ``test-tb-skip``
      - pass
-     - Every decision after lock on its transmitted symbol (73,701, 79,412,
-       5,705 and 23,973 compared), with 22,322, 24,052, 553 and 15,729
-       interpolator skips.
+     - An earlier build, not run again after the mends. Every decision
+       after lock on its transmitted symbol (73,701, 79,412, 5,705 and
+       23,973 compared), with 22,322, 24,052, 553 and 15,729 interpolator
+       skips.
    * - ``test-tb-acq-limit``
      - pass
-     - Channel 2 was restarted 931,344 and 931,584 cycles after the start
-       of each acquisition (the window being 931,200 to 931,592), each time
-       from FREQ with LOCK 0x205. The other seven locked without a restart,
+     - An earlier build, not run again after the mends. Channel 2 was
+       restarted 931,344 and 931,584 cycles after the start of each
+       acquisition (the window being 931,200 to 931,592), each time from
+       FREQ with LOCK 0x205. The other seven locked without a restart,
        first packet after 13,918 to 15,556 symbols, MER 43.8 to 44.4 dB.
 
-Over ``MIXED_SEED`` 1 to 6 of both mixed runs, 8 of 84 acquisitions had a
-LOCK.CARRIER or EQ_DD rise that fell again before LOCK.TS. Six were
-128-QAM acquisitions (6 of the 17 at 128-QAM, at both small and corner
-offsets), with LOCK going from 0x307 to 0x303 in PHASE between 9,364 and
-11,463 symbols. The other two are those of seed 6 of the two-channel run
-in the table above. No lock fell while LOCK.TS held, and all 84
-acquisitions reached LOCK.TS within 50,000 symbols (8,863 to 19,394)
-without a restart. Over the four lock-detector runs, no EQ_DD rise
-fell again before LOCK.TS in 131 acquisitions, and the carrier rises that
-did were 4 of 30 acquisitions at 128-QAM and 1 of 32 at roll-off 0.11.
-The MER register equalled the testbench's figure within 0.1 dB on every
-channel of the closed-loop, pull-in, slip, loss-of-signal, skip and
-time-limit runs.
-
-The lock-post probe (``make ACQ_LOCKDET_ARGS=+trace_lock``, or
-``+trace_lock`` added to ``TB_TRACE_ARGS``) showed the same course for each
-carrier fall of the build before the narrow gear's trial. The narrow gear
-started in PHASE while the decision error figure stood near its ceiling,
-from a mean phase advance that a wide-gear slip or wander had moved by 1.2
-to 5 M units of f. The gear could not pull that in, its constellation
-turned, the figure rose, A decayed to the exit threshold in 500 to 1,300
-symbols, and LOCK.CARRIER fell 16 posts later. With the trial (equalizer
-note, Narrow gear entry) no LOCK.CARRIER rise fell again before LOCK.TS in
-the lock-detector runs and ``MIXED_SEED`` 1 to 8 or 1 to 12 of the mixed
-runs (374 acquisitions, sequencer note, Carrier lock after the hand-over).
-Three EQ_DD rises did, each in LMS with the phase loop in its narrow gear
-(``test-tb-lockdet-128`` is listed).
+Over the mixed runs (``MIXED_SEED`` 1 to 18 of ``-mixed-256``, 1 to 12
+of ``-mixed-two`` and of ``-mixed``, 384 acquisitions) no LOCK.CARRIER
+rise and four EQ_DD rises fell again before LOCK.TS, all at 256-QAM, where
+before these mends 22 CARRIER and 11 EQ_DD events were seen on the same
+seeds. Every acquisition reached LOCK.TS within 50,000 symbols and no lock
+fell while LOCK.TS held. The mixed runs that fail (``-mixed-256`` seeds
+7, 14 and 15, ``-mixed-two`` seed 2) have no target of their own, so they
+are neither in CI nor in ``dv/known_failures.txt``. Over the four
+lock-detector runs 130 acquisitions gave no CARRIER and one EQ_DD event
+(``test-tb-lockdet-128``, listed), so the rate of 1e-9 per acquisition is
+not shown. The blind runs add three events that no run judges: two EQ_DD
+rises in the 128 noiseless 256-QAM acquisitions of the closed-loop runs,
+both falling about 1,500 symbols after the rise in FRAME with STATUS
+0x00080000, and one CARRIER rise in the 16 acquisitions at 128-QAM of
+``test-tb-pullin-odd``. The MER register equalled the testbench's figure
+within 0.1 dB on every channel of the closed-loop, pull-in and
+loss-of-signal runs.
 
 Limits of these runs:
 
