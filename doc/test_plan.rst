@@ -1163,11 +1163,10 @@ fails unless all 17 were judged.
 Results of the mode sweep and sequencer steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sweep ran once per target, two targets at a time on a shared machine,
-in 3 to 7 minutes of wall time each, on the build with the ring-weighted
-detector of the cross orders. Runs 1 to 7, ``test-tb-mode-seven`` and
-``test-tb-seq-steps`` also ran on the build before it, with the same cycle
-counts and results, since the square orders do not use the detector.
+The whole sweep was not run again after the mends of the equalizer
+hand-over, the feedback, the level detector and the AGC. The table below
+gives its 15 runs on the build with the ring-weighted detector of the
+cross orders, once per target, in 3 to 7 minutes of wall time each.
 ``make modes-table`` gives, per order:
 
 .. list-table::
@@ -1223,20 +1222,25 @@ not traced. One
 channel per cross is one sample, so these figures show that every cross
 can acquire, not how often it does.
 
-``test-tb-mode-seven`` passed: the eight 256-QAM channels locked after
+On this build ``test-tb-modes-ci`` (runs 1 and 10) passed: 16 of 16
+crosses reached LOCK.TS within 50,000 symbols, first packet after 9,828 to
+23,363 symbols, MER 44.2 to 46.3 dB at the slicer, no automatic restart.
+
+``test-tb-mode-seven`` passed on the earlier build: the eight 256-QAM channels locked after
 13,919 to 15,557 symbols at 43.8 to 44.4 dB, channel 0 locked in its new
 mode after 14,192 symbols at 44.2 dB with 11,462 inputs without an
 interpolant, and the seven others kept LOCK 0x53f, lost no packet and
 delivered 175 packets each meanwhile, with STATUS clear.
 
-``test-tb-seq-steps`` passed, with all 17 changes reached and judged and
-57 changes in all (1,844,013 cycles). The PHASE limit request came 2,895.5
-frames after the start, in the 2,896th frame that the timer's step of
-442/64 symbols gives for 20,000 symbols, and the FRAME limit 1,772.2 frames
-after the entry into FRAME against the 1,773rd, both with cause
-ACQ_TIMEOUT and AUTO_RESTART set without LOS. Every hand-back from
-OVERRIDE changed the state to TRACK 5 cycles after the start of the LOOPCTL
-write. The channel held in PHASE by ENTER_LMS at 0 did not reach frame lock
+``test-tb-seq-steps`` passed on this build, with all 17 changes reached
+and judged and 53 changes in all. The PHASE limit request came in the
+2,896th frame, the one that the timer's step of 442/64 symbols gives for
+20,000 symbols, and the FRAME limit in the 1,773rd frame after the entry
+into FRAME, both with cause ACQ_TIMEOUT and AUTO_RESTART set without
+LOS. Every hand-back from OVERRIDE changed the state to TRACK within the
+8 cycles that the run allows (5 cycles after the start of the LOOPCTL
+write on the earlier build). There the channel held in PHASE by
+ENTER_LMS at 0 did not reach frame lock
 in constant modulus within 3,000 symbols, so PHASE to TRACK was reached
 through the hand-back.
 
