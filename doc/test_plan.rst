@@ -1485,6 +1485,11 @@ that start at the sample being drawn.
 Results of the signal-path runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The rows give this build, each run once on its fixed seeds and at most
+three at a time, except the rows that name an earlier build. Those runs
+were not made again after the mends of the equalizer hand-over, the
+feedback, the level detector and the AGC.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 12 66
@@ -1494,249 +1499,133 @@ Results of the signal-path runs
      - Figures
    * - ``test-tb-stale-sample``
      - pass
-     - 128 of 128 restarts equal to the cold start. Old-epoch values met
-       the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
-       decimator and derotator, 20 at the interpolator, 18 at the matched
-       filter and 21 at the decisions. On earlier builds the run failed in
-       the shared traces on decisions of the old epoch after the pulse. The
-       demapper trace decoded a decision in the cycle of the pulse before
-       resetting the previous quadrant, where the design resets first, and
-       the equalizer trace met a decision of the old epoch with a slicer
-       input of (0, 0), made from an on-time flag whose sample the gate had
-       dropped, on the fresh context. Both were changed, in the traces and
-       in the gate, before this result.
+     - Earlier build. 128 of 128 restarts equal to the cold start.
+       Old-epoch values met the pulse in 16 restarts at the scheduler and
+       AGC outputs, 17 at the decimator and derotator, 20 at the
+       interpolator, 18 at the matched filter and 21 at the decisions.
    * - ``test-tb-stale-post``
      - pass
-     - 128 of 128 restarts equal to the cold start, a timing post in flight
-       at 17.
+     - Earlier build. 128 of 128 restarts equal to the cold start, a
+       timing post in flight at 17.
    * - ``test-tb-stale-lock``
      - pass
-     - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
-       were restarted by the sequencer during the run.
+     - Earlier build. 128 of 128 restarts equal to the cold start.
+       Channels 1 and 3 to 6 were restarted by the sequencer during the
+       run.
    * - ``test-tb-stale-lms``
      - pass
-     - 128 of 128 restarts equal to the cold start on this build. On the
-       build before the equalizer's phase loop, 127 of 128 were equal, a
-       timing post in flight at 17. Restart 96 (phase 42) is the first whose last old-epoch
-       decision leaves as late as 18 cycles after the pulse. Its new epoch
-       first differs at decision 10, slicer input (1, 1) where the cold
-       start has (0, 0), and then through the loops at the derotator from
-       value 135, the matched filter from 142 and the interpolator from 158.
-       A copy of the run without decision feedback, not kept, failed at the
-       same restart only, first at decision 5. With the new equalizer,
-       derotator, AGC and sequencer merged, all 128 restarts equal the cold
-       start.
+     - Earlier build. 128 of 128 restarts equal to the cold start.
    * - ``test-tb-neighbour``
      - pass
-     - All 2,048 values and 1,078 decisions equal. Before the build that
-       carries the detector's output shift with its sample across the slot
-       boundary, channel 2's derotator output differed from channel 6's
-       from its 77th value on. In runs that were not kept, with channel 3
-       on the samples of the others and only its plan changed, the two
-       channels differed whenever channel 3 ran 32- or 128-QAM (detector
-       shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
-       64- or 256-QAM, at 4 MBaud or inverted.
-   * - ``test-tb-agc-step``
+     - Earlier build. All 2,048 values and 1,078 decisions equal.
+   * - ``test-tb-agc-step``, ``-2``, ``-3``, ``-4``
      - pass
-     - All eight channels held LOCK.TS after 11,072 to 17,011 symbols. All
-       32 steps kept every lock with no uncorrectable packet, at most 41
-       symbol errors after a step up and 47 after a step down, all among
-       the 95 to 121 held decisions of each step. The AGC trace was
-       bit-exact on every channel.
-   * - ``test-tb-agc-step-2``
-     - pass
-     - LOCK.TS after 14,321 to 16,999 symbols. All 32 steps kept every
-       lock with no uncorrectable packet, at most 38 symbol errors after a
-       step up and 44 after a step down, all among the 96 to 121 held
-       decisions of each step. The AGC trace was bit-exact.
-   * - ``test-tb-agc-step-3``
-     - pass
-     - LOCK.TS after 13,755 to 17,754 symbols. All 32 steps kept every
-       lock with no uncorrectable packet, at most 32 symbol errors after a
-       step up and 34 after a step down, all among the 96 to 105 held
-       decisions of each step. The AGC trace was bit-exact.
-   * - ``test-tb-agc-step-4``
-     - pass
-     - LOCK.TS after 14,327 to 18,638 symbols. All 32 steps kept every
-       lock with no uncorrectable packet, at most 35 symbol errors after a
-       step up and 25 after a step down, all among the 97 to 105 held
-       decisions of each step. The AGC trace was bit-exact.
+     - 32 channel steps a run, 128 in all. After every step each channel
+       read STATUS 0x00000000 and LOCK 0x53f, with no uncorrectable packet
+       in the window. The most symbol errors after a step up and a step
+       down were 34 and 31, 38 and 44, 35 and 30, and 35 and 59 on the
+       four seeds. The AGC trace was bit-exact.
    * - ``test-tb-ser-closed-64``
      - pass
-     - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
-       Pooled SER 7.73e-4, 1.53e-3 and 3.24e-3 at 24.46, 23.96 and
-       23.46 dB (254, 252 and 252 errors in 328,701, 164,350 and 77,854
-       symbols). SER 1e-3 at 24.28 dB, +0.31 dB from theory (+0.22 to
+     - Pooled SER 7.85e-4, 1.51e-3 and 3.17e-3 at +0.5, 0 and -0.5 dB from
+       the theoretical Es/N0 (250, 250 and 251 errors in 318,612, 165,794
+       and 79,294 symbols). SER 1e-3 at +0.31 dB from theory (+0.21 to
        +0.40 dB with both points at the ends of their 95% intervals).
    * - ``test-tb-ser-closed-256``
      - pass
-     - All eight channels held LOCK.TS after 13,754 to 34,986 symbols,
-       one of them after an automatic restart. Pooled SER 9.21e-4,
-       1.84e-3 and 3.58e-3 at 30.58, 30.08 and 29.58 dB (251, 252 and 253 errors in 272,476, 136,961 and 70,648
-       symbols). SER 1e-3 at 30.52 dB, +0.44 dB from theory (+0.35 to
-       +0.52 dB), so the margin to the target is within the spread.
+     - Pooled SER 8.84e-4, 1.67e-3 and 3.25e-3 (251, 251 and 253 errors in
+       284,014, 149,939 and 77,853 symbols). SER 1e-3 at +0.40 dB from
+       theory (+0.30 to +0.49 dB), so the upper end lies 0.01 dB inside
+       the limit.
    * - ``test-tb-ser-edge-64``
      - pass
-     - Pooled SER 8.14e-4, 1.71e-3 and 2.83e-3 (250 errors each, in
-       307,128, 145,876 and 88,499 symbols). SER 1e-3 at 24.33 dB,
-       +0.36 dB from theory (+0.27 to +0.44 dB).
+     - Earlier build. Pooled SER 8.14e-4, 1.71e-3 and 2.83e-3 (250 errors
+       each, in 307,128, 145,876 and 88,499 symbols). SER 1e-3 at
+       24.33 dB, +0.36 dB from theory (+0.27 to +0.44 dB).
    * - ``test-tb-ser-edge-256``
      - pass
-     - Pooled SER 8.16e-4, 1.61e-3 and 2.78e-3 (250 to 252 errors, in
-       306,377, 154,878 and 90,753 symbols). SER 1e-3 at 30.43 dB,
-       +0.35 dB from theory (+0.25 to +0.44 dB).
+     - Earlier build. Pooled SER 8.16e-4, 1.61e-3 and 2.78e-3 (250 to 252
+       errors, in 306,377, 154,878 and 90,753 symbols). SER 1e-3 at
+       30.43 dB, +0.35 dB from theory (+0.25 to +0.44 dB).
    * - ``test-tb-drift``
-     - fails (listed)
-     - ``DRIFT_SEED`` 2 to 8 pass, every channel holding LOCK.TS through
-       the ramp (MER about 30.9 dB during it, mostly from the phase loop's
-       lag). On seed 1 channel 1 loses EQ_DD, frame and
-       transport-stream lock with 2 uncorrectable packets, and the
-       sequencer restarts it. About 7,000 symbols into the ramp the AGC
-       detects a step on its D sum, jumps by +1.06 dB and returns by
-       -1.15 dB, flagged for about 80 samples. The slicer gain restore at
-       the end of the hold leaves the gain at -1.7 dB on the rotated
-       decisions, the figure rises and EQ_DD falls about 1,700 symbols
-       later. The level detector does not trigger on channel 1 during the
-       ramp (equalizer note, Known limitations).
+     - pass
+     - ``DRIFT_SEED`` 1 to 16, 16 of 16 runs pass: 64 channel ramps, none
+       with a lock event, a LOCK.TS fall or an uncorrectable packet, and
+       every channel read STATUS 0 and LOCK 0x53f after the ramp. MER over
+       the ramp 30.83 to 30.91 dB, mostly from the phase loop's lag
+       (printed only). Before these mends seed 1 failed with a lock loss
+       and 2 uncorrectable packets on channel 1.
    * - ``test-tb-ratio-ends``
      - pass
-     - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
-       and 18,658 symbols at 6.92 MBaud, MER 44.17 to 44.35 dB after it.
+     - Earlier build. LOCK.TS after 16,986 and 15,347 symbols at
+       1.74 MBaud and 21,924 and 18,658 symbols at 6.92 MBaud, MER 44.17
+       to 44.35 dB after it.
    * - ``test-tb-echo``
-     - fails (listed)
-     - Seven channels reached LOCK.TS after 13,772 to 17,010 symbols, at
-       43.3 and 44.2 dB MER on the in-span profile, 37.8 and 37.4 dB on the
-       long profile with decision feedback, 29.2 dB on the far profile
-       linear (printed only) and 40.5 and 40.4 dB on the far profile with
-       decision feedback. The linear long-profile channel was restarted
-       twice and reached no LOCK.TS within 50,000 symbols. After the burst
-       both burst channels regained LOCK.EQ_DD and LOCK.TS after 6,679
-       symbols without a restart or a carrier lock event, at 45.3 dB (long)
-       and 41.9 dB (far).
+     - pass
+     - Both burst channels regained LOCK.EQ_DD and LOCK.TS and held them
+       to the end of the window without a restart or a carrier lock
+       event, the long-profile one after 8,845 symbols and the
+       far-profile one after 8,846.
    * - ``test-tb-echo-orders``
      - pass
-     - All eight channels reached LOCK.TS after 11,778 to 19,343 symbols:
-       64-QAM at 42.8 and 43.8 dB (in-span), 28.9 dB (far, linear, printed
-       only) and 40.3 dB (far with feedback), 32-QAM at 43.3, 43.8, 29.0
-       and 40.2 dB. Both burst channels kept frame lock through the burst
-       and regained LOCK.EQ_DD and LOCK.TS after 722 symbols without a
-       restart or a carrier lock event, at 35.8 dB (64-QAM) and 30.2 dB
-       (32-QAM).
+     - Both burst channels back without a restart or a carrier lock event,
+       the 64-QAM one after 722 symbols and the 32-QAM one after 542.
    * - ``test-tb-echo-64``
-     - fails (listed)
-     - All eight channels reached LOCK.TS after 11,772 to 18,440 symbols, at
-       42.9 and 43.5 dB (in-span), 26.1 dB (long, linear, printed only),
-       32.4 and 35.0 dB (long with feedback), 28.9 dB (far, linear) and
-       40.2 and 39.9 dB (far with feedback). The long-profile burst channel
-       kept frame lock and was back after 541 symbols at 34.5 dB. The
-       far-profile burst channel held LOCK.EQ_DD and LOCK.FRAME but not
-       LOCK.TS 12,000 symbols after its burst (LOCK 0x51f), without a
-       restart or a carrier lock event: its decisions were clean about
-       1,400 symbols after the burst, and frame sync and deinterleaver
-       priming took the rest (equalizer note, Known limitations).
+     - pass
+     - Burst channels back after 8,304 (long) and 10,470 symbols (far)
+       without a restart or a carrier lock event.
    * - ``test-tb-echo-128``
-     - fails (listed)
-     - The linear long-profile channel stayed in PHASE at about 20 dB and
-       reached no LOCK.TS within 50,000 symbols. The others reached it
-       after 17,549 to 25,138 symbols, at 43.0 and 43.8 dB (in-span), 37.8
-       and 36.3 dB (long with feedback), 29.2 dB (far, linear) and 40.3 and
-       40.2 dB (far with feedback). Both burst channels were back without
-       a restart or a carrier lock event, the long-profile one after 7,401
-       symbols at 44.2 dB and the far-profile one after 9,386 at 41.2 dB.
+     - pass
+     - Both burst channels back after 9,568 symbols without a restart or
+       a carrier lock event.
    * - ``test-tb-echo``, ``test-tb-echo-seed-2`` to ``-8`` (seeds 5 to 8
        with ``ECHO_SEEDS``, Runs outside CI)
-     - 8 of 8 fail
-     - 60 of 64 first acquisitions reached LOCK.TS within 50,000 symbols
-       (13,760 to 21,888). The four others are long-profile channels (4 of
-       24: the linear one on seeds 1, 4 and 7, the burst one on seed 2),
-       each restarted once or twice first. Of 15 bursts (none on seed 2),
-       10 were back within 12,000 symbols and 9 of those without a carrier
-       lock event. The far-profile channel was back on 8 of 8 (7,221 to
-       10,470 symbols). The long-profile channel was back on 2 of 7 (one
-       with a carrier lock event), was restarted with a carrier lock event
-       on 4 and stayed at LOCK 0x50f on 1. On seed 3 the linear
-       long-profile channel held LOCK.TS from 15,392 symbols at 26.3 dB
-       with 612 symbol errors in 11,362 decisions, 77 of its 95 packets
-       uncorrectable and a gap of 52 packets, so LOCK.TS held on a stream
-       that the decoder could not correct. The run reports only the gap.
-       These figures are from a build before the feedback was kept
-       through a fallback. With it, seeds 1 to 8 were run again: seeds 2,
-       5 and 6 pass, seeds 1, 3, 4 and 7 fail only in the linear
-       long-profile channel, and all 16 burst channels were back after 361
-       to 10,468 symbols without a restart, 15 without a carrier lock
-       event. On seed 8 the long-profile burst channel made one (equalizer
-       note, Known limitations).
+     - 4 of 8 pass
+     - Seeds 1, 5, 7 and 8 pass. 15 bursts were sent (channel 6 of seed 2
+       took none), and all 15 channels were back after 5,055 to 10,470
+       symbols without a restart or a carrier lock event. The four failures are acquisitions, none a burst
+       return. On seed 2 the long-profile burst channel (6) reaches no
+       LOCK.TS within 50,000 symbols, so its burst is never sent: it holds
+       EQ_DD in FRAME without a frame lock and falls to LOCK 0x201 at
+       22,225 symbols and to 0x100 at 44,228. On seeds 4 and 6 the linear
+       long-profile channel (2) reaches no LOCK.TS within 50,000 symbols.
+       On seed 3 that channel holds LOCK.TS from 15,392 symbols at 26.3 dB
+       with 124 of its 191 packets uncorrectable and a gap of 52 packets,
+       so LOCK.TS held on a stream that the decoder could not correct. The
+       run reports only the gap. Seeds 2, 3 and 4 are listed, and seed 6
+       has no target of its own.
    * - ``test-tb-echo-orders``, ``test-tb-echo-orders-seed-2`` to ``-8``
        (seeds 5 to 8 with ``ECHO_SEEDS``)
-     - 8 of 8 pass
-     - 64 of 64 first acquisitions reached LOCK.TS within 50,000 symbols
-       (9,603 to 22,042). All 16 burst channels were back without a restart
-       or a carrier lock event, the 64-QAM ones after 1,625 to 11,186
-       symbols and the 32-QAM ones after 542 to 11,727. With the feedback
-       kept through a fallback, seeds 1 to 8 were run: all but seed 3
-       pass, with burst returns of 361 to 11,733 symbols, and seed 3 fails
-       because its 32-QAM far-profile burst channel has clean decisions
-       about 1,400 symbols after the burst but no LOCK.TS within 12,000,
-       without a restart or a carrier lock event (equalizer note, Known
-       limitations).
+     - 6 of 8 pass
+     - 14 of 16 burst channels were back without a restart or a carrier
+       lock event, after 542 to 11,193 symbols on seeds 1 to 4. On seeds 2
+       and 3 (both listed) the 32-QAM far-profile decision-feedback burst
+       channel (7) regains LOCK.EQ_DD (903 symbols after the burst on seed
+       2) and LOCK.FRAME at 6,499 and 6,860 symbols, but not LOCK.TS within
+       12,000 symbols (LOCK 0x51f), without a restart or a carrier lock
+       event. The back-end note bounds frame sync and priming at 52
+       packets from clean decisions, 16,973 symbols at 32-QAM (equalizer
+       note, Known limitations).
    * - ``test-tb-mode-load``
      - pass
-     - All seven held LOCK.TS, after 13,810 to 70,994 symbols (channel 7
-       beyond the 50,000 of the lock target, which this run does not
-       judge). Their decisions equal the control's at all 140 digest
-       points, so each window's MER is the control's to 0.00 dB, with no
-       lock event and no uncorrectable packet. From the first window to
-       the second both runs moved by -0.02 to +0.25 dB, which is the
-       channels' own drift. On the build before, the demapper trace
-       differed on channel 3 at a stop: a decision of the old epoch leaving
-       up to 12 cycles after the stop was decoded by the design on its old
-       table entry and by the model on the next mode's table, which the
-       next transmitter had already loaded. The register map leaves either
-       value free, and the design's was the entry it still held.
+     - Earlier build. All seven held LOCK.TS, after 13,810 to 70,994
+       symbols (channel 7 beyond the 50,000 of the lock target, which this
+       run does not judge). Their decisions equal the control's at all 140
+       digest points, so each window's MER is the control's to 0.00 dB,
+       with no lock event and no uncorrectable packet. From the first
+       window to the second both runs moved by -0.02 to +0.25 dB, which is
+       the channels' own drift.
    * - ``test-tb-mode-load-long``
-     - fails
-     - Decisions equal to the control at all 448 digest points. The
-       control moved by -0.02 to +0.08 dB between its two windows (45.28
-       to 45.36 dB), within 0.05 dB on five channels but +0.06 dB on
-       channel 0 and +0.08 dB on channel 5, so the rule is not judged
-       there from one window to the next. The run with the changes moved
-       by the same amounts, within 0.2 dB on all seven. On the build with
-       the new equalizer, derotator, AGC and sequencer merged, the control
-       moved by +0.01 to +0.09 dB, four channels above 0.05 dB, with the
-       decisions again equal at all 448 points. With the first
-       window 20,000 symbols after lock instead, the control moved by
-       +0.11 to +0.28 dB: the loaded channels' MER rises for several
-       hundred thousand symbols after lock (channel 0 from 44.9 to
-       45.2 dB in parts of 15,000 symbols), which is why
+     - fails (listed)
+     - Both runs reach their end, and the decisions equal the control's
+       at all 448 digest points, so the run with the changes is the
+       control to 0.00 dB on every channel. The control moved by +0.09,
+       +0.08 and +0.08 dB on channels 0, 6 and 7 between its two windows,
+       above the 0.05 dB of the rule. With the first window 20,000
+       symbols after lock instead, the control moved by +0.11 to +0.28 dB
+       on an earlier build: the loaded channels' MER rises for several
+       hundred thousand symbols after lock, which is why
        ``test-tb-mode-load`` judges the rule on the paired comparison.
-
-With the new equalizer and derotator merged, ``test-tb-stale-post`` and
-``test-tb-stale-lock`` failed at the one restart of 128 whose pulse lands at
-phase 11: its first or second interpolator output was off by one LSB, and
-the derotator, matched filter and decisions followed, while the scheduler,
-decimator and AGC outputs were equal. The interpolator now keeps a
-restarted channel's slot from taking the old epoch's timing mailbox when
-the restart falls in the cycle of its first token, and with that both runs
-and ``test-tb-stale-lms`` pass all 128 restarts on the merged build.
-
-These results come from the signal-path runs merged with the equalizer
-(39eeea6), derotator (42ddd4d), control (276b938) and AGC (41f5e16)
-branches, each run once on its fixed seeds, two at a time. The two AGC
-step runs, the closed-loop and edge SER runs, ``test-tb-drift`` and
-``test-tb-ratio-ends`` were run again on main
-1ac7ef4 (with the AGC's low-run rule) and the equalizer 55d3788,
-derotator 0c8395b and control 276b938, and the SER, drift and ratio
-figures were the same. The echo rows give this build, each run once on
-its fixed seeds, two at a time. The four AGC step runs were run once more
-with the slicer amplitude restore and the phase loop's delayed LMS
-hand-over, and their rows give that build. The runs took
-57 and 61 seconds (``test-tb-ser-closed-64`` and ``-256``), 169 and 185
-seconds (``test-tb-ser-edge-64`` and ``-256``), 52 to 55 seconds
-(``test-tb-agc-step``, ``test-tb-agc-step-2``,
-``test-tb-drift`` and ``test-tb-ratio-ends``), and
-4 to 29 seconds (the stale-data runs and ``test-tb-neighbour``, which all
-pass). On a machine loaded to a load average of about 20 on eight cores
-the same runs took up to three times as long.
 
 Not covered by these runs:
 
@@ -1795,10 +1684,10 @@ no lock event comes during a point, and the interval lies inside +-0.5 dB.
    * - ``test-tb-ser-release``
      - both orders
 
-Results, each run once, two or three at a time on the shared machine. The
-runs were made before the ring-weighted detector was merged and repeated
-after it, and all four repeats gave the same error and symbol counts and
-lock times.
+Results, each run once, two or three at a time on the shared machine, on
+the build with the ring-weighted detector. These runs were not made again
+after the mends of the equalizer hand-over, the feedback, the level
+detector and the AGC.
 
 .. list-table::
    :header-rows: 1
