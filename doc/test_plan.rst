@@ -1783,7 +1783,10 @@ reset for t below about 9.5 ms. The margin rule asks for a restart only once
 LOCK.TS has fallen (sequencer note), so a second step that keeps the
 locks raises no LOS.
 
-Results on this build, one run each on simulator seeds 141 to 144 and 151:
+``test-tb-agc-step-odd`` and ``test-tb-agc-double`` were run once on this
+build. The three further seeds of the cross-order run were not run again
+after the mends of the equalizer hand-over, the feedback, the level
+detector and the AGC, and their rows give an earlier build.
 
 .. list-table::
    :header-rows: 1
@@ -1794,53 +1797,54 @@ Results on this build, one run each on simulator seeds 141 to 144 and 151:
      - Figures
    * - ``test-tb-agc-step-odd``
      - pass
-     - Every channel reached LOCK.TS, after 14,081 to 17,566 symbols. The
-       128-QAM step in constant modulus (channel 6, linear, down at 3,080
-       symbols) raised no lock fall, and the channel reached LOCK.TS at
-       15,736 symbols. 28 step windows with no uncorrectable packet and no
-       lock event, at most 27 symbol errors in a step. The setpoint write
-       (-1.5 dB, 32-QAM, decision feedback) left no symbol error.
+     - No uncorrectable packet and no lock fall in any step window. After
+       every step each channel read STATUS 0x00000000 and LOCK 0x53f,
+       except the channel stepped in constant modulus, whose STATUS showed
+       only rises (0x00003a00) before it reached LOCK 0x53f. The setpoint
+       write left no symbol error, and the 1,000 decisions after each of
+       the 29 holds (15 at 32-QAM, 14 at 128-QAM) had no symbol error and
+       no uncorrectable packet.
    * - ``-odd-2``
      - pass
-     - LOCK.TS after 8,896 to 17,558 symbols. The 32-QAM step in constant
-       modulus (linear, up) raised no lock fall, LOCK.TS at 16,818
-       symbols. 28 step windows passed, with at most 32 symbol errors in a
-       step, and the +1.5 dB write on 128-QAM with decision feedback left
-       no symbol error among 288 held decisions and none after them.
+     - Earlier build. LOCK.TS after 8,896 to 17,558 symbols. The 32-QAM
+       step in constant modulus (linear, up) raised no lock fall, LOCK.TS
+       at 16,818 symbols. 28 step windows passed, with at most 32 symbol
+       errors in a step, and the +1.5 dB write on 128-QAM with decision
+       feedback left no symbol error among 288 held decisions and none
+       after them.
    * - ``-odd-3``
      - pass
-     - LOCK.TS after 11,609 to 19,553 symbols. The 128-QAM step in constant
-       modulus (decision feedback, down) raised no lock fall, LOCK.TS at
-       17,542 symbols. 28 step windows passed, with at most 37 symbol
-       errors in a step, and the -1.5 dB write on 32-QAM (linear) left no
-       symbol error.
+     - Earlier build. LOCK.TS after 11,609 to 19,553 symbols. The 128-QAM
+       step in constant modulus (decision feedback, down) raised no lock
+       fall, LOCK.TS at 17,542 symbols. 28 step windows passed, with at
+       most 37 symbol errors in a step, and the -1.5 dB write on 32-QAM
+       (linear) left no symbol error.
    * - ``-odd-4``
      - pass
-     - LOCK.TS after 11,494 to 19,379 symbols. The 32-QAM step in constant
-       modulus (decision feedback, up) raised no lock fall, LOCK.TS at
-       14,110 symbols. 28 step windows passed, with at most 36 symbol
-       errors in a step, and the +1.5 dB write on 128-QAM (linear) left no
-       symbol error.
+     - Earlier build. LOCK.TS after 11,494 to 19,379 symbols. The 32-QAM
+       step in constant modulus (decision feedback, up) raised no lock
+       fall, LOCK.TS at 14,110 symbols. 28 step windows passed, with at
+       most 36 symbol errors in a step, and the +1.5 dB write on 128-QAM
+       (linear) left no symbol error.
    * - ``test-tb-agc-double``
      - pass
-     - Every channel kept every lock through both steps at 2, 6, 9 and
-       12 ms apart, on 16- and 32-QAM, with no uncorrectable packet, no
-       LOS and no restart. MER 25.3 to 25.4 dB at -52 dBFS over the
-       12,000 symbols after the second step.
+     - Every channel read STATUS 0x00000000 and LOCK 0x53f after both
+       steps at 2, 6, 9 and 12 ms apart, on 16- and 32-QAM, with no
+       uncorrectable packet, no LOS and no restart.
 
-The AGC trace was bit-exact on every channel of the five runs. Over the
-four seeds 112 step windows (56 at each order, 16 at 1.74 MBaud) cost no
-uncorrectable packet and raised no lock event. On the 32-QAM channels with
-the noise floor of ``-odd-3`` and ``-odd-4``, 13 steps down to -32 dBFS
-left symbol errors after the hold, at the MER of that level (about
-21.7 dB). The restore window met 3 corner inputs on one noisy 32-QAM step
-down of ``-odd-3`` (channel 4), whose next 1,000 decisions had no symbol
-error and 21.6 dB MER, and 3 corner inputs on 128-QAM steps. The other 429
-corner inputs fell among the held decisions before the restore starts, and
-one in the 1,000 decisions after a hold, with no symbol error there. The
-runs therefore show the misread as rare and, where met, without effect,
-but they do not load it enough to show it harmless in general. The runs
-took 2 to 3 minutes each, two at a time.
+The AGC trace was bit-exact on every channel. On the earlier build the
+four seeds gave 112 step windows (56 at each order, 16 at 1.74 MBaud)
+without an uncorrectable packet or a lock event. On the 32-QAM channels
+with the noise floor of ``-odd-3`` and ``-odd-4``, 13 steps down to
+-32 dBFS left symbol errors after the hold, at the MER of that level
+(about 21.7 dB). The restore window met 3 corner inputs on one noisy
+32-QAM step down of ``-odd-3`` (channel 4), whose next 1,000 decisions had
+no symbol error and 21.6 dB MER, and 3 corner inputs on 128-QAM steps. The
+other 429 corner inputs fell among the held decisions before the restore
+starts, and one in the 1,000 decisions after a hold, with no symbol error
+there. The runs therefore show the misread as rare and, where met,
+without effect, but they do not load it enough to show it harmless in
+general.
 
 Level steps and setpoint writes on two channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
