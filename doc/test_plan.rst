@@ -1906,12 +1906,15 @@ for that token, and the model applies the setpoint moves of the AGC note
 
    * - Target
      - Stimulus
-   * - ``test-tb-agc-step-256-1``, ``-1p5``, ``-3``, ``-6``, ``-10``, ``-15``
-     - The input of each channel steps down by 1, 1.5, 3, 6, 10 or 15 dB
-       and back up, eight steps a channel, each followed by a dwell of 3,000 to
-       8,000 of its own symbols drawn from the seed (16 windows a run).
-       ``STEP_SEED=N`` runs seed N (transmitter seeds 4,100 + 100 X +
-       1,000 (N - 1)); CI runs seed 1, as for every run below.
+   * - ``test-tb-agc-step-256-1``, ``-1p5``, ``-2``, ``-3``, ``-6``,
+       ``-10``, ``-15``
+     - The input of each channel steps down by 1, 1.5, 2, 3, 6, 10 or
+       15 dB and back up, eight steps a channel, each followed by a dwell
+       of 3,000 to 8,000 of its own symbols drawn from the seed (16
+       windows a run). ``STEP_SEED=N`` runs seed N (transmitter seeds
+       4,100 + 100 X + 1,000 (N - 1)); CI runs seed 1, as for every run
+       below. ``test-tb-agc-step-256-2-4`` runs the 2 dB steps on seed 4
+       in CI, as a listed known failure.
    * - ``test-tb-agc-step-256-ladder``
      - Both channels step down together by X dB and, once both hold
        LOCK.TS again and have sent 13 more packets, back up, for X = 1,
@@ -1924,7 +1927,8 @@ for that token, and the model applies the setpoint moves of the AGC note
      - The ladder's course for X = 1, 1.5, 3, 6 and 10 dB (10 steps, 20
        windows a run), each step judged over the 4,000 symbols after it.
        Transmitter seeds 7,700 + 1,000 (N - 1). Seeds 2 to 10 have
-       targets of their own (``-sizes-2`` to ``-sizes-10``).
+       targets of their own (``-sizes-2`` to ``-sizes-10``), of which
+       ``-sizes-4`` and ``-sizes-9`` run in CI.
    * - ``test-tb-agc-step-orders``
      - The ladder's course for X = 3, 6 and 10 dB with channel 0 at 16-QAM
        and channel 1 at 32-QAM, then after a stop of both channels and a
@@ -1950,62 +1954,12 @@ for that token, and the model applies the setpoint moves of the AGC note
        +4.94 dB at 128-QAM, so half the way up is +0.89 and +2.47 dB
        there. The last window lasts 12,000 symbols (20 windows a run).
 
-``-3``, ``-6``, ``-10`` and the ladder were judged on seeds 1 to 4
-(``STEP_SEED=1`` to ``4``) of this build, 64 windows a step size and 112
-for the ladder, and the other runs below on seed 1. A run passes when
-every window meets the rule and the AGC trace is exact. The runs that fail
-on seed 1 are listed in ``dv/known_failures.txt``. Each run took 10 to
-60 s, two at a time.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 16 58
-
-   * - Target
-     - Windows met on seeds 1, 2, 3, 4
-     - Result and the windows that break the rule (lock falls, largest
-       uncorrectable count)
-   * - ``test-tb-agc-step-256-1``
-     - 16, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-step-256-1p5``
-     - 16, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-step-256-3``
-     - 16, 15, 16, 16
-     - fails on seed 2: down 1 of 32 (0, 8), up 0 of 32
-   * - ``test-tb-agc-step-256-6``
-     - 16, 16, 16, 16
-     - pass on every seed
-   * - ``test-tb-agc-step-256-10``
-     - 16, 16, 16, 16
-     - pass on every seed
-   * - ``test-tb-agc-step-256-15``
-     - 16, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-step-256-ladder``
-     - 28, 28, 28, 27
-     - fails on seed 4: 3 dB down 1 of 8 (0, 11), every other size and
-       direction 0 of 8
-   * - ``test-tb-agc-setpoint``
-     - 28, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-setpoint-slow``
-     - 28, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-setpoint-32``
-     - 20, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-setpoint-64``
-     - 20, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-setpoint-128``
-     - 20, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-
-The two runs below were judged on more seeds. The failing seeds of the
-build before are in ``make test``, and the passing seeds other than 1 run
-outside CI.
+A run passes when every window meets the rule and the AGC trace is
+exact. The runs below were made on this build, at most three at a time,
+with the seeds that each row gives. ``-1``, ``-1p5``, ``-6``, ``-10`` and
+``-15`` were not run again after the mends of the equalizer hand-over,
+the feedback, the level detector and the AGC, on which they passed on
+seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -2014,32 +1968,87 @@ outside CI.
    * - Target
      - Windows met
      - Result and the windows that break the rule
+   * - ``test-tb-agc-step-256-2``
+     - 90 of 96 on seeds 1 to 6
+     - Seeds 1, 2 and 5 pass. On seed 3 channel 1 has 8 uncorrectable
+       packets after its fifth step (down). On seed 4 (listed as
+       ``-2-4``) channel 0 loses EQ_DD, frame and transport-stream lock
+       after its seventh step (down, LOCK.TS clear in 1,845 of 1,972
+       reads), and 38 packets are lost before the step back up. On seed 6
+       channel 1 loses the same three locks after its fifth step (down),
+       LOCK.TS stays clear through the sixth (up), and after the seventh
+       (down) 36 packets are lost. Six windows miss, in both directions.
+   * - ``test-tb-agc-step-256-3``
+     - 95 of 96 on seeds 1 to 6
+     - Fails on seed 2: channel 1 has 10 uncorrectable packets after a
+       step down, without a lock fall.
+   * - ``test-tb-agc-step-256-ladder``
+     - 166 of 168 on seeds 1 to 6
+     - Fails on seeds 2 and 3: one 3 dB step up each (channel 1 and
+       channel 0), with 10 and 7 uncorrectable packets and no lock fall.
+       The steps of 10, 15 and 20 dB met 72 of 72 windows.
    * - ``test-tb-agc-step-256-sizes``
-     - 200 of 200 on seeds 1 to 10
-     - pass on every seed
+     - 596 of 600 on seeds 1 to 30
+     - 26 of 30 runs pass. Seed 8 (listed as ``-sizes-8``): channel 1
+       loses EQ_DD 684 symbols into a 3 dB step up (LOCK 0x53f to 0x537),
+       with 484 symbol errors in 3,882 matched symbols and 14
+       uncorrectable packets, while LOCK.TS holds in all 258 reads and no
+       packet is lost. Seed 10 (listed as ``-sizes-10``) and seed 24: 11
+       uncorrectable packets after a 3 dB step up on channel 1, without a
+       lock fall. Seed 26: 8 after a 3 dB step down on channel 0.
+       Before these mends seeds 1 to 30 met 597 of 600.
    * - ``test-tb-agc-step-orders``
      - 96 of 96 on seeds 1 to 4
-     - pass on every seed
+     - pass on every seed (16-, 32-, 64- and 128-QAM, 3, 6 and 10 dB each
+       way)
+   * - ``test-tb-agc-setpoint``
+     - 28 on seed 1
+     - pass
+   * - ``test-tb-agc-setpoint-slow``
+     - 28 on seed 1
+     - pass
+   * - ``test-tb-agc-setpoint-32``, ``-64``, ``-128``
+     - 20 each on seed 1
+     - pass, the writes of -4.5 and -6 dB included
 
-No window raised AUTO_RESTART or LOS, and no LOCK bit fell in any window.
-The window that breaks the rule on seeds 1 to 4 is a step down of 3 dB.
-Such a step drifts neither step sum of the AGC, so it is taken by the
-level change after three or more 64-sample windows, unflagged until then
-(AGC note, Limitations).
+Per size and direction, ``-sizes`` on seeds 1 to 10 met:
 
-``test-tb-agc-step-256-3`` and ``-ladder`` were also run on seeds 5 to 10.
-``-3`` met 95 of 96 windows, and fails on seed 8 with one 3 dB step down
-(0, 5). The ladder met 167 of 168, and fails on seed 8 with one 3 dB step
-down (0, 9), which came while the AGC held the remainder of a late move.
-On the build before the AGC's late moves, ``-3`` failed on seeds 2, 3
-and 8 and the ladder on seeds 3 (a 1.5 dB step down that lost EQ_DD, frame
-and transport-stream lock and 37 packets) and 4, and ``-sizes`` on seed 9.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
 
-Over the 400 channel steps of ``-sizes`` on seeds 1 to 10 the model took
-20 late moves.
+   * - Step
+     - Down
+     - Up
+   * - 1 dB
+     - 20 of 20
+     - 20 of 20
+   * - 1.5 dB
+     - 20 of 20
+     - 20 of 20
+   * - 3 dB
+     - 20 of 20
+     - 18 of 20
+   * - 6 dB
+     - 20 of 20
+     - 20 of 20
+   * - 10 dB
+     - 20 of 20
+     - 20 of 20
 
-The AGC trace was bit-exact through every step of the step runs and the
-ladder and through every setpoint write of the setpoint runs.
+No window of these runs raised AUTO_RESTART or LOS. Every window that
+breaks the rule is a step of 2 or 3 dB. The 3 dB misses number seven, five
+of them steps up, and only one lost a lock bit (EQ_DD). The 2 dB misses
+come in both directions, and three of them lose transport-stream lock and
+packets. A step of 2 dB down lies beyond the reach of the equalizer's
+restore (about 1.9 dB) and below the AGC's step sums, so it is taken by
+the level change after about five 64-sample windows (AGC note, Level
+change). The misses at 3 dB are not traced. The failing seeds that have no target of their own
+(``-2`` seeds 3 and 6, ``-3`` seed 2, the ladder's seeds 2 and 3 and
+``-sizes`` seeds 24 and 26) are neither in CI nor listed.
+
+Every passing run had a bit-exact AGC trace, which the run requires. The
+failing runs' traces were not read apart from their window checks.
 
 Returns on two channels
 ~~~~~~~~~~~~~~~~~~~~~~~
