@@ -2092,7 +2092,8 @@ the seed given in the table.
        that holds both through the burst meets this too. The MER over
        8,000 symbols from the return must reach the equalizer note's 30 dB
        (in-span) on channel 0 and the requirements' 38 dB on channel 1.
-       CI seed 11.
+       CI seed 11, and ``test-tb-burst-two-7`` runs seed 7 in CI as a
+       listed known failure.
    * - ``test-tb-fsync-fall``
      - Both channels 256-QAM, linear, with a clock offset within 300 ppm
        and a carrier offset within 2% drawn from the seed. Once both hold
@@ -2117,9 +2118,7 @@ the seed given in the table.
        TIMING and CARRIER must not fall. Each fall prints a ``FALL`` line
        and each run ``FALL-TALLY`` lines. CI seed 1.
 
-Results, every run once, two at a time, 8 to 20 s each. The drift-two and
-frame-lock-fall rows give main at 9a5721d with the checks above, the
-other two rows an earlier build:
+Results on this build, every run once, at most four at a time:
 
 .. list-table::
    :header-rows: 1
@@ -2129,42 +2128,72 @@ other two rows an earlier build:
      - Seeds
      - Result
    * - ``test-tb-drift-two``
-     - 1 to 8
-     - pass, no lock event and no uncorrectable packet on either channel
+     - 1 to 24
+     - 24 of 24 pass. 48 channel ramps, none with a lock event, a read
+       without LOCK.TS or a packet with TUSER set, and the register count
+       of uncorrectable packets did not grow. MER over the ramp 30.77 to
+       30.89 dB. Before these mends seed 6 failed.
    * - ``test-tb-drift-two-first``
-     - 1 to 8
-     - pass
+     - 1 to 16
+     - 16 of 16 pass, 32 channel ramps without a break of the rule. On
+       seed 6 channel 1 took LOCK.TS at 7,199 symbols with LOCK.TIMING
+       still clear, and LOCK.TIMING rose 975 symbols into the ramp
+       (STATUS 0x00000200 after it). The run counts a first rise as no
+       lock event, so it passes.
    * - ``test-tb-burst-two``
-     - 1 to 12
-     - fails on 1: on seed 7 channel 0 is back in LOCK.EQ_DD and LOCK.FRAME
-       but not LOCK.TS 12,000 symbols after the burst (LOCK 0x51f), as on
-       the build before the turn of the decisions, and channel 1 returns
-       after 9,864 symbols (6,588 there)
+     - 1 to 36
+     - 30 of 36 pass (CI seed 11 among them), 66 of 72 burst channels
+       met. Seeds 1 and 7 (listed as ``-two-7``): channel 1 has LOCK.EQ_DD
+       back soon after the burst but no frame lock, later loses EQ_DD and
+       LOCK.CARRIER and is not back in LOCK.TS at the end of the window. Seed 19: channel 0 at LOCK 0x51f at the end
+       of the window, without a carrier event. Seeds 17, 28 and 31:
+       channel 1 back after 11,487, 9,846 and 10,952 symbols, but with a
+       LOCK.CARRIER event. No burst run restarted a channel. Before these
+       mends 28 of 36 passed.
    * - ``test-tb-fsync-fall``
      - 1 to 60
-     - main at 9a5721d: fails on 4 (seeds 1, 5, 54, 57). 356 of 360 falls
-       met the checks, each pair 21 to 24 times, back after 26 to 52
-       packets (median 36). On seed 1 a channel at HITS 2, MISSES 1 has
-       EQ_DD back after 55 symbols, loses it again after 10,860 without
-       frame lock and is restarted by the frame timeout. On seeds 5 and 54
-       a channel at MISSES 3 has LOCK.TS back after 56 packets. On seed 57
-       one at HITS 1, MISSES 1 loses EQ_DD again 4,731 symbols after the
-       fall, then LOCK.CARRIER, and has LOCK.TS back after 60 packets. Eight
-       EQ_DD falls came with the fall of a frame lock taken before LOCK.TS,
-       all at HITS 1, and were not judged. No run showed LOS.
+     - 60 of 60 pass. 360 falls (21 to 24 for each HITS and MISSES pair)
+       met the checks, with FRAME and TS back after 26 to 50 packets
+       (median 36). No fall showed LOS, an automatic restart or a fall of
+       LOCK.AGC, TIMING or CARRIER, and no EQ_DD fall followed a full
+       return. In 10 of the 90 windows at HITS 1 a frame lock was taken on
+       a false candidate and lost with EQ_DD before LOCK.TS, then taken
+       again within the limit. Before these mends 356 of 360 falls met.
 
-The burst-two row gives the build with the feedback kept through a
-fallback, and the build before it failed on the same two seeds in the same
-checks. Channel 0 lost only EQ_DD on 10 seeds and was back after 607 to
-1,927 symbols, and lost frame lock too on seeds 1 and 7. Channel 1 lost
-frame lock on 11 seeds and was back after 6,577 to 9,885 symbols. On seed
-2 the lock-post probe shows channel 1's self-restores in the burst driving
-its slicer gain to the rail (2.0), the AGC's flagged hold at the burst's
-end reverting it to one and then restoring it to 0.82, and the tracking
-and the leak handing that back over thousands of symbols (not mended). The
-back-end note's worst case from clean symbols to the first packet, 52
-packets, is 14,144 symbols at 64-QAM, more than the 12,000 that the test
-plan allows a burst return.
+The burst channels of ``test-tb-burst-two`` ended as follows over seeds 1
+to 36 (channel 0 is 64-QAM with decision feedback and echoes, channel 1
+256-QAM linear):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Outcome
+     - Channel 0
+     - Channel 1
+   * - EQ_DD alone fell and was back (483 to 3,076 symbols, MER 35.2 to
+       39.6 dB after it)
+     - 28
+     - 0
+   * - EQ_DD, frame and transport-stream lock fell and were back without
+       an event (6,060 to 11,675 symbols)
+     - 7
+     - 31
+   * - Not back at the end of the window, no restart
+     - 1
+     - 2
+   * - Back, but with a LOCK.CARRIER event
+     - 0
+     - 3
+   * - Held every lock through the burst
+     - 0
+     - 0
+
+The back-end note's worst case from clean symbols to the first packet,
+52 packets, is 14,144 symbols at 64-QAM, more than the 12,000 that the
+test plan allows a burst return. The failing seeds of ``test-tb-burst-two``
+other than 7 have no target of their own, so they are neither in CI nor
+listed.
 
 Register and measurement runs
 -----------------------------
