@@ -875,8 +875,9 @@ of its channels had passed.
 
 Every target below was run once on this build, at most three at a time on
 a shared machine, and ``make acq-table`` collected the acquisition rows.
-Seeds 3 to 8 of the closed-loop runs and seeds 2 to 4 of the pull-in runs
-are in ``make test-long``. ``MIXED_SEED`` selects further draws of the
+Seeds 3 to 8 of the closed-loop runs, seeds 2 to 4 of ``test-tb-pullin``,
+seeds 2 and 3 of ``-pullin-odd`` and ``test-tb-los-noise`` are in ``make
+test-long``. ``MIXED_SEED`` selects further draws of the
 mixed runs, and seeds 2 to 6 of ``test-tb-lockdet-mixed-256`` have targets
 of their own (2, 3, 5 and 6 in CI, 4 outside it). Rows that give an
 earlier build say so.
@@ -2797,7 +2798,11 @@ level-step seeds (``test-tb-agc-step-odd-2`` to ``-4``) and three further
 transmitter seeds of each echo run (``test-tb-echo-seed-2`` to ``-4`` and
 ``test-tb-echo-orders-seed-2`` to ``-4``, the checks of ``test-tb-echo``
 and ``-echo-orders`` on transmitter seeds 10,000 apart, to which ``make
-ECHO_SEEDS="2 3 4 5 6 7 8"`` adds seeds 5 to 8). A few runs are in
+ECHO_SEEDS="2 3 4 5 6 7 8"`` adds seeds 5 to 8). It also holds the
+further seeds of ``test-tb-agc-step-256-sizes``, ``-orders`` and
+``test-tb-lockdet-mixed-256`` that CI does not run (``-sizes-2``, ``-3``,
+``-5`` to ``-8`` and ``-10``, ``-orders-2`` and ``-3``,
+``-mixed-256-4``). A few runs are in
 neither list and run only by their own targets: the restart run within a
 slot (``test-tb-restart-slot``), the reset sweep (``test-tb-reset-sweep``),
 the whole mode sweep (``make test-tb-modes``, all 15 runs, of which CI
