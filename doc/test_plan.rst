@@ -2386,6 +2386,10 @@ in a SNAPSHOT ending at T + 3.
 Results of the register and measurement runs
 --------------------------------------------
 
+These runs were not made again after the mends of the equalizer
+hand-over, the feedback, the level detector and the AGC. The rows give
+the earlier builds that they name.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 12 68
@@ -2559,12 +2563,12 @@ interval.
 Results of the probe and audit runs
 -----------------------------------
 
-Every target was run once on the RTL of main 5ef3304, two at a time on a
-machine shared with seven other simulations, and ``test-tb-closed`` passed
-again with the hold flag in the acquisition probe. ``test-tb-echo``,
-``test-tb-pullin-odd`` and ``-2`` were run again with the new judgement and
-fail only as the known-issues list says. Three targets were also run on the
-level-step branch, with the file list pointed at its RTL.
+These runs were not made again after the mends of the equalizer
+hand-over, the feedback, the level detector and the AGC. Every target was
+run once on the RTL of main 5ef3304, and three targets also on the
+level-step branch, whose restore and measurement changes later reached
+main. Neither ``test-tb-probe-dip`` nor ``-probe-mer-mode`` is listed in
+``dv/known_failures.txt`` now, and neither was run on this build.
 
 .. list-table::
    :header-rows: 1
@@ -2611,17 +2615,11 @@ level-step branch, with the file list pointed at its RTL.
      - pass
      - Every one of the six changes posts after 1,036 to 1,038 decisions,
        and the two channels without a change after 512.
-   * - ``test-tb-agc-step-3``, ``-4``
-     - pass
-     - 64 steps (32 up, 32 down), no lock event and no uncorrectable
-       packet, at most 45 symbol errors after a step up and 38 after a step
-       down. With ``test-tb-agc-step`` and ``-2`` the four seeds give 126
-       of 128 steps within the rule.
 
-The results of ``test-tb-pullin-odd`` to ``-4``, ``test-tb-lockdet``
-and ``-lockdet-011`` on this build are under Blind acquisition, and those
-of ``test-tb-echo-64`` and ``-echo-128`` under Results of the signal-path
-runs.
+The results of ``test-tb-agc-step-3`` and ``-4``, ``test-tb-pullin-odd``
+to ``-4``, ``test-tb-lockdet``, ``-lockdet-011``, ``test-tb-echo-64`` and
+``-echo-128`` on this build are under Blind acquisition and Results of the
+signal-path runs.
 
 The two probes, analysed:
 
