@@ -449,7 +449,9 @@ Results
 -------
 
 The results are from the model with the AGC's tracking-window loop, which
-the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
+the RTL also has, and every target in ``TOP_TESTS`` run in parallel. They
+give an earlier build, before the mends of the equalizer hand-over, the
+feedback, the level detector and the AGC, except the closed-loop row.
 
 .. list-table::
    :header-rows: 1
@@ -516,10 +518,6 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
    * - all others
      - pass
      -
-
-With the first AGC loop, on 16-sample windows, ``test-tb-mer`` gave 31.3
-to 35.8 dB and ``test-tb-ser`` missed 1e-3 on 256-QAM (2.0e-3 to 1.0e-2).
-Its gain wandered with each window and settled 1 to 2.7 % high.
 
 Cover points
 ------------
@@ -2827,8 +2825,8 @@ first seed of every scenario, and every run that was seen to add a point.
 Coverage gain of the moved runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran ``make coverage`` and ``make coverage-gain`` on this build for
-the 27 runs that ``LONG_TESTS`` held. Before this, seven of them
+We ran ``make coverage`` and ``make coverage-gain`` on an earlier build,
+after the ring-weighted detector was merged, for the 27 runs that ``LONG_TESTS`` held. Before this, seven of them
 (``test-tb-closed-3``, ``-4``, ``test-tb-closed-mirror-3``, ``-4``,
 ``test-tb-pullin-2``, ``test-tb-agc-step-2`` and ``test-tb-los-noise``)
 had been measured on the build before the ring-weighted detector, and the
@@ -3042,7 +3040,7 @@ carrier cause of a TRACK restart in ``ctrl/dh_seq.sv``), three in
 ``agc_step`` (two decision-feedback mode bins at D = 1 and a branch of the
 sequencer) and one in ``acq_pullin`` (the 16-QAM mode bin at D = 2), so
 those runs stayed in CI. ``test-tb-closed-2`` and ``test-tb-closed-mirror-2``
-are not first seeds, so on this build they would meet both conditions for
+are not first seeds, so on that build they would meet both conditions for
 ``LONG_TESTS``. We left them in CI, because this change measured the
 moved runs only.
 
@@ -3288,7 +3286,7 @@ run must print ``TEST PASSED``.
 
 Each of these runs reaches a coverage point or a cover bin that the others
 miss. We also ran ``all_channels``, ``credit``, ``frame_loss``,
-``level_step``, ``block_reset`` and ``mer_register`` in this build, and
+``level_step``, ``block_reset`` and ``mer_register`` in that build, and
 all passed, but together they added no point and no bin to the twelve
 above, so they are left out. They took 262 s of CPU time in the loaded
 eighteen-run measurement. We found them by leaving out one run at a
@@ -3585,128 +3583,24 @@ that no reset sets, so in a four-state run it failed until the first
 decision. It is now qualified with a valid decision, and it runs beside the
 netlist like every other assertion.
 
-Runs on the build after release 1.0
------------------------------------
+Runs on this build
+------------------
 
-This build differs from release 1.0 in the slicer's rounding helpers, which
-were proved equivalent to the release's module, and in the back end's
-preparation for 1024-QAM: the demapper's table of 256 entries per channel
-with its register window, the 10-bit symbol word and the frame sync's second
-byte per symbol. No order below 1024-QAM ends two bytes in one symbol, so the
-front end and the packets of every run should match release 1.0, and the
-runs below check that. A clean-clone ``make ci`` ran beside them.
+The results sections above give this build wherever a row does not name
+an earlier one. The runs made on this build are the closed-loop and
+pull-in seeds, the lock-detector and mixed-order runs, the loss-of-signal
+runs, ``test-tb-modes-ci``, ``test-tb-seq-steps``, the AGC step runs on
+seeds 1 to 4, ``test-tb-agc-step-odd`` and ``-double``, the closed-loop
+SER runs, the drift runs, every echo run on seeds 1 to 8, the two-channel
+level-step, setpoint, drift, burst and frame-lock-fall runs on the seeds
+that their rows give, and ``test-tb-mode-load-long``. The listed failures
+outside ``make test`` were checked with ``dv/scripts/run_tests.py``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Runs
-     - Result on this build
-   * - ``make ci`` (lint, elaboration, ``make mutants``, ``make test``, ``make coverage``, ``make formal-ci``)
-     - Passed in 2,514 s at a load of 17 to 23. 85 planted faults killed,
-       16 proved equivalent or waived. ``make test``: 78 passed and the 6
-       listed known failures (``test-eq-converge``, ``test-tb-pullin-odd-4``,
-       ``test-tb-lockdet``, ``-lockdet-011``, ``-lockdet-128``,
-       ``test-tb-echo-128``) with the figures of release 1.0. Coverage 99.4%
-       of lines and 98.5% of branches, frame sync 90.8% and 84.7%. Proofs 20
-       of 20.
-   * - ``test-tb-closed-3`` to ``-8`` and ``test-tb-closed-mirror-3`` to ``-8``, with the CI runs of seeds 1 and 2 (``make acq-table``)
-     - 128 of 128 acquisitions, none restarted, front end at most 10,680
-       symbols, first packet at most 18,823 symbols, MER 43.3 to 44.6 dB,
-       the same acquisitions as on release 1.0.
-   * - ``test-tb-pullin-2`` to ``-4`` with ``test-tb-pullin``
-     - 32 of 32, none restarted, front end at most 9,747 symbols, first packet
-       at most 21,267 symbols, MER from 42.7 dB.
-   * - ``test-tb-agc-step-2`` to ``-4``
-     - Passed.
-   * - ``test-tb-modes-2`` to ``-9`` and ``-11`` to ``-15`` with the CI runs 1 and 10 (``make modes-table``)
-     - 120 of 120 crosses, first packet 8,425 to 42,004 symbols, MER 42.6 to
-       50.2 dB, three first acquisitions restarted once, as on release 1.0.
-   * - ``test-tb-ser-release-64``, ``-256`` (seeds 1 and 2)
-     - 64-QAM +0.30 and +0.29 dB from theory at 1e-3 (95% intervals +0.25
-       to +0.35 and +0.23 to +0.34), 256-QAM +0.42 and +0.38 dB (+0.38 to
-       +0.45 and +0.35 to +0.41), 1,000 and 2,000 errors per point.
-   * - ``test-tb-mode-load-long``, ``test-tb-agc-step-odd-2`` to ``-4``, ``test-tb-pullin-odd-2``, ``-3``, ``test-tb-probe-*-2``, ``test-tb-ser-edge-*``, ``test-tb-los-noise``, ``test-tb-verilator``
-     - Not run on this build.
-
-``make synth`` gives 45,533 flip-flops, 80 multipliers and +48.5 ps of
-estimated setup slack, ``make synth-margin`` +33.1 ps against the 90% aim,
-and ``make equiv-synth`` proves the netlist equivalent to the RTL with the
-29 macros compared at their pins in 1,225 s. The layout, ``make
-equiv-routed`` and the gate-level runs were not repeated.
-
-Three front-end changes were built on the way to this build and taken out
-again, because runs that pass on release 1.0 failed with them. Each passed
-its own unit benches and the closed-loop spot checks:
-
-- per-order phase-loop gears, a narrow gear started from the wide gear's
-  frequency averaged over 256 symbols and a 2,048-symbol carrier dwell:
-  ``test-tb-pullin-odd-3`` and ``-4`` and ``test-tb-lockdet-011`` passed and
-  ``test-tb-lockdet-128`` lost its LOCK.CARRIER events, but the long-profile
-  burst channel of ``test-tb-echo`` was restarted after its burst. With the
-  release exits at the square orders and an average that follows f outside
-  the wide gear, ``test-tb-echo-64``, ``-echo-orders`` and ``-lockdet-011``
-  failed as well.
-- an interpolator of length 20 and degree 5: ``test-tb-echo`` (the
-  long-profile burst channel restarted) and ``test-tb-agc-step-odd`` (a lock
-  fall after a step in constant modulus).
-- a phase rotator of 4,096 steps: ``test-tb-echo`` and ``-echo-orders`` (the
-  burst channels missed their return within 12,000 symbols).
-
-These were found by running the build with each change and without it, one
-transmitter seed per echo case, so they show that the burst returns fail
-with the changes, not why.
-
-Runs on the build with the AGC holds
-------------------------------------
-
-This build adds to the build above the AGC's held gear jump, level change,
-ramp limit and setpoint moves (AGC note), the register file's refusal of an
-APB access phase that a block reset cut off, and the port load and drive of
-both constraint files. A clean-clone ``make ci`` ran beside the layout.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Runs
-     - Result on this build
-   * - ``make ci`` (lint, elaboration, ``make mutants``, ``make test``, ``make coverage``, ``make formal-ci``)
-     - Passed in 2,576 s at a load of 15 to 23. 85 planted faults killed,
-       16 proved equivalent or waived. ``make test``: 85 passed and the 9
-       listed known failures, each failing in its listed checks alone
-       (``test-eq-converge``, ``test-tb-pullin-odd-4``, ``test-tb-lockdet``,
-       ``-lockdet-011``, ``-lockdet-128``, ``-lockdet-032``,
-       ``test-tb-agc-step-256-3``, ``-256-6``, ``test-tb-echo-128``).
-       Coverage 99.0% of lines and 98.3% of branches, the AGC 94.3% and
-       96.1%, frame sync 90.8% and 84.7% at its floor, 162 of 162 bins.
-       Proofs 20 of 20 (1,959 s).
-   * - ``test-tb-agc-step-2`` to ``-4``
-     - Passed.
-   * - ``test-tb-agc-step-odd-2``, ``-odd-3``, ``-odd-4``
-     - ``-odd-2`` and ``-odd-3`` fail in their listed checks alone, as
-       before. ``-odd-4`` fails: after the step in constant modulus channel
-       6 loses LOCK.CARRIER at 7,420 symbols and regains it before
-       LOCK.TS. The same run passes on the build without the AGC rules, and
-       its AGC trace has only step jumps on that channel. A trial build
-       without the ramp limit after a held jump passed it, and there
-       ``test-tb-agc-step-256-6`` (seed 1) lost LOCK.TS for long spans after
-       two steps and 35 packets. Listed.
-   * - The step and setpoint runs of the two-channel build on seeds 1 to 4
-     - As in their entries above.
-   * - ``test-tb-echo-seed-2`` to ``-4``, ``test-tb-echo-orders-seed-2`` to ``-4``
-     - Not run on this build's RTL (run on the build above).
-   * - ``test-tb-closed-3`` to ``-8``, ``test-tb-closed-mirror-3`` to ``-8``, ``test-tb-pullin-2`` to ``-4``, ``test-tb-modes``, ``test-tb-ser-release-*``, ``test-tb-mode-load-long`` and the other runs of ``make test-long``
-     - Not run on this build.
-
-``make synth`` gives 45,770 flip-flops, 80 multipliers whose operands are
-both wider than 8 bits (154 with either operand wider) and +8.2 ps of
-estimated setup slack with the port load and drive, and ``make
-synth-margin`` +1.4 ps against the 90% aim. ``make pnr`` met every target
-on its second try, with an 8 um macro halo (layout note). ``make
-equiv-synth`` proves the synthesized netlist equivalent to the RTL with the
-29 macros compared at their pins in 925 s, and ``make equiv-routed`` the
-routed netlist in 486 s. ``make gate-sim`` passes on the
-synthesized and on the routed netlist: 153,302 cycles, no port mismatch,
-every control output known from cycle 20. ``make gate-sim-one`` was not
-run.
+This plan gives no figures of this build for ``make ci`` and with it the
+mutants, coverage and proofs, the runs of the register, probe and
+stage-bench sections, the stale-data, neighbour, edge SER, release SER,
+ratio-end and mode-load runs, the whole mode sweep,
+``test-tb-mode-seven``, the slip, skip and time-limit runs,
+``test-tb-agc-step-odd-2`` to ``-4``, ``test-tb-agc-step-256-1``,
+``-1p5``, ``-6``, ``-10`` and ``-15``, synthesis, the layout, the
+equivalence checks and the gate-level runs.
