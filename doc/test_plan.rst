@@ -877,7 +877,7 @@ Seeds 3 to 8 of the closed-loop runs, seeds 2 to 4 of ``test-tb-pullin``,
 seeds 2 and 3 of ``-pullin-odd`` and ``test-tb-los-noise`` are in ``make
 test-long``. ``MIXED_SEED`` selects further draws of the
 mixed runs, and seeds 2 to 6 of ``test-tb-lockdet-mixed-256`` have targets
-of their own (2, 3, 5 and 6 in CI, 4 outside it). Rows that give an
+of their own (``-mixed-256-2`` to ``-6``, seed 4 outside CI). Rows that give an
 earlier build say so.
 
 .. list-table::
