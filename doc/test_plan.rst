@@ -1033,15 +1033,8 @@ Limits of these runs:
 - The time-limit run reaches only the FREQ limit, on one channel and one
   seed, and ``test-tb-seq-steps`` reaches the PHASE and FRAME limits on
   purpose. The AGC limit and FRAME_TIMEOUT have no run that must reach
-  them. The PHASE and FRAME limits were also reached where they should not
-  be: in the mode sweep three first acquisitions were restarted and locked
-  on the second try inside the 50,000-symbol target, two 128-QAM channels
-  of run 13 at the PHASE limit with LOCK.CARRIER toggling and a 256-QAM
-  channel of run 7 (roll-off 0.11, decision feedback) at the FRAME limit
-  with its MER stuck at 22 to 23 dB. These are misses of the aim of
-  acquisition without a restart (Results of the mode sweep and sequencer
-  steps). The restart cause is not in the register map, so the
-  run tells ACQ_TIMEOUT from the other causes only by LOS and by the state.
+  them. The restart cause is not in the register map, so the run tells
+  ACQ_TIMEOUT from the other causes only by LOS and by the state.
 - The priming check bounds LOCK.TS from below only. A TS rise that comes
   late, or a bound met through another channel's packet that happens to
   arrive after the priming time, is not caught.
@@ -1162,11 +1155,8 @@ fails unless all 17 were judged.
 Results of the mode sweep and sequencer steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole sweep was not run again after the mends of the equalizer
-hand-over, the feedback, the level detector and the AGC. The table below
-gives its 15 runs on the build with the ring-weighted detector of the
-cross orders, once per target, in 3 to 7 minutes of wall time each.
-``make modes-table`` gives, per order:
+The sweep ran once per target on this build, three targets at a time on
+a shared machine. ``make modes-table`` gives, per order:
 
 .. list-table::
    :header-rows: 1
@@ -1179,51 +1169,38 @@ cross orders, once per target, in 3 to 7 minutes of wall time each.
      - Automatic restarts
    * - 16-QAM
      - 24 of 24
-     - 14,718 to 21,261
-     - 44.3 to 49.5 dB
+     - 14,718 to 21,255
+     - 44.2 to 49.3 dB
      - none
    * - 32-QAM
      - 24 of 24
-     - 11,783 to 22,240
-     - 43.5 to 50.2 dB
+     - 9,173 to 17,021
+     - 44.2 to 50.2 dB
      - none
    * - 64-QAM
      - 24 of 24
-     - 9,828 to 18,533
-     - 44.1 to 49.8 dB
+     - 9,828 to 20,706
+     - 44.0 to 49.7 dB
      - none
    * - 128-QAM
      - 24 of 24
-     - 8,426 to 42,004
-     - 44.6 to 50.2 dB
-     - 2
+     - 14,026 to 23,363
+     - 44.4 to 50.4 dB
+     - none
    * - 256-QAM
      - 24 of 24
-     - 9,012 to 38,391
-     - 42.6 to 49.9 dB
-     - 1
+     - 10,644 to 22,072
+     - 44.5 to 50.0 dB
+     - none
 
-So all 120 crosses acquired blind to LOCK.TS within 50,000 symbols, each
-on one channel and one seed, and the MER register agreed with the
-testbench's figure over its window within 0.1 dB on every channel. Three
-first acquisitions missed the aim of acquisition without a restart. Each
-was restarted by the sequencer and locked on the second try inside the
-50,000-symbol target, which the sweep's checks allow, since they judge
-restarts only after the first packet. Two 128-QAM channels of run 13
-(decision feedback, 6.28 MBaud at D = 1 and 3.63 MBaud at D = 2, roll-off
-0.15) stayed in PHASE with timing lock and LOCK.CARRIER toggling but no
-EQ_DD until the PHASE limit restarted them, and locked after 40,155 and
-42,004 symbols. A 256-QAM channel of run 7 (decision feedback, 4.41 MBaud
-at D = 1, loaded roll-off 0.11, -9.6%) was restarted at the FRAME limit
-with its MER stuck at 22 to 23 dB and LOCK.CARRIER and EQ_DD already
-fallen, and locked after 38,391 symbols. The causes of these misses are
-not traced. One
-channel per cross is one sample, so these figures show that every cross
-can acquire, not how often it does.
-
-On this build ``test-tb-modes-ci`` (runs 1 and 10) passed: 16 of 16
-crosses reached LOCK.TS within 50,000 symbols, first packet after 9,828 to
-23,363 symbols, MER 44.2 to 46.3 dB at the slicer, no automatic restart.
+So all 120 crosses acquired blind to LOCK.TS within 50,000 symbols
+without an automatic restart, each on one channel and one seed, and every
+packet was checked against the model. Before these mends three first
+acquisitions (two at 128-QAM, one at 256-QAM) were restarted once at the
+PHASE or FRAME limit. One channel per cross is one sample, so these
+figures show that every cross can acquire, not how often it does.
+``test-tb-modes-ci`` (runs 1 and 10) holds 16 of the crosses, with first
+packets after 9,828 to 23,363 symbols and MER of 44.2 to 46.3 dB.
 
 ``test-tb-mode-seven`` passed on the earlier build: the eight 256-QAM channels locked after
 13,919 to 15,557 symbols at 43.8 to 44.4 dB, channel 0 locked in its new
@@ -1597,7 +1574,7 @@ feedback, the level detector and the AGC.
        (seeds 5 to 8 with ``ECHO_SEEDS``)
      - 6 of 8 pass
      - 14 of 16 burst channels were back without a restart or a carrier
-       lock event, after 542 to 11,193 symbols on seeds 1 to 4. On seeds 2
+       lock event, after 361 to 11,193 symbols. On seeds 2
        and 3 (both listed) the 32-QAM far-profile decision-feedback burst
        channel (7) regains LOCK.EQ_DD (903 symbols after the burst on seed
        2) and LOCK.FRAME at 6,499 and 6,860 symbols, but not LOCK.TS within
@@ -3589,7 +3566,7 @@ Runs on this build
 The results sections above give this build wherever a row does not name
 an earlier one. The runs made on this build are the closed-loop and
 pull-in seeds, the lock-detector and mixed-order runs, the loss-of-signal
-runs, ``test-tb-modes-ci``, ``test-tb-seq-steps``, the AGC step runs on
+runs, the mode sweep, ``test-tb-seq-steps``, the AGC step runs on
 seeds 1 to 4, ``test-tb-agc-step-odd`` and ``-double``, the closed-loop
 SER runs, the drift runs, every echo run on seeds 1 to 8, the two-channel
 level-step, setpoint, drift, burst and frame-lock-fall runs on the seeds
@@ -3599,8 +3576,7 @@ outside ``make test`` were checked with ``dv/scripts/run_tests.py``.
 This plan gives no figures of this build for ``make ci`` and with it the
 mutants, coverage and proofs, the runs of the register, probe and
 stage-bench sections, the stale-data, neighbour, edge SER, release SER,
-ratio-end and mode-load runs, the whole mode sweep,
-``test-tb-mode-seven``, the slip, skip and time-limit runs,
-``test-tb-agc-step-odd-2`` to ``-4``, ``test-tb-agc-step-256-1``,
-``-1p5``, ``-6``, ``-10`` and ``-15``, synthesis, the layout, the
-equivalence checks and the gate-level runs.
+ratio-end and mode-load runs, ``test-tb-mode-seven``, the slip, skip and
+time-limit runs, ``test-tb-agc-step-odd-2`` to ``-4``,
+``test-tb-agc-step-256-1``, ``-1p5``, ``-6``, ``-10`` and ``-15``,
+synthesis, the layout, the equivalence checks and the gate-level runs.
