@@ -871,7 +871,7 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-Every target below was run once on this build, at most three at a time on
+Every target below was run once on this build, at most four at a time on
 a shared machine, and ``make acq-table`` collected the acquisition rows.
 Seeds 3 to 8 of the closed-loop runs, seeds 2 to 4 of ``test-tb-pullin``,
 seeds 2 and 3 of ``-pullin-odd`` and ``test-tb-los-noise`` are in ``make
@@ -1462,7 +1462,7 @@ Results of the signal-path runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The rows give this build, each run once on its fixed seeds and at most
-three at a time, except the rows that name an earlier build. Those runs
+four at a time, except the rows that name an earlier build. Those runs
 were not made again after the mends of the equalizer hand-over, the
 feedback, the level detector and the AGC.
 
@@ -1931,7 +1931,7 @@ for that token, and the model applies the setpoint moves of the AGC note
        there. The last window lasts 12,000 symbols (20 windows a run).
 
 A run passes when every window meets the rule and the AGC trace is
-exact. The runs below were made on this build, at most three at a time,
+exact. The runs below were made on this build, at most four at a time,
 with the seeds that each row gives. ``-1``, ``-1p5``, ``-6``, ``-10`` and
 ``-15`` were not run again after the mends of the equalizer hand-over,
 the feedback, the level detector and the AGC, on which they passed on
