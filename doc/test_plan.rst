@@ -871,14 +871,14 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-Every target below was run once on this build, at most four at a time on
-a shared machine, and ``make acq-table`` collected the acquisition rows.
+Every target below was run once on this build, at most four at a time on a
+shared machine, and ``make acq-table`` collected the acquisition rows.
 Seeds 3 to 8 of the closed-loop runs, seeds 2 to 4 of ``test-tb-pullin``,
 seeds 2 and 3 of ``-pullin-odd`` and ``test-tb-los-noise`` are in ``make
-test-long``. ``MIXED_SEED`` selects further draws of the
-mixed runs, and seeds 2 to 6 of ``test-tb-lockdet-mixed-256`` have targets
-of their own (``-mixed-256-2`` to ``-6``, seed 4 outside CI). Rows that give an
-earlier build say so.
+test-long``. ``MIXED_SEED`` selects further draws of the mixed runs, and
+seeds 2 to 6 of ``test-tb-lockdet-mixed-256`` have targets of their own
+(``-mixed-256-2`` to ``-6``, seed 4 outside CI). Rows that give an earlier
+build say so.
 
 .. list-table::
    :header-rows: 1
