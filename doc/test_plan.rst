@@ -449,7 +449,9 @@ Results
 -------
 
 The results are from the model with the AGC's tracking-window loop, which
-the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
+the RTL also has, and every target in ``TOP_TESTS`` run in parallel. They
+give an earlier build, before the mends of the equalizer hand-over, the
+feedback, the level detector and the AGC, except the closed-loop row.
 
 .. list-table::
    :header-rows: 1
@@ -516,10 +518,6 @@ the RTL also has, and every target in ``TOP_TESTS`` run in parallel.
    * - all others
      - pass
      -
-
-With the first AGC loop, on 16-sample windows, ``test-tb-mer`` gave 31.3
-to 35.8 dB and ``test-tb-ser`` missed 1e-3 on 256-QAM (2.0e-3 to 1.0e-2).
-Its gain wandered with each window and settled 1 to 2.7 % high.
 
 Cover points
 ------------
@@ -797,8 +795,8 @@ symbols after the slip must be at least 38 dB.
        Automatic restarts are counted, and one that clears no CARRIER or
        EQ_DD rise is not judged, because no note states a rate for a
        restart on a clean channel. Counts per order and in total. Seed 1
-       in CI, where the eight-channel run is a known failure. ``MIXED_SEED=N`` selects
-       other draws, data and start times.
+       of each run is in CI. ``MIXED_SEED=N`` selects other draws, data
+       and start times.
      - at most 3,300,000 cycles (eight-channel) and 2,600,000 (two-channel)
      - 15 to 25 s and 11 to 14 s
    * - ``test-tb-slip``
@@ -873,11 +871,14 @@ lengths above. The wall times are from runs made two at a time on a
 shared machine in which no channel locked, so each ran until the lock times
 of its channels had passed.
 
-Every target below was run once on this build, two at a time on a shared
-machine, through ``dv/scripts/run_tests.py`` as ``make test`` runs it.
-``make acq-table`` collected the acquisition rows. Seeds 3 to 8 of the
-closed-loop runs and seeds 2 to 4 of the pull-in runs are in ``make
-test-long``, and ``MIXED_SEED`` 2 to 4 run only by their own targets.
+Every target below was run once on this build, at most four at a time on a
+shared machine, and ``make acq-table`` collected the acquisition rows.
+Seeds 3 to 8 of the closed-loop runs, seeds 2 to 4 of ``test-tb-pullin``,
+seeds 2 and 3 of ``-pullin-odd`` and ``test-tb-los-noise`` are in ``make
+test-long``. ``MIXED_SEED`` selects further draws of the mixed runs, and
+seeds 2 to 6 of ``test-tb-lockdet-mixed-256`` have targets of their own
+(``-mixed-256-2`` to ``-6``, seed 4 outside CI). Rows that give an earlier
+build say so.
 
 .. list-table::
    :header-rows: 1
@@ -889,121 +890,118 @@ test-long``, and ``MIXED_SEED`` 2 to 4 run only by their own targets.
    * - ``test-tb-closed``, ``-2`` to ``-8``
      - pass
      - 64 of 64 acquisitions locked without a restart, front end at most
-       10,913 symbols, first packet at most 18,821 symbols, MER at least
-       43.7 dB.
+       10,987 symbols, first packet at most 20,451 symbols, MER at least
+       43.5 dB. One LOCK.EQ_DD rise fell again before LOCK.TS (seed 6,
+       channel 3, 0x40f to 0x407), which these runs do not judge.
    * - ``test-tb-closed-mirror``, ``-2`` to ``-8``
      - pass
-     - 64 of 64 locked without a restart, front end at most 11,729
-       symbols, first packet at most 18,820 symbols, MER at least 43.7 dB.
+     - 64 of 64 locked without a restart, front end at most 11,325
+       symbols, first packet at most 20,448 symbols, MER at least 43.6 dB.
+       One LOCK.EQ_DD rise fell again before LOCK.TS (seed 2, channel 6,
+       0x40f to 0x407), not judged.
    * - ``test-tb-pullin``, ``-2`` to ``-4``
      - pass
-     - 32 of 32 locked without a restart, front end at most 10,253
-       symbols, first packet at most 18,543 symbols, MER at least 42.5 dB.
+     - 32 of 32 locked without a restart, front end at most 10,475
+       symbols, first packet at most 18,819 symbols, MER at least 42.8 dB.
+       No carrier or EQ_DD rise fell again.
    * - ``test-tb-pullin-odd``, ``-2`` to ``-4``
      - pass
      - 32 of 32 locked without a restart (16 of 32-QAM and 16 of 128-QAM),
-       front end at most 12,022 symbols, first packet at most 21,500
-       symbols, MER at least 42.9 dB.
+       front end at most 11,471 symbols, first packet at most 24,836
+       symbols (seed 2, channel 6, 32-QAM at 1.74 MBaud), MER at least
+       43.2 dB. One LOCK.CARRIER rise fell again before LOCK.TS (seed 4,
+       channel 5, 128-QAM at 1.74 MBaud, in PHASE), not judged.
    * - ``test-tb-lockdet``
      - pass
-     - 33 acquisitions. No carrier or EQ_DD rise fell again before LOCK.TS.
-       Timing: no false good in 132.7 slipping verdicts, no false timing
-       lock in 33 acquisitions. No timing, carrier or EQ_DD fall in 187.5
-       locked verdicts. 27 acquisitions of channels 0 to 2 reached LOCK.TS,
-       all within 50,000 symbols (9,783 to 17,973, median 14,705) and
-       without an automatic restart.
+     - 32 acquisitions, no carrier or EQ_DD rise that fell again before
+       LOCK.TS. 31 timing rises, none in the slipping case. 26
+       acquisitions of channels 0 to 2 reached LOCK.TS, all within 50,000
+       symbols and without an automatic restart.
    * - ``test-tb-lockdet-011``
      - pass
      - 32 acquisitions, no carrier or EQ_DD rise that fell again before
-       LOCK.TS. 26 acquisitions of channels 0 to 2 reached LOCK.TS, all
-       within 50,000 symbols (median 16,305, at most 18,622) and without a
-       restart.
+       LOCK.TS. 26 reached LOCK.TS, all within 50,000 symbols and without
+       a restart.
    * - ``test-tb-lockdet-128``
      - fails (listed)
      - 30 acquisitions, no carrier rise and one EQ_DD rise (channel 2, in
-       FRAME, 0x40f to 0x407) that fell again before LOCK.TS, with the
-       phase loop in its narrow gear. 24 acquisitions reached LOCK.TS, all
-       within 50,000 symbols (median 16,787, at most 18,677) and without a
-       restart.
+       FRAME, 0x40f to 0x407) that fell again before LOCK.TS. 24 reached
+       LOCK.TS, all within 50,000 symbols and without a restart.
    * - ``test-tb-lockdet-032``
      - pass
      - 36 acquisitions, no carrier or EQ_DD rise that fell again before
-       LOCK.TS. Timing: no false good in 132.7 slipping verdicts, none in
-       36 acquisitions, no fall in 191.4 locked verdicts. 30 acquisitions
-       reached LOCK.TS, all within 50,000 symbols (10,441 to 20,900) and
-       without a restart.
+       LOCK.TS. 30 reached LOCK.TS, all within 50,000 symbols and without
+       a restart.
    * - ``test-tb-lockdet-mixed``
      - pass
-     - ``MIXED_SEED`` 1 to 8: 64 acquisitions, no carrier or EQ_DD rise that
-       fell again before LOCK.TS, none restarted.
+     - ``MIXED_SEED`` 1 to 12, 12 of 12 runs pass: 96 acquisitions, no
+       carrier or EQ_DD rise that fell again before LOCK.TS, no frame lock
+       lost before it, none restarted.
    * - ``test-tb-lockdet-mixed-two``
      - pass
-     - ``MIXED_SEED`` 1 to 6: 36 acquisitions, no carrier rise and one
-       EQ_DD rise (seed 2, 256-QAM, in FRAME with the phase loop narrow)
-       that fell again before LOCK.TS.
+     - ``MIXED_SEED`` 1 to 12, 11 of 12 runs pass: 72 acquisitions, no
+       carrier rise and one EQ_DD rise that fell again before LOCK.TS
+       (seed 2, channel 0, 256-QAM at -120 ppm and +0.62%, in FRAME,
+       0x40f to 0x407), none restarted.
    * - ``test-tb-lockdet-mixed-256``
      - pass
-     - ``MIXED_SEED`` 1 to 12: 144 acquisitions, no carrier rise and one
-       EQ_DD rise (seed 7, in TRACK with frame lock, 0x51d to 0x505, the
-       phase loop narrow) that fell again before LOCK.TS. Four frame locks
-       taken in constant modulus were lost in TRACK (seeds with one or two
-       each, counted, not judged). Every acquisition reached LOCK.TS within
-       50,000 symbols (at most 18,625) without an automatic restart.
+     - ``MIXED_SEED`` 1 to 18, 15 of 18 runs pass (1 to 6 all pass): 216
+       acquisitions, no carrier rise and three EQ_DD rises that fell again
+       before LOCK.TS, each in TRACK with the fall of a frame lock (seed 7,
+       channel 0 at +157 ppm and +0.31%; seed 14, channel 1 at -4,000 ppm
+       and +10%; seed 15, channel 0 at -102 ppm and +0.23%). Frame locks
+       lost before LOCK.TS without an EQ_DD fall, counted and not judged:
+       5, all 0x515 or 0x511 in TRACK. None restarted.
    * - ``test-tb-slip``
      - pass
-     - 4 and 2 wrong symbols, 4 and 2 corrected bytes, no uncorrectable
-       packet, one quadrant on, both channels locked after 18,816 and
-       18,823 symbols without a restart.
+     - An earlier build, not run again after the mends of the equalizer
+       hand-over, the feedback, the level detector and the AGC. 4 and 2
+       wrong symbols, 4 and 2 corrected bytes, no uncorrectable packet,
+       one quadrant on, both channels locked after 18,816 and 18,823
+       symbols without a restart.
    * - ``test-tb-los``
      - pass
      - Channel 3 got one restart pulse, 459 symbols after the loss began,
-       read LOCK 0x140 at all 455 reads while it waited, and its stream was
-       back 16,955 symbols after the signal returned at 48.2 dB. The other
-       seven were undisturbed.
+       read the state AGC at all 455 reads while it waited, and its stream
+       was back 16,955 symbols after the signal returned, with no restart
+       after it. The other seven got no restart pulse.
    * - ``test-tb-los-noise``
      - pass
-     - One restart pulse 494 symbols after the loss began, every one of
-       455 reads while waiting in AGC, stream back 13,709 symbols after the
-       return, MER 33.2 dB against 30.6 dB.
+     - One restart pulse 494 symbols after the loss began, the state AGC at
+       all 454 reads while waiting, stream back 16,955 symbols after the
+       return, no restart after it. The MER bound of 30.6 dB held (the
+       figure was not recorded on this build).
    * - ``test-tb-skip``
      - pass
-     - Every decision after lock on its transmitted symbol (73,701, 79,412,
-       5,705 and 23,973 compared), with 22,322, 24,052, 553 and 15,729
-       interpolator skips.
+     - An earlier build, not run again after the mends. Every decision
+       after lock on its transmitted symbol (73,701, 79,412, 5,705 and
+       23,973 compared), with 22,322, 24,052, 553 and 15,729 interpolator
+       skips.
    * - ``test-tb-acq-limit``
      - pass
-     - Channel 2 was restarted 931,344 and 931,584 cycles after the start
-       of each acquisition (the window being 931,200 to 931,592), each time
-       from FREQ with LOCK 0x205. The other seven locked without a restart,
+     - An earlier build, not run again after the mends. Channel 2 was
+       restarted 931,344 and 931,584 cycles after the start of each
+       acquisition (the window being 931,200 to 931,592), each time from
+       FREQ with LOCK 0x205. The other seven locked without a restart,
        first packet after 13,918 to 15,556 symbols, MER 43.8 to 44.4 dB.
 
-Over ``MIXED_SEED`` 1 to 6 of both mixed runs, 8 of 84 acquisitions had a
-LOCK.CARRIER or EQ_DD rise that fell again before LOCK.TS. Six were
-128-QAM acquisitions (6 of the 17 at 128-QAM, at both small and corner
-offsets), with LOCK going from 0x307 to 0x303 in PHASE between 9,364 and
-11,463 symbols. The other two are those of seed 6 of the two-channel run
-in the table above. No lock fell while LOCK.TS held, and all 84
-acquisitions reached LOCK.TS within 50,000 symbols (8,863 to 19,394)
-without a restart. Over the four lock-detector runs, no EQ_DD rise
-fell again before LOCK.TS in 131 acquisitions, and the carrier rises that
-did were 4 of 30 acquisitions at 128-QAM and 1 of 32 at roll-off 0.11.
-The MER register equalled the testbench's figure within 0.1 dB on every
-channel of the closed-loop, pull-in, slip, loss-of-signal, skip and
-time-limit runs.
-
-The lock-post probe (``make ACQ_LOCKDET_ARGS=+trace_lock``, or
-``+trace_lock`` added to ``TB_TRACE_ARGS``) showed the same course for each
-carrier fall of the build before the narrow gear's trial. The narrow gear
-started in PHASE while the decision error figure stood near its ceiling,
-from a mean phase advance that a wide-gear slip or wander had moved by 1.2
-to 5 M units of f. The gear could not pull that in, its constellation
-turned, the figure rose, A decayed to the exit threshold in 500 to 1,300
-symbols, and LOCK.CARRIER fell 16 posts later. With the trial (equalizer
-note, Narrow gear entry) no LOCK.CARRIER rise fell again before LOCK.TS in
-the lock-detector runs and ``MIXED_SEED`` 1 to 8 or 1 to 12 of the mixed
-runs (374 acquisitions, sequencer note, Carrier lock after the hand-over).
-Three EQ_DD rises did, each in LMS with the phase loop in its narrow gear
-(``test-tb-lockdet-128`` is listed).
+Over the mixed runs (``MIXED_SEED`` 1 to 18 of ``-mixed-256``, 1 to 12
+of ``-mixed-two`` and of ``-mixed``, 384 acquisitions) no LOCK.CARRIER
+rise and four EQ_DD rises fell again before LOCK.TS, all at 256-QAM, where
+before these mends 22 CARRIER and 11 EQ_DD events were seen on the same
+seeds. Every acquisition reached LOCK.TS within 50,000 symbols and no lock
+fell while LOCK.TS held. The mixed runs that fail (``-mixed-256`` seeds
+7, 14 and 15, ``-mixed-two`` seed 2) have no target of their own, so they
+are neither in CI nor in ``dv/known_failures.txt``. Over the four
+lock-detector runs 130 acquisitions gave no CARRIER and one EQ_DD event
+(``test-tb-lockdet-128``, listed), so the rate of 1e-9 per acquisition is
+not shown. The blind runs add three events that no run judges: two EQ_DD
+rises in the 128 noiseless 256-QAM acquisitions of the closed-loop runs,
+both falling about 1,500 symbols after the rise in FRAME with STATUS
+0x00080000, and one CARRIER rise in the 16 acquisitions at 128-QAM of
+``test-tb-pullin-odd``. The MER register equalled the testbench's figure
+within 0.1 dB on every channel of the closed-loop, pull-in and
+loss-of-signal runs.
 
 Limits of these runs:
 
@@ -1035,15 +1033,8 @@ Limits of these runs:
 - The time-limit run reaches only the FREQ limit, on one channel and one
   seed, and ``test-tb-seq-steps`` reaches the PHASE and FRAME limits on
   purpose. The AGC limit and FRAME_TIMEOUT have no run that must reach
-  them. The PHASE and FRAME limits were also reached where they should not
-  be: in the mode sweep three first acquisitions were restarted and locked
-  on the second try inside the 50,000-symbol target, two 128-QAM channels
-  of run 13 at the PHASE limit with LOCK.CARRIER toggling and a 256-QAM
-  channel of run 7 (roll-off 0.11, decision feedback) at the FRAME limit
-  with its MER stuck at 22 to 23 dB. These are misses of the aim of
-  acquisition without a restart (Results of the mode sweep and sequencer
-  steps). The restart cause is not in the register map, so the
-  run tells ACQ_TIMEOUT from the other causes only by LOS and by the state.
+  them. The restart cause is not in the register map, so the run tells
+  ACQ_TIMEOUT from the other causes only by LOS and by the state.
 - The priming check bounds LOCK.TS from below only. A TS rise that comes
   late, or a bound met through another channel's packet that happens to
   arrive after the priming time, is not caught.
@@ -1164,12 +1155,8 @@ fails unless all 17 were judged.
 Results of the mode sweep and sequencer steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sweep ran once per target, two targets at a time on a shared machine,
-in 3 to 7 minutes of wall time each, on the build with the ring-weighted
-detector of the cross orders. Runs 1 to 7, ``test-tb-mode-seven`` and
-``test-tb-seq-steps`` also ran on the build before it, with the same cycle
-counts and results, since the square orders do not use the detector.
-``make modes-table`` gives, per order:
+The sweep ran once per target on this build, three targets at a time on
+a shared machine. ``make modes-table`` gives, per order:
 
 .. list-table::
    :header-rows: 1
@@ -1182,62 +1169,54 @@ counts and results, since the square orders do not use the detector.
      - Automatic restarts
    * - 16-QAM
      - 24 of 24
-     - 14,718 to 21,261
-     - 44.3 to 49.5 dB
+     - 14,718 to 21,255
+     - 44.2 to 49.3 dB
      - none
    * - 32-QAM
      - 24 of 24
-     - 11,783 to 22,240
-     - 43.5 to 50.2 dB
+     - 9,173 to 17,021
+     - 44.2 to 50.2 dB
      - none
    * - 64-QAM
      - 24 of 24
-     - 9,828 to 18,533
-     - 44.1 to 49.8 dB
+     - 9,828 to 20,706
+     - 44.0 to 49.7 dB
      - none
    * - 128-QAM
      - 24 of 24
-     - 8,426 to 42,004
-     - 44.6 to 50.2 dB
-     - 2
+     - 14,026 to 23,363
+     - 44.4 to 50.4 dB
+     - none
    * - 256-QAM
      - 24 of 24
-     - 9,012 to 38,391
-     - 42.6 to 49.9 dB
-     - 1
+     - 10,644 to 22,072
+     - 44.5 to 50.0 dB
+     - none
 
-So all 120 crosses acquired blind to LOCK.TS within 50,000 symbols, each
-on one channel and one seed, and the MER register agreed with the
-testbench's figure over its window within 0.1 dB on every channel. Three
-first acquisitions missed the aim of acquisition without a restart. Each
-was restarted by the sequencer and locked on the second try inside the
-50,000-symbol target, which the sweep's checks allow, since they judge
-restarts only after the first packet. Two 128-QAM channels of run 13
-(decision feedback, 6.28 MBaud at D = 1 and 3.63 MBaud at D = 2, roll-off
-0.15) stayed in PHASE with timing lock and LOCK.CARRIER toggling but no
-EQ_DD until the PHASE limit restarted them, and locked after 40,155 and
-42,004 symbols. A 256-QAM channel of run 7 (decision feedback, 4.41 MBaud
-at D = 1, loaded roll-off 0.11, -9.6%) was restarted at the FRAME limit
-with its MER stuck at 22 to 23 dB and LOCK.CARRIER and EQ_DD already
-fallen, and locked after 38,391 symbols. The causes of these misses are
-not traced. One
-channel per cross is one sample, so these figures show that every cross
-can acquire, not how often it does.
+So all 120 crosses acquired blind to LOCK.TS within 50,000 symbols
+without an automatic restart, each on one channel and one seed, and every
+packet was checked against the model. Before these mends three first
+acquisitions (two at 128-QAM, one at 256-QAM) were restarted once at the
+PHASE or FRAME limit. One channel per cross is one sample, so these
+figures show that every cross can acquire, not how often it does.
+``test-tb-modes-ci`` (runs 1 and 10) holds 16 of the crosses, with first
+packets after 9,828 to 23,363 symbols and MER of 44.2 to 46.3 dB.
 
-``test-tb-mode-seven`` passed: the eight 256-QAM channels locked after
+``test-tb-mode-seven`` passed on the earlier build: the eight 256-QAM channels locked after
 13,919 to 15,557 symbols at 43.8 to 44.4 dB, channel 0 locked in its new
 mode after 14,192 symbols at 44.2 dB with 11,462 inputs without an
 interpolant, and the seven others kept LOCK 0x53f, lost no packet and
 delivered 175 packets each meanwhile, with STATUS clear.
 
-``test-tb-seq-steps`` passed, with all 17 changes reached and judged and
-57 changes in all (1,844,013 cycles). The PHASE limit request came 2,895.5
-frames after the start, in the 2,896th frame that the timer's step of
-442/64 symbols gives for 20,000 symbols, and the FRAME limit 1,772.2 frames
-after the entry into FRAME against the 1,773rd, both with cause
-ACQ_TIMEOUT and AUTO_RESTART set without LOS. Every hand-back from
-OVERRIDE changed the state to TRACK 5 cycles after the start of the LOOPCTL
-write. The channel held in PHASE by ENTER_LMS at 0 did not reach frame lock
+``test-tb-seq-steps`` passed on this build, with all 17 changes reached
+and judged and 53 changes in all. The PHASE limit request came in the
+2,896th frame, the one that the timer's step of 442/64 symbols gives for
+20,000 symbols, and the FRAME limit in the 1,773rd frame after the entry
+into FRAME, both with cause ACQ_TIMEOUT and AUTO_RESTART set without
+LOS. Every hand-back from OVERRIDE changed the state to TRACK within the
+8 cycles that the run allows (5 cycles after the start of the LOOPCTL
+write on the earlier build). There the channel held in PHASE by
+ENTER_LMS at 0 did not reach frame lock
 in constant modulus within 3,000 symbols, so PHASE to TRACK was reached
 through the hand-back.
 
@@ -1482,6 +1461,11 @@ that start at the sample being drawn.
 Results of the signal-path runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The rows give this build, each run once on its fixed seeds and at most
+four at a time, except the rows that name an earlier build. Those runs
+were not made again after the mends of the equalizer hand-over, the
+feedback, the level detector and the AGC.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 12 66
@@ -1491,249 +1475,133 @@ Results of the signal-path runs
      - Figures
    * - ``test-tb-stale-sample``
      - pass
-     - 128 of 128 restarts equal to the cold start. Old-epoch values met
-       the pulse in 16 restarts at the scheduler and AGC outputs, 17 at the
-       decimator and derotator, 20 at the interpolator, 18 at the matched
-       filter and 21 at the decisions. On earlier builds the run failed in
-       the shared traces on decisions of the old epoch after the pulse. The
-       demapper trace decoded a decision in the cycle of the pulse before
-       resetting the previous quadrant, where the design resets first, and
-       the equalizer trace met a decision of the old epoch with a slicer
-       input of (0, 0), made from an on-time flag whose sample the gate had
-       dropped, on the fresh context. Both were changed, in the traces and
-       in the gate, before this result.
+     - Earlier build. 128 of 128 restarts equal to the cold start.
+       Old-epoch values met the pulse in 16 restarts at the scheduler and
+       AGC outputs, 17 at the decimator and derotator, 20 at the
+       interpolator, 18 at the matched filter and 21 at the decisions.
    * - ``test-tb-stale-post``
      - pass
-     - 128 of 128 restarts equal to the cold start, a timing post in flight
-       at 17.
+     - Earlier build. 128 of 128 restarts equal to the cold start, a
+       timing post in flight at 17.
    * - ``test-tb-stale-lock``
      - pass
-     - 128 of 128 restarts equal to the cold start. Channels 1 and 3 to 6
-       were restarted by the sequencer during the run.
+     - Earlier build. 128 of 128 restarts equal to the cold start.
+       Channels 1 and 3 to 6 were restarted by the sequencer during the
+       run.
    * - ``test-tb-stale-lms``
      - pass
-     - 128 of 128 restarts equal to the cold start on this build. On the
-       build before the equalizer's phase loop, 127 of 128 were equal, a
-       timing post in flight at 17. Restart 96 (phase 42) is the first whose last old-epoch
-       decision leaves as late as 18 cycles after the pulse. Its new epoch
-       first differs at decision 10, slicer input (1, 1) where the cold
-       start has (0, 0), and then through the loops at the derotator from
-       value 135, the matched filter from 142 and the interpolator from 158.
-       A copy of the run without decision feedback, not kept, failed at the
-       same restart only, first at decision 5. With the new equalizer,
-       derotator, AGC and sequencer merged, all 128 restarts equal the cold
-       start.
+     - Earlier build. 128 of 128 restarts equal to the cold start.
    * - ``test-tb-neighbour``
      - pass
-     - All 2,048 values and 1,078 decisions equal. Before the build that
-       carries the detector's output shift with its sample across the slot
-       boundary, channel 2's derotator output differed from channel 6's
-       from its 77th value on. In runs that were not kept, with channel 3
-       on the samples of the others and only its plan changed, the two
-       channels differed whenever channel 3 ran 32- or 128-QAM (detector
-       shift b of 0, where 64-QAM's is 1) and were equal when it ran 16-,
-       64- or 256-QAM, at 4 MBaud or inverted.
-   * - ``test-tb-agc-step``
+     - Earlier build. All 2,048 values and 1,078 decisions equal.
+   * - ``test-tb-agc-step``, ``-2``, ``-3``, ``-4``
      - pass
-     - All eight channels held LOCK.TS after 11,072 to 17,011 symbols. All
-       32 steps kept every lock with no uncorrectable packet, at most 41
-       symbol errors after a step up and 47 after a step down, all among
-       the 95 to 121 held decisions of each step. The AGC trace was
-       bit-exact on every channel.
-   * - ``test-tb-agc-step-2``
-     - pass
-     - LOCK.TS after 14,321 to 16,999 symbols. All 32 steps kept every
-       lock with no uncorrectable packet, at most 38 symbol errors after a
-       step up and 44 after a step down, all among the 96 to 121 held
-       decisions of each step. The AGC trace was bit-exact.
-   * - ``test-tb-agc-step-3``
-     - pass
-     - LOCK.TS after 13,755 to 17,754 symbols. All 32 steps kept every
-       lock with no uncorrectable packet, at most 32 symbol errors after a
-       step up and 34 after a step down, all among the 96 to 105 held
-       decisions of each step. The AGC trace was bit-exact.
-   * - ``test-tb-agc-step-4``
-     - pass
-     - LOCK.TS after 14,327 to 18,638 symbols. All 32 steps kept every
-       lock with no uncorrectable packet, at most 35 symbol errors after a
-       step up and 25 after a step down, all among the 97 to 105 held
-       decisions of each step. The AGC trace was bit-exact.
+     - 32 channel steps a run, 128 in all. After every step each channel
+       read STATUS 0x00000000 and LOCK 0x53f, with no uncorrectable packet
+       in the window. The most symbol errors after a step up and a step
+       down were 34 and 31, 38 and 44, 35 and 30, and 35 and 59 on the
+       four seeds. The AGC trace was bit-exact.
    * - ``test-tb-ser-closed-64``
      - pass
-     - All eight channels held LOCK.TS after 9,594 to 18,419 symbols.
-       Pooled SER 7.73e-4, 1.53e-3 and 3.24e-3 at 24.46, 23.96 and
-       23.46 dB (254, 252 and 252 errors in 328,701, 164,350 and 77,854
-       symbols). SER 1e-3 at 24.28 dB, +0.31 dB from theory (+0.22 to
+     - Pooled SER 7.85e-4, 1.51e-3 and 3.17e-3 at +0.5, 0 and -0.5 dB from
+       the theoretical Es/N0 (250, 250 and 251 errors in 318,612, 165,794
+       and 79,294 symbols). SER 1e-3 at +0.31 dB from theory (+0.21 to
        +0.40 dB with both points at the ends of their 95% intervals).
    * - ``test-tb-ser-closed-256``
      - pass
-     - All eight channels held LOCK.TS after 13,754 to 34,986 symbols,
-       one of them after an automatic restart. Pooled SER 9.21e-4,
-       1.84e-3 and 3.58e-3 at 30.58, 30.08 and 29.58 dB (251, 252 and 253 errors in 272,476, 136,961 and 70,648
-       symbols). SER 1e-3 at 30.52 dB, +0.44 dB from theory (+0.35 to
-       +0.52 dB), so the margin to the target is within the spread.
+     - Pooled SER 8.84e-4, 1.67e-3 and 3.25e-3 (251, 251 and 253 errors in
+       284,014, 149,939 and 77,853 symbols). SER 1e-3 at +0.40 dB from
+       theory (+0.30 to +0.49 dB), so the upper end lies 0.01 dB inside
+       the limit.
    * - ``test-tb-ser-edge-64``
      - pass
-     - Pooled SER 8.14e-4, 1.71e-3 and 2.83e-3 (250 errors each, in
-       307,128, 145,876 and 88,499 symbols). SER 1e-3 at 24.33 dB,
-       +0.36 dB from theory (+0.27 to +0.44 dB).
+     - Earlier build. Pooled SER 8.14e-4, 1.71e-3 and 2.83e-3 (250 errors
+       each, in 307,128, 145,876 and 88,499 symbols). SER 1e-3 at
+       24.33 dB, +0.36 dB from theory (+0.27 to +0.44 dB).
    * - ``test-tb-ser-edge-256``
      - pass
-     - Pooled SER 8.16e-4, 1.61e-3 and 2.78e-3 (250 to 252 errors, in
-       306,377, 154,878 and 90,753 symbols). SER 1e-3 at 30.43 dB,
-       +0.35 dB from theory (+0.25 to +0.44 dB).
+     - Earlier build. Pooled SER 8.16e-4, 1.61e-3 and 2.78e-3 (250 to 252
+       errors, in 306,377, 154,878 and 90,753 symbols). SER 1e-3 at
+       30.43 dB, +0.35 dB from theory (+0.25 to +0.44 dB).
    * - ``test-tb-drift``
-     - fails (listed)
-     - ``DRIFT_SEED`` 2 to 8 pass, every channel holding LOCK.TS through
-       the ramp (MER about 30.9 dB during it, mostly from the phase loop's
-       lag). On seed 1 channel 1 loses EQ_DD, frame and
-       transport-stream lock with 2 uncorrectable packets, and the
-       sequencer restarts it. About 7,000 symbols into the ramp the AGC
-       detects a step on its D sum, jumps by +1.06 dB and returns by
-       -1.15 dB, flagged for about 80 samples. The slicer gain restore at
-       the end of the hold leaves the gain at -1.7 dB on the rotated
-       decisions, the figure rises and EQ_DD falls about 1,700 symbols
-       later. The level detector does not trigger on channel 1 during the
-       ramp (equalizer note, Known limitations).
+     - pass
+     - ``DRIFT_SEED`` 1 to 16, 16 of 16 runs pass: 64 channel ramps, none
+       with a lock event, a LOCK.TS fall or an uncorrectable packet, and
+       every channel read STATUS 0 and LOCK 0x53f after the ramp. MER over
+       the ramp 30.83 to 30.91 dB, mostly from the phase loop's lag
+       (printed only). Before these mends seed 1 failed with a lock loss
+       and 2 uncorrectable packets on channel 1.
    * - ``test-tb-ratio-ends``
      - pass
-     - LOCK.TS after 16,986 and 15,347 symbols at 1.74 MBaud and 21,924
-       and 18,658 symbols at 6.92 MBaud, MER 44.17 to 44.35 dB after it.
+     - Earlier build. LOCK.TS after 16,986 and 15,347 symbols at
+       1.74 MBaud and 21,924 and 18,658 symbols at 6.92 MBaud, MER 44.17
+       to 44.35 dB after it.
    * - ``test-tb-echo``
-     - fails (listed)
-     - Seven channels reached LOCK.TS after 13,772 to 17,010 symbols, at
-       43.3 and 44.2 dB MER on the in-span profile, 37.8 and 37.4 dB on the
-       long profile with decision feedback, 29.2 dB on the far profile
-       linear (printed only) and 40.5 and 40.4 dB on the far profile with
-       decision feedback. The linear long-profile channel was restarted
-       twice and reached no LOCK.TS within 50,000 symbols. After the burst
-       both burst channels regained LOCK.EQ_DD and LOCK.TS after 6,679
-       symbols without a restart or a carrier lock event, at 45.3 dB (long)
-       and 41.9 dB (far).
+     - pass
+     - Both burst channels regained LOCK.EQ_DD and LOCK.TS and held them
+       to the end of the window without a restart or a carrier lock
+       event, the long-profile one after 8,845 symbols and the
+       far-profile one after 8,846.
    * - ``test-tb-echo-orders``
      - pass
-     - All eight channels reached LOCK.TS after 11,778 to 19,343 symbols:
-       64-QAM at 42.8 and 43.8 dB (in-span), 28.9 dB (far, linear, printed
-       only) and 40.3 dB (far with feedback), 32-QAM at 43.3, 43.8, 29.0
-       and 40.2 dB. Both burst channels kept frame lock through the burst
-       and regained LOCK.EQ_DD and LOCK.TS after 722 symbols without a
-       restart or a carrier lock event, at 35.8 dB (64-QAM) and 30.2 dB
-       (32-QAM).
+     - Both burst channels back without a restart or a carrier lock event,
+       the 64-QAM one after 722 symbols and the 32-QAM one after 542.
    * - ``test-tb-echo-64``
-     - fails (listed)
-     - All eight channels reached LOCK.TS after 11,772 to 18,440 symbols, at
-       42.9 and 43.5 dB (in-span), 26.1 dB (long, linear, printed only),
-       32.4 and 35.0 dB (long with feedback), 28.9 dB (far, linear) and
-       40.2 and 39.9 dB (far with feedback). The long-profile burst channel
-       kept frame lock and was back after 541 symbols at 34.5 dB. The
-       far-profile burst channel held LOCK.EQ_DD and LOCK.FRAME but not
-       LOCK.TS 12,000 symbols after its burst (LOCK 0x51f), without a
-       restart or a carrier lock event: its decisions were clean about
-       1,400 symbols after the burst, and frame sync and deinterleaver
-       priming took the rest (equalizer note, Known limitations).
+     - pass
+     - Burst channels back after 8,304 (long) and 10,470 symbols (far)
+       without a restart or a carrier lock event.
    * - ``test-tb-echo-128``
-     - fails (listed)
-     - The linear long-profile channel stayed in PHASE at about 20 dB and
-       reached no LOCK.TS within 50,000 symbols. The others reached it
-       after 17,549 to 25,138 symbols, at 43.0 and 43.8 dB (in-span), 37.8
-       and 36.3 dB (long with feedback), 29.2 dB (far, linear) and 40.3 and
-       40.2 dB (far with feedback). Both burst channels were back without
-       a restart or a carrier lock event, the long-profile one after 7,401
-       symbols at 44.2 dB and the far-profile one after 9,386 at 41.2 dB.
+     - pass
+     - Both burst channels back after 9,568 symbols without a restart or
+       a carrier lock event.
    * - ``test-tb-echo``, ``test-tb-echo-seed-2`` to ``-8`` (seeds 5 to 8
        with ``ECHO_SEEDS``, Runs outside CI)
-     - 8 of 8 fail
-     - 60 of 64 first acquisitions reached LOCK.TS within 50,000 symbols
-       (13,760 to 21,888). The four others are long-profile channels (4 of
-       24: the linear one on seeds 1, 4 and 7, the burst one on seed 2),
-       each restarted once or twice first. Of 15 bursts (none on seed 2),
-       10 were back within 12,000 symbols and 9 of those without a carrier
-       lock event. The far-profile channel was back on 8 of 8 (7,221 to
-       10,470 symbols). The long-profile channel was back on 2 of 7 (one
-       with a carrier lock event), was restarted with a carrier lock event
-       on 4 and stayed at LOCK 0x50f on 1. On seed 3 the linear
-       long-profile channel held LOCK.TS from 15,392 symbols at 26.3 dB
-       with 612 symbol errors in 11,362 decisions, 77 of its 95 packets
-       uncorrectable and a gap of 52 packets, so LOCK.TS held on a stream
-       that the decoder could not correct. The run reports only the gap.
-       These figures are from a build before the feedback was kept
-       through a fallback. With it, seeds 1 to 8 were run again: seeds 2,
-       5 and 6 pass, seeds 1, 3, 4 and 7 fail only in the linear
-       long-profile channel, and all 16 burst channels were back after 361
-       to 10,468 symbols without a restart, 15 without a carrier lock
-       event. On seed 8 the long-profile burst channel made one (equalizer
-       note, Known limitations).
+     - 4 of 8 pass
+     - Seeds 1, 5, 7 and 8 pass. 15 bursts were sent (channel 6 of seed 2
+       took none), and all 15 channels were back after 5,055 to 10,470
+       symbols without a restart or a carrier lock event. The four failures are acquisitions, none a burst
+       return. On seed 2 the long-profile burst channel (6) reaches no
+       LOCK.TS within 50,000 symbols, so its burst is never sent: it holds
+       EQ_DD in FRAME without a frame lock and falls to LOCK 0x201 at
+       22,225 symbols and to 0x100 at 44,228. On seeds 4 and 6 the linear
+       long-profile channel (2) reaches no LOCK.TS within 50,000 symbols.
+       On seed 3 that channel holds LOCK.TS from 15,392 symbols at 26.3 dB
+       with 124 of its 191 packets uncorrectable and a gap of 52 packets,
+       so LOCK.TS held on a stream that the decoder could not correct. The
+       run reports only the gap. Seeds 2, 3 and 4 are listed, and seed 6
+       has no target of its own.
    * - ``test-tb-echo-orders``, ``test-tb-echo-orders-seed-2`` to ``-8``
        (seeds 5 to 8 with ``ECHO_SEEDS``)
-     - 8 of 8 pass
-     - 64 of 64 first acquisitions reached LOCK.TS within 50,000 symbols
-       (9,603 to 22,042). All 16 burst channels were back without a restart
-       or a carrier lock event, the 64-QAM ones after 1,625 to 11,186
-       symbols and the 32-QAM ones after 542 to 11,727. With the feedback
-       kept through a fallback, seeds 1 to 8 were run: all but seed 3
-       pass, with burst returns of 361 to 11,733 symbols, and seed 3 fails
-       because its 32-QAM far-profile burst channel has clean decisions
-       about 1,400 symbols after the burst but no LOCK.TS within 12,000,
-       without a restart or a carrier lock event (equalizer note, Known
-       limitations).
+     - 6 of 8 pass
+     - 14 of 16 burst channels were back without a restart or a carrier
+       lock event, after 361 to 11,193 symbols. On seeds 2
+       and 3 (both listed) the 32-QAM far-profile decision-feedback burst
+       channel (7) regains LOCK.EQ_DD (903 symbols after the burst on seed
+       2) and LOCK.FRAME at 6,499 and 6,860 symbols, but not LOCK.TS within
+       12,000 symbols (LOCK 0x51f), without a restart or a carrier lock
+       event. The back-end note bounds frame sync and priming at 52
+       packets from clean decisions, 16,973 symbols at 32-QAM (equalizer
+       note, Known limitations).
    * - ``test-tb-mode-load``
      - pass
-     - All seven held LOCK.TS, after 13,810 to 70,994 symbols (channel 7
-       beyond the 50,000 of the lock target, which this run does not
-       judge). Their decisions equal the control's at all 140 digest
-       points, so each window's MER is the control's to 0.00 dB, with no
-       lock event and no uncorrectable packet. From the first window to
-       the second both runs moved by -0.02 to +0.25 dB, which is the
-       channels' own drift. On the build before, the demapper trace
-       differed on channel 3 at a stop: a decision of the old epoch leaving
-       up to 12 cycles after the stop was decoded by the design on its old
-       table entry and by the model on the next mode's table, which the
-       next transmitter had already loaded. The register map leaves either
-       value free, and the design's was the entry it still held.
+     - Earlier build. All seven held LOCK.TS, after 13,810 to 70,994
+       symbols (channel 7 beyond the 50,000 of the lock target, which this
+       run does not judge). Their decisions equal the control's at all 140
+       digest points, so each window's MER is the control's to 0.00 dB,
+       with no lock event and no uncorrectable packet. From the first
+       window to the second both runs moved by -0.02 to +0.25 dB, which is
+       the channels' own drift.
    * - ``test-tb-mode-load-long``
-     - fails
-     - Decisions equal to the control at all 448 digest points. The
-       control moved by -0.02 to +0.08 dB between its two windows (45.28
-       to 45.36 dB), within 0.05 dB on five channels but +0.06 dB on
-       channel 0 and +0.08 dB on channel 5, so the rule is not judged
-       there from one window to the next. The run with the changes moved
-       by the same amounts, within 0.2 dB on all seven. On the build with
-       the new equalizer, derotator, AGC and sequencer merged, the control
-       moved by +0.01 to +0.09 dB, four channels above 0.05 dB, with the
-       decisions again equal at all 448 points. With the first
-       window 20,000 symbols after lock instead, the control moved by
-       +0.11 to +0.28 dB: the loaded channels' MER rises for several
-       hundred thousand symbols after lock (channel 0 from 44.9 to
-       45.2 dB in parts of 15,000 symbols), which is why
+     - fails (listed)
+     - Both runs reach their end, and the decisions equal the control's
+       at all 448 digest points, so the run with the changes is the
+       control to 0.00 dB on every channel. The control moved by +0.09,
+       +0.08 and +0.08 dB on channels 0, 6 and 7 between its two windows,
+       above the 0.05 dB of the rule. With the first window 20,000
+       symbols after lock instead, the control moved by +0.11 to +0.28 dB
+       on an earlier build: the loaded channels' MER rises for several
+       hundred thousand symbols after lock, which is why
        ``test-tb-mode-load`` judges the rule on the paired comparison.
-
-With the new equalizer and derotator merged, ``test-tb-stale-post`` and
-``test-tb-stale-lock`` failed at the one restart of 128 whose pulse lands at
-phase 11: its first or second interpolator output was off by one LSB, and
-the derotator, matched filter and decisions followed, while the scheduler,
-decimator and AGC outputs were equal. The interpolator now keeps a
-restarted channel's slot from taking the old epoch's timing mailbox when
-the restart falls in the cycle of its first token, and with that both runs
-and ``test-tb-stale-lms`` pass all 128 restarts on the merged build.
-
-These results come from the signal-path runs merged with the equalizer
-(39eeea6), derotator (42ddd4d), control (276b938) and AGC (41f5e16)
-branches, each run once on its fixed seeds, two at a time. The two AGC
-step runs, the closed-loop and edge SER runs, ``test-tb-drift`` and
-``test-tb-ratio-ends`` were run again on main
-1ac7ef4 (with the AGC's low-run rule) and the equalizer 55d3788,
-derotator 0c8395b and control 276b938, and the SER, drift and ratio
-figures were the same. The echo rows give this build, each run once on
-its fixed seeds, two at a time. The four AGC step runs were run once more
-with the slicer amplitude restore and the phase loop's delayed LMS
-hand-over, and their rows give that build. The runs took
-57 and 61 seconds (``test-tb-ser-closed-64`` and ``-256``), 169 and 185
-seconds (``test-tb-ser-edge-64`` and ``-256``), 52 to 55 seconds
-(``test-tb-agc-step``, ``test-tb-agc-step-2``,
-``test-tb-drift`` and ``test-tb-ratio-ends``), and
-4 to 29 seconds (the stale-data runs and ``test-tb-neighbour``, which all
-pass). On a machine loaded to a load average of about 20 on eight cores
-the same runs took up to three times as long.
 
 Not covered by these runs:
 
@@ -1792,10 +1660,10 @@ no lock event comes during a point, and the interval lies inside +-0.5 dB.
    * - ``test-tb-ser-release``
      - both orders
 
-Results, each run once, two or three at a time on the shared machine. The
-runs were made before the ring-weighted detector was merged and repeated
-after it, and all four repeats gave the same error and symbol counts and
-lock times.
+Results, each run once, two or three at a time on the shared machine, on
+the build with the ring-weighted detector. These runs were not made again
+after the mends of the equalizer hand-over, the feedback, the level
+detector and the AGC.
 
 .. list-table::
    :header-rows: 1
@@ -1891,7 +1759,10 @@ reset for t below about 9.5 ms. The margin rule asks for a restart only once
 LOCK.TS has fallen (sequencer note), so a second step that keeps the
 locks raises no LOS.
 
-Results on this build, one run each on simulator seeds 141 to 144 and 151:
+``test-tb-agc-step-odd`` and ``test-tb-agc-double`` were run once on this
+build. The three further seeds of the cross-order run were not run again
+after the mends of the equalizer hand-over, the feedback, the level
+detector and the AGC, and their rows give an earlier build.
 
 .. list-table::
    :header-rows: 1
@@ -1902,53 +1773,54 @@ Results on this build, one run each on simulator seeds 141 to 144 and 151:
      - Figures
    * - ``test-tb-agc-step-odd``
      - pass
-     - Every channel reached LOCK.TS, after 14,081 to 17,566 symbols. The
-       128-QAM step in constant modulus (channel 6, linear, down at 3,080
-       symbols) raised no lock fall, and the channel reached LOCK.TS at
-       15,736 symbols. 28 step windows with no uncorrectable packet and no
-       lock event, at most 27 symbol errors in a step. The setpoint write
-       (-1.5 dB, 32-QAM, decision feedback) left no symbol error.
+     - No uncorrectable packet and no lock fall in any step window. After
+       every step each channel read STATUS 0x00000000 and LOCK 0x53f,
+       except the channel stepped in constant modulus, whose STATUS showed
+       only rises (0x00003a00) before it reached LOCK 0x53f. The setpoint
+       write left no symbol error, and the 1,000 decisions after each of
+       the 29 holds (15 at 32-QAM, 14 at 128-QAM) had no symbol error and
+       no uncorrectable packet.
    * - ``-odd-2``
      - pass
-     - LOCK.TS after 8,896 to 17,558 symbols. The 32-QAM step in constant
-       modulus (linear, up) raised no lock fall, LOCK.TS at 16,818
-       symbols. 28 step windows passed, with at most 32 symbol errors in a
-       step, and the +1.5 dB write on 128-QAM with decision feedback left
-       no symbol error among 288 held decisions and none after them.
+     - Earlier build. LOCK.TS after 8,896 to 17,558 symbols. The 32-QAM
+       step in constant modulus (linear, up) raised no lock fall, LOCK.TS
+       at 16,818 symbols. 28 step windows passed, with at most 32 symbol
+       errors in a step, and the +1.5 dB write on 128-QAM with decision
+       feedback left no symbol error among 288 held decisions and none
+       after them.
    * - ``-odd-3``
      - pass
-     - LOCK.TS after 11,609 to 19,553 symbols. The 128-QAM step in constant
-       modulus (decision feedback, down) raised no lock fall, LOCK.TS at
-       17,542 symbols. 28 step windows passed, with at most 37 symbol
-       errors in a step, and the -1.5 dB write on 32-QAM (linear) left no
-       symbol error.
+     - Earlier build. LOCK.TS after 11,609 to 19,553 symbols. The 128-QAM
+       step in constant modulus (decision feedback, down) raised no lock
+       fall, LOCK.TS at 17,542 symbols. 28 step windows passed, with at
+       most 37 symbol errors in a step, and the -1.5 dB write on 32-QAM
+       (linear) left no symbol error.
    * - ``-odd-4``
      - pass
-     - LOCK.TS after 11,494 to 19,379 symbols. The 32-QAM step in constant
-       modulus (decision feedback, up) raised no lock fall, LOCK.TS at
-       14,110 symbols. 28 step windows passed, with at most 36 symbol
-       errors in a step, and the +1.5 dB write on 128-QAM (linear) left no
-       symbol error.
+     - Earlier build. LOCK.TS after 11,494 to 19,379 symbols. The 32-QAM
+       step in constant modulus (decision feedback, up) raised no lock
+       fall, LOCK.TS at 14,110 symbols. 28 step windows passed, with at
+       most 36 symbol errors in a step, and the +1.5 dB write on 128-QAM
+       (linear) left no symbol error.
    * - ``test-tb-agc-double``
      - pass
-     - Every channel kept every lock through both steps at 2, 6, 9 and
-       12 ms apart, on 16- and 32-QAM, with no uncorrectable packet, no
-       LOS and no restart. MER 25.3 to 25.4 dB at -52 dBFS over the
-       12,000 symbols after the second step.
+     - Every channel read STATUS 0x00000000 and LOCK 0x53f after both
+       steps at 2, 6, 9 and 12 ms apart, on 16- and 32-QAM, with no
+       uncorrectable packet, no LOS and no restart.
 
-The AGC trace was bit-exact on every channel of the five runs. Over the
-four seeds 112 step windows (56 at each order, 16 at 1.74 MBaud) cost no
-uncorrectable packet and raised no lock event. On the 32-QAM channels with
-the noise floor of ``-odd-3`` and ``-odd-4``, 13 steps down to -32 dBFS
-left symbol errors after the hold, at the MER of that level (about
-21.7 dB). The restore window met 3 corner inputs on one noisy 32-QAM step
-down of ``-odd-3`` (channel 4), whose next 1,000 decisions had no symbol
-error and 21.6 dB MER, and 3 corner inputs on 128-QAM steps. The other 429
-corner inputs fell among the held decisions before the restore starts, and
-one in the 1,000 decisions after a hold, with no symbol error there. The
-runs therefore show the misread as rare and, where met, without effect,
-but they do not load it enough to show it harmless in general. The runs
-took 2 to 3 minutes each, two at a time.
+The AGC trace was bit-exact on every channel. On the earlier build the
+four seeds gave 112 step windows (56 at each order, 16 at 1.74 MBaud)
+without an uncorrectable packet or a lock event. On the 32-QAM channels
+with the noise floor of ``-odd-3`` and ``-odd-4``, 13 steps down to
+-32 dBFS left symbol errors after the hold, at the MER of that level
+(about 21.7 dB). The restore window met 3 corner inputs on one noisy
+32-QAM step down of ``-odd-3`` (channel 4), whose next 1,000 decisions had
+no symbol error and 21.6 dB MER, and 3 corner inputs on 128-QAM steps. The
+other 429 corner inputs fell among the held decisions before the restore
+starts, and one in the 1,000 decisions after a hold, with no symbol error
+there. The runs therefore show the misread as rare and, where met,
+without effect, but they do not load it enough to show it harmless in
+general.
 
 Level steps and setpoint writes on two channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2010,12 +1882,15 @@ for that token, and the model applies the setpoint moves of the AGC note
 
    * - Target
      - Stimulus
-   * - ``test-tb-agc-step-256-1``, ``-1p5``, ``-3``, ``-6``, ``-10``, ``-15``
-     - The input of each channel steps down by 1, 1.5, 3, 6, 10 or 15 dB
-       and back up, eight steps a channel, each followed by a dwell of 3,000 to
-       8,000 of its own symbols drawn from the seed (16 windows a run).
-       ``STEP_SEED=N`` runs seed N (transmitter seeds 4,100 + 100 X +
-       1,000 (N - 1)); CI runs seed 1, as for every run below.
+   * - ``test-tb-agc-step-256-1``, ``-1p5``, ``-2``, ``-3``, ``-6``,
+       ``-10``, ``-15``
+     - The input of each channel steps down by 1, 1.5, 2, 3, 6, 10 or
+       15 dB and back up, eight steps a channel, each followed by a dwell
+       of 3,000 to 8,000 of its own symbols drawn from the seed (16
+       windows a run). ``STEP_SEED=N`` runs seed N (transmitter seeds
+       4,100 + 100 X + 1,000 (N - 1)); CI runs seed 1, as for every run
+       below. ``test-tb-agc-step-256-2-4`` runs the 2 dB steps on seed 4
+       in CI, as a listed known failure.
    * - ``test-tb-agc-step-256-ladder``
      - Both channels step down together by X dB and, once both hold
        LOCK.TS again and have sent 13 more packets, back up, for X = 1,
@@ -2028,7 +1903,8 @@ for that token, and the model applies the setpoint moves of the AGC note
      - The ladder's course for X = 1, 1.5, 3, 6 and 10 dB (10 steps, 20
        windows a run), each step judged over the 4,000 symbols after it.
        Transmitter seeds 7,700 + 1,000 (N - 1). Seeds 2 to 10 have
-       targets of their own (``-sizes-2`` to ``-sizes-10``).
+       targets of their own (``-sizes-2`` to ``-sizes-10``), of which
+       ``-sizes-4`` and ``-sizes-9`` run in CI.
    * - ``test-tb-agc-step-orders``
      - The ladder's course for X = 3, 6 and 10 dB with channel 0 at 16-QAM
        and channel 1 at 32-QAM, then after a stop of both channels and a
@@ -2054,62 +1930,12 @@ for that token, and the model applies the setpoint moves of the AGC note
        +4.94 dB at 128-QAM, so half the way up is +0.89 and +2.47 dB
        there. The last window lasts 12,000 symbols (20 windows a run).
 
-``-3``, ``-6``, ``-10`` and the ladder were judged on seeds 1 to 4
-(``STEP_SEED=1`` to ``4``) of this build, 64 windows a step size and 112
-for the ladder, and the other runs below on seed 1. A run passes when
-every window meets the rule and the AGC trace is exact. The runs that fail
-on seed 1 are listed in ``dv/known_failures.txt``. Each run took 10 to
-60 s, two at a time.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 16 58
-
-   * - Target
-     - Windows met on seeds 1, 2, 3, 4
-     - Result and the windows that break the rule (lock falls, largest
-       uncorrectable count)
-   * - ``test-tb-agc-step-256-1``
-     - 16, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-step-256-1p5``
-     - 16, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-step-256-3``
-     - 16, 15, 16, 16
-     - fails on seed 2: down 1 of 32 (0, 8), up 0 of 32
-   * - ``test-tb-agc-step-256-6``
-     - 16, 16, 16, 16
-     - pass on every seed
-   * - ``test-tb-agc-step-256-10``
-     - 16, 16, 16, 16
-     - pass on every seed
-   * - ``test-tb-agc-step-256-15``
-     - 16, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-step-256-ladder``
-     - 28, 28, 28, 27
-     - fails on seed 4: 3 dB down 1 of 8 (0, 11), every other size and
-       direction 0 of 8
-   * - ``test-tb-agc-setpoint``
-     - 28, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-setpoint-slow``
-     - 28, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-setpoint-32``
-     - 20, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-setpoint-64``
-     - 20, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-   * - ``test-tb-agc-setpoint-128``
-     - 20, not run
-     - pass on seed 1, seeds 2 to 4 not run on this build
-
-The two runs below were judged on more seeds. The failing seeds of the
-build before are in ``make test``, and the passing seeds other than 1 run
-outside CI.
+A run passes when every window meets the rule and the AGC trace is
+exact. The runs below were made on this build, at most four at a time,
+with the seeds that each row gives. ``-1``, ``-1p5``, ``-6``, ``-10`` and
+``-15`` were not run again after the mends of the equalizer hand-over,
+the feedback, the level detector and the AGC, on which they passed on
+seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -2118,32 +1944,87 @@ outside CI.
    * - Target
      - Windows met
      - Result and the windows that break the rule
+   * - ``test-tb-agc-step-256-2``
+     - 90 of 96 on seeds 1 to 6
+     - Seeds 1, 2 and 5 pass. On seed 3 channel 1 has 8 uncorrectable
+       packets after its fifth step (down). On seed 4 (listed as
+       ``-2-4``) channel 0 loses EQ_DD, frame and transport-stream lock
+       after its seventh step (down, LOCK.TS clear in 1,845 of 1,972
+       reads), and 38 packets are lost before the step back up. On seed 6
+       channel 1 loses the same three locks after its fifth step (down),
+       LOCK.TS stays clear through the sixth (up), and after the seventh
+       (down) 36 packets are lost. Six windows miss, in both directions.
+   * - ``test-tb-agc-step-256-3``
+     - 95 of 96 on seeds 1 to 6
+     - Fails on seed 2: channel 1 has 10 uncorrectable packets after a
+       step down, without a lock fall.
+   * - ``test-tb-agc-step-256-ladder``
+     - 166 of 168 on seeds 1 to 6
+     - Fails on seeds 2 and 3: one 3 dB step up each (channel 1 and
+       channel 0), with 10 and 7 uncorrectable packets and no lock fall.
+       The steps of 10, 15 and 20 dB met 72 of 72 windows.
    * - ``test-tb-agc-step-256-sizes``
-     - 200 of 200 on seeds 1 to 10
-     - pass on every seed
+     - 596 of 600 on seeds 1 to 30
+     - 26 of 30 runs pass. Seed 8 (listed as ``-sizes-8``): channel 1
+       loses EQ_DD 684 symbols into a 3 dB step up (LOCK 0x53f to 0x537),
+       with 484 symbol errors in 3,882 matched symbols and 14
+       uncorrectable packets, while LOCK.TS holds in all 258 reads and no
+       packet is lost. Seed 10 (listed as ``-sizes-10``) and seed 24: 11
+       uncorrectable packets after a 3 dB step up on channel 1, without a
+       lock fall. Seed 26: 8 after a 3 dB step down on channel 0.
+       Before these mends seeds 1 to 30 met 597 of 600.
    * - ``test-tb-agc-step-orders``
      - 96 of 96 on seeds 1 to 4
-     - pass on every seed
+     - pass on every seed (16-, 32-, 64- and 128-QAM, 3, 6 and 10 dB each
+       way)
+   * - ``test-tb-agc-setpoint``
+     - 28 on seed 1
+     - pass
+   * - ``test-tb-agc-setpoint-slow``
+     - 28 on seed 1
+     - pass
+   * - ``test-tb-agc-setpoint-32``, ``-64``, ``-128``
+     - 20 each on seed 1
+     - pass, the writes of -4.5 and -6 dB included
 
-No window raised AUTO_RESTART or LOS, and no LOCK bit fell in any window.
-The window that breaks the rule on seeds 1 to 4 is a step down of 3 dB.
-Such a step drifts neither step sum of the AGC, so it is taken by the
-level change after three or more 64-sample windows, unflagged until then
-(AGC note, Limitations).
+Per size and direction, ``-sizes`` on seeds 1 to 10 met:
 
-``test-tb-agc-step-256-3`` and ``-ladder`` were also run on seeds 5 to 10.
-``-3`` met 95 of 96 windows, and fails on seed 8 with one 3 dB step down
-(0, 5). The ladder met 167 of 168, and fails on seed 8 with one 3 dB step
-down (0, 9), which came while the AGC held the remainder of a late move.
-On the build before the AGC's late moves, ``-3`` failed on seeds 2, 3
-and 8 and the ladder on seeds 3 (a 1.5 dB step down that lost EQ_DD, frame
-and transport-stream lock and 37 packets) and 4, and ``-sizes`` on seed 9.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
 
-Over the 400 channel steps of ``-sizes`` on seeds 1 to 10 the model took
-20 late moves.
+   * - Step
+     - Down
+     - Up
+   * - 1 dB
+     - 20 of 20
+     - 20 of 20
+   * - 1.5 dB
+     - 20 of 20
+     - 20 of 20
+   * - 3 dB
+     - 20 of 20
+     - 18 of 20
+   * - 6 dB
+     - 20 of 20
+     - 20 of 20
+   * - 10 dB
+     - 20 of 20
+     - 20 of 20
 
-The AGC trace was bit-exact through every step of the step runs and the
-ladder and through every setpoint write of the setpoint runs.
+No window of these runs raised AUTO_RESTART or LOS. Every window that
+breaks the rule is a step of 2 or 3 dB. The 3 dB misses number seven, five
+of them steps up, and only one lost a lock bit (EQ_DD). The 2 dB misses
+come in both directions, and three of them lose transport-stream lock and
+packets. A step of 2 dB down lies beyond the reach of the equalizer's
+restore (about 1.9 dB) and below the AGC's step sums, so it is taken by
+the level change after about five 64-sample windows (AGC note, Level
+change). The misses at 3 dB are not traced. The failing seeds that have no target of their own
+(``-2`` seeds 3 and 6, ``-3`` seed 2, the ladder's seeds 2 and 3 and
+``-sizes`` seeds 24 and 26) are neither in CI nor listed.
+
+Every passing run had a bit-exact AGC trace, which the run requires. The
+failing runs' traces were not read apart from their window checks.
 
 Returns on two channels
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2187,7 +2068,8 @@ the seed given in the table.
        that holds both through the burst meets this too. The MER over
        8,000 symbols from the return must reach the equalizer note's 30 dB
        (in-span) on channel 0 and the requirements' 38 dB on channel 1.
-       CI seed 11.
+       CI seed 11, and ``test-tb-burst-two-7`` runs seed 7 in CI as a
+       listed known failure.
    * - ``test-tb-fsync-fall``
      - Both channels 256-QAM, linear, with a clock offset within 300 ppm
        and a carrier offset within 2% drawn from the seed. Once both hold
@@ -2212,9 +2094,7 @@ the seed given in the table.
        TIMING and CARRIER must not fall. Each fall prints a ``FALL`` line
        and each run ``FALL-TALLY`` lines. CI seed 1.
 
-Results, every run once, two at a time, 8 to 20 s each. The drift-two and
-frame-lock-fall rows give main at 9a5721d with the checks above, the
-other two rows an earlier build:
+Results on this build, every run once, at most four at a time:
 
 .. list-table::
    :header-rows: 1
@@ -2224,42 +2104,72 @@ other two rows an earlier build:
      - Seeds
      - Result
    * - ``test-tb-drift-two``
-     - 1 to 8
-     - pass, no lock event and no uncorrectable packet on either channel
+     - 1 to 24
+     - 24 of 24 pass. 48 channel ramps, none with a lock event, a read
+       without LOCK.TS or a packet with TUSER set, and the register count
+       of uncorrectable packets did not grow. MER over the ramp 30.77 to
+       30.89 dB. Before these mends seed 6 failed.
    * - ``test-tb-drift-two-first``
-     - 1 to 8
-     - pass
+     - 1 to 16
+     - 16 of 16 pass, 32 channel ramps without a break of the rule. On
+       seed 6 channel 1 took LOCK.TS at 7,199 symbols with LOCK.TIMING
+       still clear, and LOCK.TIMING rose 975 symbols into the ramp
+       (STATUS 0x00000200 after it). The run counts a first rise as no
+       lock event, so it passes.
    * - ``test-tb-burst-two``
-     - 1 to 12
-     - fails on 1: on seed 7 channel 0 is back in LOCK.EQ_DD and LOCK.FRAME
-       but not LOCK.TS 12,000 symbols after the burst (LOCK 0x51f), as on
-       the build before the turn of the decisions, and channel 1 returns
-       after 9,864 symbols (6,588 there)
+     - 1 to 36
+     - 30 of 36 pass (CI seed 11 among them), 66 of 72 burst channels
+       met. Seeds 1 and 7 (listed as ``-two-7``): channel 1 has LOCK.EQ_DD
+       back soon after the burst but no frame lock, later loses EQ_DD and
+       LOCK.CARRIER and is not back in LOCK.TS at the end of the window. Seed 19: channel 0 at LOCK 0x51f at the end
+       of the window, without a carrier event. Seeds 17, 28 and 31:
+       channel 1 back after 11,487, 9,846 and 10,952 symbols, but with a
+       LOCK.CARRIER event. No burst run restarted a channel. Before these
+       mends 28 of 36 passed.
    * - ``test-tb-fsync-fall``
      - 1 to 60
-     - main at 9a5721d: fails on 4 (seeds 1, 5, 54, 57). 356 of 360 falls
-       met the checks, each pair 21 to 24 times, back after 26 to 52
-       packets (median 36). On seed 1 a channel at HITS 2, MISSES 1 has
-       EQ_DD back after 55 symbols, loses it again after 10,860 without
-       frame lock and is restarted by the frame timeout. On seeds 5 and 54
-       a channel at MISSES 3 has LOCK.TS back after 56 packets. On seed 57
-       one at HITS 1, MISSES 1 loses EQ_DD again 4,731 symbols after the
-       fall, then LOCK.CARRIER, and has LOCK.TS back after 60 packets. Eight
-       EQ_DD falls came with the fall of a frame lock taken before LOCK.TS,
-       all at HITS 1, and were not judged. No run showed LOS.
+     - 60 of 60 pass. 360 falls (21 to 24 for each HITS and MISSES pair)
+       met the checks, with FRAME and TS back after 26 to 50 packets
+       (median 36). No fall showed LOS, an automatic restart or a fall of
+       LOCK.AGC, TIMING or CARRIER, and no EQ_DD fall followed a full
+       return. In 10 of the 90 windows at HITS 1 a frame lock was taken on
+       a false candidate and lost with EQ_DD before LOCK.TS, then taken
+       again within the limit. Before these mends 356 of 360 falls met.
 
-The burst-two row gives the build with the feedback kept through a
-fallback, and the build before it failed on the same two seeds in the same
-checks. Channel 0 lost only EQ_DD on 10 seeds and was back after 607 to
-1,927 symbols, and lost frame lock too on seeds 1 and 7. Channel 1 lost
-frame lock on 11 seeds and was back after 6,577 to 9,885 symbols. On seed
-2 the lock-post probe shows channel 1's self-restores in the burst driving
-its slicer gain to the rail (2.0), the AGC's flagged hold at the burst's
-end reverting it to one and then restoring it to 0.82, and the tracking
-and the leak handing that back over thousands of symbols (not mended). The
-back-end note's worst case from clean symbols to the first packet, 52
-packets, is 14,144 symbols at 64-QAM, more than the 12,000 that the test
-plan allows a burst return.
+The burst channels of ``test-tb-burst-two`` ended as follows over seeds 1
+to 36 (channel 0 is 64-QAM with decision feedback and echoes, channel 1
+256-QAM linear):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Outcome
+     - Channel 0
+     - Channel 1
+   * - EQ_DD alone fell and was back (483 to 3,076 symbols, MER 35.2 to
+       39.6 dB after it)
+     - 28
+     - 0
+   * - EQ_DD, frame and transport-stream lock fell and were back without
+       an event (6,060 to 11,675 symbols)
+     - 7
+     - 31
+   * - Not back at the end of the window, no restart
+     - 1
+     - 2
+   * - Back, but with a LOCK.CARRIER event
+     - 0
+     - 3
+   * - Held every lock through the burst
+     - 0
+     - 0
+
+The back-end note's worst case from clean symbols to the first packet,
+52 packets, is 14,144 symbols at 64-QAM, more than the 12,000 that the
+test plan allows a burst return. The failing seeds of ``test-tb-burst-two``
+other than 7 have no target of their own, so they are neither in CI nor
+listed.
 
 Register and measurement runs
 -----------------------------
@@ -2451,6 +2361,10 @@ in a SNAPSHOT ending at T + 3.
 Results of the register and measurement runs
 --------------------------------------------
 
+These runs were not made again after the mends of the equalizer
+hand-over, the feedback, the level detector and the AGC. The rows give
+the earlier builds that they name.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 12 68
@@ -2624,12 +2538,12 @@ interval.
 Results of the probe and audit runs
 -----------------------------------
 
-Every target was run once on the RTL of main 5ef3304, two at a time on a
-machine shared with seven other simulations, and ``test-tb-closed`` passed
-again with the hold flag in the acquisition probe. ``test-tb-echo``,
-``test-tb-pullin-odd`` and ``-2`` were run again with the new judgement and
-fail only as the known-issues list says. Three targets were also run on the
-level-step branch, with the file list pointed at its RTL.
+These runs were not made again after the mends of the equalizer
+hand-over, the feedback, the level detector and the AGC. Every target was
+run once on the RTL of main 5ef3304, and three targets also on the
+level-step branch, whose restore and measurement changes later reached
+main. Neither ``test-tb-probe-dip`` nor ``-probe-mer-mode`` is listed in
+``dv/known_failures.txt`` now, and neither was run on this build.
 
 .. list-table::
    :header-rows: 1
@@ -2676,17 +2590,11 @@ level-step branch, with the file list pointed at its RTL.
      - pass
      - Every one of the six changes posts after 1,036 to 1,038 decisions,
        and the two channels without a change after 512.
-   * - ``test-tb-agc-step-3``, ``-4``
-     - pass
-     - 64 steps (32 up, 32 down), no lock event and no uncorrectable
-       packet, at most 45 symbol errors after a step up and 38 after a step
-       down. With ``test-tb-agc-step`` and ``-2`` the four seeds give 126
-       of 128 steps within the rule.
 
-The results of ``test-tb-pullin-odd`` to ``-4``, ``test-tb-lockdet``
-and ``-lockdet-011`` on this build are under Blind acquisition, and those
-of ``test-tb-echo-64`` and ``-echo-128`` under Results of the signal-path
-runs.
+The results of ``test-tb-agc-step-3`` and ``-4``, ``test-tb-pullin-odd``
+to ``-4``, ``test-tb-lockdet``, ``-lockdet-011``, ``test-tb-echo-64`` and
+``-echo-128`` on this build are under Blind acquisition and Results of the
+signal-path runs.
 
 The two probes, analysed:
 
@@ -2863,7 +2771,11 @@ level-step seeds (``test-tb-agc-step-odd-2`` to ``-4``) and three further
 transmitter seeds of each echo run (``test-tb-echo-seed-2`` to ``-4`` and
 ``test-tb-echo-orders-seed-2`` to ``-4``, the checks of ``test-tb-echo``
 and ``-echo-orders`` on transmitter seeds 10,000 apart, to which ``make
-ECHO_SEEDS="2 3 4 5 6 7 8"`` adds seeds 5 to 8). A few runs are in
+ECHO_SEEDS="2 3 4 5 6 7 8"`` adds seeds 5 to 8). It also holds the
+further seeds of ``test-tb-agc-step-256-sizes``, ``-orders`` and
+``test-tb-lockdet-mixed-256`` that CI does not run (``-sizes-2``, ``-3``,
+``-5`` to ``-8`` and ``-10``, ``-orders-2`` and ``-3``,
+``-mixed-256-4``). A few runs are in
 neither list and run only by their own targets: the restart run within a
 slot (``test-tb-restart-slot``), the reset sweep (``test-tb-reset-sweep``),
 the whole mode sweep (``make test-tb-modes``, all 15 runs, of which CI
@@ -2890,8 +2802,8 @@ first seed of every scenario, and every run that was seen to add a point.
 Coverage gain of the moved runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran ``make coverage`` and ``make coverage-gain`` on this build for
-the 27 runs that ``LONG_TESTS`` held. Before this, seven of them
+We ran ``make coverage`` and ``make coverage-gain`` on an earlier build,
+after the ring-weighted detector was merged, for the 27 runs that ``LONG_TESTS`` held. Before this, seven of them
 (``test-tb-closed-3``, ``-4``, ``test-tb-closed-mirror-3``, ``-4``,
 ``test-tb-pullin-2``, ``test-tb-agc-step-2`` and ``test-tb-los-noise``)
 had been measured on the build before the ring-weighted detector, and the
@@ -3063,9 +2975,11 @@ Some notes on the method:
      - 0
      - stays in ``LONG_TESTS``
 
-The known failures ``test-tb-pullin-odd-3`` and ``-4`` fail in the
-coverage model as in the simulator, on the automatic restart of 128-QAM
-channel 5, and end after 11,000,551 and 10,160,753 cycles. Verilator stops at the closing
+On that build ``test-tb-pullin-odd-3`` and ``-4`` were known failures.
+Both pass on this build and are no longer listed, and the coverage gain
+was not measured again. They failed in the coverage model as in the
+simulator, on the automatic restart of 128-QAM
+channel 5, and ended after 11,000,551 and 10,160,753 cycles. Verilator stops at the closing
 ``$error`` before it writes its counts, so ``make coverage-gain`` runs
 them under a rule of their own with ``+verilator+error+limit+10``, which
 lets the run reach ``$finish`` (``COV_GAIN_FAILING`` and
@@ -3077,8 +2991,7 @@ negative clamp of the timing loop's integrator step once
 (``interp/dh_ted.sv``, the ``elsif`` at line 402 and its two lines), which
 no other run of the base reaches. The clamp reads only registers that an
 error beat has loaded, so the hit does not come from the random start
-state. It goes back into ``make test``, where
-it stays a listed known failure that does not fail CI. Note that the clamp
+state. It went back into ``make test``. Note that the clamp
 still counts in no ``make coverage`` figure, because a run of ``make test``
 counts nothing and a failing run cannot be a coverage run. The base of
 ``make coverage-gain`` now holds it, with 4,167 of 4,177 lines and 1,683
@@ -3090,8 +3003,8 @@ seeds of ``OUTSIDE_CI`` (``test-tb-agc-step-odd-2`` to ``-4``) stay
 outside CI for their length, and their gain was not measured.
 
 ``make test-tb-pullin-odd-4`` took 179 s of wall time in the simulator,
-as our only job on the shared machine at a load average of about 14, and
-failed as listed. That is about as long as ``test-tb-pullin-odd``, which
+as our only job on the shared machine at a load average of about 14. That
+is about as long as ``test-tb-pullin-odd``, which
 CI already runs. Spread over the eight jobs of CI's test step it adds
 about 22 s to a CI run, and at most its own 179 s if it were the last run
 to end. A whole ``.ci/run`` was not run with it.
@@ -3105,7 +3018,7 @@ carrier cause of a TRACK restart in ``ctrl/dh_seq.sv``), three in
 ``agc_step`` (two decision-feedback mode bins at D = 1 and a branch of the
 sequencer) and one in ``acq_pullin`` (the 16-QAM mode bin at D = 2), so
 those runs stayed in CI. ``test-tb-closed-2`` and ``test-tb-closed-mirror-2``
-are not first seeds, so on this build they would meet both conditions for
+are not first seeds, so on that build they would meet both conditions for
 ``LONG_TESTS``. We left them in CI, because this change measured the
 moved runs only.
 
@@ -3351,7 +3264,7 @@ run must print ``TEST PASSED``.
 
 Each of these runs reaches a coverage point or a cover bin that the others
 miss. We also ran ``all_channels``, ``credit``, ``frame_loss``,
-``level_step``, ``block_reset`` and ``mer_register`` in this build, and
+``level_step``, ``block_reset`` and ``mer_register`` in that build, and
 all passed, but together they added no point and no bin to the twelve
 above, so they are left out. They took 262 s of CPU time in the loaded
 eighteen-run measurement. We found them by leaving out one run at a
@@ -3648,128 +3561,23 @@ that no reset sets, so in a four-state run it failed until the first
 decision. It is now qualified with a valid decision, and it runs beside the
 netlist like every other assertion.
 
-Runs on the build after release 1.0
------------------------------------
+Runs on this build
+------------------
 
-This build differs from release 1.0 in the slicer's rounding helpers, which
-were proved equivalent to the release's module, and in the back end's
-preparation for 1024-QAM: the demapper's table of 256 entries per channel
-with its register window, the 10-bit symbol word and the frame sync's second
-byte per symbol. No order below 1024-QAM ends two bytes in one symbol, so the
-front end and the packets of every run should match release 1.0, and the
-runs below check that. A clean-clone ``make ci`` ran beside them.
+The results sections above give this build wherever a row does not name
+an earlier one. The runs made on this build are the closed-loop and
+pull-in seeds, the lock-detector and mixed-order runs, the loss-of-signal
+runs, the mode sweep, ``test-tb-seq-steps``, the AGC step runs on
+seeds 1 to 4, ``test-tb-agc-step-odd`` and ``-double``, the closed-loop
+SER runs, the drift runs, every echo run on seeds 1 to 8, the two-channel
+level-step, setpoint, drift, burst and frame-lock-fall runs on the seeds
+that their rows give, and ``test-tb-mode-load-long``. The listed failures
+outside ``make test`` were checked with ``dv/scripts/run_tests.py``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Runs
-     - Result on this build
-   * - ``make ci`` (lint, elaboration, ``make mutants``, ``make test``, ``make coverage``, ``make formal-ci``)
-     - Passed in 2,514 s at a load of 17 to 23. 85 planted faults killed,
-       16 proved equivalent or waived. ``make test``: 78 passed and the 6
-       listed known failures (``test-eq-converge``, ``test-tb-pullin-odd-4``,
-       ``test-tb-lockdet``, ``-lockdet-011``, ``-lockdet-128``,
-       ``test-tb-echo-128``) with the figures of release 1.0. Coverage 99.4%
-       of lines and 98.5% of branches, frame sync 90.8% and 84.7%. Proofs 20
-       of 20.
-   * - ``test-tb-closed-3`` to ``-8`` and ``test-tb-closed-mirror-3`` to ``-8``, with the CI runs of seeds 1 and 2 (``make acq-table``)
-     - 128 of 128 acquisitions, none restarted, front end at most 10,680
-       symbols, first packet at most 18,823 symbols, MER 43.3 to 44.6 dB,
-       the same acquisitions as on release 1.0.
-   * - ``test-tb-pullin-2`` to ``-4`` with ``test-tb-pullin``
-     - 32 of 32, none restarted, front end at most 9,747 symbols, first packet
-       at most 21,267 symbols, MER from 42.7 dB.
-   * - ``test-tb-agc-step-2`` to ``-4``
-     - Passed.
-   * - ``test-tb-modes-2`` to ``-9`` and ``-11`` to ``-15`` with the CI runs 1 and 10 (``make modes-table``)
-     - 120 of 120 crosses, first packet 8,425 to 42,004 symbols, MER 42.6 to
-       50.2 dB, three first acquisitions restarted once, as on release 1.0.
-   * - ``test-tb-ser-release-64``, ``-256`` (seeds 1 and 2)
-     - 64-QAM +0.30 and +0.29 dB from theory at 1e-3 (95% intervals +0.25
-       to +0.35 and +0.23 to +0.34), 256-QAM +0.42 and +0.38 dB (+0.38 to
-       +0.45 and +0.35 to +0.41), 1,000 and 2,000 errors per point.
-   * - ``test-tb-mode-load-long``, ``test-tb-agc-step-odd-2`` to ``-4``, ``test-tb-pullin-odd-2``, ``-3``, ``test-tb-probe-*-2``, ``test-tb-ser-edge-*``, ``test-tb-los-noise``, ``test-tb-verilator``
-     - Not run on this build.
-
-``make synth`` gives 45,533 flip-flops, 80 multipliers and +48.5 ps of
-estimated setup slack, ``make synth-margin`` +33.1 ps against the 90% aim,
-and ``make equiv-synth`` proves the netlist equivalent to the RTL with the
-29 macros compared at their pins in 1,225 s. The layout, ``make
-equiv-routed`` and the gate-level runs were not repeated.
-
-Three front-end changes were built on the way to this build and taken out
-again, because runs that pass on release 1.0 failed with them. Each passed
-its own unit benches and the closed-loop spot checks:
-
-- per-order phase-loop gears, a narrow gear started from the wide gear's
-  frequency averaged over 256 symbols and a 2,048-symbol carrier dwell:
-  ``test-tb-pullin-odd-3`` and ``-4`` and ``test-tb-lockdet-011`` passed and
-  ``test-tb-lockdet-128`` lost its LOCK.CARRIER events, but the long-profile
-  burst channel of ``test-tb-echo`` was restarted after its burst. With the
-  release exits at the square orders and an average that follows f outside
-  the wide gear, ``test-tb-echo-64``, ``-echo-orders`` and ``-lockdet-011``
-  failed as well.
-- an interpolator of length 20 and degree 5: ``test-tb-echo`` (the
-  long-profile burst channel restarted) and ``test-tb-agc-step-odd`` (a lock
-  fall after a step in constant modulus).
-- a phase rotator of 4,096 steps: ``test-tb-echo`` and ``-echo-orders`` (the
-  burst channels missed their return within 12,000 symbols).
-
-These were found by running the build with each change and without it, one
-transmitter seed per echo case, so they show that the burst returns fail
-with the changes, not why.
-
-Runs on the build with the AGC holds
-------------------------------------
-
-This build adds to the build above the AGC's held gear jump, level change,
-ramp limit and setpoint moves (AGC note), the register file's refusal of an
-APB access phase that a block reset cut off, and the port load and drive of
-both constraint files. A clean-clone ``make ci`` ran beside the layout.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Runs
-     - Result on this build
-   * - ``make ci`` (lint, elaboration, ``make mutants``, ``make test``, ``make coverage``, ``make formal-ci``)
-     - Passed in 2,576 s at a load of 15 to 23. 85 planted faults killed,
-       16 proved equivalent or waived. ``make test``: 85 passed and the 9
-       listed known failures, each failing in its listed checks alone
-       (``test-eq-converge``, ``test-tb-pullin-odd-4``, ``test-tb-lockdet``,
-       ``-lockdet-011``, ``-lockdet-128``, ``-lockdet-032``,
-       ``test-tb-agc-step-256-3``, ``-256-6``, ``test-tb-echo-128``).
-       Coverage 99.0% of lines and 98.3% of branches, the AGC 94.3% and
-       96.1%, frame sync 90.8% and 84.7% at its floor, 162 of 162 bins.
-       Proofs 20 of 20 (1,959 s).
-   * - ``test-tb-agc-step-2`` to ``-4``
-     - Passed.
-   * - ``test-tb-agc-step-odd-2``, ``-odd-3``, ``-odd-4``
-     - ``-odd-2`` and ``-odd-3`` fail in their listed checks alone, as
-       before. ``-odd-4`` fails: after the step in constant modulus channel
-       6 loses LOCK.CARRIER at 7,420 symbols and regains it before
-       LOCK.TS. The same run passes on the build without the AGC rules, and
-       its AGC trace has only step jumps on that channel. A trial build
-       without the ramp limit after a held jump passed it, and there
-       ``test-tb-agc-step-256-6`` (seed 1) lost LOCK.TS for long spans after
-       two steps and 35 packets. Listed.
-   * - The step and setpoint runs of the two-channel build on seeds 1 to 4
-     - As in their entries above.
-   * - ``test-tb-echo-seed-2`` to ``-4``, ``test-tb-echo-orders-seed-2`` to ``-4``
-     - Not run on this build's RTL (run on the build above).
-   * - ``test-tb-closed-3`` to ``-8``, ``test-tb-closed-mirror-3`` to ``-8``, ``test-tb-pullin-2`` to ``-4``, ``test-tb-modes``, ``test-tb-ser-release-*``, ``test-tb-mode-load-long`` and the other runs of ``make test-long``
-     - Not run on this build.
-
-``make synth`` gives 45,770 flip-flops, 80 multipliers whose operands are
-both wider than 8 bits (154 with either operand wider) and +8.2 ps of
-estimated setup slack with the port load and drive, and ``make
-synth-margin`` +1.4 ps against the 90% aim. ``make pnr`` met every target
-on its second try, with an 8 um macro halo (layout note). ``make
-equiv-synth`` proves the synthesized netlist equivalent to the RTL with the
-29 macros compared at their pins in 925 s, and ``make equiv-routed`` the
-routed netlist in 486 s. ``make gate-sim`` passes on the
-synthesized and on the routed netlist: 153,302 cycles, no port mismatch,
-every control output known from cycle 20. ``make gate-sim-one`` was not
-run.
+This plan gives no figures of this build for ``make ci`` and with it the
+mutants, coverage and proofs, the runs of the register, probe and
+stage-bench sections, the stale-data, neighbour, edge SER, release SER,
+ratio-end and mode-load runs, ``test-tb-mode-seven``, the slip, skip and
+time-limit runs, ``test-tb-agc-step-odd-2`` to ``-4``,
+``test-tb-agc-step-256-1``, ``-1p5``, ``-6``, ``-10`` and ``-15``,
+synthesis, the layout, the equivalence checks and the gate-level runs.
