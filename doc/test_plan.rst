@@ -1660,47 +1660,35 @@ no lock event comes during a point, and the interval lies inside +-0.5 dB.
    * - ``test-tb-ser-release``
      - both orders
 
-Results, each run once, two or three at a time on the shared machine, on
-the build with the ring-weighted detector. These runs were not made again
-after the mends of the equalizer hand-over, the feedback, the level
-detector and the AGC.
+Results on this build, each run once beside other runs on the shared
+machine. The distance is read at 1e-3 between the points at +0.5 and 0 dB
+from theory, with its 95% interval.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 8 56 22
+   :widths: 20 10 70
 
    * - Order
      - Seed
-     - Points (+0.5, 0 and -0.5 dB): errors in symbols, SER
      - Distance at 1e-3 (95% interval)
    * - 64-QAM
      - 1
-     - 1,000 in 1,359,491 (7.36e-4), 1,002 in 642,983 (1.56e-3), 1,002 in
-       348,888 (2.87e-3)
-     - +0.30 dB (+0.25 to +0.35)
+     - +0.31 dB (+0.26 to +0.35)
    * - 64-QAM
      - 2
-     - 1,000 in 1,352,285 (7.40e-4), 1,002 in 683,354 (1.47e-3), 1,005 in
-       337,353 (2.98e-3)
-     - +0.29 dB (+0.23 to +0.34)
+     - +0.28 dB (+0.22 to +0.33)
    * - 256-QAM
      - 1
-     - 2,002 in 2,249,005 (8.90e-4), 2,000 in 1,161,985 (1.72e-3), 2,003 in
-       650,199 (3.08e-3)
-     - +0.42 dB (+0.38 to +0.45)
+     - +0.41 dB (+0.38 to +0.45)
    * - 256-QAM
      - 2
-     - 2,000 in 2,394,609 (8.35e-4), 2,000 in 1,164,868 (1.72e-3), 2,003 in
-       618,481 (3.24e-3)
-     - +0.38 dB (+0.35 to +0.41)
+     - +0.39 dB (+0.35 to +0.42)
 
 Every run passed. All eight channels of each run reached LOCK.TS without a
-restart, after 9,569 to 18,420 symbols at 64-QAM and 12,127 to 17,028
-symbols at 256-QAM. The distance of single points lies between +0.27 and
-+0.31 dB at 64-QAM and between +0.33 and +0.42 dB at 256-QAM. At 256-QAM
-the two seeds differ by 0.04 dB at 1e-3, about the half-width of each
-interval. The interval covers the noise of the count only, and two seeds
-say little about how the distance varies from one acquisition to the next.
+restart, after 9,581 to 18,439 symbols at 64-QAM and 13,758 to 18,628
+symbols at 256-QAM. The interval covers the noise of the count only, and
+two seeds say little about how the distance varies from one acquisition to
+the next.
 
 Level steps at the cross orders
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3526,28 +3514,24 @@ machine that other runs loaded, so they are upper figures.
    * - ``equiv-synth``
      - synthesized
      - Equivalent after reset (exit 0), 29 macros compared at their pins
-     - 925 s
+     - 1,650 s
    * - ``equiv-routed``
      - routed
      - Equivalent after reset (exit 0), 29 macros compared at their pins
-     - 486 s
-   * - ``gate-sim``
-     - synthesized
-     - Passed: 153,302 cycles, no port mismatch, every control output known
-       from cycle 20
-     - 180 s
+     - 416 s
    * - ``gate-sim``
      - routed
-     - Passed, with the same counts
-     - 173 s
+     - Passed: 153,302 cycles, no port mismatch, every control output known
+       from cycle 20
+     - 212 s
+   * - ``gate-sim-one``
+     - routed
+     - Passed: 1,160,546 cycles, 41 packets checked at the output port, one
+       with TEI (the packet that the run plants with nine byte errors), no
+       mismatch
+     - 765 s
 
-On an earlier build (before the timing pre-filter, the frequency term and
-the slicer amplitude restore) the same targets passed on that build's
-netlists, where the synthesized netlist's proof took 2,509 s and a first
-attempt without the reset gave no answer within 3,000 s. ``gate-sim-one``
-passed there on the synthesized netlist, over 1,160,546 cycles with 41
-packets checked at the output port (one with TEI), in 3,010 s. It was not
-run on this build's netlists, nor on any routed netlist.
+The gate-level runs were not made on the synthesized netlist of this build.
 
 No run showed an x at a port that the RTL held known, so no register
 without reset was found to feed control. To see that the checks can fail,
@@ -3574,10 +3558,11 @@ level-step, setpoint, drift, burst and frame-lock-fall runs on the seeds
 that their rows give, and ``test-tb-mode-load-long``. The listed failures
 outside ``make test`` were checked with ``dv/scripts/run_tests.py``.
 
-This plan gives no figures of this build for ``make ci`` and with it the
-mutants, coverage and proofs, the runs of the register, probe and
-stage-bench sections, the stale-data, neighbour, edge SER, release SER,
-ratio-end and mode-load runs, ``test-tb-mode-seven``, the slip, skip and
-time-limit runs, ``test-tb-agc-step-odd-2`` to ``-4``,
-``test-tb-agc-step-256-1``, ``-1p5``, ``-6``, ``-10`` and ``-15``,
-synthesis, the layout, the equivalence checks and the gate-level runs.
+Every run of ``make test`` passed on this build's RTL, or failed in its
+listed checks alone, and the release SER runs, the equivalence checks and
+the gate-level runs on the routed netlist were made on it (the layout and
+synthesis figures are in the layout note). This plan gives no figures of
+this build for the stale-data, neighbour, edge SER, ratio-end and
+mode-load runs, ``test-tb-mode-seven``, the slip, skip and time-limit
+runs beyond their pass in ``make test``, and the other seeds of
+``test-tb-agc-step-256-1``, ``-1p5``, ``-6``, ``-10`` and ``-15``.
