@@ -124,11 +124,11 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Layout of the whole block at 384 MHz after detailed route, on extracted wires, slow and fast corner, ports driven by a BUFx2 and loaded with 4 fF | every net routed, no DRC violation, no negative setup or hold slack | met on this build with a fixed die and fixed macro places and hold repaired to a 40 ps margin: 0 violations, every net routed, setup +84.2 ps and +303.7 ps, hold +44.4 ps and +24.7 ps at the slow and fast corner, 47,449 flip-flops, 53.8% utilization, 29.7 minutes on three cores; on the netlist of `make synth-margin` also 0 violations, setup +66.6 ps and +289.7 ps, hold +39.5 ps and +14.7 ps, but 4 max-slew violations (Known issues) | `make pnr` |
 | Synthesized and routed netlist equal to the RTL | proved | proved on this build: the synthesized netlist and the routed netlist of the layout above equivalent to the RTL from a two-cycle reset, registers matched freely, the 29 macros compared at their pins (1,650 s and 416 s beside other runs) | `make equiv-synth`, `make equiv-routed` |
 | Whole-block netlist from unknown values | passes a top-level run, every control output known after reset | met on this build's routed netlist: the trace run (153,302 cycles) passes with no port mismatch against the RTL, every control output known from cycle 20, and the one-channel run (1,160,546 cycles) carries 41 packets to the output with no mismatch (one with the transport error flag, the packet the test plants with nine byte errors) | `make gate-sim`, `make gate-sim-one` |
-| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | met on this build: 99.5% of lines (4,419 of 4,442) and 98.9% of branches (1,806 of 1,826), every unit at both, the AGC lowest at 96.5% and 95.4%, the equalizer and frame sync at 100% and 100%; 58 arms that end in a return are not counted by Verilator; 170 of 170 cover bins hit (120 mode crosses, 17 sequencer steps, 11 corner cases, 14 single mode bins, 8 equalizer events of the equalizer bench) | `make coverage` |
-| Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
-| Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 109 rows over every unit: 91 killed, 16 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93, m107, m120 and m121 pass on this build |  `make mutants`, `make mutants-proofs` |
+| Line and branch coverage of the RTL, assertion code left out | 90% of lines and 90% of branches in every unit | met on this build: 99.2% of lines (4,633 of 4,671) and 98.6% of branches (1,904 of 1,931), every unit at both, the AGC lowest at 93.3% and 92.2%, the equalizer and frame sync at 100% and 100%; 68 arms that end in a return are not counted by Verilator; 172 of 172 cover bins hit | `make coverage` |
+| Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass on this build: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
+| Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 109 rows over every unit on this build: 91 killed, 16 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93, m107, m120 and m121 pass on this build |  `make mutants`, `make mutants-proofs` |
 
-`make ci` (`.ci/run`) passed on this build in a clean clone with an empty HOME on eight cores in 21 minutes (1,252 s), with no other run beside it: lint, elaboration, 91 planted faults killed and 18 survivors proved equivalent or waived, `make test` with 92 passing runs and the 10 failing runs of the known-issues list, each failing in its listed checks alone, `make coverage` and 20 of 20 proof tasks (769 s on two lanes). After that run the documents and the study program of `make eq-step` changed, and the level detector's two error bounds were folded into one function, which a miter proof of the module before and after showed equal (`make lint`, `make test-eq` and `make mutants-check` were run on it; CI, synthesis, layout and the equivalence runs were not repeated). After that the AGC's level-step tests changed: `make synth`, `make lint`, `make mutants-check`, the AGC's planted faults, `make formal-agc-ctx` and the top-level runs named in the test plan's level-step section were run on it, and CI, layout and the equivalence runs were not. Release 1.0 passed it in 53 minutes, beside its layout.
+`make ci` (`.ci/run`) passed on this build in a clean clone with an empty HOME on eight cores in 18 minutes (1,095 s), beside a release SER run on two cores: lint, elaboration, 91 planted faults killed and 18 survivors proved equivalent or waived, `make test` with 115 passing runs and the 4 failing runs of the known-issues list (`test-eq-converge`, `test-tb-lockdet-128`, `test-tb-agc-step-256-2-4`, `test-tb-burst-two-7`), each failing in its listed checks alone, `make coverage` and 20 of 20 proof tasks (661 s on two lanes). After that run only documents, the known-failure list of runs outside CI and the equalizer study programs changed. Release 1.0 passed it in 53 minutes, beside its layout.
 
 ## Known issues
 
