@@ -139,15 +139,14 @@ Each of these is a missed target, a missing feature or a weakness found by a tes
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`, and its coverage build in `make coverage`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
 - `test-tb-mode-load-long` has no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails it. It prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, then a known failure, added a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`; its gain was taken from its failing run, which the coverage model ran to its end with a raised error limit. It passes on this build, and `make coverage-gain` was not run again. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
-
 - A new narrow gear of the phase loop runs a trial of 511 symbols before it posts a good carrier verdict, and returns to the wide gear if its figure has decayed; a failed trial costs about 1,022 symbols, and first packets now come up to about 1,600 symbols later than before the trial (within the target). The pass rule rests on the decay of the gear's figure and has no proven margin: the equalizer model still loses 1 narrow gear in about 550 runs at 128- and 256-QAM after a passed trial. Echo profiles heavier than those of the runs might fail trials repeatedly (not run).
-- Under the long echo profile (-15 dB post-echo 6 symbols behind) 128-QAM acquires in neither equalizer mode, on the model (0 of 16 seeds with either detector) as in `test-tb-echo-128`. 32-QAM passes every echo case on transmitter seeds 1, 2 and 4 (`test-tb-echo-orders`).
+- Under the long echo profile (-15 dB post-echo 6 symbols behind) 128-QAM acquires in neither equalizer mode on the model (0 of 16 seeds with either detector); `test-tb-echo-128` reaches transport-stream lock on every channel of its one seed on this build, which says little about the rate.
 - The equalizer's level detector cannot tell a level error from the first symbols of a noise burst. On the equalizer model (`make eq-step-burst`) it triggers during 22 to 32 of 32 bursts of every 256-QAM row without echoes and on the in-span profile, and bursts of 18 and 24 dB make EQ_DD fall more often than with its triggers left out (equalizer note, Known limitations). On a clean channel during a carrier ramp of the rate of `test-tb-drift` the equalizer rides a flagged hold, but not a level step: on the model a step 5,000 symbols into the ramp loses EQ_DD in 32, 24, 17 and 12 of 32 runs at 1, 3, 6 and 10 dB (`make eq-step-ramp`), and no top-level run steps the level during a ramp.
 - A setpoint write is applied in moves of one eighth, at most one every 17 gear updates, so a change of 20 dB takes about 45,000 AGC samples (about 20,000 symbols at 6.92 MBaud). Step rule 2 may fire during a held span on a steady signal (two such jumps were seen during a -3 dB write on 256-QAM, costing 2 uncorrectable packets, within the rule), and a cancelled step-down detection does not clear the quiet count (not run).
 - A map or SRRC write cut off by a block reset may already have reached its table, although the transfer ends with PSLVERR (18 of 18 such writes did in `test-tb-apb-reset`), so software must write it again.
 - `test-eq-converge` (one of eight data sequences at -39.1 dB of a level squared against -40 dB, 256-QAM with decision feedback) fails in the equalizer's model runs. The test runs LMS without the phase loop, so the first decisions are wrong and the feedback taps pick up content that leaves slowly; the sequence reaches -40.2 dB after 50,000 LMS symbols.
-- `test-tb-mode-load-long` (outside CI) failed on the build before its condition that a run without a mode change moves the MER by at most 0.05 dB (windows of 200,000 symbols moved by up to 0.09 dB, because the locked channels' MER keeps rising slowly); on this build it was stopped unfinished for time. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples.
-- The mode sweep takes one channel and one seed per cross, so it shows that each cross can lock, not how often. Three first acquisitions of it needed a restart and then locked inside the target: two 128-QAM channels at the PHASE limit and a 256-QAM channel with roll-off 0.11 and decision feedback at the FRAME limit, whose MER stayed at 22 to 23 dB in LMS (not traced). The equalizer note gives no MER per order, so every cross was judged against 38 dB.
+- `test-tb-mode-load-long` (outside CI) fails its condition that a run without a mode change moves the MER by at most 0.05 dB: on this build the control run moved by +0.09, +0.08 and +0.08 dB on channels 0, 6 and 7 between windows of 200,000 symbols, because the locked channels' MER keeps rising slowly. `test-tb-mode-load` therefore judges the 0.2 dB rule against a control run on the same samples.
+- The mode sweep takes one channel and one seed per cross, so it shows that each cross can lock, not how often. On this build none of its 120 first acquisitions needed a restart; on release 1.0 three did, and a 256-QAM channel with roll-off 0.11 and decision feedback stayed at 22 to 23 dB in LMS until its restart (not traced). The equalizer note gives no MER per order, so every cross was judged against 38 dB.
 - The echo and noise-burst runs on this build (Measured results): every burst channel of `test-tb-echo` seeds 1 to 8 and `test-tb-echo-64` that locked is back within 12,000 symbols without a restart or a carrier lock event. The misses are long-profile acquisitions (no transport-stream lock within 50,000 symbols on seeds 2, 4 and 6; `test-tb-echo-seed-2` and `-4` are listed known failures outside CI, seed 6 has no target of its own), the linear long-profile channel of seed 3, which holds LOCK.TS on a stream with uncorrectable packets and a gap of 52 packets (no check fails a LOCK.TS held on a stream the decoder cannot correct), and the 32-QAM far-profile burst channel of `test-tb-echo-orders` seeds 2 and 3, whose decisions are clean within about 900 to 1,400 symbols of the burst but whose frame sync and deinterleaver priming outlast the 12,000 symbols that the runs allow, less than the back-end note's 52 packets from clean decisions at 32-QAM (16,973 symbols). In `test-tb-burst-two` 6 of 36 seeds fail (8 on the build before these mends): on seeds 1 and 7 the 256-QAM channel has EQ_DD back after the burst but no frame lock, holds EQ_DD for about 9,400 symbols and then loses it and the carrier (`test-tb-burst-two-7`, a listed known failure in CI), on seed 19 the 64-QAM channel has no transport-stream lock 12,000 symbols after the burst, and on seeds 17, 28 and 31 the 256-QAM channel is back in time but with a carrier lock event; not traced. A fallback keeps the feedback taps, frozen, while the phase loop holds its narrow gear, so after a real change of the channel with the gear still narrow stale feedback stays applied until the gear goes wide or the frame timeout restarts the channel (no test). A burst that sends the gear wide clears the taps, and the channel returns as from a blind start.
 - The timing integrator's bound catches a loop that wanders onto it, not a wrong rate inside it. The timing lock detector still reads the matched filter, so most front ends sit near 8,400 symbols. The check that a good verdict clears the count on the bound met only 4 clears of a nonzero count in `test-interp-loop`.
 - The AGC's step sums leave the first samples of a step unflagged, more so since their thresholds were raised above the tails of the sums on a steady signal. In `make agc-step-study` (256-QAM, 400 steps a row) the median detection comes after 10 and 14 samples for +6 dB at 2.31 and 4.6 samples per symbol, 47 and 75 for -10 dB, 150 and 199 for -6 dB (at 4.6 samples per symbol only 196 of 400 within 256 samples, the rest left to the gear rules) and 16 for -20 dB. The false-detection rate on a steady signal is extrapolated from the tails of the sums, not measured: about 1e-13 to 1e-11 a sample, and for the step-up sum at 2.67 samples per symbol or fewer, whose threshold stays at 12 base powers so that a noise burst of the signal's power is flagged, about 3e-11 to 4e-10 a sample, one false detection every 3 to 30 minutes a channel at 16 Msps. A false detection is a flagged jump on its own window (up to 5.8 dB in the study) that the next gear update takes back. Noise, echoes and an adjacent channel were not counted.
