@@ -8,7 +8,7 @@ ACQ_LOCKDET    := test-tb-lockdet test-tb-lockdet-011 test-tb-lockdet-128 test-t
 ACQ_TESTS      := $(ACQ_CLOSED) $(ACQ_PULLIN) $(ACQ_LOCKDET) test-tb-slip test-tb-los test-tb-los-noise test-tb-skip \
                   test-tb-acq-limit
 
-# Further seeds of test-tb-lockdet-mixed-256: the failing ones run in CI,
+# Further seeds of test-tb-lockdet-mixed-256: 2, 3, 5 and 6 run in CI,
 # the other in OUTSIDE_CI
 MIXED_256_SEEDS := 2 3 4 5 6
 MIXED_256_TESTS := $(MIXED_256_SEEDS:%=test-tb-lockdet-mixed-256-%)

@@ -7,7 +7,7 @@ TOP_TESTS += test-tb-agc-setpoint test-tb-agc-setpoint-slow
 TOP_TESTS += test-tb-agc-step-256-1 test-tb-agc-step-256-1p5 test-tb-agc-step-256-ladder
 TOP_TESTS += test-tb-agc-setpoint-32 test-tb-agc-setpoint-64 test-tb-agc-setpoint-128
 TOP_TESTS += test-tb-agc-step-256-sizes test-tb-agc-step-orders
-# Further seeds of the two runs above: the failing ones run in CI, the
+# Further seeds of the two runs above: sizes 4 and 9 and orders 4 run in CI, the
 # others in OUTSIDE_CI
 STEP_SIZES_SEEDS  := 2 3 4 5 6 7 8 9 10
 STEP_ORDERS_SEEDS := 2 3 4
