@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "eq_model.h"
+#include "eq_study.h"
 
 int eqm_lock(int ch, int enter, int exit_threshold);
 int eqm_stat(int which);
@@ -44,25 +45,6 @@ static const profile_t profiles[PROFILES] = {
     {3, {-4, 4, 9}, {0.07, -0.12, 0.04}, {-0.07, 0.12, 0.04}},
     {4, {-4, 4, 9, 14}, {0.07, -0.12, 0.04, 0.0}, {-0.07, 0.12, 0.04, -0.178}},
 };
-
-static uint64_t rng;
-static double uniform(void) {
-  rng ^= rng << 13;
-  rng ^= rng >> 7;
-  rng ^= rng << 17;
-  return ((rng >> 11) + 0.5) / 9007199254740992.0;
-}
-static double gaussian(void) {
-  double radius = uniform();
-  double angle = uniform();
-  return sqrt(-2 * log(radius)) * cos(2 * M_PI * angle);
-}
-static void seed_rng(uint64_t seed) {
-  rng = seed * 0x9E3779B97F4A7C15ull + 12345;
-  for (int i = 0; i < 8; i++) uniform();
-}
-static int draw_level(void) { return 2 * (int)(uniform() * (LEVELS + 1)) - LEVELS; }
-static int clamp16(long v) { return v > 32767 ? 32767 : (v < -32768 ? -32768 : (int)v); }
 
 static int compare_double(const void *a, const void *b) {
   double x = *(const double *)a, y = *(const double *)b;
@@ -115,8 +97,8 @@ static void source_start(source_t *s, int profile, double es_n0) {
   s->profile = &profiles[profile];
   s->sigma = es_n0 >= NOISELESS ? 0 : SCALE * sqrt(ENERGY / 2 * pow(10, -es_n0 / 10));
   for (int k = 0; k < HISTORY; k++) {
-    s->sym_re[k] = draw_level();
-    s->sym_im[k] = draw_level();
+    s->sym_re[k] = draw_level(LEVELS);
+    s->sym_im[k] = draw_level(LEVELS);
   }
 }
 
@@ -125,8 +107,8 @@ static void source_start(source_t *s, int profile, double es_n0) {
 static void source_symbol(source_t *s, int in_re[2], int in_im[2]) {
   memmove(&s->sym_re[1], &s->sym_re[0], sizeof(double) * (HISTORY - 1));
   memmove(&s->sym_im[1], &s->sym_im[0], sizeof(double) * (HISTORY - 1));
-  s->sym_re[0] = draw_level();
-  s->sym_im[0] = draw_level();
+  s->sym_re[0] = draw_level(LEVELS);
+  s->sym_im[0] = draw_level(LEVELS);
   for (int half = 0; half < 2; half++) {
     const int c = 8, base = 8;
     double re, im;
@@ -191,7 +173,7 @@ static void channel_start(channel_t *c, const setup_t *u, uint64_t seed) {
   c->lms_at = -1;
   c->forced_mode = -1;
   c->given_lag = -1;
-  seed_rng(seed);
+  seed_random(seed, 12345, 8);
   source_start(&c->source, u->profile, u->es_n0);
   eqm_reset(0);
   eqs_start(0, u->residual / 2);
@@ -1109,24 +1091,6 @@ static int agc_sample(agc_t *a, double in_re, double in_im, double *out_re, doub
   return flag;
 }
 
-static void srrc(double *h, int taps, double rolloff) {
-  double energy = 0;
-  for (int k = 0; k < taps; k++) {
-    double t = (k - (taps - 1) / 2) / 2.0, v;
-    if (t == 0)
-      v = 1 - rolloff + 4 * rolloff / M_PI;
-    else if (fabs(fabs(t) - 1 / (4 * rolloff)) < 1e-9)
-      v = rolloff / sqrt(2) *
-          ((1 + 2 / M_PI) * sin(M_PI / (4 * rolloff)) + (1 - 2 / M_PI) * cos(M_PI / (4 * rolloff)));
-    else
-      v = (sin(M_PI * t * (1 - rolloff)) + 4 * rolloff * t * cos(M_PI * t * (1 + rolloff))) /
-          (M_PI * t * (1 - 16 * rolloff * rolloff * t * t));
-    h[k] = v;
-    energy += v * v;
-  }
-  for (int k = 0; k < taps; k++) h[k] /= sqrt(energy);
-}
-
 enum { PART_DETECT, PART_SPAN, PART_RESTORE, PART_AFTER, PARTS };
 enum { AMP_END, AMP_EARLY, AMP_LATE, AMP_FIRST, AMP_SECOND, AMP_AGC_AFTER, AMPS };
 #define AMP_BLOCK 32
@@ -1168,7 +1132,7 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
   double noise = es_n0 >= NOISELESS ? 0 : sqrt(ENERGY * amplitude * amplitude / (2 * pow(10, es_n0 / 10)));
   agc_t agc;
   agc_start(&agc, level);
-  seed_rng(seed);
+  seed_random(seed, 12345, 8);
   eqm_reset(0);
 
   enum { SYMBOL_RING = 4096 };
@@ -1189,8 +1153,8 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
     int on_time = (t & 1) == 0;
     if (on_time) {
       int m = t / 2;
-      sent_re[m % SYMBOL_RING] = draw_level();
-      sent_im[m % SYMBOL_RING] = draw_level();
+      sent_re[m % SYMBOL_RING] = draw_level(LEVELS);
+      sent_im[m % SYMBOL_RING] = draw_level(LEVELS);
       if (m % SLOT == 0) {
         if (m > 0) {
           int post = eqm_lock(0, ENTER, EXIT);

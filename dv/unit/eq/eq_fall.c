@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "eq_model.h"
+#include "eq_study.h"
 
 /* Frame-lock falls on a locked channel of the equalizer model: the
    sequencer's LMS rule as in eq_lock.c, and from FIRST_FALL symbols on, each
@@ -35,28 +36,6 @@ void eqs_slot(int ch, int apply);
 #define JUDGE_END 4000
 #define STUCK_FIGURE 2048 /* an eighth of a level squared */
 
-static const char *names[5] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
-static const int limit[5] = {3, 5, 7, 11, 15};
-static const int corner[5] = {3, 3, 7, 7, 15};
-
-static uint64_t rng;
-static double uniform(void) {
-  rng ^= rng << 13;
-  rng ^= rng >> 7;
-  rng ^= rng << 17;
-  return ((rng >> 11) + 0.5) / 9007199254740992.0;
-}
-
-static void draw(int order, double *re, double *im) {
-  int a, b;
-  do {
-    a = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
-    b = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
-  } while (abs(a) > corner[order] && abs(b) > corner[order]);
-  *re = a;
-  *im = b;
-}
-
 typedef struct {
   int falls;    /* forced falls judged */
   int stuck;    /* figure above STUCK_FIGURE at the judgement */
@@ -66,21 +45,16 @@ typedef struct {
   double turn;  /* largest turn at a judgement, degrees */
 } fall_t;
 
-static double gauss(void) {
-  double u = uniform(), v = uniform();
-  return sqrt(-2 * log(u)) * cos(2 * M_PI * v);
-}
-
 /* sigma: noise on each axis of the T/2 samples, in levels */
 static void run(int order, int dfe, double residual, double sigma, uint64_t seed, fall_t *r) {
   double sym_re[HISTORY] = {0}, sym_im[HISTORY] = {0};
   double clean_re[2 * HISTORY] = {0}, clean_im[2 * HISTORY] = {0};
   int good_run = 0, bad_run = 0, lms = 0, falls = 0, next_fall = FIRST_FALL, fell = -1;
   double complex quartic = 0;
-  rng = seed * 0x9E3779B97F4A7C15ull + 4242;
+  seed_random(seed, 4242, 0);
   eqm_reset(0);
   eqs_start(0, residual / 2);
-  for (int k = 0; k < HISTORY; k++) draw(order, &sym_re[k], &sym_im[k]);
+  for (int k = 0; k < HISTORY; k++) draw_symbol(order, &sym_re[k], &sym_im[k]);
   for (int n = 0; falls < FALLS || fell >= 0; n++) {
     if (n % SLOT == 0) {
       if (n > 0) {
@@ -104,7 +78,7 @@ static void run(int order, int dfe, double residual, double sigma, uint64_t seed
     if (n > 200000) break;
     memmove(&sym_re[1], &sym_re[0], sizeof(double) * (HISTORY - 1));
     memmove(&sym_im[1], &sym_im[0], sizeof(double) * (HISTORY - 1));
-    draw(order, &sym_re[0], &sym_im[0]);
+    draw_symbol(order, &sym_re[0], &sym_im[0]);
     for (int half = 0; half < 2; half++) {
       const int c = 8;
       double re, im;
@@ -116,8 +90,8 @@ static void run(int order, int dfe, double residual, double sigma, uint64_t seed
       memmove(&clean_re[1], &clean_re[0], sizeof(double) * (2 * HISTORY - 1));
       memmove(&clean_im[1], &clean_im[0], sizeof(double) * (2 * HISTORY - 1));
       clean_re[0] = re; clean_im[0] = im;
-      int in_re = (int)lround(512 * (clean_re[8] + sigma * gauss()));
-      int in_im = (int)lround(512 * (clean_im[8] + sigma * gauss()));
+      int in_re = (int)lround(512 * (clean_re[8] + sigma * gaussian()));
+      int in_im = (int)lround(512 * (clean_im[8] + sigma * gaussian()));
       in_re = in_re > 32767 ? 32767 : (in_re < -32768 ? -32768 : in_re);
       in_im = in_im > 32767 ? 32767 : (in_im < -32768 ? -32768 : in_im);
       int rot_re, rot_im, s_re, s_im, d_re, d_im, held, post_valid, post;
@@ -156,14 +130,13 @@ int main(int argc, char **argv) {
          "peak F");
   for (int order = 0; order <= 4; order++) {
     fall_t r = {0, 0, 0, 0, 0, 0.0};
-    /* mean symbol power 2 (M - 1) / 3 levels squared at the square orders, 20 and 82 at the cross orders */
-    static const double power[5] = {10, 20, 42, 82, 170};
-    double sigma = mer > 0 ? sqrt(power[order] / 2 * pow(10, -mer / 10)) : 0;
+    double sigma = mer > 0 ? sqrt(order_energy[order] / 2 * pow(10, -mer / 10)) : 0;
     for (int dfe = 0; dfe < 2; dfe++)
       for (int k = 0; k < 4; k++)
         for (int seed = 1; seed <= seeds; seed++)
           run(order, dfe, residuals[k] * (seed & 1 ? 1 : -1), sigma, (uint64_t)seed * 53 + k * 7 + dfe, &r);
-    printf("%-8s %6d %8d %10d %11d %12.1f %10d\n", names[order], r.falls, r.stuck, r.dd_falls, r.worst, r.turn, r.peak);
+    printf("%-8s %6d %8d %10d %11d %12.1f %10d\n", order_names[order], r.falls, r.stuck, r.dd_falls, r.worst, r.turn,
+           r.peak);
     fflush(stdout);
   }
   return 0;

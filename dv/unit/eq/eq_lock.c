@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "eq_model.h"
+#include "eq_study.h"
 
 /* Blind acquisition of the equalizer model on a clean channel at every
    order, with the sequencer's LMS rule, counting the events that make
@@ -25,28 +26,6 @@ void eqs_slot(int ch, int apply);
 #define EXIT 16384
 #define HISTORY 64
 
-static const char *names[5] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
-static const int limit[5] = {3, 5, 7, 11, 15};
-static const int corner[5] = {3, 3, 7, 7, 15};
-
-static uint64_t rng;
-static double uniform(void) {
-  rng ^= rng << 13;
-  rng ^= rng >> 7;
-  rng ^= rng << 17;
-  return ((rng >> 11) + 0.5) / 9007199254740992.0;
-}
-
-static void draw(int order, double *re, double *im) {
-  int a, b;
-  do {
-    a = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
-    b = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
-  } while (abs(a) > corner[order] && abs(b) > corner[order]);
-  *re = a;
-  *im = b;
-}
-
 /* LMS from 8 good posts in a row, back after 4 bad ones, as the sequencer
    runs it. After the first narrow gear each run counts the losses of the
    narrow gear, those that last 16 posts or more (a LOCK.CARRIER fall), and
@@ -66,10 +45,10 @@ static lock_t run(int order, int dfe, double residual, int dwell, uint64_t seed)
   double sym_re[HISTORY] = {0}, sym_im[HISTORY] = {0};
   double clean_re[2 * HISTORY] = {0}, clean_im[2 * HISTORY] = {0};
   int good_run = 0, bad_run = 0, lms = 0, gear = 0, wide_posts = 0, counted = 0, narrow_age = 0;
-  rng = seed * 0x9E3779B97F4A7C15ull + 999;
+  seed_random(seed, 999, 0);
   eqm_reset(0);
   eqs_start(0, residual / 2);
-  for (int k = 0; k < HISTORY; k++) draw(order, &sym_re[k], &sym_im[k]);
+  for (int k = 0; k < HISTORY; k++) draw_symbol(order, &sym_re[k], &sym_im[k]);
   for (int n = 0; n < SYMBOLS; n++) {
     if (n % SLOT == 0) {
       if (n > 0) {
@@ -92,7 +71,7 @@ static lock_t run(int order, int dfe, double residual, int dwell, uint64_t seed)
     }
     memmove(&sym_re[1], &sym_re[0], sizeof(double) * (HISTORY - 1));
     memmove(&sym_im[1], &sym_im[0], sizeof(double) * (HISTORY - 1));
-    draw(order, &sym_re[0], &sym_im[0]);
+    draw_symbol(order, &sym_re[0], &sym_im[0]);
     for (int half = 0; half < 2; half++) {
       const int c = 8;
       double re, im;
@@ -140,7 +119,8 @@ int main(int argc, char **argv) {
           reached += r.lms_at >= 0;
           ended += r.in_lms;
         }
-    printf("%-8s %5d %6d %9d %8d %10d %8d %9d\n", names[order], runs, narrow, longl, losses, falls, reached, ended);
+    printf("%-8s %5d %6d %9d %8d %10d %8d %9d\n", order_names[order], runs, narrow, longl, losses, falls, reached,
+           ended);
     fflush(stdout);
   }
   return 0;

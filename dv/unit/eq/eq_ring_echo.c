@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "eq_model.h"
+#include "eq_study.h"
 
 /* Blind acquisition of the equalizer model at 32- and 128-QAM on the
    top-level echo profiles and at the pull-in corner: constant modulus with
@@ -28,10 +29,6 @@ void eqs_slot(int ch, int apply);
 #define HISTORY 64
 #define PROFILES 4
 
-static const char *names[5] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
-static const int limit[5] = {3, 5, 7, 11, 15};
-static const int corner[5] = {3, 3, 7, 7, 15};
-static const double energy[5] = {10, 20, 42, 82, 170};
 static const char *profile_names[PROFILES] = {"corner", "in-span", "long", "far"};
 
 /* Echoes in T/2 samples from the main path, as the top-level profiles set
@@ -48,29 +45,6 @@ static const profile_t profiles[PROFILES] = {
     {4, {-4, 4, 9, 14}, {0.07, -0.12, 0.04, 0.0}, {-0.07, 0.12, 0.04, -0.178}},
     {4, {-4, 4, 9, 19}, {0.07, -0.12, 0.04, -0.0398}, {-0.07, 0.12, 0.04, 0.0398}},
 };
-
-static uint64_t rng;
-static double uniform(void) {
-  rng ^= rng << 13;
-  rng ^= rng >> 7;
-  rng ^= rng << 17;
-  return ((rng >> 11) + 0.5) / 9007199254740992.0;
-}
-static double gaussian(void) {
-  double radius = uniform();
-  double angle = uniform();
-  return sqrt(-2 * log(radius)) * cos(2 * M_PI * angle);
-}
-
-static void draw(int order, double *re, double *im) {
-  int a, b;
-  do {
-    a = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
-    b = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
-  } while (abs(a) > corner[order] && abs(b) > corner[order]);
-  *re = a;
-  *im = b;
-}
 
 #define FORCED_AFTER 5000  /* symbols of LMS before a forced fallback */
 #define FORCED_SYMBOLS 3000 /* of constant modulus */
@@ -90,14 +64,14 @@ static result_t run(int order, int dfe, int profile, double residual, double es_
   const profile_t *p = &profiles[profile];
   double sym_re[HISTORY] = {0}, sym_im[HISTORY] = {0};
   double clean_re[2 * HISTORY] = {0}, clean_im[2 * HISTORY] = {0};
-  double sigma = 512 * sqrt(energy[order] / 2 * pow(10, -es_n0 / 10));
+  double sigma = 512 * sqrt(order_energy[order] / 2 * pow(10, -es_n0 / 10));
   double power = 0;
   int good_run = 0, bad_run = 0, lms = 0;
-  rng = seed * 0x9E3779B97F4A7C15ull + 12345;
+  seed_random(seed, 12345, 0);
   eqm_reset(0);
   eqs_start(0, residual / 2);
   /* symbols run 8 ahead, so pre-echoes and the mid sample see the future */
-  for (int k = 0; k < HISTORY; k++) draw(order, &sym_re[k], &sym_im[k]);
+  for (int k = 0; k < HISTORY; k++) draw_symbol(order, &sym_re[k], &sym_im[k]);
   for (int n = 0; n < SYMBOLS; n++) {
     if (n % SLOT == 0) {
       if (n > 0) {
@@ -128,7 +102,7 @@ static result_t run(int order, int dfe, int profile, double residual, double es_
     }
     memmove(&sym_re[1], &sym_re[0], sizeof(double) * (HISTORY - 1));
     memmove(&sym_im[1], &sym_im[0], sizeof(double) * (HISTORY - 1));
-    draw(order, &sym_re[0], &sym_im[0]);
+    draw_symbol(order, &sym_re[0], &sym_im[0]);
     /* two T/2 samples of symbol c = sym[8]: on time, then half a symbol later */
     for (int half = 0; half < 2; half++) {
       const int c = 8;
@@ -166,7 +140,7 @@ static result_t run(int order, int dfe, int profile, double residual, double es_
     }
   }
   r.in_lms = lms;
-  r.mer = 10 * log10(energy[order] * 512.0 * 512.0 * MER_SYMBOLS / (power > 0 ? power : 1));
+  r.mer = 10 * log10(order_energy[order] * 512.0 * 512.0 * MER_SYMBOLS / (power > 0 ? power : 1));
   return r;
 }
 
@@ -215,7 +189,7 @@ int main(int argc, char **argv) {
             }
         char mer[32] = "-";
         if (ended) snprintf(mer, sizeof(mer), "%.1f to %.1f", low, high);
-        printf("%-8s %-4s %-8s %6d/%2d %6d/%2d %11d %10d %14s %5d (%d)\n", names[order], dfe ? "DFE" : "LE",
+        printf("%-8s %-4s %-8s %6d/%2d %6d/%2d %11d %10d %14s %5d (%d)\n", order_names[order], dfe ? "DFE" : "LE",
                profile_names[profile], reached, SEEDS, ended, SEEDS, count ? times[count / 2] : -1, falls, mer,
                entered ? entries[entered / 2] : -1, entered);
         fflush(stdout);

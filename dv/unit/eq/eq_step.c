@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "eq_model.h"
+#include "eq_study.h"
 
 int eqm_lock(int ch, int enter, int exit_threshold);
 long eqm_triggers(int ch);
@@ -47,24 +48,6 @@ static void tap_power(double *total, double *rest) {
 #define RS_T 8
 #define DEPTH 12
 #define BRANCH 17
-
-static uint64_t rng;
-static double uniform(void) {
-  rng ^= rng << 13;
-  rng ^= rng >> 7;
-  rng ^= rng << 17;
-  return ((rng >> 11) + 0.5) / 9007199254740992.0;
-}
-static double gaussian(void) {
-  double radius = uniform();
-  double angle = uniform();
-  return sqrt(-2 * log(radius)) * cos(2 * M_PI * angle);
-}
-static void seed_rng(uint64_t seed) {
-  rng = seed * 0x9E3779B97F4A7C15ull + 12345;
-  for (int i = 0; i < 8; i++) uniform();
-}
-static int clamp16(long v) { return v > 32767 ? 32767 : (v < -32768 ? -32768 : (int)v); }
 
 /* ORDERS */
 
@@ -337,24 +320,6 @@ static int agc_sample(agc_t *a, double in_re, double in_im, double *out_re, doub
   return flag;
 }
 
-static void srrc(double *h, int taps, double rolloff) {
-  double energy = 0;
-  for (int k = 0; k < taps; k++) {
-    double t = (k - (taps - 1) / 2) / 2.0, v;
-    if (t == 0)
-      v = 1 - rolloff + 4 * rolloff / M_PI;
-    else if (fabs(fabs(t) - 1 / (4 * rolloff)) < 1e-9)
-      v = rolloff / sqrt(2) *
-          ((1 + 2 / M_PI) * sin(M_PI / (4 * rolloff)) + (1 - 2 / M_PI) * cos(M_PI / (4 * rolloff)));
-    else
-      v = (sin(M_PI * t * (1 - rolloff)) + 4 * rolloff * t * cos(M_PI * t * (1 + rolloff))) /
-          (M_PI * t * (1 - 16 * rolloff * rolloff * t * t));
-    h[k] = v;
-    energy += v * v;
-  }
-  for (int k = 0; k < taps; k++) h[k] /= sqrt(energy);
-}
-
 /* ONE CHANNEL */
 
 enum { RING = 4096 };
@@ -406,8 +371,6 @@ static void print_entry(void) {
   latest_entry = 0;
 }
 
-static int draw_level(int levels) { return 2 * (int)(uniform() * (levels + 1)) - levels; }
-
 static void channel_start(channel_t *c, const order_t *o, double es_n0, uint64_t seed) {
   memset(c, 0, sizeof(*c));
   c->order = o;
@@ -420,7 +383,7 @@ static void channel_start(channel_t *c, const order_t *o, double es_n0, uint64_t
   c->amplitude = sqrt(2 / o->energy);
   c->noise = es_n0 >= NOISELESS ? 0 : sqrt(o->energy * c->amplitude * c->amplitude / (2 * pow(10, es_n0 / 10)));
   agc_start(&c->agc, c->level, o->setpoint);
-  seed_rng(seed);
+  seed_random(seed, 12345, 8);
   eqm_reset(0);
   c->lag = -1;
 }

@@ -131,7 +131,8 @@ EQ_LOCK_FLAGS_plain_7 := -DFREQ_START_PLAIN=1 -DFREQ_AVG_SHIFT=7
 EQ_LOCK_FLAGS_plain_0 := -DFREQ_START_PLAIN=1 -DFREQ_AVG_SHIFT=0
 .PHONY: eq-lock
 
-$(EQ_LOCK_VARIANTS:%=$(EQ_BUILD)/eq_lock_%): $(EQ_BUILD)/eq_lock_%: $(EQ_DIR)/eq_lock.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c $(EQ_DIR)/eq_model.h
+$(EQ_LOCK_VARIANTS:%=$(EQ_BUILD)/eq_lock_%): $(EQ_BUILD)/eq_lock_%: $(EQ_DIR)/eq_lock.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c $(EQ_DIR)/eq_model.h \
+  $(EQ_DIR)/eq_study.h
 	@mkdir -p $(EQ_BUILD)
 	cc -O2 -I$(EQ_DIR) $(EQ_LOCK_FLAGS_$*) -o $@.$$$$ $(EQ_DIR)/eq_lock.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c -lm && mv -f $@.$$$$ $@
 
@@ -149,11 +150,11 @@ eq-lock: $(EQ_LOCK_VARIANTS:%=$(EQ_BUILD)/eq_lock_%)
 EQ_FALL_SRC := $(EQ_DIR)/eq_fall.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_source.c
 .PHONY: eq-fall
 
-$(EQ_BUILD)/eq_fall: $(EQ_FALL_SRC) $(EQ_DIR)/eq_model.h
+$(EQ_BUILD)/eq_fall: $(EQ_FALL_SRC) $(EQ_DIR)/eq_model.h $(EQ_DIR)/eq_study.h
 	@mkdir -p $(EQ_BUILD)
 	cc -O2 -I$(EQ_DIR) -o $@.$$$$ $(EQ_FALL_SRC) -lm && mv -f $@.$$$$ $@
 
-$(EQ_BUILD)/eq_fall_fourth: $(EQ_FALL_SRC) $(EQ_DIR)/eq_model.h
+$(EQ_BUILD)/eq_fall_fourth: $(EQ_FALL_SRC) $(EQ_DIR)/eq_model.h $(EQ_DIR)/eq_study.h
 	@mkdir -p $(EQ_BUILD)
 	cc -O2 -I$(EQ_DIR) -DSPELL_STEP=1024 -o $@.$$$$ $(EQ_FALL_SRC) -lm && mv -f $@.$$$$ $@
 
@@ -193,11 +194,12 @@ EQ_1024_FLAGS_agc_pool_bounded_fresh_33 := $(EQ_1024_FLAGS_agc_pool_bounded) -DS
 .PHONY: eq-1024 eq-1024-cma eq-1024-lms eq-1024-phase eq-1024-gears eq-1024-acquire eq-1024-step \
   eq-1024-depth eq-1024-handover eq-1024-step-agc
 
-$(EQ_BUILD)/eq_1024: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
+$(EQ_BUILD)/eq_1024: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h $(EQ_DIR)/eq_study.h
 	@mkdir -p $(EQ_BUILD)
 	cc -O2 -I$(EQ_DIR) -o $@.$$$$ $(EQ_1024_SRC) -lm && mv -f $@.$$$$ $@
 
-$(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_VARIANTS)): $(EQ_BUILD)/eq_1024_%: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h
+$(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_VARIANTS)): $(EQ_BUILD)/eq_1024_%: $(EQ_1024_SRC) $(EQ_DIR)/eq_model.h \
+  $(EQ_DIR)/eq_study.h
 	@mkdir -p $(EQ_BUILD)
 	cc -O2 -I$(EQ_DIR) $(EQ_1024_FLAGS_$*) -o $@.$$$$ $(EQ_1024_SRC) -lm && mv -f $@.$$$$ $@
 
@@ -271,7 +273,7 @@ eq-1024-step-agc: $(addprefix $(EQ_BUILD)/eq_1024_,$(EQ_1024_STEP_AGC))
 # left out for reference. Not part of make test.
 .PHONY: eq-step eq-step-burst eq-step-ramp
 
-$(EQ_BUILD)/eq_step: $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h
+$(EQ_BUILD)/eq_step: $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h $(EQ_DIR)/eq_study.h
 	@mkdir -p $(EQ_BUILD)
 	cc -O2 -I$(EQ_DIR) -o $@.$$$$ $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c -lm && mv -f $@.$$$$ $@
 
@@ -280,7 +282,8 @@ eq-step: $(EQ_BUILD)/eq_step
 	$(EQ_BUILD)/eq_step writes 8
 	$(EQ_BUILD)/eq_step steady 4 250000
 
-$(EQ_BUILD)/eq_step_detector_off: $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h
+$(EQ_BUILD)/eq_step_detector_off: $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c $(EQ_DIR)/eq_model.h \
+  $(EQ_DIR)/eq_study.h
 	@mkdir -p $(EQ_BUILD)
 	cc -O2 -I$(EQ_DIR) -DLEVEL_DETECTOR=0 -o $@.$$$$ $(EQ_DIR)/eq_step.c $(EQ_DIR)/eq_model.c -lm && mv -f $@.$$$$ $@
 
