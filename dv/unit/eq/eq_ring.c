@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "eq_ring_table.h"
+#include "eq_study.h"
 
 /* Decision-free carrier statistics of the equalizer before LMS, plain fourth
    power against the ring-weighted one, on the detector arithmetic of the
@@ -18,11 +19,6 @@
 #define STAT_SYMBOLS 200000
 #define SEEDS 16
 
-static const char *names[ORDERS] = {"16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM"};
-static const int limit[ORDERS] = {3, 5, 7, 11, 15};
-static const int corner[ORDERS] = {3, 3, 7, 7, 15};
-static const double energy[ORDERS] = {10, 20, 42, 82, 170};
-
 /* present detector: input shift, order scaling a, gear slowing j_w and j_n */
 static const int old_shift[ORDERS] = {5, 5, 6, 7, 7};
 static const int old_scale[ORDERS] = {0, 1, 0, 4, 0};
@@ -35,31 +31,6 @@ static const int ring_product[ORDERS] = {6, 7, 6, 7, 6};
 static int ring_wide_slow[ORDERS] = {0, 1, 0, 1, 0};
 static int ring_narrow_slow[ORDERS] = {0, 2, 0, 2, 0};
 static int ring_freq_shift[ORDERS] = {12, 17, 12, 16, 12};
-
-/* ---------------------------------------------------------------- random */
-static uint64_t rng_state;
-
-static void seed_rng(uint64_t seed) { rng_state = seed * 0x9E3779B97F4A7C15ull + 1; }
-
-static double uniform(void) {
-  rng_state ^= rng_state << 13;
-  rng_state ^= rng_state >> 7;
-  rng_state ^= rng_state << 17;
-  return ((rng_state >> 11) + 0.5) / 9007199254740992.0;
-}
-
-static double gaussian(void) {
-  double radius = uniform();
-  double angle = uniform();
-  return sqrt(-2 * log(radius)) * cos(2 * M_PI * angle);
-}
-
-static void draw(int order, int *re, int *im) {
-  do {
-    *re = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
-    *im = 2 * (int)(uniform() * (limit[order] + 1)) - limit[order];
-  } while (abs(*re) > corner[order] && abs(*im) > corner[order]);
-}
 
 /* ------------------------------------------------------------ arithmetic */
 static int64_t asr(int64_t v, int n) { return v >= 0 ? (v >> n) : -((-v + ((int64_t)1 << n) - 1) >> n); }
@@ -140,9 +111,12 @@ static detect_t detect_ring(int order, const table_t *t, int64_t zre, int64_t zi
    ratio to the constellation. */
 static void channel(int order, double theta, double interference_db, double scale_db, int *sre, int *sim,
                     int64_t *zre, int64_t *zim) {
-  draw(order, sre, sim);
+  double symbol_re, symbol_im;
+  draw_symbol(order, &symbol_re, &symbol_im);
+  *sre = (int)symbol_re;
+  *sim = (int)symbol_im;
   double a = 512 * pow(10, scale_db / 20);
-  double sigma = 512 * sqrt(energy[order] / 2 * pow(10, interference_db / 10));
+  double sigma = 512 * sqrt(order_energy[order] / 2 * pow(10, interference_db / 10));
   double c = cos(theta), s = sin(theta);
   double re = a * (*sre * c - *sim * s) + sigma * gaussian();
   double im = a * (*sre * s + *sim * c) + sigma * gaussian();
@@ -160,10 +134,10 @@ static void channel(int order, double theta, double interference_db, double scal
 
 static int rings(int order, double *ring) {
   int count = 0;
-  for (int a = 1; a <= limit[order]; a += 2)
-    for (int b = 1; b <= limit[order]; b += 2) {
-      if (a > corner[order] && b > corner[order]) continue;
-      double r = (a * a + b * b) / energy[order];
+  for (int a = 1; a <= order_levels[order]; a += 2)
+    for (int b = 1; b <= order_levels[order]; b += 2) {
+      if (a > order_corner[order] && b > order_corner[order]) continue;
+      double r = (a * a + b * b) / order_energy[order];
       int known = 0;
       for (int i = 0; i < count; i++) known |= fabs(ring[i] - r) < 1e-9;
       if (!known) ring[count++] = r;
@@ -205,10 +179,10 @@ static void make_table(int order, double interference_db, table_t *t) {
   for (int b = 0; b + 1 < t->bins; b++) t->threshold[b] = (int)lround(64 * (ring[b] + ring[b + 1]));
   double mean_k[MAX_BINS] = {0}, power[MAX_BINS] = {0};
   long hits[MAX_BINS] = {0};
-  seed_rng(7);
+  seed_random(7, 1, 0);
   int shift = ring_shift[order];
   double scale = 1 << (2 * (9 - shift));
-  int64_t mean = (int64_t)lround(energy[order] * scale);
+  int64_t mean = (int64_t)lround(order_energy[order] * scale);
   for (int n = 0; n < STAT_SYMBOLS; n++) {
     int sre, sim;
     int64_t zre, zim, u, v, q2;
@@ -255,11 +229,11 @@ static stats_t measure(int order, int ring, const table_t *t, double interferenc
   stats_t out;
   double sk = 0, skk = 0, se = 0, see = 0, sp = 0, sm = 0, sg = 0, sgg = 0;
   int shift = ring ? ring_shift[order] : old_shift[order];
-  double nominal = energy[order] * (1 << (2 * (9 - shift)));
+  double nominal = order_energy[order] * (1 << (2 * (9 - shift)));
   int64_t mean = (int64_t)lround(nominal * (mean_follows ? pow(10, scale_db / 10) : 1));
   const double angle = 2 * M_PI / 180;
   int64_t last_re = 0, last_im = 0;
-  seed_rng(11);
+  seed_random(11, 1, 0);
   for (int n = 0; n < STAT_SYMBOLS; n++) {
     int sre, sim;
     int64_t zre, zim;
@@ -322,8 +296,8 @@ static int run_loop(int order, const loop_cfg *cfg, const table_t *t, double res
   int narrow = 0, index[4] = {0}, good = 0;
   double square = 0;
   int shift = cfg->ring ? ring_shift[order] : old_shift[order];
-  int64_t mean = (int64_t)lround(energy[order] * (1 << (2 * (9 - shift))));
-  seed_rng(seed);
+  int64_t mean = (int64_t)lround(order_energy[order] * (1 << (2 * (9 - shift))));
+  seed_random(seed, 1, 0);
   double phase0 = uniform();
   *narrow_at = -1;
   for (int n = 0; n < symbols; n++) {
@@ -412,7 +386,7 @@ static void part_bandwidths(void) {
       double bw, zw, bn, zn;
       loop_figures(st.slope, wide_gain, cross ? ring_wide_slow[o] : 0, &bw, &zw);
       loop_figures(st.slope, narrow_gain, cross ? ring_narrow_slow[o] : 0, &bn, &zn);
-      printf("%-8s %-10s %9.1f %8.4f %8.2f %8.4f %8.2f   %s\n", names[o], cross ? "ring" : "plain", st.slope, bw, zw,
+      printf("%-8s %-10s %9.1f %8.4f %8.2f %8.4f %8.2f   %s\n", order_names[o], cross ? "ring" : "plain", st.slope, bw, zw,
              bn, zn, levels[i] < -50 ? "clean" : "-20 dB");
     }
   printf("\nFrequency term at the reset gain 8 / 2^(12 + j_f): time constant 2^(19 + j_f) / slope symbols\n");
@@ -423,7 +397,7 @@ static void part_bandwidths(void) {
     for (int i = 0; i < 2; i++) {
       stats_t st = measure(o, cross, &t, levels[i], 0, 1);
       double tau = pow(2, 19 + (cross ? ring_freq_shift[o] - 12 : 0)) / st.fslope;
-      printf("%-8s %-6s G slope %9.1f, spread %9.1f, time constant %8.0f symbols, B_L T %.6f\n", names[o],
+      printf("%-8s %-6s G slope %9.1f, spread %9.1f, time constant %8.0f symbols, B_L T %.6f\n", order_names[o],
              levels[i] < -50 ? "clean" : "-20 dB", st.fslope, st.fspread, tau, 1 / (4 * tau));
     }
   }
@@ -444,7 +418,7 @@ static void part_statistics(void) {
     make_table(o, -100, &t_clean);
     const char *label[3] = {"plain (present)", "ring, table at -20 dB", "ring, table clean"};
     for (int k = 0; k < 3; k++) {
-      printf("%-8s %-22s", names[o], label[k]);
+      printf("%-8s %-22s", order_names[o], label[k]);
       for (int i = 0; i < 6; i++) {
         stats_t s = measure(o, k != 0, k == 2 ? &t_clean : &t20, levels[i], 0, 1);
         printf(" %7.3f", s.ratio);
@@ -461,7 +435,7 @@ static void part_statistics(void) {
     make_table(o, -20, &t20);
     double level = (o == 1 || o == 3) ? -20 : -15;
     for (int follows = 1; follows >= 0; follows--) {
-      printf("%-8s %-10s", names[o], follows ? "measured" : "fixed");
+      printf("%-8s %-10s", order_names[o], follows ? "measured" : "fixed");
       for (int i = 0; i < 6; i++) printf(" %7.3f", measure(o, 1, &t20, level, scales[i], follows).ratio);
       printf("  %5.3f\n", measure(o, 0, &t20, level, 0, 1).ratio);
     }
@@ -476,11 +450,11 @@ static void part_statistics(void) {
       table_t t;
       committed_table(o, &t);
       stats_t p = measure(o, 0, &t, at[i], 0, 1);
-      printf("%-8s %-22s %6.0f %9.1f %9.1f %11.1f %11.1f\n", names[o], "plain (present)", at[i], p.slope, p.lock,
+      printf("%-8s %-22s %6.0f %9.1f %9.1f %11.1f %11.1f\n", order_names[o], "plain (present)", at[i], p.slope, p.lock,
              p.fslope, p.fspread);
       if (o == 1 || o == 3) {
         stats_t r = measure(o, 1, &t, at[i], 0, 1);
-        printf("%-8s %-22s %6.0f %9.1f %9.1f %11.1f %11.1f\n", names[o], "ring (committed)", at[i], r.slope, r.lock,
+        printf("%-8s %-22s %6.0f %9.1f %9.1f %11.1f %11.1f\n", order_names[o], "ring (committed)", at[i], r.slope, r.lock,
                r.fslope, r.fspread);
       }
     }
@@ -497,7 +471,7 @@ static void part_table_check(void) {
     for (int b = 0; b < t.bins; b++)
       bad += t.mantissa[b] != c.mantissa[b] || t.shift[b] != c.shift[b] ||
              (b + 1 < t.bins && t.threshold[b] != c.threshold[b]);
-    printf("%-8s %d bins, %s\n", names[o], c.bins, bad ? "DIFFERS" : "same");
+    printf("%-8s %d bins, %s\n", order_names[o], c.bins, bad ? "DIFFERS" : "same");
   }
   if (bad) {
     printf("FAILED: regenerate the table\n");
@@ -520,12 +494,12 @@ static void part_loops(int symbols) {
     loop_cfg ring = {1, ring_wide_slow[o], ring_narrow_slow[o], ring_freq_shift[o], (int64_t)1 << 27, 640, 320};
     const loop_cfg *cfgs[2] = {&present, &ring};
     const char *label[2] = {"present", "ring"};
-    printf("%-8s %-8s %5s", names[o], "detector", "dB");
+    printf("%-8s %-8s %5s", order_names[o], "detector", "dB");
     for (int r = 0; r < 6; r++) printf("  %5.1f%% Rs   ", 100 * residuals[r]);
     printf("\n");
     for (int k = 0; k < 2; k++)
       for (int i = 0; i < 4; i++) {
-        printf("%-8s %-8s %5.0f", names[o], label[k], levels[i]);
+        printf("%-8s %-8s %5.0f", order_names[o], label[k], levels[i]);
         for (int r = 0; r < 6; r++) {
           int locked = 0, times[SEEDS], count = 0;
           for (int seed = 1; seed <= SEEDS; seed++) {
