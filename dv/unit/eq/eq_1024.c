@@ -32,15 +32,8 @@ void eqs_slot(int ch, int apply);
 
 static const char *profile_names[PROFILES] = {"clean", "in-span", "long"};
 
-/* Echoes in T/2 samples from the main path, as the top-level profiles set
-   them */
-typedef struct {
-  int count;
-  int delay[4];
-  double re[4], im[4];
-} profile_t;
-
-static const profile_t profiles[PROFILES] = {
+/* echoes of the top-level profiles */
+static const echo_profile_t profiles[PROFILES] = {
     {0, {0}, {0}, {0}},
     {3, {-4, 4, 9}, {0.07, -0.12, 0.04}, {-0.07, 0.12, 0.04}},
     {4, {-4, 4, 9, 14}, {0.07, -0.12, 0.04, 0.0}, {-0.07, 0.12, 0.04, -0.178}},
@@ -86,49 +79,31 @@ static int decision_at(int back, int part) { return dec_ring[(dec_newest - back 
 /* SYMBOL SOURCE */
 
 typedef struct {
-  const profile_t *profile;
+  const echo_profile_t *profile;
   double sigma;
-  double sym_re[HISTORY], sym_im[HISTORY];
-  double clean_re[2 * HISTORY], clean_im[2 * HISTORY];
+  symbol_line_t line;
 } source_t;
 
 static void source_start(source_t *s, int profile, double es_n0) {
   memset(s, 0, sizeof(*s));
   s->profile = &profiles[profile];
   s->sigma = es_n0 >= NOISELESS ? 0 : SCALE * sqrt(ENERGY / 2 * pow(10, -es_n0 / 10));
-  for (int k = 0; k < HISTORY; k++) {
-    s->sym_re[k] = draw_level(LEVELS);
-    s->sym_im[k] = draw_level(LEVELS);
+  for (int k = 0; k < LINE_HISTORY; k++) {
+    s->line.symbol_re[k] = draw_level(LEVELS);
+    s->line.symbol_im[k] = draw_level(LEVELS);
   }
 }
 
 /* Two T/2 samples of the symbol 8 back, on time and half a symbol later,
    through the echoes and the noise */
 static void source_symbol(source_t *s, int in_re[2], int in_im[2]) {
-  memmove(&s->sym_re[1], &s->sym_re[0], sizeof(double) * (HISTORY - 1));
-  memmove(&s->sym_im[1], &s->sym_im[0], sizeof(double) * (HISTORY - 1));
-  s->sym_re[0] = draw_level(LEVELS);
-  s->sym_im[0] = draw_level(LEVELS);
+  double symbol_re = draw_level(LEVELS);
+  double symbol_im = draw_level(LEVELS);
+  line_push(&s->line, symbol_re, symbol_im);
   for (int half = 0; half < 2; half++) {
-    const int c = 8, base = 8;
-    double re, im;
-    if (half == 0) {
-      re = s->sym_re[c];
-      im = s->sym_im[c];
-    } else {
-      re = 0.6 * (s->sym_re[c] + s->sym_re[c - 1]) - 0.1 * (s->sym_re[c + 1] + s->sym_re[c - 2]);
-      im = 0.6 * (s->sym_im[c] + s->sym_im[c - 1]) - 0.1 * (s->sym_im[c + 1] + s->sym_im[c - 2]);
-    }
-    memmove(&s->clean_re[1], &s->clean_re[0], sizeof(double) * (2 * HISTORY - 1));
-    memmove(&s->clean_im[1], &s->clean_im[0], sizeof(double) * (2 * HISTORY - 1));
-    s->clean_re[0] = re;
-    s->clean_im[0] = im;
-    double yr = s->clean_re[base], yi = s->clean_im[base];
-    for (int e = 0; e < s->profile->count; e++) {
-      int k = base + s->profile->delay[e];
-      yr += s->profile->re[e] * s->clean_re[k] - s->profile->im[e] * s->clean_im[k];
-      yi += s->profile->re[e] * s->clean_im[k] + s->profile->im[e] * s->clean_re[k];
-    }
+    double yr, yi;
+    line_sample(&s->line, half);
+    line_echo(&s->line, s->profile, &yr, &yi);
     in_re[half] = clamp16(lround(SCALE * yr + s->sigma * gaussian()));
     in_im[half] = clamp16(lround(SCALE * yi + s->sigma * gaussian()));
   }
@@ -214,7 +189,7 @@ static void channel_symbol(channel_t *c) {
   int in_re[2], in_im[2];
   source_symbol(&c->source, in_re, in_im);
   if (c->given_lag >= 0 && c->lms) {
-    int re = (int)c->source.sym_re[c->given_lag], im = (int)c->source.sym_im[c->given_lag];
+    int re = (int)c->source.line.symbol_re[c->given_lag], im = (int)c->source.line.symbol_im[c->given_lag];
     for (int turn = 0; turn < c->given_turn; turn++) {
       int w = re;
       re = -im;
@@ -671,8 +646,8 @@ static void study_depth(void) {
           for (int n = 0; n < DEPTH_SYMBOLS; n++) {
             if (n == 8000) c.setup.cma_step = steps[s][1];
             channel_symbol(&c);
-            sent[n][0] = (int)c.source.sym_re[0];
-            sent[n][1] = (int)c.source.sym_im[0];
+            sent[n][0] = (int)c.source.line.symbol_re[0];
+            sent[n][1] = (int)c.source.line.symbol_im[0];
             decided[n][0] = c.d_re;
             decided[n][1] = c.d_im;
             slicer[n][0] = c.z_re;
@@ -753,8 +728,8 @@ static void study_handover(const char *label, const char *variants) {
                 dd_from = eqm_stat(STAT_DD);
               }
               channel_symbol(&c);
-              sent[n][0] = (int)c.source.sym_re[0];
-              sent[n][1] = (int)c.source.sym_im[0];
+              sent[n][0] = (int)c.source.line.symbol_re[0];
+              sent[n][1] = (int)c.source.line.symbol_im[0];
               decided[n][0] = c.d_re;
               decided[n][1] = c.d_im;
               slicer[n][0] = c.z_re;
@@ -836,8 +811,8 @@ static void study_acquire(const char *label, int narrow_slow) {
           int settle = -1;
           for (int n = 0; n < ACQ_SYMBOLS; n++) {
             channel_symbol(&c);
-            sent[n][0] = (int)c.source.sym_re[0];
-            sent[n][1] = (int)c.source.sym_im[0];
+            sent[n][0] = (int)c.source.line.symbol_re[0];
+            sent[n][1] = (int)c.source.line.symbol_im[0];
             decided[n][0] = c.d_re;
             decided[n][1] = c.d_im;
             slicer[n][0] = c.z_re;

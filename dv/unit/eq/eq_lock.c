@@ -24,7 +24,6 @@ void eqs_slot(int ch, int apply);
 #define SLOT 8 /* symbols of a slot */
 #define ENTER 12288
 #define EXIT 16384
-#define HISTORY 64
 
 /* LMS from 8 good posts in a row, back after 4 bad ones, as the sequencer
    runs it. After the first narrow gear each run counts the losses of the
@@ -42,13 +41,12 @@ typedef struct {
 /* dwell: symbols of narrow gear before a good post counts, 0 as built */
 static lock_t run(int order, int dfe, double residual, int dwell, uint64_t seed) {
   lock_t r = {-1, 0, 0, 0, -1, 0};
-  double sym_re[HISTORY] = {0}, sym_im[HISTORY] = {0};
-  double clean_re[2 * HISTORY] = {0}, clean_im[2 * HISTORY] = {0};
+  symbol_line_t line = {0};
   int good_run = 0, bad_run = 0, lms = 0, gear = 0, wide_posts = 0, counted = 0, narrow_age = 0;
   seed_random(seed, 999, 0);
   eqm_reset(0);
   eqs_start(0, residual / 2);
-  for (int k = 0; k < HISTORY; k++) draw_symbol(order, &sym_re[k], &sym_im[k]);
+  for (int k = 0; k < LINE_HISTORY; k++) draw_symbol(order, &line.symbol_re[k], &line.symbol_im[k]);
   for (int n = 0; n < SYMBOLS; n++) {
     if (n % SLOT == 0) {
       if (n > 0) {
@@ -69,22 +67,13 @@ static lock_t run(int order, int dfe, double residual, int dwell, uint64_t seed)
       eqm_slot(0, order, dfe, lms ? EQM_LMS : EQM_CMA, 0, 0, 1, 1, EQM_GAIN(6, 7, 7, 13), EQM_GAIN(8, 10, 12, 19),
                EQM_GAIN(13, 13, 11, 20), 10);
     }
-    memmove(&sym_re[1], &sym_re[0], sizeof(double) * (HISTORY - 1));
-    memmove(&sym_im[1], &sym_im[0], sizeof(double) * (HISTORY - 1));
-    draw_symbol(order, &sym_re[0], &sym_im[0]);
+    double symbol_re, symbol_im;
+    draw_symbol(order, &symbol_re, &symbol_im);
+    line_push(&line, symbol_re, symbol_im);
     for (int half = 0; half < 2; half++) {
-      const int c = 8;
-      double re, im;
-      if (half == 0) { re = sym_re[c]; im = sym_im[c]; }
-      else {
-        re = 0.6 * (sym_re[c] + sym_re[c - 1]) - 0.1 * (sym_re[c + 1] + sym_re[c - 2]);
-        im = 0.6 * (sym_im[c] + sym_im[c - 1]) - 0.1 * (sym_im[c + 1] + sym_im[c - 2]);
-      }
-      memmove(&clean_re[1], &clean_re[0], sizeof(double) * (2 * HISTORY - 1));
-      memmove(&clean_im[1], &clean_im[0], sizeof(double) * (2 * HISTORY - 1));
-      clean_re[0] = re; clean_im[0] = im;
-      int in_re = (int)lround(512 * clean_re[8]);
-      int in_im = (int)lround(512 * clean_im[8]);
+      line_sample(&line, half);
+      int in_re = (int)lround(512 * line.clean_re[LINE_MAIN]);
+      int in_im = (int)lround(512 * line.clean_im[LINE_MAIN]);
       in_re = in_re > 32767 ? 32767 : (in_re < -32768 ? -32768 : in_re);
       in_im = in_im > 32767 ? 32767 : (in_im < -32768 ? -32768 : in_im);
       int rot_re, rot_im, s_re, s_im, d_re, d_im, held, post_valid, post;

@@ -26,20 +26,12 @@ void eqs_slot(int ch, int apply);
 #define ENTER 12288
 #define EXIT 16384
 #define MER_SYMBOLS 2000
-#define HISTORY 64
 #define PROFILES 4
 
 static const char *profile_names[PROFILES] = {"corner", "in-span", "long", "far"};
 
-/* Echoes in T/2 samples from the main path, as the top-level profiles set
-   them (main path 6 samples late) */
-typedef struct {
-  int count;
-  int delay[4];
-  double re[4], im[4];
-} profile_t;
-
-static const profile_t profiles[PROFILES] = {
+/* echoes of the top-level profiles (main path 6 samples late) */
+static const echo_profile_t profiles[PROFILES] = {
     {0, {0}, {0}, {0}},
     {3, {-4, 4, 9}, {0.07, -0.12, 0.04}, {-0.07, 0.12, 0.04}},
     {4, {-4, 4, 9, 14}, {0.07, -0.12, 0.04, 0.0}, {-0.07, 0.12, 0.04, -0.178}},
@@ -61,9 +53,8 @@ typedef struct {
 static result_t run(int order, int dfe, int profile, double residual, double es_n0, uint64_t seed) {
   result_t r = {-1, -1, 0, 0, 0};
   int forced_at = -1;
-  const profile_t *p = &profiles[profile];
-  double sym_re[HISTORY] = {0}, sym_im[HISTORY] = {0};
-  double clean_re[2 * HISTORY] = {0}, clean_im[2 * HISTORY] = {0};
+  const echo_profile_t *p = &profiles[profile];
+  symbol_line_t line = {0};
   double sigma = 512 * sqrt(order_energy[order] / 2 * pow(10, -es_n0 / 10));
   double power = 0;
   int good_run = 0, bad_run = 0, lms = 0;
@@ -71,7 +62,7 @@ static result_t run(int order, int dfe, int profile, double residual, double es_
   eqm_reset(0);
   eqs_start(0, residual / 2);
   /* symbols run 8 ahead, so pre-echoes and the mid sample see the future */
-  for (int k = 0; k < HISTORY; k++) draw_symbol(order, &sym_re[k], &sym_im[k]);
+  for (int k = 0; k < LINE_HISTORY; k++) draw_symbol(order, &line.symbol_re[k], &line.symbol_im[k]);
   for (int n = 0; n < SYMBOLS; n++) {
     if (n % SLOT == 0) {
       if (n > 0) {
@@ -100,32 +91,14 @@ static result_t run(int order, int dfe, int profile, double residual, double es_
       eqm_slot(0, order, dfe, lms && !forced ? EQM_LMS : EQM_CMA, 0, 0, 1, 1, EQM_GAIN(6, 7, 7, 13), EQM_GAIN(8, 10, 12, 19),
                EQM_GAIN(13, 13, 11, 20), 10);
     }
-    memmove(&sym_re[1], &sym_re[0], sizeof(double) * (HISTORY - 1));
-    memmove(&sym_im[1], &sym_im[0], sizeof(double) * (HISTORY - 1));
-    draw_symbol(order, &sym_re[0], &sym_im[0]);
-    /* two T/2 samples of symbol c = sym[8]: on time, then half a symbol later */
+    double symbol_re, symbol_im;
+    draw_symbol(order, &symbol_re, &symbol_im);
+    line_push(&line, symbol_re, symbol_im);
+    /* two T/2 samples of the symbol LINE_SYMBOL back, on time and half a symbol later */
     for (int half = 0; half < 2; half++) {
-      const int c = 8;
-      double re, im;
-      if (half == 0) {
-        re = sym_re[c];
-        im = sym_im[c];
-      } else {
-        re = 0.6 * (sym_re[c] + sym_re[c - 1]) - 0.1 * (sym_re[c + 1] + sym_re[c - 2]);
-        im = 0.6 * (sym_im[c] + sym_im[c - 1]) - 0.1 * (sym_im[c + 1] + sym_im[c - 2]);
-      }
-      memmove(&clean_re[1], &clean_re[0], sizeof(double) * (2 * HISTORY - 1));
-      memmove(&clean_im[1], &clean_im[0], sizeof(double) * (2 * HISTORY - 1));
-      clean_re[0] = re;
-      clean_im[0] = im;
-      /* the output sample is the clean stream 8 samples back, plus echoes */
-      const int base = 8;
-      double yr = clean_re[base], yi = clean_im[base];
-      for (int e = 0; e < p->count; e++) {
-        int k = base + p->delay[e];
-        yr += p->re[e] * clean_re[k] - p->im[e] * clean_im[k];
-        yi += p->re[e] * clean_im[k] + p->im[e] * clean_re[k];
-      }
+      line_sample(&line, half);
+      double yr, yi;
+      line_echo(&line, p, &yr, &yi);
       int in_re = (int)lround(512 * yr + sigma * gaussian());
       int in_im = (int)lround(512 * yi + sigma * gaussian());
       in_re = in_re > 32767 ? 32767 : (in_re < -32768 ? -32768 : in_re);

@@ -4,6 +4,7 @@
 #include <math.h>
 #include <stdint.h>
 #include <stdlib.h>
+#include <string.h>
 
 /* RANDOM SOURCE */
 
@@ -56,6 +57,65 @@ static inline void draw_symbol(int order, double *re, double *im) {
 }
 
 static inline int clamp16(long v) { return v > 32767 ? 32767 : (v < -32768 ? -32768 : (int)v); }
+
+/* SYMBOL LINE */
+
+/* Symbols and the clean T/2 stream of a channel without shaping filters.
+   The two samples of a step are made for the symbol LINE_SYMBOL places back
+   and leave the clean stream LINE_MAIN samples back, so that the
+   half-symbol sample and a pre-echo see the symbols that follow. */
+#define LINE_HISTORY 64
+#define LINE_SYMBOL 8
+#define LINE_MAIN 8
+
+typedef struct {
+  double symbol_re[LINE_HISTORY], symbol_im[LINE_HISTORY];
+  double clean_re[2 * LINE_HISTORY], clean_im[2 * LINE_HISTORY];
+} symbol_line_t;
+
+/* echoes in T/2 samples from the main path */
+typedef struct {
+  int count;
+  int delay[4];
+  double re[4], im[4];
+} echo_profile_t;
+
+static inline void line_push(symbol_line_t *line, double re, double im) {
+  memmove(&line->symbol_re[1], &line->symbol_re[0], sizeof(double) * (LINE_HISTORY - 1));
+  memmove(&line->symbol_im[1], &line->symbol_im[0], sizeof(double) * (LINE_HISTORY - 1));
+  line->symbol_re[0] = re;
+  line->symbol_im[0] = im;
+}
+
+/* on time for half 0, else half a symbol later */
+static inline void line_sample(symbol_line_t *line, int half) {
+  const int c = LINE_SYMBOL;
+  const double *sym_re = line->symbol_re, *sym_im = line->symbol_im;
+  double re, im;
+  if (half == 0) {
+    re = sym_re[c];
+    im = sym_im[c];
+  } else {
+    re = 0.6 * (sym_re[c] + sym_re[c - 1]) - 0.1 * (sym_re[c + 1] + sym_re[c - 2]);
+    im = 0.6 * (sym_im[c] + sym_im[c - 1]) - 0.1 * (sym_im[c + 1] + sym_im[c - 2]);
+  }
+  memmove(&line->clean_re[1], &line->clean_re[0], sizeof(double) * (2 * LINE_HISTORY - 1));
+  memmove(&line->clean_im[1], &line->clean_im[0], sizeof(double) * (2 * LINE_HISTORY - 1));
+  line->clean_re[0] = re;
+  line->clean_im[0] = im;
+}
+
+static inline void line_echo(const symbol_line_t *line, const echo_profile_t *profile, double *re, double *im) {
+  const int base = LINE_MAIN;
+  double yr = line->clean_re[base], yi = line->clean_im[base];
+  for (int e = 0; e < profile->count; e++) {
+    int k = base + profile->delay[e];
+    yr += profile->re[e] * line->clean_re[k] - profile->im[e] * line->clean_im[k];
+    yi += profile->re[e] * line->clean_im[k] + profile->im[e] * line->clean_re[k];
+  }
+  *re = yr;
+  *im = yi;
+}
 
 /* FILTERS */
 
