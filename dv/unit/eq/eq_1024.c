@@ -7,14 +7,8 @@
 #include "eq_model.h"
 #include "eq_study.h"
 
-int eqm_lock(int ch, int enter, int exit_threshold);
 int eqm_stat(int which);
-int eqm_tap(int ch, int k, int part);
 void eqm_give_decision(int re, int im);
-void eqs_start(int ch, double offset);
-void eqs_rotate(int ch, int re, int im, int *out_re, int *out_im);
-void eqs_post(int ch, int foff);
-void eqs_slot(int ch, int apply);
 
 #define ORDER 5
 #define LEVELS 31
@@ -849,7 +843,6 @@ static void study_acquire(const char *label, int narrow_slow) {
         fflush(stdout);
       }
 }
-
 
 /* LEVEL STEPS */
 

@@ -18,12 +18,6 @@
    only the square orders make a measure of the turn. Arguments: label,
    seeds, and an MER in dB for white noise (clean without). */
 
-int eqm_lock(int ch, int enter, int exit_threshold);
-void eqs_start(int ch, double offset);
-void eqs_rotate(int ch, int re, int im, int *out_re, int *out_im);
-void eqs_post(int ch, int foff);
-void eqs_slot(int ch, int apply);
-
 #define SEEDS 16
 #define FALLS 6
 #define FALL_SPACING 6000

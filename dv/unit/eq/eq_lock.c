@@ -13,12 +13,6 @@
    of the model, and the third argument delays the count of good posts until
    the narrow gear has held for that many symbols. */
 
-int eqm_lock(int ch, int enter, int exit_threshold);
-void eqs_start(int ch, double offset);
-void eqs_rotate(int ch, int re, int im, int *out_re, int *out_im);
-void eqs_post(int ch, int foff);
-void eqs_slot(int ch, int apply);
-
 #define SEEDS 8
 #define SYMBOLS 30000
 #define SLOT 8 /* symbols of a slot */

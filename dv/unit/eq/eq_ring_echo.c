@@ -14,12 +14,6 @@
    the present model and with the model of an earlier build (see unit.mk), so
    both detectors meet the same channels. */
 
-int eqm_lock(int ch, int enter, int exit_threshold);
-void eqs_start(int ch, double offset);
-void eqs_rotate(int ch, int re, int im, int *out_re, int *out_im);
-void eqs_post(int ch, int foff);
-void eqs_slot(int ch, int apply);
-
 #define SEEDS 16
 #define SYMBOLS 30000
 #define SLOT 8 /* symbols of a slot */

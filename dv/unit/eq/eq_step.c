@@ -7,14 +7,12 @@
 #include "eq_model.h"
 #include "eq_study.h"
 
-int eqm_lock(int ch, int enter, int exit_threshold);
 long eqm_triggers(int ch);
 int eqm_level_avg(int ch);
 int eqm_outer_avg(int ch);
 int eqm_noise_avg(int ch);
 int eqm_spread_avg(int ch);
 int eqm_turn_avg(int ch);
-int eqm_tap(int ch, int k, int part);
 
 /* power of the feed-forward taps, and of all but the largest, in dB of one */
 static void tap_power(double *total, double *rest) {

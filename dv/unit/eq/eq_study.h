@@ -6,6 +6,16 @@
 #include <stdlib.h>
 #include <string.h>
 
+/* MODEL AND CARRIER */
+
+/* study entries of eq_model.c and eq_source.c that eq_model.h leaves out */
+int eqm_lock(int ch, int enter, int exit_threshold);
+int eqm_tap(int ch, int k, int part);
+void eqs_start(int ch, double offset);
+void eqs_rotate(int ch, int re, int im, int *out_re, int *out_im);
+void eqs_post(int ch, int foff);
+void eqs_slot(int ch, int apply);
+
 /* RANDOM SOURCE */
 
 /* One xorshift state for the whole program, since every study includes
