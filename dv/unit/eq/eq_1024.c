@@ -5,15 +5,10 @@
 #include <string.h>
 
 #include "eq_model.h"
+#include "eq_study.h"
 
-int eqm_lock(int ch, int enter, int exit_threshold);
 int eqm_stat(int which);
-int eqm_tap(int ch, int k, int part);
 void eqm_give_decision(int re, int im);
-void eqs_start(int ch, double offset);
-void eqs_rotate(int ch, int re, int im, int *out_re, int *out_im);
-void eqs_post(int ch, int foff);
-void eqs_slot(int ch, int apply);
 
 #define ORDER 5
 #define LEVELS 31
@@ -31,38 +26,12 @@ void eqs_slot(int ch, int apply);
 
 static const char *profile_names[PROFILES] = {"clean", "in-span", "long"};
 
-/* Echoes in T/2 samples from the main path, as the top-level profiles set
-   them */
-typedef struct {
-  int count;
-  int delay[4];
-  double re[4], im[4];
-} profile_t;
-
-static const profile_t profiles[PROFILES] = {
+/* echoes of the top-level profiles */
+static const echo_profile_t profiles[PROFILES] = {
     {0, {0}, {0}, {0}},
     {3, {-4, 4, 9}, {0.07, -0.12, 0.04}, {-0.07, 0.12, 0.04}},
     {4, {-4, 4, 9, 14}, {0.07, -0.12, 0.04, 0.0}, {-0.07, 0.12, 0.04, -0.178}},
 };
-
-static uint64_t rng;
-static double uniform(void) {
-  rng ^= rng << 13;
-  rng ^= rng >> 7;
-  rng ^= rng << 17;
-  return ((rng >> 11) + 0.5) / 9007199254740992.0;
-}
-static double gaussian(void) {
-  double radius = uniform();
-  double angle = uniform();
-  return sqrt(-2 * log(radius)) * cos(2 * M_PI * angle);
-}
-static void seed_rng(uint64_t seed) {
-  rng = seed * 0x9E3779B97F4A7C15ull + 12345;
-  for (int i = 0; i < 8; i++) uniform();
-}
-static int draw_level(void) { return 2 * (int)(uniform() * (LEVELS + 1)) - LEVELS; }
-static int clamp16(long v) { return v > 32767 ? 32767 : (v < -32768 ? -32768 : (int)v); }
 
 static int compare_double(const void *a, const void *b) {
   double x = *(const double *)a, y = *(const double *)b;
@@ -104,49 +73,31 @@ static int decision_at(int back, int part) { return dec_ring[(dec_newest - back 
 /* SYMBOL SOURCE */
 
 typedef struct {
-  const profile_t *profile;
+  const echo_profile_t *profile;
   double sigma;
-  double sym_re[HISTORY], sym_im[HISTORY];
-  double clean_re[2 * HISTORY], clean_im[2 * HISTORY];
+  symbol_line_t line;
 } source_t;
 
 static void source_start(source_t *s, int profile, double es_n0) {
   memset(s, 0, sizeof(*s));
   s->profile = &profiles[profile];
   s->sigma = es_n0 >= NOISELESS ? 0 : SCALE * sqrt(ENERGY / 2 * pow(10, -es_n0 / 10));
-  for (int k = 0; k < HISTORY; k++) {
-    s->sym_re[k] = draw_level();
-    s->sym_im[k] = draw_level();
+  for (int k = 0; k < LINE_HISTORY; k++) {
+    s->line.symbol_re[k] = draw_level(LEVELS);
+    s->line.symbol_im[k] = draw_level(LEVELS);
   }
 }
 
 /* Two T/2 samples of the symbol 8 back, on time and half a symbol later,
    through the echoes and the noise */
 static void source_symbol(source_t *s, int in_re[2], int in_im[2]) {
-  memmove(&s->sym_re[1], &s->sym_re[0], sizeof(double) * (HISTORY - 1));
-  memmove(&s->sym_im[1], &s->sym_im[0], sizeof(double) * (HISTORY - 1));
-  s->sym_re[0] = draw_level();
-  s->sym_im[0] = draw_level();
+  double symbol_re = draw_level(LEVELS);
+  double symbol_im = draw_level(LEVELS);
+  line_push(&s->line, symbol_re, symbol_im);
   for (int half = 0; half < 2; half++) {
-    const int c = 8, base = 8;
-    double re, im;
-    if (half == 0) {
-      re = s->sym_re[c];
-      im = s->sym_im[c];
-    } else {
-      re = 0.6 * (s->sym_re[c] + s->sym_re[c - 1]) - 0.1 * (s->sym_re[c + 1] + s->sym_re[c - 2]);
-      im = 0.6 * (s->sym_im[c] + s->sym_im[c - 1]) - 0.1 * (s->sym_im[c + 1] + s->sym_im[c - 2]);
-    }
-    memmove(&s->clean_re[1], &s->clean_re[0], sizeof(double) * (2 * HISTORY - 1));
-    memmove(&s->clean_im[1], &s->clean_im[0], sizeof(double) * (2 * HISTORY - 1));
-    s->clean_re[0] = re;
-    s->clean_im[0] = im;
-    double yr = s->clean_re[base], yi = s->clean_im[base];
-    for (int e = 0; e < s->profile->count; e++) {
-      int k = base + s->profile->delay[e];
-      yr += s->profile->re[e] * s->clean_re[k] - s->profile->im[e] * s->clean_im[k];
-      yi += s->profile->re[e] * s->clean_im[k] + s->profile->im[e] * s->clean_re[k];
-    }
+    double yr, yi;
+    line_sample(&s->line, half);
+    line_echo(&s->line, s->profile, &yr, &yi);
     in_re[half] = clamp16(lround(SCALE * yr + s->sigma * gaussian()));
     in_im[half] = clamp16(lround(SCALE * yi + s->sigma * gaussian()));
   }
@@ -191,7 +142,7 @@ static void channel_start(channel_t *c, const setup_t *u, uint64_t seed) {
   c->lms_at = -1;
   c->forced_mode = -1;
   c->given_lag = -1;
-  seed_rng(seed);
+  seed_random(seed, 12345, 8);
   source_start(&c->source, u->profile, u->es_n0);
   eqm_reset(0);
   eqs_start(0, u->residual / 2);
@@ -232,7 +183,7 @@ static void channel_symbol(channel_t *c) {
   int in_re[2], in_im[2];
   source_symbol(&c->source, in_re, in_im);
   if (c->given_lag >= 0 && c->lms) {
-    int re = (int)c->source.sym_re[c->given_lag], im = (int)c->source.sym_im[c->given_lag];
+    int re = (int)c->source.line.symbol_re[c->given_lag], im = (int)c->source.line.symbol_im[c->given_lag];
     for (int turn = 0; turn < c->given_turn; turn++) {
       int w = re;
       re = -im;
@@ -689,8 +640,8 @@ static void study_depth(void) {
           for (int n = 0; n < DEPTH_SYMBOLS; n++) {
             if (n == 8000) c.setup.cma_step = steps[s][1];
             channel_symbol(&c);
-            sent[n][0] = (int)c.source.sym_re[0];
-            sent[n][1] = (int)c.source.sym_im[0];
+            sent[n][0] = (int)c.source.line.symbol_re[0];
+            sent[n][1] = (int)c.source.line.symbol_im[0];
             decided[n][0] = c.d_re;
             decided[n][1] = c.d_im;
             slicer[n][0] = c.z_re;
@@ -771,8 +722,8 @@ static void study_handover(const char *label, const char *variants) {
                 dd_from = eqm_stat(STAT_DD);
               }
               channel_symbol(&c);
-              sent[n][0] = (int)c.source.sym_re[0];
-              sent[n][1] = (int)c.source.sym_im[0];
+              sent[n][0] = (int)c.source.line.symbol_re[0];
+              sent[n][1] = (int)c.source.line.symbol_im[0];
               decided[n][0] = c.d_re;
               decided[n][1] = c.d_im;
               slicer[n][0] = c.z_re;
@@ -854,8 +805,8 @@ static void study_acquire(const char *label, int narrow_slow) {
           int settle = -1;
           for (int n = 0; n < ACQ_SYMBOLS; n++) {
             channel_symbol(&c);
-            sent[n][0] = (int)c.source.sym_re[0];
-            sent[n][1] = (int)c.source.sym_im[0];
+            sent[n][0] = (int)c.source.line.symbol_re[0];
+            sent[n][1] = (int)c.source.line.symbol_im[0];
             decided[n][0] = c.d_re;
             decided[n][1] = c.d_im;
             slicer[n][0] = c.z_re;
@@ -892,7 +843,6 @@ static void study_acquire(const char *label, int narrow_slow) {
         fflush(stdout);
       }
 }
-
 
 /* LEVEL STEPS */
 
@@ -1109,24 +1059,6 @@ static int agc_sample(agc_t *a, double in_re, double in_im, double *out_re, doub
   return flag;
 }
 
-static void srrc(double *h, int taps, double rolloff) {
-  double energy = 0;
-  for (int k = 0; k < taps; k++) {
-    double t = (k - (taps - 1) / 2) / 2.0, v;
-    if (t == 0)
-      v = 1 - rolloff + 4 * rolloff / M_PI;
-    else if (fabs(fabs(t) - 1 / (4 * rolloff)) < 1e-9)
-      v = rolloff / sqrt(2) *
-          ((1 + 2 / M_PI) * sin(M_PI / (4 * rolloff)) + (1 - 2 / M_PI) * cos(M_PI / (4 * rolloff)));
-    else
-      v = (sin(M_PI * t * (1 - rolloff)) + 4 * rolloff * t * cos(M_PI * t * (1 + rolloff))) /
-          (M_PI * t * (1 - 16 * rolloff * rolloff * t * t));
-    h[k] = v;
-    energy += v * v;
-  }
-  for (int k = 0; k < taps; k++) h[k] /= sqrt(energy);
-}
-
 enum { PART_DETECT, PART_SPAN, PART_RESTORE, PART_AFTER, PARTS };
 enum { AMP_END, AMP_EARLY, AMP_LATE, AMP_FIRST, AMP_SECOND, AMP_AGC_AFTER, AMPS };
 #define AMP_BLOCK 32
@@ -1168,7 +1100,7 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
   double noise = es_n0 >= NOISELESS ? 0 : sqrt(ENERGY * amplitude * amplitude / (2 * pow(10, es_n0 / 10)));
   agc_t agc;
   agc_start(&agc, level);
-  seed_rng(seed);
+  seed_random(seed, 12345, 8);
   eqm_reset(0);
 
   enum { SYMBOL_RING = 4096 };
@@ -1189,8 +1121,8 @@ static void step_run(int dfe, double es_n0, uint64_t seed, step_result_t *r) {
     int on_time = (t & 1) == 0;
     if (on_time) {
       int m = t / 2;
-      sent_re[m % SYMBOL_RING] = draw_level();
-      sent_im[m % SYMBOL_RING] = draw_level();
+      sent_re[m % SYMBOL_RING] = draw_level(LEVELS);
+      sent_im[m % SYMBOL_RING] = draw_level(LEVELS);
       if (m % SLOT == 0) {
         if (m > 0) {
           int post = eqm_lock(0, ENTER, EXIT);
