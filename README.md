@@ -128,7 +128,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Proofs of isolation and ordering | every task proved, or bounded at its stated depth | 20 of 20 CI tasks pass on this build: the context store, the reads and writes of every stage with a context store (decimator, matched filter, interpolator, timing detector, AGC, derotator, equalizer), the sequencer's isolation at the shipped post counts (k-induction), the carrier mailbox and the scheduler's isolation without the sample data, all unbounded; the back end bounded at 48 cycles (first packet reached at step 44); the same properties pass in 24 simulation runs | `make formal-ci`; the bounded two-copy and scheduler tasks in `make formal` |
 | Planted faults (deliberate test bugs on copies) | each killed, proved equivalent or waived, at most two waived | 109 rows over every unit on this build: 91 killed, 16 proved equivalent, 2 waived with their reasons (m24, m83), none held; the property proofs of m58, m93, m107, m120 and m121 pass on this build |  `make mutants`, `make mutants-proofs` |
 
-`make ci` (`.ci/run`) passed on this build in a clean clone with an empty HOME on eight cores in 18 minutes (1,095 s), beside a release SER run on two cores: lint, elaboration, 91 planted faults killed and 18 survivors proved equivalent or waived, `make test` with 115 passing runs and the 4 failing runs of the known-issues list (`test-eq-converge`, `test-tb-lockdet-128`, `test-tb-agc-step-256-2-4`, `test-tb-burst-two-7`), each failing in its listed checks alone, `make coverage` and 20 of 20 proof tasks (661 s on two lanes). After that run only documents, the known-failure list of runs outside CI and the equalizer study programs changed. Release 1.0 passed it in 53 minutes, beside its layout.
+`make ci` (`.ci/run`) passed on this build in a clean clone with an empty HOME on eight cores in 19 minutes (1,139 s), with no other run beside it: lint, elaboration, 91 planted faults killed and 18 survivors proved equivalent or waived, `make test` with 115 passing runs and the 4 failing runs of the known-issues list (`test-eq-converge`, `test-tb-lockdet-128`, `test-tb-agc-step-256-2-4`, `test-tb-burst-two-7`), each failing in its listed checks alone, `make coverage` and 20 of 20 proof tasks (715 s on two lanes). Release 1.0 passed it in 53 minutes, beside its layout.
 
 ## Known issues
 
