@@ -102,6 +102,9 @@ Every figure below was measured by the make target named, on the eight-channel b
 | Echo profiles from blind start, 64- and 256-QAM, linear and decision feedback, a noise burst forcing constant modulus on two channels | every channel to transport-stream lock within 50,000 symbols, MER of the equalizer note (30 dB where it gives one), return without a restart or a carrier lock event | not met on this build, by the long-profile acquisitions alone: every burst channel that locked is back within 12,000 symbols without a restart or a carrier lock event on transmitter seeds 1 to 8 of `test-tb-echo` (15 of 15) and in `test-tb-echo-64` (2 of 2); the long-profile channels reach no transport-stream lock within 50,000 symbols on seeds 2 (the decision-feedback burst channel), 4 and 6 (the linear one), and on seed 3 the linear long-profile channel holds LOCK.TS on a stream with uncorrectable packets and a gap of 52 packets; seeds 1, 5, 7 and 8 and `test-tb-echo-64` met | `make test-tb-echo`, `-echo-seed-2` to `-8`, `test-tb-echo-64` |
 | The same at 32-QAM | as above | not met on this build on transmitter seeds 2 and 3, where the 32-QAM far-profile burst channel has clean decisions about 900 symbols after its burst and frame lock after about 6,500 but no transport-stream lock 12,000 symbols after it, without a restart or a carrier lock event; seeds 1 and 4 to 8 met, returns of 361 to 11,193 symbols | `make test-tb-echo-orders`, `-seed-2` to `-8` |
 | The same at 128-QAM | as above | met on this build on its one seed: every channel reaches transport-stream lock, and both burst channels are back after 9,568 symbols without a restart or a carrier lock event (release 1.0: the linear long-profile channel stayed in PHASE) | `make test-tb-echo-128` |
+| A clock and carrier ramp of 8,000 ppm and 10% of the symbol rate over 72,072 symbols on locked 256-QAM channels | no lock event, LOCK.TS held, no uncorrectable packet | met on this build: 8 of 8 seeds of the eight-channel run (32 channel ramps), 16 of 16 of the two-channel run and 8 of 8 of its variant from the first packet, no uncorrectable packet; one LOCK.TIMING first rise during a ramp (seed 6 of the variant, whose channel took LOCK.TS before LOCK.TIMING), which the run does not judge | `make test-tb-drift` (`DRIFT_SEED`), `test-tb-drift-two`, `-drift-two-first` |
+| Frame-lock falls from broken sync bytes on locked 256-QAM channels, every FSYNC pair | LOCK.FRAME, LOCK.TS and LOCK.EQ_DD back within the back-end note's 52 packets, no restart, no other lock event | met on this build: 360 of 360 falls over `FALL_SEED` 1 to 60, back after 26 to 50 packets (median 36) | `make test-tb-fsync-fall` (`FALL_SEED`) |
+| A noise burst of 500 symbols at the signal's power on a locked 64-QAM decision-feedback channel with echoes and a clean 256-QAM channel, two-channel build | both back in LOCK.EQ_DD and LOCK.TS within 12,000 symbols of the burst without a restart or a carrier lock event, then the MER of the equalizer note | not met on this build: 30 of 36 seeds (`BURST_TWO_SEED` 1 to 36) pass, no restart on any; the 256-QAM channel is not back on seeds 1 and 7 and back with a carrier lock event on seeds 17, 28 and 31, the 64-QAM channel not back on seed 19 | `make test-tb-burst-two` (`BURST_TWO_SEED`), `-burst-two-7` (a listed known failure) |
 | Pre-RS SER in AWGN, loops closed, acquisition from reset | within 0.5 dB of theory at 1e-3 | 64-QAM +0.30 and +0.28 dB (95% intervals +0.25 to +0.34 and +0.23 to +0.32), 256-QAM +0.41 and +0.38 dB (+0.38 to +0.44 and +0.34 to +0.40), two transmitter seeds per order, 1,000 errors (64) and 2,000 errors (256) per point at three points around 1e-3; on this build +0.31 and +0.28 dB (64-QAM, +0.26 to +0.35 and +0.22 to +0.33) and +0.41 and +0.39 dB (256-QAM, +0.38 to +0.45 and +0.35 to +0.42), every interval inside 0.5 dB | `make test-tb-ser-release-64`, `-256` (outside CI) |
 | The same near the bottom of the D = 2 band with full-band AWGN | as above | 64-QAM +0.34 dB (+0.25 to +0.42), 256-QAM +0.39 dB (+0.28 to +0.48) | `make test-tb-ser-edge-64`, `-256` (outside CI) |
 | The same, about 250 errors per point (in CI) | as above | on this build 64-QAM +0.31 dB (+0.21 to +0.40), 256-QAM +0.40 dB (+0.30 to +0.49) | `make test-tb-ser-closed-64`, `-256` |
