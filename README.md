@@ -138,7 +138,7 @@ Every figure below was measured by the make target named, on the eight-channel b
 Each of these is a missed target, a missing feature or a weakness found by a test, a probe or by reasoning. Every failing run is listed in `dv/known_failures.txt` with the failure lines it is known to print, and does not fail CI while it fails in those checks alone.
 
 - Level steps of 2 and 3 dB on locked 256-QAM channels still miss the level-step rule on a few steps (Measured results). A 2 dB step down lies beyond the slicer-gain restore's reach (about 1.9 dB) and within the reach of neither step sum of the AGC, so the AGC takes it by its level change several 64-sample windows later, unflagged until then; on seeds 4 and 6 of `test-tb-agc-step-256-2` such a step drops EQ_DD, frame and transport-stream lock and loses 38 and 36 packets (seed 4 is the listed known failure `test-tb-agc-step-256-2-4`, seed 6 has no target of its own). Four of the five 3 dB misses over the seeds run are steps up, with 7 to 14 uncorrectable packets and one EQ_DD fall (`test-tb-agc-step-256-sizes-8` and `-10` are listed known failures outside CI); the AGC's rise sum finds a 3 dB step up after a median of 46 samples at 2.31 samples per symbol in `make agc-step-study`, and these misses were not traced. On the equalizer model (`eq_step steps 64`, 128 steps each way a size) steps of 1.5, 2, 3 and 6 dB down and 2 dB up miss the rule on one to three steps each, without an EQ_DD fall.
-- LOCK.EQ_DD still rises and falls again before LOCK.TS at 128- and 256-QAM against the stated 1e-9 per acquisition: 1 in 30 acquisitions of `test-tb-lockdet-128` (a listed known failure), 4 in 384 of the mixed-order runs and 2 in 128 of the closed-loop runs, which count such events without judging them. In the closed-loop runs they fell in FRAME 1,544 and 1,779 symbols after the rise; the traced ones came with the decision error figure rising in LMS around the phase detector's hand-over, with the phase loop in its narrow gear. Not mended. LOCK.CARRIER fell again once, in 16 128-QAM acquisitions of the cross-order pull-in runs (`test-tb-pullin-odd-4`, 1.74 MBaud, -4,000 ppm and +12%), which do not judge it. A frame lock taken in constant modulus was lost again before LOCK.TS in 5 of the 384 mixed-order acquisitions; the runs count these frame-lock losses but do not fail on them, because no note states a rate for them.
+- LOCK.EQ_DD still rises and falls again before LOCK.TS at 128- and 256-QAM against the stated 1e-9 per acquisition: 1 in 30 acquisitions of `test-tb-lockdet-128` (a listed known failure), 4 in 384 of the mixed-order runs and 2 in 128 of the closed-loop runs, which count such events without judging them. In the closed-loop runs they fell in FRAME 1,544 and 1,779 symbols after the rise; in the two traced ones the fourth-power loop turned the constellation by 2 to 10 degrees in the last symbols before the phase detector's fixed hand-over at 1,023 LMS symbols while the taps held, and the hand-over then committed to wrong decisions. Not mended. LOCK.CARRIER fell again once, in 16 128-QAM acquisitions of the cross-order pull-in runs (`test-tb-pullin-odd-4`, 1.74 MBaud, -4,000 ppm and +12%), which do not judge it. A frame lock taken in constant modulus was lost again before LOCK.TS in 5 of the 384 mixed-order acquisitions; the runs count these frame-lock losses but do not fail on them, because no note states a rate for them.
 - 1024-QAM is not built yet. The order code 5 is refused at a start, because the equalizer does not decide 1024-QAM. The demapper's table and 10-bit symbols and the frame sync's two bytes per symbol are in place, but no top-level run reaches them: the two-byte path is run only by its bench (`make test-fsync`, and its coverage build in `make coverage`), and that the deinterleaver takes two bytes of one channel 3 cycles apart is argued from its pipeline, not run.
 - `test-tb-mode-load-long` has no failure lines in `dv/known_failures.txt` yet, so `make test-long` fails it. It prints its miss from `dv/scripts/mode_load_compare.py` without a failure tag or a closing verdict, so it would fail there even with them.
 - `make coverage-gain` measured all 27 runs that had been moved to `make test-long` (20 of them by reasoning alone) on the RTL of release 1.0. Only `test-tb-pullin-odd-4`, then a known failure, added a point (the negative clamp of the timing integrator step, 2 lines and 1 branch), so it is back in `make test`; its gain was taken from its failing run, which the coverage model ran to its end with a raised error limit. It passes on this build, and `make coverage-gain` was not run again. No moved run has been run against a planted fault: each row of `dv/mutants/mutants.tsv` is tried against one run in CI only, and the claim rests on every row being killed there or held equivalent (m24 and m83 by reasoning).
