@@ -73,10 +73,8 @@ static void run(int order, int dfe, double residual, double sigma, uint64_t seed
     line_push(&line, symbol_re, symbol_im);
     for (int half = 0; half < 2; half++) {
       line_sample(&line, half);
-      int in_re = (int)lround(512 * (line.clean_re[LINE_MAIN] + sigma * gaussian()));
-      int in_im = (int)lround(512 * (line.clean_im[LINE_MAIN] + sigma * gaussian()));
-      in_re = in_re > 32767 ? 32767 : (in_re < -32768 ? -32768 : in_re);
-      in_im = in_im > 32767 ? 32767 : (in_im < -32768 ? -32768 : in_im);
+      int in_re = clamp16(lround(512 * (line.clean_re[LINE_MAIN] + sigma * gaussian())));
+      int in_im = clamp16(lround(512 * (line.clean_im[LINE_MAIN] + sigma * gaussian())));
       int rot_re, rot_im, s_re, s_im, d_re, d_im, held, post_valid, post;
       eqs_rotate(0, in_re, in_im, &rot_re, &rot_im);
       int done = eqm_sample(0, 1, rot_re, rot_im, half == 0, 0, EQM_NO_RESTART, &s_re, &s_im, &d_re, &d_im, &held,

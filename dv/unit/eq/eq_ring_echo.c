@@ -93,10 +93,8 @@ static result_t run(int order, int dfe, int profile, double residual, double es_
       line_sample(&line, half);
       double yr, yi;
       line_echo(&line, p, &yr, &yi);
-      int in_re = (int)lround(512 * yr + sigma * gaussian());
-      int in_im = (int)lround(512 * yi + sigma * gaussian());
-      in_re = in_re > 32767 ? 32767 : (in_re < -32768 ? -32768 : in_re);
-      in_im = in_im > 32767 ? 32767 : (in_im < -32768 ? -32768 : in_im);
+      int in_re = clamp16(lround(512 * yr + sigma * gaussian()));
+      int in_im = clamp16(lround(512 * yi + sigma * gaussian()));
       int rot_re, rot_im, s_re, s_im, d_re, d_im, held, post_valid, post;
       eqs_rotate(0, in_re, in_im, &rot_re, &rot_im);
       if (eqm_sample(0, 1, rot_re, rot_im, half == 0, 0, EQM_NO_RESTART, &s_re, &s_im, &d_re, &d_im, &held,
